@@ -1,0 +1,62 @@
+# The RTL lists rtl/sx_nvme_client.f and rtl/sx_nvme_boot.f are written by
+# hand. A new RTL file is added to both, in the same place.
+
+BUILDS := client boot
+BUILD ?= client
+CELL_LIMIT_client := 200000
+CELL_LIMIT_boot := 90000
+
+export TMPDIR := /tmp
+
+ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SX_BUILD=$(BUILD) \
+  WORK_HOME=$(CURDIR)/build/orfs
+
+ELAB_SCRIPT = read_verilog -lib syn/macros_bb.v; \
+  read_slang -f rtl/sx_nvme_$*.f --top sx_nvme; \
+  hierarchy -top sx_nvme; proc; flatten; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+  check -assert
+
+.PHONY: all lint test elab synth pnr model clean check-flow
+
+all: lint test elab
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall --top-module sx_nvme -f rtl/sx_nvme_$*.f rtl/lint.vlt
+	slang -q -Werror --top sx_nvme -f rtl/sx_nvme_$*.f
+
+# TEST
+test:
+	MAKE="$(MAKE)" scripts/run_tests.sh
+
+# ELABORATION
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p build/elab
+	yosys -q -l build/elab/$*.log -p '$(ELAB_SCRIPT)'
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# SYNTHESIS AND LAYOUT
+check-flow:
+	@test -d "$(FLOW_HOME)/platforms/asap7" || \
+	  { echo "FLOW_HOME must point at the OpenROAD flow scripts"; exit 1; }
+	@test -n "$(CELL_LIMIT_$(BUILD))" || { echo "BUILD must be client or boot"; exit 1; }
+
+synth: check-flow
+	$(ORFS) synth
+	scripts/cell_count.sh build/orfs/reports/asap7/sx_nvme_$(BUILD)/base/synth_stat.txt \
+	  $(CELL_LIMIT_$(BUILD))
+
+pnr: check-flow
+	$(ORFS) route
+
+# FORMAL MODELS
+model:
+	$(MAKE) -C dv/model
+
+clean:
+	rm -rf build

@@ -1,0 +1,561 @@
+Interface specification
+=======================
+
+Sanxenxo-NVMe is an NVMe controller that sits between the AXI4 ports of a
+PCIe endpoint and the flash side of an SSD controller. The host reaches it
+through BAR0, and it reaches host memory through an AXI4 master. Commands go
+to the flash translation layer (FTL) as descriptors, the FTL asks the block to
+move data between host memory and the data SRAM, and it reports each command
+back with one completion. Firmware sees admin commands and events through an
+AXI4-Lite mailbox.
+
+Registers, queue entries, PRP formats and status codes follow the NVMe base
+specification (revision 1.4). This note gives what the block adds to it or
+chooses within it. Every field width below is the client build's; the boot
+build differs only where the configuration table says so.
+
+Configuration
+-------------
+
+Both builds come from ``sx_pkg::sx_cfg_t``. The build is chosen by the file
+list (``rtl/sx_nvme_client.f`` or ``rtl/sx_nvme_boot.f``, which defines
+``SX_BOOT``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - client
+     - boot
+   * - AXI data width (host and data SRAM), DW
+     - 256
+     - 128
+   * - I/O queue pairs (the admin pair is extra)
+     - 64
+     - 8
+   * - command slots
+     - 256
+     - 64
+   * - reorder-buffer reads of 512 B
+     - 32
+     - 32
+   * - SQE fetch tags
+     - 16
+     - 16
+   * - SGL, HMB
+     - yes (not built yet)
+     - no
+   * - MSI-X vectors
+     - 65
+     - 9
+   * - queue entries at most (CAP.MQES + 1)
+     - 4096
+     - 4096
+   * - namespaces
+     - 4
+     - 4
+   * - largest transfer
+     - 256 KiB
+     - 256 KiB
+   * - host address bits kept
+     - 52
+     - 52
+
+Ports
+-----
+
+Every bus is a packed struct from ``sx_pkg``. AXI channel fields follow the
+AXI4 specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - direction
+     - description
+   * - ``clk``
+     - logic
+     - in
+     - the only clock, 360 MHz
+   * - ``rst_n``
+     - logic
+     - in
+     - asynchronous reset, active low, released synchronously to ``clk``
+   * - ``bar_req_i``, ``bar_rsp_o``
+     - ``sx_bar_req_t``, ``sx_bar_rsp_t``
+     - slave
+     - BAR0, AXI4, 16-bit address, 64-bit data, 8-bit ID
+   * - ``host_req_o``, ``host_rsp_i``
+     - ``sx_host_req_t``, ``sx_host_rsp_t``
+     - master
+     - host memory, AXI4, 64-bit address, DW data, 6-bit ID
+   * - ``pcie_i``
+     - ``sx_pcie_t``
+     - in
+     - bus master enable, MSI-X enable, MSI-X function mask, MPS and MRRS
+       (PCIe encoding, 128 << code bytes), FLR request
+   * - ``flr_done_o``
+     - logic
+     - out
+     - FLR complete (not built yet, held low)
+   * - ``ftl_cmd_*``
+     - ``sx_ftl_cmd_t``
+     - stream out
+     - command descriptors and abort requests
+   * - ``ftl_xfer_*``
+     - ``sx_ftl_xfer_t``
+     - stream in
+     - transfer requests
+   * - ``ftl_done_*``
+     - ``sx_ftl_done_t``
+     - stream out
+     - one answer per transfer request
+   * - ``ftl_cpl_*``
+     - ``sx_ftl_cpl_t``
+     - stream in
+     - one completion per command slot
+   * - ``sram_req_o``, ``sram_rsp_i``
+     - ``sx_sram_req_t``, ``sx_sram_rsp_t``
+     - master
+     - data SRAM, AXI4, 32-bit address, DW data, 4-bit ID
+   * - ``fw_req_i``, ``fw_rsp_o``
+     - ``sx_fw_req_t``, ``sx_fw_rsp_t``
+     - slave
+     - firmware, AXI4-Lite, 16-bit address, 32-bit data
+   * - ``fw_irq_o``
+     - logic
+     - out
+     - firmware interrupt, level
+
+Streams use valid and ready with AXI rules: the payload is held while valid is
+high and ready is low, and a transfer happens in a cycle with both high.
+
+BAR0
+----
+
+BAR0 is 32 KiB. Reads and writes may be single beats or INCR bursts, 32 or 64
+bits wide. A 64-bit register may be accessed as two 32-bit halves. Reads of
+unmapped addresses return zero and writes to them are ignored. Every access
+gets an OKAY response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - register
+     - access
+     - value or rule
+   * - 0x0000
+     - CAP
+     - RO
+     - MQES = 4095, CQR = 1, AMS = 0, TO and DSTRD from firmware
+       (CFG_CAP), NSSRS = 0, CSS bit 37 = 1, BPS = 0, MPSMIN = MPSMAX = 0
+   * - 0x0008
+     - VS
+     - RO
+     - 0x0001_0400 (1.4.0)
+   * - 0x000C, 0x0010
+     - INTMS, INTMC
+     - RW1S, RW1C
+     - read back as a mask. They have no effect, because only MSI-X is
+       supported.
+   * - 0x0014
+     - CC
+     - RW
+     - EN, CSS, MPS, AMS, SHN, IOSQES, IOCQES. Only MPS = 0 (4 KiB) is
+       supported.
+   * - 0x001C
+     - CSTS
+     - RO
+     - RDY, CFS. SHST stays 00b (shutdown is not built yet).
+   * - 0x0024
+     - AQA
+     - RW
+     - writable while CC.EN = 0 and CSTS.RDY = 0
+   * - 0x0028, 0x0030
+     - ASQ, ACQ
+     - RW
+     - as AQA, bits 11:0 read zero
+   * - 0x1000 + (2q + d) x (4 << DSTRD)
+     - SQ q tail (d = 0), CQ q head (d = 1)
+     - WO
+     - bits 15:0 are the new value. Reads return zero.
+   * - 0x4000 + 16v
+     - MSI-X table entry v
+     - RW
+     - message address low, high, data, vector control (bit 0 mask)
+   * - 0x6000
+     - MSI-X PBA
+     - RO
+     - one bit per vector
+
+A 64-bit write with both halves strobed that covers an SQ tail and a CQ head
+doorbell (DSTRD = 0) updates both in the same cycle.
+
+Doorbells take effect only while CSTS.RDY = 1. A doorbell for a queue that does
+not exist, an SQ tail at or past the queue size, and a CQ head outside the
+entries posted and not yet released are ignored and reported to firmware as an
+event (the base specification's asynchronous event for an invalid doorbell is
+firmware's to raise).
+
+The MSI-X mask bits reset to one. Table address and data have no reset value
+and must be written before a vector is unmasked.
+
+Firmware registers
+------------------
+
+Firmware registers are 32 bits wide. Unmapped reads return zero, and writes to
+read-only or unmapped addresses are ignored. Every access gets OKAY.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0x000
+     - FW_STATUS
+     - RO
+     - [0] event pending, [1] mailbox not empty, [2] enable request (CC.EN = 1,
+       CSTS.RDY = 0 and no acknowledgement since CC.EN rose), [3] shutdown
+       request (CC.SHN not 0), [5:4] mailbox entries
+   * - 0x004
+     - FW_IRQ_EN
+     - RW, reset 0
+     - enables for FW_STATUS[3:0]. ``fw_irq_o`` is the OR of the enabled bits.
+   * - 0x008
+     - FW_CTRL
+     - WO
+     - [0] write 1 to acknowledge an enable request
+   * - 0x00C
+     - FW_CC
+     - RO
+     - the CC register
+   * - 0x010
+     - FW_EVENT
+     - RO, a read pops
+     - [31] valid, [27:24] code, [22:16] queue, [15:0] information. Zero when
+       empty. The queue holds 8 events.
+   * - 0x014
+     - FW_EVENT_LOST
+     - RO, cleared by a read
+     - [0] an event found the queue full and was dropped
+   * - 0x020
+     - MBX_HEAD
+     - RO
+     - [31] head entry valid, [23:16] its slot, [1:0] entries waiting
+   * - 0x024
+     - MBX_POP
+     - WO
+     - any write releases the head entry
+   * - 0x028
+     - MBX_DW0
+     - RW, reset 0
+     - DW0 of the next answer
+   * - 0x02C
+     - MBX_ANSWER
+     - WO
+     - [23:16] slot, [14:0] status (DNR, M, CRD, SCT, SC as CQE bits 31:17).
+       The write completes the admin command in that slot with MBX_DW0. The
+       write response is held while the answer queue (2 entries) is full.
+   * - 0x040 to 0x07C
+     - MBX_SQE
+     - RO
+     - dwords 0 to 15 of the head entry
+   * - 0x100
+     - CFG_CAP
+     - RW, reset 0x14
+     - [7:0] CAP.TO, [9:8] CAP.DSTRD
+   * - 0x104
+     - CFG_MDTS
+     - RW, reset 0
+     - [3:0] largest transfer is 4 KiB << value. Zero means 256 KiB.
+   * - 0x108
+     - CFG_ARB
+     - RW, reset 0x7
+     - [2:0] arbitration burst (2^value commands, 7 means no limit), [15:8]
+       low, [23:16] medium, [31:24] high weight (weights are not used yet)
+   * - 0x10C
+     - CFG_COAL
+     - RW, reset 0
+     - [0] coalescing enable, [15:8] threshold, [23:16] time in 100 us units
+       (coalescing is not built yet)
+   * - 0x110
+     - CFG_TICK
+     - RW, reset 36000
+     - [15:0] clocks per 100 us
+   * - 0x200 + 16n
+     - NS_SIZE_LO n
+     - RW, reset 0
+     - namespace n + 1 size in LBAs, bits 31:0
+   * - 0x204 + 16n
+     - NS_SIZE_HI n
+     - RW, reset 0
+     - bits 39:32
+   * - 0x208 + 16n
+     - NS_FORMAT n
+     - RW, reset 0
+     - [0] active, [7:4] LBA data size as log2 - 9 (0 is 512 B, 3 is 4 KiB)
+
+Event codes: 1 invalid SQ tail doorbell (information: the value), 2 invalid CQ
+head doorbell, 3 host error on an SQE read, 4 host error on a CQE write, 5 host
+error on an MSI-X write, 6 FTL protocol error, 7 unsupported BAR0 access.
+Codes 3 to 5 also set CSTS.CFS.
+
+Enable
+------
+
+After CC.EN is written to one, FW_STATUS[2] is set. Firmware programs its
+registers and writes FW_CTRL[0]. CSTS.RDY then rises, and from that cycle the
+admin queues are loaded from AQA, ASQ and ACQ and doorbells are accepted.
+
+Host memory master
+------------------
+
+All host reads carry their class in the ID, and each class has its own credits
+so SQE and list reads never wait behind data reads. RREADY is always high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - class
+     - at most in flight
+   * - 0 to 31
+     - data read, one ID per reorder-buffer slot
+     - 32
+   * - 32 to 47
+     - SQE fetch, one ID per fetch tag
+     - 16
+   * - 48 to 51
+     - PRP list line
+     - 4
+   * - 52, 53
+     - HMB descriptor (not built yet)
+     - 2
+
+Every host write uses ID 0. The endpoint must keep same-ID writes in order,
+so a CQE reaches memory after the data of its command and an MSI-X message
+after the CQEs it signals. Every burst is INCR with size DW/8 bytes, except
+MSI-X writes, which are one 4-byte beat. No burst crosses a 4 KiB boundary.
+Read bursts are at most min(MRRS, 512) bytes and data write bursts at most
+min(MPS, 512) bytes. An SQE read is at most 8 entries and never crosses the
+ring end. While bus master enable is low no new request is issued.
+
+A CQE is one 16-byte write at CQ base + tail x 16 with strobes on those bytes.
+
+Beats of different read IDs may arrive interleaved. Read data with RRESP not
+OKAY on a data read or a PRP list read ends the command with Data Transfer
+Error. On an SQE read it sets CSTS.CFS, the entries are dropped without a CQE,
+and firmware gets event 3.
+
+FTL command stream
+------------------
+
+Each command the block accepts is sent once as ``sx_ftl_cmd_t`` with kind 0.
+From then the FTL owns the slot until it sends the completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``kind``
+     - 0 command, 1 abort one command, 2 abort an SQ, 3 abort all (kinds 1 to
+       3 are not sent yet)
+   * - ``slot``
+     - command slot
+   * - ``sqid``, ``cid``
+     - submission queue and command identifier
+   * - ``opcode``
+     - NVM opcode: 0x00 flush, 0x01 write, 0x02 read, 0x08 write zeroes,
+       0x09 dataset management
+   * - ``ns``
+     - NSID - 1
+   * - ``slba``
+     - first LBA (range already checked)
+   * - ``nlb``
+     - number of LBAs, zero based. Dataset management: number of ranges, zero
+       based.
+   * - ``attr``
+     - read and write: {0, FUA, LR}. Write zeroes: {DEAC, FUA, LR}. Dataset
+       management: {AD, IDW, IDR}.
+
+FTL transfer stream
+-------------------
+
+The FTL asks for data movement with ``sx_ftl_xfer_t``. A command's data may be
+moved by any number of requests, of any size and in any order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``tag``
+     - returned in the answer
+   * - ``slot``
+     - command slot that owns the data
+   * - ``to_host``
+     - 1 moves data SRAM to host memory (NVMe read), 0 host memory to data
+       SRAM (NVMe write, dataset management ranges)
+   * - ``hmb``
+     - host memory buffer access (not built yet, answered with a protocol
+       error)
+   * - ``sram_addr``
+     - data SRAM byte address of the first byte
+   * - ``offset``
+     - byte offset of the first byte within the command's data
+   * - ``length``
+     - bytes, 1 to the largest transfer
+   * - ``total``
+     - admin slots only: the command's data length in bytes, which decides
+       whether PRP2 is a page or a list pointer
+
+Each request gets exactly one ``sx_ftl_done_t`` answer with its tag and slot.
+The answer is sent only after the last write of the transfer has its response
+(B from the host for data to the host, B from the data SRAM for data from the
+host), and carries the worst outcome: 0 OK, 1 host error (Data Transfer Error
+is recorded in the slot), 2 PRP or SGL error (the pointer status is recorded
+in the slot, no data past the faulty entry is moved), 3 aborted, 4 protocol
+error. Answers may leave in any order.
+
+Firmware may move admin command data (for example Identify) by sending
+transfer requests for its admin slots on this stream, through the same path
+as the FTL.
+
+FTL completion stream
+---------------------
+
+The FTL sends one ``sx_ftl_cpl_t`` with kind 0 per command slot, and only
+after every transfer-done answer for that slot. ``status`` goes into the CQE,
+unless the slot has recorded a transfer error, which wins. Kind 1 answers an
+abort request (not used yet).
+
+Data SRAM master
+----------------
+
+Writes carry one piece of at most 512 bytes with strobes on exactly its bytes.
+Reads fetch the beats covering one piece. A piece never crosses a 4 KiB
+boundary of SRAM addresses. The block expects every SRAM response to be OKAY
+on reads; a write response error is reported as a host error on that transfer.
+
+Command checks
+--------------
+
+I/O commands are checked in the order below. The first failing check
+completes the command without involving the FTL. Every such status has DNR
+set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - status (SCT, SC)
+   * - opcode not flush, write, read, write zeroes or dataset management
+     - Invalid Command Opcode (0, 0x01)
+   * - fused operation
+     - Invalid Field in Command (0, 0x02)
+   * - PSDT reserved, or SGL on a build without SGL
+     - Invalid Field in Command (0, 0x02)
+   * - NSID not 1 to 4, or namespace not active
+     - Invalid Namespace or Format (0, 0x0B)
+   * - SLBA + NLB past the namespace size (read, write, write zeroes)
+     - LBA Out of Range (0, 0x80)
+   * - transfer above the largest transfer (read, write)
+     - Invalid Field in Command (0, 0x02)
+   * - PRP1 bits 1:0 not zero (read, write, dataset management)
+     - PRP Offset Invalid (0, 0x13)
+   * - PRP1 or PRP2 with an address bit above 51 set
+     - Invalid Field in Command (0, 0x02)
+
+Create I/O Completion Queue and Create I/O Submission Queue are run in
+hardware, with these checks in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - status (SCT, SC)
+   * - QID 0, above the I/O queue count, or already created
+     - Invalid Queue Identifier (1, 0x01)
+   * - SQ only: CQID 0 or not created
+     - Completion Queue Invalid (1, 0x00)
+   * - QSIZE 0 or above MQES
+     - Invalid Queue Size (1, 0x02)
+   * - PC = 0, base not 4 KiB aligned or above 52 bits
+     - Invalid Field in Command (0, 0x02)
+   * - CQ only: interrupt vector not below the vector count
+     - Invalid Interrupt Vector (1, 0x08)
+
+Every other admin command goes to firmware through the mailbox, and its CQE
+carries firmware's DW0 and status.
+
+During a transfer, a PRP entry after the first with a non-zero offset ends the
+command with PRP Offset Invalid (0, 0x13), and a host read or write error with
+Data Transfer Error (0, 0x04).
+
+Interrupts
+----------
+
+Each CQ is created with a vector (the admin CQ uses vector 0) and IEN. Every
+CQE posted to a CQ with IEN set fires its vector once, after the CQE write has
+been issued. A fire on a vector that is masked, or while MSI-X is disabled or
+the function is masked, sets its PBA bit and sends nothing. Clearing the mask
+of a vector whose PBA bit is set sends one message and clears the bit. Several
+fires while masked still give one message. Address and data are read from the
+table when the message is sent, so a table write before the unmask is used.
+
+Ordering where requests meet
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - SQ tail doorbell and a fetch grant of the same SQ in one cycle
+     - The grant uses the old tail. The new entries are fetched by a later
+       grant.
+   * - SQ tail that wraps while a fetch for the old tail is outstanding
+     - A second fetch starts at index 0. The SQ head reported in CQEs moves
+       past an entry only once every older fetch of that SQ has returned.
+   * - CQ head doorbell and a CQE post to the same CQ in one cycle
+     - The head is checked against the entries posted before that cycle, so a
+       head that names the entry being posted is invalid.
+   * - mask write and a fire of the same vector in one cycle
+     - The write is applied first. A fire on a vector being masked pends, and
+       a fire on a vector being unmasked sends one message.
+   * - two CQEs for one CQ
+     - posted in the order the completions reached the block
+   * - completions for different CQs
+     - order free
+   * - data, CQE and MSI-X of one command
+     - data writes, then the CQE, then the MSI-X message, on the single write
+       ID
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - effect
+   * - ``rst_n`` low
+     - Every flop returns to its reset value. RAM contents are kept but
+       unused. Every ready and valid output is low while reset is asserted.
+   * - CC.EN 1 to 0
+     - Fetching and dispatch stop at once, CSTS.RDY falls once every unit is
+       idle, and queue, credit, event and mailbox state are cleared. The
+       MSI-X table, masks and PBA, AQA, ASQ and ACQ and the firmware
+       registers are kept. The ordered drain of commands in flight is not
+       built yet.
+   * - CC.SHN
+     - not built yet (FW_STATUS[3] is reported to firmware)
+   * - FLR
+     - not built yet
+
+No input handshake is accepted while ``rst_n`` is low.

@@ -1,0 +1,168 @@
+Microarchitecture
+=================
+
+The units are wired by name in ``rtl/sx_nvme.sv``. Every payload is a packed
+struct from ``sx_pkg``. This note gives the contract of each internal
+interface, so each unit can be built and tested against it alone. A pulse is
+one cycle wide. A valid/ready pair follows AXI rules: the payload is held
+stable while valid is high and ready is low. An interface without a ready must
+be accepted in the cycle it is offered.
+
+Controller state
+----------------
+
+``sx_ctl`` drives ``ctl`` (``sx_ctl_t``) to every unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``start``
+     - Pulse after CC.EN rises. ``sx_arb`` and ``sx_cpl`` load queue 0 from
+       ``admin_sq_cfg`` and ``admin_cq_cfg`` (AQA, ASQ, ACQ).
+   * - ``run``
+     - Level. Fetch grants, dispatch to the FTL and doorbell forwarding are
+       allowed only while it is high.
+   * - ``drain``
+     - Level. Unissued host requests are dropped and transfers are answered
+       as aborted.
+   * - ``clear``
+     - Pulse once every unit reports idle after ``run`` fell. Queue, vector,
+       credit and mailbox state return to their reset values.
+
+Each unit drives ``idle_o`` high when it holds no command, request or response
+in flight.
+
+Doorbells and queue set-up
+--------------------------
+
+``sx_regs`` decodes a BAR0 write to a doorbell into ``sq_db`` (to ``sx_arb``) or
+``cq_db`` (to ``sx_cpl``) as a pulse with the queue number and the raw 16-bit
+value. One 64-bit write can carry one SQ tail and one CQ head doorbell, which
+leave in the same cycle. The receiver checks the queue and the value, and an
+invalid write is dropped and reported as an event.
+
+``sx_adm`` creates and deletes I/O queues with ``sq_cfg`` (to ``sx_arb``) and
+``cq_cfg`` (to ``sx_arb`` and ``sx_cpl``). ``size`` is the number of entries
+minus one. A created SQ starts with tail, head and fetch pointer at zero. A
+created CQ starts with tail zero, phase one and credit ``size``.
+
+Fetch
+-----
+
+``grant`` (``sx_arb`` to ``sx_sqf``, valid/ready) asks for ``count`` entries
+(1 to 8) of SQ ``sqid`` starting at ring index ``index``, whose first byte is at
+``addr``. When the grant is offered, ``sx_arb`` has already taken ``count`` free
+slots, ``count`` credits of the SQ's CQ, one fetch tag and, for SQ 0, ``count``
+mailbox entries. A grant never crosses the ring end, a 4 KiB boundary or
+MRRS.
+
+``sx_sqf`` owns the 16 tags and the free-slot list. It issues one read of
+``count`` x 64 bytes with ID ``SX_ID_SQE + tag``. Beats of different tags may
+arrive interleaved. Each beat goes to ``sx_cmd`` as ``sqe`` in the cycle after
+it arrives, with the tag, the SQ, the beat number within its entry and the slot,
+which is taken from the free list at beat 0 of each entry. ``error`` is set on a
+beat whose RRESP was not OKAY.
+
+When the last beat of a tag arrives, the tag returns (``tag_free`` to
+``sx_arb``). SQ heads retire in fetch order per SQ. ``sq_head`` carries the new
+head of an SQ once every older fetch of that SQ is complete.
+
+``slot_free`` (``sx_sqf`` to ``sx_arb``) counts the slots pushed back on the free
+list in a cycle (0 to 2), from ``sx_cpl`` after a CQE and from ``sx_cmd`` for a
+dropped entry.
+
+Parse and dispatch
+------------------
+
+``sx_cmd`` keeps partial fields per fetch tag, so interleaved entries never mix.
+When the last beat of an entry arrives it writes the command table word and
+sends ``slot_info`` (CID, SQID, CQID) to ``sx_cpl``. The CQID comes from
+``sx_arb`` through ``cq_lookup`` in the same cycle. ``slot_info`` for a slot
+always leaves before any completion of that slot.
+
+An I/O entry that fails a check goes to ``sx_cpl`` as ``local_done`` with its
+status. An entry with a fetch error goes back to ``sx_sqf`` as ``drop``
+without a CQE. Entries of SQ 0 go beat by beat to ``sx_adm`` (``adm_sqe``),
+and their table word is written too, so PRP1 and PRP2 are available for
+firmware data transfers.
+
+The command table has one read port for ``sx_prp`` (``tbl_req``,
+valid/ready, and ``tbl_rsp``, which returns the words in request order and has
+no ready).
+
+Admin and mailbox
+-----------------
+
+``sx_adm`` runs Create I/O CQ and Create I/O SQ itself and posts their status
+with ``adm_done``. Every other admin entry waits in the two-entry mailbox. The
+firmware register file in ``sx_regs`` reads the head entry through
+``mbx_rd_index`` and ``mbx_rd_data`` (dword 0 to 15, no latency), pops it with
+``mbx_pop``, and passes firmware's answer as ``mbx_answer`` (slot, status,
+DW0), which ``sx_adm`` posts with ``adm_done``. ``mbx_room_free`` pulses once
+for every admin entry that has left the mailbox or was handled in hardware.
+
+PRP and SGL segments
+--------------------
+
+``seg_req`` (``sx_dma`` to ``sx_prp``) asks for the host segments of byte range
+``offset`` to ``offset + length - 1`` of the slot's data. ``sx_prp`` answers
+with ``seg`` beats carrying the same ``xid``, in address order for one
+request, the last one flagged. Answers of different requests may interleave.
+A segment never crosses a 4 KiB host page. A segment with ``error`` set is the
+last of its request and no data of the request past it is moved.
+
+Host master
+-----------
+
+``sx_dma`` owns the host AXI4 master. Read sources (``sqe_ar``, ``list_ar`` and
+its own data reads) set their own IDs. R beats are broadcast on ``r`` with one
+valid per class, and RREADY is always high. Write sources (``data``, ``cqe``,
+``msix``) offer an AW and then the W beats of that burst. The mux takes one
+whole burst at a time with AWID 0. Each burst gets one B pulse back, in issue
+order (``cqe_b``, ``msix_b``). With bus master enable low no new request is
+issued.
+
+Data pieces
+-----------
+
+For data from the host, ``sx_dma`` sends ``wpiece`` to ``sx_buf`` before it
+issues the read with ID ``rob``. Beat k of that read is stored at line
+``rob x 512 / (DW / 8) + k`` of the reorder buffer. Once the last beat is in,
+``sx_buf`` writes the piece to data SRAM with the bytes moved from host lane
+``host_lane`` to the SRAM address lane, waits for the write response, and
+answers ``wdone`` with the worst RRESP or BRESP. ``sx_dma`` frees the reorder
+slot on ``wdone``.
+
+For data to the host, ``sx_dma`` sends ``rpiece`` (at most min(MPS, 512) bytes,
+never across 4 KiB). ``sx_buf`` reads the data SRAM, aligns to the host
+address and offers one host write burst per piece on ``data_aw`` and
+``data_w``, in piece order. ``sx_dma`` matches the B responses to pieces in
+order.
+
+A data error is reported to ``sx_cpl`` as ``slot_err``, which is sticky for the
+slot and wins over the FTL's status.
+
+Completion and interrupts
+-------------------------
+
+``sx_cpl`` appends slots from three sources (FTL completion, ``local_done``,
+``adm_done``) to per-CQ lists, one append per cycle. The CQE is built from the
+per-slot state (CID, SQID, CQID, status, DW0), the SQ head from ``sx_arb``
+(``head_lookup``, same cycle) and the CQ's tail and phase. Once the CQE burst
+has been taken by the host mux the slot is freed (``slot_free`` to
+``sx_sqf``) and ``posted`` tells ``sx_irq`` the CQ, its vector and IEN.
+
+A valid CQ head doorbell returns the freed entries to ``sx_arb`` as ``credit``.
+
+``sx_irq`` raises ``fire`` with a vector. ``sx_regs`` grants it or sets its PBA
+bit in one stage, and a granted vector's address and data come back as ``msg``.
+``sx_irq`` writes the message through the host mux.
+
+Events
+------
+
+``ev`` pulses from ``sx_arb``, ``sx_sqf``, ``sx_cpl``, ``sx_dma`` and
+``sx_irq`` are queued in ``sx_regs`` for firmware. Host errors on an SQE read,
+a CQE write or an MSI-X write also set CSTS.CFS through ``fatal``.

@@ -1,0 +1,3 @@
+rtl/common/sx_fifo.sv
+dv/unit/fifo/tb_fifo_lane.sv
+dv/unit/fifo/tb_fifo.sv

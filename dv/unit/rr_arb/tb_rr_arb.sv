@@ -1,0 +1,82 @@
+// Grant order and fairness of sx_rr_arb at several sizes.
+module tb_rr_arb;
+
+  localparam int unsigned LANES = 6;
+  localparam int unsigned WATCHDOG_CYCLES = 100000;
+
+  logic clk = 1'b0;
+  logic [LANES-1:0] done;
+  int errors[LANES];
+
+  always #5 clk = ~clk;
+
+  // SIZES UNDER TEST
+  tb_rr_arb_lane #(
+      .N(1)
+  ) u_n1 (
+      .clk     (clk),
+      .done_o  (done[0]),
+      .errors_o(errors[0])
+  );
+
+  tb_rr_arb_lane #(
+      .N(2)
+  ) u_n2 (
+      .clk     (clk),
+      .done_o  (done[1]),
+      .errors_o(errors[1])
+  );
+
+  tb_rr_arb_lane #(
+      .N(3)
+  ) u_n3 (
+      .clk     (clk),
+      .done_o  (done[2]),
+      .errors_o(errors[2])
+  );
+
+  tb_rr_arb_lane #(
+      .N(5)
+  ) u_n5 (
+      .clk     (clk),
+      .done_o  (done[3]),
+      .errors_o(errors[3])
+  );
+
+  tb_rr_arb_lane #(
+      .N(16)
+  ) u_n16 (
+      .clk     (clk),
+      .done_o  (done[4]),
+      .errors_o(errors[4])
+  );
+
+  tb_rr_arb_lane #(
+      .N(65)
+  ) u_n65 (
+      .clk     (clk),
+      .done_o  (done[5]),
+      .errors_o(errors[5])
+  );
+
+  // RESULT
+  initial begin
+    int total;
+    fork
+      wait (&done);
+      begin
+        repeat (WATCHDOG_CYCLES) @(posedge clk);
+        $fatal(1, "watchdog: lanes still running after %0d cycles", WATCHDOG_CYCLES);
+      end
+    join_any
+    total = 0;
+    foreach (errors[i]) total += errors[i];
+    if (total == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", total);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,620 @@
+// NVMe host-interface controller top level.
+module sx_nvme
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t CFG        = SX_CFG,
+    parameter type     bar_req_t  = sx_bar_req_t,
+    parameter type     bar_rsp_t  = sx_bar_rsp_t,
+    parameter type     host_req_t = sx_host_req_t,
+    parameter type     host_rsp_t = sx_host_rsp_t,
+    parameter type     sram_req_t = sx_sram_req_t,
+    parameter type     sram_rsp_t = sx_sram_rsp_t,
+    parameter type     fw_req_t   = sx_fw_req_t,
+    parameter type     fw_rsp_t   = sx_fw_rsp_t,
+    parameter type     ftl_cmd_t  = sx_ftl_cmd_t,
+    parameter type     ftl_xfer_t = sx_ftl_xfer_t,
+    parameter type     ftl_done_t = sx_ftl_done_t,
+    parameter type     ftl_cpl_t  = sx_ftl_cpl_t
+) (
+    input  logic      clk,
+    input  logic      rst_n,
+
+    // BAR0 slave
+    input  bar_req_t  bar_req_i,
+    output bar_rsp_t  bar_rsp_o,
+
+    // host master
+    output host_req_t host_req_o,
+    input  host_rsp_t host_rsp_i,
+
+    // PCIe function state
+    input  sx_pcie_t  pcie_i,
+    output logic      flr_done_o,
+
+    // FTL command and abort requests
+    output logic      ftl_cmd_valid_o,
+    input  logic      ftl_cmd_ready_i,
+    output ftl_cmd_t  ftl_cmd_o,
+
+    // FTL transfer requests
+    input  logic      ftl_xfer_valid_i,
+    output logic      ftl_xfer_ready_o,
+    input  ftl_xfer_t ftl_xfer_i,
+
+    // FTL transfer answers
+    output logic      ftl_done_valid_o,
+    input  logic      ftl_done_ready_i,
+    output ftl_done_t ftl_done_o,
+
+    // FTL completions
+    input  logic      ftl_cpl_valid_i,
+    output logic      ftl_cpl_ready_o,
+    input  ftl_cpl_t  ftl_cpl_i,
+
+    // data SRAM master
+    output sram_req_t sram_req_o,
+    input  sram_rsp_t sram_rsp_i,
+
+    // firmware slave
+    input  fw_req_t   fw_req_i,
+    output fw_rsp_t   fw_rsp_o,
+    output logic      fw_irq_o
+);
+
+  localparam int unsigned EventSources = 5;
+  localparam int unsigned EvArb = 0;
+  localparam int unsigned EvSqf = 1;
+  localparam int unsigned EvCpl = 2;
+  localparam int unsigned EvDma = 3;
+  localparam int unsigned EvIrq = 4;
+
+  localparam int unsigned IdleUnits = 10;
+
+  // CONTROL
+  sx_ctl_t                   ctl;
+  sx_cc_t                    cc;
+  sx_csts_t                  csts;
+  sx_fw_cfg_t                fw_cfg;
+  logic                      fw_enable_ack;
+  logic                      fatal;
+  logic [IdleUnits-1:0]      unit_idle;
+
+  // QUEUE SET-UP
+  sx_qcfg_t                  admin_sq_cfg;
+  sx_qcfg_t                  admin_cq_cfg;
+  logic                      sq_cfg_valid;
+  sx_qcfg_t                  sq_cfg;
+  logic                      cq_cfg_valid;
+  sx_qcfg_t                  cq_cfg;
+
+  // DOORBELLS
+  logic                      sq_db_valid;
+  sx_doorbell_t              sq_db;
+  logic                      cq_db_valid;
+  sx_doorbell_t              cq_db;
+
+  // EVENTS
+  logic [EventSources-1:0]   ev_valid;
+  sx_event_t [EventSources-1:0] ev;
+
+  // FETCH
+  logic                      grant_valid;
+  logic                      grant_ready;
+  sx_grant_t                 grant;
+  logic                      tag_free;
+  logic [1:0]                slot_free;         // slots returned this cycle
+  logic                      sq_head_valid;
+  sx_sq_head_t               sq_head;
+  logic                      mbx_room_free;
+  logic                      sqe_valid;
+  sx_sqe_beat_t              sqe;
+
+  // PARSE AND DISPATCH
+  logic                      adm_sqe_valid;
+  sx_sqe_beat_t              adm_sqe;
+  logic [SX_QID_W-1:0]       cq_lookup_sqid;
+  logic [SX_QID_W-1:0]       cq_lookup_cqid;
+  logic                      slot_info_valid;
+  sx_slot_info_t             slot_info;
+  logic                      local_done_valid;
+  logic                      local_done_ready;
+  sx_slot_done_t             local_done;
+  logic                      slot_drop_valid;
+  logic [SX_SLOT_W-1:0]      slot_drop;
+  logic                      tbl_req_valid;
+  logic                      tbl_req_ready;
+  logic [SX_SLOT_W-1:0]      tbl_req_slot;
+  logic                      tbl_rsp_valid;
+  sx_cmd_entry_t             tbl_rsp;
+
+  // ADMIN AND MAILBOX
+  logic                      adm_done_valid;
+  logic                      adm_done_ready;
+  sx_slot_done_t             adm_done;
+  logic [1:0]                mbx_count;
+  logic [SX_SLOT_W-1:0]      mbx_slot;
+  logic [3:0]                mbx_rd_index;
+  logic [31:0]               mbx_rd_data;
+  logic                      mbx_pop;
+  logic                      mbx_answer_valid;
+  logic                      mbx_answer_ready;
+  sx_mbx_answer_t            mbx_answer;
+
+  // SEGMENTS
+  logic                      seg_req_valid;
+  logic                      seg_req_ready;
+  sx_seg_req_t               seg_req;
+  logic                      seg_valid;
+  logic                      seg_ready;
+  sx_seg_t                   seg;
+
+  // HOST READ SOURCES AND RETURNS
+  logic                      sqe_ar_valid;
+  logic                      sqe_ar_ready;
+  sx_host_ax_t               sqe_ar;
+  logic                      list_ar_valid;
+  logic                      list_ar_ready;
+  sx_host_ax_t               list_ar;
+  sx_host_r_t                host_r;
+  logic                      sqe_r_valid;
+  logic                      list_r_valid;
+  logic                      data_r_valid;
+
+  // HOST WRITE SOURCES
+  logic                      data_aw_valid;
+  logic                      data_aw_ready;
+  sx_host_ax_t               data_aw;
+  logic                      data_w_valid;
+  logic                      data_w_ready;
+  sx_host_w_t                data_w;
+  logic                      cqe_aw_valid;
+  logic                      cqe_aw_ready;
+  sx_host_ax_t               cqe_aw;
+  logic                      cqe_w_valid;
+  logic                      cqe_w_ready;
+  sx_host_w_t                cqe_w;
+  logic                      cqe_b_valid;
+  logic [1:0]                cqe_b_resp;
+  logic                      msix_aw_valid;
+  logic                      msix_aw_ready;
+  sx_host_ax_t               msix_aw;
+  logic                      msix_w_valid;
+  logic                      msix_w_ready;
+  sx_host_w_t                msix_w;
+  logic                      msix_b_valid;
+  logic [1:0]                msix_b_resp;
+
+  // DATA PIECES
+  logic                      wpiece_valid;
+  logic                      wpiece_ready;
+  sx_wpiece_t                wpiece;
+  logic                      wdone_valid;
+  sx_wpiece_done_t           wdone;
+  logic                      rpiece_valid;
+  logic                      rpiece_ready;
+  sx_rpiece_t                rpiece;
+  logic                      slot_err_valid;
+  sx_slot_err_t              slot_err;
+
+  // COMPLETION AND INTERRUPTS
+  logic                      credit_valid;
+  sx_credit_t                credit;
+  logic [SX_QID_W-1:0]       head_lookup_sqid;
+  logic [SX_QIDX_W-1:0]      head_lookup_head;
+  logic                      cpl_slot_free_valid;
+  logic [SX_SLOT_W-1:0]      cpl_slot_free;
+  logic                      posted_valid;
+  sx_cqe_posted_t            posted;
+  logic                      fire_valid;
+  logic [SX_VEC_W-1:0]       fire_vector;
+  logic                      msg_valid;
+  logic                      msg_ready;
+  sx_msix_msg_t              msg;
+
+  // REGISTERS
+  sx_regs #(
+      .CFG      (CFG),
+      .bar_req_t(bar_req_t),
+      .bar_rsp_t(bar_rsp_t),
+      .fw_req_t (fw_req_t),
+      .fw_rsp_t (fw_rsp_t),
+      .EventSources(EventSources)
+  ) u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .bar_req_i         (bar_req_i),
+      .bar_rsp_o         (bar_rsp_o),
+      .fw_req_i          (fw_req_i),
+      .fw_rsp_o          (fw_rsp_o),
+      .fw_irq_o          (fw_irq_o),
+      .pcie_i            (pcie_i),
+      .ctl_i             (ctl),
+      .csts_i            (csts),
+      .cc_o              (cc),
+      .fw_cfg_o          (fw_cfg),
+      .fw_enable_ack_o   (fw_enable_ack),
+      .admin_sq_cfg_o    (admin_sq_cfg),
+      .admin_cq_cfg_o    (admin_cq_cfg),
+      .sq_db_valid_o     (sq_db_valid),
+      .sq_db_o           (sq_db),
+      .cq_db_valid_o     (cq_db_valid),
+      .cq_db_o           (cq_db),
+      .ev_valid_i        (ev_valid),
+      .ev_i              (ev),
+      .mbx_count_i       (mbx_count),
+      .mbx_slot_i        (mbx_slot),
+      .mbx_rd_index_o    (mbx_rd_index),
+      .mbx_rd_data_i     (mbx_rd_data),
+      .mbx_pop_o         (mbx_pop),
+      .mbx_answer_valid_o(mbx_answer_valid),
+      .mbx_answer_ready_i(mbx_answer_ready),
+      .mbx_answer_o      (mbx_answer),
+      .fire_valid_i      (fire_valid),
+      .fire_vector_i     (fire_vector),
+      .msg_valid_o       (msg_valid),
+      .msg_ready_i       (msg_ready),
+      .msg_o             (msg),
+      .fatal_o           (fatal),
+      .idle_o            (unit_idle[0])
+  );
+
+  // CONTROLLER STATE
+  sx_ctl #(
+      .CFG      (CFG),
+      .IdleUnits(IdleUnits)
+  ) u_ctl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cc_i           (cc),
+      .pcie_i         (pcie_i),
+      .fw_enable_ack_i(fw_enable_ack),
+      .fatal_i        (fatal),
+      .unit_idle_i    (unit_idle),
+      .ctl_o          (ctl),
+      .csts_o         (csts),
+      .flr_done_o     (flr_done_o)
+  );
+
+  // SQ ARBITRATION
+  sx_arb #(
+      .CFG(CFG)
+  ) u_arb (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_i             (ctl),
+      .fw_cfg_i          (fw_cfg),
+      .pcie_i            (pcie_i),
+      .admin_sq_cfg_i    (admin_sq_cfg),
+      .admin_cq_cfg_i    (admin_cq_cfg),
+      .sq_cfg_valid_i    (sq_cfg_valid),
+      .sq_cfg_i          (sq_cfg),
+      .cq_cfg_valid_i    (cq_cfg_valid),
+      .cq_cfg_i          (cq_cfg),
+      .sq_db_valid_i     (sq_db_valid),
+      .sq_db_i           (sq_db),
+      .grant_valid_o     (grant_valid),
+      .grant_ready_i     (grant_ready),
+      .grant_o           (grant),
+      .tag_free_i        (tag_free),
+      .slot_free_i       (slot_free),
+      .sq_head_valid_i   (sq_head_valid),
+      .sq_head_i         (sq_head),
+      .credit_valid_i    (credit_valid),
+      .credit_i          (credit),
+      .mbx_room_free_i   (mbx_room_free),
+      .head_lookup_sqid_i(head_lookup_sqid),
+      .head_lookup_head_o(head_lookup_head),
+      .cq_lookup_sqid_i  (cq_lookup_sqid),
+      .cq_lookup_cqid_o  (cq_lookup_cqid),
+      .ev_valid_o        (ev_valid[EvArb]),
+      .ev_o              (ev[EvArb]),
+      .idle_o            (unit_idle[1])
+  );
+
+  // SQE FETCH
+  sx_sqf #(
+      .CFG(CFG)
+  ) u_sqf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctl_i           (ctl),
+      .grant_valid_i   (grant_valid),
+      .grant_ready_o   (grant_ready),
+      .grant_i         (grant),
+      .ar_valid_o      (sqe_ar_valid),
+      .ar_ready_i      (sqe_ar_ready),
+      .ar_o            (sqe_ar),
+      .r_valid_i       (sqe_r_valid),
+      .r_i             (host_r),
+      .sqe_valid_o     (sqe_valid),
+      .sqe_o           (sqe),
+      .tag_free_o      (tag_free),
+      .sq_head_valid_o (sq_head_valid),
+      .sq_head_o       (sq_head),
+      .cpl_free_valid_i(cpl_slot_free_valid),
+      .cpl_free_i      (cpl_slot_free),
+      .drop_valid_i    (slot_drop_valid),
+      .drop_i          (slot_drop),
+      .slot_free_o     (slot_free),
+      .ev_valid_o      (ev_valid[EvSqf]),
+      .ev_o            (ev[EvSqf]),
+      .idle_o          (unit_idle[2])
+  );
+
+  // PARSE AND DISPATCH
+  sx_cmd #(
+      .CFG      (CFG),
+      .ftl_cmd_t(ftl_cmd_t)
+  ) u_cmd (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_i             (ctl),
+      .fw_cfg_i          (fw_cfg),
+      .sqe_valid_i       (sqe_valid),
+      .sqe_i             (sqe),
+      .cq_lookup_sqid_o  (cq_lookup_sqid),
+      .cq_lookup_cqid_i  (cq_lookup_cqid),
+      .adm_sqe_valid_o   (adm_sqe_valid),
+      .adm_sqe_o         (adm_sqe),
+      .slot_info_valid_o (slot_info_valid),
+      .slot_info_o       (slot_info),
+      .local_done_valid_o(local_done_valid),
+      .local_done_ready_i(local_done_ready),
+      .local_done_o      (local_done),
+      .drop_valid_o      (slot_drop_valid),
+      .drop_o            (slot_drop),
+      .ftl_cmd_valid_o   (ftl_cmd_valid_o),
+      .ftl_cmd_ready_i   (ftl_cmd_ready_i),
+      .ftl_cmd_o         (ftl_cmd_o),
+      .tbl_req_valid_i   (tbl_req_valid),
+      .tbl_req_ready_o   (tbl_req_ready),
+      .tbl_req_slot_i    (tbl_req_slot),
+      .tbl_rsp_valid_o   (tbl_rsp_valid),
+      .tbl_rsp_o         (tbl_rsp),
+      .idle_o            (unit_idle[3])
+  );
+
+  // ADMIN QUEUE
+  sx_adm #(
+      .CFG(CFG)
+  ) u_adm (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_i             (ctl),
+      .sqe_valid_i       (adm_sqe_valid),
+      .sqe_i             (adm_sqe),
+      .sq_cfg_valid_o    (sq_cfg_valid),
+      .sq_cfg_o          (sq_cfg),
+      .cq_cfg_valid_o    (cq_cfg_valid),
+      .cq_cfg_o          (cq_cfg),
+      .done_valid_o      (adm_done_valid),
+      .done_ready_i      (adm_done_ready),
+      .done_o            (adm_done),
+      .mbx_room_free_o   (mbx_room_free),
+      .mbx_count_o       (mbx_count),
+      .mbx_slot_o        (mbx_slot),
+      .mbx_rd_index_i    (mbx_rd_index),
+      .mbx_rd_data_o     (mbx_rd_data),
+      .mbx_pop_i         (mbx_pop),
+      .mbx_answer_valid_i(mbx_answer_valid),
+      .mbx_answer_ready_o(mbx_answer_ready),
+      .mbx_answer_i      (mbx_answer),
+      .idle_o            (unit_idle[4])
+  );
+
+  // PRP AND SGL WALKER
+  sx_prp #(
+      .CFG(CFG)
+  ) u_prp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_i          (ctl),
+      .fw_cfg_i       (fw_cfg),
+      .seg_req_valid_i(seg_req_valid),
+      .seg_req_ready_o(seg_req_ready),
+      .seg_req_i      (seg_req),
+      .seg_valid_o    (seg_valid),
+      .seg_ready_i    (seg_ready),
+      .seg_o          (seg),
+      .tbl_req_valid_o(tbl_req_valid),
+      .tbl_req_ready_i(tbl_req_ready),
+      .tbl_req_slot_o (tbl_req_slot),
+      .tbl_rsp_valid_i(tbl_rsp_valid),
+      .tbl_rsp_i      (tbl_rsp),
+      .ar_valid_o     (list_ar_valid),
+      .ar_ready_i     (list_ar_ready),
+      .ar_o           (list_ar),
+      .r_valid_i      (list_r_valid),
+      .r_i            (host_r),
+      .idle_o         (unit_idle[5])
+  );
+
+  // TRANSFERS AND HOST MASTER
+  sx_dma #(
+      .CFG       (CFG),
+      .host_req_t(host_req_t),
+      .host_rsp_t(host_rsp_t),
+      .ftl_xfer_t(ftl_xfer_t),
+      .ftl_done_t(ftl_done_t)
+  ) u_dma (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctl_i           (ctl),
+      .pcie_i          (pcie_i),
+      .xfer_valid_i    (ftl_xfer_valid_i),
+      .xfer_ready_o    (ftl_xfer_ready_o),
+      .xfer_i          (ftl_xfer_i),
+      .done_valid_o    (ftl_done_valid_o),
+      .done_ready_i    (ftl_done_ready_i),
+      .done_o          (ftl_done_o),
+      .seg_req_valid_o (seg_req_valid),
+      .seg_req_ready_i (seg_req_ready),
+      .seg_req_o       (seg_req),
+      .seg_valid_i     (seg_valid),
+      .seg_ready_o     (seg_ready),
+      .seg_i           (seg),
+      .slot_err_valid_o(slot_err_valid),
+      .slot_err_o      (slot_err),
+      .wpiece_valid_o  (wpiece_valid),
+      .wpiece_ready_i  (wpiece_ready),
+      .wpiece_o        (wpiece),
+      .wdone_valid_i   (wdone_valid),
+      .wdone_i         (wdone),
+      .rpiece_valid_o  (rpiece_valid),
+      .rpiece_ready_i  (rpiece_ready),
+      .rpiece_o        (rpiece),
+      .host_req_o      (host_req_o),
+      .host_rsp_i      (host_rsp_i),
+      .sqe_ar_valid_i  (sqe_ar_valid),
+      .sqe_ar_ready_o  (sqe_ar_ready),
+      .sqe_ar_i        (sqe_ar),
+      .list_ar_valid_i (list_ar_valid),
+      .list_ar_ready_o (list_ar_ready),
+      .list_ar_i       (list_ar),
+      .r_o             (host_r),
+      .sqe_r_valid_o   (sqe_r_valid),
+      .list_r_valid_o  (list_r_valid),
+      .data_r_valid_o  (data_r_valid),
+      .data_aw_valid_i (data_aw_valid),
+      .data_aw_ready_o (data_aw_ready),
+      .data_aw_i       (data_aw),
+      .data_w_valid_i  (data_w_valid),
+      .data_w_ready_o  (data_w_ready),
+      .data_w_i        (data_w),
+      .cqe_aw_valid_i  (cqe_aw_valid),
+      .cqe_aw_ready_o  (cqe_aw_ready),
+      .cqe_aw_i        (cqe_aw),
+      .cqe_w_valid_i   (cqe_w_valid),
+      .cqe_w_ready_o   (cqe_w_ready),
+      .cqe_w_i         (cqe_w),
+      .cqe_b_valid_o   (cqe_b_valid),
+      .cqe_b_resp_o    (cqe_b_resp),
+      .msix_aw_valid_i (msix_aw_valid),
+      .msix_aw_ready_o (msix_aw_ready),
+      .msix_aw_i       (msix_aw),
+      .msix_w_valid_i  (msix_w_valid),
+      .msix_w_ready_o  (msix_w_ready),
+      .msix_w_i        (msix_w),
+      .msix_b_valid_o  (msix_b_valid),
+      .msix_b_resp_o   (msix_b_resp),
+      .ev_valid_o      (ev_valid[EvDma]),
+      .ev_o            (ev[EvDma]),
+      .idle_o          (unit_idle[6])
+  );
+
+  // REORDER BUFFER AND DATA SRAM
+  sx_buf #(
+      .CFG       (CFG),
+      .sram_req_t(sram_req_t),
+      .sram_rsp_t(sram_rsp_t)
+  ) u_buf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctl_i         (ctl),
+      .r_valid_i     (data_r_valid),
+      .r_i           (host_r),
+      .wpiece_valid_i(wpiece_valid),
+      .wpiece_ready_o(wpiece_ready),
+      .wpiece_i      (wpiece),
+      .wdone_valid_o (wdone_valid),
+      .wdone_o       (wdone),
+      .rpiece_valid_i(rpiece_valid),
+      .rpiece_ready_o(rpiece_ready),
+      .rpiece_i      (rpiece),
+      .aw_valid_o    (data_aw_valid),
+      .aw_ready_i    (data_aw_ready),
+      .aw_o          (data_aw),
+      .w_valid_o     (data_w_valid),
+      .w_ready_i     (data_w_ready),
+      .w_o           (data_w),
+      .sram_req_o    (sram_req_o),
+      .sram_rsp_i    (sram_rsp_i),
+      .idle_o        (unit_idle[7])
+  );
+
+  // COMPLETION
+  sx_cpl #(
+      .CFG      (CFG),
+      .ftl_cpl_t(ftl_cpl_t)
+  ) u_cpl (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_i             (ctl),
+      .admin_cq_cfg_i    (admin_cq_cfg),
+      .cq_cfg_valid_i    (cq_cfg_valid),
+      .cq_cfg_i          (cq_cfg),
+      .cq_db_valid_i     (cq_db_valid),
+      .cq_db_i           (cq_db),
+      .slot_info_valid_i (slot_info_valid),
+      .slot_info_i       (slot_info),
+      .ftl_cpl_valid_i   (ftl_cpl_valid_i),
+      .ftl_cpl_ready_o   (ftl_cpl_ready_o),
+      .ftl_cpl_i         (ftl_cpl_i),
+      .local_done_valid_i(local_done_valid),
+      .local_done_ready_o(local_done_ready),
+      .local_done_i      (local_done),
+      .adm_done_valid_i  (adm_done_valid),
+      .adm_done_ready_o  (adm_done_ready),
+      .adm_done_i        (adm_done),
+      .slot_err_valid_i  (slot_err_valid),
+      .slot_err_i        (slot_err),
+      .head_lookup_sqid_o(head_lookup_sqid),
+      .head_lookup_head_i(head_lookup_head),
+      .aw_valid_o        (cqe_aw_valid),
+      .aw_ready_i        (cqe_aw_ready),
+      .aw_o              (cqe_aw),
+      .w_valid_o         (cqe_w_valid),
+      .w_ready_i         (cqe_w_ready),
+      .w_o               (cqe_w),
+      .b_valid_i         (cqe_b_valid),
+      .b_resp_i          (cqe_b_resp),
+      .credit_valid_o    (credit_valid),
+      .credit_o          (credit),
+      .slot_free_valid_o (cpl_slot_free_valid),
+      .slot_free_o       (cpl_slot_free),
+      .posted_valid_o    (posted_valid),
+      .posted_o          (posted),
+      .ev_valid_o        (ev_valid[EvCpl]),
+      .ev_o              (ev[EvCpl]),
+      .idle_o            (unit_idle[8])
+  );
+
+  // INTERRUPTS
+  sx_irq #(
+      .CFG(CFG)
+  ) u_irq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctl_i         (ctl),
+      .fw_cfg_i      (fw_cfg),
+      .posted_valid_i(posted_valid),
+      .posted_i      (posted),
+      .fire_valid_o  (fire_valid),
+      .fire_vector_o (fire_vector),
+      .msg_valid_i   (msg_valid),
+      .msg_ready_o   (msg_ready),
+      .msg_i         (msg),
+      .aw_valid_o    (msix_aw_valid),
+      .aw_ready_i    (msix_aw_ready),
+      .aw_o          (msix_aw),
+      .w_valid_o     (msix_w_valid),
+      .w_ready_i     (msix_w_ready),
+      .w_o           (msix_w),
+      .b_valid_i     (msix_b_valid),
+      .b_resp_i      (msix_b_resp),
+      .ev_valid_o    (ev_valid[EvIrq]),
+      .ev_o          (ev[EvIrq]),
+      .idle_o        (unit_idle[9])
+  );
+
+`ifndef SYNTHESIS
+  // BUILD CONSISTENCY
+  initial begin
+    assert (CFG == SX_CFG)
+    else $fatal(1, "sx_nvme: CFG differs from the build configuration in sx_pkg");
+    assert ($bits(sx_host_w_t) == CFG.axi_data_width * 9 / 8 + 1)
+    else $fatal(1, "sx_nvme: host data width differs from CFG");
+  end
+`endif
+
+endmodule

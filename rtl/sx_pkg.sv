@@ -1,0 +1,636 @@
+// Configuration, NVMe encodings and interface types shared by every unit.
+package sx_pkg;
+
+  // CONFIGURATION
+  typedef struct packed {
+    int unsigned axi_data_width;  // host and data-SRAM masters
+    int unsigned io_queues;       // I/O queue pairs, admin pair extra
+    int unsigned slots;           // command slots
+    int unsigned rob_reads;       // reorder-buffer reads of 512 B
+    int unsigned fetch_tags;      // SQE fetch tags
+    bit          sgl_enable;
+    bit          hmb_enable;
+    int unsigned msix_vectors;
+    int unsigned queue_entries;   // MQES + 1
+    int unsigned namespaces;
+    int unsigned mdts_bytes;
+    int unsigned host_addr_bits;
+  } sx_cfg_t;
+
+  localparam sx_cfg_t SX_CFG_CLIENT = '{
+      axi_data_width: 256,
+      io_queues: 64,
+      slots: 256,
+      rob_reads: 32,
+      fetch_tags: 16,
+      sgl_enable: 1'b1,
+      hmb_enable: 1'b1,
+      msix_vectors: 65,
+      queue_entries: 4096,
+      namespaces: 4,
+      mdts_bytes: 262144,
+      host_addr_bits: 52
+  };
+
+  localparam sx_cfg_t SX_CFG_BOOT = '{
+      axi_data_width: 128,
+      io_queues: 8,
+      slots: 64,
+      rob_reads: 32,
+      fetch_tags: 16,
+      sgl_enable: 1'b0,
+      hmb_enable: 1'b0,
+      msix_vectors: 9,
+      queue_entries: 4096,
+      namespaces: 4,
+      mdts_bytes: 262144,
+      host_addr_bits: 52
+  };
+
+  // The file list of each build picks its configuration. Type widths below follow it, and
+  // sx_nvme checks that its CFG parameter agrees.
+`ifdef SX_BOOT
+  localparam sx_cfg_t SX_CFG = SX_CFG_BOOT;
+`else
+  localparam sx_cfg_t SX_CFG = SX_CFG_CLIENT;
+`endif
+
+  // DERIVED WIDTHS
+  localparam int unsigned SX_DW = SX_CFG.axi_data_width;
+  localparam int unsigned SX_STRB_W = SX_DW / 8;
+  localparam int unsigned SX_QUEUES = SX_CFG.io_queues + 1;
+  localparam int unsigned SX_QID_W = $clog2(SX_QUEUES);
+  localparam int unsigned SX_SLOT_W = $clog2(SX_CFG.slots);
+  localparam int unsigned SX_TAG_W = $clog2(SX_CFG.fetch_tags);
+  localparam int unsigned SX_ROB_W = $clog2(SX_CFG.rob_reads);
+  localparam int unsigned SX_VEC_W = $clog2(SX_CFG.msix_vectors);
+  localparam int unsigned SX_QIDX_W = $clog2(SX_CFG.queue_entries);
+  localparam int unsigned SX_NS_W = $clog2(SX_CFG.namespaces);
+  localparam int unsigned SX_HADDR_W = SX_CFG.host_addr_bits;
+  localparam int unsigned SX_XOFF_W = $clog2(SX_CFG.mdts_bytes);
+  localparam int unsigned SX_XLEN_W = SX_XOFF_W + 1;
+  localparam int unsigned SX_SQE_BEATS = 512 / SX_DW;
+  localparam int unsigned SX_SQE_BEAT_W = (SX_SQE_BEATS > 1) ? $clog2(SX_SQE_BEATS) : 1;
+  localparam int unsigned SX_LBA_W = 40;
+
+  // FIXED PORT WIDTHS
+  localparam int unsigned SX_BAR_ADDR_W = 16;
+  localparam int unsigned SX_BAR_ID_W = 8;
+  localparam int unsigned SX_HOST_ADDR_W = 64;
+  localparam int unsigned SX_HOST_ID_W = 6;
+  localparam int unsigned SX_SRAM_ADDR_W = 32;
+  localparam int unsigned SX_SRAM_ID_W = 4;
+  localparam int unsigned SX_FW_ADDR_W = 16;
+
+  // HOST READ ID CLASSES
+  localparam logic [SX_HOST_ID_W-1:0] SX_ID_DATA = 6'd0;  // 0 to 31, one per reorder slot
+  localparam logic [SX_HOST_ID_W-1:0] SX_ID_SQE = 6'd32;  // 32 to 47, one per fetch tag
+  localparam logic [SX_HOST_ID_W-1:0] SX_ID_LIST = 6'd48;  // 48 to 51, one per walker context
+  localparam logic [SX_HOST_ID_W-1:0] SX_ID_HMB = 6'd52;  // 52 and 53
+  localparam logic [SX_HOST_ID_W-1:0] SX_ID_WRITE = 6'd0;  // every host write
+
+  // BAR0 MAP
+  localparam logic [SX_BAR_ADDR_W-1:0] SX_REG_CAP = 16'h0000;
+  localparam logic [SX_BAR_ADDR_W-1:0] SX_REG_VS = 16'h0008;
+  localparam logic [SX_BAR_ADDR_W-1:0] SX_REG_INTMS = 16'h000C;
+  localparam logic [SX_BAR_ADDR_W-1:0] SX_REG_INTMC = 16'h0010;
+  localparam logic [SX_BAR_ADDR_W-1:0] SX_REG_CC = 16'h0014;
+  localparam logic [SX_BAR_ADDR_W-1:0] SX_REG_CSTS = 16'h001C;
+  localparam logic [SX_BAR_ADDR_W-1:0] SX_REG_AQA = 16'h0024;
+  localparam logic [SX_BAR_ADDR_W-1:0] SX_REG_ASQ = 16'h0028;
+  localparam logic [SX_BAR_ADDR_W-1:0] SX_REG_ACQ = 16'h0030;
+  localparam logic [SX_BAR_ADDR_W-1:0] SX_REG_DOORBELL = 16'h1000;
+  localparam logic [SX_BAR_ADDR_W-1:0] SX_REG_MSIX_TABLE = 16'h4000;
+  localparam logic [SX_BAR_ADDR_W-1:0] SX_REG_MSIX_PBA = 16'h6000;
+  localparam logic [31:0] SX_VS_VALUE = 32'h0001_0400;
+
+  // NVMe OPCODES
+  localparam logic [7:0] SX_ADM_DELETE_SQ = 8'h00;
+  localparam logic [7:0] SX_ADM_CREATE_SQ = 8'h01;
+  localparam logic [7:0] SX_ADM_GET_LOG_PAGE = 8'h02;
+  localparam logic [7:0] SX_ADM_DELETE_CQ = 8'h04;
+  localparam logic [7:0] SX_ADM_CREATE_CQ = 8'h05;
+  localparam logic [7:0] SX_ADM_IDENTIFY = 8'h06;
+  localparam logic [7:0] SX_ADM_ABORT = 8'h08;
+  localparam logic [7:0] SX_ADM_SET_FEATURES = 8'h09;
+  localparam logic [7:0] SX_ADM_GET_FEATURES = 8'h0A;
+  localparam logic [7:0] SX_ADM_ASYNC_EVENT = 8'h0C;
+  localparam logic [7:0] SX_NVM_FLUSH = 8'h00;
+  localparam logic [7:0] SX_NVM_WRITE = 8'h01;
+  localparam logic [7:0] SX_NVM_READ = 8'h02;
+  localparam logic [7:0] SX_NVM_WRITE_ZEROES = 8'h08;
+  localparam logic [7:0] SX_NVM_DSM = 8'h09;
+
+  // STATUS
+  typedef struct packed {
+    logic       dnr;
+    logic       more;
+    logic [1:0] crd;
+    logic [2:0] sct;
+    logic [7:0] sc;
+  } sx_status_t;  // CQE DW3 bits 31:17
+
+  localparam logic [2:0] SX_SCT_GENERIC = 3'd0;
+  localparam logic [2:0] SX_SCT_CMD_SPECIFIC = 3'd1;
+
+  localparam logic [7:0] SX_SC_SUCCESS = 8'h00;
+  localparam logic [7:0] SX_SC_INVALID_OPCODE = 8'h01;
+  localparam logic [7:0] SX_SC_INVALID_FIELD = 8'h02;
+  localparam logic [7:0] SX_SC_DATA_XFER_ERROR = 8'h04;
+  localparam logic [7:0] SX_SC_ABORT_REQUESTED = 8'h07;
+  localparam logic [7:0] SX_SC_ABORT_SQ_DELETED = 8'h08;
+  localparam logic [7:0] SX_SC_INVALID_NAMESPACE = 8'h0B;
+  localparam logic [7:0] SX_SC_INVALID_SGL_SEGMENT = 8'h0D;
+  localparam logic [7:0] SX_SC_INVALID_SGL_COUNT = 8'h0E;
+  localparam logic [7:0] SX_SC_SGL_LENGTH_INVALID = 8'h0F;
+  localparam logic [7:0] SX_SC_SGL_TYPE_INVALID = 8'h11;
+  localparam logic [7:0] SX_SC_PRP_OFFSET_INVALID = 8'h13;
+  localparam logic [7:0] SX_SC_LBA_OUT_OF_RANGE = 8'h80;
+
+  localparam logic [7:0] SX_SC_CQ_INVALID = 8'h00;  // command specific
+  localparam logic [7:0] SX_SC_INVALID_QID = 8'h01;
+  localparam logic [7:0] SX_SC_INVALID_QSIZE = 8'h02;
+  localparam logic [7:0] SX_SC_INVALID_VECTOR = 8'h08;
+  localparam logic [7:0] SX_SC_INVALID_QDELETE = 8'h0C;
+
+  function automatic sx_status_t sx_status(logic [2:0] sct, logic [7:0] sc, logic dnr);
+    sx_status_t status;
+    status = '0;
+    status.sct = sct;
+    status.sc = sc;
+    status.dnr = dnr;
+    return status;
+  endfunction
+
+  // CONTROLLER REGISTER FIELDS
+  typedef struct packed {
+    logic [7:0] reserved_31_24;
+    logic [3:0] iocqes;
+    logic [3:0] iosqes;
+    logic [1:0] shn;
+    logic [2:0] ams;
+    logic [3:0] mps;
+    logic [2:0] css;
+    logic [2:0] reserved_3_1;
+    logic       en;
+  } sx_cc_t;
+
+  typedef struct packed {
+    logic [25:0] reserved_31_6;
+    logic        pp;
+    logic        nssro;
+    logic [1:0]  shst;
+    logic        cfs;
+    logic        rdy;
+  } sx_csts_t;
+
+  localparam logic [1:0] SX_SHN_NONE = 2'b00;
+  localparam logic [1:0] SX_SHN_NORMAL = 2'b01;
+  localparam logic [1:0] SX_SHN_ABRUPT = 2'b10;
+  localparam logic [1:0] SX_SHST_NORMAL = 2'b00;
+  localparam logic [1:0] SX_SHST_OCCURRING = 2'b01;
+  localparam logic [1:0] SX_SHST_COMPLETE = 2'b10;
+
+  // BAR0 AXI4 SLAVE
+  typedef struct packed {
+    logic [SX_BAR_ID_W-1:0]   id;
+    logic [SX_BAR_ADDR_W-1:0] addr;
+    logic [7:0]               len;
+    logic [2:0]               size;
+    logic [1:0]               burst;
+  } sx_bar_ax_t;
+
+  typedef struct packed {
+    logic [63:0] data;
+    logic [7:0]  strb;
+    logic        last;
+  } sx_bar_w_t;
+
+  typedef struct packed {
+    logic [SX_BAR_ID_W-1:0] id;
+    logic [1:0]             resp;
+  } sx_bar_b_t;
+
+  typedef struct packed {
+    logic [SX_BAR_ID_W-1:0] id;
+    logic [63:0]            data;
+    logic [1:0]             resp;
+    logic                   last;
+  } sx_bar_r_t;
+
+  typedef struct packed {
+    sx_bar_ax_t aw;
+    logic       aw_valid;
+    sx_bar_w_t  w;
+    logic       w_valid;
+    logic       b_ready;
+    sx_bar_ax_t ar;
+    logic       ar_valid;
+    logic       r_ready;
+  } sx_bar_req_t;
+
+  typedef struct packed {
+    logic      aw_ready;
+    logic      w_ready;
+    sx_bar_b_t b;
+    logic      b_valid;
+    logic      ar_ready;
+    sx_bar_r_t r;
+    logic      r_valid;
+  } sx_bar_rsp_t;
+
+  // HOST AXI4 MASTER
+  typedef struct packed {
+    logic [SX_HOST_ID_W-1:0]   id;
+    logic [SX_HOST_ADDR_W-1:0] addr;
+    logic [7:0]                len;
+    logic [2:0]                size;
+    logic [1:0]                burst;
+  } sx_host_ax_t;
+
+  typedef struct packed {
+    logic [SX_DW-1:0]     data;
+    logic [SX_STRB_W-1:0] strb;
+    logic                 last;
+  } sx_host_w_t;
+
+  typedef struct packed {
+    logic [SX_HOST_ID_W-1:0] id;
+    logic [1:0]              resp;
+  } sx_host_b_t;
+
+  typedef struct packed {
+    logic [SX_HOST_ID_W-1:0] id;
+    logic [SX_DW-1:0]        data;
+    logic [1:0]              resp;
+    logic                    last;
+  } sx_host_r_t;
+
+  typedef struct packed {
+    sx_host_ax_t aw;
+    logic        aw_valid;
+    sx_host_w_t  w;
+    logic        w_valid;
+    logic        b_ready;
+    sx_host_ax_t ar;
+    logic        ar_valid;
+    logic        r_ready;
+  } sx_host_req_t;
+
+  typedef struct packed {
+    logic       aw_ready;
+    logic       w_ready;
+    sx_host_b_t b;
+    logic       b_valid;
+    logic       ar_ready;
+    sx_host_r_t r;
+    logic       r_valid;
+  } sx_host_rsp_t;
+
+  // DATA-SRAM AXI4 MASTER
+  typedef struct packed {
+    logic [SX_SRAM_ID_W-1:0]   id;
+    logic [SX_SRAM_ADDR_W-1:0] addr;
+    logic [7:0]                len;
+    logic [2:0]                size;
+    logic [1:0]                burst;
+  } sx_sram_ax_t;
+
+  typedef struct packed {
+    logic [SX_DW-1:0]     data;
+    logic [SX_STRB_W-1:0] strb;
+    logic                 last;
+  } sx_sram_w_t;
+
+  typedef struct packed {
+    logic [SX_SRAM_ID_W-1:0] id;
+    logic [1:0]              resp;
+  } sx_sram_b_t;
+
+  typedef struct packed {
+    logic [SX_SRAM_ID_W-1:0] id;
+    logic [SX_DW-1:0]        data;
+    logic [1:0]              resp;
+    logic                    last;
+  } sx_sram_r_t;
+
+  typedef struct packed {
+    sx_sram_ax_t aw;
+    logic        aw_valid;
+    sx_sram_w_t  w;
+    logic        w_valid;
+    logic        b_ready;
+    sx_sram_ax_t ar;
+    logic        ar_valid;
+    logic        r_ready;
+  } sx_sram_req_t;
+
+  typedef struct packed {
+    logic       aw_ready;
+    logic       w_ready;
+    sx_sram_b_t b;
+    logic       b_valid;
+    logic       ar_ready;
+    sx_sram_r_t r;
+    logic       r_valid;
+  } sx_sram_rsp_t;
+
+  // FIRMWARE AXI4-LITE SLAVE
+  typedef struct packed {
+    logic [SX_FW_ADDR_W-1:0] aw_addr;
+    logic                    aw_valid;
+    logic [31:0]             w_data;
+    logic [3:0]              w_strb;
+    logic                    w_valid;
+    logic                    b_ready;
+    logic [SX_FW_ADDR_W-1:0] ar_addr;
+    logic                    ar_valid;
+    logic                    r_ready;
+  } sx_fw_req_t;
+
+  typedef struct packed {
+    logic        aw_ready;
+    logic        w_ready;
+    logic [1:0]  b_resp;
+    logic        b_valid;
+    logic        ar_ready;
+    logic [31:0] r_data;
+    logic [1:0]  r_resp;
+    logic        r_valid;
+  } sx_fw_rsp_t;
+
+  // PCIE FUNCTION STATE
+  typedef struct packed {
+    logic       bus_master_en;
+    logic       msix_en;
+    logic       msix_fmask;
+    logic [2:0] mps;      // 128 << mps bytes
+    logic [2:0] mrrs;     // 128 << mrrs bytes
+    logic       flr_req;
+  } sx_pcie_t;
+
+  // FTL STREAMS
+  typedef enum logic [1:0] {
+    SX_FTL_CMD       = 2'd0,
+    SX_FTL_ABORT_CMD = 2'd1,
+    SX_FTL_ABORT_SQ  = 2'd2,
+    SX_FTL_ABORT_ALL = 2'd3
+  } sx_ftl_kind_e;
+
+  typedef struct packed {
+    sx_ftl_kind_e          kind;
+    logic [SX_SLOT_W-1:0]  slot;
+    logic [SX_QID_W-1:0]   sqid;
+    logic [15:0]           cid;
+    logic [7:0]            opcode;
+    logic [SX_NS_W-1:0]    ns;     // NSID - 1
+    logic [SX_LBA_W-1:0]   slba;
+    logic [15:0]           nlb;    // zero based; NR for dataset management
+    logic [2:0]            attr;   // {0, FUA, LR}, {DEAC, FUA, LR} or {AD, IDW, IDR}
+  } sx_ftl_cmd_t;
+
+  typedef struct packed {
+    logic [7:0]           tag;
+    logic [SX_SLOT_W-1:0] slot;
+    logic                 to_host;    // 1: data SRAM to host memory
+    logic                 hmb;        // host memory buffer access, slot unused
+    logic [31:0]          sram_addr;
+    logic [39:0]          offset;     // byte offset in the command data
+    logic [SX_XLEN_W-1:0] length;     // bytes, 1 to MDTS
+    logic [SX_XLEN_W-1:0] total;      // admin slots: data length of the command
+  } sx_ftl_xfer_t;
+
+  typedef enum logic [2:0] {
+    SX_XFER_OK        = 3'd0,
+    SX_XFER_HOST_ERR  = 3'd1,
+    SX_XFER_PTR_ERR   = 3'd2,
+    SX_XFER_ABORTED   = 3'd3,
+    SX_XFER_PROTOCOL  = 3'd4
+  } sx_xfer_status_e;
+
+  typedef struct packed {
+    logic [7:0]           tag;
+    logic [SX_SLOT_W-1:0] slot;
+    sx_xfer_status_e      status;
+  } sx_ftl_done_t;
+
+  typedef enum logic {
+    SX_CPL_SLOT  = 1'b0,
+    SX_CPL_ABORT = 1'b1
+  } sx_cpl_kind_e;
+
+  typedef struct packed {
+    sx_cpl_kind_e         kind;
+    logic [SX_SLOT_W-1:0] slot;
+    sx_status_t           status;
+    logic                 found;   // abort answer: the command was held
+  } sx_ftl_cpl_t;
+
+  // FIRMWARE CONFIGURATION
+  typedef struct packed {
+    logic                 active;
+    logic [3:0]           lbads;   // log2 of the LBA size minus 9
+    logic [SX_LBA_W-1:0]  nsze;
+  } sx_ns_t;
+
+  typedef struct packed {
+    sx_ns_t [SX_CFG.namespaces-1:0] ns;
+    logic [3:0]  mdts;          // largest transfer 4 KiB << mdts, 0 means the build limit
+    logic [7:0]  cap_to;        // CAP.TO, 500 ms units
+    logic [1:0]  cap_dstrd;     // doorbell stride 4 << dstrd bytes
+    logic [2:0]  arb_burst;     // 2^ab commands, 7 means no limit
+    logic [7:0]  wrr_high;
+    logic [7:0]  wrr_medium;
+    logic [7:0]  wrr_low;
+    logic        coal_enable;
+    logic [7:0]  coal_threshold;
+    logic [7:0]  coal_time;     // 100 us units
+    logic [15:0] coal_tick;     // clocks per 100 us tick
+  } sx_fw_cfg_t;
+
+  // FIRMWARE EVENTS
+  typedef enum logic [3:0] {
+    SX_EV_NONE         = 4'd0,
+    SX_EV_SQ_DOORBELL  = 4'd1,   // missing queue or value at or past the size
+    SX_EV_CQ_DOORBELL  = 4'd2,   // missing queue or head outside the posted range
+    SX_EV_SQE_FETCH    = 4'd3,   // host error on an SQE read
+    SX_EV_CQE_WRITE    = 4'd4,
+    SX_EV_MSIX_WRITE   = 4'd5,
+    SX_EV_FTL_PROTOCOL = 4'd6,
+    SX_EV_BAR_ACCESS   = 4'd7    // unsupported BAR0 access
+  } sx_event_e;
+
+  typedef struct packed {
+    sx_event_e           code;
+    logic [SX_QID_W-1:0] qid;
+    logic [15:0]         info;
+  } sx_event_t;
+
+  // QUEUE CONFIGURATION
+  typedef struct packed {
+    logic [SX_QID_W-1:0]       qid;
+    logic                      create;   // 0: delete
+    logic [SX_HADDR_W-1:12]    base;
+    logic [SX_QIDX_W-1:0]      size;     // entries minus one
+    logic [SX_QID_W-1:0]       cqid;     // SQ only
+    logic [1:0]                prio;     // SQ only
+    logic [SX_VEC_W-1:0]       vector;   // CQ only
+    logic                      ien;      // CQ only
+  } sx_qcfg_t;
+
+  typedef struct packed {
+    logic [SX_QID_W-1:0] qid;
+    logic [15:0]         value;
+  } sx_doorbell_t;
+
+  // CONTROLLER STATE TO THE UNITS
+  typedef struct packed {
+    logic start;   // pulse: load the admin queues from AQA, ASQ and ACQ
+    logic run;     // fetch, dispatch and post allowed
+    logic drain;   // drop unissued host requests, answer transfers as aborted
+    logic clear;   // pulse: clear queue, vector and mailbox state
+  } sx_ctl_t;
+
+  // SQE FETCH
+  typedef struct packed {
+    logic [SX_QID_W-1:0]   sqid;
+    logic [SX_HADDR_W-1:0] addr;    // first entry
+    logic [3:0]            count;   // 1 to 8 entries
+    logic [SX_QIDX_W-1:0]  index;   // ring index of the first entry
+  } sx_grant_t;
+
+  typedef struct packed {
+    logic [SX_DW-1:0]         data;
+    logic [SX_QID_W-1:0]      sqid;
+    logic [SX_TAG_W-1:0]      tag;
+    logic [SX_SLOT_W-1:0]     slot;
+    logic [SX_SQE_BEAT_W-1:0] beat;    // beat within the entry
+    logic                     error;   // host error on the fetch
+  } sx_sqe_beat_t;
+
+  typedef struct packed {
+    logic [SX_QID_W-1:0]  sqid;
+    logic [SX_QIDX_W-1:0] head;
+  } sx_sq_head_t;
+
+  // COMMAND TABLE
+  typedef enum logic [2:0] {
+    SX_OP_FLUSH = 3'd0,
+    SX_OP_WRITE = 3'd1,
+    SX_OP_READ  = 3'd2,
+    SX_OP_WZ    = 3'd3,
+    SX_OP_DSM   = 3'd4,
+    SX_OP_ADMIN = 3'd5
+  } sx_opclass_e;
+
+  // PRP: {PRP2[51:2], PRP1[51:2]}. SGL: {type[7:0], length[31:0], 8'b0, address[51:0]}.
+  localparam int unsigned SX_DPTR_W = 2 * (SX_HADDR_W - 2);
+
+  typedef struct packed {
+    logic [15:0]          cid;
+    logic [SX_QID_W-1:0]  sqid;
+    sx_opclass_e          opclass;
+    logic [1:0]           psdt;
+    logic [2:0]           attr;
+    logic [SX_NS_W-1:0]   ns;
+    logic [SX_LBA_W-1:0]  slba;
+    logic [15:0]          nlb;
+    logic [SX_DPTR_W-1:0] dptr;
+  } sx_cmd_entry_t;
+
+  // COMPLETION
+  typedef struct packed {
+    logic [SX_SLOT_W-1:0] slot;
+    logic [15:0]          cid;
+    logic [SX_QID_W-1:0]  sqid;
+    logic [SX_QID_W-1:0]  cqid;
+  } sx_slot_info_t;  // written once the entry is parsed
+
+  typedef struct packed {
+    logic [SX_SLOT_W-1:0] slot;
+    sx_status_t           status;
+    logic [31:0]          dw0;
+  } sx_slot_done_t;  // slot ready for its CQE
+
+  typedef enum logic [1:0] {
+    SX_SERR_NONE        = 2'd0,
+    SX_SERR_DATA        = 2'd1,   // Data Transfer Error
+    SX_SERR_PRP_OFFSET  = 2'd2,   // PRP Offset Invalid
+    SX_SERR_SGL         = 2'd3    // SGL descriptor fault, code in the report
+  } sx_slot_err_e;
+
+  typedef struct packed {
+    logic [SX_SLOT_W-1:0] slot;
+    sx_slot_err_e         kind;
+    logic [7:0]           sc;     // generic status code for SX_SERR_SGL
+  } sx_slot_err_t;  // sticky transfer fault, wins over the FTL status
+
+  typedef struct packed {
+    logic [SX_QID_W-1:0]  cqid;
+    logic [SX_QIDX_W:0]   count;   // entries freed by a head doorbell
+  } sx_credit_t;
+
+  typedef struct packed {
+    logic [SX_QID_W-1:0] cqid;
+    logic [SX_VEC_W-1:0] vector;
+    logic                ien;
+  } sx_cqe_posted_t;
+
+  typedef struct packed {
+    logic [63:0] addr;
+    logic [31:0] data;
+  } sx_msix_msg_t;
+
+  // PRP AND SGL SEGMENTS
+  typedef struct packed {
+    logic [3:0]           xid;      // requester context
+    logic [SX_SLOT_W-1:0] slot;
+    logic [SX_XOFF_W-1:0] offset;
+    logic [SX_XLEN_W-1:0] length;
+    logic [SX_XLEN_W-1:0] total;    // admin slots only
+  } sx_seg_req_t;
+
+  typedef struct packed {
+    logic [3:0]            xid;
+    logic [SX_HADDR_W-1:0] addr;
+    logic [12:0]           length;  // 1 to 4096, never crosses a 4 KiB page
+    logic                  last;    // last segment of the request
+    logic                  bucket;  // SGL bit bucket, no data moved
+    sx_slot_err_e          error;
+    logic [7:0]            sc;
+  } sx_seg_t;
+
+  // MAILBOX
+  typedef struct packed {
+    logic [SX_SLOT_W-1:0] slot;
+    sx_status_t           status;
+    logic [31:0]          dw0;
+  } sx_mbx_answer_t;
+
+  // DATA PIECES BETWEEN SX_DMA AND SX_BUF
+  localparam int unsigned SX_PIECE_LEN_W = 10;  // 1 to 512 bytes
+
+  typedef struct packed {
+    logic [SX_ROB_W-1:0]       rob;        // reorder slot, also the read ID
+    logic [SX_SRAM_ADDR_W-1:0] sram_addr;
+    logic [5:0]                host_lane;  // host address bits 5:0
+    logic [SX_PIECE_LEN_W-1:0] length;
+  } sx_wpiece_t;  // host memory to data SRAM
+
+  typedef struct packed {
+    logic [SX_ROB_W-1:0] rob;
+    logic                error;   // RRESP or SRAM BRESP error
+  } sx_wpiece_done_t;
+
+  typedef struct packed {
+    logic [SX_SRAM_ADDR_W-1:0] sram_addr;
+    logic [SX_HOST_ADDR_W-1:0] host_addr;
+    logic [SX_PIECE_LEN_W-1:0] length;
+  } sx_rpiece_t;  // data SRAM to host memory, one host write burst
+
+  // HELPERS
+  function automatic int unsigned sx_pcie_size(logic [2:0] code);
+    return 128 << code;
+  endfunction
+
+endpackage

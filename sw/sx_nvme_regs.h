@@ -1,0 +1,118 @@
+/* Register offsets and fields of the Sanxenxo-NVMe controller. */
+#ifndef SX_NVME_REGS_H
+#define SX_NVME_REGS_H
+
+/* BAR0 */
+#define SX_BAR_CAP            0x0000u
+#define SX_BAR_VS             0x0008u
+#define SX_BAR_INTMS          0x000Cu
+#define SX_BAR_INTMC          0x0010u
+#define SX_BAR_CC             0x0014u
+#define SX_BAR_CSTS           0x001Cu
+#define SX_BAR_AQA            0x0024u
+#define SX_BAR_ASQ            0x0028u
+#define SX_BAR_ACQ            0x0030u
+#define SX_BAR_DOORBELL       0x1000u
+#define SX_BAR_MSIX_TABLE     0x4000u
+#define SX_BAR_MSIX_PBA       0x6000u
+
+#define SX_BAR_SQ_TAIL(q, dstrd) (SX_BAR_DOORBELL + ((2u * (q)) << (2u + (dstrd))))
+#define SX_BAR_CQ_HEAD(q, dstrd) (SX_BAR_DOORBELL + ((2u * (q) + 1u) << (2u + (dstrd))))
+#define SX_BAR_MSIX_ENTRY(v)     (SX_BAR_MSIX_TABLE + 16u * (v))
+
+/* CAP */
+#define SX_CAP_MQES_MASK      0xFFFFull
+#define SX_CAP_CQR            (1ull << 16)
+#define SX_CAP_AMS_SHIFT      17
+#define SX_CAP_TO_SHIFT       24
+#define SX_CAP_DSTRD_SHIFT    32
+#define SX_CAP_CSS_NVM        (1ull << 37)
+#define SX_CAP_MPSMIN_SHIFT   48
+#define SX_CAP_MPSMAX_SHIFT   52
+
+/* CC */
+#define SX_CC_EN              (1u << 0)
+#define SX_CC_CSS_SHIFT       4
+#define SX_CC_MPS_SHIFT       7
+#define SX_CC_AMS_SHIFT       11
+#define SX_CC_SHN_SHIFT       14
+#define SX_CC_SHN_MASK        (3u << SX_CC_SHN_SHIFT)
+#define SX_CC_IOSQES_SHIFT    16
+#define SX_CC_IOCQES_SHIFT    20
+
+/* CSTS */
+#define SX_CSTS_RDY           (1u << 0)
+#define SX_CSTS_CFS           (1u << 1)
+#define SX_CSTS_SHST_SHIFT    2
+#define SX_CSTS_SHST_MASK     (3u << SX_CSTS_SHST_SHIFT)
+
+/* AQA */
+#define SX_AQA_ASQS_SHIFT     0
+#define SX_AQA_ACQS_SHIFT     16
+
+/* MSI-X table entry */
+#define SX_MSIX_ADDR_LO       0x0u
+#define SX_MSIX_ADDR_HI       0x4u
+#define SX_MSIX_DATA          0x8u
+#define SX_MSIX_CTRL          0xCu
+#define SX_MSIX_CTRL_MASK     (1u << 0)
+
+/* Firmware AXI4-Lite registers */
+#define SX_FW_STATUS          0x000u
+#define SX_FW_IRQ_EN          0x004u
+#define SX_FW_CTRL            0x008u
+#define SX_FW_CC              0x00Cu
+#define SX_FW_EVENT           0x010u
+#define SX_FW_EVENT_LOST      0x014u
+#define SX_FW_MBX_HEAD        0x020u
+#define SX_FW_MBX_POP         0x024u
+#define SX_FW_MBX_DW0         0x028u
+#define SX_FW_MBX_ANSWER      0x02Cu
+#define SX_FW_MBX_SQE(dword)  (0x040u + 4u * (dword))
+#define SX_FW_CFG_CAP         0x100u
+#define SX_FW_CFG_MDTS        0x104u
+#define SX_FW_CFG_ARB         0x108u
+#define SX_FW_CFG_COAL        0x10Cu
+#define SX_FW_CFG_TICK        0x110u
+#define SX_FW_NS_SIZE_LO(n)   (0x200u + 16u * (n))
+#define SX_FW_NS_SIZE_HI(n)   (0x204u + 16u * (n))
+#define SX_FW_NS_FORMAT(n)    (0x208u + 16u * (n))
+
+/* FW_STATUS */
+#define SX_FW_STATUS_EVENT    (1u << 0)
+#define SX_FW_STATUS_MBX      (1u << 1)
+#define SX_FW_STATUS_ENABLE   (1u << 2)
+#define SX_FW_STATUS_SHUTDOWN (1u << 3)
+#define SX_FW_STATUS_MBX_COUNT_SHIFT 4
+
+/* FW_CTRL */
+#define SX_FW_CTRL_ENABLE_ACK (1u << 0)
+
+/* FW_EVENT */
+#define SX_FW_EVENT_VALID     (1u << 31)
+#define SX_FW_EVENT_CODE(r)   (((r) >> 24) & 0xFu)
+#define SX_FW_EVENT_QID(r)    (((r) >> 16) & 0x7Fu)
+#define SX_FW_EVENT_INFO(r)   ((r) & 0xFFFFu)
+
+#define SX_EVENT_SQ_DOORBELL  1u
+#define SX_EVENT_CQ_DOORBELL  2u
+#define SX_EVENT_SQE_FETCH    3u
+#define SX_EVENT_CQE_WRITE    4u
+#define SX_EVENT_MSIX_WRITE   5u
+#define SX_EVENT_FTL_PROTOCOL 6u
+#define SX_EVENT_BAR_ACCESS   7u
+
+/* MBX_HEAD and MBX_ANSWER */
+#define SX_FW_MBX_HEAD_VALID  (1u << 31)
+#define SX_FW_MBX_SLOT(r)     (((r) >> 16) & 0xFFu)
+#define SX_FW_MBX_COUNT(r)    ((r) & 0x3u)
+#define SX_FW_MBX_ANSWER_VALUE(slot, status) ((((slot) & 0xFFu) << 16) | ((status) & 0x7FFFu))
+
+/* Completion status as CQE bits 31:17 */
+#define SX_STATUS(sct, sc, dnr) ((((dnr) & 1u) << 14) | (((sct) & 7u) << 8) | ((sc) & 0xFFu))
+
+/* NS_FORMAT */
+#define SX_FW_NS_ACTIVE       (1u << 0)
+#define SX_FW_NS_LBADS_SHIFT  4
+
+#endif

@@ -1,0 +1,39 @@
+SX_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SX_BUILD ?= client
+SX_LIST := $(SX_ROOT)/rtl/sx_nvme_$(SX_BUILD).f
+
+# DESIGN
+export PLATFORM = asap7
+export DESIGN_NAME = sx_nvme
+export DESIGN_NICKNAME = sx_nvme_$(SX_BUILD)
+export VERILOG_FILES = $(addprefix $(SX_ROOT)/,$(shell grep -v -e '^+' -e '^//' $(SX_LIST)))
+export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(shell grep '^+define+' $(SX_LIST)))
+export SDC_FILE = $(SX_ROOT)/syn/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+# Adders go through the generic mapping, not the platform full-adder cells
+export ADDER_MAP_FILE :=
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# Every shape that rtl/common/sx_ram_1p.sv and sx_ram_1r1w.sv can pick.
+SX_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
+  fakeram7_256x34 fakeram7_256x32 fakeram7_128x64 fakeram7_2048x39 fakeram_512x8 \
+  fakeram7_64x28 fakeram_32x46 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(SX_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
