@@ -1,0 +1,776 @@
+// Unit testbench for sx_buf with byte-level models of host memory and data SRAM.
+module tb_buf;
+  import sx_pkg::*;
+
+  localparam int unsigned Bytes = SX_STRB_W;
+  localparam int unsigned Robs = SX_CFG.rob_reads;
+  localparam int unsigned RobBeats = 512 / Bytes;
+  localparam int unsigned SizeCode = $clog2(Bytes);
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned SramBytes = 1 << 20;
+  localparam int unsigned ReadRegion = 32'h8_0000;
+  localparam real DrainTarget = 0.74;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  sx_ctl_t ctl;
+  logic r_valid;
+  sx_host_r_t r;
+  logic wpiece_valid;
+  logic wpiece_ready;
+  sx_wpiece_t wpiece;
+  logic wdone_valid;
+  sx_wpiece_done_t wdone;
+  logic rpiece_valid;
+  logic rpiece_ready;
+  sx_rpiece_t rpiece;
+  logic host_aw_valid;
+  logic host_aw_ready;
+  sx_host_ax_t host_aw;
+  logic host_w_valid;
+  logic host_w_ready;
+  sx_host_w_t host_w;
+  sx_sram_req_t sram_req;
+  sx_sram_rsp_t sram_rsp;
+  logic idle;
+
+  sx_buf #(
+      .CFG       (SX_CFG),
+      .sram_req_t(sx_sram_req_t),
+      .sram_rsp_t(sx_sram_rsp_t)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctl_i         (ctl),
+      .r_valid_i     (r_valid),
+      .r_i           (r),
+      .wpiece_valid_i(wpiece_valid),
+      .wpiece_ready_o(wpiece_ready),
+      .wpiece_i      (wpiece),
+      .wdone_valid_o (wdone_valid),
+      .wdone_o       (wdone),
+      .rpiece_valid_i(rpiece_valid),
+      .rpiece_ready_o(rpiece_ready),
+      .rpiece_i      (rpiece),
+      .aw_valid_o    (host_aw_valid),
+      .aw_ready_i    (host_aw_ready),
+      .aw_o          (host_aw),
+      .w_valid_o     (host_w_valid),
+      .w_ready_i     (host_w_ready),
+      .w_o           (host_w),
+      .sram_req_o    (sram_req),
+      .sram_rsp_i    (sram_rsp),
+      .idle_o        (idle)
+  );
+
+  function automatic int rnd(input int n);
+    return (n <= 1) ? 0 : int'($urandom % n);
+  endfunction
+
+  function automatic int beats_of(input int lane, input int length);
+    return (lane % Bytes + length + Bytes - 1) / Bytes;
+  endfunction
+
+  task automatic fail(input string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // KNOBS
+  int r_rate = 70;  // percent of cycles with a host read beat
+  int sram_stall = 30;  // percent of cycles with a data-SRAM ready low
+  int host_stall = 30;  // percent of cycles with a host AW or W ready low
+  int read_error_rate = 0;  // percent of pieces with an RRESP error
+  int write_error_rate = 0;  // percent of SRAM writes answered SLVERR
+  bit measure = 1'b0;
+
+  // DATA SRAM MODEL
+  logic [7:0] sram_mem[SramBytes];
+  logic aw_ready;
+  logic w_ready;
+  logic b_valid;
+  logic [1:0] b_resp;
+  logic ar_ready;
+  logic rd_valid;
+  sx_sram_r_t rd_beat;
+
+  always_comb begin
+    sram_rsp = '0;
+    sram_rsp.aw_ready = aw_ready;
+    sram_rsp.w_ready = w_ready;
+    sram_rsp.b_valid = b_valid;
+    sram_rsp.b.resp = b_resp;
+    sram_rsp.ar_ready = ar_ready;
+    sram_rsp.r_valid = rd_valid;
+    sram_rsp.r = rd_beat;
+  end
+
+  // HOST TO SRAM MODEL
+  typedef struct {
+    int host_lane;  // 0 to 63
+    int sram_lane;
+    int length;
+  } wspec_t;
+
+  wspec_t wspecs[$];
+
+  typedef enum int {
+    RobFree,
+    RobOffered,
+    RobReading,
+    RobDraining
+  } rob_state_e;
+
+  rob_state_e rob_state[Robs];
+  int rob_lane[Robs];
+  int rob_length[Robs];
+  int rob_sent[Robs];
+  int rob_error_beat[Robs];
+  int rob_start[Robs];
+  longint rob_free_at[Robs];
+  logic [31:0] rob_sram[Robs];
+  logic [7:0] rob_data[Robs][512];
+  int completed[$];  // slots in rlast order, which is the drain order
+  int aw_index = 0;
+  int w_index = 0;
+  int w_beat = 0;
+  int w_bytes = 0;
+  int write_busy = 0;
+  int pieces_written = 0;
+  int write_errors_seen = 0;
+
+  typedef struct {
+    int rob;
+    logic [1:0] resp;
+    longint at;
+  } bresp_t;
+
+  bresp_t bqueue[$];
+
+  typedef struct {
+    int rob;
+    bit error;
+  } wdone_exp_t;
+
+  wdone_exp_t wdone_expected[$];
+
+  // Piece offer
+  int offered_rob;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wpiece_valid <= 1'b0;
+      for (int i = 0; i < int'(Robs); i++) begin
+        rob_state[i]   = RobFree;
+        rob_free_at[i] = 0;
+      end
+    end else begin
+      if (wpiece_valid && wpiece_ready) begin
+        rob_state[offered_rob] = RobReading;
+        rob_start[offered_rob] = int'(cycle) + ((r_rate >= 100) ? 0 : rnd(20));
+      end
+      if (!wpiece_valid || wpiece_ready) begin
+        int free[$];
+        free.delete();
+        wpiece_valid <= 1'b0;
+        for (int i = 0; i < int'(Robs); i++) begin
+          if (rob_state[i] == RobFree && rob_free_at[i] <= cycle) free.push_back(i);
+        end
+        if (wspecs.size() > 0 && free.size() > 0 && rnd(100) < 80) begin
+          wspec_t spec;
+          int rob;
+          int room;
+          spec = wspecs.pop_front();
+          rob = free[rnd(free.size())];
+          room = (1024 - spec.length - spec.sram_lane) / int'(Bytes);
+          rob_state[rob] = RobOffered;
+          rob_lane[rob] = spec.host_lane;
+          rob_length[rob] = spec.length;
+          rob_sent[rob] = 0;
+          rob_sram[rob] =
+              32'(rnd(8) * 32768 + rob * 1024 + spec.sram_lane + int'(Bytes) * rnd(room + 1));
+          rob_error_beat[rob] = (rnd(100) < read_error_rate) ?
+              rnd(beats_of(spec.host_lane, spec.length)) : -1;
+          for (int i = 0; i < 512; i++) rob_data[rob][i] = 8'($urandom);
+          offered_rob <= rob;
+          wpiece_valid <= 1'b1;
+          wpiece.rob <= SX_ROB_W'(rob);
+          wpiece.sram_addr <= rob_sram[rob];
+          wpiece.host_lane <= 6'(spec.host_lane);
+          wpiece.length <= SX_PIECE_LEN_W'(spec.length);
+        end
+      end
+    end
+  end
+
+  // Host read beats, interleaved across slots
+  int   r_beats_sent = 0;
+  int   conflict_cycles = 0;
+  int   conflict_w_beats = 0;
+  int   drain_pending = 0;
+  logic r_first;
+
+  // A slot counts as open from the cycle its first beat reaches the unit.
+  always @(posedge clk) begin
+    if (rst_n && r_valid && r_first) write_busy++;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid <= 1'b0;
+      r <= '0;
+    end else begin
+      r_valid <= 1'b0;
+      if (rnd(100) < r_rate) begin
+        int ready[$];
+        ready.delete();
+        for (int i = 0; i < int'(Robs); i++) begin
+          if (rob_state[i] == RobReading && longint'(rob_start[i]) <= cycle && rob_sent[i] < beats_of(
+                  rob_lane[i], rob_length[i]
+              ))
+            ready.push_back(i);
+        end
+        if (ready.size() > 0) begin
+          int rob;
+          int beat;
+          int beats;
+          sx_host_r_t next;
+          rob = ready[rnd(ready.size())];
+          beat = rob_sent[rob];
+          beats = beats_of(rob_lane[rob], rob_length[rob]);
+          next = '0;
+          next.id = SX_ID_DATA + 6'(rob);
+          for (int j = 0; j < int'(Bytes); j++) begin
+            int index;
+            index = beat * int'(Bytes) + j - rob_lane[rob] % int'(Bytes);
+            next.data[j*8+:8] = (index >= 0 && index < rob_length[rob]) ?
+                rob_data[rob][index] : 8'($urandom);
+          end
+          next.resp = (beat == rob_error_beat[rob]) ? 2'b10 : 2'b00;
+          next.last = beat == beats - 1;
+          r <= next;
+          r_valid <= 1'b1;
+          r_beats_sent++;
+          r_first <= beat == 0;
+          rob_sent[rob]++;
+          if (next.last) begin
+            rob_state[rob] = RobDraining;
+            completed.push_back(rob);
+            drain_pending++;
+          end
+        end
+      end
+    end
+  end
+
+  // SRAM write slave
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ready <= 1'b0;
+      w_ready  <= 1'b0;
+      b_valid  <= 1'b0;
+      b_resp   <= '0;
+    end else begin
+      // AW
+      if (sram_req.aw_valid && sram_rsp.aw_ready) begin
+        int rob;
+        int beats;
+        if (aw_index >= completed.size()) begin
+          fail("SRAM AW with no completed piece");
+        end else begin
+          rob   = completed[aw_index];
+          beats = beats_of(rob_sram[rob], rob_length[rob]);
+          if (sram_req.aw.addr != (rob_sram[rob] & ~32'(Bytes - 1)) ||
+              int'(sram_req.aw.len) != beats - 1 || sram_req.aw.size != 3'(SizeCode) ||
+              sram_req.aw.burst != 2'b01)
+            fail($sformatf(
+                 "SRAM AW %h len %0d for slot %0d, expected %h len %0d",
+                 sram_req.aw.addr,
+                 sram_req.aw.len,
+                 rob,
+                 rob_sram[rob],
+                 beats - 1
+                 ));
+          if (int'(sram_req.aw.addr[11:0]) + beats * int'(Bytes) > 4096)
+            fail("SRAM AW crosses 4 KiB");
+        end
+        aw_index++;
+      end
+      aw_ready <= rnd(100) >= sram_stall;
+
+      // W
+      if (sram_req.w_valid && sram_rsp.w_ready) begin
+        int rob;
+        int beats;
+        logic [31:0] base;
+        rob   = completed[w_index];
+        beats = beats_of(rob_sram[rob], rob_length[rob]);
+        base  = (rob_sram[rob] & ~32'(Bytes - 1)) + 32'(w_beat * int'(Bytes));
+        for (int j = 0; j < int'(Bytes); j++) begin
+          if (sram_req.w.strb[j]) begin
+            int index;
+            index = int'(base) + j - int'(rob_sram[rob]);
+            if (index < 0 || index >= rob_length[rob]) begin
+              fail($sformatf("SRAM strobe outside piece, slot %0d beat %0d lane %0d", rob, w_beat, j
+                   ));
+            end else begin
+              w_bytes++;
+              sram_mem[base+32'(j)] = sram_req.w.data[j*8+:8];
+            end
+          end
+        end
+        if (sram_req.w.last != (w_beat == beats - 1))
+          fail($sformatf("SRAM W last wrong on beat %0d of %0d", w_beat, beats));
+        if (measure && r_valid && drain_pending > 0) conflict_w_beats++;
+        if (w_beat == beats - 1 || sram_req.w.last) begin
+          if (w_bytes != rob_length[rob])
+            fail($sformatf("slot %0d wrote %0d bytes, expected %0d", rob, w_bytes, rob_length[rob]
+                 ));
+          bqueue.push_back('{rob, (rnd(100) < write_error_rate) ? 2'b10 : 2'b00,
+                           cycle + longint'(rnd(6))});
+          w_index++;
+          w_beat  = 0;
+          w_bytes = 0;
+          drain_pending--;
+        end else begin
+          w_beat++;
+        end
+      end
+      // A W beat is taken only once its AW has been, which a slave may do.
+      w_ready <= aw_index > w_index && rnd(100) >= sram_stall;
+
+      // B
+      if (sram_rsp.b_valid && sram_req.b_ready) begin
+        bresp_t done;
+        done = bqueue.pop_front();
+        wdone_expected.push_back('{done.rob, rob_error_beat[done.rob] >= 0 || done.resp != 0});
+      end
+      if (!sram_rsp.b_valid || sram_req.b_ready) begin
+        b_valid <= 1'b0;
+        if (bqueue.size() > 0 && bqueue[0].at <= cycle && rnd(100) >= sram_stall) begin
+          b_valid <= 1'b1;
+          b_resp  <= bqueue[0].resp;
+        end
+      end
+    end
+  end
+
+  // Throughput window
+  always @(posedge clk) begin
+    if (rst_n && measure && r_valid && drain_pending > 0) conflict_cycles++;
+  end
+
+  // Write answers
+  always @(posedge clk) begin
+    if (rst_n && wdone_valid) begin
+      if (wdone_expected.size() == 0) begin
+        fail("wdone with no write response");
+      end else begin
+        wdone_exp_t expected;
+        int rob;
+        expected = wdone_expected.pop_front();
+        rob = expected.rob;
+        if (int'(wdone.rob) != rob || wdone.error != expected.error)
+          fail($sformatf(
+               "wdone slot %0d error %0d, expected slot %0d error %0d",
+               wdone.rob,
+               wdone.error,
+               rob,
+               expected.error
+               ));
+        for (int i = 0; i < rob_length[rob]; i++) begin
+          if (sram_mem[rob_sram[rob]+32'(i)] !== rob_data[rob][i]) begin
+            fail($sformatf(
+                 "SRAM byte %0d of slot %0d lane pair %0d/%0d length %0d",
+                 i,
+                 rob,
+                 rob_lane[rob] % int'(Bytes),
+                 rob_sram[rob] % Bytes,
+                 rob_length[rob]
+                 ));
+            break;
+          end
+        end
+        if (expected.error) write_errors_seen++;
+        rob_state[rob]   = RobFree;
+        rob_free_at[rob] = cycle + longint'(rnd(8));
+        write_busy--;
+        pieces_written++;
+      end
+    end
+  end
+
+  // SRAM TO HOST MODEL
+  typedef struct {
+    logic [31:0] sram;
+    logic [63:0] host;
+    int length;
+  } rspec_t;
+
+  rspec_t rspecs[$];
+  rspec_t rsent[$];
+  rspec_t rwriting[$];
+  int host_beat = 0;
+  int host_bytes = 0;
+  int pieces_sent = 0;
+  int stage_busy = 0;
+  int host_w_beats = 0;
+  int refused_cycles = 0;
+
+  typedef struct {
+    logic [31:0] addr;
+    int beats;
+  } ar_t;
+
+  ar_t ar_queue[$];
+  int r_beat = 0;
+
+  // Piece offer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rpiece_valid <= 1'b0;
+    end else begin
+      if (rpiece_valid && ctl.drain) refused_cycles++;
+      if (rpiece_valid && rpiece_ready) begin
+        if (ctl.drain) fail("rpiece accepted during drain");
+        rsent.push_back(rspecs.pop_front());
+        stage_busy++;
+      end
+      if (!rpiece_valid || rpiece_ready) begin
+        rpiece_valid <= 1'b0;
+      end
+      if ((!rpiece_valid || rpiece_ready) && rspecs.size() > 0 && rnd(100) < 80) begin
+        rpiece_valid <= 1'b1;
+        rpiece.sram_addr <= rspecs[0].sram;
+        rpiece.host_addr <= rspecs[0].host;
+        rpiece.length <= SX_PIECE_LEN_W'(rspecs[0].length);
+      end
+    end
+  end
+
+  // SRAM read slave
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_ready <= 1'b0;
+      rd_valid <= 1'b0;
+      rd_beat  <= '0;
+    end else begin
+      if (sram_req.ar_valid && sram_rsp.ar_ready) begin
+        int beats;
+        beats = int'(sram_req.ar.len) + 1;
+        if (sram_req.ar.size != 3'(SizeCode) || sram_req.ar.burst != 2'b01 ||
+            sram_req.ar.addr % Bytes != 0)
+          fail("SRAM AR size, burst or alignment wrong");
+        if (int'(sram_req.ar.addr[11:0]) + beats * int'(Bytes) > 4096)
+          fail("SRAM AR crosses 4 KiB");
+        ar_queue.push_back('{sram_req.ar.addr, beats});
+      end
+      ar_ready <= rnd(100) >= sram_stall;
+
+      if (sram_rsp.r_valid && sram_req.r_ready) begin
+        if (r_beat == ar_queue[0].beats - 1) begin
+          void'(ar_queue.pop_front());
+          r_beat = 0;
+        end else begin
+          r_beat++;
+        end
+      end
+      if (!sram_rsp.r_valid || sram_req.r_ready) begin
+        rd_valid <= 1'b0;
+        if (ar_queue.size() > 0 && rnd(100) >= sram_stall) begin
+          sx_sram_r_t next;
+          next = '0;
+          for (int j = 0; j < int'(Bytes); j++) begin
+            next.data[j*8+:8] = sram_mem[ar_queue[0].addr+32'(r_beat*int'(Bytes)+j)];
+          end
+          next.last = r_beat == ar_queue[0].beats - 1;
+          rd_beat  <= next;
+          rd_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Host write sink
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_aw_ready <= 1'b0;
+      host_w_ready  <= 1'b0;
+    end else begin
+      if (host_aw_valid && host_aw_ready) begin
+        rspec_t spec;
+        int beats;
+        if (rsent.size() == 0) begin
+          fail("host AW with no piece");
+        end else begin
+          spec  = rsent.pop_front();
+          beats = beats_of(int'(spec.host[5:0]), spec.length);
+          if (host_aw.id != SX_ID_WRITE || host_aw.addr != (spec.host & ~64'(Bytes - 1)) ||
+              int'(host_aw.len) != beats - 1 || host_aw.size != 3'(SizeCode) ||
+              host_aw.burst != 2'b01)
+            fail($sformatf(
+                 "host AW %h len %0d, expected %h len %0d",
+                 host_aw.addr,
+                 host_aw.len,
+                 spec.host,
+                 beats - 1
+                 ));
+          rwriting.push_back(spec);
+        end
+      end
+      host_aw_ready <= rnd(100) >= host_stall;
+
+      if (host_w_valid && host_w_ready) begin
+        rspec_t spec;
+        int beats;
+        logic [63:0] base;
+        spec  = rwriting[0];
+        beats = beats_of(int'(spec.host[5:0]), spec.length);
+        base  = (spec.host & ~64'(Bytes - 1)) + 64'(host_beat * int'(Bytes));
+        host_w_beats++;
+        for (int j = 0; j < int'(Bytes); j++) begin
+          if (host_w.strb[j]) begin
+            longint index;
+            index = longint'(base) + longint'(j) - longint'(spec.host);
+            if (index < 0 || index >= longint'(spec.length)) begin
+              fail($sformatf("host strobe outside piece, beat %0d lane %0d", host_beat, j));
+            end else begin
+              host_bytes++;
+              if (host_w.data[j*8+:8] !== sram_mem[spec.sram+32'(index)])
+                fail($sformatf(
+                     "host byte %0d of piece sram %h host %h length %0d",
+                     index,
+                     spec.sram,
+                     spec.host,
+                     spec.length
+                     ));
+            end
+          end
+        end
+        if (host_w.last != (host_beat == beats - 1))
+          fail($sformatf("host W last wrong on beat %0d of %0d", host_beat, beats));
+        if (host_beat == beats - 1 || host_w.last) begin
+          if (host_bytes != spec.length)
+            fail($sformatf("host piece wrote %0d bytes, expected %0d", host_bytes, spec.length));
+          void'(rwriting.pop_front());
+          host_beat  = 0;
+          host_bytes = 0;
+          pieces_sent++;
+          stage_busy--;
+        end else begin
+          host_beat++;
+        end
+      end
+      // The write mux takes W only for a burst whose AW it has taken.
+      host_w_ready <= rwriting.size() > 0 && rnd(100) >= host_stall;
+    end
+  end
+
+
+  // IDLE CHECK
+  // Sampled at the falling edge, once every model process has run.
+  always @(negedge clk) begin
+    if (rst_n && cycle > 20 && (write_busy > 0 || stage_busy > 0) && idle)
+      fail($sformatf("idle_o high with %0d writes and %0d host pieces open", write_busy, stage_busy
+           ));
+  end
+
+  // STIMULUS
+  function automatic void add_write(input int host_lane, input int sram_lane, input int length);
+    wspec_t spec;
+    spec.host_lane = host_lane;
+    spec.sram_lane = sram_lane;
+    spec.length = length;
+    wspecs.push_back(spec);
+  endfunction
+
+  // Any lane pair and length; bits of the host lane above the beat width vary.
+  function automatic void add_write_lanes(input int host_lane, input int sram_lane,
+                                          input int length);
+    int upper;
+    upper = rnd(64 / int'(Bytes)) * int'(Bytes);
+    add_write(upper + host_lane, sram_lane, length);
+  endfunction
+
+  function automatic void add_read(input int sram_lane, input int host_lane, input int length);
+    rspec_t spec;
+    logic [63:0] page;
+    int offset;
+    spec.length = length;
+    spec.sram = 32'(ReadRegion) + 32'(rnd((SramBytes - ReadRegion - 1024) / Bytes) * Bytes) +
+        32'(sram_lane);
+    page = {$urandom, $urandom} & 64'h000F_FFFF_FFFF_F000;
+    offset = rnd((4096 - length - host_lane) / int'(Bytes) + 1) * int'(Bytes) + host_lane;
+    spec.host = page + 64'(offset);
+    rspecs.push_back(spec);
+  endfunction
+
+  task automatic wait_all_done(input string phase);
+    longint start;
+    start = cycle;
+    while (wspecs.size() > 0 || rspecs.size() > 0 || write_busy > 0 || stage_busy > 0 ||
+           drain_pending > 0 || wdone_expected.size() > 0)
+      @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (!idle) fail($sformatf("idle_o low after phase %s", phase));
+    $display("phase %s: done in %0d cycles, %0d writes, %0d host pieces", phase, cycle - start,
+             pieces_written, pieces_sent);
+  endtask
+
+  // Models forget everything in flight when the unit is reset.
+  task automatic reset_models();
+    wspecs.delete();
+    rspecs.delete();
+    completed.delete();
+    bqueue.delete();
+    wdone_expected.delete();
+    rsent.delete();
+    rwriting.delete();
+    ar_queue.delete();
+    aw_index = 0;
+    w_index = 0;
+    w_beat = 0;
+    w_bytes = 0;
+    r_beat = 0;
+    host_beat = 0;
+    host_bytes = 0;
+    write_busy = 0;
+    stage_busy = 0;
+    drain_pending = 0;
+  endtask
+
+  // No port takes a transfer while the unit is in reset.
+  always @(negedge clk) begin
+    if (!rst_n && cycle > 5 && (wpiece_ready || rpiece_ready || sram_req.r_ready ||
+                                sram_req.b_ready || sram_req.aw_valid || sram_req.w_valid ||
+                                sram_req.ar_valid || host_aw_valid || host_w_valid || wdone_valid))
+      fail("port active during reset");
+  end
+
+  initial begin
+    real drain_rate;
+    longint start;
+    int host_beats_before;
+
+    ctl = '0;
+    for (int i = 0; i < int'(SramBytes); i++) sram_mem[i] = 8'($urandom);
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Every lane pair with short pieces, both directions
+    for (int host_lane = 0; host_lane < int'(Bytes); host_lane++) begin
+      for (int sram_lane = 0; sram_lane < int'(Bytes); sram_lane++) begin
+        add_write_lanes(host_lane, sram_lane, 1 + rnd(3 * int'(Bytes)));
+        add_read(sram_lane, host_lane, 1 + rnd(3 * int'(Bytes)));
+      end
+    end
+    wait_all_done("lane pairs");
+
+    // Random lengths with backpressure and error responses
+    read_error_rate = 5;
+    write_error_rate = 5;
+    sram_stall = 40;
+    host_stall = 40;
+    for (int i = 0; i < 400; i++) begin
+      int host_lane;
+      host_lane = rnd(64);
+      add_write(host_lane, rnd(Bytes), 1 + rnd(512 - host_lane % int'(Bytes)));
+      add_read(rnd(Bytes), rnd(Bytes), 1 + rnd(512));
+    end
+    wait_all_done("random lengths");
+    if (write_errors_seen == 0) fail("no write error was exercised");
+
+    // Full-size pieces with a read beat on every cycle and a free SRAM port
+    read_error_rate = 0;
+    write_error_rate = 0;
+    sram_stall = 0;
+    host_stall = 0;
+    r_rate = 100;
+    measure = 1'b1;
+    for (int i = 0; i < 400; i++) begin
+      int host_lane;
+      host_lane = rnd(64);
+      add_write(host_lane, rnd(Bytes), 512 - host_lane % int'(Bytes));
+    end
+    wait_all_done("drain throughput");
+    measure = 1'b0;
+    drain_rate = (conflict_cycles > 0) ? real'(conflict_w_beats) / real'(conflict_cycles) : 0.0;
+    $display("drain rate under bank conflicts: %0.3f beats per cycle over %0d cycles", drain_rate,
+             conflict_cycles);
+    if (conflict_cycles < 1000) fail("throughput window too short");
+    if (drain_rate < DrainTarget)
+      fail($sformatf("drain rate %0.3f below %0.2f", drain_rate, DrainTarget));
+
+    // Host write streaming with full pieces and a free SRAM port
+    for (int i = 0; i < 200; i++) add_read(rnd(Bytes), 0, 512);
+    start = cycle;
+    host_beats_before = host_w_beats;
+    wait_all_done("host write streaming");
+    $display("host W rate: %0.3f beats per cycle",
+             real'(host_w_beats - host_beats_before) / real'(cycle - start - 20));
+
+    // Drain: pieces on offer are refused, accepted ones still reach the host
+    r_rate = 70;
+    sram_stall = 30;
+    host_stall = 30;
+    for (int i = 0; i < 60; i++) add_read(rnd(Bytes), rnd(Bytes), 1 + rnd(512));
+    repeat (40) @(posedge clk);
+    if (stage_busy == 0) fail("no piece staged when the drain starts");
+    ctl.drain <= 1'b1;
+    repeat (300) @(posedge clk);
+    if (refused_cycles == 0) fail("no piece was offered during the drain");
+    if (rsent.size() != 0 || rwriting.size() != 0 || stage_busy != 0)
+      fail("accepted pieces not written during drain");
+    if (!idle) fail("idle_o low after drain finished");
+    ctl.clear <= 1'b1;
+    @(posedge clk);
+    ctl.clear <= 1'b0;
+    ctl.drain <= 1'b0;
+    for (int i = 0; i < 100; i++) begin
+      add_write_lanes(rnd(Bytes), rnd(Bytes), 1 + rnd(400));
+    end
+    wait_all_done("after drain");
+
+    // Reset in mid-traffic, then new pieces on offer from the first cycle after it
+    for (int i = 0; i < 200; i++) begin
+      add_write_lanes(rnd(Bytes), rnd(Bytes), 1 + rnd(400));
+      add_read(rnd(Bytes), rnd(Bytes), 1 + rnd(512));
+    end
+    repeat (700) @(posedge clk);
+    if (write_busy == 0 && stage_busy == 0) fail("no traffic at the reset");
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    reset_models();
+    for (int i = 0; i < 100; i++) begin
+      add_write_lanes(rnd(Bytes), rnd(Bytes), 1 + rnd(400));
+      add_read(rnd(Bytes), rnd(Bytes), 1 + rnd(512));
+    end
+    rst_n <= 1'b1;
+    wait_all_done("after reset");
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: test still running after %0d cycles", WatchdogCycles);
+  end
+
+endmodule

@@ -1,0 +1,479 @@
+// Read-reorder buffer and the write path from host read data to data SRAM.
+module sx_buf_rob
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t CFG = SX_CFG
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear_i,
+
+    // host read data of the data class
+    input logic       r_valid_i,
+    input sx_host_r_t r_i,
+
+    input  logic       wpiece_valid_i,
+    output logic       wpiece_ready_o,
+    input  sx_wpiece_t wpiece_i,
+
+    output logic            wdone_valid_o,
+    output sx_wpiece_done_t wdone_o,
+
+    // data SRAM write channels
+    output logic        aw_valid_o,
+    input  logic        aw_ready_i,
+    output sx_sram_ax_t aw_o,
+    output logic        w_valid_o,
+    input  logic        w_ready_i,
+    output sx_sram_w_t  w_o,
+    input  logic        b_valid_i,
+    output logic        b_ready_o,
+    input  sx_sram_b_t  b_i,
+
+    output logic idle_o
+);
+
+  localparam int unsigned DataW = CFG.axi_data_width;
+  localparam int unsigned Bytes = DataW / 8;
+  localparam int unsigned LaneW = $clog2(Bytes);
+  localparam int unsigned Robs = CFG.rob_reads;
+  localparam int unsigned RobW = $clog2(Robs);
+  localparam int unsigned RobLines = 512 / Bytes;
+  localparam int unsigned LineW = $clog2(RobLines);
+  localparam int unsigned HalfW = LineW - 1;
+  localparam int unsigned BeatW = $clog2(RobLines + 2);
+  localparam int unsigned SpanW = SX_PIECE_LEN_W + 1;
+  localparam int unsigned Outstanding = 8;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [1:0] RespOkay = 2'b00;
+
+  typedef struct packed {
+    logic [RobW-1:0] rob;
+    logic            error;
+  } track_t;
+
+  // READY AFTER RESET
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign wpiece_ready_o = live_q;
+  assign b_ready_o = live_q;
+
+  // DRAIN STAGE
+  logic                      drain_valid_q;
+  logic [          RobW-1:0] drain_rob_q;
+  logic [SX_SRAM_ADDR_W-1:0] drain_sram_q;
+  logic [         LaneW-1:0] drain_lane_q;
+  logic [SX_PIECE_LEN_W-1:0] drain_length_q;
+  logic                      drain_error_q;
+  logic                      drain_move;
+
+  // INPUT BEAT REGISTER
+  logic                      beat_valid_q;
+  logic [          RobW-1:0] beat_rob_q;
+  logic [         DataW-1:0] beat_data_q;
+  logic                      beat_error_q;
+  logic                      beat_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= r_valid_i && live_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid_i) begin
+      beat_rob_q   <= RobW'(r_i.id - SX_ID_DATA);
+      beat_data_q  <= r_i.data;
+      beat_error_q <= r_i.resp != RespOkay;
+      beat_last_q  <= r_i.last;
+    end
+  end
+
+  // PER-SLOT STATE
+  logic [Robs-1:0] desc_valid_q;
+  logic [Robs-1:0][SX_SRAM_ADDR_W-1:0] desc_sram_q;
+  logic [Robs-1:0][LaneW-1:0] desc_lane_q;
+  logic [Robs-1:0][SX_PIECE_LEN_W-1:0] desc_length_q;
+  logic [Robs-1:0][LineW-1:0] beat_count_q;
+  logic [Robs-1:0] error_q;
+  logic [Robs-1:0] busy_q;  // beats received, write response not yet answered
+
+  logic wpiece_take;
+  logic setup_take;
+  logic queue_valid;
+  logic [RobW-1:0] queue_rob;
+  logic queue_ready;
+  logic done_take;
+  track_t done_track;
+  logic [LineW-1:0] beat_line;
+
+  assign wpiece_take = wpiece_valid_i && wpiece_ready_o;
+  assign beat_line   = beat_count_q[beat_rob_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid_q <= '0;
+      busy_q <= '0;
+      beat_count_q <= '0;
+      error_q <= '0;
+    end else if (clear_i) begin
+      desc_valid_q <= '0;
+      busy_q <= '0;
+    end else begin
+      if (setup_take) begin
+        desc_valid_q[queue_rob] <= 1'b0;
+      end
+      if (done_take) begin
+        busy_q[done_track.rob] <= 1'b0;
+      end
+      if (beat_valid_q) begin
+        beat_count_q[beat_rob_q] <= beat_line + 1'b1;
+        error_q[beat_rob_q] <= error_q[beat_rob_q] | beat_error_q;
+        busy_q[beat_rob_q] <= 1'b1;
+      end
+      if (wpiece_take) begin
+        desc_valid_q[wpiece_i.rob] <= 1'b1;
+        beat_count_q[wpiece_i.rob] <= '0;
+        error_q[wpiece_i.rob] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wpiece_take) begin
+      desc_sram_q[wpiece_i.rob]   <= wpiece_i.sram_addr;
+      desc_lane_q[wpiece_i.rob]   <= wpiece_i.host_lane[LaneW-1:0];
+      desc_length_q[wpiece_i.rob] <= wpiece_i.length;
+    end
+  end
+
+  // BANKS
+  // Beat k of a slot sits in bank k mod 2, so the two halves of every piece
+  // can be read in parallel while an incoming beat holds the other bank.
+  logic [1:0]            bank_write;
+  logic [1:0]            bank_job_valid;
+  logic [1:0]            bank_job_ready;
+  logic [1:0][  HalfW:0] bank_job_lines;
+  logic [1:0]            bank_out_valid;
+  logic [1:0]            bank_out_ready;
+  logic [1:0][DataW-1:0] bank_out_data;
+  logic [1:0]            bank_idle;
+
+  assign bank_write[0] = beat_valid_q && !beat_line[0];
+  assign bank_write[1] = beat_valid_q && beat_line[0];
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    sx_buf_bank #(
+        .CFG(CFG)
+    ) u_bank (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .write_i     (bank_write[bank]),
+        .write_addr_i({beat_rob_q, beat_line[LineW-1:1]}),
+        .write_data_i(beat_data_q),
+        .job_valid_i (bank_job_valid[bank]),
+        .job_ready_o (bank_job_ready[bank]),
+        .job_rob_i   (drain_rob_q),
+        .job_lines_i (bank_job_lines[bank]),
+        .out_valid_o (bank_out_valid[bank]),
+        .out_ready_i (bank_out_ready[bank]),
+        .out_data_o  (bank_out_data[bank]),
+        .idle_o      (bank_idle[bank])
+    );
+  end
+
+  // COMPLETION ORDER
+  logic [RobW:0] completed_count;
+
+  sx_fifo #(
+      .T    (logic [RobW-1:0]),
+      .DEPTH(Robs)
+  ) u_completed (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (beat_valid_q && beat_last_q),
+      .in_ready_o (queue_ready),
+      .in_data_i  (beat_rob_q),
+      .out_valid_o(queue_valid),
+      .out_ready_i(setup_take),
+      .out_data_o (queue_rob),
+      .count_o    (completed_count)
+  );
+
+  // DRAIN SET-UP
+
+  assign setup_take = queue_valid && (!drain_valid_q || drain_move);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_valid_q <= 1'b0;
+    end else if (!drain_valid_q || drain_move) begin
+      drain_valid_q <= queue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup_take) begin
+      drain_rob_q <= queue_rob;
+      drain_sram_q <= desc_sram_q[queue_rob];
+      drain_lane_q <= desc_lane_q[queue_rob];
+      drain_length_q <= desc_length_q[queue_rob];
+      drain_error_q <= error_q[queue_rob];
+    end
+  end
+
+  logic        [                SpanW-1:0] host_span;
+  logic        [                SpanW-1:0] sram_span;
+  logic        [                BeatW-1:0] host_beats;
+  logic        [                BeatW-1:0] sram_beats;
+  logic                                    job_ready;
+  logic                                    aw_queue_ready;
+  logic                                    track_ready;
+  sx_sram_ax_t                             aw_next;
+  track_t                                  track_next;
+  logic        [                      1:0] aw_count;
+  logic        [$clog2(Outstanding+1)-1:0] track_count;
+
+  assign host_span = SpanW'(drain_lane_q) + SpanW'(drain_length_q) + SpanW'(Bytes - 1);
+  assign sram_span = SpanW'(drain_sram_q[LaneW-1:0]) + SpanW'(drain_length_q) + SpanW'(Bytes - 1);
+  assign host_beats = BeatW'(host_span >> LaneW);
+  assign sram_beats = BeatW'(sram_span >> LaneW);
+  assign bank_job_lines[0] = (HalfW + 1)'((host_beats + 1'b1) >> 1);
+  assign bank_job_lines[1] = (HalfW + 1)'(host_beats >> 1);
+
+  assign drain_move = drain_valid_q && job_ready && aw_queue_ready && track_ready &&
+      bank_job_ready[0] && (bank_job_ready[1] || bank_job_lines[1] == '0);
+  assign bank_job_valid[0] = drain_move;
+  assign bank_job_valid[1] = drain_move && bank_job_lines[1] != '0;
+
+  always_comb begin
+    aw_next = '0;
+    aw_next.addr = {drain_sram_q[SX_SRAM_ADDR_W-1:LaneW], LaneW'(0)};
+    aw_next.len = 8'(sram_beats - 1'b1);
+    aw_next.size = 3'(LaneW);
+    aw_next.burst = BurstIncr;
+  end
+
+  assign track_next.rob   = drain_rob_q;
+  assign track_next.error = drain_error_q;
+
+  sx_fifo #(
+      .T    (sx_sram_ax_t),
+      .DEPTH(2)
+  ) u_aw (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (drain_move),
+      .in_ready_o (aw_queue_ready),
+      .in_data_i  (aw_next),
+      .out_valid_o(aw_valid_o),
+      .out_ready_i(aw_ready_i),
+      .out_data_o (aw_o),
+      .count_o    (aw_count)
+  );
+
+  // ALIGNER
+  logic                            job_valid;
+  logic       [         LaneW-1:0] job_in_lane;
+  logic       [         LaneW-1:0] job_out_lane;
+  logic       [SX_PIECE_LEN_W-1:0] job_length;
+  logic                            job_take;
+  logic                            align_in_valid;
+  logic                            align_in_ready;
+  logic                            align_select;
+  logic                            align_out_valid;
+  logic                            align_out_ready;
+  sx_sram_w_t                      align_out;
+  logic                            align_idle;
+  logic       [               1:0] job_count;
+  logic       [               1:0] w_count;
+
+  sx_fifo #(
+      .T    (logic [2*LaneW+SX_PIECE_LEN_W-1:0]),
+      .DEPTH(2)
+  ) u_jobs (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (drain_move),
+      .in_ready_o (job_ready),
+      .in_data_i  ({drain_lane_q, drain_sram_q[LaneW-1:0], drain_length_q}),
+      .out_valid_o(job_valid),
+      .out_ready_i(job_take),
+      .out_data_o ({job_in_lane, job_out_lane, job_length}),
+      .count_o    (job_count)
+  );
+
+  assign align_in_valid = bank_out_valid[align_select];
+  assign bank_out_ready[0] = align_in_ready && !align_select;
+  assign bank_out_ready[1] = align_in_ready && align_select;
+
+  sx_buf_align #(
+      .CFG(CFG)
+  ) u_align (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_valid_i   (job_valid),
+      .job_ready_o   (job_take),
+      .job_in_lane_i (job_in_lane),
+      .job_out_lane_i(job_out_lane),
+      .job_length_i  (job_length),
+      .in_valid_i    (align_in_valid),
+      .in_ready_o    (align_in_ready),
+      .in_data_i     (bank_out_data[align_select]),
+      .in_select_o   (align_select),
+      .out_valid_o   (align_out_valid),
+      .out_ready_i   (align_out_ready),
+      .out_data_o    (align_out.data),
+      .out_strb_o    (align_out.strb),
+      .out_last_o    (align_out.last),
+      .idle_o        (align_idle)
+  );
+
+  // SRAM WRITE DATA
+  sx_fifo #(
+      .T    (sx_sram_w_t),
+      .DEPTH(2)
+  ) u_w (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (align_out_valid),
+      .in_ready_o (align_out_ready),
+      .in_data_i  (align_out),
+      .out_valid_o(w_valid_o),
+      .out_ready_i(w_ready_i),
+      .out_data_o (w_o),
+      .count_o    (w_count)
+  );
+
+  // WRITE RESPONSES
+  // Every AW carries ID 0, so responses return in issue order and the
+  // oldest tracked piece owns each B.
+  logic track_valid;
+
+  sx_fifo #(
+      .T    (track_t),
+      .DEPTH(Outstanding)
+  ) u_track (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (drain_move),
+      .in_ready_o (track_ready),
+      .in_data_i  (track_next),
+      .out_valid_o(track_valid),
+      .out_ready_i(done_take),
+      .out_data_o (done_track),
+      .count_o    (track_count)
+  );
+
+  assign done_take = b_valid_i && b_ready_o;
+
+  logic            wdone_valid_q;
+  sx_wpiece_done_t wdone_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wdone_valid_q <= 1'b0;
+    end else begin
+      wdone_valid_q <= done_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_take) begin
+      wdone_q.rob   <= done_track.rob;
+      wdone_q.error <= done_track.error || b_i.resp != RespOkay;
+    end
+  end
+
+  assign wdone_valid_o = wdone_valid_q;
+  assign wdone_o = wdone_q;
+
+  // Slots still waiting for their first beat are left out, because their
+  // read may never have been issued and sx_dma counts its own reads.
+  assign idle_o = busy_q == '0 && !beat_valid_q && !wdone_valid_q;
+
+  logic unused_signals;
+  assign unused_signals = ^{
+    b_i.id,
+    r_i.id,
+    wpiece_i.host_lane,
+    bank_idle,
+    align_idle,
+    completed_count,
+    aw_count,
+    job_count,
+    w_count,
+    track_count
+  };
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic [SpanW-1:0] beat_limit_span;
+  logic [BeatW-1:0] beat_limit;
+
+  assign beat_limit_span = SpanW'(desc_lane_q[beat_rob_q]) + SpanW'(desc_length_q[beat_rob_q]) +
+      SpanW'(Bytes - 1);
+  assign beat_limit = BeatW'(beat_limit_span >> LaneW);
+
+  a_beat_needs_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_q |-> desc_valid_q[beat_rob_q]);
+
+  a_beat_within_piece :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid_q |-> BeatW'(beat_line) < beat_limit);
+
+  a_last_on_final_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid_q |-> beat_last_q == (BeatW'(beat_line) + 1'b1 == beat_limit));
+
+  a_beat_written :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_q |-> |bank_write);
+
+  a_completion_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_q && beat_last_q |-> queue_ready);
+
+  a_wpiece_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wpiece_take |-> !desc_valid_q[wpiece_i.rob] && !busy_q[wpiece_i.rob]);
+
+  a_wpiece_fits_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wpiece_take |-> wpiece_i.length != '0 &&
+      (32'(wpiece_i.host_lane[LaneW-1:0]) + 32'(wpiece_i.length)) <= 512);
+
+  a_wpiece_no_4k_cross :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wpiece_take |-> 32'(wpiece_i.sram_addr[11:0]) + 32'(wpiece_i.length) <= 4096);
+
+  a_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid_i |-> track_valid);
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_o
+  ));
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_o
+  ));
+`endif
+
+endmodule
