@@ -1,0 +1,7 @@
+rtl/sx_pkg.sv
+rtl/common/sx_fifo.sv
+rtl/common/sx_rr_arb.sv
+rtl/common/sx_ram_1r1w.sv
+rtl/sx_prp_load.sv
+rtl/sx_prp.sv
+dv/unit/prp/tb_prp.sv

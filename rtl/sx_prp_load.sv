@@ -1,0 +1,332 @@
+// Request intake of the PRP walker: context choice, table read and command length.
+module sx_prp_load
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t     CFG      = SX_CFG,
+    parameter int unsigned CONTEXTS = 4,
+    parameter int unsigned POS_W    = SX_XLEN_W + 1,
+    parameter int unsigned IDX_W    = POS_W - 12
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input sx_ctl_t    ctl_i,
+    input sx_fw_cfg_t fw_cfg_i,
+
+    input  logic        seg_req_valid_i,
+    output logic        seg_req_ready_o,
+    input  sx_seg_req_t seg_req_i,
+
+    input  logic [CONTEXTS-1:0] ctx_free_i,
+    output logic [CONTEXTS-1:0] alloc_o,
+    output logic                accept_o,
+
+    output logic                          tbl_req_valid_o,
+    input  logic                          tbl_req_ready_i,
+    output logic          [SX_SLOT_W-1:0] tbl_req_slot_o,
+    input  logic                          tbl_rsp_valid_i,
+    input  sx_cmd_entry_t                 tbl_rsp_i,
+
+    output logic                                load_valid_o,
+    output logic         [$clog2(CONTEXTS)-1:0] load_ctx_o,
+    output logic         [                 3:0] load_xid_o,
+    output logic         [       SX_DPTR_W-1:0] load_dptr_o,
+    output logic                                load_keep_o,   // list position still valid
+    output logic         [           IDX_W-1:0] load_nlist_o,
+    output logic         [           POS_W-1:0] load_pos_o,
+    output logic         [       SX_XLEN_W-1:0] load_left_o,
+    output sx_slot_err_e                        load_err_o,
+    output logic         [                 7:0] load_sc_o,
+
+    output logic busy_o
+);
+
+  localparam int unsigned CTX_W = $clog2(CONTEXTS);
+  localparam int unsigned WIDE_W = 48;
+  localparam int unsigned LEN_W = $clog2(CFG.mdts_bytes) + 1;
+
+  // REQUEST FIELDS
+  logic [3:0] xid_q[CONTEXTS];
+  logic [SX_SLOT_W-1:0] slot_q[CONTEXTS];
+  logic [SX_XOFF_W-1:0] offset_q[CONTEXTS];
+  logic [SX_XLEN_W-1:0] length_q[CONTEXTS];
+  logic [SX_XLEN_W-1:0] total_q[CONTEXTS];
+  logic [SX_XLEN_W:0] end_q[CONTEXTS];  // offset plus length
+
+  // Table word of the command each context served last
+  logic sig_valid_q[CONTEXTS];
+  logic [SX_SLOT_W-1:0] sig_slot_q[CONTEXTS];
+  sx_cmd_entry_t sig_entry_q[CONTEXTS];
+  logic [SX_XLEN_W-1:0] sig_total_q[CONTEXTS];
+
+  // REQUEST ACCEPT
+  // A request goes to a free context that last served the same slot, so the
+  // list position can be reused, and otherwise to the next free one in turn.
+  logic [CONTEXTS-1:0] slot_match;
+  logic [CONTEXTS-1:0] slot_pick;
+  logic [CONTEXTS-1:0] free_gnt;
+  logic [CTX_W-1:0] free_gnt_idx;
+  logic free_gnt_valid;
+  logic [CTX_W-1:0] alloc_idx;
+  logic req_accept;
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      slot_match[c] = ctx_free_i[c] && sig_valid_q[c] && (sig_slot_q[c] == seg_req_i.slot);
+    end
+  end
+
+  assign slot_pick = slot_match & ~(slot_match - 1'b1);
+  assign alloc_o = (|slot_match) ? slot_pick : free_gnt;
+  assign seg_req_ready_o = |ctx_free_i;
+  assign req_accept = seg_req_valid_i && seg_req_ready_o;
+
+  always_comb begin
+    alloc_idx = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (alloc_o[c]) begin
+        alloc_idx = alloc_idx | CTX_W'(c);
+      end
+    end
+  end
+
+  sx_rr_arb #(
+      .N(CONTEXTS)
+  ) u_alloc_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (ctx_free_i),
+      .advance_i  (req_accept && !(|slot_match)),
+      .gnt_o      (free_gnt),
+      .gnt_idx_o  (free_gnt_idx),
+      .gnt_valid_o(free_gnt_valid)
+  );
+
+  // TABLE READ
+  logic [CTX_W-1:0] pend_ctx;
+  logic [CTX_W-1:0] rsp_ctx;
+  logic             unused_pend_ready;
+  logic             unused_wait_ready;
+  logic             unused_wait_valid;
+  logic [  CTX_W:0] unused_pend_count;
+  logic [  CTX_W:0] unused_wait_count;
+
+  sx_fifo #(
+      .T    (logic [CTX_W-1:0]),
+      .DEPTH(CONTEXTS)
+  ) u_tbl_pend (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (req_accept),
+      .in_ready_o (unused_pend_ready),
+      .in_data_i  (alloc_idx),
+      .out_valid_o(tbl_req_valid_o),
+      .out_ready_i(tbl_req_ready_i),
+      .out_data_o (pend_ctx),
+      .count_o    (unused_pend_count)
+  );
+
+  assign tbl_req_slot_o = slot_q[pend_ctx];
+
+  sx_fifo #(
+      .T    (logic [CTX_W-1:0]),
+      .DEPTH(CONTEXTS)
+  ) u_tbl_wait (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (tbl_req_valid_o && tbl_req_ready_i),
+      .in_ready_o (unused_wait_ready),
+      .in_data_i  (pend_ctx),
+      .out_valid_o(unused_wait_valid),
+      .out_ready_i(tbl_rsp_valid_i),
+      .out_data_o (rsp_ctx),
+      .count_o    (unused_wait_count)
+  );
+
+  // Stage T1: table word registered
+  logic                      t1_valid_q;
+  logic          [CTX_W-1:0] t1_ctx_q;
+  sx_cmd_entry_t             t1_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t1_valid_q <= 1'b0;
+      t1_ctx_q   <= '0;
+      t1_entry_q <= '0;
+    end else begin
+      t1_valid_q <= tbl_rsp_valid_i;
+      if (tbl_rsp_valid_i) begin
+        t1_ctx_q   <= rsp_ctx;
+        t1_entry_q <= tbl_rsp_i;
+      end
+    end
+  end
+
+  // Stage T2: data length of the command and reuse check
+  logic [      16:0] t1_blocks;
+  logic [       4:0] t1_shift;
+  logic [WIDE_W-1:0] t1_wide_len;
+  logic [ LEN_W-1:0] t1_len;
+  logic              t1_match;
+
+  assign t1_blocks = {1'b0, t1_entry_q.nlb} + 17'd1;
+  assign t1_shift  = {1'b0, fw_cfg_i.ns[t1_entry_q.ns].lbads} + 5'd9;
+
+  always_comb begin
+    case (t1_entry_q.opclass)
+      SX_OP_READ, SX_OP_WRITE: t1_wide_len = WIDE_W'(t1_blocks) << t1_shift;
+      SX_OP_DSM: t1_wide_len = WIDE_W'({1'b0, t1_entry_q.nlb[7:0]} + 9'd1) << 4;
+      SX_OP_ADMIN: t1_wide_len = WIDE_W'(total_q[t1_ctx_q]);
+      default: t1_wide_len = '0;
+    endcase
+    t1_len = (|t1_wide_len[WIDE_W-1:LEN_W]) ? '1 : t1_wide_len[LEN_W-1:0];
+  end
+
+  assign t1_match = sig_valid_q[t1_ctx_q] && (sig_slot_q[t1_ctx_q] == slot_q[t1_ctx_q]) &&
+      (sig_entry_q[t1_ctx_q] == t1_entry_q) &&
+      ((t1_entry_q.opclass != SX_OP_ADMIN) || (sig_total_q[t1_ctx_q] == total_q[t1_ctx_q]));
+
+  logic                      t2_valid_q;
+  logic          [CTX_W-1:0] t2_ctx_q;
+  sx_cmd_entry_t             t2_entry_q;
+  logic          [LEN_W-1:0] t2_len_q;
+  logic                      t2_match_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t2_valid_q <= 1'b0;
+      t2_ctx_q   <= '0;
+      t2_entry_q <= '0;
+      t2_len_q   <= '0;
+      t2_match_q <= 1'b0;
+    end else begin
+      t2_valid_q <= t1_valid_q;
+      if (t1_valid_q) begin
+        t2_ctx_q   <= t1_ctx_q;
+        t2_entry_q <= t1_entry_q;
+        t2_len_q   <= t1_len;
+        t2_match_q <= t1_match;
+      end
+    end
+  end
+
+  // Stage T3: page count, start position and request checks
+  logic         [     11:0] t2_prp1_offset;
+  logic         [POS_W-1:0] t2_span_last;
+  logic         [POS_W-1:0] t2_start_pos;
+  logic         [IDX_W-1:0] t2_nlist;
+  logic                     t2_out_of_range;
+  sx_slot_err_e             t2_err;
+  logic         [      7:0] t2_err_sc;
+
+  assign t2_prp1_offset = {t2_entry_q.dptr[9:0], 2'b00};
+  assign t2_span_last = POS_W'(t2_prp1_offset) + POS_W'(t2_len_q) - 1'b1;
+  assign t2_nlist = t2_span_last[POS_W-1:12];
+  assign t2_start_pos = POS_W'(t2_prp1_offset) + POS_W'(offset_q[t2_ctx_q]);
+  assign t2_out_of_range = (length_q[t2_ctx_q] == '0) || (end_q[t2_ctx_q] > {1'b0, t2_len_q});
+
+  // SGL is answered as an unsupported descriptor type until its walker is
+  // built. A range outside the command data is a Data Transfer Error.
+  always_comb begin
+    t2_err = SX_SERR_NONE;
+    t2_err_sc = SX_SC_SUCCESS;
+    if (t2_entry_q.psdt != 2'b00) begin
+      t2_err = SX_SERR_SGL;
+      t2_err_sc = SX_SC_SGL_TYPE_INVALID;
+    end else if (t2_out_of_range) begin
+      t2_err = SX_SERR_DATA;
+      t2_err_sc = SX_SC_DATA_XFER_ERROR;
+    end
+  end
+
+  assign accept_o = req_accept;
+
+  // REQUEST AND SIGNATURE STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        xid_q[c]       <= '0;
+        slot_q[c]      <= '0;
+        offset_q[c]    <= '0;
+        length_q[c]    <= '0;
+        total_q[c]     <= '0;
+        end_q[c]       <= '0;
+        sig_valid_q[c] <= 1'b0;
+        sig_slot_q[c]  <= '0;
+        sig_entry_q[c] <= '0;
+        sig_total_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (req_accept && alloc_o[c]) begin
+          xid_q[c]    <= seg_req_i.xid;
+          slot_q[c]   <= seg_req_i.slot;
+          offset_q[c] <= seg_req_i.offset;
+          length_q[c] <= seg_req_i.length;
+          total_q[c]  <= seg_req_i.total;
+          end_q[c]    <= (SX_XLEN_W + 1)'(seg_req_i.offset) + (SX_XLEN_W + 1)'(seg_req_i.length);
+        end
+
+        if (t2_valid_q && (t2_ctx_q == CTX_W'(c))) begin
+          sig_valid_q[c] <= 1'b1;
+          sig_slot_q[c]  <= slot_q[c];
+          sig_entry_q[c] <= t2_entry_q;
+          sig_total_q[c] <= total_q[c];
+        end
+
+        if (ctl_i.clear) begin
+          sig_valid_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Stage T3 registered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid_o <= 1'b0;
+      load_ctx_o   <= '0;
+      load_xid_o   <= '0;
+      load_dptr_o  <= '0;
+      load_keep_o  <= 1'b0;
+      load_nlist_o <= '0;
+      load_pos_o   <= '0;
+      load_left_o  <= '0;
+      load_err_o   <= SX_SERR_NONE;
+      load_sc_o    <= '0;
+    end else begin
+      load_valid_o <= t2_valid_q;
+      if (t2_valid_q) begin
+        load_ctx_o   <= t2_ctx_q;
+        load_xid_o   <= xid_q[t2_ctx_q];
+        load_dptr_o  <= t2_entry_q.dptr;
+        load_keep_o  <= t2_match_q;
+        load_nlist_o <= t2_nlist;
+        load_pos_o   <= t2_start_pos;
+        load_left_o  <= length_q[t2_ctx_q];
+        load_err_o   <= t2_err;
+        load_sc_o    <= t2_err_sc;
+      end
+    end
+  end
+
+  assign busy_o = tbl_req_valid_o || unused_wait_valid || t1_valid_q || t2_valid_q || load_valid_o;
+
+  logic unused_fields;
+  assign unused_fields = ^{ctl_i.start, ctl_i.run, ctl_i.drain, fw_cfg_i, free_gnt_idx,
+                           free_gnt_valid, t2_span_last[11:0], unused_pend_ready,
+                           unused_wait_ready, unused_pend_count, unused_wait_count};
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_table_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_rsp_valid_i |-> unused_wait_valid);
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_o |-> $onehot(
+      alloc_o
+  ) && ((alloc_o & ~ctx_free_i) == '0));
+`endif
+
+endmodule
