@@ -339,7 +339,8 @@ so SQE and list reads never wait behind data reads. RREADY is always high.
 Every host write uses ID 0. The endpoint must keep same-ID writes in order,
 so a CQE reaches memory after the data of its command and an MSI-X message
 after the CQEs it signals. Every burst is INCR with size DW/8 bytes, except
-MSI-X writes, which are one 4-byte beat. No burst crosses a 4 KiB boundary.
+MSI-X writes, which are one 4-byte beat, and PRP list reads, which use 8-byte
+beats so a read covers exactly the entries it names. No burst crosses a 4 KiB boundary.
 Read bursts are at most min(MRRS, 512) bytes and data write bursts at most
 min(MPS, 512) bytes. An SQE read is at most 8 entries and never crosses the
 ring end. While bus master enable is low no new request is issued.

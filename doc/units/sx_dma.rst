@@ -1,0 +1,59 @@
+sx_dma
+======
+
+``sx_dma`` runs 16 transfer contexts, one per segment ``xid``, and owns the
+host AXI4 master (``sx_dma_mux``). A transfer request takes a free context,
+asks ``sx_prp`` for its segments, splits them into pieces and answers once
+when the last piece has its write response.
+
+Transfer flow
+-------------
+
+- Intake. Length 0, length over MDTS, an offset past MDTS or ``hmb`` set is
+  answered ``SX_XFER_PROTOCOL`` with an ``SX_EV_FTL_PROTOCOL`` event. Others
+  queue for one ``seg_req`` each.
+- Splitter. One segment at a time, one piece per cycle. A piece ends at the
+  host page, at the ``min(MPS, 512)`` block (to host) or ``min(MRRS, 512)``
+  block (from host) and at the 4 KiB block of the SRAM address. The SRAM
+  address is a per-context cursor that starts at ``sram_addr``.
+- Piece stage. To the host, ``rpiece`` goes to ``sx_buf`` and the context is
+  queued for the B of that burst. From the host, a reorder slot comes off a
+  32-entry free list, ``wpiece`` goes to ``sx_buf`` and the AR (ID = slot,
+  address aligned down to the bus, full-width beats) waits in a one-entry
+  hold register for the read mux. ``wdone`` frees the slot.
+- Answer. A context answers when its last segment is split and no piece is
+  pending. The status is aborted, else pointer error, else host error, else
+  OK. ``slot_err`` leaves in the same cycle as the answer.
+
+Host master
+-----------
+
+SQE reads win over list reads, which win over data reads, through one
+registered AR stage, so an SQE read on an idle bus reaches the port one cycle
+after it is offered. Read data is registered once and flagged by ID class.
+Writes take one whole burst at a time, round robin over data, CQE and MSI-X,
+all on ID 0. W beats follow the accepted AW. The owner of each burst is queued
+(32 deep), and B responses are handed back in that order. Bus master enable
+low stops new AR and AW.
+
+Drain
+-----
+
+New and queued transfers are answered aborted without host access. Segments
+already requested are consumed without pieces. An unoffered piece is dropped,
+and an offered ``rpiece`` is withdrawn because ``sx_buf`` stops taking them.
+With bus mastering off, the held data read is dropped and its reorder slot
+freed here, and every offered write burst is taken and dropped with a local
+OKAY response, so CQE and MSI-X sources also see their bursts finish.
+
+Hazards and gaps
+----------------
+
+- A piece counts as pending from the cycle it is made, so no answer can pass
+  a piece still in the piece stage.
+- The splitter holds one segment. A write transfer short of reorder slots
+  stalls read segments behind it until a slot is freed.
+- ``dv/unit/dma`` checks every piece and answer against a split model, with
+  host read and write errors, pointer errors, protocol faults and CQE bursts
+  in the write mux. It does not run a drain, bus master enable low or MSI-X
+  bursts, and it does not measure the throughput targets.

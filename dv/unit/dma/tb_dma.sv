@@ -1,0 +1,670 @@
+// Random transfers on sx_dma with segment, buffer and host models and a piece scoreboard.
+module tb_dma;
+  import sx_pkg::*;
+
+  localparam int unsigned TRANSFERS = 3000;
+  localparam int unsigned WATCHDOG_CYCLES = 2000000;
+  localparam int unsigned BUS_BYTES = SX_DW / 8;
+  localparam int unsigned SLOTS = 1 << SX_SLOT_W;
+  localparam longint unsigned PAGE = 4096;
+  localparam int unsigned NO_TAG = 32'hffff_ffff;
+  localparam logic [63:0] CQE_ADDR = 64'h000f_0000_0000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  // DUT
+  sx_ctl_t  ctl;
+  sx_pcie_t pcie;
+  logic xfer_valid, xfer_ready;
+  sx_ftl_xfer_t xfer;
+  logic done_valid, done_ready;
+  sx_ftl_done_t done;
+  logic seg_req_valid, seg_req_ready;
+  sx_seg_req_t seg_req;
+  logic seg_valid, seg_ready;
+  sx_seg_t seg;
+  logic slot_err_valid;
+  sx_slot_err_t slot_err;
+  logic wpiece_valid, wpiece_ready;
+  sx_wpiece_t wpiece;
+  logic wdone_valid;
+  sx_wpiece_done_t wdone;
+  logic rpiece_valid, rpiece_ready;
+  sx_rpiece_t   rpiece;
+  sx_host_req_t host_req;
+  sx_host_rsp_t host_rsp;
+  logic sqe_ar_valid, sqe_ar_ready;
+  sx_host_ax_t sqe_ar;
+  logic list_ar_valid, list_ar_ready;
+  sx_host_ax_t list_ar;
+  sx_host_r_t  r;
+  logic sqe_r_valid, list_r_valid, data_r_valid;
+  logic data_aw_valid, data_aw_ready;
+  sx_host_ax_t data_aw;
+  logic data_w_valid, data_w_ready;
+  sx_host_w_t data_w;
+  logic cqe_aw_valid, cqe_aw_ready;
+  sx_host_ax_t cqe_aw;
+  logic cqe_w_valid, cqe_w_ready;
+  sx_host_w_t cqe_w;
+  logic cqe_b_valid;
+  logic [1:0] cqe_b_resp;
+  logic msix_aw_valid, msix_aw_ready;
+  sx_host_ax_t msix_aw;
+  logic msix_w_valid, msix_w_ready;
+  sx_host_w_t msix_w;
+  logic msix_b_valid;
+  logic [1:0] msix_b_resp;
+  logic ev_valid;
+  sx_event_t ev;
+  logic idle;
+
+  sx_dma #(
+      .CFG(SX_CFG)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctl_i           (ctl),
+      .pcie_i          (pcie),
+      .xfer_valid_i    (xfer_valid),
+      .xfer_ready_o    (xfer_ready),
+      .xfer_i          (xfer),
+      .done_valid_o    (done_valid),
+      .done_ready_i    (done_ready),
+      .done_o          (done),
+      .seg_req_valid_o (seg_req_valid),
+      .seg_req_ready_i (seg_req_ready),
+      .seg_req_o       (seg_req),
+      .seg_valid_i     (seg_valid),
+      .seg_ready_o     (seg_ready),
+      .seg_i           (seg),
+      .slot_err_valid_o(slot_err_valid),
+      .slot_err_o      (slot_err),
+      .wpiece_valid_o  (wpiece_valid),
+      .wpiece_ready_i  (wpiece_ready),
+      .wpiece_o        (wpiece),
+      .wdone_valid_i   (wdone_valid),
+      .wdone_i         (wdone),
+      .rpiece_valid_o  (rpiece_valid),
+      .rpiece_ready_i  (rpiece_ready),
+      .rpiece_o        (rpiece),
+      .host_req_o      (host_req),
+      .host_rsp_i      (host_rsp),
+      .sqe_ar_valid_i  (sqe_ar_valid),
+      .sqe_ar_ready_o  (sqe_ar_ready),
+      .sqe_ar_i        (sqe_ar),
+      .list_ar_valid_i (list_ar_valid),
+      .list_ar_ready_o (list_ar_ready),
+      .list_ar_i       (list_ar),
+      .r_o             (r),
+      .sqe_r_valid_o   (sqe_r_valid),
+      .list_r_valid_o  (list_r_valid),
+      .data_r_valid_o  (data_r_valid),
+      .data_aw_valid_i (data_aw_valid),
+      .data_aw_ready_o (data_aw_ready),
+      .data_aw_i       (data_aw),
+      .data_w_valid_i  (data_w_valid),
+      .data_w_ready_o  (data_w_ready),
+      .data_w_i        (data_w),
+      .cqe_aw_valid_i  (cqe_aw_valid),
+      .cqe_aw_ready_o  (cqe_aw_ready),
+      .cqe_aw_i        (cqe_aw),
+      .cqe_w_valid_i   (cqe_w_valid),
+      .cqe_w_ready_o   (cqe_w_ready),
+      .cqe_w_i         (cqe_w),
+      .cqe_b_valid_o   (cqe_b_valid),
+      .cqe_b_resp_o    (cqe_b_resp),
+      .msix_aw_valid_i (msix_aw_valid),
+      .msix_aw_ready_o (msix_aw_ready),
+      .msix_aw_i       (msix_aw),
+      .msix_w_valid_i  (msix_w_valid),
+      .msix_w_ready_o  (msix_w_ready),
+      .msix_w_i        (msix_w),
+      .msix_b_valid_o  (msix_b_valid),
+      .msix_b_resp_o   (msix_b_resp),
+      .ev_valid_o      (ev_valid),
+      .ev_o            (ev),
+      .idle_o          (idle)
+  );
+
+  // MODEL STATE
+  typedef struct packed {
+    logic [63:0] host;
+    logic [31:0] sram;
+    logic [9:0]  length;
+  } piece_t;
+
+  int unsigned cycle;
+  int unsigned made;
+  int unsigned answered;
+  int unsigned n_pieces;
+  int unsigned n_host_err;
+  int unsigned n_ptr_err;
+  int unsigned n_protocol;
+  int unsigned n_slot_err;
+  int unsigned n_cqe_b;
+  int unsigned n_cqe_sent;
+  int unsigned sqe_latency_max;
+  longint unsigned slot_base[SLOTS];
+  sx_xfer_status_e want_status[256];  // by tag
+  bit tag_open[256];
+  bit tag_slot_err[256];
+  bit tag_to_host[256];
+  bit tag_asked[256];
+  int unsigned tag_slot[256];
+  int unsigned tag_offset[256];
+  int unsigned tag_length[256];
+  piece_t want_piece[256][$];  // by tag
+  int unsigned xid_tag[16];
+  int unsigned next_tag;
+  int unsigned err_at[256];  // segment index that carries a pointer error
+
+  // Expected pieces: split at host pages, at the host block and at SRAM 4 KiB
+  function automatic void expect_pieces(int unsigned tag, sx_ftl_xfer_t t);
+    longint unsigned host;
+    longint unsigned sram;
+    longint unsigned left;
+    longint unsigned n;
+    longint unsigned block;
+    int unsigned code;
+    piece_t p;
+    code  = t.to_host ? int'(pcie.mps) : int'(pcie.mrrs);
+    block = (code >= 2) ? 512 : (128 << code);
+    host  = slot_base[t.slot] + t.offset;
+    sram  = longint'(t.sram_addr);
+    left  = longint'(t.length);
+    want_piece[tag].delete();
+    while (left > 0) begin
+      n = left;
+      if (PAGE - host % PAGE < n) n = PAGE - host % PAGE;
+      if (block - host % block < n) n = block - host % block;
+      if (PAGE - sram % PAGE < n) n = PAGE - sram % PAGE;
+      p.host   = host;
+      p.sram   = 32'(sram);
+      p.length = 10'(n);
+      want_piece[tag].push_back(p);
+      host += n;
+      sram += n;
+      left -= n;
+    end
+  endfunction
+
+  function automatic int unsigned find_piece(logic [31:0] sram, logic [9:0] length, bit to_host);
+    for (int unsigned tag = 0; tag < 256; tag++) begin
+      if (tag_open[tag] && tag_to_host[tag] == to_host && want_piece[tag].size() > 0 &&
+          want_piece[tag][0].sram == sram && want_piece[tag][0].length == length) begin
+        return tag;
+      end
+    end
+    return NO_TAG;
+  endfunction
+
+  function automatic void check_piece(int unsigned tag, piece_t got);
+    piece_t want;
+    if (want_piece[tag].size() == 0) begin
+      $error("tag %0d: unexpected piece host %h sram %h len %0d", tag, got.host, got.sram,
+             got.length);
+      return;
+    end
+    want = want_piece[tag].pop_front();
+    if (got !== want) begin
+      $error("tag %0d: piece host %h sram %h len %0d, expected host %h sram %h len %0d", tag,
+             got.host, got.sram, got.length, want.host, want.sram, want.length);
+    end
+    n_pieces++;
+  endfunction
+
+  // SEGMENT SOURCE
+  sx_seg_t seg_q[$];
+
+  function automatic void make_segments(sx_seg_req_t q);
+    longint unsigned host;
+    longint unsigned left;
+    longint unsigned n;
+    int unsigned index;
+    int unsigned tag;
+    sx_seg_t s;
+    tag = NO_TAG;
+    for (int unsigned i = 0; i < 256; i++) begin
+      if (tag == NO_TAG && tag_open[i] && !tag_asked[i] && tag_slot[i] == int'(q.slot) &&
+          tag_offset[i] == int'(q.offset) && tag_length[i] == int'(q.length)) begin
+        tag = i;
+      end
+    end
+    if (tag == NO_TAG) begin
+      $error("segment request %p matches no open transfer", q);
+      return;
+    end
+    tag_asked[tag] = 1'b1;
+    xid_tag[q.xid] = tag;
+    host = slot_base[q.slot] + q.offset;
+    left = longint'(q.length);
+    index = 0;
+    while (left > 0) begin
+      s = '0;
+      s.xid = q.xid;
+      if (index == err_at[tag]) begin
+        s.error = SX_SERR_PRP_OFFSET;
+        s.sc = SX_SC_PRP_OFFSET_INVALID;
+        s.last = 1'b1;
+        seg_q.push_back(s);
+        // Pieces past the error are never made
+        while (want_piece[tag].size() > 0 && want_piece[tag][$].host >= 64'(host)) begin
+          void'(want_piece[tag].pop_back());
+        end
+        return;
+      end
+      n = PAGE - host % PAGE;
+      if (n > left) n = left;
+      s.addr   = SX_HADDR_W'(host);
+      s.length = 13'(n);
+      s.last   = (n == left);
+      seg_q.push_back(s);
+      host += n;
+      left -= n;
+      index++;
+    end
+  endfunction
+
+  // HOST AND BUFFER MODELS
+  typedef struct packed {
+    logic [4:0]  rob;
+    logic [63:0] host;
+    logic [9:0]  length;
+    int unsigned tag;
+  } rob_t;
+
+  typedef struct {
+    int unsigned rob;
+    int unsigned beats;
+    int unsigned due;
+    bit error;
+  } read_t;
+
+  rob_t rob_info[32];
+  bit rob_busy[32];
+  read_t reads[$];
+  int unsigned wdone_due[$];
+  int unsigned wdone_rob[$];
+  bit wdone_err[$];
+  sx_rpiece_t rp_q[$];
+  int unsigned rp_tag_q[$];
+  int unsigned bus_tag_q[$];  // data burst owners in bus order, NO_TAG for a CQE
+  int unsigned b_tag_q[$];
+  int unsigned data_tag_q[$];  // owners of data bursts offered to the mux
+  int unsigned burst_beats_left;
+  bit burst_aw_sent;
+  sx_rpiece_t burst;
+  int unsigned b_due[$];
+  bit b_err[$];
+  int unsigned aw_seen;
+  int unsigned w_last_seen;
+  bit cqe_pending;
+  bit cqe_aw_sent;
+  int unsigned sqe_wait;
+  bit sqe_live;
+  bit xfer_taken;
+  bit sqe_taken;
+
+  task automatic sample ();
+    sx_ftl_xfer_t t;
+    piece_t p;
+    read_t rd;
+    int unsigned tag;
+    int unsigned rob;
+    cycle++;
+
+    xfer_taken = xfer_valid && xfer_ready;
+    sqe_taken  = sqe_ar_valid && sqe_ar_ready;
+
+    if (seg_req_valid && seg_req_ready) make_segments(seg_req);
+    if (seg_valid && seg_ready) void'(seg_q.pop_front());
+
+    // Pieces, matched to the open transfer whose next expected piece they are
+    if (wpiece_valid && wpiece_ready) begin
+      rob = int'(wpiece.rob);
+      if (rob_busy[rob]) $error("wpiece on busy reorder slot %0d", rob);
+      tag = find_piece(wpiece.sram_addr, wpiece.length, 1'b0);
+      if (tag == NO_TAG) begin
+        $error("wpiece %p matches no expected piece", wpiece);
+      end else begin
+        p = want_piece[tag][0];
+        p.host[5:0] = wpiece.host_lane;
+        check_piece(tag, p);
+        rob_busy[rob] = 1'b1;
+        rob_info[rob] = '{rob: 5'(rob), host: p.host, length: p.length, tag: tag};
+      end
+    end
+    if (rpiece_valid && rpiece_ready) begin
+      tag = find_piece(rpiece.sram_addr, rpiece.length, 1'b1);
+      if (tag == NO_TAG) begin
+        $error("rpiece %p matches no expected piece", rpiece);
+      end else begin
+        p.host   = rpiece.host_addr;
+        p.sram   = rpiece.sram_addr;
+        p.length = rpiece.length;
+        check_piece(tag, p);
+        rp_q.push_back(rpiece);
+        rp_tag_q.push_back(tag);
+      end
+    end
+
+    // Host reads
+    if (host_req.ar_valid && host_rsp.ar_ready) begin
+      if (host_req.ar.id < SX_ID_SQE) begin
+        rob = int'(host_req.ar.id);
+        if (!rob_busy[rob]) $error("data read for free reorder slot %0d", rob);
+        if (host_req.ar.addr != (rob_info[rob].host & ~64'(BUS_BYTES - 1)) ||
+            host_req.ar.size != 3'($clog2(
+                BUS_BYTES
+            )) || host_req.ar.burst != 2'b01 || 32'(host_req.ar.len) + 1 !=
+                (32'(rob_info[rob].host % BUS_BYTES) + 32'(rob_info[rob].length) + BUS_BYTES - 1) /
+                BUS_BYTES) begin
+          $error("data read %p does not match its piece %p", host_req.ar, rob_info[rob]);
+        end
+        rd.rob   = rob;
+        rd.beats = int'(host_req.ar.len) + 1;
+        rd.due   = cycle + $urandom_range(20, 300);
+        rd.error = ($urandom_range(0, 199) == 0);
+        reads.push_back(rd);
+      end else if (host_req.ar.id >= SX_ID_SQE && host_req.ar.id < SX_ID_LIST) begin
+        sqe_live = 1'b0;
+        if (sqe_wait > sqe_latency_max) sqe_latency_max = sqe_wait;
+      end
+    end
+
+    // Host writes
+    if (host_req.aw_valid && host_rsp.aw_ready) begin
+      aw_seen++;
+      bus_tag_q.push_back((host_req.aw.addr == CQE_ADDR) ? NO_TAG : data_tag_q.pop_front());
+    end
+    if (host_req.w_valid && host_rsp.w_ready && host_req.w.last) begin
+      w_last_seen++;
+      b_due.push_back(cycle + $urandom_range(2, 40));
+      b_err.push_back($urandom_range(0, 149) == 0);
+      b_tag_q.push_back(bus_tag_q.pop_front());
+    end
+    if (data_aw_valid && data_aw_ready) begin
+      burst_aw_sent = 1'b1;
+      data_tag_q.push_back(rp_tag_q[0]);
+    end
+    if (data_w_valid && data_w_ready) begin
+      burst_beats_left--;
+      if (burst_beats_left == 0) begin
+        void'(rp_q.pop_front());
+        void'(rp_tag_q.pop_front());
+      end
+    end
+    if (cqe_aw_valid && cqe_aw_ready) cqe_aw_sent = 1'b1;
+    if (cqe_w_valid && cqe_w_ready) begin
+      cqe_pending = 1'b0;
+      cqe_aw_sent = 1'b0;
+    end
+    if (cqe_b_valid) n_cqe_b++;
+
+    // Answers
+    if (slot_err_valid) n_slot_err++;
+    if (done_valid && done_ready) begin
+      tag = int'(done.tag);
+      if (!tag_open[tag]) $error("answer for tag %0d that is not open", tag);
+      if (done.status != want_status[tag]) begin
+        if (!(want_status[tag] == SX_XFER_OK && done.status == SX_XFER_HOST_ERR &&
+              tag_slot_err[tag])) begin
+          $error("tag %0d: status %s, expected %s", tag, done.status.name(),
+                 want_status[tag].name());
+        end
+      end
+      if (done.status == SX_XFER_HOST_ERR) n_host_err++;
+      if (done.status == SX_XFER_PTR_ERR) n_ptr_err++;
+      if (done.status == SX_XFER_PROTOCOL) n_protocol++;
+      if (done.status == SX_XFER_OK && want_piece[tag].size() != 0) begin
+        $error("tag %0d answered with %0d pieces missing", tag, want_piece[tag].size());
+      end
+      tag_open[tag] = 1'b0;
+      answered++;
+    end
+  endtask
+
+  task automatic drive();
+    sx_ftl_xfer_t t;
+    sx_host_r_t   beat;
+    int unsigned  tag;
+    int unsigned  pick;
+
+    // New transfer
+    if (xfer_taken) xfer_valid = 1'b0;
+    if (!xfer_valid && made < TRANSFERS && $urandom_range(0, 3) == 0) begin
+      tag = next_tag;
+      if (!tag_open[tag]) begin
+        next_tag = (next_tag + 1) % 256;
+        t = '0;
+        t.tag = 8'(tag);
+        t.slot = SX_SLOT_W'($urandom_range(0, SLOTS - 1));
+        t.to_host = 1'($urandom);
+        t.sram_addr = {$urandom_range(0, 65535), 16'h0} | 32'($urandom_range(0, 4095));
+        t.offset = 40'($urandom_range(0, 200000));
+        case ($urandom_range(
+            0, 3
+        ))
+          0: t.length = 4096;
+          1: t.length = SX_XLEN_W'($urandom_range(1, 600));
+          default: t.length = SX_XLEN_W'($urandom_range(1, 20000));
+        endcase
+        want_status[tag] = SX_XFER_OK;
+        err_at[tag] = 32'hffff_ffff;
+        case ($urandom_range(
+            0, 49
+        ))
+          0: begin
+            t.length = 0;
+            want_status[tag] = SX_XFER_PROTOCOL;
+          end
+          1: begin
+            t.hmb = 1'b1;
+            want_status[tag] = SX_XFER_PROTOCOL;
+          end
+          2, 3: begin
+            err_at[tag] = $urandom_range(
+                0, int'(((slot_base[t.slot] + t.offset) % PAGE + t.length + PAGE - 1) / PAGE) - 1);
+            want_status[tag] = SX_XFER_PTR_ERR;
+          end
+          default: ;
+        endcase
+        tag_open[tag] = 1'b1;
+        tag_slot_err[tag] = 1'b0;
+        tag_to_host[tag] = t.to_host;
+        tag_asked[tag] = 1'b0;
+        tag_slot[tag] = int'(t.slot);
+        tag_offset[tag] = int'(t.offset);
+        tag_length[tag] = int'(t.length);
+        expect_pieces(tag, t);
+        if (want_status[tag] == SX_XFER_PROTOCOL) want_piece[tag].delete();
+        xfer = t;
+        xfer_valid = 1'b1;
+        made++;
+      end
+    end
+
+    // Segment source with gaps
+    seg_valid = seg_q.size() > 0 && $urandom_range(0, 3) != 0;
+    seg = (seg_q.size() > 0) ? seg_q[0] : '0;
+    seg_req_ready = ($urandom_range(0, 2) != 0);
+
+    // Buffer side
+    wpiece_ready = ($urandom_range(0, 3) != 0);
+    rpiece_ready = ($urandom_range(0, 3) != 0) && rp_q.size() < 4;
+
+    // Read beats, one per cycle, of the first due read
+    host_rsp.r_valid = 1'b0;
+    host_rsp.r = '0;
+    for (int unsigned i = 0; i < reads.size(); i++) begin
+      if (reads[i].due <= cycle && !host_rsp.r_valid) begin
+        host_rsp.r_valid = 1'b1;
+        host_rsp.r.id = SX_HOST_ID_W'(reads[i].rob);
+        host_rsp.r.resp = reads[i].error ? 2'b10 : 2'b00;
+        reads[i].beats--;
+        host_rsp.r.last = (reads[i].beats == 0);
+        if (reads[i].beats == 0) begin
+          wdone_due.push_back(cycle + $urandom_range(3, 30));
+          wdone_rob.push_back(reads[i].rob);
+          wdone_err.push_back(reads[i].error);
+          reads.delete(i);
+        end
+      end
+    end
+
+    // Write answers from the buffer, in read completion order
+    wdone_valid = 1'b0;
+    wdone = '0;
+    if (wdone_due.size() > 0 && wdone_due[0] <= cycle) begin
+      void'(wdone_due.pop_front());
+      wdone.rob   = SX_ROB_W'(wdone_rob.pop_front());
+      wdone.error = wdone_err.pop_front();
+      if (wdone.error) tag_slot_err[rob_info[wdone.rob].tag] = 1'b1;
+      rob_busy[wdone.rob] = 1'b0;
+      wdone_valid = 1'b1;
+    end
+
+    // Buffer write bursts, one per rpiece in order
+    if (burst_beats_left == 0 && rp_q.size() > 0 && !burst_aw_sent) begin
+      burst = rp_q[0];
+      burst_beats_left = (32'(burst.host_addr % BUS_BYTES) + 32'(burst.length) + BUS_BYTES - 1) /
+          BUS_BYTES;
+    end
+    data_aw_valid = burst_beats_left > 0 && !burst_aw_sent;
+    data_aw = '0;
+    data_aw.addr = burst.host_addr & ~64'(BUS_BYTES - 1);
+    data_aw.len = 8'(burst_beats_left - 1);
+    data_aw.size = 3'($clog2(BUS_BYTES));
+    data_aw.burst = 2'b01;
+    data_w_valid = burst_beats_left > 0 && burst_aw_sent;
+    data_w = '0;
+    data_w.last = (burst_beats_left == 1);
+    if (burst_aw_sent && burst_beats_left == 0) burst_aw_sent = 1'b0;
+
+    // Occasional CQE write
+    if (!cqe_pending && $urandom_range(0, 99) == 0) begin
+      cqe_pending = 1'b1;
+      n_cqe_sent++;
+    end
+    cqe_aw_valid = cqe_pending && !cqe_aw_sent;
+    cqe_aw = '0;
+    cqe_aw.addr = CQE_ADDR;
+    cqe_aw.size = 3'($clog2(BUS_BYTES));
+    cqe_aw.burst = 2'b01;
+    cqe_w_valid = cqe_pending && cqe_aw_sent;
+    cqe_w = '0;
+    cqe_w.last = 1'b1;
+    msix_aw_valid = 1'b0;
+    msix_w_valid = 1'b0;
+
+    // Host write responses in order
+    host_rsp.b_valid = 1'b0;
+    host_rsp.b = '0;
+    if (b_due.size() > 0 && b_due[0] <= cycle && host_req.b_ready) begin
+      void'(b_due.pop_front());
+      host_rsp.b_valid = 1'b1;
+      host_rsp.b.resp = b_err.pop_front() ? 2'b10 : 2'b00;
+      tag = b_tag_q.pop_front();
+      if (host_rsp.b.resp != 2'b00 && tag != NO_TAG) tag_slot_err[tag] = 1'b1;
+    end
+
+    // SQE read now and then; latency counted while the bus has no AR
+    if (sqe_taken) sqe_ar_valid = 1'b0;
+    if (!sqe_live && $urandom_range(0, 199) == 0) begin
+      sqe_live = 1'b1;
+      sqe_wait = 0;
+      sqe_ar_valid = 1'b1;
+      sqe_ar = '0;
+      sqe_ar.id = SX_ID_SQE;
+      sqe_ar.addr = 64'h2000_0000;
+      sqe_ar.size = 3'($clog2(BUS_BYTES));
+      sqe_ar.burst = 2'b01;
+    end else if (sqe_live) begin
+      sqe_wait++;
+    end
+
+    host_rsp.ar_ready = ($urandom_range(0, 4) != 0);
+    host_rsp.aw_ready = ($urandom_range(0, 3) != 0);
+    host_rsp.w_ready = ($urandom_range(0, 5) != 0);
+    done_ready = ($urandom_range(0, 2) != 0);
+  endtask
+
+  // RUN
+  initial begin
+    int unsigned settle;
+    ctl = '0;
+    pcie = '0;
+    pcie.bus_master_en = 1'b1;
+    pcie.mps = 3'($urandom_range(0, 2));
+    pcie.mrrs = 3'($urandom_range(0, 5));
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      slot_base[s] = (64'($urandom) << 12) | 64'(4 * $urandom_range(0, 1023));
+    end
+    xfer_valid = 1'b0;
+    xfer = '0;
+    seg_valid = 1'b0;
+    seg = '0;
+    seg_req_ready = 1'b0;
+    wpiece_ready = 1'b0;
+    wdone_valid = 1'b0;
+    wdone = '0;
+    rpiece_ready = 1'b0;
+    host_rsp = '0;
+    sqe_ar_valid = 1'b0;
+    sqe_ar = '0;
+    list_ar_valid = 1'b0;
+    list_ar = '0;
+    data_aw_valid = 1'b0;
+    data_aw = '0;
+    data_w_valid = 1'b0;
+    data_w = '0;
+    cqe_aw_valid = 1'b0;
+    cqe_aw = '0;
+    cqe_w_valid = 1'b0;
+    cqe_w = '0;
+    msix_aw_valid = 1'b0;
+    msix_aw = '0;
+    msix_w_valid = 1'b0;
+    msix_w = '0;
+    done_ready = 1'b0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    fork
+      begin
+        settle = 0;
+        while (answered < TRANSFERS || settle < 2000) begin
+          @(posedge clk);
+          sample ();
+          @(negedge clk);
+          drive();
+          if (answered == TRANSFERS) settle++;
+        end
+      end
+      begin
+        repeat (WATCHDOG_CYCLES) @(posedge clk);
+        $fatal(1, "watchdog: %0d of %0d transfers answered", answered, TRANSFERS);
+      end
+    join_any
+
+    $display(
+        "MPS code %0d, MRRS code %0d: %0d transfers, %0d pieces, %0d host errors, %0d pointer errors, %0d protocol",
+        pcie.mps, pcie.mrrs, answered, n_pieces, n_host_err, n_ptr_err, n_protocol);
+    $display("slot errors %0d, CQE bursts %0d of %0d answered, longest SQE wait %0d", n_slot_err,
+             n_cqe_b, n_cqe_sent, sqe_latency_max);
+    if (!idle) $fatal(1, "sx_dma not idle at the end");
+    if (n_slot_err != n_host_err + n_ptr_err) $fatal(1, "slot errors do not match error answers");
+    if (aw_seen != w_last_seen) $fatal(1, "%0d AW and %0d bursts on the bus", aw_seen, w_last_seen);
+    if (n_host_err == 0 || n_ptr_err == 0 || n_protocol == 0 || n_cqe_b == 0) begin
+      $fatal(1, "a required case was not reached");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

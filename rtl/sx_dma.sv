@@ -1,0 +1,790 @@
+// Transfer engine: splits FTL transfers into host pieces and answers each one.
+module sx_dma
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t CFG        = SX_CFG,
+    parameter type     host_req_t = sx_host_req_t,
+    parameter type     host_rsp_t = sx_host_rsp_t,
+    parameter type     ftl_xfer_t = sx_ftl_xfer_t,
+    parameter type     ftl_done_t = sx_ftl_done_t
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input sx_ctl_t  ctl_i,
+    input sx_pcie_t pcie_i,
+
+    input  logic      xfer_valid_i,
+    output logic      xfer_ready_o,
+    input  ftl_xfer_t xfer_i,
+
+    output logic      done_valid_o,
+    input  logic      done_ready_i,
+    output ftl_done_t done_o,
+
+    output logic        seg_req_valid_o,
+    input  logic        seg_req_ready_i,
+    output sx_seg_req_t seg_req_o,
+    input  logic        seg_valid_i,
+    output logic        seg_ready_o,
+    input  sx_seg_t     seg_i,
+
+    output logic         slot_err_valid_o,
+    output sx_slot_err_t slot_err_o,
+
+    output logic            wpiece_valid_o,
+    input  logic            wpiece_ready_i,
+    output sx_wpiece_t      wpiece_o,
+    input  logic            wdone_valid_i,
+    input  sx_wpiece_done_t wdone_i,
+    output logic            rpiece_valid_o,
+    input  logic            rpiece_ready_i,
+    output sx_rpiece_t      rpiece_o,
+
+    output host_req_t host_req_o,
+    input  host_rsp_t host_rsp_i,
+
+    input  logic        sqe_ar_valid_i,
+    output logic        sqe_ar_ready_o,
+    input  sx_host_ax_t sqe_ar_i,
+    input  logic        list_ar_valid_i,
+    output logic        list_ar_ready_o,
+    input  sx_host_ax_t list_ar_i,
+    output sx_host_r_t  r_o,
+    output logic        sqe_r_valid_o,
+    output logic        list_r_valid_o,
+    output logic        data_r_valid_o,
+
+    input  logic              data_aw_valid_i,
+    output logic              data_aw_ready_o,
+    input  sx_host_ax_t       data_aw_i,
+    input  logic              data_w_valid_i,
+    output logic              data_w_ready_o,
+    input  sx_host_w_t        data_w_i,
+    input  logic              cqe_aw_valid_i,
+    output logic              cqe_aw_ready_o,
+    input  sx_host_ax_t       cqe_aw_i,
+    input  logic              cqe_w_valid_i,
+    output logic              cqe_w_ready_o,
+    input  sx_host_w_t        cqe_w_i,
+    output logic              cqe_b_valid_o,
+    output logic        [1:0] cqe_b_resp_o,
+    input  logic              msix_aw_valid_i,
+    output logic              msix_aw_ready_o,
+    input  sx_host_ax_t       msix_aw_i,
+    input  logic              msix_w_valid_i,
+    output logic              msix_w_ready_o,
+    input  sx_host_w_t        msix_w_i,
+    output logic              msix_b_valid_o,
+    output logic        [1:0] msix_b_resp_o,
+
+    output logic      ev_valid_o,
+    output sx_event_t ev_o,
+    output logic      idle_o
+);
+
+  localparam int unsigned XFERS = 16;  // transfer contexts, one per segment xid
+  localparam int unsigned XID_W = 4;
+  localparam int unsigned ROBS = CFG.rob_reads;
+  localparam int unsigned ROB_W = $clog2(ROBS);
+  localparam int unsigned BUS_BYTES = CFG.axi_data_width / 8;
+  localparam int unsigned LANE_W = $clog2(BUS_BYTES);
+  localparam int unsigned CNT_W = 13;  // pieces in flight per transfer
+  localparam int unsigned WB_DEPTH = 32;  // data write bursts awaiting B
+  localparam logic [SX_XLEN_W-1:0] MDTS = SX_XLEN_W'(CFG.mdts_bytes);
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  // TRANSFER CONTEXTS
+  logic                            busy_q      [XFERS];
+  logic            [          7:0] tag_q       [XFERS];
+  logic            [SX_SLOT_W-1:0] slot_q      [XFERS];
+  logic                            to_host_q   [XFERS];
+  logic            [         31:0] cursor_q    [XFERS];  // data SRAM address of the next piece
+  logic            [SX_XOFF_W-1:0] offset_q    [XFERS];
+  logic            [SX_XLEN_W-1:0] length_q    [XFERS];
+  logic            [SX_XLEN_W-1:0] total_q     [XFERS];
+  logic            [    CNT_W-1:0] pending_q   [XFERS];  // pieces made and not finished
+  logic                            split_done_q[XFERS];
+  logic                            direct_q    [XFERS];  // answered without host access
+  sx_xfer_status_e                 direct_st_q [XFERS];
+  logic                            aborted_q   [XFERS];
+  logic                            host_err_q  [XFERS];
+  logic                            ptr_err_q   [XFERS];
+  sx_slot_err_e                    ptr_kind_q  [XFERS];
+  logic            [          7:0] ptr_sc_q    [XFERS];
+  logic                            answering_q [XFERS];
+
+  logic                            drain;
+  logic                            bme;
+  assign drain = ctl_i.drain;
+  assign bme   = pcie_i.bus_master_en;
+
+  // REQUEST INTAKE
+  // Length 0, over MDTS, an offset past MDTS or an HMB access is a protocol
+  // fault of the FTL and gets no host access.
+  logic [XFERS-1:0] free;
+  logic [XID_W-1:0] free_idx;
+  logic             accept;
+  logic             protocol;
+  logic             seg_q_valid;
+  logic [XID_W-1:0] seg_q_xid;
+  logic             seg_q_pop;
+  logic             seg_q_abort;
+  logic             seg_req_offered_q;
+  logic             unused_seg_q_ready;
+  logic [  XID_W:0] unused_seg_q_count;
+
+  always_comb begin
+    free_idx = '0;
+    for (int x = XFERS - 1; x >= 0; x--) begin
+      free[x] = !busy_q[x];
+      if (!busy_q[x]) free_idx = XID_W'(x);
+    end
+  end
+
+  assign xfer_ready_o = |free;
+  assign accept = xfer_valid_i && xfer_ready_o;
+  assign protocol = (xfer_i.length == '0) || (xfer_i.length > MDTS) || xfer_i.hmb ||
+      (xfer_i.offset[39:SX_XOFF_W] != '0);
+
+  sx_fifo #(
+      .T    (logic [XID_W-1:0]),
+      .DEPTH(XFERS)
+  ) u_seg_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (accept && !protocol && !drain),
+      .in_ready_o (unused_seg_q_ready),
+      .in_data_i  (free_idx),
+      .out_valid_o(seg_q_valid),
+      .out_ready_i(seg_q_pop),
+      .out_data_o (seg_q_xid),
+      .count_o    (unused_seg_q_count)
+  );
+
+  // A request not yet offered to sx_prp is answered as aborted in a drain
+  assign seg_q_abort = seg_q_valid && drain && !seg_req_offered_q;
+  assign seg_req_valid_o = seg_q_valid && !seg_q_abort;
+  assign seg_q_pop = seg_q_abort || (seg_req_valid_o && seg_req_ready_i);
+
+  always_comb begin
+    seg_req_o        = '0;
+    seg_req_o.xid    = seg_q_xid;
+    seg_req_o.slot   = slot_q[seg_q_xid];
+    seg_req_o.offset = offset_q[seg_q_xid];
+    seg_req_o.length = length_q[seg_q_xid];
+    seg_req_o.total  = total_q[seg_q_xid];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_req_offered_q <= 1'b0;
+    end else begin
+      seg_req_offered_q <= seg_req_valid_o && !seg_req_ready_i;
+    end
+  end
+
+  // SEGMENT SPLITTER
+  // A piece ends at the host page, at the MPS or MRRS block (512 at most) and
+  // at the 4 KiB block of the data SRAM address.
+  logic                  sp_valid_q;
+  logic [     XID_W-1:0] sp_xid_q;
+  logic [SX_HADDR_W-1:0] sp_addr_q;
+  logic [          12:0] sp_left_q;
+  logic                  sp_last_q;
+  logic                  sp_to_host_q;
+  logic [          31:0] sp_cursor_q;
+
+  logic                  seg_take;
+  logic                  seg_error;
+  logic [           2:0] size_code;
+  logic [           9:0] block;
+  logic [           9:0] room_host;
+  logic [          12:0] room_sram;
+  logic [          12:0] piece_len;
+  logic                  piece_make;
+  logic                  piece_skip;
+  logic                  piece_end;
+  logic [          31:0] cursor_next;
+  logic                  pc_valid_q;
+  logic                  pc_take;
+
+  assign seg_ready_o = !sp_valid_q;
+  assign seg_take = seg_valid_i && seg_ready_o;
+  assign seg_error = seg_i.error != SX_SERR_NONE;
+
+  assign size_code = sp_to_host_q ? pcie_i.mps : pcie_i.mrrs;
+  always_comb begin
+    case (size_code)
+      3'd0: block = 10'd128;
+      3'd1: block = 10'd256;
+      default: block = 10'd512;
+    endcase
+  end
+
+  assign room_host = block - ({1'b0, sp_addr_q[8:0]} & (block - 1'b1));
+  assign room_sram = 13'd4096 - {1'b0, sp_cursor_q[11:0]};
+
+  always_comb begin
+    piece_len = sp_left_q;
+    if (13'(room_host) < piece_len) piece_len = 13'(room_host);
+    if (room_sram < piece_len) piece_len = room_sram;
+  end
+
+  // Segments of a drained or aborted transfer are consumed whole without data
+  assign piece_skip  = drain || aborted_q[sp_xid_q];
+  assign piece_make  = sp_valid_q && (!pc_valid_q || pc_take);
+  assign piece_end   = piece_make && (piece_skip || (piece_len == sp_left_q));
+  assign cursor_next = sp_cursor_q + 32'(piece_len);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_valid_q   <= 1'b0;
+      sp_xid_q     <= '0;
+      sp_addr_q    <= '0;
+      sp_left_q    <= '0;
+      sp_last_q    <= 1'b0;
+      sp_to_host_q <= 1'b0;
+      sp_cursor_q  <= '0;
+    end else begin
+      if (seg_take && !seg_error) begin
+        sp_valid_q   <= 1'b1;
+        sp_xid_q     <= seg_i.xid;
+        sp_addr_q    <= seg_i.addr;
+        sp_left_q    <= seg_i.length;
+        sp_last_q    <= seg_i.last;
+        sp_to_host_q <= to_host_q[seg_i.xid];
+        sp_cursor_q  <= cursor_q[seg_i.xid];
+      end else if (piece_make) begin
+        sp_addr_q   <= sp_addr_q + SX_HADDR_W'(piece_len);
+        sp_left_q   <= sp_left_q - piece_len;
+        sp_cursor_q <= cursor_next;
+        if (piece_end) begin
+          sp_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // PIECE STAGE
+  logic                  pc_to_host_q;
+  logic [     XID_W-1:0] pc_xid_q;
+  logic [SX_HADDR_W-1:0] pc_addr_q;
+  logic [          31:0] pc_sram_q;
+  logic [           9:0] pc_len_q;
+  logic [           7:0] pc_beats_q;
+  logic                  pc_offered_q;
+  logic [      LANE_W:0] lane_span;
+  logic                  pc_drop;
+  logic                  pc_load;
+
+  assign pc_load   = piece_make && !piece_skip;
+  assign lane_span = (LANE_W + 1)'(sp_addr_q[LANE_W-1:0]) + (LANE_W + 1)'(BUS_BYTES - 1);
+
+  // ROB SLOTS
+  // The free list is filled by a counter after reset.
+  logic                    rob_avail;
+  logic        [ROB_W-1:0] rob_head;
+  logic                    rob_push;
+  logic        [ROB_W-1:0] rob_push_id;
+  logic                    rob_pop;
+  logic                    fill_q;
+  logic        [  ROB_W:0] fill_count_q;
+  logic        [  ROB_W:0] rob_count;
+  logic                    unused_rob_ready;
+  logic        [XID_W-1:0] rob_xid_q        [ROBS];
+
+  // HELD DATA READ
+  logic                    hold_valid_q;
+  sx_host_ax_t             hold_ar_q;
+  logic        [XID_W-1:0] hold_xid_q;
+  logic                    hold_take;
+  logic                    hold_drop;
+  logic                    data_ar_ready;
+
+  // Piece hand-off
+  logic                    wb_room;
+  logic                    wb_valid;
+  logic        [XID_W-1:0] wb_xid;
+  logic                    data_b_valid;
+  logic                    data_b_error;
+  logic                    data_b_drop;
+
+  // In a drain a piece not yet offered is dropped. An offered rpiece is
+  // withdrawn too, because sx_buf takes no new rpiece while draining.
+  assign pc_drop = pc_valid_q && drain && (pc_to_host_q || !pc_offered_q);
+  assign rpiece_valid_o = pc_valid_q && pc_to_host_q && wb_room && !pc_drop;
+  assign wpiece_valid_o = pc_valid_q && !pc_to_host_q && !fill_q && rob_avail && !hold_valid_q &&
+      (pc_offered_q || (bme && !drain));
+  assign pc_take = pc_drop || (rpiece_valid_o && rpiece_ready_i) ||
+      (wpiece_valid_o && wpiece_ready_i);
+  assign rob_pop = wpiece_valid_o && wpiece_ready_i;
+
+  always_comb begin
+    rpiece_o           = '0;
+    rpiece_o.sram_addr = pc_sram_q;
+    rpiece_o.host_addr = SX_HOST_ADDR_W'(pc_addr_q);
+    rpiece_o.length    = pc_len_q;
+    wpiece_o           = '0;
+    wpiece_o.rob       = rob_head;
+    wpiece_o.sram_addr = pc_sram_q;
+    wpiece_o.host_lane = pc_addr_q[5:0];
+    wpiece_o.length    = pc_len_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pc_valid_q   <= 1'b0;
+      pc_to_host_q <= 1'b0;
+      pc_xid_q     <= '0;
+      pc_addr_q    <= '0;
+      pc_sram_q    <= '0;
+      pc_len_q     <= '0;
+      pc_beats_q   <= '0;
+      pc_offered_q <= 1'b0;
+    end else begin
+      if (pc_take) begin
+        pc_valid_q <= 1'b0;
+      end
+      pc_offered_q <= (rpiece_valid_o && !rpiece_ready_i) || (wpiece_valid_o && !wpiece_ready_i);
+      if (pc_load) begin
+        pc_valid_q   <= 1'b1;
+        pc_to_host_q <= sp_to_host_q;
+        pc_xid_q     <= sp_xid_q;
+        pc_addr_q    <= sp_addr_q;
+        pc_sram_q    <= sp_cursor_q;
+        pc_len_q     <= piece_len[9:0];
+        pc_beats_q   <= 8'((13'(lane_span) + piece_len) >> LANE_W);
+        pc_offered_q <= 1'b0;
+      end
+    end
+  end
+
+  // Free list of reorder slots
+  always_comb begin
+    rob_push = 1'b0;
+    rob_push_id = '0;
+    if (fill_q) begin
+      rob_push = 1'b1;
+      rob_push_id = fill_count_q[ROB_W-1:0];
+    end else if (wdone_valid_i) begin
+      rob_push = 1'b1;
+      rob_push_id = wdone_i.rob;
+    end else if (hold_drop) begin
+      rob_push = 1'b1;
+      rob_push_id = hold_ar_q.id[ROB_W-1:0];
+    end
+  end
+
+  sx_fifo #(
+      .T    (logic [ROB_W-1:0]),
+      .DEPTH(ROBS)
+  ) u_rob_free (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (rob_push),
+      .in_ready_o (unused_rob_ready),
+      .in_data_i  (rob_push_id),
+      .out_valid_o(rob_avail),
+      .out_ready_i(rob_pop),
+      .out_data_o (rob_head),
+      .count_o    (rob_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= 1'b1;
+      fill_count_q <= '0;
+    end else if (fill_q) begin
+      fill_count_q <= fill_count_q + 1'b1;
+      if (fill_count_q == (ROB_W + 1)'(ROBS - 1)) begin
+        fill_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rob_pop) begin
+      rob_xid_q[rob_head] <= pc_xid_q;
+    end
+  end
+
+  // A data read announced to sx_buf waits here for the read mux. During a
+  // drain with bus mastering off it is dropped and its slot freed here.
+  assign hold_drop = hold_valid_q && drain && !bme && !wdone_valid_i && !fill_q;
+  assign hold_take = hold_valid_q && !(drain && !bme) && data_ar_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+      hold_ar_q <= '0;
+      hold_xid_q <= '0;
+    end else begin
+      if (hold_take || hold_drop) begin
+        hold_valid_q <= 1'b0;
+      end
+      if (rob_pop) begin
+        hold_valid_q    <= 1'b1;
+        hold_xid_q      <= pc_xid_q;
+        hold_ar_q       <= '0;
+        hold_ar_q.id    <= SX_ID_DATA | SX_HOST_ID_W'(rob_head);
+        hold_ar_q.addr  <= SX_HOST_ADDR_W'({pc_addr_q[SX_HADDR_W-1:LANE_W], LANE_W'(0)});
+        hold_ar_q.len   <= pc_beats_q - 1'b1;
+        hold_ar_q.size  <= 3'($clog2(BUS_BYTES));
+        hold_ar_q.burst <= BURST_INCR;
+      end
+    end
+  end
+
+  // Owner of every data write burst handed to sx_buf, in burst order
+  logic unused_wb_ready;
+  logic [$clog2(WB_DEPTH+1)-1:0] wb_count;
+
+  assign wb_room = (wb_count < ($clog2(WB_DEPTH + 1))'(WB_DEPTH));
+
+  sx_fifo #(
+      .T    (logic [XID_W-1:0]),
+      .DEPTH(WB_DEPTH)
+  ) u_write_owner (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (rpiece_valid_o && rpiece_ready_i),
+      .in_ready_o (unused_wb_ready),
+      .in_data_i  (pc_xid_q),
+      .out_valid_o(wb_valid),
+      .out_ready_i(data_b_valid),
+      .out_data_o (wb_xid),
+      .count_o    (wb_count)
+  );
+
+  // TRANSFER ANSWERS
+  logic            [XFERS-1:0] answer_req;
+  logic            [XFERS-1:0] unused_answer_gnt;
+  logic            [XID_W-1:0] answer_idx;
+  logic                        answer_pick;
+  logic                        done_fire;
+  logic            [XID_W-1:0] done_xid_q;
+  sx_xfer_status_e             answer_status;
+
+  always_comb begin
+    for (int x = 0; x < XFERS; x++) begin
+      answer_req[x] = busy_q[x] && !answering_q[x] && !done_valid_o &&
+          (direct_q[x] || (split_done_q[x] && (pending_q[x] == '0)));
+    end
+  end
+
+  sx_rr_arb #(
+      .N(XFERS)
+  ) u_answer_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (answer_req),
+      .advance_i  (answer_pick),
+      .gnt_o      (unused_answer_gnt),
+      .gnt_idx_o  (answer_idx),
+      .gnt_valid_o(answer_pick)
+  );
+
+  always_comb begin
+    if (direct_q[answer_idx]) begin
+      answer_status = direct_st_q[answer_idx];
+    end else if (aborted_q[answer_idx]) begin
+      answer_status = SX_XFER_ABORTED;
+    end else if (ptr_err_q[answer_idx]) begin
+      answer_status = SX_XFER_PTR_ERR;
+    end else if (host_err_q[answer_idx]) begin
+      answer_status = SX_XFER_HOST_ERR;
+    end else begin
+      answer_status = SX_XFER_OK;
+    end
+  end
+
+  assign done_fire = done_valid_o && done_ready_i;
+
+  // The slot error leaves with the answer, before the FTL can complete the slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_o <= 1'b0;
+      done_o <= '0;
+      done_xid_q <= '0;
+      slot_err_valid_o <= 1'b0;
+      slot_err_o <= '0;
+    end else begin
+      slot_err_valid_o <= 1'b0;
+      if (done_fire) begin
+        done_valid_o <= 1'b0;
+      end
+      if (answer_pick) begin
+        done_valid_o <= 1'b1;
+        done_o.tag <= tag_q[answer_idx];
+        done_o.slot <= slot_q[answer_idx];
+        done_o.status <= answer_status;
+        done_xid_q <= answer_idx;
+        slot_err_o.slot <= slot_q[answer_idx];
+        if (answer_status == SX_XFER_PTR_ERR) begin
+          slot_err_valid_o <= 1'b1;
+          slot_err_o.kind  <= ptr_kind_q[answer_idx];
+          slot_err_o.sc    <= ptr_sc_q[answer_idx];
+        end else if (answer_status == SX_XFER_HOST_ERR) begin
+          slot_err_valid_o <= 1'b1;
+          slot_err_o.kind  <= SX_SERR_DATA;
+          slot_err_o.sc    <= SX_SC_DATA_XFER_ERROR;
+        end
+      end
+    end
+  end
+
+  // CONTEXT UPDATE
+  logic [XID_W-1:0] wdone_xid;
+  assign wdone_xid = rob_xid_q[wdone_i.rob];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int x = 0; x < XFERS; x++) begin
+        busy_q[x]       <= 1'b0;
+        tag_q[x]        <= '0;
+        slot_q[x]       <= '0;
+        to_host_q[x]    <= 1'b0;
+        cursor_q[x]     <= '0;
+        offset_q[x]     <= '0;
+        length_q[x]     <= '0;
+        total_q[x]      <= '0;
+        pending_q[x]    <= '0;
+        split_done_q[x] <= 1'b0;
+        direct_q[x]     <= 1'b0;
+        direct_st_q[x]  <= SX_XFER_OK;
+        aborted_q[x]    <= 1'b0;
+        host_err_q[x]   <= 1'b0;
+        ptr_err_q[x]    <= 1'b0;
+        ptr_kind_q[x]   <= SX_SERR_NONE;
+        ptr_sc_q[x]     <= '0;
+        answering_q[x]  <= 1'b0;
+      end
+    end else begin
+      for (int x = 0; x < XFERS; x++) begin
+        // Pieces made and finished this cycle
+        pending_q[x] <= pending_q[x] + CNT_W'(pc_load && (sp_xid_q == XID_W'(x))) -
+            CNT_W'(pc_drop && (pc_xid_q == XID_W'(x))) -
+            CNT_W'(hold_drop && (hold_xid_q == XID_W'(x))) -
+            CNT_W'(wdone_valid_i && (wdone_xid == XID_W'(x))) -
+            CNT_W'(data_b_valid && (wb_xid == XID_W'(x)));
+
+        if (accept && (free_idx == XID_W'(x))) begin
+          busy_q[x]       <= 1'b1;
+          tag_q[x]        <= xfer_i.tag;
+          slot_q[x]       <= xfer_i.slot;
+          to_host_q[x]    <= xfer_i.to_host;
+          cursor_q[x]     <= xfer_i.sram_addr;
+          offset_q[x]     <= xfer_i.offset[SX_XOFF_W-1:0];
+          length_q[x]     <= xfer_i.length;
+          total_q[x]      <= xfer_i.total;
+          split_done_q[x] <= 1'b0;
+          direct_q[x]     <= protocol || drain;
+          direct_st_q[x]  <= protocol ? SX_XFER_PROTOCOL : SX_XFER_ABORTED;
+          aborted_q[x]    <= 1'b0;
+          host_err_q[x]   <= 1'b0;
+          ptr_err_q[x]    <= 1'b0;
+          answering_q[x]  <= 1'b0;
+        end
+
+        if (seg_q_abort && (seg_q_xid == XID_W'(x))) begin
+          direct_q[x]    <= 1'b1;
+          direct_st_q[x] <= SX_XFER_ABORTED;
+        end
+
+        // Segments
+        if (seg_take && seg_error && (seg_i.xid == XID_W'(x))) begin
+          split_done_q[x] <= 1'b1;
+          ptr_err_q[x]    <= 1'b1;
+          ptr_kind_q[x]   <= seg_i.error;
+          ptr_sc_q[x]     <= seg_i.sc;
+        end
+        if (piece_make && (sp_xid_q == XID_W'(x))) begin
+          cursor_q[x] <= cursor_next;
+          if (piece_skip) begin
+            aborted_q[x] <= 1'b1;
+          end
+          if (piece_end && sp_last_q) begin
+            split_done_q[x] <= 1'b1;
+          end
+        end
+
+        // Finished pieces
+        if ((pc_drop && (pc_xid_q == XID_W'(x))) ||
+            (hold_drop && (hold_xid_q == XID_W'(x))) ||
+            (data_b_valid && data_b_drop && (wb_xid == XID_W'(x)))) begin
+          aborted_q[x] <= 1'b1;
+        end
+        if ((wdone_valid_i && wdone_i.error && (wdone_xid == XID_W'(x))) ||
+            (data_b_valid && data_b_error && (wb_xid == XID_W'(x)))) begin
+          host_err_q[x] <= 1'b1;
+        end
+
+        // Answer
+        if (answer_pick && (answer_idx == XID_W'(x))) begin
+          answering_q[x] <= 1'b1;
+        end
+        if (done_fire && (done_xid_q == XID_W'(x))) begin
+          busy_q[x] <= 1'b0;
+          answering_q[x] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // EVENTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_valid_o <= 1'b0;
+      ev_o <= '0;
+    end else begin
+      ev_valid_o <= accept && protocol;
+      if (accept && protocol) begin
+        ev_o.code <= SX_EV_FTL_PROTOCOL;
+        ev_o.qid  <= '0;
+        ev_o.info <= {xfer_i.tag, 8'(xfer_i.slot)};
+      end
+    end
+  end
+
+  // HOST MASTER
+  logic mux_idle;
+
+  sx_dma_mux #(
+      .CFG       (CFG),
+      .host_req_t(host_req_t),
+      .host_rsp_t(host_rsp_t)
+  ) u_mux (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .drain_i        (drain),
+      .pcie_i         (pcie_i),
+      .sqe_ar_valid_i (sqe_ar_valid_i),
+      .sqe_ar_ready_o (sqe_ar_ready_o),
+      .sqe_ar_i       (sqe_ar_i),
+      .list_ar_valid_i(list_ar_valid_i),
+      .list_ar_ready_o(list_ar_ready_o),
+      .list_ar_i      (list_ar_i),
+      .data_ar_valid_i(hold_valid_q && !(drain && !bme)),
+      .data_ar_ready_o(data_ar_ready),
+      .data_ar_i      (hold_ar_q),
+      .r_o            (r_o),
+      .sqe_r_valid_o  (sqe_r_valid_o),
+      .list_r_valid_o (list_r_valid_o),
+      .data_r_valid_o (data_r_valid_o),
+      .data_aw_valid_i(data_aw_valid_i),
+      .data_aw_ready_o(data_aw_ready_o),
+      .data_aw_i      (data_aw_i),
+      .data_w_valid_i (data_w_valid_i),
+      .data_w_ready_o (data_w_ready_o),
+      .data_w_i       (data_w_i),
+      .cqe_aw_valid_i (cqe_aw_valid_i),
+      .cqe_aw_ready_o (cqe_aw_ready_o),
+      .cqe_aw_i       (cqe_aw_i),
+      .cqe_w_valid_i  (cqe_w_valid_i),
+      .cqe_w_ready_o  (cqe_w_ready_o),
+      .cqe_w_i        (cqe_w_i),
+      .msix_aw_valid_i(msix_aw_valid_i),
+      .msix_aw_ready_o(msix_aw_ready_o),
+      .msix_aw_i      (msix_aw_i),
+      .msix_w_valid_i (msix_w_valid_i),
+      .msix_w_ready_o (msix_w_ready_o),
+      .msix_w_i       (msix_w_i),
+      .cqe_b_valid_o  (cqe_b_valid_o),
+      .cqe_b_resp_o   (cqe_b_resp_o),
+      .msix_b_valid_o (msix_b_valid_o),
+      .msix_b_resp_o  (msix_b_resp_o),
+      .data_b_valid_o (data_b_valid),
+      .data_b_error_o (data_b_error),
+      .data_b_drop_o  (data_b_drop),
+      .host_req_o     (host_req_o),
+      .host_rsp_i     (host_rsp_i),
+      .idle_o         (mux_idle)
+  );
+
+  // IDLE
+  always_comb begin
+    idle_o = mux_idle && !sp_valid_q && !pc_valid_q && !hold_valid_q && !fill_q &&
+        (rob_count == (ROB_W + 1)'(ROBS)) && !wb_valid && !seg_q_valid;
+    for (int x = 0; x < XFERS; x++) begin
+      idle_o = idle_o && !busy_q[x];
+    end
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{ctl_i.start, ctl_i.run, ctl_i.clear, seg_i.bucket, unused_seg_q_ready,
+                           unused_seg_q_count, unused_rob_ready, unused_wb_ready,
+                           unused_answer_gnt};
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  int unsigned accepted_q;
+  int unsigned answered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_q <= 0;
+      answered_q <= 0;
+    end else begin
+      accepted_q <= accepted_q + 32'(accept);
+      answered_q <= answered_q + 32'(done_fire);
+    end
+  end
+
+  a_one_answer_per_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answered_q + 32'(done_valid_o) <= accepted_q);
+
+  a_answer_for_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid_o |-> busy_q[done_xid_q] && answering_q[done_xid_q]);
+
+  a_done_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid_o && !done_ready_i |=> done_valid_o && $stable(
+      done_o
+  ));
+
+  a_seg_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_req_valid_o && !seg_req_ready_i |=> seg_req_valid_o && $stable(
+      seg_req_o
+  ));
+
+  a_wpiece_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wpiece_valid_o && !wpiece_ready_i |=> wpiece_valid_o && $stable(
+      wpiece_o
+  ));
+
+  a_rpiece_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || drain)
+      rpiece_valid_o && !rpiece_ready_i |=> rpiece_valid_o && $stable(
+      rpiece_o
+  ));
+
+  a_seg_for_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid_i |-> busy_q[seg_i.xid] && !direct_q[seg_i.xid] && !split_done_q[seg_i.xid]);
+
+  a_piece_in_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pc_load |-> (piece_len != '0) && (piece_len <= 13'(block)));
+
+  a_wdone_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wdone_valid_i |-> busy_q[wdone_xid] && (pending_q[wdone_xid] != '0));
+
+  a_data_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) data_b_valid |-> wb_valid);
+
+  a_rob_list_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_push |-> unused_rob_ready);
+
+  a_pending_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) pc_load |-> pending_q[sp_xid_q] != '1);
+`endif
+
+endmodule
