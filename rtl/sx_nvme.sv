@@ -16,25 +16,25 @@ module sx_nvme
     parameter type     ftl_done_t = sx_ftl_done_t,
     parameter type     ftl_cpl_t  = sx_ftl_cpl_t
 ) (
-    input  logic      clk,
-    input  logic      rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // BAR0 slave
-    input  bar_req_t  bar_req_i,
-    output bar_rsp_t  bar_rsp_o,
+    input  bar_req_t bar_req_i,
+    output bar_rsp_t bar_rsp_o,
 
     // host master
     output host_req_t host_req_o,
     input  host_rsp_t host_rsp_i,
 
     // PCIe function state
-    input  sx_pcie_t  pcie_i,
-    output logic      flr_done_o,
+    input  sx_pcie_t pcie_i,
+    output logic     flr_done_o,
 
     // FTL command and abort requests
-    output logic      ftl_cmd_valid_o,
-    input  logic      ftl_cmd_ready_i,
-    output ftl_cmd_t  ftl_cmd_o,
+    output logic     ftl_cmd_valid_o,
+    input  logic     ftl_cmd_ready_i,
+    output ftl_cmd_t ftl_cmd_o,
 
     // FTL transfer requests
     input  logic      ftl_xfer_valid_i,
@@ -47,18 +47,18 @@ module sx_nvme
     output ftl_done_t ftl_done_o,
 
     // FTL completions
-    input  logic      ftl_cpl_valid_i,
-    output logic      ftl_cpl_ready_o,
-    input  ftl_cpl_t  ftl_cpl_i,
+    input  logic     ftl_cpl_valid_i,
+    output logic     ftl_cpl_ready_o,
+    input  ftl_cpl_t ftl_cpl_i,
 
     // data SRAM master
     output sram_req_t sram_req_o,
     input  sram_rsp_t sram_rsp_i,
 
     // firmware slave
-    input  fw_req_t   fw_req_i,
-    output fw_rsp_t   fw_rsp_o,
-    output logic      fw_irq_o
+    input  fw_req_t fw_req_i,
+    output fw_rsp_t fw_rsp_o,
+    output logic    fw_irq_o
 );
 
   localparam int unsigned EventSources = 5;
@@ -71,153 +71,153 @@ module sx_nvme
   localparam int unsigned IdleUnits = 10;
 
   // CONTROL
-  sx_ctl_t                   ctl;
-  sx_cc_t                    cc;
-  sx_csts_t                  csts;
-  sx_fw_cfg_t                fw_cfg;
-  logic                      fw_enable_ack;
-  logic                      fatal;
-  logic [IdleUnits-1:0]      unit_idle;
+  sx_ctl_t                            ctl;
+  sx_cc_t                             cc;
+  sx_csts_t                           csts;
+  sx_fw_cfg_t                         fw_cfg;
+  logic                               fw_enable_ack;
+  logic                               fatal;
+  logic            [   IdleUnits-1:0] unit_idle;
 
   // QUEUE SET-UP
-  sx_qcfg_t                  admin_sq_cfg;
-  sx_qcfg_t                  admin_cq_cfg;
-  logic                      sq_cfg_valid;
-  sx_qcfg_t                  sq_cfg;
-  logic                      cq_cfg_valid;
-  sx_qcfg_t                  cq_cfg;
+  sx_qcfg_t                           admin_sq_cfg;
+  sx_qcfg_t                           admin_cq_cfg;
+  logic                               sq_cfg_valid;
+  sx_qcfg_t                           sq_cfg;
+  logic                               cq_cfg_valid;
+  sx_qcfg_t                           cq_cfg;
 
   // DOORBELLS
-  logic                      sq_db_valid;
-  sx_doorbell_t              sq_db;
-  logic                      cq_db_valid;
-  sx_doorbell_t              cq_db;
+  logic                               sq_db_valid;
+  sx_doorbell_t                       sq_db;
+  logic                               cq_db_valid;
+  sx_doorbell_t                       cq_db;
 
   // EVENTS
-  logic [EventSources-1:0]   ev_valid;
-  sx_event_t [EventSources-1:0] ev;
+  logic            [EventSources-1:0] ev_valid;
+  sx_event_t       [EventSources-1:0] ev;
 
   // FETCH
-  logic                      grant_valid;
-  logic                      grant_ready;
-  sx_grant_t                 grant;
-  logic                      tag_free;
-  logic [1:0]                slot_free;         // slots returned this cycle
-  logic                      sq_head_valid;
-  sx_sq_head_t               sq_head;
-  logic                      mbx_room_free;
-  logic                      sqe_valid;
-  sx_sqe_beat_t              sqe;
+  logic                               grant_valid;
+  logic                               grant_ready;
+  sx_grant_t                          grant;
+  logic                               tag_free;
+  logic            [             1:0] slot_free;  // slots returned this cycle
+  logic                               sq_head_valid;
+  sx_sq_head_t                        sq_head;
+  logic                               mbx_room_free;
+  logic                               sqe_valid;
+  sx_sqe_beat_t                       sqe;
 
   // PARSE AND DISPATCH
-  logic                      adm_sqe_valid;
-  sx_sqe_beat_t              adm_sqe;
-  logic [SX_QID_W-1:0]       cq_lookup_sqid;
-  logic [SX_QID_W-1:0]       cq_lookup_cqid;
-  logic                      slot_info_valid;
-  sx_slot_info_t             slot_info;
-  logic                      local_done_valid;
-  logic                      local_done_ready;
-  sx_slot_done_t             local_done;
-  logic                      slot_drop_valid;
-  logic [SX_SLOT_W-1:0]      slot_drop;
-  logic                      tbl_req_valid;
-  logic                      tbl_req_ready;
-  logic [SX_SLOT_W-1:0]      tbl_req_slot;
-  logic                      tbl_rsp_valid;
-  sx_cmd_entry_t             tbl_rsp;
+  logic                               adm_sqe_valid;
+  sx_sqe_beat_t                       adm_sqe;
+  logic            [    SX_QID_W-1:0] cq_lookup_sqid;
+  logic            [    SX_QID_W-1:0] cq_lookup_cqid;
+  logic                               slot_info_valid;
+  sx_slot_info_t                      slot_info;
+  logic                               local_done_valid;
+  logic                               local_done_ready;
+  sx_slot_done_t                      local_done;
+  logic                               slot_drop_valid;
+  logic            [   SX_SLOT_W-1:0] slot_drop;
+  logic                               tbl_req_valid;
+  logic                               tbl_req_ready;
+  logic            [   SX_SLOT_W-1:0] tbl_req_slot;
+  logic                               tbl_rsp_valid;
+  sx_cmd_entry_t                      tbl_rsp;
 
   // ADMIN AND MAILBOX
-  logic                      adm_done_valid;
-  logic                      adm_done_ready;
-  sx_slot_done_t             adm_done;
-  logic [1:0]                mbx_count;
-  logic [SX_SLOT_W-1:0]      mbx_slot;
-  logic [3:0]                mbx_rd_index;
-  logic [31:0]               mbx_rd_data;
-  logic                      mbx_pop;
-  logic                      mbx_answer_valid;
-  logic                      mbx_answer_ready;
-  sx_mbx_answer_t            mbx_answer;
+  logic                               adm_done_valid;
+  logic                               adm_done_ready;
+  sx_slot_done_t                      adm_done;
+  logic            [             1:0] mbx_count;
+  logic            [   SX_SLOT_W-1:0] mbx_slot;
+  logic            [             3:0] mbx_rd_index;
+  logic            [            31:0] mbx_rd_data;
+  logic                               mbx_pop;
+  logic                               mbx_answer_valid;
+  logic                               mbx_answer_ready;
+  sx_mbx_answer_t                     mbx_answer;
 
   // SEGMENTS
-  logic                      seg_req_valid;
-  logic                      seg_req_ready;
-  sx_seg_req_t               seg_req;
-  logic                      seg_valid;
-  logic                      seg_ready;
-  sx_seg_t                   seg;
+  logic                               seg_req_valid;
+  logic                               seg_req_ready;
+  sx_seg_req_t                        seg_req;
+  logic                               seg_valid;
+  logic                               seg_ready;
+  sx_seg_t                            seg;
 
   // HOST READ SOURCES AND RETURNS
-  logic                      sqe_ar_valid;
-  logic                      sqe_ar_ready;
-  sx_host_ax_t               sqe_ar;
-  logic                      list_ar_valid;
-  logic                      list_ar_ready;
-  sx_host_ax_t               list_ar;
-  sx_host_r_t                host_r;
-  logic                      sqe_r_valid;
-  logic                      list_r_valid;
-  logic                      data_r_valid;
+  logic                               sqe_ar_valid;
+  logic                               sqe_ar_ready;
+  sx_host_ax_t                        sqe_ar;
+  logic                               list_ar_valid;
+  logic                               list_ar_ready;
+  sx_host_ax_t                        list_ar;
+  sx_host_r_t                         host_r;
+  logic                               sqe_r_valid;
+  logic                               list_r_valid;
+  logic                               data_r_valid;
 
   // HOST WRITE SOURCES
-  logic                      data_aw_valid;
-  logic                      data_aw_ready;
-  sx_host_ax_t               data_aw;
-  logic                      data_w_valid;
-  logic                      data_w_ready;
-  sx_host_w_t                data_w;
-  logic                      cqe_aw_valid;
-  logic                      cqe_aw_ready;
-  sx_host_ax_t               cqe_aw;
-  logic                      cqe_w_valid;
-  logic                      cqe_w_ready;
-  sx_host_w_t                cqe_w;
-  logic                      cqe_b_valid;
-  logic [1:0]                cqe_b_resp;
-  logic                      msix_aw_valid;
-  logic                      msix_aw_ready;
-  sx_host_ax_t               msix_aw;
-  logic                      msix_w_valid;
-  logic                      msix_w_ready;
-  sx_host_w_t                msix_w;
-  logic                      msix_b_valid;
-  logic [1:0]                msix_b_resp;
+  logic                               data_aw_valid;
+  logic                               data_aw_ready;
+  sx_host_ax_t                        data_aw;
+  logic                               data_w_valid;
+  logic                               data_w_ready;
+  sx_host_w_t                         data_w;
+  logic                               cqe_aw_valid;
+  logic                               cqe_aw_ready;
+  sx_host_ax_t                        cqe_aw;
+  logic                               cqe_w_valid;
+  logic                               cqe_w_ready;
+  sx_host_w_t                         cqe_w;
+  logic                               cqe_b_valid;
+  logic            [             1:0] cqe_b_resp;
+  logic                               msix_aw_valid;
+  logic                               msix_aw_ready;
+  sx_host_ax_t                        msix_aw;
+  logic                               msix_w_valid;
+  logic                               msix_w_ready;
+  sx_host_w_t                         msix_w;
+  logic                               msix_b_valid;
+  logic            [             1:0] msix_b_resp;
 
   // DATA PIECES
-  logic                      wpiece_valid;
-  logic                      wpiece_ready;
-  sx_wpiece_t                wpiece;
-  logic                      wdone_valid;
-  sx_wpiece_done_t           wdone;
-  logic                      rpiece_valid;
-  logic                      rpiece_ready;
-  sx_rpiece_t                rpiece;
-  logic                      slot_err_valid;
-  sx_slot_err_t              slot_err;
+  logic                               wpiece_valid;
+  logic                               wpiece_ready;
+  sx_wpiece_t                         wpiece;
+  logic                               wdone_valid;
+  sx_wpiece_done_t                    wdone;
+  logic                               rpiece_valid;
+  logic                               rpiece_ready;
+  sx_rpiece_t                         rpiece;
+  logic                               slot_err_valid;
+  sx_slot_err_t                       slot_err;
 
   // COMPLETION AND INTERRUPTS
-  logic                      credit_valid;
-  sx_credit_t                credit;
-  logic [SX_QID_W-1:0]       head_lookup_sqid;
-  logic [SX_QIDX_W-1:0]      head_lookup_head;
-  logic                      cpl_slot_free_valid;
-  logic [SX_SLOT_W-1:0]      cpl_slot_free;
-  logic                      posted_valid;
-  sx_cqe_posted_t            posted;
-  logic                      fire_valid;
-  logic [SX_VEC_W-1:0]       fire_vector;
-  logic                      msg_valid;
-  logic                      msg_ready;
-  sx_msix_msg_t              msg;
+  logic                               credit_valid;
+  sx_credit_t                         credit;
+  logic            [    SX_QID_W-1:0] head_lookup_sqid;
+  logic            [   SX_QIDX_W-1:0] head_lookup_head;
+  logic                               cpl_slot_free_valid;
+  logic            [   SX_SLOT_W-1:0] cpl_slot_free;
+  logic                               posted_valid;
+  sx_cqe_posted_t                     posted;
+  logic                               fire_valid;
+  logic            [    SX_VEC_W-1:0] fire_vector;
+  logic                               msg_valid;
+  logic                               msg_ready;
+  sx_msix_msg_t                       msg;
 
   // REGISTERS
   sx_regs #(
-      .CFG      (CFG),
-      .bar_req_t(bar_req_t),
-      .bar_rsp_t(bar_rsp_t),
-      .fw_req_t (fw_req_t),
-      .fw_rsp_t (fw_rsp_t),
+      .CFG         (CFG),
+      .bar_req_t   (bar_req_t),
+      .bar_rsp_t   (bar_rsp_t),
+      .fw_req_t    (fw_req_t),
+      .fw_rsp_t    (fw_rsp_t),
       .EventSources(EventSources)
   ) u_regs (
       .clk               (clk),
@@ -406,27 +406,29 @@ module sx_nvme
   sx_prp #(
       .CFG(CFG)
   ) u_prp (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctl_i          (ctl),
-      .fw_cfg_i       (fw_cfg),
-      .seg_req_valid_i(seg_req_valid),
-      .seg_req_ready_o(seg_req_ready),
-      .seg_req_i      (seg_req),
-      .seg_valid_o    (seg_valid),
-      .seg_ready_i    (seg_ready),
-      .seg_o          (seg),
-      .tbl_req_valid_o(tbl_req_valid),
-      .tbl_req_ready_i(tbl_req_ready),
-      .tbl_req_slot_o (tbl_req_slot),
-      .tbl_rsp_valid_i(tbl_rsp_valid),
-      .tbl_rsp_i      (tbl_rsp),
-      .ar_valid_o     (list_ar_valid),
-      .ar_ready_i     (list_ar_ready),
-      .ar_o           (list_ar),
-      .r_valid_i      (list_r_valid),
-      .r_i            (host_r),
-      .idle_o         (unit_idle[5])
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_i            (ctl),
+      .fw_cfg_i         (fw_cfg),
+      .seg_req_valid_i  (seg_req_valid),
+      .seg_req_ready_o  (seg_req_ready),
+      .seg_req_i        (seg_req),
+      .slot_free_valid_i(cpl_slot_free_valid),
+      .slot_free_i      (cpl_slot_free),
+      .seg_valid_o      (seg_valid),
+      .seg_ready_i      (seg_ready),
+      .seg_o            (seg),
+      .tbl_req_valid_o  (tbl_req_valid),
+      .tbl_req_ready_i  (tbl_req_ready),
+      .tbl_req_slot_o   (tbl_req_slot),
+      .tbl_rsp_valid_i  (tbl_rsp_valid),
+      .tbl_rsp_i        (tbl_rsp),
+      .ar_valid_o       (list_ar_valid),
+      .ar_ready_i       (list_ar_ready),
+      .ar_o             (list_ar),
+      .r_valid_i        (list_r_valid),
+      .r_i              (host_r),
+      .idle_o           (unit_idle[5])
   );
 
   // TRANSFERS AND HOST MASTER

@@ -16,6 +16,9 @@ module sx_prp_load
     output logic        seg_req_ready_o,
     input  sx_seg_req_t seg_req_i,
 
+    input logic                 slot_free_valid_i,
+    input logic [SX_SLOT_W-1:0] slot_free_i,
+
     input  logic [CONTEXTS-1:0] ctx_free_i,
     output logic [CONTEXTS-1:0] alloc_o,
     output logic                accept_o,
@@ -275,7 +278,8 @@ module sx_prp_load
           sig_total_q[c] <= total_q[c];
         end
 
-        if (ctl_i.clear) begin
+        // A freed slot can come back with a rewritten list behind the same pointers
+        if (ctl_i.clear || (slot_free_valid_i && (sig_slot_q[c] == slot_free_i))) begin
           sig_valid_q[c] <= 1'b0;
         end
       end
