@@ -134,8 +134,9 @@ high and ready is low, and a transfer happens in a cycle with both high.
 BAR0
 ----
 
-BAR0 is 32 KiB. Reads and writes may be single beats or INCR bursts, 32 or 64
-bits wide. A 64-bit register may be accessed as two 32-bit halves. Reads of
+BAR0 is 32 KiB. Reads and writes may be single beats or INCR bursts (WRAP is
+treated as INCR), 32 or 64 bits wide. A write that covers only part of a
+dword is ignored and reported as event 7. A 64-bit register may be accessed as two 32-bit halves. Reads of
 unmapped addresses return zero and writes to them are ignored. Every access
 gets an OKAY response.
 
@@ -527,8 +528,15 @@ Ordering where requests meet
      - The head is checked against the entries posted before that cycle, so a
        head that names the entry being posted is invalid.
    * - mask write and a fire of the same vector in one cycle
-     - The write is applied first. A fire on a vector being masked pends, and
-       a fire on a vector being unmasked sends one message.
+     - A mask write takes effect in the cycle after its W handshake and is
+       ordered before a fire in that cycle. A fire on a vector being masked
+       pends, and a fire on a vector being unmasked sends one message.
+   * - several pending vectors released at once (function mask cleared or
+       MSI-X enabled)
+     - one message per cycle, lowest vector first
+   * - MSI-X table write and the read of that entry for a message in one
+       cycle
+     - the message uses the old address and data
    * - two CQEs for one CQ
      - posted in the order the completions reached the block
    * - completions for different CQs

@@ -1,0 +1,804 @@
+// TEST SEQUENCES
+
+function automatic logic [15:0] vector_control(input int v);
+  return 16'h4000 + 16'(16 * v + 12);
+endfunction
+
+task automatic set_mask(input int v, input bit masked);
+  bar_write32(vector_control(v), {31'b0, masked});
+endtask
+
+task automatic fire(input int v);
+  @(negedge clk);
+  fire_valid  = 1'b1;
+  fire_vector = VecW'(v);
+  @(negedge clk);
+  fire_valid = 1'b0;
+endtask
+
+task automatic pulse_clear();
+  @(negedge clk);
+  ctl.clear = 1'b1;
+  @(negedge clk);
+  ctl.clear = 1'b0;
+endtask
+
+task automatic check_reset_state(input string what);
+  bar_read_check(16'h0000, 8'd6, 3'd3, {what, ": controller registers"});
+  for (int v = 0; v < int'(Vectors); v += 7) begin
+    bar_read_check(vector_control(v), 8'd0, 3'd2, {what, ": vector control"});
+  end
+  bar_read_check(16'h6000, 8'((Vectors + 63) / 64 - 1), 3'd3, {what, ": PBA"});
+  foreach (m_fw[key]) fw_check(16'(key), m_fw[key], {what, ": firmware register"});
+  fw_check(16'h000, m_fw_status(), {what, ": FW_STATUS"});
+  fw_check(16'h010, 32'h0, {what, ": FW_EVENT"});
+  fw_check(16'h014, 32'h0, {what, ": FW_EVENT_LOST"});
+  if (fatal !== 1'b0) fail({what, ": fatal_o set"});
+  if (fw_irq !== 1'b0) fail({what, ": fw_irq_o set"});
+  if (!idle) fail({what, ": idle_o low"});
+endtask
+
+task automatic test_reset_values();
+  check_reset_state("reset");
+  fw_check(16'h0FC, 32'h0, "unmapped firmware address");
+  fw_check(16'h1000, 32'h0, "unmapped firmware address");
+  for (int i = 0; i < 16; i++) begin
+    fw_check(16'h040 + 16'(4 * i), m_fw_read(16'h040 + 16'(4 * i)), "MBX_SQE");
+  end
+endtask
+
+task automatic test_controller_registers();
+  logic [63:0] value;
+  for (int i = 0; i < 40; i++) begin
+    value = {$urandom, $urandom};
+    case ($urandom_range(
+        3
+    ))
+      0: bar_write32(16'h0014, value[31:0] & ~32'h1);
+      1: bar_write(16'h0008, value, 8'hF0);
+      2: bar_write32(16'h0010, value[31:0]);
+      default: bar_write(16'h0010, {value[63:32] & ~32'h1, value[31:0]});
+    endcase
+    bar_drain();
+    bar_read_check(16'h0008, 8'd1, 3'd3, "VS, INTMS, INTMC and CC");
+    bar_read_check(16'h0014, 8'd0, 3'd2, "CC as a dword");
+    if (cc !== m_cc) fail($sformatf("cc_o %h, model %h", cc, m_cc));
+  end
+
+  // Admin queue registers follow CC.EN and CSTS.RDY
+  for (int i = 0; i < 24; i++) begin
+    logic enable = i[0];
+    logic ready = i[1];
+    bar_write32(16'h0014, {m_cc[31:1], enable});
+    @(negedge clk);
+    csts.rdy = ready;
+    bar_drain();
+    bar_write32(16'h0024, $urandom);
+    bar_write(16'h0028, {$urandom, $urandom});
+    bar_write32(16'h0030, $urandom);
+    bar_write32(16'h0034, $urandom);
+    bar_drain();
+    bar_read_check(16'h0018, 8'd3, 3'd3, "CSTS, AQA, ASQ and ACQ");
+    if (admin_sq_cfg.qid !== '0 || admin_sq_cfg.create !== 1'b1 ||
+          admin_sq_cfg.base !== m_asq[SX_HADDR_W-1:12] || admin_sq_cfg.size !== m_aqa[11:0] ||
+          admin_sq_cfg.cqid !== '0 || admin_sq_cfg.vector !== '0 || admin_sq_cfg.ien !== 1'b1)
+      fail($sformatf("admin SQ configuration %p", admin_sq_cfg));
+    if (admin_cq_cfg.qid !== '0 || admin_cq_cfg.create !== 1'b1 ||
+          admin_cq_cfg.base !== m_acq[SX_HADDR_W-1:12] || admin_cq_cfg.size !== m_aqa[27:16] ||
+          admin_cq_cfg.vector !== '0 || admin_cq_cfg.ien !== 1'b1)
+      fail($sformatf("admin CQ configuration %p", admin_cq_cfg));
+  end
+  @(negedge clk);
+  csts = '0;
+  bar_write32(16'h0014, 32'h0);
+  bar_drain();
+
+  for (int i = 0; i < 8; i++) begin
+    @(negedge clk);
+    csts = sx_csts_t'($urandom & 32'h3F);
+    bar_read_check(16'h001C, 8'd0, 3'd2, "CSTS");
+  end
+  @(negedge clk);
+  csts = '0;
+endtask
+
+task automatic write_table_entry(input int v, input bit masked);
+  logic [63:0] beats[$];
+  logic [ 7:0] strbs[$];
+  beats.push_back({32'(v), MsgAddrBase + 32'(16 * v)});
+  beats.push_back({31'b0, masked, MsgDataBase + 32'(v)});
+  strbs.push_back(8'hFF);
+  strbs.push_back(8'hFF);
+  bar_write_burst(16'h4000 + 16'(16 * v), 3'd3, 2'b01, beats, strbs);
+endtask
+
+task automatic test_bursts_and_sizes();
+  // Scratch values over the table with random 64-bit bursts, masks kept set
+  int word = 0;
+  while (word < int'(2 * Vectors)) begin
+    int beats = $urandom_range(1, 16);
+    logic [63:0] data[$];
+    logic [7:0] strb[$];
+    if (word + beats > int'(2 * Vectors)) beats = int'(2 * Vectors) - word;
+    for (int i = 0; i < beats; i++) begin
+      data.push_back({$urandom, $urandom} | ((word + i) % 2 == 1 ? 64'h1_0000_0000 : 64'h0));
+      strb.push_back(8'hFF);
+    end
+    bar_write_burst(16'h4000 + 16'(8 * word), 3'd3, 2'b01, data, strb);
+    word += beats;
+  end
+  bar_drain();
+  word = 0;
+  while (word < int'(2 * Vectors)) begin
+    int beats = $urandom_range(1, 16);
+    if (word + beats > int'(2 * Vectors)) beats = int'(2 * Vectors) - word;
+    bar_read_check(16'h4000 + 16'(8 * word), 8'(beats - 1), 3'd3, "table burst read");
+    word += beats;
+  end
+
+  // 32-bit bursts over the address dwords, strobes alternating with the lane
+  for (int i = 0; i < 12; i++) begin
+    int v = $urandom_range(Vectors - 1);
+    logic [63:0] data[$];
+    logic [7:0] strb[$];
+    data.push_back({32'h0, $urandom});
+    strb.push_back(8'h0F);
+    data.push_back({$urandom, 32'h0});
+    strb.push_back(8'hF0);
+    bar_write_burst(16'h4000 + 16'(16 * v), 3'd2, 2'b01, data, strb);
+    bar_drain();
+    bar_read_check(16'h4000 + 16'(16 * v), 8'd3, 3'd2, "32-bit table burst read");
+    bar_read_check(16'h4000 + 16'(16 * v), 8'd1, 3'd3, "64-bit table read");
+  end
+
+  // Bursts across the controller registers with back-pressure on B and R
+  ready_percent = 50;
+  for (int i = 0; i < 6; i++) begin
+    bar_read_check(16'h0000, 8'($urandom_range(6)), 3'd3, "register burst read");
+    bar_read_check(16'h0000, 8'($urandom_range(13)), 3'd2, "register 32-bit burst read");
+  end
+  ready_percent = 100;
+
+  // Pipelined reads return in order
+  r_seen.delete();
+  for (int i = 0; i < 6; i++) begin
+    burst_t head;
+    head.addr = 16'h0008;
+    head.len = 8'd0;
+    head.size = 3'd3;
+    head.burst = 2'b01;
+    head.id = 8'(8'h80 + i);
+    ar_queue.push_back(head);
+  end
+  while (r_seen.size() < 6) @(posedge clk);
+  foreach (r_seen[i]) begin
+    if (r_seen[i].id != 8'(8'h80 + i))
+      fail($sformatf("pipelined read %0d has id %h", i, r_seen[i].id));
+    if (r_seen[i].data != m_bar_read(16'h0008)) fail("pipelined read data");
+  end
+  r_seen.delete();
+
+  // Leave every vector with its own address and data, masked
+  for (int v = 0; v < int'(Vectors); v++) write_table_entry(v, 1'b1);
+  bar_drain();
+endtask
+
+task automatic check_consecutive(input longint cycles[$], input int count, input string what);
+  if (cycles.size() != count) begin
+    fail($sformatf("%s: %0d handshakes, expected %0d", what, cycles.size(), count));
+  end else if (cycles[count-1] - cycles[0] != 64'(count - 1)) begin
+    fail($sformatf("%s: %0d beats took %0d cycles", what, count, cycles[count-1] - cycles[0] + 1));
+  end
+endtask
+
+task automatic test_throughput();
+  logic [63:0] data[$];
+  logic [ 7:0] strb[$];
+  ready_percent = 100;
+
+  w_handshake_cycles.delete();
+  for (int i = 0; i < 16; i++) begin
+    data.push_back({32'h1, MsgDataBase + 32'(i / 2)});
+    strb.push_back(8'hFF);
+  end
+  for (int i = 0; i < 16; i += 2) data[i] = {32'(i / 2), MsgAddrBase + 32'(8 * i)};
+  bar_write_burst(16'h4000, 3'd3, 2'b01, data, strb);
+  bar_drain();
+  check_consecutive(w_handshake_cycles, 16, "16-beat write burst");
+
+  w_handshake_cycles.delete();
+  for (int i = 0; i < 16; i++) bar_write(16'h0008, 64'h0, 8'hF0);
+  bar_drain();
+  check_consecutive(w_handshake_cycles, 16, "16 single-beat writes");
+
+  // B held off while single-beat writes keep coming
+  ready_percent = 0;
+  for (int i = 0; i < 12; i++) bar_write(16'h0008, 64'h0, 8'hF0);
+  repeat (40) @(posedge clk);
+  ready_percent = 100;
+  bar_drain();
+
+  r_handshake_cycles.delete();
+  bar_read_check(16'h4000, 8'd15, 3'd3, "16-beat read burst");
+  check_consecutive(r_handshake_cycles, 16, "16-beat read burst");
+endtask
+
+// One doorbell write of the given kind; size 2 for a dword, 3 for both dwords of a word
+task automatic ring(input int qid, input bit cq, input logic [15:0] value);
+  int stride = 4 << m_dstrd();
+  int addr = 'h1000 + (2 * qid + int'(cq)) * stride;
+  if (addr >= 'h4000) return;
+  bar_write32(16'(addr), {$urandom & 32'hFFFF_0000 | 32'(value)});
+endtask
+
+longint last_sq_cycle = 0;
+longint last_cq_cycle = 0;
+
+always @(posedge clk) begin
+  if (sq_db_valid) last_sq_cycle <= cycle;
+  if (cq_db_valid) last_cq_cycle <= cycle;
+end
+
+task automatic test_doorbells();
+  for (int dstrd = 0; dstrd < 4; dstrd++) begin
+    set_dstrd(2'(dstrd));
+    bar_read_check(16'h0000, 8'd0, 3'd3, "CAP with DSTRD");
+    for (int i = 0; i < 60; i++) begin
+      int qid = ($urandom_range(9) == 0) ? $urandom_range(1535) : $urandom_range(70);
+      ring(qid, 1'($urandom_range(1)), 16'($urandom));
+      if ($urandom_range(3) == 0) bar_drain();
+    end
+
+    // Dwords between strided doorbells are not doorbells
+    if (dstrd > 0) begin
+      for (int i = 0; i < 8; i++) begin
+        int qid = $urandom_range(64);
+        bar_write32(16'h1000 + 16'((2 * qid) * (4 << dstrd) + 4 * $urandom_range(1, (1 << dstrd) - 1
+                    )), $urandom);
+      end
+    end
+    bar_drain();
+    repeat (4) @(posedge clk);
+    if (sq_expected.size() != 0 || cq_expected.size() != 0) begin
+      fail($sformatf(
+           "DSTRD %0d: %0d SQ and %0d CQ doorbells missing",
+           dstrd,
+           sq_expected.size(),
+           cq_expected.size()
+           ));
+      sq_expected.delete();
+      cq_expected.delete();
+    end
+    fw_check_events($sformatf("doorbells with DSTRD %0d", dstrd));
+  end
+
+  // A 64-bit write carries an SQ tail and a CQ head that leave together
+  set_dstrd(2'd0);
+  for (int i = 0; i < 10; i++) begin
+    int qid = $urandom_range(QidLimit - 1);
+    bar_write(16'h1000 + 16'(8 * qid), {16'h0, 16'($urandom), 16'h0, 16'($urandom)});
+    bar_drain();
+    if (last_sq_cycle != last_cq_cycle)
+      fail("SQ and CQ doorbells of one write in different cycles");
+  end
+
+  // Doorbell reads return 0
+  bar_read_check(16'h1000, 8'd7, 3'd3, "doorbell read");
+
+  // Dropped while run is low
+  @(negedge clk);
+  ctl.run = 1'b0;
+  for (int i = 0; i < 10; i++) ring($urandom_range(64), 1'($urandom_range(1)), 16'($urandom));
+  bar_drain();
+  @(negedge clk);
+  ctl.run = 1'b1;
+  repeat (4) @(posedge clk);
+  fw_check_events("doorbells while run is low");
+endtask
+
+task automatic test_bar_events();
+  bar_write(16'h0010, 64'h0000_4001_0000_0000, 8'h30);
+  bar_write(16'h4000, 64'h1234_5678_9ABC_DEF0, 8'h03);
+  bar_write(16'h1008, 64'h0, 8'h01);
+  bar_drain();
+  bar_read_check(16'h0010, 8'd0, 3'd3, "CC after a partial write");
+  bar_read_check(16'h4000, 8'd0, 3'd3, "table after a partial write");
+  fw_check_events("partial BAR writes");
+endtask
+
+// MSI-X grant-or-pend with a write or a function-mask change at each offset
+// around a fire. Offsets are measured from the W handshake of the write.
+int offset_seen[string][int];
+
+task automatic scenario(input string kind, input int v, input int delay);
+  int grants_before = grants[v];
+  int messages_before = messages[v];
+  longint fire_cycle;
+  longint write_cycle;
+
+  // Starting state
+  case (kind)
+    "unmask", "unmask_pending", "fmask": set_mask(v, 1'b1);
+    default: set_mask(v, 1'b0);
+  endcase
+  bar_drain();
+  if (kind == "unmask_pending" || kind == "fmask") begin
+    if (kind == "fmask") begin
+      set_mask(v, 1'b0);
+      bar_drain();
+      @(negedge clk);
+      pcie.msix_fmask = 1'b1;
+    end
+    fire(v);
+  end
+  wait_idle();
+  grants_before   = grants[v];
+  messages_before = messages[v];
+
+  w_handshake_cycles.delete();
+  fork
+    begin
+      if (kind == "fmask") begin
+        @(negedge clk);
+        repeat (4) @(negedge clk);
+        pcie.msix_fmask = 1'b0;
+        write_cycle = cycle;
+      end else begin
+        repeat (3) @(negedge clk);
+        set_mask(v, kind == "mask");
+        while (w_handshake_cycles.size() == 0) @(posedge clk);
+        write_cycle = w_handshake_cycles[0];
+      end
+    end
+    begin
+      @(negedge clk);
+      repeat (delay) @(negedge clk);
+      fire_valid  = 1'b1;
+      fire_vector = VecW'(v);
+      fire_cycle  = cycle;
+      @(negedge clk);
+      fire_valid = 1'b0;
+    end
+  join
+  bar_drain();
+  wait_idle();
+  offset_seen[kind][int'(fire_cycle-write_cycle)] = 1;
+  $display("%s vector %0d: fire at %0d cycles from the change, %0d grants", kind, v,
+           fire_cycle - write_cycle, grants[v] - grants_before);
+
+  if (messages[v] - messages_before != grants[v] - grants_before) begin
+    fail($sformatf(
+         "%s vector %0d fire offset %0d: %0d messages for %0d grants",
+         kind,
+         v,
+         fire_cycle - write_cycle,
+         messages[v] - messages_before,
+         grants[v] - grants_before
+         ));
+  end
+  bar_read_check(16'h6000, 8'((Vectors + 63) / 64 - 1), 3'd3, {kind, ": PBA"});
+  bar_read_check(vector_control(v), 8'd0, 3'd2, {kind, ": vector control"});
+
+  // Back to masked and not pending
+  set_mask(v, 1'b0);
+  set_mask(v, 1'b1);
+  bar_drain();
+  wait_idle();
+endtask
+
+task automatic test_msix_offsets();
+  string kinds[4] = '{"unmask", "unmask_pending", "mask", "fmask"};
+  foreach (kinds[k]) begin
+    for (int delay = 0; delay < 10; delay++) begin
+      scenario(kinds[k], (delay * 7 + k) % int'(Vectors), delay);
+    end
+    for (int offset = -2; offset <= 2; offset++) begin
+      if (!offset_seen[kinds[k]].exists(offset)) begin
+        fail($sformatf("%s: fire offset %0d not reached", kinds[k], offset));
+      end
+    end
+  end
+endtask
+
+task automatic test_msix_function_mask();
+  // Pending vectors leave one per cycle once the function opens
+  for (int round = 0; round < 2; round++) begin
+    for (int v = 0; v < int'(Vectors); v++) set_mask(v, v % 3 == 0);
+    bar_drain();
+    @(negedge clk);
+    if (round == 0) pcie.msix_fmask = 1'b1;
+    else pcie.msix_en = 1'b0;
+    for (int v = 0; v < int'(Vectors); v += 2) fire(v);
+    repeat (3) @(negedge clk);
+    bar_read_check(16'h6000, 8'((Vectors + 63) / 64 - 1), 3'd3, "PBA with the function closed");
+    @(negedge clk);
+    pcie.msix_fmask = 1'b0;
+    pcie.msix_en = 1'b1;
+    wait_idle();
+    for (int v = 0; v < int'(Vectors); v++) set_mask(v, 1'b0);
+    bar_drain();
+    wait_idle();
+    if (m_pba != '0) fail("model PBA not empty after every vector was opened");
+    bar_read_check(16'h6000, 8'((Vectors + 63) / 64 - 1), 3'd3, "PBA after the function opened");
+    for (int v = 0; v < int'(Vectors); v++) begin
+      if (messages[v] != grants[v]) begin
+        fail($sformatf("vector %0d: %0d messages for %0d grants", v, messages[v], grants[v]));
+      end
+    end
+  end
+  for (int v = 0; v < int'(Vectors); v++) set_mask(v, 1'b1);
+  bar_drain();
+endtask
+
+bit random_traffic = 0;
+
+// Random fires every cycle with mask writes, function changes and back-pressure
+task automatic test_msix_random(input int cycles);
+  random_traffic = 1;
+  fork
+    begin
+      for (int i = 0; i < cycles; i++) begin
+        @(negedge clk);
+        fire_valid  = ($urandom_range(99) < 40);
+        fire_vector = VecW'($urandom_range(Vectors - 1));
+        msg_ready   = ($urandom_range(99) < 60);
+        if ($urandom_range(99) < 2) pcie.msix_fmask = !pcie.msix_fmask;
+        if ($urandom_range(199) == 0) pcie.msix_en = !pcie.msix_en;
+      end
+      @(negedge clk);
+      fire_valid = 1'b0;
+      random_traffic = 0;
+    end
+    begin
+      while (random_traffic) begin
+        int v = $urandom_range(Vectors - 1);
+        case ($urandom_range(
+            3
+        ))
+          0: bar_write(16'h4000 + 16'(16 * v + 8), {31'b0, 1'($urandom), MsgDataBase + 32'(v)});
+          1: begin
+            burst_t head;
+            head.addr = 16'h4000 + 16'(16 * v);
+            head.len = 8'($urandom_range(3));
+            head.size = 3'd3;
+            head.burst = 2'b01;
+            head.id = 8'hEE;
+            ar_queue.push_back(head);
+          end
+          default: set_mask(v, 1'($urandom));
+        endcase
+        repeat ($urandom_range(4)) @(posedge clk);
+        if (aw_queue.size() > 4) bar_drain();
+      end
+    end
+  join
+  bar_drain();
+  while (ar_queue.size() != 0) @(posedge clk);
+  repeat (20) @(posedge clk);
+  r_seen.delete();
+
+  // Open everything and let every grant out
+  @(negedge clk);
+  msg_ready = 1'b1;
+  pcie.msix_fmask = 1'b0;
+  pcie.msix_en = 1'b1;
+  for (int v = 0; v < int'(Vectors); v++) set_mask(v, 1'b0);
+  bar_drain();
+  wait_idle();
+  if (m_pba != '0) fail("model PBA not empty after the random run");
+  bar_read_check(16'h6000, 8'((Vectors + 63) / 64 - 1), 3'd3, "PBA after the random run");
+  for (int v = 0; v < int'(Vectors); v++) begin
+    if (grants[v] > 0 && (messages[v] == 0 || last_message[v] <= last_grant[v])) begin
+      fail($sformatf("vector %0d: last grant at %0d has no message after it", v, last_grant[v]));
+    end
+  end
+  for (int v = 0; v < int'(Vectors); v++) set_mask(v, 1'b1);
+  bar_drain();
+endtask
+
+task automatic test_firmware_registers();
+  logic [15:0] addrs[$];
+  foreach (m_fw[key]) addrs.push_back(16'(key));
+  addrs.push_back(16'h000);
+  addrs.push_back(16'h00C);
+  addrs.push_back(16'h010);
+  addrs.push_back(16'h014);
+  addrs.push_back(16'h018);
+  addrs.push_back(16'h020);
+  addrs.push_back(16'h044);
+  addrs.push_back(16'h0FC);
+  addrs.push_back(16'h114);
+  addrs.push_back(16'h240);
+  addrs.push_back(16'h400);
+  for (int i = 0; i < 200; i++) begin
+    logic [15:0] addr = addrs[$urandom_range(addrs.size()-1)];
+    logic [31:0] data = $urandom;
+    logic [ 3:0] strb = ($urandom_range(1) == 0) ? 4'hF : 4'($urandom);
+    fw_wr(addr, data, strb);
+    m_fw_write(addr, data, strb);
+    addr = addrs[$urandom_range(addrs.size()-1)];
+    fw_check(addr, m_fw_read(addr), "firmware register");
+    check_fw_cfg("firmware configuration");
+  end
+  foreach (m_fw[key]) fw_check(16'(key), m_fw[key], "firmware register sweep");
+  if (enable_acks != 0) fail("enable acknowledge without an FW_CTRL write");
+endtask
+
+task automatic check_irq(input string what);
+  logic [31:0] status;
+  repeat (3) @(posedge clk);
+  status = m_fw_status();
+  if (fw_irq !== |(status[3:0] & m_fw[32'h004][3:0])) begin
+    fail($sformatf(
+         "%s: fw_irq_o %b for status %h and enable %h", what, fw_irq, status, m_fw[32'h004]));
+  end
+endtask
+
+task automatic test_firmware_status();
+  int acks;
+  for (int en = 0; en < 16; en++) begin
+    fw_wr(16'h004, 32'(en));
+    m_fw_write(16'h004, 32'(en), 4'hF);
+    check_irq("idle status");
+
+    @(negedge clk);
+    mbx_count = 2'($urandom_range(1, 2));
+    mbx_slot  = SX_SLOT_W'($urandom);
+    check_irq("mailbox");
+    fw_check(16'h000, m_fw_status(), "FW_STATUS with mailbox");
+    fw_check(16'h020, m_fw_read(16'h020), "MBX_HEAD");
+    @(negedge clk);
+    mbx_count = 2'd0;
+
+    bar_write32(16'h0014, 32'h1);
+    bar_drain();
+    check_irq("enable request");
+    fw_check(16'h000, m_fw_status(), "FW_STATUS with an enable request");
+    fw_check(16'h00C, m_cc, "FW_CC");
+    acks = enable_acks;
+    fw_wr(16'h008, 32'h1);
+    m_enable_acked = m_cc[0];
+    repeat (2) @(posedge clk);
+    if (enable_acks != acks + 1) fail("FW_CTRL write did not pulse the enable acknowledge once");
+    check_irq("enable acknowledged");
+    fw_check(16'h000, m_fw_status(), "FW_STATUS after the acknowledge");
+
+    bar_write32(16'h0014, 32'h4001);
+    bar_drain();
+    check_irq("shutdown request");
+    fw_check(16'h000, m_fw_status(), "FW_STATUS with a shutdown request");
+    bar_write32(16'h0014, 32'h0);
+    bar_drain();
+    bar_write32(16'h0014, 32'h1);
+    bar_drain();
+    fw_check(16'h000, m_fw_status(), "FW_STATUS after CC.EN cleared and set");
+    @(negedge clk);
+    csts.rdy = 1'b1;
+    fw_check(16'h000, m_fw_status(), "FW_STATUS with CSTS.RDY");
+    @(negedge clk);
+    csts.rdy = 1'b0;
+    bar_write32(16'h0014, 32'h0);
+    bar_drain();
+
+    @(negedge clk);
+    ev_valid[0] = 1'b1;
+    ev[0] = '{code: SX_EV_SQ_DOORBELL, qid: SX_QID_W'(en), info: 16'(en)};
+    m_push_event({1'b1, 3'b0, SX_EV_SQ_DOORBELL, 1'b0, 7'(en), 16'(en)});
+    @(negedge clk);
+    ev_valid = '0;
+    check_irq("event pending");
+    fw_check_events("status event");
+    check_irq("events read");
+  end
+  fw_wr(16'h004, 32'h0);
+  m_fw_write(16'h004, 32'h0, 4'hF);
+
+  for (int i = 0; i < 16; i++)
+    fw_check(16'h040 + 16'(4 * i), m_fw_read(16'h040 + 16'(4 * i)), "MBX_SQE");
+
+  // MBX_POP releases the head only when there is one
+  mbx_pops = 0;
+  @(negedge clk);
+  mbx_count = 2'd2;
+  fw_wr(16'h024, $urandom);
+  @(negedge clk);
+  mbx_count = 2'd0;
+  fw_wr(16'h024, $urandom);
+  repeat (2) @(posedge clk);
+  if (mbx_pops != 1) fail($sformatf("MBX_POP gave %0d pops, expected 1", mbx_pops));
+endtask
+
+task automatic post_answer(input logic [31:0] dw0, input int slot, input logic [14:0] status,
+                           output longint b_cycle);
+  sx_mbx_answer_t answer;
+  fw_wr(16'h028, dw0);
+  m_fw_write(16'h028, dw0, 4'hF);
+  answer.slot = SX_SLOT_W'(slot);
+  answer.status = status;
+  answer.dw0 = dw0;
+  answer_expected.push_back(answer);
+  fw_write(16'h02C, {8'h0, 8'(slot), 1'b0, status}, 4'hF, b_cycle);
+endtask
+
+task automatic test_mailbox();
+  longint b_cycle;
+  longint ready_cycle;
+  @(negedge clk);
+  mbx_answer_ready = 1'b0;
+  post_answer($urandom, $urandom_range(SX_CFG.slots - 1), 15'($urandom), b_cycle);
+  post_answer($urandom, $urandom_range(SX_CFG.slots - 1), 15'($urandom), b_cycle);
+  fork
+    post_answer($urandom, $urandom_range(SX_CFG.slots - 1), 15'($urandom), b_cycle);
+    begin
+      repeat (30) @(negedge clk);
+      mbx_answer_ready = 1'b1;
+      ready_cycle = cycle;
+    end
+  join
+  if (b_cycle <= ready_cycle) fail("MBX_ANSWER B returned while the answer queue was full");
+  repeat (4) @(posedge clk);
+  if (answer_expected.size() != 0) fail("mailbox answers not delivered");
+
+  // A controller clear empties the answer queue
+  @(negedge clk);
+  mbx_answer_ready = 1'b0;
+  post_answer($urandom, 1, 15'h0, b_cycle);
+  pulse_clear();
+  answer_expected.delete();
+  repeat (2) @(posedge clk);
+  if (mbx_answer_valid) fail("answer queue not emptied by ctl.clear");
+  @(negedge clk);
+  mbx_answer_ready = 1'b1;
+endtask
+
+task automatic inject(input logic [Sources-1:0] valid, input sx_event_t events[Sources]);
+  @(negedge clk);
+  ev_valid = valid;
+  for (int s = 0; s < int'(Sources); s++) begin
+    ev[s] = events[s];
+    if (valid[s]) begin
+      m_push_event({1'b1, 3'b0, events[s].code, 1'b0, 7'(events[s].qid), events[s].info});
+    end
+  end
+  @(negedge clk);
+  ev_valid = '0;
+endtask
+
+task automatic test_events();
+  sx_event_t events[Sources];
+  for (int round = 0; round < 20; round++) begin
+    int cycles = $urandom_range(1, 4);
+    for (int c = 0; c < cycles; c++) begin
+      for (int s = 0; s < int'(Sources); s++) begin
+        events[s].code = ($urandom_range(1) == 0) ? SX_EV_SQ_DOORBELL :
+            sx_event_e'($urandom_range(1, 7));
+        if (events[s].code inside {SX_EV_SQE_FETCH, SX_EV_CQE_WRITE, SX_EV_MSIX_WRITE}) begin
+          events[s].code = SX_EV_FTL_PROTOCOL;
+        end
+        events[s].qid  = SX_QID_W'($urandom);
+        events[s].info = 16'($urandom);
+      end
+      inject(Sources'($urandom), events);
+    end
+    if (fatal) fail("fatal_o set by an event that is not fatal");
+    fw_check_events("event queue");
+  end
+
+  // Fatal events, and ctl.clear
+  for (int code = int'(SX_EV_SQE_FETCH); code <= int'(SX_EV_MSIX_WRITE); code++) begin
+    for (int s = 0; s < int'(Sources); s++) begin
+      events[s] = '{code: sx_event_e'(code), qid: '0, info: 16'(s)};
+    end
+    inject(Sources'(1) << (code % Sources), events);
+    @(posedge clk);
+    if (!fatal) fail($sformatf("event code %0d did not raise fatal_o", code));
+    fw_check(16'h000, m_fw_status(), "FW_STATUS with an event");
+    pulse_clear();
+    event_expected.delete();
+    event_lost_expected = 0;
+    @(posedge clk);
+    if (fatal) fail("fatal_o not cleared by ctl.clear");
+    fw_check(16'h010, 32'h0, "FW_EVENT after ctl.clear");
+  end
+endtask
+
+// Reset in the middle of BAR, MSI-X and event traffic, then an access in the
+// first cycle after the reset ends
+task automatic test_reset_mid_traffic();
+  for (int v = 0; v < int'(Vectors); v += 3) set_mask(v, 1'b0);
+  for (int i = 0; i < 6; i++) write_table_entry($urandom_range(Vectors - 1), 1'b0);
+  fork
+    begin
+      repeat (20) begin
+        @(negedge clk);
+        fire_valid = 1'b1;
+        fire_vector = VecW'($urandom_range(Vectors - 1));
+        ev_valid = Sources'($urandom);
+      end
+    end
+    begin
+      repeat (9) @(negedge clk);
+      rst_n = 1'b0;
+    end
+  join
+  @(negedge clk);
+  fire_valid = 1'b0;
+  ev_valid   = '0;
+  aw_queue.delete();
+  w_queue.delete();
+  ar_queue.delete();
+  b_expected.delete();
+  b_sent = 0;
+  b_received = 0;
+  r_seen.delete();
+  m_reset();
+  for (int v = 0; v < int'(Vectors); v++) begin
+    grants[v]   = 0;
+    messages[v] = 0;
+  end
+  repeat (3) @(negedge clk);
+  @(posedge clk);
+  #1 rst_n = 1'b1;
+  bar_write32(16'h0024, 32'h0003_0007);
+  bar_read_check(16'h0020, 8'd0, 3'd3, "AQA in the first cycle after reset");
+  bar_drain();
+  bar_read_check(16'h0020, 8'd0, 3'd3, "AQA after reset");
+  bar_write32(16'h0024, 32'h0);
+  bar_drain();
+  check_reset_state("after reset in traffic");
+endtask
+
+// MAIN
+initial begin
+  bar_req = '0;
+  fw_req = '0;
+  pcie = '0;
+  pcie.msix_en = 1'b1;
+  ctl = '0;
+  ctl.run = 1'b1;
+  csts = '0;
+  ev_valid = '0;
+  ev = '0;
+  mbx_count = '0;
+  mbx_slot = '0;
+  mbx_answer_ready = 1'b1;
+  fire_valid = 1'b0;
+  fire_vector = '0;
+  msg_ready = 1'b1;
+  m_reset();
+  for (int v = 0; v < int'(Vectors); v++) begin
+    grants[v] = 0;
+    messages[v] = 0;
+    last_grant[v] = 0;
+    last_message[v] = 0;
+  end
+  repeat (3) @(negedge clk);
+  rst_n = 1'b1;
+
+  test_reset_values();
+  test_controller_registers();
+  test_bursts_and_sizes();
+  test_throughput();
+  test_doorbells();
+  test_bar_events();
+  test_msix_offsets();
+  test_msix_function_mask();
+  test_msix_random(3000);
+  test_firmware_registers();
+  test_firmware_status();
+  test_mailbox();
+  test_events();
+  test_reset_mid_traffic();
+
+  repeat (10) @(posedge clk);
+  if (b_expected.size() != 0) fail("B responses missing at the end");
+  if (sq_expected.size() != 0 || cq_expected.size() != 0) fail("doorbells missing at the end");
+  $display("checked: %0d BAR writes, %0d doorbells, %0d MSI-X grants, %0d messages", b_total,
+           doorbells_checked, grant_total, message_total);
+  if (errors == 0) begin
+    $display("TEST PASSED");
+    $finish;
+  end else begin
+    $fatal(1, "TEST FAILED: %0d errors", errors);
+  end
+end

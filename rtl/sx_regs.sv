@@ -1,0 +1,464 @@
+// BAR0 controller registers and doorbell decode, with the MSI-X and firmware blocks.
+module sx_regs
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t     CFG          = SX_CFG,
+    parameter type         bar_req_t    = sx_bar_req_t,
+    parameter type         bar_rsp_t    = sx_bar_rsp_t,
+    parameter type         fw_req_t     = sx_fw_req_t,
+    parameter type         fw_rsp_t     = sx_fw_rsp_t,
+    parameter int unsigned EventSources = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  bar_req_t bar_req_i,
+    output bar_rsp_t bar_rsp_o,
+
+    input  fw_req_t fw_req_i,
+    output fw_rsp_t fw_rsp_o,
+    output logic    fw_irq_o,
+
+    input  sx_pcie_t   pcie_i,
+    input  sx_ctl_t    ctl_i,
+    input  sx_csts_t   csts_i,
+    output sx_cc_t     cc_o,
+    output sx_fw_cfg_t fw_cfg_o,
+    output logic       fw_enable_ack_o,
+
+    output sx_qcfg_t admin_sq_cfg_o,
+    output sx_qcfg_t admin_cq_cfg_o,
+
+    output logic         sq_db_valid_o,
+    output sx_doorbell_t sq_db_o,
+    output logic         cq_db_valid_o,
+    output sx_doorbell_t cq_db_o,
+
+    input logic      [EventSources-1:0] ev_valid_i,
+    input sx_event_t [EventSources-1:0] ev_i,
+
+    input  logic           [                  1:0] mbx_count_i,
+    input  logic           [$clog2(CFG.slots)-1:0] mbx_slot_i,
+    output logic           [                  3:0] mbx_rd_index_o,
+    input  logic           [                 31:0] mbx_rd_data_i,
+    output logic                                   mbx_pop_o,
+    output logic                                   mbx_answer_valid_o,
+    input  logic                                   mbx_answer_ready_i,
+    output sx_mbx_answer_t                         mbx_answer_o,
+
+    input logic                                fire_valid_i,
+    input logic [$clog2(CFG.msix_vectors)-1:0] fire_vector_i,
+
+    output logic         msg_valid_o,
+    input  logic         msg_ready_i,
+    output sx_msix_msg_t msg_o,
+
+    output logic fatal_o,
+    output logic idle_o
+);
+
+  localparam int unsigned AddrW = SX_BAR_ADDR_W;
+  localparam int unsigned QidW = $clog2(CFG.io_queues + 1);
+  localparam int unsigned Vectors = CFG.msix_vectors;
+  localparam int unsigned VecW = $clog2(Vectors);
+  localparam int unsigned PbaWords = (Vectors + 63) / 64;
+  localparam int unsigned Sources = EventSources + 1;
+  localparam int unsigned DbDwordW = 12;  // dwords from 0x1000 to 0x3FFF
+
+  // CONTROLLER REGISTER WORDS (8-byte index)
+  localparam int unsigned WordCap = 0;
+  localparam int unsigned WordVsIntms = 1;
+  localparam int unsigned WordIntmcCc = 2;
+  localparam int unsigned WordCsts = 3;
+  localparam int unsigned WordAqa = 4;
+  localparam int unsigned WordAsq = 5;
+  localparam int unsigned WordAcq = 6;
+  localparam int unsigned Words = 7;
+
+  localparam logic [31:0] CcBits = 32'h00FF_FFF1;  // EN, CSS, MPS, AMS, SHN, IOSQES, IOCQES
+  localparam logic [DbDwordW-1:0] DbFirstDword = SX_REG_DOORBELL[13:2];
+
+  // REGION DECODE
+  typedef struct packed {
+    logic ctrl;
+    logic doorbell;
+    logic table_entry;
+    logic pba;
+  } region_t;
+
+  function automatic logic is_table(input logic [AddrW-1:4] entry_addr);
+    return (entry_addr[15:13] == SX_REG_MSIX_TABLE[15:13]) && (32'(entry_addr[12:4]) < Vectors);
+  endfunction
+
+  function automatic region_t decode_region(input logic [AddrW-1:3] word_addr);
+    region_t region;
+    region.ctrl = (word_addr[15:12] == 4'h0);
+    region.doorbell = (word_addr[15:14] == 2'b00) && (word_addr[13:12] != 2'b00);
+    region.table_entry = is_table(word_addr[AddrW-1:4]);
+    region.pba = (word_addr[15:13] == SX_REG_MSIX_PBA[15:13]) && (32'(word_addr[12:3]) < PbaWords);
+    return region;
+  endfunction
+
+  // BAR0 SLAVE
+  logic             wr_valid;
+  logic [AddrW-1:3] wr_addr;
+  logic [     63:0] wr_data;
+  logic [      7:0] wr_strb;
+  logic             rd_valid;
+  logic [AddrW-1:3] rd_addr;
+  logic [     63:0] rd_data;
+
+  sx_regs_bar #(
+      .bar_req_t(bar_req_t),
+      .bar_rsp_t(bar_rsp_t)
+  ) u_bar (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .bar_req_i (bar_req_i),
+      .bar_rsp_o (bar_rsp_o),
+      .wr_valid_o(wr_valid),
+      .wr_addr_o (wr_addr),
+      .wr_data_o (wr_data),
+      .wr_strb_o (wr_strb),
+      .rd_valid_o(rd_valid),
+      .rd_addr_o (rd_addr),
+      .rd_data_i (rd_data)
+  );
+
+  // WRITE DECODE
+  region_t             wr_region;
+  logic    [      1:0] dword_full;
+  logic    [      1:0] dword_partial;
+  logic                wr_ctrl;
+  logic    [Words-1:0] wr_word;
+
+  assign wr_region = decode_region(wr_addr);
+  assign wr_ctrl   = wr_valid && wr_region.ctrl;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      dword_full[h] = (wr_strb[4*h+:4] == 4'hF);
+      dword_partial[h] = (wr_strb[4*h+:4] != 4'h0) && !dword_full[h];
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < int'(Words); w++) begin
+      wr_word[w] = wr_ctrl && (wr_addr[11:3] == 9'(w));
+    end
+  end
+
+  // CONTROLLER REGISTERS
+  sx_cc_t         cc_q;
+  logic   [ 31:0] intm_q;
+  logic   [ 11:0] asqs_q;
+  logic   [ 11:0] acqs_q;
+  logic   [63:12] asq_q;
+  logic   [63:12] acq_q;
+  logic           admin_writable;
+
+  assign admin_writable = !cc_q.en && !csts_i.rdy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cc_q   <= '0;
+      intm_q <= '0;
+      asqs_q <= '0;
+      acqs_q <= '0;
+      asq_q  <= '0;
+      acq_q  <= '0;
+    end else begin
+      if (wr_word[WordVsIntms] && dword_full[1]) begin
+        intm_q <= intm_q | wr_data[63:32];
+      end else if (wr_word[WordIntmcCc] && dword_full[0]) begin
+        intm_q <= intm_q & ~wr_data[31:0];
+      end
+
+      if (wr_word[WordIntmcCc] && dword_full[1]) begin
+        cc_q <= wr_data[63:32] & CcBits;
+      end
+
+      if (admin_writable) begin
+        if (wr_word[WordAqa] && dword_full[1]) begin
+          asqs_q <= wr_data[43:32];
+          acqs_q <= wr_data[59:48];
+        end
+        if (wr_word[WordAsq] && dword_full[0]) asq_q[31:12] <= wr_data[31:12];
+        if (wr_word[WordAsq] && dword_full[1]) asq_q[63:32] <= wr_data[63:32];
+        if (wr_word[WordAcq] && dword_full[0]) acq_q[31:12] <= wr_data[31:12];
+        if (wr_word[WordAcq] && dword_full[1]) acq_q[63:32] <= wr_data[63:32];
+      end
+    end
+  end
+
+  assign cc_o = cc_q;
+
+  // ADMIN QUEUE SET-UP
+  always_comb begin
+    admin_sq_cfg_o = '0;
+    admin_sq_cfg_o.create = 1'b1;
+    admin_sq_cfg_o.base = asq_q[SX_HADDR_W-1:12];
+    admin_sq_cfg_o.size = SX_QIDX_W'(asqs_q);
+    admin_sq_cfg_o.ien = 1'b1;
+
+    admin_cq_cfg_o = '0;
+    admin_cq_cfg_o.create = 1'b1;
+    admin_cq_cfg_o.base = acq_q[SX_HADDR_W-1:12];
+    admin_cq_cfg_o.size = SX_QIDX_W'(acqs_q);
+    admin_cq_cfg_o.ien = 1'b1;
+  end
+
+  // DOORBELL DECODE
+  // Dword d of the doorbell region is queue d >> (DSTRD + 1), and bit DSTRD of
+  // d picks the CQ head. Dwords between strided doorbells are ignored.
+  logic [DbDwordW-1:0] db_dword        [2];
+  logic [DbDwordW-1:0] db_index        [2];
+  logic [         1:0] db_hit;
+  logic [         1:0] db_is_cq;
+  logic [         1:0] db_fits;
+  logic [    QidW-1:0] db_qid          [2];
+  logic [         1:0] sq_hit;
+  logic [         1:0] cq_hit;
+  logic [         1:0] db_out_of_range;
+  logic [         1:0] dstrd;
+
+  assign dstrd = fw_cfg_o.cap_dstrd;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      db_dword[h] = {wr_addr[13:3], 1'(h)} - DbFirstDword;
+      db_index[h] = db_dword[h] >> dstrd;
+      db_hit[h] = wr_valid && wr_region.doorbell && dword_full[h] &&
+          ((db_dword[h] & ((DbDwordW'(1) << dstrd) - 1'b1)) == '0);
+      db_is_cq[h] = db_index[h][0];
+      db_fits[h] = (32'(db_index[h][DbDwordW-1:1]) < (1 << QidW));
+      db_qid[h] = QidW'(db_index[h][DbDwordW-1:1]);
+      sq_hit[h] = db_hit[h] && db_fits[h] && !db_is_cq[h];
+      cq_hit[h] = db_hit[h] && db_fits[h] && db_is_cq[h];
+      db_out_of_range[h] = db_hit[h] && !db_fits[h];
+    end
+  end
+
+  logic         sq_db_valid_q;
+  logic         cq_db_valid_q;
+  sx_doorbell_t sq_db_q;
+  sx_doorbell_t cq_db_q;
+
+  // Doorbells written while run is low are dropped here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_db_valid_q <= 1'b0;
+      cq_db_valid_q <= 1'b0;
+    end else begin
+      sq_db_valid_q <= ctl_i.run && (sq_hit != '0);
+      cq_db_valid_q <= ctl_i.run && (cq_hit != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sq_hit != '0) begin
+      sq_db_q.qid   <= sq_hit[0] ? db_qid[0] : db_qid[1];
+      sq_db_q.value <= sq_hit[0] ? wr_data[15:0] : wr_data[47:32];
+    end
+    if (cq_hit != '0) begin
+      cq_db_q.qid   <= cq_hit[1] ? db_qid[1] : db_qid[0];
+      cq_db_q.value <= cq_hit[1] ? wr_data[47:32] : wr_data[15:0];
+    end
+  end
+
+  assign sq_db_valid_o = sq_db_valid_q;
+  assign sq_db_o = sq_db_q;
+  assign cq_db_valid_o = cq_db_valid_q;
+  assign cq_db_o = cq_db_q;
+
+  // BAR ACCESS EVENTS
+  // A partial dword write is ignored, and so is a doorbell for a queue number
+  // the QID field cannot carry. Both are reported to firmware.
+  logic      bar_ev_valid_q;
+  sx_event_t bar_ev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_ev_valid_q <= 1'b0;
+    end else begin
+      bar_ev_valid_q <= wr_valid && ((dword_partial != '0) || (db_out_of_range != '0));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_valid) begin
+      bar_ev_q.code <= SX_EV_BAR_ACCESS;
+      bar_ev_q.qid  <= '0;
+      bar_ev_q.info <= {wr_addr, 3'b000};
+    end
+  end
+
+  // MSI-X
+  logic [   VecW-1:0] table_wvector;
+  logic [   VecW-1:0] table_rvector;
+  logic               table_we;
+  logic               table_re;
+  logic [       95:0] table_rdata;
+  logic [Vectors-1:0] msix_mask;
+  logic [Vectors-1:0] msix_pba;
+
+  assign table_wvector = VecW'(wr_addr[12:4]);
+  assign table_we = wr_valid && wr_region.table_entry && (dword_full != '0);
+  assign table_rvector = VecW'(rd_addr[12:4]);
+  assign table_re = rd_valid && is_table(rd_addr[AddrW-1:4]);
+
+  sx_regs_msix #(
+      .CFG(CFG)
+  ) u_msix (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pcie_i        (pcie_i),
+      .host_we_i     (table_we),
+      .host_wvector_i(table_wvector),
+      .host_wword_i  (wr_addr[3]),
+      .host_wdword_i (dword_full),
+      .host_wdata_i  (wr_data),
+      .host_re_i     (table_re),
+      .host_rvector_i(table_rvector),
+      .table_rdata_o (table_rdata),
+      .mask_o        (msix_mask),
+      .pba_o         (msix_pba),
+      .fire_valid_i  (fire_valid_i),
+      .fire_vector_i (fire_vector_i),
+      .msg_valid_o   (msg_valid_o),
+      .msg_ready_i   (msg_ready_i),
+      .msg_o         (msg_o),
+      .idle_o        (idle_o)
+  );
+
+  // READ PIPELINE
+  // Stage 1 waits for the table RAM, stage 2 registers its word and selects.
+  logic             rd1_valid_q;
+  logic [AddrW-1:3] rd1_addr_q;
+  logic [AddrW-1:3] rd2_addr_q;
+  logic [     95:0] rd2_table_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd1_valid_q <= 1'b0;
+    end else begin
+      rd1_valid_q <= rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid) begin
+      rd1_addr_q <= rd_addr;
+    end
+    if (rd1_valid_q) begin
+      rd2_addr_q  <= rd1_addr_q;
+      rd2_table_q <= table_rdata;
+    end
+  end
+
+  // READ SELECT
+  logic    [           63:0] cap;
+  logic    [           31:0] aqa;
+  region_t                   rd2_region;
+  logic    [       VecW-1:0] rd2_vector;
+  logic    [64*PbaWords-1:0] pba_words;
+
+  always_comb begin
+    cap = '0;
+    cap[15:0] = 16'(CFG.queue_entries - 1);  // MQES
+    cap[16] = 1'b1;  // CQR
+    cap[31:24] = fw_cfg_o.cap_to;
+    cap[33:32] = fw_cfg_o.cap_dstrd;
+    cap[37] = 1'b1;  // NVM command set
+  end
+
+  assign aqa = {4'b0, acqs_q, 4'b0, asqs_q};
+  assign rd2_region = decode_region(rd2_addr_q);
+  assign rd2_vector = VecW'(rd2_addr_q[12:4]);
+  assign pba_words = (64 * PbaWords)'(msix_pba);
+
+  always_comb begin
+    rd_data = '0;
+    if (rd2_region.ctrl) begin
+      case (32'(rd2_addr_q[11:3]))
+        WordCap: rd_data = cap;
+        WordVsIntms: rd_data = {intm_q, SX_VS_VALUE};
+        WordIntmcCc: rd_data = {cc_q, intm_q};
+        WordCsts: rd_data = {csts_i, 32'b0};
+        WordAqa: rd_data = {aqa, 32'b0};
+        WordAsq: rd_data = {asq_q, 12'b0};
+        WordAcq: rd_data = {acq_q, 12'b0};
+        default: ;
+      endcase
+    end else if (rd2_region.table_entry) begin
+      if (rd2_addr_q[3]) begin
+        rd_data = {31'b0, msix_mask[rd2_vector], rd2_table_q[95:64]};
+      end else begin
+        rd_data = rd2_table_q[63:0];
+      end
+    end else if (rd2_region.pba) begin
+      for (int w = 0; w < int'(PbaWords); w++) begin
+        if (32'(rd2_addr_q[12:3]) == w) rd_data = pba_words[64*w+:64];
+      end
+    end
+  end
+
+  // FIRMWARE REGISTERS
+  logic      [Sources-1:0] fw_ev_valid;
+  sx_event_t [Sources-1:0] fw_ev;
+
+  assign fw_ev_valid = {bar_ev_valid_q, ev_valid_i};
+  assign fw_ev = {bar_ev_q, ev_i};
+
+  sx_regs_fw #(
+      .CFG     (CFG),
+      .fw_req_t(fw_req_t),
+      .fw_rsp_t(fw_rsp_t),
+      .Sources (Sources)
+  ) u_fw (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fw_req_i          (fw_req_i),
+      .fw_rsp_o          (fw_rsp_o),
+      .fw_irq_o          (fw_irq_o),
+      .ctl_i             (ctl_i),
+      .cc_i              (cc_q),
+      .csts_i            (csts_i),
+      .fw_cfg_o          (fw_cfg_o),
+      .fw_enable_ack_o   (fw_enable_ack_o),
+      .ev_valid_i        (fw_ev_valid),
+      .ev_i              (fw_ev),
+      .mbx_count_i       (mbx_count_i),
+      .mbx_slot_i        (mbx_slot_i),
+      .mbx_rd_index_o    (mbx_rd_index_o),
+      .mbx_rd_data_i     (mbx_rd_data_i),
+      .mbx_pop_o         (mbx_pop_o),
+      .mbx_answer_valid_o(mbx_answer_valid_o),
+      .mbx_answer_ready_i(mbx_answer_ready_i),
+      .mbx_answer_o      (mbx_answer_o),
+      .fatal_o           (fatal_o)
+  );
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_write_region_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> $onehot0(wr_region));
+
+  a_read_region_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd2_region));
+
+  a_write_word_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_word));
+
+  a_sq_doorbell_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sq_hit));
+
+  a_cq_doorbell_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cq_hit));
+
+  a_doorbell_dstrd_zero_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sq_hit != '0) && (cq_hit != '0) |-> dstrd == '0 && db_qid[0] == db_qid[1]);
+`endif
+
+endmodule

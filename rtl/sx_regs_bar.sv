@@ -1,0 +1,319 @@
+// BAR0 AXI4 slave that splits bursts into one register beat per cycle.
+module sx_regs_bar
+  import sx_pkg::*;
+#(
+    parameter type bar_req_t = sx_bar_req_t,
+    parameter type bar_rsp_t = sx_bar_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  bar_req_t bar_req_i,
+    output bar_rsp_t bar_rsp_o,
+
+    // write beats, one cycle after the W handshake
+    output logic                     wr_valid_o,
+    output logic [SX_BAR_ADDR_W-1:3] wr_addr_o,
+    output logic [             63:0] wr_data_o,
+    output logic [              7:0] wr_strb_o,
+
+    // read beats, data two cycles after rd_valid_o
+    output logic                     rd_valid_o,
+    output logic [SX_BAR_ADDR_W-1:3] rd_addr_o,
+    input  logic [             63:0] rd_data_i
+);
+
+  localparam int unsigned AddrW = SX_BAR_ADDR_W;
+  localparam int unsigned IdW = SX_BAR_ID_W;
+  localparam int unsigned BDepth = 4;
+  localparam int unsigned RDepth = 4;
+  localparam int unsigned ReadLatency = 2;
+  localparam int unsigned BCountW = $clog2(BDepth + 1);
+  localparam int unsigned RCountW = $clog2(RDepth + 1);
+
+  localparam logic [1:0] BurstFixed = 2'b00;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [2:0] SizeMax = 3'd3;  // 8 bytes
+
+  typedef struct packed {
+    logic [IdW-1:0] id;
+    logic [63:0]    data;
+    logic           last;
+  } r_entry_t;
+
+  // Next beat address. WRAP bursts advance like INCR.
+  function automatic logic [AddrW-1:0] next_addr(input logic [AddrW-1:0] addr,
+                                                 input logic [2:0] size, input logic [1:0] burst);
+    logic [AddrW-1:0] step;
+    step = AddrW'(1) << size;
+    if (burst == BurstFixed) begin
+      return addr;
+    end
+    return (addr & ~(step - 1'b1)) + step;
+  endfunction
+
+  function automatic logic [2:0] clip_size(input logic [2:0] size);
+    return (size > SizeMax) ? SizeMax : size;
+  endfunction
+
+  // WRITE BURST
+  logic               aw_active_q;
+  logic [  AddrW-1:0] aw_addr_q;
+  logic [    IdW-1:0] aw_id_q;
+  logic [        2:0] aw_size_q;
+  logic [        1:0] aw_burst_q;
+  logic [        7:0] aw_left_q;
+
+  logic               aw_ready;
+  logic               w_ready;
+  logic               aw_handshake;
+  logic               w_handshake;
+  logic               w_last_beat;
+
+  logic               b_push_ready;
+  logic               b_valid;
+  logic [    IdW-1:0] b_id;
+  logic [BCountW-1:0] b_count;
+
+  logic               w1_valid_q;
+  logic               w1_last_q;
+  logic [    IdW-1:0] w1_id_q;
+  logic [  AddrW-1:3] w1_addr_q;
+  logic [       63:0] w1_data_q;
+  logic [        7:0] w1_strb_q;
+
+  // Room counts the burst end already in the beat register.
+  assign w_last_beat = (aw_left_q == '0);
+  assign w_ready = aw_active_q && ((32'(b_count) + 32'(w1_last_q)) < BDepth);
+  assign w_handshake = bar_req_i.w_valid && w_ready;
+  assign aw_ready = !aw_active_q || (w_handshake && w_last_beat);
+  assign aw_handshake = bar_req_i.aw_valid && aw_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_active_q <= 1'b0;
+      aw_left_q   <= '0;
+    end else if (aw_handshake) begin
+      aw_active_q <= 1'b1;
+      aw_left_q   <= bar_req_i.aw.len;
+    end else if (w_handshake) begin
+      aw_active_q <= !w_last_beat;
+      aw_left_q   <= aw_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_handshake) begin
+      aw_addr_q <= bar_req_i.aw.addr;
+      aw_id_q <= bar_req_i.aw.id;
+      aw_size_q <= clip_size(bar_req_i.aw.size);
+      aw_burst_q <= bar_req_i.aw.burst;
+    end else if (w_handshake) begin
+      aw_addr_q <= next_addr(aw_addr_q, aw_size_q, aw_burst_q);
+    end
+  end
+
+  // WRITE BEAT REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w1_valid_q <= 1'b0;
+      w1_last_q  <= 1'b0;
+    end else begin
+      w1_valid_q <= w_handshake;
+      w1_last_q  <= w_handshake && w_last_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_handshake) begin
+      w1_id_q   <= aw_id_q;
+      w1_addr_q <= aw_addr_q[AddrW-1:3];
+      w1_data_q <= bar_req_i.w.data;
+      w1_strb_q <= bar_req_i.w.strb;
+    end
+  end
+
+  assign wr_valid_o = w1_valid_q;
+  assign wr_addr_o  = w1_addr_q;
+  assign wr_data_o  = w1_data_q;
+  assign wr_strb_o  = w1_strb_q;
+
+  // WRITE RESPONSES
+  // B is queued in the cycle the last beat reaches the registers.
+  sx_fifo #(
+      .T    (logic [IdW-1:0]),
+      .DEPTH(BDepth)
+  ) u_b_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (w1_last_q),
+      .in_ready_o (b_push_ready),
+      .in_data_i  (w1_id_q),
+      .out_valid_o(b_valid),
+      .out_ready_i(bar_req_i.b_ready),
+      .out_data_o (b_id),
+      .count_o    (b_count)
+  );
+
+  // READ BURST
+  logic                          ar_active_q;
+  logic        [      AddrW-1:0] ar_addr_q;
+  logic        [        IdW-1:0] ar_id_q;
+  logic        [            2:0] ar_size_q;
+  logic        [            1:0] ar_burst_q;
+  logic        [            7:0] ar_left_q;
+
+  logic                          ar_ready;
+  logic                          ar_handshake;
+  logic                          r_issue;
+  logic                          r_last_beat;
+
+  logic        [ReadLatency-1:0] rp_valid_q;
+  logic        [ReadLatency-1:0] rp_last_q;
+  logic        [        IdW-1:0] rp_id_q      [ReadLatency];
+  logic        [    RCountW-1:0] r_count;
+  logic                          r_push_ready;
+  logic                          r_valid;
+  r_entry_t                      r_push;
+  r_entry_t                      r_head;
+  int unsigned                   r_in_flight;
+
+  always_comb begin
+    r_in_flight = 0;
+    for (int stage = 0; stage < int'(ReadLatency); stage++) begin
+      r_in_flight += 32'(rp_valid_q[stage]);
+    end
+  end
+
+  // A beat is issued only when the response queue can take every beat in flight.
+  assign r_last_beat = (ar_left_q == '0);
+  assign r_issue = ar_active_q && ((32'(r_count) + r_in_flight) < RDepth);
+  assign ar_ready = !ar_active_q || (r_issue && r_last_beat);
+  assign ar_handshake = bar_req_i.ar_valid && ar_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_active_q <= 1'b0;
+      ar_left_q   <= '0;
+    end else if (ar_handshake) begin
+      ar_active_q <= 1'b1;
+      ar_left_q   <= bar_req_i.ar.len;
+    end else if (r_issue) begin
+      ar_active_q <= !r_last_beat;
+      ar_left_q   <= ar_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_handshake) begin
+      ar_addr_q <= bar_req_i.ar.addr;
+      ar_id_q <= bar_req_i.ar.id;
+      ar_size_q <= clip_size(bar_req_i.ar.size);
+      ar_burst_q <= bar_req_i.ar.burst;
+    end else if (r_issue) begin
+      ar_addr_q <= next_addr(ar_addr_q, ar_size_q, ar_burst_q);
+    end
+  end
+
+  assign rd_valid_o = r_issue;
+  assign rd_addr_o  = ar_addr_q[AddrW-1:3];
+
+  // READ PIPELINE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rp_valid_q <= '0;
+      rp_last_q  <= '0;
+    end else begin
+      rp_valid_q <= {rp_valid_q[ReadLatency-2:0], r_issue};
+      rp_last_q  <= {rp_last_q[ReadLatency-2:0], r_issue && r_last_beat};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rp_id_q[0] <= ar_id_q;
+    for (int stage = 1; stage < int'(ReadLatency); stage++) begin
+      rp_id_q[stage] <= rp_id_q[stage-1];
+    end
+  end
+
+  assign r_push.id   = rp_id_q[ReadLatency-1];
+  assign r_push.data = rd_data_i;
+  assign r_push.last = rp_last_q[ReadLatency-1];
+
+  sx_fifo #(
+      .T    (r_entry_t),
+      .DEPTH(RDepth)
+  ) u_r_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (rp_valid_q[ReadLatency-1]),
+      .in_ready_o (r_push_ready),
+      .in_data_i  (r_push),
+      .out_valid_o(r_valid),
+      .out_ready_i(bar_req_i.r_ready),
+      .out_data_o (r_head),
+      .count_o    (r_count)
+  );
+
+  // RESPONSE CHANNELS
+  always_comb begin
+    bar_rsp_o = '0;
+    bar_rsp_o.aw_ready = aw_ready;
+    bar_rsp_o.w_ready = w_ready;
+    bar_rsp_o.b_valid = b_valid;
+    bar_rsp_o.b.id = b_id;
+    bar_rsp_o.b.resp = RespOkay;
+    bar_rsp_o.ar_ready = ar_ready;
+    bar_rsp_o.r_valid = r_valid;
+    bar_rsp_o.r.id = r_head.id;
+    bar_rsp_o.r.data = r_head.data;
+    bar_rsp_o.r.resp = RespOkay;
+    bar_rsp_o.r.last = r_head.last;
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bar_req_i.aw_valid && !aw_ready |=> bar_req_i.aw_valid && $stable(
+      bar_req_i.aw
+  ));
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bar_req_i.w_valid && !w_ready |=> bar_req_i.w_valid && $stable(
+      bar_req_i.w
+  ));
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bar_req_i.ar_valid && !ar_ready |=> bar_req_i.ar_valid && $stable(
+      bar_req_i.ar
+  ));
+
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid && !bar_req_i.b_ready |=> b_valid && $stable(
+      b_id
+  ));
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid && !bar_req_i.r_ready |=> r_valid && $stable(
+      r_head
+  ));
+
+  a_wlast_matches_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_handshake |-> bar_req_i.w.last == w_last_beat);
+
+  a_b_room :
+  assert property (@(posedge clk) disable iff (!rst_n) w1_last_q |-> b_push_ready);
+
+  a_r_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_valid_q[ReadLatency-1] |-> r_push_ready);
+`endif
+
+endmodule

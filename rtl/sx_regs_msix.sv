@@ -1,0 +1,245 @@
+// MSI-X table, mask and pending bits, and the grant-or-pend decision.
+module sx_regs_msix
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t CFG = SX_CFG
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input sx_pcie_t pcie_i,
+
+    // host table writes
+    input logic                                host_we_i,
+    input logic [$clog2(CFG.msix_vectors)-1:0] host_wvector_i,
+    input logic                                host_wword_i,    // 0: address, 1: data and control
+    input logic [                         1:0] host_wdword_i,   // dword enables
+    input logic [                        63:0] host_wdata_i,
+
+    // host table reads
+    input  logic                                host_re_i,
+    input  logic [$clog2(CFG.msix_vectors)-1:0] host_rvector_i,
+    output logic [                        95:0] table_rdata_o,   // cycle after host_re_i
+    output logic [        CFG.msix_vectors-1:0] mask_o,
+    output logic [        CFG.msix_vectors-1:0] pba_o,
+
+    // fires from sx_irq
+    input logic                                fire_valid_i,
+    input logic [$clog2(CFG.msix_vectors)-1:0] fire_vector_i,
+
+    // granted messages to sx_irq
+    output logic         msg_valid_o,
+    input  logic         msg_ready_i,
+    output sx_msix_msg_t msg_o,
+
+    output logic idle_o
+);
+
+  localparam int unsigned Vectors = CFG.msix_vectors;
+  localparam int unsigned VecW = $clog2(Vectors);
+  localparam int unsigned TableW = 96;  // address low, address high, data
+  localparam int unsigned MsgDepth = 2;
+  localparam int unsigned MsgCountW = $clog2(MsgDepth + 1);
+
+  function automatic logic [Vectors-1:0] lowest_set(input logic [Vectors-1:0] bits);
+    logic [Vectors-1:0] below;
+    below = bits;
+    for (int shift = 1; shift < int'(Vectors); shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return bits & ~(below << 1);
+  endfunction
+
+  // FUNCTION STATE
+  logic [Vectors-1:0] mask_q;
+  logic [Vectors-1:0] pba_q;
+  logic [Vectors-1:0] granted_q;
+
+  // GRANT OR PEND
+  logic               mask_write;
+  logic [Vectors-1:0] mask_write_hit;
+  logic [Vectors-1:0] mask_next;
+  logic               function_open;
+  logic [Vectors-1:0] open;
+  logic [Vectors-1:0] fire_hit;
+  logic [Vectors-1:0] pending_open;
+  logic [Vectors-1:0] release_pick;
+  logic [Vectors-1:0] release_now;
+  logic [Vectors-1:0] grant;
+  logic [Vectors-1:0] pba_next;
+
+  assign mask_write = host_we_i && host_wword_i && host_wdword_i[1];
+  assign function_open = pcie_i.msix_en && !pcie_i.msix_fmask;
+
+  // A mask write lands before a fire in the same cycle, so the fire sees the new mask.
+  always_comb begin
+    for (int v = 0; v < int'(Vectors); v++) begin
+      mask_write_hit[v] = mask_write && (32'(host_wvector_i) == v);
+      fire_hit[v] = fire_valid_i && (32'(fire_vector_i) == v);
+    end
+  end
+
+  assign mask_next = (mask_q & ~mask_write_hit) | (mask_write_hit & {Vectors{host_wdata_i[32]}});
+  assign open = ~mask_next & {Vectors{function_open}};
+
+  // Pending vectors leave one per cycle, lowest number first. An unmask write
+  // or a fire on a pending open vector releases it at once as well.
+  assign pending_open = pba_q & open;
+  assign release_pick = lowest_set(pending_open);
+  assign release_now = pending_open & (release_pick | mask_write_hit | fire_hit);
+
+  assign grant = (fire_hit & open) | release_now;
+  assign pba_next = (pba_q & ~release_now) | (fire_hit & ~open);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_q <= '1;
+      pba_q  <= '0;
+    end else begin
+      mask_q <= mask_next;
+      pba_q  <= pba_next;
+    end
+  end
+
+  assign mask_o = mask_q;
+  assign pba_o  = pba_q;
+
+  // MESSAGE READ
+  logic [  Vectors-1:0] read_pick;
+  logic [     VecW-1:0] read_vector;
+  logic                 read_any;
+  logic                 read_issue;
+  logic                 read_in_flight_q;
+  logic                 msg_push_ready;
+  logic [MsgCountW-1:0] msg_count;
+
+  sx_rr_arb #(
+      .N(Vectors)
+  ) u_read_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (granted_q),
+      .advance_i  (read_issue),
+      .gnt_o      (read_pick),
+      .gnt_idx_o  (read_vector),
+      .gnt_valid_o(read_any)
+  );
+
+  // Host reads own the table port. A grant waits for a free cycle.
+  assign read_issue = read_any && !host_re_i &&
+      ((32'(msg_count) + 32'(read_in_flight_q)) < MsgDepth);
+
+  // A new grant in the cycle its earlier grant is read keeps the bit set.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q <= '0;
+      read_in_flight_q <= 1'b0;
+    end else begin
+      granted_q <= (granted_q & ~(read_pick &{Vectors{read_issue}})) | grant;
+      read_in_flight_q <= read_issue;
+    end
+  end
+
+  // TABLE RAM
+  logic [TableW-1:0] table_wdata;
+  logic [TableW-1:0] table_wmask;
+  logic              table_we;
+  logic              table_re;
+  logic [  VecW-1:0] table_raddr;
+  logic [TableW-1:0] table_rdata;
+
+  always_comb begin
+    table_wdata = '0;
+    table_wmask = '0;
+    if (host_wword_i) begin
+      table_wdata[95:64] = host_wdata_i[31:0];
+      table_wmask[95:64] = {32{host_wdword_i[0]}};
+    end else begin
+      table_wdata[63:0]  = host_wdata_i;
+      table_wmask[31:0]  = {32{host_wdword_i[0]}};
+      table_wmask[63:32] = {32{host_wdword_i[1]}};
+    end
+  end
+
+  assign table_we = host_we_i && (table_wmask != '0);
+  assign table_re = host_re_i || read_issue;
+  assign table_raddr = host_re_i ? host_rvector_i : read_vector;
+
+  // A message read in the same cycle as a host write of that entry returns the old words.
+  sx_ram_1r1w #(
+      .WIDTH(TableW),
+      .DEPTH(Vectors)
+  ) u_table (
+      .clk    (clk),
+      .we_i   (table_we),
+      .waddr_i(host_wvector_i),
+      .wdata_i(table_wdata),
+      .wmask_i(table_wmask),
+      .re_i   (table_re),
+      .raddr_i(table_raddr),
+      .rdata_o(table_rdata)
+  );
+
+  assign table_rdata_o = table_rdata;
+
+  // MESSAGE QUEUE
+  sx_msix_msg_t msg_push;
+
+  assign msg_push.addr = table_rdata[63:0];
+  assign msg_push.data = table_rdata[95:64];
+
+  sx_fifo #(
+      .T    (sx_msix_msg_t),
+      .DEPTH(MsgDepth)
+  ) u_msg_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (read_in_flight_q),
+      .in_ready_o (msg_push_ready),
+      .in_data_i  (msg_push),
+      .out_valid_o(msg_valid_o),
+      .out_ready_i(msg_ready_i),
+      .out_data_o (msg_o),
+      .count_o    (msg_count)
+  );
+
+  // A pending vector that the function and its mask already allow counts as busy.
+  assign idle_o = (granted_q == '0) && !read_in_flight_q && !msg_valid_o &&
+      ((pba_q & ~mask_q & {Vectors{function_open}}) == '0);
+
+  logic unused_pcie;
+  assign unused_pcie = ^{pcie_i.bus_master_en, pcie_i.mps, pcie_i.mrrs, pcie_i.flr_req};
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_no_grant_masked :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & mask_next) == '0);
+
+  a_no_grant_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) !function_open |-> grant == '0);
+
+  a_no_pend_on_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & pba_next) == '0);
+
+  a_release_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(release_pick));
+
+  a_read_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> granted_q[read_vector]);
+
+  a_msg_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_in_flight_q |-> msg_push_ready);
+
+  a_fire_vector_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire_valid_i |-> 32'(fire_vector_i) < Vectors);
+
+  a_write_vector_range :
+  assert property (@(posedge clk) disable iff (!rst_n) host_we_i |-> 32'(host_wvector_i) < Vectors);
+
+  a_read_vector_range :
+  assert property (@(posedge clk) disable iff (!rst_n) host_re_i |-> 32'(host_rvector_i) < Vectors);
+`endif
+
+endmodule
