@@ -1,0 +1,925 @@
+// Completions from three sources into sx_cpl, checked against a model of its slots and CQs.
+module tb_cpl;
+  import sx_pkg::*;
+
+  localparam sx_cfg_t CFG = SX_CFG;
+  localparam int QUEUES = CFG.io_queues + 1;
+  localparam int SLOTS = CFG.slots;
+  localparam int STRB = CFG.axi_data_width / 8;
+  localparam int ENTRIES = CFG.queue_entries;
+  localparam int LATENCY_LIMIT = 10;  // sx_cpl share of the 16-cycle completion-to-CQE target
+  localparam int WATCHDOG_CYCLES = 300000;
+  localparam int BURST_COMMANDS = 60;
+  localparam int BURST_ROUNDS = 4;
+  localparam int RANDOM_COMMANDS = 5000;
+  localparam int DRAIN_COMMANDS = 24;
+  localparam logic [63:0] CQ_REGION = 64'h0000_0010_0000_0000;
+
+  localparam int SRC_FTL = 0;
+  localparam int SRC_LOCAL = 1;
+  localparam int SRC_ADMIN = 2;
+
+  typedef enum int {
+    SLOT_FREE,
+    SLOT_ISSUED,
+    SLOT_QUEUED,
+    SLOT_APPENDED,
+    SLOT_POSTED
+  } slot_state_e;
+
+  typedef struct packed {
+    logic [SX_QID_W-1:0]  cq;
+    logic [SX_QIDX_W-1:0] entry;
+  } b_owed_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  sx_ctl_t                        ctl;
+  sx_qcfg_t                       admin_cq_cfg;
+  logic                           cq_cfg_valid;
+  sx_qcfg_t                       cq_cfg;
+  logic                           cq_db_valid;
+  sx_doorbell_t                   cq_db;
+  logic                           slot_info_valid;
+  sx_slot_info_t                  slot_info;
+  logic                           ftl_cpl_valid;
+  logic                           ftl_cpl_ready;
+  sx_ftl_cpl_t                    ftl_cpl;
+  logic                           local_done_valid;
+  logic                           local_done_ready;
+  sx_slot_done_t                  local_done;
+  logic                           adm_done_valid;
+  logic                           adm_done_ready;
+  sx_slot_done_t                  adm_done;
+  logic                           slot_err_valid;
+  sx_slot_err_t                   slot_err;
+  logic           [ SX_QID_W-1:0] head_lookup_sqid;
+  logic           [SX_QIDX_W-1:0] head_lookup_head;
+  logic                           aw_valid;
+  logic                           aw_ready;
+  sx_host_ax_t                    aw;
+  logic                           w_valid;
+  logic                           w_ready;
+  sx_host_w_t                     w;
+  logic                           b_valid;
+  logic           [          1:0] b_resp;
+  logic                           credit_valid;
+  sx_credit_t                     credit;
+  logic                           slot_free_valid;
+  logic           [SX_SLOT_W-1:0] slot_free;
+  logic                           posted_valid;
+  sx_cqe_posted_t                 posted;
+  logic                           ev_valid;
+  sx_event_t                      ev;
+  logic                           idle;
+
+  sx_cpl #(
+      .CFG      (CFG),
+      .ftl_cpl_t(sx_ftl_cpl_t)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_i             (ctl),
+      .admin_cq_cfg_i    (admin_cq_cfg),
+      .cq_cfg_valid_i    (cq_cfg_valid),
+      .cq_cfg_i          (cq_cfg),
+      .cq_db_valid_i     (cq_db_valid),
+      .cq_db_i           (cq_db),
+      .slot_info_valid_i (slot_info_valid),
+      .slot_info_i       (slot_info),
+      .ftl_cpl_valid_i   (ftl_cpl_valid),
+      .ftl_cpl_ready_o   (ftl_cpl_ready),
+      .ftl_cpl_i         (ftl_cpl),
+      .local_done_valid_i(local_done_valid),
+      .local_done_ready_o(local_done_ready),
+      .local_done_i      (local_done),
+      .adm_done_valid_i  (adm_done_valid),
+      .adm_done_ready_o  (adm_done_ready),
+      .adm_done_i        (adm_done),
+      .slot_err_valid_i  (slot_err_valid),
+      .slot_err_i        (slot_err),
+      .head_lookup_sqid_o(head_lookup_sqid),
+      .head_lookup_head_i(head_lookup_head),
+      .aw_valid_o        (aw_valid),
+      .aw_ready_i        (aw_ready),
+      .aw_o              (aw),
+      .w_valid_o         (w_valid),
+      .w_ready_i         (w_ready),
+      .w_o               (w),
+      .b_valid_i         (b_valid),
+      .b_resp_i          (b_resp),
+      .credit_valid_o    (credit_valid),
+      .credit_o          (credit),
+      .slot_free_valid_o (slot_free_valid),
+      .slot_free_o       (slot_free),
+      .posted_valid_o    (posted_valid),
+      .posted_o          (posted),
+      .ev_valid_o        (ev_valid),
+      .ev_o              (ev),
+      .idle_o            (idle)
+  );
+
+  // SQ HEADS SEEN BY THE CQE
+  // Each SQ reports a fixed head, changed between phases while the unit is idle.
+  int head_salt = 0;
+
+  function automatic int sq_head_of(int sqid);
+    return (sqid * 97 + head_salt) % ENTRIES;
+  endfunction
+
+  assign head_lookup_head = SX_QIDX_W'(sq_head_of(int'(head_lookup_sqid)));
+
+  // EXPECTED STATUS
+  // A recorded transfer error replaces the status given with the completion.
+  function automatic sx_status_t expected_status(sx_slot_err_e kind, logic [7:0] sc,
+                                                 sx_status_t given);
+    sx_status_t status;
+    status = '0;
+    if (kind == SX_SERR_NONE) begin
+      return given;
+    end
+    status.sct = 3'd0;
+    if (kind == SX_SERR_DATA) begin
+      status.sc  = 8'h04;
+      status.dnr = 1'b0;
+    end else if (kind == SX_SERR_PRP_OFFSET) begin
+      status.sc  = 8'h13;
+      status.dnr = 1'b1;
+    end else begin
+      status.sc  = sc;
+      status.dnr = 1'b1;
+    end
+    return status;
+  endfunction
+
+  // MODEL STATE
+  // CQ side
+  bit cq_exists[QUEUES];
+  logic [63:0] cq_base[QUEUES];
+  int cq_size[QUEUES];  // entries minus one
+  int cq_vector[QUEUES];
+  bit cq_ien[QUEUES];
+  int cq_tail[QUEUES];  // posted entries
+  bit cq_phase[QUEUES];
+  int cq_head[QUEUES];  // released by the host
+  int cq_credit[QUEUES];
+  int cq_expect[QUEUES][$];  // slots in append order
+
+  // slot side
+  slot_state_e slot_state[SLOTS];
+  int slot_cq[SLOTS];
+  int slot_sqid[SLOTS];
+  logic [15:0] slot_cid[SLOTS];
+  sx_slot_err_e slot_kind[SLOTS];
+  logic [7:0] slot_sc[SLOTS];
+  sx_status_t slot_status[SLOTS];
+  logic [31:0] slot_dw0[SLOTS];
+  int slot_source[SLOTS];
+  longint slot_due[SLOTS];
+  longint slot_info_at[SLOTS];
+  int free_pool[$];
+
+  // outputs still owed by the DUT
+  int expect_free[$];
+  sx_cqe_posted_t expect_posted[$];
+  sx_credit_t expect_credit[$];
+  sx_event_t expect_event[$];
+  b_owed_t b_owed[$];
+  longint b_due[$];
+
+  int source_queue[3][$];
+  int staged[$];
+  sx_doorbell_t forced_doorbell[$];
+
+  // TEST CONTROL
+  longint cycle = 0;
+  bit issue_enable = 0;
+  int issue_limit = 0;
+  int issued_count = 0;
+  int done_count = 0;
+  int burst_cq = -1;  // all commands on one CQ, sources held until released
+  bit release_staged = 0;
+  int source_rate = 70;  // percent of cycles a waiting source offers
+  int host_rate = 100;  // percent of cycles AW and W are ready
+  int doorbell_rate = 0;
+  int error_rate = 15;
+  int b_error_rate = 5;
+  bit drain_mode = 0;
+  int cqe_count = 0;
+  int wrap_count = 0;
+  int bad_doorbells = 0;
+  int good_doorbells = 0;
+  int err_slots = 0;
+  int b_errors = 0;
+  int burst_cycles = 0;
+  int post_race_count = 0;
+  int burst_appends = 0;
+  int source_count[3] = '{0, 0, 0};
+
+  // latency probe
+  int probe_slot = -1;
+  longint probe_offer = -1;
+  longint probe_aw = -1;
+
+  // CQE capture
+  bit got_aw = 0;
+  bit got_w = 0;
+  sx_host_ax_t held_aw;
+  sx_host_w_t held_w;
+  int recent_b_error = 0;
+
+  // HELPERS
+  function automatic int ring_distance(int from, int to, int entries);
+    return (to - from + entries) % entries;
+  endfunction
+
+  function automatic void fail(string message);
+    $error("cycle %0d: %s", cycle, message);
+    $fatal(1, "TEST FAILED");
+  endfunction
+
+  function automatic void create_cq(int q, int size, int vector, bit ien);
+    cq_exists[q] = 1;
+    cq_base[q] = CQ_REGION + 64'(q) * 64'h10_0000;
+    cq_size[q] = size;
+    cq_vector[q] = vector;
+    cq_ien[q] = ien;
+    cq_tail[q] = 0;
+    cq_phase[q] = 1;
+    cq_head[q] = 0;
+    cq_credit[q] = size;
+  endfunction
+
+  function automatic sx_qcfg_t qcfg(int q);
+    sx_qcfg_t config_word;
+    config_word = '0;
+    config_word.qid = SX_QID_W'(q);
+    config_word.create = 1'b1;
+    config_word.base = cq_base[q][SX_HADDR_W-1:12];
+    config_word.size = SX_QIDX_W'(cq_size[q]);
+    config_word.vector = SX_VEC_W'(cq_vector[q]);
+    config_word.ien = cq_ien[q];
+    return config_word;
+  endfunction
+
+  // CQE CHECK
+  // Called once both the AW and the W beat of a CQE have been taken.
+  function automatic void check_cqe(sx_host_ax_t address_beat, sx_host_w_t data_beat);
+    int offset;
+    logic [63:0] addr;
+    logic [127:0] cqe;
+    logic [STRB-1:0] strobe_expected;
+    int cq;
+    int slot;
+    sx_status_t status;
+
+    if (address_beat.id != SX_ID_WRITE || address_beat.len != 0 || address_beat.size != 3'($clog2(
+            STRB
+        )) || address_beat.burst != 2'b01) begin
+      fail($sformatf(
+           "CQE AW fields id %0d len %0d size %0d burst %0d",
+           address_beat.id,
+           address_beat.len,
+           address_beat.size,
+           address_beat.burst
+           ));
+    end
+    if (address_beat.addr % 64'(STRB) != 0) fail("CQE AW address not aligned to the bus width");
+    if (!data_beat.last) fail("CQE W beat without last");
+
+    offset = -1;
+    for (int lane = 0; lane < STRB; lane++) begin
+      if (data_beat.strb[lane] && offset < 0) offset = lane;
+    end
+    if (offset < 0 || offset % 16 != 0) fail($sformatf("CQE strobe %h", data_beat.strb));
+    strobe_expected = '0;
+    for (int lane = 0; lane < 16; lane++) strobe_expected[offset+lane] = 1'b1;
+    if (data_beat.strb != strobe_expected) fail($sformatf("CQE strobe %h", data_beat.strb));
+
+    addr = address_beat.addr + 64'(offset);
+    cqe  = data_beat.data[offset*8+:128];
+
+    cq   = -1;
+    for (int q = 0; q < QUEUES; q++) begin
+      if (cq_exists[q] && addr >= cq_base[q] && addr < cq_base[q] + 64'((longint'(cq_size[q]) + 1) * 16)) begin
+        cq = q;
+      end
+    end
+    if (cq < 0) fail($sformatf("CQE at %h outside every CQ", addr));
+    if (cq_expect[cq].size() == 0) fail($sformatf("CQE on CQ %0d with nothing completed", cq));
+    if (addr != cq_base[cq] + 64'(cq_tail[cq] * 16)) begin
+      fail($sformatf(
+           "CQE on CQ %0d at entry %0d, expected %0d",
+           cq,
+           int'((addr - cq_base[cq]) / 16),
+           cq_tail[cq]
+           ));
+    end
+    if (ring_distance(cq_head[cq], cq_tail[cq] + 1, cq_size[cq] + 1) == 0) begin
+      fail($sformatf("CQE written into unreleased entry %0d of CQ %0d", cq_tail[cq], cq));
+    end
+
+    slot   = cq_expect[cq].pop_front();
+    status = expected_status(slot_kind[slot], slot_sc[slot], slot_status[slot]);
+    if (cqe[31:0] != slot_dw0[slot]) fail($sformatf("slot %0d DW0 %h", slot, cqe[31:0]));
+    if (cqe[63:32] != 32'h0) fail($sformatf("slot %0d DW1 %h", slot, cqe[63:32]));
+    if (cqe[79:64] != 16'(sq_head_of(slot_sqid[slot]))) begin
+      fail($sformatf(
+           "slot %0d SQ head %0d, expected %0d", slot, cqe[79:64], sq_head_of(slot_sqid[slot])));
+    end
+    if (cqe[95:80] != 16'(slot_sqid[slot])) fail($sformatf("slot %0d SQID %0d", slot, cqe[95:80]));
+    if (cqe[111:96] != slot_cid[slot]) begin
+      fail($sformatf("slot %0d CID %h, expected %h", slot, cqe[111:96], slot_cid[slot]));
+    end
+    if (cqe[112] != cq_phase[cq])
+      fail($sformatf("slot %0d phase %0b on CQ %0d", slot, cqe[112], cq));
+    if (cqe[127:113] != status) begin
+      fail($sformatf("slot %0d status %h, expected %h", slot, cqe[127:113], status));
+    end
+
+    b_owed.push_back('{cq: SX_QID_W'(cq), entry: SX_QIDX_W'(cq_tail[cq])});
+    b_due.push_back(cycle + longint'($urandom_range(1, 40)));
+    expect_free.push_back(slot);
+    expect_posted.push_back('{cqid: SX_QID_W'(cq), vector: SX_VEC_W'(cq_vector[cq]),
+                            ien: cq_ien[cq]});
+    slot_state[slot] = SLOT_POSTED;
+    cqe_count++;
+
+    if (cq_tail[cq] == cq_size[cq]) begin
+      cq_tail[cq]  = 0;
+      cq_phase[cq] = !cq_phase[cq];
+      wrap_count++;
+    end else begin
+      cq_tail[cq]++;
+    end
+  endfunction
+
+  // DOORBELL CHECK
+  // The head is judged against the entries posted before the doorbell cycle.
+  function automatic void check_doorbell(sx_doorbell_t db);
+    int q;
+    int entries;
+    int released;
+    q = int'(db.qid);
+    if (q >= QUEUES || !cq_exists[q]) begin
+      expect_event.push_back('{code: SX_EV_CQ_DOORBELL, qid: db.qid, info: db.value});
+      bad_doorbells++;
+      return;
+    end
+    entries  = cq_size[q] + 1;
+    released = ring_distance(cq_head[q], int'(db.value), entries);
+    if (int'(db.value) >= entries || released > ring_distance(
+            cq_head[q], cq_tail[q], entries
+        )) begin
+      expect_event.push_back('{code: SX_EV_CQ_DOORBELL, qid: db.qid, info: db.value});
+      bad_doorbells++;
+      return;
+    end
+    good_doorbells++;
+    cq_head[q] = int'(db.value);
+    cq_credit[q] += released;
+    if (released != 0) begin
+      expect_credit.push_back('{cqid: db.qid, count: (SX_QIDX_W + 1)'(released)});
+    end
+  endfunction
+
+  function automatic sx_doorbell_t pick_doorbell();
+    sx_doorbell_t db;
+    int q;
+    int entries;
+    int posted_count;
+    int choice;
+    q = $urandom_range(0, QUEUES - 1);
+    for (int tries = 0; tries < 8 && !cq_exists[q]; tries++) q = $urandom_range(0, QUEUES - 1);
+    db.qid   = SX_QID_W'(q);
+    db.value = 16'($urandom_range(0, 15));
+    choice   = $urandom_range(0, 99);
+    if (!cq_exists[q] || choice < 4) begin
+      db.qid = SX_QID_W'($urandom_range(0, (1 << SX_QID_W) - 1));
+      return db;
+    end
+    entries = cq_size[q] + 1;
+    posted_count = ring_distance(cq_head[q], cq_tail[q], entries);
+    if (choice < 70) begin
+      db.value = 16'((cq_head[q] + posted_count) % entries);
+    end else if (choice < 85) begin
+      db.value = 16'((cq_head[q] + $urandom_range(0, posted_count)) % entries);
+    end else if (choice < 92) begin
+      db.value = 16'(entries + $urandom_range(0, 3));
+    end else if (choice < 96) begin
+      db.value = 16'((cq_tail[q] + 1 + $urandom_range(0, 2)) % entries);
+    end else begin
+      db.value = 16'hFFFF;
+    end
+    return db;
+  endfunction
+
+  // STIMULUS AND CHECKS
+  sx_ftl_cpl_t   ftl_next;
+  sx_slot_done_t done_next;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+
+      // doorbell presented this cycle
+      if (cq_db_valid) check_doorbell(cq_db);
+
+      // appends
+      for (int s = 0; s < 3; s++) begin
+        logic offered;
+        logic taken;
+        int   slot;
+        offered = (s == SRC_FTL) ? ftl_cpl_valid : (s == SRC_LOCAL) ? local_done_valid : adm_done_valid;
+        taken = offered && ((s == SRC_FTL) ? ftl_cpl_ready : (s == SRC_LOCAL) ?
+            local_done_ready : adm_done_ready);
+        if (offered && source_queue[s].size() != 0 && source_queue[s][0] == probe_slot &&
+            probe_offer < 0) begin
+          probe_offer = cycle;
+        end
+        if (taken) begin
+          slot = source_queue[s].pop_front();
+          if (slot_state[slot] != SLOT_QUEUED) fail($sformatf("slot %0d appended twice", slot));
+          slot_state[slot] = SLOT_APPENDED;
+          cq_expect[slot_cq[slot]].push_back(slot);
+          source_count[s]++;
+        end
+      end
+      if (burst_cq >= 0 && (ftl_cpl_valid || local_done_valid || adm_done_valid)) begin
+        burst_cycles++;
+        if ((ftl_cpl_valid && ftl_cpl_ready) || (local_done_valid && local_done_ready) ||
+            (adm_done_valid && adm_done_ready)) begin
+          burst_appends++;
+        end
+      end
+      if ((32'(ftl_cpl_ready) + 32'(local_done_ready) + 32'(adm_done_ready)) > 1) begin
+        fail("more than one append in a cycle");
+      end
+
+      // CQE writes
+      if (aw_valid && probe_aw < 0 && probe_offer >= 0) probe_aw = cycle;
+      if (drain_mode && (aw_valid || w_valid)) fail("CQE write offered during a drain");
+      if (aw_valid && aw_ready) begin
+        if (got_aw) fail("second AW before the W of the first CQE");
+        got_aw  = 1;
+        held_aw = aw;
+      end
+      if (w_valid && w_ready) begin
+        if (got_w) fail("second W before the AW of the first CQE");
+        got_w  = 1;
+        held_w = w;
+      end
+      if (got_aw && got_w) begin
+        check_cqe(held_aw, held_w);
+        got_aw = 0;
+        got_w  = 0;
+      end
+
+      // returned slots and posts
+      if (slot_free_valid) begin
+        int slot;
+        slot = int'(slot_free);
+        if (drain_mode) begin
+          if (slot_state[slot] != SLOT_APPENDED)
+            fail($sformatf("drained slot %0d not pending", slot));
+          if (cq_expect[slot_cq[slot]][0] != slot)
+            fail($sformatf("slot %0d drained out of order", slot));
+          void'(cq_expect[slot_cq[slot]].pop_front());
+        end else begin
+          if (expect_free.size() == 0) fail($sformatf("slot %0d freed without a CQE", slot));
+          if (expect_free[0] != slot) begin
+            fail($sformatf("slot %0d freed, expected %0d", slot, expect_free[0]));
+          end
+          void'(expect_free.pop_front());
+        end
+        slot_state[slot] = SLOT_FREE;
+        free_pool.push_back(slot);
+        done_count++;
+      end
+      if (posted_valid) begin
+        if (expect_posted.size() == 0 || posted != expect_posted[0]) begin
+          fail($sformatf(
+               "posted cq %0d vector %0d ien %0b unexpected", posted.cqid, posted.vector, posted.ien
+               ));
+        end
+        void'(expect_posted.pop_front());
+      end
+      if (credit_valid) begin
+        if (expect_credit.size() == 0 || credit != expect_credit[0]) begin
+          fail($sformatf("credit cq %0d count %0d unexpected", credit.cqid, credit.count));
+        end
+        void'(expect_credit.pop_front());
+      end
+      if (ev_valid) begin
+        int found;
+        found = -1;
+        foreach (expect_event[i]) begin
+          if (found < 0 && expect_event[i] == ev) found = i;
+        end
+        if (found < 0)
+          fail($sformatf("event %0d qid %0d info %h unexpected", ev.code, ev.qid, ev.info));
+        expect_event.delete(found);
+      end
+
+      // B responses
+      b_valid <= 1'b0;
+      b_resp  <= 2'b00;
+      if (recent_b_error > 0) recent_b_error--;
+      if (b_owed.size() != 0 && b_due[0] <= cycle && !b_valid) begin
+        b_owed_t owed;
+        owed = b_owed.pop_front();
+        void'(b_due.pop_front());
+        b_valid <= 1'b1;
+        // Errors are spaced, because a second CQE write error that meets a
+        // doorbell event while the first still waits is not reported.
+        if (recent_b_error == 0 && $urandom_range(0, 99) < b_error_rate) begin
+          b_resp <= 2'b10;
+          recent_b_error = 4;
+          b_errors++;
+          expect_event.push_back('{code: SX_EV_CQE_WRITE, qid: owed.cq, info: 16'(owed.entry)});
+        end
+      end
+
+      // host readiness
+      aw_ready <= ($urandom_range(0, 99) < host_rate);
+      w_ready <= ($urandom_range(0, 99) < host_rate);
+
+      // new commands
+      slot_info_valid <= 1'b0;
+      if (issue_enable && issued_count < issue_limit && free_pool.size() != 0) begin
+        int q;
+        q = (burst_cq >= 0) ? burst_cq : $urandom_range(0, QUEUES - 1);
+        for (
+            int tries = 0;
+            tries < 4 && (!cq_exists[q] || cq_credit[q] == 0) && burst_cq < 0;
+            tries++
+        ) begin
+          q = $urandom_range(0, QUEUES - 1);
+        end
+        if (cq_exists[q] && cq_credit[q] > 0 && (burst_cq >= 0 || $urandom_range(0, 99) < 60)) begin
+          int slot;
+          int pick;
+          pick = $urandom_range(0, free_pool.size() - 1);
+          foreach (free_pool[i]) begin
+            if (free_pool[i] == probe_slot) pick = i;
+          end
+          slot = free_pool[pick];
+          free_pool.delete(pick);
+          cq_credit[q]--;
+          slot_state[slot] = SLOT_ISSUED;
+          slot_cq[slot] = q;
+          slot_sqid[slot] = $urandom_range(0, QUEUES - 1);
+          slot_cid[slot] = 16'($urandom);
+          slot_kind[slot] = SX_SERR_NONE;
+          slot_sc[slot] = '0;
+          slot_status[slot] = sx_status_t'($urandom);
+          slot_source[slot] = (slot == probe_slot) ? SRC_FTL : $urandom_range(0, 2);
+          slot_dw0[slot] = (slot_source[slot] == SRC_FTL) ? 32'h0 : $urandom;
+          slot_due[slot] = cycle + 1 + longint'($urandom_range(0, (burst_cq >= 0) ? 0 : 30));
+          slot_info_at[slot] = cycle;
+          slot_info_valid <= 1'b1;
+          slot_info <= '{
+              slot: SX_SLOT_W'(slot),
+              cid: slot_cid[slot],
+              sqid: SX_QID_W'(slot_sqid[slot]),
+              cqid: SX_QID_W'(q)
+          };
+          issued_count++;
+        end
+      end
+
+      // transfer errors and completions of issued slots
+      slot_err_valid <= 1'b0;
+      begin
+        bit err_used;
+        err_used = 0;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (slot_state[slot] == SLOT_ISSUED && cycle > slot_info_at[slot]) begin
+            if (!err_used && $urandom_range(0, 999) < error_rate) begin
+              sx_slot_err_e kind;
+              logic [7:0] code;
+              kind = sx_slot_err_e'($urandom_range(1, 3));
+              code = 8'($urandom);
+              slot_err_valid <= 1'b1;
+              slot_err <= '{slot: SX_SLOT_W'(slot), kind: kind, sc: code};
+              if (slot_kind[slot] == SX_SERR_NONE) begin
+                slot_kind[slot] = kind;
+                slot_sc[slot]   = code;
+                err_slots++;
+              end
+              err_used = 1;
+            end else if (cycle >= slot_due[slot]) begin
+              slot_state[slot] = SLOT_QUEUED;
+              if (burst_cq >= 0) staged.push_back(slot);
+              else source_queue[slot_source[slot]].push_back(slot);
+            end
+          end
+        end
+      end
+      if (release_staged) begin
+        for (int i = 0; i < staged.size(); i++) begin
+          slot_source[staged[i]] = i % 3;
+          if (i % 3 == SRC_FTL) slot_dw0[staged[i]] = 32'h0;
+          source_queue[i%3].push_back(staged[i]);
+        end
+        staged.delete();
+        release_staged = 0;
+      end
+
+      // source offers, held until taken
+      for (int s = 0; s < 3; s++) begin
+        logic offered;
+        logic taken;
+        logic offer_next;
+        int   slot;
+        offered = (s == SRC_FTL) ? ftl_cpl_valid : (s == SRC_LOCAL) ? local_done_valid : adm_done_valid;
+        taken = offered && ((s == SRC_FTL) ? ftl_cpl_ready : (s == SRC_LOCAL) ?
+            local_done_ready : adm_done_ready);
+        if (offered && !taken) continue;
+        offer_next = source_queue[s].size() != 0 &&
+            (burst_cq >= 0 || $urandom_range(0, 99) < source_rate);
+        slot = offer_next ? source_queue[s][0] : 0;
+        ftl_next = '{
+            kind: SX_CPL_SLOT,
+            slot: SX_SLOT_W'(slot),
+            status: slot_status[slot],
+            found: 1'b0
+        };
+        done_next = '{slot: SX_SLOT_W'(slot), status: slot_status[slot], dw0: slot_dw0[slot]};
+        if (s == SRC_FTL) begin
+          ftl_cpl_valid <= offer_next;
+          ftl_cpl <= ftl_next;
+        end else if (s == SRC_LOCAL) begin
+          local_done_valid <= offer_next;
+          local_done <= done_next;
+        end else begin
+          adm_done_valid <= offer_next;
+          adm_done <= done_next;
+        end
+      end
+
+      // head doorbells
+      cq_db_valid <= 1'b0;
+      if (forced_doorbell.size() != 0 && !cq_db_valid) begin
+        cq_db_valid <= 1'b1;
+        cq_db <= forced_doorbell.pop_front();
+      end else if (aw_valid && w_valid && !aw_ready && !w_ready && !cq_db_valid &&
+                   doorbell_rate != 0 && $urandom_range(
+              0, 99
+          ) < 30) begin
+        // Take a waiting CQE next cycle and ring its CQ's head doorbell in the
+        // same cycle, naming either the entry being posted or the old tail.
+        int offset;
+        int q;
+        offset = 0;
+        for (int lane = STRB - 1; lane >= 0; lane--) if (w.strb[lane]) offset = lane;
+        q = -1;
+        for (int c = 0; c < QUEUES; c++) begin
+          if (cq_exists[c] && aw.addr + 64'(offset) >= cq_base[c] &&
+              aw.addr + 64'(offset) < cq_base[c] + 64'((longint'(cq_size[c]) + 1) * 16)) begin
+            q = c;
+          end
+        end
+        if (q >= 0) begin
+          aw_ready <= 1'b1;
+          w_ready <= 1'b1;
+          cq_db_valid <= 1'b1;
+          cq_db <= '{
+              qid: SX_QID_W'(q),
+              value: 16'((cq_tail[q] + $urandom_range(0, 1)) % (cq_size[q] + 1))
+          };
+          post_race_count++;
+        end
+      end else if ($urandom_range(0, 99) < doorbell_rate && !cq_db_valid) begin
+        cq_db_valid <= 1'b1;
+        cq_db <= pick_doorbell();
+      end
+
+      if (cycle > longint'(WATCHDOG_CYCLES)) fail("watchdog: test did not finish");
+    end
+  end
+
+  // PIPELINE CASES REACHED
+  // Counted from the list internals for the report only. The checks above do
+  // not depend on them.
+  int restart_count = 0;
+  int forward_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_list.append_valid_i && u_dut.u_list.pop_empties &&
+        u_dut.u_list.pop_cq_q == u_dut.u_list.append_cq_i) begin
+      restart_count++;
+    end
+    if (rst_n && u_dut.u_list.next_valid_q && u_dut.u_list.next_forward_q) forward_count++;
+  end
+
+  // PHASES
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_done(string phase);
+    while (done_count != issued_count || free_pool.size() != SLOTS || !idle ||
+           forced_doorbell.size() != 0 ||
+           expect_credit.size() != 0 || expect_event.size() != 0 || b_owed.size() != 0 ||
+           cq_db_valid || b_valid) begin
+      @(posedge clk);
+    end
+    wait_cycles(4);
+    if (!idle) fail($sformatf("%s: unit not idle at the end", phase));
+    for (int q = 0; q < QUEUES; q++) begin
+      if (cq_expect[q].size() != 0) fail($sformatf("%s: CQ %0d still owes CQEs", phase, q));
+    end
+  endtask
+
+  task automatic release_all_heads();
+    // Valid head doorbells releasing every posted entry, one CQ at a time.
+    doorbell_rate = 0;
+    wait_cycles(2);
+    for (int q = 0; q < QUEUES; q++) begin
+      if (cq_exists[q] && cq_head[q] != cq_tail[q]) begin
+        forced_doorbell.push_back('{qid: SX_QID_W'(q), value: 16'(cq_tail[q])});
+      end
+    end
+    while (forced_doorbell.size() != 0) @(posedge clk);
+  endtask
+
+  initial begin
+    sx_qcfg_t admin;
+    int latency;
+    int total_commands;
+
+    // Reset is asserted with an edge, as at power-on.
+    #1 rst_n = 1'b0;
+    ctl = '0;
+    cq_cfg_valid = 1'b0;
+    cq_cfg = '0;
+    cq_db_valid = 1'b0;
+    cq_db = '0;
+    slot_info_valid = 1'b0;
+    slot_info = '0;
+    ftl_cpl_valid = 1'b0;
+    ftl_cpl = '0;
+    local_done_valid = 1'b0;
+    local_done = '0;
+    adm_done_valid = 1'b0;
+    adm_done = '0;
+    slot_err_valid = 1'b0;
+    slot_err = '0;
+    aw_ready = 1'b0;
+    w_ready = 1'b0;
+    b_valid = 1'b0;
+    b_resp = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_state[s] = SLOT_FREE;
+      free_pool.push_back(s);
+    end
+
+    // Admin CQ of 8 entries, vector 0
+    create_cq(0, 7, 0, 1);
+    admin_cq_cfg  = qcfg(0);
+
+    // Completions arriving during reset must wait.
+    ftl_cpl_valid = 1'b1;
+    repeat (4) @(posedge clk);
+    if (ftl_cpl_ready || aw_valid || w_valid) fail("handshake offered in reset");
+    ftl_cpl_valid = 1'b0;
+    rst_n <= 1'b1;
+    wait_cycles(3);
+
+    ctl.run   <= 1'b1;
+    ctl.start <= 1'b1;
+    @(posedge clk);
+    ctl.start <= 1'b0;
+
+    // I/O CQs: CQ 1 takes the bursts, the rest get small rings to wrap often.
+    for (int q = 1; q < QUEUES; q++) begin
+      create_cq(q, (q == 1) ? 63 : $urandom_range(1, 24), $urandom_range(0, CFG.msix_vectors - 1),
+                1'($urandom_range(0, 1)));
+      cq_cfg_valid <= 1'b1;
+      cq_cfg <= qcfg(q);
+      @(posedge clk);
+    end
+    cq_cfg_valid <= 1'b0;
+    wait_cycles(2);
+
+    // DR-02: three sources offering every cycle, all on CQ 1
+    host_rate  = 100;
+    error_rate = 5;
+    for (int round = 0; round < BURST_ROUNDS; round++) begin
+      doorbell_rate = 0;
+      burst_cq = 1;
+      issue_limit = issued_count + BURST_COMMANDS;
+      issue_enable = 1;
+      while (issued_count < issue_limit) @(posedge clk);
+      issue_enable = 0;
+      while (staged.size() != BURST_COMMANDS) @(posedge clk);
+      host_rate = (round < 2) ? 100 : 50;
+      release_staged = 1;
+      while (source_queue[0].size() + source_queue[1].size() + source_queue[2].size() != 0 ||
+             release_staged) begin
+        @(posedge clk);
+      end
+      burst_cq = -1;
+      while (done_count != issued_count) @(posedge clk);
+      release_all_heads();
+      wait_done("burst");
+    end
+    if (burst_appends != burst_cycles) begin
+      fail($sformatf("burst appended in %0d of %0d offered cycles", burst_appends, burst_cycles));
+    end
+    $display("burst: %0d rounds of %0d completions on CQ 1, one append per cycle", BURST_ROUNDS,
+             BURST_COMMANDS);
+
+    // Random completions over every CQ with backpressure and doorbells
+    head_salt = 1234;
+    host_rate = 60;
+    doorbell_rate = 25;
+    error_rate = 15;
+    issue_limit = issued_count + RANDOM_COMMANDS;
+    issue_enable = 1;
+    while (issued_count < issue_limit) @(posedge clk);
+    issue_enable = 0;
+    while (done_count != issued_count) @(posedge clk);
+    release_all_heads();
+    wait_done("random");
+    $display("random: %0d commands, sources %0d/%0d/%0d, %0d wraps, %0d error slots",
+             RANDOM_COMMANDS, source_count[0], source_count[1], source_count[2], wrap_count,
+             err_slots);
+    $display("doorbells: %0d valid, %0d invalid, %0d in the cycle of a post to their CQ",
+             good_doorbells, bad_doorbells, post_race_count);
+    $display("CQE write errors: %0d", b_errors);
+
+    // Latency on an idle unit
+    host_rate = 100;
+    doorbell_rate = 0;
+    error_rate = 0;
+    probe_slot = free_pool[$urandom_range(0, free_pool.size()-1)];
+    issue_limit = issued_count + 1;
+    issue_enable = 1;
+    while (probe_aw < 0) @(posedge clk);
+    issue_enable = 0;
+    latency = int'(probe_aw - probe_offer);
+    wait_done("latency");
+    probe_slot = -1;
+    $display("completion to AW: %0d cycles (limit %0d)", latency, LATENCY_LIMIT);
+    if (latency > LATENCY_LIMIT) fail("completion-to-AW latency over the limit");
+
+    // Drain: slots come back with no CQE
+    release_all_heads();
+    ctl.drain <= 1'b1;
+    @(posedge clk);
+    drain_mode = 1;
+    doorbell_rate = 0;
+    error_rate = 10;
+    issue_limit = issued_count + DRAIN_COMMANDS;
+    issue_enable = 1;
+    while (issued_count < issue_limit) @(posedge clk);
+    issue_enable = 0;
+    wait_done("drain");
+    ctl.run <= 1'b0;
+    @(posedge clk);
+    drain_mode = 0;
+    ctl.drain <= 1'b0;
+    @(posedge clk);
+
+    // Clear, then the admin CQ starts over at entry 0 with phase 1
+    ctl.clear <= 1'b1;
+    @(posedge clk);
+    ctl.clear <= 1'b0;
+    for (int q = 0; q < QUEUES; q++) cq_exists[q] = 0;
+    wait_cycles(2);
+    create_cq(0, 3, 0, 1);
+    admin_cq_cfg <= qcfg(0);
+    ctl.run <= 1'b1;
+    ctl.start <= 1'b1;
+    @(posedge clk);
+    ctl.start <= 1'b0;
+    @(posedge clk);
+    doorbell_rate = 25;
+    host_rate = 70;
+    issue_limit = issued_count + 40;
+    issue_enable = 1;
+    while (issued_count < issue_limit) @(posedge clk);
+    issue_enable = 0;
+    while (done_count != issued_count) @(posedge clk);
+    release_all_heads();
+    wait_done("after clear");
+
+    total_commands = issued_count;
+    if (cqe_count + DRAIN_COMMANDS != total_commands) begin
+      fail($sformatf("%0d CQEs for %0d commands", cqe_count, total_commands));
+    end
+    $display("%0d CQEs, %0d drained, every slot returned once", cqe_count, DRAIN_COMMANDS);
+    $display("append to a list emptied by its pop: %0d, link read forwarded: %0d", restart_count,
+             forward_count);
+    $display("%0d cycles", cycle);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

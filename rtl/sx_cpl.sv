@@ -1,0 +1,685 @@
+// Completion queue engine: per-slot completion state, CQE build and CQE writes.
+module sx_cpl
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t CFG       = SX_CFG,
+    parameter type     ftl_cpl_t = sx_ftl_cpl_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input sx_ctl_t  ctl_i,
+    input sx_qcfg_t admin_cq_cfg_i,
+    input logic     cq_cfg_valid_i,
+    input sx_qcfg_t cq_cfg_i,
+
+    input logic         cq_db_valid_i,
+    input sx_doorbell_t cq_db_i,
+
+    input logic          slot_info_valid_i,
+    input sx_slot_info_t slot_info_i,
+
+    // completion sources
+    input  logic          ftl_cpl_valid_i,
+    output logic          ftl_cpl_ready_o,
+    input  ftl_cpl_t      ftl_cpl_i,
+    input  logic          local_done_valid_i,
+    output logic          local_done_ready_o,
+    input  sx_slot_done_t local_done_i,
+    input  logic          adm_done_valid_i,
+    output logic          adm_done_ready_o,
+    input  sx_slot_done_t adm_done_i,
+
+    input logic         slot_err_valid_i,
+    input sx_slot_err_t slot_err_i,
+
+    output logic [ SX_QID_W-1:0] head_lookup_sqid_o,
+    input  logic [SX_QIDX_W-1:0] head_lookup_head_i,
+
+    // host write source
+    output logic              aw_valid_o,
+    input  logic              aw_ready_i,
+    output sx_host_ax_t       aw_o,
+    output logic              w_valid_o,
+    input  logic              w_ready_i,
+    output sx_host_w_t        w_o,
+    input  logic              b_valid_i,
+    input  logic        [1:0] b_resp_i,
+
+    output logic       credit_valid_o,
+    output sx_credit_t credit_o,
+
+    output logic                 slot_free_valid_o,
+    output logic [SX_SLOT_W-1:0] slot_free_o,
+
+    output logic           posted_valid_o,
+    output sx_cqe_posted_t posted_o,
+
+    output logic      ev_valid_o,
+    output sx_event_t ev_o,
+
+    output logic idle_o
+);
+
+  localparam int unsigned Queues = CFG.io_queues + 1;
+  localparam int unsigned QidW = $clog2(Queues);
+  localparam int unsigned SlotW = $clog2(CFG.slots);
+  localparam int unsigned IdxW = $clog2(CFG.queue_entries);
+  localparam int unsigned VecW = $clog2(CFG.msix_vectors);
+  localparam int unsigned HaddrW = CFG.host_addr_bits;
+  localparam int unsigned DataW = CFG.axi_data_width;
+  localparam int unsigned StrbW = DataW / 8;
+  localparam int unsigned LaneW = $clog2(StrbW);
+  localparam int unsigned CqeW = 128;
+  localparam int unsigned StatusW = $bits(sx_status_t);
+  localparam int unsigned InfoW = 16 + QidW;
+  localparam int unsigned DoneW = StatusW + 32;
+  localparam int unsigned Sources = 3;
+  localparam int unsigned SrcFtl = 0;
+  localparam int unsigned SrcLocal = 1;
+  localparam int unsigned SrcAdmin = 2;
+  localparam int unsigned OutDepth = 5;  // covers the three stages after the pick
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned BDepth = 32;  // CQE writes waiting for B
+
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [1:0] RespOkay = 2'b00;
+
+  typedef logic [QidW-1:0] qid_t;
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [IdxW-1:0] idx_t;
+
+  typedef struct packed {
+    logic [15:0] cid;
+    qid_t        sqid;
+  } info_t;
+
+  typedef struct packed {
+    sx_status_t  status;
+    logic [31:0] dw0;
+  } done_t;
+
+  typedef struct packed {
+    logic [HaddrW-1:0] addr;
+    logic [CqeW-1:0]   cqe;
+    qid_t              cq;
+    slot_t             slot;
+    idx_t              entry;
+    logic [VecW-1:0]   vector;
+    logic              ien;
+    logic              drop;    // drain: free the slot, write nothing
+  } out_entry_t;
+
+  typedef struct packed {
+    qid_t cq;
+    idx_t entry;
+  } b_entry_t;
+
+  function automatic sx_status_t merge_status(sx_slot_err_e kind, logic [7:0] sc,
+                                              sx_status_t given);
+    case (kind)
+      SX_SERR_DATA: return sx_status(SX_SCT_GENERIC, SX_SC_DATA_XFER_ERROR, 1'b0);
+      SX_SERR_PRP_OFFSET: return sx_status(SX_SCT_GENERIC, SX_SC_PRP_OFFSET_INVALID, 1'b1);
+      SX_SERR_SGL: return sx_status(SX_SCT_GENERIC, sc, 1'b1);
+      default: return given;
+    endcase
+  endfunction
+
+  // OUT OF RESET
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // APPEND ARBITRATION
+  // Round robin among the FTL, local and admin completions, one per cycle.
+  // Appends never stall, because every slot has room in the lists.
+  logic  [        Sources-1:0] source_request;
+  logic  [        Sources-1:0] source_grant;
+  logic  [$clog2(Sources)-1:0] source_index;
+  logic                        source_any;
+  logic                        accept;
+  logic                        accept_abort;
+  slot_t                       accept_slot;
+  done_t                       accept_done;
+
+  assign source_request = {adm_done_valid_i, local_done_valid_i, ftl_cpl_valid_i} &
+      {Sources{live_q && !ctl_i.clear}};
+
+  sx_rr_arb #(
+      .N(Sources)
+  ) u_source (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (source_request),
+      .advance_i  (accept),
+      .gnt_o      (source_grant),
+      .gnt_idx_o  (source_index),
+      .gnt_valid_o(source_any)
+  );
+
+  assign accept = source_any;
+  assign ftl_cpl_ready_o = source_grant[SrcFtl];
+  assign local_done_ready_o = source_grant[SrcLocal];
+  assign adm_done_ready_o = source_grant[SrcAdmin];
+
+  always_comb begin
+    accept_abort = 1'b0;
+    accept_slot = slot_t'(ftl_cpl_i.slot);
+    accept_done.status = ftl_cpl_i.status;
+    accept_done.dw0 = '0;
+    if (source_grant[SrcLocal]) begin
+      accept_slot = slot_t'(local_done_i.slot);
+      accept_done.status = local_done_i.status;
+      accept_done.dw0 = local_done_i.dw0;
+    end else if (source_grant[SrcAdmin]) begin
+      accept_slot = slot_t'(adm_done_i.slot);
+      accept_done.status = adm_done_i.status;
+      accept_done.dw0 = adm_done_i.dw0;
+    end else begin
+      accept_abort = (ftl_cpl_i.kind != SX_CPL_SLOT);
+    end
+  end
+
+  // PER-SLOT STATE
+  // CQID and {CID, SQID} are written when the entry is parsed, status and DW0
+  // at append. The CQID has its own RAM so the append and the pop can read in
+  // the same cycle.
+  logic  append_write;
+  qid_t  cqid_rdata;
+  info_t info_wdata;
+  info_t info_rdata;
+  done_t done_rdata;
+  logic  pop_valid;
+  qid_t  pop_cq;
+  slot_t pop_slot;
+
+  assign append_write = accept && !accept_abort;
+  assign info_wdata   = '{cid: slot_info_i.cid, sqid: qid_t'(slot_info_i.sqid)};
+
+  sx_ram_1r1w #(
+      .WIDTH(QidW),
+      .DEPTH(CFG.slots)
+  ) u_cqid (
+      .clk    (clk),
+      .we_i   (slot_info_valid_i),
+      .waddr_i(slot_t'(slot_info_i.slot)),
+      .wdata_i(qid_t'(slot_info_i.cqid)),
+      .wmask_i({QidW{1'b1}}),
+      .re_i   (append_write),
+      .raddr_i(accept_slot),
+      .rdata_o(cqid_rdata)
+  );
+
+  sx_ram_1r1w #(
+      .WIDTH(InfoW),
+      .DEPTH(CFG.slots)
+  ) u_info (
+      .clk    (clk),
+      .we_i   (slot_info_valid_i),
+      .waddr_i(slot_t'(slot_info_i.slot)),
+      .wdata_i(info_wdata),
+      .wmask_i({InfoW{1'b1}}),
+      .re_i   (pop_valid),
+      .raddr_i(pop_slot),
+      .rdata_o(info_rdata)
+  );
+
+  sx_ram_1r1w #(
+      .WIDTH(DoneW),
+      .DEPTH(CFG.slots)
+  ) u_done (
+      .clk    (clk),
+      .we_i   (append_write),
+      .waddr_i(accept_slot),
+      .wdata_i(accept_done),
+      .wmask_i({DoneW{1'b1}}),
+      .re_i   (pop_valid),
+      .raddr_i(pop_slot),
+      .rdata_o(done_rdata)
+  );
+
+  // TRANSFER ERRORS
+  // The first error of a command is kept, and the next command in the slot
+  // starts clean.
+  sx_slot_err_e err_kind_q[CFG.slots];
+  logic [7:0] err_sc_q[CFG.slots];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < int'(CFG.slots); s++) begin
+        err_kind_q[s] <= SX_SERR_NONE;
+      end
+    end else begin
+      for (int s = 0; s < int'(CFG.slots); s++) begin
+        if (slot_info_valid_i && slot_t'(slot_info_i.slot) == slot_t'(s)) begin
+          err_kind_q[s] <= SX_SERR_NONE;
+        end else if (slot_err_valid_i && slot_t'(slot_err_i.slot) == slot_t'(s) &&
+                     err_kind_q[s] == SX_SERR_NONE) begin
+          err_kind_q[s] <= slot_err_i.kind;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_err_valid_i && err_kind_q[slot_t'(slot_err_i.slot)] == SX_SERR_NONE) begin
+      err_sc_q[slot_t'(slot_err_i.slot)] <= slot_err_i.sc;
+    end
+  end
+
+  // APPEND PIPELINE
+  // The CQID read returns a cycle after the accept and is registered before
+  // the list uses it.
+  logic  read_valid_q;
+  slot_t read_slot_q;
+  logic  link_valid_q;
+  slot_t link_slot_q;
+  qid_t  link_cq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_slot_q  <= '0;
+      link_valid_q <= 1'b0;
+      link_slot_q  <= '0;
+      link_cq_q    <= '0;
+    end else begin
+      read_valid_q <= append_write && !ctl_i.clear;
+      link_valid_q <= read_valid_q && !ctl_i.clear;
+      if (append_write) begin
+        read_slot_q <= accept_slot;
+      end
+      if (read_valid_q) begin
+        link_slot_q <= read_slot_q;
+        link_cq_q   <= cqid_rdata;
+      end
+    end
+  end
+
+  // PENDING LISTS
+  logic                 pick_enable;
+  logic                 list_busy;
+  logic [OutCountW-1:0] out_count;
+  logic                 build_valid_q;
+  logic                 stage_valid_q;
+
+  assign pick_enable = (32'(pop_valid) + 32'(stage_valid_q) + 32'(build_valid_q) +
+      32'(out_count)) < OutDepth;
+
+  sx_cpl_list #(
+      .CFG(CFG)
+  ) u_list (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear_i       (ctl_i.clear),
+      .append_valid_i(link_valid_q),
+      .append_cq_i   (link_cq_q),
+      .append_slot_i (link_slot_q),
+      .pick_enable_i (pick_enable),
+      .pop_valid_o   (pop_valid),
+      .pop_cq_o      (pop_cq),
+      .pop_slot_o    (pop_slot),
+      .busy_o        (list_busy)
+  );
+
+  // CQ STATE
+  idx_t                    alloc_entry;
+  logic                    alloc_phase;
+  logic      [HaddrW-1:12] alloc_base;
+  logic      [   VecW-1:0] alloc_vector;
+  logic                    alloc_ien;
+  logic                    alloc_exists;
+  logic                    post;
+  qid_t                    post_cq;
+  logic                    db_ev_valid;
+  sx_event_t               db_ev;
+  logic                    cq_busy;
+
+  sx_cpl_cq #(
+      .CFG(CFG)
+  ) u_cq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctl_i         (ctl_i),
+      .admin_cq_cfg_i(admin_cq_cfg_i),
+      .cq_cfg_valid_i(cq_cfg_valid_i),
+      .cq_cfg_i      (cq_cfg_i),
+      .alloc_valid_i (pop_valid),
+      .alloc_cq_i    (pop_cq),
+      .alloc_entry_o (alloc_entry),
+      .alloc_phase_o (alloc_phase),
+      .alloc_base_o  (alloc_base),
+      .alloc_vector_o(alloc_vector),
+      .alloc_ien_o   (alloc_ien),
+      .alloc_exists_o(alloc_exists),
+      .post_valid_i  (post),
+      .post_cq_i     (post_cq),
+      .cq_db_valid_i (cq_db_valid_i),
+      .cq_db_i       (cq_db_i),
+      .credit_valid_o(credit_valid_o),
+      .credit_o      (credit_o),
+      .ev_valid_o    (db_ev_valid),
+      .ev_o          (db_ev),
+      .busy_o        (cq_busy)
+  );
+
+  // STAGE: SLOT STATE READ
+  // The pop takes the CQ entry, its phase and the queue fields while the
+  // slot RAMs are read.
+  slot_t               stage_slot_q;
+  qid_t                stage_cq_q;
+  idx_t                stage_entry_q;
+  logic                stage_phase_q;
+  logic  [HaddrW-1:12] stage_base_q;
+  logic  [   VecW-1:0] stage_vector_q;
+  logic                stage_ien_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= pop_valid && !ctl_i.clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_valid) begin
+      stage_slot_q   <= pop_slot;
+      stage_cq_q     <= pop_cq;
+      stage_entry_q  <= alloc_entry;
+      stage_phase_q  <= alloc_phase;
+      stage_base_q   <= alloc_base;
+      stage_vector_q <= alloc_vector;
+      stage_ien_q    <= alloc_ien;
+    end
+  end
+
+  // STAGE: ADDRESS AND REGISTERED RAM DATA
+  info_t                     build_info_q;
+  done_t                     build_done_q;
+  sx_slot_err_e              build_err_kind_q;
+  logic         [       7:0] build_err_sc_q;
+  logic         [HaddrW-1:0] build_addr_q;
+  slot_t                     build_slot_q;
+  qid_t                      build_cq_q;
+  idx_t                      build_entry_q;
+  logic                      build_phase_q;
+  logic         [  VecW-1:0] build_vector_q;
+  logic                      build_ien_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_valid_q <= 1'b0;
+    end else begin
+      build_valid_q <= stage_valid_q && !ctl_i.clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q) begin
+      build_info_q     <= info_rdata;
+      build_done_q     <= done_rdata;
+      build_err_kind_q <= err_kind_q[stage_slot_q];
+      build_err_sc_q   <= err_sc_q[stage_slot_q];
+      build_addr_q     <= {stage_base_q, 12'h000} + (HaddrW'(stage_entry_q) << 4);
+      build_slot_q     <= stage_slot_q;
+      build_cq_q       <= stage_cq_q;
+      build_entry_q    <= stage_entry_q;
+      build_phase_q    <= stage_phase_q;
+      build_vector_q   <= stage_vector_q;
+      build_ien_q      <= stage_ien_q;
+    end
+  end
+
+  // STAGE: CQE BUILD
+  sx_status_t build_status;
+  out_entry_t build_entry;
+
+  assign head_lookup_sqid_o = SX_QID_W'(build_info_q.sqid);
+  assign build_status = merge_status(build_err_kind_q, build_err_sc_q, build_done_q.status);
+
+  always_comb begin
+    build_entry.addr = build_addr_q;
+    build_entry.cqe = '0;
+    build_entry.cqe[31:0] = build_done_q.dw0;
+    build_entry.cqe[79:64] = 16'(head_lookup_head_i);
+    build_entry.cqe[95:80] = 16'(build_info_q.sqid);
+    build_entry.cqe[127:113] = build_status;
+    build_entry.cqe[112] = build_phase_q;
+    build_entry.cqe[111:96] = build_info_q.cid;
+    build_entry.cq = build_cq_q;
+    build_entry.slot = build_slot_q;
+    build_entry.entry = build_entry_q;
+    build_entry.vector = build_vector_q;
+    build_entry.ien = build_ien_q;
+    build_entry.drop = ctl_i.drain;
+  end
+
+  // OUTPUT QUEUE
+  logic       out_push_ready;
+  logic       out_valid;
+  logic       out_complete;
+  out_entry_t out_head;
+
+  sx_fifo #(
+      .T    (out_entry_t),
+      .DEPTH(OutDepth)
+  ) u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (ctl_i.clear),
+      .in_valid_i (build_valid_q),
+      .in_ready_o (out_push_ready),
+      .in_data_i  (build_entry),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_complete),
+      .out_data_o (out_head),
+      .count_o    (out_count)
+  );
+
+  // CQE WRITE
+  // AW and W are offered together and the entry leaves once both are taken.
+  // An entry starts only with room to wait for its B, and that room can only
+  // shrink when the entry itself leaves, so the offer is never withdrawn.
+  logic aw_done_q;
+  logic w_done_q;
+  logic b_room;
+  logic offer;
+  logic aw_handshake;
+  logic w_handshake;
+
+  assign offer = out_valid && !out_head.drop && (aw_done_q || w_done_q || b_room);
+  assign aw_valid_o = offer && !aw_done_q;
+  assign w_valid_o = offer && !w_done_q;
+  assign aw_handshake = aw_valid_o && aw_ready_i;
+  assign w_handshake = w_valid_o && w_ready_i;
+  assign out_complete = out_valid &&
+      (out_head.drop || (offer && (aw_done_q || aw_handshake) && (w_done_q || w_handshake)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_done_q <= 1'b0;
+      w_done_q  <= 1'b0;
+    end else if (out_complete || ctl_i.clear) begin
+      aw_done_q <= 1'b0;
+      w_done_q  <= 1'b0;
+    end else begin
+      aw_done_q <= aw_done_q || aw_handshake;
+      w_done_q  <= w_done_q || w_handshake;
+    end
+  end
+
+  always_comb begin
+    aw_o = '0;
+    aw_o.id = SX_ID_WRITE;
+    aw_o.addr = SX_HOST_ADDR_W'(out_head.addr) & ~SX_HOST_ADDR_W'(StrbW - 1);
+    aw_o.len = '0;
+    aw_o.size = 3'(LaneW);
+    aw_o.burst = BurstIncr;
+
+    w_o = '0;
+    w_o.data = {(DataW / CqeW) {out_head.cqe}};
+    w_o.strb = StrbW'(16'hFFFF) << out_head.addr[LaneW-1:0];
+    w_o.last = 1'b1;
+  end
+
+  // POST AND SLOT RETURN
+  assign post = out_complete && !out_head.drop;
+  assign post_cq = out_head.cq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_free_valid_o <= 1'b0;
+      slot_free_o <= '0;
+      posted_valid_o <= 1'b0;
+      posted_o <= '0;
+    end else begin
+      slot_free_valid_o <= out_complete;
+      posted_valid_o <= post;
+      if (out_complete) begin
+        slot_free_o <= SX_SLOT_W'(out_head.slot);
+      end
+      if (post) begin
+        posted_o.cqid <= SX_QID_W'(out_head.cq);
+        posted_o.vector <= SX_VEC_W'(out_head.vector);
+        posted_o.ien <= out_head.ien;
+      end
+    end
+  end
+
+  // B RESPONSES
+  logic                            b_pending;
+  b_entry_t                        b_head;
+  logic                            b_error;
+  logic     [$clog2(BDepth+1)-1:0] b_count;
+
+  sx_fifo #(
+      .T    (b_entry_t),
+      .DEPTH(BDepth)
+  ) u_b (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (post),
+      .in_ready_o (b_room),
+      .in_data_i  ('{cq: out_head.cq, entry: out_head.entry}),
+      .out_valid_o(b_pending),
+      .out_ready_i(b_valid_i),
+      .out_data_o (b_head),
+      .count_o    (b_count)
+  );
+
+  assign b_error = b_valid_i && (b_resp_i != RespOkay);
+
+  // EVENTS
+  // Doorbell events go out first. A CQE write error waits in one register,
+  // and a second one that arrives while it still waits is lost.
+  logic      b_ev_valid_q;
+  sx_event_t b_ev_q;
+  logic      b_ev_take;
+
+  assign b_ev_take = b_ev_valid_q && !db_ev_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_ev_valid_q <= 1'b0;
+      b_ev_q <= '0;
+      ev_valid_o <= 1'b0;
+      ev_o <= '0;
+    end else begin
+      if (b_error && (!b_ev_valid_q || b_ev_take)) begin
+        b_ev_valid_q <= 1'b1;
+        b_ev_q.code  <= SX_EV_CQE_WRITE;
+        b_ev_q.qid   <= SX_QID_W'(b_head.cq);
+        b_ev_q.info  <= 16'(b_head.entry);
+      end else if (b_ev_take) begin
+        b_ev_valid_q <= 1'b0;
+      end
+
+      ev_valid_o <= db_ev_valid || b_ev_valid_q;
+      if (db_ev_valid) begin
+        ev_o <= db_ev;
+      end else if (b_ev_valid_q) begin
+        ev_o <= b_ev_q;
+      end
+    end
+  end
+
+  // IDLE
+  assign idle_o = !read_valid_q && !link_valid_q && !list_busy && !stage_valid_q &&
+      !build_valid_q && !out_valid && !b_pending && !cq_busy && !b_ev_valid_q;
+
+  logic unused_signals;
+  assign unused_signals = ^{ftl_cpl_i.found, source_index, b_count};
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // One owner per slot: a slot is held from its append until it is freed.
+  logic [CFG.slots-1:0] owned_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+    end else if (ctl_i.clear) begin
+      owned_q <= '0;
+    end else begin
+      if (out_complete) begin
+        owned_q[out_head.slot] <= 1'b0;
+      end
+      if (append_write) begin
+        owned_q[accept_slot] <= 1'b1;
+      end
+    end
+  end
+
+  a_ftl_abort_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftl_cpl_valid_i |-> ftl_cpl_i.kind == SX_CPL_SLOT);
+
+  a_append_once :
+  assert property (@(posedge clk) disable iff (!rst_n) append_write |-> !owned_q[accept_slot]);
+
+  a_info_before_append :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_info_valid_i |-> !owned_q[slot_t'(slot_info_i.slot)] &&
+      !(append_write && accept_slot == slot_t'(slot_info_i.slot)));
+
+  a_free_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) out_complete |-> owned_q[out_head.slot]);
+
+  a_pop_existing_cq :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> alloc_exists);
+
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) build_valid_q |-> out_push_ready);
+
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid_i |-> b_pending);
+
+  a_clear_without_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_i.clear |-> !aw_valid_o && !w_valid_o);
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_o
+  ));
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_o
+  ));
+
+  a_ready_out_of_reset :
+  assert property (@(posedge clk) !rst_n |-> !ftl_cpl_ready_o && !local_done_ready_o &&
+      !adm_done_ready_o && !aw_valid_o && !w_valid_o);
+`endif
+
+endmodule

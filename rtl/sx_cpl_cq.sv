@@ -1,0 +1,285 @@
+// CQ configuration, tail and phase, and the head doorbell check.
+module sx_cpl_cq
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t CFG = SX_CFG
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input sx_ctl_t  ctl_i,
+    input sx_qcfg_t admin_cq_cfg_i,
+    input logic     cq_cfg_valid_i,
+    input sx_qcfg_t cq_cfg_i,
+
+    // entry taken by a CQE at pop
+    input  logic                                 alloc_valid_i,
+    input  logic [  $clog2(CFG.io_queues+1)-1:0] alloc_cq_i,
+    output logic [$clog2(CFG.queue_entries)-1:0] alloc_entry_o,
+    output logic                                 alloc_phase_o,
+    output logic [      CFG.host_addr_bits-1:12] alloc_base_o,
+    output logic [ $clog2(CFG.msix_vectors)-1:0] alloc_vector_o,
+    output logic                                 alloc_ien_o,
+    output logic                                 alloc_exists_o,
+
+    // CQE write issued
+    input logic                               post_valid_i,
+    input logic [$clog2(CFG.io_queues+1)-1:0] post_cq_i,
+
+    input logic         cq_db_valid_i,
+    input sx_doorbell_t cq_db_i,
+
+    output logic       credit_valid_o,
+    output sx_credit_t credit_o,
+
+    output logic      ev_valid_o,
+    output sx_event_t ev_o,
+
+    output logic busy_o
+);
+
+  localparam int unsigned Queues = CFG.io_queues + 1;
+  localparam int unsigned QidW = $clog2(Queues);
+  localparam int unsigned IdxW = $clog2(CFG.queue_entries);
+  localparam int unsigned VecW = $clog2(CFG.msix_vectors);
+  localparam int unsigned BaseW = CFG.host_addr_bits - 12;
+
+  typedef logic [QidW-1:0] qid_t;
+  typedef logic [IdxW-1:0] idx_t;
+  typedef logic [IdxW:0] count_t;
+
+  // Distance from origin to target along a ring of size + 1 entries
+  function automatic count_t ring_distance(idx_t origin, idx_t target, idx_t size);
+    count_t forward;
+    forward = count_t'(target) - count_t'(origin);
+    if (target < origin) begin
+      forward = forward + count_t'(size) + 1'b1;
+    end
+    return forward;
+  endfunction
+
+  function automatic idx_t ring_next(idx_t index, idx_t size);
+    return (index == size) ? '0 : index + 1'b1;
+  endfunction
+
+  // CONFIGURATION UPDATE
+  logic     cfg_hit;
+  logic     cfg_create;
+  qid_t     cfg_qid;
+  sx_qcfg_t cfg_new;
+
+  always_comb begin
+    cfg_hit = 1'b0;
+    cfg_create = 1'b0;
+    cfg_new = cq_cfg_i;
+    if (ctl_i.start) begin
+      cfg_hit = 1'b1;
+      cfg_create = 1'b1;
+      cfg_new = admin_cq_cfg_i;
+      cfg_new.qid = '0;
+    end else if (cq_cfg_valid_i && 32'(cq_cfg_i.qid) < Queues) begin
+      cfg_hit = 1'b1;
+      cfg_create = cq_cfg_i.create;
+    end
+    cfg_qid = qid_t'(cfg_new.qid);
+  end
+
+  // PER-CQ STATE
+  logic   [Queues-1:0] valid_q;
+  logic   [ BaseW-1:0] base_q         [Queues];
+  idx_t                size_q         [Queues];
+  logic   [  VecW-1:0] vector_q       [Queues];
+  logic   [Queues-1:0] ien_q;
+  idx_t                alloc_tail_q   [Queues];  // next entry handed to a CQE
+  logic   [Queues-1:0] alloc_phase_q;
+  idx_t                posted_tail_q  [Queues];  // next entry to be written
+  idx_t                head_q         [Queues];  // host head
+
+  // DOORBELL STAGES
+  logic                check_valid_q;
+  qid_t                check_qid_q;
+  logic   [      15:0] check_value_q;
+  logic                check_exists_q;
+  idx_t                check_size_q;
+  idx_t                check_head_q;
+  idx_t                check_tail_q;
+  logic                check_ok;
+  logic                check_commit;
+  count_t              check_released;
+  count_t              check_posted;
+  idx_t                check_new_head;
+
+  qid_t                db_qid;
+  logic                db_known;
+
+  assign db_qid   = qid_t'(cq_db_i.qid);
+  assign db_known = (32'(cq_db_i.qid) < Queues);
+
+  // Capture the queue state of the doorbell cycle, so that a CQE posted in
+  // that cycle does not count. A head committed by the previous doorbell to
+  // the same CQ is forwarded.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+      check_qid_q <= '0;
+      check_value_q <= '0;
+      check_exists_q <= 1'b0;
+      check_size_q <= '0;
+      check_head_q <= '0;
+      check_tail_q <= '0;
+    end else begin
+      check_valid_q <= cq_db_valid_i && !ctl_i.clear;
+      if (cq_db_valid_i) begin
+        check_qid_q <= db_qid;
+        check_value_q <= cq_db_i.value;
+        check_exists_q <= db_known && valid_q[db_qid] && !(cfg_hit && cfg_qid == db_qid);
+        check_size_q <= db_known ? size_q[db_qid] : '0;
+        check_head_q <= (check_commit && check_qid_q == db_qid) ? check_new_head :
+            (db_known ? head_q[db_qid] : '0);
+        check_tail_q <= db_known ? posted_tail_q[db_qid] : '0;
+      end
+    end
+  end
+
+  // The new head must lie between the current head and the tail, both
+  // inclusive. A head at or past the size is invalid.
+  assign check_new_head = idx_t'(check_value_q);
+  assign check_released = ring_distance(check_head_q, check_new_head, check_size_q);
+  assign check_posted = ring_distance(check_head_q, check_tail_q, check_size_q);
+  assign check_ok = check_exists_q && (check_value_q[15:IdxW] == '0) &&
+      (check_new_head <= check_size_q) && (check_released <= check_posted);
+  assign check_commit = check_valid_q && check_ok && !(cfg_hit && cfg_qid == check_qid_q);
+
+  // CREDIT AND EVENT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_valid_o <= 1'b0;
+      credit_o <= '0;
+      ev_valid_o <= 1'b0;
+      ev_o <= '0;
+    end else begin
+      credit_valid_o <= check_commit && (check_released != '0) && !ctl_i.clear;
+      ev_valid_o <= check_valid_q && !check_commit;
+      if (check_commit) begin
+        credit_o.cqid  <= SX_QID_W'(check_qid_q);
+        credit_o.count <= (SX_QIDX_W + 1)'(check_released);
+      end
+      if (check_valid_q && !check_commit) begin
+        ev_o.code <= SX_EV_CQ_DOORBELL;
+        ev_o.qid  <= SX_QID_W'(check_qid_q);
+        ev_o.info <= check_value_q;
+      end
+    end
+  end
+
+  // QUEUE STATE UPDATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      ien_q <= '0;
+      alloc_phase_q <= '0;
+      for (int q = 0; q < int'(Queues); q++) begin
+        base_q[q] <= '0;
+        size_q[q] <= '0;
+        vector_q[q] <= '0;
+        alloc_tail_q[q] <= '0;
+        posted_tail_q[q] <= '0;
+        head_q[q] <= '0;
+      end
+    end else if (ctl_i.clear) begin
+      valid_q <= '0;
+    end else begin
+      for (int q = 0; q < int'(Queues); q++) begin
+        if (cfg_hit && cfg_qid == qid_t'(q)) begin
+          valid_q[q] <= cfg_create;
+          if (cfg_create) begin
+            base_q[q] <= cfg_new.base;
+            size_q[q] <= cfg_new.size;
+            vector_q[q] <= VecW'(cfg_new.vector);
+            ien_q[q] <= cfg_new.ien;
+            alloc_tail_q[q] <= '0;
+            alloc_phase_q[q] <= 1'b1;
+            posted_tail_q[q] <= '0;
+            head_q[q] <= '0;
+          end
+        end else begin
+          if (alloc_valid_i && alloc_cq_i == qid_t'(q)) begin
+            alloc_tail_q[q] <= ring_next(alloc_tail_q[q], size_q[q]);
+            if (alloc_tail_q[q] == size_q[q]) begin
+              alloc_phase_q[q] <= !alloc_phase_q[q];
+            end
+          end
+          if (post_valid_i && post_cq_i == qid_t'(q)) begin
+            posted_tail_q[q] <= ring_next(posted_tail_q[q], size_q[q]);
+          end
+          if (check_commit && check_qid_q == qid_t'(q)) begin
+            head_q[q] <= check_new_head;
+          end
+        end
+      end
+    end
+  end
+
+  // LOOKUP AT POP
+  assign alloc_entry_o  = alloc_tail_q[alloc_cq_i];
+  assign alloc_phase_o  = alloc_phase_q[alloc_cq_i];
+  assign alloc_base_o   = base_q[alloc_cq_i];
+  assign alloc_vector_o = vector_q[alloc_cq_i];
+  assign alloc_ien_o    = ien_q[alloc_cq_i];
+  assign alloc_exists_o = valid_q[alloc_cq_i];
+
+  assign busy_o = check_valid_q;
+
+  logic unused_signals;
+  assign unused_signals = ^{ctl_i.run, ctl_i.drain, cfg_new.qid, cfg_new.create, cfg_new.cqid,
+                            cfg_new.prio};
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // Entries handed out but not yet written, per CQ
+  int unsigned issued_q[Queues];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < int'(Queues); q++) begin
+        issued_q[q] <= 0;
+      end
+    end else begin
+      for (int q = 0; q < int'(Queues); q++) begin
+        if (ctl_i.clear || (cfg_hit && cfg_qid == qid_t'(q))) begin
+          issued_q[q] <= 0;
+        end else begin
+          issued_q[q] <= issued_q[q] + ((alloc_valid_i && alloc_cq_i == qid_t'(q)) ? 1 : 0) -
+              ((post_valid_i && post_cq_i == qid_t'(q)) ? 1 : 0);
+        end
+      end
+    end
+  end
+
+  a_alloc_cq_range :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid_i |-> 32'(alloc_cq_i) < Queues);
+
+  a_post_cq_range :
+  assert property (@(posedge clk) disable iff (!rst_n) post_valid_i |-> 32'(post_cq_i) < Queues);
+
+  // Credits keep one entry free, so tail + 1 == head means full.
+  a_cqe_into_released_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid_i && valid_q[alloc_cq_i] |->
+      ring_next(
+      alloc_tail_q[alloc_cq_i], size_q[alloc_cq_i]
+  ) != head_q[alloc_cq_i]);
+
+  a_post_after_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) post_valid_i |-> issued_q[post_cq_i] != 0);
+
+  a_credit_within_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_commit |-> check_released <= count_t'(check_size_q));
+
+  a_tail_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid_i |-> alloc_tail_q[alloc_cq_i] <= size_q[alloc_cq_i]);
+`endif
+
+endmodule
