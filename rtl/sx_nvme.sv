@@ -211,6 +211,70 @@ module sx_nvme
   logic                               msg_ready;
   sx_msix_msg_t                       msg;
 
+  // PORT ENABLE
+  // Every input handshake is held off until the cycle after rst_n is released,
+  // so no port takes a transfer while the logic behind it is in reset.
+  logic                               port_enable_q;
+  bar_req_t                           bar_req;
+  bar_rsp_t                           bar_rsp;
+  host_req_t                          host_req;
+  host_rsp_t                          host_rsp;
+  sram_req_t                          sram_req;
+  sram_rsp_t                          sram_rsp;
+  fw_req_t                            fw_req;
+  fw_rsp_t                            fw_rsp;
+  logic                               ftl_xfer_valid;
+  logic                               ftl_xfer_ready;
+  logic                               ftl_cpl_valid;
+  logic                               ftl_cpl_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_enable_q <= 1'b0;
+    end else begin
+      port_enable_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    bar_req = bar_req_i;
+    bar_req.aw_valid = bar_req_i.aw_valid && port_enable_q;
+    bar_req.w_valid = bar_req_i.w_valid && port_enable_q;
+    bar_req.ar_valid = bar_req_i.ar_valid && port_enable_q;
+    bar_rsp_o = bar_rsp;
+    bar_rsp_o.aw_ready = bar_rsp.aw_ready && port_enable_q;
+    bar_rsp_o.w_ready = bar_rsp.w_ready && port_enable_q;
+    bar_rsp_o.ar_ready = bar_rsp.ar_ready && port_enable_q;
+
+    host_rsp = host_rsp_i;
+    host_rsp.b_valid = host_rsp_i.b_valid && port_enable_q;
+    host_rsp.r_valid = host_rsp_i.r_valid && port_enable_q;
+    host_req_o = host_req;
+    host_req_o.b_ready = host_req.b_ready && port_enable_q;
+    host_req_o.r_ready = host_req.r_ready && port_enable_q;
+
+    sram_rsp = sram_rsp_i;
+    sram_rsp.b_valid = sram_rsp_i.b_valid && port_enable_q;
+    sram_rsp.r_valid = sram_rsp_i.r_valid && port_enable_q;
+    sram_req_o = sram_req;
+    sram_req_o.b_ready = sram_req.b_ready && port_enable_q;
+    sram_req_o.r_ready = sram_req.r_ready && port_enable_q;
+
+    fw_req = fw_req_i;
+    fw_req.aw_valid = fw_req_i.aw_valid && port_enable_q;
+    fw_req.w_valid = fw_req_i.w_valid && port_enable_q;
+    fw_req.ar_valid = fw_req_i.ar_valid && port_enable_q;
+    fw_rsp_o = fw_rsp;
+    fw_rsp_o.aw_ready = fw_rsp.aw_ready && port_enable_q;
+    fw_rsp_o.w_ready = fw_rsp.w_ready && port_enable_q;
+    fw_rsp_o.ar_ready = fw_rsp.ar_ready && port_enable_q;
+  end
+
+  assign ftl_xfer_valid   = ftl_xfer_valid_i && port_enable_q;
+  assign ftl_xfer_ready_o = ftl_xfer_ready && port_enable_q;
+  assign ftl_cpl_valid    = ftl_cpl_valid_i && port_enable_q;
+  assign ftl_cpl_ready_o  = ftl_cpl_ready && port_enable_q;
+
   // REGISTERS
   sx_regs #(
       .CFG         (CFG),
@@ -222,10 +286,10 @@ module sx_nvme
   ) u_regs (
       .clk               (clk),
       .rst_n             (rst_n),
-      .bar_req_i         (bar_req_i),
-      .bar_rsp_o         (bar_rsp_o),
-      .fw_req_i          (fw_req_i),
-      .fw_rsp_o          (fw_rsp_o),
+      .bar_req_i         (bar_req),
+      .bar_rsp_o         (bar_rsp),
+      .fw_req_i          (fw_req),
+      .fw_rsp_o          (fw_rsp),
       .fw_irq_o          (fw_irq_o),
       .pcie_i            (pcie_i),
       .ctl_i             (ctl),
@@ -443,8 +507,8 @@ module sx_nvme
       .rst_n           (rst_n),
       .ctl_i           (ctl),
       .pcie_i          (pcie_i),
-      .xfer_valid_i    (ftl_xfer_valid_i),
-      .xfer_ready_o    (ftl_xfer_ready_o),
+      .xfer_valid_i    (ftl_xfer_valid),
+      .xfer_ready_o    (ftl_xfer_ready),
       .xfer_i          (ftl_xfer_i),
       .done_valid_o    (ftl_done_valid_o),
       .done_ready_i    (ftl_done_ready_i),
@@ -465,8 +529,8 @@ module sx_nvme
       .rpiece_valid_o  (rpiece_valid),
       .rpiece_ready_i  (rpiece_ready),
       .rpiece_o        (rpiece),
-      .host_req_o      (host_req_o),
-      .host_rsp_i      (host_rsp_i),
+      .host_req_o      (host_req),
+      .host_rsp_i      (host_rsp),
       .sqe_ar_valid_i  (sqe_ar_valid),
       .sqe_ar_ready_o  (sqe_ar_ready),
       .sqe_ar_i        (sqe_ar),
@@ -529,8 +593,8 @@ module sx_nvme
       .w_valid_o     (data_w_valid),
       .w_ready_i     (data_w_ready),
       .w_o           (data_w),
-      .sram_req_o    (sram_req_o),
-      .sram_rsp_i    (sram_rsp_i),
+      .sram_req_o    (sram_req),
+      .sram_rsp_i    (sram_rsp),
       .idle_o        (unit_idle[7])
   );
 
@@ -549,8 +613,8 @@ module sx_nvme
       .cq_db_i           (cq_db),
       .slot_info_valid_i (slot_info_valid),
       .slot_info_i       (slot_info),
-      .ftl_cpl_valid_i   (ftl_cpl_valid_i),
-      .ftl_cpl_ready_o   (ftl_cpl_ready_o),
+      .ftl_cpl_valid_i   (ftl_cpl_valid),
+      .ftl_cpl_ready_o   (ftl_cpl_ready),
       .ftl_cpl_i         (ftl_cpl_i),
       .local_done_valid_i(local_done_valid),
       .local_done_ready_o(local_done_ready),
