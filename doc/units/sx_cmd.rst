@@ -1,0 +1,72 @@
+sx_cmd
+======
+
+``sx_cmd`` parses SQE beats as they stream in from ``sx_sqf``, checks I/O
+entries, writes the command table and dispatches passing commands to the FTL.
+It never holds a whole entry. Each field that arrives before the last beat of
+its entry is kept per fetch tag in ``sx_cmd_field``, so interleaved beats of
+different tags never mix. On the client build only CDW0, NSID and PRP1 are held
+(beat 0). On the boot build PRP2, CDW10 and CDW11 are held as well.
+
+Pipeline
+--------
+
+We run four stages, and a new entry can enter every cycle.
+
+- Beat (S0). The held fields are merged with the last beat. A fetch error on
+  any beat, or ``ctl.drain`` at any beat, marks the entry for a drop. Admin
+  beats are copied to ``adm_sqe`` one cycle later, with the error flag forced
+  during a drain so that ``sx_adm`` discards the same entries.
+- Decode (S1). Opcode, fused bits, PSDT and namespace are checked, the table
+  word is built, the DPTR checks are made, and the 41-bit LBA end
+  (SLBA + NLB + 1) and the transfer size in bytes are computed. The CQ lookup
+  in ``sx_arb`` is driven from the S1 register.
+- Range (S2). ``slot_info`` leaves from the S2 register. The LBA end is compared
+  with NSZE and the size with the transfer limit, and the first failing check
+  in priority order is picked.
+- Result (S3). Passing and admin entries write the table. Passing entries join
+  the dispatch queue, failing ones join the local-completion queue, and dropped
+  ones leave on ``drop``.
+
+The transfer limit is ``4 KiB << mdts``, capped at the build's MDTS, and the
+build's MDTS when ``mdts`` is zero. The cap exists because offsets and lengths
+in the transfer path are sized for the build's MDTS.
+
+Table and dispatch
+------------------
+
+The table is a one-port RAM of ``CFG.slots`` words. Parser writes always take
+the port, and the two readers (dispatch and ``sx_prp``) share the remaining
+cycles in round robin. A write burst lasts at most one cycle per fetch tag, so
+a reader waits at most about 16 cycles. The RAM output is registered, and
+``tbl_rsp`` returns two cycles after the request is accepted.
+
+Dispatch pops a slot, reads its word and pushes the descriptor into a
+four-entry output FIFO. Reads are issued only while ``ctl.run`` is high and
+the FIFO has room for every read in flight, so several commands can be in
+the read pipeline at once.
+
+Hazards
+-------
+
+- The parser cannot be stalled. The dispatch and local-completion queues are
+  therefore as deep as the slot count, so neither can overflow even when the
+  FTL or ``sx_cpl`` stops.
+- A write and a dispatch read of the same slot cannot meet, because a slot is
+  queued in the cycle its word is written and read one cycle later at the
+  earliest.
+- ``slot_info`` leaves from S2. Local completions leave the queue at S3 + 1 at
+  the earliest, and ``sx_adm`` answers a create at least two cycles after the
+  last beat reaches it at S1, so ``slot_info`` always precedes the completion.
+- During a drain, queued slots are dropped one per cycle, and a parser drop in
+  the same cycle wins. Descriptors already in the output FIFO still go to the
+  FTL. One ``SX_FTL_ABORT_ALL`` follows them when the drain starts.
+
+Not built yet
+-------------
+
+- Abort matching against the pending aborts of ``sx_adm``, and the per-command
+  and per-SQ abort requests to the FTL.
+- Local completion of undispatched commands on Delete I/O SQ.
+- The local-completion queue costs ``CFG.slots`` entries of flops. A smaller
+  queue would need backpressure that the fetch path does not have.

@@ -1,0 +1,8 @@
+rtl/sx_pkg.sv
+rtl/common/sx_fifo.sv
+rtl/common/sx_rr_arb.sv
+rtl/common/sx_ram_1p.sv
+rtl/sx_cmd_field.sv
+rtl/sx_cmd_table.sv
+rtl/sx_cmd.sv
+dv/unit/cmd/tb_cmd.sv

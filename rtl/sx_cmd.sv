@@ -1,0 +1,629 @@
+// Streaming SQE parser and checker with the command table and FTL dispatch.
+module sx_cmd
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t CFG = SX_CFG,
+    parameter type ftl_cmd_t = sx_ftl_cmd_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input sx_ctl_t ctl_i,
+    input sx_fw_cfg_t fw_cfg_i,
+
+    // SQE beats from sx_sqf
+    input logic sqe_valid_i,
+    input sx_sqe_beat_t sqe_i,
+
+    // CQ of an SQ, looked up in sx_arb
+    output logic [SX_QID_W-1:0] cq_lookup_sqid_o,
+    input  logic [SX_QID_W-1:0] cq_lookup_cqid_i,
+
+    // admin beats to sx_adm
+    output logic adm_sqe_valid_o,
+    output sx_sqe_beat_t adm_sqe_o,
+
+    // slot state to sx_cpl
+    output logic slot_info_valid_o,
+    output sx_slot_info_t slot_info_o,
+    output logic local_done_valid_o,
+    input logic local_done_ready_i,
+    output sx_slot_done_t local_done_o,
+
+    // dropped slots back to sx_sqf
+    output logic drop_valid_o,
+    output logic [SX_SLOT_W-1:0] drop_o,
+
+    // FTL descriptors
+    output logic ftl_cmd_valid_o,
+    input logic ftl_cmd_ready_i,
+    output ftl_cmd_t ftl_cmd_o,
+
+    // table reads from sx_prp
+    input logic tbl_req_valid_i,
+    output logic tbl_req_ready_o,
+    input logic [SX_SLOT_W-1:0] tbl_req_slot_i,
+    output logic tbl_rsp_valid_o,
+    output sx_cmd_entry_t tbl_rsp_o,
+
+    output logic idle_o
+);
+
+  localparam int unsigned Tags = CFG.fetch_tags;
+  localparam int unsigned Slots = CFG.slots;
+  localparam int unsigned Beats = 512 / CFG.axi_data_width;
+  localparam logic [SX_SQE_BEAT_W-1:0] LastBeat = SX_SQE_BEAT_W'(Beats - 1);
+  localparam int unsigned SlotCountW = $clog2(Slots + 1);
+  localparam int unsigned BytesW = 42;  // (NLB + 1) << 24 at most
+
+  // SQE byte offsets
+  localparam int unsigned OffsetCdw0 = 0;
+  localparam int unsigned OffsetNsid = 4;
+  localparam int unsigned OffsetPrp1 = 24;
+  localparam int unsigned OffsetPrp2 = 32;
+  localparam int unsigned OffsetCdw10 = 40;
+  localparam int unsigned OffsetCdw11 = 44;
+  localparam int unsigned OffsetCdw12 = 48;
+
+  typedef logic [SX_SLOT_W-1:0] slot_t;
+
+  typedef enum logic [2:0] {
+    FAIL_NONE,
+    FAIL_OPCODE,
+    FAIL_FIELD,
+    FAIL_NAMESPACE,
+    FAIL_LBA,
+    FAIL_PRP_OFFSET
+  } fail_e;
+
+  typedef enum logic [1:0] {
+    OUT_DROP,
+    OUT_ADMIN,
+    OUT_LOCAL,
+    OUT_PASS
+  } outcome_e;
+
+  typedef struct packed {
+    slot_t               slot;
+    logic [SX_QID_W-1:0] sqid;
+    logic                drop;
+    logic [31:0]         cdw0;
+    logic [31:0]         nsid;
+    logic [63:0]         prp1;
+    logic [63:0]         prp2;
+    logic [31:0]         cdw10;
+    logic [31:0]         cdw11;
+    logic [31:0]         cdw12;
+  } parsed_t;
+
+  typedef struct packed {
+    slot_t               slot;
+    logic [SX_QID_W-1:0] sqid;
+    logic [SX_QID_W-1:0] cqid;
+    logic                drop;
+    logic                admin;
+    fail_e               early_fail;   // opcode, fused, PSDT and namespace
+    fail_e               dptr_fail;
+    logic                range_check;
+    logic                size_check;
+    logic                slba_high;
+    logic [SX_LBA_W:0]   lba_end;
+    logic [SX_LBA_W-1:0] nsze;
+    logic [BytesW-1:0]   bytes;
+    sx_cmd_entry_t       entry;
+  } checked_t;
+
+  typedef struct packed {
+    slot_t         slot;
+    outcome_e      outcome;
+    fail_e         fail;
+    sx_cmd_entry_t entry;
+  } result_t;
+
+  typedef struct packed {
+    slot_t slot;
+    fail_e fail;
+  } local_t;
+
+  // ENTRY TRACKING PER TAG
+  // A tag holds one entry at a time, and its beats arrive in order.
+  logic last_beat;
+  logic beat_error;
+  logic entry_error;
+  logic [Tags-1:0] tag_busy_q;
+  logic [Tags-1:0] tag_error_q;
+
+  assign last_beat   = sqe_valid_i && sqe_i.beat == LastBeat;
+  assign beat_error  = sqe_i.error || ctl_i.drain;
+  assign entry_error = beat_error || (sqe_i.beat != '0 && tag_error_q[sqe_i.tag]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_busy_q  <= '0;
+      tag_error_q <= '0;
+    end else if (sqe_valid_i) begin
+      tag_busy_q[sqe_i.tag]  <= !last_beat;
+      tag_error_q[sqe_i.tag] <= !last_beat && entry_error;
+    end
+  end
+
+  // ADMIN BEATS
+  // A drain marks admin beats as failed, so sx_adm discards the entry just as
+  // this parser drops it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_sqe_valid_o <= 1'b0;
+    end else begin
+      adm_sqe_valid_o <= sqe_valid_i && sqe_i.sqid == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sqe_valid_i && sqe_i.sqid == '0) begin
+      adm_sqe_o <= sqe_i;
+      adm_sqe_o.error <= beat_error;
+    end
+  end
+
+  // FIELD CAPTURE
+  parsed_t parsed;
+
+  sx_cmd_field #(
+      .CFG   (CFG),
+      .OFFSET(OffsetCdw0),
+      .WIDTH (32)
+  ) u_cdw0 (
+      .clk         (clk),
+      .beat_valid_i(sqe_valid_i),
+      .beat_i      (sqe_i),
+      .field_o     (parsed.cdw0)
+  );
+
+  sx_cmd_field #(
+      .CFG   (CFG),
+      .OFFSET(OffsetNsid),
+      .WIDTH (32)
+  ) u_nsid (
+      .clk         (clk),
+      .beat_valid_i(sqe_valid_i),
+      .beat_i      (sqe_i),
+      .field_o     (parsed.nsid)
+  );
+
+  sx_cmd_field #(
+      .CFG   (CFG),
+      .OFFSET(OffsetPrp1),
+      .WIDTH (64)
+  ) u_prp1 (
+      .clk         (clk),
+      .beat_valid_i(sqe_valid_i),
+      .beat_i      (sqe_i),
+      .field_o     (parsed.prp1)
+  );
+
+  sx_cmd_field #(
+      .CFG   (CFG),
+      .OFFSET(OffsetPrp2),
+      .WIDTH (64)
+  ) u_prp2 (
+      .clk         (clk),
+      .beat_valid_i(sqe_valid_i),
+      .beat_i      (sqe_i),
+      .field_o     (parsed.prp2)
+  );
+
+  sx_cmd_field #(
+      .CFG   (CFG),
+      .OFFSET(OffsetCdw10),
+      .WIDTH (32)
+  ) u_cdw10 (
+      .clk         (clk),
+      .beat_valid_i(sqe_valid_i),
+      .beat_i      (sqe_i),
+      .field_o     (parsed.cdw10)
+  );
+
+  sx_cmd_field #(
+      .CFG   (CFG),
+      .OFFSET(OffsetCdw11),
+      .WIDTH (32)
+  ) u_cdw11 (
+      .clk         (clk),
+      .beat_valid_i(sqe_valid_i),
+      .beat_i      (sqe_i),
+      .field_o     (parsed.cdw11)
+  );
+
+  sx_cmd_field #(
+      .CFG   (CFG),
+      .OFFSET(OffsetCdw12),
+      .WIDTH (32)
+  ) u_cdw12 (
+      .clk         (clk),
+      .beat_valid_i(sqe_valid_i),
+      .beat_i      (sqe_i),
+      .field_o     (parsed.cdw12)
+  );
+
+  assign parsed.slot = sqe_i.slot;
+  assign parsed.sqid = sqe_i.sqid;
+  assign parsed.drop = entry_error;
+
+  // STAGE 1: DECODE
+  logic s1_valid_q;
+  parsed_t s1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= last_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (last_beat) begin
+      s1_q <= parsed;
+    end
+  end
+
+  assign cq_lookup_sqid_o = s1_q.sqid;
+
+  logic [7:0] opcode;
+  logic [63:0] slba;
+  logic [15:0] nlb;
+  logic [SX_NS_W-1:0] ns;
+  logic is_admin;
+  logic is_rw;
+  logic is_wz;
+  logic is_dsm;
+  logic opcode_ok;
+  logic psdt_sgl;
+  logic psdt_ok;
+  logic ns_ok;
+  sx_opclass_e opclass;
+  checked_t checked;
+
+  always_comb begin
+    opcode = s1_q.cdw0[7:0];
+    slba = {s1_q.cdw11, s1_q.cdw10};
+    nlb = s1_q.cdw12[15:0];
+    ns = SX_NS_W'(s1_q.nsid - 32'd1);
+    is_admin = s1_q.sqid == '0;
+
+    opcode_ok = 1'b1;
+    case (opcode)
+      SX_NVM_FLUSH: opclass = SX_OP_FLUSH;
+      SX_NVM_WRITE: opclass = SX_OP_WRITE;
+      SX_NVM_READ: opclass = SX_OP_READ;
+      SX_NVM_WRITE_ZEROES: opclass = SX_OP_WZ;
+      SX_NVM_DSM: opclass = SX_OP_DSM;
+      default: begin
+        opclass   = SX_OP_FLUSH;
+        opcode_ok = 1'b0;
+      end
+    endcase
+    is_rw = opclass == SX_OP_READ || opclass == SX_OP_WRITE;
+    is_wz = opclass == SX_OP_WZ;
+    is_dsm = opclass == SX_OP_DSM;
+
+    psdt_sgl = s1_q.cdw0[15:14] == 2'b01;
+    psdt_ok = s1_q.cdw0[15] == 1'b0 && (CFG.sgl_enable || !psdt_sgl);
+    ns_ok = s1_q.nsid != '0 && s1_q.nsid <= CFG.namespaces && fw_cfg_i.ns[ns].active;
+
+    // Checks in priority order
+    checked = '0;
+    checked.slot = s1_q.slot;
+    checked.sqid = s1_q.sqid;
+    checked.cqid = cq_lookup_cqid_i;
+    checked.drop = s1_q.drop;
+    checked.admin = is_admin;
+    if (!opcode_ok) begin
+      checked.early_fail = FAIL_OPCODE;
+    end else if (s1_q.cdw0[9:8] != 2'b00 || !psdt_ok) begin
+      checked.early_fail = FAIL_FIELD;
+    end else if (!ns_ok) begin
+      checked.early_fail = FAIL_NAMESPACE;
+    end else begin
+      checked.early_fail = FAIL_NONE;
+    end
+
+    if (psdt_sgl) begin
+      checked.dptr_fail = (s1_q.prp1[63:SX_HADDR_W] != '0) ? FAIL_FIELD : FAIL_NONE;
+    end else if (s1_q.prp1[1:0] != 2'b00) begin
+      checked.dptr_fail = FAIL_PRP_OFFSET;
+    end else if (s1_q.prp1[63:SX_HADDR_W] != '0 || s1_q.prp2[63:SX_HADDR_W] != '0) begin
+      checked.dptr_fail = FAIL_FIELD;
+    end else begin
+      checked.dptr_fail = FAIL_NONE;
+    end
+    if (!(is_rw || is_dsm)) begin
+      checked.dptr_fail = FAIL_NONE;
+    end
+
+    checked.range_check = is_rw || is_wz;
+    checked.size_check = is_rw;
+    checked.slba_high = slba[63:SX_LBA_W] != '0;
+    checked.lba_end = {1'b0, slba[SX_LBA_W-1:0]} + (SX_LBA_W + 1)'(nlb) + 1'b1;
+    checked.nsze = fw_cfg_i.ns[ns].nsze;
+    checked.bytes = (BytesW'(nlb) + 1'b1) << (5'(fw_cfg_i.ns[ns].lbads) + 5'd9);
+
+    // Table word
+    checked.entry.cid = s1_q.cdw0[31:16];
+    checked.entry.sqid = s1_q.sqid;
+    checked.entry.psdt = s1_q.cdw0[15:14];
+    if (is_admin) begin
+      checked.entry.opclass = SX_OP_ADMIN;
+    end else begin
+      checked.entry.opclass = opclass;
+      checked.entry.ns = ns;
+    end
+    if (!is_admin && (is_rw || is_wz)) begin
+      checked.entry.slba = slba[SX_LBA_W-1:0];
+      checked.entry.nlb  = nlb;
+      checked.entry.attr = {is_wz && s1_q.cdw12[25], s1_q.cdw12[30], s1_q.cdw12[31]};
+    end else if (!is_admin && is_dsm) begin
+      checked.entry.nlb  = {8'h00, s1_q.cdw10[7:0]};
+      checked.entry.attr = s1_q.cdw11[2:0];
+    end
+    if (!is_admin && CFG.sgl_enable && psdt_sgl) begin
+      checked.entry.dptr = {s1_q.prp2[63:56], s1_q.prp2[31:0], 8'h00, s1_q.prp1[SX_HADDR_W-1:0]};
+    end else begin
+      checked.entry.dptr = {s1_q.prp2[SX_HADDR_W-1:2], s1_q.prp1[SX_HADDR_W-1:2]};
+    end
+  end
+
+  // STAGE 2: RANGE AND SIZE
+  logic s2_valid_q;
+  checked_t s2_q;
+  logic [BytesW-1:0] max_bytes_q;
+  logic lba_bad;
+  logic size_bad;
+  result_t result;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q  <= 1'b0;
+      max_bytes_q <= '0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      if (fw_cfg_i.mdts == '0 || (BytesW'(4096) << fw_cfg_i.mdts) > BytesW'(CFG.mdts_bytes)) begin
+        max_bytes_q <= BytesW'(CFG.mdts_bytes);
+      end else begin
+        max_bytes_q <= BytesW'(4096) << fw_cfg_i.mdts;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_q <= checked;
+    end
+  end
+
+  assign slot_info_valid_o = s2_valid_q && !s2_q.drop;
+  assign slot_info_o = '{
+          slot: s2_q.slot,
+          cid: s2_q.entry.cid,
+          sqid: s2_q.sqid,
+          cqid: s2_q.cqid
+      };
+
+  assign lba_bad = s2_q.slba_high || s2_q.lba_end > {1'b0, s2_q.nsze};
+  assign size_bad = s2_q.bytes > max_bytes_q;
+
+  always_comb begin
+    result.slot  = s2_q.slot;
+    result.entry = s2_q.entry;
+    if (s2_q.early_fail != FAIL_NONE) begin
+      result.fail = s2_q.early_fail;
+    end else if (s2_q.range_check && lba_bad) begin
+      result.fail = FAIL_LBA;
+    end else if (s2_q.size_check && size_bad) begin
+      result.fail = FAIL_FIELD;
+    end else begin
+      result.fail = s2_q.dptr_fail;
+    end
+
+    if (s2_q.drop) begin
+      result.outcome = OUT_DROP;
+    end else if (s2_q.admin) begin
+      result.outcome = OUT_ADMIN;
+    end else if (result.fail != FAIL_NONE) begin
+      result.outcome = OUT_LOCAL;
+    end else begin
+      result.outcome = OUT_PASS;
+    end
+  end
+
+  // STAGE 3: TABLE WRITE AND QUEUES
+  logic s3_valid_q;
+  result_t s3_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_q <= result;
+    end
+  end
+
+  logic parse_drop;
+  logic table_write;
+  logic queue_push;
+  logic local_push;
+
+  assign parse_drop  = s3_valid_q && s3_q.outcome == OUT_DROP;
+  assign table_write = s3_valid_q && (s3_q.outcome == OUT_ADMIN || s3_q.outcome == OUT_PASS);
+  assign queue_push  = s3_valid_q && s3_q.outcome == OUT_PASS;
+  assign local_push  = s3_valid_q && s3_q.outcome == OUT_LOCAL;
+
+  // LOCAL COMPLETIONS
+  // Every slot can fail at once while sx_cpl stalls, so the queue holds all
+  // of them.
+  logic local_in_ready;
+  local_t local_entry;
+  local_t local_head;
+  logic [SlotCountW-1:0] local_count;
+  logic [7:0] local_sc;
+
+  assign local_entry = '{slot: s3_q.slot, fail: s3_q.fail};
+
+  sx_fifo #(
+      .T    (local_t),
+      .DEPTH(Slots)
+  ) u_local (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (local_push),
+      .in_ready_o (local_in_ready),
+      .in_data_i  (local_entry),
+      .out_valid_o(local_done_valid_o),
+      .out_ready_i(local_done_ready_i),
+      .out_data_o (local_head),
+      .count_o    (local_count)
+  );
+
+  always_comb begin
+    case (local_head.fail)
+      FAIL_OPCODE: local_sc = SX_SC_INVALID_OPCODE;
+      FAIL_NAMESPACE: local_sc = SX_SC_INVALID_NAMESPACE;
+      FAIL_LBA: local_sc = SX_SC_LBA_OUT_OF_RANGE;
+      FAIL_PRP_OFFSET: local_sc = SX_SC_PRP_OFFSET_INVALID;
+      default: local_sc = SX_SC_INVALID_FIELD;
+    endcase
+  end
+
+  assign local_done_o = '{
+          slot: local_head.slot,
+          status: sx_status(SX_SCT_GENERIC, local_sc, 1'b1),
+          dw0: 32'h0
+      };
+
+  // TABLE AND DISPATCH
+  logic drain_drop_valid;
+  logic [SX_SLOT_W-1:0] drain_drop_slot;
+  logic table_idle;
+
+  sx_cmd_table #(
+      .CFG      (CFG),
+      .ftl_cmd_t(ftl_cmd_t)
+  ) u_table (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .run_i             (ctl_i.run),
+      .drain_i           (ctl_i.drain),
+      .write_valid_i     (table_write),
+      .write_slot_i      (s3_q.slot),
+      .write_entry_i     (s3_q.entry),
+      .queue_valid_i     (queue_push),
+      .queue_slot_i      (s3_q.slot),
+      .tbl_req_valid_i   (tbl_req_valid_i),
+      .tbl_req_ready_o   (tbl_req_ready_o),
+      .tbl_req_slot_i    (tbl_req_slot_i),
+      .tbl_rsp_valid_o   (tbl_rsp_valid_o),
+      .tbl_rsp_o         (tbl_rsp_o),
+      .ftl_cmd_valid_o   (ftl_cmd_valid_o),
+      .ftl_cmd_ready_i   (ftl_cmd_ready_i),
+      .ftl_cmd_o         (ftl_cmd_o),
+      .drain_drop_valid_o(drain_drop_valid),
+      .drain_drop_ready_i(!parse_drop),
+      .drain_drop_slot_o (drain_drop_slot),
+      .idle_o            (table_idle)
+  );
+
+  // DROPS
+  // A parser drop wins, and a drained queue entry waits a cycle.
+  assign drop_valid_o = parse_drop || drain_drop_valid;
+  assign drop_o = parse_drop ? s3_q.slot : drain_drop_slot;
+
+  assign idle_o = tag_busy_q == '0 && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
+      !local_done_valid_o && table_idle;
+
+  logic unused_signals;
+  assign unused_signals = ^{fw_cfg_i, ctl_i, local_count, s1_q.cdw0[13:10], s1_q.cdw12[29:26], s1_q.cdw12[24:16]};
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic [SX_SQE_BEAT_W-1:0] next_beat_q[Tags];
+  slot_t entry_slot_q[Tags];
+  logic [Slots-1:0] owned_q;
+  logic ftl_leave;
+  logic local_leave;
+  logic drain_leave;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tag = 0; tag < int'(Tags); tag++) begin
+        next_beat_q[tag] <= '0;
+      end
+    end else if (sqe_valid_i) begin
+      next_beat_q[sqe_i.tag] <= last_beat ? '0 : sqe_i.beat + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sqe_valid_i && sqe_i.beat == '0) begin
+      entry_slot_q[sqe_i.tag] <= sqe_i.slot;
+    end
+  end
+
+  // Ownership of slots between the parser and their next owner
+  assign ftl_leave   = ftl_cmd_valid_o && ftl_cmd_ready_i && ftl_cmd_o.kind == SX_FTL_CMD;
+  assign local_leave = local_done_valid_o && local_done_ready_i;
+  assign drain_leave = drop_valid_o && !parse_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+    end else begin
+      if (ftl_leave) owned_q[ftl_cmd_o.slot] <= 1'b0;
+      if (local_leave) owned_q[local_done_o.slot] <= 1'b0;
+      if (drain_leave) owned_q[drop_o] <= 1'b0;
+      if (queue_push || local_push) owned_q[s3_q.slot] <= 1'b1;
+    end
+  end
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqe_valid_i |-> sqe_i.beat == next_beat_q[sqe_i.tag]);
+
+  a_beat_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqe_valid_i && sqe_i.beat != '0 |-> sqe_i.slot == entry_slot_q[sqe_i.tag]);
+
+  a_local_room :
+  assert property (@(posedge clk) disable iff (!rst_n) local_push |-> local_in_ready);
+
+  a_parsed_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> !owned_q[s3_q.slot]);
+
+  a_ftl_leave_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ftl_leave |-> owned_q[ftl_cmd_o.slot]);
+
+  a_local_leave_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) local_leave |-> owned_q[local_done_o.slot]);
+
+  a_drain_leave_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_leave |-> owned_q[drop_o]);
+
+  a_leave_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ftl_leave && local_leave && ftl_cmd_o.slot == local_done_o.slot) &&
+      !(ftl_leave && drain_leave && ftl_cmd_o.slot == drop_o) &&
+      !(local_leave && drain_leave && local_done_o.slot == drop_o));
+
+  a_local_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      local_done_valid_o && !local_done_ready_i |=> local_done_valid_o && $stable(
+      local_done_o
+  ));
+`endif
+
+endmodule
