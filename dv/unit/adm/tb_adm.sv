@@ -1,0 +1,571 @@
+// Admin entries on two interleaved tags through sx_adm against a queue model.
+module tb_adm;
+  import sx_pkg::*;
+
+  localparam sx_cfg_t CFG = SX_CFG;
+  localparam int unsigned Beats = 512 / CFG.axi_data_width;
+  localparam int unsigned BeatBits = CFG.axi_data_width;
+  localparam int unsigned Queues = CFG.io_queues + 1;
+  localparam int unsigned Room = 2;
+  localparam int unsigned RoundEntries = (CFG.io_queues > 16) ? 200 : 40;
+  localparam int unsigned WatchdogCycles = 300000;
+
+  typedef enum int {
+    K_CREATE_CQ,
+    K_CREATE_SQ,
+    K_MAILBOX,
+    K_FETCH_ERROR,
+    K_COUNT
+  } kind_e;
+
+  typedef struct {
+    logic [511:0] bits;
+    logic [3:0]   error_beats;
+    kind_e        kind;
+  } entry_t;
+
+  typedef struct {
+    int           slot;
+    logic [511:0] bits;
+  } mail_t;
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_n;
+  sx_ctl_t ctl;
+  logic sqe_valid;
+  sx_sqe_beat_t sqe;
+  logic sq_cfg_valid;
+  sx_qcfg_t sq_cfg;
+  logic cq_cfg_valid;
+  sx_qcfg_t cq_cfg;
+  logic done_valid;
+  logic done_ready;
+  sx_slot_done_t done;
+  logic mbx_room_free;
+  logic [1:0] mbx_count;
+  logic [SX_SLOT_W-1:0] mbx_slot;
+  logic [3:0] mbx_rd_index;
+  logic [31:0] mbx_rd_data;
+  logic mbx_pop;
+  logic mbx_answer_valid;
+  logic mbx_answer_ready;
+  sx_mbx_answer_t mbx_answer;
+  logic idle;
+
+  always #5 clk = ~clk;
+
+  sx_adm #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_i             (ctl),
+      .sqe_valid_i       (sqe_valid),
+      .sqe_i             (sqe),
+      .sq_cfg_valid_o    (sq_cfg_valid),
+      .sq_cfg_o          (sq_cfg),
+      .cq_cfg_valid_o    (cq_cfg_valid),
+      .cq_cfg_o          (cq_cfg),
+      .done_valid_o      (done_valid),
+      .done_ready_i      (done_ready),
+      .done_o            (done),
+      .mbx_room_free_o   (mbx_room_free),
+      .mbx_count_o       (mbx_count),
+      .mbx_slot_o        (mbx_slot),
+      .mbx_rd_index_i    (mbx_rd_index),
+      .mbx_rd_data_o     (mbx_rd_data),
+      .mbx_pop_i         (mbx_pop),
+      .mbx_answer_valid_i(mbx_answer_valid),
+      .mbx_answer_ready_o(mbx_answer_ready),
+      .mbx_answer_i      (mbx_answer),
+      .idle_o            (idle)
+  );
+
+  // REFERENCE MODEL
+  bit sq_created[Queues];
+  bit cq_created[Queues];
+  sx_qcfg_t sq_cfg_expected[$];
+  sx_qcfg_t cq_cfg_expected[$];
+  mail_t mailbox[$];
+  bit done_expected[int];
+  sx_slot_done_t done_want[int];
+  int errors = 0;
+  longint cycle = 0;
+  int status_count[string];
+
+  function automatic void fail(input string message);
+    $error("%0d: %s", cycle, message);
+    errors++;
+  endfunction
+
+  function automatic sx_status_t status_of(input int sct, input int sc);
+    sx_status_t status;
+    status = '0;
+    status.sct = 3'(sct);
+    status.sc = 8'(sc);
+    status.dnr = 1'b1;
+    return status;
+  endfunction
+
+  // Create handling in completion order, from the queue-creation rules
+  function automatic void model_create(input int slot, input logic [511:0] e);
+    logic [7:0] opcode;
+    int qid;
+    int qsize;
+    int cqid;
+    int vector;
+    logic pc;
+    logic [63:0] base;
+    logic [31:0] cdw11;
+    sx_status_t status;
+    sx_qcfg_t cfg;
+    bit sq;
+    string label;
+
+    opcode = e[7:0];
+    sq = opcode == 8'h01;
+    qid = int'(e[40*8+:16]);
+    qsize = int'(e[42*8+:16]);
+    cdw11 = e[44*8+:32];
+    pc = cdw11[0];
+    cqid = int'(cdw11[31:16]);
+    vector = int'(cdw11[31:16]);
+    base = e[24*8+:64];
+
+    status = '0;
+    if (qid == 0 || qid > int'(CFG.io_queues) || (sq ? sq_created[qid] : cq_created[qid])) begin
+      status = status_of(1, 1);
+      label  = "invalid qid";
+    end else if (sq && (cqid == 0 || cqid > int'(CFG.io_queues) || !cq_created[cqid])) begin
+      status = status_of(1, 'h00);
+      label  = "cq invalid";
+    end else if (qsize == 0 || qsize > int'(CFG.queue_entries) - 1) begin
+      status = status_of(1, 'h02);
+      label  = "invalid size";
+    end else if (!pc) begin
+      status = status_of(0, 'h02);
+      label  = "pc clear";
+    end else if (base[11:0] != 0 || (base >> 52) != 0) begin
+      status = status_of(0, 'h02);
+      label  = "bad base";
+    end else if (!sq && vector >= int'(CFG.msix_vectors)) begin
+      status = status_of(1, 'h08);
+      label  = "invalid vector";
+    end else begin
+      label = sq ? "sq created" : "cq created";
+      cfg = '0;
+      cfg.qid = SX_QID_W'(qid);
+      cfg.create = 1'b1;
+      cfg.base = base[SX_HADDR_W-1:12];
+      cfg.size = SX_QIDX_W'(qsize);
+      if (sq) begin
+        cfg.cqid = SX_QID_W'(cqid);
+        cfg.prio = cdw11[2:1];
+        sq_created[qid] = 1'b1;
+        sq_cfg_expected.push_back(cfg);
+      end else begin
+        cfg.vector = SX_VEC_W'(vector);
+        cfg.ien = cdw11[1];
+        cq_created[qid] = 1'b1;
+        cq_cfg_expected.push_back(cfg);
+      end
+    end
+    status_count[label]++;
+    if (done_expected.exists(slot)) fail($sformatf("slot %0d reused before its done", slot));
+    done_expected[slot] = 1'b1;
+    done_want[slot] = '{slot: SX_SLOT_W'(slot), status: status, dw0: 32'h0};
+  endfunction
+
+  // STIMULUS GENERATION
+  function automatic int pick_qid(input bit sq);
+    int roll;
+    int open_qids[$];
+    roll = $urandom_range(0, 99);
+    if (roll < 5) return 0;
+    if (roll < 7) return CFG.io_queues + 1;
+    if (roll < 10) return $urandom_range(CFG.io_queues + 1, 65535);
+    for (int q = 1; q < int'(Queues); q++) begin
+      if (!(sq ? sq_created[q] : cq_created[q])) open_qids.push_back(q);
+    end
+    if (roll < 70 && open_qids.size() != 0) return open_qids[$urandom_range(0, open_qids.size()-1)];
+    return $urandom_range(1, CFG.io_queues);
+  endfunction
+
+  function automatic int created_cq();
+    int found[$];
+    for (int q = 1; q < int'(Queues); q++) if (cq_created[q]) found.push_back(q);
+    if (found.size() == 0) return $urandom_range(1, CFG.io_queues);
+    return found[$urandom_range(0, found.size()-1)];
+  endfunction
+
+  function automatic entry_t gen_entry(input kind_e kind);
+    entry_t entry;
+    logic [511:0] e;
+    logic [63:0] base;
+    logic [31:0] cdw11;
+    int qsize;
+    int roll;
+
+    for (int i = 0; i < 16; i++) e[i*32+:32] = $urandom();
+    entry.kind = kind;
+    entry.error_beats = '0;
+
+    if (kind == K_CREATE_CQ || kind == K_CREATE_SQ || kind == K_FETCH_ERROR) begin
+      e[7:0] = (kind == K_CREATE_SQ || (kind == K_FETCH_ERROR && $urandom_range(0, 1) == 0)) ?
+          8'h01 : 8'h05;
+      e[40*8+:16] = 16'(pick_qid(e[7:0] == 8'h01));
+
+      roll = $urandom_range(0, 99);
+      if (roll < 5) qsize = 0;
+      else if (roll < 7) qsize = CFG.queue_entries;
+      else if (roll < 10) qsize = $urandom_range(CFG.queue_entries, 65535);
+      else if (roll < 15) qsize = CFG.queue_entries - 1;
+      else qsize = $urandom_range(1, CFG.queue_entries - 1);
+      e[42*8+:16] = 16'(qsize);
+
+      base = {$urandom(), $urandom()} & ((64'd1 << 52) - 1);
+      base[11:0] = 12'h000;
+      roll = $urandom_range(0, 99);
+      if (roll < 5) base[$urandom_range(0, 11)] = 1'b1;
+      else if (roll < 10) base[$urandom_range(52, 63)] = 1'b1;
+      e[24*8+:64] = base;
+
+      cdw11 = $urandom();
+      cdw11[0] = ($urandom_range(0, 99) >= 6);
+      if (e[7:0] == 8'h01) begin
+        roll = $urandom_range(0, 99);
+        if (roll < 5) cdw11[31:16] = 16'h0;
+        else if (roll < 7) cdw11[31:16] = 16'(CFG.io_queues + 1);
+        else if (roll < 10) cdw11[31:16] = 16'($urandom_range(CFG.io_queues + 1, 65535));
+        else if (roll < 20) cdw11[31:16] = 16'($urandom_range(1, CFG.io_queues));
+        else cdw11[31:16] = 16'(created_cq());
+      end else begin
+        roll = $urandom_range(0, 99);
+        if (roll < 4) cdw11[31:16] = 16'(CFG.msix_vectors);
+        else if (roll < 8) cdw11[31:16] = 16'($urandom_range(CFG.msix_vectors, 65535));
+        else if (roll < 14) cdw11[31:16] = 16'(CFG.msix_vectors - 1);
+        else cdw11[31:16] = 16'($urandom_range(0, CFG.msix_vectors - 1));
+      end
+      e[44*8+:32] = cdw11;
+    end else begin
+      do e[7:0] = 8'($urandom()); while (e[7:0] == 8'h01 || e[7:0] == 8'h05);
+      if ($urandom_range(0, 1) == 0) begin
+        e[7:0] = ($urandom_range(0, 1) == 0) ? 8'h00 : 8'h04;
+      end
+    end
+    if (kind == K_FETCH_ERROR) begin
+      entry.error_beats = 4'($urandom_range(1, (1 << Beats) - 1));
+    end
+    entry.bits = e;
+    return entry;
+  endfunction
+
+  // MONITORS
+  // Model updates happen at the clock edge, like the DUT, so the mailbox can
+  // be compared exactly between edges.
+  int room = Room;
+  int fw_owned[$];
+  int kind_count[K_COUNT];
+  int completed = 0;
+  int dones = 0;
+  bit lane_error[2];
+  bit answer_handshake;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      if (mbx_room_free) begin
+        room++;
+        if (room > int'(Room)) fail("mailbox room returned twice");
+      end
+
+      if (sq_cfg_valid) begin
+        if (sq_cfg_expected.size() == 0) fail($sformatf("unexpected sq_cfg %p", sq_cfg));
+        else begin
+          sx_qcfg_t want;
+          want = sq_cfg_expected.pop_front();
+          if (sq_cfg != want) fail($sformatf("sq_cfg %p, expected %p", sq_cfg, want));
+        end
+      end
+
+      if (cq_cfg_valid) begin
+        if (cq_cfg_expected.size() == 0) fail($sformatf("unexpected cq_cfg %p", cq_cfg));
+        else begin
+          sx_qcfg_t want;
+          want = cq_cfg_expected.pop_front();
+          if (cq_cfg != want) fail($sformatf("cq_cfg %p, expected %p", cq_cfg, want));
+        end
+      end
+
+      if (done_valid && done_ready) begin
+        int s;
+        s = int'(done.slot);
+        dones++;
+        if (!done_expected.exists(s)) fail($sformatf("unexpected done for slot %0d", s));
+        else begin
+          if (done != done_want[s]) fail($sformatf("done %p, expected %p", done, done_want[s]));
+          done_expected.delete(s);
+          done_want.delete(s);
+          slot_busy.delete(s);
+        end
+      end
+
+      if (mbx_pop) begin
+        mail_t mail;
+        if (mailbox.size() == 0) fail("pop of an empty mailbox");
+        else begin
+          mail = mailbox.pop_front();
+          fw_owned.push_back(mail.slot);
+        end
+      end
+
+      answer_handshake = mbx_answer_valid && mbx_answer_ready;
+      if (answer_handshake) begin
+        int s;
+        s = int'(mbx_answer.slot);
+        if (done_expected.exists(s)) fail($sformatf("slot %0d answered twice", s));
+        done_expected[s] = 1'b1;
+        done_want[s] = '{slot: mbx_answer.slot, status: mbx_answer.status, dw0: mbx_answer.dw0};
+      end
+
+      if (sqe_valid && int'(sqe.beat) == int'(Beats) - 1) begin
+        completed++;
+        if (lane_error[lane_of_tag(sqe.tag)]) begin
+          slot_busy.delete(int'(sqe.slot));
+        end else if (lane_entry[lane_of_tag(sqe.tag)].bits[7:0] inside {8'h01, 8'h05}) begin
+          model_create(int'(sqe.slot), lane_entry[lane_of_tag(sqe.tag)].bits);
+        end else begin
+          mailbox.push_back('{slot: int'(sqe.slot), bits: lane_entry[lane_of_tag(sqe.tag)].bits});
+        end
+      end
+    end
+  end
+
+  // FIRMWARE
+  int pop_rate = 30;
+  int answer_rate = 30;
+  int done_ready_rate = 70;
+  int read_dword = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      mbx_pop <= 1'b0;
+      mbx_rd_index = '0;
+      read_dword   = 0;
+      mbx_answer_valid <= 1'b0;
+      mbx_answer <= '0;
+      done_ready <= 1'b0;
+    end else begin
+      done_ready <= $urandom_range(0, 99) < done_ready_rate;
+      mbx_pop <= 1'b0;
+
+      if (int'(mbx_count) != mailbox.size()) begin
+        fail($sformatf("mailbox count %0d, expected %0d", mbx_count, mailbox.size()));
+      end
+
+      // Read the oldest entry a dword per cycle, then take it
+      if (mailbox.size() != 0 && !mbx_pop) begin
+        if (read_dword > 0 || $urandom_range(0, 99) < pop_rate) begin
+          if (int'(mbx_slot) != mailbox[0].slot) begin
+            fail($sformatf("mailbox slot %0d, expected %0d", mbx_slot, mailbox[0].slot));
+          end
+          if (mbx_rd_data != mailbox[0].bits[read_dword*32+:32]) begin
+            fail($sformatf(
+                 "mailbox dword %0d %h, expected %h",
+                 read_dword,
+                 mbx_rd_data,
+                 mailbox[0].bits[read_dword*32+:32]
+                 ));
+          end
+          if (read_dword == 15) begin
+            read_dword = 0;
+            mbx_pop <= 1'b1;
+          end else begin
+            read_dword++;
+          end
+        end
+      end
+      mbx_rd_index = 4'(read_dword);
+
+      if (answer_handshake) mbx_answer_valid <= 1'b0;
+      if ((!mbx_answer_valid || answer_handshake) && fw_owned.size() != 0 && $urandom_range(
+              0, 99
+          ) < answer_rate) begin
+        int pick;
+        sx_mbx_answer_t answer;
+        pick = $urandom_range(0, fw_owned.size() - 1);
+        answer.slot = SX_SLOT_W'(fw_owned[pick]);
+        answer.status = sx_status_t'($urandom());
+        answer.dw0 = $urandom();
+        fw_owned.delete(pick);
+        mbx_answer_valid <= 1'b1;
+        mbx_answer <= answer;
+      end
+    end
+  end
+
+  // BEAT DRIVER
+  // Two lanes, each with its own tag, carry one entry at a time.
+  entry_t lane_entry[2];
+  bit lane_busy[2];
+  int lane_beat[2];
+  int lane_tag[2];
+  int lane_slot[2];
+  int beat_rate = 70;
+  int next_slot = 0;
+  int to_launch = 0;
+  int slot_busy[int];
+
+  function automatic int lane_of_tag(input logic [SX_TAG_W-1:0] tag);
+    for (int l = 0; l < 2; l++) if (lane_busy[l] && lane_tag[l] == int'(tag)) return l;
+    return 0;
+  endfunction
+
+  function automatic kind_e pick_kind();
+    int roll;
+    roll = $urandom_range(0, 99);
+    if (roll < 35) return K_CREATE_CQ;
+    if (roll < 70) return K_CREATE_SQ;
+    if (roll < 92) return K_MAILBOX;
+    return K_FETCH_ERROR;
+  endfunction
+
+  task automatic drive_cycle();
+    int candidates[$];
+    @(negedge clk);
+    sqe_valid = 1'b0;
+    sqe = '0;
+
+    // The last beat of a lane was taken at the edge just passed
+    for (int l = 0; l < 2; l++) begin
+      if (lane_busy[l] && lane_beat[l] == int'(Beats)) lane_busy[l] = 1'b0;
+    end
+
+    // Start an entry where room was reserved
+    for (int l = 0; l < 2; l++) begin
+      if (!lane_busy[l] && to_launch > 0 && room > 0 && $urandom_range(0, 3) == 0) begin
+        kind_e kind;
+        int tag;
+        kind = pick_kind();
+        lane_entry[l] = gen_entry(kind);
+        kind_count[kind]++;
+        do
+        tag = $urandom_range(0, CFG.fetch_tags - 1);
+        while (lane_busy[1-l] && lane_tag[1-l] == tag);
+        lane_tag[l] = tag;
+        do lane_slot[l] = $urandom_range(0, CFG.slots - 1); while (slot_busy.exists(lane_slot[l]));
+        slot_busy[lane_slot[l]] = 1;
+        lane_beat[l] = 0;
+        lane_busy[l] = 1'b1;
+        lane_error[l] = 1'b0;
+        room--;
+        to_launch--;
+      end
+    end
+
+    if ($urandom_range(0, 99) >= beat_rate) return;
+    for (int l = 0; l < 2; l++)
+      if (lane_busy[l] && lane_beat[l] < int'(Beats)) candidates.push_back(l);
+    if (candidates.size() == 0) return;
+
+    begin
+      int l;
+      int b;
+      l = candidates[$urandom_range(0, candidates.size()-1)];
+      b = lane_beat[l];
+      sqe_valid = 1'b1;
+      sqe.data = lane_entry[l].bits[b*BeatBits+:BeatBits];
+      sqe.sqid = '0;
+      sqe.tag = SX_TAG_W'(lane_tag[l]);
+      sqe.slot = SX_SLOT_W'(lane_slot[l]);
+      sqe.beat = SX_SQE_BEAT_W'(b);
+      sqe.error = lane_entry[l].error_beats[b];
+      if (sqe.error) lane_error[l] = 1'b1;
+      lane_beat[l] = b + 1;
+    end
+  endtask
+
+  function automatic bit lanes_idle();
+    return !lane_busy[0] && !lane_busy[1];
+  endfunction
+
+  task automatic run_entries(input int count);
+    to_launch = count;
+    while (to_launch > 0 || !lanes_idle()) drive_cycle();
+  endtask
+
+  task automatic settle();
+    int waited;
+    waited = 0;
+    while ((mailbox.size() != 0 || fw_owned.size() != 0 || done_expected.size() != 0 ||
+            room != int'(Room) || !idle) && waited < 20000) begin
+      drive_cycle();
+      waited++;
+    end
+    if (mailbox.size() != 0 || fw_owned.size() != 0) fail("mailbox entries left");
+    if (done_expected.size() != 0) fail($sformatf("%0d completions missing", done_expected.size()));
+    if (room != int'(Room)) fail($sformatf("mailbox room %0d after settling", room));
+    if (!idle) fail("idle_o low after settling");
+    if (sq_cfg_expected.size() != 0 || cq_cfg_expected.size() != 0) fail("queue set-up missing");
+  endtask
+
+  task automatic clear_queues();
+    ctl.clear = 1'b1;
+    drive_cycle();
+    ctl.clear = 1'b0;
+    for (int q = 0; q < int'(Queues); q++) begin
+      sq_created[q] = 1'b0;
+      cq_created[q] = 1'b0;
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    rst_n = 1'b0;
+    ctl = '0;
+    sqe_valid = 1'b0;
+    sqe = '0;
+    repeat (4) @(negedge clk);
+    rst_n   = 1'b1;
+    ctl.run = 1'b1;
+
+    // A round ends in a clear, and a round is shorter on the boot build so
+    // that free queue numbers remain for the later checks.
+    for (int round = 0; round < 2400 / RoundEntries; round++) begin
+      pop_rate = (round % 3 == 0) ? 5 : 40;
+      done_ready_rate = (round % 4 == 1) ? 10 : 80;
+      beat_rate = (round % 2 == 0) ? 100 : 60;
+      run_entries(RoundEntries);
+      settle();
+      clear_queues();
+    end
+
+    // RESULT
+    for (int k = 0; k < int'(K_COUNT); k++) begin
+      if (kind_count[k] < 50) fail($sformatf("kind %0d drawn only %0d times", k, kind_count[k]));
+    end
+    foreach (status_count[label]) begin
+      $display("%-16s %0d", label, status_count[label]);
+      if (status_count[label] < 20)
+        fail($sformatf("outcome %s seen only %0d times", label, status_count[label]));
+    end
+    if (status_count.size() != 8)
+      fail($sformatf("%0d create outcomes seen, expected 8", status_count.size()));
+    $display("entries %0d, completions %0d, errors %0d", completed, dones, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+  end
+
+  // WATCHDOG
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: test still running after %0d cycles", WatchdogCycles);
+  end
+
+endmodule
