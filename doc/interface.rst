@@ -504,7 +504,10 @@ Interrupts
 
 Each CQ is created with a vector (the admin CQ uses vector 0) and IEN. Every
 CQE posted to a CQ with IEN set fires its vector once, after the CQE write has
-been issued. A fire on a vector that is masked, or while MSI-X is disabled or
+been issued. A fire that finds a message of the same vector granted but not
+yet issued merges into it, because that message is still written after the
+CQE. So every such CQE is followed on the write ID by at least one message of
+its vector, and back-to-back CQEs can share one message. A fire on a vector that is masked, or while MSI-X is disabled or
 the function is masked, sets its PBA bit and sends nothing. Clearing the mask
 of a vector whose PBA bit is set sends one message and clears the bit. Several
 fires while masked still give one message. Address and data are read from the
