@@ -1,0 +1,5 @@
+rtl/sx_pkg.sv
+rtl/common/sx_rr_arb.sv
+rtl/common/sx_ram_1r1w.sv
+rtl/sx_arb.sv
+dv/unit/arb/tb_arb.sv

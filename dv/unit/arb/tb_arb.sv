@@ -1,0 +1,711 @@
+// Random doorbells, returns and backpressure on sx_arb against a model of its queues and counters.
+module tb_arb;
+  import sx_pkg::*;
+
+  localparam sx_cfg_t CFG = SX_CFG;
+  localparam int QUEUES = CFG.io_queues + 1;
+  localparam int LAST_QUEUE = QUEUES - 1;
+  localparam int TAGS = CFG.fetch_tags;
+  localparam int SLOTS = CFG.slots;
+  localparam int MBX_ROOM = 2;
+  localparam int LATENCY_LIMIT = 6;  // sx_arb share of the 12-cycle doorbell-to-AR target
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int RANDOM_CYCLES = 6000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  sx_ctl_t                      ctl;
+  sx_fw_cfg_t                   fw_cfg;
+  sx_pcie_t                     pcie;
+  sx_qcfg_t                     admin_sq_cfg;
+  sx_qcfg_t                     admin_cq_cfg;
+  logic                         sq_cfg_valid;
+  sx_qcfg_t                     sq_cfg;
+  logic                         cq_cfg_valid;
+  sx_qcfg_t                     cq_cfg;
+  logic                         sq_db_valid;
+  sx_doorbell_t                 sq_db;
+  logic                         grant_valid;
+  logic                         grant_ready;
+  sx_grant_t                    grant;
+  logic                         tag_free;
+  logic         [          1:0] slot_free;
+  logic                         sq_head_valid;
+  sx_sq_head_t                  sq_head;
+  logic                         credit_valid;
+  sx_credit_t                   credit;
+  logic                         mbx_room_free;
+  logic         [ SX_QID_W-1:0] head_lookup_sqid;
+  logic         [SX_QIDX_W-1:0] head_lookup_head;
+  logic         [ SX_QID_W-1:0] cq_lookup_sqid;
+  logic         [ SX_QID_W-1:0] cq_lookup_cqid;
+  logic                         ev_valid;
+  sx_event_t                    ev;
+  logic                         idle;
+
+  sx_arb #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_i             (ctl),
+      .fw_cfg_i          (fw_cfg),
+      .pcie_i            (pcie),
+      .admin_sq_cfg_i    (admin_sq_cfg),
+      .admin_cq_cfg_i    (admin_cq_cfg),
+      .sq_cfg_valid_i    (sq_cfg_valid),
+      .sq_cfg_i          (sq_cfg),
+      .cq_cfg_valid_i    (cq_cfg_valid),
+      .cq_cfg_i          (cq_cfg),
+      .sq_db_valid_i     (sq_db_valid),
+      .sq_db_i           (sq_db),
+      .grant_valid_o     (grant_valid),
+      .grant_ready_i     (grant_ready),
+      .grant_o           (grant),
+      .tag_free_i        (tag_free),
+      .slot_free_i       (slot_free),
+      .sq_head_valid_i   (sq_head_valid),
+      .sq_head_i         (sq_head),
+      .credit_valid_i    (credit_valid),
+      .credit_i          (credit),
+      .mbx_room_free_i   (mbx_room_free),
+      .head_lookup_sqid_i(head_lookup_sqid),
+      .head_lookup_head_o(head_lookup_head),
+      .cq_lookup_sqid_i  (cq_lookup_sqid),
+      .cq_lookup_cqid_o  (cq_lookup_cqid),
+      .ev_valid_o        (ev_valid),
+      .ev_o              (ev),
+      .idle_o            (idle)
+  );
+
+  // MODEL STATE
+  bit              sq_live    [QUEUES];
+  int              sq_entries [QUEUES];
+  int              sq_cq      [QUEUES];
+  longint unsigned sq_base    [QUEUES];
+  int              host_tail  [QUEUES];
+  int              model_fetch[QUEUES];
+  int              model_head [QUEUES];  // last retired head, wrapped
+  int              last_done  [QUEUES];
+  int              cq_entries [QUEUES];
+  int              cq_credit  [QUEUES];
+  int              cq_posted  [QUEUES];
+  int              free_slots;
+  int              tags_out;
+  int              mbx_out;
+
+  typedef struct {
+    longint due;
+    int     kind;  // 0 tag and head, 1 slot and CQE, 2 mailbox room
+    int     sqid;
+    int     head;
+  } return_t;
+
+  return_t returns[$];
+  int tag_queue[$];  // head reports waiting for the port
+  int head_queue[$];
+  int slot_queue[$];
+  int cqe_queue[$];
+  int mbx_queue;
+  int expected_ev_qid[$];
+  int expected_ev_info[$];
+
+  longint cycle;
+  int errors;
+  int grants_seen;
+  int entries_seen;
+  bit hold_returns;  // tags and slots kept back in the limit phase
+  bit hold_slots;
+  int ready_percent;
+  int doorbell_percent;
+  int bad_doorbell_percent;
+  int max_batch;
+  int last_grant_sqid;
+  longint last_grant_cycle;
+  bit first_error_shown;
+
+  task automatic fail(input string message);
+    errors++;
+    if (!first_error_shown || errors < 10) begin
+      $error("cycle %0d: %s", cycle, message);
+    end
+    first_error_shown = 1'b1;
+  endtask
+
+  function automatic int ring_used(input int q);
+    return (host_tail[q] - model_head[q] + sq_entries[q]) % sq_entries[q];
+  endfunction
+
+  function automatic int unfetched(input int q);
+    return (host_tail[q] - model_fetch[q] + sq_entries[q]) % sq_entries[q];
+  endfunction
+
+  function automatic int mrrs_entries();
+    return (128 << pcie.mrrs) / 64;
+  endfunction
+
+  function automatic int burst_entries();
+    return (fw_cfg.arb_burst == 3'd7) ? 1 << 30 : 1 << fw_cfg.arb_burst;
+  endfunction
+
+  // GRANT CHECK
+  task automatic check_grant();
+    int q;
+    int count;
+    int index;
+    int c;
+    longint unsigned addr;
+    q = int'(grant.sqid);
+    count = int'(grant.count);
+    index = int'(grant.index);
+    grants_seen++;
+    entries_seen += count;
+    last_grant_sqid  = q;
+    last_grant_cycle = cycle;
+    if (count > max_batch) max_batch = count;
+
+    if (q >= QUEUES || !sq_live[q]) begin
+      fail($sformatf("grant for SQ %0d that does not exist", q));
+      return;
+    end
+    c = sq_cq[q];
+    addr = sq_base[q] + longint'(index) * 64;
+    if (count < 1 || count > 8) fail($sformatf("grant count %0d out of 1..8", count));
+    if (index != model_fetch[q]) begin
+      fail($sformatf(
+           "SQ %0d granted index %0d, next unfetched entry is %0d", q, index, model_fetch[q]));
+    end
+    if (count > unfetched(q)) begin
+      fail($sformatf("SQ %0d granted %0d entries with %0d unfetched", q, count, unfetched(q)));
+    end
+    if (index + count > sq_entries[q]) fail($sformatf("SQ %0d grant crosses the ring end", q));
+    if ((index % 64) + count > 64) fail($sformatf("SQ %0d grant crosses a 4 KiB boundary", q));
+    if (count > mrrs_entries()) fail($sformatf("grant of %0d entries exceeds MRRS", count));
+    if (count > burst_entries()) fail($sformatf("grant of %0d exceeds the burst", count));
+    if (longint'(grant.addr) != addr) begin
+      fail($sformatf("SQ %0d index %0d address %h, expected %h", q, index, grant.addr, addr));
+    end
+
+    cq_credit[c] -= count;
+    free_slots -= count;
+    tags_out++;
+    if (q == 0) mbx_out += count;
+    if (cq_credit[c] < 0) fail($sformatf("CQ %0d over-committed by %0d", c, -cq_credit[c]));
+    if (free_slots < 0) fail("more slots granted than exist");
+    if (tags_out > TAGS) fail("more fetches outstanding than tags");
+    if (mbx_out > MBX_ROOM) fail("admin entries granted beyond mailbox room");
+
+    model_fetch[q] = (index + count) % sq_entries[q];
+
+    // Fetches of one SQ complete in grant order, as sx_sqf retires them.
+    begin
+      return_t item;
+      longint  due;
+      due = cycle + 4 + $urandom_range(60);
+      if (due <= last_done[q]) due = last_done[q] + 1;
+      last_done[q] = int'(due);
+      item.due = due;
+      item.kind = 0;
+      item.sqid = q;
+      item.head = index + count;
+      returns.push_back(item);
+      for (int e = 0; e < count; e++) begin
+        item.due  = due + 10 + $urandom_range(300);
+        item.kind = 1;
+        returns.push_back(item);
+        if (q == 0) begin
+          item.due  = due + 2 + $urandom_range(80);
+          item.kind = 2;
+          returns.push_back(item);
+        end
+      end
+    end
+  endtask
+
+  // RETURNS DUE
+  task automatic collect_returns();
+    for (int i = returns.size() - 1; i >= 0; i--) begin
+      if (returns[i].due <= cycle) begin
+        case (returns[i].kind)
+          0: begin
+            tag_queue.push_back(returns[i].sqid);
+            head_queue.push_back(returns[i].sqid);
+            head_queue.push_back(returns[i].head);
+          end
+          1: begin
+            slot_queue.push_back(returns[i].sqid);
+          end
+          default: mbx_queue++;
+        endcase
+        returns.delete(i);
+      end
+    end
+  endtask
+
+  // DRIVE ONE CYCLE
+  task automatic drive_returns();
+    tag_free = 1'b0;
+    sq_head_valid = 1'b0;
+    slot_free = '0;
+    credit_valid = 1'b0;
+    mbx_room_free = 1'b0;
+
+    if (!hold_returns && tag_queue.size() > 0) begin
+      void'(tag_queue.pop_front());
+      tag_free = 1'b1;
+      tags_out--;
+    end
+
+    if (!hold_returns && head_queue.size() > 0) begin
+      int q;
+      int head;
+      q = head_queue.pop_front();
+      head = head_queue.pop_front();
+      sq_head_valid = 1'b1;
+      sq_head.sqid = SX_QID_W'(q);
+      sq_head.head = SX_QIDX_W'(head);  // ring size at the ring end
+      model_head[q] = head % sq_entries[q];
+    end
+
+    // A returned slot posts its CQE, which the host consumes later.
+    if (!hold_slots) begin
+      for (int k = 0; k < 2; k++) begin
+        if (slot_queue.size() > 0 && $urandom_range(3) != 0) begin
+          int q;
+          q = slot_queue.pop_front();
+          slot_free = slot_free + 1'b1;
+          free_slots++;
+          cq_posted[sq_cq[q]]++;
+        end
+      end
+    end
+
+    begin
+      int c;
+      c = $urandom_range(LAST_QUEUE);
+      if (cq_posted[c] > 0 && $urandom_range(3) == 0) begin
+        int count;
+        count = 1 + $urandom_range(cq_posted[c] - 1);
+        cq_posted[c] -= count;
+        cq_credit[c] += count;
+        credit_valid = 1'b1;
+        credit.cqid  = SX_QID_W'(c);
+        credit.count = (SX_QIDX_W + 1)'(count);
+      end
+    end
+
+    if (mbx_queue > 0 && $urandom_range(1) == 0) begin
+      mbx_queue--;
+      mbx_out--;
+      mbx_room_free = 1'b1;
+    end
+  endtask
+
+  task automatic drive_doorbell();
+    sq_db_valid = 1'b0;
+    if ($urandom_range(99) < doorbell_percent) begin
+      int q;
+      q = $urandom_range(LAST_QUEUE);
+      if (sq_live[q]) begin
+        int room;
+        int add;
+        room = sq_entries[q] - 1 - ring_used(q);
+        if (room > 0) begin
+          add = 1 + $urandom_range(((room < 24) ? room : 24) - 1);
+          host_tail[q] = (host_tail[q] + add) % sq_entries[q];
+          sq_db_valid = 1'b1;
+          sq_db.qid = SX_QID_W'(q);
+          sq_db.value = 16'(host_tail[q]);
+        end
+      end
+    end else if ($urandom_range(99) < bad_doorbell_percent) begin
+      int q;
+      int value;
+      q = $urandom_range((1 << SX_QID_W) - 1);
+      if (q < QUEUES && sq_live[q]) begin
+        value = sq_entries[q] + $urandom_range(100);
+      end else begin
+        value = $urandom_range(3);
+      end
+      sq_db_valid = 1'b1;
+      sq_db.qid   = SX_QID_W'(q);
+      sq_db.value = 16'(value);
+      expected_ev_qid.push_back(q);
+      expected_ev_info.push_back(value);
+    end
+  endtask
+
+  // OBSERVE ONE CYCLE
+  // Outputs are sampled at the falling edge after grant_ready for the coming
+  // rising edge is chosen, so a grant counts when it will be taken.
+  task automatic observe();
+    int q;
+    if (ev_valid) begin
+      if (expected_ev_qid.size() == 0) begin
+        fail($sformatf("unexpected event code %0d for queue %0d", ev.code, ev.qid));
+      end else begin
+        int eq;
+        int einfo;
+        eq = expected_ev_qid.pop_front();
+        einfo = expected_ev_info.pop_front();
+        if (ev.code != SX_EV_SQ_DOORBELL || int'(ev.qid) != eq || int'(ev.info) != einfo) begin
+          fail($sformatf(
+               "event %0d queue %0d info %0d, expected doorbell event %0d/%0d",
+               ev.code,
+               ev.qid,
+               ev.info,
+               eq,
+               einfo
+               ));
+        end
+      end
+    end
+
+    q = int'(head_lookup_sqid);
+    if (sq_live[q] && int'(head_lookup_head) != model_head[q]) begin
+      fail($sformatf("SQ %0d head lookup %0d, expected %0d", q, head_lookup_head, model_head[q]));
+    end
+    q = int'(cq_lookup_sqid);
+    if (sq_live[q] && int'(cq_lookup_cqid) != sq_cq[q]) begin
+      fail($sformatf("SQ %0d CQ lookup %0d, expected %0d", q, cq_lookup_cqid, sq_cq[q]));
+    end
+
+    if (grant_valid && grant_ready) check_grant();
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", WATCHDOG_CYCLES);
+    grant_ready = ($urandom_range(99) < ready_percent);
+    observe();
+    collect_returns();
+    ctl.start = 1'b0;
+    ctl.clear = 1'b0;
+    sq_cfg_valid = 1'b0;
+    cq_cfg_valid = 1'b0;
+    drive_returns();
+    drive_doorbell();
+    head_lookup_sqid = SX_QID_W'($urandom_range(LAST_QUEUE));
+    cq_lookup_sqid   = SX_QID_W'($urandom_range(LAST_QUEUE));
+  endtask
+
+  // QUEUE SET-UP
+  task automatic create_cq(input int c, input int entries);
+    step();
+    cq_cfg_valid = 1'b1;
+    cq_cfg = '0;
+    cq_cfg.qid = SX_QID_W'(c);
+    cq_cfg.create = 1'b1;
+    cq_cfg.size = SX_QIDX_W'(entries - 1);
+    cq_entries[c] = entries;
+    cq_credit[c] = entries - 1;
+    cq_posted[c] = 0;
+  endtask
+
+  task automatic create_sq(input int q, input int entries, input int c);
+    step();
+    sq_cfg_valid = 1'b1;
+    sq_cfg = '0;
+    sq_cfg.qid = SX_QID_W'(q);
+    sq_cfg.create = 1'b1;
+    sq_cfg.base = (SX_HADDR_W - 12)'({$urandom(), $urandom()});
+    sq_cfg.size = SX_QIDX_W'(entries - 1);
+    sq_cfg.cqid = SX_QID_W'(c);
+    sq_live[q] = 1'b1;
+    sq_entries[q] = entries;
+    sq_cq[q] = c;
+    sq_base[q] = longint'(sq_cfg.base) << 12;
+    host_tail[q] = 0;
+    model_fetch[q] = 0;
+    model_head[q] = 0;
+    last_done[q] = 0;
+  endtask
+
+  task automatic start_admin(input int sq_entries_admin, input int cq_entries_admin);
+    step();
+    admin_sq_cfg = '0;
+    admin_sq_cfg.base = (SX_HADDR_W - 12)'({$urandom(), $urandom()});
+    admin_sq_cfg.size = SX_QIDX_W'(sq_entries_admin - 1);
+    admin_cq_cfg = '0;
+    admin_cq_cfg.size = SX_QIDX_W'(cq_entries_admin - 1);
+    ctl.start = 1'b1;
+    sq_live[0] = 1'b1;
+    sq_entries[0] = sq_entries_admin;
+    sq_cq[0] = 0;
+    sq_base[0] = longint'(admin_sq_cfg.base) << 12;
+    host_tail[0] = 0;
+    model_fetch[0] = 0;
+    model_head[0] = 0;
+    last_done[0] = 0;
+    cq_entries[0] = cq_entries_admin;
+    cq_credit[0] = cq_entries_admin - 1;
+    cq_posted[0] = 0;
+  endtask
+
+  task automatic clear_model();
+    for (int q = 0; q < QUEUES; q++) begin
+      sq_live[q]   = 1'b0;
+      cq_credit[q] = 0;
+      cq_posted[q] = 0;
+    end
+    free_slots = SLOTS;
+    tags_out = 0;
+    mbx_out = 0;
+    returns.delete();
+    tag_queue.delete();
+    head_queue.delete();
+    slot_queue.delete();
+    mbx_queue = 0;
+  endtask
+
+  task automatic drain(input string phase);
+    int budget;
+    budget = 20000;
+    doorbell_percent = 0;
+    bad_doorbell_percent = 0;
+    ready_percent = 100;
+    while (budget > 0) begin
+      bit busy;
+      busy = returns.size() > 0 || tag_queue.size() > 0 || head_queue.size() > 0 ||
+          slot_queue.size() > 0 || mbx_queue > 0 || !idle;
+      for (int q = 0; q < QUEUES; q++) begin
+        if (sq_live[q] && model_fetch[q] != host_tail[q]) busy = 1'b1;
+      end
+      if (!busy) break;
+      step();
+      budget--;
+    end
+    if (budget == 0) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (sq_live[q] && model_fetch[q] != host_tail[q]) begin
+          fail($sformatf(
+               "%s: SQ %0d stuck at %0d with tail %0d", phase, q, model_fetch[q], host_tail[q]));
+        end
+      end
+      fail($sformatf("%s: no progress", phase));
+    end
+    if (free_slots != SLOTS || tags_out != 0 || mbx_out != 0) begin
+      fail($sformatf("%s: model not back at rest", phase));
+    end
+    repeat (4) step();
+    if (expected_ev_qid.size() != 0) fail($sformatf("%s: doorbell event missing", phase));
+  endtask
+
+  // LATENCY
+  task automatic measure_latency(input int q, input int add, output int latency);
+    int start_grants;
+    longint start_cycle;
+    step();
+    host_tail[q] = (host_tail[q] + add) % sq_entries[q];
+    sq_db_valid = 1'b1;
+    sq_db.qid = SX_QID_W'(q);
+    sq_db.value = 16'(host_tail[q]);
+    start_grants = grants_seen;
+    start_cycle = cycle;
+    while (grants_seen == start_grants && cycle < start_cycle + 50) step();
+    latency = int'(last_grant_cycle - start_cycle);
+    if (grants_seen == start_grants || last_grant_sqid != q) begin
+      fail($sformatf("no grant for SQ %0d after its doorbell", q));
+      latency = 99;
+    end
+  endtask
+
+  // HAZARD SWEEP
+  // A second doorbell lands at every offset around the grant of the first,
+  // so the refresh meets the batch stage, the fetch pointer update and the
+  // refresh of the grant in turn.
+  task automatic ring(input int q, input int add);
+    host_tail[q] = (host_tail[q] + add) % sq_entries[q];
+    sq_db_valid = 1'b1;
+    sq_db.qid = SX_QID_W'(q);
+    sq_db.value = 16'(host_tail[q]);
+  endtask
+
+  task automatic hazard_sweep(input int q);
+    for (int offset = 1; offset <= 9; offset++) begin
+      for (int second = 1; second <= 9; second += 4) begin
+        for (int stalled = 0; stalled < 2; stalled++) begin
+          step();
+          ring(q, 1 + (offset % 3));
+          for (int k = 0; k < offset; k++) begin
+            ready_percent = (stalled != 0 && k >= 2) ? 0 : 100;
+            step();
+          end
+          ready_percent = 100;
+          ring(q, second);
+          drain("hazard sweep");
+        end
+      end
+    end
+  endtask
+
+  // RANDOM PHASE
+  task automatic random_phase(input string phase, input int mrrs, input int burst);
+    pcie.mrrs = 3'(mrrs);
+    fw_cfg.arb_burst = 3'(burst);
+    repeat (4) step();
+    max_batch = 0;
+    ctl.run = 1'b1;
+    doorbell_percent = 30;
+    bad_doorbell_percent = 5;
+    for (int i = 0; i < RANDOM_CYCLES; i++) begin
+      ready_percent = (i % 1000 < 500) ? 60 : 95;
+      step();
+    end
+    drain(phase);
+    $display("%s: %0d grants, %0d entries, largest batch %0d", phase, grants_seen, entries_seen,
+             max_batch);
+  endtask
+
+  initial begin
+    int latency_one;
+    int latency_eight;
+    int limit_grants;
+    ctl = '0;
+    fw_cfg = '0;
+    pcie = '0;
+    admin_sq_cfg = '0;
+    admin_cq_cfg = '0;
+    sq_cfg_valid = 1'b0;
+    sq_cfg = '0;
+    cq_cfg_valid = 1'b0;
+    cq_cfg = '0;
+    sq_db_valid = 1'b0;
+    sq_db = '0;
+    grant_ready = 1'b0;
+    tag_free = 1'b0;
+    slot_free = '0;
+    sq_head_valid = 1'b0;
+    sq_head = '0;
+    credit_valid = 1'b0;
+    credit = '0;
+    mbx_room_free = 1'b0;
+    head_lookup_sqid = '0;
+    cq_lookup_sqid = '0;
+    cycle = 0;
+    errors = 0;
+    clear_model();
+    hold_returns = 1'b0;
+    hold_slots = 1'b0;
+    ready_percent = 100;
+    doorbell_percent = 0;
+    bad_doorbell_percent = 0;
+    pcie.mrrs = 3'd2;
+    fw_cfg.arb_burst = 3'd7;
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Two SQs share CQ 1 of eight entries, SQ 4 has the largest ring.
+    start_admin(32, 16);
+    create_cq(1, 8);
+    create_cq(2, 64);
+    create_cq(LAST_QUEUE, 256);
+    create_sq(1, 128, 1);
+    create_sq(2, 16, 1);
+    create_sq(3, 100, 2);
+    create_sq(4, 4096, 2);
+    create_sq(5, 70, LAST_QUEUE);
+    create_sq(LAST_QUEUE, 2, LAST_QUEUE);
+    ctl.run = 1'b1;
+    repeat (4) step();
+
+    // Doorbell to grant on an idle controller
+    measure_latency(5, 1, latency_one);
+    drain("latency one");
+    measure_latency(4, 8, latency_eight);
+    drain("latency eight");
+    $display("doorbell to grant: %0d cycles for 1 entry, %0d for 8 entries (limit %0d)",
+             latency_one, latency_eight, LATENCY_LIMIT);
+    if (latency_one > LATENCY_LIMIT || latency_eight > LATENCY_LIMIT) begin
+      fail("doorbell to grant latency over its budget");
+    end
+
+    hazard_sweep(4);
+    hazard_sweep(3);
+    hazard_sweep(0);
+    $display("hazard sweep: %0d grants", grants_seen);
+
+    random_phase("random, MRRS 512, no burst limit", 2, 7);
+    random_phase("random, MRRS 128, burst 2", 0, 1);
+    random_phase("random, MRRS 256, burst 1", 1, 0);
+    random_phase("random, MRRS 4096, burst 4", 5, 2);
+
+    // No grant while run is low, doorbells still land
+    ctl.run = 1'b0;
+    repeat (4) step();
+    begin
+      int grants_before;
+      grants_before = grants_seen;
+      doorbell_percent = 50;
+      repeat (200) step();
+      doorbell_percent = 0;
+      if (grants_seen != grants_before) fail("grant issued while run was low");
+    end
+    ctl.run = 1'b1;
+    drain("run restored");
+
+    // Clear, then check that the tag and slot pools are exact.
+    ctl.run = 1'b0;
+    repeat (4) step();
+    step();
+    ctl.clear = 1'b1;
+    clear_model();
+    step();
+    begin
+      step();
+      sq_db_valid = 1'b1;
+      sq_db.qid   = SX_QID_W'(1);
+      sq_db.value = 16'd1;
+      expected_ev_qid.push_back(1);
+      expected_ev_info.push_back(1);
+      repeat (4) step();
+      if (expected_ev_qid.size() != 0) fail("doorbell to a cleared SQ was not reported");
+    end
+    start_admin(64, 64);
+    create_cq(1, 4096);
+    for (int q = 1; q <= 4; q++) create_sq(q, 1024, 1);
+
+    // Two-entry grants, so the tags run out before the slots on both builds
+    pcie.mrrs = 3'd0;
+    fw_cfg.arb_burst = 3'd7;
+    hold_returns = 1'b1;
+    hold_slots = 1'b1;
+    ctl.run = 1'b1;
+    repeat (4) step();
+    for (int q = 1; q <= 4; q++) begin
+      step();
+      host_tail[q] = 1000;
+      sq_db_valid = 1'b1;
+      sq_db.qid = SX_QID_W'(q);
+      sq_db.value = 16'd1000;
+    end
+    limit_grants = grants_seen;
+    repeat (100) step();
+    limit_grants = grants_seen - limit_grants;
+    if (tags_out != TAGS)
+      fail($sformatf("%0d fetches outstanding, tag pool is %0d", tags_out, TAGS));
+    hold_returns = 1'b0;
+    repeat (600) step();
+    if (free_slots != 0) begin
+      fail($sformatf("%0d slots left unused with entries waiting", free_slots));
+    end
+    $display("limit phase: %0d grants with tags held, all %0d slots taken", limit_grants, SLOTS);
+    hold_slots = 1'b0;
+    drain("limit phase");
+
+    if (errors == 0) begin
+      $display("%0d grants, %0d entries checked", grants_seen, entries_seen);
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
