@@ -1,0 +1,59 @@
+sx_sqf
+======
+
+``sx_sqf`` turns each grant into one host read, binds a slot to every entry as
+its first beat arrives, and retires SQ heads in grant order.
+
+Grant and read
+--------------
+
+A grant is taken when a tag is free, the AR FIFO has room and the order queue
+is not full, using the lowest free tag. The read (ID ``SX_ID_SQE + tag``,
+length ``count x 64 / (DW / 8) - 1``, INCR) leaves one cycle later. Per tag we
+keep the SQ, ring index, next and last beat, the slot of the entry in
+progress, an error flag and its order-queue entry.
+
+Beats
+-----
+
+Every R beat is accepted. The tag comes from the read ID and its counter
+gives the beat within the entry. Beat 0 pops a slot, which the tag keeps for
+the other beats. The beat leaves on ``sqe`` one cycle later, with ``error``
+set when RRESP is not OKAY. The first error beat of a fetch raises
+``SX_EV_SQE_FETCH`` (info is the ring index). The last beat frees the tag and
+``tag_free`` pulses one cycle later.
+
+Slots not handed out since reset or ``clear`` come from a counter, so no
+reset sweep is needed. Returned slots go into a FIFO in flops with two pushes
+per cycle (``cpl_free``, ``drop``). ``slot_free`` counts them one cycle later.
+
+Head retirement
+---------------
+
+Each grant pushes its SQ and ``index + count`` into a 32-entry order queue,
+and its last beat sets the entry's done bit. The oldest entry retires when
+done and leaves on ``sq_head`` (``sx_arb`` turns a head equal to the ring size
+into 0). A head never passes an older fetch, and a tail that wraps behind an
+outstanding fetch just adds a second entry at index 0.
+
+Hazards
+-------
+
+- Tags return at their last beat, before they retire. The order entry holds
+  the head, so a reused tag never overwrites it. The queue is twice the tag
+  count, so grants wait only behind one very slow fetch.
+- A freed tag is still busy in its flop that cycle, so it is not reused.
+
+Not built yet
+-------------
+
+Retirement is in global grant order, stricter than per-SQ order, so a slow
+fetch delays the head reports (never the data) of other SQs behind it.
+
+Verification
+------------
+
+``dv/unit/sqf`` drives grants, AR backpressure, beats interleaved out of
+order over 16 tags, errors and slot returns, and checks every output against
+its model. A directed case holds entries 12 to 15 of a 16-entry ring while
+the wrapped fetch at index 0 completes.

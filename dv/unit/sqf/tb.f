@@ -1,0 +1,4 @@
+rtl/sx_pkg.sv
+rtl/common/sx_fifo.sv
+rtl/sx_sqf.sv
+dv/unit/sqf/tb_sqf.sv

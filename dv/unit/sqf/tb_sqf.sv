@@ -1,0 +1,520 @@
+// Grants, out-of-order interleaved read data and slot returns on sx_sqf against a model of tags, slots and heads.
+module tb_sqf;
+  import sx_pkg::*;
+
+  localparam sx_cfg_t CFG = SX_CFG;
+  localparam int TAGS = CFG.fetch_tags;
+  localparam int SLOTS = CFG.slots;
+  localparam int BEATS = SX_SQE_BEATS;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int RANDOM_CYCLES = 20000;
+  localparam int SQS = 5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  sx_ctl_t                      ctl;
+  logic                         grant_valid;
+  logic                         grant_ready;
+  sx_grant_t                    grant;
+  logic                         ar_valid;
+  logic                         ar_ready;
+  sx_host_ax_t                  ar;
+  logic                         r_valid;
+  sx_host_r_t                   r;
+  logic                         sqe_valid;
+  sx_sqe_beat_t                 sqe;
+  logic                         tag_free;
+  logic                         sq_head_valid;
+  sx_sq_head_t                  sq_head;
+  logic                         cpl_free_valid;
+  logic         [SX_SLOT_W-1:0] cpl_free;
+  logic                         drop_valid;
+  logic         [SX_SLOT_W-1:0] drop;
+  logic         [          1:0] slot_free;
+  logic                         ev_valid;
+  sx_event_t                    ev;
+  logic                         idle;
+
+  sx_sqf #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctl_i           (ctl),
+      .grant_valid_i   (grant_valid),
+      .grant_ready_o   (grant_ready),
+      .grant_i         (grant),
+      .ar_valid_o      (ar_valid),
+      .ar_ready_i      (ar_ready),
+      .ar_o            (ar),
+      .r_valid_i       (r_valid),
+      .r_i             (r),
+      .sqe_valid_o     (sqe_valid),
+      .sqe_o           (sqe),
+      .tag_free_o      (tag_free),
+      .sq_head_valid_o (sq_head_valid),
+      .sq_head_o       (sq_head),
+      .cpl_free_valid_i(cpl_free_valid),
+      .cpl_free_i      (cpl_free),
+      .drop_valid_i    (drop_valid),
+      .drop_i          (drop),
+      .slot_free_o     (slot_free),
+      .ev_valid_o      (ev_valid),
+      .ev_o            (ev),
+      .idle_o          (idle)
+  );
+
+  // MODEL STATE
+  typedef struct {
+    int              serial;
+    int              sqid;
+    int              index;
+    int              count;
+    longint unsigned addr;
+    int              tag;
+    int              beats_sent;
+    longint          ready_at;
+    bit              error;       // beats of this fetch return SLVERR
+    bit              held;        // data withheld until released
+    bit              complete;
+  } fetch_t;
+
+  typedef struct {
+    logic [SX_DW-1:0] data;
+    int               serial;
+    int               sqid;
+    int               tag;
+    int               beat;
+    bit               error;
+    bit               last;
+  } beat_t;
+
+  int sq_entries[SQS];
+  int sq_fetch[SQS];
+  fetch_t fetches[$];  // granted, in grant order
+  fetch_t reads[$];  // AR issued, data outstanding
+  int grant_order[SQS][$];  // serials per SQ in grant order
+  bit serial_complete[int];
+  int serial_head[int];
+  beat_t expected_beat[$];
+  int slot_owner[SLOTS];  // -1 when free
+  int entry_slot[int];  // serial * 8 + entry
+  int returns_due[$];
+  longint returns_time[$];
+  int serial_errors[int];
+
+  longint cycle;
+  int errors;
+  int next_serial;
+  int tags_out;
+  int slots_left;
+  int pushed_last;
+  bit expect_tag_free;
+  int expected_ev_qid[$];
+  int expected_ev_info[$];
+  int grants_done;
+  int beats_seen;
+  int heads_seen;
+  int grant_percent;
+  int beat_percent;
+  int ar_ready_percent;
+  int error_permille;
+  int max_interleave;
+  bit hold_next;
+  bit grant_taken;
+  int held_serial;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors < 10) $error("cycle %0d: %s", cycle, message);
+  endtask
+
+  // OBSERVE
+  task automatic observe_outputs();
+    // Entry beats leave one cycle after they arrive.
+    if (expected_beat.size() > 0) begin
+      beat_t exp;
+      exp = expected_beat.pop_front();
+      if (!sqe_valid) begin
+        fail("beat not forwarded in the cycle after it arrived");
+      end else begin
+        int entry;
+        int key;
+        entry = exp.beat / BEATS;
+        key   = exp.serial * 8 + entry;
+        beats_seen++;
+        if (sqe.data != exp.data) fail("entry data corrupted");
+        if (int'(sqe.sqid) != exp.sqid)
+          fail($sformatf("beat SQ %0d, expected %0d", sqe.sqid, exp.sqid));
+        if (int'(sqe.tag) != exp.tag)
+          fail($sformatf("beat tag %0d, expected %0d", sqe.tag, exp.tag));
+        if (int'(sqe.beat) != exp.beat % BEATS) fail("beat number within the entry wrong");
+        if (sqe.error != exp.error) fail("beat error flag wrong");
+        if (exp.beat % BEATS == 0) begin
+          if (slot_owner[sqe.slot] != -1) begin
+            fail($sformatf(
+                 "slot %0d handed out while owned by entry %0d", sqe.slot, slot_owner[sqe.slot]));
+          end
+          slot_owner[sqe.slot] = key;
+          entry_slot[key] = int'(sqe.slot);
+        end else if (!entry_slot.exists(key) || entry_slot[key] != int'(sqe.slot)) begin
+          fail($sformatf("entry %0d changed slot within its beats", key));
+        end
+        if (exp.beat % BEATS == BEATS - 1) begin
+          returns_due.push_back(int'(sqe.slot));
+          returns_time.push_back(cycle + 5 + $urandom_range(300));
+        end
+      end
+      if (tag_free != exp.last)
+        fail($sformatf("tag_free %0d at last flag %0d", tag_free, exp.last));
+    end else begin
+      if (sqe_valid) fail("beat out of nowhere");
+      if (tag_free) fail("tag returned without a last beat");
+    end
+    if (tag_free) tags_out--;
+
+    if (int'(slot_free) != pushed_last) begin
+      fail($sformatf("slot_free %0d, %0d slots pushed", slot_free, pushed_last));
+    end
+    slots_left += int'(slot_free);
+
+    if (ev_valid) begin
+      if (expected_ev_qid.size() == 0) begin
+        fail("unexpected fetch error event");
+      end else begin
+        int eq;
+        int einfo;
+        eq = expected_ev_qid.pop_front();
+        einfo = expected_ev_info.pop_front();
+        if (ev.code != SX_EV_SQE_FETCH || int'(ev.qid) != eq || int'(ev.info) != einfo) begin
+          fail($sformatf(
+               "event %0d SQ %0d info %0d, expected %0d/%0d", ev.code, ev.qid, ev.info, eq, einfo));
+        end
+      end
+    end else if (expected_ev_qid.size() > 0) begin
+      fail("fetch error event missing");
+      expected_ev_qid.delete();
+      expected_ev_info.delete();
+    end
+
+    // A head may cover several fetches of its SQ, but never one whose data
+    // is still outstanding.
+    if (sq_head_valid) begin
+      int q;
+      bit found;
+      q = int'(sq_head.sqid);
+      heads_seen++;
+      found = 1'b0;
+      if (q >= SQS) begin
+        fail($sformatf("head for SQ %0d never granted", q));
+      end else begin
+        while (grant_order[q].size() > 0 && !found) begin
+          int serial;
+          serial = grant_order[q].pop_front();
+          if (!serial_complete[serial]) begin
+            fail($sformatf(
+                 "SQ %0d head %0d passes fetch %0d still outstanding", q, sq_head.head, serial));
+            found = 1'b1;
+          end else if (serial_head[serial] == int'(sq_head.head)) begin
+            found = 1'b1;
+          end
+        end
+        if (!found) fail($sformatf("SQ %0d head %0d matches no fetch", q, sq_head.head));
+      end
+    end
+  endtask
+
+  task automatic observe_ar();
+    if (ar_valid && ar_ready) begin
+      int f;
+      f = -1;
+      for (int i = 0; i < fetches.size(); i++) begin
+        if (fetches[i].tag < 0) begin
+          f = i;
+          break;
+        end
+      end
+      if (f < 0) begin
+        fail("read request without a grant");
+      end else begin
+        fetch_t item;
+        int tag;
+        item = fetches[f];
+        tag  = int'(ar.id) - int'(SX_ID_SQE);
+        if (tag < 0 || tag >= TAGS) fail($sformatf("read ID %0d outside the SQE class", ar.id));
+        foreach (reads[i]) begin
+          if (reads[i].tag == tag) fail($sformatf("tag %0d issued twice", tag));
+        end
+        if (longint'(ar.addr) != item.addr) fail("read address differs from the grant");
+        if (int'(ar.len) != item.count * BEATS - 1) fail("read length wrong");
+        if (int'(ar.size) != $clog2(SX_DW / 8)) fail("read size wrong");
+        if (ar.burst != 2'b01) fail("read burst not INCR");
+        fetches[f].tag = tag;
+        item.tag = tag;
+        item.ready_at = cycle + 4 + $urandom_range(200);
+        item.held = hold_next;
+        if (hold_next) held_serial = item.serial;
+        hold_next = 1'b0;
+        reads.push_back(item);
+      end
+    end
+  endtask
+
+  // DRIVE
+  // A grant offered at a falling edge is taken at the next rising edge when
+  // grant_ready is high at the falling edge.
+  task automatic take_grant();
+    if (grant_valid && grant_ready) begin
+      fetch_t item;
+      item.serial = next_serial++;
+      item.sqid = int'(grant.sqid);
+      item.index = int'(grant.index);
+      item.count = int'(grant.count);
+      item.addr = longint'(grant.addr);
+      item.tag = -1;
+      item.beats_sent = 0;
+      item.complete = 1'b0;
+      item.error = ($urandom_range(999) < error_permille);
+      fetches.push_back(item);
+      grant_order[item.sqid].push_back(item.serial);
+      serial_complete[item.serial] = 1'b0;
+      serial_head[item.serial] = (item.index + item.count) % 4096;
+      tags_out++;
+      slots_left -= item.count;
+      grants_done++;
+      grant_taken = 1'b1;
+    end
+  endtask
+
+  task automatic offer_grant(input int q, input int index, input int count);
+    grant_valid = 1'b1;
+    grant.sqid  = SX_QID_W'(q);
+    grant.index = SX_QIDX_W'(index);
+    grant.count = 4'(count);
+    grant.addr  = SX_HADDR_W'(64'h1_2345_6000 + longint'(q) * 64'h10_0000 + longint'(index) * 64);
+    sq_fetch[q] = (index + count) % sq_entries[q];
+  endtask
+
+  task automatic drive_grant();
+    if (grant_taken) begin
+      grant_valid = 1'b0;
+      grant_taken = 1'b0;
+    end
+
+    if (!grant_valid && tags_out < TAGS && $urandom_range(99) < grant_percent) begin
+      int q;
+      int room;
+      int count;
+      q = $urandom_range(SQS - 1);
+      room = sq_entries[q] - sq_fetch[q];
+      if (64 - (sq_fetch[q] % 64) < room) room = 64 - (sq_fetch[q] % 64);
+      if (room > 8) room = 8;
+      count = 1 + $urandom_range(room - 1);
+      if (count <= slots_left) offer_grant(q, sq_fetch[q], count);
+    end
+    take_grant();
+  endtask
+
+  task automatic drive_beat();
+    int candidates[$];
+    r_valid = 1'b0;
+    for (int i = 0; i < reads.size(); i++) begin
+      if (reads[i].ready_at <= cycle && !reads[i].held) candidates.push_back(i);
+    end
+    if (candidates.size() > max_interleave) max_interleave = candidates.size();
+    if (candidates.size() > 0 && $urandom_range(99) < beat_percent) begin
+      int i;
+      beat_t exp;
+      int total;
+      i = candidates[$urandom_range(candidates.size()-1)];
+      total = reads[i].count * BEATS;
+      exp.serial = reads[i].serial;
+      exp.sqid = reads[i].sqid;
+      exp.tag = reads[i].tag;
+      exp.beat = reads[i].beats_sent;
+      exp.error = reads[i].error && ($urandom_range(1) == 0 || exp.beat == total - 1);
+      exp.last = (exp.beat == total - 1);
+      for (int w = 0; w < SX_DW / 32; w++) exp.data[w*32+:32] = $urandom();
+      if (exp.error && serial_errors[exp.serial] == 0) begin
+        expected_ev_qid.push_back(exp.sqid);
+        expected_ev_info.push_back(reads[i].index);
+      end
+      if (exp.error) serial_errors[exp.serial]++;
+      r_valid = 1'b1;
+      r.id = SX_HOST_ID_W'(int'(SX_ID_SQE) + exp.tag);
+      r.data = exp.data;
+      r.resp = exp.error ? 2'b10 : 2'b00;
+      r.last = exp.last;
+      expected_beat.push_back(exp);
+      reads[i].beats_sent++;
+      if (exp.last) begin
+        serial_complete[exp.serial] = 1'b1;
+        reads.delete(i);
+      end
+    end
+  endtask
+
+  task automatic drive_returns();
+    cpl_free_valid = 1'b0;
+    drop_valid = 1'b0;
+    pushed_last = 0;
+    for (int k = 0; k < 2; k++) begin
+      int pick;
+      pick = -1;
+      for (int i = 0; i < returns_due.size(); i++) begin
+        if (returns_time[i] <= cycle) begin
+          pick = i;
+          break;
+        end
+      end
+      if (pick >= 0 && $urandom_range(3) != 0) begin
+        int s;
+        s = returns_due[pick];
+        returns_due.delete(pick);
+        returns_time.delete(pick);
+        slot_owner[s] = -1;
+        pushed_last++;
+        if (k == 0) begin
+          cpl_free_valid = 1'b1;
+          cpl_free = SX_SLOT_W'(s);
+        end else begin
+          drop_valid = 1'b1;
+          drop = SX_SLOT_W'(s);
+        end
+      end
+    end
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", WATCHDOG_CYCLES);
+    ctl.clear = 1'b0;
+    observe_outputs();
+    ar_ready = ($urandom_range(99) < ar_ready_percent);
+    observe_ar();
+    drive_grant();
+    drive_beat();
+    drive_returns();
+  endtask
+
+  function automatic int unissued();
+    int count;
+    count = 0;
+    foreach (fetches[i]) begin
+      if (fetches[i].tag < 0) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic drain(input string phase);
+    int budget;
+    budget = 20000;
+    grant_percent = 0;
+    beat_percent = 100;
+    ar_ready_percent = 100;
+    while (budget > 0 && (grant_valid || unissued() > 0 || reads.size() > 0 ||
+                          returns_due.size() > 0 || expected_beat.size() > 0 || !idle ||
+                          tags_out != 0)) begin
+      step();
+      budget--;
+    end
+    repeat (4) step();
+    if (budget == 0) fail($sformatf("%s: no progress", phase));
+    if (slots_left != SLOTS) fail($sformatf("%s: %0d slots accounted free", phase, slots_left));
+    for (int q = 0; q < SQS; q++) begin
+      foreach (grant_order[q][i]) begin
+        fail($sformatf("%s: SQ %0d fetch %0d never retired", phase, q, grant_order[q][i]));
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_owner[s] != -1) fail($sformatf("%s: slot %0d never returned", phase, s));
+    end
+    fetches.delete();
+  endtask
+
+  initial begin
+    ctl = '0;
+    grant_valid = 1'b0;
+    grant = '0;
+    ar_ready = 1'b0;
+    r_valid = 1'b0;
+    r = '0;
+    cpl_free_valid = 1'b0;
+    cpl_free = '0;
+    drop_valid = 1'b0;
+    drop = '0;
+    cycle = 0;
+    errors = 0;
+    next_serial = 0;
+    tags_out = 0;
+    slots_left = SLOTS;
+    pushed_last = 0;
+    hold_next = 1'b0;
+    grant_taken = 1'b0;
+    held_serial = -1;
+    max_interleave = 0;
+    error_permille = 0;
+    foreach (slot_owner[s]) slot_owner[s] = -1;
+    sq_entries = '{16, 100, 4096, 64, 2};
+    foreach (sq_fetch[q]) sq_fetch[q] = 0;
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    ctl.run = 1'b1;
+
+    // SQ 0 wraps while its fetch of entries 12 to 15 is held back, so the
+    // fetch at index 0 completes first and both must retire in order.
+    grant_percent = 0;
+    beat_percent = 100;
+    ar_ready_percent = 100;
+    step();
+    hold_next = 1'b1;
+    offer_grant(0, 12, 4);
+    take_grant();
+    repeat (3) step();
+    offer_grant(0, 0, 3);
+    take_grant();
+    repeat (300) step();
+    if (grant_order[0].size() != 2) fail("wrapped fetch retired before the older one");
+    foreach (reads[i]) reads[i].held = 1'b0;
+    drain("wrap");
+    $display("wrap: %0d heads reported", heads_seen);
+
+    // Random traffic, then with fetch errors and slow read acceptance
+    for (int phase = 0; phase < 3; phase++) begin
+      error_permille = (phase == 1) ? 80 : 0;
+      for (int i = 0; i < RANDOM_CYCLES; i++) begin
+        grant_percent = (i % 2000 < 1000) ? 90 : 20;
+        beat_percent = (i % 3000 < 1500) ? 90 : 50;
+        ar_ready_percent = (phase == 2) ? 30 : 90;
+        step();
+      end
+      drain($sformatf("random phase %0d", phase));
+      $display("random phase %0d: %0d grants, %0d beats, %0d heads, %0d reads ready at once",
+               phase, grants_done, beats_seen, heads_seen, max_interleave);
+    end
+
+    // Clear at rest, then the free list starts over.
+    step();
+    ctl.clear = 1'b1;
+    step();
+    grant_percent = 90;
+    beat_percent  = 90;
+    repeat (2000) step();
+    drain("after clear");
+
+    if (errors == 0) begin
+      $display("%0d grants, %0d beats, %0d heads checked", grants_done, beats_seen, heads_seen);
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

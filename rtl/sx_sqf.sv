@@ -1,0 +1,433 @@
+// Batched SQE fetch with out-of-order returns, slot binding and in-order head retirement.
+module sx_sqf
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t CFG = SX_CFG
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input sx_ctl_t ctl_i,
+
+    // fetch grants
+    input  logic      grant_valid_i,
+    output logic      grant_ready_o,
+    input  sx_grant_t grant_i,
+
+    // host reads
+    output logic        ar_valid_o,
+    input  logic        ar_ready_i,
+    output sx_host_ax_t ar_o,
+    input  logic        r_valid_i,
+    input  sx_host_r_t  r_i,
+
+    // entries to the parser
+    output logic         sqe_valid_o,
+    output sx_sqe_beat_t sqe_o,
+
+    // returns to sx_arb
+    output logic        tag_free_o,
+    output logic        sq_head_valid_o,
+    output sx_sq_head_t sq_head_o,
+
+    // slots coming back
+    input  logic                 cpl_free_valid_i,
+    input  logic [SX_SLOT_W-1:0] cpl_free_i,
+    input  logic                 drop_valid_i,
+    input  logic [SX_SLOT_W-1:0] drop_i,
+    output logic [          1:0] slot_free_o,
+
+    output logic      ev_valid_o,
+    output sx_event_t ev_o,
+    output logic      idle_o
+);
+
+  localparam int unsigned TAGS = CFG.fetch_tags;
+  localparam int unsigned TAG_W = SX_TAG_W;
+  localparam int unsigned SLOTS = CFG.slots;
+  localparam int unsigned SLOT_W = SX_SLOT_W;
+  localparam int unsigned BEATS = SX_SQE_BEATS;
+  localparam int unsigned BEAT_W = SX_SQE_BEAT_W;
+  localparam int unsigned FETCH_BEAT_W = $clog2(8 * BEATS);
+  localparam int unsigned ORDER_DEPTH = 2 * TAGS;
+  localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);
+  localparam int unsigned IDX_W = SX_QIDX_W;
+  localparam int unsigned QID_W = SX_QID_W;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [2:0] BEAT_SIZE = 3'($clog2(SX_DW / 8));
+  localparam logic [SLOT_W:0] SLOTS_ALL = (SLOT_W + 1)'(SLOTS);
+  localparam logic [ORDER_W:0] ORDER_FULL = (ORDER_W + 1)'(ORDER_DEPTH);
+
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [FETCH_BEAT_W-1:0] fetch_beat_t;
+  typedef logic [ORDER_W-1:0] order_t;
+
+  // TAG STATE
+  logic        [       TAGS-1:0] tag_busy_q;
+  logic        [      QID_W-1:0] tag_sqid_q    [       TAGS];
+  logic        [      IDX_W-1:0] tag_index_q   [       TAGS];
+  fetch_beat_t                   tag_beat_q    [       TAGS];  // next beat of the fetch
+  fetch_beat_t                   tag_last_q    [       TAGS];
+  slot_t                         tag_slot_q    [       TAGS];  // slot of the entry in progress
+  logic        [       TAGS-1:0] tag_error_q;
+  order_t                        tag_order_q   [       TAGS];
+
+  // GRANT ORDER QUEUE
+  // Entries hold the head each fetch retires to. A tag returns as soon as
+  // its last beat is in, so the queue is twice the tag count and grants wait
+  // only if one slow fetch holds back that many younger ones.
+  logic        [      QID_W-1:0] order_sqid_q  [ORDER_DEPTH];
+  logic        [      IDX_W-1:0] order_head_q  [ORDER_DEPTH];
+  logic        [ORDER_DEPTH-1:0] order_done_q;
+  order_t                        order_wptr_q;
+  order_t                        order_rptr_q;
+  logic        [      ORDER_W:0] order_count_q;
+
+  // FREE SLOT LIST
+  // Slots never handed out since reset come from a counter, so no reset
+  // sweep fills the list. Returned slots queue behind them.
+  logic        [       SLOT_W:0] fresh_q;
+  slot_t                         list_q        [      SLOTS];
+  slot_t                         list_wptr_q;
+  slot_t                         list_rptr_q;
+  logic        [       SLOT_W:0] list_count_q;
+
+  // TAG ALLOCATION
+  tag_t                          free_tag;
+  logic                          tag_available;
+  logic                          ar_in_ready;
+  logic                          accept;
+
+  always_comb begin
+    free_tag = '0;
+    for (int t = int'(TAGS) - 1; t >= 0; t--) begin
+      if (!tag_busy_q[t]) begin
+        free_tag = tag_t'(t);
+      end
+    end
+  end
+
+  assign tag_available = !(&tag_busy_q);
+  assign grant_ready_o = tag_available && ar_in_ready && (order_count_q != ORDER_FULL) &&
+      !ctl_i.clear;
+  assign accept = grant_valid_i && grant_ready_o;
+
+  // READ REQUEST
+  sx_host_ax_t ar_new;
+  logic ar_out_valid;
+  logic [1:0] ar_count;
+
+  always_comb begin
+    ar_new = '0;
+    ar_new.id = SX_ID_SQE + SX_HOST_ID_W'(free_tag);
+    ar_new.addr = SX_HOST_ADDR_W'(grant_i.addr);
+    ar_new.len = 8'(32'(grant_i.count) * BEATS - 1);
+    ar_new.size = BEAT_SIZE;
+    ar_new.burst = BURST_INCR;
+  end
+
+  sx_fifo #(
+      .T    (sx_host_ax_t),
+      .DEPTH(2)
+  ) u_ar_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (ctl_i.clear),
+      .in_valid_i (accept),
+      .in_ready_o (ar_in_ready),
+      .in_data_i  (ar_new),
+      .out_valid_o(ar_out_valid),
+      .out_ready_i(ar_ready_i),
+      .out_data_o (ar_o),
+      .count_o    (ar_count)
+  );
+
+  assign ar_valid_o = ar_out_valid;
+
+  // BEAT DECODE
+  tag_t beat_tag;
+  fetch_beat_t beat_number;
+  logic entry_first;
+  logic fetch_last;
+  logic beat_error;
+  logic first_error;
+  slot_t free_head;
+  slot_t beat_slot;
+  logic slot_pop;
+  logic pop_fresh;
+
+  assign beat_tag = tag_t'(r_i.id - SX_ID_SQE);
+  assign beat_number = tag_beat_q[beat_tag];
+  assign entry_first = (beat_number[BEAT_W-1:0] == '0);
+  assign fetch_last = (beat_number == tag_last_q[beat_tag]);
+  assign beat_error = (r_i.resp != RESP_OKAY);
+  assign first_error = r_valid_i && beat_error && !tag_error_q[beat_tag];
+
+  assign pop_fresh = (fresh_q != SLOTS_ALL);
+  assign free_head = pop_fresh ? fresh_q[SLOT_W-1:0] : list_q[list_rptr_q];
+  assign beat_slot = entry_first ? free_head : tag_slot_q[beat_tag];
+  assign slot_pop = r_valid_i && entry_first;
+
+  // TAG TABLE UPDATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_busy_q  <= '0;
+      tag_error_q <= '0;
+      for (int t = 0; t < int'(TAGS); t++) begin
+        tag_sqid_q[t]  <= '0;
+        tag_index_q[t] <= '0;
+        tag_beat_q[t]  <= '0;
+        tag_last_q[t]  <= '0;
+        tag_slot_q[t]  <= '0;
+        tag_order_q[t] <= '0;
+      end
+    end else if (ctl_i.clear) begin
+      tag_busy_q  <= '0;
+      tag_error_q <= '0;
+    end else begin
+      if (r_valid_i) begin
+        tag_beat_q[beat_tag] <= beat_number + 1'b1;
+        if (entry_first) begin
+          tag_slot_q[beat_tag] <= free_head;
+        end
+        if (beat_error) begin
+          tag_error_q[beat_tag] <= 1'b1;
+        end
+        if (fetch_last) begin
+          tag_busy_q[beat_tag] <= 1'b0;
+        end
+      end
+
+      // A tag returned this cycle is still busy in the flops, so the
+      // allocation never picks it.
+      if (accept) begin
+        tag_busy_q[free_tag]  <= 1'b1;
+        tag_error_q[free_tag] <= 1'b0;
+        tag_sqid_q[free_tag]  <= grant_i.sqid;
+        tag_index_q[free_tag] <= grant_i.index;
+        tag_beat_q[free_tag]  <= '0;
+        tag_last_q[free_tag]  <= fetch_beat_t'(32'(grant_i.count) * BEATS - 1);
+        tag_order_q[free_tag] <= order_wptr_q;
+      end
+    end
+  end
+
+  // HEAD RETIREMENT
+  logic retire;
+
+  assign retire = (order_count_q != '0) && order_done_q[order_rptr_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_done_q  <= '0;
+      order_wptr_q  <= '0;
+      order_rptr_q  <= '0;
+      order_count_q <= '0;
+      for (int e = 0; e < int'(ORDER_DEPTH); e++) begin
+        order_sqid_q[e] <= '0;
+        order_head_q[e] <= '0;
+      end
+    end else if (ctl_i.clear) begin
+      order_done_q  <= '0;
+      order_wptr_q  <= '0;
+      order_rptr_q  <= '0;
+      order_count_q <= '0;
+    end else begin
+      if (r_valid_i && fetch_last) begin
+        order_done_q[tag_order_q[beat_tag]] <= 1'b1;
+      end
+
+      if (retire) begin
+        order_done_q[order_rptr_q] <= 1'b0;
+        order_rptr_q <= order_rptr_q + 1'b1;
+      end
+
+      // sx_arb turns a head equal to the ring size into 0, because it owns
+      // the size.
+      if (accept) begin
+        order_done_q[order_wptr_q] <= 1'b0;
+        order_sqid_q[order_wptr_q] <= grant_i.sqid;
+        order_head_q[order_wptr_q] <= grant_i.index + IDX_W'(grant_i.count);
+        order_wptr_q <= order_wptr_q + 1'b1;
+      end
+
+      order_count_q <= order_count_q + (ORDER_W + 1)'(accept) - (ORDER_W + 1)'(retire);
+    end
+  end
+
+  // FREE SLOT LIST UPDATE
+  logic push_cpl;
+  logic push_drop;
+  logic [1:0] push_count;
+  slot_t drop_wptr;
+
+  assign push_cpl   = cpl_free_valid_i;
+  assign push_drop  = drop_valid_i;
+  assign push_count = 2'(push_cpl) + 2'(push_drop);
+  assign drop_wptr  = push_cpl ? list_wptr_q + 1'b1 : list_wptr_q;
+
+  always_ff @(posedge clk) begin
+    if (push_cpl) begin
+      list_q[list_wptr_q] <= cpl_free_i;
+    end
+    if (push_drop) begin
+      list_q[drop_wptr] <= drop_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '0;
+      list_wptr_q <= '0;
+      list_rptr_q <= '0;
+      list_count_q <= '0;
+    end else if (ctl_i.clear) begin
+      fresh_q <= '0;
+      list_wptr_q <= '0;
+      list_rptr_q <= '0;
+      list_count_q <= '0;
+    end else begin
+      if (slot_pop && pop_fresh) begin
+        fresh_q <= fresh_q + 1'b1;
+      end
+      if (slot_pop && !pop_fresh) begin
+        list_rptr_q <= list_rptr_q + 1'b1;
+      end
+      list_wptr_q <= list_wptr_q + slot_t'(push_count);
+      list_count_q <= list_count_q + (SLOT_W + 1)'(push_count) -
+          (SLOT_W + 1)'(slot_pop && !pop_fresh);
+    end
+  end
+
+  // OUTPUT REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sqe_valid_o <= 1'b0;
+      sqe_o <= '0;
+      tag_free_o <= 1'b0;
+      sq_head_valid_o <= 1'b0;
+      sq_head_o <= '0;
+      slot_free_o <= '0;
+      ev_valid_o <= 1'b0;
+      ev_o <= '0;
+    end else begin
+      sqe_valid_o <= r_valid_i;
+      if (r_valid_i) begin
+        sqe_o.data  <= r_i.data;
+        sqe_o.sqid  <= tag_sqid_q[beat_tag];
+        sqe_o.tag   <= beat_tag;
+        sqe_o.slot  <= beat_slot;
+        sqe_o.beat  <= beat_number[BEAT_W-1:0];
+        sqe_o.error <= beat_error;
+      end
+
+      tag_free_o <= r_valid_i && fetch_last && !ctl_i.clear;
+
+      sq_head_valid_o <= retire && !ctl_i.clear;
+      if (retire) begin
+        sq_head_o.sqid <= order_sqid_q[order_rptr_q];
+        sq_head_o.head <= order_head_q[order_rptr_q];
+      end
+
+      slot_free_o <= push_count;
+
+      ev_valid_o  <= first_error;
+      if (first_error) begin
+        ev_o.code <= SX_EV_SQE_FETCH;
+        ev_o.qid  <= tag_sqid_q[beat_tag];
+        ev_o.info <= 16'(tag_index_q[beat_tag]);
+      end
+    end
+  end
+
+  assign idle_o = !(|tag_busy_q) && (order_count_q == '0) && !ar_out_valid;
+
+  // Response fields this unit does not act on
+  logic unused_inputs;
+  assign unused_inputs = ^{ctl_i.start, ctl_i.run, ctl_i.drain, r_i.last, ar_count};
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  initial begin
+    assert (BEATS >= 2 && SLOTS == 2 ** SLOT_W && TAGS == 2 ** TAG_W)
+    else $fatal(1, "sx_sqf: entry beats, slot and tag counts must be powers of two");
+  end
+
+  // Simulation bitmap of the slots on the free list
+  logic [SLOTS-1:0] slot_free_sim;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_free_sim <= '1;
+    end else if (ctl_i.clear) begin
+      slot_free_sim <= '1;
+    end else begin
+      if (slot_pop) begin
+        slot_free_sim[beat_slot] <= 1'b0;
+      end
+      if (push_cpl) begin
+        slot_free_sim[cpl_free_i] <= 1'b1;
+      end
+      if (push_drop) begin
+        slot_free_sim[drop_i] <= 1'b1;
+      end
+    end
+  end
+
+  a_pop_from_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_pop |-> pop_fresh || list_count_q != '0);
+
+  a_popped_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_pop |-> slot_free_sim[beat_slot]);
+
+  a_cpl_push_once :
+  assert property (@(posedge clk) disable iff (!rst_n) push_cpl |-> !slot_free_sim[cpl_free_i]);
+
+  a_drop_push_once :
+  assert property (@(posedge clk) disable iff (!rst_n) push_drop |-> !slot_free_sim[drop_i]);
+
+  a_pushes_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_cpl && push_drop |-> cpl_free_i != drop_i);
+
+  a_list_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (SLOT_W + 2)'(list_count_q) + (SLOT_W + 2)'(SLOTS_ALL - fresh_q) <= (SLOT_W + 2)'(SLOTS));
+
+  a_grant_with_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid_i |-> tag_available);
+
+  a_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !tag_busy_q[free_tag]);
+
+  a_grant_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid_i |-> grant_i.count >= 4'd1 && grant_i.count <= 4'd8);
+
+  a_beat_id_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid_i |-> r_i.id >= SX_ID_SQE && 32'(r_i.id) < 32'(SX_ID_SQE) + TAGS);
+
+  a_beat_tag_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> tag_busy_q[beat_tag]);
+
+  a_beat_last_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> r_i.last == fetch_last);
+
+  a_every_beat_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |=> sqe_valid_o);
+
+  a_order_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) order_count_q <= ORDER_FULL);
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid_o && !ar_ready_i && !ctl_i.clear |=> ar_valid_o && $stable(
+      ar_o
+  ));
+`endif
+
+endmodule
