@@ -492,6 +492,8 @@ module sx_dma
       answer_status = direct_st_q[answer_idx];
     end else if (aborted_q[answer_idx]) begin
       answer_status = SX_XFER_ABORTED;
+    end else if (ptr_err_q[answer_idx] && (ptr_kind_q[answer_idx] == SX_SERR_DATA)) begin
+      answer_status = SX_XFER_HOST_ERR;  // host error on a list read
     end else if (ptr_err_q[answer_idx]) begin
       answer_status = SX_XFER_PTR_ERR;
     end else if (host_err_q[answer_idx]) begin
