@@ -1,0 +1,226 @@
+Protocol models
+===============
+
+We model-check the NVMe queue protocol and the ``sx_cpl`` completion pipeline in
+Murphi before their RTL is written. Both models live in ``dv/model`` and run with
+``make -C dv/model`` (called by ``make model``), which installs the ``rumur`` package
+if it is missing, generates each verifier with two threads, compiles it with
+``cc -O2 -mcx16`` and fails unless every model reports no error. Outputs go to
+``build/model``. The models are not part of CI.
+
+Queue model
+-----------
+
+``sx_queue.m`` is a message-level model of the controller and a host driver at the
+smallest size at which requests collide: two I/O SQs of three entries on one CQ of
+three entries.
+
+The controller side follows the architecture:
+
+- ``sx_arb`` keeps the SQ tail, fetch pointer and head, the free-slot count, the
+  fetch tags and the CQ credit, and checks and updates them with the fetch pointer
+  in one step. The batch is the smallest of the entries up to the tail, the entries
+  up to the ring end, the batch limit, the free slots and the credit.
+- Fetch returns arrive one SQE at a time and in any order between tags. A slot is
+  bound from the free list when its SQE arrives, and the SQ head retires in fetch
+  order.
+- The FTL holds each slot until its single data write has been accepted, then
+  completes in any order. Completions go to the CQ pending list.
+- ``sx_cpl`` builds the CQE at the tail with the phase and the retired SQ head,
+  advances the tail, inverts the phase on wrap and frees the slot.
+- ``sx_regs`` grants a firing vector or sets its PBA bit in one step, and an unmask
+  with the PBA bit set grants at once.
+- Delete I/O SQ and CC.EN clear may arrive at any point.
+
+The host writes SQEs, rings SQ tail doorbells, consumes CQEs by phase, rings CQ head
+doorbells, masks and unmasks the vector, deletes an SQ and clears and sets CC.EN.
+Same-ID posted writes land in issue order, so a write reaches host memory when it is
+issued. A later landing only looks like a slower host.
+
+The host checks every CQE it consumes: the CID is outstanding, a successful command
+has its data in memory, the SQ head lies within the submitted entries, and an entry
+is never overwritten before it is consumed. A fetch that reads an entry the host has
+already reused is an error, which is the data-level form of "the SQ head never passes
+an unfetched entry". A write that reaches the host after CSTS.RDY has read 0 is an
+error. The invariants are:
+
+- each slot has exactly one owner (free list, FTL or pending list);
+- the free-slot count plus the slots reserved by fetches equals the free list;
+- CQ credit plus the commands fetched plus the CQEs posted and not yet freed by a
+  head doorbell equals the CQ size less one;
+- the SQ head is never past the start of an outstanding fetch;
+- a PBA bit is set only on a masked vector, and every issued CQE has a grant or a
+  PBA bit.
+
+A liveness property requires that from every state the controller can return to
+idle with every command of a live SQ completed.
+
+Pipeline model
+--------------
+
+``sx_cpl_pipe.m`` is a cycle-level model of the ``sx_cpl`` pending lists with two CQs
+of three entries and three slots. Each step is one clock edge:
+
+- a head, a tail, a non-empty bit and a busy bit per CQ in flops, and a link per slot
+  in a RAM whose read address is registered and whose data is used in the next cycle;
+- one append per cycle, to an empty list (writes head and tail) or to the tail (writes
+  the link of the old tail);
+- a round-robin pick among CQs that are non-empty and not busy, a pop when the output
+  is ready, the CQE written at the tail with the phase, and the slot freed;
+- a pop of a single-entry list clears the list, and a pop of a longer list starts a
+  link read and marks the CQ busy until the read data becomes the head;
+- CQ head doorbells return credit to ``sx_arb``, which grants a slot to a CQ only
+  against its credit.
+
+The model contains exactly the stalls and bypasses of the plan: the CQ leaves the
+pick while its link read is in flight, an append to a list whose only entry is being
+popped writes the head, and a link read that meets an append to the same slot takes
+the appended value. When a read and a write meet on one address the RAM returns the
+old word.
+
+A reference list per CQ records the append order. Every pop must match its head,
+and the linked list read from the flops and the RAM must equal it after every cycle.
+The model also checks slot ownership, credit, that no pop finds an empty list, that
+no CQE overwrites an unconsumed entry, and that a CQ with waiting slots is passed over
+in at most two cycles in which the output is ready. A liveness property requires that
+every list can drain.
+
+Results
+-------
+
+Measured with ``make -C dv/model`` on two threads:
+
+============== ======= ========== =========== ==========
+model          result  states     rules fired time (s)
+============== ======= ========== =========== ==========
+sx_queue       pass    3,902,652  17,456,904  133
+sx_cpl_pipe    pass    36,936     203,760     3
+============== ======= ========== =========== ==========
+
+Rumur's deadlock detection cannot fire in either model, because some rule (mask and
+CC.EN in the queue model, an idle clock in the pipeline model) is always enabled.
+Progress is checked by the liveness properties and, in the pipeline, by the wait
+bound.
+
+Sizes and what is left out
+--------------------------
+
+=============================== ====================== =================
+parameter                       sx_queue               sx_cpl_pipe
+=============================== ====================== =================
+I/O SQs                         2 of 3 entries         not modelled
+CQs                             1 of 3 entries         2 of 3 entries
+command slots                   2                      3
+fetch tags, batch limit         2, 2                   not modelled
+commands outstanding per SQ     2 on SQ 0, 1 on SQ 1   limited by credit
+MSI-X vectors                   1                      not modelled
+=============================== ====================== =================
+
+The queue model was cut down to stay within five minutes. It leaves out:
+
+- a third slot: with one CQ of three entries at most two commands hold slots, and a
+  run with three slots gave the same 3,902,652 states in 209 s, so the free-slot term
+  of the batch is never the smallest one here;
+- local parse errors (they use the same append path as an FTL completion and are an
+  append source in the pipeline model);
+- the admin queue itself: Delete I/O SQ reaches ``sx_adm`` directly and its
+  completion goes straight to host memory;
+- SQ re-creation other than through a CC.EN cycle, Delete I/O CQ, Abort, normal
+  shutdown, FLR and bus master enable;
+- coalescing, the function mask and more than one vector;
+- the 4 KiB, MRRS and arbitration-burst terms of the batch, and SQ doorbells with
+  bad values;
+- the host write stream as a queue, as explained above.
+
+The pipeline model leaves out the CQE build after the pop (command-table read and
+write mux), the CQID lookup ahead of the append port, and coalescing.
+
+Decisions
+---------
+
+The architecture left these points open. The models assume them, and they should
+become rules of the interface specification:
+
+1. A fetch tag returns to ``sx_arb`` when its entries retire into the SQ head, not at
+   its last beat, because the tag record holds the retirement order.
+2. The SQ head field of a CQE is the retired head when the CQE is built.
+3. A CQ head doorbell is valid when it lies between the last valid head and the CQ
+   tail, both included. It returns the entries between the old and the new head as
+   credit.
+4. ``sx_irq`` learns of a CQE when the host write mux accepts the CQE write, never when
+   it is built. A fire request or grant that meets one not yet issued merges into it,
+   and one MSI-X write is sent.
+5. The per-SQ outstanding count rises by the batch at grant and falls when the CQE
+   write is accepted. Delete I/O SQ completes only when it is zero.
+6. Once Delete I/O SQ has started, a transfer request for that SQ is answered as
+   aborted and sets the slot status to Command Aborted due to SQ Deletion, sticky over
+   the FTL's status. A data write already accepted by the mux is not recalled, and a
+   command already on a pending list keeps its status. An SQE of the SQ that arrives
+   afterwards completes locally with the abort status.
+7. In a CC.EN drain, ``sx_cpl`` keeps popping its lists and frees each slot with no
+   CQE. A built CQE not yet accepted, a fire request and a granted MSI-X are dropped.
+   The PBA bit is cleared at the end of the drain and the vector mask is kept,
+   because it is PCI function state.
+8. CSTS.RDY falls only when every fetch tag has returned, every slot is on the free
+   list and the free-slot count equals the number of slots.
+9. ``sx_cpl`` has one append port per cycle. FTL completions and local error
+   completions are serialised ahead of it.
+10. The pick, the pop decision and the link-read address fall in one cycle, and the
+    link write of an append falls in the same cycle as its tail update.
+11. A CQ whose link read is in flight stays out of the pick in the cycle the read data
+    returns as well, so one CQ posts at most one CQE every two cycles.
+12. A pop waits only for the output to be ready and for rule 11. There is no other
+    stall.
+13. With two CQs, a CQ with waiting slots is passed over in at most two cycles in
+    which the output is ready. A bound of one fails.
+
+Note on rule 10: with this timing a link read never meets an append to the same
+slot, and a copy of the model that raises an error in that forward found no error.
+The forward is needed only if the RTL registers the link write a cycle after the tail
+update, so it can be kept as insurance or left out.
+
+Counterexamples
+---------------
+
+The models found no fault in the plan as written. Each rule above that the plan left
+open was checked by changing it on a copy of the model (deliberate test faults, not
+part of the committed models), and each change gave a counterexample. These are the
+scenarios, and each is written as a top-level test case in ``dv/tests/cases``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case file
+     - fault on the copy and what went wrong
+     - rule
+   * - ``model_msix_after_cqe.txt``
+     - ``sx_irq`` told at CQE build: the MSI-X write was issued while the CQE waited
+       at the mux
+     - 4
+   * - ``model_delete_sq_order.txt``
+     - outstanding count taken off at build: the delete completed, then a CQE of the
+       deleted SQ landed
+     - 5
+   * - ``model_delete_sq_aborted_transfer.txt``
+     - abort does not set the slot status: a success CQE reached the host with no data
+     - 6
+   * - ``model_sq_head_in_order.txt``
+     - head advanced by any finished tag: a fetch read an entry the host had already
+       reused
+     - 1, 2
+   * - ``model_drain_waits_for_slots.txt``
+     - RDY falls without waiting for slots: the free-slot count was short at the end of
+       the drain
+     - 8
+   * - ``model_cpl_pop_link_read.txt``
+     - busy CQ left in the pick: its stale head was popped again, out of append
+       order. Append to a popping single-entry list sent to the link RAM: the linked
+       list no longer matched the append order
+     - DR-02
+
+Further faults applied to copies of the queue model were all caught: no credit taken
+at grant, no grant on unmask with the PBA bit set, and no outstanding count taken off
+at CQE issue. With the accounting invariants removed, a missing credit charge showed
+up as a credit overflow and an out-of-order head as a reused SQE. One fault was not
+caught and is equivalent: sending an SQE of a deleting SQ to the FTL instead of
+completing it locally still ends in an abort CQE through rule 6.

@@ -1,0 +1,810 @@
+-- CONFIGURATION
+
+const
+  SQ_COUNT: 2;
+  SQ_SIZE: 3;
+  CQ_SIZE: 3;
+  SLOT_COUNT: 2;
+  TAG_COUNT: 2;
+  BATCH_MAX: 2;
+  CID_COUNT: 2;
+
+-- TYPES
+
+type
+  sq_t: 0..SQ_COUNT-1;
+  sq_index_t: 0..SQ_SIZE-1;
+  sq_count_t: 0..SQ_SIZE;
+  cq_index_t: 0..CQ_SIZE-1;
+  cq_count_t: 0..CQ_SIZE;
+  slot_t: scalarset(SLOT_COUNT);
+  slot_count_t: 0..SLOT_COUNT;
+  list_index_t: 0..SLOT_COUNT-1;
+  tag_t: scalarset(TAG_COUNT);
+  batch_t: 0..BATCH_MAX;
+  cid_t: 0..CID_COUNT-1;
+
+  status_t: enum {ST_SUCCESS, ST_ABORTED};
+  ftl_state_t: enum {FTL_NONE, FTL_BUSY, FTL_DONE};
+  ctrl_mode_t: enum {CTRL_READY, CTRL_DRAIN, CTRL_OFF};
+  host_mode_t: enum {HOST_RUN, HOST_WAIT, HOST_OFF};
+
+  slot_state_t: record
+    sq: sq_t;
+    cid: cid_t;
+    status: status_t;
+  end;
+
+  tag_state_t: record
+    busy: boolean;
+    sq: sq_t;
+    start: sq_index_t;
+    count: batch_t;
+    arrived: batch_t;
+  end;
+
+  sq_state_t: record
+    valid: boolean;
+    deleting: boolean;
+    tail: sq_index_t;
+    fetch: sq_index_t;
+    head: sq_index_t;
+    outstanding: cq_count_t;  -- fetched, CQE not yet issued
+  end;
+
+  cqe_t: record
+    sq: sq_t;
+    cid: cid_t;
+    status: status_t;
+    sqhd: sq_index_t;
+    phase: boolean;
+  end;
+
+  host_sq_t: record
+    write_tail: sq_index_t;
+    known_head: sq_index_t;
+    ring: array[sq_index_t] of cid_t;
+    busy: array[cid_t] of boolean;
+    data: array[cid_t] of boolean;
+    delete_sent: boolean;
+    deleted: boolean;
+  end;
+
+  memory_cqe_t: record
+    fresh: boolean;
+    entry: cqe_t;
+  end;
+
+-- STATE
+
+var
+  -- controller: sx_arb
+  mode: ctrl_mode_t;
+  sq: array[sq_t] of sq_state_t;
+  cq_credit: cq_count_t;
+  free_slots: slot_count_t;
+
+  -- controller: sx_sqf and the command path
+  tag: array[tag_t] of tag_state_t;
+  free_list: array[slot_t] of boolean;
+  slot: array[slot_t] of slot_state_t;
+  ftl: array[slot_t] of ftl_state_t;
+
+  -- controller: sx_cpl
+  pending: array[list_index_t] of slot_t;
+  pending_count: slot_count_t;
+  cq_head: cq_index_t;
+  cq_tail: cq_index_t;
+  cq_phase: boolean;
+  cqe_staged: boolean;
+  cqe_stage_position: cq_index_t;
+  cqe_stage: cqe_t;
+
+  -- controller: sx_irq and sx_regs
+  fire: boolean;
+  masked: boolean;
+  pba: boolean;
+  send: boolean;
+  unsignalled: boolean;
+
+  -- host
+  host_mode: host_mode_t;
+  host_sq: array[sq_t] of host_sq_t;
+  cq_memory: array[cq_index_t] of memory_cqe_t;
+  host_cq_head: cq_index_t;
+  host_phase: boolean;
+
+-- HELPERS
+
+function sq_dist(origin: sq_index_t; target: sq_index_t): sq_count_t;
+begin
+  return (target + SQ_SIZE - origin) % SQ_SIZE;
+end;
+
+function cq_dist(origin: cq_index_t; target: cq_index_t): cq_count_t;
+begin
+  return (target + CQ_SIZE - origin) % CQ_SIZE;
+end;
+
+function min2(a: 0..SQ_SIZE; b: 0..SQ_SIZE): 0..SQ_SIZE;
+begin
+  if a < b then
+    return a;
+  else
+    return b;
+  end;
+end;
+
+function batch(q: sq_t): 0..SQ_SIZE;
+var
+  count: 0..SQ_SIZE;
+begin
+  count := min2(sq_dist(sq[q].fetch, sq[q].tail), SQ_SIZE - sq[q].fetch);
+  count := min2(count, BATCH_MAX);
+  count := min2(count, free_slots);
+  count := min2(count, cq_credit);
+  return count;
+end;
+
+function reserved_slots(): slot_count_t;
+var
+  total: 0..TAG_COUNT*BATCH_MAX;
+begin
+  total := 0;
+  for t: tag_t do
+    if tag[t].busy then
+      total := total + tag[t].count - tag[t].arrived;
+    end;
+  end;
+  return total;
+end;
+
+function listed(s: slot_t): slot_count_t;
+var
+  total: slot_count_t;
+begin
+  total := 0;
+  for i: list_index_t do
+    if i < pending_count then
+      if pending[i] = s then
+        total := total + 1;
+      end;
+    end;
+  end;
+  return total;
+end;
+
+function free_listed(): slot_count_t;
+var
+  total: slot_count_t;
+begin
+  total := 0;
+  for s: slot_t do
+    if free_list[s] then
+      total := total + 1;
+    end;
+  end;
+  return total;
+end;
+
+function outstanding_total(): 0..SQ_COUNT*CQ_SIZE;
+var
+  total: 0..SQ_COUNT*CQ_SIZE;
+begin
+  total := 0;
+  for q: sq_t do
+    if sq[q].valid then
+      total := total + sq[q].outstanding;
+    end;
+  end;
+  return total;
+end;
+
+-- The second SQ keeps one command outstanding.
+function cid_limit(q: sq_t): 1..CID_COUNT;
+begin
+  if q = 0 then
+    return CID_COUNT;
+  else
+    return 1;
+  end;
+end;
+
+function lowest_free_cid(q: sq_t): 0..CID_COUNT;
+begin
+  for c: cid_t do
+    if !host_sq[q].busy[c] & c < cid_limit(q) then
+      return c;
+    end;
+  end;
+  return CID_COUNT;
+end;
+
+function free_cids(q: sq_t): 0..CID_COUNT;
+var
+  total: 0..CID_COUNT;
+begin
+  total := 0;
+  for c: cid_t do
+    if !host_sq[q].busy[c] & c < cid_limit(q) then
+      total := total + 1;
+    end;
+  end;
+  return total;
+end;
+
+function tags_idle(): boolean;
+begin
+  return forall t: tag_t do !tag[t].busy end;
+end;
+
+function slots_idle(): boolean;
+begin
+  return forall s: slot_t do free_list[s] end;
+end;
+
+-- CONTROLLER ACTIONS
+
+procedure free_slot(s: slot_t);
+begin
+  free_list[s] := true;
+  free_slots := free_slots + 1;
+  undefine slot[s];
+end;
+
+procedure append_pending(s: slot_t);
+begin
+  pending[pending_count] := s;
+  pending_count := pending_count + 1;
+end;
+
+procedure pop_pending();
+begin
+  for i: list_index_t do
+    if i + 1 < pending_count then
+      pending[i] := pending[i + 1];
+    end;
+  end;
+  pending_count := pending_count - 1;
+  undefine pending[pending_count];
+end;
+
+-- Retire tags into the SQ head in fetch order.
+procedure retire(q: sq_t);
+begin
+  for round: 1..TAG_COUNT do
+    for t: tag_t do
+      if tag[t].busy then
+        if tag[t].sq = q & tag[t].arrived = tag[t].count & tag[t].start = sq[q].head then
+          sq[q].head := (tag[t].start + tag[t].count) % SQ_SIZE;
+          undefine tag[t];
+          tag[t].busy := false;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- In drain, retirement only returns the tags.
+procedure retire_dropped();
+begin
+  for t: tag_t do
+    if tag[t].busy then
+      if tag[t].arrived = tag[t].count then
+        undefine tag[t];
+        tag[t].busy := false;
+      end;
+    end;
+  end;
+end;
+
+procedure create_queues();
+begin
+  mode := CTRL_READY;
+  for q: sq_t do
+    sq[q].valid := true;
+    sq[q].deleting := false;
+    sq[q].tail := 0;
+    sq[q].fetch := 0;
+    sq[q].head := 0;
+    sq[q].outstanding := 0;
+  end;
+  cq_credit := CQ_SIZE - 1;
+  cq_head := 0;
+  cq_tail := 0;
+  cq_phase := true;
+end;
+
+procedure clear_controller();
+begin
+  undefine sq;
+  for q: sq_t do
+    sq[q].valid := false;
+  end;
+  undefine cq_credit;
+  undefine cq_head;
+  undefine cq_tail;
+  undefine cq_phase;
+  free_slots := SLOT_COUNT;
+  undefine tag;
+  for t: tag_t do
+    tag[t].busy := false;
+  end;
+  undefine slot;
+  for s: slot_t do
+    free_list[s] := true;
+    ftl[s] := FTL_NONE;
+  end;
+  undefine pending;
+  pending_count := 0;
+  cqe_staged := false;
+  undefine cqe_stage_position;
+  undefine cqe_stage;
+  fire := false;
+  pba := false;
+  send := false;
+  unsignalled := false;
+end;
+
+procedure reset_host();
+begin
+  host_mode := HOST_RUN;
+  undefine host_sq;
+  for q: sq_t do
+    host_sq[q].write_tail := 0;
+    host_sq[q].known_head := 0;
+    for c: cid_t do
+      host_sq[q].busy[c] := false;
+      host_sq[q].data[c] := false;
+    end;
+    host_sq[q].delete_sent := false;
+    host_sq[q].deleted := false;
+  end;
+  undefine cq_memory;
+  for i: cq_index_t do
+    cq_memory[i].fresh := false;
+    cq_memory[i].entry.phase := false;
+  end;
+  host_cq_head := 0;
+  host_phase := true;
+end;
+
+procedure start_drain();
+begin
+  mode := CTRL_DRAIN;
+  cqe_staged := false;
+  undefine cqe_stage_position;
+  undefine cqe_stage;
+  fire := false;
+  send := false;
+  unsignalled := false;
+end;
+
+procedure cq_head_doorbell(value: cq_index_t);
+begin
+  if cq_dist(cq_head, value) <= cq_dist(cq_head, cq_tail) then
+    cq_credit := cq_credit + cq_dist(cq_head, value);
+    cq_head := value;
+  else
+    error "valid CQ head doorbell rejected";
+  end;
+end;
+
+-- HOST MEMORY
+
+procedure host_takes_data(q: sq_t; c: cid_t);
+begin
+  if host_mode = HOST_OFF then
+    error "host write after CSTS.RDY fell";
+  end;
+  if !host_sq[q].busy[c] | host_sq[q].deleted then
+    error "data write for a command that is not outstanding";
+  end;
+  host_sq[q].data[c] := true;
+end;
+
+procedure host_takes_cqe(position: cq_index_t; entry: cqe_t);
+begin
+  if host_mode = HOST_OFF then
+    error "host write after CSTS.RDY fell";
+  end;
+  if host_sq[entry.sq].deleted then
+    error "CQE after its SQ was deleted";
+  end;
+  if cq_memory[position].fresh then
+    error "CQE overwrote an entry the host has not consumed";
+  end;
+  cq_memory[position].fresh := true;
+  cq_memory[position].entry := entry;
+end;
+
+procedure host_takes_msix();
+begin
+  if host_mode = HOST_OFF then
+    error "host write after CSTS.RDY fell";
+  end;
+end;
+
+-- START
+
+startstate "reset"
+begin
+  clear_controller();
+  create_queues();
+  masked := false;
+  reset_host();
+end;
+
+-- SX_ARB: FETCH GRANT
+
+ruleset q: sq_t; t: tag_t do
+  rule "grant fetch"
+    mode = CTRL_READY & sq[q].valid & !sq[q].deleting & !tag[t].busy & batch(q) > 0
+  ==>
+  var
+    count: batch_t;
+  begin
+    count := batch(q);
+    tag[t].busy := true;
+    tag[t].sq := q;
+    tag[t].start := sq[q].fetch;
+    tag[t].count := count;
+    tag[t].arrived := 0;
+    sq[q].fetch := (sq[q].fetch + count) % SQ_SIZE;
+    sq[q].outstanding := sq[q].outstanding + count;
+    free_slots := free_slots - count;
+    cq_credit := cq_credit - count;
+  end;
+end;
+
+-- SX_SQF: SQE ARRIVAL AND SLOT BINDING
+
+ruleset t: tag_t; s: slot_t do
+  rule "SQE arrives"
+    mode = CTRL_READY & tag[t].busy & tag[t].arrived < tag[t].count & free_list[s]
+  ==>
+  var
+    q: sq_t;
+    index: sq_index_t;
+  begin
+    q := tag[t].sq;
+    index := (tag[t].start + tag[t].arrived) % SQ_SIZE;
+    if isundefined(host_sq[q].ring[index]) then
+      error "SQE read from an entry the host has already reused";
+    end;
+
+    free_list[s] := false;
+    slot[s].sq := q;
+    slot[s].cid := host_sq[q].ring[index];
+    tag[t].arrived := tag[t].arrived + 1;
+
+    if sq[q].deleting then
+      slot[s].status := ST_ABORTED;
+      append_pending(s);
+    else
+      slot[s].status := ST_SUCCESS;
+      ftl[s] := FTL_BUSY;
+    end;
+
+    retire(q);
+  end;
+end;
+
+ruleset t: tag_t do
+  rule "SQE dropped in drain"
+    mode = CTRL_DRAIN & tag[t].busy & tag[t].arrived < tag[t].count
+  ==>
+  begin
+    tag[t].arrived := tag[t].arrived + 1;
+    free_slots := free_slots + 1;
+    retire_dropped();
+  end;
+end;
+
+-- FTL AND DATA TRANSFER
+
+ruleset s: slot_t do
+  rule "transfer answered as aborted"
+    ftl[s] = FTL_BUSY & (mode != CTRL_READY | sq[slot[s].sq].deleting)
+  ==>
+  begin
+    slot[s].status := ST_ABORTED;
+    ftl[s] := FTL_DONE;
+  end;
+
+  rule "FTL completion"
+    ftl[s] = FTL_DONE
+  ==>
+  begin
+    ftl[s] := FTL_NONE;
+    append_pending(s);
+  end;
+end;
+
+-- SX_CPL: CQE BUILD
+
+rule "CQE build"
+  mode = CTRL_READY & pending_count > 0 & !cqe_staged
+==>
+var
+  s: slot_t;
+  q: sq_t;
+begin
+  s := pending[0];
+  q := slot[s].sq;
+  if cq_dist(cq_head, cq_tail) >= CQ_SIZE - 1 then
+    error "CQE posted to a full CQ";
+  end;
+
+  cqe_staged := true;
+  cqe_stage_position := cq_tail;
+  cqe_stage.sq := q;
+  cqe_stage.cid := slot[s].cid;
+  cqe_stage.status := slot[s].status;
+  cqe_stage.sqhd := sq[q].head;
+  cqe_stage.phase := cq_phase;
+
+  cq_tail := (cq_tail + 1) % CQ_SIZE;
+  if cq_tail = 0 then
+    cq_phase := !cq_phase;
+  end;
+
+  pop_pending();
+  free_slot(s);
+end;
+
+rule "pending slot released in drain"
+  mode = CTRL_DRAIN & pending_count > 0
+==>
+var
+  s: slot_t;
+begin
+  s := pending[0];
+  pop_pending();
+  free_slot(s);
+end;
+
+-- SX_REGS: GRANT OR PEND
+
+rule "MSI-X grant or pend"
+  mode = CTRL_READY & fire
+==>
+begin
+  fire := false;
+  if masked then
+    pba := true;
+  else
+    send := true;
+    unsignalled := false;
+  end;
+end;
+
+-- HOST WRITE MUX
+
+-- Same-ID posted writes land in issue order, so each write reaches host
+-- memory when it is issued. A later landing only looks like a slower host.
+ruleset s: slot_t do
+  rule "issue data write"
+    mode = CTRL_READY & ftl[s] = FTL_BUSY & !sq[slot[s].sq].deleting
+  ==>
+  begin
+    host_takes_data(slot[s].sq, slot[s].cid);
+    -- B answers the transfer
+    ftl[s] := FTL_DONE;
+  end;
+end;
+
+rule "issue CQE"
+  mode = CTRL_READY & cqe_staged
+==>
+begin
+  host_takes_cqe(cqe_stage_position, cqe_stage);
+  sq[cqe_stage.sq].outstanding := sq[cqe_stage.sq].outstanding - 1;
+  cqe_staged := false;
+  undefine cqe_stage_position;
+  undefine cqe_stage;
+  fire := true;
+  unsignalled := true;
+end;
+
+rule "issue MSI-X"
+  mode = CTRL_READY & send
+==>
+begin
+  host_takes_msix();
+  send := false;
+end;
+
+-- SX_ADM: DELETE I/O SQ COMPLETION
+
+ruleset q: sq_t do
+  rule "issue Delete I/O SQ completion"
+    mode = CTRL_READY & sq[q].valid & sq[q].deleting & sq[q].outstanding = 0
+  ==>
+  begin
+    assert forall s: slot_t do free_list[s] | slot[s].sq != q end "deleted SQ still owns a slot";
+    if host_mode = HOST_OFF then
+      error "host write after CSTS.RDY fell";
+    end;
+    host_sq[q].deleted := true;
+    undefine sq[q];
+    sq[q].valid := false;
+  end;
+end;
+
+-- SX_CTL: END OF DRAIN
+
+rule "CSTS.RDY falls"
+  mode = CTRL_DRAIN & tags_idle() & slots_idle() & pending_count = 0
+==>
+begin
+  assert free_slots = SLOT_COUNT "free-slot count leaked in drain";
+  clear_controller();
+  mode := CTRL_OFF;
+end;
+
+-- HOST: SUBMISSION
+
+-- Entries written but not yet rung are invisible to the controller, so
+-- writing and ringing are one step.
+ruleset q: sq_t; count: 1..BATCH_MAX do
+  rule "host submits SQEs and rings SQ tail doorbell"
+    host_mode = HOST_RUN & !host_sq[q].delete_sent
+    & sq_dist(host_sq[q].known_head, host_sq[q].write_tail) + count < SQ_SIZE
+    & free_cids(q) >= count
+  ==>
+  var
+    c: cid_t;
+  begin
+    for i: 1..BATCH_MAX do
+      if i <= count then
+        c := lowest_free_cid(q);
+        assert isundefined(host_sq[q].ring[host_sq[q].write_tail]) "host overwrote a live SQE";
+        host_sq[q].ring[host_sq[q].write_tail] := c;
+        host_sq[q].busy[c] := true;
+        host_sq[q].write_tail := (host_sq[q].write_tail + 1) % SQ_SIZE;
+      end;
+    end;
+
+    assert sq[q].valid "SQ doorbell for a missing queue";
+    sq[q].tail := host_sq[q].write_tail;
+  end;
+end;
+
+ruleset q: sq_t do
+  rule "host sends Delete I/O SQ"
+    host_mode = HOST_RUN & !host_sq[q].delete_sent
+    & forall other: sq_t do !host_sq[other].delete_sent | host_sq[other].deleted end
+  ==>
+  begin
+    host_sq[q].delete_sent := true;
+    sq[q].deleting := true;
+  end;
+end;
+
+-- HOST: COMPLETION
+
+rule "host consumes CQE"
+  host_mode = HOST_RUN & cq_memory[host_cq_head].entry.phase = host_phase
+==>
+var
+  e: cqe_t;
+begin
+  e := cq_memory[host_cq_head].entry;
+  assert cq_memory[host_cq_head].fresh "phase tag matched a stale entry";
+  undefine cq_memory[host_cq_head];
+  cq_memory[host_cq_head].fresh := false;
+  cq_memory[host_cq_head].entry.phase := host_phase;
+
+  if !host_sq[e.sq].busy[e.cid] then
+    error "CQE for a command that is not outstanding";
+  end;
+  if e.status = ST_SUCCESS & !host_sq[e.sq].data[e.cid] then
+    error "successful CQE before its data";
+  end;
+  host_sq[e.sq].busy[e.cid] := false;
+  host_sq[e.sq].data[e.cid] := false;
+
+  if sq_dist(host_sq[e.sq].known_head, e.sqhd) > sq_dist(host_sq[e.sq].known_head, host_sq[e.sq].write_tail) then
+    error "SQ head in CQE outside the submitted entries";
+  end;
+  while host_sq[e.sq].known_head != e.sqhd do
+    undefine host_sq[e.sq].ring[host_sq[e.sq].known_head];
+    host_sq[e.sq].known_head := (host_sq[e.sq].known_head + 1) % SQ_SIZE;
+  end;
+
+  host_cq_head := (host_cq_head + 1) % CQ_SIZE;
+  if host_cq_head = 0 then
+    host_phase := !host_phase;
+  end;
+end;
+
+rule "host rings CQ head doorbell"
+  host_mode = HOST_RUN & host_cq_head != cq_head
+==>
+begin
+  cq_head_doorbell(host_cq_head);
+end;
+
+-- HOST: MSI-X MASK
+
+-- Masking matters only while a message is being decided or sent.
+rule "host masks vector"
+  host_mode = HOST_RUN & !masked & (fire | send)
+==>
+begin
+  masked := true;
+end;
+
+rule "host unmasks vector"
+  host_mode = HOST_RUN & masked
+==>
+begin
+  masked := false;
+  if pba then
+    pba := false;
+    send := true;
+    unsignalled := false;
+  end;
+end;
+
+-- HOST: CONTROLLER RESET
+
+rule "host clears CC.EN"
+  host_mode = HOST_RUN
+==>
+begin
+  host_mode := HOST_WAIT;
+  start_drain();
+end;
+
+rule "host reads CSTS.RDY low"
+  host_mode = HOST_WAIT & mode = CTRL_OFF
+==>
+begin
+  host_mode := HOST_OFF;
+end;
+
+rule "host enables and creates queues"
+  host_mode = HOST_OFF
+==>
+begin
+  reset_host();
+  create_queues();
+  masked := false;
+end;
+
+-- INVARIANTS
+
+invariant "each slot has exactly one owner"
+  forall s: slot_t do
+    (free_list[s] ? 1 : 0) + (ftl[s] != FTL_NONE ? 1 : 0) + listed(s) = 1
+  end;
+
+invariant "free-slot count matches the free list"
+  free_slots + reserved_slots() = free_listed();
+
+invariant "CQ credit accounts for every entry"
+  mode != CTRL_READY
+  | cq_credit + outstanding_total() + cq_dist(cq_head, cq_tail) - (cqe_staged ? 1 : 0) = CQ_SIZE - 1;
+
+invariant "SQ head never passes an unfetched entry"
+  mode != CTRL_READY
+  | forall t: tag_t do
+      !tag[t].busy
+      | !sq[tag[t].sq].valid
+      | sq_dist(sq[tag[t].sq].head, tag[t].start) + tag[t].count
+          <= sq_dist(sq[tag[t].sq].head, sq[tag[t].sq].fetch)
+    end;
+
+invariant "pending MSI-X only on a masked vector"
+  pba -> masked;
+
+invariant "every issued CQE is signalled or pending"
+  unsignalled -> (fire | pba);
+
+liveness "controller can return to idle"
+  pending_count = 0 & !cqe_staged & !send & !fire & tags_idle() & slots_idle()
+  & forall q: sq_t do
+      host_sq[q].delete_sent | forall c: cid_t do !host_sq[q].busy[c] end
+    end;
