@@ -261,6 +261,13 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
      - [23:16] slot, [14:0] status (DNR, M, CRD, SCT, SC as CQE bits 31:17).
        The write completes the admin command in that slot with MBX_DW0. The
        write response is held while the answer queue (2 entries) is full.
+   * - 0x030
+     - MBX_PARK
+     - WO
+     - [23:16] slot. Firmware parks the admin command in that slot (for
+       example an Asynchronous Event Request) and the admin CQ entry it held
+       is given back to fetching. When the parked command is answered later,
+       its answer waits until an admin CQ entry is free again.
    * - 0x040 to 0x07C
      - MBX_SQE
      - RO

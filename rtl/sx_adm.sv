@@ -35,6 +35,13 @@ module sx_adm
     output logic mbx_answer_ready_o,
     input sx_mbx_answer_t mbx_answer_i,
 
+    // parked commands and their admin CQ entries
+    input  logic                 park_valid_i,
+    input  logic [SX_SLOT_W-1:0] park_slot_i,
+    output logic                 park_return_o,
+    output logic                 park_take_valid_o,
+    input  logic                 park_take_ready_i,
+
     output logic idle_o
 );
 
@@ -44,6 +51,7 @@ module sx_adm
   localparam int unsigned Beats = 512 / CFG.axi_data_width;
   localparam logic [SX_SQE_BEAT_W-1:0] LastBeat = SX_SQE_BEAT_W'(Beats - 1);
   localparam int unsigned Queues = CFG.io_queues + 1;
+  localparam int unsigned Slots = CFG.slots;
 
   typedef logic [0:0] buffer_t;
 
@@ -83,6 +91,7 @@ module sx_adm
   logic last_beat;
   logic entry_error;
   logic is_create;
+  logic [SX_SLOT_W-1:0] entry_slot;
 
   always_comb begin
     free_found   = 1'b0;
@@ -105,6 +114,7 @@ module sx_adm
   assign last_beat = sqe_valid_i && sqe_i.beat == LastBeat;
   assign target = first_beat ? free_buffer : match_buffer;
   assign entry_error = sqe_i.error || error_q[target];
+  assign entry_slot = first_beat ? sqe_i.slot : slot_q[target];
   assign is_create = data_q[target][0][7:0] == SX_ADM_CREATE_CQ ||
       data_q[target][0][7:0] == SX_ADM_CREATE_SQ;
 
@@ -297,8 +307,11 @@ module sx_adm
   sx_slot_done_t done_in;
   logic [1:0] done_count;
 
+  logic answer_parked;
+  logic entry_taken_q;
+
   assign check_fire = fields_valid_q && done_in_ready;
-  assign mbx_answer_ready_o = done_in_ready && !fields_valid_q;
+  assign mbx_answer_ready_o = done_in_ready && !fields_valid_q && (!answer_parked || entry_taken_q);
   assign answer_push = mbx_answer_valid_i && mbx_answer_ready_o;
   assign done_in = fields_valid_q ? create_done : '{
           slot: mbx_answer_i.slot,
@@ -321,6 +334,59 @@ module sx_adm
       .out_data_o (done_o),
       .count_o    (done_count)
   );
+
+  // PARKED SLOTS
+  // A slot is held by firmware from its mailbox push until its answer is
+  // taken. Parking a held slot returns its admin CQ entry, and a second park
+  // of the slot is ignored so that the entry is returned exactly once.
+  logic [Slots-1:0] held_q;
+  logic [Slots-1:0] parked_q;
+  logic park_accept;
+  logic take_fire;
+
+  assign answer_parked = parked_q[mbx_answer_i.slot];
+  assign park_accept = park_valid_i && held_q[park_slot_i] && !parked_q[park_slot_i] &&
+      !(answer_push && mbx_answer_i.slot == park_slot_i);
+
+  // The answer of a parked slot takes an admin CQ entry back before it is
+  // queued. Later answers wait behind it, so answers stay in order.
+  assign park_take_valid_o = mbx_answer_valid_i && answer_parked && !entry_taken_q;
+  assign take_fire = park_take_valid_o && park_take_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      parked_q <= '0;
+      entry_taken_q <= 1'b0;
+      park_return_o <= 1'b0;
+    end else if (ctl_i.clear) begin
+      held_q <= '0;
+      parked_q <= '0;
+      entry_taken_q <= 1'b0;
+      park_return_o <= 1'b0;
+    end else begin
+      park_return_o <= park_accept;
+
+      if (mailbox_push) begin
+        held_q[entry_slot] <= 1'b1;
+      end
+
+      if (park_accept) begin
+        parked_q[park_slot_i] <= 1'b1;
+      end
+
+      if (answer_push) begin
+        held_q[mbx_answer_i.slot]   <= 1'b0;
+        parked_q[mbx_answer_i.slot] <= 1'b0;
+      end
+
+      if (take_fire) begin
+        entry_taken_q <= 1'b1;
+      end else if (answer_push) begin
+        entry_taken_q <= 1'b0;
+      end
+    end
+  end
 
   // BUFFER STATE
   // Each buffer leaves through exactly one of a failed fetch, a mailbox pop or
@@ -402,7 +468,7 @@ module sx_adm
   end
 
   assign idle_o = buffers_free && !fields_valid_q && !done_valid_o && owed_q == '0 &&
-      !mbx_room_free_o;
+      !mbx_room_free_o && !park_return_o;
 
   logic unused_signals;
   assign unused_signals = ^{ctl_i.start, ctl_i.run, ctl_i.drain, sqe_i.sqid, create_count,
@@ -457,6 +523,27 @@ module sx_adm
 
   a_owed_bound :
   assert property (@(posedge clk) disable iff (!rst_n) owed_total <= 3'd3 && owed_q <= 2'd2);
+
+  a_park_only_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (parked_q & ~held_q) == '0);
+
+  a_push_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) mailbox_push |-> !held_q[entry_slot]);
+
+  a_parked_answer_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_push && answer_parked |-> entry_taken_q);
+
+  a_take_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_taken_q |-> mbx_answer_valid_i && answer_parked && !park_take_valid_o);
+
+  a_take_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_take_valid_o && !park_take_ready_i && !ctl_i.clear |=>
+      park_take_valid_o && $stable(
+      mbx_answer_i.slot
+  ));
 
   a_done_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -37,6 +37,11 @@ module sx_arb
     input sx_credit_t        credit_i,
     input logic              mbx_room_free_i,
 
+    // admin CQ entries of parked commands
+    input  logic park_return_i,
+    input  logic park_take_valid_i,
+    output logic park_take_ready_o,
+
     // lookups
     input  logic [ SX_QID_W-1:0] head_lookup_sqid_i,
     output logic [SX_QIDX_W-1:0] head_lookup_head_o,
@@ -58,7 +63,7 @@ module sx_arb
   localparam int unsigned TAG_COUNT_W = $clog2(CFG.fetch_tags + 1);
   localparam int unsigned MBX_ROOM = 2;
   localparam int unsigned MBX_COUNT_W = 2;
-  localparam int unsigned TOUCH_LANES = 3;
+  localparam int unsigned TOUCH_LANES = 4;
 
   localparam logic [COUNT_W-1:0] MAX_BATCH = COUNT_W'(8);
   localparam logic [SLOT_COUNT_W-1:0] SLOTS_RESET = SLOT_COUNT_W'(CFG.slots);
@@ -115,6 +120,7 @@ module sx_arb
   logic                          ret_mbx_q;
   logic                          ret_credit_valid_q;
   sx_credit_t                    ret_credit_q;
+  logic                          ret_park_q;
 
   // QUEUE CONFIGURATION
   logic                          sq_cfg_hit;
@@ -437,29 +443,52 @@ module sx_arb
       ret_mbx_q <= 1'b0;
       ret_credit_valid_q <= 1'b0;
       ret_credit_q <= '0;
+      ret_park_q <= 1'b0;
     end else if (ctl_i.clear) begin
       ret_tag_q <= 1'b0;
       ret_slots_q <= '0;
       ret_mbx_q <= 1'b0;
       ret_credit_valid_q <= 1'b0;
+      ret_park_q <= 1'b0;
     end else begin
       ret_tag_q <= tag_free_i;
       ret_slots_q <= slot_free_i;
       ret_mbx_q <= mbx_room_free_i;
       ret_credit_valid_q <= credit_valid_i && (32'(credit_i.cqid) < QUEUES);
       ret_credit_q <= credit_i;
+      ret_park_q <= park_return_i;
     end
   end
 
+  // ADMIN CQ TAKE
+  // A take is granted from the registered credit only while no SQ 0 batch is
+  // being checked, so a take and a grant never both spend the last entry.
+  logic park_take;
+
+  assign park_take_ready_o = !ctl_i.clear && !(cq_cfg_hit && cq_cfg_qid == '0) &&
+      (cq_credit_q[0] != '0) && !(pick_valid_q && pick_cqid_q == '0);
+  assign park_take = park_take_valid_i && park_take_ready_o;
+
   // CQ CREDIT
+  // CQ 0 also gains an entry for each parked command and loses one for each
+  // take, in the same write as its grants and head doorbell returns.
   credit_t grant_credit;
+  credit_t grant_return;
   credit_t return_credit;
+  credit_t admin_credit;
   logic return_same_cq;
+  logic return_admin_cq;
+  logic park_same_cq;
 
   assign return_same_cq = ret_credit_valid_q && (ret_credit_q.cqid == pick_cqid_q);
-  assign grant_credit = pick_credit - credit_t'(batch) +
-      (return_same_cq ? credit_t'(ret_credit_q.count) : '0);
+  assign return_admin_cq = ret_credit_valid_q && (ret_credit_q.cqid == '0);
+  assign park_same_cq = ret_park_q && (pick_cqid_q == '0);
+  assign grant_return = (return_same_cq ? credit_t'(ret_credit_q.count) : '0) +
+      credit_t'(park_same_cq);
+  assign grant_credit = pick_credit - credit_t'(batch) + grant_return;
   assign return_credit = cq_credit_q[ret_credit_q.cqid] + credit_t'(ret_credit_q.count);
+  assign admin_credit = cq_credit_q[0] + (return_admin_cq ? credit_t'(ret_credit_q.count) : '0) +
+      credit_t'(ret_park_q) - credit_t'(park_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -474,6 +503,8 @@ module sx_arb
           cq_credit_q[c] <= cq_cfg_create ? cq_cfg_credit : '0;
         end else if (commit && pick_cqid_q == qid_t'(c)) begin
           cq_credit_q[c] <= grant_credit;
+        end else if (c == 0) begin
+          cq_credit_q[c] <= admin_credit;
         end else if (ret_credit_valid_q && ret_credit_q.cqid == qid_t'(c)) begin
           cq_credit_q[c] <= return_credit;
         end
@@ -496,11 +527,12 @@ module sx_arb
         touch_cqid_q[lane] <= '0;
       end
     end else begin
-      touch_valid_q <= {sq_cfg_hit && sq_cfg_create, ret_credit_valid_q, commit} &
-          {TOUCH_LANES{!ctl_i.clear}};
+      touch_valid_q <= {ret_park_q || park_take, sq_cfg_hit && sq_cfg_create,
+                        ret_credit_valid_q, commit} & {TOUCH_LANES{!ctl_i.clear}};
       touch_cqid_q[0] <= pick_cqid_q;
       touch_cqid_q[1] <= ret_credit_q.cqid;
       touch_cqid_q[2] <= clamp_qid(sq_cfg_new.cqid);
+      touch_cqid_q[3] <= '0;
     end
   end
 
@@ -676,6 +708,18 @@ module sx_arb
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       ret_credit_valid_q |-> return_credit <= cq_size_sim[ret_credit_q.cqid]);
+
+  a_grant_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit |-> grant_credit <= cq_size_sim[pick_cqid_q]);
+
+  a_admin_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_park_q && !(commit && pick_cqid_q == '0) |-> admin_credit <= cq_size_sim[0]);
+
+  a_take_never_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_take |-> cq_credit_q[0] != '0 && !(commit && pick_cqid_q == '0));
 
   a_batch_range :
   assert property (@(posedge clk) disable iff (!rst_n)

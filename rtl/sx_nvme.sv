@@ -139,6 +139,11 @@ module sx_nvme
   logic                               mbx_answer_valid;
   logic                               mbx_answer_ready;
   sx_mbx_answer_t                     mbx_answer;
+  logic                               park_valid;
+  logic            [   SX_SLOT_W-1:0] park_slot;
+  logic                               park_return;
+  logic                               park_take_valid;
+  logic                               park_take_ready;
 
   // SEGMENTS
   logic                               seg_req_valid;
@@ -313,6 +318,8 @@ module sx_nvme
       .mbx_answer_valid_o(mbx_answer_valid),
       .mbx_answer_ready_i(mbx_answer_ready),
       .mbx_answer_o      (mbx_answer),
+      .park_valid_o      (park_valid),
+      .park_slot_o       (park_slot),
       .fire_valid_i      (fire_valid),
       .fire_vector_i     (fire_vector),
       .msg_valid_o       (msg_valid),
@@ -366,6 +373,9 @@ module sx_nvme
       .credit_valid_i    (credit_valid),
       .credit_i          (credit),
       .mbx_room_free_i   (mbx_room_free),
+      .park_return_i     (park_return),
+      .park_take_valid_i (park_take_valid),
+      .park_take_ready_o (park_take_ready),
       .head_lookup_sqid_i(head_lookup_sqid),
       .head_lookup_head_o(head_lookup_head),
       .cq_lookup_sqid_i  (cq_lookup_sqid),
@@ -463,6 +473,11 @@ module sx_nvme
       .mbx_answer_valid_i(mbx_answer_valid),
       .mbx_answer_ready_o(mbx_answer_ready),
       .mbx_answer_i      (mbx_answer),
+      .park_valid_i      (park_valid),
+      .park_slot_i       (park_slot),
+      .park_return_o     (park_return),
+      .park_take_valid_o (park_take_valid),
+      .park_take_ready_i (park_take_ready),
       .idle_o            (unit_idle[4])
   );
 

@@ -45,6 +45,8 @@ module sx_regs
     output logic                                   mbx_answer_valid_o,
     input  logic                                   mbx_answer_ready_i,
     output sx_mbx_answer_t                         mbx_answer_o,
+    output logic                                   park_valid_o,
+    output logic           [$clog2(CFG.slots)-1:0] park_slot_o,
 
     input logic                                fire_valid_i,
     input logic [$clog2(CFG.msix_vectors)-1:0] fire_vector_i,
@@ -436,6 +438,8 @@ module sx_regs
       .mbx_answer_valid_o(mbx_answer_valid_o),
       .mbx_answer_ready_i(mbx_answer_ready_i),
       .mbx_answer_o      (mbx_answer_o),
+      .park_valid_o      (park_valid_o),
+      .park_slot_o       (park_slot_o),
       .fatal_o           (fatal_o)
   );
 

@@ -33,6 +33,8 @@ module sx_regs_fw
     output logic                                   mbx_answer_valid_o,
     input  logic                                   mbx_answer_ready_i,
     output sx_mbx_answer_t                         mbx_answer_o,
+    output logic                                   park_valid_o,
+    output logic           [$clog2(CFG.slots)-1:0] park_slot_o,
 
     output logic fatal_o
 );
@@ -57,6 +59,7 @@ module sx_regs_fw
   localparam logic [AddrW-1:0] MbxPop = 16'h024;
   localparam logic [AddrW-1:0] MbxDw0 = 16'h028;
   localparam logic [AddrW-1:0] MbxAnswer = 16'h02C;
+  localparam logic [AddrW-1:0] MbxPark = 16'h030;
   localparam logic [AddrW-1:0] MbxSqe = 16'h040;  // 16 dwords
   localparam logic [AddrW-1:0] CfgCap = 16'h100;
   localparam logic [AddrW-1:0] CfgMdts = 16'h104;
@@ -145,6 +148,7 @@ module sx_regs_fw
   logic                  write_irq_en;
   logic                  write_ctrl;
   logic                  write_pop;
+  logic                  write_park;
   logic                  write_dw0;
   logic                  write_cfg_cap;
   logic                  write_cfg_mdts;
@@ -159,6 +163,7 @@ module sx_regs_fw
   assign write_irq_en = write_fire && (write_addr == FwIrqEn);
   assign write_ctrl = write_fire && (write_addr == FwCtrl);
   assign write_pop = write_fire && (write_addr == MbxPop);
+  assign write_park = write_fire && (write_addr == MbxPark);
   assign write_dw0 = write_fire && (write_addr == MbxDw0);
   assign write_cfg_cap = write_fire && (write_addr == CfgCap);
   assign write_cfg_mdts = write_fire && (write_addr == CfgMdts);
@@ -272,6 +277,27 @@ module sx_regs_fw
   end
 
   assign mbx_pop_o = mbx_pop_q;
+
+  // MAILBOX PARK
+  logic park_valid_q;
+  logic [SlotW-1:0] park_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid_q <= 1'b0;
+    end else begin
+      park_valid_q <= write_park;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_park) begin
+      park_slot_q <= w_data_q[16+:SlotW];
+    end
+  end
+
+  assign park_valid_o = park_valid_q;
+  assign park_slot_o  = park_slot_q;
 
   // ANSWER QUEUE
   sx_mbx_answer_t answer_push;

@@ -68,6 +68,7 @@
 #define SX_FW_MBX_POP         0x024u
 #define SX_FW_MBX_DW0         0x028u
 #define SX_FW_MBX_ANSWER      0x02Cu
+#define SX_FW_MBX_PARK        0x030u
 #define SX_FW_MBX_SQE(dword)  (0x040u + 4u * (dword))
 #define SX_FW_CFG_CAP         0x100u
 #define SX_FW_CFG_MDTS        0x104u
@@ -102,11 +103,12 @@
 #define SX_EVENT_FTL_PROTOCOL 6u
 #define SX_EVENT_BAR_ACCESS   7u
 
-/* MBX_HEAD and MBX_ANSWER */
+/* MBX_HEAD, MBX_ANSWER and MBX_PARK */
 #define SX_FW_MBX_HEAD_VALID  (1u << 31)
 #define SX_FW_MBX_SLOT(r)     (((r) >> 16) & 0xFFu)
 #define SX_FW_MBX_COUNT(r)    ((r) & 0x3u)
 #define SX_FW_MBX_ANSWER_VALUE(slot, status) ((((slot) & 0xFFu) << 16) | ((status) & 0x7FFFu))
+#define SX_FW_MBX_PARK_VALUE(slot) (((slot) & 0xFFu) << 16)
 
 /* Completion status as CQE bits 31:17 */
 #define SX_STATUS(sct, sc, dnr) ((((dnr) & 1u) << 14) | (((sct) & 7u) << 8) | ((sc) & 0xFFu))

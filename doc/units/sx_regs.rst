@@ -21,6 +21,11 @@ Pipeline
 
 AW of the next burst is taken with the last W beat of the current one.
 
+MBX_POP and MBX_PARK writes leave ``sx_regs_fw`` as one-cycle pulses in the
+cycle after the write. The park pulse (``park_valid``) carries the slot from
+bits 23:16 in ``park_slot``. ``sx_regs`` does not check the slot, because
+``sx_adm`` knows which slots firmware holds and ignores the others.
+
 A fire on a vector that is open (mask clear after this cycle's write, MSI-X
 enabled, function mask clear) is granted, otherwise its PBA bit is set. An
 open pending vector is released by an unmask write, by a fire, or by a

@@ -1,4 +1,4 @@
-// Admin entries on two interleaved tags through sx_adm against a queue model.
+// Admin entries on two interleaved tags through sx_adm, with parks, against a queue model.
 module tb_adm;
   import sx_pkg::*;
 
@@ -51,6 +51,11 @@ module tb_adm;
   logic mbx_answer_valid;
   logic mbx_answer_ready;
   sx_mbx_answer_t mbx_answer;
+  logic park_valid;
+  logic [SX_SLOT_W-1:0] park_slot;
+  logic park_return;
+  logic park_take_valid;
+  logic park_take_ready;
   logic idle;
 
   always #5 clk = ~clk;
@@ -79,6 +84,11 @@ module tb_adm;
       .mbx_answer_valid_i(mbx_answer_valid),
       .mbx_answer_ready_o(mbx_answer_ready),
       .mbx_answer_i      (mbx_answer),
+      .park_valid_i      (park_valid),
+      .park_slot_i       (park_slot),
+      .park_return_o     (park_return),
+      .park_take_valid_o (park_take_valid),
+      .park_take_ready_i (park_take_ready),
       .idle_o            (idle)
   );
 
@@ -272,9 +282,64 @@ module tb_adm;
   bit lane_error[2];
   bit answer_handshake;
 
+  // Parked-slot model. A slot is held from its mailbox push until its answer
+  // is taken, and only a held slot that is not parked yet can be parked.
+  bit parked[int];
+  bit answer_pending;  // firmware answer driven and not yet taken
+  int answer_slot;
+  bit credit_taken;
+  bit return_due;
+  int park_count[string];
+  int takes = 0;
+  int take_waits = 0;
+
+  function automatic bit held(input int slot);
+    foreach (mailbox[i]) if (mailbox[i].slot == slot) return 1'b1;
+    foreach (fw_owned[i]) if (fw_owned[i] == slot) return 1'b1;
+    return answer_pending && answer_slot == slot;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
+
+      // PARK, TAKE AND RETURN CHECKS
+      if (park_return !== return_due) begin
+        fail($sformatf("park_return %b, expected %b", park_return, return_due));
+      end
+      return_due = 1'b0;
+
+      if (park_take_valid !== (answer_pending && parked.exists(answer_slot) && !credit_taken)) begin
+        fail($sformatf("park_take_valid %b for slot %0d", park_take_valid, answer_slot));
+      end
+      if (park_take_valid && park_take_ready) begin
+        credit_taken = 1'b1;
+        takes++;
+      end else if (park_take_valid) begin
+        take_waits++;
+      end
+
+      if (mbx_answer_valid && mbx_answer_ready && parked.exists(
+              int'(mbx_answer.slot)
+          ) && !credit_taken) begin
+        fail($sformatf("parked slot %0d answered without an admin CQ entry", mbx_answer.slot));
+      end
+
+      if (park_valid && !ctl.clear) begin
+        int s;
+        s = int'(park_slot);
+        if (mbx_answer_valid && mbx_answer_ready && int'(mbx_answer.slot) == s) begin
+          park_count["answered in the same cycle"]++;
+        end else if (!held(s)) begin
+          park_count["not held"]++;
+        end else if (parked.exists(s)) begin
+          park_count["already parked"]++;
+        end else begin
+          park_count["accepted"]++;
+          parked[s]  = 1'b1;
+          return_due = 1'b1;
+        end
+      end
 
       if (mbx_room_free) begin
         room++;
@@ -325,6 +390,10 @@ module tb_adm;
       if (answer_handshake) begin
         int s;
         s = int'(mbx_answer.slot);
+        if (parked.exists(s)) park_count["answered"]++;
+        parked.delete(s);
+        answer_pending = 1'b0;
+        credit_taken   = 1'b0;
         if (done_expected.exists(s)) fail($sformatf("slot %0d answered twice", s));
         done_expected[s] = 1'b1;
         done_want[s] = '{slot: mbx_answer.slot, status: mbx_answer.status, dw0: mbx_answer.dw0};
@@ -347,7 +416,19 @@ module tb_adm;
   int pop_rate = 30;
   int answer_rate = 30;
   int done_ready_rate = 70;
+  int park_rate = 10;
+  int take_ready_rate = 50;
   int read_dword = 0;
+
+  function automatic int park_target();
+    int candidates[$];
+    foreach (mailbox[i]) candidates.push_back(mailbox[i].slot);
+    foreach (fw_owned[i]) candidates.push_back(fw_owned[i]);
+    if (answer_pending) candidates.push_back(answer_slot);
+    if (candidates.size() == 0 || $urandom_range(0, 99) < 25)
+      return $urandom_range(0, CFG.slots - 1);
+    return candidates[$urandom_range(0, candidates.size()-1)];
+  endfunction
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -357,9 +438,18 @@ module tb_adm;
       mbx_answer_valid <= 1'b0;
       mbx_answer <= '0;
       done_ready <= 1'b0;
+      park_valid <= 1'b0;
+      park_slot <= '0;
+      park_take_ready <= 1'b0;
     end else begin
       done_ready <= $urandom_range(0, 99) < done_ready_rate;
       mbx_pop <= 1'b0;
+      park_take_ready <= $urandom_range(0, 99) < take_ready_rate;
+      park_valid <= 1'b0;
+      if ($urandom_range(0, 99) < park_rate) begin
+        park_valid <= 1'b1;
+        park_slot  <= SX_SLOT_W'(park_target());
+      end
 
       if (int'(mbx_count) != mailbox.size()) begin
         fail($sformatf("mailbox count %0d, expected %0d", mbx_count, mailbox.size()));
@@ -402,6 +492,8 @@ module tb_adm;
         fw_owned.delete(pick);
         mbx_answer_valid <= 1'b1;
         mbx_answer <= answer;
+        answer_pending = 1'b1;
+        answer_slot = int'(answer.slot);
       end
     end
   end
@@ -500,7 +592,7 @@ module tb_adm;
     int waited;
     waited = 0;
     while ((mailbox.size() != 0 || fw_owned.size() != 0 || done_expected.size() != 0 ||
-            room != int'(Room) || !idle) && waited < 20000) begin
+            room != int'(Room) || !idle || answer_pending) && waited < 20000) begin
       drive_cycle();
       waited++;
     end
@@ -508,6 +600,7 @@ module tb_adm;
     if (done_expected.size() != 0) fail($sformatf("%0d completions missing", done_expected.size()));
     if (room != int'(Room)) fail($sformatf("mailbox room %0d after settling", room));
     if (!idle) fail("idle_o low after settling");
+    if (parked.size() != 0) fail($sformatf("%0d slots still parked after settling", parked.size()));
     if (sq_cfg_expected.size() != 0 || cq_cfg_expected.size() != 0) fail("queue set-up missing");
   endtask
 
@@ -537,6 +630,7 @@ module tb_adm;
       pop_rate = (round % 3 == 0) ? 5 : 40;
       done_ready_rate = (round % 4 == 1) ? 10 : 80;
       beat_rate = (round % 2 == 0) ? 100 : 60;
+      take_ready_rate = (round % 5 == 2) ? 2 : 50;
       run_entries(RoundEntries);
       settle();
       clear_queues();
@@ -553,6 +647,18 @@ module tb_adm;
     end
     if (status_count.size() != 8)
       fail($sformatf("%0d create outcomes seen, expected 8", status_count.size()));
+    foreach (park_count[label]) $display("park %-26s %0d", label, park_count[label]);
+    $display("takes %0d, cycles a take waited %0d", takes, take_waits);
+    foreach (park_count[label]) begin
+      if (label != "answered in the same cycle" && park_count[label] < 50) begin
+        fail($sformatf("park outcome %s seen only %0d times", label, park_count[label]));
+      end
+    end
+    if (park_count.size() < 4) fail($sformatf("%0d park outcomes seen", park_count.size()));
+    if (takes != park_count["answered"]) begin
+      fail($sformatf("%0d takes for %0d parked answers", takes, park_count["answered"]));
+    end
+    if (take_waits < 1000) fail($sformatf("takes waited only %0d cycles in all", take_waits));
     $display("entries %0d, completions %0d, errors %0d", completed, dones, errors);
     if (errors == 0) begin
       $display("TEST PASSED");

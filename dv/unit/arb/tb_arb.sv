@@ -1,4 +1,4 @@
-// Random doorbells, returns and backpressure on sx_arb against a model of its queues and counters.
+// Random doorbells, returns, parks and backpressure on sx_arb against a model of its counters.
 module tb_arb;
   import sx_pkg::*;
 
@@ -39,6 +39,9 @@ module tb_arb;
   logic                         credit_valid;
   sx_credit_t                   credit;
   logic                         mbx_room_free;
+  logic                         park_return;
+  logic                         park_take_valid;
+  logic                         park_take_ready;
   logic         [ SX_QID_W-1:0] head_lookup_sqid;
   logic         [SX_QIDX_W-1:0] head_lookup_head;
   logic         [ SX_QID_W-1:0] cq_lookup_sqid;
@@ -73,6 +76,9 @@ module tb_arb;
       .credit_valid_i    (credit_valid),
       .credit_i          (credit),
       .mbx_room_free_i   (mbx_room_free),
+      .park_return_i     (park_return),
+      .park_take_valid_i (park_take_valid),
+      .park_take_ready_o (park_take_ready),
       .head_lookup_sqid_i(head_lookup_sqid),
       .head_lookup_head_o(head_lookup_head),
       .cq_lookup_sqid_i  (cq_lookup_sqid),
@@ -100,9 +106,9 @@ module tb_arb;
 
   typedef struct {
     longint due;
-    int     kind;  // 0 tag and head, 1 slot and CQE, 2 mailbox room
-    int     sqid;
-    int     head;
+    int kind;  // 0 tag and head, 1 slot and CQE, 2 mailbox room, 3 park, 4 answer of a parked entry
+    int sqid;
+    int head;
   } return_t;
 
   return_t returns[$];
@@ -111,6 +117,12 @@ module tb_arb;
   int slot_queue[$];
   int cqe_queue[$];
   int mbx_queue;
+  int park_queue;  // parks waiting for the port
+  int take_queue;  // answers of parked entries waiting for an admin CQ entry
+  int parks_seen;
+  int takes_seen;
+  int park_percent;
+  int admin_percent;
   int expected_ev_qid[$];
   int expected_ev_info[$];
 
@@ -120,6 +132,8 @@ module tb_arb;
   int entries_seen;
   bit hold_returns;  // tags and slots kept back in the limit phase
   bit hold_slots;
+  bit hold_parks;  // park returns kept back in the directed park test
+  bit hold_consume;  // host leaves posted CQEs in place
   int ready_percent;
   int doorbell_percent;
   int bad_doorbell_percent;
@@ -215,7 +229,7 @@ module tb_arb;
       returns.push_back(item);
       for (int e = 0; e < count; e++) begin
         item.due  = due + 10 + $urandom_range(300);
-        item.kind = 1;
+        item.kind = (q == 0 && $urandom_range(99) < park_percent) ? 3 : 1;
         returns.push_back(item);
         if (q == 0) begin
           item.due  = due + 2 + $urandom_range(80);
@@ -239,6 +253,8 @@ module tb_arb;
           1: begin
             slot_queue.push_back(returns[i].sqid);
           end
+          3: park_queue++;
+          4: take_queue++;
           default: mbx_queue++;
         endcase
         returns.delete(i);
@@ -286,8 +302,8 @@ module tb_arb;
 
     begin
       int c;
-      c = $urandom_range(LAST_QUEUE);
-      if (cq_posted[c] > 0 && $urandom_range(3) == 0) begin
+      c = (admin_percent > 0 && $urandom_range(1) == 0) ? 0 : $urandom_range(LAST_QUEUE);
+      if (!hold_consume && cq_posted[c] > 0 && $urandom_range(3) == 0) begin
         int count;
         count = 1 + $urandom_range(cq_posted[c] - 1);
         cq_posted[c] -= count;
@@ -303,13 +319,47 @@ module tb_arb;
       mbx_out--;
       mbx_room_free = 1'b1;
     end
+
+    // A park gives the entry's CQ 0 credit back, and its answer is due later.
+    park_return = 1'b0;
+    if (!hold_parks && park_queue > 0 && $urandom_range(2) == 0) begin
+      return_t item;
+      park_queue--;
+      park_return = 1'b1;
+      parks_seen++;
+      cq_credit[0]++;
+      if (cq_credit[0] > cq_entries[0] - 1) fail("testbench parked more entries than it holds");
+      item.due  = cycle + 1 + $urandom_range(200);
+      item.kind = 4;
+      item.sqid = 0;
+      item.head = 0;
+      returns.push_back(item);
+    end
+    park_take_valid = (take_queue > 0);
   endtask
+
+  // An answer of a parked entry is taken at the edge, and its CQE is then
+  // posted like any other completion.
+  always @(posedge clk) begin
+    if (rst_n && park_take_valid && park_take_ready) begin
+      if (take_queue == 0) begin
+        fail("take granted with none requested");
+      end else begin
+        take_queue--;
+        takes_seen++;
+        cq_credit[0]--;
+        if (cq_credit[0] < 0)
+          fail($sformatf("CQ 0 over-committed by %0d at a take", -cq_credit[0]));
+        slot_queue.push_back(0);
+      end
+    end
+  end
 
   task automatic drive_doorbell();
     sq_db_valid = 1'b0;
     if ($urandom_range(99) < doorbell_percent) begin
       int q;
-      q = $urandom_range(LAST_QUEUE);
+      q = ($urandom_range(99) < admin_percent) ? 0 : $urandom_range(LAST_QUEUE);
       if (sq_live[q]) begin
         int room;
         int add;
@@ -460,7 +510,9 @@ module tb_arb;
     tag_queue.delete();
     head_queue.delete();
     slot_queue.delete();
-    mbx_queue = 0;
+    mbx_queue  = 0;
+    park_queue = 0;
+    take_queue = 0;
   endtask
 
   task automatic drain(input string phase);
@@ -472,7 +524,7 @@ module tb_arb;
     while (budget > 0) begin
       bit busy;
       busy = returns.size() > 0 || tag_queue.size() > 0 || head_queue.size() > 0 ||
-          slot_queue.size() > 0 || mbx_queue > 0 || !idle;
+          slot_queue.size() > 0 || mbx_queue > 0 || park_queue > 0 || take_queue > 0 || !idle;
       for (int q = 0; q < QUEUES; q++) begin
         if (sq_live[q] && model_fetch[q] != host_tail[q]) busy = 1'b1;
       end
@@ -544,6 +596,71 @@ module tb_arb;
     end
   endtask
 
+  // PARK ON A TWO-ENTRY ADMIN CQ
+  // One admin entry takes the only credit and is parked, which must let the
+  // next entry be fetched. The answer of the parked entry then waits until
+  // the host frees the CQE of the second one.
+  task automatic wait_grants(input int target, input int limit, output int waited);
+    waited = 0;
+    while (grants_seen < target && waited < limit) begin
+      step();
+      waited++;
+    end
+  endtask
+
+  task automatic park_directed();
+    int grants_before;
+    int takes_before;
+    int parks_before;
+    int waited;
+
+    ctl.run = 1'b0;
+    repeat (4) step();
+    step();
+    ctl.clear = 1'b1;
+    clear_model();
+    step();
+    start_admin(8, 2);
+    ctl.run = 1'b1;
+    ready_percent = 100;
+    hold_parks = 1'b1;
+    hold_consume = 1'b1;
+    park_percent = 100;
+    repeat (4) step();
+
+    grants_before = grants_seen;
+    step();
+    ring(0, 1);
+    wait_grants(grants_before + 1, 40, waited);
+    if (grants_seen != grants_before + 1) fail("park test: first admin entry not fetched");
+    park_percent = 0;
+
+    step();
+    ring(0, 1);
+    repeat (60) step();
+    if (grants_seen != grants_before + 1) fail("park test: second entry fetched without credit");
+
+    parks_before = parks_seen;
+    hold_parks   = 1'b0;
+    while (parks_seen == parks_before && returns.size() + park_queue > 0) step();
+    if (grants_seen != grants_before + 1) fail("park test: second entry fetched before the park");
+    wait_grants(grants_before + 2, 20, waited);
+    if (grants_seen != grants_before + 2) begin
+      fail("park test: the park did not let the second entry be fetched");
+    end
+
+    takes_before = takes_seen;
+    while (take_queue == 0 && returns.size() > 0) step();
+    repeat (100) step();
+    if (takes_seen != takes_before) fail("park test: take granted with the admin CQ full");
+    if (take_queue != 1) fail("park test: answer of the parked entry not pending");
+
+    hold_consume = 1'b0;
+    drain("park test");
+    if (takes_seen != takes_before + 1) fail("park test: take not granted after the CQE was freed");
+    $display("park test: second entry fetched %0d cycles after the park", waited);
+  endtask
+
   // RANDOM PHASE
   task automatic random_phase(input string phase, input int mrrs, input int burst);
     pcie.mrrs = 3'(mrrs);
@@ -592,6 +709,14 @@ module tb_arb;
     clear_model();
     hold_returns = 1'b0;
     hold_slots = 1'b0;
+    hold_parks = 1'b0;
+    hold_consume = 1'b0;
+    park_return = 1'b0;
+    park_take_valid = 1'b0;
+    park_percent = 0;
+    admin_percent = 0;
+    parks_seen = 0;
+    takes_seen = 0;
     ready_percent = 100;
     doorbell_percent = 0;
     bad_doorbell_percent = 0;
@@ -698,6 +823,31 @@ module tb_arb;
     $display("limit phase: %0d grants with tags held, all %0d slots taken", limit_grants, SLOTS);
     hold_slots = 1'b0;
     drain("limit phase");
+
+    // Parks and takes on small admin CQs, meeting grants and head doorbell
+    // returns on CQ 0
+    park_directed();
+    for (int size = 2; size <= 4; size++) begin
+      ctl.run = 1'b0;
+      repeat (4) step();
+      step();
+      ctl.clear = 1'b1;
+      clear_model();
+      step();
+      start_admin(16, size);
+      create_cq(1, 8);
+      create_sq(1, 64, 1);
+      park_percent  = 50;
+      admin_percent = 70;
+      random_phase($sformatf("random parks, admin CQ of %0d", size), 2, 7);
+    end
+    park_percent  = 0;
+    admin_percent = 0;
+    $display("parks: %0d returns, %0d takes", parks_seen, takes_seen);
+    if (parks_seen < 100 || takes_seen != parks_seen) begin
+      fail($sformatf(
+           "%0d parks and %0d takes, expected at least 100 and equal", parks_seen, takes_seen));
+    end
 
     if (errors == 0) begin
       $display("%0d grants, %0d entries checked", grants_seen, entries_seen);

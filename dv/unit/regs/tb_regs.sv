@@ -53,6 +53,8 @@ module tb_regs;
   logic                           mbx_answer_valid;
   logic                           mbx_answer_ready;
   sx_mbx_answer_t                 mbx_answer;
+  logic                           park_valid;
+  logic           [SX_SLOT_W-1:0] park_slot;
   logic                           fire_valid;
   logic           [     VecW-1:0] fire_vector;
   logic                           msg_valid;
@@ -94,6 +96,8 @@ module tb_regs;
       .mbx_answer_valid_o(mbx_answer_valid),
       .mbx_answer_ready_i(mbx_answer_ready),
       .mbx_answer_o      (mbx_answer),
+      .park_valid_o      (park_valid),
+      .park_slot_o       (park_slot),
       .fire_valid_i      (fire_valid),
       .fire_vector_i     (fire_vector),
       .msg_valid_o       (msg_valid),
@@ -586,11 +590,24 @@ module tb_regs;
   int enable_acks = 0;
   int mbx_pops = 0;
   sx_mbx_answer_t answer_expected[$];
+  int park_expected[$];
+  int parks = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (fw_enable_ack) enable_acks++;
       if (mbx_pop) mbx_pops++;
+      if (park_valid) begin
+        parks++;
+        if (park_expected.size() == 0) begin
+          fail($sformatf("park pulse for slot %0d with no MBX_PARK write", park_slot));
+        end else begin
+          automatic int expected = park_expected.pop_front();
+          if (int'(park_slot) != expected) begin
+            fail($sformatf("park pulse for slot %0d, expected %0d", park_slot, expected));
+          end
+        end
+      end
       if (mbx_answer_valid && mbx_answer_ready) begin
         if (answer_expected.size() == 0) begin
           fail("mailbox answer with none expected");

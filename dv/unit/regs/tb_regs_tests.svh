@@ -651,6 +651,45 @@ task automatic test_mailbox();
   mbx_answer_ready = 1'b1;
 endtask
 
+task automatic test_mailbox_park();
+  logic [31:0] data;
+  logic [31:0] read_value;
+  int parks_before;
+  longint b_cycle;
+
+  // Every write pulses once with bits 23:16 as the slot
+  parks_before = parks;
+  for (int i = 0; i < 40; i++) begin
+    data = $urandom;
+    if (i < 2) data[16+:SX_SLOT_W] = (i == 0) ? '0 : '1;
+    park_expected.push_back(int'(data[16+:SX_SLOT_W]));
+    fw_write(16'h030, data, 4'hF, b_cycle);
+    if (park_expected.size() != 0) begin
+      repeat (2) @(posedge clk);
+      if (park_expected.size() != 0) fail("MBX_PARK write gave no pulse");
+    end
+  end
+  if (parks != parks_before + 40)
+    fail($sformatf("%0d park pulses for 40 writes", parks - parks_before));
+
+  // Neighbouring addresses and reads give none, and the register reads zero
+  fw_wr(16'h034, $urandom);
+  fw_wr(16'h038, $urandom);
+  fw_read(16'h030, read_value);
+  if (read_value != 32'h0) fail($sformatf("MBX_PARK read %h, expected 0", read_value));
+  repeat (4) @(posedge clk);
+  if (parks != parks_before + 40) fail("park pulse without an MBX_PARK write");
+
+  // Back to back with other mailbox writes
+  park_expected.push_back(5);
+  fw_wr(16'h030, 32'h0005_0000);
+  fw_wr(16'h024, $urandom);
+  park_expected.push_back(SX_CFG.slots - 1);
+  fw_wr(16'h030, 32'(SX_CFG.slots - 1) << 16);
+  repeat (4) @(posedge clk);
+  if (park_expected.size() != 0) fail("MBX_PARK pulses missing");
+endtask
+
 task automatic inject(input logic [Sources-1:0] valid, input sx_event_t events[Sources]);
   @(negedge clk);
   ev_valid = valid;
@@ -787,6 +826,7 @@ initial begin
   test_firmware_registers();
   test_firmware_status();
   test_mailbox();
+  test_mailbox_park();
   test_events();
   test_reset_mid_traffic();
 
