@@ -1,0 +1,114 @@
+ROOT    := $(abspath ../..)
+BUILD   ?= $(ROOT)/build
+TB      := $(ROOT)/dv/tb
+TRACE   ?= 0
+
+VERILATOR ?= verilator
+CXX       ?= g++
+
+SOURCES := tb_main.cpp tests.cpp env.cpp host_mem.cpp ref_model.cpp ftl_model.cpp fw_model.cpp \
+           host_driver.cpp tb_types.cpp
+HEADERS := $(wildcard $(TB)/*.h)
+RTL     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/common/*.sv) $(ROOT)/rtl/sx_nvme_client.f \
+           $(ROOT)/rtl/sx_nvme_boot.f $(TB)/tb_top.sv
+
+VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique -j 2 \
+          -Wno-fatal -Wno-lint -Wno-style --top-module tb_top \
+          -CFLAGS "-std=c++17 -I$(TB)"
+ifeq ($(TRACE),1)
+VFLAGS += --trace-fst -CFLAGS -DTB_TRACE
+endif
+
+# Runs as test:seed, or test:seed:strict for a run without WAIVE_ARGS. Every test runs on
+# the client build; the boot build skips the ones that need more than its 8 queues.
+SEEDS        ?= 1 2 3 4
+CLIENT_RUNS  ?= smoke:1 $(foreach s,$(SEEDS),rw_multi:$(s)) rw_multi:1:strict wrap:1 wrap:2 dr01_shared_cq:1 \
+                dr02_cq_burst:1 dr03_sq_page:1 dr04_admin_burst:1 dr05_mask:1 masked_fill:1 dr07_late_slverr:1 \
+                bad_doorbell:1 local_errors:1 dr10_prp_list:1 read_errors:1 list_read_error:1 sq_wrap_fetch:1 \
+                sq_wrap_fetch:2 cc_disable:1 bme_toggle:1 cq_full_isolation:1 reset_mid:1 lat_idle:1 perf_4k:1 \
+                perf_small:1
+BOOT_RUNS    ?= smoke:1 rw_multi:3 rw_multi:3:strict wrap:1 dr01_shared_cq:1 dr03_sq_page:1 dr04_admin_burst:1 \
+                dr05_mask:1 masked_fill:1 dr07_late_slverr:1 bad_doorbell:1 local_errors:1 dr10_prp_list:1 \
+                read_errors:1 list_read_error:1 sq_wrap_fetch:1 cc_disable:1 bme_toggle:1 cq_full_isolation:1 reset_mid:1 \
+                lat_idle:1 perf_4k:1 perf_small:1
+RUN_ARGS     ?= +verilator+rand+reset+2
+RUN_TIMEOUT  ?= 900
+# PRP list reads come with an 8-byte AxSIZE (tb_narrow_list_read.txt). The waiver counts them
+# instead of failing, so the other checks of those runs still count. The strict runs keep the rule.
+WAIVE_ARGS   ?= +allow_narrow_reads
+# Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
+KNOWN        ?= client:rw_multi:1:strict boot:rw_multi:3:strict \
+                client:dr02_cq_burst:1
+
+CLIENT_BIN := $(BUILD)/tb/Vtb_top
+BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top
+
+.PHONY: all test build unit perf clean
+
+all: test
+
+build: $(CLIENT_BIN) $(BOOT_BIN)
+
+# Compiler output goes to build.log, and its end is shown if the build fails.
+$(CLIENT_BIN): $(addprefix $(TB)/,$(SOURCES)) $(HEADERS) $(RTL)
+	@mkdir -p $(BUILD)/tb
+	@echo "building the client testbench"
+	@cd $(ROOT) && $(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/tb -f rtl/sx_nvme_client.f $(TB)/tb_top.sv \
+	  $(addprefix $(TB)/,$(SOURCES)) -o Vtb_top > $(BUILD)/tb/build.log 2>&1 || (tail -40 $(BUILD)/tb/build.log; false)
+
+$(BOOT_BIN): $(addprefix $(TB)/,$(SOURCES)) $(HEADERS) $(RTL)
+	@mkdir -p $(BUILD)/tb_boot
+	@echo "building the boot testbench"
+	@cd $(ROOT) && $(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/tb_boot -f rtl/sx_nvme_boot.f $(TB)/tb_top.sv \
+	  $(addprefix $(TB)/,$(SOURCES)) -o Vtb_top > $(BUILD)/tb_boot/build.log 2>&1 || (tail -40 $(BUILD)/tb_boot/build.log; false)
+
+$(BUILD)/tb/unit/unit_test: $(TB)/unit_test.cpp $(TB)/host_mem.cpp $(TB)/ref_model.cpp $(TB)/host_driver.cpp \
+                            $(TB)/tb_types.cpp $(HEADERS)
+	@mkdir -p $(dir $@)
+	@$(CXX) -std=c++17 -O1 -Wall -I$(TB) -o $@ $(filter %.cpp,$^)
+
+unit: $(BUILD)/tb/unit/unit_test
+	@$<
+
+# Each run prints PASS or FAIL with its name and seed. A listed known issue does not fail the target.
+test: unit build
+	@mkdir -p $(BUILD)/tb/logs $(BUILD)/tb_boot/logs
+	@pass=0; fail=0; known=0; \
+	for build in client boot; do \
+	  if [ $$build = client ]; then bin=$(CLIENT_BIN); runs="$(CLIENT_RUNS)"; logs=$(BUILD)/tb/logs; \
+	  else bin=$(BOOT_BIN); runs="$(BOOT_RUNS)"; logs=$(BUILD)/tb_boot/logs; fi; \
+	  for run in $$runs; do \
+	    name=$$(echo $$run | cut -d: -f1); seed=$$(echo $$run | cut -d: -f2); mode=$$(echo $$run | cut -s -d: -f3); \
+	    args="$(RUN_ARGS) $(WAIVE_ARGS)"; [ "$$mode" = strict ] && args="$(RUN_ARGS)"; \
+	    log=$$logs/$$name.$$seed$${mode:+.$$mode}.log; label="$$name $$seed ($$build$${mode:+ $$mode}"; \
+	    if timeout $(RUN_TIMEOUT) $$bin +test=$$name +seed=$$seed $$args > $$log 2>&1 && grep -q "^PASS $$name $$seed$$" $$log; then \
+	      echo "PASS $$label)"; pass=$$((pass + 1)); \
+	    else \
+	      case " $(KNOWN) " in *" $$build:$$run "*) \
+	        echo "FAIL $$label, known issue)"; known=$$((known + 1));; \
+	      *) echo "FAIL $$label)"; fail=$$((fail + 1)); grep -m 5 "ERROR" $$log | sed 's/^/    /';; \
+	      esac; \
+	    fi; \
+	    grep "^MEASURE" $$log | sed "s/^/    $$build /"; \
+	  done; \
+	done; \
+	echo "tb: $$known runs failed on known issues"; \
+	echo "tb: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# The use-case throughput figures over 20,000 commands per direction. Too long for CI.
+PERF_COUNT ?= 20000
+perf: build
+	@mkdir -p $(BUILD)/tb/logs $(BUILD)/tb_boot/logs
+	@status=0; \
+	for build in client boot; do \
+	  if [ $$build = client ]; then bin=$(CLIENT_BIN); logs=$(BUILD)/tb/logs; \
+	  else bin=$(BOOT_BIN); logs=$(BUILD)/tb_boot/logs; fi; \
+	  log=$$logs/perf_4k.$(PERF_COUNT).log; \
+	  $$bin +test=perf_4k +seed=1 +count=$(PERF_COUNT) $(RUN_ARGS) $(WAIVE_ARGS) > $$log 2>&1 || status=1; \
+	  tail -1 $$log; grep "^MEASURE" $$log | sed "s/^/    $$build /"; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)/tb $(BUILD)/tb_boot

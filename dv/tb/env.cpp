@@ -1,0 +1,601 @@
+#include "env.h"
+
+#include <cstdlib>
+
+#include "Vtb_top.h"
+#include "verilated.h"
+#ifdef TB_TRACE
+#include "verilated_fst_c.h"
+#endif
+
+namespace sx {
+
+// WIDE PORTS
+template <typename Wide>
+static void wide_to_bytes(const Wide& wide, Beat& out) {
+  for (int word = 0; word < 8; ++word)
+    for (int byte = 0; byte < 4; ++byte) out[size_t(4 * word + byte)] = uint8_t(wide[word] >> (8 * byte));
+}
+
+template <typename Wide>
+static void bytes_to_wide(const Beat& in, Wide& wide) {
+  for (int word = 0; word < 8; ++word) {
+    uint32_t value = 0;
+    for (int byte = 3; byte >= 0; --byte) value = (value << 8) | in[size_t(4 * word + byte)];
+    wide[word] = value;
+  }
+}
+
+Env::Env(const EnvOptions& opts) : options(opts), rng(opts.seed) {
+  context_ = std::make_unique<VerilatedContext>();
+  if (opts.argc) context_->commandArgs(opts.argc, opts.argv);
+  context_->randReset(2);
+  context_->randSeed(int(opts.seed & 0x7fffffff));
+  top_ = std::make_unique<Vtb_top>(context_.get(), "top");
+#ifdef TB_TRACE
+  if (!options.trace.empty()) {
+    context_->traceEverOn(true);
+    tracer_ = std::make_shared<VerilatedFstC>();
+    top_->trace(tracer_.get(), 99);
+    tracer_->open(options.trace.c_str());
+  }
+#endif
+  // Start with reset high so that lowering it is an edge for the asynchronous reset.
+  top_->rst_n = 1;
+  top_->clk = 0;
+  top_->eval();
+  top_->rst_n = 0;
+  top_->eval();
+  build.beat_bytes = int(top_->cfg_data_width / 8);
+  build.io_queues = int(top_->cfg_io_queues);
+  build.slots = int(top_->cfg_slots);
+  build.vectors = int(top_->cfg_vectors);
+  build.namespaces = int(top_->cfg_namespaces);
+  build.mdts_bytes = top_->cfg_mdts_bytes;
+  build.queue_entries = int(top_->cfg_queue_entries);
+  build.sgl = top_->cfg_sgl;
+  build.hmb = top_->cfg_hmb;
+
+  mem = std::make_unique<HostMem>(build, rng);
+  ref = std::make_unique<RefModel>(build);
+  ftl = std::make_unique<FtlModel>(build, rng, *ref);
+  fw = std::make_unique<FwModel>(build, rng, *ref, *ftl);
+  bar = std::make_unique<BarMaster>(rng);
+  driver = std::make_unique<HostDriver>(build, rng, *mem, *ref, *bar);
+
+  // Default namespaces: 512 B and 4 KiB formats, one inactive
+  ref->cfg.ns[0] = Namespace{true, 0, 1ull << 24};
+  ref->cfg.ns[1] = Namespace{true, 3, 1ull << 20};
+  ref->cfg.ns[2] = Namespace{false, 0, 0};
+  ref->cfg.ns[3] = Namespace{true, 0, 4096};
+
+  ftl->slot_taken_elsewhere = [this](uint32_t slot) { return fw->holds(slot); };
+  mem->on_write = [this](const WriteBurst& burst) { on_write(burst); };
+  mem->on_read_done = [this](const ReadBurst& burst) {
+    if (burst.id >= 32 && burst.id < 48) ref->sqe_read_done(burst.addr, burst.end);
+  };
+  mem->write_resp_hook = [this](const AxiAx& ax, uint64_t) -> uint32_t {
+    if (!inject_write_error_for) return 0;
+    RefModel::Command* cmd = ref->find(uint16_t(inject_write_error_for >> 16), uint16_t(inject_write_error_for));
+    if (!cmd) return 0;
+    for (const HostSeg& seg : cmd->pred.map) {
+      if (ax.addr < seg.addr || ax.addr >= seg.addr + seg.length) continue;
+      // Only the burst that carries the last byte of the command, unless every burst is hit.
+      uint64_t end = (ax.addr & ~uint64_t(build.beat_bytes - 1)) + uint64_t(ax.len + 1) * build.beat_bytes;
+      const HostSeg& tail = cmd->pred.map.back();
+      bool last = tail.addr + tail.length > ax.addr && tail.addr + tail.length <= end;
+      if (inject_last_burst_only && !last) return 0;
+      cmd->host_error = true;
+      inject_write_error_for = 0;
+      return 2;
+    }
+    return 0;
+  };
+  mem->read_resp_hook = [this](const AxiAx& ax) -> uint32_t {
+    if (inject_read == ReadFault::kNone) return 0;
+    if (inject_read == ReadFault::kSqe) {
+      if (ax.id < 32 || ax.id >= 48) return 0;
+      injected_sqe_addr = ax.addr;
+      inject_read = ReadFault::kNone;
+      return 2;
+    }
+    RefModel::Command* cmd = ref->find(uint16_t(inject_read_for >> 16), uint16_t(inject_read_for));
+    if (!cmd) return 0;
+    bool list = inject_read == ReadFault::kList;
+    if (list ? (ax.id < 48 || ax.id >= 52) : ax.id >= 32) return 0;
+    for (const HostSeg& seg : list ? cmd->pred.list_bytes : cmd->pred.map) {
+      if (ax.addr + (1ull << ax.size) <= seg.addr || ax.addr >= seg.addr + seg.length) continue;
+      cmd->host_error = true;
+      inject_read = ReadFault::kNone;
+      return 2;
+    }
+    return 0;
+  };
+  pins.pcie.mps = 2;
+  pins.pcie.mrrs = 2;
+  for (int i = 1; i < opts.argc; ++i)
+    if (std::string(opts.argv[i]) == "+allow_narrow_reads") mem->config.allow_narrow_reads = true;
+}
+
+Env::~Env() {
+#ifdef TB_TRACE
+  if (tracer_) tracer_->close();
+#endif
+  top_->final();
+}
+
+// PIN TRANSFER
+void Env::to_top() {
+  Vtb_top& t = *top_;
+  t.rst_n = pins.rst_n;
+
+  t.bar_aw_valid = pins.bar.aw_valid;
+  t.bar_aw_id = pins.bar.aw.id;
+  t.bar_aw_addr = uint16_t(pins.bar.aw.addr);
+  t.bar_aw_len = pins.bar.aw.len;
+  t.bar_aw_size = pins.bar.aw.size;
+  t.bar_aw_burst = pins.bar.aw.burst;
+  t.bar_w_valid = pins.bar.w_valid;
+  t.bar_w_data = get_le(pins.bar.w.data.data(), 8);
+  t.bar_w_strb = pins.bar.w.strb & 0xff;
+  t.bar_w_last = pins.bar.w.last;
+  t.bar_b_ready = pins.bar.b_ready;
+  t.bar_ar_valid = pins.bar.ar_valid;
+  t.bar_ar_id = pins.bar.ar.id;
+  t.bar_ar_addr = uint16_t(pins.bar.ar.addr);
+  t.bar_ar_len = pins.bar.ar.len;
+  t.bar_ar_size = pins.bar.ar.size;
+  t.bar_ar_burst = pins.bar.ar.burst;
+  t.bar_r_ready = pins.bar.r_ready;
+
+  t.host_aw_ready = pins.host.aw_ready;
+  t.host_w_ready = pins.host.w_ready;
+  t.host_b_valid = pins.host.b_valid;
+  t.host_b_id = pins.host.b.id;
+  t.host_b_resp = pins.host.b.resp;
+  t.host_ar_ready = pins.host.ar_ready;
+  t.host_r_valid = pins.host.r_valid;
+  t.host_r_id = pins.host.r.id;
+  bytes_to_wide(pins.host.r.data, t.host_r_data);
+  t.host_r_resp = pins.host.r.resp;
+  t.host_r_last = pins.host.r.last;
+
+  t.pcie_bus_master_en = pins.pcie.bus_master_en;
+  t.pcie_msix_en = pins.pcie.msix_en;
+  t.pcie_msix_fmask = pins.pcie.msix_fmask;
+  t.pcie_mps = pins.pcie.mps;
+  t.pcie_mrrs = pins.pcie.mrrs;
+  t.pcie_flr_req = pins.pcie.flr_req;
+
+  t.cmd_ready = pins.cmd_ready;
+  t.xfer_valid = pins.xfer_valid;
+  t.xfer_tag = pins.xfer.tag;
+  t.xfer_slot = uint16_t(pins.xfer.slot);
+  t.xfer_to_host = pins.xfer.to_host;
+  t.xfer_hmb = pins.xfer.hmb;
+  t.xfer_sram_addr = pins.xfer.sram_addr;
+  t.xfer_offset = pins.xfer.offset;
+  t.xfer_length = pins.xfer.length;
+  t.xfer_total = pins.xfer.total;
+  t.done_ready = pins.done_ready;
+  t.cpl_valid = pins.cpl_valid;
+  t.cpl_kind = pins.cpl.kind;
+  t.cpl_slot = uint16_t(pins.cpl.slot);
+  t.cpl_status = pins.cpl.status.pack();
+  t.cpl_found = pins.cpl.found;
+
+  t.sram_aw_ready = pins.sram.aw_ready;
+  t.sram_w_ready = pins.sram.w_ready;
+  t.sram_b_valid = pins.sram.b_valid;
+  t.sram_b_id = pins.sram.b.id;
+  t.sram_b_resp = pins.sram.b.resp;
+  t.sram_ar_ready = pins.sram.ar_ready;
+  t.sram_r_valid = pins.sram.r_valid;
+  t.sram_r_id = pins.sram.r.id;
+  bytes_to_wide(pins.sram.r.data, t.sram_r_data);
+  t.sram_r_resp = pins.sram.r.resp;
+  t.sram_r_last = pins.sram.r.last;
+
+  t.fw_aw_valid = pins.fw.aw_valid;
+  t.fw_aw_addr = uint16_t(pins.fw.aw_addr);
+  t.fw_w_valid = pins.fw.w_valid;
+  t.fw_w_data = pins.fw.w_data;
+  t.fw_w_strb = pins.fw.w_strb;
+  t.fw_b_ready = pins.fw.b_ready;
+  t.fw_ar_valid = pins.fw.ar_valid;
+  t.fw_ar_addr = uint16_t(pins.fw.ar_addr);
+  t.fw_r_ready = pins.fw.r_ready;
+}
+
+void Env::from_top() {
+  Vtb_top& t = *top_;
+  pins.bar.aw_ready = t.bar_aw_ready;
+  pins.bar.w_ready = t.bar_w_ready;
+  pins.bar.b_valid = t.bar_b_valid;
+  pins.bar.b.id = t.bar_b_id;
+  pins.bar.b.resp = t.bar_b_resp;
+  pins.bar.ar_ready = t.bar_ar_ready;
+  pins.bar.r_valid = t.bar_r_valid;
+  pins.bar.r.id = t.bar_r_id;
+  put_le(pins.bar.r.data.data(), t.bar_r_data, 8);
+  pins.bar.r.resp = t.bar_r_resp;
+  pins.bar.r.last = t.bar_r_last;
+
+  pins.host.aw_valid = t.host_aw_valid;
+  pins.host.aw = AxiAx{t.host_aw_id, t.host_aw_addr, t.host_aw_len, t.host_aw_size, t.host_aw_burst};
+  pins.host.w_valid = t.host_w_valid;
+  wide_to_bytes(t.host_w_data, pins.host.w.data);
+  pins.host.w.strb = t.host_w_strb;
+  pins.host.w.last = t.host_w_last;
+  pins.host.b_ready = t.host_b_ready;
+  pins.host.ar_valid = t.host_ar_valid;
+  pins.host.ar = AxiAx{t.host_ar_id, t.host_ar_addr, t.host_ar_len, t.host_ar_size, t.host_ar_burst};
+  pins.host.r_ready = t.host_r_ready;
+  pins.flr_done = t.flr_done;
+
+  pins.cmd_valid = t.cmd_valid;
+  pins.cmd.kind = t.cmd_kind;
+  pins.cmd.slot = t.cmd_slot;
+  pins.cmd.sqid = t.cmd_sqid;
+  pins.cmd.cid = t.cmd_cid;
+  pins.cmd.opcode = t.cmd_opcode;
+  pins.cmd.ns = t.cmd_ns;
+  pins.cmd.slba = t.cmd_slba;
+  pins.cmd.nlb = t.cmd_nlb;
+  pins.cmd.attr = t.cmd_attr;
+  pins.xfer_ready = t.xfer_ready;
+  pins.done_valid = t.done_valid;
+  pins.done.tag = t.done_tag;
+  pins.done.slot = t.done_slot;
+  pins.done.status = t.done_status;
+  pins.cpl_ready = t.cpl_ready;
+
+  pins.sram.aw_valid = t.sram_aw_valid;
+  pins.sram.aw = AxiAx{t.sram_aw_id, t.sram_aw_addr, t.sram_aw_len, t.sram_aw_size, t.sram_aw_burst};
+  pins.sram.w_valid = t.sram_w_valid;
+  wide_to_bytes(t.sram_w_data, pins.sram.w.data);
+  pins.sram.w.strb = t.sram_w_strb;
+  pins.sram.w.last = t.sram_w_last;
+  pins.sram.b_ready = t.sram_b_ready;
+  pins.sram.ar_valid = t.sram_ar_valid;
+  pins.sram.ar = AxiAx{t.sram_ar_id, t.sram_ar_addr, t.sram_ar_len, t.sram_ar_size, t.sram_ar_burst};
+  pins.sram.r_ready = t.sram_r_ready;
+
+  pins.fw.aw_ready = t.fw_aw_ready;
+  pins.fw.w_ready = t.fw_w_ready;
+  pins.fw.b_valid = t.fw_b_valid;
+  pins.fw.b_resp = t.fw_b_resp;
+  pins.fw.ar_ready = t.fw_ar_ready;
+  pins.fw.r_valid = t.fw_r_valid;
+  pins.fw.r_data = t.fw_r_data;
+  pins.fw.r_resp = t.fw_r_resp;
+  pins.fw_irq = t.fw_irq;
+}
+
+// CYCLE
+void Env::step() {
+  Report::get().cycle = cycle;
+  if (pins.rst_n) {
+    mem->drive(pins);
+    ftl->drive(pins);
+    fw->drive(pins);
+    bar->drive(pins);
+  } else {
+    Pins idle;
+    idle.pcie = pins.pcie;
+    pins = idle;
+  }
+  to_top();
+  top_->clk = 0;
+  top_->eval();
+#ifdef TB_TRACE
+  if (tracer_) tracer_->dump(context_->time());
+  context_->timeInc(1);
+#endif
+  from_top();
+
+  if (!pins.rst_n) {
+    if (pins.host.aw_valid || pins.host.ar_valid || pins.host.w_valid || pins.cmd_valid || pins.done_valid ||
+        pins.sram.aw_valid || pins.sram.ar_valid || pins.sram.w_valid || pins.bar.b_valid || pins.bar.r_valid ||
+        pins.fw.b_valid || pins.fw.r_valid)
+      TB_ERROR("valid output high while rst_n is low");
+    const std::pair<const char*, bool> readies[] = {
+        {"bar aw", pins.bar.aw_ready}, {"bar w", pins.bar.w_ready},   {"bar ar", pins.bar.ar_ready},
+        {"xfer", pins.xfer_ready},     {"cpl", pins.cpl_ready},       {"fw aw", pins.fw.aw_ready},
+        {"fw w", pins.fw.w_ready},     {"fw ar", pins.fw.ar_ready},   {"host b", pins.host.b_ready},
+        {"host r", pins.host.r_ready}, {"sram b", pins.sram.b_ready}, {"sram r", pins.sram.r_ready}};
+    for (const auto& ready : readies)
+      if (check_reset_readies && ready.second) TB_ERROR("%s ready high while rst_n is low", ready.first);
+  } else {
+    if (pins.host.ar_valid && pins.host.ar_ready) {
+      const AxiAx& ax = pins.host.ar;
+      uint64_t end = (ax.addr & ~uint64_t(build.beat_bytes - 1)) + uint64_t(ax.len + 1) * build.beat_bytes;
+      if (ax.id >= 32 && ax.id < 48) {
+        if (ref->sq_of(ax.addr) < 0) TB_ERROR("SQE read id %u at 0x%llx outside every SQ ring", ax.id, (unsigned long long)ax.addr);
+        ref->sqe_read_request(ax.addr, end);
+      } else if (ax.id >= 54) {
+        TB_ERROR("host read with unassigned id %u", ax.id);
+      }
+      if (on_host_ar) on_host_ar(ax, cycle);
+    }
+    if (pins.host.aw_valid && pins.host.aw_ready) {
+      if (pins.host.aw.id != 0) TB_ERROR("host write with id %u", pins.host.aw.id);
+      if (on_host_aw) on_host_aw(pins.host.aw, cycle);
+    }
+    mem->observe(pins, cycle);
+    ftl->observe(pins, cycle);
+    fw->observe(pins, cycle);
+    bar->observe(pins, cycle);
+  }
+
+  top_->clk = 1;
+  top_->eval();
+#ifdef TB_TRACE
+  if (tracer_) tracer_->dump(context_->time());
+  context_->timeInc(1);
+#endif
+  if (pins.rst_n) driver->poll(cycle);
+  cycle++;
+  if (cycle > options.max_cycles) {
+    TB_ERROR("watchdog: %llu cycles", (unsigned long long)options.max_cycles);
+    throw std::runtime_error("watchdog");
+  }
+}
+
+void Env::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) step();
+}
+
+bool Env::run_until(const std::function<bool()>& pred, uint64_t limit, const char* what) {
+  uint64_t start = cycle;
+  while (!pred()) {
+    if (cycle - start >= limit) {
+      TB_ERROR("timed out after %llu cycles waiting for %s", (unsigned long long)limit, what);
+      return false;
+    }
+    step();
+  }
+  return true;
+}
+
+void Env::reset(uint32_t cycles) {
+  pins.rst_n = false;
+  run(cycles);
+  pins.rst_n = true;
+  // Firmware takes its interrupts from the start.
+  fw->lite.write(fwreg::kIrqEn, 0x7);
+}
+
+void Env::hard_reset(uint32_t cycles) {
+  mem->reset();
+  mem->revoke_all();
+  mem->enabled = false;
+  mem->disabled_reason = "controller reset";
+  ftl->reset();
+  fw->reset();
+  bar->reset();
+  driver->sqs.clear();
+  driver->cqs.clear();
+  driver->done.clear();
+  ref->clear_queues();
+  for (auto& vector : ref->vectors) {
+    vector.masked = true;  // mask bits reset to one, the table RAM keeps its contents
+    if (vector.programmed) mem->grant(vector.address, 4, kAccessWrite);
+  }
+  reset(cycles);
+}
+
+// BAR0 HELPERS
+uint32_t Env::bar_read32(uint32_t addr) {
+  bool got = false;
+  uint32_t value = 0;
+  bar->read32(addr, [&](uint64_t data, uint32_t, uint64_t) {
+    value = uint32_t(data);
+    got = true;
+  });
+  run_until([&] { return got; }, 10000, "BAR0 read");
+  return value;
+}
+
+void Env::bar_write32(uint32_t addr, uint32_t value) {
+  bool got = false;
+  bar->write32(addr, value, [&](uint64_t, uint32_t, uint64_t) { got = true; });
+  run_until([&] { return got; }, 10000, "BAR0 write response");
+}
+
+void Env::bar_quiet() { run_until([&] { return bar->idle(); }, 20000, "BAR0 accesses"); }
+
+bool Env::enable(uint32_t admin_sq, uint32_t admin_cq) {
+  driver->program_vector(0, false);
+  driver->setup_admin(admin_sq, admin_cq);
+  fw->config.dstrd = driver->dstrd;
+  uint32_t cc = 1 | (6u << 16) | (4u << 20);
+  bar->write32_accepted(bar::kCc, cc, [this](uint64_t) {
+    mem->enabled = true;
+  });
+  bar_quiet();
+  bool ready = run_until(
+      [&] {
+        if (cycle % 16) return false;
+        return (bar_read32(bar::kCsts) & 1) != 0;
+      },
+      100000, "CSTS.RDY after CC.EN");
+  if (ready && !fw->acknowledged) TB_ERROR("CSTS.RDY rose before firmware acknowledged the enable request");
+  return ready;
+}
+
+bool Env::disable() {
+  uint32_t cc = (6u << 16) | (4u << 20);
+  bar_write32(bar::kCc, cc);
+  bool down = run_until(
+      [&] {
+        if (cycle % 16) return false;
+        return (bar_read32(bar::kCsts) & 1) == 0;
+      },
+      200000, "CSTS.RDY to fall after CC.EN clear");
+  mem->enabled = false;
+  mem->disabled_reason = "CSTS.RDY has fallen";
+  return down;
+}
+
+// ADMIN
+bool Env::admin(Sqe sqe, Cqe* out, uint64_t limit) {
+  uint16_t cid = driver->next_cid(0);
+  sqe.set_dw(0, (sqe.dw(0) & 0xffff) | (uint32_t(cid) << 16));
+  driver->post(0, sqe);
+  driver->ring(0);
+  return wait_cqe(0, cid, limit, out);
+}
+
+bool Env::create_cq(uint16_t qid, uint32_t size, uint32_t vector, bool ien) {
+  uint32_t pages = (size * 16 + uint32_t(kPage) - 1) / uint32_t(kPage);
+  uint64_t base = driver->alloc_pages(pages);
+  if (ien && vector < uint32_t(build.vectors)) {
+    driver->program_vector(vector, false);
+    bar_quiet();
+  }
+  Cqe cqe;
+  Sqe sqe = make_admin(op::kCreateCq, 0, qid | ((size - 1) << 16), 1 | (ien ? 2 : 0) | (vector << 16), base);
+  if (!admin(sqe, &cqe)) return false;
+  if (!cqe.status.ok()) return false;
+  driver->add_cq(qid, base, size, vector, ien);
+  return true;
+}
+
+bool Env::create_sq(uint16_t qid, uint32_t size, uint16_t cqid, uint32_t prio) {
+  uint32_t pages = (size * 64 + uint32_t(kPage) - 1) / uint32_t(kPage);
+  uint64_t base = driver->alloc_pages(pages);
+  Cqe cqe;
+  Sqe sqe = make_admin(op::kCreateSq, 0, qid | ((size - 1) << 16), 1 | (prio << 1) | (uint32_t(cqid) << 16), base);
+  if (!admin(sqe, &cqe)) return false;
+  if (!cqe.status.ok()) return false;
+  driver->add_sq(qid, base, size, cqid);
+  return true;
+}
+
+bool Env::wait_cqe(uint16_t sqid, uint16_t cid, uint64_t limit, Cqe* out) {
+  uint32_t k = RefModel::key(sqid, cid);
+  char what[64];
+  std::snprintf(what, sizeof what, "CQE for SQ %u CID %u", sqid, cid);
+  if (!run_until([&] { return driver->done.count(k) != 0; }, limit, what)) return false;
+  if (out) *out = driver->done[k].cqe;
+  driver->done.erase(k);
+  return true;
+}
+
+bool Env::wait_idle(uint64_t limit) {
+  return run_until(
+      [&] { return ref->commands.empty() && mem->idle() && bar->idle() && ftl->idle() && fw->idle(); }, limit,
+      "every command to complete");
+}
+
+RefModel::Command& Env::post_rw(uint16_t sqid, uint8_t opcode, uint32_t nsid, uint64_t slba, uint32_t nlb,
+                                uint32_t prp1_offset, uint32_t list_offset) {
+  uint32_t lba_bytes = nsid >= 1 && nsid <= ref->cfg.ns.size() ? ref->cfg.ns[nsid - 1].lba_bytes() : 512;
+  uint64_t length = uint64_t(nlb + 1) * lba_bytes;
+  HostDriver::Buffer buffer = driver->make_prp(length, prp1_offset, list_offset);
+  if (opcode == op::kWrite) {
+    uint64_t first = std::min<uint64_t>(length, kPage - prp1_offset);
+    for (uint64_t i = 0; i < first; ++i) mem->write8(buffer.prp1 + i, uint8_t(rng.next()));
+    for (size_t page = 1; page * kPage < prp1_offset + length; ++page) {
+      uint64_t bytes = std::min<uint64_t>(kPage, prp1_offset + length - page * kPage);
+      for (uint64_t i = 0; i < bytes; ++i) mem->write8(buffer.pages[page] + i, uint8_t(rng.next()));
+    }
+  }
+  uint16_t cid = driver->next_cid(sqid);
+  Sqe sqe = make_io(opcode, cid, nsid, slba, nlb, buffer.prp1, buffer.prp2);
+  RefModel::Command& cmd = driver->post(sqid, sqe);
+  cmd.pages = buffer.pages;
+  return cmd;
+}
+
+// WRITE CLASSIFICATION
+void Env::check_read_data(RefModel::Command& cmd) {
+  uint64_t bad = 0, first_offset = 0;
+  uint8_t first_seen = 0, first_want = 0;
+  bool firmware = cmd.pred.to_firmware;
+  std::vector<uint8_t> admin_data;
+  if (firmware) admin_data = FwModel::identify_data(cmd.sqe.dw(10) & 0xff, cmd.sqe.nsid(), *ref, build);
+  uint32_t lba_bytes = firmware ? 512 : ref->cfg.ns[cmd.pred.ftl.ns].lba_bytes();
+  for (const HostSeg& seg : cmd.pred.map) {
+    for (uint64_t i = 0; i < seg.length; ++i) {
+      uint64_t offset = seg.offset + i;
+      uint8_t want = firmware ? admin_data[offset]
+                              : lba_pattern(cmd.pred.ftl.ns, cmd.pred.ftl.slba + offset / lba_bytes,
+                                            uint32_t(offset % lba_bytes), cmd.salt);
+      uint8_t seen = mem->read8(seg.addr + i);
+      if (seen != want && !bad++) {
+        first_offset = offset;
+        first_seen = seen;
+        first_want = want;
+      }
+    }
+    data_bytes_checked += seg.length;
+  }
+  if (bad)
+    TB_ERROR("SQ %u CID %u: %llu host bytes wrong when its CQE was written (first at offset %llu: 0x%02x, expected 0x%02x)",
+             cmd.sqid, cmd.cid, (unsigned long long)bad, (unsigned long long)first_offset, first_seen, first_want);
+}
+
+void Env::on_write(const WriteBurst& burst) {
+  int cqid = ref->cq_of(burst.addr);
+  if (cqid >= 0) {
+    const RefModel::CqState& cq = ref->cqs[uint16_t(cqid)];
+    uint64_t index = (burst.addr - cq.base) / 16;
+    if ((burst.addr - cq.base) % 16 != 0 || burst.bytes.size() != 16 || burst.addrs.back() != burst.addr + 15) {
+      TB_ERROR("CQ %d write at 0x%llx of %zu bytes is not one whole entry", cqid, (unsigned long long)burst.addr,
+               burst.bytes.size());
+      return;
+    }
+    Cqe cqe = Cqe::decode(burst.bytes.data());
+    last_cqe_aw_cycle = burst.issue_cycle;
+    RefModel::Command* cmd = ref->check_cqe(uint16_t(cqid), uint32_t(index), cqe);
+    ref->cqe_posted_on(uint16_t(cqid), cycle);
+    if (!cmd) return;
+    Status expected = ref->expected_status(*cmd);
+    if (expected.ok() && cmd->pred.dir == DataDir::kToHost) check_read_data(*cmd);
+    if (!cmd->ftl_seen && cmd->pred.to_ftl && !cmd->abort_sq)
+      TB_ERROR("SQ %u CID %u completed without reaching the FTL", cmd->sqid, cmd->cid);
+    if (cmd->pred.to_ftl && cmd->ftl_seen && !cmd->ftl_status && !cmd->abort_sq)
+      TB_ERROR("SQ %u CID %u completed before the FTL completion", cmd->sqid, cmd->cid);
+    uint32_t access = cmd->pred.dir == DataDir::kToHost ? kAccessWrite : kAccessRead;
+    for (const HostSeg& seg : cmd->pred.map) mem->revoke(seg.addr, seg.length, access);
+    for (const HostSeg& seg : cmd->pred.list_bytes) mem->revoke(seg.addr, seg.length, kAccessRead);
+    for (uint64_t page : cmd->pages) driver->free_pages(page, 1);
+    ref->retire(*cmd);
+    return;
+  }
+  if (burst.bytes.size() == 4 && ref->vector_of_address(burst.addr) >= 0) {
+    ref->msix_message(burst.addr, uint32_t(get_le(burst.bytes.data(), 4)), cycle);
+    return;
+  }
+}
+
+bool Env::check_interrupts(bool exact) {
+  bool ok = true;
+  for (uint32_t v = 0; v < uint32_t(build.vectors); ++v) {
+    const RefModel::Vector& vec = ref->vectors[v];
+    if (!vec.programmed) continue;
+    uint32_t pba = bar_read32(bar::kMsixPba + 4 * (v / 32));
+    bool pending = (pba >> (v % 32)) & 1;
+    bool masked = vec.masked || ref->function_mask;
+    bool owed = ref->owed(v);
+    if (!masked && owed) {
+      TB_ERROR("MSI-X vector %u: %llu CQEs, %llu messages, none after the last CQE", v, (unsigned long long)vec.cqes,
+               (unsigned long long)vec.messages);
+      ok = false;
+    }
+    if (pending != (masked && owed)) {
+      TB_ERROR("MSI-X vector %u: PBA bit %d, expected %d", v, pending, masked && owed);
+      ok = false;
+    }
+    if (exact && vec.messages != vec.cqes) {
+      TB_ERROR("MSI-X vector %u: %llu messages for %llu CQEs", v, (unsigned long long)vec.messages,
+               (unsigned long long)vec.cqes);
+      ok = false;
+    }
+  }
+  return ok;
+}
+
+}  // namespace sx

@@ -1,0 +1,100 @@
+#pragma once
+
+#include <memory>
+
+#include "fw_model.h"
+#include "ftl_model.h"
+#include "host_driver.h"
+#include "host_mem.h"
+#include "ref_model.h"
+
+class Vtb_top;
+class VerilatedContext;
+class VerilatedFstC;
+
+namespace sx {
+
+struct EnvOptions {
+  uint64_t seed = 1;
+  uint64_t max_cycles = 2'000'000;  // watchdog
+  std::string trace;                // FST file, empty for none
+  int argc = 0;
+  char** argv = nullptr;
+};
+
+// One simulation: the design, its models and the checks that join them.
+class Env {
+ public:
+  explicit Env(const EnvOptions& options);
+  ~Env();
+
+  EnvOptions options;
+  BuildInfo build;
+  Rng rng;
+  Pins pins;
+  uint64_t cycle = 0;
+
+  std::unique_ptr<HostMem> mem;
+  std::unique_ptr<RefModel> ref;
+  std::unique_ptr<FtlModel> ftl;
+  std::unique_ptr<FwModel> fw;
+  std::unique_ptr<BarMaster> bar;
+  std::unique_ptr<HostDriver> driver;
+
+  // CYCLE
+  void step();
+  void run(uint64_t cycles);
+  // Steps until pred() holds. A timeout is a test failure.
+  bool run_until(const std::function<bool()>& pred, uint64_t limit, const char* what);
+  void reset(uint32_t cycles = 10);
+  // rst_n in the middle of a test: the models drop their state as the design does.
+  void hard_reset(uint32_t cycles);
+  bool check_reset_readies = false;  // ready outputs low while rst_n is low
+
+  // HOST SIDE HELPERS
+  uint32_t bar_read32(uint32_t addr);
+  void bar_write32(uint32_t addr, uint32_t value);  // waits for the response
+  void bar_quiet();                                 // waits until every BAR0 access has its response
+  bool enable(uint32_t admin_sq = 32, uint32_t admin_cq = 32);
+  bool disable();
+  // Submits on SQ 0 and waits for the CQE.
+  bool admin(Sqe sqe, Cqe* out = nullptr, uint64_t limit = 200000);
+  bool create_cq(uint16_t qid, uint32_t size, uint32_t vector, bool ien = true);
+  bool create_sq(uint16_t qid, uint32_t size, uint16_t cqid, uint32_t prio = 0);
+  // Waits for the CQE of one command and takes it from the driver.
+  bool wait_cqe(uint16_t sqid, uint16_t cid, uint64_t limit, Cqe* out = nullptr);
+  bool wait_idle(uint64_t limit);  // no command outstanding in the model, host quiet
+
+  // I/O helpers: post a read or write with a fresh buffer. The caller rings.
+  RefModel::Command& post_rw(uint16_t sqid, uint8_t opcode, uint32_t nsid, uint64_t slba, uint32_t nlb,
+                             uint32_t prp1_offset, uint32_t list_offset = 0);
+
+  // Fails if a vector's message count or PBA does not match the model at a quiet point.
+  bool check_interrupts(bool exact);
+
+  // Error injection: host error on data writes or reads of one command.
+  uint32_t inject_write_error_for = 0;  // key of a command, 0 none
+  bool inject_last_burst_only = true;
+  enum class ReadFault { kNone, kData, kList, kSqe };
+  ReadFault inject_read = ReadFault::kNone;
+  uint32_t inject_read_for = 0;         // key of a command for data and list faults
+  uint64_t injected_sqe_addr = 0;
+
+  // STATS
+  uint64_t data_bytes_checked = 0;
+  uint64_t last_cqe_aw_cycle = 0;
+  std::function<void(const AxiAx&, uint64_t)> on_host_ar;
+  std::function<void(const AxiAx&, uint64_t)> on_host_aw;
+
+ private:
+  void to_top();
+  void from_top();
+  void on_write(const WriteBurst& burst);
+  void check_read_data(RefModel::Command& cmd);
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_top> top_;
+  std::shared_ptr<VerilatedFstC> tracer_;
+};
+
+}  // namespace sx

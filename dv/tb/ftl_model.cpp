@@ -1,0 +1,387 @@
+#include "ftl_model.h"
+
+#include <algorithm>
+
+namespace sx {
+
+FtlModel::FtlModel(const BuildInfo& build, Rng& rng, RefModel& ref) : build_(build), rng_(rng), ref_(ref) {}
+
+// SRAM
+uint8_t FtlModel::sram_read8(uint32_t addr) const {
+  auto it = sram_.find(addr / 4096);
+  return it == sram_.end() ? 0 : (*it->second)[addr % 4096];
+}
+
+void FtlModel::sram_write8(uint32_t addr, uint8_t value) {
+  auto& page = sram_[addr / 4096];
+  if (!page) page = std::make_unique<std::array<uint8_t, 4096>>();
+  (*page)[addr % 4096] = value;
+}
+
+uint32_t FtlModel::alloc_sram(uint32_t length) {
+  uint32_t align = std::max<uint32_t>(1, config.sram_align);
+  uint32_t skew = uint32_t(rng_.range(0, 63)) / align * align;
+  uint32_t addr = sram_next_ + skew;
+  sram_next_ = (addr + length + 64 + 63) & ~63u;
+  if (sram_next_ > 0x7000'0000u) sram_next_ = 0x1000;
+  return addr;
+}
+
+void FtlModel::free_sram(uint32_t addr, uint32_t length) {
+  sram_writable_.erase(addr);
+  (void)length;
+}
+
+void FtlModel::reset() {
+  held_.clear();
+  open_.clear();
+  admin_queue_.clear();
+  cpl_queue_.clear();
+  sram_writes_.clear();
+  sram_early_w_.clear();
+  sram_b_.clear();
+  sram_reads_.clear();
+  sram_writable_.clear();
+  xfer_holding_ = false;
+  cpl_holding_ = false;
+}
+
+bool FtlModel::idle() const {
+  return held_.empty() && open_.empty() && admin_queue_.empty() && cpl_queue_.empty() && !xfer_holding_ &&
+         !cpl_holding_ && sram_writes_.empty() && sram_reads_.empty() && sram_b_.empty();
+}
+
+void FtlModel::admin_transfer(const AdminTransfer& transfer) { admin_queue_.push_back(transfer); }
+
+// COMMANDS
+void FtlModel::start_command(const FtlCmd& cmd, uint64_t cycle) {
+  commands++;
+  RefModel::Command* rc = ref_.find(uint16_t(cmd.sqid), uint16_t(cmd.cid));
+  if (!rc) {
+    TB_ERROR("FTL command for SQ %u CID %u which is not outstanding", cmd.sqid, cmd.cid);
+    return;
+  }
+  if (held_.count(cmd.slot)) TB_ERROR("FTL command in slot %u, which the FTL already holds", cmd.slot);
+  if (slot_taken_elsewhere && slot_taken_elsewhere(cmd.slot))
+    TB_ERROR("FTL command in slot %u, which firmware holds for an admin command", cmd.slot);
+  if (rc->ftl_seen) TB_ERROR("FTL command for SQ %u CID %u sent twice", cmd.sqid, cmd.cid);
+  rc->ftl_seen = true;
+  rc->slot = cmd.slot;
+  const Prediction& pred = rc->pred;
+  if (!pred.to_ftl) {
+    TB_ERROR("SQ %u CID %u reached the FTL but must complete with sct %u sc 0x%02x", cmd.sqid, cmd.cid,
+             pred.status.sct, pred.status.sc);
+    return;
+  }
+  const FtlCmd& want = pred.ftl;
+  bool flush = want.opcode == op::kFlush;
+  if (cmd.opcode != want.opcode || cmd.ns != want.ns || (!flush && (cmd.slba != want.slba || cmd.nlb != want.nlb)) ||
+      (!flush && cmd.attr != want.attr))
+    TB_ERROR("FTL command SQ %u CID %u: opcode 0x%02x ns %u slba %llu nlb %u attr %u, expected 0x%02x %u %llu %u %u",
+             cmd.sqid, cmd.cid, cmd.opcode, cmd.ns, (unsigned long long)cmd.slba, cmd.nlb, cmd.attr, want.opcode,
+             want.ns, (unsigned long long)want.slba, want.nlb, want.attr);
+
+  Held held;
+  held.slot = cmd.slot;
+  held.cmd = rc;
+  held.sqid = uint16_t(cmd.sqid);
+  held.cid = uint16_t(cmd.cid);
+  if (pred.length && !pred.walk_error) {
+    uint64_t offset = 0;
+    while (offset < pred.length) {
+      uint32_t align = std::max<uint32_t>(1, config.chunk_align);
+      uint64_t pick = rng_.range(config.chunk_min, config.chunk_max) / align * align;
+      pick = std::max<uint64_t>(pick, align);
+      uint32_t length = uint32_t(std::min<uint64_t>(pick, pred.length - offset));
+      held.pieces.push_back({offset, length});
+      offset += length;
+    }
+  } else if (pred.length) {
+    // Ask for the whole range so the walk meets the bad entry.
+    held.pieces.push_back({0, uint32_t(pred.length)});
+  }
+  if (config.shuffle && held.pieces.size() > 1)
+    for (size_t i = held.pieces.size() - 1; i > 0; --i) std::swap(held.pieces[i], held.pieces[rng_.range(0, i)]);
+  held.ready_cycle = cycle + rng_.range(config.cpl_delay_min, config.cpl_delay_max);
+  held_[cmd.slot] = std::move(held);
+}
+
+void FtlModel::answer_abort(const FtlCmd& cmd) {
+  auto abort_held = [&](Held& held) {
+    held.aborted = true;
+    held.pieces.clear();
+  };
+  if (cmd.kind == kFtlAbortCmd) {
+    bool found = false;
+    for (auto& kv : held_)
+      if (kv.second.sqid == cmd.sqid && kv.second.cid == cmd.cid && !kv.second.cpl_due) {
+        found = true;
+        abort_held(kv.second);
+        if (kv.second.cmd) kv.second.cmd->abort_requested = true;
+      }
+    FtlCpl answer;
+    answer.kind = 1;
+    answer.slot = cmd.slot;
+    answer.found = found;
+    cpl_queue_.push_back(answer);
+  } else if (cmd.kind == kFtlAbortSq) {
+    for (auto& kv : held_)
+      if (kv.second.sqid == cmd.sqid) abort_held(kv.second);
+  } else if (cmd.kind == kFtlAbortAll) {
+    for (auto& kv : held_) abort_held(kv.second);
+  }
+}
+
+void FtlModel::finish_transfer(const FtlDone& done, uint64_t cycle) {
+  auto it = open_.find(done.tag);
+  if (it == open_.end()) {
+    TB_ERROR("transfer done for tag %u, which is not open", done.tag);
+    return;
+  }
+  Transfer transfer = std::move(it->second);
+  open_.erase(it);
+  const FtlXfer& xfer = transfer.xfer;
+  if (done.slot != xfer.slot) TB_ERROR("transfer done tag %u names slot %u, request had %u", done.tag, done.slot, xfer.slot);
+
+  if (transfer.admin) {
+    std::vector<uint8_t> bytes;
+    if (!xfer.to_host && done.status == kXferOk)
+      for (uint32_t i = 0; i < xfer.length; ++i) bytes.push_back(sram_read8(xfer.sram_addr + i));
+    free_sram(xfer.sram_addr, xfer.length);
+    if (transfer.admin_request.done) transfer.admin_request.done(done.status, bytes);
+    return;
+  }
+
+  auto held_it = held_.find(xfer.slot);
+  if (held_it == held_.end()) {
+    TB_ERROR("transfer done for slot %u, which the FTL does not hold", xfer.slot);
+    return;
+  }
+  Held& held = held_it->second;
+  RefModel::Command* cmd = held.cmd;
+  held.open--;
+  held.worst = std::max(held.worst, done.status);
+
+  bool allowed = done.status == kXferOk;
+  if (done.status == kXferHostErr) allowed = cmd && cmd->host_error;
+  if (done.status == kXferPtrErr) allowed = cmd && cmd->pred.walk_error;
+  if (done.status == kXferAborted) allowed = held.aborted || (cmd && cmd->abort_sq);
+  if (!allowed)
+    TB_ERROR("transfer done tag %u slot %u (SQ %u CID %u) status %u unexpected", done.tag, done.slot, held.sqid, held.cid,
+             done.status);
+  if (done.status == kXferOk && cmd && cmd->pred.walk_error)
+    TB_ERROR("transfer over a bad PRP entry for SQ %u CID %u answered OK", held.sqid, held.cid);
+
+  // Data from the host lands in SRAM
+  if (!xfer.to_host && done.status == kXferOk && cmd && !cmd->host_error) {
+    uint32_t bad = 0, first = 0;
+    for (uint32_t i = 0; i < xfer.length; ++i) {
+      uint64_t offset = xfer.offset + i;
+      uint8_t want = offset < cmd->write_data.size() ? cmd->write_data[offset] : 0;
+      if (sram_read8(xfer.sram_addr + i) != want && !bad++) first = i;
+    }
+    if (bad)
+      TB_ERROR("SQ %u CID %u: %u SRAM bytes wrong after transfer at offset %llu (first at +%u: 0x%02x, expected 0x%02x)",
+               held.sqid, held.cid, bad, (unsigned long long)xfer.offset, first, sram_read8(xfer.sram_addr + first),
+               cmd->write_data[xfer.offset + first]);
+    bytes_checked += xfer.length;
+  }
+  free_sram(xfer.sram_addr, xfer.length);
+  if (held.pieces.empty() && held.open == 0) held.ready_cycle = std::max(held.ready_cycle, cycle + rng_.range(config.cpl_delay_min, config.cpl_delay_max));
+}
+
+bool FtlModel::pick_transfer(FtlXfer& out) {
+  if (open_.size() >= config.max_transfers || open_.size() >= 256) return false;
+  while (open_.count(next_tag_ & 0xff)) next_tag_++;
+  uint32_t tag = next_tag_++ & 0xff;
+
+  Transfer record;
+  if (!admin_queue_.empty()) {
+    AdminTransfer request = std::move(admin_queue_.front());
+    admin_queue_.pop_front();
+    uint32_t length = uint32_t(request.to_host ? request.data.size() : request.total);
+    record.admin = true;
+    record.xfer.tag = tag;
+    record.xfer.slot = request.slot;
+    record.xfer.to_host = request.to_host;
+    record.xfer.sram_addr = alloc_sram(length);
+    record.xfer.offset = 0;
+    record.xfer.length = length;
+    record.xfer.total = request.total;
+    if (request.to_host)
+      for (uint32_t i = 0; i < length; ++i) sram_write8(record.xfer.sram_addr + i, request.data[i]);
+    else
+      sram_writable_[record.xfer.sram_addr] = length;
+    record.admin_request = std::move(request);
+  } else {
+    std::vector<Held*> ready;
+    for (auto& kv : held_)
+      if (!kv.second.pieces.empty() && !kv.second.aborted) ready.push_back(&kv.second);
+    if (ready.empty()) return false;
+    Held& held = config.shuffle ? *ready[rng_.range(0, ready.size() - 1)] : *ready.front();
+    Piece piece = held.pieces.front();
+    held.pieces.pop_front();
+    held.open++;
+    const RefModel::Command& cmd = *held.cmd;
+    bool to_host = cmd.pred.dir == DataDir::kToHost;
+    record.xfer.tag = tag;
+    record.xfer.slot = held.slot;
+    record.xfer.to_host = to_host;
+    record.xfer.sram_addr = alloc_sram(piece.length);
+    record.xfer.offset = piece.offset;
+    record.xfer.length = piece.length;
+    record.xfer.total = 0;
+    if (to_host) {
+      const Namespace& ns = ref_.cfg.ns[cmd.pred.ftl.ns];
+      uint32_t lba_bytes = ns.lba_bytes();
+      for (uint32_t i = 0; i < piece.length; ++i) {
+        uint64_t offset = piece.offset + i;
+        sram_write8(record.xfer.sram_addr + i,
+                    lba_pattern(cmd.pred.ftl.ns, cmd.pred.ftl.slba + offset / lba_bytes, uint32_t(offset % lba_bytes), cmd.salt));
+      }
+    } else {
+      sram_writable_[record.xfer.sram_addr] = piece.length;
+    }
+  }
+  out = record.xfer;
+  xfer_record_ = std::move(record);
+  return true;
+}
+
+// CYCLE
+void FtlModel::drive(Pins& pins) {
+  cmd_ready_ = rng_.chance(config.cmd_ready);
+  done_ready_ = rng_.chance(config.done_ready);
+  pins.cmd_ready = cmd_ready_;
+  pins.done_ready = done_ready_;
+
+  if (!xfer_holding_ && cycle_ >= gap_until_) xfer_holding_ = pick_transfer(xfer_pending_);
+  pins.xfer_valid = xfer_holding_;
+  if (xfer_holding_) pins.xfer = xfer_pending_;
+
+  if (!cpl_holding_) {
+    if (!cpl_queue_.empty()) {
+      cpl_pending_ = cpl_queue_.front();
+      cpl_queue_.pop_front();
+      cpl_holding_ = true;
+    } else if (!hold_completions) {
+      for (auto& kv : held_) {
+        Held& held = kv.second;
+        if (!held.pieces.empty() && !held.aborted) continue;
+        if (held.open != 0 || held.ready_cycle > cycle_ + 1) continue;
+        Status status;
+        if (held.aborted)
+          status = generic(sc::kAbortRequested);
+        else if (status_hook && held.cmd)
+          status = status_hook(*held.cmd);
+        if (held.cmd && !held.aborted) held.cmd->ftl_status = status;
+        cpl_pending_ = FtlCpl{0, held.slot, status, false};
+        cpl_holding_ = true;
+        held_.erase(kv.first);
+        break;
+      }
+    }
+  }
+  pins.cpl_valid = cpl_holding_;
+  if (cpl_holding_) pins.cpl = cpl_pending_;
+
+  // SRAM slave
+  sram_aw_ready_ = rng_.chance(config.sram_aw_ready);
+  sram_w_ready_ = rng_.chance(config.sram_w_ready);
+  sram_ar_ready_ = rng_.chance(config.sram_ar_ready);
+  pins.sram.aw_ready = sram_aw_ready_;
+  pins.sram.w_ready = sram_w_ready_;
+  pins.sram.ar_ready = sram_ar_ready_;
+  sram_b_driven_ = !sram_b_.empty();
+  pins.sram.b_valid = sram_b_driven_;
+  if (sram_b_driven_) pins.sram.b = sram_b_.front();
+  sram_r_driven_ = !sram_reads_.empty();
+  pins.sram.r_valid = sram_r_driven_;
+  if (sram_r_driven_) {
+    SramRead& job = sram_reads_.front();
+    uint64_t size = 1ull << job.ax.size;
+    uint64_t beat_addr = (job.ax.addr & ~(size - 1)) + uint64_t(job.beat) * size;
+    uint32_t base = uint32_t(beat_addr & ~uint64_t(build_.beat_bytes - 1));
+    AxiR r;
+    r.id = job.ax.id;
+    r.last = job.beat == job.ax.len;
+    for (int lane = 0; lane < build_.beat_bytes; ++lane) r.data[lane] = sram_read8(base + lane);
+    pins.sram.r = r;
+  }
+}
+
+void FtlModel::observe(const Pins& pins, uint64_t cycle) {
+  cycle_ = cycle;
+  if (pins.cmd_valid && cmd_ready_) {
+    if (pins.cmd.kind == kFtlCmd) {
+      start_command(pins.cmd, cycle);
+      if (on_command) on_command(cycle);
+    }
+    else
+      answer_abort(pins.cmd);
+  }
+  if (xfer_holding_ && pins.xfer_ready) {
+    xfer_holding_ = false;
+    open_[xfer_pending_.tag] = std::move(xfer_record_);
+    transfers++;
+    gap_until_ = cycle + 1 + config.xfer_gap;
+  }
+  if (pins.done_valid && done_ready_) finish_transfer(pins.done, cycle);
+  if (cpl_holding_ && pins.cpl_ready) {
+    cpl_holding_ = false;
+    completions++;
+    last_cpl_cycle = cycle;
+    if (on_completion_sent) on_completion_sent(cycle);
+  }
+
+  // SRAM slave
+  const AxiPort& port = pins.sram;
+  if (sram_b_driven_ && port.b_ready) sram_b_.pop_front();
+  if (sram_r_driven_ && port.r_ready) {
+    SramRead& job = sram_reads_.front();
+    if (job.beat++ == job.ax.len) sram_reads_.pop_front();
+  }
+  if (port.ar_valid && sram_ar_ready_) {
+    if (port.ar.burst != 1) TB_ERROR("SRAM read at 0x%llx: burst type %u", (unsigned long long)port.ar.addr, port.ar.burst);
+    uint64_t end = (port.ar.addr & ~uint64_t(build_.beat_bytes - 1)) + uint64_t(port.ar.len + 1) * build_.beat_bytes;
+    if (port.ar.addr / 4096 != (end - 1) / 4096)
+      TB_ERROR("SRAM read at 0x%llx len %u crosses a 4 KiB boundary", (unsigned long long)port.ar.addr, port.ar.len);
+    sram_reads_.push_back({port.ar, 0});
+  }
+  if (port.aw_valid && sram_aw_ready_) {
+    if (port.aw.burst != 1) TB_ERROR("SRAM write at 0x%llx: burst type %u", (unsigned long long)port.aw.addr, port.aw.burst);
+    uint64_t end = (port.aw.addr & ~uint64_t(build_.beat_bytes - 1)) + uint64_t(port.aw.len + 1) * build_.beat_bytes;
+    if (port.aw.addr / 4096 != (end - 1) / 4096)
+      TB_ERROR("SRAM write at 0x%llx len %u crosses a 4 KiB boundary", (unsigned long long)port.aw.addr, port.aw.len);
+    if (end - (port.aw.addr & ~uint64_t(build_.beat_bytes - 1)) > 512 + uint64_t(build_.beat_bytes))
+      TB_ERROR("SRAM write at 0x%llx of %u beats is longer than one 512-byte piece", (unsigned long long)port.aw.addr,
+               port.aw.len + 1);
+    sram_writes_.push_back({port.aw, 0});
+  }
+  if (port.w_valid && sram_w_ready_) sram_early_w_.push_back(port.w);
+  while (!sram_early_w_.empty() && !sram_writes_.empty()) {
+    AxiW w = sram_early_w_.front();
+    sram_early_w_.pop_front();
+    SramWrite& job = sram_writes_.front();
+    uint64_t size = 1ull << job.ax.size;
+    uint64_t beat_addr = job.beat == 0 ? job.ax.addr : (job.ax.addr & ~(size - 1)) + uint64_t(job.beat) * size;
+    uint32_t base = uint32_t(beat_addr & ~uint64_t(build_.beat_bytes - 1));
+    for (int lane = 0; lane < build_.beat_bytes; ++lane) {
+      if (!((w.strb >> lane) & 1)) continue;
+      uint32_t a = base + uint32_t(lane);
+      auto region = sram_writable_.upper_bound(a);
+      bool inside = region != sram_writable_.begin() && (--region, a < region->first + region->second);
+      if (!inside) TB_ERROR("SRAM write to 0x%08x outside every open transfer buffer", a);
+      sram_write8(a, w.data[lane]);
+    }
+    bool last = job.beat == job.ax.len;
+    if (w.last != last) TB_ERROR("SRAM write at 0x%llx: WLAST %d on beat %u", (unsigned long long)job.ax.addr, w.last, job.beat);
+    job.beat++;
+    if (last) {
+      sram_b_.push_back(AxiB{job.ax.id, 0});
+      sram_writes_.pop_front();
+    }
+  }
+}
+
+}  // namespace sx

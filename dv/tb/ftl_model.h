@@ -1,0 +1,140 @@
+#pragma once
+
+#include <deque>
+#include <map>
+#include <memory>
+#include <unordered_map>
+
+#include "ref_model.h"
+
+namespace sx {
+
+struct FtlConfig {
+  double cmd_ready = 0.9;
+  double done_ready = 0.9;
+  double sram_aw_ready = 1.0;
+  double sram_w_ready = 1.0;
+  double sram_ar_ready = 1.0;
+  uint32_t chunk_min = 512;       // transfer split, bytes
+  uint32_t chunk_max = 8192;
+  uint32_t chunk_align = 512;
+  uint32_t sram_align = 1;        // byte alignment of SRAM buffers
+  uint32_t max_transfers = 64;    // outstanding transfer requests
+  uint32_t cpl_delay_min = 0;
+  uint32_t cpl_delay_max = 40;
+  uint32_t xfer_gap = 0;          // idle cycles between transfer requests
+  bool shuffle = true;            // issue pieces out of order across commands
+};
+
+// FTL and data-SRAM model on the flash side of the design.
+class FtlModel {
+ public:
+  FtlModel(const BuildInfo& build, Rng& rng, RefModel& ref);
+
+  FtlConfig config;
+
+  // Status the FTL reports for a command, success unless set.
+  std::function<Status(const RefModel::Command&)> status_hook;
+
+  // Firmware moves admin data through the transfer stream as well.
+  struct AdminTransfer {
+    uint32_t slot = 0;
+    bool to_host = true;
+    std::vector<uint8_t> data;  // to host: bytes to send; from host: filled on done
+    uint32_t total = 0;
+    std::function<void(uint32_t status, const std::vector<uint8_t>&)> done;
+  };
+  void admin_transfer(const AdminTransfer& transfer);
+
+  void drive(Pins& pins);
+  void observe(const Pins& pins, uint64_t cycle);
+  void reset();
+
+  bool idle() const;
+  size_t held() const { return held_.size(); }
+  bool holds(uint32_t slot) const { return held_.count(slot) != 0; }
+  std::function<bool(uint32_t slot)> slot_taken_elsewhere;  // firmware holds it
+  bool hold_completions = false;  // completions wait until released
+
+  // SRAM backdoor
+  uint8_t sram_read8(uint32_t addr) const;
+  void sram_write8(uint32_t addr, uint8_t value);
+
+  // STATS
+  uint64_t commands = 0, transfers = 0, completions = 0, bytes_checked = 0;
+  uint64_t last_cpl_cycle = 0;
+  std::function<void(uint64_t cycle)> on_completion_sent;
+  std::function<void(uint64_t cycle)> on_command;  // command descriptor taken
+
+ private:
+  struct Piece {
+    uint64_t offset = 0;
+    uint32_t length = 0;
+  };
+  struct Held {
+    uint32_t slot = 0;
+    RefModel::Command* cmd = nullptr;
+    uint16_t sqid = 0, cid = 0;
+    std::deque<Piece> pieces;   // not yet requested
+    uint32_t open = 0;          // requested, not answered
+    uint32_t worst = kXferOk;
+    bool aborted = false;       // complete as soon as transfers close
+    uint64_t ready_cycle = 0;   // completion not before
+    bool cpl_due = false;
+    Status status;
+    bool admin = false;
+  };
+  struct Transfer {
+    FtlXfer xfer;
+    uint64_t cmd_slot = 0;
+    bool admin = false;
+    AdminTransfer admin_request;
+  };
+  struct SramWrite {
+    AxiAx ax;
+    uint32_t beat = 0;
+  };
+  struct SramRead {
+    AxiAx ax;
+    uint32_t beat = 0;
+  };
+
+  uint32_t alloc_sram(uint32_t length);
+  void free_sram(uint32_t addr, uint32_t length);
+  void start_command(const FtlCmd& cmd, uint64_t cycle);
+  void answer_abort(const FtlCmd& cmd);
+  void finish_transfer(const FtlDone& done, uint64_t cycle);
+  bool pick_transfer(FtlXfer& out);
+
+  const BuildInfo& build_;
+  Rng& rng_;
+  RefModel& ref_;
+
+  std::map<uint32_t, Held> held_;              // by slot
+  std::map<uint32_t, Transfer> open_;          // by tag
+  std::deque<AdminTransfer> admin_queue_;
+  std::deque<FtlCpl> cpl_queue_;
+  uint32_t next_tag_ = 0;
+  uint64_t cycle_ = 0;
+  uint64_t gap_until_ = 0;
+
+  bool xfer_holding_ = false;
+  FtlXfer xfer_pending_;
+  Transfer xfer_record_;
+  bool cpl_holding_ = false;
+  FtlCpl cpl_pending_;
+  bool cmd_ready_ = false, done_ready_ = false;
+
+  // SRAM
+  std::unordered_map<uint32_t, std::unique_ptr<std::array<uint8_t, 4096>>> sram_;
+  uint32_t sram_next_ = 0x1000;
+  std::deque<SramWrite> sram_writes_;
+  std::deque<AxiW> sram_early_w_;
+  std::deque<AxiB> sram_b_;
+  std::deque<SramRead> sram_reads_;
+  bool sram_aw_ready_ = false, sram_w_ready_ = false, sram_ar_ready_ = false;
+  bool sram_b_driven_ = false, sram_r_driven_ = false;
+  std::map<uint32_t, uint32_t> sram_writable_;  // start, length of from-host buffers
+};
+
+}  // namespace sx

@@ -1,0 +1,106 @@
+#pragma once
+
+#include <deque>
+
+#include "ftl_model.h"
+#include "ref_model.h"
+
+namespace sx {
+
+namespace fwreg {
+constexpr uint32_t kStatus = 0x000, kIrqEn = 0x004, kCtrl = 0x008, kCc = 0x00C, kEvent = 0x010, kEventLost = 0x014,
+                   kMbxHead = 0x020, kMbxPop = 0x024, kMbxDw0 = 0x028, kMbxAnswer = 0x02C, kMbxSqe = 0x040,
+                   kCfgCap = 0x100, kCfgMdts = 0x104, kCfgArb = 0x108, kCfgCoal = 0x10C, kCfgTick = 0x110,
+                   kNsBase = 0x200;
+}
+
+// AXI4-Lite master, one access at a time.
+class LiteMaster {
+ public:
+  using Done = std::function<void(uint32_t data, uint32_t resp)>;
+  void write(uint32_t addr, uint32_t data, Done done = nullptr);
+  void read(uint32_t addr, Done done);
+  void drive(Pins& pins);
+  void observe(const Pins& pins);
+  bool idle() const { return queue_.empty() && !active_; }
+  void reset();
+
+ private:
+  struct Op {
+    bool write = false;
+    uint32_t addr = 0, data = 0;
+    Done done;
+  };
+  std::deque<Op> queue_;
+  bool active_ = false;
+  Op op_;
+  bool aw_pending_ = false, w_pending_ = false, ar_pending_ = false, waiting_ = false;
+};
+
+struct FwConfig {
+  uint32_t take_delay_min = 0;     // cycles before firmware looks at a raised interrupt
+  uint32_t take_delay_max = 20;
+  uint32_t answer_delay_min = 10;  // cycles from taking an entry to answering it
+  uint32_t answer_delay_max = 200;
+  uint32_t enable_delay = 20;
+  uint32_t cap_to = 0x14;
+  uint32_t dstrd = 0;
+  uint32_t arb = 7;
+};
+
+struct FwEvent {
+  uint32_t code = 0, qid = 0, info = 0;
+  uint64_t cycle = 0;
+};
+
+// Firmware: configuration, enable acknowledgement, admin commands from the mailbox.
+class FwModel {
+ public:
+  FwModel(const BuildInfo& build, Rng& rng, RefModel& ref, FtlModel& ftl);
+
+  FwConfig config;
+  LiteMaster lite;
+  std::vector<FwEvent> events;
+  uint64_t admin_answered = 0;
+  uint32_t max_entries_seen = 0;
+  bool acknowledged = false;
+
+  void drive(Pins& pins);
+  void observe(const Pins& pins, uint64_t cycle);
+  void reset();
+  bool idle() const { return lite.idle() && !busy_ && answers_.empty(); }
+  size_t answers_pending() const { return answers_.size(); }
+  bool holds(uint32_t slot) const {
+    for (const Answer& entry : answers_)
+      if (entry.slot == slot) return true;
+    return false;
+  }
+
+  // Bytes firmware returns for Identify.
+  static std::vector<uint8_t> identify_data(uint32_t cns, uint32_t nsid, const RefModel& ref, const BuildInfo& build);
+
+ private:
+  struct Answer {
+    uint32_t slot = 0;
+    Sqe sqe;
+    uint64_t due = 0;
+    bool transfer_started = false;
+    bool transfer_done = false;
+  };
+  void service_status(uint32_t status);
+  void take_entry();
+  void configure();
+  void answer(Answer& entry);
+
+  const BuildInfo& build_;
+  Rng& rng_;
+  RefModel& ref_;
+  FtlModel& ftl_;
+  bool busy_ = false;
+  bool irq_ = false;
+  uint64_t cycle_ = 0;
+  uint64_t look_at_ = 0;
+  std::deque<Answer> answers_;
+};
+
+}  // namespace sx

@@ -1,0 +1,349 @@
+#include "host_driver.h"
+
+#include <algorithm>
+
+namespace sx {
+
+// BAR0 MASTER
+void BarMaster::write32(uint32_t addr, uint32_t value, std::function<void(uint64_t, uint32_t, uint64_t)> done,
+                        uint64_t not_before) {
+  Op op;
+  op.write = true;
+  op.addr = addr;
+  op.data = value;
+  op.bytes = 4;
+  op.done = std::move(done);
+  op.not_before = not_before;
+  queue_.push_back(std::move(op));
+}
+
+void BarMaster::write64(uint32_t addr, uint64_t value, std::function<void(uint64_t, uint32_t, uint64_t)> done) {
+  if (!allow_64bit) {
+    write32(addr, uint32_t(value));
+    write32(addr + 4, uint32_t(value >> 32), std::move(done));
+    return;
+  }
+  Op op;
+  op.write = true;
+  op.addr = addr;
+  op.data = value;
+  op.bytes = 8;
+  op.done = std::move(done);
+  queue_.push_back(std::move(op));
+}
+
+void BarMaster::write32_accepted(uint32_t addr, uint32_t value, std::function<void(uint64_t)> accepted) {
+  write32(addr, value);
+  queue_.back().accepted = std::move(accepted);
+}
+
+void BarMaster::read32(uint32_t addr, std::function<void(uint64_t, uint32_t, uint64_t)> done) {
+  Op op;
+  op.addr = addr;
+  op.bytes = 4;
+  op.done = std::move(done);
+  queue_.push_back(std::move(op));
+}
+
+void BarMaster::read64(uint32_t addr, std::function<void(uint64_t, uint32_t, uint64_t)> done) {
+  Op op;
+  op.addr = addr;
+  op.bytes = 8;
+  op.done = std::move(done);
+  queue_.push_back(std::move(op));
+}
+
+void BarMaster::reset() {
+  queue_.clear();
+  writes_open_.clear();
+  read_open_ = false;
+  aw_pending_ = w_pending_ = ar_pending_ = false;
+}
+
+void BarMaster::drive(Pins& pins) {
+  AxiPort& port = pins.bar;
+  if (!aw_pending_ && !w_pending_ && !ar_pending_ && !read_open_ && !queue_.empty() &&
+      queue_.front().not_before <= cycle_ + 1) {
+    Op& op = queue_.front();
+    if (op.write) {
+      issuing_ = std::move(op);
+      queue_.pop_front();
+      aw_pending_ = w_pending_ = true;
+    } else if (writes_open_.empty()) {
+      issuing_ = std::move(op);
+      queue_.pop_front();
+      ar_pending_ = true;
+    }
+  }
+  uint32_t lane = issuing_.addr % 8;
+  AxiAx ax;
+  ax.id = 0;
+  ax.addr = issuing_.addr;
+  ax.len = 0;
+  ax.size = issuing_.bytes == 8 ? 3 : 2;
+  ax.burst = 1;
+  port.aw_valid = aw_pending_;
+  port.aw = ax;
+  port.w_valid = w_pending_;
+  port.w.data.fill(0);
+  put_le(&port.w.data[lane], issuing_.data, int(issuing_.bytes));
+  port.w.strb = ((1u << issuing_.bytes) - 1) << lane;
+  port.w.last = true;
+  port.ar_valid = ar_pending_;
+  port.ar = ax;
+  b_ready_ = rng_.chance(b_ready);
+  port.b_ready = b_ready_;
+  port.r_ready = true;
+}
+
+void BarMaster::observe(const Pins& pins, uint64_t cycle) {
+  const AxiPort& port = pins.bar;
+  cycle_ = cycle;
+  bool issued_write = aw_pending_ || w_pending_;
+  if (aw_pending_ && port.aw_ready) aw_pending_ = false;
+  if (w_pending_ && port.w_ready) {
+    w_pending_ = false;
+    if (issuing_.accepted) issuing_.accepted(cycle);
+  }
+  if (issued_write && !aw_pending_ && !w_pending_) writes_open_.push_back(issuing_);
+  if (ar_pending_ && port.ar_ready) {
+    ar_pending_ = false;
+    read_open_ = true;
+    read_op_ = issuing_;
+  }
+  if (port.b_valid && b_ready_) {
+    if (writes_open_.empty()) {
+      TB_ERROR("BAR0 B response with no write open");
+    } else {
+      Op op = std::move(writes_open_.front());
+      writes_open_.pop_front();
+      if (port.b.resp != 0) TB_INFO("BAR0 write 0x%04x answered with resp %u", op.addr, port.b.resp);
+      if (op.done) op.done(op.data, port.b.resp, cycle);
+    }
+  }
+  if (port.r_valid) {
+    if (!read_open_) {
+      TB_ERROR("BAR0 R beat with no read open");
+    } else {
+      read_open_ = false;
+      if (!port.r.last) TB_ERROR("BAR0 single-beat read without RLAST");
+      uint64_t value = get_le(&port.r.data[read_op_.addr % 8], int(read_op_.bytes));
+      if (read_op_.done) read_op_.done(value, port.r.resp, cycle);
+    }
+  }
+}
+
+// SQE BUILDERS
+Sqe make_io(uint8_t opcode, uint16_t cid, uint32_t nsid, uint64_t slba, uint32_t nlb, uint64_t prp1, uint64_t prp2) {
+  Sqe sqe;
+  sqe.set_dw(0, opcode | (uint32_t(cid) << 16));
+  sqe.set_dw(1, nsid);
+  sqe.set_dw(6, uint32_t(prp1));
+  sqe.set_dw(7, uint32_t(prp1 >> 32));
+  sqe.set_dw(8, uint32_t(prp2));
+  sqe.set_dw(9, uint32_t(prp2 >> 32));
+  sqe.set_dw(10, uint32_t(slba));
+  sqe.set_dw(11, uint32_t(slba >> 32));
+  sqe.set_dw(12, nlb & 0xffff);
+  return sqe;
+}
+
+Sqe make_admin(uint8_t opcode, uint16_t cid, uint32_t cdw10, uint32_t cdw11, uint64_t prp1, uint64_t prp2) {
+  Sqe sqe;
+  sqe.set_dw(0, opcode | (uint32_t(cid) << 16));
+  sqe.set_dw(6, uint32_t(prp1));
+  sqe.set_dw(7, uint32_t(prp1 >> 32));
+  sqe.set_dw(8, uint32_t(prp2));
+  sqe.set_dw(9, uint32_t(prp2 >> 32));
+  sqe.set_dw(10, cdw10);
+  sqe.set_dw(11, cdw11);
+  return sqe;
+}
+
+// DRIVER
+HostDriver::HostDriver(const BuildInfo& build, Rng& rng, HostMem& mem, RefModel& ref, BarMaster& bar)
+    : build_(build), rng_(rng), mem_(mem), ref_(ref), bar_(bar) {}
+
+// Pages come from a scattered window in the 52-bit space, so PRP entries are never contiguous by accident.
+uint64_t HostDriver::alloc_pages(uint32_t count) {
+  const uint64_t kLow = 0x10000, kHigh = (1ull << 40) / kPage;
+  for (int attempt = 0; attempt < 100000; ++attempt) {
+    uint64_t first = rng_.range(kLow, kHigh - count);
+    bool clear = true;
+    for (uint32_t i = 0; i < count && clear; ++i) clear = !used_pages_.count(first + i);
+    if (!clear) continue;
+    for (uint32_t i = 0; i < count; ++i) used_pages_.insert(first + i);
+    return first * kPage;
+  }
+  TB_ERROR("host page allocator exhausted");
+  return 0;
+}
+
+void HostDriver::free_pages(uint64_t addr, uint32_t count) {
+  for (uint32_t i = 0; i < count; ++i) used_pages_.erase(addr / kPage + i);
+}
+
+HostDriver::Buffer HostDriver::make_prp(uint64_t length, uint32_t prp1_offset, uint32_t list_offset) {
+  Buffer buffer;
+  uint64_t pages = (prp1_offset + length + kPage - 1) / kPage;
+  for (uint64_t i = 0; i < pages; ++i) buffer.pages.push_back(alloc_pages(1));
+  buffer.prp1 = buffer.pages[0] + prp1_offset;
+  if (pages == 2) buffer.prp2 = buffer.pages[1];
+  if (pages > 2) {
+    uint64_t list = alloc_pages(1);
+    buffer.pages.push_back(list);
+    uint64_t pointer = list + list_offset;
+    buffer.prp2 = pointer;
+    for (uint64_t i = 1; i < pages; ++i) {
+      if (pointer % kPage == kPage - 8 && i + 1 < pages) {
+        uint64_t next = alloc_pages(1);
+        buffer.pages.push_back(next);
+        mem_.write64(pointer, next);
+        pointer = next;
+      }
+      mem_.write64(pointer, buffer.pages[i]);
+      pointer += 8;
+    }
+  }
+  return buffer;
+}
+
+void HostDriver::setup_admin(uint32_t sq_size, uint32_t cq_size) {
+  uint64_t sq_base = alloc_pages((sq_size * 64 + kPage - 1) / kPage);
+  uint64_t cq_base = alloc_pages((cq_size * 16 + kPage - 1) / kPage);
+  bar_.write32(bar::kAqa, (sq_size - 1) | ((cq_size - 1) << 16));
+  bar_.write64(bar::kAsq, sq_base);
+  bar_.write64(bar::kAcq, cq_base);
+  add_cq(0, cq_base, cq_size, 0, true);
+  add_sq(0, sq_base, sq_size, 0);
+}
+
+void HostDriver::add_sq(uint16_t qid, uint64_t base, uint32_t size, uint16_t cqid) {
+  Sq& sq = sqs[qid];
+  sq = Sq();
+  sq.qid = qid;
+  sq.base = base;
+  sq.size = size;
+  sq.cqid = cqid;
+  sq.next_cid = uint16_t(rng_.range(0, 0xffff));
+  mem_.grant(base, uint64_t(size) * 64, kAccessRead);
+  ref_.create_sq(qid, base, size, cqid);
+}
+
+void HostDriver::add_cq(uint16_t qid, uint64_t base, uint32_t size, uint32_t vector, bool ien) {
+  Cq& cq = cqs[qid];
+  cq = Cq();
+  cq.qid = qid;
+  cq.base = base;
+  cq.size = size;
+  cq.vector = vector;
+  cq.ien = ien;
+  for (uint32_t i = 0; i < size; ++i) mem_.write(base + 16ull * i, std::array<uint8_t, 16>{}.data(), 16);
+  mem_.grant(base, uint64_t(size) * 16, kAccessWrite);
+  ref_.create_cq(qid, base, size, ien, vector);
+}
+
+uint32_t HostDriver::sq_space(uint16_t qid) const {
+  const Sq& sq = sqs.at(qid);
+  return (sq.head + sq.size - sq.tail - 1) % sq.size;
+}
+
+uint16_t HostDriver::next_cid(uint16_t qid) {
+  Sq& sq = sqs.at(qid);
+  for (;;) {
+    uint16_t cid = sq.next_cid++;
+    if (!ref_.find(qid, cid) && !done.count(RefModel::key(qid, cid))) return cid;
+  }
+}
+
+RefModel::Command& HostDriver::post(uint16_t qid, Sqe sqe) {
+  Sq& sq = sqs.at(qid);
+  if (sq_space(qid) == 0) TB_ERROR("test posts to full SQ %u", qid);
+  uint64_t addr = sq.base + uint64_t(sq.tail) * 64;
+  mem_.write(addr, sqe.bytes.data(), 64);
+  auto read64 = [this](uint64_t a) { return mem_.read64(a); };
+  RefModel::Command& cmd = ref_.submit(qid, sq.tail, sqe, read64);
+  cmd.salt = uint32_t(rng_.next());
+
+  // Regions the command may touch, and the data it must move
+  const Prediction& pred = cmd.pred;
+  uint32_t access = pred.dir == DataDir::kToHost ? kAccessWrite : kAccessRead;
+  for (const HostSeg& seg : pred.map) mem_.grant(seg.addr, seg.length, access);
+  for (const HostSeg& seg : pred.list_bytes) mem_.grant(seg.addr, seg.length, kAccessRead);
+  if (pred.dir == DataDir::kFromHost) {
+    cmd.write_data.resize(pred.length);
+    for (const HostSeg& seg : pred.map) mem_.read(seg.addr, &cmd.write_data[seg.offset], seg.length);
+  }
+  sq.tail = (sq.tail + 1) % sq.size;
+  return cmd;
+}
+
+void HostDriver::ring(uint16_t qid, uint64_t not_before) {
+  Sq& sq = sqs.at(qid);
+  sq.rung = sq.tail;
+  ref_.sq_doorbell(qid, sq.tail);
+  bar_.write32(sq_doorbell_addr(qid), sq.tail, nullptr, not_before);
+}
+
+void HostDriver::cq_doorbell(uint16_t qid, uint32_t value) {
+  uint32_t addr = cq_doorbell_addr(qid);
+  bar_.write32_accepted(addr, value, [this, qid, value](uint64_t) { ref_.cq_doorbell(qid, value); });
+}
+
+// MSI-X
+void HostDriver::program_vector(uint32_t vector, bool masked) {
+  RefModel::Vector& v = ref_.vectors.at(vector);
+  if (!v.programmed) {
+    v.address = 0xFEE0'0000ull + 0x40ull * vector + (uint64_t(rng_.range(1, 0xff)) << 40);
+    v.data = 0x4000 + vector;
+    v.programmed = true;
+    mem_.grant(v.address, 4, kAccessWrite);
+  }
+  uint32_t entry = bar::kMsixTable + 16 * vector;
+  bar_.write32(entry + 0, uint32_t(v.address));
+  bar_.write32(entry + 4, uint32_t(v.address >> 32));
+  bar_.write32(entry + 8, v.data);
+  mask_vector(vector, masked);
+}
+
+void HostDriver::mask_vector(uint32_t vector, bool masked, uint64_t not_before) {
+  uint32_t entry = bar::kMsixTable + 16 * vector;
+  // The model takes an unmask at issue and a mask at its response, so a race reads as allowed.
+  if (!masked) ref_.set_mask(vector, false, 0);
+  bar_.write32(entry + 12, masked ? 1 : 0,
+               [this, vector, masked](uint64_t, uint32_t, uint64_t cycle) {
+                 if (masked) ref_.set_mask(vector, true, cycle);
+               },
+               not_before);
+}
+
+// CQE CONSUMPTION
+void HostDriver::poll(uint64_t cycle) {
+  for (auto& kv : cqs) {
+    Cq& cq = kv.second;
+    if (!cq.consume) continue;
+    bool any = false;
+    for (;;) {
+      uint64_t addr = cq.base + uint64_t(cq.head) * 16;
+      uint8_t raw[16];
+      mem_.read(addr, raw, 16);
+      Cqe cqe = Cqe::decode(raw);
+      if (cqe.phase != cq.phase) break;
+      Completion completion{cqe, cq.qid, cycle};
+      done[RefModel::key(cqe.sqid, cqe.cid)] = completion;
+      auto sq = sqs.find(cqe.sqid);
+      if (sq != sqs.end() && cqe.sqhd < sq->second.size) sq->second.head = cqe.sqhd;
+      cq.head = (cq.head + 1) % cq.size;
+      if (cq.head == 0) cq.phase = !cq.phase;
+      cq.unrung++;
+      consumed++;
+      any = true;
+    }
+    if (cq.unrung && (cq.unrung >= cq.doorbell_batch || !any)) {
+      cq_doorbell(cq.qid, cq.head);
+      cq.unrung = 0;
+    }
+  }
+}
+
+}  // namespace sx

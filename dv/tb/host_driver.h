@@ -1,0 +1,143 @@
+#pragma once
+
+#include <deque>
+#include <map>
+#include <set>
+
+#include "host_mem.h"
+#include "ref_model.h"
+
+namespace sx {
+
+// BAR0 MAP
+namespace bar {
+constexpr uint32_t kCap = 0x00, kVs = 0x08, kIntms = 0x0C, kIntmc = 0x10, kCc = 0x14, kCsts = 0x1C, kAqa = 0x24,
+                   kAsq = 0x28, kAcq = 0x30, kDoorbell = 0x1000, kMsixTable = 0x4000, kMsixPba = 0x6000;
+}
+
+// AXI4 master on BAR0. Writes are pipelined; a read waits for every earlier write response.
+class BarMaster {
+ public:
+  explicit BarMaster(Rng& rng) : rng_(rng) {}
+
+  struct Op {
+    bool write = false;
+    uint32_t addr = 0;
+    uint64_t data = 0;
+    uint32_t bytes = 4;
+    uint64_t not_before = 0;
+    std::function<void(uint64_t data, uint32_t resp, uint64_t cycle)> done;
+    std::function<void(uint64_t cycle)> accepted;  // write data handshake
+  };
+
+  void write32(uint32_t addr, uint32_t value, std::function<void(uint64_t, uint32_t, uint64_t)> done = nullptr,
+               uint64_t not_before = 0);
+  void write64(uint32_t addr, uint64_t value, std::function<void(uint64_t, uint32_t, uint64_t)> done = nullptr);
+  void write32_accepted(uint32_t addr, uint32_t value, std::function<void(uint64_t)> accepted);
+  void read32(uint32_t addr, std::function<void(uint64_t, uint32_t, uint64_t)> done);
+  void read64(uint32_t addr, std::function<void(uint64_t, uint32_t, uint64_t)> done);
+
+  void drive(Pins& pins);
+  void observe(const Pins& pins, uint64_t cycle);
+  void reset();
+  bool idle() const { return queue_.empty() && writes_open_.empty() && !read_open_ && !aw_pending_ && !w_pending_; }
+
+  double b_ready = 1.0;
+  bool allow_64bit = false;  // split 64-bit registers into two 32-bit writes
+
+ private:
+  Rng& rng_;
+  std::deque<Op> queue_;
+  std::deque<Op> writes_open_;  // waiting for B
+  bool read_open_ = false;
+  Op read_op_;
+  bool aw_pending_ = false, w_pending_ = false, ar_pending_ = false;
+  Op issuing_;
+  bool b_ready_ = true;
+  uint64_t cycle_ = 0;
+};
+
+// NVMe host driver: queues in host memory, doorbells, CQE consumption.
+class HostDriver {
+ public:
+  HostDriver(const BuildInfo& build, Rng& rng, HostMem& mem, RefModel& ref, BarMaster& bar);
+
+  struct Sq {
+    uint16_t qid = 0;
+    uint64_t base = 0;
+    uint32_t size = 0;
+    uint32_t tail = 0;       // written, maybe not doorbelled
+    uint32_t rung = 0;       // last doorbell value
+    uint32_t head = 0;       // from CQEs
+    uint16_t cqid = 0;
+    uint16_t next_cid = 0;
+  };
+  struct Cq {
+    uint16_t qid = 0;
+    uint64_t base = 0;
+    uint32_t size = 0;
+    uint32_t head = 0;
+    bool phase = true;
+    uint32_t vector = 0;
+    bool ien = true;
+    bool consume = true;        // driver drains it
+    uint32_t doorbell_batch = 1;
+    uint32_t unrung = 0;
+  };
+  std::map<uint16_t, Sq> sqs;
+  std::map<uint16_t, Cq> cqs;
+  uint32_t dstrd = 0;  // doorbell stride 4 << dstrd
+  uint32_t sq_doorbell_addr(uint16_t qid) const { return bar::kDoorbell + (2u * qid) * (4u << dstrd); }
+  uint32_t cq_doorbell_addr(uint16_t qid) const { return bar::kDoorbell + (2u * qid + 1) * (4u << dstrd); }
+
+  struct Completion {
+    Cqe cqe;
+    uint16_t cqid = 0;
+    uint64_t cycle = 0;
+  };
+  std::map<uint32_t, Completion> done;  // by sqid << 16 | cid, until taken
+  uint64_t consumed = 0;
+
+  // MEMORY
+  uint64_t alloc_pages(uint32_t count);  // contiguous pages
+  void free_pages(uint64_t addr, uint32_t count);
+
+  // QUEUES
+  void setup_admin(uint32_t sq_size, uint32_t cq_size);
+  void add_sq(uint16_t qid, uint64_t base, uint32_t size, uint16_t cqid);
+  void add_cq(uint16_t qid, uint64_t base, uint32_t size, uint32_t vector, bool ien);
+  uint32_t sq_space(uint16_t qid) const;
+  uint16_t next_cid(uint16_t qid);
+
+  // Writes an SQE at the tail. The doorbell follows with ring().
+  RefModel::Command& post(uint16_t qid, Sqe sqe);
+  void ring(uint16_t qid, uint64_t not_before = 0);
+  void cq_doorbell(uint16_t qid, uint32_t value);
+
+  // DATA BUFFERS
+  struct Buffer {
+    uint64_t prp1 = 0, prp2 = 0;
+    std::vector<uint64_t> pages;  // data pages, then list pages
+  };
+  // PRP1 offset must be dword aligned; chain forces a list page change at the given entry.
+  Buffer make_prp(uint64_t length, uint32_t prp1_offset, uint32_t list_offset = 0);
+
+  // MSI-X
+  void program_vector(uint32_t vector, bool masked);
+  void mask_vector(uint32_t vector, bool masked, uint64_t not_before = 0);
+
+  void poll(uint64_t cycle);
+
+ private:
+  const BuildInfo& build_;
+  Rng& rng_;
+  HostMem& mem_;
+  RefModel& ref_;
+  BarMaster& bar_;
+  std::set<uint64_t> used_pages_;
+};
+
+Sqe make_io(uint8_t opcode, uint16_t cid, uint32_t nsid, uint64_t slba, uint32_t nlb, uint64_t prp1, uint64_t prp2);
+Sqe make_admin(uint8_t opcode, uint16_t cid, uint32_t cdw10, uint32_t cdw11, uint64_t prp1 = 0, uint64_t prp2 = 0);
+
+}  // namespace sx

@@ -1,0 +1,311 @@
+#include "host_mem.h"
+
+#include <algorithm>
+
+namespace sx {
+
+HostMem::HostMem(const BuildInfo& build, Rng& rng) : build_(build), rng_(rng) {}
+
+// BACKDOOR
+uint8_t HostMem::read8(uint64_t addr) const {
+  auto it = pages_.find(addr / kPage);
+  if (it == pages_.end()) return 0;
+  return it->second->bytes[addr % kPage];
+}
+
+void HostMem::write8(uint64_t addr, uint8_t value) {
+  auto& page = pages_[addr / kPage];
+  if (!page) page = std::make_unique<PageData>();
+  page->bytes[addr % kPage] = value;
+}
+
+void HostMem::read(uint64_t addr, uint8_t* out, uint64_t length) const {
+  for (uint64_t i = 0; i < length; ++i) out[i] = read8(addr + i);
+}
+
+void HostMem::write(uint64_t addr, const uint8_t* in, uint64_t length) {
+  for (uint64_t i = 0; i < length; ++i) write8(addr + i, in[i]);
+}
+
+uint32_t HostMem::read32(uint64_t addr) const {
+  uint8_t b[4];
+  read(addr, b, 4);
+  return uint32_t(get_le(b, 4));
+}
+
+void HostMem::write32(uint64_t addr, uint32_t value) {
+  uint8_t b[4];
+  put_le(b, value, 4);
+  write(addr, b, 4);
+}
+
+uint64_t HostMem::read64(uint64_t addr) const {
+  uint8_t b[8];
+  read(addr, b, 8);
+  return get_le(b, 8);
+}
+
+void HostMem::write64(uint64_t addr, uint64_t value) {
+  uint8_t b[8];
+  put_le(b, value, 8);
+  write(addr, b, 8);
+}
+
+// PERMISSIONS
+void HostMem::grant(uint64_t addr, uint64_t length, uint32_t access) {
+  for (uint64_t a = addr; a < addr + length; ++a) {
+    auto& perm = perms_[a / kPage];
+    if (!perm) perm = std::make_unique<PagePerm>();
+    if (access & kAccessRead) perm->readers[a % kPage]++;
+    if (access & kAccessWrite) perm->writers[a % kPage]++;
+  }
+}
+
+void HostMem::revoke(uint64_t addr, uint64_t length, uint32_t access) {
+  for (uint64_t a = addr; a < addr + length; ++a) {
+    auto it = perms_.find(a / kPage);
+    if (it == perms_.end()) continue;
+    auto& perm = *it->second;
+    if ((access & kAccessRead) && perm.readers[a % kPage]) perm.readers[a % kPage]--;
+    if ((access & kAccessWrite) && perm.writers[a % kPage]) perm.writers[a % kPage]--;
+  }
+}
+
+void HostMem::revoke_all() { perms_.clear(); }
+
+bool HostMem::allowed(uint64_t addr, uint32_t access) const {
+  auto it = perms_.find(addr / kPage);
+  if (it == perms_.end()) return false;
+  if (access & kAccessRead) return it->second->readers[addr % kPage] != 0;
+  return it->second->writers[addr % kPage] != 0;
+}
+
+// REQUEST CHECKS
+uint64_t HostMem::burst_end(const AxiAx& ax) const {
+  uint64_t size = 1ull << ax.size;
+  return (ax.addr & ~(size - 1)) + uint64_t(ax.len + 1) * size;
+}
+
+void HostMem::check_request(const AxiAx& ax, bool is_write) {
+  const char* kind = is_write ? "write" : "read";
+  if (!enabled)
+    TB_ERROR("host %s at 0x%llx while %s", kind, (unsigned long long)ax.addr, disabled_reason.c_str());
+  if (ax.burst != 1) TB_ERROR("host %s at 0x%llx: burst type %u is not INCR", kind, (unsigned long long)ax.addr, ax.burst);
+  if ((1u << ax.size) > uint32_t(build_.beat_bytes))
+    TB_ERROR("host %s at 0x%llx: size %u wider than the bus", kind, (unsigned long long)ax.addr, ax.size);
+  bool msix_beat = is_write && ax.size == 2 && ax.len == 0;
+  if ((1u << ax.size) != uint32_t(build_.beat_bytes) && !msix_beat && !is_write && config.allow_narrow_reads)
+    narrow_reads++;
+  else if ((1u << ax.size) != uint32_t(build_.beat_bytes) && !msix_beat)
+    TB_ERROR("host %s at 0x%llx: size %u is not the bus width", kind, (unsigned long long)ax.addr, ax.size);
+
+  uint64_t end = burst_end(ax);
+  if ((ax.addr / kPage) != ((end - 1) / kPage))
+    TB_ERROR("host %s at 0x%llx len %u crosses a 4 KiB boundary", kind, (unsigned long long)ax.addr, ax.len);
+}
+
+// CYCLE
+void HostMem::reset() {
+  reads_.clear();
+  writes_.clear();
+  early_w_.clear();
+  bresps_.clear();
+  r_holding_ = false;
+  current_read_id_ = -1;
+}
+
+bool HostMem::idle() const {
+  if (r_holding_ || !writes_.empty() || !early_w_.empty() || !bresps_.empty()) return false;
+  for (auto& kv : reads_)
+    if (!kv.second.empty()) return false;
+  return true;
+}
+
+uint64_t HostMem::reads_outstanding() const {
+  uint64_t count = 0;
+  for (auto& kv : reads_) count += kv.second.size();
+  return count;
+}
+
+int HostMem::pick_read(uint64_t cycle) {
+  std::vector<uint32_t> ready;
+  for (auto& kv : reads_)
+    if (!kv.second.empty() && kv.second.front().ready_cycle <= cycle) ready.push_back(kv.first);
+  if (ready.empty()) return -1;
+  bool current_ready = std::find(ready.begin(), ready.end(), uint32_t(current_read_id_)) != ready.end();
+  if (current_ready && (!config.interleave || !rng_.chance(config.switch_chance))) return current_read_id_;
+  return int(ready[rng_.range(0, ready.size() - 1)]);
+}
+
+void HostMem::drive(Pins& pins) {
+  AxiPort& port = pins.host;
+  ar_ready_ = rng_.chance(config.ar_ready);
+  aw_ready_ = rng_.chance(config.aw_ready);
+  w_ready_ = rng_.chance(config.w_ready);
+  port.ar_ready = ar_ready_;
+  port.aw_ready = aw_ready_;
+  port.w_ready = w_ready_;
+
+  // R beat, held until taken
+  if (!r_holding_ && !rng_.chance(config.r_gap)) {
+    int id = pick_read(cycle_ + 1);
+    if (id >= 0) {
+      ReadJob& job = reads_[uint32_t(id)].front();
+      uint64_t size = 1ull << job.ax.size;
+      uint64_t aligned = job.ax.addr & ~(size - 1);
+      uint64_t beat_addr = aligned + uint64_t(job.beat) * size;
+      AxiR beat;
+      beat.id = job.ax.id;
+      beat.resp = job.resp;
+      beat.last = job.beat == job.ax.len;
+      uint64_t lane_base = beat_addr & ~uint64_t(build_.beat_bytes - 1);
+      for (int lane = 0; lane < build_.beat_bytes; ++lane) beat.data[lane] = read8(lane_base + lane);
+      r_beat_ = beat;
+      r_holding_ = true;
+      r_job_id_ = uint32_t(id);
+      current_read_id_ = id;
+    }
+  }
+  port.r_valid = r_holding_;
+  if (r_holding_) port.r = r_beat_;
+
+  // B in order
+  b_driven_ = !bresps_.empty() && bresps_.front().ready_cycle <= cycle_ + 1;
+  port.b_valid = b_driven_;
+  if (port.b_valid) {
+    port.b.id = bresps_.front().id;
+    port.b.resp = bresps_.front().resp;
+  }
+}
+
+void HostMem::observe(const Pins& pins, uint64_t cycle) {
+  const AxiPort& port = pins.host;
+  cycle_ = cycle;
+
+  if (port.r_valid && !port.r_ready) {
+    if (rready_low_reports_++ < 3) TB_ERROR("host RREADY low while R data is offered");
+  }
+
+  // AR
+  if (port.ar_valid && ar_ready_) {
+    const AxiAx& ax = port.ar;
+    check_request(ax, false);
+    if (!pins.pcie.bus_master_en) TB_ERROR("host read at 0x%llx with bus master enable low", (unsigned long long)ax.addr);
+    uint64_t end = burst_end(ax);
+    uint64_t mrrs = std::min<uint64_t>(512, 128ull << pins.pcie.mrrs);
+    if (end - ax.addr > mrrs)
+      TB_ERROR("host read at 0x%llx of %llu bytes exceeds MRRS %llu", (unsigned long long)ax.addr,
+               (unsigned long long)(end - ax.addr), (unsigned long long)mrrs);
+
+    // Region check per byte, or per beat with read_beat_slack
+    uint64_t bad = 0, first_bad = 0;
+    for (uint64_t a = ax.addr; a < end; ++a) {
+      if (allowed(a, kAccessRead)) continue;
+      if (config.read_beat_slack) {
+        uint64_t beat_base = a & ~uint64_t(build_.beat_bytes - 1);
+        bool any = false;
+        for (uint64_t b = std::max(beat_base, ax.addr); b < std::min(beat_base + build_.beat_bytes, end); ++b)
+          any |= allowed(b, kAccessRead);
+        if (any) continue;
+      }
+      if (!bad++) first_bad = a;
+    }
+    if (bad)
+      TB_ERROR("host read id %u at 0x%llx len %u touches %llu bytes outside the registered regions (first 0x%llx)",
+               ax.id, (unsigned long long)ax.addr, ax.len, (unsigned long long)bad, (unsigned long long)first_bad);
+
+    ReadJob job;
+    job.ax = ax;
+    job.ready_cycle = cycle + rng_.range(config.read_latency_min, config.read_latency_max);
+    job.resp = read_resp_hook ? read_resp_hook(ax) : 0;
+    job.start = ax.addr;
+    job.end = end;
+    auto& queue = reads_[ax.id];
+    if (!queue.empty()) job.ready_cycle = std::max(job.ready_cycle, queue.back().ready_cycle);
+    queue.push_back(job);
+    read_bursts++;
+    read_bytes += end - ax.addr;
+    max_reads_in_flight = std::max(max_reads_in_flight, reads_outstanding());
+  }
+
+  // R
+  if (r_holding_ && port.r_ready) {
+    auto& queue = reads_[r_job_id_];
+    ReadJob& job = queue.front();
+    bool last = job.beat == job.ax.len;
+    job.beat++;
+    r_holding_ = false;
+    if (last) {
+      ReadBurst done{job.ax.id, job.start, job.end};
+      queue.pop_front();
+      if (on_read_done) on_read_done(done);
+    }
+  }
+
+  // AW
+  if (port.aw_valid && aw_ready_) {
+    const AxiAx& ax = port.aw;
+    check_request(ax, true);
+    if (!pins.pcie.bus_master_en) TB_ERROR("host write at 0x%llx with bus master enable low", (unsigned long long)ax.addr);
+    uint64_t end = burst_end(ax);
+    uint64_t mps = std::min<uint64_t>(512, 128ull << pins.pcie.mps);
+    if (end - ax.addr > mps)
+      TB_ERROR("host write at 0x%llx len %u exceeds MPS %llu", (unsigned long long)ax.addr, ax.len, (unsigned long long)mps);
+    WriteJob job;
+    job.ax = ax;
+    job.burst.issue_cycle = cycle;
+    job.number = write_number_++;
+    writes_.push_back(job);
+  }
+
+  // W, matched to the oldest AW whose data is open
+  if (port.w_valid && w_ready_) early_w_.push_back(port.w);
+  while (!early_w_.empty() && !writes_.empty()) {
+    AxiW w = early_w_.front();
+    early_w_.pop_front();
+    WriteJob& job = writes_.front();
+    uint64_t size = 1ull << job.ax.size;
+    uint64_t aligned = job.ax.addr & ~(size - 1);
+    uint64_t beat_addr = job.beat == 0 ? job.ax.addr : aligned + uint64_t(job.beat) * size;
+    uint64_t lane_base = beat_addr & ~uint64_t(build_.beat_bytes - 1);
+    uint64_t lo = beat_addr, hi = (beat_addr & ~(size - 1)) + size;
+    for (int lane = 0; lane < build_.beat_bytes; ++lane) {
+      if (!((w.strb >> lane) & 1)) continue;
+      uint64_t a = lane_base + lane;
+      if (a < lo || a >= hi) {
+        TB_ERROR("host write at 0x%llx beat %u: strobe on lane %d outside the beat's bytes", (unsigned long long)job.ax.addr,
+                 job.beat, lane);
+        continue;
+      }
+      if (!allowed(a, kAccessWrite))
+        TB_ERROR("host write at 0x%llx touches 0x%llx outside the registered regions", (unsigned long long)job.ax.addr,
+                 (unsigned long long)a);
+      write8(a, w.data[lane]);
+      job.burst.addrs.push_back(a);
+      job.burst.bytes.push_back(w.data[lane]);
+    }
+    bool last = job.beat == job.ax.len;
+    if (w.last != last) TB_ERROR("host write at 0x%llx: WLAST %d on beat %u of %u", (unsigned long long)job.ax.addr, w.last, job.beat, job.ax.len + 1);
+    job.beat++;
+    if (last) {
+      job.burst.addr = job.burst.addrs.empty() ? job.ax.addr : job.burst.addrs.front();
+      write_bursts++;
+      write_bytes += job.burst.bytes.size();
+      BJob b;
+      b.id = job.ax.id;
+      b.resp = write_resp_hook ? write_resp_hook(job.ax, job.number) : 0;
+      b.ready_cycle = cycle + rng_.range(config.write_latency_min, config.write_latency_max);
+      if (!bresps_.empty()) b.ready_cycle = std::max(b.ready_cycle, bresps_.back().ready_cycle);
+      bresps_.push_back(b);
+      WriteBurst burst = std::move(job.burst);
+      writes_.pop_front();
+      if (on_write) on_write(burst);
+    }
+  }
+  if (early_w_.size() > 64) TB_ERROR("host W beats run %zu ahead of AW", early_w_.size());
+
+  // B
+  if (b_driven_ && port.b_ready) bresps_.pop_front();
+}
+
+}  // namespace sx

@@ -1,0 +1,142 @@
+#pragma once
+
+#include <deque>
+#include <map>
+#include <memory>
+#include <unordered_map>
+
+#include "tb_types.h"
+
+namespace sx {
+
+enum Access : uint32_t { kAccessRead = 1, kAccessWrite = 2 };
+
+// Bytes of one host write burst, in address order, as applied.
+struct WriteBurst {
+  uint64_t addr = 0;           // first strobed byte
+  std::vector<uint64_t> addrs;
+  std::vector<uint8_t> bytes;
+  uint64_t issue_cycle = 0;    // AW handshake
+};
+
+struct ReadBurst {
+  uint32_t id = 0;
+  uint64_t addr = 0;
+  uint64_t end = 0;  // one past the last byte delivered
+};
+
+struct HostMemConfig {
+  uint32_t read_latency_min = 300;
+  uint32_t read_latency_max = 600;
+  uint32_t write_latency_min = 20;
+  uint32_t write_latency_max = 80;
+  double ar_ready = 0.8;
+  double aw_ready = 0.8;
+  double w_ready = 0.85;
+  double r_gap = 0.05;        // chance of an idle R cycle with data waiting
+  bool interleave = true;     // beats of different IDs interleaved
+  double switch_chance = 0.4; // chance of changing ID between beats
+  bool read_beat_slack = true;   // a read beat may cover bytes next to the region
+  bool allow_narrow_reads = false;  // diagnosis only: count narrow reads instead of failing
+};
+
+// Sparse host memory behind the design's host AXI4 master, with the byte
+// permissions that the driver grants per command and per queue.
+class HostMem {
+ public:
+  HostMem(const BuildInfo& build, Rng& rng);
+
+  HostMemConfig config;
+
+  // BACKDOOR
+  uint8_t read8(uint64_t addr) const;
+  void write8(uint64_t addr, uint8_t value);
+  void read(uint64_t addr, uint8_t* out, uint64_t length) const;
+  void write(uint64_t addr, const uint8_t* in, uint64_t length);
+  uint32_t read32(uint64_t addr) const;
+  void write32(uint64_t addr, uint32_t value);
+  uint64_t read64(uint64_t addr) const;
+  void write64(uint64_t addr, uint64_t value);
+
+  // PERMISSIONS
+  void grant(uint64_t addr, uint64_t length, uint32_t access);
+  void revoke(uint64_t addr, uint64_t length, uint32_t access);
+  bool allowed(uint64_t addr, uint32_t access) const;
+  void revoke_all();
+
+  bool enabled = false;       // false: any new host request is an error
+  std::string disabled_reason = "controller disabled";
+
+  // HOOKS
+  std::function<void(const WriteBurst&)> on_write;                     // after the last beat is applied
+  std::function<void(const ReadBurst&)> on_read_done;                  // after the last beat is sent
+  std::function<uint32_t(const AxiAx&)> read_resp_hook;                // RRESP for a burst
+  std::function<uint32_t(const AxiAx&, uint64_t burst_number)> write_resp_hook;
+
+  // CYCLE
+  void drive(Pins& pins);
+  void observe(const Pins& pins, uint64_t cycle);
+  void reset();
+
+  bool idle() const;
+  uint64_t reads_outstanding() const;
+
+  // STATS
+  uint64_t read_bursts = 0, write_bursts = 0, read_bytes = 0, write_bytes = 0;
+  uint64_t max_reads_in_flight = 0;
+  uint64_t narrow_reads = 0;
+
+ private:
+  struct PageData {
+    std::array<uint8_t, kPage> bytes{};
+  };
+  struct PagePerm {
+    std::array<uint16_t, kPage> readers{};
+    std::array<uint16_t, kPage> writers{};
+  };
+  struct ReadJob {
+    AxiAx ax;
+    uint64_t ready_cycle = 0;
+    uint32_t beat = 0;
+    uint32_t resp = 0;
+    uint64_t start = 0;
+    uint64_t end = 0;
+  };
+  struct WriteJob {
+    AxiAx ax;
+    uint32_t beat = 0;
+    WriteBurst burst;
+    uint64_t number = 0;
+  };
+  struct BJob {
+    uint32_t id = 0;
+    uint32_t resp = 0;
+    uint64_t ready_cycle = 0;
+  };
+
+  void check_request(const AxiAx& ax, bool is_write);
+  uint64_t burst_end(const AxiAx& ax) const;
+  int pick_read(uint64_t cycle);
+
+  const BuildInfo& build_;
+  Rng& rng_;
+  std::unordered_map<uint64_t, std::unique_ptr<PageData>> pages_;
+  std::unordered_map<uint64_t, std::unique_ptr<PagePerm>> perms_;
+
+  std::map<uint32_t, std::deque<ReadJob>> reads_;  // per ID, in order
+  int current_read_id_ = -1;
+  bool r_holding_ = false;
+  AxiR r_beat_;
+  uint32_t r_job_id_ = 0;
+
+  std::deque<WriteJob> writes_;  // accepted AW, data not complete
+  std::deque<AxiW> early_w_;      // W beats ahead of their AW
+  std::deque<BJob> bresps_;
+  uint64_t write_number_ = 0;
+
+  bool ar_ready_ = false, aw_ready_ = false, w_ready_ = false, b_driven_ = false;
+  uint64_t cycle_ = 0;
+  uint64_t rready_low_reports_ = 0;
+};
+
+}  // namespace sx

@@ -1,0 +1,448 @@
+#include "ref_model.h"
+
+#include <algorithm>
+
+namespace sx {
+
+RefModel::RefModel(const BuildInfo& build_info) : build(build_info) {
+  cfg.ns.resize(build.namespaces);
+  vectors.resize(build.vectors);
+}
+
+uint32_t RefModel::mdts_bytes() const {
+  if (cfg.mdts == 0) return build.mdts_bytes;
+  return std::min<uint64_t>(uint64_t(4096) << cfg.mdts, build.mdts_bytes);
+}
+
+// PRP WALK
+bool RefModel::prp_map(uint64_t prp1, uint64_t prp2, uint64_t length,
+                       const std::function<uint64_t(uint64_t)>& read64, Prediction& pred) const {
+  const uint64_t kAddrLimit = 1ull << 52;
+  pred.map.clear();
+  pred.list_bytes.clear();
+  if (length == 0) return true;
+  if ((prp1 & 3) != 0) {
+    pred.status = generic(sc::kPrpOffsetInvalid);
+    pred.local = true;
+    return false;
+  }
+  bool two_pages = prp1 % kPage + length > kPage;
+  if (prp1 >= kAddrLimit || (two_pages && prp2 >= kAddrLimit)) {
+    pred.status = generic(sc::kInvalidField);
+    pred.local = true;
+    return false;
+  }
+
+  uint64_t first = std::min<uint64_t>(length, kPage - (prp1 % kPage));
+  pred.map.push_back({0, prp1, first});
+  uint64_t remaining = length - first;
+  if (remaining == 0) return true;
+  uint64_t pages = (remaining + kPage - 1) / kPage;
+
+  if (pages == 1) {
+    if (prp2 % kPage != 0) {
+      pred.status = generic(sc::kPrpOffsetInvalid);
+      pred.walk_error = true;
+      return false;
+    }
+    pred.map.push_back({first, prp2, remaining});
+    return true;
+  }
+
+  // PRP2 is a list pointer, qword aligned by the test
+  uint64_t pointer = prp2;
+  uint64_t offset = first;
+  bool faulty = false;
+  for (uint64_t index = 0; index < pages; ++index) {
+    bool last_slot = (pointer % kPage) == kPage - 8;
+    if (last_slot && index + 1 < pages) {
+      pred.list_bytes.push_back({0, pointer, 8});
+      pointer = read64(pointer);
+      if (pointer % kPage != 0) {
+        pred.status = generic(sc::kPrpOffsetInvalid);
+        pred.walk_error = true;
+        return false;
+      }
+    }
+    // Entries past a faulty one are still the command's list, so the walker may read them.
+    uint64_t entry = read64(pointer);
+    pred.list_bytes.push_back({0, pointer, 8});
+    pointer += 8;
+    if (entry % kPage != 0 && !faulty) {
+      pred.status = generic(sc::kPrpOffsetInvalid);
+      pred.walk_error = true;
+      faulty = true;
+    }
+    uint64_t run = std::min<uint64_t>(kPage, remaining);
+    if (!faulty) pred.map.push_back({offset, entry, run});
+    offset += run;
+    remaining -= run;
+  }
+  if (faulty) return false;
+  return true;
+}
+
+// I/O COMMANDS
+Prediction RefModel::predict_io(uint16_t sqid, const Sqe& sqe, const std::function<uint64_t(uint64_t)>& read64) const {
+  Prediction pred;
+  pred.status = generic(sc::kSuccess);
+  uint8_t opcode = sqe.opcode();
+  bool known = opcode == op::kFlush || opcode == op::kWrite || opcode == op::kRead || opcode == op::kWriteZeroes ||
+               opcode == op::kDsm;
+  auto fail = [&](Status status) {
+    pred.status = status;
+    pred.status.dnr = true;
+    pred.local = true;
+    pred.to_ftl = false;
+    pred.map.clear();
+    pred.list_bytes.clear();
+    pred.dir = DataDir::kNone;
+    return pred;
+  };
+  if (!known) return fail(generic(sc::kInvalidOpcode));
+  if (sqe.fuse() != 0) return fail(generic(sc::kInvalidField));
+  if (sqe.psdt() == 3 || (sqe.psdt() != 0 && !build.sgl)) return fail(generic(sc::kInvalidField));
+
+  uint32_t nsid = sqe.nsid();
+  if (nsid == 0 || nsid > cfg.ns.size() || !cfg.ns[nsid - 1].active) return fail(generic(sc::kInvalidNamespace));
+  const Namespace& ns = cfg.ns[nsid - 1];
+
+  uint64_t slba = sqe.slba();
+  uint32_t nlb = sqe.nlb();
+  uint32_t cdw12 = sqe.dw(12);
+  pred.ftl.kind = kFtlCmd;
+  pred.ftl.sqid = sqid;
+  pred.ftl.cid = sqe.cid();
+  pred.ftl.opcode = opcode;
+  pred.ftl.ns = nsid - 1;
+  bool ranged = opcode == op::kRead || opcode == op::kWrite || opcode == op::kWriteZeroes;
+  if (ranged && (slba + nlb + 1 > ns.nsze || slba + nlb + 1 < slba)) return fail(generic(sc::kLbaOutOfRange));
+
+  if (opcode == op::kRead || opcode == op::kWrite) {
+    pred.length = uint64_t(nlb + 1) * ns.lba_bytes();
+    pred.dir = opcode == op::kRead ? DataDir::kToHost : DataDir::kFromHost;
+    if (pred.length > mdts_bytes()) return fail(generic(sc::kInvalidField));
+    pred.ftl.slba = slba;
+    pred.ftl.nlb = nlb;
+    pred.ftl.attr = ((cdw12 >> 30) & 1) << 1 | ((cdw12 >> 31) & 1);
+  } else if (opcode == op::kWriteZeroes) {
+    pred.ftl.slba = slba;
+    pred.ftl.nlb = nlb;
+    pred.ftl.attr = ((cdw12 >> 25) & 1) << 2 | ((cdw12 >> 30) & 1) << 1 | ((cdw12 >> 31) & 1);
+  } else if (opcode == op::kDsm) {
+    uint32_t ranges = (sqe.dw(10) & 0xff) + 1;
+    pred.length = uint64_t(ranges) * 16;
+    pred.dir = DataDir::kFromHost;
+    pred.ftl.nlb = ranges - 1;
+    pred.ftl.attr = sqe.dw(11) & 7;
+  }
+
+  if (pred.length && !prp_map(sqe.prp1(), sqe.prp2(), pred.length, read64, pred)) {
+    if (pred.local) return fail(pred.status);
+  }
+  pred.to_ftl = true;
+  return pred;
+}
+
+// ADMIN COMMANDS
+Prediction RefModel::predict_admin(const Sqe& sqe, const std::function<uint64_t(uint64_t)>& read64) const {
+  Prediction pred;
+  pred.status = generic(sc::kSuccess);
+  pred.local = true;
+  uint32_t cdw10 = sqe.dw(10), cdw11 = sqe.dw(11);
+  uint16_t qid = uint16_t(cdw10);
+  uint32_t qsize = cdw10 >> 16;
+  uint32_t max_entries = uint32_t(build.queue_entries);
+  auto qid_bad = [&](bool exists) { return qid == 0 || qid > build.io_queues || exists; };
+
+  if (sqe.fuse() != 0) {
+    pred.status = generic(sc::kInvalidField);
+    return pred;
+  }
+  switch (sqe.opcode()) {
+    case op::kCreateCq: {
+      auto it = cqs.find(qid);
+      bool exists = it != cqs.end() && it->second.exists;
+      uint32_t vector = cdw11 >> 16;
+      uint64_t base = sqe.prp1();
+      if (qid_bad(exists))
+        pred.status = specific(sc::kInvalidQid);
+      else if (qsize == 0 || qsize + 1 > max_entries)
+        pred.status = specific(sc::kInvalidQsize);
+      else if ((cdw11 & 1) == 0 || base % kPage != 0 || base >= (1ull << 52))
+        pred.status = generic(sc::kInvalidField);
+      else if (vector >= uint32_t(build.vectors))
+        pred.status = specific(sc::kInvalidVector);
+      break;
+    }
+    case op::kCreateSq: {
+      auto it = sqs.find(qid);
+      bool exists = it != sqs.end() && it->second.exists;
+      uint16_t cqid = uint16_t(cdw11 >> 16);
+      auto cq = cqs.find(cqid);
+      uint64_t base = sqe.prp1();
+      if (qid_bad(exists))
+        pred.status = specific(sc::kInvalidQid);
+      else if (cqid == 0 || cq == cqs.end() || !cq->second.exists)
+        pred.status = specific(sc::kCqInvalid);
+      else if (qsize == 0 || qsize + 1 > max_entries)
+        pred.status = specific(sc::kInvalidQsize);
+      else if ((cdw11 & 1) == 0 || base % kPage != 0 || base >= (1ull << 52))
+        pred.status = generic(sc::kInvalidField);
+      break;
+    }
+    case op::kIdentify:
+      pred.local = false;
+      pred.to_firmware = true;
+      pred.dir = DataDir::kToHost;
+      pred.length = 4096;
+      prp_map(sqe.prp1(), sqe.prp2(), pred.length, read64, pred);
+      break;
+    default:
+      pred.local = false;
+      pred.to_firmware = true;
+      break;
+  }
+  return pred;
+}
+
+// QUEUES
+void RefModel::create_sq(uint16_t qid, uint64_t base, uint32_t size, uint16_t cqid) {
+  SqState& sq = sqs[qid];
+  sq = SqState();
+  sq.exists = true;
+  sq.base = base;
+  sq.size = size;
+  sq.cqid = cqid;
+  sq.entry.assign(size, 0);
+}
+
+void RefModel::create_cq(uint16_t qid, uint64_t base, uint32_t size, bool ien, uint32_t vector) {
+  CqState& cq = cqs[qid];
+  cq = CqState();
+  cq.exists = true;
+  cq.base = base;
+  cq.size = size;
+  cq.ien = ien;
+  cq.vector = vector;
+}
+
+
+void RefModel::clear_queues() {
+  sqs.clear();
+  cqs.clear();
+  commands.clear();
+  for (auto& v : vectors) {
+    v.cqes = v.messages = 0;
+    v.last_cqe_cycle = v.last_message_cycle = 0;
+  }
+}
+
+void RefModel::sq_doorbell(uint16_t qid, uint32_t new_tail) {
+  auto it = sqs.find(qid);
+  if (it == sqs.end()) return;
+  SqState& sq = it->second;
+  if (new_tail >= sq.size) return;
+  for (uint32_t i = sq.tail; i != new_tail; i = (i + 1) % sq.size) sq.entry[i] = 1;
+  sq.tail = new_tail;
+}
+
+void RefModel::cq_doorbell(uint16_t qid, uint32_t new_head) {
+  auto it = cqs.find(qid);
+  if (it == cqs.end()) return;
+  it->second.host_head = new_head;
+}
+
+int RefModel::sq_of(uint64_t addr) const {
+  for (auto& kv : sqs)
+    if (kv.second.exists && addr >= kv.second.base && addr < kv.second.base + uint64_t(kv.second.size) * 64) return kv.first;
+  return -1;
+}
+
+int RefModel::cq_of(uint64_t addr) const {
+  for (auto& kv : cqs)
+    if (kv.second.exists && addr >= kv.second.base && addr < kv.second.base + uint64_t(kv.second.size) * 16) return kv.first;
+  return -1;
+}
+
+bool RefModel::sqe_read_request(uint64_t addr, uint64_t end) {
+  int qid = sq_of(addr);
+  if (qid < 0) return true;
+  SqState& sq = sqs[uint16_t(qid)];
+  bool ok = true;
+  if ((addr - sq.base) % 64 != 0 || (end - sq.base) % 64 != 0) {
+    TB_ERROR("SQ %d fetch 0x%llx..0x%llx is not whole entries", qid, (unsigned long long)addr, (unsigned long long)end);
+    ok = false;
+  }
+  for (uint64_t a = addr; a < end; a += 64) {
+    uint64_t index = (a - sq.base) / 64;
+    if (index >= sq.size) {
+      TB_ERROR("SQ %d fetch runs past the ring end", qid);
+      return false;
+    }
+    if (sq.entry[index] != 1) {
+      TB_ERROR("SQ %d fetch of entry %llu in state %s", qid, (unsigned long long)index,
+               sq.entry[index] == 0 ? "not posted" : "already fetched");
+      ok = false;
+    }
+    sq.entry[index] = 2;
+  }
+  return ok;
+}
+
+void RefModel::sqe_read_done(uint64_t addr, uint64_t end) {
+  int qid = sq_of(addr);
+  if (qid < 0) return;
+  SqState& sq = sqs[uint16_t(qid)];
+  for (uint64_t a = addr; a + 64 <= end; a += 64) {
+    uint64_t index = (a - sq.base) / 64;
+    if (index < sq.size && sq.entry[index] == 2) sq.entry[index] = 3;
+  }
+}
+
+// COMMANDS
+RefModel::Command* RefModel::find(uint16_t sqid, uint16_t cid) {
+  auto it = commands.find(key(sqid, cid));
+  return it == commands.end() ? nullptr : &it->second;
+}
+
+RefModel::Command& RefModel::submit(uint16_t sqid, uint32_t sq_index, const Sqe& sqe,
+                                    const std::function<uint64_t(uint64_t)>& read64) {
+  uint32_t k = key(sqid, sqe.cid());
+  if (commands.count(k)) TB_ERROR("test reuses CID %u on SQ %u while it is outstanding", sqe.cid(), sqid);
+  Command& cmd = commands[k];
+  cmd = Command();
+  cmd.sqid = sqid;
+  cmd.cid = sqe.cid();
+  cmd.sq_index = sq_index;
+  cmd.sqe = sqe;
+  cmd.pred = sqid == 0 ? predict_admin(sqe, read64) : predict_io(sqid, sqe, read64);
+  return cmd;
+}
+
+Status RefModel::expected_status(const Command& cmd) const {
+  if (cmd.pred.local) return cmd.pred.status;
+  if (cmd.abort_sq) return generic(sc::kAbortSqDeleted);
+  if (cmd.host_error) return generic(sc::kDataXferError);
+  if (cmd.pred.walk_error) return cmd.pred.status;
+  if (cmd.pred.to_firmware) return cmd.firmware_status ? *cmd.firmware_status : generic(sc::kSuccess);
+  if (cmd.ftl_status) return *cmd.ftl_status;
+  return generic(sc::kSuccess);
+}
+
+RefModel::Command* RefModel::check_cqe(uint16_t cqid, uint32_t index, const Cqe& cqe) {
+  auto cq_it = cqs.find(cqid);
+  if (cq_it == cqs.end()) {
+    TB_ERROR("CQE written to CQ %u which does not exist", cqid);
+    return nullptr;
+  }
+  CqState& cq = cq_it->second;
+  if (index != cq.tail) TB_ERROR("CQ %u: CQE written at index %u, expected %u", cqid, index, cq.tail);
+  uint32_t used = (cq.tail + cq.size - cq.host_head) % cq.size;
+  if (used >= cq.size - 1)
+    TB_ERROR("CQ %u overflow: CQE at %u with head doorbell %u", cqid, cq.tail, cq.host_head);
+  if (cqe.phase != cq.phase) TB_ERROR("CQ %u index %u: phase %d, expected %d", cqid, index, cqe.phase, cq.phase);
+  cq.tail = (cq.tail + 1) % cq.size;
+  if (cq.tail == 0) cq.phase = !cq.phase;
+  cqes++;
+
+  Command* cmd = find(cqe.sqid, cqe.cid);
+  if (!cmd) {
+    TB_ERROR("CQ %u: CQE for SQ %u CID %u which is not outstanding", cqid, cqe.sqid, cqe.cid);
+    return nullptr;
+  }
+  auto sq_it = sqs.find(cmd->sqid);
+  if (sq_it != sqs.end() && sq_it->second.cqid != cqid)
+    TB_ERROR("CQE for SQ %u posted on CQ %u, mapped to CQ %u", cmd->sqid, cqid, sq_it->second.cqid);
+
+  Status expected = expected_status(*cmd);
+  bool status_ok = cqe.status.same_code(expected);
+  if (!status_ok && cmd->abort_requested && cqe.status.same_code(generic(sc::kAbortRequested))) status_ok = true;
+  if (!status_ok)
+    TB_ERROR("SQ %u CID %u opcode 0x%02x: status sct %u sc 0x%02x, expected sct %u sc 0x%02x", cmd->sqid, cmd->cid,
+             cmd->sqe.opcode(), cqe.status.sct, cqe.status.sc, expected.sct, expected.sc);
+  if (cmd->pred.local && cmd->sqid != 0 && !cqe.status.dnr)
+    TB_ERROR("SQ %u CID %u: local error status without DNR", cmd->sqid, cmd->cid);
+  uint32_t dw0 = cmd->pred.to_firmware ? cmd->firmware_dw0 : 0;
+  bool dw0_free = cmd->sqid == 0 && cmd->sqe.opcode() == op::kAbort;
+  if (!dw0_free && cqe.dw0 != dw0)
+    TB_ERROR("SQ %u CID %u: DW0 0x%08x, expected 0x%08x", cmd->sqid, cmd->cid, cqe.dw0, dw0);
+
+  // SQ head
+  if (sq_it != sqs.end()) {
+    SqState& sq = sq_it->second;
+    uint32_t head = cqe.sqhd;
+    if (head >= sq.size) {
+      TB_ERROR("SQ %u head %u is past the queue size %u", cmd->sqid, head, sq.size);
+    } else {
+      uint32_t frontier = sq.reported_head;
+      while (frontier != sq.tail && sq.entry[frontier] == 3) frontier = (frontier + 1) % sq.size;
+      uint32_t step = (head + sq.size - sq.reported_head) % sq.size;
+      uint32_t room = (frontier + sq.size - sq.reported_head) % sq.size;
+      if (step > room)
+        TB_ERROR("SQ %u head %u passes unfetched entry %u (previous head %u)", cmd->sqid, head, frontier,
+                 sq.reported_head);
+      else
+        for (uint32_t i = sq.reported_head; i != head; i = (i + 1) % sq.size) sq.entry[i] = 0;
+      if (step <= room) sq.reported_head = head;
+    }
+  }
+  return cmd;
+}
+
+void RefModel::retire(const Command& cmd) { commands.erase(key(cmd.sqid, cmd.cid)); }
+
+// INTERRUPTS
+int RefModel::vector_of_address(uint64_t addr) const {
+  for (size_t v = 0; v < vectors.size(); ++v)
+    if (vectors[v].address == addr) return int(v);
+  return -1;
+}
+
+void RefModel::cqe_posted_on(uint16_t cqid, uint64_t cycle) {
+  auto it = cqs.find(cqid);
+  if (it == cqs.end() || !it->second.ien) return;
+  Vector& v = vectors.at(it->second.vector);
+  v.cqes++;
+  v.last_cqe_cycle = cycle;
+  TB_INFO("CQE on CQ %u, vector %u: %llu CQEs, %llu messages", cqid, it->second.vector, (unsigned long long)v.cqes,
+          (unsigned long long)v.messages);
+}
+
+void RefModel::set_mask(uint32_t vector, bool masked, uint64_t cycle) {
+  Vector& v = vectors.at(vector);
+  if (masked && !v.masked) v.mask_cycle = cycle;
+  v.masked = masked;
+}
+
+void RefModel::set_function_mask(bool masked, uint64_t cycle) {
+  if (masked && !function_mask) function_mask_cycle = cycle;
+  function_mask = masked;
+}
+
+void RefModel::msix_message(uint64_t addr, uint32_t data, uint64_t cycle) {
+  int index = vector_of_address(addr);
+  if (index < 0) {
+    TB_ERROR("MSI-X write to 0x%llx matches no vector", (unsigned long long)addr);
+    return;
+  }
+  Vector& v = vectors[size_t(index)];
+  if (data != v.data) TB_ERROR("MSI-X vector %d: data 0x%x, expected 0x%x", index, data, v.data);
+  if (v.masked && cycle > v.mask_cycle + mask_slack)
+    TB_ERROR("MSI-X vector %d: message while masked since cycle %llu", index, (unsigned long long)v.mask_cycle);
+  if (function_mask && cycle > function_mask_cycle + mask_slack)
+    TB_ERROR("MSI-X vector %d: message under the function mask", index);
+  if (v.messages + 1 > v.cqes)
+    TB_ERROR("MSI-X vector %d: message %llu with only %llu CQEs posted", index, (unsigned long long)(v.messages + 1),
+             (unsigned long long)v.cqes);
+  v.messages++;
+  v.last_message_cycle = cycle;
+  TB_INFO("MSI-X vector %d: message %llu", index, (unsigned long long)v.messages);
+}
+
+bool RefModel::owed(uint32_t vector) const {
+  const Vector& v = vectors.at(vector);
+  return v.cqes > 0 && (v.messages == 0 || v.last_cqe_cycle >= v.last_message_cycle);
+}
+
+}  // namespace sx

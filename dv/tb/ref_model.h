@@ -1,0 +1,215 @@
+#pragma once
+
+#include <map>
+#include <optional>
+#include <set>
+
+#include "tb_types.h"
+
+namespace sx {
+
+// NVMe ENCODINGS
+namespace op {
+constexpr uint8_t kDeleteSq = 0x00, kCreateSq = 0x01, kGetLogPage = 0x02, kDeleteCq = 0x04, kCreateCq = 0x05,
+                  kIdentify = 0x06, kAbort = 0x08, kSetFeatures = 0x09, kGetFeatures = 0x0A, kAsyncEvent = 0x0C;
+constexpr uint8_t kFlush = 0x00, kWrite = 0x01, kRead = 0x02, kWriteZeroes = 0x08, kDsm = 0x09;
+}  // namespace op
+
+namespace sc {
+constexpr uint32_t kSuccess = 0x00, kInvalidOpcode = 0x01, kInvalidField = 0x02, kDataXferError = 0x04,
+                   kAbortRequested = 0x07, kAbortSqDeleted = 0x08, kInvalidNamespace = 0x0B, kInvalidSglSegment = 0x0D,
+                   kInvalidSglCount = 0x0E, kSglLengthInvalid = 0x0F, kSglTypeInvalid = 0x11, kPrpOffsetInvalid = 0x13,
+                   kLbaOutOfRange = 0x80;
+// command specific
+constexpr uint32_t kCqInvalid = 0x00, kInvalidQid = 0x01, kInvalidQsize = 0x02, kInvalidVector = 0x08,
+                   kInvalidQdelete = 0x0C;
+}  // namespace sc
+
+inline Status generic(uint32_t code) { return Status{0, code, false}; }
+inline Status specific(uint32_t code) { return Status{1, code, false}; }
+
+struct Sqe {
+  std::array<uint8_t, 64> bytes{};
+  uint32_t dw(int i) const { return uint32_t(get_le(&bytes[4 * i], 4)); }
+  void set_dw(int i, uint32_t v) { put_le(&bytes[4 * i], v, 4); }
+  uint8_t opcode() const { return bytes[0]; }
+  uint32_t fuse() const { return (dw(0) >> 8) & 3; }
+  uint32_t psdt() const { return (dw(0) >> 14) & 3; }
+  uint16_t cid() const { return uint16_t(dw(0) >> 16); }
+  uint32_t nsid() const { return dw(1); }
+  uint64_t prp1() const { return uint64_t(dw(6)) | (uint64_t(dw(7)) << 32); }
+  uint64_t prp2() const { return uint64_t(dw(8)) | (uint64_t(dw(9)) << 32); }
+  uint64_t slba() const { return uint64_t(dw(10)) | (uint64_t(dw(11)) << 32); }
+  uint32_t nlb() const { return dw(12) & 0xffff; }
+};
+
+struct Cqe {
+  uint32_t dw0 = 0;
+  uint16_t sqhd = 0;
+  uint16_t sqid = 0;
+  uint16_t cid = 0;
+  bool phase = false;
+  Status status;
+  static Cqe decode(const uint8_t* p) {
+    Cqe c;
+    c.dw0 = uint32_t(get_le(p, 4));
+    uint32_t dw2 = uint32_t(get_le(p + 8, 4)), dw3 = uint32_t(get_le(p + 12, 4));
+    c.sqhd = uint16_t(dw2);
+    c.sqid = uint16_t(dw2 >> 16);
+    c.cid = uint16_t(dw3);
+    c.phase = (dw3 >> 16) & 1;
+    c.status = Status::unpack(dw3 >> 17);
+    return c;
+  }
+};
+
+struct Namespace {
+  bool active = false;
+  uint32_t lbads = 0;  // LBA size 512 << lbads
+  uint64_t nsze = 0;
+  uint32_t lba_bytes() const { return 512u << lbads; }
+};
+
+// A run of command data at one host address.
+struct HostSeg {
+  uint64_t offset = 0;  // in the command data
+  uint64_t addr = 0;
+  uint64_t length = 0;
+};
+
+enum class DataDir { kNone, kToHost, kFromHost };
+
+// What the controller must do with one command.
+struct Prediction {
+  Status status;
+  bool local = false;      // completed without the FTL or firmware
+  bool to_ftl = false;
+  bool to_firmware = false;
+  DataDir dir = DataDir::kNone;
+  uint64_t length = 0;
+  std::vector<HostSeg> map;           // data offset to host address, empty on error
+  std::vector<HostSeg> list_bytes;    // PRP list entries the walk may read
+  bool walk_error = false;            // error found while walking, command still dispatched
+  FtlCmd ftl;                         // expected descriptor
+};
+
+struct ControllerConfig {
+  std::vector<Namespace> ns;
+  uint32_t mdts = 0;  // 4 KiB << mdts, 0 is the build limit
+  uint32_t sqes_log2 = 6, cqes_log2 = 4;
+};
+
+// Transaction-level model of the queues, commands and interrupts.
+class RefModel {
+ public:
+  explicit RefModel(const BuildInfo& build);
+
+  const BuildInfo& build;
+  ControllerConfig cfg;
+
+  uint32_t mdts_bytes() const;
+
+  // PREDICTION
+  Prediction predict_io(uint16_t sqid, const Sqe& sqe, const std::function<uint64_t(uint64_t)>& read64) const;
+  Prediction predict_admin(const Sqe& sqe, const std::function<uint64_t(uint64_t)>& read64) const;
+
+  // QUEUES
+  struct SqState {
+    bool exists = false;
+    uint64_t base = 0;
+    uint32_t size = 0;  // entries
+    uint16_t cqid = 0;
+    uint32_t tail = 0;          // doorbelled
+    uint32_t reported_head = 0;
+    std::vector<uint8_t> entry;  // 0 free, 1 posted, 2 fetching, 3 fetched
+  };
+  struct CqState {
+    bool exists = false;
+    uint64_t base = 0;
+    uint32_t size = 0;
+    bool ien = false;
+    uint32_t vector = 0;
+    uint32_t tail = 0;           // next index the controller must write
+    bool phase = true;
+    uint32_t host_head = 0;      // last head doorbell
+  };
+  std::map<uint16_t, SqState> sqs;
+  std::map<uint16_t, CqState> cqs;
+
+  void create_sq(uint16_t qid, uint64_t base, uint32_t size, uint16_t cqid);
+  void create_cq(uint16_t qid, uint64_t base, uint32_t size, bool ien, uint32_t vector);
+  void clear_queues();
+
+  void sq_doorbell(uint16_t qid, uint32_t new_tail);
+  void cq_doorbell(uint16_t qid, uint32_t new_head);
+  // SQE fetch observed on the host bus. Returns false if it read an entry that was not posted.
+  bool sqe_read_request(uint64_t addr, uint64_t end);
+  void sqe_read_done(uint64_t addr, uint64_t end);
+  // Which queue ring holds an address.
+  int sq_of(uint64_t addr) const;
+  int cq_of(uint64_t addr) const;
+
+  // COMMANDS
+  struct Command {
+    uint16_t sqid = 0;
+    uint16_t cid = 0;
+    uint32_t sq_index = 0;
+    Sqe sqe;
+    Prediction pred;
+    std::vector<uint8_t> write_data;  // host data at submission, in command order
+    bool host_error = false;          // injected host error on its data or list
+    bool ftl_seen = false;
+    uint32_t slot = 0;
+    std::optional<Status> ftl_status;
+    std::optional<Status> firmware_status;
+    uint32_t firmware_dw0 = 0;
+    bool abort_sq = false;            // completes with SQ deletion status
+    bool abort_requested = false;     // may complete with Abort Requested
+    uint32_t salt = 0;
+    std::vector<uint64_t> pages;      // host pages the test gave the command
+  };
+  std::map<uint32_t, Command> commands;  // key sqid << 16 | cid
+  static uint32_t key(uint16_t sqid, uint16_t cid) { return (uint32_t(sqid) << 16) | cid; }
+  Command* find(uint16_t sqid, uint16_t cid);
+  Command& submit(uint16_t sqid, uint32_t sq_index, const Sqe& sqe, const std::function<uint64_t(uint64_t)>& read64);
+
+  // Status that the CQE must carry.
+  Status expected_status(const Command& cmd) const;
+
+  // Checks a CQE written at ring index `index` of CQ `cqid`. Returns the command, or nullptr.
+  Command* check_cqe(uint16_t cqid, uint32_t index, const Cqe& cqe);
+  void retire(const Command& cmd);
+
+  // INTERRUPTS
+  struct Vector {
+    bool masked = false;
+    uint64_t mask_cycle = 0;     // when the last mask write was answered
+    uint64_t address = 0;
+    uint32_t data = 0;
+    uint64_t cqes = 0;           // CQEs posted on a CQ with this vector
+    uint64_t messages = 0;
+    uint64_t last_cqe_cycle = 0;
+    uint64_t last_message_cycle = 0;
+    bool programmed = false;
+  };
+  std::vector<Vector> vectors;
+  bool function_mask = false;
+  uint64_t function_mask_cycle = 0;
+  uint32_t mask_slack = 48;      // cycles a message may trail a mask write
+  void cqe_posted_on(uint16_t cqid, uint64_t cycle);
+  void set_mask(uint32_t vector, bool masked, uint64_t cycle);
+  void set_function_mask(bool masked, uint64_t cycle);
+  void msix_message(uint64_t addr, uint32_t data, uint64_t cycle);
+  int vector_of_address(uint64_t addr) const;
+  // A message is owed if a CQE was posted after the last message.
+  bool owed(uint32_t vector) const;
+
+  // STATS
+  uint64_t cqes = 0;
+
+ private:
+  bool prp_map(uint64_t prp1, uint64_t prp2, uint64_t length, const std::function<uint64_t(uint64_t)>& read64,
+               Prediction& pred) const;
+};
+
+}  // namespace sx

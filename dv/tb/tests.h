@@ -1,0 +1,19 @@
+#pragma once
+
+#include "env.h"
+
+namespace sx {
+
+struct Args {
+  uint64_t count = 0;  // commands, 0 for the test's default
+};
+
+struct TestEntry {
+  const char* name;
+  bool (*run)(Env&, const Args&);
+  uint64_t max_cycles;
+};
+
+const std::vector<TestEntry>& tests();
+
+}  // namespace sx

@@ -1,0 +1,226 @@
+#include <cinttypes>
+#include <map>
+
+#include "host_mem.h"
+#include "host_driver.h"
+#include "ref_model.h"
+
+using namespace sx;
+
+static int failures = 0;
+static int checks = 0;
+
+#define EXPECT(cond)                                                  \
+  do {                                                                \
+    checks++;                                                         \
+    if (!(cond)) {                                                    \
+      failures++;                                                     \
+      std::printf("unit check failed at line %d: %s\n", __LINE__, #cond); \
+    }                                                                 \
+  } while (0)
+
+// Runs the host memory against a scripted master for a number of cycles.
+struct HostBench {
+  BuildInfo build;
+  Rng rng{7};
+  HostMem mem{build, rng};
+  Pins pins;
+  uint64_t cycle = 0;
+  std::deque<AxiAx> ars;
+  std::vector<AxiR> beats;
+  bool rready = true;
+
+  HostBench() {
+    pins.rst_n = true;
+    pins.pcie.mrrs = 2;
+    pins.pcie.mps = 2;
+    mem.enabled = true;
+  }
+  void step() {
+    mem.drive(pins);
+    pins.host.ar_valid = !ars.empty();
+    if (!ars.empty()) pins.host.ar = ars.front();
+    pins.host.r_ready = rready;
+    bool ar_fire = pins.host.ar_valid && pins.host.ar_ready;
+    bool r_fire = pins.host.r_valid && pins.host.r_ready;
+    AxiR r = pins.host.r;
+    mem.observe(pins, cycle);
+    if (ar_fire) ars.pop_front();
+    if (r_fire) beats.push_back(r);
+    cycle++;
+  }
+};
+
+static void host_mem_checks() {
+  // Backdoor and permissions
+  {
+    HostBench bench;
+    bench.mem.write64(0x12345678, 0x1122334455667788ull);
+    EXPECT(bench.mem.read64(0x12345678) == 0x1122334455667788ull);
+    EXPECT(bench.mem.read8(0x999999) == 0);
+    bench.mem.grant(0x1000, 16, kAccessRead);
+    EXPECT(bench.mem.allowed(0x100f, kAccessRead));
+    EXPECT(!bench.mem.allowed(0x1010, kAccessRead));
+    EXPECT(!bench.mem.allowed(0x1000, kAccessWrite));
+    bench.mem.revoke(0x1000, 16, kAccessRead);
+    EXPECT(!bench.mem.allowed(0x1000, kAccessRead));
+  }
+
+  // Reads return the right bytes, reorder across IDs, interleave, and keep order per ID
+  {
+    HostBench bench;
+    bench.mem.config.read_latency_min = 20;
+    bench.mem.config.read_latency_max = 60;
+    for (uint64_t a = 0; a < 0x4000; ++a) bench.mem.write8(0x40000 + a, uint8_t(a * 3 + 1));
+    bench.mem.grant(0x40000, 0x4000, kAccessRead);
+    for (uint32_t i = 0; i < 12; ++i) bench.ars.push_back(AxiAx{i % 4, 0x40000 + 0x200ull * i, 15, 5, 1});
+    for (int c = 0; c < 2000; ++c) bench.step();
+    EXPECT(bench.beats.size() == 12 * 16);
+    std::map<uint32_t, std::vector<uint64_t>> per_id;  // burst order seen per ID
+    std::map<uint32_t, uint32_t> beat_in_burst;
+    bool interleaved = false, data_ok = true;
+    uint32_t previous = 99;
+    int switches = 0;
+    for (const AxiR& r : bench.beats) {
+      if (previous != 99 && r.id != previous && beat_in_burst[previous] != 0) interleaved = true;
+      if (r.id != previous) switches++;
+      previous = r.id;
+      uint32_t n = beat_in_burst[r.id]++;
+      size_t burst_index = per_id[r.id].size();
+      uint64_t base = 0x40000 + 0x200ull * (r.id + 4 * burst_index) + 32ull * n;
+      for (int lane = 0; lane < 32; ++lane) data_ok &= r.data[size_t(lane)] == uint8_t((base - 0x40000 + lane) * 3 + 1);
+      if (r.last) {
+        per_id[r.id].push_back(base);
+        beat_in_burst[r.id] = 0;
+      }
+    }
+    EXPECT(data_ok);
+    EXPECT(interleaved);
+    EXPECT(switches > 12);
+    EXPECT(Report::get().errors == 0);
+  }
+
+  // Faults the model must flag
+  {
+    int before = Report::get().errors;
+    HostBench bench;
+    bench.mem.grant(0x1000, 0x2000, kAccessRead);
+    bench.ars.push_back(AxiAx{1, 0x1fe0, 1, 5, 1});  // crosses 4 KiB
+    for (int c = 0; c < 5; ++c) bench.step();
+    EXPECT(Report::get().errors > before);
+
+    before = Report::get().errors;
+    bench.ars.push_back(AxiAx{1, 0x5000, 0, 5, 1});  // not granted
+    for (int c = 0; c < 5; ++c) bench.step();
+    EXPECT(Report::get().errors > before);
+
+    before = Report::get().errors;
+    bench.ars.push_back(AxiAx{2, 0x1000, 31, 5, 1});  // 1 KiB over MRRS 512
+    for (int c = 0; c < 5; ++c) bench.step();
+    EXPECT(Report::get().errors > before);
+
+    before = Report::get().errors;
+    bench.rready = false;
+    for (int c = 0; c < 800; ++c) bench.step();
+    EXPECT(Report::get().errors > before);
+
+    before = Report::get().errors;
+    bench.rready = true;
+    bench.mem.enabled = false;
+    bench.ars.push_back(AxiAx{3, 0x1000, 0, 5, 1});
+    for (int c = 0; c < 5; ++c) bench.step();
+    EXPECT(Report::get().errors > before);
+  }
+  Report::get().errors = 0;
+}
+
+static void ref_model_checks() {
+  BuildInfo build;
+  RefModel ref(build);
+  ref.cfg.ns[0] = Namespace{true, 0, 1000};
+  ref.cfg.ns[1] = Namespace{true, 3, 1000};
+  std::map<uint64_t, uint64_t> memory;
+  auto read64 = [&](uint64_t a) { return memory.count(a) ? memory[a] : 0; };
+
+  // One page, two pages, list with a chain
+  {
+    Prediction p = ref.predict_io(1, make_io(op::kRead, 1, 1, 0, 7, 0x10000, 0), read64);
+    EXPECT(p.status.ok() && p.to_ftl && p.map.size() == 1 && p.map[0].length == 4096);
+    p = ref.predict_io(1, make_io(op::kWrite, 2, 1, 0, 7, 0x10200, 0x30000), read64);
+    EXPECT(p.status.ok() && p.map.size() == 2 && p.map[0].length == 0xe00 && p.map[1].addr == 0x30000 &&
+           p.map[1].length == 0x200);
+    // PRP1 one dword before a page end, list whose last slot chains
+    uint64_t list = 0x50000 + 4096 - 16;
+    memory[list] = 0x61000;
+    memory[list + 8] = 0x70000;  // chain
+    memory[0x70000] = 0x62000;
+    memory[0x70008] = 0x63000;
+    p = ref.predict_io(1, make_io(op::kRead, 3, 2, 0, 2, 0x60ffc, list), read64);
+    EXPECT(p.status.ok() && p.map.size() == 4);
+    EXPECT(p.map[0].length == 4 && p.map[1].addr == 0x61000 && p.map[2].addr == 0x62000 && p.map[3].addr == 0x63000);
+    EXPECT(p.map[3].length == 4096 * 3 - 4 - 8192);
+    EXPECT(p.list_bytes.size() == 4);
+  }
+
+  // Local errors in their order
+  {
+    Prediction p = ref.predict_io(1, make_io(0x05, 1, 1, 0, 0, 0x1000, 0), read64);
+    EXPECT(p.local && p.status.sc == sc::kInvalidOpcode && p.status.dnr);
+    p = ref.predict_io(1, make_io(op::kRead, 1, 3, 5000, 0, 0x1000, 0), read64);
+    EXPECT(p.local && p.status.sc == sc::kInvalidNamespace);
+    p = ref.predict_io(1, make_io(op::kRead, 1, 1, 999, 1, 0x1002, 0), read64);
+    EXPECT(p.local && p.status.sc == sc::kLbaOutOfRange);
+    p = ref.predict_io(1, make_io(op::kRead, 1, 1, 0, 600, 0x1000, 0), read64);
+    EXPECT(p.local && p.status.sc == sc::kInvalidField);
+    p = ref.predict_io(1, make_io(op::kRead, 1, 1, 0, 0, 0x1002, 0), read64);
+    EXPECT(p.local && p.status.sc == sc::kPrpOffsetInvalid);
+    p = ref.predict_io(1, make_io(op::kRead, 1, 1, 0, 0, 1ull << 60, 0), read64);
+    EXPECT(p.local && p.status.sc == sc::kInvalidField);
+    p = ref.predict_io(1, make_io(op::kRead, 1, 1, 0, 15, 0x1000, 0x2010), read64);
+    EXPECT(!p.local && p.walk_error && p.to_ftl && p.status.sc == sc::kPrpOffsetInvalid);
+    p = ref.predict_io(1, make_io(op::kWriteZeroes, 1, 1, 999, 0, 0, 0), read64);
+    EXPECT(p.status.ok() && p.to_ftl && p.length == 0);
+  }
+
+  // CQE checks: phase, overflow and the reported SQ head
+  {
+    ref.create_cq(1, 0x100000, 4, true, 1);
+    ref.create_sq(1, 0x200000, 8, 1);
+    for (uint16_t cid = 0; cid < 4; ++cid) ref.submit(1, cid, make_io(op::kFlush, cid, 1, 0, 0, 0, 0), read64);
+    ref.sq_doorbell(1, 4);
+    EXPECT(ref.sqe_read_request(0x200000, 0x200000 + 128));
+    ref.sqe_read_done(0x200000, 0x200000 + 128);
+    int before = Report::get().errors;
+    Cqe cqe;
+    cqe.sqid = 1;
+    cqe.cid = 0;
+    cqe.phase = true;
+    cqe.sqhd = 2;
+    ref.check_cqe(1, 0, cqe);
+    EXPECT(Report::get().errors == before);
+    cqe.cid = 1;
+    cqe.sqhd = 3;  // entry 2 not fetched yet
+    ref.check_cqe(1, 1, cqe);
+    EXPECT(Report::get().errors == before + 1);
+    cqe.cid = 2;
+    cqe.sqhd = 2;
+    cqe.phase = false;  // wrong phase
+    ref.check_cqe(1, 2, cqe);
+    EXPECT(Report::get().errors == before + 2);
+    cqe.cid = 3;
+    cqe.phase = true;
+    ref.check_cqe(1, 3, cqe);  // fourth entry of a 4-entry CQ with head 0
+    EXPECT(Report::get().errors >= before + 3);
+    EXPECT(!ref.sqe_read_request(0x200000, 0x200000 + 64));  // fetched twice
+  }
+  Report::get().errors = 0;
+}
+
+int main() {
+  Report::get().quiet = true;
+  host_mem_checks();
+  ref_model_checks();
+  std::printf("unit: %d checks, %d failed\n", checks, failures);
+  std::printf("%s unit 0\n", failures ? "FAIL" : "PASS");
+  return failures ? 1 : 0;
+}
