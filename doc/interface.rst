@@ -266,8 +266,17 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
      - WO
      - [23:16] slot. Firmware parks the admin command in that slot (for
        example an Asynchronous Event Request) and the admin CQ entry it held
-       is given back to fetching. When the parked command is answered later,
-       its answer waits until an admin CQ entry is free again.
+       is given back to fetching. At most 4 admin commands can be parked. A
+       slot counts as parked from the park until its completion is passed on
+       for posting. A slot is held by firmware from the time its entry enters
+       the mailbox until its answer is taken from the answer queue. A park is
+       ignored when its slot is not held by firmware, is already parked, or
+       would be a fifth parked slot. A park that arrives in the cycle the
+       answer of the same slot is taken is also ignored, and that answer
+       completes with the admin CQ entry the command still holds. The answer
+       of a parked command is taken at once and then waits, in answer order
+       with other parked answers, until an admin CQ entry is free. Answers of
+       other admin commands never wait behind it.
    * - 0x040 to 0x07C
      - MBX_SQE
      - RO

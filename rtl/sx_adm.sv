@@ -301,71 +301,134 @@ module sx_adm
   end
 
   // COMPLETIONS
-  // A create result takes the queue before a firmware answer.
+  // A parked answer that has its admin CQ entry back goes to the completion
+  // FIFO first, then a create result, then a firmware answer.
+  localparam int unsigned ParkLimit = 4;
+  localparam int unsigned ParkCountW = $clog2(ParkLimit + 1);
+
+  typedef struct packed {
+    sx_slot_done_t done;
+    logic          parked;
+  } done_entry_t;
+
   logic done_in_ready;
   logic answer_push;
-  sx_slot_done_t done_in;
+  logic answer_parked;
+  sx_slot_done_t answer_done;
+  done_entry_t done_in;
+  done_entry_t done_out;
   logic [1:0] done_count;
 
-  logic answer_parked;
-  logic entry_taken_q;
+  logic side_push;
+  logic side_in_ready;
+  logic side_valid;
+  logic side_pop;
+  sx_slot_done_t side_head;
+  logic [ParkCountW-1:0] side_count;
+  logic head_taken_q;  // side queue head holds its admin CQ entry
 
-  assign check_fire = fields_valid_q && done_in_ready;
-  assign mbx_answer_ready_o = done_in_ready && !fields_valid_q && (!answer_parked || entry_taken_q);
-  assign answer_push = mbx_answer_valid_i && mbx_answer_ready_o;
-  assign done_in = fields_valid_q ? create_done : '{
+  assign answer_done = '{
           slot: mbx_answer_i.slot,
           status: mbx_answer_i.status,
           dw0: mbx_answer_i.dw0
       };
 
+  assign side_pop = side_valid && head_taken_q && done_in_ready;
+  assign check_fire = fields_valid_q && done_in_ready && !side_pop;
+
+  // A parked answer never waits for the completion FIFO or for credit, so an
+  // answer behind it is never held up by the admin CQ being full.
+  assign mbx_answer_ready_o = answer_parked ? side_in_ready :
+      done_in_ready && !fields_valid_q && !side_pop;
+  assign answer_push = mbx_answer_valid_i && mbx_answer_ready_o;
+  assign side_push = answer_push && answer_parked;
+
+  always_comb begin
+    if (side_pop) begin
+      done_in = '{done: side_head, parked: 1'b1};
+    end else if (fields_valid_q) begin
+      done_in = '{done: create_done, parked: 1'b0};
+    end else begin
+      done_in = '{done: answer_done, parked: 1'b0};
+    end
+  end
+
   sx_fifo #(
-      .T    (sx_slot_done_t),
+      .T    (done_entry_t),
       .DEPTH(2)
   ) u_done (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (check_fire || answer_push),
+      .in_valid_i (side_pop || check_fire || (answer_push && !answer_parked)),
       .in_ready_o (done_in_ready),
       .in_data_i  (done_in),
       .out_valid_o(done_valid_o),
       .out_ready_i(done_ready_i),
-      .out_data_o (done_o),
+      .out_data_o (done_out),
       .count_o    (done_count)
+  );
+
+  assign done_o = done_out.done;
+
+  // PARKED ANSWER QUEUE
+  // Answers of parked slots wait here for their admin CQ entry. It has a
+  // place for every parked slot, so it is never full when one arrives.
+  sx_fifo #(
+      .T    (sx_slot_done_t),
+      .DEPTH(ParkLimit)
+  ) u_parked (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (ctl_i.clear),
+      .in_valid_i (side_push),
+      .in_ready_o (side_in_ready),
+      .in_data_i  (answer_done),
+      .out_valid_o(side_valid),
+      .out_ready_i(side_pop),
+      .out_data_o (side_head),
+      .count_o    (side_count)
   );
 
   // PARKED SLOTS
   // A slot is held by firmware from its mailbox push until its answer is
   // taken. Parking a held slot returns its admin CQ entry, and a second park
-  // of the slot is ignored so that the entry is returned exactly once.
+  // of the slot is ignored so that the entry is returned exactly once. A
+  // parked slot counts against the limit until its completion leaves on done.
   logic [Slots-1:0] held_q;
   logic [Slots-1:0] parked_q;
+  logic [ParkCountW-1:0] parked_count_q;
+  logic parked_done;
+  logic park_room;
   logic park_accept;
   logic take_fire;
 
   assign answer_parked = parked_q[mbx_answer_i.slot];
+  assign parked_done = done_valid_o && done_ready_i && done_out.parked;
+  assign park_room = parked_count_q != ParkCountW'(ParkLimit) || parked_done;
   assign park_accept = park_valid_i && held_q[park_slot_i] && !parked_q[park_slot_i] &&
-      !(answer_push && mbx_answer_i.slot == park_slot_i);
+      !(answer_push && mbx_answer_i.slot == park_slot_i) && park_room;
 
-  // The answer of a parked slot takes an admin CQ entry back before it is
-  // queued. Later answers wait behind it, so answers stay in order.
-  assign park_take_valid_o = mbx_answer_valid_i && answer_parked && !entry_taken_q;
+  // Take requests come from flops only
+  assign park_take_valid_o = side_valid && !head_taken_q;
   assign take_fire = park_take_valid_o && park_take_ready_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
       parked_q <= '0;
-      entry_taken_q <= 1'b0;
+      parked_count_q <= '0;
+      head_taken_q <= 1'b0;
       park_return_o <= 1'b0;
     end else if (ctl_i.clear) begin
       held_q <= '0;
       parked_q <= '0;
-      entry_taken_q <= 1'b0;
+      parked_count_q <= '0;
+      head_taken_q <= 1'b0;
       park_return_o <= 1'b0;
     end else begin
-      park_return_o <= park_accept;
+      park_return_o  <= park_accept;
+      parked_count_q <= parked_count_q + ParkCountW'(park_accept) - ParkCountW'(parked_done);
 
       if (mailbox_push) begin
         held_q[entry_slot] <= 1'b1;
@@ -381,9 +444,9 @@ module sx_adm
       end
 
       if (take_fire) begin
-        entry_taken_q <= 1'b1;
-      end else if (answer_push) begin
-        entry_taken_q <= 1'b0;
+        head_taken_q <= 1'b1;
+      end else if (side_pop) begin
+        head_taken_q <= 1'b0;
       end
     end
   end
@@ -472,7 +535,7 @@ module sx_adm
 
   logic unused_signals;
   assign unused_signals = ^{ctl_i.start, ctl_i.run, ctl_i.drain, sqe_i.sqid, create_count,
-                            done_count, fields_q.cdw11[15:3]};
+                            done_count, side_count, fields_q.cdw11[15:3]};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -501,7 +564,12 @@ module sx_adm
 
   a_create_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_fire |-> done_in_ready && done_in.slot == fields_q.slot && !answer_push);
+      check_fire |-> done_in_ready && done_in.done.slot == fields_q.slot);
+
+  a_done_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {side_pop, check_fire, answer_push && !answer_parked}
+  ));
 
   a_create_config :
   assert property (@(posedge clk) disable iff (!rst_n) sq_cfg_valid_o || cq_cfg_valid_o |-> $past(
@@ -530,19 +598,26 @@ module sx_adm
   a_push_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) mailbox_push |-> !held_q[entry_slot]);
 
-  a_parked_answer_credit :
+  a_parked_answer_direct :
   assert property (@(posedge clk) disable iff (!rst_n)
-      answer_push && answer_parked |-> entry_taken_q);
+      mbx_answer_valid_i && answer_parked |-> mbx_answer_ready_o);
+
+  a_park_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parked_count_q <= ParkCountW'(ParkLimit) && side_count <= parked_count_q);
+
+  a_parked_done_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) parked_done |-> parked_count_q != '0);
 
   a_take_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_taken_q |-> mbx_answer_valid_i && answer_parked && !park_take_valid_o);
+      head_taken_q |-> side_valid && !park_take_valid_o);
 
   a_take_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       park_take_valid_o && !park_take_ready_i && !ctl_i.clear |=>
       park_take_valid_o && $stable(
-      mbx_answer_i.slot
+      side_head
   ));
 
   a_done_stable :

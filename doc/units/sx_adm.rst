@@ -48,9 +48,39 @@ each failure sets DNR:
      - Invalid Interrupt Vector (SCT 1, SC 0x08)
 
 Creates are handled one at a time, and the bitmap written by one is seen by
-the next, so two creates of the same queue never both succeed. A create result
-takes the completion FIFO ahead of a firmware answer. ``ctl.clear`` clears the
-bitmaps, the buffers and both queues.
+the next, so two creates of the same queue never both succeed. ``ctl.clear``
+clears the bitmaps, the buffers and both queues.
+
+Completions
+-----------
+
+One two-entry FIFO drives ``done``. When several sources are ready in the
+same cycle, it takes them in this order:
+
+1. the head of the parked answer queue, once its admin CQ entry is back;
+2. a create result;
+3. a firmware answer of a command that is not parked.
+
+Parked commands
+---------------
+
+A slot is held by firmware from its mailbox push until its answer is taken.
+``park_valid`` on a held slot marks it parked and pulses ``park_return`` one
+cycle later, so ``sx_arb`` adds the entry back to CQ 0 credit. We allow 4
+parked slots. A slot counts from its park until its completion leaves on
+``done``, and a park that would make a fifth is ignored, as is a park of a slot
+that is not held or already parked. A park in the cycle that the answer of the
+same slot is taken is ignored too, and the answer completes as an ordinary one.
+
+The answer of a parked slot is always taken at once into a 4-entry parked
+answer queue. Its head raises ``park_take_valid`` from flops and holds it
+until ``park_take_ready``, and it moves to ``done`` at the earliest one cycle
+after the take. The queue has a place for every parked slot, so answers never
+stall on admin CQ credit. This matters because a parked answer waiting for
+credit in the answer path would block the next answer, whose CQE may be the
+one the host has to consume before credit comes back. ``ctl.clear`` drops
+parked answers that are still queued, like answers in the mailbox answer
+queue.
 
 Mailbox room
 ------------

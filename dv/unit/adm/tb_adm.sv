@@ -8,7 +8,8 @@ module tb_adm;
   localparam int unsigned Queues = CFG.io_queues + 1;
   localparam int unsigned Room = 2;
   localparam int unsigned RoundEntries = (CFG.io_queues > 16) ? 200 : 40;
-  localparam int unsigned WatchdogCycles = 300000;
+  localparam int unsigned ParkLimit = 4;
+  localparam int unsigned WatchdogCycles = 400000;
 
   typedef enum int {
     K_CREATE_CQ,
@@ -283,15 +284,22 @@ module tb_adm;
   bit answer_handshake;
 
   // Parked-slot model. A slot is held from its mailbox push until its answer
-  // is taken, and only a held slot that is not parked yet can be parked.
+  // is taken, and only a held slot that is not parked yet can be parked. A
+  // parked slot counts against the limit until its completion leaves on done.
+  // Parked answers take admin CQ entries in answer order and may leave on done
+  // only after their take, while other answers go on without them.
   bit parked[int];
+  bit parked_answered[int];  // answered, completion not out yet
+  int wait_take[$];  // parked answers without an entry, oldest first
+  bit taken[int];
+  int parked_live = 0;
   bit answer_pending;  // firmware answer driven and not yet taken
   int answer_slot;
-  bit credit_taken;
   bit return_due;
   int park_count[string];
   int takes = 0;
   int take_waits = 0;
+  int overtakes = 0;  // other completions out while a parked answer waited
 
   function automatic bit held(input int slot);
     foreach (mailbox[i]) if (mailbox[i].slot == slot) return 1'b1;
@@ -309,34 +317,39 @@ module tb_adm;
       end
       return_due = 1'b0;
 
-      if (park_take_valid !== (answer_pending && parked.exists(answer_slot) && !credit_taken)) begin
-        fail($sformatf("park_take_valid %b for slot %0d", park_take_valid, answer_slot));
+      if (park_take_valid === 1'b1 && wait_take.size() == 0) begin
+        fail("park_take_valid with no parked answer waiting");
+      end else if (park_take_valid !== 1'b0 && park_take_valid !== 1'b1) begin
+        fail("park_take_valid unknown");
       end
-      if (park_take_valid && park_take_ready) begin
-        credit_taken = 1'b1;
+      if (park_take_valid && park_take_ready && wait_take.size() != 0) begin
+        taken[wait_take.pop_front()] = 1'b1;
         takes++;
       end else if (park_take_valid) begin
         take_waits++;
       end
 
-      if (mbx_answer_valid && mbx_answer_ready && parked.exists(
-              int'(mbx_answer.slot)
-          ) && !credit_taken) begin
-        fail($sformatf("parked slot %0d answered without an admin CQ entry", mbx_answer.slot));
+      if (mbx_answer_valid && !mbx_answer_ready && parked.exists(int'(mbx_answer.slot))) begin
+        fail($sformatf("answer of parked slot %0d not taken at once", mbx_answer.slot));
       end
 
       if (park_valid && !ctl.clear) begin
         int s;
+        bit parked_leaving;
         s = int'(park_slot);
+        parked_leaving = done_valid && done_ready && parked_answered.exists(int'(done.slot));
         if (mbx_answer_valid && mbx_answer_ready && int'(mbx_answer.slot) == s) begin
           park_count["answered in the same cycle"]++;
         end else if (!held(s)) begin
           park_count["not held"]++;
         end else if (parked.exists(s)) begin
           park_count["already parked"]++;
+        end else if (parked_live >= int'(ParkLimit) && !parked_leaving) begin
+          park_count["over the limit"]++;
         end else begin
           park_count["accepted"]++;
-          parked[s]  = 1'b1;
+          parked[s] = 1'b1;
+          parked_live++;
           return_due = 1'b1;
         end
       end
@@ -371,6 +384,14 @@ module tb_adm;
         if (!done_expected.exists(s)) fail($sformatf("unexpected done for slot %0d", s));
         else begin
           if (done != done_want[s]) fail($sformatf("done %p, expected %p", done, done_want[s]));
+          if (parked_answered.exists(s)) begin
+            if (!taken.exists(s)) fail($sformatf("parked slot %0d done before its take", s));
+            taken.delete(s);
+            parked_answered.delete(s);
+            parked_live--;
+          end else if (wait_take.size() != 0) begin
+            overtakes++;
+          end
           done_expected.delete(s);
           done_want.delete(s);
           slot_busy.delete(s);
@@ -390,10 +411,13 @@ module tb_adm;
       if (answer_handshake) begin
         int s;
         s = int'(mbx_answer.slot);
-        if (parked.exists(s)) park_count["answered"]++;
+        if (parked.exists(s)) begin
+          park_count["answered"]++;
+          parked_answered[s] = 1'b1;
+          wait_take.push_back(s);
+        end
         parked.delete(s);
         answer_pending = 1'b0;
-        credit_taken   = 1'b0;
         if (done_expected.exists(s)) fail($sformatf("slot %0d answered twice", s));
         done_expected[s] = 1'b1;
         done_want[s] = '{slot: mbx_answer.slot, status: mbx_answer.status, dw0: mbx_answer.dw0};
@@ -418,7 +442,12 @@ module tb_adm;
   int done_ready_rate = 70;
   int park_rate = 10;
   int take_ready_rate = 50;
+  int take_stretch_rate = 0;  // per mille, starts a long stretch of take ready low
+  int take_low_left = 0;
+  bit take_hold = 1'b0;
   int read_dword = 0;
+  int directed_park = -1;
+  int directed_answer = -1;
 
   function automatic int park_target();
     int candidates[$];
@@ -444,9 +473,19 @@ module tb_adm;
     end else begin
       done_ready <= $urandom_range(0, 99) < done_ready_rate;
       mbx_pop <= 1'b0;
-      park_take_ready <= $urandom_range(0, 99) < take_ready_rate;
+      if (take_low_left == 0 && $urandom_range(0, 999) < take_stretch_rate) begin
+        take_low_left = $urandom_range(200, 2000);
+      end
+      if (take_low_left > 0) take_low_left--;
+      park_take_ready <= !take_hold && take_low_left == 0 && $urandom_range(
+          0, 99
+      ) < take_ready_rate;
       park_valid <= 1'b0;
-      if ($urandom_range(0, 99) < park_rate) begin
+      if (directed_park >= 0) begin
+        park_valid <= 1'b1;
+        park_slot  <= SX_SLOT_W'(directed_park);
+        directed_park = -1;
+      end else if ($urandom_range(0, 99) < park_rate) begin
         park_valid <= 1'b1;
         park_slot  <= SX_SLOT_W'(park_target());
       end
@@ -480,12 +519,18 @@ module tb_adm;
       mbx_rd_index = 4'(read_dword);
 
       if (answer_handshake) mbx_answer_valid <= 1'b0;
-      if ((!mbx_answer_valid || answer_handshake) && fw_owned.size() != 0 && $urandom_range(
+      if ((!mbx_answer_valid || answer_handshake) && fw_owned.size() != 0 &&
+          (directed_answer >= 0 || $urandom_range(
               0, 99
-          ) < answer_rate) begin
+          ) < answer_rate)) begin
         int pick;
         sx_mbx_answer_t answer;
         pick = $urandom_range(0, fw_owned.size() - 1);
+        if (directed_answer >= 0) begin
+          foreach (fw_owned[i]) if (fw_owned[i] == directed_answer) pick = i;
+          if (fw_owned[pick] != directed_answer) fail("directed answer of a slot not owned");
+          directed_answer = -1;
+        end
         answer.slot = SX_SLOT_W'(fw_owned[pick]);
         answer.status = sx_status_t'($urandom());
         answer.dw0 = $urandom();
@@ -515,8 +560,11 @@ module tb_adm;
     return 0;
   endfunction
 
+  kind_e only_kind = K_COUNT;
+
   function automatic kind_e pick_kind();
     int roll;
+    if (only_kind != K_COUNT) return only_kind;
     roll = $urandom_range(0, 99);
     if (roll < 35) return K_CREATE_CQ;
     if (roll < 70) return K_CREATE_SQ;
@@ -601,7 +649,156 @@ module tb_adm;
     if (room != int'(Room)) fail($sformatf("mailbox room %0d after settling", room));
     if (!idle) fail("idle_o low after settling");
     if (parked.size() != 0) fail($sformatf("%0d slots still parked after settling", parked.size()));
+    if (parked_live != 0 || wait_take.size() != 0 || taken.size() != 0) begin
+      fail($sformatf(
+           "%0d parked slots, %0d waiting for a take, %0d taken after settling",
+           parked_live,
+           wait_take.size(),
+           taken.size()
+           ));
+    end
     if (sq_cfg_expected.size() != 0 || cq_cfg_expected.size() != 0) fail("queue set-up missing");
+  endtask
+
+  task automatic cycles(input int count);
+    repeat (count) drive_cycle();
+  endtask
+
+  function automatic bit owned(input int slot);
+    foreach (fw_owned[i]) if (fw_owned[i] == slot) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic directed_rates();
+    only_kind = K_MAILBOX;
+    pop_rate = 100;
+    answer_rate = 0;
+    park_rate = 0;
+    done_ready_rate = 100;
+    take_ready_rate = 100;
+    take_stretch_rate = 0;
+    beat_rate = 100;
+  endtask
+
+  // Fetch one mailbox entry and wait until firmware has popped it
+  task automatic fetch_to_firmware(output int slot);
+    int owned_before;
+    int waited;
+    owned_before = fw_owned.size();
+    run_entries(1);
+    waited = 0;
+    while (fw_owned.size() == owned_before && waited < 200) begin
+      drive_cycle();
+      waited++;
+    end
+    if (fw_owned.size() == owned_before) begin
+      fail("directed entry never reached firmware");
+      slot = -1;
+    end else begin
+      slot = fw_owned[$];
+    end
+  endtask
+
+  task automatic answer_slot_now(input int slot);
+    int waited;
+    directed_answer = slot;
+    waited = 0;
+    while ((owned(
+        slot
+    ) || (answer_pending && answer_slot == slot)) && waited < 50) begin
+      drive_cycle();
+      waited++;
+    end
+    if (owned(slot) || answer_pending) fail($sformatf("answer of slot %0d not taken", slot));
+  endtask
+
+  // Admin CQ of two entries: an event request is parked, so its entry goes
+  // back and Identify takes it. The event answer then waits for an entry that
+  // only the Identify CQE can free, so Identify must complete first.
+  task automatic parked_answer_hang();
+    int event_slot;
+    int identify_slot;
+    int waited;
+    directed_rates();
+    take_hold = 1'b1;
+
+    fetch_to_firmware(event_slot);
+    directed_park = event_slot;
+    cycles(4);
+    if (!parked.exists(event_slot)) fail("event request not parked");
+
+    fetch_to_firmware(identify_slot);
+    answer_slot_now(event_slot);
+    answer_slot_now(identify_slot);
+
+    waited = 0;
+    while (done_expected.exists(
+        identify_slot
+    ) && waited < 200) begin
+      drive_cycle();
+      waited++;
+    end
+    if (done_expected.exists(identify_slot)) begin
+      fail("Identify completion held behind a parked answer waiting for an admin CQ entry");
+    end
+    if (!done_expected.exists(event_slot)) fail("parked event answer completed without a take");
+
+    // The host consumes the Identify CQE, so an entry is free again
+    cycles(20);
+    take_hold = 1'b0;
+    settle();
+    only_kind = K_COUNT;
+  endtask
+
+  // One park more than the limit, answers of all parked slots while no entry
+  // is free, and a park that meets its own answer
+  task automatic park_limit();
+    int slots[$];
+    int slot;
+    int accepted;
+    int over;
+    int same;
+    directed_rates();
+    take_hold = 1'b1;
+
+    for (int i = 0; i <= int'(ParkLimit); i++) begin
+      fetch_to_firmware(slot);
+      slots.push_back(slot);
+    end
+    accepted = park_count["accepted"];
+    over = park_count["over the limit"];
+    foreach (slots[i]) begin
+      directed_park = slots[i];
+      cycles(2);
+    end
+    if (park_count["accepted"] - accepted != int'(ParkLimit) ||
+        park_count["over the limit"] - over != 1) begin
+      fail($sformatf(
+           "%0d parks accepted and %0d over the limit, expected %0d and 1",
+           park_count["accepted"] - accepted,
+           park_count["over the limit"] - over,
+           ParkLimit
+           ));
+    end
+
+    // Every parked answer is taken at once, and the unparked one completes
+    for (int i = 0; i < int'(ParkLimit); i++) answer_slot_now(slots[i]);
+    answer_slot_now(slots[ParkLimit]);
+    cycles(20);
+    if (done_expected.exists(slots[ParkLimit])) fail("unparked answer held behind parked answers");
+    if (wait_take.size() != int'(ParkLimit)) fail("parked answers left without a take");
+    take_hold = 1'b0;
+    settle();
+
+    fetch_to_firmware(slot);
+    same = park_count["answered in the same cycle"];
+    directed_park = slot;
+    directed_answer = slot;
+    settle();
+    if (park_count["answered in the same cycle"] - same != 1) begin
+      fail("park in the cycle of its own answer not reached");
+    end
+    only_kind = K_COUNT;
   endtask
 
   task automatic clear_queues();
@@ -624,6 +821,10 @@ module tb_adm;
     rst_n   = 1'b1;
     ctl.run = 1'b1;
 
+    parked_answer_hang();
+    park_limit();
+    clear_queues();
+
     // A round ends in a clear, and a round is shorter on the boot build so
     // that free queue numbers remain for the later checks.
     for (int round = 0; round < 2400 / RoundEntries; round++) begin
@@ -631,6 +832,9 @@ module tb_adm;
       done_ready_rate = (round % 4 == 1) ? 10 : 80;
       beat_rate = (round % 2 == 0) ? 100 : 60;
       take_ready_rate = (round % 5 == 2) ? 2 : 50;
+      take_stretch_rate = (round % 2 == 1) ? 3 : 0;
+      park_rate = (round % 3 == 2) ? 40 : 10;
+      answer_rate = (round % 3 == 2) ? 8 : 30;
       run_entries(RoundEntries);
       settle();
       clear_queues();
@@ -648,7 +852,9 @@ module tb_adm;
     if (status_count.size() != 8)
       fail($sformatf("%0d create outcomes seen, expected 8", status_count.size()));
     foreach (park_count[label]) $display("park %-26s %0d", label, park_count[label]);
-    $display("takes %0d, cycles a take waited %0d", takes, take_waits);
+    $display("takes %0d, cycles a take waited %0d, completions past a waiting take %0d", takes,
+             take_waits, overtakes);
+    if (overtakes < 50) fail($sformatf("only %0d completions passed a waiting take", overtakes));
     foreach (park_count[label]) begin
       if (label != "answered in the same cycle" && park_count[label] < 50) begin
         fail($sformatf("park outcome %s seen only %0d times", label, park_count[label]));
