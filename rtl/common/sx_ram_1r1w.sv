@@ -21,8 +21,10 @@ module sx_ram_1r1w #(
   // callers forward when they need the new value. rdata_o changes only the
   // cycle after a read.
 `ifdef SYNTHESIS
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS);
+  // Arrays of 2,048 bits and more go into macros. In flops they cost about
+  // four cells a bit with their write enables and read mux.
+  localparam int unsigned MACRO_MIN_BITS = 2048;
+  localparam bit USE_MACRO = (WIDTH * DEPTH >= MACRO_MIN_BITS);
 
   // MACRO SHAPES
   // Cost is the footprint in square microns from the platform LEF, grown by
