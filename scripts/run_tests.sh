@@ -4,7 +4,21 @@ set -uo pipefail
 cd "$(dirname "$0")/.."
 build=build/unit
 jobs=${JOBS:-2}
+build_jobs=${BUILD_JOBS:-$(( ($(nproc) + 1) / 2 ))}
 known_file=dv/known_issues.txt
+
+# BUILD ONE TESTBENCH
+if [[ ${1:-} == --build ]]; then
+  name=$2
+  mkdir -p "$build/$name"
+  if ! verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+    -j 2 -CFLAGS -O1 --top-module "tb_$name" -f "dv/unit/$name/tb.f" --Mdir "$build/$name" -o Vtb \
+    > "$build/$name/build.log" 2>&1; then
+    rm -f "$build/$name/Vtb"
+    echo "build of $name failed, see $build/$name/build.log"
+  fi
+  exit 0
+fi
 
 # RUN ONE SEED
 # Called through xargs for every unit and seed.
@@ -34,20 +48,14 @@ trap 'rm -rf "$results"' EXIT
 
 # BUILD UNIT TESTBENCHES
 # Verilator skips regeneration when sources and options are unchanged, so a
-# rebuild only costs the make check.
+# rebuild only costs the make check. Builds run side by side, two compile
+# threads each.
 units=()
 for dir in dv/unit/*/; do
-  name=$(basename "$dir")
   [[ -f $dir/tb.f ]] || continue
-  units+=("$name")
-  mkdir -p "$build/$name"
-  if ! verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-    -j 2 -CFLAGS -O1 --top-module "tb_$name" -f "$dir/tb.f" --Mdir "$build/$name" -o Vtb \
-    > "$build/$name/build.log" 2>&1; then
-    rm -f "$build/$name/Vtb"
-    echo "build of $name failed, see $build/$name/build.log"
-  fi
+  units+=("$(basename "$dir")")
 done
+printf '%s\n' "${units[@]}" | xargs -P "$build_jobs" -n 1 "$0" --build
 
 # RUN UNIT TESTS
 for name in "${units[@]}"; do
