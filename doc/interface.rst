@@ -564,6 +564,21 @@ Ordering where requests meet
      - data writes, then the CQE, then the MSI-X message, on the single write
        ID
 
+Queue protocol rules
+--------------------
+
+The queue protocol was model-checked before the RTL was written (``make
+model``, see ``models.rst``). These rules come from it and hold for the RTL:
+
+- The SQ head in a CQE is the head retired when the CQE is built. A fetch
+  retires only when every older fetch has returned, so the head never passes
+  an entry whose bytes have not arrived.
+- A CQ head doorbell is valid when it lies between the last valid head and the
+  CQ tail, both included. It returns the entries between the old and the new
+  head as credit.
+- ``sx_irq`` learns of a CQE when the host write mux accepts the CQE write.
+- ``sx_cpl`` appends one completion per cycle.
+
 Resets
 ------
 

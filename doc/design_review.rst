@@ -1,0 +1,167 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each row gives a case they showed to fail, the
+change made, and the test or run that now covers it. A row whose test does not
+exist yet says so, and the case is in the known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-01
+     - Two grants in back-to-back cycles read the same CQ credit, free-slot
+       count and fetch pointer. Two SQs sharing a CQ with credit 8 both get a
+       batch of 8, so CQEs 9 to 16 overwrite entries the host has not read,
+       and one SQ can fetch entries 0 to 7 twice.
+     - high
+     - ``sx_arb`` owns the free-slot, fetch-tag, CQ-credit and mailbox-room
+       counters and updates them in the stage that checks them, with the
+       fetch pointer. Other units return increments.
+     - ``dv/unit/arb`` (model of the counters, shared small CQs), counter
+       assertions in ``sx_arb``, top-level test ``dr01_shared_cq``
+   * - DR-02
+     - ``sx_cpl`` pops slot A and picks the same CQ again before the link
+       read returns, so A's CQE is written twice. Or B is appended to a list
+       whose only entry A is being popped, and B is lost with its slot.
+     - high
+     - A CQ leaves the pick while its link read is in flight. An append to a
+       single-entry list being popped writes the head. A link read that meets
+       an append to the same slot takes the appended value.
+     - Murphi model ``dv/model/sx_cpl_pipe.m`` (``make model``),
+       ``dv/unit/cpl``, top-level test ``dr02_cq_burst``
+   * - DR-03
+     - An SQ fetch at index 60 with a batch of 8 reads 512 bytes across a
+       4 KiB boundary, and with MRRS of 128 bytes a 512-byte read is illegal.
+     - high
+     - The batch is also limited by the entries to the next 4 KiB boundary
+       and by MRRS / 64.
+     - ``dv/unit/arb``, top-level test ``dr03_sq_page`` with the host-memory
+       burst checks
+   * - DR-04
+     - The admin tail moves by 4 with a two-entry mailbox, so admin entries 3
+       and 4 are lost or stall RREADY.
+     - medium
+     - Mailbox room is a counter in ``sx_arb``, taken at grant and returned
+       when firmware takes an entry.
+     - top-level test ``dr04_admin_burst``
+   * - DR-05
+     - A CQE fires vector v while the host clears its mask. ``sx_irq`` acts
+       on a stale mask and either sets the PBA bit without a message or sends
+       on a masked vector.
+     - medium
+     - ``sx_regs`` keeps the masks, function mask and PBA in flops and grants
+       or pends in one stage. Address and data are read after the grant.
+     - ``dv/unit/regs``, top-level test ``dr05_mask``
+   * - DR-06
+     - CC.EN is cleared while the FTL and firmware hold slots. All slots are
+       freed at once, so a late FTL transfer for old slot 17 writes host
+       memory under a new command in slot 17.
+     - high
+     - Ordered drain: grants and dispatch stop, returning SQE fetches are
+       dropped, the FTL gets an abort-all and returns every slot, firmware
+       releases admin slots, and CSTS.RDY falls when every slot is free and
+       the bus is idle.
+     - not built yet, no test
+   * - DR-07
+     - The transfer answer leaves at the last W beat. An SLVERR in the B
+       response arrives after the CQE was built with success, so the error
+       is lost or lands on the next command in the slot.
+     - high
+     - A transfer to the host answers only after every B response and
+       carries the worst one.
+     - top-level test ``dr07_late_slverr``
+   * - DR-08
+     - Bus master enable is dropped and then FLR is requested. Held writes,
+       CQEs and MSI-X messages hang the drain or go out after the reset.
+     - high
+     - During a drain, unissued host requests are discarded and their
+       transfers answered as aborted. Idle counts only issued requests.
+     - not built yet, no test
+   * - DR-09
+     - A normal shutdown with an Asynchronous Event Request held by firmware
+       never completes, and a coalescing timer fires after SHST = 10b.
+     - medium
+     - The flush acknowledgement names the parked slots. Shutdown fires
+       pending coalesced vectors and disarms the timers, and waits for
+       ``sx_irq`` to be idle.
+     - not built yet, no test
+   * - DR-10
+     - PRP list line reads take bytes before PRP2's offset and past the last
+       entry, and a prefetch crosses a list-page end into an unrelated page.
+     - medium
+     - Every list read is clipped to the entries needed and the list-page
+       end, never prefetches across a page end and follows only the chain
+       pointer.
+     - ``dv/unit/prp`` (list-read bounds check), host-memory bounds check in
+       the top-level tests
+   * - DR-11
+     - A doorbell adding 8 entries needs 8 slot pops and a deep minimum tree
+       before the read, 16 to 18 cycles against the 12 allowed.
+     - high
+     - Only a slot count is taken at grant, slot numbers are bound as entries
+       arrive, and the SQ-local batch terms are kept precomputed in flops.
+     - top-level test ``lat_idle`` (doorbell to SQE read request)
+   * - DR-12
+     - An 8 KiB reorder buffer on the boot build carries 12 B per cycle at
+       1.7 us of read latency, below its 16 B per cycle datapath.
+     - medium
+     - The boot build keeps the 16 KiB reorder buffer.
+     - boot-build write throughput in ``perf_4k``
+
+Second review
+-------------
+
+A second reading of the plan found four more cases. Each was settled in the
+specification before or while the units were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-13
+     - Identify goes to firmware through the mailbox, but data moves only on
+       FTL transfer requests and the command table holds no length for admin
+       commands, so Identify and Get Log Page could never return data.
+     - high
+     - The command table keeps PRP1 and PRP2 of admin commands. Firmware sends
+       transfer requests for its admin slots on the FTL transfer stream, with
+       the command's data length in ``total``, and answers after every
+       transfer-done.
+     - top-level test ``identify_data``
+   * - DR-14
+     - Two SQE fetches return interleaved beats (A0, B0, A1, B1). A parser
+       with one partial entry joins B's first half to A's second half, so B's
+       data lands on A's blocks.
+     - high
+     - ``sx_cmd`` and ``sx_adm`` keep partial fields per fetch tag until the
+       entry's last beat. The host-memory model interleaves beats of
+       different read IDs in every test.
+     - ``dv/unit/cmd`` (interleaved tags), every top-level test
+   * - DR-15
+     - A CC.EN clear wipes the MSI-X masks, so after re-enable without
+       reprogramming the table, vector 1 stays masked and I/O times out.
+     - medium
+     - A controller reset keeps the MSI-X table, masks and PBA, AQA, ASQ and
+       ACQ. Only ``rst_n`` (and FLR, not built yet) resets them.
+     - top-level test ``msix_keep``
+   * - DR-16
+     - With a two-entry admin CQ, an Asynchronous Event Request that firmware
+       holds takes the only CQ credit, so no later admin command is ever
+       fetched.
+     - high
+     - Firmware parks such a command through MBX_PARK, which gives its admin
+       CQ entry back. Its answer later waits in a side queue until an entry is
+       free, so it never blocks other answers.
+     - ``dv/unit/adm``, ``dv/unit/arb``, top-level test ``park_aer``
