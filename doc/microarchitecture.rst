@@ -160,6 +160,32 @@ A valid CQ head doorbell returns the freed entries to ``sx_arb`` as ``credit``.
 bit in one stage, and a granted vector's address and data come back as ``msg``.
 ``sx_irq`` writes the message through the host mux.
 
+Parked admin commands
+---------------------
+
+A firmware write to MBX_PARK reaches ``sx_adm`` as ``park``. For a slot that
+firmware holds, ``sx_adm`` pulses ``park_return`` and ``sx_arb`` adds one to
+the admin CQ credit. The later answer of that slot waits in a four-entry side
+queue in ``sx_adm`` and asks ``sx_arb`` for the entry back (``park_take``),
+which is granted in the counter-update stage when the admin CQ credit is not
+zero.
+
+Drain
+-----
+
+When ``drain`` rises, ``sx_cmd`` releases the slots waiting for dispatch on
+``drop``, lets the descriptors already in its output queue go to the FTL and
+then sends one abort-all descriptor. Entries that arrive during the drain are
+dropped. ``sx_cpl`` frees popped slots without writing their CQEs, and
+``sx_irq`` raises no fire.
+
+Port enable
+-----------
+
+``sx_nvme`` holds every input valid and every output ready at the ports low
+until the cycle after ``rst_n`` is released, so no handshake happens while
+the logic behind a port is in reset.
+
 Events
 ------
 
