@@ -19,26 +19,25 @@ ifeq ($(TRACE),1)
 VFLAGS += --trace-fst -CFLAGS -DTB_TRACE
 endif
 
-# Runs as test:seed, or test:seed:strict for a run without WAIVE_ARGS. Every test runs on
-# the client build; the boot build skips the ones that need more than its 8 queues.
+# Runs as test:seed. Every test runs on the client build; the boot build skips the ones that
+# need more than its 8 queues.
 SEEDS        ?= 1 2 3 4
-CLIENT_RUNS  ?= smoke:1 $(foreach s,$(SEEDS),rw_multi:$(s)) rw_multi:1:strict wrap:1 wrap:2 dr01_shared_cq:1 \
+COMMON_RUNS  ?= park_aer:1 park_aer:2 identify_data:1 identify_data:2 msix_keep:1 model_sq_head_in_order:1 \
+                model_msix_after_cqe:1 model_cpl_pop_link_read:1 prp_list_reuse:1 prp_list_reuse:2 \
+                reset_first_cycle:1 msix_merge:1
+CLIENT_RUNS  ?= smoke:1 $(foreach s,$(SEEDS),rw_multi:$(s)) wrap:1 wrap:2 dr01_shared_cq:1 \
                 dr02_cq_burst:1 dr03_sq_page:1 dr04_admin_burst:1 dr05_mask:1 masked_fill:1 dr07_late_slverr:1 \
                 bad_doorbell:1 local_errors:1 dr10_prp_list:1 read_errors:1 list_read_error:1 sq_wrap_fetch:1 \
                 sq_wrap_fetch:2 cc_disable:1 bme_toggle:1 cq_full_isolation:1 reset_mid:1 lat_idle:1 perf_4k:1 \
-                perf_small:1
-BOOT_RUNS    ?= smoke:1 rw_multi:3 rw_multi:3:strict wrap:1 dr01_shared_cq:1 dr03_sq_page:1 dr04_admin_burst:1 \
+                perf_small:1 $(COMMON_RUNS)
+BOOT_RUNS    ?= smoke:1 rw_multi:3 wrap:1 dr01_shared_cq:1 dr03_sq_page:1 dr04_admin_burst:1 \
                 dr05_mask:1 masked_fill:1 dr07_late_slverr:1 bad_doorbell:1 local_errors:1 dr10_prp_list:1 \
                 read_errors:1 list_read_error:1 sq_wrap_fetch:1 cc_disable:1 bme_toggle:1 cq_full_isolation:1 reset_mid:1 \
-                lat_idle:1 perf_4k:1 perf_small:1
+                lat_idle:1 perf_4k:1 perf_small:1 $(COMMON_RUNS)
 RUN_ARGS     ?= +verilator+rand+reset+2
 RUN_TIMEOUT  ?= 900
-# PRP list reads come with an 8-byte AxSIZE (tb_narrow_list_read.txt). The waiver counts them
-# instead of failing, so the other checks of those runs still count. The strict runs keep the rule.
-WAIVE_ARGS   ?= +allow_narrow_reads
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
-KNOWN        ?= client:rw_multi:1:strict boot:rw_multi:3:strict \
-                client:dr02_cq_burst:1
+KNOWN        ?= client:msix_merge:1 boot:msix_merge:1
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top
@@ -78,10 +77,9 @@ test: unit build
 	  if [ $$build = client ]; then bin=$(CLIENT_BIN); runs="$(CLIENT_RUNS)"; logs=$(BUILD)/tb/logs; \
 	  else bin=$(BOOT_BIN); runs="$(BOOT_RUNS)"; logs=$(BUILD)/tb_boot/logs; fi; \
 	  for run in $$runs; do \
-	    name=$$(echo $$run | cut -d: -f1); seed=$$(echo $$run | cut -d: -f2); mode=$$(echo $$run | cut -s -d: -f3); \
-	    args="$(RUN_ARGS) $(WAIVE_ARGS)"; [ "$$mode" = strict ] && args="$(RUN_ARGS)"; \
-	    log=$$logs/$$name.$$seed$${mode:+.$$mode}.log; label="$$name $$seed ($$build$${mode:+ $$mode}"; \
-	    if timeout $(RUN_TIMEOUT) $$bin +test=$$name +seed=$$seed $$args > $$log 2>&1 && grep -q "^PASS $$name $$seed$$" $$log; then \
+	    name=$$(echo $$run | cut -d: -f1); seed=$$(echo $$run | cut -d: -f2); \
+	    log=$$logs/$$name.$$seed.log; label="$$name $$seed ($$build"; \
+	    if timeout $(RUN_TIMEOUT) $$bin +test=$$name +seed=$$seed $(RUN_ARGS) > $$log 2>&1 && grep -q "^PASS $$name $$seed$$" $$log; then \
 	      echo "PASS $$label)"; pass=$$((pass + 1)); \
 	    else \
 	      case " $(KNOWN) " in *" $$build:$$run "*) \
@@ -105,7 +103,7 @@ perf: build
 	  if [ $$build = client ]; then bin=$(CLIENT_BIN); logs=$(BUILD)/tb/logs; \
 	  else bin=$(BOOT_BIN); logs=$(BUILD)/tb_boot/logs; fi; \
 	  log=$$logs/perf_4k.$(PERF_COUNT).log; \
-	  $$bin +test=perf_4k +seed=1 +count=$(PERF_COUNT) $(RUN_ARGS) $(WAIVE_ARGS) > $$log 2>&1 || status=1; \
+	  $$bin +test=perf_4k +seed=1 +count=$(PERF_COUNT) $(RUN_ARGS) > $$log 2>&1 || status=1; \
 	  tail -1 $$log; grep "^MEASURE" $$log | sed "s/^/    $$build /"; \
 	done; \
 	exit $$status

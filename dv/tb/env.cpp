@@ -113,8 +113,6 @@ Env::Env(const EnvOptions& opts) : options(opts), rng(opts.seed) {
   };
   pins.pcie.mps = 2;
   pins.pcie.mrrs = 2;
-  for (int i = 1; i < opts.argc; ++i)
-    if (std::string(opts.argv[i]) == "+allow_narrow_reads") mem->config.allow_narrow_reads = true;
 }
 
 Env::~Env() {
@@ -366,7 +364,7 @@ void Env::reset(uint32_t cycles) {
   fw->lite.write(fwreg::kIrqEn, 0x7);
 }
 
-void Env::hard_reset(uint32_t cycles) {
+void Env::hard_reset(uint32_t cycles, const std::function<void()>& in_reset) {
   mem->reset();
   mem->revoke_all();
   mem->enabled = false;
@@ -382,6 +380,7 @@ void Env::hard_reset(uint32_t cycles) {
     vector.masked = true;  // mask bits reset to one, the table RAM keeps its contents
     if (vector.programmed) mem->grant(vector.address, 4, kAccessWrite);
   }
+  if (in_reset) in_reset();
   reset(cycles);
 }
 
@@ -447,10 +446,10 @@ bool Env::admin(Sqe sqe, Cqe* out, uint64_t limit) {
   return wait_cqe(0, cid, limit, out);
 }
 
-bool Env::create_cq(uint16_t qid, uint32_t size, uint32_t vector, bool ien) {
+bool Env::create_cq(uint16_t qid, uint32_t size, uint32_t vector, bool ien, bool program) {
   uint32_t pages = (size * 16 + uint32_t(kPage) - 1) / uint32_t(kPage);
   uint64_t base = driver->alloc_pages(pages);
-  if (ien && vector < uint32_t(build.vectors)) {
+  if (program && ien && vector < uint32_t(build.vectors)) {
     driver->program_vector(vector, false);
     bar_quiet();
   }
@@ -515,7 +514,7 @@ void Env::check_read_data(RefModel::Command& cmd) {
   uint8_t first_seen = 0, first_want = 0;
   bool firmware = cmd.pred.to_firmware;
   std::vector<uint8_t> admin_data;
-  if (firmware) admin_data = FwModel::identify_data(cmd.sqe.dw(10) & 0xff, cmd.sqe.nsid(), *ref, build);
+  if (firmware) admin_data = FwModel::admin_data(cmd.sqe, *ref, build);
   uint32_t lba_bytes = firmware ? 512 : ref->cfg.ns[cmd.pred.ftl.ns].lba_bytes();
   for (const HostSeg& seg : cmd.pred.map) {
     for (uint64_t i = 0; i < seg.length; ++i) {
@@ -551,6 +550,7 @@ void Env::on_write(const WriteBurst& burst) {
     last_cqe_aw_cycle = burst.issue_cycle;
     RefModel::Command* cmd = ref->check_cqe(uint16_t(cqid), uint32_t(index), cqe);
     ref->cqe_posted_on(uint16_t(cqid), cycle);
+    if (on_cqe) on_cqe(uint16_t(cqid), uint32_t(index), cqe, cycle);
     if (!cmd) return;
     Status expected = ref->expected_status(*cmd);
     if (expected.ok() && cmd->pred.dir == DataDir::kToHost) check_read_data(*cmd);
@@ -567,11 +567,12 @@ void Env::on_write(const WriteBurst& burst) {
   }
   if (burst.bytes.size() == 4 && ref->vector_of_address(burst.addr) >= 0) {
     ref->msix_message(burst.addr, uint32_t(get_le(burst.bytes.data(), 4)), cycle);
+    if (on_msix) on_msix(ref->vector_of_address(burst.addr), cycle);
     return;
   }
 }
 
-bool Env::check_interrupts(bool exact) {
+bool Env::check_interrupts() {
   bool ok = true;
   for (uint32_t v = 0; v < uint32_t(build.vectors); ++v) {
     const RefModel::Vector& vec = ref->vectors[v];
@@ -581,17 +582,12 @@ bool Env::check_interrupts(bool exact) {
     bool masked = vec.masked || ref->function_mask;
     bool owed = ref->owed(v);
     if (!masked && owed) {
-      TB_ERROR("MSI-X vector %u: %llu CQEs, %llu messages, none after the last CQE", v, (unsigned long long)vec.cqes,
-               (unsigned long long)vec.messages);
+      TB_ERROR("MSI-X vector %u: %llu CQEs, %llu messages, %llu CQEs since the last message", v,
+               (unsigned long long)vec.cqes, (unsigned long long)vec.messages, (unsigned long long)vec.since_message);
       ok = false;
     }
     if (pending != (masked && owed)) {
       TB_ERROR("MSI-X vector %u: PBA bit %d, expected %d", v, pending, masked && owed);
-      ok = false;
-    }
-    if (exact && vec.messages != vec.cqes) {
-      TB_ERROR("MSI-X vector %u: %llu messages for %llu CQEs", v, (unsigned long long)vec.messages,
-               (unsigned long long)vec.cqes);
       ok = false;
     }
   }

@@ -48,7 +48,8 @@ class Env {
   bool run_until(const std::function<bool()>& pred, uint64_t limit, const char* what);
   void reset(uint32_t cycles = 10);
   // rst_n in the middle of a test: the models drop their state as the design does.
-  void hard_reset(uint32_t cycles);
+  // in_reset runs once the models are cleared, before rst_n falls, so it can queue requests for the release.
+  void hard_reset(uint32_t cycles, const std::function<void()>& in_reset = nullptr);
   bool check_reset_readies = false;  // ready outputs low while rst_n is low
 
   // HOST SIDE HELPERS
@@ -59,7 +60,8 @@ class Env {
   bool disable();
   // Submits on SQ 0 and waits for the CQE.
   bool admin(Sqe sqe, Cqe* out = nullptr, uint64_t limit = 200000);
-  bool create_cq(uint16_t qid, uint32_t size, uint32_t vector, bool ien = true);
+  // program writes the vector's table entry and unmasks it first.
+  bool create_cq(uint16_t qid, uint32_t size, uint32_t vector, bool ien = true, bool program = true);
   bool create_sq(uint16_t qid, uint32_t size, uint16_t cqid, uint32_t prio = 0);
   // Waits for the CQE of one command and takes it from the driver.
   bool wait_cqe(uint16_t sqid, uint16_t cid, uint64_t limit, Cqe* out = nullptr);
@@ -69,8 +71,8 @@ class Env {
   RefModel::Command& post_rw(uint16_t sqid, uint8_t opcode, uint32_t nsid, uint64_t slba, uint32_t nlb,
                              uint32_t prp1_offset, uint32_t list_offset = 0);
 
-  // Fails if a vector's message count or PBA does not match the model at a quiet point.
-  bool check_interrupts(bool exact);
+  // Fails at a quiet point if an unmasked vector owes a message or a PBA bit disagrees with the model.
+  bool check_interrupts();
 
   // Error injection: host error on data writes or reads of one command.
   uint32_t inject_write_error_for = 0;  // key of a command, 0 none
@@ -85,6 +87,8 @@ class Env {
   uint64_t last_cqe_aw_cycle = 0;
   std::function<void(const AxiAx&, uint64_t)> on_host_ar;
   std::function<void(const AxiAx&, uint64_t)> on_host_aw;
+  std::function<void(uint16_t cqid, uint32_t index, const Cqe&, uint64_t cycle)> on_cqe;  // after the model's check
+  std::function<void(int vector, uint64_t cycle)> on_msix;
 
  private:
   void to_top();

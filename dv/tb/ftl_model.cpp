@@ -36,6 +36,7 @@ void FtlModel::reset() {
   held_.clear();
   open_.clear();
   admin_queue_.clear();
+  raw_queue_.clear();
   cpl_queue_.clear();
   sram_writes_.clear();
   sram_early_w_.clear();
@@ -44,14 +45,24 @@ void FtlModel::reset() {
   sram_writable_.clear();
   xfer_holding_ = false;
   cpl_holding_ = false;
+  gap_until_ = 0;
+  cpl_not_before_ = 0;
 }
 
 bool FtlModel::idle() const {
-  return held_.empty() && open_.empty() && admin_queue_.empty() && cpl_queue_.empty() && !xfer_holding_ &&
+  return held_.empty() && open_.empty() && admin_queue_.empty() && raw_queue_.empty() && cpl_queue_.empty() &&
+         !xfer_holding_ &&
          !cpl_holding_ && sram_writes_.empty() && sram_reads_.empty() && sram_b_.empty();
 }
 
 void FtlModel::admin_transfer(const AdminTransfer& transfer) { admin_queue_.push_back(transfer); }
+
+void FtlModel::raw_transfer(const FtlXfer& xfer, std::function<void(const FtlDone&, uint64_t)> done) {
+  Transfer record;
+  record.xfer = xfer;
+  record.raw_done = std::move(done);
+  raw_queue_.push_back(std::move(record));
+}
 
 // COMMANDS
 void FtlModel::start_command(const FtlCmd& cmd, uint64_t cycle) {
@@ -67,6 +78,7 @@ void FtlModel::start_command(const FtlCmd& cmd, uint64_t cycle) {
   if (rc->ftl_seen) TB_ERROR("FTL command for SQ %u CID %u sent twice", cmd.sqid, cmd.cid);
   rc->ftl_seen = true;
   rc->slot = cmd.slot;
+  last_cmd_slot = cmd.slot;
   const Prediction& pred = rc->pred;
   if (!pred.to_ftl) {
     TB_ERROR("SQ %u CID %u reached the FTL but must complete with sct %u sc 0x%02x", cmd.sqid, cmd.cid,
@@ -142,6 +154,10 @@ void FtlModel::finish_transfer(const FtlDone& done, uint64_t cycle) {
   open_.erase(it);
   const FtlXfer& xfer = transfer.xfer;
   if (done.slot != xfer.slot) TB_ERROR("transfer done tag %u names slot %u, request had %u", done.tag, done.slot, xfer.slot);
+  if (transfer.raw_done) {
+    transfer.raw_done(done, cycle);
+    return;
+  }
 
   if (transfer.admin) {
     std::vector<uint8_t> bytes;
@@ -196,7 +212,11 @@ bool FtlModel::pick_transfer(FtlXfer& out) {
   uint32_t tag = next_tag_++ & 0xff;
 
   Transfer record;
-  if (!admin_queue_.empty()) {
+  if (!raw_queue_.empty()) {
+    record = std::move(raw_queue_.front());
+    raw_queue_.pop_front();
+    record.xfer.tag = tag;
+  } else if (!admin_queue_.empty()) {
     AdminTransfer request = std::move(admin_queue_.front());
     admin_queue_.pop_front();
     uint32_t length = uint32_t(request.to_host ? request.data.size() : request.total);
@@ -205,7 +225,7 @@ bool FtlModel::pick_transfer(FtlXfer& out) {
     record.xfer.slot = request.slot;
     record.xfer.to_host = request.to_host;
     record.xfer.sram_addr = alloc_sram(length);
-    record.xfer.offset = 0;
+    record.xfer.offset = request.offset;
     record.xfer.length = length;
     record.xfer.total = request.total;
     if (request.to_host)
@@ -216,7 +236,8 @@ bool FtlModel::pick_transfer(FtlXfer& out) {
   } else {
     std::vector<Held*> ready;
     for (auto& kv : held_)
-      if (!kv.second.pieces.empty() && !kv.second.aborted) ready.push_back(&kv.second);
+      if (!kv.second.pieces.empty() && !kv.second.aborted && (!may_transfer || !kv.second.cmd || may_transfer(*kv.second.cmd)))
+        ready.push_back(&kv.second);
     if (ready.empty()) return false;
     Held& held = config.shuffle ? *ready[rng_.range(0, ready.size() - 1)] : *ready.front();
     Piece piece = held.pieces.front();
@@ -263,8 +284,9 @@ void FtlModel::drive(Pins& pins) {
     if (!cpl_queue_.empty()) {
       cpl_pending_ = cpl_queue_.front();
       cpl_queue_.pop_front();
+      cpl_key_pending_ = 0;
       cpl_holding_ = true;
-    } else if (!hold_completions) {
+    } else if (!hold_completions && cycle_ + 1 >= cpl_not_before_) {
       for (auto& kv : held_) {
         Held& held = kv.second;
         if (!held.pieces.empty() && !held.aborted) continue;
@@ -276,6 +298,7 @@ void FtlModel::drive(Pins& pins) {
           status = status_hook(*held.cmd);
         if (held.cmd && !held.aborted) held.cmd->ftl_status = status;
         cpl_pending_ = FtlCpl{0, held.slot, status, false};
+        cpl_key_pending_ = RefModel::key(held.sqid, held.cid);
         cpl_holding_ = true;
         held_.erase(kv.first);
         break;
@@ -331,6 +354,8 @@ void FtlModel::observe(const Pins& pins, uint64_t cycle) {
     cpl_holding_ = false;
     completions++;
     last_cpl_cycle = cycle;
+    last_cpl_key = cpl_key_pending_;
+    cpl_not_before_ = cycle + 1 + config.cpl_gap;
     if (on_completion_sent) on_completion_sent(cycle);
   }
 

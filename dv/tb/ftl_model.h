@@ -23,6 +23,7 @@ struct FtlConfig {
   uint32_t cpl_delay_min = 0;
   uint32_t cpl_delay_max = 40;
   uint32_t xfer_gap = 0;          // idle cycles between transfer requests
+  uint32_t cpl_gap = 0;           // idle cycles between completions
   bool shuffle = true;            // issue pieces out of order across commands
 };
 
@@ -40,11 +41,16 @@ class FtlModel {
   struct AdminTransfer {
     uint32_t slot = 0;
     bool to_host = true;
+    uint32_t offset = 0;
     std::vector<uint8_t> data;  // to host: bytes to send; from host: filled on done
     uint32_t total = 0;
     std::function<void(uint32_t status, const std::vector<uint8_t>&)> done;
   };
   void admin_transfer(const AdminTransfer& transfer);
+  // A request sent as given, outside any command the FTL holds. The answer goes to the callback.
+  void raw_transfer(const FtlXfer& xfer, std::function<void(const FtlDone&, uint64_t cycle)> done);
+  // Transfers of a command wait while this returns false.
+  std::function<bool(const RefModel::Command&)> may_transfer;
 
   void drive(Pins& pins);
   void observe(const Pins& pins, uint64_t cycle);
@@ -63,6 +69,8 @@ class FtlModel {
   // STATS
   uint64_t commands = 0, transfers = 0, completions = 0, bytes_checked = 0;
   uint64_t last_cpl_cycle = 0;
+  uint32_t last_cpl_key = 0;      // command of the last completion taken
+  uint32_t last_cmd_slot = 0;     // slot of the last command descriptor taken
   std::function<void(uint64_t cycle)> on_completion_sent;
   std::function<void(uint64_t cycle)> on_command;  // command descriptor taken
 
@@ -89,6 +97,7 @@ class FtlModel {
     uint64_t cmd_slot = 0;
     bool admin = false;
     AdminTransfer admin_request;
+    std::function<void(const FtlDone&, uint64_t)> raw_done;
   };
   struct SramWrite {
     AxiAx ax;
@@ -113,6 +122,9 @@ class FtlModel {
   std::map<uint32_t, Held> held_;              // by slot
   std::map<uint32_t, Transfer> open_;          // by tag
   std::deque<AdminTransfer> admin_queue_;
+  std::deque<Transfer> raw_queue_;
+  uint32_t cpl_key_pending_ = 0;
+  uint64_t cpl_not_before_ = 0;
   std::deque<FtlCpl> cpl_queue_;
   uint32_t next_tag_ = 0;
   uint64_t cycle_ = 0;

@@ -1,5 +1,7 @@
 #include "fw_model.h"
 
+#include <algorithm>
+
 namespace sx {
 
 // AXI4-LITE MASTER
@@ -81,10 +83,20 @@ void FwModel::reset() {
   lite.reset();
   busy_ = false;
   answers_.clear();
+  parked_.clear();
   acknowledged = false;
 }
 
-std::vector<uint8_t> FwModel::identify_data(uint32_t cns, uint32_t nsid, const RefModel& ref, const BuildInfo& build) {
+std::vector<uint8_t> FwModel::admin_data(const Sqe& sqe, const RefModel& ref, const BuildInfo& build) {
+  uint32_t cns = sqe.dw(10) & 0xff;
+  uint32_t nsid = sqe.nsid();
+  if (sqe.opcode() == op::kGetLogPage) {
+    uint32_t lid = sqe.dw(10) & 0xff;
+    std::vector<uint8_t> data(RefModel::log_page_bytes(sqe));
+    for (size_t i = 0; i < data.size(); ++i) data[i] = uint8_t((i >> 8) * 13 + i * 5 + lid * 17 + 1);
+    return data;
+  }
+  if (sqe.opcode() != op::kIdentify) return {};
   std::vector<uint8_t> data(4096);
   for (size_t i = 0; i < data.size(); ++i) data[i] = uint8_t(i * 7 + cns * 31 + nsid);
   if (cns == 1) {
@@ -154,7 +166,15 @@ void FwModel::take_entry() {
     for (int dw = 0; dw < 16; ++dw)
       lite.read(fwreg::kMbxSqe + 4 * uint32_t(dw), [entry, dw](uint32_t value, uint32_t) { entry->sqe.set_dw(dw, value); });
     lite.write(fwreg::kMbxPop, 1, [this, entry](uint32_t, uint32_t) {
+      if (park_hook && park_hook(entry->sqe)) {
+        lite.write(fwreg::kMbxPark, (entry->slot & 0xff) << 16, [this, entry](uint32_t, uint32_t) {
+          parked_.push_back(*entry);
+          busy_ = false;
+        });
+        return;
+      }
       entry->due = cycle_ + rng_.range(config.answer_delay_min, config.answer_delay_max);
+      entry->transfer_started = admin_data(entry->sqe, ref_, build_).empty();
       answers_.push_back(*entry);
       busy_ = false;
     });
@@ -176,6 +196,9 @@ void FwModel::answer(Answer& entry) {
   uint32_t queues = uint32_t(build_.io_queues - 1);
   switch (sqe.opcode()) {
     case op::kIdentify:
+    case op::kGetLogPage:
+      // DW0 is reserved here, so any value firmware writes must reach the CQE unchanged.
+      dw0 = uint32_t(rng_.next());
       break;
     case op::kGetFeatures:
       dw0 = fid == 0x07 ? (queues << 16 | queues) : 0x1000 + fid;
@@ -192,8 +215,56 @@ void FwModel::answer(Answer& entry) {
     cmd->firmware_status = status;
     cmd->firmware_dw0 = dw0;
   }
+  send_answer(entry.slot, dw0, status);
+}
+
+void FwModel::send_answer(uint32_t slot, uint32_t dw0, Status status) {
   lite.write(fwreg::kMbxDw0, dw0);
-  lite.write(fwreg::kMbxAnswer, ((entry.slot & 0xff) << 16) | status.pack(), [this](uint32_t, uint32_t) { admin_answered++; });
+  lite.write(fwreg::kMbxAnswer, ((slot & 0xff) << 16) | status.pack(), [this](uint32_t, uint32_t) { admin_answered++; });
+}
+
+bool FwModel::answer_parked(uint16_t cid, uint32_t dw0, Status status) {
+  for (auto it = parked_.begin(); it != parked_.end(); ++it) {
+    if (it->sqe.cid() != cid) continue;
+    RefModel::Command* cmd = ref_.find(0, cid);
+    if (cmd) {
+      cmd->firmware_status = status;
+      cmd->firmware_dw0 = dw0;
+    }
+    send_answer(it->slot, dw0, status);
+    parked_.erase(it);
+    return true;
+  }
+  return false;
+}
+
+// The buffer goes out as up to data_pieces_max requests in random order, each with the whole length as total.
+void FwModel::start_data(Answer& entry, const std::vector<uint8_t>& data) {
+  uint32_t pieces = uint32_t(rng_.range(1, std::max<uint32_t>(1, config.data_pieces_max)));
+  std::vector<uint32_t> cuts = {0, uint32_t(data.size())};
+  for (uint32_t i = 1; i < pieces; ++i) cuts.push_back(uint32_t(rng_.range(1, data.size() - 1)));
+  std::sort(cuts.begin(), cuts.end());
+  cuts.erase(std::unique(cuts.begin(), cuts.end()), cuts.end());
+  std::vector<FtlModel::AdminTransfer> transfers;
+  for (size_t i = 0; i + 1 < cuts.size(); ++i) {
+    FtlModel::AdminTransfer transfer;
+    transfer.slot = entry.slot;
+    transfer.to_host = true;
+    transfer.offset = cuts[i];
+    transfer.data.assign(data.begin() + cuts[i], data.begin() + cuts[i + 1]);
+    transfer.total = uint32_t(data.size());
+    Answer* target = &entry;
+    transfer.done = [this, target](uint32_t status, const std::vector<uint8_t>&) {
+      if (status != kXferOk) TB_ERROR("admin data transfer for slot %u answered with status %u", target->slot, status);
+      target->pieces_done++;
+    };
+    transfers.push_back(std::move(transfer));
+  }
+  for (size_t i = transfers.size(); i > 1; --i) std::swap(transfers[i - 1], transfers[rng_.range(0, i - 1)]);
+  entry.pieces = uint32_t(transfers.size());
+  entry.pieces_done = 0;
+  entry.transfer_started = true;
+  for (const FtlModel::AdminTransfer& transfer : transfers) ftl_.admin_transfer(transfer);
 }
 
 void FwModel::drive(Pins& pins) { lite.drive(pins); }
@@ -205,21 +276,12 @@ void FwModel::observe(const Pins& pins, uint64_t cycle) {
   if (irq && !irq_) look_at_ = cycle + rng_.range(config.take_delay_min, config.take_delay_max);
   irq_ = irq;
 
-  // Answers in order, Identify data first
+  // Answers in order, each after its data has moved
   if (!answers_.empty() && answers_.front().due <= cycle && lite.idle()) {
     Answer& entry = answers_.front();
-    bool identify = entry.sqe.opcode() == op::kIdentify;
-    if (identify && !entry.transfer_started) {
-      entry.transfer_started = true;
-      FtlModel::AdminTransfer transfer;
-      transfer.slot = entry.slot;
-      transfer.to_host = true;
-      transfer.data = identify_data(entry.sqe.dw(10) & 0xff, entry.sqe.nsid(), ref_, build_);
-      transfer.total = 4096;
-      Answer* target = &entry;
-      transfer.done = [target](uint32_t, const std::vector<uint8_t>&) { target->transfer_done = true; };
-      ftl_.admin_transfer(transfer);
-    } else if (!identify || entry.transfer_done) {
+    if (!entry.transfer_started) {
+      start_data(entry, admin_data(entry.sqe, ref_, build_));
+    } else if (entry.pieces_done == entry.pieces && !hold_answers) {
       answer(entry);
       answers_.pop_front();
     }

@@ -9,7 +9,8 @@ namespace sx {
 
 namespace fwreg {
 constexpr uint32_t kStatus = 0x000, kIrqEn = 0x004, kCtrl = 0x008, kCc = 0x00C, kEvent = 0x010, kEventLost = 0x014,
-                   kMbxHead = 0x020, kMbxPop = 0x024, kMbxDw0 = 0x028, kMbxAnswer = 0x02C, kMbxSqe = 0x040,
+                   kMbxHead = 0x020, kMbxPop = 0x024, kMbxDw0 = 0x028, kMbxAnswer = 0x02C, kMbxPark = 0x030,
+                   kMbxSqe = 0x040,
                    kCfgCap = 0x100, kCfgMdts = 0x104, kCfgArb = 0x108, kCfgCoal = 0x10C, kCfgTick = 0x110,
                    kNsBase = 0x200;
 }
@@ -43,6 +44,7 @@ struct FwConfig {
   uint32_t answer_delay_min = 10;  // cycles from taking an entry to answering it
   uint32_t answer_delay_max = 200;
   uint32_t enable_delay = 20;
+  uint32_t data_pieces_max = 1;    // transfer requests per admin data buffer
   uint32_t cap_to = 0x14;
   uint32_t dstrd = 0;
   uint32_t arb = 7;
@@ -65,19 +67,39 @@ class FwModel {
   uint32_t max_entries_seen = 0;
   bool acknowledged = false;
 
+  // Entries for which the hook returns true are parked through MBX_PARK and answered by the test.
+  std::function<bool(const Sqe&)> park_hook;
+  // Answers of taken entries wait while set. Their data transfers still run.
+  bool hold_answers = false;
+  bool answer_parked(uint16_t cid, uint32_t dw0, Status status);
+  size_t parked() const { return parked_.size(); }
+  bool parked_cid(uint16_t cid) const {
+    for (const Answer& entry : parked_)
+      if (entry.sqe.cid() == cid) return true;
+    return false;
+  }
+  // Taken and not answered, data moved or not needed.
+  bool ready_to_answer(uint16_t cid) const {
+    for (const Answer& entry : answers_)
+      if (entry.sqe.cid() == cid) return entry.transfer_started && entry.pieces_done == entry.pieces;
+    return false;
+  }
+
   void drive(Pins& pins);
   void observe(const Pins& pins, uint64_t cycle);
   void reset();
-  bool idle() const { return lite.idle() && !busy_ && answers_.empty(); }
+  bool idle() const { return lite.idle() && !busy_ && answers_.empty() && parked_.empty(); }
   size_t answers_pending() const { return answers_.size(); }
   bool holds(uint32_t slot) const {
     for (const Answer& entry : answers_)
       if (entry.slot == slot) return true;
+    for (const Answer& entry : parked_)
+      if (entry.slot == slot) return true;
     return false;
   }
 
-  // Bytes firmware returns for Identify.
-  static std::vector<uint8_t> identify_data(uint32_t cns, uint32_t nsid, const RefModel& ref, const BuildInfo& build);
+  // Bytes firmware returns to the host for an admin command, empty for none.
+  static std::vector<uint8_t> admin_data(const Sqe& sqe, const RefModel& ref, const BuildInfo& build);
 
  private:
   struct Answer {
@@ -85,12 +107,15 @@ class FwModel {
     Sqe sqe;
     uint64_t due = 0;
     bool transfer_started = false;
-    bool transfer_done = false;
+    uint32_t pieces = 0;
+    uint32_t pieces_done = 0;
   };
   void service_status(uint32_t status);
   void take_entry();
   void configure();
   void answer(Answer& entry);
+  void send_answer(uint32_t slot, uint32_t dw0, Status status);
+  void start_data(Answer& entry, const std::vector<uint8_t>& data);
 
   const BuildInfo& build_;
   Rng& rng_;
@@ -101,6 +126,7 @@ class FwModel {
   uint64_t cycle_ = 0;
   uint64_t look_at_ = 0;
   std::deque<Answer> answers_;
+  std::deque<Answer> parked_;
 };
 
 }  // namespace sx

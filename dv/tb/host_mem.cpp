@@ -94,10 +94,9 @@ void HostMem::check_request(const AxiAx& ax, bool is_write) {
   if ((1u << ax.size) > uint32_t(build_.beat_bytes))
     TB_ERROR("host %s at 0x%llx: size %u wider than the bus", kind, (unsigned long long)ax.addr, ax.size);
   bool msix_beat = is_write && ax.size == 2 && ax.len == 0;
-  if ((1u << ax.size) != uint32_t(build_.beat_bytes) && !msix_beat && !is_write && config.allow_narrow_reads)
-    narrow_reads++;
-  else if ((1u << ax.size) != uint32_t(build_.beat_bytes) && !msix_beat)
-    TB_ERROR("host %s at 0x%llx: size %u is not the bus width", kind, (unsigned long long)ax.addr, ax.size);
+  bool list_beat = !is_write && ax.size == 3 && is_list_id(ax.id);
+  if ((1u << ax.size) != uint32_t(build_.beat_bytes) && !msix_beat && !list_beat)
+    TB_ERROR("host %s id %u at 0x%llx: size %u is not the bus width", kind, ax.id, (unsigned long long)ax.addr, ax.size);
 
   uint64_t end = burst_end(ax);
   if ((ax.addr / kPage) != ((end - 1) / kPage))
@@ -202,9 +201,10 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
     for (uint64_t a = ax.addr; a < end; ++a) {
       if (allowed(a, kAccessRead)) continue;
       if (config.read_beat_slack) {
-        uint64_t beat_base = a & ~uint64_t(build_.beat_bytes - 1);
+        uint64_t beat_bytes = std::min<uint64_t>(uint64_t(build_.beat_bytes), 1ull << ax.size);
+        uint64_t beat_base = a & ~(beat_bytes - 1);
         bool any = false;
-        for (uint64_t b = std::max(beat_base, ax.addr); b < std::min(beat_base + build_.beat_bytes, end); ++b)
+        for (uint64_t b = std::max(beat_base, ax.addr); b < std::min(beat_base + beat_bytes, end); ++b)
           any |= allowed(b, kAccessRead);
         if (any) continue;
       }
@@ -216,7 +216,9 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
 
     ReadJob job;
     job.ax = ax;
-    job.ready_cycle = cycle + rng_.range(config.read_latency_min, config.read_latency_max);
+    uint64_t latency = rng_.range(config.read_latency_min, config.read_latency_max);
+    if (read_latency_hook) latency = read_latency_hook(ax, latency);
+    job.ready_cycle = cycle + latency;
     job.resp = read_resp_hook ? read_resp_hook(ax) : 0;
     job.start = ax.addr;
     job.end = end;

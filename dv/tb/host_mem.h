@@ -11,6 +11,11 @@ namespace sx {
 
 enum Access : uint32_t { kAccessRead = 1, kAccessWrite = 2 };
 
+// Host read ID classes
+inline bool is_data_id(uint32_t id) { return id < 32; }
+inline bool is_sqe_id(uint32_t id) { return id >= 32 && id < 48; }
+inline bool is_list_id(uint32_t id) { return id >= 48 && id < 52; }
+
 // Bytes of one host write burst, in address order, as applied.
 struct WriteBurst {
   uint64_t addr = 0;           // first strobed byte
@@ -37,7 +42,6 @@ struct HostMemConfig {
   bool interleave = true;     // beats of different IDs interleaved
   double switch_chance = 0.4; // chance of changing ID between beats
   bool read_beat_slack = true;   // a read beat may cover bytes next to the region
-  bool allow_narrow_reads = false;  // diagnosis only: count narrow reads instead of failing
 };
 
 // Sparse host memory behind the design's host AXI4 master, with the byte
@@ -71,6 +75,7 @@ class HostMem {
   std::function<void(const WriteBurst&)> on_write;                     // after the last beat is applied
   std::function<void(const ReadBurst&)> on_read_done;                  // after the last beat is sent
   std::function<uint32_t(const AxiAx&)> read_resp_hook;                // RRESP for a burst
+  std::function<uint64_t(const AxiAx&, uint64_t latency)> read_latency_hook;  // cycles until the first beat
   std::function<uint32_t(const AxiAx&, uint64_t burst_number)> write_resp_hook;
 
   // CYCLE
@@ -84,7 +89,6 @@ class HostMem {
   // STATS
   uint64_t read_bursts = 0, write_bursts = 0, read_bytes = 0, write_bytes = 0;
   uint64_t max_reads_in_flight = 0;
-  uint64_t narrow_reads = 0;
 
  private:
   struct PageData {

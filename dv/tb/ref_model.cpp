@@ -198,6 +198,13 @@ Prediction RefModel::predict_admin(const Sqe& sqe, const std::function<uint64_t(
       pred.length = 4096;
       prp_map(sqe.prp1(), sqe.prp2(), pred.length, read64, pred);
       break;
+    case op::kGetLogPage:
+      pred.local = false;
+      pred.to_firmware = true;
+      pred.dir = DataDir::kToHost;
+      pred.length = log_page_bytes(sqe);
+      prp_map(sqe.prp1(), sqe.prp2(), pred.length, read64, pred);
+      break;
     default:
       pred.local = false;
       pred.to_firmware = true;
@@ -233,7 +240,8 @@ void RefModel::clear_queues() {
   cqs.clear();
   commands.clear();
   for (auto& v : vectors) {
-    v.cqes = v.messages = 0;
+    v.cqes = v.messages = v.since_message = 0;
+    v.released = false;
     v.last_cqe_cycle = v.last_message_cycle = 0;
   }
 }
@@ -404,6 +412,7 @@ void RefModel::cqe_posted_on(uint16_t cqid, uint64_t cycle) {
   if (it == cqs.end() || !it->second.ien) return;
   Vector& v = vectors.at(it->second.vector);
   v.cqes++;
+  v.since_message++;
   v.last_cqe_cycle = cycle;
   TB_INFO("CQE on CQ %u, vector %u: %llu CQEs, %llu messages", cqid, it->second.vector, (unsigned long long)v.cqes,
           (unsigned long long)v.messages);
@@ -412,11 +421,14 @@ void RefModel::cqe_posted_on(uint16_t cqid, uint64_t cycle) {
 void RefModel::set_mask(uint32_t vector, bool masked, uint64_t cycle) {
   Vector& v = vectors.at(vector);
   if (masked && !v.masked) v.mask_cycle = cycle;
+  if (!masked && v.masked) v.released = true;
   v.masked = masked;
 }
 
 void RefModel::set_function_mask(bool masked, uint64_t cycle) {
   if (masked && !function_mask) function_mask_cycle = cycle;
+  if (!masked && function_mask)
+    for (Vector& v : vectors) v.released = true;
   function_mask = masked;
 }
 
@@ -432,17 +444,22 @@ void RefModel::msix_message(uint64_t addr, uint32_t data, uint64_t cycle) {
     TB_ERROR("MSI-X vector %d: message while masked since cycle %llu", index, (unsigned long long)v.mask_cycle);
   if (function_mask && cycle > function_mask_cycle + mask_slack)
     TB_ERROR("MSI-X vector %d: message under the function mask", index);
+  if (strict_merge && v.since_message == 0 && !v.released)
+    TB_ERROR("MSI-X vector %d: message %llu with no CQE since the previous message (%llu CQEs in all)", index,
+             (unsigned long long)(v.messages + 1), (unsigned long long)v.cqes);
   if (v.messages + 1 > v.cqes)
     TB_ERROR("MSI-X vector %d: message %llu with only %llu CQEs posted", index, (unsigned long long)(v.messages + 1),
              (unsigned long long)v.cqes);
   v.messages++;
+  v.since_message = 0;
+  v.released = false;
   v.last_message_cycle = cycle;
   TB_INFO("MSI-X vector %d: message %llu", index, (unsigned long long)v.messages);
 }
 
 bool RefModel::owed(uint32_t vector) const {
   const Vector& v = vectors.at(vector);
-  return v.cqes > 0 && (v.messages == 0 || v.last_cqe_cycle >= v.last_message_cycle);
+  return v.since_message > 0;
 }
 
 }  // namespace sx

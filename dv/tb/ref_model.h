@@ -112,6 +112,10 @@ class RefModel {
   // PREDICTION
   Prediction predict_io(uint16_t sqid, const Sqe& sqe, const std::function<uint64_t(uint64_t)>& read64) const;
   Prediction predict_admin(const Sqe& sqe, const std::function<uint64_t(uint64_t)>& read64) const;
+  // Get Log Page length from NUMDL and NUMDU.
+  static uint64_t log_page_bytes(const Sqe& sqe) {
+    return (uint64_t((sqe.dw(10) >> 16) | ((sqe.dw(11) & 0xffff) << 16)) + 1) * 4;
+  }
 
   // QUEUES
   struct SqState {
@@ -188,6 +192,8 @@ class RefModel {
     uint32_t data = 0;
     uint64_t cqes = 0;           // CQEs posted on a CQ with this vector
     uint64_t messages = 0;
+    uint64_t since_message = 0;  // CQEs posted after the last message
+    bool released = false;       // unmasked after the last message, so a PBA release may follow
     uint64_t last_cqe_cycle = 0;
     uint64_t last_message_cycle = 0;
     bool programmed = false;
@@ -196,12 +202,15 @@ class RefModel {
   bool function_mask = false;
   uint64_t function_mask_cycle = 0;
   uint32_t mask_slack = 48;      // cycles a message may trail a mask write
+  // Every message must have a CQE or an unmask of its vector since the previous message. Otherwise
+  // a message needs only as many CQEs as messages so far, because a fire merges only into a granted message.
+  bool strict_merge = false;
   void cqe_posted_on(uint16_t cqid, uint64_t cycle);
   void set_mask(uint32_t vector, bool masked, uint64_t cycle);
   void set_function_mask(bool masked, uint64_t cycle);
   void msix_message(uint64_t addr, uint32_t data, uint64_t cycle);
   int vector_of_address(uint64_t addr) const;
-  // A message is owed if a CQE was posted after the last message.
+  // A message is owed while a CQE posted after the last message has none.
   bool owed(uint32_t vector) const;
 
   // STATS

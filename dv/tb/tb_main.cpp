@@ -53,7 +53,6 @@ int main(int argc, char** argv) {
                 "FTL: %" PRIu64 " commands, %" PRIu64 " transfers; firmware: %" PRIu64 " admin commands answered\n",
                 env.mem->read_bursts, env.mem->write_bursts, env.mem->max_reads_in_flight, env.ftl->commands,
                 env.ftl->transfers, env.fw->admin_answered);
-    if (env.mem->narrow_reads) std::printf("narrow host reads allowed by +allow_narrow_reads: %" PRIu64 "\n", env.mem->narrow_reads);
     if (ok && !env.ref->commands.empty()) {
       TB_ERROR("%zu commands still outstanding at the end", env.ref->commands.size());
       ok = false;

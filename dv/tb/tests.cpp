@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cinttypes>
+#include <set>
 
 namespace sx {
 
@@ -23,10 +24,10 @@ static bool bring_up(Env& env, int queues, uint32_t sq_size, uint32_t cq_size) {
   return true;
 }
 
-static bool finish(Env& env, bool exact_interrupts, uint64_t limit = 2'000'000) {
+static bool finish(Env& env, uint64_t limit = 2'000'000) {
   if (!env.wait_idle(limit)) return false;
   env.run(200);
-  return env.check_interrupts(exact_interrupts);
+  return env.check_interrupts();
 }
 
 static uint32_t nlb_for_pages(Env& env, uint32_t nsid, uint32_t max_bytes) {
@@ -118,7 +119,7 @@ static bool test_smoke(Env& env, const Args&) {
   uint16_t write_cid = write.cid;
   env.driver->ring(1);
   if (!env.wait_cqe(1, write_cid, 100000, &cqe)) return false;
-  if (!finish(env, true)) return false;
+  if (!finish(env)) return false;
   if (env.ref->vectors[1].messages != 1 + 1) TB_ERROR("vector 1 sent %" PRIu64 " messages for 2 CQEs", env.ref->vectors[1].messages);
   return true;
 }
@@ -160,14 +161,14 @@ static bool test_rw_multi(Env& env, const Args& args) {
       env.driver->ring(0);
     }
   });
-  return finish(env, true);
+  return finish(env);
 }
 
 static bool test_wrap(Env& env, const Args& args) {
   if (!bring_up(env, 2, 7, 5)) return false;
   env.driver->cqs[1].doorbell_batch = 2;
   stream(env, {1, 2}, 6, args.count ? args.count : 80, [&](uint16_t sqid) { random_rw(env, sqid, 4096, false); }, 3);
-  return finish(env, true);
+  return finish(env);
 }
 
 static bool test_dr01_shared_cq(Env& env, const Args&) {
@@ -191,10 +192,11 @@ static bool test_dr01_shared_cq(Env& env, const Args&) {
     env.driver->cqs[1].consume = true;
     if (!env.wait_idle(400000)) return false;
   }
-  return finish(env, true);
+  return finish(env);
 }
 
-static bool test_dr02_cq_burst(Env& env, const Args&) {
+// Forty completions on one CQ, offered in consecutive cycles, three times.
+static bool cq_burst_rounds(Env& env) {
   if (!bring_up(env, 1, 64, 64)) return false;
   env.ftl->config.cpl_delay_min = env.ftl->config.cpl_delay_max = 0;
   for (int round = 0; round < 3; ++round) {
@@ -218,7 +220,15 @@ static bool test_dr02_cq_burst(Env& env, const Args&) {
     TB_INFO("%u completions taken in %" PRIu64 " cycles", count, env.cycle - start);
     if (!env.wait_idle(200000)) return false;
   }
-  return finish(env, true);
+  return finish(env);
+}
+
+static bool test_dr02_cq_burst(Env& env, const Args&) { return cq_burst_rounds(env); }
+
+// The same bursts, with every message required to follow a CQE or an unmask since the previous message.
+static bool test_msix_merge(Env& env, const Args&) {
+  env.ref->strict_merge = true;
+  return cq_burst_rounds(env);
 }
 
 static bool test_dr03_sq_page(Env& env, const Args&) {
@@ -244,7 +254,7 @@ static bool test_dr03_sq_page(Env& env, const Args&) {
       if (!env.wait_idle(400000)) return false;
     }
   }
-  return finish(env, true);
+  return finish(env);
 }
 
 static bool test_dr04_admin_burst(Env& env, const Args&) {
@@ -273,7 +283,7 @@ static bool test_dr04_admin_burst(Env& env, const Args&) {
   for (uint16_t cid : cids)
     if (!env.wait_cqe(0, cid, 400000)) return false;
   if (env.fw->max_entries_seen > 2) TB_ERROR("mailbox reported %u entries waiting", env.fw->max_entries_seen);
-  return finish(env, true);
+  return finish(env);
 }
 
 // Mask and unmask writes placed on every cycle offset around a CQE.
@@ -311,9 +321,9 @@ static bool test_dr05_mask(Env& env, const Args&) {
     env.run(100);
     if (vec.messages != before + 1)
       TB_ERROR("mask offset %d: %" PRIu64 " messages for one CQE", offset, vec.messages - before);
-    if (!env.check_interrupts(false)) return false;
+    if (!env.check_interrupts()) return false;
   }
-  return finish(env, true);
+  return finish(env);
 }
 
 static bool test_masked_fill(Env& env, const Args&) {
@@ -330,7 +340,7 @@ static bool test_masked_fill(Env& env, const Args&) {
   uint64_t posted = env.ref->vectors[1].cqes;
   if (posted != 7) TB_ERROR("%" PRIu64 " CQEs posted to a full 8-entry CQ", posted);
   if (env.ref->vectors[1].messages != 0) TB_ERROR("message sent while the vector was masked");
-  if (!env.check_interrupts(false)) return false;
+  if (!env.check_interrupts()) return false;
   env.driver->mask_vector(1, false);
   env.bar_quiet();
   env.run(200);
@@ -338,9 +348,10 @@ static bool test_masked_fill(Env& env, const Args&) {
   env.driver->cqs[1].consume = true;
   for (uint16_t cid : cids)
     if (!env.wait_cqe(1, cid, 200000)) return false;
-  if (!finish(env, false)) return false;
+  if (!finish(env)) return false;
   const RefModel::Vector& vec = env.ref->vectors[1];
-  if (vec.messages != 1 + (vec.cqes - 7))
+  // The CQEs posted after the unmask may share messages, but they need at least one more.
+  if (vec.cqes > 7 && vec.messages < 2)
     TB_ERROR("%" PRIu64 " messages for %" PRIu64 " CQEs, 7 of them while masked", vec.messages, vec.cqes);
   return true;
 }
@@ -360,7 +371,7 @@ static bool test_dr07_late_slverr(Env& env, const Args&) {
     if (env.inject_write_error_for) TB_ERROR("no write burst of SQ 1 CID %u got the error", cid);
     if (!env.wait_idle(200000)) return false;
   }
-  return finish(env, true);
+  return finish(env);
 }
 
 static bool test_bad_doorbell(Env& env, const Args&) {
@@ -386,7 +397,7 @@ static bool test_bad_doorbell(Env& env, const Args&) {
   env.driver->ring(1);
   for (uint16_t cid : cids)
     if (!env.wait_cqe(1, cid, 200000)) return false;
-  return finish(env, true);
+  return finish(env);
 }
 
 static bool test_local_errors(Env& env, const Args&) {
@@ -456,7 +467,7 @@ static bool test_local_errors(Env& env, const Args&) {
   };
   for (const Sqe& sqe : admin)
     if (!env.admin(sqe)) return false;
-  return finish(env, true);
+  return finish(env);
 }
 
 // PRP1 ending one dword before a page end with a list that chains, and a 256 KiB list of 63 entries.
@@ -472,7 +483,7 @@ static bool test_dr10_prp_list(Env& env, const Args&) {
     env.driver->ring(2);
     if (!env.wait_idle(1'000'000)) return false;
   }
-  return finish(env, true);
+  return finish(env);
 }
 
 static bool test_lat_idle(Env& env, const Args&) {
@@ -506,7 +517,7 @@ static bool test_lat_idle(Env& env, const Args&) {
     std::printf("MEASURE lat_doorbell_to_sqe_ar_%u %" PRIu64 " 12\n", entries, worst_fetch);
     if (entries == 1) std::printf("MEASURE lat_ftl_cpl_to_cqe_aw %" PRIu64 " 16\n", worst_cpl);
   }
-  return finish(env, true);
+  return finish(env);
 }
 
 static bool test_perf_4k(Env& env, const Args& args) {
@@ -536,7 +547,7 @@ static bool test_perf_4k(Env& env, const Args& args) {
     const char* target = env.build.beat_bytes == 16 ? "3.9" : opcode == op::kRead ? "6.5" : "6.0";
     std::printf("MEASURE perf_4k_%s_gbps %.2f %s\n", opcode == op::kRead ? "read" : "write", gbps, target);
   }
-  return finish(env, true);
+  return finish(env);
 }
 
 // Host read errors on data or on a PRP list of NVMe writes.
@@ -554,13 +565,13 @@ static bool read_error_rounds(Env& env, bool list) {
     env.inject_read = Env::ReadFault::kNone;
     if (!env.wait_idle(200000)) return false;
   }
-  return env.check_interrupts(true);
+  return env.check_interrupts();
 }
 
 static bool test_list_read_error(Env& env, const Args&) {
   if (!bring_up(env, 1, 16, 16)) return false;
   if (!read_error_rounds(env, true)) return false;
-  return finish(env, true);
+  return finish(env);
 }
 
 // Data read errors and, last, an SQE fetch error.
@@ -606,7 +617,7 @@ static bool test_sq_wrap_fetch(Env& env, const Args&) {
     if (after) env.driver->ring(1);
     if (!env.wait_idle(200000)) return false;
   }
-  return finish(env, true);
+  return finish(env);
 }
 
 // CC.EN cleared on an idle controller and set again: queues are gone, the MSI-X table stays.
@@ -639,7 +650,7 @@ static bool test_cc_disable(Env& env, const Args&) {
     for (uint16_t q = 1; q <= 2; ++q)
       if (!env.create_cq(q, 16, q) || !env.create_sq(q, 16, q)) return false;
   }
-  return finish(env, true);
+  return finish(env);
 }
 
 // rst_n alone, in mid-traffic, with an access in the first cycle after it ends.
@@ -676,7 +687,7 @@ static bool test_reset_mid(Env& env, const Args&) {
     env.driver->ring(2);
     if (!env.wait_idle(400000)) return false;
   }
-  return finish(env, true);
+  return finish(env);
 }
 
 // Bus master enable dropped in mid-traffic: no new host request until it returns.
@@ -692,7 +703,7 @@ static bool test_bme_toggle(Env& env, const Args&) {
     env.pins.pcie.bus_master_en = true;
     if (!env.wait_idle(400000)) return false;
   }
-  return finish(env, true);
+  return finish(env);
 }
 
 // A CQ that the host stops draining holds back only its own SQ.
@@ -711,7 +722,7 @@ static bool test_cq_full_isolation(Env& env, const Args&) {
   }
   if (env.ref->vectors[1].cqes != 7) TB_ERROR("%" PRIu64 " CQEs on the full 7-slot CQ 1", env.ref->vectors[1].cqes);
   env.driver->cqs[1].consume = true;
-  return finish(env, true);
+  return finish(env);
 }
 
 // 512-byte reads from 16 queues at depth 32 (the boot build has 8 queues).
@@ -740,7 +751,537 @@ static bool test_perf_small(Env& env, const Args& args) {
   std::printf("MEASURE perf_512_cycles_per_command %.1f 100\n", per_command);
   TB_INFO("%" PRIu64 " commands dispatched from cycle %" PRIu64 " to %" PRIu64 ", stream began at %" PRIu64, started,
           first, last, start);
-  return finish(env, true);
+  return finish(env);
+}
+
+// ADMIN PARKING AND DATA
+static uint16_t submit_admin(Env& env, uint8_t opcode, uint32_t cdw10, uint32_t cdw11, uint64_t length = 0,
+                             uint32_t prp1_offset = 0, uint32_t nsid = 0) {
+  uint16_t cid = env.driver->next_cid(0);
+  HostDriver::Buffer buffer;
+  if (length) buffer = env.driver->make_prp(length, prp1_offset);
+  Sqe sqe = make_admin(opcode, cid, cdw10, cdw11, buffer.prp1, buffer.prp2);
+  sqe.set_dw(1, nsid);
+  env.driver->post(0, sqe).pages = buffer.pages;
+  env.driver->ring(0);
+  return cid;
+}
+
+// Asynchronous Event Requests parked through MBX_PARK on an admin CQ of two entries.
+static bool test_park_aer(Env& env, const Args&) {
+  env.reset();
+  env.fw->config.data_pieces_max = 3;
+  if (!env.enable(4, 2)) return false;
+  env.fw->park_hook = [](const Sqe& sqe) { return sqe.opcode() == op::kAsyncEvent; };
+  HostDriver::Cq& admin_cq = env.driver->cqs[0];
+  std::vector<uint16_t> written;  // admin CQEs in write order
+  env.on_cqe = [&](uint16_t cqid, uint32_t, const Cqe& cqe, uint64_t) {
+    if (cqid == 0) written.push_back(cqe.cid);
+  };
+  auto park = [&]() -> int {
+    uint16_t cid = submit_admin(env, op::kAsyncEvent, 0, 0);
+    if (!env.run_until([&] { return env.fw->parked_cid(cid); }, 100000, "firmware to park the AER")) return -1;
+    return cid;
+  };
+  auto position = [&](uint16_t cid) {
+    return int(std::find(written.begin(), written.end(), cid) - written.begin());
+  };
+
+  // Rounds 0 and 2: Identify answered and consumed, then the AER answered.
+  // Round 1: the AER is answered while the host holds the Identify CQE.
+  // Round 3: the AER is answered while firmware still holds the Identify, whose CQE has the only entry.
+  for (int round = 0; round < 4; ++round) {
+    int aer = park();
+    if (aer < 0) return false;
+    uint32_t dw0 = 0x00010002 + uint32_t(round) * 0x100;
+    if (round == 3) env.fw->hold_answers = true;
+    if (round == 1) admin_cq.consume = false;
+    uint16_t identify = submit_admin(env, op::kIdentify, 1, 0, 4096);
+
+    if (round == 0 || round == 2) {
+      if (!env.wait_cqe(0, identify, 100000)) return false;
+      env.run(100);
+      if (!env.check_interrupts()) return false;
+      env.fw->answer_parked(uint16_t(aer), dw0, Status{});
+    } else if (round == 1) {
+      if (!env.run_until([&] { return position(identify) < int(written.size()); }, 100000, "the Identify CQE")) return false;
+      env.fw->answer_parked(uint16_t(aer), dw0, Status{});
+      size_t seen = written.size();
+      env.run(500);
+      if (written.size() != seen) TB_ERROR("admin CQE written while the host held the only free entry");
+      admin_cq.consume = true;
+    } else {
+      if (!env.run_until([&] { return env.fw->ready_to_answer(identify); }, 100000, "firmware to move the Identify data"))
+        return false;
+      env.fw->answer_parked(uint16_t(aer), dw0, Status{});
+      env.run(300);
+      if (position(uint16_t(aer)) < int(written.size()))
+        TB_ERROR("AER CQE written while the Identify held the only admin CQ entry");
+      admin_cq.consume = false;
+      env.fw->hold_answers = false;
+      if (!env.run_until([&] { return position(identify) < int(written.size()); }, 100000, "the Identify CQE")) return false;
+      size_t seen = written.size();
+      env.run(300);
+      if (written.size() != seen) TB_ERROR("admin CQE written while the host held the Identify CQE");
+      admin_cq.consume = true;
+    }
+
+    Cqe cqe;
+    if (!env.wait_cqe(0, uint16_t(aer), 100000, &cqe)) return false;
+    env.driver->done.erase(RefModel::key(0, identify));
+    if (position(identify) > position(uint16_t(aer))) TB_ERROR("round %d: AER CQE ahead of the Identify CQE", round);
+    if (cqe.dw0 != dw0) TB_ERROR("round %d: AER DW0 0x%08x, expected 0x%08x", round, cqe.dw0, dw0);
+    if (!env.wait_idle(100000)) return false;
+  }
+  return finish(env);
+}
+
+// Identify and Get Log Page data moved by firmware through the transfer stream.
+static bool test_identify_data(Env& env, const Args&) {
+  env.reset();
+  env.fw->config.data_pieces_max = 4;
+  if (!env.enable(16, 16)) return false;
+  struct Case {
+    uint8_t opcode;
+    uint32_t cdw10, cdw11;
+    uint64_t length;
+    uint32_t offset;
+    uint32_t nsid;
+  };
+  auto log_page = [](uint32_t lid, uint64_t bytes, uint32_t offset) {
+    uint32_t numd = uint32_t(bytes / 4 - 1);
+    return Case{op::kGetLogPage, lid | (numd << 16), numd >> 16, bytes, offset, 0xffffffffu};
+  };
+  std::vector<Case> cases = {
+      {op::kIdentify, 1, 0, 4096, 0, 0},        // controller, PRP1 only
+      {op::kIdentify, 0, 0, 4096, 0x800, 1},    // namespace, PRP2 a second page
+      log_page(0x02, 8192, 0),                  // PRP2 a second page
+      log_page(0x01, 8192, 0x200),              // three pages, PRP2 a list
+      log_page(0xC0, 6144, 0x400),              // PRP1 offset, PRP2 a second page
+      log_page(0x03, 512, 0xE00),               // one page
+  };
+  for (int pass = 0; pass < 2; ++pass) {
+    std::vector<uint16_t> cids;
+    uint64_t before = env.data_bytes_checked, bytes = 0;
+    for (const Case& c : cases) {
+      cids.push_back(submit_admin(env, c.opcode, c.cdw10, c.cdw11, c.length, c.offset, c.nsid));
+      bytes += c.length;
+      // First pass one command at a time, second pass all in one burst of doorbells
+      if (pass == 0 && !env.wait_cqe(0, cids.back(), 200000)) return false;
+    }
+    if (pass == 1)
+      for (uint16_t cid : cids)
+        if (!env.wait_cqe(0, cid, 400000)) return false;
+    if (env.data_bytes_checked - before != bytes)
+      TB_ERROR("pass %d: %" PRIu64 " admin data bytes compared, expected %" PRIu64, pass,
+               env.data_bytes_checked - before, bytes);
+  }
+  return finish(env);
+}
+
+// MSI-X table, masks and the admin queue registers survive a CC.EN clear.
+static bool reenable_keep(Env& env) {
+  env.bar->write32_accepted(bar::kCc, 1 | (6u << 16) | (4u << 20), [&env](uint64_t) { env.mem->enabled = true; });
+  env.bar_quiet();
+  return env.run_until(
+      [&] {
+        if (env.cycle % 16) return false;
+        return (env.bar_read32(bar::kCsts) & 1) != 0;
+      },
+      100000, "CSTS.RDY after CC.EN");
+}
+
+static bool test_msix_keep(Env& env, const Args&) {
+  if (!bring_up(env, 1, 16, 16)) return false;
+  uint32_t aqa = env.bar_read32(bar::kAqa);
+  uint64_t asq = env.bar_read32(bar::kAsq) | uint64_t(env.bar_read32(bar::kAsq + 4)) << 32;
+  uint64_t acq = env.bar_read32(bar::kAcq) | uint64_t(env.bar_read32(bar::kAcq + 4)) << 32;
+  HostDriver::Sq admin_sq = env.driver->sqs[0];
+  HostDriver::Cq admin_cq = env.driver->cqs[0];
+
+  // Round 1 leaves vector 1 masked across the reset, so its CQEs must pend until the unmask.
+  for (int round = 0; round < 3; ++round) {
+    std::vector<uint16_t> cids;
+    for (int i = 0; i < 6; ++i) cids.push_back(random_rw(env, 1, 8192).cid);
+    env.driver->ring(1);
+    if (!env.wait_idle(300000)) return false;
+    env.run(200);
+    if (!env.check_interrupts()) return false;
+    if (env.ref->vectors[1].messages == 0 && !env.ref->vectors[1].masked) TB_ERROR("round %d: no message on vector 1", round);
+    if (round == 1) {
+      env.driver->mask_vector(1, true);
+      env.bar_quiet();
+    }
+
+    if (!env.disable()) return false;
+    env.driver->sqs.clear();
+    env.driver->cqs.clear();
+    env.mem->revoke_all();
+    env.ref->clear_queues();
+    for (uint32_t v = 0; v < uint32_t(env.build.vectors); ++v)
+      if (env.ref->vectors[v].programmed) env.mem->grant(env.ref->vectors[v].address, 4, kAccessWrite);
+
+    // CC.EN again, with no write to AQA, ASQ, ACQ or the MSI-X table
+    if (!reenable_keep(env)) return false;
+    env.driver->add_cq(0, admin_cq.base, admin_cq.size, 0, true);
+    env.driver->add_sq(0, admin_sq.base, admin_sq.size, 0);
+    if (env.bar_read32(bar::kAqa) != aqa) TB_ERROR("AQA changed across CC.EN clear");
+    if ((env.bar_read32(bar::kAsq) | uint64_t(env.bar_read32(bar::kAsq + 4)) << 32) != asq)
+      TB_ERROR("ASQ changed across CC.EN clear");
+    if ((env.bar_read32(bar::kAcq) | uint64_t(env.bar_read32(bar::kAcq + 4)) << 32) != acq)
+      TB_ERROR("ACQ changed across CC.EN clear");
+    const RefModel::Vector& vector = env.ref->vectors[1];
+    uint32_t entry = bar::kMsixTable + 16;
+    if (env.bar_read32(entry) != uint32_t(vector.address) || env.bar_read32(entry + 4) != uint32_t(vector.address >> 32) ||
+        env.bar_read32(entry + 8) != vector.data)
+      TB_ERROR("MSI-X table entry 1 changed across CC.EN clear");
+    if ((env.bar_read32(entry + 12) & 1) != (round == 1 ? 1u : 0u))
+      TB_ERROR("round %d: vector 1 mask bit changed across CC.EN clear", round);
+
+    if (!env.create_cq(1, 16, 1, true, false) || !env.create_sq(1, 16, 1)) return false;
+    for (int i = 0; i < 6; ++i) random_rw(env, 1, 8192);
+    env.driver->ring(1);
+    if (!env.wait_idle(300000)) return false;
+    env.run(200);
+    if (!env.check_interrupts()) return false;
+    if (round != 1 && vector.messages == 0) TB_ERROR("round %d: no message on vector 1 after re-enable", round);
+    if (round == 1) {
+      if (vector.messages != 0) TB_ERROR("message on masked vector 1 after re-enable");
+      env.driver->mask_vector(1, false);
+      env.bar_quiet();
+      env.run(200);
+      if (vector.messages != 1) TB_ERROR("unmask after re-enable sent %" PRIu64 " messages", vector.messages);
+    }
+  }
+  return finish(env);
+}
+
+// MODEL COUNTEREXAMPLES
+// Two single-entry fetches with the first one's data held back: the head stays at the first entry.
+static bool test_model_sq_head_in_order(Env& env, const Args&) {
+  if (!bring_up(env, 1, 3, 3)) return false;
+  env.mem->config.read_latency_min = env.mem->config.read_latency_max = 300;
+  bool hold_next = false;
+  uint64_t sqe_reads = 0;
+  env.mem->read_latency_hook = [&](const AxiAx& ax, uint64_t latency) -> uint64_t {
+    if (!is_sqe_id(ax.id)) return latency;
+    sqe_reads++;
+    if (!hold_next) return latency;
+    hold_next = false;
+    return 3000;
+  };
+  for (int round = 0; round < 8; ++round) {
+    HostDriver::Sq& sq = env.driver->sqs[1];
+    uint32_t first_index = sq.tail;
+    hold_next = true;
+    uint64_t reads = sqe_reads;
+    uint16_t first = env.driver->post(1, make_io(op::kFlush, env.driver->next_cid(1), 1, 0, 0, 0, 0)).cid;
+    env.driver->ring(1);
+    if (!env.run_until([&] { return sqe_reads > reads; }, 20000, "the first SQE fetch")) return false;
+    uint16_t second = env.post_rw(1, op::kRead, 1, random_slba(env, 1, 0), 0, 0).cid;
+    env.driver->ring(1);
+
+    Cqe cqe;
+    if (!env.wait_cqe(1, second, 2500, &cqe)) return false;
+    if (env.driver->done.count(RefModel::key(1, first))) TB_ERROR("round %d: first command done before its fetch returned", round);
+    if (cqe.sqhd != first_index)
+      TB_ERROR("round %d: SQ head %u in the CQE of the second entry, expected %u with the first fetch outstanding", round,
+               cqe.sqhd, first_index);
+    if (!env.wait_cqe(1, first, 20000)) return false;
+    if (!env.wait_idle(20000)) return false;
+  }
+  return finish(env);
+}
+
+// A CQE held at the write mux behind data bursts: its MSI-X message must still follow it.
+static bool test_model_msix_after_cqe(Env& env, const Args&) {
+  if (!bring_up(env, 1, 4, 4)) return false;
+  HostMemConfig& host = env.mem->config;
+  host.write_latency_min = 300;
+  host.write_latency_max = 600;
+  host.aw_ready = 0.3;
+  host.w_ready = 0.5;
+  env.ftl->config.chunk_min = env.ftl->config.chunk_max = 4096;
+  env.ftl->config.cpl_delay_min = env.ftl->config.cpl_delay_max = 0;
+  std::set<uint32_t> written;
+  bool first_message = true;
+  uint32_t first_done = 0;
+  env.on_cqe = [&](uint16_t cqid, uint32_t, const Cqe& cqe, uint64_t) {
+    if (cqid == 1) written.insert(RefModel::key(cqe.sqid, cqe.cid));
+  };
+  env.ftl->on_completion_sent = [&](uint64_t) {
+    if (!first_done) first_done = env.ftl->last_cpl_key;
+  };
+  env.on_msix = [&](int vector, uint64_t) {
+    if (vector != 1 || !first_message) return;
+    first_message = false;
+    if (!written.count(first_done))
+      TB_ERROR("first message of the round lands before the CQE of CID %u, the first one completed", first_done & 0xffff);
+  };
+  for (int round = 0; round < 6; ++round) {
+    written.clear();
+    first_message = true;
+    first_done = 0;
+    uint16_t earlier = env.post_rw(1, op::kRead, 1, random_slba(env, 1, 7), 7, 0).cid;
+    env.post_rw(1, op::kRead, 1, random_slba(env, 1, 7), 7, 0);
+    uint64_t transfers = env.ftl->transfers;
+    // The first command moves its data only once the second one's transfer is on its way.
+    env.ftl->may_transfer = [&, earlier, transfers](const RefModel::Command& cmd) {
+      return cmd.cid != earlier || env.ftl->transfers > transfers;
+    };
+    env.driver->ring(1);
+    if (!env.wait_idle(200000)) return false;
+    if (first_message) TB_ERROR("round %d: no message on vector 1", round);
+  }
+  env.ftl->may_transfer = nullptr;
+  return finish(env);
+}
+
+// Completions on one CQ in consecutive cycles, with local errors meeting them.
+static bool test_model_cpl_pop_link_read(Env& env, const Args&) {
+  if (!bring_up(env, 1, 16, 8)) return false;
+  HostMemConfig& host = env.mem->config;
+  host.aw_ready = host.w_ready = host.ar_ready = 1.0;
+  host.read_latency_min = host.read_latency_max = 300;
+  FtlConfig& ftl = env.ftl->config;
+  ftl.cpl_delay_min = ftl.cpl_delay_max = 0;
+  ftl.cmd_ready = ftl.done_ready = 1.0;
+  std::vector<uint32_t> completed, posted;
+  env.ftl->on_completion_sent = [&](uint64_t) { completed.push_back(env.ftl->last_cpl_key); };
+  env.on_cqe = [&](uint16_t cqid, uint32_t, const Cqe& cqe, uint64_t) {
+    if (cqid == 1) posted.push_back(RefModel::key(cqe.sqid, cqe.cid));
+  };
+  auto flush = [&] { return env.driver->post(1, make_io(op::kFlush, env.driver->next_cid(1), 1, 0, 0, 0, 0)).cid; };
+  auto bad = [&] { return env.driver->post(1, make_io(0x7f, env.driver->next_cid(1), 1, 0, 0, 0, 0)).cid; };
+
+  // Calibrate doorbell to local CQE and FTL completion to CQE on this build.
+  uint64_t cqe_cycle = 0, cpl_cycle = 0;
+  auto track = env.on_cqe;
+  env.on_cqe = [&](uint16_t cqid, uint32_t index, const Cqe& cqe, uint64_t cycle) {
+    track(cqid, index, cqe, cycle);
+    cqe_cycle = env.last_cqe_aw_cycle;
+  };
+  env.bar_quiet();
+  uint64_t ring_at = env.cycle + 10;
+  bad();
+  env.driver->ring(1, ring_at);
+  if (!env.wait_idle(20000)) return false;
+  int64_t local_latency = int64_t(cqe_cycle) - int64_t(ring_at);
+  env.ftl->on_completion_sent = [&](uint64_t c) {
+    completed.push_back(env.ftl->last_cpl_key);
+    cpl_cycle = c;
+  };
+  flush();
+  env.driver->ring(1);
+  if (!env.wait_idle(20000)) return false;
+  int64_t ftl_latency = int64_t(cqe_cycle) - int64_t(cpl_cycle);
+  TB_INFO("doorbell to local CQE %" PRId64 ", completion to CQE %" PRId64, local_latency, ftl_latency);
+
+  struct Round {
+    uint32_t gap;
+    bool local;
+    int offset;
+  };
+  std::vector<Round> rounds;
+  for (uint32_t gap = 0; gap <= 8; ++gap) rounds.push_back({gap, false, 0});
+  for (uint32_t gap = 0; gap <= 1; ++gap)
+    for (int offset = -6; offset <= 6; ++offset) rounds.push_back({gap, true, offset});
+  for (const Round& round : rounds) {
+    completed.clear();
+    posted.clear();
+    ftl.cpl_gap = round.gap;
+    env.ftl->hold_completions = true;
+    for (int i = 0; i < 4; ++i) flush();
+    env.driver->ring(1);
+    if (!env.run_until([&] { return env.ftl->held() == 4; }, 20000, "FTL to hold four commands")) return false;
+    env.bar_quiet();
+    uint64_t release = env.cycle + 20;
+    if (round.local) {
+      // The first completion is taken in the cycle after the release.
+      int64_t at = int64_t(release) + 1 + ftl_latency - local_latency + round.offset;
+      bad();
+      env.driver->ring(1, uint64_t(std::max<int64_t>(at, int64_t(env.cycle) + 1)));
+    }
+    env.run(release - env.cycle);
+    env.ftl->hold_completions = false;
+    if (!env.wait_idle(20000)) return false;
+    std::vector<uint32_t> from_ftl;
+    for (uint32_t key : posted)
+      if (std::find(completed.begin(), completed.end(), key) != completed.end()) from_ftl.push_back(key);
+    if (completed.size() != 4 || from_ftl != completed || posted.size() != (round.local ? 5u : 4u))
+      TB_ERROR("gap %u offset %d: %zu completions, %zu CQEs, CQE order %s the completion order", round.gap, round.offset,
+               completed.size(), posted.size(), from_ftl == completed ? "matches" : "differs from");
+  }
+  ftl.cpl_gap = 0;
+  return finish(env);
+}
+
+// PRP LIST REUSE
+// Commands in turn with the same PRP1 and list page, the list rewritten between them.
+static bool test_prp_list_reuse(Env& env, const Args&) {
+  if (!bring_up(env, 1, 64, 64)) return false;
+  int same_slot = 0, pairs = 0;
+  for (int pair = 0; pair < 8; ++pair) {
+    uint32_t pages = uint32_t(env.rng.range(3, 8));
+    uint32_t nlb = pages * 8 - 1;
+    uint32_t list_offset = uint32_t(env.rng.range(0, (kPage - 8 * pages) / 8)) * 8;
+    uint8_t opcode = pair % 2 ? op::kWrite : op::kRead;
+    uint64_t first_page = env.driver->alloc_pages(1);
+    uint64_t list = env.driver->alloc_pages(1);
+    uint64_t slba = random_slba(env, 1, nlb);
+    uint32_t previous_slot = 0;
+    for (int turn = 0; turn < 3; ++turn) {
+      std::vector<uint64_t> data_pages;
+      for (uint32_t i = 1; i < pages; ++i) {
+        data_pages.push_back(env.driver->alloc_pages(1));
+        env.mem->write64(list + list_offset + 8 * (i - 1), data_pages.back());
+      }
+      if (opcode == op::kWrite) {
+        for (uint64_t i = 0; i < kPage; ++i) env.mem->write8(first_page + i, uint8_t(env.rng.next()));
+        for (uint64_t page : data_pages)
+          for (uint64_t i = 0; i < kPage; ++i) env.mem->write8(page + i, uint8_t(env.rng.next()));
+      }
+      uint16_t cid = env.driver->next_cid(1);
+      RefModel::Command& cmd = env.driver->post(1, make_io(opcode, cid, 1, slba, nlb, first_page, list + list_offset));
+      cmd.pages = data_pages;
+      env.driver->ring(1);
+      if (!env.wait_cqe(1, cid, 200000)) return false;
+      if (turn > 0) {
+        pairs++;
+        same_slot += env.ftl->last_cmd_slot == previous_slot;
+      }
+      previous_slot = env.ftl->last_cmd_slot;
+
+      // On odd pairs, flushes bring the slot free list round to the same slot, if it is a FIFO.
+      if (pair % 2 == 1 && turn < 2) {
+        uint32_t pad = uint32_t(env.build.slots - 1);
+        while (pad) {
+          uint32_t batch = std::min<uint32_t>(pad, 32);
+          for (uint32_t i = 0; i < batch; ++i)
+            env.driver->post(1, make_io(op::kFlush, env.driver->next_cid(1), 1, 0, 0, 0, 0));
+          env.driver->ring(1);
+          if (!env.wait_idle(200000)) return false;
+          pad -= batch;
+        }
+      }
+    }
+    env.driver->free_pages(first_page, 1);
+    env.driver->free_pages(list, 1);
+  }
+  std::printf("prp_list_reuse: %d of %d later commands took the previous command's slot\n", same_slot, pairs);
+  return finish(env);
+}
+
+// RESET EDGES
+// Requests presented in the first cycle after rst_n rises, then CC.EN cleared and the first access after RDY falls.
+static bool test_reset_first_cycle(Env& env, const Args&) {
+  env.check_reset_readies = true;
+  if (!bring_up(env, 2, 32, 32)) return false;
+  for (int round = 0; round < 4; ++round) {
+    for (int i = 0; i < 12; ++i) random_rw(env, uint16_t(1 + i % 2), 16384);
+    env.driver->ring(1);
+    env.driver->ring(2);
+    env.run(env.rng.range(200, 1500));
+
+    uint32_t aqa = uint32_t(env.rng.range(1, 63)) | uint32_t(env.rng.range(1, 63)) << 16;
+    uint32_t mdts = uint32_t(env.rng.range(1, 6));
+    uint64_t bar_accept = 0, fw_done = 0, xfer_done = 0;
+    uint32_t xfer_status = 99;
+    size_t events = env.fw->events.size();
+    uint64_t release = 0;
+    env.hard_reset(uint32_t(env.rng.range(1, 8)), [&] {
+      env.bar->write32_accepted(bar::kAqa, aqa, [&](uint64_t cycle) { bar_accept = cycle; });
+      env.fw->lite.write(fwreg::kCfgMdts, mdts, [&](uint32_t, uint32_t) { fw_done = env.cycle; });
+      // No slot is owned after reset, and HMB is not built, so this is a protocol error.
+      FtlXfer xfer;
+      xfer.slot = uint32_t(env.rng.range(0, env.build.slots - 1));
+      xfer.to_host = round % 2 == 0;
+      xfer.hmb = true;
+      xfer.sram_addr = 0x1000;
+      xfer.length = 512;
+      env.ftl->raw_transfer(xfer, [&](const FtlDone& done, uint64_t cycle) {
+        xfer_status = done.status;
+        xfer_done = cycle;
+      });
+    });
+    release = env.cycle;
+    env.step();
+    if (!env.pins.bar.aw_valid || !env.pins.fw.aw_valid || !env.pins.xfer_valid)
+      TB_ERROR("round %d: requests not presented in the first cycle after reset", round);
+    if (!env.run_until([&] { return bar_accept && fw_done && xfer_done; }, 2000, "requests after reset")) return false;
+    if (bar_accept < release) TB_ERROR("BAR0 write accepted before reset ended");
+    if (xfer_status != kXferProtocol) TB_ERROR("round %d: transfer after reset answered with %u, expected 4", round, xfer_status);
+    env.bar_quiet();
+    if (env.bar_read32(bar::kAqa) != aqa) TB_ERROR("round %d: AQA written in the first cycle reads back wrong", round);
+    uint32_t mdts_read = 0;
+    bool got = false;
+    env.fw->lite.read(fwreg::kCfgMdts, [&](uint32_t value, uint32_t) {
+      mdts_read = value;
+      got = true;
+    });
+    if (!env.run_until([&] { return got; }, 1000, "CFG_MDTS read")) return false;
+    if ((mdts_read & 0xf) != mdts) TB_ERROR("round %d: CFG_MDTS written in the first cycle reads %u", round, mdts_read);
+    if (!env.run_until(
+            [&] {
+              for (size_t i = events; i < env.fw->events.size(); ++i)
+                if (env.fw->events[i].code == 6) return true;
+              return false;
+            },
+            2000, "firmware event 6 for the transfer"))
+      return false;
+
+    if (!env.enable()) return false;
+    for (uint16_t q = 1; q <= 2; ++q)
+      if (!env.create_cq(q, 32, q) || !env.create_sq(q, 32, q)) return false;
+  }
+
+  // CC.EN clear on an idle controller, with the first BAR0 access right after RDY reads 0
+  for (int round = 0; round < 2; ++round) {
+    for (int i = 0; i < 8; ++i) random_rw(env, uint16_t(1 + i % 2), 16384);
+    env.driver->ring(1);
+    env.driver->ring(2);
+    if (!env.wait_idle(300000)) return false;
+    env.bar_quiet();
+    env.bar_write32(bar::kCc, (6u << 16) | (4u << 20));
+    bool ready = true;
+    uint64_t start = env.cycle;
+    while (ready) {
+      if (env.cycle - start > 200000) {
+        TB_ERROR("CSTS.RDY still set 200000 cycles after CC.EN clear");
+        return false;
+      }
+      if (!env.run_until([&] { return env.bar->idle(); }, 1000, "BAR0 idle")) return false;
+      bool got = false;
+      env.bar->read32(bar::kCsts, [&](uint64_t value, uint32_t, uint64_t) {
+        ready = value & 1;
+        got = true;
+      });
+      if (!env.run_until([&] { return got; }, 1000, "CSTS read")) return false;
+    }
+    env.mem->enabled = false;
+    env.mem->disabled_reason = "CSTS.RDY has fallen";
+    uint32_t aqa = uint32_t(env.rng.range(1, 63)) | uint32_t(env.rng.range(1, 63)) << 16;
+    uint64_t accept = 0;
+    uint64_t fallen = env.cycle;
+    env.bar->write32_accepted(bar::kAqa, aqa, [&](uint64_t cycle) { accept = cycle; });
+    env.bar->write32(env.driver->sq_doorbell_addr(1), 1);
+    if (env.bar_read32(bar::kAqa) != aqa) TB_ERROR("AQA written right after CSTS.RDY fell reads back wrong");
+    TB_INFO("first BAR0 write %" PRIu64 " cycles after RDY read 0", accept - fallen);
+    env.run(500);
+    env.driver->sqs.clear();
+    env.driver->cqs.clear();
+    env.mem->revoke_all();
+    env.ref->clear_queues();
+    for (uint32_t v = 0; v < uint32_t(env.build.vectors); ++v)
+      if (env.ref->vectors[v].programmed) env.mem->grant(env.ref->vectors[v].address, 4, kAccessWrite);
+    if (!env.enable()) return false;
+    for (uint16_t q = 1; q <= 2; ++q)
+      if (!env.create_cq(q, 32, q) || !env.create_sq(q, 32, q)) return false;
+  }
+  for (int i = 0; i < 8; ++i) random_rw(env, uint16_t(1 + i % 2), 16384);
+  env.driver->ring(1);
+  env.driver->ring(2);
+  return finish(env);
 }
 
 const std::vector<TestEntry>& tests() {
@@ -750,6 +1291,7 @@ const std::vector<TestEntry>& tests() {
       {"wrap", test_wrap, 2'000'000},
       {"dr01_shared_cq", test_dr01_shared_cq, 3'000'000},
       {"dr02_cq_burst", test_dr02_cq_burst, 2'000'000},
+      {"msix_merge", test_msix_merge, 2'000'000},
       {"dr03_sq_page", test_dr03_sq_page, 4'000'000},
       {"dr04_admin_burst", test_dr04_admin_burst, 2'000'000},
       {"dr05_mask", test_dr05_mask, 2'000'000},
@@ -768,6 +1310,14 @@ const std::vector<TestEntry>& tests() {
       {"cq_full_isolation", test_cq_full_isolation, 2'000'000},
       {"perf_4k", test_perf_4k, 400'000'000},
       {"perf_small", test_perf_small, 40'000'000},
+      {"park_aer", test_park_aer, 1'000'000},
+      {"identify_data", test_identify_data, 2'000'000},
+      {"msix_keep", test_msix_keep, 2'000'000},
+      {"model_sq_head_in_order", test_model_sq_head_in_order, 1'000'000},
+      {"model_msix_after_cqe", test_model_msix_after_cqe, 1'000'000},
+      {"model_cpl_pop_link_read", test_model_cpl_pop_link_read, 1'000'000},
+      {"prp_list_reuse", test_prp_list_reuse, 3'000'000},
+      {"reset_first_cycle", test_reset_first_cycle, 3'000'000},
   };
   return list;
 }

@@ -124,6 +124,20 @@ static void host_mem_checks() {
     for (int c = 0; c < 800; ++c) bench.step();
     EXPECT(Report::get().errors > before);
 
+    // 8-byte beats only for PRP list reads, and then no slack outside the entries
+    before = Report::get().errors;
+    bench.ars.push_back(AxiAx{48, 0x1008, 1, 3, 1});
+    for (int c = 0; c < 5; ++c) bench.step();
+    EXPECT(Report::get().errors == before);
+    bench.ars.push_back(AxiAx{4, 0x1008, 1, 3, 1});
+    for (int c = 0; c < 5; ++c) bench.step();
+    EXPECT(Report::get().errors > before);
+    before = Report::get().errors;
+    bench.mem.grant(0x8000, 16, kAccessRead);
+    bench.ars.push_back(AxiAx{49, 0x8000, 2, 3, 1});  // third entry not granted
+    for (int c = 0; c < 5; ++c) bench.step();
+    EXPECT(Report::get().errors > before);
+
     before = Report::get().errors;
     bench.rready = true;
     bench.mem.enabled = false;
@@ -212,6 +226,39 @@ static void ref_model_checks() {
     ref.check_cqe(1, 3, cqe);  // fourth entry of a 4-entry CQ with head 0
     EXPECT(Report::get().errors >= before + 3);
     EXPECT(!ref.sqe_read_request(0x200000, 0x200000 + 64));  // fetched twice
+  }
+
+  // MSI-X: CQEs may share a message, a message needs a CQE for it, and with strict_merge a CQE or an
+  // unmask since the previous one
+  {
+    ref.strict_merge = true;
+    ref.create_cq(2, 0x300000, 16, true, 2);
+    RefModel::Vector& v = ref.vectors[2];
+    v.address = 0xfee00080;
+    v.data = 0x42;
+    int before = Report::get().errors;
+    ref.cqe_posted_on(2, 10);
+    ref.cqe_posted_on(2, 12);
+    EXPECT(ref.owed(2));
+    ref.msix_message(v.address, v.data, 14);
+    EXPECT(!ref.owed(2));
+    EXPECT(Report::get().errors == before);
+    ref.msix_message(v.address, v.data, 16);
+    EXPECT(Report::get().errors == before + 1);
+    ref.set_mask(2, true, 20);
+    ref.cqe_posted_on(2, 30);
+    EXPECT(ref.owed(2));
+    ref.set_mask(2, false, 40);
+    ref.msix_message(v.address, v.data, 42);
+    EXPECT(Report::get().errors == before + 1 && !ref.owed(2));
+    ref.strict_merge = false;
+    ref.cqe_posted_on(2, 50);
+    ref.cqe_posted_on(2, 51);
+    ref.msix_message(v.address, v.data, 52);
+    ref.msix_message(v.address, v.data, 53);
+    EXPECT(Report::get().errors == before + 1);
+    ref.msix_message(v.address, v.data, 54);  // more messages than CQEs
+    EXPECT(Report::get().errors == before + 2);
   }
   Report::get().errors = 0;
 }
