@@ -165,88 +165,62 @@ module sx_cmd
   end
 
   // FIELD CAPTURE
+  // The held fields come out of a RAM a cycle after the last beat, so the
+  // rest of the entry waits one stage for them.
+  localparam int unsigned Fields = 7;
+  localparam int unsigned FieldOffset[Fields] = '{
+      OffsetCdw0,
+      OffsetNsid,
+      OffsetPrp1,
+      OffsetPrp2,
+      OffsetCdw10,
+      OffsetCdw11,
+      OffsetCdw12
+  };
+  localparam int unsigned FieldWidth[Fields] = '{32, 32, 64, 64, 32, 32, 32};
+  localparam int unsigned FieldsW = 288;
+
+  logic s0_valid_q;
+  slot_t s0_slot_q;
+  logic [SX_QID_W-1:0] s0_sqid_q;
+  logic s0_drop_q;
+  logic [FieldsW-1:0] fields;
   parsed_t parsed;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0_valid_q <= 1'b0;
+    end else begin
+      s0_valid_q <= last_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (last_beat) begin
+      s0_slot_q <= sqe_i.slot;
+      s0_sqid_q <= sqe_i.sqid;
+      s0_drop_q <= entry_error;
+    end
+  end
+
   sx_cmd_field #(
-      .CFG   (CFG),
-      .OFFSET(OffsetCdw0),
-      .WIDTH (32)
-  ) u_cdw0 (
+      .CFG    (CFG),
+      .FIELDS (Fields),
+      .OFFSET (FieldOffset),
+      .WIDTH  (FieldWidth),
+      .TOTAL_W(FieldsW)
+  ) u_fields (
       .clk         (clk),
       .beat_valid_i(sqe_valid_i),
       .beat_i      (sqe_i),
-      .field_o     (parsed.cdw0)
+      .fields_o    (fields)
   );
 
-  sx_cmd_field #(
-      .CFG   (CFG),
-      .OFFSET(OffsetNsid),
-      .WIDTH (32)
-  ) u_nsid (
-      .clk         (clk),
-      .beat_valid_i(sqe_valid_i),
-      .beat_i      (sqe_i),
-      .field_o     (parsed.nsid)
-  );
-
-  sx_cmd_field #(
-      .CFG   (CFG),
-      .OFFSET(OffsetPrp1),
-      .WIDTH (64)
-  ) u_prp1 (
-      .clk         (clk),
-      .beat_valid_i(sqe_valid_i),
-      .beat_i      (sqe_i),
-      .field_o     (parsed.prp1)
-  );
-
-  sx_cmd_field #(
-      .CFG   (CFG),
-      .OFFSET(OffsetPrp2),
-      .WIDTH (64)
-  ) u_prp2 (
-      .clk         (clk),
-      .beat_valid_i(sqe_valid_i),
-      .beat_i      (sqe_i),
-      .field_o     (parsed.prp2)
-  );
-
-  sx_cmd_field #(
-      .CFG   (CFG),
-      .OFFSET(OffsetCdw10),
-      .WIDTH (32)
-  ) u_cdw10 (
-      .clk         (clk),
-      .beat_valid_i(sqe_valid_i),
-      .beat_i      (sqe_i),
-      .field_o     (parsed.cdw10)
-  );
-
-  sx_cmd_field #(
-      .CFG   (CFG),
-      .OFFSET(OffsetCdw11),
-      .WIDTH (32)
-  ) u_cdw11 (
-      .clk         (clk),
-      .beat_valid_i(sqe_valid_i),
-      .beat_i      (sqe_i),
-      .field_o     (parsed.cdw11)
-  );
-
-  sx_cmd_field #(
-      .CFG   (CFG),
-      .OFFSET(OffsetCdw12),
-      .WIDTH (32)
-  ) u_cdw12 (
-      .clk         (clk),
-      .beat_valid_i(sqe_valid_i),
-      .beat_i      (sqe_i),
-      .field_o     (parsed.cdw12)
-  );
-
-  assign parsed.slot = sqe_i.slot;
-  assign parsed.sqid = sqe_i.sqid;
-  assign parsed.drop = entry_error;
+  assign {parsed.cdw0, parsed.nsid, parsed.prp1, parsed.prp2, parsed.cdw10, parsed.cdw11,
+          parsed.cdw12} = fields;
+  assign parsed.slot = s0_slot_q;
+  assign parsed.sqid = s0_sqid_q;
+  assign parsed.drop = s0_drop_q;
 
   // STAGE 1: DECODE
   logic s1_valid_q;
@@ -256,12 +230,12 @@ module sx_cmd
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= last_beat;
+      s1_valid_q <= s0_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (last_beat) begin
+    if (s0_valid_q) begin
       s1_q <= parsed;
     end
   end
@@ -474,7 +448,7 @@ module sx_cmd
 
   assign local_entry = '{slot: s3_q.slot, fail: s3_q.fail};
 
-  sx_fifo #(
+  sx_fifo_ram #(
       .T    (local_t),
       .DEPTH(Slots)
   ) u_local (
@@ -543,7 +517,7 @@ module sx_cmd
   assign drop_valid_o = parse_drop || drain_drop_valid;
   assign drop_o = parse_drop ? s3_q.slot : drain_drop_slot;
 
-  assign idle_o = tag_busy_q == '0 && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
+  assign idle_o = tag_busy_q == '0 && !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
       !local_done_valid_o && table_idle;
 
   logic unused_signals;

@@ -1,51 +1,118 @@
-// One SQE field held per fetch tag until the last beat of its entry.
+// SQE fields held per fetch tag in one RAM until the last beat of the entry.
 module sx_cmd_field
   import sx_pkg::*;
 #(
     parameter sx_cfg_t CFG = SX_CFG,
-    parameter int unsigned OFFSET = 0,  // byte offset in the entry
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned FIELDS = 1,
+    parameter int unsigned OFFSET[FIELDS] = '{0},  // byte offsets in the entry
+    parameter int unsigned WIDTH[FIELDS] = '{32},
+    parameter int unsigned TOTAL_W = 32  // sum of the widths
 ) (
     input logic clk,
     input logic beat_valid_i,
     input sx_sqe_beat_t beat_i,
-    output logic [WIDTH-1:0] field_o  // valid with the last beat of the entry
+    output logic [TOTAL_W-1:0] fields_o  // first field in the top bits, a cycle after the last beat
 );
 
   localparam int unsigned BeatBytes = CFG.axi_data_width / 8;
   localparam int unsigned Beats = 512 / CFG.axi_data_width;
-  localparam int unsigned FieldBeat = OFFSET / BeatBytes;
-  localparam int unsigned Lane = (OFFSET % BeatBytes) * 8;
+  localparam int unsigned TagW = $clog2(CFG.fetch_tags);
 
-  logic [WIDTH-1:0] beat_field;
+  // FIELD LAYOUT
+  function automatic bit held(input int unsigned offset);
+    return (offset / BeatBytes) != Beats - 1;
+  endfunction
 
-  assign beat_field = beat_i.data[Lane+:WIDTH];
-
-  if (FieldBeat == Beats - 1) begin : g_direct
-    logic unused_inputs;
-
-    assign unused_inputs = ^{clk, beat_valid_i, beat_i};
-    assign field_o = beat_field;
-
-  end else begin : g_held
-    logic [WIDTH-1:0] held_q[CFG.fetch_tags];
-    logic unused_beat;
-
-    always_ff @(posedge clk) begin
-      if (beat_valid_i && 32'(beat_i.beat) == FieldBeat) begin
-        held_q[beat_i.tag] <= beat_field;
+  function automatic int unsigned held_position(input int unsigned field);
+    int unsigned position;
+    position = 0;
+    for (int unsigned f = 0; f < field; f++) begin
+      if (held(OFFSET[f])) begin
+        position += WIDTH[f];
       end
     end
+    return position;
+  endfunction
 
-    assign unused_beat = ^beat_i;
-    assign field_o = held_q[beat_i.tag];
+  function automatic int unsigned out_position(input int unsigned field);
+    int unsigned position;
+    position = TOTAL_W;
+    for (int unsigned f = 0; f <= field; f++) begin
+      position -= WIDTH[f];
+    end
+    return position;
+  endfunction
+
+  localparam int unsigned HeldW = held_position(FIELDS);
+
+  logic last_beat;
+
+  assign last_beat = beat_valid_i && 32'(beat_i.beat) == Beats - 1;
+
+  // HELD FIELDS
+  // Every earlier beat writes its own fields through the mask, and the last
+  // beat reads the word, so all fields appear together a cycle later.
+  logic [HeldW-1:0] held_wdata;
+  logic [HeldW-1:0] held_wmask;
+  logic [HeldW-1:0] held_rdata;
+
+  for (genvar f = 0; f < FIELDS; f++) begin : g_field
+    localparam int unsigned FieldBeat = OFFSET[f] / BeatBytes;
+    localparam int unsigned Lane = (OFFSET[f] % BeatBytes) * 8;
+    localparam int unsigned Out = out_position(f);
+
+    if (held(OFFSET[f])) begin : g_held
+      localparam int unsigned Position = held_position(f);
+
+      assign held_wdata[Position+:WIDTH[f]] = beat_i.data[Lane+:WIDTH[f]];
+      assign held_wmask[Position+:WIDTH[f]] = {WIDTH[f]{32'(beat_i.beat) == FieldBeat}};
+      assign fields_o[Out+:WIDTH[f]] = held_rdata[Position+:WIDTH[f]];
+
+    end else begin : g_direct
+      logic [WIDTH[f]-1:0] field_q;
+
+      always_ff @(posedge clk) begin
+        if (last_beat) begin
+          field_q <= beat_i.data[Lane+:WIDTH[f]];
+        end
+      end
+
+      assign fields_o[Out+:WIDTH[f]] = field_q;
+    end
   end
+
+  sx_ram_1r1w #(
+      .WIDTH(HeldW),
+      .DEPTH(CFG.fetch_tags)
+  ) u_held (
+      .clk    (clk),
+      .we_i   (beat_valid_i && !last_beat),
+      .waddr_i(TagW'(beat_i.tag)),
+      .wdata_i(held_wdata),
+      .wmask_i(held_wmask),
+      .re_i   (last_beat),
+      .raddr_i(TagW'(beat_i.tag)),
+      .rdata_o(held_rdata)
+  );
+
+  logic unused_beat;
+
+  assign unused_beat = ^beat_i;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   initial begin
-    assert (Lane + WIDTH <= CFG.axi_data_width)
-    else $fatal(1, "sx_cmd_field: field at byte %0d straddles two beats", OFFSET);
+    int unsigned total;
+    total = 0;
+    for (int unsigned f = 0; f < FIELDS; f++) begin
+      total += WIDTH[f];
+      assert ((OFFSET[f] % BeatBytes) * 8 + WIDTH[f] <= CFG.axi_data_width)
+      else $fatal(1, "sx_cmd_field: field at byte %0d straddles two beats", OFFSET[f]);
+    end
+    assert (total == TOTAL_W)
+    else $fatal(1, "sx_cmd_field: TOTAL_W %0d, fields add up to %0d", TOTAL_W, total);
+    assert (HeldW > 0)
+    else $fatal(1, "sx_cmd_field: every field is in the last beat");
   end
 `endif
 

@@ -67,7 +67,7 @@ module sx_cmd_table
   slot_t queue_head;
   logic [SlotCountW-1:0] queue_count;
 
-  sx_fifo #(
+  sx_fifo_ram #(
       .T    (slot_t),
       .DEPTH(Slots)
   ) u_queue (

@@ -74,6 +74,11 @@ module sx_cpl
   localparam int unsigned StatusW = $bits(sx_status_t);
   localparam int unsigned InfoW = 16 + QidW;
   localparam int unsigned DoneW = StatusW + 32;
+  localparam int unsigned MacroBits = 2048;  // smallest array the RAM wrapper maps to a macro
+  localparam int unsigned CqidFill = (MacroBits + CFG.slots - 1) / CFG.slots;
+  // A spare bit takes the client CQID array to the macro threshold, so it
+  // leaves flops. Wider padding is not worth a macro.
+  localparam int unsigned CqidW = (CqidFill == QidW + 1) ? CqidFill : QidW;
   localparam int unsigned Sources = 3;
   localparam int unsigned SrcFtl = 0;
   localparam int unsigned SrcLocal = 1;
@@ -100,11 +105,17 @@ module sx_cpl
   } done_t;
 
   typedef struct packed {
+    sx_slot_err_e kind;
+    logic [7:0]   sc;
+  } fault_t;
+
+  typedef struct packed {
     logic [HaddrW-1:0] addr;
     logic [CqeW-1:0]   cqe;
     qid_t              cq;
     slot_t             slot;
     idx_t              entry;
+    logic              last;    // entry is the last of the ring
     logic [VecW-1:0]   vector;
     logic              ien;
     logic              drop;    // drain: free the slot, write nothing
@@ -190,31 +201,34 @@ module sx_cpl
   // CQID and {CID, SQID} are written when the entry is parsed, status and DW0
   // at append. The CQID has its own RAM so the append and the pop can read in
   // the same cycle.
-  logic  append_write;
-  qid_t  cqid_rdata;
+  logic append_write;
+  logic [CqidW-1:0] cqid_wide;
+  qid_t cqid_rdata;
   info_t info_wdata;
   info_t info_rdata;
   done_t done_rdata;
-  logic  pop_valid;
-  qid_t  pop_cq;
+  logic pop_valid;
+  qid_t pop_cq;
   slot_t pop_slot;
 
   assign append_write = accept && !accept_abort;
   assign info_wdata   = '{cid: slot_info_i.cid, sqid: qid_t'(slot_info_i.sqid)};
 
   sx_ram_1r1w #(
-      .WIDTH(QidW),
+      .WIDTH(CqidW),
       .DEPTH(CFG.slots)
   ) u_cqid (
       .clk    (clk),
       .we_i   (slot_info_valid_i),
       .waddr_i(slot_t'(slot_info_i.slot)),
-      .wdata_i(qid_t'(slot_info_i.cqid)),
-      .wmask_i({QidW{1'b1}}),
+      .wdata_i(CqidW'(qid_t'(slot_info_i.cqid))),
+      .wmask_i({CqidW{1'b1}}),
       .re_i   (append_write),
       .raddr_i(accept_slot),
-      .rdata_o(cqid_rdata)
+      .rdata_o(cqid_wide)
   );
+
+  assign cqid_rdata = qid_t'(cqid_wide);
 
   sx_ram_1r1w #(
       .WIDTH(InfoW),
@@ -246,30 +260,57 @@ module sx_cpl
 
   // TRANSFER ERRORS
   // The first error of a command is kept, and the next command in the slot
-  // starts clean.
-  sx_slot_err_e err_kind_q[CFG.slots];
-  logic [7:0] err_sc_q[CFG.slots];
+  // starts clean. A flag per slot says whether the fault RAM holds an error
+  // of the current command.
+  logic   [CFG.slots-1:0] fault_q;
+  logic                   fault_write;
+  slot_t                  fault_slot;
+  fault_t                 fault_wdata;
+  fault_t                 fault_rdata;
+
+  assign fault_slot  = slot_t'(slot_err_i.slot);
+  assign fault_write = slot_err_valid_i && !fault_q[fault_slot];
+  assign fault_wdata = '{kind: slot_err_i.kind, sc: slot_err_i.sc};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < int'(CFG.slots); s++) begin
-        err_kind_q[s] <= SX_SERR_NONE;
-      end
+      fault_q <= '0;
     end else begin
       for (int s = 0; s < int'(CFG.slots); s++) begin
         if (slot_info_valid_i && slot_t'(slot_info_i.slot) == slot_t'(s)) begin
-          err_kind_q[s] <= SX_SERR_NONE;
-        end else if (slot_err_valid_i && slot_t'(slot_err_i.slot) == slot_t'(s) &&
-                     err_kind_q[s] == SX_SERR_NONE) begin
-          err_kind_q[s] <= slot_err_i.kind;
+          fault_q[s] <= 1'b0;
+        end else if (fault_write && fault_slot == slot_t'(s)) begin
+          fault_q[s] <= (slot_err_i.kind != SX_SERR_NONE);
         end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (slot_err_valid_i && err_kind_q[slot_t'(slot_err_i.slot)] == SX_SERR_NONE) begin
-      err_sc_q[slot_t'(slot_err_i.slot)] <= slot_err_i.sc;
+  sx_ram_1r1w #(
+      .WIDTH($bits(fault_t)),
+      .DEPTH(CFG.slots)
+  ) u_fault (
+      .clk    (clk),
+      .we_i   (fault_write),
+      .waddr_i(fault_slot),
+      .wdata_i(fault_wdata),
+      .wmask_i({$bits(fault_t) {1'b1}}),
+      .re_i   (pop_valid),
+      .raddr_i(pop_slot),
+      .rdata_o(fault_rdata)
+  );
+
+  // An error written in the pop cycle misses the read, so it is forwarded.
+  logic   fault_forward_q;
+  fault_t fault_forward_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_forward_q <= 1'b0;
+      fault_forward_data_q <= '0;
+    end else if (pop_valid) begin
+      fault_forward_q <= fault_write && fault_slot == pop_slot;
+      fault_forward_data_q <= fault_wdata;
     end
   end
 
@@ -331,12 +372,15 @@ module sx_cpl
   // CQ STATE
   idx_t                    alloc_entry;
   logic                    alloc_phase;
+  logic                    alloc_last;
   logic      [HaddrW-1:12] alloc_base;
   logic      [   VecW-1:0] alloc_vector;
   logic                    alloc_ien;
   logic                    alloc_exists;
   logic                    post;
   qid_t                    post_cq;
+  idx_t                    post_entry;
+  logic                    post_last;
   logic                    db_ev_valid;
   sx_event_t               db_ev;
   logic                    cq_busy;
@@ -354,12 +398,15 @@ module sx_cpl
       .alloc_cq_i    (pop_cq),
       .alloc_entry_o (alloc_entry),
       .alloc_phase_o (alloc_phase),
+      .alloc_last_o  (alloc_last),
       .alloc_base_o  (alloc_base),
       .alloc_vector_o(alloc_vector),
       .alloc_ien_o   (alloc_ien),
       .alloc_exists_o(alloc_exists),
       .post_valid_i  (post),
       .post_cq_i     (post_cq),
+      .post_entry_i  (post_entry),
+      .post_last_i   (post_last),
       .cq_db_valid_i (cq_db_valid_i),
       .cq_db_i       (cq_db_i),
       .credit_valid_o(credit_valid_o),
@@ -370,15 +417,13 @@ module sx_cpl
   );
 
   // STAGE: SLOT STATE READ
-  // The pop takes the CQ entry, its phase and the queue fields while the
-  // slot RAMs are read.
-  slot_t               stage_slot_q;
-  qid_t                stage_cq_q;
-  idx_t                stage_entry_q;
-  logic                stage_phase_q;
-  logic  [HaddrW-1:12] stage_base_q;
-  logic  [   VecW-1:0] stage_vector_q;
-  logic                stage_ien_q;
+  // The pop takes the CQ entry and its phase while the slot RAMs and the
+  // queue fields are read.
+  slot_t stage_slot_q;
+  qid_t  stage_cq_q;
+  idx_t  stage_entry_q;
+  logic  stage_phase_q;
+  logic  stage_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,28 +435,27 @@ module sx_cpl
 
   always_ff @(posedge clk) begin
     if (pop_valid) begin
-      stage_slot_q   <= pop_slot;
-      stage_cq_q     <= pop_cq;
-      stage_entry_q  <= alloc_entry;
-      stage_phase_q  <= alloc_phase;
-      stage_base_q   <= alloc_base;
-      stage_vector_q <= alloc_vector;
-      stage_ien_q    <= alloc_ien;
+      stage_slot_q  <= pop_slot;
+      stage_cq_q    <= pop_cq;
+      stage_entry_q <= alloc_entry;
+      stage_phase_q <= alloc_phase;
+      stage_last_q  <= alloc_last;
     end
   end
 
-  // STAGE: ADDRESS AND REGISTERED RAM DATA
-  info_t                     build_info_q;
-  done_t                     build_done_q;
-  sx_slot_err_e              build_err_kind_q;
-  logic         [       7:0] build_err_sc_q;
-  logic         [HaddrW-1:0] build_addr_q;
-  slot_t                     build_slot_q;
-  qid_t                      build_cq_q;
-  idx_t                      build_entry_q;
-  logic                      build_phase_q;
-  logic         [  VecW-1:0] build_vector_q;
-  logic                      build_ien_q;
+  // STAGE: REGISTERED RAM DATA
+  info_t                      build_info_q;
+  done_t                      build_done_q;
+  sx_slot_err_e               build_err_kind_q;
+  logic         [        7:0] build_err_sc_q;
+  logic         [HaddrW-1:12] build_base_q;
+  slot_t                      build_slot_q;
+  qid_t                       build_cq_q;
+  idx_t                       build_entry_q;
+  logic                       build_phase_q;
+  logic                       build_last_q;
+  logic         [   VecW-1:0] build_vector_q;
+  logic                       build_ien_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -425,15 +469,20 @@ module sx_cpl
     if (stage_valid_q) begin
       build_info_q     <= info_rdata;
       build_done_q     <= done_rdata;
-      build_err_kind_q <= err_kind_q[stage_slot_q];
-      build_err_sc_q   <= err_sc_q[stage_slot_q];
-      build_addr_q     <= {stage_base_q, 12'h000} + (HaddrW'(stage_entry_q) << 4);
-      build_slot_q     <= stage_slot_q;
-      build_cq_q       <= stage_cq_q;
-      build_entry_q    <= stage_entry_q;
-      build_phase_q    <= stage_phase_q;
-      build_vector_q   <= stage_vector_q;
-      build_ien_q      <= stage_ien_q;
+      build_err_kind_q <= SX_SERR_NONE;
+      build_err_sc_q   <= fault_rdata.sc;
+      if (fault_q[stage_slot_q]) begin
+        build_err_kind_q <= fault_forward_q ? fault_forward_data_q.kind : fault_rdata.kind;
+        build_err_sc_q   <= fault_forward_q ? fault_forward_data_q.sc : fault_rdata.sc;
+      end
+      build_base_q   <= alloc_base;
+      build_slot_q   <= stage_slot_q;
+      build_cq_q     <= stage_cq_q;
+      build_entry_q  <= stage_entry_q;
+      build_phase_q  <= stage_phase_q;
+      build_last_q   <= stage_last_q;
+      build_vector_q <= alloc_vector;
+      build_ien_q    <= alloc_ien;
     end
   end
 
@@ -445,7 +494,7 @@ module sx_cpl
   assign build_status = merge_status(build_err_kind_q, build_err_sc_q, build_done_q.status);
 
   always_comb begin
-    build_entry.addr = build_addr_q;
+    build_entry.addr = {build_base_q, 12'h000} + (HaddrW'(build_entry_q) << 4);
     build_entry.cqe = '0;
     build_entry.cqe[31:0] = build_done_q.dw0;
     build_entry.cqe[79:64] = 16'(head_lookup_head_i);
@@ -456,6 +505,7 @@ module sx_cpl
     build_entry.cq = build_cq_q;
     build_entry.slot = build_slot_q;
     build_entry.entry = build_entry_q;
+    build_entry.last = build_last_q;
     build_entry.vector = build_vector_q;
     build_entry.ien = build_ien_q;
     build_entry.drop = ctl_i.drain;
@@ -532,6 +582,8 @@ module sx_cpl
   // POST AND SLOT RETURN
   assign post = out_complete && !out_head.drop;
   assign post_cq = out_head.cq;
+  assign post_entry = out_head.entry;
+  assign post_last = out_head.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -616,7 +668,7 @@ module sx_cpl
       !build_valid_q && !out_valid && !b_pending && !cq_busy && !b_ev_valid_q;
 
   logic unused_signals;
-  assign unused_signals = ^{ftl_cpl_i.found, source_index, b_count};
+  assign unused_signals = ^{ftl_cpl_i.found, source_index, b_count, cqid_wide};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

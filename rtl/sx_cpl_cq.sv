@@ -12,19 +12,22 @@ module sx_cpl_cq
     input logic     cq_cfg_valid_i,
     input sx_qcfg_t cq_cfg_i,
 
-    // entry taken by a CQE at pop
+    // entry taken by a CQE at pop, queue fields a cycle later
     input  logic                                 alloc_valid_i,
     input  logic [  $clog2(CFG.io_queues+1)-1:0] alloc_cq_i,
     output logic [$clog2(CFG.queue_entries)-1:0] alloc_entry_o,
     output logic                                 alloc_phase_o,
+    output logic                                 alloc_last_o,
     output logic [      CFG.host_addr_bits-1:12] alloc_base_o,
     output logic [ $clog2(CFG.msix_vectors)-1:0] alloc_vector_o,
     output logic                                 alloc_ien_o,
     output logic                                 alloc_exists_o,
 
-    // CQE write issued
-    input logic                               post_valid_i,
-    input logic [$clog2(CFG.io_queues+1)-1:0] post_cq_i,
+    // CQE write issued, with the entry and last flag from its pop
+    input logic                                 post_valid_i,
+    input logic [  $clog2(CFG.io_queues+1)-1:0] post_cq_i,
+    input logic [$clog2(CFG.queue_entries)-1:0] post_entry_i,
+    input logic                                 post_last_i,
 
     input logic         cq_db_valid_i,
     input sx_doorbell_t cq_db_i,
@@ -47,6 +50,12 @@ module sx_cpl_cq
   typedef logic [QidW-1:0] qid_t;
   typedef logic [IdxW-1:0] idx_t;
   typedef logic [IdxW:0] count_t;
+
+  typedef struct packed {
+    logic [BaseW-1:0] base;
+    logic [VecW-1:0]  vector;
+    logic             ien;
+  } fields_t;
 
   // Distance from origin to target along a ring of size + 1 entries
   function automatic count_t ring_distance(idx_t origin, idx_t target, idx_t size);
@@ -86,10 +95,7 @@ module sx_cpl_cq
 
   // PER-CQ STATE
   logic   [Queues-1:0] valid_q;
-  logic   [ BaseW-1:0] base_q         [Queues];
   idx_t                size_q         [Queues];
-  logic   [  VecW-1:0] vector_q       [Queues];
-  logic   [Queues-1:0] ien_q;
   idx_t                alloc_tail_q   [Queues];  // next entry handed to a CQE
   logic   [Queues-1:0] alloc_phase_q;
   idx_t                posted_tail_q  [Queues];  // next entry to be written
@@ -172,16 +178,53 @@ module sx_cpl_cq
     end
   end
 
+  // QUEUE FIELDS
+  // Base, vector and IEN are needed only once per CQE, so they sit in a RAM
+  // read at the pop.
+  logic    fields_write;
+  fields_t fields_wdata;
+  fields_t fields_rdata;
+
+  assign fields_write = cfg_hit && cfg_create && !ctl_i.clear;
+  assign fields_wdata = '{base: cfg_new.base, vector: VecW'(cfg_new.vector), ien: cfg_new.ien};
+
+  sx_ram_1r1w #(
+      .WIDTH($bits(fields_t)),
+      .DEPTH(Queues)
+  ) u_fields (
+      .clk    (clk),
+      .we_i   (fields_write),
+      .waddr_i(cfg_qid),
+      .wdata_i(fields_wdata),
+      .wmask_i({$bits(fields_t) {1'b1}}),
+      .re_i   (alloc_valid_i),
+      .raddr_i(alloc_cq_i),
+      .rdata_o(fields_rdata)
+  );
+
+  // TAIL ADVANCE
+  // One CQ allocates and one posts per cycle, so each next tail is computed
+  // once for the addressed queue. CQEs post in the order their entries were
+  // allocated, and a drain drop is always followed by a clear, so the posted
+  // tail advances from the entry just written. This saves reading the
+  // posted tail and size of the posting CQ.
+  idx_t alloc_size;
+  idx_t alloc_tail_next;
+  logic alloc_wrap;
+  idx_t posted_tail_next;
+
+  assign alloc_size = size_q[alloc_cq_i];
+  assign alloc_wrap = (alloc_tail_q[alloc_cq_i] == alloc_size);
+  assign alloc_tail_next = alloc_wrap ? '0 : alloc_tail_q[alloc_cq_i] + 1'b1;
+  assign posted_tail_next = post_last_i ? '0 : post_entry_i + 1'b1;
+
   // QUEUE STATE UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
-      ien_q <= '0;
       alloc_phase_q <= '0;
       for (int q = 0; q < int'(Queues); q++) begin
-        base_q[q] <= '0;
         size_q[q] <= '0;
-        vector_q[q] <= '0;
         alloc_tail_q[q] <= '0;
         posted_tail_q[q] <= '0;
         head_q[q] <= '0;
@@ -193,10 +236,7 @@ module sx_cpl_cq
         if (cfg_hit && cfg_qid == qid_t'(q)) begin
           valid_q[q] <= cfg_create;
           if (cfg_create) begin
-            base_q[q] <= cfg_new.base;
             size_q[q] <= cfg_new.size;
-            vector_q[q] <= VecW'(cfg_new.vector);
-            ien_q[q] <= cfg_new.ien;
             alloc_tail_q[q] <= '0;
             alloc_phase_q[q] <= 1'b1;
             posted_tail_q[q] <= '0;
@@ -204,13 +244,13 @@ module sx_cpl_cq
           end
         end else begin
           if (alloc_valid_i && alloc_cq_i == qid_t'(q)) begin
-            alloc_tail_q[q] <= ring_next(alloc_tail_q[q], size_q[q]);
-            if (alloc_tail_q[q] == size_q[q]) begin
+            alloc_tail_q[q] <= alloc_tail_next;
+            if (alloc_wrap) begin
               alloc_phase_q[q] <= !alloc_phase_q[q];
             end
           end
           if (post_valid_i && post_cq_i == qid_t'(q)) begin
-            posted_tail_q[q] <= ring_next(posted_tail_q[q], size_q[q]);
+            posted_tail_q[q] <= posted_tail_next;
           end
           if (check_commit && check_qid_q == qid_t'(q)) begin
             head_q[q] <= check_new_head;
@@ -223,10 +263,11 @@ module sx_cpl_cq
   // LOOKUP AT POP
   assign alloc_entry_o  = alloc_tail_q[alloc_cq_i];
   assign alloc_phase_o  = alloc_phase_q[alloc_cq_i];
-  assign alloc_base_o   = base_q[alloc_cq_i];
-  assign alloc_vector_o = vector_q[alloc_cq_i];
-  assign alloc_ien_o    = ien_q[alloc_cq_i];
   assign alloc_exists_o = valid_q[alloc_cq_i];
+  assign alloc_last_o   = alloc_wrap;
+  assign alloc_base_o   = fields_rdata.base;
+  assign alloc_vector_o = fields_rdata.vector;
+  assign alloc_ien_o    = fields_rdata.ien;
 
   assign busy_o = check_valid_q;
 
@@ -269,6 +310,12 @@ module sx_cpl_cq
       ring_next(
       alloc_tail_q[alloc_cq_i], size_q[alloc_cq_i]
   ) != head_q[alloc_cq_i]);
+
+  a_post_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_valid_i && !(cfg_hit && cfg_qid == post_cq_i) |->
+      post_entry_i == posted_tail_q[post_cq_i] &&
+      post_last_i == (post_entry_i == size_q[post_cq_i]));
 
   a_post_after_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) post_valid_i |-> issued_q[post_cq_i] != 0);

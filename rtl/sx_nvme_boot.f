@@ -1,5 +1,6 @@
 +define+SX_BOOT
 rtl/common/sx_fifo.sv
+rtl/common/sx_fifo_ram.sv
 rtl/common/sx_rr_arb.sv
 rtl/common/sx_ram_1p.sv
 rtl/common/sx_ram_1r1w.sv

@@ -1,4 +1,5 @@
 rtl/common/sx_fifo.sv
+rtl/common/sx_fifo_ram.sv
 rtl/common/sx_rr_arb.sv
 rtl/common/sx_ram_1p.sv
 rtl/common/sx_ram_1r1w.sv

@@ -4,19 +4,23 @@ sx_cmd
 ``sx_cmd`` parses SQE beats as they stream in from ``sx_sqf``, checks I/O
 entries, writes the command table and dispatches passing commands to the FTL.
 It never holds a whole entry. Each field that arrives before the last beat of
-its entry is kept per fetch tag in ``sx_cmd_field``, so interleaved beats of
-different tags never mix. On the client build only CDW0, NSID and PRP1 are held
-(beat 0). On the boot build PRP2, CDW10 and CDW11 are held as well.
+its entry is written per fetch tag into one RAM in ``sx_cmd_field``, through
+the write mask of its beat, so interleaved beats of different tags never mix.
+The last beat reads the word back. On the client build only CDW0, NSID and
+PRP1 are held (beat 0, 16 x 128 bits). On the boot build PRP2, CDW10 and CDW11
+are held as well (16 x 256 bits).
 
 Pipeline
 --------
 
-We run four stages, and a new entry can enter every cycle.
+We run five stages, and a new entry can enter every cycle.
 
-- Beat (S0). The held fields are merged with the last beat. A fetch error on
-  any beat, or ``ctl.drain`` at any beat, marks the entry for a drop. Admin
-  beats are copied to ``adm_sqe`` one cycle later, with the error flag forced
-  during a drain so that ``sx_adm`` discards the same entries.
+- Beat. The last beat reads the held fields, and its own fields, slot and
+  SQID are registered. A fetch error on any beat, or ``ctl.drain`` at any
+  beat, marks the entry for a drop. Admin beats are copied to ``adm_sqe`` one
+  cycle later, with the error flag forced during a drain so that ``sx_adm``
+  discards the same entries.
+- Fields (S0). The RAM word and the registered fields make up the entry.
 - Decode (S1). Opcode, fused bits, PSDT and namespace are checked, the table
   word is built, the DPTR checks are made, and the 41-bit LBA end
   (SLBA + NLB + 1) and the transfer size in bytes are computed. The CQ lookup
@@ -51,13 +55,17 @@ Hazards
 
 - The parser cannot be stalled. The dispatch and local-completion queues are
   therefore as deep as the slot count, so neither can overflow even when the
-  FTL or ``sx_cpl`` stops.
+  FTL or ``sx_cpl`` stops. Both are ``sx_fifo_ram`` queues, which keep the
+  entries in a RAM behind a two-entry flop head, and behave at their ports
+  exactly like the flop FIFO.
 - A write and a dispatch read of the same slot cannot meet, because a slot is
   queued in the cycle its word is written and read one cycle later at the
   earliest.
-- ``slot_info`` leaves from S2. Local completions leave the queue at S3 + 1 at
-  the earliest, and ``sx_adm`` answers a create at least two cycles after the
-  last beat reaches it at S1, so ``slot_info`` always precedes the completion.
+- ``slot_info`` leaves from S2, three cycles after the last beat. Local
+  completions leave the queue at S3 + 1 at the earliest. ``sx_adm`` gets the
+  last admin beat one cycle after the parser and offers a create answer three
+  cycles after that, so ``slot_info`` precedes it by one cycle. This margin
+  must be kept if either pipeline changes.
 - During a drain, queued slots are dropped one per cycle, and a parser drop in
   the same cycle wins. Descriptors already in the output FIFO still go to the
   FTL. One ``SX_FTL_ABORT_ALL`` follows them when the drain starts.
@@ -68,5 +76,5 @@ Not built yet
 - Abort matching against the pending aborts of ``sx_adm``, and the per-command
   and per-SQ abort requests to the FTL.
 - Local completion of undispatched commands on Delete I/O SQ.
-- The local-completion queue costs ``CFG.slots`` entries of flops. A smaller
-  queue would need backpressure that the fetch path does not have.
+- The local-completion queue holds ``CFG.slots`` entries. A smaller queue
+  would need backpressure that the fetch path does not have.

@@ -1,0 +1,4 @@
+rtl/common/sx_ram_1r1w.sv
+rtl/common/sx_fifo_ram.sv
+dv/unit/fifo_ram/tb_fifo_ram_lane.sv
+dv/unit/fifo_ram/tb_fifo_ram.sv
