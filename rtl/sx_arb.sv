@@ -89,6 +89,48 @@ module sx_arb
     return (32'(qid) < QUEUES) ? qid : '0;
   endfunction
 
+  // One-hot queue select, built from two partial decodes so the many
+  // per-queue enables share their gates
+  localparam int unsigned LOW_W = QID_W / 2;
+  localparam int unsigned HIGH_W = QID_W - LOW_W;
+
+  function automatic logic [QUEUES-1:0] decode(input qid_t qid, input logic enable);
+    logic [2**LOW_W-1:0] low;
+    logic [2**HIGH_W-1:0] high;
+    logic [QUEUES-1:0] result;
+    for (int i = 0; i < 2 ** LOW_W; i++) begin
+      low[i] = (qid[LOW_W-1:0] == LOW_W'(i));
+    end
+    for (int i = 0; i < 2 ** HIGH_W; i++) begin
+      high[i] = enable && (qid[QID_W-1:LOW_W] == HIGH_W'(i));
+    end
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      result[q] = high[q>>LOW_W] && low[q%(2**LOW_W)];
+    end
+    return result;
+  endfunction
+
+  // Per-queue read as a binary tree of 2:1 muxes on the queue number, which
+  // maps to fewer cells here than an indexed read of the arrays. Queue
+  // numbers past the last queue read 0.
+  localparam int unsigned WORD_W = CREDIT_W;
+  localparam int unsigned TREE = 2 ** QID_W;
+
+  typedef logic [WORD_W-1:0] word_t;
+
+  function automatic word_t queue_read(input word_t words[QUEUES], input qid_t qid);
+    word_t level[TREE];
+    for (int i = 0; i < int'(TREE); i++) begin
+      level[i] = (i < int'(QUEUES)) ? words[i] : '0;
+    end
+    for (int b = 0; b < int'(QID_W); b++) begin
+      for (int i = 0; i < int'(TREE >> (b + 1)); i++) begin
+        level[i] = qid[b] ? level[2*i+1] : level[2*i];
+      end
+    end
+    return level[0];
+  endfunction
+
   // Ring index after the last fetched or retired entry, 0 at the ring end
   function automatic idx_t ring_next(input idx_t index, input count_t count, input idx_t size);
     logic [IDX_W:0] next;
@@ -97,16 +139,47 @@ module sx_arb
   endfunction
 
   // QUEUE STATE
-  logic       [      QUEUES-1:0] sq_valid_q;
-  idx_t                          sq_size_q          [QUEUES];
-  qid_t                          sq_cqid_q          [QUEUES];
-  logic       [             1:0] sq_prio_q          [QUEUES];  // kept for weighted arbitration
-  idx_t                          sq_tail_q          [QUEUES];
-  idx_t                          sq_fetch_q         [QUEUES];
-  idx_t                          sq_head_q          [QUEUES];
-  count_t                        sq_fetchable_q     [QUEUES];
-  logic       [      QUEUES-1:0] sq_credit_ok_q;
-  credit_t                       cq_credit_q        [QUEUES];
+  logic [QUEUES-1:0] sq_valid_q;
+  idx_t sq_size_q[QUEUES];
+  qid_t sq_cqid_q[QUEUES];
+  logic [1:0] sq_prio_q[QUEUES];  // kept for weighted arbitration
+  idx_t sq_tail_q[QUEUES];
+  idx_t sq_fetch_q[QUEUES];
+  idx_t sq_head_q[QUEUES];
+  logic [QUEUES-1:0] sq_fetch_zero_q;  // fetch pointer reads as 0
+  logic [QUEUES-1:0] sq_head_zero_q;  // head reads as 0
+  count_t sq_fetchable_q[QUEUES];
+  logic [QUEUES-1:0] sq_credit_ok_q;
+  credit_t cq_credit_q[QUEUES];
+
+  // READ TABLES
+  // The zero flags ride in the top bit of the pointer words.
+  word_t size_table[QUEUES];
+  word_t tail_table[QUEUES];
+  word_t fetch_table[QUEUES];
+  word_t head_table[QUEUES];
+  word_t cqid_table[QUEUES];
+  word_t count_table[QUEUES];
+  word_t credit_table[QUEUES];
+  word_t nonzero_table[QUEUES];
+
+  always_comb begin
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      size_table[q] = word_t'(sq_size_q[q]);
+      tail_table[q] = word_t'(sq_tail_q[q]);
+      fetch_table[q] = word_t'({sq_fetch_zero_q[q], sq_fetch_q[q]});
+      head_table[q] = word_t'({sq_head_zero_q[q], sq_head_q[q]});
+      cqid_table[q] = word_t'(sq_cqid_q[q]);
+      count_table[q] = word_t'({sq_valid_q[q], sq_fetchable_q[q]});
+      credit_table[q] = word_t'(cq_credit_q[q]);
+      nonzero_table[q] = word_t'(cq_credit_q[q] != '0);
+    end
+  end
+
+  // Pointer word with its zero flag applied
+  function automatic idx_t pointer(input word_t word);
+    return word[IDX_W] ? '0 : word[IDX_W-1:0];
+  endfunction
 
   // GLOBAL COUNTERS
   logic       [SLOT_COUNT_W-1:0] free_slots_q;
@@ -166,18 +239,26 @@ module sx_arb
     end
   end
 
+  logic [QUEUES-1:0] sq_cfg_sel;
+
+  assign sq_cfg_sel = decode(sq_cfg_qid, sq_cfg_hit);
+
   // DOORBELL CHECK
   qid_t db_qid;
   idx_t db_tail;
+  idx_t db_size;
+  idx_t db_fetch;
   logic db_fits;
   logic db_ok;
   logic db_bad;
 
-  assign db_qid  = clamp_qid(sq_db_i.qid);
+  assign db_qid = clamp_qid(sq_db_i.qid);
   assign db_tail = sq_db_i.value[IDX_W-1:0];
-  assign db_fits = (sq_db_i.value[15:IDX_W] == '0) && (db_tail <= sq_size_q[db_qid]);
-  assign db_ok   = sq_db_valid_i && (32'(sq_db_i.qid) < QUEUES) && sq_valid_q[db_qid] && db_fits;
-  assign db_bad  = sq_db_valid_i && !db_ok;
+  assign db_size = idx_t'(queue_read(size_table, db_qid));
+  assign db_fetch = pointer(queue_read(fetch_table, db_qid));
+  assign db_fits = (sq_db_i.value[15:IDX_W] == '0) && (db_tail <= db_size);
+  assign db_ok = sq_db_valid_i && (32'(sq_db_i.qid) < QUEUES) && sq_valid_q[db_qid] && db_fits;
+  assign db_bad = sq_db_valid_i && !db_ok;
 
   // FETCHABLE COUNT REFRESH
   // Lane D follows a doorbell and lane G follows the fetch pointer update of
@@ -215,6 +296,8 @@ module sx_arb
   refresh_t g_second_q;
   logic g_start_q;
   qid_t g_qid_q;
+  idx_t g_fetch_q;  // fetch pointer the grant wrote
+  idx_t g_size_q;
   count_t mrrs_limit_q;
   count_t d_count;
   count_t g_count;
@@ -232,10 +315,12 @@ module sx_arb
   qid_t s3_sqid_q;
   idx_t s3_index_q;
   count_t s3_count_q;
+  idx_t s3_size_q;
+  idx_t s3_next;
 
-  assign d_first = refresh_first(db_ok, db_qid, db_tail, sq_fetch_q[db_qid], sq_size_q[db_qid]);
+  assign d_first = refresh_first(db_ok, db_qid, db_tail, db_fetch, db_size);
   assign g_first = refresh_first(
-      g_start_q, g_qid_q, sq_tail_q[g_qid_q], sq_fetch_q[g_qid_q], sq_size_q[g_qid_q]
+      g_start_q, g_qid_q, idx_t'(queue_read(tail_table, g_qid_q)), g_fetch_q, g_size_q
   );
 
   function automatic logic refresh_killed(input qid_t qid);
@@ -257,6 +342,8 @@ module sx_arb
       g_second_q <= '0;
       g_start_q <= 1'b0;
       g_qid_q <= '0;
+      g_fetch_q <= '0;
+      g_size_q <= '0;
     end else begin
       d_second_q <= d_first;
       g_second_q <= g_first;
@@ -266,8 +353,12 @@ module sx_arb
       if (ctl_i.clear || (sq_cfg_hit && sq_cfg_qid == g_first.qid)) begin
         g_second_q.valid <= 1'b0;
       end
-      g_start_q <= s3_valid_q && !ctl_i.clear;
+      // A set-up of the granted SQ in the pointer update cycle zeroes its
+      // count anyway, so that refresh is dropped here.
+      g_start_q <= s3_valid_q && !ctl_i.clear && !(sq_cfg_hit && sq_cfg_qid == s3_sqid_q);
       g_qid_q   <= s3_sqid_q;
+      g_fetch_q <= s3_next;
+      g_size_q  <= s3_size_q;
     end
   end
 
@@ -284,10 +375,14 @@ module sx_arb
 
   assign fetch_open = ctl_i.run && !ctl_i.clear && (free_slots_q != '0) && (free_tags_q != '0);
 
+  logic [QUEUES-1:0] picked_sel;
+
+  assign picked_sel = decode(pick_sqid_q, pick_valid_q);
+
   always_comb begin
     for (int q = 0; q < int'(QUEUES); q++) begin
       request[q] = fetch_open && sq_valid_q[q] && (sq_fetchable_q[q] != '0) && sq_credit_ok_q[q] &&
-          !(pick_valid_q && pick_sqid_q == qid_t'(q));
+          !picked_sel[q];
     end
     request[0] = request[0] && (mbx_room_q != '0);
   end
@@ -317,7 +412,7 @@ module sx_arb
     end else if (pick_load) begin
       pick_valid_q <= 1'b1;
       pick_sqid_q  <= pick_index;
-      pick_cqid_q  <= sq_cqid_q[pick_index];
+      pick_cqid_q  <= qid_t'(queue_read(cqid_table, pick_index));
     end else if (!stall) begin
       pick_valid_q <= 1'b0;
     end
@@ -348,16 +443,19 @@ module sx_arb
   count_t pool_limit;
   count_t mbx_limit;
 
-  assign pick_fetchable = sq_fetchable_q[pick_sqid_q];
-  assign pick_index_ring = sq_fetch_q[pick_sqid_q];
-  assign pick_credit = cq_credit_q[pick_cqid_q];
+  word_t pick_count_word;
+
+  assign pick_count_word = queue_read(count_table, pick_sqid_q);
+  assign pick_fetchable = pick_count_word[COUNT_W-1:0];
+  assign pick_index_ring = pointer(queue_read(fetch_table, pick_sqid_q));
+  assign pick_credit = credit_t'(queue_read(credit_table, pick_cqid_q));
   assign queue_limit = min_count(pick_fetchable, grant_limit_q);
   assign pool_limit = min_count(clip8(16'(free_slots_q)), clip8(16'(pick_credit)));
   assign mbx_limit = (pick_sqid_q == '0) ? count_t'(mbx_room_q) : MAX_BATCH;
   assign batch = min_count(min_count(queue_limit, pool_limit), mbx_limit);
 
   assign commit = pick_valid_q && !stall && ctl_i.run && !ctl_i.clear &&
-      sq_valid_q[pick_sqid_q] && (batch != '0) && (free_tags_q != '0) &&
+      pick_count_word[COUNT_W] && (batch != '0) && (free_tags_q != '0) &&
       !(sq_cfg_hit && sq_cfg_qid == pick_sqid_q);
 
   // GRANT REGISTER
@@ -391,15 +489,19 @@ module sx_arb
       s3_sqid_q  <= '0;
       s3_index_q <= '0;
       s3_count_q <= '0;
+      s3_size_q  <= '0;
     end else begin
       s3_valid_q <= commit;
       if (commit) begin
         s3_sqid_q  <= pick_sqid_q;
         s3_index_q <= pick_index_ring;
         s3_count_q <= batch;
+        s3_size_q  <= idx_t'(queue_read(size_table, pick_sqid_q));
       end
     end
   end
+
+  assign s3_next = ring_next(s3_index_q, s3_count_q, s3_size_q);
 
   // GLOBAL COUNTER UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -486,9 +588,21 @@ module sx_arb
   assign grant_return = (return_same_cq ? credit_t'(ret_credit_q.count) : '0) +
       credit_t'(park_same_cq);
   assign grant_credit = pick_credit - credit_t'(batch) + grant_return;
-  assign return_credit = cq_credit_q[ret_credit_q.cqid] + credit_t'(ret_credit_q.count);
+  assign return_credit = credit_t'(queue_read(
+      credit_table, ret_credit_q.cqid
+  )) + credit_t'(ret_credit_q.count);
   assign admin_credit = cq_credit_q[0] + (return_admin_cq ? credit_t'(ret_credit_q.count) : '0) +
       credit_t'(ret_park_q) - credit_t'(park_take);
+
+  logic [QUEUES-1:0] cq_cfg_sel;
+  logic [QUEUES-1:0] cq_grant_sel;
+  logic [QUEUES-1:0] cq_return_sel;
+  credit_t cq_cfg_value;
+
+  assign cq_cfg_sel = decode(cq_cfg_qid, cq_cfg_hit);
+  assign cq_grant_sel = decode(pick_cqid_q, commit);
+  assign cq_return_sel = decode(ret_credit_q.cqid, ret_credit_valid_q);
+  assign cq_cfg_value = (cq_cfg_create && !ctl_i.clear) ? cq_cfg_credit : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -497,15 +611,13 @@ module sx_arb
       end
     end else begin
       for (int c = 0; c < int'(QUEUES); c++) begin
-        if (ctl_i.clear) begin
-          cq_credit_q[c] <= '0;
-        end else if (cq_cfg_hit && cq_cfg_qid == qid_t'(c)) begin
-          cq_credit_q[c] <= cq_cfg_create ? cq_cfg_credit : '0;
-        end else if (commit && pick_cqid_q == qid_t'(c)) begin
+        if (ctl_i.clear || cq_cfg_sel[c]) begin
+          cq_credit_q[c] <= cq_cfg_value;
+        end else if (cq_grant_sel[c]) begin
           cq_credit_q[c] <= grant_credit;
         end else if (c == 0) begin
           cq_credit_q[c] <= admin_credit;
-        end else if (ret_credit_valid_q && ret_credit_q.cqid == qid_t'(c)) begin
+        end else if (cq_return_sel[c]) begin
           cq_credit_q[c] <= return_credit;
         end
       end
@@ -538,7 +650,25 @@ module sx_arb
 
   always_comb begin
     for (int lane = 0; lane < int'(TOUCH_LANES); lane++) begin
-      touch_nonzero[lane] = cq_credit_q[touch_cqid_q[lane]] != '0;
+      touch_nonzero[lane] = queue_read(nonzero_table, touch_cqid_q[lane]) != '0;
+    end
+  end
+
+  // Every lane that names a CQ reads the same credit, so the lanes that hit
+  // an SQ are simply ORed.
+  logic [QUEUES-1:0] touch_hit;
+  logic [QUEUES-1:0] touch_value;
+
+  always_comb begin
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      touch_hit[q]   = 1'b0;
+      touch_value[q] = 1'b0;
+      for (int lane = 0; lane < int'(TOUCH_LANES); lane++) begin
+        if (touch_valid_q[lane] && touch_cqid_q[lane] == sq_cqid_q[q]) begin
+          touch_hit[q]   = 1'b1;
+          touch_value[q] = touch_value[q] || touch_nonzero[lane];
+        end
+      end
     end
   end
 
@@ -547,14 +677,10 @@ module sx_arb
       sq_credit_ok_q <= '0;
     end else begin
       for (int q = 0; q < int'(QUEUES); q++) begin
-        if (ctl_i.clear || (sq_cfg_hit && sq_cfg_qid == qid_t'(q))) begin
+        if (ctl_i.clear || sq_cfg_sel[q]) begin
           sq_credit_ok_q[q] <= 1'b0;
-        end else begin
-          for (int lane = 0; lane < int'(TOUCH_LANES); lane++) begin
-            if (touch_valid_q[lane] && touch_cqid_q[lane] == sq_cqid_q[q]) begin
-              sq_credit_ok_q[q] <= touch_nonzero[lane];
-            end
-          end
+        end else if (touch_hit[q]) begin
+          sq_credit_ok_q[q] <= touch_value[q];
         end
       end
     end
@@ -562,58 +688,52 @@ module sx_arb
 
   // PER-SQ STATE UPDATE
   idx_t head_value;
+  logic [QUEUES-1:0] db_sel;
+  logic [QUEUES-1:0] fetch_sel;
+  logic [QUEUES-1:0] head_sel;
+  logic [QUEUES-1:0] grant_sel;
+  logic [QUEUES-1:0] d_sel;
+  logic [QUEUES-1:0] g_sel;
 
-  assign head_value = ring_next(sq_head_i.head, '0, sq_size_q[clamp_qid(sq_head_i.sqid)]);
+  assign head_value = ring_next(
+      sq_head_i.head, '0, idx_t'(queue_read(size_table, clamp_qid(sq_head_i.sqid)))
+  );
+  assign db_sel = decode(db_qid, db_ok);
+  assign fetch_sel = decode(s3_sqid_q, s3_valid_q);
+  assign head_sel = decode(sq_head_i.sqid, sq_head_valid_i);
+  assign grant_sel = decode(pick_sqid_q, commit);
+  assign d_sel = decode(d_second_q.qid, d_write);
+  assign g_sel = decode(g_second_q.qid, g_write);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_valid_q <= '0;
+      sq_fetch_zero_q <= '1;
+      sq_head_zero_q <= '1;
       for (int q = 0; q < int'(QUEUES); q++) begin
-        sq_size_q[q] <= '0;
-        sq_cqid_q[q] <= '0;
-        sq_prio_q[q] <= '0;
-        sq_tail_q[q] <= '0;
-        sq_fetch_q[q] <= '0;
-        sq_head_q[q] <= '0;
         sq_fetchable_q[q] <= '0;
       end
     end else begin
       for (int q = 0; q < int'(QUEUES); q++) begin
-        if (ctl_i.clear) begin
-          sq_valid_q[q] <= 1'b0;
-          sq_tail_q[q] <= '0;
-          sq_fetch_q[q] <= '0;
-          sq_head_q[q] <= '0;
+        if (ctl_i.clear || sq_cfg_sel[q]) begin
+          sq_valid_q[q] <= sq_cfg_sel[q] && sq_cfg_create && !ctl_i.clear;
+          sq_fetch_zero_q[q] <= 1'b1;
+          sq_head_zero_q[q] <= 1'b1;
           sq_fetchable_q[q] <= '0;
-        end else if (sq_cfg_hit && sq_cfg_qid == qid_t'(q)) begin
-          sq_valid_q[q] <= sq_cfg_create;
-          sq_tail_q[q] <= '0;
-          sq_fetch_q[q] <= '0;
-          sq_head_q[q] <= '0;
-          sq_fetchable_q[q] <= '0;
-          if (sq_cfg_create) begin
-            sq_size_q[q] <= sq_cfg_new.size;
-            sq_cqid_q[q] <= clamp_qid(sq_cfg_new.cqid);
-            sq_prio_q[q] <= sq_cfg_new.prio;
-          end
         end else begin
-          if (db_ok && db_qid == qid_t'(q)) begin
-            sq_tail_q[q] <= db_tail;
+          if (fetch_sel[q]) begin
+            sq_fetch_zero_q[q] <= 1'b0;
           end
 
-          if (s3_valid_q && s3_sqid_q == qid_t'(q)) begin
-            sq_fetch_q[q] <= ring_next(s3_index_q, s3_count_q, sq_size_q[q]);
+          if (head_sel[q]) begin
+            sq_head_zero_q[q] <= 1'b0;
           end
 
-          if (sq_head_valid_i && sq_head_i.sqid == qid_t'(q)) begin
-            sq_head_q[q] <= head_value;
-          end
-
-          if (commit && pick_sqid_q == qid_t'(q)) begin
+          if (grant_sel[q]) begin
             sq_fetchable_q[q] <= '0;
-          end else if (d_write && d_second_q.qid == qid_t'(q)) begin
+          end else if (d_sel[q]) begin
             sq_fetchable_q[q] <= d_count;
-          end else if (g_write && g_second_q.qid == qid_t'(q)) begin
+          end else if (g_sel[q]) begin
             sq_fetchable_q[q] <= g_count;
           end
         end
@@ -621,9 +741,47 @@ module sx_arb
     end
   end
 
+  // POINTER AND CONFIGURATION WORDS
+  // Each field takes its one shared source under a per-queue enable. A clear
+  // or set-up zeroes the fetch pointer and head through their zero flags. The
+  // tail is not zeroed, because it is read only by the refresh after a grant,
+  // and a grant on a new queue always follows a doorbell that wrote it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < int'(QUEUES); q++) begin
+        sq_size_q[q]  <= '0;
+        sq_cqid_q[q]  <= '0;
+        sq_prio_q[q]  <= '0;
+        sq_tail_q[q]  <= '0;
+        sq_fetch_q[q] <= '0;
+        sq_head_q[q]  <= '0;
+      end
+    end else begin
+      for (int q = 0; q < int'(QUEUES); q++) begin
+        if (sq_cfg_sel[q] && sq_cfg_create) begin
+          sq_size_q[q] <= sq_cfg_new.size;
+          sq_cqid_q[q] <= clamp_qid(sq_cfg_new.cqid);
+          sq_prio_q[q] <= sq_cfg_new.prio;
+        end
+
+        if (db_sel[q]) begin
+          sq_tail_q[q] <= db_tail;
+        end
+
+        if (fetch_sel[q]) begin
+          sq_fetch_q[q] <= s3_next;
+        end
+
+        if (head_sel[q]) begin
+          sq_head_q[q] <= head_value;
+        end
+      end
+    end
+  end
+
   // LOOKUPS
-  assign head_lookup_head_o = sq_head_q[clamp_qid(head_lookup_sqid_i)];
-  assign cq_lookup_cqid_o   = sq_cqid_q[clamp_qid(cq_lookup_sqid_i)];
+  assign head_lookup_head_o = pointer(queue_read(head_table, clamp_qid(head_lookup_sqid_i)));
+  assign cq_lookup_cqid_o   = qid_t'(queue_read(cqid_table, clamp_qid(cq_lookup_sqid_i)));
 
   // EVENTS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -676,10 +834,12 @@ module sx_arb
   end
 
   function automatic idx_t sim_to_tail(input qid_t qid);
-    if (sq_tail_q[qid] >= sq_fetch_q[qid]) begin
-      return sq_tail_q[qid] - sq_fetch_q[qid];
+    idx_t fetch;
+    fetch = sq_fetch_zero_q[qid] ? '0 : sq_fetch_q[qid];
+    if (sq_tail_q[qid] >= fetch) begin
+      return sq_tail_q[qid] - fetch;
     end
-    return sq_size_q[qid] + 1'b1 - sq_fetch_q[qid] + sq_tail_q[qid];
+    return sq_size_q[qid] + 1'b1 - fetch + sq_tail_q[qid];
   endfunction
 
   a_slots_bound :

@@ -58,28 +58,34 @@ module sx_sqf
   localparam logic [2:0] BEAT_SIZE = 3'($clog2(SX_DW / 8));
   localparam logic [SLOT_W:0] SLOTS_ALL = (SLOT_W + 1)'(SLOTS);
   localparam logic [ORDER_W:0] ORDER_FULL = (ORDER_W + 1)'(ORDER_DEPTH);
+  localparam int unsigned WORDS = SLOTS / 2;
+  localparam int unsigned WORD_W = 2 * SLOT_W;
+  localparam int unsigned WINDOW = (SLOTS < 8) ? SLOTS : 8;
+  localparam int unsigned WINDOW_W = $clog2(WINDOW);
 
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [FETCH_BEAT_W-1:0] fetch_beat_t;
   typedef logic [ORDER_W-1:0] order_t;
+  typedef logic [SLOT_W-2:0] word_t;
+  typedef logic [WINDOW_W-1:0] window_t;
 
   // TAG STATE
   logic        [       TAGS-1:0] tag_busy_q;
-  logic        [      QID_W-1:0] tag_sqid_q    [       TAGS];
-  logic        [      IDX_W-1:0] tag_index_q   [       TAGS];
-  fetch_beat_t                   tag_beat_q    [       TAGS];  // next beat of the fetch
-  fetch_beat_t                   tag_last_q    [       TAGS];
-  slot_t                         tag_slot_q    [       TAGS];  // slot of the entry in progress
+  logic        [      QID_W-1:0] tag_sqid_q     [       TAGS];
+  logic        [      IDX_W-1:0] tag_index_q    [       TAGS];
+  fetch_beat_t                   tag_beat_q     [       TAGS];  // next beat of the fetch
+  fetch_beat_t                   tag_last_q     [       TAGS];
+  slot_t                         tag_slot_q     [       TAGS];  // slot of the entry in progress
   logic        [       TAGS-1:0] tag_error_q;
-  order_t                        tag_order_q   [       TAGS];
+  order_t                        tag_order_q    [       TAGS];
 
   // GRANT ORDER QUEUE
   // Entries hold the head each fetch retires to. A tag returns as soon as
   // its last beat is in, so the queue is twice the tag count and grants wait
   // only if one slow fetch holds back that many younger ones.
-  logic        [      QID_W-1:0] order_sqid_q  [ORDER_DEPTH];
-  logic        [      IDX_W-1:0] order_head_q  [ORDER_DEPTH];
+  logic        [      QID_W-1:0] order_sqid_q   [ORDER_DEPTH];
+  logic        [      IDX_W-1:0] order_head_q   [ORDER_DEPTH];
   logic        [ORDER_DEPTH-1:0] order_done_q;
   order_t                        order_wptr_q;
   order_t                        order_rptr_q;
@@ -89,10 +95,11 @@ module sx_sqf
   // Slots never handed out since reset come from a counter, so no reset
   // sweep fills the list. Returned slots queue behind them.
   logic        [       SLOT_W:0] fresh_q;
-  slot_t                         list_q        [      SLOTS];
   slot_t                         list_wptr_q;
   slot_t                         list_rptr_q;
   logic        [       SLOT_W:0] list_count_q;
+  slot_t                         window_slot_q  [     WINDOW];  // head entries by index
+  logic        [     WINDOW-1:0] window_valid_q;
 
   // TAG ALLOCATION
   tag_t                          free_tag;
@@ -166,7 +173,7 @@ module sx_sqf
   assign first_error = r_valid_i && beat_error && !tag_error_q[beat_tag];
 
   assign pop_fresh = (fresh_q != SLOTS_ALL);
-  assign free_head = pop_fresh ? fresh_q[SLOT_W-1:0] : list_q[list_rptr_q];
+  assign free_head = pop_fresh ? fresh_q[SLOT_W-1:0] : window_slot_q[window_t'(list_rptr_q)];
   assign beat_slot = entry_first ? free_head : tag_slot_q[beat_tag];
   assign slot_pop = r_valid_i && entry_first;
 
@@ -268,15 +275,6 @@ module sx_sqf
   assign push_count = 2'(push_cpl) + 2'(push_drop);
   assign drop_wptr  = push_cpl ? list_wptr_q + 1'b1 : list_wptr_q;
 
-  always_ff @(posedge clk) begin
-    if (push_cpl) begin
-      list_q[list_wptr_q] <= cpl_free_i;
-    end
-    if (push_drop) begin
-      list_q[drop_wptr] <= drop_i;
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_q <= '0;
@@ -298,6 +296,199 @@ module sx_sqf
       list_wptr_q <= list_wptr_q + slot_t'(push_count);
       list_count_q <= list_count_q + (SLOT_W + 1)'(push_count) -
           (SLOT_W + 1)'(slot_pop && !pop_fresh);
+    end
+  end
+
+  // Copy of the list in index order for the assertions and the slot
+  // ownership checker. It has no loads in the design, so synthesis drops it.
+  slot_t list_q[SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (push_cpl) begin
+      list_q[list_wptr_q] <= cpl_free_i;
+    end
+    if (push_drop) begin
+      list_q[drop_wptr] <= drop_i;
+    end
+  end
+
+  // LIST RAM WRITE
+  // The list RAM holds two slots per word at fixed places (word = index / 2)
+  // and has one write port. Each cycle writes the word of the oldest unwritten
+  // entry, and a second push that starts the next word waits one cycle in
+  // the pending register.
+  logic pend_valid_q;
+  slot_t pend_slot_q;
+  slot_t write_first;
+  slot_t entry[3];
+  logic [1:0] entries;
+  logic list_we;
+  word_t list_waddr;
+  logic [WORD_W-1:0] list_wdata;
+  logic [WORD_W-1:0] list_wmask;
+  logic pend_next;
+  slot_t pend_slot_next;
+
+  always_comb begin
+    entry[0] = push_cpl ? cpl_free_i : drop_i;
+    entry[1] = drop_i;
+    entry[2] = drop_i;
+    if (pend_valid_q) begin
+      entry[0] = pend_slot_q;
+      entry[1] = push_cpl ? cpl_free_i : drop_i;
+    end
+    entries = 2'(pend_valid_q) + push_count;
+    write_first = list_wptr_q - slot_t'(pend_valid_q);
+
+    list_we = (entries != '0);
+    list_waddr = write_first[SLOT_W-1:1];
+    list_wdata = {entry[0], entry[0]};
+    list_wmask = '0;
+    pend_next = 1'b0;
+    pend_slot_next = entry[1];
+    if (!write_first[0]) begin
+      list_wdata = {entry[1], entry[0]};
+      list_wmask[SLOT_W-1:0] = '1;
+      list_wmask[WORD_W-1:SLOT_W] = {SLOT_W{entries >= 2'd2}};
+      pend_next = (entries == 2'd3);
+      pend_slot_next = entry[2];
+    end else begin
+      list_wmask[WORD_W-1:SLOT_W] = '1;
+      pend_next = (entries == 2'd2);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q <= 1'b0;
+      pend_slot_q  <= '0;
+    end else if (ctl_i.clear) begin
+      pend_valid_q <= 1'b0;
+    end else begin
+      pend_valid_q <= pend_next;
+      if (pend_next) begin
+        pend_slot_q <= pend_slot_next;
+      end
+    end
+  end
+
+  logic list_re;
+  word_t list_raddr;
+  logic [WORD_W-1:0] list_rdata;
+
+  sx_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(WORDS)
+  ) u_list (
+      .clk    (clk),
+      .we_i   (list_we),
+      .waddr_i(list_waddr),
+      .wdata_i(list_wdata),
+      .wmask_i(list_wmask),
+      .re_i   (list_re),
+      .raddr_i(list_raddr),
+      .rdata_o(list_rdata)
+  );
+
+  // HEAD WINDOW
+  // Flops hold the list entries from the read pointer on, at index modulo
+  // WINDOW. A push that lands inside the window is written here at once, so
+  // it can be popped the next cycle. Entries beyond it are read from the RAM
+  // oldest first, one word per cycle, and an entry enters the window at least
+  // WINDOW - 1 pops before it is needed.
+  logic [SLOT_W:0] written;
+  logic read_valid_q;
+  word_t read_word_q;
+  logic [1:0] read_halves_q;
+  logic [1:0] read_halves;
+  logic read_found;
+  word_t read_word;
+  slot_t window_base;  // read pointer after this cycle's pop
+
+  function automatic logic in_window(input slot_t index, input slot_t base);
+    return ((SLOT_W + 1)'(slot_t'(index - base)) < (SLOT_W + 1)'(WINDOW));
+  endfunction
+
+  function automatic logic in_written(input slot_t index);
+    return ((SLOT_W + 1)'(slot_t'(index - list_rptr_q)) < written);
+  endfunction
+
+  assign written = list_count_q - (SLOT_W + 1)'(pend_valid_q);
+  assign window_base = list_rptr_q + slot_t'(slot_pop && !pop_fresh);
+
+  always_comb begin
+    read_found = 1'b0;
+    read_word  = word_t'(list_rptr_q >> 1);
+    for (int k = int'(WINDOW) - 1; k >= 0; k--) begin
+      if (!window_valid_q[window_t'(list_rptr_q + slot_t'(k))] &&
+          (SLOT_W + 1)'(k) < written &&
+          !(read_valid_q && read_word_q == word_t'((list_rptr_q + slot_t'(k)) >> 1))) begin
+        read_found = 1'b1;
+        read_word  = word_t'((list_rptr_q + slot_t'(k)) >> 1);
+      end
+    end
+    read_halves[0] = in_written({read_word, 1'b0});
+    read_halves[1] = in_written({read_word, 1'b1});
+  end
+
+  // A half is taken only if it was written before the read and is still
+  // missing from the window.
+  logic [1:0] capture;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      capture[h] = read_valid_q && read_halves_q[h] && in_window({read_word_q, h[0]}, list_rptr_q)
+          && !window_valid_q[window_t'({read_word_q, h[0]})];
+    end
+  end
+
+  assign list_re = read_found && !ctl_i.clear;
+  assign list_raddr = read_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q  <= 1'b0;
+      read_word_q   <= '0;
+      read_halves_q <= '0;
+    end else begin
+      read_valid_q <= list_re;
+      if (list_re) begin
+        read_word_q   <= list_raddr;
+        read_halves_q <= read_halves;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_q <= '0;
+      for (int w = 0; w < int'(WINDOW); w++) begin
+        window_slot_q[w] <= '0;
+      end
+    end else if (ctl_i.clear) begin
+      window_valid_q <= '0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        if (capture[h]) begin
+          window_valid_q[window_t'({read_word_q, h[0]})] <= 1'b1;
+          window_slot_q[window_t'({read_word_q, h[0]})]  <= list_rdata[h*SLOT_W+:SLOT_W];
+        end
+      end
+
+      // The pop clears its place first, because a push one window ahead of
+      // the old head lands in the same place.
+      if (slot_pop && !pop_fresh) begin
+        window_valid_q[window_t'(list_rptr_q)] <= 1'b0;
+      end
+
+      if (push_cpl && in_window(list_wptr_q, window_base)) begin
+        window_valid_q[window_t'(list_wptr_q)] <= 1'b1;
+        window_slot_q[window_t'(list_wptr_q)]  <= cpl_free_i;
+      end
+      if (push_drop && in_window(drop_wptr, window_base)) begin
+        window_valid_q[window_t'(drop_wptr)] <= 1'b1;
+        window_slot_q[window_t'(drop_wptr)]  <= drop_i;
+      end
     end
   end
 
@@ -379,6 +570,14 @@ module sx_sqf
   a_pop_from_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_pop |-> pop_fresh || list_count_q != '0);
+
+  a_window_head_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_pop && !pop_fresh |-> window_valid_q[window_t'(list_rptr_q)]);
+
+  a_window_head_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_pop && !pop_fresh |-> free_head == list_q[list_rptr_q]);
 
   a_popped_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) slot_pop |-> slot_free_sim[beat_slot]);

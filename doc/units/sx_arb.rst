@@ -9,6 +9,27 @@ them and the owners return increments. SQ bases sit in a small
 entries up to the tail, the ring end and the next 4 KiB boundary
 (``64 - fetch[5:0]``, the ring being 4 KiB aligned), MRRS / 64 and 8.
 
+Per-queue logic
+---------------
+
+Most of the area is per-queue state and its read ports, so we keep the work
+done for all 65 queues at once to the few things the pick needs:
+
+- Each pointer and configuration field has exactly one write source under a
+  per-queue enable. The enables come from shared two-level decoders of the
+  queue number.
+- Set-up and ``clear`` do not rewrite the fetch pointer and head. They set a
+  per-queue zero flag, and every read of the field returns 0 while the flag
+  is set. The next pointer update or head report clears it.
+- The tail is not zeroed at all. It is read only by the refresh after a
+  grant, and the first grant on a new queue always follows a doorbell that
+  wrote the tail.
+- The new fetch pointer is computed once, in S3, from the ring size that S2
+  registered for the granted SQ. The second refresh lane takes that pointer
+  and size from registers instead of reading them back.
+- A read of a per-queue field is written as a binary tree of 2:1 muxes on the
+  queue number.
+
 Pipeline
 --------
 
@@ -25,7 +46,9 @@ Pipeline
   1 and a tag is free, every counter is updated, the count is zeroed and the
   grant register takes ``base + index x 64``.
 - Fetch pointer (S3). The pointer moves by the batch and wraps at the ring
-  end, and D1 and D2 run again for this SQ on a second lane.
+  end, and D1 and D2 run again for this SQ on a second lane. A set-up of the
+  SQ in this cycle drops that refresh, because the set-up has zeroed the
+  count already.
 
 Each round-robin grant is one turn, so the burst (``2^arb_burst``, 7 for no
 limit) and MRRS / 64 form one registered per-grant limit.

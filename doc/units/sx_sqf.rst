@@ -24,8 +24,33 @@ set when RRESP is not OKAY. The first error beat of a fetch raises
 ``tag_free`` pulses one cycle later.
 
 Slots not handed out since reset or ``clear`` come from a counter, so no
-reset sweep is needed. Returned slots go into a FIFO in flops with two pushes
-per cycle (``cpl_free``, ``drop``). ``slot_free`` counts them one cycle later.
+reset sweep is needed. Returned slots go into a FIFO with two pushes per cycle
+(``cpl_free``, ``drop``). ``slot_free`` counts them one cycle later.
+
+Free-slot FIFO
+--------------
+
+The FIFO keeps its entries in an ``sx_ram_1r1w`` of two slots per word, so
+entry ``i`` always sits in word ``i / 2``. The RAM has one write port and the
+bit mask is used to write one half at a time:
+
+- Each cycle writes the word of the oldest entry not yet written. When the
+  two pushes of a cycle fall into two words, the second waits one cycle in a
+  pending register and is written with the next cycle's pushes.
+- The head window is eight entries in flops, placed by index modulo 8 with a
+  valid bit each. A push whose index is inside the window is also written
+  there, so a slot returned one cycle can be handed out the next, as before.
+- Entries behind the window are read from the RAM oldest first, one word per
+  cycle, and registered into the window. Only entries whose RAM write has
+  completed are read, because a read of a word being written returns the old
+  data.
+
+An entry that was pushed outside the window needs at least seven pops before
+it reaches the head, at one pop per cycle at most, while its word is written,
+read and registered within about four cycles of entering the window. Beat 0
+therefore finds the head valid even when first beats of different tags arrive
+back to back. This is argued here and checked by assertion at every pop, not
+proved.
 
 Head retirement
 ---------------
@@ -57,3 +82,9 @@ Verification
 order over 16 tags, errors and slot returns, and checks every output against
 its model. A directed case holds entries 12 to 15 of a 16-entry ring while
 the wrapped fetch at index 0 completes.
+
+The RTL keeps a copy of the FIFO in index order that has no loads, so
+synthesis removes it. The assertions check at every pop that the window head
+is valid and equals the copy's head, and the slot ownership checker in
+``dv/formal`` reads the same copy. In the proof configuration (4 slots) the
+window holds the whole list, so the proof does not reach the RAM read path.

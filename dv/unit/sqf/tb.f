@@ -1,4 +1,5 @@
 rtl/sx_pkg.sv
+rtl/common/sx_ram_1r1w.sv
 rtl/common/sx_fifo.sv
 rtl/sx_sqf.sv
 dv/unit/sqf/tb_sqf.sv
