@@ -47,9 +47,27 @@ package sx_pkg;
       host_addr_bits: 52
   };
 
+  // Proof size only. The data path stays wide enough for a whole CQE per beat.
+  localparam sx_cfg_t SX_CFG_FORMAL = '{
+      axi_data_width: 128,
+      io_queues: 3,
+      slots: 4,
+      rob_reads: 4,
+      fetch_tags: 4,
+      sgl_enable: 1'b0,
+      hmb_enable: 1'b0,
+      msix_vectors: 4,
+      queue_entries: 16,
+      namespaces: 2,
+      mdts_bytes: 262144,
+      host_addr_bits: 52
+  };
+
   // The file list of each build picks its configuration. Type widths below follow it, and
   // sx_nvme checks that its CFG parameter agrees.
-`ifdef SX_BOOT
+`ifdef SX_FORMAL
+  localparam sx_cfg_t SX_CFG = SX_CFG_FORMAL;
+`elsif SX_BOOT
   localparam sx_cfg_t SX_CFG = SX_CFG_BOOT;
 `else
   localparam sx_cfg_t SX_CFG = SX_CFG_CLIENT;

@@ -1,0 +1,202 @@
+Formal proofs
+=============
+
+Two properties of the command-slot life cycle are checked with SymbiYosys at
+a small configuration: slot ownership in ``sx_sqf`` and exactly-once
+completion in ``sx_cpl``. Each checker is a module bound into its unit, so it
+sees the ports and, where an invariant needs them, the unit's own flops. The
+RTL is not changed for the proofs.
+
+The same checker files run in simulation. With ``FORMAL`` defined they use
+immediate assertions and assumptions, which ``read_slang`` accepts. Without
+it they carry the same properties as concurrent SVA, and the assumptions
+become assertions on the testbench. ``make test`` runs them through the unit
+testbenches ``dv/unit/sqf_slots`` and ``dv/unit/cpl_once``, which bind the
+checkers into the existing random testbenches of ``sx_sqf`` and ``sx_cpl`` at
+the client size.
+
+Configuration
+-------------
+
+The proofs read ``rtl/sx_pkg.sv`` with ``SX_FORMAL`` defined, which selects
+``SX_CFG_FORMAL``. The data width cannot go below 128 bits, because ``sx_cpl``
+writes a whole CQE in one beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - AXI data width
+     - 128 (4 beats per SQE)
+   * - I/O queue pairs
+     - 3 (4 CQs with the admin CQ)
+   * - command slots
+     - 4
+   * - SQE fetch tags
+     - 4
+   * - queue entries
+     - 16
+   * - MSI-X vectors
+     - 4
+
+We started at 8 slots. At that size abc pdr gave no answer on ``sx_sqf`` in
+ten minutes and the ``sx_cpl`` bounded check stalled at step 11, so the slots
+were halved.
+
+Slot ownership in sx_sqf
+------------------------
+
+The checker keeps a bitmap of handed-out slots from the ports. A slot is set
+when its first SQE beat leaves on ``sqe_o`` and cleared when it comes back on
+``cpl_free`` or ``drop``. A count of granted entries not yet bound to a slot
+is kept the same way. The assertions are:
+
+- every slot is in exactly one place: never handed out since reset, queued on
+  the free list, on its way out on ``sqe_o``, or handed out, and the free list
+  holds no slot twice (``every_slot_one_owner``);
+- a slot is never handed out while the bitmap still holds it
+  (``handed_out_once``);
+- the free-list pointers, count and reset counter stay in range
+  (``list_within_slots``);
+- the granted-entry count matches the unbound entries of the busy fetch tags
+  and never exceeds the free slots (``reserved_matches_tags``).
+
+The environment is assumed to:
+
+- grant 1 to 8 entries and never more than the slots that are neither handed
+  out nor reserved, which is what the free-slot counter in ``sx_arb`` does;
+- return only handed-out slots, with ``cpl_free`` and ``drop`` never naming
+  the same slot in one cycle;
+- send read data only for a busy fetch tag of the SQE class;
+- pulse ``ctl_i.clear`` only with no slot handed out and no entry reserved.
+
+Exactly-once completion in sx_cpl
+---------------------------------
+
+The checker records, per slot, the ``slot_info`` fields, the status and DW0
+of the append, the first transfer fault, and which slots of the same CQ were
+still pending when it was appended. It models each CQ's tail and phase from
+the CQ configuration alone. A CQE is taken from the AW and W channels and
+matched against the slot that ``slot_free_o`` names one cycle after both are
+taken. The assertions are:
+
+- a freed slot was appended and has not been freed since
+  (``free_was_appended``);
+- no slot is freed while an older slot of its CQ is pending
+  (``free_in_order``);
+- every freed slot had its CQE written, unless a drain has been seen
+  (``free_has_cqe``), and no second CQE is written before the first slot is
+  freed (``one_write_per_free``);
+- the CQE carries the slot's CID, SQID, DW0 and status, with the transfer
+  fault replacing the status as the NVMe generic codes require, and the phase
+  of the CQ model (``cqe_matches``);
+- with no drain seen, the CQE is written at the CQ base plus the modelled tail
+  times 16 (``cqe_in_place``).
+
+The environment is assumed to:
+
+- give ``slot_info`` before the append of a slot, never for a pending slot,
+  and only for an existing CQ;
+- append a slot only after its ``slot_info`` and at most once while it is
+  pending, with no two sources offering the same slot;
+- report transfer faults only between ``slot_info`` and the append;
+- configure a CQ only when no parsed or pending slot uses it, and pulse
+  ``ctl_i.clear`` only when no slot is parsed or pending;
+- return a B response only for a CQE write already taken.
+
+Two covers show that the DR-02 bypasses of ``sx_cpl_list`` are reached. An
+append to a list whose only entry is being popped is reached at step 7. A
+link read that takes the value of an append in the same cycle is not reached
+within 16 steps. We believe it cannot happen in this RTL, because the append
+writes the link of the tail, and a link read is only made for a head that is
+not the tail. That bypass is therefore not exercised by the proof and not by
+the random testbench either.
+
+Results
+-------
+
+Every run below is a task of ``make -C dv/formal``. Times are wall clock on 2
+cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - property
+     - unit
+     - engine
+     - depth
+     - result
+     - time
+   * - ``sqf_slots:prove``
+     - slot ownership
+     - ``sx_sqf``
+     - abc pdr
+     - full
+     - undecided after 300 s
+     - 301 s
+   * - ``sqf_slots:bmc``
+     - slot ownership
+     - ``sx_sqf``
+     - abc bmc3
+     - 24
+     - passed
+     - 97 s
+   * - ``sqf_slots:cover``
+     - every slot held, a reused slot handed out
+     - ``sx_sqf``
+     - smtbmc yices
+     - 24
+     - both reached (steps 7 and 6)
+     - 3 s
+   * - ``cpl_once:order``
+     - exactly once, in order per CQ
+     - ``sx_cpl``
+     - abc bmc3
+     - 16
+     - passed
+     - 19 s
+   * - ``cpl_once:cqe``
+     - CQE contents and position
+     - ``sx_cpl``
+     - abc bmc3
+     - 12
+     - passed
+     - 76 s
+   * - ``cpl_once:cover``
+     - DR-02 bypasses reached
+     - ``sx_cpl``
+     - smtbmc yices
+     - 16
+     - link forward unreached
+     - 35 s
+
+Both properties are bounded proofs only. The run ``sqf_slots:prove`` and the
+run ``cpl_once:cover`` are listed as known issues in the Makefile, so they
+are reported but do not fail the target.
+
+Left out
+--------
+
+- No unbounded proof closes. For ``sx_sqf`` the asserted invariants were
+  written to make the property inductive, but abc pdr gave no answer in 300 s
+  at 4 slots or in ten minutes at 8 slots, and smtbmc k-induction at 8 slots
+  was stopped after ten minutes at depth 4. ``sx_cpl`` has no inductive
+  invariant for its lists and RAMs.
+- The ``sx_sqf`` checker reads the free list through ``list_q``,
+  ``list_rptr_q``, ``list_wptr_q``, ``list_count_q`` and ``fresh_q``. A free
+  list kept in a RAM needs the checker to read it from there instead.
+- The depths are small against the unit latency. A slot needs about nine
+  cycles from append to free in ``sx_cpl``, so 16 steps cover one reuse of a
+  slot, and the CQE contents at 12 steps cover the first CQEs only.
+- Progress is not proved. That every appended slot leaves within a bound
+  needs fairness on AW, W and B and was not attempted.
+- The SQ head field of the CQE comes from ``sx_arb`` through a lookup and is
+  not checked.
+- The CQ position and the phase bit are not checked once a drain has been seen,
+  because a drained entry takes a CQ entry that is never written.
+- The counter bounds of ``sx_arb`` (DR-01) are not covered here.
+- A failing ``abc bmc3`` run reports the failing frame, but the trace
+  conversion of this SymbiYosys version stops with an error on these designs.
+  To get a waveform, the task is run again with ``smtbmc yices``.

@@ -1,0 +1,543 @@
+// Exactly-once completion checker for sx_cpl, bound into the unit.
+module cpl_once_check
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t CFG = SX_CFG
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input sx_ctl_t  ctl_i,
+    input sx_qcfg_t admin_cq_cfg_i,
+    input logic     cq_cfg_valid_i,
+    input sx_qcfg_t cq_cfg_i,
+
+    input logic          slot_info_valid_i,
+    input sx_slot_info_t slot_info_i,
+
+    input logic          ftl_cpl_valid_i,
+    input logic          ftl_cpl_ready_o,
+    input sx_ftl_cpl_t   ftl_cpl_i,
+    input logic          local_done_valid_i,
+    input logic          local_done_ready_o,
+    input sx_slot_done_t local_done_i,
+    input logic          adm_done_valid_i,
+    input logic          adm_done_ready_o,
+    input sx_slot_done_t adm_done_i,
+
+    input logic         slot_err_valid_i,
+    input sx_slot_err_t slot_err_i,
+
+    input logic        aw_valid_o,
+    input logic        aw_ready_i,
+    input sx_host_ax_t aw_o,
+    input logic        w_valid_o,
+    input logic        w_ready_i,
+    input sx_host_w_t  w_o,
+    input logic        b_valid_i,
+
+    input logic                 slot_free_valid_o,
+    input logic [SX_SLOT_W-1:0] slot_free_o
+);
+
+  localparam int unsigned SLOTS = CFG.slots;
+  localparam int unsigned QUEUES = CFG.io_queues + 1;
+  localparam int unsigned SLOT_W = SX_SLOT_W;
+  localparam int unsigned QID_W = SX_QID_W;
+  localparam int unsigned IDX_W = SX_QIDX_W;
+  localparam int unsigned STRB_W = SX_STRB_W;
+  localparam int unsigned B_COUNT_W = 8;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [QID_W-1:0] qid_t;
+  typedef logic [IDX_W-1:0] idx_t;
+
+  // Status after a sticky transfer fault, taken from the NVMe generic codes
+  function automatic sx_status_t fault_status(sx_slot_err_e kind, logic [7:0] sc,
+                                              sx_status_t given);
+    sx_status_t status;
+    status = given;
+    if (kind == SX_SERR_DATA) begin
+      status = '0;
+      status.sc = SX_SC_DATA_XFER_ERROR;
+    end else if (kind == SX_SERR_PRP_OFFSET) begin
+      status = '0;
+      status.sc = SX_SC_PRP_OFFSET_INVALID;
+      status.dnr = 1'b1;
+    end else if (kind == SX_SERR_SGL) begin
+      status = '0;
+      status.sc = sc;
+      status.dnr = 1'b1;
+    end
+    return status;
+  endfunction
+
+  // APPEND SEEN AT THE PORTS
+  logic ftl_take;
+  logic local_take;
+  logic adm_take;
+  logic append_now;
+  slot_t append_slot;
+  sx_status_t append_status;
+  logic [31:0] append_dw0;
+
+  assign ftl_take   = ftl_cpl_valid_i && ftl_cpl_ready_o && ftl_cpl_i.kind == SX_CPL_SLOT;
+  assign local_take = local_done_valid_i && local_done_ready_o;
+  assign adm_take   = adm_done_valid_i && adm_done_ready_o;
+  assign append_now = ftl_take || local_take || adm_take;
+
+  always_comb begin
+    append_slot = slot_t'(ftl_cpl_i.slot);
+    append_status = ftl_cpl_i.status;
+    append_dw0 = '0;
+    if (local_take) begin
+      append_slot = slot_t'(local_done_i.slot);
+      append_status = local_done_i.status;
+      append_dw0 = local_done_i.dw0;
+    end else if (adm_take) begin
+      append_slot = slot_t'(adm_done_i.slot);
+      append_status = adm_done_i.status;
+      append_dw0 = adm_done_i.dw0;
+    end
+  end
+
+  // SHADOW PER SLOT
+  // A slot is parsed once slot_info names it, pending from its append until
+  // it leaves on slot_free_o. Older holds the slots pending on the same CQ
+  // when it was appended.
+  logic         [SLOTS-1:0] parsed_q;
+  logic         [SLOTS-1:0] pending_q;
+  logic         [SLOTS-1:0] older_q         [SLOTS];
+  logic         [     15:0] cid_q           [SLOTS];
+  qid_t                     sqid_q          [SLOTS];
+  qid_t                     cq_q            [SLOTS];
+  sx_status_t               status_q        [SLOTS];
+  logic         [     31:0] dw0_q           [SLOTS];
+  sx_slot_err_e             err_kind_q      [SLOTS];
+  logic         [      7:0] err_sc_q        [SLOTS];
+  slot_t                    free_slot;
+  logic         [SLOTS-1:0] same_cq_pending;
+
+  assign free_slot = slot_t'(slot_free_o);
+
+  always_comb begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      same_cq_pending[s] = pending_q[s] && cq_q[s] == cq_q[append_slot] &&
+          !(slot_free_valid_o && free_slot == slot_t'(s));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parsed_q  <= '0;
+      pending_q <= '0;
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        older_q[s]    <= '0;
+        cid_q[s]      <= '0;
+        sqid_q[s]     <= '0;
+        cq_q[s]       <= '0;
+        status_q[s]   <= '0;
+        dw0_q[s]      <= '0;
+        err_kind_q[s] <= SX_SERR_NONE;
+        err_sc_q[s]   <= '0;
+      end
+    end else begin
+      // A freed slot is no longer older than anything, even once reused
+      if (slot_free_valid_o) begin
+        pending_q[free_slot] <= 1'b0;
+        for (int s = 0; s < int'(SLOTS); s++) begin
+          older_q[s][free_slot] <= 1'b0;
+        end
+      end
+
+      // The first fault after slot_info is kept
+      if (slot_err_valid_i && err_kind_q[slot_t'(slot_err_i.slot)] == SX_SERR_NONE) begin
+        err_kind_q[slot_t'(slot_err_i.slot)] <= slot_err_i.kind;
+        err_sc_q[slot_t'(slot_err_i.slot)]   <= slot_err_i.sc;
+      end
+
+      if (slot_info_valid_i) begin
+        parsed_q[slot_t'(slot_info_i.slot)]   <= 1'b1;
+        cid_q[slot_t'(slot_info_i.slot)]      <= slot_info_i.cid;
+        sqid_q[slot_t'(slot_info_i.slot)]     <= qid_t'(slot_info_i.sqid);
+        cq_q[slot_t'(slot_info_i.slot)]       <= qid_t'(slot_info_i.cqid);
+        err_kind_q[slot_t'(slot_info_i.slot)] <= SX_SERR_NONE;
+      end
+
+      if (append_now && !ctl_i.clear) begin
+        parsed_q[append_slot]  <= 1'b0;
+        pending_q[append_slot] <= 1'b1;
+        older_q[append_slot]   <= same_cq_pending;
+        status_q[append_slot]  <= append_status;
+        dw0_q[append_slot]     <= append_dw0;
+      end
+    end
+  end
+
+  // CQ MODEL
+  // Tail and phase advance once per CQE written, from the queue's own
+  // configuration.
+  logic [QUEUES-1:0] cq_exists_q;
+  logic [SX_HADDR_W-1:12] cq_base_q[QUEUES];
+  idx_t cq_size_q[QUEUES];
+  idx_t cq_tail_q[QUEUES];
+  logic [QUEUES-1:0] cq_phase_q;
+  logic cfg_hit;
+  qid_t cfg_qid;
+  sx_qcfg_t cfg_new;
+
+  always_comb begin
+    cfg_hit = 1'b0;
+    cfg_new = cq_cfg_i;
+    if (ctl_i.start) begin
+      cfg_hit = 1'b1;
+      cfg_new = admin_cq_cfg_i;
+      cfg_new.qid = '0;
+      cfg_new.create = 1'b1;
+    end else if (cq_cfg_valid_i && 32'(cq_cfg_i.qid) < QUEUES) begin
+      cfg_hit = 1'b1;
+    end
+    cfg_qid = qid_t'(cfg_new.qid);
+  end
+
+  // CQE WRITES
+  // AW and W of one CQE may be taken in different cycles. The written CQE is
+  // held until its slot is freed, one cycle after both are taken.
+  logic aw_take;
+  logic w_take;
+  logic aw_seen_q;
+  logic w_seen_q;
+  logic [SX_HOST_ADDR_W-1:0] aw_addr_q;
+  logic [127:0] cqe_now;
+  logic [127:0] cqe_q;
+  logic [SX_HOST_ADDR_W-1:0] lane_offset;
+  logic write_done;
+  logic written_q;
+  logic [127:0] written_cqe_q;
+  logic [SX_HOST_ADDR_W-1:0] written_addr_q;
+  logic [B_COUNT_W-1:0] b_owed_q;
+  logic drain_seen_q;
+
+  assign aw_take = aw_valid_o && aw_ready_i;
+  assign w_take = w_valid_o && w_ready_i;
+  assign write_done = (aw_take || w_take) && (aw_seen_q || aw_take) && (w_seen_q || w_take);
+
+  always_comb begin
+    lane_offset = '0;
+    for (int lane = STRB_W - 16; lane >= 0; lane -= 16) begin
+      if (w_o.strb[lane]) begin
+        lane_offset = SX_HOST_ADDR_W'(lane);
+      end
+    end
+    cqe_now = w_o.data[lane_offset[$clog2(STRB_W)-1:0]*8+:128];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_seen_q <= 1'b0;
+      w_seen_q <= 1'b0;
+      aw_addr_q <= '0;
+      cqe_q <= '0;
+      written_q <= 1'b0;
+      written_cqe_q <= '0;
+      written_addr_q <= '0;
+      b_owed_q <= '0;
+      drain_seen_q <= 1'b0;
+      cq_exists_q <= '0;
+      cq_phase_q <= '0;
+      for (int q = 0; q < int'(QUEUES); q++) begin
+        cq_base_q[q] <= '0;
+        cq_size_q[q] <= '0;
+        cq_tail_q[q] <= '0;
+      end
+    end else begin
+      drain_seen_q <= drain_seen_q || ctl_i.drain;
+      b_owed_q <= b_owed_q + B_COUNT_W'(write_done) - B_COUNT_W'(b_valid_i);
+
+      if (aw_take) begin
+        aw_addr_q <= aw_o.addr + lane_offset;
+      end
+      if (w_take) begin
+        cqe_q <= cqe_now;
+      end
+      if (write_done) begin
+        aw_seen_q <= 1'b0;
+        w_seen_q <= 1'b0;
+        written_q <= 1'b1;
+        written_cqe_q <= w_take ? cqe_now : cqe_q;
+        written_addr_q <= aw_take ? aw_o.addr + lane_offset : aw_addr_q;
+      end else begin
+        aw_seen_q <= aw_seen_q || aw_take;
+        w_seen_q  <= w_seen_q || w_take;
+        if (slot_free_valid_o) begin
+          written_q <= 1'b0;
+        end
+      end
+
+      for (int q = 0; q < int'(QUEUES); q++) begin
+        if (ctl_i.clear) begin
+          cq_exists_q[q] <= 1'b0;
+        end else if (cfg_hit && cfg_qid == qid_t'(q)) begin
+          cq_exists_q[q] <= cfg_new.create;
+          if (cfg_new.create) begin
+            cq_base_q[q]  <= cfg_new.base;
+            cq_size_q[q]  <= cfg_new.size;
+            cq_tail_q[q]  <= '0;
+            cq_phase_q[q] <= 1'b1;
+          end
+        end else if (slot_free_valid_o && written_q && cq_q[free_slot] == qid_t'(q)) begin
+          cq_tail_q[q] <= (cq_tail_q[q] == cq_size_q[q]) ? '0 : cq_tail_q[q] + 1'b1;
+          if (cq_tail_q[q] == cq_size_q[q]) begin
+            cq_phase_q[q] <= !cq_phase_q[q];
+          end
+        end
+      end
+    end
+  end
+
+  // EXPECTED CQE
+  qid_t free_cq;
+  sx_status_t expected_status;
+  logic [127:0] expected_cqe;
+  logic [127:0] cqe_mask;
+  logic [SX_HOST_ADDR_W-1:0] expected_addr;
+
+  assign free_cq = cq_q[free_slot];
+  assign expected_status = fault_status(
+      err_kind_q[free_slot], err_sc_q[free_slot], status_q[free_slot]
+  );
+
+  // The SQ head field comes from sx_arb through a lookup and is not modelled.
+  always_comb begin
+    expected_cqe = '0;
+    expected_cqe[31:0] = dw0_q[free_slot];
+    expected_cqe[95:80] = 16'(sqid_q[free_slot]);
+    expected_cqe[111:96] = cid_q[free_slot];
+    expected_cqe[112] = cq_phase_q[free_cq];
+    expected_cqe[127:113] = expected_status;
+    cqe_mask = '1;
+    cqe_mask[79:64] = '0;
+    cqe_mask[112] = !drain_seen_q;
+    expected_addr = {12'h000, cq_base_q[free_cq], 12'h000} + (SX_HOST_ADDR_W'(cq_tail_q[free_cq]) << 4);
+  end
+
+  // ENVIRONMENT
+  logic [QUEUES-1:0] cq_in_use;
+  logic cfg_safe;
+  logic info_ok;
+  logic sources_ok;
+  logic err_ok;
+  logic b_ok;
+  logic clear_ok;
+
+  always_comb begin
+    cq_in_use = '0;
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      if (parsed_q[s] || pending_q[s]) begin
+        cq_in_use[cq_q[s]] = 1'b1;
+      end
+    end
+  end
+
+  function automatic logic source_slot_ok(logic valid, slot_t slot);
+    return !valid || (parsed_q[slot] && !pending_q[slot]);
+  endfunction
+
+  assign cfg_safe = !cfg_hit || !cq_in_use[cfg_qid];
+  assign info_ok = !slot_info_valid_i || (!pending_q[slot_t'(slot_info_i.slot)] &&
+      32'(slot_info_i.cqid) < QUEUES && cq_exists_q[qid_t'(slot_info_i.cqid)] &&
+      !(cfg_hit && cfg_qid == qid_t'(slot_info_i.cqid)) &&
+      !(append_now && append_slot == slot_t'(slot_info_i.slot)) &&
+      !(slot_err_valid_i && slot_err_i.slot == slot_info_i.slot));
+  assign sources_ok = source_slot_ok(
+      ftl_cpl_valid_i && ftl_cpl_i.kind == SX_CPL_SLOT, slot_t'(ftl_cpl_i.slot)
+  ) && source_slot_ok(
+      local_done_valid_i, slot_t'(local_done_i.slot)
+  ) && source_slot_ok(
+      adm_done_valid_i, slot_t'(adm_done_i.slot)
+  ) && !(ftl_cpl_valid_i && ftl_cpl_i.kind == SX_CPL_SLOT && local_done_valid_i && ftl_cpl_i.slot ==
+         local_done_i.slot) && !(ftl_cpl_valid_i && ftl_cpl_i.kind == SX_CPL_SLOT &&
+                                 adm_done_valid_i && ftl_cpl_i.slot == adm_done_i.slot) &&
+      !(local_done_valid_i && adm_done_valid_i && local_done_i.slot == adm_done_i.slot);
+  assign err_ok = !slot_err_valid_i ||
+      (parsed_q[slot_t'(slot_err_i.slot)] && !pending_q[slot_t'(slot_err_i.slot)]);
+  assign b_ok = !b_valid_i || b_owed_q != '0;
+  assign clear_ok = !ctl_i.clear || (pending_q == '0 && parsed_q == '0);
+
+  // PROPERTIES
+  logic free_was_appended;
+  logic free_in_order;
+  logic free_has_cqe;
+  logic cqe_matches;
+  logic cqe_in_place;
+  logic one_write_per_free;
+
+  assign free_was_appended = !slot_free_valid_o || pending_q[free_slot];
+  assign free_in_order = !slot_free_valid_o || (older_q[free_slot] & pending_q) == '0;
+  assign free_has_cqe = !slot_free_valid_o || drain_seen_q || written_q;
+  assign cqe_matches = !(slot_free_valid_o && written_q) ||
+      (written_cqe_q & cqe_mask) == (expected_cqe & cqe_mask);
+  assign cqe_in_place = !(slot_free_valid_o && written_q) || drain_seen_q ||
+      written_addr_q == expected_addr;
+  assign one_write_per_free = !written_q || slot_free_valid_o || !write_done;
+
+`ifdef FORMAL
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_n);
+    end
+    assume (cfg_safe);
+    assume (info_ok);
+    assume (sources_ok);
+    assume (err_ok);
+    assume (b_ok);
+    assume (clear_ok);
+    // The CQE contents take most of the solver time, so they are proved in a
+    // run of their own.
+    if (rst_n) begin
+`ifdef CPL_CQE
+      assert (cqe_matches);
+      assert (cqe_in_place);
+`else
+      assert (free_was_appended);
+      assert (free_in_order);
+      assert (free_has_cqe);
+      assert (one_write_per_free);
+`endif
+    end
+  end
+`else
+  // Simulation runs the environment rules as checks on the testbench.
+  e_cfg_safe :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_hit |-> !cq_in_use[cfg_qid]);
+
+  e_info_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_info_valid_i |-> info_ok);
+
+  e_sources_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftl_cpl_valid_i || local_done_valid_i || adm_done_valid_i |-> sources_ok);
+
+  e_err_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_err_valid_i |-> err_ok);
+
+  e_b_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid_i |-> b_owed_q != '0);
+
+  e_clear_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_i.clear |-> pending_q == '0 && parsed_q == '0);
+
+  a_free_was_appended :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid_o |-> pending_q[free_slot]);
+
+  a_free_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_free_valid_o |-> (older_q[free_slot] & pending_q) == '0);
+
+  a_free_has_cqe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_free_valid_o && !drain_seen_q |-> written_q);
+
+  a_cqe_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_free_valid_o && written_q |-> (written_cqe_q & cqe_mask) == (expected_cqe & cqe_mask));
+
+  a_cqe_in_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_free_valid_o && written_q && !drain_seen_q |-> written_addr_q == expected_addr);
+
+  a_one_write_per_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_done && written_q |-> slot_free_valid_o);
+
+  a_not_pending_after_free :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid_o |=> !pending_q[$past(
+      free_slot
+  )]);
+`endif
+
+endmodule
+
+bind sx_cpl cpl_once_check #(
+    .CFG(CFG)
+) u_once_check (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctl_i             (ctl_i),
+    .admin_cq_cfg_i    (admin_cq_cfg_i),
+    .cq_cfg_valid_i    (cq_cfg_valid_i),
+    .cq_cfg_i          (cq_cfg_i),
+    .slot_info_valid_i (slot_info_valid_i),
+    .slot_info_i       (slot_info_i),
+    .ftl_cpl_valid_i   (ftl_cpl_valid_i),
+    .ftl_cpl_ready_o   (ftl_cpl_ready_o),
+    .ftl_cpl_i         (ftl_cpl_i),
+    .local_done_valid_i(local_done_valid_i),
+    .local_done_ready_o(local_done_ready_o),
+    .local_done_i      (local_done_i),
+    .adm_done_valid_i  (adm_done_valid_i),
+    .adm_done_ready_o  (adm_done_ready_o),
+    .adm_done_i        (adm_done_i),
+    .slot_err_valid_i  (slot_err_valid_i),
+    .slot_err_i        (slot_err_i),
+    .aw_valid_o        (aw_valid_o),
+    .aw_ready_i        (aw_ready_i),
+    .aw_o              (aw_o),
+    .w_valid_o         (w_valid_o),
+    .w_ready_i         (w_ready_i),
+    .w_o               (w_o),
+    .b_valid_i         (b_valid_i),
+    .slot_free_valid_o (slot_free_valid_o),
+    .slot_free_o       (slot_free_o)
+);
+
+// Bypass cases of the pending lists that the proofs must reach.
+module cpl_list_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic pop_empties,
+    input logic append_valid_i,
+    input logic append_same_cq,
+    input logic next_valid_q,
+    input logic next_forward_q
+);
+
+  logic append_to_emptying;
+  logic link_forwarded;
+
+  assign append_to_emptying = pop_empties && append_valid_i && append_same_cq;
+  assign link_forwarded = next_valid_q && next_forward_q;
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      cover (append_to_emptying);
+      cover (link_forwarded);
+    end
+  end
+`else
+  c_append_to_emptying :
+  cover property (@(posedge clk) disable iff (!rst_n) append_to_emptying);
+
+  c_link_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n) link_forwarded);
+`endif
+
+endmodule
+
+bind sx_cpl_list cpl_list_cover u_list_cover (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pop_empties   (pop_empties),
+    .append_valid_i(append_valid_i),
+    .append_same_cq(append_cq_i == pop_cq_q),
+    .next_valid_q  (next_valid_q),
+    .next_forward_q(next_forward_q)
+);

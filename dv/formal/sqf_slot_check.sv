@@ -1,0 +1,264 @@
+// Slot ownership checker for sx_sqf, bound into the unit.
+module sqf_slot_check
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t CFG = SX_CFG
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input sx_ctl_t                      ctl_i,
+    input logic                         accept,
+    input sx_grant_t                    grant_i,
+    input logic                         r_valid_i,
+    input sx_host_r_t                   r_i,
+    input logic                         sqe_valid_o,
+    input sx_sqe_beat_t                 sqe_o,
+    input logic                         cpl_free_valid_i,
+    input logic         [SX_SLOT_W-1:0] cpl_free_i,
+    input logic                         drop_valid_i,
+    input logic         [SX_SLOT_W-1:0] drop_i,
+
+    input logic [        CFG.fetch_tags-1:0] tag_busy_q,
+    input logic [$clog2(8*SX_SQE_BEATS)-1:0] tag_beat_q  [CFG.fetch_tags],
+    input logic [$clog2(8*SX_SQE_BEATS)-1:0] tag_last_q  [CFG.fetch_tags],
+    input logic [               SX_SLOT_W:0] fresh_q,
+    input logic [             SX_SLOT_W-1:0] list_q      [     CFG.slots],
+    input logic [             SX_SLOT_W-1:0] list_rptr_q,
+    input logic [             SX_SLOT_W-1:0] list_wptr_q,
+    input logic [               SX_SLOT_W:0] list_count_q
+);
+
+  localparam int unsigned SLOTS = CFG.slots;
+  localparam int unsigned SLOT_W = SX_SLOT_W;
+  localparam int unsigned COUNT_W = SLOT_W + 5;  // holds slots plus one grant
+  localparam int unsigned TAGS = CFG.fetch_tags;
+  localparam int unsigned BEATS = SX_SQE_BEATS;
+  localparam int unsigned BEAT_W = SX_SQE_BEAT_W;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  // SHADOW OF HANDED-OUT SLOTS
+  // A slot counts as handed out from its first entry beat on sqe_o until it
+  // comes back on cpl_free or drop. Reserved entries are granted but not yet
+  // bound to a slot.
+  logic [SLOTS-1:0] held_q;
+  logic [COUNT_W-1:0] reserved_q;
+  logic hand_out;
+  logic [COUNT_W-1:0] held_count;
+  logic [SLOTS-1:0] held_next;
+
+  assign hand_out = sqe_valid_o && sqe_o.beat == '0;
+
+  always_comb begin
+    held_count = '0;
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      held_count = held_count + COUNT_W'(held_q[s]);
+    end
+  end
+
+  always_comb begin
+    held_next = held_q;
+    if (cpl_free_valid_i) begin
+      held_next[cpl_free_i] = 1'b0;
+    end
+    if (drop_valid_i) begin
+      held_next[drop_i] = 1'b0;
+    end
+    if (hand_out) begin
+      held_next[sqe_o.slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      reserved_q <= '0;
+    end else if (ctl_i.clear) begin
+      held_q <= '0;
+      reserved_q <= '0;
+    end else begin
+      held_q <= held_next;
+      reserved_q <= reserved_q + (accept ? COUNT_W'(grant_i.count) : '0) - COUNT_W'(hand_out);
+    end
+  end
+
+  // OWNERS PER SLOT
+  // Every slot must have exactly one place: not yet handed out since reset,
+  // queued on the free list, on its way out on sqe_o, or handed out. The
+  // free list must also hold no slot twice.
+  logic [SLOTS-1:0] in_list;
+  logic [SLOTS-1:0] owner_ok;
+  logic list_distinct;
+  logic [3:0] places;
+
+  always_comb begin
+    in_list = '0;
+    list_distinct = 1'b1;
+    for (int i = 0; i < int'(SLOTS); i++) begin
+      if ((SLOT_W + 1)'(i) < list_count_q) begin
+        in_list[list_q[list_rptr_q+slot_t'(i)]] = 1'b1;
+        for (int j = i + 1; j < int'(SLOTS); j++) begin
+          if ((SLOT_W + 1)'(j) < list_count_q &&
+              list_q[list_rptr_q+slot_t'(i)] == list_q[list_rptr_q+slot_t'(j)]) begin
+            list_distinct = 1'b0;
+          end
+        end
+      end
+    end
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      places = {
+        (SLOT_W + 1)'(s) >= fresh_q, in_list[s], held_q[s], hand_out && sqe_o.slot == slot_t'(s)
+      };
+      owner_ok[s] = places != 4'b0000 && (places & (places - 4'b0001)) == 4'b0000;
+    end
+  end
+
+  // ENTRIES STILL TO BIND
+  // Entries of busy tags whose first beat has not arrived, plus the one on
+  // its way out on sqe_o, must match the grants counted at the ports. This
+  // and the tag bounds below are what the induction step needs.
+  logic [COUNT_W-1:0] unbound;
+  logic [TAGS-1:0] tag_ok;
+
+  always_comb begin
+    unbound = COUNT_W'(hand_out);
+    for (int t = 0; t < int'(TAGS); t++) begin
+      tag_ok[t] = !tag_busy_q[t] || (tag_beat_q[t] <= tag_last_q[t] &&
+          tag_last_q[t][BEAT_W-1:0] == '1);
+      if (tag_busy_q[t]) begin
+        unbound = unbound + COUNT_W'(tag_last_q[t] >> BEAT_W) + 1'b1 -
+            COUNT_W'((tag_beat_q[t] + (BEATS - 1)) >> BEAT_W);
+      end
+    end
+  end
+
+  // ENVIRONMENT
+  logic grant_in_budget;
+  logic returns_held;
+  logic clear_at_rest;
+  logic beat_for_busy_tag;
+
+  assign grant_in_budget = !accept || (grant_i.count >= 4'd1 && grant_i.count <= 4'd8 &&
+      reserved_q + held_count + COUNT_W'(grant_i.count) <= COUNT_W'(SLOTS));
+  assign returns_held = (!cpl_free_valid_i || held_q[cpl_free_i]) &&
+      (!drop_valid_i || held_q[drop_i]) &&
+      !(cpl_free_valid_i && drop_valid_i && cpl_free_i == drop_i);
+  assign clear_at_rest = !ctl_i.clear || (held_q == '0 && reserved_q == '0);
+  assign beat_for_busy_tag = !r_valid_i ||
+      (r_i.id >= SX_ID_SQE && 32'(r_i.id - SX_ID_SQE) < CFG.fetch_tags &&
+      tag_busy_q[SX_TAG_W'(r_i.id - SX_ID_SQE)]);
+
+  // PROPERTIES
+  logic every_slot_one_owner;
+  logic handed_out_once;
+  logic list_within_slots;
+
+  assign every_slot_one_owner = (owner_ok == '1) && list_distinct;
+  assign handed_out_once = !hand_out || !held_q[sqe_o.slot];
+  assign list_within_slots = fresh_q <= (SLOT_W + 1)'(SLOTS) &&
+      list_count_q <= (SLOT_W + 1)'(SLOTS) &&
+      list_wptr_q == list_rptr_q + slot_t'(list_count_q);
+
+  logic reserved_matches_tags;
+
+  assign reserved_matches_tags = tag_ok == '1 && reserved_q == unbound &&
+      reserved_q + held_count <= COUNT_W'(SLOTS);
+
+`ifdef FORMAL
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_n);
+    end
+    assume (grant_in_budget);
+    assume (returns_held);
+    assume (clear_at_rest);
+    assume (beat_for_busy_tag);
+    if (rst_n) begin
+      assert (every_slot_one_owner);
+      assert (handed_out_once);
+      assert (list_within_slots);
+      assert (reserved_matches_tags);
+      cover (held_count == COUNT_W'(SLOTS));
+      cover (hand_out && fresh_q == (SLOT_W + 1)'(SLOTS));
+    end
+  end
+`else
+  // Simulation runs the environment rules as checks on the testbench.
+  e_grant_in_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> grant_i.count >= 4'd1 && grant_i.count <= 4'd8 &&
+      reserved_q + held_count + COUNT_W'(grant_i.count) <= COUNT_W'(SLOTS));
+
+  e_cpl_free_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_free_valid_i |-> held_q[cpl_free_i]);
+
+  e_drop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid_i |-> held_q[drop_i]);
+
+  e_returns_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_free_valid_i && drop_valid_i |-> cpl_free_i != drop_i);
+
+  e_clear_at_rest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_i.clear |-> held_q == '0 && reserved_q == '0);
+
+  e_beat_for_busy_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> beat_for_busy_tag);
+
+  a_every_slot_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) every_slot_one_owner);
+
+  a_handed_out_once :
+  assert property (@(posedge clk) disable iff (!rst_n) hand_out |-> !held_q[sqe_o.slot]);
+
+  a_held_after_hand_out :
+  assert property (@(posedge clk) disable iff (!rst_n) hand_out |=> held_q[$past(sqe_o.slot)]);
+
+  a_list_within_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) list_within_slots);
+
+  c_all_slots_held :
+  cover property (@(posedge clk) disable iff (!rst_n) held_count == COUNT_W'(SLOTS));
+
+  c_reused_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) hand_out && fresh_q == (SLOT_W + 1)'(SLOTS));
+
+  a_reserved_matches_tags :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_matches_tags);
+`endif
+
+endmodule
+
+bind sx_sqf sqf_slot_check #(
+    .CFG(CFG)
+) u_slot_check (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ctl_i           (ctl_i),
+    .accept          (accept),
+    .grant_i         (grant_i),
+    .r_valid_i       (r_valid_i),
+    .r_i             (r_i),
+    .sqe_valid_o     (sqe_valid_o),
+    .sqe_o           (sqe_o),
+    .cpl_free_valid_i(cpl_free_valid_i),
+    .cpl_free_i      (cpl_free_i),
+    .drop_valid_i    (drop_valid_i),
+    .drop_i          (drop_i),
+    .tag_busy_q      (tag_busy_q),
+    .tag_beat_q      (tag_beat_q),
+    .tag_last_q      (tag_last_q),
+    .fresh_q         (fresh_q),
+    .list_q          (list_q),
+    .list_rptr_q     (list_rptr_q),
+    .list_wptr_q     (list_wptr_q),
+    .list_count_q    (list_count_q)
+);

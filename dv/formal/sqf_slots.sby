@@ -1,0 +1,28 @@
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 24
+cover: mode cover
+cover: depth 24
+timeout 300
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -DFORMAL -DSX_FORMAL sx_pkg.sv sx_ram_1r1w.sv sx_fifo.sv sx_sqf.sv sqf_slot_check.sv --top sx_sqf
+prep -top sx_sqf
+
+[files]
+../../rtl/sx_pkg.sv
+../../rtl/common/sx_ram_1r1w.sv
+../../rtl/common/sx_fifo.sv
+../../rtl/sx_sqf.sv
+sqf_slot_check.sv
