@@ -17,7 +17,7 @@ ELAB_SCRIPT = read_verilog -lib syn/macros_bb.v; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
   check -assert
 
-.PHONY: all lint test elab synth pnr model clean check-flow
+.PHONY: all lint test elab synth pnr model formal clean check-flow
 
 all: lint test elab
 
@@ -54,9 +54,12 @@ synth: check-flow
 pnr: check-flow
 	$(ORFS) route
 
-# FORMAL MODELS
+# FORMAL MODELS AND PROOFS
 model:
 	$(MAKE) -C dv/model
+
+formal:
+	$(MAKE) -C dv/formal
 
 clean:
 	rm -rf build
