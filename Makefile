@@ -17,7 +17,7 @@ ELAB_SCRIPT = read_verilog -lib syn/macros_bb.v; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
   check -assert
 
-.PHONY: all lint test elab synth pnr model formal clean check-flow
+.PHONY: all lint test elab synth pnr model formal mutants clean check-flow
 
 all: lint test elab
 
@@ -60,6 +60,10 @@ model:
 
 formal:
 	$(MAKE) -C dv/formal
+
+# MUTANTS
+mutants:
+	scripts/mutants.py run --top
 
 clean:
 	rm -rf build

@@ -82,6 +82,7 @@ module tb_prp;
   longint unsigned prp1[SLOTS];
   longint unsigned prp2[SLOTS];
   int unsigned nlist[SLOTS];
+  bit list_unaligned[SLOTS];  // PRP2 list pointer not qword aligned
   longint unsigned region_page[SLOTS][$];  // address of slot 0 of each list region
   int unsigned region_first[SLOTS][$];  // list entry held in the region's first slot
   int unsigned list_pages[SLOTS][$];
@@ -111,6 +112,7 @@ module tb_prp;
   int unsigned n_edge_prp1;
   int unsigned n_err[5];  // range, PRP offset, address high, poisoned, SGL
   int unsigned n_list_cmds;
+  int unsigned n_unaligned_list;
 
   function automatic longint unsigned rand64(longint unsigned lo, longint unsigned hi);
     longint unsigned span;
@@ -248,6 +250,7 @@ module tb_prp;
     npages = (cmd_len[s] == 0) ? 1 : int'((longint'(o1) + cmd_len[s] + PAGE - 1) / PAGE);
     nlist[s] = (npages > 2) ? npages - 1 : 0;
     fault_cmd = ($urandom_range(0, 99) < 15);
+    list_unaligned[s] = 1'b0;
 
     if (npages <= 2) begin
       prp2[s] = data_page();
@@ -266,6 +269,10 @@ module tb_prp;
       end
       lo = 4096 - 8 * cap0;
       prp2[s] = page | longint'(lo);
+      if (fault_cmd && $urandom_range(0, 3) == 0) begin
+        list_unaligned[s] = 1'b1;
+        prp2[s] = prp2[s] | 64'h4;
+      end
       region_page[s].push_back(page);
       region_first[s].push_back(0);
       chained = (nlist[s] > cap0);
@@ -436,6 +443,9 @@ module tb_prp;
       end else if (nlist[s] == 0) begin
         base = prp2[s];
         if (prp2[s][11:0] != 0) fault = FAULT_OFFSET;
+      end else if (list_unaligned[s]) begin
+        fault = FAULT_OFFSET;
+        n_unaligned_list++;
       end else begin
         addr = entry_addr(s, index - 1, region);
         for (int unsigned r = 1; r <= region; r++) begin
@@ -732,10 +742,12 @@ module tb_prp;
              n_partial_reads, n_edge_prp1);
     $display("error answers: range %0d, PRP offset %0d, address high %0d, poisoned %0d, SGL %0d",
              n_err[0], n_err[1], n_err[2], n_err[3], n_err[4]);
+    $display("unaligned list pointers: %0d", n_unaligned_list);
 
     // Each corner must have been reached, or the run proves nothing about it
     if (n_chain_requests == 0 || n_partial_reads == 0 || n_edge_prp1 == 0 || n_err[1] == 0 ||
-        n_err[2] == 0 || n_err[3] == 0 || n_err[4] == 0 || n_err[0] == 0) begin
+        n_err[2] == 0 || n_err[3] == 0 || n_err[4] == 0 || n_err[0] == 0 ||
+        n_unaligned_list == 0) begin
       $error("a required case was not reached");
       errors++;
     end

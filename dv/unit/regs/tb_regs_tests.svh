@@ -524,6 +524,63 @@ task automatic test_firmware_registers();
   if (enable_acks != 0) fail("enable acknowledge without an FW_CTRL write");
 endtask
 
+// Each AR is offered as soon as the one before it is taken, and R is held off at
+// first, so an address arrives while the previous read still waits for its data.
+task automatic test_firmware_read_queue();
+  logic [15:0] keys[$];
+  logic [15:0] addrs[$];
+  logic [31:0] expected[$];
+  logic [31:0] data;
+  int issued;
+  int returned;
+  int hold;
+
+  foreach (m_fw[key]) keys.push_back(16'(key));
+  foreach (keys[i]) begin
+    data = $urandom;
+    fw_wr(keys[i], data, 4'hF);
+    m_fw_write(keys[i], data, 4'hF);
+  end
+
+  for (int round = 0; round < 50; round++) begin
+    addrs.delete();
+    expected.delete();
+    for (int i = 0; i < 4; i++) begin
+      addrs.push_back(keys[$urandom_range(keys.size()-1)]);
+      expected.push_back(m_fw_read(addrs[i]));
+    end
+    issued = 0;
+    returned = 0;
+    hold = $urandom_range(1, 6);
+    @(negedge clk);
+    fw_req.ar_valid = 1'b1;
+    fw_req.ar_addr  = addrs[0];
+    fw_req.r_ready  = 1'b0;
+    while (returned < 4) begin
+      @(posedge clk);
+      if (fw_req.r_ready && fw_rsp.r_valid) begin
+        if (fw_rsp.r_data !== expected[returned])
+          fail($sformatf(
+               "queued firmware read %0d of %h: %h expected %h",
+               returned,
+               addrs[returned],
+               fw_rsp.r_data,
+               expected[returned]
+               ));
+        returned++;
+      end
+      if (fw_req.ar_valid && fw_rsp.ar_ready) issued++;
+      @(negedge clk);
+      fw_req.ar_valid = (issued < 4);
+      if (issued < 4) fw_req.ar_addr = addrs[issued];
+      if (hold > 0) hold--;
+      fw_req.r_ready = (hold == 0) && ($urandom_range(0, 2) != 0);
+    end
+    fw_req.ar_valid = 1'b0;
+    fw_req.r_ready  = 1'b0;
+  end
+endtask
+
 task automatic check_irq(input string what);
   logic [31:0] status;
   repeat (3) @(posedge clk);
@@ -824,6 +881,7 @@ initial begin
   test_msix_function_mask();
   test_msix_random(3000);
   test_firmware_registers();
+  test_firmware_read_queue();
   test_firmware_status();
   test_mailbox();
   test_mailbox_park();
