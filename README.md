@@ -95,8 +95,8 @@ XFAIL. Everything else in `make test` passes.
   moved into RAMs) took the client build down from 458,690 cells and the
   boot build from 185,475. The largest remaining blocks are the per-SQ read
   ports and credit-flag lanes in `sx_arb` and the per-CQ list heads and tails
-  in `sx_cpl`. The wide per-queue and per-slot stages do not shrink with the
-  boot build's smaller configuration as far as its limit needs.
+  in `sx_cpl` (client, from a per-module Yosys count). The boot build has not
+  been broken down by module.
 - Timing at 360 MHz is not measured: `make synth` stops before static timing,
   and `make pnr` has not been run. No gate-level simulation has been run.
 - `msix_merge` (client and boot) fails. Fires that reach a vector while its
