@@ -1,7 +1,10 @@
-// One sx_fifo of a given depth against a queue scoreboard.
+// One sx_fifo or sx_fifo_ram of a given depth against a queue scoreboard.
 module tb_fifo_lane #(
-    parameter int unsigned DEPTH  = 4,
-    parameter int unsigned CYCLES = 20000
+    parameter bit          USE_RAM     = 1'b0,
+    parameter int unsigned DEPTH       = 4,
+    parameter int unsigned CYCLES      = 20000,
+    parameter int unsigned RATE_PERIOD = 500,    // cycles between rate changes
+    parameter int unsigned EVENT_ODDS  = 1000    // one flush in this many cycles
 ) (
     input  logic clk,
     output logic done_o,
@@ -25,21 +28,39 @@ module tb_fifo_lane #(
   item_t out_data;
   logic [COUNT_W-1:0] count;
 
-  sx_fifo #(
-      .T    (item_t),
-      .DEPTH(DEPTH)
-  ) u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (flush),
-      .in_valid_i (in_valid),
-      .in_ready_o (in_ready),
-      .in_data_i  (in_data),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_ready),
-      .out_data_o (out_data),
-      .count_o    (count)
-  );
+  if (USE_RAM) begin : g_ram
+    sx_fifo_ram #(
+        .T    (item_t),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush_i    (flush),
+        .in_valid_i (in_valid),
+        .in_ready_o (in_ready),
+        .in_data_i  (in_data),
+        .out_valid_o(out_valid),
+        .out_ready_i(out_ready),
+        .out_data_o (out_data),
+        .count_o    (count)
+    );
+  end else begin : g_flops
+    sx_fifo #(
+        .T    (item_t),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush_i    (flush),
+        .in_valid_i (in_valid),
+        .in_ready_o (in_ready),
+        .in_data_i  (in_data),
+        .out_valid_o(out_valid),
+        .out_ready_i(out_ready),
+        .out_data_o (out_data),
+        .count_o    (count)
+    );
+  end
 
   // SCOREBOARD
   item_t model[$];
@@ -97,14 +118,14 @@ module tb_fifo_lane #(
     for (int cycle = 0; cycle < int'(CYCLES); cycle++) begin
       @(negedge clk);
 
-      // Rates drift every 500 cycles to reach full and empty runs
-      if (cycle % 500 == 0) begin
+      // Rates drift to reach full and empty runs
+      if (cycle % RATE_PERIOD == 0) begin
         push_rate = $urandom_range(10, 95);
         pop_rate  = $urandom_range(10, 95);
       end
 
       // Reset in mid-traffic
-      if (cycle > 100 && $urandom_range(0, 1999) == 0) begin
+      if (cycle > 100 && $urandom_range(0, 2 * EVENT_ODDS - 1) == 0) begin
         rst_n = 1'b0;
         model.delete();
         resets++;
@@ -119,7 +140,7 @@ module tb_fifo_lane #(
         full_cycles++;
       end
 
-      flush = ($urandom_range(0, 999) == 0);
+      flush = ($urandom_range(0, EVENT_ODDS - 1) == 0);
       in_valid = reset_ended || ($urandom_range(0, 99) < push_rate);
       out_ready = ($urandom_range(0, 99) < pop_rate);
       in_data.tag = 12'($urandom());

@@ -11,48 +11,54 @@ module tb_fifo_ram;
   always #5 clk = ~clk;
 
   // DEPTHS UNDER TEST
-  tb_fifo_ram_lane #(
-      .DEPTH(1)
+  tb_fifo_lane #(
+      .USE_RAM(1'b1),
+      .DEPTH  (1)
   ) u_depth1 (
       .clk     (clk),
       .done_o  (done[0]),
       .errors_o(errors[0])
   );
 
-  tb_fifo_ram_lane #(
-      .DEPTH(2)
+  tb_fifo_lane #(
+      .USE_RAM(1'b1),
+      .DEPTH  (2)
   ) u_depth2 (
       .clk     (clk),
       .done_o  (done[1]),
       .errors_o(errors[1])
   );
 
-  tb_fifo_ram_lane #(
-      .DEPTH(3)
+  tb_fifo_lane #(
+      .USE_RAM(1'b1),
+      .DEPTH  (3)
   ) u_depth3 (
       .clk     (clk),
       .done_o  (done[2]),
       .errors_o(errors[2])
   );
 
-  tb_fifo_ram_lane #(
-      .DEPTH(4)
+  tb_fifo_lane #(
+      .USE_RAM(1'b1),
+      .DEPTH  (4)
   ) u_depth4 (
       .clk     (clk),
       .done_o  (done[3]),
       .errors_o(errors[3])
   );
 
-  tb_fifo_ram_lane #(
-      .DEPTH(5)
+  tb_fifo_lane #(
+      .USE_RAM(1'b1),
+      .DEPTH  (5)
   ) u_depth5 (
       .clk     (clk),
       .done_o  (done[4]),
       .errors_o(errors[4])
   );
 
-  tb_fifo_ram_lane #(
-      .DEPTH(16)
+  tb_fifo_lane #(
+      .USE_RAM(1'b1),
+      .DEPTH  (16)
   ) u_depth16 (
       .clk     (clk),
       .done_o  (done[5]),
@@ -60,7 +66,8 @@ module tb_fifo_ram;
   );
 
   // Longer rate periods and rarer flushes let the slot-deep queue fill.
-  tb_fifo_ram_lane #(
+  tb_fifo_lane #(
+      .USE_RAM    (1'b1),
       .DEPTH      (256),
       .CYCLES     (100000),
       .RATE_PERIOD(4000),
