@@ -599,6 +599,8 @@ Resets
    * - CC.SHN
      - not built yet (FW_STATUS[3] is reported to firmware)
    * - FLR
-     - not built yet
+     - not built yet. It will drain like a CC.EN clear and then reset what a
+       controller reset keeps: every MSI-X mask bit is set, the PBA and the
+       table are cleared, and AQA, ASQ, ACQ and CC return to zero.
 
 No input handshake is accepted while ``rst_n`` is low.
