@@ -13,7 +13,7 @@ export TMPDIR := /tmp
 
 all:
 	@mkdir -p $(BUILD)
-	@failed=0; \
+	@failed=0; passed=0; \
 	for run in $(RUNS); do \
 	  file=$${run%%:*}; task=$${run##*:}; dir=$(BUILD)/$${file}_$$task; \
 	  rm -rf $$dir; \
@@ -27,8 +27,9 @@ all:
 	  esac; \
 	  echo "$$status $$run $${seconds}s"; \
 	  [ $$status = FAIL ] && failed=$$((failed + 1)); \
+	  [ $$status = PASS ] && passed=$$((passed + 1)); \
 	done; \
-	echo "$$failed failed"; \
+	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 clean:
