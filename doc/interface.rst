@@ -43,7 +43,7 @@ list (``rtl/sx_nvme_client.f`` or ``rtl/sx_nvme_boot.f``, which defines
      - 16
      - 16
    * - SGL, HMB
-     - yes (not built yet)
+     - yes
      - no
    * - MSI-X vectors
      - 65
@@ -221,15 +221,23 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
      - RO
      - [0] event pending, [1] mailbox not empty, [2] enable request (CC.EN = 1,
        CSTS.RDY = 0 and no acknowledgement since CC.EN rose), [3] shutdown
-       request (CC.SHN not 0), [5:4] mailbox entries
+       request (CC.SHN not 0 and no flush acknowledgement since it was
+       written), [5:4] mailbox entries, [6] drain request (a drain has
+       started and firmware has not acknowledged it)
    * - 0x004
      - FW_IRQ_EN
      - RW, reset 0
-     - enables for FW_STATUS[3:0]. ``fw_irq_o`` is the OR of the enabled bits.
+     - enables for FW_STATUS[3:0] and, in bit 6, FW_STATUS[6]. ``fw_irq_o``
+       is the OR of the enabled bits.
    * - 0x008
      - FW_CTRL
      - WO
-     - [0] write 1 to acknowledge an enable request
+     - [0] write 1 to acknowledge an enable request. [1] write 1 to
+       acknowledge a drain request: firmware gives up every admin command
+       it holds (in the mailbox, waiting for its answer, or parked), and
+       those commands get no CQE. [2] write 1 to acknowledge a normal
+       shutdown: firmware has answered or parked every admin command it
+       holds.
    * - 0x00C
      - FW_CC
      - RO
@@ -297,12 +305,43 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
    * - 0x10C
      - CFG_COAL
      - RW, reset 0
-     - [0] coalescing enable, [15:8] threshold, [23:16] time in 100 us units
-       (coalescing is not built yet)
+     - [0] coalescing enable, [15:8] aggregation threshold (zero based),
+       [23:16] aggregation time in 100 us units
    * - 0x110
      - CFG_TICK
      - RW, reset 36000
      - [15:0] clocks per 100 us
+   * - 0x114
+     - CFG_SGL
+     - RW, reset 0x0000_1100
+     - [7:0] generic status code for an SGL data block descriptor of length
+       zero, where 0 means the descriptor is accepted and moves nothing.
+       [15:8] generic status code for a bit bucket descriptor in a command
+       that moves data from the host.
+   * - 0x120 + 4k
+     - CFG_IV_CD k
+     - RW, reset 0
+     - coalescing disable for vectors 32k to 32k + 31, one bit each (the CD
+       bit of the Interrupt Vector Configuration feature)
+   * - 0x180
+     - HMB_CTRL
+     - RW, reset 0
+     - [0] enable. Writing 0 disables the HMB once the accesses in flight
+       have their answers. [1] RO, busy: the last enable or disable has not
+       taken effect yet. Client build only, the boot build reads zero.
+   * - 0x184, 0x188
+     - HMB_LIST_LO, HMB_LIST_HI
+     - RW, reset 0
+     - descriptor list host address, bits 31:4 and 63:32. Written while
+       disabled.
+   * - 0x18C
+     - HMB_COUNT
+     - RW, reset 0
+     - [15:0] number of descriptors in the list
+   * - 0x190
+     - HMB_PAGE
+     - RW, reset 0
+     - [3:0] buffer size unit is 4 KiB << value (the BSIZE unit)
    * - 0x200 + 16n
      - NS_SIZE_LO n
      - RW, reset 0
@@ -317,9 +356,14 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
      - [0] active, [7:4] LBA data size as log2 - 9 (0 is 512 B, 3 is 4 KiB)
 
 Event codes: 1 invalid SQ tail doorbell (information: the value), 2 invalid CQ
-head doorbell, 3 host error on an SQE read, 4 host error on a CQE write, 5 host
-error on an MSI-X write, 6 FTL protocol error, 7 unsupported BAR0 access.
-Codes 3 to 5 also set CSTS.CFS.
+head doorbell (information: the value), 3 host error on an SQE read, 4 host
+error on a CQE write, 5 host error on an MSI-X write, 6 FTL protocol error, 7
+unsupported BAR0 access, 8 HMB access fault (information: 1 HMB disabled, 2
+index past the count, 3 access past the end of the buffer, 4 host error on a
+descriptor read). FW_EVENT[23] tells the two doorbell kinds apart: 0 for a
+write to a doorbell of a queue that does not exist, 1 for an invalid value.
+Codes 3 to 5 also set CSTS.CFS. No event is ever dropped without being counted
+in FW_EVENT_LOST.
 
 Enable
 ------
@@ -381,12 +425,12 @@ From then the FTL owns the slot until it sends the completion.
    * - field
      - meaning
    * - ``kind``
-     - 0 command, 1 abort one command, 2 abort an SQ, 3 abort all (kinds 1 to
-       3 are not sent yet)
+     - 0 command, 1 abort one command, 2 abort an SQ, 3 abort all
    * - ``slot``
-     - command slot
+     - command slot. Kind 1: the slot of the Abort command itself.
    * - ``sqid``, ``cid``
-     - submission queue and command identifier
+     - submission queue and command identifier. Kind 1: the command to
+       abort. Kind 2: the SQ being deleted.
    * - ``opcode``
      - NVM opcode: 0x00 flush, 0x01 write, 0x02 read, 0x08 write zeroes,
        0x09 dataset management
@@ -420,8 +464,10 @@ moved by any number of requests, of any size and in any order.
      - 1 moves data SRAM to host memory (NVMe read), 0 host memory to data
        SRAM (NVMe write, dataset management ranges)
    * - ``hmb``
-     - host memory buffer access (not built yet, answered with a protocol
-       error)
+     - host memory buffer access (client build). ``offset`` bits 39:32 are
+       the descriptor index and bits 31:0 the byte offset in that
+       descriptor's buffer, and ``slot`` is not used. The boot build answers
+       it with a protocol error.
    * - ``sram_addr``
      - data SRAM byte address of the first byte
    * - ``offset``
@@ -449,8 +495,20 @@ FTL completion stream
 
 The FTL sends one ``sx_ftl_cpl_t`` with kind 0 per command slot, and only
 after every transfer-done answer for that slot. ``status`` goes into the CQE,
-unless the slot has recorded a transfer error, which wins. Kind 1 answers an
-abort request (not used yet).
+unless the slot has recorded a transfer error, which wins.
+
+Kind 1 answers an abort request of kind 1: ``slot`` is the slot of the Abort
+command and ``found`` is 1 when the FTL held the command and will end it with
+Command Abort Requested. Either way the aborted command still gets its own
+kind-0 completion, so every slot gets exactly one. Kind-2 and kind-3 requests
+get no answer of their own.
+
+After an abort of an SQ (kind 2), the FTL completes every command of that SQ
+that it holds, with Command Aborted due to SQ Deletion (SCT 0, SC 0x08) for
+those it drops, and sends no new transfer request for them. After an abort
+of all (kind 3), sent once at the start of a drain, the FTL completes every
+slot it holds. Those statuses are discarded, and transfer requests that still
+arrive are answered as aborted (3) without any host or SRAM access.
 
 Data SRAM master
 ----------------
@@ -476,7 +534,7 @@ set.
      - Invalid Command Opcode (0, 0x01)
    * - fused operation
      - Invalid Field in Command (0, 0x02)
-   * - PSDT reserved, or SGL on a build without SGL
+   * - PSDT 11b, or PSDT not 00b on a build without SGL
      - Invalid Field in Command (0, 0x02)
    * - NSID not 1 to 4, or namespace not active
      - Invalid Namespace or Format (0, 0x0B)
@@ -579,8 +637,171 @@ model``, see ``models.rst``). These rules come from it and hold for the RTL:
 - ``sx_irq`` learns of a CQE when the host write mux accepts the CQE write.
 - ``sx_cpl`` appends one completion per cycle.
 
-Resets
-------
+SGL transfers
+-------------
+
+On the client build PSDT 01b and 10b both select an SGL for the data (the
+namespaces carry no metadata, so MPTR is not used). SGL1 is the 16-byte
+descriptor in DPTR. Descriptor types (bits 7:4 of byte 15) are data block
+(0h), bit bucket (1h), segment (2h) and last segment (3h), each with subtype
+0h. The block walks the SGL on demand for each transfer request, in the
+order the descriptors give. A walker keeps the descriptor address and data
+offset it has reached, so requests in increasing offset never read a
+descriptor twice. A request below the kept position starts again from SGL1,
+which costs one segment read per segment before it.
+
+A bit bucket covers its length of the command's data. On data to the host
+those bytes are not written, and on data from the host the command fails with
+the CFG_SGL[15:8] status. A segment read is clipped to the length its pointing
+descriptor gives, never crosses a 4 KiB boundary in one burst, and uses the
+list read class.
+
+The first fault in walk order ends the command with the status below. No data
+beyond the fault is moved, and no host memory outside the SGL's own
+descriptors and data blocks is touched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - status (SCT, SC)
+   * - descriptor type other than the four above, or subtype not 0h
+     - SGL Descriptor Type Invalid (0, 0x11)
+   * - segment or last segment descriptor that is not the last descriptor of
+       its segment, one inside a last segment, or with a length that is zero
+       or not a multiple of 16
+     - Invalid SGL Segment Descriptor (0, 0x0D)
+   * - segment longer than 4,096 bytes (256 descriptors)
+     - Invalid Number of SGL Descriptors (0, 0x0E)
+   * - data block of length zero, when CFG_SGL[7:0] is not zero
+     - CFG_SGL[7:0]
+   * - SGL shorter than the transfer
+     - Data SGL Length Invalid (0, 0x0F)
+   * - bit bucket in a command that moves data from the host
+     - CFG_SGL[15:8]
+   * - host error on a segment read
+     - Data Transfer Error (0, 0x04)
+
+Host memory buffer
+------------------
+
+Firmware enables the HMB (client build) after Set Features by writing
+HMB_LIST_LO, HMB_LIST_HI, HMB_COUNT and HMB_PAGE and then HMB_CTRL[0]. Each
+descriptor is 16 bytes in host memory: buffer address (bits 63:0, 4 KiB
+aligned) and BSIZE (bits 95:64, in units of 4 KiB << HMB_PAGE). The block
+reads descriptors on demand into an 8-entry cache with HMB reads (ID 52 and
+53), which have credits of their own.
+
+An FTL transfer request with ``hmb`` set moves ``length`` bytes between the
+data SRAM and the buffer of descriptor ``offset[39:32]`` from byte
+``offset[31:0]``, split like any transfer. It is answered with a protocol
+error (4) and event 8 when the HMB is disabled, the index is at or past
+HMB_COUNT or the access runs past the end of the buffer, and with a host
+error (1) and event 8 when the descriptor read fails. Disabling waits for the
+HMB accesses in flight and empties the cache. A drain answers HMB requests
+like any other (aborted) and clears HMB_CTRL. HMB accesses and command data
+share the data read credits in turn, so neither can starve the other.
+
+Arbitration
+-----------
+
+CC.AMS selects round robin (000b) or weighted round robin with an urgent
+class (001b), and CAP.AMS reports weighted round robin as supported. A CC
+write with another AMS value keeps the old AMS. The value in force is the one
+written when CC.EN rose. Each I/O SQ takes its class from the QPRIO field of
+its Create I/O SQ (0 urgent, 1 high, 2 medium, 3 low), and the class is used
+only under weighted round robin.
+
+The admin SQ is served first, then the urgent class, then high, medium and
+low, which share the grants in the ratio (HPW + 1) : (MPW + 1) : (LPW + 1) of
+CFG_ARB. Within a class the SQs take turns. An SQ gives up its turn after
+2^AB commands (AB from CFG_ARB, no limit for 7), or earlier when its entries,
+its CQ credit, the free slots or the fetch tags run out. Firmware sets CFG_ARB
+from the Arbitration feature. Under round robin every SQ, the admin SQ
+included, takes turns with the same burst limit.
+
+Interrupt coalescing
+--------------------
+
+While CFG_COAL[0] is set, a vector of an I/O CQ whose CFG_IV_CD bit is clear
+aggregates its CQEs. It sends a message when its count of CQEs posted since
+its last message reaches the threshold + 1, or when the aggregation time has
+passed since the first of them was posted, whichever comes first. The time is
+counted in ticks of CFG_TICK clocks, so it is accurate to one tick. A time of
+zero leaves only the threshold. Vector 0 and vectors with their CD bit set are
+never aggregated: each CQE fires at once. The count and the timer restart when
+a message is sent or pends in the PBA. A normal shutdown sends every vector
+with a non-zero count at once, and a drain clears every count and timer.
+
+A fire that finds a message of the same vector queued and not yet issued
+merges into it, because that message is still written after the CQE. A
+message never leaves before the CQE it signals.
+
+Invalid doorbells
+-----------------
+
+A doorbell write that is ignored is reported as event 1 (SQ tail) or 2 (CQ
+head), with the queue and the value written:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - FW_EVENT[23]
+   * - doorbell of a queue that is not created
+     - 0
+   * - SQ tail at or past the queue size
+     - 1
+   * - SQ tail that would pass the SQ head, that is, one that moves the tail
+       backwards over submitted entries or fills the queue completely. Valid
+       is (new - head) mod size >= (old - head) mod size and new != head
+       after a move, with head the SQ head the block last reported.
+     - 1
+   * - CQ head at or past the queue size, or outside the posted entries
+     - 1
+
+The queue keeps running as if the write had not been made. Raising the
+asynchronous event towards the host is firmware's job.
+
+Queue deletion and Abort
+------------------------
+
+Delete I/O SQ, Delete I/O CQ and Abort run in hardware, one admin command at
+a time, with the checks below in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command and check
+     - status (SCT, SC)
+   * - Delete I/O SQ or CQ: QID 0, past the I/O queue count, or not created
+     - Invalid Queue Identifier (1, 0x01)
+   * - Delete I/O CQ: an SQ that is still created uses the CQ
+     - Invalid Queue Deletion (1, 0x0C)
+   * - Abort: four Aborts already outstanding
+     - Abort Command Limit Exceeded (1, 0x03)
+
+Delete I/O SQ stops fetching from the SQ at once and drops its entries that
+have not been fetched. Every command of the SQ that the block or the FTL
+still holds completes exactly once on its CQ with Command Aborted due to SQ
+Deletion: entries whose fetch returns after the delete started, commands not
+yet sent to the FTL, and (through an abort-SQ request) commands the FTL
+holds. Completions already waiting to be posted keep their status. Transfer
+requests for a slot of the SQ are answered as aborted with no host access.
+The Delete's own CQE is posted only after every command that was outstanding
+when it started has completed, on any queue. Other SQs keep running.
+
+Delete I/O CQ clears the CQ's tail, phase, credit and vector.
+
+Abort (CDW10: SQID in bits 15:0, CID in bits 31:16) is held in a table of four.
+A command of that SQ and CID that is still waiting to be sent to the FTL
+completes with Command Abort Requested (0, 0x07), and the FTL is asked with
+an abort request of kind 1. The Abort completes when the FTL has answered,
+with DW0 bit 0 cleared if the command was aborted by either and set if it was
+not found. A command whose entry has not been fetched yet is not aborted.
+
+Resets and drain
+----------------
 
 .. list-table::
    :header-rows: 1
@@ -590,17 +811,46 @@ Resets
    * - ``rst_n`` low
      - Every flop returns to its reset value. RAM contents are kept but
        unused. Every ready and valid output is low while reset is asserted.
-   * - CC.EN 1 to 0
-     - Fetching and dispatch stop at once, CSTS.RDY falls once every unit is
-       idle, and queue, credit, event and mailbox state are cleared. The
-       MSI-X table, masks and PBA, AQA, ASQ and ACQ and the firmware
-       registers are kept. The ordered drain of commands in flight is not
-       built yet.
-   * - CC.SHN
-     - not built yet (FW_STATUS[3] is reported to firmware)
+   * - CC.EN 1 to 0, abrupt shutdown (CC.SHN = 10b), FLR
+     - the drain below. Then queue, credit, event, coalescing and mailbox
+       state is cleared and CSTS.RDY falls. The MSI-X table, masks and PBA,
+       AQA, ASQ, ACQ and the firmware registers are kept, except after FLR.
    * - FLR
-     - not built yet. It will drain like a CC.EN clear and then reset what a
-       controller reset keeps: every MSI-X mask bit is set, the PBA and the
-       table are cleared, and AQA, ASQ, ACQ and CC return to zero.
+     - after the drain, every MSI-X mask bit is set, the PBA and the table are
+       cleared, AQA, ASQ, ACQ and CC return to zero, and ``flr_done_o`` rises.
+       It stays high until ``pcie_i.flr_req`` falls.
+   * - normal shutdown (CC.SHN = 01b)
+     - see below
+
+A drain runs in this order:
+
+1. Fetching, dispatch to the FTL and CQE posting stop, and FW_STATUS[6] is set.
+   Doorbells are ignored from here on. The FTL gets one abort-all request.
+2. SQE reads already issued return and their entries are dropped. Every read
+   and write already issued on the host master gets its last R beat or its B.
+   Host and SRAM requests not yet issued are discarded, even while bus master
+   enable is low. CQEs, MSI-X messages and coalescing counts are dropped, and
+   no PBA bit is set.
+3. Transfer requests from the FTL are answered as aborted without any access.
+4. Slots return as their owners give them up: the FTL through its
+   completions, firmware through FW_CTRL[1].
+5. When every slot is free and every issued request has its response, CSTS.RDY
+   falls (and for FLR, ``flr_done_o`` rises). No host request leaves the block
+   after that.
+
+A normal shutdown sets CSTS.SHST to 01b. Fetching stops, commands already
+fetched run to completion and post their CQEs and messages, aggregated
+vectors are sent at once, and FW_STATUS[3] asks firmware to answer or park its
+admin commands. Once firmware has acknowledged through FW_CTRL[2], every slot
+except the parked ones is free, no message is pending and every host request
+has its response, CSTS.SHST becomes 10b. From then on doorbells are ignored
+and nothing is posted, parked answers included, until CC.EN is cleared, which
+drains the parked slots. An abrupt shutdown sets SHST to 01b, drains, and then
+sets SHST to 10b with CSTS.RDY still 1.
+
+Writes to CC during a drain or a shutdown are stored. A CC.EN of 1 written
+while CSTS.RDY is still 1 after a drain is acted on only once CSTS.RDY has
+fallen. A CC.EN clear during a normal shutdown turns it into a drain. A new
+CC.SHN while SHST is not 00b is ignored until the next enable.
 
 No input handshake is accepted while ``rst_n`` is low.

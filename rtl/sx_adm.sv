@@ -534,7 +534,7 @@ module sx_adm
       !mbx_room_free_o && !park_return_o;
 
   logic unused_signals;
-  assign unused_signals = ^{ctl_i.start, ctl_i.run, ctl_i.drain, sqe_i.sqid, create_count,
+  assign unused_signals = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.drain, sqe_i.sqid, create_count,
                             done_count, side_count, fields_q.cdw11[15:3]};
 
 `ifndef SYNTHESIS

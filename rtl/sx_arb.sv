@@ -373,7 +373,7 @@ module sx_arb
   logic pick_load;
   logic fetch_open;
 
-  assign fetch_open = ctl_i.run && !ctl_i.clear && (free_slots_q != '0) && (free_tags_q != '0);
+  assign fetch_open = ctl_i.fetch && !ctl_i.clear && (free_slots_q != '0) && (free_tags_q != '0);
 
   logic [QUEUES-1:0] picked_sel;
 
@@ -454,7 +454,7 @@ module sx_arb
   assign mbx_limit = (pick_sqid_q == '0) ? count_t'(mbx_room_q) : MAX_BATCH;
   assign batch = min_count(min_count(queue_limit, pool_limit), mbx_limit);
 
-  assign commit = pick_valid_q && !stall && ctl_i.run && !ctl_i.clear &&
+  assign commit = pick_valid_q && !stall && ctl_i.fetch && !ctl_i.clear &&
       pick_count_word[COUNT_W] && (batch != '0) && (free_tags_q != '0) &&
       !(sq_cfg_hit && sq_cfg_qid == pick_sqid_q);
 
@@ -808,6 +808,9 @@ module sx_arb
     admin_sq_cfg_i,
     admin_cq_cfg_i,
     ctl_i.drain,
+    ctl_i.run,
+    ctl_i.flush,
+    ctl_i.flr,
     sq_cfg_new.create,
     sq_cfg_new.vector,
     sq_cfg_new.ien,

@@ -117,7 +117,7 @@ module sx_buf
   assign idle_o = rob_idle && stage_idle;
 
   logic unused_ctl;
-  assign unused_ctl = ^{ctl_i.start, ctl_i.run};
+  assign unused_ctl = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

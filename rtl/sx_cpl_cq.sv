@@ -272,7 +272,7 @@ module sx_cpl_cq
   assign busy_o = check_valid_q;
 
   logic unused_signals;
-  assign unused_signals = ^{ctl_i.run, ctl_i.drain, cfg_new.qid, cfg_new.create, cfg_new.cqid,
+  assign unused_signals = ^{ctl_i.run, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.drain, cfg_new.qid, cfg_new.create, cfg_new.cqid,
                             cfg_new.prio};
 
 `ifndef SYNTHESIS

@@ -130,6 +130,7 @@ module sx_ctl
   always_comb begin
     ctl_o = '0;
     ctl_o.start = start_q;
+    ctl_o.fetch = run_q;
     ctl_o.run = run_q;
     ctl_o.drain = drain_q;
     ctl_o.clear = clear_q;

@@ -716,7 +716,7 @@ module sx_dma
   end
 
   logic unused_fields;
-  assign unused_fields = ^{ctl_i.start, ctl_i.run, ctl_i.clear, seg_i.bucket, unused_seg_q_ready,
+  assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.clear, seg_i.bucket, seg_i.aborted, unused_seg_q_ready,
                            unused_seg_q_count, unused_rob_ready, unused_wb_ready,
                            unused_answer_gnt};
 

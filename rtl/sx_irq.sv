@@ -154,6 +154,7 @@ module sx_irq
   always_ff @(posedge clk) begin
     if (b_valid_i) begin
       ev_q.code <= SX_EV_MSIX_WRITE;
+      ev_q.detail <= 1'b0;
       ev_q.qid  <= '0;
       ev_q.info <= {14'b0, b_resp_i};
     end
@@ -166,7 +167,7 @@ module sx_irq
 
   // The coalescing fields and the CQ number are read once coalescing is built.
   logic unused_inputs;
-  assign unused_inputs = ^{fw_cfg_i, posted_i.cqid, ctl_i.start, ctl_i.run, ctl_i.clear,
+  assign unused_inputs = ^{fw_cfg_i, posted_i.cqid, ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.clear,
       msg_addr_q[1:0]};
 
 `ifndef SYNTHESIS

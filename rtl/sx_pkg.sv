@@ -168,6 +168,7 @@ package sx_pkg;
   localparam logic [7:0] SX_SC_CQ_INVALID = 8'h00;  // command specific
   localparam logic [7:0] SX_SC_INVALID_QID = 8'h01;
   localparam logic [7:0] SX_SC_INVALID_QSIZE = 8'h02;
+  localparam logic [7:0] SX_SC_ABORT_LIMIT = 8'h03;
   localparam logic [7:0] SX_SC_INVALID_VECTOR = 8'h08;
   localparam logic [7:0] SX_SC_INVALID_QDELETE = 8'h0C;
 
@@ -464,6 +465,7 @@ package sx_pkg;
     logic [7:0]  coal_threshold;
     logic [7:0]  coal_time;     // 100 us units
     logic [15:0] coal_tick;     // clocks per 100 us tick
+    logic [SX_CFG.msix_vectors-1:0] coal_disable;  // per vector, Interrupt Vector Configuration CD
   } sx_fw_cfg_t;
 
   // FIRMWARE EVENTS
@@ -475,11 +477,13 @@ package sx_pkg;
     SX_EV_CQE_WRITE    = 4'd4,
     SX_EV_MSIX_WRITE   = 4'd5,
     SX_EV_FTL_PROTOCOL = 4'd6,
-    SX_EV_BAR_ACCESS   = 4'd7    // unsupported BAR0 access
+    SX_EV_BAR_ACCESS   = 4'd7,   // unsupported BAR0 access
+    SX_EV_HMB          = 4'd8    // HMB access fault, reason in the information
   } sx_event_e;
 
   typedef struct packed {
     sx_event_e           code;
+    logic                detail;  // doorbells: 0 no such queue, 1 invalid value
     logic [SX_QID_W-1:0] qid;
     logic [15:0]         info;
   } sx_event_t;
@@ -504,10 +508,27 @@ package sx_pkg;
   // CONTROLLER STATE TO THE UNITS
   typedef struct packed {
     logic start;   // pulse: load the admin queues from AQA, ASQ and ACQ
-    logic run;     // fetch, dispatch and post allowed
-    logic drain;   // drop unissued host requests, answer transfers as aborted
+    logic fetch;   // SQE fetch grants allowed
+    logic run;     // doorbells, dispatch and CQE posting allowed
+    logic drain;   // drop unissued host requests, answer transfers as aborted, discard completions
+    logic flush;   // pulse: normal shutdown, send every coalesced vector now and disarm timers
     logic clear;   // pulse: clear queue, vector and mailbox state
+    logic flr;     // with clear: also the function-level reset list
   } sx_ctl_t;
+
+  // SQ DELETION IN PROGRESS
+  typedef struct packed {
+    logic                active;
+    logic [SX_QID_W-1:0] sqid;
+  } sx_sq_del_t;
+
+  // HOST MEMORY BUFFER, FROM FIRMWARE
+  typedef struct packed {
+    logic        enable;
+    logic [63:4] list_addr;   // descriptor list, 16-byte aligned
+    logic [15:0] count;       // descriptors in the list
+    logic [3:0]  page_shift;  // buffer size unit is 4 KiB << page_shift
+  } sx_hmb_cfg_t;
 
   // SQE FETCH
   typedef struct packed {
@@ -614,6 +635,7 @@ package sx_pkg;
     logic [12:0]           length;  // 1 to 4096, never crosses a 4 KiB page
     logic                  last;    // last segment of the request
     logic                  bucket;  // SGL bit bucket, no data moved
+    logic                  aborted; // slot of a drained or deleted SQ, no data moved
     sx_slot_err_e          error;
     logic [7:0]            sc;
   } sx_seg_t;

@@ -318,7 +318,7 @@ module sx_prp_load
   assign busy_o = tbl_req_valid_o || unused_wait_valid || t1_valid_q || t2_valid_q || load_valid_o;
 
   logic unused_fields;
-  assign unused_fields = ^{ctl_i.start, ctl_i.run, ctl_i.drain, fw_cfg_i, free_gnt_idx,
+  assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.drain, fw_cfg_i, free_gnt_idx,
                            free_gnt_valid, t2_span_last[11:0], unused_pend_ready,
                            unused_wait_ready, unused_pend_count, unused_wait_count};
 

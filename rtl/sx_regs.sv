@@ -290,6 +290,7 @@ module sx_regs
   always_ff @(posedge clk) begin
     if (wr_valid) begin
       bar_ev_q.code <= SX_EV_BAR_ACCESS;
+      bar_ev_q.detail <= 1'b0;
       bar_ev_q.qid  <= '0;
       bar_ev_q.info <= {wr_addr, 3'b000};
     end

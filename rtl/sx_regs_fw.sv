@@ -481,6 +481,7 @@ module sx_regs_fw
     if (ev_count_q != '0) begin
       event_word[31] = 1'b1;
       event_word[27:24] = ev_head.code;
+      event_word[23] = ev_head.detail;
       event_word[16+:SX_QID_W] = ev_head.qid;
       event_word[15:0] = ev_head.info;
     end
@@ -531,7 +532,7 @@ module sx_regs_fw
   end
 
   logic unused_ctl;
-  assign unused_ctl = ^{ctl_i.start, ctl_i.run, ctl_i.drain, csts_i, ar_addr_q[1:0], aw_addr_q[1:0],
+  assign unused_ctl = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.drain, csts_i, ar_addr_q[1:0], aw_addr_q[1:0],
       w_data_q[31:16+SlotW], w_data_q[15]};
 
 `ifndef SYNTHESIS

@@ -537,7 +537,7 @@ module sx_sqf
 
   // Response fields this unit does not act on
   logic unused_inputs;
-  assign unused_inputs = ^{ctl_i.start, ctl_i.run, ctl_i.drain, r_i.last, ar_count};
+  assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.drain, r_i.last, ar_count};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
