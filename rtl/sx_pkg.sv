@@ -466,6 +466,8 @@ package sx_pkg;
     logic [7:0]  coal_time;     // 100 us units
     logic [15:0] coal_tick;     // clocks per 100 us tick
     logic [SX_CFG.msix_vectors-1:0] coal_disable;  // per vector, Interrupt Vector Configuration CD
+    logic [7:0]  sgl_zero_sc;    // status for a zero-length SGL data block, 0 accepts it
+    logic [7:0]  sgl_bucket_sc;  // status for a bit bucket in data from the host
   } sx_fw_cfg_t;
 
   // FIRMWARE EVENTS
