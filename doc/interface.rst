@@ -534,7 +534,7 @@ set.
      - Invalid Command Opcode (0, 0x01)
    * - fused operation
      - Invalid Field in Command (0, 0x02)
-   * - PSDT 11b, or PSDT not 00b on a build without SGL
+   * - PSDT 10b or 11b, or PSDT 01b on a build without SGL
      - Invalid Field in Command (0, 0x02)
    * - NSID not 1 to 4, or namespace not active
      - Invalid Namespace or Format (0, 0x0B)
@@ -640,8 +640,9 @@ model``, see ``models.rst``). These rules come from it and hold for the RTL:
 SGL transfers
 -------------
 
-On the client build PSDT 01b and 10b both select an SGL for the data (the
-namespaces carry no metadata, so MPTR is not used). SGL1 is the 16-byte
+On the client build PSDT 01b selects an SGL for the data. PSDT 10b and 11b
+complete with Invalid Field in Command, like PSDT 01b on the boot build. SGL1
+is the 16-byte
 descriptor in DPTR. Descriptor types (bits 7:4 of byte 15) are data block
 (0h), bit bucket (1h), segment (2h) and last segment (3h), each with subtype
 0h. The block walks the SGL on demand for each transfer request, in the
