@@ -347,14 +347,20 @@ module sx_nvme
   );
 
   // SQ ARBITRATION
+  sx_sq_del_t sq_del;
+
+  assign sq_del = '0;  // Delete I/O SQ state from sx_adm, connected when sx_adm drives it
+
   sx_arb #(
       .CFG(CFG)
   ) u_arb (
       .clk               (clk),
       .rst_n             (rst_n),
       .ctl_i             (ctl),
+      .cc_i              (cc),
       .fw_cfg_i          (fw_cfg),
       .pcie_i            (pcie_i),
+      .sq_del_i          (sq_del),
       .admin_sq_cfg_i    (admin_sq_cfg),
       .admin_cq_cfg_i    (admin_cq_cfg),
       .sq_cfg_valid_i    (sq_cfg_valid),

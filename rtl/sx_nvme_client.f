@@ -9,6 +9,9 @@ rtl/sx_regs_fw.sv
 rtl/sx_regs_msix.sv
 rtl/sx_regs.sv
 rtl/sx_ctl.sv
+rtl/sx_arb_sq.sv
+rtl/sx_arb_credit.sv
+rtl/sx_arb_pick.sv
 rtl/sx_arb.sv
 rtl/sx_sqf.sv
 rtl/sx_cmd_field.sv

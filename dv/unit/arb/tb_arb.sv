@@ -1,4 +1,4 @@
-// Random doorbells, returns, parks and backpressure on sx_arb against a model of its counters.
+// Random doorbells, returns, parks and backpressure on sx_arb against a model of its counters and its arbitration.
 module tb_arb;
   import sx_pkg::*;
 
@@ -19,6 +19,8 @@ module tb_arb;
 
   // DUT PORTS
   sx_ctl_t                      ctl;
+  sx_cc_t                       cc;
+  sx_sq_del_t                   sq_del;
   sx_fw_cfg_t                   fw_cfg;
   sx_pcie_t                     pcie;
   sx_qcfg_t                     admin_sq_cfg;
@@ -56,8 +58,10 @@ module tb_arb;
       .clk               (clk),
       .rst_n             (rst_n),
       .ctl_i             (ctl),
+      .cc_i              (cc),
       .fw_cfg_i          (fw_cfg),
       .pcie_i            (pcie),
+      .sq_del_i          (sq_del),
       .admin_sq_cfg_i    (admin_sq_cfg),
       .admin_cq_cfg_i    (admin_cq_cfg),
       .sq_cfg_valid_i    (sq_cfg_valid),
@@ -96,6 +100,7 @@ module tb_arb;
   int              host_tail  [QUEUES];
   int              model_fetch[QUEUES];
   int              model_head [QUEUES];  // last retired head, wrapped
+  int              seen_head  [QUEUES];  // head the DUT has registered
   int              last_done  [QUEUES];
   int              cq_entries [QUEUES];
   int              cq_credit  [QUEUES];
@@ -125,9 +130,14 @@ module tb_arb;
   int admin_percent;
   int expected_ev_qid[$];
   int expected_ev_info[$];
+  int expected_ev_detail[$];
+  int tag_budget;  // tags let through while returns are held
+  int grants_of[QUEUES];
+  int grant_order[$];
 
   longint cycle;
   int errors;
+  int prio_next;  // QPRIO of the next SQ created
   int grants_seen;
   int entries_seen;
   bit hold_returns;  // tags and slots kept back in the limit phase
@@ -139,6 +149,8 @@ module tb_arb;
   int bad_doorbell_percent;
   int max_batch;
   int last_grant_sqid;
+  int last_grant_count;
+  int last_grant_index;
   longint last_grant_cycle;
   bit first_error_shown;
 
@@ -150,8 +162,10 @@ module tb_arb;
     first_error_shown = 1'b1;
   endtask
 
+  // Room is judged from the head the DUT has seen, as a host judges it from
+  // the head of a CQE it has read.
   function automatic int ring_used(input int q);
-    return (host_tail[q] - model_head[q] + sq_entries[q]) % sq_entries[q];
+    return (host_tail[q] - seen_head[q] + sq_entries[q]) % sq_entries[q];
   endfunction
 
   function automatic int unfetched(input int q);
@@ -178,7 +192,11 @@ module tb_arb;
     index = int'(grant.index);
     grants_seen++;
     entries_seen += count;
+    if (q < QUEUES) grants_of[q]++;
+    grant_order.push_back(q);
     last_grant_sqid  = q;
+    last_grant_count = count;
+    last_grant_index = index;
     last_grant_cycle = cycle;
     if (count > max_batch) max_batch = count;
 
@@ -270,10 +288,11 @@ module tb_arb;
     credit_valid = 1'b0;
     mbx_room_free = 1'b0;
 
-    if (!hold_returns && tag_queue.size() > 0) begin
+    if ((!hold_returns || tag_budget > 0) && tag_queue.size() > 0) begin
       void'(tag_queue.pop_front());
       tag_free = 1'b1;
       tags_out--;
+      if (hold_returns) tag_budget--;
     end
 
     if (!hold_returns && head_queue.size() > 0) begin
@@ -375,17 +394,30 @@ module tb_arb;
     end else if ($urandom_range(99) < bad_doorbell_percent) begin
       int q;
       int value;
+      int detail;
+      int used;
       q = $urandom_range((1 << SX_QID_W) - 1);
+      detail = 1;
       if (q < QUEUES && sq_live[q]) begin
-        value = sq_entries[q] + $urandom_range(100);
+        used = ring_used(q);
+        case ($urandom_range(2))
+          0: value = sq_entries[q] + $urandom_range(100);
+          // back over submitted entries
+          1: value = (used == 0) ? sq_entries[q] : (host_tail[q] - 1 - $urandom_range(used - 1) +
+                                                    sq_entries[q]) % sq_entries[q];
+          // onto the head, which fills the ring
+          default: value = (used == 0) ? sq_entries[q] + 1 : seen_head[q];
+        endcase
       end else begin
-        value = $urandom_range(3);
+        value  = $urandom_range(3);
+        detail = 0;
       end
       sq_db_valid = 1'b1;
       sq_db.qid   = SX_QID_W'(q);
       sq_db.value = 16'(value);
       expected_ev_qid.push_back(q);
       expected_ev_info.push_back(value);
+      expected_ev_detail.push_back(detail);
     end
   endtask
 
@@ -400,16 +432,21 @@ module tb_arb;
       end else begin
         int eq;
         int einfo;
+        int edetail;
         eq = expected_ev_qid.pop_front();
         einfo = expected_ev_info.pop_front();
-        if (ev.code != SX_EV_SQ_DOORBELL || int'(ev.qid) != eq || int'(ev.info) != einfo) begin
+        edetail = expected_ev_detail.pop_front();
+        if (ev.code != SX_EV_SQ_DOORBELL || int'(ev.qid) != eq || int'(ev.info) != einfo ||
+            int'(ev.detail) != edetail) begin
           fail($sformatf(
-               "event %0d queue %0d info %0d, expected doorbell event %0d/%0d",
+               "event %0d queue %0d info %0d detail %0d, expected doorbell event %0d/%0d/%0d",
                ev.code,
                ev.qid,
                ev.info,
+               ev.detail,
                eq,
-               einfo
+               einfo,
+               edetail
                ));
         end
       end
@@ -432,6 +469,8 @@ module tb_arb;
     cycle++;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", WATCHDOG_CYCLES);
     grant_ready = ($urandom_range(99) < ready_percent);
+    ctl.fetch = ctl.run;
+    for (int q = 0; q < QUEUES; q++) seen_head[q] = model_head[q];
     observe();
     collect_returns();
     ctl.start = 1'b0;
@@ -466,6 +505,7 @@ module tb_arb;
     sq_cfg.base = (SX_HADDR_W - 12)'({$urandom(), $urandom()});
     sq_cfg.size = SX_QIDX_W'(entries - 1);
     sq_cfg.cqid = SX_QID_W'(c);
+    sq_cfg.prio = 2'(prio_next);
     sq_live[q] = 1'b1;
     sq_entries[q] = entries;
     sq_cq[q] = c;
@@ -473,6 +513,7 @@ module tb_arb;
     host_tail[q] = 0;
     model_fetch[q] = 0;
     model_head[q] = 0;
+    seen_head[q] = 0;
     last_done[q] = 0;
   endtask
 
@@ -491,6 +532,7 @@ module tb_arb;
     host_tail[0] = 0;
     model_fetch[0] = 0;
     model_head[0] = 0;
+    seen_head[0] = 0;
     last_done[0] = 0;
     cq_entries[0] = cq_entries_admin;
     cq_credit[0] = cq_entries_admin - 1;
@@ -661,6 +703,207 @@ module tb_arb;
     $display("park test: second entry fetched %0d cycles after the park", waited);
   endtask
 
+  // ARBITRATION ORDER
+  // Every fetch tag is held and every SQ has entries. One tag is let through
+  // at a time once every SQ has refreshed its count, so each grant is a
+  // pick among all of them.
+  task automatic set_mode(input bit wrr);
+    step();
+    cc.en = 1'b0;
+    step();
+    cc.ams = wrr ? 3'b001 : 3'b000;
+    cc.en  = 1'b1;
+    step();
+  endtask
+
+  task automatic one_grant(output int q);
+    int grants_before;
+    int waited;
+    grants_before = grants_seen;
+    tag_budget = 1;
+    waited = 0;
+    while (grants_seen == grants_before && waited < 60) begin
+      step();
+      waited++;
+    end
+    tag_budget = 0;
+    q = -1;
+    if (grants_seen == grants_before) begin
+      fail("no grant after one tag was returned");
+    end else begin
+      q = grant_order[$];
+    end
+    repeat (12) step();
+    if (grants_seen > grants_before + 1) fail("more than one grant for one returned tag");
+  endtask
+
+  task automatic order_setup();
+    int waited;
+    ctl.run = 1'b0;
+    repeat (4) step();
+    step();
+    ctl.clear = 1'b1;
+    clear_model();
+    step();
+    start_admin(64, 64);
+    create_cq(1, 4096);
+    for (int q = 1; q <= 7; q++) begin
+      prio_next = (q == 7) ? 0 : (q + 1) / 2;
+      create_sq(q, 4096, 1);
+    end
+    prio_next = 0;
+    ctl.run = 1'b1;
+    hold_returns = 1'b1;
+    repeat (4) step();
+
+    // Urgent SQ 7 takes every tag first, so the weighted picks start together
+    step();
+    ring(7, TAGS * 8);
+    waited = 0;
+    while (tags_out != TAGS && waited < 400) begin
+      step();
+      waited++;
+    end
+    if (tags_out != TAGS) fail("order test: tags not all taken");
+    if (model_fetch[7] != host_tail[7]) fail("order test: SQ 7 not emptied by the tag pool");
+    for (int q = 1; q <= 6; q++) begin
+      step();
+      ring(q, 4000);
+    end
+    repeat (20) step();
+  endtask
+
+  // Weighted shares from the weights alone: over whole rounds every class
+  // gets exactly its weight + 1 grants per round, and the SQs of a class
+  // share its grants equally.
+  task automatic check_shares(input string phase, input int first, input int last,
+                              input int per_queue[QUEUES]);
+    for (int q = first; q <= last; q++) begin
+      if (grants_of[q] != per_queue[q]) begin
+        fail($sformatf("%s: SQ %0d got %0d grants, expected %0d", phase, q, grants_of[q],
+                       per_queue[q]));
+      end
+    end
+  endtask
+
+  task automatic order_directed();
+    int q;
+    int weight[4];
+    int expected[QUEUES];
+    int rounds;
+    int others;
+
+    // Weighted round robin from a clear: high SQs 1 and 2, medium 3 and 4,
+    // low 5 and 6, urgent 7
+    set_mode(1'b1);
+    fw_cfg.arb_burst = 3'd7;
+    fw_cfg.wrr_high = 8'd2;
+    fw_cfg.wrr_medium = 8'd1;
+    fw_cfg.wrr_low = 8'd0;
+    weight[1] = 3;
+    weight[2] = 2;
+    weight[3] = 1;
+    order_setup();
+    for (int i = 0; i < QUEUES; i++) begin
+      grants_of[i] = 0;
+      expected[i]  = 0;
+    end
+    rounds = 10;
+    for (int i = 0; i < rounds * (weight[1] + weight[2] + weight[3]); i++) one_grant(q);
+    for (int c = 1; c <= 3; c++) begin
+      expected[2*c-1] = rounds * weight[c] / 2;
+      expected[2*c]   = rounds * weight[c] / 2;
+    end
+    check_shares("weighted round robin", 1, 7, expected);
+    $display("weighted round robin: SQ 1 to 6 got %0d %0d %0d %0d %0d %0d grants", grants_of[1],
+             grants_of[2], grants_of[3], grants_of[4], grants_of[5], grants_of[6]);
+
+    // Urgent before every weighted class, admin before urgent
+    step();
+    ring(7, 16);
+    repeat (8) step();
+    for (int i = 0; i < 2; i++) begin
+      one_grant(q);
+      if (q != 7) fail($sformatf("urgent SQ 7 waiting, grant went to SQ %0d", q));
+    end
+    one_grant(q);
+    if (q < 1 || q > 6) fail($sformatf("weighted SQ expected after the urgent SQ, got %0d", q));
+    step();
+    ring(7, 8);
+    step();
+    ring(0, 1);
+    repeat (8) step();
+    one_grant(q);
+    if (q != 0) fail($sformatf("admin SQ waiting, grant went to SQ %0d", q));
+    one_grant(q);
+    if (q != 7) fail($sformatf("urgent SQ 7 waiting after the admin SQ, grant went to SQ %0d", q));
+
+    // Burst of one command per turn
+    fw_cfg.arb_burst = 3'd0;
+    repeat (4) step();
+    for (int i = 0; i < 12; i++) begin
+      one_grant(q);
+      if (last_grant_count != 1) fail($sformatf("burst 1: grant of %0d", last_grant_count));
+    end
+    fw_cfg.arb_burst = 3'd1;
+    repeat (4) step();
+    for (int i = 0; i < 12; i++) begin
+      one_grant(q);
+      if (last_grant_count != ((last_grant_index % 64 == 63) ? 1 : 2)) begin
+        fail($sformatf("burst 2: grant of %0d at index %0d", last_grant_count, last_grant_index));
+      end
+    end
+    fw_cfg.arb_burst = 3'd7;
+
+    // Round robin: the SQs take turns whatever their class
+    set_mode(1'b0);
+    for (int i = 0; i < QUEUES; i++) grants_of[i] = 0;
+    for (int i = 0; i < 36; i++) one_grant(q);
+    for (int i = 0; i < QUEUES; i++) expected[i] = (i >= 1 && i <= 6) ? 6 : 0;
+    check_shares("round robin", 0, 7, expected);
+
+    // SQ 3 being deleted is never granted, then deleted by its set-up
+    sq_del.active = 1'b1;
+    sq_del.sqid = SX_QID_W'(3);
+    repeat (2) step();
+    for (int i = 0; i < QUEUES; i++) grants_of[i] = 0;
+    for (int i = 0; i < 20; i++) one_grant(q);
+    if (grants_of[3] != 0) fail($sformatf("SQ 3 granted %0d times while deleted", grants_of[3]));
+    others = grants_of[1] + grants_of[2] + grants_of[4] + grants_of[5] + grants_of[6];
+    if (others != 20) fail("other SQs not granted during the deletion");
+    sq_del.active = 1'b0;
+    for (int i = 0; i < 6; i++) one_grant(q);
+    if (grants_of[3] == 0) fail("SQ 3 not granted after the deletion was called off");
+    sq_del.active = 1'b1;
+    step();
+    sq_cfg_valid = 1'b1;
+    sq_cfg = '0;
+    sq_cfg.qid = SX_QID_W'(3);
+    sq_live[3] = 1'b0;
+    step();
+    sq_del.active = 1'b0;
+    grants_of[3] = 0;
+    for (int i = 0; i < 10; i++) one_grant(q);
+    if (grants_of[3] != 0) fail("deleted SQ 3 granted");
+    step();
+    sq_db_valid = 1'b1;
+    sq_db.qid = SX_QID_W'(3);
+    sq_db.value = 16'd1;
+    expected_ev_qid.push_back(3);
+    expected_ev_info.push_back(1);
+    expected_ev_detail.push_back(0);
+    repeat (4) step();
+    if (expected_ev_qid.size() != 0) fail("doorbell to a deleted SQ not reported");
+    $display("order test: %0d grants in all", grants_seen);
+
+    hold_returns = 1'b0;
+    ctl.run = 1'b0;
+    repeat (40) step();
+    ctl.clear = 1'b1;
+    clear_model();
+    step();
+  endtask
+
   // RANDOM PHASE
   task automatic random_phase(input string phase, input int mrrs, input int burst);
     pcie.mrrs = 3'(mrrs);
@@ -684,6 +927,10 @@ module tb_arb;
     int latency_eight;
     int limit_grants;
     ctl = '0;
+    cc = '0;
+    sq_del = '0;
+    tag_budget = 0;
+    prio_next = 0;
     fw_cfg = '0;
     pcie = '0;
     admin_sq_cfg = '0;
@@ -731,12 +978,19 @@ module tb_arb;
     create_cq(1, 8);
     create_cq(2, 64);
     create_cq(LAST_QUEUE, 256);
+    prio_next = 1;
     create_sq(1, 128, 1);
+    prio_next = 0;
     create_sq(2, 16, 1);
+    prio_next = 3;
     create_sq(3, 100, 2);
+    prio_next = 2;
     create_sq(4, 4096, 2);
+    prio_next = 1;
     create_sq(5, 70, LAST_QUEUE);
+    prio_next = 3;
     create_sq(LAST_QUEUE, 2, LAST_QUEUE);
+    prio_next = 0;
     ctl.run = 1'b1;
     repeat (4) step();
 
@@ -758,8 +1012,13 @@ module tb_arb;
 
     random_phase("random, MRRS 512, no burst limit", 2, 7);
     random_phase("random, MRRS 128, burst 2", 0, 1);
-    random_phase("random, MRRS 256, burst 1", 1, 0);
-    random_phase("random, MRRS 4096, burst 4", 5, 2);
+    fw_cfg.wrr_high = 8'd3;
+    fw_cfg.wrr_medium = 8'd1;
+    fw_cfg.wrr_low = 8'd0;
+    set_mode(1'b1);
+    random_phase("random weighted, MRRS 256, burst 1", 1, 0);
+    random_phase("random weighted, MRRS 4096, burst 4", 5, 2);
+    set_mode(1'b0);
 
     // No grant while run is low, doorbells still land
     ctl.run = 1'b0;
@@ -789,6 +1048,7 @@ module tb_arb;
       sq_db.value = 16'd1;
       expected_ev_qid.push_back(1);
       expected_ev_info.push_back(1);
+      expected_ev_detail.push_back(0);
       repeat (4) step();
       if (expected_ev_qid.size() != 0) fail("doorbell to a cleared SQ was not reported");
     end
@@ -848,6 +1108,8 @@ module tb_arb;
       fail($sformatf(
            "%0d parks and %0d takes, expected at least 100 and equal", parks_seen, takes_seen));
     end
+
+    order_directed();
 
     if (errors == 0) begin
       $display("%0d grants, %0d entries checked", grants_seen, entries_seen);

@@ -1,0 +1,180 @@
+// SQ pick: round robin, or weighted round robin with the admin SQ and an urgent class first.
+module sx_arb_pick
+  import sx_pkg::*;
+#(
+    parameter int unsigned QUEUES = 65
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear_i,
+
+    input logic       wrr_i,
+    input logic [7:0] weight_high_i,
+    input logic [7:0] weight_medium_i,
+    input logic [7:0] weight_low_i,
+
+    input logic [QUEUES-1:0]      request_i,
+    input logic [QUEUES-1:0][1:0] prio_i,
+
+    input  logic                      advance_i,
+    output logic                      pick_valid_o,
+    output logic [$clog2(QUEUES)-1:0] pick_index_o,
+    output logic [               1:0] pick_class_o,  // weighted class, 0 for no weight
+
+    // pick waiting in the batch stage, and its grant
+    input logic       held_valid_i,
+    input logic [1:0] held_class_i,
+    input logic       commit_i
+);
+
+  localparam int unsigned IDX_W = $clog2(QUEUES);
+  localparam int unsigned LANES = 4;  // round robin or urgent, high, medium, low
+  localparam int unsigned WEIGHT_W = 9;
+
+  localparam logic [1:0] URGENT = 2'd0;
+
+  typedef logic [WEIGHT_W-1:0] weight_t;
+
+  // CLASS REQUESTS
+  // Lane 0 takes every SQ under round robin and the urgent class under
+  // weighted round robin. The admin SQ bypasses the lanes under weighted
+  // round robin.
+  logic [LANES-1:0][QUEUES-1:0] lane_request;
+  logic [LANES-1:0][QUEUES-1:0] lane_grant;
+  logic [LANES-1:0][ IDX_W-1:0] lane_index;
+  logic [LANES-1:0]             lane_any;
+  logic [LANES-1:0]             lane_advance;
+
+  always_comb begin
+    for (int lane = 0; lane < int'(LANES); lane++) begin
+      for (int q = 0; q < int'(QUEUES); q++) begin
+        if (!wrr_i) begin
+          lane_request[lane][q] = (lane == 0) && request_i[q];
+        end else begin
+          lane_request[lane][q] = (q != 0) && request_i[q] && (prio_i[q] == 2'(lane));
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    sx_rr_arb #(
+        .N(QUEUES)
+    ) u_rr (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req_i      (lane_request[lane]),
+        .advance_i  (lane_advance[lane]),
+        .gnt_o      (lane_grant[lane]),
+        .gnt_idx_o  (lane_index[lane]),
+        .gnt_valid_o(lane_any[lane])
+    );
+  end
+
+  // WEIGHTS
+  // A class may be chosen while its count, less a pick of it still waiting
+  // for its grant, is above zero. When no requesting class has any left,
+  // every count is reloaded and the first requesting class is chosen. A
+  // grant spends one count, and a pick that ends without a grant spends
+  // none.
+  weight_t [LANES-1:1] count_q;
+  weight_t [LANES-1:1] reload_value;
+  logic    [LANES-1:1] left;
+  logic    [LANES-1:1] candidate;
+  logic                admin;
+  logic                urgent;
+  logic                weighted;
+  logic                reload;
+  logic    [     1:0] chosen;
+
+  assign reload_value[1] = weight_t'(weight_high_i) + 1'b1;
+  assign reload_value[2] = weight_t'(weight_medium_i) + 1'b1;
+  assign reload_value[3] = weight_t'(weight_low_i) + 1'b1;
+
+  always_comb begin
+    for (int c = 1; c < int'(LANES); c++) begin
+      left[c] = lane_any[c] &&
+          (count_q[c] > weight_t'(held_valid_i && held_class_i == 2'(c)));
+    end
+  end
+
+  assign admin = wrr_i && request_i[0];
+  assign urgent = wrr_i && lane_any[0];
+  assign weighted = wrr_i && (|lane_any[LANES-1:1]);
+  assign reload = weighted && !(|left);
+  assign candidate = reload ? lane_any[LANES-1:1] : left;
+
+  always_comb begin
+    chosen = URGENT;
+    for (int c = int'(LANES) - 1; c >= 1; c--) begin
+      if (candidate[c]) begin
+        chosen = 2'(c);
+      end
+    end
+  end
+
+  // PICK
+  always_comb begin
+    pick_valid_o = 1'b0;
+    pick_index_o = '0;
+    pick_class_o = URGENT;
+    lane_advance = '0;
+    if (!wrr_i) begin
+      pick_valid_o = lane_any[0];
+      pick_index_o = lane_index[0];
+      lane_advance[0] = advance_i;
+    end else if (admin) begin
+      pick_valid_o = 1'b1;
+    end else if (urgent) begin
+      pick_valid_o = 1'b1;
+      pick_index_o = lane_index[0];
+      lane_advance[0] = advance_i;
+    end else if (weighted) begin
+      pick_valid_o = 1'b1;
+      pick_index_o = lane_index[chosen];
+      pick_class_o = chosen;
+      lane_advance[chosen] = advance_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (clear_i) begin
+      count_q <= '0;
+    end else begin
+      for (int c = 1; c < int'(LANES); c++) begin
+        if (advance_i && !admin && !urgent && reload) begin
+          count_q[c] <= reload_value[c];
+        end else if (commit_i && held_class_i == 2'(c) && count_q[c] != '0) begin
+          count_q[c] <= count_q[c] - 1'b1;
+        end
+      end
+    end
+  end
+
+  logic unused_signals;
+  assign unused_signals = ^lane_grant;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_pick_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid_o |-> request_i[pick_index_o]);
+
+  a_pick_when_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid_o == (request_i != '0));
+
+  a_admin_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrr_i && request_i[0] |-> pick_index_o == '0);
+
+  a_urgent_before_weighted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrr_i && pick_valid_o && pick_class_o != URGENT |-> !lane_any[0] && !request_i[0]);
+
+  a_weight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_q[1] <= 9'd256 && count_q[2] <= 9'd256 && count_q[3] <= 9'd256);
+`endif
+
+endmodule
