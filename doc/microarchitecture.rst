@@ -58,6 +58,12 @@ slots, ``count`` credits of the SQ's CQ, one fetch tag and, for SQ 0, ``count``
 mailbox entries. A grant never crosses the ring end, a 4 KiB boundary or
 MRRS.
 
+``sx_arb`` takes CC.AMS from ``cc`` (``sx_regs``) when CC.EN rises and the
+QPRIO of each SQ from ``sq_cfg.prio``. Weighted round robin serves SQ 0 first,
+then the urgent class, then high, medium and low by the ``wrr_high``,
+``wrr_medium`` and ``wrr_low`` weights of ``fw_cfg``. ``sq_del`` (from
+``sx_adm``) names an SQ that is never granted while ``active`` is high.
+
 ``sx_sqf`` owns the 16 tags and the free-slot list. It issues one read of
 ``count`` x 64 bytes with ID ``SX_ID_SQE + tag``. Beats of different tags may
 arrive interleaved. Each beat goes to ``sx_cmd`` as ``sqe`` in the cycle after
@@ -155,6 +161,13 @@ has been taken by the host mux the slot is freed (``slot_free`` to
 ``sx_sqf``) and ``posted`` tells ``sx_irq`` the CQ, its vector and IEN.
 
 A valid CQ head doorbell returns the freed entries to ``sx_arb`` as ``credit``.
+
+FTL completions of kind ``SX_CPL_ABORT`` are not appended. ``sx_cpl`` passes
+each one to ``sx_adm`` a cycle after taking it, as a pulse on
+``ftl_abort_valid`` with the entry on ``ftl_abort``, and ``sx_adm`` must take
+one per cycle. While ``run`` is low outside a drain, ``sx_cpl`` keeps appending
+but posts nothing, so completions wait on their lists. ``ev_lost`` from
+``sx_cpl`` counts events that it had to drop (0 to 2 per cycle).
 
 ``sx_irq`` raises ``fire`` with a vector. ``sx_regs`` grants it or sets its PBA
 bit in one stage, and a granted vector's address and data come back as ``msg``.

@@ -55,8 +55,13 @@ module sx_cpl
     output logic           posted_valid_o,
     output sx_cqe_posted_t posted_o,
 
-    output logic      ev_valid_o,
-    output sx_event_t ev_o,
+    // abort answers for sx_adm
+    output logic     ftl_abort_valid_o,
+    output ftl_cpl_t ftl_abort_o,
+
+    output logic       ev_valid_o,
+    output sx_event_t  ev_o,
+    output logic [1:0] ev_lost_o,
 
     output logic idle_o
 );
@@ -67,9 +72,6 @@ module sx_cpl
   localparam int unsigned IdxW = $clog2(CFG.queue_entries);
   localparam int unsigned VecW = $clog2(CFG.msix_vectors);
   localparam int unsigned HaddrW = CFG.host_addr_bits;
-  localparam int unsigned DataW = CFG.axi_data_width;
-  localparam int unsigned StrbW = DataW / 8;
-  localparam int unsigned LaneW = $clog2(StrbW);
   localparam int unsigned CqeW = 128;
   localparam int unsigned StatusW = $bits(sx_status_t);
   localparam int unsigned InfoW = 16 + QidW;
@@ -85,10 +87,6 @@ module sx_cpl
   localparam int unsigned SrcAdmin = 2;
   localparam int unsigned OutDepth = 5;  // covers the three stages after the pick
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
-  localparam int unsigned BDepth = 32;  // CQE writes waiting for B
-
-  localparam logic [1:0] BurstIncr = 2'b01;
-  localparam logic [1:0] RespOkay = 2'b00;
 
   typedef logic [QidW-1:0] qid_t;
   typedef logic [SlotW-1:0] slot_t;
@@ -120,11 +118,6 @@ module sx_cpl
     logic              ien;
     logic              drop;    // drain: free the slot, write nothing
   } out_entry_t;
-
-  typedef struct packed {
-    qid_t cq;
-    idx_t entry;
-  } b_entry_t;
 
   function automatic sx_status_t merge_status(sx_slot_err_e kind, logic [7:0] sc,
                                               sx_status_t given);
@@ -194,6 +187,19 @@ module sx_cpl
       accept_done.dw0 = adm_done_i.dw0;
     end else begin
       accept_abort = (ftl_cpl_i.kind != SX_CPL_SLOT);
+    end
+  end
+
+  // ABORT ANSWERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftl_abort_valid_o <= 1'b0;
+      ftl_abort_o <= '0;
+    end else begin
+      ftl_abort_valid_o <= accept && accept_abort && !ctl_i.clear;
+      if (accept && accept_abort) begin
+        ftl_abort_o <= ftl_cpl_i;
+      end
     end
   end
 
@@ -350,8 +356,10 @@ module sx_cpl
   logic                 build_valid_q;
   logic                 stage_valid_q;
 
-  assign pick_enable = (32'(pop_valid) + 32'(stage_valid_q) + 32'(build_valid_q) +
-      32'(out_count)) < OutDepth;
+  // Completions wait in their lists while posting is stopped, except in a
+  // drain, which pops them to free their slots.
+  assign pick_enable = (ctl_i.run || ctl_i.drain) && ((32'(pop_valid) + 32'(stage_valid_q) +
+      32'(build_valid_q) + 32'(out_count)) < OutDepth);
 
   sx_cpl_list #(
       .CFG(CFG)
@@ -511,164 +519,50 @@ module sx_cpl
     build_entry.drop = ctl_i.drain;
   end
 
-  // OUTPUT QUEUE
-  logic       out_push_ready;
-  logic       out_valid;
-  logic       out_complete;
-  out_entry_t out_head;
-
-  sx_fifo #(
-      .T    (out_entry_t),
-      .DEPTH(OutDepth)
-  ) u_out (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (ctl_i.clear),
-      .in_valid_i (build_valid_q),
-      .in_ready_o (out_push_ready),
-      .in_data_i  (build_entry),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_complete),
-      .out_data_o (out_head),
-      .count_o    (out_count)
-  );
-
   // CQE WRITE
-  // AW and W are offered together and the entry leaves once both are taken.
-  // An entry starts only with room to wait for its B, and that room can only
-  // shrink when the entry itself leaves, so the offer is never withdrawn.
-  logic aw_done_q;
-  logic w_done_q;
-  logic b_room;
-  logic offer;
-  logic aw_handshake;
-  logic w_handshake;
+  logic                 out_busy;
 
-  assign offer = out_valid && !out_head.drop && (aw_done_q || w_done_q || b_room);
-  assign aw_valid_o = offer && !aw_done_q;
-  assign w_valid_o = offer && !w_done_q;
-  assign aw_handshake = aw_valid_o && aw_ready_i;
-  assign w_handshake = w_valid_o && w_ready_i;
-  assign out_complete = out_valid &&
-      (out_head.drop || (offer && (aw_done_q || aw_handshake) && (w_done_q || w_handshake)));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_done_q <= 1'b0;
-      w_done_q  <= 1'b0;
-    end else if (out_complete || ctl_i.clear) begin
-      aw_done_q <= 1'b0;
-      w_done_q  <= 1'b0;
-    end else begin
-      aw_done_q <= aw_done_q || aw_handshake;
-      w_done_q  <= w_done_q || w_handshake;
-    end
-  end
-
-  always_comb begin
-    aw_o = '0;
-    aw_o.id = SX_ID_WRITE;
-    aw_o.addr = SX_HOST_ADDR_W'(out_head.addr) & ~SX_HOST_ADDR_W'(StrbW - 1);
-    aw_o.len = '0;
-    aw_o.size = 3'(LaneW);
-    aw_o.burst = BurstIncr;
-
-    w_o = '0;
-    w_o.data = {(DataW / CqeW) {out_head.cqe}};
-    w_o.strb = StrbW'(16'hFFFF) << out_head.addr[LaneW-1:0];
-    w_o.last = 1'b1;
-  end
-
-  // POST AND SLOT RETURN
-  assign post = out_complete && !out_head.drop;
-  assign post_cq = out_head.cq;
-  assign post_entry = out_head.entry;
-  assign post_last = out_head.last;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_free_valid_o <= 1'b0;
-      slot_free_o <= '0;
-      posted_valid_o <= 1'b0;
-      posted_o <= '0;
-    end else begin
-      slot_free_valid_o <= out_complete;
-      posted_valid_o <= post;
-      if (out_complete) begin
-        slot_free_o <= SX_SLOT_W'(out_head.slot);
-      end
-      if (post) begin
-        posted_o.cqid <= SX_QID_W'(out_head.cq);
-        posted_o.vector <= SX_VEC_W'(out_head.vector);
-        posted_o.ien <= out_head.ien;
-      end
-    end
-  end
-
-  // B RESPONSES
-  logic                            b_pending;
-  b_entry_t                        b_head;
-  logic                            b_error;
-  logic     [$clog2(BDepth+1)-1:0] b_count;
-
-  sx_fifo #(
-      .T    (b_entry_t),
-      .DEPTH(BDepth)
-  ) u_b (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (post),
-      .in_ready_o (b_room),
-      .in_data_i  ('{cq: out_head.cq, entry: out_head.entry}),
-      .out_valid_o(b_pending),
-      .out_ready_i(b_valid_i),
-      .out_data_o (b_head),
-      .count_o    (b_count)
+  sx_cpl_out #(
+      .CFG    (CFG),
+      .entry_t(out_entry_t),
+      .DEPTH  (OutDepth)
+  ) u_out (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_i            (ctl_i),
+      .in_valid_i       (build_valid_q),
+      .in_i             (build_entry),
+      .count_o          (out_count),
+      .aw_valid_o       (aw_valid_o),
+      .aw_ready_i       (aw_ready_i),
+      .aw_o             (aw_o),
+      .w_valid_o        (w_valid_o),
+      .w_ready_i        (w_ready_i),
+      .w_o              (w_o),
+      .b_valid_i        (b_valid_i),
+      .b_resp_i         (b_resp_i),
+      .post_valid_o     (post),
+      .post_cq_o        (post_cq),
+      .post_entry_o     (post_entry),
+      .post_last_o      (post_last),
+      .slot_free_valid_o(slot_free_valid_o),
+      .slot_free_o      (slot_free_o),
+      .posted_valid_o   (posted_valid_o),
+      .posted_o         (posted_o),
+      .db_ev_valid_i    (db_ev_valid),
+      .db_ev_i          (db_ev),
+      .ev_valid_o       (ev_valid_o),
+      .ev_o             (ev_o),
+      .ev_lost_o        (ev_lost_o),
+      .busy_o           (out_busy)
   );
-
-  assign b_error = b_valid_i && (b_resp_i != RespOkay);
-
-  // EVENTS
-  // Doorbell events go out first. A CQE write error waits in one register,
-  // and a second one that arrives while it still waits is lost.
-  logic      b_ev_valid_q;
-  sx_event_t b_ev_q;
-  logic      b_ev_take;
-
-  assign b_ev_take = b_ev_valid_q && !db_ev_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_ev_valid_q <= 1'b0;
-      b_ev_q <= '0;
-      ev_valid_o <= 1'b0;
-      ev_o <= '0;
-    end else begin
-      if (b_error && (!b_ev_valid_q || b_ev_take)) begin
-        b_ev_valid_q <= 1'b1;
-        b_ev_q.code  <= SX_EV_CQE_WRITE;
-        b_ev_q.qid   <= SX_QID_W'(b_head.cq);
-        b_ev_q.info  <= 16'(b_head.entry);
-      end else if (b_ev_take) begin
-        b_ev_valid_q <= 1'b0;
-      end
-
-      ev_valid_o <= db_ev_valid || b_ev_valid_q;
-      if (db_ev_valid) begin
-        ev_o <= db_ev;
-      end else if (b_ev_valid_q) begin
-        ev_o <= b_ev_q;
-      end
-    end
-  end
 
   // IDLE
   assign idle_o = !read_valid_q && !link_valid_q && !list_busy && !stage_valid_q &&
-      !build_valid_q && !out_valid && !b_pending && !cq_busy && !b_ev_valid_q;
+      !build_valid_q && !out_busy && !cq_busy && !credit_valid_o && !ftl_abort_valid_o;
 
   logic unused_signals;
-  assign unused_signals = ^{ftl_cpl_i.found, source_index, b_count, cqid_wide};
+  assign unused_signals = ^{source_index, cqid_wide};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -681,18 +575,14 @@ module sx_cpl
     end else if (ctl_i.clear) begin
       owned_q <= '0;
     end else begin
-      if (out_complete) begin
-        owned_q[out_head.slot] <= 1'b0;
+      if (slot_free_valid_o) begin
+        owned_q[slot_t'(slot_free_o)] <= 1'b0;
       end
       if (append_write) begin
         owned_q[accept_slot] <= 1'b1;
       end
     end
   end
-
-  a_ftl_abort_unused :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ftl_cpl_valid_i |-> ftl_cpl_i.kind == SX_CPL_SLOT);
 
   a_append_once :
   assert property (@(posedge clk) disable iff (!rst_n) append_write |-> !owned_q[accept_slot]);
@@ -703,31 +593,19 @@ module sx_cpl
       !(append_write && accept_slot == slot_t'(slot_info_i.slot)));
 
   a_free_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) out_complete |-> owned_q[out_head.slot]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_free_valid_o |-> owned_q[slot_t'(slot_free_o)]);
 
   a_pop_existing_cq :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> alloc_exists);
 
-  a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) build_valid_q |-> out_push_ready);
-
-  a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid_i |-> b_pending);
-
-  a_clear_without_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_i.clear |-> !aw_valid_o && !w_valid_o);
-
-  a_aw_stable :
+  a_abort_not_appended :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
-      aw_o
-  ));
+      accept && source_grant[SrcFtl] && ftl_cpl_i.kind == SX_CPL_ABORT |-> !append_write);
 
-  a_w_stable :
+  a_no_pop_while_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      w_valid_o && !w_ready_i |=> w_valid_o && $stable(
-      w_o
-  ));
+      pop_valid |-> $past(ctl_i.run || ctl_i.drain));
 
   a_ready_out_of_reset :
   assert property (@(posedge clk) !rst_n |-> !ftl_cpl_ready_o && !local_done_ready_o &&

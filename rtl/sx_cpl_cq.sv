@@ -171,9 +171,10 @@ module sx_cpl_cq
         credit_o.count <= (SX_QIDX_W + 1)'(check_released);
       end
       if (check_valid_q && !check_commit) begin
-        ev_o.code <= SX_EV_CQ_DOORBELL;
-        ev_o.qid  <= SX_QID_W'(check_qid_q);
-        ev_o.info <= check_value_q;
+        ev_o.code   <= SX_EV_CQ_DOORBELL;
+        ev_o.detail <= check_exists_q;
+        ev_o.qid    <= SX_QID_W'(check_qid_q);
+        ev_o.info   <= check_value_q;
       end
     end
   end
@@ -185,8 +186,10 @@ module sx_cpl_cq
   fields_t fields_wdata;
   fields_t fields_rdata;
 
-  assign fields_write = cfg_hit && cfg_create && !ctl_i.clear;
-  assign fields_wdata = '{base: cfg_new.base, vector: VecW'(cfg_new.vector), ien: cfg_new.ien};
+  // A delete writes zeros, so the vector and IEN of a deleted CQ are gone.
+  assign fields_write = cfg_hit && !ctl_i.clear;
+  assign fields_wdata = cfg_create ?
+      '{base: cfg_new.base, vector: VecW'(cfg_new.vector), ien: cfg_new.ien} : '0;
 
   sx_ram_1r1w #(
       .WIDTH($bits(fields_t)),
@@ -233,14 +236,15 @@ module sx_cpl_cq
       valid_q <= '0;
     end else begin
       for (int q = 0; q < int'(Queues); q++) begin
+        // A create and a delete both restart the tail, phase and head
         if (cfg_hit && cfg_qid == qid_t'(q)) begin
           valid_q[q] <= cfg_create;
+          alloc_tail_q[q] <= '0;
+          alloc_phase_q[q] <= 1'b1;
+          posted_tail_q[q] <= '0;
+          head_q[q] <= '0;
           if (cfg_create) begin
             size_q[q] <= cfg_new.size;
-            alloc_tail_q[q] <= '0;
-            alloc_phase_q[q] <= 1'b1;
-            posted_tail_q[q] <= '0;
-            head_q[q] <= '0;
           end
         end else begin
           if (alloc_valid_i && alloc_cq_i == qid_t'(q)) begin

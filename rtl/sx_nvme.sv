@@ -620,6 +620,15 @@ module sx_nvme
   );
 
   // COMPLETION
+  // Abort answers go to sx_adm and lost completion events to the event
+  // counter of sx_regs, which take them once they have the inputs.
+  logic       ftl_abort_valid;
+  ftl_cpl_t   ftl_abort;
+  logic [1:0] cpl_ev_lost;
+  logic       unused_cpl_outputs;
+
+  assign unused_cpl_outputs = ^{ftl_abort_valid, ftl_abort, cpl_ev_lost};
+
   sx_cpl #(
       .CFG      (CFG),
       .ftl_cpl_t(ftl_cpl_t)
@@ -661,8 +670,11 @@ module sx_nvme
       .slot_free_o       (cpl_slot_free),
       .posted_valid_o    (posted_valid),
       .posted_o          (posted),
+      .ftl_abort_valid_o (ftl_abort_valid),
+      .ftl_abort_o       (ftl_abort),
       .ev_valid_o        (ev_valid[EvCpl]),
       .ev_o              (ev[EvCpl]),
+      .ev_lost_o         (cpl_ev_lost),
       .idle_o            (unit_idle[8])
   );
 

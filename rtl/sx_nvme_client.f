@@ -29,6 +29,7 @@ rtl/sx_buf_stage.sv
 rtl/sx_buf.sv
 rtl/sx_cpl_cq.sv
 rtl/sx_cpl_list.sv
+rtl/sx_cpl_out.sv
 rtl/sx_cpl.sv
 rtl/sx_irq.sv
 rtl/sx_nvme.sv

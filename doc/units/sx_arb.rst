@@ -1,13 +1,57 @@
 sx_arb
 ======
 
-``sx_arb`` keeps every SQ in flops (valid, size, CQ, priority, tail, fetch
-pointer, retired head, fetchable count), a credit per CQ, and three global
-counters: free slots, free tags and mailbox room (2). A grant takes from all of
-them and the owners return increments. SQ bases sit in a small
-``sx_ram_1r1w`` read once per pick. The fetchable count is the smallest of the
-entries up to the tail, the ring end and the next 4 KiB boundary
-(``64 - fetch[5:0]``, the ring being 4 KiB aligned), MRRS / 64 and 8.
+``sx_arb`` decides which SQ is fetched next and how many entries it gets. It
+keeps every SQ in flops (valid, size, CQ, priority, tail, fetch pointer,
+retired head, fetchable count), a credit per CQ, and three global counters:
+free slots, free tags and mailbox room (2). A grant takes from all of them and
+the owners return increments. SQ bases sit in a small ``sx_ram_1r1w`` read
+once per pick. The fetchable count is the smallest of the entries up to the
+tail, the ring end and the next 4 KiB boundary (``64 - fetch[5:0]``, the ring
+being 4 KiB aligned), MRRS / 64 and 8.
+
+The unit is split in four files:
+
+==================  =========================================================
+module              contents
+==================  =========================================================
+``sx_arb``          set-up decode, arbitration mode, batch check, global
+                    counters, grant register
+``sx_arb_sq``       per-SQ pointers and configuration, the tail doorbell
+                    check, fetchable count refresh, the fetch pointer stage,
+                    head and CQ lookups, doorbell events
+``sx_arb_credit``   CQ credits, admin CQ takes of parked commands, the
+                    per-SQ credit flags
+``sx_arb_pick``     round robin and weighted round robin pick
+==================  =========================================================
+
+Arbitration
+-----------
+
+CC.AMS is sampled when CC.EN rises. 001b selects weighted round robin, every
+other value round robin. Under round robin one ``sx_rr_arb`` takes turns over
+all SQs, the admin SQ included.
+
+Under weighted round robin the admin SQ is picked whenever it requests. Then
+comes the urgent class, and then high, medium and low. Every class has its
+own ``sx_rr_arb``, so the SQs of a class take turns, and the round robin lane
+of the other mode is the urgent lane. Each of high, medium and low has a
+weight count. A class may be chosen while its count, less one for a pick of
+that class waiting in the batch stage, is above zero, and the first such class
+in the order high, medium, low is chosen. When no requesting class has any
+count left, all three are reloaded with weight + 1 (``wrr_high``,
+``wrr_medium``, ``wrr_low``) and the first requesting class is chosen. A grant
+spends one count. A pick that ends without a grant spends none, so shares
+hold when picks fail on a race with the last slot or tag.
+
+A turn is one grant. The burst of ``2^arb_burst`` commands (7 for no limit)
+and MRRS / 64 form one registered per-grant limit, applied with the other
+batch limits. Because a grant carries at most 8 entries, bursts of 8 and
+above behave alike.
+
+An SQ named by an active ``sq_del`` does not request and a pick of it is not
+granted. The SQ is cleared by the ``sq_cfg`` with ``create`` = 0 that ends
+the deletion.
 
 Per-queue logic
 ---------------
@@ -18,12 +62,9 @@ done for all 65 queues at once to the few things the pick needs:
 - Each pointer and configuration field has exactly one write source under a
   per-queue enable. The enables come from shared two-level decoders of the
   queue number.
-- Set-up and ``clear`` do not rewrite the fetch pointer and head. They set a
-  per-queue zero flag, and every read of the field returns 0 while the flag
-  is set. The next pointer update or head report clears it.
-- The tail is not zeroed at all. It is read only by the refresh after a
-  grant, and the first grant on a new queue always follows a doorbell that
-  wrote the tail.
+- Set-up and ``clear`` do not rewrite the tail, fetch pointer and head. They
+  set a per-queue zero flag, and every read of the field returns 0 while the
+  flag is set. The next write of the field clears it.
 - The new fetch pointer is computed once, in S3, from the ring size that S2
   registered for the granted SQ. The second refresh lane takes that pointer
   and size from registers instead of reading them back.
@@ -33,14 +74,13 @@ done for all 65 queues at once to the few things the pick needs:
 Pipeline
 --------
 
-- Doorbell (D1). ``sq_db`` is checked in its own cycle (created queue, value
-  below the entry count), the tail is written and both distances are
-  registered, clipped to 8. A bad one raises ``SX_EV_SQ_DOORBELL`` (info is
-  the value).
+- Doorbell (D1). ``sq_db`` is checked in its own cycle, the tail is written
+  and both distances are registered, clipped to 8.
 - Refresh (D2). The fetchable count is written.
-- Pick (S1). Round robin over SQs that are valid, have a non-zero count and
-  carry a credit flag for their CQ, while slots and tags are free and ``run``
-  is high. SQ 0 also needs mailbox room. The SQ in the batch stage is masked.
+- Pick (S1). An SQ requests when it is valid, has a non-zero count, carries a
+  credit flag for its CQ and is not being deleted, while slots are free, a tag
+  is free beyond the one a waiting pick will take, and ``fetch`` is high. SQ 0
+  also needs mailbox room. The SQ in the batch stage is masked.
 - Batch (S2). The batch is the minimum of the fetchable count, the per-grant
   limit, free slots, CQ credit and, for SQ 0, mailbox room. If it is at least
   1 and a tag is free, every counter is updated, the count is zeroed and the
@@ -50,8 +90,18 @@ Pipeline
   SQ in this cycle drops that refresh, because the set-up has zeroed the
   count already.
 
-Each round-robin grant is one turn, so the burst (``2^arb_burst``, 7 for no
-limit) and MRRS / 64 form one registered per-grant limit.
+Tail doorbell check
+-------------------
+
+A tail doorbell is accepted when the SQ exists, the value is below the entry
+count and the tail does not pass the retired head. With the last accepted
+tail ``old``, the new tail ``new`` and the retired head ``head``, the write is
+valid when ``(new - head) mod size >= (old - head) mod size``. We evaluate it
+without a subtraction: if ``new`` and ``old`` lie on the same side of
+``head``, ``new >= old`` is needed, and otherwise ``old`` must be at or above
+``head`` and ``new`` below it. A rejected write leaves the SQ untouched and
+raises ``SX_EV_SQ_DOORBELL`` with the value as information and ``detail`` 0 for
+a missing queue or 1 for a bad value.
 
 Hazards
 -------
@@ -65,18 +115,31 @@ Hazards
 - Credit flags only steer the pick and are refreshed a cycle after a change.
 - ``sx_sqf`` reports ``index + count`` as the head, and ``sx_arb``, which owns
   the size, stores 0 when it equals the entry count.
+- A head report and a tail doorbell of one SQ in the same cycle: the check
+  uses the older head, which only makes it stricter.
 
-Not built yet
--------------
-
-Weighted round robin with the urgent class is not built. The priority is
-stored, and WRR replaces the S1 request vector and adds a turn counter.
+``idle_o`` is low while a pick, a grant, a fetch pointer update, a refresh, a
+return or an event is in flight.
 
 Verification
 ------------
 
 ``dv/unit/arb`` checks every grant against a testbench model of rings,
-credits and pools: random doorbells on seven SQs (two share an eight-entry
-CQ), delayed returns, backpressure, four MRRS and burst settings, a second
-doorbell at every offset around a grant, ``run`` low, ``clear`` and exact pool
-limits. It measures 4 cycles from doorbell to ``grant_valid`` (``make test``).
+credits and pools: random doorbells on seven SQs of mixed priority (two share
+an eight-entry CQ), delayed returns, backpressure, four MRRS and burst
+settings under round robin and weighted round robin, a second doorbell at
+every offset around a grant, ``fetch`` low, ``clear`` and exact pool limits.
+Invalid tail doorbells of every kind (missing queue, value past the size, a
+tail moved back over submitted entries, a tail onto the head) are checked for
+their event, and the model keeps fetching from the queue afterwards.
+
+An ordering test holds every fetch tag and lets one through at a time, so each
+grant is a pick among all waiting SQs. With two SQs each at high, medium and
+low weight 2, 1 and 0, 60 grants must split exactly 15, 15, 10, 10, 5, 5. It
+then checks urgent before weighted, admin before urgent, grants of exactly one
+and two commands for bursts of 1 and 2, equal turns under round robin, and
+that an SQ under ``sq_del`` gets no grant, neither while deleted nor after its
+set-up removed it.
+
+The unit test measures 4 cycles from doorbell to ``grant_valid``
+(``make test``).

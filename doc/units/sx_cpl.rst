@@ -4,7 +4,8 @@ sx_cpl
 ``sx_cpl`` keeps the completion state of every slot and a pending list per CQ,
 builds each CQE and writes it through the host mux. ``sx_cpl_list`` owns the
 lists and the pick. ``sx_cpl_cq`` owns CQ configuration, tails, phases and the
-head doorbell check.
+head doorbell check. ``sx_cpl_out`` owns the CQE FIFO, the AW and W offer, the
+B FIFO, the slot and post returns and the event port.
 
 ==================  ==============================  ===========================
 per-slot state      written at                      kept in
@@ -44,6 +45,11 @@ An FTL completion on an idle unit reaches AW valid in 7 cycles (unit test).
 - Build: base + entry x 16 is added, the error overrides the status, the SQ head comes from ``sx_arb``, and the CQE enters a five-entry FIFO.
 - Write: AW and W are offered together. Once both are taken, the posted tail advances, and ``slot_free`` and ``posted`` follow a cycle later. Up to 32 writes wait for B.
 
+FTL completions of kind ``SX_CPL_ABORT`` are answers to abort requests, not
+completions. They are accepted like any other entry, appended nowhere, and
+leave a cycle later on ``ftl_abort_valid_o`` / ``ftl_abort_o`` for ``sx_adm``,
+which takes one per cycle.
+
 The pick runs only while the stages after it and the FIFO hold fewer than
 five entries, so no stage between them stalls.
 
@@ -60,12 +66,44 @@ Hazards
 Special cases
 -------------
 
-- During ``drain`` a built CQE is not written and its slot is freed.
+- While ``run`` is low and ``drain`` is not set (after a normal shutdown has completed), the pick stops, so completions wait on their lists, and no CQE write starts. Appends go on, and an offer already made is finished.
+- During ``drain`` the pick runs, a CQE not yet offered is not written and its slot is freed.
 - ``clear`` empties lists, pipeline and FIFO and deletes every CQ. It is expected only while the unit is idle.
-- Doorbell events go out before CQE write error events. A second write error that arrives while one still waits is lost.
+- A CQ set-up with ``create`` = 0 deletes the CQ. Its tail, phase and head go back to zero, one and zero, and its base, vector and IEN word is written with zeros. Its credit is cleared in ``sx_arb``.
+- Head doorbell events carry ``detail`` 0 for a missing queue and 1 for a bad value.
 
 Not built
 ---------
 
-- FTL abort answers (kind 1) are accepted and dropped, and an assertion flags them.
-- Deleting a CQ with completions still on its list is not handled.
+- Deleting a CQ with completions still on its list is not handled. Such a
+  completion would be popped for a CQ that no longer exists (an assertion
+  flags it) and written with the zeroed base. ``sx_adm`` runs Delete I/O CQ
+  only when no SQ uses the CQ, which leaves only completions that reached the
+  unit but were not yet posted.
+
+Events
+------
+
+CQE write errors wait in a four-entry FIFO, and a head doorbell event waits in
+one register. When both wait they take the event port in turn. An event that
+finds its place taken is dropped and counted on ``ev_lost_o`` (0 to 2 per
+cycle), which is meant for the lost-event count of ``sx_regs``. Doorbell events
+come at most one per cycle and B responses at most one per cycle, so a loss
+needs both at full rate for several cycles.
+
+``idle_o`` is low while any stage, the CQE or B FIFO, an event, an abort answer
+or a ``slot_free``, ``posted`` or ``credit`` pulse is in flight, and while any
+list holds a completion.
+
+Verification
+------------
+
+``dv/unit/cpl`` runs three sources into the unit against a model of slots and
+CQs: bursts on one CQ, random completions with transfer errors, head
+doorbells and backpressure, abort answers mixed into the FTL stream (each must
+leave on ``ftl_abort_o`` in order and never as a CQE), CQE write errors on
+every B response while invalid doorbells arrive (every event must be reported
+and none lost), ``run`` held low with completions waiting (nothing may be
+written or freed, all are posted after), deletion and re-creation of a CQ, a
+drain and a clear. ``dv/unit/cpl_once`` runs the same testbench with the
+exactly-once checker of ``dv/formal`` bound in.

@@ -18,9 +18,9 @@ cqe: abc bmc3
 cover: smtbmc yices
 
 [script]
-order: read_slang -DFORMAL -DSX_FORMAL sx_pkg.sv sx_fifo.sv sx_rr_arb.sv sx_ram_1r1w.sv sx_cpl_list.sv sx_cpl_cq.sv sx_cpl.sv cpl_once_check.sv --top sx_cpl
-cover: read_slang -DFORMAL -DSX_FORMAL sx_pkg.sv sx_fifo.sv sx_rr_arb.sv sx_ram_1r1w.sv sx_cpl_list.sv sx_cpl_cq.sv sx_cpl.sv cpl_once_check.sv --top sx_cpl
-cqe: read_slang -DFORMAL -DSX_FORMAL -DCPL_CQE sx_pkg.sv sx_fifo.sv sx_rr_arb.sv sx_ram_1r1w.sv sx_cpl_list.sv sx_cpl_cq.sv sx_cpl.sv cpl_once_check.sv --top sx_cpl
+order: read_slang -DFORMAL -DSX_FORMAL sx_pkg.sv sx_fifo.sv sx_rr_arb.sv sx_ram_1r1w.sv sx_cpl_list.sv sx_cpl_cq.sv sx_cpl_out.sv sx_cpl.sv cpl_once_check.sv --top sx_cpl
+cover: read_slang -DFORMAL -DSX_FORMAL sx_pkg.sv sx_fifo.sv sx_rr_arb.sv sx_ram_1r1w.sv sx_cpl_list.sv sx_cpl_cq.sv sx_cpl_out.sv sx_cpl.sv cpl_once_check.sv --top sx_cpl
+cqe: read_slang -DFORMAL -DSX_FORMAL -DCPL_CQE sx_pkg.sv sx_fifo.sv sx_rr_arb.sv sx_ram_1r1w.sv sx_cpl_list.sv sx_cpl_cq.sv sx_cpl_out.sv sx_cpl.sv cpl_once_check.sv --top sx_cpl
 prep -top sx_cpl
 
 [files]
@@ -30,5 +30,6 @@ prep -top sx_cpl
 ../../rtl/common/sx_ram_1r1w.sv
 ../../rtl/sx_cpl_list.sv
 ../../rtl/sx_cpl_cq.sv
+../../rtl/sx_cpl_out.sv
 ../../rtl/sx_cpl.sv
 cpl_once_check.sv

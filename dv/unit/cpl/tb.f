@@ -4,5 +4,6 @@ rtl/common/sx_rr_arb.sv
 rtl/common/sx_ram_1r1w.sv
 rtl/sx_cpl_list.sv
 rtl/sx_cpl_cq.sv
+rtl/sx_cpl_out.sv
 rtl/sx_cpl.sv
 dv/unit/cpl/tb_cpl.sv

@@ -75,6 +75,9 @@ module tb_cpl;
   sx_cqe_posted_t                 posted;
   logic                           ev_valid;
   sx_event_t                      ev;
+  logic                 [    1:0] ev_lost;
+  logic                           ftl_abort_valid;
+  sx_ftl_cpl_t                    ftl_abort;
   logic                           idle;
 
   sx_cpl #(
@@ -118,8 +121,11 @@ module tb_cpl;
       .slot_free_o       (slot_free),
       .posted_valid_o    (posted_valid),
       .posted_o          (posted),
+      .ftl_abort_valid_o (ftl_abort_valid),
+      .ftl_abort_o       (ftl_abort),
       .ev_valid_o        (ev_valid),
       .ev_o              (ev),
+      .ev_lost_o         (ev_lost),
       .idle_o            (idle)
   );
 
@@ -188,6 +194,7 @@ module tb_cpl;
   sx_cqe_posted_t expect_posted[$];
   sx_credit_t expect_credit[$];
   sx_event_t expect_event[$];
+  sx_ftl_cpl_t expect_abort[$];  // abort answers taken, owed to sx_adm
   b_owed_t b_owed[$];
   longint b_due[$];
 
@@ -219,6 +226,9 @@ module tb_cpl;
   int post_race_count = 0;
   int burst_appends = 0;
   int source_count[3] = '{0, 0, 0};
+  int abort_rate = 0;  // percent of FTL offers that are abort answers
+  int abort_count = 0;
+  bit hold_mode = 0;  // run low without a drain
 
   // latency probe
   int probe_slot = -1;
@@ -230,7 +240,6 @@ module tb_cpl;
   bit got_w = 0;
   sx_host_ax_t held_aw;
   sx_host_w_t held_w;
-  int recent_b_error = 0;
 
   // HELPERS
   function automatic int ring_distance(int from, int to, int entries);
@@ -366,7 +375,7 @@ module tb_cpl;
     int released;
     q = int'(db.qid);
     if (q >= QUEUES || !cq_exists[q]) begin
-      expect_event.push_back('{code: SX_EV_CQ_DOORBELL, qid: db.qid, info: db.value});
+      expect_event.push_back('{code: SX_EV_CQ_DOORBELL, detail: 1'b0, qid: db.qid, info: db.value});
       bad_doorbells++;
       return;
     end
@@ -375,7 +384,7 @@ module tb_cpl;
     if (int'(db.value) >= entries || released > ring_distance(
             cq_head[q], cq_tail[q], entries
         )) begin
-      expect_event.push_back('{code: SX_EV_CQ_DOORBELL, qid: db.qid, info: db.value});
+      expect_event.push_back('{code: SX_EV_CQ_DOORBELL, detail: 1'b1, qid: db.qid, info: db.value});
       bad_doorbells++;
       return;
     end
@@ -440,6 +449,11 @@ module tb_cpl;
         if (offered && source_queue[s].size() != 0 && source_queue[s][0] == probe_slot &&
             probe_offer < 0) begin
           probe_offer = cycle;
+        end
+        if (taken && s == SRC_FTL && ftl_cpl.kind == SX_CPL_ABORT) begin
+          expect_abort.push_back(ftl_cpl);
+          abort_count++;
+          taken = 0;
         end
         if (taken) begin
           slot = source_queue[s].pop_front();
@@ -520,27 +534,45 @@ module tb_cpl;
         foreach (expect_event[i]) begin
           if (found < 0 && expect_event[i] == ev) found = i;
         end
-        if (found < 0)
-          fail($sformatf("event %0d qid %0d info %h unexpected", ev.code, ev.qid, ev.info));
+        if (found < 0) begin
+          fail($sformatf("event %0d detail %0d qid %0d info %h unexpected", ev.code, ev.detail,
+                         ev.qid, ev.info));
+        end
         expect_event.delete(found);
+      end
+      if (ev_lost != 0) fail($sformatf("%0d events lost", ev_lost));
+
+      // abort answers leave for sx_adm in the order taken
+      if (ftl_abort_valid) begin
+        if (expect_abort.size() == 0 || ftl_abort != expect_abort[0]) begin
+          fail($sformatf("abort answer slot %0d found %0d unexpected", ftl_abort.slot,
+                         ftl_abort.found));
+        end
+        void'(expect_abort.pop_front());
+      end
+
+      // run low without a drain: nothing leaves
+      if (hold_mode && (aw_valid || w_valid || slot_free_valid || posted_valid)) begin
+        fail("CQE offered or slot freed while posting is stopped");
       end
 
       // B responses
       b_valid <= 1'b0;
       b_resp  <= 2'b00;
-      if (recent_b_error > 0) recent_b_error--;
       if (b_owed.size() != 0 && b_due[0] <= cycle && !b_valid) begin
         b_owed_t owed;
         owed = b_owed.pop_front();
         void'(b_due.pop_front());
         b_valid <= 1'b1;
-        // Errors are spaced, because a second CQE write error that meets a
-        // doorbell event while the first still waits is not reported.
-        if (recent_b_error == 0 && $urandom_range(0, 99) < b_error_rate) begin
+        if ($urandom_range(0, 99) < b_error_rate) begin
           b_resp <= 2'b10;
-          recent_b_error = 4;
           b_errors++;
-          expect_event.push_back('{code: SX_EV_CQE_WRITE, qid: owed.cq, info: 16'(owed.entry)});
+          expect_event.push_back('{
+              code: SX_EV_CQE_WRITE,
+              detail: 1'b0,
+              qid: owed.cq,
+              info: 16'(owed.entry)
+          });
         end
       end
 
@@ -650,6 +682,15 @@ module tb_cpl;
             found: 1'b0
         };
         done_next = '{slot: SX_SLOT_W'(slot), status: slot_status[slot], dw0: slot_dw0[slot]};
+        if (s == SRC_FTL && $urandom_range(0, 99) < abort_rate) begin
+          ftl_next = '{
+              kind: SX_CPL_ABORT,
+              slot: SX_SLOT_W'($urandom_range(0, SLOTS - 1)),
+              status: sx_status_t'($urandom),
+              found: 1'($urandom_range(0, 1))
+          };
+          offer_next = 1'b1;
+        end
         if (s == SRC_FTL) begin
           ftl_cpl_valid <= offer_next;
           ftl_cpl <= ftl_next;
@@ -726,6 +767,7 @@ module tb_cpl;
     while (done_count != issued_count || free_pool.size() != SLOTS || !idle ||
            forced_doorbell.size() != 0 ||
            expect_credit.size() != 0 || expect_event.size() != 0 || b_owed.size() != 0 ||
+           expect_abort.size() != 0 || ftl_cpl_valid ||
            cq_db_valid || b_valid) begin
       @(posedge clk);
     end
@@ -840,19 +882,103 @@ module tb_cpl;
     host_rate = 60;
     doorbell_rate = 25;
     error_rate = 15;
+    b_error_rate = 20;
+    abort_rate = 5;
     issue_limit = issued_count + RANDOM_COMMANDS;
     issue_enable = 1;
     while (issued_count < issue_limit) @(posedge clk);
     issue_enable = 0;
+    abort_rate = 0;
     while (done_count != issued_count) @(posedge clk);
     release_all_heads();
     wait_done("random");
+    b_error_rate = 5;
     $display("random: %0d commands, sources %0d/%0d/%0d, %0d wraps, %0d error slots",
              RANDOM_COMMANDS, source_count[0], source_count[1], source_count[2], wrap_count,
              err_slots);
     $display("doorbells: %0d valid, %0d invalid, %0d in the cycle of a post to their CQ",
              good_doorbells, bad_doorbells, post_race_count);
-    $display("CQE write errors: %0d", b_errors);
+    $display("CQE write errors: %0d, abort answers routed: %0d", b_errors, abort_count);
+
+    // Back-to-back CQE write errors meeting invalid doorbells: every one is
+    // reported
+    begin
+      int errors_before;
+      errors_before = b_errors;
+      b_error_rate = 100;
+      doorbell_rate = 60;
+      host_rate = 100;
+      issue_limit = issued_count + 200;
+      issue_enable = 1;
+      while (issued_count < issue_limit) @(posedge clk);
+      issue_enable = 0;
+      while (done_count != issued_count) @(posedge clk);
+      release_all_heads();
+      wait_done("error burst");
+      b_error_rate = 5;
+      $display("error burst: %0d CQE write errors reported with %0d invalid doorbells",
+               b_errors - errors_before, bad_doorbells);
+    end
+
+    // Run low without a drain: completions wait in their lists, nothing is
+    // posted or dropped, and all of them go out once run is back
+    begin
+      int done_before;
+      doorbell_rate = 0;
+      ctl.run <= 1'b0;
+      @(posedge clk);
+      hold_mode = 1;
+      done_before = done_count;
+      issue_limit = issued_count + 48;
+      issue_enable = 1;
+      while (issued_count < issue_limit) @(posedge clk);
+      issue_enable = 0;
+      while (source_queue[0].size() + source_queue[1].size() + source_queue[2].size() != 0 ||
+             ftl_cpl_valid || local_done_valid || adm_done_valid) begin
+        @(posedge clk);
+      end
+      wait_cycles(200);
+      if (done_count != done_before) fail("slots freed while posting was stopped");
+      if (idle) fail("unit idle with completions waiting");
+      hold_mode = 0;
+      ctl.run <= 1'b1;
+      while (done_count != issued_count) @(posedge clk);
+      release_all_heads();
+      wait_done("run low");
+      $display("run low: 48 completions held, then posted");
+    end
+
+    // Delete CQ 2: its doorbells are then for a missing queue, and a new CQ 2
+    // starts at entry 0 with phase 1 and its new vector
+    begin
+      sx_qcfg_t delete_word;
+      delete_word = '0;
+      delete_word.qid = SX_QID_W'(2);
+      cq_cfg_valid <= 1'b1;
+      cq_cfg <= delete_word;
+      @(posedge clk);
+      cq_cfg_valid <= 1'b0;
+      cq_exists[2] = 0;
+      @(posedge clk);
+      forced_doorbell.push_back('{qid: SX_QID_W'(2), value: 16'd0});
+      wait_done("CQ delete");
+      create_cq(2, 5, (cq_vector[2] + 1) % CFG.msix_vectors, 1'b1);
+      cq_cfg_valid <= 1'b1;
+      cq_cfg <= qcfg(2);
+      @(posedge clk);
+      cq_cfg_valid <= 1'b0;
+      @(posedge clk);
+      burst_cq = -1;
+      doorbell_rate = 25;
+      issue_limit = issued_count + 300;
+      issue_enable = 1;
+      while (issued_count < issue_limit) @(posedge clk);
+      issue_enable = 0;
+      while (done_count != issued_count) @(posedge clk);
+      release_all_heads();
+      wait_done("after CQ delete");
+      $display("CQ delete: doorbell reported as a missing queue, CQ 2 created again");
+    end
 
     // Latency on an idle unit
     host_rate = 100;

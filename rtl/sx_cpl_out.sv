@@ -1,0 +1,308 @@
+// CQE writes to the host, B tracking, slot returns and the completion events.
+module sx_cpl_out
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t CFG      = SX_CFG,
+    parameter type     entry_t  = logic,
+    parameter int unsigned DEPTH = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input sx_ctl_t ctl_i,
+
+    // built CQEs
+    input  logic                         in_valid_i,
+    input  entry_t                       in_i,
+    output logic [$clog2(DEPTH+1)-1:0] count_o,
+
+    // host write source
+    output logic              aw_valid_o,
+    input  logic              aw_ready_i,
+    output sx_host_ax_t       aw_o,
+    output logic              w_valid_o,
+    input  logic              w_ready_i,
+    output sx_host_w_t        w_o,
+    input  logic              b_valid_i,
+    input  logic        [1:0] b_resp_i,
+
+    // CQE issued, for the CQ tail
+    output logic                                 post_valid_o,
+    output logic [  $clog2(CFG.io_queues+1)-1:0] post_cq_o,
+    output logic [$clog2(CFG.queue_entries)-1:0] post_entry_o,
+    output logic                                 post_last_o,
+
+    output logic                 slot_free_valid_o,
+    output logic [SX_SLOT_W-1:0] slot_free_o,
+
+    output logic           posted_valid_o,
+    output sx_cqe_posted_t posted_o,
+
+    // CQ head doorbell events
+    input logic      db_ev_valid_i,
+    input sx_event_t db_ev_i,
+
+    output logic       ev_valid_o,
+    output sx_event_t  ev_o,
+    output logic [1:0] ev_lost_o,
+
+    output logic busy_o
+);
+
+  localparam int unsigned QidW = $clog2(CFG.io_queues + 1);
+  localparam int unsigned IdxW = $clog2(CFG.queue_entries);
+  localparam int unsigned DataW = CFG.axi_data_width;
+  localparam int unsigned StrbW = DataW / 8;
+  localparam int unsigned LaneW = $clog2(StrbW);
+  localparam int unsigned CqeW = 128;
+  localparam int unsigned BDepth = 32;  // CQE writes waiting for B
+  localparam int unsigned EvDepth = 4;  // CQE write errors waiting for the event port
+
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [1:0] RespOkay = 2'b00;
+
+  typedef logic [QidW-1:0] qid_t;
+  typedef logic [IdxW-1:0] idx_t;
+
+  typedef struct packed {
+    qid_t cq;
+    idx_t entry;
+  } b_entry_t;
+
+  // OUTPUT QUEUE
+  logic   out_push_ready;
+  logic   out_valid;
+  logic   out_complete;
+  entry_t out_head;
+
+  sx_fifo #(
+      .T    (entry_t),
+      .DEPTH(DEPTH)
+  ) u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (ctl_i.clear),
+      .in_valid_i (in_valid_i),
+      .in_ready_o (out_push_ready),
+      .in_data_i  (in_i),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_complete),
+      .out_data_o (out_head),
+      .count_o    (count_o)
+  );
+
+  // CQE WRITE
+  // AW and W are offered together and the entry leaves once both are taken.
+  // An entry starts only with room to wait for its B and while posting is
+  // allowed, and that room can only shrink when the entry itself leaves, so
+  // the offer is never withdrawn. A drain drops every entry not yet offered.
+  logic aw_done_q;
+  logic w_done_q;
+  logic b_room;
+  logic started;
+  logic head_drop;
+  logic offer;
+  logic aw_handshake;
+  logic w_handshake;
+
+  assign started = aw_done_q || w_done_q;
+  assign head_drop = out_head.drop || (ctl_i.drain && !started);
+  assign offer = out_valid && !head_drop && (started || (b_room && ctl_i.run));
+  assign aw_valid_o = offer && !aw_done_q;
+  assign w_valid_o = offer && !w_done_q;
+  assign aw_handshake = aw_valid_o && aw_ready_i;
+  assign w_handshake = w_valid_o && w_ready_i;
+  assign out_complete = out_valid &&
+      (head_drop || (offer && (aw_done_q || aw_handshake) && (w_done_q || w_handshake)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_done_q <= 1'b0;
+      w_done_q  <= 1'b0;
+    end else if (out_complete || ctl_i.clear) begin
+      aw_done_q <= 1'b0;
+      w_done_q  <= 1'b0;
+    end else begin
+      aw_done_q <= aw_done_q || aw_handshake;
+      w_done_q  <= w_done_q || w_handshake;
+    end
+  end
+
+  always_comb begin
+    aw_o = '0;
+    aw_o.id = SX_ID_WRITE;
+    aw_o.addr = SX_HOST_ADDR_W'(out_head.addr) & ~SX_HOST_ADDR_W'(StrbW - 1);
+    aw_o.len = '0;
+    aw_o.size = 3'(LaneW);
+    aw_o.burst = BurstIncr;
+
+    w_o = '0;
+    w_o.data = {(DataW / CqeW) {out_head.cqe}};
+    w_o.strb = StrbW'(16'hFFFF) << out_head.addr[LaneW-1:0];
+    w_o.last = 1'b1;
+  end
+
+  // POST AND SLOT RETURN
+  logic post;
+
+  assign post = out_complete && !head_drop;
+  assign post_valid_o = post;
+  assign post_cq_o = out_head.cq;
+  assign post_entry_o = out_head.entry;
+  assign post_last_o = out_head.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_free_valid_o <= 1'b0;
+      slot_free_o <= '0;
+      posted_valid_o <= 1'b0;
+      posted_o <= '0;
+    end else begin
+      slot_free_valid_o <= out_complete;
+      posted_valid_o <= post;
+      if (out_complete) begin
+        slot_free_o <= SX_SLOT_W'(out_head.slot);
+      end
+      if (post) begin
+        posted_o.cqid <= SX_QID_W'(out_head.cq);
+        posted_o.vector <= SX_VEC_W'(out_head.vector);
+        posted_o.ien <= out_head.ien;
+      end
+    end
+  end
+
+  // B RESPONSES
+  logic                            b_pending;
+  b_entry_t                        b_head;
+  logic                            b_error;
+  logic     [$clog2(BDepth+1)-1:0] b_count;
+
+  sx_fifo #(
+      .T    (b_entry_t),
+      .DEPTH(BDepth)
+  ) u_b (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (post),
+      .in_ready_o (b_room),
+      .in_data_i  ('{cq: out_head.cq, entry: out_head.entry}),
+      .out_valid_o(b_pending),
+      .out_ready_i(b_valid_i),
+      .out_data_o (b_head),
+      .count_o    (b_count)
+  );
+
+  assign b_error = b_valid_i && (b_resp_i != RespOkay);
+
+  // EVENTS
+  // CQE write errors queue up, and a doorbell event waits in one register.
+  // The two take turns at the port when both wait. An event that finds its
+  // queue full is dropped and counted on ev_lost_o.
+  sx_event_t b_ev;
+  logic      b_ev_push_ready;
+  logic      b_ev_valid;
+  sx_event_t b_ev_head;
+  logic      b_ev_take;
+  logic      db_wait_q;
+  sx_event_t db_wait_ev_q;
+  logic      db_take;
+  logic      db_turn_q;
+  logic [$clog2(EvDepth+1)-1:0] b_ev_count;
+
+  always_comb begin
+    b_ev = '0;
+    b_ev.code = SX_EV_CQE_WRITE;
+    b_ev.qid = SX_QID_W'(b_head.cq);
+    b_ev.info = 16'(b_head.entry);
+  end
+
+  sx_fifo #(
+      .T    (sx_event_t),
+      .DEPTH(EvDepth)
+  ) u_ev (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (b_error),
+      .in_ready_o (b_ev_push_ready),
+      .in_data_i  (b_ev),
+      .out_valid_o(b_ev_valid),
+      .out_ready_i(b_ev_take),
+      .out_data_o (b_ev_head),
+      .count_o    (b_ev_count)
+  );
+
+  assign db_take = db_wait_q && (!b_ev_valid || db_turn_q);
+  assign b_ev_take = b_ev_valid && !db_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      db_wait_q <= 1'b0;
+      db_wait_ev_q <= '0;
+      db_turn_q <= 1'b0;
+      ev_valid_o <= 1'b0;
+      ev_o <= '0;
+      ev_lost_o <= '0;
+    end else begin
+      if (db_ev_valid_i && (!db_wait_q || db_take)) begin
+        db_wait_q <= 1'b1;
+        db_wait_ev_q <= db_ev_i;
+      end else if (db_take) begin
+        db_wait_q <= 1'b0;
+      end
+
+      if (db_take || b_ev_take) begin
+        db_turn_q <= b_ev_take;
+      end
+
+      ev_valid_o <= db_take || b_ev_take;
+      if (db_take) begin
+        ev_o <= db_wait_ev_q;
+      end else if (b_ev_take) begin
+        ev_o <= b_ev_head;
+      end
+
+      ev_lost_o <= 2'(db_ev_valid_i && db_wait_q && !db_take) +
+          2'(b_error && !b_ev_push_ready);
+    end
+  end
+
+  assign busy_o = out_valid || b_pending || b_ev_valid || db_wait_q || ev_valid_o ||
+      slot_free_valid_o || posted_valid_o;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid_i |-> b_pending);
+
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid_i |-> out_push_ready);
+
+  a_clear_without_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_i.clear |-> !aw_valid_o && !w_valid_o);
+
+  a_no_start_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer && !started |-> ctl_i.run && !ctl_i.drain);
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_o
+  ));
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_o
+  ));
+
+  a_one_event_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(db_take && b_ev_take));
+`endif
+
+  logic unused_signals;
+  assign unused_signals = ^{b_count, b_ev_count, ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr};
+
+endmodule
