@@ -87,25 +87,25 @@ module sx_arb
   endfunction
 
   // GLOBAL COUNTERS
-  logic [SLOT_COUNT_W-1:0] free_slots_q;
-  logic [ TAG_COUNT_W-1:0] free_tags_q;
-  logic [ MBX_COUNT_W-1:0] mbx_room_q;
-  count_t                  grant_limit_q;
-  count_t                  mrrs_limit_q;
+  logic     [SLOT_COUNT_W-1:0] free_slots_q;
+  logic     [ TAG_COUNT_W-1:0] free_tags_q;
+  logic     [ MBX_COUNT_W-1:0] mbx_room_q;
+  count_t                      grant_limit_q;
+  count_t                      mrrs_limit_q;
 
   // RETURN REGISTERS
-  logic                    ret_tag_q;
-  logic [             1:0] ret_slots_q;
-  logic                    ret_mbx_q;
+  logic                        ret_tag_q;
+  logic     [             1:0] ret_slots_q;
+  logic                        ret_mbx_q;
 
   // QUEUE CONFIGURATION
   // The admin load at start writes SQ 0 and CQ 0 and wins over a set-up
-  logic     sq_cfg_hit;
-  sx_qcfg_t sq_cfg_new;
-  logic     cq_cfg_hit;
-  logic     cq_cfg_create;
-  qid_t     cq_cfg_qid;
-  credit_t  cq_cfg_credit;
+  logic                        sq_cfg_hit;
+  sx_qcfg_t                    sq_cfg_new;
+  logic                        cq_cfg_hit;
+  logic                        cq_cfg_create;
+  qid_t                        cq_cfg_qid;
+  credit_t                     cq_cfg_credit;
 
   always_comb begin
     sq_cfg_hit = 1'b0;
@@ -156,21 +156,21 @@ module sx_arb
   end
 
   // PER-SQ STATE
-  logic                              pick_valid_q;
-  qid_t                              pick_sqid_q;
-  qid_t                              pick_cqid_q;
-  logic               [         1:0] pick_class_q;
-  logic                              commit;
-  count_t                            batch;
-  logic                              pick_live;
-  count_t                            pick_fetchable;
-  idx_t                              pick_index_ring;
-  qid_t                              pick_index;
-  qid_t                              load_cqid;
-  logic               [QUEUES-1:0]   sq_ready;
-  logic               [QUEUES-1:0][1:0] sq_prio;
-  logic               [QUEUES-1:0][QID_W-1:0] sq_cqid;
-  logic                              sq_busy;
+  logic                           pick_valid_q;
+  qid_t                           pick_sqid_q;
+  qid_t                           pick_cqid_q;
+  logic   [       1:0]            pick_class_q;
+  logic                           commit;
+  count_t                         batch;
+  logic                           pick_live;
+  count_t                         pick_fetchable;
+  idx_t                           pick_index_ring;
+  qid_t                           pick_index;
+  qid_t                           load_cqid;
+  logic   [QUEUES-1:0]            sq_ready;
+  logic   [QUEUES-1:0][      1:0] sq_prio;
+  logic   [QUEUES-1:0][QID_W-1:0] sq_cqid;
+  logic                           sq_busy;
 
   sx_arb_sq #(
       .CFG(CFG)
@@ -207,9 +207,9 @@ module sx_arb
   );
 
   // CQ CREDITS
-  credit_t           pick_credit;
-  logic [QUEUES-1:0] sq_credit_ok;
-  logic              credit_busy;
+  credit_t              pick_credit;
+  logic    [QUEUES-1:0] sq_credit_ok;
+  logic                 credit_busy;
 
   sx_arb_credit #(
       .CFG(CFG)
@@ -255,7 +255,7 @@ module sx_arb
   logic [QUEUES-1:0] held_sel;
   logic [QUEUES-1:0] deleted_sel;
 
-  assign tags_open = (free_tags_q > TAG_COUNT_W'(pick_valid_q));
+  assign tags_open  = (free_tags_q > TAG_COUNT_W'(pick_valid_q));
   assign fetch_open = ctl_i.fetch && !ctl_i.clear && (free_slots_q != '0) && tags_open;
 
   always_comb begin
@@ -403,17 +403,17 @@ module sx_arb
   // is never seen as free before its owner has it back.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ret_tag_q <= 1'b0;
+      ret_tag_q   <= 1'b0;
       ret_slots_q <= '0;
-      ret_mbx_q <= 1'b0;
+      ret_mbx_q   <= 1'b0;
     end else if (ctl_i.clear) begin
-      ret_tag_q <= 1'b0;
+      ret_tag_q   <= 1'b0;
       ret_slots_q <= '0;
-      ret_mbx_q <= 1'b0;
+      ret_mbx_q   <= 1'b0;
     end else begin
-      ret_tag_q <= tag_free_i;
+      ret_tag_q   <= tag_free_i;
       ret_slots_q <= slot_free_i;
-      ret_mbx_q <= mbx_room_free_i;
+      ret_mbx_q   <= mbx_room_free_i;
     end
   end
 

@@ -9,25 +9,25 @@ module sx_arb_credit
     input logic clear_i,
 
     // CQ set-up, already decoded from the admin load and cq_cfg
-    input logic                  cq_cfg_valid_i,
-    input logic                  cq_cfg_create_i,
-    input logic [  SX_QID_W-1:0] cq_cfg_qid_i,
-    input logic [SX_QIDX_W:0] cq_cfg_credit_i,
+    input logic                cq_cfg_valid_i,
+    input logic                cq_cfg_create_i,
+    input logic [SX_QID_W-1:0] cq_cfg_qid_i,
+    input logic [ SX_QIDX_W:0] cq_cfg_credit_i,
 
     // SQ set-up names the CQ whose flag the SQ copies
-    input logic                 sq_cfg_valid_i,
-    input logic                 sq_cfg_create_i,
+    input logic                sq_cfg_valid_i,
+    input logic                sq_cfg_create_i,
     input logic [SX_QID_W-1:0] sq_cfg_qid_i,
     input logic [SX_QID_W-1:0] sq_cfg_cqid_i,
 
     input logic [CFG.io_queues:0][SX_QID_W-1:0] sq_cqid_i,
 
     // CQ of the pick in the batch stage
-    input  logic                 pick_valid_i,
-    input  logic [ SX_QID_W-1:0] pick_cqid_i,
-    output logic [SX_QIDX_W:0] pick_credit_o,
-    input  logic                 commit_i,
-    input  logic [          3:0] commit_count_i,
+    input  logic                pick_valid_i,
+    input  logic [SX_QID_W-1:0] pick_cqid_i,
+    output logic [ SX_QIDX_W:0] pick_credit_o,
+    input  logic                commit_i,
+    input  logic [         3:0] commit_count_i,
 
     input logic       credit_valid_i,
     input sx_credit_t credit_i,
@@ -88,7 +88,7 @@ module sx_arb_credit
     return level[0];
   endfunction
 
-  credit_t cq_credit_q[QUEUES];
+  credit_t cq_credit_q  [QUEUES];
   credit_t nonzero_table[QUEUES];
 
   always_comb begin

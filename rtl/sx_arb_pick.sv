@@ -1,4 +1,4 @@
-// SQ pick: round robin, or weighted round robin with the admin SQ and an urgent class first.
+// Round robin or weighted round robin pick of the next SQ to fetch.
 module sx_arb_pick
   import sx_pkg::*;
 #(
@@ -85,7 +85,7 @@ module sx_arb_pick
   logic                urgent;
   logic                weighted;
   logic                reload;
-  logic    [     1:0] chosen;
+  logic    [      1:0] chosen;
 
   assign reload_value[1] = weight_t'(weight_high_i) + 1'b1;
   assign reload_value[2] = weight_t'(weight_medium_i) + 1'b1;
@@ -93,8 +93,7 @@ module sx_arb_pick
 
   always_comb begin
     for (int c = 1; c < int'(LANES); c++) begin
-      left[c] = lane_any[c] &&
-          (count_q[c] > weight_t'(held_valid_i && held_class_i == 2'(c)));
+      left[c] = lane_any[c] && (count_q[c] > weight_t'(held_valid_i && held_class_i == 2'(c)));
     end
   end
 

@@ -34,8 +34,8 @@ module sx_arb_sq
     input logic [          3:0] commit_count_i,
 
     // per-SQ flags and fields for the pick and the credit flags
-    output logic [CFG.io_queues:0]                sq_ready_o,
-    output logic [CFG.io_queues:0][          1:0] sq_prio_o,
+    output logic [CFG.io_queues:0]               sq_ready_o,
+    output logic [CFG.io_queues:0][         1:0] sq_prio_o,
     output logic [CFG.io_queues:0][SX_QID_W-1:0] sq_cqid_o,
 
     input  logic [ SX_QID_W-1:0] head_lookup_sqid_i,
@@ -129,33 +129,33 @@ module sx_arb_sq
 
   // QUEUE STATE
   logic   [QUEUES-1:0] sq_valid_q;
-  idx_t                sq_size_q         [QUEUES];
-  qid_t                sq_cqid_q         [QUEUES];
-  logic   [       1:0] sq_prio_q         [QUEUES];
-  idx_t                sq_tail_q         [QUEUES];
-  idx_t                sq_fetch_q        [QUEUES];
-  idx_t                sq_head_q         [QUEUES];
+  idx_t                sq_size_q                                    [QUEUES];
+  qid_t                sq_cqid_q                                    [QUEUES];
+  logic   [       1:0] sq_prio_q                                    [QUEUES];
+  idx_t                sq_tail_q                                    [QUEUES];
+  idx_t                sq_fetch_q                                   [QUEUES];
+  idx_t                sq_head_q                                    [QUEUES];
   logic   [QUEUES-1:0] sq_tail_zero_q;  // tail reads as 0
   logic   [QUEUES-1:0] sq_fetch_zero_q;  // fetch pointer reads as 0
   logic   [QUEUES-1:0] sq_head_zero_q;  // head reads as 0
-  count_t              sq_fetchable_q    [QUEUES];
+  count_t              sq_fetchable_q                               [QUEUES];
 
   // READ TABLES
   // The zero flags ride in the top bit of the pointer words.
-  word_t size_table[QUEUES];
-  word_t tail_table[QUEUES];
-  word_t fetch_table[QUEUES];
-  word_t head_table[QUEUES];
-  word_t cqid_table[QUEUES];
-  word_t count_table[QUEUES];
+  word_t               size_table                                   [QUEUES];
+  word_t               tail_table                                   [QUEUES];
+  word_t               fetch_table                                  [QUEUES];
+  word_t               head_table                                   [QUEUES];
+  word_t               cqid_table                                   [QUEUES];
+  word_t               count_table                                  [QUEUES];
 
   always_comb begin
     for (int q = 0; q < int'(QUEUES); q++) begin
-      size_table[q] = word_t'(sq_size_q[q]);
-      tail_table[q] = word_t'({sq_tail_zero_q[q], sq_tail_q[q]});
+      size_table[q]  = word_t'(sq_size_q[q]);
+      tail_table[q]  = word_t'({sq_tail_zero_q[q], sq_tail_q[q]});
       fetch_table[q] = word_t'({sq_fetch_zero_q[q], sq_fetch_q[q]});
-      head_table[q] = word_t'({sq_head_zero_q[q], sq_head_q[q]});
-      cqid_table[q] = word_t'(sq_cqid_q[q]);
+      head_table[q]  = word_t'({sq_head_zero_q[q], sq_head_q[q]});
+      cqid_table[q]  = word_t'(sq_cqid_q[q]);
       count_table[q] = word_t'({sq_valid_q[q], sq_fetchable_q[q]});
     end
   end

@@ -1,4 +1,4 @@
-// Completion queue engine: per-slot completion state, CQE build and CQE writes.
+// Completion engine: per-slot completion state, pending lists and CQE build.
 module sx_cpl
   import sx_pkg::*;
 #(
@@ -59,9 +59,9 @@ module sx_cpl
     output logic     ftl_abort_valid_o,
     output ftl_cpl_t ftl_abort_o,
 
-    output logic       ev_valid_o,
-    output sx_event_t  ev_o,
-    output logic [1:0] ev_lost_o,
+    output logic            ev_valid_o,
+    output sx_event_t       ev_o,
+    output logic      [1:0] ev_lost_o,
 
     output logic idle_o
 );
@@ -520,7 +520,7 @@ module sx_cpl
   end
 
   // CQE WRITE
-  logic                 out_busy;
+  logic out_busy;
 
   sx_cpl_out #(
       .CFG    (CFG),
@@ -604,8 +604,9 @@ module sx_cpl
       accept && source_grant[SrcFtl] && ftl_cpl_i.kind == SX_CPL_ABORT |-> !append_write);
 
   a_no_pop_while_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pop_valid |-> $past(ctl_i.run || ctl_i.drain));
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> $past(
+      ctl_i.run || ctl_i.drain
+  ));
 
   a_ready_out_of_reset :
   assert property (@(posedge clk) !rst_n |-> !ftl_cpl_ready_o && !local_done_ready_o &&

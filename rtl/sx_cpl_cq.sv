@@ -189,7 +189,8 @@ module sx_cpl_cq
   // A delete writes zeros, so the vector and IEN of a deleted CQ are gone.
   assign fields_write = cfg_hit && !ctl_i.clear;
   assign fields_wdata = cfg_create ?
-      '{base: cfg_new.base, vector: VecW'(cfg_new.vector), ien: cfg_new.ien} : '0;
+      '{base: cfg_new.base, vector: VecW'(cfg_new.vector), ien: cfg_new.ien}
+      : '0;
 
   sx_ram_1r1w #(
       .WIDTH($bits(fields_t)),

@@ -2,9 +2,9 @@
 module sx_cpl_out
   import sx_pkg::*;
 #(
-    parameter sx_cfg_t CFG      = SX_CFG,
-    parameter type     entry_t  = logic,
-    parameter int unsigned DEPTH = 5
+    parameter sx_cfg_t     CFG     = SX_CFG,
+    parameter type         entry_t = logic,
+    parameter int unsigned DEPTH   = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +14,7 @@ module sx_cpl_out
     // built CQEs
     input  logic                         in_valid_i,
     input  entry_t                       in_i,
-    output logic [$clog2(DEPTH+1)-1:0] count_o,
+    output logic   [$clog2(DEPTH+1)-1:0] count_o,
 
     // host write source
     output logic              aw_valid_o,
@@ -42,9 +42,9 @@ module sx_cpl_out
     input logic      db_ev_valid_i,
     input sx_event_t db_ev_i,
 
-    output logic       ev_valid_o,
-    output sx_event_t  ev_o,
-    output logic [1:0] ev_lost_o,
+    output logic            ev_valid_o,
+    output sx_event_t       ev_o,
+    output logic      [1:0] ev_lost_o,
 
     output logic busy_o
 );
@@ -199,16 +199,16 @@ module sx_cpl_out
   // CQE write errors queue up, and a doorbell event waits in one register.
   // The two take turns at the port when both wait. An event that finds its
   // queue full is dropped and counted on ev_lost_o.
-  sx_event_t b_ev;
-  logic      b_ev_push_ready;
-  logic      b_ev_valid;
-  sx_event_t b_ev_head;
-  logic      b_ev_take;
-  logic      db_wait_q;
-  sx_event_t db_wait_ev_q;
-  logic      db_take;
-  logic      db_turn_q;
-  logic [$clog2(EvDepth+1)-1:0] b_ev_count;
+  sx_event_t                         b_ev;
+  logic                              b_ev_push_ready;
+  logic                              b_ev_valid;
+  sx_event_t                         b_ev_head;
+  logic                              b_ev_take;
+  logic                              db_wait_q;
+  sx_event_t                         db_wait_ev_q;
+  logic                              db_take;
+  logic                              db_turn_q;
+  logic      [$clog2(EvDepth+1)-1:0] b_ev_count;
 
   always_comb begin
     b_ev = '0;
@@ -233,7 +233,7 @@ module sx_cpl_out
       .count_o    (b_ev_count)
   );
 
-  assign db_take = db_wait_q && (!b_ev_valid || db_turn_q);
+  assign db_take   = db_wait_q && (!b_ev_valid || db_turn_q);
   assign b_ev_take = b_ev_valid && !db_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -263,8 +263,7 @@ module sx_cpl_out
         ev_o <= b_ev_head;
       end
 
-      ev_lost_o <= 2'(db_ev_valid_i && db_wait_q && !db_take) +
-          2'(b_error && !b_ev_push_ready);
+      ev_lost_o <= 2'(db_ev_valid_i && db_wait_q && !db_take) + 2'(b_error && !b_ev_push_ready);
     end
   end
 

@@ -622,10 +622,10 @@ module sx_nvme
   // COMPLETION
   // Abort answers go to sx_adm and lost completion events to the event
   // counter of sx_regs, which take them once they have the inputs.
-  logic       ftl_abort_valid;
-  ftl_cpl_t   ftl_abort;
-  logic [1:0] cpl_ev_lost;
-  logic       unused_cpl_outputs;
+  logic           ftl_abort_valid;
+  ftl_cpl_t       ftl_abort;
+  logic     [1:0] cpl_ev_lost;
+  logic           unused_cpl_outputs;
 
   assign unused_cpl_outputs = ^{ftl_abort_valid, ftl_abort, cpl_ev_lost};
 
