@@ -13,6 +13,7 @@ module tb_cpl;
   localparam int BURST_ROUNDS = 4;
   localparam int RANDOM_COMMANDS = 5000;
   localparam int DRAIN_COMMANDS = 24;
+  localparam int HELD_COMMANDS = 16;  // held with run low, then drained
   localparam logic [63:0] CQ_REGION = 64'h0000_0010_0000_0000;
 
   localparam int SRC_FTL = 0;
@@ -995,8 +996,25 @@ module tb_cpl;
     $display("completion to AW: %0d cycles (limit %0d)", latency, LATENCY_LIMIT);
     if (latency > LATENCY_LIMIT) fail("completion-to-AW latency over the limit");
 
-    // Drain: slots come back with no CQE
+    // Drain after a stop: completions held with run low are freed without a
+    // CQE once the drain starts, as after a completed normal shutdown
     release_all_heads();
+    doorbell_rate = 0;
+    ctl.run <= 1'b0;
+    @(posedge clk);
+    hold_mode = 1;
+    issue_limit = issued_count + HELD_COMMANDS;
+    issue_enable = 1;
+    while (issued_count < issue_limit) @(posedge clk);
+    issue_enable = 0;
+    while (source_queue[0].size() + source_queue[1].size() + source_queue[2].size() != 0 ||
+           ftl_cpl_valid || local_done_valid || adm_done_valid) begin
+      @(posedge clk);
+    end
+    wait_cycles(50);
+    hold_mode = 0;
+
+    // Drain: slots come back with no CQE
     ctl.drain <= 1'b1;
     @(posedge clk);
     drain_mode = 1;
@@ -1037,10 +1055,11 @@ module tb_cpl;
     wait_done("after clear");
 
     total_commands = issued_count;
-    if (cqe_count + DRAIN_COMMANDS != total_commands) begin
+    if (cqe_count + HELD_COMMANDS + DRAIN_COMMANDS != total_commands) begin
       fail($sformatf("%0d CQEs for %0d commands", cqe_count, total_commands));
     end
-    $display("%0d CQEs, %0d drained, every slot returned once", cqe_count, DRAIN_COMMANDS);
+    $display("%0d CQEs, %0d drained, every slot returned once", cqe_count,
+             HELD_COMMANDS + DRAIN_COMMANDS);
     $display("append to a list emptied by its pop: %0d, link read forwarded: %0d", restart_count,
              forward_count);
     $display("%0d cycles", cycle);
