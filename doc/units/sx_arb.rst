@@ -121,6 +121,15 @@ Hazards
 ``idle_o`` is low while a pick, a grant, a fetch pointer update, a refresh, a
 return or an event is in flight.
 
+Not built
+---------
+
+- A turn is one grant. With ``arb_burst`` of 4 to 7 an SQ therefore gives up
+  its turn after at most 8 commands, where the interface allows up to
+  ``2^arb_burst`` in one turn.
+- The pick stage now chooses the class ahead of the index mux and the CQ
+  read. It has not been through timing analysis.
+
 Verification
 ------------
 
