@@ -6,7 +6,7 @@ TRACE   ?= 0
 VERILATOR ?= verilator
 CXX       ?= g++
 
-SOURCES := tb_main.cpp tests.cpp env.cpp host_mem.cpp ref_model.cpp ftl_model.cpp fw_model.cpp \
+SOURCES := tb_main.cpp tests.cpp tests_reset.cpp env.cpp host_mem.cpp ref_model.cpp ftl_model.cpp fw_model.cpp \
            host_driver.cpp tb_types.cpp
 HEADERS := $(wildcard $(TB)/*.h)
 RTL     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/common/*.sv) $(ROOT)/rtl/sx_nvme_client.f \

@@ -70,6 +70,10 @@ Env::Env(const EnvOptions& opts) : options(opts), rng(opts.seed) {
   ref->cfg.ns[3] = Namespace{true, 0, 4096};
 
   ftl->slot_taken_elsewhere = [this](uint32_t slot) { return fw->holds(slot); };
+  ftl->on_abort = [this](const FtlCmd& cmd, uint64_t at) {
+    if (cmd.kind == kFtlAbortAll) drain_cycle = at;
+    if (cmd.kind == kFtlAbortSq) ref->delete_sq_abort_seen(uint16_t(cmd.sqid));
+  };
   mem->on_write = [this](const WriteBurst& burst) { on_write(burst); };
   mem->on_read_done = [this](const ReadBurst& burst) {
     if (burst.id >= 32 && burst.id < 48) ref->sqe_read_done(burst.addr, burst.end);
@@ -305,11 +309,26 @@ void Env::step() {
     for (const auto& ready : readies)
       if (check_reset_readies && ready.second) TB_ERROR("%s ready high while rst_n is low", ready.first);
   } else {
+    if (pins.flr_done && !flr_done_) {
+      flr_done_cycle = cycle;
+      mem->enabled = false;
+      mem->disabled_reason = "flr_done_o has risen";
+    }
+    flr_done_ = pins.flr_done;
+    uint64_t ar_raised = check_new_request("host read", pins.host.ar_valid, pins.host.ar_ready, pins.host.ar, host_ar_since_);
+    check_new_request("host write", pins.host.aw_valid, pins.host.aw_ready, pins.host.aw, host_aw_since_);
+    check_new_request("SRAM read", pins.sram.ar_valid, pins.sram.ar_ready, pins.sram.ar, sram_ar_since_);
+    check_new_request("SRAM write", pins.sram.aw_valid, pins.sram.aw_ready, pins.sram.aw, sram_aw_since_);
     if (pins.host.ar_valid && pins.host.ar_ready) {
       const AxiAx& ax = pins.host.ar;
       uint64_t end = (ax.addr & ~uint64_t(build.beat_bytes - 1)) + uint64_t(ax.len + 1) * build.beat_bytes;
       if (ax.id >= 32 && ax.id < 48) {
-        if (ref->sq_of(ax.addr) < 0) TB_ERROR("SQE read id %u at 0x%llx outside every SQ ring", ax.id, (unsigned long long)ax.addr);
+        int sqid = ref->sq_of(ax.addr);
+        if (sqid < 0) TB_ERROR("SQE read id %u at 0x%llx outside every SQ ring", ax.id, (unsigned long long)ax.addr);
+        auto aborted = ftl->aborted_sqs.find(uint16_t(sqid));
+        if (sqid > 0 && aborted != ftl->aborted_sqs.end() && ar_raised > aborted->second)
+          TB_ERROR("SQE read of SQ %d at 0x%llx raised after the abort of the SQ in cycle %llu", sqid,
+                   (unsigned long long)ax.addr, (unsigned long long)aborted->second);
         ref->sqe_read_request(ax.addr, end);
       } else if (ax.id >= 54) {
         TB_ERROR("host read with unassigned id %u", ax.id);
@@ -340,6 +359,41 @@ void Env::step() {
   }
 }
 
+// The cycle a request's valid rose is kept until its handshake, because AXI lets no valid fall before it.
+uint64_t Env::check_new_request(const char* port, bool valid, bool ready, const AxiAx& ax, uint64_t& since) {
+  if (!valid) {
+    since = 0;
+    return 0;
+  }
+  if (!since) since = cycle;
+  if (!ready) return 0;
+  uint64_t raised = since;
+  if (drain_cycle && raised > drain_cycle)
+    TB_ERROR("%s id %u at 0x%llx raised in cycle %llu, after the abort-all of cycle %llu started the drain", port, ax.id,
+             (unsigned long long)ax.addr, (unsigned long long)raised, (unsigned long long)drain_cycle);
+  since = 0;
+  return raised;
+}
+
+void Env::queue_deleted(uint8_t opcode, uint16_t qid) {
+  if (opcode == op::kDeleteSq) {
+    auto sq = driver->sqs.find(qid);
+    if (sq != driver->sqs.end()) {
+      mem->revoke(sq->second.base, uint64_t(sq->second.size) * 64, kAccessRead);
+      driver->sqs.erase(sq);
+    }
+    ref->delete_sq_done(qid);
+    ftl->sq_deleted(qid);
+  } else {
+    auto cq = driver->cqs.find(qid);
+    if (cq != driver->cqs.end()) {
+      mem->revoke(cq->second.base, uint64_t(cq->second.size) * 16, kAccessWrite);
+      driver->cqs.erase(cq);
+    }
+    ref->delete_cq_done(qid);
+  }
+}
+
 void Env::run(uint64_t cycles) {
   for (uint64_t i = 0; i < cycles; ++i) step();
 }
@@ -361,7 +415,7 @@ void Env::reset(uint32_t cycles) {
   run(cycles);
   pins.rst_n = true;
   // Firmware takes its interrupts from the start.
-  fw->lite.write(fwreg::kIrqEn, 0x7);
+  fw->lite.write(fwreg::kIrqEn, 0x4f);
 }
 
 void Env::hard_reset(uint32_t cycles, const std::function<void()>& in_reset) {
@@ -369,6 +423,8 @@ void Env::hard_reset(uint32_t cycles, const std::function<void()>& in_reset) {
   mem->revoke_all();
   mem->enabled = false;
   mem->disabled_reason = "controller reset";
+  drain_cycle = 0;
+  host_ar_since_ = host_aw_since_ = sram_ar_since_ = sram_aw_since_ = 0;
   ftl->reset();
   fw->reset();
   bar->reset();
@@ -553,16 +609,23 @@ void Env::on_write(const WriteBurst& burst) {
     if (on_cqe) on_cqe(uint16_t(cqid), uint32_t(index), cqe, cycle);
     if (!cmd) return;
     Status expected = ref->expected_status(*cmd);
-    if (expected.ok() && cmd->pred.dir == DataDir::kToHost) check_read_data(*cmd);
-    if (!cmd->ftl_seen && cmd->pred.to_ftl && !cmd->abort_sq)
+    if (expected.ok() && cqe.status.ok() && cmd->pred.dir == DataDir::kToHost) check_read_data(*cmd);
+    // A command aborted in the block may end without the FTL, or ahead of its FTL completion.
+    bool aborted = cqe.status.same_code(generic(sc::kAbortSqDeleted)) || cqe.status.same_code(generic(sc::kAbortRequested));
+    if (!cmd->ftl_seen && cmd->pred.to_ftl && !cmd->abort_sq && !aborted)
       TB_ERROR("SQ %u CID %u completed without reaching the FTL", cmd->sqid, cmd->cid);
-    if (cmd->pred.to_ftl && cmd->ftl_seen && !cmd->ftl_status && !cmd->abort_sq)
+    if (cmd->pred.to_ftl && cmd->ftl_seen && !cmd->ftl_status && !cmd->abort_sq && !aborted)
       TB_ERROR("SQ %u CID %u completed before the FTL completion", cmd->sqid, cmd->cid);
     uint32_t access = cmd->pred.dir == DataDir::kToHost ? kAccessWrite : kAccessRead;
     for (const HostSeg& seg : cmd->pred.map) mem->revoke(seg.addr, seg.length, access);
     for (const HostSeg& seg : cmd->pred.list_bytes) mem->revoke(seg.addr, seg.length, kAccessRead);
     for (uint64_t page : cmd->pages) driver->free_pages(page, 1);
+    bool deleted = cmd->sqid == 0 && cqe.status.ok() &&
+                   (cmd->sqe.opcode() == op::kDeleteSq || cmd->sqe.opcode() == op::kDeleteCq);
+    uint8_t opcode = cmd->sqe.opcode();
+    uint16_t qid = uint16_t(cmd->sqe.dw(10));
     ref->retire(*cmd);
+    if (deleted) queue_deleted(opcode, qid);
     return;
   }
   if (burst.bytes.size() == 4 && ref->vector_of_address(burst.addr) >= 0) {

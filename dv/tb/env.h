@@ -82,6 +82,13 @@ class Env {
   uint32_t inject_read_for = 0;         // key of a command for data and list faults
   uint64_t injected_sqe_addr = 0;
 
+  // DRAIN AND DELETION CHECKS
+  // From the FTL's abort-all to the end of the drain, no host or SRAM request may be raised anew.
+  uint64_t drain_cycle = 0;
+  uint64_t flr_done_cycle = 0;  // flr_done_o last rose
+  // A queue whose Delete has completed: its ring, the driver's and the model's records go.
+  void queue_deleted(uint8_t opcode, uint16_t qid);
+
   // STATS
   uint64_t data_bytes_checked = 0;
   uint64_t last_cqe_aw_cycle = 0;
@@ -95,6 +102,9 @@ class Env {
   void from_top();
   void on_write(const WriteBurst& burst);
   void check_read_data(RefModel::Command& cmd);
+  uint64_t check_new_request(const char* port, bool valid, bool ready, const AxiAx& ax, uint64_t& since);
+  uint64_t host_ar_since_ = 0, host_aw_since_ = 0, sram_ar_since_ = 0, sram_aw_since_ = 0;
+  bool flr_done_ = false;
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_top> top_;

@@ -37,7 +37,7 @@ void FtlModel::reset() {
   open_.clear();
   admin_queue_.clear();
   raw_queue_.clear();
-  cpl_queue_.clear();
+  abort_answers_.clear();
   sram_writes_.clear();
   sram_early_w_.clear();
   sram_b_.clear();
@@ -47,10 +47,46 @@ void FtlModel::reset() {
   cpl_holding_ = false;
   gap_until_ = 0;
   cpl_not_before_ = 0;
+  aborted_sqs.clear();
+  abort_all_cycle = 0;
+}
+
+void FtlModel::drain_finished() {
+  if (!held_.empty() || !open_.empty() || cpl_holding_) {
+    TB_ERROR("drain ended while the FTL still holds %s", describe().c_str());
+    // The commands are gone from the reference model, so the FTL forgets them too.
+    held_.clear();
+    open_.clear();
+    cpl_holding_ = false;
+    xfer_holding_ = false;
+  }
+  abort_answers_.clear();
+  admin_queue_.clear();
+  raw_queue_.clear();
+  aborted_sqs.clear();
+  abort_all_cycle = 0;
+}
+
+std::string FtlModel::describe() const {
+  std::string text = std::to_string(held_.size()) + " slots (";
+  int shown = 0;
+  for (auto& kv : held_) {
+    if (shown++ == 8) {
+      text += " ...";
+      break;
+    }
+    char item[96];
+    std::snprintf(item, sizeof item, "%sslot %u SQ %u CID %u%s, %u transfers open", shown > 1 ? "; " : "", kv.first,
+                  kv.second.sqid, kv.second.cid, kv.second.aborted ? " aborted" : "", kv.second.open);
+    text += item;
+  }
+  text += ") and " + std::to_string(open_.size()) + " open transfers";
+  if (cpl_holding_) text += ", a completion offered";
+  return text;
 }
 
 bool FtlModel::idle() const {
-  return held_.empty() && open_.empty() && admin_queue_.empty() && raw_queue_.empty() && cpl_queue_.empty() &&
+  return held_.empty() && open_.empty() && admin_queue_.empty() && raw_queue_.empty() && abort_answers_.empty() &&
          !xfer_holding_ &&
          !cpl_holding_ && sram_writes_.empty() && sram_reads_.empty() && sram_b_.empty();
 }
@@ -76,6 +112,12 @@ void FtlModel::start_command(const FtlCmd& cmd, uint64_t cycle) {
   if (slot_taken_elsewhere && slot_taken_elsewhere(cmd.slot))
     TB_ERROR("FTL command in slot %u, which firmware holds for an admin command", cmd.slot);
   if (rc->ftl_seen) TB_ERROR("FTL command for SQ %u CID %u sent twice", cmd.sqid, cmd.cid);
+  if (abort_all_cycle)
+    TB_ERROR("FTL command for SQ %u CID %u after the abort-all of cycle %llu", cmd.sqid, cmd.cid,
+             (unsigned long long)abort_all_cycle);
+  if (aborted_sqs.count(uint16_t(cmd.sqid)))
+    TB_ERROR("FTL command for SQ %u CID %u after the abort of its SQ in cycle %llu", cmd.sqid, cmd.cid,
+             (unsigned long long)aborted_sqs[uint16_t(cmd.sqid)]);
   rc->ftl_seen = true;
   rc->slot = cmd.slot;
   last_cmd_slot = cmd.slot;
@@ -118,30 +160,41 @@ void FtlModel::start_command(const FtlCmd& cmd, uint64_t cycle) {
   held_[cmd.slot] = std::move(held);
 }
 
-void FtlModel::answer_abort(const FtlCmd& cmd) {
-  auto abort_held = [&](Held& held) {
+void FtlModel::answer_abort(const FtlCmd& cmd, uint64_t cycle) {
+  auto abort_held = [&](Held& held, Status status) {
     held.aborted = true;
+    held.abort_status = status;
     held.pieces.clear();
   };
   if (cmd.kind == kFtlAbortCmd) {
+    abort_requests.push_back(cmd);
     bool found = false;
     for (auto& kv : held_)
-      if (kv.second.sqid == cmd.sqid && kv.second.cid == cmd.cid && !kv.second.cpl_due) {
+      if (kv.second.sqid == cmd.sqid && kv.second.cid == cmd.cid && !kv.second.aborted) {
         found = true;
-        abort_held(kv.second);
+        abort_held(kv.second, generic(sc::kAbortRequested));
         if (kv.second.cmd) kv.second.cmd->abort_requested = true;
       }
     FtlCpl answer;
     answer.kind = 1;
     answer.slot = cmd.slot;
     answer.found = found;
-    cpl_queue_.push_back(answer);
+    abort_answers_.push_back(answer);
   } else if (cmd.kind == kFtlAbortSq) {
-    for (auto& kv : held_)
-      if (kv.second.sqid == cmd.sqid) abort_held(kv.second);
+    if (aborted_sqs.count(uint16_t(cmd.sqid)))
+      TB_ERROR("second abort request for SQ %u (first in cycle %llu)", cmd.sqid,
+               (unsigned long long)aborted_sqs[uint16_t(cmd.sqid)]);
+    aborted_sqs[uint16_t(cmd.sqid)] = cycle;
+    if (!ignore_abort_sq)
+      for (auto& kv : held_)
+        if (kv.second.sqid == cmd.sqid) abort_held(kv.second, generic(sc::kAbortSqDeleted));
   } else if (cmd.kind == kFtlAbortAll) {
-    for (auto& kv : held_) abort_held(kv.second);
+    if (abort_all_cycle) TB_ERROR("second abort-all in one drain (first in cycle %llu)", (unsigned long long)abort_all_cycle);
+    abort_all_count++;
+    abort_all_cycle = cycle;
+    for (auto& kv : held_) abort_held(kv.second, generic(sc::kAbortRequested));
   }
+  if (on_abort) on_abort(cmd, cycle);
 }
 
 void FtlModel::finish_transfer(const FtlDone& done, uint64_t cycle) {
@@ -159,6 +212,8 @@ void FtlModel::finish_transfer(const FtlDone& done, uint64_t cycle) {
     return;
   }
 
+  if (transfer.after_abort && done.status != kXferAborted)
+    TB_ERROR("transfer tag %u slot %u taken after the abort-all answered %u, expected 3", done.tag, done.slot, done.status);
   if (transfer.admin) {
     std::vector<uint8_t> bytes;
     if (!xfer.to_host && done.status == kXferOk)
@@ -181,7 +236,10 @@ void FtlModel::finish_transfer(const FtlDone& done, uint64_t cycle) {
   bool allowed = done.status == kXferOk;
   if (done.status == kXferHostErr) allowed = cmd && cmd->host_error;
   if (done.status == kXferPtrErr) allowed = cmd && cmd->pred.walk_error;
-  if (done.status == kXferAborted) allowed = held.aborted || (cmd && cmd->abort_sq);
+  if (done.status == kXferAborted) allowed = held.aborted || (cmd && cmd->abort_sq) || abort_all_cycle;
+  if (transfer.after_abort && done.status != kXferAborted)
+    TB_ERROR("transfer tag %u slot %u (SQ %u CID %u) taken after the abort of its command answered %u, expected 3",
+             done.tag, done.slot, held.sqid, held.cid, done.status);
   if (!allowed)
     TB_ERROR("transfer done tag %u slot %u (SQ %u CID %u) status %u unexpected", done.tag, done.slot, held.sqid, held.cid,
              done.status);
@@ -281,22 +339,24 @@ void FtlModel::drive(Pins& pins) {
   if (xfer_holding_) pins.xfer = xfer_pending_;
 
   if (!cpl_holding_) {
-    if (!cpl_queue_.empty()) {
-      cpl_pending_ = cpl_queue_.front();
-      cpl_queue_.pop_front();
+    if (!abort_answers_.empty() && !hold_abort_answers) {
+      cpl_pending_ = abort_answers_.front();
+      abort_answers_.pop_front();
       cpl_key_pending_ = 0;
       cpl_holding_ = true;
-    } else if (!hold_completions && cycle_ + 1 >= cpl_not_before_) {
+    } else if (cycle_ + 1 >= cpl_not_before_) {
+      // An aborted command ends even while completions are held.
       for (auto& kv : held_) {
         Held& held = kv.second;
+        if (hold_completions && !held.aborted) continue;
         if (!held.pieces.empty() && !held.aborted) continue;
         if (held.open != 0 || held.ready_cycle > cycle_ + 1) continue;
         Status status;
         if (held.aborted)
-          status = generic(sc::kAbortRequested);
+          status = held.abort_status;
         else if (status_hook && held.cmd)
           status = status_hook(*held.cmd);
-        if (held.cmd && !held.aborted) held.cmd->ftl_status = status;
+        if (held.cmd) held.cmd->ftl_status = status;
         cpl_pending_ = FtlCpl{0, held.slot, status, false};
         cpl_key_pending_ = RefModel::key(held.sqid, held.cid);
         cpl_holding_ = true;
@@ -341,10 +401,14 @@ void FtlModel::observe(const Pins& pins, uint64_t cycle) {
       if (on_command) on_command(cycle);
     }
     else
-      answer_abort(pins.cmd);
+      answer_abort(pins.cmd, cycle);
   }
   if (xfer_holding_ && pins.xfer_ready) {
     xfer_holding_ = false;
+    auto held = held_.find(xfer_pending_.slot);
+    bool sq_aborted = held != held_.end() && !xfer_record_.admin && !xfer_record_.raw_done &&
+                      aborted_sqs.count(held->second.sqid);
+    xfer_record_.after_abort = abort_all_cycle != 0 || sq_aborted;
     open_[xfer_pending_.tag] = std::move(xfer_record_);
     transfers++;
     gap_until_ = cycle + 1 + config.xfer_gap;

@@ -62,6 +62,19 @@ class FtlModel {
   std::function<bool(uint32_t slot)> slot_taken_elsewhere;  // firmware holds it
   bool hold_completions = false;  // completions wait until released
 
+  // ABORTS
+  bool hold_abort_answers = false;  // kind-1 answers wait until released
+  bool ignore_abort_sq = false;     // a late FTL: keeps moving data after an abort of its SQ
+  uint64_t abort_all_count = 0;
+  uint64_t abort_all_cycle = 0;     // last kind-3 request taken
+  std::map<uint16_t, uint64_t> aborted_sqs;  // SQ of a kind-2 request, until the test ends its deletion
+  std::vector<FtlCmd> abort_requests;         // every kind-1 request taken
+  std::function<void(const FtlCmd&, uint64_t cycle)> on_abort;
+  // The drain is over: nothing may still be held, and the next commands are a new enable's.
+  void drain_finished();
+  void sq_deleted(uint16_t qid) { aborted_sqs.erase(qid); }
+  std::string describe() const;  // held slots and open transfers, for a timeout
+
   // SRAM backdoor
   uint8_t sram_read8(uint32_t addr) const;
   void sram_write8(uint32_t addr, uint8_t value);
@@ -87,6 +100,7 @@ class FtlModel {
     uint32_t open = 0;          // requested, not answered
     uint32_t worst = kXferOk;
     bool aborted = false;       // complete as soon as transfers close
+    Status abort_status;
     uint64_t ready_cycle = 0;   // completion not before
     bool cpl_due = false;
     Status status;
@@ -98,6 +112,7 @@ class FtlModel {
     bool admin = false;
     AdminTransfer admin_request;
     std::function<void(const FtlDone&, uint64_t)> raw_done;
+    bool after_abort = false;   // accepted after an abort that covers it, so it must be answered aborted
   };
   struct SramWrite {
     AxiAx ax;
@@ -111,7 +126,7 @@ class FtlModel {
   uint32_t alloc_sram(uint32_t length);
   void free_sram(uint32_t addr, uint32_t length);
   void start_command(const FtlCmd& cmd, uint64_t cycle);
-  void answer_abort(const FtlCmd& cmd);
+  void answer_abort(const FtlCmd& cmd, uint64_t cycle);
   void finish_transfer(const FtlDone& done, uint64_t cycle);
   bool pick_transfer(FtlXfer& out);
 
@@ -124,8 +139,8 @@ class FtlModel {
   std::deque<AdminTransfer> admin_queue_;
   std::deque<Transfer> raw_queue_;
   uint32_t cpl_key_pending_ = 0;
+  std::deque<FtlCpl> abort_answers_;
   uint64_t cpl_not_before_ = 0;
-  std::deque<FtlCpl> cpl_queue_;
   uint32_t next_tag_ = 0;
   uint64_t cycle_ = 0;
   uint64_t gap_until_ = 0;

@@ -81,6 +81,8 @@ FwModel::FwModel(const BuildInfo& build, Rng& rng, RefModel& ref, FtlModel& ftl)
 
 void FwModel::reset() {
   lite.reset();
+  generation_++;
+  drain_request_cycle = flush_request_cycle = 0;
   busy_ = false;
   answers_.clear();
   parked_.clear();
@@ -130,6 +132,26 @@ void FwModel::configure() {
 }
 
 void FwModel::service_status(uint32_t status) {
+  last_status = status;
+  if (status & 0x40) {
+    if (!drain_request_cycle) drain_request_cycle = cycle_;
+    if (hold_drain_ack) {
+      look_at_ = cycle_ + 16;
+      busy_ = false;
+      return;
+    }
+    // Every admin command firmware holds is given up, parked ones included, and gets no CQE.
+    generation_++;
+    answers_.clear();
+    parked_.clear();
+    acknowledged = false;
+    lite.write(fwreg::kCtrl, 2, [this](uint32_t, uint32_t) {
+      drain_acks++;
+      drain_request_cycle = 0;
+      busy_ = false;
+    });
+    return;
+  }
   if (status & 4) {
     configure();
     lite.write(fwreg::kCtrl, 1, [this](uint32_t, uint32_t) {
@@ -149,11 +171,31 @@ void FwModel::service_status(uint32_t status) {
     take_entry();
     return;
   }
+  if (status & 8) {
+    if (!flush_request_cycle) flush_request_cycle = cycle_;
+    // Flush once every taken command is answered or parked.
+    if (hold_flush_ack || !answers_.empty()) {
+      look_at_ = cycle_ + 16;
+      busy_ = false;
+      return;
+    }
+    lite.write(fwreg::kCtrl, 4, [this](uint32_t, uint32_t) {
+      flush_acks++;
+      flush_request_cycle = 0;
+      busy_ = false;
+    });
+    return;
+  }
   busy_ = false;
 }
 
 void FwModel::take_entry() {
-  lite.read(fwreg::kMbxHead, [this](uint32_t head, uint32_t) {
+  uint32_t generation = generation_;
+  lite.read(fwreg::kMbxHead, [this, generation](uint32_t head, uint32_t) {
+    if (generation != generation_) {
+      busy_ = false;
+      return;
+    }
     max_entries_seen = std::max(max_entries_seen, head & 3);
     if (!(head >> 31)) {
       busy_ = false;
@@ -165,10 +207,14 @@ void FwModel::take_entry() {
     if (ftl_.holds(entry->slot)) TB_ERROR("mailbox slot %u is held by the FTL", entry->slot);
     for (int dw = 0; dw < 16; ++dw)
       lite.read(fwreg::kMbxSqe + 4 * uint32_t(dw), [entry, dw](uint32_t value, uint32_t) { entry->sqe.set_dw(dw, value); });
-    lite.write(fwreg::kMbxPop, 1, [this, entry](uint32_t, uint32_t) {
+    lite.write(fwreg::kMbxPop, 1, [this, entry, generation](uint32_t, uint32_t) {
+      if (generation != generation_) {
+        busy_ = false;
+        return;
+      }
       if (park_hook && park_hook(entry->sqe)) {
-        lite.write(fwreg::kMbxPark, (entry->slot & 0xff) << 16, [this, entry](uint32_t, uint32_t) {
-          parked_.push_back(*entry);
+        lite.write(fwreg::kMbxPark, (entry->slot & 0xff) << 16, [this, entry, generation](uint32_t, uint32_t) {
+          if (generation == generation_) parked_.push_back(*entry);
           busy_ = false;
         });
         return;
@@ -254,7 +300,9 @@ void FwModel::start_data(Answer& entry, const std::vector<uint8_t>& data) {
     transfer.data.assign(data.begin() + cuts[i], data.begin() + cuts[i + 1]);
     transfer.total = uint32_t(data.size());
     Answer* target = &entry;
-    transfer.done = [this, target](uint32_t status, const std::vector<uint8_t>&) {
+    uint32_t generation = generation_;
+    transfer.done = [this, target, generation](uint32_t status, const std::vector<uint8_t>&) {
+      if (generation != generation_) return;  // given up in a drain
       if (status != kXferOk) TB_ERROR("admin data transfer for slot %u answered with status %u", target->slot, status);
       target->pieces_done++;
     };

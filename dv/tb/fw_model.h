@@ -71,6 +71,14 @@ class FwModel {
   std::function<bool(const Sqe&)> park_hook;
   // Answers of taken entries wait while set. Their data transfers still run.
   bool hold_answers = false;
+
+  // DRAIN AND SHUTDOWN
+  bool hold_drain_ack = false;   // FW_STATUS[6] waits for the test
+  bool hold_flush_ack = false;   // FW_STATUS[3] waits for the test
+  uint64_t drain_acks = 0, flush_acks = 0;
+  uint64_t drain_request_cycle = 0;  // FW_STATUS[6] last seen set
+  uint64_t flush_request_cycle = 0;  // FW_STATUS[3] last seen set
+  uint32_t last_status = 0;
   bool answer_parked(uint16_t cid, uint32_t dw0, Status status);
   size_t parked() const { return parked_.size(); }
   bool parked_cid(uint16_t cid) const {
@@ -125,6 +133,7 @@ class FwModel {
   bool irq_ = false;
   uint64_t cycle_ = 0;
   uint64_t look_at_ = 0;
+  uint32_t generation_ = 0;  // bumped when a drain takes every admin command away
   std::deque<Answer> answers_;
   std::deque<Answer> parked_;
 };

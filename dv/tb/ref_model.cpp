@@ -191,6 +191,24 @@ Prediction RefModel::predict_admin(const Sqe& sqe, const std::function<uint64_t(
         pred.status = generic(sc::kInvalidField);
       break;
     }
+    case op::kDeleteSq: {
+      auto it = sqs.find(qid);
+      if (qid == 0 || qid > build.io_queues || it == sqs.end() || !it->second.exists)
+        pred.status = specific(sc::kInvalidQid);
+      break;
+    }
+    case op::kDeleteCq: {
+      auto it = cqs.find(qid);
+      bool used = false;
+      for (auto& kv : sqs) used |= kv.first != 0 && kv.second.exists && kv.second.cqid == qid;
+      if (qid == 0 || qid > build.io_queues || it == cqs.end() || !it->second.exists)
+        pred.status = specific(sc::kInvalidQid);
+      else if (used)
+        pred.status = specific(sc::kInvalidQdelete);
+      break;
+    }
+    case op::kAbort:
+      break;
     case op::kIdentify:
       pred.local = false;
       pred.to_firmware = true;
@@ -236,6 +254,7 @@ void RefModel::create_cq(uint16_t qid, uint64_t base, uint32_t size, bool ien, u
 
 
 void RefModel::clear_queues() {
+  deleting.clear();
   sqs.clear();
   cqs.clear();
   commands.clear();
@@ -245,6 +264,47 @@ void RefModel::clear_queues() {
     v.last_cqe_cycle = v.last_message_cycle = 0;
   }
 }
+
+// DELETION
+void RefModel::delete_sq_rung(uint16_t qid) {
+  deleting.insert(qid);
+  for (auto& kv : commands) {
+    Command& cmd = kv.second;
+    if (cmd.sqid != qid) continue;
+    bool settled = cmd.ftl_status.has_value() && !cmd.pred.local;
+    if (!settled) cmd.also_legal.push_back(generic(sc::kAbortSqDeleted));
+  }
+}
+
+void RefModel::delete_sq_abort_seen(uint16_t qid) {
+  for (auto& kv : commands) {
+    Command& cmd = kv.second;
+    if (cmd.sqid == qid && cmd.pred.to_ftl && !cmd.ftl_status) cmd.abort_sq = true;
+  }
+}
+
+void RefModel::delete_sq_done(uint16_t qid) {
+  auto it = sqs.find(qid);
+  if (it == sqs.end()) return;
+  SqState& sq = it->second;
+  for (auto kv = commands.begin(); kv != commands.end();) {
+    Command& cmd = kv->second;
+    if (cmd.sqid != qid) {
+      ++kv;
+      continue;
+    }
+    if (cmd.sq_index < sq.entry.size() && sq.entry[cmd.sq_index] == 1) {
+      kv = commands.erase(kv);
+      continue;
+    }
+    TB_ERROR("Delete I/O SQ %u completed while its CID %u (entry %u, fetched) has no CQE", qid, cmd.cid, cmd.sq_index);
+    kv = commands.erase(kv);
+  }
+  sqs.erase(it);
+  deleting.erase(qid);
+}
+
+void RefModel::delete_cq_done(uint16_t qid) { cqs.erase(qid); }
 
 void RefModel::sq_doorbell(uint16_t qid, uint32_t new_tail) {
   auto it = sqs.find(qid);
@@ -325,10 +385,14 @@ RefModel::Command& RefModel::submit(uint16_t sqid, uint32_t sq_index, const Sqe&
   cmd.sq_index = sq_index;
   cmd.sqe = sqe;
   cmd.pred = sqid == 0 ? predict_admin(sqe, read64) : predict_io(sqid, sqe, read64);
+  // Abort DW0 bit 0 is 0 for aborted and 1 for not found, and a test narrows it when the outcome is certain.
+  if (sqid == 0 && sqe.opcode() == op::kAbort) cmd.dw0_legal = {0, 1};
+  if (deleting.count(sqid)) cmd.also_legal.push_back(generic(sc::kAbortSqDeleted));
   return cmd;
 }
 
 Status RefModel::expected_status(const Command& cmd) const {
+  if (cmd.forced) return *cmd.forced;
   if (cmd.pred.local) return cmd.pred.status;
   if (cmd.abort_sq) return generic(sc::kAbortSqDeleted);
   if (cmd.host_error) return generic(sc::kDataXferError);
@@ -366,15 +430,20 @@ RefModel::Command* RefModel::check_cqe(uint16_t cqid, uint32_t index, const Cqe&
   Status expected = expected_status(*cmd);
   bool status_ok = cqe.status.same_code(expected);
   if (!status_ok && cmd->abort_requested && cqe.status.same_code(generic(sc::kAbortRequested))) status_ok = true;
+  for (const Status& legal : cmd->also_legal) status_ok |= cqe.status.same_code(legal);
   if (!status_ok)
     TB_ERROR("SQ %u CID %u opcode 0x%02x: status sct %u sc 0x%02x, expected sct %u sc 0x%02x", cmd->sqid, cmd->cid,
              cmd->sqe.opcode(), cqe.status.sct, cqe.status.sc, expected.sct, expected.sc);
   if (cmd->pred.local && cmd->sqid != 0 && !cqe.status.dnr)
     TB_ERROR("SQ %u CID %u: local error status without DNR", cmd->sqid, cmd->cid);
   uint32_t dw0 = cmd->pred.to_firmware ? cmd->firmware_dw0 : 0;
-  bool dw0_free = cmd->sqid == 0 && cmd->sqe.opcode() == op::kAbort;
-  if (!dw0_free && cqe.dw0 != dw0)
-    TB_ERROR("SQ %u CID %u: DW0 0x%08x, expected 0x%08x", cmd->sqid, cmd->cid, cqe.dw0, dw0);
+  if (cmd->dw0_legal.empty()) {
+    if (cqe.dw0 != dw0) TB_ERROR("SQ %u CID %u: DW0 0x%08x, expected 0x%08x", cmd->sqid, cmd->cid, cqe.dw0, dw0);
+  } else if (std::find(cmd->dw0_legal.begin(), cmd->dw0_legal.end(), cqe.dw0) == cmd->dw0_legal.end()) {
+    std::string legal;
+    for (uint32_t value : cmd->dw0_legal) legal += (legal.empty() ? "" : " or ") + std::to_string(value);
+    TB_ERROR("SQ %u CID %u: DW0 0x%08x, expected %s", cmd->sqid, cmd->cid, cqe.dw0, legal.c_str());
+  }
 
   // SQ head
   if (sq_it != sqs.end()) {

@@ -21,8 +21,8 @@ constexpr uint32_t kSuccess = 0x00, kInvalidOpcode = 0x01, kInvalidField = 0x02,
                    kInvalidSglCount = 0x0E, kSglLengthInvalid = 0x0F, kSglTypeInvalid = 0x11, kPrpOffsetInvalid = 0x13,
                    kLbaOutOfRange = 0x80;
 // command specific
-constexpr uint32_t kCqInvalid = 0x00, kInvalidQid = 0x01, kInvalidQsize = 0x02, kInvalidVector = 0x08,
-                   kInvalidQdelete = 0x0C;
+constexpr uint32_t kCqInvalid = 0x00, kInvalidQid = 0x01, kInvalidQsize = 0x02, kAbortLimit = 0x03,
+                   kInvalidVector = 0x08, kInvalidQdelete = 0x0C;
 }  // namespace sc
 
 inline Status generic(uint32_t code) { return Status{0, code, false}; }
@@ -144,6 +144,16 @@ class RefModel {
   void create_cq(uint16_t qid, uint64_t base, uint32_t size, bool ien, uint32_t vector);
   void clear_queues();
 
+  // DELETION
+  // Delete I/O SQ rung: commands of the SQ not yet completed by the FTL may now end aborted.
+  void delete_sq_rung(uint16_t qid);
+  // Abort-SQ request seen at the FTL: commands of the SQ the FTL has not completed must end aborted.
+  void delete_sq_abort_seen(uint16_t qid);
+  // The Delete's own CQE: fetched commands of the SQ must be done, unfetched ones are dropped.
+  void delete_sq_done(uint16_t qid);
+  void delete_cq_done(uint16_t qid);
+  std::set<uint16_t> deleting;
+
   void sq_doorbell(uint16_t qid, uint32_t new_tail);
   void cq_doorbell(uint16_t qid, uint32_t new_head);
   // SQE fetch observed on the host bus. Returns false if it read an entry that was not posted.
@@ -169,6 +179,9 @@ class RefModel {
     uint32_t firmware_dw0 = 0;
     bool abort_sq = false;            // completes with SQ deletion status
     bool abort_requested = false;     // may complete with Abort Requested
+    std::optional<Status> forced;     // status the test has made certain, ahead of every other
+    std::vector<Status> also_legal;   // statuses a race makes legal besides the expected one
+    std::vector<uint32_t> dw0_legal;  // empty: DW0 exactly as predicted
     uint32_t salt = 0;
     std::vector<uint64_t> pages;      // host pages the test gave the command
   };

@@ -15,5 +15,6 @@ struct TestEntry {
 };
 
 const std::vector<TestEntry>& tests();
+const std::vector<TestEntry>& reset_tests();  // tests_reset.cpp
 
 }  // namespace sx

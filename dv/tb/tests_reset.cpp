@@ -1,0 +1,919 @@
+#include <algorithm>
+#include <cinttypes>
+
+#include "tests.h"
+
+namespace sx {
+namespace {
+
+constexpr uint32_t kCcIdle = (6u << 16) | (4u << 20);  // IOSQES 6, IOCQES 4
+constexpr uint32_t kCcEnable = 1 | kCcIdle;
+constexpr uint32_t kShnNormal = 1u << 14;
+constexpr uint32_t kShnAbrupt = 2u << 14;
+
+uint32_t shst(uint32_t csts) { return (csts >> 2) & 3; }
+
+// SETUP
+bool create_pair(Env& env, uint16_t qid, uint32_t size) {
+  uint32_t vector = qid % uint32_t(env.build.vectors);
+  if (!env.create_cq(qid, size, vector)) {
+    TB_ERROR("Create I/O CQ %u failed", qid);
+    return false;
+  }
+  if (!env.create_sq(qid, size, qid)) {
+    TB_ERROR("Create I/O SQ %u failed", qid);
+    return false;
+  }
+  return true;
+}
+
+bool create_pairs(Env& env, int queues, uint32_t size) {
+  for (int q = 1; q <= queues; ++q)
+    if (!create_pair(env, uint16_t(q), size)) return false;
+  return true;
+}
+
+bool bring_up(Env& env, int queues, uint32_t size) {
+  env.reset();
+  if (!env.enable()) return false;
+  return create_pairs(env, queues, size);
+}
+
+// Enough queues of 64 entries to hold more commands than there are slots.
+int full_queues(Env& env) { return std::min(env.build.io_queues, std::max(4, env.build.slots / 63 + 1)); }
+
+std::vector<uint16_t> queue_list(int queues) {
+  std::vector<uint16_t> list;
+  for (int q = 1; q <= queues; ++q) list.push_back(uint16_t(q));
+  return list;
+}
+
+// TRAFFIC
+RefModel::Command& random_command(Env& env, uint16_t sqid, uint32_t max_bytes) {
+  if (env.rng.chance(0.1)) return env.driver->post(sqid, make_io(op::kFlush, env.driver->next_cid(sqid), 1, 0, 0, 0, 0));
+  uint32_t nsid = env.rng.chance(0.7) ? 1 : 2;
+  uint32_t lba_bytes = env.ref->cfg.ns[nsid - 1].lba_bytes();
+  uint32_t nlb = uint32_t(env.rng.range(1, std::max<uint32_t>(1, max_bytes / lba_bytes))) - 1;
+  uint64_t slba = env.rng.range(0, env.ref->cfg.ns[nsid - 1].nsze - nlb - 1);
+  uint8_t opcode = env.rng.chance(0.5) ? op::kRead : op::kWrite;
+  uint32_t offset = env.rng.chance(0.5) ? uint32_t(env.rng.range(0, 1023)) * 4 : 0;
+  return env.post_rw(sqid, opcode, nsid, slba, nlb, offset);
+}
+
+// Posts up to `count` commands on each SQ, as far as the ring has room, and rings.
+void load(Env& env, const std::vector<uint16_t>& sqs, uint32_t count, uint32_t max_bytes = 8192) {
+  for (uint16_t sqid : sqs) {
+    uint32_t room = std::min(count, env.driver->sq_space(sqid));
+    for (uint32_t i = 0; i < room; ++i) random_command(env, sqid, max_bytes);
+    if (room) env.driver->ring(sqid);
+  }
+}
+
+bool traffic(Env& env, const std::vector<uint16_t>& sqs, uint32_t count, uint64_t limit = 1'000'000) {
+  load(env, sqs, count);
+  return env.wait_idle(limit);
+}
+
+bool finish(Env& env) {
+  if (!env.wait_idle(1'000'000)) return false;
+  env.run(200);
+  return env.check_interrupts() && Report::get().errors == 0;
+}
+
+uint16_t submit_admin(Env& env, uint8_t opcode, uint32_t cdw10, uint32_t cdw11 = 0, uint64_t prp1 = 0) {
+  uint16_t cid = env.driver->next_cid(0);
+  env.driver->post(0, make_admin(opcode, cid, cdw10, cdw11, prp1));
+  env.driver->ring(0);
+  return cid;
+}
+
+RefModel::Command& admin_command(Env& env, uint16_t cid) { return *env.ref->find(0, cid); }
+
+bool expect_cqe(Env& env, uint16_t sqid, uint16_t cid, Status want, const char* what, uint64_t limit = 200000) {
+  Cqe cqe;
+  if (!env.wait_cqe(sqid, cid, limit, &cqe)) {
+    TB_ERROR("no CQE for %s", what);
+    return false;
+  }
+  if (!cqe.status.same_code(want))
+    TB_ERROR("%s: status sct %u sc 0x%02x, expected sct %u sc 0x%02x", what, cqe.status.sct, cqe.status.sc, want.sct,
+             want.sc);
+  return cqe.status.same_code(want);
+}
+
+// CONTROLLER STATE
+uint32_t poll_csts(Env& env, const std::function<bool(uint32_t)>& done, uint64_t limit, const char* what) {
+  uint64_t start = env.cycle;
+  for (;;) {
+    uint32_t value = env.bar_read32(bar::kCsts);
+    if (done(value)) return value;
+    if (env.cycle - start > limit) {
+      TB_ERROR("timed out after %" PRIu64 " cycles waiting for %s: CSTS 0x%x, FTL holds %s, firmware status 0x%x, "
+               "%" PRIu64 " abort-all requests, %" PRIu64 " host reads open",
+               limit, what, value, env.ftl->describe().c_str(), env.fw->last_status, env.ftl->abort_all_count,
+               env.mem->reads_outstanding());
+      return ~0u;
+    }
+  }
+}
+
+// No host request may follow, so every model drops the old enable's queues and commands.
+void forget_enable(Env& env, const char* reason, bool flr = false) {
+  env.mem->enabled = false;
+  env.mem->disabled_reason = reason;
+  if (!env.mem->idle())
+    TB_ERROR("%s with host requests still open (%" PRIu64 " reads)", reason, env.mem->reads_outstanding());
+  env.ftl->drain_finished();
+  env.driver->sqs.clear();
+  env.driver->cqs.clear();
+  env.driver->done.clear();
+  env.mem->revoke_all();
+  env.ref->clear_queues();
+  env.drain_cycle = 0;
+  for (auto& vector : env.ref->vectors) {
+    if (flr) {
+      vector = RefModel::Vector();
+      vector.masked = true;
+    } else if (vector.programmed) {
+      env.mem->grant(vector.address, 4, kAccessWrite);
+    }
+  }
+}
+
+struct DrainMark {
+  uint64_t abort_alls = 0;
+  uint64_t drain_acks = 0;
+};
+
+DrainMark mark(Env& env) { return DrainMark{env.ftl->abort_all_count, env.fw->drain_acks}; }
+
+// Checks what a finished drain owes: one abort-all and a firmware drain request.
+bool drain_owed(Env& env, const DrainMark& before, const char* what) {
+  if (env.ftl->abort_all_count != before.abort_alls + 1)
+    TB_ERROR("%s: %" PRIu64 " abort-all requests reached the FTL, expected 1", what,
+             env.ftl->abort_all_count - before.abort_alls);
+  return env.run_until([&] { return env.fw->drain_acks > before.drain_acks; }, 20000,
+                       "firmware to see FW_STATUS[6] and acknowledge the drain");
+}
+
+bool wait_ready_low(Env& env, const DrainMark& before, const char* what) {
+  if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 400000, "CSTS.RDY to fall in the drain") == ~0u)
+    return false;
+  forget_enable(env, "CSTS.RDY has fallen after a drain");
+  return drain_owed(env, before, what);
+}
+
+bool clear_enable(Env& env, const char* what) {
+  DrainMark before = mark(env);
+  env.bar->write32(bar::kCc, kCcIdle);
+  return wait_ready_low(env, before, what);
+}
+
+// Every slot came back: the FTL must come to hold as many commands as there are slots.
+bool all_slots_back(Env& env, const std::vector<uint16_t>& sqs) {
+  env.ftl->hold_completions = true;
+  for (uint16_t sqid : sqs) {
+    uint32_t room = env.driver->sq_space(sqid);
+    for (uint32_t i = 0; i < room; ++i)
+      env.driver->post(sqid, make_io(op::kFlush, env.driver->next_cid(sqid), 1, 0, 0, 0, 0));
+    if (room) env.driver->ring(sqid);
+  }
+  bool full = env.run_until([&] { return env.ftl->held() >= size_t(env.build.slots); }, 200000,
+                            "the FTL to hold every slot after the re-enable");
+  if (!full) TB_ERROR("FTL holds %zu of %d slots after the drain", env.ftl->held(), env.build.slots);
+  env.ftl->hold_completions = false;
+  return full && env.wait_idle(500000);
+}
+
+bool flr(Env& env, const char* what) {
+  DrainMark before = mark(env);
+  env.pins.pcie.flr_req = true;
+  if (!env.run_until([&] { return env.pins.flr_done; }, 400000, "flr_done_o after the FLR request")) {
+    TB_ERROR("%s: FTL holds %s", what, env.ftl->describe().c_str());
+    return false;
+  }
+  forget_enable(env, "flr_done_o has risen", true);
+  return drain_owed(env, before, what);
+}
+
+// The FLR clear list, then flr_done_o follows the request down.
+bool check_flr_state(Env& env) {
+  for (uint32_t v = 0; v < uint32_t(env.build.vectors); ++v) {
+    uint32_t entry = bar::kMsixTable + 16 * v;
+    uint32_t low = env.bar_read32(entry), high = env.bar_read32(entry + 4), data = env.bar_read32(entry + 8);
+    uint32_t control = env.bar_read32(entry + 12);
+    if (low || high || data) TB_ERROR("after FLR MSI-X entry %u reads 0x%x 0x%x 0x%x, expected zero", v, low, high, data);
+    if (!(control & 1)) TB_ERROR("after FLR MSI-X vector %u is not masked", v);
+  }
+  for (uint32_t word = 0; word * 32 < uint32_t(env.build.vectors); ++word)
+    if (uint32_t pba = env.bar_read32(bar::kMsixPba + 4 * word)) TB_ERROR("after FLR PBA word %u reads 0x%x", word, pba);
+  const std::pair<const char*, uint32_t> registers[] = {{"AQA", bar::kAqa}, {"ASQ", bar::kAsq}, {"ASQ high", bar::kAsq + 4},
+                                                         {"ACQ", bar::kAcq}, {"ACQ high", bar::kAcq + 4}, {"CC", bar::kCc}};
+  for (const auto& reg : registers)
+    if (uint32_t value = env.bar_read32(reg.second)) TB_ERROR("after FLR %s reads 0x%x, expected zero", reg.first, value);
+  if (env.bar_read32(bar::kCsts) & 1) TB_ERROR("CSTS.RDY set after FLR");
+  env.run(200);
+  if (!env.pins.flr_done) TB_ERROR("flr_done_o fell while the FLR request is still high");
+  env.pins.pcie.flr_req = false;
+  return env.run_until([&] { return !env.pins.flr_done; }, 2000, "flr_done_o to fall after the FLR request");
+}
+
+// Tails of traffic and the commands held: a random point in the life of the queues.
+void random_point(Env& env) {
+  uint64_t pick = env.rng.range(0, 3);
+  if (pick == 0) return;
+  env.run(env.rng.range(1, pick == 1 ? 600 : pick == 2 ? 4000 : 20000));
+}
+
+// RESET UNDER TRAFFIC
+// Four or more queues at depth 64 full, CC.EN cleared at a random point, every slot back, then traffic again.
+bool test_drain_enable(Env& env, const Args&) {
+  int queues = full_queues(env);
+  std::vector<uint16_t> sqs = queue_list(queues);
+  if (!bring_up(env, queues, 64)) return false;
+  for (int round = 0; round < 3; ++round) {
+    env.ftl->config.cpl_delay_max = env.rng.chance(0.5) ? 40 : 3000;
+    load(env, sqs, 63);
+    random_point(env);
+    TB_INFO("round %d: CC.EN cleared with %zu commands open, FTL holding %zu", round, env.ref->commands.size(),
+            env.ftl->held());
+    if (!clear_enable(env, "CC.EN clear")) return false;
+    env.run(env.rng.range(0, 500));
+    env.ftl->config.cpl_delay_max = 40;
+    if (!env.enable() || !create_pairs(env, queues, 64)) return false;
+    if (!all_slots_back(env, sqs)) return false;
+    if (!traffic(env, sqs, 16)) return false;
+  }
+  return finish(env);
+}
+
+// Normal shutdown: commands already fetched complete, then SHST = 10b and no host access.
+bool test_shutdown_normal(Env& env, const Args&) {
+  int queues = full_queues(env);
+  std::vector<uint16_t> sqs = queue_list(queues);
+  if (!bring_up(env, queues, 64)) return false;
+  for (int round = 0; round < 2; ++round) {
+    load(env, sqs, 63);
+    random_point(env);
+    uint64_t flush_acks = env.fw->flush_acks;
+    env.bar->write32(bar::kCc, kCcEnable | kShnNormal);
+    uint32_t csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 600000, "CSTS.SHST to read 10b");
+    if (csts == ~0u) return false;
+    env.mem->enabled = false;
+    env.mem->disabled_reason = "CSTS.SHST reads 10b";
+    if (!env.mem->idle()) TB_ERROR("SHST reads 10b with host requests open");
+    if (!(csts & 1)) TB_ERROR("CSTS.RDY fell in a normal shutdown");
+    if (env.fw->flush_acks == flush_acks) TB_ERROR("SHST reads 10b before firmware acknowledged the flush");
+    if (env.ftl->held()) TB_ERROR("SHST reads 10b while the FTL holds %s", env.ftl->describe().c_str());
+    for (auto& kv : env.ref->commands) {
+      const RefModel::Command& cmd = kv.second;
+      const RefModel::SqState& sq = env.ref->sqs[cmd.sqid];
+      if (cmd.sq_index < sq.entry.size() && sq.entry[cmd.sq_index] != 1)
+        TB_ERROR("SHST reads 10b while SQ %u CID %u, already fetched, has no CQE", cmd.sqid, cmd.cid);
+    }
+    env.check_interrupts();
+
+    // Doorbells are ignored from here on
+    load(env, {1}, 1);
+    env.run(3000);
+    if (!clear_enable(env, "CC.EN clear after a normal shutdown")) return false;
+    if (!env.enable() || !create_pairs(env, queues, 64)) return false;
+    if (!traffic(env, sqs, 16)) return false;
+  }
+  return finish(env);
+}
+
+// Abrupt shutdown: drains like CC.EN clear, then SHST = 10b with RDY still set.
+bool test_shutdown_abrupt(Env& env, const Args&) {
+  int queues = full_queues(env);
+  std::vector<uint16_t> sqs = queue_list(queues);
+  if (!bring_up(env, queues, 64)) return false;
+  for (int round = 0; round < 2; ++round) {
+    load(env, sqs, 63);
+    random_point(env);
+    DrainMark before = mark(env);
+    env.bar->write32(bar::kCc, kCcEnable | kShnAbrupt);
+    uint32_t csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 400000, "CSTS.SHST to read 10b");
+    if (csts == ~0u) return false;
+    if (!(csts & 1)) TB_ERROR("CSTS.RDY fell in an abrupt shutdown");
+    forget_enable(env, "CSTS.SHST reads 10b after an abrupt shutdown");
+    if (!drain_owed(env, before, "abrupt shutdown")) return false;
+    env.run(env.rng.range(0, 2000));
+    env.bar->write32(bar::kCc, kCcIdle);
+    if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 100000, "CSTS.RDY to fall after CC.EN clear") == ~0u)
+      return false;
+    if (!env.enable() || !create_pairs(env, queues, 64)) return false;
+    if (!all_slots_back(env, sqs)) return false;
+    if (!traffic(env, sqs, 16)) return false;
+  }
+  return finish(env);
+}
+
+// FLR in mid-traffic, then the clear list and a fresh start.
+bool test_flr_traffic(Env& env, const Args&) {
+  int queues = full_queues(env);
+  std::vector<uint16_t> sqs = queue_list(queues);
+  if (!bring_up(env, queues, 64)) return false;
+  for (int round = 0; round < 2; ++round) {
+    load(env, sqs, 63);
+    random_point(env);
+    if (!flr(env, "FLR") || !check_flr_state(env)) return false;
+    if (!env.enable() || !create_pairs(env, queues, 64)) return false;
+    if (!all_slots_back(env, sqs)) return false;
+    if (!traffic(env, sqs, 16)) return false;
+  }
+  return finish(env);
+}
+
+// Bus master enable low in mid-traffic, then a drain: staged requests are dropped, nothing is issued.
+bool test_bme_drain(Env& env, const Args&) {
+  int queues = full_queues(env);
+  std::vector<uint16_t> sqs = queue_list(queues);
+  if (!bring_up(env, queues, 64)) return false;
+  for (int round = 0; round < 2; ++round) {
+    load(env, sqs, 63);
+    random_point(env);
+    env.pins.pcie.bus_master_en = false;
+    env.run(env.rng.range(200, 3000));
+    if (!clear_enable(env, "CC.EN clear with bus master enable low")) return false;
+    env.run(200);
+    env.pins.pcie.bus_master_en = true;
+    env.run(500);
+    if (!env.enable() || !create_pairs(env, queues, 64)) return false;
+    if (!traffic(env, sqs, 16)) return false;
+  }
+  return finish(env);
+}
+
+// DR-06: the FTL and firmware hold slots when CC.EN clears, and the abort-all is answered late.
+bool test_dr06_ftl_held(Env& env, const Args&) {
+  int queues = full_queues(env);
+  std::vector<uint16_t> sqs = queue_list(queues);
+  if (!bring_up(env, queues, 64)) return false;
+  for (int round = 0; round < 3; ++round) {
+    env.ftl->hold_completions = true;
+    env.fw->hold_answers = true;
+    submit_admin(env, op::kGetFeatures, 0x07);
+    submit_admin(env, op::kGetFeatures, 0x08);
+    load(env, sqs, 63, 4096);
+    if (!env.run_until([&] { return env.ftl->held() + 2 >= size_t(env.build.slots); }, 300000,
+                       "the FTL and firmware to hold every slot"))
+      return false;
+    env.run(env.rng.range(0, 2000));
+
+    // Completions stay back for 500 cycles after the abort-all, and RDY must stay up meanwhile.
+    DrainMark before = mark(env);
+    env.bar->write32(bar::kCc, kCcIdle);
+    if (!env.run_until([&] { return env.ftl->abort_all_count > before.abort_alls; }, 20000, "the abort-all")) return false;
+    uint64_t release = env.cycle + 500;
+    while (env.cycle < release) {
+      if (env.bar_read32(bar::kCsts) & 1) continue;
+      TB_ERROR("CSTS.RDY fell while the FTL still holds %zu slots", env.ftl->held());
+      break;
+    }
+    env.ftl->config.cpl_gap = uint32_t(env.rng.range(0, 8));
+    env.ftl->hold_completions = false;
+    env.fw->hold_answers = false;
+    if (round == 2) {
+      // CC.EN set again while RDY is still up: acted on once RDY has fallen
+      env.bar->write32(bar::kCc, kCcEnable);
+      if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 400000, "CSTS.RDY to fall before the new enable") == ~0u)
+        return false;
+      HostDriver::Sq admin_sq = env.driver->sqs[0];
+      HostDriver::Cq admin_cq = env.driver->cqs[0];
+      forget_enable(env, "CSTS.RDY has fallen after a drain");
+      if (!drain_owed(env, before, "CC.EN clear with the FTL holding every slot")) return false;
+      env.driver->add_cq(0, admin_cq.base, admin_cq.size, 0, true);
+      env.driver->add_sq(0, admin_sq.base, admin_sq.size, 0);
+      if (poll_csts(env, [](uint32_t v) { return (v & 1) != 0; }, 100000, "CSTS.RDY after the early CC.EN") == ~0u)
+        return false;
+      env.mem->enabled = true;
+    } else {
+      if (!wait_ready_low(env, before, "CC.EN clear with the FTL holding every slot")) return false;
+      if (!env.enable()) return false;
+    }
+    env.ftl->config.cpl_gap = 0;
+    if (!create_pairs(env, queues, 64)) return false;
+    if (!all_slots_back(env, sqs)) return false;
+    if (!traffic(env, sqs, 16)) return false;
+  }
+  return finish(env);
+}
+
+// DR-08: requests staged behind bus master enable low, then FLR.
+bool test_dr08_bme_flr(Env& env, const Args&) {
+  int queues = full_queues(env);
+  std::vector<uint16_t> sqs = queue_list(queues);
+  if (!bring_up(env, queues, 64)) return false;
+  for (int round = 0; round < 2; ++round) {
+    load(env, sqs, 63);
+    env.run(env.rng.range(500, 6000));
+    env.pins.pcie.bus_master_en = false;
+    env.run(env.rng.range(500, 3000));
+    if (!flr(env, "FLR with bus master enable low") || !check_flr_state(env)) return false;
+    env.pins.pcie.bus_master_en = true;
+    if (!env.enable() || !create_pairs(env, queues, 64)) return false;
+    if (!traffic(env, sqs, 16)) return false;
+  }
+  return finish(env);
+}
+
+// DR-09: normal shutdown with an AER parked and coalescing armed. No message may follow SHST = 10b.
+bool test_dr09_shutdown_aer(Env& env, const Args&) {
+  std::vector<uint16_t> sqs = queue_list(2);
+  if (!bring_up(env, 2, 64)) return false;
+  env.fw->park_hook = [](const Sqe& sqe) { return sqe.opcode() == op::kAsyncEvent; };
+  for (int round = 0; round < 2; ++round) {
+    // Threshold 200 and 3,000 cycles, so counts and timers are open when the shutdown starts
+    env.fw->lite.write(fwreg::kCfgTick, 100);
+    env.fw->lite.write(fwreg::kCfgCoal, 1 | (200u << 8) | (30u << 16));
+    uint16_t aer = submit_admin(env, op::kAsyncEvent, 0);
+    if (!env.run_until([&] { return env.fw->parked_cid(aer); }, 50000, "the AER to be parked")) return false;
+    if (!traffic(env, sqs, 20)) return false;
+    load(env, sqs, 10);
+    env.run(env.rng.range(0, 3000));
+
+    env.bar->write32(bar::kCc, kCcEnable | kShnNormal);
+    uint32_t csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 400000, "CSTS.SHST to read 10b");
+    if (csts == ~0u) return false;
+    env.mem->enabled = false;
+    env.mem->disabled_reason = "CSTS.SHST reads 10b";
+    for (uint16_t q : sqs) {
+      const RefModel::Vector& vector = env.ref->vectors[env.ref->cqs[q].vector];
+      if (vector.since_message)
+        TB_ERROR("SHST reads 10b while vector %u owes a message for %" PRIu64 " coalesced CQEs", env.ref->cqs[q].vector,
+                 vector.since_message);
+    }
+    if (!env.ref->find(0, aer)) TB_ERROR("the parked AER completed in a normal shutdown");
+    env.run(env.rng.range(0, 40000));
+
+    // CC.EN clear collects the parked AER
+    if (!clear_enable(env, "CC.EN clear after a normal shutdown with an AER parked")) return false;
+    if (env.fw->parked()) TB_ERROR("firmware kept %zu parked commands over the drain", env.fw->parked());
+    if (!env.enable() || !create_pairs(env, 2, 64)) return false;
+  }
+  env.fw->lite.write(fwreg::kCfgCoal, 0);
+  if (!traffic(env, sqs, 16)) return false;
+  return finish(env);
+}
+
+// The protocol model's case: CC.EN clear waits for every slot, with the FTL slow to answer the abort-all.
+bool test_model_drain_waits_for_slots(Env& env, const Args&) {
+  env.reset();
+  if (!env.enable() || !env.create_cq(1, 16, 1) || !env.create_sq(1, 16, 1) || !env.create_sq(2, 16, 1)) return false;
+  for (int round = 0; round < 2; ++round) {
+    env.ftl->hold_completions = true;
+    for (int i = 0; i < 3; ++i) random_command(env, uint16_t(1 + i % 2), 4096);
+    env.driver->ring(1);
+    env.driver->ring(2);
+    if (!env.run_until([&] { return env.ftl->held() >= 3; }, 50000, "the FTL to hold three slots")) return false;
+
+    // One more fetch that returns 2,000 cycles late
+    uint64_t sqe_done = 0;
+    bool sqe_issued = false;
+    env.mem->read_latency_hook = [&](const AxiAx& ax, uint64_t latency) {
+      if (!is_sqe_id(ax.id)) return latency;
+      sqe_issued = true;
+      return uint64_t(2000);
+    };
+    env.mem->on_read_done = [&](const ReadBurst& burst) {
+      if (is_sqe_id(burst.id)) {
+        env.ref->sqe_read_done(burst.addr, burst.end);
+        sqe_done = env.cycle;
+      }
+    };
+    random_command(env, 2, 4096);
+    env.driver->ring(2);
+    if (!env.run_until([&] { return sqe_issued; }, 2000, "the late SQE read")) return false;
+
+    DrainMark before = mark(env);
+    env.bar->write32(bar::kCc, kCcIdle);
+    if (!env.run_until([&] { return env.ftl->abort_all_count > before.abort_alls; }, 20000, "the abort-all")) return false;
+    env.run(500);
+    env.ftl->config.cpl_gap = 200;
+    env.ftl->hold_completions = false;
+    if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 100000, "CSTS.RDY to fall") == ~0u) return false;
+    uint64_t fallen = env.cycle;
+    if (env.ftl->held()) TB_ERROR("CSTS.RDY fell while the FTL holds %s", env.ftl->describe().c_str());
+    if (!sqe_done || sqe_done > fallen) TB_ERROR("CSTS.RDY fell before the late SQE read returned");
+    forget_enable(env, "CSTS.RDY has fallen after a drain");
+    if (!drain_owed(env, before, "CC.EN clear with slow abort-all completions")) return false;
+    env.mem->read_latency_hook = nullptr;
+    env.mem->on_read_done = [&](const ReadBurst& burst) {
+      if (is_sqe_id(burst.id)) env.ref->sqe_read_done(burst.addr, burst.end);
+    };
+    env.ftl->config.cpl_gap = 0;
+    if (!env.enable() || !env.create_cq(1, 16, 1) || !env.create_sq(1, 16, 1) || !env.create_sq(2, 16, 1)) return false;
+    if (!traffic(env, {1, 2}, 6)) return false;
+  }
+  return finish(env);
+}
+
+// QUEUE DELETION
+// Delete I/O SQ under traffic: its commands end once, before the Delete's CQE, and the other SQs run on.
+bool test_delete_sq_traffic(Env& env, const Args&) {
+  std::vector<uint16_t> sqs = queue_list(3);
+  if (!bring_up(env, 3, 32)) return false;
+  for (int round = 0; round < 3; ++round) {
+    env.ftl->config.cpl_delay_max = env.rng.chance(0.5) ? 200 : 2500;
+    env.ftl->config.xfer_gap = uint32_t(env.rng.range(0, 50));
+    uint16_t victim = uint16_t(env.rng.range(1, 3));
+    load(env, sqs, 24);
+    random_point(env);
+    size_t events = env.fw->events.size();
+    uint16_t cid = submit_admin(env, op::kDeleteSq, victim);
+    env.ref->delete_sq_rung(victim);
+    // More entries behind the Delete, on the SQ and beside it
+    if (env.rng.chance(0.5)) load(env, {victim}, uint32_t(env.rng.range(1, 4)));
+    for (uint16_t q : sqs)
+      if (q != victim) load(env, {q}, 4);
+    if (!expect_cqe(env, 0, cid, generic(sc::kSuccess), "Delete I/O SQ", 400000)) return false;
+
+    // The deleted SQ's doorbell is ignored and reported
+    env.bar_write32(env.driver->sq_doorbell_addr(victim), 1);
+    if (!env.run_until(
+            [&] {
+              for (size_t i = events; i < env.fw->events.size(); ++i)
+                if (env.fw->events[i].code == 1 && env.fw->events[i].qid == victim) return true;
+              return false;
+            },
+            5000, "event 1 for the deleted SQ's doorbell"))
+      return false;
+    env.ftl->config.cpl_delay_max = 40;
+    env.ftl->config.xfer_gap = 0;
+    if (!env.create_sq(victim, 32, victim)) {
+      TB_ERROR("Create I/O SQ %u after its Delete failed", victim);
+      return false;
+    }
+    if (!traffic(env, sqs, 8)) return false;
+  }
+  return finish(env);
+}
+
+// Delete I/O CQ with and without SQs attached, and the identifier checks of both Deletes.
+bool test_delete_cq(Env& env, const Args&) {
+  std::vector<uint16_t> sqs = queue_list(2);
+  if (!bring_up(env, 2, 32)) return false;
+  if (!env.create_sq(3, 32, 2)) return false;
+  uint16_t past = uint16_t(env.build.io_queues + 1);
+  struct Case {
+    uint8_t opcode;
+    uint16_t qid;
+    Status want;
+    const char* what;
+  };
+  const Case checks[] = {
+      {op::kDeleteCq, 1, specific(sc::kInvalidQdelete), "Delete I/O CQ 1 with SQ 1 attached"},
+      {op::kDeleteCq, 2, specific(sc::kInvalidQdelete), "Delete I/O CQ 2 with SQs 2 and 3 attached"},
+      {op::kDeleteSq, 0, specific(sc::kInvalidQid), "Delete I/O SQ 0"},
+      {op::kDeleteCq, 0, specific(sc::kInvalidQid), "Delete I/O CQ 0"},
+      {op::kDeleteSq, past, specific(sc::kInvalidQid), "Delete I/O SQ past the queue count"},
+      {op::kDeleteCq, past, specific(sc::kInvalidQid), "Delete I/O CQ past the queue count"},
+      {op::kDeleteSq, 5, specific(sc::kInvalidQid), "Delete I/O SQ 5, never created"},
+      {op::kDeleteCq, 5, specific(sc::kInvalidQid), "Delete I/O CQ 5, never created"},
+  };
+  for (const Case& check : checks) {
+    load(env, sqs, 6);
+    uint16_t cid = submit_admin(env, check.opcode, check.qid);
+    if (!expect_cqe(env, 0, cid, check.want, check.what)) return false;
+  }
+  if (!env.wait_idle(300000)) return false;
+
+  // CQ 2: one SQ gone is not enough
+  uint16_t cid = submit_admin(env, op::kDeleteSq, 3);
+  if (!expect_cqe(env, 0, cid, generic(sc::kSuccess), "Delete I/O SQ 3")) return false;
+  cid = submit_admin(env, op::kDeleteCq, 2);
+  if (!expect_cqe(env, 0, cid, specific(sc::kInvalidQdelete), "Delete I/O CQ 2 with SQ 2 attached")) return false;
+  load(env, {2}, 8);
+  cid = submit_admin(env, op::kDeleteSq, 2);
+  env.ref->delete_sq_rung(2);
+  if (!expect_cqe(env, 0, cid, generic(sc::kSuccess), "Delete I/O SQ 2 under traffic", 300000)) return false;
+  cid = submit_admin(env, op::kDeleteCq, 2);
+  if (!expect_cqe(env, 0, cid, generic(sc::kSuccess), "Delete I/O CQ 2 with no SQ left")) return false;
+  cid = submit_admin(env, op::kDeleteCq, 2);
+  if (!expect_cqe(env, 0, cid, specific(sc::kInvalidQid), "Delete I/O CQ 2 a second time")) return false;
+  cid = submit_admin(env, op::kCreateSq, 2 | (31u << 16), 1 | (2u << 16));
+  if (!expect_cqe(env, 0, cid, specific(sc::kCqInvalid), "Create I/O SQ on the deleted CQ 2")) return false;
+
+  // A CQ that never had an SQ, and CQ 2 built again from a fresh tail and phase
+  if (!env.create_cq(4, 16, 4 % uint32_t(env.build.vectors))) return false;
+  cid = submit_admin(env, op::kDeleteCq, 4);
+  if (!expect_cqe(env, 0, cid, generic(sc::kSuccess), "Delete I/O CQ 4, never used")) return false;
+  if (!create_pair(env, 2, 16)) return false;
+  if (!traffic(env, sqs, 40)) return false;
+  return finish(env);
+}
+
+// Create of a queue that exists, and Delete and Create of one SQ in one doorbell, under traffic.
+bool test_queue_create_delete(Env& env, const Args&) {
+  std::vector<uint16_t> sqs = queue_list(2);
+  if (!bring_up(env, 2, 32)) return false;
+  for (int round = 0; round < 3; ++round) {
+    load(env, sqs, 20);
+    env.run(env.rng.range(0, 2000));
+    uint16_t cid = submit_admin(env, op::kCreateSq, 1 | (31u << 16), 1 | (1u << 16), env.driver->alloc_pages(1));
+    if (!expect_cqe(env, 0, cid, specific(sc::kInvalidQid), "Create I/O SQ 1 that exists")) return false;
+    cid = submit_admin(env, op::kCreateCq, 2 | (31u << 16), 1 | 2 | (2u << 16), env.driver->alloc_pages(1));
+    if (!expect_cqe(env, 0, cid, specific(sc::kInvalidQid), "Create I/O CQ 2 that exists")) return false;
+    cid = submit_admin(env, op::kDeleteCq, 2);
+    if (!expect_cqe(env, 0, cid, specific(sc::kInvalidQdelete), "Delete I/O CQ 2 under traffic")) return false;
+
+    // Delete SQ 1 and create it again in the same doorbell
+    load(env, {1}, 8);
+    uint64_t base = env.driver->alloc_pages(1);
+    uint16_t del = env.driver->next_cid(0);
+    env.driver->post(0, make_admin(op::kDeleteSq, del, 1, 0));
+    uint16_t create = env.driver->next_cid(0);
+    RefModel::Command& create_cmd = env.driver->post(0, make_admin(op::kCreateSq, create, 1 | (31u << 16), 1 | (1u << 16), base));
+    // Admin commands run one at a time, so the Create finds SQ 1 deleted. The model predicted it at posting.
+    create_cmd.forced = generic(sc::kSuccess);
+    env.driver->ring(0);
+    env.ref->delete_sq_rung(1);
+    if (!expect_cqe(env, 0, del, generic(sc::kSuccess), "Delete I/O SQ 1", 300000)) return false;
+    Cqe cqe;
+    if (!env.wait_cqe(0, create, 100000, &cqe)) return false;
+    if (cqe.status.ok())
+      env.driver->add_sq(1, base, 32, 1);
+    else if (!env.create_sq(1, 32, 1))
+      return false;
+    if (!traffic(env, sqs, 12)) return false;
+  }
+  return finish(env);
+}
+
+// The protocol model's case: the Delete's CQE follows the aborted CQE, with the write mux stalled.
+bool test_model_delete_sq_order(Env& env, const Args&) {
+  env.reset();
+  if (!env.enable() || !env.create_cq(1, 3, 1) || !env.create_sq(1, 8, 1) || !env.create_sq(2, 8, 1)) return false;
+  env.ftl->hold_completions = true;
+  env.driver->sqs[1].next_cid = 5;
+  RefModel::Command& read = env.post_rw(1, op::kRead, 1, 100, 7, 0);
+  uint16_t read_cid = read.cid;
+  env.driver->ring(1);
+  if (!env.run_until([&] { return env.ftl->held() == 1; }, 50000, "the FTL to hold CID 5")) return false;
+  env.run(2000);
+
+  double aw_ready = env.mem->config.aw_ready;
+  auto previous = env.ftl->on_abort;
+  env.ftl->on_abort = [&, previous](const FtlCmd& cmd, uint64_t cycle) {
+    previous(cmd, cycle);
+    if (cmd.kind == kFtlAbortSq) env.mem->config.aw_ready = 0.02;
+  };
+  uint64_t read_cqe = 0, delete_cqe = 0;
+  uint16_t del = submit_admin(env, op::kDeleteSq, 1);
+  env.ref->delete_sq_rung(1);
+  env.on_cqe = [&](uint16_t, uint32_t, const Cqe& cqe, uint64_t cycle) {
+    if (cqe.sqid == 1 && cqe.cid == read_cid) {
+      read_cqe = cycle;
+      env.mem->config.aw_ready = aw_ready;
+    }
+    if (cqe.sqid == 0 && cqe.cid == del) delete_cqe = cycle;
+  };
+  if (!expect_cqe(env, 0, del, generic(sc::kSuccess), "Delete I/O SQ 1", 100000)) return false;
+  if (!read_cqe) TB_ERROR("Delete I/O SQ 1 completed with no CQE for CID 5");
+  else if (read_cqe > delete_cqe) TB_ERROR("CQE for CID 5 landed after the Delete's CQE");
+  env.on_cqe = nullptr;
+  env.ftl->on_abort = previous;
+  env.mem->config.aw_ready = aw_ready;
+  env.ftl->hold_completions = false;
+  if (!traffic(env, {2}, 2)) return false;
+  return finish(env);
+}
+
+// The protocol model's case: a transfer asked for after the abort of its SQ is aborted, and so is the CQE.
+bool test_model_delete_sq_aborted_transfer(Env& env, const Args&) {
+  env.reset();
+  if (!env.enable() || !create_pair(env, 1, 8) || !create_pair(env, 2, 8)) return false;
+  env.ftl->ignore_abort_sq = true;
+  bool open = false;
+  env.ftl->may_transfer = [&](const RefModel::Command& cmd) { return open || cmd.sqid != 1; };
+  env.driver->sqs[1].next_cid = 3;
+  std::vector<HostSeg> map = env.post_rw(1, op::kRead, 1, 64, 7, 0).pred.map;
+  env.driver->ring(1);
+  if (!env.run_until([&] { return env.ftl->held() == 1; }, 50000, "the FTL to hold CID 3")) return false;
+  env.run(1000);
+
+  auto previous = env.ftl->on_abort;
+  env.ftl->on_abort = [&, previous](const FtlCmd& cmd, uint64_t cycle) {
+    previous(cmd, cycle);
+    if (cmd.kind != kFtlAbortSq) return;
+    // No write may reach CID 3's buffer now: its transfer has not been asked for yet.
+    for (const HostSeg& seg : map) env.mem->revoke(seg.addr, seg.length, kAccessWrite);
+    open = true;
+  };
+  uint16_t del = submit_admin(env, op::kDeleteSq, 1);
+  env.ref->delete_sq_rung(1);
+  uint64_t transfers = env.ftl->transfers;
+  if (!expect_cqe(env, 0, del, generic(sc::kSuccess), "Delete I/O SQ 1", 100000)) return false;
+  if (env.ftl->transfers == transfers) TB_ERROR("the late transfer for CID 3 was never taken");
+  env.ftl->on_abort = previous;
+  env.ftl->may_transfer = nullptr;
+  env.ftl->ignore_abort_sq = false;
+  if (!traffic(env, {2}, 4)) return false;
+  return finish(env);
+}
+
+// ABORT
+// Abort of a command waiting for dispatch, held by the FTL, mid-transfer and already completed, a fifth
+// Abort while four are out, all beside traffic on SQ 2.
+bool test_abort(Env& env, const Args&) {
+  if (!bring_up(env, 2, 32)) return false;
+  auto abort_of = [&](uint16_t sqid, uint16_t cid, std::vector<uint32_t> dw0) {
+    uint16_t abort = submit_admin(env, op::kAbort, sqid | (uint32_t(cid) << 16));
+    admin_command(env, abort).dw0_legal = dw0;
+    return abort;
+  };
+
+  for (int round = 0; round < 2; ++round) {
+    // Waiting: dispatch is stalled by the FTL
+    load(env, {2}, 10);
+    env.ftl->config.cmd_ready = 0.0;
+    std::vector<uint16_t> cids;
+    for (int i = 0; i < 3; ++i) cids.push_back(random_command(env, 1, 8192).cid);
+    env.driver->ring(1);
+    env.run(3000);
+    RefModel::Command* waiting = env.ref->find(1, cids[1]);
+    if (!waiting) {
+      TB_ERROR("SQ 1 CID %u completed while dispatch was stalled", cids[1]);
+      return false;
+    }
+    waiting->forced = generic(sc::kAbortRequested);
+    uint16_t abort = abort_of(1, cids[1], {0});
+    bool reached = false;
+    env.on_cqe = [&](uint16_t, uint32_t, const Cqe& cqe, uint64_t) {
+      RefModel::Command* cmd = env.ref->find(cqe.sqid, cqe.cid);
+      if (cqe.sqid == 1 && cqe.cid == cids[1] && cmd) reached = cmd->ftl_seen;
+    };
+    env.run(3000);
+    env.ftl->config.cmd_ready = 0.9;
+    if (!expect_cqe(env, 0, abort, generic(sc::kSuccess), "Abort of a waiting command")) return false;
+    if (!env.wait_idle(300000)) return false;
+    if (reached) TB_ERROR("SQ 1 CID %u reached the FTL although it was waiting when the Abort arrived", cids[1]);
+    env.on_cqe = nullptr;
+
+    // Held by the FTL, data moved
+    load(env, {2}, 10);
+    env.ftl->hold_completions = true;
+    RefModel::Command& held = random_command(env, 1, 8192);
+    uint16_t held_cid = held.cid;
+    env.driver->ring(1);
+    if (!env.run_until([&] { RefModel::Command* cmd = env.ref->find(1, held_cid); return cmd && cmd->ftl_seen; }, 50000,
+                       "the FTL to take the command"))
+      return false;
+    env.run(3000);
+    env.ref->find(1, held_cid)->forced = generic(sc::kAbortRequested);
+    abort = abort_of(1, held_cid, {0});
+    if (!expect_cqe(env, 0, abort, generic(sc::kSuccess), "Abort of a command held by the FTL")) return false;
+    env.ftl->hold_completions = false;
+    if (!env.wait_idle(300000)) return false;
+
+    // Mid-transfer: 64 KiB read in 4 KiB pieces, 300 cycles apart
+    env.ftl->config.xfer_gap = 300;
+    env.ftl->config.chunk_min = env.ftl->config.chunk_max = 4096;
+    env.ftl->hold_completions = true;
+    RefModel::Command& moving = env.post_rw(1, op::kRead, 1, env.rng.range(0, 1000), 127, 0);
+    uint16_t moving_cid = moving.cid;
+    env.driver->ring(1);
+    uint64_t transfers = env.ftl->transfers;
+    if (!env.run_until([&] { return env.ftl->transfers > transfers + 1; }, 50000, "the first transfers")) return false;
+    env.ref->find(1, moving_cid)->forced = generic(sc::kAbortRequested);
+    abort = abort_of(1, moving_cid, {0});
+    if (!expect_cqe(env, 0, abort, generic(sc::kSuccess), "Abort of a command mid-transfer")) return false;
+    env.ftl->hold_completions = false;
+    env.ftl->config.xfer_gap = 0;
+    env.ftl->config.chunk_min = 512;
+    env.ftl->config.chunk_max = 8192;
+    if (!env.wait_idle(300000)) return false;
+
+    // Already completed: not found
+    RefModel::Command& done = random_command(env, 1, 4096);
+    uint16_t done_cid = done.cid;
+    env.driver->ring(1);
+    if (!env.wait_cqe(1, done_cid, 100000)) return false;
+    abort = abort_of(1, done_cid, {1});
+    if (!expect_cqe(env, 0, abort, generic(sc::kSuccess), "Abort of a completed command")) return false;
+
+    // Four Aborts held at the FTL, then a fifth
+    env.ftl->hold_completions = true;
+    env.ftl->hold_abort_answers = true;
+    std::vector<uint16_t> targets;
+    for (int i = 0; i < 5; ++i)
+      targets.push_back(env.driver->post(1, make_io(op::kFlush, env.driver->next_cid(1), 1, 0, 0, 0, 0)).cid);
+    env.driver->ring(1);
+    if (!env.run_until([&] { return env.ftl->held() >= 5; }, 50000, "the FTL to hold five flushes")) return false;
+    size_t requests = env.ftl->abort_requests.size();
+    std::vector<uint16_t> aborts;
+    for (int i = 0; i < 4; ++i) {
+      env.ref->find(1, targets[size_t(i)])->forced = generic(sc::kAbortRequested);
+      aborts.push_back(abort_of(1, targets[size_t(i)], {0}));
+    }
+    if (!env.run_until([&] { return env.ftl->abort_requests.size() >= requests + 4; }, 50000,
+                       "four abort requests at the FTL"))
+      return false;
+    uint16_t fifth = abort_of(1, targets[4], {0, 1});
+    admin_command(env, fifth).forced = specific(sc::kAbortLimit);
+    if (!expect_cqe(env, 0, fifth, specific(sc::kAbortLimit), "fifth Abort with four outstanding", 50000)) return false;
+    env.ftl->hold_abort_answers = false;
+    for (uint16_t cid : aborts)
+      if (!expect_cqe(env, 0, cid, generic(sc::kSuccess), "Abort answered by the FTL")) return false;
+    env.ftl->hold_completions = false;
+    if (!env.wait_idle(300000)) return false;
+  }
+  return finish(env);
+}
+
+// RESET EDGES
+// CC.EN clear and FLR in mid-traffic, with a BAR0 write, a firmware write and an FTL transfer presented in
+// the first cycle after RDY reads 0 and after flr_done_o rises.
+bool test_drain_first_cycle(Env& env, const Args&) {
+  std::vector<uint16_t> sqs = queue_list(2);
+  if (!bring_up(env, 2, 32)) return false;
+  for (int round = 0; round < 4; ++round) {
+    bool use_flr = round % 2 == 1;
+    load(env, sqs, 24, 16384);
+    env.run(env.rng.range(200, 3000));
+    DrainMark before = mark(env);
+    if (use_flr) {
+      env.pins.pcie.flr_req = true;
+      if (!env.run_until([&] { return env.pins.flr_done; }, 400000, "flr_done_o")) return false;
+      forget_enable(env, "flr_done_o has risen", true);
+    } else {
+      env.bar->write32(bar::kCc, kCcIdle);
+      if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 400000, "CSTS.RDY to fall") == ~0u) return false;
+      forget_enable(env, "CSTS.RDY has fallen after a drain");
+    }
+
+    uint32_t aqa = uint32_t(env.rng.range(1, 63)) | uint32_t(env.rng.range(1, 63)) << 16;
+    uint32_t mdts = uint32_t(env.rng.range(1, 6));
+    bool bar_done = false, fw_done = false;
+    uint32_t xfer_status = 99;
+    size_t events = env.fw->events.size();
+    env.bar->write32(bar::kAqa, aqa, [&](uint64_t, uint32_t, uint64_t) { bar_done = true; });
+    env.fw->lite.write(fwreg::kCfgMdts, mdts, [&](uint32_t, uint32_t) { fw_done = true; });
+    FtlXfer xfer;
+    xfer.slot = uint32_t(env.rng.range(0, env.build.slots - 1));
+    xfer.to_host = env.rng.chance(0.5);
+    xfer.sram_addr = 0x2000;
+    xfer.length = 512;
+    env.ftl->raw_transfer(xfer, [&](const FtlDone& done, uint64_t) { xfer_status = done.status; });
+    // Firmware may still be busy with its drain acknowledgement, so its write can come later.
+    bool fw_free = env.fw->lite.idle();
+    env.step();
+    if (!env.pins.bar.aw_valid || !env.pins.xfer_valid || (fw_free && !env.pins.fw.aw_valid))
+      TB_ERROR("round %d: requests not presented in the first cycle after the %s", round, use_flr ? "FLR" : "drain");
+    if (!fw_free) TB_INFO("round %d: firmware write later than the first cycle", round);
+    if (!env.run_until([&] { return bar_done && fw_done && xfer_status != 99; }, 5000, "accesses after the drain"))
+      return false;
+    if (xfer_status != kXferProtocol)
+      TB_ERROR("round %d: transfer for unowned slot %u answered %u, expected 4", round, xfer.slot, xfer_status);
+    if (!env.run_until(
+            [&] {
+              for (size_t i = events; i < env.fw->events.size(); ++i)
+                if (env.fw->events[i].code == 6) return true;
+              return false;
+            },
+            5000, "event 6 for the transfer"))
+      return false;
+    if (env.bar_read32(bar::kAqa) != aqa) TB_ERROR("round %d: AQA written in the first cycle reads back wrong", round);
+    uint32_t mdts_read = 0;
+    bool got = false;
+    env.fw->lite.read(fwreg::kCfgMdts, [&](uint32_t value, uint32_t) {
+      mdts_read = value;
+      got = true;
+    });
+    if (!env.run_until([&] { return got; }, 1000, "CFG_MDTS read")) return false;
+    if ((mdts_read & 0xf) != mdts) TB_ERROR("round %d: CFG_MDTS written in the first cycle reads %u", round, mdts_read);
+    env.fw->lite.write(fwreg::kCfgMdts, 0);
+    if (!drain_owed(env, before, use_flr ? "FLR" : "CC.EN clear")) return false;
+    if (use_flr && !check_flr_state(env)) return false;
+    if (!env.enable() || !create_pairs(env, 2, 32)) return false;
+    if (!traffic(env, sqs, 8)) return false;
+  }
+  return finish(env);
+}
+
+}  // namespace
+
+const std::vector<TestEntry>& reset_tests() {
+  static const std::vector<TestEntry> list = {
+      {"drain_enable", test_drain_enable, 6'000'000},
+      {"shutdown_normal", test_shutdown_normal, 4'000'000},
+      {"shutdown_abrupt", test_shutdown_abrupt, 4'000'000},
+      {"flr_traffic", test_flr_traffic, 4'000'000},
+      {"bme_drain", test_bme_drain, 4'000'000},
+      {"dr06_ftl_held", test_dr06_ftl_held, 6'000'000},
+      {"dr08_bme_flr", test_dr08_bme_flr, 4'000'000},
+      {"dr09_shutdown_aer", test_dr09_shutdown_aer, 4'000'000},
+      {"model_drain_waits_for_slots", test_model_drain_waits_for_slots, 1'000'000},
+      {"delete_sq_traffic", test_delete_sq_traffic, 3'000'000},
+      {"delete_cq", test_delete_cq, 2'000'000},
+      {"queue_create_delete", test_queue_create_delete, 2'000'000},
+      {"model_delete_sq_order", test_model_delete_sq_order, 500'000},
+      {"model_delete_sq_aborted_transfer", test_model_delete_sq_aborted_transfer, 500'000},
+      {"abort", test_abort, 2'000'000},
+      {"drain_first_cycle", test_drain_first_cycle, 3'000'000},
+  };
+  return list;
+}
+
+}  // namespace sx
