@@ -68,7 +68,10 @@ exist yet says so, and the case is in the known-issues list of the README.
        dropped, the FTL gets an abort-all and returns every slot, firmware
        releases admin slots, and CSTS.RDY falls when every slot is free and
        the bus is idle.
-     - not built yet, no test
+     - top-level tests ``dr06_ftl_held`` (every slot held by the FTL and
+       firmware, abort-all answered 500 cycles late, CC.EN set again while
+       RDY is still 1), ``drain_enable`` and ``model_drain_waits_for_slots``,
+       with the host-memory model failing any request after RDY reads 0
    * - DR-07
      - The transfer answer leaves at the last W beat. An SLVERR in the B
        response arrives after the CQE was built with success, so the error
@@ -83,7 +86,8 @@ exist yet says so, and the case is in the known-issues list of the README.
      - high
      - During a drain, unissued host requests are discarded and their
        transfers answered as aborted. Idle counts only issued requests.
-     - not built yet, no test
+     - top-level tests ``dr08_bme_flr`` (requests staged behind bus master
+       enable low, then FLR) and ``bme_drain`` (the same with CC.EN clear)
    * - DR-09
      - A normal shutdown with an Asynchronous Event Request held by firmware
        never completes, and a coalescing timer fires after SHST = 10b.
@@ -91,7 +95,9 @@ exist yet says so, and the case is in the known-issues list of the README.
      - The flush acknowledgement names the parked slots. Shutdown fires
        pending coalesced vectors and disarms the timers, and waits for
        ``sx_irq`` to be idle.
-     - not built yet, no test
+     - top-level test ``dr09_shutdown_aer`` (AER parked, coalescing armed
+       with a 3,000-cycle time, no message after SHST reads 10b, the parked
+       slot collected by the next CC.EN clear)
    * - DR-10
      - PRP list line reads take bytes before PRP2's offset and past the last
        entry, and a prefetch crosses a list-page end into an unrelated page.

@@ -30,14 +30,34 @@ CLIENT_RUNS  ?= smoke:1 $(foreach s,$(SEEDS),rw_multi:$(s)) wrap:1 wrap:2 dr01_s
                 bad_doorbell:1 local_errors:1 dr10_prp_list:1 read_errors:1 list_read_error:1 sq_wrap_fetch:1 \
                 sq_wrap_fetch:2 cc_disable:1 bme_toggle:1 cq_full_isolation:1 reset_mid:1 lat_idle:1 perf_4k:1 \
                 perf_small:1 $(COMMON_RUNS)
+CLIENT_RUNS  += drain_enable:1 drain_enable:2 shutdown_normal:1 shutdown_abrupt:1 flr_traffic:1 bme_drain:1 \
+                dr06_ftl_held:1 dr08_bme_flr:1 dr09_shutdown_aer:1 model_drain_waits_for_slots:1 \
+                delete_sq_traffic:1 delete_cq:1 queue_create_delete:1 model_delete_sq_order:1 \
+                model_delete_sq_aborted_transfer:1 abort:1 drain_first_cycle:1 drain_enable:3
 BOOT_RUNS    ?= smoke:1 rw_multi:3 wrap:1 dr01_shared_cq:1 dr03_sq_page:1 dr04_admin_burst:1 \
                 dr05_mask:1 masked_fill:1 dr07_late_slverr:1 bad_doorbell:1 local_errors:1 dr10_prp_list:1 \
                 read_errors:1 list_read_error:1 sq_wrap_fetch:1 cc_disable:1 bme_toggle:1 cq_full_isolation:1 reset_mid:1 \
                 lat_idle:1 perf_4k:1 perf_small:1 $(COMMON_RUNS)
+BOOT_RUNS    += drain_enable:1 drain_enable:2 shutdown_normal:1 shutdown_abrupt:1 flr_traffic:1 bme_drain:1 \
+                dr06_ftl_held:1 dr08_bme_flr:1 dr09_shutdown_aer:1 model_drain_waits_for_slots:1 \
+                delete_sq_traffic:1 delete_cq:1 queue_create_delete:1 model_delete_sq_order:1 \
+                model_delete_sq_aborted_transfer:1 abort:1 drain_first_cycle:1
 RUN_ARGS     ?= +verilator+rand+reset+2
 RUN_TIMEOUT  ?= 900
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
 KNOWN        ?= client:msix_merge:1 boot:msix_merge:1
+# Drain, shutdown, FLR, queue deletion and Abort are not built in the RTL yet.
+KNOWN        += client:drain_enable:1 client:drain_enable:2 client:shutdown_normal:1 \
+                client:shutdown_abrupt:1 client:flr_traffic:1 client:bme_drain:1 client:dr06_ftl_held:1 \
+                client:dr08_bme_flr:1 client:dr09_shutdown_aer:1 client:model_drain_waits_for_slots:1 \
+                client:delete_sq_traffic:1 client:delete_cq:1 client:queue_create_delete:1 \
+                client:model_delete_sq_order:1 client:model_delete_sq_aborted_transfer:1 client:abort:1 \
+                client:drain_first_cycle:1 client:drain_enable:3
+KNOWN        += boot:drain_enable:1 boot:drain_enable:2 boot:shutdown_normal:1 boot:shutdown_abrupt:1 \
+                boot:flr_traffic:1 boot:bme_drain:1 boot:dr06_ftl_held:1 boot:dr08_bme_flr:1 \
+                boot:dr09_shutdown_aer:1 boot:model_drain_waits_for_slots:1 boot:delete_sq_traffic:1 \
+                boot:delete_cq:1 boot:queue_create_delete:1 boot:model_delete_sq_order:1 \
+                boot:model_delete_sq_aborted_transfer:1 boot:abort:1 boot:drain_first_cycle:1
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

@@ -315,8 +315,11 @@ void Env::step() {
       mem->disabled_reason = "flr_done_o has risen";
     }
     flr_done_ = pins.flr_done;
+    if (!pins.pcie.bus_master_en && bme_) mem->bme_fall_cycle = cycle;
+    bme_ = pins.pcie.bus_master_en;
     uint64_t ar_raised = check_new_request("host read", pins.host.ar_valid, pins.host.ar_ready, pins.host.ar, host_ar_since_);
-    check_new_request("host write", pins.host.aw_valid, pins.host.aw_ready, pins.host.aw, host_aw_since_);
+    mem->ar_raised = ar_raised;
+    mem->aw_raised = check_new_request("host write", pins.host.aw_valid, pins.host.aw_ready, pins.host.aw, host_aw_since_);
     check_new_request("SRAM read", pins.sram.ar_valid, pins.sram.ar_ready, pins.sram.ar, sram_ar_since_);
     check_new_request("SRAM write", pins.sram.aw_valid, pins.sram.aw_ready, pins.sram.aw, sram_aw_since_);
     if (pins.host.ar_valid && pins.host.ar_ready) {

@@ -105,6 +105,7 @@ class Env {
   uint64_t check_new_request(const char* port, bool valid, bool ready, const AxiAx& ax, uint64_t& since);
   uint64_t host_ar_since_ = 0, host_aw_since_ = 0, sram_ar_since_ = 0, sram_aw_since_ = 0;
   bool flr_done_ = false;
+  bool bme_ = true;
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_top> top_;

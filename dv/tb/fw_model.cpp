@@ -79,9 +79,19 @@ void LiteMaster::observe(const Pins& pins) {
 FwModel::FwModel(const BuildInfo& build, Rng& rng, RefModel& ref, FtlModel& ftl)
     : build_(build), rng_(rng), ref_(ref), ftl_(ftl) {}
 
+size_t FwModel::give_up() {
+  size_t held = answers_.size() + parked_.size();
+  generation_++;
+  answers_.clear();
+  parked_.clear();
+  flush_acked_ = false;
+  return held;
+}
+
 void FwModel::reset() {
   lite.reset();
   generation_++;
+  flush_acked_ = false;
   drain_request_cycle = flush_request_cycle = 0;
   busy_ = false;
   answers_.clear();
@@ -141,9 +151,7 @@ void FwModel::service_status(uint32_t status) {
       return;
     }
     // Every admin command firmware holds is given up, parked ones included, and gets no CQE.
-    generation_++;
-    answers_.clear();
-    parked_.clear();
+    give_up();
     acknowledged = false;
     lite.write(fwreg::kCtrl, 2, [this](uint32_t, uint32_t) {
       drain_acks++;
@@ -171,14 +179,23 @@ void FwModel::service_status(uint32_t status) {
     take_entry();
     return;
   }
+  if (!(status & 8)) flush_acked_ = flush_stuck_reported_ = false;
   if (status & 8) {
     if (!flush_request_cycle) flush_request_cycle = cycle_;
-    // Flush once every taken command is answered or parked.
+    // Flush once every taken command is answered or parked, and only once per request.
+    if (flush_acked_) {
+      if (!flush_stuck_reported_) TB_ERROR("FW_STATUS[3] still set after the flush acknowledgement");
+      flush_stuck_reported_ = true;
+      look_at_ = cycle_ + 4096;
+      busy_ = false;
+      return;
+    }
     if (hold_flush_ack || !answers_.empty()) {
       look_at_ = cycle_ + 16;
       busy_ = false;
       return;
     }
+    flush_acked_ = true;
     lite.write(fwreg::kCtrl, 4, [this](uint32_t, uint32_t) {
       flush_acks++;
       flush_request_cycle = 0;

@@ -79,6 +79,8 @@ class FwModel {
   uint64_t drain_request_cycle = 0;  // FW_STATUS[6] last seen set
   uint64_t flush_request_cycle = 0;  // FW_STATUS[3] last seen set
   uint32_t last_status = 0;
+  // A drain ended: every admin command firmware still holds is dropped. Returns how many it held.
+  size_t give_up();
   bool answer_parked(uint16_t cid, uint32_t dw0, Status status);
   size_t parked() const { return parked_.size(); }
   bool parked_cid(uint16_t cid) const {
@@ -134,6 +136,8 @@ class FwModel {
   uint64_t cycle_ = 0;
   uint64_t look_at_ = 0;
   uint32_t generation_ = 0;  // bumped when a drain takes every admin command away
+  bool flush_acked_ = false;  // FW_CTRL[2] written for the shutdown request in force
+  bool flush_stuck_reported_ = false;
   std::deque<Answer> answers_;
   std::deque<Answer> parked_;
 };

@@ -189,7 +189,9 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
   if (port.ar_valid && ar_ready_) {
     const AxiAx& ax = port.ar;
     check_request(ax, false);
-    if (!pins.pcie.bus_master_en) TB_ERROR("host read at 0x%llx with bus master enable low", (unsigned long long)ax.addr);
+    if (!pins.pcie.bus_master_en && ar_raised > bme_fall_cycle)
+      TB_ERROR("host read at 0x%llx raised in cycle %llu with bus master enable low since %llu", (unsigned long long)ax.addr,
+               (unsigned long long)ar_raised, (unsigned long long)bme_fall_cycle);
     uint64_t end = burst_end(ax);
     uint64_t mrrs = std::min<uint64_t>(512, 128ull << pins.pcie.mrrs);
     if (end - ax.addr > mrrs)
@@ -248,7 +250,9 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
   if (port.aw_valid && aw_ready_) {
     const AxiAx& ax = port.aw;
     check_request(ax, true);
-    if (!pins.pcie.bus_master_en) TB_ERROR("host write at 0x%llx with bus master enable low", (unsigned long long)ax.addr);
+    if (!pins.pcie.bus_master_en && aw_raised > bme_fall_cycle)
+      TB_ERROR("host write at 0x%llx raised in cycle %llu with bus master enable low since %llu", (unsigned long long)ax.addr,
+               (unsigned long long)aw_raised, (unsigned long long)bme_fall_cycle);
     uint64_t end = burst_end(ax);
     uint64_t mps = std::min<uint64_t>(512, 128ull << pins.pcie.mps);
     if (end - ax.addr > mps)

@@ -69,6 +69,9 @@ class HostMem {
   void revoke_all();
 
   bool enabled = false;       // false: any new host request is an error
+  // A request raised before bus master enable fell may still be taken, because AXI holds its valid.
+  uint64_t bme_fall_cycle = 0;
+  uint64_t ar_raised = 0, aw_raised = 0;  // cycle the valid of the request being taken rose
   std::string disabled_reason = "controller disabled";
 
   // HOOKS

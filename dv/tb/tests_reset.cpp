@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cinttypes>
+#include <set>
 
 #include "tests.h"
 
@@ -69,13 +70,24 @@ void load(Env& env, const std::vector<uint16_t>& sqs, uint32_t count, uint32_t m
   }
 }
 
-bool traffic(Env& env, const std::vector<uint16_t>& sqs, uint32_t count, uint64_t limit = 1'000'000) {
+bool traffic(Env& env, const std::vector<uint16_t>& sqs, uint32_t count, uint64_t limit = 300'000) {
   load(env, sqs, count);
   return env.wait_idle(limit);
 }
 
+// Every I/O command done, with admin commands left parked.
+bool wait_io(Env& env, uint64_t limit = 300'000) {
+  return env.run_until(
+      [&] {
+        for (auto& kv : env.ref->commands)
+          if (kv.second.sqid != 0) return false;
+        return env.ftl->idle() && env.mem->idle();
+      },
+      limit, "every I/O command to complete");
+}
+
 bool finish(Env& env) {
-  if (!env.wait_idle(1'000'000)) return false;
+  if (!env.wait_idle(300'000)) return false;
   env.run(200);
   return env.check_interrupts() && Report::get().errors == 0;
 }
@@ -109,9 +121,10 @@ uint32_t poll_csts(Env& env, const std::function<bool(uint32_t)>& done, uint64_t
     if (done(value)) return value;
     if (env.cycle - start > limit) {
       TB_ERROR("timed out after %" PRIu64 " cycles waiting for %s: CSTS 0x%x, FTL holds %s, firmware status 0x%x, "
-               "%" PRIu64 " abort-all requests, %" PRIu64 " host reads open",
+               "%" PRIu64 " abort-all requests, %" PRIu64 " drain and %" PRIu64 " flush acknowledgements, %" PRIu64
+               " host reads open",
                limit, what, value, env.ftl->describe().c_str(), env.fw->last_status, env.ftl->abort_all_count,
-               env.mem->reads_outstanding());
+               env.fw->drain_acks, env.fw->flush_acks, env.mem->reads_outstanding());
       return ~0u;
     }
   }
@@ -124,6 +137,8 @@ void forget_enable(Env& env, const char* reason, bool flr = false) {
   if (!env.mem->idle())
     TB_ERROR("%s with host requests still open (%" PRIu64 " reads)", reason, env.mem->reads_outstanding());
   env.ftl->drain_finished();
+  if (size_t held = env.fw->give_up())
+    TB_ERROR("%s while firmware still holds %zu admin commands it was never asked to give up", reason, held);
   env.driver->sqs.clear();
   env.driver->cqs.clear();
   env.driver->done.clear();
@@ -147,17 +162,20 @@ struct DrainMark {
 
 DrainMark mark(Env& env) { return DrainMark{env.ftl->abort_all_count, env.fw->drain_acks}; }
 
-// Checks what a finished drain owes: one abort-all and a firmware drain request.
+// Checks what a finished drain owes: one abort-all and a firmware drain request. A miss is an error, and the
+// test goes on to show what else happens.
 bool drain_owed(Env& env, const DrainMark& before, const char* what) {
   if (env.ftl->abort_all_count != before.abort_alls + 1)
     TB_ERROR("%s: %" PRIu64 " abort-all requests reached the FTL, expected 1", what,
              env.ftl->abort_all_count - before.abort_alls);
-  return env.run_until([&] { return env.fw->drain_acks > before.drain_acks; }, 20000,
-                       "firmware to see FW_STATUS[6] and acknowledge the drain");
+  if (!env.run_until([&] { return env.fw->drain_acks > before.drain_acks; }, 5000,
+                     "firmware to see FW_STATUS[6] and acknowledge the drain"))
+    TB_ERROR("%s: FW_STATUS reads 0x%x", what, env.fw->last_status);
+  return true;
 }
 
 bool wait_ready_low(Env& env, const DrainMark& before, const char* what) {
-  if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 400000, "CSTS.RDY to fall in the drain") == ~0u)
+  if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 200000, "CSTS.RDY to fall in the drain") == ~0u)
     return false;
   forget_enable(env, "CSTS.RDY has fallen after a drain");
   return drain_owed(env, before, what);
@@ -188,7 +206,7 @@ bool all_slots_back(Env& env, const std::vector<uint16_t>& sqs) {
 bool flr(Env& env, const char* what) {
   DrainMark before = mark(env);
   env.pins.pcie.flr_req = true;
-  if (!env.run_until([&] { return env.pins.flr_done; }, 400000, "flr_done_o after the FLR request")) {
+  if (!env.run_until([&] { return env.pins.flr_done; }, 200000, "flr_done_o after the FLR request")) {
     TB_ERROR("%s: FTL holds %s", what, env.ftl->describe().c_str());
     return false;
   }
@@ -196,8 +214,8 @@ bool flr(Env& env, const char* what) {
   return drain_owed(env, before, what);
 }
 
-// The FLR clear list, then flr_done_o follows the request down.
-bool check_flr_state(Env& env) {
+// The FLR clear list, then flr_done_o follows the request down. AQA is skipped when the test wrote it since.
+bool check_flr_state(Env& env, bool aqa_written = false) {
   for (uint32_t v = 0; v < uint32_t(env.build.vectors); ++v) {
     uint32_t entry = bar::kMsixTable + 16 * v;
     uint32_t low = env.bar_read32(entry), high = env.bar_read32(entry + 4), data = env.bar_read32(entry + 8);
@@ -209,8 +227,10 @@ bool check_flr_state(Env& env) {
     if (uint32_t pba = env.bar_read32(bar::kMsixPba + 4 * word)) TB_ERROR("after FLR PBA word %u reads 0x%x", word, pba);
   const std::pair<const char*, uint32_t> registers[] = {{"AQA", bar::kAqa}, {"ASQ", bar::kAsq}, {"ASQ high", bar::kAsq + 4},
                                                          {"ACQ", bar::kAcq}, {"ACQ high", bar::kAcq + 4}, {"CC", bar::kCc}};
-  for (const auto& reg : registers)
+  for (const auto& reg : registers) {
+    if (aqa_written && reg.second == bar::kAqa) continue;
     if (uint32_t value = env.bar_read32(reg.second)) TB_ERROR("after FLR %s reads 0x%x, expected zero", reg.first, value);
+  }
   if (env.bar_read32(bar::kCsts) & 1) TB_ERROR("CSTS.RDY set after FLR");
   env.run(200);
   if (!env.pins.flr_done) TB_ERROR("flr_done_o fell while the FLR request is still high");
@@ -256,8 +276,16 @@ bool test_shutdown_normal(Env& env, const Args&) {
     load(env, sqs, 63);
     random_point(env);
     uint64_t flush_acks = env.fw->flush_acks;
-    env.bar->write32(bar::kCc, kCcEnable | kShnNormal);
-    uint32_t csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 600000, "CSTS.SHST to read 10b");
+    // Commands whose entries arrived before the shutdown, or that reached the FTL, must run to completion.
+    std::set<uint32_t> running;
+    env.bar->write32_accepted(bar::kCc, kCcEnable | kShnNormal, [&](uint64_t) {
+      for (auto& kv : env.ref->commands) {
+        const RefModel::Command& cmd = kv.second;
+        const RefModel::SqState& sq = env.ref->sqs[cmd.sqid];
+        if (cmd.ftl_seen || (cmd.sq_index < sq.entry.size() && sq.entry[cmd.sq_index] == 3)) running.insert(kv.first);
+      }
+    });
+    uint32_t csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 200000, "CSTS.SHST to read 10b");
     if (csts == ~0u) return false;
     env.mem->enabled = false;
     env.mem->disabled_reason = "CSTS.SHST reads 10b";
@@ -267,9 +295,9 @@ bool test_shutdown_normal(Env& env, const Args&) {
     if (env.ftl->held()) TB_ERROR("SHST reads 10b while the FTL holds %s", env.ftl->describe().c_str());
     for (auto& kv : env.ref->commands) {
       const RefModel::Command& cmd = kv.second;
-      const RefModel::SqState& sq = env.ref->sqs[cmd.sqid];
-      if (cmd.sq_index < sq.entry.size() && sq.entry[cmd.sq_index] != 1)
-        TB_ERROR("SHST reads 10b while SQ %u CID %u, already fetched, has no CQE", cmd.sqid, cmd.cid);
+      if (running.count(kv.first) || cmd.ftl_seen)
+        TB_ERROR("SHST reads 10b while SQ %u CID %u, fetched before the shutdown or sent to the FTL, has no CQE",
+                 cmd.sqid, cmd.cid);
     }
     env.check_interrupts();
 
@@ -293,7 +321,7 @@ bool test_shutdown_abrupt(Env& env, const Args&) {
     random_point(env);
     DrainMark before = mark(env);
     env.bar->write32(bar::kCc, kCcEnable | kShnAbrupt);
-    uint32_t csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 400000, "CSTS.SHST to read 10b");
+    uint32_t csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 200000, "CSTS.SHST to read 10b");
     if (csts == ~0u) return false;
     if (!(csts & 1)) TB_ERROR("CSTS.RDY fell in an abrupt shutdown");
     forget_enable(env, "CSTS.SHST reads 10b after an abrupt shutdown");
@@ -377,7 +405,7 @@ bool test_dr06_ftl_held(Env& env, const Args&) {
     if (round == 2) {
       // CC.EN set again while RDY is still up: acted on once RDY has fallen
       env.bar->write32(bar::kCc, kCcEnable);
-      if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 400000, "CSTS.RDY to fall before the new enable") == ~0u)
+      if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 200000, "CSTS.RDY to fall before the new enable") == ~0u)
         return false;
       HostDriver::Sq admin_sq = env.driver->sqs[0];
       HostDriver::Cq admin_cq = env.driver->cqs[0];
@@ -429,12 +457,13 @@ bool test_dr09_shutdown_aer(Env& env, const Args&) {
     env.fw->lite.write(fwreg::kCfgCoal, 1 | (200u << 8) | (30u << 16));
     uint16_t aer = submit_admin(env, op::kAsyncEvent, 0);
     if (!env.run_until([&] { return env.fw->parked_cid(aer); }, 50000, "the AER to be parked")) return false;
-    if (!traffic(env, sqs, 20)) return false;
+    load(env, sqs, 20);
+    if (!wait_io(env)) return false;
     load(env, sqs, 10);
     env.run(env.rng.range(0, 3000));
 
     env.bar->write32(bar::kCc, kCcEnable | kShnNormal);
-    uint32_t csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 400000, "CSTS.SHST to read 10b");
+    uint32_t csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 200000, "CSTS.SHST to read 10b");
     if (csts == ~0u) return false;
     env.mem->enabled = false;
     env.mem->disabled_reason = "CSTS.SHST reads 10b";
@@ -527,7 +556,7 @@ bool test_delete_sq_traffic(Env& env, const Args&) {
     if (env.rng.chance(0.5)) load(env, {victim}, uint32_t(env.rng.range(1, 4)));
     for (uint16_t q : sqs)
       if (q != victim) load(env, {q}, 4);
-    if (!expect_cqe(env, 0, cid, generic(sc::kSuccess), "Delete I/O SQ", 400000)) return false;
+    if (!expect_cqe(env, 0, cid, generic(sc::kSuccess), "Delete I/O SQ", 200000)) return false;
 
     // The deleted SQ's doorbell is ignored and reported
     env.bar_write32(env.driver->sq_doorbell_addr(victim), 1);
@@ -835,11 +864,11 @@ bool test_drain_first_cycle(Env& env, const Args&) {
     DrainMark before = mark(env);
     if (use_flr) {
       env.pins.pcie.flr_req = true;
-      if (!env.run_until([&] { return env.pins.flr_done; }, 400000, "flr_done_o")) return false;
+      if (!env.run_until([&] { return env.pins.flr_done; }, 200000, "flr_done_o")) return false;
       forget_enable(env, "flr_done_o has risen", true);
     } else {
       env.bar->write32(bar::kCc, kCcIdle);
-      if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 400000, "CSTS.RDY to fall") == ~0u) return false;
+      if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 200000, "CSTS.RDY to fall") == ~0u) return false;
       forget_enable(env, "CSTS.RDY has fallen after a drain");
     }
 
@@ -885,7 +914,7 @@ bool test_drain_first_cycle(Env& env, const Args&) {
     if ((mdts_read & 0xf) != mdts) TB_ERROR("round %d: CFG_MDTS written in the first cycle reads %u", round, mdts_read);
     env.fw->lite.write(fwreg::kCfgMdts, 0);
     if (!drain_owed(env, before, use_flr ? "FLR" : "CC.EN clear")) return false;
-    if (use_flr && !check_flr_state(env)) return false;
+    if (use_flr && !check_flr_state(env, true)) return false;
     if (!env.enable() || !create_pairs(env, 2, 32)) return false;
     if (!traffic(env, sqs, 8)) return false;
   }
@@ -896,22 +925,22 @@ bool test_drain_first_cycle(Env& env, const Args&) {
 
 const std::vector<TestEntry>& reset_tests() {
   static const std::vector<TestEntry> list = {
-      {"drain_enable", test_drain_enable, 6'000'000},
-      {"shutdown_normal", test_shutdown_normal, 4'000'000},
-      {"shutdown_abrupt", test_shutdown_abrupt, 4'000'000},
-      {"flr_traffic", test_flr_traffic, 4'000'000},
-      {"bme_drain", test_bme_drain, 4'000'000},
-      {"dr06_ftl_held", test_dr06_ftl_held, 6'000'000},
-      {"dr08_bme_flr", test_dr08_bme_flr, 4'000'000},
-      {"dr09_shutdown_aer", test_dr09_shutdown_aer, 4'000'000},
-      {"model_drain_waits_for_slots", test_model_drain_waits_for_slots, 1'000'000},
-      {"delete_sq_traffic", test_delete_sq_traffic, 3'000'000},
-      {"delete_cq", test_delete_cq, 2'000'000},
-      {"queue_create_delete", test_queue_create_delete, 2'000'000},
-      {"model_delete_sq_order", test_model_delete_sq_order, 500'000},
-      {"model_delete_sq_aborted_transfer", test_model_delete_sq_aborted_transfer, 500'000},
-      {"abort", test_abort, 2'000'000},
-      {"drain_first_cycle", test_drain_first_cycle, 3'000'000},
+      {"drain_enable", test_drain_enable, 700'000},
+      {"shutdown_normal", test_shutdown_normal, 600'000},
+      {"shutdown_abrupt", test_shutdown_abrupt, 600'000},
+      {"flr_traffic", test_flr_traffic, 600'000},
+      {"bme_drain", test_bme_drain, 600'000},
+      {"dr06_ftl_held", test_dr06_ftl_held, 800'000},
+      {"dr08_bme_flr", test_dr08_bme_flr, 600'000},
+      {"dr09_shutdown_aer", test_dr09_shutdown_aer, 500'000},
+      {"model_drain_waits_for_slots", test_model_drain_waits_for_slots, 300'000},
+      {"delete_sq_traffic", test_delete_sq_traffic, 600'000},
+      {"delete_cq", test_delete_cq, 400'000},
+      {"queue_create_delete", test_queue_create_delete, 400'000},
+      {"model_delete_sq_order", test_model_delete_sq_order, 200'000},
+      {"model_delete_sq_aborted_transfer", test_model_delete_sq_aborted_transfer, 200'000},
+      {"abort", test_abort, 500'000},
+      {"drain_first_cycle", test_drain_first_cycle, 500'000},
   };
   return list;
 }
