@@ -158,19 +158,26 @@ void forget_enable(Env& env, const char* reason, bool flr = false) {
 struct DrainMark {
   uint64_t abort_alls = 0;
   uint64_t drain_acks = 0;
+  bool firmware_holds = false;  // so the drain cannot end without FW_CTRL[1]
 };
 
-DrainMark mark(Env& env) { return DrainMark{env.ftl->abort_all_count, env.fw->drain_acks}; }
+DrainMark mark(Env& env) {
+  return DrainMark{env.ftl->abort_all_count, env.fw->drain_acks, env.fw->answers_pending() + env.fw->parked() > 0};
+}
 
-// Checks what a finished drain owes: one abort-all and a firmware drain request. A miss is an error, and the
-// test goes on to show what else happens.
+// Checks what a finished drain owes: one abort-all, and the drain acknowledgement when firmware held admin
+// commands. A miss is an error, and the test goes on to show what else happens.
 bool drain_owed(Env& env, const DrainMark& before, const char* what) {
   if (env.ftl->abort_all_count != before.abort_alls + 1)
     TB_ERROR("%s: %" PRIu64 " abort-all requests reached the FTL, expected 1", what,
              env.ftl->abort_all_count - before.abort_alls);
-  if (!env.run_until([&] { return env.fw->drain_acks > before.drain_acks; }, 5000,
-                     "firmware to see FW_STATUS[6] and acknowledge the drain"))
-    TB_ERROR("%s: FW_STATUS reads 0x%x", what, env.fw->last_status);
+  if (env.fw->drain_acks > before.drain_acks) return true;
+  // FW_STATUS[6] may end with a short drain when firmware holds nothing.
+  uint64_t until = env.cycle + 2000;
+  while (env.fw->drain_acks == before.drain_acks && env.cycle < until) env.step();
+  if (env.fw->drain_acks == before.drain_acks && before.firmware_holds)
+    TB_ERROR("%s: firmware held admin commands and was never asked to give them up (FW_STATUS 0x%x)", what,
+             env.fw->last_status);
   return true;
 }
 
@@ -253,11 +260,20 @@ bool test_drain_enable(Env& env, const Args&) {
   if (!bring_up(env, queues, 64)) return false;
   for (int round = 0; round < 3; ++round) {
     env.ftl->config.cpl_delay_max = env.rng.chance(0.5) ? 40 : 3000;
+    // An admin command held by firmware on two rounds of three, so the drain needs its acknowledgement
+    bool held_admin = round != 1;
+    if (held_admin) {
+      env.fw->hold_answers = true;
+      submit_admin(env, op::kGetFeatures, 0x07);
+      if (!env.run_until([&] { return env.fw->answers_pending() > 0; }, 50000, "firmware to take Get Features"))
+        return false;
+    }
     load(env, sqs, 63);
     random_point(env);
     TB_INFO("round %d: CC.EN cleared with %zu commands open, FTL holding %zu", round, env.ref->commands.size(),
             env.ftl->held());
     if (!clear_enable(env, "CC.EN clear")) return false;
+    env.fw->hold_answers = false;
     env.run(env.rng.range(0, 500));
     env.ftl->config.cpl_delay_max = 40;
     if (!env.enable() || !create_pairs(env, queues, 64)) return false;
