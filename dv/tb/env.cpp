@@ -464,6 +464,9 @@ void Env::bar_write32(uint32_t addr, uint32_t value) {
 void Env::bar_quiet() { run_until([&] { return bar->idle(); }, 20000, "BAR0 accesses"); }
 
 bool Env::enable(uint32_t admin_sq, uint32_t admin_cq) {
+  // A drain before this enable is over, whichever way the test saw it end.
+  ftl->drain_finished();
+  drain_cycle = 0;
   driver->program_vector(0, false);
   driver->setup_admin(admin_sq, admin_cq);
   fw->config.dstrd = driver->dstrd;
@@ -493,6 +496,10 @@ bool Env::disable() {
       200000, "CSTS.RDY to fall after CC.EN clear");
   mem->enabled = false;
   mem->disabled_reason = "CSTS.RDY has fallen";
+  if (down) {
+    ftl->drain_finished();
+    drain_cycle = 0;
+  }
   return down;
 }
 

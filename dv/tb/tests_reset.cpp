@@ -182,7 +182,7 @@ bool drain_owed(Env& env, const DrainMark& before, const char* what) {
 }
 
 bool wait_ready_low(Env& env, const DrainMark& before, const char* what) {
-  if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 200000, "CSTS.RDY to fall in the drain") == ~0u)
+  if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 100000, "CSTS.RDY to fall in the drain") == ~0u)
     return false;
   forget_enable(env, "CSTS.RDY has fallen after a drain");
   return drain_owed(env, before, what);
@@ -213,7 +213,7 @@ bool all_slots_back(Env& env, const std::vector<uint16_t>& sqs) {
 bool flr(Env& env, const char* what) {
   DrainMark before = mark(env);
   env.pins.pcie.flr_req = true;
-  if (!env.run_until([&] { return env.pins.flr_done; }, 200000, "flr_done_o after the FLR request")) {
+  if (!env.run_until([&] { return env.pins.flr_done; }, 100000, "flr_done_o after the FLR request")) {
     TB_ERROR("%s: FTL holds %s", what, env.ftl->describe().c_str());
     return false;
   }
@@ -289,7 +289,7 @@ bool test_shutdown_normal(Env& env, const Args&) {
   std::vector<uint16_t> sqs = queue_list(queues);
   if (!bring_up(env, queues, 64)) return false;
   for (int round = 0; round < 2; ++round) {
-    load(env, sqs, 63);
+    load(env, sqs, 63, 4096);
     random_point(env);
     uint64_t flush_acks = env.fw->flush_acks;
     // Commands whose entries arrived before the shutdown, or that reached the FTL, must run to completion.
@@ -324,6 +324,18 @@ bool test_shutdown_normal(Env& env, const Args&) {
     if (!env.enable() || !create_pairs(env, queues, 64)) return false;
     if (!traffic(env, sqs, 16)) return false;
   }
+
+  // CC.EN cleared while the shutdown is still under way turns it into a drain
+  load(env, sqs, 63, 4096);
+  env.run(env.rng.range(0, 2000));
+  env.bar->write32(bar::kCc, kCcEnable | kShnNormal);
+  env.run(env.rng.range(100, 800));
+  uint32_t csts = env.bar_read32(bar::kCsts);
+  if (shst(csts) != 1) TB_ERROR("CSTS.SHST reads %u in the middle of a normal shutdown, expected 01b", shst(csts));
+  if (!clear_enable(env, "CC.EN clear during a normal shutdown")) return false;
+  if (!env.enable() || !create_pairs(env, queues, 64)) return false;
+  if (!all_slots_back(env, sqs)) return false;
+  if (!traffic(env, sqs, 16)) return false;
   return finish(env);
 }
 
@@ -336,12 +348,15 @@ bool test_shutdown_abrupt(Env& env, const Args&) {
     load(env, sqs, 63);
     random_point(env);
     DrainMark before = mark(env);
+    uint32_t aqa = env.bar_read32(bar::kAqa), asq = env.bar_read32(bar::kAsq), acq = env.bar_read32(bar::kAcq);
     env.bar->write32(bar::kCc, kCcEnable | kShnAbrupt);
-    uint32_t csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 200000, "CSTS.SHST to read 10b");
+    uint32_t csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 100000, "CSTS.SHST to read 10b");
     if (csts == ~0u) return false;
     if (!(csts & 1)) TB_ERROR("CSTS.RDY fell in an abrupt shutdown");
     forget_enable(env, "CSTS.SHST reads 10b after an abrupt shutdown");
     if (!drain_owed(env, before, "abrupt shutdown")) return false;
+    if (env.bar_read32(bar::kAqa) != aqa || env.bar_read32(bar::kAsq) != asq || env.bar_read32(bar::kAcq) != acq)
+      TB_ERROR("AQA, ASQ or ACQ changed in an abrupt shutdown");
     env.run(env.rng.range(0, 2000));
     env.bar->write32(bar::kCc, kCcIdle);
     if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 100000, "CSTS.RDY to fall after CC.EN clear") == ~0u)
@@ -421,7 +436,7 @@ bool test_dr06_ftl_held(Env& env, const Args&) {
     if (round == 2) {
       // CC.EN set again while RDY is still up: acted on once RDY has fallen
       env.bar->write32(bar::kCc, kCcEnable);
-      if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 200000, "CSTS.RDY to fall before the new enable") == ~0u)
+      if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 100000, "CSTS.RDY to fall before the new enable") == ~0u)
         return false;
       HostDriver::Sq admin_sq = env.driver->sqs[0];
       HostDriver::Cq admin_cq = env.driver->cqs[0];
@@ -479,7 +494,7 @@ bool test_dr09_shutdown_aer(Env& env, const Args&) {
     env.run(env.rng.range(0, 3000));
 
     env.bar->write32(bar::kCc, kCcEnable | kShnNormal);
-    uint32_t csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 200000, "CSTS.SHST to read 10b");
+    uint32_t csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 100000, "CSTS.SHST to read 10b");
     if (csts == ~0u) return false;
     env.mem->enabled = false;
     env.mem->disabled_reason = "CSTS.SHST reads 10b";
@@ -880,11 +895,11 @@ bool test_drain_first_cycle(Env& env, const Args&) {
     DrainMark before = mark(env);
     if (use_flr) {
       env.pins.pcie.flr_req = true;
-      if (!env.run_until([&] { return env.pins.flr_done; }, 200000, "flr_done_o")) return false;
+      if (!env.run_until([&] { return env.pins.flr_done; }, 100000, "flr_done_o")) return false;
       forget_enable(env, "flr_done_o has risen", true);
     } else {
       env.bar->write32(bar::kCc, kCcIdle);
-      if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 200000, "CSTS.RDY to fall") == ~0u) return false;
+      if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 100000, "CSTS.RDY to fall") == ~0u) return false;
       forget_enable(env, "CSTS.RDY has fallen after a drain");
     }
 

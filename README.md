@@ -106,9 +106,9 @@ XFAIL. Everything else in `make test` passes.
 - Not built yet: SGL, the HMB path (`sx_hmb`), weighted round robin with the
   urgent class, interrupt coalescing, Delete I/O SQ and CQ and Abort in
   hardware (they go to firmware), the ordered drain of commands in flight on
-  CC.EN clear (DR-06), FLR (DR-08) and shutdown (DR-09). CC.EN clear is
-  tested only on an idle controller. The Murphi model cases that need Delete
-  I/O SQ or the drain are not yet top-level tests.
+  CC.EN clear (DR-06), FLR (DR-08) and shutdown (DR-09). Their top-level
+  tests in `dv/tb/tests_reset.cpp`, with the Murphi model cases that need
+  Delete I/O SQ or the drain, run in `make test` and fail as known issues.
 - Not in CI yet: line and branch coverage, and the mutant runs.
 - `make formal` gives bounded results only (24 cycles for slot ownership in
   `sx_sqf`, 16 and 12 for exactly-once completion in `sx_cpl`). The
