@@ -344,7 +344,7 @@ void FtlModel::drive(Pins& pins) {
       abort_answers_.pop_front();
       cpl_key_pending_ = 0;
       cpl_holding_ = true;
-    } else if (cycle_ + 1 >= cpl_not_before_) {
+    } else if (cycle_ + 1 >= cpl_not_before_ && !hold_all) {
       // An aborted command ends even while completions are held.
       for (auto& kv : held_) {
         Held& held = kv.second;

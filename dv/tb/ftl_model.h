@@ -60,7 +60,8 @@ class FtlModel {
   size_t held() const { return held_.size(); }
   bool holds(uint32_t slot) const { return held_.count(slot) != 0; }
   std::function<bool(uint32_t slot)> slot_taken_elsewhere;  // firmware holds it
-  bool hold_completions = false;  // completions wait until released
+  bool hold_completions = false;  // completions wait until released, except those of aborted commands
+  bool hold_all = false;          // every completion waits, aborted ones too
 
   // ABORTS
   bool hold_abort_answers = false;  // kind-1 answers wait until released

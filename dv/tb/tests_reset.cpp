@@ -422,6 +422,7 @@ bool test_dr06_ftl_held(Env& env, const Args&) {
 
     // Completions stay back for 500 cycles after the abort-all, and RDY must stay up meanwhile.
     DrainMark before = mark(env);
+    env.ftl->hold_all = true;
     env.bar->write32(bar::kCc, kCcIdle);
     if (!env.run_until([&] { return env.ftl->abort_all_count > before.abort_alls; }, 20000, "the abort-all")) return false;
     uint64_t release = env.cycle + 500;
@@ -431,6 +432,7 @@ bool test_dr06_ftl_held(Env& env, const Args&) {
       break;
     }
     env.ftl->config.cpl_gap = uint32_t(env.rng.range(0, 8));
+    env.ftl->hold_all = false;
     env.ftl->hold_completions = false;
     env.fw->hold_answers = false;
     if (round == 2) {
@@ -547,10 +549,12 @@ bool test_model_drain_waits_for_slots(Env& env, const Args&) {
     if (!env.run_until([&] { return sqe_issued; }, 2000, "the late SQE read")) return false;
 
     DrainMark before = mark(env);
+    env.ftl->hold_all = true;
     env.bar->write32(bar::kCc, kCcIdle);
     if (!env.run_until([&] { return env.ftl->abort_all_count > before.abort_alls; }, 20000, "the abort-all")) return false;
     env.run(500);
     env.ftl->config.cpl_gap = 200;
+    env.ftl->hold_all = false;
     env.ftl->hold_completions = false;
     if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 100000, "CSTS.RDY to fall") == ~0u) return false;
     uint64_t fallen = env.cycle;
