@@ -857,6 +857,14 @@ bool test_abort(Env& env, const Args&) {
     abort = abort_of(1, done_cid, {1});
     if (!expect_cqe(env, 0, abort, generic(sc::kSuccess), "Abort of a completed command")) return false;
 
+    // Not fetched yet: not aborted, and it runs once its doorbell is rung
+    RefModel::Command& later = random_command(env, 1, 4096);
+    uint16_t later_cid = later.cid;
+    abort = abort_of(1, later_cid, {1});
+    if (!expect_cqe(env, 0, abort, generic(sc::kSuccess), "Abort of a command not fetched yet")) return false;
+    env.driver->ring(1);
+    if (!expect_cqe(env, 1, later_cid, generic(sc::kSuccess), "command rung after its Abort completed")) return false;
+
     // Four Aborts held at the FTL, then a fifth
     env.ftl->hold_completions = true;
     env.ftl->hold_abort_answers = true;

@@ -260,6 +260,46 @@ static void ref_model_checks() {
     ref.msix_message(v.address, v.data, 54);  // more messages than CQEs
     EXPECT(Report::get().errors == before + 2);
   }
+
+  // Delete I/O SQ: which statuses stay legal, the check at the Delete's CQE, and the Delete and Abort predictions
+  {
+    RefModel del(build);
+    del.cfg.ns[0] = Namespace{true, 0, 1000};
+    del.create_cq(1, 0x400000, 16, false, 0);
+    del.create_sq(1, 0x500000, 8, 1);
+    for (uint16_t cid = 0; cid < 4; ++cid) del.submit(1, cid, make_io(op::kFlush, cid, 1, 0, 0, 0, 0), read64);
+    del.sq_doorbell(1, 4);
+    EXPECT(del.sqe_read_request(0x500000, 0x500000 + 192));
+    del.sqe_read_done(0x500000, 0x500000 + 192);
+    del.find(1, 0)->ftl_seen = true;
+    del.find(1, 0)->ftl_status = generic(sc::kSuccess);  // completed by the FTL before the Delete
+    del.find(1, 1)->ftl_seen = true;                      // held by the FTL
+    EXPECT(del.predict_admin(make_admin(op::kDeleteCq, 9, 1, 0), read64).status.same_code(specific(sc::kInvalidQdelete)));
+    EXPECT(del.predict_admin(make_admin(op::kDeleteSq, 9, 2, 0), read64).status.same_code(specific(sc::kInvalidQid)));
+    EXPECT(del.predict_admin(make_admin(op::kDeleteSq, 9, 1, 0), read64).status.ok());
+    del.delete_sq_rung(1);
+    del.delete_sq_abort_seen(1);
+    int before = Report::get().errors;
+    Cqe cqe;
+    cqe.sqid = 1;
+    cqe.phase = true;
+    cqe.cid = 0;
+    cqe.status = generic(sc::kAbortSqDeleted);
+    del.check_cqe(1, 0, cqe);  // settled before the Delete, so it keeps its status
+    EXPECT(Report::get().errors == before + 1);
+    del.retire(*del.find(1, 0));
+    cqe.cid = 1;
+    cqe.status = generic(sc::kSuccess);
+    del.check_cqe(1, 1, cqe);  // the FTL held it at the abort of its SQ
+    EXPECT(Report::get().errors == before + 2);
+    del.retire(*del.find(1, 1));
+    del.delete_sq_done(1);  // entry 2 fetched and not completed, entry 3 never fetched
+    EXPECT(Report::get().errors == before + 3);
+    EXPECT(del.commands.empty() && !del.sqs.count(1));
+    EXPECT(del.predict_admin(make_admin(op::kDeleteCq, 9, 1, 0), read64).status.ok());
+    RefModel::Command& abort = del.submit(0, 0, make_admin(op::kAbort, 7, 1 | (2u << 16), 0), read64);
+    EXPECT(abort.pred.local && !abort.pred.to_firmware && abort.dw0_legal.size() == 2);
+  }
   Report::get().errors = 0;
 }
 
