@@ -437,8 +437,11 @@ bool test_dr06_ftl_held(Env& env, const Args&) {
     env.fw->hold_answers = false;
     if (round == 2) {
       // CC.EN set again while RDY is still up: acted on once RDY has fallen
+      env.fw->acknowledged = false;
       env.bar->write32(bar::kCc, kCcEnable);
-      if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 100000, "CSTS.RDY to fall before the new enable") == ~0u)
+      // RDY may be low only briefly, and an enable acknowledgement shows that it fell.
+      if (poll_csts(env, [&](uint32_t v) { return (v & 1) == 0 || env.fw->acknowledged; }, 100000,
+                    "CSTS.RDY to fall before the new enable") == ~0u)
         return false;
       HostDriver::Sq admin_sq = env.driver->sqs[0];
       HostDriver::Cq admin_cq = env.driver->cqs[0];
