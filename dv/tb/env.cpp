@@ -310,7 +310,6 @@ void Env::step() {
       if (check_reset_readies && ready.second) TB_ERROR("%s ready high while rst_n is low", ready.first);
   } else {
     if (pins.flr_done && !flr_done_) {
-      flr_done_cycle = cycle;
       mem->enabled = false;
       mem->disabled_reason = "flr_done_o has risen";
     }

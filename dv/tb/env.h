@@ -85,7 +85,6 @@ class Env {
   // DRAIN AND DELETION CHECKS
   // From the FTL's abort-all to the end of the drain, no host or SRAM request may be raised anew.
   uint64_t drain_cycle = 0;
-  uint64_t flr_done_cycle = 0;  // flr_done_o last rose
   // A queue whose Delete has completed: its ring, the driver's and the model's records go.
   void queue_deleted(uint8_t opcode, uint16_t qid);
 

@@ -92,7 +92,6 @@ void FwModel::reset() {
   lite.reset();
   generation_++;
   flush_acked_ = false;
-  drain_request_cycle = flush_request_cycle = 0;
   busy_ = false;
   answers_.clear();
   parked_.clear();
@@ -144,18 +143,11 @@ void FwModel::configure() {
 void FwModel::service_status(uint32_t status) {
   last_status = status;
   if (status & 0x40) {
-    if (!drain_request_cycle) drain_request_cycle = cycle_;
-    if (hold_drain_ack) {
-      look_at_ = cycle_ + 16;
-      busy_ = false;
-      return;
-    }
     // Every admin command firmware holds is given up, parked ones included, and gets no CQE.
     give_up();
     acknowledged = false;
     lite.write(fwreg::kCtrl, 2, [this](uint32_t, uint32_t) {
       drain_acks++;
-      drain_request_cycle = 0;
       busy_ = false;
     });
     return;
@@ -181,7 +173,6 @@ void FwModel::service_status(uint32_t status) {
   }
   if (!(status & 8)) flush_acked_ = flush_stuck_reported_ = false;
   if (status & 8) {
-    if (!flush_request_cycle) flush_request_cycle = cycle_;
     // Flush once every taken command is answered or parked, and only once per request.
     if (flush_acked_) {
       if (!flush_stuck_reported_) TB_ERROR("FW_STATUS[3] still set after the flush acknowledgement");
@@ -190,7 +181,7 @@ void FwModel::service_status(uint32_t status) {
       busy_ = false;
       return;
     }
-    if (hold_flush_ack || !answers_.empty()) {
+    if (!answers_.empty()) {
       look_at_ = cycle_ + 16;
       busy_ = false;
       return;
@@ -198,7 +189,6 @@ void FwModel::service_status(uint32_t status) {
     flush_acked_ = true;
     lite.write(fwreg::kCtrl, 4, [this](uint32_t, uint32_t) {
       flush_acks++;
-      flush_request_cycle = 0;
       busy_ = false;
     });
     return;

@@ -73,11 +73,7 @@ class FwModel {
   bool hold_answers = false;
 
   // DRAIN AND SHUTDOWN
-  bool hold_drain_ack = false;   // FW_STATUS[6] waits for the test
-  bool hold_flush_ack = false;   // FW_STATUS[3] waits for the test
   uint64_t drain_acks = 0, flush_acks = 0;
-  uint64_t drain_request_cycle = 0;  // FW_STATUS[6] last seen set
-  uint64_t flush_request_cycle = 0;  // FW_STATUS[3] last seen set
   uint32_t last_status = 0;
   // A drain ended: every admin command firmware still holds is dropped. Returns how many it held.
   size_t give_up();
