@@ -357,6 +357,12 @@ bool test_shutdown_abrupt(Env& env, const Args&) {
     if (!drain_owed(env, before, "abrupt shutdown")) return false;
     if (env.bar_read32(bar::kAqa) != aqa || env.bar_read32(bar::kAsq) != asq || env.bar_read32(bar::kAcq) != acq)
       TB_ERROR("AQA, ASQ or ACQ changed in an abrupt shutdown");
+
+    // A new CC.SHN is ignored until the next enable
+    env.bar_write32(bar::kCc, kCcEnable | kShnNormal);
+    env.run(500);
+    csts = env.bar_read32(bar::kCsts);
+    if (shst(csts) != 2 || !(csts & 1)) TB_ERROR("CSTS 0x%x after CC.SHN = 01b following an abrupt shutdown", csts);
     env.run(env.rng.range(0, 2000));
     env.bar->write32(bar::kCc, kCcIdle);
     if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 100000, "CSTS.RDY to fall after CC.EN clear") == ~0u)
