@@ -332,7 +332,10 @@ void Env::step() {
   if (tracer_) tracer_->dump(context_->time());
   context_->timeInc(1);
 #endif
-  if (pins.rst_n) driver->poll(cycle);
+  if (pins.rst_n) {
+    driver->poll(cycle);
+    ref->coalesce_advance(cycle);
+  }
   cycle++;
   if (cycle > options.max_cycles) {
     TB_ERROR("watchdog: %llu cycles", (unsigned long long)options.max_cycles);
@@ -408,7 +411,7 @@ bool Env::enable(uint32_t admin_sq, uint32_t admin_cq) {
   driver->program_vector(0, false);
   driver->setup_admin(admin_sq, admin_cq);
   fw->config.dstrd = driver->dstrd;
-  uint32_t cc = 1 | (6u << 16) | (4u << 20);
+  uint32_t cc = 1 | (ref->cfg.ams & 7) << 11 | (6u << 16) | (4u << 20);
   bar->write32_accepted(bar::kCc, cc, [this](uint64_t) {
     mem->enabled = true;
   });

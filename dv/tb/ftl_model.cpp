@@ -112,7 +112,9 @@ void FtlModel::start_command(const FtlCmd& cmd, uint64_t cycle) {
     // Ask for the whole range so the walk meets the bad entry.
     held.pieces.push_back({0, uint32_t(pred.length)});
   }
-  if (config.shuffle && held.pieces.size() > 1)
+  if (held.pieces.size() > 1 && rng_.chance(config.reverse))
+    std::reverse(held.pieces.begin(), held.pieces.end());
+  else if (config.shuffle && held.pieces.size() > 1)
     for (size_t i = held.pieces.size() - 1; i > 0; --i) std::swap(held.pieces[i], held.pieces[rng_.range(0, i)]);
   held.ready_cycle = cycle + rng_.range(config.cpl_delay_min, config.cpl_delay_max);
   held_[cmd.slot] = std::move(held);
@@ -224,10 +226,11 @@ bool FtlModel::pick_transfer(FtlXfer& out) {
     record.xfer.tag = tag;
     record.xfer.slot = request.slot;
     record.xfer.to_host = request.to_host;
+    record.xfer.hmb = request.hmb;
     record.xfer.sram_addr = alloc_sram(length);
     record.xfer.offset = request.offset;
     record.xfer.length = length;
-    record.xfer.total = request.total;
+    record.xfer.total = request.hmb ? 0 : request.total;
     if (request.to_host)
       for (uint32_t i = 0; i < length; ++i) sram_write8(record.xfer.sram_addr + i, request.data[i]);
     else

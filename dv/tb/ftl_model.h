@@ -25,6 +25,7 @@ struct FtlConfig {
   uint32_t xfer_gap = 0;          // idle cycles between transfer requests
   uint32_t cpl_gap = 0;           // idle cycles between completions
   bool shuffle = true;            // issue pieces out of order across commands
+  double reverse = 0;             // chance that a command's pieces go in decreasing offset order
 };
 
 // FTL and data-SRAM model on the flash side of the design.
@@ -41,7 +42,8 @@ class FtlModel {
   struct AdminTransfer {
     uint32_t slot = 0;
     bool to_host = true;
-    uint32_t offset = 0;
+    bool hmb = false;           // offset holds the descriptor index in bits 39:32
+    uint64_t offset = 0;
     std::vector<uint8_t> data;  // to host: bytes to send; from host: filled on done
     uint32_t total = 0;
     std::function<void(uint32_t status, const std::vector<uint8_t>&)> done;

@@ -120,13 +120,50 @@ std::vector<uint8_t> FwModel::admin_data(const Sqe& sqe, const RefModel& ref, co
 void FwModel::configure() {
   lite.write(fwreg::kCfgCap, (config.cap_to & 0xff) | ((config.dstrd & 3) << 8));
   lite.write(fwreg::kCfgMdts, ref_.cfg.mdts);
-  lite.write(fwreg::kCfgArb, config.arb);
+  lite.write(fwreg::kCfgArb, ref_.cfg.arb);
+  if (ref_.cfg.sgl_zero_sc != 0x00 || ref_.cfg.sgl_bucket_sc != 0x11)
+    lite.write(fwreg::kCfgSgl, (ref_.cfg.sgl_zero_sc & 0xff) | (ref_.cfg.sgl_bucket_sc & 0xff) << 8);
+  if (ref_.cfg.coal_enable) write_coalescing();
   for (size_t n = 0; n < ref_.cfg.ns.size(); ++n) {
     const Namespace& ns = ref_.cfg.ns[n];
     lite.write(fwreg::kNsBase + 16 * uint32_t(n), uint32_t(ns.nsze));
     lite.write(fwreg::kNsBase + 16 * uint32_t(n) + 4, uint32_t(ns.nsze >> 32) & 0xff);
     lite.write(fwreg::kNsBase + 16 * uint32_t(n) + 8, (ns.active ? 1 : 0) | ((ns.lbads & 0xf) << 4));
   }
+}
+
+void FwModel::write_coalescing() {
+  const ControllerConfig& cfg = ref_.cfg;
+  for (uint32_t k = 0; k * 32 < uint32_t(build_.vectors); ++k) {
+    uint32_t bits = 0;
+    for (uint32_t i = 0; i < 32 && k * 32 + i < cfg.coal_disable.size(); ++i)
+      if (cfg.coal_disable[k * 32 + i]) bits |= 1u << i;
+    lite.write(fwreg::kCfgIvCd + 4 * k, bits);
+  }
+  lite.write(fwreg::kCfgTick, cfg.coal_tick & 0xffff);
+  lite.write(fwreg::kCfgCoal, (cfg.coal_enable ? 1 : 0) | (cfg.coal_threshold & 0xff) << 8 | (cfg.coal_time & 0xff) << 16);
+}
+
+// HMB
+void FwModel::hmb_wait(std::function<void()> done) {
+  lite.read(fwreg::kHmbCtrl, [this, done](uint32_t value, uint32_t) {
+    if (value & 2)
+      hmb_wait(done);
+    else if (done)
+      done();
+  });
+}
+
+void FwModel::hmb_enable(uint64_t list, uint32_t count, uint32_t page, std::function<void()> done) {
+  lite.write(fwreg::kHmbListLo, uint32_t(list) & ~0xfu);
+  lite.write(fwreg::kHmbListHi, uint32_t(list >> 32));
+  lite.write(fwreg::kHmbCount, count & 0xffff);
+  lite.write(fwreg::kHmbPage, page & 0xf);
+  lite.write(fwreg::kHmbCtrl, 1, [this, done](uint32_t, uint32_t) { hmb_wait(done); });
+}
+
+void FwModel::hmb_disable(std::function<void()> done) {
+  lite.write(fwreg::kHmbCtrl, 0, [this, done](uint32_t, uint32_t) { hmb_wait(done); });
 }
 
 void FwModel::service_status(uint32_t status) {
@@ -140,7 +177,8 @@ void FwModel::service_status(uint32_t status) {
   }
   if (status & 1) {
     lite.read(fwreg::kEvent, [this](uint32_t value, uint32_t) {
-      if (value >> 31) events.push_back({(value >> 24) & 0xf, (value >> 16) & 0x7f, value & 0xffff, cycle_});
+      if (value >> 31)
+        events.push_back({(value >> 24) & 0xf, (value >> 16) & 0x7f, value & 0xffff, ((value >> 23) & 1) != 0, cycle_});
       busy_ = false;
     });
     return;

@@ -12,7 +12,8 @@ constexpr uint32_t kStatus = 0x000, kIrqEn = 0x004, kCtrl = 0x008, kCc = 0x00C, 
                    kMbxHead = 0x020, kMbxPop = 0x024, kMbxDw0 = 0x028, kMbxAnswer = 0x02C, kMbxPark = 0x030,
                    kMbxSqe = 0x040,
                    kCfgCap = 0x100, kCfgMdts = 0x104, kCfgArb = 0x108, kCfgCoal = 0x10C, kCfgTick = 0x110,
-                   kNsBase = 0x200;
+                   kCfgSgl = 0x114, kCfgIvCd = 0x120, kHmbCtrl = 0x180, kHmbListLo = 0x184, kHmbListHi = 0x188,
+                   kHmbCount = 0x18C, kHmbPage = 0x190, kNsBase = 0x200;
 }
 
 // AXI4-Lite master, one access at a time.
@@ -47,11 +48,11 @@ struct FwConfig {
   uint32_t data_pieces_max = 1;    // transfer requests per admin data buffer
   uint32_t cap_to = 0x14;
   uint32_t dstrd = 0;
-  uint32_t arb = 7;
 };
 
 struct FwEvent {
   uint32_t code = 0, qid = 0, info = 0;
+  bool detail = false;  // FW_EVENT[23]
   uint64_t cycle = 0;
 };
 
@@ -98,6 +99,13 @@ class FwModel {
     return false;
   }
 
+  // CFG_IV_CD, CFG_TICK and CFG_COAL from the reference model's configuration
+  void write_coalescing();
+
+  // HMB_* registers, then HMB_CTRL[0], waiting until HMB_CTRL[1] reads clear. done runs after that.
+  void hmb_enable(uint64_t list, uint32_t count, uint32_t page, std::function<void()> done);
+  void hmb_disable(std::function<void()> done);
+
   // Bytes firmware returns to the host for an admin command, empty for none.
   static std::vector<uint8_t> admin_data(const Sqe& sqe, const RefModel& ref, const BuildInfo& build);
 
@@ -111,6 +119,7 @@ class FwModel {
     uint32_t pieces_done = 0;
   };
   void service_status(uint32_t status);
+  void hmb_wait(std::function<void()> done);
   void take_entry();
   void configure();
   void answer(Answer& entry);

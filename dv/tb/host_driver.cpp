@@ -148,6 +148,13 @@ Sqe make_io(uint8_t opcode, uint16_t cid, uint32_t nsid, uint64_t slba, uint32_t
   return sqe;
 }
 
+void set_sgl(Sqe& sqe, const SglDescriptor& sgl1) {
+  sqe.set_dw(0, (sqe.dw(0) & ~(3u << 14)) | (1u << 14));
+  uint8_t raw[16];
+  sgl1.encode(raw);
+  for (int dw = 0; dw < 4; ++dw) sqe.set_dw(6 + dw, uint32_t(get_le(raw + 4 * dw, 4)));
+}
+
 Sqe make_admin(uint8_t opcode, uint16_t cid, uint32_t cdw10, uint32_t cdw11, uint64_t prp1, uint64_t prp2) {
   Sqe sqe;
   sqe.set_dw(0, opcode | (uint32_t(cid) << 16));
@@ -205,6 +212,55 @@ HostDriver::Buffer HostDriver::make_prp(uint64_t length, uint32_t prp1_offset, u
       pointer += 8;
     }
   }
+  return buffer;
+}
+
+HostDriver::SglBuffer HostDriver::make_sgl(SglLayout layout) {
+  SglBuffer buffer;
+  auto place = [&](uint64_t length, uint64_t offset) {
+    uint32_t pages = uint32_t((offset + length + kPage - 1) / kPage);
+    uint64_t base = alloc_pages(std::max<uint32_t>(pages, 1));
+    for (uint32_t i = 0; i < pages; ++i) buffer.pages.push_back(base + i * kPage);
+    return base + offset;
+  };
+  auto fill_data = [&](SglDescriptor& d) {
+    if (d.type != sgl::kData || d.addr != 0 || d.length == 0) return;
+    uint64_t offset = rng_.range(0, kPage - 1);
+    if (!layout.byte_aligned) offset &= ~3ull;
+    d.addr = place(d.length, offset);
+    for (uint32_t i = 0; i < d.length; ++i) mem_.write8(d.addr + i, uint8_t(rng_.next()));
+  };
+
+  // Segments first, so pointers can be filled in
+  std::vector<uint64_t> where(layout.segments.size());
+  for (size_t k = 0; k < layout.segments.size(); ++k) {
+    uint64_t bytes = 16 * layout.segments[k].size();
+    uint64_t offset;
+    if (layout.cross_page && layout.segments[k].size() >= 2 && bytes <= kPage)
+      offset = kPage - 16 * rng_.range(1, layout.segments[k].size() - 1);
+    else
+      offset = 16 * rng_.range(0, (kPage - std::min<uint64_t>(bytes, kPage)) / 16);
+    where[k] = place(std::max<uint64_t>(bytes, 16), offset);
+  }
+  auto link = [&](SglDescriptor& d, size_t target) {
+    if (d.type != sgl::kSegment && d.type != sgl::kLastSegment) return;
+    if (d.addr != 0 || target >= layout.segments.size()) return;
+    d.addr = where[target];
+    if (d.length == 0) d.length = uint32_t(16 * layout.segments[target].size());
+  };
+  link(layout.sgl1, 0);
+  fill_data(layout.sgl1);
+  for (size_t k = 0; k < layout.segments.size(); ++k) {
+    for (size_t i = 0; i < layout.segments[k].size(); ++i) {
+      SglDescriptor& d = layout.segments[k][i];
+      link(d, k + 1);
+      fill_data(d);
+      uint8_t raw[16];
+      d.encode(raw);
+      mem_.write(where[k] + 16 * i, raw, 16);
+    }
+  }
+  buffer.sgl1 = layout.sgl1;
   return buffer;
 }
 

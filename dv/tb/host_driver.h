@@ -122,6 +122,21 @@ class HostDriver {
   // PRP1 offset must be dword aligned; chain forces a list page change at the given entry.
   Buffer make_prp(uint64_t length, uint32_t prp1_offset, uint32_t list_offset = 0);
 
+  // SGL
+  struct SglLayout {
+    SglDescriptor sgl1;                                // data block, bit bucket or a pointer to segments[0]
+    std::vector<std::vector<SglDescriptor>> segments;  // a pointer inside segments[k] leads to segments[k + 1]
+    bool cross_page = false;                           // each segment of two or more entries straddles a page end
+    bool byte_aligned = true;                          // data blocks at any byte, else dword aligned
+  };
+  struct SglBuffer {
+    SglDescriptor sgl1;
+    std::vector<uint64_t> pages;
+  };
+  // Places the segments, and the data blocks whose address is zero, in fresh pages with random data. A pointer
+  // with address zero gets its segment's address, and with length zero as well, the segment's length.
+  SglBuffer make_sgl(SglLayout layout);
+
   // MSI-X
   void program_vector(uint32_t vector, bool masked);
   void mask_vector(uint32_t vector, bool masked, uint64_t not_before = 0);
@@ -138,6 +153,8 @@ class HostDriver {
 };
 
 Sqe make_io(uint8_t opcode, uint16_t cid, uint32_t nsid, uint64_t slba, uint32_t nlb, uint64_t prp1, uint64_t prp2);
+// PSDT 01b and SGL1 in DPTR.
+void set_sgl(Sqe& sqe, const SglDescriptor& sgl1);
 Sqe make_admin(uint8_t opcode, uint16_t cid, uint32_t cdw10, uint32_t cdw11, uint64_t prp1 = 0, uint64_t prp2 = 0);
 
 }  // namespace sx

@@ -7,6 +7,8 @@ namespace sx {
 RefModel::RefModel(const BuildInfo& build_info) : build(build_info) {
   cfg.ns.resize(build.namespaces);
   vectors.resize(build.vectors);
+  coalescing.resize(build.vectors);
+  cfg.coal_disable.assign(build.vectors, false);
 }
 
 uint32_t RefModel::mdts_bytes() const {
@@ -82,6 +84,54 @@ bool RefModel::prp_map(uint64_t prp1, uint64_t prp2, uint64_t length,
   return true;
 }
 
+// SGL WALK
+// Every fault is found while the FTL's transfers walk the list, so the command still reaches the FTL.
+bool RefModel::sgl_map(const Sqe& sqe, uint64_t length, DataDir dir, const std::function<uint64_t(uint64_t)>& read64,
+                       Prediction& pred) const {
+  pred.map.clear();
+  pred.list_bytes.clear();
+  pred.buckets.clear();
+  auto fault = [&](uint32_t code) {
+    pred.status = generic(code);
+    pred.walk_error = true;
+    return false;
+  };
+  SglDescriptor d = SglDescriptor::from_qwords(sqe.prp1(), sqe.prp2());
+  std::vector<SglDescriptor> segment;
+  size_t next = 0;
+  bool in_segment = false, in_last = false;
+  uint64_t offset = 0;
+  for (int guard = 0; offset < length && guard < 1'000'000; ++guard) {
+    if (d.subtype != 0 || d.type > sgl::kLastSegment) return fault(sc::kSglTypeInvalid);
+    if (d.type == sgl::kData) {
+      if (d.length == 0 && cfg.sgl_zero_sc) return fault(cfg.sgl_zero_sc);
+      uint64_t run = std::min<uint64_t>(d.length, length - offset);
+      if (run) pred.map.push_back({offset, d.addr, run});
+      offset += run;
+    } else if (d.type == sgl::kBucket) {
+      if (dir == DataDir::kFromHost) return fault(cfg.sgl_bucket_sc);
+      uint64_t run = std::min<uint64_t>(d.length, length - offset);
+      if (run) pred.buckets.push_back({offset, 0, run});
+      offset += run;
+    } else {
+      bool last_of_segment = !in_segment || next == segment.size();
+      if (!last_of_segment || in_last || d.length == 0 || d.length % 16 != 0) return fault(sc::kInvalidSglSegment);
+      if (d.length > 4096) return fault(sc::kInvalidSglCount);
+      pred.list_bytes.push_back({0, d.addr, d.length});
+      segment.clear();
+      for (uint64_t a = d.addr; a < d.addr + d.length; a += 16)
+        segment.push_back(SglDescriptor::from_qwords(read64(a), read64(a + 8)));
+      next = 0;
+      in_segment = true;
+      in_last = d.type == sgl::kLastSegment;
+    }
+    if (offset >= length) break;
+    if (!in_segment || next == segment.size()) return fault(sc::kSglLengthInvalid);
+    d = segment[next++];
+  }
+  return true;
+}
+
 // I/O COMMANDS
 Prediction RefModel::predict_io(uint16_t sqid, const Sqe& sqe, const std::function<uint64_t(uint64_t)>& read64) const {
   Prediction pred;
@@ -101,7 +151,7 @@ Prediction RefModel::predict_io(uint16_t sqid, const Sqe& sqe, const std::functi
   };
   if (!known) return fail(generic(sc::kInvalidOpcode));
   if (sqe.fuse() != 0) return fail(generic(sc::kInvalidField));
-  if (sqe.psdt() == 3 || (sqe.psdt() != 0 && !build.sgl)) return fail(generic(sc::kInvalidField));
+  if (sqe.psdt() >= 2 || (sqe.psdt() == 1 && !build.sgl)) return fail(generic(sc::kInvalidField));
 
   uint32_t nsid = sqe.nsid();
   if (nsid == 0 || nsid > cfg.ns.size() || !cfg.ns[nsid - 1].active) return fail(generic(sc::kInvalidNamespace));
@@ -137,7 +187,9 @@ Prediction RefModel::predict_io(uint16_t sqid, const Sqe& sqe, const std::functi
     pred.ftl.attr = sqe.dw(11) & 7;
   }
 
-  if (pred.length && !prp_map(sqe.prp1(), sqe.prp2(), pred.length, read64, pred)) {
+  if (pred.length && sqe.psdt() == 1) {
+    sgl_map(sqe, pred.length, pred.dir, read64, pred);
+  } else if (pred.length && !prp_map(sqe.prp1(), sqe.prp2(), pred.length, read64, pred)) {
     if (pred.local) return fail(pred.status);
   }
   pred.to_ftl = true;
@@ -239,6 +291,7 @@ void RefModel::clear_queues() {
   sqs.clear();
   cqs.clear();
   commands.clear();
+  coalesce_clear();
   for (auto& v : vectors) {
     v.cqes = v.messages = v.since_message = 0;
     v.released = false;
@@ -410,10 +463,16 @@ int RefModel::vector_of_address(uint64_t addr) const {
 void RefModel::cqe_posted_on(uint16_t cqid, uint64_t cycle) {
   auto it = cqs.find(cqid);
   if (it == cqs.end() || !it->second.ien) return;
-  Vector& v = vectors.at(it->second.vector);
+  uint32_t vector = it->second.vector;
+  Vector& v = vectors.at(vector);
   v.cqes++;
   v.since_message++;
   v.last_cqe_cycle = cycle;
+  if (aggregated(vector)) {
+    Coalescing& c = coalescing[vector];
+    if (c.count++ == 0) c.first = cycle;
+    if (c.count >= cfg.coal_threshold + 1) coalesce_fire(vector, cycle, cycle + coal_latency);
+  }
   TB_INFO("CQE on CQ %u, vector %u: %llu CQEs, %llu messages", cqid, it->second.vector, (unsigned long long)v.cqes,
           (unsigned long long)v.messages);
 }
@@ -421,7 +480,12 @@ void RefModel::cqe_posted_on(uint16_t cqid, uint64_t cycle) {
 void RefModel::set_mask(uint32_t vector, bool masked, uint64_t cycle) {
   Vector& v = vectors.at(vector);
   if (masked && !v.masked) v.mask_cycle = cycle;
-  if (!masked && v.masked) v.released = true;
+  if (!masked && v.masked) {
+    v.released = true;
+    // The unmask is taken when the write is queued, so its message gets the BAR0 queue time as well.
+    uint64_t now = Report::get().cycle;
+    if (coalescing[vector].pended) coalescing[vector].due.push_back({now, now + coal_latency + 400});
+  }
   v.masked = masked;
 }
 
@@ -447,6 +511,23 @@ void RefModel::msix_message(uint64_t addr, uint32_t data, uint64_t cycle) {
   if (strict_merge && v.since_message == 0 && !v.released)
     TB_ERROR("MSI-X vector %d: message %llu with no CQE since the previous message (%llu CQEs in all)", index,
              (unsigned long long)(v.messages + 1), (unsigned long long)v.cqes);
+  if (aggregated(uint32_t(index))) {
+    Coalescing& c = coalescing[size_t(index)];
+    uint64_t time = uint64_t(cfg.coal_time) * cfg.coal_tick;
+    if (!c.due.empty() && c.due.front().first <= cycle) {
+      // Fires queued before this message merge into it.
+      while (!c.due.empty() && c.due.front().first <= cycle) c.due.pop_front();
+      c.pended = false;
+    } else if (c.count && cfg.coal_time && cycle + cfg.coal_tick >= c.first + time) {
+      c.count = 0;
+      c.fires++;
+    } else {
+      TB_ERROR("MSI-X vector %d: aggregated message with %u CQEs of threshold %u, %llu cycles after the first of "
+               "%llu allowed, and no fire due",
+               index, c.count, cfg.coal_threshold + 1, (unsigned long long)(cycle - c.first),
+               (unsigned long long)time);
+    }
+  }
   if (v.messages + 1 > v.cqes)
     TB_ERROR("MSI-X vector %d: message %llu with only %llu CQEs posted", index, (unsigned long long)(v.messages + 1),
              (unsigned long long)v.cqes);
@@ -459,7 +540,75 @@ void RefModel::msix_message(uint64_t addr, uint32_t data, uint64_t cycle) {
 
 bool RefModel::owed(uint32_t vector) const {
   const Vector& v = vectors.at(vector);
+  if (aggregated(vector)) return !coalescing[vector].due.empty() || coalescing[vector].pended;
   return v.since_message > 0;
+}
+
+// COALESCING
+bool RefModel::aggregated(uint32_t vector) const {
+  return cfg.coal_enable && vector != 0 && !(vector < cfg.coal_disable.size() && cfg.coal_disable[vector]);
+}
+
+void RefModel::coalesce_fire(uint32_t vector, uint64_t earliest, uint64_t latest) {
+  Coalescing& c = coalescing[vector];
+  c.count = 0;
+  if (vectors[vector].masked || function_mask) {
+    c.pended = true;
+    c.pends++;
+  } else {
+    c.due.push_back({earliest, latest});
+    c.fires++;
+  }
+}
+
+// The timer may fire up to one tick either side of first + time, so a fire is forced only one tick after it.
+void RefModel::coalesce_advance(uint64_t cycle) {
+  if (!cfg.coal_enable) return;
+  uint64_t time = uint64_t(cfg.coal_time) * cfg.coal_tick;
+  for (uint32_t v = 1; v < coalescing.size(); ++v) {
+    Coalescing& c = coalescing[v];
+    if (!c.due.empty() && c.due.front().second < cycle) {
+      TB_ERROR("MSI-X vector %u: message due between cycles %llu and %llu has not left", v,
+               (unsigned long long)c.due.front().first, (unsigned long long)c.due.front().second);
+      c.due.pop_front();
+    }
+    if (cfg.coal_time && c.count && aggregated(v) && cycle >= c.first + time + cfg.coal_tick)
+      coalesce_fire(v, c.first + time - std::min<uint64_t>(time, cfg.coal_tick), cycle + coal_latency);
+  }
+}
+
+void RefModel::coalesce_flush(uint64_t cycle, uint64_t window) {
+  for (uint32_t v = 1; v < coalescing.size(); ++v)
+    if (aggregated(v) && coalescing[v].count) coalesce_fire(v, cycle, cycle + window);
+}
+
+void RefModel::coalesce_clear() {
+  for (Coalescing& c : coalescing) c = Coalescing();
+}
+
+// ARBITRATION
+// Within a window of whole rounds the shares are exact. A window cut anywhere else can be off by one round
+// at each end, and a grant already made at either edge adds one more.
+WrrPlan RefModel::wrr_plan(const std::array<int, 4>& sqs_per_class) const {
+  WrrPlan plan;
+  double total = 0;
+  std::array<double, 4> weight{};
+  if (cfg.ams == 0) {
+    for (int c = 0; c < 4; ++c) weight[size_t(c)] = sqs_per_class[size_t(c)];
+  } else if (sqs_per_class[0] > 0) {
+    weight[0] = 1;
+  } else {
+    uint32_t arb = cfg.arb;
+    weight[1] = sqs_per_class[1] ? double(((arb >> 24) & 0xff) + 1) : 0;
+    weight[2] = sqs_per_class[2] ? double(((arb >> 16) & 0xff) + 1) : 0;
+    weight[3] = sqs_per_class[3] ? double(((arb >> 8) & 0xff) + 1) : 0;
+  }
+  for (double w : weight) total += w;
+  for (size_t c = 0; c < 4; ++c) {
+    plan.share[c] = total > 0 ? weight[c] / total : 0;
+    plan.slack[c] = weight[c] > 0 ? uint64_t(2 * weight[c]) + 2 : 0;
+  }
+  return plan;
 }
 
 }  // namespace sx

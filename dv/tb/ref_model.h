@@ -1,5 +1,6 @@
 #pragma once
 
+#include <deque>
 #include <map>
 #include <optional>
 #include <set>
@@ -70,6 +71,32 @@ struct Namespace {
   uint32_t lba_bytes() const { return 512u << lbads; }
 };
 
+// SGL DESCRIPTORS
+namespace sgl {
+constexpr uint8_t kData = 0x0, kBucket = 0x1, kSegment = 0x2, kLastSegment = 0x3;
+}
+
+struct SglDescriptor {
+  uint64_t addr = 0;
+  uint32_t length = 0;
+  uint8_t type = sgl::kData;  // byte 15 bits 7:4
+  uint8_t subtype = 0;        // byte 15 bits 3:0
+  void encode(uint8_t* p) const {
+    put_le(p, addr, 8);
+    put_le(p + 8, length, 4);
+    p[12] = p[13] = p[14] = 0;
+    p[15] = uint8_t((type << 4) | (subtype & 0xf));
+  }
+  static SglDescriptor from_qwords(uint64_t low, uint64_t high) {
+    SglDescriptor d;
+    d.addr = low;
+    d.length = uint32_t(high);
+    d.type = uint8_t(high >> 60);
+    d.subtype = uint8_t((high >> 56) & 0xf);
+    return d;
+  }
+};
+
 // A run of command data at one host address.
 struct HostSeg {
   uint64_t offset = 0;  // in the command data
@@ -88,7 +115,8 @@ struct Prediction {
   DataDir dir = DataDir::kNone;
   uint64_t length = 0;
   std::vector<HostSeg> map;           // data offset to host address, empty on error
-  std::vector<HostSeg> list_bytes;    // PRP list entries the walk may read
+  std::vector<HostSeg> list_bytes;    // PRP list entries or SGL segments the walk may read
+  std::vector<HostSeg> buckets;       // SGL bit buckets, never written to the host
   bool walk_error = false;            // error found while walking, command still dispatched
   FtlCmd ftl;                         // expected descriptor
 };
@@ -97,6 +125,21 @@ struct ControllerConfig {
   std::vector<Namespace> ns;
   uint32_t mdts = 0;  // 4 KiB << mdts, 0 is the build limit
   uint32_t sqes_log2 = 6, cqes_log2 = 4;
+  uint32_t sgl_zero_sc = 0x00;    // CFG_SGL[7:0]
+  uint32_t sgl_bucket_sc = 0x11;  // CFG_SGL[15:8]
+  // CFG_COAL, CFG_TICK and CFG_IV_CD
+  bool coal_enable = false;
+  uint32_t coal_threshold = 0;    // zero based
+  uint32_t coal_time = 0;         // ticks
+  uint32_t coal_tick = 36000;     // clocks per tick
+  std::vector<bool> coal_disable;
+  uint32_t arb = 7;               // CFG_ARB
+  uint32_t ams = 0;               // CC.AMS in force
+};
+
+struct WrrPlan {
+  std::array<double, 4> share{};      // fraction of the grants per class, urgent first
+  std::array<uint64_t, 4> slack{};    // grants a window may be off by
 };
 
 // Transaction-level model of the queues, commands and interrupts.
@@ -213,10 +256,34 @@ class RefModel {
   // A message is owed while a CQE posted after the last message has none.
   bool owed(uint32_t vector) const;
 
+  // COALESCING
+  // A vector aggregates while coalescing is on, it is not vector 0 and its CD bit is clear.
+  bool aggregated(uint32_t vector) const;
+  uint32_t coal_latency = 64;    // cycles a due message may take to leave
+  struct Coalescing {
+    uint32_t count = 0;          // CQEs since the last fire or pend
+    uint64_t first = 0;          // cycle of the first of them
+    std::deque<std::pair<uint64_t, uint64_t>> due;  // windows in which a message must leave
+    bool pended = false;         // fired while masked, PBA bit set
+    uint64_t fires = 0, pends = 0;
+  };
+  std::vector<Coalescing> coalescing;
+  void coalesce_advance(uint64_t cycle);
+  void coalesce_flush(uint64_t cycle, uint64_t window);  // normal shutdown
+  void coalesce_clear();
+
+  // ARBITRATION
+  // Share of each class (urgent, high, medium, low) among the grants
+  // given the backlogged SQs per class, and the deviation allowed over any window with a burst of one command.
+  WrrPlan wrr_plan(const std::array<int, 4>& sqs_per_class) const;
+
   // STATS
   uint64_t cqes = 0;
 
  private:
+  void coalesce_fire(uint32_t vector, uint64_t earliest, uint64_t latest);
+  bool sgl_map(const Sqe& sqe, uint64_t length, DataDir dir, const std::function<uint64_t(uint64_t)>& read64,
+               Prediction& pred) const;
   bool prp_map(uint64_t prp1, uint64_t prp2, uint64_t length, const std::function<uint64_t(uint64_t)>& read64,
                Prediction& pred) const;
 };

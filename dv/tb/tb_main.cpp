@@ -24,12 +24,14 @@ int main(int argc, char** argv) {
   args.count = std::strtoull(plusarg(argc, argv, "count", "0").c_str(), nullptr, 0);
   Report::get().verbose = plusarg(argc, argv, "verbose", "0") != "0";
 
+  std::vector<TestEntry> all = tests();
+  all.insert(all.end(), feature_tests().begin(), feature_tests().end());
   const TestEntry* entry = nullptr;
-  for (const TestEntry& t : tests())
+  for (const TestEntry& t : all)
     if (name == t.name) entry = &t;
   if (!entry) {
     std::printf("unknown test %s, choose from:", name.c_str());
-    for (const TestEntry& t : tests()) std::printf(" %s", t.name);
+    for (const TestEntry& t : all) std::printf(" %s", t.name);
     std::printf("\nFAIL %s %" PRIu64 "\n", name.c_str(), seed);
     return 2;
   }

@@ -15,5 +15,6 @@ struct TestEntry {
 };
 
 const std::vector<TestEntry>& tests();
+const std::vector<TestEntry>& feature_tests();
 
 }  // namespace sx

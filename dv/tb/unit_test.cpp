@@ -263,10 +263,143 @@ static void ref_model_checks() {
   Report::get().errors = 0;
 }
 
+// SGL walk and coalescing of the reference model
+static void feature_model_checks() {
+  BuildInfo build;
+  Rng rng{11};
+  HostMem mem(build, rng);
+  RefModel ref(build);
+  BarMaster bar(rng);
+  HostDriver driver(build, rng, mem, ref, bar);
+  ref.cfg.ns[0] = Namespace{true, 0, 1 << 20};
+  auto read64 = [&](uint64_t a) { return mem.read64(a); };
+  auto predict = [&](uint8_t opcode, const HostDriver::SglLayout& layout, uint32_t nlb, HostDriver::SglBuffer* out) {
+    HostDriver::SglBuffer buffer = driver.make_sgl(layout);
+    Sqe sqe = make_io(opcode, 1, 1, 0, nlb, 0, 0);
+    set_sgl(sqe, buffer.sgl1);
+    if (out) *out = buffer;
+    return ref.predict_io(1, sqe, read64);
+  };
+  auto data = [](uint32_t length) { return SglDescriptor{0, length, sgl::kData, 0}; };
+  auto pointer = [](uint8_t type) { return SglDescriptor{0, 0, type, 0}; };
+
+  // Chain with a bucket and a zero-length block, segments across a page end
+  {
+    HostDriver::SglLayout layout;
+    layout.sgl1 = pointer(sgl::kSegment);
+    layout.segments = {{data(100), SglDescriptor{0, 50, sgl::kBucket, 0}, data(0), pointer(sgl::kLastSegment)},
+                       {data(3000), data(6000)}};
+    layout.cross_page = true;
+    HostDriver::SglBuffer buffer;
+    Prediction p = predict(op::kRead, layout, 15, &buffer);
+    EXPECT(p.status.ok() && p.to_ftl && !p.walk_error);
+    EXPECT(p.map.size() == 3 && p.map[0].offset == 0 && p.map[0].length == 100 && p.map[1].offset == 150 &&
+           p.map[1].length == 3000 && p.map[2].offset == 3150 && p.map[2].length == 5042);
+    EXPECT(p.buckets.size() == 1 && p.buckets[0].offset == 100 && p.buckets[0].length == 50);
+    EXPECT(p.list_bytes.size() == 2 && p.list_bytes[0].length == 64 && p.list_bytes[1].length == 32);
+    EXPECT(p.list_bytes[0].addr / kPage != (p.list_bytes[0].addr + 63) / kPage);
+    EXPECT(buffer.sgl1.type == sgl::kSegment && buffer.sgl1.length == 64);
+  }
+  // Faults in walk order
+  {
+    auto fault = [&](uint8_t opcode, const HostDriver::SglLayout& layout) {
+      Prediction p = predict(opcode, layout, 15, nullptr);
+      return p.walk_error && p.to_ftl ? p.status.sc : 0xffffu;
+    };
+    HostDriver::SglLayout layout;
+    layout.sgl1 = pointer(sgl::kLastSegment);
+    layout.segments = {{data(100), SglDescriptor{0, 8092, 4, 0}}};
+    EXPECT(fault(op::kRead, layout) == sc::kSglTypeInvalid);
+    layout.segments = {{data(100), SglDescriptor{0, 8092, sgl::kBucket, 0}}};
+    EXPECT(fault(op::kWrite, layout) == 0x11);
+    EXPECT(fault(op::kRead, layout) == 0xffffu);
+    layout.segments = {{data(100), data(0), data(8092)}};
+    ref.cfg.sgl_zero_sc = 0x17;
+    EXPECT(fault(op::kRead, layout) == 0x17);
+    ref.cfg.sgl_zero_sc = 0;
+    EXPECT(fault(op::kRead, layout) == 0xffffu);
+    layout.segments = {{data(100), data(8091)}};
+    EXPECT(fault(op::kWrite, layout) == sc::kSglLengthInvalid);
+    layout.segments = {std::vector<SglDescriptor>(257, data(32))};
+    EXPECT(fault(op::kRead, layout) == sc::kInvalidSglCount);
+    layout.sgl1 = pointer(sgl::kSegment);
+    layout.segments = {{data(100), pointer(sgl::kLastSegment), data(100)}, {data(8092)}};
+    EXPECT(fault(op::kRead, layout) == sc::kInvalidSglSegment);
+    layout.sgl1 = pointer(sgl::kLastSegment);
+    layout.segments = {{data(100), pointer(sgl::kLastSegment)}, {data(8092)}};
+    EXPECT(fault(op::kRead, layout) == sc::kInvalidSglSegment);
+  }
+  // PSDT
+  {
+    Sqe sqe = make_io(op::kRead, 1, 1, 0, 0, 0x10000, 0);
+    sqe.set_dw(0, sqe.dw(0) | 2u << 14);
+    EXPECT(ref.predict_io(1, sqe, read64).status.same_code(generic(sc::kInvalidField)));
+    BuildInfo boot;
+    boot.sgl = false;
+    RefModel boot_ref(boot);
+    boot_ref.cfg.ns[0] = Namespace{true, 0, 1 << 20};
+    sqe.set_dw(0, (sqe.dw(0) & ~(3u << 14)) | 1u << 14);
+    EXPECT(boot_ref.predict_io(1, sqe, read64).status.same_code(generic(sc::kInvalidField)));
+  }
+  // Coalescing: threshold 4, then time 2 ticks of 100 clocks
+  {
+    int before = Report::get().errors;
+    ref.create_cq(1, 0x100000, 16, true, 1);
+    RefModel::Vector& v = ref.vectors[1];
+    v.address = 0xfee00040;
+    v.data = 0x41;
+    ref.cfg.coal_enable = true;
+    ref.cfg.coal_threshold = 3;
+    for (uint64_t c = 10; c < 13; ++c) ref.cqe_posted_on(1, c);
+    EXPECT(!ref.owed(1));
+    ref.msix_message(v.address, v.data, 14);
+    EXPECT(Report::get().errors == before + 1);
+    ref.cqe_posted_on(1, 20);
+    ref.cqe_posted_on(1, 21);
+    ref.cqe_posted_on(1, 22);
+    ref.cqe_posted_on(1, 23);
+    EXPECT(ref.owed(1));
+    ref.msix_message(v.address, v.data, 30);
+    EXPECT(Report::get().errors == before + 1 && !ref.owed(1));
+    for (uint64_t c = 40; c < 44; ++c) ref.cqe_posted_on(1, c);
+    ref.coalesce_advance(43 + ref.coal_latency + 1);
+    EXPECT(Report::get().errors == before + 2);
+
+    ref.cfg.coal_threshold = 255;
+    ref.cfg.coal_time = 2;
+    ref.cfg.coal_tick = 100;
+    ref.coalesce_clear();
+    ref.cqe_posted_on(1, 1000);
+    ref.coalesce_advance(1150);
+    EXPECT(!ref.owed(1));
+    ref.msix_message(v.address, v.data, 1120);
+    EXPECT(Report::get().errors == before + 2);
+    ref.cqe_posted_on(1, 2000);
+    ref.coalesce_advance(2301);
+    EXPECT(ref.owed(1));
+    ref.coalesce_advance(2301 + ref.coal_latency + 1);
+    EXPECT(Report::get().errors == before + 3);
+    ref.cfg.coal_disable[1] = true;
+    EXPECT(!ref.aggregated(1) && !ref.aggregated(0));
+  }
+  // Arbitration plan
+  {
+    ref.cfg.ams = 1;
+    ref.cfg.arb = 7u << 24 | 3u << 16 | 0u << 8;
+    WrrPlan plan = ref.wrr_plan({0, 2, 2, 2});
+    EXPECT(plan.share[1] > 0.61 && plan.share[1] < 0.62 && plan.share[3] > 0.076 && plan.share[3] < 0.077);
+    EXPECT(ref.wrr_plan({1, 2, 2, 2}).share[0] == 1.0);
+    ref.cfg.ams = 0;
+    EXPECT(ref.wrr_plan({1, 2, 2, 2}).share[0] > 0.142 && ref.wrr_plan({1, 2, 2, 2}).share[0] < 0.143);
+  }
+  Report::get().errors = 0;
+}
+
 int main() {
   Report::get().quiet = true;
   host_mem_checks();
   ref_model_checks();
+  feature_model_checks();
   std::printf("unit: %d checks, %d failed\n", checks, failures);
   std::printf("%s unit 0\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;

@@ -1,0 +1,1343 @@
+#include <algorithm>
+#include <cinttypes>
+#include <set>
+
+#include "tests.h"
+
+namespace sx {
+
+// SETUP
+// prio gives the QPRIO of each I/O SQ.
+static bool start_queues(Env& env, int queues, uint32_t sq_size, uint32_t cq_size,
+                         const std::function<uint32_t(int)>& prio = nullptr) {
+  env.reset();
+  if (!env.enable()) return false;
+  for (int q = 1; q <= queues; ++q) {
+    uint32_t vector = uint32_t(q) % uint32_t(env.build.vectors);
+    if (!env.create_cq(uint16_t(q), cq_size, vector)) {
+      TB_ERROR("Create I/O CQ %d failed", q);
+      return false;
+    }
+    if (!env.create_sq(uint16_t(q), sq_size, uint16_t(q), prio ? prio(q) : 0)) {
+      TB_ERROR("Create I/O SQ %d failed", q);
+      return false;
+    }
+  }
+  return true;
+}
+
+static bool settle(Env& env, uint64_t limit = 2'000'000) {
+  if (!env.wait_idle(limit)) return false;
+  env.run(200);
+  return env.check_interrupts();
+}
+
+static bool need_sgl(Env& env) {
+  if (env.build.sgl) return true;
+  TB_ERROR("this test needs a build with SGL and HMB");
+  return false;
+}
+
+static uint64_t any_slba(Env& env, uint32_t nsid, uint32_t nlb) {
+  return env.rng.range(0, env.ref->cfg.ns[nsid - 1].nsze - nlb - 1);
+}
+
+static uint32_t outstanding_on(Env& env, uint16_t sqid) {
+  uint32_t open = 0;
+  for (auto& kv : env.ref->commands)
+    if (kv.second.sqid == sqid) open++;
+  return open;
+}
+
+// Keeps up to `depth` commands per SQ outstanding until `total` are submitted.
+static void feed(Env& env, const std::vector<uint16_t>& sqs, uint32_t depth, uint64_t total,
+                 const std::function<void(uint16_t)>& post_one, uint32_t batch_max = 4) {
+  uint64_t submitted = 0, guard = env.cycle;
+  while (submitted < total) {
+    for (uint16_t sqid : sqs) {
+      uint32_t open = outstanding_on(env, sqid);
+      uint32_t room = std::min(env.driver->sq_space(sqid), depth > open ? depth - open : 0);
+      uint32_t batch = std::min<uint32_t>(room, uint32_t(env.rng.range(1, batch_max)));
+      batch = uint32_t(std::min<uint64_t>(batch, total - submitted));
+      if (batch == 0) continue;
+      for (uint32_t i = 0; i < batch; ++i) post_one(sqid);
+      env.driver->ring(sqid);
+      submitted += batch;
+      guard = env.cycle;
+    }
+    env.run(env.rng.range(1, 20));
+    if (env.cycle - guard > 200000) {
+      TB_ERROR("no submission room for 200000 cycles");
+      return;
+    }
+    if (Report::get().errors > 50) return;
+  }
+}
+
+static RefModel::Command& flush_on(Env& env, uint16_t sqid) {
+  return env.driver->post(sqid, make_io(op::kFlush, env.driver->next_cid(sqid), 1, 0, 0, 0, 0));
+}
+
+// SGL BUILDERS
+// Leaves that cover `length` bytes: data blocks, bit buckets on reads and zero-length data blocks between them.
+static std::vector<SglDescriptor> sgl_leaves(Env& env, uint64_t length, bool to_host, uint32_t pieces,
+                                             double bucket_chance, double zero_chance) {
+  std::set<uint64_t> cuts = {0, length};
+  pieces = uint32_t(std::min<uint64_t>(pieces, length));
+  while (cuts.size() < pieces + 1) cuts.insert(env.rng.range(1, length - 1));
+  std::vector<SglDescriptor> leaves;
+  for (auto it = cuts.begin(); std::next(it) != cuts.end(); ++it) {
+    if (!leaves.empty() && env.rng.chance(zero_chance)) leaves.push_back(SglDescriptor{0, 0, sgl::kData, 0});
+    SglDescriptor leaf;
+    leaf.length = uint32_t(*std::next(it) - *it);
+    leaf.type = to_host && env.rng.chance(bucket_chance) ? sgl::kBucket : sgl::kData;
+    leaves.push_back(leaf);
+  }
+  // A last data block may run past the transfer.
+  if (leaves.back().type == sgl::kData && env.rng.chance(0.2)) leaves.back().length += uint32_t(env.rng.range(1, 700));
+  return leaves;
+}
+
+// Spreads leaves over `count` segments chained by segment descriptors, the last one reached by a last segment.
+static HostDriver::SglLayout sgl_chain(Env& env, const std::vector<SglDescriptor>& leaves, size_t count) {
+  HostDriver::SglLayout layout;
+  count = std::max<size_t>(1, std::min(count, leaves.size()));
+  std::set<size_t> cuts = {0, leaves.size()};
+  while (cuts.size() < count + 1) cuts.insert(env.rng.range(1, leaves.size() - 1));
+  // A segment holds at most 255 leaves and its pointer.
+  for (bool split = true; split;) {
+    split = false;
+    for (auto it = cuts.begin(); std::next(it) != cuts.end(); ++it)
+      if (*std::next(it) - *it > 255) {
+        cuts.insert(*it + (*std::next(it) - *it) / 2);
+        split = true;
+        break;
+      }
+  }
+  std::vector<size_t> edges(cuts.begin(), cuts.end());
+  layout.sgl1.type = edges.size() == 2 ? sgl::kLastSegment : sgl::kSegment;
+  for (size_t k = 0; k + 1 < edges.size(); ++k) {
+    std::vector<SglDescriptor> segment(leaves.begin() + long(edges[k]), leaves.begin() + long(edges[k + 1]));
+    if (k + 2 < edges.size()) {
+      SglDescriptor pointer;
+      pointer.type = k + 3 < edges.size() ? sgl::kSegment : sgl::kLastSegment;
+      segment.push_back(pointer);
+    }
+    layout.segments.push_back(segment);
+  }
+  layout.cross_page = env.rng.chance(0.5);
+  return layout;
+}
+
+static RefModel::Command& post_sgl(Env& env, uint16_t sqid, uint8_t opcode, uint32_t nsid, uint64_t slba, uint32_t nlb,
+                                   const HostDriver::SglLayout& layout) {
+  HostDriver::SglBuffer buffer = env.driver->make_sgl(layout);
+  Sqe sqe = make_io(opcode, env.driver->next_cid(sqid), nsid, slba, nlb, 0, 0);
+  set_sgl(sqe, buffer.sgl1);
+  RefModel::Command& cmd = env.driver->post(sqid, sqe);
+  cmd.pages = buffer.pages;
+  return cmd;
+}
+
+// A random SGL read or write of up to max_bytes: one data block, one last segment, a chain, or many small blocks.
+static RefModel::Command& random_sgl(Env& env, uint16_t sqid, uint32_t max_bytes) {
+  uint32_t nsid = env.rng.chance(0.7) ? 1 : 2;
+  uint32_t lba_bytes = env.ref->cfg.ns[nsid - 1].lba_bytes();
+  uint32_t nlb = uint32_t(env.rng.range(1, std::max<uint32_t>(1, max_bytes / lba_bytes))) - 1;
+  uint64_t length = uint64_t(nlb + 1) * lba_bytes;
+  bool read = env.rng.chance(0.5);
+  double zero = env.rng.chance(0.3) ? 0.2 : 0;
+  HostDriver::SglLayout layout;
+  switch (env.rng.range(0, 3)) {
+    case 0:
+      layout.sgl1 = sgl_leaves(env, length, false, 1, 0, 0)[0];
+      break;
+    case 1:
+      layout = sgl_chain(env, sgl_leaves(env, length, read, uint32_t(env.rng.range(1, 16)), 0.15, zero), 1);
+      break;
+    case 2: {
+      std::vector<SglDescriptor> leaves = sgl_leaves(env, length, read, uint32_t(env.rng.range(2, 40)), 0.15, zero);
+      layout = sgl_chain(env, leaves, env.rng.range(2, 6));
+      break;
+    }
+    default: {
+      uint32_t pieces = uint32_t(std::min<uint64_t>(length / 16, env.rng.range(64, 400)));
+      layout = sgl_chain(env, sgl_leaves(env, length, read, pieces, 0.05, zero), env.rng.range(2, 5));
+      break;
+    }
+  }
+  layout.byte_aligned = env.rng.chance(0.5);
+  return post_sgl(env, sqid, read ? op::kRead : op::kWrite, nsid, any_slba(env, nsid, nlb), nlb, layout);
+}
+
+// TESTS: SGL
+// Every SGL shape with PRP commands between them, FTL requests at any offset, backwards and out of order.
+static bool test_sgl_shapes(Env& env, const Args& args) {
+  if (!need_sgl(env)) return false;
+  env.ref->cfg.sgl_zero_sc = env.options.seed % 2 ? 0x00 : 0x17;
+  if (env.options.seed % 3 == 0) env.ref->cfg.sgl_bucket_sc = 0x1d;
+  HostMemConfig& host = env.mem->config;
+  host.ar_ready = 0.5 + 0.5 * double(env.rng.range(0, 100)) / 100;
+  host.w_ready = 0.5 + 0.5 * double(env.rng.range(0, 100)) / 100;
+  env.pins.pcie.mps = uint32_t(env.rng.range(0, 2));
+  env.pins.pcie.mrrs = uint32_t(env.rng.range(0, 3));
+  if (!start_queues(env, 3, 32, 32)) return false;
+  FtlConfig& ftl = env.ftl->config;
+  ftl.chunk_align = 1;
+  ftl.chunk_min = 1;
+  ftl.chunk_max = 6000;
+  ftl.reverse = 0.3;
+  TB_INFO("sgl_shapes: CFG_SGL zero 0x%02x bucket 0x%02x, MPS %u, MRRS %u", env.ref->cfg.sgl_zero_sc,
+          env.ref->cfg.sgl_bucket_sc, env.pins.pcie.mps, env.pins.pcie.mrrs);
+  feed(env, {1, 2, 3}, 12, args.count ? args.count : 160, [&](uint16_t sqid) {
+    if (env.rng.chance(0.2)) {
+      uint32_t nlb = uint32_t(env.rng.range(0, 31));
+      env.post_rw(sqid, env.rng.chance(0.5) ? op::kRead : op::kWrite, 1, any_slba(env, 1, nlb), nlb,
+                  uint32_t(env.rng.range(0, 1023)) * 4);
+    } else {
+      random_sgl(env, sqid, env.rng.chance(0.1) ? 65536 : 16384);
+    }
+  });
+  return settle(env, 3'000'000);
+}
+
+// One command per fault of the SGL table, each beside a good SGL command on another queue.
+static bool test_sgl_errors(Env& env, const Args&) {
+  if (!need_sgl(env)) return false;
+  if (!start_queues(env, 2, 32, 32)) return false;
+  env.ftl->config.chunk_align = 1;
+  env.ftl->config.chunk_min = 1;
+  env.ftl->config.reverse = 0.3;
+
+  auto data = [](uint32_t length) { return SglDescriptor{0, length, sgl::kData, 0}; };
+  auto bucket = [](uint32_t length) { return SglDescriptor{0, length, sgl::kBucket, 0}; };
+  auto pointer = [](uint8_t type, uint32_t length = 0, uint64_t addr = 0) { return SglDescriptor{addr, length, type, 0}; };
+  struct Case {
+    const char* name;
+    bool read;
+    HostDriver::SglLayout layout;
+  };
+  const uint32_t kLength = 8192;  // 16 LBAs of 512 B
+  std::vector<Case> cases;
+  for (bool read : {true, false}) {
+    Case c;
+    c.read = read;
+    c.name = "descriptor type 4 in a segment";
+    c.layout = HostDriver::SglLayout();
+    c.layout.sgl1 = pointer(sgl::kLastSegment);
+    c.layout.segments = {{data(1000), SglDescriptor{0, 7192, 4, 0}}};
+    cases.push_back(c);
+
+    c.name = "data block with subtype 1";
+    c.layout.segments = {{data(3000), SglDescriptor{0, 5192, sgl::kData, 1}}};
+    cases.push_back(c);
+
+    c.name = "SGL1 of type 15";
+    c.layout = HostDriver::SglLayout();
+    c.layout.sgl1 = SglDescriptor{0x12340000, kLength, 0xf, 0};
+    cases.push_back(c);
+
+    c.name = "segment descriptor not last in its segment";
+    c.layout.sgl1 = pointer(sgl::kSegment);
+    c.layout.segments = {{data(2048), pointer(sgl::kLastSegment), data(2048)}, {data(6144)}};
+    cases.push_back(c);
+
+    c.name = "segment descriptor inside a last segment";
+    c.layout.sgl1 = pointer(sgl::kLastSegment);
+    c.layout.segments = {{data(4096), pointer(sgl::kSegment)}, {data(4096)}};
+    cases.push_back(c);
+
+    c.name = "last segment descriptor inside a last segment";
+    c.layout.segments = {{data(100), pointer(sgl::kLastSegment)}, {data(8092)}};
+    cases.push_back(c);
+
+    c.name = "segment descriptor of length zero";
+    c.layout.sgl1 = pointer(sgl::kSegment);
+    c.layout.segments = {{data(512), pointer(sgl::kLastSegment, 0, 0x5550000)}, {data(7680)}};
+    cases.push_back(c);
+
+    c.name = "segment descriptor of length 24";
+    c.layout.segments = {{data(512), pointer(sgl::kLastSegment, 24)}, {data(7680), data(16)}};
+    cases.push_back(c);
+
+    c.name = "SGL1 last segment of length 8";
+    c.layout.sgl1 = pointer(sgl::kLastSegment, 8);
+    c.layout.segments = {{data(kLength)}};
+    cases.push_back(c);
+
+    c.name = "segment of 257 descriptors";
+    c.layout.sgl1 = pointer(sgl::kLastSegment);
+    c.layout.segments = {std::vector<SglDescriptor>(257, data(32))};
+    cases.push_back(c);
+
+    c.name = "SGL shorter than the transfer, in a last segment";
+    c.layout.segments = {{data(4000), data(4000)}};
+    cases.push_back(c);
+
+    c.name = "SGL shorter than the transfer, SGL1 data block";
+    c.layout = HostDriver::SglLayout();
+    c.layout.sgl1 = data(kLength - 4);
+    cases.push_back(c);
+
+    c.name = "SGL shorter than the transfer, segment without a pointer";
+    c.layout.sgl1 = pointer(sgl::kSegment);
+    c.layout.segments = {{data(6000), data(1000)}};
+    cases.push_back(c);
+  }
+  Case write_bucket;
+  write_bucket.read = false;
+  write_bucket.name = "bit bucket in a write";
+  write_bucket.layout.sgl1 = pointer(sgl::kLastSegment);
+  write_bucket.layout.segments = {{data(4096), bucket(1024), data(3072)}};
+  cases.push_back(write_bucket);
+
+  auto run_case = [&](const Case& c) {
+    RefModel::Command& cmd = post_sgl(env, 1, c.read ? op::kRead : op::kWrite, 1, any_slba(env, 1, 15), 15, c.layout);
+    uint16_t cid = cmd.cid;
+    Status want = env.ref->expected_status(cmd);
+    random_sgl(env, 2, 16384);
+    env.driver->ring(1);
+    env.driver->ring(2);
+    Cqe cqe;
+    if (!env.wait_cqe(1, cid, 300000, &cqe)) return false;
+    TB_INFO("%s %s: sct %u sc 0x%02x, expected sc 0x%02x", c.read ? "read" : "write", c.name, cqe.status.sct,
+            cqe.status.sc, want.sc);
+    if (!cqe.status.same_code(want))
+      TB_ERROR("%s, %s: CQE status sct %u sc 0x%02x, expected sct 0 sc 0x%02x", c.name, c.read ? "read" : "write",
+               cqe.status.sct, cqe.status.sc, want.sc);
+    return env.wait_idle(300000);
+  };
+  for (const Case& c : cases)
+    if (!run_case(c)) return false;
+
+  // CFG_SGL set at run time: zero-length data blocks accepted with 0 and failed with the code, buckets in writes
+  for (uint32_t value : {0x0000'2d00u, 0x0000'1121u, 0x0000'1100u}) {
+    bool done = false;
+    env.fw->lite.write(fwreg::kCfgSgl, value, [&](uint32_t, uint32_t) { done = true; });
+    if (!env.run_until([&] { return done; }, 2000, "CFG_SGL write")) return false;
+    env.ref->cfg.sgl_zero_sc = value & 0xff;
+    env.ref->cfg.sgl_bucket_sc = (value >> 8) & 0xff;
+    Case c;
+    c.name = "zero-length data blocks";
+    for (bool read : {true, false}) {
+      c.read = read;
+      c.layout = HostDriver::SglLayout();
+      c.layout.sgl1 = pointer(sgl::kSegment);
+      c.layout.segments = {{data(1024), data(0), data(2048), pointer(sgl::kLastSegment)}, {data(0), data(5120)}};
+      if (!run_case(c)) return false;
+    }
+    if (!run_case(write_bucket)) return false;
+  }
+
+  // Host error on a segment read
+  for (bool read : {true, false}) {
+    HostDriver::SglLayout layout;
+    layout.sgl1 = pointer(sgl::kSegment);
+    layout.segments = {{data(2048), data(2048), pointer(sgl::kLastSegment)}, {data(4096)}};
+    RefModel::Command& cmd = post_sgl(env, 1, read ? op::kRead : op::kWrite, 1, any_slba(env, 1, 15), 15, layout);
+    uint16_t cid = cmd.cid;
+    env.inject_read = Env::ReadFault::kList;
+    env.inject_read_for = RefModel::key(1, cid);
+    env.driver->ring(1);
+    Cqe cqe;
+    if (!env.wait_cqe(1, cid, 300000, &cqe)) return false;
+    if (env.inject_read != Env::ReadFault::kNone) TB_ERROR("no segment read of SQ 1 CID %u was seen to fail", cid);
+    if (!cqe.status.same_code(generic(sc::kDataXferError)))
+      TB_ERROR("host error on a segment read: CQE status sct %u sc 0x%02x, expected Data Transfer Error",
+               cqe.status.sct, cqe.status.sc);
+    env.inject_read = Env::ReadFault::kNone;
+    if (!env.wait_idle(300000)) return false;
+  }
+  return settle(env);
+}
+
+// Bit buckets after an SGL last segment, in every position of the last segment, reads only.
+static bool test_sgl_bucket_last(Env& env, const Args&) {
+  if (!need_sgl(env)) return false;
+  if (!start_queues(env, 1, 32, 32)) return false;
+  env.ftl->config.chunk_align = 1;
+  env.ftl->config.chunk_min = 1;
+  env.ftl->config.chunk_max = 3000;
+  env.ftl->config.reverse = 0.5;
+  auto data = [](uint32_t length) { return SglDescriptor{0, length, sgl::kData, 0}; };
+  auto bucket = [](uint32_t length) { return SglDescriptor{0, length, sgl::kBucket, 0}; };
+  auto pointer = [](uint8_t type) { return SglDescriptor{0, 0, type, 0}; };
+  std::vector<HostDriver::SglLayout> layouts(6);
+  layouts[0].sgl1 = pointer(sgl::kLastSegment);
+  layouts[0].segments = {{data(6000), bucket(2192)}};
+  layouts[1].sgl1 = pointer(sgl::kLastSegment);
+  layouts[1].segments = {{bucket(100), data(8092)}};
+  layouts[2].sgl1 = pointer(sgl::kSegment);
+  layouts[2].segments = {{data(1000), pointer(sgl::kLastSegment)}, {data(3000), bucket(1), data(4191)}};
+  layouts[3].sgl1 = pointer(sgl::kSegment);
+  layouts[3].segments = {{data(4096), pointer(sgl::kLastSegment)}, {bucket(4096)}};
+  layouts[4].sgl1 = pointer(sgl::kSegment);
+  layouts[4].segments = {{data(512), pointer(sgl::kSegment)}, {data(512), pointer(sgl::kLastSegment)},
+                         {data(7000), bucket(5000)}};
+  layouts[5].sgl1 = pointer(sgl::kLastSegment);
+  layouts[5].segments = {{bucket(3000), data(2000), bucket(3192)}};
+  for (int round = 0; round < 3; ++round) {
+    for (size_t i = 0; i < layouts.size(); ++i) {
+      HostDriver::SglLayout layout = layouts[i];
+      layout.cross_page = round == 1;
+      layout.byte_aligned = round != 2;
+      post_sgl(env, 1, op::kRead, 1, any_slba(env, 1, 15), 15, layout);
+    }
+    env.driver->ring(1);
+    if (!env.wait_idle(500000)) return false;
+  }
+  return settle(env);
+}
+
+// PRP1 in the last dword of its page, with a list whose last entry on the first list page chains on.
+static bool test_prp_chain_corner(Env& env, const Args&) {
+  if (!start_queues(env, 2, 32, 32)) return false;
+  env.ftl->config.chunk_align = 4;
+  env.ftl->config.chunk_min = 4;
+  env.ftl->config.chunk_max = 9000;
+  env.ftl->config.reverse = 0.5;
+  for (int round = 0; round < 16; ++round) {
+    uint8_t opcode = round % 2 ? op::kWrite : op::kRead;
+    // PRP2 leaves room for `slots` entries before its page end. With more entries than that, the last slot
+    // chains on, and on every fourth round the list ends exactly at the page end.
+    uint32_t slots = uint32_t(env.rng.range(1, 8));
+    uint32_t entries = round % 4 == 3 && slots >= 2 ? slots : uint32_t(env.rng.range(std::max(2u, slots + 1), 64));
+    uint32_t nlb = 8 * (entries - 1) + uint32_t(env.rng.range(0, 7));
+    env.post_rw(uint16_t(1 + round % 2), opcode, 1, any_slba(env, 1, nlb), nlb, 0xffc,
+                uint32_t(kPage - 8 * slots));
+    if (round % 2) {
+      env.driver->ring(1);
+      env.driver->ring(2);
+      if (!env.wait_idle(1'000'000)) return false;
+    }
+  }
+  return settle(env);
+}
+
+// PSDT 01b is an SGL on the client build and Invalid Field on the boot build. 10b is Invalid Field on both.
+static bool test_sgl_psdt(Env& env, const Args&) {
+  if (!start_queues(env, 1, 32, 32)) return false;
+  std::vector<uint16_t> cids;
+  for (int round = 0; round < 4; ++round) {
+    HostDriver::SglLayout layout;
+    layout.sgl1 = SglDescriptor{0, 4096, sgl::kData, 0};
+    HostDriver::SglBuffer buffer = env.driver->make_sgl(layout);
+    Sqe sqe = make_io(round % 2 ? op::kWrite : op::kRead, env.driver->next_cid(1), 1, any_slba(env, 1, 7), 7, 0, 0);
+    set_sgl(sqe, buffer.sgl1);
+    if (round >= 2) sqe.set_dw(0, (sqe.dw(0) & ~(3u << 14)) | (2u << 14));
+    RefModel::Command& cmd = env.driver->post(1, sqe);
+    cmd.pages = buffer.pages;
+    cids.push_back(cmd.cid);
+  }
+  env.driver->ring(1);
+  for (size_t i = 0; i < cids.size(); ++i) {
+    Cqe cqe;
+    if (!env.wait_cqe(1, cids[i], 200000, &cqe)) return false;
+    bool sgl = i < 2 && env.build.sgl;
+    if (sgl ? !cqe.status.ok() : !(cqe.status.same_code(generic(sc::kInvalidField)) && cqe.status.dnr))
+      TB_ERROR("PSDT %s on the %s build: status sct %u sc 0x%02x dnr %d", i < 2 ? "01b" : "10b",
+               env.build.sgl ? "client" : "boot", cqe.status.sct, cqe.status.sc, cqe.status.dnr);
+  }
+  return settle(env);
+}
+
+// 4 KiB SGL reads and writes in the perf_4k set-up, then 4 KiB split over eight 512-byte blocks in one segment.
+static bool test_perf_sgl(Env& env, const Args& args) {
+  if (!need_sgl(env)) return false;
+  uint64_t count = args.count ? args.count : 2000;
+  HostMemConfig& host = env.mem->config;
+  host.ar_ready = host.aw_ready = host.w_ready = 1.0;
+  host.r_gap = 0;
+  host.read_latency_min = 300;
+  host.read_latency_max = 600;
+  FtlConfig& ftl = env.ftl->config;
+  ftl.cmd_ready = ftl.done_ready = 1.0;
+  ftl.chunk_min = ftl.chunk_max = 4096;
+  ftl.cpl_delay_min = ftl.cpl_delay_max = 0;
+  ftl.max_transfers = 256;
+  if (!start_queues(env, 4, 128, 128)) return false;
+  for (auto& kv : env.driver->cqs) kv.second.doorbell_batch = 8;
+
+  auto post_block = [&](uint16_t sqid, uint8_t opcode, bool split) {
+    HostDriver::SglLayout layout;
+    if (split) {
+      layout.sgl1 = SglDescriptor{0, 0, sgl::kLastSegment, 0};
+      layout.segments.emplace_back();
+      for (int i = 0; i < 8; ++i) layout.segments[0].push_back(SglDescriptor{0, 512, sgl::kData, 0});
+    } else {
+      layout.sgl1 = SglDescriptor{0, 4096, sgl::kData, 0};
+    }
+    // Blocks on 512-byte boundaries, as a driver would build them from its pages
+    std::vector<uint64_t> pages;
+    auto place = [&](SglDescriptor& d) {
+      uint64_t page = env.driver->alloc_pages(1);
+      pages.push_back(page);
+      d.addr = page + (d.length == 4096 ? 0 : 512 * env.rng.range(0, 7));
+    };
+    if (split)
+      for (SglDescriptor& d : layout.segments[0]) place(d);
+    else
+      place(layout.sgl1);
+    if (opcode == op::kWrite)
+      for (const SglDescriptor& d : split ? layout.segments[0] : std::vector<SglDescriptor>{layout.sgl1})
+        for (uint32_t i = 0; i < d.length; i += 8) env.mem->write64(d.addr + i, env.rng.next());
+    HostDriver::SglBuffer buffer = env.driver->make_sgl(layout);
+    Sqe sqe = make_io(opcode, env.driver->next_cid(sqid), 1, any_slba(env, 1, 7) & ~7ull, 7, 0, 0);
+    set_sgl(sqe, buffer.sgl1);
+    RefModel::Command& cmd = env.driver->post(sqid, sqe);
+    cmd.pages = buffer.pages;
+    cmd.pages.insert(cmd.pages.end(), pages.begin(), pages.end());
+  };
+
+  struct Run {
+    uint8_t opcode;
+    bool split;
+    const char* name;
+    const char* target;
+  };
+  const Run runs[] = {{op::kRead, false, "perf_sgl_read_gbps", "6.5"},
+                      {op::kWrite, false, "perf_sgl_write_gbps", "6.0"},
+                      {op::kRead, true, "perf_sgl_8x512_read_gbps", "-"},
+                      {op::kWrite, true, "perf_sgl_8x512_write_gbps", "-"}};
+  for (const Run& run : runs) {
+    // Only data that arrived correctly counts, so failed commands cannot raise the figure.
+    uint64_t start = env.cycle;
+    uint64_t first_bytes = run.opcode == op::kRead ? env.data_bytes_checked : env.ftl->bytes_checked;
+    feed(env, {1, 2, 3, 4}, 64, run.split ? std::max<uint64_t>(count / 4, 200) : count,
+         [&](uint16_t sqid) { post_block(sqid, run.opcode, run.split); }, 16);
+    if (!env.wait_idle(4'000'000)) return false;
+    uint64_t cycles = env.last_cqe_aw_cycle - start;
+    uint64_t bytes = (run.opcode == op::kRead ? env.data_bytes_checked : env.ftl->bytes_checked) - first_bytes;
+    double gbps = double(bytes) / double(cycles) * 0.360;
+    std::printf("MEASURE %s %.2f %s\n", run.name, gbps, run.target);
+    if (run.target[0] != '-' && gbps < std::atof(run.target))
+      TB_ERROR("%s: %.2f GB/s is below the %s GB/s target", run.name, gbps, run.target);
+  }
+  return settle(env);
+}
+
+// TESTS: HOST MEMORY BUFFER
+struct HmbList {
+  uint64_t list = 0;
+  uint32_t page = 0;                // buffer unit 4 KiB << page
+  std::vector<uint64_t> buffers;
+  std::vector<uint64_t> sizes;      // bytes
+  std::vector<uint64_t> pages;      // every page of list and buffers
+};
+
+static HmbList hmb_build(Env& env, uint32_t count, uint32_t page) {
+  HmbList h;
+  h.page = page;
+  uint32_t list_pages = (count * 16 + uint32_t(kPage) - 1) / uint32_t(kPage) + 1;
+  uint64_t base = env.driver->alloc_pages(list_pages);
+  for (uint32_t i = 0; i < list_pages; ++i) h.pages.push_back(base + i * kPage);
+  h.list = base + 16 * env.rng.range(0, 255 - std::min<uint32_t>(count, 255));
+  for (uint32_t i = 0; i < count; ++i) {
+    uint32_t units = uint32_t(env.rng.range(1, 3));
+    uint64_t bytes = uint64_t(units) * (kPage << page);
+    uint64_t buffer = env.driver->alloc_pages(uint32_t(bytes / kPage));
+    for (uint64_t p = 0; p < bytes / kPage; ++p) h.pages.push_back(buffer + p * kPage);
+    for (uint64_t b = 0; b < bytes; ++b) env.mem->write8(buffer + b, uint8_t(env.rng.next()));
+    env.mem->grant(buffer, bytes, kAccessRead | kAccessWrite);
+    h.buffers.push_back(buffer);
+    h.sizes.push_back(bytes);
+    env.mem->write64(h.list + 16 * i, buffer);
+    env.mem->write64(h.list + 16 * i + 8, units);
+  }
+  env.mem->grant(h.list, 16ull * count, kAccessRead);
+  return h;
+}
+
+static void hmb_drop(Env& env, HmbList& h) {
+  for (size_t i = 0; i < h.buffers.size(); ++i) env.mem->revoke(h.buffers[i], h.sizes[i], kAccessRead | kAccessWrite);
+  env.mem->revoke(h.list, 16ull * h.buffers.size(), kAccessRead);
+  for (uint64_t page : h.pages) env.driver->free_pages(page, 1);
+  h = HmbList();
+}
+
+// HMB transfers that the test keeps apart by range, checked byte for byte against host memory.
+class HmbTraffic {
+ public:
+  HmbTraffic(Env& env, HmbList& list) : env_(env), list_(list) {}
+
+  uint64_t sent = 0, answered = 0;
+  std::vector<uint32_t> statuses;  // of the transfers expected to fail
+
+  bool busy(uint32_t index, uint64_t offset, uint64_t length) const {
+    for (const Open& o : open_)
+      if (o.index == index && offset < o.offset + o.length && o.offset < offset + length) return true;
+    return false;
+  }
+  size_t open() const { return open_.size(); }
+
+  // An access inside the buffer, checked for data. to_host moves SRAM bytes into the buffer.
+  bool issue(uint32_t index, uint64_t offset, uint32_t length, bool to_host) {
+    if (busy(index, offset, length)) return false;
+    uint64_t addr = list_.buffers[index] + offset;
+    FtlModel::AdminTransfer t;
+    t.slot = uint32_t(env_.rng.range(0, env_.build.slots - 1));
+    t.hmb = true;
+    t.to_host = to_host;
+    t.offset = uint64_t(index) << 32 | offset;
+    t.total = length;
+    std::vector<uint8_t> expect(length);
+    if (to_host) {
+      for (uint8_t& b : expect) b = uint8_t(env_.rng.next());
+      t.data = expect;
+    } else {
+      env_.mem->read(addr, expect.data(), length);
+    }
+    open_.push_back({index, offset, length});
+    t.done = [this, index, offset, length, addr, to_host, expect](uint32_t status, const std::vector<uint8_t>& bytes) {
+      close(index, offset, length);
+      answered++;
+      if (status != kXferOk) {
+        TB_ERROR("HMB %s descriptor %u offset %llu length %u answered with status %u", to_host ? "write" : "read",
+                 index, (unsigned long long)offset, length, status);
+        return;
+      }
+      uint32_t bad = 0, first = 0;
+      for (uint32_t i = 0; i < length; ++i) {
+        uint8_t seen = to_host ? env_.mem->read8(addr + i) : bytes[i];
+        if (seen != expect[i] && !bad++) first = i;
+      }
+      if (bad)
+        TB_ERROR("HMB %s descriptor %u offset %llu length %u: %u bytes wrong, first at +%u", to_host ? "write" : "read",
+                 index, (unsigned long long)offset, length, bad, first);
+      env_.data_bytes_checked += length;
+    };
+    env_.ftl->admin_transfer(t);
+    sent++;
+    return true;
+  }
+
+  // A request that must be refused with `status` and event 8 with `info`.
+  void refuse(uint32_t index, uint64_t offset, uint32_t length, bool to_host, uint32_t status, uint32_t info,
+              const char* what) {
+    FtlModel::AdminTransfer t;
+    t.slot = 0;
+    t.hmb = true;
+    t.to_host = to_host;
+    t.offset = uint64_t(index) << 32 | offset;
+    t.total = length;
+    if (to_host) t.data.assign(length, 0x5a);
+    size_t events = env_.fw->events.size();
+    std::string name = what;
+    auto answered = std::make_shared<bool>(false);
+    t.done = [answered, status, name](uint32_t seen, const std::vector<uint8_t>&) {
+      *answered = true;
+      if (seen != status) TB_ERROR("HMB %s: transfer answered with status %u, expected %u", name.c_str(), seen, status);
+    };
+    env_.ftl->admin_transfer(t);
+    if (!env_.run_until([&] { return *answered; }, 20000, "the refused HMB transfer")) return;
+    bool found = env_.run_until(
+        [&] {
+          for (size_t i = events; i < env_.fw->events.size(); ++i)
+            if (env_.fw->events[i].code == 8) return true;
+          return false;
+        },
+        5000, "firmware event 8");
+    if (!found) {
+      TB_ERROR("HMB %s: no event 8", what);
+      return;
+    }
+    for (size_t i = events; i < env_.fw->events.size(); ++i)
+      if (env_.fw->events[i].code == 8 && env_.fw->events[i].info != info)
+        TB_ERROR("HMB %s: event 8 with information %u, expected %u", what, env_.fw->events[i].info, info);
+  }
+
+  // A random access inside a random descriptor of the first `limit`.
+  bool random(uint32_t limit) {
+    uint32_t index = uint32_t(env_.rng.range(0, limit - 1));
+    uint64_t size = list_.sizes[index];
+    uint32_t length = uint32_t(env_.rng.range(1, std::min<uint64_t>(size, env_.rng.chance(0.3) ? 16384 : 2048)));
+    uint64_t offset = env_.rng.range(0, size - length);
+    return issue(index, offset, length, env_.rng.chance(0.5));
+  }
+
+ private:
+  struct Open {
+    uint32_t index;
+    uint64_t offset, length;
+  };
+  void close(uint32_t index, uint64_t offset, uint64_t length) {
+    for (auto it = open_.begin(); it != open_.end(); ++it)
+      if (it->index == index && it->offset == offset && it->length == length) {
+        open_.erase(it);
+        return;
+      }
+  }
+  Env& env_;
+  HmbList& list_;
+  std::vector<Open> open_;
+};
+
+static bool hmb_switch(Env& env, bool on, HmbList* list) {
+  auto done = std::make_shared<bool>(false);
+  if (on)
+    env.fw->hmb_enable(list->list, uint32_t(list->buffers.size()), list->page, [done] { *done = true; });
+  else
+    env.fw->hmb_disable([done] { *done = true; });
+  return env.run_until([&] { return *done; }, 50000, on ? "HMB_CTRL[1] to clear after enable" : "HMB_CTRL[1] to clear after disable");
+}
+
+// HMB transfers between full-rate I/O: cache hits, misses, replacement and a new list after disable and enable.
+static bool test_hmb(Env& env, const Args& args) {
+  if (!need_sgl(env)) return false;
+  if (!start_queues(env, 2, 64, 64)) return false;
+  env.ftl->config.max_transfers = 128;
+  std::vector<std::pair<uint64_t, uint64_t>> descriptor_reads;
+  env.on_host_ar = [&](const AxiAx& ax, uint64_t) {
+    if (ax.id == 52 || ax.id == 53) descriptor_reads.push_back({ax.addr, ax.len});
+  };
+  HmbList list = hmb_build(env, 12, 0);
+  if (!hmb_switch(env, true, &list)) return false;
+  HmbTraffic hmb(env, list);
+
+  // I/O beside every phase
+  auto io = [&] {
+    for (uint16_t sqid : {1, 2}) {
+      uint32_t open = outstanding_on(env, sqid);
+      uint32_t room = std::min<uint32_t>(env.driver->sq_space(sqid), open < 24 ? 24 - open : 0);
+      for (uint32_t i = 0; i < room; ++i) {
+        uint32_t nlb = uint32_t(env.rng.range(0, 15));
+        env.post_rw(sqid, env.rng.chance(0.5) ? op::kRead : op::kWrite, 1, any_slba(env, 1, nlb), nlb,
+                    uint32_t(env.rng.range(0, 1023)) * 4);
+      }
+      if (room) env.driver->ring(sqid);
+    }
+  };
+
+  // Hits: at most eight descriptors, one access at a time, so each is read once.
+  std::set<uint32_t> used;
+  for (int i = 0; i < 40; ++i) {
+    uint32_t index = uint32_t(env.rng.range(0, 5));
+    used.insert(index);
+    uint32_t length = uint32_t(env.rng.range(1, 4096));
+    hmb.issue(index, env.rng.range(0, list.sizes[index] - length), length, env.rng.chance(0.5));
+    io();
+    if (!env.run_until([&] { return hmb.open() == 0; }, 100000, "HMB transfer answer")) return false;
+  }
+  if (descriptor_reads.size() != used.size())
+    TB_ERROR("%zu HMB descriptor reads for %zu descriptors used one at a time, with an 8-entry cache",
+             descriptor_reads.size(), used.size());
+  for (auto& read : descriptor_reads)
+    if (read.first < list.list || read.first >= list.list + 16 * list.buffers.size())
+      TB_ERROR("HMB descriptor read at 0x%llx outside the list", (unsigned long long)read.first);
+
+  // Replacement: twelve descriptors, several accesses open
+  uint64_t target = args.count ? args.count : 300;
+  uint64_t reads_before = descriptor_reads.size();
+  while (hmb.sent < target + 40) {
+    io();
+    if (hmb.open() < 6) hmb.random(12);
+    env.run(env.rng.range(1, 40));
+    if (Report::get().errors > 20) return false;
+  }
+  if (!env.run_until([&] { return hmb.open() == 0; }, 200000, "HMB transfers to finish")) return false;
+  if (descriptor_reads.size() - reads_before < 6)
+    TB_ERROR("only %zu HMB descriptor reads for accesses spread over 12 descriptors",
+             descriptor_reads.size() - reads_before);
+
+  // A new list after disable, then enable: the cache must not keep the old buffers.
+  if (!hmb_switch(env, false, nullptr)) return false;
+  hmb_drop(env, list);
+  list = hmb_build(env, 10, 1);
+  if (!hmb_switch(env, true, &list)) return false;
+  uint64_t sent = hmb.sent;
+  while (hmb.sent < sent + 100) {
+    io();
+    if (hmb.open() < 6) hmb.random(10);
+    env.run(env.rng.range(1, 40));
+    if (Report::get().errors > 20) return false;
+  }
+  if (!env.run_until([&] { return hmb.open() == 0; }, 200000, "HMB transfers to finish")) return false;
+  return settle(env);
+}
+
+// Each HMB fault with its answer and event 8, with I/O running.
+static bool test_hmb_errors(Env& env, const Args&) {
+  if (!need_sgl(env)) return false;
+  if (!start_queues(env, 1, 32, 32)) return false;
+  HmbList list = hmb_build(env, 6, 0);
+  HmbTraffic hmb(env, list);
+  auto io = [&] {
+    for (int i = 0; i < 4; ++i) {
+      uint32_t nlb = uint32_t(env.rng.range(0, 15));
+      env.post_rw(1, env.rng.chance(0.5) ? op::kRead : op::kWrite, 1, any_slba(env, 1, nlb), nlb, 0);
+    }
+    env.driver->ring(1);
+  };
+
+  for (bool to_host : {true, false}) {
+    io();
+    hmb.refuse(0, 0, 512, to_host, kXferProtocol, 1, "access while disabled");
+  }
+  if (!hmb_switch(env, true, &list)) return false;
+  for (bool to_host : {true, false}) {
+    io();
+    hmb.refuse(6, 0, 512, to_host, kXferProtocol, 2, "index equal to HMB_COUNT");
+    hmb.refuse(200, 0, 64, to_host, kXferProtocol, 2, "index past HMB_COUNT");
+    uint64_t size = list.sizes[2];
+    hmb.refuse(2, size - 100, 101, to_host, kXferProtocol, 3, "access one byte past the buffer end");
+    hmb.refuse(3, list.sizes[3], 1, to_host, kXferProtocol, 3, "access starting at the buffer end");
+    hmb.issue(2, size - 100, 100, to_host);
+    if (!env.run_until([&] { return hmb.open() == 0; }, 50000, "the access ending at the buffer end")) return false;
+  }
+
+  // Host error on a descriptor read: a fresh enable empties the cache, so the first access misses.
+  auto base_hook = env.mem->read_resp_hook;
+  int fail_descriptor = 0;
+  env.mem->read_resp_hook = [&, base_hook](const AxiAx& ax) -> uint32_t {
+    if ((ax.id == 52 || ax.id == 53) && fail_descriptor > 0) {
+      fail_descriptor--;
+      return 2;
+    }
+    return base_hook ? base_hook(ax) : 0;
+  };
+  for (bool to_host : {true, false}) {
+    if (!hmb_switch(env, false, nullptr) || !hmb_switch(env, true, &list)) return false;
+    fail_descriptor = 1;
+    io();
+    hmb.refuse(4, 0, 256, to_host, kXferHostErr, 4, "host error on the descriptor read");
+    if (fail_descriptor) TB_ERROR("no HMB descriptor read was issued for an access after enable");
+    fail_descriptor = 0;
+    // The descriptor is read again on the next access.
+    hmb.issue(4, 0, 256, to_host);
+    if (!env.run_until([&] { return hmb.open() == 0; }, 50000, "the access after the descriptor error")) return false;
+  }
+  if (!hmb_switch(env, false, nullptr)) return false;
+  return settle(env);
+}
+
+// TESTS: ARBITRATION
+// SQs 1 and 2 high, 3 and 4 medium, 5 and 6 low, 7 urgent. Every SQ has its own 512-entry CQ.
+struct ArbRig {
+  std::vector<std::pair<uint16_t, uint32_t>> fetches;  // SQ and entries, in AR order
+  std::vector<uint64_t> cycles;
+  std::map<uint16_t, int> klass;                        // 0 urgent, 1 high, 2 medium, 3 low
+};
+
+static bool arb_start(Env& env, ArbRig& rig, uint32_t ams, uint32_t arb) {
+  env.ref->cfg.ams = ams;
+  env.ref->cfg.arb = arb;
+  env.mem->config.read_latency_min = 100;
+  env.mem->config.read_latency_max = 200;
+  env.ftl->config.cpl_delay_max = 10;
+  const uint32_t prio[8] = {0, 1, 1, 2, 2, 3, 3, 0};
+  for (int q = 1; q <= 7; ++q) rig.klass[uint16_t(q)] = int(prio[q]);
+  if (!start_queues(env, 7, 256, 512, [&](int q) { return prio[q]; })) return false;
+  env.on_host_ar = [&](const AxiAx& ax, uint64_t cycle) {
+    if (ax.id < 32 || ax.id >= 48) return;
+    int sq = env.ref->sq_of(ax.addr);
+    if (sq <= 0) return;
+    uint64_t end = (ax.addr & ~uint64_t(env.build.beat_bytes - 1)) + uint64_t(ax.len + 1) * env.build.beat_bytes;
+    rig.fetches.push_back({uint16_t(sq), uint32_t((end - ax.addr) / 64)});
+    rig.cycles.push_back(cycle);
+  };
+  return true;
+}
+
+// Keeps every listed SQ within 32 entries of full.
+static void arb_fill(Env& env, const std::vector<uint16_t>& sqs) {
+  for (uint16_t sqid : sqs) {
+    uint32_t space = env.driver->sq_space(sqid);
+    if (space < 32) continue;
+    for (uint32_t i = 0; i < space; ++i) flush_on(env, sqid);
+    env.driver->ring(sqid);
+  }
+}
+
+// Counts grants per class over `grants` fetches from `first` on and compares them with the plan.
+static void arb_shares(Env& env, const ArbRig& rig, size_t first, size_t grants, const std::array<int, 4>& sqs,
+                       const char* phase) {
+  WrrPlan plan = env.ref->wrr_plan(sqs);
+  std::array<uint64_t, 4> count{};
+  std::map<uint16_t, uint64_t> per_sq;
+  for (size_t i = first; i < first + grants && i < rig.fetches.size(); ++i) {
+    count[size_t(rig.klass.at(rig.fetches[i].first))]++;
+    per_sq[rig.fetches[i].first]++;
+  }
+  std::string order;
+  for (size_t i = first; i < first + grants && i < rig.fetches.size(); ++i)
+    order += std::to_string(rig.fetches[i].first) + (i + 1 < first + grants ? " " : "");
+  TB_INFO("%s: SQ of each grant: %s", phase, order.c_str());
+  const char* names[4] = {"urgent", "high", "medium", "low"};
+  for (size_t c = 0; c < 4; ++c) {
+    double want = plan.share[c] * double(grants);
+    TB_INFO("%s: %s class %" PRIu64 " of %zu grants, expected %.1f within %" PRIu64, phase, names[c], count[c], grants,
+            want, plan.slack[c]);
+    if (std::abs(double(count[c]) - want) > double(plan.slack[c]))
+      TB_ERROR("%s: %s class took %" PRIu64 " of %zu grants, expected %.1f within %" PRIu64, phase, names[c], count[c],
+               grants, want, plan.slack[c]);
+  }
+  // SQs of one class take turns.
+  for (auto& kv : per_sq)
+    for (auto& other : per_sq) {
+      size_t klass = size_t(rig.klass.at(kv.first));
+      if (klass == size_t(rig.klass.at(other.first)) && kv.second > other.second + plan.slack[klass])
+        TB_ERROR("%s: SQ %u took %" PRIu64 " grants and SQ %u of the same class %" PRIu64, phase, kv.first, kv.second,
+                 other.first, other.second);
+    }
+}
+
+static bool arb_saturate(Env& env, ArbRig& rig, const std::vector<uint16_t>& sqs, size_t grants) {
+  arb_fill(env, sqs);
+  env.run(3000);
+  size_t first = rig.fetches.size();
+  uint64_t guard = env.cycle;
+  while (rig.fetches.size() < first + grants) {
+    arb_fill(env, sqs);
+    env.run(100);
+    if (env.cycle - guard > 2'000'000) {
+      TB_ERROR("only %zu SQE fetches in 2,000,000 cycles", rig.fetches.size() - first);
+      return false;
+    }
+  }
+  return true;
+}
+
+// Burst of one command, so every grant is one entry: shares, then the urgent class first.
+static bool test_arb_wrr(Env& env, const Args&) {
+  ArbRig rig;
+  uint32_t high = 7, medium = 3, low = 0;
+  if (!arb_start(env, rig, 1, 0 | low << 8 | medium << 16 | high << 24)) return false;
+  uint64_t cap = uint64_t(env.bar_read32(bar::kCap)) | uint64_t(env.bar_read32(bar::kCap + 4)) << 32;
+  if (!((cap >> 17) & 1)) TB_ERROR("CAP.AMS bit 17 clear: weighted round robin with urgent not reported");
+
+  std::vector<uint16_t> classes = {1, 2, 3, 4, 5, 6};
+  size_t window = 13 * 40;
+  if (!arb_saturate(env, rig, classes, 200)) return false;
+  size_t first = rig.fetches.size();
+  if (!arb_saturate(env, rig, classes, window)) return false;
+  for (size_t i = first; i < first + window; ++i)
+    if (rig.fetches[i].second != 1)
+      TB_ERROR("SQ %u fetch of %u entries with an arbitration burst of 1", rig.fetches[i].first, rig.fetches[i].second);
+  arb_shares(env, rig, first, window, {0, 2, 2, 2}, "weights 8:4:1");
+
+  // Urgent SQ 7 rung while the others stay saturated
+  for (int round = 0; round < 3; ++round) {
+    for (int i = 0; i < 48; ++i) flush_on(env, 7);
+    uint64_t rung = 0;
+    HostDriver::Sq& sq = env.driver->sqs[7];
+    sq.rung = sq.tail;
+    env.ref->sq_doorbell(7, sq.tail);
+    env.bar->write32_accepted(env.driver->sq_doorbell_addr(7), sq.tail, [&](uint64_t c) { rung = c; });
+    size_t mark = rig.fetches.size();
+    uint32_t urgent = 0;
+    if (!env.run_until(
+            [&] {
+              if (env.cycle % 64 == 0) arb_fill(env, classes);
+              urgent = 0;
+              for (size_t i = mark; i < rig.fetches.size(); ++i)
+                if (rig.fetches[i].first == 7) urgent += rig.fetches[i].second;
+              return urgent >= 48;
+            },
+            400000, "the urgent SQ to be fetched"))
+      return false;
+    size_t others = 0, last_urgent = mark;
+    for (size_t i = mark; i < rig.fetches.size(); ++i)
+      if (rig.fetches[i].first == 7) last_urgent = i;
+    // Grants already made when the doorbell landed may still issue their reads for 16 cycles.
+    for (size_t i = mark; i < last_urgent; ++i)
+      if (rig.fetches[i].first != 7 && rig.cycles[i] > rung + 16) others++;
+    if (others)
+      TB_ERROR("round %d: %zu fetches of other classes while the urgent SQ had entries", round, others);
+    arb_saturate(env, rig, classes, 60);
+  }
+  return settle(env);
+}
+
+// Burst of four: no SQ fetches more than four commands in a turn, and the shares still follow the weights.
+static bool test_arb_burst(Env& env, const Args&) {
+  ArbRig rig;
+  if (!arb_start(env, rig, 1, 2 | 1u << 8 | 3u << 16 | 5u << 24)) return false;
+  std::vector<uint16_t> classes = {1, 2, 3, 4, 5, 6};
+  if (!arb_saturate(env, rig, classes, 100)) return false;
+  size_t first = rig.fetches.size();
+  if (!arb_saturate(env, rig, classes, 600)) return false;
+  uint16_t run_sq = 0;
+  uint32_t run = 0, worst = 0;
+  std::array<uint64_t, 4> count{};
+  uint64_t total = 0;
+  for (size_t i = first; i < rig.fetches.size(); ++i) {
+    auto [sq, entries] = rig.fetches[i];
+    if (entries > 4) TB_ERROR("SQ %u fetch of %u entries with an arbitration burst of 4", sq, entries);
+    run = sq == run_sq ? run + entries : entries;
+    run_sq = sq;
+    worst = std::max(worst, run);
+    count[size_t(rig.klass.at(sq))] += entries;
+    total += entries;
+  }
+  if (worst > 4) TB_ERROR("one SQ fetched %u commands in a row with two SQs in each class and a burst of 4", worst);
+  // Commands, not grants: a turn may end early, so only the order of the classes is required.
+  TB_INFO("burst 4, weights 6:4:2: high %" PRIu64 " medium %" PRIu64 " low %" PRIu64 " of %" PRIu64, count[1], count[2],
+          count[3], total);
+  if (!(count[1] > count[2] && count[2] > count[3]))
+    TB_ERROR("burst 4, weights 6:4:2: high %" PRIu64 ", medium %" PRIu64 ", low %" PRIu64 " commands", count[1],
+             count[2], count[3]);
+  return settle(env);
+}
+
+// CC.AMS 000b: QPRIO is ignored and every SQ takes its turn, the urgent one included.
+static bool test_arb_rr(Env& env, const Args&) {
+  ArbRig rig;
+  if (!arb_start(env, rig, 0, 0 | 0u << 8 | 3u << 16 | 7u << 24)) return false;
+  std::vector<uint16_t> all = {1, 2, 3, 4, 5, 6, 7};
+  if (!arb_saturate(env, rig, all, 100)) return false;
+  size_t first = rig.fetches.size();
+  size_t window = 7 * 60;
+  if (!arb_saturate(env, rig, all, window)) return false;
+  arb_shares(env, rig, first, window, {1, 2, 2, 2}, "round robin");
+  std::map<uint16_t, uint64_t> per_sq;
+  for (size_t i = first; i < first + window; ++i) per_sq[rig.fetches[i].first]++;
+  for (auto& kv : per_sq)
+    if (std::abs(double(kv.second) - double(window) / 7) > 4)
+      TB_ERROR("round robin: SQ %u took %" PRIu64 " of %zu grants, expected %.1f within 4", kv.first, kv.second, window,
+               double(window) / 7);
+  return settle(env);
+}
+
+// TESTS: COALESCING
+static const uint32_t kTick = 200;  // clocks per aggregation time unit in these tests
+
+static void coal_config(Env& env, uint32_t threshold, uint32_t time) {
+  ControllerConfig& cfg = env.ref->cfg;
+  cfg.coal_enable = true;
+  cfg.coal_threshold = threshold;
+  cfg.coal_time = time;
+  cfg.coal_tick = kTick;
+}
+
+// Posts `count` flushes on one SQ in one doorbell and waits for their CQEs.
+static bool coal_burst(Env& env, uint16_t sqid, uint32_t count) {
+  std::vector<uint16_t> cids;
+  for (uint32_t i = 0; i < count; ++i) cids.push_back(flush_on(env, sqid).cid);
+  env.driver->ring(sqid);
+  for (uint16_t cid : cids)
+    if (!env.wait_cqe(sqid, cid, 100000)) return false;
+  return true;
+}
+
+static bool coal_expect(Env& env, uint32_t vector, uint64_t messages, const char* what) {
+  if (env.ref->vectors[vector].messages != messages)
+    TB_ERROR("%s: vector %u sent %" PRIu64 " messages for %" PRIu64 " CQEs, expected %" PRIu64, what, vector,
+             env.ref->vectors[vector].messages, env.ref->vectors[vector].cqes, messages);
+  return true;
+}
+
+// Threshold 4 with no time: one message per fourth CQE, none for the rest.
+static bool test_coal_threshold(Env& env, const Args&) {
+  coal_config(env, 3, 0);
+  if (!start_queues(env, 2, 64, 64)) return false;
+  uint64_t expected[3] = {0, 0, 0};
+  uint32_t left[3] = {0, 0, 0};
+  for (int round = 0; round < 12; ++round) {
+    uint16_t sqid = uint16_t(1 + round % 2);
+    uint32_t count = uint32_t(env.rng.range(1, 9));
+    if (!coal_burst(env, sqid, count)) return false;
+    left[sqid] += count;
+    expected[sqid] += left[sqid] / 4;
+    left[sqid] %= 4;
+    env.run(env.rng.range(0, 3000));
+  }
+  env.run(5000);
+  for (uint32_t v : {1u, 2u}) coal_expect(env, v, expected[v], "threshold 4, time 0");
+  return settle(env);
+}
+
+// Time only (threshold 256): one message per burst, one tick either side of the aggregation time.
+static bool test_coal_time(Env& env, const Args&) {
+  coal_config(env, 255, 5);
+  if (!start_queues(env, 2, 64, 64)) return false;
+  uint64_t bursts = 0;
+  for (int round = 0; round < 8; ++round) {
+    if (!coal_burst(env, 1, uint32_t(env.rng.range(1, 12)))) return false;
+    bursts++;
+    env.run(5 * kTick + 2 * kTick + 300);
+  }
+  coal_expect(env, 1, bursts, "threshold 256, time 5 ticks");
+  coal_expect(env, 2, 0, "no CQEs");
+  return settle(env);
+}
+
+// Threshold and time together, bursts far apart so a timer never meets a CQE.
+static bool test_coal_both(Env& env, const Args&) {
+  coal_config(env, 3, 4);
+  if (!start_queues(env, 3, 64, 64)) return false;
+  uint64_t expected[4] = {};
+  for (int round = 0; round < 18; ++round) {
+    uint16_t sqid = uint16_t(1 + env.rng.range(0, 2));
+    uint32_t count = uint32_t(env.rng.range(1, 11));
+    if (!coal_burst(env, sqid, count)) return false;
+    expected[sqid] += count / 4 + (count % 4 ? 1 : 0);
+    env.run(4 * kTick + 2 * kTick + 300);
+  }
+  for (uint32_t v : {1u, 2u, 3u}) coal_expect(env, v, expected[v], "threshold 4, time 4 ticks");
+  return settle(env);
+}
+
+// CD set on vector 1: every CQE fires at once. Vector 2 aggregates.
+static bool test_coal_cd(Env& env, const Args&) {
+  coal_config(env, 3, 0);
+  env.ref->cfg.coal_disable[1] = true;
+  if (!start_queues(env, 2, 64, 64)) return false;
+  uint64_t late = 0;
+  env.on_msix = [&](int vector, uint64_t cycle) {
+    if (vector == 1 && cycle > env.ref->vectors[1].last_cqe_cycle + env.ref->coal_latency) late++;
+  };
+  for (int i = 0; i < 10; ++i) {
+    if (!coal_burst(env, 1, 1) || !coal_burst(env, 2, 1)) return false;
+    env.run(300);
+  }
+  if (late) TB_ERROR("%" PRIu64 " messages on vector 1 (CD set) came more than %u cycles after their CQE", late,
+                     env.ref->coal_latency);
+  coal_expect(env, 1, 10, "CD set");
+  coal_expect(env, 2, 2, "CD clear, threshold 4");
+  return settle(env);
+}
+
+// The admin CQ and an I/O CQ on vector 0 are never aggregated.
+static bool test_coal_admin(Env& env, const Args&) {
+  coal_config(env, 7, 0);
+  if (!start_queues(env, 0, 0, 0)) return false;
+  if (!env.create_cq(2, 32, 0) || !env.create_sq(2, 32, 2)) return false;
+  env.run(500);
+  const RefModel::Vector& vec = env.ref->vectors[0];
+  uint64_t messages = vec.messages, cqes = vec.cqes;
+  uint64_t late = 0;
+  env.on_msix = [&](int vector, uint64_t cycle) {
+    if (vector == 0 && cycle > env.ref->vectors[0].last_cqe_cycle + env.ref->coal_latency) late++;
+  };
+  for (int i = 0; i < 6; ++i) {
+    if (!env.admin(make_admin(op::kGetFeatures, 0, 0x07, 0))) return false;
+    env.run(200);
+    if (!coal_burst(env, 2, 1)) return false;
+    env.run(200);
+  }
+  if (late) TB_ERROR("%" PRIu64 " messages on vector 0 came more than %u cycles after their CQE", late, env.ref->coal_latency);
+  if (vec.cqes - cqes != 12) TB_ERROR("%" PRIu64 " CQEs on vector 0, expected 12", vec.cqes - cqes);
+  coal_expect(env, 0, messages + 12, "vector 0 with coalescing on");
+  return settle(env);
+}
+
+// Normal shutdown sends every vector with a count at once, before SHST reads 10b.
+static bool test_coal_shutdown(Env& env, const Args&) {
+  coal_config(env, 7, 0);
+  if (!start_queues(env, 3, 64, 64)) return false;
+  if (!coal_burst(env, 1, 3) || !coal_burst(env, 2, 5) || !coal_burst(env, 3, 8)) return false;
+  env.run(3000);
+  coal_expect(env, 1, 0, "3 CQEs below threshold 8");
+  coal_expect(env, 3, 1, "8 CQEs at threshold 8");
+  if (!env.wait_idle(100000)) return false;
+  env.bar_quiet();
+
+  uint64_t shn = 0;
+  uint32_t cc = 1 | (6u << 16) | (4u << 20) | (1u << 14);
+  env.bar->write32_accepted(bar::kCc, cc, [&](uint64_t c) {
+    shn = c;
+    env.ref->coalesce_flush(c, 2000);
+  });
+  env.bar_quiet();
+
+  // Firmware holds no admin command, so it acknowledges at once.
+  bool requested = false;
+  uint64_t deadline = env.cycle + 100000;
+  while (!requested && env.cycle < deadline) {
+    bool got = false;
+    env.fw->lite.read(fwreg::kStatus, [&](uint32_t value, uint32_t) {
+      requested = value & 8;
+      got = true;
+    });
+    if (!env.run_until([&] { return got; }, 1000, "FW_STATUS read")) return false;
+    env.run(50);
+  }
+  if (!requested) {
+    TB_ERROR("FW_STATUS[3] never set after CC.SHN = 01b");
+    return false;
+  }
+  env.fw->lite.write(fwreg::kCtrl, 4);
+  uint32_t shst = 0;
+  if (!env.run_until(
+          [&] {
+            if (env.cycle % 32) return false;
+            shst = (env.bar_read32(bar::kCsts) >> 2) & 3;
+            return shst == 2;
+          },
+          100000, "CSTS.SHST = 10b after the flush acknowledgement"))
+    return false;
+  env.mem->enabled = false;
+  env.mem->disabled_reason = "CSTS.SHST reads 10b";
+  TB_INFO("shutdown complete %" PRIu64 " cycles after CC.SHN", env.cycle - shn);
+  coal_expect(env, 1, 1, "shutdown with 3 CQEs counted");
+  coal_expect(env, 2, 1, "shutdown with 5 CQEs counted");
+  coal_expect(env, 3, 1, "shutdown with nothing counted");
+  env.run(2000);
+  if (!env.check_interrupts()) return false;
+  if (!env.disable()) return false;
+  return true;
+}
+
+// A 9-entry CQ fills while its vector is masked: two threshold fires pend as one PBA bit, one message on unmask.
+static bool test_coal_masked_fill(Env& env, const Args&) {
+  coal_config(env, 3, 0);
+  if (!start_queues(env, 1, 32, 9)) return false;
+  env.driver->mask_vector(1, true);
+  env.bar_quiet();
+  env.driver->cqs[1].consume = false;
+  std::vector<uint16_t> cids;
+  for (int i = 0; i < 12; ++i) cids.push_back(flush_on(env, 1).cid);
+  env.driver->ring(1);
+  if (!env.run_until([&] { return env.ref->vectors[1].cqes >= 8; }, 400000, "CQ to fill")) return false;
+  env.run(3000);
+  const RefModel::Vector& vec = env.ref->vectors[1];
+  if (vec.cqes != 8) TB_ERROR("%" PRIu64 " CQEs posted to a full 9-entry CQ", vec.cqes);
+  if (vec.messages) TB_ERROR("message sent while the vector was masked");
+  if (!env.check_interrupts()) return false;
+  env.driver->mask_vector(1, false);
+  env.bar_quiet();
+  env.run(500);
+  if (vec.messages != 1) TB_ERROR("unmask with the PBA bit set sent %" PRIu64 " messages", vec.messages);
+  env.driver->cqs[1].consume = true;
+  for (uint16_t cid : cids)
+    if (!env.wait_cqe(1, cid, 200000)) return false;
+  env.run(2000);
+  coal_expect(env, 1, 2, "12 CQEs with threshold 4, 8 of them masked");
+  return settle(env);
+}
+
+// TESTS: INVALID DOORBELLS
+static bool doorbell_event(Env& env, size_t from, uint32_t code, bool detail, uint32_t qid, uint32_t value,
+                           const char* what) {
+  env.run(400);
+  size_t seen = env.fw->events.size() - from;
+  if (seen != 1) {
+    TB_ERROR("%s: %zu firmware events, expected one", what, seen);
+    return seen > 0;
+  }
+  const FwEvent& e = env.fw->events[from];
+  if (e.code != code || e.detail != detail || e.qid != qid || e.info != value)
+    TB_ERROR("%s: event code %u [23] %d queue %u value %u, expected code %u [23] %d queue %u value %u", what, e.code,
+             e.detail, e.qid, e.info, code, detail, qid, value);
+  return true;
+}
+
+// Reads and writes on an SQ, which must all complete correctly.
+static bool doorbell_traffic(Env& env, uint16_t sqid) {
+  std::vector<uint16_t> cids;
+  for (int i = 0; i < 3; ++i) {
+    uint32_t nlb = uint32_t(env.rng.range(0, 15));
+    cids.push_back(env.post_rw(sqid, env.rng.chance(0.5) ? op::kRead : op::kWrite, 1, any_slba(env, 1, nlb), nlb, 0).cid);
+  }
+  env.driver->ring(sqid);
+  for (uint16_t cid : cids)
+    if (!env.wait_cqe(sqid, cid, 200000)) return false;
+  return env.wait_idle(200000);
+}
+
+static bool test_doorbell_events(Env& env, const Args&) {
+  if (!start_queues(env, 2, 16, 16)) return false;
+  HostDriver& driver = *env.driver;
+  uint16_t missing = uint16_t(std::min(env.build.io_queues, 5));
+  if (!doorbell_traffic(env, 1)) return false;
+
+  // No such queue
+  size_t from = env.fw->events.size();
+  env.bar_write32(driver.sq_doorbell_addr(missing), 3);
+  doorbell_event(env, from, 1, false, missing, 3, "SQ tail of a queue not created");
+  from = env.fw->events.size();
+  env.bar_write32(driver.cq_doorbell_addr(missing), 2);
+  doorbell_event(env, from, 2, false, missing, 2, "CQ head of a queue not created");
+  if (!doorbell_traffic(env, 1)) return false;
+
+  // SQ tail at or past the size
+  for (uint32_t value : {16u, 17u, 0xffffu}) {
+    from = env.fw->events.size();
+    env.bar_write32(driver.sq_doorbell_addr(1), value);
+    doorbell_event(env, from, 1, true, 1, value, "SQ tail at or past the queue size");
+    if (!doorbell_traffic(env, 1)) return false;
+  }
+
+  // CQ head at or past the size, and outside the posted entries
+  if (!env.wait_idle(200000)) return false;
+  HostDriver::Cq& cq = driver.cqs[2];
+  if (!doorbell_traffic(env, 2)) return false;
+  for (int round = 0; round < 4; ++round) {
+    // Every posted entry has been released, so only the current head is valid.
+    const uint32_t values[4] = {16, 40, (cq.head + 1) % 16, (cq.head + 15) % 16};
+    uint32_t value = values[round];
+    from = env.fw->events.size();
+    env.bar_write32(driver.cq_doorbell_addr(2), value);
+    doorbell_event(env, from, 2, true, 2, value, "CQ head outside the posted entries");
+    if (!doorbell_traffic(env, 2)) return false;
+  }
+
+  // A tail that passes the head derails the queue if the design takes it, so these cases run last.
+  // SQ tail that would pass the head: four commands held by the FTL, so the reported head stays put
+  for (int round = 0; round < 2; ++round) {
+    if (!env.wait_idle(200000)) return false;
+    HostDriver::Sq& sq = driver.sqs[1];
+    uint32_t head = env.ref->sqs[1].reported_head;
+    if (head != sq.tail) TB_ERROR("SQ 1 head %u after every command completed, tail %u", head, sq.tail);
+    env.ftl->hold_completions = true;
+    std::vector<uint16_t> cids;
+    for (int i = 0; i < 4; ++i) cids.push_back(flush_on(env, 1).cid);
+    driver.ring(1);
+    if (!env.run_until([&] { return env.ftl->held() == 4; }, 100000, "the FTL to hold four commands")) return false;
+    uint32_t back = round == 0 ? (sq.tail + sq.size - 2) % sq.size : head;
+    from = env.fw->events.size();
+    env.bar_write32(driver.sq_doorbell_addr(1), back);
+    doorbell_event(env, from, 1, true, 1, back,
+                   round == 0 ? "SQ tail moved backwards over submitted entries" : "SQ tail equal to the head");
+    env.ftl->hold_completions = false;
+    for (uint16_t cid : cids)
+      if (!env.wait_cqe(1, cid, 200000)) return false;
+    if (!doorbell_traffic(env, 1)) return false;
+  }
+
+  // A tail size - 1 entries past the head is valid
+  {
+    if (!env.wait_idle(200000)) return false;
+    env.ftl->hold_completions = true;
+    HostDriver::Sq& sq = driver.sqs[1];
+    std::vector<uint16_t> cids;
+    for (uint32_t i = 0; i + 1 < sq.size; ++i) cids.push_back(flush_on(env, 1).cid);
+    driver.ring(1);
+    env.bar_quiet();
+    from = env.fw->events.size();
+    env.run(400);
+    if (env.fw->events.size() != from) TB_ERROR("a tail of size - 1 entries past the head raised an event");
+    env.ftl->hold_completions = false;
+    for (uint16_t cid : cids)
+      if (!env.wait_cqe(1, cid, 200000)) return false;
+    if (!doorbell_traffic(env, 1)) return false;
+  }
+  return settle(env);
+}
+
+const std::vector<TestEntry>& feature_tests() {
+  static const std::vector<TestEntry> list = {
+      {"sgl_shapes", test_sgl_shapes, 6'000'000},
+      {"sgl_errors", test_sgl_errors, 6'000'000},
+      {"sgl_bucket_last", test_sgl_bucket_last, 2'000'000},
+      {"sgl_psdt", test_sgl_psdt, 1'000'000},
+      {"prp_chain_corner", test_prp_chain_corner, 4'000'000},
+      {"perf_sgl", test_perf_sgl, 400'000'000},
+      {"hmb", test_hmb, 6'000'000},
+      {"hmb_errors", test_hmb_errors, 2'000'000},
+      {"arb_wrr", test_arb_wrr, 6'000'000},
+      {"arb_burst", test_arb_burst, 4'000'000},
+      {"arb_rr", test_arb_rr, 4'000'000},
+      {"coal_threshold", test_coal_threshold, 2'000'000},
+      {"coal_time", test_coal_time, 2'000'000},
+      {"coal_both", test_coal_both, 2'000'000},
+      {"coal_cd", test_coal_cd, 2'000'000},
+      {"coal_admin", test_coal_admin, 2'000'000},
+      {"coal_shutdown", test_coal_shutdown, 2'000'000},
+      {"coal_masked_fill", test_coal_masked_fill, 2'000'000},
+      {"doorbell_events", test_doorbell_events, 3'000'000},
+  };
+  return list;
+}
+
+}  // namespace sx
