@@ -141,7 +141,8 @@ void FwModel::write_coalescing() {
     lite.write(fwreg::kCfgIvCd + 4 * k, bits);
   }
   lite.write(fwreg::kCfgTick, cfg.coal_tick & 0xffff);
-  lite.write(fwreg::kCfgCoal, (cfg.coal_enable ? 1 : 0) | (cfg.coal_threshold & 0xff) << 8 | (cfg.coal_time & 0xff) << 16);
+  uint32_t coal = (cfg.coal_enable ? 1 : 0) | (cfg.coal_threshold & 0xff) << 8 | (cfg.coal_time & 0xff) << 16;
+  lite.write(fwreg::kCfgCoal, coal);
 }
 
 // HMB

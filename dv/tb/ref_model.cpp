@@ -4,6 +4,9 @@
 
 namespace sx {
 
+// Cycles by which the block's aggregation timer may start before the CQE reaches host memory
+static const uint64_t kCoalStartSlack = 32;
+
 RefModel::RefModel(const BuildInfo& build_info) : build(build_info) {
   cfg.ns.resize(build.namespaces);
   vectors.resize(build.vectors);
@@ -518,7 +521,7 @@ void RefModel::msix_message(uint64_t addr, uint32_t data, uint64_t cycle) {
       // Fires queued before this message merge into it.
       while (!c.due.empty() && c.due.front().first <= cycle) c.due.pop_front();
       c.pended = false;
-    } else if (c.count && cfg.coal_time && cycle + cfg.coal_tick >= c.first + time) {
+    } else if (c.count && cfg.coal_time && cycle + cfg.coal_tick + kCoalStartSlack >= c.first + time) {
       c.count = 0;
       c.fires++;
     } else {
@@ -562,6 +565,7 @@ void RefModel::coalesce_fire(uint32_t vector, uint64_t earliest, uint64_t latest
 }
 
 // The timer may fire up to one tick either side of first + time, so a fire is forced only one tick after it.
+// The block counts from the CQE write's acceptance, a few cycles before the CQE reaches host memory.
 void RefModel::coalesce_advance(uint64_t cycle) {
   if (!cfg.coal_enable) return;
   uint64_t time = uint64_t(cfg.coal_time) * cfg.coal_tick;
@@ -573,7 +577,8 @@ void RefModel::coalesce_advance(uint64_t cycle) {
       c.due.pop_front();
     }
     if (cfg.coal_time && c.count && aggregated(v) && cycle >= c.first + time + cfg.coal_tick)
-      coalesce_fire(v, c.first + time - std::min<uint64_t>(time, cfg.coal_tick), cycle + coal_latency);
+      coalesce_fire(v, c.first + time - std::min<uint64_t>(time, cfg.coal_tick + kCoalStartSlack),
+                    cycle + coal_latency);
   }
 }
 

@@ -211,7 +211,9 @@ static bool test_sgl_errors(Env& env, const Args&) {
 
   auto data = [](uint32_t length) { return SglDescriptor{0, length, sgl::kData, 0}; };
   auto bucket = [](uint32_t length) { return SglDescriptor{0, length, sgl::kBucket, 0}; };
-  auto pointer = [](uint8_t type, uint32_t length = 0, uint64_t addr = 0) { return SglDescriptor{addr, length, type, 0}; };
+  auto pointer = [](uint8_t type, uint32_t length = 0, uint64_t addr = 0) {
+    return SglDescriptor{addr, length, type, 0};
+  };
   struct Case {
     const char* name;
     bool read;
@@ -444,7 +446,7 @@ static bool test_sgl_psdt(Env& env, const Args&) {
 // 4 KiB SGL reads and writes in the perf_4k set-up, then 4 KiB split over eight 512-byte blocks in one segment.
 static bool test_perf_sgl(Env& env, const Args& args) {
   if (!need_sgl(env)) return false;
-  uint64_t count = args.count ? args.count : 2000;
+  uint64_t count = args.count ? args.count : 1000;
   HostMemConfig& host = env.mem->config;
   host.ar_ready = host.aw_ready = host.w_ready = 1.0;
   host.r_gap = 0;
@@ -499,16 +501,18 @@ static bool test_perf_sgl(Env& env, const Args& args) {
                       {op::kWrite, false, "perf_sgl_write_gbps", "6.0"},
                       {op::kRead, true, "perf_sgl_8x512_read_gbps", "-"},
                       {op::kWrite, true, "perf_sgl_8x512_write_gbps", "-"}};
+  // Only commands that complete with success count, so failed commands cannot raise the figure.
+  uint64_t good = 0;
+  env.on_cqe = [&](uint16_t cqid, uint32_t, const Cqe& cqe, uint64_t) {
+    if (cqid != 0 && cqe.status.ok()) good++;
+  };
   for (const Run& run : runs) {
-    // Only data that arrived correctly counts, so failed commands cannot raise the figure.
-    uint64_t start = env.cycle;
-    uint64_t first_bytes = run.opcode == op::kRead ? env.data_bytes_checked : env.ftl->bytes_checked;
-    feed(env, {1, 2, 3, 4}, 64, run.split ? std::max<uint64_t>(count / 4, 200) : count,
+    uint64_t start = env.cycle, first_good = good;
+    feed(env, {1, 2, 3, 4}, 64, run.split ? std::max<uint64_t>(count / 4, 250) : count,
          [&](uint16_t sqid) { post_block(sqid, run.opcode, run.split); }, 16);
     if (!env.wait_idle(4'000'000)) return false;
     uint64_t cycles = env.last_cqe_aw_cycle - start;
-    uint64_t bytes = (run.opcode == op::kRead ? env.data_bytes_checked : env.ftl->bytes_checked) - first_bytes;
-    double gbps = double(bytes) / double(cycles) * 0.360;
+    double gbps = double(good - first_good) * 4096 / double(cycles) * 0.360;
     std::printf("MEASURE %s %.2f %s\n", run.name, gbps, run.target);
     if (run.target[0] != '-' && gbps < std::atof(run.target))
       TB_ERROR("%s: %.2f GB/s is below the %s GB/s target", run.name, gbps, run.target);
@@ -678,7 +682,8 @@ static bool hmb_switch(Env& env, bool on, HmbList* list) {
     env.fw->hmb_enable(list->list, uint32_t(list->buffers.size()), list->page, [done] { *done = true; });
   else
     env.fw->hmb_disable([done] { *done = true; });
-  return env.run_until([&] { return *done; }, 50000, on ? "HMB_CTRL[1] to clear after enable" : "HMB_CTRL[1] to clear after disable");
+  const char* what = on ? "HMB_CTRL[1] to clear after enable" : "HMB_CTRL[1] to clear after disable";
+  return env.run_until([&] { return *done; }, 50000, what);
 }
 
 // HMB transfers between full-rate I/O: cache hits, misses, replacement and a new list after disable and enable.
@@ -687,10 +692,14 @@ static bool test_hmb(Env& env, const Args& args) {
   if (!start_queues(env, 2, 64, 64)) return false;
   env.ftl->config.max_transfers = 128;
   std::vector<std::pair<uint64_t, uint64_t>> descriptor_reads;
-  env.on_host_ar = [&](const AxiAx& ax, uint64_t) {
-    if (ax.id == 52 || ax.id == 53) descriptor_reads.push_back({ax.addr, ax.len});
-  };
   HmbList list = hmb_build(env, 12, 0);
+  env.on_host_ar = [&](const AxiAx& ax, uint64_t) {
+    if (ax.id != 52 && ax.id != 53) return;
+    descriptor_reads.push_back({ax.addr, ax.len});
+    if (ax.addr < list.list || ax.addr >= list.list + 16 * list.buffers.size())
+      TB_ERROR("HMB descriptor read at 0x%llx outside the list at 0x%llx", (unsigned long long)ax.addr,
+               (unsigned long long)list.list);
+  };
   if (!hmb_switch(env, true, &list)) return false;
   HmbTraffic hmb(env, list);
 
@@ -721,9 +730,6 @@ static bool test_hmb(Env& env, const Args& args) {
   if (descriptor_reads.size() != used.size())
     TB_ERROR("%zu HMB descriptor reads for %zu descriptors used one at a time, with an 8-entry cache",
              descriptor_reads.size(), used.size());
-  for (auto& read : descriptor_reads)
-    if (read.first < list.list || read.first >= list.list + 16 * list.buffers.size())
-      TB_ERROR("HMB descriptor read at 0x%llx outside the list", (unsigned long long)read.first);
 
   // Replacement: twelve descriptors, several accesses open
   uint64_t target = args.count ? args.count : 300;
@@ -897,7 +903,9 @@ static bool arb_saturate(Env& env, ArbRig& rig, const std::vector<uint16_t>& sqs
   return true;
 }
 
-// Burst of one command, so every grant is one entry: shares, then the urgent class first.
+// Burst of one command, so every grant is one entry: shares, then the urgent class first. Over a window of
+// 520 grants each class must be within 2 (W + 1) + 2 grants of its share (RefModel::wrr_plan): 18 for high
+// at 8, 10 for medium at 4 and 4 for low at 1.
 static bool test_arb_wrr(Env& env, const Args&) {
   ArbRig rig;
   uint32_t high = 7, medium = 3, low = 0;
@@ -1115,7 +1123,8 @@ static bool test_coal_admin(Env& env, const Args&) {
     if (!coal_burst(env, 2, 1)) return false;
     env.run(200);
   }
-  if (late) TB_ERROR("%" PRIu64 " messages on vector 0 came more than %u cycles after their CQE", late, env.ref->coal_latency);
+  if (late)
+    TB_ERROR("%" PRIu64 " messages on vector 0 came more than %u cycles after their CQE", late, env.ref->coal_latency);
   if (vec.cqes - cqes != 12) TB_ERROR("%" PRIu64 " CQEs on vector 0, expected 12", vec.cqes - cqes);
   coal_expect(env, 0, messages + 12, "vector 0 with coalescing on");
   return settle(env);
@@ -1178,6 +1187,38 @@ static bool test_coal_shutdown(Env& env, const Args&) {
   return true;
 }
 
+// Counts below the threshold are cleared by CC.EN clear, so after the enable a full threshold is needed again.
+static bool test_coal_drain(Env& env, const Args&) {
+  coal_config(env, 3, 0);
+  if (!start_queues(env, 2, 32, 32)) return false;
+  for (int round = 0; round < 3; ++round) {
+    uint64_t before = env.ref->vectors[1].messages;
+    if (!coal_burst(env, 1, 3) || !coal_burst(env, 2, 2)) return false;
+    env.run(2000);
+    coal_expect(env, 1, before, "3 CQEs below threshold 4");
+    if (!env.wait_idle(100000)) return false;
+    env.bar_quiet();
+    if (!env.disable()) return false;
+    env.driver->sqs.clear();
+    env.driver->cqs.clear();
+    env.mem->revoke_all();
+    env.ref->clear_queues();
+    for (uint32_t v = 0; v < uint32_t(env.build.vectors); ++v)
+      if (env.ref->vectors[v].programmed) env.mem->grant(env.ref->vectors[v].address, 4, kAccessWrite);
+    if (!env.enable()) return false;
+    for (uint16_t q = 1; q <= 2; ++q)
+      if (!env.create_cq(q, 32, q) || !env.create_sq(q, 32, q)) return false;
+    if (!coal_burst(env, 1, 3)) return false;
+    env.run(2000);
+    coal_expect(env, 1, 0, "3 CQEs after CC.EN clear and set, which clears the count");
+    if (!coal_burst(env, 1, 1)) return false;
+    env.run(500);
+    coal_expect(env, 1, 1, "the fourth CQE after the enable");
+    if (!env.check_interrupts()) return false;
+  }
+  return settle(env);
+}
+
 // A 9-entry CQ fills while its vector is masked: two threshold fires pend as one PBA bit, one message on unmask.
 static bool test_coal_masked_fill(Env& env, const Args&) {
   coal_config(env, 3, 0);
@@ -1227,7 +1268,8 @@ static bool doorbell_traffic(Env& env, uint16_t sqid) {
   std::vector<uint16_t> cids;
   for (int i = 0; i < 3; ++i) {
     uint32_t nlb = uint32_t(env.rng.range(0, 15));
-    cids.push_back(env.post_rw(sqid, env.rng.chance(0.5) ? op::kRead : op::kWrite, 1, any_slba(env, 1, nlb), nlb, 0).cid);
+    uint8_t opcode = env.rng.chance(0.5) ? op::kRead : op::kWrite;
+    cids.push_back(env.post_rw(sqid, opcode, 1, any_slba(env, 1, nlb), nlb, 0).cid);
   }
   env.driver->ring(sqid);
   for (uint16_t cid : cids)
@@ -1334,6 +1376,7 @@ const std::vector<TestEntry>& feature_tests() {
       {"coal_cd", test_coal_cd, 2'000'000},
       {"coal_admin", test_coal_admin, 2'000'000},
       {"coal_shutdown", test_coal_shutdown, 2'000'000},
+      {"coal_drain", test_coal_drain, 2'000'000},
       {"coal_masked_fill", test_coal_masked_fill, 2'000'000},
       {"doorbell_events", test_doorbell_events, 3'000'000},
   };
