@@ -34,7 +34,7 @@ BOOT_RUNS    ?= smoke:1 rw_multi:3 wrap:1 dr01_shared_cq:1 dr03_sq_page:1 dr04_a
                 dr05_mask:1 masked_fill:1 dr07_late_slverr:1 bad_doorbell:1 local_errors:1 dr10_prp_list:1 \
                 read_errors:1 list_read_error:1 sq_wrap_fetch:1 cc_disable:1 bme_toggle:1 cq_full_isolation:1 reset_mid:1 \
                 lat_idle:1 perf_4k:1 perf_small:1 $(COMMON_RUNS)
-FEATURE_RUNS := sgl_psdt:1 prp_chain_corner:1 arb_wrr:1 arb_burst:1 arb_rr:1 coal_threshold:1 coal_time:1 \
+FEATURE_RUNS := sgl_psdt:1 prp_chain_corner:1 arb_wrr:1 arb_burst:1 arb_rr:1 arb_rr:2 coal_threshold:1 coal_time:1 \
                 coal_both:1 coal_cd:1 coal_admin:1 coal_shutdown:1 coal_drain:1 coal_masked_fill:1 doorbell_events:1
 CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 prp_chain_corner:2 perf_sgl:1 \
                 hmb:1 hmb_errors:1 $(FEATURE_RUNS)
@@ -45,7 +45,7 @@ RUN_TIMEOUT  ?= 900
 KNOWN        ?= client:msix_merge:1 boot:msix_merge:1
 # Feature runs that fail on features not built yet (dv/tests/cases/tb_features.txt)
 KNOWN        += $(foreach r,sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_psdt:1 \
-                  perf_sgl:1 hmb:1 hmb_errors:1 arb_rr:1,client:$(r)) \
+                  perf_sgl:1 hmb:1 hmb_errors:1 arb_rr:1 arb_rr:2,client:$(r)) \
                 $(foreach r,arb_wrr:1 arb_burst:1 coal_threshold:1 coal_time:1 coal_both:1 coal_cd:1 \
                   coal_shutdown:1 coal_drain:1 coal_masked_fill:1 doorbell_events:1,client:$(r) boot:$(r))
 

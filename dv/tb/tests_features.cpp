@@ -832,11 +832,12 @@ static bool arb_start(Env& env, ArbRig& rig, uint32_t ams, uint32_t arb) {
   env.ftl->config.cpl_delay_max = 10;
   const uint32_t prio[8] = {0, 1, 1, 2, 2, 3, 3, 0};
   for (int q = 1; q <= 7; ++q) rig.klass[uint16_t(q)] = int(prio[q]);
+  rig.klass[0] = 0;  // the admin SQ, idle in every share window
   if (!start_queues(env, 7, 256, 512, [&](int q) { return prio[q]; })) return false;
   env.on_host_ar = [&](const AxiAx& ax, uint64_t cycle) {
     if (ax.id < 32 || ax.id >= 48) return;
     int sq = env.ref->sq_of(ax.addr);
-    if (sq <= 0) return;
+    if (sq < 0) return;
     uint64_t end = (ax.addr & ~uint64_t(env.build.beat_bytes - 1)) + uint64_t(ax.len + 1) * env.build.beat_bytes;
     rig.fetches.push_back({uint16_t(sq), uint32_t((end - ax.addr) / 64)});
     rig.cycles.push_back(cycle);
@@ -953,6 +954,37 @@ static bool test_arb_wrr(Env& env, const Args&) {
       TB_ERROR("round %d: %zu fetches of other classes while the urgent SQ had entries", round, others);
     arb_saturate(env, rig, classes, 60);
   }
+
+  // The admin SQ goes ahead of every class, the urgent one included
+  for (int i = 0; i < 32; ++i) flush_on(env, 7);
+  env.driver->ring(7);
+  env.run(500);
+  for (int round = 0; round < 3; ++round) {
+    size_t mark = rig.fetches.size();
+    uint64_t rung = 0;
+    env.driver->post(0, make_admin(op::kGetFeatures, env.driver->next_cid(0), 0x07, 0));
+    HostDriver::Sq& admin = env.driver->sqs[0];
+    admin.rung = admin.tail;
+    env.ref->sq_doorbell(0, admin.tail);
+    env.bar->write32_accepted(env.driver->sq_doorbell_addr(0), admin.tail, [&](uint64_t c) { rung = c; });
+    if (!env.run_until(
+            [&] {
+              for (size_t i = mark; i < rig.fetches.size(); ++i)
+                if (rig.fetches[i].first == 0) return true;
+              return false;
+            },
+            20000, "the admin SQE fetch"))
+      return false;
+    size_t before = 0;
+    for (size_t i = mark; i < rig.fetches.size() && rig.fetches[i].first != 0; ++i)
+      if (rig.cycles[i] > rung + 16) before++;
+    if (before) TB_ERROR("round %d: %zu I/O fetches went ahead of the admin SQ", round, before);
+    if (!env.wait_idle(400000)) return false;
+    arb_fill(env, classes);
+    for (int i = 0; i < 32; ++i) flush_on(env, 7);
+    env.driver->ring(7);
+    env.run(500);
+  }
   return settle(env);
 }
 
@@ -987,10 +1019,13 @@ static bool test_arb_burst(Env& env, const Args&) {
   return settle(env);
 }
 
-// CC.AMS 000b: QPRIO is ignored and every SQ takes its turn, the urgent one included.
+// CC.AMS 000b: QPRIO is ignored and every SQ takes its turn, the urgent one included. Seed 2 enables with
+// AMS 111b, which keeps the AMS of reset.
 static bool test_arb_rr(Env& env, const Args&) {
   ArbRig rig;
-  if (!arb_start(env, rig, 0, 0 | 0u << 8 | 3u << 16 | 7u << 24)) return false;
+  uint32_t ams = env.options.seed == 2 ? 7 : 0;
+  if (!arb_start(env, rig, ams, 0 | 0u << 8 | 3u << 16 | 7u << 24)) return false;
+  env.ref->cfg.ams = 0;
   std::vector<uint16_t> all = {1, 2, 3, 4, 5, 6, 7};
   if (!arb_saturate(env, rig, all, 100)) return false;
   size_t first = rig.fetches.size();
