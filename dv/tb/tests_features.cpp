@@ -194,6 +194,16 @@ static bool test_sgl_shapes(Env& env, const Args& args) {
       uint32_t nlb = uint32_t(env.rng.range(0, 31));
       env.post_rw(sqid, env.rng.chance(0.5) ? op::kRead : op::kWrite, 1, any_slba(env, 1, nlb), nlb,
                   uint32_t(env.rng.range(0, 1023)) * 4);
+    } else if (env.rng.chance(0.05)) {
+      // Dataset management ranges through an SGL
+      uint32_t ranges = uint32_t(env.rng.range(1, 256));
+      HostDriver::SglLayout layout = sgl_chain(env, sgl_leaves(env, ranges * 16ull, false, 4, 0, 0), 1);
+      HostDriver::SglBuffer buffer = env.driver->make_sgl(layout);
+      Sqe sqe = make_io(op::kDsm, env.driver->next_cid(sqid), 1, 0, 0, 0, 0);
+      set_sgl(sqe, buffer.sgl1);
+      sqe.set_dw(10, ranges - 1);
+      sqe.set_dw(11, uint32_t(env.rng.range(0, 7)));
+      env.driver->post(sqid, sqe).pages = buffer.pages;
     } else {
       random_sgl(env, sqid, env.rng.chance(0.1) ? 65536 : 16384);
     }
@@ -329,6 +339,32 @@ static bool test_sgl_errors(Env& env, const Args&) {
       if (!run_case(c)) return false;
     }
     if (!run_case(write_bucket)) return false;
+  }
+
+  // Host errors on data: SLVERR on the last write burst of a read, RRESP error on a data read of a write
+  for (bool read : {true, false}) {
+    HostDriver::SglLayout layout;
+    layout.sgl1 = pointer(sgl::kLastSegment);
+    layout.segments = {{data(3000), data(1), data(5191)}};
+    RefModel::Command& cmd = post_sgl(env, 1, read ? op::kRead : op::kWrite, 1, any_slba(env, 1, 15), 15, layout);
+    uint16_t cid = cmd.cid;
+    if (read) {
+      env.inject_write_error_for = RefModel::key(1, cid);
+    } else {
+      env.inject_read = Env::ReadFault::kData;
+      env.inject_read_for = RefModel::key(1, cid);
+    }
+    env.driver->ring(1);
+    Cqe cqe;
+    if (!env.wait_cqe(1, cid, 300000, &cqe)) return false;
+    if (env.inject_write_error_for || env.inject_read != Env::ReadFault::kNone)
+      TB_ERROR("no data burst of SQ 1 CID %u was seen to fail", cid);
+    if (!cqe.status.same_code(generic(sc::kDataXferError)))
+      TB_ERROR("host error on SGL data of a %s: CQE status sct %u sc 0x%02x, expected Data Transfer Error",
+               read ? "read" : "write", cqe.status.sct, cqe.status.sc);
+    env.inject_write_error_for = 0;
+    env.inject_read = Env::ReadFault::kNone;
+    if (!env.wait_idle(300000)) return false;
   }
 
   // Host error on a segment read
