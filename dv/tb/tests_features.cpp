@@ -781,8 +781,20 @@ static bool test_hmb(Env& env, const Args& args) {
     TB_ERROR("only %zu HMB descriptor reads for accesses spread over 12 descriptors",
              descriptor_reads.size() - reads_before);
 
+  // Disable with accesses in flight: they finish normally, and HMB_CTRL[1] stays set until they have.
+  if (!env.wait_idle(400000)) return false;
+  uint64_t taken = env.ftl->transfers;
+  uint64_t issued = 0;
+  for (int i = 0; i < 6; ++i) issued += hmb.random(12) ? 1 : 0;
+  if (!env.run_until([&] { return env.ftl->transfers >= taken + issued; }, 20000, "the HMB requests to be taken"))
+    return false;
+  auto open_at_clear = std::make_shared<int64_t>(-1);
+  env.fw->hmb_disable([&hmb, open_at_clear] { *open_at_clear = int64_t(hmb.open()); });
+  if (!env.run_until([&] { return *open_at_clear >= 0; }, 50000, "HMB_CTRL[1] to clear after disable")) return false;
+  if (*open_at_clear > 0)
+    TB_ERROR("HMB_CTRL[1] cleared with %lld HMB accesses still unanswered", (long long)*open_at_clear);
+
   // A new list after disable, then enable: the cache must not keep the old buffers.
-  if (!hmb_switch(env, false, nullptr)) return false;
   hmb_drop(env, list);
   list = hmb_build(env, 10, 1);
   if (!hmb_switch(env, true, &list)) return false;
