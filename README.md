@@ -109,6 +109,12 @@ XFAIL. Everything else in `make test` passes.
   CC.EN clear (DR-06), FLR (DR-08) and shutdown (DR-09). CC.EN clear is
   tested only on an idle controller. The Murphi model cases that need Delete
   I/O SQ or the drain are not yet top-level tests.
+- The feature runs listed in `dv/tests/cases/tb_features.txt` (SGL, HMB,
+  weighted round robin, coalescing, shutdown and the invalid doorbell detail
+  bit, 31 runs on the two builds) fail until those features are built.
+  `arb_rr` also finds that round robin does not take strict turns: the grant
+  order mostly steps by two SQs, and over 420 grants single SQs get 53 to 68
+  against 60 (client seed 1, boot seed 3).
 - Not in CI yet: line and branch coverage, and the mutant runs.
 - `make formal` gives bounded results only (24 cycles for slot ownership in
   `sx_sqf`, 16 and 12 for exactly-once completion in `sx_cpl`). The
