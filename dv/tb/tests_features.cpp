@@ -170,6 +170,26 @@ static RefModel::Command& random_sgl(Env& env, uint16_t sqid, uint32_t max_bytes
   return post_sgl(env, sqid, read ? op::kRead : op::kWrite, nsid, any_slba(env, nsid, nlb), nlb, layout);
 }
 
+// Segment reads must use the list class and data reads the data class.
+static void watch_read_classes(Env& env) {
+  env.on_host_ar = [&env](const AxiAx& ax, uint64_t) {
+    if (ax.id >= 52) return;
+    uint64_t end = (ax.addr & ~((1ull << ax.size) - 1)) + uint64_t(ax.len + 1) * (1ull << ax.size);
+    for (auto& kv : env.ref->commands) {
+      const Prediction& pred = kv.second.pred;
+      if (kv.second.sqe.psdt() != 1) continue;
+      auto overlaps = [&](const std::vector<HostSeg>& segs) {
+        for (const HostSeg& seg : segs)
+          if (ax.addr < seg.addr + seg.length && seg.addr < end) return true;
+        return false;
+      };
+      if (is_list_id(ax.id) ? overlaps(pred.map) : is_data_id(ax.id) && overlaps(pred.list_bytes))
+        TB_ERROR("host read id %u at 0x%llx of SQ %u CID %u: %s", ax.id, (unsigned long long)ax.addr, kv.second.sqid,
+                 kv.second.cid, is_list_id(ax.id) ? "data read with a list ID" : "segment read with a data ID");
+    }
+  };
+}
+
 // TESTS: SGL
 // Every SGL shape with PRP commands between them, FTL requests at any offset, backwards and out of order.
 static bool test_sgl_shapes(Env& env, const Args& args) {
@@ -187,6 +207,7 @@ static bool test_sgl_shapes(Env& env, const Args& args) {
   ftl.chunk_min = 1;
   ftl.chunk_max = 6000;
   ftl.reverse = 0.3;
+  watch_read_classes(env);
   TB_INFO("sgl_shapes: CFG_SGL zero 0x%02x bucket 0x%02x, MPS %u, MRRS %u", env.ref->cfg.sgl_zero_sc,
           env.ref->cfg.sgl_bucket_sc, env.pins.pcie.mps, env.pins.pcie.mrrs);
   feed(env, {1, 2, 3}, 12, args.count ? args.count : 160, [&](uint16_t sqid) {
@@ -397,6 +418,7 @@ static bool test_sgl_bucket_last(Env& env, const Args&) {
   env.ftl->config.chunk_min = 1;
   env.ftl->config.chunk_max = 3000;
   env.ftl->config.reverse = 0.5;
+  watch_read_classes(env);
   auto data = [](uint32_t length) { return SglDescriptor{0, length, sgl::kData, 0}; };
   auto bucket = [](uint32_t length) { return SglDescriptor{0, length, sgl::kBucket, 0}; };
   auto pointer = [](uint8_t type) { return SglDescriptor{0, 0, type, 0}; };
