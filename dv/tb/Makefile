@@ -36,16 +36,16 @@ BOOT_RUNS    ?= smoke:1 rw_multi:3 wrap:1 dr01_shared_cq:1 dr03_sq_page:1 dr04_a
                 lat_idle:1 perf_4k:1 perf_small:1 $(COMMON_RUNS)
 FEATURE_RUNS := sgl_psdt:1 prp_chain_corner:1 arb_wrr:1 arb_burst:1 arb_rr:1 arb_rr:2 coal_threshold:1 coal_time:1 \
                 coal_both:1 coal_cd:1 coal_admin:1 coal_shutdown:1 coal_drain:1 coal_masked_fill:1 doorbell_events:1
-CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 prp_chain_corner:2 perf_sgl:1 \
-                hmb:1 hmb_errors:1 $(FEATURE_RUNS)
+CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
+                prp_chain_corner:2 perf_sgl:1 hmb:1 hmb_errors:1 $(FEATURE_RUNS)
 BOOT_RUNS    += $(FEATURE_RUNS)
 RUN_ARGS     ?= +verilator+rand+reset+2
 RUN_TIMEOUT  ?= 900
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
 KNOWN        ?= client:msix_merge:1 boot:msix_merge:1
 # Feature runs that fail on features not built yet (dv/tests/cases/tb_features.txt)
-KNOWN        += $(foreach r,sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_psdt:1 \
-                  perf_sgl:1 hmb:1 hmb_errors:1 arb_rr:1 arb_rr:2,client:$(r)) \
+KNOWN        += $(foreach r,sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
+                  sgl_psdt:1 perf_sgl:1 hmb:1 hmb_errors:1 arb_rr:1 arb_rr:2,client:$(r)) \
                 $(foreach r,arb_wrr:1 arb_burst:1 coal_threshold:1 coal_time:1 coal_both:1 coal_cd:1 \
                   coal_shutdown:1 coal_drain:1 coal_masked_fill:1 doorbell_events:1,client:$(r) boot:$(r))
 

@@ -449,6 +449,39 @@ static bool test_sgl_bucket_last(Env& env, const Args&) {
   return settle(env);
 }
 
+// One command at a time with FTL requests in increasing offset order: no segment read starts twice at the same
+// address, because the walker keeps its place. Then the same SGLs with requests backwards, which may re-read.
+static bool test_sgl_walk_order(Env& env, const Args&) {
+  if (!need_sgl(env)) return false;
+  if (!start_queues(env, 1, 16, 16)) return false;
+  FtlConfig& ftl = env.ftl->config;
+  ftl.shuffle = false;
+  ftl.max_transfers = 1;
+  ftl.chunk_align = 1;
+  ftl.chunk_min = 100;
+  ftl.chunk_max = 3000;
+  std::map<uint64_t, int> starts;
+  env.on_host_ar = [&](const AxiAx& ax, uint64_t) {
+    if (is_list_id(ax.id)) starts[ax.addr]++;
+  };
+  for (int round = 0; round < 8; ++round) {
+    bool backwards = round >= 4;
+    ftl.reverse = backwards ? 1.0 : 0.0;
+    bool read = round % 2 == 0;
+    std::vector<SglDescriptor> leaves = sgl_leaves(env, 32768, read, 60, read ? 0.1 : 0, 0.05);
+    HostDriver::SglLayout layout = sgl_chain(env, leaves, 4);
+    starts.clear();
+    post_sgl(env, 1, read ? op::kRead : op::kWrite, 1, any_slba(env, 1, 63), 63, layout);
+    env.driver->ring(1);
+    if (!env.wait_idle(500000)) return false;
+    for (auto& kv : starts)
+      if (kv.second > 1 && !backwards)
+        TB_ERROR("round %d: %d segment reads start at 0x%llx with requests in increasing offset", round, kv.second,
+                 (unsigned long long)kv.first);
+  }
+  return settle(env);
+}
+
 // PRP1 in the last dword of its page, with a list whose last entry on the first list page chains on.
 static bool test_prp_chain_corner(Env& env, const Args&) {
   if (!start_queues(env, 2, 32, 32)) return false;
@@ -788,6 +821,19 @@ static bool test_hmb(Env& env, const Args& args) {
   if (descriptor_reads.size() != used.size())
     TB_ERROR("%zu HMB descriptor reads for %zu descriptors used one at a time, with an 8-entry cache",
              descriptor_reads.size(), used.size());
+
+  // Twelve descriptors one at a time, twice: the second pass must miss at least four, because eight fit.
+  for (int pass = 0; pass < 2; ++pass) {
+    size_t reads = descriptor_reads.size();
+    for (uint32_t index = 0; index < 12; ++index) {
+      hmb.issue(index, 0, 64, index % 2 == 0);
+      io();
+      if (!env.run_until([&] { return hmb.open() == 0; }, 100000, "HMB transfer answer")) return false;
+    }
+    size_t misses = descriptor_reads.size() - reads;
+    if (pass == 1 && (misses < 4 || misses > 12))
+      TB_ERROR("second pass over 12 descriptors with an 8-entry cache read %zu descriptors, expected 4 to 12", misses);
+  }
 
   // Replacement: twelve descriptors, several accesses open
   uint64_t target = args.count ? args.count : 300;
@@ -1468,6 +1514,7 @@ const std::vector<TestEntry>& feature_tests() {
       {"sgl_errors", test_sgl_errors, 6'000'000},
       {"sgl_bucket_last", test_sgl_bucket_last, 2'000'000},
       {"sgl_psdt", test_sgl_psdt, 1'000'000},
+      {"sgl_walk_order", test_sgl_walk_order, 3'000'000},
       {"prp_chain_corner", test_prp_chain_corner, 4'000'000},
       {"perf_sgl", test_perf_sgl, 400'000'000},
       {"hmb", test_hmb, 6'000'000},

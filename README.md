@@ -111,7 +111,7 @@ XFAIL. Everything else in `make test` passes.
   I/O SQ or the drain are not yet top-level tests.
 - The feature runs listed in `dv/tests/cases/tb_features.txt` (SGL, HMB,
   weighted round robin, coalescing, shutdown and the invalid doorbell detail
-  bit, 31 runs on the two builds) fail until those features are built.
+  bit, 32 runs on the two builds) fail until those features are built.
   `arb_rr` also finds that round robin does not take strict turns: the grant
   order mostly steps by two SQs, and over 420 grants single SQs get 53 to 68
   against 60 (client seed 1, boot seed 3).
