@@ -1101,6 +1101,14 @@ static bool test_arb_wrr(Env& env, const Args&) {
     env.driver->ring(7);
     env.run(500);
   }
+  if (!env.wait_idle(400000)) return false;
+
+  // CC.AMS written to 000b while enabled: the AMS in force stays the one of the enable.
+  env.bar_write32(bar::kCc, 1 | (6u << 16) | (4u << 20));
+  if (!arb_saturate(env, rig, classes, 100)) return false;
+  first = rig.fetches.size();
+  if (!arb_saturate(env, rig, classes, window)) return false;
+  arb_shares(env, rig, first, window, {0, 2, 2, 2}, "weights 8:4:1 after CC.AMS 000b was written while enabled");
   return settle(env);
 }
 
