@@ -26,6 +26,23 @@ static bool start_queues(Env& env, int queues, uint32_t sq_size, uint32_t cq_siz
   return true;
 }
 
+// CC.EN cleared on an idle controller and set again, with queue pairs 1 to `queues` created anew.
+static bool restart(Env& env, int queues, uint32_t size) {
+  if (!env.wait_idle(200000)) return false;
+  env.bar_quiet();
+  if (!env.disable()) return false;
+  env.driver->sqs.clear();
+  env.driver->cqs.clear();
+  env.mem->revoke_all();
+  env.ref->clear_queues();
+  for (uint32_t v = 0; v < uint32_t(env.build.vectors); ++v)
+    if (env.ref->vectors[v].programmed) env.mem->grant(env.ref->vectors[v].address, 4, kAccessWrite);
+  if (!env.enable()) return false;
+  for (int q = 1; q <= queues; ++q)
+    if (!env.create_cq(uint16_t(q), size, uint32_t(q)) || !env.create_sq(uint16_t(q), size, uint16_t(q))) return false;
+  return true;
+}
+
 static bool settle(Env& env, uint64_t limit = 2'000'000) {
   if (!env.wait_idle(limit)) return false;
   env.run(200);
@@ -928,7 +945,17 @@ static bool test_hmb_errors(Env& env, const Args&) {
     hmb.issue(4, 0, 256, to_host);
     if (!env.run_until([&] { return hmb.open() == 0; }, 50000, "the access after the descriptor error")) return false;
   }
-  if (!hmb_switch(env, false, nullptr)) return false;
+
+  // CC.EN clear drains and clears HMB_CTRL, so an access after the next enable finds the HMB disabled.
+  if (!hmb_switch(env, true, &list)) return false;
+  hmb.issue(1, 0, 512, true);
+  if (!env.run_until([&] { return hmb.open() == 0; }, 50000, "the access before CC.EN clear")) return false;
+  if (!restart(env, 1, 32)) return false;
+  auto control = std::make_shared<int64_t>(-1);
+  env.fw->lite.read(fwreg::kHmbCtrl, [control](uint32_t value, uint32_t) { *control = value; });
+  if (!env.run_until([&] { return *control >= 0; }, 2000, "HMB_CTRL read")) return false;
+  if (*control & 1) TB_ERROR("HMB_CTRL 0x%llx after CC.EN clear, expected enable clear", (long long)*control);
+  hmb.refuse(1, 0, 512, false, kXferProtocol, 1, "access after CC.EN clear and set");
   return settle(env);
 }
 
@@ -1355,18 +1382,7 @@ static bool test_coal_drain(Env& env, const Args&) {
     if (!coal_burst(env, 1, 3) || !coal_burst(env, 2, 2)) return false;
     env.run(2000);
     coal_expect(env, 1, before, "3 CQEs below threshold 4");
-    if (!env.wait_idle(100000)) return false;
-    env.bar_quiet();
-    if (!env.disable()) return false;
-    env.driver->sqs.clear();
-    env.driver->cqs.clear();
-    env.mem->revoke_all();
-    env.ref->clear_queues();
-    for (uint32_t v = 0; v < uint32_t(env.build.vectors); ++v)
-      if (env.ref->vectors[v].programmed) env.mem->grant(env.ref->vectors[v].address, 4, kAccessWrite);
-    if (!env.enable()) return false;
-    for (uint16_t q = 1; q <= 2; ++q)
-      if (!env.create_cq(q, 32, q) || !env.create_sq(q, 32, q)) return false;
+    if (!restart(env, 2, 32)) return false;
     if (!coal_burst(env, 1, 3)) return false;
     env.run(2000);
     coal_expect(env, 1, 0, "3 CQEs after CC.EN clear and set, which clears the count");
