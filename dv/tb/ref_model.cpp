@@ -523,7 +523,6 @@ void RefModel::msix_message(uint64_t addr, uint32_t data, uint64_t cycle) {
       c.pended = false;
     } else if (c.count && cfg.coal_time && cycle + cfg.coal_tick + kCoalStartSlack >= c.first + time) {
       c.count = 0;
-      c.fires++;
     } else {
       TB_ERROR("MSI-X vector %d: aggregated message with %u CQEs of threshold %u, %llu cycles after the first of "
                "%llu allowed, and no fire due",
@@ -560,7 +559,6 @@ void RefModel::coalesce_fire(uint32_t vector, uint64_t earliest, uint64_t latest
     c.pends++;
   } else {
     c.due.push_back({earliest, latest});
-    c.fires++;
   }
 }
 

@@ -265,7 +265,7 @@ class RefModel {
     uint64_t first = 0;          // cycle of the first of them
     std::deque<std::pair<uint64_t, uint64_t>> due;  // windows in which a message must leave
     bool pended = false;         // fired while masked, PBA bit set
-    uint64_t fires = 0, pends = 0;
+    uint64_t pends = 0;          // fires while masked
   };
   std::vector<Coalescing> coalescing;
   void coalesce_advance(uint64_t cycle);
@@ -273,8 +273,8 @@ class RefModel {
   void coalesce_clear();
 
   // ARBITRATION
-  // Share of each class (urgent, high, medium, low) among the grants
-  // given the backlogged SQs per class, and the deviation allowed over any window with a burst of one command.
+  // Share of each class (urgent, high, medium, low) among the grants, given the backlogged SQs per class,
+  // and the deviation allowed over any window with a burst of one command.
   WrrPlan wrr_plan(const std::array<int, 4>& sqs_per_class) const;
 
   // STATS

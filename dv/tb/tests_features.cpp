@@ -1409,6 +1409,8 @@ static bool test_coal_masked_fill(Env& env, const Args&) {
   const RefModel::Vector& vec = env.ref->vectors[1];
   if (vec.cqes != 8) TB_ERROR("%" PRIu64 " CQEs posted to a full 9-entry CQ", vec.cqes);
   if (vec.messages) TB_ERROR("message sent while the vector was masked");
+  if (env.ref->coalescing[1].pends != 2)
+    TB_ERROR("%" PRIu64 " threshold fires while masked, the test expects 2", env.ref->coalescing[1].pends);
   if (!env.check_interrupts()) return false;
   env.driver->mask_vector(1, false);
   env.bar_quiet();
