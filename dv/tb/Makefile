@@ -6,7 +6,7 @@ TRACE   ?= 0
 VERILATOR ?= verilator
 CXX       ?= g++
 
-SOURCES := tb_main.cpp tests.cpp tests_reset.cpp env.cpp host_mem.cpp ref_model.cpp ftl_model.cpp fw_model.cpp \
+SOURCES := tb_main.cpp tests.cpp tests_reset.cpp tests_features.cpp env.cpp host_mem.cpp ref_model.cpp ftl_model.cpp fw_model.cpp \
            host_driver.cpp tb_types.cpp
 HEADERS := $(wildcard $(TB)/*.h)
 RTL     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/common/*.sv) $(ROOT)/rtl/sx_nvme_client.f \
@@ -42,6 +42,11 @@ BOOT_RUNS    += drain_enable:1 drain_enable:2 shutdown_normal:1 shutdown_abrupt:
                 dr06_ftl_held:1 dr08_bme_flr:1 dr09_shutdown_aer:1 model_drain_waits_for_slots:1 \
                 delete_sq_traffic:1 delete_cq:1 queue_create_delete:1 model_delete_sq_order:1 \
                 model_delete_sq_aborted_transfer:1 abort:1 drain_first_cycle:1
+FEATURE_RUNS := sgl_psdt:1 prp_chain_corner:1 arb_wrr:1 arb_burst:1 arb_rr:1 arb_rr:2 coal_threshold:1 coal_time:1 \
+                coal_both:1 coal_cd:1 coal_admin:1 coal_shutdown:1 coal_drain:1 coal_masked_fill:1 doorbell_events:1
+CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
+                prp_chain_corner:2 perf_sgl:1 hmb:1 hmb_errors:1 $(FEATURE_RUNS)
+BOOT_RUNS    += $(FEATURE_RUNS)
 RUN_ARGS     ?= +verilator+rand+reset+2
 RUN_TIMEOUT  ?= 900
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
@@ -58,6 +63,11 @@ KNOWN        += boot:drain_enable:1 boot:drain_enable:2 boot:shutdown_normal:1 b
                 boot:dr09_shutdown_aer:1 boot:model_drain_waits_for_slots:1 boot:delete_sq_traffic:1 \
                 boot:delete_cq:1 boot:queue_create_delete:1 boot:model_delete_sq_order:1 \
                 boot:model_delete_sq_aborted_transfer:1 boot:abort:1 boot:drain_first_cycle:1
+# Feature runs that fail on features not built yet (dv/tests/cases/tb_features.txt)
+KNOWN        += $(foreach r,sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
+                  sgl_psdt:1 perf_sgl:1 hmb:1 hmb_errors:1 arb_rr:1 arb_rr:2,client:$(r)) \
+                $(foreach r,arb_wrr:1 arb_burst:1 coal_threshold:1 coal_time:1 coal_both:1 coal_cd:1 \
+                  coal_shutdown:1 coal_drain:1 coal_masked_fill:1 doorbell_events:1,client:$(r) boot:$(r))
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top
@@ -122,9 +132,12 @@ perf: build
 	for build in client boot; do \
 	  if [ $$build = client ]; then bin=$(CLIENT_BIN); logs=$(BUILD)/tb/logs; \
 	  else bin=$(BOOT_BIN); logs=$(BUILD)/tb_boot/logs; fi; \
-	  log=$$logs/perf_4k.$(PERF_COUNT).log; \
-	  $$bin +test=perf_4k +seed=1 +count=$(PERF_COUNT) $(RUN_ARGS) > $$log 2>&1 || status=1; \
-	  tail -1 $$log; grep "^MEASURE" $$log | sed "s/^/    $$build /"; \
+	  tests=perf_4k; [ $$build = client ] && tests="perf_4k perf_sgl"; \
+	  for test in $$tests; do \
+	    log=$$logs/$$test.$(PERF_COUNT).log; \
+	    $$bin +test=$$test +seed=1 +count=$(PERF_COUNT) $(RUN_ARGS) > $$log 2>&1 || status=1; \
+	    tail -1 $$log; grep "^MEASURE" $$log | sed "s/^/    $$build /"; \
+	  done; \
 	done; \
 	exit $$status
 

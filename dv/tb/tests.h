@@ -16,5 +16,6 @@ struct TestEntry {
 
 const std::vector<TestEntry>& tests();
 const std::vector<TestEntry>& reset_tests();  // tests_reset.cpp
+const std::vector<TestEntry>& feature_tests();
 
 }  // namespace sx
