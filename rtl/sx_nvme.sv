@@ -152,6 +152,10 @@ module sx_nvme
   logic                               seg_valid;
   logic                               seg_ready;
   sx_seg_t                            seg;
+  sx_sq_del_t                         sq_del;
+
+  // Driven by sx_adm once Delete I/O SQ runs in hardware
+  assign sq_del = '0;
 
   // HOST READ SOURCES AND RETURNS
   logic                               sqe_ar_valid;
@@ -489,6 +493,7 @@ module sx_nvme
       .rst_n            (rst_n),
       .ctl_i            (ctl),
       .fw_cfg_i         (fw_cfg),
+      .sq_del_i         (sq_del),
       .seg_req_valid_i  (seg_req_valid),
       .seg_req_ready_o  (seg_req_ready),
       .seg_req_i        (seg_req),

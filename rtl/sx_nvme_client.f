@@ -16,6 +16,8 @@ rtl/sx_cmd_table.sv
 rtl/sx_cmd.sv
 rtl/sx_adm.sv
 rtl/sx_prp_load.sv
+rtl/sx_prp_list.sv
+rtl/sx_prp_sgl.sv
 rtl/sx_prp.sv
 rtl/sx_dma_mux.sv
 rtl/sx_dma.sv

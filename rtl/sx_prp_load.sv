@@ -11,6 +11,7 @@ module sx_prp_load
     input logic       rst_n,
     input sx_ctl_t    ctl_i,
     input sx_fw_cfg_t fw_cfg_i,
+    input sx_sq_del_t sq_del_i,
 
     input  logic        seg_req_valid_i,
     output logic        seg_req_ready_o,
@@ -34,6 +35,9 @@ module sx_prp_load
     output logic         [                 3:0] load_xid_o,
     output logic         [       SX_DPTR_W-1:0] load_dptr_o,
     output logic                                load_keep_o,   // list position still valid
+    output logic                                load_sgl_o,
+    output logic                                load_from_host_o,
+    output logic                                load_abort_o,  // SQ being deleted
     output logic         [           IDX_W-1:0] load_nlist_o,
     output logic         [           POS_W-1:0] load_pos_o,
     output logic         [       SX_XLEN_W-1:0] load_left_o,
@@ -215,6 +219,9 @@ module sx_prp_load
   end
 
   // Stage T3: page count, start position and request checks
+  logic                     t2_sgl;
+  logic                     t2_from_host;
+  logic                     t2_abort;
   logic         [     11:0] t2_prp1_offset;
   logic         [POS_W-1:0] t2_span_last;
   logic         [POS_W-1:0] t2_start_pos;
@@ -223,18 +230,22 @@ module sx_prp_load
   sx_slot_err_e             t2_err;
   logic         [      7:0] t2_err_sc;
 
-  assign t2_prp1_offset = {t2_entry_q.dptr[9:0], 2'b00};
+  assign t2_sgl = CFG.sgl_enable && (t2_entry_q.psdt == 2'b01) &&
+      (t2_entry_q.opclass != SX_OP_ADMIN);
+  assign t2_from_host = (t2_entry_q.opclass == SX_OP_WRITE) || (t2_entry_q.opclass == SX_OP_DSM);
+  assign t2_abort = sq_del_i.active && (t2_entry_q.sqid == sq_del_i.sqid);
+  assign t2_prp1_offset = t2_sgl ? 12'h000 : {t2_entry_q.dptr[9:0], 2'b00};
   assign t2_span_last = POS_W'(t2_prp1_offset) + POS_W'(t2_len_q) - 1'b1;
   assign t2_nlist = t2_span_last[POS_W-1:12];
   assign t2_start_pos = POS_W'(t2_prp1_offset) + POS_W'(offset_q[t2_ctx_q]);
   assign t2_out_of_range = (length_q[t2_ctx_q] == '0) || (end_q[t2_ctx_q] > {1'b0, t2_len_q});
 
-  // SGL is answered as an unsupported descriptor type until its walker is
-  // built. A range outside the command data is a Data Transfer Error.
+  // Admin slots keep PRPs in the table whatever their PSDT. A range outside
+  // the command data is a Data Transfer Error.
   always_comb begin
     t2_err = SX_SERR_NONE;
     t2_err_sc = SX_SC_SUCCESS;
-    if (t2_entry_q.psdt != 2'b00) begin
+    if ((t2_entry_q.psdt != 2'b00) && !t2_sgl) begin
       t2_err = SX_SERR_SGL;
       t2_err_sc = SX_SC_SGL_TYPE_INVALID;
     end else if (t2_out_of_range) begin
@@ -294,6 +305,9 @@ module sx_prp_load
       load_xid_o   <= '0;
       load_dptr_o  <= '0;
       load_keep_o  <= 1'b0;
+      load_sgl_o   <= 1'b0;
+      load_from_host_o <= 1'b0;
+      load_abort_o <= 1'b0;
       load_nlist_o <= '0;
       load_pos_o   <= '0;
       load_left_o  <= '0;
@@ -306,6 +320,9 @@ module sx_prp_load
         load_xid_o   <= xid_q[t2_ctx_q];
         load_dptr_o  <= t2_entry_q.dptr;
         load_keep_o  <= t2_match_q;
+        load_sgl_o   <= t2_sgl;
+        load_from_host_o <= t2_from_host;
+        load_abort_o <= t2_abort;
         load_nlist_o <= t2_nlist;
         load_pos_o   <= t2_start_pos;
         load_left_o  <= length_q[t2_ctx_q];

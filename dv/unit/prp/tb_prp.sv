@@ -1,4 +1,4 @@
-// Random PRP requests on sx_prp against a segment model, a command table and a list memory.
+// Random PRP and SGL requests on sx_prp against a segment model, a command table and a list memory.
 module tb_prp;
   import sx_pkg::*;
 
@@ -26,6 +26,7 @@ module tb_prp;
   // DUT
   sx_ctl_t ctl;
   sx_fw_cfg_t fw_cfg;
+  sx_sq_del_t sq_del;
   logic seg_req_valid;
   logic seg_req_ready;
   sx_seg_req_t seg_req;
@@ -51,6 +52,7 @@ module tb_prp;
       .rst_n            (rst_n),
       .ctl_i            (ctl),
       .fw_cfg_i         (fw_cfg),
+      .sq_del_i         (sq_del),
       .seg_req_valid_i  (seg_req_valid),
       .seg_req_ready_o  (seg_req_ready),
       .seg_req_i        (seg_req),
@@ -113,6 +115,47 @@ module tb_prp;
   int unsigned n_err[5];  // range, PRP offset, address high, poisoned, SGL
   int unsigned n_list_cmds;
   int unsigned n_unaligned_list;
+  int unsigned n_corner_chain;  // PRP1 at offset 4092 and a request through a chain pointer
+
+  // SGL MEMORY AND STATISTICS
+  localparam longint unsigned SGL_BASE = 64'h0000_0002_0000_0000;
+  localparam int unsigned SGL_POOL = 320;  // page pairs, one per segment
+  localparam byte unsigned K_DATA = 8'h00;
+  localparam byte unsigned K_BUCKET = 8'h10;
+  localparam byte unsigned K_SEGMENT = 8'h20;
+  localparam byte unsigned K_LAST = 8'h30;
+  localparam byte unsigned ZERO_SC = 8'h2c;
+  localparam byte unsigned BUCKET_SC = 8'h11;
+
+  typedef enum int {
+    SF_TYPE,
+    SF_SEGMENT,
+    SF_COUNT,
+    SF_ZERO,
+    SF_SHORT,
+    SF_BUCKET,
+    SF_HOST,
+    SF_HIGH,
+    SF_ABORT_DEL,
+    SF_ABORT_DRAIN,
+    SF_KINDS
+  } sgl_stat_e;
+
+  int unsigned sgl_free[$];
+  int unsigned sgl_pairs[SLOTS][$];
+  bit sgl_cmd[SLOTS];
+  bit may_abort[XIDS];
+  int unsigned last_off[SLOTS];
+  int unsigned n_sgl_cmds;
+  int unsigned n_sgl_chained;  // three segments or more
+  int unsigned n_sgl_cross;  // segment that crosses a 4 KiB page
+  int unsigned n_sgl_small;  // data blocks of 64 bytes or less
+  int unsigned n_sgl_bucket_segs;
+  int unsigned n_sgl_bucket_last;  // bit bucket segment from a descriptor in a last segment
+  int unsigned n_sgl_backward;  // request below an earlier one of the same command
+  int unsigned n_sgl_reads;
+  int unsigned n_sgl_zero_ok;
+  int unsigned n_sgl_err[SF_KINDS];
 
   function automatic longint unsigned rand64(longint unsigned lo, longint unsigned hi);
     longint unsigned span;
@@ -187,7 +230,7 @@ module tb_prp;
     entry[s] = '0;
     entry[s].cid = 16'(cid_next);
     cid_next++;
-    entry[s].sqid = SX_QID_W'($urandom_range(1, SX_CFG.io_queues));
+    entry[s].sqid = SX_QID_W'($urandom_range(1, 4));
     entry[s].slba = SX_LBA_W'({$urandom, $urandom});
     entry[s].attr = 3'($urandom);
     region_page[s].delete();
@@ -225,11 +268,11 @@ module tb_prp;
       cmd_len[s] = rand64(1, MAX_LEN);
       cmd_total[s] = cmd_len[s];
     end else if (kind < 98) begin
-      entry[s].opclass = SX_OP_READ;
+      entry[s].opclass = SX_OP_ADMIN;
       entry[s].psdt = 2'b01;
-      entry[s].nlb = 16'($urandom_range(0, 7));
-      cmd_len[s] = (longint'(entry[s].nlb) + 1) << (fw_cfg.ns[0].lbads + 9);
-      cmd_total[s] = 0;
+      entry[s].nlb = 16'($urandom);
+      cmd_len[s] = rand64(1, 8192);
+      cmd_total[s] = cmd_len[s];
     end else begin
       entry[s].opclass = SX_OP_FLUSH;
       entry[s].nlb = 16'($urandom);
@@ -237,6 +280,12 @@ module tb_prp;
       cmd_total[s] = 0;
     end
 
+    sgl_cmd[s] = SX_CFG.sgl_enable && (entry[s].opclass inside {SX_OP_READ, SX_OP_WRITE, SX_OP_DSM}) &&
+        ($urandom_range(0, 99) < 45);
+    o1 = 0;
+    if (sgl_cmd[s]) begin
+      make_sgl(s);
+    end else begin
     // PRP1 and the page count
     case ($urandom_range(
         0, 9
@@ -262,7 +311,9 @@ module tb_prp;
       n_list_cmds++;
       page = alloc_list_page();
       list_pages[s].push_back(int'((page - LIST_BASE) / PAGE));
-      if ($urandom_range(0, 3) == 0) begin
+      if (o1 == 4092 && nlist[s] > 1) begin
+        cap0 = $urandom_range(1, (nlist[s] > 8) ? 8 : nlist[s] - 1);
+      end else if ($urandom_range(0, 3) == 0) begin
         cap0 = $urandom_range(1, nlist[s] - 1);
       end else begin
         cap0 = $urandom_range(1, 512);
@@ -300,6 +351,7 @@ module tb_prp;
     end
 
     entry[s].dptr = {prp2[s][SX_HADDR_W-1:2], prp1[s][SX_HADDR_W-1:2]};
+    end
 
     // Requests: the data cut into chunks, shuffled, with some repeats and range errors
     total = int'(cmd_len[s]);
@@ -328,7 +380,9 @@ module tb_prp;
       chunk_off[s].push_back((total > 0) ? $urandom_range(0, total - 1) : 0);
       chunk_len[s].push_back($urandom_range(1, 9000) + total);
     end
+    // Some SGL commands keep their chunks in order, so the walk never goes back
     for (int unsigned i = 0; i < chunk_off[s].size(); i++) begin
+      if (sgl_cmd[s] && chunk_off[s].size() > 3 && chunk_off[s][0] == 0 && (cid_next % 2 == 0)) break;
       pick = $urandom_range(i, chunk_off[s].size() - 1);
       tmp_off = chunk_off[s][i];
       tmp_len = chunk_len[s][i];
@@ -346,7 +400,326 @@ module tb_prp;
 
     slot_busy[s]   = 1'b1;
     outstanding[s] = 0;
+    last_off[s]    = 0;
     commands_made++;
+  endtask
+
+  // SGL BUILDER
+  // Each segment gets a fresh pair of pages, so a segment may straddle 4 KiB
+  // and nothing around it belongs to any command.
+  function automatic longint unsigned alloc_sgl_pair(int unsigned s);
+    int unsigned index;
+    longint unsigned base;
+    index = sgl_free.pop_front();
+    sgl_pairs[s].push_back(index);
+    base = SGL_BASE + longint'(index) * 2 * PAGE;
+    for (longint unsigned q = 0; q < 1024; q++) begin
+      mem.delete(base + 8 * q);
+      poison.delete(base + 8 * q);
+      needed.delete(base + 8 * q);
+    end
+    return base;
+  endfunction
+
+  function automatic longint unsigned host_addr();
+    longint unsigned addr;
+    addr = {12'h000, 20'($urandom), 32'($urandom)};
+    case ($urandom_range(0, 3))
+      0: addr[11:0] = 12'h000;
+      1: addr[11:0] = 12'hfff - 12'($urandom_range(0, 40));
+      default: ;
+    endcase
+    return addr;
+  endfunction
+
+  function automatic void put_desc(longint unsigned addr, byte unsigned kind, longint unsigned length,
+                                   longint unsigned where);
+    mem[where] = addr;
+    mem[where+8] = {kind, 24'h0, 32'(length)};
+    poison[where] = 1'b0;
+    poison[where+8] = 1'b0;
+    needed[where] = 1'b1;
+    needed[where+8] = 1'b1;
+  endfunction
+
+  task automatic make_sgl(int unsigned s);
+    longint unsigned covered;
+    longint unsigned length;
+    longint unsigned base;
+    longint unsigned where;
+    longint unsigned seg_addr[$];
+    int unsigned seg_count[$];
+    int unsigned groups;
+    int unsigned items;
+    int unsigned left;
+    int unsigned take;
+    int unsigned fault;
+    int unsigned pick;
+    int unsigned slot_index;
+    byte unsigned kind;
+    byte unsigned kinds[$];
+    longint unsigned lengths[$];
+    longint unsigned addrs[$];
+    bit from_host;
+
+    n_sgl_cmds++;
+    entry[s].psdt = 2'b01;
+    from_host = (entry[s].opclass != SX_OP_READ);
+
+    // SGL1 alone
+    if ($urandom_range(0, 9) < 3) begin
+      kind = K_DATA;
+      length = cmd_len[s] + (($urandom_range(0, 1) == 0) ? 0 : $urandom_range(0, 5000));
+      if ($urandom_range(0, 19) == 0) length = $urandom_range(0, 2) * cmd_len[s] / 3;
+      if (!from_host && $urandom_range(0, 9) == 0) kind = K_BUCKET;
+      if ($urandom_range(0, 49) == 0) kind = 8'h01;
+      entry[s].dptr = {kind, 32'(length), 8'h00, 52'(host_addr())};
+      return;
+    end
+
+    // Data items until the command is covered, sometimes stopping short or running on
+    covered = 0;
+    while ((covered < cmd_len[s] || $urandom_range(0, 5) == 0) && kinds.size() < 120) begin
+      case ($urandom_range(0, 9))
+        0, 1, 2: length = $urandom_range(1, 64);
+        3: length = 0;
+        4, 5: length = 4096;
+        default: length = $urandom_range(1, 9000);
+      endcase
+      if (kinds.size() > 40 && length < 512) length = $urandom_range(512, 16384);
+      kind = K_DATA;
+      if ($urandom_range(0, 99) < (from_host ? 2 : 15)) kind = K_BUCKET;
+      if (kind == K_DATA && length > 0 && length <= 64) n_sgl_small++;
+      kinds.push_back(kind);
+      lengths.push_back(length);
+      addrs.push_back(host_addr());
+      covered += length;
+      if (covered >= cmd_len[s] && $urandom_range(0, 29) == 0) break;
+    end
+    if ($urandom_range(0, 24) == 0 && kinds.size() > 1) begin
+      void'(kinds.pop_back());
+      void'(lengths.pop_back());
+      void'(addrs.pop_back());
+    end
+
+    // Segments: every one but the last ends with a pointer to the next
+    items = kinds.size();
+    groups = $urandom_range(1, (items < 8) ? items : 8);
+    left = items;
+    for (int unsigned g = 0; g < groups; g++) begin
+      take = (g == groups - 1) ? left : $urandom_range(1, left - (groups - 1 - g));
+      seg_count.push_back(take + ((g == groups - 1) ? 0 : 1));
+      left -= take;
+    end
+    if (groups >= 3) n_sgl_chained++;
+
+    for (int unsigned g = 0; g < groups; g++) begin
+      base = alloc_sgl_pair(s);
+      if (seg_count[g] > 1 && $urandom_range(0, 2) == 0) begin
+        where = base + 4096 - 16 * longint'($urandom_range(1, seg_count[g] - 1));
+        n_sgl_cross++;
+      end else begin
+        where = base + 16 * longint'($urandom_range(0, 511 - seg_count[g]));
+      end
+      seg_addr.push_back(where);
+    end
+
+    pick = 0;
+    for (int unsigned g = 0; g < groups; g++) begin
+      where = seg_addr[g];
+      for (int unsigned d = 0; d < seg_count[g]; d++) begin
+        if (g < groups - 1 && d == seg_count[g] - 1) begin
+          kind = (g + 1 == groups - 1 && $urandom_range(0, 5) != 0) ? K_LAST : K_SEGMENT;
+          put_desc(seg_addr[g+1], kind, 16 * seg_count[g+1], where);
+        end else begin
+          put_desc(addrs[pick], kinds[pick], lengths[pick], where);
+          pick++;
+        end
+        where += 16;
+      end
+    end
+    kind = (groups == 1 && $urandom_range(0, 3) != 0) ? K_LAST : K_SEGMENT;
+    entry[s].dptr = {kind, 32'(16 * seg_count[0]), 8'h00, 52'(seg_addr[0])};
+
+    // One fault in some commands
+    if ($urandom_range(0, 99) < 25) begin
+      pick = $urandom_range(0, groups - 1);
+      slot_index = $urandom_range(0, seg_count[pick] - 1);
+      where = seg_addr[pick] + 16 * longint'(slot_index);
+      fault = $urandom_range(0, 9);
+      case (fault)
+        0: mem[where+8][63:56] = ($urandom_range(0, 1) == 0) ? 8'(16 * $urandom_range(4, 15)) :
+                                                               8'($urandom_range(1, 15));
+        1: begin
+          // A pointer in the last place of an ordinary segment would be legal
+          mem[where+8][63:56] = ($urandom_range(0, 1) == 0) ? K_SEGMENT : K_LAST;
+          if (slot_index == seg_count[pick] - 1) mem[where] = mem[where] | 64'h8;
+        end
+        2, 3, 4: begin
+          // The pointer to the chosen segment, in the one before or in SGL1
+          length = (fault == 2) ? (($urandom_range(0, 1) == 0) ? 0 : 16 * seg_count[pick] + 8) :
+                                  4096 + 16 * $urandom_range(1, 4);
+          if (pick > 0) begin
+            where = seg_addr[pick-1] + 16 * longint'(seg_count[pick-1] - 1);
+            if (fault == 3) mem[where] = mem[where] + 8;
+            else mem[where+8][31:0] = 32'(length);
+          end else if (fault == 3) begin
+            entry[s].dptr[SX_HADDR_W-1:0] = entry[s].dptr[SX_HADDR_W-1:0] + 8;
+          end else begin
+            entry[s].dptr[SX_DPTR_W-9-:32] = 32'(length);
+          end
+        end
+        5: if (mem[where+8][63:56] == K_DATA) mem[where+8][31:0] = 0;
+        6: mem[where][63:52] = 12'($urandom_range(1, 4095));
+        7: poison[where+8*$urandom_range(0, 1)] = 1'b1;
+        8: if (mem[where+8][63:56] == K_DATA) mem[where+8][63:56] = K_BUCKET;
+        default: begin
+          case ($urandom_range(0, 2))
+            0: entry[s].dptr[SX_DPTR_W-1-:8] = 8'h40;
+            1: entry[s].dptr[SX_DPTR_W-9-:32] = entry[s].dptr[SX_DPTR_W-9-:32] + 4;
+            default: entry[s].dptr[SX_DPTR_W-9-:32] = 4112;
+          endcase
+        end
+      endcase
+    end
+  endtask
+
+  // SGL MODEL
+  // Walks from SGL1 for every request. A descriptor is looked at when the walk
+  // needs data at or past its start, and the first fault ends the request.
+  function automatic bit sgl_fault(byte unsigned kind, longint unsigned length, longint unsigned addr,
+                                   bit in_list, bit last_in_segment, bit in_last_segment,
+                                   bit from_host, bit bad, output sx_seg_t item,
+                                   output sgl_stat_e stat);
+    item = '0;
+    item.last = 1'b1;
+    item.error = SX_SERR_SGL;
+    stat = SF_KINDS;
+    if (bad) begin
+      item.error = SX_SERR_DATA;
+      item.sc = SX_SC_DATA_XFER_ERROR;
+      stat = SF_HOST;
+    end else if (kind[3:0] != 0 || kind[7:4] > 3) begin
+      item.sc = SX_SC_SGL_TYPE_INVALID;
+      stat = SF_TYPE;
+    end else if (kind == K_SEGMENT || kind == K_LAST) begin
+      if ((in_list && (!last_in_segment || in_last_segment)) || length == 0 || length % 16 != 0 ||
+          addr % 16 != 0) begin
+        item.sc = SX_SC_INVALID_SGL_SEGMENT;
+        stat = SF_SEGMENT;
+      end else if (length > 4096) begin
+        item.sc = SX_SC_INVALID_SGL_COUNT;
+        stat = SF_COUNT;
+      end else if (addr >> 52 != 0) begin
+        item.sc = SX_SC_INVALID_FIELD;
+        stat = SF_HIGH;
+      end
+    end else if (kind == K_BUCKET) begin
+      if (from_host) begin
+        item.sc = BUCKET_SC;
+        stat = SF_BUCKET;
+      end
+    end else if (length == 0 && fw_cfg.sgl_zero_sc != 0) begin
+      item.sc = fw_cfg.sgl_zero_sc;
+      stat = SF_ZERO;
+    end else if (addr >> 52 != 0) begin
+      item.sc = SX_SC_INVALID_FIELD;
+      stat = SF_HIGH;
+    end
+    return stat != SF_KINDS;
+  endfunction
+
+  task automatic predict_sgl(int unsigned x, int unsigned s, int unsigned off, int unsigned len);
+    longint unsigned req_end;
+    longint unsigned base;
+    longint unsigned data_end;
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned n;
+    longint unsigned addr;
+    longint unsigned length;
+    longint unsigned next;
+    byte unsigned kind;
+    int unsigned seg_left;
+    bit in_list;
+    bit last_segment;
+    bit bad;
+    bit from_host;
+    sx_seg_t item;
+    sgl_stat_e stat;
+
+    req_end = longint'(off) + longint'(len);
+    from_host = (entry[s].opclass != SX_OP_READ);
+    base = 0;
+    kind = entry[s].dptr[SX_DPTR_W-1-:8];
+    length = entry[s].dptr[SX_DPTR_W-9-:32];
+    addr = entry[s].dptr[SX_HADDR_W-1:0];
+    in_list = 1'b0;
+    last_segment = 1'b0;
+    seg_left = 0;
+    next = 0;
+    bad = 1'b0;
+
+    forever begin
+      if (sgl_fault(kind, length, addr, in_list, seg_left == 0, last_segment, from_host, bad, item,
+                    stat)) begin
+        expected[x].push_back(item);
+        n_sgl_err[stat]++;
+        return;
+      end
+
+      if (kind == K_SEGMENT || kind == K_LAST) begin
+        seg_left = int'(length / 16);
+        next = addr;
+        last_segment = (kind == K_LAST);
+      end else begin
+        if (kind == K_DATA && length == 0) n_sgl_zero_ok++;
+        data_end = base + length;
+        lo = (base > off) ? base : longint'(off);
+        hi = (data_end < req_end) ? data_end : req_end;
+        while (lo < hi) begin
+          item = '0;
+          if (kind == K_BUCKET) begin
+            n = (hi - lo > PAGE) ? PAGE : hi - lo;
+            item.bucket = 1'b1;
+            n_sgl_bucket_segs++;
+            if (last_segment) n_sgl_bucket_last++;
+          end else begin
+            item.addr = SX_HADDR_W'(addr + (lo - base));
+            n = PAGE - ((addr + (lo - base)) % PAGE);
+            if (n > hi - lo) n = hi - lo;
+          end
+          item.length = 13'(n);
+          item.last = (lo + n == req_end);
+          expected[x].push_back(item);
+          lo += n;
+        end
+        base = data_end;
+        if (base >= req_end) return;
+        if (seg_left == 0) begin
+          item = '0;
+          item.last = 1'b1;
+          item.error = SX_SERR_SGL;
+          item.sc = SX_SC_SGL_LENGTH_INVALID;
+          expected[x].push_back(item);
+          n_sgl_err[SF_SHORT]++;
+          return;
+        end
+      end
+
+      // Next descriptor of the segment
+      in_list = 1'b1;
+      addr = mem.exists(next) ? mem[next] : 64'h0;
+      kind = mem.exists(next + 8) ? mem[next+8][63:56] : 8'h00;
+      length = mem.exists(next + 8) ? mem[next+8][31:0] : 0;
+      bad = (poison.exists(next) && poison[next]) || (poison.exists(next + 8) && poison[next+8]);
+      if (!needed.exists(next) || !needed.exists(next + 8)) begin
+        $error("model walked off the SGL of slot %0d at %h", s, next);
+        errors++;
+      end
+      next += 16;
+      seg_left--;
+    end
   endtask
 
   task automatic retire_command(int unsigned s);
@@ -354,6 +727,10 @@ module tb_prp;
       list_free.push_back(list_pages[s][i]);
     end
     list_pages[s].delete();
+    foreach (sgl_pairs[s][i]) begin
+      sgl_free.push_back(sgl_pairs[s][i]);
+    end
+    sgl_pairs[s].delete();
     slot_busy[s] = 1'b0;
     commands_done++;
   endtask
@@ -416,6 +793,33 @@ module tb_prp;
     bit used_chain;
 
     expected[x].delete();
+    if (sq_del.active && entry[s].sqid == sq_del.sqid) begin
+      item = '0;
+      item.aborted = 1'b1;
+      item.last = 1'b1;
+      expected[x].push_back(item);
+      n_sgl_err[SF_ABORT_DEL]++;
+      return;
+    end
+    if (ctl.drain) begin
+      item = '0;
+      item.aborted = 1'b1;
+      item.last = 1'b1;
+      expected[x].push_back(item);
+      n_sgl_err[SF_ABORT_DRAIN]++;
+      return;
+    end
+    if (sgl_cmd[s]) begin
+      if (len == 0 || longint'(off) + longint'(len) > cmd_len[s]) begin
+        expected[x].push_back(error_seg(FAULT_POISON));
+        n_err[0]++;
+        return;
+      end
+      if (off < last_off[s]) n_sgl_backward++;
+      last_off[s] = off;
+      predict_sgl(x, s, off, len);
+      return;
+    end
     if (entry[s].psdt != 2'b00) begin
       item = error_seg(FAULT_POISON);
       item.error = SX_SERR_SGL;
@@ -471,6 +875,7 @@ module tb_prp;
       left -= n;
     end
     if (used_chain) n_chain_requests++;
+    if (used_chain && prp1[s][11:0] == 12'd4092) n_corner_chain++;
   endtask
 
   // TABLE RESPONDER
@@ -520,6 +925,11 @@ module tb_prp;
   int unsigned free_xid;
   int unsigned pick_slot;
   bit req_pending;
+  bit hold_requests;
+  int unsigned next_phase;
+  int unsigned drain_until;
+  int unsigned n_drain_cut;  // requests cut short by a drain
+  int unsigned n_drains;
   int unsigned due_count;
   int unsigned due_ids[$];
 
@@ -542,6 +952,10 @@ module tb_prp;
     end
 
     // List reads
+    if (ar_valid && ctl.drain) begin
+      $error("list read offered during a drain");
+      errors++;
+    end
     if (ar_valid && ar_ready) begin
       check_list_read(ar);
       id = int'(ar.id) & 3;
@@ -554,6 +968,7 @@ module tb_prp;
 
     // Segments
     if (seg_valid && seg_ready) begin
+      if ($test$plusargs("trace")) $display("%0d seg xid %0d %p", cycle, seg.xid, seg);
       n_segments++;
       x = int'(seg.xid);
       got = seg;
@@ -563,6 +978,11 @@ module tb_prp;
         errors++;
       end else begin
         want = expected[x].pop_front();
+        if (may_abort[x] && got.aborted && got.last && !want.aborted) begin
+          n_drain_cut++;
+          expected[x].delete();
+          want = got;
+        end
         if (got !== want) begin
           $error(
               "xid %0d slot %0d: segment addr %h len %0d last %0d err %0d sc %h, expected addr %h len %0d last %0d err %0d sc %h",
@@ -578,6 +998,7 @@ module tb_prp;
             errors++;
           end
           xid_busy[x] = 1'b0;
+          may_abort[x] = 1'b0;
           outstanding[xid_slot[x]]--;
         end
       end
@@ -585,6 +1006,7 @@ module tb_prp;
   endtask
 
   task automatic drive();
+    bit quiet;
     list_read_t rd;
     int unsigned id;
     int unsigned s;
@@ -601,9 +1023,47 @@ module tb_prp;
       end
     end
 
+    // Drains and configuration changes
+    // Configuration and the deleted SQ change only while no request is open,
+    // because the model decides each request when it is made. A clear pulse
+    // with each change drops the kept walk positions, which were checked
+    // under the old CFG_SGL.
+    ctl.clear = 1'b0;
+    quiet = !req_pending;
+    for (int unsigned x = 0; x < XIDS; x++) begin
+      if (xid_busy[x]) quiet = 1'b0;
+    end
+    if (!hold_requests && ((ctl.drain && cycle >= drain_until) ||
+                           (!ctl.drain && commands_done >= next_phase))) begin
+      hold_requests = 1'b1;
+    end
+    if (hold_requests && quiet) begin
+      hold_requests = 1'b0;
+      if (ctl.drain) begin
+        ctl.drain = 1'b0;
+        ctl.clear = 1'b1;
+      end else begin
+        next_phase += 150;
+        ctl.clear = 1'b1;
+        fw_cfg.sgl_zero_sc = (fw_cfg.sgl_zero_sc == 0) ? ZERO_SC : 8'h00;
+        sq_del.active = ($urandom_range(0, 1) == 0);
+        sq_del.sqid = SX_QID_W'($urandom_range(1, 4));
+      end
+    end
+    if (!ctl.drain && !hold_requests && $urandom_range(0, 3999) == 0) begin
+      ctl.drain = 1'b1;
+      drain_until = cycle + $urandom_range(20, 400);
+      n_drains++;
+      for (int unsigned x = 0; x < XIDS; x++) begin
+        if (xid_busy[x]) may_abort[x] = 1'b1;
+      end
+    end
+
     // Next request
     if (!req_pending) begin
       seg_req_valid = 1'b0;
+    end
+    if (!req_pending && !hold_requests) begin
       free_xid = XIDS;
       for (int unsigned x = 0; x < XIDS; x++) begin
         if (!xid_busy[x] && free_xid == XIDS) free_xid = x;
@@ -621,6 +1081,10 @@ module tb_prp;
         seg_req.length = SX_XLEN_W'(chunk_len[s][0]);
         seg_req.total = SX_XLEN_W'(cmd_total[s]);
         predict(free_xid, s, chunk_off[s][0], chunk_len[s][0]);
+        if ($test$plusargs("trace")) begin
+          $display("%0d req xid %0d slot %0d off %0d len %0d expect %0d", cycle, free_xid, s,
+                   chunk_off[s][0], chunk_len[s][0], expected[free_xid].size());
+        end
         void'(chunk_off[s].pop_front());
         void'(chunk_len[s].pop_front());
         xid_busy[free_xid] = 1'b1;
@@ -680,13 +1144,18 @@ module tb_prp;
   initial begin
     int unsigned wait_idle;
     ctl = '0;
+    sq_del = '0;
     fw_cfg = '0;
     for (int n = 0; n < SX_CFG.namespaces; n++) begin
       fw_cfg.ns[n].active = 1'b1;
       fw_cfg.ns[n].lbads  = 4'(n);
       fw_cfg.ns[n].nsze   = '1;
     end
+    fw_cfg.sgl_bucket_sc = BUCKET_SC;
     for (int unsigned i = 0; i < LIST_POOL; i++) list_free.push_back(i);
+    for (int unsigned i = 0; i < SGL_POOL; i++) sgl_free.push_back(i);
+    hold_requests = 1'b0;
+    next_phase = 150;
     errors = 0;
     cycle = 0;
     cid_next = 1;
@@ -742,13 +1211,45 @@ module tb_prp;
              n_partial_reads, n_edge_prp1);
     $display("error answers: range %0d, PRP offset %0d, address high %0d, poisoned %0d, SGL %0d",
              n_err[0], n_err[1], n_err[2], n_err[3], n_err[4]);
-    $display("unaligned list pointers: %0d", n_unaligned_list);
+    $display("unaligned list pointers: %0d, PRP1 at 4092 with a chained list: %0d", n_unaligned_list,
+             n_corner_chain);
+    $display("SGL commands %0d, three or more segments %0d, segments across 4 KiB %0d",
+             n_sgl_cmds, n_sgl_chained, n_sgl_cross);
+    $display("SGL small data blocks %0d, zero-length accepted %0d, backward requests %0d",
+             n_sgl_small, n_sgl_zero_ok, n_sgl_backward);
+    $display("SGL bit bucket segments %0d, from a last segment %0d", n_sgl_bucket_segs,
+             n_sgl_bucket_last);
+    $display("SGL faults: type %0d, segment %0d, count %0d, zero length %0d, short %0d",
+             n_sgl_err[SF_TYPE], n_sgl_err[SF_SEGMENT], n_sgl_err[SF_COUNT], n_sgl_err[SF_ZERO],
+             n_sgl_err[SF_SHORT]);
+    $display("SGL faults: bit bucket %0d, host error %0d, address high %0d",
+             n_sgl_err[SF_BUCKET], n_sgl_err[SF_HOST], n_sgl_err[SF_HIGH]);
+    $display("aborted: SQ deletion %0d, in a drain %0d, cut by a drain %0d, drains %0d",
+             n_sgl_err[SF_ABORT_DEL], n_sgl_err[SF_ABORT_DRAIN], n_drain_cut, n_drains);
 
     // Each corner must have been reached, or the run proves nothing about it
     if (n_chain_requests == 0 || n_partial_reads == 0 || n_edge_prp1 == 0 || n_err[1] == 0 ||
         n_err[2] == 0 || n_err[3] == 0 || n_err[4] == 0 || n_err[0] == 0 ||
-        n_unaligned_list == 0) begin
-      $error("a required case was not reached");
+        n_unaligned_list == 0 || n_corner_chain == 0) begin
+      $error("a required PRP case was not reached");
+      errors++;
+    end
+    if (SX_CFG.sgl_enable && (n_sgl_chained == 0 || n_sgl_cross == 0 || n_sgl_small == 0 ||
+        n_sgl_zero_ok == 0 || n_sgl_backward == 0 || n_sgl_bucket_segs == 0 ||
+        n_sgl_bucket_last == 0)) begin
+      $error("a required SGL shape was not reached");
+      errors++;
+    end
+    for (int k = 0; k < SF_KINDS; k++) begin
+      if (k == SF_ABORT_DEL || k == SF_ABORT_DRAIN || SX_CFG.sgl_enable) begin
+        if (n_sgl_err[k] == 0) begin
+          $error("SGL or abort answer %0d was not reached", k);
+          errors++;
+        end
+      end
+    end
+    if (n_drain_cut == 0) begin
+      $error("no request was cut short by a drain");
       errors++;
     end
     if (errors == 0) begin
