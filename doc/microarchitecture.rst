@@ -108,10 +108,31 @@ PRP and SGL segments
 
 ``seg_req`` (``sx_dma`` to ``sx_prp``) asks for the host segments of byte range
 ``offset`` to ``offset + length - 1`` of the slot's data. ``sx_prp`` answers
-with ``seg`` beats carrying the same ``xid``, in address order for one
-request, the last one flagged. Answers of different requests may interleave.
-A segment never crosses a 4 KiB host page. A segment with ``error`` set is the
-last of its request and no data of the request past it is moved.
+with ``seg`` beats carrying the same ``xid``, in data order for one request,
+the last one flagged. Answers of different requests may interleave. A segment
+never crosses a 4 KiB host page and carries 1 to 4,096 bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag
+     - meaning
+   * - ``error``
+     - The request ends here with ``error`` and ``sc`` recorded for the slot.
+       No data of the request past it is moved. ``length`` is 0.
+   * - ``bucket``
+     - SGL bit bucket on data to the host. ``addr`` is 0 and ``length`` bytes
+       of the data SRAM side are skipped with no host write.
+   * - ``aborted``
+     - The slot's SQ is being deleted (``sq_del``) or a drain is in progress.
+       It is always the last segment, with ``length`` 0, and the transfer is
+       answered as aborted with no slot error. Segments sent before it in the
+       same request may still come.
+
+``sq_del`` (``sx_adm`` to ``sx_prp``) is a level: ``active`` and ``sqid`` from
+the start of a Delete I/O SQ until its CQE is handed to ``sx_cpl``. ``sx_prp``
+compares it with the SQID of the table word when a request is loaded.
+``slot_free`` from ``sx_cpl`` drops any walk position kept for that slot.
 
 Host master
 -----------

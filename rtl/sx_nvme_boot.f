@@ -19,6 +19,7 @@ rtl/sx_adm.sv
 rtl/sx_prp_load.sv
 rtl/sx_prp_list.sv
 rtl/sx_prp_sgl.sv
+rtl/sx_prp_lines.sv
 rtl/sx_prp.sv
 rtl/sx_dma_mux.sv
 rtl/sx_dma.sv

@@ -41,22 +41,11 @@ module sx_prp
   localparam int unsigned POS_W = SX_XLEN_W + 1;  // PRP1 offset plus byte offset
   localparam int unsigned IDX_W = POS_W - 12;  // page index
   localparam int unsigned TAG_W = SX_HADDR_W - 6;  // host address of a 64-byte line
-  localparam int unsigned LINES = 2;  // prefetch lines per context
-  localparam int unsigned LINE_ENTRIES = 8;
-  localparam int unsigned LANES = CFG.axi_data_width / 64;
-  localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int unsigned SEG_DEPTH = 8;
   localparam int unsigned SEG_COUNT_W = $clog2(SEG_DEPTH + 1);
   localparam int unsigned PIPE_OPS = 5;  // ops that may still push a segment
-  localparam logic [2:0] SIZE_QWORD = 3'd3;
-  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam int unsigned WORD_W = CFG.sgl_enable ? 128 : 64;  // list buffer word
   localparam logic [12:0] PAGE_BYTES = 13'd4096;
-
-  // With SGL a buffer word holds a qword pair, so a descriptor is one read.
-  localparam int unsigned PAIR = CFG.sgl_enable ? 1 : 0;
-  localparam int unsigned BUF_W = 64 << PAIR;
-  localparam int unsigned BUF_DEPTH = (CONTEXTS * LINES * LINE_ENTRIES) >> PAIR;
-  localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
 
   typedef enum logic [1:0] {
     KIND_WALK,
@@ -81,20 +70,6 @@ module sx_prp
   logic [7:0] err_sc_q[CONTEXTS];
   logic abort_q[CONTEXTS];
   logic op_busy_q[CONTEXTS];
-
-  // Prefetch lines
-  logic [TAG_W-1:0] line_tag_q[CONTEXTS][LINES];
-  logic [LINE_ENTRIES-1:0] line_valid_q[CONTEXTS][LINES];
-  logic [LINE_ENTRIES-1:0] line_bad_q[CONTEXTS][LINES];
-  logic mru_q[CONTEXTS];
-
-  // List read in flight
-  logic rd_busy_q[CONTEXTS];
-  logic rd_issued_q[CONTEXTS];
-  logic rd_line_q[CONTEXTS];
-  logic [2:0] rd_index_q[CONTEXTS];
-  logic rd_drop_q[CONTEXTS];
-  logic wait_q[CONTEXTS];
 
   logic drain;
   assign drain = ctl_i.drain;
@@ -166,6 +141,8 @@ module sx_prp
 
   // WALK ISSUE
   logic [   CONTEXTS-1:0] walk_ready;
+  logic [   CONTEXTS-1:0] blocked;
+  logic [   CONTEXTS-1:0] rd_busy;
   logic [   CONTEXTS-1:0] unused_walk_gnt;
   logic [      CTX_W-1:0] issue_ctx;
   logic                   issue;
@@ -176,8 +153,7 @@ module sx_prp
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      walk_ready[c] = (phase_q[c] == PH_WALK) && !op_busy_q[c] && !(wait_q[c] && rd_busy_q[c]) &&
-          seg_room;
+      walk_ready[c] = (phase_q[c] == PH_WALK) && !op_busy_q[c] && !blocked[c] && seg_room;
     end
   end
 
@@ -256,19 +232,14 @@ module sx_prp
     end
   end
 
-  // S4 registers
-  logic             s4_hit_q;
-  logic             s4_line_q;
-  logic             s4_half_q;
-  logic             s4_bad_q;
-  logic             s4_rd_req_q;
-  logic             s4_rd_line_q;
-  logic             s4_rd_keep_q;
-  logic [TAG_W-1:0] s4_rd_tag_q;
-  logic [      2:0] s4_rd_first_q;
-  logic [      2:0] s4_rd_last_q;
-  logic             s4_wait_q;
-  logic [BUF_W-1:0] s4_word_q;
+  // S4 results
+  sx_seg_t           s4_seg;
+  logic              s4_push;
+  logic              s4_done;
+  logic              s4_hit;
+  logic              s4_bad;
+  logic [      63:0] s4_entry;
+  logic [WORD_W-1:0] s4_word;
 
   // PRP WALK
   logic              prp_lookup;
@@ -279,7 +250,6 @@ module sx_prp
   logic [       2:0] prp_next_last;
   logic              prp_push;
   sx_seg_t           prp_seg;
-  logic      [63:0] s4_entry;
 
   sx_prp_list #(
       .CONTEXTS(CONTEXTS),
@@ -305,8 +275,8 @@ module sx_prp
       .s4_walk_i     (s4_valid_q && (s4_kind_q == KIND_WALK) && !s4_sgl_q),
       .s4_ctx_i      (s4_ctx_q),
       .s4_dptr_i     (dptr_q[s4_ctx_q]),
-      .s4_hit_i      (s4_hit_q),
-      .s4_bad_i      (s4_bad_q),
+      .s4_hit_i      (s4_hit),
+      .s4_bad_i      (s4_bad),
       .s4_entry_i    (s4_entry),
       .s4_push_o     (prp_push),
       .s4_seg_o      (prp_seg)
@@ -348,15 +318,15 @@ module sx_prp
         .s4_walk_i       (s4_valid_q && (s4_kind_q == KIND_WALK) && s4_sgl_q),
         .s4_ctx_i        (s4_ctx_q),
         .s4_dptr_i       (dptr_q[s4_ctx_q]),
-        .s4_hit_i        (s4_hit_q),
-        .s4_bad_i        (s4_bad_q),
-        .s4_desc_i       (s4_word_q),
+        .s4_hit_i        (s4_hit),
+        .s4_bad_i        (s4_bad),
+        .s4_desc_i       (s4_word),
         .s4_push_o       (sgl_push),
         .s4_seg_o        (sgl_seg)
     );
   end else begin : g_no_sgl
-    logic unused_direction;
-    assign unused_direction = load_from_host;
+    logic unused_sgl;
+    assign unused_sgl = ^{load_from_host, s4_word};
     assign sgl_lookup    = 1'b0;
     assign sgl_tag       = '0;
     assign sgl_index     = '0;
@@ -367,216 +337,47 @@ module sx_prp
     assign sgl_seg       = '0;
   end
 
-  // Stage S2: prefetch line lookup, buffer read and list read planning
-  logic                  s2_list_op;
-  logic                  s2_pair;
-  logic [     TAG_W-1:0] s2_tag;
-  logic [           2:0] s2_index;
-  logic [           2:0] s2_index_pair;
-  logic [           2:0] s2_need_last;
-  logic                  s2_want_next;
-  logic [           2:0] s2_next_last;
-  logic [     TAG_W-1:0] s2_next_tag;
-  logic [     LINES-1:0] s2_tag_eq;
-  logic [     LINES-1:0] s2_hit_line;
-  logic                  s2_hit;
-  logic                  s2_line;
-  logic                  s2_bad;
-  logic                  s2_next_present;
-  logic                  s2_prefetch;
-  logic                  s2_miss_read;
-  logic                  s2_wait;
-  logic                  s2_rd_line;
-  logic [     TAG_W-1:0] s2_rd_tag;
-  logic [           2:0] s2_rd_first;
-  logic [           2:0] s2_rd_last;
-  logic                  s2_rd_keep;
-  logic                  s2_ram_re;
-  logic [BUF_ADDR_W-1:0] s2_ram_raddr;
+  // LIST BUFFER AND READS
+  logic lines_idle;
 
-  assign s2_pair = (PAIR != 0) && s2_sgl_q;
-  assign s2_list_op = (s2_kind_q == KIND_WALK) && (s2_sgl_q ? sgl_lookup : prp_lookup);
-  assign s2_tag = s2_sgl_q ? sgl_tag : prp_tag;
-  assign s2_index = s2_sgl_q ? sgl_index : prp_index;
-  assign s2_need_last = s2_sgl_q ? sgl_rd_last : prp_rd_last;
-  assign s2_want_next = s2_sgl_q ? sgl_next : prp_next;
-  assign s2_next_last = s2_sgl_q ? sgl_next_last : prp_next_last;
-  assign s2_next_tag = s2_tag + 1'b1;
-  assign s2_index_pair = s2_index | 3'(s2_pair);
-
-  always_comb begin
-    for (int l = 0; l < LINES; l++) begin
-      s2_tag_eq[l] = (line_tag_q[s2_ctx_q][l] == s2_tag);
-      s2_hit_line[l] = s2_tag_eq[l] && line_valid_q[s2_ctx_q][l][s2_index] &&
-          line_valid_q[s2_ctx_q][l][s2_index_pair];
-    end
-  end
-
-  assign s2_hit = s2_list_op && (|s2_hit_line);
-  assign s2_line = s2_hit_line[1];
-  assign s2_bad = line_bad_q[s2_ctx_q][s2_line][s2_index] ||
-      line_bad_q[s2_ctx_q][s2_line][s2_index_pair];
-  assign s2_ram_re = s2_valid_q && s2_hit;
-  assign s2_ram_raddr = BUF_ADDR_W'({s2_ctx_q, s2_line, s2_index} >> PAIR);
-
-  assign s2_next_present = (line_tag_q[s2_ctx_q][!s2_line] == s2_next_tag) &&
-      line_valid_q[s2_ctx_q][!s2_line][0];
-  assign s2_prefetch = s2_hit && s2_want_next && !s2_next_present && !rd_busy_q[s2_ctx_q];
-  assign s2_miss_read = s2_list_op && !s2_hit && !rd_busy_q[s2_ctx_q];
-  assign s2_wait = s2_list_op && !s2_hit && rd_busy_q[s2_ctx_q];
-
-  // A hit prefetches the next line, a miss reads from the entry needed
-  always_comb begin
-    if (s2_prefetch) begin
-      s2_rd_line  = !s2_line;
-      s2_rd_tag   = s2_next_tag;
-      s2_rd_first = '0;
-      s2_rd_last  = s2_next_last;
-      s2_rd_keep  = 1'b0;
-    end else begin
-      s2_rd_line  = s2_tag_eq[0] ? 1'b0 : (s2_tag_eq[1] ? 1'b1 : !mru_q[s2_ctx_q]);
-      s2_rd_tag   = s2_tag;
-      s2_rd_first = s2_index;
-      s2_rd_last  = s2_need_last;
-      s2_rd_keep  = |s2_tag_eq;
-    end
-  end
-
-  logic             s3_hit_q;
-  logic             s3_line_q;
-  logic             s3_half_q;
-  logic             s3_bad_q;
-  logic             s3_rd_req_q;
-  logic             s3_rd_line_q;
-  logic             s3_rd_keep_q;
-  logic [TAG_W-1:0] s3_rd_tag_q;
-  logic [      2:0] s3_rd_first_q;
-  logic [      2:0] s3_rd_last_q;
-  logic             s3_wait_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3_hit_q      <= 1'b0;
-      s3_line_q     <= 1'b0;
-      s3_half_q     <= 1'b0;
-      s3_bad_q      <= 1'b0;
-      s3_rd_req_q   <= 1'b0;
-      s3_rd_line_q  <= 1'b0;
-      s3_rd_keep_q  <= 1'b0;
-      s3_rd_tag_q   <= '0;
-      s3_rd_first_q <= '0;
-      s3_rd_last_q  <= '0;
-      s3_wait_q     <= 1'b0;
-    end else begin
-      s3_hit_q      <= s2_hit;
-      s3_line_q     <= s2_line;
-      s3_half_q     <= s2_index[0];
-      s3_bad_q      <= s2_bad;
-      s3_rd_req_q   <= s2_prefetch || s2_miss_read;
-      s3_rd_line_q  <= s2_rd_line;
-      s3_rd_keep_q  <= s2_rd_keep;
-      s3_rd_tag_q   <= s2_rd_tag;
-      s3_rd_first_q <= s2_rd_first;
-      s3_rd_last_q  <= s2_rd_last;
-      s3_wait_q     <= s2_wait;
-    end
-  end
-
-  // PREFETCH BUFFER
-  logic                  ram_we;
-  logic [BUF_ADDR_W-1:0] ram_waddr;
-  logic [     BUF_W-1:0] ram_wdata;
-  logic [     BUF_W-1:0] ram_wmask;
-  logic [     BUF_W-1:0] ram_rdata;
-  logic [          63:0] beat_qword;
-  logic                  beat;
-  logic [     CTX_W-1:0] beat_ctx;
-  logic [    LANE_W-1:0] beat_lane;
-
-  assign beat = r_valid_i;
-  assign beat_ctx = r_i.id[CTX_W-1:0];
-  assign beat_lane = LANE_W'(rd_index_q[beat_ctx]);
-  assign ram_we = beat;
-  assign ram_waddr = BUF_ADDR_W'({beat_ctx, rd_line_q[beat_ctx], rd_index_q[beat_ctx]} >> PAIR);
-
-  // A read of size 8 places entry n of the line on lane n mod LANES
-  if (LANES > 1) begin : g_lane_mux
-    assign beat_qword = r_i.data[64*beat_lane+:64];
-  end else begin : g_lane_one
-    logic unused_lane;
-    assign unused_lane = ^beat_lane;
-    assign beat_qword  = r_i.data[63:0];
-  end
-
-  if (PAIR != 0) begin : g_pair_write
-    assign ram_wdata = {2{beat_qword}};
-    assign ram_wmask = rd_index_q[beat_ctx][0] ? {{64{1'b1}}, 64'h0} : {64'h0, {64{1'b1}}};
-  end else begin : g_qword_write
-    assign ram_wdata = beat_qword;
-    assign ram_wmask = '1;
-  end
-
-  sx_ram_1r1w #(
-      .WIDTH(BUF_W),
-      .DEPTH(BUF_DEPTH)
-  ) u_list_buf (
-      .clk    (clk),
-      .we_i   (ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata),
-      .wmask_i(ram_wmask),
-      .re_i   (s2_ram_re),
-      .raddr_i(s2_ram_raddr),
-      .rdata_o(ram_rdata)
+  sx_prp_lines #(
+      .CFG     (CFG),
+      .CONTEXTS(CONTEXTS)
+  ) u_lines (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .drain_i       (drain),
+      .load_valid_i  (load_valid),
+      .load_ctx_i    (load_ctx),
+      .load_keep_i   (load_keep),
+      .s2_valid_i    (s2_valid_q),
+      .s2_ctx_i      (s2_ctx_q),
+      .s2_lookup_i   ((s2_kind_q == KIND_WALK) && (s2_sgl_q ? sgl_lookup : prp_lookup)),
+      .s2_pair_i     (s2_sgl_q),
+      .s2_tag_i      (s2_sgl_q ? sgl_tag : prp_tag),
+      .s2_index_i    (s2_sgl_q ? sgl_index : prp_index),
+      .s2_rd_last_i  (s2_sgl_q ? sgl_rd_last : prp_rd_last),
+      .s2_next_i     (s2_sgl_q ? sgl_next : prp_next),
+      .s2_next_last_i(s2_sgl_q ? sgl_next_last : prp_next_last),
+      .s3_valid_i    (s3_valid_q),
+      .s4_valid_i    (s4_valid_q),
+      .s4_ctx_i      (s4_ctx_q),
+      .s4_done_i     (s4_done),
+      .s4_hit_o      (s4_hit),
+      .s4_bad_o      (s4_bad),
+      .s4_entry_o    (s4_entry),
+      .s4_word_o     (s4_word),
+      .blocked_o     (blocked),
+      .rd_busy_o     (rd_busy),
+      .ar_valid_o    (ar_valid_o),
+      .ar_ready_i    (ar_ready_i),
+      .ar_o          (ar_o),
+      .r_valid_i     (r_valid_i),
+      .r_i           (r_i),
+      .idle_o        (lines_idle)
   );
 
-  // Stage S3: buffer output registered
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s4_hit_q      <= 1'b0;
-      s4_line_q     <= 1'b0;
-      s4_half_q     <= 1'b0;
-      s4_bad_q      <= 1'b0;
-      s4_rd_req_q   <= 1'b0;
-      s4_rd_line_q  <= 1'b0;
-      s4_rd_keep_q  <= 1'b0;
-      s4_rd_tag_q   <= '0;
-      s4_rd_first_q <= '0;
-      s4_rd_last_q  <= '0;
-      s4_wait_q     <= 1'b0;
-      s4_word_q     <= '0;
-    end else begin
-      s4_hit_q      <= s3_hit_q;
-      s4_line_q     <= s3_line_q;
-      s4_half_q     <= s3_half_q;
-      s4_bad_q      <= s3_bad_q;
-      s4_rd_req_q   <= s3_rd_req_q;
-      s4_rd_line_q  <= s3_rd_line_q;
-      s4_rd_keep_q  <= s3_rd_keep_q;
-      s4_rd_tag_q   <= s3_rd_tag_q;
-      s4_rd_first_q <= s3_rd_first_q;
-      s4_rd_last_q  <= s3_rd_last_q;
-      s4_wait_q     <= s3_wait_q;
-      if (s3_valid_q && s3_hit_q) begin
-        s4_word_q <= ram_rdata;
-      end
-    end
-  end
-
-  if (PAIR != 0) begin : g_pair_read
-    assign s4_entry = s4_half_q ? s4_word_q[127:64] : s4_word_q[63:0];
-  end else begin : g_qword_read
-    logic unused_half;
-    assign unused_half = s4_half_q;
-    assign s4_entry = s4_word_q;
-  end
-
-  // Stage S4: segment out and context update
-  sx_seg_t     s4_seg;
-  logic        s4_push;
-  logic        s4_done;
-  logic        s4_ar_push;
-  sx_host_ax_t s4_ar;
+  // STAGE S4: SEGMENT OUT
 
   always_comb begin
     s4_seg  = '0;
@@ -603,79 +404,27 @@ module sx_prp
     s4_done = s4_push && s4_seg.last;
   end
 
-  // Reads not yet handed to the host master are dropped in a drain
-  assign s4_ar_push = s4_valid_q && s4_rd_req_q && !s4_done && !drain;
-
-  always_comb begin
-    s4_ar       = '0;
-    s4_ar.id    = SX_ID_LIST | SX_HOST_ID_W'(s4_ctx_q);
-    s4_ar.addr  = SX_HOST_ADDR_W'({s4_rd_tag_q, s4_rd_first_q, 3'b000});
-    s4_ar.len   = 8'(s4_rd_last_q - s4_rd_first_q);
-    s4_ar.size  = SIZE_QWORD;
-    s4_ar.burst = BURST_INCR;
-  end
-
   // CONTEXT UPDATE
-  logic ar_take;
-  assign ar_take = ar_valid_o && ar_ready_i;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        phase_q[c]     <= PH_IDLE;
-        xid_q[c]       <= '0;
-        dptr_q[c]      <= '0;
-        sgl_q[c]       <= 1'b0;
-        pos_q[c]       <= '0;
-        left_q[c]      <= '0;
-        err_q[c]       <= SX_SERR_NONE;
-        err_sc_q[c]    <= '0;
-        abort_q[c]     <= 1'b0;
-        op_busy_q[c]   <= 1'b0;
-        mru_q[c]       <= 1'b0;
-        rd_busy_q[c]   <= 1'b0;
-        rd_issued_q[c] <= 1'b0;
-        rd_line_q[c]   <= 1'b0;
-        rd_index_q[c]  <= '0;
-        rd_drop_q[c]   <= 1'b0;
-        wait_q[c]      <= 1'b0;
-        for (int l = 0; l < LINES; l++) begin
-          line_tag_q[c][l]   <= '0;
-          line_valid_q[c][l] <= '0;
-          line_bad_q[c][l]   <= '0;
-        end
+        phase_q[c]   <= PH_IDLE;
+        xid_q[c]     <= '0;
+        dptr_q[c]    <= '0;
+        sgl_q[c]     <= 1'b0;
+        pos_q[c]     <= '0;
+        left_q[c]    <= '0;
+        err_q[c]     <= SX_SERR_NONE;
+        err_sc_q[c]  <= '0;
+        abort_q[c]   <= 1'b0;
+        op_busy_q[c] <= 1'b0;
       end
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        // New request
         if (req_accept && alloc[c]) begin
           phase_q[c] <= PH_TABLE;
         end
 
-        // List beats
-        if (beat && (beat_ctx == CTX_W'(c))) begin
-          rd_index_q[c] <= rd_index_q[c] + 1'b1;
-          wait_q[c] <= 1'b0;
-          if (!rd_drop_q[c]) begin
-            line_valid_q[c][rd_line_q[c]][rd_index_q[c]] <= 1'b1;
-            line_bad_q[c][rd_line_q[c]][rd_index_q[c]]   <= (r_i.resp != 2'b00);
-          end
-          if (r_i.last) begin
-            rd_busy_q[c] <= 1'b0;
-          end
-        end
-
-        if (ar_take && (ar_o.id[CTX_W-1:0] == CTX_W'(c))) begin
-          rd_issued_q[c] <= 1'b1;
-        end
-
-        // A read never handed over will get no beats
-        if (drain && rd_busy_q[c] && !rd_issued_q[c]) begin
-          rd_busy_q[c] <= 1'b0;
-          wait_q[c]    <= 1'b0;
-        end
-
-        // Table word in
         if (load_valid && (load_ctx == CTX_W'(c))) begin
           phase_q[c]  <= PH_WALK;
           xid_q[c]    <= load_xid;
@@ -686,79 +435,25 @@ module sx_prp
           err_q[c]    <= load_err;
           err_sc_q[c] <= load_sc;
           abort_q[c]  <= load_abort;
-          if (!load_keep) begin
-            rd_drop_q[c] <= rd_busy_q[c];
-            for (int l = 0; l < LINES; l++) begin
-              line_valid_q[c][l] <= '0;
-            end
-          end
         end
 
-        // Walk issue
         if (issue && (issue_ctx == CTX_W'(c))) begin
           op_busy_q[c] <= 1'b1;
         end
 
-        // Walk writeback
         if (s4_valid_q && (s4_ctx_q == CTX_W'(c))) begin
           op_busy_q[c] <= 1'b0;
           if (s4_done) begin
             phase_q[c] <= PH_IDLE;
           end
-
           if (s4_push && (s4_seg.error == SX_SERR_NONE)) begin
             pos_q[c]  <= pos_q[c] + POS_W'(s4_seg.length);
             left_q[c] <= left_q[c] - SX_XLEN_W'(s4_seg.length);
-          end
-
-          if (s4_hit_q) begin
-            mru_q[c] <= s4_line_q;
-          end
-
-          if (s4_ar_push) begin
-            rd_busy_q[c]                <= 1'b1;
-            rd_issued_q[c]              <= 1'b0;
-            rd_line_q[c]                <= s4_rd_line_q;
-            rd_index_q[c]               <= s4_rd_first_q;
-            rd_drop_q[c]                <= 1'b0;
-            wait_q[c]                   <= 1'b0;
-            line_tag_q[c][s4_rd_line_q] <= s4_rd_tag_q;
-            if (!s4_rd_keep_q) begin
-              line_valid_q[c][s4_rd_line_q] <= '0;
-            end
-          end
-
-          // A beat in this cycle means the read is still moving
-          if (s4_wait_q && !(beat && (beat_ctx == CTX_W'(c)))) begin
-            wait_q[c] <= 1'b1;
           end
         end
       end
     end
   end
-
-  // LIST READS
-  logic           unused_ar_ready;
-  logic           ar_fifo_valid;
-  logic [CTX_W:0] ar_count;
-
-  sx_fifo #(
-      .T    (sx_host_ax_t),
-      .DEPTH(CONTEXTS)
-  ) u_ar_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (drain),
-      .in_valid_i (s4_ar_push),
-      .in_ready_o (unused_ar_ready),
-      .in_data_i  (s4_ar),
-      .out_valid_o(ar_fifo_valid),
-      .out_ready_i(ar_ready_i && !drain),
-      .out_data_o (ar_o),
-      .count_o    (ar_count)
-  );
-
-  assign ar_valid_o = ar_fifo_valid && !drain;
 
   // SEGMENTS OUT
   logic unused_seg_ready;
@@ -781,15 +476,15 @@ module sx_prp
 
   // IDLE
   always_comb begin
-    idle_o = !load_busy && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
-        !s4_valid_q && (ar_count == '0) && (seg_count == '0);
+    idle_o = !load_busy && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q &&
+        lines_idle && (seg_count == '0);
     for (int c = 0; c < CONTEXTS; c++) begin
-      idle_o = idle_o && (phase_q[c] == PH_IDLE) && !rd_busy_q[c];
+      idle_o = idle_o && (phase_q[c] == PH_IDLE) && !rd_busy[c];
     end
   end
 
-  logic unused_inputs;
-  assign unused_inputs = ^{r_i.id, s3_valid_q, s3_ctx_q, s3_kind_q, s3_sgl_q};
+  logic unused_stage;
+  assign unused_stage = ^{s3_ctx_q, s3_kind_q, s3_sgl_q};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -827,33 +522,8 @@ module sx_prp
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_valid_o && seg_o.bucket |-> (seg_o.addr == '0) && (seg_o.error == SX_SERR_NONE));
 
-  a_list_read_in_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ar_valid_o |-> ({1'b0, ar_o.addr[11:0]} + {2'b00, ar_o.len, 3'b000} + 13'd8 <= PAGE_BYTES));
-
-  a_list_read_in_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ar_valid_o |-> (9'(ar_o.addr[5:3]) + 9'(ar_o.len) < 9'(LINE_ENTRIES)));
-
-  a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || drain)
-      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
-      ar_o
-  ));
-
-  a_no_read_in_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) drain |-> !ar_valid_o);
-
-  a_ar_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s4_ar_push |-> unused_ar_ready);
-
   a_seg_room :
   assert property (@(posedge clk) disable iff (!rst_n) s4_push |-> unused_seg_ready);
-
-  a_beat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      beat |-> rd_busy_q[beat_ctx] && rd_issued_q[beat_ctx] &&
-      (r_i.id[SX_HOST_ID_W-1:CTX_W] == SX_ID_LIST[SX_HOST_ID_W-1:CTX_W]));
 
   a_one_op_per_context :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !op_busy_q[issue_ctx]);

@@ -2,10 +2,33 @@ sx_prp
 ======
 
 ``sx_prp`` turns a byte range of a command into host segments with four walker
-contexts, so a context waiting for a list line never holds up the others.
-``sx_prp_load`` takes each request, reads the command table and computes the
-data length. ``sx_prp`` walks the entries and keeps the list prefetch buffer,
-a 64 x 64 ``sx_ram_1r1w`` with two lines of eight entries per context.
+contexts, so a context waiting for a list line never holds up the others. It
+is split into five modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``sx_prp``
+     - context state (phase, request position and bytes left, load error,
+       abort), the round-robin walk issue, the pipeline control, the segment
+       mux and the segment FIFO
+   * - ``sx_prp_load``
+     - request intake: context choice, command table read, data length and
+       request checks
+   * - ``sx_prp_list``
+     - the PRP walk: PRP1, PRP2 and the list page in use per context
+   * - ``sx_prp_sgl``
+     - the SGL walk (client build only, not instantiated on boot)
+   * - ``sx_prp_lines``
+     - the list prefetch buffer, its line tags and valid bits, the list read
+       per context and the list read FIFO
+
+The prefetch buffer is an ``sx_ram_1r1w`` with two lines of eight qwords per
+context. On the boot build a word is one qword (64 x 64). On the client build a
+word is a qword pair (32 x 128), written one half at a time with the write
+mask, so an SGL descriptor comes out in one read.
 
 Pipeline
 --------
@@ -15,45 +38,157 @@ otherwise to the next free one in turn. The table word then passes T1
 (registered), T2 (data length: ``(NLB + 1) << (LBADS + 9)``, ``(NR + 1) x 16``
 for dataset management, ``total`` for admin, plus a compare with the word the
 context served last) and T3 (list entry count ``(PRP1 offset + length - 1) >>
-12``, start position and range check). A word that differs drops the list
-position and the lines, and a list read in flight is marked to be discarded.
+12``, start position, range check and SQ deletion check). A word that differs
+drops the walk position and the lines, and a list read in flight is marked to
+be discarded. An SGL command (PSDT 01b on the client build, not admin) starts
+at position ``offset``, a PRP command at ``PRP1 offset + offset``.
 
 One walk operation per context is in flight, and a round-robin pick issues
 one per cycle:
 
-- S1 maps the page index to PRP1, PRP2, a list entry or the chain slot.
-- S2 looks the entry up by list address and valid bit and reads the buffer.
+- S1 picks the operation from the context state: abort, load error, or a walk
+  operation of ``sx_prp_list`` or ``sx_prp_sgl``.
+- S2 looks the entry or descriptor up by line address and valid bits and
+  reads the buffer.
 - S3 registers the buffer output.
-- S4 checks the entry, pushes the segment and updates the context.
+- S4 checks the entry or descriptor, pushes the segment and updates the
+  context.
+
+So one context gives at most one segment every five cycles, and four contexts
+up to four in five cycles. A 4 KiB transfer with an SGL1 data block takes two
+operations on its first request (SGL1 and the segment), one on the later
+ones.
 
 A miss reads from the needed entry to the line end, the list-page end or the
-command's last entry, and a hit prefetches the next line of the same page.
-Reads use ID ``SX_ID_LIST + context``, size 8 and INCR, so they carry exactly
-the entries they name. One read per context is in flight, its line reserved
-first. The list page in use is kept across requests, and the walk goes back to
-PRP2 only for a request that starts before it.
+command's last entry (PRP), or to the line end or the segment end (SGL). A hit
+prefetches the next line while the list page or segment goes on. Reads use ID
+``SX_ID_LIST + context``, size 8 and INCR, so they carry exactly the entries
+they name. One read per context is in flight, its line reserved first. A
+prefetch never crosses a PRP list-page end. An SGL segment may run into the
+next 4 KiB page, and its next line is then read with a burst that starts at
+the page boundary.
+
+PRP walk
+--------
+
+The page index of a position is ``position >> 12``. Index 0 is PRP1, index 1
+is PRP2 when the command spans at most two pages, and otherwise the entries
+come from the list. The context keeps the list page in use (page address,
+first slot, first and last entry held, last slot needed), and the walk goes
+back to PRP2 only for a request that starts before that page. The last slot
+of a list page is a chain pointer when more entries remain.
+
+SGL walk
+--------
+
+Each context keeps a cursor:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - type, address
+     - the current descriptor
+   * - start, end
+     - data offsets the current descriptor covers (end saturates past any
+       request; a segment pointer covers nothing)
+   * - next address, count
+     - the next descriptor of the segment and the descriptors left in it
+   * - last segment
+     - the current segment was pointed to by a last segment descriptor
+
+The S1 operation for position ``p`` is:
+
+- restart, when the cursor is not valid or ``p`` is below the start. SGL1 is
+  checked and becomes the current descriptor at offset 0.
+- data, when the current descriptor is a data block or bit bucket and ``p`` is
+  below its end. The segment starts at ``address + p - start`` and ends at the
+  request end, the descriptor end or the 4 KiB page, whichever is first. A
+  bit bucket segment has ``bucket`` set, address 0 and at most 4,096 bytes
+  counted from ``p``.
+- fetch, when the current descriptor is a pointer or its data is used up and
+  the segment has descriptors left. The next descriptor is looked up in the
+  buffer, checked in S4 and made current. A pointer loads the next address and
+  count from its own address and length.
+- short, when the data is used up and the segment has no descriptor left. The
+  request ends with Data SGL Length Invalid.
+
+Requests in increasing offset therefore walk every descriptor once. A request
+below the kept position restarts from SGL1 and walks every descriptor before
+its offset again, at one pipeline pass (five cycles) per descriptor, plus one
+list read round trip for every 64-byte line (four descriptors) of those
+segments that is no longer in the buffer. The two lines of a context hold the
+last eight descriptors read.
+
+A segment whose last descriptor is a data block or bit bucket ends the SGL
+there, whether or not it was pointed to by a last segment descriptor.
 
 Errors
 ------
 
-An entry is checked when a segment needs it. The error segment ends the request.
+An entry or descriptor is checked when a segment needs it. The error segment
+ends the request, with ``last`` set, address and length 0. A descriptor is
+checked in this order, and the first fault gives the status:
 
-- PSDT not PRP: ``SX_SERR_SGL``, sc 0x11.
-- Range outside the command data, or a list beat with an RRESP error:
-  ``SX_SERR_DATA``, sc 0x04.
-- Entry or chain pointer with an address bit above 51: ``SX_SERR_SGL``, sc
-  0x02 (Invalid Field in Command).
-- PRP2, entry or chain pointer with a page offset, or a list pointer that is
-  not qword aligned: ``SX_SERR_PRP_OFFSET``, sc 0x13.
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - ``error``, ``sc``
+   * - PSDT not PRP, on boot or for an admin slot
+     - ``SX_SERR_SGL``, 0x11
+   * - range outside the command data
+     - ``SX_SERR_DATA``, 0x04
+   * - list or descriptor beat with an RRESP error
+     - ``SX_SERR_DATA``, 0x04
+   * - PRP entry or chain pointer with an address bit above 51
+     - ``SX_SERR_SGL``, 0x02
+   * - PRP2, entry or chain pointer with a page offset, or a list pointer that
+       is not qword aligned
+     - ``SX_SERR_PRP_OFFSET``, 0x13
+   * - descriptor type above 3h or subtype not 0h
+     - ``SX_SERR_SGL``, 0x11
+   * - segment or last segment descriptor that is not the last of its segment,
+       inside a last segment, with a length of zero or not a multiple of 16, or
+       with an address that is not 16-byte aligned
+     - ``SX_SERR_SGL``, 0x0D
+   * - segment or last segment descriptor longer than 4,096 bytes
+     - ``SX_SERR_SGL``, 0x0E
+   * - segment, last segment or data block descriptor with an address bit
+       above 51
+     - ``SX_SERR_SGL``, 0x02
+   * - bit bucket in a write or dataset management command
+     - ``SX_SERR_SGL``, ``fw_cfg.sgl_bucket_sc``
+   * - data block of length zero with ``fw_cfg.sgl_zero_sc`` not zero
+     - ``SX_SERR_SGL``, ``fw_cfg.sgl_zero_sc``
+   * - SGL ends before the request
+     - ``SX_SERR_SGL``, 0x0F
+
+A faulty descriptor never becomes current, so a later request of the command
+meets the same fault. Nothing past a faulty pointer is read.
+
+Aborted requests
+----------------
+
+A request for a slot whose table SQID equals an active ``sq_del_i.sqid`` at T3
+is answered with one segment with ``aborted`` and ``last`` set. While
+``ctl_i.drain`` is high every walk operation does the same, also for a
+request that has already sent segments, and no list read is offered. List
+reads still in the read FIFO are dropped, and their contexts stop waiting for
+them. Reads already taken by the host master complete and are written to the
+buffer as usual. ``ctl_i.clear`` drops every kept position.
 
 Hazards and gaps
 ----------------
 
 - An entry is valid only after its write, so a lookup never reads a refill.
-- Reuse needs the whole table word, slot and admin total to match. A new
-  command with identical fields whose host rewrote the list page would be
-  walked with stale entries. Invalidating on slot release needs a port from
-  ``sx_cpl``.
-- SGL walking is not built. Every SGL command gets one error segment.
-- ``dv/unit/prp`` reuses a list page only after 190 other pages, so a page
-  rewritten right after its command ends is not tested.
+- Reuse needs the whole table word, slot and admin total to match, and a
+  ``slot_free`` from ``sx_cpl`` drops the kept position of that slot.
+- The SGL address alignment and address-width checks, and the order of the
+  checks within one descriptor, are choices of this unit. The interface
+  specification does not state them.
+- ``fw_cfg`` is read when a descriptor is checked. A CFG_SGL write while an
+  SGL command is in flight applies to descriptors checked later.
+- ``dv/unit/prp`` reuses a list page or an SGL segment page only after many
+  others, so a page rewritten right after its command ends is not tested.
