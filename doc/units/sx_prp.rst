@@ -56,8 +56,11 @@ one per cycle:
 
 So one context gives at most one segment every five cycles, and four contexts
 up to four in five cycles. A 4 KiB transfer with an SGL1 data block takes two
-operations on its first request (SGL1 and the segment), one on the later
-ones.
+operations on its first request in a context (SGL1 and the segment), one on
+the later ones. With back-to-back 4 KiB requests of 8 KiB reads and no
+backpressure, ``dv/unit/prp`` (``make test``) measures 3.5 cycles per request
+with PRP1 and PRP2 and 4.7 with an SGL1 data block, against the 227 cycles per
+request that 6.5 GB/s allows.
 
 A miss reads from the needed entry to the line end, the list-page end or the
 command's last entry (PRP), or to the line end or the segment end (SGL). A hit

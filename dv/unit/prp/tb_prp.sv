@@ -11,6 +11,8 @@ module tb_prp;
   localparam longint unsigned LIST_BASE = 64'h0000_0001_0000_0000;
   localparam longint unsigned PAGE = 4096;
   localparam int unsigned MAX_LEN = SX_CFG.mdts_bytes;
+  localparam int unsigned RATE_COMMANDS = 400;  // 800 requests of 4 KiB
+  localparam real READ_TARGET_CYCLES = 4096.0 / (6.5e9 / 360.0e6);  // 6.5 GB/s at 360 MHz
 
   typedef enum int {
     FAULT_NONE,
@@ -722,6 +724,43 @@ module tb_prp;
     end
   endtask
 
+  // An 8 KiB read moved as two 4 KiB requests, with PRP1 and PRP2 or one SGL1 data block
+  task automatic make_rate_command(int unsigned s);
+    entry[s] = '0;
+    entry[s].cid = 16'(cid_next);
+    cid_next++;
+    entry[s].sqid = SX_QID_W'(1);
+    entry[s].opclass = SX_OP_READ;
+    entry[s].ns = '0;
+    entry[s].nlb = 16'((8192 >> (fw_cfg.ns[0].lbads + 9)) - 1);
+    cmd_len[s] = 8192;
+    cmd_total[s] = 0;
+    region_page[s].delete();
+    region_first[s].delete();
+    list_pages[s].delete();
+    chunk_off[s].delete();
+    chunk_len[s].delete();
+    prp1[s] = data_page();
+    prp2[s] = data_page();
+    nlist[s] = 0;
+    list_unaligned[s] = 1'b0;
+    sgl_cmd[s] = rate_sgl;
+    if (rate_sgl) begin
+      entry[s].psdt = 2'b01;
+      entry[s].dptr = {K_DATA, 32'd8192, 8'h00, 52'(prp1[s])};
+    end else begin
+      entry[s].dptr = {prp2[s][SX_HADDR_W-1:2], prp1[s][SX_HADDR_W-1:2]};
+    end
+    for (int unsigned i = 0; i < 2; i++) begin
+      chunk_off[s].push_back(4096 * i);
+      chunk_len[s].push_back(4096);
+    end
+    slot_busy[s] = 1'b1;
+    outstanding[s] = 0;
+    last_off[s] = 0;
+    commands_made++;
+  endtask
+
   task automatic retire_command(int unsigned s);
     foreach (list_pages[s][i]) begin
       list_free.push_back(list_pages[s][i]);
@@ -926,6 +965,10 @@ module tb_prp;
   int unsigned pick_slot;
   bit req_pending;
   bit hold_requests;
+  bit rate_mode;
+  bit rate_sgl;
+  int unsigned rate_left;
+  int unsigned rate_next_slot;
   int unsigned next_phase;
   int unsigned drain_until;
   int unsigned n_drain_cut;  // requests cut short by a drain
@@ -1021,6 +1064,10 @@ module tb_prp;
       if (!slot_busy[i] && commands_made < COMMANDS && $urandom_range(0, 3) == 0) begin
         make_command(i);
       end
+      if (!slot_busy[i] && rate_mode && rate_left > 0) begin
+        make_rate_command(i);
+        rate_left--;
+      end
     end
 
     // Drains and configuration changes
@@ -1034,7 +1081,7 @@ module tb_prp;
       if (xid_busy[x]) quiet = 1'b0;
     end
     if (!hold_requests && ((ctl.drain && cycle >= drain_until) ||
-                           (!ctl.drain && commands_done >= next_phase))) begin
+                           (!ctl.drain && !rate_mode && commands_done >= next_phase))) begin
       hold_requests = 1'b1;
     end
     if (hold_requests && quiet) begin
@@ -1050,7 +1097,7 @@ module tb_prp;
         sq_del.sqid = SX_QID_W'($urandom_range(1, 4));
       end
     end
-    if (!ctl.drain && !hold_requests && $urandom_range(0, 3999) == 0) begin
+    if (!ctl.drain && !hold_requests && !rate_mode && $urandom_range(0, 3999) == 0) begin
       ctl.drain = 1'b1;
       drain_until = cycle + $urandom_range(20, 400);
       n_drains++;
@@ -1069,10 +1116,15 @@ module tb_prp;
         if (!xid_busy[x] && free_xid == XIDS) free_xid = x;
       end
       pick_slot = $urandom_range(0, SLOTS - 1);
+      if (rate_mode) begin
+        for (int unsigned i = 0; i < SLOTS; i++) begin
+          pick_slot = (rate_next_slot + i) % SLOTS;
+          if (slot_busy[pick_slot] && chunk_off[pick_slot].size() > 0) break;
+        end
+        rate_next_slot = (pick_slot + 1) % SLOTS;
+      end
       if (free_xid < XIDS && slot_busy[pick_slot] && chunk_off[pick_slot].size() > 0 &&
-          $urandom_range(
-              0, 2
-          ) != 0) begin
+          (rate_mode || $urandom_range(0, 2) != 0)) begin
         s = pick_slot;
         seg_req = '0;
         seg_req.xid = 4'(free_xid);
@@ -1135,14 +1187,16 @@ module tb_prp;
     end
 
     // Backpressure
-    tbl_req_ready = ($urandom_range(0, 3) != 0);
-    ar_ready = ($urandom_range(0, 2) != 0);
-    seg_ready = ($urandom_range(0, 9) < 7);
+    tbl_req_ready = rate_mode || ($urandom_range(0, 3) != 0);
+    ar_ready = rate_mode || ($urandom_range(0, 2) != 0);
+    seg_ready = rate_mode || ($urandom_range(0, 9) < 7);
   endtask
 
   // RUN
   initial begin
     int unsigned wait_idle;
+    int unsigned rate_start;
+    int unsigned rate_cycles[2];
     ctl = '0;
     sq_del = '0;
     fw_cfg = '0;
@@ -1155,6 +1209,10 @@ module tb_prp;
     for (int unsigned i = 0; i < LIST_POOL; i++) list_free.push_back(i);
     for (int unsigned i = 0; i < SGL_POOL; i++) sgl_free.push_back(i);
     hold_requests = 1'b0;
+    rate_mode = 1'b0;
+    rate_sgl = 1'b0;
+    rate_left = 0;
+    rate_next_slot = 0;
     next_phase = 150;
     errors = 0;
     cycle = 0;
@@ -1197,6 +1255,33 @@ module tb_prp;
           $error("sx_prp not idle %0d cycles after the last segment", wait_idle);
           errors++;
         end
+
+        // Throughput of back-to-back 4 KiB requests, PRP and then SGL
+        while (ctl.drain || hold_requests) begin
+          @(posedge clk);
+          cycle++;
+          sample ();
+          @(negedge clk);
+          drive();
+        end
+        sq_del = '0;
+        for (int mode = 0; mode < 2; mode++) begin
+          if (mode == 1 && !SX_CFG.sgl_enable) break;
+          rate_mode = 1'b1;
+          rate_sgl = (mode == 1);
+          rate_left = RATE_COMMANDS;
+          rate_start = commands_done;
+          rate_cycles[mode] = cycle;
+          while (commands_done < rate_start + RATE_COMMANDS) begin
+            @(posedge clk);
+            cycle++;
+            sample ();
+            @(negedge clk);
+            drive();
+          end
+          rate_cycles[mode] = cycle - rate_cycles[mode];
+        end
+        rate_mode = 1'b0;
       end
       begin
         repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -1224,6 +1309,14 @@ module tb_prp;
              n_sgl_err[SF_SHORT]);
     $display("SGL faults: bit bucket %0d, host error %0d, address high %0d",
              n_sgl_err[SF_BUCKET], n_sgl_err[SF_HOST], n_sgl_err[SF_HIGH]);
+    $display("4 KiB requests: PRP %0.1f cycles each, SGL1 data block %0.1f cycles each",
+             real'(rate_cycles[0]) / (2.0 * RATE_COMMANDS),
+             real'(rate_cycles[1]) / (2.0 * RATE_COMMANDS));
+    if (real'(rate_cycles[0]) / (2.0 * RATE_COMMANDS) > READ_TARGET_CYCLES ||
+        (SX_CFG.sgl_enable && real'(rate_cycles[1]) / (2.0 * RATE_COMMANDS) > READ_TARGET_CYCLES)) begin
+      $error("segment rate below one 4 KiB request per %0.1f cycles", READ_TARGET_CYCLES);
+      errors++;
+    end
     $display("aborted: SQ deletion %0d, in a drain %0d, cut by a drain %0d, drains %0d",
              n_sgl_err[SF_ABORT_DEL], n_sgl_err[SF_ABORT_DRAIN], n_drain_cut, n_drains);
 
