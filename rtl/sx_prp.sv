@@ -172,21 +172,21 @@ module sx_prp
   // PIPELINE CONTROL
   // Walk state of the context lives in sx_prp_list or sx_prp_sgl. An abort or
   // a load error answers without a walk.
-  logic             s1_valid_q;
-  logic [CTX_W-1:0] s1_ctx_q;
-  kind_e            s1_kind;
-  logic             s2_valid_q;
-  logic [CTX_W-1:0] s2_ctx_q;
-  kind_e            s2_kind_q;
-  logic             s2_sgl_q;
-  logic             s3_valid_q;
-  logic [CTX_W-1:0] s3_ctx_q;
-  kind_e            s3_kind_q;
-  logic             s3_sgl_q;
-  logic             s4_valid_q;
-  logic [CTX_W-1:0] s4_ctx_q;
-  kind_e            s4_kind_q;
-  logic             s4_sgl_q;
+  logic              s1_valid_q;
+  logic  [CTX_W-1:0] s1_ctx_q;
+  kind_e             s1_kind;
+  logic              s2_valid_q;
+  logic  [CTX_W-1:0] s2_ctx_q;
+  kind_e             s2_kind_q;
+  logic              s2_sgl_q;
+  logic              s3_valid_q;
+  logic  [CTX_W-1:0] s3_ctx_q;
+  kind_e             s3_kind_q;
+  logic              s3_sgl_q;
+  logic              s4_valid_q;
+  logic  [CTX_W-1:0] s4_ctx_q;
+  kind_e             s4_kind_q;
+  logic              s4_sgl_q;
 
   always_comb begin
     if (abort_q[s1_ctx_q] || drain) begin
@@ -233,23 +233,23 @@ module sx_prp
   end
 
   // S4 results
-  sx_seg_t           s4_seg;
-  logic              s4_push;
-  logic              s4_done;
-  logic              s4_hit;
-  logic              s4_bad;
-  logic [      63:0] s4_entry;
-  logic [WORD_W-1:0] s4_word;
+  sx_seg_t              s4_seg;
+  logic                 s4_push;
+  logic                 s4_done;
+  logic                 s4_hit;
+  logic                 s4_bad;
+  logic    [      63:0] s4_entry;
+  logic    [WORD_W-1:0] s4_word;
 
   // PRP WALK
-  logic              prp_lookup;
-  logic [ TAG_W-1:0] prp_tag;
-  logic [       2:0] prp_index;
-  logic [       2:0] prp_rd_last;
-  logic              prp_next;
-  logic [       2:0] prp_next_last;
-  logic              prp_push;
-  sx_seg_t           prp_seg;
+  logic                 prp_lookup;
+  logic    [ TAG_W-1:0] prp_tag;
+  logic    [       2:0] prp_index;
+  logic    [       2:0] prp_rd_last;
+  logic                 prp_next;
+  logic    [       2:0] prp_next_last;
+  logic                 prp_push;
+  sx_seg_t              prp_seg;
 
   sx_prp_list #(
       .CONTEXTS(CONTEXTS),
@@ -283,14 +283,14 @@ module sx_prp
   );
 
   // SGL WALK
-  logic             sgl_lookup;
-  logic [TAG_W-1:0] sgl_tag;
-  logic [      2:0] sgl_index;
-  logic [      2:0] sgl_rd_last;
-  logic             sgl_next;
-  logic [      2:0] sgl_next_last;
-  logic             sgl_push;
-  sx_seg_t          sgl_seg;
+  logic                sgl_lookup;
+  logic    [TAG_W-1:0] sgl_tag;
+  logic    [      2:0] sgl_index;
+  logic    [      2:0] sgl_rd_last;
+  logic                sgl_next;
+  logic    [      2:0] sgl_next_last;
+  logic                sgl_push;
+  sx_seg_t             sgl_seg;
 
   if (CFG.sgl_enable) begin : g_sgl
     sx_prp_sgl #(
@@ -326,7 +326,7 @@ module sx_prp
     );
   end else begin : g_no_sgl
     logic unused_sgl;
-    assign unused_sgl = ^{load_from_host, s4_word};
+    assign unused_sgl    = ^{load_from_host, s4_word};
     assign sgl_lookup    = 1'b0;
     assign sgl_tag       = '0;
     assign sgl_index     = '0;
@@ -482,9 +482,6 @@ module sx_prp
       idle_o = idle_o && (phase_q[c] == PH_IDLE) && !rd_busy[c];
     end
   end
-
-  logic unused_stage;
-  assign unused_stage = ^{s3_ctx_q, s3_kind_q, s3_sgl_q};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

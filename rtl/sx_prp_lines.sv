@@ -17,21 +17,21 @@ module sx_prp_lines
     input logic                        s2_valid_i,
     input logic [$clog2(CONTEXTS)-1:0] s2_ctx_i,
     input logic                        s2_lookup_i,
-    input logic                        s2_pair_i,       // descriptor, two qwords
-    input logic [     SX_HADDR_W-7:0] s2_tag_i,
+    input logic                        s2_pair_i,      // descriptor, two qwords
+    input logic [      SX_HADDR_W-7:0] s2_tag_i,
     input logic [                 2:0] s2_index_i,
     input logic [                 2:0] s2_rd_last_i,
     input logic                        s2_next_i,
     input logic [                 2:0] s2_next_last_i,
 
     // S4 result
-    input  logic                                    s3_valid_i,
-    input  logic                                    s4_valid_i,
-    input  logic [                $clog2(CONTEXTS)-1:0] s4_ctx_i,
-    input  logic                                    s4_done_i,
-    output logic                                    s4_hit_o,
-    output logic                                    s4_bad_o,
-    output logic [                            63:0] s4_entry_o,
+    input  logic                                   s3_valid_i,
+    input  logic                                   s4_valid_i,
+    input  logic [           $clog2(CONTEXTS)-1:0] s4_ctx_i,
+    input  logic                                   s4_done_i,
+    output logic                                   s4_hit_o,
+    output logic                                   s4_bad_o,
+    output logic [                           63:0] s4_entry_o,
     output logic [(CFG.sgl_enable ? 128 : 64)-1:0] s4_word_o,
 
     output logic [CONTEXTS-1:0] blocked_o,  // waiting for beats of its read
@@ -63,40 +63,40 @@ module sx_prp_lines
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
 
   // LINE STATE
-  logic [TAG_W-1:0] line_tag_q[CONTEXTS][LINES];
-  logic [LINE_ENTRIES-1:0] line_valid_q[CONTEXTS][LINES];
-  logic [LINE_ENTRIES-1:0] line_bad_q[CONTEXTS][LINES];
-  logic mru_q[CONTEXTS];
+  logic [       TAG_W-1:0] line_tag_q      [CONTEXTS] [LINES];
+  logic [LINE_ENTRIES-1:0] line_valid_q    [CONTEXTS] [LINES];
+  logic [LINE_ENTRIES-1:0] line_bad_q      [CONTEXTS] [LINES];
+  logic                    mru_q           [CONTEXTS];
 
   // List read in flight
-  logic rd_busy_q[CONTEXTS];
-  logic rd_issued_q[CONTEXTS];
-  logic rd_line_q[CONTEXTS];
-  logic [2:0] rd_index_q[CONTEXTS];
-  logic rd_drop_q[CONTEXTS];
-  logic wait_q[CONTEXTS];
+  logic                    rd_busy_q       [CONTEXTS];
+  logic                    rd_issued_q     [CONTEXTS];
+  logic                    rd_line_q       [CONTEXTS];
+  logic [             2:0] rd_index_q      [CONTEXTS];
+  logic                    rd_drop_q       [CONTEXTS];
+  logic                    wait_q          [CONTEXTS];
 
   // STAGE S2: LOOKUP, BUFFER READ AND READ PLANNING
-  logic [     TAG_W-1:0] s2_next_tag;
-  logic [           2:0] s2_index_pair;
-  logic [     LINES-1:0] s2_tag_eq;
-  logic [     LINES-1:0] s2_hit_line;
-  logic                  s2_hit;
-  logic                  s2_line;
-  logic                  s2_bad;
-  logic                  s2_next_present;
-  logic                  s2_prefetch;
-  logic                  s2_miss_read;
-  logic                  s2_wait;
-  logic                  s2_rd_line;
-  logic [     TAG_W-1:0] s2_rd_tag;
-  logic [           2:0] s2_rd_first;
-  logic [           2:0] s2_rd_last;
-  logic                  s2_rd_keep;
-  logic                  s2_ram_re;
-  logic [BUF_ADDR_W-1:0] s2_ram_raddr;
+  logic [       TAG_W-1:0] s2_next_tag;
+  logic [             2:0] s2_index_pair;
+  logic [       LINES-1:0] s2_tag_eq;
+  logic [       LINES-1:0] s2_hit_line;
+  logic                    s2_hit;
+  logic                    s2_line;
+  logic                    s2_bad;
+  logic                    s2_next_present;
+  logic                    s2_prefetch;
+  logic                    s2_miss_read;
+  logic                    s2_wait;
+  logic                    s2_rd_line;
+  logic [       TAG_W-1:0] s2_rd_tag;
+  logic [             2:0] s2_rd_first;
+  logic [             2:0] s2_rd_last;
+  logic                    s2_rd_keep;
+  logic                    s2_ram_re;
+  logic [  BUF_ADDR_W-1:0] s2_ram_raddr;
 
-  assign s2_next_tag = s2_tag_i + 1'b1;
+  assign s2_next_tag   = s2_tag_i + 1'b1;
   assign s2_index_pair = s2_index_i | 3'((PAIR != 0) && s2_pair_i);
 
   always_comb begin

@@ -22,21 +22,21 @@ module sx_prp_list
     // S2 list lookup
     input  logic [$clog2(CONTEXTS)-1:0] s2_ctx_i,
     output logic                        s2_lookup_o,
-    output logic [     SX_HADDR_W-7:0] s2_tag_o,
+    output logic [      SX_HADDR_W-7:0] s2_tag_o,
     output logic [                 2:0] s2_index_o,
     output logic [                 2:0] s2_rd_last_o,
-    output logic                        s2_next_o,       // next line wanted
+    output logic                        s2_next_o,      // next line wanted
     output logic [                 2:0] s2_next_last_o,
 
     // S4 result
-    input  logic                        s4_walk_i,
-    input  logic [$clog2(CONTEXTS)-1:0] s4_ctx_i,
-    input  logic [       SX_DPTR_W-1:0] s4_dptr_i,
-    input  logic                        s4_hit_i,
-    input  logic                        s4_bad_i,
-    input  logic [                63:0] s4_entry_i,
-    output logic                        s4_push_o,
-    output sx_seg_t                     s4_seg_o
+    input  logic                           s4_walk_i,
+    input  logic    [$clog2(CONTEXTS)-1:0] s4_ctx_i,
+    input  logic    [       SX_DPTR_W-1:0] s4_dptr_i,
+    input  logic                           s4_hit_i,
+    input  logic                           s4_bad_i,
+    input  logic    [                63:0] s4_entry_i,
+    output logic                           s4_push_o,
+    output sx_seg_t                        s4_seg_o
 );
 
   localparam int unsigned CTX_W = $clog2(CONTEXTS);
@@ -96,11 +96,11 @@ module sx_prp_list
     end
   end
 
-  op_e        s2_op_q;
-  logic [8:0] s2_slot_q;
+  op_e         s2_op_q;
+  logic [ 8:0] s2_slot_q;
   logic [11:0] s2_poff_q;
   logic [12:0] s2_seg_len_q;
-  logic       s2_last_q;
+  logic        s2_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,18 +172,18 @@ module sx_prp_list
   end
 
   // STAGE S4: ENTRY CHECKS AND SEGMENT
-  logic [    PAGE_W-1:0] s4_prp1_page;
-  logic [SX_HADDR_W-1:0] s4_prp2;
-  logic                  s4_entry_high;
-  logic                  s4_entry_offset;
-  logic                  s4_prp2_offset;
-  logic                  s4_list_offset;
-  logic [     ENT_W-1:0] s4_nlist;
-  logic [     ENT_W-1:0] s4_cap0;
-  logic                  s4_chained0;
-  logic                  s4_chained;
-  logic [     ENT_W-1:0] s4_reg_end;
-  sx_seg_t               s4_seg;
+  logic    [    PAGE_W-1:0] s4_prp1_page;
+  logic    [SX_HADDR_W-1:0] s4_prp2;
+  logic                     s4_entry_high;
+  logic                     s4_entry_offset;
+  logic                     s4_prp2_offset;
+  logic                     s4_list_offset;
+  logic    [     ENT_W-1:0] s4_nlist;
+  logic    [     ENT_W-1:0] s4_cap0;
+  logic                     s4_chained0;
+  logic                     s4_chained;
+  logic    [     ENT_W-1:0] s4_reg_end;
+  sx_seg_t                  s4_seg;
 
   assign s4_prp1_page = s4_dptr_i[SX_HADDR_W-3:10];
   assign s4_prp2 = {s4_dptr_i[SX_DPTR_W-1:SX_HADDR_W-2], 2'b00};
@@ -207,11 +207,11 @@ module sx_prp_list
 
     case (s4_op_q)
       OP_PRP1: begin
-        s4_push_o = 1'b1;
+        s4_push_o   = 1'b1;
         s4_seg.addr = {s4_prp1_page, s4_poff_q};
       end
       OP_PRP2: begin
-        s4_push_o = 1'b1;
+        s4_push_o   = 1'b1;
         s4_seg.addr = {s4_prp2[SX_HADDR_W-1:12], s4_poff_q};
         if (s4_prp2_offset) begin
           s4_seg.error = SX_SERR_PRP_OFFSET;
@@ -228,7 +228,7 @@ module sx_prp_list
       default: begin
         if (s4_hit_i) begin
           s4_seg.addr = {s4_entry_i[SX_HADDR_W-1:12], s4_poff_q};
-          s4_push_o = (s4_op_q == OP_ENTRY);
+          s4_push_o   = (s4_op_q == OP_ENTRY);
           if (s4_bad_i) begin
             s4_push_o = 1'b1;
             s4_seg.error = SX_SERR_DATA;

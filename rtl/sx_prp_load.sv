@@ -34,10 +34,10 @@ module sx_prp_load
     output logic         [$clog2(CONTEXTS)-1:0] load_ctx_o,
     output logic         [                 3:0] load_xid_o,
     output logic         [       SX_DPTR_W-1:0] load_dptr_o,
-    output logic                                load_keep_o,   // list position still valid
+    output logic                                load_keep_o,       // list position still valid
     output logic                                load_sgl_o,
     output logic                                load_from_host_o,
-    output logic                                load_abort_o,  // SQ being deleted
+    output logic                                load_abort_o,      // SQ being deleted
     output logic         [           IDX_W-1:0] load_nlist_o,
     output logic         [           POS_W-1:0] load_pos_o,
     output logic         [       SX_XLEN_W-1:0] load_left_o,

@@ -7,8 +7,8 @@ module sx_prp_sgl
 ) (
     input logic       clk,
     input logic       rst_n,
-    input logic [7:0] zero_sc_i,    // zero-length data block, 0 accepts it
-    input logic [7:0] bucket_sc_i,  // bit bucket in data from the host
+    input logic [7:0] zero_sc_i,   // zero-length data block, 0 accepts it
+    input logic [7:0] bucket_sc_i, // bit bucket in data from the host
 
     input logic                        load_valid_i,
     input logic [$clog2(CONTEXTS)-1:0] load_ctx_i,
@@ -23,21 +23,21 @@ module sx_prp_sgl
     // S2 descriptor lookup
     input  logic [$clog2(CONTEXTS)-1:0] s2_ctx_i,
     output logic                        s2_lookup_o,
-    output logic [     SX_HADDR_W-7:0] s2_tag_o,
+    output logic [      SX_HADDR_W-7:0] s2_tag_o,
     output logic [                 2:0] s2_index_o,
     output logic [                 2:0] s2_rd_last_o,
-    output logic                        s2_next_o,       // next line wanted
+    output logic                        s2_next_o,      // next line wanted
     output logic [                 2:0] s2_next_last_o,
 
     // S4 result
-    input  logic                        s4_walk_i,
-    input  logic [$clog2(CONTEXTS)-1:0] s4_ctx_i,
-    input  logic [       SX_DPTR_W-1:0] s4_dptr_i,
-    input  logic                        s4_hit_i,
-    input  logic                        s4_bad_i,
-    input  logic [               127:0] s4_desc_i,
-    output logic                        s4_push_o,
-    output sx_seg_t                     s4_seg_o
+    input  logic                           s4_walk_i,
+    input  logic    [$clog2(CONTEXTS)-1:0] s4_ctx_i,
+    input  logic    [       SX_DPTR_W-1:0] s4_dptr_i,
+    input  logic                           s4_hit_i,
+    input  logic                           s4_bad_i,
+    input  logic    [               127:0] s4_desc_i,
+    output logic                           s4_push_o,
+    output sx_seg_t                        s4_seg_o
 );
 
   localparam int unsigned CTX_W = $clog2(CONTEXTS);
@@ -75,13 +75,12 @@ module sx_prp_sgl
   // Descriptor faults in the order they are checked
   function automatic fault_t check(input logic [7:0] kind, input logic [31:0] length,
                                    input logic [3:0] addr_low, input logic addr_high,
-                                   input logic in_list,
-                                   input logic last_in_segment, input logic in_last_segment,
-                                   input logic from_host, input logic [7:0] zero_sc,
-                                   input logic [7:0] bucket_sc);
+                                   input logic in_list, input logic last_in_segment,
+                                   input logic in_last_segment, input logic from_host,
+                                   input logic [7:0] zero_sc, input logic [7:0] bucket_sc);
     fault_t fault;
     logic   pointer;
-    fault = '{error: SX_SERR_NONE, sc: SX_SC_SUCCESS};
+    fault   = '{error: SX_SERR_NONE, sc: SX_SC_SUCCESS};
     pointer = (kind[7:4] == TYPE_SEGMENT) || (kind[7:4] == TYPE_LAST);
     if ((kind[3:0] != 4'h0) || (kind[7:4] > TYPE_LAST)) begin
       fault = '{error: SX_SERR_SGL, sc: SX_SC_SGL_TYPE_INVALID};
@@ -212,7 +211,7 @@ module sx_prp_sgl
   logic        s3_fit;
 
   assign s3_room = s3_bucket_q ? PAGE_BYTES : PAGE_BYTES - {1'b0, s3_addr_q[11:0]};
-  assign s3_fit = (s3_len_q <= POS_W'(s3_room));
+  assign s3_fit  = (s3_len_q <= POS_W'(s3_room));
 
   op_e                   s4_op_q;
   logic [SX_HADDR_W-1:0] s4_addr_q;
@@ -234,19 +233,19 @@ module sx_prp_sgl
   end
 
   // STAGE S4: DESCRIPTOR CHECKS, SEGMENT AND CURSOR UPDATE
-  logic   [     7:0] s4_sgl1_kind;
-  logic   [    31:0] s4_sgl1_length;
-  logic   [    63:0] s4_sgl1_addr;
-  logic   [     7:0] s4_kind;
-  logic   [    31:0] s4_length;
-  logic   [    63:0] s4_addr;
-  logic              s4_restart;
-  logic              s4_load;
-  logic              s4_pointer;
-  logic              s4_covers;
-  logic              s4_bucket;
-  fault_t            s4_fault;
-  sx_seg_t           s4_seg;
+  logic    [ 7:0] s4_sgl1_kind;
+  logic    [31:0] s4_sgl1_length;
+  logic    [63:0] s4_sgl1_addr;
+  logic    [ 7:0] s4_kind;
+  logic    [31:0] s4_length;
+  logic    [63:0] s4_addr;
+  logic           s4_restart;
+  logic           s4_load;
+  logic           s4_pointer;
+  logic           s4_covers;
+  logic           s4_bucket;
+  fault_t         s4_fault;
+  sx_seg_t        s4_seg;
 
   assign s4_sgl1_kind = s4_dptr_i[SX_DPTR_W-1-:8];
   assign s4_sgl1_length = s4_dptr_i[SX_DPTR_W-9-:32];
@@ -259,9 +258,18 @@ module sx_prp_sgl
   assign s4_covers = (s4_kind[7:4] == TYPE_DATA) || (s4_kind[7:4] == TYPE_BUCKET);
   assign s4_bucket = (type_q[s4_ctx_i] == TYPE_BUCKET[1:0]);
 
-  assign s4_fault = check(s4_kind, s4_length, s4_addr[3:0], |s4_addr[63:SX_HADDR_W], !s4_restart,
-                          next_left_q[s4_ctx_i] == 9'd1, last_seg_q[s4_ctx_i],
-                          from_host_q[s4_ctx_i], zero_sc_i, bucket_sc_i);
+  assign s4_fault = check(
+      s4_kind,
+      s4_length,
+      s4_addr[3:0],
+      |s4_addr[63:SX_HADDR_W],
+      !s4_restart,
+      next_left_q[s4_ctx_i] == 9'd1,
+      last_seg_q[s4_ctx_i],
+      from_host_q[s4_ctx_i],
+      zero_sc_i,
+      bucket_sc_i
+  );
 
   always_comb begin
     s4_seg = '0;

@@ -288,76 +288,76 @@ module tb_prp;
     if (sgl_cmd[s]) begin
       make_sgl(s);
     end else begin
-    // PRP1 and the page count
-    case ($urandom_range(
-        0, 9
-    ))
-      0: o1 = 4092;
-      1, 2: o1 = 0;
-      default: o1 = 4 * $urandom_range(0, 1023);
-    endcase
-    if (o1 == 4092) n_edge_prp1++;
-    prp1[s] = data_page() | longint'(o1);
-    npages = (cmd_len[s] == 0) ? 1 : int'((longint'(o1) + cmd_len[s] + PAGE - 1) / PAGE);
-    nlist[s] = (npages > 2) ? npages - 1 : 0;
-    fault_cmd = ($urandom_range(0, 99) < 15);
-    list_unaligned[s] = 1'b0;
+      // PRP1 and the page count
+      case ($urandom_range(
+          0, 9
+      ))
+        0: o1 = 4092;
+        1, 2: o1 = 0;
+        default: o1 = 4 * $urandom_range(0, 1023);
+      endcase
+      if (o1 == 4092) n_edge_prp1++;
+      prp1[s] = data_page() | longint'(o1);
+      npages = (cmd_len[s] == 0) ? 1 : int'((longint'(o1) + cmd_len[s] + PAGE - 1) / PAGE);
+      nlist[s] = (npages > 2) ? npages - 1 : 0;
+      fault_cmd = ($urandom_range(0, 99) < 15);
+      list_unaligned[s] = 1'b0;
 
-    if (npages <= 2) begin
-      prp2[s] = data_page();
-      if (fault_cmd && npages == 2) begin
-        prp2[s] = prp2[s] | longint'(4 * $urandom_range(1, 1023));
-      end
-    end else begin
-      // List pages, sometimes placed so that the first page chains
-      n_list_cmds++;
-      page = alloc_list_page();
-      list_pages[s].push_back(int'((page - LIST_BASE) / PAGE));
-      if (o1 == 4092 && nlist[s] > 1) begin
-        cap0 = $urandom_range(1, (nlist[s] > 8) ? 8 : nlist[s] - 1);
-      end else if ($urandom_range(0, 3) == 0) begin
-        cap0 = $urandom_range(1, nlist[s] - 1);
-      end else begin
-        cap0 = $urandom_range(1, 512);
-      end
-      lo = 4096 - 8 * cap0;
-      prp2[s] = page | longint'(lo);
-      if (fault_cmd && $urandom_range(0, 3) == 0) begin
-        list_unaligned[s] = 1'b1;
-        prp2[s] = prp2[s] | 64'h4;
-      end
-      region_page[s].push_back(page);
-      region_first[s].push_back(0);
-      chained = (nlist[s] > cap0);
-      if (chained) n_chained++;
-      fault_entry = fault_cmd ? $urandom_range(0, nlist[s]) : 32'hffff_ffff;
-
-      first = 0;
-      pos = lo / 8;
-      for (int unsigned k = 0; k < nlist[s]; k++) begin
-        // Chain pointer in the last slot when more entries remain
-        if (pos == 511 && (nlist[s] - k) > 1) begin
-          page = alloc_list_page();
-          list_pages[s].push_back(int'((page - LIST_BASE) / PAGE));
-          fault = (fault_entry == nlist[s]) ? pick_fault(1'b1) : FAULT_NONE;
-          put_qword(region_page[s][$] + 8 * 511, page, fault);
-          region_page[s].push_back(page);
-          region_first[s].push_back(k);
-          pos = 0;
+      if (npages <= 2) begin
+        prp2[s] = data_page();
+        if (fault_cmd && npages == 2) begin
+          prp2[s] = prp2[s] | longint'(4 * $urandom_range(1, 1023));
         end
-        value = data_page();
-        fault = (fault_entry == k) ? pick_fault(1'b1) : FAULT_NONE;
-        put_qword(region_page[s][$] + 8 * longint'(pos), value, fault);
-        pos++;
-      end
-    end
+      end else begin
+        // List pages, sometimes placed so that the first page chains
+        n_list_cmds++;
+        page = alloc_list_page();
+        list_pages[s].push_back(int'((page - LIST_BASE) / PAGE));
+        if (o1 == 4092 && nlist[s] > 1) begin
+          cap0 = $urandom_range(1, (nlist[s] > 8) ? 8 : nlist[s] - 1);
+        end else if ($urandom_range(0, 3) == 0) begin
+          cap0 = $urandom_range(1, nlist[s] - 1);
+        end else begin
+          cap0 = $urandom_range(1, 512);
+        end
+        lo = 4096 - 8 * cap0;
+        prp2[s] = page | longint'(lo);
+        if (fault_cmd && $urandom_range(0, 3) == 0) begin
+          list_unaligned[s] = 1'b1;
+          prp2[s] = prp2[s] | 64'h4;
+        end
+        region_page[s].push_back(page);
+        region_first[s].push_back(0);
+        chained = (nlist[s] > cap0);
+        if (chained) n_chained++;
+        fault_entry = fault_cmd ? $urandom_range(0, nlist[s]) : 32'hffff_ffff;
 
-    entry[s].dptr = {prp2[s][SX_HADDR_W-1:2], prp1[s][SX_HADDR_W-1:2]};
+        first = 0;
+        pos = lo / 8;
+        for (int unsigned k = 0; k < nlist[s]; k++) begin
+          // Chain pointer in the last slot when more entries remain
+          if (pos == 511 && (nlist[s] - k) > 1) begin
+            page = alloc_list_page();
+            list_pages[s].push_back(int'((page - LIST_BASE) / PAGE));
+            fault = (fault_entry == nlist[s]) ? pick_fault(1'b1) : FAULT_NONE;
+            put_qword(region_page[s][$] + 8 * 511, page, fault);
+            region_page[s].push_back(page);
+            region_first[s].push_back(k);
+            pos = 0;
+          end
+          value = data_page();
+          fault = (fault_entry == k) ? pick_fault(1'b1) : FAULT_NONE;
+          put_qword(region_page[s][$] + 8 * longint'(pos), value, fault);
+          pos++;
+        end
+      end
+
+      entry[s].dptr = {prp2[s][SX_HADDR_W-1:2], prp1[s][SX_HADDR_W-1:2]};
     end
 
     // Requests: the data cut into chunks, shuffled, with some repeats and range errors
     total = int'(cmd_len[s]);
-    pos = 0;
+    pos   = 0;
     while (pos < total) begin
       case ($urandom_range(
           0, 4
@@ -384,7 +384,8 @@ module tb_prp;
     end
     // Some SGL commands keep their chunks in order, so the walk never goes back
     for (int unsigned i = 0; i < chunk_off[s].size(); i++) begin
-      if (sgl_cmd[s] && chunk_off[s].size() > 3 && chunk_off[s][0] == 0 && (cid_next % 2 == 0)) break;
+      if (sgl_cmd[s] && chunk_off[s].size() > 3 && chunk_off[s][0] == 0 && (cid_next % 2 == 0))
+        break;
       pick = $urandom_range(i, chunk_off[s].size() - 1);
       tmp_off = chunk_off[s][i];
       tmp_len = chunk_len[s][i];
@@ -426,7 +427,9 @@ module tb_prp;
   function automatic longint unsigned host_addr();
     longint unsigned addr;
     addr = {12'h000, 20'($urandom), 32'($urandom)};
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: addr[11:0] = 12'h000;
       1: addr[11:0] = 12'hfff - 12'($urandom_range(0, 40));
       default: ;
@@ -434,8 +437,8 @@ module tb_prp;
     return addr;
   endfunction
 
-  function automatic void put_desc(longint unsigned addr, byte unsigned kind, longint unsigned length,
-                                   longint unsigned where);
+  function automatic void put_desc(longint unsigned addr, byte unsigned kind,
+                                   longint unsigned length, longint unsigned where);
     mem[where] = addr;
     mem[where+8] = {kind, 24'h0, 32'(length)};
     poison[where] = 1'b0;
@@ -470,7 +473,7 @@ module tb_prp;
 
     // SGL1 alone
     if ($urandom_range(0, 9) < 3) begin
-      kind = K_DATA;
+      kind   = K_DATA;
       length = cmd_len[s] + (($urandom_range(0, 1) == 0) ? 0 : $urandom_range(0, 5000));
       if ($urandom_range(0, 19) == 0) length = $urandom_range(0, 2) * cmd_len[s] / 3;
       if (!from_host && $urandom_range(0, 9) == 0) kind = K_BUCKET;
@@ -481,8 +484,12 @@ module tb_prp;
 
     // Data items until the command is covered, sometimes stopping short or running on
     covered = 0;
-    while ((covered < cmd_len[s] || $urandom_range(0, 5) == 0) && kinds.size() < 120) begin
-      case ($urandom_range(0, 9))
+    while ((covered < cmd_len[s] || $urandom_range(
+        0, 5
+    ) == 0) && kinds.size() < 120) begin
+      case ($urandom_range(
+          0, 9
+      ))
         0, 1, 2: length = $urandom_range(1, 64);
         3: length = 0;
         4, 5: length = 4096;
@@ -505,9 +512,9 @@ module tb_prp;
     end
 
     // Segments: every one but the last ends with a pointer to the next
-    items = kinds.size();
+    items  = kinds.size();
     groups = $urandom_range(1, (items < 8) ? items : 8);
-    left = items;
+    left   = items;
     for (int unsigned g = 0; g < groups; g++) begin
       take = (g == groups - 1) ? left : $urandom_range(1, left - (groups - 1 - g));
       seg_count.push_back(take + ((g == groups - 1) ? 0 : 1));
@@ -550,8 +557,9 @@ module tb_prp;
       where = seg_addr[pick] + 16 * longint'(slot_index);
       fault = $urandom_range(0, 9);
       case (fault)
-        0: mem[where+8][63:56] = ($urandom_range(0, 1) == 0) ? 8'(16 * $urandom_range(4, 15)) :
-                                                               8'($urandom_range(1, 15));
+        0:
+        mem[where+8][63:56] = ($urandom_range(0, 1) == 0) ? 8'(16 * $urandom_range(4, 15)) :
+            8'($urandom_range(1, 15));
         1: begin
           // A pointer in the last place of an ordinary segment would be legal
           mem[where+8][63:56] = ($urandom_range(0, 1) == 0) ? K_SEGMENT : K_LAST;
@@ -560,7 +568,7 @@ module tb_prp;
         2, 3, 4: begin
           // The pointer to the chosen segment, in the one before or in SGL1
           length = (fault == 2) ? (($urandom_range(0, 1) == 0) ? 0 : 16 * seg_count[pick] + 8) :
-                                  4096 + 16 * $urandom_range(1, 4);
+              4096 + 16 * $urandom_range(1, 4);
           if (pick > 0) begin
             where = seg_addr[pick-1] + 16 * longint'(seg_count[pick-1] - 1);
             if (fault == 3) mem[where] = mem[where] + 8;
@@ -576,7 +584,9 @@ module tb_prp;
         7: poison[where+8*$urandom_range(0, 1)] = 1'b1;
         8: if (mem[where+8][63:56] == K_DATA) mem[where+8][63:56] = K_BUCKET;
         default: begin
-          case ($urandom_range(0, 2))
+          case ($urandom_range(
+              0, 2
+          ))
             0: entry[s].dptr[SX_DPTR_W-1-:8] = 8'h40;
             1: entry[s].dptr[SX_DPTR_W-9-:32] = entry[s].dptr[SX_DPTR_W-9-:32] + 4;
             default: entry[s].dptr[SX_DPTR_W-9-:32] = 4112;
@@ -589,10 +599,10 @@ module tb_prp;
   // SGL MODEL
   // Walks from SGL1 for every request. A descriptor is looked at when the walk
   // needs data at or past its start, and the first fault ends the request.
-  function automatic bit sgl_fault(byte unsigned kind, longint unsigned length, longint unsigned addr,
-                                   bit in_list, bit last_in_segment, bit in_last_segment,
-                                   bit from_host, bit bad, output sx_seg_t item,
-                                   output sgl_stat_e stat);
+  function automatic bit sgl_fault(byte unsigned kind, longint unsigned length,
+                                   longint unsigned addr, bit in_list, bit last_in_segment,
+                                   bit in_last_segment, bit from_host, bit bad,
+                                   output sx_seg_t item, output sgl_stat_e stat);
     item = '0;
     item.last = 1'b1;
     item.error = SX_SERR_SGL;
@@ -663,8 +673,9 @@ module tb_prp;
     bad = 1'b0;
 
     forever begin
-      if (sgl_fault(kind, length, addr, in_list, seg_left == 0, last_segment, from_host, bad, item,
-                    stat)) begin
+      if (sgl_fault(
+              kind, length, addr, in_list, seg_left == 0, last_segment, from_host, bad, item, stat
+          )) begin
         expected[x].push_back(item);
         n_sgl_err[stat]++;
         return;
@@ -692,7 +703,7 @@ module tb_prp;
             if (n > hi - lo) n = hi - lo;
           end
           item.length = 13'(n);
-          item.last = (lo + n == req_end);
+          item.last   = (lo + n == req_end);
           expected[x].push_back(item);
           lo += n;
         end
@@ -1040,7 +1051,7 @@ module tb_prp;
             $error("xid %0d: last segment with %0d more expected", x, expected[x].size());
             errors++;
           end
-          xid_busy[x] = 1'b0;
+          xid_busy[x]  = 1'b0;
           may_abort[x] = 1'b0;
           outstanding[xid_slot[x]]--;
         end
@@ -1098,7 +1109,7 @@ module tb_prp;
       end
     end
     if (!ctl.drain && !hold_requests && !rate_mode && $urandom_range(0, 3999) == 0) begin
-      ctl.drain = 1'b1;
+      ctl.drain   = 1'b1;
       drain_until = cycle + $urandom_range(20, 400);
       n_drains++;
       for (int unsigned x = 0; x < XIDS; x++) begin
@@ -1124,7 +1135,9 @@ module tb_prp;
         rate_next_slot = (pick_slot + 1) % SLOTS;
       end
       if (free_xid < XIDS && slot_busy[pick_slot] && chunk_off[pick_slot].size() > 0 &&
-          (rate_mode || $urandom_range(0, 2) != 0)) begin
+          (rate_mode || $urandom_range(
+              0, 2
+          ) != 0)) begin
         s = pick_slot;
         seg_req = '0;
         seg_req.xid = 4'(free_xid);
@@ -1296,10 +1309,10 @@ module tb_prp;
              n_partial_reads, n_edge_prp1);
     $display("error answers: range %0d, PRP offset %0d, address high %0d, poisoned %0d, SGL %0d",
              n_err[0], n_err[1], n_err[2], n_err[3], n_err[4]);
-    $display("unaligned list pointers: %0d, PRP1 at 4092 with a chained list: %0d", n_unaligned_list,
-             n_corner_chain);
-    $display("SGL commands %0d, three or more segments %0d, segments across 4 KiB %0d",
-             n_sgl_cmds, n_sgl_chained, n_sgl_cross);
+    $display("unaligned list pointers: %0d, PRP1 at 4092 with a chained list: %0d",
+             n_unaligned_list, n_corner_chain);
+    $display("SGL commands %0d, three or more segments %0d, segments across 4 KiB %0d", n_sgl_cmds,
+             n_sgl_chained, n_sgl_cross);
     $display("SGL small data blocks %0d, zero-length accepted %0d, backward requests %0d",
              n_sgl_small, n_sgl_zero_ok, n_sgl_backward);
     $display("SGL bit bucket segments %0d, from a last segment %0d", n_sgl_bucket_segs,
@@ -1307,8 +1320,8 @@ module tb_prp;
     $display("SGL faults: type %0d, segment %0d, count %0d, zero length %0d, short %0d",
              n_sgl_err[SF_TYPE], n_sgl_err[SF_SEGMENT], n_sgl_err[SF_COUNT], n_sgl_err[SF_ZERO],
              n_sgl_err[SF_SHORT]);
-    $display("SGL faults: bit bucket %0d, host error %0d, address high %0d",
-             n_sgl_err[SF_BUCKET], n_sgl_err[SF_HOST], n_sgl_err[SF_HIGH]);
+    $display("SGL faults: bit bucket %0d, host error %0d, address high %0d", n_sgl_err[SF_BUCKET],
+             n_sgl_err[SF_HOST], n_sgl_err[SF_HIGH]);
     $display("4 KiB requests: PRP %0.1f cycles each, SGL1 data block %0.1f cycles each",
              real'(rate_cycles[0]) / (2.0 * RATE_COMMANDS),
              real'(rate_cycles[1]) / (2.0 * RATE_COMMANDS));
