@@ -153,7 +153,7 @@ module tb_prp;
   int unsigned n_sgl_cross;  // segment that crosses a 4 KiB page
   int unsigned n_sgl_small;  // data blocks of 64 bytes or less
   int unsigned n_sgl_bucket_segs;
-  int unsigned n_sgl_bucket_last;  // bit bucket segment from a descriptor in a last segment
+  int unsigned n_sgl_bucket_last;  // bit bucket right after a last segment descriptor
   int unsigned n_sgl_backward;  // request below an earlier one of the same command
   int unsigned n_sgl_reads;
   int unsigned n_sgl_zero_ok;
@@ -521,6 +521,9 @@ module tb_prp;
       left -= take;
     end
     if (groups >= 3) n_sgl_chained++;
+    if (!from_host && groups > 1 && $urandom_range(0, 2) == 0) begin
+      kinds[items-seg_count[groups-1]] = K_BUCKET;
+    end
 
     for (int unsigned g = 0; g < groups; g++) begin
       base = alloc_sgl_pair(s);
@@ -655,6 +658,7 @@ module tb_prp;
     int unsigned seg_left;
     bit in_list;
     bit last_segment;
+    bit first_of_last;
     bit bad;
     bit from_host;
     sx_seg_t item;
@@ -668,6 +672,7 @@ module tb_prp;
     addr = entry[s].dptr[SX_HADDR_W-1:0];
     in_list = 1'b0;
     last_segment = 1'b0;
+    first_of_last = 1'b0;
     seg_left = 0;
     next = 0;
     bad = 1'b0;
@@ -685,6 +690,7 @@ module tb_prp;
         seg_left = int'(length / 16);
         next = addr;
         last_segment = (kind == K_LAST);
+        first_of_last = (kind == K_LAST);
       end else begin
         if (kind == K_DATA && length == 0) n_sgl_zero_ok++;
         data_end = base + length;
@@ -696,7 +702,7 @@ module tb_prp;
             n = (hi - lo > PAGE) ? PAGE : hi - lo;
             item.bucket = 1'b1;
             n_sgl_bucket_segs++;
-            if (last_segment) n_sgl_bucket_last++;
+            if (first_of_last) n_sgl_bucket_last++;
           end else begin
             item.addr = SX_HADDR_W'(addr + (lo - base));
             n = PAGE - ((addr + (lo - base)) % PAGE);
@@ -708,6 +714,7 @@ module tb_prp;
           lo += n;
         end
         base = data_end;
+        first_of_last = 1'b0;
         if (base >= req_end) return;
         if (seg_left == 0) begin
           item = '0;
@@ -1315,8 +1322,8 @@ module tb_prp;
              n_sgl_chained, n_sgl_cross);
     $display("SGL small data blocks %0d, zero-length accepted %0d, backward requests %0d",
              n_sgl_small, n_sgl_zero_ok, n_sgl_backward);
-    $display("SGL bit bucket segments %0d, from a last segment %0d", n_sgl_bucket_segs,
-             n_sgl_bucket_last);
+    $display("SGL bit bucket segments %0d, right after a last segment descriptor %0d",
+             n_sgl_bucket_segs, n_sgl_bucket_last);
     $display("SGL faults: type %0d, segment %0d, count %0d, zero length %0d, short %0d",
              n_sgl_err[SF_TYPE], n_sgl_err[SF_SEGMENT], n_sgl_err[SF_COUNT], n_sgl_err[SF_ZERO],
              n_sgl_err[SF_SHORT]);
