@@ -191,6 +191,10 @@ Hazards and gaps
 - The SGL address alignment and address-width checks, and the order of the
   checks within one descriptor, are choices of this unit. The interface
   specification does not state them.
+- One operation per context is in flight, so a request over many small SGL
+  data blocks gets one segment every ten cycles (a fetch and a data operation
+  per descriptor), and only the four contexts together approach one segment
+  per cycle.
 - ``fw_cfg`` is read when a descriptor is checked. A CFG_SGL write while an
   SGL command is in flight applies to descriptors checked later.
 - ``dv/unit/prp`` reuses a list page or an SGL segment page only after many
