@@ -233,23 +233,24 @@ module sx_prp
   end
 
   // S4 results
-  sx_seg_t              s4_seg;
-  logic                 s4_push;
-  logic                 s4_done;
-  logic                 s4_hit;
-  logic                 s4_bad;
-  logic    [      63:0] s4_entry;
-  logic    [WORD_W-1:0] s4_word;
+  sx_seg_t                 s4_seg;
+  logic                    s4_push;
+  logic                    s4_done;
+  logic    [SX_XLEN_W-1:0] s4_len;  // may span pages on an SGL data block
+  logic                    s4_hit;
+  logic                    s4_bad;
+  logic    [         63:0] s4_entry;
+  logic    [   WORD_W-1:0] s4_word;
 
   // PRP WALK
-  logic                 prp_lookup;
-  logic    [ TAG_W-1:0] prp_tag;
-  logic    [       2:0] prp_index;
-  logic    [       2:0] prp_rd_last;
-  logic                 prp_next;
-  logic    [       2:0] prp_next_last;
-  logic                 prp_push;
-  sx_seg_t              prp_seg;
+  logic                    prp_lookup;
+  logic    [    TAG_W-1:0] prp_tag;
+  logic    [          2:0] prp_index;
+  logic    [          2:0] prp_rd_last;
+  logic                    prp_next;
+  logic    [          2:0] prp_next_last;
+  logic                    prp_push;
+  sx_seg_t                 prp_seg;
 
   sx_prp_list #(
       .CONTEXTS(CONTEXTS),
@@ -283,14 +284,15 @@ module sx_prp
   );
 
   // SGL WALK
-  logic                sgl_lookup;
-  logic    [TAG_W-1:0] sgl_tag;
-  logic    [      2:0] sgl_index;
-  logic    [      2:0] sgl_rd_last;
-  logic                sgl_next;
-  logic    [      2:0] sgl_next_last;
-  logic                sgl_push;
-  sx_seg_t             sgl_seg;
+  logic                    sgl_lookup;
+  logic    [    TAG_W-1:0] sgl_tag;
+  logic    [          2:0] sgl_index;
+  logic    [          2:0] sgl_rd_last;
+  logic                    sgl_next;
+  logic    [          2:0] sgl_next_last;
+  logic                    sgl_push;
+  sx_seg_t                 sgl_seg;
+  logic    [SX_XLEN_W-1:0] sgl_run_len;
 
   if (CFG.sgl_enable) begin : g_sgl
     sx_prp_sgl #(
@@ -322,7 +324,8 @@ module sx_prp
         .s4_bad_i        (s4_bad),
         .s4_desc_i       (s4_word),
         .s4_push_o       (sgl_push),
-        .s4_seg_o        (sgl_seg)
+        .s4_seg_o        (sgl_seg),
+        .s4_run_len_o    (sgl_run_len)
     );
   end else begin : g_no_sgl
     logic unused_sgl;
@@ -335,6 +338,7 @@ module sx_prp
     assign sgl_next_last = '0;
     assign sgl_push      = 1'b0;
     assign sgl_seg       = '0;
+    assign sgl_run_len   = '0;
   end
 
   // LIST BUFFER AND READS
@@ -400,6 +404,7 @@ module sx_prp
       end
     endcase
     s4_seg.xid = xid_q[s4_ctx_q];
+    s4_len = (s4_sgl_q && (s4_kind_q == KIND_WALK)) ? sgl_run_len : SX_XLEN_W'(s4_seg.length);
     s4_push = s4_valid_q && s4_push;
     s4_done = s4_push && s4_seg.last;
   end
@@ -447,8 +452,8 @@ module sx_prp
             phase_q[c] <= PH_IDLE;
           end
           if (s4_push && (s4_seg.error == SX_SERR_NONE)) begin
-            pos_q[c]  <= pos_q[c] + POS_W'(s4_seg.length);
-            left_q[c] <= left_q[c] - SX_XLEN_W'(s4_seg.length);
+            pos_q[c]  <= pos_q[c] + POS_W'(s4_len);
+            left_q[c] <= left_q[c] - s4_len;
           end
         end
       end
@@ -457,27 +462,101 @@ module sx_prp
 
   // SEGMENTS OUT
   logic unused_seg_ready;
+  logic split_idle;
 
-  sx_fifo #(
-      .T    (sx_seg_t),
-      .DEPTH(SEG_DEPTH)
-  ) u_seg_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (s4_push),
-      .in_ready_o (unused_seg_ready),
-      .in_data_i  (s4_seg),
-      .out_valid_o(seg_valid_o),
-      .out_ready_i(seg_ready_i),
-      .out_data_o (seg_o),
-      .count_o    (seg_count)
-  );
+  if (CFG.sgl_enable) begin : g_split
+    // An SGL data block leaves as one run and is cut here at 4 KiB pages, one
+    // segment per cycle.
+    typedef struct packed {
+      sx_seg_t              seg;
+      logic [SX_XLEN_W-1:0] length;
+    } run_t;
+
+    run_t run_in;
+    run_t run_head;
+    logic run_valid;
+    logic run_pop;
+    logic split_valid_q;
+    run_t split_q;
+    logic [12:0] room;
+    logic piece_end;
+
+    always_comb begin
+      run_in = '{seg: s4_seg, length: s4_len};
+      run_in.seg.length = '0;
+    end
+
+    sx_fifo #(
+        .T    (run_t),
+        .DEPTH(SEG_DEPTH)
+    ) u_seg_fifo (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush_i    (1'b0),
+        .in_valid_i (s4_push),
+        .in_ready_o (unused_seg_ready),
+        .in_data_i  (run_in),
+        .out_valid_o(run_valid),
+        .out_ready_i(run_pop),
+        .out_data_o (run_head),
+        .count_o    (seg_count)
+    );
+
+    assign room = split_q.seg.bucket ? PAGE_BYTES : PAGE_BYTES - {1'b0, split_q.seg.addr[11:0]};
+    assign piece_end = (split_q.length <= SX_XLEN_W'(room));
+    assign run_pop = !split_valid_q || (seg_ready_i && piece_end);
+
+    always_comb begin
+      seg_o = split_q.seg;
+      seg_o.length = piece_end ? split_q.length[12:0] : room;
+      seg_o.last = split_q.seg.last && piece_end;
+    end
+
+    assign seg_valid_o = split_valid_q;
+    assign split_idle  = !split_valid_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        split_valid_q <= 1'b0;
+        split_q       <= '0;
+      end else if (run_pop) begin
+        split_valid_q <= run_valid;
+        if (run_valid) begin
+          split_q <= run_head;
+        end
+      end else if (seg_ready_i) begin
+        split_q.length <= split_q.length - SX_XLEN_W'(room);
+        if (!split_q.seg.bucket) begin
+          split_q.seg.addr <= split_q.seg.addr + SX_HADDR_W'(room);
+        end
+      end
+    end
+  end else begin : g_direct
+    logic unused_len;
+    assign unused_len = ^s4_len;
+    assign split_idle = 1'b1;
+
+    sx_fifo #(
+        .T    (sx_seg_t),
+        .DEPTH(SEG_DEPTH)
+    ) u_seg_fifo (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush_i    (1'b0),
+        .in_valid_i (s4_push),
+        .in_ready_o (unused_seg_ready),
+        .in_data_i  (s4_seg),
+        .out_valid_o(seg_valid_o),
+        .out_ready_i(seg_ready_i),
+        .out_data_o (seg_o),
+        .count_o    (seg_count)
+    );
+  end
 
   // IDLE
   always_comb begin
     idle_o = !load_busy && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q &&
-        lines_idle && (seg_count == '0);
+        lines_idle && (seg_count == '0) && split_idle;
     for (int c = 0; c < CONTEXTS; c++) begin
       idle_o = idle_o && (phase_q[c] == PH_IDLE) && !rd_busy[c];
     end

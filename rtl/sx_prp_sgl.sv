@@ -37,13 +37,13 @@ module sx_prp_sgl
     input  logic                           s4_bad_i,
     input  logic    [               127:0] s4_desc_i,
     output logic                           s4_push_o,
-    output sx_seg_t                        s4_seg_o
+    output sx_seg_t                        s4_seg_o,
+    output logic    [       SX_XLEN_W-1:0] s4_run_len_o  // data operation, may span pages
 );
 
   localparam int unsigned CTX_W = $clog2(CONTEXTS);
   localparam int unsigned NEXT_W = SX_HADDR_W - 4;  // descriptor address in 16-byte units
   localparam logic [POS_W-1:0] POS_MAX = '1;
-  localparam logic [12:0] PAGE_BYTES = 13'd4096;
   localparam logic [3:0] TYPE_DATA = 4'h0;
   localparam logic [3:0] TYPE_BUCKET = 4'h1;
   localparam logic [3:0] TYPE_SEGMENT = 4'h2;
@@ -159,7 +159,7 @@ module sx_prp_sgl
   // A descriptor read stops at the line end and at the end of its segment.
   logic [SX_HADDR_W-1:0] s2_addr;
   logic                  s2_fit_left;
-  logic [     POS_W-1:0] s2_len;
+  logic [ SX_XLEN_W-1:0] s2_len;
   logic [           2:0] s2_in_line;
   logic [           8:0] s2_next_left;
   logic [           8:0] s2_rest;
@@ -168,7 +168,7 @@ module sx_prp_sgl
 
   assign s2_addr = addr_q[s2_ctx_i] + SX_HADDR_W'(s2_rel_q);
   assign s2_fit_left = (POS_W'(s2_left_q) <= s2_remain_q);
-  assign s2_len = s2_fit_left ? POS_W'(s2_left_q) : s2_remain_q;
+  assign s2_len = s2_fit_left ? s2_left_q : SX_XLEN_W'(s2_remain_q);
 
   assign s2_next_left = next_left_q[s2_ctx_i];
   assign s2_in_line = 3'd4 - {1'b0, next_addr_q[s2_ctx_i][1:0]};
@@ -185,9 +185,8 @@ module sx_prp_sgl
 
   op_e                   s3_op_q;
   logic [SX_HADDR_W-1:0] s3_addr_q;
-  logic [     POS_W-1:0] s3_len_q;
+  logic [ SX_XLEN_W-1:0] s3_len_q;
   logic                  s3_fit_left_q;
-  logic                  s3_bucket_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,27 +194,20 @@ module sx_prp_sgl
       s3_addr_q     <= '0;
       s3_len_q      <= '0;
       s3_fit_left_q <= 1'b0;
-      s3_bucket_q   <= 1'b0;
     end else begin
       s3_op_q       <= s2_op_q;
       s3_addr_q     <= s2_addr;
       s3_len_q      <= s2_len;
       s3_fit_left_q <= s2_fit_left;
-      s3_bucket_q   <= (type_q[s2_ctx_i] == TYPE_BUCKET[1:0]);
     end
   end
 
-  // STAGE S3: PAGE CLIP
-  // A bit bucket has no address, so its segments are cut at 4 KiB lengths only.
-  logic [12:0] s3_room;
-  logic        s3_fit;
-
-  assign s3_room = s3_bucket_q ? PAGE_BYTES : PAGE_BYTES - {1'b0, s3_addr_q[11:0]};
-  assign s3_fit  = (s3_len_q <= POS_W'(s3_room));
-
+  // STAGE S3
+  // A data operation covers the request and the descriptor as far as both
+  // go. sx_prp cuts it at 4 KiB pages on the way out.
   op_e                   s4_op_q;
   logic [SX_HADDR_W-1:0] s4_addr_q;
-  logic [          12:0] s4_len_q;
+  logic [ SX_XLEN_W-1:0] s4_len_q;
   logic                  s4_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -227,8 +219,8 @@ module sx_prp_sgl
     end else begin
       s4_op_q   <= s3_op_q;
       s4_addr_q <= s3_addr_q;
-      s4_len_q  <= s3_fit ? s3_len_q[12:0] : s3_room;
-      s4_last_q <= s3_fit && s3_fit_left_q;
+      s4_len_q  <= s3_len_q;
+      s4_last_q <= s3_fit_left_q;
     end
   end
 
@@ -279,7 +271,6 @@ module sx_prp_sgl
       OP_DATA: begin
         s4_push_o = 1'b1;
         s4_seg.addr = s4_bucket ? '0 : s4_addr_q;
-        s4_seg.length = s4_len_q;
         s4_seg.last = s4_last_q;
         s4_seg.bucket = s4_bucket;
       end
@@ -309,6 +300,8 @@ module sx_prp_sgl
     end
     s4_seg_o = s4_seg;
   end
+
+  assign s4_run_len_o = (s4_op_q == OP_DATA) ? s4_len_q : '0;
 
   // CURSOR UPDATE
   always_ff @(posedge clk or negedge rst_n) begin

@@ -742,16 +742,19 @@ module tb_prp;
     end
   endtask
 
-  // An 8 KiB read moved as two 4 KiB requests, with PRP1 and PRP2 or one SGL1 data block
+  // An 8 KiB read moved as two 4 KiB requests, with PRP1 and PRP2 or one SGL1
+  // data block, or a 64 KiB read in one request on one SGL1 data block
   task automatic make_rate_command(int unsigned s);
+    int unsigned bytes;
+    bytes = rate_big ? 65536 : 8192;
     entry[s] = '0;
     entry[s].cid = 16'(cid_next);
     cid_next++;
     entry[s].sqid = SX_QID_W'(1);
     entry[s].opclass = SX_OP_READ;
     entry[s].ns = '0;
-    entry[s].nlb = 16'((8192 >> (fw_cfg.ns[0].lbads + 9)) - 1);
-    cmd_len[s] = 8192;
+    entry[s].nlb = 16'((bytes >> (fw_cfg.ns[0].lbads + 9)) - 1);
+    cmd_len[s] = longint'(bytes);
     cmd_total[s] = 0;
     region_page[s].delete();
     region_first[s].delete();
@@ -765,13 +768,13 @@ module tb_prp;
     sgl_cmd[s] = rate_sgl;
     if (rate_sgl) begin
       entry[s].psdt = 2'b01;
-      entry[s].dptr = {K_DATA, 32'd8192, 8'h00, 52'(prp1[s])};
+      entry[s].dptr = {K_DATA, 32'(bytes), 8'h00, 52'(prp1[s])};
     end else begin
       entry[s].dptr = {prp2[s][SX_HADDR_W-1:2], prp1[s][SX_HADDR_W-1:2]};
     end
-    for (int unsigned i = 0; i < 2; i++) begin
+    for (int unsigned i = 0; i < (rate_big ? 1 : 2); i++) begin
       chunk_off[s].push_back(4096 * i);
-      chunk_len[s].push_back(4096);
+      chunk_len[s].push_back(rate_big ? bytes : 4096);
     end
     slot_busy[s] = 1'b1;
     outstanding[s] = 0;
@@ -985,6 +988,7 @@ module tb_prp;
   bit hold_requests;
   bit rate_mode;
   bit rate_sgl;
+  bit rate_big;  // one 64 KiB request per command
   int unsigned rate_left;
   int unsigned rate_next_slot;
   int unsigned next_phase;
@@ -1216,7 +1220,8 @@ module tb_prp;
   initial begin
     int unsigned wait_idle;
     int unsigned rate_start;
-    int unsigned rate_cycles[2];
+    int unsigned rate_cycles[3];
+    int unsigned rate_segments;
     ctl = '0;
     sq_del = '0;
     fw_cfg = '0;
@@ -1231,6 +1236,7 @@ module tb_prp;
     hold_requests = 1'b0;
     rate_mode = 1'b0;
     rate_sgl = 1'b0;
+    rate_big = 1'b0;
     rate_left = 0;
     rate_next_slot = 0;
     next_phase = 150;
@@ -1285,10 +1291,12 @@ module tb_prp;
           drive();
         end
         sq_del = '0;
-        for (int mode = 0; mode < 2; mode++) begin
-          if (mode == 1 && !SX_CFG.sgl_enable) break;
+        for (int mode = 0; mode < 3; mode++) begin
+          if (mode >= 1 && !SX_CFG.sgl_enable) break;
           rate_mode = 1'b1;
-          rate_sgl = (mode == 1);
+          rate_sgl = (mode >= 1);
+          rate_big = (mode == 2);
+          rate_segments = n_segments;
           rate_left = RATE_COMMANDS;
           rate_start = commands_done;
           rate_cycles[mode] = cycle;
@@ -1300,6 +1308,7 @@ module tb_prp;
             drive();
           end
           rate_cycles[mode] = cycle - rate_cycles[mode];
+          rate_segments = n_segments - rate_segments;
         end
         rate_mode = 1'b0;
       end
@@ -1336,6 +1345,14 @@ module tb_prp;
         (SX_CFG.sgl_enable && real'(rate_cycles[1]) / (2.0 * RATE_COMMANDS) > READ_TARGET_CYCLES)) begin
       $error("segment rate below one 4 KiB request per %0.1f cycles", READ_TARGET_CYCLES);
       errors++;
+    end
+    if (SX_CFG.sgl_enable) begin
+      $display("64 KiB requests on one SGL1 data block: %0d segments in %0d cycles", rate_segments,
+               rate_cycles[2]);
+      if (rate_segments != 16 * RATE_COMMANDS || real'(rate_cycles[2]) > 1.25 * rate_segments) begin
+        $error("SGL data block segments slower than one per cycle");
+        errors++;
+      end
     end
     $display("aborted: SQ deletion %0d, in a drain %0d, cut by a drain %0d, drains %0d",
              n_sgl_err[SF_ABORT_DEL], n_sgl_err[SF_ABORT_DRAIN], n_drain_cut, n_drains);
