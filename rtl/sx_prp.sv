@@ -310,6 +310,8 @@ module sx_prp
         .s1_ctx_i        (s1_ctx_q),
         .s1_pos_i        (pos_q[s1_ctx_q]),
         .s1_left_i       (left_q[s1_ctx_q]),
+        .s1_sgl1_length_i(dptr_q[s1_ctx_q][SX_DPTR_W-9-:32]),
+        .s2_sgl1_addr_i  (dptr_q[s2_ctx_q][SX_HADDR_W-1:0]),
         .s2_ctx_i        (s2_ctx_q),
         .s2_lookup_o     (sgl_lookup),
         .s2_tag_o        (sgl_tag),

@@ -19,6 +19,8 @@ module sx_prp_sgl
     input logic [$clog2(CONTEXTS)-1:0] s1_ctx_i,
     input logic [           POS_W-1:0] s1_pos_i,
     input logic [       SX_XLEN_W-1:0] s1_left_i,
+    input logic [                31:0] s1_sgl1_length_i,
+    input logic [      SX_HADDR_W-1:0] s2_sgl1_addr_i,
 
     // S2 descriptor lookup
     input  logic [$clog2(CONTEXTS)-1:0] s2_ctx_i,
@@ -115,15 +117,22 @@ module sx_prp_sgl
   // STAGE S1: POSITION AGAINST THE CURRENT DESCRIPTOR
   op_e s1_op;
   logic s1_data;
+  logic s1_restart;
+  logic [POS_W-1:0] s1_base;
+  logic [POS_W-1:0] s1_end;
   logic [POS_W-1:0] s1_rel;
   logic [POS_W-1:0] s1_remain;
 
+  // A restart on an SGL1 data block also sends the first segment
+  assign s1_restart = !cur_valid_q[s1_ctx_i] || (s1_pos_i < base_q[s1_ctx_i]);
+  assign s1_base = s1_restart ? '0 : base_q[s1_ctx_i];
+  assign s1_end = s1_restart ? end_of('0, s1_sgl1_length_i) : end_q[s1_ctx_i];
   assign s1_data = (type_q[s1_ctx_i] == TYPE_DATA[1:0]) || (type_q[s1_ctx_i] == TYPE_BUCKET[1:0]);
-  assign s1_rel = s1_pos_i - base_q[s1_ctx_i];
-  assign s1_remain = end_q[s1_ctx_i] - s1_pos_i;
+  assign s1_rel = s1_pos_i - s1_base;
+  assign s1_remain = s1_end - s1_pos_i;
 
   always_comb begin
-    if (!cur_valid_q[s1_ctx_i] || (s1_pos_i < base_q[s1_ctx_i])) begin
+    if (s1_restart) begin
       s1_op = OP_RESTART;
     end else if (!s1_data) begin
       s1_op = OP_FETCH;
@@ -137,21 +146,24 @@ module sx_prp_sgl
   end
 
   op_e                  s2_op_q;
+  logic                 s2_in_data_q;
   logic [    POS_W-1:0] s2_rel_q;
   logic [    POS_W-1:0] s2_remain_q;
   logic [SX_XLEN_W-1:0] s2_left_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_op_q     <= OP_RESTART;
-      s2_rel_q    <= '0;
-      s2_remain_q <= '0;
-      s2_left_q   <= '0;
+      s2_op_q      <= OP_RESTART;
+      s2_in_data_q <= 1'b0;
+      s2_rel_q     <= '0;
+      s2_remain_q  <= '0;
+      s2_left_q    <= '0;
     end else begin
-      s2_op_q     <= s1_op;
-      s2_rel_q    <= s1_rel;
-      s2_remain_q <= s1_remain;
-      s2_left_q   <= s1_left_i;
+      s2_op_q      <= s1_op;
+      s2_in_data_q <= (s1_pos_i < s1_end);
+      s2_rel_q     <= s1_rel;
+      s2_remain_q  <= s1_remain;
+      s2_left_q    <= s1_left_i;
     end
   end
 
@@ -166,7 +178,8 @@ module sx_prp_sgl
   logic [           2:0] s2_count;
   logic [           2:0] s2_next_count;
 
-  assign s2_addr = addr_q[s2_ctx_i] + SX_HADDR_W'(s2_rel_q);
+  assign s2_addr = ((s2_op_q == OP_RESTART) ? s2_sgl1_addr_i : addr_q[s2_ctx_i]) +
+      SX_HADDR_W'(s2_rel_q);
   assign s2_fit_left = (POS_W'(s2_left_q) <= s2_remain_q);
   assign s2_len = s2_fit_left ? s2_left_q : SX_XLEN_W'(s2_remain_q);
 
@@ -187,6 +200,7 @@ module sx_prp_sgl
   logic [SX_HADDR_W-1:0] s3_addr_q;
   logic [ SX_XLEN_W-1:0] s3_len_q;
   logic                  s3_fit_left_q;
+  logic                  s3_in_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,11 +208,13 @@ module sx_prp_sgl
       s3_addr_q     <= '0;
       s3_len_q      <= '0;
       s3_fit_left_q <= 1'b0;
+      s3_in_data_q  <= 1'b0;
     end else begin
       s3_op_q       <= s2_op_q;
       s3_addr_q     <= s2_addr;
       s3_len_q      <= s2_len;
       s3_fit_left_q <= s2_fit_left;
+      s3_in_data_q  <= s2_in_data_q;
     end
   end
 
@@ -209,18 +225,21 @@ module sx_prp_sgl
   logic [SX_HADDR_W-1:0] s4_addr_q;
   logic [ SX_XLEN_W-1:0] s4_len_q;
   logic                  s4_last_q;
+  logic                  s4_in_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s4_op_q   <= OP_RESTART;
+      s4_op_q <= OP_RESTART;
       s4_addr_q <= '0;
-      s4_len_q  <= '0;
+      s4_len_q <= '0;
       s4_last_q <= 1'b0;
+      s4_in_data_q <= 1'b0;
     end else begin
-      s4_op_q   <= s3_op_q;
+      s4_op_q <= s3_op_q;
       s4_addr_q <= s3_addr_q;
-      s4_len_q  <= s3_len_q;
+      s4_len_q <= s3_len_q;
       s4_last_q <= s3_fit_left_q;
+      s4_in_data_q <= s3_in_data_q;
     end
   end
 
@@ -236,6 +255,7 @@ module sx_prp_sgl
   logic           s4_pointer;
   logic           s4_covers;
   logic           s4_bucket;
+  logic           s4_run;
   fault_t         s4_fault;
   sx_seg_t        s4_seg;
 
@@ -248,7 +268,8 @@ module sx_prp_sgl
   assign s4_addr = s4_restart ? s4_sgl1_addr : s4_desc_i[63:0];
   assign s4_pointer = (s4_kind[7:4] == TYPE_SEGMENT) || (s4_kind[7:4] == TYPE_LAST);
   assign s4_covers = (s4_kind[7:4] == TYPE_DATA) || (s4_kind[7:4] == TYPE_BUCKET);
-  assign s4_bucket = (type_q[s4_ctx_i] == TYPE_BUCKET[1:0]);
+  assign s4_bucket = s4_restart ? (s4_kind[7:4] == TYPE_BUCKET) :
+      (type_q[s4_ctx_i] == TYPE_BUCKET[1:0]);
 
   assign s4_fault = check(
       s4_kind,
@@ -267,12 +288,10 @@ module sx_prp_sgl
     s4_seg = '0;
     s4_push_o = 1'b0;
     s4_load = 1'b0;
+    s4_run = 1'b0;
     case (s4_op_q)
       OP_DATA: begin
-        s4_push_o = 1'b1;
-        s4_seg.addr = s4_bucket ? '0 : s4_addr_q;
-        s4_seg.last = s4_last_q;
-        s4_seg.bucket = s4_bucket;
+        s4_run = 1'b1;
       end
       OP_SHORT: begin
         s4_push_o = 1'b1;
@@ -291,17 +310,24 @@ module sx_prp_sgl
             s4_seg.sc = s4_fault.sc;
           end else begin
             s4_load = 1'b1;
+            s4_run  = s4_restart && s4_covers && s4_in_data_q;
           end
         end
       end
     endcase
+    if (s4_run) begin
+      s4_push_o = 1'b1;
+      s4_seg.addr = s4_bucket ? '0 : s4_addr_q;
+      s4_seg.last = s4_last_q;
+      s4_seg.bucket = s4_bucket;
+    end
     if (s4_seg.error != SX_SERR_NONE) begin
       s4_seg.last = 1'b1;
     end
     s4_seg_o = s4_seg;
   end
 
-  assign s4_run_len_o = (s4_op_q == OP_DATA) ? s4_len_q : '0;
+  assign s4_run_len_o = s4_run ? s4_len_q : '0;
 
   // CURSOR UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
