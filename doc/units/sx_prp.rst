@@ -13,7 +13,8 @@ is split into five modules:
    * - ``sx_prp``
      - context state (phase, request position and bytes left, load error,
        abort), the round-robin walk issue, the pipeline control, the segment
-       mux and the segment FIFO
+       mux, the segment FIFO and, on the client build, the page cut of SGL
+       data runs
    * - ``sx_prp_load``
      - request intake: context choice, command table read, data length and
        request checks
@@ -54,13 +55,32 @@ one per cycle:
 - S4 checks the entry or descriptor, pushes the segment and updates the
   context.
 
-So one context gives at most one segment every five cycles, and four contexts
-up to four in five cycles. A 4 KiB transfer with an SGL1 data block takes two
-operations on its first request in a context (SGL1 and the segment), one on
-the later ones. With back-to-back 4 KiB requests of 8 KiB reads and no
-backpressure, ``dv/unit/prp`` (``make test``) measures 3.5 cycles per request
-with PRP1 and PRP2 and 4.7 with an SGL1 data block, against the 227 cycles per
-request that 6.5 GB/s allows.
+A context issues its next operation once the previous one has left S4, so it
+runs one operation every five cycles, and the four contexts together up to
+four in five. An SGL data operation covers the request and its descriptor as
+far as both go, in one run of up to the request length. On the client build
+the segment FIFO holds runs, and a stage behind it cuts each run at 4 KiB host
+pages (a bit bucket at 4,096 bytes) and sends one segment per cycle. PRP
+operations always push one page.
+
+With back-to-back requests and no backpressure, ``dv/unit/prp`` (``make
+test``) measures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - measured
+     - needed for 6.5 GB/s
+   * - 4 KiB of 8 KiB reads, PRP1 and PRP2
+     - 3.5 cycles per request
+     - 227 cycles per request
+   * - 4 KiB of 8 KiB reads, SGL1 data block
+     - 3.5 cycles per request
+     - 227 cycles per request
+   * - 64 KiB on one SGL1 data block
+     - 6,400 segments in 6,417 cycles
+     -
 
 A miss reads from the needed entry to the line end, the list-page end or the
 command's last entry (PRP), or to the line end or the segment end (SGL). A hit
@@ -104,11 +124,13 @@ Each context keeps a cursor:
 The S1 operation for position ``p`` is:
 
 - restart, when the cursor is not valid or ``p`` is below the start. SGL1 is
-  checked and becomes the current descriptor at offset 0.
+  checked and becomes the current descriptor at offset 0. When it is a data
+  block or bit bucket that covers ``p``, the operation also sends the run of
+  a data operation.
 - data, when the current descriptor is a data block or bit bucket and ``p`` is
-  below its end. The segment starts at ``address + p - start`` and ends at the
-  request end, the descriptor end or the 4 KiB page, whichever is first. A
-  bit bucket segment has ``bucket`` set, address 0 and at most 4,096 bytes
+  below its end. The run starts at ``address + p - start`` and ends at the
+  request end or the descriptor end, whichever is first. A bit bucket run has
+  ``bucket`` set and address 0, and its segments carry at most 4,096 bytes
   counted from ``p``.
 - fetch, when the current descriptor is a pointer or its data is used up and
   the segment has descriptors left. The next descriptor is looked up in the
@@ -193,8 +215,9 @@ Hazards and gaps
   specification does not state them.
 - One operation per context is in flight, so a request over many small SGL
   data blocks gets one segment every ten cycles (a fetch and a data operation
-  per descriptor), and only the four contexts together approach one segment
-  per cycle.
+  per descriptor), and a PRP list one page every five cycles. Only SGL data
+  blocks that span pages, or the four contexts together, come near one
+  segment per cycle.
 - ``fw_cfg`` is read when a descriptor is checked. A CFG_SGL write while an
   SGL command is in flight applies to descriptors checked later.
 - ``dv/unit/prp`` reuses a list page or an SGL segment page only after many
