@@ -118,18 +118,19 @@ module sx_prp_sgl
   op_e s1_op;
   logic s1_data;
   logic s1_restart;
-  logic [POS_W-1:0] s1_base;
-  logic [POS_W-1:0] s1_end;
+  logic [POS_W-1:0] s1_sgl1_end;
   logic [POS_W-1:0] s1_rel;
   logic [POS_W-1:0] s1_remain;
+  logic s1_in_data;
 
-  // A restart on an SGL1 data block also sends the first segment
+  // A restart on an SGL1 data block also sends the first segment. Both
+  // positions are worked out side by side and picked at the end.
   assign s1_restart = !cur_valid_q[s1_ctx_i] || (s1_pos_i < base_q[s1_ctx_i]);
-  assign s1_base = s1_restart ? '0 : base_q[s1_ctx_i];
-  assign s1_end = s1_restart ? end_of('0, s1_sgl1_length_i) : end_q[s1_ctx_i];
+  assign s1_sgl1_end = end_of('0, s1_sgl1_length_i);
   assign s1_data = (type_q[s1_ctx_i] == TYPE_DATA[1:0]) || (type_q[s1_ctx_i] == TYPE_BUCKET[1:0]);
-  assign s1_rel = s1_pos_i - s1_base;
-  assign s1_remain = s1_end - s1_pos_i;
+  assign s1_rel = s1_restart ? s1_pos_i : s1_pos_i - base_q[s1_ctx_i];
+  assign s1_remain = s1_restart ? s1_sgl1_end - s1_pos_i : end_q[s1_ctx_i] - s1_pos_i;
+  assign s1_in_data = s1_restart ? (s1_pos_i < s1_sgl1_end) : (s1_pos_i < end_q[s1_ctx_i]);
 
   always_comb begin
     if (s1_restart) begin
@@ -160,7 +161,7 @@ module sx_prp_sgl
       s2_left_q    <= '0;
     end else begin
       s2_op_q      <= s1_op;
-      s2_in_data_q <= (s1_pos_i < s1_end);
+      s2_in_data_q <= s1_in_data;
       s2_rel_q     <= s1_rel;
       s2_remain_q  <= s1_remain;
       s2_left_q    <= s1_left_i;
@@ -220,7 +221,8 @@ module sx_prp_sgl
 
   // STAGE S3
   // A data operation covers the request and the descriptor as far as both
-  // go. sx_prp cuts it at 4 KiB pages on the way out.
+  // go, and sx_prp cuts it at 4 KiB pages on the way out. Nothing is left to
+  // do here.
   op_e                   s4_op_q;
   logic [SX_HADDR_W-1:0] s4_addr_q;
   logic [ SX_XLEN_W-1:0] s4_len_q;
