@@ -311,7 +311,6 @@ module sx_prp
         .s1_pos_i        (pos_q[s1_ctx_q]),
         .s1_left_i       (left_q[s1_ctx_q]),
         .s1_sgl1_length_i(dptr_q[s1_ctx_q][SX_DPTR_W-9-:32]),
-        .s2_sgl1_addr_i  (dptr_q[s2_ctx_q][SX_HADDR_W-1:0]),
         .s2_ctx_i        (s2_ctx_q),
         .s2_lookup_o     (sgl_lookup),
         .s2_tag_o        (sgl_tag),
@@ -319,6 +318,8 @@ module sx_prp
         .s2_rd_last_o    (sgl_rd_last),
         .s2_next_o       (sgl_next),
         .s2_next_last_o  (sgl_next_last),
+        .s3_ctx_i        (s3_ctx_q),
+        .s3_sgl1_addr_i  (dptr_q[s3_ctx_q][SX_HADDR_W-1:0]),
         .s4_walk_i       (s4_valid_q && (s4_kind_q == KIND_WALK) && s4_sgl_q),
         .s4_ctx_i        (s4_ctx_q),
         .s4_dptr_i       (dptr_q[s4_ctx_q]),
@@ -470,8 +471,14 @@ module sx_prp
     // An SGL data block leaves as one run and is cut here at 4 KiB pages, one
     // segment per cycle.
     typedef struct packed {
-      sx_seg_t              seg;
-      logic [SX_XLEN_W-1:0] length;
+      logic [3:0]            xid;
+      logic [SX_HADDR_W-1:0] addr;
+      logic [SX_XLEN_W-1:0]  length;
+      logic                  last;
+      logic                  bucket;
+      logic                  aborted;
+      sx_slot_err_e          error;
+      logic [7:0]            sc;
     } run_t;
 
     run_t run_in;
@@ -484,8 +491,14 @@ module sx_prp
     logic piece_end;
 
     always_comb begin
-      run_in = '{seg: s4_seg, length: s4_len};
-      run_in.seg.length = '0;
+      run_in.xid     = s4_seg.xid;
+      run_in.addr    = s4_seg.addr;
+      run_in.length  = s4_len;
+      run_in.last    = s4_seg.last;
+      run_in.bucket  = s4_seg.bucket;
+      run_in.aborted = s4_seg.aborted;
+      run_in.error   = s4_seg.error;
+      run_in.sc      = s4_seg.sc;
     end
 
     sx_fifo #(
@@ -504,14 +517,19 @@ module sx_prp
         .count_o    (seg_count)
     );
 
-    assign room = split_q.seg.bucket ? PAGE_BYTES : PAGE_BYTES - {1'b0, split_q.seg.addr[11:0]};
+    assign room = split_q.bucket ? PAGE_BYTES : PAGE_BYTES - {1'b0, split_q.addr[11:0]};
     assign piece_end = (split_q.length <= SX_XLEN_W'(room));
     assign run_pop = !split_valid_q || (seg_ready_i && piece_end);
 
     always_comb begin
-      seg_o = split_q.seg;
-      seg_o.length = piece_end ? split_q.length[12:0] : room;
-      seg_o.last = split_q.seg.last && piece_end;
+      seg_o.xid     = split_q.xid;
+      seg_o.addr    = split_q.addr;
+      seg_o.length  = piece_end ? split_q.length[12:0] : room;
+      seg_o.last    = split_q.last && piece_end;
+      seg_o.bucket  = split_q.bucket;
+      seg_o.aborted = split_q.aborted;
+      seg_o.error   = split_q.error;
+      seg_o.sc      = split_q.sc;
     end
 
     assign seg_valid_o = split_valid_q;
@@ -528,8 +546,8 @@ module sx_prp
         end
       end else if (seg_ready_i) begin
         split_q.length <= split_q.length - SX_XLEN_W'(room);
-        if (!split_q.seg.bucket) begin
-          split_q.seg.addr <= split_q.seg.addr + SX_HADDR_W'(room);
+        if (!split_q.bucket) begin
+          split_q.addr <= split_q.addr + SX_HADDR_W'(room);
         end
       end
     end

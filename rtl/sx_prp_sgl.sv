@@ -20,7 +20,6 @@ module sx_prp_sgl
     input logic [           POS_W-1:0] s1_pos_i,
     input logic [       SX_XLEN_W-1:0] s1_left_i,
     input logic [                31:0] s1_sgl1_length_i,
-    input logic [      SX_HADDR_W-1:0] s2_sgl1_addr_i,
 
     // S2 descriptor lookup
     input  logic [$clog2(CONTEXTS)-1:0] s2_ctx_i,
@@ -30,6 +29,10 @@ module sx_prp_sgl
     output logic [                 2:0] s2_rd_last_o,
     output logic                        s2_next_o,      // next line wanted
     output logic [                 2:0] s2_next_last_o,
+
+    // S3 host address
+    input logic [$clog2(CONTEXTS)-1:0] s3_ctx_i,
+    input logic [      SX_HADDR_W-1:0] s3_sgl1_addr_i,
 
     // S4 result
     input  logic                           s4_walk_i,
@@ -168,19 +171,16 @@ module sx_prp_sgl
     end
   end
 
-  // STAGE S2: HOST ADDRESS AND DESCRIPTOR LOOKUP
+  // STAGE S2: RUN LENGTH AND DESCRIPTOR LOOKUP
   // A descriptor read stops at the line end and at the end of its segment.
-  logic [SX_HADDR_W-1:0] s2_addr;
-  logic                  s2_fit_left;
-  logic [ SX_XLEN_W-1:0] s2_len;
-  logic [           2:0] s2_in_line;
-  logic [           8:0] s2_next_left;
-  logic [           8:0] s2_rest;
-  logic [           2:0] s2_count;
-  logic [           2:0] s2_next_count;
+  logic                 s2_fit_left;
+  logic [SX_XLEN_W-1:0] s2_len;
+  logic [          2:0] s2_in_line;
+  logic [          8:0] s2_next_left;
+  logic [          8:0] s2_rest;
+  logic [          2:0] s2_count;
+  logic [          2:0] s2_next_count;
 
-  assign s2_addr = ((s2_op_q == OP_RESTART) ? s2_sgl1_addr_i : addr_q[s2_ctx_i]) +
-      SX_HADDR_W'(s2_rel_q);
   assign s2_fit_left = (POS_W'(s2_left_q) <= s2_remain_q);
   assign s2_len = s2_fit_left ? s2_left_q : SX_XLEN_W'(s2_remain_q);
 
@@ -197,32 +197,36 @@ module sx_prp_sgl
   assign s2_next_o = (s2_next_left > 9'(s2_in_line));
   assign s2_next_last_o = 3'({s2_next_count, 1'b0} - 4'd1);
 
-  op_e                   s3_op_q;
-  logic [SX_HADDR_W-1:0] s3_addr_q;
-  logic [ SX_XLEN_W-1:0] s3_len_q;
-  logic                  s3_fit_left_q;
-  logic                  s3_in_data_q;
+  op_e                  s3_op_q;
+  logic [    POS_W-1:0] s3_rel_q;
+  logic [SX_XLEN_W-1:0] s3_len_q;
+  logic                 s3_fit_left_q;
+  logic                 s3_in_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s3_op_q       <= OP_RESTART;
-      s3_addr_q     <= '0;
+      s3_rel_q      <= '0;
       s3_len_q      <= '0;
       s3_fit_left_q <= 1'b0;
       s3_in_data_q  <= 1'b0;
     end else begin
       s3_op_q       <= s2_op_q;
-      s3_addr_q     <= s2_addr;
+      s3_rel_q      <= s2_rel_q;
       s3_len_q      <= s2_len;
       s3_fit_left_q <= s2_fit_left;
       s3_in_data_q  <= s2_in_data_q;
     end
   end
 
-  // STAGE S3
+  // STAGE S3: HOST ADDRESS
   // A data operation covers the request and the descriptor as far as both
-  // go, and sx_prp cuts it at 4 KiB pages on the way out. Nothing is left to
-  // do here.
+  // go, and sx_prp cuts it at 4 KiB pages on the way out.
+  logic [SX_HADDR_W-1:0] s3_addr;
+
+  assign s3_addr = ((s3_op_q == OP_RESTART) ? s3_sgl1_addr_i : addr_q[s3_ctx_i]) +
+      SX_HADDR_W'(s3_rel_q);
+
   op_e                   s4_op_q;
   logic [SX_HADDR_W-1:0] s4_addr_q;
   logic [ SX_XLEN_W-1:0] s4_len_q;
@@ -238,7 +242,7 @@ module sx_prp_sgl
       s4_in_data_q <= 1'b0;
     end else begin
       s4_op_q <= s3_op_q;
-      s4_addr_q <= s3_addr_q;
+      s4_addr_q <= s3_addr;
       s4_len_q <= s3_len_q;
       s4_last_q <= s3_fit_left_q;
       s4_in_data_q <= s3_in_data_q;
