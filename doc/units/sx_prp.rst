@@ -51,7 +51,7 @@ one per cycle:
   operation of ``sx_prp_list`` or ``sx_prp_sgl``.
 - S2 looks the entry or descriptor up by line address and valid bits and
   reads the buffer.
-- S3 registers the buffer output.
+- S3 registers the buffer output and adds up the host address of an SGL run.
 - S4 checks the entry or descriptor, pushes the segment and updates the
   context.
 
@@ -79,8 +79,8 @@ test``) measures:
      - 3.5 cycles per request
      - 227 cycles per request
    * - 64 KiB on one SGL1 data block
-     - 6,400 segments in 6,417 cycles
-     -
+     - 400 requests, 6,400 segments in 6,417 cycles
+     - 3,630 cycles per request
 
 A miss reads from the needed entry to the line end, the list-page end or the
 command's last entry (PRP), or to the line end or the segment end (SGL). A hit
