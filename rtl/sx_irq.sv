@@ -15,10 +15,16 @@ module sx_irq
 
     output logic                                fire_valid_o,
     output logic [$clog2(CFG.msix_vectors)-1:0] fire_vector_o,
+    input  logic [        CFG.msix_vectors-1:0] grant_i,
 
-    input  logic         msg_valid_i,
-    output logic         msg_ready_o,
-    input  sx_msix_msg_t msg_i,
+    input  logic                                msg_valid_i,
+    output logic                                msg_ready_o,
+    input  sx_msix_msg_t                        msg_i,
+    input  logic [$clog2(CFG.msix_vectors)-1:0] msg_vector_i,
+
+    // messages taken by the host mux, one cycle late
+    output logic                                issued_valid_o,
+    output logic [$clog2(CFG.msix_vectors)-1:0] issued_vector_o,
 
     // host write source
     output logic              aw_valid_o,
@@ -36,7 +42,10 @@ module sx_irq
     output logic idle_o
 );
 
-  localparam int unsigned VecW = $clog2(CFG.msix_vectors);
+  localparam int unsigned Vectors = CFG.msix_vectors;
+  localparam int unsigned VecW = $clog2(Vectors);
+  localparam int unsigned CountW = 8;  // threshold is zero based, up to 256 CQEs
+  localparam int unsigned StampW = 8;  // aggregation time up to 255 ticks
   localparam int unsigned DataW = CFG.axi_data_width;
   localparam int unsigned StrbW = DataW / 8;
   localparam int unsigned LaneW = $clog2(StrbW);
@@ -47,9 +56,144 @@ module sx_irq
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] RespOkay = 2'b00;
 
+  // TICKS
+  // The aggregation time counts ticks of CFG_TICK clocks on one shared
+  // counter. A tick value of 0 or 1 ticks every clock.
+  logic [StampW-1:0] now_q;
+  logic [      15:0] tick_count_q;
+  logic              tick;
+
+  assign tick = (tick_count_q >= fw_cfg_i.coal_tick - 16'd1) || (fw_cfg_i.coal_tick == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_count_q <= '0;
+      now_q <= '0;
+    end else if (tick) begin
+      tick_count_q <= '0;
+      now_q <= now_q + 1'b1;
+    end else begin
+      tick_count_q <= tick_count_q + 16'd1;
+    end
+  end
+
+  // VECTOR STATE
+  // A vector is armed while it holds CQEs that no message covers yet. Armed
+  // bits are flops so a drain clears them at once. Count and first-CQE tick
+  // are only read while armed and need no reset.
+  logic [Vectors-1:0] armed_q;
+  logic [ CountW-1:0] count_q      [Vectors];
+  logic [ StampW-1:0] start_q      [Vectors];
+  logic [Vectors-1:0] granted_q;
+  logic               flush_mode_q;
+
+  // POST
+  // A post that is not aggregated, or that reaches the threshold, fires at once.
+  logic               post;
+  logic [   VecW-1:0] post_vector;
+  logic               post_armed;
+  logic [ CountW-1:0] post_count;
+  logic               aggregate;
+  logic               threshold_hit;
+  logic               post_fire;
+  logic               post_hold;
+
+  assign post = posted_valid_i && posted_i.ien && !ctl_i.drain;
+  assign post_vector = VecW'(posted_i.vector);
+  assign post_armed = armed_q[post_vector];
+  assign post_count = post_armed ? count_q[post_vector] : '0;
+  assign aggregate = fw_cfg_i.coal_enable && !flush_mode_q && (post_vector != '0) &&
+      !fw_cfg_i.coal_disable[post_vector];
+  assign threshold_hit = (post_count == fw_cfg_i.coal_threshold);
+  assign post_fire = post && (!aggregate || threshold_hit);
+  assign post_hold = post && aggregate && !threshold_hit;
+
+  always_ff @(posedge clk) begin
+    if (post_hold) begin
+      count_q[post_vector] <= post_count + 1'b1;
+      if (!post_armed) begin
+        start_q[post_vector] <= now_q;
+      end
+    end
+  end
+
+  // SWEEP
+  // One armed vector is looked at per cycle, in turn. It fires when its time
+  // has passed, or at once when it no longer aggregates (coalescing turned off,
+  // its CD bit set, or a shutdown). During a shutdown the lowest armed vector is
+  // taken instead, so every armed vector leaves on consecutive free cycles. A
+  // post owns the fire output, so the sweep waits for a cycle without one.
+  logic [Vectors-1:0] sweep_pick;
+  logic [   VecW-1:0] sweep_pointer_q;
+  logic [   VecW-1:0] sweep_flush_vector;
+  logic [   VecW-1:0] sweep_vector;
+  logic [ StampW-1:0] sweep_elapsed;
+  logic               sweep_due;
+  logic               sweep_fire;
+
+  function automatic logic [Vectors-1:0] lowest_set(input logic [Vectors-1:0] bits);
+    logic [Vectors-1:0] below;
+    below = bits;
+    for (int shift = 1; shift < int'(Vectors); shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return bits & ~(below << 1);
+  endfunction
+
+  always_comb begin
+    sweep_pick = lowest_set(armed_q);
+    sweep_flush_vector = '0;
+    for (int v = 0; v < int'(Vectors); v++) begin
+      if (sweep_pick[v]) sweep_flush_vector = VecW'(v);
+    end
+  end
+
+  assign sweep_vector = flush_mode_q ? sweep_flush_vector : sweep_pointer_q;
+  assign sweep_elapsed = now_q - start_q[sweep_vector];
+  assign sweep_due = armed_q[sweep_vector] && (flush_mode_q || !fw_cfg_i.coal_enable ||
+      fw_cfg_i.coal_disable[sweep_vector] ||
+      ((fw_cfg_i.coal_time != '0) && (sweep_elapsed >= fw_cfg_i.coal_time)));
+  assign sweep_fire = sweep_due && !ctl_i.drain && !post_fire &&
+      !(post && (post_vector == sweep_vector));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_pointer_q <= '0;
+    end else if (!sweep_due || sweep_fire) begin
+      sweep_pointer_q <= (32'(sweep_pointer_q) == Vectors - 1) ? '0 : sweep_pointer_q + 1'b1;
+    end
+  end
+
+  // ARMED BITS
+  // A grant of the vector for any reason, a release from the PBA included,
+  // covers every CQE posted up to the cycle after it, so it disarms the vector.
+  logic [Vectors-1:0] armed_next;
+
+  always_comb begin
+    armed_next = armed_q;
+    if (post_hold) armed_next[post_vector] = 1'b1;
+    if (post_fire) armed_next[post_vector] = 1'b0;
+    if (sweep_fire) armed_next[sweep_vector] = 1'b0;
+    armed_next = armed_next & ~granted_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= '0;
+      granted_q <= '0;
+      flush_mode_q <= 1'b0;
+    end else begin
+      armed_q <= (ctl_i.drain || ctl_i.clear) ? '0 : armed_next;
+      granted_q <= grant_i;
+      if (ctl_i.clear || ctl_i.start) begin
+        flush_mode_q <= 1'b0;
+      end else if (ctl_i.flush) begin
+        flush_mode_q <= 1'b1;
+      end
+    end
+  end
+
   // FIRE
-  // Every posted CQE with IEN fires its vector at once. Coalescing by count
-  // and time is not built yet, so CFG_COAL has no effect.
   logic            fire_valid_q;
   logic [VecW-1:0] fire_vector_q;
 
@@ -57,13 +201,15 @@ module sx_irq
     if (!rst_n) begin
       fire_valid_q <= 1'b0;
     end else begin
-      fire_valid_q <= posted_valid_i && posted_i.ien && !ctl_i.drain;
+      fire_valid_q <= post_fire || sweep_fire;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (posted_valid_i) begin
-      fire_vector_q <= VecW'(posted_i.vector);
+    if (post_fire) begin
+      fire_vector_q <= post_vector;
+    end else if (sweep_fire) begin
+      fire_vector_q <= sweep_vector;
     end
   end
 
@@ -77,6 +223,7 @@ module sx_irq
   logic            w_pending_q;
   logic [    63:0] msg_addr_q;
   logic [    31:0] msg_data_q;
+  logic [VecW-1:0] msg_vector_q;
   logic [OutW-1:0] outstanding_q;
   logic            aw_room;
   logic            aw_handshake;
@@ -115,8 +262,30 @@ module sx_irq
     if (load) begin
       msg_addr_q <= msg_i.addr;
       msg_data_q <= msg_i.data;
+      msg_vector_q <= msg_vector_i;
     end
   end
+
+  // ISSUE REPORT
+  logic            issued_valid_q;
+  logic [VecW-1:0] issued_vector_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_valid_q <= 1'b0;
+    end else begin
+      issued_valid_q <= aw_handshake;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_handshake) begin
+      issued_vector_q <= msg_vector_q;
+    end
+  end
+
+  assign issued_valid_o  = issued_valid_q;
+  assign issued_vector_o = issued_vector_q;
 
   // HOST WRITE
   logic [LaneW-1:0] lane;
@@ -163,15 +332,30 @@ module sx_irq
   assign ev_valid_o = ev_valid_q;
   assign ev_o = ev_q;
 
-  assign idle_o = !fire_valid_q && !aw_pending_q && !w_pending_q && (outstanding_q == '0);
+  assign idle_o = !fire_valid_q && !aw_pending_q && !w_pending_q && (outstanding_q == '0) &&
+      (armed_q == '0);
 
-  // The coalescing fields and the CQ number are read once coalescing is built.
   logic unused_inputs;
-  assign unused_inputs = ^{fw_cfg_i, posted_i.cqid, ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.clear,
-      msg_addr_q[1:0]};
+  assign unused_inputs = ^{fw_cfg_i.ns, fw_cfg_i.mdts, fw_cfg_i.cap_to, fw_cfg_i.cap_dstrd,
+      fw_cfg_i.arb_burst, fw_cfg_i.wrr_high, fw_cfg_i.wrr_medium, fw_cfg_i.wrr_low,
+      fw_cfg_i.sgl_zero_sc, fw_cfg_i.sgl_bucket_sc, posted_i.cqid, ctl_i.fetch, ctl_i.flr,
+      ctl_i.run, msg_addr_q[1:0]};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  a_no_fire_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_i.drain |=> !fire_valid_o);
+
+  a_fire_vector_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire_valid_o |-> 32'(fire_vector_o) < Vectors);
+
+  a_vector_zero_never_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) !armed_q[0]);
+
+  a_one_fire_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(post_fire && sweep_fire));
+
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(

@@ -61,12 +61,13 @@ module sx_nvme
     output logic    fw_irq_o
 );
 
-  localparam int unsigned EventSources = 5;
+  localparam int unsigned EventSources = 6;
   localparam int unsigned EvArb = 0;
   localparam int unsigned EvSqf = 1;
   localparam int unsigned EvCpl = 2;
   localparam int unsigned EvDma = 3;
   localparam int unsigned EvIrq = 4;
+  localparam int unsigned EvHmb = 5;
 
   localparam int unsigned IdleUnits = 10;
 
@@ -76,6 +77,10 @@ module sx_nvme
   sx_csts_t                           csts;
   sx_fw_cfg_t                         fw_cfg;
   logic                               fw_enable_ack;
+  logic                               fw_drain_ack;
+  logic                               fw_flush_ack;
+  sx_hmb_cfg_t                        hmb_cfg;
+  logic                               hmb_busy;
   logic                               fatal;
   logic            [   IdleUnits-1:0] unit_idle;
 
@@ -215,6 +220,10 @@ module sx_nvme
   logic                               msg_valid;
   logic                               msg_ready;
   sx_msix_msg_t                       msg;
+  logic            [    SX_VEC_W-1:0] msg_vector;
+  logic            [CFG.msix_vectors-1:0] msix_grant;
+  logic                               msix_issued_valid;
+  logic            [    SX_VEC_W-1:0] msix_issued_vector;
 
   // PORT ENABLE
   // Every input handshake is held off until the cycle after rst_n is released,
@@ -302,6 +311,10 @@ module sx_nvme
       .cc_o              (cc),
       .fw_cfg_o          (fw_cfg),
       .fw_enable_ack_o   (fw_enable_ack),
+      .fw_drain_ack_o    (fw_drain_ack),
+      .fw_flush_ack_o    (fw_flush_ack),
+      .hmb_cfg_o         (hmb_cfg),
+      .hmb_busy_i        (hmb_busy),
       .admin_sq_cfg_o    (admin_sq_cfg),
       .admin_cq_cfg_o    (admin_cq_cfg),
       .sq_db_valid_o     (sq_db_valid),
@@ -325,9 +338,23 @@ module sx_nvme
       .msg_valid_o       (msg_valid),
       .msg_ready_i       (msg_ready),
       .msg_o             (msg),
+      .msg_vector_o      (msg_vector),
+      .grant_o           (msix_grant),
+      .issued_valid_i    (msix_issued_valid),
+      .issued_vector_i   (msix_issued_vector),
       .fatal_o           (fatal),
       .idle_o            (unit_idle[0])
   );
+
+  // HMB AND FIRMWARE ACKNOWLEDGES
+  // sx_hmb is not instantiated yet, so it raises no event and is never busy.
+  // The drain and flush acknowledges wait for sx_ctl and sx_adm to take them.
+  assign ev_valid[EvHmb] = 1'b0;
+  assign ev[EvHmb] = '0;
+  assign hmb_busy = 1'b0;
+
+  logic unused_fw_handshakes;
+  assign unused_fw_handshakes = ^{fw_drain_ack, fw_flush_ack, hmb_cfg};
 
   // CONTROLLER STATE
   sx_ctl #(
@@ -672,9 +699,13 @@ module sx_nvme
       .posted_i      (posted),
       .fire_valid_o  (fire_valid),
       .fire_vector_o (fire_vector),
+      .grant_i       (msix_grant),
       .msg_valid_i   (msg_valid),
       .msg_ready_o   (msg_ready),
       .msg_i         (msg),
+      .msg_vector_i  (msg_vector),
+      .issued_valid_o (msix_issued_valid),
+      .issued_vector_o(msix_issued_vector),
       .aw_valid_o    (msix_aw_valid),
       .aw_ready_i    (msix_aw_ready),
       .aw_o          (msix_aw),

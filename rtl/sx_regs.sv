@@ -25,6 +25,11 @@ module sx_regs
     output sx_cc_t     cc_o,
     output sx_fw_cfg_t fw_cfg_o,
     output logic       fw_enable_ack_o,
+    output logic       fw_drain_ack_o,
+    output logic       fw_flush_ack_o,
+
+    output sx_hmb_cfg_t hmb_cfg_o,
+    input  logic        hmb_busy_i,
 
     output sx_qcfg_t admin_sq_cfg_o,
     output sx_qcfg_t admin_cq_cfg_o,
@@ -51,9 +56,13 @@ module sx_regs
     input logic                                fire_valid_i,
     input logic [$clog2(CFG.msix_vectors)-1:0] fire_vector_i,
 
-    output logic         msg_valid_o,
-    input  logic         msg_ready_i,
-    output sx_msix_msg_t msg_o,
+    output logic                                msg_valid_o,
+    input  logic                                msg_ready_i,
+    output sx_msix_msg_t                        msg_o,
+    output logic [$clog2(CFG.msix_vectors)-1:0] msg_vector_o,
+    output logic [        CFG.msix_vectors-1:0] grant_o,
+    input  logic                                issued_valid_i,
+    input  logic [$clog2(CFG.msix_vectors)-1:0] issued_vector_i,
 
     output logic fatal_o,
     output logic idle_o
@@ -78,6 +87,8 @@ module sx_regs
   localparam int unsigned Words = 7;
 
   localparam logic [31:0] CcBits = 32'h00FF_FFF1;  // EN, CSS, MPS, AMS, SHN, IOSQES, IOCQES
+  localparam logic [2:0] AmsRoundRobin = 3'b000;
+  localparam logic [2:0] AmsWeighted = 3'b001;
   localparam logic [DbDwordW-1:0] DbFirstDword = SX_REG_DOORBELL[13:2];
 
   // REGION DECODE
@@ -158,13 +169,37 @@ module sx_regs
   logic   [63:12] asq_q;
   logic   [63:12] acq_q;
   logic           admin_writable;
+  sx_cc_t         cc_write;
+  sx_cc_t         cc_next;
+  logic           flr_clear;
 
   assign admin_writable = !cc_q.en && !csts_i.rdy;
+  assign flr_clear = ctl_i.clear && ctl_i.flr;
+
+  // An unsupported AMS keeps the old one. SHN is ignored while a shutdown is
+  // reported in SHST, unless the same write enables the controller.
+  assign cc_write = sx_cc_t'(wr_data[63:32] & CcBits);
+
+  always_comb begin
+    cc_next = cc_write;
+    if (!(cc_write.ams inside {AmsRoundRobin, AmsWeighted})) begin
+      cc_next.ams = cc_q.ams;
+    end
+    if ((csts_i.shst != SX_SHST_NORMAL) && !(cc_write.en && !cc_q.en)) begin
+      cc_next.shn = cc_q.shn;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cc_q   <= '0;
       intm_q <= '0;
+      asqs_q <= '0;
+      acqs_q <= '0;
+      asq_q  <= '0;
+      acq_q  <= '0;
+    end else if (flr_clear) begin
+      cc_q   <= '0;
       asqs_q <= '0;
       acqs_q <= '0;
       asq_q  <= '0;
@@ -177,7 +212,7 @@ module sx_regs
       end
 
       if (wr_word[WordIntmcCc] && dword_full[1]) begin
-        cc_q <= wr_data[63:32] & CcBits;
+        cc_q <= cc_next;
       end
 
       if (admin_writable) begin
@@ -316,6 +351,7 @@ module sx_regs
       .clk           (clk),
       .rst_n         (rst_n),
       .pcie_i        (pcie_i),
+      .ctl_i         (ctl_i),
       .host_we_i     (table_we),
       .host_wvector_i(table_wvector),
       .host_wword_i  (wr_addr[3]),
@@ -331,6 +367,10 @@ module sx_regs
       .msg_valid_o   (msg_valid_o),
       .msg_ready_i   (msg_ready_i),
       .msg_o         (msg_o),
+      .msg_vector_o  (msg_vector_o),
+      .grant_o       (grant_o),
+      .issued_valid_i (issued_valid_i),
+      .issued_vector_i(issued_vector_i),
       .idle_o        (idle_o)
   );
 
@@ -370,6 +410,7 @@ module sx_regs
     cap = '0;
     cap[15:0] = 16'(CFG.queue_entries - 1);  // MQES
     cap[16] = 1'b1;  // CQR
+    cap[17] = 1'b1;  // AMS, weighted round robin with urgent class
     cap[31:24] = fw_cfg_o.cap_to;
     cap[33:32] = fw_cfg_o.cap_dstrd;
     cap[37] = 1'b1;  // NVM command set
@@ -429,6 +470,10 @@ module sx_regs
       .csts_i            (csts_i),
       .fw_cfg_o          (fw_cfg_o),
       .fw_enable_ack_o   (fw_enable_ack_o),
+      .fw_drain_ack_o    (fw_drain_ack_o),
+      .fw_flush_ack_o    (fw_flush_ack_o),
+      .hmb_cfg_o         (hmb_cfg_o),
+      .hmb_busy_i        (hmb_busy_i),
       .ev_valid_i        (fw_ev_valid),
       .ev_i              (fw_ev),
       .mbx_count_i       (mbx_count_i),

@@ -19,6 +19,11 @@ module sx_regs_fw
     input  sx_csts_t   csts_i,
     output sx_fw_cfg_t fw_cfg_o,
     output logic       fw_enable_ack_o,
+    output logic       fw_drain_ack_o,
+    output logic       fw_flush_ack_o,
+
+    output sx_hmb_cfg_t hmb_cfg_o,
+    input  logic        hmb_busy_i,
 
     // events, lower source first within a cycle
     input logic      [Sources-1:0] ev_valid_i,
@@ -40,6 +45,8 @@ module sx_regs_fw
 );
 
   localparam int unsigned SlotW = $clog2(CFG.slots);
+  localparam int unsigned Vectors = CFG.msix_vectors;
+  localparam int unsigned CdWords = (Vectors + 31) / 32;
   localparam int unsigned Namespaces = CFG.namespaces;
   localparam int unsigned AddrW = SX_FW_ADDR_W;
   localparam int unsigned EvDepth = 8;
@@ -66,11 +73,19 @@ module sx_regs_fw
   localparam logic [AddrW-1:0] CfgArb = 16'h108;
   localparam logic [AddrW-1:0] CfgCoal = 16'h10C;
   localparam logic [AddrW-1:0] CfgTick = 16'h110;
+  localparam logic [AddrW-1:0] CfgSgl = 16'h114;
+  localparam logic [AddrW-1:0] CfgIvCd = 16'h120;  // one word per 32 vectors
+  localparam logic [AddrW-1:0] HmbCtrl = 16'h180;
+  localparam logic [AddrW-1:0] HmbListLo = 16'h184;
+  localparam logic [AddrW-1:0] HmbListHi = 16'h188;
+  localparam logic [AddrW-1:0] HmbCount = 16'h18C;
+  localparam logic [AddrW-1:0] HmbPage = 16'h190;
   localparam logic [AddrW-1:0] NsTable = 16'h200;  // 16 bytes per namespace
 
   localparam logic [31:0] CfgCapReset = 32'h0000_0014;
   localparam logic [31:0] CfgArbReset = 32'h0000_0007;
   localparam logic [31:0] CfgTickReset = 32'd36000;
+  localparam logic [31:0] CfgSglReset = 32'h0000_1100;
 
   // Writable bits of each configuration register
   localparam logic [31:0] CfgCapBits = 32'h0000_03FF;
@@ -78,6 +93,16 @@ module sx_regs_fw
   localparam logic [31:0] CfgArbBits = 32'hFFFF_FF07;
   localparam logic [31:0] CfgCoalBits = 32'h00FF_FF01;
   localparam logic [31:0] CfgTickBits = 32'h0000_FFFF;
+  localparam logic [31:0] CfgSglBits = 32'h0000_FFFF;
+  localparam logic [31:0] IrqEnBits = 32'h0000_004F;
+  localparam logic [31:0] HmbListLoBits = 32'hFFFF_FFF0;
+  localparam logic [31:0] HmbCountBits = 32'h0000_FFFF;
+  localparam logic [31:0] HmbPageBits = 32'h0000_000F;
+
+  // FW_CTRL bits
+  localparam int unsigned CtrlEnableAck = 0;
+  localparam int unsigned CtrlDrainAck = 1;
+  localparam int unsigned CtrlFlushAck = 2;
   localparam logic [31:0] NsSizeHiBits = 32'h0000_00FF;
   localparam logic [31:0] NsFormatBits = 32'h0000_00F1;
 
@@ -88,6 +113,15 @@ module sx_regs_fw
       byte_mask[8*b+:8] = {8{strb[b]}};
     end
     return ((old & ~byte_mask) | (data & byte_mask)) & bits;
+  endfunction
+
+  // Vector bits that exist in coalescing-disable word k
+  function automatic logic [31:0] cd_bits(input int k);
+    logic [31:0] bits;
+    for (int b = 0; b < 32; b++) begin
+      bits[b] = (32 * k + b < int'(Vectors));
+    end
+    return bits;
   endfunction
 
   // WRITE CHANNELS
@@ -155,6 +189,8 @@ module sx_regs_fw
   logic                  write_cfg_arb;
   logic                  write_cfg_coal;
   logic                  write_cfg_tick;
+  logic                  write_cfg_sgl;
+  logic [   CdWords-1:0] write_iv_cd;
   logic [Namespaces-1:0] write_ns_lo;
   logic [Namespaces-1:0] write_ns_hi;
   logic [Namespaces-1:0] write_ns_format;
@@ -170,6 +206,13 @@ module sx_regs_fw
   assign write_cfg_arb = write_fire && (write_addr == CfgArb);
   assign write_cfg_coal = write_fire && (write_addr == CfgCoal);
   assign write_cfg_tick = write_fire && (write_addr == CfgTick);
+  assign write_cfg_sgl = write_fire && (write_addr == CfgSgl);
+
+  always_comb begin
+    for (int k = 0; k < int'(CdWords); k++) begin
+      write_iv_cd[k] = write_fire && (write_addr == CfgIvCd + AddrW'(4 * k));
+    end
+  end
 
   always_comb begin
     for (int n = 0; n < int'(Namespaces); n++) begin
@@ -187,6 +230,8 @@ module sx_regs_fw
   logic [31:0] cfg_arb_q;
   logic [31:0] cfg_coal_q;
   logic [31:0] cfg_tick_q;
+  logic [31:0] cfg_sgl_q;
+  logic [31:0] iv_cd_q[CdWords];
   logic [31:0] ns_lo_q[Namespaces];
   logic [31:0] ns_hi_q[Namespaces];
   logic [31:0] ns_format_q[Namespaces];
@@ -200,19 +245,27 @@ module sx_regs_fw
       cfg_arb_q <= CfgArbReset;
       cfg_coal_q <= '0;
       cfg_tick_q <= CfgTickReset;
+      cfg_sgl_q <= CfgSglReset;
+      for (int k = 0; k < int'(CdWords); k++) begin
+        iv_cd_q[k] <= '0;
+      end
       for (int n = 0; n < int'(Namespaces); n++) begin
         ns_lo_q[n] <= '0;
         ns_hi_q[n] <= '0;
         ns_format_q[n] <= '0;
       end
     end else begin
-      if (write_irq_en) irq_en_q <= merge(irq_en_q, w_data_q, w_strb_q, 32'h0000_000F);
+      if (write_irq_en) irq_en_q <= merge(irq_en_q, w_data_q, w_strb_q, IrqEnBits);
       if (write_dw0) dw0_q <= merge(dw0_q, w_data_q, w_strb_q, '1);
       if (write_cfg_cap) cfg_cap_q <= merge(cfg_cap_q, w_data_q, w_strb_q, CfgCapBits);
       if (write_cfg_mdts) cfg_mdts_q <= merge(cfg_mdts_q, w_data_q, w_strb_q, CfgMdtsBits);
       if (write_cfg_arb) cfg_arb_q <= merge(cfg_arb_q, w_data_q, w_strb_q, CfgArbBits);
       if (write_cfg_coal) cfg_coal_q <= merge(cfg_coal_q, w_data_q, w_strb_q, CfgCoalBits);
       if (write_cfg_tick) cfg_tick_q <= merge(cfg_tick_q, w_data_q, w_strb_q, CfgTickBits);
+      if (write_cfg_sgl) cfg_sgl_q <= merge(cfg_sgl_q, w_data_q, w_strb_q, CfgSglBits);
+      for (int k = 0; k < int'(CdWords); k++) begin
+        if (write_iv_cd[k]) iv_cd_q[k] <= merge(iv_cd_q[k], w_data_q, w_strb_q, cd_bits(k));
+      end
       for (int n = 0; n < int'(Namespaces); n++) begin
         if (write_ns_lo[n]) ns_lo_q[n] <= merge(ns_lo_q[n], w_data_q, w_strb_q, '1);
         if (write_ns_hi[n]) ns_hi_q[n] <= merge(ns_hi_q[n], w_data_q, w_strb_q, NsSizeHiBits);
@@ -241,6 +294,11 @@ module sx_regs_fw
     fw_cfg_o.coal_threshold = cfg_coal_q[15:8];
     fw_cfg_o.coal_time = cfg_coal_q[23:16];
     fw_cfg_o.coal_tick = cfg_tick_q[15:0];
+    for (int v = 0; v < int'(Vectors); v++) begin
+      fw_cfg_o.coal_disable[v] = iv_cd_q[v/32][v%32];
+    end
+    fw_cfg_o.sgl_zero_sc = cfg_sgl_q[7:0];
+    fw_cfg_o.sgl_bucket_sc = cfg_sgl_q[15:8];
   end
 
   // ENABLE HANDSHAKE
@@ -253,10 +311,10 @@ module sx_regs_fw
       enable_acked_q <= 1'b0;
       enable_ack_q   <= 1'b0;
     end else begin
-      enable_ack_q <= write_ctrl && w_data_q[0];
+      enable_ack_q <= write_ctrl && w_data_q[CtrlEnableAck];
       if (!cc_i.en) begin
         enable_acked_q <= 1'b0;
-      end else if (write_ctrl && w_data_q[0]) begin
+      end else if (write_ctrl && w_data_q[CtrlEnableAck]) begin
         enable_acked_q <= 1'b1;
       end
     end
@@ -264,6 +322,49 @@ module sx_regs_fw
 
   assign enable_request  = cc_i.en && !csts_i.rdy && !enable_acked_q;
   assign fw_enable_ack_o = enable_ack_q;
+
+  // DRAIN AND SHUTDOWN HANDSHAKES
+  // A drain request lasts from the rise of ctl.drain to the first FW_CTRL[1].
+  // A shutdown request lasts from a CC write that changes SHN to non-zero to
+  // the first FW_CTRL[2].
+  logic         drain_ack_q;
+  logic         flush_ack_q;
+  logic         drain_acked_q;
+  logic         flush_acked_q;
+  logic         drain_request;
+  logic         shutdown_request;
+  logic   [1:0] shn_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_ack_q   <= 1'b0;
+      flush_ack_q   <= 1'b0;
+      drain_acked_q <= 1'b0;
+      flush_acked_q <= 1'b0;
+      shn_q         <= SX_SHN_NONE;
+    end else begin
+      drain_ack_q <= write_ctrl && w_data_q[CtrlDrainAck];
+      flush_ack_q <= write_ctrl && w_data_q[CtrlFlushAck];
+      shn_q <= cc_i.shn;
+
+      if (!ctl_i.drain) begin
+        drain_acked_q <= 1'b0;
+      end else if (write_ctrl && w_data_q[CtrlDrainAck]) begin
+        drain_acked_q <= 1'b1;
+      end
+
+      if (cc_i.shn != shn_q) begin
+        flush_acked_q <= 1'b0;
+      end else if (write_ctrl && w_data_q[CtrlFlushAck]) begin
+        flush_acked_q <= 1'b1;
+      end
+    end
+  end
+
+  assign drain_request = ctl_i.drain && !drain_acked_q;
+  assign shutdown_request = (cc_i.shn != SX_SHN_NONE) && !flush_acked_q;
+  assign fw_drain_ack_o = drain_ack_q;
+  assign fw_flush_ack_o = flush_ack_q;
 
   // MAILBOX POP
   logic mbx_pop_q;
@@ -384,7 +485,7 @@ module sx_regs_fw
   logic                     ev_pop;
   sx_event_t                ev_head;
 
-  assign ev_room = EvCountW'(EvDepth) - ev_count_q;
+  assign ev_room = ctl_i.clear ? EvCountW'(EvDepth) : EvCountW'(EvDepth) - ev_count_q;
   assign ev_pop  = read_event && (ev_count_q != '0);
   assign ev_head = ev_mem_q[ev_rptr_q];
 
@@ -399,10 +500,16 @@ module sx_regs_fw
     end
   end
 
+  // A clear empties the queue before the events of its own cycle, which are
+  // kept, so no event is lost to a clear.
+  logic [EvPtrW-1:0] ev_base;
+
+  assign ev_base = ctl_i.clear ? '0 : ev_wptr_q;
+
   always_ff @(posedge clk) begin
     for (int s = 0; s < int'(Sources); s++) begin
-      if (ev_accept[s] && !ctl_i.clear) begin
-        ev_mem_q[ev_wptr_q+EvPtrW'(ev_rank[s])] <= ev_i[s];
+      if (ev_accept[s]) begin
+        ev_mem_q[ev_base+EvPtrW'(ev_rank[s])] <= ev_i[s];
       end
     end
   end
@@ -414,9 +521,9 @@ module sx_regs_fw
       ev_count_q <= '0;
       ev_lost_q  <= 1'b0;
     end else if (ctl_i.clear) begin
-      ev_wptr_q  <= '0;
+      ev_wptr_q  <= EvPtrW'(ev_pushed);
       ev_rptr_q  <= '0;
-      ev_count_q <= '0;
+      ev_count_q <= ev_pushed;
       ev_lost_q  <= 1'b0;
     end else begin
       ev_wptr_q  <= ev_wptr_q + EvPtrW'(ev_pushed);
@@ -459,19 +566,87 @@ module sx_regs_fw
     status[0] = (ev_count_q != '0);
     status[1] = (mbx_count_i != '0);
     status[2] = enable_request;
-    status[3] = (cc_i.shn != SX_SHN_NONE);
+    status[3] = shutdown_request;
     status[5:4] = mbx_count_i;
+    status[6] = drain_request;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fw_irq_q <= 1'b0;
     end else begin
-      fw_irq_q <= |(status[3:0] & irq_en_q[3:0]);
+      fw_irq_q <= |(status & irq_en_q & IrqEnBits);
     end
   end
 
   assign fw_irq_o = fw_irq_q;
+
+  // HOST MEMORY BUFFER
+  // The boot build has no HMB, so its registers read zero and hold no state.
+  logic [31:0] hmb_read_data;
+
+  if (CFG.hmb_enable) begin : g_hmb
+    logic        write_ctrl_hmb;
+    logic        write_list_lo;
+    logic        write_list_hi;
+    logic        write_count;
+    logic        write_page;
+    logic        setup_open;
+    logic        enable_q;
+    logic [31:0] list_lo_q;
+    logic [31:0] list_hi_q;
+    logic [31:0] count_q;
+    logic [31:0] page_q;
+
+    // The list registers take writes only while the HMB is off and settled.
+    assign setup_open = !enable_q && !hmb_busy_i;
+    assign write_ctrl_hmb = write_fire && (write_addr == HmbCtrl) && w_strb_q[0];
+    assign write_list_lo = write_fire && (write_addr == HmbListLo) && setup_open;
+    assign write_list_hi = write_fire && (write_addr == HmbListHi) && setup_open;
+    assign write_count = write_fire && (write_addr == HmbCount) && setup_open;
+    assign write_page = write_fire && (write_addr == HmbPage) && setup_open;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        enable_q  <= 1'b0;
+        list_lo_q <= '0;
+        list_hi_q <= '0;
+        count_q   <= '0;
+        page_q    <= '0;
+      end else begin
+        if (ctl_i.clear) begin
+          enable_q <= 1'b0;
+        end else if (write_ctrl_hmb) begin
+          enable_q <= w_data_q[0];
+        end
+        if (write_list_lo) list_lo_q <= merge(list_lo_q, w_data_q, w_strb_q, HmbListLoBits);
+        if (write_list_hi) list_hi_q <= merge(list_hi_q, w_data_q, w_strb_q, '1);
+        if (write_count) count_q <= merge(count_q, w_data_q, w_strb_q, HmbCountBits);
+        if (write_page) page_q <= merge(page_q, w_data_q, w_strb_q, HmbPageBits);
+      end
+    end
+
+    assign hmb_cfg_o.enable = enable_q;
+    assign hmb_cfg_o.list_addr = {list_hi_q, list_lo_q[31:4]};
+    assign hmb_cfg_o.count = count_q[15:0];
+    assign hmb_cfg_o.page_shift = page_q[3:0];
+
+    always_comb begin
+      case (read_addr)
+        HmbCtrl: hmb_read_data = {30'b0, hmb_busy_i, enable_q};
+        HmbListLo: hmb_read_data = list_lo_q;
+        HmbListHi: hmb_read_data = list_hi_q;
+        HmbCount: hmb_read_data = count_q;
+        HmbPage: hmb_read_data = page_q;
+        default: hmb_read_data = '0;
+      endcase
+    end
+  end else begin : g_no_hmb
+    logic unused_hmb;
+    assign unused_hmb = hmb_busy_i;
+    assign hmb_cfg_o = '0;
+    assign hmb_read_data = '0;
+  end
 
   // READ DATA
   logic [31:0] event_word;
@@ -488,9 +663,12 @@ module sx_regs_fw
   end
 
   always_comb begin
-    read_data = '0;
+    read_data = hmb_read_data;
     if (read_addr >= MbxSqe && read_addr < MbxSqe + 16'h40) begin
       read_data = mbx_rd_data_i;
+    end
+    for (int k = 0; k < int'(CdWords); k++) begin
+      if (read_addr == CfgIvCd + AddrW'(4 * k)) read_data = iv_cd_q[k];
     end
     for (int n = 0; n < int'(Namespaces); n++) begin
       if (read_addr == NsTable + AddrW'(16 * n)) read_data = ns_lo_q[n];
@@ -514,6 +692,7 @@ module sx_regs_fw
       CfgArb: read_data = cfg_arb_q;
       CfgCoal: read_data = cfg_coal_q;
       CfgTick: read_data = cfg_tick_q;
+      CfgSgl: read_data = cfg_sgl_q;
       default: ;
     endcase
   end
@@ -532,7 +711,7 @@ module sx_regs_fw
   end
 
   logic unused_ctl;
-  assign unused_ctl = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.drain, csts_i, ar_addr_q[1:0], aw_addr_q[1:0],
+  assign unused_ctl = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, csts_i, ar_addr_q[1:0], aw_addr_q[1:0],
       w_data_q[31:16+SlotW], w_data_q[15]};
 
 `ifndef SYNTHESIS

@@ -8,6 +8,7 @@ module sx_regs_msix
     input logic rst_n,
 
     input sx_pcie_t pcie_i,
+    input sx_ctl_t  ctl_i,
 
     // host table writes
     input logic                                host_we_i,
@@ -28,9 +29,15 @@ module sx_regs_msix
     input logic [$clog2(CFG.msix_vectors)-1:0] fire_vector_i,
 
     // granted messages to sx_irq
-    output logic         msg_valid_o,
-    input  logic         msg_ready_i,
-    output sx_msix_msg_t msg_o,
+    output logic                                msg_valid_o,
+    input  logic                                msg_ready_i,
+    output sx_msix_msg_t                        msg_o,
+    output logic [$clog2(CFG.msix_vectors)-1:0] msg_vector_o,
+    output logic [        CFG.msix_vectors-1:0] grant_o,
+
+    // message writes accepted by the host mux, one cycle late
+    input logic                                issued_valid_i,
+    input logic [$clog2(CFG.msix_vectors)-1:0] issued_vector_i,
 
     output logic idle_o
 );
@@ -50,10 +57,18 @@ module sx_regs_msix
     return bits & ~(below << 1);
   endfunction
 
+  typedef struct packed {
+    sx_msix_msg_t    msg;
+    logic [VecW-1:0] vector;
+  } queued_msg_t;
+
   // FUNCTION STATE
   logic [Vectors-1:0] mask_q;
   logic [Vectors-1:0] pba_q;
-  logic [Vectors-1:0] granted_q;
+  logic [Vectors-1:0] granted_q;  // waiting for the table read
+  logic [Vectors-1:0] queued_q;  // granted and not yet issued on the host bus
+  logic [Vectors-1:0] valid_q;  // table entry written since reset or FLR
+  logic               flr_clear;
 
   // GRANT OR PEND
   logic               mask_write;
@@ -62,6 +77,8 @@ module sx_regs_msix
   logic               function_open;
   logic [Vectors-1:0] open;
   logic [Vectors-1:0] fire_hit;
+  logic [Vectors-1:0] fire_merge;
+  logic [Vectors-1:0] issued_hit;
   logic [Vectors-1:0] pending_open;
   logic [Vectors-1:0] release_pick;
   logic [Vectors-1:0] release_now;
@@ -70,12 +87,14 @@ module sx_regs_msix
 
   assign mask_write = host_we_i && host_wword_i && host_wdword_i[1];
   assign function_open = pcie_i.msix_en && !pcie_i.msix_fmask;
+  assign flr_clear = ctl_i.clear && ctl_i.flr;
 
   // A mask write lands before a fire in the same cycle, so the fire sees the new mask.
   always_comb begin
     for (int v = 0; v < int'(Vectors); v++) begin
       mask_write_hit[v] = mask_write && (32'(host_wvector_i) == v);
       fire_hit[v] = fire_valid_i && (32'(fire_vector_i) == v);
+      issued_hit[v] = issued_valid_i && (32'(issued_vector_i) == v);
     end
   end
 
@@ -83,23 +102,36 @@ module sx_regs_msix
   assign open = ~mask_next & {Vectors{function_open}};
 
   // Pending vectors leave one per cycle, lowest number first. An unmask write
-  // or a fire on a pending open vector releases it at once as well.
-  assign pending_open = pba_q & open;
+  // or a fire on a pending open vector releases it at once as well. Nothing
+  // leaves during a drain, because sx_irq drops the messages then.
+  assign pending_open = pba_q & open & {Vectors{!ctl_i.drain}};
   assign release_pick = lowest_set(pending_open);
   assign release_now = pending_open & (release_pick | mask_write_hit | fire_hit);
 
-  assign grant = (fire_hit & open) | release_now;
+  // A fire on an open vector whose message is still queued rides on that message.
+  // The issue report comes one cycle late, so a message taken by the host mux in
+  // the cycle a CQE was reported still counts as queued and follows that CQE.
+  assign fire_merge = fire_hit & open & queued_q;
+  assign grant = (fire_hit & open & ~fire_merge) | release_now;
   assign pba_next = (pba_q & ~release_now) | (fire_hit & ~open);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mask_q <= '1;
-      pba_q  <= '0;
+      mask_q   <= '1;
+      pba_q    <= '0;
+      queued_q <= '0;
+    end else if (flr_clear) begin
+      mask_q   <= '1;
+      pba_q    <= '0;
+      queued_q <= '0;
     end else begin
-      mask_q <= mask_next;
-      pba_q  <= pba_next;
+      mask_q   <= mask_next;
+      pba_q    <= pba_next;
+      queued_q <= ctl_i.clear ? '0 : ((queued_q & ~issued_hit) | grant);
     end
   end
+
+  assign grant_o = grant;
 
   assign mask_o = mask_q;
   assign pba_o  = pba_q;
@@ -134,9 +166,20 @@ module sx_regs_msix
     if (!rst_n) begin
       granted_q <= '0;
       read_in_flight_q <= 1'b0;
+    end else if (flr_clear) begin
+      granted_q <= '0;
+      read_in_flight_q <= 1'b0;
     end else begin
       granted_q <= (granted_q & ~(read_pick &{Vectors{read_issue}})) | grant;
       read_in_flight_q <= read_issue;
+    end
+  end
+
+  logic [VecW-1:0] read_vector_q;
+
+  always_ff @(posedge clk) begin
+    if (read_issue) begin
+      read_vector_q <= read_vector;
     end
   end
 
@@ -148,22 +191,50 @@ module sx_regs_msix
   logic [  VecW-1:0] table_raddr;
   logic [TableW-1:0] table_rdata;
 
+  // An entry not written since reset or FLR reads as zero. Its first write
+  // stores every word, with zeros in the dwords it does not carry, so FLR
+  // clears the whole table by clearing the valid bits.
+  logic              write_first;
+  logic              read_valid_q;
+
+  assign write_first = !valid_q[host_wvector_i];
+
   always_comb begin
     table_wdata = '0;
     table_wmask = '0;
     if (host_wword_i) begin
-      table_wdata[95:64] = host_wdata_i[31:0];
+      table_wdata[95:64] = host_wdata_i[31:0] & {32{host_wdword_i[0]}};
       table_wmask[95:64] = {32{host_wdword_i[0]}};
     end else begin
-      table_wdata[63:0]  = host_wdata_i;
+      table_wdata[31:0]  = host_wdata_i[31:0] & {32{host_wdword_i[0]}};
+      table_wdata[63:32] = host_wdata_i[63:32] & {32{host_wdword_i[1]}};
       table_wmask[31:0]  = {32{host_wdword_i[0]}};
       table_wmask[63:32] = {32{host_wdword_i[1]}};
     end
+    if (write_first) begin
+      table_wmask = '1;
+    end
   end
 
-  assign table_we = host_we_i && (table_wmask != '0);
+  assign table_we = host_we_i && (host_wword_i ? host_wdword_i[0] : (host_wdword_i != '0));
   assign table_re = host_re_i || read_issue;
   assign table_raddr = host_re_i ? host_rvector_i : read_vector;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      read_valid_q <= 1'b0;
+    end else begin
+      if (flr_clear) begin
+        valid_q <= '0;
+      end else if (table_we) begin
+        valid_q[host_wvector_i] <= 1'b1;
+      end
+      if (table_re) begin
+        read_valid_q <= valid_q[table_raddr];
+      end
+    end
+  end
 
   // A message read in the same cycle as a host write of that entry returns the old words.
   sx_ram_1r1w #(
@@ -180,36 +251,43 @@ module sx_regs_msix
       .rdata_o(table_rdata)
   );
 
-  assign table_rdata_o = table_rdata;
+  assign table_rdata_o = read_valid_q ? table_rdata : '0;
 
   // MESSAGE QUEUE
-  sx_msix_msg_t msg_push;
+  queued_msg_t msg_push;
+  queued_msg_t msg_head;
 
-  assign msg_push.addr = table_rdata[63:0];
-  assign msg_push.data = table_rdata[95:64];
+  assign msg_push.msg.addr = table_rdata_o[63:0];
+  assign msg_push.msg.data = table_rdata_o[95:64];
+  assign msg_push.vector = read_vector_q;
 
   sx_fifo #(
-      .T    (sx_msix_msg_t),
+      .T    (queued_msg_t),
       .DEPTH(MsgDepth)
   ) u_msg_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .flush_i    (1'b0),
+      .flush_i    (flr_clear),
       .in_valid_i (read_in_flight_q),
       .in_ready_o (msg_push_ready),
       .in_data_i  (msg_push),
       .out_valid_o(msg_valid_o),
       .out_ready_i(msg_ready_i),
-      .out_data_o (msg_o),
+      .out_data_o (msg_head),
       .count_o    (msg_count)
   );
 
-  // A pending vector that the function and its mask already allow counts as busy.
-  assign idle_o = (granted_q == '0) && !read_in_flight_q && !msg_valid_o &&
-      ((pba_q & ~mask_q & {Vectors{function_open}}) == '0);
+  assign msg_o = msg_head.msg;
+  assign msg_vector_o = msg_head.vector;
 
-  logic unused_pcie;
-  assign unused_pcie = ^{pcie_i.bus_master_en, pcie_i.mps, pcie_i.mrrs, pcie_i.flr_req};
+  // A pending vector that the function and its mask already allow counts as
+  // busy, except in a drain, which holds it.
+  assign idle_o = (granted_q == '0) && !read_in_flight_q && !msg_valid_o &&
+      (ctl_i.drain || ((pba_q & ~mask_q & {Vectors{function_open}}) == '0));
+
+  logic unused_inputs;
+  assign unused_inputs = ^{pcie_i.bus_master_en, pcie_i.mps, pcie_i.mrrs, pcie_i.flr_req,
+      ctl_i.start, ctl_i.fetch, ctl_i.run, ctl_i.flush};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -218,6 +296,9 @@ module sx_regs_msix
 
   a_no_grant_closed :
   assert property (@(posedge clk) disable iff (!rst_n) !function_open |-> grant == '0);
+
+  a_no_merge_on_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & fire_merge) == '0);
 
   a_no_pend_on_grant :
   assert property (@(posedge clk) disable iff (!rst_n) (grant & pba_next) == '0);

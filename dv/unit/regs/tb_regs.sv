@@ -4,7 +4,7 @@ module tb_regs;
 
   localparam int unsigned Vectors = SX_CFG.msix_vectors;
   localparam int unsigned VecW = $clog2(Vectors);
-  localparam int unsigned Sources = 5;
+  localparam int unsigned Sources = 6;
   localparam int unsigned QidLimit = 1 << SX_QID_W;
   localparam int unsigned EventDepth = 8;
   localparam longint WatchdogCycles = 300000;
@@ -37,6 +37,10 @@ module tb_regs;
   sx_cc_t                         cc;
   sx_fw_cfg_t                     fw_cfg;
   logic                           fw_enable_ack;
+  logic                           fw_drain_ack;
+  logic                           fw_flush_ack;
+  sx_hmb_cfg_t                    hmb_cfg;
+  logic                           hmb_busy;
   sx_qcfg_t                       admin_sq_cfg;
   sx_qcfg_t                       admin_cq_cfg;
   logic                           sq_db_valid;
@@ -60,6 +64,10 @@ module tb_regs;
   logic                           msg_valid;
   logic                           msg_ready;
   sx_msix_msg_t                   msg;
+  logic           [     VecW-1:0] msg_vector;
+  logic           [  Vectors-1:0] msix_grant;
+  logic                           issued_valid;
+  logic           [     VecW-1:0] issued_vector;
   logic                           fatal;
   logic                           idle;
 
@@ -80,6 +88,10 @@ module tb_regs;
       .cc_o              (cc),
       .fw_cfg_o          (fw_cfg),
       .fw_enable_ack_o   (fw_enable_ack),
+      .fw_drain_ack_o    (fw_drain_ack),
+      .fw_flush_ack_o    (fw_flush_ack),
+      .hmb_cfg_o         (hmb_cfg),
+      .hmb_busy_i        (hmb_busy),
       .admin_sq_cfg_o    (admin_sq_cfg),
       .admin_cq_cfg_o    (admin_cq_cfg),
       .sq_db_valid_o     (sq_db_valid),
@@ -103,9 +115,25 @@ module tb_regs;
       .msg_valid_o       (msg_valid),
       .msg_ready_i       (msg_ready),
       .msg_o             (msg),
+      .msg_vector_o      (msg_vector),
+      .grant_o           (msix_grant),
+      .issued_valid_i    (issued_valid),
+      .issued_vector_i   (issued_vector),
       .fatal_o           (fatal),
       .idle_o            (idle)
   );
+
+  // The testbench stands in for sx_irq, whose host mux takes each message in
+  // the cycle it is handed over and reports it one cycle later.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_valid <= 1'b0;
+      issued_vector <= '0;
+    end else begin
+      issued_valid <= msg_valid && msg_ready;
+      issued_vector <= msg_vector;
+    end
+  end
 
   // Mailbox dwords as the admin unit would return them
   assign mbx_rd_data = 32'h5A00_0000 + 32'(mbx_rd_index) * 32'h0001_0203;
@@ -254,6 +282,11 @@ module tb_regs;
   logic [31:0] m_table_data[Vectors];
   logic [Vectors-1:0] m_mask;
   logic [Vectors-1:0] m_pba;
+  logic [Vectors-1:0] m_queued;  // granted, not yet reported issued
+  logic [Vectors-1:0] m_table_valid;
+  bit m_flush_acked;
+  bit m_drain_acked;
+  int merges = 0;
   logic [31:0] m_fw[int];  // firmware RW registers by address
   logic [31:0] m_fw_bits[int];
 
@@ -278,6 +311,7 @@ module tb_regs;
     logic [63:0] value = '0;
     value[15:0] = 16'(SX_CFG.queue_entries - 1);
     value[16] = 1'b1;
+    value[17] = 1'b1;
     value[31:24] = m_fw[32'h100][7:0];
     value[35:32] = {2'b00, m_fw[32'h100][9:8]};
     value[37] = 1'b1;
@@ -292,12 +326,16 @@ module tb_regs;
     m_acq = '0;
     m_mask = '1;
     m_pba = '0;
+    m_queued = '0;
+    m_table_valid = '0;
+    m_flush_acked = 0;
+    m_drain_acked = 0;
     m_granted = '0;
     m_read_queue.delete();
     m_fw.delete();
     m_fw_bits.delete();
     m_fw[32'h004] = 0;
-    m_fw_bits[32'h004] = 32'h0000_000F;
+    m_fw_bits[32'h004] = 32'h0000_004F;
     m_fw[32'h028] = 0;
     m_fw_bits[32'h028] = 32'hFFFF_FFFF;
     m_fw[32'h100] = 32'h0000_0014;
@@ -310,6 +348,25 @@ module tb_regs;
     m_fw_bits[32'h10C] = 32'h00FF_FF01;
     m_fw[32'h110] = 32'd36000;
     m_fw_bits[32'h110] = 32'h0000_FFFF;
+    m_fw[32'h114] = 32'h0000_1100;
+    m_fw_bits[32'h114] = 32'h0000_FFFF;
+    for (int k = 0; k < (int'(Vectors) + 31) / 32; k++) begin
+      m_fw[32'h120+4*k] = 0;
+      m_fw_bits[32'h120+4*k] = (int'(Vectors) - 32 * k >= 32) ? 32'hFFFF_FFFF :
+          (32'h1 << (int'(Vectors) - 32 * k)) - 1;
+    end
+    if (SX_CFG.hmb_enable) begin
+      m_fw[32'h180] = 0;
+      m_fw_bits[32'h180] = 32'h0000_0001;
+      m_fw[32'h184] = 0;
+      m_fw_bits[32'h184] = 32'hFFFF_FFF0;
+      m_fw[32'h188] = 0;
+      m_fw_bits[32'h188] = 32'hFFFF_FFFF;
+      m_fw[32'h18C] = 0;
+      m_fw_bits[32'h18C] = 32'h0000_FFFF;
+      m_fw[32'h190] = 0;
+      m_fw_bits[32'h190] = 32'h0000_000F;
+    end
     for (int n = 0; n < int'(SX_CFG.namespaces); n++) begin
       m_fw[32'h200+16*n] = 0;
       m_fw_bits[32'h200+16*n] = 32'hFFFF_FFFF;
@@ -335,8 +392,8 @@ module tb_regs;
     if (word == 16'h0030) return m_acq;
     if (word >= 16'h4000 && word < 16'h4000 + 16'(16 * Vectors)) begin
       int v = (int'(word) - 'h4000) / 16;
-      if (word[3]) return {31'b0, m_mask[v], m_table_data[v]};
-      return {m_table_hi[v], m_table_lo[v]};
+      if (word[3]) return {31'b0, m_mask[v], m_table_valid[v] ? m_table_data[v] : 32'h0};
+      return m_table_valid[v] ? {m_table_hi[v], m_table_lo[v]} : 64'h0;
     end
     if (word >= 16'h6000 && word < 16'h6000 + 16'(8 * ((Vectors + 63) / 64))) begin
       logic [127:0] pba_wide = 128'(m_pba);
@@ -372,6 +429,12 @@ module tb_regs;
     end
     if (addr >= 16'h4000 && addr < 16'h4000 + 16'(16 * Vectors)) begin
       int v = (int'(addr) - 'h4000) / 16;
+      if (addr[3:2] != 2'd3 && !m_table_valid[v]) begin
+        m_table_lo[v] = '0;
+        m_table_hi[v] = '0;
+        m_table_data[v] = '0;
+        m_table_valid[v] = 1'b1;
+      end
       case (addr[3:2])
         2'd0: m_table_lo[v] = value;
         2'd1: m_table_hi[v] = value;
@@ -387,7 +450,13 @@ module tb_regs;
     case (addr)
       16'h000C: m_intm = m_intm | value;
       16'h0010: m_intm = m_intm & ~value;
-      16'h0014: m_cc = value & 32'h00FF_FFF1;
+      16'h0014: begin
+        logic [31:0] next = value & 32'h00FF_FFF1;
+        if (next[13:11] > 3'd1) next[13:11] = m_cc[13:11];
+        if (csts.shst != 2'b00 && !(next[0] && !m_cc[0])) next[15:14] = m_cc[15:14];
+        if (next[15:14] != m_cc[15:14]) m_flush_acked = 0;
+        m_cc = next;
+      end
       16'h0024: if (!m_cc[0] && !csts.rdy) m_aqa = value & 32'h0FFF_0FFF;
       16'h0028: if (!m_cc[0] && !csts.rdy) m_asq[31:0] = value & 32'hFFFF_F000;
       16'h002C: if (!m_cc[0] && !csts.rdy) m_asq[63:32] = value;
@@ -446,6 +515,8 @@ module tb_regs;
     return '0;
   endfunction
 
+  logic [Vectors-1:0] m_last_grant;
+
   function automatic void m_msix_step();
     logic [Vectors-1:0] mask_next = m_mask;
     logic [Vectors-1:0] written = '0;
@@ -460,12 +531,24 @@ module tb_regs;
     end
     if (fire_valid) fired[fire_vector] = 1'b1;
     open = ~mask_next & {Vectors{pcie.msix_en && !pcie.msix_fmask}};
-    pending_open = m_pba & open;
+    pending_open = m_pba & open & {Vectors{!ctl.drain}};
     released = pending_open & (lowest(pending_open) | fired | written);
-    granted = (fired & open) | released;
+    granted = (fired & open & ~m_queued) | released;
+    if ((fired & open & m_queued) != '0) merges++;
+    m_last_grant = granted;
     m_pba = (m_pba & ~released) | (fired & ~open);
     m_mask = mask_next;
     m_granted = m_granted | granted;
+    if (issued_valid) m_queued[issued_vector] = 1'b0;
+    m_queued = m_queued | granted;
+    if (ctl.clear) m_queued = '0;
+    if (ctl.clear && ctl.flr) begin
+      m_mask = '1;
+      m_pba = '0;
+      m_queued = '0;
+      m_granted = '0;
+      m_table_valid = '0;
+    end
     for (int v = 0; v < int'(Vectors); v++) begin
       if (granted[v]) begin
         grant_total++;
@@ -491,6 +574,9 @@ module tb_regs;
       if (u_dut.u_msix.granted_q !== m_granted) begin
         fail($sformatf("granted bits %h, model %h", u_dut.u_msix.granted_q, m_granted));
       end
+      if (u_dut.u_msix.queued_q !== m_queued) begin
+        fail($sformatf("queued bits %h, model %h", u_dut.u_msix.queued_q, m_queued));
+      end
 
       // A table read clears the granted bit of its vector. A grant in the same
       // cycle sets it again.
@@ -503,7 +589,7 @@ module tb_regs;
 
       if (msg_valid && msg_ready) begin
         automatic int v = int'(msg.data - MsgDataBase);
-        if (v < 0 || v >= int'(Vectors) || msg.data != m_table_data[v]) begin
+        if (v < 0 || v >= int'(Vectors) || msg.data != m_table_data[v] || !m_table_valid[v]) begin
           fail($sformatf("message data %h names no vector", msg.data));
         end else begin
           if (msg.addr != {m_table_hi[v], m_table_lo[v]}) begin
@@ -514,6 +600,7 @@ module tb_regs;
           end else begin
             automatic int rv = m_read_queue.pop_front();
             if (rv != v) fail($sformatf("message for vector %0d, table read was %0d", v, rv));
+            if (int'(msg_vector) != rv) fail($sformatf("message vector %0d, table read was %0d", msg_vector, rv));
           end
           if (messages[v] + 1 > grants[v]) begin
             fail($sformatf(
@@ -526,6 +613,7 @@ module tb_regs;
       end
 
       m_msix_step();
+      if (msix_grant !== m_last_grant) fail($sformatf("grant_o %h, model %h", msix_grant, m_last_grant));
       mask_write_next = 0;
 
       if (aw_fire)
@@ -760,6 +848,8 @@ module tb_regs;
   function automatic void m_fw_write(input logic [15:0] addr, input logic [31:0] data,
                                      input logic [3:0] strb);
     int key = int'({addr[15:2], 2'b00});
+    if (key >= 'h184 && key <= 'h190 && (m_fw[32'h180][0] || hmb_busy)) return;
+    if (key == 'h180 && !strb[0]) return;
     if (m_fw.exists(key)) begin
       logic [31:0] bytes = '0;
       for (int b = 0; b < 4; b++) if (strb[b]) bytes[8*b+:8] = 8'hFF;
@@ -772,17 +862,21 @@ module tb_regs;
     value[0]   = (event_expected.size() != 0);
     value[1]   = (mbx_count != 0);
     value[2]   = m_cc[0] && !csts.rdy && !m_enable_acked;
-    value[3]   = (m_cc[15:14] != 2'b00);
+    value[3]   = (m_cc[15:14] != 2'b00) && !m_flush_acked;
     value[5:4] = mbx_count;
+    value[6]   = ctl.drain && !m_drain_acked;
     return value;
   endfunction
 
   always @(posedge clk) begin
+    if (rst_n && ctl.clear && m_fw.exists('h180)) m_fw['h180] = 0;
     if (!m_cc[0]) m_enable_acked = 0;
+    if (!ctl.drain) m_drain_acked = 0;
   end
 
   function automatic logic [31:0] m_fw_read(input logic [15:0] addr);
     int key = int'({addr[15:2], 2'b00});
+    if (key == 'h180 && m_fw.exists(key)) return m_fw[key] | {30'b0, hmb_busy, 1'b0};
     if (m_fw.exists(key)) return m_fw[key];
     case (key)
       'h000:   return m_fw_status();
@@ -813,6 +907,18 @@ module tb_regs;
     if (fw_cfg.coal_threshold !== m_fw[32'h10C][15:8]) fail({what, ": coal_threshold"});
     if (fw_cfg.coal_time !== m_fw[32'h10C][23:16]) fail({what, ": coal_time"});
     if (fw_cfg.coal_tick !== m_fw[32'h110][15:0]) fail({what, ": coal_tick"});
+    if (fw_cfg.sgl_zero_sc !== m_fw[32'h114][7:0]) fail({what, ": sgl_zero_sc"});
+    if (fw_cfg.sgl_bucket_sc !== m_fw[32'h114][15:8]) fail({what, ": sgl_bucket_sc"});
+    for (int v = 0; v < int'(Vectors); v++) begin
+      if (fw_cfg.coal_disable[v] !== m_fw[32'h120+4*(v/32)][v%32]) fail({what, ": coal_disable"});
+    end
+    if (SX_CFG.hmb_enable) begin
+      if (hmb_cfg.enable !== m_fw[32'h180][0] || hmb_cfg.list_addr !== {m_fw[32'h188], m_fw[32'h184][31:4]} ||
+          hmb_cfg.count !== m_fw[32'h18C][15:0] || hmb_cfg.page_shift !== m_fw[32'h190][3:0])
+        fail($sformatf("%s: HMB configuration %p", what, hmb_cfg));
+    end else if (hmb_cfg !== '0) begin
+      fail({what, ": HMB configuration on a build without HMB"});
+    end
   endtask
 
   task automatic set_dstrd(input logic [1:0] dstrd);

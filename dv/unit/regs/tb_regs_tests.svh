@@ -508,6 +508,8 @@ task automatic test_firmware_registers();
   addrs.push_back(16'h044);
   addrs.push_back(16'h0FC);
   addrs.push_back(16'h114);
+  addrs.push_back(16'h12C);
+  addrs.push_back(16'h194);
   addrs.push_back(16'h240);
   addrs.push_back(16'h400);
   for (int i = 0; i < 200; i++) begin
@@ -585,7 +587,7 @@ task automatic check_irq(input string what);
   logic [31:0] status;
   repeat (3) @(posedge clk);
   status = m_fw_status();
-  if (fw_irq !== |(status[3:0] & m_fw[32'h004][3:0])) begin
+  if (fw_irq !== |(status & m_fw[32'h004] & 32'h0000_004F)) begin
     fail($sformatf(
          "%s: fw_irq_o %b for status %h and enable %h", what, fw_irq, status, m_fw[32'h004]));
   end
@@ -639,7 +641,7 @@ task automatic test_firmware_status();
 
     @(negedge clk);
     ev_valid[0] = 1'b1;
-    ev[0] = '{code: SX_EV_SQ_DOORBELL, qid: SX_QID_W'(en), info: 16'(en)};
+    ev[0] = '{code: SX_EV_SQ_DOORBELL, detail: 1'b0, qid: SX_QID_W'(en), info: 16'(en)};
     m_push_event({1'b1, 3'b0, SX_EV_SQ_DOORBELL, 1'b0, 7'(en), 16'(en)});
     @(negedge clk);
     ev_valid = '0;
@@ -753,7 +755,7 @@ task automatic inject(input logic [Sources-1:0] valid, input sx_event_t events[S
   for (int s = 0; s < int'(Sources); s++) begin
     ev[s] = events[s];
     if (valid[s]) begin
-      m_push_event({1'b1, 3'b0, events[s].code, 1'b0, 7'(events[s].qid), events[s].info});
+      m_push_event({1'b1, 3'b0, events[s].code, events[s].detail, 7'(events[s].qid), events[s].info});
     end
   end
   @(negedge clk);
@@ -783,7 +785,7 @@ task automatic test_events();
   // Fatal events, and ctl.clear
   for (int code = int'(SX_EV_SQE_FETCH); code <= int'(SX_EV_MSIX_WRITE); code++) begin
     for (int s = 0; s < int'(Sources); s++) begin
-      events[s] = '{code: sx_event_e'(code), qid: '0, info: 16'(s)};
+      events[s] = '{code: sx_event_e'(code), detail: 1'b0, qid: '0, info: 16'(s)};
     end
     inject(Sources'(1) << (code % Sources), events);
     @(posedge clk);
@@ -844,6 +846,226 @@ task automatic test_reset_mid_traffic();
   check_reset_state("after reset in traffic");
 endtask
 
+
+// A fire that finds its vector's message queued and not yet issued rides on it.
+task automatic test_msix_merge();
+  int v = 5;
+  int grants_before;
+  int merges_before;
+  set_mask(v, 1'b0);
+  bar_drain();
+  wait_idle();
+  @(negedge clk);
+  msg_ready = 1'b0;
+  grants_before = grants[v];
+  merges_before = merges;
+  fire(v);
+  repeat (4) @(negedge clk);
+  fire(v);
+  fire(v);
+  repeat (4) @(negedge clk);
+  if (grants[v] != grants_before + 1) fail($sformatf("merge: %0d grants for three fires while queued",
+                                                    grants[v] - grants_before));
+  if (merges != merges_before + 2) fail("merge: fires on a queued vector not merged");
+
+  // Taken in the cycle of a fire, the message still counts as queued for it
+  @(negedge clk);
+  msg_ready = 1'b1;
+  fire_valid = 1'b1;
+  fire_vector = VecW'(v);
+  @(negedge clk);
+  msg_ready = 1'b0;
+  fire_valid = 1'b0;
+  repeat (2) @(negedge clk);
+  if (grants[v] != grants_before + 1) fail("merge: fire in the issue cycle not merged");
+
+  // Two cycles after the issue the vector takes a new grant
+  fire(v);
+  repeat (2) @(negedge clk);
+  if (grants[v] != grants_before + 2) fail("merge: fire after the issue report not granted");
+  @(negedge clk);
+  msg_ready = 1'b1;
+  wait_idle();
+  set_mask(v, 1'b1);
+  bar_drain();
+endtask
+
+// FLR clears the MSI-X state, the admin queue registers and CC. A plain clear keeps them.
+task automatic test_flr_clear();
+  for (int round = 0; round < 2; round++) begin
+    for (int v = 0; v < int'(Vectors); v += 4) write_table_entry(v, 1'b0);
+    bar_write32(16'h0024, 32'h001F_000F);
+    bar_write(16'h0028, 64'h0000_0001_2345_6000);
+    bar_write(16'h0030, 64'h0000_0002_3456_7000);
+    bar_drain();
+    bar_write32(16'h0014, 32'h0046_0001);
+    bar_drain();
+    @(negedge clk);
+    pcie.msix_fmask = 1'b1;
+    for (int v = 0; v < int'(Vectors); v += 8) fire(v);
+    @(negedge clk);
+    ctl.clear = 1'b1;
+    ctl.flr = (round == 1);
+    @(negedge clk);
+    ctl.clear = 1'b0;
+    ctl.flr = 1'b0;
+    if (round == 1) begin
+      m_cc = '0;
+      m_aqa = '0;
+      m_asq = '0;
+      m_acq = '0;
+      m_read_queue.delete();
+    end
+    @(negedge clk);
+    pcie.msix_fmask = 1'b0;
+    bar_read_check(16'h0000, 8'd6, 3'd3, $sformatf("controller registers after clear %0d", round));
+    bar_read_check(16'h4000, 8'(2 * Vectors - 1), 3'd3, $sformatf("table after clear %0d", round));
+    bar_read_check(16'h6000, 8'((Vectors + 63) / 64 - 1), 3'd3, "PBA after clear");
+    if (cc !== m_cc) fail("cc_o after clear");
+    bar_write32(16'h0014, 32'h0);
+    bar_drain();
+    for (int v = 0; v < int'(Vectors); v++) set_mask(v, 1'b0);
+    bar_drain();
+    wait_idle();
+    for (int v = 0; v < int'(Vectors); v++) set_mask(v, 1'b1);
+    bar_drain();
+  end
+  // Written again, every entry works as before
+  for (int v = 0; v < int'(Vectors); v++) write_table_entry(v, 1'b1);
+  bar_drain();
+  bar_read_check(16'h4000, 8'(2 * Vectors - 1), 3'd3, "table written after FLR");
+endtask
+
+// CC.AMS keeps its value on an unsupported code, and CC.SHN is ignored while SHST is not 00b.
+task automatic test_cc_rules();
+  for (int i = 0; i < 40; i++) begin
+    logic [31:0] value = $urandom & 32'h00FF_FFF0;
+    value[0] = 1'($urandom);
+    @(negedge clk);
+    csts.shst = 2'($urandom_range(2));
+    bar_write32(16'h0014, value);
+    bar_drain();
+    bar_read_check(16'h0014, 8'd0, 3'd2, "CC after a write with AMS and SHN");
+    if (cc !== m_cc) fail($sformatf("cc_o %h, model %h", cc, m_cc));
+  end
+  @(negedge clk);
+  csts = '0;
+  bar_write32(16'h0014, 32'h0);
+  bar_drain();
+endtask
+
+task automatic fw_ctrl(input logic [31:0] value);
+  fw_wr(16'h008, value);
+  if (value[1] && ctl.drain) m_drain_acked = 1;
+  if (value[2]) m_flush_acked = 1;
+endtask
+
+// Drain and flush acknowledges pulse once per FW_CTRL write, and FW_STATUS[3] and [6] follow them.
+int drain_acks = 0;
+int flush_acks = 0;
+
+always @(posedge clk) begin
+  if (rst_n && fw_drain_ack) drain_acks++;
+  if (rst_n && fw_flush_ack) flush_acks++;
+end
+
+task automatic test_fw_handshakes();
+  int drains;
+  int flushes;
+  fw_wr(16'h004, 32'h0000_0048);
+  m_fw_write(16'h004, 32'h0000_0048, 4'hF);
+  for (int round = 0; round < 6; round++) begin
+    drains = drain_acks;
+    flushes = flush_acks;
+    @(negedge clk);
+    ctl.drain = 1'b1;
+    check_irq("drain request");
+    fw_check(16'h000, m_fw_status(), "FW_STATUS with a drain request");
+    fw_ctrl(32'h2);
+    check_irq("drain acknowledged");
+    fw_check(16'h000, m_fw_status(), "FW_STATUS after the drain acknowledge");
+    @(negedge clk);
+    ctl.drain = 1'b0;
+    @(negedge clk);
+    ctl.drain = 1'b1;
+    fw_check(16'h000, m_fw_status(), "FW_STATUS with a second drain");
+    @(negedge clk);
+    ctl.drain = 1'b0;
+    @(negedge clk);
+    if (drain_acks != drains + 1) fail("FW_CTRL[1] did not pulse the drain acknowledge once");
+
+    bar_write32(16'h0014, 32'h0000_4001);
+    bar_drain();
+    check_irq("shutdown request");
+    fw_check(16'h000, m_fw_status(), "FW_STATUS with a shutdown request");
+    fw_ctrl(32'h4);
+    check_irq("shutdown acknowledged");
+    fw_check(16'h000, m_fw_status(), "FW_STATUS after the flush acknowledge");
+    if (flush_acks != flushes + 1) fail("FW_CTRL[2] did not pulse the flush acknowledge once");
+    bar_write32(16'h0014, 32'h0000_8001);
+    bar_drain();
+    fw_check(16'h000, m_fw_status(), "FW_STATUS after a new SHN");
+    bar_write32(16'h0014, 32'h0);
+    bar_drain();
+  end
+  fw_wr(16'h004, 32'h0);
+  m_fw_write(16'h004, 32'h0, 4'hF);
+endtask
+
+// HMB registers take list writes only while the HMB is off and not busy, and a clear disables it.
+task automatic test_hmb_registers();
+  if (!SX_CFG.hmb_enable) return;
+  for (int i = 0; i < 60; i++) begin
+    logic [15:0] addr = 16'h180 + 16'(4 * $urandom_range(4));
+    logic [31:0] data = $urandom;
+    @(negedge clk);
+    hmb_busy = ($urandom_range(3) == 0);
+    if (addr == 16'h180) data = $urandom_range(1);
+    fw_wr(addr, data);
+    m_fw_write(addr, data, 4'hF);
+    fw_check(16'h180, m_fw_read(16'h180), "HMB_CTRL");
+    fw_check(addr, m_fw_read(addr), "HMB register");
+    check_fw_cfg("HMB configuration");
+  end
+  @(negedge clk);
+  hmb_busy = 1'b0;
+  fw_wr(16'h180, 32'h1);
+  m_fw_write(16'h180, 32'h1, 4'hF);
+  pulse_clear();
+  event_expected.delete();
+  event_lost_expected = 0;
+  fw_check(16'h180, 32'h0, "HMB_CTRL after a clear");
+  check_fw_cfg("HMB configuration after a clear");
+endtask
+
+// Events of the clear cycle are kept, so no event is lost to a clear.
+task automatic test_event_clear();
+  sx_event_t events[Sources];
+  for (int round = 0; round < 8; round++) begin
+    for (int s = 0; s < int'(Sources); s++) begin
+      events[s] = '{code: SX_EV_FTL_PROTOCOL, detail: 1'($urandom), qid: SX_QID_W'($urandom),
+                    info: 16'($urandom)};
+    end
+    for (int c = 0; c < 3; c++) inject(Sources'($urandom), events);
+    @(negedge clk);
+    event_expected.delete();
+    event_lost_expected = 0;
+    ctl.clear = 1'b1;
+    ev_valid = Sources'($urandom) | Sources'(1);
+    for (int s = 0; s < int'(Sources); s++) begin
+      ev[s] = events[s];
+      if (ev_valid[s]) begin
+        m_push_event({1'b1, 3'b0, events[s].code, events[s].detail, 7'(events[s].qid),
+                      events[s].info});
+      end
+    end
+    @(negedge clk);
+    ctl.clear = 1'b0;
+    ev_valid = '0;
+    fw_check_events("events in the clear cycle");
+  end
+endtask
+
 // MAIN
 initial begin
   bar_req = '0;
@@ -861,6 +1083,7 @@ initial begin
   fire_valid = 1'b0;
   fire_vector = '0;
   msg_ready = 1'b1;
+  hmb_busy = 1'b0;
   m_reset();
   for (int v = 0; v < int'(Vectors); v++) begin
     grants[v] = 0;
@@ -879,20 +1102,27 @@ initial begin
   test_bar_events();
   test_msix_offsets();
   test_msix_function_mask();
+  test_msix_merge();
   test_msix_random(3000);
+  test_flr_clear();
+  test_cc_rules();
   test_firmware_registers();
   test_firmware_read_queue();
   test_firmware_status();
   test_mailbox();
   test_mailbox_park();
   test_events();
+  test_event_clear();
+  test_fw_handshakes();
+  test_hmb_registers();
   test_reset_mid_traffic();
 
   repeat (10) @(posedge clk);
   if (b_expected.size() != 0) fail("B responses missing at the end");
   if (sq_expected.size() != 0 || cq_expected.size() != 0) fail("doorbells missing at the end");
-  $display("checked: %0d BAR writes, %0d doorbells, %0d MSI-X grants, %0d messages", b_total,
-           doorbells_checked, grant_total, message_total);
+  $display("checked: %0d BAR writes, %0d doorbells, %0d MSI-X grants, %0d messages, %0d merges",
+           b_total, doorbells_checked, grant_total, message_total, merges);
+  if (merges == 0) fail("no fire was merged");
   if (errors == 0) begin
     $display("TEST PASSED");
     $finish;

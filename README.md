@@ -99,10 +99,6 @@ XFAIL. Everything else in `make test` passes.
   been broken down by module.
 - Timing at 360 MHz is not measured: `make synth` stops before static timing,
   and `make pnr` has not been run. No gate-level simulation has been run.
-- `msix_merge` (client and boot) fails. Fires that reach a vector while its
-  earlier messages are still queued are not merged, so a burst of CQEs is
-  followed by one message per CQE. The specification allows this, and the
-  test asks for the stricter merge.
 - Not built yet: SGL, the HMB path (`sx_hmb`), weighted round robin with the
   urgent class, interrupt coalescing, Delete I/O SQ and CQ and Abort in
   hardware (they go to firmware), the ordered drain of commands in flight on
