@@ -156,9 +156,49 @@ has been taken by the host mux the slot is freed (``slot_free`` to
 
 A valid CQ head doorbell returns the freed entries to ``sx_arb`` as ``credit``.
 
-``sx_irq`` raises ``fire`` with a vector. ``sx_regs`` grants it or sets its PBA
-bit in one stage, and a granted vector's address and data come back as ``msg``.
-``sx_irq`` writes the message through the host mux.
+``sx_irq`` raises ``fire`` with a vector, at most one per cycle, either for a
+CQE that is not aggregated or reaches its vector's threshold, or from its
+timer sweep. ``sx_regs`` grants it, merges it into a queued message of the same
+vector, or sets its PBA bit, in one stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning
+   * - ``posted``
+     - ``sx_cpl``, ``sx_irq``
+     - pulse in the cycle after the host mux takes the CQE beat. The merge
+       window below relies on this timing.
+   * - ``fire``
+     - ``sx_irq``, ``sx_regs``
+     - pulse with a vector
+   * - ``grant``
+     - ``sx_regs``, ``sx_irq``
+     - one bit per vector granted this cycle, releases from the PBA included.
+       ``sx_irq`` disarms those vectors one cycle later.
+   * - ``queued_open``
+     - ``sx_regs``, ``sx_irq``
+     - per vector, a granted message not yet issued on an open vector. An
+       aggregated CQE on such a vector is not counted.
+   * - ``msg``, ``msg_vector``
+     - ``sx_regs``, ``sx_irq``
+     - valid/ready, address and data read from the table after the grant
+   * - ``issued``
+     - ``sx_irq``, ``sx_regs``
+     - pulse with the vector, one cycle after the mux takes the message AW
+
+A message counts as queued from its grant until the cycle after ``issued``.
+Because the mux takes no message in the cycle before ``posted`` (that cycle
+carries the CQE beat), a fire that finds its message queued is always covered
+by a message written after its CQE, so no CQE is left without one and no
+message leaves without a new CQE or an unmask behind it.
+
+``sx_irq`` writes the message through the host mux. During a shutdown
+``ctl.flush`` makes it fire every armed vector on consecutive free cycles and
+stop aggregating. ``ctl.drain`` disarms every vector and stops all fires, and
+``sx_regs`` holds the PBA releases.
 
 Parked admin commands
 ---------------------

@@ -16,11 +16,12 @@ module sx_irq
     output logic                                fire_valid_o,
     output logic [$clog2(CFG.msix_vectors)-1:0] fire_vector_o,
     input  logic [        CFG.msix_vectors-1:0] grant_i,
+    input  logic [        CFG.msix_vectors-1:0] queued_open_i,
 
-    input  logic                                msg_valid_i,
-    output logic                                msg_ready_o,
-    input  sx_msix_msg_t                        msg_i,
-    input  logic [$clog2(CFG.msix_vectors)-1:0] msg_vector_i,
+    input  logic                                        msg_valid_i,
+    output logic                                        msg_ready_o,
+    input  sx_msix_msg_t                                msg_i,
+    input  logic         [$clog2(CFG.msix_vectors)-1:0] msg_vector_i,
 
     // messages taken by the host mux, one cycle late
     output logic                                issued_valid_o,
@@ -82,13 +83,17 @@ module sx_irq
   // bits are flops so a drain clears them at once. Count and first-CQE tick
   // are only read while armed and need no reset.
   logic [Vectors-1:0] armed_q;
-  logic [ CountW-1:0] count_q      [Vectors];
-  logic [ StampW-1:0] start_q      [Vectors];
+  logic [ CountW-1:0] count_q       [Vectors];
+  logic [ StampW-1:0] start_q       [Vectors];
   logic [Vectors-1:0] granted_q;
   logic               flush_mode_q;
 
   // POST
   // A post that is not aggregated, or that reaches the threshold, fires at once.
+  // An aggregated post on an open vector whose message is queued and not yet
+  // issued is covered by that message and is not counted. The queued bits lag
+  // the issue by two cycles, and the host mux takes no message in the cycle
+  // before a post, so a message counted as queued is written after the CQE.
   logic               post;
   logic [   VecW-1:0] post_vector;
   logic               post_armed;
@@ -105,8 +110,8 @@ module sx_irq
   assign aggregate = fw_cfg_i.coal_enable && !flush_mode_q && (post_vector != '0) &&
       !fw_cfg_i.coal_disable[post_vector];
   assign threshold_hit = (post_count == fw_cfg_i.coal_threshold);
-  assign post_fire = post && (!aggregate || threshold_hit);
-  assign post_hold = post && aggregate && !threshold_hit;
+  assign post_fire = post && (!aggregate || (threshold_hit && !queued_open_i[post_vector]));
+  assign post_hold = post && aggregate && !threshold_hit && !queued_open_i[post_vector];
 
   always_ff @(posedge clk) begin
     if (post_hold) begin
@@ -183,7 +188,7 @@ module sx_irq
       granted_q <= '0;
       flush_mode_q <= 1'b0;
     end else begin
-      armed_q <= (ctl_i.drain || ctl_i.clear) ? '0 : armed_next;
+      armed_q   <= (ctl_i.drain || ctl_i.clear) ? '0 : armed_next;
       granted_q <= grant_i;
       if (ctl_i.clear || ctl_i.start) begin
         flush_mode_q <= 1'b0;
@@ -260,8 +265,8 @@ module sx_irq
 
   always_ff @(posedge clk) begin
     if (load) begin
-      msg_addr_q <= msg_i.addr;
-      msg_data_q <= msg_i.data;
+      msg_addr_q   <= msg_i.addr;
+      msg_data_q   <= msg_i.data;
       msg_vector_q <= msg_vector_i;
     end
   end
@@ -324,7 +329,7 @@ module sx_irq
     if (b_valid_i) begin
       ev_q.code <= SX_EV_MSIX_WRITE;
       ev_q.detail <= 1'b0;
-      ev_q.qid  <= '0;
+      ev_q.qid <= '0;
       ev_q.info <= {14'b0, b_resp_i};
     end
   end

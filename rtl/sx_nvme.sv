@@ -68,6 +68,7 @@ module sx_nvme
   localparam int unsigned EvDma = 3;
   localparam int unsigned EvIrq = 4;
   localparam int unsigned EvHmb = 5;
+  localparam int unsigned Vectors = CFG.msix_vectors;
 
   localparam int unsigned IdleUnits = 10;
 
@@ -221,7 +222,8 @@ module sx_nvme
   logic                               msg_ready;
   sx_msix_msg_t                       msg;
   logic            [    SX_VEC_W-1:0] msg_vector;
-  logic            [CFG.msix_vectors-1:0] msix_grant;
+  logic            [     Vectors-1:0] msix_grant;
+  logic            [     Vectors-1:0] msix_queued_open;
   logic                               msix_issued_valid;
   logic            [    SX_VEC_W-1:0] msix_issued_vector;
 
@@ -340,6 +342,7 @@ module sx_nvme
       .msg_o             (msg),
       .msg_vector_o      (msg_vector),
       .grant_o           (msix_grant),
+      .queued_open_o     (msix_queued_open),
       .issued_valid_i    (msix_issued_valid),
       .issued_vector_i   (msix_issued_vector),
       .fatal_o           (fatal),
@@ -691,32 +694,33 @@ module sx_nvme
   sx_irq #(
       .CFG(CFG)
   ) u_irq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctl_i         (ctl),
-      .fw_cfg_i      (fw_cfg),
-      .posted_valid_i(posted_valid),
-      .posted_i      (posted),
-      .fire_valid_o  (fire_valid),
-      .fire_vector_o (fire_vector),
-      .grant_i       (msix_grant),
-      .msg_valid_i   (msg_valid),
-      .msg_ready_o   (msg_ready),
-      .msg_i         (msg),
-      .msg_vector_i  (msg_vector),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_i          (ctl),
+      .fw_cfg_i       (fw_cfg),
+      .posted_valid_i (posted_valid),
+      .posted_i       (posted),
+      .fire_valid_o   (fire_valid),
+      .fire_vector_o  (fire_vector),
+      .grant_i        (msix_grant),
+      .queued_open_i  (msix_queued_open),
+      .msg_valid_i    (msg_valid),
+      .msg_ready_o    (msg_ready),
+      .msg_i          (msg),
+      .msg_vector_i   (msg_vector),
       .issued_valid_o (msix_issued_valid),
       .issued_vector_o(msix_issued_vector),
-      .aw_valid_o    (msix_aw_valid),
-      .aw_ready_i    (msix_aw_ready),
-      .aw_o          (msix_aw),
-      .w_valid_o     (msix_w_valid),
-      .w_ready_i     (msix_w_ready),
-      .w_o           (msix_w),
-      .b_valid_i     (msix_b_valid),
-      .b_resp_i      (msix_b_resp),
-      .ev_valid_o    (ev_valid[EvIrq]),
-      .ev_o          (ev[EvIrq]),
-      .idle_o        (unit_idle[9])
+      .aw_valid_o     (msix_aw_valid),
+      .aw_ready_i     (msix_aw_ready),
+      .aw_o           (msix_aw),
+      .w_valid_o      (msix_w_valid),
+      .w_ready_i      (msix_w_ready),
+      .w_o            (msix_w),
+      .b_valid_i      (msix_b_valid),
+      .b_resp_i       (msix_b_resp),
+      .ev_valid_o     (ev_valid[EvIrq]),
+      .ev_o           (ev[EvIrq]),
+      .idle_o         (unit_idle[9])
   );
 
 `ifndef SYNTHESIS

@@ -56,13 +56,14 @@ module sx_regs
     input logic                                fire_valid_i,
     input logic [$clog2(CFG.msix_vectors)-1:0] fire_vector_i,
 
-    output logic                                msg_valid_o,
-    input  logic                                msg_ready_i,
-    output sx_msix_msg_t                        msg_o,
-    output logic [$clog2(CFG.msix_vectors)-1:0] msg_vector_o,
-    output logic [        CFG.msix_vectors-1:0] grant_o,
-    input  logic                                issued_valid_i,
-    input  logic [$clog2(CFG.msix_vectors)-1:0] issued_vector_i,
+    output logic                                        msg_valid_o,
+    input  logic                                        msg_ready_i,
+    output sx_msix_msg_t                                msg_o,
+    output logic         [$clog2(CFG.msix_vectors)-1:0] msg_vector_o,
+    output logic         [        CFG.msix_vectors-1:0] grant_o,
+    output logic         [        CFG.msix_vectors-1:0] queued_open_o,
+    input  logic                                        issued_valid_i,
+    input  logic         [$clog2(CFG.msix_vectors)-1:0] issued_vector_i,
 
     output logic fatal_o,
     output logic idle_o
@@ -326,7 +327,7 @@ module sx_regs
     if (wr_valid) begin
       bar_ev_q.code <= SX_EV_BAR_ACCESS;
       bar_ev_q.detail <= 1'b0;
-      bar_ev_q.qid  <= '0;
+      bar_ev_q.qid <= '0;
       bar_ev_q.info <= {wr_addr, 3'b000};
     end
   end
@@ -348,30 +349,31 @@ module sx_regs
   sx_regs_msix #(
       .CFG(CFG)
   ) u_msix (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .pcie_i        (pcie_i),
-      .ctl_i         (ctl_i),
-      .host_we_i     (table_we),
-      .host_wvector_i(table_wvector),
-      .host_wword_i  (wr_addr[3]),
-      .host_wdword_i (dword_full),
-      .host_wdata_i  (wr_data),
-      .host_re_i     (table_re),
-      .host_rvector_i(table_rvector),
-      .table_rdata_o (table_rdata),
-      .mask_o        (msix_mask),
-      .pba_o         (msix_pba),
-      .fire_valid_i  (fire_valid_i),
-      .fire_vector_i (fire_vector_i),
-      .msg_valid_o   (msg_valid_o),
-      .msg_ready_i   (msg_ready_i),
-      .msg_o         (msg_o),
-      .msg_vector_o  (msg_vector_o),
-      .grant_o       (grant_o),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pcie_i         (pcie_i),
+      .ctl_i          (ctl_i),
+      .host_we_i      (table_we),
+      .host_wvector_i (table_wvector),
+      .host_wword_i   (wr_addr[3]),
+      .host_wdword_i  (dword_full),
+      .host_wdata_i   (wr_data),
+      .host_re_i      (table_re),
+      .host_rvector_i (table_rvector),
+      .table_rdata_o  (table_rdata),
+      .mask_o         (msix_mask),
+      .pba_o          (msix_pba),
+      .fire_valid_i   (fire_valid_i),
+      .fire_vector_i  (fire_vector_i),
+      .msg_valid_o    (msg_valid_o),
+      .msg_ready_i    (msg_ready_i),
+      .msg_o          (msg_o),
+      .msg_vector_o   (msg_vector_o),
+      .grant_o        (grant_o),
+      .queued_open_o  (queued_open_o),
       .issued_valid_i (issued_valid_i),
       .issued_vector_i(issued_vector_i),
-      .idle_o        (idle_o)
+      .idle_o         (idle_o)
   );
 
   // READ PIPELINE

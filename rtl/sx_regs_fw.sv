@@ -297,7 +297,7 @@ module sx_regs_fw
     for (int v = 0; v < int'(Vectors); v++) begin
       fw_cfg_o.coal_disable[v] = iv_cd_q[v/32][v%32];
     end
-    fw_cfg_o.sgl_zero_sc = cfg_sgl_q[7:0];
+    fw_cfg_o.sgl_zero_sc   = cfg_sgl_q[7:0];
     fw_cfg_o.sgl_bucket_sc = cfg_sgl_q[15:8];
   end
 
@@ -327,13 +327,13 @@ module sx_regs_fw
   // A drain request lasts from the rise of ctl.drain to the first FW_CTRL[1].
   // A shutdown request lasts from a CC write that changes SHN to non-zero to
   // the first FW_CTRL[2].
-  logic         drain_ack_q;
-  logic         flush_ack_q;
-  logic         drain_acked_q;
-  logic         flush_acked_q;
-  logic         drain_request;
-  logic         shutdown_request;
-  logic   [1:0] shn_q;
+  logic       drain_ack_q;
+  logic       flush_ack_q;
+  logic       drain_acked_q;
+  logic       flush_acked_q;
+  logic       drain_request;
+  logic       shutdown_request;
+  logic [1:0] shn_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -633,12 +633,12 @@ module sx_regs_fw
 
     always_comb begin
       case (read_addr)
-        HmbCtrl: hmb_read_data = {30'b0, hmb_busy_i, enable_q};
+        HmbCtrl:   hmb_read_data = {30'b0, hmb_busy_i, enable_q};
         HmbListLo: hmb_read_data = list_lo_q;
         HmbListHi: hmb_read_data = list_hi_q;
-        HmbCount: hmb_read_data = count_q;
-        HmbPage: hmb_read_data = page_q;
-        default: hmb_read_data = '0;
+        HmbCount:  hmb_read_data = count_q;
+        HmbPage:   hmb_read_data = page_q;
+        default:   hmb_read_data = '0;
       endcase
     end
   end else begin : g_no_hmb

@@ -29,11 +29,12 @@ module sx_regs_msix
     input logic [$clog2(CFG.msix_vectors)-1:0] fire_vector_i,
 
     // granted messages to sx_irq
-    output logic                                msg_valid_o,
-    input  logic                                msg_ready_i,
-    output sx_msix_msg_t                        msg_o,
-    output logic [$clog2(CFG.msix_vectors)-1:0] msg_vector_o,
-    output logic [        CFG.msix_vectors-1:0] grant_o,
+    output logic                                        msg_valid_o,
+    input  logic                                        msg_ready_i,
+    output sx_msix_msg_t                                msg_o,
+    output logic         [$clog2(CFG.msix_vectors)-1:0] msg_vector_o,
+    output logic         [        CFG.msix_vectors-1:0] grant_o,
+    output logic         [        CFG.msix_vectors-1:0] queued_open_o, // open, message not issued
 
     // message writes accepted by the host mux, one cycle late
     input logic                                issued_valid_i,
@@ -132,9 +133,10 @@ module sx_regs_msix
   end
 
   assign grant_o = grant;
+  assign queued_open_o = queued_q & ~mask_q & {Vectors{function_open}};
 
   assign mask_o = mask_q;
-  assign pba_o  = pba_q;
+  assign pba_o = pba_q;
 
   // MESSAGE READ
   logic [  Vectors-1:0] read_pick;
@@ -259,7 +261,7 @@ module sx_regs_msix
 
   assign msg_push.msg.addr = table_rdata_o[63:0];
   assign msg_push.msg.data = table_rdata_o[95:64];
-  assign msg_push.vector = read_vector_q;
+  assign msg_push.vector   = read_vector_q;
 
   sx_fifo #(
       .T    (queued_msg_t),
@@ -297,8 +299,8 @@ module sx_regs_msix
   a_no_grant_closed :
   assert property (@(posedge clk) disable iff (!rst_n) !function_open |-> grant == '0);
 
-  a_no_merge_on_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & fire_merge) == '0);
+  a_merge_sets_no_pba :
+  assert property (@(posedge clk) disable iff (!rst_n) (pba_next & fire_merge & ~pba_q) == '0);
 
   a_no_pend_on_grant :
   assert property (@(posedge clk) disable iff (!rst_n) (grant & pba_next) == '0);

@@ -24,6 +24,7 @@
 #define SX_CAP_MQES_MASK      0xFFFFull
 #define SX_CAP_CQR            (1ull << 16)
 #define SX_CAP_AMS_SHIFT      17
+#define SX_CAP_AMS_WRR        (1ull << 17)
 #define SX_CAP_TO_SHIFT       24
 #define SX_CAP_DSTRD_SHIFT    32
 #define SX_CAP_CSS_NVM        (1ull << 37)
@@ -35,6 +36,9 @@
 #define SX_CC_CSS_SHIFT       4
 #define SX_CC_MPS_SHIFT       7
 #define SX_CC_AMS_SHIFT       11
+#define SX_CC_AMS_MASK        (7u << SX_CC_AMS_SHIFT)
+#define SX_CC_AMS_RR          0u
+#define SX_CC_AMS_WRR         1u
 #define SX_CC_SHN_SHIFT       14
 #define SX_CC_SHN_MASK        (3u << SX_CC_SHN_SHIFT)
 #define SX_CC_IOSQES_SHIFT    16
@@ -75,6 +79,13 @@
 #define SX_FW_CFG_ARB         0x108u
 #define SX_FW_CFG_COAL        0x10Cu
 #define SX_FW_CFG_TICK        0x110u
+#define SX_FW_CFG_SGL         0x114u
+#define SX_FW_CFG_IV_CD(k)    (0x120u + 4u * (k))
+#define SX_FW_HMB_CTRL        0x180u
+#define SX_FW_HMB_LIST_LO     0x184u
+#define SX_FW_HMB_LIST_HI     0x188u
+#define SX_FW_HMB_COUNT       0x18Cu
+#define SX_FW_HMB_PAGE        0x190u
 #define SX_FW_NS_SIZE_LO(n)   (0x200u + 16u * (n))
 #define SX_FW_NS_SIZE_HI(n)   (0x204u + 16u * (n))
 #define SX_FW_NS_FORMAT(n)    (0x208u + 16u * (n))
@@ -85,13 +96,19 @@
 #define SX_FW_STATUS_ENABLE   (1u << 2)
 #define SX_FW_STATUS_SHUTDOWN (1u << 3)
 #define SX_FW_STATUS_MBX_COUNT_SHIFT 4
+#define SX_FW_STATUS_DRAIN    (1u << 6)
+
+/* FW_IRQ_EN takes the FW_STATUS bit masks above, except the mailbox count */
 
 /* FW_CTRL */
 #define SX_FW_CTRL_ENABLE_ACK (1u << 0)
+#define SX_FW_CTRL_DRAIN_ACK  (1u << 1)
+#define SX_FW_CTRL_FLUSH_ACK  (1u << 2)
 
 /* FW_EVENT */
 #define SX_FW_EVENT_VALID     (1u << 31)
 #define SX_FW_EVENT_CODE(r)   (((r) >> 24) & 0xFu)
+#define SX_FW_EVENT_DETAIL    (1u << 23)
 #define SX_FW_EVENT_QID(r)    (((r) >> 16) & 0x7Fu)
 #define SX_FW_EVENT_INFO(r)   ((r) & 0xFFFFu)
 
@@ -102,6 +119,31 @@
 #define SX_EVENT_MSIX_WRITE   5u
 #define SX_EVENT_FTL_PROTOCOL 6u
 #define SX_EVENT_BAR_ACCESS   7u
+#define SX_EVENT_HMB          8u
+
+/* Event 8 information */
+#define SX_EVENT_HMB_DISABLED     1u
+#define SX_EVENT_HMB_INDEX        2u
+#define SX_EVENT_HMB_BOUNDS       3u
+#define SX_EVENT_HMB_HOST_ERROR   4u
+
+/* CFG_COAL */
+#define SX_FW_COAL_ENABLE         (1u << 0)
+#define SX_FW_COAL_THRESHOLD_SHIFT 8
+#define SX_FW_COAL_TIME_SHIFT     16
+
+/* CFG_SGL */
+#define SX_FW_SGL_ZERO_SC_SHIFT   0
+#define SX_FW_SGL_BUCKET_SC_SHIFT 8
+#define SX_FW_SGL_RESET           0x00001100u
+
+/* CFG_IV_CD: vector v is bit v % 32 of word v / 32 */
+#define SX_FW_IV_CD_WORD(v)       ((v) / 32u)
+#define SX_FW_IV_CD_BIT(v)        (1u << ((v) % 32u))
+
+/* HMB_CTRL, client build only */
+#define SX_FW_HMB_ENABLE          (1u << 0)
+#define SX_FW_HMB_BUSY            (1u << 1)
 
 /* MBX_HEAD, MBX_ANSWER and MBX_PARK */
 #define SX_FW_MBX_HEAD_VALID  (1u << 31)

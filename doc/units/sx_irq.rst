@@ -1,23 +1,90 @@
 sx_irq
 ======
 
-``sx_irq`` turns posted CQEs into fires for ``sx_regs`` and writes the granted
-MSI-X messages to the host.
+``sx_irq`` turns posted CQEs into fires for ``sx_regs``, aggregates the CQEs
+of coalesced vectors, and writes the granted MSI-X messages to the host.
 
 Fire
 ----
 
-A posted CQE with IEN set raises ``fire`` for its vector one cycle later. There
-is one fire per CQE and no queue, because ``sx_regs`` takes a fire every cycle.
-Coalescing is not built yet. With CFG_COAL enabled, every vector still fires at
-once, and CFG_COAL and CFG_TICK have no effect.
+A posted CQE with IEN set is handled in the cycle it is reported, and any fire
+it makes leaves registered one cycle later. A CQE fires at once when its vector
+does not aggregate, which is the case for vector 0, for a vector with its
+CFG_IV_CD bit set, while CFG_COAL[0] is clear and after a shutdown flush. An
+aggregated CQE fires when the vector's count of CQEs since its last message
+equals the threshold, so the (threshold + 1)th CQE sends the message. Any
+other aggregated CQE adds one to the count and, on the first one, stores the
+current tick.
+
+``sx_regs`` takes one fire per cycle. A CQE fire owns the output, and the sweep
+below waits for a cycle without one.
+
+Vector state
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - per vector
+     - kept in
+   * - armed (CQEs held that no message covers)
+     - 1 bit
+     - flops with reset
+   * - CQE count
+     - 8 bits
+     - flops without reset, read only while armed
+   * - tick of the first CQE
+     - 8 bits
+     - flops without reset, read only while armed
+
+The armed bits are flops so that a drain clears every vector at once. A vector
+is disarmed when it fires, when ``sx_regs`` grants it for any reason (a release
+from the PBA included), and by ``ctl.drain`` and ``ctl.clear``. The grant
+arrives one cycle late. A CQE posted in that cycle was taken by the host mux
+before the grant, so its message still follows it, and the clear wins over the
+count.
+
+An aggregated CQE on an open vector whose message is granted and not yet
+issued (``queued_open`` from ``sx_regs``) is covered by that message. It is
+neither counted nor fired.
+
+Time
+----
+
+One 16-bit counter divides the clock by CFG_TICK (0 and 1 tick every clock)
+and one 8-bit counter counts ticks. A sweep looks at one vector per cycle in
+turn and fires it when it is armed and one of these holds:
+
+- CFG_COAL[23:16] is not zero and that many ticks have passed since the
+  vector's first CQE (modulo 256 ticks);
+- the vector no longer aggregates (CFG_COAL[0] cleared or its CD bit set).
+
+A message therefore leaves between time - 1 and time ticks after the first CQE,
+plus up to one sweep of the vectors (65 cycles on the client, 9 on boot) and
+any cycles in which the fire output is taken by a CQE. The sweep waits on a
+vector it cannot fire yet. A sweep that falls 256 ticks behind a vector would
+miss its time until the next wrap, which needs CQE fires on nearly every cycle
+for that long.
+
+Shutdown and drain
+------------------
+
+``ctl.flush`` starts a flush that lasts until ``ctl.clear`` or ``ctl.start``.
+During it the sweep takes the lowest armed vector instead of its turn, so every
+armed vector fires on consecutive free cycles, and every new CQE fires at once.
+
+While ``ctl.drain`` is high no fire is raised, every vector is disarmed and a
+new message is taken and dropped. A message already offered to the mux is
+finished, because a valid is never withdrawn.
 
 Message writes
 --------------
 
-A message from ``sx_regs`` is loaded into one hold register, which offers its
-AW and its single W beat together. The next message is loaded in the cycle
-both handshakes complete, so back-to-back messages go out one per cycle.
+A message from ``sx_regs`` is loaded into one hold register with its vector,
+which offers its AW and its single W beat together. The next message is loaded
+in the cycle both handshakes complete, so back-to-back messages go out one per
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -30,17 +97,22 @@ both handshakes complete, so back-to-back messages go out one per cycle.
      - data on the byte lanes of address bits below log2(DW / 8), strobe 0xF
        on those lanes, last 1
 
+The cycle after the mux accepts the AW, ``issued`` reports the vector to
+``sx_regs``, which then stops merging fires into that message.
+
 Up to 8 writes wait for B. AW is held back at 8. A B with a response other
-than OKAY raises ``SX_EV_MSIX_WRITE`` with the response in ``info``. The vector
-is not recorded.
+than OKAY raises ``SX_EV_MSIX_WRITE`` (FW_EVENT[23] clear) with the response in
+``info``. The vector is not recorded.
 
-During a drain no fire is raised, and a new message is taken and dropped. A
-message already offered to the mux is finished, because a valid is never
-withdrawn. ``idle_o`` is high with no fire, message or B outstanding.
+``idle_o`` is high with no fire, message or B outstanding and no vector armed.
 
-Not built
----------
+Verification
+------------
 
-- Coalescing by threshold and time, and the shutdown flush of coalesced
-  vectors.
-- There is no unit testbench. The top-level test covers the unit.
+``dv/unit/irq`` runs ``sx_irq`` with ``sx_regs_msix`` against rules written
+from the interface specification: threshold only, time only at several tick
+values, both, vector 0 and CD bits, coalescing turned off, the shutdown flush,
+a drain, merging behind a stalled mux, a masked fill then unmask with
+coalescing on and off, and random traffic. Every message must follow a CQE of
+its vector or an unmask since its previous message, and after a final flush
+every CQE must be covered by a message or a PBA bit.

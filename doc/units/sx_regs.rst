@@ -31,7 +31,74 @@ enabled, function mask clear) is granted, otherwise its PBA bit is set. An
 open pending vector is released by an unmask write, by a fire, or by a
 lowest-first pick that releases one vector per cycle. A grant sets the
 vector's granted bit, and a round-robin pick reads one granted vector per
-cycle into the 2-entry message queue.
+cycle into the 2-entry message queue, which carries the vector with the
+message.
+
+A grant also sets the vector's queued bit, which stays set until ``sx_irq``
+reports the message issued. A fire on an open vector with its queued bit set
+merges into the queued message and changes nothing. The issue report arrives
+one cycle after the host mux takes the AW, and the mux takes no message in the
+cycle before a CQE is reported, so a message counted as queued is always
+written after the CQE of the fire it absorbs. The queued bit is cleared by
+``ctl.clear``, because a drain drops messages without issuing them.
+
+Table valid bits
+----------------
+
+The table RAM has no reset. A valid bit per entry in flops records whether the
+entry was written since ``rst_n`` or FLR. An entry that is not valid reads as
+zero, for the host and for messages, and its first write stores all 96 bits
+with zeros in the dwords the write does not carry. FLR therefore clears the
+table by clearing the valid bits in one cycle, with no sweep of the RAM.
+
+Controller state changes
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - effect
+   * - ``ctl.drain``
+     - no PBA bit is released (the messages would be dropped), and an open
+       pending vector no longer holds ``idle_o`` low
+   * - ``ctl.clear``
+     - queued bits, event queue, answer queue, fatal flag and HMB_CTRL[0]
+       cleared. Events of the clear cycle are kept.
+   * - ``ctl.clear`` with ``ctl.flr``
+     - also every mask bit set, PBA, granted and queued bits, table valid bits
+       and the message queue cleared, and CC, AQA, ASQ and ACQ zero
+
+A CC write keeps the old AMS when its AMS is not 000b or 001b, and keeps the
+old SHN while CSTS.SHST is not 00b, unless the same write sets EN from 0.
+
+Firmware handshakes
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - write
+     - pulse
+     - status
+   * - FW_CTRL[0]
+     - ``fw_enable_ack_o``
+     - FW_STATUS[2] clears until CC.EN falls
+   * - FW_CTRL[1]
+     - ``fw_drain_ack_o``
+     - FW_STATUS[6] clears until ``ctl.drain`` falls
+   * - FW_CTRL[2]
+     - ``fw_flush_ack_o``
+     - FW_STATUS[3] clears until CC.SHN changes
+
+Each pulse is one cycle, in the cycle after the write. FW_IRQ_EN holds enables
+for FW_STATUS[3:0] and [6].
+
+The HMB registers exist on the client build only (``CFG.hmb_enable``). The
+boot build has no flops for them, reads them as zero and drives ``hmb_cfg_o``
+to zero. HMB_LIST_LO, HMB_LIST_HI, HMB_COUNT and HMB_PAGE take writes only
+while HMB_CTRL[0] and ``hmb_busy_i`` are both clear. HMB_CTRL[1] reads
+``hmb_busy_i``. CFG_SGL and CFG_IV_CD go out in ``fw_cfg``.
 
 Hazards
 -------
@@ -44,20 +111,24 @@ Hazards
 - Host reads own the table read port. The message read waits a cycle.
 - A message read in the cycle of a host write to that entry returns the old
   words. An unmask write has always landed before its own read.
-- ``idle_o`` stays low while an open vector is still pending.
+- ``idle_o`` stays low while an open vector is still pending, except in a
+  drain.
 - Doorbells are dropped while ``ctl.run`` is low. Partial dword writes, and
   doorbells for a queue number the QID field cannot carry, are ignored and
   reported as ``SX_EV_BAR_ACCESS`` with the beat address.
 - Events of one cycle are queued in source order, the BAR event last. Room is
-  counted before a pop in the same cycle.
+  counted before a pop in the same cycle. An event that finds no room sets
+  FW_EVENT_LOST, and no event is dropped otherwise.
 - An MBX_ANSWER write to a full answer queue holds B until there is room.
 
 Not built
 ---------
 
 - WRAP bursts advance like INCR. Responses are always OKAY.
-- FLR does not return the MSI-X state to reset values. Only ``rst_n`` does.
 - ASQ and ACQ bits 63:52 are kept and read back but do not reach the queue
   configuration.
 
-The unit testbench is ``dv/unit/regs``.
+The unit testbench is ``dv/unit/regs``. Besides the register map, doorbells,
+bursts and MSI-X offsets, it checks fire merging, the FLR and plain clears, the
+CC rules, the firmware handshakes, the HMB registers with ``hmb_busy_i``, and
+events in the cycle of a clear.

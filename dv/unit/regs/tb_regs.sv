@@ -66,6 +66,7 @@ module tb_regs;
   sx_msix_msg_t                   msg;
   logic           [     VecW-1:0] msg_vector;
   logic           [  Vectors-1:0] msix_grant;
+  logic           [  Vectors-1:0] msix_queued_open;
   logic                           issued_valid;
   logic           [     VecW-1:0] issued_vector;
   logic                           fatal;
@@ -117,6 +118,7 @@ module tb_regs;
       .msg_o             (msg),
       .msg_vector_o      (msg_vector),
       .grant_o           (msix_grant),
+      .queued_open_o     (msix_queued_open),
       .issued_valid_i    (issued_valid),
       .issued_vector_i   (issued_vector),
       .fatal_o           (fatal),
@@ -127,10 +129,10 @@ module tb_regs;
   // the cycle it is handed over and reports it one cycle later.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issued_valid <= 1'b0;
+      issued_valid  <= 1'b0;
       issued_vector <= '0;
     end else begin
-      issued_valid <= msg_valid && msg_ready;
+      issued_valid  <= msg_valid && msg_ready;
       issued_vector <= msg_vector;
     end
   end
@@ -574,6 +576,9 @@ module tb_regs;
       if (u_dut.u_msix.granted_q !== m_granted) begin
         fail($sformatf("granted bits %h, model %h", u_dut.u_msix.granted_q, m_granted));
       end
+      if (msix_queued_open !== (m_queued & ~m_mask & {Vectors{pcie.msix_en && !pcie.msix_fmask}})) begin
+        fail("queued_open_o differs from the model");
+      end
       if (u_dut.u_msix.queued_q !== m_queued) begin
         fail($sformatf("queued bits %h, model %h", u_dut.u_msix.queued_q, m_queued));
       end
@@ -600,7 +605,8 @@ module tb_regs;
           end else begin
             automatic int rv = m_read_queue.pop_front();
             if (rv != v) fail($sformatf("message for vector %0d, table read was %0d", v, rv));
-            if (int'(msg_vector) != rv) fail($sformatf("message vector %0d, table read was %0d", msg_vector, rv));
+            if (int'(msg_vector) != rv)
+              fail($sformatf("message vector %0d, table read was %0d", msg_vector, rv));
           end
           if (messages[v] + 1 > grants[v]) begin
             fail($sformatf(
@@ -613,7 +619,8 @@ module tb_regs;
       end
 
       m_msix_step();
-      if (msix_grant !== m_last_grant) fail($sformatf("grant_o %h, model %h", msix_grant, m_last_grant));
+      if (msix_grant !== m_last_grant)
+        fail($sformatf("grant_o %h, model %h", msix_grant, m_last_grant));
       mask_write_next = 0;
 
       if (aw_fire)

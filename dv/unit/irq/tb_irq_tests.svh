@@ -1,0 +1,360 @@
+// TEST SEQUENCES
+
+// The (threshold + 1)th CQE since the last message sends one, and none comes earlier.
+task automatic test_threshold(input int threshold);
+  int v = 1 + $urandom_range(Vectors - 2);
+  int base = messages[v];
+  configure(1'b1, threshold, 0, 8);
+  for (int i = 1; i <= 3 * (threshold + 1) + 1; i++) begin
+    post_settled(v);
+    expect_messages(v, base + i / (threshold + 1), $sformatf("threshold %0d, CQE %0d", threshold, i
+                    ));
+  end
+  // The CQE left over is sent by a shutdown flush
+  pulse_ctl("flush");
+  wait_idle();
+  expect_messages(v, base + 4, "threshold flush");
+  pulse_ctl("start");
+endtask
+
+// With only a time, a message leaves one to two ticks of the aggregation time after the first
+// CQE, plus one sweep of the vectors.
+task automatic test_time(input int time_units, input int tick);
+  int v = 1 + $urandom_range(Vectors - 2);
+  int base = messages[v];
+  longint first;
+  longint earliest;
+  longint latest;
+  configure(1'b1, 255, time_units, tick);
+  wait_cycles($urandom_range(tick));
+  post(v);
+  wait_posted();
+  first = last_post_cycle[v];
+  // More CQEs well inside the window share the message
+  if (time_units >= 2 && tick >= 40) begin
+    for (int i = 0; i < 3; i++) begin
+      wait_cycles($urandom_range(tick / 8));
+      post(v);
+    end
+  end
+  earliest = first + longint'(time_units - 1) * tick;
+  latest = first + longint'(time_units) * tick + Vectors + FireLatency;
+  while (messages[v] == base && cycle <= latest + 10) @(negedge clk);
+  if (messages[v] != base + 1) begin
+    fail($sformatf("time %0d tick %0d: no message %0d cycles after the first CQE", time_units,
+                   tick, cycle - first));
+  end else if (last_message_cycle[v] < earliest || last_message_cycle[v] > latest) begin
+    fail($sformatf("time %0d tick %0d: message %0d cycles after the first CQE, expected %0d to %0d",
+                   time_units, tick, last_message_cycle[v] - first, earliest - first,
+                   latest - first));
+  end
+  wait_idle();
+  expect_messages(v, base + 1, "time, CQEs within the window share one message");
+endtask
+
+// Threshold and time together: whichever comes first.
+task automatic test_both();
+  int v = 1 + $urandom_range(Vectors - 2);
+  int base = messages[v];
+  longint first;
+  configure(1'b1, 3, 2, 100);
+  for (int i = 0; i < 4; i++) post(v);
+  wait_posted();
+  wait_cycles(FireLatency);
+  expect_messages(v, base + 1, "both, threshold first");
+  post(v);
+  wait_posted();
+  first = last_post_cycle[v];
+  wait_cycles(100);
+  expect_messages(v, base + 1, "both, before the time");
+  wait_idle();
+  expect_messages(v, base + 2, "both, time first");
+  if (last_message_cycle[v] - first > 200 + Vectors + FireLatency) fail("both: time message late");
+endtask
+
+// Vector 0 and vectors with their CD bit set send a message for every CQE.
+task automatic test_not_aggregated();
+  int cd_vector = 1 + $urandom_range(Vectors - 2);
+  int base0 = messages[0];
+  int base_cd;
+  configure(1'b1, 7, 0, 8);
+  @(negedge clk);
+  fw_cfg.coal_disable = '0;
+  fw_cfg.coal_disable[cd_vector] = 1'b1;
+  base_cd = messages[cd_vector];
+  for (int i = 1; i <= 5; i++) begin
+    post_settled(0);
+    expect_messages(0, base0 + i, "vector 0 with coalescing on");
+    post_settled(cd_vector);
+    expect_messages(cd_vector, base_cd + i, "vector with CD set");
+  end
+
+  // Setting CD on an armed vector sends what it holds
+  begin
+    int v = (cd_vector % (int'(Vectors) - 1)) + 1;
+    int base = messages[v];
+    post_settled(v);
+    post_settled(v);
+    expect_messages(v, base, "CD clear, below the threshold");
+    @(negedge clk);
+    fw_cfg.coal_disable[v] = 1'b1;
+    wait_idle();
+    expect_messages(v, base + 1, "CD set on an armed vector");
+  end
+  @(negedge clk);
+  fw_cfg.coal_disable = '0;
+endtask
+
+// Coalescing turned off sends every armed vector and then fires each CQE.
+task automatic test_coalescing_off();
+  int v = 1 + $urandom_range(Vectors - 2);
+  int base = messages[v];
+  configure(1'b1, 9, 0, 8);
+  post_settled(v);
+  expect_messages(v, base, "coalescing on, one CQE");
+  configure(1'b0, 9, 0, 8);
+  wait_idle();
+  expect_messages(v, base + 1, "coalescing turned off");
+  post_settled(v);
+  expect_messages(v, base + 2, "coalescing off");
+endtask
+
+// A shutdown flush sends every armed vector at once and disarms it, and later CQEs fire at once.
+int fires = 0;
+
+always @(posedge clk) begin
+  if (rst_n && fire_valid) fires++;
+end
+
+task automatic test_flush();
+  int armed[$];
+  int base[Vectors];
+  longint start;
+  configure(1'b1, 200, 0, 8);
+  for (int v = 0; v < int'(Vectors); v++) base[v] = messages[v];
+  for (int v = 1; v < int'(Vectors); v++) begin
+    if ($urandom_range(2) != 0) begin
+      armed.push_back(v);
+      repeat ($urandom_range(1, 3)) post(v);
+    end
+  end
+  wait_posted();
+  wait_cycles(FireLatency);
+  foreach (armed[i]) expect_messages(armed[i], base[armed[i]], "before the flush");
+  if (irq_idle) fail("sx_irq idle with armed vectors");
+  start = cycle;
+  fires = 0;
+  pulse_ctl("flush");
+  // Fires leave on consecutive cycles
+  repeat (armed.size() + 2) @(negedge clk);
+  if (fires != armed.size()) begin
+    fail($sformatf("flush: %0d fires in %0d cycles for %0d armed vectors", fires, cycle - start,
+                   armed.size()));
+  end
+  wait_idle();
+  foreach (armed[i]) expect_messages(armed[i], base[armed[i]] + 1, "flush");
+  for (int v = 1; v < int'(Vectors); v += 9) begin
+    int previous = messages[v];
+    post_settled(v);
+    expect_messages(v, previous + 1, "CQE after the flush");
+  end
+  pulse_ctl("start");
+endtask
+
+// A drain clears counts and timers, fires nothing and sets no PBA bit.
+task automatic test_drain();
+  int v = 1 + $urandom_range(Vectors - 2);
+  int masked = (v % (int'(Vectors) - 1)) + 1;
+  logic [Vectors-1:0] pba_before;
+  int base;
+  configure(1'b1, 3, 5, 50);
+  set_mask(masked, 1'b1);
+  for (int i = 0; i < 3; i++) begin
+    post(v);
+    post(masked);
+  end
+  post(0);
+  wait_posted();
+  wait_cycles(FireLatency);
+  @(negedge clk);
+  ctl.drain = 1'b1;
+  pba_before = pba;
+  base = messages[v];
+  for (int i = 0; i < 6; i++) begin
+    post(v);
+    post(masked);
+    post(0);
+  end
+  fork
+    begin
+      for (int c = 0; c < 600; c++) begin
+        @(posedge clk);
+        if (fire_valid) fail("fire during a drain");
+        if (pba != pba_before) fail("PBA changed during a drain");
+      end
+    end
+  join
+  if (!irq_idle) fail("sx_irq not idle in a drain");
+  pulse_ctl("clear");
+  @(negedge clk);
+  ctl.drain = 1'b0;
+
+  // What the drain dropped is owed nothing
+  for (int u = 0; u < int'(Vectors); u++) since_message[u] = 0;
+  base = messages[v];
+  for (int i = 0; i < 3; i++) post_settled(v);
+  expect_messages(v, base, "count restarted after the drain");
+  post_settled(v);
+  expect_messages(v, base + 1, "threshold after the drain");
+  set_mask(masked, 1'b0);
+  wait_idle();
+endtask
+
+// A fire that finds a queued message of its vector merges into it.
+task automatic test_merge();
+  int v = 1 + $urandom_range(Vectors - 2);
+  int base = messages[v];
+  configure(1'b0, 0, 0, 8);
+  @(negedge clk);
+  aw_ready_percent = 0;
+  for (int i = 0; i < 12; i++) post(v);
+  wait_posted();
+  wait_cycles(40);
+  @(negedge clk);
+  aw_ready_percent = 100;
+  wait_idle();
+  expect_messages(v, base + 1, "twelve CQEs behind a stalled mux");
+
+  // A CQE on every slot with the mux free: never a message without a CQE before it
+  for (int round = 0; round < 20; round++) begin
+    for (int i = 0; i < 6; i++) post(v);
+    wait_idle();
+  end
+  if (messages[v] > posts[v]) fail("merge: more messages than CQEs");
+endtask
+
+// A CQ that fills while its vector is masked gives one message on the unmask.
+task automatic test_masked_fill(input bit coalescing);
+  int v = 1 + $urandom_range(Vectors - 2);
+  int base = messages[v];
+  configure(coalescing, 3, 0, 8);
+  set_mask(v, 1'b1);
+  for (int i = 0; i < 7; i++) post_settled(v);
+  expect_messages(v, base, "masked fill");
+  if (!pba[v]) fail("masked fill: PBA bit not set");
+  set_mask(v, 1'b0);
+  wait_idle();
+  expect_messages(v, base + 1, $sformatf("unmask after a masked fill, coalescing %0d", coalescing));
+  if (pba[v]) fail("masked fill: PBA bit left set");
+  wait_cycles(200);
+  expect_messages(v, base + 1, "nothing after the unmask message");
+endtask
+
+// Random CQEs, masks, function mask, configuration and mux back-pressure.
+task automatic test_random(input int cqes);
+  bit running = 1;
+  aw_ready_percent = 50;
+  fork
+    begin
+      for (int i = 0; i < cqes; i++) begin
+        int v = ($urandom_range(3) == 0) ? 0 : $urandom_range(Vectors - 1);
+        post(v, $urandom_range(9) != 0);
+        if ($urandom_range(3) == 0) wait_cycles($urandom_range(8));
+        if (post_queue.size() > 8) wait_posted();
+      end
+      wait_posted();
+      running = 0;
+    end
+    begin
+      while (running) begin
+        wait_cycles($urandom_range(20, 80));
+        case ($urandom_range(4))
+          0: set_mask($urandom_range(Vectors - 1), 1'($urandom_range(1)));
+          1: begin
+            @(negedge clk);
+            if (pcie.msix_fmask) begin
+              for (int v = 0; v < int'(Vectors); v++) if (pba[v] && !mask[v]) released[v]++;
+            end
+            pcie.msix_fmask = !pcie.msix_fmask;
+          end
+          2: configure(1'($urandom_range(1)), $urandom_range(6), $urandom_range(4), $urandom_range(1, 40));
+          3: begin
+            @(negedge clk);
+            fw_cfg.coal_disable[$urandom_range(Vectors - 1)] = 1'($urandom_range(1));
+          end
+          default: aw_ready_percent = $urandom_range(10, 100);
+        endcase
+      end
+    end
+  join
+
+  // Open everything and flush
+  @(negedge clk);
+  aw_ready_percent = 100;
+  if (pcie.msix_fmask) begin
+    for (int v = 0; v < int'(Vectors); v++) if (pba[v] && !mask[v]) released[v]++;
+  end
+  pcie.msix_fmask = 1'b0;
+  wait_cycles(2);
+  pulse_ctl("flush");
+  wait_idle();
+  check_covered("random, flushed with masks as left");
+  for (int v = 0; v < int'(Vectors); v++) set_mask(v, 1'b0);
+  wait_idle();
+  for (int v = 0; v < int'(Vectors); v++) begin
+    if (since_message[v] != 0) fail($sformatf("random: vector %0d owed a message at the end", v));
+    if (messages[v] > posts[v]) fail($sformatf("random: vector %0d sent more messages than CQEs", v));
+  end
+  pulse_ctl("start");
+endtask
+
+// MAIN
+initial begin
+  ctl = '0;
+  ctl.run = 1'b1;
+  ctl.fetch = 1'b1;
+  fw_cfg = '0;
+  fw_cfg.coal_tick = 16'd36000;
+  pcie = '0;
+  pcie.msix_en = 1'b1;
+  pcie.bus_master_en = 1'b1;
+  host_we = 1'b0;
+  host_wvector = '0;
+  host_wword = 1'b0;
+  host_wdword = '0;
+  host_wdata = '0;
+  posted = '0;
+  for (int v = 0; v < int'(Vectors); v++) begin
+    posts[v] = 0;
+    since_message[v] = 0;
+    messages[v] = 0;
+    released[v] = 0;
+  end
+  repeat (3) @(negedge clk);
+  rst_n = 1'b1;
+  program_vectors();
+  wait_idle();
+
+  for (int t = 0; t < 4; t++) test_threshold(t == 3 ? 7 : t);
+  test_time(1, 50);
+  test_time(3, 100);
+  test_time(2, 1);
+  test_time(4, 30);
+  test_both();
+  test_not_aggregated();
+  test_coalescing_off();
+  test_flush();
+  test_drain();
+  test_merge();
+  test_masked_fill(1'b0);
+  test_masked_fill(1'b1);
+  test_random(3000);
+
+  $display("checked: %0d messages, %0d shared by several CQEs", messages.sum(), merges_seen);
+  if (errors == 0) begin
+    $display("TEST PASSED");
+    $finish;
+  end else begin
+    $fatal(1, "TEST FAILED: %0d errors", errors);
+  end
+end
