@@ -109,7 +109,9 @@ module sx_irq
   assign post_count = post_armed ? count_q[post_vector] : '0;
   assign aggregate = fw_cfg_i.coal_enable && !flush_mode_q && (post_vector != '0) &&
       !fw_cfg_i.coal_disable[post_vector];
-  assign threshold_hit = (post_count == fw_cfg_i.coal_threshold);
+
+  // A count above the threshold is left by firmware lowering it, and fires at once.
+  assign threshold_hit = (post_count >= fw_cfg_i.coal_threshold);
   assign post_fire = post && (!aggregate || (threshold_hit && !queued_open_i[post_vector]));
   assign post_hold = post && aggregate && !threshold_hit && !queued_open_i[post_vector];
 

@@ -17,6 +17,18 @@ task automatic test_threshold(input int threshold);
   pulse_ctl("start");
 endtask
 
+// A threshold lowered below a vector's count sends the message with the next CQE.
+task automatic test_threshold_lowered();
+  int v = 1 + $urandom_range(Vectors - 2);
+  int base = messages[v];
+  configure(1'b1, 9, 0, 8);
+  for (int i = 0; i < 5; i++) post_settled(v);
+  expect_messages(v, base, "five CQEs below a threshold of 9");
+  configure(1'b1, 2, 0, 8);
+  post_settled(v);
+  expect_messages(v, base + 1, "CQE after the threshold was lowered");
+endtask
+
 // With only a time, a message leaves one to two ticks of the aggregation time after the first
 // CQE, plus one sweep of the vectors.
 task automatic test_time(input int time_units, input int tick);
@@ -336,6 +348,7 @@ initial begin
   wait_idle();
 
   for (int t = 0; t < 4; t++) test_threshold(t == 3 ? 7 : t);
+  test_threshold_lowered();
   test_time(1, 50);
   test_time(3, 100);
   test_time(2, 1);

@@ -950,6 +950,15 @@ task automatic test_cc_rules();
   end
   @(negedge clk);
   csts = '0;
+
+  // Writes during a drain are stored, CC.EN included
+  @(negedge clk);
+  ctl.drain = 1'b1;
+  bar_write32(16'h0014, 32'h0000_0001);
+  bar_drain();
+  if (cc !== m_cc || !cc.en) fail("CC.EN written during a drain not stored");
+  @(negedge clk);
+  ctl.drain = 1'b0;
   bar_write32(16'h0014, 32'h0);
   bar_drain();
 endtask

@@ -24,7 +24,10 @@ commands) and a boot build (128-bit AXI, 8 I/O queue pairs, 64 commands).
 ## Features
 
 - BAR0 registers, doorbells with the CAP.DSTRD stride, MSI-X table and PBA
-  with a single-stage grant-or-pend decision.
+  with a single-stage grant-or-pend decision, fires merged into a queued
+  message of the same vector.
+- Interrupt coalescing by threshold and time per vector, with per-vector
+  coalescing disable and a flush of aggregated vectors at shutdown.
 - Round-robin SQ arbitration with one-stage credit, slot, tag and mailbox
   accounting, batched SQE fetch of up to 8 entries, 16 fetch tags,
   out-of-order and interleaved read returns, in-order SQ head retirement.
@@ -100,12 +103,21 @@ XFAIL. Everything else in `make test` passes.
 - Timing at 360 MHz is not measured: `make synth` stops before static timing,
   and `make pnr` has not been run. No gate-level simulation has been run.
 - Not built yet: SGL, the HMB path (`sx_hmb`), weighted round robin with the
-  urgent class, interrupt coalescing, Delete I/O SQ and CQ and Abort in
+  urgent class, Delete I/O SQ and CQ and Abort in
   hardware (they go to firmware), the ordered drain of commands in flight on
   CC.EN clear (DR-06), FLR (DR-08) and shutdown (DR-09). CC.EN clear is
   tested only on an idle controller. The Murphi model cases that need Delete
   I/O SQ or the drain are not yet top-level tests.
 - Not in CI yet: line and branch coverage, and the mutant runs.
+- Coalescing is checked by the `sx_irq` unit testbench only. No top-level test
+  enables CFG_COAL yet.
+- The per-vector coalescing state (an armed bit, an 8-bit count and an 8-bit
+  tick stamp) is kept in flops. A generic Yosys count of `sx_irq` on the client
+  build grew from about 400 to about 6,000 cells with it, which adds to the
+  area overrun. Moving count and stamp into a RAM needs a pipelined
+  read-modify-write with forwarding and a merge window two cycles longer.
+- The drain and flush acknowledges (FW_CTRL[1] and [2]) and the HMB register
+  outputs are not yet taken by any unit, and `hmb_busy` is tied low.
 - `make formal` gives bounded results only (24 cycles for slot ownership in
   `sx_sqf`, 16 and 12 for exactly-once completion in `sx_cpl`). The
   unbounded proof of `sx_sqf` gives no answer within its 300 s limit.
