@@ -198,7 +198,7 @@ message leaves without a new CQE or an unmask behind it.
 ``sx_irq`` writes the message through the host mux. During a shutdown
 ``ctl.flush`` makes it fire every armed vector on consecutive free cycles and
 stop aggregating. ``ctl.drain`` disarms every vector and stops all fires, and
-``sx_regs`` holds the PBA releases.
+``sx_regs`` releases no PBA bit while ``ctl.run`` is low.
 
 Parked admin commands
 ---------------------

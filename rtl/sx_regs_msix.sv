@@ -104,8 +104,10 @@ module sx_regs_msix
 
   // Pending vectors leave one per cycle, lowest number first. An unmask write
   // or a fire on a pending open vector releases it at once as well. Nothing
-  // leaves during a drain, because sx_irq drops the messages then.
-  assign pending_open = pba_q & open & {Vectors{!ctl_i.drain}};
+  // leaves while ctl.run is low, because a drain drops the messages and no host
+  // write may follow the end of a drain. Such a vector leaves after the next
+  // enable.
+  assign pending_open = pba_q & open & {Vectors{ctl_i.run}};
   assign release_pick = lowest_set(pending_open);
   assign release_now = pending_open & (release_pick | mask_write_hit | fire_hit);
 
@@ -283,13 +285,13 @@ module sx_regs_msix
   assign msg_vector_o = msg_head.vector;
 
   // A pending vector that the function and its mask already allow counts as
-  // busy, except in a drain, which holds it.
+  // busy while it can leave.
   assign idle_o = (granted_q == '0) && !read_in_flight_q && !msg_valid_o &&
-      (ctl_i.drain || ((pba_q & ~mask_q & {Vectors{function_open}}) == '0));
+      (!ctl_i.run || ((pba_q & ~mask_q & {Vectors{function_open}}) == '0));
 
   logic unused_inputs;
   assign unused_inputs = ^{pcie_i.bus_master_en, pcie_i.mps, pcie_i.mrrs, pcie_i.flr_req,
-      ctl_i.start, ctl_i.fetch, ctl_i.run, ctl_i.flush};
+      ctl_i.start, ctl_i.fetch, ctl_i.drain, ctl_i.flush};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

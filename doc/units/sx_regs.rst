@@ -59,9 +59,10 @@ Controller state changes
 
    * - event
      - effect
-   * - ``ctl.drain``
-     - no PBA bit is released (the messages would be dropped), and an open
-       pending vector no longer holds ``idle_o`` low
+   * - ``ctl.run`` low
+     - no PBA bit is released, because a drain drops the messages and no host
+       write may follow its end. An open pending vector then leaves after the
+       next enable and does not hold ``idle_o`` low.
    * - ``ctl.clear``
      - queued bits, event queue, answer queue, fatal flag and HMB_CTRL[0]
        cleared. Events of the clear cycle are kept.
@@ -111,8 +112,8 @@ Hazards
 - Host reads own the table read port. The message read waits a cycle.
 - A message read in the cycle of a host write to that entry returns the old
   words. An unmask write has always landed before its own read.
-- ``idle_o`` stays low while an open vector is still pending, except in a
-  drain.
+- ``idle_o`` stays low while an open vector is still pending and
+  ``ctl.run`` is high.
 - Doorbells are dropped while ``ctl.run`` is low. Partial dword writes, and
   doorbells for a queue number the QID field cannot carry, are ignored and
   reported as ``SX_EV_BAR_ACCESS`` with the beat address.

@@ -190,6 +190,7 @@ task automatic test_drain();
   wait_cycles(FireLatency);
   @(negedge clk);
   ctl.drain = 1'b1;
+  ctl.run = 1'b0;
   pba_before = pba;
   base = messages[v];
   for (int i = 0; i < 6; i++) begin
@@ -210,6 +211,8 @@ task automatic test_drain();
   pulse_ctl("clear");
   @(negedge clk);
   ctl.drain = 1'b0;
+  pulse_ctl("start");
+  ctl.run = 1'b1;
 
   // What the drain dropped is owed nothing
   for (int u = 0; u < int'(Vectors); u++) since_message[u] = 0;

@@ -533,7 +533,7 @@ module tb_regs;
     end
     if (fire_valid) fired[fire_vector] = 1'b1;
     open = ~mask_next & {Vectors{pcie.msix_en && !pcie.msix_fmask}};
-    pending_open = m_pba & open & {Vectors{!ctl.drain}};
+    pending_open = m_pba & open & {Vectors{ctl.run}};
     released = pending_open & (lowest(pending_open) | fired | written);
     granted = (fired & open & ~m_queued) | released;
     if ((fired & open & m_queued) != '0) merges++;

@@ -936,6 +936,31 @@ task automatic test_flr_clear();
   bar_read_check(16'h4000, 8'(2 * Vectors - 1), 3'd3, "table written after FLR");
 endtask
 
+// A pending vector unmasked while ctl.run is low leaves only when run rises again.
+task automatic test_release_held();
+  int v = 3;
+  int previous;
+  write_table_entry(v, 1'b1);
+  bar_drain();
+  fire(v);
+  repeat (3) @(negedge clk);
+  previous = messages[v];
+  @(negedge clk);
+  ctl.run = 1'b0;
+  set_mask(v, 1'b0);
+  bar_drain();
+  repeat (20) @(negedge clk);
+  if (messages[v] != previous) fail("release while ctl.run is low");
+  if (!m_pba[v]) fail("PBA bit lost while ctl.run is low");
+  if (!idle) fail("idle_o low with a release held by ctl.run");
+  @(negedge clk);
+  ctl.run = 1'b1;
+  wait_idle();
+  if (messages[v] != previous + 1) fail("held release not sent once run rose");
+  set_mask(v, 1'b1);
+  bar_drain();
+endtask
+
 // CC.AMS keeps its value on an unsupported code, and CC.SHN is ignored while SHST is not 00b.
 task automatic test_cc_rules();
   for (int i = 0; i < 40; i++) begin
@@ -1114,6 +1139,7 @@ initial begin
   test_msix_merge();
   test_msix_random(3000);
   test_flr_clear();
+  test_release_held();
   test_cc_rules();
   test_firmware_registers();
   test_firmware_read_queue();
