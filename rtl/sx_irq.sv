@@ -81,12 +81,14 @@ module sx_irq
   // VECTOR STATE
   // A vector is armed while it holds CQEs that no message covers yet. Armed
   // bits are flops so a drain clears them at once. Count and first-CQE tick
-  // are only read while armed and need no reset.
+  // are only read while armed and need no reset. The tick is read by the
+  // sweep alone, so it sits in a RAM.
   logic [Vectors-1:0] armed_q;
-  logic [ CountW-1:0] count_q       [Vectors];
-  logic [ StampW-1:0] start_q       [Vectors];
+  logic [ CountW-1:0] count_q         [Vectors];
   logic [Vectors-1:0] granted_q;
   logic               flush_mode_q;
+  logic               issued_valid_q;
+  logic [   VecW-1:0] issued_vector_q;
 
   // POST
   // A post that is not aggregated, or that reaches the threshold, fires at once.
@@ -118,23 +120,59 @@ module sx_irq
   always_ff @(posedge clk) begin
     if (post_hold) begin
       count_q[post_vector] <= post_count + 1'b1;
-      if (!post_armed) begin
-        start_q[post_vector] <= now_q;
-      end
     end
   end
 
+  // TICK STAMPS
+  // On the client the word is padded to 32 bits, which takes the 65-entry
+  // array past the 2,048 bits at which the RAM wrapper uses a macro.
+  localparam int unsigned StampRamW = (Vectors * 32 >= 2048) ? 32 : StampW;
+
+  logic                 stamp_we;
+  logic [StampRamW-1:0] stamp_rdata;
+  logic [     VecW-1:0] sweep_pointer_q;
+
+  assign stamp_we = post_hold && !post_armed;
+
+  logic unused_stamp_pad;
+  assign unused_stamp_pad = ^stamp_rdata;
+
+  sx_ram_1r1w #(
+      .WIDTH(StampRamW),
+      .DEPTH(Vectors)
+  ) u_stamp (
+      .clk    (clk),
+      .we_i   (stamp_we),
+      .waddr_i(post_vector),
+      .wdata_i(StampRamW'(now_q)),
+      .wmask_i('1),
+      .re_i   (32'(sweep_pointer_q) < Vectors),
+      .raddr_i(sweep_pointer_q),
+      .rdata_o(stamp_rdata)
+  );
+
   // SWEEP
-  // One armed vector is looked at per cycle, in turn. It fires when its time
-  // has passed, or at once when it no longer aggregates (coalescing turned off,
-  // its CD bit set, or a shutdown). During a shutdown the lowest armed vector is
-  // taken instead, so every armed vector leaves on consecutive free cycles. A
-  // post owns the fire output, so the sweep waits for a cycle without one.
+  // The pointer reads one vector's stamp per cycle, in turn, and the decision
+  // is made two cycles later on the registered word. A vector fires when its
+  // time has passed, or at once when it no longer aggregates (coalescing
+  // turned off or its CD bit set). A stamp written while its read was in
+  // flight is stale, and that vector waits for the next round. During a
+  // shutdown the lowest armed vector is taken instead, so every armed vector
+  // leaves on consecutive free cycles. A post owns the fire output, and a
+  // sweep decision that loses to it is taken again on the next round.
   logic [Vectors-1:0] sweep_pick;
-  logic [   VecW-1:0] sweep_pointer_q;
   logic [   VecW-1:0] sweep_flush_vector;
-  logic [   VecW-1:0] sweep_vector;
+  logic               sweep1_stale;
+  logic [   VecW-1:0] sweep1_vector_q;
+  logic               write1_valid_q;
+  logic [   VecW-1:0] write1_vector_q;
+  logic               sweep2_valid_q;
+  logic               sweep2_stale_q;
+  logic [   VecW-1:0] sweep2_vector_q;
+  logic [ StampW-1:0] sweep2_stamp_q;
   logic [ StampW-1:0] sweep_elapsed;
+  logic               sweep_timer_due;
+  logic [   VecW-1:0] sweep_vector;
   logic               sweep_due;
   logic               sweep_fire;
 
@@ -155,25 +193,45 @@ module sx_irq
     end
   end
 
-  assign sweep_vector = flush_mode_q ? sweep_flush_vector : sweep_pointer_q;
-  assign sweep_elapsed = now_q - start_q[sweep_vector];
-  assign sweep_due = armed_q[sweep_vector] && (flush_mode_q || !fw_cfg_i.coal_enable ||
-      fw_cfg_i.coal_disable[sweep_vector] ||
-      ((fw_cfg_i.coal_time != '0) && (sweep_elapsed >= fw_cfg_i.coal_time)));
-  assign sweep_fire = sweep_due && !ctl_i.drain && !post_fire &&
-      !(post && (post_vector == sweep_vector));
+  // The read of sweep1 saw neither the write of the previous cycle nor this one.
+  assign sweep1_stale = (write1_valid_q && (write1_vector_q == sweep1_vector_q)) ||
+      (stamp_we && (post_vector == sweep1_vector_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_pointer_q <= '0;
-    end else if (!sweep_due || sweep_fire) begin
+      write1_valid_q  <= 1'b0;
+      sweep2_valid_q  <= 1'b0;
+    end else begin
       sweep_pointer_q <= (32'(sweep_pointer_q) == Vectors - 1) ? '0 : sweep_pointer_q + 1'b1;
+      write1_valid_q  <= stamp_we;
+      sweep2_valid_q  <= 1'b1;
     end
   end
+
+  always_ff @(posedge clk) begin
+    sweep1_vector_q <= sweep_pointer_q;
+    write1_vector_q <= post_vector;
+    sweep2_vector_q <= sweep1_vector_q;
+    sweep2_stale_q  <= sweep1_stale;
+    sweep2_stamp_q  <= StampW'(stamp_rdata);
+  end
+
+  assign sweep_elapsed = now_q - sweep2_stamp_q;
+  assign sweep_timer_due = sweep2_valid_q && armed_q[sweep2_vector_q] &&
+      (!fw_cfg_i.coal_enable || fw_cfg_i.coal_disable[sweep2_vector_q] ||
+      ((fw_cfg_i.coal_time != '0) && !sweep2_stale_q && (sweep_elapsed >= fw_cfg_i.coal_time)));
+
+  assign sweep_vector = flush_mode_q ? sweep_flush_vector : sweep2_vector_q;
+  assign sweep_due = flush_mode_q ? (armed_q != '0) : sweep_timer_due;
+  assign sweep_fire = sweep_due && !ctl_i.drain && !post_fire &&
+      !(post && (post_vector == sweep_vector));
 
   // ARMED BITS
   // A grant of the vector for any reason, a release from the PBA included,
   // covers every CQE posted up to the cycle after it, so it disarms the vector.
+  // So does a message taken by the host mux, for every CQE posted up to the
+  // cycle after it, because the mux takes no CQE in that cycle.
   logic [Vectors-1:0] armed_next;
 
   always_comb begin
@@ -182,6 +240,7 @@ module sx_irq
     if (post_fire) armed_next[post_vector] = 1'b0;
     if (sweep_fire) armed_next[sweep_vector] = 1'b0;
     armed_next = armed_next & ~granted_q;
+    if (issued_valid_q) armed_next[issued_vector_q] = 1'b0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -274,9 +333,6 @@ module sx_irq
   end
 
   // ISSUE REPORT
-  logic            issued_valid_q;
-  logic [VecW-1:0] issued_vector_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_valid_q <= 1'b0;

@@ -36,14 +36,17 @@ Vector state
      - flops without reset, read only while armed
    * - tick of the first CQE
      - 8 bits
-     - flops without reset, read only while armed
+     - ``sx_ram_1r1w``, written on the first CQE, read only by the sweep
 
-The armed bits are flops so that a drain clears every vector at once. A vector
-is disarmed when it fires, when ``sx_regs`` grants it for any reason (a release
-from the PBA included), and by ``ctl.drain`` and ``ctl.clear``. The grant
-arrives one cycle late. A CQE posted in that cycle was taken by the host mux
-before the grant, so its message still follows it, and the clear wins over the
-count.
+The armed bits are flops so that a drain clears every vector at once. The
+count is read and written by the CQE in the cycle it is reported, so it stays
+in flops. The tick stamp word is padded to 32 bits on the client, which makes
+the 65-entry array a register-file macro. A vector is disarmed when it fires,
+when ``sx_regs`` grants it for any reason (a release from the PBA included),
+when the host mux takes a message of the vector, and by ``ctl.drain`` and
+``ctl.clear``. The grant and the issue are applied one cycle late. A CQE
+posted in that cycle was taken by the host mux before the message, so the
+message still follows it, and the clear wins over the count.
 
 An aggregated CQE on an open vector whose message is granted and not yet
 issued (``queued_open`` from ``sx_regs``) is covered by that message. It is
@@ -53,19 +56,22 @@ Time
 ----
 
 One 16-bit counter divides the clock by CFG_TICK (0 and 1 tick every clock)
-and one 8-bit counter counts ticks. A sweep looks at one vector per cycle in
-turn and fires it when it is armed and one of these holds:
+and one 8-bit counter counts ticks. A sweep pointer reads one vector's stamp
+per cycle, in turn, and the decision is made two cycles later on the
+registered word. The vector fires when it is armed and one of these holds:
 
 - CFG_COAL[23:16] is not zero and that many ticks have passed since the
   vector's first CQE (modulo 256 ticks);
 - the vector no longer aggregates (CFG_COAL[0] cleared or its CD bit set).
 
-A message therefore leaves between time - 1 and time ticks after the first CQE,
-plus up to one sweep of the vectors (65 cycles on the client, 9 on boot) and
-any cycles in which the fire output is taken by a CQE. The sweep waits on a
-vector it cannot fire yet. A sweep that falls 256 ticks behind a vector would
-miss its time until the next wrap, which needs CQE fires on nearly every cycle
-for that long.
+A stamp written while its read was in flight is stale, and that vector is
+looked at again on the next round. A sweep decision that loses the fire output
+to a CQE is also taken again on the next round. A message therefore leaves
+between time - 1 and time ticks after the first CQE, plus up to one round of
+the sweep (65 cycles on the client, 9 on boot) and one more round for each
+such collision. With 8-bit stamps a vector whose time is missed for 256 ticks
+would wait for the next wrap, which needs a collision on every round for that
+long.
 
 Shutdown and drain
 ------------------

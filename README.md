@@ -111,11 +111,10 @@ XFAIL. Everything else in `make test` passes.
 - Not in CI yet: line and branch coverage, and the mutant runs.
 - Coalescing is checked by the `sx_irq` unit testbench only. No top-level test
   enables CFG_COAL yet.
-- The per-vector coalescing state (an armed bit, an 8-bit count and an 8-bit
-  tick stamp) is kept in flops. A generic Yosys count of `sx_irq` on the client
-  build grew from about 400 to about 6,000 cells with it, which adds to the
-  area overrun. Moving count and stamp into a RAM needs a pipelined
-  read-modify-write with forwarding and a merge window two cycles longer.
+- The per-vector coalescing state is an armed bit and an 8-bit count in flops
+  and an 8-bit tick stamp in a RAM, which adds to the area overrun. Moving the
+  count into a RAM needs a pipelined read-modify-write with forwarding and a
+  longer merge window. `make synth` has not been run on this change.
 - The drain and flush acknowledges (FW_CTRL[1] and [2]) and the HMB register
   outputs are not yet taken by any unit, and `hmb_busy` is tied low.
 - `make formal` gives bounded results only (24 cycles for slot ownership in
