@@ -187,8 +187,9 @@ vector, or sets its PBA bit, in one stage.
      - valid/ready, address and data read from the table after the grant
    * - ``issued``
      - ``sx_irq``, ``sx_regs``
-     - pulse with the vector, one cycle after the mux takes the message AW.
-       ``sx_irq`` disarms the vector with it too.
+     - pulse with the vector, three cycles after the mux takes the message
+       AW, the same delay as from ``posted`` to ``fire``. ``sx_irq`` disarms
+       the vector with it too.
 
 A message counts as queued from its grant until the cycle after ``issued``.
 Because the mux takes no message in the cycle before ``posted`` (that cycle

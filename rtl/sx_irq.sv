@@ -80,96 +80,165 @@ module sx_irq
 
   // VECTOR STATE
   // A vector is armed while it holds CQEs that no message covers yet. Armed
-  // bits are flops so a drain clears them at once. Count and first-CQE tick
-  // are only read while armed and need no reset. The tick is read by the
-  // sweep alone, so it sits in a RAM.
-  logic [Vectors-1:0] armed_q;
-  logic [ CountW-1:0] count_q         [Vectors];
-  logic [Vectors-1:0] granted_q;
-  logic               flush_mode_q;
-  logic               issued_valid_q;
-  logic [   VecW-1:0] issued_vector_q;
+  // bits are flops so a drain clears them at once. The CQE count and the tick
+  // of the first CQE share one RAM word per vector, which is only read while
+  // the vector is armed and needs no reset. On the client the word is padded
+  // to 32 bits, which takes the 65-entry array past the 2,048 bits at which
+  // the RAM wrapper uses a macro.
+  localparam int unsigned StateW = CountW + StampW;
+  localparam int unsigned StateRamW = (Vectors * 32 >= 2048) ? 32 : StateW;
 
-  // POST
-  // A post that is not aggregated, or that reaches the threshold, fires at once.
-  // An aggregated post on an open vector whose message is queued and not yet
-  // issued is covered by that message and is not counted. The queued bits lag
-  // the issue by two cycles, and the host mux takes no message in the cycle
-  // before a post, so a message counted as queued is written after the CQE.
-  logic               post;
-  logic [   VecW-1:0] post_vector;
-  logic               post_armed;
-  logic [ CountW-1:0] post_count;
-  logic               aggregate;
-  logic               threshold_hit;
-  logic               post_fire;
-  logic               post_hold;
+  typedef struct packed {
+    logic [CountW-1:0] count;
+    logic [StampW-1:0] stamp;
+  } state_t;
 
-  assign post = posted_valid_i && posted_i.ien && !ctl_i.drain;
-  assign post_vector = VecW'(posted_i.vector);
-  assign post_armed = armed_q[post_vector];
-  assign post_count = post_armed ? count_q[post_vector] : '0;
-  assign aggregate = fw_cfg_i.coal_enable && !flush_mode_q && (post_vector != '0) &&
-      !fw_cfg_i.coal_disable[post_vector];
+  logic   [  Vectors-1:0] armed_q;
+  logic   [  Vectors-1:0] granted_q;
+  logic                   flush_mode_q;
+  logic                   issued_valid;
+  logic   [     VecW-1:0] issued_vector;
 
-  // A count above the threshold is left by firmware lowering it, and fires at once.
-  assign threshold_hit = (post_count >= fw_cfg_i.coal_threshold);
-  assign post_fire = post && (!aggregate || (threshold_hit && !queued_open_i[post_vector]));
-  assign post_hold = post && aggregate && !threshold_hit && !queued_open_i[post_vector];
+  logic                   state_we;
+  logic   [     VecW-1:0] state_waddr;
+  state_t                 state_wdata;
+  logic                   state_re;
+  logic   [     VecW-1:0] state_raddr;
+  logic   [StateRamW-1:0] state_rdata;
 
-  always_ff @(posedge clk) begin
-    if (post_hold) begin
-      count_q[post_vector] <= post_count + 1'b1;
+  sx_ram_1r1w #(
+      .WIDTH(StateRamW),
+      .DEPTH(Vectors)
+  ) u_state (
+      .clk    (clk),
+      .we_i   (state_we),
+      .waddr_i(state_waddr),
+      .wdata_i(StateRamW'(state_wdata)),
+      .wmask_i('1),
+      .re_i   (state_re),
+      .raddr_i(state_raddr),
+      .rdata_o(state_rdata)
+  );
+
+  logic unused_state_pad;
+  assign unused_state_pad = ^state_rdata;
+
+  // STATE READS
+  // A reported CQE reads its vector's word in the cycle it arrives. The sweep
+  // pointer reads in every other cycle, one vector after the other, and skips
+  // a vector whose turn falls on a CQE. Both decide two cycles later on the
+  // registered word.
+  logic              post0;
+  logic   [VecW-1:0] post0_vector;
+  logic   [VecW-1:0] sweep_pointer_q;
+  logic              sweep0;
+  logic              post1_q;
+  logic              sweep1_q;
+  logic   [VecW-1:0] stage1_vector_q;
+  logic              post2_q;
+  logic              sweep2_q;
+  logic   [VecW-1:0] stage2_vector_q;
+  state_t            stage2_word_q;
+  logic              stage2_stale_q;
+  logic              write1_valid_q;
+  logic   [VecW-1:0] write1_vector_q;
+  state_t            write1_word_q;
+  logic              write2_valid_q;
+  logic   [VecW-1:0] write2_vector_q;
+  state_t            write2_word_q;
+  logic              stage1_stale;
+
+  assign post0 = posted_valid_i && posted_i.ien && !ctl_i.drain;
+  assign post0_vector = VecW'(posted_i.vector);
+  assign sweep0 = !post0 && (32'(sweep_pointer_q) < Vectors);
+  assign state_re = post0 || sweep0;
+  assign state_raddr = post0 ? post0_vector : sweep_pointer_q;
+
+  // The read of stage 1 saw neither the write of the cycle before nor this one.
+  assign stage1_stale = (write1_valid_q && (write1_vector_q == stage1_vector_q)) ||
+      (state_we && (state_waddr == stage1_vector_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_pointer_q <= '0;
+      post1_q <= 1'b0;
+      sweep1_q <= 1'b0;
+      post2_q <= 1'b0;
+      sweep2_q <= 1'b0;
+      write1_valid_q <= 1'b0;
+      write2_valid_q <= 1'b0;
+    end else begin
+      sweep_pointer_q <= (32'(sweep_pointer_q) >= Vectors - 1) ? '0 : sweep_pointer_q + 1'b1;
+      post1_q <= post0;
+      sweep1_q <= sweep0;
+      post2_q <= post1_q && !ctl_i.drain;
+      sweep2_q <= sweep1_q;
+      write1_valid_q <= state_we;
+      write2_valid_q <= write1_valid_q;
     end
   end
 
-  // TICK STAMPS
-  // On the client the word is padded to 32 bits, which takes the 65-entry
-  // array past the 2,048 bits at which the RAM wrapper uses a macro.
-  localparam int unsigned StampRamW = (Vectors * 32 >= 2048) ? 32 : StampW;
+  always_ff @(posedge clk) begin
+    stage1_vector_q <= state_raddr;
+    stage2_vector_q <= stage1_vector_q;
+    stage2_word_q   <= state_t'(state_rdata[StateW-1:0]);
+    stage2_stale_q  <= stage1_stale;
+    write1_vector_q <= state_waddr;
+    write1_word_q   <= state_wdata;
+    write2_vector_q <= write1_vector_q;
+    write2_word_q   <= write1_word_q;
+  end
 
-  logic                 stamp_we;
-  logic [StampRamW-1:0] stamp_rdata;
-  logic [     VecW-1:0] sweep_pointer_q;
+  // CQE DECISION
+  // A CQE that is not aggregated, or whose vector count reaches the threshold,
+  // fires. Words written in the two cycles before are forwarded, because the
+  // read did not see them. An aggregated CQE on an open vector whose message
+  // is queued and not yet issued is covered by that message and is not
+  // counted. The queued bits lag the issue by four cycles, which matches the
+  // three cycles from a reported CQE to its fire plus the cycle before the
+  // report, in which the host mux takes no message.
+  logic   [  VecW-1:0] post_vector;
+  state_t              post_word;
+  logic                post_armed;
+  logic   [CountW-1:0] post_count;
+  logic                aggregate;
+  logic                covered;
+  logic                threshold_hit;
+  logic                post_fire;
+  logic                post_hold;
 
-  assign stamp_we = post_hold && !post_armed;
+  assign post_vector = stage2_vector_q;
+  assign post_armed  = armed_q[post_vector];
 
-  logic unused_stamp_pad;
-  assign unused_stamp_pad = ^stamp_rdata;
+  always_comb begin
+    post_word = stage2_word_q;
+    if (write2_valid_q && (write2_vector_q == post_vector)) post_word = write2_word_q;
+    if (write1_valid_q && (write1_vector_q == post_vector)) post_word = write1_word_q;
+  end
 
-  sx_ram_1r1w #(
-      .WIDTH(StampRamW),
-      .DEPTH(Vectors)
-  ) u_stamp (
-      .clk    (clk),
-      .we_i   (stamp_we),
-      .waddr_i(post_vector),
-      .wdata_i(StampRamW'(now_q)),
-      .wmask_i('1),
-      .re_i   (32'(sweep_pointer_q) < Vectors),
-      .raddr_i(sweep_pointer_q),
-      .rdata_o(stamp_rdata)
-  );
+  assign post_count = post_armed ? post_word.count : '0;
+  assign aggregate = fw_cfg_i.coal_enable && !flush_mode_q && (post_vector != '0) &&
+      !fw_cfg_i.coal_disable[post_vector];
+  assign covered = queued_open_i[post_vector];
+
+  // A count above the threshold is left by firmware lowering it, and fires at once.
+  assign threshold_hit = (post_count >= fw_cfg_i.coal_threshold);
+  assign post_fire = post2_q && !ctl_i.drain && (!aggregate || (threshold_hit && !covered));
+  assign post_hold = post2_q && !ctl_i.drain && aggregate && !threshold_hit && !covered;
+
+  assign state_we = post_hold;
+  assign state_waddr = post_vector;
+  assign state_wdata.count = post_count + 1'b1;
+  assign state_wdata.stamp = post_armed ? post_word.stamp : now_q;
 
   // SWEEP
-  // The pointer reads one vector's stamp per cycle, in turn, and the decision
-  // is made two cycles later on the registered word. A vector fires when its
-  // time has passed, or at once when it no longer aggregates (coalescing
-  // turned off or its CD bit set). A stamp written while its read was in
-  // flight is stale, and that vector waits for the next round. During a
-  // shutdown the lowest armed vector is taken instead, so every armed vector
-  // leaves on consecutive free cycles. A post owns the fire output, and a
-  // sweep decision that loses to it is taken again on the next round.
+  // A vector fires when its time has passed, or at once when it no longer
+  // aggregates (coalescing turned off or its CD bit set). A stale word waits
+  // for the next round, and so does a decision that loses the fire output to
+  // a CQE. During a shutdown the lowest armed vector is taken instead, so
+  // every armed vector leaves on consecutive free cycles.
   logic [Vectors-1:0] sweep_pick;
   logic [   VecW-1:0] sweep_flush_vector;
-  logic               sweep1_stale;
-  logic [   VecW-1:0] sweep1_vector_q;
-  logic               write1_valid_q;
-  logic [   VecW-1:0] write1_vector_q;
-  logic               sweep2_valid_q;
-  logic               sweep2_stale_q;
-  logic [   VecW-1:0] sweep2_vector_q;
-  logic [ StampW-1:0] sweep2_stamp_q;
   logic [ StampW-1:0] sweep_elapsed;
   logic               sweep_timer_due;
   logic [   VecW-1:0] sweep_vector;
@@ -193,45 +262,22 @@ module sx_irq
     end
   end
 
-  // The read of sweep1 saw neither the write of the previous cycle nor this one.
-  assign sweep1_stale = (write1_valid_q && (write1_vector_q == sweep1_vector_q)) ||
-      (stamp_we && (post_vector == sweep1_vector_q));
+  assign sweep_elapsed = now_q - stage2_word_q.stamp;
+  assign sweep_timer_due = sweep2_q && armed_q[stage2_vector_q] &&
+      (!fw_cfg_i.coal_enable || fw_cfg_i.coal_disable[stage2_vector_q] ||
+      ((fw_cfg_i.coal_time != '0) && !stage2_stale_q &&
+      (sweep_elapsed >= fw_cfg_i.coal_time)));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_pointer_q <= '0;
-      write1_valid_q  <= 1'b0;
-      sweep2_valid_q  <= 1'b0;
-    end else begin
-      sweep_pointer_q <= (32'(sweep_pointer_q) == Vectors - 1) ? '0 : sweep_pointer_q + 1'b1;
-      write1_valid_q  <= stamp_we;
-      sweep2_valid_q  <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    sweep1_vector_q <= sweep_pointer_q;
-    write1_vector_q <= post_vector;
-    sweep2_vector_q <= sweep1_vector_q;
-    sweep2_stale_q  <= sweep1_stale;
-    sweep2_stamp_q  <= StampW'(stamp_rdata);
-  end
-
-  assign sweep_elapsed = now_q - sweep2_stamp_q;
-  assign sweep_timer_due = sweep2_valid_q && armed_q[sweep2_vector_q] &&
-      (!fw_cfg_i.coal_enable || fw_cfg_i.coal_disable[sweep2_vector_q] ||
-      ((fw_cfg_i.coal_time != '0) && !sweep2_stale_q && (sweep_elapsed >= fw_cfg_i.coal_time)));
-
-  assign sweep_vector = flush_mode_q ? sweep_flush_vector : sweep2_vector_q;
+  assign sweep_vector = flush_mode_q ? sweep_flush_vector : stage2_vector_q;
   assign sweep_due = flush_mode_q ? (armed_q != '0) : sweep_timer_due;
   assign sweep_fire = sweep_due && !ctl_i.drain && !post_fire &&
-      !(post && (post_vector == sweep_vector));
+      !(post2_q && (post_vector == sweep_vector));
 
   // ARMED BITS
   // A grant of the vector for any reason, a release from the PBA included,
-  // covers every CQE posted up to the cycle after it, so it disarms the vector.
-  // So does a message taken by the host mux, for every CQE posted up to the
-  // cycle after it, because the mux takes no CQE in that cycle.
+  // covers every CQE decided up to the cycle after it, so it disarms the
+  // vector. So does a message taken by the host mux, whose report comes late
+  // enough to cover every CQE reported before the message.
   logic [Vectors-1:0] armed_next;
 
   always_comb begin
@@ -240,7 +286,7 @@ module sx_irq
     if (post_fire) armed_next[post_vector] = 1'b0;
     if (sweep_fire) armed_next[sweep_vector] = 1'b0;
     armed_next = armed_next & ~granted_q;
-    if (issued_valid_q) armed_next[issued_vector_q] = 1'b0;
+    if (issued_valid) armed_next[issued_vector] = 1'b0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -333,22 +379,34 @@ module sx_irq
   end
 
   // ISSUE REPORT
+  // The report leaves three cycles after the AW handshake, so sx_regs keeps
+  // the message queued for every fire decided from a CQE reported up to that
+  // handshake.
+  localparam int unsigned IssueDelay = 3;
+
+  logic [IssueDelay-1:0] issue_pipe_q;
+  logic [      VecW-1:0] issue_vector_pipe_q[IssueDelay];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issued_valid_q <= 1'b0;
+      issue_pipe_q <= '0;
     end else begin
-      issued_valid_q <= aw_handshake;
+      issue_pipe_q <= {issue_pipe_q[IssueDelay-2:0], aw_handshake};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (aw_handshake) begin
-      issued_vector_q <= msg_vector_q;
+    issue_vector_pipe_q[0] <= msg_vector_q;
+    for (int stage = 1; stage < int'(IssueDelay); stage++) begin
+      issue_vector_pipe_q[stage] <= issue_vector_pipe_q[stage-1];
     end
   end
 
-  assign issued_valid_o  = issued_valid_q;
-  assign issued_vector_o = issued_vector_q;
+  assign issued_valid = issue_pipe_q[IssueDelay-1];
+  assign issued_vector = issue_vector_pipe_q[IssueDelay-1];
+
+  assign issued_valid_o = issued_valid;
+  assign issued_vector_o = issued_vector;
 
   // HOST WRITE
   logic [LaneW-1:0] lane;
@@ -396,7 +454,7 @@ module sx_irq
   assign ev_o = ev_q;
 
   assign idle_o = !fire_valid_q && !aw_pending_q && !w_pending_q && (outstanding_q == '0) &&
-      (armed_q == '0);
+      (armed_q == '0) && !post1_q && !post2_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{fw_cfg_i.ns, fw_cfg_i.mdts, fw_cfg_i.cap_to, fw_cfg_i.cap_dstrd,
@@ -418,6 +476,9 @@ module sx_irq
 
   a_one_fire_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(post_fire && sweep_fire));
+
+  a_one_state_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(post1_q && sweep1_q));
 
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

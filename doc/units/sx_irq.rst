@@ -7,17 +7,19 @@ of coalesced vectors, and writes the granted MSI-X messages to the host.
 Fire
 ----
 
-A posted CQE with IEN set is handled in the cycle it is reported, and any fire
-it makes leaves registered one cycle later. A CQE fires at once when its vector
-does not aggregate, which is the case for vector 0, for a vector with its
-CFG_IV_CD bit set, while CFG_COAL[0] is clear and after a shutdown flush. An
-aggregated CQE fires when the vector's count of CQEs since its last message
-equals the threshold, so the (threshold + 1)th CQE sends the message. Any
-other aggregated CQE adds one to the count and, on the first one, stores the
-current tick.
+A posted CQE with IEN set reads its vector's state word in the cycle it is
+reported, the word is registered, and the decision is made two cycles after
+the report. Any fire leaves registered one cycle later, three cycles after the
+report. A CQE fires when its vector does not aggregate, which is the case for
+vector 0, for a vector with its CFG_IV_CD bit set, while CFG_COAL[0] is clear
+and after a shutdown flush. An aggregated CQE fires when the vector's count of
+CQEs since its last message has reached the threshold, so the (threshold +
+1)th CQE sends the message, and a count left above a lowered threshold fires
+with the next CQE. Any other aggregated CQE adds one to the count and, on the
+first one, stores the current tick.
 
-``sx_regs`` takes one fire per cycle. A CQE fire owns the output, and the sweep
-below waits for a cycle without one.
+``sx_regs`` takes one fire per cycle. A CQE fire owns the output, and a sweep
+decision that finds it taken waits for the next round.
 
 Vector state
 ------------
@@ -31,22 +33,23 @@ Vector state
    * - armed (CQEs held that no message covers)
      - 1 bit
      - flops with reset
-   * - CQE count
-     - 8 bits
-     - flops without reset, read only while armed
-   * - tick of the first CQE
-     - 8 bits
-     - ``sx_ram_1r1w``, written on the first CQE, read only by the sweep
+   * - CQE count and tick of the first CQE
+     - 8 and 8 bits
+     - one ``sx_ram_1r1w`` word, read only while armed
 
 The armed bits are flops so that a drain clears every vector at once. The
-count is read and written by the CQE in the cycle it is reported, so it stays
-in flops. The tick stamp word is padded to 32 bits on the client, which makes
-the 65-entry array a register-file macro. A vector is disarmed when it fires,
-when ``sx_regs`` grants it for any reason (a release from the PBA included),
-when the host mux takes a message of the vector, and by ``ctl.drain`` and
-``ctl.clear``. The grant and the issue are applied one cycle late. A CQE
-posted in that cycle was taken by the host mux before the message, so the
-message still follows it, and the clear wins over the count.
+state word is padded to 32 bits on the client, which makes the 65-entry array
+a register-file macro, and has no reset. A CQE's read has the read port in the
+cycle it is reported, and the sweep takes the port in every other cycle. The
+words written in the two cycles before a decision are forwarded to it, because
+its read did not see them.
+
+A vector is disarmed when it fires, when ``sx_regs`` grants it for any reason
+(a release from the PBA included), when the host mux takes a message of the
+vector, and by ``ctl.drain`` and ``ctl.clear``. The grant is applied one cycle
+late and the issue three cycles late. Every CQE decided before the clear was
+taken by the host mux before the message, so the message still follows it,
+and the clear wins over the count.
 
 An aggregated CQE on an open vector whose message is granted and not yet
 issued (``queued_open`` from ``sx_regs``) is covered by that message. It is
@@ -56,17 +59,18 @@ Time
 ----
 
 One 16-bit counter divides the clock by CFG_TICK (0 and 1 tick every clock)
-and one 8-bit counter counts ticks. A sweep pointer reads one vector's stamp
-per cycle, in turn, and the decision is made two cycles later on the
-registered word. The vector fires when it is armed and one of these holds:
+and one 8-bit counter counts ticks. A sweep pointer steps through the vectors,
+one per cycle, and reads the vector's word unless a CQE has the read port. The
+decision is made two cycles later on the registered word. The vector fires
+when it is armed and one of these holds:
 
 - CFG_COAL[23:16] is not zero and that many ticks have passed since the
   vector's first CQE (modulo 256 ticks);
 - the vector no longer aggregates (CFG_COAL[0] cleared or its CD bit set).
 
-A stamp written while its read was in flight is stale, and that vector is
-looked at again on the next round. A sweep decision that loses the fire output
-to a CQE is also taken again on the next round. A message therefore leaves
+A word written while its read was in flight is stale, and that vector is
+looked at again on the next round, as is a vector whose turn fell on a CQE
+read or whose fire lost the output to a CQE. A message therefore leaves
 between time - 1 and time ticks after the first CQE, plus up to one round of
 the sweep (65 cycles on the client, 9 on boot) and one more round for each
 such collision. With 8-bit stamps a vector whose time is missed for 256 ticks
@@ -103,14 +107,19 @@ cycle.
      - data on the byte lanes of address bits below log2(DW / 8), strobe 0xF
        on those lanes, last 1
 
-The cycle after the mux accepts the AW, ``issued`` reports the vector to
-``sx_regs``, which then stops merging fires into that message.
+Three cycles after the mux accepts the AW, ``issued`` reports the vector to
+``sx_regs``, which then stops merging fires into that message. The delay
+matches the three cycles from a reported CQE to its fire. With the cycle
+before the report, in which the mux carries the CQE beat and takes no
+message, every fire that still finds the message queued comes from a CQE
+written before it.
 
 Up to 8 writes wait for B. AW is held back at 8. A B with a response other
 than OKAY raises ``SX_EV_MSIX_WRITE`` (FW_EVENT[23] clear) with the response in
 ``info``. The vector is not recorded.
 
-``idle_o`` is high with no fire, message or B outstanding and no vector armed.
+``idle_o`` is high with no CQE decision, fire, message or B outstanding and no
+vector armed.
 
 Verification
 ------------

@@ -36,10 +36,11 @@ message.
 
 A grant also sets the vector's queued bit, which stays set until ``sx_irq``
 reports the message issued. A fire on an open vector with its queued bit set
-merges into the queued message and changes nothing. The issue report arrives
-one cycle after the host mux takes the AW, and the mux takes no message in the
-cycle before a CQE is reported, so a message counted as queued is always
-written after the CQE of the fire it absorbs. The queued bit is cleared by
+merges into the queued message and changes nothing. ``sx_irq`` delays the
+issue report by as many cycles as it takes from a reported CQE to its fire,
+and the mux takes no message in the cycle before a CQE is reported, so a
+message counted as queued is always written after the CQE of the fire it
+absorbs. The queued bit is cleared by
 ``ctl.clear``, because a drain drops messages without issuing them.
 
 Table valid bits

@@ -111,10 +111,9 @@ XFAIL. Everything else in `make test` passes.
 - Not in CI yet: line and branch coverage, and the mutant runs.
 - Coalescing is checked by the `sx_irq` unit testbench only. No top-level test
   enables CFG_COAL yet.
-- The per-vector coalescing state is an armed bit and an 8-bit count in flops
-  and an 8-bit tick stamp in a RAM, which adds to the area overrun. Moving the
-  count into a RAM needs a pipelined read-modify-write with forwarding and a
-  longer merge window. `make synth` has not been run on this change.
+- The per-vector coalescing count and tick stamp share one RAM word per
+  vector, and only the armed bits are flops, but the unit still adds to the
+  area overrun. `make synth` has not been run on this change.
 - The drain and flush acknowledges (FW_CTRL[1] and [2]) and the HMB register
   outputs are not yet taken by any unit, and `hmb_busy` is tied low.
 - `make formal` gives bounded results only (24 cycles for slot ownership in
