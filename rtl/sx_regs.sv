@@ -74,7 +74,7 @@ module sx_regs
   localparam int unsigned Vectors = CFG.msix_vectors;
   localparam int unsigned VecW = $clog2(Vectors);
   localparam int unsigned PbaWords = (Vectors + 63) / 64;
-  localparam int unsigned Sources = EventSources + 1;
+  localparam int unsigned Sources = EventSources + 2;
   localparam int unsigned DbDwordW = 12;  // dwords from 0x1000 to 0x3FFF
 
   // CONTROLLER REGISTER WORDS (8-byte index)
@@ -310,25 +310,41 @@ module sx_regs
   assign cq_db_o = cq_db_q;
 
   // BAR ACCESS EVENTS
-  // A partial dword write is ignored, and so is a doorbell for a queue number
-  // the QID field cannot carry. Both are reported to firmware.
-  logic      bar_ev_valid_q;
-  sx_event_t bar_ev_q;
+  // A partial dword write is ignored and reported as a BAR access, once per
+  // beat. A doorbell for a queue number the QID field cannot carry is ignored
+  // and reported as an invalid doorbell of a queue that does not exist, with
+  // every QID bit set. Each dword of a beat has an event source of its own, so
+  // a beat that carries two such doorbells reports both.
+  logic      [1:0] bar_ev_valid_q;
+  sx_event_t [1:0] bar_ev_q;
+  logic      [1:0] half_partial_event;
+  logic      [1:0] half_doorbell_event;
+
+  assign half_partial_event  = {dword_partial[1] && !dword_partial[0], dword_partial[0]};
+  assign half_doorbell_event = db_out_of_range & ~half_partial_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bar_ev_valid_q <= 1'b0;
+      bar_ev_valid_q <= '0;
     end else begin
-      bar_ev_valid_q <= wr_valid && ((dword_partial != '0) || (db_out_of_range != '0));
+      bar_ev_valid_q <= {2{wr_valid}} & (half_partial_event | half_doorbell_event);
     end
   end
 
   always_ff @(posedge clk) begin
     if (wr_valid) begin
-      bar_ev_q.code <= SX_EV_BAR_ACCESS;
-      bar_ev_q.detail <= 1'b0;
-      bar_ev_q.qid <= '0;
-      bar_ev_q.info <= {wr_addr, 3'b000};
+      for (int h = 0; h < 2; h++) begin
+        if (half_partial_event[h]) begin
+          bar_ev_q[h].code <= SX_EV_BAR_ACCESS;
+          bar_ev_q[h].qid  <= '0;
+          bar_ev_q[h].info <= {wr_addr, 3'b000};
+        end else begin
+          bar_ev_q[h].code <= db_is_cq[h] ? SX_EV_CQ_DOORBELL : SX_EV_SQ_DOORBELL;
+          bar_ev_q[h].qid  <= '1;
+          bar_ev_q[h].info <= wr_data[32*h+:16];
+        end
+        bar_ev_q[h].detail <= 1'b0;
+      end
     end
   end
 

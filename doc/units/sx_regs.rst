@@ -115,10 +115,13 @@ Hazards
   words. An unmask write has always landed before its own read.
 - ``idle_o`` stays low while an open vector is still pending and
   ``ctl.run`` is high.
-- Doorbells are dropped while ``ctl.run`` is low. Partial dword writes, and
-  doorbells for a queue number the QID field cannot carry, are ignored and
-  reported as ``SX_EV_BAR_ACCESS`` with the beat address.
-- Events of one cycle are queued in source order, the BAR event last. Room is
+- Doorbells are dropped while ``ctl.run`` is low. A beat with a partial dword
+  write is ignored in that dword and reported once as ``SX_EV_BAR_ACCESS``
+  with the beat address. A doorbell for a queue number the QID field cannot
+  carry is ignored and reported as event 1 or 2 with FW_EVENT[23] clear,
+  every QID bit set and the value written. Each dword of a beat has its own
+  event source, so one beat can report two events.
+- Events of one cycle are queued in source order, the two BAR events last. Room is
   counted before a pop in the same cycle. An event that finds no room sets
   FW_EVENT_LOST, and no event is dropped otherwise.
 - An MBX_ANSWER write to a full answer queue holds B until there is room.

@@ -421,7 +421,15 @@ module tb_regs;
         entry.value = value[15:0];
         entry.cycle = cycle;
         if (n / 2 >= int'(QidLimit)) begin
-          event_from_beat = 1;
+          // No such queue, and the QID field cannot name it
+          m_push_event({
+                       1'b1,
+                       3'b0,
+                       (n % 2 == 0) ? SX_EV_SQ_DOORBELL : SX_EV_CQ_DOORBELL,
+                       1'b0,
+                       7'(SX_QID_W'('1)),
+                       value[15:0]
+                       });
         end else if (ctl.run) begin
           if (n % 2 == 0) sq_expected.push_back(entry);
           else cq_expected.push_back(entry);
@@ -484,12 +492,11 @@ module tb_regs;
       logic [3:0] nibble = strb[4*h+:4];
       if (nibble == 4'hF) begin
         m_write_dword({addr[15:3], 3'b000} + 16'(4 * h), data[32*h+:32]);
-      end else if (nibble != 4'h0) begin
+      end else if (nibble != 4'h0 && !event_from_beat) begin
         event_from_beat = 1;
+        m_push_event({1'b1, 3'b0, SX_EV_BAR_ACCESS, 1'b0, 7'd0, addr[15:3], 3'b000});
       end
     end
-    if (event_from_beat)
-      m_push_event({1'b1, 3'b0, SX_EV_BAR_ACCESS, 1'b0, 7'd0, addr[15:3], 3'b000});
     model_beat++;
     if (model_beat == int'(head.len) + 1) begin
       void'(model_aw.pop_front());

@@ -300,6 +300,10 @@ task automatic test_bar_events();
   bar_write(16'h0010, 64'h0000_4001_0000_0000, 8'h30);
   bar_write(16'h4000, 64'h1234_5678_9ABC_DEF0, 8'h03);
   bar_write(16'h1008, 64'h0, 8'h01);
+  // Doorbells past the QID field: both of one beat, and one beside a partial dword
+  bar_write(16'h1000 + 16'(8 * 200), 64'h0000_1234_0000_5678);
+  bar_write(16'h1000 + 16'(8 * 300), 64'h0000_0000_0000_0042, 8'h3F);
+  bar_write(16'h1000 + 16'(8 * 301), 64'h0000_0043_0000_0000, 8'hF1);
   bar_drain();
   bar_read_check(16'h0010, 8'd0, 3'd3, "CC after a partial write");
   bar_read_check(16'h4000, 8'd0, 3'd3, "table after a partial write");
