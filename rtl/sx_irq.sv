@@ -151,7 +151,8 @@ module sx_irq
   assign post0 = posted_valid_i && posted_i.ien && !ctl_i.drain;
   assign post0_vector = VecW'(posted_i.vector);
   assign sweep0 = !post0 && (32'(sweep_pointer_q) < Vectors);
-  assign state_re = post0 || sweep0;
+  // Ports only see vector numbers that exist, also from flops not yet reset.
+  assign state_re = (post0 && (32'(post0_vector) < Vectors)) || sweep0;
   assign state_raddr = post0 ? post0_vector : sweep_pointer_q;
 
   // The read of stage 1 saw neither the write of the cycle before nor this one.
@@ -226,7 +227,7 @@ module sx_irq
   assign post_fire = post2_q && !ctl_i.drain && (!aggregate || (threshold_hit && !covered));
   assign post_hold = post2_q && !ctl_i.drain && aggregate && !threshold_hit && !covered;
 
-  assign state_we = post_hold;
+  assign state_we = post_hold && (32'(post_vector) < Vectors);
   assign state_waddr = post_vector;
   assign state_wdata.count = post_count + 1'b1;
   assign state_wdata.stamp = post_armed ? post_word.stamp : now_q;
