@@ -15,10 +15,17 @@ module sx_irq
 
     output logic                                fire_valid_o,
     output logic [$clog2(CFG.msix_vectors)-1:0] fire_vector_o,
+    input  logic [        CFG.msix_vectors-1:0] grant_i,
+    input  logic [        CFG.msix_vectors-1:0] queued_open_i,
 
-    input  logic         msg_valid_i,
-    output logic         msg_ready_o,
-    input  sx_msix_msg_t msg_i,
+    input  logic                                        msg_valid_i,
+    output logic                                        msg_ready_o,
+    input  sx_msix_msg_t                                msg_i,
+    input  logic         [$clog2(CFG.msix_vectors)-1:0] msg_vector_i,
+
+    // messages taken by the host mux, one cycle late
+    output logic                                issued_valid_o,
+    output logic [$clog2(CFG.msix_vectors)-1:0] issued_vector_o,
 
     // host write source
     output logic              aw_valid_o,
@@ -36,7 +43,10 @@ module sx_irq
     output logic idle_o
 );
 
-  localparam int unsigned VecW = $clog2(CFG.msix_vectors);
+  localparam int unsigned Vectors = CFG.msix_vectors;
+  localparam int unsigned VecW = $clog2(Vectors);
+  localparam int unsigned CountW = 8;  // threshold is zero based, up to 256 CQEs
+  localparam int unsigned StampW = 8;  // aggregation time up to 255 ticks
   localparam int unsigned DataW = CFG.axi_data_width;
   localparam int unsigned StrbW = DataW / 8;
   localparam int unsigned LaneW = $clog2(StrbW);
@@ -47,9 +57,256 @@ module sx_irq
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] RespOkay = 2'b00;
 
+  // TICKS
+  // The aggregation time counts ticks of CFG_TICK clocks on one shared
+  // counter. A tick value of 0 or 1 ticks every clock.
+  logic [StampW-1:0] now_q;
+  logic [      15:0] tick_count_q;
+  logic              tick;
+
+  assign tick = (tick_count_q >= fw_cfg_i.coal_tick - 16'd1) || (fw_cfg_i.coal_tick == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_count_q <= '0;
+      now_q <= '0;
+    end else if (tick) begin
+      tick_count_q <= '0;
+      now_q <= now_q + 1'b1;
+    end else begin
+      tick_count_q <= tick_count_q + 16'd1;
+    end
+  end
+
+  // VECTOR STATE
+  // A vector is armed while it holds CQEs that no message covers yet. Armed
+  // bits are flops so a drain clears them at once. The CQE count and the tick
+  // of the first CQE share one RAM word per vector, which is only read while
+  // the vector is armed and needs no reset. On the client the word is padded
+  // to 32 bits, which takes the 65-entry array past the 2,048 bits at which
+  // the RAM wrapper uses a macro.
+  localparam int unsigned StateW = CountW + StampW;
+  localparam int unsigned StateRamW = (Vectors * 32 >= 2048) ? 32 : StateW;
+
+  typedef struct packed {
+    logic [CountW-1:0] count;
+    logic [StampW-1:0] stamp;
+  } state_t;
+
+  logic   [  Vectors-1:0] armed_q;
+  logic   [  Vectors-1:0] granted_q;
+  logic                   flush_mode_q;
+  logic                   issued_valid;
+  logic   [     VecW-1:0] issued_vector;
+
+  logic                   state_we;
+  logic   [     VecW-1:0] state_waddr;
+  state_t                 state_wdata;
+  logic                   state_re;
+  logic   [     VecW-1:0] state_raddr;
+  logic   [StateRamW-1:0] state_rdata;
+
+  sx_ram_1r1w #(
+      .WIDTH(StateRamW),
+      .DEPTH(Vectors)
+  ) u_state (
+      .clk    (clk),
+      .we_i   (state_we),
+      .waddr_i(state_waddr),
+      .wdata_i(StateRamW'(state_wdata)),
+      .wmask_i('1),
+      .re_i   (state_re),
+      .raddr_i(state_raddr),
+      .rdata_o(state_rdata)
+  );
+
+  logic unused_state_pad;
+  assign unused_state_pad = ^state_rdata;
+
+  // STATE READS
+  // A reported CQE reads its vector's word in the cycle it arrives. The sweep
+  // pointer reads in every other cycle, one vector after the other, and skips
+  // a vector whose turn falls on a CQE. Both decide two cycles later on the
+  // registered word.
+  logic              post0;
+  logic   [VecW-1:0] post0_vector;
+  logic   [VecW-1:0] sweep_pointer_q;
+  logic              sweep0;
+  logic              post1_q;
+  logic              sweep1_q;
+  logic   [VecW-1:0] stage1_vector_q;
+  logic              post2_q;
+  logic              sweep2_q;
+  logic   [VecW-1:0] stage2_vector_q;
+  state_t            stage2_word_q;
+  logic              stage2_stale_q;
+  logic              write1_valid_q;
+  logic   [VecW-1:0] write1_vector_q;
+  state_t            write1_word_q;
+  logic              write2_valid_q;
+  logic   [VecW-1:0] write2_vector_q;
+  state_t            write2_word_q;
+  logic              stage1_stale;
+
+  assign post0 = posted_valid_i && posted_i.ien && !ctl_i.drain;
+  assign post0_vector = VecW'(posted_i.vector);
+  assign sweep0 = !post0 && (32'(sweep_pointer_q) < Vectors);
+  // Ports only see vector numbers that exist, also from flops not yet reset.
+  assign state_re = (post0 && (32'(post0_vector) < Vectors)) || sweep0;
+  assign state_raddr = post0 ? post0_vector : sweep_pointer_q;
+
+  // The read of stage 1 saw neither the write of the cycle before nor this one.
+  assign stage1_stale = (write1_valid_q && (write1_vector_q == stage1_vector_q)) ||
+      (state_we && (state_waddr == stage1_vector_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_pointer_q <= '0;
+      post1_q <= 1'b0;
+      sweep1_q <= 1'b0;
+      post2_q <= 1'b0;
+      sweep2_q <= 1'b0;
+      write1_valid_q <= 1'b0;
+      write2_valid_q <= 1'b0;
+    end else begin
+      sweep_pointer_q <= (32'(sweep_pointer_q) >= Vectors - 1) ? '0 : sweep_pointer_q + 1'b1;
+      post1_q <= post0;
+      sweep1_q <= sweep0;
+      post2_q <= post1_q && !ctl_i.drain;
+      sweep2_q <= sweep1_q;
+      write1_valid_q <= state_we;
+      write2_valid_q <= write1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage1_vector_q <= state_raddr;
+    stage2_vector_q <= stage1_vector_q;
+    stage2_word_q   <= state_t'(state_rdata[StateW-1:0]);
+    stage2_stale_q  <= stage1_stale;
+    write1_vector_q <= state_waddr;
+    write1_word_q   <= state_wdata;
+    write2_vector_q <= write1_vector_q;
+    write2_word_q   <= write1_word_q;
+  end
+
+  // CQE DECISION
+  // A CQE that is not aggregated, or whose vector count reaches the threshold,
+  // fires. Words written in the two cycles before are forwarded, because the
+  // read did not see them. An aggregated CQE on an open vector whose message
+  // is queued and not yet issued is covered by that message and is not
+  // counted. The queued bits lag the issue by four cycles, which matches the
+  // three cycles from a reported CQE to its fire plus the cycle before the
+  // report, in which the host mux takes no message.
+  logic   [  VecW-1:0] post_vector;
+  state_t              post_word;
+  logic                post_armed;
+  logic   [CountW-1:0] post_count;
+  logic                aggregate;
+  logic                covered;
+  logic                threshold_hit;
+  logic                post_fire;
+  logic                post_hold;
+
+  assign post_vector = stage2_vector_q;
+  assign post_armed  = armed_q[post_vector];
+
+  always_comb begin
+    post_word = stage2_word_q;
+    if (write2_valid_q && (write2_vector_q == post_vector)) post_word = write2_word_q;
+    if (write1_valid_q && (write1_vector_q == post_vector)) post_word = write1_word_q;
+  end
+
+  assign post_count = post_armed ? post_word.count : '0;
+  assign aggregate = fw_cfg_i.coal_enable && !flush_mode_q && (post_vector != '0) &&
+      !fw_cfg_i.coal_disable[post_vector];
+  assign covered = queued_open_i[post_vector];
+
+  // A count above the threshold is left by firmware lowering it, and fires at once.
+  assign threshold_hit = (post_count >= fw_cfg_i.coal_threshold);
+  assign post_fire = post2_q && !ctl_i.drain && (!aggregate || (threshold_hit && !covered));
+  assign post_hold = post2_q && !ctl_i.drain && aggregate && !threshold_hit && !covered;
+
+  assign state_we = post_hold && (32'(post_vector) < Vectors);
+  assign state_waddr = post_vector;
+  assign state_wdata.count = post_count + 1'b1;
+  assign state_wdata.stamp = post_armed ? post_word.stamp : now_q;
+
+  // SWEEP
+  // A vector fires when its time has passed, or at once when it no longer
+  // aggregates (coalescing turned off or its CD bit set). A stale word waits
+  // for the next round, and so does a decision that loses the fire output to
+  // a CQE. During a shutdown the lowest armed vector is taken instead, so
+  // every armed vector leaves on consecutive free cycles.
+  logic [Vectors-1:0] sweep_pick;
+  logic [   VecW-1:0] sweep_flush_vector;
+  logic [ StampW-1:0] sweep_elapsed;
+  logic               sweep_timer_due;
+  logic [   VecW-1:0] sweep_vector;
+  logic               sweep_due;
+  logic               sweep_fire;
+
+  function automatic logic [Vectors-1:0] lowest_set(input logic [Vectors-1:0] bits);
+    logic [Vectors-1:0] below;
+    below = bits;
+    for (int shift = 1; shift < int'(Vectors); shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return bits & ~(below << 1);
+  endfunction
+
+  always_comb begin
+    sweep_pick = lowest_set(armed_q);
+    sweep_flush_vector = '0;
+    for (int v = 0; v < int'(Vectors); v++) begin
+      if (sweep_pick[v]) sweep_flush_vector = VecW'(v);
+    end
+  end
+
+  assign sweep_elapsed = now_q - stage2_word_q.stamp;
+  assign sweep_timer_due = sweep2_q && armed_q[stage2_vector_q] &&
+      (!fw_cfg_i.coal_enable || fw_cfg_i.coal_disable[stage2_vector_q] ||
+      ((fw_cfg_i.coal_time != '0) && !stage2_stale_q &&
+      (sweep_elapsed >= fw_cfg_i.coal_time)));
+
+  assign sweep_vector = flush_mode_q ? sweep_flush_vector : stage2_vector_q;
+  assign sweep_due = flush_mode_q ? (armed_q != '0) : sweep_timer_due;
+  assign sweep_fire = sweep_due && !ctl_i.drain && !post_fire &&
+      !(post2_q && (post_vector == sweep_vector));
+
+  // ARMED BITS
+  // A grant of the vector for any reason, a release from the PBA included,
+  // covers every CQE decided up to the cycle after it, so it disarms the
+  // vector. So does a message taken by the host mux, whose report comes late
+  // enough to cover every CQE reported before the message.
+  logic [Vectors-1:0] armed_next;
+
+  always_comb begin
+    armed_next = armed_q;
+    if (post_hold) armed_next[post_vector] = 1'b1;
+    if (post_fire) armed_next[post_vector] = 1'b0;
+    if (sweep_fire) armed_next[sweep_vector] = 1'b0;
+    armed_next = armed_next & ~granted_q;
+    if (issued_valid) armed_next[issued_vector] = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= '0;
+      granted_q <= '0;
+      flush_mode_q <= 1'b0;
+    end else begin
+      armed_q   <= (ctl_i.drain || ctl_i.clear) ? '0 : armed_next;
+      granted_q <= grant_i;
+      if (ctl_i.clear || ctl_i.start) begin
+        flush_mode_q <= 1'b0;
+      end else if (ctl_i.flush) begin
+        flush_mode_q <= 1'b1;
+      end
+    end
+  end
+
   // FIRE
-  // Every posted CQE with IEN fires its vector at once. Coalescing by count
-  // and time is not built yet, so CFG_COAL has no effect.
   logic            fire_valid_q;
   logic [VecW-1:0] fire_vector_q;
 
@@ -57,13 +314,15 @@ module sx_irq
     if (!rst_n) begin
       fire_valid_q <= 1'b0;
     end else begin
-      fire_valid_q <= posted_valid_i && posted_i.ien && !ctl_i.drain;
+      fire_valid_q <= post_fire || sweep_fire;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (posted_valid_i) begin
-      fire_vector_q <= VecW'(posted_i.vector);
+    if (post_fire) begin
+      fire_vector_q <= post_vector;
+    end else if (sweep_fire) begin
+      fire_vector_q <= sweep_vector;
     end
   end
 
@@ -77,6 +336,7 @@ module sx_irq
   logic            w_pending_q;
   logic [    63:0] msg_addr_q;
   logic [    31:0] msg_data_q;
+  logic [VecW-1:0] msg_vector_q;
   logic [OutW-1:0] outstanding_q;
   logic            aw_room;
   logic            aw_handshake;
@@ -113,10 +373,41 @@ module sx_irq
 
   always_ff @(posedge clk) begin
     if (load) begin
-      msg_addr_q <= msg_i.addr;
-      msg_data_q <= msg_i.data;
+      msg_addr_q   <= msg_i.addr;
+      msg_data_q   <= msg_i.data;
+      msg_vector_q <= msg_vector_i;
     end
   end
+
+  // ISSUE REPORT
+  // The report leaves three cycles after the AW handshake, so sx_regs keeps
+  // the message queued for every fire decided from a CQE reported up to that
+  // handshake.
+  localparam int unsigned IssueDelay = 3;
+
+  logic [IssueDelay-1:0] issue_pipe_q;
+  logic [      VecW-1:0] issue_vector_pipe_q[IssueDelay];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_pipe_q <= '0;
+    end else begin
+      issue_pipe_q <= {issue_pipe_q[IssueDelay-2:0], aw_handshake};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issue_vector_pipe_q[0] <= msg_vector_q;
+    for (int stage = 1; stage < int'(IssueDelay); stage++) begin
+      issue_vector_pipe_q[stage] <= issue_vector_pipe_q[stage-1];
+    end
+  end
+
+  assign issued_valid = issue_pipe_q[IssueDelay-1];
+  assign issued_vector = issue_vector_pipe_q[IssueDelay-1];
+
+  assign issued_valid_o = issued_valid;
+  assign issued_vector_o = issued_vector;
 
   // HOST WRITE
   logic [LaneW-1:0] lane;
@@ -155,7 +446,7 @@ module sx_irq
     if (b_valid_i) begin
       ev_q.code <= SX_EV_MSIX_WRITE;
       ev_q.detail <= 1'b0;
-      ev_q.qid  <= '0;
+      ev_q.qid <= '0;
       ev_q.info <= {14'b0, b_resp_i};
     end
   end
@@ -163,15 +454,33 @@ module sx_irq
   assign ev_valid_o = ev_valid_q;
   assign ev_o = ev_q;
 
-  assign idle_o = !fire_valid_q && !aw_pending_q && !w_pending_q && (outstanding_q == '0);
+  assign idle_o = !fire_valid_q && !aw_pending_q && !w_pending_q && (outstanding_q == '0) &&
+      (armed_q == '0) && !post1_q && !post2_q;
 
-  // The coalescing fields and the CQ number are read once coalescing is built.
   logic unused_inputs;
-  assign unused_inputs = ^{fw_cfg_i, posted_i.cqid, ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.clear,
-      msg_addr_q[1:0]};
+  assign unused_inputs = ^{fw_cfg_i.ns, fw_cfg_i.mdts, fw_cfg_i.cap_to, fw_cfg_i.cap_dstrd,
+      fw_cfg_i.arb_burst, fw_cfg_i.wrr_high, fw_cfg_i.wrr_medium, fw_cfg_i.wrr_low,
+      fw_cfg_i.sgl_zero_sc, fw_cfg_i.sgl_bucket_sc, posted_i.cqid, ctl_i.fetch, ctl_i.flr,
+      ctl_i.run, msg_addr_q[1:0]};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  a_no_fire_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_i.drain |=> !fire_valid_o);
+
+  a_fire_vector_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire_valid_o |-> 32'(fire_vector_o) < Vectors);
+
+  a_vector_zero_never_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) !armed_q[0]);
+
+  a_one_fire_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(post_fire && sweep_fire));
+
+  a_one_state_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(post1_q && sweep1_q));
+
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(

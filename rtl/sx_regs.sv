@@ -25,6 +25,11 @@ module sx_regs
     output sx_cc_t     cc_o,
     output sx_fw_cfg_t fw_cfg_o,
     output logic       fw_enable_ack_o,
+    output logic       fw_drain_ack_o,
+    output logic       fw_flush_ack_o,
+
+    output sx_hmb_cfg_t hmb_cfg_o,
+    input  logic        hmb_busy_i,
 
     output sx_qcfg_t admin_sq_cfg_o,
     output sx_qcfg_t admin_cq_cfg_o,
@@ -51,9 +56,14 @@ module sx_regs
     input logic                                fire_valid_i,
     input logic [$clog2(CFG.msix_vectors)-1:0] fire_vector_i,
 
-    output logic         msg_valid_o,
-    input  logic         msg_ready_i,
-    output sx_msix_msg_t msg_o,
+    output logic                                        msg_valid_o,
+    input  logic                                        msg_ready_i,
+    output sx_msix_msg_t                                msg_o,
+    output logic         [$clog2(CFG.msix_vectors)-1:0] msg_vector_o,
+    output logic         [        CFG.msix_vectors-1:0] grant_o,
+    output logic         [        CFG.msix_vectors-1:0] queued_open_o,
+    input  logic                                        issued_valid_i,
+    input  logic         [$clog2(CFG.msix_vectors)-1:0] issued_vector_i,
 
     output logic fatal_o,
     output logic idle_o
@@ -64,7 +74,7 @@ module sx_regs
   localparam int unsigned Vectors = CFG.msix_vectors;
   localparam int unsigned VecW = $clog2(Vectors);
   localparam int unsigned PbaWords = (Vectors + 63) / 64;
-  localparam int unsigned Sources = EventSources + 1;
+  localparam int unsigned Sources = EventSources + 2;
   localparam int unsigned DbDwordW = 12;  // dwords from 0x1000 to 0x3FFF
 
   // CONTROLLER REGISTER WORDS (8-byte index)
@@ -78,6 +88,8 @@ module sx_regs
   localparam int unsigned Words = 7;
 
   localparam logic [31:0] CcBits = 32'h00FF_FFF1;  // EN, CSS, MPS, AMS, SHN, IOSQES, IOCQES
+  localparam logic [2:0] AmsRoundRobin = 3'b000;
+  localparam logic [2:0] AmsWeighted = 3'b001;
   localparam logic [DbDwordW-1:0] DbFirstDword = SX_REG_DOORBELL[13:2];
 
   // REGION DECODE
@@ -158,13 +170,37 @@ module sx_regs
   logic   [63:12] asq_q;
   logic   [63:12] acq_q;
   logic           admin_writable;
+  sx_cc_t         cc_write;
+  sx_cc_t         cc_next;
+  logic           flr_clear;
 
   assign admin_writable = !cc_q.en && !csts_i.rdy;
+  assign flr_clear = ctl_i.clear && ctl_i.flr;
+
+  // An unsupported AMS keeps the old one. SHN is ignored while a shutdown is
+  // reported in SHST, unless the same write enables the controller.
+  assign cc_write = sx_cc_t'(wr_data[63:32] & CcBits);
+
+  always_comb begin
+    cc_next = cc_write;
+    if (!(cc_write.ams inside {AmsRoundRobin, AmsWeighted})) begin
+      cc_next.ams = cc_q.ams;
+    end
+    if ((csts_i.shst != SX_SHST_NORMAL) && !(cc_write.en && !cc_q.en)) begin
+      cc_next.shn = cc_q.shn;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cc_q   <= '0;
       intm_q <= '0;
+      asqs_q <= '0;
+      acqs_q <= '0;
+      asq_q  <= '0;
+      acq_q  <= '0;
+    end else if (flr_clear) begin
+      cc_q   <= '0;
       asqs_q <= '0;
       acqs_q <= '0;
       asq_q  <= '0;
@@ -177,7 +213,7 @@ module sx_regs
       end
 
       if (wr_word[WordIntmcCc] && dword_full[1]) begin
-        cc_q <= wr_data[63:32] & CcBits;
+        cc_q <= cc_next;
       end
 
       if (admin_writable) begin
@@ -274,25 +310,41 @@ module sx_regs
   assign cq_db_o = cq_db_q;
 
   // BAR ACCESS EVENTS
-  // A partial dword write is ignored, and so is a doorbell for a queue number
-  // the QID field cannot carry. Both are reported to firmware.
-  logic      bar_ev_valid_q;
-  sx_event_t bar_ev_q;
+  // A partial dword write is ignored and reported as a BAR access, once per
+  // beat. A doorbell for a queue number the QID field cannot carry is ignored
+  // and reported as an invalid doorbell of a queue that does not exist, with
+  // every QID bit set. Each dword of a beat has an event source of its own, so
+  // a beat that carries two such doorbells reports both.
+  logic      [1:0] bar_ev_valid_q;
+  sx_event_t [1:0] bar_ev_q;
+  logic      [1:0] half_partial_event;
+  logic      [1:0] half_doorbell_event;
+
+  assign half_partial_event  = {dword_partial[1] && !dword_partial[0], dword_partial[0]};
+  assign half_doorbell_event = db_out_of_range & ~half_partial_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bar_ev_valid_q <= 1'b0;
+      bar_ev_valid_q <= '0;
     end else begin
-      bar_ev_valid_q <= wr_valid && ((dword_partial != '0) || (db_out_of_range != '0));
+      bar_ev_valid_q <= {2{wr_valid}} & (half_partial_event | half_doorbell_event);
     end
   end
 
   always_ff @(posedge clk) begin
     if (wr_valid) begin
-      bar_ev_q.code <= SX_EV_BAR_ACCESS;
-      bar_ev_q.detail <= 1'b0;
-      bar_ev_q.qid  <= '0;
-      bar_ev_q.info <= {wr_addr, 3'b000};
+      for (int h = 0; h < 2; h++) begin
+        if (half_partial_event[h]) begin
+          bar_ev_q[h].code <= SX_EV_BAR_ACCESS;
+          bar_ev_q[h].qid  <= '0;
+          bar_ev_q[h].info <= {wr_addr, 3'b000};
+        end else begin
+          bar_ev_q[h].code <= db_is_cq[h] ? SX_EV_CQ_DOORBELL : SX_EV_SQ_DOORBELL;
+          bar_ev_q[h].qid  <= '1;
+          bar_ev_q[h].info <= wr_data[32*h+:16];
+        end
+        bar_ev_q[h].detail <= 1'b0;
+      end
     end
   end
 
@@ -313,25 +365,31 @@ module sx_regs
   sx_regs_msix #(
       .CFG(CFG)
   ) u_msix (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .pcie_i        (pcie_i),
-      .host_we_i     (table_we),
-      .host_wvector_i(table_wvector),
-      .host_wword_i  (wr_addr[3]),
-      .host_wdword_i (dword_full),
-      .host_wdata_i  (wr_data),
-      .host_re_i     (table_re),
-      .host_rvector_i(table_rvector),
-      .table_rdata_o (table_rdata),
-      .mask_o        (msix_mask),
-      .pba_o         (msix_pba),
-      .fire_valid_i  (fire_valid_i),
-      .fire_vector_i (fire_vector_i),
-      .msg_valid_o   (msg_valid_o),
-      .msg_ready_i   (msg_ready_i),
-      .msg_o         (msg_o),
-      .idle_o        (idle_o)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pcie_i         (pcie_i),
+      .ctl_i          (ctl_i),
+      .host_we_i      (table_we),
+      .host_wvector_i (table_wvector),
+      .host_wword_i   (wr_addr[3]),
+      .host_wdword_i  (dword_full),
+      .host_wdata_i   (wr_data),
+      .host_re_i      (table_re),
+      .host_rvector_i (table_rvector),
+      .table_rdata_o  (table_rdata),
+      .mask_o         (msix_mask),
+      .pba_o          (msix_pba),
+      .fire_valid_i   (fire_valid_i),
+      .fire_vector_i  (fire_vector_i),
+      .msg_valid_o    (msg_valid_o),
+      .msg_ready_i    (msg_ready_i),
+      .msg_o          (msg_o),
+      .msg_vector_o   (msg_vector_o),
+      .grant_o        (grant_o),
+      .queued_open_o  (queued_open_o),
+      .issued_valid_i (issued_valid_i),
+      .issued_vector_i(issued_vector_i),
+      .idle_o         (idle_o)
   );
 
   // READ PIPELINE
@@ -370,6 +428,7 @@ module sx_regs
     cap = '0;
     cap[15:0] = 16'(CFG.queue_entries - 1);  // MQES
     cap[16] = 1'b1;  // CQR
+    cap[17] = 1'b1;  // AMS, weighted round robin with urgent class
     cap[31:24] = fw_cfg_o.cap_to;
     cap[33:32] = fw_cfg_o.cap_dstrd;
     cap[37] = 1'b1;  // NVM command set
@@ -429,6 +488,10 @@ module sx_regs
       .csts_i            (csts_i),
       .fw_cfg_o          (fw_cfg_o),
       .fw_enable_ack_o   (fw_enable_ack_o),
+      .fw_drain_ack_o    (fw_drain_ack_o),
+      .fw_flush_ack_o    (fw_flush_ack_o),
+      .hmb_cfg_o         (hmb_cfg_o),
+      .hmb_busy_i        (hmb_busy_i),
       .ev_valid_i        (fw_ev_valid),
       .ev_i              (fw_ev),
       .mbx_count_i       (mbx_count_i),

@@ -50,7 +50,7 @@ BOOT_RUNS    += $(FEATURE_RUNS)
 RUN_ARGS     ?= +verilator+rand+reset+2
 RUN_TIMEOUT  ?= 900
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
-KNOWN        ?= client:msix_merge:1 boot:msix_merge:1
+KNOWN        ?=
 # Drain, shutdown, FLR, queue deletion and Abort are not built in the RTL yet.
 KNOWN        += client:drain_enable:1 client:drain_enable:2 client:shutdown_normal:1 \
                 client:shutdown_abrupt:1 client:flr_traffic:1 client:bme_drain:1 client:dr06_ftl_held:1 \

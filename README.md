@@ -24,7 +24,10 @@ commands) and a boot build (128-bit AXI, 8 I/O queue pairs, 64 commands).
 ## Features
 
 - BAR0 registers, doorbells with the CAP.DSTRD stride, MSI-X table and PBA
-  with a single-stage grant-or-pend decision.
+  with a single-stage grant-or-pend decision, fires merged into a queued
+  message of the same vector.
+- Interrupt coalescing by threshold and time per vector, with per-vector
+  coalescing disable and a flush of aggregated vectors at shutdown.
 - Round-robin SQ arbitration with one-stage credit, slot, tag and mailbox
   accounting, batched SQE fetch of up to 8 entries, 16 fetch tags,
   out-of-order and interleaved read returns, in-order SQ head retirement.
@@ -99,12 +102,8 @@ XFAIL. Everything else in `make test` passes.
   been broken down by module.
 - Timing at 360 MHz is not measured: `make synth` stops before static timing,
   and `make pnr` has not been run. No gate-level simulation has been run.
-- `msix_merge` (client and boot) fails. Fires that reach a vector while its
-  earlier messages are still queued are not merged, so a burst of CQEs is
-  followed by one message per CQE. The specification allows this, and the
-  test asks for the stricter merge.
 - Not built yet: SGL, the HMB path (`sx_hmb`), weighted round robin with the
-  urgent class, interrupt coalescing, Delete I/O SQ and CQ and Abort in
+  urgent class, Delete I/O SQ and CQ and Abort in
   hardware (they go to firmware), the ordered drain of commands in flight on
   CC.EN clear (DR-06), FLR (DR-08) and shutdown (DR-09). Their top-level
   tests in `dv/tb/tests_reset.cpp`, with the Murphi model cases that need
@@ -119,6 +118,13 @@ XFAIL. Everything else in `make test` passes.
   order mostly steps by two SQs, and over 420 grants single SQs get 53 to 68
   against 60 (client seed 1, boot seed 3).
 - Not in CI yet: line and branch coverage, and the mutant runs.
+- Coalescing is checked by the `sx_irq` unit testbench only. No top-level test
+  enables CFG_COAL yet.
+- The per-vector coalescing count and tick stamp share one RAM word per
+  vector, and only the armed bits are flops, but the unit still adds to the
+  area overrun. `make synth` has not been run on this change.
+- The drain and flush acknowledges (FW_CTRL[1] and [2]) and the HMB register
+  outputs are not yet taken by any unit, and `hmb_busy` is tied low.
 - `make formal` gives bounded results only (24 cycles for slot ownership in
   `sx_sqf`, 16 and 12 for exactly-once completion in `sx_cpl`). The
   unbounded proof of `sx_sqf` gives no answer within its 300 s limit.
