@@ -381,10 +381,6 @@ module sx_nvme
   );
 
   // SQ ARBITRATION
-  sx_sq_del_t sq_del;
-
-  assign sq_del = '0;  // Delete I/O SQ state from sx_adm, connected when sx_adm drives it
-
   sx_arb #(
       .CFG(CFG)
   ) u_arb (
