@@ -57,6 +57,7 @@ module sx_buf
       .clk           (clk),
       .rst_n         (rst_n),
       .clear_i       (ctl_i.clear),
+      .drain_i       (ctl_i.drain),
       .r_valid_i     (r_valid_i),
       .r_i           (r_i),
       .wpiece_valid_i(wpiece_valid_i),

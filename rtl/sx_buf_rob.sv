@@ -7,6 +7,7 @@ module sx_buf_rob
     input logic clk,
     input logic rst_n,
     input logic clear_i,
+    input logic drain_i,
 
     // host read data of the data class
     input logic       r_valid_i,
@@ -50,6 +51,7 @@ module sx_buf_rob
   typedef struct packed {
     logic [RobW-1:0] rob;
     logic            error;
+    logic            skip;   // dropped in a drain, no SRAM write
   } track_t;
 
   // READY AFTER RESET
@@ -74,6 +76,7 @@ module sx_buf_rob
   logic [SX_PIECE_LEN_W-1:0] drain_length_q;
   logic                      drain_error_q;
   logic                      drain_move;
+  logic                      drain_skip;
 
   // INPUT BEAT REGISTER
   logic                      beat_valid_q;
@@ -213,12 +216,12 @@ module sx_buf_rob
 
   // DRAIN SET-UP
 
-  assign setup_take = queue_valid && (!drain_valid_q || drain_move);
+  assign setup_take = queue_valid && (!drain_valid_q || drain_move || drain_skip);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_valid_q <= 1'b0;
-    end else if (!drain_valid_q || drain_move) begin
+    end else if (!drain_valid_q || drain_move || drain_skip) begin
       drain_valid_q <= queue_valid;
     end
   end
@@ -252,8 +255,11 @@ module sx_buf_rob
   assign bank_job_lines[0] = (HalfW + 1)'((host_beats + 1'b1) >> 1);
   assign bank_job_lines[1] = (HalfW + 1)'(host_beats >> 1);
 
-  assign drain_move = drain_valid_q && job_ready && aw_queue_ready && track_ready &&
+  // A piece set up during a controller drain is answered without its SRAM
+  // write, because no new SRAM request may leave once the drain has begun.
+  assign drain_move = drain_valid_q && !drain_i && job_ready && aw_queue_ready && track_ready &&
       bank_job_ready[0] && (bank_job_ready[1] || bank_job_lines[1] == '0);
+  assign drain_skip = drain_valid_q && drain_i && track_ready;
   assign bank_job_valid[0] = drain_move;
   assign bank_job_valid[1] = drain_move && bank_job_lines[1] != '0;
 
@@ -267,6 +273,7 @@ module sx_buf_rob
 
   assign track_next.rob   = drain_rob_q;
   assign track_next.error = drain_error_q;
+  assign track_next.skip  = drain_i;
 
   sx_fifo #(
       .T    (sx_sram_ax_t),
@@ -371,7 +378,7 @@ module sx_buf_rob
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (drain_move),
+      .in_valid_i (drain_move || drain_skip),
       .in_ready_o (track_ready),
       .in_data_i  (track_next),
       .out_valid_o(track_valid),
@@ -380,7 +387,7 @@ module sx_buf_rob
       .count_o    (track_count)
   );
 
-  assign done_take = b_valid_i && b_ready_o;
+  assign done_take = track_valid && (done_track.skip || (b_valid_i && b_ready_o));
 
   logic            wdone_valid_q;
   sx_wpiece_done_t wdone_q;
@@ -396,7 +403,7 @@ module sx_buf_rob
   always_ff @(posedge clk) begin
     if (done_take) begin
       wdone_q.rob   <= done_track.rob;
-      wdone_q.error <= done_track.error || b_i.resp != RespOkay;
+      wdone_q.error <= done_track.error || (!done_track.skip && b_i.resp != RespOkay);
     end
   end
 
@@ -447,9 +454,9 @@ module sx_buf_rob
   a_completion_room :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid_q && beat_last_q |-> queue_ready);
 
+  // A slot whose read was dropped in a drain keeps its descriptor until reuse
   a_wpiece_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wpiece_take |-> !desc_valid_q[wpiece_i.rob] && !busy_q[wpiece_i.rob]);
+  assert property (@(posedge clk) disable iff (!rst_n) wpiece_take |-> !busy_q[wpiece_i.rob]);
 
   a_wpiece_fits_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -461,7 +468,11 @@ module sx_buf_rob
       wpiece_take |-> 32'(wpiece_i.sram_addr[11:0]) + 32'(wpiece_i.length) <= 4096);
 
   a_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid_i |-> track_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid_i |-> track_valid && !done_track.skip);
+
+  a_no_sram_write_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_i |-> !drain_move);
 
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -86,8 +86,8 @@ module sx_buf_stage
   end
 
   // PIECE QUEUE
-  // A drain stops new pieces here. Pieces already taken are still read and
-  // written to the host.
+  // A drain stops new pieces here. Pieces already taken run to the host write
+  // mux, which drops their bursts, and their SRAM reads are not issued.
   logic             piece_ready;
   logic             piece_valid;
   logic             piece_take;
@@ -182,7 +182,9 @@ module sx_buf_stage
   );
 
   // A read that crosses a 4 KiB SRAM boundary is split in two bursts. The
-  // beats still arrive in order on the single read ID.
+  // beats still arrive in order on the single read ID. In a drain a burst is
+  // not issued and stands in as zero beats, which enter the R queue once
+  // every issued beat is in, so the staging pipeline stays in step.
   assign page_left = (PageW + 1)'(PageBeats) - (PageW + 1)'(read_addr_q[11:LaneW]);
   assign burst_beats = (32'(read_left_q) > 32'(page_left)) ? BeatW'(page_left) : read_left_q;
   assign burst_fire = reading_q && (!ar_valid_q || ar_ready_i);
@@ -198,7 +200,7 @@ module sx_buf_stage
         reading_q <= read_job_valid;
       end
       if (!ar_valid_q || ar_ready_i) begin
-        ar_valid_q <= burst_fire;
+        ar_valid_q <= burst_fire && !drain_i;
       end
     end
   end
@@ -230,7 +232,26 @@ module sx_buf_stage
   logic [DataW-1:0] r_queue_data;
   logic [      1:0] r_queue_count;
 
+  logic [PtrW:0] issued_beats_q;  // SRAM read beats requested and not yet in
+  logic [PtrW:0] stand_in_beats_q;
+  logic          stand_in;
+  logic          r_take;
+
   assign r_ready_o = r_queue_ready && live_q;
+  assign r_take = r_valid_i && r_ready_o;
+  assign stand_in = (stand_in_beats_q != '0) && (issued_beats_q == '0) && r_queue_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_beats_q   <= '0;
+      stand_in_beats_q <= '0;
+    end else begin
+      issued_beats_q <= issued_beats_q - (PtrW + 1)'(r_take) +
+          ((burst_fire && !drain_i) ? (PtrW + 1)'(burst_beats) : '0);
+      stand_in_beats_q <= stand_in_beats_q - (PtrW + 1)'(stand_in) +
+          ((burst_fire && drain_i) ? (PtrW + 1)'(burst_beats) : '0);
+    end
+  end
 
   sx_fifo #(
       .T    (logic [DataW-1:0]),
@@ -239,9 +260,9 @@ module sx_buf_stage
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (r_valid_i && r_ready_o),
+      .in_valid_i (r_take || stand_in),
       .in_ready_o (r_queue_ready),
-      .in_data_i  (r_i.data),
+      .in_data_i  (stand_in ? '0 : r_i.data),
       .out_valid_o(r_queue_valid),
       .out_ready_i(r_queue_take),
       .out_data_o (r_queue_data),
@@ -505,6 +526,12 @@ module sx_buf_stage
 
   a_w_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> w_queue_ready);
+
+  a_no_read_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_i && !ar_valid_o |=> !ar_valid_o);
+
+  a_beats_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) r_take |-> issued_beats_q != '0);
 
   a_no_accept_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n) drain_i |-> !piece_accept);

@@ -84,14 +84,8 @@ module sx_dma
 
   localparam int unsigned XFERS = 16;  // transfer contexts, one per segment xid
   localparam int unsigned XID_W = 4;
-  localparam int unsigned ROBS = CFG.rob_reads;
-  localparam int unsigned ROB_W = $clog2(ROBS);
-  localparam int unsigned BUS_BYTES = CFG.axi_data_width / 8;
-  localparam int unsigned LANE_W = $clog2(BUS_BYTES);
   localparam int unsigned CNT_W = 13;  // pieces in flight per transfer
-  localparam int unsigned WB_DEPTH = 32;  // data write bursts awaiting B
   localparam logic [SX_XLEN_W-1:0] MDTS = SX_XLEN_W'(CFG.mdts_bytes);
-  localparam logic [1:0] BURST_INCR = 2'b01;
 
   // TRANSFER CONTEXTS
   logic                            busy_q      [XFERS];
@@ -114,9 +108,7 @@ module sx_dma
   logic                            answering_q [XFERS];
 
   logic                            drain;
-  logic                            bme;
   assign drain = ctl_i.drain;
-  assign bme   = pcie_i.bus_master_en;
 
   // REQUEST INTAKE
   // Length 0, over MDTS, an offset past MDTS or an HMB access is a protocol
@@ -184,279 +176,94 @@ module sx_dma
     end
   end
 
-  // SEGMENT SPLITTER
-  // A piece ends at the host page, at the MPS or MRRS block (512 at most) and
-  // at the 4 KiB block of the data SRAM address.
-  logic                  sp_valid_q;
-  logic [     XID_W-1:0] sp_xid_q;
-  logic [SX_HADDR_W-1:0] sp_addr_q;
-  logic [          12:0] sp_left_q;
-  logic                  sp_last_q;
-  logic                  sp_to_host_q;
-  logic [          31:0] sp_cursor_q;
-
+  // SPLITTER AND PIECES
   logic                  seg_take;
   logic                  seg_error;
-  logic [           2:0] size_code;
-  logic [           9:0] block;
-  logic [           9:0] room_host;
-  logic [          12:0] room_sram;
-  logic [          12:0] piece_len;
-  logic                  piece_make;
-  logic                  piece_skip;
-  logic                  piece_end;
-  logic [          31:0] cursor_next;
-  logic                  pc_valid_q;
-  logic                  pc_take;
+  logic                  seg_ready;
+  logic                  make;
+  logic [     XID_W-1:0] make_xid;
+  logic [          31:0] make_cursor;
+  logic                  make_skip;
+  logic                  make_final;
+  logic                  piece_load;
+  logic [     XID_W-1:0] load_xid;
+  logic                  piece_drop;
+  logic [     XID_W-1:0] drop_xid;
+  logic                  hold_drop;
+  logic [     XID_W-1:0] hold_xid;
+  logic                  wdone;
+  logic [     XID_W-1:0] wdone_xid;
+  logic                  wdone_error;
+  logic                  data_b_valid;
+  logic [     XID_W-1:0] data_b_xid;
+  logic                  data_b_error;
+  logic                  data_b_drop;
+  logic                  host_b_valid;
+  logic                  host_b_error;
+  logic                  host_b_drop;
+  logic                  data_ar_valid;
+  logic                  data_ar_ready;
+  sx_host_ax_t           data_ar;
+  logic [     XFERS-1:0] skip;
+  logic                  piece_idle;
 
-  assign seg_ready_o = !sp_valid_q;
-  assign seg_take = seg_valid_i && seg_ready_o;
+  assign seg_ready_o = seg_ready;
+  assign seg_take = seg_valid_i && seg_ready;
   assign seg_error = seg_i.error != SX_SERR_NONE;
-
-  assign size_code = sp_to_host_q ? pcie_i.mps : pcie_i.mrrs;
-  always_comb begin
-    case (size_code)
-      3'd0: block = 10'd128;
-      3'd1: block = 10'd256;
-      default: block = 10'd512;
-    endcase
-  end
-
-  assign room_host = block - ({1'b0, sp_addr_q[8:0]} & (block - 1'b1));
-  assign room_sram = 13'd4096 - {1'b0, sp_cursor_q[11:0]};
+  assign load_xid = make_xid;
 
   always_comb begin
-    piece_len = sp_left_q;
-    if (13'(room_host) < piece_len) piece_len = 13'(room_host);
-    if (room_sram < piece_len) piece_len = room_sram;
-  end
-
-  // Segments of a drained or aborted transfer are consumed whole without data
-  assign piece_skip  = drain || aborted_q[sp_xid_q];
-  assign piece_make  = sp_valid_q && (!pc_valid_q || pc_take);
-  assign piece_end   = piece_make && (piece_skip || (piece_len == sp_left_q));
-  assign cursor_next = sp_cursor_q + 32'(piece_len);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sp_valid_q   <= 1'b0;
-      sp_xid_q     <= '0;
-      sp_addr_q    <= '0;
-      sp_left_q    <= '0;
-      sp_last_q    <= 1'b0;
-      sp_to_host_q <= 1'b0;
-      sp_cursor_q  <= '0;
-    end else begin
-      if (seg_take && !seg_error) begin
-        sp_valid_q   <= 1'b1;
-        sp_xid_q     <= seg_i.xid;
-        sp_addr_q    <= seg_i.addr;
-        sp_left_q    <= seg_i.length;
-        sp_last_q    <= seg_i.last;
-        sp_to_host_q <= to_host_q[seg_i.xid];
-        sp_cursor_q  <= cursor_q[seg_i.xid];
-      end else if (piece_make) begin
-        sp_addr_q   <= sp_addr_q + SX_HADDR_W'(piece_len);
-        sp_left_q   <= sp_left_q - piece_len;
-        sp_cursor_q <= cursor_next;
-        if (piece_end) begin
-          sp_valid_q <= 1'b0;
-        end
-      end
+    for (int x = 0; x < XFERS; x++) begin
+      skip[x] = aborted_q[x];
     end
   end
 
-  // PIECE STAGE
-  logic                  pc_to_host_q;
-  logic [     XID_W-1:0] pc_xid_q;
-  logic [SX_HADDR_W-1:0] pc_addr_q;
-  logic [          31:0] pc_sram_q;
-  logic [           9:0] pc_len_q;
-  logic [           7:0] pc_beats_q;
-  logic                  pc_offered_q;
-  logic [      LANE_W:0] lane_span;
-  logic                  pc_drop;
-  logic                  pc_load;
-
-  assign pc_load   = piece_make && !piece_skip;
-  assign lane_span = (LANE_W + 1)'(sp_addr_q[LANE_W-1:0]) + (LANE_W + 1)'(BUS_BYTES - 1);
-
-  // ROB SLOTS
-  // The free list is filled by a counter after reset.
-  logic                    rob_avail;
-  logic        [ROB_W-1:0] rob_head;
-  logic                    rob_push;
-  logic        [ROB_W-1:0] rob_push_id;
-  logic                    rob_pop;
-  logic                    fill_q;
-  logic        [  ROB_W:0] fill_count_q;
-  logic        [  ROB_W:0] rob_count;
-  logic                    unused_rob_ready;
-  logic        [XID_W-1:0] rob_xid_q        [ROBS];
-
-  // HELD DATA READ
-  logic                    hold_valid_q;
-  sx_host_ax_t             hold_ar_q;
-  logic        [XID_W-1:0] hold_xid_q;
-  logic                    hold_take;
-  logic                    hold_drop;
-  logic                    data_ar_ready;
-
-  // Piece hand-off
-  logic                    wb_room;
-  logic                    wb_valid;
-  logic        [XID_W-1:0] wb_xid;
-  logic                    data_b_valid;
-  logic                    data_b_error;
-  logic                    data_b_drop;
-
-  // In a drain a piece not yet offered is dropped. An offered rpiece is
-  // withdrawn too, because sx_buf takes no new rpiece while draining.
-  assign pc_drop = pc_valid_q && drain && (pc_to_host_q || !pc_offered_q);
-  assign rpiece_valid_o = pc_valid_q && pc_to_host_q && wb_room && !pc_drop;
-  assign wpiece_valid_o = pc_valid_q && !pc_to_host_q && !fill_q && rob_avail && !hold_valid_q &&
-      (pc_offered_q || (bme && !drain));
-  assign pc_take = pc_drop || (rpiece_valid_o && rpiece_ready_i) ||
-      (wpiece_valid_o && wpiece_ready_i);
-  assign rob_pop = wpiece_valid_o && wpiece_ready_i;
-
-  always_comb begin
-    rpiece_o           = '0;
-    rpiece_o.sram_addr = pc_sram_q;
-    rpiece_o.host_addr = SX_HOST_ADDR_W'(pc_addr_q);
-    rpiece_o.length    = pc_len_q;
-    wpiece_o           = '0;
-    wpiece_o.rob       = rob_head;
-    wpiece_o.sram_addr = pc_sram_q;
-    wpiece_o.host_lane = pc_addr_q[5:0];
-    wpiece_o.length    = pc_len_q;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pc_valid_q   <= 1'b0;
-      pc_to_host_q <= 1'b0;
-      pc_xid_q     <= '0;
-      pc_addr_q    <= '0;
-      pc_sram_q    <= '0;
-      pc_len_q     <= '0;
-      pc_beats_q   <= '0;
-      pc_offered_q <= 1'b0;
-    end else begin
-      if (pc_take) begin
-        pc_valid_q <= 1'b0;
-      end
-      pc_offered_q <= (rpiece_valid_o && !rpiece_ready_i) || (wpiece_valid_o && !wpiece_ready_i);
-      if (pc_load) begin
-        pc_valid_q   <= 1'b1;
-        pc_to_host_q <= sp_to_host_q;
-        pc_xid_q     <= sp_xid_q;
-        pc_addr_q    <= sp_addr_q;
-        pc_sram_q    <= sp_cursor_q;
-        pc_len_q     <= piece_len[9:0];
-        pc_beats_q   <= 8'((13'(lane_span) + piece_len) >> LANE_W);
-        pc_offered_q <= 1'b0;
-      end
-    end
-  end
-
-  // Free list of reorder slots
-  always_comb begin
-    rob_push = 1'b0;
-    rob_push_id = '0;
-    if (fill_q) begin
-      rob_push = 1'b1;
-      rob_push_id = fill_count_q[ROB_W-1:0];
-    end else if (wdone_valid_i) begin
-      rob_push = 1'b1;
-      rob_push_id = wdone_i.rob;
-    end else if (hold_drop) begin
-      rob_push = 1'b1;
-      rob_push_id = hold_ar_q.id[ROB_W-1:0];
-    end
-  end
-
-  sx_fifo #(
-      .T    (logic [ROB_W-1:0]),
-      .DEPTH(ROBS)
-  ) u_rob_free (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (rob_push),
-      .in_ready_o (unused_rob_ready),
-      .in_data_i  (rob_push_id),
-      .out_valid_o(rob_avail),
-      .out_ready_i(rob_pop),
-      .out_data_o (rob_head),
-      .count_o    (rob_count)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_q <= 1'b1;
-      fill_count_q <= '0;
-    end else if (fill_q) begin
-      fill_count_q <= fill_count_q + 1'b1;
-      if (fill_count_q == (ROB_W + 1)'(ROBS - 1)) begin
-        fill_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rob_pop) begin
-      rob_xid_q[rob_head] <= pc_xid_q;
-    end
-  end
-
-  // A data read announced to sx_buf waits here for the read mux. During a
-  // drain with bus mastering off it is dropped and its slot freed here.
-  assign hold_drop = hold_valid_q && drain && !bme && !wdone_valid_i && !fill_q;
-  assign hold_take = hold_valid_q && !(drain && !bme) && data_ar_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_valid_q <= 1'b0;
-      hold_ar_q <= '0;
-      hold_xid_q <= '0;
-    end else begin
-      if (hold_take || hold_drop) begin
-        hold_valid_q <= 1'b0;
-      end
-      if (rob_pop) begin
-        hold_valid_q    <= 1'b1;
-        hold_xid_q      <= pc_xid_q;
-        hold_ar_q       <= '0;
-        hold_ar_q.id    <= SX_ID_DATA | SX_HOST_ID_W'(rob_head);
-        hold_ar_q.addr  <= SX_HOST_ADDR_W'({pc_addr_q[SX_HADDR_W-1:LANE_W], LANE_W'(0)});
-        hold_ar_q.len   <= pc_beats_q - 1'b1;
-        hold_ar_q.size  <= 3'($clog2(BUS_BYTES));
-        hold_ar_q.burst <= BURST_INCR;
-      end
-    end
-  end
-
-  // Owner of every data write burst handed to sx_buf, in burst order
-  logic unused_wb_ready;
-  logic [$clog2(WB_DEPTH+1)-1:0] wb_count;
-
-  assign wb_room = (wb_count < ($clog2(WB_DEPTH + 1))'(WB_DEPTH));
-
-  sx_fifo #(
-      .T    (logic [XID_W-1:0]),
-      .DEPTH(WB_DEPTH)
-  ) u_write_owner (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (rpiece_valid_o && rpiece_ready_i),
-      .in_ready_o (unused_wb_ready),
-      .in_data_i  (pc_xid_q),
-      .out_valid_o(wb_valid),
-      .out_ready_i(data_b_valid),
-      .out_data_o (wb_xid),
-      .count_o    (wb_count)
+  sx_dma_piece #(
+      .CFG  (CFG),
+      .XFERS(XFERS)
+  ) u_piece (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .drain_i        (drain),
+      .pcie_i         (pcie_i),
+      .seg_valid_i    (seg_valid_i),
+      .seg_ready_o    (seg_ready),
+      .seg_i          (seg_i),
+      .seg_to_host_i  (to_host_q[seg_i.xid]),
+      .seg_cursor_i   (cursor_q[seg_i.xid]),
+      .skip_i         (skip),
+      .make_o         (make),
+      .make_xid_o     (make_xid),
+      .make_cursor_o  (make_cursor),
+      .make_skip_o    (make_skip),
+      .make_final_o   (make_final),
+      .load_o         (piece_load),
+      .drop_o         (piece_drop),
+      .drop_xid_o     (drop_xid),
+      .hold_drop_o    (hold_drop),
+      .hold_xid_o     (hold_xid),
+      .wdone_o        (wdone),
+      .wdone_xid_o    (wdone_xid),
+      .wdone_error_o  (wdone_error),
+      .data_b_o       (data_b_valid),
+      .data_b_xid_o   (data_b_xid),
+      .data_b_error_o (data_b_error),
+      .data_b_drop_o  (data_b_drop),
+      .wpiece_valid_o (wpiece_valid_o),
+      .wpiece_ready_i (wpiece_ready_i),
+      .wpiece_o       (wpiece_o),
+      .wdone_valid_i  (wdone_valid_i),
+      .wdone_i        (wdone_i),
+      .rpiece_valid_o (rpiece_valid_o),
+      .rpiece_ready_i (rpiece_ready_i),
+      .rpiece_o       (rpiece_o),
+      .data_ar_valid_o(data_ar_valid),
+      .data_ar_ready_i(data_ar_ready),
+      .data_ar_o      (data_ar),
+      .host_b_valid_i (host_b_valid),
+      .host_b_error_i (host_b_error),
+      .host_b_drop_i  (host_b_drop),
+      .idle_o         (piece_idle)
   );
 
   // TRANSFER ANSWERS
@@ -539,9 +346,6 @@ module sx_dma
   end
 
   // CONTEXT UPDATE
-  logic [XID_W-1:0] wdone_xid;
-  assign wdone_xid = rob_xid_q[wdone_i.rob];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int x = 0; x < XFERS; x++) begin
@@ -567,11 +371,11 @@ module sx_dma
     end else begin
       for (int x = 0; x < XFERS; x++) begin
         // Pieces made and finished this cycle
-        pending_q[x] <= pending_q[x] + CNT_W'(pc_load && (sp_xid_q == XID_W'(x))) -
-            CNT_W'(pc_drop && (pc_xid_q == XID_W'(x))) -
-            CNT_W'(hold_drop && (hold_xid_q == XID_W'(x))) -
-            CNT_W'(wdone_valid_i && (wdone_xid == XID_W'(x))) -
-            CNT_W'(data_b_valid && (wb_xid == XID_W'(x)));
+        pending_q[x] <= pending_q[x] + CNT_W'(piece_load && (load_xid == XID_W'(x))) -
+            CNT_W'(piece_drop && (drop_xid == XID_W'(x))) -
+            CNT_W'(hold_drop && (hold_xid == XID_W'(x))) -
+            CNT_W'(wdone && (wdone_xid == XID_W'(x))) -
+            CNT_W'(data_b_valid && (data_b_xid == XID_W'(x)));
 
         if (accept && (free_idx == XID_W'(x))) begin
           busy_q[x]       <= 1'b1;
@@ -602,25 +406,31 @@ module sx_dma
           ptr_err_q[x]    <= 1'b1;
           ptr_kind_q[x]   <= seg_i.error;
           ptr_sc_q[x]     <= seg_i.sc;
+        end else if (seg_take && seg_i.aborted && (seg_i.xid == XID_W'(x))) begin
+          aborted_q[x] <= 1'b1;
+          if (seg_i.last) begin
+            split_done_q[x] <= 1'b1;
+          end
         end
-        if (piece_make && (sp_xid_q == XID_W'(x))) begin
-          cursor_q[x] <= cursor_next;
-          if (piece_skip) begin
+        if (make && (make_xid == XID_W'(x))) begin
+          cursor_q[x] <= make_cursor;
+          if (make_skip) begin
             aborted_q[x] <= 1'b1;
           end
-          if (piece_end && sp_last_q) begin
+          if (make_final) begin
             split_done_q[x] <= 1'b1;
           end
         end
 
         // Finished pieces
-        if ((pc_drop && (pc_xid_q == XID_W'(x))) ||
-            (hold_drop && (hold_xid_q == XID_W'(x))) ||
-            (data_b_valid && data_b_drop && (wb_xid == XID_W'(x)))) begin
+        if ((piece_drop && (drop_xid == XID_W'(x))) ||
+            (hold_drop && (hold_xid == XID_W'(x))) ||
+            (drain && wdone && (wdone_xid == XID_W'(x))) ||
+            (data_b_valid && (data_b_drop || drain) && (data_b_xid == XID_W'(x)))) begin
           aborted_q[x] <= 1'b1;
         end
-        if ((wdone_valid_i && wdone_i.error && (wdone_xid == XID_W'(x))) ||
-            (data_b_valid && data_b_error && (wb_xid == XID_W'(x)))) begin
+        if ((wdone && wdone_error && (wdone_xid == XID_W'(x))) ||
+            (data_b_valid && data_b_error && (data_b_xid == XID_W'(x)))) begin
           host_err_q[x] <= 1'b1;
         end
 
@@ -669,9 +479,9 @@ module sx_dma
       .list_ar_valid_i(list_ar_valid_i),
       .list_ar_ready_o(list_ar_ready_o),
       .list_ar_i      (list_ar_i),
-      .data_ar_valid_i(hold_valid_q && !(drain && !bme)),
+      .data_ar_valid_i(data_ar_valid),
       .data_ar_ready_o(data_ar_ready),
-      .data_ar_i      (hold_ar_q),
+      .data_ar_i      (data_ar),
       .r_o            (r_o),
       .sqe_r_valid_o  (sqe_r_valid_o),
       .list_r_valid_o (list_r_valid_o),
@@ -698,9 +508,9 @@ module sx_dma
       .cqe_b_resp_o   (cqe_b_resp_o),
       .msix_b_valid_o (msix_b_valid_o),
       .msix_b_resp_o  (msix_b_resp_o),
-      .data_b_valid_o (data_b_valid),
-      .data_b_error_o (data_b_error),
-      .data_b_drop_o  (data_b_drop),
+      .data_b_valid_o (host_b_valid),
+      .data_b_error_o (host_b_error),
+      .data_b_drop_o  (host_b_drop),
       .host_req_o     (host_req_o),
       .host_rsp_i     (host_rsp_i),
       .idle_o         (mux_idle)
@@ -708,16 +518,15 @@ module sx_dma
 
   // IDLE
   always_comb begin
-    idle_o = mux_idle && !sp_valid_q && !pc_valid_q && !hold_valid_q && !fill_q &&
-        (rob_count == (ROB_W + 1)'(ROBS)) && !wb_valid && !seg_q_valid;
+    idle_o = mux_idle && piece_idle && !seg_q_valid && !ev_valid_o && !slot_err_valid_o;
     for (int x = 0; x < XFERS; x++) begin
       idle_o = idle_o && !busy_q[x];
     end
   end
 
   logic unused_fields;
-  assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.clear, seg_i.bucket, seg_i.aborted, unused_seg_q_ready,
-                           unused_seg_q_count, unused_rob_ready, unused_wb_ready,
+  assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run,
+                           ctl_i.clear, unused_seg_q_ready, unused_seg_q_count,
                            unused_answer_gnt};
 
 `ifndef SYNTHESIS
@@ -755,38 +564,25 @@ module sx_dma
       seg_req_o
   ));
 
-  a_wpiece_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wpiece_valid_o && !wpiece_ready_i |=> wpiece_valid_o && $stable(
-      wpiece_o
-  ));
-
-  a_rpiece_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || drain)
-      rpiece_valid_o && !rpiece_ready_i |=> rpiece_valid_o && $stable(
-      rpiece_o
-  ));
-
   a_seg_for_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_valid_i |-> busy_q[seg_i.xid] && !direct_q[seg_i.xid] && !split_done_q[seg_i.xid]);
 
-  a_piece_in_blocks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pc_load |-> (piece_len != '0) && (piece_len <= 13'(block)));
-
   a_wdone_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wdone_valid_i |-> busy_q[wdone_xid] && (pending_q[wdone_xid] != '0));
+      wdone |-> busy_q[wdone_xid] && (pending_q[wdone_xid] != '0));
 
   a_data_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) data_b_valid |-> wb_valid);
-
-  a_rob_list_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) rob_push |-> unused_rob_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_b_valid |-> busy_q[data_b_xid] && (pending_q[data_b_xid] != '0));
 
   a_pending_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) pc_load |-> pending_q[sp_xid_q] != '1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_load |-> pending_q[load_xid] != '1);
+
+  a_no_slot_error_when_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid_o && done_o.status == SX_XFER_ABORTED |-> !slot_err_valid_o);
 `endif
 
 endmodule

@@ -132,8 +132,9 @@ module sx_dma_mux
 
   // WRITE BURST PICK
   // A burst is taken whole: AW first, then its W beats up to last. During a
-  // drain with bus mastering off, a burst is taken and dropped, and its B is
-  // answered locally in order, so every source sees its request finish.
+  // drain a burst not yet picked is taken and dropped, whatever the bus master
+  // enable, and its B is answered locally in order, so every source sees its
+  // request finish. A burst picked before the drain still goes out whole.
   logic                        burst_q;
   logic        [          1:0] burst_src_q;
   logic                        burst_drop_q;
@@ -162,7 +163,7 @@ module sx_dma_mux
   assign aw_req = {msix_aw_valid_i, cqe_aw_valid_i, data_aw_valid_i} &
       {SOURCES{!burst_q && b_room && (bme || drain_i)}};
   assign pick = aw_gnt_valid;
-  assign pick_drop = drain_i && !bme;
+  assign pick_drop = drain_i;
   assign aw_fire = aw_valid_q && host_rsp_i.aw_ready;
 
   sx_rr_arb #(

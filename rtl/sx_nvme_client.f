@@ -18,6 +18,7 @@ rtl/sx_adm.sv
 rtl/sx_prp_load.sv
 rtl/sx_prp.sv
 rtl/sx_dma_mux.sv
+rtl/sx_dma_piece.sv
 rtl/sx_dma.sv
 rtl/sx_buf_align.sv
 rtl/sx_buf_bank.sv

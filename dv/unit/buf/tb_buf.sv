@@ -186,7 +186,7 @@ module tb_buf;
         for (int i = 0; i < int'(Robs); i++) begin
           if (rob_state[i] == RobFree && rob_free_at[i] <= cycle) free.push_back(i);
         end
-        if (wspecs.size() > 0 && free.size() > 0 && rnd(100) < 80) begin
+        if (wspecs.size() > 0 && free.size() > 0 && !ctl.drain && rnd(100) < 80) begin
           wspec_t spec;
           int rob;
           int room;
@@ -373,7 +373,21 @@ module tb_buf;
   // Write answers
   always @(posedge clk) begin
     if (rst_n && wdone_valid) begin
-      if (wdone_expected.size() == 0) begin
+      if (wdone_expected.size() == 0 && ctl.drain && aw_index < completed.size() &&
+          aw_index == w_index) begin
+        // Completed during the drain: answered with no SRAM write
+        int rob;
+        rob = completed[aw_index];
+        if (int'(wdone.rob) != rob || wdone.error != (rob_error_beat[rob] >= 0))
+          fail($sformatf("drained wdone slot %0d error %0d, expected slot %0d", wdone.rob,
+                         wdone.error, rob));
+        completed.delete(aw_index);
+        rob_state[rob] = RobFree;
+        rob_free_at[rob] = cycle + longint'(rnd(8));
+        write_busy--;
+        drain_pending--;
+        writes_skipped++;
+      end else if (wdone_expected.size() == 0) begin
         fail("wdone with no write response");
       end else begin
         wdone_exp_t expected;
@@ -415,6 +429,7 @@ module tb_buf;
     logic [31:0] sram;
     logic [63:0] host;
     int length;
+    bit dropped;  // picked by the write mux during a drain, never reaches the host
   } rspec_t;
 
   rspec_t rspecs[$];
@@ -426,6 +441,17 @@ module tb_buf;
   int stage_busy = 0;
   int host_w_beats = 0;
   int refused_cycles = 0;
+  int bursts_dropped = 0;
+  int writes_skipped = 0;
+  int drain_sram_reads = 0;
+  bit ar_held_from_before_drain = 1'b0;
+  bit forget_offers = 1'b0;
+  int stand_in_beats = 0;
+
+  // Coverage only: zero beats standing in for SRAM reads that were not issued
+  always @(posedge clk) begin
+    if (rst_n && dut.u_stage.stand_in) stand_in_beats++;
+  end
 
   typedef struct {
     logic [31:0] addr;
@@ -449,7 +475,10 @@ module tb_buf;
       if (!rpiece_valid || rpiece_ready) begin
         rpiece_valid <= 1'b0;
       end
-      if ((!rpiece_valid || rpiece_ready) && rspecs.size() > 0 && rnd(100) < 80) begin
+      if (forget_offers) begin
+        rpiece_valid <= 1'b0;
+        forget_offers = 1'b0;
+      end else if ((!rpiece_valid || rpiece_ready) && rspecs.size() > 0 && rnd(100) < 80) begin
         rpiece_valid <= 1'b1;
         rpiece.sram_addr <= rspecs[0].sram;
         rpiece.host_addr <= rspecs[0].host;
@@ -465,6 +494,12 @@ module tb_buf;
       rd_valid <= 1'b0;
       rd_beat  <= '0;
     end else begin
+      if (sram_req.ar_valid && sram_rsp.ar_ready && ctl.drain) begin
+        drain_sram_reads++;
+        if (!ar_held_from_before_drain) fail("SRAM read issued after the drain began");
+      end
+      ar_held_from_before_drain = sram_req.ar_valid && !sram_rsp.ar_ready &&
+          (ar_held_from_before_drain || !ctl.drain);
       if (sram_req.ar_valid && sram_rsp.ar_ready) begin
         int beats;
         beats = int'(sram_req.ar.len) + 1;
@@ -525,6 +560,8 @@ module tb_buf;
                  spec.host,
                  beats - 1
                  ));
+          spec.dropped = ctl.drain;
+          if (spec.dropped) bursts_dropped++;
           rwriting.push_back(spec);
         end
       end
@@ -546,7 +583,7 @@ module tb_buf;
               fail($sformatf("host strobe outside piece, beat %0d lane %0d", host_beat, j));
             end else begin
               host_bytes++;
-              if (host_w.data[j*8+:8] !== sram_mem[spec.sram+32'(index)])
+              if (!spec.dropped && host_w.data[j*8+:8] !== sram_mem[spec.sram+32'(index)])
                 fail($sformatf(
                      "host byte %0d of piece sram %h host %h length %0d",
                      index,
@@ -720,19 +757,33 @@ module tb_buf;
     $display("host W rate: %0.3f beats per cycle",
              real'(host_w_beats - host_beats_before) / real'(cycle - start - 20));
 
-    // Drain: pieces on offer are refused, accepted ones still reach the host
+    // Drain: pieces on offer are refused, staged host bursts are taken and
+    // dropped as the write mux does, no SRAM request starts, reads already
+    // issued complete and pieces they finish are answered with no SRAM write.
     r_rate = 70;
     sram_stall = 30;
     host_stall = 30;
-    for (int i = 0; i < 60; i++) add_read(rnd(Bytes), rnd(Bytes), 1 + rnd(512));
+    for (int i = 0; i < 60; i++) begin
+      add_read(rnd(Bytes), rnd(Bytes), 1 + rnd(512));
+      add_write_lanes(rnd(Bytes), rnd(Bytes), 1 + rnd(400));
+    end
     repeat (40) @(posedge clk);
     if (stage_busy == 0) fail("no piece staged when the drain starts");
     ctl.drain <= 1'b1;
-    repeat (300) @(posedge clk);
+    repeat (600) @(posedge clk);
     if (refused_cycles == 0) fail("no piece was offered during the drain");
     if (rsent.size() != 0 || rwriting.size() != 0 || stage_busy != 0)
-      fail("accepted pieces not written during drain");
+      fail("accepted pieces not finished during drain");
+    if (write_busy != 0 || drain_pending != 0) fail("issued host reads not finished during drain");
+    if (bursts_dropped == 0) fail("no staged burst was dropped in the drain");
+    if (writes_skipped == 0) fail("no completed piece was answered without its SRAM write");
+    if (stand_in_beats == 0) fail("no staged piece had its SRAM read withheld");
+    $display("drain: %0d bursts dropped, %0d SRAM writes skipped, %0d SRAM reads finished, %0d beats withheld",
+             bursts_dropped, writes_skipped, drain_sram_reads, stand_in_beats);
     if (!idle) fail("idle_o low after drain finished");
+    // Offers left over from before the drain are forgotten, as sx_dma forgets them
+    rspecs.delete();
+    forget_offers = 1'b1;
     ctl.clear <= 1'b1;
     @(posedge clk);
     ctl.clear <= 1'b0;

@@ -2,5 +2,6 @@ rtl/sx_pkg.sv
 rtl/common/sx_fifo.sv
 rtl/common/sx_rr_arb.sv
 rtl/sx_dma_mux.sv
+rtl/sx_dma_piece.sv
 rtl/sx_dma.sv
 dv/unit/dma/tb_dma.sv

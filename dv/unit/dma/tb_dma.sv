@@ -3,6 +3,7 @@ module tb_dma;
   import sx_pkg::*;
 
   localparam int unsigned TRANSFERS = 3000;
+  localparam int unsigned DRAIN_TRANSFERS = 300;
   localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam int unsigned BUS_BYTES = SX_DW / 8;
   localparam int unsigned SLOTS = 1 << SX_SLOT_W;
@@ -160,6 +161,23 @@ module tb_dma;
   int unsigned xid_tag[16];
   int unsigned next_tag;
   int unsigned err_at[256];  // segment index that carries a pointer error
+  int unsigned bucket_at[256];  // segment index that is a bit bucket
+  int unsigned n_aborted;
+  int unsigned n_bucket;
+  int unsigned n_drain_aborted;
+  int unsigned n_drain_dropped;
+  int unsigned n_drain_unread;
+  int unsigned n_drain_issued;
+  int unsigned n_drain_beats;
+  int unsigned n_drain_lost;
+  int unsigned made_limit;
+  bit tag_in_drain[256];  // accepted while the drain was on
+  bit tag_open_at_drain[256];
+  bit tag_dropped[256];  // a data burst was taken and dropped by the write mux
+  int tag_unread[256];  // reads announced to the buffer and not issued
+  bit ar_held;
+  bit aw_held;
+  bit issue_allowed_before;  // the master's AR and AW stages are registered, one cycle late
 
   // Expected pieces: split at host pages, at the host block and at SRAM 4 KiB
   function automatic void expect_pieces(int unsigned tag, sx_ftl_xfer_t t);
@@ -239,6 +257,19 @@ module tb_dma;
     end
     tag_asked[tag] = 1'b1;
     xid_tag[q.xid] = tag;
+    if (tag_in_drain[tag]) $error("tag %0d: segment request for a transfer taken in a drain", tag);
+
+    // Deleted SQ or drain: one aborted segment, no data
+    if (want_status[tag] == SX_XFER_ABORTED || ctl.drain) begin
+      s = '0;
+      s.xid = q.xid;
+      s.aborted = 1'b1;
+      s.last = 1'b1;
+      seg_q.push_back(s);
+      want_piece[tag].delete();
+      return;
+    end
+
     host = slot_base[q.slot] + q.offset;
     left = longint'(q.length);
     index = 0;
@@ -261,6 +292,15 @@ module tb_dma;
       s.addr   = SX_HADDR_W'(host);
       s.length = 13'(n);
       s.last   = (n == left);
+      // A bit bucket moves nothing, and the pieces after it keep their SRAM addresses
+      if (index == bucket_at[tag]) begin
+        s.bucket = 1'b1;
+        s.addr = SX_HADDR_W'(64'hdead_0000_0000);
+        for (int i = want_piece[tag].size() - 1; i >= 0; i--) begin
+          if (want_piece[tag][i].host >= 64'(host) && want_piece[tag][i].host < 64'(host + n))
+            want_piece[tag].delete(i);
+        end
+      end
       seg_q.push_back(s);
       host += n;
       left -= n;
@@ -333,6 +373,7 @@ module tb_dma;
         p = want_piece[tag][0];
         p.host[5:0] = wpiece.host_lane;
         check_piece(tag, p);
+        tag_unread[tag]++;
         rob_busy[rob] = 1'b1;
         rob_info[rob] = '{rob: 5'(rob), host: p.host, length: p.length, tag: tag};
       end
@@ -351,6 +392,24 @@ module tb_dma;
       end
     end
 
+    // In a drain or with bus mastering off only requests already on the bus,
+    // or taken by the master before, may complete their handshake
+    if (ctl.drain && host_req.ar_valid && host_rsp.ar_ready) n_drain_issued++;
+    if (ctl.drain && host_rsp.r_valid && host_rsp.r.id < SX_ID_SQE) n_drain_beats++;
+    if (ctl.drain && host_req.aw_valid && host_rsp.aw_ready) n_drain_issued++;
+    // SQE and list reads are withheld by their own sources, not by sx_dma
+    if ((ctl.drain || !pcie.bus_master_en) && !ar_held && !issue_allowed_before &&
+        host_req.ar_valid && host_rsp.ar_ready && host_req.ar.id < SX_ID_SQE)
+      $error("host read %p issued in a drain or with bus mastering off", host_req.ar);
+    if ((ctl.drain || !pcie.bus_master_en) && !aw_held && !issue_allowed_before &&
+        host_req.aw_valid && host_rsp.aw_ready)
+      $error("host write issued in a drain or with bus mastering off");
+    ar_held = host_req.ar_valid && !host_rsp.ar_ready &&
+        (ar_held || issue_allowed_before || (!ctl.drain && pcie.bus_master_en));
+    aw_held = host_req.aw_valid && !host_rsp.aw_ready &&
+        (aw_held || issue_allowed_before || (!ctl.drain && pcie.bus_master_en));
+    issue_allowed_before = !ctl.drain && pcie.bus_master_en;
+
     // Host reads
     if (host_req.ar_valid && host_rsp.ar_ready) begin
       if (host_req.ar.id < SX_ID_SQE) begin
@@ -364,6 +423,7 @@ module tb_dma;
                 BUS_BYTES) begin
           $error("data read %p does not match its piece %p", host_req.ar, rob_info[rob]);
         end
+        tag_unread[rob_info[rob].tag]--;
         rd.rob   = rob;
         rd.beats = int'(host_req.ar.len) + 1;
         rd.due   = cycle + $urandom_range(20, 300);
@@ -388,7 +448,12 @@ module tb_dma;
     end
     if (data_aw_valid && data_aw_ready) begin
       burst_aw_sent = 1'b1;
-      data_tag_q.push_back(rp_tag_q[0]);
+      if (ctl.drain) begin
+        tag_dropped[rp_tag_q[0]] = 1'b1;
+        n_drain_dropped++;
+      end else begin
+        data_tag_q.push_back(rp_tag_q[0]);
+      end
     end
     if (data_w_valid && data_w_ready) begin
       burst_beats_left--;
@@ -409,7 +474,18 @@ module tb_dma;
     if (done_valid && done_ready) begin
       tag = int'(done.tag);
       if (!tag_open[tag]) $error("answer for tag %0d that is not open", tag);
-      if (done.status != want_status[tag]) begin
+      if (tag_in_drain[tag] && done.status != SX_XFER_ABORTED && done.status != SX_XFER_PROTOCOL)
+        $error("tag %0d taken in a drain answered %s", tag, done.status.name());
+      if ((tag_dropped[tag] || tag_unread[tag] != 0) && done.status != SX_XFER_ABORTED)
+        $error("tag %0d lost data in the drain and answered %s", tag, done.status.name());
+      if (tag_unread[tag] != 0) n_drain_unread++;
+      if (tag_open_at_drain[tag] && done.status == SX_XFER_ABORTED && want_piece[tag].size() != 0)
+        n_drain_lost++;
+      if (done.status == SX_XFER_ABORTED) n_aborted++;
+      if (done.status == SX_XFER_ABORTED && tag_in_drain[tag]) n_drain_aborted++;
+      if (tag_open_at_drain[tag] || tag_in_drain[tag]) begin
+        // Status depends on how far the transfer got when the drain began
+      end else if (done.status != want_status[tag]) begin
         if (!(want_status[tag] == SX_XFER_OK && done.status == SX_XFER_HOST_ERR &&
               tag_slot_err[tag])) begin
           $error("tag %0d: status %s, expected %s", tag, done.status.name(),
@@ -435,7 +511,7 @@ module tb_dma;
 
     // New transfer
     if (xfer_taken) xfer_valid = 1'b0;
-    if (!xfer_valid && made < TRANSFERS && $urandom_range(0, 3) == 0) begin
+    if (!xfer_valid && made < made_limit && $urandom_range(0, 3) == 0) begin
       tag = next_tag;
       if (!tag_open[tag]) begin
         next_tag = (next_tag + 1) % 256;
@@ -454,6 +530,11 @@ module tb_dma;
         endcase
         want_status[tag] = SX_XFER_OK;
         err_at[tag] = 32'hffff_ffff;
+        bucket_at[tag] = 32'hffff_ffff;
+        tag_in_drain[tag] = 1'b0;
+        tag_open_at_drain[tag] = 1'b0;
+        tag_dropped[tag] = 1'b0;
+        tag_unread[tag] = 0;
         case ($urandom_range(
             0, 49
         ))
@@ -470,6 +551,14 @@ module tb_dma;
                 0, int'(((slot_base[t.slot] + t.offset) % PAGE + t.length + PAGE - 1) / PAGE) - 1);
             want_status[tag] = SX_XFER_PTR_ERR;
           end
+          4: want_status[tag] = SX_XFER_ABORTED;
+          5, 6, 7: begin
+            if (t.to_host) begin
+              bucket_at[tag] = $urandom_range(
+                  0, int'(((slot_base[t.slot] + t.offset) % PAGE + t.length + PAGE - 1) / PAGE) - 1);
+              n_bucket++;
+            end
+          end
           default: ;
         endcase
         tag_open[tag] = 1'b1;
@@ -480,6 +569,10 @@ module tb_dma;
         tag_offset[tag] = int'(t.offset);
         tag_length[tag] = int'(t.length);
         expect_pieces(tag, t);
+        if (ctl.drain) begin
+          tag_in_drain[tag] = 1'b1;
+          want_piece[tag].delete();
+        end
         if (want_status[tag] == SX_XFER_PROTOCOL) want_piece[tag].delete();
         xfer = t;
         xfer_valid = 1'b1;
@@ -545,7 +638,7 @@ module tb_dma;
     if (burst_aw_sent && burst_beats_left == 0) burst_aw_sent = 1'b0;
 
     // Occasional CQE write
-    if (!cqe_pending && $urandom_range(0, 99) == 0) begin
+    if (!cqe_pending && answered < made_limit && $urandom_range(0, 99) == 0) begin
       cqe_pending = 1'b1;
       n_cqe_sent++;
     end
@@ -573,7 +666,7 @@ module tb_dma;
 
     // SQE read now and then; latency counted while the bus has no AR
     if (sqe_taken) sqe_ar_valid = 1'b0;
-    if (!sqe_live && $urandom_range(0, 199) == 0) begin
+    if (!sqe_live && !ctl.drain && $urandom_range(0, 199) == 0) begin
       sqe_live = 1'b1;
       sqe_wait = 0;
       sqe_ar_valid = 1'b1;
@@ -582,7 +675,7 @@ module tb_dma;
       sqe_ar.addr = 64'h2000_0000;
       sqe_ar.size = 3'($clog2(BUS_BYTES));
       sqe_ar.burst = 2'b01;
-    end else if (sqe_live) begin
+    end else if (sqe_live && pcie.bus_master_en) begin
       sqe_wait++;
     end
 
@@ -638,6 +731,7 @@ module tb_dma;
     fork
       begin
         settle = 0;
+        made_limit = TRANSFERS;
         while (answered < TRANSFERS || settle < 2000) begin
           @(posedge clk);
           sample ();
@@ -645,10 +739,74 @@ module tb_dma;
           drive();
           if (answered == TRANSFERS) settle++;
         end
+        if (!idle) $fatal(1, "sx_dma not idle after the random run");
+
+        // Drain with bus mastering on, then with it turned off first. Staged
+        // pieces and held reads are dropped, issued requests finish, and
+        // transfers taken in the drain are answered aborted.
+        for (int pass = 0; pass < 2; pass++) begin
+          made_limit += DRAIN_TRANSFERS;
+          repeat (1500 + $urandom_range(0, 500)) begin
+            @(posedge clk);
+            sample ();
+            @(negedge clk);
+            drive();
+          end
+          if (pass == 1) begin
+            // Turn bus mastering off while a data read waits for the read mux
+            // (white-box wait, for coverage of the held-read case only)
+            for (int w = 0; w < 5000 && !u_dut.u_piece.hold_valid_q; w++) begin
+              @(posedge clk);
+              sample ();
+              @(negedge clk);
+              drive();
+            end
+            pcie.bus_master_en = 1'b0;
+            repeat (200) begin
+              @(posedge clk);
+              sample ();
+              @(negedge clk);
+              drive();
+            end
+          end
+          if (idle) $fatal(1, "no traffic when the drain begins");
+          for (int unsigned t = 0; t < 256; t++) tag_open_at_drain[t] = tag_open[t];
+          ctl.drain = 1'b1;
+          settle = 0;
+          while (made < made_limit || answered < made || settle < 500) begin
+            @(posedge clk);
+            sample ();
+            @(negedge clk);
+            drive();
+            settle = (answered == made && idle) ? settle + 1 : 0;
+          end
+          if (!idle) $fatal(1, "sx_dma not idle after the drain");
+          if (made < made_limit) $fatal(1, "transfers were not offered during the drain");
+          ctl.clear = 1'b1;
+          @(posedge clk);
+          sample ();
+          @(negedge clk);
+          ctl.clear = 1'b0;
+          ctl.drain = 1'b0;
+          pcie.bus_master_en = 1'b1;
+          for (int unsigned r = 0; r < 32; r++) rob_busy[r] = 1'b0;
+          for (int unsigned t = 0; t < 256; t++) tag_open_at_drain[t] = 1'b0;
+        end
+
+        // Traffic again after the drains
+        made_limit += 500;
+        settle = 0;
+        while (answered < made_limit || settle < 2000) begin
+          @(posedge clk);
+          sample ();
+          @(negedge clk);
+          drive();
+          if (answered == made_limit) settle++;
+        end
       end
       begin
         repeat (WATCHDOG_CYCLES) @(posedge clk);
-        $fatal(1, "watchdog: %0d of %0d transfers answered", answered, TRANSFERS);
+        $fatal(1, "watchdog: %0d of %0d transfers answered", answered, made);
       end
     join_any
 
@@ -657,11 +815,25 @@ module tb_dma;
         pcie.mps, pcie.mrrs, answered, n_pieces, n_host_err, n_ptr_err, n_protocol);
     $display("slot errors %0d, CQE bursts %0d of %0d answered, longest SQE wait %0d", n_slot_err,
              n_cqe_b, n_cqe_sent, sqe_latency_max);
-    if (!idle) $fatal(1, "sx_dma not idle at the end");
+    if (!idle) begin
+      $display("mux idle %0d piece idle %0d burst %0d owner %0d hostb %0d aw %0d w %0d",
+               u_dut.u_mux.idle_o, u_dut.u_piece.idle_o, u_dut.u_mux.burst_q,
+               u_dut.u_mux.b_owner_valid, u_dut.u_mux.host_b_valid, u_dut.u_mux.aw_valid_q,
+               u_dut.u_mux.w_valid_q);
+      $fatal(1, "sx_dma not idle at the end");
+    end
     if (n_slot_err != n_host_err + n_ptr_err) $fatal(1, "slot errors do not match error answers");
     if (aw_seen != w_last_seen) $fatal(1, "%0d AW and %0d bursts on the bus", aw_seen, w_last_seen);
+    $display("aborted %0d (%0d taken in a drain), bucket transfers %0d", n_aborted,
+             n_drain_aborted, n_bucket);
+    $display("drain: %0d bursts dropped, %0d transfers cut short, %0d with an announced read dropped, %0d requests on the bus finished, %0d read beats taken",
+             n_drain_dropped, n_drain_lost, n_drain_unread, n_drain_issued, n_drain_beats);
     if (n_host_err == 0 || n_ptr_err == 0 || n_protocol == 0 || n_cqe_b == 0) begin
       $fatal(1, "a required case was not reached");
+    end
+    if (n_aborted == 0 || n_drain_aborted == 0 || n_bucket == 0 || n_drain_dropped == 0 ||
+        n_drain_lost == 0 || n_drain_beats == 0 || n_drain_unread == 0) begin
+      $fatal(1, "a required drain, abort or bucket case was not reached");
     end
     $display("TEST PASSED");
     $finish;
