@@ -113,6 +113,12 @@ request, the last one flagged. Answers of different requests may interleave.
 A segment never crosses a 4 KiB host page. A segment with ``error`` set is the
 last of its request and no data of the request past it is moved.
 
+A segment with ``aborted`` set is the only and last segment of its request.
+``sx_dma`` answers the transfer ``SX_XFER_ABORTED``, moves no data and records
+no slot error. A segment with ``bucket`` set covers bytes of data to the host
+that are not written: ``sx_dma`` makes no piece for it and advances the SRAM
+address by its length, so the pieces after it keep their SRAM addresses.
+
 Host master
 -----------
 
@@ -123,6 +129,15 @@ valid per class, and RREADY is always high. Write sources (``data``, ``cqe``,
 whole burst at a time with AWID 0. Each burst gets one B pulse back, in issue
 order (``cqe_b``, ``msix_b``). With bus master enable low no new request is
 issued.
+
+During ``drain`` the write mux takes every burst it has not yet picked, from
+any source and whatever the bus master enable, drops its beats and answers
+its B locally with OKAY, in order behind the bursts already issued. A burst
+picked before the drain goes out whole. The AR and AW stages are registered,
+so a request taken by the mux in the cycle before the drain (or before bus
+master enable falls) still appears on the bus one cycle later. ``sx_dma``
+issues no data read during a drain. SQE and list reads are not withheld by the
+mux, so ``sx_sqf`` and ``sx_prp`` must stop offering them in a drain.
 
 Data pieces
 -----------
@@ -143,6 +158,15 @@ order.
 
 A data error is reported to ``sx_cpl`` as ``slot_err``, which is sticky for the
 slot and wins over the FTL's status.
+
+In a drain, ``sx_dma`` drops a piece it has not yet handed to ``sx_buf`` and a
+data read it has not yet issued, and frees the reorder slot of that read
+itself (the slot keeps a stale descriptor in ``sx_buf`` until reuse).
+``sx_buf`` refuses new ``rpiece`` offers, issues no SRAM read for a piece it
+holds (zero beats stand in for the data, and the burst is dropped by the
+mux), and answers a piece whose host read completes during the drain with
+``wdone`` and no SRAM write. Reads already issued still get every R beat.
+Every transfer that loses a piece this way is answered ``SX_XFER_ABORTED``.
 
 Completion and interrupts
 -------------------------

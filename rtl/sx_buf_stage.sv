@@ -42,7 +42,6 @@ module sx_buf_stage
   localparam int unsigned ColumnW = DataW / Columns;
   localparam int unsigned PageBeats = 4096 / Bytes;
   localparam int unsigned PageW = $clog2(PageBeats);
-  localparam int unsigned WriteAhead = 3;
   localparam int unsigned PieceSlots = 4;
   localparam int unsigned PieceCountW = PtrW + 2;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -371,12 +370,9 @@ module sx_buf_stage
   logic                                   send_final;
   logic                                   aw_valid_q;
   sx_host_ax_t                            aw_q;
-  logic                                   w_room;
-  logic                                   pending_q;
-  logic        [               Bytes-1:0] pending_strb_q;
-  logic                                   pending_last_q;
-  logic        [                     1:0] w_count;
-  logic                                   w_queue_ready;
+  logic                                   w_valid_q;
+  logic        [               Bytes-1:0] w_strb_q;
+  logic                                   w_last_q;
 
   sx_fifo #(
       .T    (host_job_t),
@@ -394,8 +390,9 @@ module sx_buf_stage
       .count_o    (host_job_count)
   );
 
-  assign w_room = (32'(w_count) + 32'(pending_q)) < WriteAhead;
-  assign read_fire = sending_q && w_room;
+  // The staging RAM output register is the W data register. It holds until
+  // the next read, so a line is read only when the beat before it is taken.
+  assign read_fire = sending_q && (!w_valid_q || w_ready_i);
   assign send_final = send_left_q == BeatW'(1);
   assign host_job_take = host_job_valid && (PtrW + 1)'(host_job.beats) <= ready_lines_q &&
       (!aw_valid_q || aw_ready_i) && (!sending_q || (read_fire && send_final));
@@ -406,7 +403,7 @@ module sx_buf_stage
       ready_lines_q <= '0;
       sending_q <= 1'b0;
       aw_valid_q <= 1'b0;
-      pending_q <= 1'b0;
+      w_valid_q <= 1'b0;
     end else begin
       free_lines_q <= free_lines_q - (piece_take ? (PtrW + 1)'(host_beats) : '0) +
           (PtrW + 1)'(read_fire);
@@ -422,7 +419,11 @@ module sx_buf_stage
       end else if (aw_ready_i) begin
         aw_valid_q <= 1'b0;
       end
-      pending_q <= read_fire;
+      if (read_fire) begin
+        w_valid_q <= 1'b1;
+      end else if (w_ready_i) begin
+        w_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -443,8 +444,8 @@ module sx_buf_stage
       send_first_q <= 1'b0;
     end
     if (read_fire) begin
-      pending_strb_q <= (send_first_q ? first_strb_q : '1) & (send_final ? last_strb_q : '1);
-      pending_last_q <= send_final;
+      w_strb_q <= (send_first_q ? first_strb_q : '1) & (send_final ? last_strb_q : '1);
+      w_last_q <= send_final;
     end
   end
 
@@ -452,27 +453,10 @@ module sx_buf_stage
   assign aw_o = aw_q;
 
   // HOST WRITE DATA
-  sx_host_w_t w_next;
-
-  assign w_next.data = stage_data;
-  assign w_next.strb = pending_strb_q;
-  assign w_next.last = pending_last_q;
-
-  sx_fifo #(
-      .T    (sx_host_w_t),
-      .DEPTH(WriteAhead)
-  ) u_w (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (pending_q),
-      .in_ready_o (w_queue_ready),
-      .in_data_i  (w_next),
-      .out_valid_o(w_valid_o),
-      .out_ready_i(w_ready_i),
-      .out_data_o (w_o),
-      .count_o    (w_count)
-  );
+  assign w_valid_o = w_valid_q;
+  assign w_o.data  = stage_data;
+  assign w_o.strb  = w_strb_q;
+  assign w_o.last  = w_last_q;
 
   // IDLE
   logic [PieceCountW-1:0] pieces_q;
@@ -523,9 +507,6 @@ module sx_buf_stage
   a_staging_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       aligned_valid |-> ready_lines_q + free_lines_q < (PtrW + 1)'(Lines));
-
-  a_w_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> w_queue_ready);
 
   a_no_read_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n) drain_i && !ar_valid_o |=> !ar_valid_o);

@@ -47,9 +47,10 @@ For each ``rpiece`` we reserve the host beats in the 2 KiB buffer (four
 ``sx_ram_1r1w`` columns) before the SRAM read is issued, so aligned data can
 always be written. The read uses ID 0 and is split in two bursts when it
 crosses a 4 KiB SRAM boundary. A piece is offered on ``aw_o`` once all its
-lines are in. W data is read two cycles ahead into a three-entry queue, so
-bursts stream back to back. The AW is offered in the cycle the first line of
-its burst is read.
+lines are in. The output register of the staging RAM is the W data register,
+and the next line is read in the cycle the current beat is taken, so bursts
+stream back to back at one beat per cycle with no W queue. The AW is offered
+in the cycle the first line of its burst is read.
 
 Hazards
 -------
@@ -64,13 +65,25 @@ Hazards
 Drain, clear and idle
 ---------------------
 
-During ``ctl.drain`` no new ``rpiece`` is accepted. Pieces already taken are
-still read and written to the host, and the write path keeps accepting
-descriptors and beats, so reads that were issued complete. ``ctl.clear``
-invalidates every descriptor. ``idle_o`` is low while any slot has received a
-beat and is not yet answered, or any ``rpiece`` has not sent its last W beat.
-A slot that holds only a descriptor is not counted, because ``sx_dma`` counts
-its own outstanding reads.
+During ``ctl.drain`` no new SRAM request starts:
+
+- No new ``rpiece`` is accepted. For pieces already taken, a read burst not
+  yet issued is not issued. Its beats are replaced by zero beats, which enter
+  the R queue once every issued beat is in, so the aligner and the staging
+  buffer stay in step. The piece is still offered on ``aw_o`` and ``w_o``,
+  and the host write mux drops it.
+- The write path keeps accepting descriptors and beats, so reads that were
+  issued complete. A completed piece set up during the drain skips the
+  banks and the SRAM write. It enters the response tracker marked as
+  skipped, and ``wdone`` answers it in order once the B of every earlier
+  piece is in. A piece that had started its SRAM write before the drain
+  finishes it.
+
+``ctl.clear`` invalidates every descriptor. ``idle_o`` is low while any slot
+has received a beat and is not yet answered, or any ``rpiece`` has not sent
+its last W beat. A slot that holds only a descriptor is not counted, because
+``sx_dma`` counts its own outstanding reads. Such a slot may be handed out
+again with its stale descriptor, which the new ``wpiece`` overwrites.
 
 Results
 -------
@@ -91,8 +104,14 @@ a host read beat on every cycle and no SRAM backpressure:
      - none set
      - 0.93
 
+The unit testbench runs a drain with reads and writes in flight. It takes
+and drops the host bursts offered during the drain, as the mux does, and
+checks that no SRAM read starts after the drain begins, that no completed
+piece is written to SRAM, that issued reads finish and that ``idle_o`` rises.
+It requires at least one dropped burst, one skipped SRAM write and one
+withheld SRAM read in the run.
+
 Not built yet
 -------------
 
-- Dropping staged pieces during a drain. They are written to the host instead.
 - SRAM read errors are not reported. An assertion checks that none occur.

@@ -4,7 +4,11 @@ sx_dma
 ``sx_dma`` runs 16 transfer contexts, one per segment ``xid``, and owns the
 host AXI4 master (``sx_dma_mux``). A transfer request takes a free context,
 asks ``sx_prp`` for its segments, splits them into pieces and answers once
-when the last piece has its write response.
+when the last piece has its write response. The contexts, the intake and the
+answers live in ``sx_dma.sv``. The splitter, the piece stage, the reorder-slot
+free list, the held data read and the owners of data write bursts are in
+``sx_dma_piece.sv``, which reports every piece made, dropped or finished back
+to the contexts by ``xid``.
 
 Transfer flow
 -------------
@@ -15,7 +19,10 @@ Transfer flow
 - Splitter. One segment at a time, one piece per cycle. A piece ends at the
   host page, at the ``min(MPS, 512)`` block (to host) or ``min(MRRS, 512)``
   block (from host) and at the 4 KiB block of the SRAM address. The SRAM
-  address is a per-context cursor that starts at ``sram_addr``.
+  address is a per-context cursor that starts at ``sram_addr``. A segment
+  with ``error`` or ``aborted`` set never enters the splitter. A bit bucket
+  segment is cut like a data segment, one piece per cycle, but no piece is
+  loaded, so only the cursor moves.
 - Piece stage. To the host, ``rpiece`` goes to ``sx_buf`` and the context is
   queued for the B of that burst. From the host, a reorder slot comes off a
   32-entry free list, ``wpiece`` goes to ``sx_buf`` and the AR (ID = slot,
@@ -23,7 +30,8 @@ Transfer flow
   hold register for the read mux. ``wdone`` frees the slot.
 - Answer. A context answers when its last segment is split and no piece is
   pending. The status is aborted, else pointer error, else host error, else
-  OK. ``slot_err`` leaves in the same cycle as the answer.
+  OK. ``slot_err`` leaves in the same cycle as the answer, and never with an
+  aborted answer.
 
 Host master
 -----------
@@ -42,9 +50,17 @@ Drain
 New and queued transfers are answered aborted without host access. Segments
 already requested are consumed without pieces. An unoffered piece is dropped,
 and an offered ``rpiece`` is withdrawn because ``sx_buf`` stops taking them.
-With bus mastering off, the held data read is dropped and its reorder slot
-freed here, and every offered write burst is taken and dropped with a local
-OKAY response, so CQE and MSI-X sources also see their bursts finish.
+An offered ``wpiece`` is still handed over, so the handshake stays legal. The
+held data read is dropped and its reorder slot freed here, and every write
+burst not yet picked is taken and dropped with a local OKAY response, so CQE
+and MSI-X sources also see their bursts finish. Both happen whatever the bus
+master enable. A piece that finishes during the drain (``wdone`` or B) marks
+its transfer aborted.
+
+``idle_o`` is high only when no context is busy, no segment request is
+queued, the splitter, piece stage and hold register are empty, every reorder
+slot is back on the free list, no data burst waits for its B, the host mux
+holds nothing and no event or ``slot_err`` pulse is being driven.
 
 Hazards and gaps
 ----------------
@@ -53,7 +69,15 @@ Hazards and gaps
   a piece still in the piece stage.
 - The splitter holds one segment. A write transfer short of reorder slots
   stalls read segments behind it until a slot is freed.
+- SQE and list reads are not withheld by the mux in a drain. Their sources
+  must stop offering them, or an offered read is issued.
 - ``dv/unit/dma`` checks every piece and answer against a split model, with
-  host read and write errors, pointer errors, protocol faults and CQE bursts
-  in the write mux. It does not run a drain, bus master enable low or MSI-X
-  bursts, and it does not measure the throughput targets.
+  host read and write errors, pointer errors, protocol faults, aborted and
+  bit bucket segments and CQE bursts in the write mux. It then runs two
+  drains, one with bus mastering on and one with it turned off while a data
+  read waits for the mux, and checks that no data read or write burst
+  reaches the bus after the drain (or bus master enable low) except one
+  already taken, that reads issued before it finish, that transfers taken
+  in the drain get no segment request and answer aborted, that every
+  transfer that lost a piece answers aborted, and that ``idle_o`` rises. It
+  does not run MSI-X bursts and does not measure the throughput targets.
