@@ -31,6 +31,19 @@ module sx_dma
     output logic         slot_err_valid_o,
     output sx_slot_err_t slot_err_o,
 
+    // HMB translation, client build
+    output logic        hmb_req_valid_o,
+    input  logic        hmb_req_ready_i,
+    output sx_hmb_req_t hmb_req_o,
+    input  logic        hmb_seg_valid_i,
+    output logic        hmb_seg_ready_o,
+    input  sx_seg_t     hmb_seg_i,
+    output logic        hmb_done_o,
+    input  logic        hmb_ar_valid_i,
+    output logic        hmb_ar_ready_o,
+    input  sx_host_ax_t hmb_ar_i,
+    output logic        hmb_r_valid_o,
+
     output logic            wpiece_valid_o,
     input  logic            wpiece_ready_i,
     output sx_wpiece_t      wpiece_o,
@@ -86,6 +99,7 @@ module sx_dma
   localparam int unsigned XID_W = 4;
   localparam int unsigned CNT_W = 13;  // pieces in flight per transfer
   localparam logic [SX_XLEN_W-1:0] MDTS = SX_XLEN_W'(CFG.mdts_bytes);
+  localparam bit HMB = CFG.hmb_enable;
 
   // TRANSFER CONTEXTS
   logic                            busy_q      [XFERS];
@@ -106,13 +120,15 @@ module sx_dma
   sx_slot_err_e                    ptr_kind_q  [XFERS];
   logic            [          7:0] ptr_sc_q    [XFERS];
   logic                            answering_q [XFERS];
+  logic                            hmb_q       [XFERS];  // HMB access, no slot
 
   logic                            drain;
   assign drain = ctl_i.drain;
 
   // REQUEST INTAKE
-  // Length 0, over MDTS, an offset past MDTS or an HMB access is a protocol
-  // fault of the FTL and gets no host access.
+  // Length 0, over MDTS, an offset past MDTS or an HMB access on a build
+  // without HMB is a protocol fault of the FTL and gets no host access. HMB
+  // accesses go to sx_hmb, everything else queues for sx_prp.
   logic [XFERS-1:0] free;
   logic [XID_W-1:0] free_idx;
   logic             accept;
@@ -122,6 +138,7 @@ module sx_dma
   logic             seg_q_pop;
   logic             seg_q_abort;
   logic             seg_req_offered_q;
+  logic             to_hmb;
   logic             unused_seg_q_ready;
   logic [  XID_W:0] unused_seg_q_count;
 
@@ -133,10 +150,20 @@ module sx_dma
     end
   end
 
-  assign xfer_ready_o = |free;
+  assign protocol = (xfer_i.length == '0) || (xfer_i.length > MDTS) ||
+      (xfer_i.hmb ? !HMB : (xfer_i.offset[39:SX_XOFF_W] != '0));
+  assign to_hmb = HMB && xfer_i.hmb && !protocol && !drain;
+  assign xfer_ready_o = |free && (!to_hmb || hmb_req_ready_i);
   assign accept = xfer_valid_i && xfer_ready_o;
-  assign protocol = (xfer_i.length == '0) || (xfer_i.length > MDTS) || xfer_i.hmb ||
-      (xfer_i.offset[39:SX_XOFF_W] != '0);
+
+  assign hmb_req_valid_o = xfer_valid_i && |free && to_hmb;
+  always_comb begin
+    hmb_req_o        = '0;
+    hmb_req_o.xid    = free_idx;
+    hmb_req_o.index  = xfer_i.offset[39:32];
+    hmb_req_o.offset = xfer_i.offset[31:0];
+    hmb_req_o.length = xfer_i.length;
+  end
 
   sx_fifo #(
       .T    (logic [XID_W-1:0]),
@@ -145,7 +172,7 @@ module sx_dma
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (accept && !protocol && !drain),
+      .in_valid_i (accept && !protocol && !drain && !to_hmb),
       .in_ready_o (unused_seg_q_ready),
       .in_data_i  (free_idx),
       .out_valid_o(seg_q_valid),
@@ -207,9 +234,28 @@ module sx_dma
   logic [     XFERS-1:0] skip;
   logic                  piece_idle;
 
-  assign seg_ready_o = seg_ready;
-  assign seg_take = seg_valid_i && seg_ready;
-  assign seg_error = seg_i.error != SX_SERR_NONE;
+  // Segments from sx_prp and sx_hmb take turns when both wait, so command
+  // data and HMB accesses share the splitter and the reorder slots.
+  logic    seg_valid;
+  sx_seg_t seg;
+  logic    pick_hmb;
+  logic    hmb_turn_q;
+
+  assign pick_hmb = HMB && hmb_seg_valid_i && (!seg_valid_i || hmb_turn_q);
+  assign seg_valid = seg_valid_i || (HMB && hmb_seg_valid_i);
+  assign seg = pick_hmb ? hmb_seg_i : seg_i;
+  assign seg_ready_o = seg_ready && !pick_hmb;
+  assign hmb_seg_ready_o = seg_ready && pick_hmb;
+  assign seg_take = seg_valid && seg_ready;
+  assign seg_error = seg.error != SX_SERR_NONE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hmb_turn_q <= 1'b0;
+    end else if (seg_take) begin
+      hmb_turn_q <= !pick_hmb;
+    end
+  end
   assign load_xid = make_xid;
 
   always_comb begin
@@ -226,11 +272,11 @@ module sx_dma
       .rst_n          (rst_n),
       .drain_i        (drain),
       .pcie_i         (pcie_i),
-      .seg_valid_i    (seg_valid_i),
+      .seg_valid_i    (seg_valid),
       .seg_ready_o    (seg_ready),
-      .seg_i          (seg_i),
-      .seg_to_host_i  (to_host_q[seg_i.xid]),
-      .seg_cursor_i   (cursor_q[seg_i.xid]),
+      .seg_i          (seg),
+      .seg_to_host_i  (to_host_q[seg.xid]),
+      .seg_cursor_i   (cursor_q[seg.xid]),
       .skip_i         (skip),
       .make_o         (make),
       .make_xid_o     (make_xid),
@@ -300,7 +346,9 @@ module sx_dma
     end else if (aborted_q[answer_idx]) begin
       answer_status = SX_XFER_ABORTED;
     end else if (ptr_err_q[answer_idx] && (ptr_kind_q[answer_idx] == SX_SERR_DATA)) begin
-      answer_status = SX_XFER_HOST_ERR;  // host error on a list read
+      answer_status = SX_XFER_HOST_ERR;  // host error on a list or descriptor read
+    end else if (ptr_err_q[answer_idx] && hmb_q[answer_idx]) begin
+      answer_status = SX_XFER_PROTOCOL;  // HMB fault, reported by sx_hmb
     end else if (ptr_err_q[answer_idx]) begin
       answer_status = SX_XFER_PTR_ERR;
     end else if (host_err_q[answer_idx]) begin
@@ -312,7 +360,8 @@ module sx_dma
 
   assign done_fire = done_valid_o && done_ready_i;
 
-  // The slot error leaves with the answer, before the FTL can complete the slot
+  // The slot error leaves with the answer, before the FTL can complete the
+  // slot. An HMB access names no slot and records none.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_o <= 1'b0;
@@ -320,8 +369,10 @@ module sx_dma
       done_xid_q <= '0;
       slot_err_valid_o <= 1'b0;
       slot_err_o <= '0;
+      hmb_done_o <= 1'b0;
     end else begin
       slot_err_valid_o <= 1'b0;
+      hmb_done_o <= done_fire && hmb_q[done_xid_q] && !direct_q[done_xid_q];
       if (done_fire) begin
         done_valid_o <= 1'b0;
       end
@@ -332,7 +383,9 @@ module sx_dma
         done_o.status <= answer_status;
         done_xid_q <= answer_idx;
         slot_err_o.slot <= slot_q[answer_idx];
-        if (answer_status == SX_XFER_PTR_ERR) begin
+        if (hmb_q[answer_idx]) begin
+          slot_err_valid_o <= 1'b0;
+        end else if (answer_status == SX_XFER_PTR_ERR) begin
           slot_err_valid_o <= 1'b1;
           slot_err_o.kind  <= ptr_kind_q[answer_idx];
           slot_err_o.sc    <= ptr_sc_q[answer_idx];
@@ -367,6 +420,7 @@ module sx_dma
         ptr_kind_q[x]   <= SX_SERR_NONE;
         ptr_sc_q[x]     <= '0;
         answering_q[x]  <= 1'b0;
+        hmb_q[x]        <= 1'b0;
       end
     end else begin
       for (int x = 0; x < XFERS; x++) begin
@@ -393,6 +447,7 @@ module sx_dma
           host_err_q[x]   <= 1'b0;
           ptr_err_q[x]    <= 1'b0;
           answering_q[x]  <= 1'b0;
+          hmb_q[x]        <= HMB && xfer_i.hmb;
         end
 
         if (seg_q_abort && (seg_q_xid == XID_W'(x))) begin
@@ -401,14 +456,14 @@ module sx_dma
         end
 
         // Segments
-        if (seg_take && seg_error && (seg_i.xid == XID_W'(x))) begin
+        if (seg_take && seg_error && (seg.xid == XID_W'(x))) begin
           split_done_q[x] <= 1'b1;
           ptr_err_q[x]    <= 1'b1;
-          ptr_kind_q[x]   <= seg_i.error;
-          ptr_sc_q[x]     <= seg_i.sc;
-        end else if (seg_take && seg_i.aborted && (seg_i.xid == XID_W'(x))) begin
+          ptr_kind_q[x]   <= seg.error;
+          ptr_sc_q[x]     <= seg.sc;
+        end else if (seg_take && seg.aborted && (seg.xid == XID_W'(x))) begin
           aborted_q[x] <= 1'b1;
-          if (seg_i.last) begin
+          if (seg.last) begin
             split_done_q[x] <= 1'b1;
           end
         end
@@ -479,6 +534,10 @@ module sx_dma
       .list_ar_valid_i(list_ar_valid_i),
       .list_ar_ready_o(list_ar_ready_o),
       .list_ar_i      (list_ar_i),
+      .hmb_ar_valid_i (hmb_ar_valid_i),
+      .hmb_ar_ready_o (hmb_ar_ready_o),
+      .hmb_ar_i       (hmb_ar_i),
+      .hmb_r_valid_o  (hmb_r_valid_o),
       .data_ar_valid_i(data_ar_valid),
       .data_ar_ready_o(data_ar_ready),
       .data_ar_i      (data_ar),
@@ -566,7 +625,11 @@ module sx_dma
 
   a_seg_for_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seg_valid_i |-> busy_q[seg_i.xid] && !direct_q[seg_i.xid] && !split_done_q[seg_i.xid]);
+      seg_take |-> busy_q[seg.xid] && !direct_q[seg.xid] && !split_done_q[seg.xid]);
+
+  a_hmb_seg_for_hmb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_take |-> hmb_q[seg.xid] == pick_hmb);
 
   a_wdone_expected :
   assert property (@(posedge clk) disable iff (!rst_n)

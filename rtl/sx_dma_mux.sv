@@ -18,6 +18,9 @@ module sx_dma_mux
     input  logic        list_ar_valid_i,
     output logic        list_ar_ready_o,
     input  sx_host_ax_t list_ar_i,
+    input  logic        hmb_ar_valid_i,
+    output logic        hmb_ar_ready_o,
+    input  sx_host_ax_t hmb_ar_i,
     input  logic        data_ar_valid_i,
     output logic        data_ar_ready_o,
     input  sx_host_ax_t data_ar_i,
@@ -26,6 +29,7 @@ module sx_dma_mux
     output sx_host_r_t r_o,
     output logic       sqe_r_valid_o,
     output logic       list_r_valid_o,
+    output logic       hmb_r_valid_o,
     output logic       data_r_valid_o,
 
     // write sources
@@ -80,8 +84,9 @@ module sx_dma_mux
   assign bme = pcie_i.bus_master_en;
 
   // READ REQUESTS
-  // SQE and list reads go first. Every source has reserved room for its data,
-  // so no read ever waits behind a data read for response space.
+  // SQE, list and HMB descriptor reads go first. Every source has reserved
+  // room for its data, so no read ever waits behind a data read for response
+  // space.
   logic        ar_valid_q;
   sx_host_ax_t ar_q;
   logic        ar_free;
@@ -89,7 +94,9 @@ module sx_dma_mux
   assign ar_free = !ar_valid_q || host_rsp_i.ar_ready;
   assign sqe_ar_ready_o = bme && ar_free;
   assign list_ar_ready_o = bme && ar_free && !sqe_ar_valid_i;
-  assign data_ar_ready_o = bme && ar_free && !sqe_ar_valid_i && !list_ar_valid_i;
+  assign hmb_ar_ready_o = bme && ar_free && !sqe_ar_valid_i && !list_ar_valid_i;
+  assign data_ar_ready_o = bme && ar_free && !sqe_ar_valid_i && !list_ar_valid_i &&
+      !hmb_ar_valid_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,6 +110,9 @@ module sx_dma_mux
       end else if (list_ar_valid_i && list_ar_ready_o) begin
         ar_valid_q <= 1'b1;
         ar_q <= list_ar_i;
+      end else if (hmb_ar_valid_i && hmb_ar_ready_o) begin
+        ar_valid_q <= 1'b1;
+        ar_q <= hmb_ar_i;
       end else if (data_ar_valid_i && data_ar_ready_o) begin
         ar_valid_q <= 1'b1;
         ar_q <= data_ar_i;
@@ -116,16 +126,19 @@ module sx_dma_mux
       r_o <= '0;
       sqe_r_valid_o <= 1'b0;
       list_r_valid_o <= 1'b0;
+      hmb_r_valid_o <= 1'b0;
       data_r_valid_o <= 1'b0;
     end else begin
       sqe_r_valid_o  <= 1'b0;
       list_r_valid_o <= 1'b0;
+      hmb_r_valid_o  <= 1'b0;
       data_r_valid_o <= 1'b0;
       if (host_rsp_i.r_valid) begin
         r_o <= host_rsp_i.r;
         data_r_valid_o <= (host_rsp_i.r.id < SX_ID_SQE);
         sqe_r_valid_o <= (host_rsp_i.r.id >= SX_ID_SQE) && (host_rsp_i.r.id < SX_ID_LIST);
         list_r_valid_o <= (host_rsp_i.r.id >= SX_ID_LIST) && (host_rsp_i.r.id < SX_ID_HMB);
+        hmb_r_valid_o <= (host_rsp_i.r.id >= SX_ID_HMB) && (host_rsp_i.r.id <= SX_ID_HMB_LAST);
       end
     end
   end

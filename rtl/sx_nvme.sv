@@ -61,12 +61,13 @@ module sx_nvme
     output logic    fw_irq_o
 );
 
-  localparam int unsigned EventSources = 5;
+  localparam int unsigned EventSources = 6;
   localparam int unsigned EvArb = 0;
   localparam int unsigned EvSqf = 1;
   localparam int unsigned EvCpl = 2;
   localparam int unsigned EvDma = 3;
   localparam int unsigned EvIrq = 4;
+  localparam int unsigned EvHmb = 5;
 
   localparam int unsigned IdleUnits = 10;
 
@@ -510,6 +511,74 @@ module sx_nvme
       .idle_o           (unit_idle[5])
   );
 
+  // HOST MEMORY BUFFER
+  // HMB_CTRL, HMB_LIST, HMB_COUNT and HMB_PAGE come from sx_regs, which does
+  // not drive them yet, so the HMB stays disabled at this level.
+  sx_hmb_cfg_t hmb_cfg;
+  logic        hmb_busy;
+  logic        hmb_req_valid;
+  logic        hmb_req_ready;
+  sx_hmb_req_t hmb_req;
+  logic        hmb_seg_valid;
+  logic        hmb_seg_ready;
+  sx_seg_t     hmb_seg;
+  logic        hmb_done;
+  logic        hmb_ar_valid;
+  logic        hmb_ar_ready;
+  sx_host_ax_t hmb_ar;
+  logic        hmb_r_valid;
+  logic        hmb_idle;
+  logic        dma_idle;
+
+  assign hmb_cfg = '0;
+
+  if (CFG.hmb_enable) begin : g_hmb
+    sx_hmb #(
+        .CFG(CFG)
+    ) u_hmb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .ctl_i      (ctl),
+        .cfg_i      (hmb_cfg),
+        .busy_o     (hmb_busy),
+        .req_valid_i(hmb_req_valid),
+        .req_ready_o(hmb_req_ready),
+        .req_i      (hmb_req),
+        .seg_valid_o(hmb_seg_valid),
+        .seg_ready_i(hmb_seg_ready),
+        .seg_o      (hmb_seg),
+        .done_i     (hmb_done),
+        .ar_valid_o (hmb_ar_valid),
+        .ar_ready_i (hmb_ar_ready),
+        .ar_o       (hmb_ar),
+        .r_valid_i  (hmb_r_valid),
+        .r_i        (host_r),
+        .ev_valid_o (ev_valid[EvHmb]),
+        .ev_o       (ev[EvHmb]),
+        .idle_o     (hmb_idle)
+    );
+  end else begin : g_no_hmb
+    assign hmb_busy = 1'b0;
+    assign hmb_req_ready = 1'b0;
+    assign hmb_seg_valid = 1'b0;
+    assign hmb_seg = '0;
+    assign hmb_ar_valid = 1'b0;
+    assign hmb_ar = '0;
+    assign ev_valid[EvHmb] = 1'b0;
+    assign ev[EvHmb] = '0;
+    assign hmb_idle = 1'b1;
+
+    logic unused_hmb;
+    assign unused_hmb = ^{hmb_cfg, hmb_req_valid, hmb_req, hmb_seg_ready, hmb_done, hmb_ar_ready,
+                          hmb_r_valid};
+  end
+
+  // HMB_CTRL[1] in sx_regs
+  logic unused_hmb_busy;
+  assign unused_hmb_busy = hmb_busy;
+
+  assign unit_idle[6] = dma_idle && hmb_idle;
+
   // TRANSFERS AND HOST MASTER
   sx_dma #(
       .CFG       (CFG),
@@ -536,6 +605,17 @@ module sx_nvme
       .seg_i           (seg),
       .slot_err_valid_o(slot_err_valid),
       .slot_err_o      (slot_err),
+      .hmb_req_valid_o (hmb_req_valid),
+      .hmb_req_ready_i (hmb_req_ready),
+      .hmb_req_o       (hmb_req),
+      .hmb_seg_valid_i (hmb_seg_valid),
+      .hmb_seg_ready_o (hmb_seg_ready),
+      .hmb_seg_i       (hmb_seg),
+      .hmb_done_o      (hmb_done),
+      .hmb_ar_valid_i  (hmb_ar_valid),
+      .hmb_ar_ready_o  (hmb_ar_ready),
+      .hmb_ar_i        (hmb_ar),
+      .hmb_r_valid_o   (hmb_r_valid),
       .wpiece_valid_o  (wpiece_valid),
       .wpiece_ready_i  (wpiece_ready),
       .wpiece_o        (wpiece),
@@ -580,7 +660,7 @@ module sx_nvme
       .msix_b_resp_o   (msix_b_resp),
       .ev_valid_o      (ev_valid[EvDma]),
       .ev_o            (ev[EvDma]),
-      .idle_o          (unit_idle[6])
+      .idle_o          (dma_idle)
   );
 
   // REORDER BUFFER AND DATA SRAM

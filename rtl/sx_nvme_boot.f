@@ -21,6 +21,7 @@ rtl/sx_prp.sv
 rtl/sx_dma_mux.sv
 rtl/sx_dma_piece.sv
 rtl/sx_dma.sv
+rtl/sx_hmb.sv
 rtl/sx_buf_align.sv
 rtl/sx_buf_bank.sv
 rtl/sx_buf_rob.sv

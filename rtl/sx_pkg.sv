@@ -675,4 +675,22 @@ package sx_pkg;
     return 128 << code;
   endfunction
 
+  // HMB SEGMENT REQUESTS, SX_DMA TO SX_HMB
+  localparam logic [SX_HOST_ID_W-1:0] SX_ID_HMB_LAST = 6'd53;
+
+  typedef struct packed {
+    logic [3:0]           xid;
+    logic [7:0]           index;    // descriptor, transfer offset bits 39:32
+    logic [31:0]          offset;   // byte offset in the descriptor's buffer
+    logic [SX_XLEN_W-1:0] length;
+  } sx_hmb_req_t;
+
+  // HMB faults travel as segments with error set. sc gives the event
+  // information: 1 disabled, 2 index past the count, 3 past the buffer end,
+  // 4 host error on the descriptor read (error SX_SERR_DATA).
+  localparam logic [7:0] SX_HMB_DISABLED = 8'd1;
+  localparam logic [7:0] SX_HMB_INDEX = 8'd2;
+  localparam logic [7:0] SX_HMB_BOUNDS = 8'd3;
+  localparam logic [7:0] SX_HMB_READ = 8'd4;
+
 endpackage

@@ -25,6 +25,14 @@ module tb_dma;
   logic seg_req_valid, seg_req_ready;
   sx_seg_req_t seg_req;
   logic seg_valid, seg_ready;
+  logic hmb_req_valid, hmb_req_ready;
+  sx_hmb_req_t hmb_req;
+  logic hmb_seg_valid, hmb_seg_ready;
+  sx_seg_t hmb_seg;
+  logic hmb_done;
+  logic hmb_ar_valid, hmb_ar_ready;
+  sx_host_ax_t hmb_ar;
+  logic hmb_r_valid;
   sx_seg_t seg;
   logic slot_err_valid;
   sx_slot_err_t slot_err;
@@ -81,6 +89,17 @@ module tb_dma;
       .seg_valid_i     (seg_valid),
       .seg_ready_o     (seg_ready),
       .seg_i           (seg),
+      .hmb_req_valid_o (hmb_req_valid),
+      .hmb_req_ready_i (hmb_req_ready),
+      .hmb_req_o       (hmb_req),
+      .hmb_seg_valid_i (hmb_seg_valid),
+      .hmb_seg_ready_o (hmb_seg_ready),
+      .hmb_seg_i       (hmb_seg),
+      .hmb_done_o      (hmb_done),
+      .hmb_ar_valid_i  (hmb_ar_valid),
+      .hmb_ar_ready_o  (hmb_ar_ready),
+      .hmb_ar_i        (hmb_ar),
+      .hmb_r_valid_o   (hmb_r_valid),
       .slot_err_valid_o(slot_err_valid),
       .slot_err_o      (slot_err),
       .wpiece_valid_o  (wpiece_valid),
@@ -161,6 +180,14 @@ module tb_dma;
   int unsigned xid_tag[16];
   int unsigned next_tag;
   int unsigned err_at[256];  // segment index that carries a pointer error
+  longint unsigned tag_host[256];  // host address of the first byte
+  bit tag_hmb[256];
+  int unsigned hmb_fault[256];  // 0 none, else the fault segment sx_hmb answers with
+  longint unsigned hmb_base[256];  // buffer of each HMB descriptor index, from the HMB model
+  int unsigned n_hmb;
+  int unsigned n_hmb_host_err;
+  int unsigned n_hmb_done;
+  int unsigned n_hmb_taken;
   int unsigned bucket_at[256];  // segment index that is a bit bucket
   int unsigned n_aborted;
   int unsigned n_bucket;
@@ -190,7 +217,7 @@ module tb_dma;
     piece_t p;
     code  = t.to_host ? int'(pcie.mps) : int'(pcie.mrrs);
     block = (code >= 2) ? 512 : (128 << code);
-    host  = slot_base[t.slot] + t.offset;
+    host  = tag_host[tag];
     sram  = longint'(t.sram_addr);
     left  = longint'(t.length);
     want_piece[tag].delete();
@@ -236,6 +263,55 @@ module tb_dma;
 
   // SEGMENT SOURCE
   sx_seg_t seg_q[$];
+  sx_seg_t hmb_seg_q[$];
+
+  // Stands in for sx_hmb: page segments from the descriptor's buffer, or one
+  // fault segment
+  function automatic void make_hmb_segments(sx_hmb_req_t q);
+    longint unsigned host;
+    longint unsigned left;
+    longint unsigned n;
+    int unsigned tag;
+    sx_seg_t s;
+    tag = NO_TAG;
+    for (int unsigned i = 0; i < 256; i++) begin
+      if (tag == NO_TAG && tag_open[i] && tag_hmb[i] && !tag_asked[i] &&
+          tag_offset[i] == int'(q.offset) && tag_length[i] == int'(q.length) &&
+          tag_slot[i] == int'(q.index)) begin
+        tag = i;
+      end
+    end
+    if (tag == NO_TAG) begin
+      $error("HMB request %p matches no open transfer", q);
+      return;
+    end
+    tag_asked[tag] = 1'b1;
+    n_hmb_taken++;
+    if (hmb_fault[tag] != 0) begin
+      s = '0;
+      s.xid = q.xid;
+      s.last = 1'b1;
+      s.error = (hmb_fault[tag] == 4) ? SX_SERR_DATA : SX_SERR_SGL;
+      s.sc = 8'(hmb_fault[tag]);
+      hmb_seg_q.push_back(s);
+      want_piece[tag].delete();
+      return;
+    end
+    host = hmb_base[q.index] + longint'(q.offset);
+    left = longint'(q.length);
+    while (left > 0) begin
+      s = '0;
+      s.xid = q.xid;
+      n = PAGE - host % PAGE;
+      if (n > left) n = left;
+      s.addr   = SX_HADDR_W'(host);
+      s.length = 13'(n);
+      s.last   = (n == left);
+      hmb_seg_q.push_back(s);
+      host += n;
+      left -= n;
+    end
+  endfunction
 
   function automatic void make_segments(sx_seg_req_t q);
     longint unsigned host;
@@ -246,7 +322,8 @@ module tb_dma;
     sx_seg_t s;
     tag = NO_TAG;
     for (int unsigned i = 0; i < 256; i++) begin
-      if (tag == NO_TAG && tag_open[i] && !tag_asked[i] && tag_slot[i] == int'(q.slot) &&
+      if (tag == NO_TAG && tag_open[i] && !tag_hmb[i] && !tag_asked[i] &&
+          tag_slot[i] == int'(q.slot) &&
           tag_offset[i] == int'(q.offset) && tag_length[i] == int'(q.length)) begin
         tag = i;
       end
@@ -361,6 +438,9 @@ module tb_dma;
 
     if (seg_req_valid && seg_req_ready) make_segments(seg_req);
     if (seg_valid && seg_ready) void'(seg_q.pop_front());
+    if (hmb_req_valid && hmb_req_ready) make_hmb_segments(hmb_req);
+    if (hmb_seg_valid && hmb_seg_ready) void'(hmb_seg_q.pop_front());
+    if (hmb_done) n_hmb_done++;
 
     // Pieces, matched to the open transfer whose next expected piece they are
     if (wpiece_valid && wpiece_ready) begin
@@ -493,6 +573,7 @@ module tb_dma;
         end
       end
       if (done.status == SX_XFER_HOST_ERR) n_host_err++;
+      if (done.status == SX_XFER_HOST_ERR && tag_hmb[tag]) n_hmb_host_err++;
       if (done.status == SX_XFER_PTR_ERR) n_ptr_err++;
       if (done.status == SX_XFER_PROTOCOL) n_protocol++;
       if (done.status == SX_XFER_OK && want_piece[tag].size() != 0) begin
@@ -530,6 +611,7 @@ module tb_dma;
         endcase
         want_status[tag] = SX_XFER_OK;
         err_at[tag] = 32'hffff_ffff;
+        hmb_fault[tag] = 0;
         bucket_at[tag] = 32'hffff_ffff;
         tag_in_drain[tag] = 1'b0;
         tag_open_at_drain[tag] = 1'b0;
@@ -542,9 +624,25 @@ module tb_dma;
             t.length = 0;
             want_status[tag] = SX_XFER_PROTOCOL;
           end
-          1: begin
+          1, 8, 9: begin
             t.hmb = 1'b1;
-            want_status[tag] = SX_XFER_PROTOCOL;
+            if (!SX_CFG.hmb_enable) begin
+              want_status[tag] = SX_XFER_PROTOCOL;
+            end else begin
+              n_hmb++;
+              t.offset = {8'($urandom_range(0, 255)), 32'($urandom_range(0, 1 << 24))};
+              case ($urandom_range(0, 9))
+                0: begin
+                  hmb_fault[tag] = $urandom_range(1, 3);
+                  want_status[tag] = SX_XFER_PROTOCOL;
+                end
+                1: begin
+                  hmb_fault[tag] = 4;
+                  want_status[tag] = SX_XFER_HOST_ERR;
+                end
+                default: ;
+              endcase
+            end
           end
           2, 3: begin
             err_at[tag] = $urandom_range(
@@ -561,12 +659,15 @@ module tb_dma;
           end
           default: ;
         endcase
+        tag_hmb[tag] = t.hmb && SX_CFG.hmb_enable;
+        tag_host[tag] = tag_hmb[tag] ? hmb_base[t.offset[39:32]] + longint'(t.offset[31:0]) :
+            slot_base[t.slot] + t.offset;
         tag_open[tag] = 1'b1;
         tag_slot_err[tag] = 1'b0;
         tag_to_host[tag] = t.to_host;
         tag_asked[tag] = 1'b0;
-        tag_slot[tag] = int'(t.slot);
-        tag_offset[tag] = int'(t.offset);
+        tag_slot[tag] = tag_hmb[tag] ? int'(t.offset[39:32]) : int'(t.slot);
+        tag_offset[tag] = tag_hmb[tag] ? int'(t.offset[31:0]) : int'(t.offset);
         tag_length[tag] = int'(t.length);
         expect_pieces(tag, t);
         if (ctl.drain) begin
@@ -584,6 +685,9 @@ module tb_dma;
     seg_valid = seg_q.size() > 0 && $urandom_range(0, 3) != 0;
     seg = (seg_q.size() > 0) ? seg_q[0] : '0;
     seg_req_ready = ($urandom_range(0, 2) != 0);
+    hmb_seg_valid = hmb_seg_q.size() > 0 && $urandom_range(0, 3) != 0;
+    hmb_seg = (hmb_seg_q.size() > 0) ? hmb_seg_q[0] : '0;
+    hmb_req_ready = ($urandom_range(0, 3) != 0);
 
     // Buffer side
     wpiece_ready = ($urandom_range(0, 3) != 0);
@@ -701,6 +805,14 @@ module tb_dma;
     seg_valid = 1'b0;
     seg = '0;
     seg_req_ready = 1'b0;
+    hmb_seg_valid = 1'b0;
+    hmb_seg = '0;
+    hmb_req_ready = 1'b0;
+    hmb_ar_valid = 1'b0;
+    hmb_ar = '0;
+    for (int unsigned i = 0; i < 256; i++) begin
+      hmb_base[i] = (64'($urandom) << 12) & 64'h000f_ffff_ffff_f000;
+    end
     wpiece_ready = 1'b0;
     wdone_valid = 1'b0;
     wdone = '0;
@@ -769,6 +881,13 @@ module tb_dma;
               drive();
             end
           end
+          // Begin with host reads outstanding, so issued reads finish in the drain
+          for (int w = 0; w < 5000 && pass == 0 && reads.size() == 0; w++) begin
+            @(posedge clk);
+            sample ();
+            @(negedge clk);
+            drive();
+          end
           if (idle) $fatal(1, "no traffic when the drain begins");
           for (int unsigned t = 0; t < 256; t++) tag_open_at_drain[t] = tag_open[t];
           ctl.drain = 1'b1;
@@ -822,7 +941,13 @@ module tb_dma;
                u_dut.u_mux.w_valid_q);
       $fatal(1, "sx_dma not idle at the end");
     end
-    if (n_slot_err != n_host_err + n_ptr_err) $fatal(1, "slot errors do not match error answers");
+    $display("HMB transfers %0d, %0d handed to the HMB model, %0d done pulses, %0d host errors",
+             n_hmb, n_hmb_taken, n_hmb_done, n_hmb_host_err);
+    if (n_slot_err != n_host_err - n_hmb_host_err + n_ptr_err)
+      $fatal(1, "slot errors do not match error answers");
+    if (n_hmb_done != n_hmb_taken) $fatal(1, "HMB done pulses do not match HMB requests");
+    if (SX_CFG.hmb_enable && (n_hmb_taken == 0 || n_hmb_host_err == 0))
+      $fatal(1, "no HMB transfer or HMB host error reached");
     if (aw_seen != w_last_seen) $fatal(1, "%0d AW and %0d bursts on the bus", aw_seen, w_last_seen);
     $display("aborted %0d (%0d taken in a drain), bucket transfers %0d", n_aborted,
              n_drain_aborted, n_bucket);
