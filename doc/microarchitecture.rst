@@ -168,6 +168,31 @@ mux), and answers a piece whose host read completes during the drain with
 ``wdone`` and no SRAM write. Reads already issued still get every R beat.
 Every transfer that loses a piece this way is answered ``SX_XFER_ABORTED``.
 
+Host memory buffer
+------------------
+
+``sx_dma`` sends a transfer with ``hmb`` set to ``sx_hmb`` as ``hmb_req``
+(``sx_hmb_req_t``: ``xid``, descriptor ``index``, byte ``offset``,
+``length``) in the cycle it takes the request, and sends nothing to
+``sx_prp``. ``sx_hmb`` answers on ``hmb_seg`` with ``sx_seg_t`` beats under the
+same rules as ``seg``. A fault is one segment with ``error`` set: kind
+``SX_SERR_DATA`` for a descriptor read error, which ``sx_dma`` answers as a
+host error, and any other kind for a protocol fault, answered as a protocol
+error. ``sc`` holds the event information. No slot error is recorded for an
+HMB transfer. ``sx_dma`` pulses ``hmb_done`` when it answers a transfer that
+went to ``sx_hmb``, and ``sx_hmb`` counts them to know when a disable may take
+effect.
+
+Descriptor reads use ``hmb_ar`` into the host mux and come back on ``r`` with
+``hmb_r_valid``. The mux ranks them after SQE and list reads and ahead of data
+reads. ``sx_dma`` takes ``seg`` and ``hmb_seg`` in turn when both are valid.
+
+``sx_hmb`` gets ``hmb_cfg`` (``sx_hmb_cfg_t``) from ``sx_regs`` and returns
+``hmb_busy`` for HMB_CTRL[1]. Its events go to ``sx_regs`` on event source 5
+(``EvHmb``, ``EventSources`` = 6). The boot build has no ``sx_hmb``. There
+``sx_nvme`` ties its outputs off and ``sx_dma`` answers ``hmb`` requests with a
+protocol error.
+
 Completion and interrupts
 -------------------------
 
@@ -213,6 +238,6 @@ the logic behind a port is in reset.
 Events
 ------
 
-``ev`` pulses from ``sx_arb``, ``sx_sqf``, ``sx_cpl``, ``sx_dma`` and
-``sx_irq`` are queued in ``sx_regs`` for firmware. Host errors on an SQE read,
+``ev`` pulses from ``sx_arb``, ``sx_sqf``, ``sx_cpl``, ``sx_dma``, ``sx_irq``
+and ``sx_hmb`` are queued in ``sx_regs`` for firmware. Host errors on an SQE read,
 a CQE write or an MSI-X write also set CSTS.CFS through ``fatal``.

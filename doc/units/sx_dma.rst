@@ -13,9 +13,13 @@ to the contexts by ``xid``.
 Transfer flow
 -------------
 
-- Intake. Length 0, length over MDTS, an offset past MDTS or ``hmb`` set is
-  answered ``SX_XFER_PROTOCOL`` with an ``SX_EV_FTL_PROTOCOL`` event. Others
-  queue for one ``seg_req`` each.
+- Intake. Length 0, length over MDTS, an offset past MDTS (for command
+  data) or ``hmb`` set on a build without HMB is answered
+  ``SX_XFER_PROTOCOL`` with an ``SX_EV_FTL_PROTOCOL`` event. An HMB access
+  goes to ``sx_hmb`` as ``hmb_req`` in the cycle it is taken, so the intake
+  waits for ``hmb_req_ready``. Others queue for one ``seg_req`` each.
+- Segments. ``seg`` from ``sx_prp`` and ``hmb_seg`` from ``sx_hmb`` take turns
+  into the splitter when both are valid.
 - Splitter. One segment at a time, one piece per cycle. A piece ends at the
   host page, at the ``min(MPS, 512)`` block (to host) or ``min(MRRS, 512)``
   block (from host) and at the 4 KiB block of the SRAM address. The SRAM
@@ -30,14 +34,17 @@ Transfer flow
   hold register for the read mux. ``wdone`` frees the slot.
 - Answer. A context answers when its last segment is split and no piece is
   pending. The status is aborted, else pointer error, else host error, else
-  OK. ``slot_err`` leaves in the same cycle as the answer, and never with an
-  aborted answer.
+  OK. A fault segment of kind ``SX_SERR_DATA`` gives a host error. On an HMB
+  transfer any other fault gives a protocol error. ``slot_err`` leaves in the
+  same cycle as the answer, never with an aborted answer and never for an
+  HMB transfer. ``hmb_done`` pulses after the answer of a transfer that went
+  to ``sx_hmb``.
 
 Host master
 -----------
 
-SQE reads win over list reads, which win over data reads, through one
-registered AR stage, so an SQE read on an idle bus reaches the port one cycle
+SQE reads win over list reads, then HMB descriptor reads, then data reads,
+through one registered AR stage, so an SQE read on an idle bus reaches the port one cycle
 after it is offered. Read data is registered once and flagged by ID class.
 Writes take one whole burst at a time, round robin over data, CQE and MSI-X,
 all on ID 0. W beats follow the accepted AW. The owner of each burst is queued

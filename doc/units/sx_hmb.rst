@@ -1,0 +1,140 @@
+sx_hmb
+======
+
+``sx_hmb`` turns HMB transfer requests into host segments. It sits beside
+``sx_prp``: ``sx_dma`` hands it every transfer with ``hmb`` set, and it answers
+with ``sx_seg_t`` beats that ``sx_dma`` splits and moves like command data.
+Descriptors are read from the host list on demand into an 8-entry cache. The
+unit is built only when ``CFG.hmb_enable`` is set (client). The boot build
+has no instance and answers ``hmb`` requests with a protocol error in
+``sx_dma``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``cfg_i`` (``sx_hmb_cfg_t``)
+     - in
+     - HMB_CTRL[0], HMB_LIST, HMB_COUNT and HMB_PAGE from ``sx_regs``
+   * - ``busy_o``
+     - out
+     - HMB_CTRL[1]: the last enable or disable has not taken effect
+   * - ``req_*`` (``sx_hmb_req_t``)
+     - in, valid/ready
+     - ``xid``, descriptor ``index`` (transfer offset bits 39:32), byte
+       ``offset`` (bits 31:0) and ``length``
+   * - ``seg_*`` (``sx_seg_t``)
+     - out, valid/ready
+     - segments of one request, in address order, the last flagged
+   * - ``done_i``
+     - in, pulse
+     - ``sx_dma`` answered an HMB transfer that was handed here
+   * - ``ar_*``, ``r_*``
+     - out, in
+     - descriptor reads, ID 52, one 16-byte beat, through the host mux
+   * - ``ev_*``
+     - out, pulse
+     - ``SX_EV_HMB`` with the fault in the information field
+   * - ``idle_o``
+     - out
+     - no request queued or in translation and no event pending
+
+Translation
+-----------
+
+Requests wait in a two-entry queue and are translated one at a time:
+
+- Lookup. The index is compared with the eight cached indices. A miss
+  issues one read of 16 bytes at ``list + 16 x index`` with size 16 on ID 52.
+  The descriptor is taken from the lanes of that address. The buffer size is
+  BSIZE x (4 KiB << HMB_PAGE), kept in 35 bits and saturated, and the entry is
+  filled at a round-robin victim pointer. A failed read fills nothing.
+- Check. ``offset + length`` is compared with the buffer size.
+- Address. The host address is the descriptor address (bits 51:12, the rest
+  ignored) plus ``offset``.
+- Emit. One segment per cycle, each ending at a 4 KiB host page.
+
+A hit costs five cycles before its first segment and a miss adds the read
+latency. HMB traffic has no throughput target, so one request at a time is
+enough, and only one descriptor read is in flight although the class has
+two IDs.
+
+The HMB read class has credits of its own, and the host mux ranks it after
+SQE and list reads and ahead of data reads. HMB data then uses the same
+splitter and reorder slots as command data. ``sx_dma`` takes segments from
+``sx_prp`` and ``sx_hmb`` in turn when both wait, so neither source can hold
+the splitter from the other.
+
+Faults
+------
+
+A fault is answered with one segment with ``error`` set and ``last`` set, and
+one event. ``sx_dma`` answers the transfer from the error kind and records no
+slot error, because an HMB access names no slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - segment error, sc
+     - transfer status
+     - event information
+   * - HMB disabled, or HMB_CTRL[0] cleared and the disable still waiting
+     - ``SX_SERR_SGL``, 1
+     - protocol error (4)
+     - 1
+   * - index at or past HMB_COUNT
+     - ``SX_SERR_SGL``, 2
+     - protocol error (4)
+     - 2
+   * - ``offset + length`` past the buffer size
+     - ``SX_SERR_SGL``, 3
+     - protocol error (4)
+     - 3
+   * - RRESP not OKAY on the descriptor read
+     - ``SX_SERR_DATA``, 4
+     - host error (1)
+     - 4
+
+Enable, disable and drain
+-------------------------
+
+An enable takes effect in the next cycle. A disable takes effect once every
+HMB transfer handed to the unit has its ``done_i`` and nothing is being
+translated. Requests looked up after HMB_CTRL[0] was cleared fail as
+disabled, and they count as in flight until ``sx_dma`` answers them. When the
+disable takes effect the cache is emptied, so a list written while disabled
+is read again from scratch.
+
+During ``ctl.drain`` a request is answered with one segment with ``aborted``
+set. A descriptor read not yet issued is withdrawn, and one already issued is
+waited for and then dropped. ``ctl.clear`` empties the cache and clears the
+enable, as CC.EN clear and FLR clear HMB_CTRL.
+
+Verification
+------------
+
+``dv/unit/hmb`` drives requests against a host descriptor list and checks
+every segment, descriptor read and event against a model of its own: an
+8-entry cache filled in turn, the size and bounds rule and the page split. It
+runs requests while disabled, a mixed working set that gives hits, misses and
+replacement, each fault (including accesses that end exactly at the buffer
+end and one byte past it), a new list after a disable and an enable (eight
+indices that were cached must all miss and translate through the new list),
+a disable with accesses in flight (``busy_o`` must stay high until the last
+answer, and a request in the meantime fails as disabled) and a drain with a
+descriptor read outstanding. ``dv/unit/dma`` stands in for ``sx_hmb`` with its
+own segment model and checks the routing, the turn-taking, the status mapping
+and the absence of slot errors.
+
+Not built yet
+-------------
+
+- ``sx_regs`` does not drive ``hmb_cfg`` yet. ``sx_nvme`` ties it to zero, so
+  at the top level every HMB request is refused as disabled and no top-level
+  test moves HMB data.

@@ -118,8 +118,9 @@ XFAIL. Everything else in `make test` passes.
   model, the formal cover and the unit test all show it unused.
 - `sx_cpl` keeps one pending event, so a second CQE write error that arrives
   while the first event waits is not reported to firmware.
-- `sx_buf` still writes staged host pieces during a drain instead of
-  dropping them.
+- `sx_hmb` is built and has its unit testbench, but `sx_regs` does not
+  drive the HMB registers yet, so at the top level every HMB access is
+  refused as disabled and no top-level test moves HMB data.
 - SQ heads retire in global grant order, so a slow SQE read delays the head
   reports of other SQs (never their data).
 - A tail doorbell that moves an SQ tail backwards is not detected.
