@@ -31,7 +31,7 @@ module sx_buf_bank
 );
 
   localparam int unsigned Depth = CFG.rob_reads * RobLines / 2;
-  localparam int unsigned ReadAhead = 3;
+  localparam int unsigned ReadAhead = 2;
   localparam int unsigned CountW = $clog2(ReadAhead + 1);
 
   typedef struct packed {

@@ -24,7 +24,7 @@ The drain runs these stages:
   the AW queue, the response tracker (eight pieces), the aligner job queue and
   one job queue per bank.
 - Bank read. Each bank has its own reader that walks the piece's lines of its
-  parity into a three-entry read-ahead queue. A reader reads only when no
+  parity into a two-entry read-ahead queue. A reader reads only when no
   incoming beat holds its bank, so incoming beats always win.
 - Align. Beats are taken from the two read-ahead queues in turn, rotated and
   merged (see below), and written to a two-entry W queue.
@@ -99,7 +99,7 @@ a host read beat on every cycle and no SRAM backpressure:
      - result
    * - SRAM W beats per cycle while pieces wait to drain
      - 0.74
-     - 0.95
+     - 0.93
    * - host W beats per cycle, full 512-byte pieces
      - none set
      - 0.93

@@ -445,6 +445,7 @@ module tb_buf;
   int writes_skipped = 0;
   int drain_sram_reads = 0;
   bit ar_held_from_before_drain = 1'b0;
+  bit drain_before = 1'b0;  // the read stage is registered, so a read set up just before counts
   bit forget_offers = 1'b0;
   int stand_in_beats = 0;
 
@@ -496,10 +497,12 @@ module tb_buf;
     end else begin
       if (sram_req.ar_valid && sram_rsp.ar_ready && ctl.drain) begin
         drain_sram_reads++;
-        if (!ar_held_from_before_drain) fail("SRAM read issued after the drain began");
+        if (!ar_held_from_before_drain && drain_before)
+          fail("SRAM read issued after the drain began");
       end
       ar_held_from_before_drain = sram_req.ar_valid && !sram_rsp.ar_ready &&
-          (ar_held_from_before_drain || !ctl.drain);
+          (ar_held_from_before_drain || !drain_before);
+      drain_before = ctl.drain;
       if (sram_req.ar_valid && sram_rsp.ar_ready) begin
         int beats;
         beats = int'(sram_req.ar.len) + 1;
