@@ -577,7 +577,8 @@ module sx_dma
 
   // IDLE
   always_comb begin
-    idle_o = mux_idle && piece_idle && !seg_q_valid && !ev_valid_o && !slot_err_valid_o;
+    idle_o = mux_idle && piece_idle && !seg_q_valid && !ev_valid_o && !slot_err_valid_o &&
+        !hmb_done_o;
     for (int x = 0; x < XFERS; x++) begin
       idle_o = idle_o && !busy_q[x];
     end
