@@ -90,8 +90,25 @@ module sx_dma_mux
   logic        ar_valid_q;
   sx_host_ax_t ar_q;
   logic        ar_free;
+  logic        ar_shown_q;
+  logic        ar_port_valid;
+  logic        ar_fire;
 
-  assign ar_free = !ar_valid_q || host_rsp_i.ar_ready;
+  // The AR stage is registered, so bus master enable can fall between taking
+  // a read and showing it. A read not yet shown then waits for the enable,
+  // except in a drain, where it goes out so that its source gets its data.
+  assign ar_port_valid = ar_valid_q && (bme || ar_shown_q || drain_i);
+  assign ar_fire = ar_port_valid && host_rsp_i.ar_ready;
+  assign ar_free = !ar_valid_q || ar_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_shown_q <= 1'b0;
+    end else begin
+      ar_shown_q <= ar_port_valid && !host_rsp_i.ar_ready;
+    end
+  end
+
   assign sqe_ar_ready_o = bme && ar_free;
   assign list_ar_ready_o = bme && ar_free && !sqe_ar_valid_i;
   assign hmb_ar_ready_o = bme && ar_free && !sqe_ar_valid_i && !list_ar_valid_i;
@@ -177,7 +194,16 @@ module sx_dma_mux
       {SOURCES{!burst_q && b_room && (bme || drain_i)}};
   assign pick = aw_gnt_valid;
   assign pick_drop = drain_i;
-  assign aw_fire = aw_valid_q && host_rsp_i.aw_ready;
+  // A write burst picked just before bus master enable fell waits for it
+  // without showing its AW. If a drain starts meanwhile, the burst is dropped
+  // like one picked in the drain, because none of its beats has left.
+  logic aw_shown_q;
+  logic aw_port_valid;
+  logic aw_to_drop;
+
+  assign aw_port_valid = aw_valid_q && (bme || aw_shown_q);
+  assign aw_fire = aw_port_valid && host_rsp_i.aw_ready;
+  assign aw_to_drop = aw_valid_q && !aw_shown_q && !bme && drain_i;
 
   sx_rr_arb #(
       .N(SOURCES)
@@ -233,13 +259,19 @@ module sx_dma_mux
       burst_drop_q <= 1'b0;
       aw_done_q <= 1'b0;
       aw_valid_q <= 1'b0;
+      aw_shown_q <= 1'b0;
       aw_q <= '0;
       w_valid_q <= 1'b0;
       w_q <= '0;
     end else begin
+      aw_shown_q <= aw_port_valid && !host_rsp_i.aw_ready;
       if (aw_fire) begin
         aw_valid_q <= 1'b0;
         aw_done_q  <= 1'b1;
+      end
+      if (aw_to_drop) begin
+        aw_valid_q   <= 1'b0;
+        burst_drop_q <= 1'b1;
       end
 
       if (pick) begin
@@ -327,10 +359,10 @@ module sx_dma_mux
   always_comb begin
     host_req_o = '0;
     host_req_o.ar = ar_q;
-    host_req_o.ar_valid = ar_valid_q;
+    host_req_o.ar_valid = ar_port_valid;
     host_req_o.r_ready = 1'b1;
     host_req_o.aw = aw_q;
-    host_req_o.aw_valid = aw_valid_q;
+    host_req_o.aw_valid = aw_port_valid;
     host_req_o.w = w_q;
     host_req_o.w_valid = w_valid_q;
     host_req_o.b_ready = host_b_ready;

@@ -556,6 +556,15 @@ module tb_dma;
       if (!tag_open[tag]) $error("answer for tag %0d that is not open", tag);
       if (tag_in_drain[tag] && done.status != SX_XFER_ABORTED && done.status != SX_XFER_PROTOCOL)
         $error("tag %0d taken in a drain answered %s", tag, done.status.name());
+      // A burst the mux took before the drain but never showed on the bus was
+      // dropped there when the drain began with bus mastering off
+      for (int i = data_tag_q.size() - 1; i >= 0; i--) begin
+        if (data_tag_q[i] == tag) begin
+          data_tag_q.delete(i);
+          tag_dropped[tag] = 1'b1;
+          n_drain_dropped++;
+        end
+      end
       if ((tag_dropped[tag] || tag_unread[tag] != 0) && done.status != SX_XFER_ABORTED)
         $error("tag %0d lost data in the drain and answered %s", tag, done.status.name());
       if (tag_unread[tag] != 0) n_drain_unread++;
