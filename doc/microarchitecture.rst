@@ -133,11 +133,17 @@ issued.
 During ``drain`` the write mux takes every burst it has not yet picked, from
 any source and whatever the bus master enable, drops its beats and answers
 its B locally with OKAY, in order behind the bursts already issued. A burst
-picked before the drain goes out whole. The AR and AW stages are registered,
-so a request taken by the mux in the cycle before the drain (or before bus
-master enable falls) still appears on the bus one cycle later. ``sx_dma``
-issues no data read during a drain. SQE and list reads are not withheld by the
-mux, so ``sx_sqf`` and ``sx_prp`` must stop offering them in a drain.
+picked before the drain goes out whole. ``sx_dma`` issues no data read during
+a drain. SQE and list reads are not withheld by the mux, so ``sx_sqf`` and
+``sx_prp`` must stop offering them in a drain.
+
+The AR and AW stages are registered, so bus master enable can fall between
+taking a request and showing it on the bus. Such a request is not shown until
+the enable returns. If a drain starts first, a write burst is dropped like one
+picked in the drain, and a read is shown anyway, because its source waits for
+its data. A request shown before the enable fell stays on the bus until it
+is taken, as AXI requires. A request taken in the cycle before the drain
+starts still appears one cycle later.
 
 Data pieces
 -----------

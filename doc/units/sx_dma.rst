@@ -49,7 +49,8 @@ after it is offered. Read data is registered once and flagged by ID class.
 Writes take one whole burst at a time, round robin over data, CQE and MSI-X,
 all on ID 0. W beats follow the accepted AW. The owner of each burst is queued
 (32 deep), and B responses are handed back in that order. Bus master enable
-low stops new AR and AW.
+low stops new AR and AW, including one already in the registered stage but
+not yet shown on the bus.
 
 Drain
 -----
