@@ -79,6 +79,10 @@ Hazards and gaps
   stalls read segments behind it until a slot is freed.
 - SQE and list reads are not withheld by the mux in a drain. Their sources
   must stop offering them, or an offered read is issued.
+- A read taken into the AR stage in the cycle before bus master enable falls,
+  and still not shown when a drain starts with the enable low, is shown
+  during the drain. Holding it would stop the drain, and the mux has no way
+  to answer its source.
 - ``dv/unit/dma`` checks every piece and answer against a split model, with
   host read and write errors, pointer errors, protocol faults, aborted and
   bit bucket segments and CQE bursts in the write mux. It then runs two

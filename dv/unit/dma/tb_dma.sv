@@ -205,6 +205,8 @@ module tb_dma;
   bit ar_held;
   bit aw_held;
   bit issue_allowed_before;  // the master's AR and AW stages are registered, one cycle late
+  bit ar_shown_before;
+  bit aw_shown_before;
 
   // Expected pieces: split at host pages, at the host block and at SRAM 4 KiB
   function automatic void expect_pieces(int unsigned tag, sx_ftl_xfer_t t);
@@ -489,6 +491,16 @@ module tb_dma;
     aw_held = host_req.aw_valid && !host_rsp.aw_ready &&
         (aw_held || issue_allowed_before || (!ctl.drain && pcie.bus_master_en));
     issue_allowed_before = !ctl.drain && pcie.bus_master_en;
+
+    // With bus mastering off no request may appear on the bus; one shown
+    // before stays until it is taken. A data read taken just before the
+    // enable fell may still show in a drain.
+    if (!pcie.bus_master_en && host_req.ar_valid && !ar_shown_before && !ctl.drain)
+      $error("host read %p shown with bus mastering off", host_req.ar);
+    if (!pcie.bus_master_en && host_req.aw_valid && !aw_shown_before)
+      $error("host write %p shown with bus mastering off", host_req.aw);
+    ar_shown_before = host_req.ar_valid && !host_rsp.ar_ready;
+    aw_shown_before = host_req.aw_valid && !host_rsp.aw_ready;
 
     // Host reads
     if (host_req.ar_valid && host_rsp.ar_ready) begin
