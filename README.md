@@ -118,6 +118,16 @@ XFAIL. Everything else in `make test` passes.
   model, the formal cover and the unit test all show it unused.
 - `sx_cpl` keeps one pending event, so a second CQE write error that arrives
   while the first event waits is not reported to firmware.
+- `bme_toggle` (client, seed 1) fails, and so do seeds 2 and 9 of the
+  seeds 1 to 9 that were run. The host memory model reports any AR or AW
+  handshake while bus master enable is low, including a request that the
+  controller showed before the enable fell and that AXI does not let it
+  withdraw while the model's ready is low. Whether a run fails depends on
+  whether such a request is waiting when the enable falls, and it did so on
+  seeds 5 and 8 before the host mux changes of this round as well. The
+  controller shows no new request while the enable is low, which
+  `dv/unit/dma` checks. The model should take no request while the enable
+  is low, or report only requests first shown then.
 - `sx_hmb` is built and has its unit testbench, but `sx_regs` does not
   drive the HMB registers yet, so at the top level every HMB access is
   refused as disabled and no top-level test moves HMB data.
