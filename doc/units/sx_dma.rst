@@ -91,5 +91,11 @@ Hazards and gaps
   reaches the bus after the drain (or bus master enable low) except one
   already taken, that reads issued before it finish, that transfers taken
   in the drain get no segment request and answer aborted, that every
-  transfer that lost a piece answers aborted, and that ``idle_o`` rises. It
-  does not run MSI-X bursts and does not measure the throughput targets.
+  transfer that lost a piece answers aborted, and that ``idle_o`` rises. HMB
+  transfers go to a segment model that stands in for ``sx_hmb``, and the
+  testbench checks that the two segment sources take turns when both wait,
+  that HMB faults map to protocol and host errors with no slot error, and
+  that every HMB transfer handed out gets one ``hmb_done``. No request may
+  first appear on the bus while bus master enable is low. It does not run
+  MSI-X bursts or HMB descriptor reads through the mux, and it does not
+  measure the throughput targets.

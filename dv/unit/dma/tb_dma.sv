@@ -188,6 +188,8 @@ module tb_dma;
   int unsigned n_hmb_host_err;
   int unsigned n_hmb_done;
   int unsigned n_hmb_taken;
+  int unsigned n_both_waiting;
+  int last_contested;  // source taken at the last handshake with both waiting, -1 none
   int unsigned bucket_at[256];  // segment index that is a bit bucket
   int unsigned n_aborted;
   int unsigned n_bucket;
@@ -441,6 +443,17 @@ module tb_dma;
     if (seg_req_valid && seg_req_ready) make_segments(seg_req);
     if (seg_valid && seg_ready) void'(seg_q.pop_front());
     if (hmb_req_valid && hmb_req_ready) make_hmb_segments(hmb_req);
+
+    // With segments from both sources waiting, the sources take turns
+    if (seg_valid && hmb_seg_valid && (seg_ready || hmb_seg_ready)) begin
+      n_both_waiting++;
+      if (last_contested == int'(hmb_seg_ready)) $error("one segment source taken twice in a row");
+      last_contested = int'(hmb_seg_ready);
+    end else if (seg_valid && seg_ready) begin
+      last_contested = 0;
+    end else if (hmb_seg_valid && hmb_seg_ready) begin
+      last_contested = 1;
+    end
     if (hmb_seg_valid && hmb_seg_ready) void'(hmb_seg_q.pop_front());
     if (hmb_done) n_hmb_done++;
 
@@ -828,6 +841,7 @@ module tb_dma;
     seg_req_ready = 1'b0;
     hmb_seg_valid = 1'b0;
     hmb_seg = '0;
+    last_contested = -1;
     hmb_req_ready = 1'b0;
     hmb_ar_valid = 1'b0;
     hmb_ar = '0;
@@ -962,12 +976,12 @@ module tb_dma;
                u_dut.u_mux.w_valid_q);
       $fatal(1, "sx_dma not idle at the end");
     end
-    $display("HMB transfers %0d, %0d handed to the HMB model, %0d done pulses, %0d host errors",
-             n_hmb, n_hmb_taken, n_hmb_done, n_hmb_host_err);
+    $display("HMB transfers %0d, %0d handed to the HMB model, %0d done pulses, %0d host errors, %0d segments taken with both sources waiting",
+             n_hmb, n_hmb_taken, n_hmb_done, n_hmb_host_err, n_both_waiting);
     if (n_slot_err != n_host_err - n_hmb_host_err + n_ptr_err)
       $fatal(1, "slot errors do not match error answers");
     if (n_hmb_done != n_hmb_taken) $fatal(1, "HMB done pulses do not match HMB requests");
-    if (SX_CFG.hmb_enable && (n_hmb_taken == 0 || n_hmb_host_err == 0))
+    if (SX_CFG.hmb_enable && (n_hmb_taken == 0 || n_hmb_host_err == 0 || n_both_waiting == 0))
       $fatal(1, "no HMB transfer or HMB host error reached");
     if (aw_seen != w_last_seen) $fatal(1, "%0d AW and %0d bursts on the bus", aw_seen, w_last_seen);
     $display("aborted %0d (%0d taken in a drain), bucket transfers %0d", n_aborted,
