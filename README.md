@@ -128,6 +128,13 @@ XFAIL. Everything else in `make test` passes.
   controller shows no new request while the enable is low, which
   `dv/unit/dma` checks. The model should take no request while the enable
   is low, or report only requests first shown then.
+- `reset_first_cycle` (client, seed 1) fails. It sends a transfer with
+  `hmb` set in the first cycle after reset and waits for event 6, as written
+  when no build had an HMB. The client build now answers it as the
+  specification's Host memory buffer section says for a disabled HMB: a
+  protocol error (which the test sees) and event 8 with information 1. The
+  test should expect event 8 on the client build and event 6 on the boot
+  build.
 - `sx_hmb` is built and has its unit testbench, but `sx_regs` does not
   drive the HMB registers yet, so at the top level every HMB access is
   refused as disabled and no top-level test moves HMB data.
