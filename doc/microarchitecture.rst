@@ -116,7 +116,7 @@ last of its request and no data of the request past it is moved.
 A segment with ``aborted`` set is the only and last segment of its request.
 ``sx_dma`` answers the transfer ``SX_XFER_ABORTED``, moves no data and records
 no slot error. A segment with ``bucket`` set covers bytes of data to the host
-that are not written: ``sx_dma`` makes no piece for it and advances the SRAM
+that are not written. ``sx_dma`` makes no piece for it and advances the SRAM
 address by its length, so the pieces after it keep their SRAM addresses.
 
 Host master
@@ -178,12 +178,12 @@ Host memory buffer
 ------------------
 
 ``sx_dma`` sends a transfer with ``hmb`` set to ``sx_hmb`` as ``hmb_req``
-(``sx_hmb_req_t``: ``xid``, descriptor ``index``, byte ``offset``,
+(``sx_hmb_req_t`` with ``xid``, descriptor ``index``, byte ``offset`` and
 ``length``) in the cycle it takes the request, and sends nothing to
 ``sx_prp``. ``sx_hmb`` answers on ``hmb_seg`` with ``sx_seg_t`` beats under the
-same rules as ``seg``. A fault is one segment with ``error`` set: kind
-``SX_SERR_DATA`` for a descriptor read error, which ``sx_dma`` answers as a
-host error, and any other kind for a protocol fault, answered as a protocol
+same rules as ``seg``. A fault is one segment with ``error`` set. Kind
+``SX_SERR_DATA`` marks a descriptor read error, which ``sx_dma`` answers as a
+host error, and any other kind marks a protocol fault, answered as a protocol
 error. ``sc`` holds the event information. No slot error is recorded for an
 HMB transfer. ``sx_dma`` pulses ``hmb_done`` when it answers a transfer that
 went to ``sx_hmb``, and ``sx_hmb`` counts them to know when a disable may take
