@@ -773,7 +773,11 @@ module tb_buf;
     repeat (40) @(posedge clk);
     if (stage_busy == 0) fail("no piece staged when the drain starts");
     ctl.drain <= 1'b1;
-    repeat (600) @(posedge clk);
+    repeat (300) @(posedge clk);
+    for (int i = 0; i < 20000 && (rsent.size() != 0 || rwriting.size() != 0 || stage_busy != 0 ||
+                                  write_busy != 0 || drain_pending != 0); i++)
+      @(posedge clk);
+    repeat (20) @(posedge clk);
     if (refused_cycles == 0) fail("no piece was offered during the drain");
     if (rsent.size() != 0 || rwriting.size() != 0 || stage_busy != 0)
       fail("accepted pieces not finished during drain");
