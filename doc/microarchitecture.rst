@@ -140,6 +140,12 @@ the start of a Delete I/O SQ until its CQE is handed to ``sx_cpl``. ``sx_prp``
 compares it with the SQID of the table word when a request is loaded.
 ``slot_free`` from ``sx_cpl`` drops any walk position kept for that slot.
 
+A segment with ``aborted`` set is the only and last segment of its request.
+``sx_dma`` answers the transfer ``SX_XFER_ABORTED``, moves no data and records
+no slot error. A segment with ``bucket`` set covers bytes of data to the host
+that are not written. ``sx_dma`` makes no piece for it and advances the SRAM
+address by its length, so the pieces after it keep their SRAM addresses.
+
 Host master
 -----------
 
@@ -150,6 +156,21 @@ valid per class, and RREADY is always high. Write sources (``data``, ``cqe``,
 whole burst at a time with AWID 0. Each burst gets one B pulse back, in issue
 order (``cqe_b``, ``msix_b``). With bus master enable low no new request is
 issued.
+
+During ``drain`` the write mux takes every burst it has not yet picked, from
+any source and whatever the bus master enable, drops its beats and answers
+its B locally with OKAY, in order behind the bursts already issued. A burst
+picked before the drain goes out whole. ``sx_dma`` issues no data read during
+a drain. SQE and list reads are not withheld by the mux, so ``sx_sqf`` and
+``sx_prp`` must stop offering them in a drain.
+
+The AR and AW stages are registered, so bus master enable can fall between
+taking a request and showing it on the bus. Such a request is not shown until
+the enable returns. If a drain starts first, a write burst is dropped like one
+picked in the drain, and a read is shown anyway, because its source waits for
+its data. A request shown before the enable fell stays on the bus until it
+is taken, as AXI requires. A request taken in the cycle before the drain
+starts still appears one cycle later.
 
 Data pieces
 -----------
@@ -170,6 +191,40 @@ order.
 
 A data error is reported to ``sx_cpl`` as ``slot_err``, which is sticky for the
 slot and wins over the FTL's status.
+
+In a drain, ``sx_dma`` drops a piece it has not yet handed to ``sx_buf`` and a
+data read it has not yet issued, and frees the reorder slot of that read
+itself (the slot keeps a stale descriptor in ``sx_buf`` until reuse).
+``sx_buf`` refuses new ``rpiece`` offers, issues no SRAM read for a piece it
+holds (zero beats stand in for the data, and the burst is dropped by the
+mux), and answers a piece whose host read completes during the drain with
+``wdone`` and no SRAM write. Reads already issued still get every R beat.
+Every transfer that loses a piece this way is answered ``SX_XFER_ABORTED``.
+
+Host memory buffer
+------------------
+
+``sx_dma`` sends a transfer with ``hmb`` set to ``sx_hmb`` as ``hmb_req``
+(``sx_hmb_req_t`` with ``xid``, descriptor ``index``, byte ``offset`` and
+``length``) in the cycle it takes the request, and sends nothing to
+``sx_prp``. ``sx_hmb`` answers on ``hmb_seg`` with ``sx_seg_t`` beats under the
+same rules as ``seg``. A fault is one segment with ``error`` set. Kind
+``SX_SERR_DATA`` marks a descriptor read error, which ``sx_dma`` answers as a
+host error, and any other kind marks a protocol fault, answered as a protocol
+error. ``sc`` holds the event information. No slot error is recorded for an
+HMB transfer. ``sx_dma`` pulses ``hmb_done`` when it answers a transfer that
+went to ``sx_hmb``, and ``sx_hmb`` counts them to know when a disable may take
+effect.
+
+Descriptor reads use ``hmb_ar`` into the host mux and come back on ``r`` with
+``hmb_r_valid``. The mux ranks them after SQE and list reads and ahead of data
+reads. ``sx_dma`` takes ``seg`` and ``hmb_seg`` in turn when both are valid.
+
+``sx_hmb`` gets ``hmb_cfg`` (``sx_hmb_cfg_t``) from ``sx_regs`` and returns
+``hmb_busy`` for HMB_CTRL[1]. Its events go to ``sx_regs`` on event source 5
+(``EvHmb``, ``EventSources`` = 6). The boot build has no ``sx_hmb``. There
+``sx_nvme`` ties its outputs off and ``sx_dma`` answers ``hmb`` requests with a
+protocol error.
 
 Completion and interrupts
 -------------------------
@@ -265,6 +320,6 @@ the logic behind a port is in reset.
 Events
 ------
 
-``ev`` pulses from ``sx_arb``, ``sx_sqf``, ``sx_cpl``, ``sx_dma`` and
-``sx_irq`` are queued in ``sx_regs`` for firmware. Host errors on an SQE read,
+``ev`` pulses from ``sx_arb``, ``sx_sqf``, ``sx_cpl``, ``sx_dma``, ``sx_irq``
+and ``sx_hmb`` are queued in ``sx_regs`` for firmware. Host errors on an SQE read,
 a CQE write or an MSI-X write also set CSTS.CFS through ``fatal``.

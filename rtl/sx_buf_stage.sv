@@ -42,7 +42,6 @@ module sx_buf_stage
   localparam int unsigned ColumnW = DataW / Columns;
   localparam int unsigned PageBeats = 4096 / Bytes;
   localparam int unsigned PageW = $clog2(PageBeats);
-  localparam int unsigned WriteAhead = 3;
   localparam int unsigned PieceSlots = 4;
   localparam int unsigned PieceCountW = PtrW + 2;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -86,8 +85,8 @@ module sx_buf_stage
   end
 
   // PIECE QUEUE
-  // A drain stops new pieces here. Pieces already taken are still read and
-  // written to the host.
+  // A drain stops new pieces here. Pieces already taken run to the host write
+  // mux, which drops their bursts, and their SRAM reads are not issued.
   logic             piece_ready;
   logic             piece_valid;
   logic             piece_take;
@@ -182,7 +181,9 @@ module sx_buf_stage
   );
 
   // A read that crosses a 4 KiB SRAM boundary is split in two bursts. The
-  // beats still arrive in order on the single read ID.
+  // beats still arrive in order on the single read ID. In a drain a burst is
+  // not issued and stands in as zero beats, which enter the R queue once
+  // every issued beat is in, so the staging pipeline stays in step.
   assign page_left = (PageW + 1)'(PageBeats) - (PageW + 1)'(read_addr_q[11:LaneW]);
   assign burst_beats = (32'(read_left_q) > 32'(page_left)) ? BeatW'(page_left) : read_left_q;
   assign burst_fire = reading_q && (!ar_valid_q || ar_ready_i);
@@ -198,7 +199,7 @@ module sx_buf_stage
         reading_q <= read_job_valid;
       end
       if (!ar_valid_q || ar_ready_i) begin
-        ar_valid_q <= burst_fire;
+        ar_valid_q <= burst_fire && !drain_i;
       end
     end
   end
@@ -230,7 +231,26 @@ module sx_buf_stage
   logic [DataW-1:0] r_queue_data;
   logic [      1:0] r_queue_count;
 
+  logic [PtrW:0] issued_beats_q;  // SRAM read beats requested and not yet in
+  logic [PtrW:0] stand_in_beats_q;
+  logic          stand_in;
+  logic          r_take;
+
   assign r_ready_o = r_queue_ready && live_q;
+  assign r_take = r_valid_i && r_ready_o;
+  assign stand_in = (stand_in_beats_q != '0) && (issued_beats_q == '0) && r_queue_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_beats_q   <= '0;
+      stand_in_beats_q <= '0;
+    end else begin
+      issued_beats_q <= issued_beats_q - (PtrW + 1)'(r_take) +
+          ((burst_fire && !drain_i) ? (PtrW + 1)'(burst_beats) : '0);
+      stand_in_beats_q <= stand_in_beats_q - (PtrW + 1)'(stand_in) +
+          ((burst_fire && drain_i) ? (PtrW + 1)'(burst_beats) : '0);
+    end
+  end
 
   sx_fifo #(
       .T    (logic [DataW-1:0]),
@@ -239,9 +259,9 @@ module sx_buf_stage
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (r_valid_i && r_ready_o),
+      .in_valid_i (r_take || stand_in),
       .in_ready_o (r_queue_ready),
-      .in_data_i  (r_i.data),
+      .in_data_i  (stand_in ? '0 : r_i.data),
       .out_valid_o(r_queue_valid),
       .out_ready_i(r_queue_take),
       .out_data_o (r_queue_data),
@@ -350,12 +370,9 @@ module sx_buf_stage
   logic                                   send_final;
   logic                                   aw_valid_q;
   sx_host_ax_t                            aw_q;
-  logic                                   w_room;
-  logic                                   pending_q;
-  logic        [               Bytes-1:0] pending_strb_q;
-  logic                                   pending_last_q;
-  logic        [                     1:0] w_count;
-  logic                                   w_queue_ready;
+  logic                                   w_valid_q;
+  logic        [               Bytes-1:0] w_strb_q;
+  logic                                   w_last_q;
 
   sx_fifo #(
       .T    (host_job_t),
@@ -373,8 +390,9 @@ module sx_buf_stage
       .count_o    (host_job_count)
   );
 
-  assign w_room = (32'(w_count) + 32'(pending_q)) < WriteAhead;
-  assign read_fire = sending_q && w_room;
+  // The staging RAM output register is the W data register. It holds until
+  // the next read, so a line is read only when the beat before it is taken.
+  assign read_fire = sending_q && (!w_valid_q || w_ready_i);
   assign send_final = send_left_q == BeatW'(1);
   assign host_job_take = host_job_valid && (PtrW + 1)'(host_job.beats) <= ready_lines_q &&
       (!aw_valid_q || aw_ready_i) && (!sending_q || (read_fire && send_final));
@@ -385,7 +403,7 @@ module sx_buf_stage
       ready_lines_q <= '0;
       sending_q <= 1'b0;
       aw_valid_q <= 1'b0;
-      pending_q <= 1'b0;
+      w_valid_q <= 1'b0;
     end else begin
       free_lines_q <= free_lines_q - (piece_take ? (PtrW + 1)'(host_beats) : '0) +
           (PtrW + 1)'(read_fire);
@@ -401,7 +419,11 @@ module sx_buf_stage
       end else if (aw_ready_i) begin
         aw_valid_q <= 1'b0;
       end
-      pending_q <= read_fire;
+      if (read_fire) begin
+        w_valid_q <= 1'b1;
+      end else if (w_ready_i) begin
+        w_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -422,8 +444,8 @@ module sx_buf_stage
       send_first_q <= 1'b0;
     end
     if (read_fire) begin
-      pending_strb_q <= (send_first_q ? first_strb_q : '1) & (send_final ? last_strb_q : '1);
-      pending_last_q <= send_final;
+      w_strb_q <= (send_first_q ? first_strb_q : '1) & (send_final ? last_strb_q : '1);
+      w_last_q <= send_final;
     end
   end
 
@@ -431,27 +453,10 @@ module sx_buf_stage
   assign aw_o = aw_q;
 
   // HOST WRITE DATA
-  sx_host_w_t w_next;
-
-  assign w_next.data = stage_data;
-  assign w_next.strb = pending_strb_q;
-  assign w_next.last = pending_last_q;
-
-  sx_fifo #(
-      .T    (sx_host_w_t),
-      .DEPTH(WriteAhead)
-  ) u_w (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (pending_q),
-      .in_ready_o (w_queue_ready),
-      .in_data_i  (w_next),
-      .out_valid_o(w_valid_o),
-      .out_ready_i(w_ready_i),
-      .out_data_o (w_o),
-      .count_o    (w_count)
-  );
+  assign w_valid_o = w_valid_q;
+  assign w_o.data  = stage_data;
+  assign w_o.strb  = w_strb_q;
+  assign w_o.last  = w_last_q;
 
   // IDLE
   logic [PieceCountW-1:0] pieces_q;
@@ -503,8 +508,11 @@ module sx_buf_stage
   assert property (@(posedge clk) disable iff (!rst_n)
       aligned_valid |-> ready_lines_q + free_lines_q < (PtrW + 1)'(Lines));
 
-  a_w_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> w_queue_ready);
+  a_no_read_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_i && !ar_valid_o |=> !ar_valid_o);
+
+  a_beats_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) r_take |-> issued_beats_q != '0);
 
   a_no_accept_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n) drain_i |-> !piece_accept);

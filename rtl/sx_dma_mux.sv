@@ -18,6 +18,9 @@ module sx_dma_mux
     input  logic        list_ar_valid_i,
     output logic        list_ar_ready_o,
     input  sx_host_ax_t list_ar_i,
+    input  logic        hmb_ar_valid_i,
+    output logic        hmb_ar_ready_o,
+    input  sx_host_ax_t hmb_ar_i,
     input  logic        data_ar_valid_i,
     output logic        data_ar_ready_o,
     input  sx_host_ax_t data_ar_i,
@@ -26,6 +29,7 @@ module sx_dma_mux
     output sx_host_r_t r_o,
     output logic       sqe_r_valid_o,
     output logic       list_r_valid_o,
+    output logic       hmb_r_valid_o,
     output logic       data_r_valid_o,
 
     // write sources
@@ -80,16 +84,36 @@ module sx_dma_mux
   assign bme = pcie_i.bus_master_en;
 
   // READ REQUESTS
-  // SQE and list reads go first. Every source has reserved room for its data,
-  // so no read ever waits behind a data read for response space.
+  // SQE, list and HMB descriptor reads go first. Every source has reserved
+  // room for its data, so no read ever waits behind a data read for response
+  // space.
   logic        ar_valid_q;
   sx_host_ax_t ar_q;
   logic        ar_free;
+  logic        ar_shown_q;
+  logic        ar_port_valid;
+  logic        ar_fire;
 
-  assign ar_free = !ar_valid_q || host_rsp_i.ar_ready;
+  // The AR stage is registered, so bus master enable can fall between taking
+  // a read and showing it. A read not yet shown then waits for the enable,
+  // except in a drain, where it goes out so that its source gets its data.
+  assign ar_port_valid = ar_valid_q && (bme || ar_shown_q || drain_i);
+  assign ar_fire = ar_port_valid && host_rsp_i.ar_ready;
+  assign ar_free = !ar_valid_q || ar_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_shown_q <= 1'b0;
+    end else begin
+      ar_shown_q <= ar_port_valid && !host_rsp_i.ar_ready;
+    end
+  end
+
   assign sqe_ar_ready_o = bme && ar_free;
   assign list_ar_ready_o = bme && ar_free && !sqe_ar_valid_i;
-  assign data_ar_ready_o = bme && ar_free && !sqe_ar_valid_i && !list_ar_valid_i;
+  assign hmb_ar_ready_o = bme && ar_free && !sqe_ar_valid_i && !list_ar_valid_i;
+  assign data_ar_ready_o = bme && ar_free && !sqe_ar_valid_i && !list_ar_valid_i &&
+      !hmb_ar_valid_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,6 +127,9 @@ module sx_dma_mux
       end else if (list_ar_valid_i && list_ar_ready_o) begin
         ar_valid_q <= 1'b1;
         ar_q <= list_ar_i;
+      end else if (hmb_ar_valid_i && hmb_ar_ready_o) begin
+        ar_valid_q <= 1'b1;
+        ar_q <= hmb_ar_i;
       end else if (data_ar_valid_i && data_ar_ready_o) begin
         ar_valid_q <= 1'b1;
         ar_q <= data_ar_i;
@@ -116,24 +143,28 @@ module sx_dma_mux
       r_o <= '0;
       sqe_r_valid_o <= 1'b0;
       list_r_valid_o <= 1'b0;
+      hmb_r_valid_o <= 1'b0;
       data_r_valid_o <= 1'b0;
     end else begin
       sqe_r_valid_o  <= 1'b0;
       list_r_valid_o <= 1'b0;
+      hmb_r_valid_o  <= 1'b0;
       data_r_valid_o <= 1'b0;
       if (host_rsp_i.r_valid) begin
         r_o <= host_rsp_i.r;
         data_r_valid_o <= (host_rsp_i.r.id < SX_ID_SQE);
         sqe_r_valid_o <= (host_rsp_i.r.id >= SX_ID_SQE) && (host_rsp_i.r.id < SX_ID_LIST);
         list_r_valid_o <= (host_rsp_i.r.id >= SX_ID_LIST) && (host_rsp_i.r.id < SX_ID_HMB);
+        hmb_r_valid_o <= (host_rsp_i.r.id >= SX_ID_HMB) && (host_rsp_i.r.id <= SX_ID_HMB_LAST);
       end
     end
   end
 
   // WRITE BURST PICK
   // A burst is taken whole: AW first, then its W beats up to last. During a
-  // drain with bus mastering off, a burst is taken and dropped, and its B is
-  // answered locally in order, so every source sees its request finish.
+  // drain a burst not yet picked is taken and dropped, whatever the bus master
+  // enable, and its B is answered locally in order, so every source sees its
+  // request finish. A burst picked before the drain still goes out whole.
   logic                        burst_q;
   logic        [          1:0] burst_src_q;
   logic                        burst_drop_q;
@@ -162,8 +193,17 @@ module sx_dma_mux
   assign aw_req = {msix_aw_valid_i, cqe_aw_valid_i, data_aw_valid_i} &
       {SOURCES{!burst_q && b_room && (bme || drain_i)}};
   assign pick = aw_gnt_valid;
-  assign pick_drop = drain_i && !bme;
-  assign aw_fire = aw_valid_q && host_rsp_i.aw_ready;
+  assign pick_drop = drain_i;
+  // A write burst picked just before bus master enable fell waits for it
+  // without showing its AW. If a drain starts meanwhile, the burst is dropped
+  // like one picked in the drain, because none of its beats has left.
+  logic aw_shown_q;
+  logic aw_port_valid;
+  logic aw_to_drop;
+
+  assign aw_port_valid = aw_valid_q && (bme || aw_shown_q);
+  assign aw_fire = aw_port_valid && host_rsp_i.aw_ready;
+  assign aw_to_drop = aw_valid_q && !aw_shown_q && !bme && drain_i;
 
   sx_rr_arb #(
       .N(SOURCES)
@@ -219,13 +259,19 @@ module sx_dma_mux
       burst_drop_q <= 1'b0;
       aw_done_q <= 1'b0;
       aw_valid_q <= 1'b0;
+      aw_shown_q <= 1'b0;
       aw_q <= '0;
       w_valid_q <= 1'b0;
       w_q <= '0;
     end else begin
+      aw_shown_q <= aw_port_valid && !host_rsp_i.aw_ready;
       if (aw_fire) begin
         aw_valid_q <= 1'b0;
         aw_done_q  <= 1'b1;
+      end
+      if (aw_to_drop) begin
+        aw_valid_q   <= 1'b0;
+        burst_drop_q <= 1'b1;
       end
 
       if (pick) begin
@@ -313,10 +359,10 @@ module sx_dma_mux
   always_comb begin
     host_req_o = '0;
     host_req_o.ar = ar_q;
-    host_req_o.ar_valid = ar_valid_q;
+    host_req_o.ar_valid = ar_port_valid;
     host_req_o.r_ready = 1'b1;
     host_req_o.aw = aw_q;
-    host_req_o.aw_valid = aw_valid_q;
+    host_req_o.aw_valid = aw_port_valid;
     host_req_o.w = w_q;
     host_req_o.w_valid = w_valid_q;
     host_req_o.b_ready = host_b_ready;

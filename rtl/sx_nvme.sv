@@ -102,6 +102,7 @@ module sx_nvme
   // EVENTS
   logic            [EventSources-1:0] ev_valid;
   sx_event_t       [EventSources-1:0] ev;
+  logic            [             1:0] cpl_ev_lost;  // events sx_cpl had to drop
 
   // FETCH
   logic                               grant_valid;
@@ -329,6 +330,7 @@ module sx_nvme
       .cq_db_o           (cq_db),
       .ev_valid_i        (ev_valid),
       .ev_i              (ev),
+      .ev_lost_i         (cpl_ev_lost != '0),
       .mbx_count_i       (mbx_count),
       .mbx_slot_i        (mbx_slot),
       .mbx_rd_index_o    (mbx_rd_index),
@@ -353,15 +355,8 @@ module sx_nvme
       .idle_o            (unit_idle[0])
   );
 
-  // HMB AND FIRMWARE ACKNOWLEDGES
-  // sx_hmb is not instantiated yet, so it raises no event and is never busy.
-  // The drain and flush acknowledges wait for sx_ctl and sx_adm to take them.
-  assign ev_valid[EvHmb] = 1'b0;
-  assign ev[EvHmb] = '0;
-  assign hmb_busy = 1'b0;
-
   logic unused_fw_handshakes;
-  assign unused_fw_handshakes = ^{fw_drain_ack, fw_flush_ack, hmb_cfg};
+  assign unused_fw_handshakes = ^{fw_drain_ack, fw_flush_ack};
 
   // CONTROLLER STATE
   sx_ctl #(
@@ -547,6 +542,64 @@ module sx_nvme
       .idle_o           (unit_idle[5])
   );
 
+  // HOST MEMORY BUFFER
+  logic        hmb_req_valid;
+  logic        hmb_req_ready;
+  sx_hmb_req_t hmb_req;
+  logic        hmb_seg_valid;
+  logic        hmb_seg_ready;
+  sx_seg_t     hmb_seg;
+  logic        hmb_done;
+  logic        hmb_ar_valid;
+  logic        hmb_ar_ready;
+  sx_host_ax_t hmb_ar;
+  logic        hmb_r_valid;
+  logic        hmb_idle;
+  logic        dma_idle;
+
+  if (CFG.hmb_enable) begin : g_hmb
+    sx_hmb #(
+        .CFG(CFG)
+    ) u_hmb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .ctl_i      (ctl),
+        .cfg_i      (hmb_cfg),
+        .busy_o     (hmb_busy),
+        .req_valid_i(hmb_req_valid),
+        .req_ready_o(hmb_req_ready),
+        .req_i      (hmb_req),
+        .seg_valid_o(hmb_seg_valid),
+        .seg_ready_i(hmb_seg_ready),
+        .seg_o      (hmb_seg),
+        .done_i     (hmb_done),
+        .ar_valid_o (hmb_ar_valid),
+        .ar_ready_i (hmb_ar_ready),
+        .ar_o       (hmb_ar),
+        .r_valid_i  (hmb_r_valid),
+        .r_i        (host_r),
+        .ev_valid_o (ev_valid[EvHmb]),
+        .ev_o       (ev[EvHmb]),
+        .idle_o     (hmb_idle)
+    );
+  end else begin : g_no_hmb
+    assign hmb_busy = 1'b0;
+    assign hmb_req_ready = 1'b0;
+    assign hmb_seg_valid = 1'b0;
+    assign hmb_seg = '0;
+    assign hmb_ar_valid = 1'b0;
+    assign hmb_ar = '0;
+    assign ev_valid[EvHmb] = 1'b0;
+    assign ev[EvHmb] = '0;
+    assign hmb_idle = 1'b1;
+
+    logic unused_hmb;
+    assign unused_hmb = ^{hmb_cfg, hmb_req_valid, hmb_req, hmb_seg_ready, hmb_done, hmb_ar_ready,
+                          hmb_r_valid};
+  end
+
+  assign unit_idle[6] = dma_idle && hmb_idle;
+
   // TRANSFERS AND HOST MASTER
   sx_dma #(
       .CFG       (CFG),
@@ -573,6 +626,17 @@ module sx_nvme
       .seg_i           (seg),
       .slot_err_valid_o(slot_err_valid),
       .slot_err_o      (slot_err),
+      .hmb_req_valid_o (hmb_req_valid),
+      .hmb_req_ready_i (hmb_req_ready),
+      .hmb_req_o       (hmb_req),
+      .hmb_seg_valid_i (hmb_seg_valid),
+      .hmb_seg_ready_o (hmb_seg_ready),
+      .hmb_seg_i       (hmb_seg),
+      .hmb_done_o      (hmb_done),
+      .hmb_ar_valid_i  (hmb_ar_valid),
+      .hmb_ar_ready_o  (hmb_ar_ready),
+      .hmb_ar_i        (hmb_ar),
+      .hmb_r_valid_o   (hmb_r_valid),
       .wpiece_valid_o  (wpiece_valid),
       .wpiece_ready_i  (wpiece_ready),
       .wpiece_o        (wpiece),
@@ -617,7 +681,7 @@ module sx_nvme
       .msix_b_resp_o   (msix_b_resp),
       .ev_valid_o      (ev_valid[EvDma]),
       .ev_o            (ev[EvDma]),
-      .idle_o          (unit_idle[6])
+      .idle_o          (dma_idle)
   );
 
   // REORDER BUFFER AND DATA SRAM
@@ -655,10 +719,9 @@ module sx_nvme
   // counter of sx_regs, which take them once they have the inputs.
   logic           ftl_abort_valid;
   ftl_cpl_t       ftl_abort;
-  logic     [1:0] cpl_ev_lost;
   logic           unused_cpl_outputs;
 
-  assign unused_cpl_outputs = ^{ftl_abort_valid, ftl_abort, cpl_ev_lost};
+  assign unused_cpl_outputs = ^{ftl_abort_valid, ftl_abort};
 
   sx_cpl #(
       .CFG      (CFG),

@@ -41,6 +41,7 @@ module sx_regs
 
     input logic      [EventSources-1:0] ev_valid_i,
     input sx_event_t [EventSources-1:0] ev_i,
+    input logic                         ev_lost_i,
 
     input  logic           [                  1:0] mbx_count_i,
     input  logic           [$clog2(CFG.slots)-1:0] mbx_slot_i,
@@ -494,6 +495,7 @@ module sx_regs
       .hmb_busy_i        (hmb_busy_i),
       .ev_valid_i        (fw_ev_valid),
       .ev_i              (fw_ev),
+      .ev_lost_i         (ev_lost_i),
       .mbx_count_i       (mbx_count_i),
       .mbx_slot_i        (mbx_slot_i),
       .mbx_rd_index_o    (mbx_rd_index_o),

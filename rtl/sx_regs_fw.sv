@@ -28,6 +28,7 @@ module sx_regs_fw
     // events, lower source first within a cycle
     input logic      [Sources-1:0] ev_valid_i,
     input sx_event_t [Sources-1:0] ev_i,
+    input logic                    ev_lost_i,  // dropped by a source before reaching the queue
 
     // mailbox
     input  logic           [                  1:0] mbx_count_i,
@@ -524,12 +525,12 @@ module sx_regs_fw
       ev_wptr_q  <= EvPtrW'(ev_pushed);
       ev_rptr_q  <= '0;
       ev_count_q <= ev_pushed;
-      ev_lost_q  <= 1'b0;
+      ev_lost_q  <= ev_lost_i;
     end else begin
       ev_wptr_q  <= ev_wptr_q + EvPtrW'(ev_pushed);
       ev_rptr_q  <= ev_rptr_q + EvPtrW'(ev_pop);
       ev_count_q <= ev_count_q + ev_pushed - EvCountW'(ev_pop);
-      ev_lost_q  <= (ev_lost_q && !read_lost) || ev_dropped;
+      ev_lost_q  <= (ev_lost_q && !read_lost) || ev_dropped || ev_lost_i;
     end
   end
 

@@ -101,6 +101,7 @@ module tb_regs;
       .cq_db_o           (cq_db),
       .ev_valid_i        (ev_valid),
       .ev_i              (ev),
+      .ev_lost_i         (1'b0),
       .mbx_count_i       (mbx_count),
       .mbx_slot_i        (mbx_slot),
       .mbx_rd_index_o    (mbx_rd_index),
