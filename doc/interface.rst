@@ -98,7 +98,8 @@ AXI4 specification.
    * - ``flr_done_o``
      - logic
      - out
-     - FLR complete (not built yet, held low)
+     - FLR complete, high from the end of the FLR drain until ``flr_req``
+       falls
    * - ``ftl_cmd_*``
      - ``sx_ftl_cmd_t``
      - stream out
@@ -150,7 +151,8 @@ gets an OKAY response.
    * - 0x0000
      - CAP
      - RO
-     - MQES = 4095, CQR = 1, AMS = 0, TO and DSTRD from firmware
+     - MQES = 4095, CQR = 1, AMS = 01b (weighted round robin with urgent
+       class), TO and DSTRD from firmware
        (CFG_CAP), NSSRS = 0, CSS bit 37 = 1, BPS = 0, MPSMIN = MPSMAX = 0
    * - 0x0008
      - VS
@@ -169,7 +171,7 @@ gets an OKAY response.
    * - 0x001C
      - CSTS
      - RO
-     - RDY, CFS. SHST stays 00b (shutdown is not built yet).
+     - RDY, CFS, SHST (see Resets and drain)
    * - 0x0024
      - AQA
      - RW
@@ -394,14 +396,15 @@ so SQE and list reads never wait behind data reads. RREADY is always high.
      - PRP list line
      - 4
    * - 52, 53
-     - HMB descriptor (not built yet)
+     - HMB descriptor (client build)
      - 2
 
 Every host write uses ID 0. The endpoint must keep same-ID writes in order,
 so a CQE reaches memory after the data of its command and an MSI-X message
 after the CQEs it signals. Every burst is INCR with size DW/8 bytes, except
-MSI-X writes, which are one 4-byte beat, and PRP list reads, which use 8-byte
-beats so a read covers exactly the entries it names. No burst crosses a 4 KiB boundary.
+MSI-X writes, which are one 4-byte beat, PRP list reads, which use 8-byte
+beats so a read covers exactly the entries it names, and HMB descriptor reads,
+which are one 16-byte beat. No burst crosses a 4 KiB boundary.
 Read bursts are at most min(MRRS, 512) bytes and data write bursts at most
 min(MPS, 512) bytes. An SQE read is at most 8 entries and never crosses the
 ring end. While bus master enable is low no new request is issued.
@@ -715,9 +718,12 @@ only under weighted round robin.
 
 The admin SQ is served first, then the urgent class, then high, medium and
 low, which share the grants in the ratio (HPW + 1) : (MPW + 1) : (LPW + 1) of
-CFG_ARB. Within a class the SQs take turns. An SQ gives up its turn after
-2^AB commands (AB from CFG_ARB, no limit for 7), or earlier when its entries,
-its CQ credit, the free slots or the fetch tags run out. Firmware sets CFG_ARB
+CFG_ARB. Within a class the SQs take turns. A turn is one SQE read of at most
+min(8, 2^AB) entries (AB from CFG_ARB, 7 means no limit of its own), fewer
+when the SQ's entries, its CQ credit, the free slots or the ring end run out.
+A class or SQ that cannot be granted in a cycle (no entries, no CQ credit) is
+passed over, so a lower class is served while a higher one has entries but no
+credit. Firmware sets CFG_ARB
 from the Arbitration feature. Under round robin every SQ, the admin SQ
 included, takes turns with the same burst limit.
 
@@ -725,10 +731,13 @@ Interrupt coalescing
 --------------------
 
 While CFG_COAL[0] is set, a vector of an I/O CQ whose CFG_IV_CD bit is clear
-aggregates its CQEs. It sends a message when its count of CQEs posted since
+aggregates its CQEs. It sends a message when its count of CQEs written after
 its last message reaches the threshold + 1, or when the aggregation time has
-passed since the first of them was posted, whichever comes first. The time is
-counted in ticks of CFG_TICK clocks, so it is accurate to one tick. A time of
+passed since the first of them was written, whichever comes first. A CQE
+written while a message of its vector is queued is covered by that message
+and does not count. The time is counted in ticks of CFG_TICK clocks and is
+checked for each vector in turn, so a message leaves between one tick before
+and one tick plus 2 x (vectors) cycles after its time. A time of
 zero leaves only the threshold. Vector 0 and vectors with their CD bit set are
 never aggregated: each CQE fires at once. The count and the timer restart when
 a message is sent or pends in the PBA. A normal shutdown sends every vector
@@ -756,7 +765,9 @@ head), with the queue and the value written:
    * - SQ tail that would pass the SQ head, that is, one that moves the tail
        backwards over submitted entries or fills the queue completely. Valid
        is (new - head) mod size >= (old - head) mod size and new != head
-       after a move, with head the SQ head the block last reported.
+       after a move, with head the SQ head of the block (the entry after
+       the last one whose fetch has completed, which is the head the next
+       CQE reports)
      - 1
    * - CQ head at or past the queue size, or outside the posted entries
      - 1
