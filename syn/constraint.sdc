@@ -1,12 +1,12 @@
 current_design sx_nvme
 
-set clock_period 2778
-set input_max [expr {$clock_period * 0.30}]
-set input_min [expr {$clock_period * 0.02}]
-set output_max [expr {$clock_period * 0.30}]
-set output_min [expr {$clock_period * 0.02}]
+set clk_period 2778
+set input_max [expr {$clk_period * 0.30}]
+set input_min [expr {$clk_period * 0.02}]
+set output_max [expr {$clk_period * 0.30}]
+set output_min [expr {$clk_period * 0.02}]
 
-create_clock -name core_clock -period $clock_period [get_ports clk]
+create_clock -name core_clock -period $clk_period [get_ports clk]
 
 # PORT DELAYS
 # rst_n is timed like any input. Before placement its net is unbuffered, so
