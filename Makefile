@@ -7,6 +7,7 @@ CELL_LIMIT_client := 200000
 CELL_LIMIT_boot := 90000
 
 export TMPDIR := /tmp
+export JOBS ?= 2
 
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SX_BUILD=$(BUILD) \
   WORK_HOME=$(CURDIR)/build/orfs
@@ -70,7 +71,7 @@ model:
 	$(MAKE) -C dv/model
 
 formal:
-	$(MAKE) -C dv/formal
+	$(MAKE) -C dv/formal JOBS=$(JOBS)
 
 # MUTANTS
 mutants:

@@ -4,7 +4,7 @@ set -uo pipefail
 cd "$(dirname "$0")/.."
 build=build/unit
 jobs=${JOBS:-2}
-build_jobs=${BUILD_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+build_jobs=${BUILD_JOBS:-$(( (jobs + 1) / 2 ))}
 known_file=dv/known_issues.txt
 
 # BUILD ONE TESTBENCH
@@ -46,6 +46,14 @@ fi
 results=$(mktemp -d "${TMPDIR:-/tmp}/sx_tests.XXXXXX")
 trap 'rm -rf "$results"' EXIT
 
+# TOP-LEVEL BUILD
+# The harness builds while the unit testbenches build and run.
+if [[ -f dv/tb/Makefile ]]; then
+  mkdir -p build/tb
+  ${MAKE:-make} -C dv/tb -j2 build BUILD="$PWD/build/tb" > build/tb/build.log 2>&1 &
+  harness_build=$!
+fi
+
 # BUILD UNIT TESTBENCHES
 # Verilator skips regeneration when sources and options are unchanged, so a
 # rebuild only costs the make check. Builds run side by side, two compile
@@ -73,7 +81,7 @@ done | xargs -P "$jobs" -n 2 "$0" --run "$results"
 # issue)" for a failure listed in its own Makefile. They are renamed to
 # build/name here, and lines without a build become tb/name.
 if [[ -f dv/tb/Makefile ]]; then
-  mkdir -p build/tb
+  wait "$harness_build"
   ${MAKE:-make} -C dv/tb test BUILD="$PWD/build/tb" > build/tb/test.log 2>&1
   rc=$?
   sed -nE \

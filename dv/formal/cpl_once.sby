@@ -10,7 +10,7 @@ cqe: mode bmc
 cqe: depth 12
 cover: mode cover
 cover: depth 16
-timeout 600
+timeout 1200
 
 [engines]
 order: abc bmc3

@@ -9,7 +9,9 @@ bmc: mode bmc
 bmc: depth 24
 cover: mode cover
 cover: depth 24
-timeout 300
+prove: timeout 300
+bmc: timeout 1200
+cover: timeout 1200
 
 [engines]
 prove: abc pdr

@@ -42,7 +42,7 @@ KNOWN        ?= client:msix_merge:1 boot:msix_merge:1
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top
 
-.PHONY: all test build unit perf clean
+.PHONY: all test run-one build unit perf clean
 
 all: test
 
@@ -70,29 +70,50 @@ unit: $(BUILD)/tb/unit/unit_test
 	@$<
 
 # Each run prints PASS or FAIL with its name and seed. A listed known issue does not fail the target.
-test: unit build
-	@mkdir -p $(BUILD)/tb/logs $(BUILD)/tb_boot/logs
+# Runs go JOBS at a time, each into a status file of its own, and are reported in list order.
+JOBS       ?= 2
+BUILD_JOBS ?= 2
+STATUS     := $(BUILD)/tb/status
+
+test:
+	@$(MAKE) --no-print-directory -j$(BUILD_JOBS) build $(BUILD)/tb/unit/unit_test
+	@$(BUILD)/tb/unit/unit_test
+	@mkdir -p $(BUILD)/tb/logs $(BUILD)/tb_boot/logs $(STATUS)
+	@rm -f $(STATUS)/*
+	@{ for run in $(CLIENT_RUNS); do echo client:$$run; done; \
+	   for run in $(BOOT_RUNS); do echo boot:$$run; done; } | \
+	  xargs -P $(JOBS) -I{} $(MAKE) -s --no-print-directory run-one RUN={}
 	@pass=0; fail=0; known=0; \
-	for build in client boot; do \
-	  if [ $$build = client ]; then bin=$(CLIENT_BIN); runs="$(CLIENT_RUNS)"; logs=$(BUILD)/tb/logs; \
-	  else bin=$(BOOT_BIN); runs="$(BOOT_RUNS)"; logs=$(BUILD)/tb_boot/logs; fi; \
-	  for run in $$runs; do \
-	    name=$$(echo $$run | cut -d: -f1); seed=$$(echo $$run | cut -d: -f2); \
-	    log=$$logs/$$name.$$seed.log; label="$$name $$seed ($$build"; \
-	    if timeout $(RUN_TIMEOUT) $$bin +test=$$name +seed=$$seed $(RUN_ARGS) > $$log 2>&1 && grep -q "^PASS $$name $$seed$$" $$log; then \
-	      echo "PASS $$label)"; pass=$$((pass + 1)); \
-	    else \
-	      case " $(KNOWN) " in *" $$build:$$run "*) \
-	        echo "FAIL $$label, known issue)"; known=$$((known + 1));; \
-	      *) echo "FAIL $$label)"; fail=$$((fail + 1)); grep -m 5 "ERROR" $$log | sed 's/^/    /';; \
-	      esac; \
-	    fi; \
-	    grep "^MEASURE" $$log | sed "s/^/    $$build /"; \
-	  done; \
+	for run in $(addprefix client:,$(CLIENT_RUNS)) $(addprefix boot:,$(BOOT_RUNS)); do \
+	  file=$(STATUS)/$$(echo $$run | tr : .); \
+	  if [ -s $$file ]; then cat $$file; else echo "FAIL $$run (no result)"; fi; \
+	  case $$(head -1 $$file 2> /dev/null) in \
+	    *"known issue)") known=$$((known + 1));; \
+	    PASS*) pass=$$((pass + 1));; \
+	    *) fail=$$((fail + 1));; \
+	  esac; \
 	done; \
 	echo "tb: $$known runs failed on known issues"; \
 	echo "tb: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+# One run, RUN=build:test:seed
+run-one:
+	@build=$$(echo $(RUN) | cut -d: -f1); name=$$(echo $(RUN) | cut -d: -f2); seed=$$(echo $(RUN) | cut -d: -f3); \
+	if [ $$build = client ]; then bin=$(CLIENT_BIN); logs=$(BUILD)/tb/logs; \
+	else bin=$(BOOT_BIN); logs=$(BUILD)/tb_boot/logs; fi; \
+	log=$$logs/$$name.$$seed.log; label="$$name $$seed ($$build"; \
+	out=$(STATUS)/$$build.$$name.$$seed.tmp; \
+	if timeout $(RUN_TIMEOUT) $$bin +test=$$name +seed=$$seed $(RUN_ARGS) > $$log 2>&1 && grep -q "^PASS $$name $$seed$$" $$log; then \
+	  echo "PASS $$label)" > $$out; \
+	else \
+	  case " $(KNOWN) " in *" $(RUN) "*) \
+	    echo "FAIL $$label, known issue)" > $$out;; \
+	  *) echo "FAIL $$label)" > $$out; grep -m 5 "ERROR" $$log | sed 's/^/    /' >> $$out;; \
+	  esac; \
+	fi; \
+	grep "^MEASURE" $$log | sed "s/^/    $$build /" >> $$out; \
+	mv $$out $${out%.tmp}
 
 # The use-case throughput figures over 20,000 commands per direction. Too long for CI.
 PERF_COUNT ?= 20000

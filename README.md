@@ -56,8 +56,10 @@ make mutants  # the one-line RTL mutants of dv/mutants/mutants.tsv against their
 make synth    # ASAP7 synthesis through the OpenROAD flow (BUILD=client|boot)
 ```
 
-`.ci/run` runs `make lint test elab formal`. Simulation uses Verilator 5.052, lint
-also slang, elaboration Yosys with `read_slang`, and `make synth` the
+`JOBS` sets how many simulations and proofs run side by side (2 unless
+set). `.ci/run` sets it to the number of cores and runs `make lint elab` and
+then `make test formal`, the two targets side by side on six cores or more.
+Simulation uses Verilator 5.052, lint also slang, elaboration Yosys with `read_slang`, and `make synth` the
 OpenROAD flow scripts in `$FLOW_HOME`. The C register header is
 `sw/sx_nvme_regs.h`.
 
