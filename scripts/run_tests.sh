@@ -8,31 +8,41 @@ build_jobs=${BUILD_JOBS:-$(( (jobs + 1) / 2 ))}
 known_file=dv/known_issues.txt
 
 # BUILD ONE TESTBENCH
+# A unit is built for the boot configuration as well when its testbench reads
+# the package, into build/unit_boot.
 if [[ ${1:-} == --build ]]; then
-  name=$2
-  mkdir -p "$build/$name"
+  name=${2%.boot}
+  dir=$build/$2
+  defines=()
+  if [[ $2 == *.boot ]]; then
+    dir=${build}_boot/$name
+    defines=(+define+SX_BOOT)
+  fi
+  mkdir -p "$dir"
   if ! verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-    -j 2 -CFLAGS -O1 --top-module "tb_$name" -f "dv/unit/$name/tb.f" --Mdir "$build/$name" -o Vtb \
-    > "$build/$name/build.log" 2>&1; then
-    rm -f "$build/$name/Vtb"
-    echo "build of $name failed, see $build/$name/build.log"
+    -j 2 -CFLAGS -O1 "${defines[@]}" --top-module "tb_$name" -f "dv/unit/$name/tb.f" --Mdir "$dir" -o Vtb \
+    > "$dir/build.log" 2>&1; then
+    rm -f "$dir/Vtb"
+    echo "build of $2 failed, see $dir/build.log"
   fi
   exit 0
 fi
 
 # RUN ONE SEED
-# Called through xargs for every unit and seed.
+# Called through xargs for every unit, build and seed.
 if [[ ${1:-} == --run ]]; then
   out=$2
   name=$3
   seed=$4
-  log=$build/$name/seed_$seed.log
+  dir=$build/$name
+  [[ $name == *.boot ]] && dir=${build}_boot/${name%.boot}
+  log=$dir/seed_$seed.log
   status=PASS
-  if [[ ! -x $build/$name/Vtb ]]; then
+  if [[ ! -x $dir/Vtb ]]; then
     status=FAIL
-    echo "no binary, see $build/$name/build.log" > "$log"
+    echo "no binary, see $dir/build.log" > "$log"
   else
-    timeout 600 "$build/$name/Vtb" +verilator+rand+reset+2 "+verilator+seed+$seed" > "$log" 2>&1
+    timeout 600 "$dir/Vtb" +verilator+rand+reset+2 "+verilator+seed+$seed" > "$log" 2>&1
     rc=$?
     if ((rc != 0)) || ! grep -q '^TEST PASSED' "$log" ||
       grep -qE '%Error|%Fatal|Assertion failed|TEST FAILED' "$log"; then
@@ -61,15 +71,17 @@ fi
 units=()
 for dir in dv/unit/*/; do
   [[ -f $dir/tb.f ]] || continue
-  units+=("$(basename "$dir")")
+  name=$(basename "$dir")
+  units+=("$name")
+  grep -q '^rtl/sx_pkg.sv' "$dir/tb.f" && units+=("$name.boot")
 done
 printf '%s\n' "${units[@]}" | xargs -P "$build_jobs" -n 1 "$0" --build
 
 # RUN UNIT TESTS
 for name in "${units[@]}"; do
   seeds="1 2"
-  if [[ -f dv/unit/$name/seeds ]]; then
-    seeds=$(grep -oE '^[[:space:]]*[0-9]+' "dv/unit/$name/seeds" | tr -d ' \t')
+  if [[ -f dv/unit/${name%.boot}/seeds ]]; then
+    seeds=$(grep -oE '^[[:space:]]*[0-9]+' "dv/unit/${name%.boot}/seeds" | tr -d ' \t')
   fi
   for seed in $seeds; do
     echo "$name $seed"
@@ -135,7 +147,9 @@ while read -r status name seed; do
       passed=$((passed + 1))
     else
       failed=$((failed + 1))
-      [[ -f $build/$name/seed_$seed.log ]] && echo "  log: $build/$name/seed_$seed.log"
+      log=$build/$name/seed_$seed.log
+      [[ $name == *.boot ]] && log=${build}_boot/${name%.boot}/seed_$seed.log
+      [[ -f $log ]] && echo "  log: $log"
     fi
   fi
 done < <(cat "$results"/* 2> /dev/null | sort -k2,2 -k3,3n)

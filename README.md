@@ -48,7 +48,7 @@ The interface is specified in `doc/interface.rst`, the internal contracts in
 
 ```
 make lint     # Verilator -Wall and slang, client and boot builds
-make test     # unit testbenches and the top-level C++ testbench
+make test     # unit testbenches on both builds and the top-level C++ testbench
 make elab     # Yosys read_slang, no latch, loop, undriven or multiply driven net
 make model    # Murphi models of the queue protocol and the completion pipeline
 make formal   # bounded SymbiYosys checks of slot ownership and exactly-once completion
@@ -125,5 +125,8 @@ XFAIL. Everything else in `make test` passes.
 - SQ heads retire in global grant order, so a slow SQE read delays the head
   reports of other SQs (never their data).
 - A tail doorbell that moves an SQ tail backwards is not detected.
-- Unit testbenches run on the client build only in `make test`.
+- `make test` builds every unit testbench that reads `sx_pkg` for the boot
+  build as well (`build/unit_boot`, runs named `<unit>.boot`). `arb.boot`
+  fails: `tb_arb` sees no grant for SQ 5 within 50 cycles of its doorbell.
+  Whether the testbench or `sx_arb` is at fault has not been found yet.
 
