@@ -75,7 +75,7 @@ formal:
 
 # MUTANTS
 mutants:
-	scripts/mutants.py run --top
+	scripts/mutants.py run
 
 clean:
 	rm -rf build

@@ -56,9 +56,10 @@ make mutants  # the one-line RTL mutants of dv/mutants/mutants.tsv against their
 make synth    # ASAP7 synthesis through the OpenROAD flow (BUILD=client|boot)
 ```
 
-`JOBS` sets how many simulations and proofs run side by side (2 unless
-set). `.ci/run` sets it to the number of cores and runs `make lint elab` and
-then `make test formal`, the two targets side by side on six cores or more.
+`JOBS` sets how many simulations, proofs and mutant builds run side by
+side (2 unless set). `.ci/run` sets it to the number of cores and runs
+`make lint elab` and then `make test formal mutants`, the three targets side
+by side on six cores or more.
 Simulation uses Verilator 5.052, lint also slang, elaboration Yosys with `read_slang`, and `make synth` the
 OpenROAD flow scripts in `$FLOW_HOME`. The C register header is
 `sw/sx_nvme_regs.h`.
@@ -111,7 +112,7 @@ XFAIL. Everything else in `make test` passes.
   CC.EN clear (DR-06), FLR (DR-08) and shutdown (DR-09). CC.EN clear is
   tested only on an idle controller. The Murphi model cases that need Delete
   I/O SQ or the drain are not yet top-level tests.
-- Not in CI yet: line and branch coverage, and the mutant runs.
+- Not in CI yet: line and branch coverage.
 - `make formal` gives bounded results only (24 cycles for slot ownership in
   `sx_sqf`, 16 and 12 for exactly-once completion in `sx_cpl`). The
   unbounded proof of `sx_sqf` gives no answer within its 300 s limit.
