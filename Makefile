@@ -12,6 +12,7 @@ export JOBS ?= 2
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SX_BUILD=$(BUILD) \
   WORK_HOME=$(CURDIR)/build/orfs
 SYNTH_RESULTS ?= build/orfs/results/asap7/sx_nvme_$(BUILD)/base
+SYNTH_REPORTS ?= build/orfs/reports/asap7/sx_nvme_$(BUILD)/base
 
 ELAB_SCRIPT = read_verilog -lib syn/macros_bb.v; \
   read_slang -f rtl/sx_nvme_$*.f --top sx_nvme; \
@@ -19,7 +20,7 @@ ELAB_SCRIPT = read_verilog -lib syn/macros_bb.v; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
   check -assert
 
-.PHONY: all lint test elab synth sta pnr model formal mutants clean check-flow
+.PHONY: all lint test elab synth area sta pnr model formal mutants clean check-flow
 
 all: lint test elab
 
@@ -50,14 +51,16 @@ check-flow:
 
 synth: check-flow
 	$(ORFS) synth
-	scripts/cell_count.sh build/orfs/reports/asap7/sx_nvme_$(BUILD)/base/synth_stat.txt \
-	  $(CELL_LIMIT_$(BUILD))
+	$(MAKE) area
+
+area: check-flow
+	scripts/area.sh $(SYNTH_REPORTS)/synth_stat.txt $(CELL_LIMIT_$(BUILD))
 
 # Setup at the slow corner on the synthesized netlist, before placement
 sta: check-flow
 	@mkdir -p build/sta
 	@test -f $(SYNTH_RESULTS)/1_2_yosys.v || { echo "no netlist in $(SYNTH_RESULTS)"; exit 1; }
-	SX_LIBS="$$($(ORFS) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	@SX_LIBS="$$($(ORFS) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  SX_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v SX_SDC=syn/constraint.sdc \
 	  SX_REPORT=build/sta/$(BUILD)_paths.txt \
 	  sta -no_init -no_splash -exit scripts/sta.tcl > build/sta/$(BUILD).log 2>&1; \

@@ -15,6 +15,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_MEMORY_MAX_BITS = 4096
 
+# The units stay modules of their own for the per-unit cell count. Constants
+# and unused outputs are still optimized across their boundaries.
+export SYNTH_CANONICALIZE_TCL = $(SX_ROOT)/syn/keep_units.tcl
+export SYNTH_OPT_HIER = 1
+
 # Adders go through the generic mapping, not the platform full-adder cells
 export ADDER_MAP_FILE :=
 

@@ -53,16 +53,24 @@ make elab     # Yosys read_slang, no latch, loop, undriven or multiply driven ne
 make model    # Murphi models of the queue protocol and the completion pipeline
 make formal   # bounded SymbiYosys checks of slot ownership and exactly-once completion
 make mutants  # the one-line RTL mutants of dv/mutants/mutants.tsv against their tests
-make synth    # ASAP7 synthesis through the OpenROAD flow (BUILD=client|boot)
+make synth    # ASAP7 synthesis through the OpenROAD flow, cells and flops per unit
+make area     # the per-unit table of the last synthesis again
+make sta      # setup slack per unit on the synthesized netlist at the slow corner
 ```
+
+`make synth`, `make area` and `make sta` take `BUILD=client` (the default)
+or `BUILD=boot`. `make sta` times `1_2_yosys.v` with `syn/constraint.sdc` and
+the slow-corner libraries of the flow, and reads another synthesis result
+with `SYNTH_RESULTS=<folder>`. It leaves out recovery and removal checks,
+because the reset net is not buffered before placement, and it fails when
+any setup slack is negative.
 
 `JOBS` sets how many simulations, proofs and mutant builds run side by
 side (2 unless set). `.ci/run` sets it to the number of cores and runs
 `make lint elab` and then `make test formal mutants`, the three targets side
-by side on six cores or more.
-Simulation uses Verilator 5.052, lint also slang, elaboration Yosys with `read_slang`, and `make synth` the
-OpenROAD flow scripts in `$FLOW_HOME`. The C register header is
-`sw/sx_nvme_regs.h`.
+by side on six cores or more. Simulation uses Verilator 5.052, lint also
+slang, elaboration Yosys with `read_slang`, and `make synth` the OpenROAD
+flow scripts in `$FLOW_HOME`. The C register header is `sw/sx_nvme_regs.h`.
 
 ## Measured results
 
