@@ -134,8 +134,4 @@ XFAIL. Everything else in `make test` passes.
 - SQ heads retire in global grant order, so a slow SQE read delays the head
   reports of other SQs (never their data).
 - A tail doorbell that moves an SQ tail backwards is not detected.
-- `make test` builds every unit testbench that reads `sx_pkg` for the boot
-  build as well (`build/unit_boot`, runs named `<unit>.boot`). `arb.boot`
-  fails: `tb_arb` sees no grant for SQ 5 within 50 cycles of its doorbell.
-  Whether the testbench or `sx_arb` is at fault has not been found yet.
 
