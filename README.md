@@ -81,35 +81,88 @@ clock, so 1 GB/s is 2.78 bytes per cycle.
 |---|---|---|---|---|
 | SQ doorbell to SQE read request, idle, 1 and 8 entries | 12 cycles | 8, 8 | 8, 8 | `make test` (`lat_idle`) |
 | FTL completion to CQE write request, idle | 16 cycles | 8 | 8 | `make test` (`lat_idle`) |
-| 4 KiB reads, 4 queues at depth 64, 20,000 commands | 6.5 GB/s | 10.38 | 5.46 | `make -C dv/tb perf` |
-| 4 KiB writes, same set-up | 6.0 GB/s | 9.46 | 5.52 | `make -C dv/tb perf` |
+| 4 KiB reads, 4 queues at depth 64, 20,000 commands | 6.5 GB/s, client | 10.38 | 5.46 | `make -C dv/tb perf` |
+| 4 KiB writes, same set-up | 6.0 GB/s, client | 9.46 | 5.52 | `make -C dv/tb perf` |
 | 512-byte reads, 16 queues at depth 32 (boot: 8 queues) | 100 cycles per command | 20.1 | 36.8 | `make test` (`perf_small`) |
-| cells without RAM macros | 200,000 / 90,000 | 229,502 | 165,095 | `make synth` |
+| cells without RAM macros | 200,000 / 90,000 | 235,648 | 171,011 | `make synth` |
+| SRAM in RAM macros | 40 KiB | 45,096 bytes | 24,176 bytes | `make synth` |
+| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | −123.0 ps | +522.6 ps | `make sta` |
+| total negative setup slack, same | 0 ps | −1,296.7 ps | 0 ps | `make sta` |
 | one-line RTL mutants killed (deliberate test bugs) | all | 28 killed, 1 proved equivalent, of 29 | | `make mutants` |
 | queue-protocol model, `sx_queue.m` | no error | 3,902,652 states, no error | | `make model` |
 | completion-pipeline model, `sx_cpl_pipe.m` | no error | 36,936 states, no error | | `make model` |
 
 Host reads in the throughput runs return after 300 to 600 cycles, reordered
 across IDs with beats of different IDs interleaved, and the FTL model answers
-with zero wait. The boot build has no throughput target of its own. Its
-datapath carries 16 bytes per cycle (5.8 GB/s), and the figures above show it
-stays near that with the same 16 KiB reorder buffer.
+with zero wait. `lat_idle`, `perf_small` and, on the client build, `perf_4k`
+fail when a figure misses its target. `make test` runs `perf_4k` with 2,000
+commands per direction. The boot build has no throughput target of its own,
+so its `perf_4k` figures are only printed. Its datapath carries 16 bytes per
+cycle (5.8 GB/s), and the figures above show it stays near that with the same
+16 KiB reorder buffer.
+
+The synthesis and timing figures were taken before the drain, deletion, SGL,
+HMB, weighted arbitration and coalescing RTL landed, and will change with it.
+
+### Area and timing per unit
+
+`make synth` keeps each unit of `sx_nvme` as a module of its own, so the
+Yosys report counts cells per unit. Cells exclude the RAM macros. Slack is
+the worst setup slack of the unit's endpoints from `make sta`, in ps.
+
+| unit | client cells | client flops | client macros | client slack | boot cells | boot flops | boot macros | boot slack |
+|---|---|---|---|---|---|---|---|---|
+| `sx_regs` | 13,160 | 2,209 | 2 | 1,254.1 | 14,990 | 2,812 | 0 | 1,451.4 |
+| `sx_ctl` | 88 | 12 | 0 | 1,553.9 | 88 | 12 | 0 | 1,596.7 |
+| `sx_arb` | 43,107 | 5,323 | 1 | 1,325.2 | 9,838 | 1,305 | 0 | 1,604.6 |
+| `sx_sqf` | 11,187 | 1,908 | 1 | 1,567.8 | 11,399 | 1,961 | 0 | 1,545.6 |
+| `sx_cmd` | 10,235 | 2,368 | 10 | −123.0 | 14,678 | 3,110 | 13 | 522.6 |
+| `sx_adm` | 13,842 | 2,271 | 0 | 1,061.7 | 9,798 | 1,748 | 0 | 1,168.7 |
+| `sx_prp` | 24,953 | 4,389 | 1 | 1,392.1 | 24,290 | 4,355 | 1 | 1,399.8 |
+| `sx_dma` | 23,909 | 3,919 | 0 | 770.7 | 21,445 | 3,612 | 0 | 756.2 |
+| `sx_buf` | 51,600 | 9,892 | 6 | 1,297.7 | 33,885 | 6,475 | 8 | 1,287.8 |
+| `sx_cpl` | 42,731 | 6,751 | 11 | 1,312.1 | 29,923 | 5,407 | 1 | 1,236.9 |
+| `sx_irq` | 739 | 111 | 0 | 1,525.3 | 581 | 108 | 0 | 1,523.4 |
+| `sx_nvme` top level | 97 | 1 | 0 | | 96 | 1 | 0 | |
+| output ports | | | | 661.0 | | | | 671.5 |
+| total | 235,648 | 39,154 | 32 | −123.0 | 171,011 | 30,906 | 23 | 522.6 |
+
+The client macros are 19 `fakeregfile_128x64`, 5 `fakeregfile_64x64`, 3
+`fakeram_256x64`, 3 `fakeregfile_32x46` and 2 `fakeram7_256x256`. The boot
+macros are 7 `fakeram7_64x28`, 6 `fakeregfile_32x46`, 4 `fakeram_256x128`, 4
+`fakeregfile_128x64` and 2 `fakeregfile_64x64`.
+
+Every failing client endpoint is in `sx_cmd`. The worst path starts at
+`u_sqf/sqe_o[1]`, whose buffer drives 137 loads (645 fF) in the parser, and
+ends at `u_cmd/tag_busy_q[10]`. Synthesis does not buffer for fan-out, and
+placement will. Whether these paths then close has not been checked.
+
+Before this flow kept the units and gave ABC the clock period, a flat
+synthesis of the same RTL gave 229,502 and 165,095 cells. `make sta` on
+those netlists gave −2,935.0 ps worst and −778,142.8 ps total slack on the
+client build (333 endpoints, all in `sx_cmd` but one in `sx_sqf`) and
+−1,471.2 ps and −188,315.9 ps on the boot build (128 endpoints in `sx_cmd`).
+The worst path of each starts at the same unbuffered `sqe_o` fan-out.
 
 ## Known issues
 
 A failing test listed here still runs in `make test` and is reported as
 XFAIL. Everything else in `make test` passes.
 
-- Area. `make synth` gives 229,502 cells for the client build and 165,095 for
+- Area. `make synth` gives 235,648 cells for the client build and 171,011 for
   the boot build, against 200,000 and 90,000. Two rounds of reduction (RAM
   arrays of 2,048 bits and more moved into macros, queues and per-queue state
   moved into RAMs) took the client build down from 458,690 cells and the
-  boot build from 185,475. The largest remaining blocks are the per-SQ read
-  ports and credit-flag lanes in `sx_arb` and the per-CQ list heads and tails
-  in `sx_cpl` (client, from a per-module Yosys count). The boot build has not
-  been broken down by module.
-- Timing at 360 MHz is not measured: `make synth` stops before static timing,
-  and `make pnr` has not been run. No gate-level simulation has been run.
+  boot build from 185,475. The largest units are `sx_buf`, `sx_arb` and
+  `sx_cpl` on the client build and `sx_buf` and `sx_cpl` on the boot build
+  (per-unit table above).
+- The RAM macros of the client build hold 45,096 bytes, above the 40 KiB of
+  SRAM allowed. Macro shapes are rounded up from the arrays they hold.
+- Timing at 360 MHz is measured only on the synthesized netlist at the slow
+  corner, before placement (`make sta`). The client build misses by 123.0 ps
+  on 11 endpoints in `sx_cmd`. `make pnr` has not been run, so neither hold
+  nor the fast corner has been checked, and no gate-level simulation has been
+  run.
 - `msix_merge` (client and boot) fails. Fires that reach a vector while its
   earlier messages are still queued are not merged, so a burst of CQEs is
   followed by one message per CQE. The specification allows this, and the
