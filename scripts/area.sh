@@ -1,9 +1,6 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
-# Cells and flip-flops per unit from the Yosys stat of a netlist that keeps
-# the units of sx_nvme as modules, RAM macros and their bytes, and the total
-# without macros against a limit.
 report=$1
 limit=$2
 

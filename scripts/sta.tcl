@@ -1,6 +1,4 @@
-# OpenSTA on the synthesized netlist at the corner of the flow's LIB_FILES.
-# Called by make sta with SX_LIBS, SX_NETLIST, SX_SDC and SX_REPORT set.
-
+# DESIGN
 foreach lib $::env(SX_LIBS) {
   read_liberty $lib
 }
