@@ -66,28 +66,29 @@ def sites(code):
     return [(name, new) for name, new in found if new.strip() != code.strip()]
 
 
+def scan(path):
+    """(line, text, class, sites) of every line with logic a fault can change."""
+    skip = 0  # depth inside `ifdef SYNTHESIS, initial and reset blocks
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        code = text.split("//")[0].rstrip()
+        if skip or re.match(r"\s*(`ifn?def SYNTHESIS|initial\b|if \(!rst_n\))", code):
+            for token in re.findall(r"\bbegin\b|\bend\b|`ifn?def\b|`endif\b", code):
+                skip += 1 if token in ("begin", "`ifdef", "`ifndef") else -1
+                if not skip:
+                    break
+            continue
+        found = [] if SKIP.search(code) else sites(code)
+        if found:
+            yield number, text, "control" if CONTROL.search(code) else "datapath", found
+
+
 def candidates(units):
-    """(file, line, unit, class, text, sites) of every line with logic a fault can change."""
     rows = []
     for path in sorted(ROOT.glob("rtl/*.sv")) + sorted(ROOT.glob("rtl/common/*.sv")):
         unit = path.stem[3:] if path.parent.name == "common" else path.stem[3:].split("_")[0]
-        if path.name in ("sx_pkg.sv", "sx_nvme.sv") or unit not in units:
-            continue
-        skip = 0  # depth inside `ifdef SYNTHESIS, initial and reset blocks
-        for number, text in enumerate(path.read_text().splitlines(), 1):
-            code = text.split("//")[0].rstrip()
-            if skip or re.match(r"\s*(`ifn?def SYNTHESIS|initial\b|if \(!rst_n\))", code):
-                for token in re.findall(r"\bbegin\b|\bend\b|`ifn?def\b|`endif\b", code):
-                    skip += 1 if token in ("begin", "`ifdef", "`ifndef") else -1
-                    if not skip:
-                        break
-                continue
-            if SKIP.search(code):
-                continue
-            found = sites(code)
-            if found:
-                cls = "control" if CONTROL.search(code) else "datapath"
-                rows.append((path.relative_to(ROOT).as_posix(), number, unit, cls, text, found))
+        if path.name not in ("sx_pkg.sv", "sx_nvme.sv") and unit in units:
+            rows += [(path.relative_to(ROOT).as_posix(), number, unit, cls, text, found)
+                     for number, text, cls, found in scan(path)]
     return rows
 
 
@@ -142,6 +143,9 @@ def prepare(name, row=None):
     note = ""
     if line > len(lines) or lines[line - 1].strip() != row["old"]:
         same = [i for i, text in enumerate(lines, 1) if text.strip() == row["old"]]
+        if len(same) > 1:
+            drawable = {number for number, _, _, _ in scan(path)}
+            same = [i for i in same if i in drawable]
         if len(same) != 1:
             return dest, None
         line = same[0]
