@@ -1,8 +1,11 @@
-// Admin entry buffers, queue creation and the firmware mailbox.
+// Admin entry buffers, the firmware mailbox and parked commands.
 module sx_adm
   import sx_pkg::*;
 #(
-    parameter sx_cfg_t CFG = SX_CFG
+    parameter sx_cfg_t CFG = SX_CFG,
+    parameter int unsigned AbortEntries = 4,
+    parameter int unsigned AbortIndexW = 2,
+    parameter int unsigned ParkW = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,6 +44,31 @@ module sx_adm
     output logic                 park_return_o,
     output logic                 park_take_valid_o,
     input  logic                 park_take_ready_i,
+    output logic [    ParkW-1:0] parked_count_o,
+
+    // drain: firmware gives up its admin slots
+    input  logic                 fw_drain_ack_i,
+    output logic                 release_valid_o,
+    input  logic                 release_ready_i,
+    output logic [SX_SLOT_W-1:0] release_slot_o,
+
+    // SQ deletion
+    output sx_sq_del_t sq_del_o,
+    output logic       mark_o,
+    input  logic       marked_busy_i,
+    input  logic       del_fetch_busy_i,
+
+    // Abort table and requests
+    output logic        [AbortEntries-1:0]               abort_valid_o,
+    output logic        [AbortEntries-1:0][SX_QID_W-1:0] abort_sqid_o,
+    output logic        [AbortEntries-1:0][        15:0] abort_cid_o,
+    input  logic                                         abort_hit_valid_i,
+    input  logic        [ AbortIndexW-1:0]               abort_hit_i,
+    output logic                                         abort_req_valid_o,
+    input  logic                                         abort_req_ready_i,
+    output sx_ftl_cmd_t                                  abort_req_o,
+    input  logic                                         ftl_abort_valid_i,
+    input  sx_ftl_cpl_t                                  ftl_abort_i,
 
     output logic idle_o
 );
@@ -50,7 +78,6 @@ module sx_adm
   localparam int unsigned BeatDwords = CFG.axi_data_width / 32;
   localparam int unsigned Beats = 512 / CFG.axi_data_width;
   localparam logic [SX_SQE_BEAT_W-1:0] LastBeat = SX_SQE_BEAT_W'(Beats - 1);
-  localparam int unsigned Queues = CFG.io_queues + 1;
   localparam int unsigned Slots = CFG.slots;
 
   typedef logic [0:0] buffer_t;
@@ -62,22 +89,24 @@ module sx_adm
     BUF_CREATE
   } buffer_state_e;
 
-  typedef struct packed {
-    logic [SX_SLOT_W-1:0] slot;
-    buffer_t              buffer;
-    logic                 sq;      // 0: create CQ
-    logic [15:0]          qid;
-    logic [15:0]          qsize;
-    logic [31:0]          cdw11;
-    logic [63:0]          prp1;
-  } create_t;
-
   // ENTRY BUFFERS
   buffer_state_e state_q[Buffers];
   logic [SX_TAG_W-1:0] tag_q[Buffers];
   logic [SX_SLOT_W-1:0] slot_q[Buffers];
   logic [Buffers-1:0] error_q;
   logic [31:0] data_q[Buffers][Dwords];
+
+  // FIRMWARE-HELD AND PARKED SLOTS
+  logic [Slots-1:0] held_q;
+  logic [Slots-1:0] parked_q;
+  // DRAIN RELEASE STATE
+  logic drain_ack;
+  logic scan_active_q;
+  logic [SX_SLOT_W-1:0] scan_index_q;
+  logic scan_hit;
+  logic scan_release;
+  logic scan_step;
+  logic side_drop;
 
   // BEAT TO BUFFER
   // Beat 0 takes a free buffer, and later beats find the buffer filling for
@@ -115,8 +144,8 @@ module sx_adm
   assign target = first_beat ? free_buffer : match_buffer;
   assign entry_error = sqe_i.error || error_q[target];
   assign entry_slot = first_beat ? sqe_i.slot : slot_q[target];
-  assign is_create = data_q[target][0][7:0] == SX_ADM_CREATE_CQ ||
-      data_q[target][0][7:0] == SX_ADM_CREATE_SQ;
+  assign is_create = data_q[target][0][7:0] inside {SX_ADM_CREATE_CQ, SX_ADM_CREATE_SQ,
+      SX_ADM_DELETE_CQ, SX_ADM_DELETE_SQ, SX_ADM_ABORT};
 
   always_ff @(posedge clk) begin
     if (sqe_valid_i) begin
@@ -126,7 +155,7 @@ module sx_adm
     end
   end
 
-  // MAILBOX AND CREATE QUEUES
+  // MAILBOX AND HARDWARE COMMAND QUEUES
   // Both keep buffer numbers in the order their entries completed.
   logic mailbox_push;
   logic mailbox_in_ready;
@@ -148,7 +177,7 @@ module sx_adm
   ) u_mailbox (
       .clk        (clk),
       .rst_n      (rst_n),
-      .flush_i    (ctl_i.clear),
+      .flush_i    (ctl_i.clear || drain_ack),
       .in_valid_i (mailbox_push),
       .in_ready_o (mailbox_in_ready),
       .in_data_i  (target),
@@ -177,128 +206,53 @@ module sx_adm
   assign mbx_slot_o = slot_q[mailbox_head];
   assign mbx_rd_data_o = data_q[mailbox_head][mbx_rd_index_i];
 
-  // CREATE STAGE 1: FIELDS
-  logic fields_valid_q;
-  create_t fields_q;
-  logic check_fire;
+  // HARDWARE COMMANDS
+  logic queue_done_valid;
+  logic queue_done_ready;
+  sx_slot_done_t queue_done;
+  logic queue_idle;
+  logic create_ready;
 
-  assign create_pop = create_out_valid && (!fields_valid_q || check_fire);
+  assign create_pop = create_out_valid && create_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fields_valid_q <= 1'b0;
-    end else if (ctl_i.clear) begin
-      fields_valid_q <= 1'b0;
-    end else if (create_pop) begin
-      fields_valid_q <= 1'b1;
-    end else if (check_fire) begin
-      fields_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (create_pop) begin
-      fields_q.slot <= slot_q[create_head];
-      fields_q.buffer <= create_head;
-      fields_q.sq <= data_q[create_head][0][7:0] == SX_ADM_CREATE_SQ;
-      fields_q.qid <= data_q[create_head][10][15:0];
-      fields_q.qsize <= data_q[create_head][10][31:16];
-      fields_q.cdw11 <= data_q[create_head][11];
-      fields_q.prp1 <= {data_q[create_head][7], data_q[create_head][6]};
-    end
-  end
-
-  // CREATE STAGE 2: CHECKS
-  logic [Queues-1:0] sq_created_q;
-  logic [Queues-1:0] cq_created_q;
-  logic [15:0] cqid;
-  logic [15:0] vector;
-  logic qid_in_range;
-  logic cqid_in_range;
-  logic qid_bad;
-  logic cqid_bad;
-  logic size_bad;
-  logic base_bad;
-  logic vector_bad;
-  sx_status_t check_status;
-  logic check_ok;
-  sx_qcfg_t check_cfg;
-  sx_slot_done_t create_done;
-
-  assign cqid = fields_q.cdw11[31:16];
-  assign vector = fields_q.cdw11[31:16];
-  assign qid_in_range = fields_q.qid != '0 && 32'(fields_q.qid) <= CFG.io_queues;
-  assign cqid_in_range = cqid != '0 && 32'(cqid) <= CFG.io_queues;
-  assign qid_bad = !qid_in_range ||
-      (fields_q.sq ? sq_created_q[SX_QID_W'(fields_q.qid)] : cq_created_q[SX_QID_W'(fields_q.qid)]);
-  assign cqid_bad = fields_q.sq && (!cqid_in_range || !cq_created_q[SX_QID_W'(cqid)]);
-  assign size_bad = fields_q.qsize == '0 || 32'(fields_q.qsize) > CFG.queue_entries - 1;
-  assign base_bad = fields_q.prp1[11:0] != '0 || fields_q.prp1[63:SX_HADDR_W] != '0;
-  assign vector_bad = !fields_q.sq && 32'(vector) >= CFG.msix_vectors;
-
-  always_comb begin
-    check_ok = 1'b0;
-    if (qid_bad) begin
-      check_status = sx_status(SX_SCT_CMD_SPECIFIC, SX_SC_INVALID_QID, 1'b1);
-    end else if (cqid_bad) begin
-      check_status = sx_status(SX_SCT_CMD_SPECIFIC, SX_SC_CQ_INVALID, 1'b1);
-    end else if (size_bad) begin
-      check_status = sx_status(SX_SCT_CMD_SPECIFIC, SX_SC_INVALID_QSIZE, 1'b1);
-    end else if (!fields_q.cdw11[0] || base_bad) begin
-      check_status = sx_status(SX_SCT_GENERIC, SX_SC_INVALID_FIELD, 1'b1);
-    end else if (vector_bad) begin
-      check_status = sx_status(SX_SCT_CMD_SPECIFIC, SX_SC_INVALID_VECTOR, 1'b1);
-    end else begin
-      check_status = sx_status(SX_SCT_GENERIC, SX_SC_SUCCESS, 1'b0);
-      check_ok = 1'b1;
-    end
-
-    check_cfg = '0;
-    check_cfg.qid = SX_QID_W'(fields_q.qid);
-    check_cfg.create = 1'b1;
-    check_cfg.base = fields_q.prp1[SX_HADDR_W-1:12];
-    check_cfg.size = SX_QIDX_W'(fields_q.qsize);
-    if (fields_q.sq) begin
-      check_cfg.cqid = SX_QID_W'(cqid);
-      check_cfg.prio = fields_q.cdw11[2:1];
-    end else begin
-      check_cfg.vector = SX_VEC_W'(vector);
-      check_cfg.ien = fields_q.cdw11[1];
-    end
-  end
-
-  assign create_done = '{slot: fields_q.slot, status: check_status, dw0: 32'h0};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sq_created_q   <= '0;
-      cq_created_q   <= '0;
-      sq_cfg_valid_o <= 1'b0;
-      cq_cfg_valid_o <= 1'b0;
-    end else if (ctl_i.clear) begin
-      sq_created_q   <= '0;
-      cq_created_q   <= '0;
-      sq_cfg_valid_o <= 1'b0;
-      cq_cfg_valid_o <= 1'b0;
-    end else begin
-      sq_cfg_valid_o <= check_fire && check_ok && fields_q.sq;
-      cq_cfg_valid_o <= check_fire && check_ok && !fields_q.sq;
-      if (check_fire && check_ok) begin
-        if (fields_q.sq) begin
-          sq_created_q[SX_QID_W'(fields_q.qid)] <= 1'b1;
-        end else begin
-          cq_created_q[SX_QID_W'(fields_q.qid)] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (check_fire && check_ok) begin
-      sq_cfg_o <= check_cfg;
-      cq_cfg_o <= check_cfg;
-    end
-  end
+  sx_adm_queue #(
+      .CFG         (CFG),
+      .AbortEntries(AbortEntries),
+      .AbortIndexW (AbortIndexW)
+  ) u_queue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_i            (ctl_i),
+      .cmd_valid_i      (create_out_valid),
+      .cmd_ready_o      (create_ready),
+      .cmd_slot_i       (slot_q[create_head]),
+      .cmd_opcode_i     (data_q[create_head][0][7:0]),
+      .cmd_cdw10_i      (data_q[create_head][10]),
+      .cmd_cdw11_i      (data_q[create_head][11]),
+      .cmd_prp1_i       ({data_q[create_head][7], data_q[create_head][6]}),
+      .done_valid_o     (queue_done_valid),
+      .done_ready_i     (queue_done_ready),
+      .done_o           (queue_done),
+      .sq_cfg_valid_o   (sq_cfg_valid_o),
+      .sq_cfg_o         (sq_cfg_o),
+      .cq_cfg_valid_o   (cq_cfg_valid_o),
+      .cq_cfg_o         (cq_cfg_o),
+      .sq_del_o         (sq_del_o),
+      .mark_o           (mark_o),
+      .marked_busy_i    (marked_busy_i),
+      .del_fetch_busy_i (del_fetch_busy_i),
+      .abort_valid_o    (abort_valid_o),
+      .abort_sqid_o     (abort_sqid_o),
+      .abort_cid_o      (abort_cid_o),
+      .abort_hit_valid_i(abort_hit_valid_i),
+      .abort_hit_i      (abort_hit_i),
+      .abort_req_valid_o(abort_req_valid_o),
+      .abort_req_ready_i(abort_req_ready_i),
+      .abort_req_o      (abort_req_o),
+      .ftl_abort_valid_i(ftl_abort_valid_i),
+      .ftl_abort_i      (ftl_abort_i),
+      .idle_o           (queue_idle)
+  );
 
   // COMPLETIONS
   // A parked answer that has its admin CQ entry back goes to the completion
@@ -333,21 +287,27 @@ module sx_adm
           dw0: mbx_answer_i.dw0
       };
 
+  logic answer_held;
+  logic answer_done_push;
+
   assign side_pop = side_valid && head_taken_q && done_in_ready;
-  assign check_fire = fields_valid_q && done_in_ready && !side_pop;
+  assign queue_done_ready = done_in_ready && !side_pop;
 
   // A parked answer never waits for the completion FIFO or for credit, so an
-  // answer behind it is never held up by the admin CQ being full.
+  // answer behind it is never held up by the admin CQ being full. An answer
+  // for a slot firmware does not hold (one given up in a drain) is dropped.
+  assign answer_held = held_q[mbx_answer_i.slot];
   assign mbx_answer_ready_o = answer_parked ? side_in_ready :
-      done_in_ready && !fields_valid_q && !side_pop;
+      (!answer_held || (done_in_ready && !side_pop && !queue_done_valid));
   assign answer_push = mbx_answer_valid_i && mbx_answer_ready_o;
   assign side_push = answer_push && answer_parked;
+  assign answer_done_push = answer_push && answer_held && !answer_parked;
 
   always_comb begin
     if (side_pop) begin
       done_in = '{done: side_head, parked: 1'b1};
-    end else if (fields_valid_q) begin
-      done_in = '{done: create_done, parked: 1'b0};
+    end else if (queue_done_valid) begin
+      done_in = '{done: queue_done, parked: 1'b0};
     end else begin
       done_in = '{done: answer_done, parked: 1'b0};
     end
@@ -360,7 +320,7 @@ module sx_adm
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (side_pop || check_fire || (answer_push && !answer_parked)),
+      .in_valid_i (side_pop || (queue_done_valid && queue_done_ready) || answer_done_push),
       .in_ready_o (done_in_ready),
       .in_data_i  (done_in),
       .out_valid_o(done_valid_o),
@@ -385,7 +345,7 @@ module sx_adm
       .in_ready_o (side_in_ready),
       .in_data_i  (answer_done),
       .out_valid_o(side_valid),
-      .out_ready_i(side_pop),
+      .out_ready_i(side_pop || side_drop),
       .out_data_o (side_head),
       .count_o    (side_count)
   );
@@ -395,22 +355,20 @@ module sx_adm
   // taken. Parking a held slot returns its admin CQ entry, and a second park
   // of the slot is ignored so that the entry is returned exactly once. A
   // parked slot counts against the limit until its completion leaves on done.
-  logic [Slots-1:0] held_q;
-  logic [Slots-1:0] parked_q;
   logic [ParkCountW-1:0] parked_count_q;
   logic parked_done;
   logic park_room;
   logic park_accept;
   logic take_fire;
 
-  assign answer_parked = parked_q[mbx_answer_i.slot];
+  assign answer_parked = parked_q[mbx_answer_i.slot] && held_q[mbx_answer_i.slot];
   assign parked_done = done_valid_o && done_ready_i && done_out.parked;
   assign park_room = parked_count_q != ParkCountW'(ParkLimit) || parked_done;
   assign park_accept = park_valid_i && held_q[park_slot_i] && !parked_q[park_slot_i] &&
       !(answer_push && mbx_answer_i.slot == park_slot_i) && park_room;
 
   // Take requests come from flops only
-  assign park_take_valid_o = side_valid && !head_taken_q;
+  assign park_take_valid_o = side_valid && !head_taken_q && !ctl_i.drain;
   assign take_fire = park_take_valid_o && park_take_ready_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -428,7 +386,8 @@ module sx_adm
       park_return_o <= 1'b0;
     end else begin
       park_return_o  <= park_accept;
-      parked_count_q <= parked_count_q + ParkCountW'(park_accept) - ParkCountW'(parked_done);
+      parked_count_q <= parked_count_q + ParkCountW'(park_accept) - ParkCountW'(parked_done) -
+          ParkCountW'(scan_release && parked_q[scan_index_q]) - ParkCountW'(side_drop);
 
       if (mailbox_push) begin
         held_q[entry_slot] <= 1'b1;
@@ -443,6 +402,11 @@ module sx_adm
         parked_q[mbx_answer_i.slot] <= 1'b0;
       end
 
+      if (scan_release) begin
+        held_q[scan_index_q]   <= 1'b0;
+        parked_q[scan_index_q] <= 1'b0;
+      end
+
       if (take_fire) begin
         head_taken_q <= 1'b1;
       end else if (side_pop) begin
@@ -451,6 +415,38 @@ module sx_adm
     end
   end
 
+  // DRAIN RELEASE
+  // The drain acknowledgement gives every slot firmware holds back to the
+  // free list without a CQE. A scan of the held bits releases one slot per
+  // cycle, and answered parked commands leave the side queue the same way.
+
+  assign drain_ack = fw_drain_ack_i && ctl_i.drain && !scan_active_q;
+  assign scan_hit = scan_active_q && held_q[scan_index_q];
+  assign scan_release = scan_hit && release_ready_i;
+  assign scan_step = scan_active_q && (!scan_hit || release_ready_i);
+  assign side_drop = ctl_i.drain && side_valid && !head_taken_q && !scan_hit && release_ready_i;
+
+  assign release_valid_o = scan_hit || (ctl_i.drain && side_valid && !head_taken_q);
+  assign release_slot_o = scan_hit ? scan_index_q : side_head.slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_active_q <= 1'b0;
+      scan_index_q  <= '0;
+    end else if (ctl_i.clear) begin
+      scan_active_q <= 1'b0;
+      scan_index_q  <= '0;
+    end else if (drain_ack) begin
+      scan_active_q <= 1'b1;
+      scan_index_q  <= '0;
+    end else if (scan_step) begin
+      scan_active_q <= scan_index_q != SX_SLOT_W'(Slots - 1);
+      scan_index_q  <= scan_index_q + 1'b1;
+    end
+  end
+
+  assign parked_count_o = ParkW'(parked_count_q);
+
   // BUFFER STATE
   // Each buffer leaves through exactly one of a failed fetch, a mailbox pop or
   // a handled create, and these act on buffers in different states.
@@ -458,7 +454,9 @@ module sx_adm
   logic [1:0] frees;
 
   assign discard = last_beat && entry_error;
-  assign frees   = 2'(discard) + 2'(mbx_pop_i) + 2'(check_fire);
+  // A drain returns no mailbox room, because the clear at its end resets the
+  // count in sx_arb.
+  assign frees = ctl_i.drain ? 2'd0 : 2'(discard) + 2'(mbx_pop_i) + 2'(create_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -475,8 +473,16 @@ module sx_adm
       if (mbx_pop_i) begin
         state_q[mailbox_head] <= BUF_FREE;
       end
-      if (check_fire) begin
-        state_q[fields_q.buffer] <= BUF_FREE;
+      if (create_pop) begin
+        state_q[create_head] <= BUF_FREE;
+      end
+      // Entries still in the mailbox are given up with the drain acknowledgement.
+      if (drain_ack) begin
+        for (int b = 0; b < int'(Buffers); b++) begin
+          if (state_q[b] == BUF_MAILBOX) begin
+            state_q[b] <= BUF_FREE;
+          end
+        end
       end
       if (sqe_valid_i) begin
         if (last_beat) begin
@@ -530,27 +536,15 @@ module sx_adm
     end
   end
 
-  assign idle_o = buffers_free && !fields_valid_q && !done_valid_o && owed_q == '0 &&
-      !mbx_room_free_o && !park_return_o;
+  assign idle_o = buffers_free && queue_idle && !done_valid_o && owed_q == '0 &&
+      !mbx_room_free_o && !park_return_o && !scan_active_q;
 
   logic unused_signals;
-  assign unused_signals = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.drain, sqe_i.sqid, create_count,
-                            done_count, side_count, fields_q.cdw11[15:3]};
+  assign unused_signals = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, sqe_i.sqid,
+                            create_count, done_count, side_count};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  logic [1:0] creates_open_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      creates_open_q <= '0;
-    end else if (ctl_i.clear) begin
-      creates_open_q <= '0;
-    end else begin
-      creates_open_q <= creates_open_q + 2'(create_push) - 2'(check_fire);
-    end
-  end
-
   a_buffer_at_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       sqe_valid_i && sqe_i.beat == '0 |-> free_found);
@@ -562,22 +556,14 @@ module sx_adm
   a_admin_queue :
   assert property (@(posedge clk) disable iff (!rst_n) sqe_valid_i |-> sqe_i.sqid == '0);
 
-  a_create_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      check_fire |-> done_in_ready && done_in.done.slot == fields_q.slot);
-
   a_done_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {side_pop, check_fire, answer_push && !answer_parked}
+      {side_pop, queue_done_valid && queue_done_ready, answer_done_push}
   ));
 
-  a_create_config :
-  assert property (@(posedge clk) disable iff (!rst_n) sq_cfg_valid_o || cq_cfg_valid_o |-> $past(
-      check_fire && check_ok
-  ));
-
-  a_creates_open :
-  assert property (@(posedge clk) disable iff (!rst_n) creates_open_q <= 2'd2);
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_release |-> held_q[release_slot_o]);
 
   a_pop_with_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -616,9 +602,9 @@ module sx_adm
   a_take_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       park_take_valid_o && !park_take_ready_i && !ctl_i.clear |=>
-      park_take_valid_o && $stable(
+      ctl_i.drain || (park_take_valid_o && $stable(
       side_head
-  ));
+  )));
 
   a_done_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -3,12 +3,25 @@ module sx_cmd
   import sx_pkg::*;
 #(
     parameter sx_cfg_t CFG = SX_CFG,
-    parameter type ftl_cmd_t = sx_ftl_cmd_t
+    parameter type ftl_cmd_t = sx_ftl_cmd_t,
+    parameter int unsigned AbortEntries = 4,
+    parameter int unsigned AbortIndexW = 2
 ) (
     input logic clk,
     input logic rst_n,
     input sx_ctl_t ctl_i,
     input sx_fw_cfg_t fw_cfg_i,
+    input sx_sq_del_t sq_del_i,
+
+    // pending Aborts from sx_adm
+    input logic [AbortEntries-1:0] abort_valid_i,
+    input logic [AbortEntries-1:0][SX_QID_W-1:0] abort_sqid_i,
+    input logic [AbortEntries-1:0][15:0] abort_cid_i,
+    output logic abort_hit_valid_o,
+    output logic [AbortIndexW-1:0] abort_hit_o,
+    input logic abort_req_valid_i,
+    output logic abort_req_ready_o,
+    input sx_ftl_cmd_t abort_req_i,
 
     // SQE beats from sx_sqf
     input logic sqe_valid_i,
@@ -72,7 +85,9 @@ module sx_cmd
     FAIL_FIELD,
     FAIL_NAMESPACE,
     FAIL_LBA,
-    FAIL_PRP_OFFSET
+    FAIL_PRP_OFFSET,
+    FAIL_SQ_DELETED,
+    FAIL_ABORTED
   } fail_e;
 
   typedef enum logic [1:0] {
@@ -385,10 +400,16 @@ module sx_cmd
   assign lba_bad = s2_q.slba_high || s2_q.lba_end > {1'b0, s2_q.nsze};
   assign size_bad = s2_q.bytes > max_bytes_q;
 
+  logic s2_deleted;
+
+  assign s2_deleted = sq_del_i.active && sq_del_i.sqid == s2_q.sqid;
+
   always_comb begin
     result.slot  = s2_q.slot;
     result.entry = s2_q.entry;
-    if (s2_q.early_fail != FAIL_NONE) begin
+    if (s2_deleted) begin
+      result.fail = FAIL_SQ_DELETED;
+    end else if (s2_q.early_fail != FAIL_NONE) begin
       result.fail = s2_q.early_fail;
     end else if (s2_q.range_check && lba_bad) begin
       result.fail = FAIL_LBA;
@@ -446,7 +467,17 @@ module sx_cmd
   logic [SlotCountW-1:0] local_count;
   logic [7:0] local_sc;
 
-  assign local_entry = '{slot: s3_q.slot, fail: s3_q.fail};
+  logic kill_valid;
+  logic kill_ready;
+  logic [SX_SLOT_W-1:0] kill_slot;
+  logic kill_deleted;
+  logic local_in_valid;
+
+  // Parser results win the FIFO input, and a command ended at dispatch waits.
+  assign kill_ready = !local_push && local_in_ready;
+  assign local_in_valid = local_push || kill_valid;
+  assign local_entry = local_push ? '{slot: s3_q.slot, fail: s3_q.fail} :
+      '{slot: kill_slot, fail: kill_deleted ? FAIL_SQ_DELETED : FAIL_ABORTED};
 
   sx_fifo_ram #(
       .T    (local_t),
@@ -455,7 +486,7 @@ module sx_cmd
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (local_push),
+      .in_valid_i (local_in_valid),
       .in_ready_o (local_in_ready),
       .in_data_i  (local_entry),
       .out_valid_o(local_done_valid_o),
@@ -464,8 +495,14 @@ module sx_cmd
       .count_o    (local_count)
   );
 
+  logic local_dnr;
+
+  assign local_dnr = !(local_head.fail inside {FAIL_SQ_DELETED, FAIL_ABORTED});
+
   always_comb begin
     case (local_head.fail)
+      FAIL_SQ_DELETED: local_sc = SX_SC_ABORT_SQ_DELETED;
+      FAIL_ABORTED: local_sc = SX_SC_ABORT_REQUESTED;
       FAIL_OPCODE: local_sc = SX_SC_INVALID_OPCODE;
       FAIL_NAMESPACE: local_sc = SX_SC_INVALID_NAMESPACE;
       FAIL_LBA: local_sc = SX_SC_LBA_OUT_OF_RANGE;
@@ -476,7 +513,7 @@ module sx_cmd
 
   assign local_done_o = '{
           slot: local_head.slot,
-          status: sx_status(SX_SCT_GENERIC, local_sc, 1'b1),
+          status: sx_status(SX_SCT_GENERIC, local_sc, local_dnr),
           dw0: 32'h0
       };
 
@@ -493,6 +530,15 @@ module sx_cmd
       .rst_n             (rst_n),
       .run_i             (ctl_i.run),
       .drain_i           (ctl_i.drain),
+      .sq_del_i          (sq_del_i),
+      .abort_valid_i     (abort_valid_i),
+      .abort_sqid_i      (abort_sqid_i),
+      .abort_cid_i       (abort_cid_i),
+      .abort_hit_valid_o (abort_hit_valid_o),
+      .abort_hit_o       (abort_hit_o),
+      .abort_req_valid_i (abort_req_valid_i),
+      .abort_req_ready_o (abort_req_ready_o),
+      .abort_req_i       (abort_req_i),
       .write_valid_i     (table_write),
       .write_slot_i      (s3_q.slot),
       .write_entry_i     (s3_q.entry),
@@ -509,6 +555,10 @@ module sx_cmd
       .drain_drop_valid_o(drain_drop_valid),
       .drain_drop_ready_i(!parse_drop),
       .drain_drop_slot_o (drain_drop_slot),
+      .kill_valid_o      (kill_valid),
+      .kill_ready_i      (kill_ready),
+      .kill_slot_o       (kill_slot),
+      .kill_deleted_o    (kill_deleted),
       .idle_o            (table_idle)
   );
 
@@ -517,8 +567,8 @@ module sx_cmd
   assign drop_valid_o = parse_drop || drain_drop_valid;
   assign drop_o = parse_drop ? s3_q.slot : drain_drop_slot;
 
-  assign idle_o = tag_busy_q == '0 && !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
-      !local_done_valid_o && table_idle;
+  assign idle_o = tag_busy_q == '0 && !adm_sqe_valid_o && !s0_valid_q && !s1_valid_q &&
+      !s2_valid_q && !s3_valid_q && !local_done_valid_o && table_idle;
 
   logic unused_signals;
   assign unused_signals = ^{fw_cfg_i, ctl_i, local_count, s1_q.cdw0[13:10], s1_q.cdw12[29:26], s1_q.cdw12[24:16]};
@@ -574,6 +624,7 @@ module sx_cmd
 
   a_local_room :
   assert property (@(posedge clk) disable iff (!rst_n) local_push |-> local_in_ready);
+
 
   a_parsed_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> !owned_q[s3_q.slot]);

@@ -3,12 +3,27 @@ module sx_cmd_table
   import sx_pkg::*;
 #(
     parameter sx_cfg_t CFG = SX_CFG,
-    parameter type ftl_cmd_t = sx_ftl_cmd_t
+    parameter type ftl_cmd_t = sx_ftl_cmd_t,
+    parameter int unsigned AbortEntries = 4,
+    parameter int unsigned AbortIndexW = 2
 ) (
     input logic clk,
     input logic rst_n,
     input logic run_i,
     input logic drain_i,
+    input sx_sq_del_t sq_del_i,
+
+    // pending Aborts, compared at dispatch
+    input logic [AbortEntries-1:0] abort_valid_i,
+    input logic [AbortEntries-1:0][SX_QID_W-1:0] abort_sqid_i,
+    input logic [AbortEntries-1:0][15:0] abort_cid_i,
+    output logic abort_hit_valid_o,
+    output logic [AbortIndexW-1:0] abort_hit_o,
+
+    // abort requests of one command from sx_adm
+    input logic abort_req_valid_i,
+    output logic abort_req_ready_o,
+    input sx_ftl_cmd_t abort_req_i,
 
     // table write from the parser
     input logic write_valid_i,
@@ -35,6 +50,12 @@ module sx_cmd_table
     output logic drain_drop_valid_o,
     input logic drain_drop_ready_i,
     output logic [SX_SLOT_W-1:0] drain_drop_slot_o,
+
+    // queued commands ended at dispatch (deleted SQ or Abort)
+    output logic kill_valid_o,
+    input logic kill_ready_i,
+    output logic [SX_SLOT_W-1:0] kill_slot_o,
+    output logic kill_deleted_o,
 
     output logic idle_o
 );
@@ -96,9 +117,13 @@ module sx_cmd_table
   logic [1:0] inflight;
   logic [OutCountW-1:0] out_count;
   logic out_in_ready;
+  logic [OutCountW-1:0] kill_count;
+  logic special_pending;
 
-  assign dispatch_req = queue_out_valid && run_i && !drain_i &&
-      (32'(out_count) + 32'(inflight) < OutDepth);
+  // Requests of our own to the FTL wait for the read pipeline to empty, so
+  // dispatch holds off while one is pending.
+  assign dispatch_req = queue_out_valid && run_i && !drain_i && !special_pending &&
+      (32'(out_count) + 32'(inflight) < OutDepth) && (32'(kill_count) + 32'(inflight) < OutDepth);
 
   assign read_req[ReadPrp] = tbl_req_valid_i;
   assign read_req[ReadDispatch] = dispatch_req;
@@ -180,29 +205,102 @@ module sx_cmd_table
   assign tbl_rsp_o = rsp_entry_q;
   assign inflight = 2'(read_valid_q && read_dispatch_q) + 2'(rsp_dispatch_q);
 
-  // ABORT-ALL ON DRAIN
-  // The FTL gets one abort-all when a drain starts, after every descriptor
-  // already read from the table, so it returns a completion for every slot it
-  // holds.
+  // DISPATCH COMPARE
+  // A command of a deleting SQ, or one named by a pending Abort, ends here
+  // with a local status instead of going to the FTL.
+  logic [AbortEntries-1:0] abort_match;
+  logic deleted_match;
+  logic kill;
+
+  always_comb begin
+    abort_hit_o = '0;
+    for (int e = int'(AbortEntries) - 1; e >= 0; e--) begin
+      abort_match[e] = abort_valid_i[e] && abort_sqid_i[e] == rsp_entry_q.sqid &&
+          abort_cid_i[e] == rsp_entry_q.cid;
+      if (abort_match[e]) begin
+        abort_hit_o = AbortIndexW'(e);
+      end
+    end
+  end
+
+  assign deleted_match = sq_del_i.active && sq_del_i.sqid == rsp_entry_q.sqid;
+  assign kill = rsp_dispatch_q && (deleted_match || (|abort_match));
+  assign abort_hit_valid_o = rsp_dispatch_q && !deleted_match && (|abort_match);
+
+  typedef struct packed {
+    slot_t slot;
+    logic  deleted;
+  } kill_t;
+
+  kill_t kill_in;
+  kill_t kill_out;
+  logic kill_in_ready;
+
+  assign kill_in = '{slot: rsp_slot_q, deleted: deleted_match};
+
+  sx_fifo #(
+      .T    (kill_t),
+      .DEPTH(OutDepth)
+  ) u_kill (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush_i    (1'b0),
+      .in_valid_i (kill),
+      .in_ready_o (kill_in_ready),
+      .in_data_i  (kill_in),
+      .out_valid_o(kill_valid_o),
+      .out_ready_i(kill_ready_i),
+      .out_data_o (kill_out),
+      .count_o    (kill_count)
+  );
+
+  assign kill_slot_o = kill_out.slot;
+  assign kill_deleted_o = kill_out.deleted;
+
+  // ABORT REQUESTS TO THE FTL
+  // The FTL gets one abort-all when a drain starts and one abort-SQ when a
+  // delete starts, each after every descriptor already read from the table,
+  // so no command it is asked about can follow the request.
   logic drain_q;
+  sx_sq_del_t del_q;
   logic abort_pending_q;
+  logic sq_pending_q;
+  logic [SX_QID_W-1:0] sq_pending_sqid_q;
+  logic special_slot;
   logic abort_push;
+  logic sq_push;
+  logic req_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_q <= 1'b0;
+      del_q <= '0;
       abort_pending_q <= 1'b0;
+      sq_pending_q <= 1'b0;
+      sq_pending_sqid_q <= '0;
     end else begin
       drain_q <= drain_i;
+      del_q <= sq_del_i;
       if (drain_i && !drain_q) begin
         abort_pending_q <= 1'b1;
       end else if (abort_push) begin
         abort_pending_q <= 1'b0;
       end
+      if (sq_del_i.active && !(del_q.active && del_q.sqid == sq_del_i.sqid)) begin
+        sq_pending_q <= 1'b1;
+        sq_pending_sqid_q <= sq_del_i.sqid;
+      end else if (sq_push) begin
+        sq_pending_q <= 1'b0;
+      end
     end
   end
 
-  assign abort_push = abort_pending_q && inflight == '0 && out_in_ready;
+  assign special_pending = abort_pending_q || sq_pending_q || abort_req_valid_i;
+  assign special_slot = inflight == '0 && out_in_ready;
+  assign abort_push = abort_pending_q && special_slot;
+  assign sq_push = sq_pending_q && !abort_pending_q && special_slot;
+  assign req_push = abort_req_valid_i && !abort_pending_q && !sq_pending_q && special_slot;
+  assign abort_req_ready_o = req_push;
 
   // FTL DESCRIPTOR
   ftl_cmd_t out_cmd;
@@ -213,6 +311,14 @@ module sx_cmd_table
     out_cmd = '0;
     if (abort_push) begin
       out_cmd.kind = SX_FTL_ABORT_ALL;
+    end else if (sq_push) begin
+      out_cmd.kind = SX_FTL_ABORT_SQ;
+      out_cmd.sqid = sq_pending_sqid_q;
+    end else if (req_push) begin
+      out_cmd.kind = SX_FTL_ABORT_CMD;
+      out_cmd.slot = abort_req_i.slot;
+      out_cmd.sqid = abort_req_i.sqid;
+      out_cmd.cid = abort_req_i.cid;
     end else begin
       out_cmd.kind = SX_FTL_CMD;
       out_cmd.slot = rsp_slot_q;
@@ -226,7 +332,7 @@ module sx_cmd_table
     end
   end
 
-  assign out_push = rsp_dispatch_q || abort_push;
+  assign out_push = (rsp_dispatch_q && !kill) || abort_push || sq_push || req_push;
 
   sx_fifo #(
       .T    (ftl_cmd_t),
@@ -247,11 +353,14 @@ module sx_cmd_table
   assign ftl_cmd_valid_o = out_valid;
 
   // IDLE
+  // The first drain cycle counts as busy, because the abort-all it starts is
+  // only pending from the next cycle.
   assign idle_o = !queue_out_valid && !read_valid_q && !rsp_valid_q && !out_valid &&
-      !abort_pending_q;
+      !abort_pending_q && !sq_pending_q && !kill_valid_o && !(drain_i && !drain_q);
 
   logic unused_signals;
-  assign unused_signals = ^{read_gnt_idx, queue_count, rsp_entry_q.psdt, rsp_entry_q.dptr};
+  assign unused_signals = ^{read_gnt_idx, queue_count, rsp_entry_q.psdt, rsp_entry_q.dptr,
+                            abort_req_i};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -263,6 +372,19 @@ module sx_cmd_table
 
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_dispatch_q |-> out_in_ready);
+
+  a_kill_room :
+  assert property (@(posedge clk) disable iff (!rst_n) kill |-> kill_in_ready);
+
+  a_special_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({rsp_dispatch_q && !kill, abort_push, sq_push, req_push}));
+
+  a_kill_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_valid_o && !kill_ready_i |=> kill_valid_o && $stable(
+      kill_out
+  ));
 
   a_dispatch_opclass :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,9 +1,11 @@
-// Controller enable and disable sequencing and CSTS.
+// Controller enable, drain, shutdown and function-level reset sequencing, and CSTS.
 module sx_ctl
   import sx_pkg::*;
 #(
     parameter sx_cfg_t     CFG       = SX_CFG,
-    parameter int unsigned IdleUnits = 10
+    parameter int unsigned IdleUnits = 10,
+    parameter int unsigned FetchUnit = 2,   // unit_idle_i bit of sx_sqf
+    parameter int unsigned ParkW     = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,69 +13,123 @@ module sx_ctl
     input sx_cc_t                   cc_i,
     input sx_pcie_t                 pcie_i,
     input logic                     fw_enable_ack_i,
+    input logic                     fw_flush_ack_i,
     input logic                     fatal_i,
     input logic     [IdleUnits-1:0] unit_idle_i,
+
+    // slot accounting for a normal shutdown
+    input logic                   fetch_quiet_i,  // sx_sqf holds no fetch, entry or pulse
+    input logic [SX_SLOT_W:0]     free_slots_i,
+    input logic [    ParkW-1:0]   parked_slots_i,
 
     output sx_ctl_t  ctl_o,
     output sx_csts_t csts_o,
     output logic     flr_done_o
 );
 
+  localparam logic [SX_SLOT_W:0] AllSlots = (SX_SLOT_W + 1)'(CFG.slots);
+
   typedef enum logic [2:0] {
     StateDisabled,
     StateWaitAck,
     StateStart,
     StateReady,
-    StateStop,
+    StateShutdown,  // normal shutdown, commands run to completion
     StateDrain,
-    StateClear
+    StateHalted,    // shutdown complete, RDY still 1
+    StateFlrDone
   } state_e;
 
-  state_e state_q;
-  logic   run_q;
-  logic   drain_q;
-  logic   start_q;
-  logic   clear_q;
-  logic   ready_q;
-  logic   idle_q;
-  logic   all_idle;
-  logic   settled;
+  state_e         state_q;
+  logic           fetch_q;
+  logic           run_q;
+  logic           drain_q;
+  logic           start_q;
+  logic           flush_q;
+  logic           clear_q;
+  logic           flr_q;
+  logic           ready_q;
+  logic     [1:0] shst_q;
+  logic           armed_q;      // the units have seen drain or flush for a cycle
+  logic           flr_seen_q;   // the drain in progress is a function-level reset
+  logic           abrupt_q;     // the drain in progress is an abrupt shutdown
+  logic           flush_ack_q;
+  logic           flr_done_q;
 
-  // IDLE FILTER
-  // Work handed between two units can show both as idle for one cycle, so
-  // idle must hold for two cycles in a row before it counts.
+  // IDLE
+  // Idle is exact in every unit: a unit that hands work on stays busy in the
+  // cycle it drives the valid, and the receiver is busy from the next cycle.
+  // Units see drain or flush one cycle before their idle reflects it, so the
+  // check starts one cycle after the level rises.
+  logic                     all_idle;
+  logic     [IdleUnits-1:0] others_idle;
+  logic     [SX_SLOT_W+1:0] settled_slots;
+  logic                     shutdown_done;
+  logic                     shn_normal;
+  logic                     shn_abrupt;
+  logic                     flr_request;
+
   assign all_idle = &unit_idle_i;
-  assign settled  = all_idle && idle_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      idle_q <= 1'b0;
-    end else begin
-      idle_q <= all_idle;
-    end
+  always_comb begin
+    others_idle = unit_idle_i;
+    others_idle[FetchUnit] = fetch_quiet_i;
   end
+
+  assign settled_slots = (SX_SLOT_W + 2)'(free_slots_i) + (SX_SLOT_W + 2)'(parked_slots_i);
+  assign shutdown_done = armed_q && flush_ack_q && (&others_idle) &&
+      settled_slots == (SX_SLOT_W + 2)'(AllSlots);
+
+  assign shn_normal  = cc_i.shn == SX_SHN_NORMAL;
+  assign shn_abrupt  = cc_i.shn[1];
+  assign flr_request = pcie_i.flr_req;
 
   // SEQUENCE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= StateDisabled;
-      run_q   <= 1'b0;
-      drain_q <= 1'b0;
-      start_q <= 1'b0;
-      clear_q <= 1'b0;
-      ready_q <= 1'b0;
+      state_q     <= StateDisabled;
+      fetch_q     <= 1'b0;
+      run_q       <= 1'b0;
+      drain_q     <= 1'b0;
+      start_q     <= 1'b0;
+      flush_q     <= 1'b0;
+      clear_q     <= 1'b0;
+      flr_q       <= 1'b0;
+      ready_q     <= 1'b0;
+      shst_q      <= SX_SHST_NORMAL;
+      armed_q     <= 1'b0;
+      flr_seen_q  <= 1'b0;
+      abrupt_q    <= 1'b0;
+      flush_ack_q <= 1'b0;
+      flr_done_q  <= 1'b0;
     end else begin
       start_q <= 1'b0;
+      flush_q <= 1'b0;
       clear_q <= 1'b0;
+      flr_q   <= 1'b0;
+      armed_q <= drain_q || state_q == StateShutdown;
+      if (fw_flush_ack_i) begin
+        flush_ack_q <= 1'b1;
+      end
+
       unique case (state_q)
         StateDisabled: begin
-          if (cc_i.en) begin
+          if (flr_request) begin
+            drain_q    <= 1'b1;
+            flr_seen_q <= 1'b1;
+            state_q    <= StateDrain;
+          end else if (cc_i.en) begin
+            shst_q  <= SX_SHST_NORMAL;
             state_q <= StateWaitAck;
           end
         end
 
         StateWaitAck: begin
-          if (!cc_i.en) begin
+          if (flr_request) begin
+            drain_q    <= 1'b1;
+            flr_seen_q <= 1'b1;
+            state_q    <= StateDrain;
+          end else if (!cc_i.en) begin
             state_q <= StateDisabled;
           end else if (fw_enable_ack_i) begin
             start_q <= 1'b1;
@@ -83,40 +139,89 @@ module sx_ctl
 
         // The admin queues load on the start pulse, one cycle before run and RDY.
         StateStart: begin
+          fetch_q <= 1'b1;
           run_q   <= 1'b1;
           ready_q <= 1'b1;
           state_q <= StateReady;
         end
 
         StateReady: begin
-          if (!cc_i.en) begin
-            run_q   <= 1'b0;
-            state_q <= StateStop;
-          end
-        end
-
-        // One cycle after run falls, anything still busy turns the stop into a drain.
-        StateStop: begin
-          if (settled) begin
-            clear_q <= 1'b1;
-            state_q <= StateClear;
-          end else begin
-            drain_q <= 1'b1;
+          if (flr_request || !cc_i.en || shn_abrupt) begin
+            fetch_q    <= 1'b0;
+            run_q      <= 1'b0;
+            drain_q    <= 1'b1;
+            flr_seen_q <= flr_request;
+            abrupt_q   <= shn_abrupt && cc_i.en && !flr_request;
+            if (shn_abrupt && cc_i.en && !flr_request) begin
+              shst_q <= SX_SHST_OCCURRING;
+            end
             state_q <= StateDrain;
+          end else if (shn_normal) begin
+            fetch_q     <= 1'b0;
+            flush_q     <= 1'b1;
+            flush_ack_q <= 1'b0;
+            shst_q      <= SX_SHST_OCCURRING;
+            state_q     <= StateShutdown;
           end
         end
 
+        StateShutdown: begin
+          if (flr_request || !cc_i.en) begin
+            run_q      <= 1'b0;
+            drain_q    <= 1'b1;
+            flr_seen_q <= flr_request;
+            state_q    <= StateDrain;
+          end else if (shutdown_done) begin
+            run_q   <= 1'b0;
+            shst_q  <= SX_SHST_COMPLETE;
+            state_q <= StateHalted;
+          end
+        end
+
+        // A clear ends every drain. RDY then falls, except for an abrupt
+        // shutdown with CC.EN still set, which reports complete with RDY at 1.
         StateDrain: begin
-          if (settled) begin
-            drain_q <= 1'b0;
+          if (flr_request) begin
+            flr_seen_q <= 1'b1;
+          end
+          if (!cc_i.en) begin
+            abrupt_q <= 1'b0;
+          end
+          if (armed_q && all_idle) begin
+            drain_q  <= 1'b0;
+            abrupt_q <= 1'b0;
             clear_q <= 1'b1;
-            state_q <= StateClear;
+            flr_q   <= flr_seen_q || flr_request;
+            if (flr_seen_q || flr_request) begin
+              ready_q <= 1'b0;
+              shst_q  <= SX_SHST_NORMAL;
+              state_q <= StateFlrDone;
+            end else if (abrupt_q && cc_i.en) begin
+              shst_q  <= SX_SHST_COMPLETE;
+              state_q <= StateHalted;
+            end else begin
+              ready_q <= 1'b0;
+              state_q <= StateDisabled;
+            end
           end
         end
 
-        StateClear: begin
-          ready_q <= 1'b0;
-          state_q <= StateDisabled;
+        // Parked slots stay with firmware until CC.EN is cleared.
+        StateHalted: begin
+          if (flr_request || !cc_i.en) begin
+            drain_q    <= 1'b1;
+            flr_seen_q <= flr_request;
+            state_q    <= StateDrain;
+          end
+        end
+
+        // FLR done rises the cycle after the clear and holds until the request falls.
+        StateFlrDone: begin
+          flr_seen_q <= 1'b0;
+          flr_done_q <= flr_request;
+          if (!flr_request) begin
+            state_q <= StateDisabled;
+          end
         end
 
         default: begin
@@ -128,25 +233,27 @@ module sx_ctl
 
   // OUTPUTS
   always_comb begin
-    ctl_o = '0;
+    ctl_o       = '0;
     ctl_o.start = start_q;
-    ctl_o.fetch = run_q;
-    ctl_o.run = run_q;
+    ctl_o.fetch = fetch_q;
+    ctl_o.run   = run_q;
     ctl_o.drain = drain_q;
+    ctl_o.flush = flush_q;
     ctl_o.clear = clear_q;
+    ctl_o.flr   = flr_q;
   end
 
   always_comb begin
-    csts_o = '0;
-    csts_o.rdy = ready_q;
-    csts_o.cfs = fatal_i;
-    csts_o.shst = SX_SHST_NORMAL;
+    csts_o      = '0;
+    csts_o.rdy  = ready_q;
+    csts_o.cfs  = fatal_i;
+    csts_o.shst = shst_q;
   end
 
-  assign flr_done_o = 1'b0;
+  assign flr_done_o = flr_done_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cc_i, pcie_i, CFG.slots};
+  assign unused_inputs = ^{cc_i, pcie_i};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -159,17 +266,33 @@ module sx_ctl
   assert property (@(posedge clk) disable iff (!rst_n) $rose(ready_q) |-> $past(start_q));
 
   a_clear_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_q |-> $past(
-      all_idle
-  ) && $past(
-      all_idle, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) clear_q |-> $past(all_idle));
 
   a_run_drain_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(run_q && drain_q));
 
-  a_ready_drops_after_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(ready_q) |-> $past(clear_q));
+  a_fetch_within_run :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_q |-> run_q);
+
+  a_ready_drops_with_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(ready_q) |-> clear_q);
+
+  a_flr_with_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) flr_q |-> clear_q);
+
+  a_flush_starts_shutdown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_q |-> state_q == StateShutdown && shst_q == SX_SHST_OCCURRING);
+
+  a_complete_without_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shst_q == SX_SHST_COMPLETE |-> !run_q && !fetch_q);
+
+  a_flr_done_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(flr_done_q) |-> $past(flr_q));
+
+  a_drain_state :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_q |-> state_q == StateDrain);
 `endif
 
 endmodule

@@ -69,6 +69,10 @@ module sx_nvme
   localparam int unsigned EvIrq = 4;
 
   localparam int unsigned IdleUnits = 10;
+  localparam int unsigned FetchUnit = 2;
+  localparam int unsigned ParkW = 3;
+  localparam int unsigned AbortEntries = 4;
+  localparam int unsigned AbortIndexW = 2;
 
   // CONTROL
   sx_ctl_t                            ctl;
@@ -76,6 +80,11 @@ module sx_nvme
   sx_csts_t                           csts;
   sx_fw_cfg_t                         fw_cfg;
   logic                               fw_enable_ack;
+  logic                               fw_drain_ack;
+  logic                               fw_flush_ack;
+  logic                               fetch_quiet;
+  logic            [     SX_SLOT_W:0] free_slots;
+  logic            [       ParkW-1:0] parked_slots;
   logic                               fatal;
   logic            [   IdleUnits-1:0] unit_idle;
 
@@ -144,6 +153,31 @@ module sx_nvme
   logic                               park_return;
   logic                               park_take_valid;
   logic                               park_take_ready;
+
+  // DELETION AND ABORT
+  sx_sq_del_t                                       sq_del;
+  logic                                             slot_mark;
+  logic                                             marked_busy;
+  logic                                             del_fetch_busy;
+  logic                                             release_valid;
+  logic                                             release_ready;
+  logic            [   SX_SLOT_W-1:0]               release_slot;
+  logic            [AbortEntries-1:0]               abort_valid;
+  logic            [AbortEntries-1:0][SX_QID_W-1:0] abort_sqid;
+  logic            [AbortEntries-1:0][        15:0] abort_cid;
+  logic                                             abort_hit_valid;
+  logic            [ AbortIndexW-1:0]               abort_hit;
+  logic                                             abort_req_valid;
+  logic                                             abort_req_ready;
+  sx_ftl_cmd_t                                      abort_req;
+  logic                                             ftl_abort_valid;
+  sx_ftl_cpl_t                                      ftl_abort;
+
+  // Driven by sx_regs (FW_CTRL[1], FW_CTRL[2]) and sx_cpl (kind-1 answers) once they have the ports.
+  assign fw_drain_ack    = 1'b1;
+  assign fw_flush_ack    = 1'b1;
+  assign ftl_abort_valid = 1'b0;
+  assign ftl_abort       = '0;
 
   // SEGMENTS
   logic                               seg_req_valid;
@@ -332,15 +366,21 @@ module sx_nvme
   // CONTROLLER STATE
   sx_ctl #(
       .CFG      (CFG),
-      .IdleUnits(IdleUnits)
+      .IdleUnits(IdleUnits),
+      .FetchUnit(FetchUnit),
+      .ParkW    (ParkW)
   ) u_ctl (
       .clk            (clk),
       .rst_n          (rst_n),
       .cc_i           (cc),
       .pcie_i         (pcie_i),
       .fw_enable_ack_i(fw_enable_ack),
+      .fw_flush_ack_i (fw_flush_ack),
       .fatal_i        (fatal),
       .unit_idle_i    (unit_idle),
+      .fetch_quiet_i  (fetch_quiet),
+      .free_slots_i   (free_slots),
+      .parked_slots_i (parked_slots),
       .ctl_o          (ctl),
       .csts_o         (csts),
       .flr_done_o     (flr_done_o)
@@ -392,6 +432,7 @@ module sx_nvme
       .clk             (clk),
       .rst_n           (rst_n),
       .ctl_i           (ctl),
+      .sq_del_i        (sq_del),
       .grant_valid_i   (grant_valid),
       .grant_ready_o   (grant_ready),
       .grant_i         (grant),
@@ -409,21 +450,40 @@ module sx_nvme
       .cpl_free_i      (cpl_slot_free),
       .drop_valid_i    (slot_drop_valid),
       .drop_i          (slot_drop),
+      .release_valid_i (release_valid),
+      .release_ready_o (release_ready),
+      .release_i       (release_slot),
       .slot_free_o     (slot_free),
+      .free_slots_o    (free_slots),
+      .mark_i          (slot_mark),
+      .marked_busy_o   (marked_busy),
+      .del_fetch_busy_o(del_fetch_busy),
+      .quiet_o         (fetch_quiet),
       .ev_valid_o      (ev_valid[EvSqf]),
       .ev_o            (ev[EvSqf]),
-      .idle_o          (unit_idle[2])
+      .idle_o          (unit_idle[FetchUnit])
   );
 
   // PARSE AND DISPATCH
   sx_cmd #(
-      .CFG      (CFG),
-      .ftl_cmd_t(ftl_cmd_t)
+      .CFG         (CFG),
+      .ftl_cmd_t   (ftl_cmd_t),
+      .AbortEntries(AbortEntries),
+      .AbortIndexW (AbortIndexW)
   ) u_cmd (
       .clk               (clk),
       .rst_n             (rst_n),
       .ctl_i             (ctl),
       .fw_cfg_i          (fw_cfg),
+      .sq_del_i          (sq_del),
+      .abort_valid_i     (abort_valid),
+      .abort_sqid_i      (abort_sqid),
+      .abort_cid_i       (abort_cid),
+      .abort_hit_valid_o (abort_hit_valid),
+      .abort_hit_o       (abort_hit),
+      .abort_req_valid_i (abort_req_valid),
+      .abort_req_ready_o (abort_req_ready),
+      .abort_req_i       (abort_req),
       .sqe_valid_i       (sqe_valid),
       .sqe_i             (sqe),
       .cq_lookup_sqid_o  (cq_lookup_sqid),
@@ -450,7 +510,10 @@ module sx_nvme
 
   // ADMIN QUEUE
   sx_adm #(
-      .CFG(CFG)
+      .CFG         (CFG),
+      .AbortEntries(AbortEntries),
+      .AbortIndexW (AbortIndexW),
+      .ParkW       (ParkW)
   ) u_adm (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -478,6 +541,25 @@ module sx_nvme
       .park_return_o     (park_return),
       .park_take_valid_o (park_take_valid),
       .park_take_ready_i (park_take_ready),
+      .parked_count_o    (parked_slots),
+      .fw_drain_ack_i    (fw_drain_ack),
+      .release_valid_o   (release_valid),
+      .release_ready_i   (release_ready),
+      .release_slot_o    (release_slot),
+      .sq_del_o          (sq_del),
+      .mark_o            (slot_mark),
+      .marked_busy_i     (marked_busy),
+      .del_fetch_busy_i  (del_fetch_busy),
+      .abort_valid_o     (abort_valid),
+      .abort_sqid_o      (abort_sqid),
+      .abort_cid_o       (abort_cid),
+      .abort_hit_valid_i (abort_hit_valid),
+      .abort_hit_i       (abort_hit),
+      .abort_req_valid_o (abort_req_valid),
+      .abort_req_ready_i (abort_req_ready),
+      .abort_req_o       (abort_req),
+      .ftl_abort_valid_i (ftl_abort_valid),
+      .ftl_abort_i       (ftl_abort),
       .idle_o            (unit_idle[4])
   );
 

@@ -14,6 +14,7 @@ rtl/sx_sqf.sv
 rtl/sx_cmd_field.sv
 rtl/sx_cmd_table.sv
 rtl/sx_cmd.sv
+rtl/sx_adm_queue.sv
 rtl/sx_adm.sv
 rtl/sx_prp_load.sv
 rtl/sx_prp.sv

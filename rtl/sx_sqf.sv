@@ -7,7 +7,8 @@ module sx_sqf
     input logic clk,
     input logic rst_n,
 
-    input sx_ctl_t ctl_i,
+    input sx_ctl_t    ctl_i,
+    input sx_sq_del_t sq_del_i,
 
     // fetch grants
     input  logic      grant_valid_i,
@@ -35,7 +36,17 @@ module sx_sqf
     input  logic [SX_SLOT_W-1:0] cpl_free_i,
     input  logic                 drop_valid_i,
     input  logic [SX_SLOT_W-1:0] drop_i,
+    input  logic                 release_valid_i,  // admin slots firmware gave up
+    output logic                 release_ready_o,
+    input  logic [SX_SLOT_W-1:0] release_i,
     output logic [          1:0] slot_free_o,
+
+    // slot accounting
+    output logic [SX_SLOT_W:0] free_slots_o,
+    input  logic               mark_i,            // snapshot the I/O slots in use
+    output logic               marked_busy_o,     // a snapshot slot is still in use
+    output logic               del_fetch_busy_o,  // a fetch of the deleting SQ is out
+    output logic               quiet_o,
 
     output logic      ev_valid_o,
     output sx_event_t ev_o,
@@ -164,6 +175,8 @@ module sx_sqf
   slot_t beat_slot;
   logic slot_pop;
   logic pop_fresh;
+  logic beat_keep;
+  logic [TAGS-1:0] tag_bound_q;  // entry in progress holds a slot
 
   assign beat_tag = tag_t'(r_i.id - SX_ID_SQE);
   assign beat_number = tag_beat_q[beat_tag];
@@ -175,13 +188,17 @@ module sx_sqf
   assign pop_fresh = (fresh_q != SLOTS_ALL);
   assign free_head = pop_fresh ? fresh_q[SLOT_W-1:0] : window_slot_q[window_t'(list_rptr_q)];
   assign beat_slot = entry_first ? free_head : tag_slot_q[beat_tag];
-  assign slot_pop = r_valid_i && entry_first;
+  // During a drain an entry that has not started gets no slot and is not
+  // forwarded. One already holding a slot goes on, and sx_cmd drops it.
+  assign beat_keep = entry_first ? !ctl_i.drain : tag_bound_q[beat_tag];
+  assign slot_pop = r_valid_i && entry_first && !ctl_i.drain;
 
   // TAG TABLE UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_busy_q  <= '0;
       tag_error_q <= '0;
+      tag_bound_q <= '0;
       for (int t = 0; t < int'(TAGS); t++) begin
         tag_sqid_q[t]  <= '0;
         tag_index_q[t] <= '0;
@@ -198,6 +215,9 @@ module sx_sqf
         tag_beat_q[beat_tag] <= beat_number + 1'b1;
         if (entry_first) begin
           tag_slot_q[beat_tag] <= free_head;
+        end
+        if (entry_first) begin
+          tag_bound_q[beat_tag] <= slot_pop;
         end
         if (beat_error) begin
           tag_error_q[beat_tag] <= 1'b1;
@@ -270,8 +290,13 @@ module sx_sqf
   logic [1:0] push_count;
   slot_t drop_wptr;
 
+  slot_t drop_slot;
+
+  // Released admin slots share the drop push, which is free in most cycles.
+  assign release_ready_o = !drop_valid_i;
   assign push_cpl   = cpl_free_valid_i;
-  assign push_drop  = drop_valid_i;
+  assign push_drop  = drop_valid_i || release_valid_i;
+  assign drop_slot  = drop_valid_i ? drop_i : release_i;
   assign push_count = 2'(push_cpl) + 2'(push_drop);
   assign drop_wptr  = push_cpl ? list_wptr_q + 1'b1 : list_wptr_q;
 
@@ -308,7 +333,7 @@ module sx_sqf
       list_q[list_wptr_q] <= cpl_free_i;
     end
     if (push_drop) begin
-      list_q[drop_wptr] <= drop_i;
+      list_q[drop_wptr] <= drop_slot;
     end
   end
 
@@ -330,12 +355,12 @@ module sx_sqf
   slot_t pend_slot_next;
 
   always_comb begin
-    entry[0] = push_cpl ? cpl_free_i : drop_i;
-    entry[1] = drop_i;
-    entry[2] = drop_i;
+    entry[0] = push_cpl ? cpl_free_i : drop_slot;
+    entry[1] = drop_slot;
+    entry[2] = drop_slot;
     if (pend_valid_q) begin
       entry[0] = pend_slot_q;
-      entry[1] = push_cpl ? cpl_free_i : drop_i;
+      entry[1] = push_cpl ? cpl_free_i : drop_slot;
     end
     entries = 2'(pend_valid_q) + push_count;
     write_first = list_wptr_q - slot_t'(pend_valid_q);
@@ -487,7 +512,7 @@ module sx_sqf
       end
       if (push_drop && in_window(drop_wptr, window_base)) begin
         window_valid_q[window_t'(drop_wptr)] <= 1'b1;
-        window_slot_q[window_t'(drop_wptr)]  <= drop_i;
+        window_slot_q[window_t'(drop_wptr)]  <= drop_slot;
       end
     end
   end
@@ -504,7 +529,7 @@ module sx_sqf
       ev_valid_o <= 1'b0;
       ev_o <= '0;
     end else begin
-      sqe_valid_o <= r_valid_i;
+      sqe_valid_o <= r_valid_i && beat_keep;
       if (r_valid_i) begin
         sqe_o.data  <= r_i.data;
         sqe_o.sqid  <= tag_sqid_q[beat_tag];
@@ -533,11 +558,60 @@ module sx_sqf
     end
   end
 
-  assign idle_o = !(|tag_busy_q) && (order_count_q == '0) && !ar_out_valid;
+  // SLOT ACCOUNTING
+  // A Delete I/O SQ snapshots the I/O slots in use once the SQ has no fetch
+  // left, and completes when every one of them is free again. Admin slots are
+  // left out, because parked commands may never complete.
+  logic [SLOTS-1:0] io_busy_q;
+  logic [SLOTS-1:0] marked_q;
+  logic [SLOTS-1:0] freed;
+  logic [TAGS-1:0] tag_of_deleted;
+
+  always_comb begin
+    freed = '0;
+    if (push_cpl) begin
+      freed[cpl_free_i] = 1'b1;
+    end
+    if (push_drop) begin
+      freed[drop_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      io_busy_q <= '0;
+      marked_q  <= '0;
+    end else if (ctl_i.clear) begin
+      io_busy_q <= '0;
+      marked_q  <= '0;
+    end else begin
+      io_busy_q <= io_busy_q & ~freed;
+      marked_q  <= (mark_i ? io_busy_q : marked_q) & ~freed;
+      if (slot_pop && tag_sqid_q[beat_tag] != '0) begin
+        io_busy_q[beat_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < int'(TAGS); t++) begin
+      tag_of_deleted[t] = tag_busy_q[t] && tag_sqid_q[t] == sq_del_i.sqid;
+    end
+  end
+
+  assign marked_busy_o = |marked_q;
+  assign del_fetch_busy_o = (|tag_of_deleted) || (grant_valid_i && grant_i.sqid == sq_del_i.sqid);
+  assign free_slots_o = SLOTS_ALL - fresh_q + list_count_q;
+
+  // IDLE
+  assign quiet_o = !(|tag_busy_q) && (order_count_q == '0) && !ar_out_valid && !sqe_valid_o &&
+      !tag_free_o && !sq_head_valid_o && slot_free_o == '0 && !ev_valid_o;
+  assign idle_o = quiet_o && free_slots_o == SLOTS_ALL;
 
   // Response fields this unit does not act on
   logic unused_inputs;
-  assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.drain, r_i.last, ar_count};
+  assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, r_i.last, ar_count,
+                           sq_del_i.active};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -562,7 +636,7 @@ module sx_sqf
         slot_free_sim[cpl_free_i] <= 1'b1;
       end
       if (push_drop) begin
-        slot_free_sim[drop_i] <= 1'b1;
+        slot_free_sim[drop_slot] <= 1'b1;
       end
     end
   end
@@ -586,11 +660,11 @@ module sx_sqf
   assert property (@(posedge clk) disable iff (!rst_n) push_cpl |-> !slot_free_sim[cpl_free_i]);
 
   a_drop_push_once :
-  assert property (@(posedge clk) disable iff (!rst_n) push_drop |-> !slot_free_sim[drop_i]);
+  assert property (@(posedge clk) disable iff (!rst_n) push_drop |-> !slot_free_sim[drop_slot]);
 
   a_pushes_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push_cpl && push_drop |-> cpl_free_i != drop_i);
+      push_cpl && push_drop |-> cpl_free_i != drop_slot);
 
   a_list_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -616,8 +690,18 @@ module sx_sqf
   a_beat_last_flag :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> r_i.last == fetch_last);
 
-  a_every_beat_forwarded :
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |=> sqe_valid_o);
+  a_kept_beat_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid_i && beat_keep |=> sqe_valid_o);
+
+  a_marked_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) (marked_q & ~io_busy_q) == '0);
+
+  a_io_busy_not_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (io_busy_q & slot_free_sim) == '0);
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid_i && !release_ready_o |=> release_valid_i);
 
   a_order_bound :
   assert property (@(posedge clk) disable iff (!rst_n) order_count_q <= ORDER_FULL);

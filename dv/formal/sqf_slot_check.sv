@@ -45,10 +45,13 @@ module sqf_slot_check
   logic [SLOTS-1:0] held_q;
   logic [COUNT_W-1:0] reserved_q;
   logic hand_out;
+  logic entry_dropped;  // first beat of an entry in a drain, which binds no slot
   logic [COUNT_W-1:0] held_count;
   logic [SLOTS-1:0] held_next;
 
   assign hand_out = sqe_valid_o && sqe_o.beat == '0;
+  assign entry_dropped = r_valid_i && ctl_i.drain &&
+      tag_beat_q[SX_TAG_W'(r_i.id - SX_ID_SQE)][BEAT_W-1:0] == '0;
 
   always_comb begin
     held_count = '0;
@@ -79,7 +82,8 @@ module sqf_slot_check
       reserved_q <= '0;
     end else begin
       held_q <= held_next;
-      reserved_q <= reserved_q + (accept ? COUNT_W'(grant_i.count) : '0) - COUNT_W'(hand_out);
+      reserved_q <= reserved_q + (accept ? COUNT_W'(grant_i.count) : '0) - COUNT_W'(hand_out) -
+          COUNT_W'(entry_dropped);
     end
   end
 
@@ -251,8 +255,8 @@ bind sx_sqf sqf_slot_check #(
     .sqe_o           (sqe_o),
     .cpl_free_valid_i(cpl_free_valid_i),
     .cpl_free_i      (cpl_free_i),
-    .drop_valid_i    (drop_valid_i),
-    .drop_i          (drop_i),
+    .drop_valid_i    (push_drop),
+    .drop_i          (drop_slot),
     .tag_busy_q      (tag_busy_q),
     .tag_beat_q      (tag_beat_q),
     .tag_last_q      (tag_last_q),

@@ -1,4 +1,4 @@
-// Admin entries on two interleaved tags through sx_adm, with parks, against a queue model.
+// Admin entries on two interleaved tags through sx_adm, with parks, deletes, Aborts and drains, against a queue model.
 module tb_adm;
   import sx_pkg::*;
 
@@ -16,6 +16,9 @@ module tb_adm;
     K_CREATE_SQ,
     K_MAILBOX,
     K_FETCH_ERROR,
+    K_DELETE_SQ,
+    K_DELETE_CQ,
+    K_ABORT,
     K_COUNT
   } kind_e;
 
@@ -57,6 +60,25 @@ module tb_adm;
   logic park_return;
   logic park_take_valid;
   logic park_take_ready;
+  logic [2:0] parked_count;
+  logic fw_drain_ack;
+  logic release_valid;
+  logic release_ready;
+  logic [SX_SLOT_W-1:0] release_slot;
+  sx_sq_del_t sq_del;
+  logic mark;
+  logic marked_busy;
+  logic del_fetch_busy;
+  logic [3:0] abort_valid;
+  logic [3:0][SX_QID_W-1:0] abort_sqid;
+  logic [3:0][15:0] abort_cid;
+  logic abort_hit_valid;
+  logic [1:0] abort_hit;
+  logic abort_req_valid;
+  logic abort_req_ready;
+  sx_ftl_cmd_t abort_req;
+  logic ftl_abort_valid;
+  sx_ftl_cpl_t ftl_abort;
   logic idle;
 
   always #5 clk = ~clk;
@@ -90,6 +112,25 @@ module tb_adm;
       .park_return_o     (park_return),
       .park_take_valid_o (park_take_valid),
       .park_take_ready_i (park_take_ready),
+      .parked_count_o    (parked_count),
+      .fw_drain_ack_i    (fw_drain_ack),
+      .release_valid_o   (release_valid),
+      .release_ready_i   (release_ready),
+      .release_slot_o    (release_slot),
+      .sq_del_o          (sq_del),
+      .mark_o            (mark),
+      .marked_busy_i     (marked_busy),
+      .del_fetch_busy_i  (del_fetch_busy),
+      .abort_valid_o     (abort_valid),
+      .abort_sqid_o      (abort_sqid),
+      .abort_cid_o       (abort_cid),
+      .abort_hit_valid_i (abort_hit_valid),
+      .abort_hit_i       (abort_hit),
+      .abort_req_valid_o (abort_req_valid),
+      .abort_req_ready_i (abort_req_ready),
+      .abort_req_o       (abort_req),
+      .ftl_abort_valid_i (ftl_abort_valid),
+      .ftl_abort_i       (ftl_abort),
       .idle_o            (idle)
   );
 
@@ -118,6 +159,16 @@ module tb_adm;
     status.dnr = 1'b1;
     return status;
   endfunction
+
+  typedef struct {
+    int slot;
+    int qid;
+    bit marked;
+  } delete_t;
+
+  int sq_cqid[Queues];
+  delete_t delete_pending[$];
+  bit deferred[int];
 
   // Create handling in completion order, from the queue-creation rules
   function automatic void model_create(input int slot, input logic [511:0] e);
@@ -174,6 +225,7 @@ module tb_adm;
         cfg.cqid = SX_QID_W'(cqid);
         cfg.prio = cdw11[2:1];
         sq_created[qid] = 1'b1;
+        sq_cqid[qid] = cqid;
         sq_cfg_expected.push_back(cfg);
       end else begin
         cfg.vector = SX_VEC_W'(vector);
@@ -186,6 +238,91 @@ module tb_adm;
     if (done_expected.exists(slot)) fail($sformatf("slot %0d reused before its done", slot));
     done_expected[slot] = 1'b1;
     done_want[slot] = '{slot: SX_SLOT_W'(slot), status: status, dw0: 32'h0};
+  endfunction
+
+  // Delete and Abort handling in completion order. A valid Delete I/O SQ
+  // completes only after its marked slots are free, an Abort after the FTL's
+  // answer.
+  int delete_slot = -1;  // Delete I/O SQ in progress
+  int delete_qid;
+  bit delete_marked;
+  bit delete_settled;  // marked slots reported free after the mark
+  int aborts_open[int];  // slot of the Abort: index into the request list
+  logic [15:0] abort_cid_of[int];
+  int abort_sqid_of[int];
+  bit abort_hit_of[int];
+  bit abort_found_of[int];
+  int abort_requests[$];  // Abort slots whose kind-1 request is due
+  // Aborts between their last beat and the DUT's check. The table count the
+  // DUT checks must be the one the model saw, so FTL answers wait meanwhile.
+  int unchecked_aborts = 0;
+  bit limit_slot[int];  // Abort not decided yet
+  bit seen_full[int];  // the table was full while the Abort was undecided
+  int aborts_asked[$];  // Abort slots whose request left, waiting for the answer
+
+  function automatic void model_hardware(input int slot, input logic [511:0] e);
+    logic [7:0] opcode;
+    int qid;
+    sx_status_t status;
+    sx_qcfg_t cfg;
+    bit used;
+    string label;
+    bit immediate;
+
+    opcode = e[7:0];
+    qid = int'(e[40*8+:16]);
+    status = '0;
+    immediate = 1'b1;
+    if (opcode == 8'h08) begin
+      // Whether the table is full is decided when the DUT reaches the entry,
+      // so the outcome is left open until its request or its done shows.
+      unchecked_aborts++;
+      limit_slot[slot] = 1'b1;
+      seen_full[slot] = 1'b0;
+      immediate = 1'b0;
+      label = "abort";
+      begin
+        aborts_open[slot] = 1;
+        abort_sqid_of[slot] = qid & ((1 << SX_QID_W) - 1);
+        abort_cid_of[slot] = e[42*8+:16];
+        abort_hit_of[slot] = 1'b0;
+        abort_found_of[slot] = 1'b0;
+        abort_requests.push_back(slot);
+      end
+    end else if (qid == 0 || qid > int'(CFG.io_queues) ||
+                 !(opcode == 8'h00 ? sq_created[qid] : cq_created[qid])) begin
+      status = status_of(1, 1);
+      label  = "delete bad qid";
+    end else if (opcode == 8'h04) begin
+      used = 1'b0;
+      for (int q = 1; q < int'(Queues); q++) if (sq_created[q] && sq_cqid[q] == qid) used = 1'b1;
+      if (used) begin
+        status = status_of(1, 'h0C);
+        label  = "cq in use";
+      end else begin
+        label = "cq deleted";
+        cfg = '0;
+        cfg.qid = SX_QID_W'(qid);
+        cq_created[qid] = 1'b0;
+        cq_cfg_expected.push_back(cfg);
+      end
+    end else begin
+      label = "sq deleted";
+      immediate = 1'b0;
+      cfg = '0;
+      cfg.qid = SX_QID_W'(qid);
+      sq_created[qid] = 1'b0;
+      delete_pending.push_back('{slot: slot, qid: qid, marked: 1'b0});
+      sq_cfg_expected.push_back(cfg);
+    end
+    status_count[label]++;
+    if (done_expected.exists(slot)) fail($sformatf("slot %0d reused before its done", slot));
+    if (immediate) begin
+      done_expected[slot] = 1'b1;
+      done_want[slot] = '{slot: SX_SLOT_W'(slot), status: status, dw0: {31'h0, opcode == 8'h08}};
+    end else begin
+      deferred[slot] = 1'b1;
+    end
   endfunction
 
   // STIMULUS GENERATION
@@ -201,6 +338,17 @@ module tb_adm;
     end
     if (roll < 70 && open_qids.size() != 0) return open_qids[$urandom_range(0, open_qids.size()-1)];
     return $urandom_range(1, CFG.io_queues);
+  endfunction
+
+  function automatic int pick_created(input bit sq);
+    int found[$];
+    int roll;
+    roll = $urandom_range(0, 99);
+    if (roll < 5) return 0;
+    if (roll < 8) return $urandom_range(CFG.io_queues + 1, 65535);
+    for (int q = 1; q < int'(Queues); q++) if (sq ? sq_created[q] : cq_created[q]) found.push_back(q);
+    if (found.size() == 0 || roll < 20) return $urandom_range(1, CFG.io_queues);
+    return found[$urandom_range(0, found.size()-1)];
   endfunction
 
   function automatic int created_cq();
@@ -259,11 +407,14 @@ module tb_adm;
         else cdw11[31:16] = 16'($urandom_range(0, CFG.msix_vectors - 1));
       end
       e[44*8+:32] = cdw11;
+    end else if (kind == K_DELETE_SQ || kind == K_DELETE_CQ) begin
+      e[7:0] = (kind == K_DELETE_SQ) ? 8'h00 : 8'h04;
+      e[40*8+:16] = 16'(pick_created(kind == K_DELETE_SQ));
+    end else if (kind == K_ABORT) begin
+      e[7:0] = 8'h08;
+      e[40*8+:16] = 16'($urandom_range(1, CFG.io_queues));
     end else begin
-      do e[7:0] = 8'($urandom()); while (e[7:0] == 8'h01 || e[7:0] == 8'h05);
-      if ($urandom_range(0, 1) == 0) begin
-        e[7:0] = ($urandom_range(0, 1) == 0) ? 8'h00 : 8'h04;
-      end
+      do e[7:0] = 8'($urandom()); while (e[7:0] inside {8'h00, 8'h01, 8'h04, 8'h05, 8'h08});
     end
     if (kind == K_FETCH_ERROR) begin
       entry.error_beats = 4'($urandom_range(1, (1 << Beats) - 1));
@@ -381,7 +532,29 @@ module tb_adm;
         int s;
         s = int'(done.slot);
         dones++;
-        if (!done_expected.exists(s)) fail($sformatf("unexpected done for slot %0d", s));
+        if (limit_slot.exists(s)) begin
+          sx_slot_done_t want;
+          want = '{slot: SX_SLOT_W'(s), status: status_of(1, 'h03), dw0: 32'h1};
+          want.status.dnr = 1'b0;
+          if (done != want) fail($sformatf("undecided Abort done %p, expected the limit", done));
+          if (!seen_full[s]) fail($sformatf("Abort in slot %0d refused with room in the table", s));
+          limit_slot.delete(s);
+          seen_full.delete(s);
+          aborts_open.delete(s);
+          foreach (abort_requests[i]) if (abort_requests[i] == s) begin
+            abort_requests.delete(i);
+            break;
+          end
+          deferred.delete(s);
+          unchecked_aborts--;
+          status_count["abort limit"]++;
+          slot_busy.delete(s);
+        end else if (deferred.exists(s)) begin
+          check_deferred_done(s);
+          slot_busy.delete(s);
+        end else if (released.exists(s)) begin
+          fail($sformatf("done for slot %0d after its release", s));
+        end else if (!done_expected.exists(s)) fail($sformatf("unexpected done for slot %0d", s));
         else begin
           if (done != done_want[s]) fail($sformatf("done %p, expected %p", done, done_want[s]));
           if (parked_answered.exists(s)) begin
@@ -429,8 +602,167 @@ module tb_adm;
           slot_busy.delete(int'(sqe.slot));
         end else if (lane_entry[lane_of_tag(sqe.tag)].bits[7:0] inside {8'h01, 8'h05}) begin
           model_create(int'(sqe.slot), lane_entry[lane_of_tag(sqe.tag)].bits);
+        end else if (lane_entry[lane_of_tag(sqe.tag)].bits[7:0] inside {8'h00, 8'h04, 8'h08}) begin
+          model_hardware(int'(sqe.slot), lane_entry[lane_of_tag(sqe.tag)].bits);
         end else begin
           mailbox.push_back('{slot: int'(sqe.slot), bits: lane_entry[lane_of_tag(sqe.tag)].bits});
+        end
+      end
+    end
+  end
+
+  // DELETE AND ABORT STAND-INS
+  // They play sx_sqf (fetches of the deleting SQ, marked slots), sx_cmd (the
+  // abort request and dispatch hits) and the FTL (abort answers).
+  int fetch_busy_left = 0;
+  int marked_left = 0;
+  int del_active_cycles = 0;
+  bit fetch_quiet_seen = 1'b0;
+  int answer_delay[int];
+  int answer_delay_min = 1;
+  int abort_req_rate = 70;
+  int released[int];
+  int release_rate = 70;
+  int hw_count[string];
+  int untaken_released = 0;
+
+  task automatic check_deferred_done(input int s);
+    sx_slot_done_t want;
+    want = '{slot: SX_SLOT_W'(s), status: '0, dw0: '0};
+    if (delete_pending.size() != 0 && delete_pending[0].slot == s) begin
+      if (!delete_pending[0].marked ||
+          (marked_left != 0 && (delete_pending.size() == 1 || !delete_pending[1].marked))) begin
+        fail($sformatf("delete in slot %0d done before its slots", s));
+      end
+      delete_pending.pop_front();
+      hw_count["delete done"]++;
+    end else if (aborts_open.exists(s)) begin
+      if (!answer_delay.exists(s) || answer_delay[s] > 0) begin
+        fail($sformatf("Abort in slot %0d done before the FTL answered", s));
+      end
+      want.dw0 = {31'h0, !(abort_found_of[s] || abort_hit_of[s])};
+      hw_count[(abort_found_of[s] || abort_hit_of[s]) ? "abort found" : "abort not found"]++;
+      aborts_open.delete(s);
+      answer_delay.delete(s);
+    end else begin
+      fail($sformatf("deferred done for slot %0d with nothing open", s));
+    end
+    if (done != want) fail($sformatf("done %p, expected %p", done, want));
+    deferred.delete(s);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // SQ deletion
+      if (sq_del.active) begin
+        bit named;
+        named = 1'b0;
+        foreach (delete_pending[i]) if (int'(sq_del.sqid) == delete_pending[i].qid) named = 1'b1;
+        if (!named) fail($sformatf("sq_del names no open delete: sqid %0d, open %p", sq_del.sqid, delete_pending));
+        del_active_cycles++;
+      end else begin
+        del_active_cycles = 0;
+      end
+      if (mark) begin
+        if (!sq_del.active) fail("mark without a delete");
+        if (!fetch_quiet_seen || del_active_cycles < 4) fail("mark before the SQ's fetches returned");
+        delete_marked = 1'b0;
+        foreach (delete_pending[i]) begin
+          if (!delete_marked && !delete_pending[i].marked && delete_pending[i].qid == int'(sq_del.sqid)) begin
+            delete_pending[i].marked = 1'b1;
+            delete_marked = 1'b1;
+          end
+        end
+        if (!delete_marked) fail("mark with no unmarked delete of that SQ");
+        marked_left = $urandom_range(0, 300);
+      end
+      fetch_quiet_seen = sq_del.active && !del_fetch_busy;
+
+      // Abort requests and answers
+      if (abort_valid == '1) foreach (seen_full[a]) seen_full[a] = 1'b1;
+      if (abort_req_valid && abort_req_ready) begin
+        if (abort_requests.size() == 0) fail($sformatf("abort request without an Abort: slot %0d, open %0d, valid %b", abort_req.slot, aborts_open.size(), abort_valid));
+        else begin
+          int a;
+          a = abort_requests.pop_front();
+          if (limit_slot.exists(a)) begin
+            limit_slot.delete(a);
+            seen_full.delete(a);
+            status_count["abort taken"]++;
+          end
+          if (abort_req.kind != SX_FTL_ABORT_CMD || int'(abort_req.slot) != a ||
+              int'(abort_req.sqid) != abort_sqid_of[a] || abort_req.cid != abort_cid_of[a]) begin
+            fail($sformatf("abort request kind %0d slot %0d sqid %0d cid %h for Abort slot %0d sqid %0d cid %h", abort_req.kind, abort_req.slot, abort_req.sqid, abort_req.cid, a, abort_sqid_of[a], abort_cid_of[a]));
+          end
+          answer_delay[a] = $urandom_range(answer_delay_min, answer_delay_min + 200);
+          unchecked_aborts--;
+        end
+      end
+      if (abort_hit_valid) abort_hit_of[hit_slot] = 1'b1;
+      if (ftl_abort_valid && aborts_open.exists(int'(ftl_abort.slot))) begin
+        abort_found_of[int'(ftl_abort.slot)] = ftl_abort.found;
+      end
+
+      if (release_valid && release_ready) begin
+        int r;
+        r = int'(release_slot);
+        if (!ctl.drain) fail($sformatf("release of slot %0d outside a drain", r));
+        if (released.exists(r)) fail($sformatf("slot %0d released twice", r));
+        released[r] = 1;
+      end
+    end
+  end
+
+  int hit_slot;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      del_fetch_busy <= 1'b0;
+      marked_busy <= 1'b0;
+      abort_req_ready <= 1'b0;
+      abort_hit_valid <= 1'b0;
+      abort_hit <= '0;
+      ftl_abort_valid <= 1'b0;
+      ftl_abort <= '0;
+      release_ready <= 1'b0;
+    end else begin
+      if (sq_del.active && del_active_cycles == 1) fetch_busy_left = $urandom_range(0, 100);
+      if (fetch_busy_left > 0) fetch_busy_left--;
+      del_fetch_busy <= sq_del.active ? fetch_busy_left != 0 : $urandom_range(0, 1) == 1;
+      if (marked_left > 0) marked_left--;
+      marked_busy <= delete_marked ? marked_left != 0 : $urandom_range(0, 1) == 1;
+      abort_req_ready <= $urandom_range(0, 99) < abort_req_rate;
+      release_ready <= $urandom_range(0, 99) < release_rate;
+
+      // A hit at dispatch for an open entry whose request has left
+      abort_hit_valid <= 1'b0;
+      if ($urandom_range(0, 99) < 3) begin
+        foreach (answer_delay[a]) begin
+          if (answer_delay[a] > 1) begin
+            for (int e = 0; e < 4; e++) begin
+              if (abort_valid[e] && int'(abort_sqid[e]) == abort_sqid_of[a] &&
+                  abort_cid[e] == abort_cid_of[a]) begin
+                abort_hit_valid <= 1'b1;
+                abort_hit <= 2'(e);
+                hit_slot = a;
+              end
+            end
+            break;
+          end
+        end
+      end
+
+      // FTL answers, and now and then one for a slot that is no Abort
+      ftl_abort_valid <= 1'b0;
+      foreach (answer_delay[a]) begin
+        if (answer_delay[a] > 1 || (answer_delay[a] == 1 && unchecked_aborts == 0)) begin
+          answer_delay[a]--;
+          if (answer_delay[a] == 0) begin
+            ftl_abort_valid <= 1'b1;
+            ftl_abort <= '{kind: SX_CPL_ABORT, slot: SX_SLOT_W'(a), status: '0,
+                           found: $urandom_range(0, 1) == 1};
+            break;
+          end
         end
       end
     end
@@ -490,12 +822,12 @@ module tb_adm;
         park_slot  <= SX_SLOT_W'(park_target());
       end
 
-      if (int'(mbx_count) != mailbox.size()) begin
+      if (!ctl.drain && int'(mbx_count) != mailbox.size()) begin
         fail($sformatf("mailbox count %0d, expected %0d", mbx_count, mailbox.size()));
       end
 
       // Read the oldest entry a dword per cycle, then take it
-      if (mailbox.size() != 0 && !mbx_pop) begin
+      if (mailbox.size() != 0 && !mbx_pop && !ctl.drain) begin
         if (read_dword > 0 || $urandom_range(0, 99) < pop_rate) begin
           if (int'(mbx_slot) != mailbox[0].slot) begin
             fail($sformatf("mailbox slot %0d, expected %0d", mbx_slot, mailbox[0].slot));
@@ -566,9 +898,12 @@ module tb_adm;
     int roll;
     if (only_kind != K_COUNT) return only_kind;
     roll = $urandom_range(0, 99);
-    if (roll < 35) return K_CREATE_CQ;
-    if (roll < 70) return K_CREATE_SQ;
-    if (roll < 92) return K_MAILBOX;
+    if (roll < 30) return K_CREATE_CQ;
+    if (roll < 60) return K_CREATE_SQ;
+    if (roll < 78) return K_MAILBOX;
+    if (roll < 84) return K_DELETE_SQ;
+    if (roll < 90) return K_DELETE_CQ;
+    if (roll < 95) return K_ABORT;
     return K_FETCH_ERROR;
   endfunction
 
@@ -640,12 +975,14 @@ module tb_adm;
     int waited;
     waited = 0;
     while ((mailbox.size() != 0 || fw_owned.size() != 0 || done_expected.size() != 0 ||
-            room != int'(Room) || !idle || answer_pending) && waited < 20000) begin
+            deferred.size() != 0 || room != int'(Room) || !idle || answer_pending) &&
+           waited < 20000) begin
       drive_cycle();
       waited++;
     end
     if (mailbox.size() != 0 || fw_owned.size() != 0) fail("mailbox entries left");
     if (done_expected.size() != 0) fail($sformatf("%0d completions missing", done_expected.size()));
+    if (deferred.size() != 0) fail($sformatf("%0d deletes or Aborts never completed", deferred.size()));
     if (room != int'(Room)) fail($sformatf("mailbox room %0d after settling", room));
     if (!idle) fail("idle_o low after settling");
     if (parked.size() != 0) fail($sformatf("%0d slots still parked after settling", parked.size()));
@@ -801,6 +1138,90 @@ module tb_adm;
     only_kind = K_COUNT;
   endtask
 
+  // Firmware holds mailbox entries, answers and parked commands when a drain
+  // starts. Its acknowledgement gives every one of them back without a CQE,
+  // except parked answers that already hold their admin CQ entry.
+  task automatic drain_release();
+    int expect_release[int];
+    int waited;
+    directed_rates();
+    only_kind = K_MAILBOX;
+    pop_rate = 60;
+    answer_rate = 3;
+    park_rate = 30;
+    take_ready_rate = 5;
+    done_ready_rate = 60;
+    run_entries($urandom_range(4, 40));
+    cycles($urandom_range(0, 200));
+    answer_rate = 0;
+    park_rate = 0;
+    pop_rate = 0;
+    waited = 0;
+    while ((answer_pending || read_dword != 0 || mbx_pop) && waited < 100) begin
+      drive_cycle();
+      waited++;
+    end
+    foreach (mailbox[i]) expect_release[mailbox[i].slot] = 1;
+    foreach (fw_owned[i]) expect_release[fw_owned[i]] = 1;
+    foreach (wait_take[i]) begin
+      expect_release[wait_take[i]] = 1;
+      if (!taken.exists(wait_take[i])) untaken_released++;
+    end
+    hw_count["released expected"] += expect_release.size();
+    ctl.run = 1'b0;
+    ctl.drain = 1'b1;
+    cycles($urandom_range(1, 10));
+    fw_drain_ack = 1'b1;
+    drive_cycle();
+    fw_drain_ack = 1'b0;
+    waited = 0;
+    while ((!idle || done_valid) && waited < 4000) begin
+      drive_cycle();
+      waited++;
+    end
+    cycles(4);
+    if (!idle) fail("idle_o low after the drain acknowledgement");
+    foreach (expect_release[r]) begin
+      if (!released.exists(r) && !(parked_answered.exists(r) && !done_expected.exists(r))) begin
+        fail($sformatf("held slot %0d neither released nor completed", r));
+      end
+    end
+    foreach (released[r]) begin
+      if (!expect_release.exists(r)) fail($sformatf("slot %0d released but not held", r));
+      if (done_expected.exists(r) && !parked_answered.exists(r)) fail($sformatf("released slot %0d also due a done", r));
+      slot_busy.delete(r);
+      hw_count["released"]++;
+    end
+    mailbox.delete();
+    fw_owned.delete();
+    parked.delete();
+    foreach (parked_answered[r]) begin
+      done_expected.delete(r);
+      done_want.delete(r);
+    end
+    parked_answered.delete();
+    wait_take.delete();
+    taken.delete();
+    released.delete();
+    parked_live = 0;
+    room = Room;
+    ctl.drain = 1'b0;
+    clear_queues();
+    ctl.run = 1'b1;
+    only_kind = K_COUNT;
+  endtask
+
+  // Five Aborts while the FTL answers slowly, so the fifth finds the table full
+  task automatic abort_limit();
+    only_kind = K_ABORT;
+    answer_delay_min = 2000;
+    beat_rate = 100;
+    run_entries(5);
+    answer_delay_min = 1;
+    settle();
+    only_kind = K_COUNT;
+  endtask
+
   task automatic clear_queues();
     ctl.clear = 1'b1;
     drive_cycle();
@@ -821,9 +1242,12 @@ module tb_adm;
     rst_n   = 1'b1;
     ctl.run = 1'b1;
 
+    fw_drain_ack = 1'b0;
     parked_answer_hang();
     park_limit();
     clear_queues();
+    for (int i = 0; i < 20; i++) drain_release();
+    for (int i = 0; i < 25; i++) abort_limit();
 
     // A round ends in a clear, and a round is shorter on the boot build so
     // that free queue numbers remain for the later checks.
@@ -849,8 +1273,13 @@ module tb_adm;
       if (status_count[label] < 20)
         fail($sformatf("outcome %s seen only %0d times", label, status_count[label]));
     end
-    if (status_count.size() != 8)
-      fail($sformatf("%0d create outcomes seen, expected 8", status_count.size()));
+    if (status_count.size() != 15)
+      fail($sformatf("%0d create, delete and Abort outcomes seen, expected 15", status_count.size()));
+    foreach (hw_count[label]) $display("%-20s %0d", label, hw_count[label]);
+    if (hw_count["delete done"] < 20 || hw_count["abort found"] < 20 ||
+        hw_count["abort not found"] < 20 || hw_count["released"] < 50) begin
+      fail("too few deletes, Aborts or releases completed");
+    end
     foreach (park_count[label]) $display("park %-26s %0d", label, park_count[label]);
     $display("takes %0d, cycles a take waited %0d, completions past a waiting take %0d", takes,
              take_waits, overtakes);
@@ -861,7 +1290,7 @@ module tb_adm;
       end
     end
     if (park_count.size() < 4) fail($sformatf("%0d park outcomes seen", park_count.size()));
-    if (takes != park_count["answered"]) begin
+    if (takes + untaken_released != park_count["answered"]) begin
       fail($sformatf("%0d takes for %0d parked answers", takes, park_count["answered"]));
     end
     if (take_waits < 1000) fail($sformatf("takes waited only %0d cycles in all", take_waits));

@@ -79,6 +79,15 @@ module tb_cmd;
   logic tbl_rsp_valid;
   sx_cmd_entry_t tbl_rsp;
   logic idle;
+  sx_sq_del_t sq_del;
+  logic [3:0] abort_valid;
+  logic [3:0][SX_QID_W-1:0] abort_sqid;
+  logic [3:0][15:0] abort_cid;
+  logic abort_hit_valid;
+  logic [1:0] abort_hit;
+  logic abort_req_valid;
+  logic abort_req_ready;
+  sx_ftl_cmd_t abort_req;
 
   always #5 clk = ~clk;
 
@@ -89,6 +98,15 @@ module tb_cmd;
       .rst_n             (rst_n),
       .ctl_i             (ctl),
       .fw_cfg_i          (fw_cfg),
+      .sq_del_i          (sq_del),
+      .abort_valid_i     (abort_valid),
+      .abort_sqid_i      (abort_sqid),
+      .abort_cid_i       (abort_cid),
+      .abort_hit_valid_o (abort_hit_valid),
+      .abort_hit_o       (abort_hit),
+      .abort_req_valid_i (abort_req_valid),
+      .abort_req_ready_o (abort_req_ready),
+      .abort_req_i       (abort_req),
       .sqe_valid_i       (sqe_valid),
       .sqe_i             (sqe),
       .cq_lookup_sqid_o  (cq_lookup_sqid),
@@ -300,7 +318,7 @@ module tb_cmd;
     for (int i = 0; i < 16; i++) e[i*32+:32] = $urandom();
     entry.kind = kind;
     entry.error_beats = '0;
-    entry.sqid = $urandom_range(1, Queues - 1);
+    entry.sqid = (narrow_sqids != 0) ? $urandom_range(1, narrow_sqids) : $urandom_range(1, Queues - 1);
 
     case (kind)
       K_LBA_RANGE, K_SLBA_HIGH: opcode = pick_opcode(0, 1, 0);
@@ -398,6 +416,7 @@ module tb_cmd;
       end
       default: ;
     endcase
+    if (narrow_sqids != 0 && entry.sqid <= 4 && $urandom_range(0, 4) == 0) e[31:16] = 16'hABC0 + 16'(entry.sqid);
     entry.bits = e;
     return entry;
   endfunction
@@ -486,7 +505,24 @@ module tb_cmd;
       if (local_done_valid && local_done_ready) begin
         int s;
         s = int'(local_done.slot);
-        if (!live[s] || expected[s].outcome != E_LOCAL) begin
+        if (live[s] && local_done.status.sc == SX_SC_ABORT_SQ_DELETED &&
+            expected[s].outcome inside {E_LOCAL, E_PASS}) begin
+          if (!deleted_seen[expected[s].sqid]) fail($sformatf("slot %0d aborted with no delete of its SQ", s));
+          if (local_done.status != sx_status(SX_SCT_GENERIC, SX_SC_ABORT_SQ_DELETED, 1'b0))
+            fail($sformatf("slot %0d deletion status %p", s, local_done.status));
+          deleted_count++;
+          retire(s, 1'b0);
+        end else if (live[s] && local_done.status.sc == SX_SC_ABORT_REQUESTED &&
+                     expected[s].outcome == E_PASS) begin
+          int e;
+          e = abort_match(expected[s].sqid, expected[s].cid);
+          if (e < 0) fail($sformatf("slot %0d aborted with no matching table entry", s));
+          else if (!hit_seen[s]) fail($sformatf("slot %0d aborted without a hit pulse", s));
+          if (local_done.status != sx_status(SX_SCT_GENERIC, SX_SC_ABORT_REQUESTED, 1'b0))
+            fail($sformatf("slot %0d abort status %p", s, local_done.status));
+          aborted_count++;
+          retire(s, 1'b0);
+        end else if (!live[s] || expected[s].outcome != E_LOCAL) begin
           fail($sformatf(
                "local_done for slot %0d, expected outcome %s", s, expected[s].outcome.name()));
         end else begin
@@ -520,6 +556,14 @@ module tb_cmd;
         if (ftl_cmd.kind == SX_FTL_ABORT_ALL) begin
           aborts_seen++;
           if (aborts_seen > aborts_expected) fail("abort-all without a drain");
+        end else if (ftl_cmd.kind == SX_FTL_ABORT_SQ) begin
+          if (!sq_del.active || ftl_cmd.sqid != sq_del.sqid) fail("abort-SQ request without a delete");
+          if (sq_abort_sent) fail("second abort-SQ request for one delete");
+          sq_abort_sent = 1'b1;
+        end else if (ftl_cmd.kind == SX_FTL_ABORT_CMD) begin
+          if (req_expected.size() == 0) fail("abort request from nowhere");
+          else if (ftl_cmd != req_expected.pop_front()) fail($sformatf("abort request %p", ftl_cmd));
+          requests_seen++;
         end else begin
           int s;
           s = int'(ftl_cmd.slot);
@@ -531,6 +575,10 @@ module tb_cmd;
             want.slot = SX_SLOT_W'(s);
             if (!info_seen[s]) fail($sformatf("FTL command before slot_info, slot %0d", s));
             if (ftl_cmd != want) fail($sformatf("FTL command %p, expected %p", ftl_cmd, want));
+            if (sq_abort_sent && int'(ftl_cmd.sqid) == int'(sq_del.sqid) && sq_del.active)
+              fail($sformatf("command of SQ %0d after its abort-SQ request", ftl_cmd.sqid));
+            if (abort_match(expected[s].sqid, expected[s].cid) >= 0 && table_static)
+              fail($sformatf("slot %0d named by a pending Abort went to the FTL", s));
             outcome_count[E_PASS]++;
             retire(s, 1'b1);
           end
@@ -564,6 +612,62 @@ module tb_cmd;
       end
     end
   end
+
+  // DELETE AND ABORT STAND-INS
+  // The table and sq_del play sx_adm. Entries of a deleting SQ and commands
+  // named by a table entry must end locally, and the FTL gets one abort-SQ.
+  bit deleted_seen[Queues];
+  bit sq_abort_sent;
+  bit table_static;
+  bit hit_seen[Slots];
+  int deleted_count = 0;
+  int aborted_count = 0;
+  int requests_seen = 0;
+  sx_ftl_cmd_t req_expected[$];
+
+  function automatic int abort_match(input int sqid, input logic [15:0] cid);
+    for (int e = 0; e < 4; e++) begin
+      if (abort_valid[e] && int'(abort_sqid[e]) == sqid && abort_cid[e] == cid) return e;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sq_del.active) deleted_seen[sq_del.sqid] = 1'b1;
+      if (abort_hit_valid) begin
+        int found;
+        found = 0;
+        for (int s = 0; s < int'(Slots); s++) begin
+          if (live[s] && expected[s].outcome == E_PASS &&
+              abort_match(expected[s].sqid, expected[s].cid) == int'(abort_hit)) begin
+            hit_seen[s] = 1'b1;
+            found = 1;
+          end
+        end
+        if (found == 0) fail("abort hit for no command");
+      end
+      if (abort_req_valid && abort_req_ready) req_expected.push_back(abort_req);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && (!abort_req_valid || abort_req_ready) && $urandom_range(0, 99) < req_rate) begin
+      sx_ftl_cmd_t req;
+      req = '0;
+      req.kind = SX_FTL_ABORT_CMD;
+      req.slot = SX_SLOT_W'($urandom());
+      req.sqid = SX_QID_W'($urandom_range(1, Queues - 1));
+      req.cid = 16'($urandom());
+      abort_req <= req;
+      abort_req_valid <= 1'b1;
+    end else if (abort_req_ready) begin
+      abort_req_valid <= 1'b0;
+    end
+  end
+
+  int req_rate = 0;
+  int narrow_sqids = 0;  // entries go to SQs 1 to narrow_sqids when not zero
 
   // TABLE READER
   // Stands in for sx_prp and reads words of held slots.
@@ -657,6 +761,8 @@ module tb_cmd;
           entry = gen_entry(kind);
           if (sqid < 0) sqid = entry.sqid;
           entry.sqid = sqid;
+          if (narrow_sqids != 0 && sqid <= 4 && entry.bits[31:16] >= 16'hABC1 && entry.bits[31:16] <= 16'hABC4)
+            entry.bits[31:16] = 16'hABC0 + 16'(sqid);
           streams[t].push_back(entry);
           kind_count[kind]++;
         end
@@ -743,6 +849,13 @@ module tb_cmd;
     rst_n = 1'b0;
     ctl = '0;
     fw_cfg = '0;
+    sq_del = '0;
+    abort_valid = '0;
+    abort_sqid = '0;
+    abort_cid = '0;
+    abort_req_valid = 1'b0;
+    abort_req = '0;
+    table_static = 1'b0;
     sqe_valid = 1'b0;
     sqe = '0;
     fw_cfg.ns[0] = '{active: 1'b1, lbads: 4'd0, nsze: 40'd1 << 20};
@@ -794,6 +907,40 @@ module tb_cmd;
     drive_cycle();
     ctl.clear = 1'b0;
     ctl.run   = 1'b1;
+
+    // Pending Aborts, a Delete I/O SQ and abort requests under traffic. The
+    // table is static, so every named command must end locally.
+    for (int e = 0; e < 4; e++) begin
+      abort_valid[e] = 1'b1;
+      abort_sqid[e] = SX_QID_W'(e + 1);
+      abort_cid[e] = 16'hABC1 + 16'(e);
+    end
+    table_static = 1'b1;
+    narrow_sqids = 6;
+    req_rate = 5;
+    run_entries(600);
+    for (int round = 0; round < 8; round++) begin
+      sq_abort_sent = 1'b0;
+      sq_del = '{active: 1'b1, sqid: SX_QID_W'($urandom_range(1, 6))};
+      run_entries(150);
+      settle();
+      if (!sq_abort_sent) fail("no abort-SQ request for a delete");
+      sq_del = '0;
+      repeat (2) drive_cycle();
+    end
+    req_rate = 0;
+    run_entries(300);
+    settle();
+    table_static = 1'b0;
+    abort_valid = '0;
+    narrow_sqids = 0;
+    if (req_expected.size() != 0) fail("abort requests never reached the FTL");
+    if (deleted_count < 50 || aborted_count < 20 || requests_seen < 20) begin
+      fail($sformatf("%0d deleted, %0d aborted, %0d requests", deleted_count, aborted_count,
+                     requests_seen));
+    end
+    $display("deletion and abort: %0d deleted, %0d aborted, %0d requests", deleted_count,
+             aborted_count, requests_seen);
 
     // Smallest limits and boot-sized bursts after the drain
     set_mdts(4'd1);

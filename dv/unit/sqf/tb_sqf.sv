@@ -1,4 +1,4 @@
-// Grants, out-of-order interleaved read data and slot returns on sx_sqf against a model of tags, slots and heads.
+// Grants, out-of-order interleaved read data, drains, deletion marks and slot returns on sx_sqf against a model of tags, slots and heads.
 module tb_sqf;
   import sx_pkg::*;
 
@@ -38,6 +38,15 @@ module tb_sqf;
   logic                         ev_valid;
   sx_event_t                    ev;
   logic                         idle;
+  sx_sq_del_t                   sq_del;
+  logic                         release_valid;
+  logic                         release_ready;
+  logic         [SX_SLOT_W-1:0] release_slot;
+  logic         [  SX_SLOT_W:0] free_slots;
+  logic                         mark;
+  logic                         marked_busy;
+  logic                         del_fetch_busy;
+  logic                         quiet;
 
   sx_sqf #(
       .CFG(CFG)
@@ -45,6 +54,7 @@ module tb_sqf;
       .clk             (clk),
       .rst_n           (rst_n),
       .ctl_i           (ctl),
+      .sq_del_i        (sq_del),
       .grant_valid_i   (grant_valid),
       .grant_ready_o   (grant_ready),
       .grant_i         (grant),
@@ -62,7 +72,15 @@ module tb_sqf;
       .cpl_free_i      (cpl_free),
       .drop_valid_i    (drop_valid),
       .drop_i          (drop),
+      .release_valid_i (release_valid),
+      .release_ready_o (release_ready),
+      .release_i       (release_slot),
       .slot_free_o     (slot_free),
+      .free_slots_o    (free_slots),
+      .mark_i          (mark),
+      .marked_busy_o   (marked_busy),
+      .del_fetch_busy_o(del_fetch_busy),
+      .quiet_o         (quiet),
       .ev_valid_o      (ev_valid),
       .ev_o            (ev),
       .idle_o          (idle)
@@ -81,6 +99,7 @@ module tb_sqf;
     bit              error;       // beats of this fetch return SLVERR
     bit              held;        // data withheld until released
     bit              complete;
+    bit              entry_kept;
   } fetch_t;
 
   typedef struct {
@@ -91,6 +110,7 @@ module tb_sqf;
     int               beat;
     bit               error;
     bit               last;
+    bit               kept;  // forwarded, which an entry started in a drain is not
   } beat_t;
 
   int sq_entries[SQS];
@@ -134,9 +154,49 @@ module tb_sqf;
   endtask
 
   // OBSERVE
+  int slot_sqid[SLOTS];
+  bit snapshot[int];  // slots marked for a delete and not yet returned
+  int marks_checked;
+  int busy_checked;
+  int ghost_beats;
+  int released_count;
+
+  function automatic bit deleted_fetch_open(input int q);
+    foreach (fetches[i]) begin
+      if (fetches[i].sqid == q && !serial_complete[fetches[i].serial]) return 1'b1;
+    end
+    return grant_valid && int'(grant.sqid) == q;
+  endfunction
+
   task automatic observe_outputs();
+    // Exact idle: never idle while a slot, tag or beat is out
+    if (idle) begin
+      if (tags_out != 0 || expected_beat.size() != 0) fail("idle with a fetch outstanding");
+      foreach (slot_owner[s]) if (slot_owner[s] != -1) begin
+        fail($sformatf("idle with slot %0d out", s));
+        break;
+      end
+      if (free_slots != (SX_SLOT_W + 1)'(SLOTS)) fail("idle without every slot free");
+    end
+    if (marked_busy != (snapshot.size() != 0)) begin
+      fail($sformatf("marked_busy %0d with %0d marked slots out", marked_busy, snapshot.size()));
+    end
+    if (snapshot.size() != 0) marks_checked++;
+    if (sq_del.active) begin
+      if (del_fetch_busy != deleted_fetch_open(int'(sq_del.sqid))) fail("del_fetch_busy wrong");
+      busy_checked++;
+    end
+
     // Entry beats leave one cycle after they arrive.
-    if (expected_beat.size() > 0) begin
+    if (expected_beat.size() > 0 && !expected_beat[0].kept) begin
+      beat_t exp;
+      exp = expected_beat.pop_front();
+      ghost_beats++;
+      // The entry took no slot, so the count reserved for it comes back here.
+      if (exp.beat % BEATS == 0) slots_left++;
+      if (sqe_valid) fail("beat of an entry started in a drain forwarded");
+      if (tag_free != exp.last) fail("tag_free wrong on a dropped beat");
+    end else if (expected_beat.size() > 0) begin
       beat_t exp;
       exp = expected_beat.pop_front();
       if (!sqe_valid) begin
@@ -160,6 +220,7 @@ module tb_sqf;
                  "slot %0d handed out while owned by entry %0d", sqe.slot, slot_owner[sqe.slot]));
           end
           slot_owner[sqe.slot] = key;
+          slot_sqid[sqe.slot] = exp.sqid;
           entry_slot[key] = int'(sqe.slot);
         end else if (!entry_slot.exists(key) || entry_slot[key] != int'(sqe.slot)) begin
           fail($sformatf("entry %0d changed slot within its beats", key));
@@ -338,6 +399,8 @@ module tb_sqf;
       exp.beat = reads[i].beats_sent;
       exp.error = reads[i].error && ($urandom_range(1) == 0 || exp.beat == total - 1);
       exp.last = (exp.beat == total - 1);
+      if (exp.beat % BEATS == 0) reads[i].entry_kept = !ctl.drain;
+      exp.kept = reads[i].entry_kept;
       for (int w = 0; w < SX_DW / 32; w++) exp.data[w*32+:32] = $urandom();
       if (exp.error && serial_errors[exp.serial] == 0) begin
         expected_ev_qid.push_back(exp.sqid);
@@ -361,6 +424,7 @@ module tb_sqf;
   task automatic drive_returns();
     cpl_free_valid = 1'b0;
     drop_valid = 1'b0;
+    release_valid = 1'b0;
     pushed_last = 0;
     for (int k = 0; k < 2; k++) begin
       int pick;
@@ -377,10 +441,15 @@ module tb_sqf;
         returns_due.delete(pick);
         returns_time.delete(pick);
         slot_owner[s] = -1;
+        snapshot.delete(s);
         pushed_last++;
         if (k == 0) begin
           cpl_free_valid = 1'b1;
           cpl_free = SX_SLOT_W'(s);
+        end else if ($urandom_range(1) == 0) begin
+          release_valid = 1'b1;
+          release_slot = SX_SLOT_W'(s);
+          released_count++;
         end else begin
           drop_valid = 1'b1;
           drop = SX_SLOT_W'(s);
@@ -394,13 +463,27 @@ module tb_sqf;
     cycle++;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", WATCHDOG_CYCLES);
     ctl.clear = 1'b0;
+    ctl.drain = drain_next;
     observe_outputs();
     ar_ready = ($urandom_range(99) < ar_ready_percent);
     observe_ar();
     drive_grant();
     drive_beat();
     drive_returns();
+
+    // Snapshot of the I/O slots in use, as a Delete I/O SQ takes it
+    mark = mark_percent != 0 && $urandom_range(999) < mark_percent && snapshot.size() == 0;
+    if (mark) begin
+      foreach (slot_owner[s]) if (slot_owner[s] != -1 && slot_sqid[s] != 0) snapshot[s] = 1'b1;
+    end
   endtask
+
+  int mark_percent = 0;  // per mille
+  bit drain_next = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && release_valid && !release_ready) fail("release refused with the drop port free");
+  end
 
   function automatic int unissued();
     int count;
@@ -448,6 +531,14 @@ module tb_sqf;
     cpl_free = '0;
     drop_valid = 1'b0;
     drop = '0;
+    sq_del = '0;
+    release_valid = 1'b0;
+    release_slot = '0;
+    mark = 1'b0;
+    marks_checked = 0;
+    busy_checked = 0;
+    ghost_beats = 0;
+    released_count = 0;
     cycle = 0;
     errors = 0;
     next_serial = 0;
@@ -498,6 +589,30 @@ module tb_sqf;
       $display("random phase %0d: %0d grants, %0d beats, %0d heads, %0d reads ready at once",
                phase, grants_done, beats_seen, heads_seen, max_interleave);
     end
+
+    // Drains that start and end under traffic, deletion marks and a deleting SQ
+    mark_percent = 20;
+    for (int round = 0; round < 6; round++) begin
+      sq_del = '{active: 1'b1, sqid: SX_QID_W'($urandom_range(SQS - 1))};
+      for (int i = 0; i < 3000; i++) begin
+        grant_percent = 80;
+        beat_percent = 80;
+        ar_ready_percent = 80;
+        drain_next = (i % 1000) >= 600 && (i % 1000) < 800;
+        step();
+      end
+      drain_next = 1'b0;
+      drain($sformatf("drain round %0d", round));
+    end
+    sq_del = '0;
+    mark_percent = 0;
+    snapshot.delete();
+    if (ghost_beats < 100 || marks_checked < 1000 || busy_checked < 1000 || released_count < 100) begin
+      fail($sformatf("%0d dropped beats, %0d mark and %0d busy checks, %0d releases", ghost_beats,
+                     marks_checked, busy_checked, released_count));
+    end
+    $display("drains: %0d dropped beats, %0d mark checks, %0d busy checks, %0d releases",
+             ghost_beats, marks_checked, busy_checked, released_count);
 
     // Clear at rest, then the free list starts over.
     step();

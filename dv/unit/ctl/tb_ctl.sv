@@ -1,0 +1,403 @@
+// Enable, drain, shutdown and FLR sequencing of sx_ctl against the rules of the interface specification.
+module tb_ctl;
+  import sx_pkg::*;
+
+  localparam sx_cfg_t CFG = SX_CFG;
+  localparam int UNITS = 10;
+  localparam int FETCH_UNIT = 2;
+  localparam int PARK_W = 3;
+  localparam int SLOTS = CFG.slots;
+  localparam int ROUNDS = 60;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  sx_cc_t                 cc;
+  sx_pcie_t               pcie;
+  logic                   enable_ack;
+  logic                   flush_ack;
+  logic                   fatal;
+  logic     [UNITS-1:0]   unit_idle;
+  logic                   fetch_quiet;
+  logic     [SX_SLOT_W:0] free_slots;
+  logic     [ PARK_W-1:0] parked_slots;
+  sx_ctl_t                ctl;
+  sx_csts_t               csts;
+  logic                   flr_done;
+
+  sx_ctl #(
+      .CFG      (CFG),
+      .IdleUnits(UNITS),
+      .FetchUnit(FETCH_UNIT),
+      .ParkW    (PARK_W)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cc_i           (cc),
+      .pcie_i         (pcie),
+      .fw_enable_ack_i(enable_ack),
+      .fw_flush_ack_i (flush_ack),
+      .fatal_i        (fatal),
+      .unit_idle_i    (unit_idle),
+      .fetch_quiet_i  (fetch_quiet),
+      .free_slots_i   (free_slots),
+      .parked_slots_i (parked_slots),
+      .ctl_o          (ctl),
+      .csts_o         (csts),
+      .flr_done_o     (flr_done)
+  );
+
+  // UNIT MODEL
+  // Work is a count of items spread over the units. Items move between units
+  // and finish at random, and a unit is idle when it holds none, so all units
+  // are idle together only when every item has finished. Slots held by the
+  // model FTL and firmware keep sx_sqf busy the same way.
+  int work[UNITS];
+  int slots_out;     // slots not on the free list
+  int parked;
+  int errors = 0;
+  longint cycle = 0;
+
+  function automatic int total_work();
+    int sum = 0;
+    for (int u = 0; u < UNITS; u++) sum += work[u];
+    return sum;
+  endfunction
+
+  always_comb begin
+    for (int u = 0; u < UNITS; u++) unit_idle[u] = work[u] == 0;
+    unit_idle[FETCH_UNIT] = work[FETCH_UNIT] == 0 && slots_out == 0;
+    fetch_quiet = work[FETCH_UNIT] == 0;
+    free_slots = (SX_SLOT_W + 1)'(SLOTS - slots_out);
+    parked_slots = PARK_W'(parked);
+  end
+
+  // Each cycle one item may move, one may finish and one slot may come back.
+  bit finish_work;
+  bit return_slots;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int from;
+      int to;
+      cycle <= cycle + 1;
+      from = $urandom_range(UNITS - 1);
+      to = $urandom_range(UNITS - 1);
+      if (work[from] != 0 && $urandom_range(1) == 1) begin
+        if (finish_work && $urandom_range(3) == 0) begin
+          work[from] <= work[from] - 1;
+        end else if (from != to) begin
+          work[from] <= work[from] - 1;
+          work[to] <= work[to] + 1;
+        end
+      end
+      if (return_slots && slots_out > parked && $urandom_range(3) == 0) slots_out <= slots_out - 1;
+    end
+  end
+
+  // CHECKS EVERY CYCLE
+  sx_ctl_t ctl_q;
+  sx_ctl_t ctl_qq;
+  logic all_idle_q;
+  logic ready_q;
+  logic [1:0] shst_q;
+  logic flr_req_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_q <= '0;
+      ctl_qq <= '0;
+      all_idle_q <= 1'b1;
+      ready_q <= 1'b0;
+      shst_q <= '0;
+      flr_req_q <= 1'b0;
+    end else begin
+      ctl_q <= ctl;
+      ctl_qq <= ctl_q;
+      all_idle_q <= &unit_idle;
+      ready_q <= csts.rdy;
+      shst_q <= csts.shst;
+      flr_req_q <= pcie.flr_req;
+
+      if (ctl.run && ctl.drain) fail("run and drain together");
+      if (ctl.fetch && !ctl.run) fail("fetch without run");
+      if (ctl.clear && !all_idle_q) fail("clear while a unit was busy");
+      if (ctl.clear && !ctl_q.drain) fail("clear without a drain");
+      if (ctl_q.drain && ctl_qq.drain && all_idle_q && !ctl.clear) fail("drain outlived idle by a cycle");
+      if (ctl.flr && !ctl.clear) fail("flr without clear");
+      if (ready_q && !csts.rdy && !ctl.clear) fail("RDY fell without clear");
+      if (shst_q != SX_SHST_COMPLETE && csts.shst == SX_SHST_COMPLETE && csts.rdy && ctl.run)
+        fail("SHST complete while run is high");
+      if (flr_done && !pcie.flr_req && !flr_req_q) fail("FLR done without a request");
+      if (flr_done && csts.rdy) fail("FLR done with RDY set");
+    end
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  // STIMULUS HELPERS
+  task automatic step(input int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic load_work(input int items, input int held_slots, input int held_parked);
+    for (int u = 0; u < UNITS; u++) work[u] = 0;
+    for (int i = 0; i < items; i++) begin
+      int u = $urandom_range(UNITS - 1);
+      work[u] = work[u] + 1;
+    end
+    slots_out = held_slots;
+    parked = held_parked;
+  endtask
+
+  task automatic enable();
+    cc.en = 1'b1;
+    step($urandom_range(1, 20));
+    if (csts.rdy) fail("RDY before the enable acknowledgement");
+    enable_ack = 1'b1;
+    step();
+    enable_ack = 1'b0;
+    if (!ctl.start) fail("no start pulse after the acknowledgement");
+    if (csts.rdy) fail("RDY together with start");
+    step();
+    if (!csts.rdy || !ctl.run || !ctl.fetch) fail("RDY, run and fetch not up after start");
+    if (csts.shst != SX_SHST_NORMAL) fail("SHST not 00b after enable");
+  endtask
+
+  // Waits for the clear that ends a drain. Items finish once released.
+  task automatic wait_clear(output bit flr_seen);
+    int limit = 100000;
+    finish_work = 1'b1;
+    return_slots = 1'b1;
+    flr_seen = 1'b0;
+    while (!ctl.clear && limit-- > 0) step();
+    if (limit <= 0) fail("drain never ended");
+    flr_seen = ctl.flr;
+    if (total_work() != 0 || slots_out != 0) fail("clear with work or slots outstanding");
+    step();
+  endtask
+
+  // SCENARIOS
+  task automatic disable_under_traffic(input bit reenable);
+    bit flr_seen;
+    load_work($urandom_range(0, 300), $urandom_range(0, SLOTS), 0);
+    finish_work = 1'b0;
+    return_slots = 1'b0;
+    cc.en = 1'b0;
+    step();
+    if (!ctl.drain || ctl.run || ctl.fetch) fail("CC.EN clear did not start a drain");
+    if (!csts.rdy) fail("RDY fell at drain start");
+    // A CC.EN written back to one during the drain waits for RDY to fall.
+    if (reenable) begin
+      step($urandom_range(0, 5));
+      cc.en = 1'b1;
+    end
+    step($urandom_range(0, 40));
+    if (total_work() != 0 || slots_out != 0) begin
+      if (ctl.clear || !csts.rdy) fail("drain ended with units busy");
+    end
+    wait_clear(flr_seen);
+    if (flr_seen) fail("flr with a plain disable");
+    if (csts.rdy) fail("RDY still set after the clear");
+    if (reenable) begin
+      step(3);
+      if (csts.rdy || ctl.run) fail("re-enable acted on without a new acknowledgement");
+      enable();
+    end
+  endtask
+
+  task automatic normal_shutdown(input bit clear_en_midway);
+    int limit = 100000;
+    load_work($urandom_range(0, 100), $urandom_range(0, SLOTS), 0);
+    parked = $urandom_range(0, 4 < slots_out ? 4 : slots_out);
+    finish_work = 1'b0;
+    return_slots = 1'b0;
+    cc.shn = SX_SHN_NORMAL;
+    step();
+    if (!ctl.flush) fail("no flush pulse at shutdown");
+    if (ctl.fetch || !ctl.run || ctl.drain) fail("shutdown must stop fetch and keep run");
+    if (csts.shst != SX_SHST_OCCURRING) fail("SHST not 01b during shutdown");
+    step();
+    if (ctl.flush) fail("flush longer than one cycle");
+    finish_work = 1'b1;
+    return_slots = 1'b1;
+    if (clear_en_midway) begin
+      bit flr_seen;
+      step($urandom_range(0, 30));
+      cc.en = 1'b0;
+      step();
+      if (!ctl.drain) fail("CC.EN clear did not turn the shutdown into a drain");
+      parked = 0;
+      wait_clear(flr_seen);
+      if (csts.rdy) fail("RDY still set after the drain");
+      cc.shn = SX_SHN_NONE;
+      return;
+    end
+    step($urandom_range(0, 50));
+    // Without the flush acknowledgement the shutdown must not complete.
+    while (total_work() != 0 || slots_out != parked) begin
+      if (csts.shst == SX_SHST_COMPLETE) fail("SHST complete before the units settled");
+      step();
+      if (limit-- <= 0) break;
+    end
+    step($urandom_range(2, 20));
+    if (csts.shst == SX_SHST_COMPLETE) fail("SHST complete without the flush acknowledgement");
+    flush_ack = 1'b1;
+    step();
+    flush_ack = 1'b0;
+    step();
+    if (csts.shst != SX_SHST_COMPLETE) fail("SHST not 10b a cycle after every condition held");
+    if (ctl.run || ctl.fetch || !csts.rdy) fail("after shutdown run must be low and RDY high");
+    step(5);
+    // CC.EN clear collects the parked slots.
+    begin
+      bit flr_seen;
+      finish_work = 1'b0;
+      return_slots = 1'b0;
+      cc.en = 1'b0;
+      step();
+      if (!ctl.drain) fail("CC.EN clear after shutdown did not drain");
+      parked = 0;
+      wait_clear(flr_seen);
+      if (csts.rdy) fail("RDY still set after the drain");
+    end
+    cc.shn = SX_SHN_NONE;
+  endtask
+
+  task automatic abrupt_shutdown();
+    bit flr_seen;
+    load_work($urandom_range(0, 200), $urandom_range(0, SLOTS), 0);
+    finish_work = 1'b0;
+    return_slots = 1'b0;
+    cc.shn = SX_SHN_ABRUPT;
+    step();
+    if (!ctl.drain || ctl.run || ctl.fetch) fail("abrupt shutdown did not drain");
+    if (csts.shst != SX_SHST_OCCURRING) fail("SHST not 01b during an abrupt shutdown");
+    wait_clear(flr_seen);
+    if (csts.shst != SX_SHST_COMPLETE || !csts.rdy) fail("abrupt shutdown must end with SHST 10b and RDY 1");
+    step(5);
+    cc.shn = SX_SHN_NONE;
+    cc.en = 1'b0;
+    step();
+    wait_clear(flr_seen);
+    if (csts.rdy) fail("RDY still set after CC.EN clear");
+  endtask
+
+  task automatic flr_under_traffic();
+    bit flr_seen;
+    int hold;
+    load_work($urandom_range(0, 300), $urandom_range(0, SLOTS), 0);
+    finish_work = 1'b0;
+    return_slots = 1'b0;
+    pcie.flr_req = 1'b1;
+    step();
+    if (!ctl.drain || ctl.run) fail("FLR did not start a drain");
+    wait_clear(flr_seen);
+    if (!flr_seen) fail("no flr with the clear of an FLR drain");
+    if (csts.rdy) fail("RDY set after an FLR");
+    if (!flr_done) fail("FLR done not high the cycle after the clear");
+    // sx_regs clears CC with the FLR list.
+    cc = '0;
+    hold = $urandom_range(1, 50);
+    repeat (hold) begin
+      step();
+      if (!flr_done) fail("FLR done fell while the request is high");
+    end
+    pcie.flr_req = 1'b0;
+    step();
+    step();
+    if (flr_done) fail("FLR done still high after the request fell");
+  endtask
+
+  task automatic reset_in_drain();
+    load_work($urandom_range(1, 100), $urandom_range(1, SLOTS), 0);
+    finish_work = 1'b0;
+    return_slots = 1'b0;
+    cc.en = 1'b0;
+    step($urandom_range(1, 10));
+    rst_n = 1'b0;
+    step();
+    if (ctl != '0 || csts.rdy || csts.shst != '0 || flr_done) fail("outputs not at reset values");
+    load_work(0, 0, 0);
+    step(2);
+    rst_n = 1'b1;
+    step();
+  endtask
+
+  // SEQUENCE
+  initial begin
+    cc = '0;
+    pcie = '0;
+    enable_ack = 1'b0;
+    flush_ack = 1'b0;
+    fatal = 1'b0;
+    finish_work = 1'b1;
+    return_slots = 1'b1;
+    load_work(0, 0, 0);
+    step(3);
+    rst_n = 1'b1;
+    step(2);
+
+    // An acknowledgement with CC.EN clear is ignored.
+    enable_ack = 1'b1;
+    step();
+    enable_ack = 1'b0;
+    step(2);
+    if (csts.rdy || ctl.start) fail("acknowledgement without CC.EN acted on");
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      automatic int kind = $urandom_range(6);
+      enable();
+      step($urandom_range(0, 20));
+      unique case (kind)
+        0: disable_under_traffic(1'b0);
+        1: disable_under_traffic(1'b1);
+        2: normal_shutdown(1'b0);
+        3: normal_shutdown(1'b1);
+        4: abrupt_shutdown();
+        5: flr_under_traffic();
+        default: reset_in_drain();
+      endcase
+      cc.en = 1'b0;
+      cc.shn = SX_SHN_NONE;
+      step(3);
+      if (csts.rdy) begin
+        bit flr_seen;
+        wait_clear(flr_seen);
+      end
+      step(3);
+    end
+
+    // FLR on a disabled controller still pulses clear and flr.
+    begin
+      bit flr_seen;
+      pcie.flr_req = 1'b1;
+      wait_clear(flr_seen);
+      if (!flr_seen) fail("FLR while disabled gave no flr pulse");
+      pcie.flr_req = 1'b0;
+      step(3);
+    end
+
+    if (errors == 0) begin
+      $display("%0d rounds in %0d cycles", ROUNDS, cycle);
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "TEST FAILED: watchdog");
+  end
+
+endmodule

@@ -1,0 +1,525 @@
+// Admin commands run in hardware: Create and Delete I/O SQ and CQ, and Abort.
+module sx_adm_queue
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t     CFG          = SX_CFG,
+    parameter int unsigned AbortEntries = 4,
+    parameter int unsigned AbortIndexW  = 2
+) (
+    input logic    clk,
+    input logic    rst_n,
+    input sx_ctl_t ctl_i,
+
+    // command fields from the entry buffers
+    input  logic                 cmd_valid_i,
+    output logic                 cmd_ready_o,
+    input  logic [SX_SLOT_W-1:0] cmd_slot_i,
+    input  logic [          7:0] cmd_opcode_i,
+    input  logic [         31:0] cmd_cdw10_i,
+    input  logic [         31:0] cmd_cdw11_i,
+    input  logic [         63:0] cmd_prp1_i,
+
+    // completions
+    output logic          done_valid_o,
+    input  logic          done_ready_i,
+    output sx_slot_done_t done_o,
+
+    // queue set-up
+    output logic     sq_cfg_valid_o,
+    output sx_qcfg_t sq_cfg_o,
+    output logic     cq_cfg_valid_o,
+    output sx_qcfg_t cq_cfg_o,
+
+    // SQ deletion
+    output sx_sq_del_t sq_del_o,
+    output logic       mark_o,
+    input  logic       marked_busy_i,
+    input  logic       del_fetch_busy_i,
+
+    // Abort table, compared at dispatch in sx_cmd
+    output logic        [AbortEntries-1:0]               abort_valid_o,
+    output logic        [AbortEntries-1:0][SX_QID_W-1:0] abort_sqid_o,
+    output logic        [AbortEntries-1:0][        15:0] abort_cid_o,
+    input  logic                                         abort_hit_valid_i,
+    input  logic        [ AbortIndexW-1:0]               abort_hit_i,
+    output logic                                         abort_req_valid_o,
+    input  logic                                         abort_req_ready_i,
+    output sx_ftl_cmd_t                                  abort_req_o,
+    input  logic                                         ftl_abort_valid_i,
+    input  sx_ftl_cpl_t                                  ftl_abort_i,
+
+    output logic idle_o
+);
+
+  localparam int unsigned Queues = CFG.io_queues + 1;
+  localparam int unsigned AbortCountW = $clog2(AbortEntries + 1);
+
+  // A fetch granted just before sq_del rose may still reach sx_sqf this many
+  // cycles later.
+  localparam int unsigned GrantLag = 4;
+
+  typedef logic [SX_QID_W-1:0] qid_t;
+
+  typedef enum logic [2:0] {
+    CMD_CREATE_CQ,
+    CMD_CREATE_SQ,
+    CMD_DELETE_CQ,
+    CMD_DELETE_SQ,
+    CMD_ABORT
+  } kind_e;
+
+  typedef enum logic [1:0] {
+    DEL_IDLE,
+    DEL_FETCH,  // waiting for the SQ's fetches to return
+    DEL_MARK,
+    DEL_SLOTS   // waiting for the marked slots to be freed
+  } del_state_e;
+
+  // FIELDS
+  logic                 fields_valid_q;
+  kind_e                kind_q;
+  logic [SX_SLOT_W-1:0] slot_q;
+  logic [         15:0] qid_q;
+  logic [         15:0] cdw10_high_q;
+  logic [         31:0] cdw11_q;
+  logic [         63:0] prp1_q;
+  logic                 check_fire;
+  kind_e                cmd_kind;
+
+  always_comb begin
+    unique case (cmd_opcode_i)
+      SX_ADM_CREATE_CQ: cmd_kind = CMD_CREATE_CQ;
+      SX_ADM_CREATE_SQ: cmd_kind = CMD_CREATE_SQ;
+      SX_ADM_DELETE_CQ: cmd_kind = CMD_DELETE_CQ;
+      SX_ADM_DELETE_SQ: cmd_kind = CMD_DELETE_SQ;
+      default:          cmd_kind = CMD_ABORT;
+    endcase
+  end
+
+  assign cmd_ready_o = !fields_valid_q || check_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fields_valid_q <= 1'b0;
+    end else if (ctl_i.clear) begin
+      fields_valid_q <= 1'b0;
+    end else if (cmd_valid_i && cmd_ready_o) begin
+      fields_valid_q <= 1'b1;
+    end else if (check_fire) begin
+      fields_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid_i && cmd_ready_o) begin
+      kind_q       <= cmd_kind;
+      slot_q       <= cmd_slot_i;
+      qid_q        <= cmd_cdw10_i[15:0];
+      cdw10_high_q <= cmd_cdw10_i[31:16];
+      cdw11_q      <= cmd_cdw11_i;
+      prp1_q       <= cmd_prp1_i;
+    end
+  end
+
+  // QUEUE STATE
+  logic       [Queues-1:0] sq_created_q;
+  logic       [Queues-1:0] cq_created_q;
+  qid_t                    sq_cqid_q     [Queues];
+  logic       [Queues-1:0] cq_used;
+
+  always_comb begin
+    for (int q = 0; q < int'(Queues); q++) begin
+      cq_used[q] = 1'b0;
+    end
+    for (int q = 1; q < int'(Queues); q++) begin
+      if (sq_created_q[q]) begin
+        cq_used[sq_cqid_q[q]] = 1'b1;
+      end
+    end
+  end
+
+  // CHECKS
+  logic       [15:0] cqid;
+  logic       [15:0] vector;
+  qid_t              qid;
+  logic              is_sq;
+  logic              is_create;
+  logic              qid_in_range;
+  logic              cqid_in_range;
+  logic              qid_bad;
+  logic              cqid_bad;
+  logic              size_bad;
+  logic              base_bad;
+  logic              vector_bad;
+  logic              abort_full;
+  sx_status_t        check_status;
+  logic              check_ok;
+  logic              check_immediate;  // completes at the check
+  sx_qcfg_t          check_cfg;
+  logic [AbortCountW-1:0] abort_count;
+
+  assign cqid = cdw11_q[31:16];
+  assign vector = cdw11_q[31:16];
+  assign qid = qid_t'(qid_q);
+  assign is_sq = kind_q == CMD_CREATE_SQ || kind_q == CMD_DELETE_SQ;
+  assign is_create = kind_q == CMD_CREATE_SQ || kind_q == CMD_CREATE_CQ;
+  assign qid_in_range = qid_q != '0 && 32'(qid_q) <= CFG.io_queues;
+  assign cqid_in_range = cqid != '0 && 32'(cqid) <= CFG.io_queues;
+  assign qid_bad = !qid_in_range || (is_create == (is_sq ? sq_created_q[qid] : cq_created_q[qid]));
+  assign cqid_bad = kind_q == CMD_CREATE_SQ && (!cqid_in_range || !cq_created_q[qid_t'(cqid)]);
+  assign size_bad = cdw10_high_q == '0 || 32'(cdw10_high_q) > CFG.queue_entries - 1;
+  assign base_bad = prp1_q[11:0] != '0 || prp1_q[63:SX_HADDR_W] != '0;
+  assign vector_bad = kind_q == CMD_CREATE_CQ && 32'(vector) >= CFG.msix_vectors;
+  assign abort_full = abort_count == AbortCountW'(AbortEntries);
+
+  always_comb begin
+    check_ok = 1'b0;
+    check_status = sx_status(SX_SCT_GENERIC, SX_SC_SUCCESS, 1'b0);
+    if (kind_q == CMD_ABORT) begin
+      if (abort_full) begin
+        check_status = sx_status(SX_SCT_CMD_SPECIFIC, SX_SC_ABORT_LIMIT, 1'b0);
+      end else begin
+        check_ok = 1'b1;
+      end
+    end else if (qid_bad) begin
+      check_status = sx_status(SX_SCT_CMD_SPECIFIC, SX_SC_INVALID_QID, 1'b1);
+    end else if (kind_q == CMD_DELETE_CQ) begin
+      if (cq_used[qid]) begin
+        check_status = sx_status(SX_SCT_CMD_SPECIFIC, SX_SC_INVALID_QDELETE, 1'b1);
+      end else begin
+        check_ok = 1'b1;
+      end
+    end else if (kind_q == CMD_DELETE_SQ) begin
+      check_ok = 1'b1;
+    end else if (cqid_bad) begin
+      check_status = sx_status(SX_SCT_CMD_SPECIFIC, SX_SC_CQ_INVALID, 1'b1);
+    end else if (size_bad) begin
+      check_status = sx_status(SX_SCT_CMD_SPECIFIC, SX_SC_INVALID_QSIZE, 1'b1);
+    end else if (!cdw11_q[0] || base_bad) begin
+      check_status = sx_status(SX_SCT_GENERIC, SX_SC_INVALID_FIELD, 1'b1);
+    end else if (vector_bad) begin
+      check_status = sx_status(SX_SCT_CMD_SPECIFIC, SX_SC_INVALID_VECTOR, 1'b1);
+    end else begin
+      check_ok = 1'b1;
+    end
+
+    check_immediate = !check_ok || kind_q inside {CMD_CREATE_CQ, CMD_CREATE_SQ, CMD_DELETE_CQ};
+
+    check_cfg = '0;
+    check_cfg.qid = qid;
+    check_cfg.create = is_create;
+    if (is_create) begin
+      check_cfg.base = prp1_q[SX_HADDR_W-1:12];
+      check_cfg.size = SX_QIDX_W'(cdw10_high_q);
+    end
+    if (kind_q == CMD_CREATE_SQ) begin
+      check_cfg.cqid = qid_t'(cqid);
+      check_cfg.prio = cdw11_q[2:1];
+    end else if (kind_q == CMD_CREATE_CQ) begin
+      check_cfg.vector = SX_VEC_W'(vector);
+      check_cfg.ien = cdw11_q[1];
+    end
+  end
+
+  // DONE ARBITRATION
+  // A check result goes first, then the end of a delete, then an Abort. The
+  // winner is registered, so the offered completion never changes.
+  del_state_e             del_state_q;
+  logic                   del_finish;
+  logic                   del_done;
+  logic                   abort_finish_any;
+  logic [AbortIndexW-1:0] abort_finish_index;
+  logic                   abort_done;
+  logic                   req_pending_q;
+  logic                   blocked;
+  logic                   abort_dw0;
+  logic [SX_SLOT_W-1:0]   del_slot_q;
+  logic [SX_SLOT_W-1:0]   abort_slot_q       [AbortEntries];
+
+  // A delete holds later commands back, and an Abort waits for the request
+  // of the one before it to leave.
+  assign blocked = del_state_q != DEL_IDLE || (kind_q == CMD_ABORT && req_pending_q);
+  logic                   out_valid_q;
+  sx_slot_done_t          out_q;
+  logic                   out_free;
+  logic                   out_load;
+  sx_slot_done_t          out_next;
+
+  assign out_free = !out_valid_q || done_ready_i;
+  assign check_fire = fields_valid_q && !blocked && (!check_immediate || out_free);
+  assign del_done = del_finish && out_free && !(check_fire && check_immediate);
+  assign abort_done = abort_finish_any && out_free && !(check_fire && check_immediate) &&
+      !del_finish;
+  assign out_load = (check_fire && check_immediate) || del_done || abort_done;
+
+  always_comb begin
+    if (check_fire && check_immediate) begin
+      out_next = '{slot: slot_q, status: check_status, dw0: {31'h0, kind_q == CMD_ABORT}};
+    end else if (del_done) begin
+      out_next = '{slot: del_slot_q, status: sx_status(SX_SCT_GENERIC, SX_SC_SUCCESS, 1'b0), dw0: '0};
+    end else begin
+      out_next = '{
+          slot: abort_slot_q[abort_finish_index],
+          status: sx_status(SX_SCT_GENERIC, SX_SC_SUCCESS, 1'b0),
+          dw0: {31'h0, abort_dw0}
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_q       <= '0;
+    end else if (ctl_i.clear) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      if (out_load) begin
+        out_valid_q <= 1'b1;
+        out_q       <= out_next;
+      end else if (done_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign done_valid_o = out_valid_q;
+  assign done_o = out_q;
+
+  // DELETE I/O SQ
+  // Fetching of the SQ stops when sq_del rises. Once its last fetch is back,
+  // every I/O slot in use is marked in sx_sqf, and the delete completes when
+  // the marked slots are free. A drain ends it at once.
+  logic                 del_active_q;
+  qid_t                 del_qid_q;
+  logic [2:0]           del_wait_q;
+  logic                 del_start;
+
+  assign del_start = check_fire && kind_q == CMD_DELETE_SQ && check_ok;
+  assign del_finish = del_state_q == DEL_SLOTS && (!marked_busy_i || ctl_i.drain);
+  assign mark_o = del_state_q == DEL_MARK;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      del_state_q  <= DEL_IDLE;
+      del_active_q <= 1'b0;
+      del_qid_q    <= '0;
+      del_slot_q   <= '0;
+      del_wait_q   <= '0;
+    end else if (ctl_i.clear) begin
+      del_state_q  <= DEL_IDLE;
+      del_active_q <= 1'b0;
+      del_wait_q   <= '0;
+    end else begin
+      unique case (del_state_q)
+        DEL_IDLE: begin
+          if (del_start) begin
+            del_state_q  <= DEL_FETCH;
+            del_active_q <= 1'b1;
+            del_qid_q    <= qid;
+            del_slot_q   <= slot_q;
+            del_wait_q   <= 3'(GrantLag);
+          end
+        end
+        DEL_FETCH: begin
+          if (del_wait_q != '0) begin
+            del_wait_q <= del_wait_q - 1'b1;
+          end else if (!del_fetch_busy_i || ctl_i.drain) begin
+            del_state_q <= DEL_MARK;
+          end
+        end
+        DEL_MARK: begin
+          del_state_q <= DEL_SLOTS;
+        end
+        DEL_SLOTS: begin
+          if (del_done) begin
+            del_state_q  <= DEL_IDLE;
+            del_active_q <= 1'b0;
+          end
+        end
+        default: begin
+          del_state_q <= DEL_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign sq_del_o = '{active: del_active_q, sqid: del_qid_q};
+
+  // QUEUE UPDATES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_created_q   <= '0;
+      cq_created_q   <= '0;
+      sq_cfg_valid_o <= 1'b0;
+      cq_cfg_valid_o <= 1'b0;
+      sq_cfg_o       <= '0;
+      cq_cfg_o       <= '0;
+      for (int q = 0; q < int'(Queues); q++) begin
+        sq_cqid_q[q] <= '0;
+      end
+    end else if (ctl_i.clear) begin
+      sq_created_q   <= '0;
+      cq_created_q   <= '0;
+      sq_cfg_valid_o <= 1'b0;
+      cq_cfg_valid_o <= 1'b0;
+    end else begin
+      sq_cfg_valid_o <= (check_fire && check_ok && kind_q == CMD_CREATE_SQ) || del_done;
+      cq_cfg_valid_o <= check_fire && check_ok && kind_q inside {CMD_CREATE_CQ, CMD_DELETE_CQ};
+
+      if (check_fire && check_ok && kind_q == CMD_CREATE_SQ) begin
+        sq_created_q[qid] <= 1'b1;
+        sq_cqid_q[qid]    <= qid_t'(cqid);
+        sq_cfg_o          <= check_cfg;
+      end
+      if (check_fire && check_ok && kind_q == CMD_CREATE_CQ) begin
+        cq_created_q[qid] <= 1'b1;
+        cq_cfg_o          <= check_cfg;
+      end
+      if (check_fire && check_ok && kind_q == CMD_DELETE_CQ) begin
+        cq_created_q[qid] <= 1'b0;
+        cq_cfg_o          <= check_cfg;
+      end
+      if (del_done) begin
+        sq_created_q[del_qid_q] <= 1'b0;
+        sq_cfg_o                <= '{qid: del_qid_q, create: 1'b0, default: '0};
+      end
+    end
+  end
+
+  // ABORT TABLE
+  // Each entry waits for the FTL's answer to its kind-1 request. A command
+  // that met the entry at dispatch counts as aborted too.
+  logic [AbortEntries-1:0]                 abort_valid_q;
+  qid_t                                    abort_sqid_q   [AbortEntries];
+  logic [        15:0]                     abort_cid_q    [AbortEntries];
+  logic [AbortEntries-1:0]                 abort_answered_q;
+  logic [AbortEntries-1:0]                 abort_found_q;
+  logic [AbortIndexW-1:0]                  abort_free_index;
+  logic                                    abort_insert;
+  sx_ftl_cmd_t                             req_q;
+
+  always_comb begin
+    abort_free_index = '0;
+    abort_finish_any = 1'b0;
+    abort_finish_index = '0;
+    abort_count = '0;
+    for (int e = int'(AbortEntries) - 1; e >= 0; e--) begin
+      if (!abort_valid_q[e]) begin
+        abort_free_index = AbortIndexW'(e);
+      end
+      if (abort_valid_q[e] && (abort_answered_q[e] || ctl_i.drain)) begin
+        abort_finish_any = 1'b1;
+        abort_finish_index = AbortIndexW'(e);
+      end
+    end
+    for (int e = 0; e < int'(AbortEntries); e++) begin
+      abort_count = abort_count + AbortCountW'(abort_valid_q[e]);
+    end
+  end
+
+  assign abort_dw0 = !abort_found_q[abort_finish_index];
+  assign abort_insert = check_fire && kind_q == CMD_ABORT && check_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_valid_q    <= '0;
+      abort_answered_q <= '0;
+      abort_found_q    <= '0;
+      req_pending_q    <= 1'b0;
+      req_q            <= '0;
+      for (int e = 0; e < int'(AbortEntries); e++) begin
+        abort_sqid_q[e] <= '0;
+        abort_cid_q[e]  <= '0;
+        abort_slot_q[e] <= '0;
+      end
+    end else if (ctl_i.clear) begin
+      abort_valid_q    <= '0;
+      abort_answered_q <= '0;
+      req_pending_q    <= 1'b0;
+    end else begin
+      for (int e = 0; e < int'(AbortEntries); e++) begin
+        if (ftl_abort_valid_i && abort_valid_q[e] && ftl_abort_i.kind == SX_CPL_ABORT &&
+            abort_slot_q[e] == ftl_abort_i.slot) begin
+          abort_answered_q[e] <= 1'b1;
+          if (ftl_abort_i.found) begin
+            abort_found_q[e] <= 1'b1;
+          end
+        end
+      end
+      if (abort_hit_valid_i && abort_valid_q[abort_hit_i]) begin
+        abort_found_q[abort_hit_i] <= 1'b1;
+      end
+      if (abort_done) begin
+        abort_valid_q[abort_finish_index] <= 1'b0;
+      end
+
+      if (abort_insert) begin
+        abort_valid_q[abort_free_index]    <= 1'b1;
+        abort_answered_q[abort_free_index] <= 1'b0;
+        abort_found_q[abort_free_index]    <= 1'b0;
+        abort_sqid_q[abort_free_index]     <= qid;
+        abort_cid_q[abort_free_index]      <= cdw10_high_q;
+        abort_slot_q[abort_free_index]     <= slot_q;
+        req_pending_q                      <= 1'b1;
+        req_q                              <= '{
+            kind: SX_FTL_ABORT_CMD,
+            slot: slot_q,
+            sqid: qid,
+            cid: cdw10_high_q,
+            default: '0
+        };
+      end else if (abort_req_ready_i) begin
+        req_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < int'(AbortEntries); e++) begin
+      abort_sqid_o[e] = abort_sqid_q[e];
+      abort_cid_o[e]  = abort_cid_q[e];
+    end
+  end
+
+  // In a drain the request is not needed, because the FTL gets an abort-all.
+  assign abort_valid_o = abort_valid_q;
+  assign abort_req_valid_o = req_pending_q && !ctl_i.drain;
+  assign abort_req_o = req_q;
+
+  // IDLE
+  assign idle_o = !fields_valid_q && !out_valid_q && del_state_q == DEL_IDLE && abort_valid_q == '0 &&
+      !req_pending_q && !sq_cfg_valid_o && !cq_cfg_valid_o;
+
+  logic unused_signals;
+  assign unused_signals = ^{ctl_i, cdw11_q[15:3], ftl_abort_i.status};
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_done_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid_o && !done_ready_i && !ctl_i.clear |=> done_valid_o && $stable(
+      done_o
+  ));
+
+  a_insert_room :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_insert |-> !abort_valid_q[abort_free_index]);
+
+  a_delete_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) del_start |-> del_state_q == DEL_IDLE);
+
+  a_del_qid :
+  assert property (@(posedge clk) disable iff (!rst_n) del_active_q |-> del_qid_q != '0);
+
+  a_one_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({check_fire && check_immediate, del_done, abort_done}));
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_req_valid_o && !abort_req_ready_i && !ctl_i.drain && !ctl_i.clear |=>
+      abort_req_valid_o && $stable(
+      abort_req_o
+  ));
+`endif
+
+endmodule
