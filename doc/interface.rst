@@ -98,7 +98,7 @@ AXI4 specification.
    * - ``flr_done_o``
      - logic
      - out
-     - FLR complete (not built yet, held low)
+     - FLR complete, see Resets and drain
    * - ``ftl_cmd_*``
      - ``sx_ftl_cmd_t``
      - stream out
@@ -169,7 +169,7 @@ gets an OKAY response.
    * - 0x001C
      - CSTS
      - RO
-     - RDY, CFS. SHST stays 00b (shutdown is not built yet).
+     - RDY, CFS, SHST, see Resets and drain
    * - 0x0024
      - AQA
      - RW
@@ -789,8 +789,10 @@ Deletion: entries whose fetch returns after the delete started, commands not
 yet sent to the FTL, and (through an abort-SQ request) commands the FTL
 holds. Completions already waiting to be posted keep their status. Transfer
 requests for a slot of the SQ are answered as aborted with no host access.
-The Delete's own CQE is posted only after every command that was outstanding
-when it started has completed, on any queue. Other SQs keep running.
+The Delete's own CQE is posted only after every I/O command that was
+outstanding when the SQ's last fetch returned has completed, on any queue.
+Admin commands are not waited for, because a parked Asynchronous Event
+Request may never complete. Other SQs keep running.
 
 Delete I/O CQ clears the CQ's tail, phase, credit and vector.
 

@@ -19,20 +19,47 @@ Controller state
    * - field
      - meaning
    * - ``start``
-     - Pulse after CC.EN rises. ``sx_arb`` and ``sx_cpl`` load queue 0 from
-       ``admin_sq_cfg`` and ``admin_cq_cfg`` (AQA, ASQ, ACQ).
+     - Pulse after the enable acknowledgement. ``sx_arb`` and ``sx_cpl`` load
+       queue 0 from ``admin_sq_cfg`` and ``admin_cq_cfg`` (AQA, ASQ, ACQ).
+   * - ``fetch``
+     - Level. Fetch grants are allowed. It falls at the start of a drain or a
+       shutdown.
    * - ``run``
-     - Level. Fetch grants, dispatch to the FTL and doorbell forwarding are
-       allowed only while it is high.
+     - Level. Doorbells, dispatch to the FTL and CQE posting are allowed. It
+       stays high in a normal shutdown until SHST becomes 10b and falls at the
+       start of a drain.
    * - ``drain``
-     - Level. Unissued host requests are dropped and transfers are answered
-       as aborted.
+     - Level. Every unit drops work not yet issued (see Drain).
+   * - ``flush``
+     - Pulse at the start of a normal shutdown. ``sx_irq`` sends every vector
+       with a non-zero coalescing count and disarms its timer.
    * - ``clear``
-     - Pulse once every unit reports idle after ``run`` fell. Queue, vector,
-       credit and mailbox state return to their reset values.
+     - Pulse at the end of a drain. Queue, vector, credit and mailbox state
+       return to their reset values.
+   * - ``flr``
+     - High with ``clear`` when the drain was an FLR. ``sx_regs`` also applies
+       the FLR clear list.
 
-Each unit drives ``idle_o`` high when it holds no command, request or response
-in flight.
+Exact idle
+~~~~~~~~~~
+
+``sx_ctl`` ends a drain on the first cycle in which every ``idle_o`` is high,
+with no filter, so every unit must follow this rule:
+
+- ``idle_o`` is high only when the unit holds no command, slot, request,
+  response or pending pulse and drives no valid.
+- A unit that hands work on stays busy in the cycle it drives the valid or
+  pulse, and the receiver is busy from the next cycle. A combinational valid
+  counts as driven by the state it comes from.
+- A unit that starts work on a rising ``ctl`` level (``drain``) must be busy
+  from the cycle after it sees the level. ``sx_ctl`` checks idle from the
+  second cycle of a drain or shutdown.
+- ``sx_sqf`` is idle only with every slot on its free list and no fetch tag
+  busy, which covers slots held by the FTL, firmware and the CQ lists.
+
+For a normal shutdown ``sx_ctl`` uses ``quiet`` of ``sx_sqf`` (its idle without
+the slot count), ``free_slots`` of ``sx_sqf`` and ``parked_count`` of
+``sx_adm``.
 
 Doorbells and queue set-up
 --------------------------
@@ -95,8 +122,8 @@ no ready).
 Admin and mailbox
 -----------------
 
-``sx_adm`` runs Create I/O CQ and Create I/O SQ itself and posts their status
-with ``adm_done``. Every other admin entry waits in the two-entry mailbox. The
+``sx_adm`` runs Create and Delete I/O CQ and SQ and Abort itself and posts
+their status with ``adm_done``. Every other admin entry waits in the two-entry mailbox. The
 firmware register file in ``sx_regs`` reads the head entry through
 ``mbx_rd_index`` and ``mbx_rd_data`` (dword 0 to 15, no latency), pops it with
 ``mbx_pop``, and passes firmware's answer as ``mbx_answer`` (slot, status,
@@ -170,14 +197,37 @@ queue in ``sx_adm`` and asks ``sx_arb`` for the entry back (``park_take``),
 which is granted in the counter-update stage when the admin CQ credit is not
 zero.
 
+Deletion and Abort
+------------------
+
+``sq_del`` (``sx_sq_del_t``, from ``sx_adm``) is active with the SQID from
+the cycle a Delete I/O SQ passes its check until its completion leaves the
+delete logic. ``sx_arb`` grants nothing of that SQ from the fourth cycle on,
+because ``sx_adm`` waits four cycles before it trusts ``del_fetch_busy``.
+``sx_cmd`` completes the SQ's entries and undispatched commands locally and
+sends one abort-SQ request, and ``sx_prp`` answers the slot's segment requests
+as aborted. ``mark`` (to ``sx_sqf``) snapshots the I/O slots in use once the
+SQ has no fetch left, and ``marked_busy`` stays high until every one of them
+is back on the free list.
+
+The Abort table (``abort_valid``, ``abort_sqid``, ``abort_cid``, four entries)
+goes from ``sx_adm`` to ``sx_cmd``, which pulses ``abort_hit`` with the entry
+when a command meets it at dispatch. ``abort_req`` (valid/ready,
+``sx_ftl_cmd_t`` of kind 1) carries the Abort's request to ``sx_cmd``, which
+queues it to the FTL. The FTL's kind-1 answers come from ``sx_cpl`` as
+``ftl_abort`` (a pulse, one per cycle at most).
+
 Drain
 -----
 
 When ``drain`` rises, ``sx_cmd`` releases the slots waiting for dispatch on
 ``drop``, lets the descriptors already in its output queue go to the FTL and
-then sends one abort-all descriptor. Entries that arrive during the drain are
-dropped. ``sx_cpl`` frees popped slots without writing their CQEs, and
-``sx_irq`` raises no fire.
+then sends one abort-all descriptor. ``sx_sqf`` binds no slot to an entry
+whose first beat arrives during the drain and forwards none of its beats.
+``sx_cpl`` frees popped slots without writing their CQEs, and ``sx_irq``
+raises no fire. FW_CTRL[1] (``fw_drain_ack``) makes ``sx_adm`` return every
+slot firmware holds to ``sx_sqf`` on ``release``, with no CQE. The drain ends
+when every unit is idle.
 
 Port enable
 -----------

@@ -1,8 +1,9 @@
 sx_adm
 ======
 
-``sx_adm`` collects admin entries in two 64-byte buffers, creates I/O queues
-itself and hands every other admin command to firmware through the mailbox.
+``sx_adm`` collects admin entries in two 64-byte buffers, runs Create and
+Delete I/O SQ and CQ and Abort itself (``sx_adm_queue``) and hands every other
+admin command to firmware through the mailbox.
 ``sx_arb`` reserves mailbox room for every admin entry at grant, and the room
 is returned only when a buffer is freed, so a buffer is always free at beat 0.
 
@@ -14,7 +15,8 @@ Later beats find the buffer that is filling for their tag, so entries on two
 tags can interleave. At the last beat the entry is complete:
 
 - an entry with a fetch error on any beat is discarded;
-- Create I/O CQ (0x05) and Create I/O SQ (0x01) join the create queue;
+- Create I/O CQ (0x05), Create I/O SQ (0x01), Delete I/O CQ (0x04), Delete
+  I/O SQ (0x00) and Abort (0x08) join the hardware queue;
 - every other opcode joins the mailbox queue.
 
 Both queues keep buffer numbers in completion order. Firmware sees the oldest
@@ -22,14 +24,16 @@ mailbox entry on ``mbx_rd_data`` (any dword, read straight from the buffer
 flops) and ``mbx_slot``, and frees it with ``mbx_pop``. Its answer on
 ``mbx_answer`` is forwarded to ``done``.
 
-Queue creation
---------------
+Hardware commands
+-----------------
 
-A create takes two stages. The first copies QID, QSIZE, CDW11 and PRP1 out of
-the buffer. The second checks them against the created-queue bitmaps, pushes
-the status into the completion FIFO, updates the bitmap and pulses
-``sq_cfg`` or ``cq_cfg`` one cycle later. Checks are made in this order, and
-each failure sets DNR:
+``sx_adm_queue`` takes the head of the hardware queue into a field register
+(CDW10, CDW11, PRP1 and the slot), which frees the buffer at once. The next
+stage checks the fields against the created-queue bitmaps, updates them, and
+pulses ``sq_cfg`` or ``cq_cfg`` one cycle later. Commands are checked one at a
+time, in entry order, and the bitmap written by one is seen by the next, so
+two creates of one queue never both succeed. Creates are checked in this
+order, and each failure sets DNR:
 
 .. list-table::
    :header-rows: 1
@@ -47,9 +51,91 @@ each failure sets DNR:
    * - CQ only: IV at or above the vector count
      - Invalid Interrupt Vector (SCT 1, SC 0x08)
 
-Creates are handled one at a time, and the bitmap written by one is seen by
-the next, so two creates of the same queue never both succeed. ``ctl.clear``
-clears the bitmaps, the buffers and both queues.
+Deletes and Aborts are checked as below. A failure of a delete sets DNR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command and check
+     - status
+   * - Delete I/O SQ or CQ: QID 0, above the I/O queue count, or not created
+     - Invalid Queue Identifier (SCT 1, SC 0x01)
+   * - Delete I/O CQ: a created SQ names it as its CQ
+     - Invalid Queue Deletion (SCT 1, SC 0x0C)
+   * - Abort: four Aborts pending
+     - Abort Command Limit Exceeded (SCT 1, SC 0x03), DW0 bit 0 set
+
+The CQ of every created SQ is kept per SQ, so the Delete I/O CQ check is a
+compare per SQ and an OR. Delete I/O CQ clears the bitmap bit and sends
+``cq_cfg`` with ``create`` = 0. A check result, the end of a delete and the
+end of an Abort share one output register in that order, which feeds the
+completion FIFO.
+
+``ctl.clear`` clears the bitmaps, the buffers, both queues, the delete and the
+Abort table.
+
+Delete I/O SQ
+-------------
+
+A delete that passes its check holds later hardware commands back until it
+completes. It runs in four steps:
+
+1. ``sq_del`` goes active with the SQID. ``sx_arb`` stops granting the SQ,
+   ``sx_cmd`` completes its entries and undispatched commands locally with
+   Command Aborted due to SQ Deletion and sends the FTL one abort-SQ request,
+   and ``sx_prp`` answers its transfers as aborted.
+2. We wait four cycles, which covers a grant that ``sx_arb`` had already
+   picked, and then until ``sx_sqf`` reports no fetch of the SQ outstanding
+   (``del_fetch_busy``). Every entry of the SQ now holds a slot.
+3. ``mark`` pulses. ``sx_sqf`` copies its bit vector of I/O slots in use into
+   a marked vector.
+4. When no marked slot is in use (``marked_busy`` low), the delete's CQE goes
+   out, ``sq_cfg`` with ``create`` = 0 clears the SQ in ``sx_arb`` and
+   ``sq_del`` falls.
+
+The marked vector covers every I/O command outstanding when the delete
+reached step 3, on any SQ, which is a superset of the SQ's own. Admin slots
+are left out, because a parked Asynchronous Event Request may never complete
+before the delete. A slot leaves the vector when ``sx_sqf`` gets it back, that
+is, after its CQE has been taken by the host mux or after it was dropped. The
+cost is two bit vectors of one bit per slot in ``sx_sqf`` (512 flops on the
+client build, 128 on boot), their set and clear decoders, a 16-way SQ compare
+over the fetch tags, and a small state machine here. Per-SQ counters were
+rejected, because their decrement needs the SQ of every freed slot, which
+would take a second table read on the completion path. A drain ends a
+delete at once.
+
+Abort
+-----
+
+An Abort that passes its check takes a free entry of a four-entry table
+(SQID from CDW10 bits 15:0, CID from bits 31:16, the Abort's slot). The table
+goes to ``sx_cmd`` as ``abort_valid``, ``abort_sqid`` and ``abort_cid``, and
+one kind-1 request (the Abort's slot, SQID, CID) goes to ``sx_cmd`` on
+``abort_req``, which queues it to the FTL behind every command already read
+for dispatch. A later Abort waits for that request to leave.
+
+A command that meets an entry at dispatch ends locally with Command Abort
+Requested and ``abort_hit`` names the entry. The FTL's kind-1 answer, passed
+on by ``sx_cpl`` as ``ftl_abort``, matches an entry by slot. The entry then
+completes with success and DW0 bit 0 clear if the FTL found the command or a
+hit was seen, and set otherwise. A drain completes every entry at once and
+the request is withdrawn, because the FTL gets an abort-all.
+
+Drain release
+-------------
+
+During a drain, FW_CTRL[1] (``fw_drain_ack``) gives back every slot firmware
+holds: entries still in the mailbox are dropped and their buffers freed, and a
+scan of the held bit vector, one slot per cycle, sends each held slot to
+``sx_sqf`` on ``release`` with no completion. Answers of parked commands that
+are waiting for their admin CQ entry leave on ``release`` too, any time in a
+drain. A firmware answer for a slot that is not held is taken and dropped.
+Mailbox room is not returned during a drain, because ``clear`` resets the
+count in ``sx_arb``.
+
+``parked_count`` (the parked slots, from the park until the completion leaves
+on ``done``) goes to ``sx_ctl`` for the normal shutdown.
 
 Completions
 -----------
@@ -58,7 +144,7 @@ One two-entry FIFO drives ``done``. When several sources are ready in the
 same cycle, it takes them in this order:
 
 1. the head of the parked answer queue, once its admin CQ entry is back;
-2. a create result;
+2. the output of ``sx_adm_queue``;
 3. a firmware answer of a command that is not parked.
 
 Parked commands
@@ -85,13 +171,25 @@ queue.
 Mailbox room
 ------------
 
-A discarded entry, a mailbox pop and a handled create can free three buffers
-in one cycle. ``mbx_room_free`` pulses at most once per cycle, so the rest are
+A discarded entry, a mailbox pop and a hardware command taken into the field
+register can free three buffers in one cycle. ``mbx_room_free`` pulses at most once per cycle, so the rest are
 counted and returned in the following cycles.
+
+Verification
+------------
+
+``dv/unit/adm`` checks creates, deletes and Aborts against a model of the
+rules above, with stand-ins for ``sx_sqf`` (fetches of the deleting SQ,
+marked slots), ``sx_cmd`` (requests, hits) and the FTL (answers), and checks
+that a delete never completes before its marked slots are free and that
+the fifth Abort is refused only while the table is full. Drain rounds check
+that every held slot is released exactly once and that no released slot gets
+a completion.
 
 Not built yet
 -------------
 
-- Delete I/O SQ and CQ, Abort and Asynchronous Event Request go to firmware
-  like any other opcode. The pending-abort list for ``sx_cmd`` and the
-  deletion drain are not built.
+- The FTL's kind-1 answers reach ``sx_adm`` through ``sx_cpl``, and
+  FW_CTRL[1] through ``sx_regs``. Until those owners add the ports, the top
+  level ties the answer to none and the drain acknowledgement to 1, so firmware
+  slots are released as soon as a drain starts and an Abort waits for ever.

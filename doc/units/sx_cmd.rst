@@ -50,6 +50,29 @@ four-entry output FIFO. Reads are issued only while ``ctl.run`` is high and
 the FIFO has room for every read in flight, so several commands can be in
 the read pipeline at once.
 
+Deletion and Abort
+------------------
+
+While ``sq_del`` is active, an entry of that SQ that reaches S2 ends locally
+with Command Aborted due to SQ Deletion (SCT 0, SC 0x08, DNR clear), ahead of
+every check. At dispatch the word read from the table is compared with
+``sq_del`` and with the four entries of the Abort table from ``sx_adm``
+(SQID and CID). A command of the deleting SQ ends with the same status, and a
+command named by a pending Abort ends with Command Abort Requested (SC 0x07,
+DNR clear) and pulses ``abort_hit`` with the entry. Such commands go into a
+four-entry kill FIFO instead of the output FIFO, and from there into the
+local-completion queue when the parser is not pushing. Dispatch reads stop
+while either FIFO lacks room for the reads in flight.
+
+The FTL gets three kinds of requests of our own through the output FIFO: one
+abort-all (kind 3) when a drain starts, one abort-SQ (kind 2) when ``sq_del``
+becomes active or changes SQ, and the kind-1 requests of ``sx_adm``
+(``abort_req``). Each is pushed only when the read pipeline is empty, and
+dispatch holds off while one is pending, so every command read from the table
+before the request reaches the FTL ahead of it and none of the named ones
+after it. When several are pending, abort-all goes first, then abort-SQ, then
+the kind-1 request.
+
 Hazards
 -------
 
@@ -69,12 +92,13 @@ Hazards
 - During a drain, queued slots are dropped one per cycle, and a parser drop in
   the same cycle wins. Descriptors already in the output FIFO still go to the
   FTL. One ``SX_FTL_ABORT_ALL`` follows them when the drain starts.
+- ``idle_o`` is low in the first cycle of a drain, because the abort-all it
+  starts is pending only from the next cycle. It is also low while
+  ``adm_sqe`` is valid, an abort request is pending or the kill FIFO holds a
+  command.
 
 Not built yet
 -------------
 
-- Abort matching against the pending aborts of ``sx_adm``, and the per-command
-  and per-SQ abort requests to the FTL.
-- Local completion of undispatched commands on Delete I/O SQ.
 - The local-completion queue holds ``CFG.slots`` entries. A smaller queue
   would need backpressure that the fetch path does not have.

@@ -1,42 +1,143 @@
 sx_ctl
 ======
 
-``sx_ctl`` sequences controller enable and disable and drives ``ctl`` to every
-unit. It is one state machine with registered outputs.
+``sx_ctl`` sequences enable, drain, shutdown and function-level reset, drives
+``ctl`` to every unit and builds CSTS. It is one state machine with registered
+outputs.
 
-Enable
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``cc_i``
+     - in
+     - the CC register from ``sx_regs``
+   * - ``pcie_i.flr_req``
+     - in
+     - FLR request, a level
+   * - ``fw_enable_ack_i``, ``fw_flush_ack_i``
+     - in
+     - pulses for FW_CTRL[0] and FW_CTRL[2]
+   * - ``unit_idle_i``
+     - in
+     - exact idle of every unit
+   * - ``fetch_quiet_i``
+     - in
+     - ``sx_sqf`` holds no fetch, entry or pulse (its idle without the slot
+       count)
+   * - ``free_slots_i``, ``parked_slots_i``
+     - in
+     - free-list count from ``sx_sqf`` and parked count from ``sx_adm``
+   * - ``ctl_o``, ``csts_o``, ``flr_done_o``
+     - out
+     - controller state, CSTS and FLR done
+
+States
 ------
 
-When CC.EN is set, we wait for the firmware acknowledgement
-(``fw_enable_ack_i``). The acknowledgement pulses ``ctl.start``, and in the
-next cycle ``ctl.run`` and CSTS.RDY rise together, so the admin queues are
-loaded one cycle before any grant can happen. An acknowledgement while CC.EN is
-clear, or after RDY is set, is ignored. Clearing CC.EN before the
-acknowledgement returns to the disabled state without a start.
+.. list-table::
+   :header-rows: 1
 
-Disable
--------
+   * - state
+     - fetch, run, drain
+     - RDY, SHST
+     - leaves when
+   * - Disabled
+     - 0, 0, 0
+     - 0, kept
+     - CC.EN set (to WaitAck, SHST back to 00b) or FLR (to Drain)
+   * - WaitAck
+     - 0, 0, 0
+     - 0
+     - enable acknowledgement (Start), CC.EN clear, FLR
+   * - Start
+     - 0, 0, 0
+     - 0
+     - next cycle. ``start`` pulses here, so queue 0 loads a cycle before
+       any grant.
+   * - Ready
+     - 1, 1, 0
+     - 1, 00b
+     - CC.EN clear, CC.SHN = 10b or FLR (Drain), CC.SHN = 01b (Shutdown)
+   * - Shutdown
+     - 0, 1, 0
+     - 1, 01b
+     - every shutdown condition (Halted), CC.EN clear or FLR (Drain)
+   * - Drain
+     - 0, 0, 1
+     - 1, 00b or 01b
+     - every unit idle
+   * - Halted
+     - 0, 0, 0
+     - 1, 10b
+     - CC.EN clear or FLR (Drain)
+   * - FlrDone
+     - 0, 0, 0
+     - 0, 00b
+     - ``flr_req`` low
 
-When CC.EN is cleared, ``ctl.run`` falls at once. In the next cycle we look at
-``unit_idle_i``:
+Drain
+-----
 
-- If every unit is idle, ``ctl.clear`` pulses and CSTS.RDY falls one cycle
-  later.
-- Otherwise ``ctl.drain`` rises and stays high until every unit is idle. Then
-  ``ctl.clear`` pulses, ``ctl.drain`` falls with it, and CSTS.RDY falls one
-  cycle later.
+A drain starts from Ready on CC.EN clear, an abrupt shutdown or an FLR, from
+Shutdown on CC.EN clear or FLR, and from Halted on CC.EN clear or FLR. In the
+first cycle ``fetch`` and ``run`` are low and ``drain`` is high. From the
+second cycle on we look at ``unit_idle_i``, and the first cycle in which every
+bit is high ends the drain: ``clear`` pulses, ``drain`` falls and, unless the
+drain was an abrupt shutdown, RDY falls in the same cycle. No filter is
+applied, because every unit reports idle exactly (see the microarchitecture
+note). The wait of one cycle lets units that start work on the rising
+``drain`` (the abort-all in ``sx_cmd``) show it.
 
-Idle must be seen in two cycles in a row before it counts. Work passed between
-two units on a valid-only interface could otherwise show both units idle for a
-cycle.
+At the end of the drain:
 
-CSTS.CFS follows ``fatal_i``. ``run`` and ``drain`` are never high together.
+- after an FLR, ``flr`` pulses with ``clear``, RDY falls, and ``flr_done_o``
+  rises one cycle later and stays high until ``flr_req`` falls;
+- after an abrupt shutdown with CC.EN still set, SHST becomes 10b and RDY
+  stays 1 (Halted);
+- otherwise RDY falls and we return to Disabled. A CC.EN written to 1 during
+  the drain is then seen in Disabled, so it is acted on only after RDY fell.
 
-Not built yet
--------------
+An FLR request during a drain turns it into an FLR drain. CC.EN cleared
+during an abrupt shutdown drain makes RDY fall at its end.
 
-- The ordered drain. We raise ``ctl.drain`` and wait, but send no abort-all to
-  the FTL and do not wait for the firmware reset acknowledgement.
-- Shutdown (CC.SHN). CSTS.SHST stays 00b.
-- Function-level reset. ``pcie_i.flr_req`` is ignored and ``flr_done_o`` stays
-  low.
+Normal shutdown
+---------------
+
+CC.SHN = 01b in Ready lowers ``fetch``, pulses ``flush`` and sets SHST to
+01b. ``run`` stays high, so commands complete and post their CQEs. SHST
+becomes 10b and ``run`` falls in the cycle after all of these hold:
+
+- ``fw_flush_ack_i`` has pulsed since the shutdown started;
+- every unit except ``sx_sqf`` is idle, and ``fetch_quiet_i`` is high;
+- ``free_slots_i + parked_slots_i`` equals the slot count.
+
+The condition is checked from the second cycle of the shutdown, for the same
+reason as in a drain. Parked slots stay out until the next CC.EN clear, whose
+drain collects them.
+
+CC.SHN is read only in Ready. ``sx_regs`` ignores a new CC.SHN while SHST is
+not 00b, and SHST returns to 00b when CC.EN is set again.
+
+CSTS
+----
+
+CSTS.RDY, CSTS.SHST and CSTS.CFS (``fatal_i``) are flops or come straight
+from flops. ``run`` and ``drain`` are never high together, ``fetch`` implies
+``run``, and ``flr`` is only high with ``clear``.
+
+Verification
+------------
+
+``dv/unit/ctl`` drives CC, FLR and the firmware acknowledgements against a
+model of units that pass work between each other, and checks on every cycle
+that ``clear`` follows the first idle cycle of a drain exactly, that RDY falls
+only with ``clear``, and the shutdown and FLR handshakes. It runs disable
+under traffic, CC.EN set again during a drain, both shutdown kinds, CC.EN
+clear during a normal shutdown, FLR under traffic and while disabled, and
+``rst_n`` in the middle of a drain.

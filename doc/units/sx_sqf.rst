@@ -69,6 +69,29 @@ Hazards
   count, so grants wait only behind one very slow fetch.
 - A freed tag is still busy in its flop that cycle, so it is not reused.
 
+Drain, release and slot accounting
+----------------------------------
+
+During a drain, an entry whose first beat arrives gets no slot and none of its
+beats is forwarded, so ``sx_cmd`` never sees it. An entry that already holds a
+slot is forwarded to its end, and ``sx_cmd`` drops it. The tag still returns
+at its last beat, so no fetch is left open.
+
+Admin slots that firmware gives up in a drain come back on ``release``
+(valid/ready). They share the ``drop`` push of the free list, and
+``release_ready`` is low only in a cycle with a ``drop``.
+
+``free_slots`` is the number of slots on the free list or not yet handed out.
+``quiet`` is high when no tag is busy, the order queue and the AR FIFO are
+empty and no output pulse is being driven. ``idle_o`` is ``quiet`` with every
+slot free, so a slot held anywhere (FTL, firmware, a CQ list) keeps the
+controller from finishing a drain.
+
+For Delete I/O SQ, a bit vector marks the slots bound to I/O entries (SQ not
+0). ``mark`` copies it into a second vector, whose bits clear as the slots
+come back, and ``marked_busy`` is their OR. ``del_fetch_busy`` is high while a
+busy tag or an offered grant belongs to the SQ in ``sq_del``.
+
 Not built yet
 -------------
 
@@ -81,7 +104,12 @@ Verification
 ``dv/unit/sqf`` drives grants, AR backpressure, beats interleaved out of
 order over 16 tags, errors and slot returns, and checks every output against
 its model. A directed case holds entries 12 to 15 of a 16-entry ring while
-the wrapped fetch at index 0 completes.
+the wrapped fetch at index 0 completes. Drain rounds start and end drains
+under traffic and check that entries started in a drain are not forwarded,
+that ``idle_o`` is never high with a slot, tag or beat out, that
+``marked_busy`` equals the model's snapshot exactly and that
+``del_fetch_busy`` follows the fetches of the deleting SQ. Half of the second
+returns use ``release``.
 
 The RTL keeps a copy of the FIFO in index order that has no loads, so
 synthesis removes it. The assertions check at every pop that the window head
