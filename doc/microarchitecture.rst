@@ -222,8 +222,9 @@ Drain
 
 When ``drain`` rises, ``sx_cmd`` releases the slots waiting for dispatch on
 ``drop``, lets the descriptors already in its output queue go to the FTL and
-then sends one abort-all descriptor. ``sx_sqf`` binds no slot to an entry
-whose first beat arrives during the drain and forwards none of its beats.
+then sends one abort-all descriptor. ``sx_sqf`` discards its SQE reads not
+yet issued, binds no slot to an entry whose first beat arrives during the
+drain and forwards none of its beats.
 ``sx_cpl`` frees popped slots without writing their CQEs, and ``sx_irq``
 raises no fire. FW_CTRL[1] (``fw_drain_ack``) makes ``sx_adm`` return every
 slot firmware holds to ``sx_sqf`` on ``release``, with no CQE. The drain ends

@@ -102,6 +102,7 @@ module sx_adm
   // DRAIN RELEASE STATE
   logic drain_ack;
   logic scan_active_q;
+  logic drain_acked_q;  // one acknowledgement per drain
   logic [SX_SLOT_W-1:0] scan_index_q;
   logic scan_hit;
   logic scan_release;
@@ -367,8 +368,10 @@ module sx_adm
   assign park_accept = park_valid_i && held_q[park_slot_i] && !parked_q[park_slot_i] &&
       !(answer_push && mbx_answer_i.slot == park_slot_i) && park_room;
 
-  // Take requests come from flops only
-  assign park_take_valid_o = side_valid && !head_taken_q && !ctl_i.drain;
+  // Take requests come from flops only. A parked answer stays here after a
+  // normal shutdown has completed, because nothing may be posted until the
+  // next CC.EN clear drains it.
+  assign park_take_valid_o = side_valid && !head_taken_q && ctl_i.run && !ctl_i.drain;
   assign take_fire = park_take_valid_o && park_take_ready_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -420,7 +423,7 @@ module sx_adm
   // free list without a CQE. A scan of the held bits releases one slot per
   // cycle, and answered parked commands leave the side queue the same way.
 
-  assign drain_ack = fw_drain_ack_i && ctl_i.drain && !scan_active_q;
+  assign drain_ack = fw_drain_ack_i && ctl_i.drain && !drain_acked_q;
   assign scan_hit = scan_active_q && held_q[scan_index_q];
   assign scan_release = scan_hit && release_ready_i;
   assign scan_step = scan_active_q && (!scan_hit || release_ready_i);
@@ -433,12 +436,15 @@ module sx_adm
     if (!rst_n) begin
       scan_active_q <= 1'b0;
       scan_index_q  <= '0;
+      drain_acked_q <= 1'b0;
     end else if (ctl_i.clear) begin
       scan_active_q <= 1'b0;
       scan_index_q  <= '0;
+      drain_acked_q <= 1'b0;
     end else if (drain_ack) begin
       scan_active_q <= 1'b1;
       scan_index_q  <= '0;
+      drain_acked_q <= 1'b1;
     end else if (scan_step) begin
       scan_active_q <= scan_index_q != SX_SLOT_W'(Slots - 1);
       scan_index_q  <= scan_index_q + 1'b1;
@@ -540,7 +546,7 @@ module sx_adm
       !mbx_room_free_o && !park_return_o && !scan_active_q;
 
   logic unused_signals;
-  assign unused_signals = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, sqe_i.sqid,
+  assign unused_signals = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, sqe_i.sqid,
                             create_count, done_count, side_count};
 
 `ifndef SYNTHESIS
@@ -602,7 +608,7 @@ module sx_adm
   a_take_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       park_take_valid_o && !park_take_ready_i && !ctl_i.clear |=>
-      ctl_i.drain || (park_take_valid_o && $stable(
+      ctl_i.drain || !ctl_i.run || (park_take_valid_o && $stable(
       side_head
   )));
 

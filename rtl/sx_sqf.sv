@@ -133,9 +133,16 @@ module sx_sqf
   assign accept = grant_valid_i && grant_ready_o;
 
   // READ REQUEST
+  // A drain discards reads not yet issued, even with bus master enable low.
+  // Their tags come back at once and their order entries count as done.
   sx_host_ax_t ar_new;
   logic ar_out_valid;
   logic [1:0] ar_count;
+  logic ar_discard;
+  tag_t discard_tag;
+
+  assign ar_discard = ar_out_valid && ctl_i.drain;
+  assign discard_tag = tag_t'(ar_o.id - SX_ID_SQE);
 
   always_comb begin
     ar_new = '0;
@@ -157,12 +164,12 @@ module sx_sqf
       .in_ready_o (ar_in_ready),
       .in_data_i  (ar_new),
       .out_valid_o(ar_out_valid),
-      .out_ready_i(ar_ready_i),
+      .out_ready_i(ar_ready_i || ctl_i.drain),
       .out_data_o (ar_o),
       .count_o    (ar_count)
   );
 
-  assign ar_valid_o = ar_out_valid;
+  assign ar_valid_o = ar_out_valid && !ctl_i.drain;
 
   // BEAT DECODE
   tag_t beat_tag;
@@ -227,6 +234,10 @@ module sx_sqf
         end
       end
 
+      if (ar_discard) begin
+        tag_busy_q[discard_tag] <= 1'b0;
+      end
+
       // A tag returned this cycle is still busy in the flops, so the
       // allocation never picks it.
       if (accept) begin
@@ -264,6 +275,9 @@ module sx_sqf
     end else begin
       if (r_valid_i && fetch_last) begin
         order_done_q[tag_order_q[beat_tag]] <= 1'b1;
+      end
+      if (ar_discard) begin
+        order_done_q[tag_order_q[discard_tag]] <= 1'b1;
       end
 
       if (retire) begin
@@ -539,7 +553,9 @@ module sx_sqf
         sqe_o.error <= beat_error;
       end
 
-      tag_free_o <= r_valid_i && fetch_last && !ctl_i.clear;
+      // A discard in the cycle of a last beat returns one tag only, which
+      // is harmless because the drain ends with a clear of the tag count.
+      tag_free_o <= ((r_valid_i && fetch_last) || ar_discard) && !ctl_i.clear;
 
       sq_head_valid_o <= retire && !ctl_i.clear;
       if (retire) begin
@@ -708,9 +724,9 @@ module sx_sqf
 
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_valid_o && !ar_ready_i && !ctl_i.clear |=> ar_valid_o && $stable(
+      ar_valid_o && !ar_ready_i && !ctl_i.clear && !ctl_i.drain |=> ctl_i.drain || (ar_valid_o && $stable(
       ar_o
-  ));
+  )));
 `endif
 
 endmodule

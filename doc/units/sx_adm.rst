@@ -125,8 +125,8 @@ the request is withdrawn, because the FTL gets an abort-all.
 Drain release
 -------------
 
-During a drain, FW_CTRL[1] (``fw_drain_ack``) gives back every slot firmware
-holds: entries still in the mailbox are dropped and their buffers freed, and a
+During a drain, the first FW_CTRL[1] (``fw_drain_ack``) gives back every
+slot firmware holds, and later ones in the same drain are ignored: entries still in the mailbox are dropped and their buffers freed, and a
 scan of the held bit vector, one slot per cycle, sends each held slot to
 ``sx_sqf`` on ``release`` with no completion. Answers of parked commands that
 are waiting for their admin CQ entry leave on ``release`` too, any time in a

@@ -72,8 +72,12 @@ Hazards
 Drain, release and slot accounting
 ----------------------------------
 
-During a drain, an entry whose first beat arrives gets no slot and none of its
-beats is forwarded, so ``sx_cmd`` never sees it. An entry that already holds a
+During a drain, reads still in the AR FIFO are discarded one per cycle, even
+while bus master enable holds them back. A discarded read frees its tag
+(``tag_free`` pulses, shared with a last beat in the same cycle) and marks its
+order entry done, so its head retires without data. An entry whose first beat
+arrives during a drain gets no slot and none of its beats is forwarded, so
+``sx_cmd`` never sees it. An entry that already holds a
 slot is forwarded to its end, and ``sx_cmd`` drops it. The tag still returns
 at its last beat, so no fetch is left open.
 

@@ -18,6 +18,8 @@ module sqf_slot_check
     input logic         [SX_SLOT_W-1:0] cpl_free_i,
     input logic                         drop_valid_i,
     input logic         [SX_SLOT_W-1:0] drop_i,
+    input logic                         ar_discard,
+    input logic         [ SX_TAG_W-1:0] discard_tag,
 
     input logic [        CFG.fetch_tags-1:0] tag_busy_q,
     input logic [$clog2(8*SX_SQE_BEATS)-1:0] tag_beat_q  [CFG.fetch_tags],
@@ -83,7 +85,8 @@ module sqf_slot_check
     end else begin
       held_q <= held_next;
       reserved_q <= reserved_q + (accept ? COUNT_W'(grant_i.count) : '0) - COUNT_W'(hand_out) -
-          COUNT_W'(entry_dropped);
+          COUNT_W'(entry_dropped) -
+          (ar_discard ? COUNT_W'(tag_last_q[discard_tag] >> BEAT_W) + 1'b1 : '0);
     end
   end
 
@@ -257,6 +260,8 @@ bind sx_sqf sqf_slot_check #(
     .cpl_free_i      (cpl_free_i),
     .drop_valid_i    (push_drop),
     .drop_i          (drop_slot),
+    .ar_discard      (ar_discard),
+    .discard_tag     (discard_tag),
     .tag_busy_q      (tag_busy_q),
     .tag_beat_q      (tag_beat_q),
     .tag_last_q      (tag_last_q),

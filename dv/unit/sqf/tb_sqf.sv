@@ -100,6 +100,7 @@ module tb_sqf;
     bit              held;        // data withheld until released
     bit              complete;
     bit              entry_kept;
+    longint          granted_at;
   } fetch_t;
 
   typedef struct {
@@ -168,10 +169,15 @@ module tb_sqf;
     return grant_valid && int'(grant.sqid) == q;
   endfunction
 
+  function automatic bit unissued_serial(input int serial);
+    foreach (fetches[i]) if (fetches[i].serial == serial) return fetches[i].tag < 0;
+    return 1'b0;
+  endfunction
+
   task automatic observe_outputs();
     // Exact idle: never idle while a slot, tag or beat is out
     if (idle) begin
-      if (tags_out != 0 || expected_beat.size() != 0) fail("idle with a fetch outstanding");
+      if (tags_out > discards_due || expected_beat.size() != 0) fail("idle with a fetch outstanding");
       foreach (slot_owner[s]) if (slot_owner[s] != -1) begin
         fail($sformatf("idle with slot %0d out", s));
         break;
@@ -183,7 +189,10 @@ module tb_sqf;
     end
     if (snapshot.size() != 0) marks_checked++;
     if (sq_del.active) begin
-      if (del_fetch_busy != deleted_fetch_open(int'(sq_del.sqid))) fail("del_fetch_busy wrong");
+      // Discards in a drain are only known to the model at the end of it.
+      if (del_fetch_busy && !deleted_fetch_open(int'(sq_del.sqid))) fail("del_fetch_busy without a fetch");
+      if (!drain_window() && !del_fetch_busy && deleted_fetch_open(int'(sq_del.sqid)))
+        fail("del_fetch_busy low with a fetch open");
       busy_checked++;
     end
 
@@ -195,7 +204,11 @@ module tb_sqf;
       // The entry took no slot, so the count reserved for it comes back here.
       if (exp.beat % BEATS == 0) slots_left++;
       if (sqe_valid) fail("beat of an entry started in a drain forwarded");
-      if (tag_free != exp.last) fail("tag_free wrong on a dropped beat");
+      if (tag_free && !exp.last && drain_window()) begin
+        discard_pulses++;
+      end else if (tag_free != exp.last) begin
+        fail("tag_free wrong on a dropped beat");
+      end
     end else if (expected_beat.size() > 0) begin
       beat_t exp;
       exp = expected_beat.pop_front();
@@ -230,11 +243,15 @@ module tb_sqf;
           returns_time.push_back(cycle + 5 + $urandom_range(300));
         end
       end
-      if (tag_free != exp.last)
+      if (tag_free && !exp.last && drain_window()) begin
+        discard_pulses++;
+      end else if (tag_free != exp.last) begin
         fail($sformatf("tag_free %0d at last flag %0d", tag_free, exp.last));
+      end
     end else begin
       if (sqe_valid) fail("beat out of nowhere");
-      if (tag_free) fail("tag returned without a last beat");
+      if (tag_free && !drain_window()) fail("tag returned without a last beat");
+      if (tag_free && drain_window()) discard_pulses++;
     end
     if (tag_free) tags_out--;
 
@@ -276,7 +293,7 @@ module tb_sqf;
         while (grant_order[q].size() > 0 && !found) begin
           int serial;
           serial = grant_order[q].pop_front();
-          if (!serial_complete[serial]) begin
+          if (!serial_complete[serial] && !(drain_window() && unissued_serial(serial))) begin
             fail($sformatf(
                  "SQ %0d head %0d passes fetch %0d still outstanding", q, sq_head.head, serial));
             found = 1'b1;
@@ -310,7 +327,7 @@ module tb_sqf;
         foreach (reads[i]) begin
           if (reads[i].tag == tag) fail($sformatf("tag %0d issued twice", tag));
         end
-        if (longint'(ar.addr) != item.addr) fail("read address differs from the grant");
+        if (longint'(ar.addr) != item.addr) fail($sformatf("read address %h differs from the grant %h (serial %0d, granted %0d, drain %0d)", ar.addr, item.addr, item.serial, item.granted_at, ctl.drain));
         if (int'(ar.len) != item.count * BEATS - 1) fail("read length wrong");
         if (int'(ar.size) != $clog2(SX_DW / 8)) fail("read size wrong");
         if (ar.burst != 2'b01) fail("read burst not INCR");
@@ -339,6 +356,7 @@ module tb_sqf;
       item.tag = -1;
       item.beats_sent = 0;
       item.complete = 1'b0;
+      item.granted_at = cycle;
       item.error = ($urandom_range(999) < error_permille);
       fetches.push_back(item);
       grant_order[item.sqid].push_back(item.serial);
@@ -463,7 +481,10 @@ module tb_sqf;
     cycle++;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", WATCHDOG_CYCLES);
     ctl.clear = 1'b0;
+    drain_tail = ctl.drain ? 3 : (drain_tail > 0 ? drain_tail - 1 : 0);
+    // ar_valid follows drain at once, so it settles before it is sampled.
     ctl.drain = drain_next;
+    #1;
     observe_outputs();
     ar_ready = ($urandom_range(99) < ar_ready_percent);
     observe_ar();
@@ -485,6 +506,48 @@ module tb_sqf;
     if (rst_n && release_valid && !release_ready) fail("release refused with the drop port free");
   end
 
+  // In a drain the reads not yet issued are discarded, and their tags and
+  // reserved slots come back without data.
+  int discards_due = 0;
+  int discards_done = 0;
+
+  // Called at the end of a drain window, after grants have stopped long enough
+  // for the AR FIFO to empty: every read still unissued was discarded.
+  // A discard in the cycle of a last beat shares its tag_free pulse, so there
+  // may be fewer pulses than discards, never more.
+  int discard_pulses = 0;
+  int drain_tail = 0;
+
+  function automatic bit drain_window();
+    return ctl.drain || drain_tail > 0;
+  endfunction
+
+  task automatic discard_unissued();
+    int discarded;
+    discarded = 0;
+    for (int i = fetches.size() - 1; i >= 0; i--) begin
+      if (fetches[i].tag < 0) begin
+        serial_complete[fetches[i].serial] = 1'b1;
+        slots_left += fetches[i].count;
+        discarded++;
+        fetches.delete(i);
+      end
+    end
+    swept = discarded;
+  endtask
+
+  // The last discards return their tags a cycle after the sweep, so the tag
+  // count is settled a few cycles later.
+  int swept = 0;
+
+  task automatic settle_discards();
+    if (discard_pulses > swept) fail($sformatf("%0d tags returned for %0d discarded reads", discard_pulses, swept));
+    else tags_out -= swept - discard_pulses;
+    discards_done += swept;
+    discard_pulses = 0;
+    swept = 0;
+  endtask
+
   function automatic int unissued();
     int count;
     count = 0;
@@ -502,11 +565,14 @@ module tb_sqf;
     ar_ready_percent = 100;
     while (budget > 0 && (grant_valid || unissued() > 0 || reads.size() > 0 ||
                           returns_due.size() > 0 || expected_beat.size() > 0 || !idle ||
-                          tags_out != 0)) begin
+                          tags_out > discards_due)) begin
       step();
       budget--;
     end
     repeat (4) step();
+    // A discard in the cycle of a last beat shares its tag_free pulse.
+    tags_out -= discards_due;
+    discards_due = 0;
     if (budget == 0) fail($sformatf("%s: no progress", phase));
     if (slots_left != SLOTS) fail($sformatf("%s: %0d slots accounted free", phase, slots_left));
     for (int q = 0; q < SQS; q++) begin
@@ -595,10 +661,12 @@ module tb_sqf;
     for (int round = 0; round < 6; round++) begin
       sq_del = '{active: 1'b1, sqid: SX_QID_W'($urandom_range(SQS - 1))};
       for (int i = 0; i < 3000; i++) begin
-        grant_percent = 80;
+        grant_percent = ((i % 1000) >= 780 && (i % 1000) < 800) ? 0 : 80;
         beat_percent = 80;
-        ar_ready_percent = 80;
+        ar_ready_percent = (i % 1000 < 600) ? 20 : 80;
         drain_next = (i % 1000) >= 600 && (i % 1000) < 800;
+        if (i % 1000 == 799) discard_unissued();
+        if (i % 1000 == 804) settle_discards();
         step();
       end
       drain_next = 1'b0;
@@ -611,8 +679,9 @@ module tb_sqf;
       fail($sformatf("%0d dropped beats, %0d mark and %0d busy checks, %0d releases", ghost_beats,
                      marks_checked, busy_checked, released_count));
     end
-    $display("drains: %0d dropped beats, %0d mark checks, %0d busy checks, %0d releases",
-             ghost_beats, marks_checked, busy_checked, released_count);
+    $display("drains: %0d dropped beats, %0d discarded reads, %0d mark checks, %0d busy checks, %0d releases",
+             ghost_beats, discards_done, marks_checked, busy_checked, released_count);
+    if (discards_done < 20) fail($sformatf("only %0d reads discarded", discards_done));
 
     // Clear at rest, then the free list starts over.
     step();
