@@ -125,18 +125,7 @@ module sx_adm_queue
   logic       [Queues-1:0] sq_created_q;
   logic       [Queues-1:0] cq_created_q;
   qid_t                    sq_cqid_q     [Queues];
-  logic       [Queues-1:0] cq_used;
-
-  always_comb begin
-    for (int q = 0; q < int'(Queues); q++) begin
-      cq_used[q] = 1'b0;
-    end
-    for (int q = 1; q < int'(Queues); q++) begin
-      if (sq_created_q[q]) begin
-        cq_used[sq_cqid_q[q]] = 1'b1;
-      end
-    end
-  end
+  logic                    cq_used;  // a created SQ names the CQ being checked
 
   // CHECKS
   logic       [15:0] cqid;
@@ -161,6 +150,17 @@ module sx_adm_queue
   assign cqid = cdw11_q[31:16];
   assign vector = cdw11_q[31:16];
   assign qid = qid_t'(qid_q);
+
+  // One compare per SQ against the QID in the command, rather than a decoder
+  // per SQ.
+  always_comb begin
+    cq_used = 1'b0;
+    for (int q = 1; q < int'(Queues); q++) begin
+      if (sq_created_q[q] && sq_cqid_q[q] == qid) begin
+        cq_used = 1'b1;
+      end
+    end
+  end
   assign is_sq = kind_q == CMD_CREATE_SQ || kind_q == CMD_DELETE_SQ;
   assign is_create = kind_q == CMD_CREATE_SQ || kind_q == CMD_CREATE_CQ;
   assign qid_in_range = qid_q != '0 && 32'(qid_q) <= CFG.io_queues;
@@ -184,7 +184,7 @@ module sx_adm_queue
     end else if (qid_bad) begin
       check_status = sx_status(SX_SCT_CMD_SPECIFIC, SX_SC_INVALID_QID, 1'b1);
     end else if (kind_q == CMD_DELETE_CQ) begin
-      if (cq_used[qid]) begin
+      if (cq_used) begin
         check_status = sx_status(SX_SCT_CMD_SPECIFIC, SX_SC_INVALID_QDELETE, 1'b1);
       end else begin
         check_ok = 1'b1;
