@@ -71,6 +71,10 @@ module sx_nvme
   localparam int unsigned Vectors = CFG.msix_vectors;
 
   localparam int unsigned IdleUnits = 10;
+  localparam int unsigned FetchUnit = 2;
+  localparam int unsigned ParkW = 3;
+  localparam int unsigned AbortEntries = 4;
+  localparam int unsigned AbortIndexW = 2;
 
   // CONTROL
   sx_ctl_t                            ctl;
@@ -82,6 +86,9 @@ module sx_nvme
   logic                               fw_flush_ack;
   sx_hmb_cfg_t                        hmb_cfg;
   logic                               hmb_busy;
+  logic                               fetch_quiet;
+  logic            [     SX_SLOT_W:0] free_slots;
+  logic            [       ParkW-1:0] parked_slots;
   logic                               fatal;
   logic            [   IdleUnits-1:0] unit_idle;
 
@@ -152,6 +159,25 @@ module sx_nvme
   logic                               park_take_valid;
   logic                               park_take_ready;
 
+  // DELETION AND ABORT
+  sx_sq_del_t                                       sq_del;
+  logic                                             slot_mark;
+  logic                                             marked_busy;
+  logic                                             del_fetch_busy;
+  logic                                             release_valid;
+  logic                                             release_ready;
+  logic            [   SX_SLOT_W-1:0]               release_slot;
+  logic            [AbortEntries-1:0]               abort_valid;
+  logic            [AbortEntries-1:0][SX_QID_W-1:0] abort_sqid;
+  logic            [AbortEntries-1:0][        15:0] abort_cid;
+  logic                                             abort_hit_valid;
+  logic            [ AbortIndexW-1:0]               abort_hit;
+  logic                                             abort_req_valid;
+  logic                                             abort_req_ready;
+  sx_ftl_cmd_t                                      abort_req;
+  logic                                             ftl_abort_valid;
+  sx_ftl_cpl_t                                      ftl_abort;
+
   // SEGMENTS
   logic                               seg_req_valid;
   logic                               seg_req_ready;
@@ -159,10 +185,6 @@ module sx_nvme
   logic                               seg_valid;
   logic                               seg_ready;
   sx_seg_t                            seg;
-  sx_sq_del_t                         sq_del;
-
-  // Driven by sx_adm once Delete I/O SQ runs in hardware
-  assign sq_del = '0;
 
   // HOST READ SOURCES AND RETURNS
   logic                               sqe_ar_valid;
@@ -355,21 +377,24 @@ module sx_nvme
       .idle_o            (unit_idle[0])
   );
 
-  logic unused_fw_handshakes;
-  assign unused_fw_handshakes = ^{fw_drain_ack, fw_flush_ack};
-
   // CONTROLLER STATE
   sx_ctl #(
       .CFG      (CFG),
-      .IdleUnits(IdleUnits)
+      .IdleUnits(IdleUnits),
+      .FetchUnit(FetchUnit),
+      .ParkW    (ParkW)
   ) u_ctl (
       .clk            (clk),
       .rst_n          (rst_n),
       .cc_i           (cc),
       .pcie_i         (pcie_i),
       .fw_enable_ack_i(fw_enable_ack),
+      .fw_flush_ack_i (fw_flush_ack),
       .fatal_i        (fatal),
       .unit_idle_i    (unit_idle),
+      .fetch_quiet_i  (fetch_quiet),
+      .free_slots_i   (free_slots),
+      .parked_slots_i (parked_slots),
       .ctl_o          (ctl),
       .csts_o         (csts),
       .flr_done_o     (flr_done_o)
@@ -423,6 +448,7 @@ module sx_nvme
       .clk             (clk),
       .rst_n           (rst_n),
       .ctl_i           (ctl),
+      .sq_del_i        (sq_del),
       .grant_valid_i   (grant_valid),
       .grant_ready_o   (grant_ready),
       .grant_i         (grant),
@@ -440,21 +466,40 @@ module sx_nvme
       .cpl_free_i      (cpl_slot_free),
       .drop_valid_i    (slot_drop_valid),
       .drop_i          (slot_drop),
+      .release_valid_i (release_valid),
+      .release_ready_o (release_ready),
+      .release_i       (release_slot),
       .slot_free_o     (slot_free),
+      .free_slots_o    (free_slots),
+      .mark_i          (slot_mark),
+      .marked_busy_o   (marked_busy),
+      .del_fetch_busy_o(del_fetch_busy),
+      .quiet_o         (fetch_quiet),
       .ev_valid_o      (ev_valid[EvSqf]),
       .ev_o            (ev[EvSqf]),
-      .idle_o          (unit_idle[2])
+      .idle_o          (unit_idle[FetchUnit])
   );
 
   // PARSE AND DISPATCH
   sx_cmd #(
-      .CFG      (CFG),
-      .ftl_cmd_t(ftl_cmd_t)
+      .CFG         (CFG),
+      .ftl_cmd_t   (ftl_cmd_t),
+      .AbortEntries(AbortEntries),
+      .AbortIndexW (AbortIndexW)
   ) u_cmd (
       .clk               (clk),
       .rst_n             (rst_n),
       .ctl_i             (ctl),
       .fw_cfg_i          (fw_cfg),
+      .sq_del_i          (sq_del),
+      .abort_valid_i     (abort_valid),
+      .abort_sqid_i      (abort_sqid),
+      .abort_cid_i       (abort_cid),
+      .abort_hit_valid_o (abort_hit_valid),
+      .abort_hit_o       (abort_hit),
+      .abort_req_valid_i (abort_req_valid),
+      .abort_req_ready_o (abort_req_ready),
+      .abort_req_i       (abort_req),
       .sqe_valid_i       (sqe_valid),
       .sqe_i             (sqe),
       .cq_lookup_sqid_o  (cq_lookup_sqid),
@@ -481,7 +526,10 @@ module sx_nvme
 
   // ADMIN QUEUE
   sx_adm #(
-      .CFG(CFG)
+      .CFG         (CFG),
+      .AbortEntries(AbortEntries),
+      .AbortIndexW (AbortIndexW),
+      .ParkW       (ParkW)
   ) u_adm (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -509,6 +557,25 @@ module sx_nvme
       .park_return_o     (park_return),
       .park_take_valid_o (park_take_valid),
       .park_take_ready_i (park_take_ready),
+      .parked_count_o    (parked_slots),
+      .fw_drain_ack_i    (fw_drain_ack),
+      .release_valid_o   (release_valid),
+      .release_ready_i   (release_ready),
+      .release_slot_o    (release_slot),
+      .sq_del_o          (sq_del),
+      .mark_o            (slot_mark),
+      .marked_busy_i     (marked_busy),
+      .del_fetch_busy_i  (del_fetch_busy),
+      .abort_valid_o     (abort_valid),
+      .abort_sqid_o      (abort_sqid),
+      .abort_cid_o       (abort_cid),
+      .abort_hit_valid_i (abort_hit_valid),
+      .abort_hit_i       (abort_hit),
+      .abort_req_valid_o (abort_req_valid),
+      .abort_req_ready_i (abort_req_ready),
+      .abort_req_o       (abort_req),
+      .ftl_abort_valid_i (ftl_abort_valid),
+      .ftl_abort_i       (ftl_abort),
       .idle_o            (unit_idle[4])
   );
 
@@ -715,14 +782,6 @@ module sx_nvme
   );
 
   // COMPLETION
-  // Abort answers go to sx_adm and lost completion events to the event
-  // counter of sx_regs, which take them once they have the inputs.
-  logic           ftl_abort_valid;
-  ftl_cpl_t       ftl_abort;
-  logic           unused_cpl_outputs;
-
-  assign unused_cpl_outputs = ^{ftl_abort_valid, ftl_abort};
-
   sx_cpl #(
       .CFG      (CFG),
       .ftl_cpl_t(ftl_cpl_t)
