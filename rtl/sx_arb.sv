@@ -242,17 +242,19 @@ module sx_arb
 
   // PICK
   // A grant is one arbitration turn, so the burst left is the whole burst and
-  // folds into the per-grant limit. The SQ in the batch stage and an SQ being
-  // deleted do not request. The last fetch tag is kept for the pick already
-  // waiting, so that a pick rarely ends without a grant.
+  // folds into the per-grant limit. An SQ being deleted does not request. The
+  // SQ in the batch stage still requests, so it can be granted again in the
+  // next cycle when no other SQ of its lane is waiting. The last fetch tag is
+  // kept for the pick already waiting, so that a pick rarely ends without a
+  // grant.
   logic [QUEUES-1:0] request;
   logic              pick_any;
   logic [       1:0] pick_class;
   logic              pick_load;
+  logic              pick_retry;
   logic              stall;
   logic              tags_open;
   logic              fetch_open;
-  logic [QUEUES-1:0] held_sel;
   logic [QUEUES-1:0] deleted_sel;
 
   assign tags_open  = (free_tags_q > TAG_COUNT_W'(pick_valid_q));
@@ -260,9 +262,8 @@ module sx_arb
 
   always_comb begin
     for (int q = 0; q < int'(QUEUES); q++) begin
-      held_sel[q] = pick_valid_q && (pick_sqid_q == qid_t'(q));
       deleted_sel[q] = sq_del_i.active && (sq_del_i.sqid == qid_t'(q));
-      request[q] = fetch_open && sq_ready[q] && sq_credit_ok[q] && !held_sel[q] && !deleted_sel[q];
+      request[q] = fetch_open && sq_ready[q] && sq_credit_ok[q] && !deleted_sel[q];
     end
     request[0] = request[0] && (mbx_room_q != '0);
   end
@@ -284,12 +285,17 @@ module sx_arb
       .pick_index_o   (pick_index),
       .pick_class_o   (pick_class),
       .held_valid_i   (pick_valid_q),
+      .held_index_i   (pick_sqid_q),
       .held_class_i   (pick_class_q),
-      .commit_i       (commit)
+      .commit_i       (commit),
+      .retry_i        (pick_retry)
   );
 
+  // A new pick is loaded only behind a grant. A pick made while the held one
+  // fails would have been chosen as if the held SQ had taken its turn.
   assign stall = grant_valid_o && !grant_ready_i;
-  assign pick_load = pick_any && (!pick_valid_q || !stall);
+  assign pick_load = pick_any && (!pick_valid_q || commit);
+  assign pick_retry = pick_valid_q && !stall && !commit && !ctl_i.clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -22,9 +22,11 @@ module sx_arb_pick
     output logic [               1:0] pick_class_o,  // weighted class, 0 for no weight
 
     // pick waiting in the batch stage, and its grant
-    input logic       held_valid_i,
-    input logic [1:0] held_class_i,
-    input logic       commit_i
+    input logic                      held_valid_i,
+    input logic [$clog2(QUEUES)-1:0] held_index_i,
+    input logic [               1:0] held_class_i,
+    input logic                      commit_i,
+    input logic                      retry_i  // held pick dropped without a grant
 );
 
   localparam int unsigned IDX_W = $clog2(QUEUES);
@@ -57,18 +59,66 @@ module sx_arb_pick
     end
   end
 
+  // Log-depth prefix OR, bit i is the OR of bits 0 to i
+  function automatic logic [QUEUES-1:0] prefix_or(input logic [QUEUES-1:0] bits);
+    logic [QUEUES-1:0] result;
+    result = bits;
+    for (int shift = 1; shift < int'(QUEUES); shift = shift * 2) begin
+      result = result | (result << shift);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [QUEUES-1:0] lowest_set(input logic [QUEUES-1:0] bits);
+    return bits & ~(prefix_or(bits) << 1);
+  endfunction
+
+  // TURN MASKS
+  // Each lane keeps the SQs at and above the next one in turn. A pick moves
+  // the mask past itself when it is loaded. A held pick that is dropped
+  // without a grant puts the mask back on its own SQ, so it keeps its turn.
+  logic [LANES-1:0][QUEUES-1:0] turn_q;
+  logic [LANES-1:0][QUEUES-1:0] masked_request;
+  logic [LANES-1:0][QUEUES-1:0] lane_next;
+  logic [   QUEUES-1:0]         held_turn;
+  logic [LANES-1:0]             lane_retry;
+
+  always_comb begin
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      held_turn[q] = (q >= int'(held_index_i));
+    end
+    for (int lane = 0; lane < int'(LANES); lane++) begin
+      lane_retry[lane] = retry_i && (held_class_i == 2'(lane)) && (!wrr_i || held_index_i != '0);
+    end
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    sx_rr_arb #(
-        .N(QUEUES)
-    ) u_rr (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req_i      (lane_request[lane]),
-        .advance_i  (lane_advance[lane]),
-        .gnt_o      (lane_grant[lane]),
-        .gnt_idx_o  (lane_index[lane]),
-        .gnt_valid_o(lane_any[lane])
-    );
+    assign masked_request[lane] = lane_request[lane] & turn_q[lane];
+    assign lane_grant[lane] = (|masked_request[lane]) ? lowest_set(masked_request[lane]) :
+        lowest_set(lane_request[lane]);
+    assign lane_any[lane] = |lane_request[lane];
+    assign lane_next[lane] = prefix_or(lane_grant[lane]) << 1;
+
+    always_comb begin
+      lane_index[lane] = '0;
+      for (int q = 0; q < int'(QUEUES); q++) begin
+        if (lane_grant[lane][q]) begin
+          lane_index[lane] = lane_index[lane] | IDX_W'(q);
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        turn_q[lane] <= '0;
+      end else if (clear_i) begin
+        turn_q[lane] <= '0;
+      end else if (lane_retry[lane]) begin
+        turn_q[lane] <= held_turn;
+      end else if (lane_advance[lane]) begin
+        turn_q[lane] <= lane_next[lane];
+      end
+    end
   end
 
   // WEIGHTS
@@ -152,9 +202,6 @@ module sx_arb_pick
     end
   end
 
-  logic unused_signals;
-  assign unused_signals = ^lane_grant;
-
 `ifndef SYNTHESIS
   // ASSERTIONS
   a_pick_requested :
@@ -170,6 +217,18 @@ module sx_arb_pick
   a_urgent_before_weighted :
   assert property (@(posedge clk) disable iff (!rst_n)
       wrr_i && pick_valid_o && pick_class_o != URGENT |-> !lane_any[0] && !request_i[0]);
+
+  a_retry_without_load :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_i |-> !advance_i);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
+    a_lane_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_grant[lane]));
+
+    a_lane_requested :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (lane_grant[lane] & ~lane_request[lane]) == '0);
+  end
 
   a_weight_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

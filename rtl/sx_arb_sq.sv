@@ -322,7 +322,10 @@ module sx_arb_sq
   assign pick_count_word = queue_read(count_table, pick_sqid_i);
   assign pick_live_o = pick_count_word[COUNT_W];
   assign pick_fetchable_o = pick_count_word[COUNT_W-1:0];
-  assign pick_index_o = pointer(queue_read(fetch_table, pick_sqid_i));
+  // A pick of the SQ granted in the last cycle takes the fetch pointer that
+  // is being written.
+  assign pick_index_o = (s3_valid_q && s3_sqid_q == pick_sqid_i) ? s3_next :
+      pointer(queue_read(fetch_table, pick_sqid_i));
   assign load_cqid_o = qid_t'(queue_read(cqid_table, load_sqid_i));
 
   always_comb begin
@@ -334,6 +337,10 @@ module sx_arb_sq
   end
 
   // PER-SQ STATE UPDATE
+  // A grant leaves its count less the batch. Every term of the count shrinks
+  // by at least the batch, so this never exceeds the entries that are left,
+  // and the refresh after the pointer update restores the exact count.
+  count_t grant_left;
   idx_t head_value;
   logic [QUEUES-1:0] db_sel;
   logic [QUEUES-1:0] fetch_sel;
@@ -342,6 +349,7 @@ module sx_arb_sq
   logic [QUEUES-1:0] d_sel;
   logic [QUEUES-1:0] g_sel;
 
+  assign grant_left = pick_fetchable_o - commit_count_i;
   assign head_value = ring_next(
       head_i.head, '0, idx_t'(queue_read(size_table, clamp_qid(head_i.sqid)))
   );
@@ -383,7 +391,7 @@ module sx_arb_sq
           end
 
           if (grant_sel[q]) begin
-            sq_fetchable_q[q] <= '0;
+            sq_fetchable_q[q] <= grant_left;
           end else if (d_sel[q]) begin
             sq_fetchable_q[q] <= d_count;
           end else if (g_sel[q]) begin

@@ -29,13 +29,13 @@ Arbitration
 -----------
 
 CC.AMS is sampled when CC.EN rises. 001b selects weighted round robin, every
-other value round robin. Under round robin one ``sx_rr_arb`` takes turns over
-all SQs, the admin SQ included.
+other value round robin. Under round robin one lane takes turns over all SQs,
+the admin SQ included.
 
 Under weighted round robin the admin SQ is picked whenever it requests. Then
 comes the urgent class, and then high, medium and low. Every class has its
-own ``sx_rr_arb``, so the SQs of a class take turns, and the round robin lane
-of the other mode is the urgent lane. Each of high, medium and low has a
+own lane, so the SQs of a class take turns, and the round robin lane of the
+other mode is the urgent lane. Each of high, medium and low has a
 weight count. A class may be chosen while its count, less one for a pick of
 that class waiting in the batch stage, is above zero, and the first such class
 in the order high, medium, low is chosen. When no requesting class has any
@@ -43,6 +43,19 @@ count left, all three are reloaded with weight + 1 (``wrr_high``,
 ``wrr_medium``, ``wrr_low``) and the first requesting class is chosen. A grant
 spends one count. A pick that ends without a grant spends none, so shares
 hold when picks fail on a race with the last slot or tag.
+
+A lane keeps a mask of the SQs at and above the next one in turn and picks
+the first requesting SQ in the mask, or the first requesting SQ when the mask
+holds none. The mask moves past a pick when the pick is loaded into the batch
+stage. A pick that leaves the batch stage without a grant puts the mask of
+its lane back on its own SQ, so it keeps its turn. While a pick waits in the
+batch stage no new pick is loaded unless the waiting one is granted, because
+the new one was chosen as if the waiting SQ had had its turn.
+
+The SQ in the batch stage keeps requesting. It is picked again in the next
+cycle when no other SQ of its lane requests (the admin SQ under weighted round
+robin whenever it requests), so an admin or urgent SQ can be granted in
+consecutive cycles while the weighted SQs wait.
 
 A turn is one grant. The burst of ``2^arb_burst`` commands (7 for no limit)
 and MRRS / 64 form one registered per-grant limit, applied with the other
@@ -67,7 +80,8 @@ done for all 65 queues at once to the few things the pick needs:
   flag is set. The next write of the field clears it.
 - The new fetch pointer is computed once, in S3, from the ring size that S2
   registered for the granted SQ. The second refresh lane takes that pointer
-  and size from registers instead of reading them back.
+  and size from registers instead of reading them back, and S2 takes it
+  when the same SQ is granted again in the next cycle.
 - A read of a per-queue field is written as a binary tree of 2:1 muxes on the
   queue number.
 
@@ -80,11 +94,11 @@ Pipeline
 - Pick (S1). An SQ requests when it is valid, has a non-zero count, carries a
   credit flag for its CQ and is not being deleted, while slots are free, a tag
   is free beyond the one a waiting pick will take, and ``fetch`` is high. SQ 0
-  also needs mailbox room. The SQ in the batch stage is masked.
+  also needs mailbox room.
 - Batch (S2). The batch is the minimum of the fetchable count, the per-grant
   limit, free slots, CQ credit and, for SQ 0, mailbox room. If it is at least
-  1 and a tag is free, every counter is updated, the count is zeroed and the
-  grant register takes ``base + index x 64``.
+  1 and a tag is free, every counter is updated, the count drops by the batch
+  and the grant register takes ``base + index x 64``.
 - Fetch pointer (S3). The pointer moves by the batch and wraps at the ring
   end, and D1 and D2 run again for this SQ on a second lane. A set-up of the
   SQ in this cycle drops that refresh, because the set-up has zeroed the
@@ -111,7 +125,12 @@ Hazards
   S2, and a return and a grant to the same CQ are merged into one write.
 - A refresh write is dropped when a newer refresh of the SQ is in a first
   stage, the SQ is in S2 or S3, or it is created or deleted. A newer refresh
-  always follows. The grant zeroes the count, so the SQ waits for it.
+  always follows.
+- The count left by a grant is the old count less the batch. Each of its
+  terms (entries to the tail, to the page end, to the ring end) shrinks by at
+  least the batch, so it never exceeds the true count. It reaches zero at a
+  page end, at the ring end or after a run of back-to-back grants, and the SQ
+  then waits for the refresh.
 - Credit flags only steer the pick and are refreshed a cycle after a change.
 - ``sx_sqf`` reports ``index + count`` as the head, and ``sx_arb``, which owns
   the size, stores 0 when it equals the entry count.
@@ -121,6 +140,32 @@ Hazards
 ``idle_o`` is low while a pick, a grant, a fetch pointer update, a refresh, a
 return or an event is in flight.
 
+Lower class grants
+------------------
+
+The admin SQ and the urgent class go ahead of the weighted classes from the
+cycle in which they request in S1. A lower class pick already waiting in S2
+is still granted in that cycle, so one more lower grant can follow. Before
+the SQ requests, lower classes are granted normally, at most one per cycle,
+in these windows:
+
+==============================================  ==========================
+the SQ becomes grantable through                lower grants at most
+==============================================  ==========================
+a tail doorbell (count written in D2)           3, in the doorbell cycle
+                                                and the two after it
+a CQ credit return on ``credit_i``              4, in the return cycle and
+                                                the three after it
+the refresh after a grant that left a count     3, in the second to fourth
+of zero with entries still waiting (page end,   cycles after that grant
+ring end, a run of back-to-back grants)
+==============================================  ==========================
+
+The figures assume no other tail doorbell of the same SQ during the window,
+because each such doorbell supersedes the refresh in flight and adds a cycle.
+The admin SQ also waits while both mailbox entries are taken, which the
+interface does not list as a reason to pass it over.
+
 Not built
 ---------
 
@@ -129,6 +174,9 @@ Not built
   ``2^arb_burst`` in one turn.
 - The pick stage now chooses the class ahead of the index mux and the CQ
   read. It has not been through timing analysis.
+- The load of a new pick waits on the grant check of the held pick, so the
+  S2 batch check drives the pick register and base RAM enables. This path
+  has not been through timing analysis either.
 
 Verification
 ------------
@@ -149,6 +197,13 @@ then checks urgent before weighted, admin before urgent, grants of exactly one
 and two commands for bursts of 1 and 2, equal turns under round robin, and
 that an SQ under ``sq_del`` gets no grant, neither while deleted nor after its
 set-up removed it.
+
+A turn test lets one slot through at a time under round robin, so the pick
+behind each grant finds no slot and is dropped. 36 grants must go to SQs 1 to
+6 in strict rotation, 6 each. It then lets two fetch tags through in
+consecutive cycles under weighted round robin while the urgent SQ holds two
+entries, and both grants must go to the urgent SQ. The lower class windows
+above are derived from the pipeline and are not measured by a test.
 
 The unit test measures 4 cycles from doorbell to ``grant_valid``
 (``make test``).

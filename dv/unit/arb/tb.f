@@ -1,5 +1,4 @@
 rtl/sx_pkg.sv
-rtl/common/sx_rr_arb.sv
 rtl/common/sx_ram_1r1w.sv
 rtl/sx_arb_sq.sv
 rtl/sx_arb_credit.sv

@@ -9,7 +9,7 @@ module tb_arb;
   localparam int SLOTS = CFG.slots;
   localparam int MBX_ROOM = 2;
   localparam int LATENCY_LIMIT = 6;  // sx_arb share of the 12-cycle doorbell-to-AR target
-  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int WATCHDOG_CYCLES = 400000;
   localparam int RANDOM_CYCLES = 6000;
 
   logic clk = 1'b0;
@@ -132,6 +132,7 @@ module tb_arb;
   int expected_ev_info[$];
   int expected_ev_detail[$];
   int tag_budget;  // tags let through while returns are held
+  int slot_budget;  // slots let through while slots are held
   int grants_of[QUEUES];
   int grant_order[$];
 
@@ -307,7 +308,14 @@ module tb_arb;
     end
 
     // A returned slot posts its CQE, which the host consumes later.
-    if (!hold_slots) begin
+    if (hold_slots && slot_budget > 0 && slot_queue.size() > 0) begin
+      int q;
+      q = slot_queue.pop_front();
+      slot_budget--;
+      slot_free = 2'd1;
+      free_slots++;
+      cq_posted[sq_cq[q]]++;
+    end else if (!hold_slots) begin
       for (int k = 0; k < 2; k++) begin
         if (slot_queue.size() > 0 && $urandom_range(3) != 0) begin
           int q;
@@ -904,6 +912,120 @@ module tb_arb;
     step();
   endtask
 
+  // TURNS UNDER PIPELINED PICKS
+  // With one free slot, the pick behind the first grant finds no slot left
+  // and must keep its turn. With two tags back to back, the urgent SQ must
+  // take both, as the pick behind its own grant may choose it again.
+  task automatic turn_directed();
+    int q;
+    int expected_q;
+    int waited;
+    int grants_before;
+
+    set_mode(1'b0);
+    fw_cfg.arb_burst = 3'd0;
+    ctl.run = 1'b0;
+    repeat (4) step();
+    step();
+    ctl.clear = 1'b1;
+    clear_model();
+    step();
+    start_admin(64, 64);
+    create_cq(1, 4096);
+    for (int sq = 1; sq <= 6; sq++) begin
+      prio_next = (sq + 1) / 2;
+      create_sq(sq, 4096, 1);
+    end
+    prio_next = 0;
+    create_sq(7, 4096, 1);
+    hold_slots = 1'b1;
+    slot_budget = 0;
+    ctl.run = 1'b1;
+    repeat (4) step();
+    for (int sq = 1; sq <= 6; sq++) begin
+      step();
+      ring(sq, 1000);
+    end
+    waited = 0;
+    while (free_slots != 0 && waited < 2000) begin
+      step();
+      waited++;
+    end
+    if (free_slots != 0) fail("turn test: slots not all taken");
+    repeat (40) step();
+
+    for (int i = 0; i < QUEUES; i++) grants_of[i] = 0;
+    expected_q = -1;
+    for (int i = 0; i < 36; i++) begin
+      grants_before = grants_seen;
+      slot_budget = 1;
+      waited = 0;
+      while (grants_seen == grants_before && waited < 60) begin
+        step();
+        waited++;
+      end
+      repeat (12) step();
+      if (grants_seen != grants_before + 1) begin
+        fail($sformatf("turn test: %0d grants for one free slot", grants_seen - grants_before));
+        continue;
+      end
+      q = grant_order[$];
+      if (expected_q > 0 && q != expected_q) begin
+        fail($sformatf("round robin with one free slot: SQ %0d granted, SQ %0d was next", q,
+                       expected_q));
+      end
+      expected_q = q % 6 + 1;
+    end
+    for (int sq = 1; sq <= 6; sq++) begin
+      if (grants_of[sq] != 6) begin
+        fail($sformatf("round robin with one free slot: SQ %0d got %0d of 36 grants", sq,
+                       grants_of[sq]));
+      end
+    end
+    $display("turn test: one free slot at a time, SQ 1 to 6 got %0d %0d %0d %0d %0d %0d grants",
+             grants_of[1], grants_of[2], grants_of[3], grants_of[4], grants_of[5], grants_of[6]);
+    hold_slots = 1'b0;
+
+    // Urgent SQ 7 against full weighted SQs, two tags at a time
+    set_mode(1'b1);
+    fw_cfg.wrr_high = 8'd2;
+    fw_cfg.wrr_medium = 8'd1;
+    fw_cfg.wrr_low = 8'd0;
+    fw_cfg.arb_burst = 3'd7;
+    order_setup();
+    fw_cfg.arb_burst = 3'd0;
+    for (int round = 0; round < 6; round++) begin
+      step();
+      ring(7, 2);
+      repeat (8) step();
+      grants_before = grants_seen;
+      tag_budget = 2;
+      waited = 0;
+      while (grants_seen < grants_before + 2 && waited < 60) begin
+        step();
+        waited++;
+      end
+      tag_budget = 0;
+      repeat (12) step();
+      if (grants_seen != grants_before + 2) begin
+        fail($sformatf("turn test: %0d grants for two tags", grants_seen - grants_before));
+      end else if (grant_order[$] != 7 || grant_order[$-1] != 7) begin
+        fail($sformatf("urgent SQ 7 had two entries, grants went to SQ %0d and %0d",
+                       grant_order[$-1], grant_order[$]));
+      end
+    end
+    $display("turn test: urgent SQ 7 took both tags in 6 rounds");
+
+    fw_cfg.arb_burst = 3'd7;
+    hold_returns = 1'b0;
+    ctl.run = 1'b0;
+    repeat (40) step();
+    ctl.clear = 1'b1;
+    clear_model();
+    step();
+    set_mode(1'b0);
+  endtask
+
   // RANDOM PHASE
   task automatic random_phase(input string phase, input int mrrs, input int burst);
     pcie.mrrs = 3'(mrrs);
@@ -930,6 +1052,7 @@ module tb_arb;
     cc = '0;
     sq_del = '0;
     tag_budget = 0;
+    slot_budget = 0;
     prio_next = 0;
     fw_cfg = '0;
     pcie = '0;
@@ -1110,6 +1233,7 @@ module tb_arb;
     end
 
     order_directed();
+    turn_directed();
 
     if (errors == 0) begin
       $display("%0d grants, %0d entries checked", grants_seen, entries_seen);
