@@ -921,6 +921,7 @@ module tb_arb;
     int expected_q;
     int waited;
     int grants_before;
+    int urgent_rounds;
 
     set_mode(1'b0);
     fw_cfg.arb_burst = 3'd0;
@@ -994,6 +995,7 @@ module tb_arb;
     fw_cfg.arb_burst = 3'd7;
     order_setup();
     fw_cfg.arb_burst = 3'd0;
+    urgent_rounds = 0;
     for (int round = 0; round < 6; round++) begin
       step();
       ring(7, 2);
@@ -1012,9 +1014,11 @@ module tb_arb;
       end else if (grant_order[$] != 7 || grant_order[$-1] != 7) begin
         fail($sformatf("urgent SQ 7 had two entries, grants went to SQ %0d and %0d",
                        grant_order[$-1], grant_order[$]));
+      end else begin
+        urgent_rounds++;
       end
     end
-    $display("turn test: urgent SQ 7 took both tags in 6 rounds");
+    $display("turn test: urgent SQ 7 took both tags in %0d of 6 rounds", urgent_rounds);
 
     fw_cfg.arb_burst = 3'd7;
     hold_returns = 1'b0;
