@@ -149,17 +149,18 @@ is still granted in that cycle, so one more lower grant can follow. Before
 the SQ requests, lower classes are granted normally, at most one per cycle,
 in these windows:
 
-==============================================  ==========================
-the SQ becomes grantable through                lower grants at most
-==============================================  ==========================
-a tail doorbell (count written in D2)           3, in the doorbell cycle
-                                                and the two after it
-a CQ credit return on ``credit_i``              4, in the return cycle and
-                                                the three after it
-the refresh after a grant that left a count     3, in the second to fourth
-of zero with entries still waiting (page end,   cycles after that grant
-ring end, a run of back-to-back grants)
-==============================================  ==========================
+.. list-table::
+   :header-rows: 1
+
+   * - the SQ becomes grantable through
+     - lower grants at most
+   * - a tail doorbell (count written in D2)
+     - 3, in the doorbell cycle and the two after it
+   * - a CQ credit return on ``credit_i``
+     - 4, in the return cycle and the three after it
+   * - the refresh after a grant that left a count of zero with entries still
+       waiting (page end, ring end, a run of back-to-back grants)
+     - 3, in the second to fourth cycles after that grant
 
 The figures assume no other tail doorbell of the same SQ during the window,
 because each such doorbell supersedes the refresh in flight and adds a cycle.
