@@ -355,6 +355,7 @@ void Env::step() {
 #endif
   if (pins.rst_n) {
     driver->poll(cycle);
+    ref->host_write_stalls = mem->write_stalls;
     ref->coalesce_advance(cycle);
   }
   cycle++;
@@ -617,7 +618,7 @@ void Env::on_write(const WriteBurst& burst) {
     Cqe cqe = Cqe::decode(burst.bytes.data());
     last_cqe_aw_cycle = burst.issue_cycle;
     RefModel::Command* cmd = ref->check_cqe(uint16_t(cqid), uint32_t(index), cqe);
-    ref->cqe_posted_on(uint16_t(cqid), cycle);
+    ref->cqe_posted_on(uint16_t(cqid), cycle, burst.raise_cycle, burst.stalls);
     if (on_cqe) on_cqe(uint16_t(cqid), uint32_t(index), cqe, cycle);
     if (!cmd) return;
     Status expected = ref->expected_status(*cmd);
@@ -641,7 +642,7 @@ void Env::on_write(const WriteBurst& burst) {
     return;
   }
   if (burst.bytes.size() == 4 && ref->vector_of_address(burst.addr) >= 0) {
-    ref->msix_message(burst.addr, uint32_t(get_le(burst.bytes.data(), 4)), cycle);
+    ref->msix_message(burst.addr, uint32_t(get_le(burst.bytes.data(), 4)), cycle, burst.raise_cycle, burst.stalls);
     if (on_msix) on_msix(ref->vector_of_address(burst.addr), cycle);
     return;
   }

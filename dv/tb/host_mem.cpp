@@ -95,8 +95,14 @@ void HostMem::check_request(const AxiAx& ax, bool is_write) {
     TB_ERROR("host %s at 0x%llx: size %u wider than the bus", kind, (unsigned long long)ax.addr, ax.size);
   bool msix_beat = is_write && ax.size == 2 && ax.len == 0;
   bool list_beat = !is_write && ax.size == 3 && is_list_id(ax.id);
-  if ((1u << ax.size) != uint32_t(build_.beat_bytes) && !msix_beat && !list_beat)
+  if (!is_write && is_hmb_id(ax.id)) {
+    if (!build_.hmb) TB_ERROR("host read id %u at 0x%llx on a build without HMB", ax.id, (unsigned long long)ax.addr);
+    if (ax.size != 4 || ax.len != 0 || (ax.addr & 15))
+      TB_ERROR("HMB descriptor read id %u at 0x%llx: size %u len %u is not one aligned 16-byte beat", ax.id,
+               (unsigned long long)ax.addr, ax.size, ax.len);
+  } else if ((1u << ax.size) != uint32_t(build_.beat_bytes) && !msix_beat && !list_beat) {
     TB_ERROR("host %s id %u at 0x%llx: size %u is not the bus width", kind, ax.id, (unsigned long long)ax.addr, ax.size);
+  }
 
   uint64_t end = burst_end(ax);
   if ((ax.addr / kPage) != ((end - 1) / kPage))
@@ -110,6 +116,7 @@ void HostMem::reset() {
   early_w_.clear();
   bresps_.clear();
   r_holding_ = false;
+  aw_stalled_ = false;
   current_read_id_ = -1;
 }
 
@@ -247,6 +254,11 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
   }
 
   // AW
+  if ((port.aw_valid && !aw_ready_) || (port.w_valid && !w_ready_)) write_stalls++;
+  if (port.aw_valid && !aw_ready_ && !aw_stalled_) {
+    aw_stalled_ = true;
+    aw_stall_mark_ = write_stalls - 1;
+  }
   if (port.aw_valid && aw_ready_) {
     const AxiAx& ax = port.aw;
     check_request(ax, true);
@@ -260,6 +272,9 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
     WriteJob job;
     job.ax = ax;
     job.burst.issue_cycle = cycle;
+    job.burst.raise_cycle = aw_raised;
+    job.burst.stalls = aw_stalled_ ? aw_stall_mark_ : write_stalls;
+    aw_stalled_ = false;
     job.number = write_number_++;
     writes_.push_back(job);
   }

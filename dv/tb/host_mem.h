@@ -15,6 +15,7 @@ enum Access : uint32_t { kAccessRead = 1, kAccessWrite = 2 };
 inline bool is_data_id(uint32_t id) { return id < 32; }
 inline bool is_sqe_id(uint32_t id) { return id >= 32 && id < 48; }
 inline bool is_list_id(uint32_t id) { return id >= 48 && id < 52; }
+inline bool is_hmb_id(uint32_t id) { return id == 52 || id == 53; }
 
 // Bytes of one host write burst, in address order, as applied.
 struct WriteBurst {
@@ -22,6 +23,8 @@ struct WriteBurst {
   std::vector<uint64_t> addrs;
   std::vector<uint8_t> bytes;
   uint64_t issue_cycle = 0;    // AW handshake
+  uint64_t raise_cycle = 0;    // AW valid rose
+  uint64_t stalls = 0;         // write_stalls when AW valid rose
 };
 
 struct ReadBurst {
@@ -72,6 +75,7 @@ class HostMem {
   // A request raised before bus master enable fell may still be taken, because AXI holds its valid.
   uint64_t bme_fall_cycle = 0;
   uint64_t ar_raised = 0, aw_raised = 0;  // cycle the valid of the request being taken rose
+  uint64_t write_stalls = 0;  // cycles with AW or W valid held off by this model
   std::string disabled_reason = "controller disabled";
 
   // HOOKS
@@ -133,6 +137,8 @@ class HostMem {
   std::map<uint32_t, std::deque<ReadJob>> reads_;  // per ID, in order
   int current_read_id_ = -1;
   bool r_holding_ = false;
+  bool aw_stalled_ = false;
+  uint64_t aw_stall_mark_ = 0;
   AxiR r_beat_;
   uint32_t r_job_id_ = 0;
 

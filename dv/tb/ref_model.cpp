@@ -4,9 +4,6 @@
 
 namespace sx {
 
-// Cycles by which the block's aggregation timer may start before the CQE reaches host memory
-static const uint64_t kCoalStartSlack = 32;
-
 RefModel::RefModel(const BuildInfo& build_info) : build(build_info) {
   cfg.ns.resize(build.namespaces);
   vectors.resize(build.vectors);
@@ -523,6 +520,13 @@ RefModel::Command* RefModel::check_cqe(uint16_t cqid, uint32_t index, const Cqe&
   return cmd;
 }
 
+uint32_t RefModel::sq_fetch_head(uint16_t sqid) const {
+  const SqState& sq = sqs.at(sqid);
+  uint32_t head = sq.reported_head;
+  while (head != sq.tail && sq.entry[head] == 3) head = (head + 1) % sq.size;
+  return head;
+}
+
 void RefModel::retire(const Command& cmd) { commands.erase(key(cmd.sqid, cmd.cid)); }
 
 // INTERRUPTS
@@ -532,9 +536,10 @@ int RefModel::vector_of_address(uint64_t addr) const {
   return -1;
 }
 
-void RefModel::cqe_posted_on(uint16_t cqid, uint64_t cycle) {
+void RefModel::cqe_posted_on(uint16_t cqid, uint64_t cycle, uint64_t written, uint64_t stalls) {
   auto it = cqs.find(cqid);
   if (it == cqs.end() || !it->second.ien) return;
+  if (written == kNow) written = cycle;
   uint32_t vector = it->second.vector;
   Vector& v = vectors.at(vector);
   v.cqes++;
@@ -542,8 +547,18 @@ void RefModel::cqe_posted_on(uint16_t cqid, uint64_t cycle) {
   v.last_cqe_cycle = cycle;
   if (aggregated(vector)) {
     Coalescing& c = coalescing[vector];
-    if (c.count++ == 0) c.first = cycle;
-    if (c.count >= cfg.coal_threshold + 1) coalesce_fire(vector, cycle, cycle + coal_latency);
+    if (c.queued) {
+      c.covered++;
+    } else {
+      if (c.count++ == 0) {
+        c.first = written;
+        c.first_stalls = stalls;
+      }
+      if (c.count >= cfg.coal_threshold + 1) {
+        c.threshold_fires++;
+        coalesce_fire(vector, written, written + coal_latency, stalls);
+      }
+    }
   }
   TB_INFO("CQE on CQ %u, vector %u: %llu CQEs, %llu messages", cqid, it->second.vector, (unsigned long long)v.cqes,
           (unsigned long long)v.messages);
@@ -556,7 +571,16 @@ void RefModel::set_mask(uint32_t vector, bool masked, uint64_t cycle) {
     v.released = true;
     // The unmask is taken when the write is queued, so its message gets the BAR0 queue time as well.
     uint64_t now = Report::get().cycle;
-    if (coalescing[vector].pended) coalescing[vector].due.push_back({now, now + coal_latency + 400});
+    Coalescing& c = coalescing[vector];
+    if (c.pended && !function_mask) {
+      c.pended = false;
+      if (!c.queued) {
+        c.queued = true;
+        c.earliest = now;
+        c.latest = now + coal_latency + 400;
+        c.queued_stalls = host_write_stalls;
+      }
+    }
   }
   v.masked = masked;
 }
@@ -568,7 +592,8 @@ void RefModel::set_function_mask(bool masked, uint64_t cycle) {
   function_mask = masked;
 }
 
-void RefModel::msix_message(uint64_t addr, uint32_t data, uint64_t cycle) {
+void RefModel::msix_message(uint64_t addr, uint32_t data, uint64_t cycle, uint64_t written, uint64_t stalls) {
+  if (written == kNow) written = cycle;
   int index = vector_of_address(addr);
   if (index < 0) {
     TB_ERROR("MSI-X write to 0x%llx matches no vector", (unsigned long long)addr);
@@ -586,18 +611,27 @@ void RefModel::msix_message(uint64_t addr, uint32_t data, uint64_t cycle) {
   if (aggregated(uint32_t(index))) {
     Coalescing& c = coalescing[size_t(index)];
     uint64_t time = uint64_t(cfg.coal_time) * cfg.coal_tick;
-    if (!c.due.empty() && c.due.front().first <= cycle) {
-      // Fires queued before this message merge into it.
-      while (!c.due.empty() && c.due.front().first <= cycle) c.due.pop_front();
-      c.pended = false;
-    } else if (c.count && cfg.coal_time && cycle + cfg.coal_tick + kCoalStartSlack >= c.first + time) {
-      c.count = 0;
+    bool timer = coal_timer_running(uint32_t(index));
+    if (c.queued && c.earliest <= written) {
+      if (written > c.latest + (stalls - c.queued_stalls))
+        TB_ERROR("MSI-X vector %d: message raised in cycle %llu, due by %llu", index, (unsigned long long)written,
+                 (unsigned long long)(c.latest + (stalls - c.queued_stalls)));
+      c.queued = false;
+    } else if (timer && written + cfg.coal_tick >= c.first + time) {
+      if (written > coal_timer_limit(c) + (stalls - c.first_stalls))
+        TB_ERROR("MSI-X vector %d: timer message raised %llu cycles after the first CQE, at most %llu allowed", index,
+                 (unsigned long long)(written - c.first),
+                 (unsigned long long)(coal_timer_limit(c) + (stalls - c.first_stalls) - c.first));
+      c.timer_messages++;
     } else {
       TB_ERROR("MSI-X vector %d: aggregated message with %u CQEs of threshold %u, %llu cycles after the first of "
                "%llu allowed, and no fire due",
-               index, c.count, cfg.coal_threshold + 1, (unsigned long long)(cycle - c.first),
+               index, c.count, cfg.coal_threshold + 1, (unsigned long long)(c.count ? written - c.first : 0),
                (unsigned long long)time);
     }
+    // The count is of CQEs written after this message, whichever fire it carries.
+    c.count = 0;
+    c.messages++;
   }
   if (v.messages + 1 > v.cqes)
     TB_ERROR("MSI-X vector %d: message %llu with only %llu CQEs posted", index, (unsigned long long)(v.messages + 1),
@@ -611,7 +645,10 @@ void RefModel::msix_message(uint64_t addr, uint32_t data, uint64_t cycle) {
 
 bool RefModel::owed(uint32_t vector) const {
   const Vector& v = vectors.at(vector);
-  if (aggregated(vector)) return !coalescing[vector].due.empty() || coalescing[vector].pended;
+  if (aggregated(vector)) {
+    const Coalescing& c = coalescing[vector];
+    return c.queued || c.pended;
+  }
   return v.since_message > 0;
 }
 
@@ -620,38 +657,57 @@ bool RefModel::aggregated(uint32_t vector) const {
   return cfg.coal_enable && vector != 0 && !(vector < cfg.coal_disable.size() && cfg.coal_disable[vector]);
 }
 
-void RefModel::coalesce_fire(uint32_t vector, uint64_t earliest, uint64_t latest) {
+void RefModel::coalesce_fire(uint32_t vector, uint64_t earliest, uint64_t latest, uint64_t stalls) {
   Coalescing& c = coalescing[vector];
   c.count = 0;
   if (vectors[vector].masked || function_mask) {
     c.pended = true;
     c.pends++;
-  } else {
-    c.due.push_back({earliest, latest});
+  } else if (!c.queued) {
+    c.queued = true;
+    c.earliest = earliest;
+    c.latest = latest;
+    c.queued_stalls = stalls;
   }
 }
 
-// The timer may fire up to one tick either side of first + time, so a fire is forced only one tick after it.
-// The block counts from the CQE write's acceptance, a few cycles before the CQE reaches host memory.
+// The timers are scanned one vector a cycle, so a timer message may leave from one tick before its time to one
+// tick and two scans after it.
+uint64_t RefModel::coal_timer_limit(const Coalescing& c) const {
+  return c.first + uint64_t(cfg.coal_time) * cfg.coal_tick + cfg.coal_tick + 2 * uint64_t(build.vectors);
+}
+
+bool RefModel::coal_timer_running(uint32_t vector) const {
+  const Coalescing& c = coalescing[vector];
+  return cfg.coal_time && c.count && !c.queued && aggregated(vector);
+}
+
+// Late limits are checked on the AW of the message. Here only a message that has not arrived at all is caught,
+// so the limit gets the time the write takes to reach the host model.
 void RefModel::coalesce_advance(uint64_t cycle) {
   if (!cfg.coal_enable) return;
-  uint64_t time = uint64_t(cfg.coal_time) * cfg.coal_tick;
   for (uint32_t v = 1; v < coalescing.size(); ++v) {
     Coalescing& c = coalescing[v];
-    if (!c.due.empty() && c.due.front().second < cycle) {
+    if (c.queued && cycle > c.latest + (host_write_stalls - c.queued_stalls) + coal_write_lag) {
       TB_ERROR("MSI-X vector %u: message due between cycles %llu and %llu has not left", v,
-               (unsigned long long)c.due.front().first, (unsigned long long)c.due.front().second);
-      c.due.pop_front();
+               (unsigned long long)c.earliest, (unsigned long long)c.latest);
+      c.queued = false;
     }
-    if (cfg.coal_time && c.count && aggregated(v) && cycle >= c.first + time + cfg.coal_tick)
-      coalesce_fire(v, c.first + time - std::min<uint64_t>(time, cfg.coal_tick + kCoalStartSlack),
-                    cycle + coal_latency);
+    if (!coal_timer_running(v)) continue;
+    uint64_t limit = coal_timer_limit(c) + (host_write_stalls - c.first_stalls);
+    if ((vectors[v].masked || function_mask) && cycle > limit) {
+      coalesce_fire(v, cycle, cycle, host_write_stalls);
+    } else if (cycle > limit + coal_write_lag) {
+      TB_ERROR("MSI-X vector %u: timer started by the CQE of cycle %llu has sent no message by cycle %llu", v,
+               (unsigned long long)c.first, (unsigned long long)cycle);
+      c.count = 0;
+    }
   }
 }
 
 void RefModel::coalesce_flush(uint64_t cycle, uint64_t window) {
   for (uint32_t v = 1; v < coalescing.size(); ++v)
-    if (aggregated(v) && coalescing[v].count) coalesce_fire(v, cycle, cycle + window);
+    if (aggregated(v) && coalescing[v].count) coalesce_fire(v, cycle, cycle + window, host_write_stalls);
 }
 
 void RefModel::coalesce_clear() {

@@ -170,6 +170,8 @@ class RefModel {
     uint32_t reported_head = 0;
     std::vector<uint8_t> entry;  // 0 free, 1 posted, 2 fetching, 3 fetched
   };
+  // Entry after the last one whose fetch has completed, with every older fetch completed as well
+  uint32_t sq_fetch_head(uint16_t sqid) const;
   struct CqState {
     bool exists = false;
     uint64_t base = 0;
@@ -261,10 +263,12 @@ class RefModel {
   // Every message must have a CQE or an unmask of its vector since the previous message. Otherwise
   // a message needs only as many CQEs as messages so far, because a fire merges only into a granted message.
   bool strict_merge = false;
-  void cqe_posted_on(uint16_t cqid, uint64_t cycle);
+  // `written` is the cycle the write's AW valid rose and `stalls` the host model's write stall count then.
+  void cqe_posted_on(uint16_t cqid, uint64_t cycle, uint64_t written = kNow, uint64_t stalls = 0);
   void set_mask(uint32_t vector, bool masked, uint64_t cycle);
   void set_function_mask(bool masked, uint64_t cycle);
-  void msix_message(uint64_t addr, uint32_t data, uint64_t cycle);
+  void msix_message(uint64_t addr, uint32_t data, uint64_t cycle, uint64_t written = kNow, uint64_t stalls = 0);
+  static const uint64_t kNow = ~0ull;
   int vector_of_address(uint64_t addr) const;
   // A message is owed while a CQE posted after the last message has none.
   bool owed(uint32_t vector) const;
@@ -273,14 +277,25 @@ class RefModel {
   // A vector aggregates while coalescing is on, it is not vector 0 and its CD bit is clear.
   bool aggregated(uint32_t vector) const;
   uint32_t coal_latency = 64;    // cycles a due message may take to leave
+  uint32_t coal_write_lag = 64;  // cycles from a message's AW to its last W beat
   struct Coalescing {
-    uint32_t count = 0;          // CQEs since the last fire or pend
-    uint64_t first = 0;          // cycle of the first of them
-    std::deque<std::pair<uint64_t, uint64_t>> due;  // windows in which a message must leave
+    uint32_t count = 0;          // CQEs counted since the last message, fire or pend
+    uint64_t first = 0;          // AW of the first of them
+    uint64_t first_stalls = 0;
+    bool queued = false;         // a message is due, so CQEs are covered by it
+    uint64_t earliest = 0, latest = 0, queued_stalls = 0;
     bool pended = false;         // fired while masked, PBA bit set
     uint64_t pends = 0;          // fires while masked
+    uint64_t covered = 0;        // CQEs written while a message was queued
+    uint64_t threshold_fires = 0;
+    uint64_t timer_messages = 0;
+    uint64_t messages = 0;       // messages accounted for
   };
   std::vector<Coalescing> coalescing;
+  uint64_t host_write_stalls = 0;  // updated by the environment every cycle
+  // Last cycle the timer message of vector v may leave, and whether the timer is running.
+  uint64_t coal_timer_limit(const Coalescing& c) const;
+  bool coal_timer_running(uint32_t vector) const;
   void coalesce_advance(uint64_t cycle);
   void coalesce_flush(uint64_t cycle, uint64_t window);  // normal shutdown
   void coalesce_clear();
@@ -294,7 +309,7 @@ class RefModel {
   uint64_t cqes = 0;
 
  private:
-  void coalesce_fire(uint32_t vector, uint64_t earliest, uint64_t latest);
+  void coalesce_fire(uint32_t vector, uint64_t earliest, uint64_t latest, uint64_t stalls);
   bool sgl_map(const Sqe& sqe, uint64_t length, DataDir dir, const std::function<uint64_t(uint64_t)>& read64,
                Prediction& pred) const;
   bool prp_map(uint64_t prp1, uint64_t prp2, uint64_t length, const std::function<uint64_t(uint64_t)>& read64,

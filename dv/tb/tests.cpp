@@ -1192,7 +1192,7 @@ static bool test_reset_first_cycle(Env& env, const Args&) {
     env.hard_reset(uint32_t(env.rng.range(1, 8)), [&] {
       env.bar->write32_accepted(bar::kAqa, aqa, [&](uint64_t cycle) { bar_accept = cycle; });
       env.fw->lite.write(fwreg::kCfgMdts, mdts, [&](uint32_t, uint32_t) { fw_done = env.cycle; });
-      // No slot is owned after reset, and HMB is not built, so this is a protocol error.
+      // No slot is owned after reset and the HMB is disabled (or not built), so this is a protocol error.
       FtlXfer xfer;
       xfer.slot = uint32_t(env.rng.range(0, env.build.slots - 1));
       xfer.to_host = round % 2 == 0;
@@ -1221,13 +1221,18 @@ static bool test_reset_first_cycle(Env& env, const Args&) {
     });
     if (!env.run_until([&] { return got; }, 1000, "CFG_MDTS read")) return false;
     if ((mdts_read & 0xf) != mdts) TB_ERROR("round %d: CFG_MDTS written in the first cycle reads %u", round, mdts_read);
+    // The boot build has no HMB and no event for it is named, so it is taken as an FTL protocol error.
+    uint32_t want_code = env.build.hmb ? 8 : 6;
+    uint32_t want_info = env.build.hmb ? 1 : 0;
+    std::string want = "firmware event " + std::to_string(want_code) + " for the transfer";
     if (!env.run_until(
             [&] {
               for (size_t i = events; i < env.fw->events.size(); ++i)
-                if (env.fw->events[i].code == 6) return true;
+                if (env.fw->events[i].code == want_code && (!env.build.hmb || env.fw->events[i].info == want_info))
+                  return true;
               return false;
             },
-            2000, "firmware event 6 for the transfer"))
+            2000, want.c_str()))
       return false;
 
     if (!env.enable()) return false;

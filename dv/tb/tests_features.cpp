@@ -868,12 +868,14 @@ static bool test_hmb(Env& env, const Args& args) {
 
   // Disable with accesses in flight: they finish normally, and HMB_CTRL[1] stays set until they have.
   if (!env.wait_idle(400000)) return false;
+  TB_INFO("hmb: disable with accesses in flight");
   uint64_t taken = env.ftl->transfers;
   uint64_t issued = 0;
   for (int i = 0; i < 6; ++i) issued += hmb.random(12) ? 1 : 0;
   if (!env.run_until([&] { return env.ftl->transfers >= taken + issued; }, 20000, "the HMB requests to be taken"))
     return false;
   auto open_at_clear = std::make_shared<int64_t>(-1);
+  TB_INFO("hmb: %" PRIu64 " requests taken, HMB_CTRL written to 0", issued);
   env.fw->hmb_disable([&hmb, open_at_clear] { *open_at_clear = int64_t(hmb.open()); });
   if (!env.run_until([&] { return *open_at_clear >= 0; }, 50000, "HMB_CTRL[1] to clear after disable")) return false;
   if (*open_at_clear > 0)
@@ -1220,27 +1222,49 @@ static bool coal_expect(Env& env, uint32_t vector, uint64_t messages, const char
   return true;
 }
 
-// Threshold 4 with no time: one message per fourth CQE, none for the rest.
+// The model takes CQE and message writes in bus order. A CQE written while a message of its vector is queued is
+// covered and not counted, so the number of messages depends on when each message left and comes from the model.
+static bool coal_check_model(Env& env, uint32_t vector, uint64_t at_least, const char* what) {
+  const RefModel::Vector& vec = env.ref->vectors[vector];
+  const RefModel::Coalescing& c = env.ref->coalescing[vector];
+  uint64_t predicted = c.threshold_fires + c.timer_messages;
+  if (vec.messages != predicted || vec.messages < at_least)
+    TB_ERROR("%s: vector %u sent %" PRIu64 " messages for %" PRIu64 " CQEs, the model expects %" PRIu64
+             " (%" PRIu64 " threshold, %" PRIu64 " timer, %" PRIu64 " CQEs covered) and at least %" PRIu64,
+             what, vector, vec.messages, vec.cqes, predicted, c.threshold_fires, c.timer_messages, c.covered, at_least);
+  if (env.ref->owed(vector) || env.ref->coal_timer_running(vector))
+    TB_ERROR("%s: vector %u still owes a message, %u CQEs counted", what, vector, c.count);
+  if (c.count > env.ref->cfg.coal_threshold)
+    TB_ERROR("%s: vector %u counted %u CQEs without a fire", what, vector, c.count);
+  std::printf("%s: vector %u, %" PRIu64 " CQEs, %" PRIu64 " messages, %" PRIu64 " CQEs covered\n", what, vector,
+              vec.cqes, vec.messages, c.covered);
+  return true;
+}
+
+// Threshold 4 with no time: a message per fourth counted CQE, none for the rest.
 static bool test_coal_threshold(Env& env, const Args&) {
   coal_config(env, 3, 0);
   if (!start_queues(env, 2, 64, 64)) return false;
-  uint64_t expected[3] = {0, 0, 0};
-  uint32_t left[3] = {0, 0, 0};
+  uint64_t cqes[3] = {0, 0, 0};
   for (int round = 0; round < 12; ++round) {
     uint16_t sqid = uint16_t(1 + round % 2);
     uint32_t count = uint32_t(env.rng.range(1, 9));
     if (!coal_burst(env, sqid, count)) return false;
-    left[sqid] += count;
-    expected[sqid] += left[sqid] / 4;
-    left[sqid] %= 4;
+    cqes[sqid] += count;
     env.run(env.rng.range(0, 3000));
   }
   env.run(5000);
-  for (uint32_t v : {1u, 2u}) coal_expect(env, v, expected[v], "threshold 4, time 0");
+  for (uint32_t v : {1u, 2u}) {
+    coal_check_model(env, v, cqes[v] >= 4 ? 1 : 0, "threshold 4, time 0");
+    if (env.ref->coalescing[v].timer_messages) TB_ERROR("vector %u: timer message with time 0", v);
+    if (env.ref->vectors[v].messages > cqes[v] / 4)
+      TB_ERROR("vector %u: %" PRIu64 " messages for %" PRIu64 " CQEs at threshold 4", v, env.ref->vectors[v].messages,
+               cqes[v]);
+  }
   return settle(env);
 }
 
-// Time only (threshold 256): one message per burst, one tick either side of the aggregation time.
+// Time only (threshold 256): every burst starts a timer that runs out before the next burst.
 static bool test_coal_time(Env& env, const Args&) {
   coal_config(env, 255, 5);
   if (!start_queues(env, 2, 64, 64)) return false;
@@ -1250,24 +1274,25 @@ static bool test_coal_time(Env& env, const Args&) {
     bursts++;
     env.run(5 * kTick + 2 * kTick + 300);
   }
-  coal_expect(env, 1, bursts, "threshold 256, time 5 ticks");
+  coal_check_model(env, 1, bursts, "threshold 256, time 5 ticks");
+  if (env.ref->coalescing[1].threshold_fires) TB_ERROR("vector 1: threshold fire below 256 CQEs");
   coal_expect(env, 2, 0, "no CQEs");
   return settle(env);
 }
 
-// Threshold and time together, bursts far apart so a timer never meets a CQE.
+// Threshold and time together, bursts far enough apart that every timer runs out before the next burst.
 static bool test_coal_both(Env& env, const Args&) {
   coal_config(env, 3, 4);
   if (!start_queues(env, 3, 64, 64)) return false;
-  uint64_t expected[4] = {};
+  uint64_t bursts[4] = {};
   for (int round = 0; round < 18; ++round) {
     uint16_t sqid = uint16_t(1 + env.rng.range(0, 2));
     uint32_t count = uint32_t(env.rng.range(1, 11));
     if (!coal_burst(env, sqid, count)) return false;
-    expected[sqid] += count / 4 + (count % 4 ? 1 : 0);
+    bursts[sqid]++;
     env.run(4 * kTick + 2 * kTick + 300);
   }
-  for (uint32_t v : {1u, 2u, 3u}) coal_expect(env, v, expected[v], "threshold 4, time 4 ticks");
+  for (uint32_t v : {1u, 2u, 3u}) coal_check_model(env, v, bursts[v], "threshold 4, time 4 ticks");
   return settle(env);
 }
 
@@ -1492,22 +1517,38 @@ static bool test_doorbell_events(Env& env, const Args&) {
   }
 
   // A tail that passes the head derails the queue if the design takes it, so these cases run last.
-  // SQ tail that would pass the head: four commands held by the FTL, so the reported head stays put
+  // SQ tail that would pass the head. The FTL holds four fetched commands, so the head of the last CQE lags the
+  // fetch head. Bus master enable is then held low over four more entries, which stay submitted and unfetched.
+  // A tail equal to the head is also the queue filled completely.
   for (int round = 0; round < 2; ++round) {
     if (!env.wait_idle(200000)) return false;
     HostDriver::Sq& sq = driver.sqs[1];
-    uint32_t head = env.ref->sqs[1].reported_head;
-    if (head != sq.tail) TB_ERROR("SQ 1 head %u after every command completed, tail %u", head, sq.tail);
+    if (env.ref->sqs[1].reported_head != sq.tail)
+      TB_ERROR("SQ 1 head %u after every command completed, tail %u", env.ref->sqs[1].reported_head, sq.tail);
     env.ftl->hold_completions = true;
     std::vector<uint16_t> cids;
     for (int i = 0; i < 4; ++i) cids.push_back(flush_on(env, 1).cid);
     driver.ring(1);
     if (!env.run_until([&] { return env.ftl->held() == 4; }, 100000, "the FTL to hold four commands")) return false;
+    if (!env.run_until([&] { return env.mem->reads_outstanding() == 0; }, 10000, "host reads to finish"))
+      return false;
+    uint32_t head = env.ref->sq_fetch_head(1);
+    if (head != sq.tail) TB_ERROR("SQ 1 fetch head %u with every entry fetched, tail %u", head, sq.tail);
+
+    env.pins.pcie.bus_master_en = false;
+    env.run(4);
+    for (int i = 0; i < 4; ++i) cids.push_back(flush_on(env, 1).cid);
+    driver.ring(1);
+    env.bar_quiet();
+    env.run(200);
+    if (env.ref->sq_fetch_head(1) != head) TB_ERROR("SQ 1 entries fetched with bus master enable low");
     uint32_t back = round == 0 ? (sq.tail + sq.size - 2) % sq.size : head;
     from = env.fw->events.size();
     env.bar_write32(driver.sq_doorbell_addr(1), back);
     doorbell_event(env, from, 1, true, 1, back,
-                   round == 0 ? "SQ tail moved backwards over submitted entries" : "SQ tail equal to the head");
+                   round == 0 ? "SQ tail moved backwards over unfetched entries" : "SQ tail equal to the head");
+
+    env.pins.pcie.bus_master_en = true;
     env.ftl->hold_completions = false;
     for (uint16_t cid : cids)
       if (!env.wait_cqe(1, cid, 200000)) return false;

@@ -402,23 +402,42 @@ static void feature_model_checks() {
     ref.msix_message(v.address, v.data, 30);
     EXPECT(Report::get().errors == before + 1 && !ref.owed(1));
     for (uint64_t c = 40; c < 44; ++c) ref.cqe_posted_on(1, c);
-    ref.coalesce_advance(43 + ref.coal_latency + 1);
+    ref.coalesce_advance(43 + ref.coal_latency + ref.coal_write_lag + 1);
     EXPECT(Report::get().errors == before + 2);
 
+    // CQEs written while the message is queued are covered and start no count
+    ref.coalesce_clear();
+    for (uint64_t c = 50; c < 58; ++c) ref.cqe_posted_on(1, c);
+    EXPECT(ref.owed(1) && ref.coalescing[1].covered == 4 && ref.coalescing[1].count == 0);
+    ref.msix_message(v.address, v.data, 60);
+    EXPECT(!ref.owed(1) && ref.coalescing[1].threshold_fires == 1);
+    ref.cqe_posted_on(1, 70);
+    EXPECT(ref.coalescing[1].count == 1);
+
+    // Time 2 ticks of 100 clocks: from one tick before to one tick and two scans of 65 vectors after
     ref.cfg.coal_threshold = 255;
     ref.cfg.coal_time = 2;
     ref.cfg.coal_tick = 100;
     ref.coalesce_clear();
     ref.cqe_posted_on(1, 1000);
     ref.coalesce_advance(1150);
-    EXPECT(!ref.owed(1));
-    ref.msix_message(v.address, v.data, 1120);
-    EXPECT(Report::get().errors == before + 2);
-    ref.cqe_posted_on(1, 2000);
-    ref.coalesce_advance(2301);
-    EXPECT(ref.owed(1));
-    ref.coalesce_advance(2301 + ref.coal_latency + 1);
+    EXPECT(!ref.owed(1) && ref.coal_timer_running(1));
+    ref.msix_message(v.address, v.data, 1100);
+    EXPECT(Report::get().errors == before + 2 && !ref.coal_timer_running(1));
+    ref.cqe_posted_on(1, 1500);
+    ref.msix_message(v.address, v.data, 1599);
     EXPECT(Report::get().errors == before + 3);
+    ref.cqe_posted_on(1, 2000);
+    ref.msix_message(v.address, v.data, 2000 + 200 + 100 + 130);
+    EXPECT(Report::get().errors == before + 3);
+    ref.cqe_posted_on(1, 3000);
+    ref.msix_message(v.address, v.data, 3000 + 200 + 100 + 131);
+    EXPECT(Report::get().errors == before + 4);
+    ref.cqe_posted_on(1, 4000);
+    ref.coalesce_advance(4000 + 430 + ref.coal_write_lag);
+    EXPECT(Report::get().errors == before + 4);
+    ref.coalesce_advance(4000 + 430 + ref.coal_write_lag + 1);
+    EXPECT(Report::get().errors == before + 5);
     ref.cfg.coal_disable[1] = true;
     EXPECT(!ref.aggregated(1) && !ref.aggregated(0));
   }
