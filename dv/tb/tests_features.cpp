@@ -1,6 +1,9 @@
 #include <algorithm>
 #include <cinttypes>
+#include <deque>
+#include <functional>
 #include <set>
+#include <tuple>
 
 #include "tests.h"
 
@@ -966,8 +969,34 @@ static bool test_hmb_errors(Env& env, const Args&) {
 struct ArbRig {
   std::vector<std::pair<uint16_t, uint32_t>> fetches;  // SQ and entries, in AR order
   std::vector<uint64_t> cycles;
+  std::vector<uint64_t> raised;                         // AR valid rose
   std::map<uint16_t, int> klass;                        // 0 urgent, 1 high, 2 medium, 3 low
+
+  std::map<uint16_t, uint64_t> requested_on;            // entries requested per SQ
+  std::map<uint16_t, uint64_t> cqes_on;                 // CQEs per CQ
+  uint32_t sqe_reads_open = 0;                          // on the bus, last beat not yet sent
+
+  // SQ tails by the time they are in force, and a bit per SQ that could be granted, for every cycle sampled
+  std::deque<std::tuple<uint64_t, uint16_t, uint32_t>> tails_pending;
+  std::map<uint16_t, uint32_t> tail_in_force;
+  uint64_t grantable_start = 0;
+  std::vector<uint8_t> grantable;
+  bool grantable_all(uint16_t sqid, uint64_t from, uint64_t to) const {
+    for (uint64_t c = from; c <= to; ++c)
+      if (c < grantable_start || c - grantable_start >= grantable.size() ||
+          !((grantable[size_t(c - grantable_start)] >> sqid) & 1))
+        return false;
+    return true;
+  }
 };
+
+// Margins for what the testbench cannot see. A grant reaches the AR channel within kArbGrantToAr cycles, and an
+// SQ tail doorbell is in force kArbDoorbell cycles after its W handshake. CQ credit is taken as short by
+// kArbRelease entries, for head doorbells still on their way.
+static const uint64_t kArbGrantToAr = 16;
+static const uint64_t kArbDoorbell = 8;
+static const uint64_t kArbRelease = 32;
+static const uint32_t kArbFetchTags = 16;
 
 static bool arb_start(Env& env, ArbRig& rig, uint32_t ams, uint32_t arb) {
   env.ref->cfg.ams = ams;
@@ -981,22 +1010,89 @@ static bool arb_start(Env& env, ArbRig& rig, uint32_t ams, uint32_t arb) {
   if (!start_queues(env, 7, 256, 512, [&](int q) { return prio[q]; })) return false;
   env.on_host_ar = [&](const AxiAx& ax, uint64_t cycle) {
     if (ax.id < 32 || ax.id >= 48) return;
+    rig.sqe_reads_open++;
     int sq = env.ref->sq_of(ax.addr);
     if (sq < 0) return;
     uint64_t end = (ax.addr & ~uint64_t(env.build.beat_bytes - 1)) + uint64_t(ax.len + 1) * env.build.beat_bytes;
-    rig.fetches.push_back({uint16_t(sq), uint32_t((end - ax.addr) / 64)});
+    uint32_t entries = uint32_t((end - ax.addr) / 64);
+    rig.fetches.push_back({uint16_t(sq), entries});
     rig.cycles.push_back(cycle);
+    rig.raised.push_back(env.mem->ar_raised);
+    rig.requested_on[uint16_t(sq)] += entries;
   };
+  auto read_done = env.mem->on_read_done;
+  env.mem->on_read_done = [&rig, read_done](const ReadBurst& burst) {
+    if (read_done) read_done(burst);
+    if (burst.id >= 32 && burst.id < 48 && rig.sqe_reads_open) rig.sqe_reads_open--;
+  };
+  env.on_cqe = [&](uint16_t cqid, uint32_t, const Cqe&, uint64_t) { rig.cqes_on[cqid]++; };
   return true;
 }
 
+// Why SQ `sqid` (its own CQ, same number) cannot be granted in this cycle as far as the testbench knows, or 0:
+// 1 no doorbelled entry in force and unfetched, 2 no CQ credit. Every margin leans towards blocked. Slots and
+// fetch tags are shared, so a grant to another SQ shows they were free in its cycle.
+static int arb_blocked(Env& env, ArbRig& rig, uint16_t sqid) {
+  // Entries not yet on the bus and in force, less those that grants still short of the AR channel may hold.
+  // Those grants have fetch tags that are not on the bus.
+  const RefModel::SqState& sq = env.ref->sqs.at(sqid);
+  uint32_t waiting = 0;
+  for (uint32_t i = 0; i < sq.size; ++i)
+    if (sq.entry[i] == 1) waiting++;
+  uint32_t not_in_force = (env.driver->sqs.at(sqid).rung + sq.size - rig.tail_in_force[sqid]) % sq.size;
+  waiting -= std::min(waiting, not_in_force);
+  uint32_t burst = std::min<uint32_t>(8, 1u << (env.ref->cfg.arb & 7));
+  uint32_t unseen = kArbFetchTags - std::min(kArbFetchTags, rig.sqe_reads_open);
+  if (waiting <= unseen * burst) return 1;
+
+  // CQ credit: entries posted and not released, and commands fetched without their CQE
+  const RefModel::CqState& cq = env.ref->cqs.at(sqid);
+  uint64_t posted = (cq.tail + cq.size - cq.host_head) % cq.size;
+  uint64_t in_flight = rig.requested_on[sqid] - std::min(rig.requested_on[sqid], rig.cqes_on[sqid]);
+  if (posted + in_flight + 8 + kArbRelease >= cq.size - 1) return 2;
+  return 0;
+}
+
+// Records which I/O SQs could be granted in this cycle.
+static uint8_t arb_sample(Env& env, ArbRig& rig) {
+  while (!rig.tails_pending.empty() && std::get<0>(rig.tails_pending.front()) <= env.cycle) {
+    rig.tail_in_force[std::get<1>(rig.tails_pending.front())] = std::get<2>(rig.tails_pending.front());
+    rig.tails_pending.pop_front();
+  }
+  uint8_t mask = 0;
+  for (uint16_t sqid = 1; sqid <= 7; ++sqid)
+    if (!arb_blocked(env, rig, sqid)) mask |= uint8_t(1u << sqid);
+  if (rig.grantable.empty()) rig.grantable_start = env.cycle;
+  while (rig.grantable_start + rig.grantable.size() < env.cycle) rig.grantable.push_back(0);
+  if (rig.grantable_start + rig.grantable.size() == env.cycle) rig.grantable.push_back(mask);
+  return mask;
+}
+
+static void arb_run(Env& env, ArbRig& rig, uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) {
+    arb_sample(env, rig);
+    env.step();
+  }
+}
+
+static void arb_ring(Env& env, ArbRig& rig, uint16_t sqid, const std::function<void(uint64_t)>& accepted = nullptr) {
+  HostDriver::Sq& sq = env.driver->sqs[sqid];
+  sq.rung = sq.tail;
+  env.ref->sq_doorbell(sqid, sq.tail);
+  uint32_t tail = sq.tail;
+  env.bar->write32_accepted(env.driver->sq_doorbell_addr(sqid), tail, [&rig, sqid, tail, accepted](uint64_t c) {
+    rig.tails_pending.push_back({c + kArbDoorbell, sqid, tail});
+    if (accepted) accepted(c);
+  });
+}
+
 // Keeps every listed SQ within 32 entries of full.
-static void arb_fill(Env& env, const std::vector<uint16_t>& sqs) {
+static void arb_fill(Env& env, ArbRig& rig, const std::vector<uint16_t>& sqs) {
   for (uint16_t sqid : sqs) {
     uint32_t space = env.driver->sq_space(sqid);
     if (space < 32) continue;
     for (uint32_t i = 0; i < space; ++i) flush_on(env, sqid);
-    env.driver->ring(sqid);
+    arb_ring(env, rig, sqid);
   }
 }
 
@@ -1034,13 +1130,13 @@ static void arb_shares(Env& env, const ArbRig& rig, size_t first, size_t grants,
 }
 
 static bool arb_saturate(Env& env, ArbRig& rig, const std::vector<uint16_t>& sqs, size_t grants) {
-  arb_fill(env, sqs);
-  env.run(3000);
+  arb_fill(env, rig, sqs);
+  arb_run(env, rig, 3000);
   size_t first = rig.fetches.size();
   uint64_t guard = env.cycle;
   while (rig.fetches.size() < first + grants) {
-    arb_fill(env, sqs);
-    env.run(100);
+    arb_fill(env, rig, sqs);
+    arb_run(env, rig, 100);
     if (env.cycle - guard > 2'000'000) {
       TB_ERROR("only %zu SQE fetches in 2,000,000 cycles", rig.fetches.size() - first);
       return false;
@@ -1073,15 +1169,16 @@ static bool test_arb_wrr(Env& env, const Args&) {
   for (int round = 0; round < 3; ++round) {
     for (int i = 0; i < 48; ++i) flush_on(env, 7);
     uint64_t rung = 0;
-    HostDriver::Sq& sq = env.driver->sqs[7];
-    sq.rung = sq.tail;
-    env.ref->sq_doorbell(7, sq.tail);
-    env.bar->write32_accepted(env.driver->sq_doorbell_addr(7), sq.tail, [&](uint64_t c) { rung = c; });
+    arb_ring(env, rig, 7, [&](uint64_t c) { rung = c; });
     size_t mark = rig.fetches.size();
     uint32_t urgent = 0;
+    uint64_t start = env.cycle;
+    size_t could = 0, cycles = 0;
     if (!env.run_until(
             [&] {
-              if (env.cycle % 64 == 0) arb_fill(env, classes);
+              could += (arb_sample(env, rig) >> 7) & 1;
+              cycles++;
+              if (env.cycle % 64 == 0) arb_fill(env, rig, classes);
               urgent = 0;
               for (size_t i = mark; i < rig.fetches.size(); ++i)
                 if (rig.fetches[i].first == 7) urgent += rig.fetches[i].second;
@@ -1089,14 +1186,28 @@ static bool test_arb_wrr(Env& env, const Args&) {
             },
             400000, "the urgent SQ to be fetched"))
       return false;
-    size_t others = 0, last_urgent = mark;
+
+    // A read of another class counts only if the urgent SQ could be granted in every cycle in which that read
+    // may have been granted, so grants made before the doorbell never count.
+    size_t others = 0;
+    std::string cases;
+    for (size_t i = mark; i < rig.fetches.size(); ++i) {
+      if (rig.fetches[i].first == 7) continue;
+      uint64_t raised = rig.raised[i];
+      if (raised < start + kArbGrantToAr || !rig.grantable_all(7, raised - kArbGrantToAr, raised)) continue;
+      others++;
+      if (others <= 4)
+        cases += " SQ " + std::to_string(rig.fetches[i].first) + " raised at " + std::to_string(raised) + ",";
+    }
+    std::string order;
     for (size_t i = mark; i < rig.fetches.size(); ++i)
-      if (rig.fetches[i].first == 7) last_urgent = i;
-    // Grants already made when the doorbell landed may still issue their reads for 16 cycles.
-    for (size_t i = mark; i < last_urgent; ++i)
-      if (rig.fetches[i].first != 7 && rig.cycles[i] > rung + 16) others++;
+      order += " " + std::to_string(rig.fetches[i].first) + "@" + std::to_string(rig.raised[i]);
+    TB_INFO("round %d: SQE reads after the doorbell:%s", round, order.c_str());
+    TB_INFO("round %d: doorbell at %" PRIu64 ", urgent SQ grantable in %zu of %zu cycles", round, rung, could, cycles);
     if (others)
-      TB_ERROR("round %d: %zu fetches of other classes while the urgent SQ had entries", round, others);
+      TB_ERROR("round %d: %zu fetches of other classes while the urgent SQ could be granted (doorbell W at %" PRIu64
+               "):%s",
+               round, others, rung, cases.c_str());
     arb_saturate(env, rig, classes, 60);
   }
 
@@ -1125,7 +1236,7 @@ static bool test_arb_wrr(Env& env, const Args&) {
       if (rig.cycles[i] > rung + 16) before++;
     if (before) TB_ERROR("round %d: %zu I/O fetches went ahead of the admin SQ", round, before);
     if (!env.wait_idle(400000)) return false;
-    arb_fill(env, classes);
+    arb_fill(env, rig, classes);
     for (int i = 0; i < 32; ++i) flush_on(env, 7);
     env.driver->ring(7);
     env.run(500);
@@ -1149,20 +1260,33 @@ static bool test_arb_burst(Env& env, const Args&) {
   if (!arb_saturate(env, rig, classes, 100)) return false;
   size_t first = rig.fetches.size();
   if (!arb_saturate(env, rig, classes, 600)) return false;
-  uint16_t run_sq = 0;
-  uint32_t run = 0, worst = 0;
+  // Two turns of one SQ in a row break the round robin of its class only while the other SQ of the class could
+  // be granted. It may be passed over when it has no entries or no CQ credit.
   std::array<uint64_t, 4> count{};
   uint64_t total = 0;
+  size_t repeats = 0, passed_over = 0;
+  std::string cases;
   for (size_t i = first; i < rig.fetches.size(); ++i) {
     auto [sq, entries] = rig.fetches[i];
     if (entries > 4) TB_ERROR("SQ %u fetch of %u entries with an arbitration burst of 4", sq, entries);
-    run = sq == run_sq ? run + entries : entries;
-    run_sq = sq;
-    worst = std::max(worst, run);
     count[size_t(rig.klass.at(sq))] += entries;
     total += entries;
+    if (i == first || rig.fetches[i - 1].first != sq) continue;
+    repeats++;
+    uint16_t partner = uint16_t(sq % 2 ? sq + 1 : sq - 1);
+    uint64_t raised = rig.raised[i];
+    if (!rig.grantable_all(partner, raised - kArbGrantToAr, raised)) {
+      passed_over++;
+      continue;
+    }
+    std::string read;
+    for (size_t k = i - 1; k <= i; ++k)
+      read += " SQ " + std::to_string(rig.fetches[k].first) + " x" + std::to_string(rig.fetches[k].second) +
+              " raised at " + std::to_string(rig.raised[k]) + ",";
+    TB_ERROR("SQ %u took two turns in a row while SQ %u of its class could be granted:%s", sq, partner, read.c_str());
   }
-  if (worst > 4) TB_ERROR("one SQ fetched %u commands in a row with two SQs in each class and a burst of 4", worst);
+  TB_INFO("burst 4: %zu turns of the same SQ in a row, %zu with the other SQ of the class passed over", repeats,
+          passed_over);
   // Commands, not grants: a turn may end early, so only the order of the classes is required.
   TB_INFO("burst 4, weights 6:4:2: high %" PRIu64 " medium %" PRIu64 " low %" PRIu64 " of %" PRIu64, count[1], count[2],
           count[3], total);
