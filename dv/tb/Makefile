@@ -63,11 +63,8 @@ KNOWN        += boot:drain_enable:1 boot:drain_enable:2 boot:shutdown_normal:1 b
                 boot:dr09_shutdown_aer:1 boot:model_drain_waits_for_slots:1 boot:delete_sq_traffic:1 \
                 boot:delete_cq:1 boot:queue_create_delete:1 boot:model_delete_sq_order:1 \
                 boot:model_delete_sq_aborted_transfer:1 boot:abort:1 boot:drain_first_cycle:1
-# Feature runs that fail on features not built yet (dv/tests/cases/tb_features.txt)
-KNOWN        += $(foreach r,sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
-                  sgl_psdt:1 perf_sgl:1 hmb:1 hmb_errors:1 arb_rr:1 arb_rr:2,client:$(r)) \
-                $(foreach r,arb_wrr:1 arb_burst:1 coal_threshold:1 coal_time:1 coal_both:1 coal_cd:1 \
-                  coal_shutdown:1 coal_drain:1 coal_masked_fill:1 doorbell_events:1,client:$(r) boot:$(r))
+# Feature runs that fail on the design (dv/tests/cases/tb_features.txt)
+KNOWN        += client:hmb:1 $(foreach r,arb_wrr:1 arb_burst:1 coal_shutdown:1,client:$(r) boot:$(r))
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top
