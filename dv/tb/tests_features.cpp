@@ -1,6 +1,9 @@
 #include <algorithm>
 #include <cinttypes>
+#include <deque>
+#include <functional>
 #include <set>
+#include <tuple>
 
 #include "tests.h"
 
@@ -868,12 +871,14 @@ static bool test_hmb(Env& env, const Args& args) {
 
   // Disable with accesses in flight: they finish normally, and HMB_CTRL[1] stays set until they have.
   if (!env.wait_idle(400000)) return false;
+  TB_INFO("hmb: disable with accesses in flight");
   uint64_t taken = env.ftl->transfers;
   uint64_t issued = 0;
   for (int i = 0; i < 6; ++i) issued += hmb.random(12) ? 1 : 0;
   if (!env.run_until([&] { return env.ftl->transfers >= taken + issued; }, 20000, "the HMB requests to be taken"))
     return false;
   auto open_at_clear = std::make_shared<int64_t>(-1);
+  TB_INFO("hmb: %" PRIu64 " requests taken, HMB_CTRL written to 0", issued);
   env.fw->hmb_disable([&hmb, open_at_clear] { *open_at_clear = int64_t(hmb.open()); });
   if (!env.run_until([&] { return *open_at_clear >= 0; }, 50000, "HMB_CTRL[1] to clear after disable")) return false;
   if (*open_at_clear > 0)
@@ -964,8 +969,34 @@ static bool test_hmb_errors(Env& env, const Args&) {
 struct ArbRig {
   std::vector<std::pair<uint16_t, uint32_t>> fetches;  // SQ and entries, in AR order
   std::vector<uint64_t> cycles;
+  std::vector<uint64_t> raised;                         // AR valid rose
   std::map<uint16_t, int> klass;                        // 0 urgent, 1 high, 2 medium, 3 low
+
+  std::map<uint16_t, uint64_t> requested_on;            // entries requested per SQ
+  std::map<uint16_t, uint64_t> cqes_on;                 // CQEs per CQ
+  uint32_t sqe_reads_open = 0;                          // on the bus, last beat not yet sent
+
+  // SQ tails by the time they are in force, and a bit per SQ that could be granted, for every cycle sampled
+  std::deque<std::tuple<uint64_t, uint16_t, uint32_t>> tails_pending;
+  std::map<uint16_t, uint32_t> tail_in_force;
+  uint64_t grantable_start = 0;
+  std::vector<uint8_t> grantable;
+  bool grantable_all(uint16_t sqid, uint64_t from, uint64_t to) const {
+    for (uint64_t c = from; c <= to; ++c)
+      if (c < grantable_start || c - grantable_start >= grantable.size() ||
+          !((grantable[size_t(c - grantable_start)] >> sqid) & 1))
+        return false;
+    return true;
+  }
 };
+
+// Margins for what the testbench cannot see. A grant reaches the AR channel within kArbGrantToAr cycles, and an
+// SQ tail doorbell is in force kArbDoorbell cycles after its W handshake. CQ credit is taken as short by
+// kArbRelease entries, for head doorbells still on their way.
+static const uint64_t kArbGrantToAr = 16;
+static const uint64_t kArbDoorbell = 8;
+static const uint64_t kArbRelease = 32;
+static const uint32_t kArbFetchTags = 16;
 
 static bool arb_start(Env& env, ArbRig& rig, uint32_t ams, uint32_t arb) {
   env.ref->cfg.ams = ams;
@@ -979,22 +1010,89 @@ static bool arb_start(Env& env, ArbRig& rig, uint32_t ams, uint32_t arb) {
   if (!start_queues(env, 7, 256, 512, [&](int q) { return prio[q]; })) return false;
   env.on_host_ar = [&](const AxiAx& ax, uint64_t cycle) {
     if (ax.id < 32 || ax.id >= 48) return;
+    rig.sqe_reads_open++;
     int sq = env.ref->sq_of(ax.addr);
     if (sq < 0) return;
     uint64_t end = (ax.addr & ~uint64_t(env.build.beat_bytes - 1)) + uint64_t(ax.len + 1) * env.build.beat_bytes;
-    rig.fetches.push_back({uint16_t(sq), uint32_t((end - ax.addr) / 64)});
+    uint32_t entries = uint32_t((end - ax.addr) / 64);
+    rig.fetches.push_back({uint16_t(sq), entries});
     rig.cycles.push_back(cycle);
+    rig.raised.push_back(env.mem->ar_raised);
+    rig.requested_on[uint16_t(sq)] += entries;
   };
+  auto read_done = env.mem->on_read_done;
+  env.mem->on_read_done = [&rig, read_done](const ReadBurst& burst) {
+    if (read_done) read_done(burst);
+    if (burst.id >= 32 && burst.id < 48 && rig.sqe_reads_open) rig.sqe_reads_open--;
+  };
+  env.on_cqe = [&](uint16_t cqid, uint32_t, const Cqe&, uint64_t) { rig.cqes_on[cqid]++; };
   return true;
 }
 
+// Why SQ `sqid` (its own CQ, same number) cannot be granted in this cycle as far as the testbench knows, or 0:
+// 1 no doorbelled entry in force and unfetched, 2 no CQ credit. Every margin leans towards blocked. Slots and
+// fetch tags are shared, so a grant to another SQ shows they were free in its cycle.
+static int arb_blocked(Env& env, ArbRig& rig, uint16_t sqid) {
+  // Entries not yet on the bus and in force, less those that grants still short of the AR channel may hold.
+  // Those grants have fetch tags that are not on the bus.
+  const RefModel::SqState& sq = env.ref->sqs.at(sqid);
+  uint32_t waiting = 0;
+  for (uint32_t i = 0; i < sq.size; ++i)
+    if (sq.entry[i] == 1) waiting++;
+  uint32_t not_in_force = (env.driver->sqs.at(sqid).rung + sq.size - rig.tail_in_force[sqid]) % sq.size;
+  waiting -= std::min(waiting, not_in_force);
+  uint32_t burst = std::min<uint32_t>(8, 1u << (env.ref->cfg.arb & 7));
+  uint32_t unseen = kArbFetchTags - std::min(kArbFetchTags, rig.sqe_reads_open);
+  if (waiting <= unseen * burst) return 1;
+
+  // CQ credit: entries posted and not released, and commands fetched without their CQE
+  const RefModel::CqState& cq = env.ref->cqs.at(sqid);
+  uint64_t posted = (cq.tail + cq.size - cq.host_head) % cq.size;
+  uint64_t in_flight = rig.requested_on[sqid] - std::min(rig.requested_on[sqid], rig.cqes_on[sqid]);
+  if (posted + in_flight + 8 + kArbRelease >= cq.size - 1) return 2;
+  return 0;
+}
+
+// Records which I/O SQs could be granted in this cycle.
+static uint8_t arb_sample(Env& env, ArbRig& rig) {
+  while (!rig.tails_pending.empty() && std::get<0>(rig.tails_pending.front()) <= env.cycle) {
+    rig.tail_in_force[std::get<1>(rig.tails_pending.front())] = std::get<2>(rig.tails_pending.front());
+    rig.tails_pending.pop_front();
+  }
+  uint8_t mask = 0;
+  for (uint16_t sqid = 1; sqid <= 7; ++sqid)
+    if (!arb_blocked(env, rig, sqid)) mask |= uint8_t(1u << sqid);
+  if (rig.grantable.empty()) rig.grantable_start = env.cycle;
+  while (rig.grantable_start + rig.grantable.size() < env.cycle) rig.grantable.push_back(0);
+  if (rig.grantable_start + rig.grantable.size() == env.cycle) rig.grantable.push_back(mask);
+  return mask;
+}
+
+static void arb_run(Env& env, ArbRig& rig, uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) {
+    arb_sample(env, rig);
+    env.step();
+  }
+}
+
+static void arb_ring(Env& env, ArbRig& rig, uint16_t sqid, const std::function<void(uint64_t)>& accepted = nullptr) {
+  HostDriver::Sq& sq = env.driver->sqs[sqid];
+  sq.rung = sq.tail;
+  env.ref->sq_doorbell(sqid, sq.tail);
+  uint32_t tail = sq.tail;
+  env.bar->write32_accepted(env.driver->sq_doorbell_addr(sqid), tail, [&rig, sqid, tail, accepted](uint64_t c) {
+    rig.tails_pending.push_back({c + kArbDoorbell, sqid, tail});
+    if (accepted) accepted(c);
+  });
+}
+
 // Keeps every listed SQ within 32 entries of full.
-static void arb_fill(Env& env, const std::vector<uint16_t>& sqs) {
+static void arb_fill(Env& env, ArbRig& rig, const std::vector<uint16_t>& sqs) {
   for (uint16_t sqid : sqs) {
     uint32_t space = env.driver->sq_space(sqid);
     if (space < 32) continue;
     for (uint32_t i = 0; i < space; ++i) flush_on(env, sqid);
-    env.driver->ring(sqid);
+    arb_ring(env, rig, sqid);
   }
 }
 
@@ -1032,13 +1130,13 @@ static void arb_shares(Env& env, const ArbRig& rig, size_t first, size_t grants,
 }
 
 static bool arb_saturate(Env& env, ArbRig& rig, const std::vector<uint16_t>& sqs, size_t grants) {
-  arb_fill(env, sqs);
-  env.run(3000);
+  arb_fill(env, rig, sqs);
+  arb_run(env, rig, 3000);
   size_t first = rig.fetches.size();
   uint64_t guard = env.cycle;
   while (rig.fetches.size() < first + grants) {
-    arb_fill(env, sqs);
-    env.run(100);
+    arb_fill(env, rig, sqs);
+    arb_run(env, rig, 100);
     if (env.cycle - guard > 2'000'000) {
       TB_ERROR("only %zu SQE fetches in 2,000,000 cycles", rig.fetches.size() - first);
       return false;
@@ -1071,15 +1169,16 @@ static bool test_arb_wrr(Env& env, const Args&) {
   for (int round = 0; round < 3; ++round) {
     for (int i = 0; i < 48; ++i) flush_on(env, 7);
     uint64_t rung = 0;
-    HostDriver::Sq& sq = env.driver->sqs[7];
-    sq.rung = sq.tail;
-    env.ref->sq_doorbell(7, sq.tail);
-    env.bar->write32_accepted(env.driver->sq_doorbell_addr(7), sq.tail, [&](uint64_t c) { rung = c; });
+    arb_ring(env, rig, 7, [&](uint64_t c) { rung = c; });
     size_t mark = rig.fetches.size();
     uint32_t urgent = 0;
+    uint64_t start = env.cycle;
+    size_t could = 0, cycles = 0;
     if (!env.run_until(
             [&] {
-              if (env.cycle % 64 == 0) arb_fill(env, classes);
+              could += (arb_sample(env, rig) >> 7) & 1;
+              cycles++;
+              if (env.cycle % 64 == 0) arb_fill(env, rig, classes);
               urgent = 0;
               for (size_t i = mark; i < rig.fetches.size(); ++i)
                 if (rig.fetches[i].first == 7) urgent += rig.fetches[i].second;
@@ -1087,14 +1186,28 @@ static bool test_arb_wrr(Env& env, const Args&) {
             },
             400000, "the urgent SQ to be fetched"))
       return false;
-    size_t others = 0, last_urgent = mark;
+
+    // A read of another class counts only if the urgent SQ could be granted in every cycle in which that read
+    // may have been granted, so grants made before the doorbell never count.
+    size_t others = 0;
+    std::string cases;
+    for (size_t i = mark; i < rig.fetches.size(); ++i) {
+      if (rig.fetches[i].first == 7) continue;
+      uint64_t raised = rig.raised[i];
+      if (raised < start + kArbGrantToAr || !rig.grantable_all(7, raised - kArbGrantToAr, raised)) continue;
+      others++;
+      if (others <= 4)
+        cases += " SQ " + std::to_string(rig.fetches[i].first) + " raised at " + std::to_string(raised) + ",";
+    }
+    std::string order;
     for (size_t i = mark; i < rig.fetches.size(); ++i)
-      if (rig.fetches[i].first == 7) last_urgent = i;
-    // Grants already made when the doorbell landed may still issue their reads for 16 cycles.
-    for (size_t i = mark; i < last_urgent; ++i)
-      if (rig.fetches[i].first != 7 && rig.cycles[i] > rung + 16) others++;
+      order += " " + std::to_string(rig.fetches[i].first) + "@" + std::to_string(rig.raised[i]);
+    TB_INFO("round %d: SQE reads after the doorbell:%s", round, order.c_str());
+    TB_INFO("round %d: doorbell at %" PRIu64 ", urgent SQ grantable in %zu of %zu cycles", round, rung, could, cycles);
     if (others)
-      TB_ERROR("round %d: %zu fetches of other classes while the urgent SQ had entries", round, others);
+      TB_ERROR("round %d: %zu fetches of other classes while the urgent SQ could be granted (doorbell W at %" PRIu64
+               "):%s",
+               round, others, rung, cases.c_str());
     arb_saturate(env, rig, classes, 60);
   }
 
@@ -1123,7 +1236,7 @@ static bool test_arb_wrr(Env& env, const Args&) {
       if (rig.cycles[i] > rung + 16) before++;
     if (before) TB_ERROR("round %d: %zu I/O fetches went ahead of the admin SQ", round, before);
     if (!env.wait_idle(400000)) return false;
-    arb_fill(env, classes);
+    arb_fill(env, rig, classes);
     for (int i = 0; i < 32; ++i) flush_on(env, 7);
     env.driver->ring(7);
     env.run(500);
@@ -1147,20 +1260,33 @@ static bool test_arb_burst(Env& env, const Args&) {
   if (!arb_saturate(env, rig, classes, 100)) return false;
   size_t first = rig.fetches.size();
   if (!arb_saturate(env, rig, classes, 600)) return false;
-  uint16_t run_sq = 0;
-  uint32_t run = 0, worst = 0;
+  // Two turns of one SQ in a row break the round robin of its class only while the other SQ of the class could
+  // be granted. It may be passed over when it has no entries or no CQ credit.
   std::array<uint64_t, 4> count{};
   uint64_t total = 0;
+  size_t repeats = 0, passed_over = 0;
+  std::string cases;
   for (size_t i = first; i < rig.fetches.size(); ++i) {
     auto [sq, entries] = rig.fetches[i];
     if (entries > 4) TB_ERROR("SQ %u fetch of %u entries with an arbitration burst of 4", sq, entries);
-    run = sq == run_sq ? run + entries : entries;
-    run_sq = sq;
-    worst = std::max(worst, run);
     count[size_t(rig.klass.at(sq))] += entries;
     total += entries;
+    if (i == first || rig.fetches[i - 1].first != sq) continue;
+    repeats++;
+    uint16_t partner = uint16_t(sq % 2 ? sq + 1 : sq - 1);
+    uint64_t raised = rig.raised[i];
+    if (!rig.grantable_all(partner, raised - kArbGrantToAr, raised)) {
+      passed_over++;
+      continue;
+    }
+    std::string read;
+    for (size_t k = i - 1; k <= i; ++k)
+      read += " SQ " + std::to_string(rig.fetches[k].first) + " x" + std::to_string(rig.fetches[k].second) +
+              " raised at " + std::to_string(rig.raised[k]) + ",";
+    TB_ERROR("SQ %u took two turns in a row while SQ %u of its class could be granted:%s", sq, partner, read.c_str());
   }
-  if (worst > 4) TB_ERROR("one SQ fetched %u commands in a row with two SQs in each class and a burst of 4", worst);
+  TB_INFO("burst 4: %zu turns of the same SQ in a row, %zu with the other SQ of the class passed over", repeats,
+          passed_over);
   // Commands, not grants: a turn may end early, so only the order of the classes is required.
   TB_INFO("burst 4, weights 6:4:2: high %" PRIu64 " medium %" PRIu64 " low %" PRIu64 " of %" PRIu64, count[1], count[2],
           count[3], total);
@@ -1220,27 +1346,49 @@ static bool coal_expect(Env& env, uint32_t vector, uint64_t messages, const char
   return true;
 }
 
-// Threshold 4 with no time: one message per fourth CQE, none for the rest.
+// The model takes CQE and message writes in bus order. A CQE written while a message of its vector is queued is
+// covered and not counted, so the number of messages depends on when each message left and comes from the model.
+static bool coal_check_model(Env& env, uint32_t vector, uint64_t at_least, const char* what) {
+  const RefModel::Vector& vec = env.ref->vectors[vector];
+  const RefModel::Coalescing& c = env.ref->coalescing[vector];
+  uint64_t predicted = c.threshold_fires + c.timer_messages;
+  if (vec.messages != predicted || vec.messages < at_least)
+    TB_ERROR("%s: vector %u sent %" PRIu64 " messages for %" PRIu64 " CQEs, the model expects %" PRIu64
+             " (%" PRIu64 " threshold, %" PRIu64 " timer, %" PRIu64 " CQEs covered) and at least %" PRIu64,
+             what, vector, vec.messages, vec.cqes, predicted, c.threshold_fires, c.timer_messages, c.covered, at_least);
+  if (env.ref->owed(vector) || env.ref->coal_timer_running(vector))
+    TB_ERROR("%s: vector %u still owes a message, %u CQEs counted", what, vector, c.count);
+  if (c.count > env.ref->cfg.coal_threshold)
+    TB_ERROR("%s: vector %u counted %u CQEs without a fire", what, vector, c.count);
+  std::printf("%s: vector %u, %" PRIu64 " CQEs, %" PRIu64 " messages, %" PRIu64 " CQEs covered\n", what, vector,
+              vec.cqes, vec.messages, c.covered);
+  return true;
+}
+
+// Threshold 4 with no time: a message per fourth counted CQE, none for the rest.
 static bool test_coal_threshold(Env& env, const Args&) {
   coal_config(env, 3, 0);
   if (!start_queues(env, 2, 64, 64)) return false;
-  uint64_t expected[3] = {0, 0, 0};
-  uint32_t left[3] = {0, 0, 0};
+  uint64_t cqes[3] = {0, 0, 0};
   for (int round = 0; round < 12; ++round) {
     uint16_t sqid = uint16_t(1 + round % 2);
     uint32_t count = uint32_t(env.rng.range(1, 9));
     if (!coal_burst(env, sqid, count)) return false;
-    left[sqid] += count;
-    expected[sqid] += left[sqid] / 4;
-    left[sqid] %= 4;
+    cqes[sqid] += count;
     env.run(env.rng.range(0, 3000));
   }
   env.run(5000);
-  for (uint32_t v : {1u, 2u}) coal_expect(env, v, expected[v], "threshold 4, time 0");
+  for (uint32_t v : {1u, 2u}) {
+    coal_check_model(env, v, cqes[v] >= 4 ? 1 : 0, "threshold 4, time 0");
+    if (env.ref->coalescing[v].timer_messages) TB_ERROR("vector %u: timer message with time 0", v);
+    if (env.ref->vectors[v].messages > cqes[v] / 4)
+      TB_ERROR("vector %u: %" PRIu64 " messages for %" PRIu64 " CQEs at threshold 4", v, env.ref->vectors[v].messages,
+               cqes[v]);
+  }
   return settle(env);
 }
 
-// Time only (threshold 256): one message per burst, one tick either side of the aggregation time.
+// Time only (threshold 256): every burst starts a timer that runs out before the next burst.
 static bool test_coal_time(Env& env, const Args&) {
   coal_config(env, 255, 5);
   if (!start_queues(env, 2, 64, 64)) return false;
@@ -1250,24 +1398,25 @@ static bool test_coal_time(Env& env, const Args&) {
     bursts++;
     env.run(5 * kTick + 2 * kTick + 300);
   }
-  coal_expect(env, 1, bursts, "threshold 256, time 5 ticks");
+  coal_check_model(env, 1, bursts, "threshold 256, time 5 ticks");
+  if (env.ref->coalescing[1].threshold_fires) TB_ERROR("vector 1: threshold fire below 256 CQEs");
   coal_expect(env, 2, 0, "no CQEs");
   return settle(env);
 }
 
-// Threshold and time together, bursts far apart so a timer never meets a CQE.
+// Threshold and time together, bursts far enough apart that every timer runs out before the next burst.
 static bool test_coal_both(Env& env, const Args&) {
   coal_config(env, 3, 4);
   if (!start_queues(env, 3, 64, 64)) return false;
-  uint64_t expected[4] = {};
+  uint64_t bursts[4] = {};
   for (int round = 0; round < 18; ++round) {
     uint16_t sqid = uint16_t(1 + env.rng.range(0, 2));
     uint32_t count = uint32_t(env.rng.range(1, 11));
     if (!coal_burst(env, sqid, count)) return false;
-    expected[sqid] += count / 4 + (count % 4 ? 1 : 0);
+    bursts[sqid]++;
     env.run(4 * kTick + 2 * kTick + 300);
   }
-  for (uint32_t v : {1u, 2u, 3u}) coal_expect(env, v, expected[v], "threshold 4, time 4 ticks");
+  for (uint32_t v : {1u, 2u, 3u}) coal_check_model(env, v, bursts[v], "threshold 4, time 4 ticks");
   return settle(env);
 }
 
@@ -1492,22 +1641,38 @@ static bool test_doorbell_events(Env& env, const Args&) {
   }
 
   // A tail that passes the head derails the queue if the design takes it, so these cases run last.
-  // SQ tail that would pass the head: four commands held by the FTL, so the reported head stays put
+  // SQ tail that would pass the head. The FTL holds four fetched commands, so the head of the last CQE lags the
+  // fetch head. Bus master enable is then held low over four more entries, which stay submitted and unfetched.
+  // A tail equal to the head is also the queue filled completely.
   for (int round = 0; round < 2; ++round) {
     if (!env.wait_idle(200000)) return false;
     HostDriver::Sq& sq = driver.sqs[1];
-    uint32_t head = env.ref->sqs[1].reported_head;
-    if (head != sq.tail) TB_ERROR("SQ 1 head %u after every command completed, tail %u", head, sq.tail);
+    if (env.ref->sqs[1].reported_head != sq.tail)
+      TB_ERROR("SQ 1 head %u after every command completed, tail %u", env.ref->sqs[1].reported_head, sq.tail);
     env.ftl->hold_completions = true;
     std::vector<uint16_t> cids;
     for (int i = 0; i < 4; ++i) cids.push_back(flush_on(env, 1).cid);
     driver.ring(1);
     if (!env.run_until([&] { return env.ftl->held() == 4; }, 100000, "the FTL to hold four commands")) return false;
+    if (!env.run_until([&] { return env.mem->reads_outstanding() == 0; }, 10000, "host reads to finish"))
+      return false;
+    uint32_t head = env.ref->sq_fetch_head(1);
+    if (head != sq.tail) TB_ERROR("SQ 1 fetch head %u with every entry fetched, tail %u", head, sq.tail);
+
+    env.pins.pcie.bus_master_en = false;
+    env.run(4);
+    for (int i = 0; i < 4; ++i) cids.push_back(flush_on(env, 1).cid);
+    driver.ring(1);
+    env.bar_quiet();
+    env.run(200);
+    if (env.ref->sq_fetch_head(1) != head) TB_ERROR("SQ 1 entries fetched with bus master enable low");
     uint32_t back = round == 0 ? (sq.tail + sq.size - 2) % sq.size : head;
     from = env.fw->events.size();
     env.bar_write32(driver.sq_doorbell_addr(1), back);
     doorbell_event(env, from, 1, true, 1, back,
-                   round == 0 ? "SQ tail moved backwards over submitted entries" : "SQ tail equal to the head");
+                   round == 0 ? "SQ tail moved backwards over unfetched entries" : "SQ tail equal to the head");
+
+    env.pins.pcie.bus_master_en = true;
     env.ftl->hold_completions = false;
     for (uint16_t cid : cids)
       if (!env.wait_cqe(1, cid, 200000)) return false;
