@@ -307,11 +307,16 @@ vector, or sets its PBA bit, in one stage.
        AW, the same delay as from ``posted`` to ``fire``. ``sx_irq`` disarms
        the vector with it too.
 
-A message counts as queued from its grant until the cycle after ``issued``.
-Because the mux takes no message in the cycle before ``posted`` (that cycle
-carries the CQE beat), a fire that finds its message queued is always covered
-by a message written after its CQE, so no CQE is left without one and no
-message leaves without a new CQE or an unmask behind it.
+A message counts as queued from the cycle after its grant up to and including
+the cycle of ``issued``, and no longer in the cycle after it. ``sx_irq`` takes
+the cover decision from ``queued_open`` two cycles after ``posted``, and
+``sx_regs`` takes the merge decision from the same queued bit one cycle later,
+with the fire. For a message AW taken by the mux in cycle m and a CQE beat in
+cycle c, the CQE is covered by the decision and merged by ``sx_regs`` exactly
+when c < m. The mux takes no message in the cycle of a CQE beat, so a CQE
+that finds its message queued is always followed by that message, and every
+CQE written after the message fires on its own. No CQE is left without a
+message, and no message leaves without a new CQE or an unmask behind it.
 
 ``sx_irq`` writes the message through the host mux. During a shutdown
 ``ctl.flush`` makes it fire every armed vector on consecutive free cycles and

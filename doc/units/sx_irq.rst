@@ -53,7 +53,8 @@ and the clear wins over the count.
 
 An aggregated CQE on an open vector whose message is granted and not yet
 issued (``queued_open`` from ``sx_regs``) is covered by that message. It is
-neither counted nor fired.
+neither counted nor fired. ``queued_open`` is sampled in the decision cycle,
+two cycles after the report, and is still high in the cycle of ``issued``.
 
 Time
 ----
@@ -108,11 +109,26 @@ cycle.
        on those lanes, last 1
 
 Three cycles after the mux accepts the AW, ``issued`` reports the vector to
-``sx_regs``, which then stops merging fires into that message. The delay
-matches the three cycles from a reported CQE to its fire. With the cycle
-before the report, in which the mux carries the CQE beat and takes no
-message, every fire that still finds the message queued comes from a CQE
-written before it.
+``sx_regs``, which clears the queued bit at the end of that cycle. The delay
+matches the three cycles from a reported CQE to its fire. Take a message AW
+accepted in cycle m and a CQE beat in cycle c, reported in c + 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycle
+     - sees the message queued when
+   * - cover decision in ``sx_irq``
+     - c + 3
+     - c <= m
+   * - merge in ``sx_regs``
+     - c + 4
+     - c < m
+
+The mux takes no message in the cycle of a CQE beat, so c = m never occurs
+and both steps cover exactly the CQEs written before the message. A CQE beat
+in m + 1 is decided in m + 4, after the queued bit has fallen, and fires.
 
 Up to 8 writes wait for B. AW is held back at 8. A B with a response other
 than OKAY raises ``SX_EV_MSIX_WRITE`` (FW_EVENT[23] clear) with the response in
@@ -127,7 +143,9 @@ Verification
 ``dv/unit/irq`` runs ``sx_irq`` with ``sx_regs_msix`` against rules written
 from the interface specification: threshold only, time only at several tick
 values, both, vector 0 and CD bits, coalescing turned off, the shutdown flush,
-a drain, merging behind a stalled mux, a masked fill then unmask with
-coalescing on and off, and random traffic. Every message must follow a CQE of
-its vector or an unmask since its previous message, and after a final flush
-every CQE must be covered by a message or a PBA bit.
+a drain, merging behind a stalled mux, a message taken by the mux from 3
+cycles before to 3 cycles after a CQE of its vector (threshold 0, and
+coalescing off), a masked fill then unmask with coalescing on and off, and
+random traffic. Every message must follow a CQE of its vector or an unmask
+since its previous message, and after a final flush every CQE must be covered
+by a message or a PBA bit.

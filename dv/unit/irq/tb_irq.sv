@@ -137,6 +137,12 @@ module tb_irq;
   int post_queue[$];  // vectors to post, one per CQE slot
   bit post_ien_queue[$];
 
+  // Directed timing: the CQE slot and the first AW accepted come after a set
+  // number of cycles instead of at random.
+  bit directed = 0;
+  int cqe_wait = -1;
+  int aw_wait = -1;
+
   always @(negedge clk) begin
     if (!rst_n) begin
       aw_ready = 1'b0;
@@ -150,8 +156,15 @@ module tb_irq;
         posted.ien = post_ien_queue.pop_front();
         posted.cqid = SX_QID_W'(posted.vector);
       end
-      cqe_slot_next = (post_queue.size() != 0) && ($urandom_range(99) < 60);
-      aw_ready = !cqe_slot_next && ($urandom_range(99) < aw_ready_percent);
+      if (directed) begin
+        cqe_slot_next = (post_queue.size() != 0) && (cqe_wait == 0);
+        aw_ready = !cqe_slot_next && (aw_wait == 0);
+        if (cqe_wait > 0) cqe_wait--;
+        if (aw_wait > 0) aw_wait--;
+      end else begin
+        cqe_slot_next = (post_queue.size() != 0) && ($urandom_range(99) < 60);
+        aw_ready = !cqe_slot_next && ($urandom_range(99) < aw_ready_percent);
+      end
       w_ready = ($urandom_range(99) < 80);
     end
   end

@@ -248,6 +248,40 @@ task automatic test_merge();
   if (messages[v] > posts[v]) fail("merge: more messages than CQEs");
 endtask
 
+// A message waits at the mux and a CQE of its vector takes the mux offset
+// cycles after it. A CQE ahead of the message is covered by it, and one behind
+// it needs a message of its own.
+task automatic test_message_offset(input bit coalescing, input int offset);
+  int v = 1 + $urandom_range(Vectors - 2);
+  int base = messages[v];
+  int expected;
+  configure(coalescing, 0, 0, 8);
+  @(negedge clk);
+  directed = 1;
+  aw_wait = -1;
+  cqe_wait = 0;
+  post(v);
+  wait_posted();
+  wait_cycles(FireLatency);
+  if (!aw_valid || messages[v] != base) fail($sformatf("offset %0d: message not held", offset));
+
+  // The AW is taken aw_wait cycles and the CQE slot cqe_wait cycles after this edge.
+  @(negedge clk);
+  aw_wait = (offset < 0) ? 4 - offset : 4;
+  cqe_wait = (offset < 0) ? 4 : 4 + offset;
+  post(v);
+  wait_idle();
+  directed = 0;
+
+  // At offset 0 the CQE has the mux first, so the message follows it.
+  expected = base + ((offset <= 0) ? 1 : 2);
+  if (since_message[v] != 0) begin
+    fail($sformatf("offset %0d, coalescing %0d: vector %0d has a CQE with no message after it",
+                   offset, coalescing, v));
+  end
+  expect_messages(v, expected, $sformatf("offset %0d, coalescing %0d", offset, coalescing));
+endtask
+
 // A CQ that fills while its vector is masked gives one message on the unmask.
 task automatic test_masked_fill(input bit coalescing);
   int v = 1 + $urandom_range(Vectors - 2);
@@ -362,6 +396,10 @@ initial begin
   test_flush();
   test_drain();
   test_merge();
+  for (int offset = -3; offset <= 3; offset++) begin
+    test_message_offset(1'b1, offset);
+    test_message_offset(1'b0, offset);
+  end
   test_masked_fill(1'b0);
   test_masked_fill(1'b1);
   test_random(3000);
