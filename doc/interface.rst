@@ -825,15 +825,17 @@ Resets and drain
    * - ``rst_n`` low
      - Every flop returns to its reset value. RAM contents are kept but
        unused. Every ready and valid output is low while reset is asserted.
-   * - CC.EN 1 to 0, abrupt shutdown (CC.SHN = 10b), FLR
+   * - CC.EN 1 to 0, FLR
      - the drain below. Then queue, credit, event, coalescing and mailbox
        state is cleared and CSTS.RDY falls. The MSI-X table, masks and PBA,
        AQA, ASQ, ACQ and the firmware registers are kept, except after FLR.
+   * - abrupt shutdown (CC.SHN written from 00b to 1xb)
+     - the drain below and the same clear, but CSTS.RDY stays 1 (see below)
    * - FLR
      - after the drain, every MSI-X mask bit is set, the PBA and the table are
        cleared, AQA, ASQ, ACQ and CC return to zero, and ``flr_done_o`` rises.
        It stays high until ``pcie_i.flr_req`` falls.
-   * - normal shutdown (CC.SHN = 01b)
+   * - normal shutdown (CC.SHN written from 00b to 01b)
      - see below
 
 A drain runs in this order:
@@ -848,9 +850,9 @@ A drain runs in this order:
 3. Transfer requests from the FTL are answered as aborted without any access.
 4. Slots return as their owners give them up: the FTL through its
    completions, firmware through FW_CTRL[1].
-5. When every slot is free and every issued request has its response, CSTS.RDY
-   falls (and for FLR, ``flr_done_o`` rises). No host request leaves the block
-   after that.
+5. When every slot is free and every issued request has its response, the
+   drain ends. For CC.EN 1 to 0 and FLR, CSTS.RDY falls (and for FLR,
+   ``flr_done_o`` rises). No host request leaves the block after that.
 
 A normal shutdown sets CSTS.SHST to 01b. Fetching stops, commands already
 fetched run to completion and post their CQEs and messages, aggregated
@@ -860,11 +862,47 @@ except the parked ones is free, no message is pending and every host request
 has its response, CSTS.SHST becomes 10b. From then on doorbells are ignored
 and nothing is posted, parked answers included, until CC.EN is cleared, which
 drains the parked slots. An abrupt shutdown sets SHST to 01b, drains, and then
-sets SHST to 10b with CSTS.RDY still 1.
+sets SHST to 10b with CSTS.RDY still 1. After an abrupt shutdown no host
+request leaves the block once SHST reads 10b.
 
-Writes to CC during a drain or a shutdown are stored. A CC.EN of 1 written
-while CSTS.RDY is still 1 after a drain is acted on only once CSTS.RDY has
-fallen. A CC.EN clear during a normal shutdown turns it into a drain. A new
-CC.SHN while SHST is not 00b is ignored until the next enable.
+CSTS.RDY and CSTS.SHST keep their values during a drain, except that an
+abrupt shutdown sets SHST to 01b as it starts. An FLR in a disabled
+controller, or while the enable waits for firmware, therefore drains with
+RDY at 0. SHST at the start and end of each drain:
+
+.. list-table::
+   :header-rows: 1
+
+   * - drain
+     - SHST at the start
+     - SHST at the end
+   * - CC.EN 1 to 0 in operation
+     - 00b
+     - 00b
+   * - CC.EN 1 to 0 during a normal shutdown
+     - 01b
+     - 01b
+   * - CC.EN 1 to 0 after a completed shutdown
+     - 10b
+     - 10b
+   * - abrupt shutdown
+     - 01b
+     - 10b, or 01b when CC.EN was cleared during the drain
+   * - FLR
+     - kept from before the FLR
+     - 00b
+
+SHST is kept after a drain that ends with RDY low, and returns to 00b when
+CC.EN is next set or at the end of an FLR.
+
+Every write to CC is stored, during a drain or a shutdown as well. A shutdown
+starts only on a write that changes CC.SHN from 00b while the controller is
+ready and no drain or shutdown is in progress (CSTS.RDY 1, SHST 00b). A
+request while SHST is not 00b is ignored, and so is a CC.SHN left non-zero
+through a reset, so the host writes 00b before it asks again. A CC.EN clear
+during a normal shutdown turns it into a drain. A CC.EN clear seen during an
+abrupt shutdown drain is kept, and the drain then ends with CSTS.RDY low even
+if CC.EN was set again. A CC.EN of 1 written during a drain is acted on only
+once CSTS.RDY has fallen.
 
 No input handshake is accepted while ``rst_n`` is low.

@@ -50,6 +50,7 @@ module sx_ctl
   logic           flr_q;
   logic           ready_q;
   logic     [1:0] shst_q;
+  logic     [1:0] shn_q;        // CC.SHN a cycle ago
   logic           armed_q;      // the units have seen drain or flush for a cycle
   logic           flr_seen_q;   // the drain in progress is a function-level reset
   logic           abrupt_q;     // the drain in progress is an abrupt shutdown
@@ -65,6 +66,7 @@ module sx_ctl
   logic     [IdleUnits-1:0] others_idle;
   logic     [SX_SLOT_W+1:0] settled_slots;
   logic                     shutdown_done;
+  logic                     shn_written;
   logic                     shn_normal;
   logic                     shn_abrupt;
   logic                     flr_request;
@@ -80,8 +82,12 @@ module sx_ctl
   assign shutdown_done = armed_q && flush_ack_q && (&others_idle) &&
       settled_slots == (SX_SLOT_W + 2)'(AllSlots);
 
-  assign shn_normal  = cc_i.shn == SX_SHN_NORMAL;
-  assign shn_abrupt  = cc_i.shn[1];
+  // SHUTDOWN REQUEST
+  // CC.SHN keeps its value after a shutdown, so only a change away from 00b
+  // asks for one. A change outside Ready is dropped.
+  assign shn_written = shn_q == SX_SHN_NONE && cc_i.shn != SX_SHN_NONE;
+  assign shn_normal  = shn_written && cc_i.shn == SX_SHN_NORMAL;
+  assign shn_abrupt  = shn_written && cc_i.shn[1];
   assign flr_request = pcie_i.flr_req;
 
   // SEQUENCE
@@ -97,6 +103,7 @@ module sx_ctl
       flr_q       <= 1'b0;
       ready_q     <= 1'b0;
       shst_q      <= SX_SHST_NORMAL;
+      shn_q       <= SX_SHN_NONE;
       armed_q     <= 1'b0;
       flr_seen_q  <= 1'b0;
       abrupt_q    <= 1'b0;
@@ -107,6 +114,7 @@ module sx_ctl
       flush_q <= 1'b0;
       clear_q <= 1'b0;
       flr_q   <= 1'b0;
+      shn_q   <= cc_i.shn;
       armed_q <= drain_q || state_q == StateShutdown;
       if (fw_flush_ack_i) begin
         flush_ack_q <= 1'b1;
@@ -290,6 +298,10 @@ module sx_ctl
 
   a_flr_done_after_clear :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(flr_done_q) |-> $past(flr_q));
+
+  a_shutdown_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $changed(shst_q) && shst_q == SX_SHST_OCCURRING |-> $past(shn_written && state_q == StateReady));
 
   a_drain_state :
   assert property (@(posedge clk) disable iff (!rst_n) drain_q |-> state_q == StateDrain);

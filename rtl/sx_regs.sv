@@ -178,17 +178,14 @@ module sx_regs
   assign admin_writable = !cc_q.en && !csts_i.rdy;
   assign flr_clear = ctl_i.clear && ctl_i.flr;
 
-  // An unsupported AMS keeps the old one. SHN is ignored while a shutdown is
-  // reported in SHST, unless the same write enables the controller.
+  // An unsupported AMS keeps the old one. Every SHN write is stored, and
+  // sx_ctl decides whether it starts a shutdown.
   assign cc_write = sx_cc_t'(wr_data[63:32] & CcBits);
 
   always_comb begin
     cc_next = cc_write;
     if (!(cc_write.ams inside {AmsRoundRobin, AmsWeighted})) begin
       cc_next.ams = cc_q.ams;
-    end
-    if ((csts_i.shst != SX_SHST_NORMAL) && !(cc_write.en && !cc_q.en)) begin
-      cc_next.shn = cc_q.shn;
     end
   end
 

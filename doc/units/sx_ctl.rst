@@ -63,14 +63,15 @@ States
    * - Ready
      - 1, 1, 0
      - 1, 00b
-     - CC.EN clear, CC.SHN = 10b or FLR (Drain), CC.SHN = 01b (Shutdown)
+     - CC.EN clear, CC.SHN written from 00b to 10b or 11b, or FLR (Drain),
+       CC.SHN written from 00b to 01b (Shutdown)
    * - Shutdown
      - 0, 1, 0
      - 1, 01b
      - every shutdown condition (Halted), CC.EN clear or FLR (Drain)
    * - Drain
      - 0, 0, 1
-     - 1, 00b or 01b
+     - kept from the state it came from, except 01b for an abrupt shutdown
      - every unit idle
    * - Halted
      - 0, 0, 0
@@ -89,28 +90,34 @@ Shutdown on CC.EN clear or FLR, and from Halted on CC.EN clear or FLR. In the
 first cycle ``fetch`` and ``run`` are low and ``drain`` is high. From the
 second cycle on we look at ``unit_idle_i``, and the first cycle in which every
 bit is high ends the drain: ``clear`` pulses, ``drain`` falls and, unless the
-drain was an abrupt shutdown, RDY falls in the same cycle. No filter is
+drain was an abrupt shutdown, RDY falls in the same cycle. RDY and SHST keep
+the values of the state the drain came from, so an FLR in Disabled or WaitAck
+drains with RDY at 0 and a drain from Halted keeps SHST at 10b. No filter is
 applied, because every unit reports idle exactly (see the microarchitecture
 note). The wait of one cycle lets units that start work on the rising
 ``drain`` (the abort-all in ``sx_cmd``) show it.
 
 At the end of the drain:
 
-- after an FLR, ``flr`` pulses with ``clear``, RDY falls, and ``flr_done_o``
-  rises one cycle later and stays high until ``flr_req`` falls;
+- after an FLR, ``flr`` pulses with ``clear``, RDY falls, SHST returns to
+  00b, and ``flr_done_o`` rises one cycle later and stays high until
+  ``flr_req`` falls;
 - after an abrupt shutdown with CC.EN still set, SHST becomes 10b and RDY
   stays 1 (Halted);
-- otherwise RDY falls and we return to Disabled. A CC.EN written to 1 during
-  the drain is then seen in Disabled, so it is acted on only after RDY fell.
+- otherwise RDY falls, SHST is kept and we return to Disabled. A CC.EN
+  written to 1 during the drain is then seen in Disabled, so it is acted on
+  only after RDY fell.
 
-An FLR request during a drain turns it into an FLR drain. CC.EN cleared
-during an abrupt shutdown drain makes RDY fall at its end.
+An FLR request during a drain turns it into an FLR drain. A CC.EN clear seen
+in any cycle of an abrupt shutdown drain is latched (``abrupt_q`` falls), so
+the drain ends in Disabled with RDY low even when CC.EN was set again before
+the end. The stored CC.EN of 1 then starts a new enable.
 
 Normal shutdown
 ---------------
 
-CC.SHN = 01b in Ready lowers ``fetch``, pulses ``flush`` and sets SHST to
-01b. ``run`` stays high, so commands complete and post their CQEs. SHST
+A CC write that changes SHN from 00b to 01b in Ready lowers ``fetch``,
+pulses ``flush`` and sets SHST to 01b. ``run`` stays high, so commands complete and post their CQEs. SHST
 becomes 10b and ``run`` falls in the cycle after all of these hold:
 
 - ``fw_flush_ack_i`` has pulsed since the shutdown started;
@@ -121,8 +128,14 @@ The condition is checked from the second cycle of the shutdown, for the same
 reason as in a drain. Parked slots stay out until the next CC.EN clear, whose
 drain collects them.
 
-CC.SHN is read only in Ready. ``sx_regs`` ignores a new CC.SHN while SHST is
-not 00b, and SHST returns to 00b when CC.EN is set again.
+``sx_regs`` stores every CC.SHN write, and SHN keeps its value through a
+shutdown and the reset after it. We therefore keep CC.SHN of the previous
+cycle and start a shutdown only on a change away from 00b seen in Ready. A
+change in any other state is dropped, and SHST is 00b in every cycle of
+Ready, so a request while SHST is 01b or 10b is never acted on. A host that
+leaves SHN at 01b through a reset gets no shutdown on the next enable and has
+to write 00b before a new request. SHST returns to 00b when CC.EN is set
+again.
 
 CSTS
 ----
@@ -140,4 +153,10 @@ that ``clear`` follows the first idle cycle of a drain exactly, that RDY falls
 only with ``clear``, and the shutdown and FLR handshakes. It runs disable
 under traffic, CC.EN set again during a drain, both shutdown kinds, CC.EN
 clear during a normal shutdown, FLR under traffic and while disabled, and
-``rst_n`` in the middle of a drain.
+``rst_n`` in the middle of a drain. Directed cases then check that SHN
+cleared or kept after a completed shutdown starts no shutdown on the next
+enable (DR-20), that an FLR from Disabled or WaitAck drains with RDY at 0
+(DR-27), that SHST stays 10b in every cycle of a disable or FLR drain from
+Halted (DR-28), and that CC.EN cleared and set again during an abrupt
+shutdown drain ends it with RDY low and then waits for a new acknowledgement
+(DR-30). RDY is checked to rise only in the cycle after ``start``.

@@ -71,8 +71,9 @@ Controller state changes
      - also every mask bit set, PBA, granted and queued bits, table valid bits
        and the message queue cleared, and CC, AQA, ASQ and ACQ zero
 
-A CC write keeps the old AMS when its AMS is not 000b or 001b, and keeps the
-old SHN while CSTS.SHST is not 00b, unless the same write sets EN from 0.
+A CC write keeps the old AMS when its AMS is not 000b or 001b. Every other
+field is stored as written, SHN included, and ``sx_ctl`` decides whether a
+change of SHN starts a shutdown.
 
 Firmware handshakes
 -------------------

@@ -130,6 +130,7 @@ module tb_ctl;
       if (ctl_q.drain && ctl_qq.drain && all_idle_q && !ctl.clear) fail("drain outlived idle by a cycle");
       if (ctl.flr && !ctl.clear) fail("flr without clear");
       if (ready_q && !csts.rdy && !ctl.clear) fail("RDY fell without clear");
+      if (!ready_q && csts.rdy && !ctl_q.start) fail("RDY rose without start");
       if (shst_q != SX_SHST_COMPLETE && csts.shst == SX_SHST_COMPLETE && csts.rdy && ctl.run)
         fail("SHST complete while run is high");
       if (flr_done && !pcie.flr_req && !flr_req_q) fail("FLR done without a request");
@@ -332,6 +333,159 @@ module tb_ctl;
     step();
   endtask
 
+  // Runs a drain to its clear, checking RDY and SHST on every cycle before it.
+  task automatic watch_drain(input bit rdy, input logic [1:0] shst, input string what,
+                             output bit flr_seen);
+    int limit = 100000;
+    finish_work = 1'b1;
+    return_slots = 1'b1;
+    while (!ctl.clear && limit-- > 0) begin
+      if (csts.rdy != rdy) fail($sformatf("%s: RDY %0d in the drain", what, csts.rdy));
+      if (csts.shst != shst) fail($sformatf("%s: SHST %b in the drain", what, csts.shst));
+      step();
+    end
+    if (limit <= 0) fail($sformatf("%s: drain never ended", what));
+    flr_seen = ctl.flr;
+    step();
+  endtask
+
+  // Checks that Ready holds with fetch up and no shutdown for a while.
+  task automatic check_no_shutdown(input string what);
+    repeat (30) begin
+      step();
+      if (ctl.flush || ctl.drain || !ctl.fetch || csts.shst != SX_SHST_NORMAL)
+        fail($sformatf("%s: shutdown or drain started", what));
+    end
+  endtask
+
+  task automatic complete_normal_shutdown();
+    load_work(0, 0, 0);
+    cc.shn = SX_SHN_NORMAL;
+    step();
+    if (!ctl.flush) fail("no flush pulse at shutdown");
+    flush_ack = 1'b1;
+    step();
+    flush_ack = 1'b0;
+    step(3);
+    if (csts.shst != SX_SHST_COMPLETE || !csts.rdy) fail("normal shutdown did not complete");
+  endtask
+
+  // DR-20: SHN keeps its value after a shutdown and only a write away from
+  // 00b in Ready starts one.
+  task automatic shn_after_shutdown();
+    bit flr_seen;
+    enable();
+    complete_normal_shutdown();
+    // A new request while SHST is 10b is ignored.
+    cc.shn = SX_SHN_NONE;
+    step(2);
+    cc.shn = SX_SHN_ABRUPT;
+    step(5);
+    if (ctl.drain || csts.shst != SX_SHST_COMPLETE) fail("SHN write acted on with SHST 10b");
+    cc.shn = SX_SHN_NONE;
+    cc.en = 1'b0;
+    watch_drain(1'b1, SX_SHST_COMPLETE, "disable after shutdown", flr_seen);
+    enable();
+    check_no_shutdown("enable with SHN cleared");
+    complete_normal_shutdown();
+    // SHN left at 01b through the reset and the next enable.
+    cc.en = 1'b0;
+    watch_drain(1'b1, SX_SHST_COMPLETE, "disable with SHN kept", flr_seen);
+    enable();
+    check_no_shutdown("enable with SHN kept at 01b");
+    cc.shn = SX_SHN_NONE;
+    step(2);
+    cc.shn = SX_SHN_NORMAL;
+    step();
+    if (!ctl.flush || csts.shst != SX_SHST_OCCURRING) fail("SHN written from 00b did not start a shutdown");
+    cc.en = 1'b0;
+    watch_drain(1'b1, SX_SHST_OCCURRING, "disable during shutdown", flr_seen);
+    cc.shn = SX_SHN_NONE;
+    step(3);
+  endtask
+
+  // DR-27: an FLR from Disabled or WaitAck drains with RDY low.
+  task automatic flr_while_not_ready(input bit wait_ack);
+    bit flr_seen;
+    logic [1:0] shst_before;
+    load_work($urandom_range(1, 100), $urandom_range(1, SLOTS), 0);
+    finish_work = 1'b0;
+    return_slots = 1'b0;
+    if (wait_ack) begin
+      cc.en = 1'b1;
+      step($urandom_range(1, 10));
+    end
+    shst_before = csts.shst;
+    pcie.flr_req = 1'b1;
+    step();
+    if (!ctl.drain) fail("FLR did not start a drain");
+    step($urandom_range(0, 20));
+    watch_drain(1'b0, shst_before, "FLR while not ready", flr_seen);
+    if (!flr_seen || csts.rdy || !flr_done) fail("FLR while not ready did not end with flr and RDY low");
+    if (csts.shst != SX_SHST_NORMAL) fail("SHST not 00b after an FLR");
+    cc = '0;
+    pcie.flr_req = 1'b0;
+    step(3);
+  endtask
+
+  // DR-28: SHST stays 10b through a drain from Halted, until the next enable
+  // after a disable and until the clear after an FLR.
+  task automatic drain_from_halted(input bit flr);
+    bit flr_seen;
+    enable();
+    complete_normal_shutdown();
+    load_work($urandom_range(1, 100), $urandom_range(1, SLOTS), 0);
+    finish_work = 1'b0;
+    return_slots = 1'b0;
+    if (flr) pcie.flr_req = 1'b1;
+    else cc.en = 1'b0;
+    step();
+    if (!ctl.drain) fail("no drain from Halted");
+    step($urandom_range(0, 20));
+    watch_drain(1'b1, SX_SHST_COMPLETE, "drain from Halted", flr_seen);
+    if (flr) begin
+      if (csts.shst != SX_SHST_NORMAL || csts.rdy) fail("SHST or RDY wrong after an FLR from Halted");
+      cc = '0;
+      pcie.flr_req = 1'b0;
+    end else begin
+      if (csts.shst != SX_SHST_COMPLETE || csts.rdy) fail("SHST or RDY wrong after a disable from Halted");
+      cc.shn = SX_SHN_NONE;
+    end
+    step(3);
+  endtask
+
+  // DR-30: CC.EN cleared and set again during an abrupt shutdown drain still
+  // resets the controller, and the stored EN then starts an enable.
+  task automatic en_toggle_in_abrupt();
+    bit flr_seen;
+    enable();
+    load_work($urandom_range(20, 200), $urandom_range(1, SLOTS), 0);
+    finish_work = 1'b0;
+    return_slots = 1'b0;
+    cc.shn = SX_SHN_ABRUPT;
+    step();
+    if (!ctl.drain || csts.shst != SX_SHST_OCCURRING) fail("abrupt shutdown did not drain");
+    step($urandom_range(0, 10));
+    cc.en = 1'b0;
+    step();
+    cc.en = 1'b1;
+    watch_drain(1'b1, SX_SHST_OCCURRING, "abrupt drain with EN toggled", flr_seen);
+    if (csts.rdy) fail("EN toggled in an abrupt drain: RDY did not fall");
+    step(5);
+    if (csts.rdy || ctl.run || ctl.start) fail("stored EN acted on without an acknowledgement");
+    enable_ack = 1'b1;
+    step();
+    enable_ack = 1'b0;
+    if (!ctl.start) fail("stored EN gave no start after the acknowledgement");
+    step();
+    if (!csts.rdy || csts.shst != SX_SHST_NORMAL) fail("no Ready after the stored EN");
+    check_no_shutdown("enable with SHN kept at 10b");
+    cc.shn = SX_SHN_NONE;
+    cc.en = 1'b0;
+    watch_drain(1'b1, SX_SHST_NORMAL, "disable after EN toggle", flr_seen);
+    step(3);
+  endtask
+
   // SEQUENCE
   initial begin
     cc = '0;
@@ -375,6 +529,14 @@ module tb_ctl;
       end
       step(3);
     end
+
+    // Directed cases
+    shn_after_shutdown();
+    flr_while_not_ready(1'b0);
+    flr_while_not_ready(1'b1);
+    drain_from_halted(1'b0);
+    drain_from_halted(1'b1);
+    en_toggle_in_abrupt();
 
     // FLR on a disabled controller still pulses clear and flr.
     begin

@@ -464,7 +464,6 @@ module tb_regs;
       16'h0014: begin
         logic [31:0] next = value & 32'h00FF_FFF1;
         if (next[13:11] > 3'd1) next[13:11] = m_cc[13:11];
-        if (csts.shst != 2'b00 && !(next[0] && !m_cc[0])) next[15:14] = m_cc[15:14];
         if (next[15:14] != m_cc[15:14]) m_flush_acked = 0;
         m_cc = next;
       end

@@ -965,7 +965,7 @@ task automatic test_release_held();
   bar_drain();
 endtask
 
-// CC.AMS keeps its value on an unsupported code, and CC.SHN is ignored while SHST is not 00b.
+// CC.AMS keeps its value on an unsupported code, and every CC.SHN write is stored.
 task automatic test_cc_rules();
   for (int i = 0; i < 40; i++) begin
     logic [31:0] value = $urandom & 32'h00FF_FFF0;
@@ -977,6 +977,30 @@ task automatic test_cc_rules();
     bar_read_check(16'h0014, 8'd0, 3'd2, "CC after a write with AMS and SHN");
     if (cc !== m_cc) fail($sformatf("cc_o %h, model %h", cc, m_cc));
   end
+  @(negedge clk);
+  csts = '0;
+
+  // SHN cleared and set again after a completed shutdown (DR-20)
+  @(negedge clk);
+  csts.rdy = 1'b1;
+  csts.shst = SX_SHST_COMPLETE;
+  bar_write32(16'h0014, 32'h0000_4001);
+  bar_drain();
+  if (cc.shn != SX_SHN_NORMAL) fail("CC.SHN 01b not stored with SHST 10b");
+  bar_write32(16'h0014, 32'h0000_0000);
+  bar_drain();
+  if (cc.shn != SX_SHN_NONE || cc.en) fail("CC.SHN clear not stored with SHST 10b");
+  @(negedge clk);
+  csts.rdy = 1'b0;
+  bar_write32(16'h0014, 32'h0000_0001);
+  bar_drain();
+  if (cc.shn != SX_SHN_NONE || !cc.en) fail("CC.EN set with SHN 00b after a shutdown not stored");
+  bar_write32(16'h0014, 32'h0000_8001);
+  bar_drain();
+  if (cc.shn != SX_SHN_ABRUPT) fail("CC.SHN 10b not stored with SHST 10b");
+  if (cc !== m_cc) fail($sformatf("cc_o %h, model %h", cc, m_cc));
+  bar_write32(16'h0014, 32'h0);
+  bar_drain();
   @(negedge clk);
   csts = '0;
 
