@@ -73,6 +73,8 @@ for dir in dv/unit/*/; do
   [[ -f $dir/tb.f ]] || continue
   name=$(basename "$dir")
   units+=("$name")
+  # A builds file names the builds of a unit that exists in only some of them
+  [[ -f $dir/builds ]] && ! grep -qw boot "$dir/builds" && continue
   grep -q '^rtl/sx_pkg.sv' "$dir/tb.f" && units+=("$name.boot")
 done
 printf '%s\n' "${units[@]}" | xargs -P "$build_jobs" -n 1 "$0" --build

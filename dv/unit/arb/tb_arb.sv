@@ -1226,7 +1226,8 @@ module tb_arb;
       create_sq(1, 64, 1);
       park_percent  = 50;
       admin_percent = 70;
-      random_phase($sformatf("random parks, admin CQ of %0d", size), 2, 7);
+      // Two rounds, so the boot build's smaller slot count still sees 100 parks
+      repeat (2) random_phase($sformatf("random parks, admin CQ of %0d", size), 2, 7);
     end
     park_percent  = 0;
     admin_percent = 0;
