@@ -848,6 +848,8 @@ A drain runs in this order:
    enable is low. CQEs, MSI-X messages and coalescing counts are dropped, and
    no PBA bit is set.
 3. Transfer requests from the FTL are answered as aborted without any access.
+   This starts with the drain, so an answer can be aborted before the
+   abort-all reaches the FTL.
 4. Slots return as their owners give them up: the FTL through its
    completions, firmware through FW_CTRL[1].
 5. When every slot is free and every issued request has its response, the

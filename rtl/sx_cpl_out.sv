@@ -95,9 +95,11 @@ module sx_cpl_out
   // AW and W are offered together and the entry leaves once both are taken.
   // An entry starts only with room to wait for its B and while posting is
   // allowed, and that room can only shrink when the entry itself leaves, so
-  // the offer is never withdrawn. A drain drops every entry not yet offered.
+  // the offer is never withdrawn. A drain drops every entry not yet offered,
+  // and an offered one stays up until the mux takes it.
   logic aw_done_q;
   logic w_done_q;
+  logic offered_q;
   logic b_room;
   logic started;
   logic head_drop;
@@ -105,7 +107,7 @@ module sx_cpl_out
   logic aw_handshake;
   logic w_handshake;
 
-  assign started = aw_done_q || w_done_q;
+  assign started = aw_done_q || w_done_q || offered_q;
   assign head_drop = out_head.drop || (ctl_i.drain && !started);
   assign offer = out_valid && !head_drop && (started || (b_room && ctl_i.run));
   assign aw_valid_o = offer && !aw_done_q;
@@ -119,12 +121,15 @@ module sx_cpl_out
     if (!rst_n) begin
       aw_done_q <= 1'b0;
       w_done_q  <= 1'b0;
+      offered_q <= 1'b0;
     end else if (out_complete || ctl_i.clear) begin
       aw_done_q <= 1'b0;
       w_done_q  <= 1'b0;
+      offered_q <= 1'b0;
     end else begin
       aw_done_q <= aw_done_q || aw_handshake;
       w_done_q  <= w_done_q || w_handshake;
+      offered_q <= offered_q || offer;
     end
   end
 

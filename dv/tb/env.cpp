@@ -277,6 +277,7 @@ void Env::from_top() {
 // CYCLE
 void Env::step() {
   Report::get().cycle = cycle;
+  ftl->drain_requested = bar->drain_asked || pins.pcie.flr_req;
   if (pins.rst_n) {
     mem->drive(pins);
     ftl->drive(pins);

@@ -238,7 +238,9 @@ void FtlModel::finish_transfer(const FtlDone& done, uint64_t cycle) {
   bool allowed = done.status == kXferOk;
   if (done.status == kXferHostErr) allowed = cmd && cmd->host_error;
   if (done.status == kXferPtrErr) allowed = cmd && cmd->pred.walk_error;
-  if (done.status == kXferAborted) allowed = held.aborted || (cmd && cmd->abort_sq) || abort_all_cycle;
+  // Transfers may be answered aborted from the start of a drain, before the abort-all arrives.
+  if (done.status == kXferAborted)
+    allowed = held.aborted || (cmd && cmd->abort_sq) || abort_all_cycle || drain_requested;
   if (transfer.after_abort && done.status != kXferAborted)
     TB_ERROR("transfer tag %u slot %u (SQ %u CID %u) taken after the abort of its command answered %u, expected 3",
              done.tag, done.slot, held.sqid, held.cid, done.status);

@@ -70,6 +70,7 @@ class FtlModel {
   bool ignore_abort_sq = false;     // a late FTL: keeps moving data after an abort of its SQ
   uint64_t abort_all_count = 0;
   uint64_t abort_all_cycle = 0;     // last kind-3 request taken
+  bool drain_requested = false;     // a CC write or FLR that starts a drain has been sent
   std::map<uint16_t, uint64_t> aborted_sqs;  // SQ of a kind-2 request, until the test ends its deletion
   std::vector<FtlCmd> abort_requests;         // every kind-1 request taken
   std::function<void(const FtlCmd&, uint64_t cycle)> on_abort;

@@ -7,6 +7,7 @@ namespace sx {
 // BAR0 MASTER
 void BarMaster::write32(uint32_t addr, uint32_t value, std::function<void(uint64_t, uint32_t, uint64_t)> done,
                         uint64_t not_before) {
+  if (addr == bar::kCc) drain_asked = !(value & 1) || ((value >> 14) & 3) == 2;
   Op op;
   op.write = true;
   op.addr = addr;

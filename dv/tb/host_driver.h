@@ -35,6 +35,7 @@ class BarMaster {
   void write64(uint32_t addr, uint64_t value, std::function<void(uint64_t, uint32_t, uint64_t)> done = nullptr);
   void write32_accepted(uint32_t addr, uint32_t value, std::function<void(uint64_t)> accepted);
   void read32(uint32_t addr, std::function<void(uint64_t, uint32_t, uint64_t)> done);
+  bool drain_asked = false;  // the last CC write cleared EN or asked for an abrupt shutdown
   void read64(uint32_t addr, std::function<void(uint64_t, uint32_t, uint64_t)> done);
 
   void drive(Pins& pins);
