@@ -254,8 +254,10 @@ module sx_sqf
 
   // HEAD RETIREMENT
   logic retire;
+  logic [ORDER_W:0] order_count_next;
 
   assign retire = (order_count_q != '0) && order_done_q[order_rptr_q];
+  assign order_count_next = order_count_q + (ORDER_W + 1)'(accept) - (ORDER_W + 1)'(retire);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,7 +296,7 @@ module sx_sqf
         order_wptr_q <= order_wptr_q + 1'b1;
       end
 
-      order_count_q <= order_count_q + (ORDER_W + 1)'(accept) - (ORDER_W + 1)'(retire);
+      order_count_q <= order_count_next;
     end
   end
 
@@ -581,7 +583,6 @@ module sx_sqf
   logic [SLOTS-1:0] io_busy_q;
   logic [SLOTS-1:0] marked_q;
   logic [SLOTS-1:0] freed;
-  logic [TAGS-1:0] tag_of_deleted;
 
   always_comb begin
     freed = '0;
@@ -609,14 +610,31 @@ module sx_sqf
     end
   end
 
-  always_comb begin
-    for (int t = 0; t < int'(TAGS); t++) begin
-      tag_of_deleted[t] = tag_busy_q[t] && tag_sqid_q[t] == sq_del_i.sqid;
+  // DELETED SQ FETCHES
+  // A fetch whose data is back still retires its head in grant order, and a
+  // late head would land on the SQ once it is created again. The count covers
+  // the order entries up to the newest one of the deleting SQ, so the delete
+  // waits until that entry has retired. Outside a delete it follows the
+  // queue, which loads it with every entry present when sq_del rises.
+  logic [ORDER_W:0] del_order_q;
+  logic             del_accept;
+
+  assign del_accept = accept && grant_i.sqid == sq_del_i.sqid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      del_order_q <= '0;
+    end else if (ctl_i.clear) begin
+      del_order_q <= '0;
+    end else if (!sq_del_i.active || del_accept) begin
+      del_order_q <= order_count_next;
+    end else if (retire && del_order_q != '0) begin
+      del_order_q <= del_order_q - 1'b1;
     end
   end
 
   assign marked_busy_o = |marked_q;
-  assign del_fetch_busy_o = (|tag_of_deleted) || (grant_valid_i && grant_i.sqid == sq_del_i.sqid);
+  assign del_fetch_busy_o = (del_order_q != '0) || (grant_valid_i && grant_i.sqid == sq_del_i.sqid);
   assign free_slots_o = SLOTS_ALL - fresh_q + list_count_q;
 
   // IDLE
@@ -626,8 +644,7 @@ module sx_sqf
 
   // Response fields this unit does not act on
   logic unused_inputs;
-  assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, r_i.last, ar_count,
-                           sq_del_i.active};
+  assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, r_i.last, ar_count};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -718,6 +735,23 @@ module sx_sqf
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid_i && !release_ready_o |=> release_valid_i);
+
+  logic [TAGS-1:0] tag_sqid_match;
+
+  always_comb begin
+    for (int t = 0; t < int'(TAGS); t++) begin
+      tag_sqid_match[t] = tag_sqid_q[t] == sq_del_i.sqid;
+    end
+  end
+
+  a_del_order_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) del_order_q <= order_count_q);
+
+  // No tag of the deleting SQ is out once the count is zero.
+  a_del_tags_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_del_i.active && del_order_q == '0 |->
+      (tag_busy_q & tag_sqid_match) == '0);
 
   a_order_bound :
   assert property (@(posedge clk) disable iff (!rst_n) order_count_q <= ORDER_FULL);

@@ -93,8 +93,18 @@ controller from finishing a drain.
 
 For Delete I/O SQ, a bit vector marks the slots bound to I/O entries (SQ not
 0). ``mark`` copies it into a second vector, whose bits clear as the slots
-come back, and ``marked_busy`` is their OR. ``del_fetch_busy`` is high while a
-busy tag or an offered grant belongs to the SQ in ``sq_del``.
+come back, and ``marked_busy`` is their OR.
+
+``del_fetch_busy`` must cover head retirement as well as data, because a fetch
+whose data is back can still wait in the order queue behind an older fetch of
+another SQ. Its late head would land on the SQ after the delete and the next
+create. A count of order entries does this without an SQ compare per entry.
+While ``sq_del`` is low the count follows the order queue, so it holds every
+entry present when ``sq_del`` rises. A grant of the deleting SQ reloads it
+with the new queue length, and each retirement lowers it.
+``del_fetch_busy`` is high while the count is not zero or an offered grant
+belongs to the deleting SQ. It can wait for fetches of other SQs, which always
+finish, and it never ends before the last head of the deleting SQ.
 
 Not built yet
 -------------
@@ -112,7 +122,9 @@ the wrapped fetch at index 0 completes. Drain rounds start and end drains
 under traffic and check that entries started in a drain are not forwarded,
 that ``idle_o`` is never high with a slot, tag or beat out, that
 ``marked_busy`` equals the model's snapshot exactly and that
-``del_fetch_busy`` follows the fetches of the deleting SQ. Half of the second
+``del_fetch_busy`` follows the rule above exactly. A directed case holds a
+fetch of SQ 2 while a younger fetch of SQ 1 returns, and checks that a delete
+of SQ 1 stays busy until its head has retired. Half of the second
 returns use ``release``.
 
 The RTL keeps a copy of the FIFO in index order that has no loads, so

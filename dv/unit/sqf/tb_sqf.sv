@@ -120,6 +120,10 @@ module tb_sqf;
   fetch_t reads[$];  // AR issued, data outstanding
   int grant_order[SQS][$];  // serials per SQ in grant order
   bit serial_complete[int];
+  int order_model[$];  // serials in grant order until their head is reported
+  int del_watch = -1;  // newest serial the deleting SQ must see retire
+  bit del_seen = 1'b0;
+  int del_order_checked = 0;
   int serial_head[int];
   beat_t expected_beat[$];
   int slot_owner[SLOTS];  // -1 when free
@@ -190,7 +194,6 @@ module tb_sqf;
     if (snapshot.size() != 0) marks_checked++;
     if (sq_del.active) begin
       // Discards in a drain are only known to the model at the end of it.
-      if (del_fetch_busy && !deleted_fetch_open(int'(sq_del.sqid))) fail("del_fetch_busy without a fetch");
       if (!drain_window() && !del_fetch_busy && deleted_fetch_open(int'(sq_del.sqid)))
         fail("del_fetch_busy low with a fetch open");
       busy_checked++;
@@ -281,6 +284,30 @@ module tb_sqf;
 
     // A head may cover several fetches of its SQ, but never one whose data
     // is still outstanding.
+    // Heads retire in grant order, so a delete waits for every entry that was
+    // in the order queue when sq_del rose and for each later fetch of its SQ.
+    if (sq_head_valid) begin
+      if (order_model.size() == 0) fail("head reported with no fetch granted");
+      else void'(order_model.pop_front());
+    end
+    if (sq_del.active) begin
+      bit want;
+      if (!del_seen) begin
+        del_seen = 1'b1;
+        del_watch = (order_model.size() != 0) ? order_model[$] : -1;
+      end
+      want = grant_valid && grant.sqid == sq_del.sqid;
+      foreach (order_model[i]) if (order_model[i] == del_watch) want = 1'b1;
+      if (del_fetch_busy != want) begin
+        fail($sformatf("del_fetch_busy %0d, expected %0d: SQ %0d, %0d fetches before its last one",
+                       del_fetch_busy, want, sq_del.sqid, order_model.size()));
+      end
+      del_order_checked++;
+    end else begin
+      del_seen  = 1'b0;
+      del_watch = -1;
+    end
+
     if (sq_head_valid) begin
       int q;
       bit found;
@@ -360,6 +387,8 @@ module tb_sqf;
       item.error = ($urandom_range(999) < error_permille);
       fetches.push_back(item);
       grant_order[item.sqid].push_back(item.serial);
+      order_model.push_back(item.serial);
+      if (sq_del.active && item.sqid == int'(sq_del.sqid)) del_watch = item.serial;
       serial_complete[item.serial] = 1'b0;
       serial_head[item.serial] = (item.index + item.count) % 4096;
       tags_out++;
@@ -683,9 +712,38 @@ module tb_sqf;
              ghost_beats, discards_done, marks_checked, busy_checked, released_count);
     if (discards_done < 20) fail($sformatf("only %0d reads discarded", discards_done));
 
+    if (del_order_checked < 1000) fail($sformatf("only %0d delete order checks", del_order_checked));
+
+    // SQ 1 fetches entries 0 to 7 and its data is back, while an older fetch
+    // of SQ 2 is held. A delete of SQ 1 must wait for SQ 1's head to retire
+    // behind SQ 2, or the late head would land on SQ 1 created again.
+    grant_percent = 0;
+    beat_percent = 100;
+    ar_ready_percent = 100;
+    step();
+    hold_next = 1'b1;
+    offer_grant(2, sq_fetch[2], 4);
+    take_grant();
+    repeat (3) step();
+    offer_grant(1, sq_fetch[1], 8);
+    take_grant();
+    repeat (200) step();
+    if (deleted_fetch_open(1)) fail("SQ 1 fetch still open behind the held one");
+    sq_del = '{active: 1'b1, sqid: SX_QID_W'(1)};
+    repeat (20) begin
+      step();
+      if (!del_fetch_busy) fail("del_fetch_busy low while the SQ 1 head waits behind SQ 2");
+    end
+    foreach (reads[i]) reads[i].held = 1'b0;
+    repeat (200) step();
+    if (del_fetch_busy) fail("del_fetch_busy high after the SQ 1 head retired");
+    sq_del = '0;
+    drain("delete behind an older fetch");
+
     // Clear at rest, then the free list starts over.
     step();
     ctl.clear = 1'b1;
+    order_model.delete();
     step();
     grant_percent = 90;
     beat_percent  = 90;
