@@ -814,6 +814,21 @@ an abort request of kind 1. The Abort completes when the FTL has answered,
 with DW0 bit 0 cleared if the command was aborted by either and set if it was
 not found. A command whose entry has not been fetched yet is not aborted.
 
+An entry kills at most one command. It stops matching after its first hit or
+after a kind-1 answer with ``found`` set, so a command that reuses the CID is
+not killed by an Abort that already found its target. Matching is by SQID
+and CID only, so when the target completed before the Abort was checked, one
+later command with that CID on that SQ can still complete with Command Abort
+Requested.
+
+In a drain, an Abort whose kind-1 request has not gone to ``sx_cmd`` ends at
+once. One whose request has gone waits for the FTL's answer, and the drain
+does not end before it arrives.
+
+A Delete I/O SQ waits until every head report of the SQ has been made, and
+heads retire in grant order across SQs. No head of the deleted SQ reaches the
+SQ after it is created again.
+
 Resets and drain
 ----------------
 

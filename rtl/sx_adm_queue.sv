@@ -390,6 +390,9 @@ module sx_adm_queue
   // Each entry waits for the FTL's answer to its kind-1 request. A command
   // that met the entry at dispatch counts as aborted too.
   logic [AbortEntries-1:0]                 abort_valid_q;
+  logic [AbortEntries-1:0]                 abort_sent_q;  // request taken by sx_cmd
+  logic [AbortIndexW-1:0]                  req_index_q;   // entry of the pending request
+  logic                                    req_fire;
   qid_t                                    abort_sqid_q   [AbortEntries];
   logic [        15:0]                     abort_cid_q    [AbortEntries];
   logic [AbortEntries-1:0]                 abort_answered_q;
@@ -407,7 +410,7 @@ module sx_adm_queue
       if (!abort_valid_q[e]) begin
         abort_free_index = AbortIndexW'(e);
       end
-      if (abort_valid_q[e] && (abort_answered_q[e] || ctl_i.drain)) begin
+      if (abort_valid_q[e] && (abort_answered_q[e] || (ctl_i.drain && !abort_sent_q[e]))) begin
         abort_finish_any = 1'b1;
         abort_finish_index = AbortIndexW'(e);
       end
@@ -419,13 +422,16 @@ module sx_adm_queue
 
   assign abort_dw0 = !abort_found_q[abort_finish_index];
   assign abort_insert = check_fire && kind_q == CMD_ABORT && check_ok;
+  assign req_fire = abort_req_valid_o && abort_req_ready_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_valid_q    <= '0;
+      abort_sent_q     <= '0;
       abort_answered_q <= '0;
       abort_found_q    <= '0;
       req_pending_q    <= 1'b0;
+      req_index_q      <= '0;
       req_q            <= '0;
       for (int e = 0; e < int'(AbortEntries); e++) begin
         abort_sqid_q[e] <= '0;
@@ -434,6 +440,7 @@ module sx_adm_queue
       end
     end else if (ctl_i.clear) begin
       abort_valid_q    <= '0;
+      abort_sent_q     <= '0;
       abort_answered_q <= '0;
       req_pending_q    <= 1'b0;
     end else begin
@@ -452,15 +459,20 @@ module sx_adm_queue
       if (abort_done) begin
         abort_valid_q[abort_finish_index] <= 1'b0;
       end
+      if (req_fire) begin
+        abort_sent_q[req_index_q] <= 1'b1;
+      end
 
       if (abort_insert) begin
         abort_valid_q[abort_free_index]    <= 1'b1;
+        abort_sent_q[abort_free_index]     <= 1'b0;
         abort_answered_q[abort_free_index] <= 1'b0;
         abort_found_q[abort_free_index]    <= 1'b0;
         abort_sqid_q[abort_free_index]     <= qid;
         abort_cid_q[abort_free_index]      <= cdw10_high_q;
         abort_slot_q[abort_free_index]     <= slot_q;
         req_pending_q                      <= 1'b1;
+        req_index_q                        <= abort_free_index;
         req_q                              <= '{
             kind: SX_FTL_ABORT_CMD,
             slot: slot_q,
@@ -468,7 +480,7 @@ module sx_adm_queue
             cid: cdw10_high_q,
             default: '0
         };
-      end else if (abort_req_ready_i) begin
+      end else if (abort_req_ready_i || ctl_i.drain) begin
         req_pending_q <= 1'b0;
       end
     end
@@ -481,8 +493,13 @@ module sx_adm_queue
     end
   end
 
-  // In a drain the request is not needed, because the FTL gets an abort-all.
-  assign abort_valid_o = abort_valid_q;
+  // An entry stops matching after its first hit or a found answer, so a later
+  // command that reuses the CID is not killed. The FTL answers every request
+  // that sx_cmd took, even in a drain, and such an entry waits for its answer
+  // because a late answer would otherwise match a new Abort in the same slot.
+  // A request still here at drain start is withdrawn, because the FTL gets an
+  // abort-all.
+  assign abort_valid_o = abort_valid_q & ~abort_found_q;
   assign abort_req_valid_o = req_pending_q && !ctl_i.drain;
   assign abort_req_o = req_q;
 
@@ -500,6 +517,15 @@ module sx_adm_queue
       done_valid_o && !done_ready_i && !ctl_i.clear |=> done_valid_o && $stable(
       done_o
   ));
+
+  a_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_fire |-> abort_valid_q[req_index_q] && !abort_sent_q[req_index_q]);
+
+  a_answer_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftl_abort_valid_i && ftl_abort_i.kind == SX_CPL_ABORT |->
+      (abort_valid_q & abort_sent_q) != '0);
 
   a_insert_room :
   assert property (@(posedge clk) disable iff (!rst_n) abort_insert |-> !abort_valid_q[abort_free_index]);

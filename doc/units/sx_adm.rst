@@ -85,8 +85,10 @@ completes. It runs in four steps:
    Command Aborted due to SQ Deletion and sends the FTL one abort-SQ request,
    and ``sx_prp`` answers its transfers as aborted.
 2. We wait four cycles, which covers a grant that ``sx_arb`` had already
-   picked, and then until ``sx_sqf`` reports no fetch of the SQ outstanding
-   (``del_fetch_busy``). Every entry of the SQ now holds a slot.
+   picked, and then until ``sx_sqf`` reports that no fetch of the SQ is
+   outstanding or waiting to retire its head (``del_fetch_busy``). Every
+   entry of the SQ now holds a slot, and no head of the old SQ can reach the
+   SQ once it is created again.
 3. ``mark`` pulses. ``sx_sqf`` copies its bit vector of I/O slots in use into
    a marked vector.
 4. When no marked slot is in use (``marked_busy`` low), the delete's CQE goes
@@ -99,8 +101,9 @@ are left out, because a parked Asynchronous Event Request may never complete
 before the delete. A slot leaves the vector when ``sx_sqf`` gets it back, that
 is, after its CQE has been taken by the host mux or after it was dropped. The
 cost is two bit vectors of one bit per slot in ``sx_sqf`` (512 flops on the
-client build, 128 on boot), their set and clear decoders, a 16-way SQ compare
-over the fetch tags, and a small state machine here. Per-SQ counters were
+client build, 128 on boot), their set and clear decoders, an order
+count in ``sx_sqf`` (6 bits on the client build, 4 on boot) and a small state
+machine here. Per-SQ counters were
 rejected, because their decrement needs the SQ of every freed slot, which
 would take a second table read on the completion path. A drain ends a
 delete at once.
@@ -119,8 +122,19 @@ A command that meets an entry at dispatch ends locally with Command Abort
 Requested and ``abort_hit`` names the entry. The FTL's kind-1 answer, passed
 on by ``sx_cpl`` as ``ftl_abort``, matches an entry by slot. The entry then
 completes with success and DW0 bit 0 clear if the FTL found the command or a
-hit was seen, and set otherwise. A drain completes every entry at once and
-the request is withdrawn, because the FTL gets an abort-all.
+hit was seen, and set otherwise.
+
+An entry is offered to ``sx_cmd`` only until it has found its command, that
+is, until its first hit or a kind-1 answer with ``found`` set. A command that
+reuses the CID after that is not killed. The table keeps no slot snapshot, so
+a command submitted after the Abort can still be killed once when the target
+had already completed before the Abort was checked.
+
+In a drain, an entry whose request is still here is withdrawn and completes
+at once, because the FTL gets an abort-all. An entry whose request
+``sx_cmd`` has taken waits for its answer, which the FTL sends for every
+kind-1 request it gets, and keeps ``idle_o`` low meanwhile. A late answer
+would otherwise match a new Abort given the same slot after the next enable.
 
 Drain release
 -------------
@@ -168,6 +182,15 @@ one the host has to consume before credit comes back. ``ctl.clear`` drops
 parked answers that are still queued, like answers in the mailbox answer
 queue.
 
+Idle
+----
+
+``idle_o`` is high when every entry buffer is free, no hardware command,
+delete, Abort entry or kind-1 request is open, and no completion, room return
+or release is being driven. Slots that firmware holds or has parked do not
+count. In a drain the free slot count of ``sx_sqf`` waits for them, and a
+normal shutdown counts parked slots as settled.
+
 Mailbox room
 ------------
 
@@ -184,12 +207,14 @@ marked slots), ``sx_cmd`` (requests, hits) and the FTL (answers), and checks
 that a delete never completes before its marked slots are free and that
 the fifth Abort is refused only while the table is full. Drain rounds check
 that every held slot is released exactly once and that no released slot gets
-a completion.
+a completion. Directed cases check that ``idle_o`` is high with only a held
+or parked slot, that an Abort whose request was taken before a drain waits
+for its answer with ``idle_o`` low, and that an entry stops matching in the
+cycle after its hit.
 
 Not built yet
 -------------
 
-- The FTL's kind-1 answers reach ``sx_adm`` through ``sx_cpl``, and
-  FW_CTRL[1] through ``sx_regs``. Until those owners add the ports, the top
-  level ties the answer to none and the drain acknowledgement to 1, so firmware
-  slots are released as soon as a drain starts and an Abort waits for ever.
+- The Abort table has no snapshot of the slots in use when the entry is
+  written, so the once-only match above is the only guard against a reused
+  CID.

@@ -679,7 +679,9 @@ module tb_adm;
       fetch_quiet_seen = sq_del.active && !del_fetch_busy;
 
       // Abort requests and answers
-      if (abort_valid == '1) foreach (seen_full[a]) seen_full[a] = 1'b1;
+      // The table's own valid bits, because abort_valid drops for an entry that
+      // has found its command.
+      if (u_dut.u_queue.abort_valid_q == '1) foreach (seen_full[a]) seen_full[a] = 1'b1;
       if (abort_req_valid && abort_req_ready) begin
         if (abort_requests.size() == 0) fail($sformatf("abort request without an Abort: slot %0d, open %0d, valid %b", abort_req.slot, aborts_open.size(), abort_valid));
         else begin
@@ -699,6 +701,15 @@ module tb_adm;
         end
       end
       if (abort_hit_valid) abort_hit_of[hit_slot] = 1'b1;
+
+      // An entry matches at most once, so a command that reuses the CID after
+      // the hit is not killed.
+      if (hit_check_valid) begin
+        if (abort_valid[hit_check_entry]) fail($sformatf("Abort entry %0d still matches after its hit", hit_check_entry));
+        hw_count["match cleared"]++;
+      end
+      hit_check_valid = abort_hit_valid;
+      hit_check_entry = int'(abort_hit);
       if (ftl_abort_valid && aborts_open.exists(int'(ftl_abort.slot))) begin
         abort_found_of[int'(ftl_abort.slot)] = ftl_abort.found;
       end
@@ -714,6 +725,8 @@ module tb_adm;
   end
 
   int hit_slot;
+  bit hit_check_valid = 1'b0;
+  int hit_check_entry = 0;
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -1211,6 +1224,60 @@ module tb_adm;
     only_kind = K_COUNT;
   endtask
 
+  // Firmware holding a slot, parked or not, leaves the unit idle, because in
+  // a drain the free slot count of sx_sqf waits for those slots.
+  task automatic parked_idle();
+    int event_slot;
+    directed_rates();
+    fetch_to_firmware(event_slot);
+    cycles(10);
+    if (!idle) fail("idle_o low with only a slot held by firmware");
+    directed_park = event_slot;
+    cycles(4);
+    if (!parked.exists(event_slot)) fail("event request not parked");
+    cycles(10);
+    if (!idle) fail("idle_o low with only a parked slot");
+    hw_count["idle while parked"]++;
+    answer_slot_now(event_slot);
+    settle();
+    only_kind = K_COUNT;
+  endtask
+
+  // A drain starts after sx_cmd has taken the kind-1 request of an Abort. The
+  // entry stays and the unit stays busy until the FTL answers, so the answer
+  // can never meet a later Abort given the same slot.
+  task automatic abort_drain();
+    int waited;
+    directed_rates();
+    only_kind = K_ABORT;
+    answer_delay_min = $urandom_range(20, 400);
+    run_entries(1);
+    waited = 0;
+    while (answer_delay.size() == 0 && waited < 200) begin
+      drive_cycle();
+      waited++;
+    end
+    if (answer_delay.size() == 0) fail("kind-1 request never taken");
+    ctl.run = 1'b0;
+    ctl.drain = 1'b1;
+    cycles(10);
+    if (idle) fail("idle_o high in a drain with a kind-1 request unanswered");
+    waited = 0;
+    while ((answer_delay.size() != 0 || aborts_open.size() != 0 || !idle || done_valid) &&
+           waited < 2000) begin
+      drive_cycle();
+      waited++;
+    end
+    if (aborts_open.size() != 0) fail("Abort never completed in the drain");
+    if (!idle) fail("idle_o low after the kind-1 answer in a drain");
+    hw_count["abort answered in a drain"]++;
+    answer_delay_min = 1;
+    ctl.drain = 1'b0;
+    clear_queues();
+    ctl.run = 1'b1;
+    only_kind = K_COUNT;
+  endtask
+
   // Five Aborts while the FTL answers slowly, so the fifth finds the table full
   task automatic abort_limit();
     only_kind = K_ABORT;
@@ -1248,6 +1315,8 @@ module tb_adm;
     clear_queues();
     for (int i = 0; i < 20; i++) drain_release();
     for (int i = 0; i < 25; i++) abort_limit();
+    parked_idle();
+    for (int i = 0; i < 20; i++) abort_drain();
 
     // A round ends in a clear, and a round is shorter on the boot build so
     // that free queue numbers remain for the later checks.
@@ -1277,7 +1346,9 @@ module tb_adm;
       fail($sformatf("%0d create, delete and Abort outcomes seen, expected 15", status_count.size()));
     foreach (hw_count[label]) $display("%-20s %0d", label, hw_count[label]);
     if (hw_count["delete done"] < 20 || hw_count["abort found"] < 20 ||
-        hw_count["abort not found"] < 20 || hw_count["released"] < 50) begin
+        hw_count["abort not found"] < 20 || hw_count["released"] < 50 ||
+        hw_count["match cleared"] < 20 || hw_count["abort answered in a drain"] != 20 ||
+        hw_count["idle while parked"] != 1) begin
       fail("too few deletes, Aborts or releases completed");
     end
     foreach (park_count[label]) $display("park %-26s %0d", label, park_count[label]);
