@@ -701,10 +701,24 @@ data SRAM and the buffer of descriptor ``offset[39:32]`` from byte
 ``offset[31:0]``, split like any transfer. It is answered with a protocol
 error (4) and event 8 when the HMB is disabled, the index is at or past
 HMB_COUNT or the access runs past the end of the buffer, and with a host
-error (1) and event 8 when the descriptor read fails. Disabling waits for the
-HMB accesses in flight and empties the cache. A drain answers HMB requests
-like any other (aborted) and clears HMB_CTRL. HMB accesses and command data
-share the data read credits in turn, so neither can starve the other.
+error (1) and event 8 when the descriptor read fails. A drain answers HMB
+requests like any other (aborted) and clears HMB_CTRL. HMB accesses and
+command data share the data read credits in turn, so neither can starve the
+other.
+
+Enable and disable follow these rules:
+
+- A clear of HMB_CTRL[0] takes effect once every HMB access handed to the
+  block has its answer and no descriptor read is in flight. The cache is then
+  emptied. Until then HMB_CTRL[1] reads one and every new HMB request fails
+  as disabled.
+- An HMB_CTRL[0] set while a disable is still pending (HMB_CTRL[1] = 1) does
+  not cancel it. It is applied only after the disable has taken effect and
+  the cache is empty, and HMB_CTRL[1] stays one until then.
+- Writes to HMB_LIST_LO, HMB_LIST_HI, HMB_COUNT and HMB_PAGE are ignored
+  while HMB_CTRL[0] or HMB_CTRL[1] is set. The list in use is therefore the
+  one these registers held when the last enable was applied, and a new list
+  must be written after HMB_CTRL[1] has fallen following a disable.
 
 Arbitration
 -----------

@@ -74,6 +74,7 @@ module sx_dma_mux
   localparam int unsigned B_DEPTH = 32;  // bursts waiting for B
   localparam int unsigned B_COUNT_W = $clog2(B_DEPTH + 1);
   localparam int unsigned BUS_BYTES = CFG.axi_data_width / 8;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   typedef struct packed {
     logic [1:0] source;
@@ -93,19 +94,35 @@ module sx_dma_mux
   logic        ar_shown_q;
   logic        ar_port_valid;
   logic        ar_fire;
+  logic        ar_to_drop;
+  logic        drop_valid_q;  // dropped read still owed its local beats
+  logic [7:0]  drop_left_q;  // local beats after this one
+  logic        drop_beat;
 
   // The AR stage is registered, so bus master enable can fall between taking
-  // a read and showing it. A read not yet shown then waits for the enable,
-  // except in a drain, where it goes out so that its source gets its data.
-  assign ar_port_valid = ar_valid_q && (bme || ar_shown_q || drain_i);
+  // a read and showing it. A read not yet shown waits for the enable. If a
+  // drain starts meanwhile, the read is dropped and its source gets len + 1
+  // local beats with SLVERR, because no request may leave with the enable low.
+  assign ar_port_valid = ar_valid_q && !drop_valid_q && (bme || ar_shown_q);
   assign ar_fire = ar_port_valid && host_rsp_i.ar_ready;
+  assign ar_to_drop = ar_valid_q && !drop_valid_q && !ar_shown_q && !bme && drain_i;
+  assign drop_beat = drop_valid_q && !host_rsp_i.r_valid;
   assign ar_free = !ar_valid_q || ar_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_shown_q <= 1'b0;
+      drop_valid_q <= 1'b0;
+      drop_left_q <= '0;
     end else begin
       ar_shown_q <= ar_port_valid && !host_rsp_i.ar_ready;
+      if (ar_to_drop) begin
+        drop_valid_q <= 1'b1;
+        drop_left_q <= ar_q.len;
+      end else if (drop_beat) begin
+        drop_valid_q <= (drop_left_q != '0);
+        drop_left_q <= drop_left_q - 8'(drop_left_q != '0);
+      end
     end
   end
 
@@ -134,6 +151,25 @@ module sx_dma_mux
         ar_valid_q <= 1'b1;
         ar_q <= data_ar_i;
       end
+    end else if (drop_beat && (drop_left_q == '0)) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  // LOCAL ANSWERS
+  // A local beat goes out in a cycle without a host beat.
+  sx_host_r_t beat;
+  logic       beat_valid;
+
+  always_comb begin
+    beat = host_rsp_i.r;
+    beat_valid = host_rsp_i.r_valid;
+    if (drop_beat) begin
+      beat = '0;
+      beat.id = ar_q.id;
+      beat.resp = RESP_SLVERR;
+      beat.last = (drop_left_q == '0);
+      beat_valid = 1'b1;
     end
   end
 
@@ -150,12 +186,12 @@ module sx_dma_mux
       list_r_valid_o <= 1'b0;
       hmb_r_valid_o  <= 1'b0;
       data_r_valid_o <= 1'b0;
-      if (host_rsp_i.r_valid) begin
-        r_o <= host_rsp_i.r;
-        data_r_valid_o <= (host_rsp_i.r.id < SX_ID_SQE);
-        sqe_r_valid_o <= (host_rsp_i.r.id >= SX_ID_SQE) && (host_rsp_i.r.id < SX_ID_LIST);
-        list_r_valid_o <= (host_rsp_i.r.id >= SX_ID_LIST) && (host_rsp_i.r.id < SX_ID_HMB);
-        hmb_r_valid_o <= (host_rsp_i.r.id >= SX_ID_HMB) && (host_rsp_i.r.id <= SX_ID_HMB_LAST);
+      if (beat_valid) begin
+        r_o <= beat;
+        data_r_valid_o <= (beat.id < SX_ID_SQE);
+        sqe_r_valid_o <= (beat.id >= SX_ID_SQE) && (beat.id < SX_ID_LIST);
+        list_r_valid_o <= (beat.id >= SX_ID_LIST) && (beat.id < SX_ID_HMB);
+        hmb_r_valid_o <= (beat.id >= SX_ID_HMB) && (beat.id <= SX_ID_HMB_LAST);
       end
     end
   end
@@ -368,8 +404,8 @@ module sx_dma_mux
     host_req_o.b_ready = host_b_ready;
   end
 
-  assign idle_o = !ar_valid_q && !aw_valid_q && !w_valid_q && !burst_q && !b_owner_valid &&
-      !host_b_valid;
+  assign idle_o = !ar_valid_q && !drop_valid_q && !aw_valid_q && !w_valid_q && !burst_q &&
+      !b_owner_valid && !host_b_valid;
 
   logic unused_fields;
   assign unused_fields = ^{host_b.id, unused_owner_ready, unused_host_b_count, pcie_i};
@@ -402,6 +438,13 @@ module sx_dma_mux
       host_req_o.w_valid && !host_rsp_i.w_ready |=> host_req_o.w_valid && $stable(
       host_req_o.w
   ));
+
+  a_no_read_without_bme :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req_o.ar_valid && !$past(host_req_o.ar_valid && !host_rsp_i.ar_ready) |-> bme);
+
+  a_drop_not_shown :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid_q |-> !host_req_o.ar_valid);
 
   a_rready_high :
   assert property (@(posedge clk) disable iff (!rst_n) host_req_o.r_ready);

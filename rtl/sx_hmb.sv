@@ -64,24 +64,33 @@ module sx_hmb
   // A disable takes effect once every HMB transfer handed out has its answer
   // and no descriptor read is in flight. It empties the cache, so a new list
   // is read from scratch after the next enable.
+  // A clear of HMB_CTRL[0] is held in stopping_q until the disable has taken
+  // effect. An enable written in the meantime waits for it, because taking it
+  // at once would keep descriptors the host may have rewritten.
   logic              enabled_q;
+  logic              stopping_q;
   logic [OPEN_W-1:0] open_q;
   logic              req_take;
+  logic              stop_request;
   logic              disable_now;
   state_e            state_q;
 
-  assign disable_now = enabled_q && !cfg_i.enable && (open_q == '0) && !req_valid_i &&
-      (state_q == ST_IDLE);
-  assign busy_o = (enabled_q != cfg_i.enable);
+  assign stop_request = enabled_q && (stopping_q || !cfg_i.enable);
+  assign disable_now = stop_request && (open_q == '0) && !req_valid_i && (state_q == ST_IDLE);
+  assign busy_o = (enabled_q != cfg_i.enable) || stopping_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enabled_q <= 1'b0;
+      stopping_q <= 1'b0;
       open_q <= '0;
     end else begin
       open_q <= open_q + OPEN_W'(req_take) - OPEN_W'(done_i);
       if (ctl_i.clear || disable_now) begin
         enabled_q <= 1'b0;
+        stopping_q <= 1'b0;
+      end else if (stop_request) begin
+        stopping_q <= 1'b1;
       end else if (cfg_i.enable) begin
         enabled_q <= 1'b1;
       end
@@ -220,7 +229,7 @@ module sx_hmb
         ST_LOOKUP: begin
           if (drain) begin
             state_q <= ST_ABORT;
-          end else if (!enabled_q || !cfg_i.enable) begin
+          end else if (!enabled_q || stopping_q || !cfg_i.enable) begin
             reason_q <= SX_HMB_DISABLED;
             state_q  <= ST_FAULT;
           end else if (16'(cur_q.index) >= cfg_i.count) begin
@@ -334,6 +343,8 @@ module sx_hmb
     end
   end
 
+  // A descriptor read issued before a drain keeps the unit out of ST_IDLE
+  // until its beat, so idle_o covers HMB reads in flight.
   assign idle_o = (state_q == ST_IDLE) && !queue_valid && !ev_valid_o;
 
   logic unused_fields;
@@ -373,6 +384,13 @@ module sx_hmb
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_valid_o && state_q == ST_EMIT |-> 32'(addr_q[11:0]) + 32'(seg_len) <= 4096 &&
       seg_len != '0);
+
+  a_idle_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_o |-> state_q != ST_WAIT);
+
+  a_enable_after_disable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stopping_q && !ctl_i.clear && !disable_now |=> enabled_q && stopping_q);
 
   a_unique_hit :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit));

@@ -50,7 +50,8 @@ Writes take one whole burst at a time, round robin over data, CQE and MSI-X,
 all on ID 0. W beats follow the accepted AW. The owner of each burst is queued
 (32 deep), and B responses are handed back in that order. Bus master enable
 low stops new AR and AW, including one already in the registered stage but
-not yet shown on the bus.
+not yet shown on the bus. A request is never shown on the bus while the
+enable is low, in a drain or not.
 
 Drain
 -----
@@ -65,10 +66,32 @@ and MSI-X sources also see their bursts finish. Both happen whatever the bus
 master enable. A piece that finishes during the drain (``wdone`` or B) marks
 its transfer aborted.
 
-``idle_o`` is high only when no context is busy, no segment request is
-queued, the splitter, piece stage and hold register are empty, every reorder
-slot is back on the free list, no data burst waits for its B, the host mux
-holds nothing and no event or ``slot_err`` pulse is being driven.
+A read held in the AR stage and not yet shown when a drain starts with bus
+master enable low is dropped there. The mux answers it with ``len + 1``
+local beats on its ID, each with SLVERR and the last flagged, in cycles
+without a host beat, and holds the AR stage until the last of them. Every
+class then sees its read end as it would after a host error in a drain:
+
+- ``sx_sqf`` counts the beats against its fetch tag and frees the tag on the
+  last one. Entries that had not started get no slot in a drain.
+- ``sx_prp`` counts the beats against the walker context and ends its list
+  read on the last one.
+- ``sx_hmb`` leaves ``ST_WAIT`` on the beat and answers its request aborted.
+- A data read reaches ``sx_buf`` as SLVERR beats, handled like a host read
+  error, and the ``wdone`` in the drain marks the transfer aborted.
+
+Reads in flight are covered by these idle signals:
+
+- SQE reads by ``sx_sqf`` (a fetch tag stays busy until its last beat).
+- HMB descriptor reads by ``sx_hmb`` (``ST_WAIT``).
+- Data reads by ``sx_dma`` (a reorder slot returns to the free list only
+  with its ``wdone``).
+- Any read held in the AR stage or owed local beats by ``sx_dma`` through
+  the mux.
+
+For list reads the idle of ``sx_prp_lines`` counts only reads not yet handed
+to the mux. We have not checked whether an issued list read keeps ``sx_prp``
+busy through its other stages until the last beat.
 
 Hazards and gaps
 ----------------
@@ -79,10 +102,8 @@ Hazards and gaps
   stalls read segments behind it until a slot is freed.
 - SQE and list reads are not withheld by the mux in a drain. Their sources
   must stop offering them, or an offered read is issued.
-- A read taken into the AR stage in the cycle before bus master enable falls,
-  and still not shown when a drain starts with the enable low, is shown
-  during the drain. Holding it would stop the drain, and the mux has no way
-  to answer its source.
+- A local beat may fall between two host beats of a burst on another ID, as
+  AXI read interleaving allows. Every read class counts beats per ID.
 - ``dv/unit/dma`` checks every piece and answer against a split model, with
   host read and write errors, pointer errors, protocol faults, aborted and
   bit bucket segments and CQE bursts in the write mux. It then runs two
@@ -96,6 +117,11 @@ Hazards and gaps
   testbench checks that the two segment sources take turns when both wait,
   that HMB faults map to protocol and host errors with no slot error, and
   that every HMB transfer handed out gets one ``hmb_done``. No request may
-  first appear on the bus while bus master enable is low. It does not run
+  first appear on the bus while bus master enable is low, in a drain
+  included, and a data read dropped by the mux must be answered locally with
+  SLVERR. Two directed cases then take an SQE read (four beats) and an HMB
+  descriptor read into the AR stage, lower the enable in the next cycle and
+  start a drain. The read must never be shown, ``idle_o`` must stay low, and
+  exactly ``len + 1`` SLVERR beats must return on its ID. It does not run
   MSI-X bursts or HMB descriptor reads through the mux, and it does not
   measure the throughput targets.

@@ -42,7 +42,8 @@ Ports
      - ``SX_EV_HMB`` with the fault in the information field
    * - ``idle_o``
      - out
-     - no request queued or in translation and no event pending
+     - no request queued or in translation, no descriptor read waiting for
+       its beat and no event pending
 
 Translation
 -----------
@@ -111,9 +112,20 @@ disabled, and they count as in flight until ``sx_dma`` answers them. When the
 disable takes effect the cache is emptied, so a list written while disabled
 is read again from scratch.
 
+A clear of HMB_CTRL[0] is held in ``stopping_q`` until the disable has taken
+effect. An enable that arrives in the meantime waits, and ``busy_o`` stays
+high, so the cache is always empty when an enable is applied. We do not keep
+a copy of the list registers here, because ``sx_regs`` takes no write to
+them while HMB_CTRL[0] or ``busy_o`` is set, and their values are the ones
+present when the enable was applied.
+
 During ``ctl.drain`` a request is answered with one segment with ``aborted``
 set. A descriptor read not yet issued is withdrawn, and one already issued is
-waited for and then dropped. ``ctl.clear`` empties the cache and clears the
+waited for in ``ST_WAIT`` and then dropped. ``idle_o`` stays low in
+``ST_WAIT``, so ``sx_hmb`` is the unit whose idle covers HMB descriptor reads
+in flight, and a drain cannot end with ID 52 open. A read that the host mux
+drops at drain start is answered there with an SLVERR beat, which ends
+``ST_WAIT`` like a host beat. ``ctl.clear`` empties the cache and clears the
 enable, as CC.EN clear and FLR clear HMB_CTRL.
 
 Verification
@@ -128,7 +140,15 @@ end and one byte past it), a new list after a disable and an enable (eight
 indices that were cached must all miss and translate through the new list),
 a disable with accesses in flight (``busy_o`` must stay high until the last
 answer, and a request in the meantime fails as disabled) and a drain with a
-descriptor read outstanding. ``dv/unit/dma`` stands in for ``sx_hmb`` with its
+descriptor read outstanding. Two directed cases follow. In the first, a
+drain starts while a descriptor beat is held back for 200 cycles, and
+``idle_o`` must stay low and no segment may leave until the beat, after
+which the same index must translate through a new list. In the second,
+HMB_CTRL[0] is cleared with accesses in flight, the descriptors are
+rewritten and the enable is set again before ``busy_o`` falls. ``busy_o``
+must stay high until the last answer, a request in the meantime fails as
+disabled, and afterwards eight indices that were cached must all miss and
+translate through the rewritten descriptors. ``dv/unit/dma`` stands in for ``sx_hmb`` with its
 own segment model and checks the routing, the turn-taking, the status mapping
 and the absence of slot errors.
 

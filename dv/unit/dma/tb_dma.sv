@@ -426,6 +426,8 @@ module tb_dma;
   bit cqe_aw_sent;
   int unsigned sqe_wait;
   bit sqe_live;
+  bit rob_on_host[32];  // data read taken by the host and not yet answered through the mux
+  int unsigned n_local_drop;  // reads dropped by the mux in a drain and answered locally
   bit xfer_taken;
   bit sqe_taken;
 
@@ -505,15 +507,36 @@ module tb_dma;
         (aw_held || issue_allowed_before || (!ctl.drain && pcie.bus_master_en));
     issue_allowed_before = !ctl.drain && pcie.bus_master_en;
 
-    // With bus mastering off no request may appear on the bus; one shown
-    // before stays until it is taken. A data read taken just before the
-    // enable fell may still show in a drain.
-    if (!pcie.bus_master_en && host_req.ar_valid && !ar_shown_before && !ctl.drain)
+    // With bus mastering off no request may appear on the bus, not even in a
+    // drain. One shown before stays until it is taken.
+    if (!pcie.bus_master_en && host_req.ar_valid && !ar_shown_before)
       $error("host read %p shown with bus mastering off", host_req.ar);
     if (!pcie.bus_master_en && host_req.aw_valid && !aw_shown_before)
       $error("host write %p shown with bus mastering off", host_req.aw);
     ar_shown_before = host_req.ar_valid && !host_rsp.ar_ready;
     aw_shown_before = host_req.aw_valid && !host_rsp.aw_ready;
+
+    // Local answers
+    // A data read the mux dropped in a drain ends with SLVERR, which the
+    // buffer answers as an error.
+    if (data_r_valid && r.last) begin
+      rob = int'(r.id);
+      if (rob_on_host[rob]) begin
+        rob_on_host[rob] = 1'b0;
+      end else begin
+        if (!ctl.drain || pcie.bus_master_en || r.resp != 2'b10 || !rob_busy[rob])
+          $error("local answer %p for reorder slot %0d outside a drain without the enable", r, rob);
+        n_local_drop++;
+        wdone_due.push_back(cycle + $urandom_range(3, 30));
+        wdone_rob.push_back(rob);
+        wdone_err.push_back(1'b1);
+      end
+    end
+    if (sqe_r_valid && r.last) begin
+      if (!ctl.drain || r.resp != 2'b10) $error("SQE beat %p with no SQE read on the host", r);
+      sqe_live = 1'b0;
+      n_local_drop++;
+    end
 
     // Host reads
     if (host_req.ar_valid && host_rsp.ar_ready) begin
@@ -529,6 +552,7 @@ module tb_dma;
           $error("data read %p does not match its piece %p", host_req.ar, rob_info[rob]);
         end
         tag_unread[rob_info[rob].tag]--;
+        rob_on_host[rob] = 1'b1;
         rd.rob   = rob;
         rd.beats = int'(host_req.ar.len) + 1;
         rd.due   = cycle + $urandom_range(20, 300);
@@ -823,6 +847,70 @@ module tb_dma;
     done_ready = ($urandom_range(0, 2) != 0);
   endtask
 
+  // HELD READ AT DRAIN START
+  // A read taken by the mux in the cycle before bus master enable falls must
+  // not reach the bus. When the drain starts it is answered with len + 1
+  // SLVERR beats on its own ID.
+  task automatic held_read(input bit hmb, input logic [7:0] len);
+    int unsigned beats;
+    bit taken;
+    host_rsp = '0;
+    xfer_valid = 1'b0;
+    hmb_seg_valid = 1'b0;
+    seg_valid = 1'b0;
+    if (hmb) begin
+      hmb_ar_valid = 1'b1;
+      hmb_ar = '0;
+      hmb_ar.id = SX_ID_HMB;
+      hmb_ar.addr = 64'h3000_0040;
+      hmb_ar.size = 3'd4;
+      hmb_ar.burst = 2'b01;
+    end else begin
+      sqe_ar_valid = 1'b1;
+      sqe_ar = '0;
+      sqe_ar.id = SX_ID_SQE + 1;
+      sqe_ar.addr = 64'h2000_0000;
+      sqe_ar.len = len;
+      sqe_ar.size = 3'($clog2(BUS_BYTES));
+      sqe_ar.burst = 2'b01;
+    end
+    @(posedge clk);
+    taken = hmb ? hmb_ar_ready : sqe_ar_ready;
+    if (!taken) $error("held read: the mux did not take the read");
+    @(negedge clk);
+    hmb_ar_valid = 1'b0;
+    sqe_ar_valid = 1'b0;
+    pcie.bus_master_en = 1'b0;
+    repeat (20) begin
+      @(posedge clk);
+      if (host_req.ar_valid) $error("held read shown with bus mastering off");
+      if (idle) $error("held read: idle with a read in the AR stage");
+    end
+    @(negedge clk);
+    ctl.drain = 1'b1;
+    host_rsp.ar_ready = 1'b1;
+    beats = 0;
+    repeat (40) begin
+      @(posedge clk);
+      if (host_req.ar_valid) $error("held read shown in a drain with bus mastering off");
+      if (sqe_r_valid || hmb_r_valid || list_r_valid || data_r_valid) begin
+        beats++;
+        if ((hmb ? !hmb_r_valid : !sqe_r_valid) || r.id != (hmb ? SX_ID_HMB : SX_ID_SQE + 1) ||
+            r.resp != 2'b10 || r.last != (beats == 32'(len) + 1))
+          $error("held read: local beat %0d is %p", beats, r);
+      end
+    end
+    if (beats != 32'(len) + 1) $error("held read: %0d local beats for len %0d", beats, len);
+    if (!idle) $error("held read: not idle after the local answer");
+    @(negedge clk);
+    ctl.clear = 1'b1;
+    @(negedge clk);
+    ctl.clear = 1'b0;
+    ctl.drain = 1'b0;
+    pcie.bus_master_en = 1'b1;
+    n_local_drop++;
+  endtask
+
   // RUN
   initial begin
     int unsigned settle;
@@ -957,6 +1045,10 @@ module tb_dma;
           drive();
           if (answered == made_limit) settle++;
         end
+
+        if (!idle) $fatal(1, "sx_dma not idle before the held read cases");
+        held_read(1'b0, 8'd3);
+        held_read(1'b1, 8'd0);
       end
       begin
         repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -986,6 +1078,7 @@ module tb_dma;
     if (aw_seen != w_last_seen) $fatal(1, "%0d AW and %0d bursts on the bus", aw_seen, w_last_seen);
     $display("aborted %0d (%0d taken in a drain), bucket transfers %0d", n_aborted,
              n_drain_aborted, n_bucket);
+    $display("%0d reads dropped by the mux in a drain and answered locally", n_local_drop);
     $display("drain: %0d bursts dropped, %0d transfers cut short, %0d with an announced read dropped, %0d requests on the bus finished, %0d read beats taken",
              n_drain_dropped, n_drain_lost, n_drain_unread, n_drain_issued, n_drain_beats);
     if (n_host_err == 0 || n_ptr_err == 0 || n_protocol == 0 || n_cqe_b == 0) begin

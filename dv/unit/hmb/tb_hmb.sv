@@ -85,6 +85,15 @@ module tb_hmb;
     cfg.page_shift = 4'($urandom_range(0, 2));
   endfunction
 
+  // New descriptors at the same list address, as a host that took its buffers back
+  function automatic void rewrite_descriptors();
+    for (int i = 0; i < int'(LIST_MAX); i++) begin
+      desc_addr[i] = ({32'($urandom), 32'($urandom)} & 64'h000f_ffff_ffff_f000);
+      desc_bsize[i] = 32'($urandom_range(1, 4));
+      read_error[i] = 1'b0;
+    end
+  endfunction
+
   // CACHE MODEL
   // Eight entries, filled in turn, emptied by a disable or a controller clear.
   int unsigned cached[$];
@@ -114,7 +123,9 @@ module tb_hmb;
   want_t want_q[$];
   int unsigned req_xid[$];
   bit model_enabled;
+  bit model_stopping;  // HMB_CTRL[0] was cleared and the disable has not taken effect
   int unsigned n_hit, n_miss, n_replace, n_fault[5], n_abort, n_segs, n_reads, n_relist_miss;
+  int unsigned n_held_drain, n_reenable_miss;
 
   // Translation of one request, in request order, from the model's own state
   function automatic void expect_request(input sx_hmb_req_t q);
@@ -140,7 +151,7 @@ module tb_hmb;
       want_q.push_back(w);
       return;
     end
-    if (!model_enabled || !cfg.enable) begin
+    if (!model_enabled || model_stopping || !cfg.enable) begin
       reason = 1;
     end else if (int'(q.index) >= int'(cfg.count)) begin
       reason = 2;
@@ -199,6 +210,7 @@ module tb_hmb;
   int unsigned done_due[$];
   int unsigned open_count;
   bit quiet;  // no segment backpressure
+  bit hold_reads;  // descriptor beats are held back
   int unsigned last_read_index;
 
   function automatic sx_hmb_req_t make_req(input int unsigned index, input bit fit);
@@ -297,7 +309,7 @@ module tb_hmb;
 
     r_valid = 1'b0;
     r = '0;
-    if (reads.size() > 0 && reads[0].due <= cycle) begin
+    if (!hold_reads && reads.size() > 0 && reads[0].due <= cycle) begin
       r_valid = 1'b1;
       r = reads.pop_front().beat;
     end
@@ -346,6 +358,35 @@ module tb_hmb;
     if (!enable) cached.delete();
   endtask
 
+  // DRAIN
+  // Requests not started may be answered aborted. One whose segments have
+  // begun goes on as expected.
+  task automatic start_drain();
+    ctl.drain = 1'b1;
+    for (int i = 0; i < want_q.size(); i++) begin
+      if (want_q[i].first || (i > 0 && want_q[i - 1].may_abort &&
+                              want_q[i - 1].rid == want_q[i].rid))
+        want_q[i].may_abort = 1'b1;
+    end
+    if (want_q.size() > 0 && !want_q[0].first) begin
+      for (int i = 0; i < want_q.size() && want_q[i].rid == want_q[0].rid; i++)
+        want_q[i].may_abort = 1'b0;
+    end
+  endtask
+
+  task automatic end_drain();
+    ctl.clear = 1'b1;
+    cfg.enable = 1'b0;
+    step(1);
+    ctl.clear = 1'b0;
+    ctl.drain = 1'b0;
+    model_enabled = 1'b0;
+    model_stopping = 1'b0;
+    cached.delete();
+    step(3);
+    if (busy) fail("busy after the controller clear");
+  endtask
+
   task automatic traffic(input int unsigned n, input int unsigned count);
     for (int i = 0; i < int'(n); i++) begin
       int unsigned index;
@@ -373,6 +414,8 @@ module tb_hmb;
     r_valid = 1'b0;
     r = '0;
     model_enabled = 1'b0;
+    model_stopping = 1'b0;
+    hold_reads = 1'b0;
     open_count = 0;
     quiet = 1'b0;
     repeat (5) @(posedge clk);
@@ -430,33 +473,85 @@ module tb_hmb;
         // Drain with requests queued and a descriptor read outstanding
         traffic(40, count);
         step(30);
-        ctl.drain = 1'b1;
-        for (int i = 0; i < want_q.size(); i++) begin
-          if (want_q[i].first || (i > 0 && want_q[i - 1].may_abort &&
-                                  want_q[i - 1].rid == want_q[i].rid))
-            want_q[i].may_abort = 1'b1;
-        end
-        // The request in translation may have started its segments already
-        if (want_q.size() > 0 && !want_q[0].first) begin
-          for (int i = 0; i < want_q.size() && want_q[i].rid == want_q[0].rid; i++)
-            want_q[i].may_abort = 1'b0;
-        end
+        start_drain();
         run_until_quiet();
-        ctl.clear = 1'b1;
-        cfg.enable = 1'b0;
-        step(1);
-        ctl.clear = 1'b0;
-        ctl.drain = 1'b0;
-        model_enabled = 1'b0;
-        cached.delete();
-        step(3);
-        if (busy) fail("busy after the controller clear");
+        end_drain();
         set_enable(1'b1);
         traffic(100, count);
         run_until_quiet();
 
+        // Drain with a descriptor beat held back: idle stays low until the
+        // beat, and after a clear and a new list the same index reads the
+        // new descriptor
+        begin
+          int unsigned reads_before;
+          int unsigned index;
+          int unsigned held_cycles;
+          index = 0;
+          while (model_hit(index) || read_error[index]) index++;
+          hold_reads = 1'b1;
+          reads_before = n_reads;
+          pending_req.push_back(make_req(index, 1'b1));
+          while (n_reads == reads_before && want_q.size() + pending_req.size() > 0) step(1);
+          if (n_reads == reads_before) fail("no descriptor read for the held-read drain");
+          start_drain();
+          held_cycles = 0;
+          repeat (200) begin
+            step(1);
+            if (idle) fail("idle with a descriptor read outstanding");
+            if (seg_valid) fail("request answered before its descriptor beat");
+            held_cycles++;
+          end
+          hold_reads = 1'b0;
+          run_until_quiet();
+          end_drain();
+          new_list(count);
+          read_error[index] = 1'b0;
+          set_enable(1'b1);
+          pending_req.push_back(make_req(index, 1'b1));
+          run_until_quiet();
+          n_held_drain = held_cycles;
+        end
+
+        // Enable written back while a disable waits for answers: it is applied
+        // only after the disable, so the cache starts empty and every index
+        // reads the rewritten descriptors
+        begin
+          int unsigned misses_before;
+          bit busy_fell;
+          for (int i = 0; i < 8; i++) pending_req.push_back(make_req(i, 1'b1));
+          run_until_quiet();
+          for (int i = 0; i < 8; i++) pending_req.push_back(make_req(i, 1'b1));
+          while (pending_req.size() > 0 || want_q.size() > 0) step(1);
+          if (open_count == 0) fail("no HMB access in flight for the re-enable");
+          cfg.enable = 1'b0;
+          model_stopping = 1'b1;
+          step(2);
+          rewrite_descriptors();
+          cfg.enable = 1'b1;
+          pending_req.push_back(make_req(1, 1'b1));
+          busy_fell = 1'b0;
+          while (!busy_fell && open_count + pending_req.size() + want_q.size() > 0) begin
+            step(1);
+            if (!busy && open_count > 0) fail("re-enable took effect with accesses in flight");
+            busy_fell = !busy;
+          end
+          for (int guard = 0; guard < 1000 && busy; guard++) step(1);
+          if (busy) fail("re-enable never took effect");
+          model_stopping = 1'b0;
+          cached.delete();
+          misses_before = n_miss;
+          for (int i = 0; i < 8; i++) pending_req.push_back(make_req(i, 1'b1));
+          run_until_quiet();
+          if (n_miss - misses_before != 8)
+            fail($sformatf("%0d misses after the re-enable, expected 8", n_miss - misses_before));
+          n_reenable_miss = n_miss - misses_before;
+        end
+
         $display("hits %0d, misses %0d, replacements %0d, reads %0d, segments %0d, aborted %0d",
                  n_hit, n_miss, n_replace, n_reads, n_segs, n_abort);
+        $display("held-read drain %0d cycles, misses after the re-enable %0d", n_held_drain,
+                 n_reenable_miss);
         $display("faults: disabled %0d, index %0d, bounds %0d, read error %0d", n_fault[1],
                  n_fault[2], n_fault[3], n_fault[4]);
         if (n_hit == 0 || n_miss == 0 || n_replace == 0 || n_abort == 0 || n_fault[1] == 0 ||
