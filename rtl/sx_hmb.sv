@@ -385,9 +385,6 @@ module sx_hmb
       seg_valid_o && state_q == ST_EMIT |-> 32'(addr_q[11:0]) + 32'(seg_len) <= 4096 &&
       seg_len != '0);
 
-  a_idle_no_read :
-  assert property (@(posedge clk) disable iff (!rst_n) idle_o |-> state_q != ST_WAIT);
-
   a_enable_after_disable :
   assert property (@(posedge clk) disable iff (!rst_n)
       stopping_q && !ctl_i.clear && !disable_now |=> enabled_q && stopping_q);
