@@ -6,6 +6,12 @@ requirements and the plan. Each row gives a case they showed to fail, the
 change made, and the test or run that now covers it. A row whose test does not
 exist yet says so, and the case is in the known-issues list of the README.
 
+The drain, Delete I/O SQ and CQ, Abort, SGL, HMB, weighted arbitration and
+coalescing designs were reviewed the same way later, from the requirements,
+the interface specification and the microarchitecture and unit notes, with no
+RTL. Rows DR-17 to DR-30 are that round. Where the RTL turned out to handle a
+case already, the row says so and names the test that now shows it.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 26 26
@@ -171,3 +177,115 @@ specification before or while the units were built.
        CQ entry back. Its answer later waits in a side queue until an entry is
        free, so it never blocks other answers.
      - ``dv/unit/adm``, ``dv/unit/arb``, top-level test ``park_aer``
+   * - DR-17
+     - A drain starts while an HMB descriptor read (ID 52) is outstanding. If
+       ``sx_hmb`` reported idle, RDY could fall with the read open and its
+       late R beat would answer a miss after the next enable.
+     - high
+     - None needed in the RTL. ``sx_hmb`` stays in its wait state until the
+       R beat, also in a drain, and its idle needs the idle state. The unit
+       notes now say which unit's idle covers each read class in flight.
+     - ``dv/unit/hmb`` (drain with the descriptor beat held for 200 cycles)
+   * - DR-18
+     - A read taken into the host AR register just before bus master enable
+       falls is shown on the bus once a drain starts, with the enable still
+       low. An endpoint that drops it never answers, so the drain hangs.
+     - high
+     - ``sx_dma_mux`` never shows a read while the enable is low. A read held
+       at drain start is dropped there and answered locally with len + 1
+       SLVERR beats on its ID, which every read class treats as a dropped
+       read.
+     - ``dv/unit/dma`` (held SQE and HMB reads at drain start), top-level
+       tests ``bme_drain`` and ``dr08_bme_flr``
+   * - DR-19
+     - A fetch of SQ 1 returns behind an older fetch of SQ 2, so its head
+       report waits in the retire order. Delete I/O SQ 1 completes and the
+       SQ is created again. The stale report then sets head 8 on the new
+       queue.
+     - high
+     - ``sx_sqf`` counts the retire-order entries present when the delete
+       starts, and the delete waits until they have retired.
+     - ``dv/unit/sqf`` (directed case and an exact check in the random
+       delete rounds), top-level test ``delete_sq_traffic``
+   * - DR-20
+     - A CC.SHN write was ignored while SHST was not 00b, and ``sx_ctl`` read
+       SHN as a level. After a normal shutdown the host could not clear SHN,
+       so the next enable started a shutdown at once.
+     - high
+     - Every CC.SHN write is stored. A shutdown starts only when SHN changes
+       from 00b while the controller is ready.
+     - ``dv/unit/ctl``, ``dv/unit/regs``, top-level test ``shutdown_normal``
+   * - DR-21
+     - A message taken by the mux one cycle before a CQE of its vector might
+       be treated as covering that CQE, which would then get no message.
+     - high
+     - None needed. Worked cycle by cycle, the cover decision sees the
+       message as queued only for CQEs written before it. The sampling cycle
+       is now stated in the ``sx_irq`` note.
+     - ``dv/unit/irq`` (message and CQE at offsets of -3 to +3 cycles)
+   * - DR-22
+     - Firmware sets HMB_CTRL[0] again while a disable is pending. The enable
+       cancelled the disable, so the cache kept descriptors of the old list.
+     - high
+     - An enable waits until a pending disable has emptied the cache, with
+       HMB_CTRL[1] high meanwhile. List register writes while HMB_CTRL[0] or
+       [1] is set are ignored.
+     - ``dv/unit/hmb`` (re-enable with accesses in flight)
+   * - DR-23
+     - A normal shutdown with one parked Asynchronous Event Request would never
+       complete if ``sx_adm`` counted the parked slot as busy.
+     - high
+     - None needed. ``sx_adm`` idle ignores slots held or parked by firmware,
+       and the shutdown ends when free and parked slots make up every slot.
+       The rule is now in the ``sx_adm`` note.
+     - ``dv/unit/adm`` (``parked_idle``), top-level test
+       ``dr09_shutdown_aer``
+   * - DR-24
+     - The FTL's abort answers were not connected to ``sx_adm``, so every Abort
+       would hang.
+     - high
+     - ``sx_cpl`` passes kind-1 answers to ``sx_adm`` in the top level.
+     - ``dv/unit/cpl``, ``dv/unit/adm``, top-level test ``abort`` (a known
+       issue, see the README)
+   * - DR-25
+     - A kind-1 request already queued for the FTL when a drain starts is
+       answered after the drain, and the late answer matches a new Abort in
+       the same slot.
+     - medium
+     - An Abort entry whose request the FTL has taken waits for its answer in
+       a drain, and ``sx_adm`` stays busy meanwhile.
+     - ``dv/unit/adm`` (``abort_drain``)
+   * - DR-26
+     - An Abort entry matched by SQID and CID until the FTL answered, so a new
+       command reusing the CID was killed too.
+     - medium
+     - An entry matches at most one command. A command that reuses the CID
+       after the target completed, before the Abort was checked, can still be
+       aborted (known issue).
+     - ``dv/unit/adm``
+   * - DR-27
+     - An FLR from the disabled state could raise CSTS.RDY during its drain.
+     - medium
+     - None needed in the RTL (RDY keeps its value through a drain). The
+       state table of the ``sx_ctl`` note was corrected.
+     - ``dv/unit/ctl``
+   * - DR-28
+     - A drain after a completed shutdown could step SHST back from 10b.
+     - medium
+     - None needed in the RTL. The interface specification now gives SHST at
+       the start and end of every kind of drain.
+     - ``dv/unit/ctl``
+   * - DR-29
+     - The interface specification said both that an abrupt shutdown drops
+       RDY and that RDY stays 1.
+     - medium
+     - The specification now says RDY stays 1 and no host request leaves once
+       SHST reads 10b.
+     - top-level test ``shutdown_abrupt``
+   * - DR-30
+     - CC.EN cleared and set again during an abrupt-shutdown drain could be
+       lost.
+     - low
+     - None needed in the RTL. The drain latches the clear and ends disabled,
+       then acts on the stored EN.
+     - ``dv/unit/ctl``
