@@ -127,8 +127,10 @@ module sx_dma
 
   // REQUEST INTAKE
   // Length 0, over MDTS, an offset past MDTS or an HMB access on a build
-  // without HMB is a protocol fault of the FTL and gets no host access. HMB
-  // accesses go to sx_hmb, everything else queues for sx_prp.
+  // without HMB is a protocol fault of the FTL and gets no host access. So is
+  // a command transfer while the controller is neither running nor draining,
+  // because no command slot can be owned then. HMB accesses go to sx_hmb,
+  // everything else queues for sx_prp.
   logic [XFERS-1:0] free;
   logic [XID_W-1:0] free_idx;
   logic             accept;
@@ -151,7 +153,7 @@ module sx_dma
   end
 
   assign protocol = (xfer_i.length == '0) || (xfer_i.length > MDTS) ||
-      (xfer_i.hmb ? !HMB : (xfer_i.offset[39:SX_XOFF_W] != '0));
+      (xfer_i.hmb ? !HMB : ((xfer_i.offset[39:SX_XOFF_W] != '0) || (!ctl_i.run && !drain)));
   assign to_hmb = HMB && xfer_i.hmb && !protocol && !drain;
   assign xfer_ready_o = |free && (!to_hmb || hmb_req_ready_i);
   assign accept = xfer_valid_i && xfer_ready_o;
@@ -585,7 +587,7 @@ module sx_dma
   end
 
   logic unused_fields;
-  assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run,
+  assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr,
                            ctl_i.clear, unused_seg_q_ready, unused_seg_q_count,
                            unused_answer_gnt};
 

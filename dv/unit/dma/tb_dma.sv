@@ -915,6 +915,7 @@ module tb_dma;
   initial begin
     int unsigned settle;
     ctl = '0;
+    ctl.run = 1'b1;
     pcie = '0;
     pcie.bus_master_en = 1'b1;
     pcie.mps = 3'($urandom_range(0, 2));
