@@ -363,7 +363,10 @@ module sx_dma
   assign done_fire = done_valid_o && done_ready_i;
 
   // The slot error leaves with the answer, before the FTL can complete the
-  // slot. An HMB access names no slot and records none.
+  // slot. An HMB access names no slot and records none. An aborted answer
+  // records Command Aborted due to SQ Deletion (as a generic code), so a
+  // command whose data was not moved never completes with success even if
+  // the FTL ignores the abort of its SQ. In a drain the status is discarded.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_o <= 1'b0;
@@ -395,6 +398,10 @@ module sx_dma
           slot_err_valid_o <= 1'b1;
           slot_err_o.kind  <= SX_SERR_DATA;
           slot_err_o.sc    <= SX_SC_DATA_XFER_ERROR;
+        end else if (answer_status == SX_XFER_ABORTED && !direct_q[answer_idx]) begin
+          slot_err_valid_o <= 1'b1;
+          slot_err_o.kind  <= SX_SERR_SGL;
+          slot_err_o.sc    <= SX_SC_ABORT_SQ_DELETED;
         end
       end
     end
@@ -646,9 +653,10 @@ module sx_dma
   assert property (@(posedge clk) disable iff (!rst_n)
       piece_load |-> pending_q[load_xid] != '1);
 
-  a_no_slot_error_when_aborted :
+  a_aborted_slot_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid_o && done_o.status == SX_XFER_ABORTED |-> !slot_err_valid_o);
+      slot_err_valid_o && (slot_err_o.sc == SX_SC_ABORT_SQ_DELETED) |->
+      done_valid_o && (done_o.status == SX_XFER_ABORTED));
 `endif
 
 endmodule

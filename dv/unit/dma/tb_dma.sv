@@ -164,6 +164,7 @@ module tb_dma;
   int unsigned n_ptr_err;
   int unsigned n_protocol;
   int unsigned n_slot_err;
+  int unsigned n_abort_err;  // aborted answers that left their status in the slot
   int unsigned n_cqe_b;
   int unsigned n_cqe_sent;
   int unsigned sqe_latency_max;
@@ -600,6 +601,11 @@ module tb_dma;
 
     // Answers
     if (slot_err_valid) n_slot_err++;
+    if (slot_err_valid && slot_err.sc == SX_SC_ABORT_SQ_DELETED) begin
+      n_abort_err++;
+      if (!(done_valid && done.status == SX_XFER_ABORTED))
+        $error("SQ deletion slot error without an aborted answer");
+    end
     if (done_valid && done_ready) begin
       tag = int'(done.tag);
       if (!tag_open[tag]) $error("answer for tag %0d that is not open", tag);
@@ -1071,7 +1077,7 @@ module tb_dma;
     end
     $display("HMB transfers %0d, %0d handed to the HMB model, %0d done pulses, %0d host errors, %0d segments taken with both sources waiting",
              n_hmb, n_hmb_taken, n_hmb_done, n_hmb_host_err, n_both_waiting);
-    if (n_slot_err != n_host_err - n_hmb_host_err + n_ptr_err)
+    if (n_slot_err != n_host_err - n_hmb_host_err + n_ptr_err + n_abort_err)
       $fatal(1, "slot errors do not match error answers");
     if (n_hmb_done != n_hmb_taken) $fatal(1, "HMB done pulses do not match HMB requests");
     if (SX_CFG.hmb_enable && (n_hmb_taken == 0 || n_hmb_host_err == 0 || n_both_waiting == 0))
