@@ -51,20 +51,8 @@ RUN_ARGS     ?= +verilator+rand+reset+2
 RUN_TIMEOUT  ?= 900
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
 KNOWN        ?=
-# Drain, shutdown, FLR, queue deletion and Abort are not built in the RTL yet.
-KNOWN        += client:drain_enable:1 client:drain_enable:2 client:shutdown_normal:1 \
-                client:shutdown_abrupt:1 client:flr_traffic:1 client:bme_drain:1 client:dr06_ftl_held:1 \
-                client:dr08_bme_flr:1 client:dr09_shutdown_aer:1 client:model_drain_waits_for_slots:1 \
-                client:delete_sq_traffic:1 client:delete_cq:1 client:queue_create_delete:1 \
-                client:model_delete_sq_order:1 client:model_delete_sq_aborted_transfer:1 client:abort:1 \
-                client:drain_first_cycle:1 client:drain_enable:3
-KNOWN        += boot:drain_enable:1 boot:drain_enable:2 boot:shutdown_normal:1 boot:shutdown_abrupt:1 \
-                boot:flr_traffic:1 boot:bme_drain:1 boot:dr06_ftl_held:1 boot:dr08_bme_flr:1 \
-                boot:dr09_shutdown_aer:1 boot:model_drain_waits_for_slots:1 boot:delete_sq_traffic:1 \
-                boot:delete_cq:1 boot:queue_create_delete:1 boot:model_delete_sq_order:1 \
-                boot:model_delete_sq_aborted_transfer:1 boot:abort:1 boot:drain_first_cycle:1
-# Feature runs that fail on the design (dv/tests/cases/tb_features.txt)
-KNOWN        += client:hmb:1 $(foreach r,arb_wrr:1 arb_burst:1 coal_shutdown:1,client:$(r) boot:$(r))
+# Runs that fail on the design, each written up in dv/tests/cases
+KNOWN        += client:abort:1 boot:abort:1 client:hmb:1 client:arb_burst:1 client:arb_wrr:1 boot:arb_wrr:1
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top
