@@ -49,7 +49,10 @@ Slot ownership in sx_sqf
 
 The checker keeps a bitmap of handed-out slots from the ports. A slot is set
 when its first SQE beat leaves on ``sqe_o`` and cleared when it comes back on
-``cpl_free`` or ``drop``. A count of granted entries not yet bound to a slot
+``cpl_free`` or on the ``drop`` push, which also carries the admin slots
+firmware gives back on ``release``. In a drain, an entry whose first beat
+arrives binds no slot, and a read discarded from the AR FIFO returns its tag
+with no beats. Both leave the count of reserved entries. A count of granted entries not yet bound to a slot
 is kept the same way. The assertions are:
 
 - every slot is in exactly one place: never handed out since reset, queued on
@@ -68,7 +71,11 @@ The environment is assumed to:
   out nor reserved, which is what the free-slot counter in ``sx_arb`` does;
 - return only handed-out slots, with ``cpl_free`` and ``drop`` never naming
   the same slot in one cycle;
-- send read data only for a busy fetch tag of the SQE class;
+- send read data only for a busy fetch tag of the SQE class, and only after
+  that tag's read was taken on ``sqe_ar``, as AXI requires (RVALID follows the
+  AR handshake). A read discarded from the AR FIFO in a drain was never taken
+  and gets no beats. The checker tracks the taken reads in ``issued_q``, set
+  at the AR handshake and cleared at the last beat of the fetch;
 - pulse ``ctl_i.clear`` only with no slot handed out and no entry reserved.
 
 Exactly-once completion in sx_cpl
@@ -141,14 +148,14 @@ cores.
      - ``sx_sqf``
      - abc bmc3
      - 24
-     - passed
-     - 97 s
+     - stopped undecided, no failure through step 12
+     - 900 s
    * - ``sqf_slots:cover``
      - every slot held, a reused slot handed out
      - ``sx_sqf``
      - smtbmc yices
      - 24
-     - both reached (steps 7 and 6)
+     - both reached (steps 8 and 7)
      - 3 s
    * - ``cpl_once:order``
      - exactly once, in order per CQ
@@ -171,6 +178,14 @@ cores.
      - 16
      - link forward unreached
      - 35 s
+
+The ``sx_sqf`` rows are for the RTL with drain discards, releases and the
+Delete I/O SQ accounting. The bounded check there was run by hand with a
+900 s limit and stopped at step 13, each step taking about twice the time of
+the one before, so depth 24 is not reached within the 1200 s limit of the
+task and ``sqf_slots:bmc`` is not a pass. The ``sqf_slots:prove`` row is the
+300 s limit of the task, undecided again. The ``cpl_once`` rows were not run
+again.
 
 Both properties are bounded proofs only. The run ``sqf_slots:prove`` and the
 run ``cpl_once:cover`` are listed as known issues in the Makefile, so they

@@ -10,6 +10,9 @@ module sqf_slot_check
     input sx_ctl_t                      ctl_i,
     input logic                         accept,
     input sx_grant_t                    grant_i,
+    input logic                         ar_valid_o,
+    input logic                         ar_ready_i,
+    input sx_host_ax_t                  ar_o,
     input logic                         r_valid_i,
     input sx_host_r_t                   r_i,
     input logic                         sqe_valid_o,
@@ -140,11 +143,39 @@ module sqf_slot_check
     end
   end
 
+  // ISSUED READS
+  // A tag's read is issued once it is taken on AR, and stays so until the
+  // last beat of the fetch. A read discarded in a drain is never issued.
+  logic [TAGS-1:0] issued_q;
+  logic ar_taken;
+  logic [SX_TAG_W-1:0] ar_tag;
+  logic [SX_TAG_W-1:0] r_tag;
+
+  assign ar_taken = ar_valid_o && ar_ready_i;
+  assign ar_tag = SX_TAG_W'(ar_o.id - SX_ID_SQE);
+  assign r_tag = SX_TAG_W'(r_i.id - SX_ID_SQE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+    end else if (ctl_i.clear) begin
+      issued_q <= '0;
+    end else begin
+      if (r_valid_i && tag_beat_q[r_tag] == tag_last_q[r_tag]) begin
+        issued_q[r_tag] <= 1'b0;
+      end
+      if (ar_taken) begin
+        issued_q[ar_tag] <= 1'b1;
+      end
+    end
+  end
+
   // ENVIRONMENT
   logic grant_in_budget;
   logic returns_held;
   logic clear_at_rest;
   logic beat_for_busy_tag;
+  logic beat_after_issue;
 
   assign grant_in_budget = !accept || (grant_i.count >= 4'd1 && grant_i.count <= 4'd8 &&
       reserved_q + held_count + COUNT_W'(grant_i.count) <= COUNT_W'(SLOTS));
@@ -155,6 +186,8 @@ module sqf_slot_check
   assign beat_for_busy_tag = !r_valid_i ||
       (r_i.id >= SX_ID_SQE && 32'(r_i.id - SX_ID_SQE) < CFG.fetch_tags &&
       tag_busy_q[SX_TAG_W'(r_i.id - SX_ID_SQE)]);
+  // AXI sends read data only after the address handshake.
+  assign beat_after_issue = !r_valid_i || issued_q[r_tag];
 
   // PROPERTIES
   logic every_slot_one_owner;
@@ -187,6 +220,7 @@ module sqf_slot_check
     assume (returns_held);
     assume (clear_at_rest);
     assume (beat_for_busy_tag);
+    assume (beat_after_issue);
     if (rst_n) begin
       assert (every_slot_one_owner);
       assert (handed_out_once);
@@ -220,6 +254,9 @@ module sqf_slot_check
   e_beat_for_busy_tag :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> beat_for_busy_tag);
 
+  e_beat_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> beat_after_issue);
+
   a_every_slot_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n) every_slot_one_owner);
 
@@ -252,6 +289,9 @@ bind sx_sqf sqf_slot_check #(
     .ctl_i           (ctl_i),
     .accept          (accept),
     .grant_i         (grant_i),
+    .ar_valid_o      (ar_valid_o),
+    .ar_ready_i      (ar_ready_i),
+    .ar_o            (ar_o),
     .r_valid_i       (r_valid_i),
     .r_i             (r_i),
     .sqe_valid_o     (sqe_valid_o),
