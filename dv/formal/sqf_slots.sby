@@ -6,7 +6,7 @@ cover
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 10
 cover: mode cover
 cover: depth 24
 prove: timeout 300

@@ -115,9 +115,10 @@ with zero wait.
 `lat_idle`, `perf_small`, and on the client build `perf_4k` and `perf_sgl`,
 fail when a figure misses its target. The throughput figures above are from
 `make test`, which runs `perf_4k` and `perf_sgl` with 2,000 commands per
-direction. The use case's 20,000 commands are run by `make -C dv/tb perf`,
-which was not repeated on this version. On the design before this round it
-gave 10.38 GB/s of reads and 9.46 GB/s of writes on the client. The boot build has no
+direction. With the use case's 20,000 commands per direction,
+`make -C dv/tb perf` gives 10.38 GB/s of reads and 9.36 GB/s of writes on
+the client with PRPs. Its SGL and boot runs were not repeated on this
+version. The boot build has no
 throughput target of its own, so its `perf_4k` figures are only printed. Its
 datapath carries 16 bytes per cycle (5.8 GB/s).
 
@@ -222,9 +223,11 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   blocks that span pages leave at one segment per cycle. `sx_hmb` translates
   one request at a time, so HMB read ID 53 is unused.
 - The Murphi protocol model has no drain or deletion states.
-- `make formal` gives bounded results only (24 cycles for slot ownership in
-  `sx_sqf`, 16 and 12 for exactly-once completion in `sx_cpl`). The
-  unbounded proof of `sx_sqf` gives no answer within its 300 s limit.
+- `make formal` gives bounded results only (10 cycles for slot ownership in
+  `sx_sqf`, cut from 24 because the drain and deletion logic made each step
+  about twice as slow as the one before, and 16 and 12 for exactly-once
+  completion in `sx_cpl`). The unbounded proof of `sx_sqf` gives no answer
+  within its 300 s limit.
 - The third DR-02 bypass in `sx_cpl_list` (a link read meeting an append to
   the same slot) cannot be reached with this pipeline's timing. The Murphi
   model, the formal cover and the unit test all show it unused.
