@@ -166,7 +166,7 @@ specification before or while the units were built.
        reprogramming the table, vector 1 stays masked and I/O times out.
      - medium
      - A controller reset keeps the MSI-X table, masks and PBA, AQA, ASQ and
-       ACQ. Only ``rst_n`` (and FLR, not built yet) resets them.
+       ACQ. Only ``rst_n`` and FLR reset them.
      - top-level test ``msix_keep``
    * - DR-16
      - With a two-entry admin CQ, an Asynchronous Event Request that firmware

@@ -303,7 +303,7 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
      - CFG_ARB
      - RW, reset 0x7
      - [2:0] arbitration burst (2^value commands, 7 means no limit), [15:8]
-       low, [23:16] medium, [31:24] high weight (weights are not used yet)
+       low, [23:16] medium, [31:24] high weight, each zero based (HPW, MPW, LPW)
    * - 0x10C
      - CFG_COAL
      - RW, reset 0
