@@ -116,9 +116,10 @@ with zero wait.
 fail when a figure misses its target. The throughput figures above are from
 `make test`, which runs `perf_4k` and `perf_sgl` with 2,000 commands per
 direction. With the use case's 20,000 commands per direction,
-`make -C dv/tb perf` gives 10.38 GB/s of reads and 9.36 GB/s of writes on
-the client with PRPs. Its SGL and boot runs were not repeated on this
-version. The boot build has no
+`make -C dv/tb perf` gives on the client 10.38 GB/s of reads and 9.36 GB/s
+of writes with PRPs, 10.38 and 9.37 GB/s with an SGL1 data block, and 4.51
+and 4.46 GB/s over eight 512-byte data blocks. Its boot runs were not
+repeated on this version. The boot build has no
 throughput target of its own, so its `perf_4k` figures are only printed. Its
 datapath carries 16 bytes per cycle (5.8 GB/s).
 
