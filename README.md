@@ -109,6 +109,7 @@ with zero wait.
 | SRAM in RAM macros | 40 KiB | 46,160 bytes | 24,176 bytes | `make synth` |
 | worst setup slack at the slow corner, synthesized netlist | 0 ps or more | −135.5 ps | +522.6 ps | `make sta` |
 | total negative setup slack, same | 0 ps | −1,434.2 ps | 0 ps | `make sta` |
+| one-line RTL mutants killed (deliberate test bugs) | all | 23 killed, 1 proved equivalent, of 24 | | `make mutants` |
 | queue-protocol model, `sx_queue.m` | no error | 3,902,652 states, no error | | `make model` |
 | completion-pipeline model, `sx_cpl_pipe.m` | no error | 36,936 states, no error | | `make model` |
 
@@ -118,8 +119,8 @@ fail when a figure misses its target. The throughput figures above are from
 direction. With the use case's 20,000 commands per direction,
 `make -C dv/tb perf` gives on the client 10.38 GB/s of reads and 9.36 GB/s
 of writes with PRPs, 10.38 and 9.37 GB/s with an SGL1 data block, and 4.51
-and 4.46 GB/s over eight 512-byte data blocks. Its boot runs were not
-repeated on this version. The boot build has no
+and 4.46 GB/s over eight 512-byte data blocks, and 5.46 and 5.23 GB/s on
+the boot build. The boot build has no
 throughput target of its own, so its `perf_4k` figures are only printed. Its
 datapath carries 16 bytes per cycle (5.8 GB/s).
 
