@@ -48,30 +48,6 @@ module sx_arb_credit
   typedef logic [QID_W-1:0] qid_t;
   typedef logic [CREDIT_W-1:0] credit_t;
 
-  function automatic qid_t clamp_qid(input qid_t qid);
-    return (32'(qid) < QUEUES) ? qid : '0;
-  endfunction
-
-  // One-hot queue select from two partial decodes
-  localparam int unsigned LOW_W = QID_W / 2;
-  localparam int unsigned HIGH_W = QID_W - LOW_W;
-
-  function automatic logic [QUEUES-1:0] decode(input qid_t qid, input logic enable);
-    logic [2**LOW_W-1:0] low;
-    logic [2**HIGH_W-1:0] high;
-    logic [QUEUES-1:0] result;
-    for (int i = 0; i < 2 ** LOW_W; i++) begin
-      low[i] = (qid[LOW_W-1:0] == LOW_W'(i));
-    end
-    for (int i = 0; i < 2 ** HIGH_W; i++) begin
-      high[i] = enable && (qid[QID_W-1:LOW_W] == HIGH_W'(i));
-    end
-    for (int q = 0; q < int'(QUEUES); q++) begin
-      result[q] = high[q>>LOW_W] && low[q%(2**LOW_W)];
-    end
-    return result;
-  endfunction
-
   // Credit read as a binary tree of 2:1 muxes on the queue number
   localparam int unsigned TREE = 2 ** QID_W;
 
@@ -158,9 +134,9 @@ module sx_arb_credit
   logic [QUEUES-1:0] cq_return_sel;
   credit_t cq_cfg_value;
 
-  assign cq_cfg_sel = decode(cq_cfg_qid_i, cq_cfg_valid_i);
-  assign cq_grant_sel = decode(pick_cqid_i, commit_i);
-  assign cq_return_sel = decode(ret_credit_q.cqid, ret_credit_valid_q);
+  assign cq_cfg_sel = sx_qid_decode(cq_cfg_qid_i, cq_cfg_valid_i);
+  assign cq_grant_sel = sx_qid_decode(pick_cqid_i, commit_i);
+  assign cq_return_sel = sx_qid_decode(ret_credit_q.cqid, ret_credit_valid_q);
   assign cq_cfg_value = (cq_cfg_create_i && !clear_i) ? cq_cfg_credit_i : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,7 +180,7 @@ module sx_arb_credit
           {TOUCH_LANES{!clear_i}};
       touch_cqid_q[0] <= pick_cqid_i;
       touch_cqid_q[1] <= ret_credit_q.cqid;
-      touch_cqid_q[2] <= clamp_qid(sq_cfg_cqid_i);
+      touch_cqid_q[2] <= sx_qid_clamp(sq_cfg_cqid_i);
       touch_cqid_q[3] <= '0;
     end
   end
@@ -221,7 +197,7 @@ module sx_arb_credit
   logic [QUEUES-1:0] touch_value;
   logic [QUEUES-1:0] sq_cfg_sel;
 
-  assign sq_cfg_sel = decode(sq_cfg_qid_i, sq_cfg_valid_i);
+  assign sq_cfg_sel = sx_qid_decode(sq_cfg_qid_i, sq_cfg_valid_i);
 
   always_comb begin
     for (int q = 0; q < int'(QUEUES); q++) begin

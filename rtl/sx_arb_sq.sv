@@ -68,32 +68,6 @@ module sx_arb_sq
     return (a < b) ? a : b;
   endfunction
 
-  // Out-of-range queue numbers read entry 0 and are rejected separately
-  function automatic qid_t clamp_qid(input qid_t qid);
-    return (32'(qid) < QUEUES) ? qid : '0;
-  endfunction
-
-  // One-hot queue select, built from two partial decodes so the many
-  // per-queue enables share their gates
-  localparam int unsigned LOW_W = QID_W / 2;
-  localparam int unsigned HIGH_W = QID_W - LOW_W;
-
-  function automatic logic [QUEUES-1:0] decode(input qid_t qid, input logic enable);
-    logic [2**LOW_W-1:0] low;
-    logic [2**HIGH_W-1:0] high;
-    logic [QUEUES-1:0] result;
-    for (int i = 0; i < 2 ** LOW_W; i++) begin
-      low[i] = (qid[LOW_W-1:0] == LOW_W'(i));
-    end
-    for (int i = 0; i < 2 ** HIGH_W; i++) begin
-      high[i] = enable && (qid[QID_W-1:LOW_W] == HIGH_W'(i));
-    end
-    for (int q = 0; q < int'(QUEUES); q++) begin
-      result[q] = high[q>>LOW_W] && low[q%(2**LOW_W)];
-    end
-    return result;
-  endfunction
-
   // Per-queue read as a binary tree of 2:1 muxes on the queue number, which
   // maps to fewer cells here than an indexed read of the arrays. Queue
   // numbers past the last queue read 0.
@@ -166,7 +140,7 @@ module sx_arb_sq
 
   assign cfg_create = cfg_i.create;
   assign cfg_qid = cfg_i.qid;
-  assign cfg_sel = decode(cfg_qid, cfg_valid_i);
+  assign cfg_sel = sx_qid_decode(cfg_qid, cfg_valid_i);
 
   // DOORBELL CHECK
   // The tail must stay below the size, and it may only move forward from the
@@ -186,7 +160,7 @@ module sx_arb_sq
   logic db_ok;
   logic db_bad;
 
-  assign db_qid = clamp_qid(db_i.qid);
+  assign db_qid = sx_qid_clamp(db_i.qid);
   assign db_known = (32'(db_i.qid) < QUEUES) && sq_valid_q[db_qid];
   assign db_tail = db_i.value[IDX_W-1:0];
   assign db_size = idx_t'(queue_read(size_table, db_qid));
@@ -351,14 +325,14 @@ module sx_arb_sq
 
   assign grant_left = pick_fetchable_o - commit_count_i;
   assign head_value = ring_next(
-      head_i.head, '0, idx_t'(queue_read(size_table, clamp_qid(head_i.sqid)))
+      head_i.head, '0, idx_t'(queue_read(size_table, sx_qid_clamp(head_i.sqid)))
   );
-  assign db_sel = decode(db_qid, db_ok);
-  assign fetch_sel = decode(s3_sqid_q, s3_valid_q);
-  assign head_sel = decode(head_i.sqid, head_valid_i);
-  assign grant_sel = decode(pick_sqid_i, commit_i);
-  assign d_sel = decode(d_second_q.qid, d_write);
-  assign g_sel = decode(g_second_q.qid, g_write);
+  assign db_sel = sx_qid_decode(db_qid, db_ok);
+  assign fetch_sel = sx_qid_decode(s3_sqid_q, s3_valid_q);
+  assign head_sel = sx_qid_decode(head_i.sqid, head_valid_i);
+  assign grant_sel = sx_qid_decode(pick_sqid_i, commit_i);
+  assign d_sel = sx_qid_decode(d_second_q.qid, d_write);
+  assign g_sel = sx_qid_decode(g_second_q.qid, g_write);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,7 +393,7 @@ module sx_arb_sq
       for (int q = 0; q < int'(QUEUES); q++) begin
         if (cfg_sel[q] && cfg_create) begin
           sq_size_q[q] <= cfg_i.size;
-          sq_cqid_q[q] <= clamp_qid(cfg_i.cqid);
+          sq_cqid_q[q] <= sx_qid_clamp(cfg_i.cqid);
           sq_prio_q[q] <= cfg_i.prio;
         end
 
@@ -439,8 +413,8 @@ module sx_arb_sq
   end
 
   // LOOKUPS
-  assign head_lookup_head_o = pointer(queue_read(head_table, clamp_qid(head_lookup_sqid_i)));
-  assign cq_lookup_cqid_o   = qid_t'(queue_read(cqid_table, clamp_qid(cq_lookup_sqid_i)));
+  assign head_lookup_head_o = pointer(queue_read(head_table, sx_qid_clamp(head_lookup_sqid_i)));
+  assign cq_lookup_cqid_o   = qid_t'(queue_read(cqid_table, sx_qid_clamp(cq_lookup_sqid_i)));
 
   // EVENTS
   always_ff @(posedge clk or negedge rst_n) begin

@@ -675,6 +675,33 @@ package sx_pkg;
     return 128 << code;
   endfunction
 
+  // Out-of-range queue numbers read entry 0 and are rejected separately
+  function automatic logic [SX_QID_W-1:0] sx_qid_clamp(input logic [SX_QID_W-1:0] qid);
+    return (32'(qid) < SX_QUEUES) ? qid : '0;
+  endfunction
+
+  // One-hot queue select, built from two partial decodes so the many
+  // per-queue enables share their gates
+  localparam int unsigned SX_QID_LOW_W = SX_QID_W / 2;
+  localparam int unsigned SX_QID_HIGH_W = SX_QID_W - SX_QID_LOW_W;
+
+  function automatic logic [SX_QUEUES-1:0] sx_qid_decode(input logic [SX_QID_W-1:0] qid,
+                                                         input logic enable);
+    logic [2**SX_QID_LOW_W-1:0] low;
+    logic [2**SX_QID_HIGH_W-1:0] high;
+    logic [SX_QUEUES-1:0] result;
+    for (int i = 0; i < 2 ** SX_QID_LOW_W; i++) begin
+      low[i] = (qid[SX_QID_LOW_W-1:0] == SX_QID_LOW_W'(i));
+    end
+    for (int i = 0; i < 2 ** SX_QID_HIGH_W; i++) begin
+      high[i] = enable && (qid[SX_QID_W-1:SX_QID_LOW_W] == SX_QID_HIGH_W'(i));
+    end
+    for (int q = 0; q < int'(SX_QUEUES); q++) begin
+      result[q] = high[q>>SX_QID_LOW_W] && low[q%(2**SX_QID_LOW_W)];
+    end
+    return result;
+  endfunction
+
   // HMB SEGMENT REQUESTS, SX_DMA TO SX_HMB
   localparam logic [SX_HOST_ID_W-1:0] SX_ID_HMB_LAST = 6'd53;
 
