@@ -3,16 +3,15 @@
 
 BUILDS := client boot
 BUILD ?= client
-CELL_LIMIT_client := 200000
-CELL_LIMIT_boot := 90000
+TOP ?= sx_nvme
 
 export TMPDIR := /tmp
 export JOBS ?= 2
 
-ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SX_BUILD=$(BUILD) \
+ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SX_BUILD=$(BUILD) SX_TOP=$(TOP) \
   WORK_HOME=$(CURDIR)/build/orfs
-SYNTH_RESULTS ?= build/orfs/results/asap7/sx_nvme_$(BUILD)/base
-SYNTH_REPORTS ?= build/orfs/reports/asap7/sx_nvme_$(BUILD)/base
+SYNTH_RESULTS ?= build/orfs/results/asap7/$(TOP)_$(BUILD)/base
+SYNTH_REPORTS ?= build/orfs/reports/asap7/$(TOP)_$(BUILD)/base
 
 ELAB_SCRIPT = read_verilog -lib syn/macros_bb.v; \
   read_slang -f rtl/sx_nvme_$*.f --top sx_nvme; \
@@ -47,24 +46,24 @@ elab-%:
 check-flow:
 	@test -d "$(FLOW_HOME)/platforms/asap7" || \
 	  { echo "FLOW_HOME must point at the OpenROAD flow scripts"; exit 1; }
-	@test -n "$(CELL_LIMIT_$(BUILD))" || { echo "BUILD must be client or boot"; exit 1; }
+	@test -n "$(filter $(BUILD),$(BUILDS))" || { echo "BUILD must be client or boot"; exit 1; }
 
 synth: check-flow
 	$(ORFS) synth
 	$(MAKE) area
 
 area: check-flow
-	scripts/area.sh $(SYNTH_REPORTS)/synth_stat.txt $(CELL_LIMIT_$(BUILD))
+	scripts/area.sh $(SYNTH_REPORTS)/synth_stat.txt $(BUILD) $(TOP)
 
 # Setup at the slow corner on the synthesized netlist, before placement
 sta: check-flow
 	@mkdir -p build/sta
 	@test -f $(SYNTH_RESULTS)/1_2_yosys.v || { echo "no netlist in $(SYNTH_RESULTS)"; exit 1; }
 	@SX_LIBS="$$($(ORFS) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	  SX_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v SX_SDC=syn/constraint.sdc \
-	  SX_REPORT=build/sta/$(BUILD)_paths.txt \
-	  sta -no_init -no_splash -exit scripts/sta.tcl > build/sta/$(BUILD).log 2>&1; \
-	  status=$$?; grep -v -e '^Warning' -e '^OpenSTA' build/sta/$(BUILD).log; exit $$status
+	  SX_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v SX_TOP=$(TOP) SX_SDC=syn/constraint.sdc \
+	  SX_REPORT=build/sta/$(TOP)_$(BUILD)_paths.txt \
+	  sta -no_init -no_splash -exit scripts/sta.tcl > build/sta/$(TOP)_$(BUILD).log 2>&1; \
+	  status=$$?; grep -v -e '^Warning' -e '^OpenSTA' build/sta/$(TOP)_$(BUILD).log; exit $$status
 
 pnr: check-flow
 	$(ORFS) route

@@ -3,7 +3,7 @@ foreach lib $::env(SX_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(SX_NETLIST)
-link_design sx_nvme
+link_design $::env(SX_TOP)
 read_sdc $::env(SX_SDC)
 
 # Resets are unbuffered before placement, so recovery and removal are left out.

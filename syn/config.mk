@@ -1,11 +1,12 @@
 SX_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SX_BUILD ?= client
+SX_TOP ?= sx_nvme
 SX_LIST := $(SX_ROOT)/rtl/sx_nvme_$(SX_BUILD).f
 
 # DESIGN
 export PLATFORM = asap7
-export DESIGN_NAME = sx_nvme
-export DESIGN_NICKNAME = sx_nvme_$(SX_BUILD)
+export DESIGN_NAME = $(SX_TOP)
+export DESIGN_NICKNAME = $(SX_TOP)_$(SX_BUILD)
 export VERILOG_FILES = $(addprefix $(SX_ROOT)/,$(shell grep -v -e '^+' -e '^//' $(SX_LIST)))
 export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(shell grep '^+define+' $(SX_LIST)))
 export SDC_FILE = $(SX_ROOT)/syn/constraint.sdc

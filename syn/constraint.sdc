@@ -1,5 +1,3 @@
-current_design sx_nvme
-
 set clk_period 2778
 set input_max [expr {$clk_period * 0.30}]
 set input_min [expr {$clk_period * 0.02}]
