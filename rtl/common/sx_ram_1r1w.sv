@@ -21,9 +21,9 @@ module sx_ram_1r1w #(
   // callers forward when they need the new value. rdata_o changes only the
   // cycle after a read.
 `ifdef SYNTHESIS
-  // Arrays of 2,048 bits and more go into macros. In flops they cost about
+  // Arrays of 1,024 bits and more go into macros. In flops they cost about
   // four cells a bit with their write enables and read mux.
-  localparam int unsigned MACRO_MIN_BITS = 2048;
+  localparam int unsigned MACRO_MIN_BITS = 1024;
   localparam bit USE_MACRO = (WIDTH * DEPTH >= MACRO_MIN_BITS);
 
   // MACRO SHAPES
