@@ -33,7 +33,8 @@ CLIENT_RUNS  ?= smoke:1 $(foreach s,$(SEEDS),rw_multi:$(s)) wrap:1 wrap:2 dr01_s
 CLIENT_RUNS  += drain_enable:1 drain_enable:2 shutdown_normal:1 shutdown_abrupt:1 flr_traffic:1 bme_drain:1 \
                 dr06_ftl_held:1 dr08_bme_flr:1 dr09_shutdown_aer:1 model_drain_waits_for_slots:1 \
                 delete_sq_traffic:1 delete_cq:1 queue_create_delete:1 model_delete_sq_order:1 \
-                model_delete_sq_aborted_transfer:1 abort:1 drain_first_cycle:1 drain_enable:3
+                model_delete_sq_aborted_transfer:1 abort:1 drain_first_cycle:1 drain_enable:3 \
+                shutdown_doorbell:1 drain_doorbell:1 shutdown_unmask:1 shutdown_delete_sq:1
 BOOT_RUNS    ?= smoke:1 rw_multi:3 wrap:1 dr01_shared_cq:1 dr03_sq_page:1 dr04_admin_burst:1 \
                 dr05_mask:1 masked_fill:1 dr07_late_slverr:1 bad_doorbell:1 local_errors:1 dr10_prp_list:1 \
                 read_errors:1 list_read_error:1 sq_wrap_fetch:1 cc_disable:1 bme_toggle:1 cq_full_isolation:1 reset_mid:1 \
@@ -41,7 +42,8 @@ BOOT_RUNS    ?= smoke:1 rw_multi:3 wrap:1 dr01_shared_cq:1 dr03_sq_page:1 dr04_a
 BOOT_RUNS    += drain_enable:1 drain_enable:2 shutdown_normal:1 shutdown_abrupt:1 flr_traffic:1 bme_drain:1 \
                 dr06_ftl_held:1 dr08_bme_flr:1 dr09_shutdown_aer:1 model_drain_waits_for_slots:1 \
                 delete_sq_traffic:1 delete_cq:1 queue_create_delete:1 model_delete_sq_order:1 \
-                model_delete_sq_aborted_transfer:1 abort:1 drain_first_cycle:1
+                model_delete_sq_aborted_transfer:1 abort:1 drain_first_cycle:1 shutdown_doorbell:1 \
+                drain_doorbell:1 shutdown_unmask:1 shutdown_delete_sq:1
 FEATURE_RUNS := sgl_psdt:1 prp_chain_corner:1 arb_wrr:1 arb_burst:1 arb_rr:1 arb_rr:2 coal_threshold:1 coal_time:1 \
                 coal_both:1 coal_cd:1 coal_admin:1 coal_shutdown:1 coal_drain:1 coal_masked_fill:1 doorbell_events:1
 CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
@@ -53,6 +55,7 @@ RUN_TIMEOUT  ?= 900
 KNOWN        ?=
 # Runs that fail on the design, each written up in dv/tests/cases
 KNOWN        += client:abort:1 boot:abort:1 client:hmb:1 client:arb_burst:1 client:arb_wrr:1 boot:arb_wrr:1
+KNOWN        += client:shutdown_unmask:1 boot:shutdown_unmask:1
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

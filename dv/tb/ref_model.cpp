@@ -572,7 +572,7 @@ void RefModel::set_mask(uint32_t vector, bool masked, uint64_t cycle) {
     // The unmask is taken when the write is queued, so its message gets the BAR0 queue time as well.
     uint64_t now = Report::get().cycle;
     Coalescing& c = coalescing[vector];
-    if (c.pended && !function_mask) {
+    if (c.pended && !function_mask && !posting_stopped) {
       c.pended = false;
       if (!c.queued) {
         c.queued = true;

@@ -258,6 +258,7 @@ class RefModel {
   };
   std::vector<Vector> vectors;
   bool function_mask = false;
+  bool posting_stopped = false;  // SHST reads 10b: an unmask sends nothing
   uint64_t function_mask_cycle = 0;
   uint32_t mask_slack = 48;      // cycles a message may trail a mask write
   // Every message must have a CQE or an unmask of its vector since the previous message. Otherwise

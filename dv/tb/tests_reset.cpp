@@ -973,6 +973,143 @@ bool test_drain_first_cycle(Env& env, const Args&) {
   return finish(env);
 }
 
+// QUEUE MODEL: SHUTDOWN AND DRAIN MEETING DOORBELLS
+
+using Entries = std::set<std::pair<uint16_t, uint32_t>>;
+
+// Entries posted and rung but not yet fetched
+Entries posted_entries(Env& env, const std::vector<uint16_t>& sqs) {
+  Entries posted;
+  for (uint16_t sqid : sqs) {
+    const RefModel::SqState& sq = env.ref->sqs[sqid];
+    for (uint32_t i = 0; i < sq.entry.size(); ++i)
+      if (sq.entry[i] == 1) posted.insert({sqid, i});
+  }
+  return posted;
+}
+
+// An entry leaves state 1 only when its fetch is seen.
+size_t fetched_since(Env& env, const Entries& posted) {
+  size_t fetched = 0;
+  for (const auto& entry : posted)
+    if (env.ref->sqs[entry.first].entry[entry.second] != 1) fetched++;
+  return fetched;
+}
+
+// The model's case: a tail doorbell during a normal shutdown must not lead to a fetch.
+bool test_shutdown_doorbell(Env& env, const Args&) {
+  std::vector<uint16_t> sqs = queue_list(2);
+  if (!bring_up(env, 2, 64)) return false;
+  for (int round = 0; round < 3; ++round) {
+    env.ftl->config.cpl_delay_max = 3000;
+    load(env, sqs, 24, 8192);
+    env.run(env.rng.range(200, 1500));
+    env.bar->write32(bar::kCc, kCcEnable | kShnNormal);
+    if (poll_csts(env, [](uint32_t v) { return shst(v) != 0; }, 20000, "CSTS.SHST to leave 00b") == ~0u) return false;
+    // Grants made before the shutdown have issued their reads by now.
+    env.run(300);
+    if (shst(env.bar_read32(bar::kCsts)) != 1) TB_INFO("round %d: shutdown finished before the doorbell", round);
+    load(env, sqs, uint32_t(env.rng.range(1, 4)));
+    Entries posted = posted_entries(env, sqs);
+    env.ftl->config.cpl_delay_max = 40;
+    if (poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 200000, "CSTS.SHST to read 10b") == ~0u) return false;
+    env.mem->enabled = false;
+    env.mem->disabled_reason = "CSTS.SHST reads 10b";
+    if (size_t fetched = fetched_since(env, posted))
+      TB_ERROR("round %d: %zu entries rung during the shutdown were fetched", round, fetched);
+    if (!clear_enable(env, "CC.EN clear after a normal shutdown")) return false;
+    if (!env.enable() || !create_pairs(env, 2, 64)) return false;
+    if (!traffic(env, sqs, 8)) return false;
+  }
+  return finish(env);
+}
+
+// The model's case: a tail doorbell written after CC.EN is cleared must not lead to a fetch.
+bool test_drain_doorbell(Env& env, const Args&) {
+  std::vector<uint16_t> sqs = queue_list(2);
+  if (!bring_up(env, 2, 64)) return false;
+  for (int round = 0; round < 3; ++round) {
+    env.ftl->config.cpl_delay_max = env.rng.chance(0.5) ? 40 : 2500;
+    load(env, sqs, 24, 8192);
+    env.run(env.rng.range(100, 2000));
+    DrainMark before = mark(env);
+    bool accepted = false;
+    env.bar->write32_accepted(bar::kCc, kCcIdle, [&](uint64_t) { accepted = true; });
+    if (!env.run_until([&] { return accepted; }, 5000, "the CC.EN clear")) return false;
+    // Earlier grants issue their reads within a few cycles of the clear.
+    env.run(100);
+    load(env, sqs, uint32_t(env.rng.range(1, 4)));
+    Entries posted = posted_entries(env, sqs);
+    if (poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 200000, "CSTS.RDY to fall") == ~0u) return false;
+    if (size_t fetched = fetched_since(env, posted))
+      TB_ERROR("round %d: %zu entries rung during the drain were fetched", round, fetched);
+    forget_enable(env, "CSTS.RDY has fallen after a drain");
+    if (!drain_owed(env, before, "CC.EN clear with doorbells behind it")) return false;
+    env.ftl->config.cpl_delay_max = 40;
+    if (!env.enable() || !create_pairs(env, 2, 64)) return false;
+    if (!traffic(env, sqs, 8)) return false;
+  }
+  return finish(env);
+}
+
+// The model's case: an unmask after SHST reads 10b sends no message.
+bool test_shutdown_unmask(Env& env, const Args&) {
+  std::vector<uint16_t> sqs = queue_list(1);
+  if (!bring_up(env, 1, 16)) return false;
+  for (int round = 0; round < 2; ++round) {
+    env.driver->mask_vector(1, true);
+    env.bar_quiet();
+    load(env, sqs, 4);
+    if (!wait_io(env)) return false;
+    env.run(500);
+    if (env.ref->vectors[1].messages != 0) TB_ERROR("round %d: message sent while the vector was masked", round);
+    env.bar->write32(bar::kCc, kCcEnable | kShnNormal);
+    if (poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 100000, "CSTS.SHST to read 10b") == ~0u) return false;
+    env.mem->enabled = false;
+    env.mem->disabled_reason = "CSTS.SHST reads 10b";
+    env.ref->posting_stopped = true;
+    env.driver->mask_vector(1, false);
+    env.bar_quiet();
+    env.run(2000);
+    if (env.ref->vectors[1].messages != 0) TB_ERROR("round %d: unmask after SHST 10b sent a message", round);
+    if ((env.bar_read32(bar::kMsixPba) >> 1) & 1) TB_ERROR("round %d: PBA bit 1 still set after the unmask", round);
+    if (!clear_enable(env, "CC.EN clear after a shutdown with a vector released")) return false;
+    env.ref->posting_stopped = false;
+    if (!env.enable() || !create_pairs(env, 1, 16)) return false;
+    if (!traffic(env, sqs, 8)) return false;
+  }
+  return finish(env);
+}
+
+// The model's case: a Delete I/O SQ fetched before a normal shutdown completes ahead of SHST 10b.
+bool test_shutdown_delete_sq(Env& env, const Args&) {
+  std::vector<uint16_t> sqs = queue_list(2);
+  if (!bring_up(env, 2, 32)) return false;
+  for (int round = 0; round < 2; ++round) {
+    env.ftl->config.cpl_delay_max = 2500;
+    uint16_t victim = uint16_t(env.rng.range(1, 2));
+    load(env, sqs, 16);
+    env.run(env.rng.range(200, 1500));
+    uint16_t cid = submit_admin(env, op::kDeleteSq, victim);
+    env.ref->delete_sq_rung(victim);
+    if (!env.run_until([&] { return env.ref->sqs[0].entry[(env.ref->sqs[0].tail + env.ref->sqs[0].size - 1) %
+                                                              env.ref->sqs[0].size] != 1; },
+                       20000, "the Delete I/O SQ entry to be fetched"))
+      return false;
+    env.run(50);
+    env.bar->write32(bar::kCc, kCcEnable | kShnNormal);
+    env.ftl->config.cpl_delay_max = 40;
+    if (poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 200000, "CSTS.SHST to read 10b") == ~0u) return false;
+    env.mem->enabled = false;
+    env.mem->disabled_reason = "CSTS.SHST reads 10b";
+    if (env.ref->find(0, cid)) TB_ERROR("round %d: SHST reads 10b before the Delete I/O SQ completed", round);
+    if (!clear_enable(env, "CC.EN clear after a shutdown with a deletion")) return false;
+    if (!env.enable() || !create_pairs(env, 2, 32)) return false;
+    if (!traffic(env, sqs, 8)) return false;
+  }
+  return finish(env);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& reset_tests() {
@@ -993,6 +1130,10 @@ const std::vector<TestEntry>& reset_tests() {
       {"model_delete_sq_aborted_transfer", test_model_delete_sq_aborted_transfer, 200'000},
       {"abort", test_abort, 500'000},
       {"drain_first_cycle", test_drain_first_cycle, 500'000},
+      {"shutdown_doorbell", test_shutdown_doorbell, 900'000},
+      {"drain_doorbell", test_drain_doorbell, 900'000},
+      {"shutdown_unmask", test_shutdown_unmask, 400'000},
+      {"shutdown_delete_sq", test_shutdown_delete_sq, 600'000},
   };
   return list;
 }
