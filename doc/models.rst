@@ -30,10 +30,16 @@ The controller side follows the architecture:
   advances the tail, inverts the phase on wrap and frees the slot.
 - ``sx_regs`` grants a firing vector or sets its PBA bit in one step, and an unmask
   with the PBA bit set grants at once.
-- Delete I/O SQ and CC.EN clear may arrive at any point.
+- Delete I/O SQ, CC.EN clear and a normal shutdown may arrive at any point. In a
+  normal shutdown (SHST 01b) grants stop, fetched commands run to completion with
+  their CQEs and messages, and SHST becomes 10b once every slot and tag is free, no
+  CQE or message is waiting and no deletion is under way. From then on nothing is
+  posted. A CC.EN clear during or after the shutdown drains as usual.
 
 The host writes SQEs, rings SQ tail doorbells, consumes CQEs by phase, rings CQ head
-doorbells, masks and unmasks the vector, deletes an SQ and clears and sets CC.EN.
+doorbells, masks and unmasks the vector, deletes an SQ, requests a normal shutdown and
+clears and sets CC.EN. It also rings a tail doorbell while a drain or a shutdown is
+under way and after SHST reads 10b, and unmasks the vector after SHST reads 10b.
 Same-ID posted writes land in issue order, so a write reaches host memory when it is
 issued. A later landing only looks like a slower host.
 
@@ -42,7 +48,8 @@ has its data in memory, the SQ head lies within the submitted entries, and an en
 is never overwritten before it is consumed. A fetch that reads an entry the host has
 already reused is an error, which is the data-level form of "the SQ head never passes
 an unfetched entry". A write that reaches the host after CSTS.RDY has read 0 is an
-error. The invariants are:
+error, and so is a write after SHST has read 10b, or a fetch of an entry rung after
+fetching had to stop. The invariants are:
 
 - each slot has exactly one owner (free list, FTL or pending list);
 - the free-slot count plus the slots reserved by fetches equals the free list;
@@ -88,12 +95,13 @@ every list can drain.
 Results
 -------
 
-Measured with ``make -C dv/model`` on two threads:
+Measured with ``make -C dv/model`` on two threads, on the 8-core development machine
+while other builds kept it loaded (sx_queue used 357 s of processor time):
 
 ============== ======= ========== =========== ==========
 model          result  states     rules fired time (s)
 ============== ======= ========== =========== ==========
-sx_queue       pass    3,902,652  17,456,904  133
+sx_queue       pass    7,920,684  38,023,548  324
 sx_cpl_pipe    pass    36,936     203,760     3
 ============== ======= ========== =========== ==========
 
@@ -116,17 +124,24 @@ commands outstanding per SQ     2 on SQ 0, 1 on SQ 1   limited by credit
 MSI-X vectors                   1                      not modelled
 =============================== ====================== =================
 
-The queue model was cut down to stay within five minutes. It leaves out:
+The queue model was cut down to stay within five minutes. The shutdown and late
+doorbell states took it from 3,902,652 to 7,920,684 states. It leaves out:
 
-- a third slot: with one CQ of three entries at most two commands hold slots, and a
-  run with three slots gave the same 3,902,652 states in 209 s, so the free-slot term
+- a third slot: with one CQ of three entries at most two commands hold slots, and
+  before the shutdown states were added a run with three slots gave the same
+  3,902,652 states as two, so the free-slot term
   of the batch is never the smallest one here;
 - local parse errors (they use the same append path as an FTL completion and are an
   append source in the pipeline model);
 - the admin queue itself: Delete I/O SQ reaches ``sx_adm`` directly and its
   completion goes straight to host memory;
-- SQ re-creation other than through a CC.EN cycle, Delete I/O CQ, Abort, normal
-  shutdown, FLR and bus master enable;
+- SQ re-creation other than through a CC.EN cycle, Delete I/O CQ, Abort, FLR and
+  bus master enable;
+- the abrupt shutdown, which drains exactly as a CC.EN clear does and differs only in
+  the SHST value at its end, and which doubled the drain states;
+- a host that masks the vector during a shutdown (it unmasks then, which is the case
+  that matters) and a tail doorbell while stopping on a ring that still holds entries
+  (one late entry per SQ is enough to see a fetch that should not happen);
 - coalescing, the function mask and more than one vector;
 - the 4 KiB, MRRS and arbitration-burst terms of the batch, and SQ doorbells with
   bad values;
@@ -173,6 +188,13 @@ become rules of the interface specification:
     stall.
 13. With two CQs, a CQ with waiting slots is passed over in at most two cycles in
     which the output is ready. A bound of one fails.
+14. Once a drain or a normal shutdown has begun, a tail doorbell may move the SQ tail
+    (during SHST 01b) but never leads to a grant.
+15. After SHST reads 10b nothing is posted. An unmask then grants as usual and its
+    message is dropped, and a CC.EN clear drops anything still waiting, so no message
+    of one enable is sent after the next.
+16. A normal shutdown reports SHST 10b only after every deletion under way has
+    posted its completion.
 
 Note on rule 10: with this timing a link read never meets an append to the same
 slot, and a copy of the model that raises an error in that forward found no error.
@@ -212,6 +234,20 @@ scenarios, and each is written as a top-level test case in ``dv/tests/cases``:
      - RDY falls without waiting for slots: the free-slot count was short at the end of
        the drain
      - 8
+   * - ``model_shutdown_doorbell.txt``
+     - grants allowed in a normal shutdown: an entry rung after SHST 01b was read
+     - 14
+   * - ``model_drain_doorbell.txt``
+     - a doorbell in a drain reaches the tail and grants go on: an entry rung after
+       the CC.EN clear was read
+     - 14
+   * - ``model_shutdown_unmask.txt``
+     - MSI-X writes not stopped after SHST 10b: an unmask then sent a message
+     - 15
+   * - ``model_shutdown_delete_sq.txt``
+     - the shutdown completes without waiting for a deletion whose completion is not
+       held back: the Delete's CQE was written after SHST 10b
+     - 16
    * - ``model_cpl_pop_link_read.txt``
      - busy CQ left in the pick: its stale head was popped again, out of append
        order. Append to a popping single-entry list sent to the link RAM: the linked

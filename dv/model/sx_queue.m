@@ -26,8 +26,9 @@ type
 
   status_t: enum {ST_SUCCESS, ST_ABORTED};
   ftl_state_t: enum {FTL_NONE, FTL_BUSY, FTL_DONE};
-  ctrl_mode_t: enum {CTRL_READY, CTRL_DRAIN, CTRL_OFF};
-  host_mode_t: enum {HOST_RUN, HOST_WAIT, HOST_OFF};
+  -- CTRL_SHUTDOWN is a normal shutdown with SHST 01b, CTRL_SHUT_DONE is SHST 10b
+  ctrl_mode_t: enum {CTRL_READY, CTRL_SHUTDOWN, CTRL_DRAIN, CTRL_SHUT_DONE, CTRL_OFF};
+  host_mode_t: enum {HOST_RUN, HOST_SHUT_WAIT, HOST_WAIT, HOST_SHUT_DONE, HOST_OFF};
 
   slot_state_t: record
     sq: sq_t;
@@ -68,6 +69,8 @@ type
     data: array[cid_t] of boolean;
     delete_sent: boolean;
     deleted: boolean;
+    late: boolean;  -- an entry was rung after fetching had to stop
+    late_index: sq_index_t;
   end;
 
   memory_cqe_t: record
@@ -243,6 +246,23 @@ begin
   return forall s: slot_t do free_list[s] end;
 end;
 
+-- Commands already fetched run to completion in a normal shutdown.
+function running(): boolean;
+begin
+  return mode = CTRL_READY | mode = CTRL_SHUTDOWN;
+end;
+
+-- No host write may leave after CSTS.RDY reads 0 or SHST reads 10b.
+function host_closed(): boolean;
+begin
+  return host_mode = HOST_OFF | host_mode = HOST_SHUT_DONE;
+end;
+
+function deletes_idle(): boolean;
+begin
+  return forall q: sq_t do !sq[q].valid | !sq[q].deleting end;
+end;
+
 -- CONTROLLER ACTIONS
 
 procedure free_slot(s: slot_t);
@@ -359,6 +379,7 @@ begin
     end;
     host_sq[q].delete_sent := false;
     host_sq[q].deleted := false;
+    host_sq[q].late := false;
   end;
   undefine cq_memory;
   for i: cq_index_t do
@@ -394,8 +415,8 @@ end;
 
 procedure host_takes_data(q: sq_t; c: cid_t);
 begin
-  if host_mode = HOST_OFF then
-    error "host write after CSTS.RDY fell";
+  if host_closed() then
+    error "host write after CSTS.RDY fell or SHST reached 10b";
   end;
   if !host_sq[q].busy[c] | host_sq[q].deleted then
     error "data write for a command that is not outstanding";
@@ -405,8 +426,8 @@ end;
 
 procedure host_takes_cqe(position: cq_index_t; entry: cqe_t);
 begin
-  if host_mode = HOST_OFF then
-    error "host write after CSTS.RDY fell";
+  if host_closed() then
+    error "host write after CSTS.RDY fell or SHST reached 10b";
   end;
   if host_sq[entry.sq].deleted then
     error "CQE after its SQ was deleted";
@@ -420,8 +441,8 @@ end;
 
 procedure host_takes_msix();
 begin
-  if host_mode = HOST_OFF then
-    error "host write after CSTS.RDY fell";
+  if host_closed() then
+    error "host write after CSTS.RDY fell or SHST reached 10b";
   end;
 end;
 
@@ -445,6 +466,12 @@ ruleset q: sq_t; t: tag_t do
     count: batch_t;
   begin
     count := batch(q);
+    -- The host sees the read of the entries here.
+    if host_sq[q].late then
+      if sq_dist(sq[q].fetch, host_sq[q].late_index) < count then
+        error "SQE read after fetching had to stop";
+      end;
+    end;
     tag[t].busy := true;
     tag[t].sq := q;
     tag[t].start := sq[q].fetch;
@@ -461,7 +488,7 @@ end;
 
 ruleset t: tag_t; s: slot_t do
   rule "SQE arrives"
-    mode = CTRL_READY & tag[t].busy & tag[t].arrived < tag[t].count & free_list[s]
+    running() & tag[t].busy & tag[t].arrived < tag[t].count & free_list[s]
   ==>
   var
     q: sq_t;
@@ -505,7 +532,7 @@ end;
 
 ruleset s: slot_t do
   rule "transfer answered as aborted"
-    ftl[s] = FTL_BUSY & (mode != CTRL_READY | sq[slot[s].sq].deleting)
+    ftl[s] = FTL_BUSY & (!running() | sq[slot[s].sq].deleting)
   ==>
   begin
     slot[s].status := ST_ABORTED;
@@ -524,7 +551,7 @@ end;
 -- SX_CPL: CQE BUILD
 
 rule "CQE build"
-  mode = CTRL_READY & pending_count > 0 & !cqe_staged
+  running() & pending_count > 0 & !cqe_staged
 ==>
 var
   s: slot_t;
@@ -567,7 +594,7 @@ end;
 -- SX_REGS: GRANT OR PEND
 
 rule "MSI-X grant or pend"
-  mode = CTRL_READY & fire
+  running() & fire
 ==>
 begin
   fire := false;
@@ -585,7 +612,7 @@ end;
 -- memory when it is issued. A later landing only looks like a slower host.
 ruleset s: slot_t do
   rule "issue data write"
-    mode = CTRL_READY & ftl[s] = FTL_BUSY & !sq[slot[s].sq].deleting
+    running() & ftl[s] = FTL_BUSY & !sq[slot[s].sq].deleting
   ==>
   begin
     host_takes_data(slot[s].sq, slot[s].cid);
@@ -595,7 +622,7 @@ ruleset s: slot_t do
 end;
 
 rule "issue CQE"
-  mode = CTRL_READY & cqe_staged
+  running() & cqe_staged
 ==>
 begin
   host_takes_cqe(cqe_stage_position, cqe_stage);
@@ -608,7 +635,7 @@ begin
 end;
 
 rule "issue MSI-X"
-  mode = CTRL_READY & send
+  running() & send
 ==>
 begin
   host_takes_msix();
@@ -619,12 +646,12 @@ end;
 
 ruleset q: sq_t do
   rule "issue Delete I/O SQ completion"
-    mode = CTRL_READY & sq[q].valid & sq[q].deleting & sq[q].outstanding = 0
+    running() & sq[q].valid & sq[q].deleting & sq[q].outstanding = 0
   ==>
   begin
     assert forall s: slot_t do free_list[s] | slot[s].sq != q end "deleted SQ still owns a slot";
-    if host_mode = HOST_OFF then
-      error "host write after CSTS.RDY fell";
+    if host_closed() then
+      error "host write after CSTS.RDY fell or SHST reached 10b";
     end;
     host_sq[q].deleted := true;
     undefine sq[q];
@@ -632,15 +659,24 @@ ruleset q: sq_t do
   end;
 end;
 
--- SX_CTL: END OF DRAIN
+-- SX_CTL: END OF DRAIN AND SHUTDOWN
 
-rule "CSTS.RDY falls"
+rule "drain ends"
   mode = CTRL_DRAIN & tags_idle() & slots_idle() & pending_count = 0
 ==>
 begin
   assert free_slots = SLOT_COUNT "free-slot count leaked in drain";
   clear_controller();
   mode := CTRL_OFF;
+end;
+
+rule "normal shutdown completes"
+  mode = CTRL_SHUTDOWN & tags_idle() & slots_idle() & pending_count = 0 & !cqe_staged
+  & !fire & !send & deletes_idle()
+==>
+begin
+  assert free_slots = SLOT_COUNT "free-slot count leaked in shutdown";
+  mode := CTRL_SHUT_DONE;
 end;
 
 -- HOST: SUBMISSION
@@ -685,7 +721,8 @@ end;
 -- HOST: COMPLETION
 
 rule "host consumes CQE"
-  host_mode = HOST_RUN & cq_memory[host_cq_head].entry.phase = host_phase
+  (host_mode = HOST_RUN | host_mode = HOST_SHUT_WAIT)
+  & cq_memory[host_cq_head].entry.phase = host_phase
 ==>
 var
   e: cqe_t;
@@ -720,10 +757,33 @@ begin
 end;
 
 rule "host rings CQ head doorbell"
-  host_mode = HOST_RUN & host_cq_head != cq_head
+  (host_mode = HOST_RUN | host_mode = HOST_SHUT_WAIT) & host_cq_head != cq_head
 ==>
 begin
   cq_head_doorbell(host_cq_head);
+end;
+
+-- A tail doorbell written during a shutdown or a drain, or after a completed
+-- shutdown, must never lead to a fetch. Only a running controller takes it.
+ruleset q: sq_t do
+  rule "host rings SQ tail doorbell while stopping"
+    (host_mode = HOST_SHUT_WAIT | host_mode = HOST_WAIT | host_mode = HOST_SHUT_DONE)
+    & sq[q].valid & !host_sq[q].delete_sent
+    & host_sq[q].write_tail = host_sq[q].known_head & free_cids(q) >= 1
+  ==>
+  var
+    c: cid_t;
+  begin
+    c := lowest_free_cid(q);
+    host_sq[q].ring[host_sq[q].write_tail] := c;
+    host_sq[q].busy[c] := true;
+    host_sq[q].late := true;
+    host_sq[q].late_index := host_sq[q].write_tail;
+    host_sq[q].write_tail := (host_sq[q].write_tail + 1) % SQ_SIZE;
+    if running() then
+      sq[q].tail := host_sq[q].write_tail;
+    end;
+  end;
 end;
 
 -- HOST: MSI-X MASK
@@ -737,7 +797,7 @@ begin
 end;
 
 rule "host unmasks vector"
-  host_mode = HOST_RUN & masked
+  (host_mode = HOST_RUN | host_mode = HOST_SHUT_WAIT | host_mode = HOST_SHUT_DONE) & masked
 ==>
 begin
   masked := false;
@@ -751,11 +811,19 @@ end;
 -- HOST: CONTROLLER RESET
 
 rule "host clears CC.EN"
-  host_mode = HOST_RUN
+  host_mode = HOST_RUN | host_mode = HOST_SHUT_WAIT | host_mode = HOST_SHUT_DONE
 ==>
 begin
   host_mode := HOST_WAIT;
   start_drain();
+end;
+
+rule "host requests a normal shutdown"
+  host_mode = HOST_RUN
+==>
+begin
+  host_mode := HOST_SHUT_WAIT;
+  mode := CTRL_SHUTDOWN;
 end;
 
 rule "host reads CSTS.RDY low"
@@ -763,6 +831,13 @@ rule "host reads CSTS.RDY low"
 ==>
 begin
   host_mode := HOST_OFF;
+end;
+
+rule "host reads SHST 10b"
+  host_mode = HOST_SHUT_WAIT & mode = CTRL_SHUT_DONE
+==>
+begin
+  host_mode := HOST_SHUT_DONE;
 end;
 
 rule "host enables and creates queues"
@@ -785,11 +860,11 @@ invariant "free-slot count matches the free list"
   free_slots + reserved_slots() = free_listed();
 
 invariant "CQ credit accounts for every entry"
-  mode != CTRL_READY
+  !running()
   | cq_credit + outstanding_total() + cq_dist(cq_head, cq_tail) - (cqe_staged ? 1 : 0) = CQ_SIZE - 1;
 
 invariant "SQ head never passes an unfetched entry"
-  mode != CTRL_READY
+  !running()
   | forall t: tag_t do
       !tag[t].busy
       | !sq[tag[t].sq].valid
