@@ -197,18 +197,17 @@ module sx_dma_mux
   end
 
   // WRITE BURST PICK
-  // A burst is taken whole: AW first, then its W beats up to last. During a
-  // drain a burst not yet picked is taken and dropped, whatever the bus master
-  // enable, and its B is answered locally in order, so every source sees its
-  // request finish. A burst picked before the drain still goes out whole.
+  // A burst is taken whole: AW first, then its W beats up to last, which pass
+  // from the source to the port. During a drain a burst not yet picked is
+  // taken and dropped, whatever the bus master enable, and its B is answered
+  // locally in order, so every source sees its request finish. A burst picked
+  // before the drain still goes out whole.
   logic                        burst_q;
   logic        [          1:0] burst_src_q;
   logic                        burst_drop_q;
   logic                        aw_done_q;
   logic                        aw_valid_q;
   sx_host_ax_t                 aw_q;
-  logic                        w_valid_q;
-  sx_host_w_t                  w_q;
 
   logic        [  SOURCES-1:0] aw_req;
   logic        [  SOURCES-1:0] aw_gnt;
@@ -221,8 +220,8 @@ module sx_dma_mux
   sx_host_ax_t                 src_aw;
   logic                        src_w_valid;
   sx_host_w_t                  src_w;
+  logic                        w_port_valid;
   logic                        w_take;
-  logic                        w_space;
   logic                        burst_end;
   logic        [B_COUNT_W-1:0] b_count;
 
@@ -280,8 +279,8 @@ module sx_dma_mux
   end
 
   // W beats of a burst follow its accepted AW
-  assign w_space = !w_valid_q || host_rsp_i.w_ready;
-  assign w_take = burst_q && src_w_valid && (burst_drop_q || ((aw_done_q || aw_fire) && w_space));
+  assign w_port_valid = burst_q && !burst_drop_q && aw_done_q && src_w_valid;
+  assign w_take = burst_q && src_w_valid && (burst_drop_q || (aw_done_q && host_rsp_i.w_ready));
   assign burst_end = w_take && src_w.last;
 
   assign data_w_ready_o = w_take && (burst_src_q == 2'(SRC_DATA));
@@ -297,8 +296,6 @@ module sx_dma_mux
       aw_valid_q <= 1'b0;
       aw_shown_q <= 1'b0;
       aw_q <= '0;
-      w_valid_q <= 1'b0;
-      w_q <= '0;
     end else begin
       aw_shown_q <= aw_port_valid && !host_rsp_i.aw_ready;
       if (aw_fire) begin
@@ -320,14 +317,6 @@ module sx_dma_mux
           aw_q <= src_aw;
           aw_q.id <= SX_ID_WRITE;
         end
-      end
-
-      if (w_space) begin
-        w_valid_q <= 1'b0;
-      end
-      if (w_take && !burst_drop_q) begin
-        w_valid_q <= 1'b1;
-        w_q <= src_w;
       end
 
       if (burst_end) begin
@@ -399,12 +388,12 @@ module sx_dma_mux
     host_req_o.r_ready = 1'b1;
     host_req_o.aw = aw_q;
     host_req_o.aw_valid = aw_port_valid;
-    host_req_o.w = w_q;
-    host_req_o.w_valid = w_valid_q;
+    host_req_o.w = src_w;
+    host_req_o.w_valid = w_port_valid;
     host_req_o.b_ready = host_b_ready;
   end
 
-  assign idle_o = !ar_valid_q && !drop_valid_q && !aw_valid_q && !w_valid_q && !burst_q &&
+  assign idle_o = !ar_valid_q && !drop_valid_q && !aw_valid_q && !burst_q &&
       !b_owner_valid && !host_b_valid;
 
   logic unused_fields;

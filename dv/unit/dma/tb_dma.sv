@@ -1072,7 +1072,7 @@ module tb_dma;
       $display("mux idle %0d piece idle %0d burst %0d owner %0d hostb %0d aw %0d w %0d",
                u_dut.u_mux.idle_o, u_dut.u_piece.idle_o, u_dut.u_mux.burst_q,
                u_dut.u_mux.b_owner_valid, u_dut.u_mux.host_b_valid, u_dut.u_mux.aw_valid_q,
-               u_dut.u_mux.w_valid_q);
+               host_req.w_valid);
       $fatal(1, "sx_dma not idle at the end");
     end
     $display("HMB transfers %0d, %0d handed to the HMB model, %0d done pulses, %0d host errors, %0d segments taken with both sources waiting",
