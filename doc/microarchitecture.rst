@@ -191,7 +191,9 @@ picked before the drain goes out whole. ``sx_dma`` issues no data read during
 a drain. SQE and list reads are not withheld by the mux, so ``sx_sqf`` and
 ``sx_prp`` must stop offering them in a drain.
 
-The AR and AW stages are registered, so bus master enable can fall between
+W beats pass from the source to the port once the burst's AW has been taken,
+so every write source drives its W channel from a register. The AR and AW
+stages are registered, so bus master enable can fall between
 taking a request and showing it on the bus. Such a request is not shown until
 the enable returns. If a drain starts first, a write burst is dropped like one
 picked in the drain, and a read is shown anyway, because its source waits for

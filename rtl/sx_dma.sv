@@ -97,32 +97,59 @@ module sx_dma
 
   localparam int unsigned XFERS = 16;  // transfer contexts, one per segment xid
   localparam int unsigned XID_W = 4;
-  localparam int unsigned CNT_W = 13;  // pieces in flight per transfer
+  localparam int unsigned CNT_W = 6;  // pieces open per transfer, 32 at most
   localparam logic [SX_XLEN_W-1:0] MDTS = SX_XLEN_W'(CFG.mdts_bytes);
   localparam bit HMB = CFG.hmb_enable;
 
-  // TRANSFER CONTEXTS
-  logic                            busy_q      [XFERS];
-  logic            [          7:0] tag_q       [XFERS];
-  logic            [SX_SLOT_W-1:0] slot_q      [XFERS];
-  logic                            to_host_q   [XFERS];
-  logic            [         31:0] cursor_q    [XFERS];  // data SRAM address of the next piece
-  logic            [SX_XOFF_W-1:0] offset_q    [XFERS];
-  logic            [SX_XLEN_W-1:0] length_q    [XFERS];
-  logic            [SX_XLEN_W-1:0] total_q     [XFERS];
-  logic            [    CNT_W-1:0] pending_q   [XFERS];  // pieces made and not finished
-  logic                            split_done_q[XFERS];
-  logic                            direct_q    [XFERS];  // answered without host access
-  sx_xfer_status_e                 direct_st_q [XFERS];
-  logic                            aborted_q   [XFERS];
-  logic                            host_err_q  [XFERS];
-  logic                            ptr_err_q   [XFERS];
-  sx_slot_err_e                    ptr_kind_q  [XFERS];
-  logic            [          7:0] ptr_sc_q    [XFERS];
-  logic                            answering_q [XFERS];
-  logic                            hmb_q       [XFERS];  // HMB access, no slot
+  // CONTEXT RAM
+  typedef struct packed {
+    logic [7:0]           tag;
+    logic [SX_SLOT_W-1:0] slot;
+    logic                 to_host;
+    logic                 hmb;       // HMB access, no slot
+    logic                 protocol;  // answered as a protocol fault
+    sx_slot_err_e         ptr_kind;
+    logic [7:0]           ptr_sc;
+    logic [SX_XOFF_W-1:0] offset;
+    logic [SX_XLEN_W-1:0] length;
+    logic [SX_XLEN_W-1:0] total;
+    logic [31:0]          cursor;  // data SRAM address of the next segment
+  } context_t;
 
-  logic                            drain;
+  localparam int unsigned CTX_W = $bits(context_t);
+
+  logic                 ctx_we;
+  logic     [XID_W-1:0] ctx_waddr;
+  context_t             ctx_wdata;
+  context_t             ctx_wmask;
+  logic                 ctx_re;
+  logic     [XID_W-1:0] ctx_raddr;
+  context_t             ctx_rdata;
+
+  sx_ram_1r1w #(
+      .WIDTH(CTX_W),
+      .DEPTH(XFERS)
+  ) u_context (
+      .clk    (clk),
+      .we_i   (ctx_we),
+      .waddr_i(ctx_waddr),
+      .wdata_i(ctx_wdata),
+      .wmask_i(ctx_wmask),
+      .re_i   (ctx_re),
+      .raddr_i(ctx_raddr),
+      .rdata_o(ctx_rdata)
+  );
+
+  // CONTEXT FLAGS
+  logic             busy_q      [XFERS];
+  logic             split_done_q[XFERS];
+  logic             direct_q    [XFERS];  // answered without host access
+  logic             aborted_q   [XFERS];
+  logic             host_err_q  [XFERS];
+  logic             ptr_err_q   [XFERS];
+  logic [CNT_W-1:0] pending_q   [XFERS];  // pieces taken and not finished
+
+  logic drain;
   assign drain = ctl_i.drain;
 
   // REQUEST INTAKE
@@ -130,19 +157,29 @@ module sx_dma
   // without HMB is a protocol fault of the FTL and gets no host access. So is
   // a command transfer while the controller is neither running nor draining,
   // because no command slot can be owned then. HMB accesses go to sx_hmb,
-  // everything else queues for sx_prp.
+  // everything else queues for sx_prp. Intake waits while the splitter
+  // writes a cursor or a segment fault into the context RAM.
   logic [XFERS-1:0] free;
   logic [XID_W-1:0] free_idx;
   logic             accept;
   logic             protocol;
+  logic             to_hmb;
+  logic             intake_open;
   logic             seg_q_valid;
   logic [XID_W-1:0] seg_q_xid;
   logic             seg_q_pop;
   logic             seg_q_abort;
-  logic             seg_req_offered_q;
-  logic             to_hmb;
   logic             unused_seg_q_ready;
   logic [  XID_W:0] unused_seg_q_count;
+  logic             write_back;
+  logic [XID_W-1:0] write_back_xid;
+  logic [     31:0] write_back_cursor;
+  logic             write_back_next;
+  logic             intake_hold_q;  // write_back or fault_q, in a flop of its own for the port
+  logic             fault_q;
+  logic [XID_W-1:0] fault_xid_q;
+  sx_slot_err_e     fault_kind_q;
+  logic [      7:0] fault_sc_q;
 
   always_comb begin
     free_idx = '0;
@@ -155,10 +192,11 @@ module sx_dma
   assign protocol = (xfer_i.length == '0) || (xfer_i.length > MDTS) ||
       (xfer_i.hmb ? !HMB : ((xfer_i.offset[39:SX_XOFF_W] != '0) || (!ctl_i.run && !drain)));
   assign to_hmb = HMB && xfer_i.hmb && !protocol && !drain;
-  assign xfer_ready_o = |free && (!to_hmb || hmb_req_ready_i);
+  assign intake_open = |free && !intake_hold_q;
+  assign xfer_ready_o = intake_open && (!to_hmb || hmb_req_ready_i);
   assign accept = xfer_valid_i && xfer_ready_o;
 
-  assign hmb_req_valid_o = xfer_valid_i && |free && to_hmb;
+  assign hmb_req_valid_o = xfer_valid_i && intake_open && to_hmb;
   always_comb begin
     hmb_req_o        = '0;
     hmb_req_o.xid    = free_idx;
@@ -183,25 +221,115 @@ module sx_dma
       .count_o    (unused_seg_q_count)
   );
 
-  // A request not yet offered to sx_prp is answered as aborted in a drain
-  assign seg_q_abort = seg_q_valid && drain && !seg_req_offered_q;
-  assign seg_req_valid_o = seg_q_valid && !seg_q_abort;
-  assign seg_q_pop = seg_q_abort || (seg_req_valid_o && seg_req_ready_i);
+  // CONTEXT RAM PORTS
+  // The write port takes a new context, the cursor after a segment or the
+  // fault of a segment, which is written the cycle after it is taken. One
+  // read a cycle: the splitter for a new segment, then the answer, then the
+  // next segment request. A reader that loses asks again in the next cycle.
+  logic                 seg_load;
+  logic                 answer_wait_q;
+  logic                 answer_read;
+  logic                 answer_read_q;
+  logic [    XID_W-1:0] answer_xid_q;
+  logic                 req_read;
+  logic                 req_read_q;
+  logic                 req_valid_q;
+  logic [    XID_W-1:0] req_xid_q;
+  logic [SX_SLOT_W-1:0] req_slot_q;
+  logic [SX_XOFF_W-1:0] req_offset_q;
+  logic [SX_XLEN_W-1:0] req_length_q;
+  logic [SX_XLEN_W-1:0] req_total_q;
+  logic                 req_offered_q;
+  logic                 req_abort;
+  sx_seg_t              seg;
+
+  always_comb begin
+    ctx_we    = write_back || fault_q || accept;
+    ctx_waddr = free_idx;
+    ctx_wdata = '0;
+    ctx_wmask = '1;
+    if (write_back) begin
+      ctx_waddr        = write_back_xid;
+      ctx_wmask        = '0;
+      ctx_wmask.cursor = '1;
+      ctx_wdata.cursor = write_back_cursor;
+    end else if (fault_q) begin
+      ctx_waddr          = fault_xid_q;
+      ctx_wmask          = '0;
+      ctx_wmask.ptr_kind = sx_slot_err_e'(2'b11);
+      ctx_wmask.ptr_sc   = '1;
+      ctx_wdata.ptr_kind = fault_kind_q;
+      ctx_wdata.ptr_sc   = fault_sc_q;
+    end else begin
+      ctx_wdata.tag      = xfer_i.tag;
+      ctx_wdata.slot     = xfer_i.slot;
+      ctx_wdata.to_host  = xfer_i.to_host;
+      ctx_wdata.hmb      = HMB && xfer_i.hmb;
+      ctx_wdata.protocol = protocol;
+      ctx_wdata.offset   = xfer_i.offset[SX_XOFF_W-1:0];
+      ctx_wdata.length   = xfer_i.length;
+      ctx_wdata.total    = xfer_i.total;
+      ctx_wdata.cursor   = xfer_i.sram_addr;
+    end
+  end
+
+  assign answer_read = answer_wait_q && !seg_load;
+  assign req_read = seg_q_valid && !drain && !req_valid_q && !req_read_q && !seg_load &&
+      !answer_read;
+  assign ctx_re = seg_load || answer_read || req_read;
+  always_comb begin
+    if (seg_load) begin
+      ctx_raddr = seg.xid[XID_W-1:0];
+    end else if (answer_read) begin
+      ctx_raddr = answer_xid_q;
+    end else begin
+      ctx_raddr = seg_q_xid;
+    end
+  end
+
+  // SEGMENT REQUESTS
+  // A request not yet offered to sx_prp is answered as aborted in a drain,
+  // in the queue or in the request register.
+  assign seg_q_abort = seg_q_valid && drain;
+  assign seg_q_pop = seg_q_abort || req_read;
+  assign req_abort = req_valid_q && drain && !req_offered_q;
+  assign seg_req_valid_o = req_valid_q && !req_abort;
 
   always_comb begin
     seg_req_o        = '0;
-    seg_req_o.xid    = seg_q_xid;
-    seg_req_o.slot   = slot_q[seg_q_xid];
-    seg_req_o.offset = offset_q[seg_q_xid];
-    seg_req_o.length = length_q[seg_q_xid];
-    seg_req_o.total  = total_q[seg_q_xid];
+    seg_req_o.xid    = req_xid_q;
+    seg_req_o.slot   = req_slot_q;
+    seg_req_o.offset = req_offset_q;
+    seg_req_o.length = req_length_q;
+    seg_req_o.total  = req_total_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seg_req_offered_q <= 1'b0;
+      req_read_q    <= 1'b0;
+      req_valid_q   <= 1'b0;
+      req_xid_q     <= '0;
+      req_slot_q    <= '0;
+      req_offset_q  <= '0;
+      req_length_q  <= '0;
+      req_total_q   <= '0;
+      req_offered_q <= 1'b0;
     end else begin
-      seg_req_offered_q <= seg_req_valid_o && !seg_req_ready_i;
+      req_read_q    <= req_read;
+      req_offered_q <= seg_req_valid_o && !seg_req_ready_i;
+      if (req_read) begin
+        req_xid_q <= seg_q_xid;
+      end
+      if ((seg_req_valid_o && seg_req_ready_i) || req_abort) begin
+        req_valid_q <= 1'b0;
+      end
+      if (req_read_q) begin
+        req_valid_q  <= 1'b1;
+        req_slot_q   <= ctx_rdata.slot;
+        req_offset_q <= ctx_rdata.offset;
+        req_length_q <= ctx_rdata.length;
+        req_total_q  <= ctx_rdata.total;
+      end
     end
   end
 
@@ -209,15 +337,10 @@ module sx_dma
   logic                  seg_take;
   logic                  seg_error;
   logic                  seg_ready;
-  logic                  make;
-  logic [     XID_W-1:0] make_xid;
-  logic [          31:0] make_cursor;
-  logic                  make_skip;
-  logic                  make_final;
-  logic                  piece_load;
-  logic [     XID_W-1:0] load_xid;
-  logic                  piece_drop;
-  logic [     XID_W-1:0] drop_xid;
+  logic                  piece_take;
+  logic [     XID_W-1:0] take_xid;
+  logic                  piece_skip;
+  logic                  piece_final;
   logic                  hold_drop;
   logic [     XID_W-1:0] hold_xid;
   logic                  wdone;
@@ -239,7 +362,6 @@ module sx_dma
   // Segments from sx_prp and sx_hmb take turns when both wait, so command
   // data and HMB accesses share the splitter and the reorder slots.
   logic    seg_valid;
-  sx_seg_t seg;
   logic    pick_hmb;
   logic    hmb_turn_q;
 
@@ -258,7 +380,26 @@ module sx_dma
       hmb_turn_q <= !pick_hmb;
     end
   end
-  assign load_xid = make_xid;
+
+  // A segment is taken only when the splitter is not writing back, so the
+  // fault write in the next cycle never meets a cursor write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_q       <= 1'b0;
+      intake_hold_q <= 1'b0;
+      fault_xid_q   <= '0;
+      fault_kind_q  <= SX_SERR_NONE;
+      fault_sc_q    <= '0;
+    end else begin
+      fault_q       <= seg_take && seg_error;
+      intake_hold_q <= write_back_next || (seg_take && seg_error);
+      if (seg_take && seg_error) begin
+        fault_xid_q  <= seg.xid[XID_W-1:0];
+        fault_kind_q <= seg.error;
+        fault_sc_q   <= seg.sc;
+      end
+    end
+  end
 
   always_comb begin
     for (int x = 0; x < XFERS; x++) begin
@@ -277,17 +418,18 @@ module sx_dma
       .seg_valid_i    (seg_valid),
       .seg_ready_o    (seg_ready),
       .seg_i          (seg),
-      .seg_to_host_i  (to_host_q[seg.xid]),
-      .seg_cursor_i   (cursor_q[seg.xid]),
+      .seg_load_o     (seg_load),
+      .ctx_to_host_i  (ctx_rdata.to_host),
+      .ctx_cursor_i   (ctx_rdata.cursor),
+      .wb_o           (write_back),
+      .wb_next_o      (write_back_next),
+      .wb_xid_o       (write_back_xid),
+      .wb_cursor_o    (write_back_cursor),
       .skip_i         (skip),
-      .make_o         (make),
-      .make_xid_o     (make_xid),
-      .make_cursor_o  (make_cursor),
-      .make_skip_o    (make_skip),
-      .make_final_o   (make_final),
-      .load_o         (piece_load),
-      .drop_o         (piece_drop),
-      .drop_xid_o     (drop_xid),
+      .take_o         (piece_take),
+      .take_xid_o     (take_xid),
+      .skip_o         (piece_skip),
+      .final_o        (piece_final),
       .hold_drop_o    (hold_drop),
       .hold_xid_o     (hold_xid),
       .wdone_o        (wdone),
@@ -315,17 +457,22 @@ module sx_dma
   );
 
   // TRANSFER ANSWERS
+  // A picked context reads its tag and slot from the context RAM, and the
+  // answer leaves the cycle after the read.
   logic            [XFERS-1:0] answer_req;
   logic            [XFERS-1:0] unused_answer_gnt;
   logic            [XID_W-1:0] answer_idx;
   logic                        answer_pick;
+  logic                        answer_busy;
   logic                        done_fire;
-  logic            [XID_W-1:0] done_xid_q;
   sx_xfer_status_e             answer_status;
+  logic                        done_hmb_q;
+
+  assign answer_busy = answer_wait_q || answer_read_q || done_valid_o;
 
   always_comb begin
     for (int x = 0; x < XFERS; x++) begin
-      answer_req[x] = busy_q[x] && !answering_q[x] && !done_valid_o &&
+      answer_req[x] = busy_q[x] && !answer_busy &&
           (direct_q[x] || (split_done_q[x] && (pending_q[x] == '0)));
     end
   end
@@ -343,17 +490,17 @@ module sx_dma
   );
 
   always_comb begin
-    if (direct_q[answer_idx]) begin
-      answer_status = direct_st_q[answer_idx];
-    end else if (aborted_q[answer_idx]) begin
+    if (direct_q[answer_xid_q]) begin
+      answer_status = ctx_rdata.protocol ? SX_XFER_PROTOCOL : SX_XFER_ABORTED;
+    end else if (aborted_q[answer_xid_q]) begin
       answer_status = SX_XFER_ABORTED;
-    end else if (ptr_err_q[answer_idx] && (ptr_kind_q[answer_idx] == SX_SERR_DATA)) begin
+    end else if (ptr_err_q[answer_xid_q] && (ctx_rdata.ptr_kind == SX_SERR_DATA)) begin
       answer_status = SX_XFER_HOST_ERR;  // host error on a list or descriptor read
-    end else if (ptr_err_q[answer_idx] && hmb_q[answer_idx]) begin
+    end else if (ptr_err_q[answer_xid_q] && ctx_rdata.hmb) begin
       answer_status = SX_XFER_PROTOCOL;  // HMB fault, reported by sx_hmb
-    end else if (ptr_err_q[answer_idx]) begin
+    end else if (ptr_err_q[answer_xid_q]) begin
       answer_status = SX_XFER_PTR_ERR;
-    end else if (host_err_q[answer_idx]) begin
+    end else if (host_err_q[answer_xid_q]) begin
       answer_status = SX_XFER_HOST_ERR;
     end else begin
       answer_status = SX_XFER_OK;
@@ -361,6 +508,23 @@ module sx_dma
   end
 
   assign done_fire = done_valid_o && done_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_wait_q <= 1'b0;
+      answer_read_q <= 1'b0;
+      answer_xid_q  <= '0;
+    end else begin
+      answer_read_q <= answer_read;
+      if (answer_read) begin
+        answer_wait_q <= 1'b0;
+      end
+      if (answer_pick) begin
+        answer_wait_q <= 1'b1;
+        answer_xid_q  <= answer_idx;
+      end
+    end
+  end
 
   // The slot error leaves with the answer, before the FTL can complete the
   // slot. An HMB access names no slot and records none. An aborted answer
@@ -371,34 +535,34 @@ module sx_dma
     if (!rst_n) begin
       done_valid_o <= 1'b0;
       done_o <= '0;
-      done_xid_q <= '0;
+      done_hmb_q <= 1'b0;
       slot_err_valid_o <= 1'b0;
       slot_err_o <= '0;
       hmb_done_o <= 1'b0;
     end else begin
       slot_err_valid_o <= 1'b0;
-      hmb_done_o <= done_fire && hmb_q[done_xid_q] && !direct_q[done_xid_q];
+      hmb_done_o <= done_fire && done_hmb_q;
       if (done_fire) begin
         done_valid_o <= 1'b0;
       end
-      if (answer_pick) begin
+      if (answer_read_q) begin
         done_valid_o <= 1'b1;
-        done_o.tag <= tag_q[answer_idx];
-        done_o.slot <= slot_q[answer_idx];
+        done_o.tag <= ctx_rdata.tag;
+        done_o.slot <= ctx_rdata.slot;
         done_o.status <= answer_status;
-        done_xid_q <= answer_idx;
-        slot_err_o.slot <= slot_q[answer_idx];
-        if (hmb_q[answer_idx]) begin
+        slot_err_o.slot <= ctx_rdata.slot;
+        done_hmb_q <= ctx_rdata.hmb && !direct_q[answer_xid_q];
+        if (ctx_rdata.hmb) begin
           slot_err_valid_o <= 1'b0;
         end else if (answer_status == SX_XFER_PTR_ERR) begin
           slot_err_valid_o <= 1'b1;
-          slot_err_o.kind  <= ptr_kind_q[answer_idx];
-          slot_err_o.sc    <= ptr_sc_q[answer_idx];
+          slot_err_o.kind  <= ctx_rdata.ptr_kind;
+          slot_err_o.sc    <= ctx_rdata.ptr_sc;
         end else if (answer_status == SX_XFER_HOST_ERR) begin
           slot_err_valid_o <= 1'b1;
           slot_err_o.kind  <= SX_SERR_DATA;
           slot_err_o.sc    <= SX_SC_DATA_XFER_ERROR;
-        end else if (answer_status == SX_XFER_ABORTED && !direct_q[answer_idx]) begin
+        end else if (answer_status == SX_XFER_ABORTED && !direct_q[answer_xid_q]) begin
           slot_err_valid_o <= 1'b1;
           slot_err_o.kind  <= SX_SERR_SGL;
           slot_err_o.sc    <= SX_SC_ABORT_SQ_DELETED;
@@ -412,83 +576,56 @@ module sx_dma
     if (!rst_n) begin
       for (int x = 0; x < XFERS; x++) begin
         busy_q[x]       <= 1'b0;
-        tag_q[x]        <= '0;
-        slot_q[x]       <= '0;
-        to_host_q[x]    <= 1'b0;
-        cursor_q[x]     <= '0;
-        offset_q[x]     <= '0;
-        length_q[x]     <= '0;
-        total_q[x]      <= '0;
         pending_q[x]    <= '0;
         split_done_q[x] <= 1'b0;
         direct_q[x]     <= 1'b0;
-        direct_st_q[x]  <= SX_XFER_OK;
         aborted_q[x]    <= 1'b0;
         host_err_q[x]   <= 1'b0;
         ptr_err_q[x]    <= 1'b0;
-        ptr_kind_q[x]   <= SX_SERR_NONE;
-        ptr_sc_q[x]     <= '0;
-        answering_q[x]  <= 1'b0;
-        hmb_q[x]        <= 1'b0;
       end
     end else begin
       for (int x = 0; x < XFERS; x++) begin
-        // Pieces made and finished this cycle
-        pending_q[x] <= pending_q[x] + CNT_W'(piece_load && (load_xid == XID_W'(x))) -
-            CNT_W'(piece_drop && (drop_xid == XID_W'(x))) -
+        // Pieces taken and finished this cycle
+        pending_q[x] <= pending_q[x] + CNT_W'(piece_take && (take_xid == XID_W'(x))) -
             CNT_W'(hold_drop && (hold_xid == XID_W'(x))) -
             CNT_W'(wdone && (wdone_xid == XID_W'(x))) -
             CNT_W'(data_b_valid && (data_b_xid == XID_W'(x)));
 
         if (accept && (free_idx == XID_W'(x))) begin
           busy_q[x]       <= 1'b1;
-          tag_q[x]        <= xfer_i.tag;
-          slot_q[x]       <= xfer_i.slot;
-          to_host_q[x]    <= xfer_i.to_host;
-          cursor_q[x]     <= xfer_i.sram_addr;
-          offset_q[x]     <= xfer_i.offset[SX_XOFF_W-1:0];
-          length_q[x]     <= xfer_i.length;
-          total_q[x]      <= xfer_i.total;
           split_done_q[x] <= 1'b0;
           direct_q[x]     <= protocol || drain;
-          direct_st_q[x]  <= protocol ? SX_XFER_PROTOCOL : SX_XFER_ABORTED;
           aborted_q[x]    <= 1'b0;
           host_err_q[x]   <= 1'b0;
           ptr_err_q[x]    <= 1'b0;
-          answering_q[x]  <= 1'b0;
-          hmb_q[x]        <= HMB && xfer_i.hmb;
         end
 
-        if (seg_q_abort && (seg_q_xid == XID_W'(x))) begin
-          direct_q[x]    <= 1'b1;
-          direct_st_q[x] <= SX_XFER_ABORTED;
+        if ((seg_q_abort && (seg_q_xid == XID_W'(x))) ||
+            (req_abort && (req_xid_q == XID_W'(x)))) begin
+          direct_q[x] <= 1'b1;
         end
 
         // Segments
         if (seg_take && seg_error && (seg.xid == XID_W'(x))) begin
           split_done_q[x] <= 1'b1;
           ptr_err_q[x]    <= 1'b1;
-          ptr_kind_q[x]   <= seg.error;
-          ptr_sc_q[x]     <= seg.sc;
         end else if (seg_take && seg.aborted && (seg.xid == XID_W'(x))) begin
           aborted_q[x] <= 1'b1;
           if (seg.last) begin
             split_done_q[x] <= 1'b1;
           end
         end
-        if (make && (make_xid == XID_W'(x))) begin
-          cursor_q[x] <= make_cursor;
-          if (make_skip) begin
+        if ((piece_skip || piece_final) && (take_xid == XID_W'(x))) begin
+          if (piece_skip) begin
             aborted_q[x] <= 1'b1;
           end
-          if (make_final) begin
+          if (piece_final) begin
             split_done_q[x] <= 1'b1;
           end
         end
 
         // Finished pieces
-        if ((piece_drop && (drop_xid == XID_W'(x))) ||
-            (hold_drop && (hold_xid == XID_W'(x))) ||
+        if ((hold_drop && (hold_xid == XID_W'(x))) ||
             (drain && wdone && (wdone_xid == XID_W'(x))) ||
             (data_b_valid && (data_b_drop || drain) && (data_b_xid == XID_W'(x)))) begin
           aborted_q[x] <= 1'b1;
@@ -499,12 +636,8 @@ module sx_dma
         end
 
         // Answer
-        if (answer_pick && (answer_idx == XID_W'(x))) begin
-          answering_q[x] <= 1'b1;
-        end
-        if (done_fire && (done_xid_q == XID_W'(x))) begin
+        if (done_fire && (answer_xid_q == XID_W'(x))) begin
           busy_q[x] <= 1'b0;
-          answering_q[x] <= 1'b0;
         end
       end
     end
@@ -586,8 +719,8 @@ module sx_dma
 
   // IDLE
   always_comb begin
-    idle_o = mux_idle && piece_idle && !seg_q_valid && !ev_valid_o && !slot_err_valid_o &&
-        !hmb_done_o;
+    idle_o = mux_idle && piece_idle && !seg_q_valid && !req_read_q && !req_valid_q &&
+        !answer_wait_q && !answer_read_q && !ev_valid_o && !slot_err_valid_o && !hmb_done_o;
     for (int x = 0; x < XFERS; x++) begin
       idle_o = idle_o && !busy_q[x];
     end
@@ -619,13 +752,19 @@ module sx_dma
 
   a_answer_for_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid_o |-> busy_q[done_xid_q] && answering_q[done_xid_q]);
+      done_valid_o |-> busy_q[answer_xid_q]);
 
   a_done_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid_o && !done_ready_i |=> done_valid_o && $stable(
       done_o
   ));
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_back && fault_q));
+
+  a_intake_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_hold_q == (write_back || fault_q));
 
   a_seg_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -637,9 +776,15 @@ module sx_dma
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_take |-> busy_q[seg.xid] && !direct_q[seg.xid] && !split_done_q[seg.xid]);
 
+  // HMB flag per context, kept here for the check only
+  logic hmb_check_q[XFERS];
+  always_ff @(posedge clk) begin
+    if (accept) hmb_check_q[free_idx] <= HMB && xfer_i.hmb;
+  end
+
   a_hmb_seg_for_hmb :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seg_take |-> hmb_q[seg.xid] == pick_hmb);
+      seg_take |-> hmb_check_q[seg.xid] == pick_hmb);
 
   a_wdone_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -649,9 +794,11 @@ module sx_dma
   assert property (@(posedge clk) disable iff (!rst_n)
       data_b_valid |-> busy_q[data_b_xid] && (pending_q[data_b_xid] != '0));
 
-  a_pending_no_wrap :
+  // The write owner FIFO (32 entries) takes an rpiece only with room, and a
+  // wpiece needs a free reorder slot, so no context has more than 32 open.
+  a_pending_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      piece_load |-> pending_q[load_xid] != '1);
+      piece_take |-> pending_q[take_xid] < CNT_W'(32));
 
   a_aborted_slot_error :
   assert property (@(posedge clk) disable iff (!rst_n)

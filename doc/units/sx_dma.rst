@@ -5,10 +5,10 @@ sx_dma
 host AXI4 master (``sx_dma_mux``). A transfer request takes a free context,
 asks ``sx_prp`` for its segments, splits them into pieces and answers once
 when the last piece has its write response. The contexts, the intake and the
-answers live in ``sx_dma.sv``. The splitter, the piece stage, the reorder-slot
-free list, the held data read and the owners of data write bursts are in
-``sx_dma_piece.sv``, which reports every piece made, dropped or finished back
-to the contexts by ``xid``.
+answers live in ``sx_dma.sv``, with the context table in RAM. The splitter,
+the reorder-slot free mask, the held data read and the owners of data write
+bursts are in ``sx_dma_piece.sv``, which reports every piece taken, skipped
+or finished back to the contexts by ``xid``.
 
 Transfer flow
 -------------
@@ -17,49 +17,132 @@ Transfer flow
   data) or ``hmb`` set on a build without HMB is answered
   ``SX_XFER_PROTOCOL`` with an ``SX_EV_FTL_PROTOCOL`` event. An HMB access
   goes to ``sx_hmb`` as ``hmb_req`` in the cycle it is taken, so the intake
-  waits for ``hmb_req_ready``. Others queue for one ``seg_req`` each.
+  waits for ``hmb_req_ready``. Others queue their ``xid`` for one
+  ``seg_req`` each. The intake writes the whole context word and waits in a
+  cycle in which the splitter writes the context RAM.
+- Segment request. The queue head reads its context word, and the request
+  fields (slot, offset, length, total) are held in a register while
+  ``seg_req`` waits, because other readers move the RAM output.
 - Segments. ``seg`` from ``sx_prp`` and ``hmb_seg`` from ``sx_hmb`` take turns
   into the splitter when both are valid.
 - Splitter. One segment at a time, one piece per cycle. A piece ends at the
   host page, at the ``min(MPS, 512)`` block (to host) or ``min(MRRS, 512)``
-  block (from host) and at the 4 KiB block of the SRAM address. The SRAM
-  address is a per-context cursor that starts at ``sram_addr``. A segment
-  with ``error`` or ``aborted`` set never enters the splitter. A bit bucket
-  segment is cut like a data segment, one piece per cycle, but no piece is
-  loaded, so only the cursor moves.
-- Piece stage. To the host, ``rpiece`` goes to ``sx_buf`` and the context is
-  queued for the B of that burst. From the host, a reorder slot comes off a
-  32-entry free list, ``wpiece`` goes to ``sx_buf`` and the AR (ID = slot,
-  address aligned down to the bus, full-width beats) waits in a one-entry
-  hold register for the read mux. ``wdone`` frees the slot.
+  block (from host) and at the 4 KiB block of the SRAM address. Taking a
+  segment reads the context's direction and SRAM cursor, which arrive in the
+  next cycle and are kept in the splitter from then on. After a segment that
+  is not the transfer's last, the cursor is written back in the next cycle,
+  and no segment is taken in that cycle. A segment with ``error`` set never
+  enters the splitter, and its kind and code are written to the context word
+  in the next cycle. A bit bucket segment is cut like a data segment, one
+  piece per cycle, but no piece is offered, so only the cursor moves.
+- Pieces. The splitter offers its current piece directly. To the host,
+  ``rpiece`` goes to ``sx_buf`` and the context is queued for the B of that
+  burst (32 entries). From the host, the lowest free reorder slot is taken
+  from a 32-bit free mask, ``wpiece`` goes to ``sx_buf`` and the AR (ID =
+  slot, address aligned down to the bus, full-width beats) waits in a
+  one-entry hold register for the read mux. The slot offered with a
+  ``wpiece`` is kept while it waits. ``wdone`` frees the slot. A piece counts
+  as pending from the cycle ``sx_buf`` takes it.
 - Answer. A context answers when its last segment is split and no piece is
-  pending. The status is aborted, else pointer error, else host error, else
-  OK. A fault segment of kind ``SX_SERR_DATA`` gives a host error. On an HMB
-  transfer any other fault gives a protocol error. ``slot_err`` leaves in the
-  same cycle as the answer, never with an aborted answer and never for an
-  HMB transfer. ``hmb_done`` pulses after the answer of a transfer that went
-  to ``sx_hmb``.
+  pending. The picked context reads its word, and the answer leaves the cycle
+  after that read from a register, so ``done`` stays stable while the FTL
+  holds it. The context is freed when the answer is taken. The status is
+  aborted, else pointer error, else host error, else OK. A fault segment of
+  kind ``SX_SERR_DATA`` gives a host error. On an HMB transfer any other
+  fault gives a protocol error. ``slot_err`` leaves in the same cycle as the
+  answer, never with an aborted answer and never for an HMB transfer.
+  ``hmb_done`` pulses after the answer of a transfer that went to ``sx_hmb``.
+
+Context table
+-------------
+
+The 16 contexts keep their fixed fields in one ``sx_ram_1r1w`` of 16 words
+(3 ``fakeregfile_32x46``, 552 bytes on both builds). Flags that several
+events change in one cycle stay in flops: busy, split done, direct answer,
+aborted, host error, pointer error and the 6-bit count of open pieces. No
+context has more than 32 pieces open, because an ``rpiece`` needs room in the
+32-entry write owner queue and a ``wpiece`` a free reorder slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - written
+     - read
+   * - tag, slot, direction, HMB, protocol fault
+     - 8, 6 or 8, 1, 1, 1
+     - intake
+     - answer (tag, slot, HMB, protocol), splitter (direction)
+   * - offset, length, total
+     - 18, 19, 19
+     - intake
+     - segment request
+   * - fault kind and code
+     - 2, 8
+     - cycle after a fault segment
+     - answer
+   * - SRAM cursor
+     - 32
+     - intake, write-back after a segment
+     - splitter
+
+The write port serves the cursor write-back, then the fault write, then the
+intake. The read port serves the splitter, then the answer, then the segment
+request. A reader that loses asks again in the next cycle. The splitter never
+waits, so the segment request and the answer can be delayed only by segment
+takes, at most one in two cycles.
+
+Area and timing
+---------------
+
+``make synth TOP=sx_dma`` and ``make sta TOP=sx_dma`` give these figures.
+Cells exclude the macros, and slack is the worst setup slack at the slow
+corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - cells
+     - flops
+     - macro bytes
+     - slack (ps)
+   * - client
+     - 12,437
+     - 1,612
+     - 552
+     - 665.3
+   * - boot
+     - 10,575
+     - 1,476
+     - 552
+     - 728.9
 
 Host master
 -----------
 
 SQE reads win over list reads, then HMB descriptor reads, then data reads,
-through one registered AR stage, so an SQE read on an idle bus reaches the port one cycle
-after it is offered. Read data is registered once and flagged by ID class.
-Writes take one whole burst at a time, round robin over data, CQE and MSI-X,
-all on ID 0. W beats follow the accepted AW. The owner of each burst is queued
-(32 deep), and B responses are handed back in that order. Bus master enable
-low stops new AR and AW, including one already in the registered stage but
-not yet shown on the bus. A request is never shown on the bus while the
-enable is low, in a drain or not.
+through one registered AR stage, so an SQE read on an idle bus reaches the
+port one cycle after it is offered. Read data is registered once and flagged
+by ID class. Writes take one whole burst at a time, round robin over data,
+CQE and MSI-X, all on ID 0. The AW goes through a registered stage. W beats
+pass from the locked source to the port once the AW has been taken, with the
+port's ``w_ready`` as the source's ready, so each source must drive W from a
+register. The owner of each burst is queued (32 deep), and B responses are
+handed back in that order. Bus master enable low stops new AR and AW,
+including one already in the registered stage but not yet shown on the bus.
+A request is never shown on the bus while the enable is low, in a drain or
+not.
 
 Drain
 -----
 
-New and queued transfers are answered aborted without host access. Segments
-already requested are consumed without pieces. An unoffered piece is dropped,
-and an offered ``rpiece`` is withdrawn because ``sx_buf`` stops taking them.
-An offered ``wpiece`` is still handed over, so the handshake stays legal. The
+New and queued transfers are answered aborted without host access, and so is
+a held segment request that was not yet offered. Segments already requested
+are consumed without pieces. An unoffered piece is dropped, and an offered
+``rpiece`` is withdrawn because ``sx_buf`` stops taking them. An offered
+``wpiece`` is still handed over, so the handshake stays legal. The
 held data read is dropped and its reorder slot freed here, and every write
 burst not yet picked is taken and dropped with a local OKAY response, so CQE
 and MSI-X sources also see their bursts finish. Both happen whatever the bus
@@ -96,19 +179,24 @@ busy through its other stages until the last beat.
 Hazards and gaps
 ----------------
 
-- A piece counts as pending from the cycle it is made, so no answer can pass
-  a piece still in the piece stage.
+- A piece counts as pending, and split done is set by its last piece, in the
+  cycle ``sx_buf`` takes it, so no answer can pass an offered piece.
 - The splitter holds one segment. A write transfer short of reorder slots
   stalls read segments behind it until a slot is freed.
+- Each segment costs one cycle of cursor write-back, and a segment request
+  and an answer each wait one cycle for their context read.
 - SQE and list reads are not withheld by the mux in a drain. Their sources
   must stop offering them, or an offered read is issued.
 - A local beat may fall between two host beats of a burst on another ID, as
   AXI read interleaving allows. Every read class counts beats per ID.
 - ``dv/unit/dma`` checks every piece and answer against a split model, with
   host read and write errors, pointer errors, protocol faults, aborted and
-  bit bucket segments and CQE bursts in the write mux. It then runs two
-  drains, one with bus mastering on and one with it turned off while a data
-  read waits for the mux, and checks that no data read or write burst
+  bit bucket segments and CQE bursts in the write mux. For 400 transfers
+  the write responses come 300 to 600 cycles late, and the test requires
+  that the 32-entry write owner queue fills. It then runs two
+  drains, one with bus mastering on (begun with host reads outstanding and
+  a data burst queued behind another) and one with it turned off while a
+  data read waits for the mux, and checks that no data read or write burst
   reaches the bus after the drain (or bus master enable low) except one
   already taken, that reads issued before it finish, that transfers taken
   in the drain get no segment request and answer aborted, that every

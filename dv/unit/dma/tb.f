@@ -1,6 +1,7 @@
 rtl/sx_pkg.sv
 rtl/common/sx_fifo.sv
 rtl/common/sx_rr_arb.sv
+rtl/common/sx_ram_1r1w.sv
 rtl/sx_dma_mux.sv
 rtl/sx_dma_piece.sv
 rtl/sx_dma.sv

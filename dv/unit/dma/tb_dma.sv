@@ -420,6 +420,7 @@ module tb_dma;
   bit burst_aw_sent;
   sx_rpiece_t burst;
   int unsigned b_due[$];
+  int unsigned n_owner_full;  // cycles with all 32 write owners in use
   bit b_err[$];
   int unsigned aw_seen;
   int unsigned w_last_seen;
@@ -572,7 +573,10 @@ module tb_dma;
     end
     if (host_req.w_valid && host_rsp.w_ready && host_req.w.last) begin
       w_last_seen++;
-      b_due.push_back(cycle + $urandom_range(2, 40));
+      // Slow write responses for a stretch of transfers, so that the write
+      // owner queue fills and one transfer can hold 32 open pieces
+      b_due.push_back(cycle + ((made >= 1000 && made < 1400) ? $urandom_range(300, 600) :
+                               $urandom_range(2, 40)));
       b_err.push_back($urandom_range(0, 149) == 0);
       b_tag_q.push_back(bus_tag_q.pop_front());
     end
@@ -600,6 +604,7 @@ module tb_dma;
     if (cqe_b_valid) n_cqe_b++;
 
     // Answers
+    if (u_dut.u_piece.wb_count == 6'd32) n_owner_full++;
     if (slot_err_valid) n_slot_err++;
     if (slot_err_valid && slot_err.sc == SX_SC_ABORT_SQ_DELETED) begin
       n_abort_err++;
@@ -1011,8 +1016,10 @@ module tb_dma;
               drive();
             end
           end
-          // Begin with host reads outstanding, so issued reads finish in the drain
-          for (int w = 0; w < 5000 && pass == 0 && reads.size() == 0; w++) begin
+          // Begin with host reads outstanding, so issued reads finish in the
+          // drain, and with a data burst queued behind another, so the mux
+          // takes it in the drain and drops it
+          for (int w = 0; w < 5000 && pass == 0 && (reads.size() == 0 || rp_q.size() < 2); w++) begin
             @(posedge clk);
             sample ();
             @(negedge clk);
@@ -1083,6 +1090,8 @@ module tb_dma;
     if (SX_CFG.hmb_enable && (n_hmb_taken == 0 || n_hmb_host_err == 0 || n_both_waiting == 0))
       $fatal(1, "no HMB transfer or HMB host error reached");
     if (aw_seen != w_last_seen) $fatal(1, "%0d AW and %0d bursts on the bus", aw_seen, w_last_seen);
+    $display("%0d cycles with every write owner in use", n_owner_full);
+    if (n_owner_full == 0) $fatal(1, "the write owner queue never filled");
     $display("aborted %0d (%0d taken in a drain), bucket transfers %0d", n_aborted,
              n_drain_aborted, n_bucket);
     $display("%0d reads dropped by the mux in a drain and answered locally", n_local_drop);
