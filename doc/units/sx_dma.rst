@@ -98,7 +98,9 @@ Area and timing
 
 ``make synth TOP=sx_dma`` and ``make sta TOP=sx_dma`` give these figures.
 Cells exclude the macros, and slack is the worst setup slack at the slow
-corner.
+corner. The port paths, among them the W beats that pass from a source to the
+host port, have at least 754 ps (client) and 889 ps (boot) of slack with the
+input and output delays of ``syn/constraint.sdc``.
 
 .. list-table::
    :header-rows: 1
@@ -109,12 +111,12 @@ corner.
      - macro bytes
      - slack (ps)
    * - client
-     - 12,437
+     - 12,580
      - 1,612
      - 552
      - 665.3
    * - boot
-     - 10,575
+     - 10,788
      - 1,476
      - 552
      - 728.9
