@@ -1,4 +1,4 @@
-// One reorder-buffer bank with its drain reader and read-ahead queue.
+// One reorder-buffer bank with its drain reader and a two-line read buffer.
 module sx_buf_bank
   import sx_pkg::*;
 #(
@@ -31,82 +31,61 @@ module sx_buf_bank
 );
 
   localparam int unsigned Depth = CFG.rob_reads * RobLines / 2;
-  localparam int unsigned ReadAhead = 2;
-  localparam int unsigned CountW = $clog2(ReadAhead + 1);
-
-  typedef struct packed {
-    logic [RobW-1:0]  rob;
-    logic [HalfW-1:0] last;
-  } job_t;
-
-  // JOB QUEUE
-  job_t job_in;
-  job_t job;
-  logic job_valid;
-  logic job_pop;
-  logic [1:0] job_count;
-
-  assign job_in.rob  = job_rob_i;
-  assign job_in.last = HalfW'(job_lines_i - 1'b1);
-
-  sx_fifo #(
-      .T    (job_t),
-      .DEPTH(2)
-  ) u_jobs (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (job_valid_i),
-      .in_ready_o (job_ready_o),
-      .in_data_i  (job_in),
-      .out_valid_o(job_valid),
-      .out_ready_i(job_pop),
-      .out_data_o (job),
-      .count_o    (job_count)
-  );
 
   // READER
-  logic              active_q;
-  logic [  RobW-1:0] rob_q;
-  logic [ HalfW-1:0] index_q;
-  logic [ HalfW-1:0] last_q;
-  logic              pending_q;
-  logic              read_fire;
-  logic              read_done;
-  logic              room;
-  logic [CountW-1:0] queued;
+  // The RAM output register holds one line and the skid register a second,
+  // older one. A read issues only when at most one line stays held after this
+  // cycle's take, and a line left in the RAM output moves to the skid first.
+  logic             active_q;
+  logic [ RobW-1:0] rob_q;
+  logic [HalfW-1:0] index_q;
+  logic [HalfW-1:0] last_q;
+  logic             ram_valid_q;
+  logic             skid_valid_q;
+  logic [DataW-1:0] skid_q;
+  logic [DataW-1:0] read_data;
+  logic             take;
+  logic             take_ram;
+  logic             read_fire;
+  logic             read_done;
+  logic             skid_load;
 
-  assign room = (32'(queued) + 32'(pending_q)) < ReadAhead;
-  assign read_fire = active_q && !write_i && room;
+  assign take = out_ready_i && out_valid_o;
+  assign take_ram = take && !skid_valid_q;
+  assign read_fire = active_q && !write_i && (!(ram_valid_q && skid_valid_q) || take);
   assign read_done = read_fire && index_q == last_q;
-  assign job_pop = !active_q || read_done;
+  assign skid_load = read_fire && ram_valid_q && !take_ram;
+  assign job_ready_o = !active_q || read_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q  <= 1'b0;
-      index_q   <= '0;
-      pending_q <= 1'b0;
+      active_q <= 1'b0;
+      index_q <= '0;
+      ram_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
     end else begin
-      pending_q <= read_fire;
-      if (job_pop) begin
-        active_q <= job_valid;
+      if (job_ready_o) begin
+        active_q <= job_valid_i;
         index_q  <= '0;
       end else if (read_fire) begin
         index_q <= index_q + 1'b1;
       end
+      ram_valid_q  <= read_fire || (ram_valid_q && !take_ram && !skid_load);
+      skid_valid_q <= skid_load || (skid_valid_q && !take);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (job_pop && job_valid) begin
-      rob_q  <= job.rob;
-      last_q <= job.last;
+    if (job_ready_o && job_valid_i) begin
+      rob_q  <= job_rob_i;
+      last_q <= HalfW'(job_lines_i - 1'b1);
+    end
+    if (skid_load) begin
+      skid_q <= read_data;
     end
   end
 
   // BANK RAM
-  logic [DataW-1:0] read_data;
-
   sx_ram_1p #(
       .WIDTH(DataW),
       .DEPTH(Depth)
@@ -119,26 +98,9 @@ module sx_buf_bank
       .rdata_o(read_data)
   );
 
-  // READ-AHEAD QUEUE
-  logic queue_ready;
-
-  sx_fifo #(
-      .T    (logic [DataW-1:0]),
-      .DEPTH(ReadAhead)
-  ) u_ahead (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (pending_q),
-      .in_ready_o (queue_ready),
-      .in_data_i  (read_data),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_data_o),
-      .count_o    (queued)
-  );
-
-  assign idle_o = !active_q && !pending_q && job_count == '0 && queued == '0;
+  assign out_valid_o = ram_valid_q || skid_valid_q;
+  assign out_data_o = skid_valid_q ? skid_q : read_data;
+  assign idle_o = !active_q && !out_valid_o;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -146,11 +108,17 @@ module sx_buf_bank
   assert property (@(posedge clk) disable iff (!rst_n)
       job_valid_i && job_ready_o |-> job_lines_i != '0 && job_lines_i <= (HalfW + 1)'(RobLines / 2));
 
-  a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> queue_ready);
+  a_skid_before_ram :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> ram_valid_q);
 
   a_write_wins :
   assert property (@(posedge clk) disable iff (!rst_n) write_i |-> !read_fire);
+
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_data_o
+  ));
 `endif
 
 endmodule

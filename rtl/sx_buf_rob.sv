@@ -9,7 +9,7 @@ module sx_buf_rob
     input logic clear_i,
     input logic drain_i,
 
-    // host read data of the data class
+    // host read data of the data class, registered by the sender
     input logic       r_valid_i,
     input sx_host_r_t r_i,
 
@@ -44,9 +44,16 @@ module sx_buf_rob
   localparam int unsigned HalfW = LineW - 1;
   localparam int unsigned BeatW = $clog2(RobLines + 2);
   localparam int unsigned SpanW = SX_PIECE_LEN_W + 1;
+  localparam int unsigned LastW = SX_PIECE_LEN_W - 1;
   localparam int unsigned Outstanding = 8;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] RespOkay = 2'b00;
+
+  typedef struct packed {
+    logic [SX_SRAM_ADDR_W-1:0] sram;
+    logic [LaneW-1:0]          lane;       // host lane
+    logic [LastW-1:0]          last_byte;  // length - 1
+  } desc_t;
 
   typedef struct packed {
     logic [RobW-1:0] rob;
@@ -68,97 +75,79 @@ module sx_buf_rob
   assign wpiece_ready_o = live_q;
   assign b_ready_o = live_q;
 
-  // DRAIN STAGE
-  logic                      drain_valid_q;
-  logic [          RobW-1:0] drain_rob_q;
-  logic [SX_SRAM_ADDR_W-1:0] drain_sram_q;
-  logic [         LaneW-1:0] drain_lane_q;
-  logic [SX_PIECE_LEN_W-1:0] drain_length_q;
-  logic                      drain_error_q;
-  logic                      drain_move;
-  logic                      drain_skip;
+  // INCOMING BEATS
+  // sx_dma registers every R beat, so a beat is written in its arrival cycle.
+  logic             beat_valid;
+  logic [ RobW-1:0] beat_rob;
+  logic [LineW-1:0] beat_line;
+  logic             beat_error;
 
-  // INPUT BEAT REGISTER
-  logic                      beat_valid_q;
-  logic [          RobW-1:0] beat_rob_q;
-  logic [         DataW-1:0] beat_data_q;
-  logic                      beat_error_q;
-  logic                      beat_last_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_valid_q <= 1'b0;
-    end else begin
-      beat_valid_q <= r_valid_i && live_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (r_valid_i) begin
-      beat_rob_q   <= RobW'(r_i.id - SX_ID_DATA);
-      beat_data_q  <= r_i.data;
-      beat_error_q <= r_i.resp != RespOkay;
-      beat_last_q  <= r_i.last;
-    end
-  end
-
-  // PER-SLOT STATE
-  logic [Robs-1:0] desc_valid_q;
-  logic [Robs-1:0][SX_SRAM_ADDR_W-1:0] desc_sram_q;
-  logic [Robs-1:0][LaneW-1:0] desc_lane_q;
-  logic [Robs-1:0][SX_PIECE_LEN_W-1:0] desc_length_q;
   logic [Robs-1:0][LineW-1:0] beat_count_q;
   logic [Robs-1:0] error_q;
-  logic [Robs-1:0] busy_q;  // beats received, write response not yet answered
 
+  assign beat_valid = r_valid_i && live_q;
+  assign beat_rob   = RobW'(r_i.id - SX_ID_DATA);
+  assign beat_line  = beat_count_q[beat_rob];
+  assign beat_error = r_i.resp != RespOkay;
+
+  // PER-SLOT COUNTS
   logic wpiece_take;
-  logic setup_take;
-  logic queue_valid;
-  logic [RobW-1:0] queue_rob;
-  logic queue_ready;
-  logic done_take;
-  track_t done_track;
-  logic [LineW-1:0] beat_line;
 
   assign wpiece_take = wpiece_valid_i && wpiece_ready_o;
-  assign beat_line   = beat_count_q[beat_rob_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_valid_q <= '0;
-      busy_q <= '0;
       beat_count_q <= '0;
       error_q <= '0;
-    end else if (clear_i) begin
-      desc_valid_q <= '0;
-      busy_q <= '0;
     end else begin
-      if (setup_take) begin
-        desc_valid_q[queue_rob] <= 1'b0;
-      end
-      if (done_take) begin
-        busy_q[done_track.rob] <= 1'b0;
-      end
-      if (beat_valid_q) begin
-        beat_count_q[beat_rob_q] <= beat_line + 1'b1;
-        error_q[beat_rob_q] <= error_q[beat_rob_q] | beat_error_q;
-        busy_q[beat_rob_q] <= 1'b1;
+      if (beat_valid) begin
+        beat_count_q[beat_rob] <= beat_line + 1'b1;
+        error_q[beat_rob] <= error_q[beat_rob] | beat_error;
       end
       if (wpiece_take) begin
-        desc_valid_q[wpiece_i.rob] <= 1'b1;
         beat_count_q[wpiece_i.rob] <= '0;
         error_q[wpiece_i.rob] <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (wpiece_take) begin
-      desc_sram_q[wpiece_i.rob]   <= wpiece_i.sram_addr;
-      desc_lane_q[wpiece_i.rob]   <= wpiece_i.host_lane[LaneW-1:0];
-      desc_length_q[wpiece_i.rob] <= wpiece_i.length;
+  // Slots that have received a beat and are not yet answered
+  logic [RobW:0] busy_q;
+  logic          done_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else if (clear_i) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= busy_q + (RobW + 1)'(beat_valid && beat_line == '0) - (RobW + 1)'(done_take);
     end
   end
+
+  // DESCRIPTORS
+  logic  lookup_load;
+  logic [RobW-1:0] queue_rob;
+  desc_t desc_next;
+  desc_t desc;
+
+  assign desc_next.sram = wpiece_i.sram_addr;
+  assign desc_next.lane = wpiece_i.host_lane[LaneW-1:0];
+  assign desc_next.last_byte = LastW'(wpiece_i.length - 1'b1);
+
+  sx_ram_1r1w #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(Robs)
+  ) u_desc (
+      .clk    (clk),
+      .we_i   (wpiece_take),
+      .waddr_i(wpiece_i.rob),
+      .wdata_i(desc_next),
+      .wmask_i('1),
+      .re_i   (lookup_load),
+      .raddr_i(queue_rob),
+      .rdata_o(desc)
+  );
 
   // BANKS
   // Beat k of a slot sits in bank k mod 2, so the two halves of every piece
@@ -171,9 +160,10 @@ module sx_buf_rob
   logic [1:0]            bank_out_ready;
   logic [1:0][DataW-1:0] bank_out_data;
   logic [1:0]            bank_idle;
+  logic [ RobW-1:0]      lookup_rob_q;
 
-  assign bank_write[0] = beat_valid_q && !beat_line[0];
-  assign bank_write[1] = beat_valid_q && beat_line[0];
+  assign bank_write[0] = beat_valid && !beat_line[0];
+  assign bank_write[1] = beat_valid && beat_line[0];
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     sx_buf_bank #(
@@ -182,11 +172,11 @@ module sx_buf_rob
         .clk         (clk),
         .rst_n       (rst_n),
         .write_i     (bank_write[bank]),
-        .write_addr_i({beat_rob_q, beat_line[LineW-1:1]}),
-        .write_data_i(beat_data_q),
+        .write_addr_i({beat_rob, beat_line[LineW-1:1]}),
+        .write_data_i(r_i.data),
         .job_valid_i (bank_job_valid[bank]),
         .job_ready_o (bank_job_ready[bank]),
-        .job_rob_i   (drain_rob_q),
+        .job_rob_i   (lookup_rob_q),
         .job_lines_i (bank_job_lines[bank]),
         .out_valid_o (bank_out_valid[bank]),
         .out_ready_i (bank_out_ready[bank]),
@@ -196,6 +186,8 @@ module sx_buf_rob
   end
 
   // COMPLETION ORDER
+  logic          queue_valid;
+  logic          queue_ready;
   logic [RobW:0] completed_count;
 
   sx_fifo #(
@@ -205,93 +197,104 @@ module sx_buf_rob
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (beat_valid_q && beat_last_q),
+      .in_valid_i (beat_valid && r_i.last),
       .in_ready_o (queue_ready),
-      .in_data_i  (beat_rob_q),
+      .in_data_i  (beat_rob),
       .out_valid_o(queue_valid),
-      .out_ready_i(setup_take),
+      .out_ready_i(lookup_load),
       .out_data_o (queue_rob),
       .count_o    (completed_count)
   );
 
-  // DRAIN SET-UP
+  // DESCRIPTOR LOOKUP
+  // The oldest completed slot is popped and its descriptor read. The RAM
+  // output holds until the next pop, which waits for the piece to leave.
+  logic lookup_valid_q;
+  logic lookup_error_q;
+  logic setup_move;
+  logic setup_skip;
+  logic lookup_free;
 
-  assign setup_take = queue_valid && (!drain_valid_q || drain_move || drain_skip);
+  assign lookup_free = !lookup_valid_q || setup_move || setup_skip;
+  assign lookup_load = queue_valid && lookup_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_valid_q <= 1'b0;
-    end else if (!drain_valid_q || drain_move || drain_skip) begin
-      drain_valid_q <= queue_valid;
+      lookup_valid_q <= 1'b0;
+    end else if (lookup_free) begin
+      lookup_valid_q <= queue_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (setup_take) begin
-      drain_rob_q <= queue_rob;
-      drain_sram_q <= desc_sram_q[queue_rob];
-      drain_lane_q <= desc_lane_q[queue_rob];
-      drain_length_q <= desc_length_q[queue_rob];
-      drain_error_q <= error_q[queue_rob];
+    if (lookup_load) begin
+      lookup_rob_q   <= queue_rob;
+      lookup_error_q <= error_q[queue_rob];
     end
   end
 
-  logic        [                SpanW-1:0] host_span;
-  logic        [                SpanW-1:0] sram_span;
-  logic        [                BeatW-1:0] host_beats;
-  logic        [                BeatW-1:0] sram_beats;
-  logic                                    job_ready;
-  logic                                    aw_queue_ready;
-  logic                                    track_ready;
-  sx_sram_ax_t                             aw_next;
-  track_t                                  track_next;
-  logic        [                      1:0] aw_count;
-  logic        [$clog2(Outstanding+1)-1:0] track_count;
+  // DRAIN SET-UP
+  // The piece leaves to every consumer in one cycle. One set up during a
+  // controller drain is answered without its SRAM write, because no new SRAM
+  // request may leave once the drain has begun.
+  logic [SpanW-1:0] host_span;
+  logic [SpanW-1:0] sram_span;
+  logic [BeatW-1:0] host_beats;
+  logic [BeatW-1:0] sram_beats;
+  logic             job_ready;
+  logic             aw_free;
+  logic             track_ready;
 
-  assign host_span = SpanW'(drain_lane_q) + SpanW'(drain_length_q) + SpanW'(Bytes - 1);
-  assign sram_span = SpanW'(drain_sram_q[LaneW-1:0]) + SpanW'(drain_length_q) + SpanW'(Bytes - 1);
+  assign host_span = SpanW'(desc.lane) + SpanW'(desc.last_byte) + SpanW'(Bytes);
+  assign sram_span = SpanW'(desc.sram[LaneW-1:0]) + SpanW'(desc.last_byte) + SpanW'(Bytes);
   assign host_beats = BeatW'(host_span >> LaneW);
   assign sram_beats = BeatW'(sram_span >> LaneW);
   assign bank_job_lines[0] = (HalfW + 1)'((host_beats + 1'b1) >> 1);
   assign bank_job_lines[1] = (HalfW + 1)'(host_beats >> 1);
 
-  // A piece set up during a controller drain is answered without its SRAM
-  // write, because no new SRAM request may leave once the drain has begun.
-  assign drain_move = drain_valid_q && !drain_i && job_ready && aw_queue_ready && track_ready &&
+  assign setup_move = lookup_valid_q && !drain_i && job_ready && aw_free && track_ready &&
       bank_job_ready[0] && (bank_job_ready[1] || bank_job_lines[1] == '0);
-  assign drain_skip = drain_valid_q && drain_i && track_ready;
-  assign bank_job_valid[0] = drain_move;
-  assign bank_job_valid[1] = drain_move && bank_job_lines[1] != '0;
+  assign setup_skip = lookup_valid_q && drain_i && track_ready;
+  assign bank_job_valid[0] = setup_move;
+  assign bank_job_valid[1] = setup_move && bank_job_lines[1] != '0;
 
-  always_comb begin
-    aw_next = '0;
-    aw_next.addr = {drain_sram_q[SX_SRAM_ADDR_W-1:LaneW], LaneW'(0)};
-    aw_next.len = 8'(sram_beats - 1'b1);
-    aw_next.size = 3'(LaneW);
-    aw_next.burst = BurstIncr;
+  // SRAM WRITE ADDRESS
+  logic                            aw_valid_q;
+  logic [SX_SRAM_ADDR_W-LaneW-1:0] aw_addr_q;
+  logic [               BeatW-1:0] aw_len_q;
+
+  assign aw_free = !aw_valid_q || aw_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+    end else if (setup_move) begin
+      aw_valid_q <= 1'b1;
+    end else if (aw_ready_i) begin
+      aw_valid_q <= 1'b0;
+    end
   end
 
-  assign track_next.rob   = drain_rob_q;
-  assign track_next.error = drain_error_q;
-  assign track_next.skip  = drain_i;
+  always_ff @(posedge clk) begin
+    if (setup_move) begin
+      aw_addr_q <= desc.sram[SX_SRAM_ADDR_W-1:LaneW];
+      aw_len_q  <= sram_beats - 1'b1;
+    end
+  end
 
-  sx_fifo #(
-      .T    (sx_sram_ax_t),
-      .DEPTH(2)
-  ) u_aw (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (drain_move),
-      .in_ready_o (aw_queue_ready),
-      .in_data_i  (aw_next),
-      .out_valid_o(aw_valid_o),
-      .out_ready_i(aw_ready_i),
-      .out_data_o (aw_o),
-      .count_o    (aw_count)
-  );
+  always_comb begin
+    aw_o = '0;
+    aw_o.addr = {aw_addr_q, LaneW'(0)};
+    aw_o.len = 8'(aw_len_q);
+    aw_o.size = 3'(LaneW);
+    aw_o.burst = BurstIncr;
+  end
+
+  assign aw_valid_o = aw_valid_q;
 
   // ALIGNER
+  // One job waits while the aligner finishes the previous piece, so the
+  // readers can start on the next piece early.
   logic                            job_valid;
   logic       [         LaneW-1:0] job_in_lane;
   logic       [         LaneW-1:0] job_out_lane;
@@ -304,19 +307,18 @@ module sx_buf_rob
   logic                            align_out_ready;
   sx_sram_w_t                      align_out;
   logic                            align_idle;
-  logic       [               1:0] job_count;
-  logic       [               1:0] w_count;
+  logic                            job_count;
 
   sx_fifo #(
       .T    (logic [2*LaneW+SX_PIECE_LEN_W-1:0]),
-      .DEPTH(2)
+      .DEPTH(1)
   ) u_jobs (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (drain_move),
+      .in_valid_i (setup_move),
       .in_ready_o (job_ready),
-      .in_data_i  ({drain_lane_q, drain_sram_q[LaneW-1:0], drain_length_q}),
+      .in_data_i  ({desc.lane, desc.sram[LaneW-1:0], SX_PIECE_LEN_W'(desc.last_byte) + 1'b1}),
       .out_valid_o(job_valid),
       .out_ready_i(job_take),
       .out_data_o ({job_in_lane, job_out_lane, job_length}),
@@ -350,26 +352,39 @@ module sx_buf_rob
   );
 
   // SRAM WRITE DATA
-  sx_fifo #(
-      .T    (sx_sram_w_t),
-      .DEPTH(2)
-  ) u_w (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (align_out_valid),
-      .in_ready_o (align_out_ready),
-      .in_data_i  (align_out),
-      .out_valid_o(w_valid_o),
-      .out_ready_i(w_ready_i),
-      .out_data_o (w_o),
-      .count_o    (w_count)
-  );
+  logic       w_valid_q;
+  sx_sram_w_t w_q;
+
+  assign align_out_ready = !w_valid_q || w_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_q <= 1'b0;
+    end else if (align_out_ready) begin
+      w_valid_q <= align_out_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (align_out_valid && align_out_ready) begin
+      w_q <= align_out;
+    end
+  end
+
+  assign w_valid_o = w_valid_q;
+  assign w_o = w_q;
 
   // WRITE RESPONSES
   // Every AW carries ID 0, so responses return in issue order and the
   // oldest tracked piece owns each B.
-  logic track_valid;
+  logic   track_valid;
+  track_t track_next;
+  track_t done_track;
+  logic [$clog2(Outstanding+1)-1:0] track_count;
+
+  assign track_next.rob   = lookup_rob_q;
+  assign track_next.error = lookup_error_q;
+  assign track_next.skip  = drain_i;
 
   sx_fifo #(
       .T    (track_t),
@@ -378,7 +393,7 @@ module sx_buf_rob
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (drain_move || drain_skip),
+      .in_valid_i (setup_move || setup_skip),
       .in_ready_o (track_ready),
       .in_data_i  (track_next),
       .out_valid_o(track_valid),
@@ -412,7 +427,7 @@ module sx_buf_rob
 
   // Slots still waiting for their first beat are left out, because their
   // read may never have been issued and sx_dma counts its own reads.
-  assign idle_o = busy_q == '0 && !beat_valid_q && !wdone_valid_q;
+  assign idle_o = busy_q == '0 && !beat_valid && !wdone_valid_q;
 
   logic unused_signals;
   assign unused_signals = ^{
@@ -422,41 +437,79 @@ module sx_buf_rob
     bank_idle,
     align_idle,
     completed_count,
-    aw_count,
     job_count,
-    w_count,
     track_count
   };
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // Descriptor fields and busy slots kept beside the RAM for the checks below
+  logic [Robs-1:0] desc_valid_q;
+  logic [Robs-1:0] busy_check_q;
+  logic [Robs-1:0][LaneW-1:0] check_lane_q;
+  logic [Robs-1:0][SX_PIECE_LEN_W-1:0] check_length_q;
   logic [SpanW-1:0] beat_limit_span;
   logic [BeatW-1:0] beat_limit;
 
-  assign beat_limit_span = SpanW'(desc_lane_q[beat_rob_q]) + SpanW'(desc_length_q[beat_rob_q]) +
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid_q <= '0;
+      busy_check_q <= '0;
+    end else if (clear_i) begin
+      desc_valid_q <= '0;
+      busy_check_q <= '0;
+    end else begin
+      if (lookup_load) begin
+        desc_valid_q[queue_rob] <= 1'b0;
+      end
+      if (done_take) begin
+        busy_check_q[done_track.rob] <= 1'b0;
+      end
+      if (beat_valid) begin
+        busy_check_q[beat_rob] <= 1'b1;
+      end
+      if (wpiece_take) begin
+        desc_valid_q[wpiece_i.rob] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wpiece_take) begin
+      check_lane_q[wpiece_i.rob]   <= wpiece_i.host_lane[LaneW-1:0];
+      check_length_q[wpiece_i.rob] <= wpiece_i.length;
+    end
+  end
+
+  assign beat_limit_span = SpanW'(check_lane_q[beat_rob]) + SpanW'(check_length_q[beat_rob]) +
       SpanW'(Bytes - 1);
   assign beat_limit = BeatW'(beat_limit_span >> LaneW);
 
   a_beat_needs_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_q |-> desc_valid_q[beat_rob_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> desc_valid_q[beat_rob]);
 
   a_beat_within_piece :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid_q |-> BeatW'(beat_line) < beat_limit);
+      beat_valid |-> BeatW'(beat_line) < beat_limit);
 
   a_last_on_final_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid_q |-> beat_last_q == (BeatW'(beat_line) + 1'b1 == beat_limit));
-
-  a_beat_written :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_q |-> |bank_write);
+      beat_valid |-> r_i.last == (BeatW'(beat_line) + 1'b1 == beat_limit));
 
   a_completion_room :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_q && beat_last_q |-> queue_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && r_i.last |-> queue_ready);
+
+  a_lookup_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid_q |-> desc.lane == check_lane_q[lookup_rob_q] &&
+      SX_PIECE_LEN_W'(desc.last_byte) + 1'b1 == check_length_q[lookup_rob_q]);
 
   // A slot whose read was dropped in a drain keeps its descriptor until reuse
   a_wpiece_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) wpiece_take |-> !busy_q[wpiece_i.rob]);
+  assert property (@(posedge clk) disable iff (!rst_n) wpiece_take |-> !busy_check_q[wpiece_i.rob]);
+
+  a_busy_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(busy_q) == $countones(busy_check_q));
 
   a_wpiece_fits_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -470,9 +523,6 @@ module sx_buf_rob
   a_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       b_valid_i |-> track_valid && !done_track.skip);
-
-  a_no_sram_write_in_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_i |-> !drain_move);
 
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

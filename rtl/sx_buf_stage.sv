@@ -34,15 +34,16 @@ module sx_buf_stage
   localparam int unsigned DataW = CFG.axi_data_width;
   localparam int unsigned Bytes = DataW / 8;
   localparam int unsigned LaneW = $clog2(Bytes);
+  localparam int unsigned HostW = CFG.host_addr_bits;
   localparam int unsigned BeatW = $clog2(512 / Bytes + 2);
   localparam int unsigned SpanW = SX_PIECE_LEN_W + 1;
+  localparam int unsigned LastW = SX_PIECE_LEN_W - 1;
   localparam int unsigned Lines = 2048 / Bytes;
   localparam int unsigned PtrW = $clog2(Lines);
-  localparam int unsigned Columns = 4;
-  localparam int unsigned ColumnW = DataW / Columns;
   localparam int unsigned PageBeats = 4096 / Bytes;
   localparam int unsigned PageW = $clog2(PageBeats);
   localparam int unsigned PieceSlots = 4;
+  localparam int unsigned PieceW = $clog2(PieceSlots);
   localparam int unsigned PieceCountW = PtrW + 2;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] RespOkay = 2'b00;
@@ -56,22 +57,10 @@ module sx_buf_stage
   endfunction
 
   typedef struct packed {
-    logic [SX_SRAM_ADDR_W-1:0] addr;
-    logic [BeatW-1:0]          beats;
-  } read_job_t;
-
-  typedef struct packed {
-    logic [SX_HOST_ADDR_W-1:0] addr;
-    logic [BeatW-1:0]          beats;
-    logic [LaneW-1:0]          first_lane;
-    logic [LaneW-1:0]          last_lane;
-  } host_job_t;
-
-  typedef struct packed {
-    logic [LaneW-1:0]          in_lane;
-    logic [LaneW-1:0]          out_lane;
-    logic [SX_PIECE_LEN_W-1:0] length;
-  } align_job_t;
+    logic [HostW-1:0] host;
+    logic [LaneW-1:0] sram_lane;
+    logic [LastW-1:0] last_byte;  // length - 1
+  } piece_t;
 
   // READY AFTER RESET
   logic live_q;
@@ -84,107 +73,92 @@ module sx_buf_stage
     end
   end
 
-  // PIECE QUEUE
-  // A drain stops new pieces here. Pieces already taken run to the host write
-  // mux, which drops their bursts, and their SRAM reads are not issued.
-  logic             piece_ready;
-  logic             piece_valid;
-  logic             piece_take;
-  sx_rpiece_t       piece;
-  logic       [1:0] piece_count;
-  logic             piece_accept;
-
-  assign rpiece_ready_o = piece_ready && live_q && !drain_i;
-  assign piece_accept   = rpiece_valid_i && rpiece_ready_o;
-
-  sx_fifo #(
-      .T    (sx_rpiece_t),
-      .DEPTH(2)
-  ) u_pieces (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (piece_accept),
-      .in_ready_o (piece_ready),
-      .in_data_i  (rpiece_i),
-      .out_valid_o(piece_valid),
-      .out_ready_i(piece_take),
-      .out_data_o (piece),
-      .count_o    (piece_count)
-  );
-
-  // SPACE RESERVATION
+  // PIECE ACCEPT
   // Staging lines for the whole host burst are taken before the SRAM read
   // is issued, so aligned beats can always be written and R never stalls on
-  // space.
-  logic       [SpanW-1:0] sram_span;
-  logic       [SpanW-1:0] host_span;
-  logic       [BeatW-1:0] sram_beats;
-  logic       [BeatW-1:0] host_beats;
-  logic       [   PtrW:0] free_lines_q;
-  logic                   read_job_ready;
-  logic                   host_job_ready;
-  logic                   align_job_ready;
-  read_job_t              read_job_next;
-  host_job_t              host_job_next;
-  align_job_t             align_job_next;
+  // space. A drain stops new pieces here. Pieces already taken run to the
+  // host write mux, which drops their bursts, and their SRAM reads are not
+  // issued.
+  logic [SpanW-1:0] sram_span;
+  logic [SpanW-1:0] host_span;
+  logic [BeatW-1:0] sram_beats;
+  logic [BeatW-1:0] host_beats;
+  logic [ PtrW:0] free_lines_q;
+  logic [PieceW:0] waiting_q;  // pieces taken and not yet sending
+  logic           reading_q;
+  logic           read_job_take;
+  logic           piece_accept;
+  piece_t         piece_next;
 
-  assign sram_span = SpanW'(piece.sram_addr[LaneW-1:0]) + SpanW'(piece.length) + SpanW'(Bytes - 1);
-  assign host_span = SpanW'(piece.host_addr[LaneW-1:0]) + SpanW'(piece.length) + SpanW'(Bytes - 1);
+  assign sram_span = SpanW'(rpiece_i.sram_addr[LaneW-1:0]) + SpanW'(rpiece_i.length) +
+      SpanW'(Bytes - 1);
+  assign host_span = SpanW'(rpiece_i.host_addr[LaneW-1:0]) + SpanW'(rpiece_i.length) +
+      SpanW'(Bytes - 1);
   assign sram_beats = BeatW'(sram_span >> LaneW);
   assign host_beats = BeatW'(host_span >> LaneW);
 
-  assign piece_take = piece_valid && (PtrW + 1)'(host_beats) <= free_lines_q && read_job_ready &&
-      host_job_ready && align_job_ready;
+  assign rpiece_ready_o = live_q && !drain_i && read_job_take && 32'(waiting_q) < PieceSlots &&
+      (PtrW + 1)'(host_beats) <= free_lines_q;
+  assign piece_accept = rpiece_valid_i && rpiece_ready_o;
 
-  assign read_job_next.addr = {piece.sram_addr[SX_SRAM_ADDR_W-1:LaneW], LaneW'(0)};
-  assign read_job_next.beats = sram_beats;
+  assign piece_next.host = rpiece_i.host_addr[HostW-1:0];
+  assign piece_next.sram_lane = rpiece_i.sram_addr[LaneW-1:0];
+  assign piece_next.last_byte = LastW'(rpiece_i.length - 1'b1);
 
-  assign host_job_next.addr = {piece.host_addr[SX_HOST_ADDR_W-1:LaneW], LaneW'(0)};
-  assign host_job_next.beats = host_beats;
-  assign host_job_next.first_lane = piece.host_addr[LaneW-1:0];
-  assign host_job_next.last_lane = piece.host_addr[LaneW-1:0] + LaneW'(piece.length) - LaneW'(1);
+  // PIECE TABLE
+  piece_t              pieces_q       [PieceSlots];
+  logic   [PieceW-1:0] accept_ptr_q;
+  logic   [PieceW-1:0] align_ptr_q;
+  logic   [PieceW-1:0] send_ptr_q;
+  logic   [  PieceW:0] unaligned_q;  // pieces taken whose aligner job has not started
+  logic                align_job_ready;
+  logic                align_job_take;
+  logic                host_job_take;
 
-  assign align_job_next.in_lane = piece.sram_addr[LaneW-1:0];
-  assign align_job_next.out_lane = piece.host_addr[LaneW-1:0];
-  assign align_job_next.length = piece.length;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_ptr_q <= '0;
+      align_ptr_q <= '0;
+      send_ptr_q <= '0;
+      waiting_q <= '0;
+      unaligned_q <= '0;
+    end else begin
+      if (piece_accept) begin
+        accept_ptr_q <= accept_ptr_q + 1'b1;
+      end
+      if (align_job_take) begin
+        align_ptr_q <= align_ptr_q + 1'b1;
+      end
+      if (host_job_take) begin
+        send_ptr_q <= send_ptr_q + 1'b1;
+      end
+      waiting_q <= waiting_q + (PieceW + 1)'(piece_accept) - (PieceW + 1)'(host_job_take);
+      unaligned_q <= unaligned_q + (PieceW + 1)'(piece_accept) - (PieceW + 1)'(align_job_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (piece_accept) begin
+      pieces_q[accept_ptr_q] <= piece_next;
+    end
+  end
 
   // SRAM READ REQUESTS
-  logic                             read_job_valid;
-  logic                             read_job_take;
-  read_job_t                        read_job;
-  logic        [               1:0] read_job_count;
-  logic                             reading_q;
-  logic        [SX_SRAM_ADDR_W-1:0] read_addr_q;
-  logic        [         BeatW-1:0] read_left_q;
-  logic        [           PageW:0] page_left;
-  logic        [         BeatW-1:0] burst_beats;
-  logic                             burst_fire;
-  logic                             burst_final;
-  logic                             ar_valid_q;
-  sx_sram_ax_t                      ar_q;
-
-  sx_fifo #(
-      .T    (read_job_t),
-      .DEPTH(2)
-  ) u_read_jobs (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (piece_take),
-      .in_ready_o (read_job_ready),
-      .in_data_i  (read_job_next),
-      .out_valid_o(read_job_valid),
-      .out_ready_i(read_job_take),
-      .out_data_o (read_job),
-      .count_o    (read_job_count)
-  );
-
   // A read that crosses a 4 KiB SRAM boundary is split in two bursts. The
   // beats still arrive in order on the single read ID. In a drain a burst is
-  // not issued and stands in as zero beats, which enter the R queue once
+  // not issued and stands in as zero beats, which reach the aligner once
   // every issued beat is in, so the staging pipeline stays in step.
-  assign page_left = (PageW + 1)'(PageBeats) - (PageW + 1)'(read_addr_q[11:LaneW]);
+  logic [SX_SRAM_ADDR_W-LaneW-1:0] read_addr_q;
+  logic [               BeatW-1:0] read_left_q;
+  logic [                 PageW:0] page_left;
+  logic [               BeatW-1:0] burst_beats;
+  logic                            burst_fire;
+  logic                            burst_final;
+  logic                            ar_valid_q;
+  logic [SX_SRAM_ADDR_W-LaneW-1:0] ar_addr_q;
+  logic [               BeatW-1:0] ar_len_q;
+
+  assign page_left = (PageW + 1)'(PageBeats) - (PageW + 1)'(read_addr_q[PageW-1:0]);
   assign burst_beats = (32'(read_left_q) > 32'(page_left)) ? BeatW'(page_left) : read_left_q;
   assign burst_fire = reading_q && (!ar_valid_q || ar_ready_i);
   assign burst_final = burst_beats == read_left_q;
@@ -195,8 +169,10 @@ module sx_buf_stage
       reading_q  <= 1'b0;
       ar_valid_q <= 1'b0;
     end else begin
-      if (read_job_take) begin
-        reading_q <= read_job_valid;
+      if (piece_accept) begin
+        reading_q <= 1'b1;
+      end else if (burst_fire && burst_final) begin
+        reading_q <= 1'b0;
       end
       if (!ar_valid_q || ar_ready_i) begin
         ar_valid_q <= burst_fire && !drain_i;
@@ -205,40 +181,39 @@ module sx_buf_stage
   end
 
   always_ff @(posedge clk) begin
-    if (read_job_take && read_job_valid) begin
-      read_addr_q <= read_job.addr;
-      read_left_q <= read_job.beats;
+    if (piece_accept) begin
+      read_addr_q <= rpiece_i.sram_addr[SX_SRAM_ADDR_W-1:LaneW];
+      read_left_q <= sram_beats;
     end else if (burst_fire) begin
-      read_addr_q <= read_addr_q + SX_SRAM_ADDR_W'({burst_beats, LaneW'(0)});
+      read_addr_q <= read_addr_q + (SX_SRAM_ADDR_W - LaneW)'(burst_beats);
       read_left_q <= read_left_q - burst_beats;
     end
     if (burst_fire) begin
-      ar_q <= '0;
-      ar_q.addr <= read_addr_q;
-      ar_q.len <= 8'(burst_beats - 1'b1);
-      ar_q.size <= 3'(LaneW);
-      ar_q.burst <= BurstIncr;
+      ar_addr_q <= read_addr_q;
+      ar_len_q  <= burst_beats - 1'b1;
     end
   end
 
+  always_comb begin
+    ar_o = '0;
+    ar_o.addr = {ar_addr_q, LaneW'(0)};
+    ar_o.len = 8'(ar_len_q);
+    ar_o.size = 3'(LaneW);
+    ar_o.burst = BurstIncr;
+  end
+
   assign ar_valid_o = ar_valid_q;
-  assign ar_o = ar_q;
 
   // SRAM READ DATA
-  logic             r_queue_ready;
-  logic             r_queue_valid;
-  logic             r_queue_take;
-  logic [DataW-1:0] r_queue_data;
-  logic [      1:0] r_queue_count;
-
   logic [PtrW:0] issued_beats_q;  // SRAM read beats requested and not yet in
   logic [PtrW:0] stand_in_beats_q;
   logic          stand_in;
   logic          r_take;
+  logic          align_in_ready;
 
-  assign r_ready_o = r_queue_ready && live_q;
+  assign r_ready_o = align_in_ready && live_q;
   assign r_take = r_valid_i && r_ready_o;
-  assign stand_in = (stand_in_beats_q != '0) && (issued_beats_q == '0) && r_queue_ready;
+  assign stand_in = (stand_in_beats_q != '0) && (issued_beats_q == '0) && align_in_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,49 +227,21 @@ module sx_buf_stage
     end
   end
 
-  sx_fifo #(
-      .T    (logic [DataW-1:0]),
-      .DEPTH(2)
-  ) u_r (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (r_take || stand_in),
-      .in_ready_o (r_queue_ready),
-      .in_data_i  (stand_in ? '0 : r_i.data),
-      .out_valid_o(r_queue_valid),
-      .out_ready_i(r_queue_take),
-      .out_data_o (r_queue_data),
-      .count_o    (r_queue_count)
-  );
-
   // ALIGNER
-  logic                   align_job_valid;
-  logic                   align_job_take;
-  align_job_t             align_job;
-  logic       [      1:0] align_job_count;
-  logic                   aligned_valid;
-  logic       [DataW-1:0] aligned_data;
-  logic       [Bytes-1:0] aligned_strb;
-  logic                   aligned_last;
-  logic                   align_select;
-  logic                   align_idle;
+  // Its output is written to the staging buffer in the same cycle, and space
+  // was reserved at accept, so the output never waits.
+  piece_t               align_piece;
+  logic                 align_job_valid;
+  logic                 aligned_valid;
+  logic     [DataW-1:0] aligned_data;
+  logic     [Bytes-1:0] aligned_strb;
+  logic                 aligned_last;
+  logic                 align_select;
+  logic                 align_idle;
 
-  sx_fifo #(
-      .T    (align_job_t),
-      .DEPTH(2)
-  ) u_align_jobs (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (piece_take),
-      .in_ready_o (align_job_ready),
-      .in_data_i  (align_job_next),
-      .out_valid_o(align_job_valid),
-      .out_ready_i(align_job_take),
-      .out_data_o (align_job),
-      .count_o    (align_job_count)
-  );
+  assign align_piece = pieces_q[align_ptr_q];
+  assign align_job_valid = unaligned_q != '0;
+  assign align_job_take = align_job_valid && align_job_ready;
 
   sx_buf_align #(
       .CFG(CFG)
@@ -302,13 +249,13 @@ module sx_buf_stage
       .clk           (clk),
       .rst_n         (rst_n),
       .job_valid_i   (align_job_valid),
-      .job_ready_o   (align_job_take),
-      .job_in_lane_i (align_job.in_lane),
-      .job_out_lane_i(align_job.out_lane),
-      .job_length_i  (align_job.length),
-      .in_valid_i    (r_queue_valid),
-      .in_ready_o    (r_queue_take),
-      .in_data_i     (r_queue_data),
+      .job_ready_o   (align_job_ready),
+      .job_in_lane_i (align_piece.sram_lane),
+      .job_out_lane_i(align_piece.host[LaneW-1:0]),
+      .job_length_i  (SX_PIECE_LEN_W'(align_piece.last_byte) + 1'b1),
+      .in_valid_i    ((r_valid_i && live_q) || stand_in),
+      .in_ready_o    (align_in_ready),
+      .in_data_i     (stand_in ? '0 : r_i.data),
       .in_select_o   (align_select),
       .out_valid_o   (aligned_valid),
       .out_ready_i   (1'b1),
@@ -338,63 +285,50 @@ module sx_buf_stage
     end
   end
 
-  for (genvar column = 0; column < Columns; column++) begin : g_column
-    sx_ram_1r1w #(
-        .WIDTH(ColumnW),
-        .DEPTH(Lines)
-    ) u_ram (
-        .clk    (clk),
-        .we_i   (aligned_valid),
-        .waddr_i(write_ptr_q),
-        .wdata_i(aligned_data[column*ColumnW+:ColumnW]),
-        .wmask_i('1),
-        .re_i   (read_fire),
-        .raddr_i(read_ptr_q),
-        .rdata_o(stage_data[column*ColumnW+:ColumnW])
-    );
-  end
+  sx_ram_1r1w #(
+      .WIDTH(DataW),
+      .DEPTH(Lines)
+  ) u_ram (
+      .clk    (clk),
+      .we_i   (aligned_valid),
+      .waddr_i(write_ptr_q),
+      .wdata_i(aligned_data),
+      .wmask_i('1),
+      .re_i   (read_fire),
+      .raddr_i(read_ptr_q),
+      .rdata_o(stage_data)
+  );
 
   // HOST BURST ISSUE
   // Lines written but not yet handed to a burst. The oldest piece goes out
   // once all of its lines are in.
-  logic        [                  PtrW:0] ready_lines_q;
-  logic                                   host_job_valid;
-  logic                                   host_job_take;
-  host_job_t                              host_job;
-  logic        [$clog2(PieceSlots+1)-1:0] host_job_count;
-  logic                                   sending_q;
-  logic        [               BeatW-1:0] send_left_q;
-  logic                                   send_first_q;
-  logic        [               Bytes-1:0] first_strb_q;
-  logic        [               Bytes-1:0] last_strb_q;
-  logic                                   send_final;
-  logic                                   aw_valid_q;
-  sx_host_ax_t                            aw_q;
-  logic                                   w_valid_q;
-  logic        [               Bytes-1:0] w_strb_q;
-  logic                                   w_last_q;
+  piece_t                  send_piece;
+  logic      [  SpanW-1:0] send_span;
+  logic      [  BeatW-1:0] send_beats;
+  logic      [   PtrW:0]   ready_lines_q;
+  logic                    sending_q;
+  logic      [  BeatW-1:0] send_left_q;
+  logic                    send_first_q;
+  logic      [  LaneW-1:0] first_lane_q;
+  logic      [  LaneW-1:0] last_lane_q;
+  logic                    send_final;
+  logic                    aw_valid_q;
+  logic      [HostW-LaneW-1:0] aw_addr_q;
+  logic      [  BeatW-1:0] aw_len_q;
+  logic                    w_valid_q;
+  logic      [  Bytes-1:0] w_strb_q;
+  logic                    w_last_q;
 
-  sx_fifo #(
-      .T    (host_job_t),
-      .DEPTH(PieceSlots)
-  ) u_host_jobs (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (piece_take),
-      .in_ready_o (host_job_ready),
-      .in_data_i  (host_job_next),
-      .out_valid_o(host_job_valid),
-      .out_ready_i(host_job_take),
-      .out_data_o (host_job),
-      .count_o    (host_job_count)
-  );
+  assign send_piece = pieces_q[send_ptr_q];
+  assign send_span = SpanW'(send_piece.host[LaneW-1:0]) + SpanW'(send_piece.last_byte) +
+      SpanW'(Bytes);
+  assign send_beats = BeatW'(send_span >> LaneW);
 
   // The staging RAM output register is the W data register. It holds until
   // the next read, so a line is read only when the beat before it is taken.
   assign read_fire = sending_q && (!w_valid_q || w_ready_i);
   assign send_final = send_left_q == BeatW'(1);
-  assign host_job_take = host_job_valid && (PtrW + 1)'(host_job.beats) <= ready_lines_q &&
+  assign host_job_take = waiting_q != '0 && (PtrW + 1)'(send_beats) <= ready_lines_q &&
       (!aw_valid_q || aw_ready_i) && (!sending_q || (read_fire && send_final));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -405,10 +339,10 @@ module sx_buf_stage
       aw_valid_q <= 1'b0;
       w_valid_q <= 1'b0;
     end else begin
-      free_lines_q <= free_lines_q - (piece_take ? (PtrW + 1)'(host_beats) : '0) +
+      free_lines_q <= free_lines_q - (piece_accept ? (PtrW + 1)'(host_beats) : '0) +
           (PtrW + 1)'(read_fire);
       ready_lines_q <= ready_lines_q + (PtrW + 1)'(aligned_valid) -
-          (host_job_take ? (PtrW + 1)'(host_job.beats) : '0);
+          (host_job_take ? (PtrW + 1)'(send_beats) : '0);
       if (host_job_take) begin
         sending_q <= 1'b1;
       end else if (read_fire && send_final) begin
@@ -429,28 +363,33 @@ module sx_buf_stage
 
   always_ff @(posedge clk) begin
     if (host_job_take) begin
-      aw_q <= '0;
-      aw_q.id <= SX_ID_WRITE;
-      aw_q.addr <= host_job.addr;
-      aw_q.len <= 8'(host_job.beats - 1'b1);
-      aw_q.size <= 3'(LaneW);
-      aw_q.burst <= BurstIncr;
-      send_left_q <= host_job.beats;
+      aw_addr_q <= send_piece.host[HostW-1:LaneW];
+      aw_len_q <= send_beats - 1'b1;
+      send_left_q <= send_beats;
       send_first_q <= 1'b1;
-      first_strb_q <= lanes_from(host_job.first_lane);
-      last_strb_q <= ~(lanes_from(host_job.last_lane) << 1);
+      first_lane_q <= send_piece.host[LaneW-1:0];
+      last_lane_q <= send_piece.host[LaneW-1:0] + LaneW'(send_piece.last_byte);
     end else if (read_fire) begin
       send_left_q  <= send_left_q - 1'b1;
       send_first_q <= 1'b0;
     end
     if (read_fire) begin
-      w_strb_q <= (send_first_q ? first_strb_q : '1) & (send_final ? last_strb_q : '1);
+      w_strb_q <= (send_first_q ? lanes_from(first_lane_q) : '1) &
+          (send_final ? ~(lanes_from(last_lane_q) << 1) : '1);
       w_last_q <= send_final;
     end
   end
 
+  always_comb begin
+    aw_o = '0;
+    aw_o.id = SX_ID_WRITE;
+    aw_o.addr = SX_HOST_ADDR_W'({aw_addr_q, LaneW'(0)});
+    aw_o.len = 8'(aw_len_q);
+    aw_o.size = 3'(LaneW);
+    aw_o.burst = BurstIncr;
+  end
+
   assign aw_valid_o = aw_valid_q;
-  assign aw_o = aw_q;
 
   // HOST WRITE DATA
   assign w_valid_o = w_valid_q;
@@ -459,35 +398,32 @@ module sx_buf_stage
   assign w_o.last  = w_last_q;
 
   // IDLE
-  logic [PieceCountW-1:0] pieces_q;
+  logic [PieceCountW-1:0] open_pieces_q;
   logic                   piece_sent;
 
   assign piece_sent = w_valid_o && w_ready_i && w_o.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pieces_q <= '0;
+      open_pieces_q <= '0;
     end else begin
-      pieces_q <= pieces_q + PieceCountW'(piece_accept) - PieceCountW'(piece_sent);
+      open_pieces_q <= open_pieces_q + PieceCountW'(piece_accept) - PieceCountW'(piece_sent);
     end
   end
 
-  assign idle_o = pieces_q == '0;
+  assign idle_o = open_pieces_q == '0;
 
   logic unused_signals;
   assign unused_signals = ^{
     r_i.id,
     r_i.resp,
     r_i.last,
+    rpiece_i.host_addr,
     aligned_strb,
     aligned_last,
     align_select,
     align_idle,
-    piece_count,
-    read_job_count,
-    r_queue_count,
-    align_job_count,
-    host_job_count
+    send_piece.sram_lane
   };
 
 `ifndef SYNTHESIS
@@ -499,6 +435,10 @@ module sx_buf_stage
   a_piece_no_4k_cross :
   assert property (@(posedge clk) disable iff (!rst_n)
       piece_accept |-> 32'(rpiece_i.host_addr[11:0]) + 32'(rpiece_i.length) <= 4096);
+
+  a_piece_host_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_accept |-> rpiece_i.host_addr >> HostW == '0);
 
   a_sram_read_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -514,8 +454,8 @@ module sx_buf_stage
   a_beats_expected :
   assert property (@(posedge clk) disable iff (!rst_n) r_take |-> issued_beats_q != '0);
 
-  a_no_accept_in_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_i |-> !piece_accept);
+  a_no_stand_in_with_r :
+  assert property (@(posedge clk) disable iff (!rst_n) stand_in |-> !r_valid_i);
 
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

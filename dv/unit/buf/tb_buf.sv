@@ -92,6 +92,8 @@ module tb_buf;
   int host_stall = 30;  // percent of cycles with a host AW or W ready low
   int read_error_rate = 0;  // percent of pieces with an RRESP error
   int write_error_rate = 0;  // percent of SRAM writes answered SLVERR
+  bit same_bank = 1'b0;  // prefer host beats that land in the bank of the previous beat
+  int start_spread = 20;  // cycles over which the first beats of offered slots are spread
   bit measure = 1'b0;
 
   // DATA SRAM MODEL
@@ -177,7 +179,7 @@ module tb_buf;
     end else begin
       if (wpiece_valid && wpiece_ready) begin
         rob_state[offered_rob] = RobReading;
-        rob_start[offered_rob] = int'(cycle) + ((r_rate >= 100) ? 0 : rnd(20));
+        rob_start[offered_rob] = int'(cycle) + ((r_rate >= 100) ? 0 : rnd(start_spread));
       end
       if (!wpiece_valid || wpiece_ready) begin
         int free[$];
@@ -218,6 +220,8 @@ module tb_buf;
   int   conflict_cycles = 0;
   int   conflict_w_beats = 0;
   int   drain_pending = 0;
+  int   last_bank = 0;
+  int   same_bank_beats = 0;
   logic r_first;
 
   // A slot counts as open from the cycle its first beat reaches the unit.
@@ -244,8 +248,13 @@ module tb_buf;
           int rob;
           int beat;
           int beats;
+          int same[$];
           sx_host_r_t next;
           rob = ready[rnd(ready.size())];
+          if (same_bank) begin
+            same = ready.find(i) with (rob_sent[i] % 2 == last_bank);
+            if (same.size() > 0) rob = same[rnd(same.size())];
+          end
           beat = rob_sent[rob];
           beats = beats_of(rob_lane[rob], rob_length[rob]);
           next = '0;
@@ -261,6 +270,8 @@ module tb_buf;
           r <= next;
           r_valid <= 1'b1;
           r_beats_sent++;
+          if (beat % 2 == last_bank) same_bank_beats++;
+          last_bank = beat % 2;
           r_first <= beat == 0;
           rob_sent[rob]++;
           if (next.last) begin
@@ -447,11 +458,17 @@ module tb_buf;
   bit ar_held_from_before_drain = 1'b0;
   bit drain_before = 1'b0;  // the read stage is registered, so a read set up just before counts
   bit forget_offers = 1'b0;
+  bit hold_ar = 1'b0;  // SRAM AR ready held low
   int stand_in_beats = 0;
 
-  // Coverage only: zero beats standing in for SRAM reads that were not issued
+  // Coverage only: zero beats standing in for SRAM reads that were not issued,
+  // and drain lines moved to a bank's skid register
+  int skid_loads = 0;
+
   always @(posedge clk) begin
     if (rst_n && dut.u_stage.stand_in) stand_in_beats++;
+    if (rst_n && dut.u_rob.g_bank[0].u_bank.skid_load) skid_loads++;
+    if (rst_n && dut.u_rob.g_bank[1].u_bank.skid_load) skid_loads++;
   end
 
   typedef struct {
@@ -513,7 +530,7 @@ module tb_buf;
           fail("SRAM AR crosses 4 KiB");
         ar_queue.push_back('{sram_req.ar.addr, beats});
       end
-      ar_ready <= rnd(100) >= sram_stall;
+      ar_ready <= rnd(100) >= sram_stall && !hold_ar;
 
       if (sram_rsp.r_valid && sram_req.r_ready) begin
         if (r_beat == ar_queue[0].beats - 1) begin
@@ -752,6 +769,33 @@ module tb_buf;
     if (drain_rate < DrainTarget)
       fail($sformatf("drain rate %0.3f below %0.2f", drain_rate, DrainTarget));
 
+    // Consecutive host beats kept in one bank where the open slots allow, so
+    // the drain often waits two cycles or more for a bank
+    same_bank = 1'b1;
+    same_bank_beats = 0;
+    skid_loads = 0;
+    host_beats_before = r_beats_sent;
+    r_rate = 90;
+    start_spread = 100;
+    for (int i = 0; i < 300; i++) begin
+      int host_lane;
+      host_lane = rnd(64);
+      add_write(host_lane, rnd(Bytes), 1 + rnd(512 - host_lane % int'(Bytes)));
+    end
+    wait_all_done("same-bank beats");
+    same_bank = 1'b0;
+    r_rate = 100;
+    start_spread = 20;
+    $display("same-bank beats: %0d of %0d", same_bank_beats, r_beats_sent - host_beats_before);
+    if (same_bank_beats * 10 < (r_beats_sent - host_beats_before) * 6)
+      fail("fewer than 60% of the beats followed one in the same bank");
+    if (skid_loads == 0) fail("no drain line went through a skid register");
+    $display("skid loads: %0d", skid_loads);
+
+    // One-byte pieces back to back, so the drain sets up a piece every cycle
+    for (int i = 0; i < 300; i++) add_write_lanes(rnd(Bytes), rnd(Bytes), 1);
+    wait_all_done("one-byte pieces");
+
     // Host write streaming with full pieces and a free SRAM port
     for (int i = 0; i < 200; i++) add_read(rnd(Bytes), 0, 512);
     start = cycle;
@@ -770,10 +814,16 @@ module tb_buf;
       add_read(rnd(Bytes), rnd(Bytes), 1 + rnd(512));
       add_write_lanes(rnd(Bytes), rnd(Bytes), 1 + rnd(400));
     end
-    repeat (40) @(posedge clk);
+    // SRAM reads are held back around the start of the drain, so pieces taken
+    // before it still have reads to withhold
+    repeat (20) @(posedge clk);
+    hold_ar = 1'b1;
+    repeat (150) @(posedge clk);
     if (stage_busy == 0) fail("no piece staged when the drain starts");
     ctl.drain <= 1'b1;
-    repeat (300) @(posedge clk);
+    repeat (10) @(posedge clk);
+    hold_ar = 1'b0;
+    repeat (290) @(posedge clk);
     for (int i = 0; i < 20000 && (rsent.size() != 0 || rwriting.size() != 0 || stage_busy != 0 ||
                                   write_busy != 0 || drain_pending != 0); i++)
       @(posedge clk);
