@@ -45,7 +45,7 @@ module sx_buf_rob
   localparam int unsigned BeatW = $clog2(RobLines + 2);
   localparam int unsigned SpanW = SX_PIECE_LEN_W + 1;
   localparam int unsigned LastW = SX_PIECE_LEN_W - 1;
-  localparam int unsigned Outstanding = 8;
+  localparam int unsigned Outstanding = 4;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] RespOkay = 2'b00;
 
@@ -156,9 +156,11 @@ module sx_buf_rob
   logic [1:0]            bank_job_valid;
   logic [1:0]            bank_job_ready;
   logic [1:0][  HalfW:0] bank_job_lines;
-  logic [1:0]            bank_out_valid;
-  logic [1:0]            bank_out_ready;
-  logic [1:0][DataW-1:0] bank_out_data;
+  logic [1:0]            bank_want;
+  logic [1:0]            bank_read;
+  logic [1:0]            line_valid;
+  logic [1:0]            line_taken;
+  logic [1:0][DataW-1:0] line;
   logic [1:0]            bank_idle;
   logic [ RobW-1:0]      lookup_rob_q;
 
@@ -178,11 +180,62 @@ module sx_buf_rob
         .job_ready_o (bank_job_ready[bank]),
         .job_rob_i   (lookup_rob_q),
         .job_lines_i (bank_job_lines[bank]),
-        .out_valid_o (bank_out_valid[bank]),
-        .out_ready_i (bank_out_ready[bank]),
-        .out_data_o  (bank_out_data[bank]),
+        .want_o      (bank_want[bank]),
+        .read_i      (bank_read[bank]),
+        .line_valid_o(line_valid[bank]),
+        .line_taken_i(line_taken[bank]),
+        .line_o      (line[bank]),
         .idle_o      (bank_idle[bank])
     );
+  end
+
+  // SKID
+  // The drain holds up to three lines: one in each RAM output and an older
+  // one of either bank in the skid register. A bank reads again while its
+  // RAM output still holds a line only if that line can move to the skid,
+  // and bank 0 gets the skid first.
+  logic             skid_valid_q;
+  logic             skid_bank_q;
+  logic [DataW-1:0] skid_q;
+  logic             align_select;
+  logic             align_in_ready;
+  logic             align_in_valid;
+  logic [DataW-1:0] align_in_data;
+  logic             head_in_skid;
+  logic             take;
+  logic             skid_left;
+  logic [1:0]       line_left;
+  logic [1:0]       skid_load;
+
+  assign head_in_skid = skid_valid_q && skid_bank_q == align_select;
+  assign align_in_valid = head_in_skid || line_valid[align_select];
+  assign align_in_data = head_in_skid ? skid_q : line[align_select];
+  assign take = align_in_valid && align_in_ready;
+
+  assign skid_left = skid_valid_q && !(take && head_in_skid);
+  assign line_left[0] = line_valid[0] && !(take && !head_in_skid && !align_select);
+  assign line_left[1] = line_valid[1] && !(take && !head_in_skid && align_select);
+
+  assign bank_read[0] = !line_left[0] || !skid_left;
+  assign bank_read[1] = !line_left[1] || (!skid_left && !skid_load[0]);
+  assign skid_load[0] = bank_want[0] && bank_read[0] && line_left[0];
+  assign skid_load[1] = bank_want[1] && bank_read[1] && line_left[1];
+  assign line_taken[0] = (line_valid[0] && !line_left[0]) || skid_load[0];
+  assign line_taken[1] = (line_valid[1] && !line_left[1]) || skid_load[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else begin
+      skid_valid_q <= skid_left || |skid_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|skid_load) begin
+      skid_bank_q <= skid_load[1];
+      skid_q <= skid_load[1] ? line[1] : line[0];
+    end
   end
 
   // COMPLETION ORDER
@@ -300,12 +353,6 @@ module sx_buf_rob
   logic       [         LaneW-1:0] job_out_lane;
   logic       [SX_PIECE_LEN_W-1:0] job_length;
   logic                            job_take;
-  logic                            align_in_valid;
-  logic                            align_in_ready;
-  logic                            align_select;
-  logic                            align_out_valid;
-  logic                            align_out_ready;
-  sx_sram_w_t                      align_out;
   logic                            align_idle;
   logic                            job_count;
 
@@ -325,10 +372,6 @@ module sx_buf_rob
       .count_o    (job_count)
   );
 
-  assign align_in_valid = bank_out_valid[align_select];
-  assign bank_out_ready[0] = align_in_ready && !align_select;
-  assign bank_out_ready[1] = align_in_ready && align_select;
-
   sx_buf_align #(
       .CFG(CFG)
   ) u_align (
@@ -341,38 +384,15 @@ module sx_buf_rob
       .job_length_i  (job_length),
       .in_valid_i    (align_in_valid),
       .in_ready_o    (align_in_ready),
-      .in_data_i     (bank_out_data[align_select]),
+      .in_data_i     (align_in_data),
       .in_select_o   (align_select),
-      .out_valid_o   (align_out_valid),
-      .out_ready_i   (align_out_ready),
-      .out_data_o    (align_out.data),
-      .out_strb_o    (align_out.strb),
-      .out_last_o    (align_out.last),
+      .out_valid_o   (w_valid_o),
+      .out_ready_i   (w_ready_i),
+      .out_data_o    (w_o.data),
+      .out_strb_o    (w_o.strb),
+      .out_last_o    (w_o.last),
       .idle_o        (align_idle)
   );
-
-  // SRAM WRITE DATA
-  logic       w_valid_q;
-  sx_sram_w_t w_q;
-
-  assign align_out_ready = !w_valid_q || w_ready_i;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_valid_q <= 1'b0;
-    end else if (align_out_ready) begin
-      w_valid_q <= align_out_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (align_out_valid && align_out_ready) begin
-      w_q <= align_out;
-    end
-  end
-
-  assign w_valid_o = w_valid_q;
-  assign w_o = w_q;
 
   // WRITE RESPONSES
   // Every AW carries ID 0, so responses return in issue order and the

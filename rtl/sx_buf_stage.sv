@@ -44,7 +44,6 @@ module sx_buf_stage
   localparam int unsigned PageW = $clog2(PageBeats);
   localparam int unsigned PieceSlots = 4;
   localparam int unsigned PieceW = $clog2(PieceSlots);
-  localparam int unsigned PieceCountW = PtrW + 2;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] RespOkay = 2'b00;
 
@@ -84,7 +83,7 @@ module sx_buf_stage
   logic [BeatW-1:0] sram_beats;
   logic [BeatW-1:0] host_beats;
   logic [ PtrW:0] free_lines_q;
-  logic [PieceW:0] waiting_q;  // pieces taken and not yet sending
+  logic [PieceW:0] waiting_q;  // pieces taken whose AW has not been taken
   logic           reading_q;
   logic           read_job_take;
   logic           piece_accept;
@@ -114,6 +113,7 @@ module sx_buf_stage
   logic                align_job_ready;
   logic                align_job_take;
   logic                host_job_take;
+  logic                aw_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,10 +129,10 @@ module sx_buf_stage
       if (align_job_take) begin
         align_ptr_q <= align_ptr_q + 1'b1;
       end
-      if (host_job_take) begin
+      if (aw_fire) begin
         send_ptr_q <= send_ptr_q + 1'b1;
       end
-      waiting_q <= waiting_q + (PieceW + 1)'(piece_accept) - (PieceW + 1)'(host_job_take);
+      waiting_q <= waiting_q + (PieceW + 1)'(piece_accept) - (PieceW + 1)'(aw_fire);
       unaligned_q <= unaligned_q + (PieceW + 1)'(piece_accept) - (PieceW + 1)'(align_job_take);
     end
   end
@@ -301,7 +301,8 @@ module sx_buf_stage
 
   // HOST BURST ISSUE
   // Lines written but not yet handed to a burst. The oldest piece goes out
-  // once all of its lines are in.
+  // once all of its lines are in. Its table entry drives the AW and is freed
+  // when the AW is taken.
   piece_t                  send_piece;
   logic      [  SpanW-1:0] send_span;
   logic      [  BeatW-1:0] send_beats;
@@ -313,8 +314,6 @@ module sx_buf_stage
   logic      [  LaneW-1:0] last_lane_q;
   logic                    send_final;
   logic                    aw_valid_q;
-  logic      [HostW-LaneW-1:0] aw_addr_q;
-  logic      [  BeatW-1:0] aw_len_q;
   logic                    w_valid_q;
   logic      [  Bytes-1:0] w_strb_q;
   logic                    w_last_q;
@@ -328,8 +327,9 @@ module sx_buf_stage
   // the next read, so a line is read only when the beat before it is taken.
   assign read_fire = sending_q && (!w_valid_q || w_ready_i);
   assign send_final = send_left_q == BeatW'(1);
-  assign host_job_take = waiting_q != '0 && (PtrW + 1)'(send_beats) <= ready_lines_q &&
-      (!aw_valid_q || aw_ready_i) && (!sending_q || (read_fire && send_final));
+  assign host_job_take = waiting_q != '0 && !aw_valid_q &&
+      (PtrW + 1)'(send_beats) <= ready_lines_q && (!sending_q || (read_fire && send_final));
+  assign aw_fire = aw_valid_q && aw_ready_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,8 +363,6 @@ module sx_buf_stage
 
   always_ff @(posedge clk) begin
     if (host_job_take) begin
-      aw_addr_q <= send_piece.host[HostW-1:LaneW];
-      aw_len_q <= send_beats - 1'b1;
       send_left_q <= send_beats;
       send_first_q <= 1'b1;
       first_lane_q <= send_piece.host[LaneW-1:0];
@@ -383,8 +381,8 @@ module sx_buf_stage
   always_comb begin
     aw_o = '0;
     aw_o.id = SX_ID_WRITE;
-    aw_o.addr = SX_HOST_ADDR_W'({aw_addr_q, LaneW'(0)});
-    aw_o.len = 8'(aw_len_q);
+    aw_o.addr = SX_HOST_ADDR_W'({send_piece.host[HostW-1:LaneW], LaneW'(0)});
+    aw_o.len = 8'(send_beats - 1'b1);
     aw_o.size = 3'(LaneW);
     aw_o.burst = BurstIncr;
   end
@@ -398,20 +396,9 @@ module sx_buf_stage
   assign w_o.last  = w_last_q;
 
   // IDLE
-  logic [PieceCountW-1:0] open_pieces_q;
-  logic                   piece_sent;
-
-  assign piece_sent = w_valid_o && w_ready_i && w_o.last;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_pieces_q <= '0;
-    end else begin
-      open_pieces_q <= open_pieces_q + PieceCountW'(piece_accept) - PieceCountW'(piece_sent);
-    end
-  end
-
-  assign idle_o = open_pieces_q == '0;
+  // A piece is open from its accept to its last W beat: waiting until its AW
+  // is taken, sending from its burst start, and in W until the last beat goes.
+  assign idle_o = waiting_q == '0 && !sending_q && !w_valid_q;
 
   logic unused_signals;
   assign unused_signals = ^{

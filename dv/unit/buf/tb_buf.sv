@@ -462,13 +462,12 @@ module tb_buf;
   int stand_in_beats = 0;
 
   // Coverage only: zero beats standing in for SRAM reads that were not issued,
-  // and drain lines moved to a bank's skid register
+  // and drain lines moved to the skid register
   int skid_loads = 0;
 
   always @(posedge clk) begin
     if (rst_n && dut.u_stage.stand_in) stand_in_beats++;
-    if (rst_n && dut.u_rob.g_bank[0].u_bank.skid_load) skid_loads++;
-    if (rst_n && dut.u_rob.g_bank[1].u_bank.skid_load) skid_loads++;
+    if (rst_n && |dut.u_rob.skid_load) skid_loads++;
   end
 
   typedef struct {
@@ -789,7 +788,7 @@ module tb_buf;
     $display("same-bank beats: %0d of %0d", same_bank_beats, r_beats_sent - host_beats_before);
     if (same_bank_beats * 10 < (r_beats_sent - host_beats_before) * 6)
       fail("fewer than 60% of the beats followed one in the same bank");
-    if (skid_loads == 0) fail("no drain line went through a skid register");
+    if (skid_loads == 0) fail("no drain line went through the skid register");
     $display("skid loads: %0d", skid_loads);
 
     // One-byte pieces back to back, so the drain sets up a piece every cycle
