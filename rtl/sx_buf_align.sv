@@ -21,7 +21,7 @@ module sx_buf_align
     input  logic             in_valid_i,
     output logic             in_ready_o,
     input  logic [DataW-1:0] in_data_i,
-    output logic             in_select_o,  // parity of the input beat wanted
+    output logic             in_select_o, // parity of the input beat wanted
 
     // beats in output alignment, combinational from the input beat
     output logic             out_valid_o,
@@ -131,6 +131,8 @@ module sx_buf_align
   logic [DataW-1:0] rotated;
   logic [Bytes-1:0] current;
   logic [DataW-1:0] previous_q;
+  logic [Bytes-1:0] first_mask;
+  logic [Bytes-1:0] last_mask;
 
   assign rotated = rotate_down(in_data_i, rotate_q);
   assign current = needs_input ? lanes_from(LaneW'(0) - rotate_q) : '0;
@@ -146,8 +148,9 @@ module sx_buf_align
   end
 
   assign out_valid_o = job_valid_q && step_emit && (!needs_input || in_valid_i);
-  assign out_strb_o = (step_first_out ? lanes_from(first_lane_q) : '1) &
-      (step_last ? ~(lanes_from(last_lane_q) << 1) : '1);
+  assign first_mask = step_first_out ? lanes_from(first_lane_q) : '1;
+  assign last_mask = step_last ? ~(lanes_from(last_lane_q) << 1) : '1;
+  assign out_strb_o = first_mask & last_mask;
   assign out_last_o = step_last;
   assign idle_o = !job_valid_q;
 

@@ -77,13 +77,13 @@ module sx_buf_rob
 
   // INCOMING BEATS
   // sx_dma registers every R beat, so a beat is written in its arrival cycle.
-  logic             beat_valid;
-  logic [ RobW-1:0] beat_rob;
-  logic [LineW-1:0] beat_line;
-  logic             beat_error;
+  logic                        beat_valid;
+  logic [ RobW-1:0]            beat_rob;
+  logic [LineW-1:0]            beat_line;
+  logic                        beat_error;
 
-  logic [Robs-1:0][LineW-1:0] beat_count_q;
-  logic [Robs-1:0] error_q;
+  logic [ Robs-1:0][LineW-1:0] beat_count_q;
+  logic [ Robs-1:0]            error_q;
 
   assign beat_valid = r_valid_i && live_q;
   assign beat_rob   = RobW'(r_i.id - SX_ID_DATA);
@@ -126,7 +126,7 @@ module sx_buf_rob
   end
 
   // DESCRIPTORS
-  logic  lookup_load;
+  logic lookup_load;
   logic [RobW-1:0] queue_rob;
   desc_t desc_next;
   desc_t desc;
@@ -152,17 +152,17 @@ module sx_buf_rob
   // BANKS
   // Beat k of a slot sits in bank k mod 2, so the two halves of every piece
   // can be read in parallel while an incoming beat holds the other bank.
-  logic [1:0]            bank_write;
-  logic [1:0]            bank_job_valid;
-  logic [1:0]            bank_job_ready;
-  logic [1:0][  HalfW:0] bank_job_lines;
-  logic [1:0]            bank_want;
-  logic [1:0]            bank_read;
-  logic [1:0]            line_valid;
-  logic [1:0]            line_taken;
-  logic [1:0][DataW-1:0] line;
-  logic [1:0]            bank_idle;
-  logic [ RobW-1:0]      lookup_rob_q;
+  logic [     1:0]            bank_write;
+  logic [     1:0]            bank_job_valid;
+  logic [     1:0]            bank_job_ready;
+  logic [     1:0][  HalfW:0] bank_job_lines;
+  logic [     1:0]            bank_want;
+  logic [     1:0]            bank_read;
+  logic [     1:0]            line_valid;
+  logic [     1:0]            line_taken;
+  logic [     1:0][DataW-1:0] line;
+  logic [     1:0]            bank_idle;
+  logic [RobW-1:0]            lookup_rob_q;
 
   assign bank_write[0] = beat_valid && !beat_line[0];
   assign bank_write[1] = beat_valid && beat_line[0];
@@ -204,8 +204,8 @@ module sx_buf_rob
   logic             head_in_skid;
   logic             take;
   logic             skid_left;
-  logic [1:0]       line_left;
-  logic [1:0]       skid_load;
+  logic [      1:0] line_left;
+  logic [      1:0] skid_load;
 
   assign head_in_skid = skid_valid_q && skid_bank_q == align_select;
   assign align_in_valid = head_in_skid || line_valid[align_select];
@@ -348,13 +348,13 @@ module sx_buf_rob
   // ALIGNER
   // One job waits while the aligner finishes the previous piece, so the
   // readers can start on the next piece early.
-  logic                            job_valid;
-  logic       [         LaneW-1:0] job_in_lane;
-  logic       [         LaneW-1:0] job_out_lane;
-  logic       [SX_PIECE_LEN_W-1:0] job_length;
-  logic                            job_take;
-  logic                            align_idle;
-  logic                            job_count;
+  logic                      job_valid;
+  logic [         LaneW-1:0] job_in_lane;
+  logic [         LaneW-1:0] job_out_lane;
+  logic [SX_PIECE_LEN_W-1:0] job_length;
+  logic                      job_take;
+  logic                      align_idle;
+  logic                      job_count;
 
   sx_fifo #(
       .T    (logic [2*LaneW+SX_PIECE_LEN_W-1:0]),
@@ -397,7 +397,7 @@ module sx_buf_rob
   // WRITE RESPONSES
   // Every AW carries ID 0, so responses return in issue order and the
   // oldest tracked piece owns each B.
-  logic   track_valid;
+  logic track_valid;
   track_t track_next;
   track_t done_track;
   logic [$clog2(Outstanding+1)-1:0] track_count;

@@ -78,16 +78,16 @@ module sx_buf_stage
   // space. A drain stops new pieces here. Pieces already taken run to the
   // host write mux, which drops their bursts, and their SRAM reads are not
   // issued.
-  logic [SpanW-1:0] sram_span;
-  logic [SpanW-1:0] host_span;
-  logic [BeatW-1:0] sram_beats;
-  logic [BeatW-1:0] host_beats;
-  logic [ PtrW:0] free_lines_q;
-  logic [PieceW:0] waiting_q;  // pieces taken whose AW has not been taken
-  logic           reading_q;
-  logic           read_job_take;
-  logic           piece_accept;
-  piece_t         piece_next;
+  logic   [SpanW-1:0] sram_span;
+  logic   [SpanW-1:0] host_span;
+  logic   [BeatW-1:0] sram_beats;
+  logic   [BeatW-1:0] host_beats;
+  logic   [   PtrW:0] free_lines_q;
+  logic   [ PieceW:0] waiting_q;  // pieces taken whose AW has not been taken
+  logic               reading_q;
+  logic               read_job_take;
+  logic               piece_accept;
+  piece_t             piece_next;
 
   assign sram_span = SpanW'(rpiece_i.sram_addr[LaneW-1:0]) + SpanW'(rpiece_i.length) +
       SpanW'(Bytes - 1);
@@ -105,15 +105,14 @@ module sx_buf_stage
   assign piece_next.last_byte = LastW'(rpiece_i.length - 1'b1);
 
   // PIECE TABLE
-  piece_t              pieces_q       [PieceSlots];
-  logic   [PieceW-1:0] accept_ptr_q;
-  logic   [PieceW-1:0] align_ptr_q;
-  logic   [PieceW-1:0] send_ptr_q;
-  logic   [  PieceW:0] unaligned_q;  // pieces taken whose aligner job has not started
-  logic                align_job_ready;
-  logic                align_job_take;
-  logic                host_job_take;
-  logic                aw_fire;
+  logic [PieceW-1:0] accept_ptr_q;
+  logic [PieceW-1:0] align_ptr_q;
+  logic [PieceW-1:0] send_ptr_q;
+  logic [  PieceW:0] unaligned_q;  // pieces taken whose aligner job has not started
+  logic              align_job_ready;
+  logic              align_job_take;
+  logic              host_job_take;
+  logic              aw_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,10 +131,12 @@ module sx_buf_stage
       if (aw_fire) begin
         send_ptr_q <= send_ptr_q + 1'b1;
       end
-      waiting_q <= waiting_q + (PieceW + 1)'(piece_accept) - (PieceW + 1)'(aw_fire);
+      waiting_q   <= waiting_q + (PieceW + 1)'(piece_accept) - (PieceW + 1)'(aw_fire);
       unaligned_q <= unaligned_q + (PieceW + 1)'(piece_accept) - (PieceW + 1)'(align_job_take);
     end
   end
+
+  piece_t pieces_q[PieceSlots];
 
   always_ff @(posedge clk) begin
     if (piece_accept) begin
@@ -230,14 +231,14 @@ module sx_buf_stage
   // ALIGNER
   // Its output is written to the staging buffer in the same cycle, and space
   // was reserved at accept, so the output never waits.
-  piece_t               align_piece;
-  logic                 align_job_valid;
-  logic                 aligned_valid;
-  logic     [DataW-1:0] aligned_data;
-  logic     [Bytes-1:0] aligned_strb;
-  logic                 aligned_last;
-  logic                 align_select;
-  logic                 align_idle;
+  piece_t             align_piece;
+  logic               align_job_valid;
+  logic               aligned_valid;
+  logic   [DataW-1:0] aligned_data;
+  logic   [Bytes-1:0] aligned_strb;
+  logic               aligned_last;
+  logic               align_select;
+  logic               align_idle;
 
   assign align_piece = pieces_q[align_ptr_q];
   assign align_job_valid = unaligned_q != '0;
@@ -303,25 +304,30 @@ module sx_buf_stage
   // Lines written but not yet handed to a burst. The oldest piece goes out
   // once all of its lines are in. Its table entry drives the AW and is freed
   // when the AW is taken.
-  piece_t                  send_piece;
-  logic      [  SpanW-1:0] send_span;
-  logic      [  BeatW-1:0] send_beats;
-  logic      [   PtrW:0]   ready_lines_q;
-  logic                    sending_q;
-  logic      [  BeatW-1:0] send_left_q;
-  logic                    send_first_q;
-  logic      [  LaneW-1:0] first_lane_q;
-  logic      [  LaneW-1:0] last_lane_q;
-  logic                    send_final;
-  logic                    aw_valid_q;
-  logic                    w_valid_q;
-  logic      [  Bytes-1:0] w_strb_q;
-  logic                    w_last_q;
+  piece_t             send_piece;
+  logic   [SpanW-1:0] send_span;
+  logic   [BeatW-1:0] send_beats;
+  logic   [   PtrW:0] ready_lines_q;
+  logic               sending_q;
+  logic   [BeatW-1:0] send_left_q;
+  logic               send_first_q;
+  logic   [LaneW-1:0] first_lane_q;
+  logic   [LaneW-1:0] last_lane_q;
+  logic               send_final;
+  logic               aw_valid_q;
+  logic               w_valid_q;
+  logic   [Bytes-1:0] first_mask;
+  logic   [Bytes-1:0] last_mask;
+  logic   [Bytes-1:0] w_strb_q;
+  logic               w_last_q;
 
   assign send_piece = pieces_q[send_ptr_q];
   assign send_span = SpanW'(send_piece.host[LaneW-1:0]) + SpanW'(send_piece.last_byte) +
       SpanW'(Bytes);
   assign send_beats = BeatW'(send_span >> LaneW);
+
+  assign first_mask = send_first_q ? lanes_from(first_lane_q) : '1;
+  assign last_mask = send_final ? ~(lanes_from(last_lane_q) << 1) : '1;
 
   // The staging RAM output register is the W data register. It holds until
   // the next read, so a line is read only when the beat before it is taken.
@@ -363,17 +369,16 @@ module sx_buf_stage
 
   always_ff @(posedge clk) begin
     if (host_job_take) begin
-      send_left_q <= send_beats;
+      send_left_q  <= send_beats;
       send_first_q <= 1'b1;
       first_lane_q <= send_piece.host[LaneW-1:0];
-      last_lane_q <= send_piece.host[LaneW-1:0] + LaneW'(send_piece.last_byte);
+      last_lane_q  <= send_piece.host[LaneW-1:0] + LaneW'(send_piece.last_byte);
     end else if (read_fire) begin
       send_left_q  <= send_left_q - 1'b1;
       send_first_q <= 1'b0;
     end
     if (read_fire) begin
-      w_strb_q <= (send_first_q ? lanes_from(first_lane_q) : '1) &
-          (send_final ? ~(lanes_from(last_lane_q) << 1) : '1);
+      w_strb_q <= first_mask & last_mask;
       w_last_q <= send_final;
     end
   end
@@ -391,9 +396,9 @@ module sx_buf_stage
 
   // HOST WRITE DATA
   assign w_valid_o = w_valid_q;
-  assign w_o.data  = stage_data;
-  assign w_o.strb  = w_strb_q;
-  assign w_o.last  = w_last_q;
+  assign w_o.data = stage_data;
+  assign w_o.strb = w_strb_q;
+  assign w_o.last = w_last_q;
 
   // IDLE
   // A piece is open from its accept to its last W beat: waiting until its AW
