@@ -208,13 +208,17 @@ issues the read with ID ``rob``. Beat k of that read is stored at line
 ``sx_buf`` writes the piece to data SRAM with the bytes moved from host lane
 ``host_lane`` to the SRAM address lane, waits for the write response, and
 answers ``wdone`` with the worst RRESP or BRESP. ``sx_dma`` frees the reorder
-slot on ``wdone``.
+slot on ``wdone``. ``sx_buf`` writes each R beat into the reorder buffer in
+the cycle it arrives, so ``sx_dma`` must present the data-class R beats from
+a register.
 
 For data to the host, ``sx_dma`` sends ``rpiece`` (at most min(MPS, 512) bytes,
 never across 4 KiB). ``sx_buf`` reads the data SRAM, aligns to the host
 address and offers one host write burst per piece on ``data_aw`` and
 ``data_w``, in piece order. ``sx_dma`` matches the B responses to pieces in
-order.
+order. ``rpiece_ready`` depends on the length and lanes of the offered piece,
+so ``sx_dma`` holds ``rpiece`` stable while it is offered, and only host
+address bits 51 to 0 are kept.
 
 A data error is reported to ``sx_cpl`` as ``slot_err``, which is sticky for the
 slot and wins over the FTL's status.

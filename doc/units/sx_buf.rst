@@ -7,27 +7,67 @@ piece to data SRAM. The staging path (``sx_buf_stage``) reads data SRAM and
 hands the host write mux one complete burst per piece. Both use
 ``sx_buf_align``, which moves a piece from one byte-lane offset to another.
 
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - word
+     - depth
+     - wrapper
+     - macros (client, boot)
+   * - reorder buffer, one per bank
+     - DW
+     - 256 client, 512 boot
+     - ``sx_ram_1p``
+     - 2 ``fakeram7_256x256``, 4 ``fakeram_256x128``
+   * - piece descriptors
+     - SRAM address 32, host lane, length minus one 9 (46 client, 45 boot)
+     - 32
+     - ``sx_ram_1r1w``
+     - 1 ``fakeregfile_32x46`` on both
+   * - staging buffer
+     - DW
+     - 2048 / (DW / 8)
+     - ``sx_ram_1r1w``
+     - 4 ``fakeregfile_64x64``, 2 ``fakeregfile_128x64``
+
+Both builds hold 18,616 bytes of macros at full capacity. Per slot we keep
+only the beat count and the sticky RRESP error in flops, because both change
+on every beat.
+
 Reorder buffer and drain
 ------------------------
 
-The buffer is two ``sx_ram_1p`` banks (client 2 x 256 x 256, boot 2 x 512 x
-128). Beat ``k`` of slot ``rob`` sits at line ``rob x L + k`` with
-``L = 512 / (DW / 8)``, in bank ``k mod 2``. Per slot we keep the descriptor,
-a beat counter and a sticky RRESP error in flops. A beat is registered on
-arrival and written in the next cycle. Its ``rlast`` pushes the slot on the
-completion queue.
+Beat ``k`` of slot ``rob`` sits at line ``rob x L + k`` with
+``L = 512 / (DW / 8)``, in bank ``k mod 2``. ``sx_dma`` presents every R beat
+from a register, so a beat is written to its bank in the cycle it arrives, at
+the line given by the slot's beat count. Its ``rlast`` pushes the slot on the
+completion FIFO.
 
 The drain runs these stages:
 
-- Set-up. The oldest completed slot is popped and its descriptor registered.
-  Host and SRAM beat counts are computed, and in one cycle the piece goes to
-  the AW queue, the response tracker (eight pieces), the aligner job queue and
-  one job queue per bank.
-- Bank read. Each bank has its own reader that walks the piece's lines of its
-  parity into a two-entry read-ahead queue. A reader reads only when no
-  incoming beat holds its bank, so incoming beats always win.
-- Align. Beats are taken from the two read-ahead queues in turn, rotated and
-  merged (see below), and written to a two-entry W queue.
+- Lookup. The oldest completed slot is popped and its descriptor read. The
+  slot's error bit is registered beside it. The RAM output holds the
+  descriptor until the next pop, which waits until the piece leaves.
+- Set-up. Host and SRAM beat counts are computed from the descriptor, and in
+  one cycle the piece goes to both bank readers, the aligner's waiting job,
+  the AW register and the response tracker (four pieces). All of them must
+  have room, so a piece is either fully started or, during a drain, fully
+  skipped.
+- Bank read. Each bank reader walks the piece's lines of its parity. The
+  drain holds up to three lines: one in the RAM output of each bank and an
+  older line of either bank in a shared skid register. A bank reads when no
+  incoming beat holds it and its RAM output is free after this cycle's take,
+  or when the line still in its RAM output can move to the skid. Bank 0 gets
+  the skid first. A reader takes its next piece in the cycle it issues its
+  last read.
+- Align. Beats are taken from the two banks in turn, rotated and merged (see
+  below). The aligner output drives the SRAM W channel. It holds while W
+  waits, because the bank lines, the skid and the previous beat change only
+  when a beat is taken.
 - Response. B returns in order on ID 0. Each one answers ``wdone`` with the
   slot and the OR of its RRESP and BRESP errors, one cycle later.
 
@@ -36,29 +76,48 @@ Aligner
 
 ``sx_buf_align`` takes a job (input lane, output lane, length) and steps once
 per output beat, plus one priming step when the input lane is larger than the
-output lane. Each input beat is rotated down by ``(in - out) mod DW/8`` bytes
-and merged lane by lane with the previous rotated beat. Strobes cover exactly
-the piece's bytes. The stages are step, rotate and merge, each registered.
+output lane. In each step the input beat is rotated down by
+``(in - out) mod DW/8`` bytes and merged lane by lane with the previous
+rotated beat, which is the only data register of the aligner. The output is
+combinational. A step without an input beat (the
+last beat of a piece that spreads over one more output beat) takes every
+lane from the previous beat. Strobes cover exactly the piece's bytes and are
+decoded from the first and last lane.
 
 Staging
 -------
 
-For each ``rpiece`` we reserve the host beats in the 2 KiB buffer (four
-``sx_ram_1r1w`` columns) before the SRAM read is issued, so aligned data can
-always be written. The read uses ID 0 and is split in two bursts when it
-crosses a 4 KiB SRAM boundary. A piece is offered on ``aw_o`` once all its
-lines are in. The output register of the staging RAM is the W data register,
-and the next line is read in the cycle the current beat is taken, so bursts
-stream back to back at one beat per cycle with no W queue. The AW is offered
-in the cycle the first line of its burst is read.
+An ``rpiece`` is taken when a slot of the four-piece table is free, the SRAM
+reader is free or issuing its last burst, and the host beats of the piece fit
+in the free staging lines. These lines are reserved at once, so aligned data
+can always be written. The table keeps host address bits 51 to 0, the SRAM
+lane and the length. The SRAM reader loads the SRAM address itself, splits
+the read in two bursts when it crosses a 4 KiB SRAM boundary and issues them
+on ID 0.
+
+The aligner takes SRAM R beats directly and writes each output beat into the
+staging buffer in the same cycle, so ``r_ready`` is high whenever the aligner
+wants an input beat. A piece is offered on ``aw_o`` once all its lines are
+in. Its table entry drives ``aw_o`` and is freed when the AW is taken. The
+output register of the staging RAM is the W data register, and the next line
+is read in the cycle the current beat is taken, so bursts stream back to back
+at one beat per cycle. The AW is offered in the cycle the first line of its
+burst is read.
 
 Hazards
 -------
 
 - A bank read and an incoming write never share a cycle. The drain reads at
   most one line per bank per cycle and keeps reading the other bank.
-- A slot's lines are read only after its last beat was written, because the
-  slot joins the drain one cycle after that write.
+- A slot's lines and its descriptor are read only after its last beat was
+  written. The completion FIFO takes the slot in that cycle, and the lookup
+  pops it one cycle later at the earliest.
+- A descriptor is written only for a slot that ``sx_dma`` has freed, so its
+  read and write never meet.
+- The RAM wrappers keep ``rdata_o`` from the cycle after a read until the
+  next read, through write and idle cycles, which the bank readers and the
+  lookup rely on. A bank reads again while its RAM output holds a line only
+  when that line leaves in the same cycle, to the aligner or to the skid.
 - Staging lines are freed when they are read, and a line is read only after
   the burst that owns it was complete.
 
@@ -67,9 +126,9 @@ Drain, clear and idle
 
 During ``ctl.drain`` no new SRAM request starts:
 
-- No new ``rpiece`` is accepted. For pieces already taken, a read burst not
-  yet issued is not issued. Its beats are replaced by zero beats, which enter
-  the R queue once every issued beat is in, so the aligner and the staging
+- No new ``rpiece`` is accepted. For a piece already taken, a read burst not
+  yet issued is not issued. Its beats are replaced by zero beats, which reach
+  the aligner once every issued beat is in, so the aligner and the staging
   buffer stay in step. The piece is still offered on ``aw_o`` and ``w_o``,
   and the host write mux drops it.
 - The write path keeps accepting descriptors and beats, so reads that were
@@ -79,11 +138,12 @@ During ``ctl.drain`` no new SRAM request starts:
   piece is in. A piece that had started its SRAM write before the drain
   finishes it.
 
-``ctl.clear`` invalidates every descriptor. ``idle_o`` is low while any slot
-has received a beat and is not yet answered, or any ``rpiece`` has not sent
-its last W beat. A slot that holds only a descriptor is not counted, because
-``sx_dma`` counts its own outstanding reads. Such a slot may be handed out
-again with its stale descriptor, which the new ``wpiece`` overwrites.
+``ctl.clear`` clears the count of busy slots. ``idle_o`` is low while an R
+beat arrives, while any slot has received a beat and is not yet answered, or
+while any ``rpiece`` has not sent its last W beat. A slot that holds only a
+descriptor is not counted, because ``sx_dma`` counts its own outstanding
+reads. Such a slot may be handed out again with its stale descriptor, which
+the new ``wpiece`` overwrites.
 
 Results
 -------
@@ -99,17 +159,26 @@ a host read beat on every cycle and no SRAM backpressure:
      - result
    * - SRAM W beats per cycle while pieces wait to drain
      - 0.74
-     - 0.93
+     - 0.96
    * - host W beats per cycle, full 512-byte pieces
      - none set
-     - 0.93
+     - 0.94
 
-The unit testbench runs a drain with reads and writes in flight. It takes
-and drops the host bursts offered during the drain, as the mux does, and
-checks that no SRAM read starts after the drain begins, that no completed
-piece is written to SRAM, that issued reads finish and that ``idle_o`` rises.
-It requires at least one dropped burst, one skipped SRAM write and one
-withheld SRAM read in the run.
+The unit testbench also runs host beats that follow one another into the
+same bank where the open slots allow, so the drain waits for a bank and
+lines pass through the skid register, and one-byte pieces back to back, so a
+piece is set up every cycle. Its drain phase holds SRAM AR ready low before
+the drain starts, so a piece taken before the drain still has a read to
+withhold. It takes and drops the host bursts offered during the drain, as the
+mux does, and checks that no SRAM read starts after the drain begins, that no
+completed piece is written to SRAM, that issued reads finish and that
+``idle_o`` rises. It requires at least one dropped burst, one skipped SRAM
+write, one withheld SRAM read and one skid load in the run.
+
+The testbench ``ram`` runs ``sx_ram_1p`` and ``sx_ram_1r1w`` on their macro
+branch against simulation models of the macros that load the old word in a
+write cycle and garbage when the port is disabled, and checks that
+``rdata_o`` holds the last word read through write and idle cycles.
 
 Not built yet
 -------------
