@@ -159,7 +159,7 @@ a host read beat on every cycle and no SRAM backpressure:
      - result
    * - SRAM W beats per cycle while pieces wait to drain
      - 0.74
-     - 0.96
+     - 0.95
    * - host W beats per cycle, full 512-byte pieces
      - none set
      - 0.94
