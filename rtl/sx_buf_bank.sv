@@ -1,4 +1,4 @@
-// One reorder-buffer bank with its drain reader and read-ahead queue.
+// One reorder-buffer bank with its drain reader.
 module sx_buf_bank
   import sx_pkg::*;
 #(
@@ -23,90 +23,55 @@ module sx_buf_bank
     input  logic [RobW-1:0] job_rob_i,
     input  logic [ HalfW:0] job_lines_i,
 
-    output logic             out_valid_o,
-    input  logic             out_ready_i,
-    output logic [DataW-1:0] out_data_o,
+    // drain reads, granted by the caller, and the line in the RAM output,
+    // which is taken when it goes to the aligner or to the skid register
+    output logic             want_o,
+    input  logic             read_i,
+    output logic             line_valid_o,
+    input  logic             line_taken_i,
+    output logic [DataW-1:0] line_o,
 
     output logic idle_o
 );
 
   localparam int unsigned Depth = CFG.rob_reads * RobLines / 2;
-  localparam int unsigned ReadAhead = 2;
-  localparam int unsigned CountW = $clog2(ReadAhead + 1);
-
-  typedef struct packed {
-    logic [RobW-1:0]  rob;
-    logic [HalfW-1:0] last;
-  } job_t;
-
-  // JOB QUEUE
-  job_t job_in;
-  job_t job;
-  logic job_valid;
-  logic job_pop;
-  logic [1:0] job_count;
-
-  assign job_in.rob  = job_rob_i;
-  assign job_in.last = HalfW'(job_lines_i - 1'b1);
-
-  sx_fifo #(
-      .T    (job_t),
-      .DEPTH(2)
-  ) u_jobs (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (job_valid_i),
-      .in_ready_o (job_ready_o),
-      .in_data_i  (job_in),
-      .out_valid_o(job_valid),
-      .out_ready_i(job_pop),
-      .out_data_o (job),
-      .count_o    (job_count)
-  );
 
   // READER
-  logic              active_q;
-  logic [  RobW-1:0] rob_q;
-  logic [ HalfW-1:0] index_q;
-  logic [ HalfW-1:0] last_q;
-  logic              pending_q;
-  logic              read_fire;
-  logic              read_done;
-  logic              room;
-  logic [CountW-1:0] queued;
+  logic             active_q;
+  logic [ RobW-1:0] rob_q;
+  logic [HalfW-1:0] index_q;
+  logic [HalfW-1:0] last_q;
+  logic             line_valid_q;
+  logic             read_fire;
 
-  assign room = (32'(queued) + 32'(pending_q)) < ReadAhead;
-  assign read_fire = active_q && !write_i && room;
-  assign read_done = read_fire && index_q == last_q;
-  assign job_pop = !active_q || read_done;
+  assign want_o = active_q && !write_i;
+  assign read_fire = want_o && read_i;
+  assign job_ready_o = !active_q || (read_fire && index_q == last_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q  <= 1'b0;
-      index_q   <= '0;
-      pending_q <= 1'b0;
+      active_q <= 1'b0;
+      index_q <= '0;
+      line_valid_q <= 1'b0;
     end else begin
-      pending_q <= read_fire;
-      if (job_pop) begin
-        active_q <= job_valid;
+      if (job_ready_o) begin
+        active_q <= job_valid_i;
         index_q  <= '0;
       end else if (read_fire) begin
         index_q <= index_q + 1'b1;
       end
+      line_valid_q <= read_fire || (line_valid_q && !line_taken_i);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (job_pop && job_valid) begin
-      rob_q  <= job.rob;
-      last_q <= job.last;
+    if (job_ready_o && job_valid_i) begin
+      rob_q  <= job_rob_i;
+      last_q <= HalfW'(job_lines_i - 1'b1);
     end
   end
 
   // BANK RAM
-  logic [DataW-1:0] read_data;
-
   sx_ram_1p #(
       .WIDTH(DataW),
       .DEPTH(Depth)
@@ -116,29 +81,11 @@ module sx_buf_bank
       .we_i   (write_i),
       .addr_i (write_i ? write_addr_i : {rob_q, index_q}),
       .wdata_i(write_data_i),
-      .rdata_o(read_data)
+      .rdata_o(line_o)
   );
 
-  // READ-AHEAD QUEUE
-  logic queue_ready;
-
-  sx_fifo #(
-      .T    (logic [DataW-1:0]),
-      .DEPTH(ReadAhead)
-  ) u_ahead (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (pending_q),
-      .in_ready_o (queue_ready),
-      .in_data_i  (read_data),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_data_o),
-      .count_o    (queued)
-  );
-
-  assign idle_o = !active_q && !pending_q && job_count == '0 && queued == '0;
+  assign line_valid_o = line_valid_q;
+  assign idle_o = !active_q && !line_valid_q;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -146,11 +93,12 @@ module sx_buf_bank
   assert property (@(posedge clk) disable iff (!rst_n)
       job_valid_i && job_ready_o |-> job_lines_i != '0 && job_lines_i <= (HalfW + 1)'(RobLines / 2));
 
-  a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> queue_ready);
+  a_taken_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) line_taken_i |-> line_valid_q);
 
-  a_write_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) write_i |-> !read_fire);
+  // A read replaces the RAM output, so its line must leave in that cycle
+  a_line_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) read_fire && line_valid_q |-> line_taken_i);
 `endif
 
 endmodule
