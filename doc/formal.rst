@@ -63,7 +63,26 @@ is kept the same way. The assertions are:
 - the free-list pointers, count and reset counter stay in range
   (``list_within_slots``);
 - the granted-entry count matches the unbound entries of the busy fetch tags
-  and never exceeds the free slots (``reserved_matches_tags``).
+  and never exceeds the free slots (``reserved_matches_tags``);
+- a busy fetch tag has its read either still in the AR FIFO or taken on AR,
+  never both, and a free tag has neither (``tags_tracked``).
+
+The proof is by k-induction. The invariants that the induction step needs
+about the unit's own state are assertions in ``sx_sqf`` itself, so they run
+in every simulation of the unit as well:
+
+- the AR FIFO's count, flags and pointers agree, and each queued read names a
+  distinct busy tag of the SQE class that has received no beat, with the
+  tag's last beat as its length (``ar_fifo_ok``);
+- a busy tag's beat counter has not passed its last beat, and its last beat
+  ends an entry (``tags_ok``);
+- a valid place of the head window that lies inside the free list holds that
+  list entry (``window_ok``);
+- with a window as large as the slot count, every free-list entry is valid in
+  the window (``window_holds_list``).
+
+``tags_tracked`` stays in the checker, because it needs the record of reads
+taken on AR, which is environment state.
 
 The environment is assumed to:
 
@@ -139,24 +158,24 @@ cores.
    * - ``sqf_slots:prove``
      - slot ownership
      - ``sx_sqf``
-     - abc pdr
-     - full
-     - undecided after 300 s
-     - 301 s
+     - smtbmc yices, k-induction
+     - unbounded (k = 4)
+     - proved
+     - 21 s
    * - ``sqf_slots:bmc``
      - slot ownership
      - ``sx_sqf``
      - abc bmc3
      - 10
      - passed
-     - 55 s
+     - 26 s
    * - ``sqf_slots:cover``
      - every slot held, a reused slot handed out
      - ``sx_sqf``
      - smtbmc yices
      - 24
-     - both reached (steps 8 and 7)
-     - 3 s
+     - both reached
+     - 5 s
    * - ``cpl_once:order``
      - exactly once, in order per CQ
      - ``sx_cpl``
@@ -179,32 +198,34 @@ cores.
      - link forward unreached
      - 35 s
 
-The ``sx_sqf`` rows are for the RTL with drain discards, releases and the
-Delete I/O SQ accounting. With that logic each step of the bounded check
-takes about twice the time of the one before, and a run with a 900 s limit
-stopped undecided at step 13 with no failure through step 12. The task
-depth was therefore cut from 24 to 10, which passes in under a minute. A
-slot needs about nine cycles from grant to binding, so depth 10 covers one
-fetch and its binding but not a slot's whole round trip. The ``sqf_slots:prove`` row is the
-300 s limit of the task, undecided again. The ``cpl_once`` rows were not run
-again.
+The ``sx_sqf`` rows were run with the three tasks at once on this machine.
+The ``cpl_once`` rows were not run again.
 
-Both properties are bounded proofs only. The run ``sqf_slots:prove`` and the
-run ``cpl_once:cover`` are listed as known issues in the Makefile, so they
-are reported but do not fail the target.
+Slot ownership in ``sx_sqf`` is proved for every depth. ``cpl_once`` is a
+bounded proof only. The run ``cpl_once:cover`` is listed as a known issue in
+the Makefile, so it is reported but does not fail the target.
+
+We checked that the induction is not vacuous by proving two planted faults
+on copies of ``sx_sqf`` (the pop reading the window place after the head, and
+a drop push that skips the window when a completion push comes in the same
+cycle). Both runs end undecided with a failed induction step and therefore
+fail the target.
 
 Left out
 --------
 
-- No unbounded proof closes. For ``sx_sqf`` the asserted invariants were
-  written to make the property inductive, but abc pdr gave no answer in 300 s
-  at 4 slots or in ten minutes at 8 slots, and smtbmc k-induction at 8 slots
-  was stopped after ten minutes at depth 4. ``sx_cpl`` has no inductive
-  invariant for its lists and RAMs.
-- The ``sx_sqf`` checker reads the free list through ``list_q``,
-  ``list_rptr_q``, ``list_wptr_q``, ``list_count_q`` and ``fresh_q``. A free
-  list kept in a RAM needs the checker to read it from there instead.
-- The depths are small against the unit latency. A slot needs about nine
+- ``sx_cpl`` has no inductive invariant for its lists and RAMs, so
+  ``cpl_once`` stays bounded.
+- At the proof size the head window of the free list (eight places, at most
+  the slot count) holds every free slot, so the path that refills the window
+  from the free-list RAM is never used in the proof. That path is covered by
+  the window assertions in simulation at the client size only, and the claim
+  that an entry reaches the window before it is popped is argued, not proved.
+- The ``sx_sqf`` checker reads the free list through the simulation copy
+  ``list_q`` and the list pointers, not through the free-list RAM.
+- The order queue and head retirement of ``sx_sqf`` are not part of the
+  property.
+- The ``cpl_once`` depths are small against the unit latency. A slot needs about nine
   cycles from append to free in ``sx_cpl``, so 16 steps cover one reuse of a
   slot, and the CQE contents at 12 steps cover the first CQEs only.
 - Progress is not proved. That every appended slot leaves within a bound

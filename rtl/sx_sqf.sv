@@ -761,6 +761,118 @@ module sx_sqf
       ar_valid_o && !ar_ready_i && !ctl_i.clear && !ctl_i.drain |=> ctl_i.drain || (ar_valid_o && $stable(
       ar_o
   )));
+
+`endif
+
+  // INDUCTION INVARIANTS
+  // These hold in every reachable state and make the slot ownership proof
+  // inductive. They are built for the proof and for simulation, and the AR
+  // FIFO is read through its hierarchy.
+`ifdef FORMAL
+`define SX_SQF_INVARIANTS
+`elsif SYNTHESIS
+`else
+`define SX_SQF_INVARIANTS
+`endif
+
+`ifdef SX_SQF_INVARIANTS
+  logic [TAGS-1:0] tag_queued;  // read of the tag still in the AR FIFO
+  logic ar_fifo_ok;
+  logic tags_ok;
+  logic window_ok;
+  logic window_holds_list;
+
+  // AR FIFO entries, oldest first
+  sx_host_ax_t queued_read[2];
+  tag_t queued_tag[2];
+  logic [1:0] queued_valid;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      queued_valid[e] = 2'(e) < u_ar_fifo.count_q;
+      queued_read[e] = u_ar_fifo.entries[1'(u_ar_fifo.read_ptr_q+1'(e))];
+      queued_tag[e] = tag_t'(queued_read[e].id - SX_ID_SQE);
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < int'(TAGS); t++) begin
+      tag_queued[t] = (queued_valid[0] && queued_tag[0] == tag_t'(t)) ||
+          (queued_valid[1] && queued_tag[1] == tag_t'(t));
+    end
+  end
+
+  always_comb begin
+    ar_fifo_ok = (u_ar_fifo.count_q <= 2'd2) &&
+        (u_ar_fifo.full_q == (u_ar_fifo.count_q == 2'd2)) &&
+        (u_ar_fifo.empty_q == (u_ar_fifo.count_q == '0)) &&
+        (u_ar_fifo.write_ptr_q == u_ar_fifo.read_ptr_q + u_ar_fifo.count_q[0]) &&
+        !(queued_valid[1] && queued_tag[0] == queued_tag[1]) &&
+        (tag_queued & ~tag_busy_q) == '0;
+    for (int e = 0; e < 2; e++) begin
+      if (queued_valid[e] && (tag_beat_q[queued_tag[e]] != '0 ||
+          32'(queued_read[e].id) < 32'(SX_ID_SQE) ||
+          32'(queued_read[e].id) >= 32'(SX_ID_SQE) + TAGS ||
+          fetch_beat_t'(queued_read[e].len) != tag_last_q[queued_tag[e]] ||
+          32'(queued_read[e].len) >= 8 * BEATS)) begin
+        ar_fifo_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    tags_ok = 1'b1;
+    for (int t = 0; t < int'(TAGS); t++) begin
+      if (tag_busy_q[t] &&
+          (tag_beat_q[t] > tag_last_q[t] || tag_last_q[t][BEAT_W-1:0] != '1)) begin
+        tags_ok = 1'b0;
+      end
+    end
+  end
+
+  // A valid window place inside the list holds that entry. With a window as
+  // large as the slot count every push lands in it, so every entry is there.
+  slot_t window_offset[WINDOW];
+
+  always_comb begin
+    window_ok = 1'b1;
+    window_holds_list = 1'b1;
+    for (int w = 0; w < int'(WINDOW); w++) begin
+      window_offset[w] = slot_t'(window_t'(window_t'(w) - window_t'(list_rptr_q)));
+      if (window_valid_q[w] && (SLOT_W + 1)'(window_offset[w]) < list_count_q &&
+          window_slot_q[w] != list_q[list_rptr_q+window_offset[w]]) begin
+        window_ok = 1'b0;
+      end
+      if (WINDOW == SLOTS && (SLOT_W + 1)'(window_offset[w]) < list_count_q &&
+          !window_valid_q[w]) begin
+        window_holds_list = 1'b0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      assert (ar_fifo_ok);
+      assert (tags_ok);
+      assert (window_ok);
+      assert (window_holds_list);
+    end
+  end
+`else
+  a_ar_fifo_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fifo_ok);
+
+  a_tags_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_ok);
+
+  a_window_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) window_ok);
+
+  a_window_holds_list :
+  assert property (@(posedge clk) disable iff (!rst_n) window_holds_list);
+`endif
+`undef SX_SQF_INVARIANTS
 `endif
 
 endmodule

@@ -25,6 +25,7 @@ module sqf_slot_check
     input logic         [ SX_TAG_W-1:0] discard_tag,
 
     input logic [        CFG.fetch_tags-1:0] tag_busy_q,
+    input logic [        CFG.fetch_tags-1:0] tag_queued,
     input logic [$clog2(8*SX_SQE_BEATS)-1:0] tag_beat_q  [CFG.fetch_tags],
     input logic [$clog2(8*SX_SQE_BEATS)-1:0] tag_last_q  [CFG.fetch_tags],
     input logic [               SX_SLOT_W:0] fresh_q,
@@ -170,6 +171,12 @@ module sqf_slot_check
     end
   end
 
+  // A busy tag has its read either still in the AR FIFO or issued, never
+  // both, and a free tag has neither.
+  logic tags_tracked;
+
+  assign tags_tracked = ((tag_queued | issued_q) == tag_busy_q) && ((tag_queued & issued_q) == '0);
+
   // ENVIRONMENT
   logic grant_in_budget;
   logic returns_held;
@@ -226,6 +233,7 @@ module sqf_slot_check
       assert (handed_out_once);
       assert (list_within_slots);
       assert (reserved_matches_tags);
+      assert (tags_tracked);
       cover (held_count == COUNT_W'(SLOTS));
       cover (hand_out && fresh_q == (SLOT_W + 1)'(SLOTS));
     end
@@ -275,6 +283,9 @@ module sqf_slot_check
   c_reused_slot :
   cover property (@(posedge clk) disable iff (!rst_n) hand_out && fresh_q == (SLOT_W + 1)'(SLOTS));
 
+  a_tags_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_tracked);
+
   a_reserved_matches_tags :
   assert property (@(posedge clk) disable iff (!rst_n) reserved_matches_tags);
 `endif
@@ -303,6 +314,7 @@ bind sx_sqf sqf_slot_check #(
     .ar_discard      (ar_discard),
     .discard_tag     (discard_tag),
     .tag_busy_q      (tag_busy_q),
+    .tag_queued      (tag_queued),
     .tag_beat_q      (tag_beat_q),
     .tag_last_q      (tag_last_q),
     .fresh_q         (fresh_q),

@@ -9,12 +9,13 @@ bmc: mode bmc
 bmc: depth 10
 cover: mode cover
 cover: depth 24
+prove: depth 4
 prove: timeout 300
 bmc: timeout 1200
 cover: timeout 1200
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 bmc: abc bmc3
 cover: smtbmc yices
 
