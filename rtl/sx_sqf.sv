@@ -74,6 +74,25 @@ module sx_sqf
   localparam int unsigned WINDOW = (SLOTS < 8) ? SLOTS : 8;
   localparam int unsigned WINDOW_W = $clog2(WINDOW);
 
+  // A table of 256 to 1,023 bits is grown to 32 entries and 1,024 bits, the
+  // size from which the RAM wrappers place a macro. One fakeregfile_32x46
+  // costs less than the flops and their read mux.
+  function automatic int unsigned ram_depth(input int unsigned width, input int unsigned depth);
+    if (width * depth >= 256 && width * depth < 1024 && depth < 32) begin
+      return 32;
+    end
+    return depth;
+  endfunction
+
+  function automatic int unsigned ram_width(input int unsigned width, input int unsigned depth);
+    if (width * depth >= 256 && width * depth < 1024) begin
+      return (width * ram_depth(width, depth) >= 1024) ? width : 1024 / ram_depth(width, depth);
+    end
+    return width;
+  endfunction
+
+  localparam int unsigned LIST_RAM_W = ram_width(WORD_W, WORDS);
+
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [FETCH_BEAT_W-1:0] fetch_beat_t;
@@ -92,11 +111,9 @@ module sx_sqf
   order_t                        tag_order_q    [       TAGS];
 
   // GRANT ORDER QUEUE
-  // Entries hold the head each fetch retires to. A tag returns as soon as
-  // its last beat is in, so the queue is twice the tag count and grants wait
-  // only if one slow fetch holds back that many younger ones.
-  logic        [      QID_W-1:0] order_sqid_q   [ORDER_DEPTH];
-  logic        [      IDX_W-1:0] order_head_q   [ORDER_DEPTH];
+  // Entries hold the head each fetch retires to, in a RAM. A tag returns as
+  // soon as its last beat is in, so the queue is twice the tag count and
+  // grants wait only if one slow fetch holds back that many younger ones.
   logic        [ORDER_DEPTH-1:0] order_done_q;
   order_t                        order_wptr_q;
   order_t                        order_rptr_q;
@@ -265,10 +282,6 @@ module sx_sqf
       order_wptr_q  <= '0;
       order_rptr_q  <= '0;
       order_count_q <= '0;
-      for (int e = 0; e < int'(ORDER_DEPTH); e++) begin
-        order_sqid_q[e] <= '0;
-        order_head_q[e] <= '0;
-      end
     end else if (ctl_i.clear) begin
       order_done_q  <= '0;
       order_wptr_q  <= '0;
@@ -291,14 +304,43 @@ module sx_sqf
       // the size.
       if (accept) begin
         order_done_q[order_wptr_q] <= 1'b0;
-        order_sqid_q[order_wptr_q] <= grant_i.sqid;
-        order_head_q[order_wptr_q] <= grant_i.index + IDX_W'(grant_i.count);
         order_wptr_q <= order_wptr_q + 1'b1;
       end
 
       order_count_q <= order_count_next;
     end
   end
+
+  // ORDER RAM
+  // Written at the grant and read at the retire, whose registered word is
+  // sq_head_o. The two meet on one entry only with the queue empty or full,
+  // when the other cannot happen.
+  localparam int unsigned ORDER_ENTRY_W = QID_W + IDX_W;
+  localparam int unsigned ORDER_RAM_W = ram_width(ORDER_ENTRY_W, ORDER_DEPTH);
+  localparam int unsigned ORDER_RAM_DEPTH = ram_depth(ORDER_ENTRY_W, ORDER_DEPTH);
+  localparam int unsigned ORDER_ADDR_W = $clog2(ORDER_RAM_DEPTH);
+
+  sx_sq_head_t order_wdata;
+  logic [ORDER_RAM_W-1:0] order_rdata;
+
+  assign order_wdata.sqid = grant_i.sqid;
+  assign order_wdata.head = grant_i.index + IDX_W'(grant_i.count);
+
+  sx_ram_1r1w #(
+      .WIDTH(ORDER_RAM_W),
+      .DEPTH(ORDER_RAM_DEPTH)
+  ) u_order (
+      .clk    (clk),
+      .we_i   (accept),
+      .waddr_i(ORDER_ADDR_W'(order_wptr_q)),
+      .wdata_i(ORDER_RAM_W'(order_wdata)),
+      .wmask_i('1),
+      .re_i   (retire),
+      .raddr_i(ORDER_ADDR_W'(order_rptr_q)),
+      .rdata_o(order_rdata)
+  );
+
+  assign sq_head_o = sx_sq_head_t'(order_rdata[ORDER_ENTRY_W-1:0]);
 
   // FREE SLOT LIST UPDATE
   logic push_cpl;
@@ -416,20 +458,23 @@ module sx_sqf
   logic list_re;
   word_t list_raddr;
   logic [WORD_W-1:0] list_rdata;
+  logic [LIST_RAM_W-1:0] list_rdata_wide;
 
   sx_ram_1r1w #(
-      .WIDTH(WORD_W),
+      .WIDTH(LIST_RAM_W),
       .DEPTH(WORDS)
   ) u_list (
       .clk    (clk),
       .we_i   (list_we),
       .waddr_i(list_waddr),
-      .wdata_i(list_wdata),
-      .wmask_i(list_wmask),
+      .wdata_i(LIST_RAM_W'(list_wdata)),
+      .wmask_i(LIST_RAM_W'(list_wmask)),
       .re_i   (list_re),
       .raddr_i(list_raddr),
-      .rdata_o(list_rdata)
+      .rdata_o(list_rdata_wide)
   );
+
+  assign list_rdata = list_rdata_wide[WORD_W-1:0];
 
   // HEAD WINDOW
   // Flops hold the list entries from the read pointer on, at index modulo
@@ -540,7 +585,6 @@ module sx_sqf
       sqe_o <= '0;
       tag_free_o <= 1'b0;
       sq_head_valid_o <= 1'b0;
-      sq_head_o <= '0;
       slot_free_o <= '0;
       ev_valid_o <= 1'b0;
       ev_o <= '0;
@@ -560,10 +604,6 @@ module sx_sqf
       tag_free_o <= ((r_valid_i && fetch_last) || ar_discard) && !ctl_i.clear;
 
       sq_head_valid_o <= retire && !ctl_i.clear;
-      if (retire) begin
-        sq_head_o.sqid <= order_sqid_q[order_rptr_q];
-        sq_head_o.head <= order_head_q[order_rptr_q];
-      end
 
       slot_free_o <= push_count;
 
@@ -644,7 +684,8 @@ module sx_sqf
 
   // Response fields this unit does not act on
   logic unused_inputs;
-  assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, r_i.last, ar_count};
+  assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, r_i.last, ar_count,
+      list_rdata_wide, order_rdata};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
