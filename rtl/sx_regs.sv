@@ -355,10 +355,33 @@ module sx_regs
   logic [Vectors-1:0] msix_mask;
   logic [Vectors-1:0] msix_pba;
 
+  // READ PIPELINE
+  // Stage 1 reads the table RAM, whose registered word is selected in stage 2.
+  logic             rd1_valid_q;
+  logic [AddrW-1:3] rd1_addr_q;
+  logic [AddrW-1:3] rd2_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd1_valid_q <= 1'b0;
+    end else begin
+      rd1_valid_q <= rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid) begin
+      rd1_addr_q <= rd_addr;
+    end
+    if (rd1_valid_q) begin
+      rd2_addr_q <= rd1_addr_q;
+    end
+  end
+
   assign table_wvector = VecW'(wr_addr[12:4]);
   assign table_we = wr_valid && wr_region.table_entry && (dword_full != '0);
-  assign table_rvector = VecW'(rd_addr[12:4]);
-  assign table_re = rd_valid && is_table(rd_addr[AddrW-1:4]);
+  assign table_rvector = VecW'(rd1_addr_q[12:4]);
+  assign table_re = rd1_valid_q && is_table(rd1_addr_q[AddrW-1:4]);
 
   sx_regs_msix #(
       .CFG(CFG)
@@ -389,31 +412,6 @@ module sx_regs
       .issued_vector_i(issued_vector_i),
       .idle_o         (idle_o)
   );
-
-  // READ PIPELINE
-  // Stage 1 waits for the table RAM, stage 2 registers its word and selects.
-  logic             rd1_valid_q;
-  logic [AddrW-1:3] rd1_addr_q;
-  logic [AddrW-1:3] rd2_addr_q;
-  logic [     95:0] rd2_table_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd1_valid_q <= 1'b0;
-    end else begin
-      rd1_valid_q <= rd_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rd_valid) begin
-      rd1_addr_q <= rd_addr;
-    end
-    if (rd1_valid_q) begin
-      rd2_addr_q  <= rd1_addr_q;
-      rd2_table_q <= table_rdata;
-    end
-  end
 
   // READ SELECT
   logic    [           63:0] cap;
@@ -452,9 +450,9 @@ module sx_regs
       endcase
     end else if (rd2_region.table_entry) begin
       if (rd2_addr_q[3]) begin
-        rd_data = {31'b0, msix_mask[rd2_vector], rd2_table_q[95:64]};
+        rd_data = {31'b0, msix_mask[rd2_vector], table_rdata[95:64]};
       end else begin
-        rd_data = rd2_table_q[63:0];
+        rd_data = table_rdata[63:0];
       end
     end else if (rd2_region.pba) begin
       for (int w = 0; w < int'(PbaWords); w++) begin

@@ -46,8 +46,20 @@ module sx_regs_msix
   localparam int unsigned Vectors = CFG.msix_vectors;
   localparam int unsigned VecW = $clog2(Vectors);
   localparam int unsigned TableW = 96;  // address low, address high, data
-  localparam int unsigned MsgDepth = 2;
+  localparam int unsigned MsgDepth = 1;
   localparam int unsigned MsgCountW = $clog2(MsgDepth + 1);
+
+  // Vectors past 64 sit in flops beside the RAM, so the client's 65th vector
+  // does not double the macro depth.
+  localparam int unsigned RamVectors = (Vectors > 64) ? 64 : Vectors;
+  localparam int unsigned ExtraVectors = Vectors - RamVectors;
+
+  // A table of 256 to 1,023 bits is grown to 32 entries, the size from which
+  // the RAM wrappers place a macro. It costs less than the flops.
+  localparam int unsigned TableBits = TableW * RamVectors;
+  localparam int unsigned TableDepth =
+      (TableBits >= 256 && TableBits < 1024 && RamVectors < 32) ? 32 : RamVectors;
+  localparam int unsigned TableAddrW = (TableDepth > 1) ? $clog2(TableDepth) : 1;
 
   function automatic logic [Vectors-1:0] lowest_set(input logic [Vectors-1:0] bits);
     logic [Vectors-1:0] below;
@@ -241,19 +253,60 @@ module sx_regs_msix
   end
 
   // A message read in the same cycle as a host write of that entry returns the old words.
+  logic [TableW-1:0] ram_rdata;
+  logic ram_we;
+  logic ram_re;
+
+  assign ram_we = table_we && (32'(host_wvector_i) < RamVectors);
+  assign ram_re = table_re && (32'(table_raddr) < RamVectors);
+
   sx_ram_1r1w #(
       .WIDTH(TableW),
-      .DEPTH(Vectors)
+      .DEPTH(TableDepth)
   ) u_table (
       .clk    (clk),
-      .we_i   (table_we),
-      .waddr_i(host_wvector_i),
+      .we_i   (ram_we),
+      .waddr_i(TableAddrW'(host_wvector_i)),
       .wdata_i(table_wdata),
       .wmask_i(table_wmask),
-      .re_i   (table_re),
-      .raddr_i(table_raddr),
-      .rdata_o(table_rdata)
+      .re_i   (ram_re),
+      .raddr_i(TableAddrW'(table_raddr)),
+      .rdata_o(ram_rdata)
   );
+
+  // VECTORS IN FLOPS
+  // The read is registered like the RAM's, so these vectors keep the same
+  // latency and the same old-words rule.
+  if (ExtraVectors > 0) begin : g_extra
+    logic [TableW-1:0] extra_q[ExtraVectors];
+    logic [TableW-1:0] extra_rdata_q;
+    logic extra_read_q;  // last read went to these flops
+
+    always_ff @(posedge clk) begin
+      for (int e = 0; e < int'(ExtraVectors); e++) begin
+        if (table_we && 32'(host_wvector_i) == RamVectors + e) begin
+          extra_q[e] <= (extra_q[e] & ~table_wmask) | (table_wdata & table_wmask);
+        end
+      end
+      for (int e = 0; e < int'(ExtraVectors); e++) begin
+        if (table_re && 32'(table_raddr) == RamVectors + e) begin
+          extra_rdata_q <= extra_q[e];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        extra_read_q <= 1'b0;
+      end else if (table_re) begin
+        extra_read_q <= !ram_re;
+      end
+    end
+
+    assign table_rdata = extra_read_q ? extra_rdata_q : ram_rdata;
+  end else begin : g_no_extra
+    assign table_rdata = ram_rdata;
+  end
 
   assign table_rdata_o = read_valid_q ? table_rdata : '0;
 
