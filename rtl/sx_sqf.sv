@@ -74,18 +74,18 @@ module sx_sqf
   localparam int unsigned WINDOW = (SLOTS < 8) ? SLOTS : 8;
   localparam int unsigned WINDOW_W = $clog2(WINDOW);
 
-  // A table of 256 to 1,023 bits is grown to 32 entries and 1,024 bits, the
+  // A table of 128 to 1,023 bits is grown to 32 entries and 1,024 bits, the
   // size from which the RAM wrappers place a macro. One fakeregfile_32x46
   // costs less than the flops and their read mux.
   function automatic int unsigned ram_depth(input int unsigned width, input int unsigned depth);
-    if (width * depth >= 256 && width * depth < 1024 && depth < 32) begin
+    if (width * depth >= 128 && width * depth < 1024 && depth < 32) begin
       return 32;
     end
     return depth;
   endfunction
 
   function automatic int unsigned ram_width(input int unsigned width, input int unsigned depth);
-    if (width * depth >= 256 && width * depth < 1024) begin
+    if (width * depth >= 128 && width * depth < 1024) begin
       return (width * ram_depth(width, depth) >= 1024) ? width : 1024 / ram_depth(width, depth);
     end
     return width;
@@ -103,7 +103,6 @@ module sx_sqf
   // TAG STATE
   logic        [       TAGS-1:0] tag_busy_q;
   logic        [      QID_W-1:0] tag_sqid_q     [       TAGS];
-  logic        [      IDX_W-1:0] tag_index_q    [       TAGS];
   fetch_beat_t                   tag_beat_q     [       TAGS];  // next beat of the fetch
   fetch_beat_t                   tag_last_q     [       TAGS];
   slot_t                         tag_slot_q     [       TAGS];  // slot of the entry in progress
@@ -225,7 +224,6 @@ module sx_sqf
       tag_bound_q <= '0;
       for (int t = 0; t < int'(TAGS); t++) begin
         tag_sqid_q[t]  <= '0;
-        tag_index_q[t] <= '0;
         tag_beat_q[t]  <= '0;
         tag_last_q[t]  <= '0;
         tag_slot_q[t]  <= '0;
@@ -261,7 +259,6 @@ module sx_sqf
         tag_busy_q[free_tag]  <= 1'b1;
         tag_error_q[free_tag] <= 1'b0;
         tag_sqid_q[free_tag]  <= grant_i.sqid;
-        tag_index_q[free_tag] <= grant_i.index;
         tag_beat_q[free_tag]  <= '0;
         tag_last_q[free_tag]  <= fetch_beat_t'(32'(grant_i.count) * BEATS - 1);
         tag_order_q[free_tag] <= order_wptr_q;
@@ -578,6 +575,39 @@ module sx_sqf
     end
   end
 
+  // RING INDEX PER TAG
+  // Only the fetch-error event needs the ring index, so it sits in a RAM read
+  // at the first error beat, whose registered word is the event's info. The
+  // tag is busy during the read, so the write of a new grant never meets it.
+  localparam int unsigned INDEX_RAM_W = ram_width(IDX_W, TAGS);
+  localparam int unsigned INDEX_RAM_DEPTH = ram_depth(IDX_W, TAGS);
+  localparam int unsigned INDEX_ADDR_W = $clog2(INDEX_RAM_DEPTH);
+
+  logic [INDEX_RAM_W-1:0] index_rdata;
+
+  sx_ram_1r1w #(
+      .WIDTH(INDEX_RAM_W),
+      .DEPTH(INDEX_RAM_DEPTH)
+  ) u_index (
+      .clk    (clk),
+      .we_i   (accept),
+      .waddr_i(INDEX_ADDR_W'(free_tag)),
+      .wdata_i(INDEX_RAM_W'(grant_i.index)),
+      .wmask_i('1),
+      .re_i   (first_error),
+      .raddr_i(INDEX_ADDR_W'(beat_tag)),
+      .rdata_o(index_rdata)
+  );
+
+  logic [QID_W-1:0] ev_qid_q;
+
+  always_comb begin
+    ev_o = '0;
+    ev_o.code = SX_EV_SQE_FETCH;
+    ev_o.qid = ev_qid_q;
+    ev_o.info = 16'(index_rdata[IDX_W-1:0]);
+  end
+
   // OUTPUT REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -587,7 +617,7 @@ module sx_sqf
       sq_head_valid_o <= 1'b0;
       slot_free_o <= '0;
       ev_valid_o <= 1'b0;
-      ev_o <= '0;
+      ev_qid_q <= '0;
     end else begin
       sqe_valid_o <= r_valid_i && beat_keep;
       if (r_valid_i) begin
@@ -607,11 +637,9 @@ module sx_sqf
 
       slot_free_o <= push_count;
 
-      ev_valid_o  <= first_error;
+      ev_valid_o <= first_error;
       if (first_error) begin
-        ev_o.code <= SX_EV_SQE_FETCH;
-        ev_o.qid  <= tag_sqid_q[beat_tag];
-        ev_o.info <= 16'(tag_index_q[beat_tag]);
+        ev_qid_q <= tag_sqid_q[beat_tag];
       end
     end
   end
@@ -685,7 +713,7 @@ module sx_sqf
   // Response fields this unit does not act on
   logic unused_inputs;
   assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, r_i.last, ar_count,
-      list_rdata_wide, order_rdata};
+      list_rdata_wide, order_rdata, index_rdata};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

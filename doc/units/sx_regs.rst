@@ -12,12 +12,11 @@ Pipeline
 --------
 
 - Stage 0: W handshake with the address from the burst register. A read beat
-  is issued when the R queue has room for every beat in flight, and the table
-  RAM is read.
+  is issued when the R queue has room for every beat in flight.
 - Stage 1: decode, register and table writes, mask update and grant or pend.
-  B is queued on the last beat. The RAM word of a read arrives.
+  B is queued on the last beat. A read of the MSI-X table reads the table RAM.
 - Stage 2: doorbells and BAR events leave registered. Read data is selected
-  from registered values and queued on R.
+  from registered values and the RAM's registered word, and queued on R.
 
 AW of the next burst is taken with the last W beat of the current one.
 
@@ -30,9 +29,11 @@ A fire on a vector that is open (mask clear after this cycle's write, MSI-X
 enabled, function mask clear) is granted, otherwise its PBA bit is set. An
 open pending vector is released by an unmask write, by a fire, or by a
 lowest-first pick that releases one vector per cycle. A grant sets the
-vector's granted bit, and a round-robin pick reads one granted vector per
-cycle into the 2-entry message queue, which carries the vector with the
-message.
+vector's granted bit, and a round-robin pick reads one granted vector from
+the table into the one-entry message register, which carries the vector with
+the message. A read is issued only when the register is empty and no read is
+in flight, so messages leave at most one every three cycles. That is ample,
+because a command produces at most one message.
 
 A grant also sets the vector's queued bit, which stays set until ``sx_irq``
 reports the message issued. A fire on an open vector with its queued bit set
@@ -42,6 +43,43 @@ and the mux takes no message in the cycle before a CQE is reported, so a
 message counted as queued is always written after the CQE of the fire it
 absorbs. The queued bit is cleared by
 ``ctl.clear``, because a drain drops messages without issuing them.
+
+Table RAM
+---------
+
+The table is an ``sx_ram_1r1w`` of 96 bits per vector (address low, address
+high, data). The mask bits, the PBA bits and the granted, queued and valid
+bits stay in flops, because the grant-or-pend decision and the read pick need
+every vector in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - vectors in RAM
+     - RAM shape
+     - macros
+     - bytes
+   * - client
+     - 0 to 63
+     - 64 x 96
+     - 2 x fakeregfile_64x64
+     - 1,024
+   * - boot
+     - 0 to 8
+     - 32 x 96 (grown from 9 entries)
+     - 3 x fakeregfile_32x46
+     - 552
+
+On the client, vector 64 is kept in 96 flops beside the RAM, so the 65th
+vector does not double the macro depth. Its read is registered like the RAM's,
+so it has the same latency and the same old-words rule. The boot table is
+grown to 32 entries because the RAM wrappers place a macro only from 1,024
+bits, and the macro costs less than 864 flops with their read mux.
+
+The read port is used by host reads of the table in BAR read stage 1 and by
+message reads in any other cycle. Host reads win, and the message read waits
+a cycle. The write port takes host writes in stage 1.
 
 Table valid bits
 ----------------
@@ -112,6 +150,9 @@ Hazards
   grant in the cycle of its read keeps the granted bit, so a second message
   follows.
 - Host reads own the table read port. The message read waits a cycle.
+- The RAM's output changes with every read, so a message word is copied into
+  the message register in the cycle after its read, and a host read word is
+  used in stage 2, the cycle after its read.
 - A message read in the cycle of a host write to that entry returns the old
   words. An unmask write has always landed before its own read.
 - ``idle_o`` stays low while an open vector is still pending and

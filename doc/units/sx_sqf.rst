@@ -10,8 +10,9 @@ Grant and read
 A grant is taken when a tag is free, the AR FIFO has room and the order queue
 is not full, using the lowest free tag. The read (ID ``SX_ID_SQE + tag``,
 length ``count x 64 / (DW / 8) - 1``, INCR) leaves one cycle later. Per tag we
-keep the SQ, ring index, next and last beat, the slot of the entry in
-progress, an error flag and its order-queue entry.
+keep in flops the SQ, next and last beat, the slot of the entry in progress,
+an error flag and its order-queue entry. The ring index of the tag is only
+needed for the fetch-error event, so it is kept in a RAM (below).
 
 Beats
 -----
@@ -58,12 +59,54 @@ Head retirement
 Each grant pushes its SQ and ``index + count`` into a 32-entry order queue,
 and its last beat sets the entry's done bit. The oldest entry retires when
 done and leaves on ``sq_head`` (``sx_arb`` turns a head equal to the ring size
-into 0). A head never passes an older fetch, and a tail that wraps behind an
+into 0). The entries are kept in an ``sx_ram_1r1w`` written at the grant and
+read at the retire. The RAM's registered word is ``sq_head_o`` itself, in the
+cycle ``sq_head_valid_o`` is high, so retirement adds no cycle. The done bits,
+the pointers and the count stay in flops. A head never passes an older fetch, and a tail that wraps behind an
 outstanding fetch just adds a second entry at index 0.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - entries x bits (client, boot)
+     - written
+     - read
+     - macro, client and boot
+   * - free-slot FIFO
+     - 128 x 16, 32 x 12 (grown to 32 bits)
+     - pushes, one word per cycle
+     - window refill
+     - fakeregfile_128x64 (1,024 B), fakeregfile_32x46 (184 B)
+   * - order queue
+     - 32 x 19, 32 x 16 (grown to 32 bits)
+     - grant
+     - retire
+     - fakeregfile_32x46 (184 B) on both
+   * - ring index per tag
+     - 16 x 12 (grown to 32 x 32)
+     - grant, at the free tag
+     - first error beat
+     - fakeregfile_32x46 (184 B) on both
+
+A table of 128 to 1,023 bits is grown to 32 entries and 1,024 bits, the size
+from which the RAM wrappers place a macro, because one fakeregfile_32x46 costs
+less than the flops and their read mux. The proof configuration stays below
+128 bits per table and keeps its flops.
 
 Hazards
 -------
 
+- The order RAM is written at the write pointer and read at the read pointer.
+  They name one entry only with the queue empty (no retire) or full (no
+  grant). Its output changes only at a retire, so ``sq_head_o`` is stable
+  whenever it is sampled.
+- The ring index is read for a busy tag and written for a free one, so the
+  two never meet. The RAM's registered word drives the event's info in the
+  cycle ``ev_valid_o`` is high and changes only at the next error beat.
 - Tags return at their last beat, before they retire. The order entry holds
   the head, so a reused tag never overwrites it. The queue is twice the tag
   count, so grants wait only behind one very slow fetch.
