@@ -140,10 +140,10 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 
 | unit | client cells | client flops | client slack | boot cells | boot flops | boot slack |
 |---|---|---|---|---|---|---|
-| `sx_regs` | 16,998 | 2,558 | 1,040.3 | 16,601 | 2,903 | 1,407.5 |
+| `sx_regs` | 17,639 | 2,550 | 996.2 | 12,696 | 1,842 | 1,068.2 |
 | `sx_ctl` | 207 | 23 | 1,221.3 | 195 | 23 | 1,524.7 |
 | `sx_arb` | 52,019 | 5,738 | 1,259.2 | 10,886 | 1,384 | 1,583.2 |
-| `sx_sqf` | 14,633 | 2,436 | 1,552.6 | 12,577 | 2,105 | 1,602.4 |
+| `sx_sqf` | 10,216 | 1,655 | 1,190.7 | 6,719 | 1,037 | 1,164.2 |
 | `sx_cmd` | 10,889 | 2,433 | −135.5 | 15,167 | 3,161 | 522.6 |
 | `sx_adm` | 18,321 | 3,015 | 1,012.4 | 11,458 | 2,033 | 1,060.3 |
 | `sx_prp` | 33,773 | 5,636 | 734.7 | 24,530 | 4,432 | 1,374.1 |
@@ -155,6 +155,16 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 | `sx_nvme` top level | 86 | 1 | | 96 | 1 | |
 | output ports | | | 631.4 | | | 703.9 |
 | total | 269,172 | 42,658 | −135.5 | 177,021 | 31,345 | 522.6 |
+
+The `sx_regs` and `sx_sqf` rows come from `make synth TOP=sx_regs` and `make
+synth TOP=sx_sqf` (with `make sta` on the same netlists) on both builds, after
+their tables moved into RAM. Their macros are now 2 `fakeregfile_64x64` and 1
+`fakeregfile_128x64` with 2 `fakeregfile_32x46` on the client (2,416 bytes,
+against 3,072 before), and 6 `fakeregfile_32x46` on the boot build (1,104
+bytes). The other rows, the totals and the macro lists below are from the
+last `make synth` of the whole design, which was not run again. `sx_sqf` meets
+its boot budget and is 216 cells over its client budget of 10,000. `sx_regs`
+is over both of its budgets (8,000 and 11,000).
 
 The client macros are 20 `fakeregfile_128x64`, 6 `fakeregfile_32x46`, 4
 `fakeregfile_64x64`, 3 `fakeram_256x64` and 2 `fakeram7_256x256`. The boot
@@ -228,11 +238,11 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   blocks that span pages leave at one segment per cycle. `sx_hmb` translates
   one request at a time, so HMB read ID 53 is unused.
 - The Murphi protocol model has no drain or deletion states.
-- `make formal` gives bounded results only (10 cycles for slot ownership in
-  `sx_sqf`, cut from 24 because the drain and deletion logic made each step
-  about twice as slow as the one before, and 16 and 12 for exactly-once
-  completion in `sx_cpl`). The unbounded proof of `sx_sqf` gives no answer
-  within its 300 s limit.
+- `make formal` proves slot ownership in `sx_sqf` for every depth by
+  k-induction, but exactly-once completion in `sx_cpl` only to 16 and 12
+  cycles. At the proof size the `sx_sqf` head window holds the whole free
+  list, so the proof does not reach the path that refills the window from
+  the free-list RAM.
 - The third DR-02 bypass in `sx_cpl_list` (a link read meeting an append to
   the same slot) cannot be reached with this pipeline's timing. The Murphi
   model, the formal cover and the unit test all show it unused.
