@@ -161,21 +161,21 @@ cores.
      - smtbmc yices, k-induction
      - unbounded (k = 4)
      - proved
-     - 21 s
+     - 17 s
    * - ``sqf_slots:bmc``
      - slot ownership
      - ``sx_sqf``
      - abc bmc3
      - 10
      - passed
-     - 26 s
+     - 19 s
    * - ``sqf_slots:cover``
      - every slot held, a reused slot handed out
      - ``sx_sqf``
      - smtbmc yices
      - 24
      - both reached
-     - 5 s
+     - 2 s
    * - ``cpl_once:order``
      - exactly once, in order per CQ
      - ``sx_cpl``
@@ -198,7 +198,7 @@ cores.
      - link forward unreached
      - 35 s
 
-The ``sx_sqf`` rows were run with the three tasks at once on this machine.
+The ``sx_sqf`` rows were run two tasks at a time on 2 cores.
 The ``cpl_once`` rows were not run again.
 
 Slot ownership in ``sx_sqf`` is proved for every depth. ``cpl_once`` is a
