@@ -104,7 +104,8 @@ module sx_sqf
   logic        [       TAGS-1:0] tag_busy_q;
   logic        [      QID_W-1:0] tag_sqid_q     [       TAGS];
   fetch_beat_t                   tag_beat_q     [       TAGS];  // next beat of the fetch
-  fetch_beat_t                   tag_last_q     [       TAGS];
+  logic        [            2:0] tag_entries_q  [       TAGS];  // entries of the fetch less one
+  fetch_beat_t                   tag_last       [       TAGS];
   slot_t                         tag_slot_q     [       TAGS];  // slot of the entry in progress
   logic        [       TAGS-1:0] tag_error_q;
   order_t                        tag_order_q    [       TAGS];
@@ -127,6 +128,12 @@ module sx_sqf
   logic        [       SLOT_W:0] list_count_q;
   slot_t                         window_slot_q  [     WINDOW];  // head entries by index
   logic        [     WINDOW-1:0] window_valid_q;
+
+  always_comb begin
+    for (int t = 0; t < int'(TAGS); t++) begin
+      tag_last[t] = {tag_entries_q[t], {BEAT_W{1'b1}}};
+    end
+  end
 
   // TAG ALLOCATION
   tag_t                          free_tag;
@@ -162,9 +169,9 @@ module sx_sqf
 
   always_comb begin
     ar_new = '0;
-    ar_new.id = SX_ID_SQE + SX_HOST_ID_W'(free_tag);
-    ar_new.addr = SX_HOST_ADDR_W'(grant_i.addr);
-    ar_new.len = 8'(32'(grant_i.count) * BEATS - 1);
+    ar_new.id = SX_ID_SQE | SX_HOST_ID_W'(free_tag);
+    ar_new.addr = SX_HOST_ADDR_W'({grant_i.addr[SX_HADDR_W-1:6], 6'b0});
+    ar_new.len = 8'({3'(grant_i.count - 1'b1), {BEAT_W{1'b1}}});
     ar_new.size = BEAT_SIZE;
     ar_new.burst = BURST_INCR;
   end
@@ -204,7 +211,7 @@ module sx_sqf
   assign beat_tag = tag_t'(r_i.id - SX_ID_SQE);
   assign beat_number = tag_beat_q[beat_tag];
   assign entry_first = (beat_number[BEAT_W-1:0] == '0);
-  assign fetch_last = (beat_number == tag_last_q[beat_tag]);
+  assign fetch_last = (beat_number == tag_last[beat_tag]);
   assign beat_error = (r_i.resp != RESP_OKAY);
   assign first_error = r_valid_i && beat_error && !tag_error_q[beat_tag];
 
@@ -225,7 +232,7 @@ module sx_sqf
       for (int t = 0; t < int'(TAGS); t++) begin
         tag_sqid_q[t]  <= '0;
         tag_beat_q[t]  <= '0;
-        tag_last_q[t]  <= '0;
+        tag_entries_q[t] <= '0;
         tag_slot_q[t]  <= '0;
         tag_order_q[t] <= '0;
       end
@@ -260,7 +267,7 @@ module sx_sqf
         tag_error_q[free_tag] <= 1'b0;
         tag_sqid_q[free_tag]  <= grant_i.sqid;
         tag_beat_q[free_tag]  <= '0;
-        tag_last_q[free_tag]  <= fetch_beat_t'(32'(grant_i.count) * BEATS - 1);
+        tag_entries_q[free_tag] <= 3'(grant_i.count - 1'b1);
         tag_order_q[free_tag] <= order_wptr_q;
       end
     end
@@ -599,12 +606,10 @@ module sx_sqf
       .rdata_o(index_rdata)
   );
 
-  logic [QID_W-1:0] ev_qid_q;
-
   always_comb begin
     ev_o = '0;
     ev_o.code = SX_EV_SQE_FETCH;
-    ev_o.qid = ev_qid_q;
+    ev_o.qid = sqe_o.sqid;
     ev_o.info = 16'(index_rdata[IDX_W-1:0]);
   end
 
@@ -617,7 +622,6 @@ module sx_sqf
       sq_head_valid_o <= 1'b0;
       slot_free_o <= '0;
       ev_valid_o <= 1'b0;
-      ev_qid_q <= '0;
     end else begin
       sqe_valid_o <= r_valid_i && beat_keep;
       if (r_valid_i) begin
@@ -638,9 +642,6 @@ module sx_sqf
       slot_free_o <= push_count;
 
       ev_valid_o <= first_error;
-      if (first_error) begin
-        ev_qid_q <= tag_sqid_q[beat_tag];
-      end
     end
   end
 
@@ -720,6 +721,8 @@ module sx_sqf
   initial begin
     assert (BEATS >= 2 && SLOTS == 2 ** SLOT_W && TAGS == 2 ** TAG_W)
     else $fatal(1, "sx_sqf: entry beats, slot and tag counts must be powers of two");
+    assert (32'(SX_ID_SQE) % TAGS == 0)
+    else $fatal(1, "sx_sqf: the SQE read IDs must start at a multiple of the tag count");
   end
 
   // Simulation bitmap of the slots on the free list
@@ -777,6 +780,9 @@ module sx_sqf
 
   a_tag_unique :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !tag_busy_q[free_tag]);
+
+  a_grant_entry_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid_i |-> grant_i.addr[5:0] == '0);
 
   a_grant_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -882,7 +888,7 @@ module sx_sqf
       if (queued_valid[e] && (tag_beat_q[queued_tag[e]] != '0 ||
           32'(queued_read[e].id) < 32'(SX_ID_SQE) ||
           32'(queued_read[e].id) >= 32'(SX_ID_SQE) + TAGS ||
-          fetch_beat_t'(queued_read[e].len) != tag_last_q[queued_tag[e]] ||
+          fetch_beat_t'(queued_read[e].len) != tag_last[queued_tag[e]] ||
           32'(queued_read[e].len) >= 8 * BEATS)) begin
         ar_fifo_ok = 1'b0;
       end
@@ -893,7 +899,7 @@ module sx_sqf
     tags_ok = 1'b1;
     for (int t = 0; t < int'(TAGS); t++) begin
       if (tag_busy_q[t] &&
-          (tag_beat_q[t] > tag_last_q[t] || tag_last_q[t][BEAT_W-1:0] != '1)) begin
+          tag_beat_q[t] > tag_last[t]) begin
         tags_ok = 1'b0;
       end
     end

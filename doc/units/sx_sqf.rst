@@ -9,9 +9,12 @@ Grant and read
 
 A grant is taken when a tag is free, the AR FIFO has room and the order queue
 is not full, using the lowest free tag. The read (ID ``SX_ID_SQE + tag``,
-length ``count x 64 / (DW / 8) - 1``, INCR) leaves one cycle later. Per tag we
-keep in flops the SQ, next and last beat, the slot of the entry in progress,
-an error flag and its order-queue entry. The ring index of the tag is only
+length ``count x 64 / (DW / 8) - 1``, INCR) leaves one cycle later. The
+grant address is an entry address, so its low six bits are zero (checked by
+assertion) and are not stored in the AR FIFO. Per tag we
+keep in flops the SQ, the next beat, the entry count less one (the last beat
+is that count followed by ones), the slot of the entry in progress, an error
+flag and its order-queue entry. The ring index of the tag is only
 needed for the fetch-error event, so it is kept in a RAM (below).
 
 Beats
@@ -106,7 +109,9 @@ Hazards
   whenever it is sampled.
 - The ring index is read for a busy tag and written for a free one, so the
   two never meet. The RAM's registered word drives the event's info in the
-  cycle ``ev_valid_o`` is high and changes only at the next error beat.
+  cycle ``ev_valid_o`` is high and changes only at the next error beat. The
+  event's SQ is the SQ of ``sqe_o``, which holds the error beat in that
+  cycle.
 - Tags return at their last beat, before they retire. The order entry holds
   the head, so a reused tag never overwrites it. The queue is twice the tag
   count, so grants wait only behind one very slow fetch.

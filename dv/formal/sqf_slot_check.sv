@@ -27,7 +27,7 @@ module sqf_slot_check
     input logic [        CFG.fetch_tags-1:0] tag_busy_q,
     input logic [        CFG.fetch_tags-1:0] tag_queued,
     input logic [$clog2(8*SX_SQE_BEATS)-1:0] tag_beat_q  [CFG.fetch_tags],
-    input logic [$clog2(8*SX_SQE_BEATS)-1:0] tag_last_q  [CFG.fetch_tags],
+    input logic [$clog2(8*SX_SQE_BEATS)-1:0] tag_last    [CFG.fetch_tags],
     input logic [               SX_SLOT_W:0] fresh_q,
     input logic [             SX_SLOT_W-1:0] list_q      [     CFG.slots],
     input logic [             SX_SLOT_W-1:0] list_rptr_q,
@@ -90,7 +90,7 @@ module sqf_slot_check
       held_q <= held_next;
       reserved_q <= reserved_q + (accept ? COUNT_W'(grant_i.count) : '0) - COUNT_W'(hand_out) -
           COUNT_W'(entry_dropped) -
-          (ar_discard ? COUNT_W'(tag_last_q[discard_tag] >> BEAT_W) + 1'b1 : '0);
+          (ar_discard ? COUNT_W'(tag_last[discard_tag] >> BEAT_W) + 1'b1 : '0);
     end
   end
 
@@ -135,10 +135,10 @@ module sqf_slot_check
   always_comb begin
     unbound = COUNT_W'(hand_out);
     for (int t = 0; t < int'(TAGS); t++) begin
-      tag_ok[t] = !tag_busy_q[t] || (tag_beat_q[t] <= tag_last_q[t] &&
-          tag_last_q[t][BEAT_W-1:0] == '1);
+      tag_ok[t] = !tag_busy_q[t] || (tag_beat_q[t] <= tag_last[t] &&
+          tag_last[t][BEAT_W-1:0] == '1);
       if (tag_busy_q[t]) begin
-        unbound = unbound + COUNT_W'(tag_last_q[t] >> BEAT_W) + 1'b1 -
+        unbound = unbound + COUNT_W'(tag_last[t] >> BEAT_W) + 1'b1 -
             COUNT_W'((tag_beat_q[t] + (BEATS - 1)) >> BEAT_W);
       end
     end
@@ -162,7 +162,7 @@ module sqf_slot_check
     end else if (ctl_i.clear) begin
       issued_q <= '0;
     end else begin
-      if (r_valid_i && tag_beat_q[r_tag] == tag_last_q[r_tag]) begin
+      if (r_valid_i && tag_beat_q[r_tag] == tag_last[r_tag]) begin
         issued_q[r_tag] <= 1'b0;
       end
       if (ar_taken) begin
@@ -316,7 +316,7 @@ bind sx_sqf sqf_slot_check #(
     .tag_busy_q      (tag_busy_q),
     .tag_queued      (tag_queued),
     .tag_beat_q      (tag_beat_q),
-    .tag_last_q      (tag_last_q),
+    .tag_last        (tag_last),
     .fresh_q         (fresh_q),
     .list_q          (list_q),
     .list_rptr_q     (list_rptr_q),

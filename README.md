@@ -143,7 +143,7 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 | `sx_regs` | 17,639 | 2,550 | 996.2 | 12,696 | 1,842 | 1,068.2 |
 | `sx_ctl` | 207 | 23 | 1,221.3 | 195 | 23 | 1,524.7 |
 | `sx_arb` | 52,019 | 5,738 | 1,259.2 | 10,886 | 1,384 | 1,583.2 |
-| `sx_sqf` | 10,216 | 1,655 | 1,190.7 | 6,719 | 1,037 | 1,164.2 |
+| `sx_sqf` | 9,954 | 1,616 | 1,217.9 | 6,611 | 1,001 | 1,237.7 |
 | `sx_cmd` | 10,889 | 2,433 | −135.5 | 15,167 | 3,161 | 522.6 |
 | `sx_adm` | 18,321 | 3,015 | 1,012.4 | 11,458 | 2,033 | 1,060.3 |
 | `sx_prp` | 33,773 | 5,636 | 734.7 | 24,530 | 4,432 | 1,374.1 |
@@ -163,8 +163,7 @@ their tables moved into RAM. Their macros are now 2 `fakeregfile_64x64` and 1
 against 3,072 before), and 6 `fakeregfile_32x46` on the boot build (1,104
 bytes). The other rows, the totals and the macro lists below are from the
 last `make synth` of the whole design, which was not run again. `sx_sqf` meets
-its boot budget and is 216 cells over its client budget of 10,000. `sx_regs`
-is over both of its budgets (8,000 and 11,000).
+both of its budgets. `sx_regs` is over both of its budgets (8,000 and 11,000).
 
 The client macros are 20 `fakeregfile_128x64`, 6 `fakeregfile_32x46`, 4
 `fakeregfile_64x64`, 3 `fakeram_256x64` and 2 `fakeram7_256x256`. The boot
