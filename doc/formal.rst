@@ -74,8 +74,9 @@ in every simulation of the unit as well:
 - the AR FIFO's count, flags and pointers agree, and each queued read names a
   distinct busy tag of the SQE class that has received no beat, with the
   tag's last beat as its length (``ar_fifo_ok``);
-- a busy tag's beat counter has not passed its last beat, and its last beat
-  ends an entry (``tags_ok``);
+- a busy tag's beat counter has not passed its last beat (``tags_ok``). The
+  last beat always ends an entry, because the tag keeps its entry count and
+  the last beat is derived from it;
 - a valid place of the head window that lies inside the free list holds that
   list entry (``window_ok``);
 - with a window as large as the slot count, every free-list entry is valid in
