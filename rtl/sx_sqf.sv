@@ -74,6 +74,25 @@ module sx_sqf
   localparam int unsigned WINDOW = (SLOTS < 8) ? SLOTS : 8;
   localparam int unsigned WINDOW_W = $clog2(WINDOW);
 
+  // A table of 128 to 1,023 bits is grown to 32 entries and 1,024 bits, the
+  // size from which the RAM wrappers place a macro. One fakeregfile_32x46
+  // costs less than the flops and their read mux.
+  function automatic int unsigned ram_depth(input int unsigned width, input int unsigned depth);
+    if (width * depth >= 128 && width * depth < 1024 && depth < 32) begin
+      return 32;
+    end
+    return depth;
+  endfunction
+
+  function automatic int unsigned ram_width(input int unsigned width, input int unsigned depth);
+    if (width * depth >= 128 && width * depth < 1024) begin
+      return (width * ram_depth(width, depth) >= 1024) ? width : 1024 / ram_depth(width, depth);
+    end
+    return width;
+  endfunction
+
+  localparam int unsigned LIST_RAM_W = ram_width(WORD_W, WORDS);
+
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [FETCH_BEAT_W-1:0] fetch_beat_t;
@@ -84,19 +103,17 @@ module sx_sqf
   // TAG STATE
   logic        [       TAGS-1:0] tag_busy_q;
   logic        [      QID_W-1:0] tag_sqid_q     [       TAGS];
-  logic        [      IDX_W-1:0] tag_index_q    [       TAGS];
   fetch_beat_t                   tag_beat_q     [       TAGS];  // next beat of the fetch
-  fetch_beat_t                   tag_last_q     [       TAGS];
+  logic        [            2:0] tag_entries_q  [       TAGS];  // entries of the fetch less one
+  fetch_beat_t                   tag_last       [       TAGS];
   slot_t                         tag_slot_q     [       TAGS];  // slot of the entry in progress
   logic        [       TAGS-1:0] tag_error_q;
   order_t                        tag_order_q    [       TAGS];
 
   // GRANT ORDER QUEUE
-  // Entries hold the head each fetch retires to. A tag returns as soon as
-  // its last beat is in, so the queue is twice the tag count and grants wait
-  // only if one slow fetch holds back that many younger ones.
-  logic        [      QID_W-1:0] order_sqid_q   [ORDER_DEPTH];
-  logic        [      IDX_W-1:0] order_head_q   [ORDER_DEPTH];
+  // Entries hold the head each fetch retires to, in a RAM. A tag returns as
+  // soon as its last beat is in, so the queue is twice the tag count and
+  // grants wait only if one slow fetch holds back that many younger ones.
   logic        [ORDER_DEPTH-1:0] order_done_q;
   order_t                        order_wptr_q;
   order_t                        order_rptr_q;
@@ -111,6 +128,12 @@ module sx_sqf
   logic        [       SLOT_W:0] list_count_q;
   slot_t                         window_slot_q  [     WINDOW];  // head entries by index
   logic        [     WINDOW-1:0] window_valid_q;
+
+  always_comb begin
+    for (int t = 0; t < int'(TAGS); t++) begin
+      tag_last[t] = {tag_entries_q[t], {BEAT_W{1'b1}}};
+    end
+  end
 
   // TAG ALLOCATION
   tag_t                          free_tag;
@@ -146,9 +169,9 @@ module sx_sqf
 
   always_comb begin
     ar_new = '0;
-    ar_new.id = SX_ID_SQE + SX_HOST_ID_W'(free_tag);
-    ar_new.addr = SX_HOST_ADDR_W'(grant_i.addr);
-    ar_new.len = 8'(32'(grant_i.count) * BEATS - 1);
+    ar_new.id = SX_ID_SQE | SX_HOST_ID_W'(free_tag);
+    ar_new.addr = SX_HOST_ADDR_W'({grant_i.addr[SX_HADDR_W-1:6], 6'b0});
+    ar_new.len = 8'({3'(grant_i.count - 1'b1), {BEAT_W{1'b1}}});
     ar_new.size = BEAT_SIZE;
     ar_new.burst = BURST_INCR;
   end
@@ -188,7 +211,7 @@ module sx_sqf
   assign beat_tag = tag_t'(r_i.id - SX_ID_SQE);
   assign beat_number = tag_beat_q[beat_tag];
   assign entry_first = (beat_number[BEAT_W-1:0] == '0);
-  assign fetch_last = (beat_number == tag_last_q[beat_tag]);
+  assign fetch_last = (beat_number == tag_last[beat_tag]);
   assign beat_error = (r_i.resp != RESP_OKAY);
   assign first_error = r_valid_i && beat_error && !tag_error_q[beat_tag];
 
@@ -208,9 +231,8 @@ module sx_sqf
       tag_bound_q <= '0;
       for (int t = 0; t < int'(TAGS); t++) begin
         tag_sqid_q[t]  <= '0;
-        tag_index_q[t] <= '0;
         tag_beat_q[t]  <= '0;
-        tag_last_q[t]  <= '0;
+        tag_entries_q[t] <= '0;
         tag_slot_q[t]  <= '0;
         tag_order_q[t] <= '0;
       end
@@ -244,9 +266,8 @@ module sx_sqf
         tag_busy_q[free_tag]  <= 1'b1;
         tag_error_q[free_tag] <= 1'b0;
         tag_sqid_q[free_tag]  <= grant_i.sqid;
-        tag_index_q[free_tag] <= grant_i.index;
         tag_beat_q[free_tag]  <= '0;
-        tag_last_q[free_tag]  <= fetch_beat_t'(32'(grant_i.count) * BEATS - 1);
+        tag_entries_q[free_tag] <= 3'(grant_i.count - 1'b1);
         tag_order_q[free_tag] <= order_wptr_q;
       end
     end
@@ -265,10 +286,6 @@ module sx_sqf
       order_wptr_q  <= '0;
       order_rptr_q  <= '0;
       order_count_q <= '0;
-      for (int e = 0; e < int'(ORDER_DEPTH); e++) begin
-        order_sqid_q[e] <= '0;
-        order_head_q[e] <= '0;
-      end
     end else if (ctl_i.clear) begin
       order_done_q  <= '0;
       order_wptr_q  <= '0;
@@ -291,14 +308,43 @@ module sx_sqf
       // the size.
       if (accept) begin
         order_done_q[order_wptr_q] <= 1'b0;
-        order_sqid_q[order_wptr_q] <= grant_i.sqid;
-        order_head_q[order_wptr_q] <= grant_i.index + IDX_W'(grant_i.count);
         order_wptr_q <= order_wptr_q + 1'b1;
       end
 
       order_count_q <= order_count_next;
     end
   end
+
+  // ORDER RAM
+  // Written at the grant and read at the retire, whose registered word is
+  // sq_head_o. The two meet on one entry only with the queue empty or full,
+  // when the other cannot happen.
+  localparam int unsigned ORDER_ENTRY_W = QID_W + IDX_W;
+  localparam int unsigned ORDER_RAM_W = ram_width(ORDER_ENTRY_W, ORDER_DEPTH);
+  localparam int unsigned ORDER_RAM_DEPTH = ram_depth(ORDER_ENTRY_W, ORDER_DEPTH);
+  localparam int unsigned ORDER_ADDR_W = $clog2(ORDER_RAM_DEPTH);
+
+  sx_sq_head_t order_wdata;
+  logic [ORDER_RAM_W-1:0] order_rdata;
+
+  assign order_wdata.sqid = grant_i.sqid;
+  assign order_wdata.head = grant_i.index + IDX_W'(grant_i.count);
+
+  sx_ram_1r1w #(
+      .WIDTH(ORDER_RAM_W),
+      .DEPTH(ORDER_RAM_DEPTH)
+  ) u_order (
+      .clk    (clk),
+      .we_i   (accept),
+      .waddr_i(ORDER_ADDR_W'(order_wptr_q)),
+      .wdata_i(ORDER_RAM_W'(order_wdata)),
+      .wmask_i('1),
+      .re_i   (retire),
+      .raddr_i(ORDER_ADDR_W'(order_rptr_q)),
+      .rdata_o(order_rdata)
+  );
+
+  assign sq_head_o = sx_sq_head_t'(order_rdata[ORDER_ENTRY_W-1:0]);
 
   // FREE SLOT LIST UPDATE
   logic push_cpl;
@@ -416,20 +462,23 @@ module sx_sqf
   logic list_re;
   word_t list_raddr;
   logic [WORD_W-1:0] list_rdata;
+  logic [LIST_RAM_W-1:0] list_rdata_wide;
 
   sx_ram_1r1w #(
-      .WIDTH(WORD_W),
+      .WIDTH(LIST_RAM_W),
       .DEPTH(WORDS)
   ) u_list (
       .clk    (clk),
       .we_i   (list_we),
       .waddr_i(list_waddr),
-      .wdata_i(list_wdata),
-      .wmask_i(list_wmask),
+      .wdata_i(LIST_RAM_W'(list_wdata)),
+      .wmask_i(LIST_RAM_W'(list_wmask)),
       .re_i   (list_re),
       .raddr_i(list_raddr),
-      .rdata_o(list_rdata)
+      .rdata_o(list_rdata_wide)
   );
+
+  assign list_rdata = list_rdata_wide[WORD_W-1:0];
 
   // HEAD WINDOW
   // Flops hold the list entries from the read pointer on, at index modulo
@@ -533,6 +582,37 @@ module sx_sqf
     end
   end
 
+  // RING INDEX PER TAG
+  // Only the fetch-error event needs the ring index, so it sits in a RAM read
+  // at the first error beat, whose registered word is the event's info. The
+  // tag is busy during the read, so the write of a new grant never meets it.
+  localparam int unsigned INDEX_RAM_W = ram_width(IDX_W, TAGS);
+  localparam int unsigned INDEX_RAM_DEPTH = ram_depth(IDX_W, TAGS);
+  localparam int unsigned INDEX_ADDR_W = $clog2(INDEX_RAM_DEPTH);
+
+  logic [INDEX_RAM_W-1:0] index_rdata;
+
+  sx_ram_1r1w #(
+      .WIDTH(INDEX_RAM_W),
+      .DEPTH(INDEX_RAM_DEPTH)
+  ) u_index (
+      .clk    (clk),
+      .we_i   (accept),
+      .waddr_i(INDEX_ADDR_W'(free_tag)),
+      .wdata_i(INDEX_RAM_W'(grant_i.index)),
+      .wmask_i('1),
+      .re_i   (first_error),
+      .raddr_i(INDEX_ADDR_W'(beat_tag)),
+      .rdata_o(index_rdata)
+  );
+
+  always_comb begin
+    ev_o = '0;
+    ev_o.code = SX_EV_SQE_FETCH;
+    ev_o.qid = sqe_o.sqid;
+    ev_o.info = 16'(index_rdata[IDX_W-1:0]);
+  end
+
   // OUTPUT REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -540,10 +620,8 @@ module sx_sqf
       sqe_o <= '0;
       tag_free_o <= 1'b0;
       sq_head_valid_o <= 1'b0;
-      sq_head_o <= '0;
       slot_free_o <= '0;
       ev_valid_o <= 1'b0;
-      ev_o <= '0;
     end else begin
       sqe_valid_o <= r_valid_i && beat_keep;
       if (r_valid_i) begin
@@ -560,19 +638,10 @@ module sx_sqf
       tag_free_o <= ((r_valid_i && fetch_last) || ar_discard) && !ctl_i.clear;
 
       sq_head_valid_o <= retire && !ctl_i.clear;
-      if (retire) begin
-        sq_head_o.sqid <= order_sqid_q[order_rptr_q];
-        sq_head_o.head <= order_head_q[order_rptr_q];
-      end
 
       slot_free_o <= push_count;
 
-      ev_valid_o  <= first_error;
-      if (first_error) begin
-        ev_o.code <= SX_EV_SQE_FETCH;
-        ev_o.qid  <= tag_sqid_q[beat_tag];
-        ev_o.info <= 16'(tag_index_q[beat_tag]);
-      end
+      ev_valid_o <= first_error;
     end
   end
 
@@ -644,13 +713,16 @@ module sx_sqf
 
   // Response fields this unit does not act on
   logic unused_inputs;
-  assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, r_i.last, ar_count};
+  assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, r_i.last, ar_count,
+      list_rdata_wide, order_rdata, index_rdata};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   initial begin
     assert (BEATS >= 2 && SLOTS == 2 ** SLOT_W && TAGS == 2 ** TAG_W)
     else $fatal(1, "sx_sqf: entry beats, slot and tag counts must be powers of two");
+    assert (32'(SX_ID_SQE) % TAGS == 0)
+    else $fatal(1, "sx_sqf: the SQE read IDs must start at a multiple of the tag count");
   end
 
   // Simulation bitmap of the slots on the free list
@@ -709,6 +781,9 @@ module sx_sqf
   a_tag_unique :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !tag_busy_q[free_tag]);
 
+  a_grant_entry_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid_i |-> grant_i.addr[5:0] == '0);
+
   a_grant_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid_i |-> grant_i.count >= 4'd1 && grant_i.count <= 4'd8);
@@ -761,6 +836,118 @@ module sx_sqf
       ar_valid_o && !ar_ready_i && !ctl_i.clear && !ctl_i.drain |=> ctl_i.drain || (ar_valid_o && $stable(
       ar_o
   )));
+
+`endif
+
+  // INDUCTION INVARIANTS
+  // These hold in every reachable state and make the slot ownership proof
+  // inductive. They are built for the proof and for simulation, and the AR
+  // FIFO is read through its hierarchy.
+`ifdef FORMAL
+`define SX_SQF_INVARIANTS
+`elsif SYNTHESIS
+`else
+`define SX_SQF_INVARIANTS
+`endif
+
+`ifdef SX_SQF_INVARIANTS
+  logic [TAGS-1:0] tag_queued;  // read of the tag still in the AR FIFO
+  logic ar_fifo_ok;
+  logic tags_ok;
+  logic window_ok;
+  logic window_holds_list;
+
+  // AR FIFO entries, oldest first
+  sx_host_ax_t queued_read[2];
+  tag_t queued_tag[2];
+  logic [1:0] queued_valid;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      queued_valid[e] = 2'(e) < u_ar_fifo.count_q;
+      queued_read[e] = u_ar_fifo.entries[1'(u_ar_fifo.read_ptr_q+1'(e))];
+      queued_tag[e] = tag_t'(queued_read[e].id - SX_ID_SQE);
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < int'(TAGS); t++) begin
+      tag_queued[t] = (queued_valid[0] && queued_tag[0] == tag_t'(t)) ||
+          (queued_valid[1] && queued_tag[1] == tag_t'(t));
+    end
+  end
+
+  always_comb begin
+    ar_fifo_ok = (u_ar_fifo.count_q <= 2'd2) &&
+        (u_ar_fifo.full_q == (u_ar_fifo.count_q == 2'd2)) &&
+        (u_ar_fifo.empty_q == (u_ar_fifo.count_q == '0)) &&
+        (u_ar_fifo.write_ptr_q == u_ar_fifo.read_ptr_q + u_ar_fifo.count_q[0]) &&
+        !(queued_valid[1] && queued_tag[0] == queued_tag[1]) &&
+        (tag_queued & ~tag_busy_q) == '0;
+    for (int e = 0; e < 2; e++) begin
+      if (queued_valid[e] && (tag_beat_q[queued_tag[e]] != '0 ||
+          32'(queued_read[e].id) < 32'(SX_ID_SQE) ||
+          32'(queued_read[e].id) >= 32'(SX_ID_SQE) + TAGS ||
+          fetch_beat_t'(queued_read[e].len) != tag_last[queued_tag[e]] ||
+          32'(queued_read[e].len) >= 8 * BEATS)) begin
+        ar_fifo_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    tags_ok = 1'b1;
+    for (int t = 0; t < int'(TAGS); t++) begin
+      if (tag_busy_q[t] &&
+          tag_beat_q[t] > tag_last[t]) begin
+        tags_ok = 1'b0;
+      end
+    end
+  end
+
+  // A valid window place inside the list holds that entry. With a window as
+  // large as the slot count every push lands in it, so every entry is there.
+  slot_t window_offset[WINDOW];
+
+  always_comb begin
+    window_ok = 1'b1;
+    window_holds_list = 1'b1;
+    for (int w = 0; w < int'(WINDOW); w++) begin
+      window_offset[w] = slot_t'(window_t'(window_t'(w) - window_t'(list_rptr_q)));
+      if (window_valid_q[w] && (SLOT_W + 1)'(window_offset[w]) < list_count_q &&
+          window_slot_q[w] != list_q[list_rptr_q+window_offset[w]]) begin
+        window_ok = 1'b0;
+      end
+      if (WINDOW == SLOTS && (SLOT_W + 1)'(window_offset[w]) < list_count_q &&
+          !window_valid_q[w]) begin
+        window_holds_list = 1'b0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      assert (ar_fifo_ok);
+      assert (tags_ok);
+      assert (window_ok);
+      assert (window_holds_list);
+    end
+  end
+`else
+  a_ar_fifo_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fifo_ok);
+
+  a_tags_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_ok);
+
+  a_window_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) window_ok);
+
+  a_window_holds_list :
+  assert property (@(posedge clk) disable iff (!rst_n) window_holds_list);
+`endif
+`undef SX_SQF_INVARIANTS
 `endif
 
 endmodule
