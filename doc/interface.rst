@@ -712,6 +712,11 @@ Enable and disable follow these rules:
   block has its answer and no descriptor read is in flight. The cache is then
   emptied. Until then HMB_CTRL[1] reads one and every new HMB request fails
   as disabled.
+- An HMB request that the block took on the FTL transfer stream before the
+  write that cleared HMB_CTRL[0] is in flight, whether or not its translation
+  has started. It is translated and answered with its normal status, and
+  HMB_CTRL[1] stays one until it has been answered. Only requests taken after
+  the clear are answered with a protocol error (4) as disabled.
 - An HMB_CTRL[0] set while a disable is still pending (HMB_CTRL[1] = 1) does
   not cancel it. It is applied only after the disable has taken effect and
   the cache is empty, and HMB_CTRL[1] stays one until then.

@@ -98,15 +98,26 @@ module sx_hmb
   end
 
   // REQUEST QUEUE
-  logic              queue_valid;
-  logic              queue_pop;
-  sx_hmb_req_t       queue_head;
-  logic        [1:0] unused_queue_count;
+  // Whether the HMB was on is decided when a request is taken. One taken
+  // before HMB_CTRL[0] was cleared is in flight and translates normally,
+  // although its lookup may come after the clear.
+  typedef struct packed {
+    logic        refused;  // taken while disabled or after the clear
+    sx_hmb_req_t req;
+  } queued_t;
+
+  logic          queue_valid;
+  logic          queue_pop;
+  queued_t       queue_in;
+  queued_t       queue_head;
+  logic    [1:0] unused_queue_count;
 
   assign req_take = req_valid_i && req_ready_o;
+  assign queue_in.refused = !cfg_i.enable || stopping_q;
+  assign queue_in.req = req_i;
 
   sx_fifo #(
-      .T    (sx_hmb_req_t),
+      .T    (queued_t),
       .DEPTH(2)
   ) u_requests (
       .clk        (clk),
@@ -114,7 +125,7 @@ module sx_hmb
       .flush_i    (1'b0),
       .in_valid_i (req_valid_i),
       .in_ready_o (req_ready_o),
-      .in_data_i  (req_i),
+      .in_data_i  (queue_in),
       .out_valid_o(queue_valid),
       .out_ready_i(queue_pop),
       .out_data_o (queue_head),
@@ -133,6 +144,7 @@ module sx_hmb
 
   // CURRENT REQUEST
   sx_hmb_req_t                           cur_q;
+  logic                                  cur_refused_q;
   logic        [     END_W-1:0]          end_q;
   logic        [SX_HADDR_W-1:12]         base_q;
   logic        [    SIZE_W-1:0]          size_q;
@@ -229,7 +241,7 @@ module sx_hmb
         ST_LOOKUP: begin
           if (drain) begin
             state_q <= ST_ABORT;
-          end else if (!enabled_q || stopping_q || !cfg_i.enable) begin
+          end else if (cur_refused_q || !enabled_q) begin
             reason_q <= SX_HMB_DISABLED;
             state_q  <= ST_FAULT;
           end else if (16'(cur_q.index) >= cfg_i.count) begin
@@ -295,8 +307,9 @@ module sx_hmb
 
   always_ff @(posedge clk) begin
     if (queue_pop) begin
-      cur_q <= queue_head;
-      end_q <= END_W'(queue_head.offset) + END_W'(queue_head.length);
+      cur_q <= queue_head.req;
+      cur_refused_q <= queue_head.refused;
+      end_q <= END_W'(queue_head.req.offset) + END_W'(queue_head.req.length);
     end
     if (state_q == ST_LOOKUP) begin
       base_q <= way_base_q[hit_way];

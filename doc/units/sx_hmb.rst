@@ -107,10 +107,13 @@ Enable, disable and drain
 
 An enable takes effect in the next cycle. A disable takes effect once every
 HMB transfer handed to the unit has its ``done_i`` and nothing is being
-translated. Requests looked up after HMB_CTRL[0] was cleared fail as
-disabled, and they count as in flight until ``sx_dma`` answers them. When the
-disable takes effect the cache is emptied, so a list written while disabled
-is read again from scratch.
+translated. Whether a request may translate is decided when it is taken: the
+request queue keeps a ``refused`` bit, set when ``cfg_i.enable`` is low or a
+disable is pending in that cycle. A request taken before HMB_CTRL[0] was
+cleared therefore translates normally even when its lookup comes after the
+clear, and one taken after it fails as disabled. Both count as in flight
+until ``sx_dma`` answers them. When the disable takes effect the cache is
+emptied, so a list written while disabled is read again from scratch.
 
 A clear of HMB_CTRL[0] is held in ``stopping_q`` until the disable has taken
 effect. An enable that arrives in the meantime waits, and ``busy_o`` stays
@@ -139,7 +142,9 @@ replacement, each fault (including accesses that end exactly at the buffer
 end and one byte past it), a new list after a disable and an enable (eight
 indices that were cached must all miss and translate through the new list),
 a disable with accesses in flight (``busy_o`` must stay high until the last
-answer, and a request in the meantime fails as disabled) and a drain with a
+answer, and a request in the meantime fails as disabled), a disable in the
+cycle after the last of six requests is taken (at least two of them not yet
+looked up, and all six must translate normally) and a drain with a
 descriptor read outstanding. Two directed cases follow. In the first, a
 drain starts while a descriptor beat is held back for 200 cycles, and
 ``idle_o`` must stay low and no segment may leave until the beat, after
@@ -151,10 +156,3 @@ disabled, and afterwards eight indices that were cached must all miss and
 translate through the rewritten descriptors. ``dv/unit/dma`` stands in for ``sx_hmb`` with its
 own segment model and checks the routing, the turn-taking, the status mapping
 and the absence of slot errors.
-
-Not built yet
--------------
-
-- ``sx_regs`` does not drive ``hmb_cfg`` yet. ``sx_nvme`` ties it to zero, so
-  at the top level every HMB request is refused as disabled and no top-level
-  test moves HMB data.

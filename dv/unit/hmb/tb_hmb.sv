@@ -125,7 +125,7 @@ module tb_hmb;
   bit model_enabled;
   bit model_stopping;  // HMB_CTRL[0] was cleared and the disable has not taken effect
   int unsigned n_hit, n_miss, n_replace, n_fault[5], n_abort, n_segs, n_reads, n_relist_miss;
-  int unsigned n_held_drain, n_reenable_miss;
+  int unsigned n_held_drain, n_reenable_miss, n_taken_at_clear;
 
   // Translation of one request, in request order, from the model's own state
   function automatic void expect_request(input sx_hmb_req_t q);
@@ -470,6 +470,36 @@ module tb_hmb;
         traffic(100, count);
         run_until_quiet();
 
+        // Disable in the cycle after the last of six requests is taken. Those
+        // still queued or being translated were taken before the clear, so
+        // they translate normally, and only the request after it is refused.
+        begin
+          int unsigned unstarted;
+          int unsigned last_rid;
+          for (int i = 0; i < 6; i++) pending_req.push_back(make_req(12 + 2 * i, 1'b1));
+          while (pending_req.size() > 0) step(1);
+          unstarted = 0;
+          last_rid = '1;
+          foreach (want_q[i]) begin
+            if (want_q[i].first && want_q[i].rid != last_rid) unstarted++;
+            last_rid = want_q[i].rid;
+          end
+          if (unstarted < 2) fail($sformatf("%0d requests waiting at the clear, expected 2 or more",
+                                            unstarted));
+          n_taken_at_clear = unstarted;
+          cfg.enable = 1'b0;
+          pending_req.push_back(make_req(3, 1'b1));
+          busy_seen = 1'b0;
+          while (open_count > 0 || pending_req.size() > 0 || want_q.size() > 0) begin
+            step(1);
+            if (busy) busy_seen = 1'b1;
+            if (!busy && open_count > 0) fail("disable took effect with accesses in flight");
+          end
+          if (!busy_seen) fail("busy never seen during the disable");
+          set_enable(1'b0);
+          set_enable(1'b1);
+        end
+
         // Drain with requests queued and a descriptor read outstanding
         traffic(40, count);
         step(30);
@@ -552,6 +582,7 @@ module tb_hmb;
                  n_hit, n_miss, n_replace, n_reads, n_segs, n_abort);
         $display("held-read drain %0d cycles, misses after the re-enable %0d", n_held_drain,
                  n_reenable_miss);
+        $display("requests not started at the clear %0d", n_taken_at_clear);
         $display("faults: disabled %0d, index %0d, bounds %0d, read error %0d", n_fault[1],
                  n_fault[2], n_fault[3], n_fault[4]);
         if (n_hit == 0 || n_miss == 0 || n_replace == 0 || n_abort == 0 || n_fault[1] == 0 ||

@@ -196,10 +196,6 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   reports it not aborted. An Abort entry matches at most one command, but a
   command that reuses the CID after the target completed, before the Abort
   was checked, can still be aborted.
-- `hmb` (client) fails. HMB requests taken by the block but not yet
-  translated when firmware clears HMB_CTRL[0] are answered with a protocol
-  error. The specification does not say whether such a request counts as in
-  flight.
 - `arb_wrr` (client and boot) and `arb_burst` (client) fail. Under weighted
   round robin a lower class can take one grant while a higher SQ waits for
   its fetch count to be refreshed after a 4 KiB page end or back-to-back
