@@ -39,6 +39,7 @@ module sx_hmb
   localparam int unsigned LANE_W = $clog2(BUS_BYTES);
   localparam int unsigned SIZE_W = 35;  // buffer bytes, saturated
   localparam int unsigned END_W = 34;  // offset + length
+  localparam int unsigned WAY_ROWS = 16;  // rows 8 to 15 unused, see below
   localparam int unsigned OPEN_W = 6;  // HMB transfers not yet answered
   localparam int unsigned DESC_BYTES = 16;
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -49,7 +50,6 @@ module sx_hmb
     ST_LOOKUP,
     ST_READ,
     ST_WAIT,
-    ST_FILL,
     ST_CHECK,
     ST_ADDR,
     ST_EMIT,
@@ -67,13 +67,13 @@ module sx_hmb
   // A clear of HMB_CTRL[0] is held in stopping_q until the disable has taken
   // effect. An enable written in the meantime waits for it, because taking it
   // at once would keep descriptors the host may have rewritten.
-  logic              enabled_q;
-  logic              stopping_q;
-  logic [OPEN_W-1:0] open_q;
-  logic              req_take;
-  logic              stop_request;
-  logic              disable_now;
-  state_e            state_q;
+  logic                enabled_q;
+  logic                stopping_q;
+  logic   [OPEN_W-1:0] open_q;
+  logic                req_take;
+  logic                stop_request;
+  logic                disable_now;
+  state_e              state_q;
 
   assign stop_request = enabled_q && (stopping_q || !cfg_i.enable);
   assign disable_now = stop_request && (open_q == '0) && !req_valid_i && (state_q == ST_IDLE);
@@ -87,7 +87,7 @@ module sx_hmb
     end else begin
       open_q <= open_q + OPEN_W'(req_take) - OPEN_W'(done_i);
       if (ctl_i.clear || disable_now) begin
-        enabled_q <= 1'b0;
+        enabled_q  <= 1'b0;
         stopping_q <= 1'b0;
       end else if (stop_request) begin
         stopping_q <= 1'b1;
@@ -133,28 +133,31 @@ module sx_hmb
   );
 
   // DESCRIPTOR CACHE
-  logic [WAYS-1:0]                       way_valid_q;
-  logic [WAYS-1:0][                 7:0] way_index_q;
-  logic [WAYS-1:0][SX_HADDR_W-1:12]      way_base_q;
-  logic [WAYS-1:0][        SIZE_W-1:0]   way_size_q;
-  logic [ WAY_W-1:0]                     victim_q;
-  logic [WAYS-1:0]                       hit;
-  logic [ WAY_W-1:0]                     hit_way;
-  logic                                  hit_any;
+  // The indices stay in flops for the compare, and base and size of the hit
+  // way are read from a register file. It has 16 rows so that it maps to a
+  // macro instead of 600 flops.
+  typedef struct packed {
+    logic [SX_HADDR_W-1:12] base;
+    logic [SIZE_W-1:0]      size;
+  } way_t;
+
+  logic        [      WAYS-1:0]      way_valid_q;
+  logic        [      WAYS-1:0][7:0] way_index_q;
+  logic        [     WAY_W-1:0]      victim_q;
+  logic        [      WAYS-1:0]      hit;
+  logic        [     WAY_W-1:0]      hit_way;
+  logic                              hit_any;
+  logic                              way_fill;
+  way_t                              way_fill_data;
+  way_t                              way;
 
   // CURRENT REQUEST
-  sx_hmb_req_t                           cur_q;
-  logic                                  cur_refused_q;
-  logic        [     END_W-1:0]          end_q;
-  logic        [SX_HADDR_W-1:12]         base_q;
-  logic        [    SIZE_W-1:0]          size_q;
-  logic        [SX_HADDR_W-1:0]          addr_q;
-  logic        [ SX_XLEN_W-1:0]          left_q;
-  logic        [           7:0]          reason_q;
-  logic        [          63:0]          desc_addr_q;
-  logic        [          31:0]          desc_bsize_q;
-  logic                                  ar_valid_q;
-  sx_host_ax_t                           ar_q;
+  sx_hmb_req_t                       cur_q;
+  logic                              cur_refused_q;
+  logic        [SX_HADDR_W-1:0]      addr_q;
+  logic        [ SX_XLEN_W-1:0]      left_q;
+  logic        [           7:0]      reason_q;
+  logic                              ar_valid_q;
 
   always_comb begin
     hit = '0;
@@ -166,16 +169,48 @@ module sx_hmb
   end
   assign hit_any = |hit;
 
+  sx_ram_1r1w #(
+      .WIDTH($bits(way_t)),
+      .DEPTH(WAY_ROWS)
+  ) u_ways (
+      .clk    (clk),
+      .we_i   (way_fill),
+      .waddr_i($clog2(WAY_ROWS)'(victim_q)),
+      .wdata_i(way_fill_data),
+      .wmask_i('1),
+      .re_i   (state_q == ST_LOOKUP),
+      .raddr_i($clog2(WAY_ROWS)'(hit_way)),
+      .rdata_o(way)
+  );
+
+  // DESCRIPTOR READ
+  // The list registers cannot change while the HMB is enabled or busy, so
+  // the address is formed from them and the current index.
+  always_comb begin
+    ar_o       = '0;
+    ar_o.id    = SX_ID_HMB;
+    ar_o.addr  = {cfg_i.list_addr, 4'b0} + {52'b0, cur_q.index, 4'b0};
+    ar_o.len   = '0;
+    ar_o.size  = 3'($clog2(DESC_BYTES));
+    ar_o.burst = BURST_INCR;
+  end
+
   // Descriptor bytes sit at the lanes of the read address
   logic [DESC_BYTES*8-1:0] desc_line;
-  assign desc_line = r_i.data[ar_q.addr[LANE_W-1:0]*8+:DESC_BYTES*8];
+  assign desc_line = r_i.data[ar_o.addr[LANE_W-1:0]*8+:DESC_BYTES*8];
 
   // Buffer size in bytes, BSIZE x (4 KiB << page_shift), saturated well past
   // any offset plus length
   logic [63:0] size_wide;
-  logic [SIZE_W-1:0] size_fill;
-  assign size_wide = {20'b0, desc_bsize_q, 12'b0} << cfg_i.page_shift;
-  assign size_fill = (size_wide[63:SIZE_W] != '0) ? '1 : size_wide[SIZE_W-1:0];
+  assign size_wide = {20'b0, desc_line[95:64], 12'b0} << cfg_i.page_shift;
+
+  assign way_fill = (state_q == ST_WAIT) && r_valid_i && !drain && (r_i.resp == RESP_OKAY);
+  assign way_fill_data.base = desc_line[SX_HADDR_W-1:12];
+  assign way_fill_data.size = (size_wide[63:SIZE_W] != '0) ? '1 : size_wide[SIZE_W-1:0];
+
+  // Bounds of the access
+  logic [END_W-1:0] access_end;
+  assign access_end = END_W'(cur_q.offset) + END_W'(cur_q.length);
 
   // SEGMENT OUT
   logic [12:0] page_room;
@@ -184,9 +219,9 @@ module sx_hmb
   logic        seg_last;
 
   assign page_room = 13'd4096 - {1'b0, addr_q[11:0]};
-  assign seg_len = (SX_XLEN_W'(page_room) < left_q) ? page_room : 13'(left_q);
-  assign seg_last = SX_XLEN_W'(seg_len) == left_q;
-  assign seg_fire = seg_valid_o && seg_ready_i;
+  assign seg_len   = (SX_XLEN_W'(page_room) < left_q) ? page_room : 13'(left_q);
+  assign seg_last  = SX_XLEN_W'(seg_len) == left_q;
+  assign seg_fire  = seg_valid_o && seg_ready_i;
 
   always_comb begin
     seg_o = '0;
@@ -195,10 +230,10 @@ module sx_hmb
     seg_valid_o = 1'b0;
     case (state_q)
       ST_EMIT: begin
-        seg_valid_o = 1'b1;
-        seg_o.addr = addr_q;
+        seg_valid_o  = 1'b1;
+        seg_o.addr   = addr_q;
         seg_o.length = seg_len;
-        seg_o.last = seg_last;
+        seg_o.last   = seg_last;
       end
       ST_FAULT: begin
         seg_valid_o = 1'b1;
@@ -206,7 +241,7 @@ module sx_hmb
         seg_o.sc = reason_q;
       end
       ST_ABORT: begin
-        seg_valid_o = 1'b1;
+        seg_valid_o   = 1'b1;
         seg_o.aborted = 1'b1;
       end
       default: ;
@@ -216,9 +251,8 @@ module sx_hmb
   // TRANSLATION
   // One request at a time. HMB traffic has no throughput target, and a hit
   // costs five cycles before its first segment.
-  assign queue_pop = (state_q == ST_IDLE) && queue_valid;
+  assign queue_pop  = (state_q == ST_IDLE) && queue_valid;
   assign ar_valid_o = ar_valid_q && !drain;
-  assign ar_o = ar_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,17 +305,15 @@ module sx_hmb
               reason_q <= SX_HMB_READ;
               state_q  <= ST_FAULT;
             end else begin
-              state_q <= ST_FILL;
+              // Looked up again, now as a hit
+              way_valid_q[victim_q] <= 1'b1;
+              victim_q <= victim_q + 1'b1;
+              state_q <= ST_LOOKUP;
             end
           end
         end
-        ST_FILL: begin
-          way_valid_q[victim_q] <= 1'b1;
-          victim_q <= victim_q + 1'b1;
-          state_q <= ST_CHECK;
-        end
         ST_CHECK: begin
-          if (SIZE_W'(end_q) > size_q) begin
+          if (SIZE_W'(access_end) > way.size) begin
             reason_q <= SX_HMB_BOUNDS;
             state_q  <= ST_FAULT;
           end else begin
@@ -309,31 +341,12 @@ module sx_hmb
     if (queue_pop) begin
       cur_q <= queue_head.req;
       cur_refused_q <= queue_head.refused;
-      end_q <= END_W'(queue_head.req.offset) + END_W'(queue_head.req.length);
     end
-    if (state_q == ST_LOOKUP) begin
-      base_q <= way_base_q[hit_way];
-      size_q <= way_size_q[hit_way];
-      ar_q <= '0;
-      ar_q.id <= SX_ID_HMB;
-      ar_q.addr <= {cfg_i.list_addr, 4'b0} + {52'b0, cur_q.index, 4'b0};
-      ar_q.len <= '0;
-      ar_q.size <= 3'($clog2(DESC_BYTES));
-      ar_q.burst <= BURST_INCR;
-    end
-    if (state_q == ST_WAIT && r_valid_i) begin
-      desc_addr_q  <= desc_line[63:0];
-      desc_bsize_q <= desc_line[95:64];
-    end
-    if (state_q == ST_FILL) begin
+    if (way_fill) begin
       way_index_q[victim_q] <= cur_q.index;
-      way_base_q[victim_q] <= desc_addr_q[SX_HADDR_W-1:12];
-      way_size_q[victim_q] <= size_fill;
-      base_q <= desc_addr_q[SX_HADDR_W-1:12];
-      size_q <= size_fill;
     end
     if (state_q == ST_ADDR) begin
-      addr_q <= {base_q, 12'b0} + SX_HADDR_W'(cur_q.offset);
+      addr_q <= {way.base, 12'b0} + SX_HADDR_W'(cur_q.offset);
       left_q <= cur_q.length;
     end else if (seg_fire) begin
       addr_q <= addr_q + SX_HADDR_W'(seg_len);
@@ -362,8 +375,8 @@ module sx_hmb
 
   logic unused_fields;
   assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.run, ctl_i.flush, ctl_i.flr,
-                           unused_queue_count, r_i.id, r_i.last, desc_addr_q[63:SX_HADDR_W],
-                           desc_addr_q[11:0], desc_line[127:96]};
+                           unused_queue_count, r_i.id, r_i.last, desc_line[63:SX_HADDR_W],
+                           desc_line[11:0], desc_line[127:96]};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

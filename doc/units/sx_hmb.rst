@@ -48,14 +48,26 @@ Ports
 Translation
 -----------
 
+The cache keeps the eight descriptor indices and their valid bits in flops,
+so that all eight are compared at once. The base address (bits 51:12) and
+the buffer size of each way sit in a register file (``sx_ram_1r1w`` of
+16 x 75, two fakeregfile_32x46, 368 bytes). It has 16 rows so that it maps
+to macros, and rows 8 to 15 are never used. Only the hit way is read, one
+read per request, and a fill is the only write.
+
 Requests wait in a two-entry queue and are translated one at a time:
 
-- Lookup. The index is compared with the eight cached indices. A miss
-  issues one read of 16 bytes at ``list + 16 x index`` with size 16 on ID 52.
-  The descriptor is taken from the lanes of that address. The buffer size is
-  BSIZE x (4 KiB << HMB_PAGE), kept in 35 bits and saturated, and the entry is
-  filled at a round-robin victim pointer. A failed read fills nothing.
-- Check. ``offset + length`` is compared with the buffer size.
+- Lookup. The index is compared with the eight cached indices, and the hit
+  way is read from the register file. A miss issues one read of 16 bytes at
+  ``list + 16 x index`` with size 16 on ID 52, formed from the list
+  registers, which cannot change while the unit is enabled or busy. The
+  descriptor is taken from the lanes of that address in the cycle of its
+  beat. The buffer size is BSIZE x (4 KiB << HMB_PAGE), kept in 35 bits and
+  saturated, and the entry is written at a round-robin victim pointer. The
+  request is then looked up again and hits, because the word written in one
+  cycle is read back in the next. A failed read fills nothing.
+- Check. ``offset + length`` is compared with the buffer size of the way
+  read.
 - Address. The host address is the descriptor address (bits 51:12, the rest
   ignored) plus ``offset``.
 - Emit. One segment per cycle, each ending at a 4 KiB host page.
