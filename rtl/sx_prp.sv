@@ -41,7 +41,7 @@ module sx_prp
   localparam int unsigned POS_W = SX_XLEN_W + 1;  // PRP1 offset plus byte offset
   localparam int unsigned IDX_W = POS_W - 12;  // page index
   localparam int unsigned TAG_W = SX_HADDR_W - 6;  // host address of a 64-byte line
-  localparam int unsigned SEG_DEPTH = 8;
+  localparam int unsigned SEG_DEPTH = 32;  // fills two 32-row register files
   localparam int unsigned SEG_COUNT_W = $clog2(SEG_DEPTH + 1);
   localparam int unsigned PIPE_OPS = 5;  // ops that may still push a segment
   localparam int unsigned WORD_W = CFG.sgl_enable ? 128 : 64;  // list buffer word
@@ -92,6 +92,7 @@ module sx_prp
   sx_slot_err_e load_err;
   logic [7:0] load_sc;
   logic load_busy;
+  logic [CTX_W-1:0] kept_ctx;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -136,6 +137,8 @@ module sx_prp
       .load_left_o      (load_left),
       .load_err_o       (load_err),
       .load_sc_o        (load_sc),
+      .kept_ctx_o       (kept_ctx),
+      .kept_dptr_i      (dptr_q[kept_ctx]),
       .busy_o           (load_busy)
   );
 
@@ -501,7 +504,7 @@ module sx_prp
       run_in.sc      = s4_seg.sc;
     end
 
-    sx_fifo #(
+    sx_fifo_ram #(
         .T    (run_t),
         .DEPTH(SEG_DEPTH)
     ) u_seg_fifo (
@@ -556,7 +559,7 @@ module sx_prp
     assign unused_len = ^s4_len;
     assign split_idle = 1'b1;
 
-    sx_fifo #(
+    sx_fifo_ram #(
         .T    (sx_seg_t),
         .DEPTH(SEG_DEPTH)
     ) u_seg_fifo (

@@ -73,6 +73,7 @@ module sx_prp_lines
   logic                    rd_issued_q     [CONTEXTS];
   logic                    rd_line_q       [CONTEXTS];
   logic [             2:0] rd_index_q      [CONTEXTS];
+  logic [             2:0] rd_last_q       [CONTEXTS];
   logic                    rd_drop_q       [CONTEXTS];
   logic                    wait_q          [CONTEXTS];
 
@@ -245,19 +246,9 @@ module sx_prp_lines
   end
 
   // Reads not yet handed to the host master are dropped in a drain
-  logic        s4_ar_push;
-  sx_host_ax_t s4_ar;
+  logic s4_ar_push;
 
   assign s4_ar_push = s4_valid_i && s4_plan_q.rd_req && !s4_done_i && !drain_i;
-
-  always_comb begin
-    s4_ar       = '0;
-    s4_ar.id    = SX_ID_LIST | SX_HOST_ID_W'(s4_ctx_i);
-    s4_ar.addr  = SX_HOST_ADDR_W'({s4_plan_q.rd_tag, s4_plan_q.rd_first, 3'b000});
-    s4_ar.len   = 8'(s4_plan_q.rd_last - s4_plan_q.rd_first);
-    s4_ar.size  = SIZE_QWORD;
-    s4_ar.burst = BURST_INCR;
-  end
 
   // LINE AND READ UPDATE
   logic ar_take;
@@ -271,6 +262,7 @@ module sx_prp_lines
         rd_issued_q[c] <= 1'b0;
         rd_line_q[c]   <= 1'b0;
         rd_index_q[c]  <= '0;
+        rd_last_q[c]   <= '0;
         rd_drop_q[c]   <= 1'b0;
         wait_q[c]      <= 1'b0;
         for (int l = 0; l < LINES; l++) begin
@@ -322,6 +314,7 @@ module sx_prp_lines
             rd_issued_q[c]                   <= 1'b0;
             rd_line_q[c]                     <= s4_plan_q.rd_line;
             rd_index_q[c]                    <= s4_plan_q.rd_first;
+            rd_last_q[c]                     <= s4_plan_q.rd_last;
             rd_drop_q[c]                     <= 1'b0;
             wait_q[c]                        <= 1'b0;
             line_tag_q[c][s4_plan_q.rd_line] <= s4_plan_q.rd_tag;
@@ -347,12 +340,16 @@ module sx_prp_lines
   end
 
   // LIST READS
-  logic           unused_ar_ready;
-  logic           ar_fifo_valid;
-  logic [CTX_W:0] ar_count;
+  // Only the context waits in the queue. Its line tag, first and last entry
+  // cannot change before the beats come back, because a context has one
+  // read in flight and a new command only marks that read to be dropped.
+  logic             unused_ar_ready;
+  logic             ar_fifo_valid;
+  logic [CTX_W-1:0] ar_ctx;
+  logic [  CTX_W:0] ar_count;
 
   sx_fifo #(
-      .T    (sx_host_ax_t),
+      .T    (logic [CTX_W-1:0]),
       .DEPTH(CONTEXTS)
   ) u_ar_fifo (
       .clk        (clk),
@@ -360,12 +357,23 @@ module sx_prp_lines
       .flush_i    (drain_i),
       .in_valid_i (s4_ar_push),
       .in_ready_o (unused_ar_ready),
-      .in_data_i  (s4_ar),
+      .in_data_i  (s4_ctx_i),
       .out_valid_o(ar_fifo_valid),
       .out_ready_i(ar_ready_i && !drain_i),
-      .out_data_o (ar_o),
+      .out_data_o (ar_ctx),
       .count_o    (ar_count)
   );
+
+  always_comb begin
+    ar_o = '0;
+    ar_o.id = SX_ID_LIST | SX_HOST_ID_W'(ar_ctx);
+    ar_o.addr = SX_HOST_ADDR_W'({
+      line_tag_q[ar_ctx][rd_line_q[ar_ctx]], rd_index_q[ar_ctx], 3'b000
+    });
+    ar_o.len = 8'(rd_last_q[ar_ctx] - rd_index_q[ar_ctx]);
+    ar_o.size = SIZE_QWORD;
+    ar_o.burst = BURST_INCR;
+  end
 
   assign ar_valid_o = ar_fifo_valid && !drain_i;
   assign idle_o = (ar_count == '0);

@@ -44,6 +44,10 @@ module sx_prp_load
     output sx_slot_err_e                        load_err_o,
     output logic         [                 7:0] load_sc_o,
 
+    // DPTR copy that the context in T3 keeps from its last command
+    output logic [$clog2(CONTEXTS)-1:0] kept_ctx_o,
+    input  logic [       SX_DPTR_W-1:0] kept_dptr_i,
+
     output logic busy_o
 );
 
@@ -57,13 +61,20 @@ module sx_prp_load
   logic [SX_XOFF_W-1:0] offset_q[CONTEXTS];
   logic [SX_XLEN_W-1:0] length_q[CONTEXTS];
   logic [SX_XLEN_W-1:0] total_q[CONTEXTS];
-  logic [SX_XLEN_W:0] end_q[CONTEXTS];  // offset plus length
 
-  // Table word of the command each context served last
+  // Command each context served last. With the DPTR copy kept in sx_prp this
+  // decides whether its list position may be reused.
+  typedef struct packed {
+    logic [15:0]         cid;
+    logic [SX_QID_W-1:0] sqid;
+    logic                sgl;
+    logic                from_host;
+    logic [IDX_W-1:0]    nlist;
+  } shape_t;
+
   logic sig_valid_q[CONTEXTS];
   logic [SX_SLOT_W-1:0] sig_slot_q[CONTEXTS];
-  sx_cmd_entry_t sig_entry_q[CONTEXTS];
-  logic [SX_XLEN_W-1:0] sig_total_q[CONTEXTS];
+  shape_t sig_shape_q[CONTEXTS];
 
   // REQUEST ACCEPT
   // A request goes to a free context that last served the same slot, so the
@@ -151,101 +162,104 @@ module sx_prp_load
       .count_o    (unused_wait_count)
   );
 
-  // Stage T1: table word registered
-  logic                      t1_valid_q;
-  logic          [CTX_W-1:0] t1_ctx_q;
-  sx_cmd_entry_t             t1_entry_q;
+  // Stage T2: data length of the command
+  // The table answer is a register in sx_cmd, so it is used in its valid cycle.
+  logic [      16:0] rsp_blocks;
+  logic [       4:0] rsp_shift;
+  logic [WIDE_W-1:0] rsp_wide_len;
+  logic [ LEN_W-1:0] rsp_len;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      t1_valid_q <= 1'b0;
-      t1_ctx_q   <= '0;
-      t1_entry_q <= '0;
-    end else begin
-      t1_valid_q <= tbl_rsp_valid_i;
-      if (tbl_rsp_valid_i) begin
-        t1_ctx_q   <= rsp_ctx;
-        t1_entry_q <= tbl_rsp_i;
-      end
-    end
-  end
-
-  // Stage T2: data length of the command and reuse check
-  logic [      16:0] t1_blocks;
-  logic [       4:0] t1_shift;
-  logic [WIDE_W-1:0] t1_wide_len;
-  logic [ LEN_W-1:0] t1_len;
-  logic              t1_match;
-
-  assign t1_blocks = {1'b0, t1_entry_q.nlb} + 17'd1;
-  assign t1_shift  = {1'b0, fw_cfg_i.ns[t1_entry_q.ns].lbads} + 5'd9;
+  assign rsp_blocks = {1'b0, tbl_rsp_i.nlb} + 17'd1;
+  assign rsp_shift  = {1'b0, fw_cfg_i.ns[tbl_rsp_i.ns].lbads} + 5'd9;
 
   always_comb begin
-    case (t1_entry_q.opclass)
-      SX_OP_READ, SX_OP_WRITE: t1_wide_len = WIDE_W'(t1_blocks) << t1_shift;
-      SX_OP_DSM: t1_wide_len = WIDE_W'({1'b0, t1_entry_q.nlb[7:0]} + 9'd1) << 4;
-      SX_OP_ADMIN: t1_wide_len = WIDE_W'(total_q[t1_ctx_q]);
-      default: t1_wide_len = '0;
+    case (tbl_rsp_i.opclass)
+      SX_OP_READ, SX_OP_WRITE: rsp_wide_len = WIDE_W'(rsp_blocks) << rsp_shift;
+      SX_OP_DSM: rsp_wide_len = WIDE_W'({1'b0, tbl_rsp_i.nlb[7:0]} + 9'd1) << 4;
+      SX_OP_ADMIN: rsp_wide_len = WIDE_W'(total_q[rsp_ctx]);
+      default: rsp_wide_len = '0;
     endcase
-    t1_len = (|t1_wide_len[WIDE_W-1:LEN_W]) ? '1 : t1_wide_len[LEN_W-1:0];
+    rsp_len = (|rsp_wide_len[WIDE_W-1:LEN_W]) ? '1 : rsp_wide_len[LEN_W-1:0];
   end
 
-  assign t1_match = sig_valid_q[t1_ctx_q] && (sig_slot_q[t1_ctx_q] == slot_q[t1_ctx_q]) &&
-      (sig_entry_q[t1_ctx_q] == t1_entry_q) &&
-      ((t1_entry_q.opclass != SX_OP_ADMIN) || (sig_total_q[t1_ctx_q] == total_q[t1_ctx_q]));
+  typedef struct packed {
+    logic [15:0]          cid;
+    logic [SX_QID_W-1:0]  sqid;
+    sx_opclass_e          opclass;
+    logic [1:0]           psdt;
+    logic [SX_DPTR_W-1:0] dptr;
+    logic [LEN_W-1:0]     len;
+  } command_t;
 
-  logic                      t2_valid_q;
-  logic          [CTX_W-1:0] t2_ctx_q;
-  sx_cmd_entry_t             t2_entry_q;
-  logic          [LEN_W-1:0] t2_len_q;
-  logic                      t2_match_q;
+  logic                 t2_valid_q;
+  logic     [CTX_W-1:0] t2_ctx_q;
+  command_t             t2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t2_valid_q <= 1'b0;
       t2_ctx_q   <= '0;
-      t2_entry_q <= '0;
-      t2_len_q   <= '0;
-      t2_match_q <= 1'b0;
+      t2_q       <= '0;
     end else begin
-      t2_valid_q <= t1_valid_q;
-      if (t1_valid_q) begin
-        t2_ctx_q   <= t1_ctx_q;
-        t2_entry_q <= t1_entry_q;
-        t2_len_q   <= t1_len;
-        t2_match_q <= t1_match;
+      t2_valid_q <= tbl_rsp_valid_i;
+      if (tbl_rsp_valid_i) begin
+        t2_ctx_q     <= rsp_ctx;
+        t2_q.cid     <= tbl_rsp_i.cid;
+        t2_q.sqid    <= tbl_rsp_i.sqid;
+        t2_q.opclass <= tbl_rsp_i.opclass;
+        t2_q.psdt    <= tbl_rsp_i.psdt;
+        t2_q.dptr    <= tbl_rsp_i.dptr;
+        t2_q.len     <= rsp_len;
       end
     end
   end
 
-  // Stage T3: page count, start position and request checks
-  logic                     t2_sgl;
-  logic                     t2_from_host;
-  logic                     t2_abort;
-  logic         [     11:0] t2_prp1_offset;
-  logic         [POS_W-1:0] t2_span_last;
-  logic         [POS_W-1:0] t2_start_pos;
-  logic         [IDX_W-1:0] t2_nlist;
-  logic                     t2_out_of_range;
-  sx_slot_err_e             t2_err;
-  logic         [      7:0] t2_err_sc;
+  // Stage T3: page count, start position, request checks and reuse
+  logic                       t2_sgl;
+  logic                       t2_from_host;
+  logic                       t2_abort;
+  logic         [       11:0] t2_prp1_offset;
+  logic         [  POS_W-1:0] t2_span_last;
+  logic         [  POS_W-1:0] t2_start_pos;
+  logic         [  IDX_W-1:0] t2_nlist;
+  logic         [SX_XLEN_W:0] t2_end;
+  logic                       t2_out_of_range;
+  sx_slot_err_e               t2_err;
+  logic         [        7:0] t2_err_sc;
+  shape_t                     t2_shape;
+  logic                       t2_keep;
 
-  assign t2_sgl = CFG.sgl_enable && (t2_entry_q.psdt == 2'b01) &&
-      (t2_entry_q.opclass != SX_OP_ADMIN);
-  assign t2_from_host = (t2_entry_q.opclass == SX_OP_WRITE) || (t2_entry_q.opclass == SX_OP_DSM);
-  assign t2_abort = sq_del_i.active && (t2_entry_q.sqid == sq_del_i.sqid);
-  assign t2_prp1_offset = t2_sgl ? 12'h000 : {t2_entry_q.dptr[9:0], 2'b00};
-  assign t2_span_last = POS_W'(t2_prp1_offset) + POS_W'(t2_len_q) - 1'b1;
+  assign t2_sgl = CFG.sgl_enable && (t2_q.psdt == 2'b01) && (t2_q.opclass != SX_OP_ADMIN);
+  assign t2_from_host = (t2_q.opclass == SX_OP_WRITE) || (t2_q.opclass == SX_OP_DSM);
+  assign t2_abort = sq_del_i.active && (t2_q.sqid == sq_del_i.sqid);
+  assign t2_prp1_offset = t2_sgl ? 12'h000 : {t2_q.dptr[9:0], 2'b00};
+  assign t2_span_last = POS_W'(t2_prp1_offset) + POS_W'(t2_q.len) - 1'b1;
   assign t2_nlist = t2_span_last[POS_W-1:12];
   assign t2_start_pos = POS_W'(t2_prp1_offset) + POS_W'(offset_q[t2_ctx_q]);
-  assign t2_out_of_range = (length_q[t2_ctx_q] == '0) || (end_q[t2_ctx_q] > {1'b0, t2_len_q});
+  assign t2_end = (SX_XLEN_W + 1)'(offset_q[t2_ctx_q]) + (SX_XLEN_W + 1)'(length_q[t2_ctx_q]);
+  assign t2_out_of_range = (length_q[t2_ctx_q] == '0) || (t2_end > {1'b0, t2_q.len});
+
+  always_comb begin
+    t2_shape.cid       = t2_q.cid;
+    t2_shape.sqid      = t2_q.sqid;
+    t2_shape.sgl       = t2_sgl;
+    t2_shape.from_host = t2_from_host;
+    t2_shape.nlist     = t2_nlist;
+  end
+
+  // A slot returned by sx_cpl has already cleared sig_valid. The DPTR and
+  // shape compare also drops the position when a request for a slot the FTL
+  // does not own brought in an old command.
+  assign kept_ctx_o = t2_ctx_q;
+  assign t2_keep = sig_valid_q[t2_ctx_q] && (sig_slot_q[t2_ctx_q] == slot_q[t2_ctx_q]) &&
+      (sig_shape_q[t2_ctx_q] == t2_shape) && (kept_dptr_i == t2_q.dptr);
 
   // Admin slots keep PRPs in the table whatever their PSDT. A range outside
   // the command data is a Data Transfer Error.
   always_comb begin
     t2_err = SX_SERR_NONE;
     t2_err_sc = SX_SC_SUCCESS;
-    if ((t2_entry_q.psdt != 2'b00) && !t2_sgl) begin
+    if ((t2_q.psdt != 2'b00) && !t2_sgl) begin
       t2_err = SX_SERR_SGL;
       t2_err_sc = SX_SC_SGL_TYPE_INVALID;
     end else if (t2_out_of_range) begin
@@ -265,11 +279,9 @@ module sx_prp_load
         offset_q[c]    <= '0;
         length_q[c]    <= '0;
         total_q[c]     <= '0;
-        end_q[c]       <= '0;
         sig_valid_q[c] <= 1'b0;
         sig_slot_q[c]  <= '0;
-        sig_entry_q[c] <= '0;
-        sig_total_q[c] <= '0;
+        sig_shape_q[c] <= '0;
       end
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
@@ -279,14 +291,12 @@ module sx_prp_load
           offset_q[c] <= seg_req_i.offset;
           length_q[c] <= seg_req_i.length;
           total_q[c]  <= seg_req_i.total;
-          end_q[c]    <= (SX_XLEN_W + 1)'(seg_req_i.offset) + (SX_XLEN_W + 1)'(seg_req_i.length);
         end
 
         if (t2_valid_q && (t2_ctx_q == CTX_W'(c))) begin
           sig_valid_q[c] <= 1'b1;
           sig_slot_q[c]  <= slot_q[c];
-          sig_entry_q[c] <= t2_entry_q;
-          sig_total_q[c] <= total_q[c];
+          sig_shape_q[c] <= t2_shape;
         end
 
         // A freed slot can come back with a rewritten list behind the same pointers
@@ -297,47 +307,30 @@ module sx_prp_load
     end
   end
 
-  // Stage T3 registered
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_valid_o <= 1'b0;
-      load_ctx_o   <= '0;
-      load_xid_o   <= '0;
-      load_dptr_o  <= '0;
-      load_keep_o  <= 1'b0;
-      load_sgl_o   <= 1'b0;
-      load_from_host_o <= 1'b0;
-      load_abort_o <= 1'b0;
-      load_nlist_o <= '0;
-      load_pos_o   <= '0;
-      load_left_o  <= '0;
-      load_err_o   <= SX_SERR_NONE;
-      load_sc_o    <= '0;
-    end else begin
-      load_valid_o <= t2_valid_q;
-      if (t2_valid_q) begin
-        load_ctx_o   <= t2_ctx_q;
-        load_xid_o   <= xid_q[t2_ctx_q];
-        load_dptr_o  <= t2_entry_q.dptr;
-        load_keep_o  <= t2_match_q;
-        load_sgl_o   <= t2_sgl;
-        load_from_host_o <= t2_from_host;
-        load_abort_o <= t2_abort;
-        load_nlist_o <= t2_nlist;
-        load_pos_o   <= t2_start_pos;
-        load_left_o  <= length_q[t2_ctx_q];
-        load_err_o   <= t2_err;
-        load_sc_o    <= t2_err_sc;
-      end
-    end
-  end
+  // T3 RESULT
+  // The context registers in sx_prp, sx_prp_list and sx_prp_lines take it
+  // directly, so it is not registered here as well.
+  assign load_valid_o = t2_valid_q;
+  assign load_ctx_o = t2_ctx_q;
+  assign load_xid_o = xid_q[t2_ctx_q];
+  assign load_dptr_o = t2_q.dptr;
+  assign load_keep_o = t2_keep;
+  assign load_sgl_o = t2_sgl;
+  assign load_from_host_o = t2_from_host;
+  assign load_abort_o = t2_abort;
+  assign load_nlist_o = t2_nlist;
+  assign load_pos_o = t2_start_pos;
+  assign load_left_o = length_q[t2_ctx_q];
+  assign load_err_o = t2_err;
+  assign load_sc_o = t2_err_sc;
 
-  assign busy_o = tbl_req_valid_o || unused_wait_valid || t1_valid_q || t2_valid_q || load_valid_o;
+  assign busy_o = tbl_req_valid_o || unused_wait_valid || t2_valid_q;
 
   logic unused_fields;
   assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.drain, fw_cfg_i, free_gnt_idx,
                            free_gnt_valid, t2_span_last[11:0], unused_pend_ready,
-                           unused_wait_ready, unused_pend_count, unused_wait_count};
+                           unused_wait_ready, unused_pend_count, unused_wait_count,
+                           tbl_rsp_i.attr, tbl_rsp_i.slba};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

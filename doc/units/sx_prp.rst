@@ -24,25 +24,61 @@ is split into five modules:
      - the SGL walk (client build only, not instantiated on boot)
    * - ``sx_prp_lines``
      - the list prefetch buffer, its line tags and valid bits, the list read
-       per context and the list read FIFO
+       per context and the queue of contexts with a list read to issue
 
-The prefetch buffer is an ``sx_ram_1r1w`` with two lines of eight qwords per
-context. On the boot build a word is one qword (64 x 64). On the client build a
-word is a qword pair (32 x 128), written one half at a time with the write
-mask, so an SGL descriptor comes out in one read.
+Two tables are RAMs, each an ``sx_ram_1r1w``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - shape
+     - macros (client and boot)
+     - access
+   * - list prefetch buffer
+     - client 32 x 128 (a qword pair a word, written one half at a time with
+       the write mask, so an SGL descriptor comes out in one read), boot
+       64 x 64 (one qword a word)
+     - client 3 x fakeregfile_32x46, boot 1 x fakeregfile_64x64
+     - one write a cycle from the list beats, one read a cycle in S2
+   * - segment FIFO
+     - 32 x 89 runs (client) or 32 x 82 segments (boot)
+     - 2 x fakeregfile_32x46 on each build
+     - one push a cycle from S4, one pop a cycle, behind the two-entry flop
+       head of ``sx_fifo_ram``
+
+The rest of the per-context state (the DPTR copy, the list page in use, the
+SGL cursor, position and bytes left) is kept in flops. With four contexts
+each of these arrays is well under the 1,024 bits at which the RAM wrappers
+use a macro.
 
 Pipeline
 --------
 
 A request goes to a free context that last served the same slot, and
-otherwise to the next free one in turn. The table word then passes T1
-(registered), T2 (data length: ``(NLB + 1) << (LBADS + 9)``, ``(NR + 1) x 16``
-for dataset management, ``total`` for admin, plus a compare with the word the
-context served last) and T3 (list entry count ``(PRP1 offset + length - 1) >>
-12``, start position, range check and SQ deletion check). A word that differs
-drops the walk position and the lines, and a list read in flight is marked to
-be discarded. An SGL command (PSDT 01b on the client build, not admin) starts
-at position ``offset``, a PRP command at ``PRP1 offset + offset``.
+otherwise to the next free one in turn. The table answer is a register in
+``sx_cmd``, so it is used in its valid cycle. T2 registers the data length
+(``(NLB + 1) << (LBADS + 9)``, ``(NR + 1) x 16`` for dataset management,
+``total`` for admin) with the DPTR, PSDT, opclass, SQID and CID. T3 computes
+the list entry count ``(PRP1 offset + length - 1) >> 12``, the start
+position, the range check, the SQ deletion check and the reuse decision.
+
+The walk position and the lines of a context are reused only when all of
+these hold, and otherwise dropped, with a list read in flight marked to be
+discarded:
+
+- the context last served the same slot, and neither ``slot_free`` for that
+  slot nor ``ctl_i.clear`` has come since;
+- the DPTR equals the context's copy from its last command;
+- CID, SQID, SGL or PRP, data direction and list entry count are equal.
+
+``slot_free`` covers every rebinding of a slot outside a drain. The compares
+cover a request for a slot that the FTL does not own (no unit checks this),
+which loads the word of a completed command into a context: the next command
+bound to that slot then differs in its DPTR or CID and does not walk the old
+list.
+
+An SGL command (PSDT 01b on the client build, not admin) starts at position ``offset``, a PRP command at ``PRP1 offset + offset``.
 
 One walk operation per context is in flight, and a round-robin pick issues
 one per cycle:
@@ -73,13 +109,13 @@ test``) measures:
      - measured
      - needed for 6.5 GB/s
    * - 4 KiB of 8 KiB reads, PRP1 and PRP2
-     - 3.5 cycles per request
+     - 3.2 cycles per request
      - 227 cycles per request
    * - 4 KiB of 8 KiB reads, SGL1 data block
-     - 3.5 cycles per request
+     - 3.2 cycles per request
      - 227 cycles per request
    * - 64 KiB on one SGL1 data block
-     - 400 requests, 6,400 segments in 6,417 cycles
+     - 400 requests, 6,400 segments in 6,413 cycles
      - 3,630 cycles per request
 
 A miss reads from the needed entry to the line end, the list-page end or the
@@ -90,6 +126,12 @@ they name. One read per context is in flight, its line reserved first. A
 prefetch never crosses a PRP list-page end. An SGL segment may run into the
 next 4 KiB page, and its next line is then read with a burst that starts at
 the page boundary.
+
+The list read queue holds only context numbers. The AR is formed at its head
+from that context's line tag and first and last entry. These cannot change
+while the read waits, because a context has one list read in flight, the next
+one needs the beats of the last, and a new command only marks the read to be
+discarded.
 
 PRP walk
 --------
@@ -208,8 +250,10 @@ Hazards and gaps
 ----------------
 
 - An entry is valid only after its write, so a lookup never reads a refill.
-- Reuse needs the whole table word, slot and admin total to match, and a
-  ``slot_free`` from ``sx_cpl`` drops the kept position of that slot.
+- After a request for a slot the FTL does not own, a command bound to that
+  slot with the same DPTR, CID, SQID, direction and list entry count as the
+  completed one reuses the old position and lines. A list rewritten in
+  between is then not read again.
 - The SGL address alignment and address-width checks, and the order of the
   checks within one descriptor, are choices of this unit. The interface
   specification does not state them.

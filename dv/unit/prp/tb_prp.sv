@@ -46,6 +46,8 @@ module tb_prp;
   logic r_valid;
   sx_host_r_t r;
   logic idle;
+  logic slot_free_valid;
+  logic [SX_SLOT_W-1:0] slot_free;
 
   sx_prp #(
       .CFG(SX_CFG)
@@ -58,8 +60,8 @@ module tb_prp;
       .seg_req_valid_i  (seg_req_valid),
       .seg_req_ready_o  (seg_req_ready),
       .seg_req_i        (seg_req),
-      .slot_free_valid_i(1'b0),
-      .slot_free_i      ('0),
+      .slot_free_valid_i(slot_free_valid),
+      .slot_free_i      (slot_free),
       .seg_valid_o      (seg_valid),
       .seg_ready_i      (seg_ready),
       .seg_o            (seg),
@@ -100,6 +102,11 @@ module tb_prp;
   int unsigned commands_made;
   int unsigned commands_done;
   int unsigned cid_next;
+  int unsigned free_queue[$];  // retired slots whose return sx_cpl has not yet signalled
+  bit free_pending[SLOTS];
+  bit stray[XIDS];  // request for a slot that was returned, segments not checked
+  int unsigned n_stray;
+  int unsigned n_reuse_kept_cid;
 
   // List memory: value, owner flag and poisoned qwords
   longint unsigned mem[longint unsigned];
@@ -793,6 +800,8 @@ module tb_prp;
     sgl_pairs[s].delete();
     slot_busy[s] = 1'b0;
     commands_done++;
+    free_queue.push_back(s);
+    free_pending[s] = 1'b1;
   endtask
 
   // List entry k of a slot: qword address
@@ -997,6 +1006,7 @@ module tb_prp;
   int unsigned n_drains;
   int unsigned due_count;
   int unsigned due_ids[$];
+  bit directed_mode;  // no drains or configuration changes
 
   task automatic sample ();
     int unsigned x;
@@ -1038,7 +1048,14 @@ module tb_prp;
       x = int'(seg.xid);
       got = seg;
       got.xid = '0;
-      if (!xid_busy[x] || expected[x].size() == 0) begin
+      if (xid_busy[x] && stray[x]) begin
+        if (got.last) begin
+          xid_busy[x]  = 1'b0;
+          stray[x]     = 1'b0;
+          may_abort[x] = 1'b0;
+          outstanding[xid_slot[x]]--;
+        end
+      end else if (!xid_busy[x] || expected[x].size() == 0) begin
         $error("segment for xid %0d with no request open: %p", x, seg);
         errors++;
       end else begin
@@ -1083,13 +1100,24 @@ module tb_prp;
       if (slot_busy[i] && chunk_off[i].size() == 0 && outstanding[i] == 0) begin
         retire_command(i);
       end
-      if (!slot_busy[i] && commands_made < COMMANDS && $urandom_range(0, 3) == 0) begin
+      if (!slot_busy[i] && !free_pending[i] && commands_made < COMMANDS &&
+          $urandom_range(0, 3) == 0) begin
         make_command(i);
       end
-      if (!slot_busy[i] && rate_mode && rate_left > 0) begin
+      if (!slot_busy[i] && !free_pending[i] && rate_mode && rate_left > 0) begin
         make_rate_command(i);
         rate_left--;
       end
+    end
+
+    // Slot returns, one a cycle as from sx_cpl. A slot is bound again only
+    // after its return.
+    slot_free_valid = 1'b0;
+    slot_free = '0;
+    if (free_queue.size() > 0) begin
+      slot_free_valid = 1'b1;
+      slot_free = SX_SLOT_W'(free_queue[0]);
+      free_pending[free_queue.pop_front()] = 1'b0;
     end
 
     // Drains and configuration changes
@@ -1103,7 +1131,8 @@ module tb_prp;
       if (xid_busy[x]) quiet = 1'b0;
     end
     if (!hold_requests && ((ctl.drain && cycle >= drain_until) ||
-                           (!ctl.drain && !rate_mode && commands_done >= next_phase))) begin
+                           (!ctl.drain && !rate_mode && !directed_mode &&
+                            commands_done >= next_phase))) begin
       hold_requests = 1'b1;
     end
     if (hold_requests && quiet) begin
@@ -1119,7 +1148,8 @@ module tb_prp;
         sq_del.sqid = SX_QID_W'($urandom_range(1, 4));
       end
     end
-    if (!ctl.drain && !hold_requests && !rate_mode && $urandom_range(0, 3999) == 0) begin
+    if (!ctl.drain && !hold_requests && !rate_mode && !directed_mode &&
+        $urandom_range(0, 3999) == 0) begin
       ctl.drain   = 1'b1;
       drain_until = cycle + $urandom_range(20, 400);
       n_drains++;
@@ -1216,6 +1246,78 @@ module tb_prp;
     seg_ready = rate_mode || ($urandom_range(0, 9) < 7);
   endtask
 
+  task automatic tick();
+    @(posedge clk);
+    cycle++;
+    sample ();
+    @(negedge clk);
+    drive();
+  endtask
+
+  // One request offered by hand, waited for until its last segment
+  task automatic directed_request(int unsigned s, int unsigned off, int unsigned len,
+                                  bit is_stray);
+    int unsigned x;
+    x = XIDS;
+    while (x == XIDS || req_pending) begin
+      tick();
+      x = XIDS;
+      for (int unsigned i = 0; i < XIDS; i++) begin
+        if (!xid_busy[i] && x == XIDS) x = i;
+      end
+    end
+    seg_req = '0;
+    seg_req.xid = 4'(x);
+    seg_req.slot = SX_SLOT_W'(s);
+    seg_req.offset = SX_XOFF_W'(off);
+    seg_req.length = SX_XLEN_W'(len);
+    seg_req.total = SX_XLEN_W'(cmd_total[s]);
+    expected[x].delete();
+    if (!is_stray) predict(x, s, off, len);
+    stray[x] = is_stray;
+    xid_busy[x] = 1'b1;
+    xid_slot[x] = s;
+    outstanding[s]++;
+    n_requests++;
+    seg_req_valid = 1'b1;
+    req_pending = 1'b1;
+    while (xid_busy[x]) tick();
+  endtask
+
+  // A read of five pages with PRP1 page aligned and a four-entry list at the
+  // start of a list page
+  task automatic make_list_command(int unsigned s, int unsigned cid);
+    longint unsigned page;
+    entry[s] = '0;
+    entry[s].cid = 16'(cid);
+    entry[s].sqid = SX_QID_W'(1);
+    entry[s].opclass = SX_OP_READ;
+    entry[s].ns = '0;
+    entry[s].nlb = 16'((5 * PAGE >> (fw_cfg.ns[0].lbads + 9)) - 1);
+    cmd_len[s] = 5 * PAGE;
+    cmd_total[s] = 0;
+    region_page[s].delete();
+    region_first[s].delete();
+    list_pages[s].delete();
+    chunk_off[s].delete();
+    chunk_len[s].delete();
+    sgl_cmd[s] = 1'b0;
+    prp1[s] = data_page();
+    page = alloc_list_page();
+    list_pages[s].push_back(int'((page - LIST_BASE) / PAGE));
+    prp2[s] = page;
+    nlist[s] = 4;
+    list_unaligned[s] = 1'b0;
+    region_page[s].push_back(page);
+    region_first[s].push_back(0);
+    for (int unsigned k = 0; k < 4; k++) put_qword(page + 8 * longint'(k), data_page(), FAULT_NONE);
+    entry[s].dptr = {prp2[s][SX_HADDR_W-1:2], prp1[s][SX_HADDR_W-1:2]};
+    slot_busy[s] = 1'b1;
+    outstanding[s] = 1;  // held until the directed requests are done
+    last_off[s] = 0;
+    commands_made++;
+  endtask
+
   // RUN
   initial begin
     int unsigned wait_idle;
@@ -1234,6 +1336,11 @@ module tb_prp;
     for (int unsigned i = 0; i < LIST_POOL; i++) list_free.push_back(i);
     for (int unsigned i = 0; i < SGL_POOL; i++) sgl_free.push_back(i);
     hold_requests = 1'b0;
+    directed_mode = 1'b0;
+    n_stray = 0;
+    n_reuse_kept_cid = 0;
+    slot_free_valid = 1'b0;
+    slot_free = '0;
     rate_mode = 1'b0;
     rate_sgl = 1'b0;
     rate_big = 1'b0;
@@ -1291,6 +1398,32 @@ module tb_prp;
           drive();
         end
         sq_del = '0;
+
+        // A request for a returned slot loads the old table word into a
+        // context. The next command bound to that slot, with the same CID and
+        // length but a new list page, must not walk the old list.
+        directed_mode = 1'b1;
+        for (int unsigned round = 0; round < 8; round++) begin
+          int unsigned s;
+          int unsigned cid;
+          s = $urandom_range(0, SLOTS - 1);
+          cid = cid_next;
+          cid_next++;
+          while (slot_busy[s] || free_pending[s]) tick();
+          make_list_command(s, cid);
+          directed_request(s, 8192, 4096, 1'b0);
+          outstanding[s]--;
+          while (slot_busy[s] || free_pending[s]) tick();
+          directed_request(s, 12288, 4096, 1'b1);
+          n_stray++;
+          make_list_command(s, cid);
+          directed_request(s, 12288, 4096, 1'b0);
+          outstanding[s]--;
+          n_reuse_kept_cid++;
+          while (slot_busy[s] || free_pending[s]) tick();
+        end
+        directed_mode = 1'b0;
+
         for (int mode = 0; mode < 3; mode++) begin
           if (mode >= 1 && !SX_CFG.sgl_enable) break;
           rate_mode = 1'b1;
@@ -1354,6 +1487,8 @@ module tb_prp;
         errors++;
       end
     end
+    $display("requests for returned slots %0d, rebound with the same CID %0d", n_stray,
+             n_reuse_kept_cid);
     $display("aborted: SQ deletion %0d, in a drain %0d, cut by a drain %0d, drains %0d",
              n_sgl_err[SF_ABORT_DEL], n_sgl_err[SF_ABORT_DRAIN], n_drain_cut, n_drains);
 
@@ -1377,6 +1512,10 @@ module tb_prp;
           errors++;
         end
       end
+    end
+    if (n_stray == 0 || n_reuse_kept_cid == 0) begin
+      $error("no request for a returned slot");
+      errors++;
     end
     if (n_drain_cut == 0) begin
       $error("no request was cut short by a drain");
