@@ -369,7 +369,6 @@ module sx_prp
       .s2_rd_last_i  (s2_sgl_q ? sgl_rd_last : prp_rd_last),
       .s2_next_i     (s2_sgl_q ? sgl_next : prp_next),
       .s2_next_last_i(s2_sgl_q ? sgl_next_last : prp_next_last),
-      .s3_valid_i    (s3_valid_q),
       .s4_valid_i    (s4_valid_q),
       .s4_ctx_i      (s4_ctx_q),
       .s4_done_i     (s4_done),

@@ -25,7 +25,6 @@ module sx_prp_lines
     input logic [                 2:0] s2_next_last_i,
 
     // S4 result
-    input  logic                                   s3_valid_i,
     input  logic                                   s4_valid_i,
     input  logic [           $clog2(CONTEXTS)-1:0] s4_ctx_i,
     input  logic                                   s4_done_i,
@@ -96,6 +95,8 @@ module sx_prp_lines
   logic                    s2_rd_keep;
   logic                    s2_ram_re;
   logic [  BUF_ADDR_W-1:0] s2_ram_raddr;
+  logic                    s3_ram_re_q;
+  logic [  BUF_ADDR_W-1:0] s3_ram_raddr_q;
 
   assign s2_next_tag   = s2_tag_i + 1'b1;
   assign s2_index_pair = s2_index_i | 3'((PAIR != 0) && s2_pair_i);
@@ -213,36 +214,37 @@ module sx_prp_lines
       .waddr_i(ram_waddr),
       .wdata_i(ram_wdata),
       .wmask_i(ram_wmask),
-      .re_i   (s2_ram_re),
-      .raddr_i(s2_ram_raddr),
+      .re_i   (s3_ram_re_q),
+      .raddr_i(s3_ram_raddr_q),
       .rdata_o(ram_rdata)
   );
 
   // STAGES S3 AND S4
-  logic [BUF_W-1:0] s4_word_q;
-
+  // The buffer is read in S3, so its registered output is the S4 word. The
+  // entry cannot be refilled between the lookup and the read, because only
+  // this operation's own context can start a read into its lines.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_plan_q <= '0;
-      s4_plan_q <= '0;
-      s4_word_q <= '0;
+      s3_plan_q      <= '0;
+      s4_plan_q      <= '0;
+      s3_ram_re_q    <= 1'b0;
+      s3_ram_raddr_q <= '0;
     end else begin
-      s3_plan_q <= s2_plan;
-      s4_plan_q <= s3_plan_q;
-      if (s3_valid_i && s3_plan_q.hit) begin
-        s4_word_q <= ram_rdata;
-      end
+      s3_plan_q      <= s2_plan;
+      s4_plan_q      <= s3_plan_q;
+      s3_ram_re_q    <= s2_ram_re;
+      s3_ram_raddr_q <= s2_ram_raddr;
     end
   end
 
   assign s4_hit_o  = s4_plan_q.hit;
   assign s4_bad_o  = s4_plan_q.bad;
-  assign s4_word_o = s4_word_q;
+  assign s4_word_o = ram_rdata;
 
   if (PAIR != 0) begin : g_pair_read
-    assign s4_entry_o = s4_plan_q.half ? s4_word_q[127:64] : s4_word_q[63:0];
+    assign s4_entry_o = s4_plan_q.half ? ram_rdata[127:64] : ram_rdata[63:0];
   end else begin : g_qword_read
-    assign s4_entry_o = s4_word_q;
+    assign s4_entry_o = ram_rdata;
   end
 
   // Reads not yet handed to the host master are dropped in a drain
