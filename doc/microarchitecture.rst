@@ -123,7 +123,9 @@ firmware data transfers.
 
 The command table has one read port for ``sx_prp`` (``tbl_req``,
 valid/ready, and ``tbl_rsp``, which returns the words in request order and has
-no ready).
+no ready). ``tbl_rsp`` must come straight from a register in ``sx_cmd``,
+because ``sx_prp`` computes the data length from it in its valid cycle and
+keeps no copy of the word.
 
 Admin and mailbox
 -----------------

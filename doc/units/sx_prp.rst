@@ -76,7 +76,9 @@ discarded:
 cover a request for a slot that the FTL does not own (no unit checks this),
 which loads the word of a completed command into a context: the next command
 bound to that slot then differs in its DPTR or CID and does not walk the old
-list.
+list. ``dv/unit/prp`` has a directed case of this: the slot is returned, a
+request for it is sent, and a command with the same CID and a new list page
+is bound to it and asked for the same offset.
 
 An SGL command (PSDT 01b on the client build, not admin) starts at position ``offset``, a PRP command at ``PRP1 offset + offset``.
 

@@ -181,6 +181,17 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   34,000 client cells. The largest units are `sx_arb`, `sx_buf` and `sx_cpl`
   on the client and `sx_buf` and `sx_cpl` on the boot build. The limits are
   missed after two reduction rounds, and the best figures are those above.
+- `sx_prp` misses its cell budget on both builds. `make synth TOP=sx_prp`
+  gives 18,704 cells on the boot build (budget 12,000) and 27,594 on the
+  client build (budget 26,000). The per-context walker state (DPTR copy,
+  list page, SGL cursor, position and bytes left) is still in flops, because
+  with four contexts each of these arrays is smaller than the 1,024 bits at
+  which the RAM wrappers use a macro.
+- A transfer request for a slot the FTL no longer owns is walked with the
+  table word of the completed command, because no unit checks slot
+  ownership on the transfer stream. A command later bound to that slot with
+  the same DPTR, CID, SQID, direction and list entry count then reuses the
+  old list lines, so a list page rewritten in between is not read again.
 - The RAM macros of the client build hold 46,160 bytes, above the 40 KiB of
   SRAM allowed. Small arrays are rounded up to the macro shapes the platform
   has (twenty `fakeregfile_128x64`).
