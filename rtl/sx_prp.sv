@@ -80,19 +80,16 @@ module sx_prp
   logic req_accept;
   logic load_valid;
   logic [CTX_W-1:0] load_ctx;
-  logic [3:0] load_xid;
-  logic [SX_DPTR_W-1:0] load_dptr;
   logic load_keep;
   logic load_sgl;
   logic load_from_host;
   logic load_abort;
   logic [IDX_W-1:0] load_nlist;
   logic [POS_W-1:0] load_pos;
-  logic [SX_XLEN_W-1:0] load_left;
   sx_slot_err_e load_err;
   logic [7:0] load_sc;
   logic load_busy;
-  logic [CTX_W-1:0] kept_ctx;
+  logic [CTX_W-1:0] rsp_ctx;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -126,19 +123,18 @@ module sx_prp
       .tbl_rsp_i        (tbl_rsp_i),
       .load_valid_o     (load_valid),
       .load_ctx_o       (load_ctx),
-      .load_xid_o       (load_xid),
-      .load_dptr_o      (load_dptr),
       .load_keep_o      (load_keep),
       .load_sgl_o       (load_sgl),
       .load_from_host_o (load_from_host),
       .load_abort_o     (load_abort),
       .load_nlist_o     (load_nlist),
       .load_pos_o       (load_pos),
-      .load_left_o      (load_left),
       .load_err_o       (load_err),
       .load_sc_o        (load_sc),
-      .kept_ctx_o       (kept_ctx),
-      .kept_dptr_i      (dptr_q[kept_ctx]),
+      .rsp_ctx_o        (rsp_ctx),
+      .rsp_kept_dptr_i  (dptr_q[rsp_ctx]),
+      .t2_offset_i      (SX_XOFF_W'(pos_q[load_ctx])),
+      .t2_length_i      (left_q[load_ctx]),
       .busy_o           (load_busy)
   );
 
@@ -431,17 +427,22 @@ module sx_prp
       end
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
+        // Offset and length wait in pos_q and left_q for the table answer
         if (req_accept && alloc[c]) begin
           phase_q[c] <= PH_TABLE;
+          xid_q[c]   <= seg_req_i.xid;
+          pos_q[c]   <= POS_W'(seg_req_i.offset);
+          left_q[c]  <= seg_req_i.length;
+        end
+
+        if (tbl_rsp_valid_i && (rsp_ctx == CTX_W'(c))) begin
+          dptr_q[c] <= tbl_rsp_i.dptr;
         end
 
         if (load_valid && (load_ctx == CTX_W'(c))) begin
           phase_q[c]  <= PH_WALK;
-          xid_q[c]    <= load_xid;
-          dptr_q[c]   <= load_dptr;
           sgl_q[c]    <= load_sgl;
           pos_q[c]    <= load_pos;
-          left_q[c]   <= load_left;
           err_q[c]    <= load_err;
           err_sc_q[c] <= load_sc;
           abort_q[c]  <= load_abort;

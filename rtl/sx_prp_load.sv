@@ -32,21 +32,21 @@ module sx_prp_load
 
     output logic                                load_valid_o,
     output logic         [$clog2(CONTEXTS)-1:0] load_ctx_o,
-    output logic         [                 3:0] load_xid_o,
-    output logic         [       SX_DPTR_W-1:0] load_dptr_o,
     output logic                                load_keep_o,       // list position still valid
     output logic                                load_sgl_o,
     output logic                                load_from_host_o,
     output logic                                load_abort_o,      // SQ being deleted
     output logic         [           IDX_W-1:0] load_nlist_o,
     output logic         [           POS_W-1:0] load_pos_o,
-    output logic         [       SX_XLEN_W-1:0] load_left_o,
     output sx_slot_err_e                        load_err_o,
     output logic         [                 7:0] load_sc_o,
 
-    // DPTR copy that the context in T3 keeps from its last command
-    output logic [$clog2(CONTEXTS)-1:0] kept_ctx_o,
-    input  logic [       SX_DPTR_W-1:0] kept_dptr_i,
+    // The context's DPTR copy is compared and rewritten when its table
+    // answer arrives. Offset and length of its request are held in sx_prp.
+    output logic [$clog2(CONTEXTS)-1:0] rsp_ctx_o,
+    input  logic [       SX_DPTR_W-1:0] rsp_kept_dptr_i,
+    input  logic [       SX_XOFF_W-1:0] t2_offset_i,
+    input  logic [       SX_XLEN_W-1:0] t2_length_i,
 
     output logic busy_o
 );
@@ -56,10 +56,7 @@ module sx_prp_load
   localparam int unsigned LEN_W = $clog2(CFG.mdts_bytes) + 1;
 
   // REQUEST FIELDS
-  logic [3:0] xid_q[CONTEXTS];
-  logic [SX_SLOT_W-1:0] slot_q[CONTEXTS];
-  logic [SX_XOFF_W-1:0] offset_q[CONTEXTS];
-  logic [SX_XLEN_W-1:0] length_q[CONTEXTS];
+  logic [SX_SLOT_W-1:0] slot_q [CONTEXTS];
   logic [SX_XLEN_W-1:0] total_q[CONTEXTS];
 
   // Command each context served last. With the DPTR copy kept in sx_prp this
@@ -183,12 +180,13 @@ module sx_prp_load
   end
 
   typedef struct packed {
-    logic [15:0]          cid;
-    logic [SX_QID_W-1:0]  sqid;
-    sx_opclass_e          opclass;
-    logic [1:0]           psdt;
-    logic [SX_DPTR_W-1:0] dptr;
-    logic [LEN_W-1:0]     len;
+    logic [15:0]         cid;
+    logic [SX_QID_W-1:0] sqid;
+    sx_opclass_e         opclass;
+    logic [1:0]          psdt;
+    logic [9:0]          prp1_offset;  // PRP1 bits 11:2
+    logic                same_dptr;    // equal to the context's last DPTR
+    logic [LEN_W-1:0]    len;
   } command_t;
 
   logic                 t2_valid_q;
@@ -203,13 +201,14 @@ module sx_prp_load
     end else begin
       t2_valid_q <= tbl_rsp_valid_i;
       if (tbl_rsp_valid_i) begin
-        t2_ctx_q     <= rsp_ctx;
-        t2_q.cid     <= tbl_rsp_i.cid;
-        t2_q.sqid    <= tbl_rsp_i.sqid;
-        t2_q.opclass <= tbl_rsp_i.opclass;
-        t2_q.psdt    <= tbl_rsp_i.psdt;
-        t2_q.dptr    <= tbl_rsp_i.dptr;
-        t2_q.len     <= rsp_len;
+        t2_ctx_q         <= rsp_ctx;
+        t2_q.cid         <= tbl_rsp_i.cid;
+        t2_q.sqid        <= tbl_rsp_i.sqid;
+        t2_q.opclass     <= tbl_rsp_i.opclass;
+        t2_q.psdt        <= tbl_rsp_i.psdt;
+        t2_q.prp1_offset <= tbl_rsp_i.dptr[9:0];
+        t2_q.same_dptr   <= (rsp_kept_dptr_i == tbl_rsp_i.dptr);
+        t2_q.len         <= rsp_len;
       end
     end
   end
@@ -232,12 +231,12 @@ module sx_prp_load
   assign t2_sgl = CFG.sgl_enable && (t2_q.psdt == 2'b01) && (t2_q.opclass != SX_OP_ADMIN);
   assign t2_from_host = (t2_q.opclass == SX_OP_WRITE) || (t2_q.opclass == SX_OP_DSM);
   assign t2_abort = sq_del_i.active && (t2_q.sqid == sq_del_i.sqid);
-  assign t2_prp1_offset = t2_sgl ? 12'h000 : {t2_q.dptr[9:0], 2'b00};
+  assign t2_prp1_offset = t2_sgl ? 12'h000 : {t2_q.prp1_offset, 2'b00};
   assign t2_span_last = POS_W'(t2_prp1_offset) + POS_W'(t2_q.len) - 1'b1;
   assign t2_nlist = t2_span_last[POS_W-1:12];
-  assign t2_start_pos = POS_W'(t2_prp1_offset) + POS_W'(offset_q[t2_ctx_q]);
-  assign t2_end = (SX_XLEN_W + 1)'(offset_q[t2_ctx_q]) + (SX_XLEN_W + 1)'(length_q[t2_ctx_q]);
-  assign t2_out_of_range = (length_q[t2_ctx_q] == '0) || (t2_end > {1'b0, t2_q.len});
+  assign t2_start_pos = POS_W'(t2_prp1_offset) + POS_W'(t2_offset_i);
+  assign t2_end = (SX_XLEN_W + 1)'(t2_offset_i) + (SX_XLEN_W + 1)'(t2_length_i);
+  assign t2_out_of_range = (t2_length_i == '0) || (t2_end > {1'b0, t2_q.len});
 
   always_comb begin
     t2_shape.cid       = t2_q.cid;
@@ -250,9 +249,9 @@ module sx_prp_load
   // A slot returned by sx_cpl has already cleared sig_valid. The DPTR and
   // shape compare also drops the position when a request for a slot the FTL
   // does not own brought in an old command.
-  assign kept_ctx_o = t2_ctx_q;
+  assign rsp_ctx_o = rsp_ctx;
   assign t2_keep = sig_valid_q[t2_ctx_q] && (sig_slot_q[t2_ctx_q] == slot_q[t2_ctx_q]) &&
-      (sig_shape_q[t2_ctx_q] == t2_shape) && (kept_dptr_i == t2_q.dptr);
+      (sig_shape_q[t2_ctx_q] == t2_shape) && t2_q.same_dptr;
 
   // Admin slots keep PRPs in the table whatever their PSDT. A range outside
   // the command data is a Data Transfer Error.
@@ -274,10 +273,7 @@ module sx_prp_load
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        xid_q[c]       <= '0;
         slot_q[c]      <= '0;
-        offset_q[c]    <= '0;
-        length_q[c]    <= '0;
         total_q[c]     <= '0;
         sig_valid_q[c] <= 1'b0;
         sig_slot_q[c]  <= '0;
@@ -286,11 +282,8 @@ module sx_prp_load
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         if (req_accept && alloc_o[c]) begin
-          xid_q[c]    <= seg_req_i.xid;
-          slot_q[c]   <= seg_req_i.slot;
-          offset_q[c] <= seg_req_i.offset;
-          length_q[c] <= seg_req_i.length;
-          total_q[c]  <= seg_req_i.total;
+          slot_q[c]  <= seg_req_i.slot;
+          total_q[c] <= seg_req_i.total;
         end
 
         if (t2_valid_q && (t2_ctx_q == CTX_W'(c))) begin
@@ -312,15 +305,12 @@ module sx_prp_load
   // directly, so it is not registered here as well.
   assign load_valid_o = t2_valid_q;
   assign load_ctx_o = t2_ctx_q;
-  assign load_xid_o = xid_q[t2_ctx_q];
-  assign load_dptr_o = t2_q.dptr;
   assign load_keep_o = t2_keep;
   assign load_sgl_o = t2_sgl;
   assign load_from_host_o = t2_from_host;
   assign load_abort_o = t2_abort;
   assign load_nlist_o = t2_nlist;
   assign load_pos_o = t2_start_pos;
-  assign load_left_o = length_q[t2_ctx_q];
   assign load_err_o = t2_err;
   assign load_sc_o = t2_err_sc;
 
@@ -330,7 +320,8 @@ module sx_prp_load
   assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.drain, fw_cfg_i, free_gnt_idx,
                            free_gnt_valid, t2_span_last[11:0], unused_pend_ready,
                            unused_wait_ready, unused_pend_count, unused_wait_count,
-                           tbl_rsp_i.attr, tbl_rsp_i.slba};
+                           tbl_rsp_i.attr, tbl_rsp_i.slba, seg_req_i.xid, seg_req_i.offset,
+                           seg_req_i.length};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -56,12 +56,16 @@ Pipeline
 --------
 
 A request goes to a free context that last served the same slot, and
-otherwise to the next free one in turn. The table answer is a register in
-``sx_cmd``, so it is used in its valid cycle. T2 registers the data length
-(``(NLB + 1) << (LBADS + 9)``, ``(NR + 1) x 16`` for dataset management,
-``total`` for admin) with the DPTR, PSDT, opclass, SQID and CID. T3 computes
-the list entry count ``(PRP1 offset + length - 1) >> 12``, the start
-position, the range check, the SQ deletion check and the reuse decision.
+otherwise to the next free one in turn. Until the table answer arrives, the
+request's offset and length wait in the context's position and bytes-left
+registers. The table answer is a register in ``sx_cmd``, so it is used in
+its valid cycle. In that cycle the context's DPTR copy is compared with the
+new DPTR and overwritten, and T2 registers the data length (``(NLB + 1) <<
+(LBADS + 9)``, ``(NR + 1) x 16`` for dataset management, ``total`` for
+admin) with the compare result, PSDT, opclass, SQID, CID and PRP1 offset. T3
+computes the list entry count ``(PRP1 offset + length - 1) >> 12``, the
+start position, the range check, the SQ deletion check and the reuse
+decision, and writes them straight into the context registers.
 
 The walk position and the lines of a context are reused only when all of
 these hold, and otherwise dropped, with a list read in flight marked to be
