@@ -182,7 +182,7 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   on the client and `sx_buf` and `sx_cpl` on the boot build. The limits are
   missed after two reduction rounds, and the best figures are those above.
 - `sx_prp` misses its cell budget on both builds. `make synth TOP=sx_prp`
-  gives 18,704 cells on the boot build (budget 12,000) and 27,594 on the
+  gives 17,882 cells on the boot build (budget 12,000) and 26,936 on the
   client build (budget 26,000). The per-context walker state (DPTR copy,
   list page, SGL cursor, position and bytes left) is still in flops, because
   with four contexts each of these arrays is smaller than the 1,024 bits at
