@@ -25,7 +25,6 @@ module sx_prp_lines
     input logic [                 2:0] s2_next_last_i,
 
     // S4 result
-    input  logic                                   s3_valid_i,
     input  logic                                   s4_valid_i,
     input  logic [           $clog2(CONTEXTS)-1:0] s4_ctx_i,
     input  logic                                   s4_done_i,
@@ -73,6 +72,7 @@ module sx_prp_lines
   logic                    rd_issued_q     [CONTEXTS];
   logic                    rd_line_q       [CONTEXTS];
   logic [             2:0] rd_index_q      [CONTEXTS];
+  logic [             2:0] rd_last_q       [CONTEXTS];
   logic                    rd_drop_q       [CONTEXTS];
   logic                    wait_q          [CONTEXTS];
 
@@ -95,6 +95,8 @@ module sx_prp_lines
   logic                    s2_rd_keep;
   logic                    s2_ram_re;
   logic [  BUF_ADDR_W-1:0] s2_ram_raddr;
+  logic                    s3_ram_re_q;
+  logic [  BUF_ADDR_W-1:0] s3_ram_raddr_q;
 
   assign s2_next_tag   = s2_tag_i + 1'b1;
   assign s2_index_pair = s2_index_i | 3'((PAIR != 0) && s2_pair_i);
@@ -212,52 +214,43 @@ module sx_prp_lines
       .waddr_i(ram_waddr),
       .wdata_i(ram_wdata),
       .wmask_i(ram_wmask),
-      .re_i   (s2_ram_re),
-      .raddr_i(s2_ram_raddr),
+      .re_i   (s3_ram_re_q),
+      .raddr_i(s3_ram_raddr_q),
       .rdata_o(ram_rdata)
   );
 
   // STAGES S3 AND S4
-  logic [BUF_W-1:0] s4_word_q;
-
+  // The buffer is read in S3, so its registered output is the S4 word. The
+  // entry cannot be refilled between the lookup and the read, because only
+  // this operation's own context can start a read into its lines.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_plan_q <= '0;
-      s4_plan_q <= '0;
-      s4_word_q <= '0;
+      s3_plan_q      <= '0;
+      s4_plan_q      <= '0;
+      s3_ram_re_q    <= 1'b0;
+      s3_ram_raddr_q <= '0;
     end else begin
-      s3_plan_q <= s2_plan;
-      s4_plan_q <= s3_plan_q;
-      if (s3_valid_i && s3_plan_q.hit) begin
-        s4_word_q <= ram_rdata;
-      end
+      s3_plan_q      <= s2_plan;
+      s4_plan_q      <= s3_plan_q;
+      s3_ram_re_q    <= s2_ram_re;
+      s3_ram_raddr_q <= s2_ram_raddr;
     end
   end
 
   assign s4_hit_o  = s4_plan_q.hit;
   assign s4_bad_o  = s4_plan_q.bad;
-  assign s4_word_o = s4_word_q;
+  assign s4_word_o = ram_rdata;
 
   if (PAIR != 0) begin : g_pair_read
-    assign s4_entry_o = s4_plan_q.half ? s4_word_q[127:64] : s4_word_q[63:0];
+    assign s4_entry_o = s4_plan_q.half ? ram_rdata[127:64] : ram_rdata[63:0];
   end else begin : g_qword_read
-    assign s4_entry_o = s4_word_q;
+    assign s4_entry_o = ram_rdata;
   end
 
   // Reads not yet handed to the host master are dropped in a drain
-  logic        s4_ar_push;
-  sx_host_ax_t s4_ar;
+  logic s4_ar_push;
 
   assign s4_ar_push = s4_valid_i && s4_plan_q.rd_req && !s4_done_i && !drain_i;
-
-  always_comb begin
-    s4_ar       = '0;
-    s4_ar.id    = SX_ID_LIST | SX_HOST_ID_W'(s4_ctx_i);
-    s4_ar.addr  = SX_HOST_ADDR_W'({s4_plan_q.rd_tag, s4_plan_q.rd_first, 3'b000});
-    s4_ar.len   = 8'(s4_plan_q.rd_last - s4_plan_q.rd_first);
-    s4_ar.size  = SIZE_QWORD;
-    s4_ar.burst = BURST_INCR;
-  end
 
   // LINE AND READ UPDATE
   logic ar_take;
@@ -271,6 +264,7 @@ module sx_prp_lines
         rd_issued_q[c] <= 1'b0;
         rd_line_q[c]   <= 1'b0;
         rd_index_q[c]  <= '0;
+        rd_last_q[c]   <= '0;
         rd_drop_q[c]   <= 1'b0;
         wait_q[c]      <= 1'b0;
         for (int l = 0; l < LINES; l++) begin
@@ -322,6 +316,7 @@ module sx_prp_lines
             rd_issued_q[c]                   <= 1'b0;
             rd_line_q[c]                     <= s4_plan_q.rd_line;
             rd_index_q[c]                    <= s4_plan_q.rd_first;
+            rd_last_q[c]                     <= s4_plan_q.rd_last;
             rd_drop_q[c]                     <= 1'b0;
             wait_q[c]                        <= 1'b0;
             line_tag_q[c][s4_plan_q.rd_line] <= s4_plan_q.rd_tag;
@@ -347,12 +342,16 @@ module sx_prp_lines
   end
 
   // LIST READS
-  logic           unused_ar_ready;
-  logic           ar_fifo_valid;
-  logic [CTX_W:0] ar_count;
+  // Only the context waits in the queue. Its line tag, first and last entry
+  // cannot change before the beats come back, because a context has one
+  // read in flight and a new command only marks that read to be dropped.
+  logic             unused_ar_ready;
+  logic             ar_fifo_valid;
+  logic [CTX_W-1:0] ar_ctx;
+  logic [  CTX_W:0] ar_count;
 
   sx_fifo #(
-      .T    (sx_host_ax_t),
+      .T    (logic [CTX_W-1:0]),
       .DEPTH(CONTEXTS)
   ) u_ar_fifo (
       .clk        (clk),
@@ -360,12 +359,23 @@ module sx_prp_lines
       .flush_i    (drain_i),
       .in_valid_i (s4_ar_push),
       .in_ready_o (unused_ar_ready),
-      .in_data_i  (s4_ar),
+      .in_data_i  (s4_ctx_i),
       .out_valid_o(ar_fifo_valid),
       .out_ready_i(ar_ready_i && !drain_i),
-      .out_data_o (ar_o),
+      .out_data_o (ar_ctx),
       .count_o    (ar_count)
   );
+
+  always_comb begin
+    ar_o = '0;
+    ar_o.id = SX_ID_LIST | SX_HOST_ID_W'(ar_ctx);
+    ar_o.addr = SX_HOST_ADDR_W'({
+      line_tag_q[ar_ctx][rd_line_q[ar_ctx]], rd_index_q[ar_ctx], 3'b000
+    });
+    ar_o.len = 8'(rd_last_q[ar_ctx] - rd_index_q[ar_ctx]);
+    ar_o.size = SIZE_QWORD;
+    ar_o.burst = BURST_INCR;
+  end
 
   assign ar_valid_o = ar_fifo_valid && !drain_i;
   assign idle_o = (ar_count == '0);
