@@ -72,11 +72,12 @@ of three entries and three slots. Each step is one clock edge:
 - CQ head doorbells return credit to ``sx_arb``, which grants a slot to a CQ only
   against its credit.
 
-The model contains exactly the stalls and bypasses of the plan: the CQ leaves the
-pick while its link read is in flight, an append to a list whose only entry is being
-popped writes the head, and a link read that meets an append to the same slot takes
-the appended value. When a read and a write meet on one address the RAM returns the
-old word.
+The model contains exactly the stalls and bypasses of the RTL: the CQ leaves the
+pick while its link read is in flight, and an append to a list whose only entry is
+being popped writes the head. The link RAM has no forward. A link read that meets a
+link write of the same slot is an error in the model, and it is never reached,
+because the link written is the tail's and a link is read only for a head that is
+not the tail.
 
 A reference list per CQ records the append order. Every pop must match its head,
 and the linked list read from the flops and the RAM must equal it after every cycle.
@@ -175,9 +176,9 @@ become rules of the interface specification:
     which the output is ready. A bound of one fails.
 
 Note on rule 10: with this timing a link read never meets an append to the same
-slot, and a copy of the model that raises an error in that forward found no error.
-The forward is needed only if the RTL registers the link write a cycle after the tail
-update, so it can be kept as insurance or left out.
+slot. The model raises an error on that meeting and finds none, so the RTL has no
+forward for it. A forward would be needed only if the link write were registered a
+cycle after the tail update.
 
 Counterexamples
 ---------------

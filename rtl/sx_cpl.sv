@@ -76,16 +76,19 @@ module sx_cpl
   localparam int unsigned StatusW = $bits(sx_status_t);
   localparam int unsigned InfoW = 16 + QidW;
   localparam int unsigned DoneW = StatusW + 32;
-  localparam int unsigned MacroBits = 2048;  // smallest array the RAM wrapper maps to a macro
-  localparam int unsigned CqidFill = (MacroBits + CFG.slots - 1) / CFG.slots;
-  // A spare bit takes the client CQID array to the macro threshold, so it
-  // leaves flops. Wider padding is not worth a macro.
-  localparam int unsigned CqidW = (CqidFill == QidW + 1) ? CqidFill : QidW;
+  // The boot build pads small per-slot words up to the RAM wrapper's macro
+  // threshold. It has macro bytes to spare and is short of cells, and a
+  // macro costs far fewer cells than the same array in flops.
+  localparam int unsigned MacroMinBits = 1024;
+  localparam bit PadToMacro = (CFG.slots == 64);
+  localparam int unsigned MacroFill = PadToMacro ? (MacroMinBits + CFG.slots - 1) / CFG.slots : 0;
+  localparam int unsigned CqidW = (QidW > MacroFill) ? QidW : MacroFill;
+  localparam int unsigned FaultW = (10 > MacroFill) ? 10 : MacroFill;
   localparam int unsigned Sources = 3;
   localparam int unsigned SrcFtl = 0;
   localparam int unsigned SrcLocal = 1;
   localparam int unsigned SrcAdmin = 2;
-  localparam int unsigned OutDepth = 5;  // covers the three stages after the pick
+  localparam int unsigned OutDepth = 4;  // index queue, covers the pop stage
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
   typedef logic [QidW-1:0] qid_t;
@@ -108,16 +111,12 @@ module sx_cpl
   } fault_t;
 
   typedef struct packed {
-    logic [HaddrW-1:0] addr;
-    logic [CqeW-1:0]   cqe;
-    qid_t              cq;
-    slot_t             slot;
-    idx_t              entry;
-    logic              last;    // entry is the last of the ring
-    logic [VecW-1:0]   vector;
-    logic              ien;
-    logic              drop;    // drain: free the slot, write nothing
-  } out_entry_t;
+    slot_t slot;
+    qid_t  cq;
+    idx_t  entry;
+    logic  phase;
+    logic  last;   // entry is the last of the ring
+  } turn_t;
 
   function automatic sx_status_t merge_status(sx_slot_err_e kind, logic [7:0] sc,
                                               sx_status_t given);
@@ -205,8 +204,8 @@ module sx_cpl
 
   // PER-SLOT STATE
   // CQID and {CID, SQID} are written when the entry is parsed, status and DW0
-  // at append. The CQID has its own RAM so the append and the pop can read in
-  // the same cycle.
+  // at append. The CQID has its own RAM because the append reads it while
+  // the turn of an older slot reads the others.
   logic append_write;
   logic [CqidW-1:0] cqid_wide;
   qid_t cqid_rdata;
@@ -216,6 +215,9 @@ module sx_cpl
   logic pop_valid;
   qid_t pop_cq;
   slot_t pop_slot;
+  logic turn_read;
+  logic turn_capture;
+  turn_t turn_head;
 
   assign append_write = accept && !accept_abort;
   assign info_wdata   = '{cid: slot_info_i.cid, sqid: qid_t'(slot_info_i.sqid)};
@@ -245,8 +247,8 @@ module sx_cpl
       .waddr_i(slot_t'(slot_info_i.slot)),
       .wdata_i(info_wdata),
       .wmask_i({InfoW{1'b1}}),
-      .re_i   (pop_valid),
-      .raddr_i(pop_slot),
+      .re_i   (turn_read),
+      .raddr_i(turn_head.slot),
       .rdata_o(info_rdata)
   );
 
@@ -259,8 +261,8 @@ module sx_cpl
       .waddr_i(accept_slot),
       .wdata_i(accept_done),
       .wmask_i({DoneW{1'b1}}),
-      .re_i   (pop_valid),
-      .raddr_i(pop_slot),
+      .re_i   (turn_read),
+      .raddr_i(turn_head.slot),
       .rdata_o(done_rdata)
   );
 
@@ -273,6 +275,7 @@ module sx_cpl
   slot_t                  fault_slot;
   fault_t                 fault_wdata;
   fault_t                 fault_rdata;
+  logic   [   FaultW-1:0] fault_wide;
 
   assign fault_slot  = slot_t'(slot_err_i.slot);
   assign fault_write = slot_err_valid_i && !fault_q[fault_slot];
@@ -293,20 +296,23 @@ module sx_cpl
   end
 
   sx_ram_1r1w #(
-      .WIDTH($bits(fault_t)),
+      .WIDTH(FaultW),
       .DEPTH(CFG.slots)
   ) u_fault (
       .clk    (clk),
       .we_i   (fault_write),
       .waddr_i(fault_slot),
-      .wdata_i(fault_wdata),
-      .wmask_i({$bits(fault_t) {1'b1}}),
-      .re_i   (pop_valid),
-      .raddr_i(pop_slot),
-      .rdata_o(fault_rdata)
+      .wdata_i(FaultW'(fault_wdata)),
+      .wmask_i({FaultW{1'b1}}),
+      .re_i   (turn_read),
+      .raddr_i(turn_head.slot),
+      .rdata_o(fault_wide)
   );
 
-  // An error written in the pop cycle misses the read, so it is forwarded.
+  assign fault_rdata = fault_t'(fault_wide[$bits(fault_t)-1:0]);
+
+  // An error written in the cycle of the turn read misses the read, so it is
+  // forwarded.
   logic   fault_forward_q;
   fault_t fault_forward_data_q;
 
@@ -314,8 +320,8 @@ module sx_cpl
     if (!rst_n) begin
       fault_forward_q <= 1'b0;
       fault_forward_data_q <= '0;
-    end else if (pop_valid) begin
-      fault_forward_q <= fault_write && fault_slot == pop_slot;
+    end else if (turn_read) begin
+      fault_forward_q <= fault_write && fault_slot == turn_head.slot;
       fault_forward_data_q <= fault_wdata;
     end
   end
@@ -353,13 +359,11 @@ module sx_cpl
   logic                 pick_enable;
   logic                 list_busy;
   logic [OutCountW-1:0] out_count;
-  logic                 build_valid_q;
-  logic                 stage_valid_q;
 
   // Completions wait in their lists while posting is stopped, except in a
   // drain, which pops them to free their slots.
-  assign pick_enable = (ctl_i.run || ctl_i.drain) && ((32'(pop_valid) + 32'(stage_valid_q) +
-      32'(build_valid_q) + 32'(out_count)) < OutDepth);
+  assign pick_enable = (ctl_i.run || ctl_i.drain) &&
+      ((32'(pop_valid) + 32'(out_count)) < OutDepth);
 
   sx_cpl_list #(
       .CFG(CFG)
@@ -381,10 +385,10 @@ module sx_cpl
   idx_t                    alloc_entry;
   logic                    alloc_phase;
   logic                    alloc_last;
-  logic      [HaddrW-1:12] alloc_base;
-  logic      [   VecW-1:0] alloc_vector;
-  logic                    alloc_ien;
   logic                    alloc_exists;
+  logic      [HaddrW-1:12] turn_base;
+  logic      [   VecW-1:0] turn_vector;
+  logic                    turn_ien;
   logic                    post;
   qid_t                    post_cq;
   idx_t                    post_entry;
@@ -407,10 +411,12 @@ module sx_cpl
       .alloc_entry_o (alloc_entry),
       .alloc_phase_o (alloc_phase),
       .alloc_last_o  (alloc_last),
-      .alloc_base_o  (alloc_base),
-      .alloc_vector_o(alloc_vector),
-      .alloc_ien_o   (alloc_ien),
       .alloc_exists_o(alloc_exists),
+      .field_read_i  (turn_read),
+      .field_cq_i    (turn_head.cq),
+      .field_base_o  (turn_base),
+      .field_vector_o(turn_vector),
+      .field_ien_o   (turn_ien),
       .post_valid_i  (post),
       .post_cq_i     (post_cq),
       .post_entry_i  (post_entry),
@@ -424,99 +430,53 @@ module sx_cpl
       .busy_o        (cq_busy)
   );
 
-  // STAGE: SLOT STATE READ
-  // The pop takes the CQ entry and its phase while the slot RAMs and the
-  // queue fields are read.
-  slot_t stage_slot_q;
-  qid_t  stage_cq_q;
-  idx_t  stage_entry_q;
-  logic  stage_phase_q;
-  logic  stage_last_q;
+  // TURN CAPTURE
+  // The RAM words of the oldest popped slot arrive. The SQ head and the
+  // status with its transfer fault are registered here, so the offer never
+  // sees them move.
+  turn_t        turn_entry;
+  logic         turn_fault;
+  sx_slot_err_e turn_err_kind;
+  logic [7:0]   turn_err_sc;
+  logic [SX_QIDX_W-1:0] turn_sq_head_q;
+  sx_status_t   turn_status_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_valid_q <= 1'b0;
-    end else begin
-      stage_valid_q <= pop_valid && !ctl_i.clear;
-    end
-  end
+  assign turn_entry = '{
+      slot: pop_slot,
+      cq: pop_cq,
+      entry: alloc_entry,
+      phase: alloc_phase,
+      last: alloc_last
+  };
 
-  always_ff @(posedge clk) begin
-    if (pop_valid) begin
-      stage_slot_q  <= pop_slot;
-      stage_cq_q    <= pop_cq;
-      stage_entry_q <= alloc_entry;
-      stage_phase_q <= alloc_phase;
-      stage_last_q  <= alloc_last;
-    end
-  end
-
-  // STAGE: REGISTERED RAM DATA
-  info_t                      build_info_q;
-  done_t                      build_done_q;
-  sx_slot_err_e               build_err_kind_q;
-  logic         [        7:0] build_err_sc_q;
-  logic         [HaddrW-1:12] build_base_q;
-  slot_t                      build_slot_q;
-  qid_t                       build_cq_q;
-  idx_t                       build_entry_q;
-  logic                       build_phase_q;
-  logic                       build_last_q;
-  logic         [   VecW-1:0] build_vector_q;
-  logic                       build_ien_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      build_valid_q <= 1'b0;
-    end else begin
-      build_valid_q <= stage_valid_q && !ctl_i.clear;
-    end
-  end
+  assign head_lookup_sqid_o = SX_QID_W'(info_rdata.sqid);
+  assign turn_fault = fault_q[turn_head.slot];
+  assign turn_err_kind = !turn_fault ? SX_SERR_NONE :
+      (fault_forward_q ? fault_forward_data_q.kind : fault_rdata.kind);
+  assign turn_err_sc = fault_forward_q ? fault_forward_data_q.sc : fault_rdata.sc;
 
   always_ff @(posedge clk) begin
-    if (stage_valid_q) begin
-      build_info_q     <= info_rdata;
-      build_done_q     <= done_rdata;
-      build_err_kind_q <= SX_SERR_NONE;
-      build_err_sc_q   <= fault_rdata.sc;
-      if (fault_q[stage_slot_q]) begin
-        build_err_kind_q <= fault_forward_q ? fault_forward_data_q.kind : fault_rdata.kind;
-        build_err_sc_q   <= fault_forward_q ? fault_forward_data_q.sc : fault_rdata.sc;
-      end
-      build_base_q   <= alloc_base;
-      build_slot_q   <= stage_slot_q;
-      build_cq_q     <= stage_cq_q;
-      build_entry_q  <= stage_entry_q;
-      build_phase_q  <= stage_phase_q;
-      build_last_q   <= stage_last_q;
-      build_vector_q <= alloc_vector;
-      build_ien_q    <= alloc_ien;
+    if (turn_capture) begin
+      turn_sq_head_q <= head_lookup_head_i;
+      turn_status_q  <= merge_status(turn_err_kind, turn_err_sc, done_rdata.status);
     end
   end
 
-  // STAGE: CQE BUILD
-  sx_status_t build_status;
-  out_entry_t build_entry;
-
-  assign head_lookup_sqid_o = SX_QID_W'(build_info_q.sqid);
-  assign build_status = merge_status(build_err_kind_q, build_err_sc_q, build_done_q.status);
+  // CQE BUILD
+  // Built from the RAM outputs, the queue head and the capture, which all
+  // hold until the CQE leaves.
+  logic [CqeW-1:0] turn_cqe;
+  logic [HaddrW-1:0] turn_addr;
 
   always_comb begin
-    build_entry.addr = {build_base_q, 12'h000} + (HaddrW'(build_entry_q) << 4);
-    build_entry.cqe = '0;
-    build_entry.cqe[31:0] = build_done_q.dw0;
-    build_entry.cqe[79:64] = 16'(head_lookup_head_i);
-    build_entry.cqe[95:80] = 16'(build_info_q.sqid);
-    build_entry.cqe[127:113] = build_status;
-    build_entry.cqe[112] = build_phase_q;
-    build_entry.cqe[111:96] = build_info_q.cid;
-    build_entry.cq = build_cq_q;
-    build_entry.slot = build_slot_q;
-    build_entry.entry = build_entry_q;
-    build_entry.last = build_last_q;
-    build_entry.vector = build_vector_q;
-    build_entry.ien = build_ien_q;
-    build_entry.drop = ctl_i.drain;
+    turn_addr = {turn_base, 12'h000} + (HaddrW'(turn_head.entry) << 4);
+    turn_cqe = '0;
+    turn_cqe[31:0] = done_rdata.dw0;
+    turn_cqe[79:64] = 16'(turn_sq_head_q);
+    turn_cqe[95:80] = 16'(info_rdata.sqid);
+    turn_cqe[127:113] = turn_status_q;
+    turn_cqe[112] = turn_head.phase;
+    turn_cqe[111:96] = info_rdata.cid;
   end
 
   // CQE WRITE
@@ -524,15 +484,22 @@ module sx_cpl
 
   sx_cpl_out #(
       .CFG    (CFG),
-      .entry_t(out_entry_t),
+      .entry_t(turn_t),
       .DEPTH  (OutDepth)
   ) u_out (
       .clk              (clk),
       .rst_n            (rst_n),
       .ctl_i            (ctl_i),
-      .in_valid_i       (build_valid_q),
-      .in_i             (build_entry),
+      .in_valid_i       (pop_valid && !ctl_i.clear),
+      .in_i             (turn_entry),
       .count_o          (out_count),
+      .read_o           (turn_read),
+      .capture_o        (turn_capture),
+      .head_o           (turn_head),
+      .cqe_i            (turn_cqe),
+      .addr_i           (turn_addr),
+      .vector_i         (turn_vector),
+      .ien_i            (turn_ien),
       .aw_valid_o       (aw_valid_o),
       .aw_ready_i       (aw_ready_i),
       .aw_o             (aw_o),
@@ -558,11 +525,11 @@ module sx_cpl
   );
 
   // IDLE
-  assign idle_o = !read_valid_q && !link_valid_q && !list_busy && !stage_valid_q &&
-      !build_valid_q && !out_busy && !cq_busy && !credit_valid_o && !ftl_abort_valid_o;
+  assign idle_o = !read_valid_q && !link_valid_q && !list_busy && !out_busy && !cq_busy &&
+      !credit_valid_o && !ftl_abort_valid_o;
 
   logic unused_signals;
-  assign unused_signals = ^{source_index, cqid_wide};
+  assign unused_signals = ^{source_index, cqid_wide, fault_wide, turn_head.last};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

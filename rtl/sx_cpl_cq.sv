@@ -12,16 +12,20 @@ module sx_cpl_cq
     input logic     cq_cfg_valid_i,
     input sx_qcfg_t cq_cfg_i,
 
-    // entry taken by a CQE at pop, queue fields a cycle later
+    // entry taken by a CQE at pop
     input  logic                                 alloc_valid_i,
     input  logic [  $clog2(CFG.io_queues+1)-1:0] alloc_cq_i,
     output logic [$clog2(CFG.queue_entries)-1:0] alloc_entry_o,
     output logic                                 alloc_phase_o,
     output logic                                 alloc_last_o,
-    output logic [      CFG.host_addr_bits-1:12] alloc_base_o,
-    output logic [ $clog2(CFG.msix_vectors)-1:0] alloc_vector_o,
-    output logic                                 alloc_ien_o,
     output logic                                 alloc_exists_o,
+
+    // queue fields for the CQE build, a cycle after the read
+    input  logic                                field_read_i,
+    input  logic [ $clog2(CFG.io_queues+1)-1:0] field_cq_i,
+    output logic [     CFG.host_addr_bits-1:12] field_base_o,
+    output logic [$clog2(CFG.msix_vectors)-1:0] field_vector_o,
+    output logic                                field_ien_o,
 
     // CQE write issued, with the entry and last flag from its pop
     input logic                                 post_valid_i,
@@ -180,31 +184,61 @@ module sx_cpl_cq
   end
 
   // QUEUE FIELDS
-  // Base, vector and IEN are needed only once per CQE, so they sit in a RAM
-  // read at the pop.
-  logic    fields_write;
-  fields_t fields_wdata;
-  fields_t fields_rdata;
+  // Base, vector and IEN are needed only once per CQE, so the I/O queues
+  // keep them in a RAM read at the CQE's turn. The admin CQ's word is in
+  // flops, so the RAM stays as deep as the I/O queues. The boot build makes
+  // the RAM deeper than needed to reach the macro threshold, because there a
+  // macro costs far fewer cells than the same array in flops.
+  localparam int unsigned FieldsW = $bits(fields_t);
+  localparam int unsigned MacroMinBits = 1024;
+  localparam bit PadToMacro = (CFG.slots == 64);
+  localparam int unsigned FieldsFill = PadToMacro ? (MacroMinBits + FieldsW - 1) / FieldsW : 0;
+  localparam int unsigned FieldsDepth = (CFG.io_queues > FieldsFill) ? CFG.io_queues : FieldsFill;
+  localparam int unsigned FieldsAddrW = $clog2(FieldsDepth);
+
+  logic                   fields_write;
+  fields_t                fields_wdata;
+  fields_t                fields_rdata;
+  fields_t                admin_fields_q;
+  logic                   field_admin_q;
+  logic [FieldsAddrW-1:0] fields_waddr;
+  logic [FieldsAddrW-1:0] fields_raddr;
 
   // A delete writes zeros, so the vector and IEN of a deleted CQ are gone.
-  assign fields_write = cfg_hit && !ctl_i.clear;
+  assign fields_write = cfg_hit && !ctl_i.clear && (cfg_qid != '0);
   assign fields_wdata = cfg_create ?
       '{base: cfg_new.base, vector: VecW'(cfg_new.vector), ien: cfg_new.ien}
       : '0;
+  assign fields_waddr = FieldsAddrW'(cfg_qid - 1'b1);
+  assign fields_raddr = FieldsAddrW'(field_cq_i - 1'b1);
 
   sx_ram_1r1w #(
-      .WIDTH($bits(fields_t)),
-      .DEPTH(Queues)
+      .WIDTH(FieldsW),
+      .DEPTH(FieldsDepth)
   ) u_fields (
       .clk    (clk),
       .we_i   (fields_write),
-      .waddr_i(cfg_qid),
+      .waddr_i(fields_waddr),
       .wdata_i(fields_wdata),
-      .wmask_i({$bits(fields_t) {1'b1}}),
-      .re_i   (alloc_valid_i),
-      .raddr_i(alloc_cq_i),
+      .wmask_i({FieldsW{1'b1}}),
+      .re_i   (field_read_i && (field_cq_i != '0)),
+      .raddr_i(fields_raddr),
       .rdata_o(fields_rdata)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admin_fields_q <= '0;
+      field_admin_q  <= 1'b0;
+    end else begin
+      if (cfg_hit && !ctl_i.clear && (cfg_qid == '0)) begin
+        admin_fields_q <= fields_wdata;
+      end
+      if (field_read_i) begin
+        field_admin_q <= (field_cq_i == '0);
+      end
+    end
+  end
 
   // TAIL ADVANCE
   // One CQ allocates and one posts per cycle, so each next tail is computed
@@ -270,9 +304,9 @@ module sx_cpl_cq
   assign alloc_phase_o  = alloc_phase_q[alloc_cq_i];
   assign alloc_exists_o = valid_q[alloc_cq_i];
   assign alloc_last_o   = alloc_wrap;
-  assign alloc_base_o   = fields_rdata.base;
-  assign alloc_vector_o = fields_rdata.vector;
-  assign alloc_ien_o    = fields_rdata.ien;
+  assign field_base_o   = field_admin_q ? admin_fields_q.base : fields_rdata.base;
+  assign field_vector_o = field_admin_q ? admin_fields_q.vector : fields_rdata.vector;
+  assign field_ien_o    = field_admin_q ? admin_fields_q.ien : fields_rdata.ien;
 
   assign busy_o = check_valid_q;
 

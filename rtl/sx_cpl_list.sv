@@ -24,6 +24,13 @@ module sx_cpl_list
   localparam int unsigned QidW = $clog2(Queues);
   localparam int unsigned SlotW = $clog2(CFG.slots);
 
+  // The boot build pads the link word up to the RAM wrapper's macro
+  // threshold, because there a macro costs far fewer cells than flops.
+  localparam int unsigned MacroMinBits = 1024;
+  localparam bit PadToMacro = (CFG.slots == 64);
+  localparam int unsigned MacroFill = PadToMacro ? (MacroMinBits + CFG.slots - 1) / CFG.slots : 0;
+  localparam int unsigned LinkW = (SlotW > MacroFill) ? SlotW : MacroFill;
+
   typedef logic [QidW-1:0] qid_t;
   typedef logic [SlotW-1:0] slot_t;
 
@@ -99,48 +106,43 @@ module sx_cpl_list
   assign link_write_addr = tail_q[append_cq_i];
 
   // LINK RAM
-  slot_t link_rdata;
+  // The link written is the tail's and a link is read only for a head that
+  // is not the tail, so a read and a write never meet on one slot and the
+  // read needs no forward.
+  logic [LinkW-1:0] link_rdata;
 
   sx_ram_1r1w #(
-      .WIDTH(SlotW),
+      .WIDTH(LinkW),
       .DEPTH(CFG.slots)
   ) u_link (
       .clk    (clk),
       .we_i   (link_write),
       .waddr_i(link_write_addr),
-      .wdata_i(append_slot_i),
-      .wmask_i({SlotW{1'b1}}),
+      .wdata_i(LinkW'(append_slot_i)),
+      .wmask_i({LinkW{1'b1}}),
       .re_i   (link_read),
       .raddr_i(pop_head),
       .rdata_o(link_rdata)
   );
 
   // LINK RETURN
-  // A link write of the slot being read in the same cycle would return the
-  // old word, so the written value is kept and used instead.
   logic  next_valid_q;
   qid_t  next_cq_q;
-  logic  next_forward_q;
-  slot_t next_forward_slot_q;
   slot_t next_head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_valid_q <= 1'b0;
       next_cq_q <= '0;
-      next_forward_q <= 1'b0;
-      next_forward_slot_q <= '0;
     end else begin
       next_valid_q <= link_read && !clear_i;
       if (link_read) begin
         next_cq_q <= pop_cq_q;
-        next_forward_q <= link_write && (link_write_addr == pop_head);
-        next_forward_slot_q <= append_slot_i;
       end
     end
   end
 
-  assign next_head = next_forward_q ? next_forward_slot_q : link_rdata;
+  assign next_head = slot_t'(link_rdata);
 
   // LIST UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -183,6 +185,9 @@ module sx_cpl_list
   end
 
   assign busy_o = (nonempty_q != '0) || (in_flight_q != '0) || pop_valid_q || next_valid_q;
+
+  logic unused_link;
+  assign unused_link = ^link_rdata;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -250,6 +255,10 @@ module sx_cpl_list
   a_next_head_listed :
   assert property (@(posedge clk) disable iff (!rst_n)
       next_valid_q |-> listed_q[next_head] && listed_cq_q[next_head] == next_cq_q);
+
+  a_link_read_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_read && link_write |-> link_write_addr != pop_head);
 
   a_one_head_write :
   assert property (@(posedge clk) disable iff (!rst_n)

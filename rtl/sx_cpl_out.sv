@@ -4,17 +4,26 @@ module sx_cpl_out
 #(
     parameter sx_cfg_t     CFG     = SX_CFG,
     parameter type         entry_t = logic,
-    parameter int unsigned DEPTH   = 5
+    parameter int unsigned DEPTH   = 4
 ) (
     input logic clk,
     input logic rst_n,
 
     input sx_ctl_t ctl_i,
 
-    // built CQEs
+    // popped slots with their CQ entry
     input  logic                         in_valid_i,
     input  entry_t                       in_i,
     output logic   [$clog2(DEPTH+1)-1:0] count_o,
+
+    // state of the oldest slot, read from the unit's RAMs
+    output logic                          read_o,
+    output logic                          capture_o,
+    output entry_t                        head_o,
+    input  logic   [               127:0] cqe_i,
+    input  logic   [CFG.host_addr_bits-1:0] addr_i,
+    input  logic   [$clog2(CFG.msix_vectors)-1:0] vector_i,
+    input  logic                          ien_i,
 
     // host write source
     output logic              aw_valid_o,
@@ -56,7 +65,16 @@ module sx_cpl_out
   localparam int unsigned LaneW = $clog2(StrbW);
   localparam int unsigned CqeW = 128;
   localparam int unsigned BDepth = 32;  // CQE writes waiting for B
+  localparam int unsigned BPtrW = $clog2(BDepth);
+  localparam int unsigned BCountW = $clog2(BDepth + 1);
   localparam int unsigned EvDepth = 4;  // CQE write errors waiting for the event port
+  // On the boot build the B word is padded to the RAM wrapper's macro
+  // threshold, because there a macro is cheaper than 32 words of flops. The
+  // client build has no macro bytes to spare and keeps the flops.
+  localparam int unsigned MacroMinBits = 1024;
+  localparam bit PadToMacro = (CFG.slots == 64);
+  localparam int unsigned BFill = PadToMacro ? (MacroMinBits + BDepth - 1) / BDepth : 0;
+  localparam int unsigned BWordW = (QidW + IdxW > BFill) ? QidW + IdxW : BFill;
 
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] RespOkay = 2'b00;
@@ -69,34 +87,37 @@ module sx_cpl_out
     idx_t entry;
   } b_entry_t;
 
-  // OUTPUT QUEUE
-  logic   out_push_ready;
-  logic   out_valid;
+  // INDEX QUEUE
+  logic   queue_ready;
+  logic   head_valid;
   logic   out_complete;
-  entry_t out_head;
+  entry_t head;
 
   sx_fifo #(
       .T    (entry_t),
       .DEPTH(DEPTH)
-  ) u_out (
+  ) u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (ctl_i.clear),
       .in_valid_i (in_valid_i),
-      .in_ready_o (out_push_ready),
+      .in_ready_o (queue_ready),
       .in_data_i  (in_i),
-      .out_valid_o(out_valid),
+      .out_valid_o(head_valid),
       .out_ready_i(out_complete),
-      .out_data_o (out_head),
+      .out_data_o (head),
       .count_o    (count_o)
   );
 
-  // CQE WRITE
-  // AW and W are offered together and the entry leaves once both are taken.
-  // An entry starts only with room to wait for its B and while posting is
-  // allowed, and that room can only shrink when the entry itself leaves, so
-  // the offer is never withdrawn. A drain drops every entry not yet offered,
-  // and an offered one stays up until the mux takes it.
+  assign head_o = head;
+
+  // TURN
+  // The head's slot and CQ words are read once. The RAM outputs hold them,
+  // and the SQ head and status are captured a cycle later, so the offer
+  // stays stable without a copy of the CQE. A drain drops every head not
+  // yet offered, and an offered one stays up until the mux takes it.
+  logic reading_q;
+  logic loaded_q;
   logic aw_done_q;
   logic w_done_q;
   logic offered_q;
@@ -108,25 +129,33 @@ module sx_cpl_out
   logic w_handshake;
 
   assign started = aw_done_q || w_done_q || offered_q;
-  assign head_drop = out_head.drop || (ctl_i.drain && !started);
-  assign offer = out_valid && !head_drop && (started || (b_room && ctl_i.run));
+  assign head_drop = head_valid && ctl_i.drain && !started;
+  assign read_o = head_valid && !reading_q && !loaded_q && !head_drop && !ctl_i.clear;
+  assign capture_o = reading_q;
+  assign offer = head_valid && loaded_q && !head_drop && (started || (b_room && ctl_i.run));
   assign aw_valid_o = offer && !aw_done_q;
   assign w_valid_o = offer && !w_done_q;
   assign aw_handshake = aw_valid_o && aw_ready_i;
   assign w_handshake = w_valid_o && w_ready_i;
-  assign out_complete = out_valid &&
-      (head_drop || (offer && (aw_done_q || aw_handshake) && (w_done_q || w_handshake)));
+  assign out_complete = head_drop ||
+      (offer && (aw_done_q || aw_handshake) && (w_done_q || w_handshake));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      reading_q <= 1'b0;
+      loaded_q  <= 1'b0;
       aw_done_q <= 1'b0;
       w_done_q  <= 1'b0;
       offered_q <= 1'b0;
     end else if (out_complete || ctl_i.clear) begin
+      reading_q <= 1'b0;
+      loaded_q  <= 1'b0;
       aw_done_q <= 1'b0;
       w_done_q  <= 1'b0;
       offered_q <= 1'b0;
     end else begin
+      reading_q <= read_o;
+      loaded_q  <= loaded_q || reading_q;
       aw_done_q <= aw_done_q || aw_handshake;
       w_done_q  <= w_done_q || w_handshake;
       offered_q <= offered_q || offer;
@@ -136,14 +165,14 @@ module sx_cpl_out
   always_comb begin
     aw_o = '0;
     aw_o.id = SX_ID_WRITE;
-    aw_o.addr = SX_HOST_ADDR_W'(out_head.addr) & ~SX_HOST_ADDR_W'(StrbW - 1);
+    aw_o.addr = SX_HOST_ADDR_W'(addr_i) & ~SX_HOST_ADDR_W'(StrbW - 1);
     aw_o.len = '0;
     aw_o.size = 3'(LaneW);
     aw_o.burst = BurstIncr;
 
     w_o = '0;
-    w_o.data = {(DataW / CqeW) {out_head.cqe}};
-    w_o.strb = StrbW'(16'hFFFF) << out_head.addr[LaneW-1:0];
+    w_o.data = {(DataW / CqeW) {cqe_i}};
+    w_o.strb = StrbW'(16'hFFFF) << addr_i[LaneW-1:0];
     w_o.last = 1'b1;
   end
 
@@ -152,9 +181,9 @@ module sx_cpl_out
 
   assign post = out_complete && !head_drop;
   assign post_valid_o = post;
-  assign post_cq_o = out_head.cq;
-  assign post_entry_o = out_head.entry;
-  assign post_last_o = out_head.last;
+  assign post_cq_o = head.cq;
+  assign post_entry_o = head.entry;
+  assign post_last_o = head.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,39 +195,64 @@ module sx_cpl_out
       slot_free_valid_o <= out_complete;
       posted_valid_o <= post;
       if (out_complete) begin
-        slot_free_o <= SX_SLOT_W'(out_head.slot);
+        slot_free_o <= SX_SLOT_W'(head.slot);
       end
       if (post) begin
-        posted_o.cqid <= SX_QID_W'(out_head.cq);
-        posted_o.vector <= SX_VEC_W'(out_head.vector);
-        posted_o.ien <= out_head.ien;
+        posted_o.cqid <= SX_QID_W'(head.cq);
+        posted_o.vector <= SX_VEC_W'(vector_i);
+        posted_o.ien <= ien_i;
       end
     end
   end
 
   // B RESPONSES
-  logic                            b_pending;
-  b_entry_t                        b_head;
-  logic                            b_error;
-  logic     [$clog2(BDepth+1)-1:0] b_count;
+  // Writes waiting for B keep their CQ and entry in a RAM ring. Each B reads
+  // its own word, and an error becomes an event a cycle later.
+  logic [  BPtrW-1:0] b_write_ptr_q;
+  logic [  BPtrW-1:0] b_read_ptr_q;
+  logic [BCountW-1:0] b_count_q;
+  logic               b_pending;
+  logic               b_error_q;
+  logic [ BWordW-1:0] b_rdata;
+  b_entry_t           b_head;
+  b_entry_t           b_wdata;
 
-  sx_fifo #(
-      .T    (b_entry_t),
+  assign b_pending = (b_count_q != '0);
+  assign b_room = (32'(b_count_q) < BDepth);
+  assign b_wdata = '{cq: head.cq, entry: head.entry};
+  assign b_head = b_entry_t'(b_rdata[$bits(b_entry_t)-1:0]);
+
+  sx_ram_1r1w #(
+      .WIDTH(BWordW),
       .DEPTH(BDepth)
   ) u_b (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (post),
-      .in_ready_o (b_room),
-      .in_data_i  ('{cq: out_head.cq, entry: out_head.entry}),
-      .out_valid_o(b_pending),
-      .out_ready_i(b_valid_i),
-      .out_data_o (b_head),
-      .count_o    (b_count)
+      .clk    (clk),
+      .we_i   (post),
+      .waddr_i(b_write_ptr_q),
+      .wdata_i(BWordW'(b_wdata)),
+      .wmask_i({BWordW{1'b1}}),
+      .re_i   (b_valid_i),
+      .raddr_i(b_read_ptr_q),
+      .rdata_o(b_rdata)
   );
 
-  assign b_error = b_valid_i && (b_resp_i != RespOkay);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_write_ptr_q <= '0;
+      b_read_ptr_q <= '0;
+      b_count_q <= '0;
+      b_error_q <= 1'b0;
+    end else begin
+      if (post) begin
+        b_write_ptr_q <= b_write_ptr_q + 1'b1;
+      end
+      if (b_valid_i) begin
+        b_read_ptr_q <= b_read_ptr_q + 1'b1;
+      end
+      b_count_q <= b_count_q + BCountW'(post) - BCountW'(b_valid_i);
+      b_error_q <= b_valid_i && (b_resp_i != RespOkay);
+    end
+  end
 
   // EVENTS
   // CQE write errors queue up, and a doorbell event waits in one register.
@@ -229,7 +283,7 @@ module sx_cpl_out
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (b_error),
+      .in_valid_i (b_error_q),
       .in_ready_o (b_ev_push_ready),
       .in_data_i  (b_ev),
       .out_valid_o(b_ev_valid),
@@ -268,12 +322,12 @@ module sx_cpl_out
         ev_o <= b_ev_head;
       end
 
-      ev_lost_o <= 2'(db_ev_valid_i && db_wait_q && !db_take) + 2'(b_error && !b_ev_push_ready);
+      ev_lost_o <= 2'(db_ev_valid_i && db_wait_q && !db_take) + 2'(b_error_q && !b_ev_push_ready);
     end
   end
 
-  assign busy_o = out_valid || b_pending || b_ev_valid || db_wait_q || ev_valid_o ||
-      slot_free_valid_o || posted_valid_o;
+  assign busy_o = head_valid || b_pending || b_error_q || b_ev_valid || db_wait_q ||
+      ev_valid_o || slot_free_valid_o || posted_valid_o;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -281,7 +335,7 @@ module sx_cpl_out
   assert property (@(posedge clk) disable iff (!rst_n) b_valid_i |-> b_pending);
 
   a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid_i |-> out_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid_i |-> queue_ready);
 
   a_clear_without_offer :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_i.clear |-> !aw_valid_o && !w_valid_o);
@@ -289,6 +343,9 @@ module sx_cpl_out
   a_no_start_while_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       offer && !started |-> ctl_i.run && !ctl_i.drain);
+
+  a_offer_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) offer |-> loaded_q && !reading_q);
 
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -307,6 +364,7 @@ module sx_cpl_out
 `endif
 
   logic unused_signals;
-  assign unused_signals = ^{b_count, b_ev_count, ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr};
+  assign unused_signals = ^{b_ev_count, b_rdata, ctl_i.start, ctl_i.fetch, ctl_i.flush,
+                            ctl_i.flr};
 
 endmodule

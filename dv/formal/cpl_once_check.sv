@@ -498,46 +498,59 @@ bind sx_cpl cpl_once_check #(
     .slot_free_o       (slot_free_o)
 );
 
-// Bypass cases of the pending lists that the proofs must reach.
-module cpl_list_cover (
-    input logic clk,
-    input logic rst_n,
-    input logic pop_empties,
-    input logic append_valid_i,
-    input logic append_same_cq,
-    input logic next_valid_q,
-    input logic next_forward_q
+// The bypass case of the pending lists that the proofs must reach, and the
+// link read and write that must never meet on one slot.
+module cpl_list_cover
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t CFG = SX_CFG
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         pop_empties,
+    input logic                         append_valid_i,
+    input logic                         append_same_cq,
+    input logic                         link_read,
+    input logic                         link_write,
+    input logic [$clog2(CFG.slots)-1:0] link_read_addr,
+    input logic [$clog2(CFG.slots)-1:0] link_write_addr
 );
 
   logic append_to_emptying;
-  logic link_forwarded;
+  logic link_apart;
 
   assign append_to_emptying = pop_empties && append_valid_i && append_same_cq;
-  assign link_forwarded = next_valid_q && next_forward_q;
+  assign link_apart = !(link_read && link_write && link_read_addr == link_write_addr);
 
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
       cover (append_to_emptying);
-      cover (link_forwarded);
+`ifndef CPL_CQE
+      assert (link_apart);
+`endif
     end
   end
 `else
   c_append_to_emptying :
   cover property (@(posedge clk) disable iff (!rst_n) append_to_emptying);
 
-  c_link_forwarded :
-  cover property (@(posedge clk) disable iff (!rst_n) link_forwarded);
+  a_link_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) link_apart);
 `endif
 
 endmodule
 
-bind sx_cpl_list cpl_list_cover u_list_cover (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .pop_empties   (pop_empties),
-    .append_valid_i(append_valid_i),
-    .append_same_cq(append_cq_i == pop_cq_q),
-    .next_valid_q  (next_valid_q),
-    .next_forward_q(next_forward_q)
+bind sx_cpl_list cpl_list_cover #(
+    .CFG(CFG)
+) u_list_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pop_empties    (pop_empties),
+    .append_valid_i (append_valid_i),
+    .append_same_cq (append_cq_i == pop_cq_q),
+    .link_read      (link_read),
+    .link_write     (link_write),
+    .link_read_addr (pop_head),
+    .link_write_addr(link_write_addr)
 );

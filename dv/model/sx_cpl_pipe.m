@@ -175,8 +175,8 @@ end;
 -- CLOCK
 
 -- One clock edge. Every decision reads the flops as they were at the start
--- of the cycle, and the link RAM returns the old word when a read and a
--- write meet on one address.
+-- of the cycle. The link RAM has no forward, so a read and a write of one
+-- address in the same cycle is an error.
 procedure cycle(appending: boolean; appended: slot_t; ready: boolean);
 var
   chosen: 0..CQ_COUNT;
@@ -258,10 +258,9 @@ begin
     next_read.valid := true;
     next_read.cq := c;
     if write_now & write_address = read_address then
-      next_read.data := appended;
-    else
-      next_read.data := link[read_address];
+      error "link read meets a link write of the same slot";
     end;
+    next_read.data := link[read_address];
   end;
   if write_now then
     link[write_address] := appended;

@@ -749,14 +749,14 @@ module tb_cpl;
   // Counted from the list internals for the report only. The checks above do
   // not depend on them.
   int restart_count = 0;
-  int forward_count = 0;
+  int overlap_count = 0;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_list.append_valid_i && u_dut.u_list.pop_empties &&
         u_dut.u_list.pop_cq_q == u_dut.u_list.append_cq_i) begin
       restart_count++;
     end
-    if (rst_n && u_dut.u_list.next_valid_q && u_dut.u_list.next_forward_q) forward_count++;
+    if (rst_n && u_dut.u_list.link_read && u_dut.u_list.link_write) overlap_count++;
   end
 
   // PHASES
@@ -1060,8 +1060,8 @@ module tb_cpl;
     end
     $display("%0d CQEs, %0d drained, every slot returned once", cqe_count,
              HELD_COMMANDS + DRAIN_COMMANDS);
-    $display("append to a list emptied by its pop: %0d, link read forwarded: %0d", restart_count,
-             forward_count);
+    $display("append to a list emptied by its pop: %0d, link read beside a link write: %0d",
+             restart_count, overlap_count);
     $display("%0d cycles", cycle);
     $display("TEST PASSED");
     $finish;
