@@ -82,11 +82,16 @@ module sx_irq
   // A vector is armed while it holds CQEs that no message covers yet. Armed
   // bits are flops so a drain clears them at once. The CQE count and the tick
   // of the first CQE share one RAM word per vector, which is only read while
-  // the vector is armed and needs no reset. On the client the word is padded
-  // to 32 bits, which takes the 65-entry array past the 2,048 bits at which
-  // the RAM wrapper uses a macro.
+  // the vector is armed and needs no reset. Vector 0 never aggregates, so
+  // the RAM starts at vector 1. The boot build pads the RAM to the wrapper's
+  // macro threshold, because there a macro costs far fewer cells than flops.
   localparam int unsigned StateW = CountW + StampW;
-  localparam int unsigned StateRamW = (Vectors * 32 >= 2048) ? 32 : StateW;
+  localparam int unsigned MacroMinBits = 1024;
+  localparam bit PadToMacro = (CFG.slots == 64);
+  localparam int unsigned StateDepth = (PadToMacro && Vectors - 1 < 32) ? 32 : Vectors - 1;
+  localparam int unsigned StateFill = PadToMacro ? (MacroMinBits + StateDepth - 1) / StateDepth : 0;
+  localparam int unsigned StateRamW = (StateW > StateFill) ? StateW : StateFill;
+  localparam int unsigned StateAddrW = $clog2(StateDepth);
 
   typedef struct packed {
     logic [CountW-1:0] count;
@@ -108,15 +113,15 @@ module sx_irq
 
   sx_ram_1r1w #(
       .WIDTH(StateRamW),
-      .DEPTH(Vectors)
+      .DEPTH(StateDepth)
   ) u_state (
       .clk    (clk),
       .we_i   (state_we),
-      .waddr_i(state_waddr),
+      .waddr_i(StateAddrW'(state_waddr - 1'b1)),
       .wdata_i(StateRamW'(state_wdata)),
       .wmask_i('1),
-      .re_i   (state_re),
-      .raddr_i(state_raddr),
+      .re_i   (state_re && (state_raddr != '0)),
+      .raddr_i(StateAddrW'(state_raddr - 1'b1)),
       .rdata_o(state_rdata)
   );
 
@@ -227,7 +232,7 @@ module sx_irq
   assign post_fire = post2_q && !ctl_i.drain && (!aggregate || (threshold_hit && !covered));
   assign post_hold = post2_q && !ctl_i.drain && aggregate && !threshold_hit && !covered;
 
-  assign state_we = post_hold && (32'(post_vector) < Vectors);
+  assign state_we = post_hold && (32'(post_vector) < Vectors) && (post_vector != '0);
   assign state_waddr = post_vector;
   assign state_wdata.count = post_count + 1'b1;
   assign state_wdata.stamp = post_armed ? post_word.stamp : now_q;
@@ -423,7 +428,7 @@ module sx_irq
     aw_o.burst = BurstIncr;
 
     w_o = '0;
-    w_o.data = DataW'(msg_data_q) << (8 * lane);
+    w_o.data = {(DataW / 32) {msg_data_q}};
     w_o.strb = StrbW'(4'hF) << lane;
     w_o.last = 1'b1;
   end
