@@ -38,8 +38,10 @@ Vector state
      - one ``sx_ram_1r1w`` word, read only while armed
 
 The armed bits are flops so that a drain clears every vector at once. The
-state word is padded to 32 bits on the client, which makes the 65-entry array
-a register-file macro, and has no reset. A CQE's read has the read port in the
+state RAM holds vectors 1 and up, because vector 0 never aggregates, and has
+no reset. On the client its 64 words of 16 bits fill one register-file macro.
+The boot build makes it 32 deep and 32 bits wide, so that it reaches the macro
+threshold of the RAM wrapper instead of sitting in flops. A CQE's read has the read port in the
 cycle it is reported, and the sweep takes the port in every other cycle. The
 words written in the two cycles before a decision are forwarded to it, because
 its read did not see them.
@@ -105,8 +107,8 @@ cycle.
    * - AW
      - address with bits 1:0 cleared, len 0, size 2, INCR, ID 0
    * - W
-     - data on the byte lanes of address bits below log2(DW / 8), strobe 0xF
-       on those lanes, last 1
+     - the 32-bit data repeated on every dword of the beat, strobe 0xF on the
+       lanes of address bits below log2(DW / 8), last 1
 
 Three cycles after the mux accepts the AW, ``issued`` reports the vector to
 ``sx_regs``, which clears the queued bit at the end of that cycle. The delay
