@@ -396,6 +396,8 @@ module sx_cpl
   logic                    db_ev_valid;
   sx_event_t               db_ev;
   logic                    cq_busy;
+  logic                    unposted_hit;
+  idx_t                    unposted_entry;
 
   sx_cpl_cq #(
       .CFG(CFG)
@@ -423,6 +425,8 @@ module sx_cpl
       .post_last_i   (post_last),
       .cq_db_valid_i (cq_db_valid_i),
       .cq_db_i       (cq_db_i),
+      .unposted_hit_i  (unposted_hit),
+      .unposted_entry_i(unposted_entry),
       .credit_valid_o(credit_valid_o),
       .credit_o      (credit_o),
       .ev_valid_o    (db_ev_valid),
@@ -496,6 +500,9 @@ module sx_cpl
       .read_o           (turn_read),
       .capture_o        (turn_capture),
       .head_o           (turn_head),
+      .lookup_cq_i      (qid_t'(cq_db_i.qid)),
+      .lookup_hit_o     (unposted_hit),
+      .lookup_entry_o   (unposted_entry),
       .cqe_i            (turn_cqe),
       .addr_i           (turn_addr),
       .vector_i         (turn_vector),

@@ -36,6 +36,10 @@ module sx_cpl_cq
     input logic         cq_db_valid_i,
     input sx_doorbell_t cq_db_i,
 
+    // oldest entry of the doorbell's CQ still waiting to be written
+    input logic                                 unposted_hit_i,
+    input logic [$clog2(CFG.queue_entries)-1:0] unposted_entry_i,
+
     output logic       credit_valid_o,
     output sx_credit_t credit_o,
 
@@ -98,12 +102,25 @@ module sx_cpl_cq
   end
 
   // PER-CQ STATE
+  // The posted tail is not kept. It is the oldest entry of the CQ still in
+  // the CQE queue, or the allocation tail when the queue holds none.
   logic   [Queues-1:0] valid_q;
   idx_t                size_q         [Queues];
   idx_t                alloc_tail_q   [Queues];  // next entry handed to a CQE
   logic   [Queues-1:0] alloc_phase_q;
-  idx_t                posted_tail_q  [Queues];  // next entry to be written
-  idx_t                head_q         [Queues];  // host head
+  logic   [Queues-1:0] head_zero_q;  // head is 0 since the create, not yet in the RAM
+  idx_t                admin_head_q;
+
+  // HOST HEAD RAM
+  // The I/O CQ heads are read by the doorbell and written by its commit
+  // only. A create marks the head zero in flops instead of writing, so the
+  // RAM has one writer. The client word is padded to 16 bits, so the
+  // 64-entry array reaches the macro threshold of the RAM wrapper.
+  localparam int unsigned HeadW = (CFG.io_queues >= 64 && IdxW < 16) ? 16 : IdxW;
+  localparam int unsigned HeadAddrW = (CFG.io_queues > 1) ? $clog2(CFG.io_queues) : 1;
+
+  logic [HeadW-1:0] head_rdata;
+  logic             head_write;
 
   // DOORBELL STAGES
   logic                check_valid_q;
@@ -111,7 +128,7 @@ module sx_cpl_cq
   logic   [      15:0] check_value_q;
   logic                check_exists_q;
   idx_t                check_size_q;
-  idx_t                check_head_q;
+  idx_t                check_head;  // from the RAM, after the forwards
   idx_t                check_tail_q;
   logic                check_ok;
   logic                check_commit;
@@ -127,7 +144,12 @@ module sx_cpl_cq
 
   // Capture the queue state of the doorbell cycle, so that a CQE posted in
   // that cycle does not count. A head committed by the previous doorbell to
-  // the same CQ is forwarded.
+  // the same CQ is forwarded, since the RAM read of this cycle misses it.
+  logic check_head_forward_q;
+  idx_t check_head_forward_value_q;
+  logic check_head_zero_q;
+  logic check_head_admin_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_valid_q <= 1'b0;
@@ -135,8 +157,11 @@ module sx_cpl_cq
       check_value_q <= '0;
       check_exists_q <= 1'b0;
       check_size_q <= '0;
-      check_head_q <= '0;
       check_tail_q <= '0;
+      check_head_forward_q <= 1'b0;
+      check_head_forward_value_q <= '0;
+      check_head_zero_q <= 1'b0;
+      check_head_admin_q <= 1'b0;
     end else begin
       check_valid_q <= cq_db_valid_i && !ctl_i.clear;
       if (cq_db_valid_i) begin
@@ -144,21 +169,45 @@ module sx_cpl_cq
         check_value_q <= cq_db_i.value;
         check_exists_q <= db_known && valid_q[db_qid] && !(cfg_hit && cfg_qid == db_qid);
         check_size_q <= db_known ? size_q[db_qid] : '0;
-        check_head_q <= (check_commit && check_qid_q == db_qid) ? check_new_head :
-            (db_known ? head_q[db_qid] : '0);
-        check_tail_q <= db_known ? posted_tail_q[db_qid] : '0;
+        check_tail_q <= !db_known ? '0 : (unposted_hit_i ? unposted_entry_i : alloc_tail_q[db_qid]);
+        check_head_forward_q <= check_commit && check_qid_q == db_qid;
+        check_head_forward_value_q <= check_new_head;
+        check_head_zero_q <= !db_known || head_zero_q[db_qid];
+        check_head_admin_q <= (db_qid == '0);
       end
     end
+  end
+
+  sx_ram_1r1w #(
+      .WIDTH(HeadW),
+      .DEPTH(CFG.io_queues)
+  ) u_head (
+      .clk    (clk),
+      .we_i   (head_write),
+      .waddr_i(HeadAddrW'(check_qid_q - 1'b1)),
+      .wdata_i(HeadW'(check_new_head)),
+      .wmask_i({HeadW{1'b1}}),
+      .re_i   (cq_db_valid_i && db_known && (db_qid != '0)),
+      .raddr_i(HeadAddrW'(db_qid - 1'b1)),
+      .rdata_o(head_rdata)
+  );
+
+  always_comb begin
+    check_head = idx_t'(head_rdata);
+    if (check_head_admin_q) check_head = admin_head_q;
+    if (check_head_zero_q) check_head = '0;
+    if (check_head_forward_q) check_head = check_head_forward_value_q;
   end
 
   // The new head must lie between the current head and the tail, both
   // inclusive. A head at or past the size is invalid.
   assign check_new_head = idx_t'(check_value_q);
-  assign check_released = ring_distance(check_head_q, check_new_head, check_size_q);
-  assign check_posted = ring_distance(check_head_q, check_tail_q, check_size_q);
+  assign check_released = ring_distance(check_head, check_new_head, check_size_q);
+  assign check_posted = ring_distance(check_head, check_tail_q, check_size_q);
   assign check_ok = check_exists_q && (check_value_q[15:IdxW] == '0) &&
       (check_new_head <= check_size_q) && (check_released <= check_posted);
   assign check_commit = check_valid_q && check_ok && !(cfg_hit && cfg_qid == check_qid_q);
+  assign head_write = check_commit && (check_qid_q != '0) && !ctl_i.clear;
 
   // CREDIT AND EVENT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -241,31 +290,24 @@ module sx_cpl_cq
   end
 
   // TAIL ADVANCE
-  // One CQ allocates and one posts per cycle, so each next tail is computed
-  // once for the addressed queue. CQEs post in the order their entries were
-  // allocated, and a drain drop is always followed by a clear, so the posted
-  // tail advances from the entry just written. This saves reading the
-  // posted tail and size of the posting CQ.
   idx_t alloc_size;
   idx_t alloc_tail_next;
   logic alloc_wrap;
-  idx_t posted_tail_next;
 
   assign alloc_size = size_q[alloc_cq_i];
   assign alloc_wrap = (alloc_tail_q[alloc_cq_i] == alloc_size);
   assign alloc_tail_next = alloc_wrap ? '0 : alloc_tail_q[alloc_cq_i] + 1'b1;
-  assign posted_tail_next = post_last_i ? '0 : post_entry_i + 1'b1;
 
   // QUEUE STATE UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
       alloc_phase_q <= '0;
+      head_zero_q <= '1;
+      admin_head_q <= '0;
       for (int q = 0; q < int'(Queues); q++) begin
         size_q[q] <= '0;
         alloc_tail_q[q] <= '0;
-        posted_tail_q[q] <= '0;
-        head_q[q] <= '0;
       end
     end else if (ctl_i.clear) begin
       valid_q <= '0;
@@ -276,8 +318,7 @@ module sx_cpl_cq
           valid_q[q] <= cfg_create;
           alloc_tail_q[q] <= '0;
           alloc_phase_q[q] <= 1'b1;
-          posted_tail_q[q] <= '0;
-          head_q[q] <= '0;
+          head_zero_q[q] <= 1'b1;
           if (cfg_create) begin
             size_q[q] <= cfg_new.size;
           end
@@ -288,13 +329,16 @@ module sx_cpl_cq
               alloc_phase_q[q] <= !alloc_phase_q[q];
             end
           end
-          if (post_valid_i && post_cq_i == qid_t'(q)) begin
-            posted_tail_q[q] <= posted_tail_next;
-          end
           if (check_commit && check_qid_q == qid_t'(q)) begin
-            head_q[q] <= check_new_head;
+            head_zero_q[q] <= 1'b0;
           end
         end
+      end
+
+      if (cfg_hit && cfg_qid == '0) begin
+        admin_head_q <= '0;
+      end else if (check_commit && check_qid_q == '0) begin
+        admin_head_q <= check_new_head;
       end
     end
   end
@@ -311,13 +355,58 @@ module sx_cpl_cq
   assign busy_o = check_valid_q;
 
   logic unused_signals;
-  assign unused_signals = ^{ctl_i.run, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.drain, cfg_new.qid, cfg_new.create, cfg_new.cqid,
+  assign unused_signals = ^{ctl_i.run, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.drain, cfg_new.qid,
+                            cfg_new.create, cfg_new.cqid, head_rdata,
                             cfg_new.prio};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  // Entries handed out but not yet written, per CQ
+  // Entries handed out but not yet written, and the posted tail and host
+  // head kept the long way, per CQ
   int unsigned issued_q[Queues];
+  idx_t posted_tail_q[Queues];
+  idx_t head_q[Queues];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < int'(Queues); q++) begin
+        posted_tail_q[q] <= '0;
+        head_q[q] <= '0;
+      end
+    end else if (!ctl_i.clear) begin
+      for (int q = 0; q < int'(Queues); q++) begin
+        if (cfg_hit && cfg_qid == qid_t'(q)) begin
+          posted_tail_q[q] <= '0;
+          head_q[q] <= '0;
+        end else begin
+          if (post_valid_i && post_cq_i == qid_t'(q)) begin
+            posted_tail_q[q] <= post_last_i ? '0 : post_entry_i + 1'b1;
+          end
+          if (check_commit && check_qid_q == qid_t'(q)) begin
+            head_q[q] <= check_new_head;
+          end
+        end
+      end
+    end
+  end
+
+  idx_t shadow_tail_q;
+  logic shadow_tail_valid_q;
+
+  always_ff @(posedge clk) begin
+    shadow_tail_valid_q <= cq_db_valid_i && db_known && !ctl_i.drain;
+    if (cq_db_valid_i && db_known) begin
+      shadow_tail_q <= posted_tail_q[db_qid];
+    end
+  end
+
+  a_posted_tail_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_valid_q && check_exists_q && shadow_tail_valid_q |-> check_tail_q == shadow_tail_q);
+
+  a_head_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_valid_q && check_exists_q |-> check_head == head_q[check_qid_q]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -25,6 +25,11 @@ module sx_cpl_out
     input  logic   [$clog2(CFG.msix_vectors)-1:0] vector_i,
     input  logic                          ien_i,
 
+    // oldest queued entry of a CQ
+    input  logic [  $clog2(CFG.io_queues+1)-1:0] lookup_cq_i,
+    output logic                                 lookup_hit_o,
+    output logic [$clog2(CFG.queue_entries)-1:0] lookup_entry_o,
+
     // host write source
     output logic              aw_valid_o,
     input  logic              aw_ready_i,
@@ -88,26 +93,65 @@ module sx_cpl_out
   } b_entry_t;
 
   // INDEX QUEUE
-  logic   queue_ready;
-  logic   head_valid;
-  logic   out_complete;
-  entry_t head;
+  // Popped slots wait in allocation order. The queue is searched by CQ for
+  // the head doorbell check, because its oldest entry of a CQ is that CQ's
+  // posted tail. DEPTH is a power of two, so the pointers wrap by themselves.
+  localparam int unsigned PtrW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned CountW = $clog2(DEPTH + 1);
 
-  sx_fifo #(
-      .T    (entry_t),
-      .DEPTH(DEPTH)
-  ) u_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (ctl_i.clear),
-      .in_valid_i (in_valid_i),
-      .in_ready_o (queue_ready),
-      .in_data_i  (in_i),
-      .out_valid_o(head_valid),
-      .out_ready_i(out_complete),
-      .out_data_o (head),
-      .count_o    (count_o)
-  );
+  entry_t              queue_q      [DEPTH];
+  logic   [  PtrW-1:0] queue_read_q;
+  logic   [  PtrW-1:0] queue_write_q;
+  logic   [CountW-1:0] queue_count_q;
+  logic                queue_ready;
+  logic                head_valid;
+  logic                out_complete;
+  entry_t              head;
+
+  assign queue_ready = (32'(queue_count_q) < DEPTH);
+  assign head_valid = (queue_count_q != '0);
+  assign head = queue_q[queue_read_q];
+  assign count_o = queue_count_q;
+
+  always_ff @(posedge clk) begin
+    if (in_valid_i) begin
+      queue_q[queue_write_q] <= in_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_read_q  <= '0;
+      queue_write_q <= '0;
+      queue_count_q <= '0;
+    end else if (ctl_i.clear) begin
+      queue_read_q  <= '0;
+      queue_write_q <= '0;
+      queue_count_q <= '0;
+    end else begin
+      if (in_valid_i) begin
+        queue_write_q <= queue_write_q + 1'b1;
+      end
+      if (out_complete) begin
+        queue_read_q <= queue_read_q + 1'b1;
+      end
+      queue_count_q <= queue_count_q + CountW'(in_valid_i) - CountW'(out_complete);
+    end
+  end
+
+  // OLDEST ENTRY OF A CQ
+  always_comb begin
+    logic [PtrW-1:0] index;
+    lookup_hit_o   = 1'b0;
+    lookup_entry_o = '0;
+    for (int k = int'(DEPTH) - 1; k >= 0; k--) begin
+      index = queue_read_q + PtrW'(k);
+      if (k < int'(queue_count_q) && queue_q[index].cq == lookup_cq_i) begin
+        lookup_hit_o   = 1'b1;
+        lookup_entry_o = queue_q[index].entry;
+      end
+    end
+  end
 
   assign head_o = head;
 
@@ -333,6 +377,9 @@ module sx_cpl_out
   // ASSERTIONS
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_valid_i |-> b_pending);
+
+  a_depth_power_of_two :
+  assert property (@(posedge clk) (DEPTH & (DEPTH - 1)) == 0);
 
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid_i |-> queue_ready);
