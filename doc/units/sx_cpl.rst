@@ -4,71 +4,96 @@ sx_cpl
 ``sx_cpl`` keeps the completion state of every slot and a pending list per CQ,
 builds each CQE and writes it through the host mux. ``sx_cpl_list`` owns the
 lists and the pick. ``sx_cpl_cq`` owns CQ configuration, tails, phases and the
-head doorbell check. ``sx_cpl_out`` owns the CQE FIFO, the AW and W offer, the
-B FIFO, the slot and post returns and the event port.
+head doorbell check. ``sx_cpl_out`` owns the queue of popped slots, the AW and
+W offer, the B ring, the slot and post returns and the event port.
 
-==================  ==============================  ===========================
-per-slot state      written at                      kept in
-==================  ==============================  ===========================
-CQID                ``slot_info``                   RAM, read at append
-CID, SQID           ``slot_info``                   RAM, read at pop
-status, DW0         append                          RAM, read at pop
-link                append to a non-empty list      RAM, read at pop
-error flag          first ``slot_err`` of the slot  flops, cleared at ``slot_info``
-error kind, code    first ``slot_err`` of the slot  RAM, read at pop
-==================  ==============================  ===========================
+Tables
+------
 
-Per CQ, the base, vector and IEN sit in a RAM that is written at create and
-read at pop, because only the CQE build needs them. Size, tails, phase, head
-and the valid bit stay in flops, since the pop and the head doorbell check
-read them in the cycle they act. Each next tail is computed once for the
-addressed CQ rather than per queue. The posted tail is set from the entry of
-the CQE just written and a last-entry flag taken at pop, so the post reads no
-per-CQ state. This holds because CQEs post in the order their entries were
-allocated and a drain always ends in a clear. An assertion checks it.
+Per-slot state lives in ``sx_ram_1r1w`` RAMs. Tables with different writers or
+readers are kept apart, because each RAM has one write and one read port.
 
-On the client build the CQID RAM is one bit wider than a CQID needs. The spare
-bit brings the array to 256 x 8, which the RAM wrapper maps to a macro instead
-of flops.
+==================  ====================  ===========================  =============================
+per-slot state      written at            read at                      width (client / boot)
+==================  ====================  ===========================  =============================
+CQID                ``slot_info``         append                       7 / 4, padded to 16 on boot
+CID, SQID           ``slot_info``         turn                         23 / 20
+status, DW0         append                turn                         47 / 47
+error kind, code    first ``slot_err``    turn                         10, padded to 16 on boot
+link                append to a list      pop                          8 / 6, padded to 16 on boot
+error flag          first ``slot_err``    turn                         flops, cleared at ``slot_info``
+==================  ====================  ===========================  =============================
+
+On the boot build a 64-entry table narrower than 16 bits is padded to 16 bits,
+so that it reaches the 1,024 bits at which the RAM wrapper uses a macro instead
+of flops. The padding costs macro bytes, which the boot build has to spare, and
+saves several thousand cells. The client tables are large enough as they are.
+
+Per CQ, the base, vector and IEN of the I/O queues sit in a RAM written at
+create and read at the CQE's turn. The admin CQ's word is in flops, so the RAM
+is as deep as the I/O queues (64 on the client). On the boot build the RAM is
+instantiated 23 deep to reach the macro threshold. The host head of the I/O
+CQs is another RAM, read by the doorbell check and written by its commit, with
+the client word padded to 16 bits for the same reason. A create marks the head
+zero in a flop instead of writing it, so that RAM has a single writer. Size, allocation tail, phase and the valid bit stay in flops,
+since the pop reads them in the cycle it acts and the doorbell check reads the
+size.
+
+The posted tail is not stored. It is the entry of the oldest CQE of that CQ
+still in the turn queue, or the allocation tail when the queue holds none of
+its CQEs. This holds because CQEs are written in the order their entries were
+allocated, and a drain always ends in a clear.
 
 Pipeline
 --------
 
 An FTL completion on an idle unit reaches AW valid in 7 cycles (unit test).
 
-- Accept: the three sources are served round robin, one per cycle, and never stall. Status and DW0 are written and the CQID is read.
+- Accept: the three sources are served round robin, one per cycle. Status and DW0 are written and the CQID is read.
 - CQID: the RAM word is registered.
 - Link: the slot becomes the head of an empty list or the link of the old tail.
 - Pick: round robin over CQs with a non-empty list and no pop in flight.
-- Pop: the head comes from flops, the link, slot, error and CQ field RAMs are read, and the entry index and phase are allocated from the CQ's allocation tail.
-- Read: RAM words are registered, and the error flag selects the error kind or none.
-- Build: base + entry x 16 is added, the error overrides the status, the SQ head comes from ``sx_arb``, and the CQE enters a five-entry FIFO.
-- Write: AW and W are offered together. Once both are taken, the posted tail advances, and ``slot_free`` and ``posted`` follow a cycle later. Up to 32 writes wait for B.
+- Pop: the head comes from flops, the link is read, and the entry index, phase and last flag are allocated from the CQ's flops. Slot, CQ, entry, phase and last enter a four-entry turn queue.
+- Turn read: the oldest queued slot reads its CID, SQID, status, DW0 and error words, and its CQ reads base, vector and IEN.
+- Capture: the SQ head from ``sx_arb`` (looked up with the SQID of the RAM word) and the status after the error override are registered.
+- Write: AW and W are built from the RAM outputs, the queue head and the capture registers, which all hold until the CQE leaves, so no built CQE is stored. Once both are taken, ``slot_free`` and ``posted`` follow a cycle later. Up to 32 writes wait for B.
+
+A CQE takes three cycles of the CQE port at least (read, capture, offer). A
+command writes one CQE, against 100 cycles per command in the small-command
+use case.
+
+The pick runs only while the pop stage and the turn queue hold fewer than four
+entries, so no stage between them stalls.
 
 FTL completions of kind ``SX_CPL_ABORT`` are answers to abort requests, not
 completions. They are accepted like any other entry, appended nowhere, and
 leave a cycle later on ``ftl_abort_valid_o`` / ``ftl_abort_o`` for ``sx_adm``,
 which takes one per cycle.
 
-The pick runs only while the stages after it and the FIFO hold fewer than
-five entries, so no stage between them stalls.
+B responses
+-----------
+
+Each written CQE leaves its CQ and entry in a 32-entry RAM ring. A B response
+reads the oldest word, and an error B becomes an event one cycle later. On the
+boot build the ring is padded to 32 bits so it becomes a macro. The client
+ring stays in flops, because the client has no macro bytes to spare.
 
 Hazards
 -------
 
 - A CQ leaves the pick from the cycle it is picked until its new head is written.
 - A list whose head equals its tail holds one entry. Its pop clears the non-empty bit at once, and an append in that cycle writes the head.
-- An error written in the pop cycle of its slot misses the error RAM read, so it is forwarded to the read stage. An error that arrives after the pop cycle is too late for that CQE.
-- A link read that meets a link write of the same slot takes the written value. The rule above makes this case unreachable (the unit test counts it and sees none), and the forward is kept as a guard.
+- The link written by an append is the tail's, and a link is read only for a head that is not the tail. A link read and a link write therefore never meet on one slot, and the link RAM has no forward. An assertion checks it, and the pipeline model raises an error if it happens.
+- An error written in the turn-read cycle of its slot misses the error RAM read, so it is forwarded to the capture. An error that arrives after the turn read is too late for that CQE. The FTL completes a slot only after its transfer-done answers, and ``slot_err`` comes with the answer, so this does not happen in a correct system.
 - Entry indices are allocated at pop, in pop order, so two CQEs of one CQ in flight never share an entry.
-- A head doorbell is judged on a snapshot of its own cycle, so a CQE posted in that cycle does not count. A head committed by the previous doorbell is forwarded. A doorbell that meets a create or delete of its CQ is invalid.
+- A head doorbell is judged on the state of its own cycle, so a CQE posted in that cycle does not count. A head committed by the previous doorbell is forwarded, because the head RAM read of that cycle misses it. A doorbell that meets a create or delete of its CQ is invalid.
 
 Special cases
 -------------
 
 - While ``run`` is low and ``drain`` is not set (after a normal shutdown has completed), the pick stops, so completions wait on their lists, and no CQE write starts. Appends go on, and an offer already made is finished.
 - During ``drain`` the pick runs, a CQE not yet offered is not written and its slot is freed.
-- ``clear`` empties lists, pipeline and FIFO and deletes every CQ. It is expected only while the unit is idle.
+- ``clear`` empties lists, pipeline and queue and deletes every CQ. It is expected only while the unit is idle.
 - A CQ set-up with ``create`` = 0 deletes the CQ. Its tail, phase and head go back to zero, one and zero, and its base, vector and IEN word is written with zeros. Its credit is cleared in ``sx_arb``.
 - Head doorbell events carry ``detail`` 0 for a missing queue and 1 for a bad value.
 
@@ -91,9 +116,9 @@ cycle), which is meant for the lost-event count of ``sx_regs``. Doorbell events
 come at most one per cycle and B responses at most one per cycle, so a loss
 needs both at full rate for several cycles.
 
-``idle_o`` is low while any stage, the CQE or B FIFO, an event, an abort answer
-or a ``slot_free``, ``posted`` or ``credit`` pulse is in flight, and while any
-list holds a completion.
+``idle_o`` is low while any stage, the turn queue, the B ring, an event, an
+abort answer or a ``slot_free``, ``posted`` or ``credit`` pulse is in flight,
+and while any list holds a completion.
 
 Verification
 ------------
