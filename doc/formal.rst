@@ -112,13 +112,44 @@ The environment is assumed to:
   ``ctl_i.clear`` only when no slot is parsed or pending;
 - return a B response only for a CQE write already taken.
 
-Two covers show that the DR-02 bypasses of ``sx_cpl_list`` are reached. An
-append to a list whose only entry is being popped is reached at step 7. A
-link read that takes the value of an append in the same cycle is not reached
-within 16 steps. We believe it cannot happen in this RTL, because the append
-writes the link of the tail, and a link read is only made for a head that is
-not the tail. That bypass is therefore not exercised by the proof and not by
-the random testbench either.
+The link RAM of ``sx_cpl_list`` has no forward. The assertion
+``link_apart`` states that a link read and a link write never name the same
+slot in one cycle, which holds because the append writes the link of the
+tail, and a link is read only for a head that is not the tail. It is part of
+the unbounded proof below. One cover shows that the other DR-02 bypass is
+reached: an append to a list whose only entry is being popped, at step 7.
+
+The unbounded proof is a k-induction at depth 8. It needs the unit's state
+tied to the checker's shadow, so the checker reads the pipeline, list and
+queue registers of ``sx_cpl`` and the words of its CQID and link RAMs. A
+pending slot sits in exactly one place, and each place has a rank, from the
+oldest to the newest:
+
+#. the cycle of its ``slot_free_o``;
+#. the turn queue, by position from its read pointer;
+#. a pending list, by position along the links from the head, or from the
+   link read in flight while its CQ waits for the new head;
+#. the link stage of the append;
+#. the CQID read of the append.
+
+The invariants are:
+
+- every queue entry names a pending slot and its CQ, no slot twice, and the
+  queue pointers differ by the count (``queue_ok``);
+- the append stages hold pending slots with their CQ, the CQID RAM holds the
+  CQ of every parsed or pending slot, and no slot is parsed and pending at
+  once (``pipe_ok``);
+- a CQ is non-empty exactly when it has listed slots, the walk along the
+  links from its head visits exactly those slots and ends at its tail, and a
+  CQ is in flight exactly while its pop or link read is (``list_ok``);
+- a slot is older than another only while both are pending on one CQ, and
+  the older one always has the lower rank (``order_ok``);
+- the offer steps from read to capture to offer, the checker's half-taken
+  write matches the unit's AW and W flags, and a written CQE is followed by
+  its ``slot_free_o`` (``turn_ok``).
+
+Each invariant is also a concurrent assertion of the checker, so
+``dv/unit/cpl_once`` checks them at the client size in simulation.
 
 Results
 -------
@@ -157,27 +188,28 @@ cores.
      - 24
      - both reached (steps 8 and 7)
      - 3 s
-   * - ``cpl_once:order``
-     - exactly once, in order per CQ
+   * - ``cpl_once:prove``
+     - exactly once, in order per CQ, link read and write apart, with the
+       invariants above
      - ``sx_cpl``
-     - abc bmc3
-     - 16
+     - smtbmc yices, k-induction
+     - unbounded (induction at 8)
      - passed
-     - 19 s
+     - 336 s
    * - ``cpl_once:cqe``
      - CQE contents and position
      - ``sx_cpl``
      - abc bmc3
      - 12
      - passed
-     - 76 s
+     - 74 s
    * - ``cpl_once:cover``
-     - DR-02 bypasses reached
+     - append to a list whose only entry is being popped
      - ``sx_cpl``
      - smtbmc yices
      - 16
-     - link forward unreached
-     - 35 s
+     - reached at step 7
+     - 7 s
 
 The ``sx_sqf`` rows are for the RTL with drain discards, releases and the
 Delete I/O SQ accounting. With that logic each step of the bounded check
@@ -186,27 +218,33 @@ stopped undecided at step 13 with no failure through step 12. The task
 depth was therefore cut from 24 to 10, which passes in under a minute. A
 slot needs about nine cycles from grant to binding, so depth 10 covers one
 fetch and its binding but not a slot's whole round trip. The ``sqf_slots:prove`` row is the
-300 s limit of the task, undecided again. The ``cpl_once`` rows were not run
-again.
+300 s limit of the task, undecided again. The ``sqf_slots`` rows were not
+run again. The ``cpl_once`` rows are for the RTL that builds each CQE at its
+turn, and they were run one at a time on a loaded machine. Every task reads
+the design through ``memory_map``, because the walk along the link RAM reads
+a RAM word at an address taken from another word of the same RAM, which the
+SMT back end otherwise rejects as a loop.
 
-Both properties are bounded proofs only. The run ``sqf_slots:prove`` and the
-run ``cpl_once:cover`` are listed as known issues in the Makefile, so they
-are reported but do not fail the target.
+The bounded check that ``cpl_once:prove`` replaces took more than 1,200 s to
+pass step 14 with this RTL before ``memory_map`` was added, and was dropped.
+
+Slot ownership in ``sx_sqf`` is a bounded proof only, and its run
+``sqf_slots:prove`` is listed as a known issue in the Makefile, so it is
+reported but does not fail the target.
 
 Left out
 --------
 
-- No unbounded proof closes. For ``sx_sqf`` the asserted invariants were
-  written to make the property inductive, but abc pdr gave no answer in 300 s
-  at 4 slots or in ten minutes at 8 slots, and smtbmc k-induction at 8 slots
-  was stopped after ten minutes at depth 4. ``sx_cpl`` has no inductive
-  invariant for its lists and RAMs.
+- The unbounded proof of ``sx_sqf`` does not close. Its asserted invariants
+  were written to make the property inductive, but abc pdr gave no answer in
+  300 s at 4 slots or in ten minutes at 8 slots, and smtbmc k-induction at 8
+  slots was stopped after ten minutes at depth 4.
 - The ``sx_sqf`` checker reads the free list through ``list_q``,
   ``list_rptr_q``, ``list_wptr_q``, ``list_count_q`` and ``fresh_q``. A free
   list kept in a RAM needs the checker to read it from there instead.
-- The depths are small against the unit latency. A slot needs about nine
-  cycles from append to free in ``sx_cpl``, so 16 steps cover one reuse of a
-  slot, and the CQE contents at 12 steps cover the first CQEs only.
+- The CQE contents and position of ``sx_cpl`` are proved to 12 steps only.
+  A slot needs about nine cycles from append to free, so 12 steps cover the
+  first CQEs and no reuse of a slot.
 - Progress is not proved. That every appended slot leaves within a bound
   needs fairness on AW, W and B and was not attempted.
 - The SQ head field of the CQE comes from ``sx_arb`` through a lookup and is

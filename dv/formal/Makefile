@@ -5,7 +5,7 @@
 BUILD ?= ../../build/formal
 JOBS ?= 2
 RUNS := sqf_slots:prove sqf_slots:bmc sqf_slots:cover \
-  cpl_once:order cpl_once:cqe cpl_once:cover
+  cpl_once:prove cpl_once:cqe cpl_once:cover
 KNOWN_ISSUES := sqf_slots:prove
 
 export TMPDIR := /tmp

@@ -364,6 +364,181 @@ module cpl_once_check
   assign b_ok = !b_valid_i || b_owed_q != '0;
   assign clear_ok = !ctl_i.clear || (pending_q == '0 && parsed_q == '0);
 
+  // INVARIANTS
+  // The induction proof needs the unit's pipeline, lists and turn queue tied
+  // to the shadow above. Each slot that is pending sits in exactly one place,
+  // and rank orders the places from the oldest (being freed) to the newest
+  // (the CQID read after its append).
+  localparam int unsigned QDEPTH = 4;
+  localparam int unsigned RANK_W = 16;
+
+  logic [SLOTS-1:0] at_free;
+  logic [SLOTS-1:0] at_queue;
+  logic [SLOTS-1:0] at_read;
+  logic [SLOTS-1:0] at_link;
+  logic [SLOTS-1:0] at_list;
+  logic [SLOTS-1:0] on_chain;
+  logic [RANK_W-1:0] rank[SLOTS];
+  logic [RANK_W-1:0] list_length[QUEUES];
+  logic queue_ok;
+  logic pipe_ok;
+  logic list_ok;
+  logic order_ok;
+  logic turn_ok;
+
+  always_comb begin
+    logic [QDEPTH-1:0] queue_index;
+    slot_t cursor;
+    slot_t queued;
+
+    at_free = '0;
+    at_queue = '0;
+    at_read = '0;
+    at_link = '0;
+    queue_ok = (32'(u_out.queue_count_q) <= QDEPTH) &&
+        (2'(u_out.queue_write_q - u_out.queue_read_q) == 2'(u_out.queue_count_q));
+    pipe_ok = 1'b1;
+    list_ok = 1'b1;
+    order_ok = 1'b1;
+    for (int t = 0; t < int'(SLOTS); t++) begin
+      rank[t] = '0;
+    end
+
+    if (slot_free_valid_o) begin
+      at_free[free_slot] = 1'b1;
+    end
+
+    for (int k = 0; k < int'(QDEPTH); k++) begin
+      queue_index = QDEPTH'(u_out.queue_read_q + 2'(k));
+      queued = u_out.queue_q[queue_index[1:0]].slot;
+      if (k < int'(u_out.queue_count_q)) begin
+        if (at_queue[queued] || at_free[queued] || !pending_q[queued] ||
+            u_out.queue_q[queue_index[1:0]].cq != cq_q[queued]) begin
+          queue_ok = 1'b0;
+        end
+        at_queue[queued] = 1'b1;
+        rank[queued] = RANK_W'(1 + k);
+      end
+    end
+
+    if (sx_cpl.read_valid_q) begin
+      at_read[sx_cpl.read_slot_q] = 1'b1;
+      rank[sx_cpl.read_slot_q] = RANK_W'(2 + QDEPTH + 2 * SLOTS);
+      if (!pending_q[sx_cpl.read_slot_q] || at_queue[sx_cpl.read_slot_q] || at_free[sx_cpl.read_slot_q] ||
+          sx_cpl.cqid_rdata != cq_q[sx_cpl.read_slot_q]) begin
+        pipe_ok = 1'b0;
+      end
+    end
+
+    if (sx_cpl.link_valid_q) begin
+      at_link[sx_cpl.link_slot_q] = 1'b1;
+      rank[sx_cpl.link_slot_q] = RANK_W'(1 + QDEPTH + 2 * SLOTS);
+      if (!pending_q[sx_cpl.link_slot_q] || at_queue[sx_cpl.link_slot_q] || at_free[sx_cpl.link_slot_q] ||
+          at_read[sx_cpl.link_slot_q] || sx_cpl.link_cq_q != cq_q[sx_cpl.link_slot_q]) begin
+        pipe_ok = 1'b0;
+      end
+    end
+
+    for (int t = 0; t < int'(SLOTS); t++) begin
+      if ((parsed_q[t] || pending_q[t]) && qid_t'(u_cqid.g_flops.mem[t]) != cq_q[t]) begin
+        pipe_ok = 1'b0;
+      end
+      if (parsed_q[t] && pending_q[t]) begin
+        pipe_ok = 1'b0;
+      end
+    end
+
+    at_list = pending_q & ~at_free & ~at_queue & ~at_read & ~at_link;
+
+    // Each list, from its head (or the link read in flight) along the links
+    on_chain = '0;
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      list_length[q] = '0;
+      for (int t = 0; t < int'(SLOTS); t++) begin
+        if (at_list[t] && cq_q[t] == qid_t'(q)) begin
+          list_length[q] = list_length[q] + 1'b1;
+        end
+      end
+
+      if (u_list.next_valid_q && u_list.next_cq_q == qid_t'(q)) begin
+        cursor = slot_t'(u_list.link_rdata);
+      end else begin
+        cursor = u_list.head_q[q];
+      end
+
+      if (u_list.nonempty_q[q] != (list_length[q] != '0)) begin
+        list_ok = 1'b0;
+      end
+      if (u_list.in_flight_q[q] != ((u_list.pop_valid_q && u_list.pop_cq_q == qid_t'(q)) ||
+                                    (u_list.next_valid_q && u_list.next_cq_q == qid_t'(q)))) begin
+        list_ok = 1'b0;
+      end
+
+      for (int i = 0; i < int'(SLOTS); i++) begin
+        if (i < int'(list_length[q])) begin
+          if (!at_list[cursor] || on_chain[cursor] || cq_q[cursor] != qid_t'(q)) begin
+            list_ok = 1'b0;
+          end
+          on_chain[cursor] = 1'b1;
+          rank[cursor] = RANK_W'(1 + QDEPTH + i);
+          if (i == int'(list_length[q]) - 1 && u_list.tail_q[q] != cursor) begin
+            list_ok = 1'b0;
+          end
+          cursor = slot_t'(u_list.u_link.g_flops.mem[cursor]);
+        end
+      end
+    end
+
+    if (u_list.pop_valid_q && u_list.next_valid_q && u_list.pop_cq_q == u_list.next_cq_q) begin
+      list_ok = 1'b0;
+    end
+
+    // An older slot of the same CQ is always nearer the front.
+    for (int a = 0; a < int'(SLOTS); a++) begin
+      for (int b = 0; b < int'(SLOTS); b++) begin
+        if (older_q[a][b] && (!pending_q[b] || a == b)) begin
+          order_ok = 1'b0;
+        end
+        if (pending_q[a] && pending_q[b] && older_q[a][b] &&
+            (cq_q[a] != cq_q[b] || rank[b] >= rank[a])) begin
+          order_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+`ifdef CPL_TRACE
+  logic [SLOTS*QID_W-1:0] trace_cq;
+  logic [SLOTS*SLOTS-1:0] trace_older;
+  logic [SLOTS*RANK_W-1:0] trace_rank;
+  logic [QDEPTH*8-1:0] trace_queue;
+  logic [SLOTS*SLOT_W-1:0] trace_link;
+  logic [QUEUES*SLOT_W-1:0] trace_head;
+  logic [QUEUES*SLOT_W-1:0] trace_tail;
+  always_comb begin
+    for (int t = 0; t < int'(SLOTS); t++) begin
+      trace_cq[t*QID_W+:QID_W] = cq_q[t];
+      trace_older[t*SLOTS+:SLOTS] = older_q[t];
+      trace_rank[t*RANK_W+:RANK_W] = rank[t];
+      trace_link[t*SLOT_W+:SLOT_W] = slot_t'(u_list.u_link.g_flops.mem[t]);
+    end
+    for (int k = 0; k < int'(QDEPTH); k++) begin
+      trace_queue[k*8+:8] = 8'({u_out.queue_q[k].slot, u_out.queue_q[k].cq});
+    end
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      trace_head[q*SLOT_W+:SLOT_W] = u_list.head_q[q];
+      trace_tail[q*SLOT_W+:SLOT_W] = u_list.tail_q[q];
+    end
+  end
+`endif
+
+  // The offer steps one way, and the checker's half-taken write is the unit's.
+  assign turn_ok = (!u_out.reading_q || (u_out.head_valid && !u_out.loaded_q)) &&
+      (!u_out.loaded_q || u_out.head_valid) && (!u_out.offered_q || u_out.loaded_q) &&
+      (!u_out.aw_done_q || u_out.offered_q) && (!u_out.w_done_q || u_out.offered_q) &&
+      (aw_seen_q == u_out.aw_done_q) && (w_seen_q == u_out.w_done_q) &&
+      (!written_q || slot_free_valid_o);
+
   // PROPERTIES
   logic free_was_appended;
   logic free_in_order;
@@ -409,6 +584,11 @@ module cpl_once_check
       assert (free_in_order);
       assert (free_has_cqe);
       assert (one_write_per_free);
+      assert (queue_ok);
+      assert (pipe_ok);
+      assert (list_ok);
+      assert (order_ok);
+      assert (turn_ok);
 `endif
     end
   end
@@ -456,6 +636,21 @@ module cpl_once_check
   a_one_write_per_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_done && written_q |-> slot_free_valid_o);
+
+  a_queue_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_ok);
+
+  a_pipe_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_ok);
+
+  a_list_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) list_ok);
+
+  a_order_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+
+  a_turn_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_ok);
 
   a_not_pending_after_free :
   assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid_o |=> !pending_q[$past(
