@@ -67,7 +67,7 @@ make lint     # Verilator -Wall and slang, client and boot builds
 make test     # unit testbenches on both builds and the top-level C++ testbench
 make elab     # Yosys read_slang, no latch, loop, undriven or multiply driven net
 make model    # Murphi models of the queue protocol and the completion pipeline
-make formal   # bounded SymbiYosys checks of slot ownership and exactly-once completion
+make formal   # SymbiYosys proofs of slot ownership and exactly-once completion
 make mutants  # the one-line RTL mutants of dv/mutants/mutants.tsv against their tests
 make synth    # ASAP7 synthesis through the OpenROAD flow, cells and flops per unit
 make area     # the per-unit table of the last synthesis again
@@ -150,11 +150,19 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 | `sx_hmb` | 6,782 | 1,108 | 1,115.3 | | | |
 | `sx_dma` | 24,450 | 3,942 | 912.3 | 22,220 | 3,603 | 882.6 |
 | `sx_buf` | 44,842 | 8,523 | 1,085.0 | 30,838 | 5,796 | 1,014.1 |
-| `sx_cpl` | 43,493 | 6,857 | 1,265.6 | 30,285 | 5,499 | 1,212.1 |
-| `sx_irq` | 2,679 | 388 | 986.0 | 2,168 | 405 | 1,293.8 |
+| `sx_cpl` | 34,883 | 4,626 | 1,285.2 | 8,681 | 1,218 | 1,399.0 |
+| `sx_irq` | 2,904 | 404 | 1,220.9 | 1,403 | 262 | 1,302.0 |
 | `sx_nvme` top level | 86 | 1 | | 96 | 1 | |
 | output ports | | | 631.4 | | | 703.9 |
 | total | 269,172 | 42,658 | −135.5 | 177,021 | 31,345 | 522.6 |
+
+The `sx_cpl` and `sx_irq` rows were measured unit by unit with
+`make synth TOP=sx_cpl` (and `TOP=sx_irq`) and `make sta` after their
+redesign, and the totals do not include that change. `sx_cpl` then holds ten
+`fakeregfile_128x64` and two `fakeregfile_64x64` on the client (11,264 bytes)
+and five `fakeregfile_64x64` and two `fakeregfile_32x46` on boot (2,928
+bytes). `sx_irq` holds one `fakeregfile_64x64` on the client (512 bytes) and
+one `fakeregfile_32x46` on boot (184 bytes).
 
 The client macros are 20 `fakeregfile_128x64`, 6 `fakeregfile_32x46`, 4
 `fakeregfile_64x64`, 3 `fakeram_256x64` and 2 `fakeram7_256x256`. The boot
@@ -184,6 +192,13 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
 - The RAM macros of the client build hold 46,160 bytes, above the 40 KiB of
   SRAM allowed. Small arrays are rounded up to the macro shapes the platform
   has (twenty `fakeregfile_128x64`).
+- `sx_cpl` on the client stays above its share after its redesign: 34,883
+  cells against 28,000 and 11,264 macro bytes against 3,500 (`make synth
+  BUILD=client TOP=sx_cpl`). Its five 256-entry per-slot tables have
+  different writers or readers, so each takes two `fakeregfile_128x64`, and
+  the per-CQ size, allocation tail and list head and tail stay in flops
+  because the pop reads them in the cycle it acts. The boot build meets its
+  share (8,681 cells against 11,000).
 - Timing at 360 MHz is measured only on the synthesized netlist at the slow
   corner, before placement (`make sta`). The client build misses by 135.5 ps
   on 11 endpoints in `sx_cmd`, behind an unbuffered fan-out. `make pnr` has
@@ -228,14 +243,16 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   blocks that span pages leave at one segment per cycle. `sx_hmb` translates
   one request at a time, so HMB read ID 53 is unused.
 - The Murphi protocol model has no drain or deletion states.
-- `make formal` gives bounded results only (10 cycles for slot ownership in
-  `sx_sqf`, cut from 24 because the drain and deletion logic made each step
-  about twice as slow as the one before, and 16 and 12 for exactly-once
-  completion in `sx_cpl`). The unbounded proof of `sx_sqf` gives no answer
-  within its 300 s limit.
+- `make formal` proves exactly-once, in-order completion in `sx_cpl`
+  unbounded (k-induction), but the CQE contents only to 12 cycles and slot
+  ownership in `sx_sqf` only to 10 cycles (cut from 24 because the drain and
+  deletion logic made each step about twice as slow as the one before). The
+  unbounded proof of `sx_sqf` gives no answer within its 300 s limit.
 - The third DR-02 bypass in `sx_cpl_list` (a link read meeting an append to
-  the same slot) cannot be reached with this pipeline's timing. The Murphi
-  model, the formal cover and the unit test all show it unused.
+  the same slot) cannot be reached: the link written is the tail's, and a
+  link is read only for a head that is not the tail. The forward was removed,
+  and an assertion, the formal proof and the Murphi model check that the
+  two never meet.
 - Line and branch coverage is not built.
 - `.ci/run` runs lint, elaboration, both builds' unit tests, the top-level
   tests, the proofs and the mutants. The whole run has not been timed on this
