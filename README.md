@@ -109,7 +109,7 @@ with zero wait.
 | SRAM in RAM macros | 40 KiB | 46,160 bytes | 24,176 bytes | `make synth` |
 | worst setup slack at the slow corner, synthesized netlist | 0 ps or more | −135.5 ps | +522.6 ps | `make sta` |
 | total negative setup slack, same | 0 ps | −1,434.2 ps | 0 ps | `make sta` |
-| one-line RTL mutants killed (deliberate test bugs) | all | 23 killed, 1 proved equivalent, of 24 | | `make mutants` |
+| one-line RTL mutants killed (deliberate test bugs) | all | 22 killed, 1 proved equivalent, of 23 | | `make mutants` |
 | queue-protocol model, `sx_queue.m` | no error | 3,902,652 states, no error | | `make model` |
 | completion-pipeline model, `sx_cpl_pipe.m` | no error | 36,936 states, no error | | `make model` |
 
