@@ -88,7 +88,7 @@ module sx_cpl
   localparam int unsigned SrcFtl = 0;
   localparam int unsigned SrcLocal = 1;
   localparam int unsigned SrcAdmin = 2;
-  localparam int unsigned OutDepth = 4;  // index queue, covers the pop stage
+  localparam int unsigned OutDepth = 4;  // turn queue, covers the pop stage
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
   typedef logic [QidW-1:0] qid_t;
@@ -569,6 +569,9 @@ module sx_cpl
   a_free_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_free_valid_o |-> owned_q[slot_t'(slot_free_o)]);
+
+  a_turn_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_read |-> owned_q[turn_head.slot]);
 
   a_pop_existing_cq :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> alloc_exists);
