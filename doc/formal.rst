@@ -109,7 +109,8 @@ The environment is assumed to:
   pending, with no two sources offering the same slot;
 - report transfer faults only between ``slot_info`` and the append;
 - configure a CQ only when no parsed or pending slot uses it, and pulse
-  ``ctl_i.clear`` only when no slot is parsed or pending;
+  ``ctl_i.clear`` only when no slot is parsed or pending and no
+  ``slot_info`` arrives in the same cycle;
 - return a B response only for a CQE write already taken.
 
 The link RAM of ``sx_cpl_list`` has no forward. The assertion
@@ -150,6 +151,22 @@ The invariants are:
 
 Each invariant is also a concurrent assertion of the checker, so
 ``dv/unit/cpl_once`` checks them at the client size in simulation.
+
+The CQE contents and position are proved to a bounded depth only. Two
+attempts at an unbounded proof were made with the task ``cpl_once:cqe_prove``.
+The first used the invariants above and failed induction on ``cqe_in_place``.
+The second added two more, which ``dv/unit/cpl_once`` also checks:
+
+- the CID, SQID, status, DW0 and error RAMs hold the shadow's values for every
+  parsed or pending slot, the CQ base, size and valid bit match the CQ model,
+  every parsed or pending slot's CQ exists, and the RAM outputs and capture of
+  the turn hold the values of the queue head (``data_ok``);
+- with no drain seen, the queued entries of each CQ follow the modelled tail
+  one after another with their phase, and the allocation tail is the entry
+  after the last of them (``place_ok``).
+
+Its base case passes to depth 8, but the induction step gave no answer in
+900 s at depth 8. The task is therefore not in ``RUNS``.
 
 Results
 -------
@@ -195,21 +212,21 @@ cores.
      - smtbmc yices, k-induction
      - unbounded (induction at 8)
      - passed
-     - 336 s
+     - 229 s
    * - ``cpl_once:cqe``
      - CQE contents and position
      - ``sx_cpl``
      - abc bmc3
      - 12
      - passed
-     - 74 s
+     - 112 s
    * - ``cpl_once:cover``
      - append to a list whose only entry is being popped
      - ``sx_cpl``
      - smtbmc yices
      - 16
      - reached at step 7
-     - 7 s
+     - 5 s
 
 The ``sx_sqf`` rows are for the RTL with drain discards, releases and the
 Delete I/O SQ accounting. With that logic each step of the bounded check

@@ -362,7 +362,7 @@ module cpl_once_check
   assign err_ok = !slot_err_valid_i ||
       (parsed_q[slot_t'(slot_err_i.slot)] && !pending_q[slot_t'(slot_err_i.slot)]);
   assign b_ok = !b_valid_i || b_owed_q != '0;
-  assign clear_ok = !ctl_i.clear || (pending_q == '0 && parsed_q == '0);
+  assign clear_ok = !ctl_i.clear || (pending_q == '0 && parsed_q == '0 && !slot_info_valid_i);
 
   // INVARIANTS
   // The induction proof needs the unit's pipeline, lists and turn queue tied
@@ -507,30 +507,125 @@ module cpl_once_check
     end
   end
 
-`ifdef CPL_TRACE
-  logic [SLOTS*QID_W-1:0] trace_cq;
-  logic [SLOTS*SLOTS-1:0] trace_older;
-  logic [SLOTS*RANK_W-1:0] trace_rank;
-  logic [QDEPTH*8-1:0] trace_queue;
-  logic [SLOTS*SLOT_W-1:0] trace_link;
-  logic [QUEUES*SLOT_W-1:0] trace_head;
-  logic [QUEUES*SLOT_W-1:0] trace_tail;
+  // CQE DATA INVARIANTS
+  // The slot RAMs hold the shadow's fields, the turn's RAM outputs and
+  // capture hold those of the queue head, and the queued entries of a CQ
+  // follow the modelled tail one after the other.
+  logic data_ok;
+  logic place_ok;
+
   always_comb begin
+    slot_t head_slot;
+    qid_t head_cq;
+    idx_t position[QUEUES];
+    logic phase[QUEUES];
+    logic [QDEPTH-1:0] queue_index;
+    slot_t queued;
+    qid_t queued_cq;
+
+    data_ok = 1'b1;
+    place_ok = 1'b1;
+    head_slot = u_out.head.slot;
+    head_cq = u_out.head.cq;
+
     for (int t = 0; t < int'(SLOTS); t++) begin
-      trace_cq[t*QID_W+:QID_W] = cq_q[t];
-      trace_older[t*SLOTS+:SLOTS] = older_q[t];
-      trace_rank[t*RANK_W+:RANK_W] = rank[t];
-      trace_link[t*SLOT_W+:SLOT_W] = slot_t'(u_list.u_link.g_flops.mem[t]);
+      if ((parsed_q[t] || pending_q[t]) && !cq_exists_q[cq_q[t]]) begin
+        data_ok = 1'b0;
+      end
+      if ((parsed_q[t] || pending_q[t]) &&
+          sx_cpl.u_info.g_flops.mem[t] != {cid_q[t], sqid_q[t]}) begin
+        data_ok = 1'b0;
+      end
+      if (pending_q[t] && sx_cpl.u_done.g_flops.mem[t] != {status_q[t], dw0_q[t]}) begin
+        data_ok = 1'b0;
+      end
+      if ((parsed_q[t] || pending_q[t]) &&
+          sx_cpl.fault_q[t] != (err_kind_q[t] != SX_SERR_NONE)) begin
+        data_ok = 1'b0;
+      end
+      if ((parsed_q[t] || pending_q[t]) && sx_cpl.fault_q[t] &&
+          sx_cpl.u_fault.g_flops.mem[t] != {err_kind_q[t], err_sc_q[t]}) begin
+        data_ok = 1'b0;
+      end
     end
-    for (int k = 0; k < int'(QDEPTH); k++) begin
-      trace_queue[k*8+:8] = 8'({u_out.queue_q[k].slot, u_out.queue_q[k].cq});
+
+    for (int q = 1; q < int'(QUEUES); q++) begin
+      if (cq_exists_q[q] && sx_cpl.u_cq.u_fields.g_flops.mem[q-1][SX_HADDR_W-12+SX_VEC_W:SX_VEC_W+1] !=
+          cq_base_q[q]) begin
+        data_ok = 1'b0;
+      end
+    end
+    if (cq_exists_q[0] && sx_cpl.u_cq.admin_fields_q.base != cq_base_q[0]) begin
+      data_ok = 1'b0;
     end
     for (int q = 0; q < int'(QUEUES); q++) begin
-      trace_head[q*SLOT_W+:SLOT_W] = u_list.head_q[q];
-      trace_tail[q*SLOT_W+:SLOT_W] = u_list.tail_q[q];
+      if (sx_cpl.u_cq.valid_q[q] != cq_exists_q[q] ||
+          (cq_exists_q[q] && sx_cpl.u_cq.size_q[q] != cq_size_q[q])) begin
+        data_ok = 1'b0;
+      end
+    end
+
+    if (u_out.reading_q || u_out.loaded_q) begin
+      if (sx_cpl.info_rdata != {cid_q[head_slot], sqid_q[head_slot]} ||
+          sx_cpl.done_rdata != {status_q[head_slot], dw0_q[head_slot]} || sx_cpl.fault_forward_q ||
+          (sx_cpl.fault_q[head_slot] &&
+           sx_cpl.fault_rdata != {err_kind_q[head_slot], err_sc_q[head_slot]}) ||
+          sx_cpl.u_cq.field_admin_q != (head_cq == '0) ||
+          (head_cq != '0 && sx_cpl.u_cq.fields_rdata.base != cq_base_q[head_cq])) begin
+        data_ok = 1'b0;
+      end
+    end
+    if (u_out.loaded_q && sx_cpl.turn_status_q !=
+        fault_status(err_kind_q[head_slot], err_sc_q[head_slot], status_q[head_slot])) begin
+      data_ok = 1'b0;
+    end
+    if (aw_seen_q && aw_addr_q != SX_HOST_ADDR_W'(sx_cpl.turn_addr)) begin
+      data_ok = 1'b0;
+    end
+    if (w_seen_q && cqe_q != sx_cpl.turn_cqe) begin
+      data_ok = 1'b0;
+    end
+    if (written_q && ((written_cqe_q & cqe_mask) != (expected_cqe & cqe_mask) ||
+                      (!drain_seen_q && written_addr_q != expected_addr))) begin
+      data_ok = 1'b0;
+    end
+
+    // Entries from the modelled tail, the freed one first when it was written
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      position[q] = cq_tail_q[q];
+      phase[q] = cq_phase_q[q];
+      if (written_q && slot_free_valid_o && cq_q[free_slot] == qid_t'(q)) begin
+        phase[q] = (position[q] == cq_size_q[q]) ? !phase[q] : phase[q];
+        position[q] = (position[q] == cq_size_q[q]) ? '0 : position[q] + 1'b1;
+      end
+    end
+    for (int k = 0; k < int'(QDEPTH); k++) begin
+      queue_index = QDEPTH'(u_out.queue_read_q + 2'(k));
+      queued = u_out.queue_q[queue_index[1:0]].slot;
+      queued_cq = u_out.queue_q[queue_index[1:0]].cq;
+      if (k < int'(u_out.queue_count_q)) begin
+        if (u_out.queue_q[queue_index[1:0]].entry != position[queued_cq] ||
+            u_out.queue_q[queue_index[1:0]].phase != phase[queued_cq] ||
+            u_out.queue_q[queue_index[1:0]].last != (position[queued_cq] == cq_size_q[queued_cq])) begin
+          place_ok = 1'b0;
+        end
+        phase[queued_cq] = (position[queued_cq] == cq_size_q[queued_cq]) ? !phase[queued_cq] :
+            phase[queued_cq];
+        position[queued_cq] = (position[queued_cq] == cq_size_q[queued_cq]) ? '0 :
+            position[queued_cq] + 1'b1;
+      end
+    end
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      if (cq_exists_q[q] && (sx_cpl.u_cq.alloc_tail_q[q] != position[q] ||
+                             sx_cpl.u_cq.alloc_phase_q[q] != phase[q] ||
+                             cq_tail_q[q] > cq_size_q[q])) begin
+        place_ok = 1'b0;
+      end
+    end
+    if (drain_seen_q) begin
+      place_ok = 1'b1;
     end
   end
-`endif
 
   // The offer steps one way, and the checker's half-taken write is the unit's.
   assign turn_ok = (!u_out.reading_q || (u_out.head_valid && !u_out.loaded_q)) &&
@@ -579,17 +674,19 @@ module cpl_once_check
 `ifdef CPL_CQE
       assert (cqe_matches);
       assert (cqe_in_place);
+      assert (data_ok);
+      assert (place_ok);
 `else
       assert (free_was_appended);
       assert (free_in_order);
       assert (free_has_cqe);
       assert (one_write_per_free);
+`endif
       assert (queue_ok);
       assert (pipe_ok);
       assert (list_ok);
       assert (order_ok);
       assert (turn_ok);
-`endif
     end
   end
 `else
@@ -612,7 +709,7 @@ module cpl_once_check
 
   e_clear_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_i.clear |-> pending_q == '0 && parsed_q == '0);
+      ctl_i.clear |-> pending_q == '0 && parsed_q == '0 && !slot_info_valid_i);
 
   a_free_was_appended :
   assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid_o |-> pending_q[free_slot]);
@@ -651,6 +748,12 @@ module cpl_once_check
 
   a_turn_ok :
   assert property (@(posedge clk) disable iff (!rst_n) turn_ok);
+
+  a_data_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) data_ok);
+
+  a_place_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) place_ok);
 
   a_not_pending_after_free :
   assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid_o |=> !pending_q[$past(
