@@ -38,10 +38,13 @@ case already, the row says so and names the test that now shows it.
        whose only entry A is being popped, and B is lost with its slot.
      - high
      - A CQ leaves the pick while its link read is in flight. An append to a
-       single-entry list being popped writes the head. A link read that meets
-       an append to the same slot takes the appended value.
+       single-entry list being popped writes the head. A link read never
+       meets an append to the same slot, because the append writes the
+       tail's link and a link is read only for a head that is not the tail,
+       so the RAM needs no forward.
      - Murphi model ``dv/model/sx_cpl_pipe.m`` (``make model``),
-       ``dv/unit/cpl``, top-level test ``dr02_cq_burst``
+       ``dv/unit/cpl``, top-level test ``dr02_cq_burst``, ``make formal``
+       (``cpl_once:prove``, assertion ``link_apart``)
    * - DR-03
      - An SQ fetch at index 60 with a batch of 8 reads 512 bytes across a
        4 KiB boundary, and with MRRS of 128 bytes a 512-byte read is illegal.
