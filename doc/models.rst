@@ -95,8 +95,11 @@ Measured with ``make -C dv/model`` on two threads:
 model          result  states     rules fired time (s)
 ============== ======= ========== =========== ==========
 sx_queue       pass    3,902,652  17,456,904  133
-sx_cpl_pipe    pass    36,936     203,760     3
+sx_cpl_pipe    pass    36,936     203,760     1
 ============== ======= ========== =========== ==========
+
+The ``sx_cpl_pipe`` row was measured again after the link forward left the
+model, and the ``sx_queue`` row is from the run before.
 
 Rumur's deadlock detection cannot fire in either model, because some rule (mask and
 CC.EN in the queue model, an idle clock in the pipeline model) is always enabled.
