@@ -166,7 +166,9 @@ The second added two more, which ``dv/unit/cpl_once`` also checks:
   after the last of them (``place_ok``).
 
 Its base case passes to depth 8, but the induction step gave no answer in
-900 s at depth 8. The task is therefore not in ``RUNS``.
+900 s at depth 8, nor in 1,200 s at depth 3. The task is therefore not in
+``RUNS``, and the bounded run ``cpl_once:cqe`` (12 steps, with the two
+invariants asserted as well) stands for the CQE contents.
 
 Results
 -------
