@@ -129,16 +129,66 @@ The environment is assumed to:
   pending, with no two sources offering the same slot;
 - report transfer faults only between ``slot_info`` and the append;
 - configure a CQ only when no parsed or pending slot uses it, and pulse
-  ``ctl_i.clear`` only when no slot is parsed or pending;
+  ``ctl_i.clear`` only when no slot is parsed or pending and no
+  ``slot_info`` arrives in the same cycle;
 - return a B response only for a CQE write already taken.
 
-Two covers show that the DR-02 bypasses of ``sx_cpl_list`` are reached. An
-append to a list whose only entry is being popped is reached at step 7. A
-link read that takes the value of an append in the same cycle is not reached
-within 16 steps. We believe it cannot happen in this RTL, because the append
-writes the link of the tail, and a link read is only made for a head that is
-not the tail. That bypass is therefore not exercised by the proof and not by
-the random testbench either.
+The link RAM of ``sx_cpl_list`` has no forward. The assertion
+``link_apart`` states that a link read and a link write never name the same
+slot in one cycle, which holds because the append writes the link of the
+tail, and a link is read only for a head that is not the tail. It is part of
+the unbounded proof below. One cover shows that the other DR-02 bypass is
+reached: an append to a list whose only entry is being popped, at step 7.
+
+The unbounded proof is a k-induction at depth 8. It needs the unit's state
+tied to the checker's shadow, so the checker reads the pipeline, list and
+queue registers of ``sx_cpl`` and the words of its CQID and link RAMs. A
+pending slot sits in exactly one place, and each place has a rank, from the
+oldest to the newest:
+
+#. the cycle of its ``slot_free_o``;
+#. the turn queue, by position from its read pointer;
+#. a pending list, by position along the links from the head, or from the
+   link read in flight while its CQ waits for the new head;
+#. the link stage of the append;
+#. the CQID read of the append.
+
+The invariants are:
+
+- every queue entry names a pending slot and its CQ, no slot twice, and the
+  queue pointers differ by the count (``queue_ok``);
+- the append stages hold pending slots with their CQ, the CQID RAM holds the
+  CQ of every parsed or pending slot, and no slot is parsed and pending at
+  once (``pipe_ok``);
+- a CQ is non-empty exactly when it has listed slots, the walk along the
+  links from its head visits exactly those slots and ends at its tail, and a
+  CQ is in flight exactly while its pop or link read is (``list_ok``);
+- a slot is older than another only while both are pending on one CQ, and
+  the older one always has the lower rank (``order_ok``);
+- the offer steps from read to capture to offer, the checker's half-taken
+  write matches the unit's AW and W flags, and a written CQE is followed by
+  its ``slot_free_o`` (``turn_ok``).
+
+Each invariant is also a concurrent assertion of the checker, so
+``dv/unit/cpl_once`` checks them at the client size in simulation.
+
+The CQE contents and position are proved to a bounded depth only. Two
+attempts at an unbounded proof were made with the task ``cpl_once:cqe_prove``.
+The first used the invariants above and failed induction on ``cqe_in_place``.
+The second added two more, which ``dv/unit/cpl_once`` also checks:
+
+- the CID, SQID, status, DW0 and error RAMs hold the shadow's values for every
+  parsed or pending slot, the CQ base, size and valid bit match the CQ model,
+  every parsed or pending slot's CQ exists, and the RAM outputs and capture of
+  the turn hold the values of the queue head (``data_ok``);
+- with no drain seen, the queued entries of each CQ follow the modelled tail
+  one after another with their phase, and the allocation tail is the entry
+  after the last of them (``place_ok``).
+
+Its base case passes to depth 8, but the induction step gave no answer in
+900 s at depth 8, nor in 1,200 s at depth 3. The task is therefore not in
+``RUNS``, and the bounded run ``cpl_once:cqe`` (12 steps, with the two
+invariants asserted as well) stands for the CQE contents.
 
 Results
 -------
@@ -175,48 +225,52 @@ cores.
      - ``sx_sqf``
      - smtbmc yices
      - 24
-     - both reached
-     - 2 s
-   * - ``cpl_once:order``
-     - exactly once, in order per CQ
+     - both reached (steps 8 and 7)
+     - 3 s
+   * - ``cpl_once:prove``
+     - exactly once, in order per CQ, link read and write apart, with the
+       invariants above
      - ``sx_cpl``
-     - abc bmc3
-     - 16
+     - smtbmc yices, k-induction
+     - unbounded (induction at 8)
      - passed
-     - 19 s
+     - 229 s
    * - ``cpl_once:cqe``
      - CQE contents and position
      - ``sx_cpl``
      - abc bmc3
      - 12
      - passed
-     - 76 s
+     - 112 s
    * - ``cpl_once:cover``
-     - DR-02 bypasses reached
+     - append to a list whose only entry is being popped
      - ``sx_cpl``
      - smtbmc yices
      - 16
-     - link forward unreached
-     - 35 s
+     - reached at step 7
+     - 5 s
 
-The ``sx_sqf`` rows were run two tasks at a time on 2 cores.
-The ``cpl_once`` rows were not run again.
+The ``sx_sqf`` rows were run two tasks at a time on 2 cores. The ``cpl_once``
+rows are for the RTL that builds each CQE at its turn, and they were run one at
+a time on a loaded machine. Every ``cpl_once`` task reads the design through
+``memory_map``, because the walk along the link RAM reads a RAM word at an
+address taken from another word of the same RAM, which the SMT back end
+otherwise rejects as a loop. The bounded check that ``cpl_once:prove``
+replaces took more than 1,200 s to pass step 14 with this RTL before
+``memory_map`` was added, and was dropped.
 
-Slot ownership in ``sx_sqf`` is proved for every depth. ``cpl_once`` is a
-bounded proof only. The run ``cpl_once:cover`` is listed as a known issue in
-the Makefile, so it is reported but does not fail the target.
+Slot ownership in ``sx_sqf`` and exactly-once completion in ``sx_cpl`` are
+proved for every depth. The CQE contents stay bounded (see above).
 
-We checked that the induction is not vacuous by proving two planted faults
-on copies of ``sx_sqf`` (the pop reading the window place after the head, and
-a drop push that skips the window when a completion push comes in the same
-cycle). Both runs end undecided with a failed induction step and therefore
-fail the target.
+We checked that the ``sx_sqf`` induction is not vacuous by proving two planted
+faults on copies of ``sx_sqf`` (the pop reading the window place after the
+head, and a drop push that skips the window when a completion push comes in
+the same cycle). Both runs end undecided with a failed induction step and
+therefore fail the target.
 
 Left out
 --------
 
-- ``sx_cpl`` has no inductive invariant for its lists and RAMs, so
-  ``cpl_once`` stays bounded.
 - At the proof size the head window of the free list (eight places, at most
   the slot count) holds every free slot, so the path that refills the window
   from the free-list RAM is never used in the proof. That path is covered by
@@ -226,9 +280,9 @@ Left out
   ``list_q`` and the list pointers, not through the free-list RAM.
 - The order queue and head retirement of ``sx_sqf`` are not part of the
   property.
-- The ``cpl_once`` depths are small against the unit latency. A slot needs about nine
-  cycles from append to free in ``sx_cpl``, so 16 steps cover one reuse of a
-  slot, and the CQE contents at 12 steps cover the first CQEs only.
+- The CQE contents and position of ``sx_cpl`` are proved to 12 steps only.
+  A slot needs about nine cycles from append to free, so 12 steps cover the
+  first CQEs and no reuse of a slot.
 - Progress is not proved. That every appended slot leaves within a bound
   needs fairness on AW, W and B and was not attempted.
 - The SQ head field of the CQE comes from ``sx_arb`` through a lookup and is

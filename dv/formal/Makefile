@@ -5,8 +5,8 @@
 BUILD ?= ../../build/formal
 JOBS ?= 2
 RUNS := sqf_slots:prove sqf_slots:bmc sqf_slots:cover \
-  cpl_once:order cpl_once:cqe cpl_once:cover
-KNOWN_ISSUES := cpl_once:cover
+  cpl_once:prove cpl_once:cqe cpl_once:cover
+KNOWN_ISSUES :=
 
 export TMPDIR := /tmp
 

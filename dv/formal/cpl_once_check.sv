@@ -362,7 +362,277 @@ module cpl_once_check
   assign err_ok = !slot_err_valid_i ||
       (parsed_q[slot_t'(slot_err_i.slot)] && !pending_q[slot_t'(slot_err_i.slot)]);
   assign b_ok = !b_valid_i || b_owed_q != '0;
-  assign clear_ok = !ctl_i.clear || (pending_q == '0 && parsed_q == '0);
+  assign clear_ok = !ctl_i.clear || (pending_q == '0 && parsed_q == '0 && !slot_info_valid_i);
+
+  // INVARIANTS
+  // The induction proof needs the unit's pipeline, lists and turn queue tied
+  // to the shadow above. Each slot that is pending sits in exactly one place,
+  // and rank orders the places from the oldest (being freed) to the newest
+  // (the CQID read after its append).
+  localparam int unsigned QDEPTH = 4;
+  localparam int unsigned RANK_W = 16;
+
+  logic [SLOTS-1:0] at_free;
+  logic [SLOTS-1:0] at_queue;
+  logic [SLOTS-1:0] at_read;
+  logic [SLOTS-1:0] at_link;
+  logic [SLOTS-1:0] at_list;
+  logic [SLOTS-1:0] on_chain;
+  logic [RANK_W-1:0] rank[SLOTS];
+  logic [RANK_W-1:0] list_length[QUEUES];
+  logic queue_ok;
+  logic pipe_ok;
+  logic list_ok;
+  logic order_ok;
+  logic turn_ok;
+
+  always_comb begin
+    logic [QDEPTH-1:0] queue_index;
+    slot_t cursor;
+    slot_t queued;
+
+    at_free = '0;
+    at_queue = '0;
+    at_read = '0;
+    at_link = '0;
+    queue_ok = (32'(u_out.queue_count_q) <= QDEPTH) &&
+        (2'(u_out.queue_write_q - u_out.queue_read_q) == 2'(u_out.queue_count_q));
+    pipe_ok = 1'b1;
+    list_ok = 1'b1;
+    order_ok = 1'b1;
+    for (int t = 0; t < int'(SLOTS); t++) begin
+      rank[t] = '0;
+    end
+
+    if (slot_free_valid_o) begin
+      at_free[free_slot] = 1'b1;
+    end
+
+    for (int k = 0; k < int'(QDEPTH); k++) begin
+      queue_index = QDEPTH'(u_out.queue_read_q + 2'(k));
+      queued = u_out.queue_q[queue_index[1:0]].slot;
+      if (k < int'(u_out.queue_count_q)) begin
+        if (at_queue[queued] || at_free[queued] || !pending_q[queued] ||
+            u_out.queue_q[queue_index[1:0]].cq != cq_q[queued]) begin
+          queue_ok = 1'b0;
+        end
+        at_queue[queued] = 1'b1;
+        rank[queued] = RANK_W'(1 + k);
+      end
+    end
+
+    if (sx_cpl.read_valid_q) begin
+      at_read[sx_cpl.read_slot_q] = 1'b1;
+      rank[sx_cpl.read_slot_q] = RANK_W'(2 + QDEPTH + 2 * SLOTS);
+      if (!pending_q[sx_cpl.read_slot_q] || at_queue[sx_cpl.read_slot_q] || at_free[sx_cpl.read_slot_q] ||
+          sx_cpl.cqid_rdata != cq_q[sx_cpl.read_slot_q]) begin
+        pipe_ok = 1'b0;
+      end
+    end
+
+    if (sx_cpl.link_valid_q) begin
+      at_link[sx_cpl.link_slot_q] = 1'b1;
+      rank[sx_cpl.link_slot_q] = RANK_W'(1 + QDEPTH + 2 * SLOTS);
+      if (!pending_q[sx_cpl.link_slot_q] || at_queue[sx_cpl.link_slot_q] || at_free[sx_cpl.link_slot_q] ||
+          at_read[sx_cpl.link_slot_q] || sx_cpl.link_cq_q != cq_q[sx_cpl.link_slot_q]) begin
+        pipe_ok = 1'b0;
+      end
+    end
+
+    for (int t = 0; t < int'(SLOTS); t++) begin
+      if ((parsed_q[t] || pending_q[t]) && qid_t'(u_cqid.g_flops.mem[t]) != cq_q[t]) begin
+        pipe_ok = 1'b0;
+      end
+      if (parsed_q[t] && pending_q[t]) begin
+        pipe_ok = 1'b0;
+      end
+    end
+
+    at_list = pending_q & ~at_free & ~at_queue & ~at_read & ~at_link;
+
+    // Each list, from its head (or the link read in flight) along the links
+    on_chain = '0;
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      list_length[q] = '0;
+      for (int t = 0; t < int'(SLOTS); t++) begin
+        if (at_list[t] && cq_q[t] == qid_t'(q)) begin
+          list_length[q] = list_length[q] + 1'b1;
+        end
+      end
+
+      if (u_list.next_valid_q && u_list.next_cq_q == qid_t'(q)) begin
+        cursor = slot_t'(u_list.link_rdata);
+      end else begin
+        cursor = u_list.head_q[q];
+      end
+
+      if (u_list.nonempty_q[q] != (list_length[q] != '0)) begin
+        list_ok = 1'b0;
+      end
+      if (u_list.in_flight_q[q] != ((u_list.pop_valid_q && u_list.pop_cq_q == qid_t'(q)) ||
+                                    (u_list.next_valid_q && u_list.next_cq_q == qid_t'(q)))) begin
+        list_ok = 1'b0;
+      end
+
+      for (int i = 0; i < int'(SLOTS); i++) begin
+        if (i < int'(list_length[q])) begin
+          if (!at_list[cursor] || on_chain[cursor] || cq_q[cursor] != qid_t'(q)) begin
+            list_ok = 1'b0;
+          end
+          on_chain[cursor] = 1'b1;
+          rank[cursor] = RANK_W'(1 + QDEPTH + i);
+          if (i == int'(list_length[q]) - 1 && u_list.tail_q[q] != cursor) begin
+            list_ok = 1'b0;
+          end
+          cursor = slot_t'(u_list.u_link.g_flops.mem[cursor]);
+        end
+      end
+    end
+
+    if (u_list.pop_valid_q && u_list.next_valid_q && u_list.pop_cq_q == u_list.next_cq_q) begin
+      list_ok = 1'b0;
+    end
+
+    // An older slot of the same CQ is always nearer the front.
+    for (int a = 0; a < int'(SLOTS); a++) begin
+      for (int b = 0; b < int'(SLOTS); b++) begin
+        if (older_q[a][b] && (!pending_q[b] || a == b)) begin
+          order_ok = 1'b0;
+        end
+        if (pending_q[a] && pending_q[b] && older_q[a][b] &&
+            (cq_q[a] != cq_q[b] || rank[b] >= rank[a])) begin
+          order_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // CQE DATA INVARIANTS
+  // The slot RAMs hold the shadow's fields, the turn's RAM outputs and
+  // capture hold those of the queue head, and the queued entries of a CQ
+  // follow the modelled tail one after the other.
+  logic data_ok;
+  logic place_ok;
+
+  always_comb begin
+    slot_t head_slot;
+    qid_t head_cq;
+    idx_t position[QUEUES];
+    logic phase[QUEUES];
+    logic [QDEPTH-1:0] queue_index;
+    slot_t queued;
+    qid_t queued_cq;
+
+    data_ok = 1'b1;
+    place_ok = 1'b1;
+    head_slot = u_out.head.slot;
+    head_cq = u_out.head.cq;
+
+    for (int t = 0; t < int'(SLOTS); t++) begin
+      if ((parsed_q[t] || pending_q[t]) && !cq_exists_q[cq_q[t]]) begin
+        data_ok = 1'b0;
+      end
+      if ((parsed_q[t] || pending_q[t]) &&
+          sx_cpl.u_info.g_flops.mem[t] != {cid_q[t], sqid_q[t]}) begin
+        data_ok = 1'b0;
+      end
+      if (pending_q[t] && sx_cpl.u_done.g_flops.mem[t] != {status_q[t], dw0_q[t]}) begin
+        data_ok = 1'b0;
+      end
+      if ((parsed_q[t] || pending_q[t]) &&
+          sx_cpl.fault_q[t] != (err_kind_q[t] != SX_SERR_NONE)) begin
+        data_ok = 1'b0;
+      end
+      if ((parsed_q[t] || pending_q[t]) && sx_cpl.fault_q[t] &&
+          sx_cpl.u_fault.g_flops.mem[t] != {err_kind_q[t], err_sc_q[t]}) begin
+        data_ok = 1'b0;
+      end
+    end
+
+    for (int q = 1; q < int'(QUEUES); q++) begin
+      if (cq_exists_q[q] && sx_cpl.u_cq.u_fields.g_flops.mem[q-1][SX_HADDR_W-12+SX_VEC_W:SX_VEC_W+1] !=
+          cq_base_q[q]) begin
+        data_ok = 1'b0;
+      end
+    end
+    if (cq_exists_q[0] && sx_cpl.u_cq.admin_fields_q.base != cq_base_q[0]) begin
+      data_ok = 1'b0;
+    end
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      if (sx_cpl.u_cq.valid_q[q] != cq_exists_q[q] ||
+          (cq_exists_q[q] && sx_cpl.u_cq.size_q[q] != cq_size_q[q])) begin
+        data_ok = 1'b0;
+      end
+    end
+
+    if (u_out.reading_q || u_out.loaded_q) begin
+      if (sx_cpl.info_rdata != {cid_q[head_slot], sqid_q[head_slot]} ||
+          sx_cpl.done_rdata != {status_q[head_slot], dw0_q[head_slot]} || sx_cpl.fault_forward_q ||
+          (sx_cpl.fault_q[head_slot] &&
+           sx_cpl.fault_rdata != {err_kind_q[head_slot], err_sc_q[head_slot]}) ||
+          sx_cpl.u_cq.field_admin_q != (head_cq == '0) ||
+          (head_cq != '0 && sx_cpl.u_cq.fields_rdata.base != cq_base_q[head_cq])) begin
+        data_ok = 1'b0;
+      end
+    end
+    if (u_out.loaded_q && sx_cpl.turn_status_q !=
+        fault_status(err_kind_q[head_slot], err_sc_q[head_slot], status_q[head_slot])) begin
+      data_ok = 1'b0;
+    end
+    if (aw_seen_q && aw_addr_q != SX_HOST_ADDR_W'(sx_cpl.turn_addr)) begin
+      data_ok = 1'b0;
+    end
+    if (w_seen_q && cqe_q != sx_cpl.turn_cqe) begin
+      data_ok = 1'b0;
+    end
+    if (written_q && ((written_cqe_q & cqe_mask) != (expected_cqe & cqe_mask) ||
+                      (!drain_seen_q && written_addr_q != expected_addr))) begin
+      data_ok = 1'b0;
+    end
+
+    // Entries from the modelled tail, the freed one first when it was written
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      position[q] = cq_tail_q[q];
+      phase[q] = cq_phase_q[q];
+      if (written_q && slot_free_valid_o && cq_q[free_slot] == qid_t'(q)) begin
+        phase[q] = (position[q] == cq_size_q[q]) ? !phase[q] : phase[q];
+        position[q] = (position[q] == cq_size_q[q]) ? '0 : position[q] + 1'b1;
+      end
+    end
+    for (int k = 0; k < int'(QDEPTH); k++) begin
+      queue_index = QDEPTH'(u_out.queue_read_q + 2'(k));
+      queued = u_out.queue_q[queue_index[1:0]].slot;
+      queued_cq = u_out.queue_q[queue_index[1:0]].cq;
+      if (k < int'(u_out.queue_count_q)) begin
+        if (u_out.queue_q[queue_index[1:0]].entry != position[queued_cq] ||
+            u_out.queue_q[queue_index[1:0]].phase != phase[queued_cq] ||
+            u_out.queue_q[queue_index[1:0]].last != (position[queued_cq] == cq_size_q[queued_cq])) begin
+          place_ok = 1'b0;
+        end
+        phase[queued_cq] = (position[queued_cq] == cq_size_q[queued_cq]) ? !phase[queued_cq] :
+            phase[queued_cq];
+        position[queued_cq] = (position[queued_cq] == cq_size_q[queued_cq]) ? '0 :
+            position[queued_cq] + 1'b1;
+      end
+    end
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      if (cq_exists_q[q] && (sx_cpl.u_cq.alloc_tail_q[q] != position[q] ||
+                             sx_cpl.u_cq.alloc_phase_q[q] != phase[q] ||
+                             cq_tail_q[q] > cq_size_q[q])) begin
+        place_ok = 1'b0;
+      end
+    end
+    if (drain_seen_q) begin
+      place_ok = 1'b1;
+    end
+  end
+
+  // The offer steps one way, and the checker's half-taken write is the unit's.
+  assign turn_ok = (!u_out.reading_q || (u_out.head_valid && !u_out.loaded_q)) &&
+      (!u_out.loaded_q || u_out.head_valid) && (!u_out.offered_q || u_out.loaded_q) &&
+      (!u_out.aw_done_q || u_out.offered_q) && (!u_out.w_done_q || u_out.offered_q) &&
+      (aw_seen_q == u_out.aw_done_q) && (w_seen_q == u_out.w_done_q) &&
+      (!written_q || slot_free_valid_o);
 
   // PROPERTIES
   logic free_was_appended;
@@ -404,12 +674,19 @@ module cpl_once_check
 `ifdef CPL_CQE
       assert (cqe_matches);
       assert (cqe_in_place);
+      assert (data_ok);
+      assert (place_ok);
 `else
       assert (free_was_appended);
       assert (free_in_order);
       assert (free_has_cqe);
       assert (one_write_per_free);
 `endif
+      assert (queue_ok);
+      assert (pipe_ok);
+      assert (list_ok);
+      assert (order_ok);
+      assert (turn_ok);
     end
   end
 `else
@@ -432,7 +709,7 @@ module cpl_once_check
 
   e_clear_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_i.clear |-> pending_q == '0 && parsed_q == '0);
+      ctl_i.clear |-> pending_q == '0 && parsed_q == '0 && !slot_info_valid_i);
 
   a_free_was_appended :
   assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid_o |-> pending_q[free_slot]);
@@ -456,6 +733,27 @@ module cpl_once_check
   a_one_write_per_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_done && written_q |-> slot_free_valid_o);
+
+  a_queue_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_ok);
+
+  a_pipe_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_ok);
+
+  a_list_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) list_ok);
+
+  a_order_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+
+  a_turn_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_ok);
+
+  a_data_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) data_ok);
+
+  a_place_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) place_ok);
 
   a_not_pending_after_free :
   assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid_o |=> !pending_q[$past(
@@ -498,46 +796,59 @@ bind sx_cpl cpl_once_check #(
     .slot_free_o       (slot_free_o)
 );
 
-// Bypass cases of the pending lists that the proofs must reach.
-module cpl_list_cover (
-    input logic clk,
-    input logic rst_n,
-    input logic pop_empties,
-    input logic append_valid_i,
-    input logic append_same_cq,
-    input logic next_valid_q,
-    input logic next_forward_q
+// The bypass case of the pending lists that the proofs must reach, and the
+// link read and write that must never meet on one slot.
+module cpl_list_cover
+  import sx_pkg::*;
+#(
+    parameter sx_cfg_t CFG = SX_CFG
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         pop_empties,
+    input logic                         append_valid_i,
+    input logic                         append_same_cq,
+    input logic                         link_read,
+    input logic                         link_write,
+    input logic [$clog2(CFG.slots)-1:0] link_read_addr,
+    input logic [$clog2(CFG.slots)-1:0] link_write_addr
 );
 
   logic append_to_emptying;
-  logic link_forwarded;
+  logic link_apart;
 
   assign append_to_emptying = pop_empties && append_valid_i && append_same_cq;
-  assign link_forwarded = next_valid_q && next_forward_q;
+  assign link_apart = !(link_read && link_write && link_read_addr == link_write_addr);
 
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
       cover (append_to_emptying);
-      cover (link_forwarded);
+`ifndef CPL_CQE
+      assert (link_apart);
+`endif
     end
   end
 `else
   c_append_to_emptying :
   cover property (@(posedge clk) disable iff (!rst_n) append_to_emptying);
 
-  c_link_forwarded :
-  cover property (@(posedge clk) disable iff (!rst_n) link_forwarded);
+  a_link_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) link_apart);
 `endif
 
 endmodule
 
-bind sx_cpl_list cpl_list_cover u_list_cover (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .pop_empties   (pop_empties),
-    .append_valid_i(append_valid_i),
-    .append_same_cq(append_cq_i == pop_cq_q),
-    .next_valid_q  (next_valid_q),
-    .next_forward_q(next_forward_q)
+bind sx_cpl_list cpl_list_cover #(
+    .CFG(CFG)
+) u_list_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pop_empties    (pop_empties),
+    .append_valid_i (append_valid_i),
+    .append_same_cq (append_cq_i == pop_cq_q),
+    .link_read      (link_read),
+    .link_write     (link_write),
+    .link_read_addr (pop_head),
+    .link_write_addr(link_write_addr)
 );
