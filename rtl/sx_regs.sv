@@ -383,6 +383,11 @@ module sx_regs
   assign table_rvector = VecW'(rd1_addr_q[12:4]);
   assign table_re = rd1_valid_q && is_table(rd1_addr_q[AddrW-1:4]);
 
+  // A CC.EN set again during the drain that ends the halt does not count.
+  logic halted;
+
+  assign halted = cc_q.en && csts_i.rdy && (csts_i.shst == SX_SHST_COMPLETE) && !ctl_i.drain;
+
   sx_regs_msix #(
       .CFG(CFG)
   ) u_msix (
@@ -390,6 +395,7 @@ module sx_regs
       .rst_n          (rst_n),
       .pcie_i         (pcie_i),
       .ctl_i          (ctl_i),
+      .halted_i       (halted),
       .host_we_i      (table_we),
       .host_wvector_i (table_wvector),
       .host_wword_i   (wr_addr[3]),

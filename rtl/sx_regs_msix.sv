@@ -9,6 +9,7 @@ module sx_regs_msix
 
     input sx_pcie_t pcie_i,
     input sx_ctl_t  ctl_i,
+    input logic     halted_i,  // normal or abrupt shutdown complete, CC.EN still set
 
     // host table writes
     input logic                                host_we_i,
@@ -95,6 +96,7 @@ module sx_regs_msix
   logic [Vectors-1:0] pending_open;
   logic [Vectors-1:0] release_pick;
   logic [Vectors-1:0] release_now;
+  logic [Vectors-1:0] unmask_drop;
   logic [Vectors-1:0] grant;
   logic [Vectors-1:0] pba_next;
 
@@ -123,12 +125,17 @@ module sx_regs_msix
   assign release_pick = lowest_set(pending_open);
   assign release_now = pending_open & (release_pick | mask_write_hit | fire_hit);
 
+  // Once a shutdown has completed nothing may be posted until CC.EN falls. An
+  // unmask in that time clears the PBA bit and drops the message, because it
+  // would otherwise leave ahead of the CQEs of the next enable.
+  assign unmask_drop = pba_q & open & mask_write_hit & {Vectors{halted_i}};
+
   // A fire on an open vector whose message is still queued rides on that message.
   // The issue report comes one cycle late, so a message taken by the host mux in
   // the cycle a CQE was reported still counts as queued and follows that CQE.
   assign fire_merge = fire_hit & open & queued_q;
   assign grant = (fire_hit & open & ~fire_merge) | release_now;
-  assign pba_next = (pba_q & ~release_now) | (fire_hit & ~open);
+  assign pba_next = (pba_q & ~release_now & ~unmask_drop) | (fire_hit & ~open);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

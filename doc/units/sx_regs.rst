@@ -102,6 +102,10 @@ Controller state changes
      - no PBA bit is released, because a drain drops the messages and no host
        write may follow its end. An open pending vector then leaves after the
        next enable and does not hold ``idle_o`` low.
+   * - halted (CC.EN and CSTS.RDY set, SHST 10b, no drain)
+     - an unmask write on an open pending vector clears its PBA bit and drops
+       the message, because nothing may be posted until CC.EN falls and the
+       message would otherwise leave ahead of the next enable's CQEs
    * - ``ctl.clear``
      - queued bits, event queue, answer queue, fatal flag and HMB_CTRL[0]
        cleared. Events of the clear cycle are kept.

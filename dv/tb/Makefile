@@ -55,7 +55,6 @@ RUN_TIMEOUT  ?= 900
 KNOWN        ?=
 # Runs that fail on the design, each written up in dv/tests/cases
 KNOWN        += client:abort:1 boot:abort:1 client:hmb:1 client:arb_burst:1 client:arb_wrr:1 boot:arb_wrr:1
-KNOWN        += client:shutdown_unmask:1 boot:shutdown_unmask:1
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

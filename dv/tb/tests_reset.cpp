@@ -1057,12 +1057,15 @@ bool test_shutdown_unmask(Env& env, const Args&) {
   std::vector<uint16_t> sqs = queue_list(1);
   if (!bring_up(env, 1, 16)) return false;
   for (int round = 0; round < 2; ++round) {
+    // The count keeps the messages of the previous round's traffic.
+    uint64_t before = env.ref->vectors[1].messages;
     env.driver->mask_vector(1, true);
     env.bar_quiet();
     load(env, sqs, 4);
     if (!wait_io(env)) return false;
     env.run(500);
-    if (env.ref->vectors[1].messages != 0) TB_ERROR("round %d: message sent while the vector was masked", round);
+    if (env.ref->vectors[1].messages != before)
+      TB_ERROR("round %d: message sent while the vector was masked", round);
     env.bar->write32(bar::kCc, kCcEnable | kShnNormal);
     if (poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 100000, "CSTS.SHST to read 10b") == ~0u) return false;
     env.mem->enabled = false;
@@ -1071,7 +1074,8 @@ bool test_shutdown_unmask(Env& env, const Args&) {
     env.driver->mask_vector(1, false);
     env.bar_quiet();
     env.run(2000);
-    if (env.ref->vectors[1].messages != 0) TB_ERROR("round %d: unmask after SHST 10b sent a message", round);
+    if (env.ref->vectors[1].messages != before)
+      TB_ERROR("round %d: unmask after SHST 10b sent a message", round);
     if ((env.bar_read32(bar::kMsixPba) >> 1) & 1) TB_ERROR("round %d: PBA bit 1 still set after the unmask", round);
     if (!clear_enable(env, "CC.EN clear after a shutdown with a vector released")) return false;
     env.ref->posting_stopped = false;

@@ -546,6 +546,12 @@ module tb_regs;
     if ((fired & open & m_queued) != '0) merges++;
     m_last_grant = granted;
     m_pba = (m_pba & ~released) | (fired & ~open);
+
+    // After SHST reads 10b and until CC.EN falls, an unmask clears the PBA bit
+    // and its message is dropped.
+    if (m_cc[0] && csts.rdy && csts.shst == SX_SHST_COMPLETE && !ctl.drain) begin
+      m_pba = m_pba & ~(written & open);
+    end
     m_mask = mask_next;
     m_granted = m_granted | granted;
     if (issued_valid) m_queued[issued_vector] = 1'b0;

@@ -965,6 +965,52 @@ task automatic test_release_held();
   bar_drain();
 endtask
 
+// An unmask after a completed shutdown clears the PBA bit and sends nothing,
+// then or after the next enable. With CC.EN clear the bit is kept as usual.
+task automatic test_halted_unmask();
+  int v = 5;
+  int previous;
+  write_table_entry(v, 1'b1);
+  bar_write32(16'h0014, 32'h0000_0001);
+  bar_drain();
+  fire(v);
+  repeat (3) @(negedge clk);
+  if (!m_pba[v]) fail("masked fire set no PBA bit");
+  previous = messages[v];
+  ctl.run = 1'b0;
+  csts.rdy = 1'b1;
+  csts.shst = SX_SHST_COMPLETE;
+  set_mask(v, 1'b0);
+  bar_drain();
+  repeat (20) @(negedge clk);
+  if (m_pba[v]) fail("model PBA bit kept by an unmask after SHST 10b");
+  bar_read_check(16'h6000, 8'd0, 3'd3, "PBA after an unmask after SHST 10b");
+  csts.shst = SX_SHST_NORMAL;
+  csts.rdy = 1'b0;
+  ctl.run = 1'b1;
+  repeat (20) @(negedge clk);
+  if (messages[v] != previous) fail("unmask after SHST 10b sent a message");
+
+  // Disabled with SHST still 10b: the bit stays and leaves with run.
+  set_mask(v, 1'b1);
+  bar_write32(16'h0014, 32'h0000_0000);
+  bar_drain();
+  fire(v);
+  repeat (3) @(negedge clk);
+  ctl.run = 1'b0;
+  csts.shst = SX_SHST_COMPLETE;
+  set_mask(v, 1'b0);
+  bar_drain();
+  repeat (20) @(negedge clk);
+  if (!m_pba[v]) fail("PBA bit lost by an unmask with CC.EN clear");
+  csts.shst = SX_SHST_NORMAL;
+  ctl.run = 1'b1;
+  wait_idle();
+  if (messages[v] != previous + 1) fail("pending vector not sent once run rose");
+  set_mask(v, 1'b1);
+  bar_drain();
+endtask
+
 // CC.AMS keeps its value on an unsupported code, and every CC.SHN write is stored.
 task automatic test_cc_rules();
   for (int i = 0; i < 40; i++) begin
@@ -1168,6 +1214,7 @@ initial begin
   test_msix_random(3000);
   test_flr_clear();
   test_release_held();
+  test_halted_unmask();
   test_cc_rules();
   test_firmware_registers();
   test_firmware_read_queue();
