@@ -357,9 +357,9 @@ module sx_regs
 
   // READ PIPELINE
   // Stage 1 reads the table RAM, whose registered word is selected in stage 2.
-  logic             rd1_valid_q;
-  logic [AddrW-1:3] rd1_addr_q;
-  logic [AddrW-1:3] rd2_addr_q;
+  logic               rd1_valid_q;
+  logic [  AddrW-1:3] rd1_addr_q;
+  logic [  AddrW-1:3] rd2_addr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -26,10 +26,14 @@ module sx_regs_bar
   localparam int unsigned AddrW = SX_BAR_ADDR_W;
   localparam int unsigned IdW = SX_BAR_ID_W;
   localparam int unsigned BDepth = 4;
-  localparam int unsigned RDepth = 4;
+  localparam int unsigned RDepth = 4;  // beats queued or in flight
   localparam int unsigned ReadLatency = 2;
   localparam int unsigned BCountW = $clog2(BDepth + 1);
-  localparam int unsigned RCountW = $clog2(RDepth + 1);
+
+  // The R queue storage is grown to 16 entries, 1,168 bits, so the RAM
+  // wrapper places a macro. Only RDepth of them are ever used.
+  localparam int unsigned RQueueDepth = 16;
+  localparam int unsigned RCountW = $clog2(RQueueDepth + 1);
 
   localparam logic [1:0] BurstFixed = 2'b00;
   localparam logic [1:0] RespOkay = 2'b00;
@@ -241,9 +245,9 @@ module sx_regs_bar
   assign r_push.data = rd_data_i;
   assign r_push.last = rp_last_q[ReadLatency-1];
 
-  sx_fifo #(
+  sx_fifo_ram #(
       .T    (r_entry_t),
-      .DEPTH(RDepth)
+      .DEPTH(RQueueDepth)
   ) u_r_fifo (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -9,7 +9,7 @@ module sx_regs_msix
 
     input sx_pcie_t pcie_i,
     input sx_ctl_t  ctl_i,
-    input logic     halted_i,  // normal or abrupt shutdown complete, CC.EN still set
+    input logic     halted_i, // normal or abrupt shutdown complete, CC.EN still set
 
     // host table writes
     input logic                                host_we_i,

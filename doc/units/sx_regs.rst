@@ -20,6 +20,15 @@ Pipeline
 
 AW of the next burst is taken with the last W beat of the current one.
 
+The R queue is an ``sx_fifo_ram`` of 16 entries of 73 bits (ID, data, last),
+which the RAM wrappers place in 2 x ``fakeregfile_32x46`` (368 B). Only four
+entries are ever used, because a beat is issued only while queued beats and
+beats in flight number fewer than four, and that is enough for one beat per
+cycle over the two-cycle read pipeline. The queue is grown to 16 so that it
+reaches the 1,024 bits from which a macro is placed. Its two-entry flop head
+keeps R valid in the cycle after a push and RDATA stable under backpressure,
+as the flop queue did.
+
 MBX_POP and MBX_PARK writes leave ``sx_regs_fw`` as one-cycle pulses in the
 cycle after the write. The park pulse (``park_valid``) carries the slot from
 bits 23:16 in ``park_slot``. ``sx_regs`` does not check the slot, because
@@ -181,5 +190,5 @@ Not built
 
 The unit testbench is ``dv/unit/regs``. Besides the register map, doorbells,
 bursts and MSI-X offsets, it checks fire merging, the FLR and plain clears, the
-CC rules, the firmware handshakes, the HMB registers with ``hmb_busy_i``, and
-events in the cycle of a clear.
+CC rules, an unmask after a completed shutdown, the firmware handshakes, the
+HMB registers with ``hmb_busy_i``, and events in the cycle of a clear.

@@ -140,7 +140,7 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 
 | unit | client cells | client flops | client slack | boot cells | boot flops | boot slack |
 |---|---|---|---|---|---|---|
-| `sx_regs` | 17,639 | 2,550 | 996.2 | 12,696 | 1,842 | 1,068.2 |
+| `sx_regs` | 17,653 | 2,491 | 992.0 | 12,381 | 1,783 | 1,022.5 |
 | `sx_ctl` | 207 | 23 | 1,221.3 | 195 | 23 | 1,524.7 |
 | `sx_arb` | 52,019 | 5,738 | 1,259.2 | 10,886 | 1,384 | 1,583.2 |
 | `sx_sqf` | 9,954 | 1,616 | 1,217.9 | 6,611 | 1,001 | 1,237.7 |
@@ -158,11 +158,12 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 
 The `sx_regs` and `sx_sqf` rows come from `make synth TOP=sx_regs` and `make
 synth TOP=sx_sqf` (with `make sta` on the same netlists) on both builds, after
-their tables moved into RAM. Their macros are now 2 `fakeregfile_64x64` and 1
-`fakeregfile_128x64` with 2 `fakeregfile_32x46` on the client (2,416 bytes,
-against 3,072 before), and 6 `fakeregfile_32x46` on the boot build (1,104
-bytes). The other rows, the totals and the macro lists below are from the
-last `make synth` of the whole design, which was not run again. `sx_sqf` meets
+their tables and the `sx_regs` R queue moved into RAM. Their macros are now 2
+`fakeregfile_64x64` and 1 `fakeregfile_128x64` with 4 `fakeregfile_32x46` on
+the client (2,784 bytes, against 3,072 before), and 8 `fakeregfile_32x46` on
+the boot build (1,472 bytes). The other rows, the totals and the macro lists
+below are from the last `make synth` of the whole design, which was not run
+again. `sx_sqf` meets
 both of its budgets. `sx_regs` is over both of its budgets (8,000 and 11,000).
 
 The client macros are 20 `fakeregfile_128x64`, 6 `fakeregfile_32x46`, 4
