@@ -113,6 +113,7 @@ module sx_arb_sq
   logic   [QUEUES-1:0] sq_fetch_zero_q;  // fetch pointer reads as 0
   logic   [QUEUES-1:0] sq_head_zero_q;  // head reads as 0
   count_t              sq_fetchable_q                               [QUEUES];
+  logic   [QUEUES-1:0] sq_refresh_q;  // count write of a grant still to come
 
   // READ TABLES
   // The zero flags ride in the top bit of the pointer words.
@@ -304,7 +305,7 @@ module sx_arb_sq
 
   always_comb begin
     for (int q = 0; q < int'(QUEUES); q++) begin
-      sq_ready_o[q] = sq_valid_q[q] && (sq_fetchable_q[q] != '0);
+      sq_ready_o[q] = sq_valid_q[q] && ((sq_fetchable_q[q] != '0) || sq_refresh_q[q]);
       sq_prio_o[q]  = sq_prio_q[q];
       sq_cqid_o[q]  = sq_cqid_q[q];
     end
@@ -340,6 +341,7 @@ module sx_arb_sq
       sq_tail_zero_q <= '1;
       sq_fetch_zero_q <= '1;
       sq_head_zero_q <= '1;
+      sq_refresh_q <= '0;
       for (int q = 0; q < int'(QUEUES); q++) begin
         sq_fetchable_q[q] <= '0;
       end
@@ -351,6 +353,7 @@ module sx_arb_sq
           sq_fetch_zero_q[q] <= 1'b1;
           sq_head_zero_q[q] <= 1'b1;
           sq_fetchable_q[q] <= '0;
+          sq_refresh_q[q] <= 1'b0;
         end else begin
           if (db_sel[q]) begin
             sq_tail_zero_q[q] <= 1'b0;
@@ -366,10 +369,13 @@ module sx_arb_sq
 
           if (grant_sel[q]) begin
             sq_fetchable_q[q] <= grant_left;
+            sq_refresh_q[q] <= 1'b1;
           end else if (d_sel[q]) begin
             sq_fetchable_q[q] <= d_count;
+            sq_refresh_q[q] <= 1'b0;
           end else if (g_sel[q]) begin
             sq_fetchable_q[q] <= g_count;
+            sq_refresh_q[q] <= 1'b0;
           end
         end
       end

@@ -91,10 +91,10 @@ Pipeline
 - Doorbell (D1). ``sq_db`` is checked in its own cycle, the tail is written
   and both distances are registered, clipped to 8.
 - Refresh (D2). The fetchable count is written.
-- Pick (S1). An SQ requests when it is valid, has a non-zero count, carries a
-  credit flag for its CQ and is not being deleted, while slots are free, a tag
-  is free beyond the one a waiting pick will take, and ``fetch`` is high. SQ 0
-  also needs mailbox room.
+- Pick (S1). An SQ requests when it is valid, has a non-zero count or a
+  refresh in flight, carries a credit flag for its CQ and is not being
+  deleted, while slots are free, a tag is free beyond the one a waiting pick
+  will take, and ``fetch`` is high. SQ 0 also needs mailbox room.
 - Batch (S2). The batch is the minimum of the fetchable count, the per-grant
   limit, free slots, CQ credit and, for SQ 0, mailbox room. If it is at least
   1 and a tag is free, every counter is updated, the count drops by the batch
@@ -130,7 +130,7 @@ Hazards
   terms (entries to the tail, to the page end, to the ring end) shrinks by at
   least the batch, so it never exceeds the true count. It reaches zero at a
   page end, at the ring end or after a run of back-to-back grants, and the SQ
-  then waits for the refresh.
+  keeps requesting until the refresh lands.
 - Credit flags only steer the pick and are refreshed a cycle after a change.
 - ``sx_sqf`` reports ``index + count`` as the head, and ``sx_arb``, which owns
   the size, stores 0 when it equals the entry count.
@@ -140,32 +140,19 @@ Hazards
 ``idle_o`` is low while a pick, a grant, a fetch pointer update, a refresh, a
 return or an event is in flight.
 
-Lower class grants
-------------------
+Refresh in flight
+-----------------
 
-The admin SQ and the urgent class go ahead of the weighted classes from the
-cycle in which they request in S1. A lower class pick already waiting in S2
-is still granted in that cycle, so one more lower grant can follow. Before
-the SQ requests, lower classes are granted normally, at most one per cycle,
-in these windows:
-
-.. list-table::
-   :header-rows: 1
-
-   * - the SQ becomes grantable through
-     - lower grants at most
-   * - a tail doorbell (count written in D2)
-     - 3, in the doorbell cycle and the two after it
-   * - a CQ credit return on ``credit_i``
-     - 4, in the return cycle and the three after it
-   * - the refresh after a grant that left a count of zero with entries still
-       waiting (page end, ring end, a run of back-to-back grants)
-     - 3, in the second to fourth cycles after that grant
-
-The figures assume no other tail doorbell of the same SQ during the window,
-because each such doorbell supersedes the refresh in flight and adds a cycle.
-The admin SQ also waits while both mailbox entries are taken, which the
-interface does not list as a reason to pass it over.
+A grant sets a per-SQ ``refreshing`` flag, which the exact count write of
+its refresh clears (a doorbell count write clears it as well, because it is
+exact too). An SQ requests while its count is non-zero or its flag is set,
+so an SQ whose count ran out at a page end, at the ring end or after
+back-to-back grants keeps its place in the pick. A pick of it with a count of
+0 is not granted and leaves the batch stage with its turn kept and no weight
+spent, and it is picked again until the refresh lands. No lower class is
+granted while such an SQ waits. A pick of a lower class already waiting in
+the batch stage when the admin SQ or an urgent SQ starts to request is still
+granted, so at most one lower grant follows.
 
 Not built
 ---------
@@ -192,7 +179,9 @@ tail moved back over submitted entries, a tail onto the head) are checked for
 their event, and the model keeps fetching from the queue afterwards.
 
 An ordering test holds every fetch tag and lets one through at a time, so each
-grant is a pick among all waiting SQs. With two SQs each at high, medium and
+grant is a pick among all waiting SQs. Grants carry 8 entries on the client
+and 2 on the boot build (set through MRRS), so the slots held never limit a
+grant on either build. With two SQs each at high, medium and
 low weight 2, 1 and 0, 60 grants must split exactly 15, 15, 10, 10, 5, 5. It
 then checks urgent before weighted, admin before urgent, grants of exactly one
 and two commands for bursts of 1 and 2, equal turns under round robin, and
@@ -203,8 +192,9 @@ A turn test lets one slot through at a time under round robin, so the pick
 behind each grant finds no slot and is dropped. 36 grants must go to SQs 1 to
 6 in strict rotation, 6 each. It then lets two fetch tags through in
 consecutive cycles under weighted round robin while the urgent SQ holds two
-entries, and both grants must go to the urgent SQ. The lower class windows
-above are derived from the pipeline and are not measured by a test.
+entries, and both grants must go to the urgent SQ. The top-level runs
+``arb_wrr`` and ``arb_burst`` check the class order and the turns of an SQ
+against the SQs that can be granted in every cycle.
 
 The unit test measures 4 cycles from doorbell to ``grant_valid``
 (``make test``).

@@ -11,6 +11,10 @@ module tb_arb;
   localparam int LATENCY_LIMIT = 6;  // sx_arb share of the 12-cycle doorbell-to-AR target
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int RANDOM_CYCLES = 6000;
+  // Entries per grant in the order test. The boot build has fewer slots than
+  // 16 grants of 8 entries, and slot returns must never limit a grant there.
+  localparam int ORDER_BATCH = (SLOTS >= TAGS * 8) ? 8 : SLOTS / TAGS / 2;
+  localparam logic [2:0] ORDER_MRRS = (ORDER_BATCH >= 8) ? 3'd2 : (ORDER_BATCH >= 4) ? 3'd1 : 3'd0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -765,8 +769,10 @@ module tb_arb;
     repeat (4) step();
 
     // Urgent SQ 7 takes every tag first, so the weighted picks start together
+    pcie.mrrs = ORDER_MRRS;
+    repeat (4) step();
     step();
-    ring(7, TAGS * 8);
+    ring(7, TAGS * ORDER_BATCH);
     waited = 0;
     while (tags_out != TAGS && waited < 400) begin
       step();
@@ -778,6 +784,14 @@ module tb_arb;
       step();
       ring(q, 4000);
     end
+
+    // Slots of SQ 7 come back, so each later grant is decided by tags alone
+    waited = 0;
+    while (free_slots != SLOTS && waited < 1000) begin
+      step();
+      waited++;
+    end
+    if (free_slots != SLOTS) fail("order test: slots of SQ 7 not returned");
     repeat (20) step();
   endtask
 
@@ -828,7 +842,7 @@ module tb_arb;
 
     // Urgent before every weighted class, admin before urgent
     step();
-    ring(7, 16);
+    ring(7, 2 * ORDER_BATCH);
     repeat (8) step();
     for (int i = 0; i < 2; i++) begin
       one_grant(q);
@@ -837,7 +851,7 @@ module tb_arb;
     one_grant(q);
     if (q < 1 || q > 6) fail($sformatf("weighted SQ expected after the urgent SQ, got %0d", q));
     step();
-    ring(7, 8);
+    ring(7, ORDER_BATCH);
     step();
     ring(0, 1);
     repeat (8) step();

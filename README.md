@@ -200,14 +200,6 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   translated when firmware clears HMB_CTRL[0] are answered with a protocol
   error. The specification does not say whether such a request counts as in
   flight.
-- `arb_wrr` (client and boot) and `arb_burst` (client) fail. Under weighted
-  round robin a lower class can take one grant while a higher SQ waits for
-  its fetch count to be refreshed after a 4 KiB page end or back-to-back
-  grants, and an SQ can take a second short turn. The bounds are in
-  `doc/units/sx_arb.rst`.
-- The boot run of `dv/unit/arb` fails in its order test, which rings 128
-  entries on one SQ so that it takes all 16 fetch tags, more than the boot
-  build's 64 slots hold. The test needs a boot variant.
 - A segment request that `sx_prp` has started walking when a Delete I/O SQ
   begins finishes normally, so a transfer loaded before the delete can still
   reach host memory.
