@@ -171,6 +171,8 @@ module sx_arb
   logic   [QUEUES-1:0][      1:0] sq_prio;
   logic   [QUEUES-1:0][QID_W-1:0] sq_cqid;
   logic                           sq_busy;
+  logic   [      BASE_W-1:0]      pick_base;
+  logic                           pick_load;
 
   sx_arb_sq #(
       .CFG(CFG)
@@ -185,14 +187,15 @@ module sx_arb
       .head_valid_i      (sq_head_valid_i),
       .head_i            (sq_head_i),
       .mrrs_limit_i      (mrrs_limit_q),
+      .load_valid_i      (pick_load),
+      .load_sqid_i       (pick_index),
+      .load_cqid_o       (load_cqid),
       .pick_sqid_i       (pick_sqid_q),
       .pick_live_o       (pick_live),
       .pick_fetchable_o  (pick_fetchable),
       .pick_index_o      (pick_index_ring),
-      .load_sqid_i       (pick_index),
-      .load_cqid_o       (load_cqid),
+      .pick_base_o       (pick_base),
       .commit_i          (commit),
-      .commit_index_i    (pick_index_ring),
       .commit_count_i    (batch),
       .sq_ready_o        (sq_ready),
       .sq_prio_o         (sq_prio),
@@ -250,7 +253,6 @@ module sx_arb
   logic [QUEUES-1:0] request;
   logic              pick_any;
   logic [       1:0] pick_class;
-  logic              pick_load;
   logic              pick_retry;
   logic              stall;
   logic              tags_open;
@@ -291,11 +293,13 @@ module sx_arb
       .retry_i        (pick_retry)
   );
 
-  // A new pick is loaded only behind a grant. A pick made while the held one
-  // fails would have been chosen as if the held SQ had taken its turn.
+  // A new pick is loaded only behind a grant and never in a doorbell cycle,
+  // which owns the pointer read port. A pick that is not granted in its
+  // one batch cycle is dropped and keeps its turn, so the pointer writes of
+  // a grant and of a doorbell never meet.
   assign stall = grant_valid_o && !grant_ready_i;
-  assign pick_load = pick_any && (!pick_valid_q || commit);
-  assign pick_retry = pick_valid_q && !stall && !commit && !ctl_i.clear;
+  assign pick_load = pick_any && (!pick_valid_q || commit) && !sq_db_valid_i && !ctl_i.clear;
+  assign pick_retry = pick_valid_q && !commit && !ctl_i.clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,34 +307,15 @@ module sx_arb
       pick_sqid_q  <= '0;
       pick_cqid_q  <= '0;
       pick_class_q <= '0;
-    end else if (ctl_i.clear) begin
-      pick_valid_q <= 1'b0;
-    end else if (pick_load) begin
-      pick_valid_q <= 1'b1;
-      pick_sqid_q  <= pick_index;
-      pick_cqid_q  <= load_cqid;
-      pick_class_q <= pick_class;
-    end else if (!stall) begin
-      pick_valid_q <= 1'b0;
+    end else begin
+      pick_valid_q <= pick_load;
+      if (pick_load) begin
+        pick_sqid_q  <= pick_index;
+        pick_cqid_q  <= load_cqid;
+        pick_class_q <= pick_class;
+      end
     end
   end
-
-  // SQ BASE TABLE
-  logic [BASE_W-1:0] pick_base;
-
-  sx_ram_1r1w #(
-      .WIDTH(BASE_W),
-      .DEPTH(QUEUES)
-  ) u_base (
-      .clk    (clk),
-      .we_i   (sq_cfg_hit && sq_cfg_new.create),
-      .waddr_i(sq_cfg_new.qid),
-      .wdata_i(sq_cfg_new.base),
-      .wmask_i('1),
-      .re_i   (pick_load),
-      .raddr_i(pick_index),
-      .rdata_o(pick_base)
-  );
 
   // BATCH AND COUNTER CHECK
   count_t queue_limit;

@@ -20,18 +20,21 @@ module sx_arb_sq
 
     input logic [3:0] mrrs_limit_i,
 
-    // picked SQ for the batch stage
-    input  logic [ SX_QID_W-1:0] pick_sqid_i,
-    output logic                 pick_live_o,
-    output logic [          3:0] pick_fetchable_o,
-    output logic [SX_QIDX_W-1:0] pick_index_o,
-    input  logic [ SX_QID_W-1:0] load_sqid_i,
-    output logic [ SX_QID_W-1:0] load_cqid_o,
+    // pick loaded in this cycle, never in a doorbell cycle
+    input  logic                load_valid_i,
+    input  logic [SX_QID_W-1:0] load_sqid_i,
+    output logic [SX_QID_W-1:0] load_cqid_o,
 
-    // grant of pick_sqid_i with its first entry and count
-    input logic                 commit_i,
-    input logic [SX_QIDX_W-1:0] commit_index_i,
-    input logic [          3:0] commit_count_i,
+    // picked SQ in the batch stage
+    input  logic [    SX_QID_W-1:0] pick_sqid_i,
+    output logic                    pick_live_o,
+    output logic [             3:0] pick_fetchable_o,
+    output logic [   SX_QIDX_W-1:0] pick_index_o,
+    output logic [SX_HADDR_W-13:0] pick_base_o,
+
+    // grant of pick_sqid_i with its count
+    input logic       commit_i,
+    input logic [3:0] commit_count_i,
 
     // per-SQ flags and fields for the pick and the credit flags
     output logic [CFG.io_queues:0]               sq_ready_o,
@@ -49,8 +52,11 @@ module sx_arb_sq
 );
 
   localparam int unsigned QUEUES = CFG.io_queues + 1;
+  localparam int unsigned IO_QUEUES = CFG.io_queues;
+  localparam int unsigned RAM_AW = (IO_QUEUES > 1) ? $clog2(IO_QUEUES) : 1;
   localparam int unsigned QID_W = SX_QID_W;
   localparam int unsigned IDX_W = SX_QIDX_W;
+  localparam int unsigned BASE_W = SX_HADDR_W - 12;
   localparam int unsigned COUNT_W = 4;
 
   localparam logic [COUNT_W-1:0] MAX_BATCH = COUNT_W'(8);
@@ -58,6 +64,13 @@ module sx_arb_sq
   typedef logic [QID_W-1:0] qid_t;
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [BASE_W-1:0] base_t;
+  typedef logic [RAM_AW-1:0] row_t;
+
+  typedef struct packed {
+    idx_t tail;
+    idx_t fetch;
+  } pointers_t;
 
   // A count clipped to 8, the largest batch
   function automatic count_t clip8(input logic [15:0] value);
@@ -68,16 +81,39 @@ module sx_arb_sq
     return (a < b) ? a : b;
   endfunction
 
-  // Per-queue read as a binary tree of 2:1 muxes on the queue number, which
-  // maps to fewer cells here than an indexed read of the arrays. Queue
-  // numbers past the last queue read 0.
-  localparam int unsigned WORD_W = IDX_W + 1;
+  // Per-queue read as a binary tree of 2:1 muxes on the queue number.
+  // Queue numbers past the last queue read 0.
   localparam int unsigned TREE = 2 ** QID_W;
 
-  typedef logic [WORD_W-1:0] word_t;
+  function automatic idx_t idx_read(input idx_t words[QUEUES], input qid_t qid);
+    idx_t level[TREE];
+    for (int i = 0; i < int'(TREE); i++) begin
+      level[i] = (i < int'(QUEUES)) ? words[i] : '0;
+    end
+    for (int b = 0; b < int'(QID_W); b++) begin
+      for (int i = 0; i < int'(TREE >> (b + 1)); i++) begin
+        level[i] = qid[b] ? level[2*i+1] : level[2*i];
+      end
+    end
+    return level[0];
+  endfunction
 
-  function automatic word_t queue_read(input word_t words[QUEUES], input qid_t qid);
-    word_t level[TREE];
+  function automatic logic [COUNT_W:0] count_read(input logic [COUNT_W:0] words[QUEUES],
+                                                  input qid_t qid);
+    logic [COUNT_W:0] level[TREE];
+    for (int i = 0; i < int'(TREE); i++) begin
+      level[i] = (i < int'(QUEUES)) ? words[i] : '0;
+    end
+    for (int b = 0; b < int'(QID_W); b++) begin
+      for (int i = 0; i < int'(TREE >> (b + 1)); i++) begin
+        level[i] = qid[b] ? level[2*i+1] : level[2*i];
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic qid_t qid_read(input qid_t words[QUEUES], input qid_t qid);
+    qid_t level[TREE];
     for (int i = 0; i < int'(TREE); i++) begin
       level[i] = (i < int'(QUEUES)) ? words[i] : '0;
     end
@@ -96,44 +132,38 @@ module sx_arb_sq
     return (next == {1'b0, size} + 1'b1) ? '0 : next[IDX_W-1:0];
   endfunction
 
-  // Pointer word with its zero flag applied
-  function automatic idx_t pointer(input word_t word);
-    return word[IDX_W] ? '0 : word[IDX_W-1:0];
+  // Fetchable count at a fetch pointer: entries to the tail or the ring end,
+  // to the next 4 KiB boundary, MRRS / 64 and 8
+  function automatic count_t fetchable(input idx_t tail, input idx_t fetch, input idx_t size,
+                                       input count_t limit);
+    logic [IDX_W:0] to_tail;
+    logic [6:0] to_page;
+    if (tail >= fetch) begin
+      to_tail = {1'b0, tail} - {1'b0, fetch};
+    end else begin
+      to_tail = {1'b0, size} + 1'b1 - {1'b0, fetch};
+    end
+    to_page = 7'd64 - {1'b0, fetch[5:0]};
+    return min_count(min_count(clip8(16'(to_tail)), clip8(16'(to_page))), limit);
   endfunction
 
-  // QUEUE STATE
+  function automatic row_t ram_row(input qid_t qid);
+    return row_t'(qid - 1'b1);
+  endfunction
+
+  // QUEUE STATE IN FLOPS
+  // The pick needs valid, priority, CQ and count of every SQ at once, and
+  // the head and CQ lookups are answered in the cycle they are asked.
   logic   [QUEUES-1:0] sq_valid_q;
-  idx_t                sq_size_q                                    [QUEUES];
-  qid_t                sq_cqid_q                                    [QUEUES];
-  logic   [       1:0] sq_prio_q                                    [QUEUES];
-  idx_t                sq_tail_q                                    [QUEUES];
-  idx_t                sq_fetch_q                                   [QUEUES];
-  idx_t                sq_head_q                                    [QUEUES];
-  logic   [QUEUES-1:0] sq_tail_zero_q;  // tail reads as 0
-  logic   [QUEUES-1:0] sq_fetch_zero_q;  // fetch pointer reads as 0
-  logic   [QUEUES-1:0] sq_head_zero_q;  // head reads as 0
-  count_t              sq_fetchable_q                               [QUEUES];
+  idx_t                sq_size_q                                     [QUEUES];
+  qid_t                sq_cqid_q                                     [QUEUES];
+  logic   [       1:0] sq_prio_q                                     [QUEUES];
+  idx_t                sq_head_q                                     [QUEUES];
+  count_t              sq_fetchable_q                                [QUEUES];
   logic   [QUEUES-1:0] sq_refresh_q;  // count write of a grant still to come
-
-  // READ TABLES
-  // The zero flags ride in the top bit of the pointer words.
-  word_t               size_table                                   [QUEUES];
-  word_t               tail_table                                   [QUEUES];
-  word_t               fetch_table                                  [QUEUES];
-  word_t               head_table                                   [QUEUES];
-  word_t               cqid_table                                   [QUEUES];
-  word_t               count_table                                  [QUEUES];
-
-  always_comb begin
-    for (int q = 0; q < int'(QUEUES); q++) begin
-      size_table[q]  = word_t'(sq_size_q[q]);
-      tail_table[q]  = word_t'({sq_tail_zero_q[q], sq_tail_q[q]});
-      fetch_table[q] = word_t'({sq_fetch_zero_q[q], sq_fetch_q[q]});
-      head_table[q]  = word_t'({sq_head_zero_q[q], sq_head_q[q]});
-      cqid_table[q]  = word_t'(sq_cqid_q[q]);
-      count_table[q] = word_t'({sq_valid_q[q], sq_fetchable_q[q]});
-    end
-  end
+  logic   [QUEUES-1:0] sq_zero_q;  // pointer word reads as 0
+  pointers_t           admin_pointers_q;
+  base_t               admin_base_q;
 
   logic              cfg_create;
   qid_t              cfg_qid;
@@ -143,15 +173,132 @@ module sx_arb_sq
   assign cfg_qid = cfg_i.qid;
   assign cfg_sel = sx_qid_decode(cfg_qid, cfg_valid_i);
 
+  function automatic logic cfg_hits(input qid_t qid);
+    return clear_i || (cfg_valid_i && cfg_qid == qid);
+  endfunction
+
+  // READ PORT
+  // A doorbell always takes the read port, and the top loads a pick only in
+  // a cycle without one, so one operation reaches stage 1 per cycle.
+  qid_t      read_qid;
+  pointers_t ram_pointers;
+  base_t     ram_base;
+
+  assign read_qid = db_valid_i ? db_i.qid : load_sqid_i;
+
+  // STAGE 2 WRITE
+  logic      s2_valid_q;
+  logic      s2_grant_q;
+  qid_t      s2_qid_q;
+  idx_t      s2_tail_q;
+  idx_t      s2_index_q;
+  count_t    s2_count_q;
+  idx_t      s2_size_q;
+  logic      s2_write;
+  pointers_t s2_pointers;
+
+  assign s2_write = s2_valid_q && !cfg_hits(s2_qid_q);
+  assign s2_pointers.tail = s2_tail_q;
+  assign s2_pointers.fetch = s2_grant_q ? ring_next(s2_index_q, s2_count_q, s2_size_q) : s2_index_q;
+
+  sx_ram_1r1w #(
+      .WIDTH($bits(pointers_t)),
+      .DEPTH(IO_QUEUES)
+  ) u_pointers (
+      .clk    (clk),
+      .we_i   (s2_write && s2_qid_q != '0),
+      .waddr_i(ram_row(s2_qid_q)),
+      .wdata_i(s2_pointers),
+      .wmask_i('1),
+      .re_i   (db_valid_i || load_valid_i),
+      .raddr_i(ram_row(read_qid)),
+      .rdata_o(ram_pointers)
+  );
+
+  sx_ram_1r1w #(
+      .WIDTH(BASE_W),
+      .DEPTH(IO_QUEUES)
+  ) u_base (
+      .clk    (clk),
+      .we_i   (cfg_valid_i && cfg_create && cfg_qid != '0),
+      .waddr_i(ram_row(cfg_qid)),
+      .wdata_i(cfg_i.base),
+      .wmask_i('1),
+      .re_i   (load_valid_i),
+      .raddr_i(ram_row(load_sqid_i)),
+      .rdata_o(ram_base)
+  );
+
+  // The write of the last cycle, which the RAM did not return to a read
+  // made in that cycle
+  logic      last_valid_q;
+  qid_t      last_qid_q;
+  pointers_t last_pointers_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+      last_qid_q <= '0;
+      last_pointers_q <= '0;
+    end else begin
+      last_valid_q <= s2_write;
+      last_qid_q <= s2_qid_q;
+      last_pointers_q <= s2_pointers;
+    end
+  end
+
+  // STAGE 1
+  logic      s1_db_q;
+  qid_t      s1_db_qid_q;  // as written, for the event
+  logic [15:0] s1_db_value_q;
+  idx_t      s1_db_head_q;  // head as of the doorbell cycle
+  qid_t      s1_qid;
+  pointers_t s1_pointers;
+  idx_t      s1_size;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_db_q <= 1'b0;
+      s1_db_qid_q <= '0;
+      s1_db_value_q <= '0;
+      s1_db_head_q <= '0;
+    end else begin
+      s1_db_q <= db_valid_i && !clear_i;
+      if (db_valid_i) begin
+        s1_db_qid_q   <= db_i.qid;
+        s1_db_value_q <= db_i.value;
+        s1_db_head_q  <= idx_read(sq_head_q, sx_qid_clamp(db_i.qid));
+      end
+    end
+  end
+
+  assign s1_qid = s1_db_q ? sx_qid_clamp(s1_db_qid_q) : pick_sqid_i;
+  assign s1_size = idx_read(sq_size_q, s1_qid);
+
+  always_comb begin
+    if (s1_qid == '0) begin
+      s1_pointers = admin_pointers_q;
+    end else if (sq_zero_q[s1_qid]) begin
+      s1_pointers = '0;
+    end else begin
+      s1_pointers = ram_pointers;
+    end
+    if (last_valid_q && last_qid_q == s1_qid) begin
+      s1_pointers = last_pointers_q;
+    end
+    if (s2_write && s2_qid_q == s1_qid) begin
+      s1_pointers = s2_pointers;
+    end
+  end
+
   // DOORBELL CHECK
   // The tail must stay below the size, and it may only move forward from the
-  // last accepted tail without reaching the head. With the three pointers
+  // last accepted tail without reaching the head. The head is taken in the
+  // doorbell cycle, because a head retired one cycle later could let a tail
+  // moved back over submitted entries pass as a full ring. With the three pointers
   // compared against the head, the ring order is known without a subtraction.
-  qid_t db_qid;
   logic db_known;
   idx_t db_tail;
-  idx_t db_size;
-  idx_t db_fetch;
   idx_t db_old;
   idx_t db_head;
   logic db_fits;
@@ -160,148 +307,102 @@ module sx_arb_sq
   logic db_forward;
   logic db_ok;
   logic db_bad;
+  logic db_write;
+  count_t db_count;
 
-  assign db_qid = sx_qid_clamp(db_i.qid);
-  assign db_known = (32'(db_i.qid) < QUEUES) && sq_valid_q[db_qid];
-  assign db_tail = db_i.value[IDX_W-1:0];
-  assign db_size = idx_t'(queue_read(size_table, db_qid));
-  assign db_fetch = pointer(queue_read(fetch_table, db_qid));
-  assign db_old = pointer(queue_read(tail_table, db_qid));
-  assign db_head = pointer(queue_read(head_table, db_qid));
-  assign db_fits = (db_i.value[15:IDX_W] == '0) && (db_tail <= db_size);
+  assign db_known = (32'(s1_db_qid_q) < QUEUES) && sq_valid_q[s1_qid];
+  assign db_tail = s1_db_value_q[IDX_W-1:0];
+  assign db_old = s1_pointers.tail;
+  assign db_head = s1_db_head_q;
+  assign db_fits = (s1_db_value_q[15:IDX_W] == '0) && (db_tail <= s1_size);
   assign db_new_past_head = (db_tail >= db_head);
   assign db_old_past_head = (db_old >= db_head);
   assign db_forward = (db_new_past_head == db_old_past_head) ? (db_tail >= db_old) :
       (db_old_past_head && !db_new_past_head);
-  assign db_ok = db_valid_i && db_known && db_fits && db_forward;
-  assign db_bad = db_valid_i && !db_ok;
+  assign db_ok = s1_db_q && db_known && db_fits && db_forward;
+  assign db_bad = s1_db_q && !db_ok;
+  assign db_write = db_ok && !cfg_hits(s1_qid);
+  assign db_count = fetchable(db_tail, s1_pointers.fetch, s1_size, mrrs_limit_i);
 
-  // FETCHABLE COUNT REFRESH
-  // Lane D follows a doorbell and lane G follows the fetch pointer update of
-  // a grant. The first stage computes the distances and the second writes the
-  // count, unless a newer refresh, a grant or a set-up of the same SQ is in
-  // flight; a write that loses is always followed by one that wins.
-  typedef struct packed {
-    logic   valid;
-    qid_t   qid;
-    count_t to_tail;  // clipped to 8
-    count_t to_page;  // clipped to 8
-  } refresh_t;
+  // BATCH STAGE READS
+  logic [COUNT_W:0] count_table[QUEUES];
+  logic [COUNT_W:0] pick_count_word;
 
-  function automatic refresh_t refresh_first(input logic valid, input qid_t qid, input idx_t tail,
-                                             input idx_t fetch, input idx_t size);
-    refresh_t result;
-    logic [IDX_W:0] to_tail;
-    logic [6:0] to_page;
-    if (tail >= fetch) begin
-      to_tail = {1'b0, tail} - {1'b0, fetch};
-    end else begin
-      to_tail = {1'b0, size} + 1'b1 - {1'b0, fetch};
-    end
-    to_page = 7'd64 - {1'b0, fetch[5:0]};
-    result.valid = valid;
-    result.qid = qid;
-    result.to_tail = clip8(16'(to_tail));
-    result.to_page = clip8(16'(to_page));
-    return result;
-  endfunction
-
-  refresh_t d_first;
-  refresh_t g_first;
-  refresh_t d_second_q;
-  refresh_t g_second_q;
-  logic g_start_q;
-  qid_t g_qid_q;
-  idx_t g_fetch_q;  // fetch pointer the grant wrote
-  idx_t g_size_q;
-  count_t d_count;
-  count_t g_count;
-  logic d_write;
-  logic g_write;
-
-  // FETCH POINTER STAGE
-  logic s3_valid_q;
-  qid_t s3_sqid_q;
-  idx_t s3_index_q;
-  count_t s3_count_q;
-  idx_t s3_size_q;
-  idx_t s3_next;
-
-  assign d_first = refresh_first(db_ok, db_qid, db_tail, db_fetch, db_size);
-  assign g_first = refresh_first(
-      g_start_q, g_qid_q, pointer(queue_read(tail_table, g_qid_q)), g_fetch_q, g_size_q
-  );
-
-  function automatic logic refresh_killed(input qid_t qid);
-    return clear_i || (cfg_valid_i && cfg_qid == qid) || (commit_i && pick_sqid_i == qid) ||
-        (s3_valid_q && s3_sqid_q == qid) || (d_first.valid && d_first.qid == qid) ||
-        (g_first.valid && g_first.qid == qid);
-  endfunction
-
-  assign d_count = min_count(min_count(d_second_q.to_tail, d_second_q.to_page), mrrs_limit_i);
-  assign g_count = min_count(min_count(g_second_q.to_tail, g_second_q.to_page), mrrs_limit_i);
-  assign d_write = d_second_q.valid && !refresh_killed(d_second_q.qid);
-  assign g_write = g_second_q.valid && !refresh_killed(
-      g_second_q.qid
-  ) && !(d_second_q.valid && d_second_q.qid == g_second_q.qid);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d_second_q <= '0;
-      g_second_q <= '0;
-      g_start_q <= 1'b0;
-      g_qid_q <= '0;
-      g_fetch_q <= '0;
-      g_size_q <= '0;
-    end else begin
-      d_second_q <= d_first;
-      g_second_q <= g_first;
-      if (clear_i || (cfg_valid_i && cfg_qid == d_first.qid)) begin
-        d_second_q.valid <= 1'b0;
-      end
-      if (clear_i || (cfg_valid_i && cfg_qid == g_first.qid)) begin
-        g_second_q.valid <= 1'b0;
-      end
-      // A set-up of the granted SQ in the pointer update cycle zeroes its
-      // count anyway, so that refresh is dropped here.
-      g_start_q <= s3_valid_q && !clear_i && !(cfg_valid_i && cfg_qid == s3_sqid_q);
-      g_qid_q   <= s3_sqid_q;
-      g_fetch_q <= s3_next;
-      g_size_q  <= s3_size_q;
+  always_comb begin
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      count_table[q] = {sq_valid_q[q], sq_fetchable_q[q]};
     end
   end
+
+  assign pick_count_word = count_read(count_table, pick_sqid_i);
+
+  assign pick_live_o = pick_count_word[COUNT_W];
+  assign pick_fetchable_o = pick_count_word[COUNT_W-1:0];
+  assign pick_index_o = s1_pointers.fetch;
+  assign pick_base_o = (pick_sqid_i == '0) ? admin_base_q : ram_base;
+  assign load_cqid_o = qid_read(sq_cqid_q, load_sqid_i);
+
+  // STAGE 2 LOAD
+  // A doorbell writes its tail and a grant its fetch pointer, each with the
+  // other pointer as stage 1 saw it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s2_grant_q <= 1'b0;
+      s2_qid_q   <= '0;
+      s2_tail_q  <= '0;
+      s2_index_q <= '0;
+      s2_count_q <= '0;
+      s2_size_q  <= '0;
+    end else begin
+      s2_valid_q <= db_write || commit_i;
+      s2_grant_q <= commit_i;
+      s2_qid_q   <= s1_qid;
+      s2_tail_q  <= commit_i ? s1_pointers.tail : db_tail;
+      s2_index_q <= s1_pointers.fetch;
+      s2_count_q <= commit_count_i;
+      s2_size_q  <= s1_size;
+    end
+  end
+
+  // REFRESH AFTER A GRANT
+  // The exact count at the new fetch pointer is written in stage 3. A
+  // doorbell count write, a new grant, a set-up or a clear of the SQ while
+  // the grant is in stage 2 or 3 drops it, because each of them writes a
+  // count at least as new.
+  logic   s3_valid_q;
+  logic   s3_live_q;
+  qid_t   s3_qid_q;
+  idx_t   s3_fetch_q;
+  idx_t   s3_tail_q;
+  idx_t   s3_size_q;
+  logic   s3_write;
+  count_t s3_count;
+
+  function automatic logic refresh_dropped(input qid_t qid);
+    return cfg_hits(qid) || (db_write && s1_qid == qid) || (commit_i && pick_sqid_i == qid);
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s3_valid_q <= 1'b0;
-      s3_sqid_q  <= '0;
-      s3_index_q <= '0;
-      s3_count_q <= '0;
+      s3_live_q  <= 1'b0;
+      s3_qid_q   <= '0;
+      s3_fetch_q <= '0;
+      s3_tail_q  <= '0;
       s3_size_q  <= '0;
     end else begin
-      s3_valid_q <= commit_i;
-      if (commit_i) begin
-        s3_sqid_q  <= pick_sqid_i;
-        s3_index_q <= commit_index_i;
-        s3_count_q <= commit_count_i;
-        s3_size_q  <= idx_t'(queue_read(size_table, pick_sqid_i));
-      end
+      s3_valid_q <= s2_write && s2_grant_q;
+      s3_live_q  <= !refresh_dropped(s2_qid_q);
+      s3_qid_q   <= s2_qid_q;
+      s3_fetch_q <= s2_pointers.fetch;
+      s3_tail_q  <= s2_tail_q;
+      s3_size_q  <= s2_size_q;
     end
   end
 
-  assign s3_next = ring_next(s3_index_q, s3_count_q, s3_size_q);
-
-  // PICK READS
-  word_t pick_count_word;
-
-  assign pick_count_word = queue_read(count_table, pick_sqid_i);
-  assign pick_live_o = pick_count_word[COUNT_W];
-  assign pick_fetchable_o = pick_count_word[COUNT_W-1:0];
-  // A pick of the SQ granted in the last cycle takes the fetch pointer that
-  // is being written.
-  assign pick_index_o = (s3_valid_q && s3_sqid_q == pick_sqid_i) ? s3_next :
-      pointer(queue_read(fetch_table, pick_sqid_i));
-  assign load_cqid_o = qid_t'(queue_read(cqid_table, load_sqid_i));
+  assign s3_write = s3_valid_q && s3_live_q && !refresh_dropped(s3_qid_q);
+  assign s3_count = fetchable(s3_tail_q, s3_fetch_q, s3_size_q, mrrs_limit_i);
 
   always_comb begin
     for (int q = 0; q < int'(QUEUES); q++) begin
@@ -311,37 +412,28 @@ module sx_arb_sq
     end
   end
 
-  // PER-SQ STATE UPDATE
+  // COUNT UPDATE
   // A grant leaves its count less the batch. Every term of the count shrinks
   // by at least the batch, so this never exceeds the entries that are left,
-  // and the refresh after the pointer update restores the exact count.
+  // and the refresh restores the exact count. Stage 1 holds either the
+  // doorbell or the grant, so the two never write in one cycle.
   count_t grant_left;
-  idx_t head_value;
-  logic [QUEUES-1:0] db_sel;
-  logic [QUEUES-1:0] fetch_sel;
-  logic [QUEUES-1:0] head_sel;
   logic [QUEUES-1:0] grant_sel;
-  logic [QUEUES-1:0] d_sel;
-  logic [QUEUES-1:0] g_sel;
+  logic [QUEUES-1:0] db_sel;
+  logic [QUEUES-1:0] refresh_sel;
+  logic [QUEUES-1:0] write_sel;
 
   assign grant_left = pick_fetchable_o - commit_count_i;
-  assign head_value = ring_next(
-      head_i.head, '0, idx_t'(queue_read(size_table, sx_qid_clamp(head_i.sqid)))
-  );
-  assign db_sel = sx_qid_decode(db_qid, db_ok);
-  assign fetch_sel = sx_qid_decode(s3_sqid_q, s3_valid_q);
-  assign head_sel = sx_qid_decode(head_i.sqid, head_valid_i);
   assign grant_sel = sx_qid_decode(pick_sqid_i, commit_i);
-  assign d_sel = sx_qid_decode(d_second_q.qid, d_write);
-  assign g_sel = sx_qid_decode(g_second_q.qid, g_write);
+  assign db_sel = sx_qid_decode(s1_qid, db_write);
+  assign refresh_sel = sx_qid_decode(s3_qid_q, s3_write);
+  assign write_sel = sx_qid_decode(s2_qid_q, s2_write);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_valid_q <= '0;
-      sq_tail_zero_q <= '1;
-      sq_fetch_zero_q <= '1;
-      sq_head_zero_q <= '1;
       sq_refresh_q <= '0;
+      sq_zero_q <= '1;
       for (int q = 0; q < int'(QUEUES); q++) begin
         sq_fetchable_q[q] <= '0;
       end
@@ -349,32 +441,22 @@ module sx_arb_sq
       for (int q = 0; q < int'(QUEUES); q++) begin
         if (clear_i || cfg_sel[q]) begin
           sq_valid_q[q] <= cfg_sel[q] && cfg_create && !clear_i;
-          sq_tail_zero_q[q] <= 1'b1;
-          sq_fetch_zero_q[q] <= 1'b1;
-          sq_head_zero_q[q] <= 1'b1;
           sq_fetchable_q[q] <= '0;
           sq_refresh_q[q] <= 1'b0;
+          sq_zero_q[q] <= 1'b1;
         end else begin
-          if (db_sel[q]) begin
-            sq_tail_zero_q[q] <= 1'b0;
-          end
-
-          if (fetch_sel[q]) begin
-            sq_fetch_zero_q[q] <= 1'b0;
-          end
-
-          if (head_sel[q]) begin
-            sq_head_zero_q[q] <= 1'b0;
+          if (write_sel[q]) begin
+            sq_zero_q[q] <= 1'b0;
           end
 
           if (grant_sel[q]) begin
             sq_fetchable_q[q] <= grant_left;
             sq_refresh_q[q] <= 1'b1;
-          end else if (d_sel[q]) begin
-            sq_fetchable_q[q] <= d_count;
+          end else if (db_sel[q]) begin
+            sq_fetchable_q[q] <= db_count;
             sq_refresh_q[q] <= 1'b0;
-          end else if (g_sel[q]) begin
-            sq_fetchable_q[q] <= g_count;
+          end else if (refresh_sel[q]) begin
+            sq_fetchable_q[q] <= s3_count;
             sq_refresh_q[q] <= 1'b0;
           end
         end
@@ -382,18 +464,39 @@ module sx_arb_sq
     end
   end
 
-  // POINTER AND CONFIGURATION WORDS
-  // Each field takes its one shared source under a per-queue enable. A clear
-  // or set-up zeroes the pointers through their zero flags.
+  // ADMIN POINTERS AND BASE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admin_pointers_q <= '0;
+      admin_base_q <= '0;
+    end else begin
+      if (clear_i || cfg_sel[0]) begin
+        admin_pointers_q <= '0;
+      end else if (write_sel[0]) begin
+        admin_pointers_q <= s2_pointers;
+      end
+      if (cfg_sel[0] && cfg_create) begin
+        admin_base_q <= cfg_i.base;
+      end
+    end
+  end
+
+  // CONFIGURATION AND HEAD
+  // sx_sqf reports index + count, so a head equal to the entry count is
+  // stored as 0.
+  idx_t head_value;
+  logic [QUEUES-1:0] head_sel;
+
+  assign head_value = ring_next(head_i.head, '0, idx_read(sq_size_q, sx_qid_clamp(head_i.sqid)));
+  assign head_sel = sx_qid_decode(head_i.sqid, head_valid_i);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int q = 0; q < int'(QUEUES); q++) begin
-        sq_size_q[q]  <= '0;
-        sq_cqid_q[q]  <= '0;
-        sq_prio_q[q]  <= '0;
-        sq_tail_q[q]  <= '0;
-        sq_fetch_q[q] <= '0;
-        sq_head_q[q]  <= '0;
+        sq_size_q[q] <= '0;
+        sq_cqid_q[q] <= '0;
+        sq_prio_q[q] <= '0;
+        sq_head_q[q] <= '0;
       end
     end else begin
       for (int q = 0; q < int'(QUEUES); q++) begin
@@ -403,15 +506,9 @@ module sx_arb_sq
           sq_prio_q[q] <= cfg_i.prio;
         end
 
-        if (db_sel[q]) begin
-          sq_tail_q[q] <= db_tail;
-        end
-
-        if (fetch_sel[q]) begin
-          sq_fetch_q[q] <= s3_next;
-        end
-
-        if (head_sel[q]) begin
+        if (clear_i || cfg_sel[q]) begin
+          sq_head_q[q] <= '0;
+        end else if (head_sel[q]) begin
           sq_head_q[q] <= head_value;
         end
       end
@@ -419,8 +516,8 @@ module sx_arb_sq
   end
 
   // LOOKUPS
-  assign head_lookup_head_o = pointer(queue_read(head_table, sx_qid_clamp(head_lookup_sqid_i)));
-  assign cq_lookup_cqid_o   = qid_t'(queue_read(cqid_table, sx_qid_clamp(cq_lookup_sqid_i)));
+  assign head_lookup_head_o = idx_read(sq_head_q, sx_qid_clamp(head_lookup_sqid_i));
+  assign cq_lookup_cqid_o   = qid_read(sq_cqid_q, sx_qid_clamp(cq_lookup_sqid_i));
 
   // EVENTS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -432,16 +529,16 @@ module sx_arb_sq
       if (db_bad) begin
         ev_o.code   <= SX_EV_SQ_DOORBELL;
         ev_o.detail <= db_known;
-        ev_o.qid    <= db_i.qid;
-        ev_o.info   <= db_i.value;
+        ev_o.qid    <= s1_db_qid_q;
+        ev_o.info   <= s1_db_value_q;
       end
     end
   end
 
-  assign busy_o = s3_valid_q || g_start_q || d_second_q.valid || g_second_q.valid || ev_valid_o;
+  assign busy_o = s1_db_q || s2_valid_q || s3_valid_q || ev_valid_o;
 
   logic unused_signals;
-  assign unused_signals = ^{cfg_i.base, cfg_i.vector, cfg_i.ien};
+  assign unused_signals = ^{cfg_i.vector, cfg_i.ien};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -450,33 +547,38 @@ module sx_arb_sq
     else $fatal(1, "sx_arb_sq: queue index must cover a 4 KiB page of entries");
   end
 
-  function automatic idx_t sim_to_tail(input qid_t qid);
-    idx_t fetch;
-    idx_t tail;
-    fetch = sq_fetch_zero_q[qid] ? '0 : sq_fetch_q[qid];
-    tail  = sq_tail_zero_q[qid] ? '0 : sq_tail_q[qid];
-    if (tail >= fetch) begin
-      return tail - fetch;
+  function automatic idx_t to_tail(input pointers_t pointers, input idx_t size);
+    if (pointers.tail >= pointers.fetch) begin
+      return pointers.tail - pointers.fetch;
     end
-    return sq_size_q[qid] + 1'b1 - fetch + tail;
+    return size + 1'b1 - pointers.fetch + pointers.tail;
   endfunction
 
+  a_one_op_in_stage1 :
+  assert property (@(posedge clk) disable iff (!rst_n) !(db_valid_i && load_valid_i));
+
   a_commit_live :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_i |-> pick_live_o);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_i |-> pick_live_o && !s1_db_q);
 
   a_no_ring_end_cross :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_i |-> (IDX_W + 1)'(commit_index_i) + (IDX_W + 1)'(commit_count_i) <=
-      (IDX_W + 1)'(sq_size_q[pick_sqid_i]) + 1'b1);
+      commit_i |-> (IDX_W + 1)'(pick_index_o) + (IDX_W + 1)'(commit_count_i) <=
+      (IDX_W + 1)'(s1_size) + 1'b1);
 
   a_fetch_within_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_i |-> idx_t'(commit_count_i) <= sim_to_tail(
-      pick_sqid_i
+      commit_i |-> idx_t'(commit_count_i) <= to_tail(
+      s1_pointers, s1_size
   ));
 
   a_accepted_tail_in_ring :
-  assert property (@(posedge clk) disable iff (!rst_n) db_ok |-> db_tail <= db_size);
+  assert property (@(posedge clk) disable iff (!rst_n) db_ok |-> db_tail <= s1_size);
+
+  a_count_not_above_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_write |-> idx_t'(s3_count) <= to_tail(
+      '{tail: s3_tail_q, fetch: s3_fetch_q}, s3_size_q
+  ));
 `endif
 
 endmodule
