@@ -213,6 +213,7 @@ module sx_arb
   credit_t              pick_credit;
   logic    [QUEUES-1:0] sq_credit_ok;
   logic                 credit_busy;
+  logic                 credit_port_busy;
 
   sx_arb_credit #(
       .CFG(CFG)
@@ -229,6 +230,9 @@ module sx_arb
       .sq_cfg_qid_i     (sq_cfg_new.qid),
       .sq_cfg_cqid_i    (sq_cfg_new.cqid),
       .sq_cqid_i        (sq_cqid),
+      .port_busy_o      (credit_port_busy),
+      .load_valid_i     (pick_load),
+      .load_cqid_i      (load_cqid),
       .pick_valid_i     (pick_valid_q),
       .pick_cqid_i      (pick_cqid_q),
       .pick_credit_o    (pick_credit),
@@ -293,12 +297,14 @@ module sx_arb
       .retry_i        (pick_retry)
   );
 
-  // A new pick is loaded only behind a grant and never in a doorbell cycle,
-  // which owns the pointer read port. A pick that is not granted in its
+  // A new pick is loaded only behind a grant and never in a cycle in which a
+  // doorbell owns the pointer read port or a return or set-up owns the credit
+  // read port. A pick that is not granted in its
   // one batch cycle is dropped and keeps its turn, so the pointer writes of
   // a grant and of a doorbell never meet.
   assign stall = grant_valid_o && !grant_ready_i;
-  assign pick_load = pick_any && (!pick_valid_q || commit) && !sq_db_valid_i && !ctl_i.clear;
+  assign pick_load = pick_any && (!pick_valid_q || commit) && !sq_db_valid_i &&
+      !credit_port_busy && !ctl_i.clear;
   assign pick_retry = pick_valid_q && !commit && !ctl_i.clear;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -22,6 +22,11 @@ module sx_arb_credit
 
     input logic [CFG.io_queues:0][SX_QID_W-1:0] sq_cqid_i,
 
+    // credit read port, taken by a pick load only while port_busy_o is low
+    output logic                port_busy_o,
+    input  logic                load_valid_i,
+    input  logic [SX_QID_W-1:0] load_cqid_i,
+
     // CQ of the pick in the batch stage
     input  logic                pick_valid_i,
     input  logic [SX_QID_W-1:0] pick_cqid_i,
@@ -41,44 +46,36 @@ module sx_arb_credit
 );
 
   localparam int unsigned QUEUES = CFG.io_queues + 1;
+  localparam int unsigned IO_QUEUES = CFG.io_queues;
+  localparam int unsigned RAM_AW = (IO_QUEUES > 1) ? $clog2(IO_QUEUES) : 1;
   localparam int unsigned QID_W = SX_QID_W;
   localparam int unsigned CREDIT_W = SX_QIDX_W + 1;
-  localparam int unsigned TOUCH_LANES = 4;
+  // The word is padded to 16 bits where that brings the table to the
+  // 1,024 bits of a macro, which costs less than the table in flops.
+  localparam int unsigned WORD_W =
+      (IO_QUEUES * CREDIT_W < 1024 && IO_QUEUES * 16 >= 1024) ? 16 : CREDIT_W;
 
   typedef logic [QID_W-1:0] qid_t;
   typedef logic [CREDIT_W-1:0] credit_t;
+  typedef logic [RAM_AW-1:0] row_t;
 
-  // Credit read as a binary tree of 2:1 muxes on the queue number
-  localparam int unsigned TREE = 2 ** QID_W;
+  typedef enum logic [1:0] {
+    OP_NONE,
+    OP_RETURN,
+    OP_CREATE
+  } op_e;
 
-  function automatic credit_t credit_read(input credit_t words[QUEUES], input qid_t qid);
-    credit_t level[TREE];
-    for (int i = 0; i < int'(TREE); i++) begin
-      level[i] = (i < int'(QUEUES)) ? words[i] : '0;
-    end
-    for (int b = 0; b < int'(QID_W); b++) begin
-      for (int i = 0; i < int'(TREE >> (b + 1)); i++) begin
-        level[i] = qid[b] ? level[2*i+1] : level[2*i];
-      end
-    end
-    return level[0];
+  function automatic row_t ram_row(input qid_t qid);
+    return row_t'(qid - 1'b1);
   endfunction
 
-  credit_t cq_credit_q  [QUEUES];
-  credit_t nonzero_table[QUEUES];
-
-  always_comb begin
-    for (int q = 0; q < int'(QUEUES); q++) begin
-      nonzero_table[q] = credit_t'(cq_credit_q[q] != '0);
-    end
-  end
-
   // RETURNS
-  // Returns are registered first and added in the batch stage, so a count
-  // is never seen as free before its owner has it back.
+  // Returns are registered first and added one stage later, so a count is
+  // never seen as free before its owner has it back.
   logic       ret_credit_valid_q;
   sx_credit_t ret_credit_q;
   logic       ret_park_q;
+  logic       ret_io;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,138 +92,253 @@ module sx_arb_credit
     end
   end
 
-  assign pick_credit_o = credit_read(cq_credit_q, pick_cqid_i);
+  assign ret_io = ret_credit_valid_q && ret_credit_q.cqid != '0;
 
-  // ADMIN CQ TAKE
-  // A take is granted from the registered credit only while no SQ 0 batch is
-  // being checked, so a take and a grant never both spend the last entry.
-  logic park_take;
+  // PENDING CREATE
+  // A CQ create writes its credit through the table's one write stage and
+  // waits here while a return holds the port.
+  logic    create_pending_q;
+  qid_t    create_cqid_q;
+  credit_t create_value_q;
+  logic    cq_io_cfg;
+  logic    cq_io_create;
+  logic    cq_io_delete;
+  logic    take_create;
 
-  assign park_take_ready_o = !clear_i && !(cq_cfg_valid_i && cq_cfg_qid_i == '0) &&
-      (cq_credit_q[0] != '0) && !(pick_valid_i && pick_cqid_i == '0);
-  assign park_take = park_take_valid_i && park_take_ready_o;
-
-  // CQ CREDIT
-  // CQ 0 also gains an entry for each parked command and loses one for each
-  // take, in the same write as its grants and head doorbell returns.
-  credit_t grant_credit;
-  credit_t grant_return;
-  credit_t return_credit;
-  credit_t admin_credit;
-  logic return_same_cq;
-  logic return_admin_cq;
-  logic park_same_cq;
-
-  assign return_same_cq = ret_credit_valid_q && (ret_credit_q.cqid == pick_cqid_i);
-  assign return_admin_cq = ret_credit_valid_q && (ret_credit_q.cqid == '0);
-  assign park_same_cq = ret_park_q && (pick_cqid_i == '0);
-  assign grant_return = (return_same_cq ? credit_t'(ret_credit_q.count) : '0) +
-      credit_t'(park_same_cq);
-  assign grant_credit = pick_credit_o - credit_t'(commit_count_i) + grant_return;
-  assign return_credit = credit_read(
-      cq_credit_q, ret_credit_q.cqid
-  ) + credit_t'(ret_credit_q.count);
-  assign admin_credit = cq_credit_q[0] + (return_admin_cq ? credit_t'(ret_credit_q.count) : '0) +
-      credit_t'(ret_park_q) - credit_t'(park_take);
-
-  logic [QUEUES-1:0] cq_cfg_sel;
-  logic [QUEUES-1:0] cq_grant_sel;
-  logic [QUEUES-1:0] cq_return_sel;
-  credit_t cq_cfg_value;
-
-  assign cq_cfg_sel = sx_qid_decode(cq_cfg_qid_i, cq_cfg_valid_i);
-  assign cq_grant_sel = sx_qid_decode(pick_cqid_i, commit_i);
-  assign cq_return_sel = sx_qid_decode(ret_credit_q.cqid, ret_credit_valid_q);
-  assign cq_cfg_value = (cq_cfg_create_i && !clear_i) ? cq_cfg_credit_i : '0;
+  assign cq_io_cfg = cq_cfg_valid_i && cq_cfg_qid_i != '0;
+  assign cq_io_create = cq_io_cfg && cq_cfg_create_i;
+  assign cq_io_delete = cq_io_cfg && !cq_cfg_create_i;
+  assign take_create = create_pending_q && !ret_io;
+  assign port_busy_o = ret_io || create_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < int'(QUEUES); c++) begin
-        cq_credit_q[c] <= '0;
-      end
+      create_pending_q <= 1'b0;
+      create_cqid_q <= '0;
+      create_value_q <= '0;
+    end else if (clear_i) begin
+      create_pending_q <= 1'b0;
     end else begin
-      for (int c = 0; c < int'(QUEUES); c++) begin
-        if (clear_i || cq_cfg_sel[c]) begin
-          cq_credit_q[c] <= cq_cfg_value;
-        end else if (cq_grant_sel[c]) begin
-          cq_credit_q[c] <= grant_credit;
-        end else if (c == 0) begin
-          cq_credit_q[c] <= admin_credit;
-        end else if (cq_return_sel[c]) begin
-          cq_credit_q[c] <= return_credit;
+      if (cq_io_create) begin
+        create_pending_q <= 1'b1;
+        create_cqid_q <= cq_cfg_qid_i;
+        create_value_q <= cq_cfg_credit_i;
+      end else if (take_create || (cq_io_delete && cq_cfg_qid_i == create_cqid_q)) begin
+        create_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // CREDIT TABLE
+  // One read and one write a cycle. The read stage serves a return, then a
+  // create, then a pick load, and the next stage writes.
+  op_e     op_q;
+  qid_t    op_cqid_q;
+  credit_t op_value_q;
+  credit_t table_word;
+  credit_t stored_credit;
+  logic [IO_QUEUES-1:0] zero_q;  // credit reads as 0
+  logic    write_valid;
+  qid_t    write_cqid;
+  credit_t write_value;
+  logic    last_valid_q;
+  qid_t    last_cqid_q;
+  credit_t last_value_q;
+  qid_t    read_cqid;
+  logic    read_valid;
+  logic [WORD_W-1:0] ram_rdata;
+
+  always_comb begin
+    read_valid = 1'b1;
+    read_cqid = load_cqid_i;
+    if (ret_io) begin
+      read_cqid = ret_credit_q.cqid;
+    end else if (!load_valid_i) begin
+      read_valid = 1'b0;
+    end
+  end
+
+  sx_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(IO_QUEUES)
+  ) u_credit (
+      .clk    (clk),
+      .we_i   (write_valid),
+      .waddr_i(ram_row(write_cqid)),
+      .wdata_i(WORD_W'(write_value)),
+      .wmask_i('1),
+      .re_i   (read_valid),
+      .raddr_i(ram_row(read_cqid)),
+      .rdata_o(ram_rdata)
+  );
+
+  assign table_word = credit_t'(ram_rdata);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_q <= OP_NONE;
+      op_cqid_q <= '0;
+      op_value_q <= '0;
+    end else begin
+      op_q <= OP_NONE;
+      if (clear_i) begin
+        op_q <= OP_NONE;
+      end else if (ret_io) begin
+        op_q <= OP_RETURN;
+        op_cqid_q <= ret_credit_q.cqid;
+        op_value_q <= credit_t'(ret_credit_q.count);
+      end else if (take_create) begin
+        op_q <= OP_CREATE;
+        op_cqid_q <= create_cqid_q;
+        op_value_q <= create_value_q;
+      end
+    end
+  end
+
+  // Credit of the CQ in the write stage, as the table holds it now
+  function automatic credit_t current(input qid_t cqid);
+    credit_t value;
+    value = zero_q[ram_row(cqid)] ? '0 : table_word;
+    if (last_valid_q && last_cqid_q == cqid) begin
+      value = last_value_q;
+    end
+    return value;
+  endfunction
+
+  assign stored_credit = current((op_q != OP_NONE) ? op_cqid_q : pick_cqid_i);
+
+  always_comb begin
+    write_valid = 1'b0;
+    write_cqid  = op_cqid_q;
+    write_value = stored_credit + op_value_q;
+    unique case (op_q)
+      OP_RETURN: write_valid = 1'b1;
+      OP_CREATE: begin
+        write_valid = 1'b1;
+        write_value = op_value_q;
+      end
+      default: begin
+        write_valid = commit_i && pick_cqid_i != '0;
+        write_cqid  = pick_cqid_i;
+        write_value = stored_credit - credit_t'(commit_count_i);
+      end
+    endcase
+    if (clear_i || (cq_io_delete && cq_cfg_qid_i == write_cqid)) begin
+      write_valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+      last_cqid_q <= '0;
+      last_value_q <= '0;
+      zero_q <= '1;
+    end else begin
+      last_valid_q <= write_valid;
+      last_cqid_q <= write_cqid;
+      last_value_q <= write_value;
+      for (int c = 0; c < int'(IO_QUEUES); c++) begin
+        if (clear_i || (cq_io_delete && ram_row(cq_cfg_qid_i) == row_t'(c))) begin
+          zero_q[c] <= 1'b1;
+        end else if (write_valid && ram_row(write_cqid) == row_t'(c)) begin
+          zero_q[c] <= 1'b0;
         end
       end
     end
   end
 
-  // CREDIT FLAGS
-  // A CQ whose credit changed is broadcast the next cycle to the flags of
-  // its SQs. The flags only steer the pick, and the batch stage checks the
-  // credit itself. A CQ is set up before its SQs, so its set-up needs no
-  // broadcast.
-  logic [TOUCH_LANES-1:0] touch_valid_q;
-  qid_t                   touch_cqid_q  [TOUCH_LANES];
-  logic [TOUCH_LANES-1:0] touch_nonzero;
+  // ADMIN CQ
+  // CQ 0 serves the admin SQ only and stays in flops with its takes and
+  // parked entries. A take is granted from the registered credit only while
+  // no SQ 0 batch is being checked, so a take and a grant never both spend
+  // the last entry.
+  credit_t admin_credit_q;
+  credit_t admin_credit;
+  logic park_take;
+  logic return_admin_cq;
+  logic grant_admin_cq;
+
+  assign park_take_ready_o = !clear_i && !(cq_cfg_valid_i && cq_cfg_qid_i == '0) &&
+      (admin_credit_q != '0) && !(pick_valid_i && pick_cqid_i == '0);
+  assign park_take = park_take_valid_i && park_take_ready_o;
+  assign return_admin_cq = ret_credit_valid_q && (ret_credit_q.cqid == '0);
+  assign grant_admin_cq = commit_i && pick_cqid_i == '0;
+  assign admin_credit = admin_credit_q + (return_admin_cq ? credit_t'(ret_credit_q.count) : '0) +
+      credit_t'(ret_park_q) - credit_t'(park_take) -
+      (grant_admin_cq ? credit_t'(commit_count_i) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      touch_valid_q <= '0;
-      for (int lane = 0; lane < int'(TOUCH_LANES); lane++) begin
-        touch_cqid_q[lane] <= '0;
-      end
+      admin_credit_q <= '0;
+    end else if (clear_i) begin
+      admin_credit_q <= '0;
+    end else if (cq_cfg_valid_i && cq_cfg_qid_i == '0) begin
+      admin_credit_q <= cq_cfg_create_i ? cq_cfg_credit_i : '0;
     end else begin
-      touch_valid_q <= {ret_park_q || park_take, sq_cfg_valid_i && sq_cfg_create_i,
-                        ret_credit_valid_q, commit_i} &
-          {TOUCH_LANES{!clear_i}};
-      touch_cqid_q[0] <= pick_cqid_i;
-      touch_cqid_q[1] <= ret_credit_q.cqid;
-      touch_cqid_q[2] <= sx_qid_clamp(sq_cfg_cqid_i);
-      touch_cqid_q[3] <= '0;
+      admin_credit_q <= admin_credit;
     end
   end
 
-  always_comb begin
-    for (int lane = 0; lane < int'(TOUCH_LANES); lane++) begin
-      touch_nonzero[lane] = credit_read(nonzero_table, touch_cqid_q[lane]) != '0;
-    end
-  end
+  assign pick_credit_o = (pick_cqid_i == '0) ? admin_credit_q : stored_credit;
 
-  // Every lane that names a CQ reads the same credit, so the lanes that hit
-  // an SQ are simply ORed.
-  logic [QUEUES-1:0] touch_hit;
-  logic [QUEUES-1:0] touch_value;
+  // CREDIT FLAGS
+  // Every write of an I/O CQ, and every credit a batch check reads, is
+  // broadcast the next cycle to the flags of its SQs. A new SQ starts with
+  // its flag set, so its first pick reads the credit and a CQ without credit
+  // clears the flag after one pick that is not granted. The flags only steer
+  // the pick. SQs on CQ 0 follow the admin credit.
+  logic    lane_valid_q;
+  qid_t    lane_cqid_q;
+  logic    lane_nonzero_q;
+  logic    admin_nonzero_q;
+  logic [QUEUES-1:0] io_flag_q;
   logic [QUEUES-1:0] sq_cfg_sel;
 
   assign sq_cfg_sel = sx_qid_decode(sq_cfg_qid_i, sq_cfg_valid_i);
 
-  always_comb begin
-    for (int q = 0; q < int'(QUEUES); q++) begin
-      touch_hit[q]   = 1'b0;
-      touch_value[q] = 1'b0;
-      for (int lane = 0; lane < int'(TOUCH_LANES); lane++) begin
-        if (touch_valid_q[lane] && touch_cqid_q[lane] == sq_cqid_i[q]) begin
-          touch_hit[q]   = 1'b1;
-          touch_value[q] = touch_value[q] || touch_nonzero[lane];
-        end
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_q <= 1'b0;
+      lane_cqid_q <= '0;
+      lane_nonzero_q <= 1'b0;
+      admin_nonzero_q <= 1'b0;
+    end else begin
+      lane_valid_q <= (write_valid || (op_q == OP_NONE && pick_valid_i && pick_cqid_i != '0)) &&
+          !clear_i && !(cq_io_delete && cq_cfg_qid_i == write_cqid);
+      lane_cqid_q <= write_cqid;
+      lane_nonzero_q <= write_valid ? (write_value != '0) : (stored_credit != '0);
+      admin_nonzero_q <= !clear_i && admin_credit_q != '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_credit_ok_o <= '0;
+      io_flag_q <= '0;
     end else begin
       for (int q = 0; q < int'(QUEUES); q++) begin
-        if (clear_i || sq_cfg_sel[q]) begin
-          sq_credit_ok_o[q] <= 1'b0;
-        end else if (touch_hit[q]) begin
-          sq_credit_ok_o[q] <= touch_value[q];
+        if (clear_i) begin
+          io_flag_q[q] <= 1'b0;
+        end else if (sq_cfg_sel[q]) begin
+          io_flag_q[q] <= sq_cfg_create_i;
+        end else if (lane_valid_q && lane_cqid_q == sq_cqid_i[q]) begin
+          io_flag_q[q] <= lane_nonzero_q;
         end
       end
     end
   end
 
-  assign busy_o = ret_credit_valid_q || ret_park_q;
+  always_comb begin
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      sq_credit_ok_o[q] = (sq_cqid_i[q] == '0) ? admin_nonzero_q : io_flag_q[q];
+    end
+  end
+
+  assign busy_o = ret_credit_valid_q || ret_park_q || create_pending_q || (op_q != OP_NONE) ||
+      lane_valid_q;
+
+  logic unused_signals;
+  assign unused_signals = ^{ram_rdata, sq_cfg_cqid_i};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -239,26 +351,33 @@ module sx_arb_credit
     end
   end
 
+  a_one_table_user :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_valid_i && port_busy_o));
+
+  a_batch_stage_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pick_valid_i && op_q != OP_NONE));
+
+  // sx_adm sends one set-up per admin command, so a create never finds an
+  // older one still waiting.
+  a_create_not_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cq_io_create |-> !create_pending_q || take_create);
+
   a_credit_never_negative :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_i |-> credit_t'(commit_count_i) <= pick_credit_o);
 
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ret_credit_valid_q && !cq_cfg_sel[ret_credit_q.cqid] |->
-      return_credit <= cq_size_sim[ret_credit_q.cqid]);
-
-  a_grant_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_i |-> grant_credit <= cq_size_sim[pick_cqid_i]);
+      write_valid |-> write_value <= cq_size_sim[write_cqid]);
 
   a_admin_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ret_park_q && !(commit_i && pick_cqid_i == '0) |-> admin_credit <= cq_size_sim[0]);
+      !clear_i && !(cq_cfg_valid_i && cq_cfg_qid_i == '0) |-> admin_credit <= cq_size_sim[0]);
 
   a_take_never_negative :
   assert property (@(posedge clk) disable iff (!rst_n)
-      park_take |-> cq_credit_q[0] != '0 && !(commit_i && pick_cqid_i == '0));
+      park_take |-> admin_credit_q != '0 && !(commit_i && pick_cqid_i == '0));
 `endif
 
 endmodule

@@ -2,13 +2,11 @@ sx_arb
 ======
 
 ``sx_arb`` decides which SQ is fetched next and how many entries it gets. It
-keeps every SQ in flops (valid, size, CQ, priority, tail, fetch pointer,
-retired head, fetchable count), a credit per CQ, and three global counters:
-free slots, free tags and mailbox room (2). A grant takes from all of them and
-the owners return increments. SQ bases sit in a small ``sx_ram_1r1w`` read
-once per pick. The fetchable count is the smallest of the entries up to the
-tail, the ring end and the next 4 KiB boundary (``64 - fetch[5:0]``, the ring
-being 4 KiB aligned), MRRS / 64 and 8.
+keeps the SQ pointers and configuration, a credit per CQ, and three global
+counters: free slots, free tags and mailbox room (2). A grant takes from all
+of them and the owners return increments. The fetchable count is the smallest
+of the entries up to the tail, the ring end and the next 4 KiB boundary
+(``64 - fetch[5:0]``, the ring being 4 KiB aligned), MRRS / 64 and 8.
 
 The unit is split in four files:
 
@@ -66,43 +64,87 @@ An SQ named by an active ``sq_del`` does not request and a pick of it is not
 granted. The SQ is cleared by the ``sq_cfg`` with ``create`` = 0 that ends
 the deletion.
 
-Per-queue logic
----------------
+Tables
+------
 
-Most of the area is per-queue state and its read ports, so we keep the work
-done for all 65 queues at once to the few things the pick needs:
+Per-queue state stays in flops only where every queue is needed at once or a
+lookup is answered in the cycle it is asked. The rest is in RAMs of the I/O
+queues, indexed by queue number less one, so they are 64 deep on the client
+and 8 deep on the boot build. The admin SQ and CQ are kept apart in flops.
 
-- Each pointer and configuration field has exactly one write source under a
-  per-queue enable. The enables come from shared two-level decoders of the
-  queue number.
-- Set-up and ``clear`` do not rewrite the tail, fetch pointer and head. They
-  set a per-queue zero flag, and every read of the field returns 0 while the
-  flag is set. The next write of the field clears it.
-- The new fetch pointer is computed once, in S3, from the ring size that S2
-  registered for the granted SQ. The second refresh lane takes that pointer
-  and size from registers instead of reading them back, and S2 takes it
-  when the same SQ is granted again in the next cycle.
-- A read of a per-queue field is written as a binary tree of 2:1 muxes on the
-  queue number.
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - where, width x depth
+     - written by
+     - read by
+   * - tail and fetch pointer of each I/O SQ
+     - ``sx_ram_1r1w``, 24 x 64 (one ``fakeregfile_64x64`` on the client)
+     - stage 2, one write a cycle
+     - the read port, by a doorbell or a pick load
+   * - base of each I/O SQ (address bits 51:12)
+     - ``sx_ram_1r1w``, 40 x 64 (one ``fakeregfile_64x64`` on the client)
+     - SQ set-up
+     - a pick load
+   * - credit of each I/O CQ
+     - ``sx_ram_1r1w``, 16 x 64 on the client (13 bits padded, so the table
+       is one ``fakeregfile_64x64`` instead of 832 flops), 13 x 8 on boot
+     - the credit write stage, one write a cycle
+     - the credit read stage, by a return or a pick load
+   * - valid, priority, CQ, fetchable count, refreshing and zero flags, credit
+       flag of each SQ
+     - flops
+     - set-up, stage 1, stage 3
+     - the pick, every SQ at once, and ``cq_lookup`` (combinational)
+   * - size and retired head of each SQ
+     - flops
+     - set-up, head reports
+     - ``head_lookup`` (combinational), the head normalization and stage 1
+   * - admin SQ tail, fetch pointer and base, admin CQ credit
+     - flops
+     - as the I/O tables, and parks and takes for CQ 0
+     - stage 1, the batch check
+
+On the boot build the RAMs are under 1,024 bits and the wrapper keeps them in
+flops with one read mux each.
 
 Pipeline
 --------
 
-- Doorbell (D1). ``sq_db`` is checked in its own cycle, the tail is written
-  and both distances are registered, clipped to 8.
-- Refresh (D2). The fetchable count is written.
-- Pick (S1). An SQ requests when it is valid, has a non-zero count or a
-  refresh in flight, carries a credit flag for its CQ and is not being
-  deleted, while slots are free, a tag is free beyond the one a waiting pick
-  will take, and ``fetch`` is high. SQ 0 also needs mailbox room.
-- Batch (S2). The batch is the minimum of the fetchable count, the per-grant
-  limit, free slots, CQ credit and, for SQ 0, mailbox room. If it is at least
-  1 and a tag is free, every counter is updated, the count drops by the batch
-  and the grant register takes ``base + index x 64``.
-- Fetch pointer (S3). The pointer moves by the batch and wraps at the ring
-  end, and D1 and D2 run again for this SQ on a second lane. A set-up of the
-  SQ in this cycle drops that refresh, because the set-up has zeroed the
-  count already.
+The pointer RAM has one read port. A doorbell always takes it, and a pick is
+loaded only in a cycle without one, so stage 1 holds either a doorbell or a
+pick. The credit RAM is shared the same way by a credit return, a CQ create
+and a pick load, in that order.
+
+- Read (E0). A doorbell reads its pointers, and the head is registered as of
+  this cycle. Otherwise the pick of this cycle is loaded, reads its pointers,
+  its base and the credit of its CQ.
+- Stage 1, doorbell. The value is checked (below). A valid tail goes to stage
+  2 and the exact count ``min(to tail, to page, to ring end, MRRS / 64, 8)``
+  is written. A rejected value raises the event in the next cycle.
+- Stage 1, pick (the batch check). An SQ requests when it is valid, has a
+  non-zero count or a refresh in flight, carries a credit flag for its CQ and
+  is not being deleted, while slots are free, a tag is free beyond the one a
+  waiting pick will take, and ``fetch`` is high. SQ 0 also needs mailbox room.
+  The batch is the minimum of the fetchable count, the per-grant limit, free
+  slots, CQ credit and, for SQ 0, mailbox room. If it is at least 1 and a tag
+  is free, every counter and the credit are written, the count drops by the
+  batch, the refreshing flag is set and the grant register takes
+  ``base + index x 64``. A pick that is not granted in this one cycle is
+  dropped and keeps its turn.
+- Stage 2. The pointer word is written: the new tail of a doorbell, or the
+  fetch pointer of a grant moved by the batch and wrapped at the ring end.
+- Stage 3, after a grant. The exact count at the new fetch pointer is written
+  and the refreshing flag cleared.
+- Credit write stage. A return adds its count, a create writes size - 1 and a
+  grant subtracts its batch. Every write and every credit the batch check
+  reads is broadcast a cycle later to the credit flags of the SQs on that CQ.
+  A new SQ starts with its flag set, so its first pick reads the exact
+  credit. SQs on CQ 0 follow the admin credit directly.
+
+Set-up and ``clear`` do not rewrite the RAMs. They set a per-queue zero flag,
+and a read returns 0 while it is set. The next write clears it.
 
 Tail doorbell check
 -------------------
@@ -120,25 +162,32 @@ a missing queue or 1 for a bad value.
 Hazards
 -------
 
-- Back-to-back grants never see stale counts, because S2 reads and writes
-  every counter in the same cycle. Returns are registered first and added in
-  S2, and a return and a grant to the same CQ are merged into one write.
-- A refresh write is dropped when a newer refresh of the SQ is in a first
-  stage, the SQ is in S2 or S3, or it is created or deleted. A newer refresh
-  always follows.
+- A RAM read in the cycle of a write to the same word returns the old word.
+  Stage 1 takes the word of the stage 2 write of the same cycle, or else the
+  word written in the cycle before, from a register. The credit table has one
+  such register, because its only write is in the stage that reads it.
+- Back-to-back grants never see stale counts, because stage 1 reads and
+  writes every counter and the credit in the same cycle (DR-01).
+- Because a pick that is not granted is dropped, a grant write and a doorbell
+  write each leave stage 2 from a read cycle of their own, and never meet.
 - The count left by a grant is the old count less the batch. Each of its
-  terms (entries to the tail, to the page end, to the ring end) shrinks by at
-  least the batch, so it never exceeds the true count. It reaches zero at a
-  page end, at the ring end or after a run of back-to-back grants, and the SQ
-  keeps requesting until the refresh lands.
-- Credit flags only steer the pick and are refreshed a cycle after a change.
+  terms shrinks by at least the batch, so it never exceeds the true count.
+  The stage 3 count is dropped when a doorbell count write, a new grant, a
+  set-up or ``clear`` of the SQ comes while the grant is in stage 2 or 3,
+  because each of those writes a count at least as new.
+- The doorbell check uses the head of the doorbell cycle. A head retired a
+  cycle later could let a tail moved back over submitted entries pass as a
+  full ring.
 - ``sx_sqf`` reports ``index + count`` as the head, and ``sx_arb``, which owns
   the size, stores 0 when it equals the entry count.
-- A head report and a tail doorbell of one SQ in the same cycle: the check
-  uses the older head, which only makes it stricter.
+- A pick waits for a cycle without a doorbell and without a credit return.
+  Both arrive at most once a cycle from host writes, so this bounds the grant
+  rate only while the host writes a doorbell in every cycle.
+- ``sx_adm`` sends one set-up per admin command, so a CQ create never finds an
+  older one still waiting for the credit port (asserted).
 
-``idle_o`` is low while a pick, a grant, a fetch pointer update, a refresh, a
-return or an event is in flight.
+``idle_o`` is low while a pick, a grant, a pointer or credit write, a
+refresh, a return or an event is in flight.
 
 Refresh in flight
 -----------------
