@@ -40,22 +40,22 @@ module sx_arb_pick
   // CLASS REQUESTS
   // Lane 0 takes every SQ under round robin and the urgent class under
   // weighted round robin. The admin SQ bypasses the lanes under weighted
-  // round robin.
+  // round robin. Every SQ is in one lane at most.
+  logic [LANES-1:0][QUEUES-1:0] in_lane;
   logic [LANES-1:0][QUEUES-1:0] lane_request;
-  logic [LANES-1:0][QUEUES-1:0] lane_grant;
-  logic [LANES-1:0][ IDX_W-1:0] lane_index;
   logic [LANES-1:0]             lane_any;
-  logic [LANES-1:0]             lane_advance;
 
   always_comb begin
     for (int lane = 0; lane < int'(LANES); lane++) begin
       for (int q = 0; q < int'(QUEUES); q++) begin
         if (!wrr_i) begin
-          lane_request[lane][q] = (lane == 0) && request_i[q];
+          in_lane[lane][q] = (lane == 0);
         end else begin
-          lane_request[lane][q] = (q != 0) && request_i[q] && (prio_i[q] == 2'(lane));
+          in_lane[lane][q] = (q != 0) && (prio_i[q] == 2'(lane));
         end
+        lane_request[lane][q] = request_i[q] && in_lane[lane][q];
       end
+      lane_any[lane] = |lane_request[lane];
     end
   end
 
@@ -69,55 +69,46 @@ module sx_arb_pick
     return result;
   endfunction
 
-  function automatic logic [QUEUES-1:0] lowest_set(input logic [QUEUES-1:0] bits);
-    return bits & ~(prefix_or(bits) << 1);
-  endfunction
+  // TURN MASK
+  // Bit q is set while SQ q is at or above the next SQ in turn of its own
+  // lane, so one vector holds the turns of all lanes. Only the chosen lane
+  // is searched, once the class is known. A pick moves its lane past itself
+  // when it is loaded, and a held pick dropped without a grant puts its lane
+  // back on its own SQ, so it keeps its turn.
+  logic [QUEUES-1:0] turn_q;
+  logic [QUEUES-1:0] chosen_request;
+  logic [QUEUES-1:0] chosen_masked;
+  logic [QUEUES-1:0] masked_prefix;
+  logic [QUEUES-1:0] request_prefix;
+  logic [QUEUES-1:0] pick_prefix;
+  logic [QUEUES-1:0] pick_grant;
+  logic [QUEUES-1:0] pick_next;  // SQs above the pick
+  logic [IDX_W-1:0]  lane_index;
+  logic [QUEUES-1:0] advance_bits;
+  logic [QUEUES-1:0] retry_bits;
+  logic [QUEUES-1:0] held_turn;
+  logic [       1:0] search_lane;
 
-  // TURN MASKS
-  // Each lane keeps the SQs at and above the next one in turn. A pick moves
-  // the mask past itself when it is loaded. A held pick that is dropped
-  // without a grant puts the mask back on its own SQ, so it keeps its turn.
-  logic [LANES-1:0][QUEUES-1:0] turn_q;
-  logic [LANES-1:0][QUEUES-1:0] masked_request;
-  logic [LANES-1:0][QUEUES-1:0] lane_next;
-  logic [   QUEUES-1:0]         held_turn;
-  logic [LANES-1:0]             lane_retry;
+  assign chosen_request = lane_request[search_lane];
+  assign chosen_masked = chosen_request & turn_q;
+  assign masked_prefix = prefix_or(chosen_masked);
+  assign request_prefix = prefix_or(chosen_request);
+  assign pick_prefix = masked_prefix[QUEUES-1] ? masked_prefix : request_prefix;
+  assign pick_grant = pick_prefix & ~(pick_prefix << 1);
+  assign pick_next = pick_prefix << 1;
+
+  always_comb begin
+    lane_index = '0;
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      if (pick_grant[q]) begin
+        lane_index = lane_index | IDX_W'(q);
+      end
+    end
+  end
 
   always_comb begin
     for (int q = 0; q < int'(QUEUES); q++) begin
       held_turn[q] = (q >= int'(held_index_i));
-    end
-    for (int lane = 0; lane < int'(LANES); lane++) begin
-      lane_retry[lane] = retry_i && (held_class_i == 2'(lane)) && (!wrr_i || held_index_i != '0);
-    end
-  end
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    assign masked_request[lane] = lane_request[lane] & turn_q[lane];
-    assign lane_grant[lane] = (|masked_request[lane]) ? lowest_set(masked_request[lane]) :
-        lowest_set(lane_request[lane]);
-    assign lane_any[lane] = |lane_request[lane];
-    assign lane_next[lane] = prefix_or(lane_grant[lane]) << 1;
-
-    always_comb begin
-      lane_index[lane] = '0;
-      for (int q = 0; q < int'(QUEUES); q++) begin
-        if (lane_grant[lane][q]) begin
-          lane_index[lane] = lane_index[lane] | IDX_W'(q);
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        turn_q[lane] <= '0;
-      end else if (clear_i) begin
-        turn_q[lane] <= '0;
-      end else if (lane_retry[lane]) begin
-        turn_q[lane] <= held_turn;
-      end else if (lane_advance[lane]) begin
-        turn_q[lane] <= lane_next[lane];
-      end
     end
   end
 
@@ -163,26 +154,51 @@ module sx_arb_pick
   end
 
   // PICK
+  logic lane_advance;
+  logic lane_retry;
+
   always_comb begin
     pick_valid_o = 1'b0;
     pick_index_o = '0;
     pick_class_o = URGENT;
-    lane_advance = '0;
+    search_lane = URGENT;
+    lane_advance = 1'b0;
     if (!wrr_i) begin
       pick_valid_o = lane_any[0];
-      pick_index_o = lane_index[0];
-      lane_advance[0] = advance_i;
+      pick_index_o = lane_index;
+      lane_advance = advance_i;
     end else if (admin) begin
       pick_valid_o = 1'b1;
     end else if (urgent) begin
       pick_valid_o = 1'b1;
-      pick_index_o = lane_index[0];
-      lane_advance[0] = advance_i;
+      pick_index_o = lane_index;
+      lane_advance = advance_i;
     end else if (weighted) begin
       pick_valid_o = 1'b1;
-      pick_index_o = lane_index[chosen];
+      search_lane  = chosen;
+      pick_index_o = lane_index;
       pick_class_o = chosen;
-      lane_advance[chosen] = advance_i;
+      lane_advance = advance_i;
+    end
+  end
+
+  assign lane_retry = retry_i && (!wrr_i || held_index_i != '0);
+  assign advance_bits = in_lane[search_lane];
+  assign retry_bits = in_lane[held_class_i];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q <= '0;
+    end else if (clear_i) begin
+      turn_q <= '0;
+    end else begin
+      for (int q = 0; q < int'(QUEUES); q++) begin
+        if (lane_retry && retry_bits[q]) begin
+          turn_q[q] <= held_turn[q];
+        end else if (lane_advance && advance_bits[q]) begin
+          turn_q[q] <= pick_next[q];
+        end
+      end
     end
   end
 
@@ -221,14 +237,16 @@ module sx_arb_pick
   a_retry_without_load :
   assert property (@(posedge clk) disable iff (!rst_n) retry_i |-> !advance_i);
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
-    a_lane_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_grant[lane]));
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_grant));
 
-    a_lane_requested :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (lane_grant[lane] & ~lane_request[lane]) == '0);
-  end
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (pick_grant & ~chosen_request) == '0);
+
+  a_one_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (in_lane[0] & in_lane[1]) == '0 && (in_lane[2] & in_lane[3]) == '0 &&
+      ((in_lane[0] | in_lane[1]) & (in_lane[2] | in_lane[3])) == '0);
 
   a_weight_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
