@@ -173,6 +173,7 @@ module sx_arb
   logic                           sq_busy;
   logic   [      BASE_W-1:0]      pick_base;
   logic                           pick_load;
+  logic   [      QUEUES-1:0]      pick_onehot;
 
   sx_arb_sq #(
       .CFG(CFG)
@@ -189,6 +190,7 @@ module sx_arb
       .mrrs_limit_i      (mrrs_limit_q),
       .load_valid_i      (pick_load),
       .load_sqid_i       (pick_index),
+      .load_onehot_i     (pick_onehot),
       .load_cqid_o       (load_cqid),
       .pick_sqid_i       (pick_sqid_q),
       .pick_live_o       (pick_live),
@@ -266,10 +268,26 @@ module sx_arb
   assign tags_open  = (free_tags_q > TAG_COUNT_W'(pick_valid_q));
   assign fetch_open = ctl_i.fetch && !ctl_i.clear && (free_slots_q != '0) && tags_open;
 
+  // The deletion filter uses a registered copy of sq_del, which keeps the
+  // input off the pick path. The batch check tests sq_del itself, so an SQ
+  // picked in the first cycle of a deletion is dropped without a grant.
+  logic del_active_q;
+  qid_t del_sqid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      del_active_q <= 1'b0;
+      del_sqid_q   <= '0;
+    end else begin
+      del_active_q <= sq_del_i.active;
+      del_sqid_q   <= sq_del_i.sqid;
+    end
+  end
+
   always_comb begin
     for (int q = 0; q < int'(QUEUES); q++) begin
-      deleted_sel[q] = sq_del_i.active && (sq_del_i.sqid == qid_t'(q));
-      request[q] = fetch_open && sq_ready[q] && sq_credit_ok[q] && !deleted_sel[q];
+      deleted_sel[q] = del_active_q && (del_sqid_q == qid_t'(q));
+      request[q] = sq_ready[q] && sq_credit_ok[q] && !deleted_sel[q];
     end
     request[0] = request[0] && (mbx_room_q != '0);
   end
@@ -289,6 +307,7 @@ module sx_arb
       .advance_i      (pick_load),
       .pick_valid_o   (pick_any),
       .pick_index_o   (pick_index),
+      .pick_onehot_o  (pick_onehot),
       .pick_class_o   (pick_class),
       .held_valid_i   (pick_valid_q),
       .held_index_i   (pick_sqid_q),
@@ -303,8 +322,8 @@ module sx_arb
   // one batch cycle is dropped and keeps its turn, so the pointer writes of
   // a grant and of a doorbell never meet.
   assign stall = grant_valid_o && !grant_ready_i;
-  assign pick_load = pick_any && (!pick_valid_q || commit) && !sq_db_valid_i &&
-      !credit_port_busy && !ctl_i.clear;
+  assign pick_load = pick_any && fetch_open && (!pick_valid_q || commit) && !sq_db_valid_i &&
+      !credit_port_busy;
   assign pick_retry = pick_valid_q && !commit && !ctl_i.clear;
 
   always_ff @(posedge clk or negedge rst_n) begin

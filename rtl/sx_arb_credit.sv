@@ -65,9 +65,8 @@ module sx_arb_credit
     OP_CREATE
   } op_e;
 
-  function automatic row_t ram_row(input qid_t qid);
-    return row_t'(qid - 1'b1);
-  endfunction
+  // Queue q is kept in row q modulo the depth, so the last queue takes the
+  // row that queue 0 would have had, and no subtraction sits on the address.
 
   // RETURNS
   // Returns are registered first and added one stage later, so a count is
@@ -164,11 +163,11 @@ module sx_arb_credit
   ) u_credit (
       .clk    (clk),
       .we_i   (write_valid),
-      .waddr_i(ram_row(write_cqid)),
+      .waddr_i(row_t'(write_cqid)),
       .wdata_i(WORD_W'(write_value)),
       .wmask_i('1),
       .re_i   (read_valid),
-      .raddr_i(ram_row(read_cqid)),
+      .raddr_i(row_t'(read_cqid)),
       .rdata_o(ram_rdata)
   );
 
@@ -198,7 +197,7 @@ module sx_arb_credit
   // Credit of the CQ in the write stage, as the table holds it now
   function automatic credit_t current(input qid_t cqid);
     credit_t value;
-    value = zero_q[ram_row(cqid)] ? '0 : table_word;
+    value = zero_q[row_t'(cqid)] ? '0 : table_word;
     if (last_valid_q && last_cqid_q == cqid) begin
       value = last_value_q;
     end
@@ -239,9 +238,9 @@ module sx_arb_credit
       last_cqid_q <= write_cqid;
       last_value_q <= write_value;
       for (int c = 0; c < int'(IO_QUEUES); c++) begin
-        if (clear_i || (cq_io_delete && ram_row(cq_cfg_qid_i) == row_t'(c))) begin
+        if (clear_i || (cq_io_delete && row_t'(cq_cfg_qid_i) == row_t'(c))) begin
           zero_q[c] <= 1'b1;
-        end else if (write_valid && ram_row(write_cqid) == row_t'(c)) begin
+        end else if (write_valid && row_t'(write_cqid) == row_t'(c)) begin
           zero_q[c] <= 1'b0;
         end
       end
@@ -338,7 +337,7 @@ module sx_arb_credit
       lane_valid_q;
 
   logic unused_signals;
-  assign unused_signals = ^{ram_rdata, sq_cfg_cqid_i};
+  assign unused_signals = ^{ram_rdata, sq_cfg_cqid_i, read_cqid};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -19,6 +19,7 @@ module sx_arb_pick
     input  logic                      advance_i,
     output logic                      pick_valid_o,
     output logic [$clog2(QUEUES)-1:0] pick_index_o,
+    output logic [        QUEUES-1:0] pick_onehot_o,
     output logic [               1:0] pick_class_o,  // weighted class, 0 for no weight
 
     // pick waiting in the batch stage, and its grant
@@ -182,6 +183,7 @@ module sx_arb_pick
     end
   end
 
+  assign pick_onehot_o = (wrr_i && admin) ? QUEUES'(1) : pick_grant;
   assign lane_retry = retry_i && (!wrr_i || held_index_i != '0);
   assign advance_bits = in_lane[search_lane];
   assign retry_bits = in_lane[held_class_i];

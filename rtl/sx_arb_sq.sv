@@ -23,6 +23,7 @@ module sx_arb_sq
     // pick loaded in this cycle, never in a doorbell cycle
     input  logic                load_valid_i,
     input  logic [SX_QID_W-1:0] load_sqid_i,
+    input  logic [CFG.io_queues:0] load_onehot_i,
     output logic [SX_QID_W-1:0] load_cqid_o,
 
     // picked SQ in the batch stage
@@ -147,9 +148,8 @@ module sx_arb_sq
     return min_count(min_count(clip8(16'(to_tail)), clip8(16'(to_page))), limit);
   endfunction
 
-  function automatic row_t ram_row(input qid_t qid);
-    return row_t'(qid - 1'b1);
-  endfunction
+  // Queue q is kept in row q modulo the depth, so the last queue takes the
+  // row that queue 0 would have had, and no subtraction sits on the address.
 
   // QUEUE STATE IN FLOPS
   // The pick needs valid, priority, CQ and count of every SQ at once, and
@@ -207,11 +207,11 @@ module sx_arb_sq
   ) u_pointers (
       .clk    (clk),
       .we_i   (s2_write && s2_qid_q != '0),
-      .waddr_i(ram_row(s2_qid_q)),
+      .waddr_i(row_t'(s2_qid_q)),
       .wdata_i(s2_pointers),
       .wmask_i('1),
       .re_i   (db_valid_i || load_valid_i),
-      .raddr_i(ram_row(read_qid)),
+      .raddr_i(row_t'(read_qid)),
       .rdata_o(ram_pointers)
   );
 
@@ -221,11 +221,11 @@ module sx_arb_sq
   ) u_base (
       .clk    (clk),
       .we_i   (cfg_valid_i && cfg_create && cfg_qid != '0),
-      .waddr_i(ram_row(cfg_qid)),
+      .waddr_i(row_t'(cfg_qid)),
       .wdata_i(cfg_i.base),
       .wmask_i('1),
       .re_i   (load_valid_i),
-      .raddr_i(ram_row(load_sqid_i)),
+      .raddr_i(row_t'(load_sqid_i)),
       .rdata_o(ram_base)
   );
 
@@ -340,7 +340,14 @@ module sx_arb_sq
   assign pick_fetchable_o = pick_count_word[COUNT_W-1:0];
   assign pick_index_o = s1_pointers.fetch;
   assign pick_base_o = (pick_sqid_i == '0) ? admin_base_q : ram_base;
-  assign load_cqid_o = qid_read(sq_cqid_q, load_sqid_i);
+  // The CQ of a pick is selected by its one-hot grant, which is ready before
+  // the encoded index.
+  always_comb begin
+    load_cqid_o = '0;
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      load_cqid_o = load_cqid_o | (load_onehot_i[q] ? sq_cqid_q[q] : '0);
+    end
+  end
 
   // STAGE 2 LOAD
   // A doorbell writes its tail and a grant its fetch pointer, each with the
@@ -538,14 +545,20 @@ module sx_arb_sq
   assign busy_o = s1_db_q || s2_valid_q || s3_valid_q || ev_valid_o;
 
   logic unused_signals;
-  assign unused_signals = ^{cfg_i.vector, cfg_i.ien};
+  assign unused_signals = ^{cfg_i.vector, cfg_i.ien, read_qid};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   initial begin
     assert (IDX_W >= 6 && QUEUES <= 2 ** QID_W)
     else $fatal(1, "sx_arb_sq: queue index must cover a 4 KiB page of entries");
+    assert (2 ** RAM_AW == IO_QUEUES)
+    else $fatal(1, "sx_arb_sq: the I/O queue count must be a power of two");
   end
+
+  a_load_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid_i |-> load_onehot_i == (QUEUES)'(1) << load_sqid_i);
 
   function automatic idx_t to_tail(input pointers_t pointers, input idx_t size);
     if (pointers.tail >= pointers.fetch) begin

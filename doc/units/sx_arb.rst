@@ -42,13 +42,16 @@ count left, all three are reloaded with weight + 1 (``wrr_high``,
 spends one count. A pick that ends without a grant spends none, so shares
 hold when picks fail on a race with the last slot or tag.
 
-A lane keeps a mask of the SQs at and above the next one in turn and picks
-the first requesting SQ in the mask, or the first requesting SQ when the mask
-holds none. The mask moves past a pick when the pick is loaded into the batch
-stage. A pick that leaves the batch stage without a grant puts the mask of
-its lane back on its own SQ, so it keeps its turn. While a pick waits in the
-batch stage no new pick is loaded unless the waiting one is granted, because
-the new one was chosen as if the waiting SQ had had its turn.
+One turn vector serves all lanes, because every SQ is in one lane at most.
+Bit q is set while SQ q is at or above the next SQ in turn of its own lane.
+The class is chosen first, and only its lane is searched: the first
+requesting SQ of the lane with its bit set, or the first requesting SQ of the
+lane when none has it. The bits of the lane move past a pick when the pick is
+loaded into the batch stage. A pick that leaves the batch stage without a
+grant puts the bits of its lane back on its own SQ, so it keeps its turn.
+While a pick is in the batch stage no new pick is loaded unless that one is
+granted, because the new one was chosen as if the waiting SQ had had its
+turn.
 
 The SQ in the batch stage keeps requesting. It is picked again in the next
 cycle when no other SQ of its lane requests (the admin SQ under weighted round
@@ -69,8 +72,10 @@ Tables
 
 Per-queue state stays in flops only where every queue is needed at once or a
 lookup is answered in the cycle it is asked. The rest is in RAMs of the I/O
-queues, indexed by queue number less one, so they are 64 deep on the client
-and 8 deep on the boot build. The admin SQ and CQ are kept apart in flops.
+queues, so they are 64 deep on the client and 8 deep on the boot build. Queue
+q is kept in row q modulo the depth (the last queue takes row 0), which keeps
+a subtraction off the read address. The admin SQ and CQ are kept apart in
+flops.
 
 .. list-table::
    :header-rows: 1
@@ -203,17 +208,46 @@ granted while such an SQ waits. A pick of a lower class already waiting in
 the batch stage when the admin SQ or an urgent SQ starts to request is still
 granted, so at most one lower grant follows.
 
+Area and timing
+---------------
+
+``make synth TOP=sx_arb`` and ``make sta TOP=sx_arb`` give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - cells
+     - flops
+     - macro bytes
+     - worst setup slack
+   * - client
+     - 29,303
+     - 3,339
+     - 1,536 (three ``fakeregfile_64x64``)
+     - 439 ps
+   * - boot
+     - 10,815
+     - 1,479
+     - 0
+     - 708 ps
+
+The boot build misses its budget of 6,000 cells. Its 8-deep tables are under
+1,024 bits and stay flops inside the RAM wrapper, and the state that has to
+be kept (bases, pointers, sizes, heads and credits of nine queues) is about
+1,100 bits on its own.
+
+The worst paths start at ``ctl_i`` and ``sq_del_i``, whose input delay is a
+third of the cycle. The deletion filter of the pick therefore uses a
+registered copy of ``sq_del_i``, and the slot, tag and ``fetch`` conditions
+gate the pick load instead of every request bit.
+
 Not built
 ---------
 
 - A turn is one grant. With ``arb_burst`` of 4 to 7 an SQ therefore gives up
   its turn after at most 8 commands, where the interface allows up to
   ``2^arb_burst`` in one turn.
-- The pick stage now chooses the class ahead of the index mux and the CQ
-  read. It has not been through timing analysis.
-- The load of a new pick waits on the grant check of the held pick, so the
-  S2 batch check drives the pick register and base RAM enables. This path
-  has not been through timing analysis either.
 
 Verification
 ------------

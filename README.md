@@ -200,6 +200,9 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   translated when firmware clears HMB_CTRL[0] are answered with a protocol
   error. The specification does not say whether such a request counts as in
   flight.
+- `sx_arb` on the boot build is 10,815 cells (`make synth BUILD=boot
+  TOP=sx_arb`) against its budget of 6,000. Its 8-deep tables stay flops
+  inside the RAM wrapper, so moving them into RAMs saved only read muxes.
 - A segment request that `sx_prp` has started walking when a Delete I/O SQ
   begins finishes normally, so a transfer loaded before the delete can still
   reach host memory.
