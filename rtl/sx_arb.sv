@@ -171,6 +171,9 @@ module sx_arb
   logic   [QUEUES-1:0][      1:0] sq_prio;
   logic   [QUEUES-1:0][QID_W-1:0] sq_cqid;
   logic                           sq_busy;
+  logic   [      BASE_W-1:0]      pick_base;
+  logic                           pick_load;
+  logic   [      QUEUES-1:0]      pick_onehot;
 
   sx_arb_sq #(
       .CFG(CFG)
@@ -185,14 +188,16 @@ module sx_arb
       .head_valid_i      (sq_head_valid_i),
       .head_i            (sq_head_i),
       .mrrs_limit_i      (mrrs_limit_q),
+      .load_valid_i      (pick_load),
+      .load_sqid_i       (pick_index),
+      .load_onehot_i     (pick_onehot),
+      .load_cqid_o       (load_cqid),
       .pick_sqid_i       (pick_sqid_q),
       .pick_live_o       (pick_live),
       .pick_fetchable_o  (pick_fetchable),
       .pick_index_o      (pick_index_ring),
-      .load_sqid_i       (pick_index),
-      .load_cqid_o       (load_cqid),
+      .pick_base_o       (pick_base),
       .commit_i          (commit),
-      .commit_index_i    (pick_index_ring),
       .commit_count_i    (batch),
       .sq_ready_o        (sq_ready),
       .sq_prio_o         (sq_prio),
@@ -210,6 +215,7 @@ module sx_arb
   credit_t              pick_credit;
   logic    [QUEUES-1:0] sq_credit_ok;
   logic                 credit_busy;
+  logic                 credit_port_busy;
 
   sx_arb_credit #(
       .CFG(CFG)
@@ -226,6 +232,9 @@ module sx_arb
       .sq_cfg_qid_i     (sq_cfg_new.qid),
       .sq_cfg_cqid_i    (sq_cfg_new.cqid),
       .sq_cqid_i        (sq_cqid),
+      .port_busy_o      (credit_port_busy),
+      .load_valid_i     (pick_load),
+      .load_cqid_i      (load_cqid),
       .pick_valid_i     (pick_valid_q),
       .pick_cqid_i      (pick_cqid_q),
       .pick_credit_o    (pick_credit),
@@ -250,7 +259,6 @@ module sx_arb
   logic [QUEUES-1:0] request;
   logic              pick_any;
   logic [       1:0] pick_class;
-  logic              pick_load;
   logic              pick_retry;
   logic              stall;
   logic              tags_open;
@@ -260,10 +268,26 @@ module sx_arb
   assign tags_open  = (free_tags_q > TAG_COUNT_W'(pick_valid_q));
   assign fetch_open = ctl_i.fetch && !ctl_i.clear && (free_slots_q != '0) && tags_open;
 
+  // The deletion filter uses a registered copy of sq_del, which keeps the
+  // input off the pick path. The batch check tests sq_del itself, so an SQ
+  // picked in the first cycle of a deletion is dropped without a grant.
+  logic del_active_q;
+  qid_t del_sqid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      del_active_q <= 1'b0;
+      del_sqid_q   <= '0;
+    end else begin
+      del_active_q <= sq_del_i.active;
+      del_sqid_q   <= sq_del_i.sqid;
+    end
+  end
+
   always_comb begin
     for (int q = 0; q < int'(QUEUES); q++) begin
-      deleted_sel[q] = sq_del_i.active && (sq_del_i.sqid == qid_t'(q));
-      request[q] = fetch_open && sq_ready[q] && sq_credit_ok[q] && !deleted_sel[q];
+      deleted_sel[q] = del_active_q && (del_sqid_q == qid_t'(q));
+      request[q] = sq_ready[q] && sq_credit_ok[q] && !deleted_sel[q];
     end
     request[0] = request[0] && (mbx_room_q != '0);
   end
@@ -283,6 +307,7 @@ module sx_arb
       .advance_i      (pick_load),
       .pick_valid_o   (pick_any),
       .pick_index_o   (pick_index),
+      .pick_onehot_o  (pick_onehot),
       .pick_class_o   (pick_class),
       .held_valid_i   (pick_valid_q),
       .held_index_i   (pick_sqid_q),
@@ -291,11 +316,15 @@ module sx_arb
       .retry_i        (pick_retry)
   );
 
-  // A new pick is loaded only behind a grant. A pick made while the held one
-  // fails would have been chosen as if the held SQ had taken its turn.
+  // A new pick is loaded only behind a grant and never in a cycle in which a
+  // doorbell owns the pointer read port or a return or set-up owns the credit
+  // read port. A pick that is not granted in its
+  // one batch cycle is dropped and keeps its turn, so the pointer writes of
+  // a grant and of a doorbell never meet.
   assign stall = grant_valid_o && !grant_ready_i;
-  assign pick_load = pick_any && (!pick_valid_q || commit);
-  assign pick_retry = pick_valid_q && !stall && !commit && !ctl_i.clear;
+  assign pick_load = pick_any && fetch_open && (!pick_valid_q || commit) && !sq_db_valid_i &&
+      !credit_port_busy;
+  assign pick_retry = pick_valid_q && !commit && !ctl_i.clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,34 +332,15 @@ module sx_arb
       pick_sqid_q  <= '0;
       pick_cqid_q  <= '0;
       pick_class_q <= '0;
-    end else if (ctl_i.clear) begin
-      pick_valid_q <= 1'b0;
-    end else if (pick_load) begin
-      pick_valid_q <= 1'b1;
-      pick_sqid_q  <= pick_index;
-      pick_cqid_q  <= load_cqid;
-      pick_class_q <= pick_class;
-    end else if (!stall) begin
-      pick_valid_q <= 1'b0;
+    end else begin
+      pick_valid_q <= pick_load;
+      if (pick_load) begin
+        pick_sqid_q  <= pick_index;
+        pick_cqid_q  <= load_cqid;
+        pick_class_q <= pick_class;
+      end
     end
   end
-
-  // SQ BASE TABLE
-  logic [BASE_W-1:0] pick_base;
-
-  sx_ram_1r1w #(
-      .WIDTH(BASE_W),
-      .DEPTH(QUEUES)
-  ) u_base (
-      .clk    (clk),
-      .we_i   (sq_cfg_hit && sq_cfg_new.create),
-      .waddr_i(sq_cfg_new.qid),
-      .wdata_i(sq_cfg_new.base),
-      .wmask_i('1),
-      .re_i   (pick_load),
-      .raddr_i(pick_index),
-      .rdata_o(pick_base)
-  );
 
   // BATCH AND COUNTER CHECK
   count_t queue_limit;

@@ -2,13 +2,11 @@ sx_arb
 ======
 
 ``sx_arb`` decides which SQ is fetched next and how many entries it gets. It
-keeps every SQ in flops (valid, size, CQ, priority, tail, fetch pointer,
-retired head, fetchable count), a credit per CQ, and three global counters:
-free slots, free tags and mailbox room (2). A grant takes from all of them and
-the owners return increments. SQ bases sit in a small ``sx_ram_1r1w`` read
-once per pick. The fetchable count is the smallest of the entries up to the
-tail, the ring end and the next 4 KiB boundary (``64 - fetch[5:0]``, the ring
-being 4 KiB aligned), MRRS / 64 and 8.
+keeps the SQ pointers and configuration, a credit per CQ, and three global
+counters: free slots, free tags and mailbox room (2). A grant takes from all
+of them and the owners return increments. The fetchable count is the smallest
+of the entries up to the tail, the ring end and the next 4 KiB boundary
+(``64 - fetch[5:0]``, the ring being 4 KiB aligned), MRRS / 64 and 8.
 
 The unit is split in four files:
 
@@ -44,13 +42,16 @@ count left, all three are reloaded with weight + 1 (``wrr_high``,
 spends one count. A pick that ends without a grant spends none, so shares
 hold when picks fail on a race with the last slot or tag.
 
-A lane keeps a mask of the SQs at and above the next one in turn and picks
-the first requesting SQ in the mask, or the first requesting SQ when the mask
-holds none. The mask moves past a pick when the pick is loaded into the batch
-stage. A pick that leaves the batch stage without a grant puts the mask of
-its lane back on its own SQ, so it keeps its turn. While a pick waits in the
-batch stage no new pick is loaded unless the waiting one is granted, because
-the new one was chosen as if the waiting SQ had had its turn.
+One turn vector serves all lanes, because every SQ is in one lane at most.
+Bit q is set while SQ q is at or above the next SQ in turn of its own lane.
+The class is chosen first, and only its lane is searched: the first
+requesting SQ of the lane with its bit set, or the first requesting SQ of the
+lane when none has it. The bits of the lane move past a pick when the pick is
+loaded into the batch stage. A pick that leaves the batch stage without a
+grant puts the bits of its lane back on its own SQ, so it keeps its turn.
+While a pick is in the batch stage no new pick is loaded unless that one is
+granted, because the new one was chosen as if the waiting SQ had had its
+turn.
 
 The SQ in the batch stage keeps requesting. It is picked again in the next
 cycle when no other SQ of its lane requests (the admin SQ under weighted round
@@ -66,43 +67,89 @@ An SQ named by an active ``sq_del`` does not request and a pick of it is not
 granted. The SQ is cleared by the ``sq_cfg`` with ``create`` = 0 that ends
 the deletion.
 
-Per-queue logic
----------------
+Tables
+------
 
-Most of the area is per-queue state and its read ports, so we keep the work
-done for all 65 queues at once to the few things the pick needs:
+Per-queue state stays in flops only where every queue is needed at once or a
+lookup is answered in the cycle it is asked. The rest is in RAMs of the I/O
+queues, so they are 64 deep on the client and 8 deep on the boot build. Queue
+q is kept in row q modulo the depth (the last queue takes row 0), which keeps
+a subtraction off the read address. The admin SQ and CQ are kept apart in
+flops.
 
-- Each pointer and configuration field has exactly one write source under a
-  per-queue enable. The enables come from shared two-level decoders of the
-  queue number.
-- Set-up and ``clear`` do not rewrite the tail, fetch pointer and head. They
-  set a per-queue zero flag, and every read of the field returns 0 while the
-  flag is set. The next write of the field clears it.
-- The new fetch pointer is computed once, in S3, from the ring size that S2
-  registered for the granted SQ. The second refresh lane takes that pointer
-  and size from registers instead of reading them back, and S2 takes it
-  when the same SQ is granted again in the next cycle.
-- A read of a per-queue field is written as a binary tree of 2:1 muxes on the
-  queue number.
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - where, width x depth
+     - written by
+     - read by
+   * - tail and fetch pointer of each I/O SQ
+     - ``sx_ram_1r1w``, 24 x 64 (one ``fakeregfile_64x64`` on the client)
+     - stage 2, one write a cycle
+     - the read port, by a doorbell or a pick load
+   * - base of each I/O SQ (address bits 51:12)
+     - ``sx_ram_1r1w``, 40 x 64 (one ``fakeregfile_64x64`` on the client)
+     - SQ set-up
+     - a pick load
+   * - credit of each I/O CQ
+     - ``sx_ram_1r1w``, 16 x 64 on the client (13 bits padded, so the table
+       is one ``fakeregfile_64x64`` instead of 832 flops), 13 x 8 on boot
+     - the credit write stage, one write a cycle
+     - the credit read stage, by a return or a pick load
+   * - valid, priority, CQ, fetchable count, refreshing and zero flags, credit
+       flag of each SQ
+     - flops
+     - set-up, stage 1, stage 3
+     - the pick, every SQ at once, and ``cq_lookup`` (combinational)
+   * - size and retired head of each SQ
+     - flops
+     - set-up, head reports
+     - ``head_lookup`` (combinational), the head normalization and stage 1
+   * - admin SQ tail, fetch pointer and base, admin CQ credit
+     - flops
+     - as the I/O tables, and parks and takes for CQ 0
+     - stage 1, the batch check
+
+On the boot build the RAMs are under 1,024 bits and the wrapper keeps them in
+flops with one read mux each.
 
 Pipeline
 --------
 
-- Doorbell (D1). ``sq_db`` is checked in its own cycle, the tail is written
-  and both distances are registered, clipped to 8.
-- Refresh (D2). The fetchable count is written.
-- Pick (S1). An SQ requests when it is valid, has a non-zero count, carries a
-  credit flag for its CQ and is not being deleted, while slots are free, a tag
-  is free beyond the one a waiting pick will take, and ``fetch`` is high. SQ 0
-  also needs mailbox room.
-- Batch (S2). The batch is the minimum of the fetchable count, the per-grant
-  limit, free slots, CQ credit and, for SQ 0, mailbox room. If it is at least
-  1 and a tag is free, every counter is updated, the count drops by the batch
-  and the grant register takes ``base + index x 64``.
-- Fetch pointer (S3). The pointer moves by the batch and wraps at the ring
-  end, and D1 and D2 run again for this SQ on a second lane. A set-up of the
-  SQ in this cycle drops that refresh, because the set-up has zeroed the
-  count already.
+The pointer RAM has one read port. A doorbell always takes it, and a pick is
+loaded only in a cycle without one, so stage 1 holds either a doorbell or a
+pick. The credit RAM is shared the same way by a credit return, a CQ create
+and a pick load, in that order.
+
+- Read (E0). A doorbell reads its pointers, and the head is registered as of
+  this cycle. Otherwise the pick of this cycle is loaded, reads its pointers,
+  its base and the credit of its CQ.
+- Stage 1, doorbell. The value is checked (below). A valid tail goes to stage
+  2 and the exact count ``min(to tail, to page, to ring end, MRRS / 64, 8)``
+  is written. A rejected value raises the event in the next cycle.
+- Stage 1, pick (the batch check). An SQ requests when it is valid, has a
+  non-zero count or a refresh in flight, carries a credit flag for its CQ and
+  is not being deleted, while slots are free, a tag is free beyond the one a
+  waiting pick will take, and ``fetch`` is high. SQ 0 also needs mailbox room.
+  The batch is the minimum of the fetchable count, the per-grant limit, free
+  slots, CQ credit and, for SQ 0, mailbox room. If it is at least 1 and a tag
+  is free, every counter and the credit are written, the count drops by the
+  batch, the refreshing flag is set and the grant register takes
+  ``base + index x 64``. A pick that is not granted in this one cycle is
+  dropped and keeps its turn.
+- Stage 2. The pointer word is written: the new tail of a doorbell, or the
+  fetch pointer of a grant moved by the batch and wrapped at the ring end.
+- Stage 3, after a grant. The exact count at the new fetch pointer is written
+  and the refreshing flag cleared.
+- Credit write stage. A return adds its count, a create writes size - 1 and a
+  grant subtracts its batch. Every write and every credit the batch check
+  reads is broadcast a cycle later to the credit flags of the SQs on that CQ.
+  A new SQ starts with its flag set, so its first pick reads the exact
+  credit. SQs on CQ 0 follow the admin credit directly.
+
+Set-up and ``clear`` do not rewrite the RAMs. They set a per-queue zero flag,
+and a read returns 0 while it is set. The next write clears it.
 
 Tail doorbell check
 -------------------
@@ -120,52 +167,80 @@ a missing queue or 1 for a bad value.
 Hazards
 -------
 
-- Back-to-back grants never see stale counts, because S2 reads and writes
-  every counter in the same cycle. Returns are registered first and added in
-  S2, and a return and a grant to the same CQ are merged into one write.
-- A refresh write is dropped when a newer refresh of the SQ is in a first
-  stage, the SQ is in S2 or S3, or it is created or deleted. A newer refresh
-  always follows.
+- A RAM read in the cycle of a write to the same word returns the old word.
+  Stage 1 takes the word of the stage 2 write of the same cycle, or else the
+  word written in the cycle before, from a register. The credit table has one
+  such register, because its only write is in the stage that reads it.
+- Back-to-back grants never see stale counts, because stage 1 reads and
+  writes every counter and the credit in the same cycle (DR-01).
+- Because a pick that is not granted is dropped, a grant write and a doorbell
+  write each leave stage 2 from a read cycle of their own, and never meet.
 - The count left by a grant is the old count less the batch. Each of its
-  terms (entries to the tail, to the page end, to the ring end) shrinks by at
-  least the batch, so it never exceeds the true count. It reaches zero at a
-  page end, at the ring end or after a run of back-to-back grants, and the SQ
-  then waits for the refresh.
-- Credit flags only steer the pick and are refreshed a cycle after a change.
+  terms shrinks by at least the batch, so it never exceeds the true count.
+  The stage 3 count is dropped when a doorbell count write, a new grant, a
+  set-up or ``clear`` of the SQ comes while the grant is in stage 2 or 3,
+  because each of those writes a count at least as new.
+- The doorbell check uses the head of the doorbell cycle. A head retired a
+  cycle later could let a tail moved back over submitted entries pass as a
+  full ring.
 - ``sx_sqf`` reports ``index + count`` as the head, and ``sx_arb``, which owns
   the size, stores 0 when it equals the entry count.
-- A head report and a tail doorbell of one SQ in the same cycle: the check
-  uses the older head, which only makes it stricter.
+- A pick waits for a cycle without a doorbell and without a credit return.
+  Both arrive at most once a cycle from host writes, so this bounds the grant
+  rate only while the host writes a doorbell in every cycle.
+- ``sx_adm`` sends one set-up per admin command, so a CQ create never finds an
+  older one still waiting for the credit port (asserted).
 
-``idle_o`` is low while a pick, a grant, a fetch pointer update, a refresh, a
-return or an event is in flight.
+``idle_o`` is low while a pick, a grant, a pointer or credit write, a
+refresh, a return or an event is in flight.
 
-Lower class grants
-------------------
+Refresh in flight
+-----------------
 
-The admin SQ and the urgent class go ahead of the weighted classes from the
-cycle in which they request in S1. A lower class pick already waiting in S2
-is still granted in that cycle, so one more lower grant can follow. Before
-the SQ requests, lower classes are granted normally, at most one per cycle,
-in these windows:
+A grant sets a per-SQ ``refreshing`` flag, which the exact count write of
+its refresh clears (a doorbell count write clears it as well, because it is
+exact too). An SQ requests while its count is non-zero or its flag is set,
+so an SQ whose count ran out at a page end, at the ring end or after
+back-to-back grants keeps its place in the pick. A pick of it with a count of
+0 is not granted and leaves the batch stage with its turn kept and no weight
+spent, and it is picked again until the refresh lands. No lower class is
+granted while such an SQ waits. A pick of a lower class already waiting in
+the batch stage when the admin SQ or an urgent SQ starts to request is still
+granted, so at most one lower grant follows.
+
+Area and timing
+---------------
+
+``make synth TOP=sx_arb`` and ``make sta TOP=sx_arb`` give:
 
 .. list-table::
    :header-rows: 1
 
-   * - the SQ becomes grantable through
-     - lower grants at most
-   * - a tail doorbell (count written in D2)
-     - 3, in the doorbell cycle and the two after it
-   * - a CQ credit return on ``credit_i``
-     - 4, in the return cycle and the three after it
-   * - the refresh after a grant that left a count of zero with entries still
-       waiting (page end, ring end, a run of back-to-back grants)
-     - 3, in the second to fourth cycles after that grant
+   * - build
+     - cells
+     - flops
+     - macro bytes
+     - worst setup slack
+   * - client
+     - 29,303
+     - 3,339
+     - 1,536 (three ``fakeregfile_64x64``)
+     - 439 ps
+   * - boot
+     - 10,815
+     - 1,479
+     - 0
+     - 708 ps
 
-The figures assume no other tail doorbell of the same SQ during the window,
-because each such doorbell supersedes the refresh in flight and adds a cycle.
-The admin SQ also waits while both mailbox entries are taken, which the
-interface does not list as a reason to pass it over.
+The boot build misses its budget of 6,000 cells. Its 8-deep tables are under
+1,024 bits and stay flops inside the RAM wrapper, and the state that has to
+be kept (bases, pointers, sizes, heads and credits of nine queues) is about
+1,100 bits on its own.
+
+The worst paths start at ``ctl_i`` and ``sq_del_i``, whose input delay is a
+third of the cycle. The deletion filter of the pick therefore uses a
+registered copy of ``sq_del_i``, and the slot, tag and ``fetch`` conditions
+gate the pick load instead of every request bit.
 
 Not built
 ---------
@@ -173,11 +248,6 @@ Not built
 - A turn is one grant. With ``arb_burst`` of 4 to 7 an SQ therefore gives up
   its turn after at most 8 commands, where the interface allows up to
   ``2^arb_burst`` in one turn.
-- The pick stage now chooses the class ahead of the index mux and the CQ
-  read. It has not been through timing analysis.
-- The load of a new pick waits on the grant check of the held pick, so the
-  S2 batch check drives the pick register and base RAM enables. This path
-  has not been through timing analysis either.
 
 Verification
 ------------
@@ -192,7 +262,9 @@ tail moved back over submitted entries, a tail onto the head) are checked for
 their event, and the model keeps fetching from the queue afterwards.
 
 An ordering test holds every fetch tag and lets one through at a time, so each
-grant is a pick among all waiting SQs. With two SQs each at high, medium and
+grant is a pick among all waiting SQs. Grants carry 8 entries on the client
+and 2 on the boot build (set through MRRS), so the slots held never limit a
+grant on either build. With two SQs each at high, medium and
 low weight 2, 1 and 0, 60 grants must split exactly 15, 15, 10, 10, 5, 5. It
 then checks urgent before weighted, admin before urgent, grants of exactly one
 and two commands for bursts of 1 and 2, equal turns under round robin, and
@@ -203,8 +275,9 @@ A turn test lets one slot through at a time under round robin, so the pick
 behind each grant finds no slot and is dropped. 36 grants must go to SQs 1 to
 6 in strict rotation, 6 each. It then lets two fetch tags through in
 consecutive cycles under weighted round robin while the urgent SQ holds two
-entries, and both grants must go to the urgent SQ. The lower class windows
-above are derived from the pipeline and are not measured by a test.
+entries, and both grants must go to the urgent SQ. The top-level runs
+``arb_wrr`` and ``arb_burst`` check the class order and the turns of an SQ
+against the SQs that can be granted in every cycle.
 
 The unit test measures 4 cycles from doorbell to ``grant_valid``
 (``make test``).
