@@ -823,8 +823,9 @@ Delete I/O CQ clears the CQ's tail, phase, credit and vector.
 
 Abort (CDW10: SQID in bits 15:0, CID in bits 31:16) is held in a table of four.
 A command of that SQ and CID that is still waiting to be sent to the FTL
-completes with Command Abort Requested (0, 0x07), and the FTL is asked with
-an abort request of kind 1. The Abort completes when the FTL has answered,
+completes with Command Abort Requested (0, 0x07) and never reaches the FTL,
+and the FTL is asked with an abort request of kind 1. A descriptor that is
+already offered on the command stream (valid high) counts as sent. The Abort completes when the FTL has answered,
 with DW0 bit 0 cleared if the command was aborted by either and set if it was
 not found. A command whose entry has not been fetched yet is not aborted.
 

@@ -65,7 +65,14 @@ module sx_cmd_field
       localparam int unsigned Position = held_position(f);
 
       assign held_wdata[Position+:WIDTH[f]] = beat_i.data[Lane+:WIDTH[f]];
-      assign held_wmask[Position+:WIDTH[f]] = {WIDTH[f]{32'(beat_i.beat) == FieldBeat}};
+
+      // With two beats only beat 0 writes, so the mask is constant. A mask
+      // decoded from the beat number would be one net on every mask pin.
+      if (Beats == 2) begin : g_one_beat
+        assign held_wmask[Position+:WIDTH[f]] = '1;
+      end else begin : g_beat_mask
+        assign held_wmask[Position+:WIDTH[f]] = {WIDTH[f]{32'(beat_i.beat) == FieldBeat}};
+      end
       assign fields_o[Out+:WIDTH[f]] = held_rdata[Position+:WIDTH[f]];
 
     end else begin : g_direct

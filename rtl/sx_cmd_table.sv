@@ -207,25 +207,31 @@ module sx_cmd_table
 
   // DISPATCH COMPARE
   // A command of a deleting SQ, or one named by a pending Abort, ends here
-  // with a local status instead of going to the FTL.
+  // with a local status instead of going to the FTL. A hit on the descriptor
+  // buffer below takes the one abort_hit of the cycle, and a read result that
+  // loses it joins the buffer and is compared there again.
   logic [AbortEntries-1:0] abort_match;
+  logic [AbortIndexW-1:0] rsp_hit;
   logic deleted_match;
   logic kill;
+  logic buffer_hit;
+  logic [AbortIndexW-1:0] buffer_hit_abort;
 
   always_comb begin
-    abort_hit_o = '0;
+    rsp_hit = '0;
     for (int e = int'(AbortEntries) - 1; e >= 0; e--) begin
       abort_match[e] = abort_valid_i[e] && abort_sqid_i[e] == rsp_entry_q.sqid &&
           abort_cid_i[e] == rsp_entry_q.cid;
       if (abort_match[e]) begin
-        abort_hit_o = AbortIndexW'(e);
+        rsp_hit = AbortIndexW'(e);
       end
     end
   end
 
   assign deleted_match = sq_del_i.active && sq_del_i.sqid == rsp_entry_q.sqid;
-  assign kill = rsp_dispatch_q && (deleted_match || (|abort_match));
-  assign abort_hit_valid_o = rsp_dispatch_q && !deleted_match && (|abort_match);
+  assign kill = rsp_dispatch_q && (deleted_match || ((|abort_match) && !buffer_hit));
+  assign abort_hit_valid_o = buffer_hit || (rsp_dispatch_q && !deleted_match && (|abort_match));
+  assign abort_hit_o = buffer_hit ? buffer_hit_abort : rsp_hit;
 
   typedef struct packed {
     slot_t slot;
@@ -235,8 +241,13 @@ module sx_cmd_table
   kill_t kill_in;
   kill_t kill_out;
   logic kill_in_ready;
+  logic kill_push;
+  logic head_kill;
+  ftl_cmd_t out_head;
 
-  assign kill_in = '{slot: rsp_slot_q, deleted: deleted_match};
+  assign kill_push = kill || head_kill;
+  assign kill_in = kill ? '{slot: rsp_slot_q, deleted: deleted_match} :
+      '{slot: out_head.slot, deleted: 1'b0};
 
   sx_fifo #(
       .T    (kill_t),
@@ -245,7 +256,7 @@ module sx_cmd_table
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (kill),
+      .in_valid_i (kill_push),
       .in_ready_o (kill_in_ready),
       .in_data_i  (kill_in),
       .out_valid_o(kill_valid_o),
@@ -295,17 +306,42 @@ module sx_cmd_table
     end
   end
 
-  assign special_pending = abort_pending_q || sq_pending_q || abort_req_valid_i;
+  // A kind-1 request waits until every slot that was in the dispatch queue
+  // when it arrived has been read and compared with the Abort table. Sent
+  // any earlier, the FTL could answer not found and end the Abort while its
+  // command still waits in the queue. The count is taken in a cycle without
+  // dispatch, and no drain drop can pop then, because a drain withdraws the
+  // request.
+  logic req_armed_q;
+  logic [SlotCountW-1:0] req_ahead_q;
+  logic req_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_armed_q <= 1'b0;
+      req_ahead_q <= '0;
+    end else if (!abort_req_valid_i || req_push) begin
+      req_armed_q <= 1'b0;
+    end else if (!req_armed_q) begin
+      req_armed_q <= 1'b1;
+      req_ahead_q <= queue_count;
+    end else if (queue_pop && req_ahead_q != '0) begin
+      req_ahead_q <= req_ahead_q - 1'b1;
+    end
+  end
+
+  assign req_due = abort_req_valid_i && (!req_armed_q || req_ahead_q == '0);
+  assign special_pending = abort_pending_q || sq_pending_q || req_due;
   assign special_slot = inflight == '0 && out_in_ready;
   assign abort_push = abort_pending_q && special_slot;
   assign sq_push = sq_pending_q && !abort_pending_q && special_slot;
-  assign req_push = abort_req_valid_i && !abort_pending_q && !sq_pending_q && special_slot;
+  assign req_push = abort_req_valid_i && req_armed_q && req_ahead_q == '0 && !abort_pending_q &&
+      !sq_pending_q && special_slot;
   assign abort_req_ready_o = req_push;
 
   // FTL DESCRIPTOR
   ftl_cmd_t out_cmd;
   logic out_push;
-  logic out_valid;
 
   always_comb begin
     out_cmd = '0;
@@ -334,32 +370,93 @@ module sx_cmd_table
 
   assign out_push = (rsp_dispatch_q && !kill) || abort_push || sq_push || req_push;
 
-  sx_fifo #(
-      .T    (ftl_cmd_t),
-      .DEPTH(OutDepth)
-  ) u_out (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (out_push),
-      .in_ready_o (out_in_ready),
-      .in_data_i  (out_cmd),
-      .out_valid_o(out_valid),
-      .out_ready_i(ftl_cmd_ready_i),
-      .out_data_o (ftl_cmd_o),
-      .count_o    (out_count)
-  );
+  // DESCRIPTOR BUFFER
+  // Every command behind the head is compared with the Abort table each
+  // cycle, and a match marks it. A marked head is never offered to the FTL
+  // and leaves through the kill FIFO. The head that is offered cannot be
+  // marked, because valid may not fall before ready, so it counts as taken by
+  // the FTL and gets the kind-1 request like any command the FTL holds.
+  localparam int unsigned OutPtrW = $clog2(OutDepth);
 
-  assign ftl_cmd_valid_o = out_valid;
+  ftl_cmd_t out_mem_q[OutDepth];
+  logic [OutDepth-1:0] out_mark_q;
+  logic [OutPtrW-1:0] out_head_q;
+  logic [OutPtrW-1:0] out_tail_q;
+  logic [OutCountW-1:0] out_count_q;
+  logic out_head_marked;
+  logic out_pop;
+  logic [OutPtrW-1:0] buffer_hit_index;
+
+  assign out_head = out_mem_q[out_head_q];
+  assign out_head_marked = out_count_q != '0 && out_mark_q[out_head_q];
+  assign out_in_ready = out_count_q != OutCountW'(OutDepth);
+  assign out_count = out_count_q;
+
+  // Room for the reads in flight stays reserved in the kill FIFO.
+  assign head_kill = out_head_marked && !kill &&
+      (32'(kill_count) + 32'(inflight) < OutDepth);
+  assign out_pop = (ftl_cmd_valid_o && ftl_cmd_ready_i) || head_kill;
+
+  always_comb begin
+    logic [OutPtrW-1:0] index;
+    buffer_hit = 1'b0;
+    buffer_hit_index = '0;
+    buffer_hit_abort = '0;
+    for (int position = int'(OutDepth) - 1; position >= 1; position--) begin
+      index = out_head_q + OutPtrW'(position);
+      if (position < int'(out_count_q) && !out_mark_q[index] &&
+          out_mem_q[index].kind == SX_FTL_CMD) begin
+        for (int e = int'(AbortEntries) - 1; e >= 0; e--) begin
+          if (abort_valid_i[e] && abort_sqid_i[e] == out_mem_q[index].sqid &&
+              abort_cid_i[e] == out_mem_q[index].cid) begin
+            buffer_hit = 1'b1;
+            buffer_hit_index = index;
+            buffer_hit_abort = AbortIndexW'(e);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_mark_q  <= '0;
+      out_head_q  <= '0;
+      out_tail_q  <= '0;
+      out_count_q <= '0;
+    end else begin
+      if (out_pop) begin
+        out_mark_q[out_head_q] <= 1'b0;
+        out_head_q <= out_head_q + 1'b1;
+      end
+      if (buffer_hit) begin
+        out_mark_q[buffer_hit_index] <= 1'b1;
+      end
+      if (out_push) begin
+        out_mark_q[out_tail_q] <= 1'b0;
+        out_tail_q <= out_tail_q + 1'b1;
+      end
+      out_count_q <= out_count_q + OutCountW'(out_push) - OutCountW'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_push) begin
+      out_mem_q[out_tail_q] <= out_cmd;
+    end
+  end
+
+  assign ftl_cmd_valid_o = out_count_q != '0 && !out_mark_q[out_head_q];
+  assign ftl_cmd_o = out_head;
 
   // IDLE
   // The first drain cycle counts as busy, because the abort-all it starts is
   // only pending from the next cycle.
-  assign idle_o = !queue_out_valid && !read_valid_q && !rsp_valid_q && !out_valid &&
+  assign idle_o = !queue_out_valid && !read_valid_q && !rsp_valid_q && out_count_q == '0 &&
       !abort_pending_q && !sq_pending_q && !kill_valid_o && !(drain_i && !drain_q);
 
   logic unused_signals;
-  assign unused_signals = ^{read_gnt_idx, queue_count, rsp_entry_q.psdt, rsp_entry_q.dptr,
+  assign unused_signals = ^{read_gnt_idx, rsp_entry_q.psdt, rsp_entry_q.dptr,
                             abort_req_i};
 
 `ifndef SYNTHESIS
@@ -374,7 +471,18 @@ module sx_cmd_table
   assert property (@(posedge clk) disable iff (!rst_n) rsp_dispatch_q |-> out_in_ready);
 
   a_kill_room :
-  assert property (@(posedge clk) disable iff (!rst_n) kill |-> kill_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) kill_push |-> kill_in_ready);
+
+  a_out_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready);
+
+  a_count_without_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_req_valid_i && !req_armed_q |-> !queue_pop);
+
+  a_mark_not_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_hit |-> buffer_hit_index != out_head_q);
 
   a_special_alone :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -8,7 +8,9 @@ its entry is written per fetch tag into one RAM in ``sx_cmd_field``, through
 the write mask of its beat, so interleaved beats of different tags never mix.
 The last beat reads the word back. On the client build only CDW0, NSID and
 PRP1 are held (beat 0, 16 x 128 bits). On the boot build PRP2, CDW10 and CDW11
-are held as well (16 x 256 bits).
+are held as well (16 x 256 bits). On the client build only beat 0 writes the
+RAM, so its write mask is constant, which keeps the beat number off the mask
+pins.
 
 Pipeline
 --------
@@ -46,7 +48,7 @@ a reader waits at most about 16 cycles. The RAM output is registered, and
 ``tbl_rsp`` returns two cycles after the request is accepted.
 
 Dispatch pops a slot, reads its word and pushes the descriptor into a
-four-entry output FIFO. Reads are issued only while ``ctl.run`` is high and
+four-entry output buffer. Reads are issued only while ``ctl.run`` is high and
 the FIFO has room for every read in flight, so several commands can be in
 the read pipeline at once.
 
@@ -60,11 +62,22 @@ every check. At dispatch the word read from the table is compared with
 (SQID and CID). A command of the deleting SQ ends with the same status, and a
 command named by a pending Abort ends with Command Abort Requested (SC 0x07,
 DNR clear) and pulses ``abort_hit`` with the entry. Such commands go into a
-four-entry kill FIFO instead of the output FIFO, and from there into the
+four-entry kill FIFO instead of the output buffer, and from there into the
 local-completion queue when the parser is not pushing. Dispatch reads stop
-while either FIFO lacks room for the reads in flight.
+while either lacks room for the reads in flight.
 
-The FTL gets three kinds of requests of our own through the output FIFO: one
+Commands that are already in the four-entry output buffer are compared with
+the Abort table every cycle, except the head that is offered to the FTL. A
+match sets a mark bit on the entry and pulses ``abort_hit``. A marked entry is
+never offered. When it reaches the head it moves into the kill FIFO and
+completes like a command killed at the read. The head that is offered cannot
+be marked, because a stream may not drop valid before ready, so that command
+counts as taken by the FTL and is ended through the kind-1 request. One
+``abort_hit`` pulse is sent per cycle. A hit in the buffer (oldest entry
+first) wins over the read result, which then enters the buffer and is
+compared again one cycle later, behind the marked entry.
+
+The FTL gets three kinds of requests of our own through the output buffer: one
 abort-all (kind 3) when a drain starts, one abort-SQ (kind 2) when ``sq_del``
 becomes active or changes SQ, and the kind-1 requests of ``sx_adm``
 (``abort_req``). Each is pushed only when the read pipeline is empty, and
@@ -72,6 +85,13 @@ dispatch holds off while one is pending, so every command read from the table
 before the request reaches the FTL ahead of it and none of the named ones
 after it. When several are pending, abort-all goes first, then abort-SQ, then
 the kind-1 request.
+
+A kind-1 request also waits until every slot that was in the dispatch queue
+when it arrived has been read and compared with the Abort table. In its first
+cycle dispatch holds off and the queue count is copied, each pop counts it
+down, and dispatch stops again only when it reaches zero. Without this wait
+the FTL could answer not found, and the Abort would end before its command
+leaves the queue.
 
 Hazards
 -------
@@ -90,8 +110,8 @@ Hazards
   cycles after that, so ``slot_info`` precedes it by one cycle. This margin
   must be kept if either pipeline changes.
 - During a drain, queued slots are dropped one per cycle, and a parser drop in
-  the same cycle wins. Descriptors already in the output FIFO still go to the
-  FTL. One ``SX_FTL_ABORT_ALL`` follows them when the drain starts.
+  the same cycle wins. Unmarked descriptors already in the output buffer
+  still go to the FTL. One ``SX_FTL_ABORT_ALL`` follows them when the drain starts.
 - ``idle_o`` is low in the first cycle of a drain, because the abort-all it
   starts is pending only from the next cycle. It is also low while
   ``adm_sqe`` is valid, an abort request is pending or the kill FIFO holds a

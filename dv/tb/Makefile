@@ -52,7 +52,7 @@ RUN_TIMEOUT  ?= 900
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
 KNOWN        ?=
 # Runs that fail on the design, each written up in dv/tests/cases
-KNOWN        += client:abort:1 boot:abort:1 client:hmb:1 client:arb_burst:1 client:arb_wrr:1 boot:arb_wrr:1
+KNOWN        += client:hmb:1 client:arb_burst:1 client:arb_wrr:1 boot:arb_wrr:1
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

@@ -619,6 +619,7 @@ module tb_cmd;
   bit deleted_seen[Queues];
   bit sq_abort_sent;
   bit table_static;
+  bit req_taken;
   bit hit_seen[Slots];
   int deleted_count = 0;
   int aborted_count = 0;
@@ -649,10 +650,13 @@ module tb_cmd;
       end
       if (abort_req_valid && abort_req_ready) req_expected.push_back(abort_req);
     end
+    req_taken = rst_n && abort_req_valid && abort_req_ready;
   end
 
+  // A request is changed only after the edge that took it, because ready may
+  // rise a cycle after valid.
   always @(negedge clk) begin
-    if (rst_n && (!abort_req_valid || abort_req_ready) && $urandom_range(0, 99) < req_rate) begin
+    if (rst_n && (!abort_req_valid || req_taken) && $urandom_range(0, 99) < req_rate) begin
       sx_ftl_cmd_t req;
       req = '0;
       req.kind = SX_FTL_ABORT_CMD;
@@ -661,7 +665,7 @@ module tb_cmd;
       req.cid = 16'($urandom());
       abort_req <= req;
       abort_req_valid <= 1'b1;
-    end else if (abort_req_ready) begin
+    end else if (req_taken) begin
       abort_req_valid <= 1'b0;
     end
   end

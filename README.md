@@ -107,8 +107,8 @@ with zero wait.
 | 512-byte reads, 16 queues at depth 32 (boot: 8 queues) | 100 cycles per command | 19.9 | 36.6 | `make test` (`perf_small`) |
 | cells without RAM macros | 200,000 / 90,000 | 269,172 | 177,021 | `make synth` |
 | SRAM in RAM macros | 40 KiB | 46,160 bytes | 24,176 bytes | `make synth` |
-| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | −135.5 ps | +522.6 ps | `make sta` |
-| total negative setup slack, same | 0 ps | −1,434.2 ps | 0 ps | `make sta` |
+| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | +589.9 ps | +522.6 ps | `make sta` |
+| total negative setup slack, same | 0 ps | 0 ps | 0 ps | `make sta` |
 | one-line RTL mutants killed (deliberate test bugs) | all | 23 killed, 1 proved equivalent, of 24 | | `make mutants` |
 | queue-protocol model, `sx_queue.m` | no error | 3,902,652 states, no error | | `make model` |
 | completion-pipeline model, `sx_cpl_pipe.m` | no error | 36,936 states, no error | | `make model` |
@@ -144,7 +144,7 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 | `sx_ctl` | 207 | 23 | 1,221.3 | 195 | 23 | 1,524.7 |
 | `sx_arb` | 52,019 | 5,738 | 1,259.2 | 10,886 | 1,384 | 1,583.2 |
 | `sx_sqf` | 14,633 | 2,436 | 1,552.6 | 12,577 | 2,105 | 1,602.4 |
-| `sx_cmd` | 10,889 | 2,433 | −135.5 | 15,167 | 3,161 | 522.6 |
+| `sx_cmd` | 12,371 | 2,445 | 1,221.4 | 15,167 | 3,161 | 522.6 |
 | `sx_adm` | 18,321 | 3,015 | 1,012.4 | 11,458 | 2,033 | 1,060.3 |
 | `sx_prp` | 33,773 | 5,636 | 734.7 | 24,530 | 4,432 | 1,374.1 |
 | `sx_hmb` | 6,782 | 1,108 | 1,115.3 | | | |
@@ -154,17 +154,18 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 | `sx_irq` | 2,679 | 388 | 986.0 | 2,168 | 405 | 1,293.8 |
 | `sx_nvme` top level | 86 | 1 | | 96 | 1 | |
 | output ports | | | 631.4 | | | 703.9 |
-| total | 269,172 | 42,658 | −135.5 | 177,021 | 31,345 | 522.6 |
+| total | 269,172 | 42,658 | 589.9 | 177,021 | 31,345 | 522.6 |
 
 The client macros are 20 `fakeregfile_128x64`, 6 `fakeregfile_32x46`, 4
 `fakeregfile_64x64`, 3 `fakeram_256x64` and 2 `fakeram7_256x256`. The boot
 macros are 7 `fakeram7_64x28`, 6 `fakeregfile_32x46`, 4 `fakeram_256x128`, 4
 `fakeregfile_128x64` and 2 `fakeregfile_64x64`.
 
-Every failing client endpoint is in `sx_cmd`. The worst path starts at
-`u_sqf/sqe_o[1]`, whose buffer drives more than 130 loads in the parser, and
-ends at `u_cmd/tag_busy_q[10]`. Synthesis does not buffer for fan-out, and
-placement will. Whether these paths then close has not been checked.
+The client `sx_cmd` row and the client slack come from a later run than the
+other client figures. The worst client path used to start at `u_sqf/sqe_o[1]`,
+the SQE beat number, whose decode drove the write mask of the `sx_cmd` field
+RAM on 129 macro pins. On the client build only beat 0 writes that RAM, so
+the mask is now constant and no client endpoint fails.
 
 ## Known issues
 
@@ -185,17 +186,9 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   SRAM allowed. Small arrays are rounded up to the macro shapes the platform
   has (twenty `fakeregfile_128x64`).
 - Timing at 360 MHz is measured only on the synthesized netlist at the slow
-  corner, before placement (`make sta`). The client build misses by 135.5 ps
-  on 11 endpoints in `sx_cmd`, behind an unbuffered fan-out. `make pnr` has
+  corner, before placement (`make sta`). `make pnr` has
   not been run, so neither hold nor the fast corner has been checked, and no
   gate-level simulation has been run.
-- `abort` (client and boot) fails. An Abort is compared with a command only
-  when the command is read from the command table for dispatch, so a command
-  already queued for the FTL reaches it ahead of the abort request, and when
-  the FTL has completed it by then, the command ends normally and the Abort
-  reports it not aborted. An Abort entry matches at most one command, but a
-  command that reuses the CID after the target completed, before the Abort
-  was checked, can still be aborted.
 - `hmb` (client) fails. HMB requests taken by the block but not yet
   translated when firmware clears HMB_CTRL[0] are answered with a protocol
   error. The specification does not say whether such a request counts as in
