@@ -162,21 +162,12 @@ module sx_cmd
   end
 
   // ADMIN BEATS
-  // A drain marks admin beats as failed, so sx_adm discards the entry just as
-  // this parser drops it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adm_sqe_valid_o <= 1'b0;
-    end else begin
-      adm_sqe_valid_o <= sqe_valid_i && sqe_i.sqid == '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sqe_valid_i && sqe_i.sqid == '0) begin
-      adm_sqe_o <= sqe_i;
-      adm_sqe_o.error <= beat_error;
-    end
+  // Admin beats pass straight to sx_adm, which stores them. A drain marks
+  // them as failed, so sx_adm discards the entry just as this parser drops it.
+  always_comb begin
+    adm_sqe_valid_o = sqe_valid_i && sqe_i.sqid == '0;
+    adm_sqe_o = sqe_i;
+    adm_sqe_o.error = beat_error;
   end
 
   // FIELD CAPTURE
@@ -237,25 +228,10 @@ module sx_cmd
   assign parsed.sqid = s0_sqid_q;
   assign parsed.drop = s0_drop_q;
 
-  // STAGE 1: DECODE
-  logic s1_valid_q;
-  parsed_t s1_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= s0_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s0_valid_q) begin
-      s1_q <= parsed;
-    end
-  end
-
-  assign cq_lookup_sqid_o = s1_q.sqid;
+  // DECODE
+  // The entry is decoded straight from the field RAM output and the
+  // last-beat flops, and lands in the range stage.
+  assign cq_lookup_sqid_o = s0_sqid_q;
 
   logic [7:0] opcode;
   logic [63:0] slba;
@@ -273,11 +249,11 @@ module sx_cmd
   checked_t checked;
 
   always_comb begin
-    opcode = s1_q.cdw0[7:0];
-    slba = {s1_q.cdw11, s1_q.cdw10};
-    nlb = s1_q.cdw12[15:0];
-    ns = SX_NS_W'(s1_q.nsid - 32'd1);
-    is_admin = s1_q.sqid == '0;
+    opcode = parsed.cdw0[7:0];
+    slba = {parsed.cdw11, parsed.cdw10};
+    nlb = parsed.cdw12[15:0];
+    ns = SX_NS_W'(parsed.nsid - 32'd1);
+    is_admin = parsed.sqid == '0;
 
     opcode_ok = 1'b1;
     case (opcode)
@@ -295,20 +271,20 @@ module sx_cmd
     is_wz = opclass == SX_OP_WZ;
     is_dsm = opclass == SX_OP_DSM;
 
-    psdt_sgl = s1_q.cdw0[15:14] == 2'b01;
-    psdt_ok = s1_q.cdw0[15] == 1'b0 && (CFG.sgl_enable || !psdt_sgl);
-    ns_ok = s1_q.nsid != '0 && s1_q.nsid <= CFG.namespaces && fw_cfg_i.ns[ns].active;
+    psdt_sgl = parsed.cdw0[15:14] == 2'b01;
+    psdt_ok = parsed.cdw0[15] == 1'b0 && (CFG.sgl_enable || !psdt_sgl);
+    ns_ok = parsed.nsid != '0 && parsed.nsid <= CFG.namespaces && fw_cfg_i.ns[ns].active;
 
     // Checks in priority order
     checked = '0;
-    checked.slot = s1_q.slot;
-    checked.sqid = s1_q.sqid;
+    checked.slot = parsed.slot;
+    checked.sqid = parsed.sqid;
     checked.cqid = cq_lookup_cqid_i;
-    checked.drop = s1_q.drop;
+    checked.drop = parsed.drop;
     checked.admin = is_admin;
     if (!opcode_ok) begin
       checked.early_fail = FAIL_OPCODE;
-    end else if (s1_q.cdw0[9:8] != 2'b00 || !psdt_ok) begin
+    end else if (parsed.cdw0[9:8] != 2'b00 || !psdt_ok) begin
       checked.early_fail = FAIL_FIELD;
     end else if (!ns_ok) begin
       checked.early_fail = FAIL_NAMESPACE;
@@ -317,10 +293,10 @@ module sx_cmd
     end
 
     if (psdt_sgl) begin
-      checked.dptr_fail = (s1_q.prp1[63:SX_HADDR_W] != '0) ? FAIL_FIELD : FAIL_NONE;
-    end else if (s1_q.prp1[1:0] != 2'b00) begin
+      checked.dptr_fail = (parsed.prp1[63:SX_HADDR_W] != '0) ? FAIL_FIELD : FAIL_NONE;
+    end else if (parsed.prp1[1:0] != 2'b00) begin
       checked.dptr_fail = FAIL_PRP_OFFSET;
-    end else if (s1_q.prp1[63:SX_HADDR_W] != '0 || s1_q.prp2[63:SX_HADDR_W] != '0) begin
+    end else if (parsed.prp1[63:SX_HADDR_W] != '0 || parsed.prp2[63:SX_HADDR_W] != '0) begin
       checked.dptr_fail = FAIL_FIELD;
     end else begin
       checked.dptr_fail = FAIL_NONE;
@@ -337,9 +313,9 @@ module sx_cmd
     checked.bytes = (BytesW'(nlb) + 1'b1) << (5'(fw_cfg_i.ns[ns].lbads) + 5'd9);
 
     // Table word
-    checked.entry.cid = s1_q.cdw0[31:16];
-    checked.entry.sqid = s1_q.sqid;
-    checked.entry.psdt = s1_q.cdw0[15:14];
+    checked.entry.cid = parsed.cdw0[31:16];
+    checked.entry.sqid = parsed.sqid;
+    checked.entry.psdt = parsed.cdw0[15:14];
     if (is_admin) begin
       checked.entry.opclass = SX_OP_ADMIN;
     end else begin
@@ -349,21 +325,21 @@ module sx_cmd
     if (!is_admin && (is_rw || is_wz)) begin
       checked.entry.slba = slba[SX_LBA_W-1:0];
       checked.entry.nlb  = nlb;
-      checked.entry.attr = {is_wz && s1_q.cdw12[25], s1_q.cdw12[30], s1_q.cdw12[31]};
+      checked.entry.attr = {is_wz && parsed.cdw12[25], parsed.cdw12[30], parsed.cdw12[31]};
     end else if (!is_admin && is_dsm) begin
-      checked.entry.nlb  = {8'h00, s1_q.cdw10[7:0]};
-      checked.entry.attr = s1_q.cdw11[2:0];
+      checked.entry.nlb  = {8'h00, parsed.cdw10[7:0]};
+      checked.entry.attr = parsed.cdw11[2:0];
     end
     if (!is_admin && CFG.sgl_enable && psdt_sgl) begin
-      checked.entry.dptr = {s1_q.prp2[63:56], s1_q.prp2[31:0], 8'h00, s1_q.prp1[SX_HADDR_W-1:0]};
+      checked.entry.dptr = {parsed.prp2[63:56], parsed.prp2[31:0], 8'h00, parsed.prp1[SX_HADDR_W-1:0]};
     end else begin
-      checked.entry.dptr = {s1_q.prp2[SX_HADDR_W-1:2], s1_q.prp1[SX_HADDR_W-1:2]};
+      checked.entry.dptr = {parsed.prp2[SX_HADDR_W-1:2], parsed.prp1[SX_HADDR_W-1:2]};
     end
   end
 
-  // STAGE 2: RANGE AND SIZE
-  logic s2_valid_q;
-  checked_t s2_q;
+  // RANGE AND SIZE
+  logic s1_valid_q;
+  checked_t s1_q;
   logic [BytesW-1:0] max_bytes_q;
   logic lba_bad;
   logic size_bad;
@@ -371,10 +347,10 @@ module sx_cmd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q  <= 1'b0;
+      s1_valid_q  <= 1'b0;
       max_bytes_q <= '0;
     end else begin
-      s2_valid_q <= s1_valid_q;
+      s1_valid_q <= s0_valid_q;
       if (fw_cfg_i.mdts == '0 || (BytesW'(4096) << fw_cfg_i.mdts) > BytesW'(CFG.mdts_bytes)) begin
         max_bytes_q <= BytesW'(CFG.mdts_bytes);
       end else begin
@@ -384,44 +360,44 @@ module sx_cmd
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid_q) begin
-      s2_q <= checked;
+    if (s0_valid_q) begin
+      s1_q <= checked;
     end
   end
 
-  assign slot_info_valid_o = s2_valid_q && !s2_q.drop;
+  assign slot_info_valid_o = s1_valid_q && !s1_q.drop;
   assign slot_info_o = '{
-          slot: s2_q.slot,
-          cid: s2_q.entry.cid,
-          sqid: s2_q.sqid,
-          cqid: s2_q.cqid
+          slot: s1_q.slot,
+          cid: s1_q.entry.cid,
+          sqid: s1_q.sqid,
+          cqid: s1_q.cqid
       };
 
-  assign lba_bad = s2_q.slba_high || s2_q.lba_end > {1'b0, s2_q.nsze};
-  assign size_bad = s2_q.bytes > max_bytes_q;
+  assign lba_bad = s1_q.slba_high || s1_q.lba_end > {1'b0, s1_q.nsze};
+  assign size_bad = s1_q.bytes > max_bytes_q;
 
-  logic s2_deleted;
+  logic s1_deleted;
 
-  assign s2_deleted = sq_del_i.active && sq_del_i.sqid == s2_q.sqid;
+  assign s1_deleted = sq_del_i.active && sq_del_i.sqid == s1_q.sqid;
 
   always_comb begin
-    result.slot  = s2_q.slot;
-    result.entry = s2_q.entry;
-    if (s2_deleted) begin
+    result.slot  = s1_q.slot;
+    result.entry = s1_q.entry;
+    if (s1_deleted) begin
       result.fail = FAIL_SQ_DELETED;
-    end else if (s2_q.early_fail != FAIL_NONE) begin
-      result.fail = s2_q.early_fail;
-    end else if (s2_q.range_check && lba_bad) begin
+    end else if (s1_q.early_fail != FAIL_NONE) begin
+      result.fail = s1_q.early_fail;
+    end else if (s1_q.range_check && lba_bad) begin
       result.fail = FAIL_LBA;
-    end else if (s2_q.size_check && size_bad) begin
+    end else if (s1_q.size_check && size_bad) begin
       result.fail = FAIL_FIELD;
     end else begin
-      result.fail = s2_q.dptr_fail;
+      result.fail = s1_q.dptr_fail;
     end
 
-    if (s2_q.drop) begin
+    if (s1_q.drop) begin
       result.outcome = OUT_DROP;
-    end else if (s2_q.admin) begin
+    end else if (s1_q.admin) begin
       result.outcome = OUT_ADMIN;
     end else if (result.fail != FAIL_NONE) begin
       result.outcome = OUT_LOCAL;
@@ -430,40 +406,35 @@ module sx_cmd
     end
   end
 
-  // STAGE 3: TABLE WRITE AND QUEUES
-  logic s3_valid_q;
-  result_t s3_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
-      s3_q <= result;
-    end
-  end
-
+  // TABLE WRITE AND QUEUES
   logic parse_drop;
   logic table_write;
   logic queue_push;
   logic local_push;
 
-  assign parse_drop  = s3_valid_q && s3_q.outcome == OUT_DROP;
-  assign table_write = s3_valid_q && (s3_q.outcome == OUT_ADMIN || s3_q.outcome == OUT_PASS);
-  assign queue_push  = s3_valid_q && s3_q.outcome == OUT_PASS;
-  assign local_push  = s3_valid_q && s3_q.outcome == OUT_LOCAL;
+  assign parse_drop  = s1_valid_q && result.outcome == OUT_DROP;
+  assign table_write = s1_valid_q && (result.outcome == OUT_ADMIN || result.outcome == OUT_PASS);
+  assign queue_push  = s1_valid_q && result.outcome == OUT_PASS;
+  assign local_push  = s1_valid_q && result.outcome == OUT_LOCAL;
+
+  // An array of 256 to 1,023 bits is widened to 1,024 bits, so the RAM
+  // wrapper puts it in a macro instead of about four cells a bit of flops.
+  function automatic int unsigned macro_width(input int unsigned width, input int unsigned depth);
+    if (width * depth >= 256 && width * depth < 1024) begin
+      return (1024 + depth - 1) / depth;
+    end
+    return width;
+  endfunction
 
   // LOCAL COMPLETIONS
   // Every slot can fail at once while sx_cpl stalls, so the queue holds all
   // of them.
   logic local_in_ready;
+  localparam int unsigned LocalW = macro_width($bits(local_t), Slots);
+
   local_t local_entry;
   local_t local_head;
+  logic [LocalW-1:0] local_word;
   logic [SlotCountW-1:0] local_count;
   logic [7:0] local_sc;
 
@@ -476,11 +447,11 @@ module sx_cmd
   // Parser results win the FIFO input, and a command ended at dispatch waits.
   assign kill_ready = !local_push && local_in_ready;
   assign local_in_valid = local_push || kill_valid;
-  assign local_entry = local_push ? '{slot: s3_q.slot, fail: s3_q.fail} :
+  assign local_entry = local_push ? '{slot: result.slot, fail: result.fail} :
       '{slot: kill_slot, fail: kill_deleted ? FAIL_SQ_DELETED : FAIL_ABORTED};
 
   sx_fifo_ram #(
-      .T    (local_t),
+      .T    (logic [LocalW-1:0]),
       .DEPTH(Slots)
   ) u_local (
       .clk        (clk),
@@ -488,12 +459,14 @@ module sx_cmd
       .flush_i    (1'b0),
       .in_valid_i (local_in_valid),
       .in_ready_o (local_in_ready),
-      .in_data_i  (local_entry),
+      .in_data_i  (LocalW'(local_entry)),
       .out_valid_o(local_done_valid_o),
       .out_ready_i(local_done_ready_i),
-      .out_data_o (local_head),
+      .out_data_o (local_word),
       .count_o    (local_count)
   );
+
+  assign local_head = local_t'(local_word[$bits(local_t)-1:0]);
 
   logic local_dnr;
 
@@ -540,10 +513,10 @@ module sx_cmd
       .abort_req_ready_o (abort_req_ready_o),
       .abort_req_i       (abort_req_i),
       .write_valid_i     (table_write),
-      .write_slot_i      (s3_q.slot),
-      .write_entry_i     (s3_q.entry),
+      .write_slot_i      (result.slot),
+      .write_entry_i     (result.entry),
       .queue_valid_i     (queue_push),
-      .queue_slot_i      (s3_q.slot),
+      .queue_slot_i      (result.slot),
       .tbl_req_valid_i   (tbl_req_valid_i),
       .tbl_req_ready_o   (tbl_req_ready_o),
       .tbl_req_slot_i    (tbl_req_slot_i),
@@ -565,13 +538,14 @@ module sx_cmd
   // DROPS
   // A parser drop wins, and a drained queue entry waits a cycle.
   assign drop_valid_o = parse_drop || drain_drop_valid;
-  assign drop_o = parse_drop ? s3_q.slot : drain_drop_slot;
+  assign drop_o = parse_drop ? result.slot : drain_drop_slot;
 
   assign idle_o = tag_busy_q == '0 && !adm_sqe_valid_o && !s0_valid_q && !s1_valid_q &&
-      !s2_valid_q && !s3_valid_q && !local_done_valid_o && table_idle;
+      !local_done_valid_o && table_idle;
 
   logic unused_signals;
-  assign unused_signals = ^{fw_cfg_i, ctl_i, local_count, s1_q.cdw0[13:10], s1_q.cdw12[29:26], s1_q.cdw12[24:16]};
+  assign unused_signals = ^{fw_cfg_i, ctl_i, local_count, local_word, parsed.cdw0[13:10],
+                            parsed.cdw12[29:26], parsed.cdw12[24:16]};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -610,7 +584,7 @@ module sx_cmd
       if (ftl_leave) owned_q[ftl_cmd_o.slot] <= 1'b0;
       if (local_leave) owned_q[local_done_o.slot] <= 1'b0;
       if (drain_leave) owned_q[drop_o] <= 1'b0;
-      if (queue_push || local_push) owned_q[s3_q.slot] <= 1'b1;
+      if (queue_push || local_push) owned_q[result.slot] <= 1'b1;
     end
   end
 
@@ -627,7 +601,7 @@ module sx_cmd
 
 
   a_parsed_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> !owned_q[s3_q.slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> !owned_q[result.slot]);
 
   a_ftl_leave_owned :
   assert property (@(posedge clk) disable iff (!rst_n) ftl_leave |-> owned_q[ftl_cmd_o.slot]);

@@ -62,7 +62,7 @@ module sx_cmd_table
 
   localparam int unsigned Slots = CFG.slots;
   localparam int unsigned SlotCountW = $clog2(Slots + 1);
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutDepth = 2;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned EntryW = $bits(sx_cmd_entry_t);
   localparam int unsigned ReadPrp = 0;
@@ -80,16 +80,30 @@ module sx_cmd_table
     endcase
   endfunction
 
+  // An array of 256 to 1,023 bits is widened to 1,024 bits, so the RAM
+  // wrapper puts it in a macro instead of about four cells a bit of flops.
+  function automatic int unsigned macro_width(input int unsigned width, input int unsigned depth);
+    if (width * depth >= 256 && width * depth < 1024) begin
+      return (1024 + depth - 1) / depth;
+    end
+    return width;
+  endfunction
+
   // DISPATCH QUEUE
   // Deep enough for every slot, because the parser has no backpressure.
+  localparam int unsigned QueueW = macro_width(SX_SLOT_W, Slots);
+
+  typedef logic [QueueW-1:0] queue_word_t;
+
   logic queue_in_ready;
   logic queue_out_valid;
   logic queue_pop;
   slot_t queue_head;
+  queue_word_t queue_word;
   logic [SlotCountW-1:0] queue_count;
 
   sx_fifo_ram #(
-      .T    (slot_t),
+      .T    (queue_word_t),
       .DEPTH(Slots)
   ) u_queue (
       .clk        (clk),
@@ -97,12 +111,14 @@ module sx_cmd_table
       .flush_i    (1'b0),
       .in_valid_i (queue_valid_i),
       .in_ready_o (queue_in_ready),
-      .in_data_i  (queue_slot_i),
+      .in_data_i  (QueueW'(queue_slot_i)),
       .out_valid_o(queue_out_valid),
       .out_ready_i(queue_pop),
-      .out_data_o (queue_head),
+      .out_data_o (queue_word),
       .count_o    (queue_count)
   );
+
+  assign queue_head = slot_t'(queue_word);
 
   // READ ARBITRATION
   // Parser writes always win the single port. A write burst lasts at most one
@@ -456,7 +472,7 @@ module sx_cmd_table
       !abort_pending_q && !sq_pending_q && !kill_valid_o && !(drain_i && !drain_q);
 
   logic unused_signals;
-  assign unused_signals = ^{read_gnt_idx, rsp_entry_q.psdt, rsp_entry_q.dptr,
+  assign unused_signals = ^{read_gnt_idx, queue_word, rsp_entry_q.psdt, rsp_entry_q.dptr,
                             abort_req_i};
 
 `ifndef SYNTHESIS

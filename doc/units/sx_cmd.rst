@@ -15,24 +15,26 @@ pins.
 Pipeline
 --------
 
-We run five stages, and a new entry can enter every cycle.
+We run three stages, and a new entry can enter every cycle. Only the entry's
+check results and its table word are registered between them.
 
 - Beat. The last beat reads the held fields, and its own fields, slot and
   SQID are registered. A fetch error on any beat, or ``ctl.drain`` at any
-  beat, marks the entry for a drop. Admin beats are copied to ``adm_sqe`` one
-  cycle later, with the error flag forced during a drain so that ``sx_adm``
-  discards the same entries.
-- Fields (S0). The RAM word and the registered fields make up the entry.
-- Decode (S1). Opcode, fused bits, PSDT and namespace are checked, the table
-  word is built, the DPTR checks are made, and the 41-bit LBA end
-  (SLBA + NLB + 1) and the transfer size in bytes are computed. The CQ lookup
-  in ``sx_arb`` is driven from the S1 register.
-- Range (S2). ``slot_info`` leaves from the S2 register. The LBA end is compared
-  with NSZE and the size with the transfer limit, and the first failing check
-  in priority order is picked.
-- Result (S3). Passing and admin entries write the table. Passing entries join
-  the dispatch queue, failing ones join the local-completion queue, and dropped
-  ones leave on ``drop``.
+  beat, marks the entry for a drop. Admin beats go to ``sx_adm`` on
+  ``adm_sqe`` in the same cycle, without a register of their own, because
+  ``sx_adm`` stores them. The error flag is forced during a drain so that
+  ``sx_adm`` discards the same entries.
+- Decode (S0). The RAM word and the registered fields make up the entry.
+  Opcode, fused bits, PSDT and namespace are checked, the table word is
+  built, the DPTR checks are made, and the 41-bit LBA end (SLBA + NLB + 1)
+  and the transfer size in bytes are computed. The CQ lookup in ``sx_arb`` is
+  driven from the S0 SQID register.
+- Range and result (S1). ``slot_info`` leaves from the S1 register. The LBA
+  end is compared with NSZE and the size with the transfer limit, and the
+  first failing check in priority order is picked. In the same cycle passing
+  and admin entries write the table, passing entries join the dispatch
+  queue, failing ones join the local-completion queue, and dropped ones leave
+  on ``drop``.
 
 The transfer limit is ``4 KiB << mdts``, capped at the build's MDTS, and the
 build's MDTS when ``mdts`` is zero. The cap exists because offsets and lengths
@@ -48,25 +50,25 @@ a reader waits at most about 16 cycles. The RAM output is registered, and
 ``tbl_rsp`` returns two cycles after the request is accepted.
 
 Dispatch pops a slot, reads its word and pushes the descriptor into a
-four-entry output buffer. Reads are issued only while ``ctl.run`` is high and
+two-entry output buffer. Reads are issued only while ``ctl.run`` is high and
 the FIFO has room for every read in flight, so several commands can be in
 the read pipeline at once.
 
 Deletion and Abort
 ------------------
 
-While ``sq_del`` is active, an entry of that SQ that reaches S2 ends locally
+While ``sq_del`` is active, an entry of that SQ that reaches S1 ends locally
 with Command Aborted due to SQ Deletion (SCT 0, SC 0x08, DNR clear), ahead of
 every check. At dispatch the word read from the table is compared with
 ``sq_del`` and with the four entries of the Abort table from ``sx_adm``
 (SQID and CID). A command of the deleting SQ ends with the same status, and a
 command named by a pending Abort ends with Command Abort Requested (SC 0x07,
 DNR clear) and pulses ``abort_hit`` with the entry. Such commands go into a
-four-entry kill FIFO instead of the output buffer, and from there into the
+two-entry kill FIFO instead of the output buffer, and from there into the
 local-completion queue when the parser is not pushing. Dispatch reads stop
 while either lacks room for the reads in flight.
 
-Commands that are already in the four-entry output buffer are compared with
+Commands that are already in the output buffer are compared with
 the Abort table every cycle, except the head that is offered to the FTL. A
 match sets a mark bit on the entry and pulses ``abort_hit``. A marked entry is
 never offered. When it reaches the head it moves into the kill FIFO and
@@ -100,14 +102,17 @@ Hazards
   therefore as deep as the slot count, so neither can overflow even when the
   FTL or ``sx_cpl`` stops. Both are ``sx_fifo_ram`` queues, which keep the
   entries in a RAM behind a two-entry flop head, and behave at their ports
-  exactly like the flop FIFO.
+  exactly like the flop FIFO. On the boot build both arrays are smaller than
+  1,024 bits (64 x 6 and 64 x 9), so their words are widened to 16 bits and
+  each becomes one ``fakeregfile_64x64`` instead of flops. The client arrays
+  are macros as they are.
 - A write and a dispatch read of the same slot cannot meet, because a slot is
   queued in the cycle its word is written and read one cycle later at the
   earliest.
-- ``slot_info`` leaves from S2, three cycles after the last beat. Local
-  completions leave the queue at S3 + 1 at the earliest. ``sx_adm`` gets the
-  last admin beat one cycle after the parser and offers a create answer three
-  cycles after that, so ``slot_info`` precedes it by one cycle. This margin
+- ``slot_info`` leaves from S1, two cycles after the last beat. Local
+  completions leave the queue at S1 + 1 at the earliest. ``sx_adm`` gets the
+  last admin beat in the same cycle as the parser and offers a create answer
+  three cycles after that, so ``slot_info`` precedes it by one cycle. This margin
   must be kept if either pipeline changes.
 - During a drain, queued slots are dropped one per cycle, and a parser drop in
   the same cycle wins. Unmarked descriptors already in the output buffer
