@@ -98,7 +98,6 @@ module sx_adm
 
   // FIRMWARE-HELD AND PARKED SLOTS
   logic [Slots-1:0] held_q;
-  logic [Slots-1:0] parked_q;
   // DRAIN RELEASE STATE
   logic drain_ack;
   logic scan_active_q;
@@ -362,10 +361,34 @@ module sx_adm
   logic park_accept;
   logic take_fire;
 
-  assign answer_parked = parked_q[mbx_answer_i.slot] && held_q[mbx_answer_i.slot];
+  // Parked slots are a list of ParkLimit entries rather than a bit per slot.
+  // An entry is freed when the slot's answer arrives, and the slot still
+  // counts until its completion leaves, so a free entry exists whenever the
+  // count allows a park.
+  logic [ParkLimit-1:0] park_used_q;
+  logic [SX_SLOT_W-1:0] park_slot_q[ParkLimit];
+  logic [ParkLimit-1:0] park_at_answer;
+  logic [ParkLimit-1:0] park_at_request;
+  logic [ParkLimit-1:0] park_at_scan;
+  logic [ParkLimit-1:0] park_free_onehot;
+
+  always_comb begin
+    park_free_onehot = '0;
+    for (int e = int'(ParkLimit) - 1; e >= 0; e--) begin
+      park_at_answer[e] = park_used_q[e] && park_slot_q[e] == mbx_answer_i.slot;
+      park_at_request[e] = park_used_q[e] && park_slot_q[e] == park_slot_i;
+      park_at_scan[e] = park_used_q[e] && park_slot_q[e] == scan_index_q;
+      if (!park_used_q[e]) begin
+        park_free_onehot = '0;
+        park_free_onehot[e] = 1'b1;
+      end
+    end
+  end
+
+  assign answer_parked = (|park_at_answer) && held_q[mbx_answer_i.slot];
   assign parked_done = done_valid_o && done_ready_i && done_out.parked;
   assign park_room = parked_count_q != ParkCountW'(ParkLimit) || parked_done;
-  assign park_accept = park_valid_i && held_q[park_slot_i] && !parked_q[park_slot_i] &&
+  assign park_accept = park_valid_i && held_q[park_slot_i] && !(|park_at_request) &&
       !(answer_push && mbx_answer_i.slot == park_slot_i) && park_room;
 
   // Take requests come from flops only. A parked answer stays here after a
@@ -377,43 +400,48 @@ module sx_adm
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
-      parked_q <= '0;
+      park_used_q <= '0;
       parked_count_q <= '0;
       head_taken_q <= 1'b0;
       park_return_o <= 1'b0;
     end else if (ctl_i.clear) begin
       held_q <= '0;
-      parked_q <= '0;
+      park_used_q <= '0;
       parked_count_q <= '0;
       head_taken_q <= 1'b0;
       park_return_o <= 1'b0;
     end else begin
       park_return_o  <= park_accept;
       parked_count_q <= parked_count_q + ParkCountW'(park_accept) - ParkCountW'(parked_done) -
-          ParkCountW'(scan_release && parked_q[scan_index_q]) - ParkCountW'(side_drop);
+          ParkCountW'(scan_release && (|park_at_scan)) - ParkCountW'(side_drop);
 
       if (mailbox_push) begin
         held_q[entry_slot] <= 1'b1;
       end
 
-      if (park_accept) begin
-        parked_q[park_slot_i] <= 1'b1;
-      end
-
       if (answer_push) begin
-        held_q[mbx_answer_i.slot]   <= 1'b0;
-        parked_q[mbx_answer_i.slot] <= 1'b0;
+        held_q[mbx_answer_i.slot] <= 1'b0;
       end
 
       if (scan_release) begin
-        held_q[scan_index_q]   <= 1'b0;
-        parked_q[scan_index_q] <= 1'b0;
+        held_q[scan_index_q] <= 1'b0;
       end
+
+      park_used_q <= (park_used_q | (park_accept ? park_free_onehot : '0)) &
+          ~(answer_push ? park_at_answer : '0) & ~(scan_release ? park_at_scan : '0);
 
       if (take_fire) begin
         head_taken_q <= 1'b1;
       end else if (side_pop) begin
         head_taken_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < int'(ParkLimit); e++) begin
+      if (park_accept && park_free_onehot[e]) begin
+        park_slot_q[e] <= park_slot_i;
       end
     end
   end
@@ -584,8 +612,13 @@ module sx_adm
   a_owed_bound :
   assert property (@(posedge clk) disable iff (!rst_n) owed_total <= 3'd3 && owed_q <= 2'd2);
 
-  a_park_only_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (parked_q & ~held_q) == '0);
+  a_park_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) park_accept |-> park_free_onehot != '0);
+
+  for (genvar e = 0; e < int'(ParkLimit); e++) begin : g_park_held
+    a_park_entry_held :
+    assert property (@(posedge clk) disable iff (!rst_n) park_used_q[e] |-> held_q[park_slot_q[e]]);
+  end
 
   a_push_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) mailbox_push |-> !held_q[entry_slot]);

@@ -172,6 +172,12 @@ parked slots. A slot counts from its park until its completion leaves on
 that is not held or already parked. A park in the cycle that the answer of the
 same slot is taken is ignored too, and the answer completes as an ordinary one.
 
+The parked slots are kept as a list of four slot numbers with a used bit each,
+not as a bit per slot. The answer, the park request and the drain scan each
+compare their slot with the four entries. An entry is freed when the slot's
+answer is taken or the scan releases it, while the slot still counts until
+its completion leaves, so the count never allows a park without a free entry.
+
 The answer of a parked slot is always taken at once into a 4-entry parked
 answer queue. Its head raises ``park_take_valid`` from flops and holds it
 until ``park_take_ready``, and it moves to ``done`` at the earliest one cycle
