@@ -60,6 +60,15 @@ module sx_adm_queue
 
   typedef logic [SX_QID_W-1:0] qid_t;
 
+  // An array of 256 to 1,023 bits is widened to 1,024 bits, so the RAM
+  // wrapper puts it in a macro instead of about four cells a bit of flops.
+  function automatic int unsigned macro_width(input int unsigned width, input int unsigned depth);
+    if (width * depth >= 256 && width * depth < 1024) begin
+      return (1024 + depth - 1) / depth;
+    end
+    return width;
+  endfunction
+
   typedef enum logic [2:0] {
     CMD_CREATE_CQ,
     CMD_CREATE_SQ,
@@ -84,6 +93,7 @@ module sx_adm_queue
   logic [         31:0] cdw11_q;
   logic [         63:0] prp1_q;
   logic                 check_fire;
+  logic                 map_valid_q;  // queue maps read for the command
   kind_e                cmd_kind;
 
   always_comb begin
@@ -124,7 +134,6 @@ module sx_adm_queue
   // QUEUE STATE
   logic       [Queues-1:0] sq_created_q;
   logic       [Queues-1:0] cq_created_q;
-  qid_t                    sq_cqid_q     [Queues];
   logic                    cq_used;  // a created SQ names the CQ being checked
 
   // CHECKS
@@ -151,16 +160,6 @@ module sx_adm_queue
   assign vector = cdw11_q[31:16];
   assign qid = qid_t'(qid_q);
 
-  // One compare per SQ against the QID in the command, rather than a decoder
-  // per SQ.
-  always_comb begin
-    cq_used = 1'b0;
-    for (int q = 1; q < int'(Queues); q++) begin
-      if (sq_created_q[q] && sq_cqid_q[q] == qid) begin
-        cq_used = 1'b1;
-      end
-    end
-  end
   assign is_sq = kind_q == CMD_CREATE_SQ || kind_q == CMD_DELETE_SQ;
   assign is_create = kind_q == CMD_CREATE_SQ || kind_q == CMD_CREATE_CQ;
   assign qid_in_range = qid_q != '0 && 32'(qid_q) <= CFG.io_queues;
@@ -246,7 +245,8 @@ module sx_adm_queue
   sx_slot_done_t          out_next;
 
   assign out_free = !out_valid_q || done_ready_i;
-  assign check_fire = fields_valid_q && !blocked && (!check_immediate || out_free);
+  assign check_fire = fields_valid_q && map_valid_q && !blocked &&
+      (!check_immediate || out_free);
   assign del_done = del_finish && out_free && !(check_fire && check_immediate);
   assign abort_done = abort_finish_any && out_free && !(check_fire && check_immediate) &&
       !del_finish;
@@ -345,6 +345,119 @@ module sx_adm_queue
 
   assign sq_del_o = '{active: del_active_q, sqid: del_qid_q};
 
+  // SQ AND CQ MAPS
+  // The CQ of each SQ and the number of created SQs on each CQ are two RAMs,
+  // indexed by QID - 1. A command in the field register reads both once it is
+  // not blocked and is checked a cycle later, so no earlier write is missed.
+  // Create I/O CQ zeroes its count, so counts left over from before a clear
+  // are never read. Delete I/O SQ reads its CQ's count at its start and
+  // writes it back decremented a cycle later, while the delete blocks later
+  // commands.
+  localparam int unsigned IoQueues = CFG.io_queues;
+  localparam int unsigned MapAddrW = (IoQueues > 1) ? $clog2(IoQueues) : 1;
+  localparam int unsigned CountW = $clog2(IoQueues + 1);
+  localparam int unsigned CqidMapW = macro_width(SX_QID_W, IoQueues);
+  localparam int unsigned CountMapW = macro_width(CountW, IoQueues);
+
+  typedef logic [MapAddrW-1:0] map_addr_t;
+
+  map_addr_t            del_cq_q;
+  logic                 map_read;
+  logic                 dec_pending_q;
+  logic [CqidMapW-1:0]  cqid_map_rdata;
+  logic [CountMapW-1:0] count_map_rdata;
+  logic [CountW-1:0]    cq_count;
+  map_addr_t            count_raddr;
+  logic                 count_re;
+  logic                 count_we;
+  map_addr_t            count_waddr;
+  logic [CountW-1:0]    count_wdata;
+  logic                 cqid_we;
+
+  assign map_read = fields_valid_q && !map_valid_q && !blocked && !dec_pending_q;
+  assign cq_count = CountW'(count_map_rdata);
+  assign cq_used = cq_count != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_valid_q   <= 1'b0;
+      dec_pending_q <= 1'b0;
+    end else if (ctl_i.clear) begin
+      map_valid_q   <= 1'b0;
+      dec_pending_q <= 1'b0;
+    end else begin
+      if (check_fire) begin
+        map_valid_q <= 1'b0;
+      end else if (map_read) begin
+        map_valid_q <= 1'b1;
+      end
+      dec_pending_q <= del_start;
+    end
+  end
+
+  // A Create I/O SQ reads its CQ's count, everything else the count of its
+  // own QID. Delete I/O SQ reads again at its start, at its CQ.
+  always_comb begin
+    count_re = map_read || del_start;
+    if (del_start) begin
+      count_raddr = map_addr_t'(SX_QID_W'(cqid_map_rdata) - 1'b1);
+    end else if (kind_q == CMD_CREATE_SQ) begin
+      count_raddr = map_addr_t'(cqid - 1'b1);
+    end else begin
+      count_raddr = map_addr_t'(qid_q - 1'b1);
+    end
+
+    count_we = 1'b0;
+    count_waddr = map_addr_t'(qid_q - 1'b1);
+    count_wdata = '0;
+    if (dec_pending_q) begin
+      count_we = 1'b1;
+      count_waddr = del_cq_q;
+      count_wdata = cq_count - 1'b1;
+    end else if (check_fire && check_ok && kind_q == CMD_CREATE_CQ) begin
+      count_we = 1'b1;
+    end else if (check_fire && check_ok && kind_q == CMD_CREATE_SQ) begin
+      count_we = 1'b1;
+      count_waddr = map_addr_t'(cqid - 1'b1);
+      count_wdata = cq_count + 1'b1;
+    end
+    cqid_we = check_fire && check_ok && kind_q == CMD_CREATE_SQ;
+  end
+
+  always_ff @(posedge clk) begin
+    if (del_start) begin
+      del_cq_q <= count_raddr;
+    end
+  end
+
+  sx_ram_1r1w #(
+      .WIDTH(CqidMapW),
+      .DEPTH(IoQueues)
+  ) u_cqid_map (
+      .clk    (clk),
+      .we_i   (cqid_we),
+      .waddr_i(map_addr_t'(qid_q - 1'b1)),
+      .wdata_i(CqidMapW'(cqid)),
+      .wmask_i('1),
+      .re_i   (map_read),
+      .raddr_i(map_addr_t'(qid_q - 1'b1)),
+      .rdata_o(cqid_map_rdata)
+  );
+
+  sx_ram_1r1w #(
+      .WIDTH(CountMapW),
+      .DEPTH(IoQueues)
+  ) u_count_map (
+      .clk    (clk),
+      .we_i   (count_we),
+      .waddr_i(count_waddr),
+      .wdata_i(CountMapW'(count_wdata)),
+      .wmask_i('1),
+      .re_i   (count_re),
+      .raddr_i(count_raddr),
+      .rdata_o(count_map_rdata)
+  );
+
   // QUEUE UPDATES
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,9 +467,6 @@ module sx_adm_queue
       cq_cfg_valid_o <= 1'b0;
       sq_cfg_o       <= '0;
       cq_cfg_o       <= '0;
-      for (int q = 0; q < int'(Queues); q++) begin
-        sq_cqid_q[q] <= '0;
-      end
     end else if (ctl_i.clear) begin
       sq_created_q   <= '0;
       cq_created_q   <= '0;
@@ -368,7 +478,6 @@ module sx_adm_queue
 
       if (check_fire && check_ok && kind_q == CMD_CREATE_SQ) begin
         sq_created_q[qid] <= 1'b1;
-        sq_cqid_q[qid]    <= qid_t'(cqid);
         sq_cfg_o          <= check_cfg;
       end
       if (check_fire && check_ok && kind_q == CMD_CREATE_CQ) begin
@@ -505,10 +614,12 @@ module sx_adm_queue
 
   // IDLE
   assign idle_o = !fields_valid_q && !out_valid_q && del_state_q == DEL_IDLE && abort_valid_q == '0 &&
+      !dec_pending_q &&
       !req_pending_q && !sq_cfg_valid_o && !cq_cfg_valid_o;
 
   logic unused_signals;
-  assign unused_signals = ^{ctl_i, cdw11_q[15:3], ftl_abort_i.status};
+  assign unused_signals = ^{ctl_i, cdw11_q[15:3], ftl_abort_i.status, cqid_map_rdata,
+                            count_map_rdata};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

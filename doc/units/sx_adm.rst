@@ -28,8 +28,10 @@ Hardware commands
 -----------------
 
 ``sx_adm_queue`` takes the head of the hardware queue into a field register
-(CDW10, CDW11, PRP1 and the slot), which frees the buffer at once. The next
-stage checks the fields against the created-queue bitmaps, updates them, and
+(CDW10, CDW11, PRP1 and the slot), which frees the buffer at once. The queue
+maps below are read while the command waits there, and the check follows one
+cycle after the read.
+It checks the fields against the created-queue bitmaps, updates them, and
 pulses ``sq_cfg`` or ``cq_cfg`` one cycle later. Commands are checked one at a
 time, in entry order, and the bitmap written by one is seen by the next, so
 two creates of one queue never both succeed. Creates are checked in this
@@ -65,10 +67,19 @@ Deletes and Aborts are checked as below. A failure of a delete sets DNR.
    * - Abort: four Aborts pending
      - Abort Command Limit Exceeded (SCT 1, SC 0x03), DW0 bit 0 set
 
-The CQ of every created SQ is kept per SQ, so the Delete I/O CQ check is a
-compare per SQ and an OR. Delete I/O CQ clears the bitmap bit and sends
-``cq_cfg`` with ``create`` = 0. A check result, the end of a delete and the
-end of an Abort share one output register in that order, which feeds the
+The CQ of every created SQ and the number of created SQs on every CQ are
+two 1R1W RAMs indexed by QID - 1 (on the client build 64 x 7 bits each,
+widened to 16 bits so that each is one ``fakeregfile_64x64``; on boot 8 x 4
+bits in flops). A command in the field register reads both in the first cycle
+in which it is not blocked and is checked one cycle later, so the Delete I/O
+CQ check is one read of the CQ's count. Create I/O SQ writes its CQ and the
+incremented count of that CQ, and Create I/O CQ writes a zero count, so a
+count left from before ``ctl.clear`` is never read. Delete I/O SQ reads its
+CQ's count when it starts and writes it back decremented a cycle later. The
+delete blocks every later hardware command until it ends, so none of them can
+see the count before the SQ is gone. Delete I/O CQ clears the bitmap bit and
+sends ``cq_cfg`` with ``create`` = 0. A check result, the end of a delete and
+the end of an Abort share one output register in that order, which feeds the
 completion FIFO.
 
 ``ctl.clear`` clears the bitmaps, the buffers, both queues, the delete and the

@@ -112,7 +112,7 @@ Hazards
 - ``slot_info`` leaves from S1, two cycles after the last beat. Local
   completions leave the queue at S1 + 1 at the earliest. ``sx_adm`` gets the
   last admin beat in the same cycle as the parser and offers a create answer
-  three cycles after that, so ``slot_info`` precedes it by one cycle. This margin
+  five cycles after that, so ``slot_info`` precedes it by three cycles. This margin
   must be kept if either pipeline changes.
 - During a drain, queued slots are dropped one per cycle, and a parser drop in
   the same cycle wins. Unmarked descriptors already in the output buffer
