@@ -107,7 +107,7 @@ with zero wait.
 | 512-byte reads, 16 queues at depth 32 (boot: 8 queues) | 100 cycles per command | 19.9 | 36.6 | `make test` (`perf_small`) |
 | cells without RAM macros | 200,000 / 90,000 | 269,172 | 177,021 | `make synth` |
 | SRAM in RAM macros | 40 KiB | 46,160 bytes | 24,176 bytes | `make synth` |
-| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | +589.9 ps | +522.6 ps | `make sta` |
+| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | +589.9 ps | +522.0 ps | `make sta` |
 | total negative setup slack, same | 0 ps | 0 ps | 0 ps | `make sta` |
 | one-line RTL mutants killed (deliberate test bugs) | all | 23 killed, 1 proved equivalent, of 24 | | `make mutants` |
 | queue-protocol model, `sx_queue.m` | no error | 3,902,652 states, no error | | `make model` |
@@ -144,8 +144,8 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 | `sx_ctl` | 207 | 23 | 1,221.3 | 195 | 23 | 1,524.7 |
 | `sx_arb` | 52,019 | 5,738 | 1,259.2 | 10,886 | 1,384 | 1,583.2 |
 | `sx_sqf` | 14,633 | 2,436 | 1,552.6 | 12,577 | 2,105 | 1,602.4 |
-| `sx_cmd` | 12,371 | 2,445 | 1,221.4 | 15,167 | 3,161 | 522.6 |
-| `sx_adm` | 18,321 | 3,015 | 1,012.4 | 11,458 | 2,033 | 1,060.3 |
+| `sx_cmd` | 7,664 | 1,463 | 1,130.7 | 6,901 | 1,386 | 522.0 |
+| `sx_adm` | 16,776 | 2,801 | 1,093.7 | 11,359 | 2,039 | 1,140.0 |
 | `sx_prp` | 33,773 | 5,636 | 734.7 | 24,530 | 4,432 | 1,374.1 |
 | `sx_hmb` | 6,782 | 1,108 | 1,115.3 | | | |
 | `sx_dma` | 24,450 | 3,942 | 912.3 | 22,220 | 3,603 | 882.6 |
@@ -154,15 +154,17 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 | `sx_irq` | 2,679 | 388 | 986.0 | 2,168 | 405 | 1,293.8 |
 | `sx_nvme` top level | 86 | 1 | | 96 | 1 | |
 | output ports | | | 631.4 | | | 703.9 |
-| total | 269,172 | 42,658 | 589.9 | 177,021 | 31,345 | 522.6 |
+| total | 269,172 | 42,658 | 589.9 | 177,021 | 31,345 | 522.0 |
 
 The client macros are 20 `fakeregfile_128x64`, 6 `fakeregfile_32x46`, 4
 `fakeregfile_64x64`, 3 `fakeram_256x64` and 2 `fakeram7_256x256`. The boot
 macros are 7 `fakeram7_64x28`, 6 `fakeregfile_32x46`, 4 `fakeram_256x128`, 4
 `fakeregfile_128x64` and 2 `fakeregfile_64x64`.
 
-The client `sx_cmd` row and the client slack come from a later run than the
-other client figures. The worst client path used to start at `u_sqf/sqe_o[1]`,
+The `sx_cmd` and `sx_adm` rows and the slack figures come from later runs of
+the whole build than the other rows and the totals. The client `sx_adm` row
+was measured before the SQ-to-CQ map moved into RAM, after which
+`make synth BUILD=client TOP=sx_adm` gives 15,341 cells and 2,377 flops. The worst client path used to start at `u_sqf/sqe_o[1]`,
 the SQE beat number, whose decode drove the write mask of the `sx_cmd` field
 RAM on 129 macro pins. On the client build only beat 0 writes that RAM, so
 the mask is now constant and no client endpoint fails.
@@ -182,6 +184,22 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   34,000 client cells. The largest units are `sx_arb`, `sx_buf` and `sx_cpl`
   on the client and `sx_buf` and `sx_cpl` on the boot build. The limits are
   missed after two reduction rounds, and the best figures are those above.
+- `sx_cmd` meets its cell budget on both builds (`make synth TOP=sx_cmd`:
+  7,879 client and 7,032 boot cells against 9,000 and 8,000), but its client
+  macros hold 10,792 bytes against the 6,500 allowed. Beside the 6,144-byte
+  command table, the dispatch and local-completion queues take 2,048 bytes
+  each and the field RAM 552. Folding them into a 1R1W table written beat by
+  beat, with one pending bit per slot, is planned and not built.
+- `sx_adm` misses its cell budget (`make synth TOP=sx_adm`: 15,341 client and
+  12,012 boot cells against 9,000 and 6,000). The two admin entry buffers are
+  1,024 flops with their write decode and a 32-to-1 read mux. Moving them
+  into RAM needs one more cycle of mailbox read latency in `sx_regs`, which
+  has not been made.
+- `make sta BUILD=boot TOP=sx_cmd` fails by 246.6 ps on 192 endpoints. With
+  30% of the period as input delay at the `sqe_i` port, the SQE beat number
+  drives the write mask of the boot field RAM, whose held fields come from
+  three different beats. The boot field RAM and its mask are unchanged, and
+  this unit-alone run was not made before the change.
 - The RAM macros of the client build hold 46,160 bytes, above the 40 KiB of
   SRAM allowed. Small arrays are rounded up to the macro shapes the platform
   has (twenty `fakeregfile_128x64`).
