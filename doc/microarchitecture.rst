@@ -71,8 +71,9 @@ leave in the same cycle. The receiver checks the queue and the value, and an
 invalid write is dropped and reported as an event.
 
 ``sx_adm`` creates and deletes I/O queues with ``sq_cfg`` (to ``sx_arb``) and
-``cq_cfg`` (to ``sx_arb`` and ``sx_cpl``). ``size`` is the number of entries
-minus one. A created SQ starts with tail, head and fetch pointer at zero. A
+``cq_cfg`` (to ``sx_arb`` and ``sx_cpl``). The receivers read the word only
+while its valid is high, and the two valids never rise together. ``size`` is
+the number of entries minus one. A created SQ starts with tail, head and fetch pointer at zero. A
 created CQ starts with tail zero, phase one and credit ``size``.
 
 Fetch

@@ -459,14 +459,17 @@ module sx_adm_queue
   );
 
   // QUEUE UPDATES
+  // One register drives both sq_cfg and cq_cfg, because at most one of the
+  // two valids rises in a cycle and the receivers read the word only then.
+  sx_qcfg_t cfg_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_created_q   <= '0;
       cq_created_q   <= '0;
       sq_cfg_valid_o <= 1'b0;
       cq_cfg_valid_o <= 1'b0;
-      sq_cfg_o       <= '0;
-      cq_cfg_o       <= '0;
+      cfg_q          <= '0;
     end else if (ctl_i.clear) begin
       sq_created_q   <= '0;
       cq_created_q   <= '0;
@@ -478,22 +481,25 @@ module sx_adm_queue
 
       if (check_fire && check_ok && kind_q == CMD_CREATE_SQ) begin
         sq_created_q[qid] <= 1'b1;
-        sq_cfg_o          <= check_cfg;
       end
       if (check_fire && check_ok && kind_q == CMD_CREATE_CQ) begin
         cq_created_q[qid] <= 1'b1;
-        cq_cfg_o          <= check_cfg;
       end
       if (check_fire && check_ok && kind_q == CMD_DELETE_CQ) begin
         cq_created_q[qid] <= 1'b0;
-        cq_cfg_o          <= check_cfg;
+      end
+      if (check_fire && check_ok && kind_q != CMD_DELETE_SQ && kind_q != CMD_ABORT) begin
+        cfg_q <= check_cfg;
       end
       if (del_done) begin
         sq_created_q[del_qid_q] <= 1'b0;
-        sq_cfg_o                <= '{qid: del_qid_q, create: 1'b0, default: '0};
+        cfg_q                   <= '{qid: del_qid_q, create: 1'b0, default: '0};
       end
     end
   end
+
+  assign sq_cfg_o = cfg_q;
+  assign cq_cfg_o = cfg_q;
 
   // ABORT TABLE
   // Each entry waits for the FTL's answer to its kind-1 request. A command
@@ -646,6 +652,9 @@ module sx_adm_queue
 
   a_del_qid :
   assert property (@(posedge clk) disable iff (!rst_n) del_active_q |-> del_qid_q != '0);
+
+  a_one_config :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sq_cfg_valid_o && cq_cfg_valid_o));
 
   a_one_done :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -32,7 +32,9 @@ Hardware commands
 maps below are read while the command waits there, and the check follows one
 cycle after the read.
 It checks the fields against the created-queue bitmaps, updates them, and
-pulses ``sq_cfg`` or ``cq_cfg`` one cycle later. Commands are checked one at a
+pulses ``sq_cfg`` or ``cq_cfg`` one cycle later. Both carry the same
+registered word, which is meaningful only while its valid is high, and at
+most one of the two valids is high in a cycle. Commands are checked one at a
 time, in entry order, and the bitmap written by one is seen by the next, so
 two creates of one queue never both succeed. Creates are checked in this
 order, and each failure sets DNR:

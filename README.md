@@ -163,8 +163,9 @@ macros are 7 `fakeram7_64x28`, 6 `fakeregfile_32x46`, 4 `fakeram_256x128`, 4
 
 The `sx_cmd` and `sx_adm` rows and the slack figures come from later runs of
 the whole build than the other rows and the totals. The client `sx_adm` row
-was measured before the SQ-to-CQ map moved into RAM, after which
-`make synth BUILD=client TOP=sx_adm` gives 15,341 cells and 2,377 flops. The worst client path used to start at `u_sqf/sqe_o[1]`,
+was measured before the SQ-to-CQ map moved into RAM, and both `sx_adm` rows
+before the queue set-up outputs shared one register. After those, `make synth TOP=sx_adm` gives 14,741 cells
+and 2,300 flops on the client build and 11,777 cells and 1,972 flops on boot. The worst client path used to start at `u_sqf/sqe_o[1]`,
 the SQE beat number, whose decode drove the write mask of the `sx_cmd` field
 RAM on 129 macro pins. On the client build only beat 0 writes that RAM, so
 the mask is now constant and no client endpoint fails.
@@ -190,8 +191,8 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   command table, the dispatch and local-completion queues take 2,048 bytes
   each and the field RAM 552. Folding them into a 1R1W table written beat by
   beat, with one pending bit per slot, is planned and not built.
-- `sx_adm` misses its cell budget (`make synth TOP=sx_adm`: 15,341 client and
-  12,012 boot cells against 9,000 and 6,000). The two admin entry buffers are
+- `sx_adm` misses its cell budget (`make synth TOP=sx_adm`: 14,741 client and
+  11,777 boot cells against 9,000 and 6,000). The two admin entry buffers are
   1,024 flops with their write decode and a 32-to-1 read mux. Moving them
   into RAM needs one more cycle of mailbox read latency in `sx_regs`, which
   has not been made.
