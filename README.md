@@ -164,11 +164,14 @@ macros are 7 `fakeram7_64x28`, 6 `fakeregfile_32x46`, 4 `fakeram_256x128`, 4
 The `sx_cmd` and `sx_adm` rows and the slack figures come from later runs of
 the whole build than the other rows and the totals. The client `sx_adm` row
 was measured before the SQ-to-CQ map moved into RAM, and both `sx_adm` rows
-before the queue set-up outputs shared one register. After those, `make synth TOP=sx_adm` gives 14,741 cells
-and 2,300 flops on the client build and 11,777 cells and 1,972 flops on boot. The worst client path used to start at `u_sqf/sqe_o[1]`,
-the SQE beat number, whose decode drove the write mask of the `sx_cmd` field
-RAM on 129 macro pins. On the client build only beat 0 writes that RAM, so
-the mask is now constant and no client endpoint fails.
+before the queue set-up outputs shared one register. After those,
+`make synth TOP=sx_adm` gives 14,741 cells and 2,300 flops on the client build
+and 11,777 cells and 1,972 flops on boot.
+
+The worst client path used to start at `u_sqf/sqe_o[1]`, the SQE beat number,
+whose decode drove the write mask of the `sx_cmd` field RAM on 129 macro pins.
+On the client build only beat 0 writes that RAM, so the mask is now constant
+and no client endpoint fails.
 
 ## Known issues
 
