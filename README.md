@@ -145,7 +145,7 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 | `sx_arb` | 52,019 | 5,738 | 1,259.2 | 10,886 | 1,384 | 1,583.2 |
 | `sx_sqf` | 14,633 | 2,436 | 1,552.6 | 12,577 | 2,105 | 1,602.4 |
 | `sx_cmd` | 7,664 | 1,463 | 1,130.7 | 6,901 | 1,386 | 522.0 |
-| `sx_adm` | 16,776 | 2,801 | 1,093.7 | 11,359 | 2,039 | 1,140.0 |
+| `sx_adm` | 14,744 | 2,376 | 1,084.7 | 11,359 | 2,039 | 1,140.0 |
 | `sx_prp` | 33,773 | 5,636 | 734.7 | 24,530 | 4,432 | 1,374.1 |
 | `sx_hmb` | 6,782 | 1,108 | 1,115.3 | | | |
 | `sx_dma` | 24,450 | 3,942 | 912.3 | 22,220 | 3,603 | 882.6 |
@@ -162,9 +162,8 @@ macros are 7 `fakeram7_64x28`, 6 `fakeregfile_32x46`, 4 `fakeram_256x128`, 4
 `fakeregfile_128x64` and 2 `fakeregfile_64x64`.
 
 The `sx_cmd` and `sx_adm` rows and the slack figures come from later runs of
-the whole build than the other rows and the totals. The client `sx_adm` row
-was measured before the SQ-to-CQ map moved into RAM, and both `sx_adm` rows
-before the queue set-up outputs shared one register. After those,
+the whole build than the other rows and the totals. Both `sx_adm` rows were
+measured before the queue set-up outputs shared one register. After that,
 `make synth TOP=sx_adm` gives 14,741 cells and 2,300 flops on the client build
 and 11,777 cells and 1,972 flops on boot.
 
@@ -188,6 +187,10 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   34,000 client cells. The largest units are `sx_arb`, `sx_buf` and `sx_cpl`
   on the client and `sx_buf` and `sx_cpl` on the boot build. The limits are
   missed after two reduction rounds, and the best figures are those above.
+- The SQ-to-CQ map of `sx_adm` adds two `fakeregfile_64x64` to the client
+  build, and the widened boot queues of `sx_cmd` two to the boot build, so
+  `make synth` of this branch gives 47,184 bytes of macros on the client
+  build and 25,712 on boot.
 - `sx_cmd` meets its cell budget on both builds (`make synth TOP=sx_cmd`:
   7,879 client and 7,032 boot cells against 9,000 and 8,000), but its client
   macros hold 10,792 bytes against the 6,500 allowed. Beside the 6,144-byte
