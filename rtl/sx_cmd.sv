@@ -331,7 +331,8 @@ module sx_cmd
       checked.entry.attr = parsed.cdw11[2:0];
     end
     if (!is_admin && CFG.sgl_enable && psdt_sgl) begin
-      checked.entry.dptr = {parsed.prp2[63:56], parsed.prp2[31:0], 8'h00, parsed.prp1[SX_HADDR_W-1:0]};
+      checked.entry.dptr = {parsed.prp2[63:56], parsed.prp2[31:0], 8'h00,
+                            parsed.prp1[SX_HADDR_W-1:0]};
     end else begin
       checked.entry.dptr = {parsed.prp2[SX_HADDR_W-1:2], parsed.prp1[SX_HADDR_W-1:2]};
     end
