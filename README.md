@@ -107,9 +107,9 @@ with zero wait.
 | 512-byte reads, 16 queues at depth 32 (boot: 8 queues) | 100 cycles per command | 19.9 | 36.6 | `make test` (`perf_small`) |
 | cells without RAM macros | 200,000 / 90,000 | 269,172 | 177,021 | `make synth` |
 | SRAM in RAM macros | 40 KiB | 46,160 bytes | 24,176 bytes | `make synth` |
-| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | −135.5 ps | +522.6 ps | `make sta` |
-| total negative setup slack, same | 0 ps | −1,434.2 ps | 0 ps | `make sta` |
-| one-line RTL mutants killed (deliberate test bugs) | all | 22 killed, 1 proved equivalent, of 23 | | `make mutants` |
+| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | +589.9 ps | +522.0 ps | `make sta` |
+| total negative setup slack, same | 0 ps | 0 ps | 0 ps | `make sta` |
+| one-line RTL mutants killed (deliberate test bugs) | all | 23 killed, 1 proved equivalent, of 24 | | `make mutants` |
 | queue-protocol model, `sx_queue.m` | no error | 3,902,652 states, no error | | `make model` |
 | completion-pipeline model, `sx_cpl_pipe.m` | no error | 36,936 states, no error | | `make model` |
 
@@ -144,8 +144,8 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 | `sx_ctl` | 207 | 23 | 1,221.3 | 195 | 23 | 1,524.7 |
 | `sx_arb` | 52,019 | 5,738 | 1,259.2 | 10,886 | 1,384 | 1,583.2 |
 | `sx_sqf` | 9,954 | 1,616 | 1,217.9 | 6,611 | 1,001 | 1,237.7 |
-| `sx_cmd` | 10,889 | 2,433 | −135.5 | 15,167 | 3,161 | 522.6 |
-| `sx_adm` | 18,321 | 3,015 | 1,012.4 | 11,458 | 2,033 | 1,060.3 |
+| `sx_cmd` | 7,664 | 1,463 | 1,130.7 | 6,901 | 1,386 | 522.0 |
+| `sx_adm` | 14,744 | 2,376 | 1,084.7 | 11,359 | 2,039 | 1,140.0 |
 | `sx_prp` | 33,773 | 5,636 | 734.7 | 24,530 | 4,432 | 1,374.1 |
 | `sx_hmb` | 6,782 | 1,108 | 1,115.3 | | | |
 | `sx_dma` | 24,450 | 3,942 | 912.3 | 22,220 | 3,603 | 882.6 |
@@ -154,7 +154,7 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 | `sx_irq` | 2,904 | 404 | 1,220.9 | 1,403 | 262 | 1,302.0 |
 | `sx_nvme` top level | 86 | 1 | | 96 | 1 | |
 | output ports | | | 631.4 | | | 703.9 |
-| total | 269,172 | 42,658 | −135.5 | 177,021 | 31,345 | 522.6 |
+| total | 269,172 | 42,658 | 589.9 | 177,021 | 31,345 | 522.0 |
 
 The `sx_regs` and `sx_sqf` rows come from `make synth TOP=sx_regs` and `make
 synth TOP=sx_sqf` (with `make sta` on the same netlists) on both builds, after
@@ -179,10 +179,16 @@ The client macros are 20 `fakeregfile_128x64`, 6 `fakeregfile_32x46`, 4
 macros are 7 `fakeram7_64x28`, 6 `fakeregfile_32x46`, 4 `fakeram_256x128`, 4
 `fakeregfile_128x64` and 2 `fakeregfile_64x64`.
 
-Every failing client endpoint is in `sx_cmd`. The worst path starts at
-`u_sqf/sqe_o[1]`, whose buffer drives more than 130 loads in the parser, and
-ends at `u_cmd/tag_busy_q[10]`. Synthesis does not buffer for fan-out, and
-placement will. Whether these paths then close has not been checked.
+The `sx_cmd` and `sx_adm` rows and the slack figures come from later runs of
+the whole build than the other rows and the totals. Both `sx_adm` rows were
+measured before the queue set-up outputs shared one register. After that,
+`make synth TOP=sx_adm` gives 14,741 cells and 2,300 flops on the client build
+and 11,777 cells and 1,972 flops on boot.
+
+The worst client path used to start at `u_sqf/sqe_o[1]`, the SQE beat number,
+whose decode drove the write mask of the `sx_cmd` field RAM on 129 macro pins.
+On the client build only beat 0 writes that RAM, so the mask is now constant
+and no client endpoint fails.
 
 ## Known issues
 
@@ -210,6 +216,26 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   ownership on the transfer stream. A command later bound to that slot with
   the same DPTR, CID, SQID, direction and list entry count then reuses the
   old list lines, so a list page rewritten in between is not read again.
+- The SQ-to-CQ map of `sx_adm` adds two `fakeregfile_64x64` to the client
+  build, and the widened boot queues of `sx_cmd` two to the boot build, so
+  `make synth` of this branch gives 47,184 bytes of macros on the client
+  build and 25,712 on boot.
+- `sx_cmd` meets its cell budget on both builds (`make synth TOP=sx_cmd`:
+  7,879 client and 7,032 boot cells against 9,000 and 8,000), but its client
+  macros hold 10,792 bytes against the 6,500 allowed. Beside the 6,144-byte
+  command table, the dispatch and local-completion queues take 2,048 bytes
+  each and the field RAM 552. Folding them into a 1R1W table written beat by
+  beat, with one pending bit per slot, is planned and not built.
+- `sx_adm` misses its cell budget (`make synth TOP=sx_adm`: 14,741 client and
+  11,777 boot cells against 9,000 and 6,000). The two admin entry buffers are
+  1,024 flops with their write decode and a 32-to-1 read mux. Moving them
+  into RAM needs one more cycle of mailbox read latency in `sx_regs`, which
+  has not been made.
+- `make sta BUILD=boot TOP=sx_cmd` fails by 246.6 ps on 192 endpoints. With
+  30% of the period as input delay at the `sqe_i` port, the SQE beat number
+  drives the write mask of the boot field RAM, whose held fields come from
+  three different beats. The boot field RAM and its mask are unchanged, and
+  this unit-alone run was not made before the change.
 - The RAM macros of the client build hold 46,160 bytes, above the 40 KiB of
   SRAM allowed. Small arrays are rounded up to the macro shapes the platform
   has (twenty `fakeregfile_128x64`).
@@ -221,17 +247,9 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   because the pop reads them in the cycle it acts. The boot build meets its
   share (8,681 cells against 11,000).
 - Timing at 360 MHz is measured only on the synthesized netlist at the slow
-  corner, before placement (`make sta`). The client build misses by 135.5 ps
-  on 11 endpoints in `sx_cmd`, behind an unbuffered fan-out. `make pnr` has
+  corner, before placement (`make sta`). `make pnr` has
   not been run, so neither hold nor the fast corner has been checked, and no
   gate-level simulation has been run.
-- `abort` (client and boot) fails. An Abort is compared with a command only
-  when the command is read from the command table for dispatch, so a command
-  already queued for the FTL reaches it ahead of the abort request, and when
-  the FTL has completed it by then, the command ends normally and the Abort
-  reports it not aborted. An Abort entry matches at most one command, but a
-  command that reuses the CID after the target completed, before the Abort
-  was checked, can still be aborted.
 - `sx_arb` on the boot build is 10,815 cells (`make synth BUILD=boot
   TOP=sx_arb`) against its budget of 6,000. Its 8-deep tables stay flops
   inside the RAM wrapper, so moving them into RAMs saved only read muxes.
