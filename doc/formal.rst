@@ -142,7 +142,7 @@ reached: an append to a list whose only entry is being popped, at step 7.
 
 The unbounded proof is a k-induction at depth 8. It needs the unit's state
 tied to the checker's shadow, so the checker reads the pipeline, list and
-queue registers of ``sx_cpl`` and the words of its CQID and link RAMs. A
+queue registers of ``sx_cpl`` and the words of its parsed-word and link RAMs. A
 pending slot sits in exactly one place, and each place has a rank, from the
 oldest to the newest:
 
@@ -157,8 +157,8 @@ The invariants are:
 
 - every queue entry names a pending slot and its CQ, no slot twice, and the
   queue pointers differ by the count (``queue_ok``);
-- the append stages hold pending slots with their CQ, the CQID RAM holds the
-  CQ of every parsed or pending slot, and no slot is parsed and pending at
+- the append stages hold pending slots with their CQ, the parsed word holds
+  the CQ of every parsed or pending slot, and no slot is parsed and pending at
   once (``pipe_ok``);
 - a CQ is non-empty exactly when it has listed slots, the walk along the
   links from its head visits exactly those slots and ends at its tail, and a
@@ -177,10 +177,11 @@ attempts at an unbounded proof were made with the task ``cpl_once:cqe_prove``.
 The first used the invariants above and failed induction on ``cqe_in_place``.
 The second added two more, which ``dv/unit/cpl_once`` also checks:
 
-- the CID, SQID, status, DW0 and error RAMs hold the shadow's values for every
-  parsed or pending slot, the CQ base, size and valid bit match the CQ model,
-  every parsed or pending slot's CQ exists, and the RAM outputs and capture of
-  the turn hold the values of the queue head (``data_ok``);
+- the parsed and result words hold the shadow's CID, SQID, status, DW0 and
+  error for every parsed or pending slot, the CQ base, size and valid bit match the CQ model,
+  every parsed or pending slot's CQ exists, and the RAM outputs (the parsed
+  word only while it is read) and capture of the turn hold the values of the
+  queue head (``data_ok``);
 - with no drain seen, the queued entries of each CQ follow the modelled tail
   one after another with their phase, and the allocation tail is the entry
   after the last of them (``place_ok``).

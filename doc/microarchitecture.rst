@@ -265,7 +265,8 @@ Completion and interrupts
 -------------------------
 
 ``sx_cpl`` appends slots from three sources (FTL completion, ``local_done``,
-``adm_done``) to per-CQ lists, one append per cycle. The CQE is built from the
+``adm_done``) to per-CQ lists, one append per cycle, except in a cycle in
+which the turn of a CQE reads the slot RAM or a transfer error writes it. The CQE is built from the
 per-slot state (CID, SQID, CQID, status, DW0), the SQ head from ``sx_arb``
 (``head_lookup``, same cycle) and the CQ's tail and phase. Once the CQE burst
 has been taken by the host mux the slot is freed (``slot_free`` to

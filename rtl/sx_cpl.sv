@@ -73,17 +73,6 @@ module sx_cpl
   localparam int unsigned VecW = $clog2(CFG.msix_vectors);
   localparam int unsigned HaddrW = CFG.host_addr_bits;
   localparam int unsigned CqeW = 128;
-  localparam int unsigned StatusW = $bits(sx_status_t);
-  localparam int unsigned InfoW = 16 + QidW;
-  localparam int unsigned DoneW = StatusW + 32;
-  // The boot build pads small per-slot words up to the RAM wrapper's macro
-  // threshold. It has macro bytes to spare and is short of cells, and a
-  // macro costs far fewer cells than the same array in flops.
-  localparam int unsigned MacroMinBits = 1024;
-  localparam bit PadToMacro = (CFG.slots == 64);
-  localparam int unsigned MacroFill = PadToMacro ? (MacroMinBits + CFG.slots - 1) / CFG.slots : 0;
-  localparam int unsigned CqidW = (QidW > MacroFill) ? QidW : MacroFill;
-  localparam int unsigned FaultW = (10 > MacroFill) ? 10 : MacroFill;
   localparam int unsigned Sources = 3;
   localparam int unsigned SrcFtl = 0;
   localparam int unsigned SrcLocal = 1;
@@ -109,6 +98,20 @@ module sx_cpl
     sx_slot_err_e kind;
     logic [7:0]   sc;
   } fault_t;
+
+  typedef struct packed {
+    info_t info;
+    qid_t  cqid;
+  } parsed_t;
+
+  typedef struct packed {
+    done_t  done;
+    fault_t fault;
+  } result_t;
+
+  localparam int unsigned ParsedW = $bits(parsed_t);
+  localparam int unsigned ResultW = $bits(result_t);
+  localparam int unsigned FaultW = $bits(fault_t);
 
   typedef struct packed {
     slot_t slot;
@@ -141,7 +144,11 @@ module sx_cpl
 
   // APPEND ARBITRATION
   // Round robin among the FTL, local and admin completions, one per cycle.
-  // Appends never stall, because every slot has room in the lists.
+  // The lists always have room. An append waits in a cycle in which the turn
+  // reads the parsed word or a transfer error writes the result word, because
+  // each of those RAMs has a single read and a single write port.
+  logic turn_read;
+  logic fault_write;
   logic  [        Sources-1:0] source_request;
   logic  [        Sources-1:0] source_grant;
   logic  [$clog2(Sources)-1:0] source_index;
@@ -152,7 +159,7 @@ module sx_cpl
   done_t                       accept_done;
 
   assign source_request = {adm_done_valid_i, local_done_valid_i, ftl_cpl_valid_i} &
-      {Sources{live_q && !ctl_i.clear}};
+      {Sources{live_q && !ctl_i.clear && !turn_read && !fault_write}};
 
   sx_rr_arb #(
       .N(Sources)
@@ -203,79 +210,56 @@ module sx_cpl
   end
 
   // PER-SLOT STATE
-  // CQID and {CID, SQID} are written when the entry is parsed, status and DW0
-  // at append. The CQID has its own RAM because the append reads it while
-  // the turn of an older slot reads the others.
+  // The parsed word {CID, SQID, CQID} is written when the entry is parsed.
+  // The append reads its CQID and the turn reads the rest. The result word
+  // {status, DW0, fault} is written in two parts under the mask, at append
+  // and on a transfer error, and read by the turn.
   logic append_write;
-  logic [CqidW-1:0] cqid_wide;
+  parsed_t parsed_wdata;
+  parsed_t parsed_rdata;
+  result_t result_wdata;
+  result_t result_rdata;
+  logic [ResultW-1:0] result_wmask;
   qid_t cqid_rdata;
-  info_t info_wdata;
   info_t info_rdata;
   done_t done_rdata;
   logic pop_valid;
   qid_t pop_cq;
   slot_t pop_slot;
-  logic turn_read;
   logic turn_capture;
   turn_t turn_head;
 
   assign append_write = accept && !accept_abort;
-  assign info_wdata   = '{cid: slot_info_i.cid, sqid: qid_t'(slot_info_i.sqid)};
+  assign parsed_wdata = '{
+      info: '{cid: slot_info_i.cid, sqid: qid_t'(slot_info_i.sqid)},
+      cqid: qid_t'(slot_info_i.cqid)
+  };
 
   sx_ram_1r1w #(
-      .WIDTH(CqidW),
+      .WIDTH(ParsedW),
       .DEPTH(CFG.slots)
-  ) u_cqid (
+  ) u_parsed (
       .clk    (clk),
       .we_i   (slot_info_valid_i),
       .waddr_i(slot_t'(slot_info_i.slot)),
-      .wdata_i(CqidW'(qid_t'(slot_info_i.cqid))),
-      .wmask_i({CqidW{1'b1}}),
-      .re_i   (append_write),
-      .raddr_i(accept_slot),
-      .rdata_o(cqid_wide)
+      .wdata_i(parsed_wdata),
+      .wmask_i({ParsedW{1'b1}}),
+      .re_i   (turn_read || append_write),
+      .raddr_i(turn_read ? turn_head.slot : accept_slot),
+      .rdata_o(parsed_rdata)
   );
 
-  assign cqid_rdata = qid_t'(cqid_wide);
-
-  sx_ram_1r1w #(
-      .WIDTH(InfoW),
-      .DEPTH(CFG.slots)
-  ) u_info (
-      .clk    (clk),
-      .we_i   (slot_info_valid_i),
-      .waddr_i(slot_t'(slot_info_i.slot)),
-      .wdata_i(info_wdata),
-      .wmask_i({InfoW{1'b1}}),
-      .re_i   (turn_read),
-      .raddr_i(turn_head.slot),
-      .rdata_o(info_rdata)
-  );
-
-  sx_ram_1r1w #(
-      .WIDTH(DoneW),
-      .DEPTH(CFG.slots)
-  ) u_done (
-      .clk    (clk),
-      .we_i   (append_write),
-      .waddr_i(accept_slot),
-      .wdata_i(accept_done),
-      .wmask_i({DoneW{1'b1}}),
-      .re_i   (turn_read),
-      .raddr_i(turn_head.slot),
-      .rdata_o(done_rdata)
-  );
+  assign cqid_rdata = parsed_rdata.cqid;
+  assign info_rdata = parsed_rdata.info;
 
   // TRANSFER ERRORS
   // The first error of a command is kept, and the next command in the slot
-  // starts clean. A flag per slot says whether the fault RAM holds an error
-  // of the current command.
+  // starts clean. A flag per slot says whether the result word holds an
+  // error of the current command.
   logic   [CFG.slots-1:0] fault_q;
-  logic                   fault_write;
   slot_t                  fault_slot;
   fault_t                 fault_wdata;
   fault_t                 fault_rdata;
-  logic   [   FaultW-1:0] fault_wide;
 
   assign fault_slot  = slot_t'(slot_err_i.slot);
   assign fault_write = slot_err_valid_i && !fault_q[fault_slot];
@@ -295,21 +279,30 @@ module sx_cpl
     end
   end
 
+  // RESULT WORD
+  // Only the error bits are masked. An error write clears the status and DW0
+  // bits, which the append of the slot fills later, because an error always
+  // comes before its slot's completion. A mask net on every bit would drive
+  // about a hundred macro pins, which synthesis leaves unbuffered.
+  assign result_wdata = '{done: fault_write ? '0 : accept_done, fault: fault_wdata};
+  assign result_wmask = {{(ResultW - FaultW){1'b1}}, {FaultW{fault_write}}};
+
   sx_ram_1r1w #(
-      .WIDTH(FaultW),
+      .WIDTH(ResultW),
       .DEPTH(CFG.slots)
-  ) u_fault (
+  ) u_result (
       .clk    (clk),
-      .we_i   (fault_write),
-      .waddr_i(fault_slot),
-      .wdata_i(FaultW'(fault_wdata)),
-      .wmask_i({FaultW{1'b1}}),
+      .we_i   (fault_write || append_write),
+      .waddr_i(fault_write ? fault_slot : accept_slot),
+      .wdata_i(result_wdata),
+      .wmask_i(result_wmask),
       .re_i   (turn_read),
       .raddr_i(turn_head.slot),
-      .rdata_o(fault_wide)
+      .rdata_o(result_rdata)
   );
 
-  assign fault_rdata = fault_t'(fault_wide[$bits(fault_t)-1:0]);
+  assign done_rdata  = result_rdata.done;
+  assign fault_rdata = result_rdata.fault;
 
   // An error written in the cycle of the turn read misses the read, so it is
   // forwarded.
@@ -435,15 +428,16 @@ module sx_cpl
   );
 
   // TURN CAPTURE
-  // The RAM words of the oldest popped slot arrive. The SQ head and the
-  // status with its transfer fault are registered here, so the offer never
-  // sees them move.
+  // The RAM words of the oldest popped slot arrive. The SQ head, the status
+  // with its transfer fault and the CID and SQID are registered here, because
+  // the next append read replaces the parsed word while the CQE waits.
   turn_t        turn_entry;
   logic         turn_fault;
   sx_slot_err_e turn_err_kind;
   logic [7:0]   turn_err_sc;
   logic [SX_QIDX_W-1:0] turn_sq_head_q;
   sx_status_t   turn_status_q;
+  info_t        turn_info_q;
 
   assign turn_entry = '{
       slot: pop_slot,
@@ -462,6 +456,7 @@ module sx_cpl
   always_ff @(posedge clk) begin
     if (turn_capture) begin
       turn_sq_head_q <= head_lookup_head_i;
+      turn_info_q    <= info_rdata;
       turn_status_q  <= merge_status(turn_err_kind, turn_err_sc, done_rdata.status);
     end
   end
@@ -477,10 +472,10 @@ module sx_cpl
     turn_cqe = '0;
     turn_cqe[31:0] = done_rdata.dw0;
     turn_cqe[79:64] = 16'(turn_sq_head_q);
-    turn_cqe[95:80] = 16'(info_rdata.sqid);
+    turn_cqe[95:80] = 16'(turn_info_q.sqid);
     turn_cqe[127:113] = turn_status_q;
     turn_cqe[112] = turn_head.phase;
-    turn_cqe[111:96] = info_rdata.cid;
+    turn_cqe[111:96] = turn_info_q.cid;
   end
 
   // CQE WRITE
@@ -536,7 +531,7 @@ module sx_cpl
       !credit_valid_o && !ftl_abort_valid_o;
 
   logic unused_signals;
-  assign unused_signals = ^{source_index, cqid_wide, fault_wide, turn_head.last};
+  assign unused_signals = ^{source_index, turn_head.last};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -575,6 +570,13 @@ module sx_cpl
 
   a_pop_existing_cq :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> alloc_exists);
+
+  a_error_before_append :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_write |-> !owned_q[fault_slot]);
+
+  a_append_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      append_write |-> !turn_read && !fault_write);
 
   a_abort_not_appended :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,24 +10,39 @@ W offer, the B ring, the slot and post returns and the event port.
 Tables
 ------
 
-Per-slot state lives in ``sx_ram_1r1w`` RAMs. Tables with different writers or
-readers are kept apart, because each RAM has one write and one read port.
+Per-slot state lives in ``sx_ram_1r1w`` RAMs. Fields of different tables
+share one word where their readers and writers can be scheduled on the RAM's
+single read and write port, so that a 256-entry table of the client takes two
+``fakeregfile_128x64`` once instead of once per field.
 
-==================  ====================  ===========================  =============================
-per-slot state      written at            read at                      width (client / boot)
-==================  ====================  ===========================  =============================
-CQID                ``slot_info``         append                       7 / 4, padded to 16 on boot
-CID, SQID           ``slot_info``         turn                         23 / 20
-status, DW0         append                turn                         47 / 47
-error kind, code    first ``slot_err``    turn                         10, padded to 16 on boot
-link                append to a list      pop                          8 / 6, padded to 16 on boot
-error flag          first ``slot_err``    turn                         flops, cleared at ``slot_info``
-==================  ====================  ===========================  =============================
+==================  =============================  ===========================  =====================
+per-slot word       written at                     read at                      width (client / boot)
+==================  =============================  ===========================  =====================
+parsed              ``slot_info``                  append (CQID), turn (rest)   30 / 24
+result              append (status, DW0),          turn                         57 / 57
+                    first ``slot_err`` (error)
+link                append to a list               pop                          8 / 6, padded to 16 on boot
+error flag          first ``slot_err``             turn                         flops, cleared at ``slot_info``
+==================  =============================  ===========================  =====================
 
-On the boot build a 64-entry table narrower than 16 bits is padded to 16 bits,
-so that it reaches the 1,024 bits at which the RAM wrapper uses a macro instead
-of flops. The padding costs macro bytes, which the boot build has to spare, and
-saves several thousand cells. The client tables are large enough as they are.
+The parsed word holds CID, SQID and CQID. The result word holds status, DW0
+and the error kind and code. The append writes status and DW0 with the error
+bits masked. An error write sets the error bits and clears status and DW0,
+which is safe because an error always comes before the completion of its
+slot (assertion ``a_error_before_append``). Only the error bits are masked
+because a mask net on every bit would drive about a hundred macro pins, which
+synthesis leaves unbuffered.
+Each word has one reader or one writer that cannot wait (the turn read has
+priority over the append, and ``slot_err`` has no ready), so the append waits
+for a cycle in which the turn reads the parsed word or an error writes the
+result word. An append waits one cycle for each of these, which leaves the
+idle latency unchanged. An assertion checks that an append never meets
+either.
+
+On the boot build the link table is padded to 16 bits, so that it reaches the
+1,024 bits at which the RAM wrapper uses a macro instead of flops. The
+padding costs macro bytes, which the boot build has to spare, and saves
+several thousand cells.
 
 Per CQ, the base, vector and IEN of the I/O queues sit in a RAM written at
 create and read at the CQE's turn. The admin CQ's word is in flops, so the RAM
@@ -49,13 +64,13 @@ Pipeline
 
 An FTL completion on an idle unit reaches AW valid in 7 cycles (unit test).
 
-- Accept: the three sources are served round robin, one per cycle. Status and DW0 are written and the CQID is read.
+- Accept: the three sources are served round robin, one per cycle, except in a cycle with a turn read or an error write. Status and DW0 are written and the CQID is read.
 - CQID: the RAM word is registered.
 - Link: the slot becomes the head of an empty list or the link of the old tail.
 - Pick: round robin over CQs with a non-empty list and no pop in flight.
 - Pop: the head comes from flops, the link is read, and the entry index, phase and last flag are allocated from the CQ's flops. Slot, CQ, entry, phase and last enter a four-entry turn queue.
-- Turn read: the oldest queued slot reads its CID, SQID, status, DW0 and error words, and its CQ reads base, vector and IEN.
-- Capture: the SQ head from ``sx_arb`` (looked up with the SQID of the RAM word) and the status after the error override are registered.
+- Turn read: the oldest queued slot reads its parsed and result words, and its CQ reads base, vector and IEN.
+- Capture: the SQ head from ``sx_arb`` (looked up with the SQID of the RAM word), the status after the error override, and the CID and SQID are registered. The next append read replaces the parsed word, so the CQE takes CID and SQID from the capture.
 - Write: AW and W are built from the RAM outputs, the queue head and the capture registers, which all hold until the CQE leaves, so no built CQE is stored. Once both are taken, ``slot_free`` and ``posted`` follow a cycle later. Up to 32 writes wait for B.
 
 A CQE takes three cycles of the CQE port at least (read, capture, offer). A
@@ -84,7 +99,7 @@ Hazards
 - A CQ leaves the pick from the cycle it is picked until its new head is written.
 - A list whose head equals its tail holds one entry. Its pop clears the non-empty bit at once, and an append in that cycle writes the head.
 - The link written by an append is the tail's, and a link is read only for a head that is not the tail. A link read and a link write therefore never meet on one slot, and the link RAM has no forward. An assertion checks it, and the pipeline model raises an error if it happens.
-- An error written in the turn-read cycle of its slot misses the error RAM read, so it is forwarded to the capture. An error that arrives after the turn read is too late for that CQE. The FTL completes a slot only after its transfer-done answers, and ``slot_err`` comes with the answer, so this does not happen in a correct system.
+- An error written in the turn-read cycle of its slot misses the result word read, so it is forwarded to the capture. An error that arrives after the turn read is too late for that CQE. The FTL completes a slot only after its transfer-done answers, and ``slot_err`` comes with the answer, so this does not happen in a correct system.
 - Entry indices are allocated at pop, in pop order, so two CQEs of one CQ in flight never share an entry.
 - A head doorbell is judged on the state of its own cycle, so a CQE posted in that cycle does not count. A head committed by the previous doorbell is forwarded, because the head RAM read of that cycle misses it. A doorbell that meets a create or delete of its CQ is invalid.
 

@@ -440,7 +440,7 @@ module cpl_once_check
     end
 
     for (int t = 0; t < int'(SLOTS); t++) begin
-      if ((parsed_q[t] || pending_q[t]) && qid_t'(u_cqid.g_flops.mem[t]) != cq_q[t]) begin
+      if ((parsed_q[t] || pending_q[t]) && qid_t'(u_parsed.g_flops.mem[t]) != cq_q[t]) begin
         pipe_ok = 1'b0;
       end
       if (parsed_q[t] && pending_q[t]) begin
@@ -533,10 +533,11 @@ module cpl_once_check
         data_ok = 1'b0;
       end
       if ((parsed_q[t] || pending_q[t]) &&
-          sx_cpl.u_info.g_flops.mem[t] != {cid_q[t], sqid_q[t]}) begin
+          (sx_cpl.u_parsed.g_flops.mem[t] >> $bits(qid_t)) != {cid_q[t], sqid_q[t]}) begin
         data_ok = 1'b0;
       end
-      if (pending_q[t] && sx_cpl.u_done.g_flops.mem[t] != {status_q[t], dw0_q[t]}) begin
+      if (pending_q[t] && (sx_cpl.u_result.g_flops.mem[t] >> ($bits(sx_slot_err_e) + 8)) !=
+                          {status_q[t], dw0_q[t]}) begin
         data_ok = 1'b0;
       end
       if ((parsed_q[t] || pending_q[t]) &&
@@ -544,7 +545,7 @@ module cpl_once_check
         data_ok = 1'b0;
       end
       if ((parsed_q[t] || pending_q[t]) && sx_cpl.fault_q[t] &&
-          sx_cpl.u_fault.g_flops.mem[t] != {err_kind_q[t], err_sc_q[t]}) begin
+          sx_cpl.u_result.g_flops.mem[t][$bits(sx_slot_err_e)+7:0] != {err_kind_q[t], err_sc_q[t]}) begin
         data_ok = 1'b0;
       end
     end
@@ -566,7 +567,8 @@ module cpl_once_check
     end
 
     if (u_out.reading_q || u_out.loaded_q) begin
-      if (sx_cpl.info_rdata != {cid_q[head_slot], sqid_q[head_slot]} ||
+      if ((u_out.reading_q && sx_cpl.info_rdata != {cid_q[head_slot], sqid_q[head_slot]}) ||
+          (u_out.loaded_q && sx_cpl.turn_info_q != {cid_q[head_slot], sqid_q[head_slot]}) ||
           sx_cpl.done_rdata != {status_q[head_slot], dw0_q[head_slot]} || sx_cpl.fault_forward_q ||
           (sx_cpl.fault_q[head_slot] &&
            sx_cpl.fault_rdata != {err_kind_q[head_slot], err_sc_q[head_slot]}) ||

@@ -226,6 +226,8 @@ module tb_cpl;
   int burst_cycles = 0;
   int post_race_count = 0;
   int burst_appends = 0;
+  int burst_turns = 0;  // CQE writes during bursts, one turn read each
+  int error_waits = 0;  // offered cycles without an append, with a transfer error
   int source_count[3] = '{0, 0, 0};
   int abort_rate = 0;  // percent of FTL offers that are abort answers
   int abort_count = 0;
@@ -470,6 +472,11 @@ module tb_cpl;
             (adm_done_valid && adm_done_ready)) begin
           burst_appends++;
         end
+      end
+      if (burst_cq >= 0 && w_valid && w_ready) burst_turns++;
+      if (slot_err_valid && (ftl_cpl_valid || local_done_valid || adm_done_valid) &&
+          !ftl_cpl_ready && !local_done_ready && !adm_done_ready) begin
+        error_waits++;
       end
       if ((32'(ftl_cpl_ready) + 32'(local_done_ready) + 32'(adm_done_ready)) > 1) begin
         fail("more than one append in a cycle");
@@ -872,11 +879,15 @@ module tb_cpl;
       release_all_heads();
       wait_done("burst");
     end
-    if (burst_appends != burst_cycles) begin
-      fail($sformatf("burst appended in %0d of %0d offered cycles", burst_appends, burst_cycles));
+    // An append waits only for a turn read or a transfer error write. Each CQE
+    // written has one turn read, a round can end with one more in flight, and
+    // no transfer error arrives while a burst is released.
+    if (burst_cycles - burst_appends > burst_turns + BURST_ROUNDS) begin
+      fail($sformatf("burst appended in %0d of %0d offered cycles with %0d CQE writes",
+                     burst_appends, burst_cycles, burst_turns));
     end
-    $display("burst: %0d rounds of %0d completions on CQ 1, one append per cycle", BURST_ROUNDS,
-             BURST_COMMANDS);
+    $display("burst: %0d rounds of %0d completions on CQ 1, %0d appends in %0d offered cycles",
+             BURST_ROUNDS, BURST_COMMANDS, burst_appends, burst_cycles);
 
     // Random completions over every CQ with backpressure and doorbells
     head_salt = 1234;
@@ -1062,6 +1073,8 @@ module tb_cpl;
              HELD_COMMANDS + DRAIN_COMMANDS);
     $display("append to a list emptied by its pop: %0d, link read beside a link write: %0d",
              restart_count, overlap_count);
+    if (error_waits == 0) fail("no append waited for a transfer error write");
+    $display("appends held by a transfer error write: %0d", error_waits);
     $display("%0d cycles", cycle);
     $display("TEST PASSED");
     $finish;

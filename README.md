@@ -150,7 +150,7 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 | `sx_hmb` | 6,782 | 1,108 | 1,115.3 | | | |
 | `sx_dma` | 24,450 | 3,942 | 912.3 | 22,220 | 3,603 | 882.6 |
 | `sx_buf` | 44,842 | 8,523 | 1,085.0 | 30,838 | 5,796 | 1,014.1 |
-| `sx_cpl` | 34,883 | 4,626 | 1,285.2 | 8,681 | 1,218 | 1,399.0 |
+| `sx_cpl` | 34,250 | 4,645 | 482.2 | 8,802 | 1,236 | 575.3 |
 | `sx_irq` | 2,904 | 404 | 1,220.9 | 1,403 | 262 | 1,302.0 |
 | `sx_nvme` top level | 86 | 1 | | 96 | 1 | |
 | output ports | | | 631.4 | | | 703.9 |
@@ -167,10 +167,11 @@ both of its budgets. `sx_regs` is over both of its budgets (8,000 and 11,000).
 
 The `sx_cpl` and `sx_irq` rows were measured unit by unit with
 `make synth TOP=sx_cpl` (and `TOP=sx_irq`) and `make sta` after their
-redesign, and the totals do not include that change. `sx_cpl` then holds ten
-`fakeregfile_128x64` and two `fakeregfile_64x64` on the client (11,264 bytes)
-and five `fakeregfile_64x64` and two `fakeregfile_32x46` on boot (2,928
-bytes). `sx_irq` holds one `fakeregfile_64x64` on the client (512 bytes) and
+redesign, and the totals do not include that change. `sx_cpl` then holds six
+`fakeregfile_128x64` and two `fakeregfile_64x64` on the client (7,168 bytes)
+and three `fakeregfile_64x64` and two `fakeregfile_32x46` on boot (1,904
+bytes). Its worst slack on both builds is at the ready outputs of the
+completion sources, which now depend on the transfer error input. `sx_irq` holds one `fakeregfile_64x64` on the client (512 bytes) and
 one `fakeregfile_32x46` on boot (184 bytes).
 
 The client macros are 20 `fakeregfile_128x64`, 6 `fakeregfile_32x46`, 4
@@ -212,13 +213,15 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
 - The RAM macros of the client build hold 46,160 bytes, above the 40 KiB of
   SRAM allowed. Small arrays are rounded up to the macro shapes the platform
   has (twenty `fakeregfile_128x64`).
-- `sx_cpl` on the client stays above its share after its redesign: 34,883
-  cells against 28,000 and 11,264 macro bytes against 3,500 (`make synth
-  BUILD=client TOP=sx_cpl`). Its five 256-entry per-slot tables have
-  different writers or readers, so each takes two `fakeregfile_128x64`, and
-  the per-CQ size, allocation tail and list head and tail stay in flops
-  because the pop reads them in the cycle it acts. The boot build meets its
-  share (8,681 cells against 11,000).
+- `sx_cpl` on the client stays above its share: 34,250 cells against 28,000
+  and 7,168 macro bytes against 3,500 (`make synth BUILD=client
+  TOP=sx_cpl`). Its per-slot state fills three 256-entry words (parsed,
+  result and link), each in two `fakeregfile_128x64`. A layout of 96 bits a
+  slot in 3,072 bytes exists, with more writers on one word and holding
+  registers, and is not built. The per-CQ allocation tail, phase and list
+  head and tail (about 1,900 flop bits) could move into the spare bits of
+  the head RAM with a pipelined pop, which is not built either. The boot
+  build meets its share (8,802 cells against 11,000).
 - Timing at 360 MHz is measured only on the synthesized netlist at the slow
   corner, before placement (`make sta`). The client build misses by 135.5 ps
   on 11 endpoints in `sx_cmd`, behind an unbuffered fan-out. `make pnr` has
