@@ -147,8 +147,8 @@ module sx_cpl
   // The lists always have room. An append waits in a cycle in which the turn
   // reads the parsed word or a transfer error writes the result word, because
   // each of those RAMs has a single read and a single write port.
-  logic turn_read;
-  logic fault_write;
+  logic                        turn_read;
+  logic                        fault_write;
   logic  [        Sources-1:0] source_request;
   logic  [        Sources-1:0] source_grant;
   logic  [$clog2(Sources)-1:0] source_index;
@@ -231,9 +231,9 @@ module sx_cpl
 
   assign append_write = accept && !accept_abort;
   assign parsed_wdata = '{
-      info: '{cid: slot_info_i.cid, sqid: qid_t'(slot_info_i.sqid)},
-      cqid: qid_t'(slot_info_i.cqid)
-  };
+          info: '{cid: slot_info_i.cid, sqid: qid_t'(slot_info_i.sqid)},
+          cqid: qid_t'(slot_info_i.cqid)
+      };
 
   sx_ram_1r1w #(
       .WIDTH(ParsedW),
@@ -285,7 +285,7 @@ module sx_cpl
   // comes before its slot's completion. A mask net on every bit would drive
   // about a hundred macro pins, which synthesis leaves unbuffered.
   assign result_wdata = '{done: fault_write ? '0 : accept_done, fault: fault_wdata};
-  assign result_wmask = {{(ResultW - FaultW){1'b1}}, {FaultW{fault_write}}};
+  assign result_wmask = {{(ResultW - FaultW) {1'b1}}, {FaultW{fault_write}}};
 
   sx_ram_1r1w #(
       .WIDTH(ResultW),
