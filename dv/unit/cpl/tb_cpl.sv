@@ -228,6 +228,8 @@ module tb_cpl;
   int burst_appends = 0;
   int burst_turns = 0;  // CQE writes during bursts, one turn read each
   int error_waits = 0;  // offered cycles without an append, with a transfer error
+  int double_waits = 0;  // an append held by an error write and then a turn read
+  bit error_wait_last = 0;
   int source_count[3] = '{0, 0, 0};
   int abort_rate = 0;  // percent of FTL offers that are abort answers
   int abort_count = 0;
@@ -478,6 +480,12 @@ module tb_cpl;
           !ftl_cpl_ready && !local_done_ready && !adm_done_ready) begin
         error_waits++;
       end
+      if (error_wait_last && u_dut.turn_read && (ftl_cpl_valid || local_done_valid || adm_done_valid) &&
+          !ftl_cpl_ready && !local_done_ready && !adm_done_ready) begin
+        double_waits++;
+      end
+      error_wait_last = slot_err_valid && (ftl_cpl_valid || local_done_valid || adm_done_valid) &&
+          !ftl_cpl_ready && !local_done_ready && !adm_done_ready;
       if ((32'(ftl_cpl_ready) + 32'(local_done_ready) + 32'(adm_done_ready)) > 1) begin
         fail("more than one append in a cycle");
       end
@@ -1074,7 +1082,9 @@ module tb_cpl;
     $display("append to a list emptied by its pop: %0d, link read beside a link write: %0d",
              restart_count, overlap_count);
     if (error_waits == 0) fail("no append waited for a transfer error write");
-    $display("appends held by a transfer error write: %0d", error_waits);
+    if (double_waits == 0) fail("no append waited for an error write and then a turn read");
+    $display("appends held by a transfer error write: %0d, then by a turn read: %0d", error_waits,
+             double_waits);
     $display("%0d cycles", cycle);
     $display("TEST PASSED");
     $finish;
