@@ -42,29 +42,48 @@ module sx_ram_1r1w #(
       '{32, 46, 210}  // fakeregfile_32x46
   };
 
-  function automatic int unsigned tiles(input int unsigned shape);
-    return ((DEPTH + SHAPE_TABLE[shape].depth - 1) / SHAPE_TABLE[shape].depth) *
-        ((WIDTH + SHAPE_TABLE[shape].width - 1) / SHAPE_TABLE[shape].width);
+  // Narrow tables fold several entries into one macro word, written through
+  // the mask, because a 256 x 8 queue would otherwise take a 2 KiB macro pair.
+  localparam int unsigned MAX_FOLD = 8;
+
+  function automatic int unsigned tiles(input int unsigned shape, input int unsigned fold);
+    return ((DEPTH + fold * SHAPE_TABLE[shape].depth - 1) / (fold * SHAPE_TABLE[shape].depth)) *
+        ((WIDTH * fold + SHAPE_TABLE[shape].width - 1) / SHAPE_TABLE[shape].width);
   endfunction
 
-  // Cheapest tiling, and the fewer macros on a tie
+  // A fold is allowed only where the folded word fits one macro column
+  function automatic bit fold_fits(input int unsigned shape, input int unsigned fold);
+    return fold == 1 || (WIDTH * fold <= SHAPE_TABLE[shape].width && fold < DEPTH);
+  endfunction
+
+  // Cheapest tiling, and the fewer macros on a tie. Returns shape * 16 + fold.
   function automatic int unsigned pick_shape();
     int unsigned best;
+    int unsigned best_fold;
     int unsigned best_cost;
     int unsigned cost;
     best = 0;
-    best_cost = tiles(0) * SHAPE_TABLE[0].cost;
-    for (int unsigned shape = 1; shape < SHAPES; shape++) begin
-      cost = tiles(shape) * SHAPE_TABLE[shape].cost;
-      if (cost < best_cost || (cost == best_cost && tiles(shape) < tiles(best))) begin
-        best = shape;
-        best_cost = cost;
+    best_fold = 1;
+    best_cost = tiles(0, 1) * SHAPE_TABLE[0].cost;
+    for (int unsigned shape = 0; shape < SHAPES; shape++) begin
+      for (int unsigned fold = 1; fold <= MAX_FOLD; fold = fold * 2) begin
+        if (fold_fits(shape, fold)) begin
+          cost = tiles(shape, fold) * SHAPE_TABLE[shape].cost;
+          if (cost < best_cost ||
+              (cost == best_cost && tiles(shape, fold) < tiles(best, best_fold))) begin
+            best = shape;
+            best_fold = fold;
+            best_cost = cost;
+          end
+        end
       end
     end
-    return best;
+    return best * 16 + best_fold;
   endfunction
 
-  localparam int unsigned SHAPE = pick_shape();
+  localparam int unsigned PICK = pick_shape();
+  localparam int unsigned SHAPE = PICK / 16;
+  localparam int unsigned FOLD = PICK % 16;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
@@ -95,8 +114,11 @@ module sx_ram_1r1w #(
     localparam int unsigned MACRO_DEPTH = SHAPE_TABLE[SHAPE].depth;
     localparam int unsigned MACRO_WIDTH = SHAPE_TABLE[SHAPE].width;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned LANE_W = (FOLD > 1) ? $clog2(FOLD) : 1;
+    localparam int unsigned WORDS = (DEPTH + FOLD - 1) / FOLD;
+    localparam int unsigned WORD_W = WIDTH * FOLD;
+    localparam int unsigned ROWS = (WORDS + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned COLS = (WORD_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     // ADDRESS SPLIT
@@ -106,18 +128,32 @@ module sx_ram_1r1w #(
     logic [MACRO_ADDR_W-1:0] macro_raddr;
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row;
+    logic [LANE_W-1:0] write_lane;
+    logic [LANE_W-1:0] read_lane;
     logic [COLS*MACRO_WIDTH-1:0] wdata_wide;
     logic [COLS*MACRO_WIDTH-1:0] wmask_wide;
     logic [COLS*MACRO_WIDTH-1:0] rdata_rows[ROWS];
 
-    assign waddr_wide = (MACRO_ADDR_W + ROW_W)'(waddr_i);
-    assign raddr_wide = (MACRO_ADDR_W + ROW_W)'(raddr_i);
+    if (FOLD > 1) begin : g_fold
+      assign waddr_wide = (MACRO_ADDR_W + ROW_W)'(waddr_i >> LANE_W);
+      assign raddr_wide = (MACRO_ADDR_W + ROW_W)'(raddr_i >> LANE_W);
+      assign write_lane = waddr_i[LANE_W-1:0];
+      assign read_lane = raddr_i[LANE_W-1:0];
+      assign wdata_wide = (COLS * MACRO_WIDTH)'({FOLD{wdata_i}});
+      assign wmask_wide = (COLS * MACRO_WIDTH)'(WORD_W'(wmask_i) << (write_lane * WIDTH));
+    end else begin : g_flat
+      assign waddr_wide = (MACRO_ADDR_W + ROW_W)'(waddr_i);
+      assign raddr_wide = (MACRO_ADDR_W + ROW_W)'(raddr_i);
+      assign write_lane = '0;
+      assign read_lane = '0;
+      assign wdata_wide = (COLS * MACRO_WIDTH)'(wdata_i);
+      assign wmask_wide = (COLS * MACRO_WIDTH)'(wmask_i);
+    end
+
     assign macro_waddr = waddr_wide[MACRO_ADDR_W-1:0];
     assign macro_raddr = raddr_wide[MACRO_ADDR_W-1:0];
     assign write_row = waddr_wide[MACRO_ADDR_W+:ROW_W];
     assign read_row = raddr_wide[MACRO_ADDR_W+:ROW_W];
-    assign wdata_wide = (COLS * MACRO_WIDTH)'(wdata_i);
-    assign wmask_wide = (COLS * MACRO_WIDTH)'(wmask_i);
 
     // MACRO ARRAY
     for (genvar r = 0; r < ROWS; r++) begin : g_row
@@ -184,17 +220,21 @@ module sx_ram_1r1w #(
     // read word is kept in flops.
     logic read_q;
     logic [ROW_W-1:0] read_row_q;
+    logic [LANE_W-1:0] read_lane_q;
     logic [WIDTH-1:0] hold_q;
+    logic [COLS*MACRO_WIDTH-1:0] read_word;
 
     always_ff @(posedge clk) begin
       read_q <= re_i;
       if (re_i) begin
-        read_row_q <= read_row;
+        read_row_q  <= read_row;
+        read_lane_q <= read_lane;
       end
       hold_q <= rdata_o;
     end
 
-    assign rdata_o = read_q ? rdata_rows[read_row_q][WIDTH-1:0] : hold_q;
+    assign read_word = rdata_rows[read_row_q] >> (read_lane_q * WIDTH);
+    assign rdata_o = read_q ? read_word[WIDTH-1:0] : hold_q;
   end
 `endif
 

@@ -19,7 +19,7 @@ module tb_ram;
   endtask
 
   int errors_1p  [2];
-  int errors_1r1w[3];
+  int errors_1r1w[5];
 
   // The shapes used by the data buffers of both builds
   tb_ram_1p_check #(
@@ -62,12 +62,32 @@ module tb_ram;
       .errors(errors_1r1w[2])
   );
 
+  // Narrow tables folded into macro words
+  tb_ram_1r1w_check #(
+      .WIDTH(8),
+      .DEPTH(256)
+  ) u_queue_fold (
+      .clk   (clk),
+      .errors(errors_1r1w[3])
+  );
+
+  tb_ram_1r1w_check #(
+      .WIDTH(14),
+      .DEPTH(64)
+  ) u_map_fold (
+      .clk   (clk),
+      .errors(errors_1r1w[4])
+  );
+
   initial begin
     repeat (Cycles) @(posedge clk);
     errors += errors_1p[0] + errors_1p[1] + errors_1r1w[0] + errors_1r1w[1] + errors_1r1w[2];
+    errors += errors_1r1w[3] + errors_1r1w[4];
     if (u_bank_client.checks == 0 || u_bank_boot.checks == 0 || u_desc.checks == 0 ||
-        u_stage_client.checks == 0 || u_stage_boot.checks == 0)
+        u_stage_client.checks == 0 || u_stage_boot.checks == 0 || u_queue_fold.checks == 0 ||
+        u_map_fold.checks == 0)
       fail("a RAM was never checked");
+    if (u_queue_fold.u_dut.FOLD < 2 || u_map_fold.u_dut.FOLD < 2) fail("a narrow table was not folded");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
