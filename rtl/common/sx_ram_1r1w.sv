@@ -56,23 +56,28 @@ module sx_ram_1r1w #(
     return fold == 1 || (WIDTH * fold <= SHAPE_TABLE[shape].width && fold < DEPTH);
   endfunction
 
-  // Cheapest tiling, and the fewer macros on a tie. Returns shape * 16 + fold.
+  // Fewest macro bits, because the SRAM limit counts every macro at its full
+  // capacity, then the smaller footprint. Returns shape * 16 + fold.
   function automatic int unsigned pick_shape();
     int unsigned best;
     int unsigned best_fold;
+    int unsigned best_bits;
     int unsigned best_cost;
+    int unsigned bits;
     int unsigned cost;
     best = 0;
     best_fold = 1;
+    best_bits = tiles(0, 1) * SHAPE_TABLE[0].depth * SHAPE_TABLE[0].width;
     best_cost = tiles(0, 1) * SHAPE_TABLE[0].cost;
     for (int unsigned shape = 0; shape < SHAPES; shape++) begin
       for (int unsigned fold = 1; fold <= MAX_FOLD; fold = fold * 2) begin
         if (fold_fits(shape, fold)) begin
+          bits = tiles(shape, fold) * SHAPE_TABLE[shape].depth * SHAPE_TABLE[shape].width;
           cost = tiles(shape, fold) * SHAPE_TABLE[shape].cost;
-          if (cost < best_cost ||
-              (cost == best_cost && tiles(shape, fold) < tiles(best, best_fold))) begin
+          if (bits < best_bits || (bits == best_bits && cost < best_cost)) begin
             best = shape;
             best_fold = fold;
+            best_bits = bits;
             best_cost = cost;
           end
         end

@@ -65,15 +65,15 @@ module tb_ram;
   // Narrow tables folded into macro words
   tb_ram_1r1w_check #(
       .WIDTH(8),
-      .DEPTH(256)
+      .DEPTH(512)
   ) u_queue_fold (
       .clk   (clk),
       .errors(errors_1r1w[3])
   );
 
   tb_ram_1r1w_check #(
-      .WIDTH(14),
-      .DEPTH(64)
+      .WIDTH(30),
+      .DEPTH(256)
   ) u_map_fold (
       .clk   (clk),
       .errors(errors_1r1w[4])
@@ -87,7 +87,9 @@ module tb_ram;
         u_stage_client.checks == 0 || u_stage_boot.checks == 0 || u_queue_fold.checks == 0 ||
         u_map_fold.checks == 0)
       fail("a RAM was never checked");
-    if (u_queue_fold.u_dut.FOLD < 2 || u_map_fold.u_dut.FOLD < 2) fail("a narrow table was not folded");
+    if (!u_queue_fold.u_dut.USE_MACRO || !u_map_fold.u_dut.USE_MACRO || u_queue_fold.u_dut.FOLD < 2 ||
+        u_map_fold.u_dut.FOLD < 2)
+      fail("a narrow table was not folded into a macro");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
