@@ -36,7 +36,8 @@ module sx_prp
     output logic idle_o
 );
 
-  localparam int unsigned CONTEXTS = 4;
+  // Boot walks PRPs only and two contexts carry its rate with room to spare.
+  localparam int unsigned CONTEXTS = CFG.sgl_enable ? 4 : 2;
   localparam int unsigned CTX_W = $clog2(CONTEXTS);
   localparam int unsigned POS_W = SX_XLEN_W + 1;  // PRP1 offset plus byte offset
   localparam int unsigned IDX_W = POS_W - 12;  // page index
