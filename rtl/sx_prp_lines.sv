@@ -46,6 +46,7 @@ module sx_prp_lines
 );
 
   localparam int unsigned CTX_W = $clog2(CONTEXTS);
+  localparam int unsigned COUNT_W = $clog2(CONTEXTS + 1);
   localparam int unsigned TAG_W = SX_HADDR_W - 6;  // host address of a 64-byte line
   localparam int unsigned LINES = 2;
   localparam int unsigned LINE_ENTRIES = 8;
@@ -58,7 +59,9 @@ module sx_prp_lines
   // With SGL a buffer word holds a qword pair, so a descriptor is one read.
   localparam int unsigned PAIR = CFG.sgl_enable ? 1 : 0;
   localparam int unsigned BUF_W = 64 << PAIR;
-  localparam int unsigned BUF_DEPTH = (CONTEXTS * LINES * LINE_ENTRIES) >> PAIR;
+  // Rows are addressed by {context, line, entry}, so the depth is rounded up to a
+  // power of two of contexts. The client's 32-row macros hold those rows anyway.
+  localparam int unsigned BUF_DEPTH = (2 ** $clog2(CONTEXTS) * LINES * LINE_ENTRIES) >> PAIR;
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
 
   // LINE STATE
@@ -345,10 +348,10 @@ module sx_prp_lines
   // Only the context waits in the queue. Its line tag, first and last entry
   // cannot change before the beats come back, because a context has one
   // read in flight and a new command only marks that read to be dropped.
-  logic             unused_ar_ready;
-  logic             ar_fifo_valid;
-  logic [CTX_W-1:0] ar_ctx;
-  logic [  CTX_W:0] ar_count;
+  logic               unused_ar_ready;
+  logic               ar_fifo_valid;
+  logic [  CTX_W-1:0] ar_ctx;
+  logic [COUNT_W-1:0] ar_count;
 
   sx_fifo #(
       .T    (logic [CTX_W-1:0]),

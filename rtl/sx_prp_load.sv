@@ -52,6 +52,7 @@ module sx_prp_load
 );
 
   localparam int unsigned CTX_W = $clog2(CONTEXTS);
+  localparam int unsigned COUNT_W = $clog2(CONTEXTS + 1);
   localparam int unsigned WIDE_W = 48;
   localparam int unsigned LEN_W = $clog2(CFG.mdts_bytes) + 1;
 
@@ -117,13 +118,13 @@ module sx_prp_load
   );
 
   // TABLE READ
-  logic [CTX_W-1:0] pend_ctx;
-  logic [CTX_W-1:0] rsp_ctx;
-  logic             unused_pend_ready;
-  logic             unused_wait_ready;
-  logic             unused_wait_valid;
-  logic [  CTX_W:0] unused_pend_count;
-  logic [  CTX_W:0] unused_wait_count;
+  logic [  CTX_W-1:0] pend_ctx;
+  logic [  CTX_W-1:0] rsp_ctx;
+  logic               unused_pend_ready;
+  logic               unused_wait_ready;
+  logic               unused_wait_valid;
+  logic [COUNT_W-1:0] unused_pend_count;
+  logic [COUNT_W-1:0] unused_wait_count;
 
   sx_fifo #(
       .T    (logic [CTX_W-1:0]),
