@@ -1,9 +1,10 @@
 sx_prp
 ======
 
-``sx_prp`` turns a byte range of a command into host segments with four walker
-contexts, so a context waiting for a list line never holds up the others. It
-is split into five modules:
+``sx_prp`` turns a byte range of a command into host segments with several
+walker contexts, so a context waiting for a list line never holds up the
+others. The client build has three contexts and the boot build two. It is
+split into five modules:
 
 .. list-table::
    :header-rows: 1
@@ -38,7 +39,7 @@ Two tables are RAMs, each an ``sx_ram_1r1w``:
    * - list prefetch buffer
      - client 32 x 128 (a qword pair a word, written one half at a time with
        the write mask, so an SGL descriptor comes out in one read), boot
-       64 x 64 (one qword a word)
+       32 x 64 (one qword a word)
      - client 3 x fakeregfile_32x46, boot 1 x fakeregfile_64x64
      - one write a cycle from the list beats, one read a cycle in S2
    * - segment FIFO
@@ -48,9 +49,19 @@ Two tables are RAMs, each an ``sx_ram_1r1w``:
        head of ``sx_fifo_ram``
 
 The rest of the per-context state (the DPTR copy, the list page in use, the
-SGL cursor, position and bytes left) is kept in flops. With four contexts
-each of these arrays is well under the 1,024 bits at which the RAM wrappers
-use a macro.
+SGL cursor, position and bytes left) is kept in flops. With three or two
+contexts each of these arrays is well under the 1,024 bits at which the RAM
+wrappers use a macro.
+
+A buffer row is addressed by context, line and entry, so the depth is that of
+a power-of-two count of contexts. On the client the rows of context 3 are
+never written or read, and its 32-row macros would hold them anyway.
+
+The number of contexts is a choice of this unit. With no list waits a
+context turns a 4 KiB request round in about 12 cycles, far more than the
+rate targets need. What the count sets is how many requests can wait for list
+lines or SGL segments at once, which only commands with PRP lists or many SGL
+descriptors notice. The table below gives the unit figures of each build.
 
 Pipeline
 --------
@@ -98,12 +109,12 @@ one per cycle:
   context.
 
 A context issues its next operation once the previous one has left S4, so it
-runs one operation every five cycles, and the four contexts together up to
-four in five. An SGL data operation covers the request and its descriptor as
-far as both go, in one run of up to the request length. On the client build
-the segment FIFO holds runs, and a stage behind it cuts each run at 4 KiB host
-pages (a bit bucket at 4,096 bytes) and sends one segment per cycle. PRP
-operations always push one page.
+runs one operation every five cycles, and the contexts together up to three
+(client) or two (boot) in five. An SGL data operation covers the request and
+its descriptor as far as both go, in one run of up to the request length. On
+the client build the segment FIFO holds runs, and a stage behind it cuts each
+run at 4 KiB host pages (a bit bucket at 4,096 bytes) and sends one segment
+per cycle. PRP operations always push one page.
 
 With back-to-back requests and no backpressure, ``dv/unit/prp`` (``make
 test``) measures:
@@ -112,16 +123,20 @@ test``) measures:
    :header-rows: 1
 
    * - requests
-     - measured
+     - client, three contexts
+     - boot, two contexts
      - needed for 6.5 GB/s
    * - 4 KiB of 8 KiB reads, PRP1 and PRP2
-     - 3.2 cycles per request
+     - 3.9 cycles per request
+     - 5.8 cycles per request
      - 227 cycles per request
    * - 4 KiB of 8 KiB reads, SGL1 data block
-     - 3.2 cycles per request
+     - 3.9 cycles per request
+     -
      - 227 cycles per request
    * - 64 KiB on one SGL1 data block
-     - 400 requests, 6,400 segments in 6,413 cycles
+     - 400 requests, 6,400 segments in 6,415 cycles
+     -
      - 3,630 cycles per request
 
 A miss reads from the needed entry to the line end, the list-page end or the
@@ -266,8 +281,12 @@ Hazards and gaps
 - One operation per context is in flight, so a request over many small SGL
   data blocks gets one segment every ten cycles (a fetch and a data operation
   per descriptor), and a PRP list one page every five cycles. Only SGL data
-  blocks that span pages, or the four contexts together, come near one
+  blocks that span pages, or all contexts together, come near one
   segment per cycle.
+- With three contexts on the client, at most three requests wait for SGL
+  segments or list lines at once. Eight 512-byte data blocks in one segment
+  go at 3.38 GB/s of reads and 3.35 GB/s of writes in ``perf_sgl``, against
+  4.36 and 4.33 GB/s with four contexts. No target applies to them.
 - ``fw_cfg`` is read when a descriptor is checked. A CFG_SGL write while an
   SGL command is in flight applies to descriptors checked later.
 - ``dv/unit/prp`` reuses a list page or an SGL segment page only after many

@@ -43,8 +43,8 @@ commands, PRP only).
   command through a two-entry firmware mailbox.
 - PRP1, PRP2 and chained PRP lists, and on the client build SGL data block,
   bit bucket, segment and last segment descriptors, walked on demand through
-  a clipped prefetch buffer by four walker contexts, with the SGL checks of
-  the specification.
+  a clipped prefetch buffer by three walker contexts (boot: two), with the
+  SGL checks of the specification.
 - Host Memory Buffer (client build): descriptor list from firmware, 8-entry
   descriptor cache on its own read class, HMB transfers split like any other.
 - Transfer splitting at 4 KiB, MPS and MRRS, 32 host data reads in flight in a
@@ -99,12 +99,12 @@ with zero wait.
 |---|---|---|---|---|
 | SQ doorbell to SQE read request, idle, 1 and 8 entries | 12 cycles | 8, 8 | 8, 8 | `make test` (`lat_idle`) |
 | FTL completion to CQE write request, idle | 16 cycles | 8 | 8 | `make test` (`lat_idle`) |
-| 4 KiB reads, 4 queues at depth 64, PRP | 6.5 GB/s, client | 10.37 | 5.46 | `make test` (`perf_4k`) |
-| 4 KiB writes, same set-up, PRP | 6.0 GB/s, client | 9.35 | 5.22 | `make test` (`perf_4k`) |
-| 4 KiB reads, same set-up, SGL1 data block | 6.5 GB/s, client | 10.35 | | `make test` (`perf_sgl`) |
-| 4 KiB writes, same set-up, SGL1 data block | 6.0 GB/s, client | 9.33 | | `make test` (`perf_sgl`) |
-| 4 KiB reads and writes over eight 512-byte SGL data blocks in one segment | none | 4.41 reads, 4.52 writes | | `make test` (`perf_sgl`) |
-| 512-byte reads, 16 queues at depth 32 (boot: 8 queues) | 100 cycles per command | 19.9 | 36.6 | `make test` (`perf_small`) |
+| 4 KiB reads, 4 queues at depth 64, PRP | 6.5 GB/s, client | 9.63 | 5.24 | `make test` (`perf_4k`) |
+| 4 KiB writes, same set-up, PRP | 6.0 GB/s, client | 9.53 | 5.47 | `make test` (`perf_4k`) |
+| 4 KiB reads, same set-up, SGL1 data block | 6.5 GB/s, client | 9.61 | | `make test` (`perf_sgl`) |
+| 4 KiB writes, same set-up, SGL1 data block | 6.0 GB/s, client | 9.55 | | `make test` (`perf_sgl`) |
+| 4 KiB reads and writes over eight 512-byte SGL data blocks in one segment | none | 3.38 reads, 3.35 writes | | `make test` (`perf_sgl`) |
+| 512-byte reads, 16 queues at depth 32 (boot: 8 queues) | 100 cycles per command | 22.8 | 39.6 | `make test` (`perf_small`) |
 | cells without RAM macros | 200,000 / 90,000 | 269,172 | 177,021 | `make synth` |
 | SRAM in RAM macros | 40 KiB | 46,160 bytes | 24,176 bytes | `make synth` |
 | worst setup slack at the slow corner, synthesized netlist | 0 ps or more | −135.5 ps | +522.6 ps | `make sta` |
@@ -146,7 +146,7 @@ the worst setup slack of the unit's endpoints from `make sta`, in ps.
 | `sx_sqf` | 9,954 | 1,616 | 1,217.9 | 6,611 | 1,001 | 1,237.7 |
 | `sx_cmd` | 10,889 | 2,433 | −135.5 | 15,167 | 3,161 | 522.6 |
 | `sx_adm` | 18,321 | 3,015 | 1,012.4 | 11,458 | 2,033 | 1,060.3 |
-| `sx_prp` | 33,773 | 5,636 | 734.7 | 24,530 | 4,432 | 1,374.1 |
+| `sx_prp` | 21,655 | 2,835 | 246.7 | 11,174 | 1,526 | 1,009.3 |
 | `sx_hmb` | 6,782 | 1,108 | 1,115.3 | | | |
 | `sx_dma` | 24,450 | 3,942 | 912.3 | 22,220 | 3,603 | 882.6 |
 | `sx_buf` | 44,842 | 8,523 | 1,085.0 | 30,838 | 5,796 | 1,014.1 |
@@ -173,6 +173,13 @@ and five `fakeregfile_64x64` and two `fakeregfile_32x46` on boot (2,928
 bytes). `sx_irq` holds one `fakeregfile_64x64` on the client (512 bytes) and
 one `fakeregfile_32x46` on boot (184 bytes).
 
+The `sx_prp` row is from `make synth TOP=sx_prp` and `make sta` on both
+builds after the walker went to three contexts on the client and two on boot,
+and the totals do not include it. `sx_prp` then holds five
+`fakeregfile_32x46` on the client (920 bytes) and one `fakeregfile_64x64` with
+two `fakeregfile_32x46` on boot (880 bytes). Both builds are under the unit's
+budgets.
+
 The client macros are 20 `fakeregfile_128x64`, 6 `fakeregfile_32x46`, 4
 `fakeregfile_64x64`, 3 `fakeram_256x64` and 2 `fakeram7_256x256`. The boot
 macros are 7 `fakeram7_64x28`, 6 `fakeregfile_32x46`, 4 `fakeram_256x128`, 4
@@ -198,12 +205,6 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   34,000 client cells. The largest units are `sx_arb`, `sx_buf` and `sx_cpl`
   on the client and `sx_buf` and `sx_cpl` on the boot build. The limits are
   missed after two reduction rounds, and the best figures are those above.
-- `sx_prp` misses its cell budget on both builds. `make synth TOP=sx_prp`
-  gives 17,882 cells on the boot build (budget 12,000) and 26,936 on the
-  client build (budget 26,000). The per-context walker state (DPTR copy,
-  list page, SGL cursor, position and bytes left) is still in flops, because
-  with four contexts each of these arrays is smaller than the 1,024 bits at
-  which the RAM wrappers use a macro.
 - A transfer request for a slot the FTL no longer owns is walked with the
   table word of the completed command, because no unit checks slot
   ownership on the transfer stream. A command later bound to that slot with
@@ -258,6 +259,11 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   segment every five cycles for PRP list pages and small SGL blocks. Data
   blocks that span pages leave at one segment per cycle. `sx_hmb` translates
   one request at a time, so HMB read ID 53 is unused.
+- The client walker has three contexts, so at most three requests wait for
+  list lines or SGL segments at once. `perf_sgl` over eight 512-byte data
+  blocks fell from 4.36 and 4.33 GB/s with four contexts to 3.38 and 3.35
+  GB/s. It has no target. Runs with PRP lists overlap their list reads less
+  in the same way on both builds, and were not measured.
 - The Murphi protocol model has no drain or deletion states.
 - `make formal` proves slot ownership in `sx_sqf` and exactly-once, in-order
   completion in `sx_cpl` for every depth by k-induction, but the CQE contents
