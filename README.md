@@ -117,9 +117,9 @@ with zero wait.
 fail when a figure misses its target. The throughput figures above are from
 `make test`, which runs `perf_4k` and `perf_sgl` with 2,000 commands per
 direction. With the use case's 20,000 commands per direction,
-`make -C dv/tb perf` gives on the client 10.38 GB/s of reads and 9.36 GB/s
-of writes with PRPs, 10.38 and 9.37 GB/s with an SGL1 data block, and 4.51
-and 4.46 GB/s over eight 512-byte data blocks, and 5.46 and 5.23 GB/s on
+`make -C dv/tb perf` gives on the client 9.64 GB/s of reads and 9.53 GB/s
+of writes with PRPs, 9.64 and 9.52 GB/s with an SGL1 data block, and 3.37
+and 3.37 GB/s over eight 512-byte data blocks, and 5.25 and 5.48 GB/s on
 the boot build. The boot build has no
 throughput target of its own, so its `perf_4k` figures are only printed. Its
 datapath carries 16 bytes per cycle (5.8 GB/s).
