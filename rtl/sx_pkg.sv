@@ -15,6 +15,7 @@ package sx_pkg;
     int unsigned namespaces;
     int unsigned mdts_bytes;
     int unsigned host_addr_bits;
+    int unsigned walker_contexts;  // PRP and SGL walker contexts in sx_prp
   } sx_cfg_t;
 
   localparam sx_cfg_t SX_CFG_CLIENT = '{
@@ -29,7 +30,8 @@ package sx_pkg;
       queue_entries: 4096,
       namespaces: 4,
       mdts_bytes: 262144,
-      host_addr_bits: 52
+      host_addr_bits: 52,
+      walker_contexts: 3
   };
 
   localparam sx_cfg_t SX_CFG_BOOT = '{
@@ -44,7 +46,8 @@ package sx_pkg;
       queue_entries: 4096,
       namespaces: 4,
       mdts_bytes: 262144,
-      host_addr_bits: 52
+      host_addr_bits: 52,
+      walker_contexts: 2
   };
 
   // Proof size only. The data path stays wide enough for a whole CQE per beat.
@@ -60,7 +63,8 @@ package sx_pkg;
       queue_entries: 16,
       namespaces: 2,
       mdts_bytes: 262144,
-      host_addr_bits: 52
+      host_addr_bits: 52,
+      walker_contexts: 2
   };
 
   // The file list of each build picks its configuration. Type widths below follow it, and
@@ -103,7 +107,7 @@ package sx_pkg;
   // HOST READ ID CLASSES
   localparam logic [SX_HOST_ID_W-1:0] SX_ID_DATA = 6'd0;  // 0 to 31, one per reorder slot
   localparam logic [SX_HOST_ID_W-1:0] SX_ID_SQE = 6'd32;  // 32 to 47, one per fetch tag
-  localparam logic [SX_HOST_ID_W-1:0] SX_ID_LIST = 6'd48;  // 48 to 51, one per walker context
+  localparam logic [SX_HOST_ID_W-1:0] SX_ID_LIST = 6'd48;  // 48 up, one per walker context
   localparam logic [SX_HOST_ID_W-1:0] SX_ID_HMB = 6'd52;  // 52 and 53
   localparam logic [SX_HOST_ID_W-1:0] SX_ID_WRITE = 6'd0;  // every host write
 

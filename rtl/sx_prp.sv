@@ -38,7 +38,7 @@ module sx_prp
 
   // Three contexts on the client and two on boot carry every rate target. The
   // client keeps a third for SGL segment reads, which wait on the host.
-  localparam int unsigned CONTEXTS = CFG.sgl_enable ? 3 : 2;
+  localparam int unsigned CONTEXTS = CFG.walker_contexts;
   localparam int unsigned CTX_W = $clog2(CONTEXTS);
   localparam int unsigned POS_W = SX_XLEN_W + 1;  // PRP1 offset plus byte offset
   localparam int unsigned IDX_W = POS_W - 12;  // page index

@@ -3,7 +3,8 @@ sx_prp
 
 ``sx_prp`` turns a byte range of a command into host segments with several
 walker contexts, so a context waiting for a list line never holds up the
-others. The client build has three contexts and the boot build two. It is
+others. The client build has three contexts and the boot build two
+(``walker_contexts`` of the configuration). It is
 split into five modules:
 
 .. list-table::
