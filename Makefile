@@ -19,7 +19,7 @@ ELAB_SCRIPT = read_verilog -lib syn/macros_bb.v; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
   check -assert
 
-.PHONY: all lint test elab synth area sta pnr model formal mutants clean check-flow
+.PHONY: all lint test coverage elab synth area sta pnr model formal mutants clean check-flow
 
 all: lint test elab
 
@@ -33,6 +33,12 @@ lint-%:
 # TEST
 test:
 	MAKE="$(MAKE)" scripts/run_tests.sh
+
+# COVERAGE
+# Reports the data that the last make test wrote, so it runs after it and
+# simulates nothing itself.
+coverage:
+	scripts/run_tests.sh --coverage
 
 # ELABORATION
 elab: $(addprefix elab-,$(BUILDS))

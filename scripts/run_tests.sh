@@ -6,6 +6,10 @@ build=build/unit
 jobs=${JOBS:-2}
 build_jobs=${BUILD_JOBS:-$(( (jobs + 1) / 2 ))}
 known_file=dv/known_issues.txt
+coverage=${COVERAGE:-1}
+cover_dir=build/coverage
+cover_flags=()
+((coverage)) && cover_flags=(--coverage-line --coverage-user)
 
 # BUILD ONE TESTBENCH
 # A unit is built for the boot configuration as well when its testbench reads
@@ -20,7 +24,8 @@ if [[ ${1:-} == --build ]]; then
   fi
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-    -j 2 -CFLAGS -O1 "${defines[@]}" --top-module "tb_$name" -f "dv/unit/$name/tb.f" --Mdir "$dir" -o Vtb \
+    -j 2 -CFLAGS -O1 "${defines[@]}" "${cover_flags[@]}" --top-module "tb_$name" -f "dv/unit/$name/tb.f" \
+    --Mdir "$dir" -o Vtb \
     > "$dir/build.log" 2>&1; then
     rm -f "$dir/Vtb"
     echo "build of $2 failed, see $dir/build.log"
@@ -42,25 +47,110 @@ if [[ ${1:-} == --run ]]; then
     status=FAIL
     echo "no binary, see $dir/build.log" > "$log"
   else
-    timeout 600 "$dir/Vtb" +verilator+rand+reset+2 "+verilator+seed+$seed" > "$log" 2>&1
+    data=$cover_dir/unit.$name.$seed.dat
+    timeout 600 "$dir/Vtb" +verilator+rand+reset+2 "+verilator+seed+$seed" "+verilator+coverage+file+$data" \
+      > "$log" 2>&1
     rc=$?
     if ((rc != 0)) || ! grep -q '^TEST PASSED' "$log" ||
       grep -qE '%Error|%Fatal|Assertion failed|TEST FAILED' "$log"; then
       status=FAIL
+    fi
+    if ((coverage)) && [[ ! -s $data ]]; then
+      status=FAIL
+      echo "no coverage data in $data" >> "$log"
     fi
   fi
   echo "$status $name $seed" > "$out/$name.$seed"
   exit 0
 fi
 
+# COVERAGE REPORT
+# Merges the data files of the last make test, leaves out the files listed in
+# dv/coverage_exclude.txt and checks the figures and the cover points of
+# dv/tb/tb_top.sv. Every figure comes from verilator_coverage.
+if [[ ${1:-} == --coverage ]]; then
+  target=${COVER_TARGET:-90}
+  report=$cover_dir/report
+  rm -rf "$report" && mkdir -p "$report"
+  if [[ ! -f $cover_dir/complete ]] || ! ls "$cover_dir"/*.dat > /dev/null 2>&1; then
+    echo "FAIL coverage: no data from a complete make test run with coverage"
+    exit 1
+  fi
+  if [[ -n $(find rtl dv -newer "$cover_dir/complete" \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o \
+    -name '*.cpp' -o -name '*.h' -o -name Makefile \) | head -1) ]]; then
+    echo "FAIL coverage: sources changed after the last make test"
+    exit 1
+  fi
+  verilator_coverage --write "$report/all.dat" "$cover_dir"/*.dat || exit 1
+
+  # Exclusions, one extended regular expression on the source file a line
+  excluded=$(sed -e 's/#.*//' -e 's/[[:space:]]*$//' -e '/^$/d' dv/coverage_exclude.txt | paste -sd '|')
+  [[ -n $excluded ]] || excluded='^$'
+  echo "excluded files: $excluded"
+  awk -v skip="$excluded" -F "\001f\002" 'NR == 1 || !(split($2, part, "\001") && part[1] ~ skip)' \
+    "$report/all.dat" > "$report/rtl.dat"
+
+  summary() {
+    verilator_coverage --annotate "$report/annotate" "$1" 2> /dev/null |
+      awk -v name="$2" '$1 == "line" || $1 == "branch" {
+        kind = $1; sub(/^[^:]*:/, ""); gsub(/[%()\/]/, " ")
+        printf "%-10s %-7s %6.1f%% %7d of %7d\n", name, kind, $1, $2, $3 }'
+  }
+
+  # Whole RTL, then per unit (common holds the shared helpers)
+  status=0
+  summary "$report/rtl.dat" total | tee "$report/total.txt"
+  for unit in $(ls rtl/*.sv rtl/common/*.sv | sed -E 's#^rtl/common/.*#common#; s#.*/(sx_[a-z]+).*#\1#' | sort -u); do
+    pattern="rtl/$unit[._]"
+    [[ $unit == common ]] && pattern="rtl/common/"
+    awk -v keep="$pattern" -F "\001f\002" 'NR == 1 || (split($2, part, "\001") && part[1] ~ keep)' \
+      "$report/rtl.dat" > "$report/unit.dat"
+    summary "$report/unit.dat" "$unit"
+  done
+  for kind in line branch; do
+    if ! grep -q " $kind " "$report/total.txt"; then
+      echo "FAIL coverage: no $kind figure in the report"
+      status=1
+    elif ! awk -v t="$target" -v k="$kind" '$2 == k && $3 + 0 < t { exit 1 }' "$report/total.txt"; then
+      echo "FAIL coverage: $kind below $target%"
+      status=1
+    fi
+  done
+
+  # Cover points of the top-level testbench, by label
+  verilator_coverage --filter-type user --write "$report/user.dat" "$report/all.dat" || exit 1
+  awk -F "\001" '/tb_top\.sv/ {
+      for (i = 2; i <= NF; i++) if (substr($i, 1, 2) == "o\002") name = substr($i, 3)
+      n = split($NF, last, " "); count[name] += last[n] }
+    END { for (name in count) print (count[name] ? "HIT " : "MISS"), name, count[name] }' \
+    "$report/user.dat" | sort -k2 > "$report/cover.txt"
+  if [[ ! -s $report/cover.txt ]]; then
+    echo "FAIL coverage: no cover points of dv/tb/tb_top.sv in the data"
+    status=1
+  fi
+  cat "$report/cover.txt"
+  if grep -q '^MISS' "$report/cover.txt"; then
+    echo "FAIL coverage: $(grep -c '^MISS' "$report/cover.txt") cover points missed"
+    status=1
+  fi
+  ((status == 0)) && echo "coverage: PASS"
+  exit "$status"
+fi
+
 results=$(mktemp -d "${TMPDIR:-/tmp}/sx_tests.XXXXXX")
 trap 'rm -rf "$results"' EXIT
+
+# COVERAGE DATA
+# Every run writes its own file here, and a complete test run leaves the
+# complete stamp that make coverage checks.
+rm -rf "$cover_dir"
+mkdir -p "$cover_dir"
 
 # TOP-LEVEL BUILD
 # The harness builds while the unit testbenches build and run.
 if [[ -f dv/tb/Makefile ]]; then
   mkdir -p build/tb
-  ${MAKE:-make} -C dv/tb -j2 build BUILD="$PWD/build/tb" > build/tb/build.log 2>&1 &
+  ${MAKE:-make} -C dv/tb -j2 build BUILD="$PWD/build/tb" COVERAGE="$coverage" > build/tb/build.log 2>&1 &
   harness_build=$!
 fi
 
@@ -96,7 +186,8 @@ done | xargs -P "$jobs" -n 2 "$0" --run "$results"
 # build/name here, and lines without a build become tb/name.
 if [[ -f dv/tb/Makefile ]]; then
   wait "$harness_build"
-  ${MAKE:-make} -C dv/tb test BUILD="$PWD/build/tb" > build/tb/test.log 2>&1
+  ${MAKE:-make} -C dv/tb test BUILD="$PWD/build/tb" COVERAGE="$coverage" COVER_DIR="$PWD/$cover_dir" \
+    > build/tb/test.log 2>&1
   rc=$?
   sed -nE \
     -e 's#^(PASS|FAIL) ([^ ]+) ([^ ]+) \((client|boot), known issue\)$#KNOWN \4/\2 \3#p' -e t \
@@ -160,6 +251,7 @@ if ((passed + failed + expected == 0)); then
   echo "no tests ran"
   failed=1
 fi
+((coverage)) && touch "$cover_dir/complete"
 ((expected > 0)) && echo "$expected known-issue runs failed as expected"
 echo "$passed passed, $failed failed"
 ((failed == 0))

@@ -19,6 +19,23 @@ ifeq ($(TRACE),1)
 VFLAGS += --trace-fst -CFLAGS -DTB_TRACE
 endif
 
+# With COVERAGE=1 every run writes its line, branch and cover-point data to
+# COVER_DIR, and a run that leaves no data file fails.
+COVERAGE  ?= 0
+COVER_DIR ?= $(BUILD)/coverage
+ifeq ($(COVERAGE),1)
+VFLAGS += --coverage-line --coverage-user
+endif
+
+# The binaries depend on the options as well, so a change of TRACE or
+# COVERAGE rebuilds them.
+FLAGS_FILE := $(BUILD)/tb/vflags
+$(FLAGS_FILE): FORCE
+	@mkdir -p $(dir $@)
+	@echo '$(VFLAGS)' | cmp -s - $@ || echo '$(VFLAGS)' > $@
+
+FORCE:
+
 # Runs as test:seed. Every test runs on the client build; the boot build skips the ones that
 # need more than its 8 queues.
 SEEDS        ?= 1 2 3 4
@@ -33,7 +50,7 @@ CLIENT_RUNS  ?= smoke:1 $(foreach s,$(SEEDS),rw_multi:$(s)) wrap:1 wrap:2 dr01_s
 CLIENT_RUNS  += drain_enable:1 drain_enable:2 shutdown_normal:1 shutdown_abrupt:1 flr_traffic:1 bme_drain:1 \
                 dr06_ftl_held:1 dr08_bme_flr:1 dr09_shutdown_aer:1 model_drain_waits_for_slots:1 \
                 delete_sq_traffic:1 delete_cq:1 queue_create_delete:1 model_delete_sq_order:1 \
-                model_delete_sq_aborted_transfer:1 abort:1 drain_first_cycle:1 drain_enable:3
+                model_delete_sq_aborted_transfer:1 abort:1 drain_first_cycle:1 drain_enable:3 ctl_states:1
 BOOT_RUNS    ?= smoke:1 rw_multi:3 wrap:1 dr01_shared_cq:1 dr03_sq_page:1 dr04_admin_burst:1 \
                 dr05_mask:1 masked_fill:1 dr07_late_slverr:1 bad_doorbell:1 local_errors:1 dr10_prp_list:1 \
                 read_errors:1 list_read_error:1 sq_wrap_fetch:1 cc_disable:1 bme_toggle:1 cq_full_isolation:1 reset_mid:1 \
@@ -41,11 +58,12 @@ BOOT_RUNS    ?= smoke:1 rw_multi:3 wrap:1 dr01_shared_cq:1 dr03_sq_page:1 dr04_a
 BOOT_RUNS    += drain_enable:1 drain_enable:2 shutdown_normal:1 shutdown_abrupt:1 flr_traffic:1 bme_drain:1 \
                 dr06_ftl_held:1 dr08_bme_flr:1 dr09_shutdown_aer:1 model_drain_waits_for_slots:1 \
                 delete_sq_traffic:1 delete_cq:1 queue_create_delete:1 model_delete_sq_order:1 \
-                model_delete_sq_aborted_transfer:1 abort:1 drain_first_cycle:1
+                model_delete_sq_aborted_transfer:1 abort:1 drain_first_cycle:1 ctl_states:1
 FEATURE_RUNS := sgl_psdt:1 prp_chain_corner:1 arb_wrr:1 arb_burst:1 arb_rr:1 arb_rr:2 coal_threshold:1 coal_time:1 \
-                coal_both:1 coal_cd:1 coal_admin:1 coal_shutdown:1 coal_drain:1 coal_masked_fill:1 doorbell_events:1
+                coal_both:1 coal_cd:1 coal_admin:1 coal_shutdown:1 coal_drain:1 coal_masked_fill:1 doorbell_events:1 \
+                bar_access:1 msix_function:1 event_lost:1 doorbell_pair:1 fw_access:1
 CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
-                prp_chain_corner:2 perf_sgl:1 hmb:1 hmb_errors:1 $(FEATURE_RUNS)
+                prp_chain_corner:2 perf_sgl:1 hmb:1 hmb_errors:1 hmb_control:1 $(FEATURE_RUNS)
 BOOT_RUNS    += $(FEATURE_RUNS)
 RUN_ARGS     ?= +verilator+rand+reset+2
 RUN_TIMEOUT  ?= 900
@@ -57,20 +75,20 @@ KNOWN        += client:abort:1 boot:abort:1 client:hmb:1 client:arb_burst:1 clie
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top
 
-.PHONY: all test run-one build unit perf clean
+.PHONY: all test run-one build unit perf clean FORCE
 
 all: test
 
 build: $(CLIENT_BIN) $(BOOT_BIN)
 
 # Compiler output goes to build.log, and its end is shown if the build fails.
-$(CLIENT_BIN): $(addprefix $(TB)/,$(SOURCES)) $(HEADERS) $(RTL)
+$(CLIENT_BIN): $(addprefix $(TB)/,$(SOURCES)) $(HEADERS) $(RTL) $(FLAGS_FILE)
 	@mkdir -p $(BUILD)/tb
 	@echo "building the client testbench"
 	@cd $(ROOT) && $(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/tb -f rtl/sx_nvme_client.f $(TB)/tb_top.sv \
 	  $(addprefix $(TB)/,$(SOURCES)) -o Vtb_top > $(BUILD)/tb/build.log 2>&1 || (tail -40 $(BUILD)/tb/build.log; false)
 
-$(BOOT_BIN): $(addprefix $(TB)/,$(SOURCES)) $(HEADERS) $(RTL)
+$(BOOT_BIN): $(addprefix $(TB)/,$(SOURCES)) $(HEADERS) $(RTL) $(FLAGS_FILE)
 	@mkdir -p $(BUILD)/tb_boot
 	@echo "building the boot testbench"
 	@cd $(ROOT) && $(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/tb_boot -f rtl/sx_nvme_boot.f $(TB)/tb_top.sv \
@@ -93,7 +111,7 @@ STATUS     := $(BUILD)/tb/status
 test:
 	@$(MAKE) --no-print-directory -j$(BUILD_JOBS) build $(BUILD)/tb/unit/unit_test
 	@$(BUILD)/tb/unit/unit_test
-	@mkdir -p $(BUILD)/tb/logs $(BUILD)/tb_boot/logs $(STATUS)
+	@mkdir -p $(BUILD)/tb/logs $(BUILD)/tb_boot/logs $(STATUS) $(COVER_DIR)
 	@rm -f $(STATUS)/*
 	@{ for run in $(CLIENT_RUNS); do echo client:$$run; done; \
 	   for run in $(BOOT_RUNS); do echo boot:$$run; done; } | \
@@ -118,8 +136,9 @@ run-one:
 	if [ $$build = client ]; then bin=$(CLIENT_BIN); logs=$(BUILD)/tb/logs; \
 	else bin=$(BOOT_BIN); logs=$(BUILD)/tb_boot/logs; fi; \
 	log=$$logs/$$name.$$seed.log; label="$$name $$seed ($$build"; \
-	out=$(STATUS)/$$build.$$name.$$seed.tmp; \
-	if timeout $(RUN_TIMEOUT) $$bin +test=$$name +seed=$$seed $(RUN_ARGS) > $$log 2>&1 && grep -q "^PASS $$name $$seed$$" $$log; then \
+	out=$(STATUS)/$$build.$$name.$$seed.tmp; data=$(COVER_DIR)/$$build.$$name.$$seed.dat; rm -f $$data; \
+	if timeout $(RUN_TIMEOUT) $$bin +test=$$name +seed=$$seed $(RUN_ARGS) +verilator+coverage+file+$$data > $$log 2>&1 && \
+	  grep -q "^PASS $$name $$seed$$" $$log && { [ $(COVERAGE) != 1 ] || [ -s $$data ]; }; then \
 	  echo "PASS $$label)" > $$out; \
 	else \
 	  case " $(KNOWN) " in *" $(RUN) "*) \

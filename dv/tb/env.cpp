@@ -4,6 +4,9 @@
 
 #include "Vtb_top.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #ifdef TB_TRACE
 #include "verilated_fst_c.h"
 #endif
@@ -124,6 +127,9 @@ Env::~Env() {
   if (tracer_) tracer_->close();
 #endif
   top_->final();
+#if VM_COVERAGE
+  context_->coveragep()->write();
+#endif
 }
 
 // PIN TRANSFER
@@ -467,14 +473,14 @@ void Env::bar_write32(uint32_t addr, uint32_t value) {
 
 void Env::bar_quiet() { run_until([&] { return bar->idle(); }, 20000, "BAR0 accesses"); }
 
-bool Env::enable(uint32_t admin_sq, uint32_t admin_cq) {
+bool Env::enable(uint32_t admin_sq, uint32_t admin_cq, uint32_t shn) {
   // A drain before this enable is over, whichever way the test saw it end.
   ftl->drain_finished();
   drain_cycle = 0;
   driver->program_vector(0, false);
   driver->setup_admin(admin_sq, admin_cq);
   fw->config.dstrd = driver->dstrd;
-  uint32_t cc = 1 | (ref->cfg.ams & 7) << 11 | (6u << 16) | (4u << 20);
+  uint32_t cc = 1 | (ref->cfg.ams & 7) << 11 | (shn & 3) << 14 | (6u << 16) | (4u << 20);
   bar->write32_accepted(bar::kCc, cc, [this](uint64_t) {
     mem->enabled = true;
   });

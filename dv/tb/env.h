@@ -56,7 +56,7 @@ class Env {
   uint32_t bar_read32(uint32_t addr);
   void bar_write32(uint32_t addr, uint32_t value);  // waits for the response
   void bar_quiet();                                 // waits until every BAR0 access has its response
-  bool enable(uint32_t admin_sq = 32, uint32_t admin_cq = 32);
+  bool enable(uint32_t admin_sq = 32, uint32_t admin_cq = 32, uint32_t shn = 0);  // shn goes into CC.SHN
   bool disable();
   // Submits on SQ 0 and waits for the CQE.
   bool admin(Sqe sqe, Cqe* out = nullptr, uint64_t limit = 200000);

@@ -198,7 +198,7 @@ void FwModel::service_status(uint32_t status) {
     });
     return;
   }
-  if (status & 1) {
+  if ((status & 1) && !hold_events) {
     lite.read(fwreg::kEvent, [this](uint32_t value, uint32_t) {
       if (value >> 31)
         events.push_back({(value >> 24) & 0xf, (value >> 16) & 0x7f, value & 0xffff, ((value >> 23) & 1) != 0, cycle_});

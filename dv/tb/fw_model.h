@@ -72,6 +72,8 @@ class FwModel {
   std::function<bool(const Sqe&)> park_hook;
   // Answers of taken entries wait while set. Their data transfers still run.
   bool hold_answers = false;
+  // FW_EVENT is not read while set, so events collect in the block's queue.
+  bool hold_events = false;
 
   // DRAIN AND SHUTDOWN
   uint64_t drain_acks = 0, flush_acks = 0;

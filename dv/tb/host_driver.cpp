@@ -54,11 +54,52 @@ void BarMaster::read64(uint32_t addr, std::function<void(uint64_t, uint32_t, uin
   queue_.push_back(std::move(op));
 }
 
+void BarMaster::write_burst(uint32_t addr, const std::vector<uint64_t>& beats, uint32_t burst,
+                            std::function<void(uint32_t resp)> done) {
+  Op op;
+  op.write = true;
+  op.addr = addr;
+  op.bytes = 8;
+  op.beats = uint32_t(beats.size());
+  op.burst = burst;
+  op.data_beats = beats;
+  op.data = beats.front();
+  if (done) op.done = [done](uint64_t, uint32_t resp, uint64_t) { done(resp); };
+  queue_.push_back(std::move(op));
+}
+
+void BarMaster::read_burst(uint32_t addr, uint32_t beats, uint32_t burst,
+                           std::function<void(const std::vector<uint64_t>&, uint32_t resp)> done) {
+  Op op;
+  op.addr = addr;
+  op.bytes = 8;
+  op.beats = beats;
+  op.burst = burst;
+  auto shared = std::make_shared<std::function<void(const std::vector<uint64_t>&, uint32_t)>>(std::move(done));
+  op.done = [this, shared](uint64_t, uint32_t resp, uint64_t) { (*shared)(r_beats_, resp); };
+  queue_.push_back(std::move(op));
+}
+
+void BarMaster::write_strobed(uint32_t addr, uint64_t value, uint32_t strb, std::function<void(uint32_t resp)> done) {
+  Op op;
+  op.write = true;
+  op.addr = addr & ~7u;
+  op.bytes = 8;
+  op.data = value;
+  op.strb = strb;
+  if (done) op.done = [done](uint64_t, uint32_t resp, uint64_t) { done(resp); };
+  queue_.push_back(std::move(op));
+}
+
+void BarMaster::accept_last(std::function<void(uint64_t)> accepted) { queue_.back().accepted = std::move(accepted); }
+
 void BarMaster::reset() {
   queue_.clear();
   writes_open_.clear();
   read_open_ = false;
   aw_pending_ = w_pending_ = ar_pending_ = false;
+  w_beat_ = 0;
+  r_beats_.clear();
 }
 
 void BarMaster::drive(Pins& pins) {
@@ -80,16 +121,17 @@ void BarMaster::drive(Pins& pins) {
   AxiAx ax;
   ax.id = 0;
   ax.addr = issuing_.addr;
-  ax.len = 0;
+  ax.len = issuing_.beats - 1;
   ax.size = issuing_.bytes == 8 ? 3 : 2;
-  ax.burst = 1;
+  ax.burst = issuing_.burst;
   port.aw_valid = aw_pending_;
   port.aw = ax;
   port.w_valid = w_pending_;
   port.w.data.fill(0);
-  put_le(&port.w.data[lane], issuing_.data, int(issuing_.bytes));
-  port.w.strb = ((1u << issuing_.bytes) - 1) << lane;
-  port.w.last = true;
+  uint64_t beat = issuing_.data_beats.empty() ? issuing_.data : issuing_.data_beats[w_beat_];
+  put_le(&port.w.data[lane], beat, int(issuing_.bytes));
+  port.w.strb = issuing_.strb ? issuing_.strb : ((1u << issuing_.bytes) - 1) << lane;
+  port.w.last = w_beat_ + 1 >= issuing_.beats;
   port.ar_valid = ar_pending_;
   port.ar = ax;
   b_ready_ = rng_.chance(b_ready);
@@ -102,8 +144,11 @@ void BarMaster::observe(const Pins& pins, uint64_t cycle) {
   cycle_ = cycle;
   bool issued_write = aw_pending_ || w_pending_;
   if (aw_pending_ && port.aw_ready) aw_pending_ = false;
-  if (w_pending_ && port.w_ready) {
+  if (w_pending_ && port.w_ready && w_beat_ + 1 < issuing_.beats) {
+    w_beat_++;
+  } else if (w_pending_ && port.w_ready) {
     w_pending_ = false;
+    w_beat_ = 0;
     if (issuing_.accepted) issuing_.accepted(cycle);
   }
   if (issued_write && !aw_pending_ && !w_pending_) writes_open_.push_back(issuing_);
@@ -111,6 +156,7 @@ void BarMaster::observe(const Pins& pins, uint64_t cycle) {
     ar_pending_ = false;
     read_open_ = true;
     read_op_ = issuing_;
+    r_beats_.clear();
   }
   if (port.b_valid && b_ready_) {
     if (writes_open_.empty()) {
@@ -126,10 +172,15 @@ void BarMaster::observe(const Pins& pins, uint64_t cycle) {
     if (!read_open_) {
       TB_ERROR("BAR0 R beat with no read open");
     } else {
-      read_open_ = false;
-      if (!port.r.last) TB_ERROR("BAR0 single-beat read without RLAST");
       uint64_t value = get_le(&port.r.data[read_op_.addr % 8], int(read_op_.bytes));
-      if (read_op_.done) read_op_.done(value, port.r.resp, cycle);
+      r_beats_.push_back(value);
+      bool last = r_beats_.size() >= read_op_.beats;
+      if (port.r.last != last) TB_ERROR("BAR0 read beat %zu of %u with RLAST %d", r_beats_.size(), read_op_.beats,
+                                        int(port.r.last));
+      if (last) {
+        read_open_ = false;
+        if (read_op_.done) read_op_.done(r_beats_.front(), port.r.resp, cycle);
+      }
     }
   }
 }
@@ -342,6 +393,17 @@ void HostDriver::ring(uint16_t qid, uint64_t not_before) {
   bar_.write32(sq_doorbell_addr(qid), sq.tail, nullptr, not_before);
 }
 
+void HostDriver::ring_pair(uint16_t qid) {
+  Sq& sq = sqs.at(qid);
+  Cq& cq = cqs.at(qid);
+  sq.rung = sq.tail;
+  ref_.sq_doorbell(qid, sq.tail);
+  uint32_t head = cq.head;
+  cq.unrung = 0;
+  bar_.write_strobed(sq_doorbell_addr(qid), uint64_t(head) << 32 | sq.tail, 0xff, nullptr);
+  bar_.accept_last([this, qid, head](uint64_t) { ref_.cq_doorbell(qid, head); });
+}
+
 void HostDriver::cq_doorbell(uint16_t qid, uint32_t value) {
   uint32_t addr = cq_doorbell_addr(qid);
   bar_.write32_accepted(addr, value, [this, qid, value](uint64_t) { ref_.cq_doorbell(qid, value); });
@@ -396,7 +458,7 @@ void HostDriver::poll(uint64_t cycle) {
       consumed++;
       any = true;
     }
-    if (cq.unrung && (cq.unrung >= cq.doorbell_batch || !any)) {
+    if (cq.unrung && !cq.paired && (cq.unrung >= cq.doorbell_batch || !any)) {
       cq_doorbell(cq.qid, cq.head);
       cq.unrung = 0;
     }

@@ -1,6 +1,8 @@
 #pragma once
 
 #include <deque>
+#include <memory>
+#include <vector>
 #include <map>
 #include <set>
 
@@ -28,6 +30,10 @@ class BarMaster {
     uint64_t not_before = 0;
     std::function<void(uint64_t data, uint32_t resp, uint64_t cycle)> done;
     std::function<void(uint64_t cycle)> accepted;  // write data handshake
+    uint32_t strb = 0;            // byte strobes of the 8-byte beat, 0 for every byte of the access
+    uint32_t beats = 1;           // 64-bit beats of a burst
+    uint32_t burst = 1;           // AxBURST, 2 is WRAP
+    std::vector<uint64_t> data_beats;  // write data of a burst, read data of a burst when done
   };
 
   void write32(uint32_t addr, uint32_t value, std::function<void(uint64_t, uint32_t, uint64_t)> done = nullptr,
@@ -37,6 +43,13 @@ class BarMaster {
   void read32(uint32_t addr, std::function<void(uint64_t, uint32_t, uint64_t)> done);
   bool drain_asked = false;  // the last CC write cleared EN or asked for an abrupt shutdown
   void read64(uint32_t addr, std::function<void(uint64_t, uint32_t, uint64_t)> done);
+  // Bursts of 64-bit beats, and a write with its own strobes
+  void write_burst(uint32_t addr, const std::vector<uint64_t>& beats, uint32_t burst,
+                   std::function<void(uint32_t resp)> done);
+  void read_burst(uint32_t addr, uint32_t beats, uint32_t burst,
+                  std::function<void(const std::vector<uint64_t>&, uint32_t resp)> done);
+  void write_strobed(uint32_t addr, uint64_t value, uint32_t strb, std::function<void(uint32_t resp)> done);
+  void accept_last(std::function<void(uint64_t)> accepted);  // W handshake hook of the last queued write
 
   void drive(Pins& pins);
   void observe(const Pins& pins, uint64_t cycle);
@@ -53,6 +66,8 @@ class BarMaster {
   bool read_open_ = false;
   Op read_op_;
   bool aw_pending_ = false, w_pending_ = false, ar_pending_ = false;
+  uint32_t w_beat_ = 0;
+  std::vector<uint64_t> r_beats_;
   Op issuing_;
   bool b_ready_ = true;
   uint64_t cycle_ = 0;
@@ -84,6 +99,7 @@ class HostDriver {
     bool consume = true;        // driver drains it
     uint32_t doorbell_batch = 1;
     uint32_t unrung = 0;
+    bool paired = false;        // head written only by ring_pair, with the SQ tail of the same queue number
   };
   std::map<uint16_t, Sq> sqs;
   std::map<uint16_t, Cq> cqs;
@@ -113,6 +129,8 @@ class HostDriver {
   // Writes an SQE at the tail. The doorbell follows with ring().
   RefModel::Command& post(uint16_t qid, Sqe sqe);
   void ring(uint16_t qid, uint64_t not_before = 0);
+  // SQ qid tail and CQ qid head in one 64-bit beat, DSTRD 0 only
+  void ring_pair(uint16_t qid);
   void cq_doorbell(uint16_t qid, uint32_t value);
 
   // DATA BUFFERS

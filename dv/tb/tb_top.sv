@@ -382,4 +382,761 @@ module tb_top
       .fw_irq_o        (fw_irq)
   );
 
+  // COVER POINTS
+  // The monitors below rebuild what the cover points need from the ports
+  // alone: BAR0 and firmware writes, SQEs as they return on the host R
+  // channel, CQE and MSI-X writes on the host write channels, and the FTL
+  // streams. Queue tables are taken from admin SQEs and committed only when
+  // the admin CQE of that CID reports success.
+  localparam int Queues = SX_QUEUES;
+  localparam int Vectors = SX_CFG.msix_vectors;
+  localparam int BeatBytes = SX_DW / 8;
+  localparam int BeatShift = $clog2(BeatBytes);
+  localparam int AdminOps = 8;
+  localparam int Recent = 4;
+
+  typedef struct packed {
+    logic        valid;
+    logic [15:0] cid;
+    logic [7:0]  opcode;
+    logic [15:0] qid;
+    logic [15:0] qsize;
+    logic [15:0] link;  // CQID of an SQ, vector of a CQ
+    logic        ien;
+    logic [63:0] base;
+  } admin_op_t;
+
+  function automatic logic [63:0] qword_at(input logic [255:0] data, input logic [63:0] addr);
+    return data[64 * int'(addr[BeatShift-1:3]) +: 64];
+  endfunction
+
+  function automatic logic in_ring(input logic [63:0] addr, input logic [63:0] base,
+                                   input logic [16:0] entries, input int entry_bytes);
+    return addr >= base && addr < base + 64'(entries) * 64'(entry_bytes);
+  endfunction
+
+  // Handshakes
+  wire bar_aw_fire  = bar_aw_valid && bar_aw_ready;
+  wire bar_w_fire   = bar_w_valid && bar_w_ready;
+  wire bar_ar_fire  = bar_ar_valid && bar_ar_ready;
+  wire bar_r_fire   = bar_r_valid && bar_r_ready;
+  wire fw_aw_fire   = fw_aw_valid && fw_aw_ready;
+  wire fw_w_fire    = fw_w_valid && fw_w_ready;
+  wire host_aw_fire = host_aw_valid && host_aw_ready;
+  wire host_w_fire  = host_w_valid && host_w_ready;
+  wire host_ar_fire = host_ar_valid && host_ar_ready;
+  wire host_r_fire  = host_r_valid && host_r_ready;
+  wire host_b_fire  = host_b_valid && host_b_ready;
+  wire cmd_fire     = cmd_valid && cmd_ready;
+  wire cpl_fire     = cpl_valid && cpl_ready;
+  wire done_fire    = done_valid && done_ready;
+  wire xfer_fire    = xfer_valid && xfer_ready;
+  wire any_request  = bar_aw_valid || bar_ar_valid || fw_aw_valid || fw_ar_valid || xfer_valid || cpl_valid;
+
+  // BAR0 write beats, split into dwords
+  logic [15:0] bar_wq_addr[4];
+  logic [2:0]  bar_wq_size[4];
+  logic [2:0]  bar_wq_count;
+  logic [7:0]  bar_w_beat;
+  logic [15:0] bar_w_addr;
+  logic [15:0] bar_dw_addr[2];
+  logic        bar_dw_valid[2];
+  logic        bar_partial;
+
+  always_comb begin
+    logic [15:0] start;
+    logic [2:0]  size;
+    start = bar_wq_count != 0 ? bar_wq_addr[0] : bar_aw_addr;
+    size  = bar_wq_count != 0 ? bar_wq_size[0] : bar_aw_size;
+    bar_w_addr = start + (16'(bar_w_beat) << size);
+    bar_partial = 1'b0;
+    for (int half = 0; half < 2; half++) begin
+      bar_dw_addr[half]  = {bar_w_addr[15:3], 3'b000} + 16'(4 * half);
+      bar_dw_valid[half] = bar_w_fire && bar_w_strb[4*half+:4] == 4'hf;
+      if (bar_w_fire && bar_w_strb[4*half+:4] != 4'hf && bar_w_strb[4*half+:4] != 4'h0) bar_partial = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_wq_count <= '0;
+      bar_w_beat   <= '0;
+    end else begin
+      logic [2:0] count;
+      count = bar_wq_count;
+      if (bar_w_fire && bar_w_last && count != 0) begin
+        for (int i = 0; i < 3; i++) begin
+          bar_wq_addr[i] <= bar_wq_addr[i+1];
+          bar_wq_size[i] <= bar_wq_size[i+1];
+        end
+        count = count - 1;
+      end
+      if (bar_aw_fire && !(bar_w_fire && bar_w_last && bar_wq_count == 0) && count < 4) begin
+        bar_wq_addr[count[1:0]] <= bar_aw_addr;
+        bar_wq_size[count[1:0]] <= bar_aw_size;
+        count = count + 1;
+      end
+      bar_wq_count <= count;
+      if (bar_w_fire) bar_w_beat <= bar_w_last ? '0 : bar_w_beat + 1;
+    end
+  end
+
+  // BAR0 reads of CSTS
+  logic [15:0] bar_rq_addr[4];
+  logic [2:0]  bar_rq_size[4];
+  logic [2:0]  bar_rq_count;
+  logic [7:0]  bar_r_beat;
+  logic        csts_valid;
+  logic [31:0] csts;
+
+  always_comb begin
+    logic [15:0] start;
+    logic [2:0]  size;
+    logic [15:0] addr;
+    start = bar_rq_count != 0 ? bar_rq_addr[0] : bar_ar_addr;
+    size  = bar_rq_count != 0 ? bar_rq_size[0] : bar_ar_size;
+    addr  = start + (16'(bar_r_beat) << size);
+    csts_valid = bar_r_fire && addr[15:3] == 13'h3 && (size == 3 || addr[2]);
+    csts = bar_r_data[63:32];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_rq_count <= '0;
+      bar_r_beat   <= '0;
+    end else begin
+      logic [2:0] count;
+      count = bar_rq_count;
+      if (bar_r_fire && bar_r_last && count != 0) begin
+        for (int i = 0; i < 3; i++) begin
+          bar_rq_addr[i] <= bar_rq_addr[i+1];
+          bar_rq_size[i] <= bar_rq_size[i+1];
+        end
+        count = count - 1;
+      end
+      if (bar_ar_fire && count < 4) begin
+        bar_rq_addr[count[1:0]] <= bar_ar_addr;
+        bar_rq_size[count[1:0]] <= bar_ar_size;
+        count = count + 1;
+      end
+      bar_rq_count <= count;
+      if (bar_r_fire) bar_r_beat <= bar_r_last ? '0 : bar_r_beat + 1;
+    end
+  end
+
+  // Firmware writes of the doorbell stride
+  logic [15:0] fw_wq_addr[2];
+  logic [1:0]  fw_wq_count;
+  logic [1:0]  dstrd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fw_wq_count <= '0;
+      dstrd       <= '0;
+    end else begin
+      logic [1:0]  count;
+      logic [15:0] addr;
+      count = fw_wq_count;
+      addr = count != 0 ? fw_wq_addr[0] : fw_aw_addr;
+      if (fw_w_fire && addr == 16'h100 && fw_w_strb[1]) dstrd <= fw_w_data[9:8];
+      if (fw_w_fire && count != 0) begin
+        fw_wq_addr[0] <= fw_wq_addr[1];
+        count = count - 1;
+      end
+      if (fw_aw_fire && !(fw_w_fire && fw_wq_count == 0) && count < 2) begin
+        fw_wq_addr[count[0]] <= fw_aw_addr;
+        count = count + 1;
+      end
+      fw_wq_count <= count;
+    end
+  end
+
+  // Host state seen at the ports
+  logic [31:0]   aqa;
+  logic [63:0]   asq, acq;
+  logic          cc_en;
+  logic [1:0]    cc_shn;
+  logic          mask[Vectors];
+  logic          sq_valid[Queues];
+  logic [63:0]   sq_base[Queues];
+  logic [16:0]   sq_size[Queues];
+  logic [15:0]   sq_cq[Queues];
+  logic          cq_valid[Queues];
+  logic [63:0]   cq_base[Queues];
+  logic [16:0]   cq_size[Queues];
+  logic [15:0]   cq_vector[Queues];
+  logic          cq_ien[Queues];
+  logic [16:0]   cq_tail[Queues];
+  logic [16:0]   cq_head[Queues];
+  logic          cq_full[Queues];
+  logic          cq_filled_masked[Queues];
+  admin_op_t     admin_ops[AdminOps];
+
+  always_comb
+    for (int q = 0; q < Queues; q++)
+      cq_full[q] = cq_valid[q] && cq_size[q] > 1 &&
+                   (cq_tail[q] + cq_size[q] - cq_head[q]) % cq_size[q] == cq_size[q] - 1;
+
+  // SQE fetches: tag state and the entry being assembled
+  logic [63:0]  tag_addr[16];
+  logic [7:0]   tag_beat[16];
+  logic         tag_busy[16];
+  logic [7:0]   tag_sq[16];
+  logic [511:0] tag_sqe[16];
+
+  // List reads: address, beat and the low qword of the descriptor in progress
+  logic [63:0] list_addr[4];
+  logic [7:0]  list_beat[4];
+  logic [2:0]  list_size[4];
+  logic [63:0] list_low[4];
+
+  // Host write channel: what each accepted AW is
+  typedef enum logic [1:0] {
+    WrData,
+    WrCqe,
+    WrMsix
+  } write_kind_e;
+
+  write_kind_e wq_kind[16];
+  logic [7:0]  wq_cq[16];
+  logic [63:0] wq_addr[16];
+  logic [4:0]  wq_count;
+
+  // Counters and recent values
+  logic [7:0]  data_reads;
+  logic [15:0] ftl_held;
+  logic [15:0] ftl_held_sq[Queues];
+  logic [15:0] slot_sq[SX_CFG.slots];
+  logic [7:0]  reads_q;
+  logic [51:0] chain_page[Recent];
+  logic [1:0]  chain_next;
+  logic        chain_armed;
+  logic [51:0] chain_target;
+  logic [63:0] last_segment_addr[Recent];
+  logic [31:0] last_segment_len[Recent];
+  logic [1:0]  last_segment_next;
+  logic        unmask_release;
+  logic        rst_q;
+  logic        rdy_seen;
+  logic        rdy_fell;
+  logic        flr_done_q;
+  logic        flr_done_qq;
+  logic        flr_q;
+  logic        bme_q;
+  logic        fmask_q;
+  logic [6:0]  fmask_window;
+  logic [1:0]  fmask_messages;
+  logic        shutdown_asked;
+
+  // Events of this cycle, each one cover point
+  logic ev_prp_chain, ev_bucket_last, ev_masked_fill_release, ev_sq_db_past_size, ev_cq_db_outside;
+  logic ev_db_missing, ev_sq_wrap_fetch, ev_cq_phase_wrap, ev_cq_full_other_sq, ev_db_pair;
+  logic ev_cq_db_with_cqe, ev_partial_write, ev_drain_loaded, ev_delete_sq_busy, ev_shutdown_done;
+  logic ev_abort_sq_cmd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aqa <= '0;
+      asq <= '0;
+      acq <= '0;
+      cc_en <= 1'b0;
+      cc_shn <= '0;
+      for (int v = 0; v < Vectors; v++) mask[v] <= 1'b1;
+      for (int q = 0; q < Queues; q++) begin
+        sq_valid[q] <= 1'b0;
+        cq_valid[q] <= 1'b0;
+        cq_filled_masked[q] <= 1'b0;
+        ftl_held_sq[q] <= '0;
+      end
+      for (int i = 0; i < AdminOps; i++) admin_ops[i].valid <= 1'b0;
+      for (int t = 0; t < 16; t++) tag_busy[t] <= 1'b0;
+      wq_count <= '0;
+      data_reads <= '0;
+      ftl_held <= '0;
+      chain_next <= '0;
+      chain_armed <= 1'b0;
+      last_segment_next <= '0;
+      for (int i = 0; i < Recent; i++) begin
+        chain_page[i] <= '1;
+        last_segment_len[i] <= '0;
+      end
+      unmask_release <= 1'b0;
+      rdy_seen <= 1'b0;
+      rdy_fell <= 1'b0;
+      fmask_window <= '0;
+      fmask_messages <= '0;
+      shutdown_asked <= 1'b0;
+      {ev_prp_chain, ev_bucket_last, ev_masked_fill_release, ev_sq_db_past_size, ev_cq_db_outside} <= '0;
+      {ev_db_missing, ev_sq_wrap_fetch, ev_cq_phase_wrap, ev_cq_full_other_sq, ev_db_pair} <= '0;
+      {ev_cq_db_with_cqe, ev_partial_write, ev_drain_loaded, ev_delete_sq_busy, ev_shutdown_done} <= '0;
+      ev_abort_sq_cmd <= 1'b0;
+    end else begin
+      logic [4:0]  wcount;
+      logic        cqe_aw;
+      logic [7:0]  cqe_aw_cq;
+      write_kind_e head_kind;
+      logic [7:0]  head_cq;
+      logic [63:0] head_addr;
+      logic        taken;
+
+      {ev_prp_chain, ev_bucket_last, ev_masked_fill_release, ev_sq_db_past_size, ev_cq_db_outside} <= '0;
+      {ev_db_missing, ev_sq_wrap_fetch, ev_cq_phase_wrap, ev_cq_full_other_sq, ev_db_pair} <= '0;
+      {ev_cq_db_with_cqe, ev_partial_write, ev_drain_loaded, ev_delete_sq_busy, ev_shutdown_done} <= '0;
+      ev_abort_sq_cmd <= 1'b0;
+      rdy_fell <= 1'b0;
+
+      // Admin queues follow their registers
+      sq_valid[0] <= cc_en;
+      cq_valid[0] <= cc_en;
+      sq_base[0] <= {asq[63:12], 12'h0};
+      sq_size[0] <= 17'(aqa[11:0]) + 1;
+      sq_cq[0] <= '0;
+      cq_base[0] <= {acq[63:12], 12'h0};
+      cq_size[0] <= 17'(aqa[27:16]) + 1;
+      cq_vector[0] <= '0;
+      cq_ien[0] <= 1'b1;
+
+      // FLR clears CC, the admin registers and the MSI-X masks
+      if (flr_done && !flr_done_q) begin
+        cc_en <= 1'b0;
+        cc_shn <= '0;
+        aqa <= '0;
+        asq <= '0;
+        acq <= '0;
+        for (int v = 0; v < Vectors; v++) mask[v] <= 1'b1;
+        for (int q = 1; q < Queues; q++) begin
+          sq_valid[q] <= 1'b0;
+          cq_valid[q] <= 1'b0;
+        end
+      end
+
+      // BAR0 dword writes
+      ev_partial_write <= bar_partial;
+      for (int half = 0; half < 2; half++) begin
+        if (bar_dw_valid[half]) begin
+          logic [15:0] addr;
+          logic [31:0] data;
+          addr = bar_dw_addr[half];
+          data = bar_w_data[32*half+:32];
+          case (addr)
+            16'h0014: begin
+              if (!data[0] && cc_en) begin
+                ev_drain_loaded <= ftl_held + 4 >= 16'(SX_CFG.slots);
+                for (int q = 1; q < Queues; q++) begin
+                  sq_valid[q] <= 1'b0;
+                  cq_valid[q] <= 1'b0;
+                end
+              end
+              if (data[0] && !cc_en) begin
+                cq_tail[0] <= '0;
+                cq_head[0] <= '0;
+              end
+              if (cc_shn == 2'b00 && data[15:14] == 2'b01 && cc_en) shutdown_asked <= 1'b1;
+              cc_en <= data[0];
+              cc_shn <= data[15:14];
+            end
+            16'h0024: aqa <= data;
+            16'h0028: asq[31:0] <= data;
+            16'h002c: asq[63:32] <= data;
+            16'h0030: acq[31:0] <= data;
+            16'h0034: acq[63:32] <= data;
+            default: ;
+          endcase
+          if (addr >= 16'h4000 && addr < 16'h4000 + 16'(16 * Vectors) && addr[3:0] == 4'hc) begin
+            int v;
+            v = int'(addr[15:4]) - 16'h400;
+            if (mask[v] && !data[0])
+              for (int q = 0; q < Queues; q++)
+                if (cq_valid[q] && cq_vector[q] == 16'(v) && cq_filled_masked[q]) begin
+                  unmask_release <= 1'b1;
+                  cq_filled_masked[q] <= 1'b0;
+                end
+            mask[v] <= data[0];
+          end
+          if (addr >= 16'h1000 && addr < 16'h4000) begin
+            logic [15:0] offset;
+            int index;
+            int q;
+            offset = addr - 16'h1000;
+            index = int'(offset >> (2 + dstrd));
+            q = index / 2;
+            if ((offset & ((16'h4 << dstrd) - 1)) == 0 && cc_en) begin
+              if (q >= Queues || (index % 2 == 0 && !sq_valid[q]) || (index % 2 == 1 && !cq_valid[q])) begin
+                ev_db_missing <= 1'b1;
+              end else if (index % 2 == 0) begin
+                if (17'(data[15:0]) >= sq_size[q]) ev_sq_db_past_size <= 1'b1;
+              end else begin
+                logic [16:0] value;
+                logic        posted;
+                value = 17'(data[15:0]);
+                if (cq_head[q] <= cq_tail[q]) posted = value >= cq_head[q] && value <= cq_tail[q];
+                else posted = value >= cq_head[q] || value <= cq_tail[q];
+                if (value >= cq_size[q] || !posted) ev_cq_db_outside <= 1'b1;
+                else cq_head[q] <= value;
+                if (host_aw_fire && host_aw_size == 3'(BeatShift) && host_aw_len == 0 &&
+                    in_ring(host_aw_addr, cq_base[q], cq_size[q], 16))
+                  ev_cq_db_with_cqe <= 1'b1;
+              end
+            end
+          end
+        end
+      end
+      if (bar_w_fire && dstrd == 0 && bar_w_strb == 8'hff && bar_w_addr >= 16'h1000 && bar_w_addr < 16'h4000)
+        ev_db_pair <= 1'b1;
+
+      // CSTS as read by the host
+      if (csts_valid) begin
+        rdy_seen <= csts[0];
+        rdy_fell <= rdy_seen && !csts[0];
+        if (shutdown_asked && csts[3:2] == 2'b10) begin
+          ev_shutdown_done <= 1'b1;
+          shutdown_asked <= 1'b0;
+        end
+      end
+
+      // Host reads in flight
+      if (host_ar_fire && host_ar_id < 32) begin
+        if (!(host_r_fire && host_r_last && host_r_id < 32)) data_reads <= data_reads + 1;
+      end else if (host_r_fire && host_r_last && host_r_id < 32) begin
+        data_reads <= data_reads - 1;
+      end
+
+      // SQE fetch issued
+      if (host_ar_fire && host_ar_id >= 32 && host_ar_id < 48) begin
+        int tag;
+        int sq;
+        tag = int'(host_ar_id) - 32;
+        sq = 255;
+        for (int q = 0; q < Queues; q++)
+          if (sq_valid[q] && in_ring(host_ar_addr, sq_base[q], sq_size[q], 64)) sq = q;
+        tag_addr[tag] <= host_ar_addr;
+        tag_beat[tag] <= '0;
+        tag_busy[tag] <= 1'b1;
+        tag_sq[tag] <= 8'(sq);
+        if (sq != 255) begin
+          if (host_ar_addr == sq_base[sq])
+            for (int t = 0; t < 16; t++)
+              if (t != tag && tag_busy[t] && tag_sq[t] == 8'(sq) && !(host_r_fire && host_r_last && host_r_id == 8'(32 + t)))
+                ev_sq_wrap_fetch <= 1'b1;
+          for (int c = 0; c < Queues; c++)
+            if (cq_full[c] && sq_cq[sq] != 16'(c)) ev_cq_full_other_sq <= 1'b1;
+        end
+      end
+
+      // SQE data: assemble each entry and act on admin commands
+      if (host_r_fire && host_r_id >= 32 && host_r_id < 48) begin
+        int tag;
+        int offset;
+        logic [511:0] sqe;
+        tag = int'(host_r_id) - 32;
+        offset = (int'(tag_beat[tag]) * BeatBytes) % 64;
+        sqe = tag_sqe[tag];
+        sqe[8*offset+:SX_DW] = host_r_data[SX_DW-1:0];
+        tag_sqe[tag] <= sqe;
+        tag_beat[tag] <= tag_beat[tag] + 1;
+        if (host_r_last) tag_busy[tag] <= 1'b0;
+        if (offset + BeatBytes == 64 && host_r_resp == 2'b00) begin
+          logic [7:0]  opcode;
+          logic [15:0] cid;
+          logic [1:0]  psdt;
+          logic [63:0] prp1, prp2;
+          logic [31:0] cdw10, cdw11;
+          opcode = sqe[7:0];
+          psdt = sqe[15:14];
+          cid = sqe[31:16];
+          prp1 = sqe[255:192];
+          prp2 = sqe[319:256];
+          cdw10 = sqe[351:320];
+          cdw11 = sqe[383:352];
+          if (tag_sq[tag] == 0) begin
+            if (opcode == 8'h00 || opcode == 8'h01 || opcode == 8'h04 || opcode == 8'h05) begin
+              int free;
+              free = -1;
+              for (int i = AdminOps - 1; i >= 0; i--) if (!admin_ops[i].valid) free = i;
+              if (free >= 0)
+                admin_ops[free] <= '{valid: 1'b1, cid: cid, opcode: opcode, qid: cdw10[15:0],
+                                     qsize: cdw10[31:16], link: cdw11[31:16], ien: cdw11[1], base: prp1};
+            end
+            if (opcode == 8'h00 && cdw10[15:0] < 16'(Queues) && ftl_held_sq[cdw10[15:0]] != 0)
+              ev_delete_sq_busy <= 1'b1;
+          end else if (psdt == 2'b00 && prp1[11:0] == 12'hffc) begin
+            chain_page[chain_next] <= prp2[63:12];
+            chain_next <= chain_next + 1;
+          end else if (psdt == 2'b01 && sqe[319:316] == 4'h3) begin
+            last_segment_addr[last_segment_next] <= prp1;
+            last_segment_len[last_segment_next] <= prp2[31:0];
+            last_segment_next <= last_segment_next + 1;
+          end
+        end
+      end
+
+      // List reads: PRP chain pointers and SGL descriptors
+      if (host_ar_fire && host_ar_id >= 48 && host_ar_id < 52) begin
+        int id;
+        id = int'(host_ar_id) - 48;
+        list_addr[id] <= host_ar_addr;
+        list_beat[id] <= '0;
+        list_size[id] <= host_ar_size;
+        if (chain_armed && host_ar_addr[63:12] == chain_target) begin
+          ev_prp_chain <= 1'b1;
+          chain_armed <= 1'b0;
+        end
+      end
+      if (host_r_fire && host_r_id >= 48 && host_r_id < 52) begin
+        int id;
+        logic [63:0] addr;
+        logic [63:0] qword;
+        id = int'(host_r_id) - 48;
+        addr = list_addr[id] + (64'(list_beat[id]) << list_size[id]);
+        qword = qword_at(256'(host_r_data[SX_DW-1:0]), addr);
+        list_beat[id] <= list_beat[id] + 1;
+        if (host_r_resp == 2'b00) begin
+          if (addr[11:0] == 12'hff8)
+            for (int i = 0; i < Recent; i++)
+              if (chain_page[i] == addr[63:12]) begin
+                chain_armed <= 1'b1;
+                chain_target <= qword[63:12];
+              end
+          if (!addr[3]) begin
+            list_low[id] <= qword;
+          end else begin
+            if (qword[63:60] == 4'h3) begin
+              last_segment_addr[last_segment_next] <= list_low[id];
+              last_segment_len[last_segment_next] <= qword[31:0];
+              last_segment_next <= last_segment_next + 1;
+            end
+            if (qword[63:60] == 4'h1)
+              for (int i = 0; i < Recent; i++)
+                if (last_segment_len[i] != 0 && addr >= last_segment_addr[i] &&
+                    addr < last_segment_addr[i] + 64'(last_segment_len[i]))
+                  ev_bucket_last <= 1'b1;
+          end
+        end
+      end
+
+      // Host writes: classify each AW, then read the CQE from its beat
+      wcount = wq_count;
+      cqe_aw = 1'b0;
+      cqe_aw_cq = '0;
+      if (host_aw_fire && host_aw_size == 3'(BeatShift) && host_aw_len == 0)
+        for (int c = 0; c < Queues; c++)
+          if (cq_valid[c] && in_ring(host_aw_addr, cq_base[c], cq_size[c], 16)) begin
+            cqe_aw = 1'b1;
+            cqe_aw_cq = 8'(c);
+          end
+      head_kind = wcount != 0 ? wq_kind[0] : cqe_aw ? WrCqe : host_aw_size == 3'd2 ? WrMsix : WrData;
+      head_cq = wcount != 0 ? wq_cq[0] : cqe_aw_cq;
+      head_addr = wcount != 0 ? wq_addr[0] : host_aw_addr;
+      taken = 1'b0;
+      if (host_w_fire && host_w_last && (wcount != 0 || host_aw_fire)) begin
+        if (head_kind == WrCqe) begin
+          logic [63:0] addr;
+          logic [63:0] high;
+          logic [16:0] next;
+          int first;
+          int c;
+
+          // The AW may name the beat, so the entry is found from the strobes
+          first = 0;
+          for (int b = BeatBytes - 1; b >= 0; b--) if (host_w_strb[b]) first = b;
+          addr = {head_addr[63:BeatShift], BeatShift'(0)} + 64'(first);
+          high = qword_at(host_w_data, addr + 8);
+          c = int'(head_cq);
+          next = 17'((addr - cq_base[c]) >> 4) + 1;
+          cq_tail[c] <= next == cq_size[c] ? '0 : next;
+          if (!high[48]) ev_cq_phase_wrap <= 1'b1;
+          if (head_cq == 0)
+            for (int i = 0; i < AdminOps; i++)
+              if (admin_ops[i].valid && admin_ops[i].cid == high[47:32]) begin
+                admin_op_t op;
+                int q;
+                op = admin_ops[i];
+                q = int'(op.qid);
+                admin_ops[i].valid <= 1'b0;
+                if (high[63:49] == '0 && q > 0 && q < Queues)
+                  case (op.opcode)
+                    8'h01: begin
+                      sq_valid[q] <= 1'b1;
+                      sq_base[q] <= op.base;
+                      sq_size[q] <= 17'(op.qsize) + 1;
+                      sq_cq[q] <= op.link;
+                    end
+                    8'h05: begin
+                      cq_valid[q] <= 1'b1;
+                      cq_base[q] <= op.base;
+                      cq_size[q] <= 17'(op.qsize) + 1;
+                      cq_vector[q] <= op.link;
+                      cq_ien[q] <= op.ien;
+                      cq_tail[q] <= '0;
+                      cq_head[q] <= '0;
+                      cq_filled_masked[q] <= 1'b0;
+                    end
+                    8'h00: sq_valid[q] <= 1'b0;
+                    8'h04: cq_valid[q] <= 1'b0;
+                    default: ;
+                  endcase
+              end
+        end
+        if (wcount != 0) begin
+          for (int i = 0; i < 15; i++) begin
+            wq_kind[i] <= wq_kind[i+1];
+            wq_cq[i] <= wq_cq[i+1];
+            wq_addr[i] <= wq_addr[i+1];
+          end
+          wcount = wcount - 1;
+        end else begin
+          taken = 1'b1;
+        end
+      end
+      if (host_aw_fire && !taken && wcount < 16) begin
+        wq_kind[wcount[3:0]] <= cqe_aw ? WrCqe : host_aw_size == 3'd2 ? WrMsix : WrData;
+        wq_cq[wcount[3:0]] <= cqe_aw_cq;
+        wq_addr[wcount[3:0]] <= host_aw_addr;
+        wcount = wcount + 1;
+      end
+      wq_count <= wcount;
+
+      // CQ filling with its vector masked, then released by an unmask
+      for (int q = 0; q < Queues; q++)
+        if (cq_full[q] && cq_ien[q] && int'(cq_vector[q]) < Vectors && mask[cq_vector[q]])
+          cq_filled_masked[q] <= 1'b1;
+      if (unmask_release && host_aw_fire && host_aw_size == 3'd2) begin
+        ev_masked_fill_release <= 1'b1;
+        unmask_release <= 1'b0;
+      end
+
+      // FTL ownership, per SQ through the slot a completion names
+      if (cmd_fire && cmd_kind == 2'd0) begin
+        if (!(cpl_fire && !cpl_kind)) ftl_held <= ftl_held + 1;
+      end else if (cpl_fire && !cpl_kind && ftl_held != 0) begin
+        ftl_held <= ftl_held - 1;
+      end
+      if (cmd_fire && cmd_kind == 2'd0 && int'(cmd_slot) < int'(SX_CFG.slots)) slot_sq[cmd_slot] <= cmd_sqid;
+      for (int q = 0; q < Queues; q++) begin
+        logic up, down;
+        up = cmd_fire && cmd_kind == 2'd0 && cmd_sqid == 16'(q);
+        down = cpl_fire && !cpl_kind && int'(cpl_slot) < int'(SX_CFG.slots) && slot_sq[cpl_slot] == 16'(q) &&
+               ftl_held_sq[q] != 0;
+        if (up && !down) ftl_held_sq[q] <= ftl_held_sq[q] + 1;
+        if (down && !up) ftl_held_sq[q] <= ftl_held_sq[q] - 1;
+      end
+      if (cmd_fire && cmd_kind == 2'd2 && int'(cmd_sqid) < Queues && ftl_held_sq[cmd_sqid] != 0)
+        ev_abort_sq_cmd <= 1'b1;
+
+      // Function mask released with more than one vector pending
+      if (fmask_q && !pcie_msix_fmask) begin
+        fmask_window <= 7'd64;
+        fmask_messages <= '0;
+      end else if (fmask_window != 0) begin
+        fmask_window <= fmask_window - 1;
+        if (host_aw_fire && host_aw_size == 3'd2 && fmask_messages != 2'd3) fmask_messages <= fmask_messages + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rst_q      <= rst_n;
+    reads_q    <= data_reads;
+    flr_done_q <= flr_done;
+    flr_done_qq <= flr_done_q;
+    flr_q      <= pcie_flr_req;
+    bme_q      <= pcie_bus_master_en;
+    fmask_q    <= pcie_msix_fmask;
+  end
+
+  // Corner cases of the requirements
+  cover_prp_chain_prp1_last_dword:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_prp_chain);
+  cover_sgl_bit_bucket_in_last_segment:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_bucket_last);
+  cover_cq_filled_masked_then_unmasked:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_masked_fill_release);
+  cover_sq_doorbell_past_size:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_sq_db_past_size);
+  cover_sq_wrap_with_fetch_outstanding:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_sq_wrap_fetch);
+
+  // Use cases
+  cover_cq_phase_wrap:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_cq_phase_wrap);
+  cover_32_data_reads_in_flight:
+    cover property (@(posedge clk) disable iff (!rst_n) data_reads == 8'd32);
+  cover_full_cq_other_sq_fetched:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_cq_full_other_sq);
+  cover_drain_with_slots_held:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_drain_loaded);
+  cover_delete_sq_with_commands_at_ftl:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_delete_sq_busy);
+  cover_abort_sq_request_with_commands_held:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_abort_sq_cmd);
+  cover_normal_shutdown_complete:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_shutdown_done);
+
+  // Resets
+  cover_reset_in_mid_traffic:
+    cover property (@(posedge clk) rst_q && !rst_n && reads_q != 0);
+  cover_access_first_cycle_after_reset:
+    cover property (@(posedge clk) rst_n && !rst_q && any_request);
+  cover_access_first_cycle_after_ready_falls:
+    cover property (@(posedge clk) disable iff (!rst_n) rdy_fell && any_request);
+  cover_access_first_cycle_after_flr:
+    cover property (@(posedge clk) disable iff (!rst_n) flr_done && !flr_done_qq && any_request);
+  cover_flr_in_mid_traffic:
+    cover property (@(posedge clk) disable iff (!rst_n) pcie_flr_req && !flr_q && data_reads != 0);
+  cover_bus_master_off_in_mid_traffic:
+    cover property (@(posedge clk) disable iff (!rst_n) !pcie_bus_master_en && bme_q && data_reads != 0);
+
+  // Doorbells and BAR0
+  cover_doorbell_missing_queue:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_db_missing);
+  cover_cq_head_doorbell_outside_posted:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_cq_db_outside);
+  cover_doorbell_pair_in_one_beat:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_db_pair);
+  cover_cq_head_doorbell_with_cqe_of_that_cq:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_cq_db_with_cqe);
+  cover_bar_partial_dword_write:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_partial_write);
+
+  // Interrupts
+  cover_function_mask_release_two_messages:
+    cover property (@(posedge clk) disable iff (!rst_n) fmask_window != 0 && fmask_messages == 2'd2);
+
+  // Host errors and bus settings
+  cover_data_read_error:
+    cover property (@(posedge clk) disable iff (!rst_n) host_r_fire && host_r_id < 32 && host_r_resp != 0);
+  cover_sqe_read_error:
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    host_r_fire && host_r_id >= 32 && host_r_id < 48 && host_r_resp != 0);
+  cover_list_read_error:
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    host_r_fire && host_r_id >= 48 && host_r_id < 52 && host_r_resp != 0);
+  cover_write_response_error:
+    cover property (@(posedge clk) disable iff (!rst_n) host_b_fire && host_b_resp != 0);
+  cover_hmb_descriptor_read:
+    cover property (@(posedge clk) disable iff (!rst_n) host_ar_fire && host_ar_id >= 52 && host_ar_id < 54);
+  cover_data_read_at_mrrs_128:
+    cover property (@(posedge clk) disable iff (!rst_n) host_ar_fire && host_ar_id < 32 && pcie_mrrs == 0);
+  cover_data_write_at_mps_128:
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    host_aw_fire && host_aw_size == 3'(BeatShift) && host_aw_len != 0 && pcie_mps == 0);
+
+  // FTL streams
+  cover_ftl_abort_one:
+    cover property (@(posedge clk) disable iff (!rst_n) cmd_fire && cmd_kind == 2'd1);
+  cover_ftl_abort_sq:
+    cover property (@(posedge clk) disable iff (!rst_n) cmd_fire && cmd_kind == 2'd2);
+  cover_ftl_abort_all:
+    cover property (@(posedge clk) disable iff (!rst_n) cmd_fire && cmd_kind == 2'd3);
+  cover_done_host_error:
+    cover property (@(posedge clk) disable iff (!rst_n) done_fire && done_status == 3'd1);
+  cover_done_pointer_error:
+    cover property (@(posedge clk) disable iff (!rst_n) done_fire && done_status == 3'd2);
+  cover_done_aborted:
+    cover property (@(posedge clk) disable iff (!rst_n) done_fire && done_status == 3'd3);
+  cover_done_protocol_error:
+    cover property (@(posedge clk) disable iff (!rst_n) done_fire && done_status == 3'd4);
+  cover_transfer_backpressure:
+    cover property (@(posedge clk) disable iff (!rst_n) xfer_valid && !xfer_ready);
+
 endmodule

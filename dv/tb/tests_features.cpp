@@ -1699,6 +1699,412 @@ static bool test_doorbell_events(Env& env, const Args&) {
   return settle(env);
 }
 
+// BAR0 AND MSI-X FUNCTION STATE
+static uint64_t bar_read64(Env& env, uint32_t addr) {
+  uint64_t value = 0;
+  bool got = false;
+  env.bar->read64(addr, [&](uint64_t data, uint32_t, uint64_t) {
+    value = data;
+    got = true;
+  });
+  env.run_until([&] { return got; }, 10000, "BAR0 read");
+  return value;
+}
+
+static uint32_t fw_read32(Env& env, uint32_t addr) {
+  uint32_t value = 0;
+  bool got = false;
+  env.fw->lite.read(addr, [&](uint32_t data, uint32_t) {
+    value = data;
+    got = true;
+  });
+  env.run_until([&] { return got; }, 10000, "firmware read");
+  return value;
+}
+
+static void expect_bar(Env& env, uint32_t addr, uint32_t expected, const char* what) {
+  uint32_t value = env.bar_read32(addr);
+  if (value != expected) TB_ERROR("BAR0 0x%04x (%s) reads 0x%08x, expected 0x%08x", addr, what, value, expected);
+}
+
+// Waits for one more firmware event of the code and returns whether it came.
+static bool expect_event(Env& env, size_t from, uint32_t code, const char* what) {
+  env.run_until([&] { return env.fw->events.size() > from; }, 4000, what);
+  for (size_t i = from; i < env.fw->events.size(); ++i)
+    if (env.fw->events[i].code == code) return true;
+  TB_ERROR("no event %u for %s", code, what);
+  return false;
+}
+
+static bool test_bar_access(Env& env, const Args&) {
+  env.reset();
+  BarMaster& bar = *env.bar;
+
+  // Bursts while disabled. WRAP runs on like INCR, so the second beat lands on ACQ.
+  const uint64_t asq = 0x0000'0012'3456'7abcull, acq = 0x0000'0034'5678'9defull;
+  for (uint32_t burst : {1u, 2u}) {
+    bool done = false;
+    bar.write_burst(bar::kAsq, {asq + burst, acq + burst}, burst, [&](uint32_t) { done = true; });
+    env.run_until([&] { return done; }, 10000, "BAR0 burst write");
+    uint64_t got_asq = bar_read64(env, bar::kAsq), got_acq = bar_read64(env, bar::kAcq);
+    if (got_asq != ((asq + burst) & ~0xfffull) || got_acq != ((acq + burst) & ~0xfffull))
+      TB_ERROR("burst %u wrote ASQ 0x%llx and ACQ 0x%llx", burst, (unsigned long long)got_asq,
+               (unsigned long long)got_acq);
+  }
+  env.bar_write32(bar::kAsq, 0x1000);
+  env.bar_write32(bar::kAsq + 4, 0x2);
+  if (bar_read64(env, bar::kAsq) != 0x2'0000'1000ull) TB_ERROR("ASQ written as two halves reads back wrong");
+  if (env.bar_read32(0x20) != 0) TB_ERROR("WRAP burst reached offset 0x20");
+
+  // Register map
+  if (!env.enable()) return false;
+  uint64_t cap = bar_read64(env, bar::kCap);
+  uint64_t halves = uint64_t(env.bar_read32(bar::kCap)) | uint64_t(env.bar_read32(bar::kCap + 4)) << 32;
+  if (cap != halves) TB_ERROR("CAP reads 0x%llx as 64 bits and 0x%llx as halves", (unsigned long long)cap,
+                              (unsigned long long)halves);
+  struct Field {
+    int low, bits;
+    uint64_t value;
+    const char* name;
+  };
+  const Field fields[] = {{0, 16, 4095, "MQES"},  {16, 1, 1, "CQR"}, {17, 2, 1, "AMS"},
+                          {24, 8, env.fw->config.cap_to, "TO"}, {32, 4, env.fw->config.dstrd, "DSTRD"},
+                          {36, 1, 0, "NSSRS"}, {37, 1, 1, "CSS NVM"}, {45, 1, 0, "BPS"},
+                          {48, 4, 0, "MPSMIN"}, {52, 4, 0, "MPSMAX"}};
+  for (const Field& field : fields) {
+    uint64_t value = (cap >> field.low) & ((1ull << field.bits) - 1);
+    if (value != field.value)
+      TB_ERROR("CAP.%s is %llu, expected %llu", field.name, (unsigned long long)value,
+               (unsigned long long)field.value);
+  }
+  expect_bar(env, bar::kVs, 0x0001'0400, "VS");
+
+  // A read burst gives the same words as single reads
+  std::vector<uint64_t> words;
+  bar.read_burst(0, 4, 1, [&](const std::vector<uint64_t>& beats, uint32_t) { words = beats; });
+  env.run_until([&] { return words.size() == 4; }, 10000, "BAR0 burst read");
+  for (uint32_t i = 0; i < words.size(); ++i)
+    if (words[i] != bar_read64(env, 8 * i)) TB_ERROR("burst read beat %u differs from a single read", i);
+
+  // INTMS and INTMC hold one mask with no effect
+  env.bar_write32(bar::kIntms, 0x5);
+  expect_bar(env, bar::kIntms, 0x5, "INTMS after setting bits 0 and 2");
+  expect_bar(env, bar::kIntmc, 0x5, "INTMC after setting bits 0 and 2");
+  env.bar_write32(bar::kIntmc, 0x1);
+  expect_bar(env, bar::kIntms, 0x4, "INTMS after clearing bit 0");
+  env.bar_write32(bar::kIntmc, 0x4);
+  expect_bar(env, bar::kIntmc, 0x0, "INTMC after clearing bit 2");
+
+  // Unmapped offsets read zero and ignore writes, and doorbells read zero
+  for (uint32_t addr : {0x18u, 0x20u, 0x38u, 0x3cu, 0xe00u, 0x5000u, 0x6800u, 0x7ffcu}) {
+    env.bar_write32(addr, 0xffff'ffff);
+    expect_bar(env, addr, 0, "unmapped");
+  }
+  expect_bar(env, bar::kDoorbell, 0, "SQ 0 tail doorbell");
+  expect_bar(env, bar::kDoorbell + 4, 0, "CQ 0 head doorbell");
+
+  // Admin queue registers are read-only while enabled
+  uint32_t aqa = env.bar_read32(bar::kAqa);
+  uint64_t admin_sq = bar_read64(env, bar::kAsq);
+  env.bar_write32(bar::kAqa, aqa ^ 0x0001'0001);
+  env.bar_write32(bar::kAsq, uint32_t(admin_sq) ^ 0x1000);
+  expect_bar(env, bar::kAqa, aqa, "AQA written while enabled");
+  if (bar_read64(env, bar::kAsq) != admin_sq) TB_ERROR("ASQ changed by a write while enabled");
+
+  // CC keeps its AMS when the write names an unsupported one
+  uint32_t cc = env.bar_read32(bar::kCc);
+  env.bar_write32(bar::kCc, (cc & ~(7u << 11)) | (2u << 11));
+  expect_bar(env, bar::kCc, cc, "CC after a write with AMS 010b");
+
+  // A write of part of a dword is ignored and reported
+  size_t from = env.fw->events.size();
+  bool done = false;
+  bar.write_strobed(bar::kIntms, 0xff'0000'0000ull, 0x10, [&](uint32_t) { done = true; });
+  env.run_until([&] { return done; }, 10000, "strobed write");
+  expect_event(env, from, 7, "one byte of INTMS written");
+  expect_bar(env, bar::kIntms, 0, "INTMS after a one-byte write");
+
+  // MSI-X table entries over BAR0. Vectors 3 and up are not used by this test.
+  uint32_t vector = 3, entry = bar::kMsixTable + 16 * vector;
+  expect_bar(env, entry + 12, 1, "vector control after reset");
+  env.bar_write32(entry, 0xfee0'1234);
+  env.bar_write32(entry + 4, 0x56);
+  env.bar_write32(entry + 8, 0xbeef);
+  if (bar_read64(env, entry) != 0x56'fee0'1234ull) TB_ERROR("MSI-X vector 3 address reads back wrong");
+  expect_bar(env, entry + 8, 0xbeef, "MSI-X vector 3 data");
+  from = env.fw->events.size();
+  done = false;
+  bar.write_strobed(entry + 8, 0x1111, 0x03, [&](uint32_t) { done = true; });
+  env.run_until([&] { return done; }, 10000, "strobed write");
+  expect_event(env, from, 7, "two bytes of an MSI-X data word written");
+  expect_bar(env, entry + 8, 0xbeef, "MSI-X vector 3 data after a two-byte write");
+  expect_bar(env, bar::kMsixPba, 0, "PBA");
+
+  env.run(200);
+  return env.wait_idle(100000);
+}
+
+// Fires while the function mask is set or MSI-X is disabled only set PBA bits. Clearing the mask or enabling
+// MSI-X sends one message per pending vector, lowest first, except for a vector masked on its own.
+static bool test_msix_function(Env& env, const Args&) {
+  if (!start_queues(env, 2, 16, 16)) return false;
+  std::vector<int> order;
+  env.on_msix = [&](int vector, uint64_t) { order.push_back(vector); };
+  // The message of the last Create is let out first, so only vectors 1 and 2 pend below.
+  env.run(500);
+
+  for (int round = 0; round < 3; ++round) {
+    bool function_mask = round != 1;
+    if (function_mask) env.pins.pcie.msix_fmask = true;
+    else env.pins.pcie.msix_en = false;
+    env.ref->set_function_mask(true, env.cycle);
+    if (round == 2) env.driver->mask_vector(2, true);
+    env.bar_quiet();
+    env.run(100);
+    order.clear();
+    for (uint16_t q : {2, 1}) {
+      for (int i = 0; i < 3; ++i) env.post_rw(q, op::kRead, 1, any_slba(env, 1, 7), 7, 0);
+      env.driver->ring(q);
+    }
+    if (!env.wait_idle(400000)) return false;
+    env.run(200);
+    if (!order.empty()) TB_ERROR("round %d: %zu messages while MSI-X was held", round, order.size());
+    uint32_t pba = env.bar_read32(bar::kMsixPba);
+    if ((pba & 0x6) != 0x6) TB_ERROR("round %d: PBA 0x%x with vectors 1 and 2 pending", round, pba);
+    if (!env.check_interrupts()) return false;
+
+    if (function_mask) env.pins.pcie.msix_fmask = false;
+    else env.pins.pcie.msix_en = true;
+    env.ref->set_function_mask(false, env.cycle);
+    env.run(600);
+    std::vector<int> expected = round == 2 ? std::vector<int>{1} : std::vector<int>{1, 2};
+    if (order != expected) {
+      std::string seen;
+      for (int v : order) seen += " " + std::to_string(v);
+      TB_ERROR("round %d: messages on vectors%s after the release, expected %s", round, seen.c_str(),
+               round == 2 ? "1" : "1 then 2");
+    }
+    if (round == 2) {
+      env.driver->mask_vector(2, false);
+      env.bar_quiet();
+      env.run(600);
+      if (order.size() != 2 || order.back() != 2) TB_ERROR("vector 2 sent no message on its unmask");
+    }
+    if (!env.check_interrupts()) return false;
+  }
+  env.on_msix = nullptr;
+  return settle(env);
+}
+
+// Events that find the 8-entry queue full are counted in FW_EVENT_LOST, and the first eight are kept in order.
+static bool test_event_lost(Env& env, const Args&) {
+  if (!start_queues(env, 1, 16, 16)) return false;
+  env.fw->hold_events = true;
+  env.run(100);
+  size_t from = env.fw->events.size();
+  uint16_t missing = uint16_t(std::min(env.build.io_queues, 5));
+  for (uint32_t value = 1; value <= 11; ++value) env.bar_write32(env.driver->sq_doorbell_addr(missing), value);
+  env.bar_quiet();
+  env.run(200);
+  if (env.fw->events.size() != from) TB_ERROR("events taken while firmware held them");
+  uint32_t lost = fw_read32(env, fwreg::kEventLost);
+  if ((lost & 1) != 1) TB_ERROR("FW_EVENT_LOST 0x%x after 11 events into 8 entries", lost);
+  lost = fw_read32(env, fwreg::kEventLost);
+  if (lost != 0) TB_ERROR("FW_EVENT_LOST 0x%x after it was read", lost);
+  env.fw->hold_events = false;
+  env.run_until([&] { return env.fw->events.size() >= from + 8; }, 20000, "the queued events");
+  env.run(500);
+  if (env.fw->events.size() != from + 8) TB_ERROR("%zu events read back, 8 queued", env.fw->events.size() - from);
+  for (size_t i = from; i < env.fw->events.size() && i < from + 8; ++i) {
+    const FwEvent& event = env.fw->events[i];
+    if (event.code != 1 || event.qid != missing || event.info != i - from + 1 || event.detail)
+      TB_ERROR("event %zu: code %u queue %u information %u, expected code 1 queue %u information %zu", i - from,
+               event.code, event.qid, event.info, missing, i - from + 1);
+  }
+  if (!doorbell_traffic(env, 1)) return false;
+  return settle(env);
+}
+
+// SQ 1 tail and CQ 1 head in one 64-bit beat, DSTRD 0. Both must take effect in every round, or the 8-entry CQ
+// fills and the commands stop.
+static bool test_doorbell_pair(Env& env, const Args&) {
+  if (!start_queues(env, 1, 16, 8)) return false;
+  if (env.driver->dstrd != 0) {
+    TB_ERROR("doorbell_pair needs DSTRD 0");
+    return false;
+  }
+  env.driver->cqs[1].paired = true;
+  size_t events = env.fw->events.size();
+  for (int round = 0; round < 24; ++round) {
+    std::vector<uint16_t> cids;
+    int count = int(env.rng.range(1, 5));
+    for (int i = 0; i < count; ++i) cids.push_back(env.post_rw(1, op::kRead, 1, any_slba(env, 1, 7), 7, 0).cid);
+    env.driver->ring_pair(1);
+    for (uint16_t cid : cids)
+      if (!env.wait_cqe(1, cid, 200000)) return false;
+  }
+  env.driver->cqs[1].paired = false;
+  env.driver->ring(1);
+  if (env.fw->events.size() != events) TB_ERROR("%zu firmware events from paired doorbells", env.fw->events.size() - events);
+  return settle(env);
+}
+
+static void fw_write32(Env& env, uint32_t addr, uint32_t value) {
+  bool done = false;
+  env.fw->lite.write(addr, value, [&](uint32_t, uint32_t) { done = true; });
+  env.run_until([&] { return done; }, 10000, "firmware write");
+}
+
+// Firmware register map: reset values, fields written and read back, read-only and unmapped addresses, FW_CC
+// following CC. The values firmware does not program at enable are put back before it.
+static bool test_fw_access(Env& env, const Args&) {
+  env.reset();
+  bool hmb = env.build.hmb;
+  struct Reg {
+    uint32_t addr, mask, value;
+    const char* name;
+  };
+  const Reg resets[] = {
+      {fwreg::kStatus, 0x7f, 0, "FW_STATUS"},          {fwreg::kIrqEn, 0x4f, 0x4f, "FW_IRQ_EN"},
+      {fwreg::kCc, ~0u, 0, "FW_CC"},                   {fwreg::kEvent, ~0u, 0, "FW_EVENT"},
+      {fwreg::kEventLost, ~0u, 0, "FW_EVENT_LOST"},    {fwreg::kMbxHead, 0x8000'0003, 0, "MBX_HEAD"},
+      {fwreg::kMbxDw0, ~0u, 0, "MBX_DW0"},             {fwreg::kCfgCap, 0x3ff, 0x14, "CFG_CAP"},
+      {fwreg::kCfgMdts, 0xf, 0, "CFG_MDTS"},           {fwreg::kCfgArb, 0xffff'ff07, 0x7, "CFG_ARB"},
+      {fwreg::kCfgCoal, 0xff'ff01, 0, "CFG_COAL"},     {fwreg::kCfgTick, 0xffff, 36000, "CFG_TICK"},
+      {fwreg::kCfgSgl, 0xffff, 0x1100, "CFG_SGL"},     {fwreg::kCfgIvCd, ~0u, 0, "CFG_IV_CD 0"},
+      {fwreg::kHmbCtrl, 3, 0, "HMB_CTRL"},             {fwreg::kHmbListLo, 0xffff'fff0, 0, "HMB_LIST_LO"},
+      {fwreg::kHmbListHi, ~0u, 0, "HMB_LIST_HI"},      {fwreg::kHmbCount, 0xffff, 0, "HMB_COUNT"},
+      {fwreg::kHmbPage, 0xf, 0, "HMB_PAGE"},           {fwreg::kNsBase + 48, ~0u, 0, "NS_SIZE_LO 3"},
+      {fwreg::kNsBase + 52, 0xff, 0, "NS_SIZE_HI 3"},  {fwreg::kNsBase + 56, 0xf1, 0, "NS_FORMAT 3"},
+  };
+  for (const Reg& reg : resets) {
+    uint32_t value = fw_read32(env, reg.addr) & reg.mask;
+    if (value != reg.value) TB_ERROR("%s reads 0x%x after reset, expected 0x%x", reg.name, value, reg.value);
+  }
+
+  // Fields written and read back. The HMB registers exist on the client build only.
+  const Reg patterns[] = {
+      {fwreg::kMbxDw0, ~0u, 0xdead'beef, "MBX_DW0"},   {fwreg::kCfgMdts, 0xf, 0x5, "CFG_MDTS"},
+      {fwreg::kCfgArb, 0xffff'ff07, 0x0302'0103, "CFG_ARB"}, {fwreg::kCfgCoal, 0xff'ff01, 0x12'3400, "CFG_COAL"},
+      {fwreg::kCfgTick, 0xffff, 1234, "CFG_TICK"},     {fwreg::kCfgSgl, 0xffff, 0x1d17, "CFG_SGL"},
+      {fwreg::kCfgIvCd, ~0u, 0x5a5a'5a5a, "CFG_IV_CD 0"}, {fwreg::kHmbListLo, 0xffff'fff0, 0x1234'5670, "HMB_LIST_LO"},
+      {fwreg::kHmbListHi, ~0u, 0x9, "HMB_LIST_HI"},    {fwreg::kHmbCount, 0xffff, 0x1234, "HMB_COUNT"},
+      {fwreg::kHmbPage, 0xf, 0x3, "HMB_PAGE"},         {fwreg::kNsBase + 48, ~0u, 0x1234'5678, "NS_SIZE_LO 3"},
+      {fwreg::kNsBase + 52, 0xff, 0xab, "NS_SIZE_HI 3"}, {fwreg::kNsBase + 56, 0xf1, 0x31, "NS_FORMAT 3"},
+  };
+  // CFG_IV_CD holds a bit for each vector of the build only
+  uint32_t vector_bits = env.build.vectors >= 32 ? ~0u : (1u << env.build.vectors) - 1;
+  for (const Reg& reg : patterns) {
+    fw_write32(env, reg.addr, reg.value);
+    bool hmb_reg = reg.addr >= fwreg::kHmbCtrl && reg.addr < fwreg::kNsBase;
+    uint32_t mask = reg.addr == fwreg::kCfgIvCd ? reg.mask & vector_bits : reg.mask;
+    uint32_t expected = hmb_reg && !hmb ? 0 : reg.value & mask;
+    uint32_t value = fw_read32(env, reg.addr) & mask;
+    if (value != expected) TB_ERROR("%s reads 0x%x after writing 0x%x, expected 0x%x", reg.name, value, reg.value,
+                                    expected);
+  }
+
+  // Read-only and unmapped addresses
+  fw_write32(env, fwreg::kStatus, 0xff);
+  fw_write32(env, fwreg::kCc, 0xffff'ffff);
+  fw_write32(env, fwreg::kMbxHead, 0xffff'ffff);
+  fw_write32(env, fwreg::kEventLost, 1);
+  for (uint32_t addr : {fwreg::kStatus, fwreg::kCc, fwreg::kMbxHead, fwreg::kEventLost}) {
+    // The slot field of an empty mailbox is not defined
+    uint32_t mask = addr == fwreg::kStatus ? 0x7fu : addr == fwreg::kMbxHead ? 0x8000'0003u : ~0u;
+    uint32_t value = fw_read32(env, addr) & mask;
+    if (value != 0) TB_ERROR("read-only firmware register 0x%03x reads 0x%x after a write", addr, value);
+  }
+  for (uint32_t addr : {0x018u, 0x034u, 0x0fcu, 0x118u, 0x1a0u, 0x240u, 0xffcu}) {
+    fw_write32(env, addr, 0xffff'ffff);
+    uint32_t value = fw_read32(env, addr);
+    if (value != 0) TB_ERROR("unmapped firmware address 0x%03x reads 0x%x", addr, value);
+  }
+
+  // FW_CC follows every CC write
+  uint32_t cc = (6u << 16) | (4u << 20);
+  env.bar_write32(bar::kCc, cc);
+  uint32_t fw_cc = fw_read32(env, fwreg::kCc);
+  if (fw_cc != cc) TB_ERROR("FW_CC reads 0x%x after CC 0x%x", fw_cc, cc);
+
+  // Back to the values firmware relies on, then traffic
+  fw_write32(env, fwreg::kMbxDw0, 0);
+  fw_write32(env, fwreg::kCfgCoal, 0);
+  fw_write32(env, fwreg::kCfgTick, 36000);
+  fw_write32(env, fwreg::kCfgIvCd, 0);
+  fw_write32(env, fwreg::kCfgSgl, 0x1100);
+  for (uint32_t addr : {fwreg::kHmbListLo, fwreg::kHmbListHi, fwreg::kHmbCount, fwreg::kHmbPage}) fw_write32(env, addr, 0);
+  fw_write32(env, fwreg::kNsBase + 48, 0);
+  fw_write32(env, fwreg::kNsBase + 52, 0);
+  fw_write32(env, fwreg::kNsBase + 56, 0);
+  if (!env.enable()) return false;
+  for (int q = 1; q <= 2; ++q)
+    if (!env.create_cq(uint16_t(q), 16, uint32_t(q)) || !env.create_sq(uint16_t(q), 16, uint16_t(q))) return false;
+  if (!doorbell_traffic(env, 1) || !doorbell_traffic(env, 2)) return false;
+  return settle(env);
+}
+
+// HMB_CTRL rules: list registers ignore writes while the HMB is enabled or busy, and an enable written while a
+// disable waits for an open access takes effect only after the disable, with the cache emptied.
+static bool test_hmb_control(Env& env, const Args&) {
+  if (!need_sgl(env)) return false;
+  if (!start_queues(env, 1, 32, 32)) return false;
+  HmbList list = hmb_build(env, 4, 0);
+  HmbTraffic hmb(env, list);
+  uint64_t descriptor_reads = 0, data_reads = 0;
+  env.on_host_ar = [&](const AxiAx& ax, uint64_t) {
+    if (ax.id == 52 || ax.id == 53) descriptor_reads++;
+    if (ax.id < 32) data_reads++;
+  };
+  if (!hmb_switch(env, true, &list)) return false;
+  uint32_t list_lo = uint32_t(list.list) & ~0xfu;
+
+  // Enabled: list registers keep their values
+  fw_write32(env, fwreg::kHmbListLo, list_lo ^ 0x1000);
+  fw_write32(env, fwreg::kHmbCount, 9);
+  if (fw_read32(env, fwreg::kHmbListLo) != list_lo || fw_read32(env, fwreg::kHmbCount) != 4)
+    TB_ERROR("HMB list registers changed by writes while enabled");
+
+  // Descriptor 0 cached, then an access to it that stays open across the disable
+  hmb.issue(0, 0, 512, false);
+  if (!env.run_until([&] { return hmb.open() == 0; }, 50000, "the first HMB access")) return false;
+  uint64_t reads_before = data_reads;
+  hmb.issue(0, 0, uint32_t(list.sizes[0]), false);
+  if (!env.run_until([&] { return data_reads > reads_before; }, 20000, "the data read of the open access"))
+    return false;
+  fw_write32(env, fwreg::kHmbCtrl, 0);
+  uint32_t control = fw_read32(env, fwreg::kHmbCtrl);
+  if (hmb.open() && control != 2) TB_ERROR("HMB_CTRL 0x%x with a disable waiting for an access, expected 0x2", control);
+  fw_write32(env, fwreg::kHmbListLo, list_lo ^ 0x1000);
+  fw_write32(env, fwreg::kHmbCtrl, 1);
+  while (hmb.open()) {
+    control = fw_read32(env, fwreg::kHmbCtrl);
+    if (hmb.open() && !(control & 2)) {
+      TB_ERROR("HMB_CTRL 0x%x with the access still open, expected bit 1 set", control);
+      break;
+    }
+  }
+  if (!env.run_until([&] { return (fw_read32(env, fwreg::kHmbCtrl) & 2) == 0; }, 20000,
+                     "HMB_CTRL[1] to clear after the access"))
+    return false;
+  control = fw_read32(env, fwreg::kHmbCtrl);
+  if (control != 1) TB_ERROR("HMB_CTRL 0x%x after the disable took effect, expected the enable applied (0x1)", control);
+  if (fw_read32(env, fwreg::kHmbListLo) != list_lo) TB_ERROR("HMB_LIST_LO changed by a write while busy");
+
+  // The disable emptied the cache, so the next access reads its descriptor again
+  uint64_t descriptors_before = descriptor_reads;
+  hmb.issue(0, 0, 512, true);
+  if (!env.run_until([&] { return hmb.open() == 0; }, 50000, "the access after the enable")) return false;
+  if (descriptor_reads == descriptors_before) TB_ERROR("no descriptor read after the cache was emptied");
+
+  // Disabled and idle: a new list may be written
+  if (!hmb_switch(env, false, nullptr)) return false;
+  fw_write32(env, fwreg::kHmbCount, 3);
+  if (fw_read32(env, fwreg::kHmbCount) != 3) TB_ERROR("HMB_COUNT ignored a write while disabled and idle");
+  env.on_host_ar = nullptr;
+  return settle(env);
+}
+
 const std::vector<TestEntry>& feature_tests() {
   static const std::vector<TestEntry> list = {
       {"sgl_shapes", test_sgl_shapes, 6'000'000},
@@ -1722,6 +2128,12 @@ const std::vector<TestEntry>& feature_tests() {
       {"coal_drain", test_coal_drain, 2'000'000},
       {"coal_masked_fill", test_coal_masked_fill, 2'000'000},
       {"doorbell_events", test_doorbell_events, 3'000'000},
+      {"bar_access", test_bar_access, 1'000'000},
+      {"msix_function", test_msix_function, 3'000'000},
+      {"event_lost", test_event_lost, 1'000'000},
+      {"doorbell_pair", test_doorbell_pair, 2'000'000},
+      {"fw_access", test_fw_access, 1'000'000},
+      {"hmb_control", test_hmb_control, 1'000'000},
   };
   return list;
 }

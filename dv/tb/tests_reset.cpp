@@ -973,6 +973,75 @@ bool test_drain_first_cycle(Env& env, const Args&) {
   return finish(env);
 }
 
+// Rows of the SHST table that the other reset tests leave out, each followed by a working enable.
+bool test_ctl_states(Env& env, const Args&) {
+  std::vector<uint16_t> sqs = {1, 2};
+  if (!bring_up(env, 2, 16)) return false;
+
+  // Abrupt shutdown with CC.EN cleared during its drain: RDY falls and SHST ends at 01b
+  env.ftl->hold_completions = true;
+  load(env, sqs, 15);
+  if (!env.run_until([&] { return env.ftl->held() >= 4; }, 100000, "the FTL to hold commands")) return false;
+  DrainMark before = mark(env);
+  env.ftl->hold_all = true;
+  env.bar->write32(bar::kCc, kCcEnable | kShnAbrupt);
+  if (!env.run_until([&] { return env.ftl->abort_all_count > before.abort_alls; }, 20000, "the abort-all")) return false;
+  uint32_t csts = env.bar_read32(bar::kCsts);
+  if (shst(csts) != 1 || !(csts & 1)) TB_ERROR("CSTS 0x%x in an abrupt shutdown, expected RDY 1 and SHST 01b", csts);
+  env.bar_write32(bar::kCc, kCcIdle | kShnAbrupt);
+  env.ftl->hold_all = false;
+  env.ftl->hold_completions = false;
+  csts = poll_csts(env, [](uint32_t v) { return (v & 1) == 0; }, 100000, "CSTS.RDY to fall");
+  if (csts == ~0u) return false;
+  forget_enable(env, "CSTS.RDY has fallen after an abrupt shutdown with CC.EN cleared");
+  if (!drain_owed(env, before, "abrupt shutdown with CC.EN cleared")) return false;
+  env.run(200);
+  csts = env.bar_read32(bar::kCsts);
+  if (shst(csts) != 1 || (csts & 1))
+    TB_ERROR("CSTS 0x%x after an abrupt shutdown with CC.EN cleared, expected RDY 0 and SHST 01b", csts);
+
+  // SHST returns to 00b when CC.EN is next set
+  if (!env.enable()) return false;
+  csts = env.bar_read32(bar::kCsts);
+  if (shst(csts) != 0) TB_ERROR("SHST %u after the next enable, expected 00b", shst(csts));
+  if (!create_pairs(env, 2, 16) || !traffic(env, sqs, 8)) return false;
+
+  // FLR on a disabled controller drains with RDY 0 and applies the FLR clear list
+  if (!clear_enable(env, "CC.EN clear before an FLR")) return false;
+  if (!flr(env, "FLR on a disabled controller") || !check_flr_state(env)) return false;
+  if (shst(env.bar_read32(bar::kCsts)) != 0) TB_ERROR("SHST not 00b after an FLR on a disabled controller");
+
+  // FLR while the enable waits for firmware, which does not look at its interrupt meanwhile
+  FwConfig saved = env.fw->config;
+  env.fw->config.take_delay_min = env.fw->config.take_delay_max = 10'000'000;
+  env.fw->acknowledged = false;
+  env.bar_write32(bar::kCc, kCcEnable);
+  env.run(500);
+  if (env.bar_read32(bar::kCsts) & 1) TB_ERROR("CSTS.RDY rose without the enable acknowledgement");
+  if (!flr(env, "FLR while the enable waits for firmware") || !check_flr_state(env)) return false;
+  if (shst(env.bar_read32(bar::kCsts)) != 0) TB_ERROR("SHST not 00b after an FLR during the enable");
+  env.fw->config = saved;
+
+  // CC.SHN written as 01b with CC.EN starts no shutdown, and a later change from 00b to 01b does
+  if (!env.enable(32, 32, 1)) return false;
+  if (!create_pairs(env, 2, 16) || !traffic(env, sqs, 8)) return false;
+  csts = env.bar_read32(bar::kCsts);
+  if (shst(csts) != 0) TB_ERROR("SHST %u with CC.SHN 01b written with CC.EN, expected 00b", shst(csts));
+  env.bar_write32(bar::kCc, kCcEnable);
+  env.bar->write32(bar::kCc, kCcEnable | kShnNormal);
+  csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 200000, "CSTS.SHST to read 10b");
+  if (csts == ~0u) return false;
+  env.mem->enabled = false;
+  env.mem->disabled_reason = "CSTS.SHST reads 10b";
+
+  // CC.EN clear after a completed shutdown keeps SHST at 10b
+  if (!clear_enable(env, "CC.EN clear after a normal shutdown")) return false;
+  csts = env.bar_read32(bar::kCsts);
+  if (shst(csts) != 2) TB_ERROR("SHST %u after CC.EN clear following a completed shutdown, expected 10b", shst(csts));
+  if (!env.enable() || !create_pairs(env, 2, 16) || !traffic(env, sqs, 8)) return false;
+  return finish(env);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& reset_tests() {
@@ -992,6 +1061,7 @@ const std::vector<TestEntry>& reset_tests() {
       {"model_delete_sq_order", test_model_delete_sq_order, 200'000},
       {"model_delete_sq_aborted_transfer", test_model_delete_sq_aborted_transfer, 200'000},
       {"abort", test_abort, 500'000},
+      {"ctl_states", test_ctl_states, 3'000'000},
       {"drain_first_cycle", test_drain_first_cycle, 500'000},
   };
   return list;
