@@ -1,0 +1,297 @@
+Verification plan
+=================
+
+We verify the block at two levels. The units with the most state have
+SystemVerilog testbenches of their own in ``dv/unit``, and the whole controller
+runs in the C++ harness of ``dv/tb`` against the transaction-level reference
+model, on the client and the boot build. ``make test`` runs both. Slot
+ownership and exactly-once completion are also proved by ``make formal``
+(see Formal proofs), and the queue protocol is model-checked by ``make model``
+(see Protocol models). This note covers how we measure what the tests reach: line
+and branch coverage of the RTL, and the cover points of the test plan.
+
+Coverage flow
+-------------
+
+``make test`` builds every testbench with Verilator's line and user coverage
+(``--coverage-line --coverage-user``). Each run writes its own data file to
+``build/coverage``, and a run that leaves none fails. ``COVERAGE=0 make test``
+builds without instrumentation.
+
+``make coverage`` simulates nothing. It takes the data of the last complete
+``make test``, merges it with ``verilator_coverage``, drops the records of the
+files listed in ``dv/coverage_exclude.txt``, and prints:
+
+- the line and branch figures of the RTL as a whole, then per unit, as
+  ``verilator_coverage`` reports them;
+- every cover point of ``dv/tb/tb_top.sv``, hit or missed, with its count.
+
+The target fails when the line or the branch figure is below 90%, when a
+cover point is missed, when there is no data from a complete ``make test``
+or the sources are newer than it, or when a figure cannot be read from the
+tool's summary. The merged data and the report stay in
+``build/coverage/report``.
+
+We count the tool's own points. Verilator keeps one set of points per
+parameter set of a module, so a FIFO depth that is never filled in one
+configuration counts against the total even when another configuration fills
+its own. Client, boot and unit runs are merged into one figure.
+
+Exclusions
+----------
+
+``dv/coverage_exclude.txt`` holds every exclusion, one pattern on the source
+file name a line with its reason. Only testbench code is left out: the unit
+testbenches and the harness top, whose cover points are reported by name, and
+the simulator's own ``std`` package. No RTL line is excluded, so unreachable
+configuration branches and code that only feeds assertions count against the
+figures.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements at the end of
+``dv/tb/tb_top.sv``. They look only at the ports of ``sx_nvme``. A few small
+monitors beside them rebuild what the points need from the ports: the BAR0
+and firmware writes, the admin SQEs as they return on the host read channel
+(Create and Delete of queues take effect when their CQE reports success), the
+CQEs on the host write channel, the list reads and the FTL streams.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - seen at the ports
+     - meant to be hit by
+   * - ``cover_prp_chain_prp1_last_dword``
+     - an SQE whose PRP1 offset is 0xFFC, a list read of its PRP2 page that
+       returns the entry at offset 0xFF8, and a later list read of the page
+       that entry names
+     - ``dr10_prp_list``, ``prp_chain_corner``
+   * - ``cover_sgl_bit_bucket_in_last_segment``
+     - a bit bucket descriptor returned by a list read from a segment that a
+       last segment descriptor points to
+     - ``sgl_bucket_last``, ``sgl_shapes``
+   * - ``cover_cq_filled_masked_then_unmasked``
+     - a CQ with IEN holding size - 1 entries while its vector is masked, then
+       an unmask write of that vector followed by an MSI-X write
+     - ``masked_fill``, ``coal_masked_fill``
+   * - ``cover_sq_doorbell_past_size``
+     - an SQ tail doorbell at or past the size of a created SQ
+     - ``bad_doorbell``, ``doorbell_events``
+   * - ``cover_sq_wrap_with_fetch_outstanding``
+     - an SQE read at index 0 of an SQ while another SQE read of that SQ has
+       not returned its last beat
+     - ``sq_wrap_fetch``
+   * - ``cover_cq_phase_wrap``
+     - a CQE written with phase tag 0
+     - ``wrap``
+   * - ``cover_32_data_reads_in_flight``
+     - 32 data reads (ID 0 to 31) issued and not yet ended
+     - ``perf_4k``
+   * - ``cover_full_cq_other_sq_fetched``
+     - an SQE read of an SQ on another CQ while a CQ holds size - 1 entries
+     - ``cq_full_isolation``
+   * - ``cover_drain_with_slots_held``
+     - CC.EN written to 0 while the FTL holds all but at most four slots
+     - ``dr06_ftl_held``
+   * - ``cover_delete_sq_with_commands_at_ftl``
+     - Delete I/O SQ fetched while the FTL holds a command of that SQ
+     - ``delete_sq_traffic``
+   * - ``cover_abort_sq_request_with_commands_held``
+     - an abort-SQ request to the FTL while it holds a command of that SQ
+     - ``delete_sq_traffic``
+   * - ``cover_normal_shutdown_complete``
+     - CSTS.SHST read as 10b after CC.SHN was written from 00b to 01b
+     - ``shutdown_normal``
+   * - ``cover_reset_in_mid_traffic``
+     - ``rst_n`` falling with data reads in flight
+     - ``reset_mid``
+   * - ``cover_access_first_cycle_after_reset``
+     - a BAR0, firmware, FTL transfer or FTL completion valid in the first
+       cycle with ``rst_n`` high
+     - ``reset_mid``, ``reset_first_cycle``
+   * - ``cover_access_first_cycle_after_ready_falls``
+     - the same in the cycle after a CSTS read returns RDY 0 following RDY 1
+     - ``drain_first_cycle``
+   * - ``cover_access_first_cycle_after_flr``
+     - the same in the first two cycles of ``flr_done_o``
+     - ``drain_first_cycle``
+   * - ``cover_flr_in_mid_traffic``
+     - FLR requested with data reads in flight
+     - ``flr_traffic``
+   * - ``cover_bus_master_off_in_mid_traffic``
+     - bus master enable falling with data reads in flight
+     - ``bme_toggle``, ``bme_drain``
+   * - ``cover_doorbell_missing_queue``
+     - a doorbell of a queue that is not created
+     - ``bad_doorbell``
+   * - ``cover_cq_head_doorbell_outside_posted``
+     - a CQ head doorbell at or past the size or outside the posted entries
+     - ``bad_doorbell``, ``doorbell_events``
+   * - ``cover_doorbell_pair_in_one_beat``
+     - a 64-bit BAR0 beat strobing two doorbells with DSTRD 0
+     - ``doorbell_pair``
+   * - ``cover_cq_head_doorbell_with_cqe_of_that_cq``
+     - a CQ head doorbell beat and the AW of a CQE of that CQ in one cycle
+     - ``dr01_shared_cq``
+   * - ``cover_bar_partial_dword_write``
+     - a BAR0 beat strobing part of a dword
+     - ``bar_access``
+   * - ``cover_function_mask_release_two_messages``
+     - two MSI-X writes within 64 cycles of the function mask clearing
+     - ``msix_function``
+   * - ``cover_data_read_error``, ``cover_sqe_read_error``,
+       ``cover_list_read_error``, ``cover_write_response_error``
+     - RRESP not OKAY on each read class, BRESP not OKAY
+     - ``read_errors``, ``list_read_error``, ``dr07_late_slverr``
+   * - ``cover_hmb_descriptor_read``
+     - a read with ID 52 or 53 (client build)
+     - ``hmb``
+   * - ``cover_data_read_at_mrrs_128``, ``cover_data_write_at_mps_128``
+     - a data read with MRRS code 0, a data write burst with MPS code 0
+     - ``rw_multi``
+   * - ``cover_ftl_abort_one``, ``cover_ftl_abort_sq``,
+       ``cover_ftl_abort_all``
+     - an FTL command of kind 1, 2 and 3
+     - ``abort``, ``delete_sq_traffic``, ``drain_enable``
+   * - ``cover_done_host_error``, ``cover_done_pointer_error``,
+       ``cover_done_aborted``, ``cover_done_protocol_error``
+     - a transfer-done answer with status 1, 2, 3 and 4
+     - ``read_errors``, ``sgl_errors``, ``drain_enable``,
+       ``reset_first_cycle``
+   * - ``cover_transfer_backpressure``
+     - an FTL transfer request held with ready low
+     - ``perf_4k``
+
+The monitors take a few shortcuts, so a hit shows that the case happened
+at the ports, and a point can be hit by a test other than the one named:
+
+- ``cover_prp_chain_prp1_last_dword`` remembers the PRP2 pages of the last
+  four SQEs with PRP1 at offset 0xFFC, and the bit bucket point the last
+  four last segments, without tying them to a command.
+- ``cover_drain_with_slots_held`` counts the slots held by the FTL only, so
+  up to four may be with firmware.
+- A CQE is recognised by its address inside a CQ, and the entry by its
+  strobes, since the AW may name the start of the beat.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+     - how
+   * - RTL lines, both builds and the unit runs merged
+     - 90%
+     - 95.6% (2,763 of 2,889)
+     - ``make coverage``
+   * - RTL branches, same
+     - 90%
+     - 96.1% (4,468 of 4,648)
+     - ``make coverage``
+   * - cover points of ``tb_top.sv``
+     - all hit
+     - 39 of 39 hit
+     - ``make coverage``
+
+The figures were taken on the design of this branch before the area rework
+of the units, with ``make test`` and then ``make coverage``, and the
+cover-point counts are in ``build/coverage/report/cover.txt``. Per unit (all
+files of the unit, both builds and its unit testbench merged):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - shared helpers (``rtl/common``)
+     - 92.8%
+     - 93.4%
+   * - ``sx_adm``
+     - 98.9%
+     - 98.4%
+   * - ``sx_arb``
+     - 100.0%
+     - 98.4%
+   * - ``sx_buf``
+     - 100.0%
+     - 99.4%
+   * - ``sx_cmd``
+     - 86.7%
+     - 97.4%
+   * - ``sx_cpl``
+     - 94.3%
+     - 95.7%
+   * - ``sx_ctl``
+     - 90.5%
+     - 100.0%
+   * - ``sx_dma``
+     - 97.1%
+     - 98.3%
+   * - ``sx_hmb``
+     - 92.2%
+     - 100.0%
+   * - ``sx_irq``
+     - 100.0%
+     - 100.0%
+   * - ``sx_nvme``
+     - 100.0%
+     - 100.0%
+   * - ``sx_prp``
+     - 99.5%
+     - 98.3%
+   * - ``sx_regs``
+     - 99.0%
+     - 97.2%
+   * - ``sx_sqf``
+     - 100.0%
+     - 100.0%
+
+The lowest files are ``sx_cmd_field`` (2 of 12 line points, 4 of 8 branch
+points), ``sx_cmd_table`` (26 of 36 line points with every branch point
+taken) and ``sx_cpl`` (66 of 78 line points). Which blocks these are has not
+been looked into, because the verification side reads no RTL body. The
+annotated sources that ``make coverage`` writes to
+``build/coverage/report/annotate`` show them.
+
+Cost
+----
+
+We measured on the eight-core machine the team shares, under a load of 14 to
+19, so wall times vary by a third from run to run. Processor time is the
+steadier figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - processor time with coverage
+     - without
+   * - top-level harness, client then boot, 2 compile threads
+     - 3 min 32 s (2 min 58 s wall)
+     - 2 min 34 s (2 min 41 s wall)
+   * - largest unit testbench (``tb_arb``)
+     - 159 s
+     - 163 s
+   * - the 157 top-level runs of both builds
+     - 493 s
+     - 355 s
+   * - one ``tb_arb`` run
+     - 7.8 s
+     - 7.2 s
+   * - ``make coverage``
+     - 4.3 s
+     -
+
+So instrumentation costs about 40% on the harness build and runs and little
+on the unit testbenches. A complete ``make test`` with coverage and
+``JOBS=2`` took 34 minutes of wall time here. About 7 of them were pauses
+while other binaries were built, and 7 of the 32 unit testbenches were
+already built, so a clean run is closer to 40 minutes at this load. The unit
+testbench builds, one at a time with two compile threads each, take most of
+it. The top-level runs, two at a time, took 8.7 minutes.

@@ -65,6 +65,7 @@ in `doc/design_review.rst`.
 ```
 make lint     # Verilator -Wall and slang, client and boot builds
 make test     # unit testbenches on both builds and the top-level C++ testbench
+make coverage # line, branch and cover-point figures of the last make test
 make elab     # Yosys read_slang, no latch, loop, undriven or multiply driven net
 make model    # Murphi models of the queue protocol and the completion pipeline
 make formal   # bounded SymbiYosys checks of slot ownership and exactly-once completion
@@ -109,6 +110,9 @@ with zero wait.
 | SRAM in RAM macros | 40 KiB | 46,160 bytes | 24,176 bytes | `make synth` |
 | worst setup slack at the slow corner, synthesized netlist | 0 ps or more | −135.5 ps | +522.6 ps | `make sta` |
 | total negative setup slack, same | 0 ps | −1,434.2 ps | 0 ps | `make sta` |
+| RTL line coverage, both builds and the unit runs merged | 90% | 95.6% | | `make coverage` |
+| RTL branch coverage, same | 90% | 96.1% | | `make coverage` |
+| cover points of the test plan | all | 39 of 39 | | `make coverage` |
 | one-line RTL mutants killed (deliberate test bugs) | all | 23 killed, 1 proved equivalent, of 24 | | `make mutants` |
 | queue-protocol model, `sx_queue.m` | no error | 3,902,652 states, no error | | `make model` |
 | completion-pipeline model, `sx_cpl_pipe.m` | no error | 36,936 states, no error | | `make model` |
@@ -236,7 +240,10 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
 - The third DR-02 bypass in `sx_cpl_list` (a link read meeting an append to
   the same slot) cannot be reached with this pipeline's timing. The Murphi
   model, the formal cover and the unit test all show it unused.
-- Line and branch coverage is not built.
+- The coverage figures were taken before the area rework of the units, and
+  `make coverage` has not been run on the merged design. Its flow and cover
+  points are described in `doc/verification.rst`. `.ci/run` does not call
+  `make coverage` yet.
 - `.ci/run` runs lint, elaboration, both builds' unit tests, the top-level
   tests, the proofs and the mutants. The whole run has not been timed on this
   version. Its parts took about 100 processor-minutes in separate runs, so it
