@@ -2105,6 +2105,42 @@ static bool test_hmb_control(Env& env, const Args&) {
   return settle(env);
 }
 
+// SLVERR on a CQE write and on an MSI-X write: CSTS.CFS and firmware events 4 and 5, and traffic goes on.
+static bool test_write_errors(Env& env, const Args&) {
+  if (!start_queues(env, 1, 16, 16)) return false;
+  env.run(500);
+  const HostDriver::Cq& cq = env.driver->cqs[1];
+  uint64_t cq_base = cq.base, cq_bytes = 16ull * cq.size;
+  uint64_t beat = uint64_t(env.build.beat_bytes);
+  uint64_t message = env.ref->vectors[1].address;
+  int fail = 0;  // 1 fails the next CQE write of CQ 1, 2 the next message of vector 1
+  auto base_hook = env.mem->write_resp_hook;
+  env.mem->write_resp_hook = [&, base_hook](const AxiAx& ax, uint64_t burst) -> uint32_t {
+    bool cqe = (1ull << ax.size) == beat && ax.len == 0 && ax.addr + beat > cq_base &&
+               ax.addr < cq_base + cq_bytes;
+    bool msix = ax.size == 2 && (ax.addr & ~(beat - 1)) == (message & ~(beat - 1));
+    if ((fail == 1 && cqe) || (fail == 2 && msix)) {
+      fail = 0;
+      return 2;
+    }
+    return base_hook ? base_hook(ax, burst) : 0;
+  };
+  for (int round = 1; round <= 2; ++round) {
+    const char* what = round == 1 ? "a CQE write answered SLVERR" : "an MSI-X write answered SLVERR";
+    size_t from = env.fw->events.size();
+    fail = round;
+    if (!doorbell_traffic(env, 1)) return false;
+    env.run(500);
+    if (fail) TB_ERROR("no write was failed for %s", what);
+    expect_event(env, from, round == 1 ? 4 : 5, what);
+    uint32_t csts = env.bar_read32(bar::kCsts);
+    if (!(csts & 2)) TB_ERROR("CSTS 0x%x after %s, expected CFS set", csts, what);
+  }
+  env.mem->write_resp_hook = base_hook;
+  if (!doorbell_traffic(env, 1)) return false;
+  return settle(env);
+}
+
 const std::vector<TestEntry>& feature_tests() {
   static const std::vector<TestEntry> list = {
       {"sgl_shapes", test_sgl_shapes, 6'000'000},
@@ -2134,6 +2170,7 @@ const std::vector<TestEntry>& feature_tests() {
       {"doorbell_pair", test_doorbell_pair, 2'000'000},
       {"fw_access", test_fw_access, 1'000'000},
       {"hmb_control", test_hmb_control, 1'000'000},
+      {"write_errors", test_write_errors, 1'000'000},
   };
   return list;
 }
