@@ -61,7 +61,7 @@ BOOT_RUNS    += drain_enable:1 drain_enable:2 shutdown_normal:1 shutdown_abrupt:
                 model_delete_sq_aborted_transfer:1 abort:1 drain_first_cycle:1 ctl_states:1
 FEATURE_RUNS := sgl_psdt:1 prp_chain_corner:1 arb_wrr:1 arb_burst:1 arb_rr:1 arb_rr:2 coal_threshold:1 coal_time:1 \
                 coal_both:1 coal_cd:1 coal_admin:1 coal_shutdown:1 coal_drain:1 coal_masked_fill:1 doorbell_events:1 \
-                bar_access:1 msix_function:1 event_lost:1 doorbell_pair:1 fw_access:1 write_errors:1
+                bar_access:1 msix_function:1 event_lost:1 doorbell_pair:1 fw_access:1 write_errors:1 fw_irq:1
 CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
                 prp_chain_corner:2 perf_sgl:1 hmb:1 hmb_errors:1 hmb_control:1 $(FEATURE_RUNS)
 BOOT_RUNS    += $(FEATURE_RUNS)

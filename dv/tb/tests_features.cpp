@@ -2141,6 +2141,43 @@ static bool test_write_errors(Env& env, const Args&) {
   return settle(env);
 }
 
+// fw_irq_o is the OR of the FW_STATUS bits that FW_IRQ_EN enables, shown here with pending events.
+static bool test_fw_irq(Env& env, const Args&) {
+  if (!start_queues(env, 1, 16, 16)) return false;
+  env.fw->hold_events = true;
+  fw_write32(env, fwreg::kIrqEn, 0);
+  size_t from = env.fw->events.size();
+  uint16_t missing = uint16_t(std::min(env.build.io_queues, 5));
+  env.bar_write32(env.driver->sq_doorbell_addr(missing), 1);
+  env.bar_write32(env.driver->sq_doorbell_addr(missing), 2);
+  env.run(200);
+  uint32_t status = fw_read32(env, fwreg::kStatus);
+  if (!(status & 1)) TB_ERROR("FW_STATUS 0x%x with two events queued, expected bit 0", status);
+  struct Step {
+    uint32_t enable;
+    bool irq;
+  };
+  for (const Step& step : {Step{0x00, false}, Step{0x01, true}, Step{0x4e, false}, Step{0x41, true}}) {
+    fw_write32(env, fwreg::kIrqEn, step.enable);
+    env.run(20);
+    if (env.pins.fw_irq != step.irq)
+      TB_ERROR("fw_irq_o %d with FW_IRQ_EN 0x%02x and events pending, expected %d", int(env.pins.fw_irq), step.enable,
+               int(step.irq));
+  }
+  // Popping both events drops the request while bit 0 alone is enabled
+  fw_write32(env, fwreg::kIrqEn, 0x01);
+  fw_read32(env, fwreg::kEvent);
+  fw_read32(env, fwreg::kEvent);
+  env.run(20);
+  if (env.pins.fw_irq) TB_ERROR("fw_irq_o high with the event queue empty and only bit 0 enabled");
+  if (fw_read32(env, fwreg::kStatus) & 1) TB_ERROR("FW_STATUS[0] set with the event queue empty");
+  if (env.fw->events.size() != from) TB_ERROR("firmware model read events while they were held");
+  fw_write32(env, fwreg::kIrqEn, 0x4f);
+  env.fw->hold_events = false;
+  if (!doorbell_traffic(env, 1)) return false;
+  return settle(env);
+}
+
 const std::vector<TestEntry>& feature_tests() {
   static const std::vector<TestEntry> list = {
       {"sgl_shapes", test_sgl_shapes, 6'000'000},
@@ -2171,6 +2208,7 @@ const std::vector<TestEntry>& feature_tests() {
       {"fw_access", test_fw_access, 1'000'000},
       {"hmb_control", test_hmb_control, 1'000'000},
       {"write_errors", test_write_errors, 1'000'000},
+      {"fw_irq", test_fw_irq, 1'000'000},
   };
   return list;
 }
