@@ -187,11 +187,11 @@ Results
      - how
    * - RTL lines, both builds and the unit runs merged
      - 90%
-     - 95.6% (2,763 of 2,889)
+     - 95.7% (2,764 of 2,889)
      - ``make coverage``
    * - RTL branches, same
      - 90%
-     - 96.1% (4,468 of 4,648)
+     - 96.3% (4,476 of 4,648)
      - ``make coverage``
    * - cover points of ``tb_top.sv``
      - all hit
@@ -210,8 +210,8 @@ files of the unit, both builds and its unit testbench merged):
      - lines
      - branches
    * - shared helpers (``rtl/common``)
-     - 92.8%
-     - 93.4%
+     - 92.9%
+     - 93.7%
    * - ``sx_adm``
      - 98.9%
      - 98.4%
@@ -226,7 +226,7 @@ files of the unit, both builds and its unit testbench merged):
      - 97.4%
    * - ``sx_cpl``
      - 94.3%
-     - 95.7%
+     - 96.3%
    * - ``sx_ctl``
      - 90.5%
      - 100.0%
@@ -294,4 +294,5 @@ on the unit testbenches. A complete ``make test`` with coverage and
 while other binaries were built, and 7 of the 32 unit testbenches were
 already built, so a clean run is closer to 40 minutes at this load. The unit
 testbench builds, one at a time with two compile threads each, take most of
-it. The top-level runs, two at a time, took 8.7 minutes.
+it. The top-level runs, two at a time, took 8.7 minutes. With every
+testbench already built, ``make test`` took 7.2 minutes of wall time.

@@ -110,8 +110,8 @@ with zero wait.
 | SRAM in RAM macros | 40 KiB | 46,160 bytes | 24,176 bytes | `make synth` |
 | worst setup slack at the slow corner, synthesized netlist | 0 ps or more | −135.5 ps | +522.6 ps | `make sta` |
 | total negative setup slack, same | 0 ps | −1,434.2 ps | 0 ps | `make sta` |
-| RTL line coverage, both builds and the unit runs merged | 90% | 95.6% | | `make coverage` |
-| RTL branch coverage, same | 90% | 96.1% | | `make coverage` |
+| RTL line coverage, both builds and the unit runs merged | 90% | 95.7% | | `make coverage` |
+| RTL branch coverage, same | 90% | 96.3% | | `make coverage` |
 | cover points of the test plan | all | 39 of 39 | | `make coverage` |
 | one-line RTL mutants killed (deliberate test bugs) | all | 23 killed, 1 proved equivalent, of 24 | | `make mutants` |
 | queue-protocol model, `sx_queue.m` | no error | 3,902,652 states, no error | | `make model` |
