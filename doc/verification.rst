@@ -18,8 +18,8 @@ Coverage flow
 ``build/coverage``, and a run that leaves none fails. ``COVERAGE=0 make test``
 builds without instrumentation.
 
-``make coverage`` simulates nothing. It takes the data of the last complete
-``make test``, merges it with ``verilator_coverage``, drops the records of the
+``make coverage`` simulates nothing. It takes the data of the last ``make
+test`` that ran to its end with no failure outside the known issues, merges it with ``verilator_coverage``, drops the records of the
 files listed in ``dv/coverage_exclude.txt``, and prints:
 
 - the line and branch figures of the RTL as a whole, then per unit, as
@@ -27,9 +27,9 @@ files listed in ``dv/coverage_exclude.txt``, and prints:
 - every cover point of ``dv/tb/tb_top.sv``, hit or missed, with its count.
 
 The target fails when the line or the branch figure is below 90%, when a
-cover point is missed, when there is no data from a complete ``make test``
-or the sources are newer than it, or when a figure cannot be read from the
-tool's summary. The merged data and the report stay in
+cover point is missed, when there is no data from such a ``make test`` or
+the testbench and RTL sources are newer than it, or when a figure cannot be
+read from the tool's summary. The merged data and the report stay in
 ``build/coverage/report``.
 
 We count the tool's own points. Verilator keeps one set of points per

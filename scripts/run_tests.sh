@@ -73,7 +73,7 @@ if [[ ${1:-} == --coverage ]]; then
   report=$cover_dir/report
   rm -rf "$report" && mkdir -p "$report"
   if [[ ! -f $cover_dir/complete ]] || ! ls "$cover_dir"/*.dat > /dev/null 2>&1; then
-    echo "FAIL coverage: no data from a complete make test run with coverage"
+    echo "FAIL coverage: no data from a make test run with coverage and no failure"
     exit 1
   fi
   if [[ -n $(find rtl dv -newer "$cover_dir/complete" \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o \
@@ -251,7 +251,8 @@ if ((passed + failed + expected == 0)); then
   echo "no tests ran"
   failed=1
 fi
-((coverage)) && touch "$cover_dir/complete"
+# Only a run with no unexpected failure counts as complete for make coverage
+((coverage && failed == 0)) && touch "$cover_dir/complete"
 ((expected > 0)) && echo "$expected known-issue runs failed as expected"
 echo "$passed passed, $failed failed"
 ((failed == 0))
