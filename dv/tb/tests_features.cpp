@@ -1744,7 +1744,10 @@ static bool test_bar_access(Env& env, const Args&) {
   const uint64_t asq = 0x0000'0012'3456'7abcull, acq = 0x0000'0034'5678'9defull;
   for (uint32_t burst : {1u, 2u}) {
     bool done = false;
-    bar.write_burst(bar::kAsq, {asq + burst, acq + burst}, burst, [&](uint32_t) { done = true; });
+    bar.write_burst(bar::kAsq, {asq + burst, acq + burst}, burst, [&](uint32_t resp) {
+      done = true;
+      if (resp != 0) TB_ERROR("burst write answered with BRESP %u", resp);
+    });
     env.run_until([&] { return done; }, 10000, "BAR0 burst write");
     uint64_t got_asq = bar_read64(env, bar::kAsq), got_acq = bar_read64(env, bar::kAcq);
     if (got_asq != ((asq + burst) & ~0xfffull) || got_acq != ((acq + burst) & ~0xfffull))
@@ -1781,7 +1784,10 @@ static bool test_bar_access(Env& env, const Args&) {
 
   // A read burst gives the same words as single reads
   std::vector<uint64_t> words;
-  bar.read_burst(0, 4, 1, [&](const std::vector<uint64_t>& beats, uint32_t) { words = beats; });
+  bar.read_burst(0, 4, 1, [&](const std::vector<uint64_t>& beats, uint32_t resp) {
+    words = beats;
+    if (resp != 0) TB_ERROR("burst read answered with RRESP %u", resp);
+  });
   env.run_until([&] { return words.size() == 4; }, 10000, "BAR0 burst read");
   for (uint32_t i = 0; i < words.size(); ++i)
     if (words[i] != bar_read64(env, 8 * i)) TB_ERROR("burst read beat %u differs from a single read", i);
@@ -1819,7 +1825,10 @@ static bool test_bar_access(Env& env, const Args&) {
   // A write of part of a dword is ignored and reported
   size_t from = env.fw->events.size();
   bool done = false;
-  bar.write_strobed(bar::kIntms, 0xff'0000'0000ull, 0x10, [&](uint32_t) { done = true; });
+  bar.write_strobed(bar::kIntms, 0xff'0000'0000ull, 0x10, [&](uint32_t resp) {
+    done = true;
+    if (resp != 0) TB_ERROR("one-byte write answered with BRESP %u", resp);
+  });
   env.run_until([&] { return done; }, 10000, "strobed write");
   expect_event(env, from, 7, "one byte of INTMS written");
   expect_bar(env, bar::kIntms, 0, "INTMS after a one-byte write");
