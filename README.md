@@ -65,6 +65,7 @@ in `doc/design_review.rst`.
 ```
 make lint     # Verilator -Wall and slang, client and boot builds
 make test     # unit testbenches on both builds and the top-level C++ testbench
+make coverage # line, branch and cover-point figures of the last make test
 make elab     # Yosys read_slang, no latch, loop, undriven or multiply driven net
 make model    # Murphi models of the queue protocol and the completion pipeline
 make formal   # SymbiYosys proofs of slot ownership and exactly-once completion
@@ -109,6 +110,9 @@ with zero wait.
 | SRAM in RAM macros | 40 KiB | 46,160 bytes | 24,176 bytes | `make synth` |
 | worst setup slack at the slow corner, synthesized netlist | 0 ps or more | +589.9 ps | +522.0 ps | `make sta` |
 | total negative setup slack, same | 0 ps | 0 ps | 0 ps | `make sta` |
+| RTL line coverage, both builds and the unit runs merged | 90% | 95.7% | | `make coverage` |
+| RTL branch coverage, same | 90% | 96.3% | | `make coverage` |
+| cover points of the test plan | all | 39 of 39 | | `make coverage` |
 | one-line RTL mutants killed (deliberate test bugs) | all | 23 killed, 1 proved equivalent, of 24 | | `make mutants` |
 | queue-protocol model, `sx_queue.m` | no error | 3,902,652 states, no error | | `make model` |
 | completion-pipeline model, `sx_cpl_pipe.m` | no error | 36,936 states, no error | | `make model` |
@@ -292,7 +296,6 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   link is read only for a head that is not the tail. The forward was removed,
   and an assertion, the formal proof and the Murphi model check that the
   two never meet.
-- Line and branch coverage is not built.
 - `.ci/run` runs lint, elaboration, both builds' unit tests, the top-level
   tests, the proofs and the mutants. The whole run has not been timed on this
   version. Its parts took about 100 processor-minutes in separate runs, so it
