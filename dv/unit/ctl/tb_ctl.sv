@@ -236,6 +236,8 @@ module tb_ctl;
       cc.en = 1'b0;
       step();
       if (!ctl.drain) fail("CC.EN clear did not turn the shutdown into a drain");
+      // A CC.EN written back at once still ends the drain with RDY low.
+      if ($urandom_range(0, 1)) cc.en = 1'b1;
       parked = 0;
       wait_clear(flr_seen);
       if (csts.rdy) fail("RDY still set after the drain");
