@@ -292,3 +292,437 @@ specification before or while the units were built.
      - None needed in the RTL. The drain latches the clear and ends disabled,
        then acts on the stored EN.
      - ``dv/unit/ctl``
+
+Area redesign review
+--------------------
+
+The rework that moved state from flops into RAM was planned unit by unit and
+each plan was reviewed before its RTL changed, by a reviewer who had no part
+in it and read the requirements, the interface specification, the unit notes
+and the plan, with no RTL. Units that missed their budgets were planned and
+reviewed a second time. The fold of narrow tables in ``sx_ram_1r1w`` was
+reviewed after it was written (DR-65 and DR-66). Rows DR-31 to DR-66 are
+that round.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-31
+     - The area plan for ``sx_cpl`` misses its own budget on both builds: about
+       11,500 boot cells against 11,000 and 36,000 (29,000 with the per-CQ RAM
+       step) client cells against 28,000, with no unit named to give the
+       difference.
+     - high
+     - The per-CQ step became part of the plan in the form that could be
+       built safely: the posted tail is derived from the turn queue and the
+       I/O CQ heads moved into a RAM. The boot build ends at 8,681 cells.
+       The client build ends at 34,883 cells, still over its budget, and is
+       a known issue in the README. The rest needs the CID and SQID read
+       from the command table of ``sx_cmd``, a change between units that is
+       left open.
+     - ``make synth TOP=sx_cpl`` on both builds
+   * - DR-32
+     - The client build is over its macro limit, and padding the 32-entry
+       B queue of ``sx_cpl`` to 32 bits adds a 184-byte
+       ``fakeregfile_32x46`` to it.
+     - high
+     - The B ring is padded to a macro only on the boot build. On the client
+       it stays 32 x 19 bits in flops behind the same RAM wrapper. The client
+       macro bytes of ``sx_cpl`` remain above its share because its five
+       256-entry tables each take two 128 x 64 macros. This is left open.
+     - ``make synth BUILD=client TOP=sx_cpl`` (no ``fakeregfile_32x46``)
+   * - DR-33
+     - With the allocation moved a stage after the pop, a four-entry CQE
+       queue fills while a CQE is still between the pop and the queue, and
+       the next push is lost with its CQE when the host holds AW low.
+     - medium
+     - The allocation stays in the pop stage, so nothing sits between the
+       pop and the queue. The pick counts the pop stage and the queue, and
+       an assertion checks that no push finds the queue full.
+     - ``dv/unit/cpl`` (AW and W backpressure, bursts on one CQ), assertion
+       ``a_out_room``
+   * - DR-34
+     - A create and an allocation write of the per-CQ tail RAM meet on its
+       one write port, because the create's holding register blocks the pick
+       two cycles too late.
+     - medium
+     - The allocation tail stays in flops, so the case cannot arise. The RAM
+       that was added (the host head) has one writer: a create sets a
+       head-is-zero flop instead of writing it.
+     - ``dv/unit/cpl`` (CQ delete and re-creation with doorbells),
+       assertion ``a_head_found``
+   * - DR-35
+     - Moving the CQ size into the allocation RAM leaves the head doorbell
+       check without it, so a wrapped head value is judged wrongly.
+     - medium
+     - The size stays in flops for the allocation and the doorbell check.
+     - ``dv/unit/cpl`` (doorbells on wrapped CQs), top-level test ``wrap``
+   * - DR-36
+     - The CQE is built from RAM read data without a register between the
+       RAM and the host write port and the SQ head lookup.
+     - medium
+     - Not a fault: the read data of the RAM wrapper is a registered output,
+       which the architecture allows to be used directly. ``make sta`` gives
+       ``sx_cpl`` a worst slack of 937 ps on the client and 949 ps on boot,
+       both at an output port.
+     - ``make sta TOP=sx_cpl`` on both builds
+   * - DR-37
+     - A tick down-counter loaded with CFG_TICK - 1 changes the meaning of
+       CFG_TICK = 0 from one tick per clock to 65,536 clocks.
+     - low
+     - Dropped. The tick counter of ``sx_irq`` is unchanged.
+     - ``dv/unit/irq``, top-level test ``coal_time``
+   * - DR-38
+     - A to-host piece is pending from the cycle ``sx_buf`` takes it. If the
+       owner of its burst were queued only when the mux picks the burst, an
+       SGL read of 100 blocks of 16 bytes with late B responses could hold
+       32 bursts on the bus and 64 more in staging, and a 6-bit pending
+       count would wrap, so the transfer would answer before its data is
+       written.
+     - medium
+     - No change to the bound. The owner is queued when ``sx_buf`` takes the
+       ``rpiece``, and an ``rpiece`` is offered only with room in the
+       32-entry owner queue, so staged pieces are counted there. From the
+       host, a ``wpiece`` needs one of 32 reorder slots. The plan now states
+       this, and assertion ``a_pending_bound`` checks that no context takes
+       a piece with 32 already open.
+     - ``dv/unit/dma`` (400 transfers with B responses 300 to 600 cycles
+       late; the test requires the owner queue to fill), ``a_pending_bound``
+       in every unit and top-level run
+   * - DR-39
+     - The answer reads tag and slot from the shared context RAM. If
+       ``done`` were driven from the RAM output, a segment read while the
+       FTL holds ``done_ready`` low would change the answered tag, and a
+       context freed before the read returns could be taken by a new
+       transfer whose tag is then answered.
+     - medium
+     - Not a fault of the design as built. ``done`` is a register loaded
+       from the RAM output in the cycle the answer's read returns, and the
+       context stays busy until the answer is taken, so no intake can
+       write it in between. The plan now gives both cycles.
+     - ``a_done_stable`` and ``a_answer_for_busy`` in ``sx_dma``, ``dv/unit/dma``
+       (FTL answer back-pressure on every build)
+   * - DR-40
+     - Without the AW and W registers, a source's RAM output or address adder
+       drives the host port through the write mux, against the rule that
+       RAM outputs are registered before use.
+     - medium
+     - The AW register stays, because a source may build its address with
+       an adder. Only the W register goes. Every W source drives W from a
+       register (the ``sx_buf`` staging RAM's output register, ``sx_cpl`` and
+       ``sx_irq`` flops), and the microarchitecture notes now require it.
+       ``make sta`` on ``sx_dma`` times the W path from the source port to
+       the host port with both port delays.
+     - ``make sta BUILD=boot TOP=sx_dma`` and ``BUILD=client``, unit and
+       top-level runs with the port's ``a_w_stable`` assertion
+   * - DR-41
+     - The ``sx_prp`` redesign keeps the per-context state (DPTR copy, list
+       page, SGL cursor, positions) in flops, so the boot build stays about
+       6,500 cells over its 12,000-cell budget, and the boot build as a
+       whole has no other unit to take the difference.
+     - high
+     - Fixed in a second round. The walker has two contexts on the boot
+       build and three on the client instead of four, which leaves the walk,
+       the list-read clipping and the SGL checks as they were. ``make synth
+       TOP=sx_prp`` gives 11,174 boot cells (was 17,882) and 21,655 client
+       cells (was 26,936), with the macros unchanged at 880 and 920 bytes.
+       The list buffer depth is kept at a power-of-two count of contexts,
+       because its row address is context, line and entry. The review of
+       this change found no fault.
+     - ``make synth BUILD=boot TOP=sx_prp`` and ``BUILD=client``;
+       ``perf_small`` and ``perf_4k`` on both builds; ``dv/unit/prp`` on both
+       builds
+   * - DR-42
+     - With reuse decided by slot alone, a transfer for a slot the FTL no
+       longer owns (nothing checks ownership on the transfer stream) loads
+       the completed command's table word into a context. The next command
+       bound to that slot then walks the old list page with the old lines
+       and moves its data to the old command's buffers.
+     - medium
+     - Reuse also needs the DPTR to equal the context's kept copy, and CID,
+       SQID, PRP or SGL, data direction and list entry count to equal the
+       context's last command. ``slot_free`` and ``ctl.clear`` still drop
+       the position. A command with the same DPTR, CID, SQID, direction and
+       entry count as the completed one still reuses its lines, which is
+       listed as a weakness in the unit note.
+     - ``dv/unit/prp`` (directed case: return the slot, send a transfer for
+       it, bind a command with the same CID and a new list page, request
+       the same offset; it fails with the compares removed)
+   * - DR-43
+     - The area plan for ``sx_regs`` and ``sx_sqf`` misses its budgets: about
+       12,500 boot and 15,900 client cells against 8,000 and 11,000 for
+       ``sx_regs``, about 7,500 and 14,000 against 7,000 and 10,000 for
+       ``sx_sqf``, with no unit named to give the difference. The client
+       MSI-X table of 65 entries doubles into a 128-deep macro pair (2,048 B)
+       while the client build is over its 40,960 B.
+     - high
+     - Vectors 0 to 63 of the client table are in a 64-deep RAM
+       (2 x ``fakeregfile_64x64``, 1,024 B) and vector 64 is in flops with
+       the same registered read. The freed bytes pay for the ``sx_sqf``
+       order queue and per-tag ring index in one ``fakeregfile_32x46`` each
+       on the client too, so the two units hold 2,416 B on the client
+       instead of 3,072 B. ``sx_sqf`` now meets its budgets (6,611
+       boot and 9,954 client cells). ``sx_regs``
+       stays over on both builds (12,696 boot, 17,639 client). Its rest is
+       the firmware register file with its six-source event queue, the BAR
+       slave and the controller registers, and closing it is a budget
+       question left open.
+     - ``make synth`` and ``make sta`` with ``TOP=sx_regs`` and
+       ``TOP=sx_sqf`` on both builds, ``dv/unit/regs`` (every vector,
+       vector 64 included, on the client)
+   * - DR-44
+     - The drain keeps a line in the RAM output of a bank while the aligner
+       takes an older line, waits for SRAM W, or an incoming beat writes the
+       bank. The one-port macro loads the old word of the written line in a
+       write cycle and garbage when disabled, so the drain would write another
+       slot's bytes to data SRAM.
+     - high
+     - No change to the plan. ``sx_ram_1p`` and ``sx_ram_1r1w`` register the
+       macro output in the cycle after a read and show that register until the
+       next read, so ``rdata_o`` holds through write and idle cycles. These
+       flops sit inside ``sx_buf`` and are counted in its cells. A testbench
+       now runs both wrappers on their macro branch against macro models that
+       behave as described.
+     - ``dv/unit/ram`` (the bank, descriptor and staging shapes of both
+       builds), ``dv/unit/buf`` same-bank phase (lines through the skid
+       register)
+   * - DR-45
+     - The area plan for ``sx_cmd`` and ``sx_adm`` gave no boot figure for
+       ``sx_cmd`` against 8,000 cells, and left ``sx_adm`` at about 15,800
+       client and 11,400 boot cells against 9,000 and 6,000.
+     - high
+     - Figures are given per step. ``sx_cmd`` meets its cell budget on both
+       builds after the pipeline trim and the boot queue macros (7,879 client,
+       7,032 boot), but its client macros still exceed 6,500 bytes. ``sx_adm``
+       (14,741 client, 11,777 boot) cannot meet its budget while the admin entry
+       data stays in flops, and a RAM there needs one more cycle of mailbox
+       read latency in ``sx_regs``. That change and the remaining gap are
+       open, and the README lists them.
+     - ``make synth TOP=sx_cmd`` and ``TOP=sx_adm``, both builds
+   * - DR-46
+     - Delete I/O CQ found the SQs on the CQ by reading a per-SQ map one word
+       per cycle, a loop that searches a RAM and holds the admin queue for up
+       to 64 cycles.
+     - medium
+     - The CQ of each SQ and the count of created SQs on each CQ are two
+       RAMs indexed by QID. A command reads both once, one cycle before its
+       check, so Delete I/O CQ reads one count. Create I/O CQ zeroes the
+       count, so values from before a clear are never read.
+     - ``dv/unit/adm`` (Delete I/O CQ of a CQ in use, both builds),
+       top-level ``delete_cq`` and ``queue_create_delete``
+   * - DR-47
+     - Removing the registered table response in ``sx_cmd`` while
+       ``sx_prp`` drops its own copy of it would feed the table macro output
+       straight into ``sx_prp`` arithmetic.
+     - medium
+     - ``sx_cmd`` keeps its registered response, two cycles after the
+       request and valid only in its response cycle, and ``sx_prp`` uses it
+       without a copy of its own.
+     - ``dv/unit/cmd`` (table reader), top-level ``rw_multi`` and
+       ``sgl_psdt``
+   * - DR-48
+     - A dispatch pick whose group pointer moves only after a pick stops
+       when the pointed group is empty, and one that moves every cycle sends
+       commands of one group at one per 16 cycles.
+     - medium
+     - The plan moves the pointer to the next group that has a pending slot.
+       The pending-vector dispatch is not built in this round, and dispatch
+       still pops a FIFO.
+     - none yet, the design it applies to is not built
+   * - DR-49
+     - The I/O CQ credits move into a RAM with no reset. After a reset or a
+       drain, Create I/O CQ 1 and an SQ on it read a credit word that was
+       never written (or still holds the credit from before the drain), so
+       the SQ is never fetched or is fetched past the CQ's free entries.
+     - high
+     - A CQ create writes size - 1 through the table's one write stage,
+       waiting in a one-entry register while a credit return holds the port.
+       A per-CQ zero flag, set by delete and by ``clear`` and cleared by the
+       next write, makes an unwritten word read as 0. A new SQ starts with its
+       credit flag set, and its first batch check reads the exact credit and
+       broadcasts it, so no separate read at SQ set-up is needed.
+     - ``dv/unit/arb`` from random initial state (CQs created after reset and
+       again after ``clear``, two SQs on an eight-entry CQ), credit
+       assertions in ``sx_arb_credit``, top-level ``queue_create_delete``,
+       ``delete_sq_traffic``, ``cq_full_isolation`` and ``dr01_shared_cq``
+   * - DR-50
+     - With the fetch pointer update in the batch stage, one stage takes two
+       RAM outputs through a forward mux, the five-way batch minimum, the
+       credit check and subtract and then an add, a compare and a wrap for
+       the new pointer, against one add or compare per stage.
+     - medium
+     - The new fetch pointer is computed and written in stage 2 and the exact
+       count in stage 3. Both pointer writes (doorbell tail and grant fetch)
+       leave from stage 2, and stage 1 forwards from the stage 2 write and
+       from the write of the cycle before.
+     - ``dv/unit/arb`` hazard sweep (a second doorbell at every offset around
+       a grant) and back-to-back grants, ``sq_wrap_fetch``, ``dr03_sq_page``,
+       ``make sta TOP=sx_arb`` on both builds
+   * - DR-51
+     - The boot build of ``sx_arb`` stays above its 6,000-cell budget, and no
+       other boot unit has room to absorb the difference.
+     - medium
+     - Not fixed. After the RAM moves the boot build is 10,815 cells
+       (from 11,458), given in the unit note and listed as a known issue in
+       the README. The 8-deep tables stay
+       flops inside the RAM wrapper, so moving them saves only read muxes.
+     - ``make synth BUILD=boot TOP=sx_arb``
+   * - DR-52
+     - The plan took at most two events a cycle. With the queue empty,
+       ``sx_sqf``, ``sx_cpl`` and ``sx_irq`` report host errors (events 3, 4
+       and 5) in one cycle and event 5 is dropped with seven entries free.
+       A beat that rings SQ 128 and CQ 128 in the cycle of an ``sx_arb``
+       doorbell event loses the CQ head event. The plan also changed a
+       passing test's model to fit.
+     - high
+     - The two-lane queue was withdrawn. The event queue keeps one write
+       lane per source, so an event that finds room is never dropped, and
+       the test keeps its model.
+     - ``dv/unit/regs`` ``test_events`` and ``test_event_clear`` (both
+       builds), model unchanged
+   * - DR-53
+     - The plan's own estimates leave ``sx_regs`` at about 10,800 boot and
+       15,700 client cells against 8,000 and 11,000, with no donor unit, and
+       about 3,000 client-only cells unexplained.
+     - high
+     - Not fixed. The client breakdown was measured (``sx_regs_fw`` 7,547,
+       ``sx_regs_msix`` 5,567, ``sx_regs_bar`` 2,620, top 2,225). The
+       client-only cells are the per-vector state of 65 vectors with vector
+       64 in flops, and the CFG_IV_CD and HMB registers. The configuration
+       registers are read every cycle by ``sx_cmd``, ``sx_prp``, ``sx_arb``
+       and ``sx_irq`` and stay in flops. The gap is left to a budget
+       decision.
+     - ``make synth TOP=sx_regs`` on both builds
+   * - DR-54
+     - A second event lane written at the write pointer plus one without a
+       room check overwrites the oldest entry when one entry is free.
+     - low
+     - Not applicable once the two-lane queue was withdrawn. The queue
+       writes a source only when its rank is below the room counted for
+       that cycle.
+     - ``dv/unit/regs`` ``test_events`` (fills past eight entries)
+   * - DR-55
+     - After the second area round the client ``sx_cpl`` is still over its
+       budget: about 34,600 cells against 28,000 and 7,168 bytes of macros
+       against its share, with no budget move recorded.
+     - high
+     - Not closed. The result and parsed words land (34,250 cells, 7,168
+       bytes of macros on the client). The rest of the gap is left to the
+       budget owner with two routes inside the unit (DR-57, DR-58) and one
+       between units (CID and SQID read from the command table of
+       ``sx_cmd``). The client figures are a known issue in the README.
+     - ``make synth BUILD=client TOP=sx_cpl``
+   * - DR-56
+     - An append can wait more than one cycle. Two transfer errors in a row
+       and then a turn read hold an FTL completion for three cycles.
+     - low
+     - The bound is one cycle for each error write and one for each turn
+       read. The assertion ``a_append_port_free`` states the rule. The unit
+       test bounds the stalls of a burst by its CQE writes and fails unless
+       an append is held by an error write and then by a turn read. An idle
+       controller has neither, so the idle latency is unchanged (8 cycles).
+     - ``dv/unit/cpl`` (burst bound, appends held by an error write and
+       then a turn read), top-level test ``lat_idle``
+   * - DR-57
+     - The per-slot fields fit in 96 bits a slot (3,072 bytes) with the bit
+       write mask, so the unit could reach 4,096 bytes of macros on its own,
+       while the plan's layout needs 7,168 bytes.
+     - high
+     - Not built in this round. The layout needs a holding register for a
+       third writer of the result word with a CQID forward, a holding
+       register for the link write beside ``slot_info`` on a half-row word,
+       and a pick held in turn-read cycles, which changes the pipeline model.
+       It is left open with the client macro figure.
+     - none yet (client macro bytes are a known issue)
+   * - DR-58
+     - The per-CQ allocation tail, phase, list head and list tail (about
+       1,856 flop bits) fit in the spare bits of the head RAM, and they are
+       most of the client cell gap.
+     - high
+     - Not built in this round. The move needs a pipelined pop, three writers
+       of one word (pop, append, head commit), the DR-02 bypass and a forward
+       into the doorbell check. It is left open with the client cell figure.
+     - none yet (client cells are a known issue)
+   * - DR-59
+     - Padding the client B ring to a ``fakeregfile_32x46`` undoes the DR-32
+       fix and adds 184 bytes to a client build already over its macro
+       limit.
+     - medium
+     - The step was dropped. The client B ring stays in flops, and the DR-32
+       row holds.
+     - ``make synth BUILD=client TOP=sx_cpl`` (no ``fakeregfile_32x46``)
+   * - DR-60
+     - The plan split the client entry data into a 4 x 230 RAM and 104 flops.
+       The wrappers place macros only from 1,024 bits, so the 920 bits would
+       stay in flops with a registered read word, about 500 flops more than
+       ``data_q``.
+     - high
+     - The entry RAM is 4 x 256 on the client build (6
+       ``fakeregfile_32x46``, 1,104 bytes) and 8 x 128 on boot (3
+       ``fakeregfile_32x46``, 552 bytes), with no flop slice.
+     - ``make synth TOP=sx_adm``, both builds (client 1,551 flops, boot 1,222,
+       against 2,300 and 1,972 before)
+   * - DR-61
+     - The plan counted the entry RAM against the 1,024 bytes of ``sx_adm``
+       on the client build, which the SQ-to-CQ map and the per-CQ count
+       already fill with 2 ``fakeregfile_64x64``.
+     - high
+     - Not fixed. ``sx_adm`` holds 2,128 bytes of macros on the client build
+       (``make synth TOP=sx_adm``), 1,104 over its share. The two map RAMs
+       are read at different addresses in one cycle, so they cannot share a
+       word as they are. A budget move or a merged map is left to the lead,
+       and the README lists the excess.
+     - ``make synth BUILD=client TOP=sx_adm``
+   * - DR-62
+     - With 272 capture flops for the create fields, ``sx_adm`` still misses
+       both cell budgets (estimated 7,300 to 9,900 boot and 10,400 to 13,000
+       client cells against 6,000 and 9,000).
+     - high
+     - Partly fixed. ``make synth TOP=sx_adm`` gives 7,213 boot cells (from
+       11,777) and 10,641 client cells (from 14,741). The capture flops
+       remain. Loading the ``sx_adm_queue`` field register through the RAM
+       read port would remove them but needs a mailbox-read signal from
+       ``sx_regs``, and it is not built. The README lists the miss.
+     - ``make synth TOP=sx_adm``, both builds
+   * - DR-63
+     - With a flop slice beside the client RAM, dwords 7 and 15 mix two
+       entries when a pop meets the read.
+     - medium
+     - Gone with DR-60, as there is no flop slice. Every bit of a dword comes
+       from the registered RAM word of the cycle before.
+     - dv/unit/adm (both builds, pops in every read cycle), park_aer,
+       identify_data
+   * - DR-64
+     - The plan named MBX_HEAD as the pop register, claimed a changed pop
+       outcome, and did not list the two documents whose
+       ``mbx_rd_data`` contract changes.
+     - low
+     - The pop register is MBX_POP and every pop timing gives the same
+       dword as before. ``doc/microarchitecture.rst``, ``doc/units/sx_adm.rst``
+       and ``doc/units/sx_regs.rst`` give the one-cycle latency.
+     - dv/unit/regs (its mailbox stand-in answers one cycle after the index;
+       a copy of ``sx_regs_fw`` that answers at once fails it), dv/unit/adm
+       (the index is scrambled after every clock; a copy of ``sx_adm`` that
+       selects the dword by the current index fails it)
+   * - DR-65
+     - A 64 x 14 table (896 bits) stays below the 1,024-bit macro threshold,
+       so the plan's claim that it folds into one ``fakeregfile_32x46`` was
+       wrong, and the RAM testbench's fold check passed on the flop path.
+     - medium
+     - The claim is dropped. The testbench now folds 512 x 8 (by 8) and
+       256 x 30 (by 2) on the macro path and fails unless both use a macro
+       and a fold.
+     - ``dv/unit/ram``
+   * - DR-66
+     - The pick minimized footprint while the SRAM limit counts capacity: a
+       256 x 8 queue took one ``fakeregfile_64x64`` (512 bytes) where two
+       ``fakeregfile_32x46`` hold it in 368.
+     - low
+     - The 1R1W pick ranks by macro bits first and footprint second.
+     - ``make synth BUILD=client`` (macro list), ``dv/unit/ram``
