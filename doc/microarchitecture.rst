@@ -134,7 +134,8 @@ Admin and mailbox
 ``sx_adm`` runs Create and Delete I/O CQ and SQ and Abort itself and posts
 their status with ``adm_done``. Every other admin entry waits in the two-entry mailbox. The
 firmware register file in ``sx_regs`` reads the head entry through
-``mbx_rd_index`` and ``mbx_rd_data`` (dword 0 to 15, no latency), pops it with
+``mbx_rd_index`` and ``mbx_rd_data`` (dword 0 to 15, one cycle after the
+index), pops it with
 ``mbx_pop``, and passes firmware's answer as ``mbx_answer`` (slot, status,
 DW0), which ``sx_adm`` posts with ``adm_done``. ``mbx_room_free`` pulses once
 for every admin entry that has left the mailbox or was handled in hardware.

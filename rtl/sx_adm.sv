@@ -74,11 +74,13 @@ module sx_adm
 );
 
   localparam int unsigned Buffers = 2;
-  localparam int unsigned Dwords = 16;
   localparam int unsigned BeatDwords = CFG.axi_data_width / 32;
   localparam int unsigned Beats = 512 / CFG.axi_data_width;
   localparam logic [SX_SQE_BEAT_W-1:0] LastBeat = SX_SQE_BEAT_W'(Beats - 1);
   localparam int unsigned Slots = CFG.slots;
+  localparam int unsigned Words = Buffers * Beats;
+  localparam int unsigned WordW = (Words > 1) ? $clog2(Words) : 1;
+  localparam int unsigned LaneW = (BeatDwords > 1) ? $clog2(BeatDwords) : 1;
 
   typedef logic [0:0] buffer_t;
 
@@ -94,7 +96,10 @@ module sx_adm
   logic [SX_TAG_W-1:0] tag_q[Buffers];
   logic [SX_SLOT_W-1:0] slot_q[Buffers];
   logic [Buffers-1:0] error_q;
-  logic [31:0] data_q[Buffers][Dwords];
+  logic [7:0] opcode_q[Buffers];
+  logic [31:0] cdw10_q[Buffers];
+  logic [31:0] cdw11_q[Buffers];
+  logic [63:0] prp1_q[Buffers];
 
   // FIRMWARE-HELD AND PARKED SLOTS
   logic [Slots-1:0] held_q;
@@ -144,13 +149,46 @@ module sx_adm
   assign target = first_beat ? free_buffer : match_buffer;
   assign entry_error = sqe_i.error || error_q[target];
   assign entry_slot = first_beat ? sqe_i.slot : slot_q[target];
-  assign is_create = data_q[target][0][7:0] inside {SX_ADM_CREATE_CQ, SX_ADM_CREATE_SQ,
+  assign is_create = opcode_q[target] inside {SX_ADM_CREATE_CQ, SX_ADM_CREATE_SQ,
       SX_ADM_DELETE_CQ, SX_ADM_DELETE_SQ, SX_ADM_ABORT};
 
+  // ENTRY RAM
+  // One word per beat, addressed by buffer and beat.
+  logic [WordW-1:0] write_word;
+  logic [WordW-1:0] read_word;
+  logic [CFG.axi_data_width-1:0] read_beat;
+  logic [LaneW-1:0] read_lane_q;
+
+  assign write_word = WordW'(32'(target) * Beats + 32'(sqe_i.beat));
+
+  sx_ram_1r1w #(
+      .WIDTH(CFG.axi_data_width),
+      .DEPTH(Words)
+  ) u_entry_ram (
+      .clk    (clk),
+      .we_i   (sqe_valid_i),
+      .waddr_i(write_word),
+      .wdata_i(sqe_i.data),
+      .wmask_i('1),
+      .re_i   (1'b1),
+      .raddr_i(read_word),
+      .rdata_o(read_beat)
+  );
+
+  // Fields of the hardware commands
+  // The create head can wait behind another entry while the read port serves
+  // the mailbox, so the few dwords it needs are kept in flops.
   always_ff @(posedge clk) begin
     if (sqe_valid_i) begin
       for (int d = 0; d < int'(BeatDwords); d++) begin
-        data_q[target][32'(sqe_i.beat)*BeatDwords+d] <= sqe_i.data[d*32+:32];
+        case (int'(sqe_i.beat) * int'(BeatDwords) + d)
+          0: opcode_q[target] <= sqe_i.data[d*32+:8];
+          6: prp1_q[target][31:0] <= sqe_i.data[d*32+:32];
+          7: prp1_q[target][63:32] <= sqe_i.data[d*32+:32];
+          10: cdw10_q[target] <= sqe_i.data[d*32+:32];
+          11: cdw11_q[target] <= sqe_i.data[d*32+:32];
+          default: ;
+        endcase
       end
     end
   end
@@ -204,7 +242,17 @@ module sx_adm
   );
 
   assign mbx_slot_o = slot_q[mailbox_head];
-  assign mbx_rd_data_o = data_q[mailbox_head][mbx_rd_index_i];
+
+  // Mailbox read
+  // The dword comes one cycle after its index, from the word of the head
+  // entry read in the cycle before.
+  assign read_word = WordW'(32'(mailbox_head) * Beats + 32'(mbx_rd_index_i) / BeatDwords);
+
+  always_ff @(posedge clk) begin
+    read_lane_q <= LaneW'(mbx_rd_index_i);
+  end
+
+  assign mbx_rd_data_o = read_beat[32'(read_lane_q)*32+:32];
 
   // HARDWARE COMMANDS
   logic queue_done_valid;
@@ -226,10 +274,10 @@ module sx_adm
       .cmd_valid_i      (create_out_valid),
       .cmd_ready_o      (create_ready),
       .cmd_slot_i       (slot_q[create_head]),
-      .cmd_opcode_i     (data_q[create_head][0][7:0]),
-      .cmd_cdw10_i      (data_q[create_head][10]),
-      .cmd_cdw11_i      (data_q[create_head][11]),
-      .cmd_prp1_i       ({data_q[create_head][7], data_q[create_head][6]}),
+      .cmd_opcode_i     (opcode_q[create_head]),
+      .cmd_cdw10_i      (cdw10_q[create_head]),
+      .cmd_cdw11_i      (cdw11_q[create_head]),
+      .cmd_prp1_i       (prp1_q[create_head]),
       .done_valid_o     (queue_done_valid),
       .done_ready_i     (queue_done_ready),
       .done_o           (queue_done),

@@ -431,22 +431,29 @@ module sx_regs_fw
   logic             r_valid_q;
   logic [     31:0] r_data_q;
   logic             read_fire;
+  logic             read_mailbox;
+  logic             ar_waited_q;
   logic [AddrW-1:0] read_addr;
   logic [     31:0] read_data;
   logic             read_event;
   logic             read_lost;
 
-  assign read_fire = ar_held_q && !r_valid_q;
+  // Mailbox entry dwords come from a RAM one cycle after their index, so
+  // those reads answer after the address has been held for a cycle.
   assign read_addr = {ar_addr_q[AddrW-1:2], 2'b00};
+  assign read_mailbox = read_addr >= MbxSqe && read_addr < MbxSqe + 16'h40;
+  assign read_fire = ar_held_q && !r_valid_q && (!read_mailbox || ar_waited_q);
   assign read_event = read_fire && (read_addr == FwEvent);
   assign read_lost = read_fire && (read_addr == FwEventLost);
   assign mbx_rd_index_o = ar_addr_q[5:2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_held_q <= 1'b0;
-      r_valid_q <= 1'b0;
+      ar_held_q   <= 1'b0;
+      ar_waited_q <= 1'b0;
+      r_valid_q   <= 1'b0;
     end else begin
+      ar_waited_q <= ar_held_q && !read_fire;
       if (fw_req_i.ar_valid && !ar_held_q) begin
         ar_held_q <= 1'b1;
       end else if (read_fire) begin
@@ -665,7 +672,7 @@ module sx_regs_fw
 
   always_comb begin
     read_data = hmb_read_data;
-    if (read_addr >= MbxSqe && read_addr < MbxSqe + 16'h40) begin
+    if (read_mailbox) begin
       read_data = mbx_rd_data_i;
     end
     for (int k = 0; k < int'(CdWords); k++) begin

@@ -20,15 +20,57 @@ tags can interleave. At the last beat the entry is complete:
 - every other opcode joins the mailbox queue.
 
 Both queues keep buffer numbers in completion order. Firmware sees the oldest
-mailbox entry on ``mbx_rd_data`` (any dword, read straight from the buffer
-flops) and ``mbx_slot``, and frees it with ``mbx_pop``. Its answer on
-``mbx_answer`` is forwarded to ``done``.
+mailbox entry on ``mbx_rd_data`` and ``mbx_slot``, and frees it with
+``mbx_pop``. Its answer on ``mbx_answer`` is forwarded to ``done``.
+
+Entry RAM
+---------
+
+The entry data of both buffers is one ``sx_ram_1r1w`` with a word per beat,
+addressed by buffer and beat. Every admin beat writes its word in the cycle it
+arrives. Tags, slots, states and error bits stay in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - words x bits
+     - macros (``make synth TOP=sx_adm``)
+   * - client
+     - 4 x 256
+     - 6 ``fakeregfile_32x46``, 1,104 bytes
+   * - boot
+     - 8 x 128
+     - 3 ``fakeregfile_32x46``, 552 bytes
+
+The read port belongs to the mailbox. It reads the word of the mailbox head
+that holds dword ``mbx_rd_index`` in every cycle, so ``mbx_rd_data`` is the
+dword addressed in the cycle before. ``sx_regs`` holds an MBX_SQE read for one
+cycle before it answers.
+
+The hardware queue needs its fields while the mailbox may be using the read
+port, so the opcode, PRP1, CDW10 and CDW11 of each buffer are also copied
+into flops as their beats arrive (136 bits a buffer). The opcode copy decides
+at the last beat which queue the entry joins.
+
+We rely on these cases:
+
+- A beat is written only into a buffer that is filling, never into the
+  mailbox head, so a firmware read never meets a write of its own word.
+- A pop in the cycle of the RAM read or in the answer cycle gives the old
+  head's dword, as the flops did.
+- The data of an empty mailbox is undefined. An entry reaches the head in the
+  cycle of its last beat, and its dwords can be read from the next cycle on.
+  Firmware reads MBX_HEAD first, so its MBX_SQE reads come later than that.
+- The RAM has no reset, like the buffers it replaces. A read in the first
+  cycle after reset or during a drain returns stale data of an empty mailbox.
 
 Hardware commands
 -----------------
 
 ``sx_adm_queue`` takes the head of the hardware queue into a field register
-(CDW10, CDW11, PRP1 and the slot), which frees the buffer at once. The queue
+(CDW10, CDW11, PRP1 and the slot, from the copies of the entry RAM), which
+frees the buffer at once. The queue
 maps below are read while the command waits there, and the check follows one
 cycle after the read.
 It checks the fields against the created-queue bitmaps, updates them, and

@@ -29,6 +29,11 @@ reaches the 1,024 bits from which a macro is placed. Its two-entry flop head
 keeps R valid in the cycle after a push and RDATA stable under backpressure,
 as the flop queue did.
 
+A firmware read answers in the cycle after its AR handshake, except a read of
+MBX_SQE (0x040 to 0x07C), which answers a cycle later. ``mbx_rd_index`` is
+driven from the held read address, and ``sx_adm`` returns the dword from its
+entry RAM one cycle after the index.
+
 MBX_POP and MBX_PARK writes leave ``sx_regs_fw`` as one-cycle pulses in the
 cycle after the write. The park pulse (``park_valid``) carries the slot from
 bits 23:16 in ``park_slot``. ``sx_regs`` does not check the slot, because

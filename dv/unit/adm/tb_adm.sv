@@ -791,6 +791,7 @@ module tb_adm;
   int take_low_left = 0;
   bit take_hold = 1'b0;
   int read_dword = 0;
+  bit read_armed = 1'b0;  // the head was in place at the last RAM read
   int directed_park = -1;
   int directed_answer = -1;
 
@@ -809,6 +810,7 @@ module tb_adm;
       mbx_pop <= 1'b0;
       mbx_rd_index = '0;
       read_dword   = 0;
+      read_armed   = 1'b0;
       mbx_answer_valid <= 1'b0;
       mbx_answer <= '0;
       done_ready <= 1'b0;
@@ -840,7 +842,9 @@ module tb_adm;
       end
 
       // Read the oldest entry a dword per cycle, then take it
-      if (mailbox.size() != 0 && !mbx_pop && !ctl.drain) begin
+      // A dword comes a cycle after its index, so an entry that has just
+      // reached the head is read from the next cycle on.
+      if (mailbox.size() != 0 && !mbx_pop && !ctl.drain && read_armed) begin
         if (read_dword > 0 || $urandom_range(0, 99) < pop_rate) begin
           if (int'(mbx_slot) != mailbox[0].slot) begin
             fail($sformatf("mailbox slot %0d, expected %0d", mbx_slot, mailbox[0].slot));
@@ -862,6 +866,7 @@ module tb_adm;
         end
       end
       mbx_rd_index = 4'(read_dword);
+      read_armed   = mailbox.size() != 0;
 
       if (answer_handshake) mbx_answer_valid <= 1'b0;
       if ((!mbx_answer_valid || answer_handshake) && fw_owned.size() != 0 &&

@@ -138,8 +138,10 @@ module tb_regs;
     end
   end
 
-  // Mailbox dwords as the admin unit would return them
-  assign mbx_rd_data = 32'h5A00_0000 + 32'(mbx_rd_index) * 32'h0001_0203;
+  // Mailbox dwords as the admin unit returns them, one cycle after the index
+  always_ff @(posedge clk) begin
+    mbx_rd_data <= 32'h5A00_0000 + 32'(mbx_rd_index) * 32'h0001_0203;
+  end
 
   task automatic fail(input string text);
     errors++;
