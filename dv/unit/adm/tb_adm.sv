@@ -805,6 +805,12 @@ module tb_adm;
     return candidates[$urandom_range(0, candidates.size()-1)];
   endfunction
 
+  // The dword follows the index of the cycle before, so the index is
+  // scrambled between the RAM read and the check.
+  always @(posedge clk) begin
+    #1 mbx_rd_index = 4'($urandom);
+  end
+
   always @(negedge clk) begin
     if (!rst_n) begin
       mbx_pop <= 1'b0;
