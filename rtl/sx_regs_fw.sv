@@ -431,7 +431,7 @@ module sx_regs_fw
   logic             r_valid_q;
   logic [     31:0] r_data_q;
   logic             read_fire;
-  logic             read_mailbox;
+  logic             ar_mailbox_q;
   logic             ar_waited_q;
   logic [AddrW-1:0] read_addr;
   logic [     31:0] read_data;
@@ -441,8 +441,7 @@ module sx_regs_fw
   // Mailbox entry dwords come from a RAM one cycle after their index, so
   // those reads answer after the address has been held for a cycle.
   assign read_addr = {ar_addr_q[AddrW-1:2], 2'b00};
-  assign read_mailbox = read_addr >= MbxSqe && read_addr < MbxSqe + 16'h40;
-  assign read_fire = ar_held_q && !r_valid_q && (!read_mailbox || ar_waited_q);
+  assign read_fire = ar_held_q && !r_valid_q && (!ar_mailbox_q || ar_waited_q);
   assign read_event = read_fire && (read_addr == FwEvent);
   assign read_lost = read_fire && (read_addr == FwEventLost);
   assign mbx_rd_index_o = ar_addr_q[5:2];
@@ -471,6 +470,7 @@ module sx_regs_fw
   always_ff @(posedge clk) begin
     if (fw_req_i.ar_valid && !ar_held_q) begin
       ar_addr_q <= fw_req_i.ar_addr;
+      ar_mailbox_q <= fw_req_i.ar_addr[AddrW-1:6] == MbxSqe[AddrW-1:6];
     end
     if (read_fire) begin
       r_data_q <= read_data;
@@ -672,7 +672,7 @@ module sx_regs_fw
 
   always_comb begin
     read_data = hmb_read_data;
-    if (read_mailbox) begin
+    if (read_addr >= MbxSqe && read_addr < MbxSqe + 16'h40) begin
       read_data = mbx_rd_data_i;
     end
     for (int k = 0; k < int'(CdWords); k++) begin

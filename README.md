@@ -184,7 +184,10 @@ The `sx_cmd` and `sx_adm` rows and the slack figures come from later runs of
 the whole build than the other rows and the totals. Both `sx_adm` rows were
 measured before the queue set-up outputs shared one register. After that,
 `make synth TOP=sx_adm` gives 14,741 cells and 2,300 flops on the client build
-and 11,777 cells and 1,972 flops on boot.
+and 11,777 cells and 1,972 flops on boot. With the admin entry data in RAM
+it gives 10,641 cells, 1,551 flops and 2,128 macro bytes on the client build
+and 7,213 cells, 1,222 flops and 552 macro bytes on boot, and `make synth
+TOP=sx_regs` gives 17,522 client and 12,274 boot cells.
 
 The worst client path used to start at `u_sqf/sqe_o[1]`, the SQE beat number,
 whose decode drove the write mask of the `sx_cmd` field RAM on 129 macro pins.
@@ -220,18 +223,21 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
 - The SQ-to-CQ map of `sx_adm` adds two `fakeregfile_64x64` to the client
   build, and the widened boot queues of `sx_cmd` two to the boot build, so
   `make synth` of this branch gives 47,184 bytes of macros on the client
-  build and 25,712 on boot.
+  build and 25,712 on boot. The admin entry RAM adds 1,104 bytes to the
+  client build and 552 to boot (`make synth TOP=sx_adm`). The whole build
+  has not been synthesized again since.
 - `sx_cmd` meets its cell budget on both builds (`make synth TOP=sx_cmd`:
   7,879 client and 7,032 boot cells against 9,000 and 8,000), but its client
   macros hold 10,792 bytes against the 6,500 allowed. Beside the 6,144-byte
   command table, the dispatch and local-completion queues take 2,048 bytes
   each and the field RAM 552. Folding them into a 1R1W table written beat by
   beat, with one pending bit per slot, is planned and not built.
-- `sx_adm` misses its cell budget (`make synth TOP=sx_adm`: 14,741 client and
-  11,777 boot cells against 9,000 and 6,000). The two admin entry buffers are
-  1,024 flops with their write decode and a 32-to-1 read mux. Moving them
-  into RAM needs one more cycle of mailbox read latency in `sx_regs`, which
-  has not been made.
+- `sx_adm` misses its cell budget (`make synth TOP=sx_adm`: 10,641 client and
+  7,213 boot cells against 9,000 and 6,000). The admin entry data is in RAM,
+  but the opcode, PRP1, CDW10 and CDW11 of both buffers are still copied into
+  272 flops for the hardware queue. Its client macros hold 2,128 bytes
+  against its 1,024, because the entry RAM (1,104 bytes) comes on top of the
+  SQ-to-CQ map.
 - `make sta BUILD=boot TOP=sx_cmd` fails by 246.6 ps on 192 endpoints. With
   30% of the period as input delay at the `sqe_i` port, the SQE beat number
   drives the write mask of the boot field RAM, whose held fields come from
