@@ -99,7 +99,9 @@ module sx_adm
   logic [7:0] opcode_q[Buffers];
   logic [31:0] cdw10_q[Buffers];
   logic [31:0] cdw11_q[Buffers];
-  logic [63:0] prp1_q[Buffers];
+  logic [SX_HADDR_W-13:0] base_q[Buffers];  // PRP1 bits 51:12
+  logic [Buffers-1:0] base_low_bad_q;
+  logic [Buffers-1:0] base_high_bad_q;
 
   // FIRMWARE-HELD AND PARKED SLOTS
   logic [Slots-1:0] held_q;
@@ -183,8 +185,14 @@ module sx_adm
       for (int d = 0; d < int'(BeatDwords); d++) begin
         case (int'(sqe_i.beat) * int'(BeatDwords) + d)
           0: opcode_q[target] <= sqe_i.data[d*32+:8];
-          6: prp1_q[target][31:0] <= sqe_i.data[d*32+:32];
-          7: prp1_q[target][63:32] <= sqe_i.data[d*32+:32];
+          6: begin
+            base_q[target][19:0] <= sqe_i.data[d*32+12+:20];
+            base_low_bad_q[target] <= sqe_i.data[d*32+:12] != '0;
+          end
+          7: begin
+            base_q[target][SX_HADDR_W-13:20] <= sqe_i.data[d*32+:SX_HADDR_W-32];
+            base_high_bad_q[target] <= sqe_i.data[d*32+SX_HADDR_W-32+:64-SX_HADDR_W] != '0;
+          end
           10: cdw10_q[target] <= sqe_i.data[d*32+:32];
           11: cdw11_q[target] <= sqe_i.data[d*32+:32];
           default: ;
@@ -277,7 +285,8 @@ module sx_adm
       .cmd_opcode_i     (opcode_q[create_head]),
       .cmd_cdw10_i      (cdw10_q[create_head]),
       .cmd_cdw11_i      (cdw11_q[create_head]),
-      .cmd_prp1_i       (prp1_q[create_head]),
+      .cmd_base_i       (base_q[create_head]),
+      .cmd_base_bad_i   (base_low_bad_q[create_head] || base_high_bad_q[create_head]),
       .done_valid_o     (queue_done_valid),
       .done_ready_i     (queue_done_ready),
       .done_o           (queue_done),

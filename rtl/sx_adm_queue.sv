@@ -17,7 +17,8 @@ module sx_adm_queue
     input  logic [          7:0] cmd_opcode_i,
     input  logic [         31:0] cmd_cdw10_i,
     input  logic [         31:0] cmd_cdw11_i,
-    input  logic [         63:0] cmd_prp1_i,
+    input  logic [SX_HADDR_W-13:0] cmd_base_i,  // PRP1 bits 51:12
+    input  logic                   cmd_base_bad_i,  // PRP1 bits 11:0 or above 51 set
 
     // completions
     output logic          done_valid_o,
@@ -91,7 +92,8 @@ module sx_adm_queue
   logic [         15:0] qid_q;
   logic [         15:0] cdw10_high_q;
   logic [         31:0] cdw11_q;
-  logic [         63:0] prp1_q;
+  logic [SX_HADDR_W-13:0] base_q;
+  logic                 base_bad_q;
   logic                 check_fire;
   logic                 map_valid_q;  // queue maps read for the command
   kind_e                cmd_kind;
@@ -127,7 +129,8 @@ module sx_adm_queue
       qid_q        <= cmd_cdw10_i[15:0];
       cdw10_high_q <= cmd_cdw10_i[31:16];
       cdw11_q      <= cmd_cdw11_i;
-      prp1_q       <= cmd_prp1_i;
+      base_q       <= cmd_base_i;
+      base_bad_q   <= cmd_base_bad_i;
     end
   end
 
@@ -167,7 +170,7 @@ module sx_adm_queue
   assign qid_bad = !qid_in_range || (is_create == (is_sq ? sq_created_q[qid] : cq_created_q[qid]));
   assign cqid_bad = kind_q == CMD_CREATE_SQ && (!cqid_in_range || !cq_created_q[qid_t'(cqid)]);
   assign size_bad = cdw10_high_q == '0 || 32'(cdw10_high_q) > CFG.queue_entries - 1;
-  assign base_bad = prp1_q[11:0] != '0 || prp1_q[63:SX_HADDR_W] != '0;
+  assign base_bad = base_bad_q;
   assign vector_bad = kind_q == CMD_CREATE_CQ && 32'(vector) >= CFG.msix_vectors;
   assign abort_full = abort_count == AbortCountW'(AbortEntries);
 
@@ -208,7 +211,7 @@ module sx_adm_queue
     check_cfg.qid = qid;
     check_cfg.create = is_create;
     if (is_create) begin
-      check_cfg.base = prp1_q[SX_HADDR_W-1:12];
+      check_cfg.base = base_q;
       check_cfg.size = SX_QIDX_W'(cdw10_high_q);
     end
     if (kind_q == CMD_CREATE_SQ) begin

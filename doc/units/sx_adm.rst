@@ -49,9 +49,10 @@ dword addressed in the cycle before. ``sx_regs`` holds an MBX_SQE read for one
 cycle before it answers.
 
 The hardware queue needs its fields while the mailbox may be using the read
-port, so the opcode, PRP1, CDW10 and CDW11 of each buffer are also copied
-into flops as their beats arrive (136 bits a buffer). The opcode copy decides
-at the last beat which queue the entry joins.
+port, so the opcode, CDW10, CDW11 and PRP1 bits 51:12 of each buffer are
+also copied into flops as their beats arrive, with one bit for each PRP1
+dword that has a bit set outside 51:12 (114 bits a buffer). The opcode copy
+decides at the last beat which queue the entry joins.
 
 We rely on these cases:
 
@@ -69,8 +70,8 @@ Hardware commands
 -----------------
 
 ``sx_adm_queue`` takes the head of the hardware queue into a field register
-(CDW10, CDW11, PRP1 and the slot, from the copies of the entry RAM), which
-frees the buffer at once. The queue
+(CDW10, CDW11, the queue base with its error bit, and the slot, from the
+copies beside the entry RAM), which frees the buffer at once. The queue
 maps below are read while the command waits there, and the check follows one
 cycle after the read.
 It checks the fields against the created-queue bitmaps, updates them, and

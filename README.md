@@ -185,8 +185,8 @@ the whole build than the other rows and the totals. Both `sx_adm` rows were
 measured before the queue set-up outputs shared one register. After that,
 `make synth TOP=sx_adm` gives 14,741 cells and 2,300 flops on the client build
 and 11,777 cells and 1,972 flops on boot. With the admin entry data in RAM
-it gives 10,641 cells, 1,551 flops and 2,128 macro bytes on the client build
-and 7,213 cells, 1,222 flops and 552 macro bytes on boot, and `make synth
+it gives 10,499 cells, 1,484 flops and 2,128 macro bytes on the client build
+and 6,966 cells, 1,155 flops and 552 macro bytes on boot, and `make synth
 TOP=sx_regs` gives 17,522 client and 12,274 boot cells.
 
 The worst client path used to start at `u_sqf/sqe_o[1]`, the SQE beat number,
@@ -232,10 +232,10 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
   command table, the dispatch and local-completion queues take 2,048 bytes
   each and the field RAM 552. Folding them into a 1R1W table written beat by
   beat, with one pending bit per slot, is planned and not built.
-- `sx_adm` misses its cell budget (`make synth TOP=sx_adm`: 10,641 client and
-  7,213 boot cells against 9,000 and 6,000). The admin entry data is in RAM,
-  but the opcode, PRP1, CDW10 and CDW11 of both buffers are still copied into
-  272 flops for the hardware queue. Its client macros hold 2,128 bytes
+- `sx_adm` misses its cell budget (`make synth TOP=sx_adm`: 10,499 client and
+  6,966 boot cells against 9,000 and 6,000). The admin entry data is in RAM,
+  but the opcode, CDW10, CDW11 and queue base of both buffers are still
+  copied into 228 flops for the hardware queue. Its client macros hold 2,128 bytes
   against its 1,024, because the entry RAM (1,104 bytes) comes on top of the
   SQ-to-CQ map.
 - `make sta BUILD=boot TOP=sx_cmd` fails by 246.6 ps on 192 endpoints. With
