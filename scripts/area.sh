@@ -29,6 +29,7 @@ awk -v build="$build" -v top="$top" '
     marker = "$" top "."
     if (index(module, marker)) {
       path = substr(module, index(module, marker) + length(marker))
+      sub(/^g_[A-Za-z0-9_]*\./, "", path)  # a unit inside a generate block
       split(path, parts, ".")
       unit = parts[1]
       if (path == parts[1]) name[unit] = substr(module, 1, index(module, "$") - 1)

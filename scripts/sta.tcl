@@ -22,6 +22,7 @@ if { [llength $ends] == 0 } {
 
 proc unit_of { pin } {
   set name [get_full_name $pin]
+  regsub {^g_[A-Za-z0-9_]+[/.]} $name {} name
   if { [regexp {^([^/.]+)[/.]} $name -> unit] && [string match u_* $unit] } {
     return $unit
   }
