@@ -97,12 +97,12 @@ Results
 -------
 
 Measured with ``make -C dv/model`` on two threads, on the 8-core development machine
-while other builds kept it loaded (sx_queue used 357 s of processor time):
+with nothing else running:
 
 ============== ======= ========== =========== ==========
 model          result  states     rules fired time (s)
 ============== ======= ========== =========== ==========
-sx_queue       pass    7,920,684  38,023,548  324
+sx_queue       pass    7,920,684  38,023,548  220
 sx_cpl_pipe    pass    36,936     203,760     1
 ============== ======= ========== =========== ==========
 

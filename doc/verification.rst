@@ -187,19 +187,19 @@ Results
      - how
    * - RTL lines, both builds and the unit runs merged
      - 90%
-     - 95.7% (2,764 of 2,889)
+     - 95.4% (3,108 of 3,257)
      - ``make coverage``
    * - RTL branches, same
      - 90%
-     - 96.3% (4,476 of 4,648)
+     - 94.9% (4,926 of 5,192)
      - ``make coverage``
    * - cover points of ``tb_top.sv``
      - all hit
      - 39 of 39 hit
      - ``make coverage``
 
-The figures were taken on the design of this branch before the area rework
-of the units, with ``make test`` and then ``make coverage``, and the
+The figures are from one ``.ci/run`` on a clean clone of the design after the
+area rework, which ran ``make test`` and then ``make coverage``, and the
 cover-point counts are in ``build/coverage/report/cover.txt``. Per unit (all
 files of the unit, both builds and its unit testbench merged):
 
@@ -210,32 +210,32 @@ files of the unit, both builds and its unit testbench merged):
      - lines
      - branches
    * - shared helpers (``rtl/common``)
-     - 92.9%
-     - 93.7%
+     - 91.7%
+     - 90.8%
    * - ``sx_adm``
-     - 98.9%
-     - 98.4%
+     - 98.2%
+     - 97.2%
    * - ``sx_arb``
      - 100.0%
-     - 98.4%
+     - 98.8%
    * - ``sx_buf``
      - 100.0%
-     - 99.4%
+     - 100.0%
    * - ``sx_cmd``
-     - 86.7%
-     - 97.4%
+     - 85.2%
+     - 91.5%
    * - ``sx_cpl``
-     - 94.3%
-     - 96.3%
+     - 95.3%
+     - 99.2%
    * - ``sx_ctl``
-     - 90.5%
+     - 92.9%
      - 100.0%
    * - ``sx_dma``
-     - 97.1%
-     - 98.3%
+     - 97.6%
+     - 97.0%
    * - ``sx_hmb``
      - 92.2%
-     - 100.0%
+     - 98.7%
    * - ``sx_irq``
      - 100.0%
      - 100.0%
@@ -243,21 +243,20 @@ files of the unit, both builds and its unit testbench merged):
      - 100.0%
      - 100.0%
    * - ``sx_prp``
-     - 99.5%
-     - 98.3%
+     - 99.3%
+     - 97.9%
    * - ``sx_regs``
-     - 99.0%
-     - 97.2%
+     - 99.1%
+     - 97.1%
    * - ``sx_sqf``
-     - 100.0%
-     - 100.0%
+     - 97.0%
+     - 92.5%
 
-The lowest files are ``sx_cmd_field`` (2 of 12 line points, 4 of 8 branch
-points), ``sx_cmd_table`` (26 of 36 line points with every branch point
-taken) and ``sx_cpl`` (66 of 78 line points). Which blocks these are has not
-been looked into, because the verification side reads no RTL body. The
-annotated sources that ``make coverage`` writes to
-``build/coverage/report/annotate`` show them.
+The lowest unit is ``sx_cmd`` (85.2% of lines). The per-file counts are in
+the report that ``make coverage`` writes to ``build/coverage/report``, and
+the annotated sources in ``build/coverage/report/annotate`` show which blocks
+are missed. Which blocks these are has not been looked into, because the
+verification side reads no RTL body.
 
 Cost
 ----

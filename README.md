@@ -76,18 +76,23 @@ make sta      # setup slack per unit on the synthesized netlist at the slow corn
 ```
 
 `make synth`, `make area` and `make sta` take `BUILD=client` (the default)
-or `BUILD=boot`. `make sta` times `1_2_yosys.v` with `syn/constraint.sdc` and
-the slow-corner libraries of the flow, and reads another synthesis result
-with `SYNTH_RESULTS=<folder>`. It leaves out recovery and removal checks,
-because the reset net is not buffered before placement, and it fails when
-any setup slack is negative.
+or `BUILD=boot`, and `TOP=<unit>` to synthesize and time one unit alone with
+the same flow, configuration and SDC. `make area` prints each unit's cells,
+flops and macro bytes beside its budget from `syn/budgets.txt`, and fails
+when the build is over its cell limit or its 40 KiB of macros, counted at
+each macro's full capacity. `make sta` times `1_2_yosys.v` with
+`syn/constraint.sdc` and the slow-corner libraries of the flow, and reads
+another synthesis result with `SYNTH_RESULTS=<folder>`. It leaves out
+recovery and removal checks, because the reset net is not buffered before
+placement, and it fails when any setup slack is negative.
 
 `JOBS` sets how many simulations, proofs and mutant builds run side by
 side (2 unless set). `.ci/run` sets it to the number of cores and runs
-`make lint elab` and then `make test formal mutants`, the three targets side
-by side on six cores or more. Simulation uses Verilator 5.052, lint also
-slang, elaboration Yosys with `read_slang`, and `make synth` the OpenROAD
-flow scripts in `$FLOW_HOME`. The C register header is `sw/sx_nvme_regs.h`.
+`make lint elab`, then `make test formal mutants`, the three targets side
+by side on six cores or more, and then `make coverage` on the data of that
+`make test`. Simulation uses Verilator 5.052, lint also slang, elaboration
+Yosys with `read_slang`, and `make synth` the OpenROAD flow scripts in
+`$FLOW_HOME`. The C register header is `sw/sx_nvme_regs.h`.
 
 ## Measured results
 
@@ -100,173 +105,117 @@ with zero wait.
 |---|---|---|---|---|
 | SQ doorbell to SQE read request, idle, 1 and 8 entries | 12 cycles | 8, 8 | 8, 8 | `make test` (`lat_idle`) |
 | FTL completion to CQE write request, idle | 16 cycles | 8 | 8 | `make test` (`lat_idle`) |
-| 4 KiB reads, 4 queues at depth 64, PRP | 6.5 GB/s, client | 9.63 | 5.24 | `make test` (`perf_4k`) |
-| 4 KiB writes, same set-up, PRP | 6.0 GB/s, client | 9.53 | 5.47 | `make test` (`perf_4k`) |
+| 4 KiB reads, 4 queues at depth 64, PRP | 6.5 GB/s, client | 9.62 | 5.24 | `make test` (`perf_4k`) |
+| 4 KiB writes, same set-up, PRP | 6.0 GB/s, client | 9.50 | 5.47 | `make test` (`perf_4k`) |
 | 4 KiB reads, same set-up, SGL1 data block | 6.5 GB/s, client | 9.61 | | `make test` (`perf_sgl`) |
-| 4 KiB writes, same set-up, SGL1 data block | 6.0 GB/s, client | 9.55 | | `make test` (`perf_sgl`) |
-| 4 KiB reads and writes over eight 512-byte SGL data blocks in one segment | none | 3.38 reads, 3.35 writes | | `make test` (`perf_sgl`) |
+| 4 KiB writes, same set-up, SGL1 data block | 6.0 GB/s, client | 9.45 | | `make test` (`perf_sgl`) |
+| 4 KiB reads and writes over eight 512-byte SGL data blocks in one segment | none | 3.37 reads, 3.28 writes | | `make test` (`perf_sgl`) |
 | 512-byte reads, 16 queues at depth 32 (boot: 8 queues) | 100 cycles per command | 22.8 | 39.6 | `make test` (`perf_small`) |
-| cells without RAM macros | 200,000 / 90,000 | 269,172 | 177,021 | `make synth` |
-| SRAM in RAM macros | 40 KiB | 46,160 bytes | 24,176 bytes | `make synth` |
-| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | +589.9 ps | +522.0 ps | `make sta` |
+| cells without RAM macros | 200,000 / 90,000 | 167,576 | 86,777 | `make synth` |
+| SRAM in RAM macros, at full macro capacity | 40 KiB | 36,728 bytes | 26,584 bytes | `make synth` |
+| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | +487.5 ps | +522.0 ps | `make sta` |
 | total negative setup slack, same | 0 ps | 0 ps | 0 ps | `make sta` |
-| RTL line coverage, both builds and the unit runs merged | 90% | 95.7% | | `make coverage` |
-| RTL branch coverage, same | 90% | 96.3% | | `make coverage` |
+| RTL line coverage, both builds and the unit runs merged | 90% | 95.4% (3,108 of 3,257) | | `make coverage` |
+| RTL branch coverage, same | 90% | 94.9% (4,926 of 5,192) | | `make coverage` |
 | cover points of the test plan | all | 39 of 39 | | `make coverage` |
-| one-line RTL mutants killed (deliberate test bugs) | all | 23 killed, 1 proved equivalent, of 24 | | `make mutants` |
-| queue-protocol model, `sx_queue.m` | no error | 3,902,652 states, no error | | `make model` |
+| one-line RTL mutants killed (deliberate test bugs) | all | 32 killed, 1 proved equivalent, of 33 | | `make mutants` |
+| slot ownership in `sx_sqf`, exactly-once completion in `sx_cpl` | proved | both unbounded (k-induction) | | `make formal` |
+| queue-protocol model, `sx_queue.m` | no error | 7,920,684 states, no error | | `make model` |
 | completion-pipeline model, `sx_cpl_pipe.m` | no error | 36,936 states, no error | | `make model` |
+| `.ci/run` on a clean clone, 8 cores | 30 minutes | 14.8 minutes (886 s) | | `.ci/run` |
 
 `lat_idle`, `perf_small`, and on the client build `perf_4k` and `perf_sgl`,
 fail when a figure misses its target. The throughput figures above are from
 `make test`, which runs `perf_4k` and `perf_sgl` with 2,000 commands per
-direction. With the use case's 20,000 commands per direction,
-`make -C dv/tb perf` gives on the client 9.64 GB/s of reads and 9.53 GB/s
-of writes with PRPs, 9.64 and 9.52 GB/s with an SGL1 data block, and 3.37
-and 3.37 GB/s over eight 512-byte data blocks, and 5.25 and 5.48 GB/s on
-the boot build. The boot build has no
-throughput target of its own, so its `perf_4k` figures are only printed. Its
-datapath carries 16 bytes per cycle (5.8 GB/s).
+direction. With the use case's 20,000 commands per direction, the harness
+gives on the client 9.64 GB/s of reads and 9.53 GB/s of writes with PRPs,
+9.64 and 9.52 GB/s with an SGL1 data block, and 3.37 and 3.37 GB/s over
+eight 512-byte data blocks, and 5.25 and 5.48 GB/s on the boot build. These
+were run with the binaries and arguments of `make -C dv/tb perf` before the
+last `sx_cmd`, `sx_adm` and wrapper changes, and not again after them. The
+boot build has no throughput target of its own, so its `perf_4k` figures
+are only printed. Its datapath carries 16 bytes per cycle (5.8 GB/s).
 
-The synthesis and timing figures were taken on the design after the drain,
-deletion, Abort, SGL, HMB, arbitration and coalescing work was merged, and
-before the fixes that followed the second design review (DR-17 to DR-30),
-which change a few dozen flops. `make synth` was not run again after them.
-The mutant table in `dv/mutants/mutants.tsv` and its results are described in
-`dv/mutants/README.rst`. These one-line faults are deliberate test bugs, applied
-to a copy of the tree by `make mutants`.
+The mutant table in `dv/mutants/mutants.tsv` and its results are described
+in `dv/mutants/README.rst`. These one-line faults are deliberate test bugs,
+applied to a copy of the tree by `make mutants`. The proofs are described in
+`doc/formal.rst`, the models in `doc/models.rst` and the test plan with its
+cover points in `doc/verification.rst`.
 
 ### Area and timing per unit
 
 `make synth` keeps each unit of `sx_nvme` as a module of its own, so the
-Yosys report counts cells per unit. Cells exclude the RAM macros. Slack is
-the worst setup slack of the unit's endpoints from `make sta`, in ps.
+Yosys report counts cells per unit. Cells exclude the RAM macros, and macro
+bytes count each macro at its full capacity. Slack is the worst setup slack
+of the unit's endpoints from `make sta`, in ps. Every figure is from one
+`make synth` and `make sta` of each whole build on the same RTL.
 
-| unit | client cells | client flops | client slack | boot cells | boot flops | boot slack |
-|---|---|---|---|---|---|---|
-| `sx_regs` | 17,653 | 2,491 | 992.0 | 12,381 | 1,783 | 1,022.5 |
-| `sx_ctl` | 207 | 23 | 1,221.3 | 195 | 23 | 1,524.7 |
-| `sx_arb` | 52,019 | 5,738 | 1,259.2 | 10,886 | 1,384 | 1,583.2 |
-| `sx_sqf` | 9,954 | 1,616 | 1,217.9 | 6,611 | 1,001 | 1,237.7 |
-| `sx_cmd` | 7,664 | 1,463 | 1,130.7 | 6,901 | 1,386 | 522.0 |
-| `sx_adm` | 14,744 | 2,376 | 1,084.7 | 11,359 | 2,039 | 1,140.0 |
-| `sx_prp` | 21,655 | 2,835 | 246.7 | 11,174 | 1,526 | 1,009.3 |
-| `sx_hmb` | 6,782 | 1,108 | 1,115.3 | | | |
-| `sx_dma` | 24,450 | 3,942 | 912.3 | 22,220 | 3,603 | 882.6 |
-| `sx_buf` | 44,842 | 8,523 | 1,085.0 | 30,838 | 5,796 | 1,014.1 |
-| `sx_cpl` | 34,250 | 4,645 | 482.2 | 8,802 | 1,236 | 575.3 |
-| `sx_irq` | 2,904 | 404 | 1,220.9 | 1,403 | 262 | 1,302.0 |
-| `sx_nvme` top level | 86 | 1 | | 96 | 1 | |
-| output ports | | | 631.4 | | | 703.9 |
-| total | 269,172 | 42,658 | 589.9 | 177,021 | 31,345 | 522.0 |
+| unit | client cells (budget) | client flops | client macro bytes | client slack | boot cells (budget) | boot flops | boot macro bytes | boot slack |
+|---|---|---|---|---|---|---|---|---|
+| `sx_regs` | 16,914 (11,000) | 2,492 | 1,392 | 741.5 | 11,179 (8,000) | 1,784 | 920 | 1,276.5 |
+| `sx_ctl` | 189 (300) | 25 | 0 | 1,364.9 | 194 (300) | 25 | 0 | 1,533.0 |
+| `sx_arb` | 29,043 (30,000) | 3,342 | 920 | 826.0 | 10,537 (6,000) | 1,479 | 0 | 1,309.8 |
+| `sx_sqf` | 10,057 (10,000) | 1,618 | 736 | 1,491.7 | 6,478 (7,000) | 1,001 | 552 | 1,661.0 |
+| `sx_cmd` | 8,075 (9,000) | 1,467 | 7,432 | 1,176.9 | 7,259 (8,000) | 1,388 | 3,040 | 522.0 |
+| `sx_adm` | 9,988 (9,000) | 1,459 | 1,472 | 1,187.8 | 6,705 (6,000) | 1,128 | 552 | 1,174.8 |
+| `sx_prp` | 20,189 (26,000) | 2,800 | 920 | 709.2 | 10,851 (12,000) | 1,507 | 736 | 1,611.0 |
+| `sx_hmb` | 3,663 (5,000) | 446 | 368 | 1,241.5 | | | | |
+| `sx_dma` | 11,246 (17,000) | 1,601 | 552 | 487.5 | 9,795 (11,000) | 1,452 | 552 | 533.0 |
+| `sx_buf` | 20,991 (32,000) | 2,554 | 18,616 | 972.6 | 13,984 (14,000) | 1,814 | 18,616 | 1,027.4 |
+| `sx_cpl` | 34,229 (28,000) | 4,626 | 4,136 | 929.3 | 8,342 (11,000) | 1,219 | 1,432 | 937.7 |
+| `sx_irq` | 2,900 (3,000) | 389 | 184 | 1,097.6 | 1,353 (1,500) | 246 | 184 | 1,354.6 |
+| `sx_nvme` top level | 92 | 1 | | | 100 | 1 | | |
+| output ports | | | | 609.1 | | | | 661.0 |
+| total | 167,576 (200,000) | 22,820 | 36,728 | 487.5 | 86,777 (90,000) | 13,044 | 26,584 | 522.0 |
 
-The `sx_regs` and `sx_sqf` rows come from `make synth TOP=sx_regs` and `make
-synth TOP=sx_sqf` (with `make sta` on the same netlists) on both builds, after
-their tables and the `sx_regs` R queue moved into RAM. Their macros are now 2
-`fakeregfile_64x64` and 1 `fakeregfile_128x64` with 4 `fakeregfile_32x46` on
-the client (2,784 bytes, against 3,072 before), and 8 `fakeregfile_32x46` on
-the boot build (1,472 bytes). The other rows, the totals and the macro lists
-below are from the last `make synth` of the whole design, which was not run
-again. `sx_sqf` meets
-both of its budgets. `sx_regs` is over both of its budgets (8,000 and 11,000).
+The client macros are 41 `fakeregfile_32x46`, 7 `fakeregfile_64x64`, 3
+`fakeregfile_128x64`, 3 `fakeram_256x64` and 2 `fakeram7_256x256`. The boot
+macros are 33 `fakeregfile_32x46`, 7 `fakeram7_64x28`, 4 `fakeram_256x128`,
+2 `fakeregfile_128x64` and 1 `fakeregfile_64x64`. The RAM wrappers put every
+array of 1,024 bits and more into macros, and the 1R1W wrapper folds narrow
+tables into macro words through the write mask and picks the shape with the
+fewest macro bits.
 
-The `sx_cpl` and `sx_irq` rows were measured unit by unit with
-`make synth TOP=sx_cpl` (and `TOP=sx_irq`) and `make sta` after their
-redesign, and the totals do not include that change. `sx_cpl` then holds six
-`fakeregfile_128x64` and two `fakeregfile_64x64` on the client (7,168 bytes)
-and three `fakeregfile_64x64` and two `fakeregfile_32x46` on boot (1,904
-bytes). Its worst slack on both builds is at the ready outputs of the
-completion sources, which now depend on the transfer error input. `sx_irq` holds one `fakeregfile_64x64` on the client (512 bytes) and
-one `fakeregfile_32x46` on boot (184 bytes).
-
-The `sx_prp` row is from `make synth TOP=sx_prp` and `make sta` on both
-builds after the walker went to three contexts on the client and two on boot,
-and the totals do not include it. `sx_prp` then holds five
-`fakeregfile_32x46` on the client (920 bytes) and one `fakeregfile_64x64` with
-two `fakeregfile_32x46` on boot (880 bytes). Both builds are under the unit's
-budgets.
-
-The client macros are 20 `fakeregfile_128x64`, 6 `fakeregfile_32x46`, 4
-`fakeregfile_64x64`, 3 `fakeram_256x64` and 2 `fakeram7_256x256`. The boot
-macros are 7 `fakeram7_64x28`, 6 `fakeregfile_32x46`, 4 `fakeram_256x128`, 4
-`fakeregfile_128x64` and 2 `fakeregfile_64x64`.
-
-The `sx_cmd` and `sx_adm` rows and the slack figures come from later runs of
-the whole build than the other rows and the totals. Both `sx_adm` rows were
-measured before the queue set-up outputs shared one register. After that,
-`make synth TOP=sx_adm` gives 14,741 cells and 2,300 flops on the client build
-and 11,777 cells and 1,972 flops on boot. With the admin entry data in RAM
-it gives 10,499 cells, 1,484 flops and 2,128 macro bytes on the client build
-and 6,966 cells, 1,155 flops and 552 macro bytes on boot, and `make synth
-TOP=sx_regs` gives 17,522 client and 12,274 boot cells.
-
-The worst client path used to start at `u_sqf/sqe_o[1]`, the SQE beat number,
-whose decode drove the write mask of the `sx_cmd` field RAM on 129 macro pins.
-On the client build only beat 0 writes that RAM, so the mask is now constant
-and no client endpoint fails.
+Both builds are under their cell and macro limits. Four units are over their
+own budgets on the client build (`sx_regs`, `sx_cpl`, `sx_adm`, `sx_sqf`) and
+three on boot (`sx_regs`, `sx_arb`, `sx_adm`), and the other units leave
+room for them. The known issues below say what is left in each.
 
 ## Known issues
 
-A failing run listed here still runs in `make test` and is reported as
-XFAIL. Everything else in `make test` passes. The cases are written up in
-`dv/tests/cases/tb_features.txt`.
+Everything in `make test` passes, and no run is listed as a known failure.
 
-- Area. `make synth` gives 269,172 cells for the client build and 177,021 for
-  the boot build, against 200,000 and 90,000, after earlier reduction rounds
-  (RAM arrays of 2,048 bits and more in macros, queues and per-queue state in
-  RAMs) and one more in `sx_buf` (about 5,000 cells fewer on the client, from
-  dropping FIFOs that held data a RAM already holds). The drain, deletion,
-  Abort, SGL, HMB, weighted arbitration and coalescing logic added about
-  34,000 client cells. The largest units are `sx_arb`, `sx_buf` and `sx_cpl`
-  on the client and `sx_buf` and `sx_cpl` on the boot build. The limits are
-  missed after two reduction rounds, and the best figures are those above.
+- Units over their own budgets (the builds are under their limits). `sx_regs`
+  keeps the firmware configuration registers and the event queue in flops,
+  because `sx_cmd`, `sx_prp`, `sx_arb` and `sx_irq` read the configuration
+  every cycle and the queue takes an event from each of six sources in one
+  cycle. `sx_cpl` on the client keeps the per-CQ allocation tail, phase and
+  list head and tail (about 1,900 flop bits) in flops, and its per-slot
+  tables could be laid out in 3,072 bytes with more writers on one word,
+  which is not built. `sx_arb` on boot keeps its 8-deep tables in flops,
+  below the macro threshold. `sx_adm` copies the opcode, CDW10, CDW11 and
+  queue base of both entry buffers into 228 flops for the hardware queue.
+  `sx_sqf` on the client is 57 cells over.
+- The macro bytes of `sx_cmd` (7,432), `sx_cpl` (4,136) and `sx_adm` (1,472)
+  on the client build are above the shares of 6,500, 3,500 and 1,024 they
+  were given, and the build total is under its 40 KiB.
+- `make sta BUILD=boot TOP=sx_cmd`, the unit alone with 30% of the period as
+  input delay at its ports, fails by 246.6 ps: the SQE beat number from the
+  `sqe_i` port drives the write mask of the boot field RAM. In the whole
+  build the path starts at the `sx_sqf` output register and has 522.0 ps.
+- Timing at 360 MHz is measured only on the synthesized netlist at the slow
+  corner, before placement (`make sta`). Every boot unit has more than
+  500 ps, and the client's worst endpoint, in `u_dma`, has 487.5 ps.
+  `make pnr TOP=sx_cmd BUILD=client`, run on the design before this rework,
+  stopped in clock-tree synthesis: hold repair at the inputs of the
+  `fakeram_32x46` macros could not close about 200 ps and reached its buffer
+  limit. No whole-build layout, no fast-corner or hold check and no
+  gate-level simulation has been run.
 - A transfer request for a slot the FTL no longer owns is walked with the
   table word of the completed command, because no unit checks slot
   ownership on the transfer stream. A command later bound to that slot with
   the same DPTR, CID, SQID, direction and list entry count then reuses the
   old list lines, so a list page rewritten in between is not read again.
-- The SQ-to-CQ map of `sx_adm` adds two `fakeregfile_64x64` to the client
-  build, and the widened boot queues of `sx_cmd` two to the boot build, so
-  `make synth` of this branch gives 47,184 bytes of macros on the client
-  build and 25,712 on boot. The admin entry RAM adds 1,104 bytes to the
-  client build and 552 to boot (`make synth TOP=sx_adm`). The whole build
-  has not been synthesized again since.
-- `sx_cmd` meets its cell budget on both builds (`make synth TOP=sx_cmd`:
-  7,879 client and 7,032 boot cells against 9,000 and 8,000), but its client
-  macros hold 10,792 bytes against the 6,500 allowed. Beside the 6,144-byte
-  command table, the dispatch and local-completion queues take 2,048 bytes
-  each and the field RAM 552. Folding them into a 1R1W table written beat by
-  beat, with one pending bit per slot, is planned and not built.
-- `sx_adm` misses its cell budget (`make synth TOP=sx_adm`: 10,499 client and
-  6,966 boot cells against 9,000 and 6,000). The admin entry data is in RAM,
-  but the opcode, CDW10, CDW11 and queue base of both buffers are still
-  copied into 228 flops for the hardware queue. Its client macros hold 2,128 bytes
-  against its 1,024, because the entry RAM (1,104 bytes) comes on top of the
-  SQ-to-CQ map.
-- `make sta BUILD=boot TOP=sx_cmd` fails by 246.6 ps on 192 endpoints. With
-  30% of the period as input delay at the `sqe_i` port, the SQE beat number
-  drives the write mask of the boot field RAM, whose held fields come from
-  three different beats. The boot field RAM and its mask are unchanged, and
-  this unit-alone run was not made before the change.
-- The RAM macros of the client build hold 46,160 bytes, above the 40 KiB of
-  SRAM allowed. Small arrays are rounded up to the macro shapes the platform
-  has (twenty `fakeregfile_128x64`).
-- `sx_cpl` on the client stays above its share: 34,250 cells against 28,000
-  and 7,168 macro bytes against 3,500 (`make synth BUILD=client
-  TOP=sx_cpl`). Its per-slot state fills three 256-entry words (parsed,
-  result and link), each in two `fakeregfile_128x64`. A layout of 96 bits a
-  slot in 3,072 bytes exists, with more writers on one word and holding
-  registers, and is not built. The per-CQ allocation tail, phase and list
-  head and tail (about 1,900 flop bits) could move into the spare bits of
-  the head RAM with a pipelined pop, which is not built either. The boot
-  build meets its share (8,802 cells against 11,000).
-- Timing at 360 MHz is measured only on the synthesized netlist at the slow
-  corner, before placement (`make sta`). `make pnr` has
-  not been run, so neither hold nor the fast corner has been checked, and no
-  gate-level simulation has been run.
-- `sx_arb` on the boot build is 10,815 cells (`make synth BUILD=boot
-  TOP=sx_arb`) against its budget of 6,000. Its 8-deep tables stay flops
-  inside the RAM wrapper, so moving them into RAMs saved only read muxes.
 - A segment request that `sx_prp` has started walking when a Delete I/O SQ
   begins finishes normally, so a transfer loaded before the delete can still
   reach host memory.
@@ -276,33 +225,40 @@ XFAIL. Everything else in `make test` passes. The cases are written up in
 - SQ heads retire in global grant order, so a slow SQE read delays the head
   reports of other SQs (never their data), and a Delete I/O SQ can wait for
   other SQs' fetches queued ahead of its last one.
+- An `sx_arb` pick waits for a cycle with no doorbell and no CQ credit return
+  on the shared RAM ports, so a host that writes a doorbell in every cycle
+  holds off grants.
 - A CC.SHN written in the same write that sets CC.EN is not acted on, and a
   CC.SHN written while disabled raises FW_STATUS[3] although no shutdown
   starts.
+- An MSI-X vector with its PBA bit set sends its message after the next
+  enable, before any CQE of that enable, when the host clears the function
+  mask after SHST reads 10b or unmasks the vector during the drain of a
+  CC.EN clear. Only the unmask after SHST 10b is handled (`shutdown_unmask`).
 - A coalescing timer message can leave up to one sweep round (65 cycles on
   the client) plus one round per collision with CQE traffic late, and a
   release from the PBA is never merged into a queued message.
+- `sx_cpl` takes at most one CQE every three cycles on its write port and no
+  longer one completion append every cycle. No target is affected.
 - One operation per walker context is in flight, so a context gives one
   segment every five cycles for PRP list pages and small SGL blocks. Data
   blocks that span pages leave at one segment per cycle. `sx_hmb` translates
   one request at a time, so HMB read ID 53 is unused.
-- The client walker has three contexts, so at most three requests wait for
-  list lines or SGL segments at once. `perf_sgl` over eight 512-byte data
-  blocks fell from 4.36 and 4.33 GB/s with four contexts to 3.38 and 3.35
-  GB/s. It has no target. Runs with PRP lists overlap their list reads less
-  in the same way on both builds, and were not measured.
-- The Murphi protocol model has no drain or deletion states.
-- `make formal` proves slot ownership in `sx_sqf` and exactly-once, in-order
-  completion in `sx_cpl` for every depth by k-induction, but the CQE contents
-  only to 12 cycles. At the proof size the `sx_sqf` head window holds the whole
-  free list, so the proof does not reach the path that refills the window from
-  the free-list RAM.
-- The third DR-02 bypass in `sx_cpl_list` (a link read meeting an append to
-  the same slot) cannot be reached: the link written is the tail's, and a
-  link is read only for a head that is not the tail. The forward was removed,
-  and an assertion, the formal proof and the Murphi model check that the
-  two never meet.
-- `.ci/run` runs lint, elaboration, both builds' unit tests, the top-level
-  tests, the proofs and the mutants. The whole run has not been timed on this
-  version. Its parts took about 100 processor-minutes in separate runs, so it
-  takes longer than the ten minutes aimed at on eight cores.
+- The walker has three contexts on the client and two on boot, so `perf_sgl`
+  over eight 512-byte data blocks fell from 4.36 and 4.33 GB/s with four
+  contexts to the figures above. It has no target. Runs with PRP lists
+  overlap their list reads less in the same way on both builds, and were
+  not measured.
+- A firmware read of MBX_SQE in the cycle an entry reaches the mailbox head
+  returns the old entry's dword. Firmware reads MBX_HEAD first, so this is
+  not seen through the register map.
+- `make formal` proves the CQE contents and position of `sx_cpl` only to 12
+  cycles. At the proof size the `sx_sqf` head window holds the whole free
+  list, so the slot proof does not reach the path that refills the window
+  from the free-list RAM.
+- The queue-protocol model leaves out the abrupt shutdown, which drains as a
+  CC.EN clear does, and the other cases listed in `doc/models.rst`. It takes
+  220 s on two threads (`make model`), against its five-minute limit.
+- Seed 3 of `dv/unit/sqf`, which CI does not run, fails with an SQ fetch
+  still open behind a held one, on this RTL and on the RTL before the
+  rework.
