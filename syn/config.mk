@@ -47,6 +47,14 @@ export GDS_ALLOW_EMPTY = fake.*
 # front of the macro inputs.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 20
 
+# HOLD REPAIR
+# Hold is repaired after clock-tree synthesis and after global route, on
+# estimated wires. On boot sx_cmd that repair stopped at +0.1 ps at the field
+# RAM data inputs, and the extracted wires of detailed route took another
+# 4.9 ps, leaving -4.8 ps at the fast corner. The repair aims at 20 ps (the
+# library time unit is 1 ps) so that the routed wires keep the slack above 0.
+export HOLD_SLACK_MARGIN = 20
+
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
