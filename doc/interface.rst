@@ -132,6 +132,11 @@ AXI4 specification.
 Streams use valid and ready with AXI rules: the payload is held while valid is
 high and ready is low, and a transfer happens in a cycle with both high.
 
+On the four FTL streams, no output depends in the same cycle on an FTL input
+other than the valid and payload of its own stream. An FTL may therefore
+compute any of its valid and ready signals from these outputs without a
+register in between.
+
 BAR0
 ----
 
@@ -578,8 +583,7 @@ goes into its CQE as for any other command.
 Holding delays only the CQE of that slot. The FTL completion stream and the
 transfer answers keep moving: a completion waits at the port only while the
 completion unit is not taking FTL completions, while a released completion
-goes first, or for the cycle in which an event 6 leaves, and never for a
-transfer answer. An FTL may therefore hold back its next completion, or the
+goes first, and never for a transfer answer or an event. An FTL may therefore hold back its next completion, or the
 answers it takes, until an answer or a completion of its own has been taken.
 
 .. list-table::
