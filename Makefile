@@ -30,7 +30,21 @@ ELAB_SCRIPT = read_verilog -lib syn/macros_bb.v; \
   read_slang -f rtl/sx_nvme_$*.f --top sx_nvme; \
   hierarchy -top sx_nvme; proc; flatten; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
-  check -assert
+  check -assert; \
+  $(FTL_PATH_SCRIPT)
+
+# FTL SAME-CYCLE PATHS
+# No FTL stream output may depend in the same cycle on an FTL input other than
+# the valid and payload of its own stream. Every flop and RAM macro is
+# removed and what is left is taken to single-bit gates, so the output cone
+# of an input holds only its same-cycle paths.
+FTL_PATH_SCRIPT = delete t:$$*dff* t:$$*dlatch* t:$$sr t:fakeram*; opt_clean; techmap; opt_clean; \
+  splitnets; \
+  select -assert-count 6 i:ftl_*; select -assert-count 6 o:ftl_*; \
+  select -assert-none i:ftl_* %co* w:ftl_cmd_valid_o w:ftl_cmd_o %u w:ftl_done_valid_o %u \
+    w:ftl_done_o %u %i; \
+  select -assert-none i:ftl_* w:ftl_xfer_valid_i w:ftl_xfer_i %u %d %co* w:ftl_xfer_ready_o %i; \
+  select -assert-none i:ftl_* w:ftl_cpl_valid_i w:ftl_cpl_i %u %d %co* w:ftl_cpl_ready_o %i
 
 .PHONY: all lint test coverage perf elab synth area sta pnr gls model formal mutants clean check-flow
 
@@ -65,7 +79,7 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	@mkdir -p build/elab
 	yosys -q -l build/elab/$*.log -p '$(ELAB_SCRIPT)'
-	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+	@echo "elab $*: no latch, loop, undriven or multiply driven net, no FTL same-cycle path"
 
 # SYNTHESIS AND LAYOUT
 check-flow:

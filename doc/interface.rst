@@ -607,8 +607,8 @@ answers it takes, until an answer or a completion of its own has been taken.
 A second completion of a slot whose first completion is held is dropped, so
 the command still gets one CQE. When every request the first one waits for
 has been answered before the second completion reaches the hold check (1
-cycle after it is taken, later only while the check waits for room in the
-event queue), the second is held as well and both reach the CQ. An answer
+cycle after it is taken, later only while released completions go first),
+the second is held as well and both reach the CQ. An answer
 taken in the cycle of the check itself still counts as open there.
 
 In a drain, open requests are answered aborted or finish as described under

@@ -26,7 +26,6 @@ module sx_dma_hold
     input logic                     done_fire_i,
     input logic [$clog2(XFERS)-1:0] done_xid_i,
 
-    input  logic      ev_busy_i,   // the answer event leaves in this cycle
     output logic      ev_valid_o,
     output sx_event_t ev_o,
     output logic      idle_o
@@ -118,7 +117,6 @@ module sx_dma_hold
   logic [ENTRIES-1:0] ready_q;  // every request it waited for has answered
   logic [ENTRY_W-1:0] free_entry;
   logic               free_any;
-  logic               ev_room;
 
   always_comb begin
     free_entry = '0;
@@ -136,8 +134,8 @@ module sx_dma_hold
   assign show_release = out_busy_q && !stage_shown_q;
   assign pass = stage_valid_q && !stage_held_q;
   assign drop = stage_valid_q && stage_held_q && duplicate;
-  assign park = stage_valid_q && stage_held_q && !duplicate && free_any && ev_room;
-  assign leave = (pass && !show_release && out_ready_i) || (drop && ev_room) || park;
+  assign park = stage_valid_q && stage_held_q && !duplicate && free_any;
+  assign leave = (pass && !show_release && out_ready_i) || drop || park;
 
   // RELEASE
   // The last open request of an entry answers, and the entry goes to the
@@ -277,27 +275,21 @@ module sx_dma_hold
   end
 
   // EVENT
-  // The answer event of sx_dma goes first, and a held or dropped completion
-  // waits in the stage while its event cannot be queued.
-  logic                 ev_pending_q;
+  // The gate has an event source of its own, so a held or dropped
+  // completion never waits for the answer events of sx_dma.
   logic                 ev_duplicate_q;
   logic [SX_SLOT_W-1:0] ev_slot_q;
 
-  assign ev_valid_o = ev_pending_q && !ev_busy_i;
-  assign ev_room = !ev_pending_q || !ev_busy_i;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_pending_q   <= 1'b0;
+      ev_valid_o     <= 1'b0;
       ev_duplicate_q <= 1'b0;
       ev_slot_q      <= '0;
     end else begin
-      if (park || (drop && ev_room)) begin
-        ev_pending_q   <= 1'b1;
+      ev_valid_o <= park || drop;
+      if (park || drop) begin
         ev_duplicate_q <= drop;
         ev_slot_q      <= stage_q.slot;
-      end else if (ev_valid_o) begin
-        ev_pending_q <= 1'b0;
       end
     end
   end
@@ -308,7 +300,7 @@ module sx_dma_hold
     ev_o.info = {ev_duplicate_q, 7'd0, 8'(ev_slot_q)};
   end
 
-  assign idle_o = !stage_valid_q && (valid_q == '0) && !read_q && !out_busy_q && !ev_pending_q;
+  assign idle_o = !stage_valid_q && (valid_q == '0) && !read_q && !out_busy_q && !ev_valid_o;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

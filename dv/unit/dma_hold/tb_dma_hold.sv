@@ -24,7 +24,6 @@ module tb_dma_hold;
   logic        [SX_SLOT_W-1:0] accept_slot;
   logic                        done_fire;
   logic        [    XID_W-1:0] done_xid;
-  logic                        ev_busy;
   logic                        ev_valid;
   sx_event_t                   ev;
   logic                        idle;
@@ -46,7 +45,6 @@ module tb_dma_hold;
       .accept_slot_i(accept_slot),
       .done_fire_i  (done_fire),
       .done_xid_i   (done_xid),
-      .ev_busy_i    (ev_busy),
       .ev_valid_o   (ev_valid),
       .ev_o         (ev),
       .idle_o       (idle)
@@ -90,7 +88,6 @@ module tb_dma_hold;
     accept_slot = '0;
     done_fire   = 1'b0;
     done_xid    = '0;
-    ev_busy     = 1'b0;
     out_ready   = !out_stall;
   endtask
 

@@ -72,7 +72,8 @@ in `doc/design_review.rst`.
 make lint     # Verilator -Wall and slang, client and boot builds
 make test     # unit testbenches on both builds and the top-level C++ testbench
 make coverage # line, branch and cover-point figures of the last make test
-make elab     # Yosys read_slang, no latch, loop, undriven or multiply driven net
+make elab     # Yosys read_slang, no latch, loop, undriven or multiply driven net,
+              # no same-cycle path between FTL streams
 make model    # Murphi models of the queue protocol and the completion pipeline
 make formal   # SymbiYosys proofs of slot ownership and exactly-once completion
 make mutants  # the one-line RTL mutants of dv/mutants/mutants.tsv against their tests
@@ -356,7 +357,7 @@ Everything in `make test` passes, and no run is listed as a known failure.
 - Units over their own budgets (the builds are under their limits). `sx_regs`
   keeps the firmware configuration registers and the event queue in flops,
   because `sx_cmd`, `sx_prp`, `sx_arb` and `sx_irq` read the configuration
-  every cycle and the queue takes an event from each of six sources in one
+  every cycle and the queue takes an event from each of seven sources in one
   cycle. `sx_cpl` on the client keeps the per-CQ allocation tail, phase and
   list head and tail (about 1,900 flop bits) in flops, and its per-slot
   tables could be laid out in 3,072 bytes with more writers on one word,
@@ -382,12 +383,6 @@ Everything in `make test` passes, and no run is listed as a known failure.
   bytes) to each. It keeps a slot copy, an entry number and two flags for
   each of the 16 contexts and its input stage in flops. The boot `sx_dma`
   is 1,292 cells over its budget.
-- The completion port's ready depends on the transfer answer port's ready
-  in the same cycle, because a held completion waits while an event 6
-  leaves with an answer (`make sta` reports the path from
-  `ftl_done_ready_i` to `ftl_cpl_ready_o`). An FTL that computes its answer
-  ready from the completion ready without a register would close a
-  combinational loop. The FTL model has no such path.
 - A Delete I/O SQ now also waits for the PRP list and SGL segment reads of
   its commands to return. The last three rounds of `delete_sq_walk` end the
   command with a list line read ahead still in flight, and fail without that
