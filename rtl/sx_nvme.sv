@@ -61,7 +61,7 @@ module sx_nvme
     output logic    fw_irq_o
 );
 
-  localparam int unsigned EVENT_SOURCES = 7;
+  localparam int unsigned EVENT_SOURCES = SX_EVENT_SOURCES;
   localparam int unsigned EV_ARB = 0;
   localparam int unsigned EV_SQF = 1;
   localparam int unsigned EV_CPL = 2;

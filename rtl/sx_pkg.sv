@@ -495,6 +495,9 @@ package sx_pkg;
     logic [15:0]         info;
   } sx_event_t;
 
+  // Units that raise events to sx_regs, each on a port of its own
+  localparam int unsigned SX_EVENT_SOURCES = 7;
+
   // QUEUE CONFIGURATION
   typedef struct packed {
     logic [SX_QID_W-1:0]       qid;

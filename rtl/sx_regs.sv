@@ -7,7 +7,7 @@ module sx_regs
     parameter type         bar_rsp_t     = sx_bar_rsp_t,
     parameter type         fw_req_t      = sx_fw_req_t,
     parameter type         fw_rsp_t      = sx_fw_rsp_t,
-    parameter int unsigned EVENT_SOURCES = 5
+    parameter int unsigned EVENT_SOURCES = SX_EVENT_SOURCES
 ) (
     input logic clk,
     input logic rst_n,
