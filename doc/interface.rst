@@ -288,6 +288,8 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
      - [23:16] slot, [14:0] status (DNR, M, CRD, SCT, SC as CQE bits 31:17).
        The write completes the admin command in that slot with MBX_DW0. The
        write response is held while the answer queue (2 entries) is full.
+       The answer at the head of the queue waits while a transfer request
+       of its slot is open (see FTL transfer stream).
    * - 0x030
      - MBX_PARK
      - WO
@@ -301,9 +303,10 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
        would be a fifth parked slot. A park that arrives in the cycle the
        answer of the same slot is taken is also ignored, and that answer
        completes with the admin CQ entry the command still holds. The answer
-       of a parked command is taken at once and then waits, in answer order
-       with other parked answers, until an admin CQ entry is free. Answers of
-       other admin commands never wait behind it.
+       of a parked command is taken as soon as it is at the head of the
+       answer queue and no transfer request of its slot is open, and then
+       waits, in answer order with other parked answers, until an admin CQ
+       entry is free. Answers of other admin commands never wait behind it.
    * - 0x040 to 0x07C
      - MBX_SQE
      - RO
@@ -616,6 +619,39 @@ Resets and drain, and a held completion then goes on to the CQ, where it is
 discarded with the other completions of the drain. Delete I/O SQ waits for
 a held command as for any outstanding one, because its slot is freed only
 after its CQE.
+
+Firmware answers of admin slots are held too, at the head of the answer
+queue (MBX_ANSWER) rather than after they are taken. While a request of its
+slot is open, the answer at the head of the queue is not taken, and the
+answers behind it wait as well. It is taken in the cycle after the answer of
+the last such request is taken at the earliest, and its CQE then follows as
+for an answer taken in that cycle. Firmware still holds the slot while its
+answer waits, so a request of the slot taken in that time is owned, is
+served and holds the answer as well. No event is raised. Firmware sees the
+wait only as a later CQE and, once the queue is full, as a held MBX_ANSWER
+write response. Taking the transfer answers of the slot must therefore not
+depend on that write response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - in a cycle in which the answer is at the head of the queue
+     - outcome
+   * - a request of the slot is taken
+     - the request is owned and open, and the answer is not taken
+   * - a request of the slot taken 1 or 2 cycles before is still in its
+       ownership check
+     - the request is open, and the answer is not taken
+   * - the answer of the last open request of the slot is taken
+     - the request still counts as open, and the answer is not taken
+   * - a request of the slot is taken with a protocol error or during a
+       drain
+     - the request is not open and does not hold the answer
+
+In a drain the open requests of the slot are answered aborted or finish, so
+a held answer then goes on and never stops a drain or an FLR from ending.
+A Delete I/O SQ result does not pass through the answer queue and never
+waits behind a held answer.
 
 FTL completion stream
 ---------------------
