@@ -34,6 +34,10 @@ module sx_dma
     input logic                 own_mbx_answer_valid_i,
     input logic [SX_SLOT_W-1:0] own_mbx_answer_slot_i,
 
+    // firmware answer at the head of its queue, held while its slot has an open request
+    input  logic [SX_SLOT_W-1:0] fw_answer_slot_i,
+    output logic                 fw_answer_open_o,
+
     output logic      done_valid_o,
     input  logic      done_ready_i,
     output ftl_done_t done_o,
@@ -513,6 +517,8 @@ module sx_dma
       .accept_slot_i(xfer_i.slot),
       .done_fire_i  (done_fire),
       .done_xid_i   (answer_xid),
+      .answer_slot_i(fw_answer_slot_i),
+      .answer_open_o(fw_answer_open_o),
       .ev_valid_o   (hold_ev_valid_o),
       .ev_o         (hold_ev_o),
       .idle_o       (hold_idle)

@@ -26,6 +26,10 @@ module sx_dma_hold
     input logic                     done_fire_i,
     input logic [$clog2(XFERS)-1:0] done_xid_i,
 
+    // firmware answer at the head of the mailbox answer queue
+    input  logic [SX_SLOT_W-1:0] answer_slot_i,
+    output logic                 answer_open_o,
+
     output logic      ev_valid_o,
     output sx_event_t ev_o,
     output logic      idle_o
@@ -111,6 +115,16 @@ module sx_dma_hold
   // when the check began.
   assign wait_now  = stage_wait_q & ~done_hit;
   assign duplicate = (stage_wait_q & waited_q) != '0;
+
+  // FIRMWARE ANSWER
+  // Firmware still holds the slot in the cycle its answer is taken, so a
+  // request taken in that cycle holds the answer as well.
+  always_comb begin
+    answer_open_o = accept_i && accept_open_i && (accept_slot_i == answer_slot_i);
+    for (int x = 0; x < XFERS; x++) begin
+      if (open_q[x] && (slot_q[x] == answer_slot_i)) answer_open_o = 1'b1;
+    end
+  end
 
   // PARK TABLE
   logic [ENTRIES-1:0] valid_q;

@@ -157,6 +157,9 @@ module sx_nvme
   logic                                              mbx_answer_valid;
   logic                                              mbx_answer_ready;
   sx_mbx_answer_t                                    mbx_answer;
+  logic                                              fw_answer_open;
+  logic                                              adm_answer_valid;
+  logic                                              adm_answer_ready;
   logic                                              park_valid;
   logic            [    SX_SLOT_W-1:0]               park_slot;
   logic                                              park_return;
@@ -541,6 +544,12 @@ module sx_nvme
       .idle_o            (unit_idle[3])
   );
 
+  // FIRMWARE ANSWER GATE
+  // The answer at the head of the queue waits while sx_dma has a transfer
+  // request of its slot open, so its CQE never passes that transfer's writes.
+  assign adm_answer_valid = mbx_answer_valid && !fw_answer_open;
+  assign mbx_answer_ready = adm_answer_ready && !fw_answer_open;
+
   // ADMIN QUEUE
   sx_adm #(
       .CFG          (CFG),
@@ -567,8 +576,8 @@ module sx_nvme
       .mbx_rd_index_i    (mbx_rd_index),
       .mbx_rd_data_o     (mbx_rd_data),
       .mbx_pop_i         (mbx_pop),
-      .mbx_answer_valid_i(mbx_answer_valid),
-      .mbx_answer_ready_o(mbx_answer_ready),
+      .mbx_answer_valid_i(adm_answer_valid),
+      .mbx_answer_ready_o(adm_answer_ready),
       .mbx_answer_i      (mbx_answer),
       .park_valid_i      (park_valid),
       .park_slot_i       (park_slot),
@@ -730,6 +739,8 @@ module sx_nvme
       .own_mbx_enter_slot_i  (held_set_slot),
       .own_mbx_answer_valid_i(own_mbx_answer_valid),
       .own_mbx_answer_slot_i (held_clear_slot),
+      .fw_answer_slot_i      (mbx_answer.slot),
+      .fw_answer_open_o      (fw_answer_open),
       .done_valid_o          (ftl_done_valid_o),
       .done_ready_i          (ftl_done_ready_i),
       .done_o                (ftl_done_o),

@@ -76,6 +76,8 @@ module tb_dma;
   sx_event_t ev;
   logic hold_ev_valid;
   sx_event_t hold_ev;
+  logic [SX_SLOT_W-1:0] fw_answer_slot;
+  logic fw_answer_open;
   logic idle;
 
   sx_dma #(
@@ -100,6 +102,8 @@ module tb_dma;
       .own_mbx_enter_slot_i  (own_enter_slot),
       .own_mbx_answer_valid_i(own_answer_valid),
       .own_mbx_answer_slot_i (own_answer_slot),
+      .fw_answer_slot_i      (fw_answer_slot),
+      .fw_answer_open_o      (fw_answer_open),
       .done_valid_o          (done_valid),
       .done_ready_i          (done_ready),
       .done_o                (done),
@@ -189,6 +193,11 @@ module tb_dma;
   int unsigned n_abort_err;  // aborted answers that left their status in the slot
   int unsigned n_cqe_b;
   int unsigned n_cqe_sent;
+  int unsigned n_answer_held;  // firmware answer cycles with a request of its slot open
+  int unsigned n_answer_free;
+  int unsigned n_answer_same_take;  // held only by a request taken in that cycle
+  int unsigned n_answer_last;  // held only by requests whose answers are taken in that cycle
+  logic [31:0] answer_draw;
   int unsigned sqe_latency_max;
   longint unsigned slot_base[SLOTS];
   sx_xfer_status_e want_status[256];  // by tag
@@ -317,6 +326,33 @@ module tb_dma;
     ftl_cpl.found = (kind == SX_CPL_ABORT) && 1'($urandom);
     ftl_cpl_valid = 1'b1;
   endfunction
+
+  // A firmware answer waits while a request of its slot is open, counting a
+  // request taken in this cycle and one whose answer is taken in this cycle.
+  // Judged before the requests and answers of the same cycle are recorded.
+  task automatic answer_gate();
+    bit same_take;
+    bit open_before;
+    bit open_after;
+    same_take = xfer_valid && xfer_ready && !xfer.hmb && xfer.length != 0 && !ctl.drain &&
+        xfer.slot == fw_answer_slot;
+    open_before = 1'b0;
+    open_after = 1'b0;
+    for (int unsigned t = 0; t < 256; t++) begin
+      if (tag_open[t] && tag_taken[t] && tag_taken_cycle[t] < cycle && tag_checked[t] &&
+          tag_slot[t] == int'(fw_answer_slot)) begin
+        open_before = 1'b1;
+        if (!(done_valid && done_ready && done.tag == 8'(t))) open_after = 1'b1;
+      end
+    end
+    if (fw_answer_open !== (same_take || open_before))
+      $error("firmware answer of slot %0d: open %b, expected %b", fw_answer_slot, fw_answer_open,
+             same_take || open_before);
+    if (same_take || open_before) n_answer_held++;
+    else n_answer_free++;
+    if (same_take && !open_before) n_answer_same_take++;
+    if (open_before && !open_after && !same_take) n_answer_last++;
+  endtask
 
   // Judged before the requests and answers of the same cycle are recorded
   task automatic cpl_take();
@@ -828,6 +864,7 @@ module tb_dma;
 
     xfer_taken = xfer_valid && xfer_ready;
     sqe_taken  = sqe_ar_valid && sqe_ar_ready;
+    answer_gate();
     cpl_take();
     cpl_sink();
     check_ownership();
@@ -1298,6 +1335,16 @@ module tb_dma;
       default: done_ready = ($urandom_range(0, 2) != 0);
     endcase
     gated_ready = sink_mode == 1 || $urandom_range(0, 3) != 0;
+
+    // Firmware answer at the head of its queue, often for the slot of the
+    // request or the transfer answer of this cycle. It draws from a generator
+    // of its own, so the other stimulus of a seed stays as it was.
+    answer_draw = answer_draw * 32'd1664525 + 32'd1013904223;
+    case (answer_draw[31:30])
+      2'd0: fw_answer_slot = xfer.slot;
+      2'd1: fw_answer_slot = done.slot;
+      default: fw_answer_slot = SX_SLOT_W'(answer_draw[23:8] % SLOTS);
+    endcase
   endtask
 
   // HELD READ AT DRAIN START
@@ -1752,6 +1799,8 @@ module tb_dma;
     ftl_cpl_valid = 1'b0;
     ftl_cpl = '0;
     gated_ready = 1'b1;
+    fw_answer_slot = '0;
+    answer_draw = 32'h2f6b_1d09;
     sink_mode = 1;
     done_mode = 0;
     seg_hold = 1'b0;
@@ -1922,6 +1971,10 @@ module tb_dma;
     if (event_q.size() != 0 || pass_q.size() != 0) $fatal(1, "completions left over at the end");
     if (n_cpl_held < 50 || n_cpl_dup < 3 || n_cpl_abort < 3 || n_cpl_pass < 50)
       $fatal(1, "too few completion gate cases");
+    $display("firmware answers: %0d cycles held (%0d by a request taken then, %0d by answers taken then), %0d free",
+             n_answer_held, n_answer_same_take, n_answer_last, n_answer_free);
+    if (n_answer_held < 100 || n_answer_free < 100 || n_answer_same_take < 3 || n_answer_last < 3)
+      $fatal(1, "too few firmware answer gate cases");
     if (n_unowned < 20 || n_same_set < 3 || n_same_clear < 3 || n_same_enter < 3 ||
         n_same_answer < 3 || n_next_clear < 3)
       $fatal(1, "too few random ownership cases");

@@ -24,6 +24,8 @@ module tb_dma_hold;
   logic        [SX_SLOT_W-1:0] accept_slot;
   logic                        done_fire;
   logic        [    XID_W-1:0] done_xid;
+  logic        [SX_SLOT_W-1:0] answer_slot;
+  logic                        answer_open;
   logic                        ev_valid;
   sx_event_t                   ev;
   logic                        idle;
@@ -45,6 +47,8 @@ module tb_dma_hold;
       .accept_slot_i(accept_slot),
       .done_fire_i  (done_fire),
       .done_xid_i   (done_xid),
+      .answer_slot_i(answer_slot),
+      .answer_open_o(answer_open),
       .ev_valid_o   (ev_valid),
       .ev_o         (ev),
       .idle_o       (idle)
@@ -88,6 +92,7 @@ module tb_dma_hold;
     accept_slot = '0;
     done_fire   = 1'b0;
     done_xid    = '0;
+    answer_slot = '0;
     out_ready   = !out_stall;
   endtask
 
@@ -370,6 +375,43 @@ module tb_dma_hold;
     end
   endtask
 
+  // A firmware answer waits while a request of its slot is open. A request
+  // taken in the answer's cycle counts, and so does one whose answer is taken
+  // in that cycle.
+  task automatic expect_answer_open(input string name, input bit want);
+    #1;
+    if (answer_open !== want)
+      fail($sformatf("%s: answer open %b, expected %b", name, answer_open, want));
+  endtask
+
+  task automatic case_firmware_answer();
+    drive_request(13, 20);
+    answer_slot = SX_SLOT_W'(20);
+    expect_answer_open("firmware answer, request in its cycle", 1'b1);
+    step();
+    answer_slot = SX_SLOT_W'(20);
+    expect_answer_open("firmware answer, request open", 1'b1);
+    answer_slot = SX_SLOT_W'(21);
+    expect_answer_open("firmware answer of another slot", 1'b0);
+    step();
+    answer_slot = SX_SLOT_W'(20);
+    drive_answer(13);
+    expect_answer_open("firmware answer, request answered in its cycle", 1'b1);
+    step();
+    answer_slot = SX_SLOT_W'(20);
+    expect_answer_open("firmware answer after the request answered", 1'b0);
+    accept      = 1'b1;
+    accept_xid  = XID_W'(14);
+    accept_open = 1'b0;
+    accept_slot = SX_SLOT_W'(20);
+    expect_answer_open("firmware answer, request not open", 1'b0);
+    step();
+    answer_slot = SX_SLOT_W'(20);
+    expect_answer_open("firmware answer, request not open, next cycle", 1'b0);
+    step();
+    settle();
+  endtask
+
   // Reset while a completion is held leaves nothing open
   task automatic case_reset_mid_hold();
     int taken;
@@ -413,6 +455,7 @@ module tb_dma_hold;
     case_second(3);
     case_two_held();
     case_release_behind_offer();
+    case_firmware_answer();
     case_reset_mid_hold();
 
     if (errors == 0) begin

@@ -372,12 +372,11 @@ Everything in `make test` passes, and no run is listed as a known failure.
   were given, and the build total is under its 40 KiB.
 - An FTL completion taken while a transfer request of its slot is open is
   held in `sx_dma` until the request has answered and is reported with
-  event 9. Firmware answers of admin slots are not held in the same way, so
-  an answer taken while a transfer request of that admin slot is open can
-  post its CQE before the transfer's host writes. A second FTL completion
-  for a held slot is dropped (event 9 with bit 15), unless the requests the
-  first one waits for have answered by then, in which case both reach the
-  CQ.
+  event 9. A firmware answer of an admin slot waits at the head of the
+  answer queue in the same case, without an event, and the answers behind
+  it wait as well. A second FTL completion for a held slot is dropped
+  (event 9 with bit 15), unless the requests the first one waits for have
+  answered by then, in which case both reach the CQ.
 - The completion gate of `sx_dma` added about 2,100 cells to `sx_dma` on
   the client build and 1,900 on boot, and one `fakeregfile_32x46` (184
   bytes) to each. It keeps a slot copy, an entry number and two flags for
