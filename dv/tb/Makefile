@@ -6,7 +6,7 @@ TRACE   ?= 0
 VERILATOR ?= verilator
 CXX       ?= g++
 
-SOURCES := tb_main.cpp tests.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp env.cpp host_mem.cpp ref_model.cpp ftl_model.cpp fw_model.cpp \
+SOURCES := tb_main.cpp tests.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp tests_ftlrules.cpp env.cpp host_mem.cpp ref_model.cpp ftl_model.cpp fw_model.cpp \
            host_driver.cpp tb_types.cpp
 HEADERS := $(wildcard $(TB)/*.h)
 RTL     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/common/*.sv) $(ROOT)/rtl/sx_nvme_client.f \
@@ -68,8 +68,9 @@ FAULT_RUNS   := doorbell_storm:1 doorbell_storm:2 doorbell_storm:5 doorbell_stor
                 delete_sq_walk:1 delete_sq_walk:2 delete_sq_walk:3 shn_with_enable:1 shn_disabled:1
 FAULT_RUNS   += doorbell_storm_tails:1 doorbell_storm_tails:2 create_cq_head_storm:1 create_cq_head_storm:2
 OWNERSHIP_RUNS := cpl_open_xfer:1 cpl_open_reuse:1 cpl_open_wait:1
-CLIENT_RUNS  += $(FAULT_RUNS) $(OWNERSHIP_RUNS)
-BOOT_RUNS    += $(FAULT_RUNS) $(OWNERSHIP_RUNS)
+FTL_RULE_RUNS  := ftl_same_cycle:1 ftl_same_cycle:2 cpl_events_unread:1
+CLIENT_RUNS  += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS)
+BOOT_RUNS    += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS)
 CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
                 prp_chain_corner:2 perf_sgl:1 hmb:1 hmb_errors:1 hmb_control:1 $(FEATURE_RUNS)
 BOOT_RUNS    += $(FEATURE_RUNS)

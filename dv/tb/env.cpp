@@ -302,6 +302,7 @@ void Env::step() {
   context_->timeInc(1);
 #endif
   from_top();
+  if (ftl->same_cycle && pins.rst_n) settle_ftl();
 
   if (!pins.rst_n) {
     if (pins.host.aw_valid || pins.host.ar_valid || pins.host.w_valid || pins.cmd_valid || pins.done_valid ||
@@ -371,6 +372,105 @@ void Env::step() {
     TB_ERROR("watchdog: %llu cycles", (unsigned long long)options.max_cycles);
     throw std::runtime_error("watchdog");
   }
+}
+
+// SAME-CYCLE FTL
+// Every model drives its inputs from outputs sampled in the cycle before, as if through a register, so the other
+// runs cannot see a same-cycle path. Here the FTL inputs are recomputed from this cycle's outputs and the design is
+// evaluated again with clk still low, which clocks no flop, so an output that moves has a combinational path from
+// the input just changed.
+void Env::reevaluate(const char* input, bool own_xfer, bool own_cpl) {
+  to_top();
+  top_->eval();
+  from_top();
+  const Pins& was = settled_;
+  auto moved = [&](const char* output, bool changed, uint64_t from, uint64_t to) {
+    if (changed)
+      TB_ERROR("%s changed from 0x%llx to 0x%llx in the same cycle after %s changed (done valid %d status %u, "
+               "cpl valid %d, xfer valid %d, cmd valid %d)",
+               output, (unsigned long long)from, (unsigned long long)to, input, pins.done_valid, pins.done.status,
+               pins.cpl_valid, pins.xfer_valid, pins.cmd_valid);
+  };
+  // A payload counts only while its valid is high, since that is when an FTL reads it.
+  bool cmd_seen = was.cmd_valid || pins.cmd_valid;
+  bool done_seen = was.done_valid || pins.done_valid;
+  moved("ftl_cmd_valid_o", was.cmd_valid != pins.cmd_valid, was.cmd_valid, pins.cmd_valid);
+  moved("ftl_cmd_o.kind", cmd_seen && was.cmd.kind != pins.cmd.kind, was.cmd.kind, pins.cmd.kind);
+  moved("ftl_cmd_o.slot", cmd_seen && was.cmd.slot != pins.cmd.slot, was.cmd.slot, pins.cmd.slot);
+  moved("ftl_cmd_o.sqid", cmd_seen && was.cmd.sqid != pins.cmd.sqid, was.cmd.sqid, pins.cmd.sqid);
+  moved("ftl_cmd_o.cid", cmd_seen && was.cmd.cid != pins.cmd.cid, was.cmd.cid, pins.cmd.cid);
+  moved("ftl_cmd_o.opcode", cmd_seen && was.cmd.opcode != pins.cmd.opcode, was.cmd.opcode, pins.cmd.opcode);
+  moved("ftl_cmd_o.slba", cmd_seen && was.cmd.slba != pins.cmd.slba, was.cmd.slba, pins.cmd.slba);
+  moved("ftl_cmd_o.nlb", cmd_seen && was.cmd.nlb != pins.cmd.nlb, was.cmd.nlb, pins.cmd.nlb);
+  moved("ftl_done_valid_o", was.done_valid != pins.done_valid, was.done_valid, pins.done_valid);
+  moved("ftl_done_o.tag", done_seen && was.done.tag != pins.done.tag, was.done.tag, pins.done.tag);
+  moved("ftl_done_o.slot", done_seen && was.done.slot != pins.done.slot, was.done.slot, pins.done.slot);
+  moved("ftl_done_o.status", done_seen && was.done.status != pins.done.status, was.done.status, pins.done.status);
+  moved("ftl_xfer_ready_o", !own_xfer && was.xfer_ready != pins.xfer_ready, was.xfer_ready, pins.xfer_ready);
+  moved("ftl_cpl_ready_o", !own_cpl && was.cpl_ready != pins.cpl_ready, was.cpl_ready, pins.cpl_ready);
+  settled_ = pins;
+}
+
+void Env::settle_ftl() {
+  settled_ = pins;
+  same_cycle_settled++;
+
+  // The FTL's own decisions, one input at a time, until they no longer change
+  bool stable = false;
+  for (int pass = 0; pass < 8 && !stable; ++pass) {
+    Pins want = pins;
+    ftl->react(want);
+    stable = true;
+    if (want.cmd_ready != pins.cmd_ready) {
+      pins.cmd_ready = want.cmd_ready;
+      reevaluate("ftl_cmd_ready_i", false, false);
+      stable = false;
+    }
+    if (want.done_ready != pins.done_ready) {
+      pins.done_ready = want.done_ready;
+      reevaluate("ftl_done_ready_i", false, false);
+      stable = false;
+    }
+    if (want.xfer_valid != pins.xfer_valid) {
+      pins.xfer_valid = want.xfer_valid;
+      reevaluate("ftl_xfer_valid_i", true, false);
+      stable = false;
+    }
+    if (want.cpl_valid != pins.cpl_valid) {
+      pins.cpl_valid = want.cpl_valid;
+      reevaluate("ftl_cpl_valid_i", false, true);
+      stable = false;
+    }
+    if (!stable) same_cycle_changes++;
+  }
+  if (!stable) TB_ERROR("the FTL inputs computed from the FTL outputs did not settle in 8 passes");
+  if (pins.done_valid && pins.done.status == kXferProtocol) {
+    same_cycle_protocol_answers++;
+    if (pins.cpl_valid) same_cycle_protocol_with_cpl++;
+  }
+
+  // Each input and payload flipped and put back, whether or not the FTL would change it
+  auto probe = [&](const char* input, bool own_xfer, bool own_cpl, const std::function<void()>& flip) {
+    Pins kept = pins;
+    flip();
+    reevaluate(input, own_xfer, own_cpl);
+    pins = kept;
+    reevaluate(input, own_xfer, own_cpl);
+  };
+  probe("ftl_cmd_ready_i", false, false, [&] { pins.cmd_ready = !pins.cmd_ready; });
+  probe("ftl_done_ready_i", false, false, [&] { pins.done_ready = !pins.done_ready; });
+  probe("ftl_xfer_valid_i", true, false, [&] { pins.xfer_valid = !pins.xfer_valid; });
+  probe("ftl_cpl_valid_i", false, true, [&] { pins.cpl_valid = !pins.cpl_valid; });
+  probe("ftl_xfer_i", true, false, [&] {
+    pins.xfer.slot ^= uint32_t(rng.range(1, uint64_t(build.slots - 1)));
+    pins.xfer.length = pins.xfer.length ? 0 : 512;
+    pins.xfer.to_host = !pins.xfer.to_host;
+  });
+  probe("ftl_cpl_i", false, true, [&] {
+    pins.cpl.slot ^= uint32_t(rng.range(1, uint64_t(build.slots - 1)));
+    pins.cpl.kind ^= 1;
+  });
+  ftl->inputs_settled(pins);
 }
 
 // The cycle a request's valid rose is kept until its handshake, because AXI lets no valid fall before it.

@@ -93,6 +93,12 @@ class Env {
   // A queue whose Delete has completed: its ring, the driver's and the model's records go.
   void queue_deleted(uint8_t opcode, uint16_t qid);
 
+  // SAME-CYCLE FTL
+  // Cycles settled with ftl->same_cycle set, those among them with an answer of status 4 offered, and those with a
+  // completion offered beside it.
+  uint64_t same_cycle_settled = 0, same_cycle_protocol_answers = 0, same_cycle_protocol_with_cpl = 0;
+  uint64_t same_cycle_changes = 0;  // inputs the FTL changed after reading the outputs
+
   // STATS
   uint64_t data_bytes_checked = 0;
   uint64_t last_cqe_aw_cycle = 0;
@@ -105,12 +111,15 @@ class Env {
  private:
   void to_top();
   void from_top();
+  void settle_ftl();
+  void reevaluate(const char* input, bool own_xfer, bool own_cpl);
   void on_write(const WriteBurst& burst);
   void check_read_data(RefModel::Command& cmd);
   uint64_t check_new_request(const char* port, bool valid, bool ready, const AxiAx& ax, uint64_t& since);
   uint64_t host_ar_since_ = 0, host_aw_since_ = 0, sram_ar_since_ = 0, sram_aw_since_ = 0;
   bool flr_done_ = false;
   bool bme_ = true;
+  Pins settled_;  // FTL outputs of the last evaluation in this cycle
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_top> top_;

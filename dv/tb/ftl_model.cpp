@@ -44,8 +44,8 @@ void FtlModel::reset() {
   sram_b_.clear();
   sram_reads_.clear();
   sram_writable_.clear();
-  xfer_holding_ = false;
-  cpl_holding_ = false;
+  xfer_holding_ = xfer_raised_ = false;
+  cpl_holding_ = cpl_raised_ = false;
   gap_until_ = 0;
   cpl_not_before_ = 0;
   aborted_sqs.clear();
@@ -59,8 +59,8 @@ void FtlModel::drain_finished() {
     held_.clear();
     released_.clear();
     open_.clear();
-    cpl_holding_ = false;
-    xfer_holding_ = false;
+    cpl_holding_ = cpl_raised_ = false;
+    xfer_holding_ = xfer_raised_ = false;
   }
   abort_answers_.clear();
   admin_queue_.clear();
@@ -436,6 +436,17 @@ void FtlModel::drive(Pins& pins) {
     done_ready_ = false;
     pins.done_ready = false;
   }
+  cmd_ready_base_ = cmd_ready_;
+  done_ready_base_ = done_ready_;
+  if (same_cycle) {
+    cmd_rule_ = int(rng_.range(0, 3));
+    done_rule_ = int(rng_.range(0, 3));
+    xfer_rule_ = int(rng_.range(0, 3));
+    cpl_rule_ = int(rng_.range(0, 3));
+    // Raising each of two valids from the other stream's ready closes a loop through the two paths the rule
+    // allows (a ready on its own valid), so the model never does both.
+    if (xfer_rule_ == 2 && cpl_rule_ == 2) cpl_rule_ = 0;
+  }
 
   // SRAM slave
   sram_aw_ready_ = rng_.chance(config.sram_aw_ready);
@@ -462,8 +473,56 @@ void FtlModel::drive(Pins& pins) {
   }
 }
 
+// The rules of one cycle. A valid already shown to the design stays high.
+void FtlModel::react(Pins& pins) const {
+  bool cpl_refused = pins.cpl_valid && !pins.cpl_ready;
+  switch (cmd_rule_) {
+    case 1: pins.cmd_ready = cmd_ready_base_ && !pins.done_valid; break;
+    case 2: pins.cmd_ready = cmd_ready_base_ && (pins.xfer_ready || !pins.xfer_valid); break;
+    case 3: pins.cmd_ready = cmd_ready_base_ && pins.cpl_ready; break;
+    default: pins.cmd_ready = cmd_ready_base_; break;
+  }
+  switch (done_rule_) {
+    case 1: pins.done_ready = done_ready_base_ && !cpl_refused; break;
+    case 2: pins.done_ready = done_ready_base_ && !pins.cmd_valid; break;
+    case 3: pins.done_ready = done_ready_base_ && pins.cpl_ready; break;
+    default: pins.done_ready = done_ready_base_; break;
+  }
+  // Lag 0 waits for completions taken in each of the two cycles before.
+  bool meets_hold = protocol_answer_lag_ ? (held_cpl_history_ >> (protocol_answer_lag_ - 1)) & 1
+                                         : (held_cpl_history_ & 3) == 3;
+  if (pins.done_valid && pins.done.status == kXferProtocol && !meets_hold &&
+      protocol_answer_waited_ < protocol_answer_wait)
+    pins.done_ready = false;
+  if (xfer_holding_ && !xfer_raised_) {
+    switch (xfer_rule_) {
+      case 1: pins.xfer_valid = !pins.done_valid; break;
+      case 2: pins.xfer_valid = pins.cpl_ready; break;
+      case 3: pins.xfer_valid = !pins.cmd_valid; break;
+      default: pins.xfer_valid = true; break;
+    }
+  }
+  // A completion goes out at once beside an answer of status 4 that waits for it.
+  bool answer_waits = protocol_answer_wait && pins.done_valid && pins.done.status == kXferProtocol;
+  if (cpl_holding_ && !cpl_raised_ && answer_waits) pins.cpl_valid = true;
+  if (cpl_holding_ && !cpl_raised_ && !answer_waits) {
+    switch (cpl_rule_) {
+      case 1: pins.cpl_valid = !pins.done_valid; break;
+      case 2: pins.cpl_valid = pins.xfer_ready; break;
+      case 3: pins.cpl_valid = !pins.cmd_valid; break;
+      default: pins.cpl_valid = true; break;
+    }
+  }
+}
+
+void FtlModel::inputs_settled(const Pins& pins) {
+  cmd_ready_ = pins.cmd_ready;
+  done_ready_ = pins.done_ready;
+}
+
 void FtlModel::observe(const Pins& pins, uint64_t cycle) {
   cycle_ = cycle;
+  held_cpl_history_ <<= 1;
   if (pins.cmd_valid && cmd_ready_) {
     if (pins.cmd.kind == kFtlCmd) {
       start_command(pins.cmd, cycle);
@@ -472,8 +531,9 @@ void FtlModel::observe(const Pins& pins, uint64_t cycle) {
     else
       answer_abort(pins.cmd, cycle);
   }
-  if (xfer_holding_ && pins.xfer_ready) {
-    xfer_holding_ = false;
+  if (xfer_holding_ && pins.xfer_valid) xfer_raised_ = true;
+  if (xfer_holding_ && pins.xfer_valid && pins.xfer_ready) {
+    xfer_holding_ = xfer_raised_ = false;
     auto held = held_.find(xfer_pending_.slot);
     bool sq_aborted = held != held_.end() && !xfer_record_.admin && !xfer_record_.raw_done &&
                       aborted_sqs.count(held->second.sqid);
@@ -491,9 +551,17 @@ void FtlModel::observe(const Pins& pins, uint64_t cycle) {
     transfers++;
     gap_until_ = cycle + 1 + config.xfer_gap;
   }
-  if (pins.done_valid && done_ready_) finish_transfer(pins.done, cycle);
-  if (cpl_holding_ && pins.cpl_ready) {
-    cpl_holding_ = false;
+  if (pins.done_valid && pins.done.status == kXferProtocol && !done_ready_) protocol_answer_waited_++;
+  if (pins.done_valid && done_ready_) {
+    if (pins.done.status == kXferProtocol && ((held_cpl_history_ >> 1) & 3) == 3) protocol_after_held_pair++;
+    protocol_answer_waited_ = 0;
+    if (same_cycle) protocol_answer_lag_ = rng_.chance(0.6) ? 0 : rng_.range(1, 3);
+    finish_transfer(pins.done, cycle);
+  }
+  if (cpl_holding_ && pins.cpl_valid) cpl_raised_ = true;
+  if (cpl_holding_ && pins.cpl_valid && pins.cpl_ready) {
+    if (cpl_pending_.kind == 0 && released_.count(cpl_pending_.slot)) held_cpl_history_ |= 1;
+    cpl_holding_ = cpl_raised_ = false;
     completions++;
     last_cpl_cycle = cycle;
     last_cpl_key = cpl_key_pending_;

@@ -58,6 +58,17 @@ class FtlModel {
   void observe(const Pins& pins, uint64_t cycle);
   void reset();
 
+  // SAME-CYCLE DECISIONS
+  // The harness settles cmd_ready, done_ready and the first cycle of each valid from the outputs of the same cycle.
+  bool same_cycle = false;
+  // An answer of status 4 waits, up to this many cycles, until 1 to 3 cycles after a completion is taken with a
+  // request of its slot open, or until two such completions have been taken back to back, so that it meets the
+  // hold of those completions.
+  uint32_t protocol_answer_wait = 0;
+  uint64_t protocol_after_held_pair = 0;  // answers of status 4 taken just after two held completions in a row
+  void react(Pins& pins) const;
+  void inputs_settled(const Pins& pins);
+
   bool idle() const;
   size_t held() const { return held_.size(); }
   bool holds(uint32_t slot) const { return held_.count(slot) != 0; }
@@ -71,6 +82,12 @@ class FtlModel {
   std::function<int64_t(const RefModel::Command&)> early_completion;
   bool wait_after_early = false;      // no completion offered while a completed slot has a transfer open
   bool answers_wait_for_cpl = false;  // done ready low while a completion is offered
+  // Commands whose early completion can be offered once completions are no longer held
+  size_t early_ready() const {
+    size_t count = 0;
+    for (auto& kv : held_) count += kv.second.early && kv.second.pieces.empty() && !kv.second.aborted;
+    return count;
+  }
   // Transfers still open of a slot whose completion has been sent, 0 if none.
   uint32_t open_after_completion(uint32_t slot) const {
     auto it = released_.find(slot);
@@ -178,11 +195,18 @@ class FtlModel {
   uint64_t gap_until_ = 0;
 
   bool xfer_holding_ = false;
+  bool xfer_raised_ = false;  // valid has been high, so it stays high until taken
   FtlXfer xfer_pending_;
   Transfer xfer_record_;
   bool cpl_holding_ = false;
+  bool cpl_raised_ = false;
   FtlCpl cpl_pending_;
   bool cmd_ready_ = false, done_ready_ = false;
+  bool cmd_ready_base_ = false, done_ready_base_ = false;  // before the same-cycle decisions
+  int cmd_rule_ = 0, done_rule_ = 0, xfer_rule_ = 0, cpl_rule_ = 0;
+  uint32_t protocol_answer_waited_ = 0;
+  uint64_t protocol_answer_lag_ = 0;
+  uint32_t held_cpl_history_ = 0;  // bit k: a completion taken k + 1 cycles ago with a request of its slot open
 
   // SRAM
   std::unordered_map<uint32_t, std::unique_ptr<std::array<uint8_t, 4096>>> sram_;

@@ -41,29 +41,17 @@ uint64_t burst_end(const AxiAx& ax) {
   return (ax.addr & ~(size - 1)) + uint64_t(ax.len + 1) * size;
 }
 
-// Keeps the transfers of the listed commands open without holding up anyone else's: from `latency` cycles after a
-// command's first request is taken, its host data reads (data from the host) and its data SRAM reads (data to the
-// host) may answer. Host B responses come in order on the one write ID, so holding one would hold every later
-// write's.
-struct SlowData {
-  struct Held {
-    std::vector<HostSeg> regions;
-    std::vector<std::pair<uint64_t, uint64_t>> sram;  // buffers of its requests to the host
-    uint64_t release = 0;
-  };
-  std::map<uint32_t, Held> commands;
-  uint64_t latency = 0;
+}  // namespace
 
-  void add(const RefModel::Command& cmd) { commands[RefModel::key(cmd.sqid, cmd.cid)].regions = cmd.pred.map; }
-  void request(Env& env, const FtlXfer& xfer, uint64_t cycle) {
-    for (auto& kv : commands) {
-      RefModel::Command* cmd = env.ref->find(uint16_t(kv.first >> 16), uint16_t(kv.first));
-      if (!cmd || !cmd->ftl_seen || cmd->slot != xfer.slot) continue;
-      if (!kv.second.release) kv.second.release = cycle + latency;
-      if (xfer.to_host) kv.second.sram.push_back({xfer.sram_addr, xfer.sram_addr + xfer.length});
-    }
+// DATA HELD OPEN
+void SlowData::request(Env& env, const FtlXfer& xfer, uint64_t cycle) {
+  for (auto& kv : commands) {
+    RefModel::Command* cmd = env.ref->find(uint16_t(kv.first >> 16), uint16_t(kv.first));
+    if (!cmd || !cmd->ftl_seen || cmd->slot != xfer.slot) continue;
+    if (!kv.second.release) kv.second.release = cycle + latency;
+    if (xfer.to_host) kv.second.sram.push_back({xfer.sram_addr, xfer.sram_addr + xfer.length});
   }
-};
+}
 
 void slow_data(Env& env, SlowData& slow) {
   env.mem->read_latency_hook = [&env, &slow](const AxiAx& ax, uint64_t latency) {
@@ -88,6 +76,8 @@ void normal_data(Env& env) {
   env.ftl->sram_read_delay = nullptr;
   env.ftl->on_request = nullptr;
 }
+
+namespace {
 
 // Waits for event 9 naming `slot` among the events after `from`.
 bool expect_event(Env& env, size_t from, uint32_t slot, uint64_t limit, const char* what) {
