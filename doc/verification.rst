@@ -209,6 +209,43 @@ The host memory model fails any run in which a host write reaches a
 command's data bytes after its CQE, and reports whether an MSI-X message
 came in between. This check is on in every top-level test.
 
+Firmware answers ahead of their transfers
+-----------------------------------------
+
+Firmware can write the answer of an admin command while a transfer request
+of its slot is open. The answer must then wait at the head of the answer
+queue, so the CQE comes after the request's data. We check it on both
+builds with the tests below, which control the cycle of the request
+handshake and of the MBX_ANSWER write. Both fail on the design before the
+rule was built, with the stimulus and what was seen in
+``dv/tests/cases/admin_answer_open.txt``. The host memory check above
+covers admin commands as well, and is what reports the failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``admin_answer_open``
+     - Identify and Set Features answered 0, 1, 5 and 200 cycles after the
+       request, the CQE after the request's answer with firmware's DW0 and
+       status, and answers behind a held one
+   * - ``admin_answer_cycles``
+     - the rows of the answer table, from 4 cycles before to 4 cycles after
+       the request, and requests of length 0 that must not hold the answer
+
+Same-cycle paths on the FTL streams
+-----------------------------------
+
+No FTL output may depend in the same cycle on an FTL input other than the
+valid and payload of its own stream. ``ftl_same_cycle`` drives the FTL
+inputs from the outputs of the same cycle and flips each input once more
+in every cycle, with the design evaluated again at clk low, so a
+combinational path shows as an output that moves (see ``dv/tb/README.rst``).
+It runs over held completions and answers of status 4 with event 6. It
+finds a path only in the states that its traffic reaches, so it does not
+replace a structural check of the netlist.
+
 Results
 -------
 

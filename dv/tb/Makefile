@@ -68,7 +68,8 @@ FAULT_RUNS   := doorbell_storm:1 doorbell_storm:2 doorbell_storm:5 doorbell_stor
                 delete_sq_walk:1 delete_sq_walk:2 delete_sq_walk:3 shn_with_enable:1 shn_disabled:1
 FAULT_RUNS   += doorbell_storm_tails:1 doorbell_storm_tails:2 create_cq_head_storm:1 create_cq_head_storm:2
 OWNERSHIP_RUNS := cpl_open_xfer:1 cpl_open_reuse:1 cpl_open_wait:1
-FTL_RULE_RUNS  := ftl_same_cycle:1 ftl_same_cycle:2 cpl_events_unread:1
+FTL_RULE_RUNS  := ftl_same_cycle:1 ftl_same_cycle:2 cpl_events_unread:1 admin_answer_open:1 admin_answer_open:2 \
+                  admin_answer_cycles:1 admin_answer_cycles:2
 CLIENT_RUNS  += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS)
 BOOT_RUNS    += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS)
 CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
@@ -79,6 +80,9 @@ RUN_TIMEOUT  ?= 900
 GLS_TIMEOUT  ?= 3600
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
 KNOWN        ?=
+# A firmware answer of an admin slot is not held while a request of the slot is open (admin_answer_open.txt)
+KNOWN        += $(foreach r,admin_answer_open:1 admin_answer_open:2 admin_answer_cycles:1 admin_answer_cycles:2, \
+                  client:$(r) boot:$(r))
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

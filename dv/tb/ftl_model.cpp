@@ -230,6 +230,7 @@ void FtlModel::finish_transfer(const FtlDone& done, uint64_t cycle) {
   if (transfer.after_abort && done.status != kXferAborted)
     TB_ERROR("transfer tag %u slot %u taken after the abort-all answered %u, expected 3", done.tag, done.slot, done.status);
   if (transfer.admin) {
+    if (on_admin_done) on_admin_done(done, cycle);
     std::vector<uint8_t> bytes;
     if (!xfer.to_host && done.status == kXferOk)
       for (uint32_t i = 0; i < xfer.length; ++i) bytes.push_back(sram_read8(xfer.sram_addr + i));
@@ -328,7 +329,7 @@ bool FtlModel::pick_transfer(FtlXfer& out) {
     record = std::move(raw_queue_.front());
     raw_queue_.pop_front();
     record.xfer.tag = tag;
-  } else if (!admin_queue_.empty()) {
+  } else if (!admin_queue_.empty() && !hold_admin_transfers) {
     AdminTransfer request = std::move(admin_queue_.front());
     admin_queue_.pop_front();
     uint32_t length = uint32_t(request.to_host ? request.data.size() : request.total);
@@ -547,6 +548,7 @@ void FtlModel::observe(const Pins& pins, uint64_t cycle) {
       }
     }
     if (command && on_request) on_request(xfer_pending_, cycle);
+    if (xfer_record_.admin && on_admin_request) on_admin_request(xfer_pending_, cycle);
     open_[xfer_pending_.tag] = std::move(xfer_record_);
     transfers++;
     gap_until_ = cycle + 1 + config.xfer_gap;

@@ -49,6 +49,10 @@ class FtlModel {
     std::function<void(uint32_t status, const std::vector<uint8_t>&)> done;
   };
   void admin_transfer(const AdminTransfer& transfer);
+  size_t admin_waiting() const { return admin_queue_.size(); }
+  bool hold_admin_transfers = false;  // admin requests wait in their queue while set
+  std::function<void(const FtlXfer&, uint64_t cycle)> on_admin_request;  // an admin request taken
+  std::function<void(const FtlDone&, uint64_t cycle)> on_admin_done;     // its answer taken
   // A request sent as given, outside any command the FTL holds. The answer goes to the callback.
   void raw_transfer(const FtlXfer& xfer, std::function<void(const FtlDone&, uint64_t cycle)> done);
   // Transfers of a command wait while this returns false.

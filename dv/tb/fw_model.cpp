@@ -330,6 +330,22 @@ bool FwModel::answer_parked(uint16_t cid, uint32_t dw0, Status status) {
   return false;
 }
 
+bool FwModel::answer_now(uint16_t cid, uint32_t dw0, Status status, bool write_dw0) {
+  for (Answer& entry : answers_) {
+    if (entry.sqe.cid() != cid || entry.answered) continue;
+    if (RefModel::Command* cmd = ref_.find(0, cid)) {
+      cmd->firmware_status = status;
+      cmd->firmware_dw0 = dw0;
+    }
+    if (write_dw0) lite.write(fwreg::kMbxDw0, dw0);
+    lite.write(fwreg::kMbxAnswer, ((entry.slot & 0xff) << 16) | status.pack(),
+               [this](uint32_t, uint32_t) { admin_answered++; });
+    entry.answered = true;
+    return true;
+  }
+  return false;
+}
+
 // The buffer goes out as up to data_pieces_max requests in random order, each with the whole length as total.
 void FwModel::start_data(Answer& entry, const std::vector<uint8_t>& data) {
   uint32_t pieces = uint32_t(rng_.range(1, std::max<uint32_t>(1, config.data_pieces_max)));
@@ -349,7 +365,9 @@ void FwModel::start_data(Answer& entry, const std::vector<uint8_t>& data) {
     uint32_t generation = generation_;
     transfer.done = [this, target, generation](uint32_t status, const std::vector<uint8_t>&) {
       if (generation != generation_) return;  // given up in a drain
-      if (status != kXferOk) TB_ERROR("admin data transfer for slot %u answered with status %u", target->slot, status);
+      // Once firmware has answered, it may no longer hold the slot when the request is taken.
+      if (status != kXferOk && !(target->answered && status == kXferProtocol))
+        TB_ERROR("admin data transfer for slot %u answered with status %u", target->slot, status);
       target->pieces_done++;
     };
     transfers.push_back(std::move(transfer));
@@ -370,8 +388,12 @@ void FwModel::observe(const Pins& pins, uint64_t cycle) {
   if (irq && !irq_) look_at_ = cycle + rng_.range(config.take_delay_min, config.take_delay_max);
   irq_ = irq;
 
-  // Answers in order, each after its data has moved
-  if (!answers_.empty() && answers_.front().due <= cycle && lite.idle()) {
+  // Answers in order, each after its data has moved. An entry answered early goes once its transfers have answered,
+  // because their callbacks point at it.
+  while (!answers_.empty() && answers_.front().answered &&
+         (!answers_.front().transfer_started || answers_.front().pieces_done == answers_.front().pieces))
+    answers_.pop_front();
+  if (!answers_.empty() && answers_.front().due <= cycle && lite.idle() && !answers_.front().answered) {
     Answer& entry = answers_.front();
     if (!entry.transfer_started) {
       start_data(entry, admin_data(entry.sqe, ref_, build_));

@@ -83,6 +83,14 @@ class FwModel {
   // A drain ended: every admin command firmware still holds is dropped. Returns how many it held.
   size_t give_up();
   bool answer_parked(uint16_t cid, uint32_t dw0, Status status);
+  // Answers a taken admin command at once, whether or not its data has moved, writing MBX_DW0 first unless the
+  // test has written it. The entry stays until its transfers have answered. False if firmware does not hold it.
+  bool answer_now(uint16_t cid, uint32_t dw0, Status status, bool write_dw0 = true);
+  int slot_of(uint16_t cid) const {
+    for (const Answer& entry : answers_)
+      if (entry.sqe.cid() == cid) return int(entry.slot);
+    return -1;
+  }
   size_t parked() const { return parked_.size(); }
   bool parked_cid(uint16_t cid) const {
     for (const Answer& entry : parked_)
@@ -127,6 +135,7 @@ class FwModel {
     bool transfer_started = false;
     uint32_t pieces = 0;
     uint32_t pieces_done = 0;
+    bool answered = false;  // by answer_now
   };
   void service_status(uint32_t status);
   void hmb_wait(std::function<void()> done);

@@ -291,12 +291,371 @@ bool test_cpl_events_unread(Env& env, const Args&) {
   return settle(env);
 }
 
+// ADMIN ANSWERS
+// One admin command whose data firmware moves in one request, and the cycles at which the request is taken, the
+// answer is written (MBX_ANSWER W handshake), the request's answer is taken and the CQE is issued (AW handshake).
+struct AdminCase {
+  bool to_host = true;     // Identify, else Set Features with 512 bytes from the host
+  int64_t offset = 0;      // answer W handshake less request handshake
+  uint64_t hold = 0;       // cycles the request's data is held from its handshake
+  Status status;           // firmware's answer
+  // After the data has moved: a request of length 0 for the slot at `offset` instead, or the answer alone.
+  enum Mode { kData, kRefused, kAnswerOnly } mode = kData;
+};
+
+struct AdminSeen {
+  uint16_t cid = 0;
+  uint32_t slot = ~0u;
+  uint64_t request = 0, answer = 0, done = 0, cqe = 0;
+  uint32_t done_status = ~0u, done_tag = 0;
+  std::vector<uint8_t> host_bytes, sram_bytes;
+};
+
+// Runs one case and checks what every case must show. The caller checks the timing its case needs.
+bool admin_case(Env& env, const AdminCase& c, AdminSeen& seen) {
+  if (!env.run_until([&] { return env.fw->lite.idle() && env.ftl->idle() && env.mem->idle(); }, 50000,
+                     "a quiet firmware port, FTL and host bus"))
+    return false;
+  env.fw->hold_answers = true;
+  env.ftl->hold_admin_transfers = true;
+  size_t events = env.fw->events.size();
+  seen = AdminSeen();
+
+  // Command and buffer
+  uint64_t length = c.to_host ? 4096 : 512;
+  uint32_t prp1_offset = c.to_host ? uint32_t(env.rng.range(0, 1)) * 0x800 : uint32_t(env.rng.range(0, 1023)) * 4;
+  HostDriver::Buffer buffer = env.driver->make_prp(length, prp1_offset);
+  std::vector<HostSeg> regions = {{0, buffer.prp1, std::min<uint64_t>(length, kPage - prp1_offset)}};
+  if (regions[0].length < length) regions.push_back({regions[0].length, buffer.pages[1], length - regions[0].length});
+  if (!c.to_host)
+    for (const HostSeg& seg : regions) {
+      for (uint64_t i = 0; i < seg.length; ++i) {
+        uint8_t value = uint8_t(env.rng.next());
+        env.mem->write8(seg.addr + i, value);
+        seen.host_bytes.push_back(value);
+      }
+      env.mem->grant(seg.addr, seg.length, kAccessRead);
+    }
+  seen.cid = env.driver->next_cid(0);
+  Sqe sqe = c.to_host ? make_admin(op::kIdentify, seen.cid, 1, 0, buffer.prp1, buffer.prp2)
+                      : make_admin(op::kSetFeatures, seen.cid, 0x16, 0, buffer.prp1, buffer.prp2);
+  env.driver->post(0, sqe).pages = buffer.pages;
+
+  // Hooks
+  uint32_t sram_addr = 0, sram_end = 0;
+  uint64_t release = ~0ull;
+  env.ftl->on_admin_request = [&](const FtlXfer& xfer, uint64_t cycle) {
+    if (xfer.slot != seen.slot || seen.request) return;
+    seen.request = cycle;
+    release = cycle + c.hold;
+    sram_addr = xfer.sram_addr;
+    sram_end = xfer.sram_addr + xfer.length;
+  };
+  env.ftl->on_admin_done = [&](const FtlDone& done, uint64_t cycle) {
+    if (done.slot != seen.slot || seen.done) return;
+    seen.done = cycle;
+    seen.done_status = done.status;
+    seen.done_tag = done.tag;
+  };
+  env.ftl->sram_read_delay = [&](const AxiAx& ax) -> uint64_t {
+    return ax.addr >= sram_addr && ax.addr < sram_end && release > env.cycle ? release - env.cycle : 0;
+  };
+  env.mem->read_latency_hook = [&](const AxiAx& ax, uint64_t latency) {
+    if (!is_data_id(ax.id) || c.to_host || release <= env.cycle) return latency;
+    for (const HostSeg& seg : regions)
+      if (ax.addr < seg.addr + seg.length && seg.addr < ax.addr + (uint64_t(ax.len) + 1) * (1ull << ax.size))
+        return std::max(latency, release - env.cycle);
+    return latency;
+  };
+  env.on_cycle = [&] {
+    const Pins& pins = env.pins;
+    if (pins.fw.w_valid && pins.fw.w_ready && pins.fw.aw_addr == fwreg::kMbxAnswer &&
+        ((pins.fw.w_data >> 16) & 0xff) == (seen.slot & 0xff) && !seen.answer)
+      seen.answer = env.cycle;
+    if (c.mode == AdminCase::kRefused && pins.xfer_valid && pins.xfer_ready && pins.xfer.slot == seen.slot &&
+        pins.xfer.length == 0)
+      seen.request = env.cycle;
+  };
+  env.on_cqe = [&](uint16_t cqid, uint32_t, const Cqe& cqe, uint64_t) {
+    if (cqid != 0 || cqe.cid != seen.cid) return;
+    seen.cqe = env.last_cqe_aw_cycle;
+    // Reads of the buffer are over with the CQE.
+    if (!c.to_host)
+      for (const HostSeg& seg : regions) env.mem->revoke(seg.addr, seg.length, kAccessRead);
+  };
+
+  // Firmware takes the entry and its request waits in the FTL
+  env.driver->ring(0);
+  bool ok = env.run_until([&] { return env.fw->slot_of(seen.cid) >= 0 && env.fw->lite.idle(); }, 20000,
+                          "firmware to take the admin command");
+  if (ok) seen.slot = uint32_t(env.fw->slot_of(seen.cid));
+  if (ok && !c.to_host) {
+    FtlModel::AdminTransfer transfer;
+    transfer.slot = seen.slot;
+    transfer.to_host = false;
+    transfer.total = uint32_t(length);
+    transfer.done = [&seen](uint32_t status, const std::vector<uint8_t>& bytes) {
+      if (status == kXferOk) seen.sram_bytes = bytes;
+    };
+    env.ftl->admin_transfer(transfer);
+  }
+  ok = ok && env.run_until([&] { return env.ftl->admin_waiting() == 1; }, 20000, "the admin transfer request");
+  uint32_t dw0 = uint32_t(env.rng.next());
+  if (ok) {
+    env.fw->lite.write(fwreg::kMbxDw0, dw0);
+    ok = env.run_until([&] { return env.fw->lite.idle(); }, 1000, "the MBX_DW0 write");
+  }
+
+  // The request and the answer, `offset` cycles apart. A refused case moves the data first and then sends a
+  // request of length 0 instead.
+  Refusals refusals;
+  auto answer = [&] {
+    if (!env.fw->answer_now(seen.cid, dw0, c.status, false)) TB_ERROR("firmware does not hold admin CID %u", seen.cid);
+  };
+  auto send_request = [&] {
+    if (c.mode == AdminCase::kRefused)
+      refusals.send(env, seen.slot, 0, "length 0 for an admin slot");
+    else
+      env.ftl->hold_admin_transfers = false;
+  };
+  if (ok && c.mode != AdminCase::kData) {
+    env.ftl->hold_admin_transfers = false;
+    ok = env.run_until([&] { return seen.done != 0; }, 20000, "the answer of the admin transfer");
+    env.run(20);
+  }
+  if (ok && c.mode == AdminCase::kAnswerOnly) {
+    answer();
+  } else if (ok && c.offset >= 0) {
+    send_request();
+    env.run(uint64_t(c.offset));
+    answer();
+  } else if (ok) {
+    answer();
+    env.run(uint64_t(-c.offset));
+    send_request();
+  }
+  ok = ok && env.run_until([&] { return env.driver->done.count(RefModel::key(0, seen.cid)) != 0; }, 20000,
+                           "the admin CQE");
+  ok = ok && env.run_until([&] { return env.ftl->idle() && refusals.all_answered(); }, 20000,
+                           "the answers of the admin slot's requests");
+  env.driver->done.erase(RefModel::key(0, seen.cid));
+  env.run(200);
+  env.ftl->hold_admin_transfers = false;
+  env.fw->hold_answers = false;
+  env.ftl->on_admin_request = nullptr;
+  env.ftl->on_admin_done = nullptr;
+  env.ftl->sram_read_delay = nullptr;
+  env.mem->read_latency_hook = nullptr;
+  env.on_cycle = nullptr;
+  env.on_cqe = nullptr;
+  if (!ok) return false;
+
+  // What every case shows
+  if (c.mode == AdminCase::kAnswerOnly) seen.request = seen.done;
+  if (c.mode == AdminCase::kRefused && !refusals.requests.empty()) {
+    seen.done_status = refusals.requests[0]->done.status;
+    seen.done_tag = refusals.requests[0]->done.tag;
+  }
+  if (!seen.request || !seen.answer || !seen.cqe)
+    TB_ERROR("admin CID %u: request taken in cycle %llu, answer written in %llu, CQE in %llu", seen.cid,
+             (unsigned long long)seen.request, (unsigned long long)seen.answer, (unsigned long long)seen.cqe);
+  bool refused = c.mode == AdminCase::kRefused || seen.done_status == kXferProtocol;
+  if (!refused && seen.done_status != kXferOk)
+    TB_ERROR("admin CID %u: request answered %u", seen.cid, seen.done_status);
+  if (!refused && seen.cqe <= seen.done)
+    TB_ERROR("admin CID %u: CQE issued in cycle %llu, its request's answer taken in %llu", seen.cid,
+             (unsigned long long)seen.cqe, (unsigned long long)seen.done);
+  if (c.mode == AdminCase::kData && seen.cqe && seen.cqe < seen.request && seen.done_status != kXferProtocol)
+    TB_ERROR("admin CID %u: request taken after the CQE was issued and answered %u, expected 4", seen.cid,
+             seen.done_status);
+  if (!c.to_host && seen.done_status == kXferOk && seen.sram_bytes != seen.host_bytes)
+    TB_ERROR("admin CID %u: SRAM bytes differ from the host buffer", seen.cid);
+  uint32_t info = (seen.done_tag & 0xff) << 8 | (seen.slot & 0xff);
+  bool reported = false;
+  for (size_t i = events; i < env.fw->events.size(); ++i) {
+    const FwEvent& event = env.fw->events[i];
+    if (refused && event.code == kEventProtocol && event.info == info && !reported)
+      reported = true;
+    else
+      TB_ERROR("admin CID %u: firmware event %u on queue %u with information 0x%x", seen.cid, event.code, event.qid,
+               event.info);
+  }
+  if (refused && !reported) TB_ERROR("admin CID %u: no event 6 with information 0x%04x", seen.cid, info);
+  return true;
+}
+
+// Identify and Set Features data moved by firmware while its answer is written 0, 1, 5 or 200 cycles after the
+// request is taken, with the data held for 800 cycles. Then an answer behind a held one, and a third answer while
+// the queue of two is full.
+bool test_admin_answer_open(Env& env, const Args&) {
+  env.reset();
+  env.fw->config.answer_delay_min = env.fw->config.answer_delay_max = 0;
+  env.fw->config.data_pieces_max = 1;
+  if (!env.enable(16, 16)) return false;
+  for (bool to_host : {true, false}) {
+    for (int64_t offset : {0, 1, 5, 200}) {
+      AdminCase c;
+      c.to_host = to_host;
+      c.offset = offset;
+      c.hold = 800;
+      AdminSeen seen;
+      if (!admin_case(env, c, seen)) return false;
+      int64_t achieved = int64_t(seen.answer) - int64_t(seen.request);
+      std::printf("admin_answer_open %s, answer %lld cycles after the request (%lld wanted): request answered %u "
+                  "%lld cycles after the answer was written, CQE %lld cycles after that\n",
+                  to_host ? "Identify" : "Set Features", (long long)achieved, (long long)offset, seen.done_status,
+                  (long long)(seen.done - seen.answer), (long long)(seen.cqe - seen.done));
+      if (achieved != offset)
+        TB_ERROR("%s: answer written %lld cycles after the request, %lld wanted", to_host ? "Identify" : "Set Features",
+                 (long long)achieved, (long long)offset);
+      if (seen.done <= seen.answer)
+        TB_ERROR("%s: the request was answered before the firmware answer was written, so the case did not happen",
+                 to_host ? "Identify" : "Set Features");
+      if (Report::get().errors > 30) return false;
+    }
+  }
+
+  // Two answers behind a held Identify: they reach the CQ after it, and the third one's write response waits
+  // while the queue of two is full.
+  if (!env.run_until([&] { return env.fw->lite.idle() && env.ftl->idle() && env.mem->idle(); }, 50000, "a quiet bus"))
+    return false;
+  env.fw->hold_answers = true;
+  env.ftl->hold_admin_transfers = true;
+  uint64_t release = ~0ull, done = 0;
+  uint32_t slot = ~0u;
+  env.ftl->on_admin_request = [&](const FtlXfer& xfer, uint64_t cycle) {
+    if (xfer.slot == slot && release == ~0ull) release = cycle + 800;
+  };
+  env.ftl->on_admin_done = [&](const FtlDone& answer, uint64_t cycle) {
+    if (answer.slot == slot) done = cycle;
+  };
+  env.ftl->sram_read_delay = [&](const AxiAx&) -> uint64_t { return release > env.cycle ? release - env.cycle : 0; };
+  std::vector<uint16_t> cids;
+  std::map<uint16_t, uint64_t> cqe_at;
+  std::vector<uint64_t> responses;  // B of each MBX_ANSWER write, in order
+  uint64_t answered = env.fw->admin_answered;
+  env.on_cycle = [&] {
+    if (env.fw->admin_answered != answered) responses.push_back(env.cycle);
+    answered = env.fw->admin_answered;
+  };
+  env.on_cqe = [&](uint16_t cqid, uint32_t, const Cqe& cqe, uint64_t) {
+    if (cqid == 0) cqe_at[cqe.cid] = env.last_cqe_aw_cycle;
+  };
+  HostDriver::Buffer buffer = env.driver->make_prp(4096, 0);
+  cids.push_back(env.driver->next_cid(0));
+  env.driver->post(0, make_admin(op::kIdentify, cids.back(), 1, 0, buffer.prp1, buffer.prp2)).pages = buffer.pages;
+  for (int i = 0; i < 2; ++i) {
+    cids.push_back(env.driver->next_cid(0));
+    env.driver->post(0, make_admin(op::kGetFeatures, cids.back(), 0x07, 0));
+  }
+  env.driver->ring(0);
+  bool ok = env.run_until(
+      [&] {
+        for (uint16_t cid : cids)
+          if (env.fw->slot_of(cid) < 0) return false;
+        return true;
+      },
+      20000, "firmware to take the three admin commands");
+  if (ok) slot = uint32_t(env.fw->slot_of(cids[0]));
+  env.ftl->hold_admin_transfers = false;
+  ok = ok && env.run_until([&] { return release != ~0ull; }, 20000, "the Identify request");
+  if (ok) {
+    env.fw->answer_now(cids[0], uint32_t(env.rng.next()), generic(sc::kSuccess));
+    env.fw->answer_now(cids[1], 0x10007, generic(sc::kSuccess));
+    env.fw->answer_now(cids[2], 0x20007, generic(sc::kSuccess));
+  }
+  for (uint16_t cid : cids) ok = ok && env.wait_cqe(0, cid, 20000);
+  ok = ok && env.run_until([&] { return done != 0; }, 20000, "the answer of the Identify request");
+  env.fw->hold_answers = false;
+  env.ftl->hold_admin_transfers = false;
+  env.ftl->on_admin_request = nullptr;
+  env.ftl->on_admin_done = nullptr;
+  env.ftl->sram_read_delay = nullptr;
+  env.on_cycle = nullptr;
+  env.on_cqe = nullptr;
+  if (!ok) return false;
+  std::printf("admin_answer_open behind a held answer: Identify request answered in cycle %llu, CQEs in %llu, %llu "
+              "and %llu, answer write responses in %llu, %llu and %llu\n",
+              (unsigned long long)done, (unsigned long long)cqe_at[cids[0]], (unsigned long long)cqe_at[cids[1]],
+              (unsigned long long)cqe_at[cids[2]], (unsigned long long)(responses.size() > 0 ? responses[0] : 0),
+              (unsigned long long)(responses.size() > 1 ? responses[1] : 0),
+              (unsigned long long)(responses.size() > 2 ? responses[2] : 0));
+  if (!(done < cqe_at[cids[0]] && cqe_at[cids[0]] < cqe_at[cids[1]] && cqe_at[cids[1]] < cqe_at[cids[2]]))
+    TB_ERROR("admin CQEs out of answer order or ahead of the Identify request's answer");
+  if (responses.size() != 3 || responses[2] <= done)
+    TB_ERROR("the third MBX_ANSWER write response came before the held answer could leave the full queue");
+  return settle(env);
+}
+
+// The rows of the answer table: a request taken 4 cycles before to 4 cycles after the answer is written, with its
+// data held 100 cycles. A request taken with or before the answer holds it. One taken after it may find the slot
+// still held (served, and it holds the answer) or released (answered 4 with event 6), and firmware answers those
+// with an error status, as its data had not moved. Then requests of length 0 around the answer, whose answers the
+// FTL holds for 150 cycles, must not delay the CQE.
+bool test_admin_answer_cycles(Env& env, const Args&) {
+  env.reset();
+  env.fw->config.answer_delay_min = env.fw->config.answer_delay_max = 0;
+  env.fw->config.data_pieces_max = 1;
+  if (!env.enable(16, 16)) return false;
+  for (int pass = 0; pass < 2; ++pass) {
+    for (int64_t offset = -4; offset <= 4; ++offset) {
+      AdminCase c;
+      c.offset = offset;
+      c.hold = 100;
+      c.status = offset < 0 ? generic(0x06) : generic(sc::kSuccess);
+      AdminSeen seen;
+      if (!admin_case(env, c, seen)) return false;
+      int64_t achieved = int64_t(seen.answer) - int64_t(seen.request);
+      std::printf("admin_answer_cycles: answer written %lld cycles after the request, request answered %u, CQE %lld "
+                  "cycles after the answer\n",
+                  (long long)achieved, seen.done_status, (long long)(seen.cqe - seen.answer));
+      if (achieved != offset)
+        TB_ERROR("answer written %lld cycles after the request, %lld wanted", (long long)achieved, (long long)offset);
+      if (achieved >= 0 && seen.done_status != kXferOk)
+        TB_ERROR("request taken %lld cycles before the answer was written answered %u, expected 0", (long long)achieved,
+                 seen.done_status);
+      if (Report::get().errors > 30) return false;
+    }
+  }
+
+  // Requests of length 0 do not hold the answer
+  HostMemConfig saved = env.mem->config;
+  env.mem->config.aw_ready = env.mem->config.w_ready = 1.0;
+  env.ftl->same_cycle = true;
+  env.ftl->protocol_answer_wait = 150;
+  AdminCase alone;
+  alone.mode = AdminCase::kAnswerOnly;
+  AdminSeen seen;
+  if (!admin_case(env, alone, seen)) return false;
+  int64_t idle = int64_t(seen.cqe - seen.answer);
+  for (int64_t offset = -2; offset <= 2; ++offset) {
+    AdminCase c;
+    c.mode = AdminCase::kRefused;
+    c.offset = offset;
+    if (!admin_case(env, c, seen)) return false;
+    int64_t latency = int64_t(seen.cqe) - int64_t(seen.answer);
+    std::printf("admin_answer_cycles: answer written %lld cycles after a request of length 0, request answered %u, "
+                "CQE %lld cycles after the answer (%lld with no request)\n",
+                (long long)(int64_t(seen.answer) - int64_t(seen.request)), seen.done_status, (long long)latency,
+                (long long)idle);
+    if (latency > idle + 20)
+      TB_ERROR("a request of length 0 held the answer: CQE %lld cycles after the answer, %lld with no request",
+               (long long)latency, (long long)idle);
+  }
+  env.ftl->same_cycle = false;
+  env.ftl->protocol_answer_wait = 0;
+  env.mem->config = saved;
+  return settle(env);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& ftl_rule_tests() {
   static const std::vector<TestEntry> list = {
       {"ftl_same_cycle", test_ftl_same_cycle, 1'500'000},
       {"cpl_events_unread", test_cpl_events_unread, 600'000},
+      {"admin_answer_open", test_admin_answer_open, 600'000},
+      {"admin_answer_cycles", test_admin_answer_cycles, 600'000},
   };
   return list;
 }
