@@ -134,8 +134,8 @@ high and ready is low, and a transfer happens in a cycle with both high.
 
 On the four FTL streams, no output depends in the same cycle on an FTL input
 other than the valid and payload of its own stream. An FTL may therefore
-compute any of its valid and ready signals from these outputs without a
-register in between.
+compute the valid and ready of one stream from the outputs of the other
+streams without a register in between.
 
 BAR0
 ----

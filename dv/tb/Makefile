@@ -80,9 +80,6 @@ RUN_TIMEOUT  ?= 900
 GLS_TIMEOUT  ?= 3600
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
 KNOWN        ?=
-# A firmware answer of an admin slot is not held while a request of the slot is open (admin_answer_open.txt)
-KNOWN        += $(foreach r,admin_answer_open:1 admin_answer_open:2 admin_answer_cycles:1 admin_answer_cycles:2, \
-                  client:$(r) boot:$(r))
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

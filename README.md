@@ -319,15 +319,7 @@ detailed route had ended with no violation, before its final reports.
 
 ## Known issues
 
-Everything else in `make test` passes. These runs fail and are listed as
-known failures:
-
-- `admin_answer_open` and `admin_answer_cycles` (seeds 1 and 2, both builds).
-  A firmware answer of an admin slot that is written while a transfer request
-  of the slot is open is taken at once, so the CQE is issued ahead of the
-  request's data writes. The interface specification holds such an answer at
-  the head of the answer queue until the request has been answered. The
-  stimulus and what was seen are in `dv/tests/cases/admin_answer_open.txt`.
+Everything in `make test` passes, and no run is listed as a known failure.
 
 - Layout. Eight of the 23 unit runs pass `make pnr`. Boot `sx_cmd`,
   laid out with the stock clock tree, is routed without a DRC violation and
