@@ -874,3 +874,139 @@ that round.
        create wait 8 cycles), top-level tests ``create_cq_head_storm``
        (client seeds 1 and 2, boot seed 1), ``doorbell_storm`` and
        ``queue_create_delete`` (client, seed 1)
+   * - DR-76
+     - The FTL same-cycle check of ``make elab`` deletes flops, latches and
+       the ``fakeram*`` macros, but not the ``fakeregfile_*`` macros that
+       ``sx_ram_1r1w`` places from 1,024 bits. Their read is clocked by
+       ``rclk``, yet the output cone runs from their write port to
+       ``rdata_out`` as if it were a same-cycle path. A design whose only
+       link from ``ftl_xfer_i`` to ``ftl_done_o`` is one
+       ``fakeregfile_32x46`` written from the request and read onto the
+       answer fails the check, and passes once the macro is deleted with the
+       others. The Makefile comment also says that every RAM macro is
+       removed. Both shipped builds pass today, because no FTL input reaches
+       the write port of a 1R1W macro whose read data reaches an FTL output
+       without a flop.
+     - low
+     - Not fixed here. ``t:fakeregfile*`` should join the delete of
+       ``FTL_PATH_SCRIPT``, because both macro kinds are read on a clock
+       edge. The check then gives no false path through a macro.
+     - ``make elab`` (both builds pass), and the one-macro design above run
+       through the same commands (fails as it is, passes with the macro
+       deleted)
+   * - DR-77
+     - The unit and microarchitecture notes were not brought along with the
+       seventh event source. ``doc/units/sx_dma.rst`` still says that event 9
+       leaves from a one-entry register which event 6 passes, that the input
+       stage waits while that register is full and an event 6 leaves, and
+       that the stage waits only for ``sx_cpl`` or the event register.
+       ``doc/microarchitecture.rst`` gives ``EventSources`` = 6 and names six
+       units as event sources. For a held completion that meets an event 6
+       while the event of the previous held completion still waits, the
+       notes predict a stage that waits a cycle and a completion port held
+       low, while ``sx_dma_hold`` parks it at once and never waits for an
+       event.
+     - low
+     - Not fixed here. The notes should name the gate as source 6 of seven,
+       with a register that pulses in the cycle after each park or drop and
+       never stalls the stage.
+     - None, a document fault. Read against ``rtl/sx_dma_hold.sv``,
+       ``rtl/sx_dma.sv`` and ``rtl/sx_nvme.sv``.
+   * - DR-78
+     - Worked cases of the seventh event source that showed no fault. The
+       queue of ``sx_regs_fw`` takes nine inputs (seven units and the two
+       BAR dwords). A source is written only while its rank is below the room
+       of the cycle, so at most 8 are pushed, the 4-bit count and rank never
+       wrap, events keep source order within a cycle, and each event past
+       the room sets FW_EVENT_LOST. An event 6 and an event 9 of one cycle
+       still go in that order (source 3 before source 6), as they did
+       through the shared output. The gate event is a register set in the
+       cycle after each park or drop, at most one a cycle because the stage
+       takes one completion a cycle, and it is part of the gate's idle.
+       Events of a clear cycle are kept. The timing sentences hold. A held
+       completion leaves the stage in the cycle after it is taken unless all
+       16 park entries are in use. At most 15 of them can wait for answers,
+       because the request that holds the new completion has answered or is
+       waited for by no entry (or the completion would be dropped), so the
+       others are ready and leave through ``sx_cpl``, and the check is later
+       only while released completions go first. The
+       port waits only for the stage, and the same-cycle path from
+       ``ftl_done_ready_i`` to ``ftl_cpl_ready_o`` is gone. The release
+       path, and with it the CQE 2 or 3 cycles after the last answer, is
+       unchanged.
+     - none
+     - None needed. ``dv/unit/regs`` drives six sources, not the seven of
+       the build.
+     - ``dv/unit/dma_hold`` and ``dv/unit/dma`` (seeds 1 to 4 on both
+       builds), ``dv/unit/regs`` run from a copy of its testbench with seven
+       sources (seeds 1 and 2), ``make elab`` on both builds, top-level
+       tests ``cpl_open_xfer``, ``cpl_open_reuse``, ``cpl_open_wait``,
+       ``event_lost`` and ``xfer_unowned`` (seed 1, both builds),
+       ``dr06_ftl_held`` and ``lat_idle`` (client, seed 1, 9 cycles from FTL
+       completion to CQE write request)
+   * - DR-79
+     - Worked cases of the firmware answer hold that showed no fault. A
+       request of the slot taken in the answer's cycle holds it through the
+       compare on the accept, and it is owned, because firmware stops
+       holding the slot only in the cycle after its answer is taken. A
+       request taken 1 or 2 cycles before is open from the cycle after it is
+       taken. When the last open request answers in cycle T, the answer is
+       held in T and can be taken in T+1. An answer of another slot behind a
+       held one waits, as the compare sees only the head, and a third
+       MBX_ANSWER write is held for room. A request with a protocol error,
+       one taken in a drain and an HMB request are not open, and a status-4
+       request of the slot is open until its answer is taken, as the rule
+       for requests of slots that are not owned says. In a drain, an FLR or
+       a CC.EN clear the open requests are answered aborted or finish and
+       the answer moves on. After FW_CTRL[1] its held bit is clear and
+       ``sx_adm`` drops it, and the clear at the end empties the queue. The
+       drain waits for ``sx_dma`` idle, not for the queue. Delete I/O SQ and
+       Abort results enter the completion FIFO of ``sx_adm`` ahead of
+       firmware answers and do not pass the gate. A park of the held
+       answer's slot is taken, because the answer is not taken in that
+       cycle, and once released the answer goes to the parked queue. The
+       valid from ``sx_regs`` stays high until taken, as its ready is gated
+       by the same compare. The valid seen by ``sx_adm`` can fall without a
+       handshake when a request of the slot is taken while ``sx_adm`` is not
+       ready. ``sx_adm`` uses that valid only in the handshake itself, keeps
+       no state from it and has no ready that depends on it, so the fall
+       has no effect. The head entry does not change while it waits.
+     - none
+     - None needed. No top-level test sends a firmware answer before the
+       answers of its data requests are taken, because the firmware model
+       answers only after every piece has answered, so the gate between
+       ``sx_regs`` and ``sx_adm`` in ``sx_nvme`` runs in no test with its
+       compare set. A copy of the tree with both gate lines taken back to
+       the ungated handshake passes ``identify_data``, ``park_aer`` and
+       ``xfer_unowned`` (seeds 1 and 2), ``drain_enable``, ``flr_traffic``,
+       ``dr09_shutdown_aer`` and ``dr04_admin_burst`` on the client build.
+       The unit testbench of ``sx_dma`` checks the compare
+       output alone, and no assertion states that an answer is never taken
+       while an owned request of its slot is open, as
+       ``a_no_cqe_over_open_transfer`` does for FTL completions.
+     - ``dv/unit/dma`` (firmware answer model, seeds 1 to 4 on both
+       builds), ``dv/unit/dma_hold`` ``case_firmware_answer``, ``make elab``
+       on both builds (the compare adds no FTL same-cycle path), top-level
+       tests ``identify_data``, ``park_aer``, ``drain_enable``,
+       ``flr_traffic``, ``dr09_shutdown_aer``, ``abort`` and
+       ``delete_sq_traffic`` (seed 1, both builds), and on the client build
+       ``identify_data`` and ``park_aer`` seed 2, ``dr04_admin_burst`` and
+       ``shutdown_normal``
+   * - DR-80
+     - Worked cases of the FTL same-cycle check that showed no miss. Every
+       flop kind in the elaborated builds is deleted (``$aldff`` only with
+       constant load values, no ``$ff``), and latches fail the step before.
+       Arrays below the macro threshold remain as ``$memwr_v2``, clocked in
+       both builds and without outputs, so the cone stops there, and as
+       ``$memrd_v2``, all asynchronous, whose address to data path is a true
+       same-cycle path. ``fakeram*`` macros are read on a clock edge and are
+       deleted. The design is flattened, so unit boundaries do not stop the
+       cone, and the cone follows wire connections and the port directions
+       of black boxes. Multi-bit wires can only widen it. A one-module
+       design run through the same commands fails on a direct feedthrough,
+       on a gate, on an array read addressed by an FTL input and on a ready
+       taken from another stream's ready, and passes with no path and with
+       an array written from an FTL input and read without a flop.
+     - none
+     - None needed, apart from the false path of DR-76.
+     - ``make elab`` on both builds, and the one-module design above
