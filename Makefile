@@ -35,10 +35,11 @@ ELAB_SCRIPT = read_verilog -lib syn/macros_bb.v; \
 
 # FTL SAME-CYCLE PATHS
 # No FTL stream output may depend in the same cycle on an FTL input other than
-# the valid and payload of its own stream. Every flop and RAM macro is
-# removed and what is left is taken to single-bit gates, so the output cone
-# of an input holds only its same-cycle paths.
-FTL_PATH_SCRIPT = delete t:$$*dff* t:$$*dlatch* t:$$sr t:fakeram*; opt_clean; techmap; opt_clean; \
+# the valid and payload of its own stream. Every flop, latch and RAM macro
+# (fakeram and fakeregfile, both read on a clock edge) is removed and what
+# is left is taken to single-bit gates, so the output cone of an input holds
+# only its same-cycle paths.
+FTL_PATH_SCRIPT = delete t:$$*dff* t:$$*dlatch* t:$$sr t:fakeram* t:fakeregfile*; opt_clean; techmap; opt_clean; \
   splitnets; \
   select -assert-count 6 i:ftl_*; select -assert-count 6 o:ftl_*; \
   select -assert-none i:ftl_* %co* w:ftl_cmd_valid_o w:ftl_cmd_o %u w:ftl_done_valid_o %u \

@@ -888,9 +888,9 @@ that round.
        the write port of a 1R1W macro whose read data reaches an FTL output
        without a flop.
      - low
-     - Not fixed here. ``t:fakeregfile*`` should join the delete of
-       ``FTL_PATH_SCRIPT``, because both macro kinds are read on a clock
-       edge. The check then gives no false path through a macro.
+     - Fixed. ``t:fakeregfile*`` joins the delete of ``FTL_PATH_SCRIPT``,
+       because both macro kinds are read on a clock edge, and the comment
+       names both.
      - ``make elab`` (both builds pass), and the one-macro design above run
        through the same commands (fails as it is, passes with the macro
        deleted)
@@ -907,9 +907,9 @@ that round.
        low, while ``sx_dma_hold`` parks it at once and never waits for an
        event.
      - low
-     - Not fixed here. The notes should name the gate as source 6 of seven,
-       with a register that pulses in the cycle after each park or drop and
-       never stalls the stage.
+     - Fixed. ``doc/units/sx_dma.rst`` names the gate's own event source
+       and the firmware answer compare, and ``doc/microarchitecture.rst``
+       gives source 6 and seven sources.
      - None, a document fault. Read against ``rtl/sx_dma_hold.sv``,
        ``rtl/sx_dma.sv`` and ``rtl/sx_nvme.sv``.
    * - DR-78
@@ -972,9 +972,10 @@ that round.
        no state from it and has no ready that depends on it, so the fall
        has no effect. The head entry does not change while it waits.
      - none
-     - None needed. No top-level test sends a firmware answer before the
-       answers of its data requests are taken, because the firmware model
-       answers only after every piece has answered, so the gate between
+     - None needed. When this row was written, no top-level test on its
+       branch sent a firmware answer before the answers of its data
+       requests were taken, because the firmware model answered only after
+       every piece had answered, so the gate between
        ``sx_regs`` and ``sx_adm`` in ``sx_nvme`` runs in no test with its
        compare set. A copy of the tree with both gate lines taken back to
        the ungated handshake passes ``identify_data``, ``park_aer`` and
@@ -983,7 +984,11 @@ that round.
        The unit testbench of ``sx_dma`` checks the compare
        output alone, and no assertion states that an answer is never taken
        while an owned request of its slot is open, as
-       ``a_no_cqe_over_open_transfer`` does for FTL completions.
+       ``a_no_cqe_over_open_transfer`` does for FTL completions. The
+       top-level tests ``admin_answer_open`` and ``admin_answer_cycles``,
+       written from the rule at the same time, answer while the request is
+       open (0 to 200 cycles, and 4 cycles before to 4 after the request).
+       They fail on the RTL before the hold and pass with it.
      - ``dv/unit/dma`` (firmware answer model, seeds 1 to 4 on both
        builds), ``dv/unit/dma_hold`` ``case_firmware_answer``, ``make elab``
        on both builds (the compare adds no FTL same-cycle path), top-level
@@ -991,7 +996,8 @@ that round.
        ``flr_traffic``, ``dr09_shutdown_aer``, ``abort`` and
        ``delete_sq_traffic`` (seed 1, both builds), and on the client build
        ``identify_data`` and ``park_aer`` seed 2, ``dr04_admin_burst`` and
-       ``shutdown_normal``
+       ``shutdown_normal``, and ``admin_answer_open`` (seeds 1 and 2) and
+       ``admin_answer_cycles`` (seed 1) on both builds
    * - DR-80
      - Worked cases of the FTL same-cycle check that showed no miss. Every
        flop kind in the elaborated builds is deleted (``$aldff`` only with
