@@ -56,22 +56,34 @@ module sx_cmd_field
   // delay of a unit port leaves too little of the cycle for that. A last beat
   // that reads the word while its previous beat is being written takes that
   // beat's fields from the stage instead of the RAM.
+  //
+  // The mask and the stage select of a last beat come from flops of their
+  // own, one-hot by beat. A mask bit drives the macro mask pin of every held
+  // bit of its beat, and a select decoded from that net missed setup on boot.
+  localparam int unsigned HELD_BEATS = BEATS - 1;
+
   logic write_q;
-  logic forward_q;
+  logic [HELD_BEATS-1:0] forward_q;  // beat in the stage, for a last beat of its tag
   logic [TAG_W-1:0] write_tag_q;
-  logic [SX_SQE_BEAT_W-1:0] write_beat_q;
+  logic [HELD_BEATS-1:0] write_beat_q;  // one-hot beat in the stage
+  logic [HELD_BEATS-1:0] beat_select;
   logic [HELD_W-1:0] write_data_q;
   logic [HELD_W-1:0] beat_data;
   logic [HELD_W-1:0] held_wmask;
   logic [HELD_W-1:0] held_rdata;
 
+  for (genvar b = 0; b < HELD_BEATS; b++) begin : g_beat
+    assign beat_select[b] = 32'(beat_i.beat) == b;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_q   <= 1'b0;
-      forward_q <= 1'b0;
+      forward_q <= '0;
     end else begin
-      write_q   <= beat_valid_i && !last_beat;
-      forward_q <= last_beat && write_q && write_tag_q == TAG_W'(beat_i.tag);
+      write_q <= beat_valid_i && !last_beat;
+      forward_q <= {HELD_BEATS{last_beat && write_q && write_tag_q == TAG_W'(beat_i.tag)}} &
+          write_beat_q;
     end
   end
 
@@ -79,7 +91,7 @@ module sx_cmd_field
   always_ff @(posedge clk) begin
     if (beat_valid_i && !last_beat) begin
       write_tag_q  <= TAG_W'(beat_i.tag);
-      write_beat_q <= beat_i.beat;
+      write_beat_q <= beat_select;
       write_data_q <= beat_data;
     end
   end
@@ -101,10 +113,10 @@ module sx_cmd_field
       // With two beats only beat 0 writes, so the mask is constant
       if (BEATS == 2) begin : g_one_beat
         assign held_wmask[POSITION+:WIDTH[f]] = '1;
-        assign take_stage = forward_q;
+        assign take_stage = forward_q[0];
       end else begin : g_beat_mask
-        assign held_wmask[POSITION+:WIDTH[f]] = {WIDTH[f]{32'(write_beat_q) == FIELD_BEAT}};
-        assign take_stage = forward_q && 32'(write_beat_q) == FIELD_BEAT;
+        assign held_wmask[POSITION+:WIDTH[f]] = {WIDTH[f]{write_beat_q[FIELD_BEAT]}};
+        assign take_stage = forward_q[FIELD_BEAT];
       end
       assign fields_o[OUT+:WIDTH[f]] = take_stage ? write_data_q[POSITION+:WIDTH[f]] :
           held_rdata[POSITION+:WIDTH[f]];
@@ -138,7 +150,7 @@ module sx_cmd_field
 
   logic unused_beat;
 
-  assign unused_beat = ^{beat_i, write_beat_q};
+  assign unused_beat = ^beat_i;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

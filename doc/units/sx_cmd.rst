@@ -16,7 +16,11 @@ on the boot build the beat number decodes into all 256 mask bits and a unit
 port leaves too little of the cycle for that fan-out. When the last beat of a
 tag reads the word while the beat before it is still in that stage, the
 fields of that beat are taken from the stage, so every held field still
-appears in the cycle after the last beat.
+appears in the cycle after the last beat. The stage keeps its beat one-hot,
+and the select of the stage for a last beat has flops of its own. A mask bit
+drives the macro mask pin of every held bit of its beat (64 or 128 on the
+boot build), and when the select was decoded from the same net, the boot
+build missed setup by 502 ps before placement (``make sta BUILD=boot``).
 
 Pipeline
 --------
