@@ -434,9 +434,10 @@ gives random bits in Verilator and X in Icarus.
 
 We also ran every run of the ``make -C dv/tb test`` lists once on the
 binaries that ``make gls`` builds, with the arguments of ``make test``, on
-the netlists of the current RTL: all 96 client runs and 78 boot runs
-passed, and ``perf_4k`` and ``perf_sgl`` gave the same figures as on the RTL.
-This is not repeated by any make target.
+the netlists of an earlier RTL, before the completion gate of ``sx_dma``:
+all 96 client runs and 78 boot runs passed, and ``perf_4k`` and ``perf_sgl``
+gave the same figures as on the RTL. This is not repeated by any make
+target, and it has not been run on the current RTL.
 
 The simulation has no delays, so it checks the function of the netlist, not
 its timing. The reset check drives no traffic, so a flop without reset that

@@ -101,10 +101,12 @@ placement, and it fails when any setup slack is negative.
 because the platform's cell models of a whole build take hours to compile
 there, and Icarus, with the platform's cell models, starts it from X with idle
 inputs and checks that every handshake, interrupt and status output is 0 or 1
-through the end of reset and the 100 cycles after. The Verilator model of the
-client netlist took 25 minutes to build on eight cores under a load of about
-30, and the Icarus check 3.5 minutes, so `make gls` stays out of `.ci/run`.
-The verification plan describes both checks.
+through the end of reset and the 100 cycles after. Without synthesis, with
+two compile jobs and a load of about 10 from other builds, it took 21
+minutes on the client netlist and 17 on boot. The Verilator model took 16
+and 14 minutes of that to build, and the Icarus check about two minutes and
+one minute with its build. The model builds keep `make gls` out of
+`.ci/run`. The verification plan describes both checks.
 
 `make perf` runs `perf_4k` on both builds and `perf_sgl` on the client with
 the use case's 20,000 commands per direction, the three side by side. It
@@ -121,7 +123,7 @@ report or figure, and when a net is unrouted, a DRC violation is left or any
 slack is negative. `NUM_CORES` sets the threads of the flow (4 unless set).
 
 The layout goes unit by unit, the twelve client units and the eleven boot
-units, because a whole build (167,576 and 86,777 cells) does not fit one
+units, because a whole build (172,148 and 89,942 cells) does not fit one
 run on a 24 GiB machine, where 60,000 ASAP7 cells already take 18 GB. A unit
 laid out alone sees the rest of the design only through the port delays of
 the SDC. They are measured from the clock at one of the unit's own flops
@@ -167,11 +169,11 @@ with zero wait.
 | 4 KiB writes, same set-up, SGL1 data block | 6.0 GB/s, client | 9.45 | | `make test` (`perf_sgl`) |
 | 4 KiB reads and writes over eight 512-byte SGL data blocks in one segment | none | 3.31 reads, 3.34 writes | | `make test` (`perf_sgl`) |
 | 512-byte reads, 16 queues at depth 32 (boot: 8 queues) | 100 cycles per command | 22.8 | 39.6 | `make test` (`perf_small`) |
-| cells without RAM macros | 200,000 / 90,000 | 171,239 | 89,240 | `make synth` |
+| cells without RAM macros | 200,000 / 90,000 | 172,148 | 89,942 | `make synth` |
 | SRAM in RAM macros, at full macro capacity | 40 KiB | 36,912 bytes | 26,768 bytes | `make synth` |
-| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | +479.6 ps | +509.9 ps | `make sta` |
+| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | +480.3 ps | +533.0 ps | `make sta` |
 | total negative setup slack, same | 0 ps | 0 ps | 0 ps | `make sta` |
-| synthesized netlist: `rw_multi` in the harness, and control outputs 0 or 1 after reset from X | pass | not run on the current RTL (passed on an earlier commit, before the completion gate) | pass, on the RTL before the `sx_cmd` register stage | `make gls` |
+| synthesized netlist: `rw_multi` in the harness, and control outputs 0 or 1 after reset from X | pass | pass | pass | `make gls` |
 | RTL line coverage, both builds and the unit runs merged | 90% | 95.6% (3,267 of 3,417) | | `make coverage` |
 | RTL branch coverage, same | 90% | 95.5% (5,255 of 5,504) | | `make coverage` |
 | cover points of the test plan | all | 39 of 39 | | `make coverage` |
@@ -213,27 +215,25 @@ cover points in `doc/verification.rst`.
 Yosys report counts cells per unit. Cells exclude the RAM macros, and macro
 bytes count each macro at its full capacity. Slack is the worst setup slack
 of the unit's endpoints from `make sta`, in ps. Every figure is from one
-`make synth` and `make sta` of each whole build on the same RTL, made before
-the last one-line change to the duplicate check of the `sx_dma` completion
-gate.
+`make synth` and `make sta` of each whole build on the same RTL.
 
 | unit | client cells (budget) | client flops | client macro bytes | client slack | boot cells (budget) | boot flops | boot macro bytes | boot slack |
 |---|---|---|---|---|---|---|---|---|
 | `sx_regs` | 16,793 (11,000) | 2,489 | 1,392 | 785.2 | 11,269 (8,000) | 1,781 | 920 | 1,295.3 |
 | `sx_ctl` | 242 (300) | 27 | 0 | 1,435.5 | 237 (300) | 27 | 0 | 1,505.3 |
 | `sx_arb` | 28,436 (30,000) | 3,344 | 920 | 814.2 | 10,306 (6,000) | 1,481 | 0 | 1,368.6 |
-| `sx_sqf` | 9,928 (10,000) | 1,618 | 736 | 1,450.3 | 6,505 (7,000) | 1,001 | 552 | 1,661.2 |
-| `sx_cmd` | 8,143 (9,000) | 1,467 | 7,432 | 1,444.7 | 7,237 (8,000) | 1,388 | 3,040 | 509.9 |
-| `sx_adm` | 10,119 (9,000) | 1,471 | 1,472 | 1,017.0 | 6,789 (6,000) | 1,138 | 552 | 1,497.9 |
-| `sx_prp` | 20,188 (26,000) | 2,821 | 920 | 718.0 | 10,805 (12,000) | 1,515 | 736 | 1,600.2 |
+| `sx_sqf` | 9,729 (10,000) | 1,618 | 736 | 1,439.9 | 6,525 (7,000) | 1,001 | 552 | 1,661.2 |
+| `sx_cmd` | 8,976 (9,000) | 1,602 | 7,432 | 1,404.9 | 7,871 (8,000) | 1,527 | 3,040 | 955.9 |
+| `sx_adm` | 10,119 (9,000) | 1,471 | 1,472 | 1,017.0 | 6,789 (6,000) | 1,138 | 552 | 1,594.9 |
+| `sx_prp` | 20,478 (26,000) | 2,821 | 920 | 692.2 | 10,805 (12,000) | 1,515 | 736 | 1,600.1 |
 | `sx_hmb` | 3,746 (5,000) | 446 | 368 | 1,171.0 | | | | |
-| `sx_dma` | 15,398 (17,000) | 2,239 | 736 | 479.6 | 12,292 (11,000) | 1,853 | 736 | 533.0 |
-| `sx_buf` | 20,991 (32,000) | 2,554 | 18,616 | 944.1 | 13,984 (14,000) | 1,814 | 18,616 | 1,025.8 |
+| `sx_dma` | 15,383 (17,000) | 2,239 | 736 | 480.3 | 12,340 (11,000) | 1,853 | 736 | 533.0 |
+| `sx_buf` | 20,991 (32,000) | 2,554 | 18,616 | 976.1 | 13,984 (14,000) | 1,814 | 18,616 | 942.8 |
 | `sx_cpl` | 34,385 (28,000) | 4,626 | 4,136 | 949.9 | 8,339 (11,000) | 1,219 | 1,432 | 956.5 |
 | `sx_irq` | 2,774 (3,000) | 389 | 184 | 1,092.6 | 1,373 (1,500) | 246 | 184 | 1,348.4 |
 | `sx_nvme` top level | 96 | 1 | | | 104 | 1 | | |
-| ports | | | | 541.4 | | | | 607.2 |
-| total | 171,239 (200,000) | 23,492 | 36,912 | 479.6 | 89,240 (90,000) | 13,464 | 26,768 | 509.9 |
+| ports | | | | 589.2 | | | | 670.2 |
+| total | 172,148 (200,000) | 23,627 | 36,912 | 480.3 | 89,942 (90,000) | 13,603 | 26,768 | 533.0 |
 
 The client macros are 42 `fakeregfile_32x46`, 7 `fakeregfile_64x64`, 3
 `fakeregfile_128x64`, 3 `fakeram_256x64` and 2 `fakeram7_256x256`. The boot
@@ -246,15 +246,14 @@ fewest macro bits.
 Both builds are under their cell and macro limits. Three units are over their
 own budgets on the client build (`sx_regs`, `sx_cpl`, `sx_adm`) and four on
 boot (`sx_regs`, `sx_arb`, `sx_adm`, `sx_dma`), and the other units leave
-room for them. The boot build is 760 cells under its limit. The known issues below say what is left in each.
+room for them. The boot build is 58 cells under its limit. The known issues below say what is left in each.
 
-The `sx_cmd` figures predate the register stage in front of its field RAM,
-which adds a 128-bit (client) or 256-bit (boot) write-data register with its
-tag and beat, and a select on every held bit. They have not been measured
-again with `make synth`. `make sta BUILD=boot TOP=sx_cmd`, on the netlist
-that `make pnr TOP=sx_cmd BUILD=boot` synthesized, gives the unit alone a
-worst slack of 478.3 ps with 30% of the period as input delay, at the write
-mask of that RAM.
+On the RTL before the one-hot beat of the `sx_cmd` field stage, `make sta
+BUILD=boot` failed by 502.2 ps at 75 endpoints of `sx_cmd` (27,872.3 ps in
+total). The mask bit of a held beat, which drives the mask pins of its 64 or
+128 held bits on the field RAM macros, also chose between the stage and the
+RAM for a last beat, so the select waited for that net. The mask and the
+select now come from flops of their own (`doc/units/sx_cmd.rst`).
 
 ### Layout per unit
 
@@ -333,7 +332,8 @@ Everything in `make test` passes, and no run is listed as a known failure.
   small change can tip them as well. The runs in the table of stopped runs
   did not finish, and `sx_regs` and `sx_prp` (client), `sx_prp` and `sx_buf`
   (boot), and `sx_arb`, `sx_adm` and `sx_dma` on both builds have not been
-  laid out with the current RTL. Detailed route took
+  laid out with the current RTL. The `sx_cmd` rows of both builds predate
+  the one-hot beat of its field stage. Detailed route took
   85 minutes and 2.9 GB for boot `sx_sqf` (7,680 cells) on two threads of
   a machine shared with other builds. An earlier client `sx_cpl` run ended
   during its first detailed-route pass without a result, and its cause was
@@ -344,11 +344,12 @@ Everything in `make test` passes, and no run is listed as a known failure.
   only through the port delays of the SDC, so the wires between units and
   the skew between the reference flop and the far-end flop of the whole
   build are not measured.
-- `make gls` has not been run on the current RTL. The boot netlist passed
-  both checks on the RTL with the completion gate and the create hold but
-  before the register stage of the `sx_cmd` field RAM and the one-line
-  change to the gate's duplicate check. The client netlist passed on an
-  earlier commit, before both changes.
+- The boot build is 58 cells under its 90,000-cell limit, and `sx_cmd` on
+  the client is 24 cells under its budget. Cell counts move between
+  syntheses of units whose RTL has not changed. Two client syntheses that
+  differed only in one flop and one gate of `sx_cmd_field` gave `sx_prp`
+  20,128 and 20,478 cells and `sx_sqf` 9,780 and 9,729, so an unrelated
+  change elsewhere in the tree can take the boot build over its limit.
 - `make gls` simulates without delays, and its Verilator run takes each
   cell from its Liberty function rather than the platform's cell models.
   The reset check from X runs with idle inputs, so a flop without reset that
@@ -381,7 +382,7 @@ Everything in `make test` passes, and no run is listed as a known failure.
   the client build and 1,900 on boot, and one `fakeregfile_32x46` (184
   bytes) to each. It keeps a slot copy, an entry number and two flags for
   each of the 16 contexts and its input stage in flops. The boot `sx_dma`
-  is 1,292 cells over its budget.
+  is 1,340 cells over its budget.
 - The completion port's ready depends on the transfer answer port's ready
   in the same cycle, because a held completion waits while an event 6
   leaves with an answer (`make sta` reports the path from
