@@ -907,9 +907,9 @@ that round.
        low, while ``sx_dma_hold`` parks it at once and never waits for an
        event.
      - low
-     - Fixed. ``doc/units/sx_dma.rst`` names the gate's own event source
-       and the firmware answer compare, and ``doc/microarchitecture.rst``
-       gives source 6 and seven sources.
+     - Fixed. ``doc/units/sx_dma.rst`` and ``doc/microarchitecture.rst``
+       describe the gate's event and the firmware answer compare as built
+       (after DR-81, event 9 again shares the event output of ``sx_dma``).
      - None, a document fault. Read against ``rtl/sx_dma_hold.sv``,
        ``rtl/sx_dma.sv`` and ``rtl/sx_nvme.sv``.
    * - DR-78
@@ -1016,3 +1016,24 @@ that round.
      - none
      - None needed, apart from the false path of DR-76.
      - ``make elab`` on both builds, and the one-module design above
+   * - DR-81
+     - The seventh event source of DR-78 is taken back. It was added to
+       remove a same-cycle path from ``ftl_done_ready_i`` to
+       ``ftl_cpl_ready_o``, but that path never existed: the stage waits
+       for an event 6 that leaves from a flop of ``sx_dma_answer``, so the
+       wait is a registered condition, as OpenSTA on the ``make synth``
+       netlists of both builds before the change shows (no timed path from
+       any FTL input to ``ftl_cpl_ready_o``, ``ftl_cmd_valid_o`` or
+       ``ftl_done_valid_o``, and only ``ftl_xfer_i`` to
+       ``ftl_xfer_ready_o`` on the client). The source cost about 240 cells
+       on boot and 400 on the client in ``sx_regs``, and the boot build was
+       58 cells under its limit before the firmware answer compare.
+     - low
+     - Event 9 shares the event output of ``sx_dma`` again, and a held or
+       dropped completion waits in the stage for the cycle an event 6
+       leaves, as the FTL transfer stream rule says. ``SX_EVENT_SOURCES``
+       stays in ``sx_pkg`` (6), so ``sx_regs`` laid out alone has the
+       build's sources.
+     - ``make elab`` (FTL same-cycle check) on both builds, top-level
+       ``ftl_same_cycle`` and ``cpl_events_unread``, ``dv/unit/dma`` and
+       ``dv/unit/dma_hold`` seeds 1 to 4 on both builds

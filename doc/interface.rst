@@ -586,7 +586,8 @@ goes into its CQE as for any other command.
 Holding delays only the CQE of that slot. The FTL completion stream and the
 transfer answers keep moving: a completion waits at the port only while the
 completion unit is not taking FTL completions, while a released completion
-goes first, and never for a transfer answer or an event. An FTL may therefore hold back its next completion, or the
+goes first, or for the cycle in which an event 6 leaves, and never for a
+transfer answer. An FTL may therefore hold back its next completion, or the
 answers it takes, until an answer or a completion of its own has been taken.
 
 .. list-table::
@@ -610,8 +611,8 @@ answers it takes, until an answer or a completion of its own has been taken.
 A second completion of a slot whose first completion is held is dropped, so
 the command still gets one CQE. When every request the first one waits for
 has been answered before the second completion reaches the hold check (1
-cycle after it is taken, later only while released completions go first),
-the second is held as well and both reach the CQ. An answer
+cycle after it is taken, later only while the check waits for room in the
+event queue), the second is held as well and both reach the CQ. An answer
 taken in the cycle of the check itself still counts as open there.
 
 In a drain, open requests are answered aborted or finish as described under

@@ -263,8 +263,9 @@ reads. ``sx_dma`` takes ``seg`` and ``hmb_seg`` in turn when both are valid.
 
 ``sx_hmb`` gets ``hmb_cfg`` (``sx_hmb_cfg_t``) from ``sx_regs`` and returns
 ``hmb_busy`` for HMB_CTRL[1]. Its events go to ``sx_regs`` on event source 5
-(``EvHmb``). The completion gate of ``sx_dma`` raises event 9 on source 6
-(``EvHold``), so ``EventSources`` (``SX_EVENT_SOURCES`` in ``sx_pkg``) is 7. The boot build has no ``sx_hmb``. There
+(``EvHmb``, ``EventSources`` = 6, ``SX_EVENT_SOURCES`` in ``sx_pkg``). The
+completion gate of ``sx_dma`` raises event 9 through the event output of
+``sx_dma``. The boot build has no ``sx_hmb``. There
 ``sx_nvme`` ties its outputs off and ``sx_dma`` answers ``hmb`` requests with a
 protocol error.
 

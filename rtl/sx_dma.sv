@@ -113,8 +113,6 @@ module sx_dma
 
     output logic      ev_valid_o,
     output sx_event_t ev_o,
-    output logic      hold_ev_valid_o,  // completion gate, a source of its own
-    output sx_event_t hold_ev_o,
     output logic      idle_o
 );
 
@@ -459,7 +457,9 @@ module sx_dma
   );
 
   // TRANSFER ANSWERS
-  logic answer_idle;
+  logic      answer_idle;
+  logic      answer_ev_valid;
+  sx_event_t answer_ev;
 
   sx_dma_answer #(
       .ftl_done_t(ftl_done_t),
@@ -488,14 +488,16 @@ module sx_dma
       .slot_err_valid_o(slot_err_valid_o),
       .slot_err_o      (slot_err_o),
       .hmb_done_o      (hmb_done_o),
-      .ev_valid_o      (ev_valid_o),
-      .ev_o            (ev_o),
+      .ev_valid_o      (answer_ev_valid),
+      .ev_o            (answer_ev),
       .idle_o          (answer_idle)
   );
 
   // COMPLETION GATE
-  logic accept_open;
-  logic hold_idle;
+  logic      accept_open;
+  logic      hold_ev_valid;
+  sx_event_t hold_ev;
+  logic      hold_idle;
 
   assign accept_open = accept && !accept_direct && !(HMB && xfer_i.hmb);
 
@@ -519,10 +521,14 @@ module sx_dma
       .done_xid_i   (answer_xid),
       .answer_slot_i(fw_answer_slot_i),
       .answer_open_o(fw_answer_open_o),
-      .ev_valid_o   (hold_ev_valid_o),
-      .ev_o         (hold_ev_o),
+      .ev_busy_i    (answer_ev_valid),
+      .ev_valid_o   (hold_ev_valid),
+      .ev_o         (hold_ev),
       .idle_o       (hold_idle)
   );
+
+  assign ev_valid_o = answer_ev_valid || hold_ev_valid;
+  assign ev_o = answer_ev_valid ? answer_ev : hold_ev;
 
   // HOST MASTER
   logic mux_idle;

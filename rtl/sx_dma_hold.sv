@@ -30,6 +30,7 @@ module sx_dma_hold
     input  logic [SX_SLOT_W-1:0] answer_slot_i,
     output logic                 answer_open_o,
 
+    input  logic      ev_busy_i,   // the answer event leaves in this cycle
     output logic      ev_valid_o,
     output sx_event_t ev_o,
     output logic      idle_o
@@ -131,6 +132,7 @@ module sx_dma_hold
   logic [ENTRIES-1:0] ready_q;  // every request it waited for has answered
   logic [ENTRY_W-1:0] free_entry;
   logic               free_any;
+  logic               ev_room;
 
   always_comb begin
     free_entry = '0;
@@ -148,8 +150,8 @@ module sx_dma_hold
   assign show_release = out_busy_q && !stage_shown_q;
   assign pass = stage_valid_q && !stage_held_q;
   assign drop = stage_valid_q && stage_held_q && duplicate;
-  assign park = stage_valid_q && stage_held_q && !duplicate && free_any;
-  assign leave = (pass && !show_release && out_ready_i) || drop || park;
+  assign park = stage_valid_q && stage_held_q && !duplicate && free_any && ev_room;
+  assign leave = (pass && !show_release && out_ready_i) || (drop && ev_room) || park;
 
   // RELEASE
   // The last open request of an entry answers, and the entry goes to the
@@ -289,21 +291,27 @@ module sx_dma_hold
   end
 
   // EVENT
-  // The gate has an event source of its own, so a held or dropped
-  // completion never waits for the answer events of sx_dma.
+  // The answer event of sx_dma goes first, and a held or dropped completion
+  // waits in the stage while its event cannot be queued.
+  logic                 ev_pending_q;
   logic                 ev_duplicate_q;
   logic [SX_SLOT_W-1:0] ev_slot_q;
 
+  assign ev_valid_o = ev_pending_q && !ev_busy_i;
+  assign ev_room = !ev_pending_q || !ev_busy_i;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_valid_o     <= 1'b0;
+      ev_pending_q   <= 1'b0;
       ev_duplicate_q <= 1'b0;
       ev_slot_q      <= '0;
     end else begin
-      ev_valid_o <= park || drop;
-      if (park || drop) begin
+      if (park || (drop && ev_room)) begin
+        ev_pending_q   <= 1'b1;
         ev_duplicate_q <= drop;
         ev_slot_q      <= stage_q.slot;
+      end else if (ev_valid_o) begin
+        ev_pending_q <= 1'b0;
       end
     end
   end
@@ -314,7 +322,7 @@ module sx_dma_hold
     ev_o.info = {ev_duplicate_q, 7'd0, 8'(ev_slot_q)};
   end
 
-  assign idle_o = !stage_valid_q && (valid_q == '0) && !read_q && !out_busy_q && !ev_valid_o;
+  assign idle_o = !stage_valid_q && (valid_q == '0) && !read_q && !out_busy_q && !ev_pending_q;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

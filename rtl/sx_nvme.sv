@@ -68,7 +68,6 @@ module sx_nvme
   localparam int unsigned EV_DMA = 3;
   localparam int unsigned EV_IRQ = 4;
   localparam int unsigned EV_HMB = 5;
-  localparam int unsigned EV_HOLD = 6;
   localparam int unsigned VECTORS = CFG.msix_vectors;
 
   localparam int unsigned IDLE_UNITS = 10;
@@ -807,8 +806,6 @@ module sx_nvme
       .msix_b_resp_o         (msix_b_resp),
       .ev_valid_o            (ev_valid[EV_DMA]),
       .ev_o                  (ev[EV_DMA]),
-      .hold_ev_valid_o       (ev_valid[EV_HOLD]),
-      .hold_ev_o             (ev[EV_HOLD]),
       .idle_o                (dma_idle)
   );
 

@@ -496,7 +496,7 @@ package sx_pkg;
   } sx_event_t;
 
   // Units that raise events to sx_regs, each on a port of its own
-  localparam int unsigned SX_EVENT_SOURCES = 7;
+  localparam int unsigned SX_EVENT_SOURCES = 6;
 
   // QUEUE CONFIGURATION
   typedef struct packed {

@@ -239,9 +239,13 @@ handshake at its own input, so ``sx_nvme`` no longer passes it in.
   already waited for is dropped with event 9 and bit 15 set, because a
   context records one entry only. This happens only when the FTL sends a
   second completion for a slot.
-- Event 9. A held or dropped completion raises its event from a register
-  in the next cycle, on an event source of its own in ``sx_regs``, so the
-  stage never waits for the answer events of ``sx_dma``.
+- Event 9. A held or dropped completion leaves its event in a one-entry
+  register, which the answer event 6 passes. The stage waits while that
+  register is full and event 6 leaves, so no event is lost and the stream
+  waits at most one cycle per event 6 (one every 4 cycles at most). The
+  wait comes from registers only (event 6 leaves from a flop of
+  ``sx_dma_answer``), so it adds no same-cycle path from ``ftl_done_ready_i``
+  to ``ftl_cpl_ready_o``.
 - Firmware answers. The slot of the answer at the head of the mailbox
   answer queue is compared with the 16 open contexts and with a request
   taken in the same cycle. ``sx_nvme`` keeps the answer from ``sx_adm``

@@ -74,8 +74,6 @@ module tb_dma;
   logic gated_valid, gated_ready;
   sx_ftl_cpl_t gated;
   sx_event_t ev;
-  logic hold_ev_valid;
-  sx_event_t hold_ev;
   logic [SX_SLOT_W-1:0] fw_answer_slot;
   logic fw_answer_open;
   logic idle;
@@ -170,8 +168,6 @@ module tb_dma;
       .msix_b_resp_o         (msix_b_resp),
       .ev_valid_o            (ev_valid),
       .ev_o                  (ev),
-      .hold_ev_valid_o       (hold_ev_valid),
-      .hold_ev_o             (hold_ev),
       .idle_o                (idle)
   );
 
@@ -312,7 +308,6 @@ module tb_dma;
   int unsigned cpl_done_at[SERIALS];  // cycle it reached sx_cpl
   int sink_mode;  // 0 random ready towards sx_cpl, 1 always ready
   int done_mode;  // 0 random answer ready, 1 answers withheld, 2 always ready
-  bit seg_hold;  // segment requests and segments withheld
 
   function automatic void offer_completion(int unsigned slot, sx_cpl_kind_e kind);
     if (ftl_cpl_valid) $fatal(1, "completion offered over one not yet taken");
@@ -403,15 +398,15 @@ module tb_dma;
     int unsigned slot;
     n_held_events++;
     if (event_q.size() == 0) begin
-      $error("event %p with no completion held", hold_ev);
+      $error("event %p with no completion held", ev);
       return;
     end
     serial = event_q.pop_front();
     slot = int'(cpl_sent[serial].slot);
-    if (int'(hold_ev.info[7:0]) != slot || hold_ev.info[14:8] != '0 || hold_ev.qid != '0 || hold_ev.detail)
-      $error("event %p for completion %0d of slot %0d", hold_ev, serial, slot);
+    if (int'(ev.info[7:0]) != slot || ev.info[14:8] != '0 || ev.qid != '0 || ev.detail)
+      $error("event %p for completion %0d of slot %0d", ev, serial, slot);
     cpl_event_seen[serial] = 1'b1;
-    if (hold_ev.info[15]) begin
+    if (ev.info[15]) begin
       if (!cpl_dup_allowed[serial])
         $error("completion %0d of slot %0d dropped with no earlier one held", serial, slot);
       cpl_state[serial] = CPL_DROPPED;
@@ -1033,13 +1028,10 @@ module tb_dma;
     end
     if (cqe_b_valid) n_cqe_b++;
 
-    // Gate events, and protocol events, each for a request answered without
-    // a walk
-    if (hold_ev_valid) begin
-      if (hold_ev.code != SX_EV_CPL_HELD) $error("unexpected gate event %p", hold_ev);
+    // Protocol events, each for a request answered without a walk
+    if (ev_valid && ev.code == SX_EV_CPL_HELD) begin
       cpl_event();
-    end
-    if (ev_valid) begin
+    end else if (ev_valid) begin
       tag = int'(ev.info[15:8]);
       n_events++;
       if (ev.code != SX_EV_FTL_PROTOCOL || !ev_expected[tag] || ev_slot[tag] != int'(ev.info[7:0]))
@@ -1225,9 +1217,9 @@ module tb_dma;
     end
 
     // Segment source with gaps
-    seg_valid = !seg_hold && seg_q.size() > 0 && $urandom_range(0, 3) != 0;
+    seg_valid = seg_q.size() > 0 && $urandom_range(0, 3) != 0;
     seg = (seg_q.size() > 0) ? seg_q[0] : '0;
-    seg_req_ready = !seg_hold && ($urandom_range(0, 2) != 0);
+    seg_req_ready = ($urandom_range(0, 2) != 0);
     hmb_seg_valid = hmb_seg_q.size() > 0 && $urandom_range(0, 3) != 0;
     hmb_seg = (hmb_seg_q.size() > 0) ? hmb_seg_q[0] : '0;
     hmb_req_ready = ($urandom_range(0, 3) != 0);
@@ -1593,9 +1585,6 @@ module tb_dma;
     int unsigned slot;
     int unsigned delays[4] = '{1, 2, 5, 200};
     int unsigned lengths[2] = '{512, 16384};
-    int unsigned lag;
-    int unsigned serial3;
-    int unsigned unused_at;
     held_before = n_cpl_held;
     events_before = n_events;
 
@@ -1648,51 +1637,6 @@ module tb_dma;
     done_mode = 0;
     hsettle();
 
-    // An FTL protocol event leaves while the event of a held completion
-    // waits, and a second held completion parks behind it. The completion
-    // after them must still be taken in the cycle it is offered. First the
-    // cycles from a request of a slot never owned to its event are measured.
-    // Segments are withheld, so the answer of that request has the context
-    // RAM to itself and both passes take the same number of cycles.
-    seg_hold = 1'b1;
-    xfer = directed_request(50, 0);
-    xfer_valid = 1'b1;
-    hstep();
-    if (!xfer_taken) $fatal(1, "hold cases: request not taken at once");
-    at = cycle;
-    for (int w = 0; w < 50 && !(ev_valid && ev.code == SX_EV_FTL_PROTOCOL); w++) hstep();
-    if (!(ev_valid && ev.code == SX_EV_FTL_PROTOCOL)) $fatal(1, "hold cases: no protocol event");
-    lag = cycle - at;
-    hsettle();
-    own_event(1, 52);
-    hstep();
-    open_request(51, 16384, tag);
-    open_request(52, 16384, tag2);
-    xfer = directed_request(53, 0);
-    xfer_valid = 1'b1;
-    hstep();
-    if (!xfer_taken || lag < 4) $fatal(1, "hold cases: protocol request not placed");
-    at = cycle;
-    repeat (lag - 2) hstep();
-    take_completion(51, serial, unused_at);
-    take_completion(52, serial2, unused_at);
-    offer_completion(54, SX_CPL_SLOT);
-    serial3 = cpl_serial;
-    if (!(ev_valid && ev.code == SX_EV_FTL_PROTOCOL) || cycle != at + lag)
-      $fatal(1, "hold cases: protocol event not in the cycle planned");
-    if (!cpl_was_held[serial] || !cpl_was_held[serial2])
-      $fatal(1, "hold cases: completions of slots 51 and 52 not held");
-    hstep();
-    if (!cpl_taken) $error("hold cases: completion not taken while a protocol event left");
-    for (int w = 0; w < 20 && ftl_cpl_valid; w++) hstep();
-    seg_hold = 1'b0;
-    done_mode = 2;
-    wait_done(serial);
-    wait_done(serial2);
-    wait_done(serial3);
-    done_mode = 0;
-    hsettle();
-
     // Two held slots at once
     open_request(42, 16384, tag);
     open_request(43, 512, tag2);
@@ -1739,8 +1683,8 @@ module tb_dma;
     done_mode = 0;
     hsettle();
 
-    if (n_cpl_held - held_before != 15 || n_cpl_dup != 0 || n_events - events_before != 3)
-      $fatal(1, "hold cases: %0d held, %0d dropped, %0d protocol events, expected 15, 0 and 3",
+    if (n_cpl_held - held_before != 13 || n_cpl_dup != 0 || n_events - events_before != 1)
+      $fatal(1, "hold cases: %0d held, %0d dropped, %0d protocol events, expected 13, 0 and 1",
              n_cpl_held - held_before, n_cpl_dup, n_events - events_before);
     if (event_q.size() != 0 || pass_q.size() != 0) $fatal(1, "hold cases: completions left over");
   endtask
@@ -1803,7 +1747,6 @@ module tb_dma;
     answer_draw = 32'h2f6b_1d09;
     sink_mode = 1;
     done_mode = 0;
-    seg_hold = 1'b0;
     cpl_serial = 0;
     cpl_taken = 1'b0;
     own_cmd_slot = '0;

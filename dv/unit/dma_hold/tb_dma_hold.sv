@@ -26,6 +26,7 @@ module tb_dma_hold;
   logic        [    XID_W-1:0] done_xid;
   logic        [SX_SLOT_W-1:0] answer_slot;
   logic                        answer_open;
+  logic                        ev_busy;
   logic                        ev_valid;
   sx_event_t                   ev;
   logic                        idle;
@@ -49,6 +50,7 @@ module tb_dma_hold;
       .done_xid_i   (done_xid),
       .answer_slot_i(answer_slot),
       .answer_open_o(answer_open),
+      .ev_busy_i    (ev_busy),
       .ev_valid_o   (ev_valid),
       .ev_o         (ev),
       .idle_o       (idle)
@@ -93,6 +95,7 @@ module tb_dma_hold;
     done_fire   = 1'b0;
     done_xid    = '0;
     answer_slot = '0;
+    ev_busy     = 1'b0;
     out_ready   = !out_stall;
   endtask
 

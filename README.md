@@ -358,7 +358,7 @@ Everything in `make test` passes, and no run is listed as a known failure.
 - Units over their own budgets (the builds are under their limits). `sx_regs`
   keeps the firmware configuration registers and the event queue in flops,
   because `sx_cmd`, `sx_prp`, `sx_arb` and `sx_irq` read the configuration
-  every cycle and the queue takes an event from each of seven sources in one
+  every cycle and the queue takes an event from each of six sources in one
   cycle. `sx_cpl` on the client keeps the per-CQ allocation tail, phase and
   list head and tail (about 1,900 flop bits) in flops, and its per-slot
   tables could be laid out in 3,072 bytes with more writers on one word,
