@@ -97,17 +97,19 @@ recovery and removal checks, because the reset net is not buffered before
 placement, and it fails when any setup slack is negative.
 
 `make gls` simulates the `1_2_yosys.v` netlist of both builds, after a
-`make synth` of any build whose netlist is older than the RTL. The harness runs
-`rw_multi` on it in Verilator, with each cell taken from its Liberty function
-because the platform's cell models of a whole build take hours to compile
-there, and Icarus, with the platform's cell models, starts it from X with idle
-inputs and checks that every handshake, interrupt and status output is 0 or 1
-through the end of reset and the 100 cycles after. Without synthesis, with
-two compile jobs and a load of about 10 from other builds, it took 21
-minutes on the client netlist and 17 on boot. The Verilator model took 16
-and 14 minutes of that to build, and the Icarus check about two minutes and
-one minute with its build. The model builds keep `make gls` out of
-`.ci/run`. The verification plan describes both checks.
+`make synth` of any build whose netlist is older than the RTL. The harness
+runs `rw_multi` on it in Verilator, with each cell taken from its Liberty
+function because the platform's cell models of a whole build take hours to
+compile there, and Icarus, with the platform's cell models, starts it from X
+with idle inputs and checks that every handshake, interrupt and status
+output is 0 or 1 through the end of reset and the 100 cycles after. Without
+synthesis, with two compile jobs, a load of 8 to 13 from other builds and
+one of our syntheses beside it, it took 25 minutes on the client netlist and
+12 on boot. The Yosys conversion of the cells took 3 and 1 minutes of that,
+the Verilator model 21 and 10 minutes to build, and `rw_multi` and the
+Icarus check with its build about a minute and a half on each. The model
+builds keep `make gls` out of `.ci/run`. The verification plan describes
+both checks.
 
 `make perf` runs `perf_4k` on both builds and `perf_sgl` on the client with
 the use case's 20,000 commands per direction, the three side by side. It
@@ -124,7 +126,7 @@ report or figure, and when a net is unrouted, a DRC violation is left or any
 slack is negative. `NUM_CORES` sets the threads of the flow (4 unless set).
 
 The layout goes unit by unit, the twelve client units and the eleven boot
-units, because a whole build (172,148 and 89,942 cells) does not fit one
+units, because a whole build (171,999 and 89,806 cells) does not fit one
 run on a 24 GiB machine, where 60,000 ASAP7 cells already take 18 GB. A unit
 laid out alone sees the rest of the design only through the port delays of
 the SDC. They are measured from the clock at one of the unit's own flops
@@ -170,10 +172,10 @@ with zero wait.
 | 4 KiB writes, same set-up, SGL1 data block | 6.0 GB/s, client | 9.45 | | `make test` (`perf_sgl`) |
 | 4 KiB reads and writes over eight 512-byte SGL data blocks in one segment | none | 3.31 reads, 3.34 writes | | `make test` (`perf_sgl`) |
 | 512-byte reads, 16 queues at depth 32 (boot: 8 queues) | 100 cycles per command | 22.8 | 39.6 | `make test` (`perf_small`) |
-| cells without RAM macros | 200,000 / 90,000 | 172,148 | 89,942 | `make synth` |
+| cells without RAM macros | 200,000 / 90,000 | 171,999 | 89,806 | `make synth` |
 | SRAM in RAM macros, at full macro capacity | 40 KiB | 36,912 bytes | 26,768 bytes | `make synth` |
-| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | +480.3 ps | +533.0 ps | `make sta` |
-| total negative setup slack, same | 0 ps | 0 ps | 0 ps | `make sta` |
+| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | -197.5 ps (fails, `sx_adm`) | +533.0 ps | `make sta` |
+| total negative setup slack, same | 0 ps | -3,160.0 ps at 16 endpoints | 0 ps | `make sta` |
 | synthesized netlist: `rw_multi` in the harness, and control outputs 0 or 1 after reset from X | pass | pass | pass | `make gls` |
 | RTL line coverage, both builds and the unit runs merged | 90% | 95.6% (3,267 of 3,417) | | `make coverage` |
 | RTL branch coverage, same | 90% | 95.5% (5,255 of 5,504) | | `make coverage` |
@@ -220,21 +222,21 @@ of the unit's endpoints from `make sta`, in ps. Every figure is from one
 
 | unit | client cells (budget) | client flops | client macro bytes | client slack | boot cells (budget) | boot flops | boot macro bytes | boot slack |
 |---|---|---|---|---|---|---|---|---|
-| `sx_regs` | 16,793 (11,000) | 2,489 | 1,392 | 785.2 | 11,269 (8,000) | 1,781 | 920 | 1,295.3 |
-| `sx_ctl` | 242 (300) | 27 | 0 | 1,435.5 | 237 (300) | 27 | 0 | 1,505.3 |
-| `sx_arb` | 28,436 (30,000) | 3,344 | 920 | 814.2 | 10,306 (6,000) | 1,481 | 0 | 1,368.6 |
-| `sx_sqf` | 9,729 (10,000) | 1,618 | 736 | 1,439.9 | 6,525 (7,000) | 1,001 | 552 | 1,661.2 |
-| `sx_cmd` | 8,976 (9,000) | 1,602 | 7,432 | 1,404.9 | 7,871 (8,000) | 1,527 | 3,040 | 955.9 |
-| `sx_adm` | 10,119 (9,000) | 1,471 | 1,472 | 1,017.0 | 6,789 (6,000) | 1,138 | 552 | 1,594.9 |
-| `sx_prp` | 20,478 (26,000) | 2,821 | 920 | 692.2 | 10,805 (12,000) | 1,515 | 736 | 1,600.1 |
-| `sx_hmb` | 3,746 (5,000) | 446 | 368 | 1,171.0 | | | | |
-| `sx_dma` | 15,383 (17,000) | 2,239 | 736 | 480.3 | 12,340 (11,000) | 1,853 | 736 | 533.0 |
-| `sx_buf` | 20,991 (32,000) | 2,554 | 18,616 | 976.1 | 13,984 (14,000) | 1,814 | 18,616 | 942.8 |
-| `sx_cpl` | 34,385 (28,000) | 4,626 | 4,136 | 949.9 | 8,339 (11,000) | 1,219 | 1,432 | 956.5 |
-| `sx_irq` | 2,774 (3,000) | 389 | 184 | 1,092.6 | 1,373 (1,500) | 246 | 184 | 1,348.4 |
-| `sx_nvme` top level | 96 | 1 | | | 104 | 1 | | |
-| ports | | | | 589.2 | | | | 670.2 |
-| total | 172,148 (200,000) | 23,627 | 36,912 | 480.3 | 89,942 (90,000) | 13,603 | 26,768 | 533.0 |
+| `sx_regs` | 16,827 (11,000) | 2,489 | 1,392 | 1,118.5 | 11,033 (8,000) | 1,781 | 920 | 1,134.1 |
+| `sx_ctl` | 242 (300) | 27 | 0 | 1,235.5 | 239 (300) | 27 | 0 | 1,569.5 |
+| `sx_arb` | 28,436 (30,000) | 3,344 | 920 | 814.3 | 10,427 (6,000) | 1,481 | 0 | 1,317.6 |
+| `sx_sqf` | 10,082 (10,000) | 1,618 | 736 | 1,511.3 | 6,487 (7,000) | 1,001 | 552 | 1,661.0 |
+| `sx_cmd` | 8,900 (9,000) | 1,602 | 7,432 | 1,433.6 | 7,880 (8,000) | 1,527 | 3,040 | 1,062.5 |
+| `sx_adm` | 10,425 (9,000) | 1,471 | 1,472 | -197.5 | 6,754 (6,000) | 1,138 | 552 | 1,036.8 |
+| `sx_prp` | 20,054 (26,000) | 2,821 | 920 | 726.3 | 10,533 (12,000) | 1,515 | 736 | 1,600.5 |
+| `sx_hmb` | 3,575 (5,000) | 446 | 368 | 1,166.1 | | | | |
+| `sx_dma` | 15,435 (17,000) | 2,239 | 736 | 479.6 | 12,478 (11,000) | 1,853 | 736 | 533.0 |
+| `sx_buf` | 20,765 (32,000) | 2,554 | 18,616 | 1,005.0 | 14,131 (14,000) | 1,814 | 18,616 | 897.3 |
+| `sx_cpl` | 34,385 (28,000) | 4,626 | 4,136 | 949.9 | 8,345 (11,000) | 1,219 | 1,432 | 937.7 |
+| `sx_irq` | 2,774 (3,000) | 389 | 184 | 1,109.1 | 1,392 (1,500) | 246 | 184 | 1,356.1 |
+| `sx_nvme` top level | 99 | 1 | | | 107 | 1 | | |
+| ports | | | | 589.2 | | | | 667.8 |
+| total | 171,999 (200,000) | 23,627 | 36,912 | -197.5 | 89,806 (90,000) | 13,603 | 26,768 | 533.0 |
 
 The client macros are 42 `fakeregfile_32x46`, 7 `fakeregfile_64x64`, 3
 `fakeregfile_128x64`, 3 `fakeram_256x64` and 2 `fakeram7_256x256`. The boot
@@ -244,10 +246,21 @@ array of 1,024 bits and more into macros, and the 1R1W wrapper folds narrow
 tables into macro words through the write mask and picks the shape with the
 fewest macro bits.
 
-Both builds are under their cell and macro limits. Three units are over their
-own budgets on the client build (`sx_regs`, `sx_cpl`, `sx_adm`) and four on
-boot (`sx_regs`, `sx_arb`, `sx_adm`, `sx_dma`), and the other units leave
-room for them. The boot build is 58 cells under its limit. The known issues below say what is left in each.
+Both builds are under their cell and macro limits. Four units are over their
+own budgets on the client build (`sx_regs`, `sx_cpl`, `sx_adm`, `sx_sqf`) and
+five on boot (`sx_regs`, `sx_arb`, `sx_adm`, `sx_dma`, `sx_buf`), and the other
+units leave room for them. The boot build is 194 cells under its limit. The
+known issues below say what is left in each.
+
+`make sta BUILD=client` fails by 197.5 ps at 16 endpoints of `sx_adm` (3,160.0
+ps in total), the write mask pins of the count RAM of `sx_adm_queue`. The low
+bits of the write address pick the mask lane of the folded macro word, and
+the address was chosen by the same check result that enables the write, so
+the mask waited for the whole check. The mapped net ends in an `AOI221x1`
+and an `INVx1` that drive 17 and 16 loads of about 80 fF each, with slews of
+1.7 and 0.8 ns. The RTL of `sx_adm` has not changed since the run before, in
+which its worst slack was +1,017.0 ps with 10,119 cells, against 10,425 cells
+now.
 
 On the RTL before the one-hot beat of the `sx_cmd` field stage, `make sta
 BUILD=boot` failed by 502.2 ps at 75 endpoints of `sx_cmd` (27,872.3 ps in
@@ -339,18 +352,24 @@ Everything in `make test` passes, and no run is listed as a known failure.
   a machine shared with other builds. An earlier client `sx_cpl` run ended
   during its first detailed-route pass without a result, and its cause was
   not found. A release needs every unit of both builds through `make pnr`.
+- `make sta BUILD=client` fails by 197.5 ps at the count RAM write mask of
+  `sx_adm` (see the area and timing section), so the client build does not
+  meet 360 MHz on its synthesized netlist. The boot build meets it with
+  +533.0 ps.
 - Timing of the whole builds at 360 MHz is measured only on the synthesized
   netlist at the slow corner, before placement (`make sta`). No whole-build
   layout has been run. A unit laid out alone meets the paths to other units
   only through the port delays of the SDC, so the wires between units and
   the skew between the reference flop and the far-end flop of the whole
   build are not measured.
-- The boot build is 58 cells under its 90,000-cell limit, and `sx_cmd` on
-  the client is 24 cells under its budget. Cell counts move between
-  syntheses of units whose RTL has not changed. Two client syntheses that
-  differed only in one flop and one gate of `sx_cmd_field` gave `sx_prp`
-  20,128 and 20,478 cells and `sx_sqf` 9,780 and 9,729, so an unrelated
-  change elsewhere in the tree can take the boot build over its limit.
+- The boot build is 194 cells under its 90,000-cell limit. Cell counts move
+  between syntheses of units whose RTL has not changed. Two client syntheses
+  that differed only in one flop and one gate of `sx_cmd_field` gave `sx_prp`
+  20,128 and 20,478 cells and `sx_sqf` 9,780 and 9,729. The firmware answer
+  hold, which changed only `sx_dma`, `sx_regs` and the top level, moved
+  client `sx_adm` from 10,119 to 10,425 cells and boot `sx_buf` from 13,984
+  to 14,131, over its budget of 14,000. An unrelated change elsewhere in the
+  tree can therefore take the boot build over its limit.
 - `make gls` simulates without delays, and its Verilator run takes each
   cell from its Liberty function rather than the platform's cell models.
   The reset check from X runs with idle inputs, so a flop without reset that
@@ -368,6 +387,8 @@ Everything in `make test` passes, and no run is listed as a known failure.
   The slot ownership table of `sx_dma` (256 and 64 flops with its check)
   added about 2,000 cells on the client and 560 on boot, and splitting
   `sx_dma` into its intake, flags and answer modules about 180 and 110.
+  Client `sx_sqf` (82 cells over) and boot `sx_buf` (131 over) went over
+  their budgets with no change to their RTL.
 - The macro bytes of `sx_cmd` (7,432), `sx_cpl` (4,136) and `sx_adm` (1,472)
   on the client build are above the shares of 6,500, 3,500 and 1,024 they
   were given, and the build total is under its 40 KiB.
