@@ -418,17 +418,17 @@ module sx_adm_queue
       count_raddr = map_addr_t'(qid_q - 1'b1);
     end
 
-    count_we = 1'b0;
+    // Only the enable waits for the check. The low address bits pick the
+    // write mask of the folded macro word, and the check came too late for
+    // the mask pins.
+    count_we = dec_pending_q ||
+        (check_fire && check_ok && kind_q inside {CMD_CREATE_CQ, CMD_CREATE_SQ});
     count_waddr = map_addr_t'(qid_q - 1'b1);
     count_wdata = '0;
     if (dec_pending_q) begin
-      count_we = 1'b1;
       count_waddr = del_cq_q;
       count_wdata = cq_count - 1'b1;
-    end else if (check_fire && check_ok && kind_q == CMD_CREATE_CQ) begin
-      count_we = 1'b1;
-    end else if (check_fire && check_ok && kind_q == CMD_CREATE_SQ) begin
-      count_we = 1'b1;
+    end else if (kind_q == CMD_CREATE_SQ) begin
       count_waddr = map_addr_t'(cqid - 1'b1);
       count_wdata = cq_count + 1'b1;
     end

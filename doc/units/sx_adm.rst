@@ -116,15 +116,19 @@ Deletes and Aborts are checked as below. A failure of a delete sets DNR.
    * - Abort: four Aborts pending
      - Abort Command Limit Exceeded (SCT 1, SC 0x03), DW0 bit 0 set
 
-The CQ of every created SQ and the number of created SQs on every CQ are
-two 1R1W RAMs indexed by QID - 1 (on the client build 64 x 7 bits each,
-widened to 16 bits so that each is one ``fakeregfile_64x64``; on boot 8 x 4
-bits in flops). A command in the field register reads both in the first cycle
-in which it is not blocked and is checked one cycle later, so the Delete I/O
-CQ check is one read of the CQ's count. Create I/O SQ writes its CQ and the
-incremented count of that CQ, and Create I/O CQ writes a zero count, so a
-count left from before ``ctl.clear`` is never read. Delete I/O SQ reads its
-CQ's count when it starts and writes it back decremented a cycle later. The
+The CQ of every created SQ and the number of created SQs on every CQ are two
+1R1W RAMs indexed by QID - 1 (on the client build 64 x 7 bits each, widened to
+16 bits, which the RAM wrapper folds two to a word of one
+``fakeregfile_32x46``; on boot 8 x 4 bits in flops). A command in the field
+register reads both in the first cycle in which it is not blocked and is
+checked one cycle later, so the Delete I/O CQ check is one read of the CQ's
+count. Create I/O SQ writes its CQ and the incremented count of that CQ, and
+Create I/O CQ writes a zero count, so a count left from before ``ctl.clear``
+is never read. Delete I/O SQ reads its CQ's count when it starts and writes it
+back decremented a cycle later. The count RAM takes its write address and data
+from the pending decrement and the command kind alone, and only its write
+enable waits for the check, because the low address bit picks the mask lane of
+the folded word and the check result came too late for the mask pins. The
 delete blocks every later hardware command until it ends, so none of them can
 see the count before the SQ is gone. Delete I/O CQ clears the bitmap bit and
 sends ``cq_cfg`` with ``create`` = 0.
