@@ -639,7 +639,8 @@ depend on that write response.
    * - in a cycle in which the answer is at the head of the queue
      - outcome
    * - a request of the slot is taken
-     - the request is owned and open, and the answer is not taken
+     - the request is owned and holds the answer in this cycle, so the
+       answer is not taken
    * - a request of the slot taken 1 or 2 cycles before is still in its
        ownership check
      - the request is open, and the answer is not taken

@@ -141,7 +141,10 @@ firmware register file in ``sx_regs`` reads the head entry through
 ``mbx_rd_index`` and ``mbx_rd_data`` (dword 0 to 15, one cycle after the
 index), pops it with
 ``mbx_pop``, and passes firmware's answer as ``mbx_answer`` (slot, status,
-DW0), which ``sx_adm`` posts with ``adm_done``. ``mbx_room_free`` pulses once
+DW0), which ``sx_adm`` posts with ``adm_done``. The top level takes
+``mbx_answer`` to ``sx_adm`` only while ``fw_answer_open`` of ``sx_dma`` is
+low. ``sx_dma`` compares ``fw_answer_slot`` with its open transfer requests
+and with a request taken in the same cycle. ``mbx_room_free`` pulses once
 for every admin entry that has left the mailbox or was handled in hardware.
 
 PRP and SGL segments
