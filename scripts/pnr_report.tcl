@@ -70,12 +70,19 @@ foreach net [[ord::get_db_block] getNets] {
 }
 
 # RESULTS
+if { [lsort $::env(CORNERS)] ne {BC WC} } {
+  give_up "corners are $::env(CORNERS), not WC and BC"
+}
 set failed [expr { $unrouted > 0 || $drc_count > 0 || $flow_setup < 0 || $flow_hold < 0 }]
 puts [format "cells %d, core area %.1f um^2, utilization %.1f%%" $cells $core_area $utilization]
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup -max hold -min} {
     set worst [worst_slack -corner $corner $min_max]
     set total [total_negative_slack -corner $corner $min_max]
+    # With no clocked path the slack comes back as a huge number
+    if { abs($worst) > 1e6 } {
+      give_up "$corner $check: no timed path"
+    }
     puts [format "%s %s: worst slack %.1f ps, total negative slack %.1f ps" \
       $corner $check $worst $total]
     if { $worst < 0 } {
