@@ -32,9 +32,9 @@ commands, PRP only).
 - Round robin and weighted round robin with an urgent class and arbitration
   burst, with one-stage credit, slot, tag and mailbox accounting, batched SQE
   fetch of up to 8 entries, 16 fetch tags, out-of-order and interleaved read
-  returns, in-order SQ head retirement. A fetch pick held off by doorbell
-  traffic holds BAR0 write beats for at most 6 cycles, so doorbells cannot
-  starve fetching.
+  returns, in-order SQ head retirement. While doorbell traffic holds off a
+  fetch pick, BAR0 write beats are held, so doorbells cannot starve fetching.
+  A pick is held off for at most 6 cycles and BAR0 write beats for at most 8.
 - Invalid doorbell writes (missing queue, value past the size, an SQ tail that
   moves back over submitted entries, a CQ head outside the posted entries)
   ignored and reported to firmware.
@@ -390,8 +390,9 @@ Everything in `make test` passes, and no run is listed as a known failure.
   Client `sx_sqf` (82 cells over) and boot `sx_buf` (131 over) went over
   their budgets with no change to their RTL.
 - The macro bytes of `sx_cmd` (7,432), `sx_cpl` (4,136) and `sx_adm` (1,472)
-  on the client build are above the shares of 6,500, 3,500 and 1,024 they
-  were given, and the build total is under its 40 KiB.
+  on the client build are above the per-unit macro shares of the area plan
+  (6,500, 3,500 and 1,024). `syn/budgets.txt` does not hold these shares and
+  `make area` does not check them. The build total is under its 40 KiB.
 - An FTL completion taken while a transfer request of its slot is open is
   held in `sx_dma` until the request has answered and is reported with
   event 9. A firmware answer of an admin slot waits at the head of the
@@ -455,6 +456,9 @@ Everything in `make test` passes, and no run is listed as a known failure.
 - The queue-protocol model leaves out the abrupt shutdown, which drains as a
   CC.EN clear does, and the other cases listed in `doc/models.rst`. It takes
   220 s on two threads (`make model`), against its five-minute limit.
-- FW_STATUS[3] is masked in the cycle the FW_CTRL[2] write is acknowledged,
-  but the `sx_regs` testbench reads it only after the B response, so that
-  cycle is not checked.
+- FW_STATUS[3] falls in the cycle BVALID of the FW_CTRL[2] write rises.
+  `test_flush_status_cycle` of `dv/unit/regs` checks that cycle and the ones
+  around it against a stand-in for `sx_ctl`, but no top-level test checks it.
+- An Abort matches by SQID and CID only. When its target completed before
+  the Abort was checked, one later command with that CID on that SQ can
+  complete with Command Abort Requested.
