@@ -133,8 +133,10 @@ case already, the row says so and names the test that now shows it.
 Second review
 -------------
 
-A second reading of the plan found four more cases. Each was settled in the
-specification before or while the units were built.
+A second reading of the plan found four more cases (DR-13 to DR-16). Each
+was settled in the specification before or while the units were built. Rows
+DR-17 to DR-30 of the same table come from the later review of the drain,
+delete, Abort, SGL, HMB, arbitration and coalescing designs described above.
 
 .. list-table::
    :header-rows: 1
@@ -252,8 +254,7 @@ specification before or while the units were built.
        would hang.
      - high
      - ``sx_cpl`` passes kind-1 answers to ``sx_adm`` in the top level.
-     - ``dv/unit/cpl``, ``dv/unit/adm``, top-level test ``abort`` (a known
-       issue, see the README)
+     - ``dv/unit/cpl``, ``dv/unit/adm``, top-level test ``abort``
    * - DR-25
      - A kind-1 request already queued for the FTL when a drain starts is
        answered after the drain, and the late answer matches a new Abort in
@@ -373,8 +374,8 @@ that round.
      - medium
      - Not a fault: the read data of the RAM wrapper is a registered output,
        which the architecture allows to be used directly. ``make sta`` gives
-       ``sx_cpl`` a worst slack of 937 ps on the client and 949 ps on boot,
-       both at an output port.
+       ``sx_cpl`` positive setup slack on both builds (figures in the
+       README).
      - ``make sta TOP=sx_cpl`` on both builds
    * - DR-37
      - A tick down-counter loaded with CFG_TICK - 1 changes the meaning of
@@ -453,8 +454,10 @@ that round.
        SQID, PRP or SGL, data direction and list entry count to equal the
        context's last command. ``slot_free`` and ``ctl.clear`` still drop
        the position. A command with the same DPTR, CID, SQID, direction and
-       entry count as the completed one still reuses its lines, which is
-       listed as a weakness in the unit note.
+       entry count as the completed one would still reuse its lines, but the
+       case no longer arises, because ``sx_dma`` passes on only requests for
+       slots that the FTL or firmware owns (DR-70) and ``slot_free`` drops
+       the position before the slot is bound again.
      - ``dv/unit/prp`` (directed case: return the slot, send a transfer for
        it, bind a command with the same CID and a new list page, request
        the same offset; it fails with the compares removed)
@@ -617,8 +620,8 @@ that round.
        against its share, with no budget move recorded.
      - high
      - Not closed. The result and parsed words land (34,250 cells, 7,168
-       bytes of macros on the client). The rest of the gap is left to the
-       budget owner with two routes inside the unit (DR-57, DR-58) and one
+       bytes of macros on the client). The rest of the gap is left open, with
+       two routes inside the unit (DR-57, DR-58) and one
        between units (CID and SQID read from the command table of
        ``sx_cmd``). The client figures are a known issue in the README.
      - ``make synth BUILD=client TOP=sx_cpl``
@@ -630,7 +633,9 @@ that round.
        read. The assertion ``a_append_port_free`` states the rule. The unit
        test bounds the stalls of a burst by its CQE writes and fails unless
        an append is held by an error write and then by a turn read. An idle
-       controller has neither, so the idle latency is unchanged (8 cycles).
+       controller has neither, so these stalls add nothing to the idle
+       latency (9 cycles, one of them in the input stage of the completion
+       gate, DR-73).
      - ``dv/unit/cpl`` (burst bound, appends held by an error write and
        then a turn read), top-level test ``lat_idle``
    * - DR-57
@@ -680,8 +685,8 @@ that round.
      - Not fixed. ``sx_adm`` holds 2,128 bytes of macros on the client build
        (``make synth TOP=sx_adm``), 1,104 over its share. The two map RAMs
        are read at different addresses in one cycle, so they cannot share a
-       word as they are. A budget move or a merged map is left to the lead,
-       and the README lists the excess.
+       word as they are. A budget move or a merged map is left open, and the
+       README lists the excess.
      - ``make synth BUILD=client TOP=sx_adm``
    * - DR-62
      - With 272 capture flops for the create fields, ``sx_adm`` still misses
@@ -730,6 +735,27 @@ that round.
      - low
      - The 1R1W pick ranks by macro bits first and footprint second.
      - ``make synth BUILD=client`` (macro list), ``dv/unit/ram``
+
+Later changes
+-------------
+
+Rows DR-67 to DR-81 cover changes made after the area rework: the BAR0
+write hold of ``sx_arb``, the slot ownership check of transfer requests and
+the completion gate in ``sx_dma``, the event of that gate, the firmware
+answer hold and the FTL same-cycle check of ``make elab``. Some
+of them are faults in the notes or the testbench rather than in the design
+(DR-72, DR-73, DR-77). A row of severity none gives the worked cases that
+showed no fault, with the tests that now cover them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
    * - DR-67
      - Under the BAR0 write hold a Create I/O CQ waits in the credit table of
        ``sx_arb`` for as long as a fetch pick is held off. Two Create I/O CQ
@@ -972,13 +998,14 @@ that round.
        no state from it and has no ready that depends on it, so the fall
        has no effect. The head entry does not change while it waits.
      - none
-     - None needed. When this row was written, no top-level test on its
-       branch sent a firmware answer before the answers of its data
-       requests were taken, because the firmware model answered only after
-       every piece had answered, so the gate between
-       ``sx_regs`` and ``sx_adm`` in ``sx_nvme`` runs in no test with its
-       compare set. A copy of the tree with both gate lines taken back to
-       the ungated handshake passes ``identify_data``, ``park_aer`` and
+     - None needed. Before ``admin_answer_open`` and
+       ``admin_answer_cycles`` were added, no top-level test sent a firmware
+       answer before the answers of its data requests were taken, because
+       the firmware model answered only after every piece had answered, so
+       the gate between ``sx_regs`` and ``sx_adm`` in ``sx_nvme`` ran in no
+       test with its compare set. A copy of the tree with both gate lines
+       taken back to the ungated handshake passed ``identify_data``,
+       ``park_aer`` and
        ``xfer_unowned`` (seeds 1 and 2), ``drain_enable``, ``flr_traffic``,
        ``dr09_shutdown_aer`` and ``dr04_admin_burst`` on the client build.
        The unit testbench of ``sx_dma`` checks the compare

@@ -266,9 +266,9 @@ reads. ``sx_dma`` takes ``seg`` and ``hmb_seg`` in turn when both are valid.
 
 ``sx_hmb`` gets ``hmb_cfg`` (``sx_hmb_cfg_t``) from ``sx_regs`` and returns
 ``hmb_busy`` for HMB_CTRL[1]. Its events go to ``sx_regs`` on event source 5
-(``EvHmb``, ``EventSources`` = 6, ``SX_EVENT_SOURCES`` in ``sx_pkg``). The
-completion gate of ``sx_dma`` raises event 9 through the event output of
-``sx_dma``. The boot build has no ``sx_hmb``. There
+(``EV_HMB`` in ``sx_nvme``) of the 6 that ``SX_EVENT_SOURCES`` in ``sx_pkg``
+gives. The completion gate of ``sx_dma`` raises event 9 through the event
+output of ``sx_dma``. The boot build has no ``sx_hmb``. There
 ``sx_nvme`` ties its outputs off and ``sx_dma`` answers ``hmb`` requests with a
 protocol error.
 
