@@ -7,8 +7,9 @@ runs in the C++ harness of ``dv/tb`` against the transaction-level reference
 model, on the client and the boot build. ``make test`` runs both. Slot
 ownership and exactly-once completion are also proved by ``make formal``
 (see Formal proofs), and the queue protocol is model-checked by ``make model``
-(see Protocol models). The top-level tests, their stimulus and the runs that
-fail as known issues are listed in ``dv/tb/README.rst``. This note covers how we
+(see Protocol models). The top-level tests and their stimulus are listed in
+``dv/tb/README.rst``, and runs that fail as known issues in ``KNOWN`` of
+``dv/tb/Makefile`` and in ``dv/known_issues.txt``. This note covers how we
 measure what the tests reach: line and branch coverage of the RTL, and the cover
 points of the test plan.
 
@@ -249,30 +250,15 @@ replace a structural check of the netlist.
 Results
 -------
 
-.. list-table::
-   :header-rows: 1
+The totals of the last ``make coverage`` are in the measured results of the
+README, and the cover-point counts of a run are in
+``build/coverage/report/cover.txt``.
 
-   * - figure
-     - target
-     - measured
-     - how
-   * - RTL lines, both builds and the unit runs merged
-     - 90%
-     - 95.4% (3,108 of 3,257)
-     - ``make coverage``
-   * - RTL branches, same
-     - 90%
-     - 94.9% (4,926 of 5,192)
-     - ``make coverage``
-   * - cover points of ``tb_top.sv``
-     - all hit
-     - 39 of 39 hit
-     - ``make coverage``
-
-The figures are from one ``.ci/run`` on a clean clone of the design after the
-area rework, which ran ``make test`` and then ``make coverage``, and the
-cover-point counts are in ``build/coverage/report/cover.txt``. Per unit (all
-files of the unit, both builds and its unit testbench merged):
+The per-unit figures below are from an earlier run, one ``.ci/run`` on a
+clean clone of the design after the area rework, which ran ``make test`` and
+then ``make coverage``. Its totals were 95.4% of lines (3,108 of 3,257) and
+94.9% of branches (4,926 of 5,192), with 39 of 39 cover points hit. Each row
+merges all files of the unit, both builds and its unit testbench.
 
 .. list-table::
    :header-rows: 1
@@ -323,11 +309,11 @@ files of the unit, both builds and its unit testbench merged):
      - 97.0%
      - 92.5%
 
-The lowest unit is ``sx_cmd`` (85.2% of lines). The per-file counts are in
-the report that ``make coverage`` writes to ``build/coverage/report``, and
-the annotated sources in ``build/coverage/report/annotate`` show which blocks
-are missed. Which blocks these are has not been looked into, because the
-verification side reads no RTL body.
+In that run the lowest unit was ``sx_cmd`` (85.2% of lines). The per-file
+counts are in the report that ``make coverage`` writes to
+``build/coverage/report``, and the annotated sources in
+``build/coverage/report/annotate`` show which blocks are missed. Which blocks
+these are has not been looked into.
 
 Cost
 ----
