@@ -126,7 +126,7 @@ report or figure, and when a net is unrouted, a DRC violation is left or any
 slack is negative. `NUM_CORES` sets the threads of the flow (4 unless set).
 
 The layout goes unit by unit, the twelve client units and the eleven boot
-units, because a whole build (171,999 and 89,806 cells) does not fit one
+units, because a whole build (172,519 and 89,912 cells) does not fit one
 run on a 24 GiB machine, where 60,000 ASAP7 cells already take 18 GB. A unit
 laid out alone sees the rest of the design only through the port delays of
 the SDC. They are measured from the clock at one of the unit's own flops
@@ -172,10 +172,10 @@ with zero wait.
 | 4 KiB writes, same set-up, SGL1 data block | 6.0 GB/s, client | 9.45 | | `make test` (`perf_sgl`) |
 | 4 KiB reads and writes over eight 512-byte SGL data blocks in one segment | none | 3.31 reads, 3.34 writes | | `make test` (`perf_sgl`) |
 | 512-byte reads, 16 queues at depth 32 (boot: 8 queues) | 100 cycles per command | 22.8 | 39.6 | `make test` (`perf_small`) |
-| cells without RAM macros | 200,000 / 90,000 | 171,999 | 89,806 | `make synth` |
+| cells without RAM macros | 200,000 / 90,000 | 172,519 | 89,912 | `make synth` |
 | SRAM in RAM macros, at full macro capacity | 40 KiB | 36,912 bytes | 26,768 bytes | `make synth` |
-| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | -197.5 ps (fails, `sx_adm`) | +533.0 ps | `make sta` |
-| total negative setup slack, same | 0 ps | -3,160.0 ps at 16 endpoints | 0 ps | `make sta` |
+| worst setup slack at the slow corner, synthesized netlist | 0 ps or more | +479.6 ps | +533.0 ps | `make sta` |
+| total negative setup slack, same | 0 ps | 0 ps | 0 ps | `make sta` |
 | synthesized netlist: `rw_multi` in the harness, and control outputs 0 or 1 after reset from X | pass | pass | pass | `make gls` |
 | RTL line coverage, both builds and the unit runs merged | 90% | 95.6% (3,267 of 3,417) | | `make coverage` |
 | RTL branch coverage, same | 90% | 95.5% (5,255 of 5,504) | | `make coverage` |
@@ -222,21 +222,21 @@ of the unit's endpoints from `make sta`, in ps. Every figure is from one
 
 | unit | client cells (budget) | client flops | client macro bytes | client slack | boot cells (budget) | boot flops | boot macro bytes | boot slack |
 |---|---|---|---|---|---|---|---|---|
-| `sx_regs` | 16,827 (11,000) | 2,489 | 1,392 | 1,118.5 | 11,033 (8,000) | 1,781 | 920 | 1,134.1 |
-| `sx_ctl` | 242 (300) | 27 | 0 | 1,235.5 | 239 (300) | 27 | 0 | 1,569.5 |
+| `sx_regs` | 16,734 (11,000) | 2,489 | 1,392 | 750.4 | 11,033 (8,000) | 1,781 | 920 | 1,134.1 |
+| `sx_ctl` | 242 (300) | 27 | 0 | 1,311.3 | 239 (300) | 27 | 0 | 1,569.5 |
 | `sx_arb` | 28,436 (30,000) | 3,344 | 920 | 814.3 | 10,427 (6,000) | 1,481 | 0 | 1,317.6 |
-| `sx_sqf` | 10,082 (10,000) | 1,618 | 736 | 1,511.3 | 6,487 (7,000) | 1,001 | 552 | 1,661.0 |
+| `sx_sqf` | 10,020 (10,000) | 1,618 | 736 | 1,425.4 | 6,493 (7,000) | 1,001 | 552 | 1,661.0 |
 | `sx_cmd` | 8,900 (9,000) | 1,602 | 7,432 | 1,433.6 | 7,880 (8,000) | 1,527 | 3,040 | 1,062.5 |
-| `sx_adm` | 10,425 (9,000) | 1,471 | 1,472 | -197.5 | 6,754 (6,000) | 1,138 | 552 | 1,036.8 |
-| `sx_prp` | 20,054 (26,000) | 2,821 | 920 | 726.3 | 10,533 (12,000) | 1,515 | 736 | 1,600.5 |
+| `sx_adm` | 10,353 (9,000) | 1,471 | 1,472 | 761.7 | 6,720 (6,000) | 1,138 | 552 | 1,023.1 |
+| `sx_prp` | 20,529 (26,000) | 2,821 | 920 | 722.2 | 10,667 (12,000) | 1,515 | 736 | 1,600.4 |
 | `sx_hmb` | 3,575 (5,000) | 446 | 368 | 1,166.1 | | | | |
 | `sx_dma` | 15,435 (17,000) | 2,239 | 736 | 479.6 | 12,478 (11,000) | 1,853 | 736 | 533.0 |
-| `sx_buf` | 20,765 (32,000) | 2,554 | 18,616 | 1,005.0 | 14,131 (14,000) | 1,814 | 18,616 | 897.3 |
+| `sx_buf` | 21,037 (32,000) | 2,554 | 18,616 | 1,010.7 | 14,131 (14,000) | 1,814 | 18,616 | 897.3 |
 | `sx_cpl` | 34,385 (28,000) | 4,626 | 4,136 | 949.9 | 8,345 (11,000) | 1,219 | 1,432 | 937.7 |
-| `sx_irq` | 2,774 (3,000) | 389 | 184 | 1,109.1 | 1,392 (1,500) | 246 | 184 | 1,356.1 |
+| `sx_irq` | 2,774 (3,000) | 389 | 184 | 1,110.9 | 1,392 (1,500) | 246 | 184 | 1,356.1 |
 | `sx_nvme` top level | 99 | 1 | | | 107 | 1 | | |
 | ports | | | | 589.2 | | | | 667.8 |
-| total | 171,999 (200,000) | 23,627 | 36,912 | -197.5 | 89,806 (90,000) | 13,603 | 26,768 | 533.0 |
+| total | 172,519 (200,000) | 23,627 | 36,912 | 479.6 | 89,912 (90,000) | 13,603 | 26,768 | 533.0 |
 
 The client macros are 42 `fakeregfile_32x46`, 7 `fakeregfile_64x64`, 3
 `fakeregfile_128x64`, 3 `fakeram_256x64` and 2 `fakeram7_256x256`. The boot
@@ -249,18 +249,19 @@ fewest macro bits.
 Both builds are under their cell and macro limits. Four units are over their
 own budgets on the client build (`sx_regs`, `sx_cpl`, `sx_adm`, `sx_sqf`) and
 five on boot (`sx_regs`, `sx_arb`, `sx_adm`, `sx_dma`, `sx_buf`), and the other
-units leave room for them. The boot build is 194 cells under its limit. The
+units leave room for them. The boot build is 88 cells under its limit. The
 known issues below say what is left in each.
 
-`make sta BUILD=client` fails by 197.5 ps at 16 endpoints of `sx_adm` (3,160.0
-ps in total), the write mask pins of the count RAM of `sx_adm_queue`. The low
-bits of the write address pick the mask lane of the folded macro word, and
-the address was chosen by the same check result that enables the write, so
-the mask waited for the whole check. The mapped net ends in an `AOI221x1`
-and an `INVx1` that drive 17 and 16 loads of about 80 fF each, with slews of
-1.7 and 0.8 ns. The RTL of `sx_adm` has not changed since the run before, in
-which its worst slack was +1,017.0 ps with 10,119 cells, against 10,425 cells
-now.
+On the RTL before the count RAM write of `sx_adm` was changed, `make sta
+BUILD=client` failed by 197.5 ps at 16 endpoints of `sx_adm` (3,160.0 ps in
+total), the write mask pins of the count RAM of `sx_adm_queue`. The low bit
+of the write address picks the mask lane of the folded macro word, and the
+address was chosen by the same check result that enables the write, so the
+mask waited for the whole check. The mapped net ended in an `AOI221x1` and
+an `INVx1` that drove 17 and 16 loads of about 80 fF each. The address and
+data now come from the pending decrement and the command kind alone, and
+only the write enable waits for the check (`doc/units/sx_adm.rst`). The
+worst path of `sx_adm` still ends at those mask pins, now from `qid_q`.
 
 On the RTL before the one-hot beat of the `sx_cmd` field stage, `make sta
 BUILD=boot` failed by 502.2 ps at 75 endpoints of `sx_cmd` (27,872.3 ps in
@@ -352,24 +353,29 @@ Everything in `make test` passes, and no run is listed as a known failure.
   a machine shared with other builds. An earlier client `sx_cpl` run ended
   during its first detailed-route pass without a result, and its cause was
   not found. A release needs every unit of both builds through `make pnr`.
-- `make sta BUILD=client` fails by 197.5 ps at the count RAM write mask of
-  `sx_adm` (see the area and timing section), so the client build does not
-  meet 360 MHz on its synthesized netlist. The boot build meets it with
-  +533.0 ps.
 - Timing of the whole builds at 360 MHz is measured only on the synthesized
   netlist at the slow corner, before placement (`make sta`). No whole-build
   layout has been run. A unit laid out alone meets the paths to other units
   only through the port delays of the SDC, so the wires between units and
   the skew between the reference flop and the far-end flop of the whole
-  build are not measured.
-- The boot build is 194 cells under its 90,000-cell limit. Cell counts move
+  build are not measured. One path crosses three units in a cycle: an FTL
+  transfer request taken by `sx_dma` in the cycle a firmware answer of its
+  slot is at the head of the answer queue holds that answer, so the path
+  runs from `ftl_xfer_i` through the intake and the slot compare of `sx_dma`
+  and the answer gate of the top level into `sx_adm` and the answer queue of
+  `sx_regs`. `make sta` gives it +1,023.1 ps on boot (the worst path of
+  `sx_adm` there). Laid out alone, each unit sees it only through the port
+  delays of 30% of the period at both ends, which together give it more
+  than a period.
+- The boot build is 88 cells under its 90,000-cell limit. Cell counts move
   between syntheses of units whose RTL has not changed. Two client syntheses
   that differed only in one flop and one gate of `sx_cmd_field` gave `sx_prp`
   20,128 and 20,478 cells and `sx_sqf` 9,780 and 9,729. The firmware answer
   hold, which changed only `sx_dma`, `sx_regs` and the top level, moved
   client `sx_adm` from 10,119 to 10,425 cells and boot `sx_buf` from 13,984
-  to 14,131, over its budget of 14,000. An unrelated change elsewhere in the
-  tree can therefore take the boot build over its limit.
+  to 14,131, over its budget of 14,000. The count RAM change of `sx_adm`
+  moved boot `sx_prp` from 10,533 to 10,667 cells. An unrelated change
+  elsewhere in the tree can therefore take the boot build over its limit.
 - `make gls` simulates without delays, and its Verilator run takes each
   cell from its Liberty function rather than the platform's cell models.
   The reset check from X runs with idle inputs, so a flop without reset that
@@ -387,7 +393,7 @@ Everything in `make test` passes, and no run is listed as a known failure.
   The slot ownership table of `sx_dma` (256 and 64 flops with its check)
   added about 2,000 cells on the client and 560 on boot, and splitting
   `sx_dma` into its intake, flags and answer modules about 180 and 110.
-  Client `sx_sqf` (82 cells over) and boot `sx_buf` (131 over) went over
+  Client `sx_sqf` (20 cells over) and boot `sx_buf` (131 over) went over
   their budgets with no change to their RTL.
 - The macro bytes of `sx_cmd` (7,432), `sx_cpl` (4,136) and `sx_adm` (1,472)
   on the client build are above the per-unit macro shares of the area plan
@@ -404,7 +410,7 @@ Everything in `make test` passes, and no run is listed as a known failure.
   the client build and 1,900 on boot, and one `fakeregfile_32x46` (184
   bytes) to each. It keeps a slot copy, an entry number and two flags for
   each of the 16 contexts and its input stage in flops. The boot `sx_dma`
-  is 1,340 cells over its budget.
+  is 1,478 cells over its budget.
 - A Delete I/O SQ now also waits for the PRP list and SGL segment reads of
   its commands to return. The last three rounds of `delete_sq_walk` end the
   command with a list line read ahead still in flight, and fail without that
