@@ -418,9 +418,9 @@ module sx_adm_queue
       count_raddr = map_addr_t'(qid_q - 1'b1);
     end
 
-    // Only the enable waits for the check. The low address bits pick the
-    // write mask of the folded macro word, and the check came too late for
-    // the mask pins.
+    // Only the enable waits for the check. The low address bit picks the
+    // write mask lane of the folded macro word, so the address and data must
+    // not wait for the check on their way to the mask pins.
     count_we = dec_pending_q ||
         (check_fire && check_ok && kind_q inside {CMD_CREATE_CQ, CMD_CREATE_SQ});
     count_waddr = map_addr_t'(qid_q - 1'b1);

@@ -59,7 +59,7 @@ module sx_cmd_field
   //
   // The mask and the stage select of a last beat come from flops of their
   // own, one-hot by beat. A mask bit drives the macro mask pin of every held
-  // bit of its beat, and a select decoded from that net missed setup on boot.
+  // bit of its beat, so a select decoded from it would wait for that net.
   localparam int unsigned HELD_BEATS = BEATS - 1;
 
   logic write_q;
