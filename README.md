@@ -103,11 +103,11 @@ function because the platform's cell models of a whole build take hours to
 compile there, and Icarus, with the platform's cell models, starts it from X
 with idle inputs and checks that every handshake, interrupt and status
 output is 0 or 1 through the end of reset and the 100 cycles after. Without
-synthesis, with two compile jobs, a load of 8 to 13 from other builds and
-one of our syntheses beside it, it took 25 minutes on the client netlist and
-12 on boot. The Yosys conversion of the cells took 3 and 1 minutes of that,
-the Verilator model 21 and 10 minutes to build, and `rw_multi` and the
-Icarus check with its build about a minute and a half on each. The model
+synthesis, with two compile jobs and four layout runs beside it (a load of
+about 9), it took 19 minutes on the client netlist and 10 on boot. In an
+earlier run with one synthesis beside it, the Verilator model took 21 and 10
+minutes of 25 and 12 to build, and `rw_multi` and the Icarus check with its
+build about a minute and a half on each build. The model
 builds keep `make gls` out of `.ci/run`. The verification plan describes
 both checks.
 
