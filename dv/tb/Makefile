@@ -6,8 +6,8 @@ TRACE   ?= 0
 VERILATOR ?= verilator
 CXX       ?= g++
 
-SOURCES := tb_main.cpp tests.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp tests_ftlrules.cpp env.cpp host_mem.cpp ref_model.cpp ftl_model.cpp fw_model.cpp \
-           host_driver.cpp tb_types.cpp
+SOURCES := tb_main.cpp tests.cpp tests_common.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp \
+           tests_ftlrules.cpp env.cpp host_mem.cpp ref_model.cpp ftl_model.cpp fw_model.cpp host_driver.cpp tb_types.cpp
 HEADERS := $(wildcard $(TB)/*.h)
 RTL     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/common/*.sv) $(ROOT)/rtl/sx_nvme_client.f \
            $(ROOT)/rtl/sx_nvme_boot.f $(TB)/tb_top.sv

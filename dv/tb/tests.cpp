@@ -24,12 +24,6 @@ static bool bring_up(Env& env, int queues, uint32_t sq_size, uint32_t cq_size) {
   return true;
 }
 
-static bool finish(Env& env, uint64_t limit = 2'000'000) {
-  if (!env.wait_idle(limit)) return false;
-  env.run(200);
-  return env.check_interrupts();
-}
-
 static uint32_t nlb_for_pages(Env& env, uint32_t nsid, uint32_t max_bytes) {
   uint32_t lba_bytes = env.ref->cfg.ns[nsid - 1].lba_bytes();
   uint32_t blocks = std::max<uint32_t>(1, max_bytes / lba_bytes);
@@ -119,7 +113,7 @@ static bool test_smoke(Env& env, const Args&) {
   uint16_t write_cid = write.cid;
   env.driver->ring(1);
   if (!env.wait_cqe(1, write_cid, 100000, &cqe)) return false;
-  if (!finish(env)) return false;
+  if (!settle(env)) return false;
   if (env.ref->vectors[1].messages != 1 + 1) TB_ERROR("vector 1 sent %" PRIu64 " messages for 2 CQEs", env.ref->vectors[1].messages);
   return true;
 }
@@ -161,14 +155,14 @@ static bool test_rw_multi(Env& env, const Args& args) {
       env.driver->ring(0);
     }
   });
-  return finish(env);
+  return settle(env);
 }
 
 static bool test_wrap(Env& env, const Args& args) {
   if (!bring_up(env, 2, 7, 5)) return false;
   env.driver->cqs[1].doorbell_batch = 2;
   stream(env, {1, 2}, 6, args.count ? args.count : 80, [&](uint16_t sqid) { random_rw(env, sqid, 4096, false); }, 3);
-  return finish(env);
+  return settle(env);
 }
 
 static bool test_dr01_shared_cq(Env& env, const Args&) {
@@ -192,7 +186,7 @@ static bool test_dr01_shared_cq(Env& env, const Args&) {
     env.driver->cqs[1].consume = true;
     if (!env.wait_idle(400000)) return false;
   }
-  return finish(env);
+  return settle(env);
 }
 
 // Forty completions on one CQ, offered in consecutive cycles, three times.
@@ -220,7 +214,7 @@ static bool cq_burst_rounds(Env& env) {
     TB_INFO("%u completions taken in %" PRIu64 " cycles", count, env.cycle - start);
     if (!env.wait_idle(200000)) return false;
   }
-  return finish(env);
+  return settle(env);
 }
 
 static bool test_dr02_cq_burst(Env& env, const Args&) { return cq_burst_rounds(env); }
@@ -254,7 +248,7 @@ static bool test_dr03_sq_page(Env& env, const Args&) {
       if (!env.wait_idle(400000)) return false;
     }
   }
-  return finish(env);
+  return settle(env);
 }
 
 static bool test_dr04_admin_burst(Env& env, const Args&) {
@@ -283,7 +277,7 @@ static bool test_dr04_admin_burst(Env& env, const Args&) {
   for (uint16_t cid : cids)
     if (!env.wait_cqe(0, cid, 400000)) return false;
   if (env.fw->max_entries_seen > 2) TB_ERROR("mailbox reported %u entries waiting", env.fw->max_entries_seen);
-  return finish(env);
+  return settle(env);
 }
 
 // Mask and unmask writes placed on every cycle offset around a CQE.
@@ -323,7 +317,7 @@ static bool test_dr05_mask(Env& env, const Args&) {
       TB_ERROR("mask offset %d: %" PRIu64 " messages for one CQE", offset, vec.messages - before);
     if (!env.check_interrupts()) return false;
   }
-  return finish(env);
+  return settle(env);
 }
 
 static bool test_masked_fill(Env& env, const Args&) {
@@ -348,7 +342,7 @@ static bool test_masked_fill(Env& env, const Args&) {
   env.driver->cqs[1].consume = true;
   for (uint16_t cid : cids)
     if (!env.wait_cqe(1, cid, 200000)) return false;
-  if (!finish(env)) return false;
+  if (!settle(env)) return false;
   const RefModel::Vector& vec = env.ref->vectors[1];
   // The CQEs posted after the unmask may share messages, but they need at least one more.
   if (vec.cqes > 7 && vec.messages < 2)
@@ -371,7 +365,7 @@ static bool test_dr07_late_slverr(Env& env, const Args&) {
     if (env.inject_write_error_for) TB_ERROR("no write burst of SQ 1 CID %u got the error", cid);
     if (!env.wait_idle(200000)) return false;
   }
-  return finish(env);
+  return settle(env);
 }
 
 static bool test_bad_doorbell(Env& env, const Args&) {
@@ -397,7 +391,7 @@ static bool test_bad_doorbell(Env& env, const Args&) {
   env.driver->ring(1);
   for (uint16_t cid : cids)
     if (!env.wait_cqe(1, cid, 200000)) return false;
-  return finish(env);
+  return settle(env);
 }
 
 static bool test_local_errors(Env& env, const Args&) {
@@ -467,7 +461,7 @@ static bool test_local_errors(Env& env, const Args&) {
   };
   for (const Sqe& sqe : admin)
     if (!env.admin(sqe)) return false;
-  return finish(env);
+  return settle(env);
 }
 
 // PRP1 ending one dword before a page end with a list that chains, and a 256 KiB list of 63 entries.
@@ -483,7 +477,7 @@ static bool test_dr10_prp_list(Env& env, const Args&) {
     env.driver->ring(2);
     if (!env.wait_idle(1'000'000)) return false;
   }
-  return finish(env);
+  return settle(env);
 }
 
 static bool test_lat_idle(Env& env, const Args&) {
@@ -521,7 +515,7 @@ static bool test_lat_idle(Env& env, const Args&) {
       if (worst_cpl > 16) TB_ERROR("CQE write %" PRIu64 " cycles after the FTL completion, target 16", worst_cpl);
     }
   }
-  return finish(env);
+  return settle(env);
 }
 
 static bool test_perf_4k(Env& env, const Args& args) {
@@ -557,7 +551,7 @@ static bool test_perf_4k(Env& env, const Args& args) {
       if (gbps < target) TB_ERROR("4 KiB %ss at %.2f GB/s, target %.1f", name, gbps, target);
     }
   }
-  return finish(env);
+  return settle(env);
 }
 
 // Host read errors on data or on a PRP list of NVMe writes.
@@ -581,7 +575,7 @@ static bool read_error_rounds(Env& env, bool list) {
 static bool test_list_read_error(Env& env, const Args&) {
   if (!bring_up(env, 1, 16, 16)) return false;
   if (!read_error_rounds(env, true)) return false;
-  return finish(env);
+  return settle(env);
 }
 
 // Data read errors and, last, an SQE fetch error.
@@ -627,7 +621,7 @@ static bool test_sq_wrap_fetch(Env& env, const Args&) {
     if (after) env.driver->ring(1);
     if (!env.wait_idle(200000)) return false;
   }
-  return finish(env);
+  return settle(env);
 }
 
 // CC.EN cleared on an idle controller and set again: queues are gone, the MSI-X table stays.
@@ -660,7 +654,7 @@ static bool test_cc_disable(Env& env, const Args&) {
     for (uint16_t q = 1; q <= 2; ++q)
       if (!env.create_cq(q, 16, q) || !env.create_sq(q, 16, q)) return false;
   }
-  return finish(env);
+  return settle(env);
 }
 
 // rst_n alone, in mid-traffic, with an access in the first cycle after it ends.
@@ -697,7 +691,7 @@ static bool test_reset_mid(Env& env, const Args&) {
     env.driver->ring(2);
     if (!env.wait_idle(400000)) return false;
   }
-  return finish(env);
+  return settle(env);
 }
 
 // Bus master enable dropped in mid-traffic: no new host request until it returns.
@@ -713,7 +707,7 @@ static bool test_bme_toggle(Env& env, const Args&) {
     env.pins.pcie.bus_master_en = true;
     if (!env.wait_idle(400000)) return false;
   }
-  return finish(env);
+  return settle(env);
 }
 
 // A CQ that the host stops draining holds back only its own SQ.
@@ -732,7 +726,7 @@ static bool test_cq_full_isolation(Env& env, const Args&) {
   }
   if (env.ref->vectors[1].cqes != 7) TB_ERROR("%" PRIu64 " CQEs on the full 7-slot CQ 1", env.ref->vectors[1].cqes);
   env.driver->cqs[1].consume = true;
-  return finish(env);
+  return settle(env);
 }
 
 // 512-byte reads from 16 queues at depth 32 (the boot build has 8 queues).
@@ -763,7 +757,7 @@ static bool test_perf_small(Env& env, const Args& args) {
   if (per_command > 100.0) TB_ERROR("%.1f cycles per command, target 100", per_command);
   TB_INFO("%" PRIu64 " commands dispatched from cycle %" PRIu64 " to %" PRIu64 ", stream began at %" PRIu64, started,
           first, last, start);
-  return finish(env);
+  return settle(env);
 }
 
 // ADMIN PARKING AND DATA
@@ -845,7 +839,7 @@ static bool test_park_aer(Env& env, const Args&) {
     if (cqe.dw0 != dw0) TB_ERROR("round %d: AER DW0 0x%08x, expected 0x%08x", round, cqe.dw0, dw0);
     if (!env.wait_idle(100000)) return false;
   }
-  return finish(env);
+  return settle(env);
 }
 
 // Identify and Get Log Page data moved by firmware through the transfer stream.
@@ -888,7 +882,7 @@ static bool test_identify_data(Env& env, const Args&) {
       TB_ERROR("pass %d: %" PRIu64 " admin data bytes compared, expected %" PRIu64, pass,
                env.data_bytes_checked - before, bytes);
   }
-  return finish(env);
+  return settle(env);
 }
 
 // MSI-X table, masks and the admin queue registers survive a CC.EN clear.
@@ -965,7 +959,7 @@ static bool test_msix_keep(Env& env, const Args&) {
       if (vector.messages != 1) TB_ERROR("unmask after re-enable sent %" PRIu64 " messages", vector.messages);
     }
   }
-  return finish(env);
+  return settle(env);
 }
 
 // MODEL COUNTEREXAMPLES
@@ -1002,7 +996,7 @@ static bool test_model_sq_head_in_order(Env& env, const Args&) {
     if (!env.wait_cqe(1, first, 20000)) return false;
     if (!env.wait_idle(20000)) return false;
   }
-  return finish(env);
+  return settle(env);
 }
 
 // A CQE held at the write mux behind data bursts: its MSI-X message must still follow it.
@@ -1046,7 +1040,7 @@ static bool test_model_msix_after_cqe(Env& env, const Args&) {
     if (first_message) TB_ERROR("round %d: no message on vector 1", round);
   }
   env.ftl->may_transfer = nullptr;
-  return finish(env);
+  return settle(env);
 }
 
 // Completions on one CQ in consecutive cycles, with local errors meeting them.
@@ -1125,7 +1119,7 @@ static bool test_model_cpl_pop_link_read(Env& env, const Args&) {
                completed.size(), posted.size(), from_ftl == completed ? "matches" : "differs from");
   }
   ftl.cpl_gap = 0;
-  return finish(env);
+  return settle(env);
 }
 
 // PRP LIST REUSE
@@ -1181,7 +1175,7 @@ static bool test_prp_list_reuse(Env& env, const Args&) {
     env.driver->free_pages(list, 1);
   }
   std::printf("prp_list_reuse: %d of %d later commands took the previous command's slot\n", same_slot, pairs);
-  return finish(env);
+  return settle(env);
 }
 
 // RESET EDGES
@@ -1298,7 +1292,7 @@ static bool test_reset_first_cycle(Env& env, const Args&) {
   for (int i = 0; i < 8; ++i) random_rw(env, uint16_t(1 + i % 2), 16384);
   env.driver->ring(1);
   env.driver->ring(2);
-  return finish(env);
+  return settle(env);
 }
 
 const std::vector<TestEntry>& tests() {

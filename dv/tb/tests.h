@@ -1,6 +1,8 @@
 #pragma once
 
+#include <functional>
 #include <map>
+#include <set>
 
 #include "env.h"
 
@@ -23,6 +25,13 @@ const std::vector<TestEntry>& storm_tests();  // tests_storm.cpp
 const std::vector<TestEntry>& ownership_tests();  // tests_ownership.cpp
 const std::vector<TestEntry>& ftl_rule_tests();   // tests_ftlrules.cpp
 
+// SHARED HELPERS (tests_common.cpp)
+// Reset, enable, and queue pairs 1 to `queues` of `size` entries, each CQ on vector q modulo the vector count.
+bool start(Env& env, int queues, uint32_t size);
+// Waits for an idle controller, then 200 cycles more, and checks the interrupt state.
+bool settle(Env& env, uint64_t limit = 2'000'000);
+uint32_t fw_read32(Env& env, uint32_t addr);  // waits for the response
+
 // Keeps the transfers of the listed commands open without holding up anyone else's: from `latency` cycles after a
 // command's first request is taken, its host data reads (data from the host) and its data SRAM reads (data to the
 // host) may answer. Host B responses come in order on the one write ID, so holding one would hold every later
@@ -40,8 +49,12 @@ struct SlowData {
   void request(Env& env, const FtlXfer& xfer, uint64_t cycle);
 };
 
-// Hooks SlowData into the host memory and FTL models, and takes them off again (tests_ownership.cpp).
+// Hooks SlowData into the host memory and FTL models, and takes them off again.
 void slow_data(Env& env, SlowData& slow);
 void normal_data(Env& env);
+
+// Posts six reads and writes on each of SQs 1 and 2 without ringing. Those whose index on their SQ passes `pick`
+// go into `early` and complete 0 to 5 cycles after their last request, with their data held open for 1200 cycles.
+void early_traffic(Env& env, SlowData& slow, std::set<uint32_t>& early, const std::function<bool(int)>& pick);
 
 }  // namespace sx

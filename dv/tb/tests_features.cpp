@@ -47,12 +47,6 @@ static bool restart(Env& env, int queues, uint32_t size) {
   return true;
 }
 
-static bool settle(Env& env, uint64_t limit = 2'000'000) {
-  if (!env.wait_idle(limit)) return false;
-  env.run(200);
-  return env.check_interrupts();
-}
-
 static bool need_sgl(Env& env) {
   if (env.build.sgl) return true;
   TB_ERROR("this test needs a build with SGL and HMB");
@@ -2161,17 +2155,6 @@ static uint64_t bar_read64(Env& env, uint32_t addr) {
     got = true;
   });
   env.run_until([&] { return got; }, 10000, "BAR0 read");
-  return value;
-}
-
-static uint32_t fw_read32(Env& env, uint32_t addr) {
-  uint32_t value = 0;
-  bool got = false;
-  env.fw->lite.read(addr, [&](uint32_t data, uint32_t) {
-    value = data;
-    got = true;
-  });
-  env.run_until([&] { return got; }, 10000, "firmware read");
   return value;
 }
 

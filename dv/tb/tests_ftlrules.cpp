@@ -12,37 +12,6 @@ constexpr uint32_t kEventEarlyCompletion = 9;
 constexpr uint32_t kRefusedSram = 0x7800'0000;  // SRAM buffers of refused requests
 constexpr uint32_t kRefusedSramBytes = 0x0010'0000;
 
-// SETUP
-bool start(Env& env, int queues, uint32_t size) {
-  env.reset();
-  if (!env.enable()) return false;
-  for (int q = 1; q <= queues; ++q) {
-    uint32_t vector = uint32_t(q) % uint32_t(env.build.vectors);
-    if (!env.create_cq(uint16_t(q), size, vector) || !env.create_sq(uint16_t(q), size, uint16_t(q))) {
-      TB_ERROR("queue pair %d could not be created", q);
-      return false;
-    }
-  }
-  return true;
-}
-
-bool settle(Env& env) {
-  if (!env.wait_idle(400'000)) return false;
-  env.run(200);
-  return env.check_interrupts();
-}
-
-uint32_t fw_read32(Env& env, uint32_t addr) {
-  bool got = false;
-  uint32_t value = 0;
-  env.fw->lite.read(addr, [&](uint32_t data, uint32_t) {
-    value = data;
-    got = true;
-  });
-  env.run_until([&] { return got; }, 10000, "a firmware register read");
-  return value;
-}
-
 // REFUSED REQUESTS
 // Requests with a protocol error, each answered 4 with event 6 {tag, slot} and no SRAM access.
 struct Refusals {
@@ -126,26 +95,8 @@ bool test_ftl_same_cycle(Env& env, const Args&) {
     refusals.send(env, uint32_t(env.rng.range(0, uint64_t(env.build.slots - 1))), 512, "idle slot");
 
     SlowData slow;
-    slow.latency = 1200;
     std::set<uint32_t> early;
-    for (uint16_t sqid : {1, 2}) {
-      for (int i = 0; i < 6; ++i) {
-        bool read = env.rng.chance(0.5);
-        uint32_t nlb = env.rng.chance(0.3) ? 63 : 7;
-        RefModel::Command& cmd =
-            env.post_rw(sqid, read ? op::kRead : op::kWrite, 1, env.rng.range(0, 1u << 19), nlb, 0);
-        if (i % 3 != 2) {
-          early.insert(RefModel::key(sqid, cmd.cid));
-          slow.add(cmd);
-        }
-      }
-    }
-    slow_data(env, slow);
-    env.ftl->config.chunk_min = 4096;
-    env.ftl->config.chunk_max = 16384;
-    env.ftl->early_completion = [&](const RefModel::Command& command) {
-      return early.count(RefModel::key(command.sqid, command.cid)) ? int64_t(env.rng.range(0, 5)) : int64_t(-1);
-    };
+    early_traffic(env, slow, early, [](int i) { return i % 3 != 2; });
 
     // A request of length 0 for some owned slots, and one for the slot of each completion taken with a request
     // open. That slot is owned by nobody until its CQE frees it, which waits for the held data.
@@ -224,7 +175,7 @@ bool test_ftl_same_cycle(Env& env, const Args&) {
   if (!env.ftl->protocol_after_held_pair)
     TB_ERROR("no answer of status 4 was taken in the cycle after two held completions in a row");
   if (!held_total) TB_ERROR("no completion was taken with a request of its slot open");
-  bool ok = settle(env);
+  bool ok = settle(env, 400'000);
   env.on_cycle = nullptr;
   return ok;
 }
@@ -288,7 +239,7 @@ bool test_cpl_events_unread(Env& env, const Args&) {
     if (held_slots.empty()) TB_ERROR("round %d: no completion was taken with a request of its slot open", round);
     if (!ok) return false;
   }
-  return settle(env);
+  return settle(env, 400'000);
 }
 
 // ADMIN ANSWERS
@@ -310,6 +261,18 @@ struct AdminSeen {
   uint32_t done_status = ~0u, done_tag = 0;
   std::vector<uint8_t> host_bytes, sram_bytes;
 };
+
+// Releases held answers and admin transfers, and takes off the hooks of an admin case.
+void drop_admin_hooks(Env& env) {
+  env.fw->hold_answers = false;
+  env.ftl->hold_admin_transfers = false;
+  env.ftl->on_admin_request = nullptr;
+  env.ftl->on_admin_done = nullptr;
+  env.ftl->sram_read_delay = nullptr;
+  env.mem->read_latency_hook = nullptr;
+  env.on_cycle = nullptr;
+  env.on_cqe = nullptr;
+}
 
 // Runs one case and checks what every case must show. The caller checks the timing its case needs.
 bool admin_case(Env& env, const AdminCase& c, AdminSeen& seen) {
@@ -440,14 +403,7 @@ bool admin_case(Env& env, const AdminCase& c, AdminSeen& seen) {
                            "the answers of the admin slot's requests");
   env.driver->done.erase(RefModel::key(0, seen.cid));
   env.run(200);
-  env.ftl->hold_admin_transfers = false;
-  env.fw->hold_answers = false;
-  env.ftl->on_admin_request = nullptr;
-  env.ftl->on_admin_done = nullptr;
-  env.ftl->sram_read_delay = nullptr;
-  env.mem->read_latency_hook = nullptr;
-  env.on_cycle = nullptr;
-  env.on_cqe = nullptr;
+  drop_admin_hooks(env);
   if (!ok) return false;
 
   // What every case shows
@@ -566,13 +522,7 @@ bool test_admin_answer_open(Env& env, const Args&) {
   }
   for (uint16_t cid : cids) ok = ok && env.wait_cqe(0, cid, 20000);
   ok = ok && env.run_until([&] { return done != 0; }, 20000, "the answer of the Identify request");
-  env.fw->hold_answers = false;
-  env.ftl->hold_admin_transfers = false;
-  env.ftl->on_admin_request = nullptr;
-  env.ftl->on_admin_done = nullptr;
-  env.ftl->sram_read_delay = nullptr;
-  env.on_cycle = nullptr;
-  env.on_cqe = nullptr;
+  drop_admin_hooks(env);
   if (!ok) return false;
   std::printf("admin_answer_open behind a held answer: Identify request answered in cycle %llu, CQEs in %llu, %llu "
               "and %llu, answer write responses in %llu, %llu and %llu\n",
@@ -584,7 +534,7 @@ bool test_admin_answer_open(Env& env, const Args&) {
     TB_ERROR("admin CQEs out of answer order or ahead of the Identify request's answer");
   if (responses.size() != 3 || responses[2] <= done)
     TB_ERROR("the third MBX_ANSWER write response came before the held answer could leave the full queue");
-  return settle(env);
+  return settle(env, 400'000);
 }
 
 // The rows of the answer table: a request taken 4 cycles before to 4 cycles after the answer is written, with its
@@ -645,7 +595,7 @@ bool test_admin_answer_cycles(Env& env, const Args&) {
   env.ftl->same_cycle = false;
   env.ftl->protocol_answer_wait = 0;
   env.mem->config = saved;
-  return settle(env);
+  return settle(env, 400'000);
 }
 
 }  // namespace

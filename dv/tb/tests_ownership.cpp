@@ -10,75 +10,6 @@ namespace {
 constexpr uint32_t kEventEarlyCompletion = 9;
 const Status kInternalError = generic(0x06);
 
-// SETUP
-bool start(Env& env, int queues, uint32_t size) {
-  env.reset();
-  if (!env.enable()) return false;
-  for (int q = 1; q <= queues; ++q) {
-    uint32_t vector = uint32_t(q) % uint32_t(env.build.vectors);
-    if (!env.create_cq(uint16_t(q), size, vector) || !env.create_sq(uint16_t(q), size, uint16_t(q))) {
-      TB_ERROR("queue pair %d could not be created", q);
-      return false;
-    }
-  }
-  return true;
-}
-
-bool settle(Env& env) {
-  if (!env.wait_idle(400'000)) return false;
-  env.run(200);
-  return env.check_interrupts();
-}
-
-bool touches(const std::vector<HostSeg>& regions, uint64_t addr, uint64_t end) {
-  for (const HostSeg& seg : regions)
-    if (addr < seg.addr + seg.length && seg.addr < end) return true;
-  return false;
-}
-
-uint64_t burst_end(const AxiAx& ax) {
-  uint64_t size = 1ull << ax.size;
-  return (ax.addr & ~(size - 1)) + uint64_t(ax.len + 1) * size;
-}
-
-}  // namespace
-
-// DATA HELD OPEN
-void SlowData::request(Env& env, const FtlXfer& xfer, uint64_t cycle) {
-  for (auto& kv : commands) {
-    RefModel::Command* cmd = env.ref->find(uint16_t(kv.first >> 16), uint16_t(kv.first));
-    if (!cmd || !cmd->ftl_seen || cmd->slot != xfer.slot) continue;
-    if (!kv.second.release) kv.second.release = cycle + latency;
-    if (xfer.to_host) kv.second.sram.push_back({xfer.sram_addr, xfer.sram_addr + xfer.length});
-  }
-}
-
-void slow_data(Env& env, SlowData& slow) {
-  env.mem->read_latency_hook = [&env, &slow](const AxiAx& ax, uint64_t latency) {
-    if (!is_data_id(ax.id)) return latency;
-    for (auto& kv : slow.commands)
-      if (kv.second.release > env.cycle && touches(kv.second.regions, ax.addr, burst_end(ax)))
-        return std::max(latency, kv.second.release - env.cycle);
-    return latency;
-  };
-  env.ftl->sram_read_delay = [&env, &slow](const AxiAx& ax) -> uint64_t {
-    for (auto& kv : slow.commands)
-      for (auto& range : kv.second.sram)
-        if (ax.addr >= range.first && ax.addr < range.second && kv.second.release > env.cycle)
-          return kv.second.release - env.cycle;
-    return 0;
-  };
-  env.ftl->on_request = [&env, &slow](const FtlXfer& xfer, uint64_t cycle) { slow.request(env, xfer, cycle); };
-}
-
-void normal_data(Env& env) {
-  env.mem->read_latency_hook = nullptr;
-  env.ftl->sram_read_delay = nullptr;
-  env.ftl->on_request = nullptr;
-}
-
-namespace {
-
 // Waits for event 9 naming `slot` among the events after `from`.
 bool expect_event(Env& env, size_t from, uint32_t slot, uint64_t limit, const char* what) {
   auto seen = [&] {
@@ -230,7 +161,7 @@ bool test_cpl_open_xfer(Env& env, const Args&) {
     if (!early_round(env, c, round++)) return false;
     if (Report::get().errors > 30) return false;
   }
-  return settle(env);
+  return settle(env, 400'000);
 }
 
 // The slot of an early completion is not dispatched again while its request is open, and the command that gets it
@@ -320,7 +251,7 @@ bool test_cpl_open_reuse(Env& env, const Args&) {
     env.ftl->on_done = nullptr;
     env.ftl->on_command = nullptr;
   }
-  return settle(env);
+  return settle(env, 400'000);
 }
 
 // FTLs that wait on the answer stream: one holds its next completion until every request of an early completion
@@ -333,26 +264,8 @@ bool test_cpl_open_wait(Env& env, const Args&) {
     env.ftl->answers_wait_for_cpl = round != 0;
     if (!env.wait_idle(100000)) return false;
     SlowData slow;
-    slow.latency = 1200;
     std::set<uint32_t> early;
-    for (uint16_t sqid : {1, 2}) {
-      for (int i = 0; i < 6; ++i) {
-        bool read = env.rng.chance(0.5);
-        uint32_t nlb = env.rng.chance(0.3) ? 63 : 7;
-        RefModel::Command& cmd =
-            env.post_rw(sqid, read ? op::kRead : op::kWrite, 1, env.rng.range(0, 1u << 19), nlb, 0);
-        if (i % 2 == 0) {
-          early.insert(RefModel::key(sqid, cmd.cid));
-          slow.add(cmd);
-        }
-      }
-    }
-    slow_data(env, slow);
-    env.ftl->config.chunk_min = 4096;
-    env.ftl->config.chunk_max = 16384;
-    env.ftl->early_completion = [&](const RefModel::Command& command) {
-      return early.count(RefModel::key(command.sqid, command.cid)) ? int64_t(env.rng.range(0, 5)) : int64_t(-1);
-    };
+    early_traffic(env, slow, early, [](int i) { return i % 2 == 0; });
     std::map<uint32_t, uint32_t> slot_of;
     std::map<uint32_t, uint32_t> open_at_completion;
     env.ftl->on_completion_sent = [&](uint64_t) {
@@ -391,7 +304,7 @@ bool test_cpl_open_wait(Env& env, const Args&) {
     env.ftl->answers_wait_for_cpl = false;
     if (!ok) return false;
   }
-  return settle(env);
+  return settle(env, 400'000);
 }
 
 }  // namespace

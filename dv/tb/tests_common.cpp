@@ -1,0 +1,109 @@
+#include <algorithm>
+
+#include "tests.h"
+
+namespace sx {
+namespace {
+
+bool touches(const std::vector<HostSeg>& regions, uint64_t addr, uint64_t end) {
+  for (const HostSeg& seg : regions)
+    if (addr < seg.addr + seg.length && seg.addr < end) return true;
+  return false;
+}
+
+uint64_t burst_end(const AxiAx& ax) {
+  uint64_t size = 1ull << ax.size;
+  return (ax.addr & ~(size - 1)) + uint64_t(ax.len + 1) * size;
+}
+
+}  // namespace
+
+// SETUP
+bool start(Env& env, int queues, uint32_t size) {
+  env.reset();
+  if (!env.enable()) return false;
+  for (int q = 1; q <= queues; ++q) {
+    uint32_t vector = uint32_t(q) % uint32_t(env.build.vectors);
+    if (!env.create_cq(uint16_t(q), size, vector) || !env.create_sq(uint16_t(q), size, uint16_t(q))) {
+      TB_ERROR("queue pair %d could not be created", q);
+      return false;
+    }
+  }
+  return true;
+}
+
+bool settle(Env& env, uint64_t limit) {
+  if (!env.wait_idle(limit)) return false;
+  env.run(200);
+  return env.check_interrupts();
+}
+
+// FIRMWARE PORT
+uint32_t fw_read32(Env& env, uint32_t addr) {
+  uint32_t value = 0;
+  bool got = false;
+  env.fw->lite.read(addr, [&](uint32_t data, uint32_t) {
+    value = data;
+    got = true;
+  });
+  env.run_until([&] { return got; }, 10000, "a firmware register read");
+  return value;
+}
+
+// DATA HELD OPEN
+void SlowData::request(Env& env, const FtlXfer& xfer, uint64_t cycle) {
+  for (auto& kv : commands) {
+    RefModel::Command* cmd = env.ref->find(uint16_t(kv.first >> 16), uint16_t(kv.first));
+    if (!cmd || !cmd->ftl_seen || cmd->slot != xfer.slot) continue;
+    if (!kv.second.release) kv.second.release = cycle + latency;
+    if (xfer.to_host) kv.second.sram.push_back({xfer.sram_addr, xfer.sram_addr + xfer.length});
+  }
+}
+
+void slow_data(Env& env, SlowData& slow) {
+  env.mem->read_latency_hook = [&env, &slow](const AxiAx& ax, uint64_t latency) {
+    if (!is_data_id(ax.id)) return latency;
+    for (auto& kv : slow.commands)
+      if (kv.second.release > env.cycle && touches(kv.second.regions, ax.addr, burst_end(ax)))
+        return std::max(latency, kv.second.release - env.cycle);
+    return latency;
+  };
+  env.ftl->sram_read_delay = [&env, &slow](const AxiAx& ax) -> uint64_t {
+    for (auto& kv : slow.commands)
+      for (auto& range : kv.second.sram)
+        if (ax.addr >= range.first && ax.addr < range.second && kv.second.release > env.cycle)
+          return kv.second.release - env.cycle;
+    return 0;
+  };
+  env.ftl->on_request = [&env, &slow](const FtlXfer& xfer, uint64_t cycle) { slow.request(env, xfer, cycle); };
+}
+
+void normal_data(Env& env) {
+  env.mem->read_latency_hook = nullptr;
+  env.ftl->sram_read_delay = nullptr;
+  env.ftl->on_request = nullptr;
+}
+
+void early_traffic(Env& env, SlowData& slow, std::set<uint32_t>& early, const std::function<bool(int)>& pick) {
+  slow.latency = 1200;
+  for (uint16_t sqid : {1, 2}) {
+    for (int i = 0; i < 6; ++i) {
+      bool read = env.rng.chance(0.5);
+      uint32_t nlb = env.rng.chance(0.3) ? 63 : 7;
+      RefModel::Command& cmd =
+          env.post_rw(sqid, read ? op::kRead : op::kWrite, 1, env.rng.range(0, 1u << 19), nlb, 0);
+      if (pick(i)) {
+        early.insert(RefModel::key(sqid, cmd.cid));
+        slow.add(cmd);
+      }
+    }
+  }
+  slow_data(env, slow);
+  env.ftl->config.chunk_min = 4096;
+  env.ftl->config.chunk_max = 16384;
+  env.ftl->early_completion = [&env, &early](const RefModel::Command& command) {
+    return early.count(RefModel::key(command.sqid, command.cid)) ? int64_t(env.rng.range(0, 5)) : int64_t(-1);
+  };
+}
+
+}  // namespace sx
