@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <memory>
 
 #include "tests.h"
 
@@ -39,15 +40,12 @@ bool settle(Env& env, uint64_t limit) {
 }
 
 // FIRMWARE PORT
+// The value lives on the heap, as a read that times out answers later
 uint32_t fw_read32(Env& env, uint32_t addr) {
-  uint32_t value = 0;
-  bool got = false;
-  env.fw->lite.read(addr, [&](uint32_t data, uint32_t) {
-    value = data;
-    got = true;
-  });
-  env.run_until([&] { return got; }, 10000, "a firmware register read");
-  return value;
+  auto value = std::make_shared<int64_t>(-1);
+  env.fw->lite.read(addr, [value](uint32_t data, uint32_t) { *value = data; });
+  env.run_until([&] { return *value >= 0; }, 10000, "a firmware register read");
+  return uint32_t(*value);
 }
 
 // DATA HELD OPEN
