@@ -284,27 +284,34 @@ every net routed, no router DRC violation and no negative slack.
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `sx_regs` | client | not run | | | | | | | | | `make pnr TOP=sx_regs BUILD=client` |
 | `sx_ctl` | client | 294 | 71.0 | 46.7% | 1,111.2 / 0 | 35.2 / 0 | 1,111.2 / 0 | 40.4 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=client` |
-| `sx_arb` | client | not run | | | | | | | | | `make pnr TOP=sx_arb BUILD=client` |
-| `sx_sqf` | client | not finished | | | | | | | | | `make pnr TOP=sx_sqf BUILD=client` |
-| `sx_cmd` | client | 10,276 | 10,169.7 | 41.9% | 448.2 / 0 | 55.8 / 0 | 804.2 / 0 | 5.4 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=client` |
-| `sx_adm` | client | not run | | | | | | | | | `make pnr TOP=sx_adm BUILD=client` |
-| `sx_prp` | client | not run | | | | | | | | | `make pnr TOP=sx_prp BUILD=client` |
+| `sx_arb` | client | stopped (below) | | | | | | | | | `make pnr TOP=sx_arb BUILD=client` |
+| `sx_sqf` | client | 11,745 | 4,393.7 | 44.2% | 521.1 / 0 | 37.5 / 0 | 968.0 / 0 | 26.8 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=client` |
+| `sx_cmd` | client | 10,816 | 10,207.9 | 42.2% | 454.5 / 0 | 42.3 / 0 | 811.2 / 0 | 22.3 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=client` |
+| `sx_adm` | client | 11,924 | 5,413.3 | 43.0% | 306.9 / 0 | 43.6 / 0 | 730.2 / 0 | 21.1 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=client` |
+| `sx_prp` | client | stopped (below) | | | | | | | | | `make pnr TOP=sx_prp BUILD=client` |
 | `sx_hmb` | client | 4,158 | 1,733.4 | 42.6% | 350.4 / 0 | 44.8 / 0 | 757.3 / 0 | 30.0 / 0 | 0 | 0 | `make pnr TOP=sx_hmb BUILD=client` |
 | `sx_dma` | client | not run | | | | | | | | | `make pnr TOP=sx_dma BUILD=client` |
-| `sx_buf` | client | not finished | | | | | | | | | `make pnr TOP=sx_buf BUILD=client` |
-| `sx_cpl` | client | not finished | | | | | | | | | `make pnr TOP=sx_cpl BUILD=client` |
+| `sx_buf` | client | stopped twice (below) | | | | | | | | | `make pnr TOP=sx_buf BUILD=client` |
+| `sx_cpl` | client | stopped twice (below) | | | | | | | | | `make pnr TOP=sx_cpl BUILD=client` |
 | `sx_irq` | client | 3,549 | 1,218.8 | 44.5% | 918.2 / 0 | 33.7 / 0 | 1,025.2 / 0 | 27.4 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=client` |
-| `sx_regs` | boot | not finished | | | | | | | | | `make pnr TOP=sx_regs BUILD=boot` |
+| `sx_regs` | boot | stopped three times (below) | | | | | | | | | `make pnr TOP=sx_regs BUILD=boot` |
 | `sx_ctl` | boot | 289 | 67.8 | 47.8% | 1,111.2 / 0 | 38.2 / 0 | 1,111.2 / 0 | 37.9 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=boot` |
-| `sx_arb` | boot | not run | | | | | | | | | `make pnr TOP=sx_arb BUILD=boot` |
+| `sx_arb` | boot | 11,200 | 3,509.1 | 42.5% | 174.3 / 0 | 38.7 / 0 | 835.7 / 0 | 36.3 / 0 | 0 | 0 | `make pnr TOP=sx_arb BUILD=boot` |
 | `sx_sqf` | boot | 7,680 | 2,957.0 | 43.7% | 523.8 / 0 | 50.8 / 0 | 993.3 / 0 | 8.2 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
-| `sx_cmd` | boot | 9,157 | 6,495.5 | 42.3% | 643.0 / 0 | 41.6 / 0 | 900.4 / 0 | -4.8 / -53.3 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=boot` |
-| `sx_adm` | boot | not run | | | | | | | | | `make pnr TOP=sx_adm BUILD=boot` |
-| `sx_prp` | boot | not run | | | | | | | | | `make pnr TOP=sx_prp BUILD=boot` |
-| `sx_dma` | boot | not run | | | | | | | | | `make pnr TOP=sx_dma BUILD=boot` |
+| `sx_cmd` | boot | 9,566 | 6,495.5 | 42.8% | 623.9 / 0 | 43.1 / 0 | 890.9 / 0 | 11.6 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=boot` |
+| `sx_adm` | boot | 7,715 | 3,096.6 | 43.1% | 518.0 / 0 | 39.4 / 0 | 838.3 / 0 | 21.6 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=boot` |
+| `sx_prp` | boot | 12,565 | 4,758.9 | 42.8% | 896.7 / 0 | 33.4 / 0 | 1,007.7 / 0 | 9.7 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=boot` |
+| `sx_dma` | boot | stopped (below) | | | | | | | | | `make pnr TOP=sx_dma BUILD=boot` |
 | `sx_buf` | boot | not run | | | | | | | | | `make pnr TOP=sx_buf BUILD=boot` |
 | `sx_cpl` | boot | 10,057 | 4,758.9 | 42.5% | 271.8 / 0 | 39.8 / 0 | 723.8 / 0 | 5.8 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
 | `sx_irq` | boot | 1,786 | 759.9 | 44.7% | 913.5 / 0 | 44.5 / 0 | 1,023.2 / 0 | 29.0 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
+
+The rows of `sx_cmd` and `sx_adm` on both builds and of `sx_arb` and
+`sx_prp` on boot and of client `sx_sqf` were laid out on the current RTL
+with the current `syn/config.mk`. The `sx_ctl` and `sx_irq` rows of both builds and
+the rows of boot `sx_cpl`, client `sx_hmb` and boot `sx_sqf` are from
+earlier runs of the same unit RTL without the 20 ps hold margin below, and
+client `sx_hmb` and boot `sx_sqf` also with the stock clock tree.
 
 The clock tree clusters the clock pins of macros within 20 µm (`CTS_ARGS`
 in `syn/config.mk`). With the stock clustering, one leaf buffer of client
@@ -314,45 +321,61 @@ fast corner), and hold repair after clock-tree synthesis added 1,608 buffers
 at 505 macro inputs. With the setting, that step found no hold violation in
 the same unit.
 
+The flow repairs hold after clock-tree synthesis and after global route, on
+estimated wires. Boot `sx_cmd`, laid out first with the stock clock tree and
+no margin, was routed without a DRC violation but failed hold at the fast
+corner by 4.8 ps (53.3 ps in total at 31 field RAM inputs), as repair had
+stopped at +0.1 ps and the routed wires took another 4.9 ps. Hold repair now
+aims at 20 ps (`HOLD_SLACK_MARGIN`), and the row above passes with 11.6 ps.
+Every run with the margin ends with 9.7 ps or more of hold slack at the fast
+corner.
+
 Runs that were stopped before the end of detailed route are listed below
-with the slack that the flow gave them after global route. A stock clock
-tree means that the run was laid out before the macro clustering above.
+with the slack that the flow gave them after global route, at the worse of
+the two corners.
 
-| unit | build | stopped in | setup slack after global route | hold slack after global route | clock tree | measured by |
+| unit | build | stopped in | setup slack after global route | hold slack after global route | set-up | measured by |
 |---|---|---|---|---|---|---|
-| `sx_cpl` | client | detailed route, first pass | 90.8 | 0.2 | stock | `make pnr TOP=sx_cpl BUILD=client` |
-| `sx_buf` | client | start of detailed route | 532.2 | 0.8 | clustered | `make pnr TOP=sx_buf BUILD=client` |
-| `sx_sqf` | client | start of detailed route | 477.1 | 22.7 | clustered | `make pnr TOP=sx_sqf BUILD=client` |
-| `sx_regs` | boot | start of detailed route | 273.2 | 21.5 | clustered | `make pnr TOP=sx_regs BUILD=boot` |
+| `sx_cpl` | client | detailed route, second pass | 91.2 | 18.3 | current | `make pnr TOP=sx_cpl BUILD=client` |
+| `sx_buf` | client | start of detailed route | 532.2 | 0.8 | no hold margin | `make pnr TOP=sx_buf BUILD=client` |
+| `sx_arb` | client | start of detailed route | 17.5 | 20.5 | current | `make pnr TOP=sx_arb BUILD=client` |
+| `sx_prp` | client | start of detailed route | 486.8 | 23.7 | current | `make pnr TOP=sx_prp BUILD=client` |
+| `sx_dma` | boot | detailed route, fourth pass | 389.1 | 20.7 | current | `make pnr TOP=sx_dma BUILD=boot` |
+| `sx_regs` | boot | detailed route, third pass | 464.5 | 26.0 | current | `make pnr TOP=sx_regs BUILD=boot` |
 
-The passing `sx_hmb` and boot `sx_sqf` rows and the failing boot `sx_cmd` row
-were laid out with the stock clock tree as well. The other rows use the
-current `syn/config.mk`. A later run of `sx_hmb` with it was stopped after
-detailed route had ended with no violation, before its final reports.
+A second run of client `sx_buf` with the current set-up was ended by the
+kernel for lack of memory during detailed route, at 9.1 GB. An earlier run of
+client `sx_cpl` ended during its first detailed-route pass without a result.
+The client `sx_arb` and `sx_prp` runs were stopped at the start of detailed
+route so that smaller units could finish in the time there was, and the boot
+`sx_dma` and `sx_regs` runs in detailed route, when that time was up. Boot
+`sx_regs` had been stopped twice before, at the start of detailed route on
+earlier RTL and during detailed route on the current RTL, the second time
+with the same slack after global route. The worst setup path of client
+`sx_arb` after global route starts at `ctl_i`, which the SDC gives 30% of
+the period as input delay, and runs through the SQ configuration compare
+and the pick ring into the count table.
 
 ## Known issues
 
 Everything in `make test` passes, and no run is listed as a known failure.
 
-- Layout. Eight of the 23 unit runs pass `make pnr`. Boot `sx_cmd`,
-  laid out with the stock clock tree, is routed without a DRC violation and
-  meets setup, but fails hold at the fast corner by up to 4.8 ps (53.3 ps in
-  total at 31 macro inputs). As on client `sx_buf`, one leaf buffer drives
-  several macro clock pins over a long wire, so the macro clock comes up to
-  17 ps after the launching flops, and detailed-route parasitics used up the
-  margin that hold repair had left after global route. It has not been run
-  again with the macro clustering of `syn/config.mk`. The flow repairs hold
-  only up to global route, and boot `sx_sqf` and `sx_cpl` and client
-  `sx_cmd` pass with less than 10 ps of hold slack at the fast corner, so a
-  small change can tip them as well. The runs in the table of stopped runs
-  did not finish, and `sx_regs` and `sx_prp` (client), `sx_prp` and `sx_buf`
-  (boot), and `sx_arb`, `sx_adm` and `sx_dma` on both builds have not been
-  laid out with the current RTL. The `sx_cmd` rows of both builds predate
-  the one-hot beat of its field stage. Detailed route took
-  85 minutes and 2.9 GB for boot `sx_sqf` (7,680 cells) on two threads of
-  a machine shared with other builds. An earlier client `sx_cpl` run ended
-  during its first detailed-route pass without a result, and its cause was
-  not found. A release needs every unit of both builds through `make pnr`.
+- Layout. Fourteen of the 23 unit runs pass `make pnr`. Client `sx_cpl` and
+  `sx_buf` did not finish in two runs each. `sx_cpl` (34,385 cells) was
+  stopped in its second detailed-route pass, with 91.2 ps of setup and
+  18.3 ps of hold slack after global route, and the second `sx_buf` run ran
+  out of memory in detailed route at 9.1 GB. Client `sx_arb` and `sx_prp`
+  were stopped at the start of detailed route in their first run. Client
+  `sx_arb` had only 17.5 ps of setup slack after global route, so the
+  routed wires may take it below zero. Boot `sx_regs` did not finish in
+  three runs and boot `sx_dma` in one, both stopped in detailed route with
+  positive slack after global route. Client `sx_regs` and `sx_dma` and boot
+  `sx_buf` have not been laid out. The earlier rows laid out without the
+  hold margin keep less than 10 ps of hold slack at the
+  fast corner on boot `sx_sqf` and `sx_cpl` (8.2 and 5.8 ps). Detailed route
+  took 31 to 55 minutes and 3.3 to 5.1 GB for the units of 7,700 to 12,600
+  layout cells that passed, on two threads with three other layouts beside
+  them. A release needs every unit of both builds through `make pnr`.
 - Timing of the whole builds at 360 MHz is measured only on the synthesized
   netlist at the slow corner, before placement (`make sta`). No whole-build
   layout has been run. A unit laid out alone meets the paths to other units
