@@ -301,13 +301,13 @@ every net routed, no router DRC violation and no negative slack.
 | `sx_cmd` | boot | 9,566 | 6,495.5 | 42.8% | 623.9 / 0 | 43.1 / 0 | 890.9 / 0 | 11.6 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=boot` |
 | `sx_adm` | boot | 7,715 | 3,096.6 | 43.1% | 518.0 / 0 | 39.4 / 0 | 838.3 / 0 | 21.6 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=boot` |
 | `sx_prp` | boot | 12,565 | 4,758.9 | 42.8% | 896.7 / 0 | 33.4 / 0 | 1,007.7 / 0 | 9.7 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=boot` |
-| `sx_dma` | boot | stopped (below) | | | | | | | | | `make pnr TOP=sx_dma BUILD=boot` |
+| `sx_dma` | boot | 16,923 | 5,481.0 | 45.1% | 408.4 / 0 | 49.7 / 0 | 786.9 / 0 | 21.0 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=boot` |
 | `sx_buf` | boot | not run | | | | | | | | | `make pnr TOP=sx_buf BUILD=boot` |
 | `sx_cpl` | boot | 10,057 | 4,758.9 | 42.5% | 271.8 / 0 | 39.8 / 0 | 723.8 / 0 | 5.8 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
 | `sx_irq` | boot | 1,786 | 759.9 | 44.7% | 913.5 / 0 | 44.5 / 0 | 1,023.2 / 0 | 29.0 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
 
 The rows of `sx_cmd` and `sx_adm` on both builds and of `sx_arb` and
-`sx_prp` on boot and of client `sx_sqf` were laid out on the current RTL
+`sx_prp` and `sx_dma` on boot and of client `sx_sqf` were laid out on the current RTL
 with the current `syn/config.mk`. The `sx_ctl` and `sx_irq` rows of both builds and
 the rows of boot `sx_cpl`, client `sx_hmb` and boot `sx_sqf` are from
 earlier runs of the same unit RTL without the 20 ps hold margin below, and
@@ -340,7 +340,6 @@ the two corners.
 | `sx_buf` | client | start of detailed route | 532.2 | 0.8 | no hold margin | `make pnr TOP=sx_buf BUILD=client` |
 | `sx_arb` | client | start of detailed route | 17.5 | 20.5 | current | `make pnr TOP=sx_arb BUILD=client` |
 | `sx_prp` | client | start of detailed route | 486.8 | 23.7 | current | `make pnr TOP=sx_prp BUILD=client` |
-| `sx_dma` | boot | detailed route, fourth pass | 389.1 | 20.7 | current | `make pnr TOP=sx_dma BUILD=boot` |
 | `sx_regs` | boot | detailed route, third pass | 464.5 | 26.0 | current | `make pnr TOP=sx_regs BUILD=boot` |
 
 A second run of client `sx_buf` with the current set-up was ended by the
@@ -348,10 +347,10 @@ kernel for lack of memory during detailed route, at 9.1 GB. An earlier run of
 client `sx_cpl` ended during its first detailed-route pass without a result.
 The client `sx_arb` and `sx_prp` runs were stopped at the start of detailed
 route so that smaller units could finish in the time there was, and the boot
-`sx_dma` and `sx_regs` runs in detailed route, when that time was up. Boot
-`sx_regs` had been stopped twice before, at the start of detailed route on
-earlier RTL and during detailed route on the current RTL, the second time
-with the same slack after global route. The worst setup path of client
+`sx_regs` run in detailed route, when that time was up. It had been stopped
+twice before, at the start of detailed route on earlier RTL and during
+detailed route on the current RTL, the second time with the same slack after
+global route. The worst setup path of client
 `sx_arb` after global route starts at `ctl_i`, which the SDC gives 30% of
 the period as input delay, and runs through the SQ configuration compare
 and the pick ring into the count table.
@@ -360,7 +359,7 @@ and the pick ring into the count table.
 
 Everything in `make test` passes, and no run is listed as a known failure.
 
-- Layout. Fourteen of the 23 unit runs pass `make pnr`. Client `sx_cpl` and
+- Layout. Fifteen of the 23 unit runs pass `make pnr`. Client `sx_cpl` and
   `sx_buf` did not finish in two runs each. `sx_cpl` (34,385 cells) was
   stopped in its second detailed-route pass, with 91.2 ps of setup and
   18.3 ps of hold slack after global route, and the second `sx_buf` run ran
@@ -368,12 +367,12 @@ Everything in `make test` passes, and no run is listed as a known failure.
   were stopped at the start of detailed route in their first run. Client
   `sx_arb` had only 17.5 ps of setup slack after global route, so the
   routed wires may take it below zero. Boot `sx_regs` did not finish in
-  three runs and boot `sx_dma` in one, both stopped in detailed route with
-  positive slack after global route. Client `sx_regs` and `sx_dma` and boot
+  three runs, stopped in detailed route with 464.5 ps of setup and 26.0 ps
+  of hold slack after global route. Client `sx_regs` and `sx_dma` and boot
   `sx_buf` have not been laid out. The earlier rows laid out without the
   hold margin keep less than 10 ps of hold slack at the
   fast corner on boot `sx_sqf` and `sx_cpl` (8.2 and 5.8 ps). Detailed route
-  took 31 to 55 minutes and 3.3 to 5.1 GB for the units of 7,700 to 12,600
+  took 31 to 65 minutes and 3.3 to 5.4 GB for the units of 7,700 to 16,900
   layout cells that passed, on two threads with three other layouts beside
   them. A release needs every unit of both builds through `make pnr`.
 - Timing of the whole builds at 360 MHz is measured only on the synthesized
