@@ -177,19 +177,18 @@ with zero wait.
 | worst setup slack at the slow corner, synthesized netlist | 0 ps or more | +479.6 ps | +533.0 ps | `make sta` |
 | total negative setup slack, same | 0 ps | 0 ps | 0 ps | `make sta` |
 | synthesized netlist: `rw_multi` in the harness, and control outputs 0 or 1 after reset from X | pass | pass | pass | `make gls` |
-| RTL line coverage, both builds and the unit runs merged | 90% | 95.6% (3,267 of 3,417) | | `make coverage` |
-| RTL branch coverage, same | 90% | 95.5% (5,255 of 5,504) | | `make coverage` |
+| RTL line coverage, both builds and the unit runs merged | 90% | 95.6% (3,271 of 3,421) | | `make coverage` |
+| RTL branch coverage, same | 90% | 95.5% (5,261 of 5,510) | | `make coverage` |
 | cover points of the test plan | all | 39 of 39 | | `make coverage` |
 | one-line RTL mutants killed (deliberate test bugs) | all | 31 killed, 1 proved equivalent, of 32 | | `make mutants` |
 | slot ownership in `sx_sqf`, exactly-once completion in `sx_cpl` | proved | both unbounded (k-induction) | | `make formal` |
 | queue-protocol model, `sx_queue.m` | no error | 7,920,684 states, no error | | `make model` |
 | completion-pipeline model, `sx_cpl_pipe.m` | no error | 36,936 states, no error | | `make model` |
-| `.ci/run` on a clean clone, 8 cores | 30 minutes | 1,240 s (20.7 minutes), with no layout or synthesis beside it | | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | 30 minutes | 900 s (15.0 minutes), with no layout or synthesis beside it | | `.ci/run` |
 
 The `.ci/run` figure is one run on a clean clone of the final tree, with
-lint, elaboration, 343 test runs, 6 proofs, 32 mutant rows and coverage. No
-layout or synthesis ran beside it, but a `make test` of another tree shared
-the machine for about its first 15 minutes. Every job's wall and processor
+lint, elaboration, 357 test runs, 6 proofs, 32 mutant rows and coverage,
+with nothing else running on the machine. Every job's wall and processor
 time goes to `build/times.txt`. Its jobs took about 6,100 processor-seconds
 in an earlier run at a load of 20 to 30, and the longest chain is the `-O1`
 build of `tb_arb` followed by the rebuild for its mutant row.
