@@ -186,9 +186,10 @@ with zero wait.
 | completion-pipeline model, `sx_cpl_pipe.m` | no error | 36,936 states, no error | | `make model` |
 | `.ci/run` on a clean clone, 8 cores | 30 minutes | 900 s (15.0 minutes), with no layout or synthesis beside it | | `.ci/run` |
 
-The `.ci/run` figure is one run on a clean clone of the final tree, with
-lint, elaboration, 357 test runs, 6 proofs, 32 mutant rows and coverage,
-with nothing else running on the machine. Every job's wall and processor
+The `.ci/run` figure is one run on a clean clone of the tree before its last
+changes, which touch only this README. It ran lint, elaboration, 357 test
+runs, 6 proofs, 32 mutant rows and coverage, with nothing else running on
+the machine. Every job's wall and processor
 time goes to `build/times.txt`. Its jobs took about 6,100 processor-seconds
 in an earlier run at a load of 20 to 30, and the longest chain is the `-O1`
 build of `tb_arb` followed by the rebuild for its mutant row.
