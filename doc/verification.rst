@@ -235,6 +235,20 @@ covers admin commands as well, and is what reports the failure.
      - the rows of the answer table, from 4 cycles before to 4 cycles after
        the request, and requests of length 0 that must not hold the answer
 
+Shutdown acknowledgement
+------------------------
+
+FW_STATUS[3] must read 1 in the cycle before BVALID of the FW_CTRL[2] write
+rises and 0 from that cycle on. ``test_flush_status_cycle`` of
+``dv/unit/regs`` checks this against a stand-in for ``sx_ctl``, and
+``fw_ack_cycle`` checks it at the top level on both builds, over nine
+shutdowns of three kinds: a ready controller acknowledged after its I/O, a
+ready controller acknowledged while the FTL still holds commands, and a
+disabled controller. Its own FW_STATUS reads sample every cycle from 4
+before to 4 after the rise of BVALID in each kind, and the run fails if the
+cycle before or the cycle of the rise was never sampled. The checks and
+their limits are listed in ``dv/tb/README.rst``.
+
 Same-cycle paths on the FTL streams
 -----------------------------------
 

@@ -289,6 +289,7 @@ void Env::step() {
     ftl->drive(pins);
     fw->drive(pins);
     bar->drive(pins);
+    if (on_drive) on_drive(pins);
   } else {
     Pins idle;
     idle.pcie = pins.pcie;

@@ -107,6 +107,7 @@ class Env {
   std::function<void(uint16_t cqid, uint32_t index, const Cqe&, uint64_t cycle)> on_cqe;  // after the model's check
   std::function<void(int vector, uint64_t cycle)> on_msix;
   std::function<void()> on_cycle;  // every cycle out of reset, after the models have seen the handshakes
+  std::function<void(Pins&)> on_drive;  // every cycle out of reset, after the models have driven their inputs
 
  private:
   void to_top();

@@ -403,7 +403,7 @@ void FwModel::observe(const Pins& pins, uint64_t cycle) {
     }
   }
 
-  if (!busy_ && lite.idle() && irq && cycle >= look_at_) {
+  if (!busy_ && !hold_polls && lite.idle() && irq && cycle >= look_at_) {
     busy_ = true;
     lite.read(fwreg::kStatus, [this](uint32_t status, uint32_t) { service_status(status); });
   }

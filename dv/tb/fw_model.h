@@ -76,6 +76,8 @@ class FwModel {
   bool hold_events = false;
   // A shutdown request (FW_STATUS[3]) is not acknowledged while set.
   bool hold_flush = false;
+  // FW_STATUS is not polled while set, so a test can use the read channel. Answers still go out.
+  bool hold_polls = false;
 
   // DRAIN AND SHUTDOWN
   uint64_t drain_acks = 0, flush_acks = 0;

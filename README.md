@@ -187,7 +187,9 @@ with zero wait.
 | `.ci/run` on a clean clone, 8 cores | 30 minutes | 900 s (15.0 minutes), with no layout or synthesis beside it | | `.ci/run` |
 
 The `.ci/run` figure is one run on a clean clone of the tree before its last
-changes, which touch only this README. It ran lint, elaboration, 357 test
+changes, which touch this README and add the four `fw_ack_cycle` runs. Those
+took 4 to 5 s each on the client and 2 to 3 s on boot, run one at a time
+without coverage. The clean-clone run ran lint, elaboration, 357 test
 runs, 6 proofs, 32 mutant rows and coverage, with nothing else running on
 the machine. Every job's wall and processor
 time goes to `build/times.txt`. Its jobs took about 6,100 processor-seconds
@@ -487,9 +489,15 @@ Everything in `make test` passes, and no run is listed as a known failure.
 - The queue-protocol model leaves out the abrupt shutdown, which drains as a
   CC.EN clear does, and the other cases listed in `doc/models.rst`. It takes
   220 s on two threads (`make model`), against its five-minute limit.
-- FW_STATUS[3] falls in the cycle BVALID of the FW_CTRL[2] write rises.
-  `test_flush_status_cycle` of `dv/unit/regs` checks that cycle and the ones
-  around it against a stand-in for `sx_ctl`, but no top-level test checks it.
+- `fw_ack_cycle` checks at the top level, on both builds, that FW_STATUS[3]
+  reads 1 in the cycle before BVALID of the FW_CTRL[2] write rises and 0
+  from that cycle on. It places the rise of FW_STATUS[3] only between the W
+  handshake of the CC write and the cycle after its B, because SHST is seen
+  only through BAR0 reads, whose sampling cycle the interface does not give.
+  So the rule that FW_STATUS[3] rises in the cycle SHST becomes 01b is not
+  checked to the cycle. `fw_irq_o` follows FW_STATUS[3] one cycle later, at
+  the rise and at the fall, and the interface does not say in which cycle it
+  should.
 - An Abort matches by SQID and CID only. When its target completed before
   the Abort was checked, one later command with that CID on that SQ can
   complete with Command Abort Requested.
