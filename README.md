@@ -357,7 +357,9 @@ and the pick ring into the count table.
 
 ## Known issues
 
-Everything in `make test` passes, and no run is listed as a known failure.
+Everything in `make test` passes except `msix_drain_unmask` (seeds 1 and 2)
+and `msix_shutdown_function_mask` (seed 1) on both builds, which are listed
+as known failures (the MSI-X item below).
 
 - Layout. Fifteen of the 23 unit runs pass `make pnr`. Client `sx_cpl` and
   `sx_buf` did not finish in two runs each. `sx_cpl` (34,385 cells) was
@@ -464,8 +466,12 @@ Everything in `make test` passes, and no run is listed as a known failure.
   new entries. A move back over entries not yet fetched is detected.
 - An MSI-X vector with its PBA bit set sends its message after the next
   enable, before any CQE of that enable, when the host clears the function
-  mask after SHST reads 10b or unmasks the vector during the drain of a
-  CC.EN clear. Only the unmask after SHST 10b is handled (`shutdown_unmask`).
+  mask after SHST reads 10b, or unmasks the vector or clears the function
+  mask during the drain of a CC.EN clear. Its PBA bit still reads 1 after
+  that release, where the interface specification clears it and drops the
+  message. Only the unmask after SHST 10b is handled (`shutdown_unmask`).
+  `msix_drain_unmask` and `msix_shutdown_function_mask` fail on it, and
+  the stimulus and what was seen are in `dv/tests/cases/msix_drain_unmask.txt`.
 - A coalescing timer message can leave up to one sweep round (65 cycles on
   the client) plus one round per collision with CQE traffic late, and a
   release from the PBA is never merged into a queued message.
