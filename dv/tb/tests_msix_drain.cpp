@@ -90,7 +90,7 @@ uint32_t poll_csts(Env& env, const std::function<bool(uint32_t)>& done, uint64_t
 }
 
 // TRAFFIC
-void post_reads(Env& env, int count) {
+void post_commands(Env& env, int count) {
   const Namespace& ns = env.ref->cfg.ns[0];
   for (int i = 0; i < count; ++i) {
     uint32_t nlb = uint32_t(env.rng.range(0, 7));
@@ -152,7 +152,7 @@ bool next_enable(Env& env, MessageWatch& watch, int round) {
     TB_ERROR("round %d: %" PRIu64 " messages of vector %u after the next enable before its first CQE", round,
              watch.messages[kVector], kVector);
 
-  post_reads(env, 1);
+  post_commands(env, 1);
   if (!wait_io(env)) return false;
   env.run(500);
   if (watch.cqes[kVector] != 1 || watch.messages[kVector] != 1)
@@ -180,7 +180,7 @@ void hold_vector(Env& env, bool function_mask, bool held) {
 // CQEs on CQ 1 while it is held, so its PBA bit is set and nothing is sent.
 bool pend_vector(Env& env, MessageWatch& watch, int round) {
   uint64_t before = watch.messages[kVector];
-  post_reads(env, 3);
+  post_commands(env, 3);
   if (!wait_io(env)) return false;
   env.run(500);
   if (watch.messages[kVector] != before) TB_ERROR("round %d: message on vector %u while it was held", round, kVector);
