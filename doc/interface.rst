@@ -247,7 +247,8 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
      - FW_IRQ_EN
      - RW, reset 0
      - enables for FW_STATUS[3:0] and, in bit 6, FW_STATUS[6]. ``fw_irq_o``
-       is the OR of the enabled bits.
+       is the OR of the enabled bits, from a flop, so it follows a change of
+       FW_STATUS or FW_IRQ_EN one cycle later.
    * - 0x008
      - FW_CTRL
      - WO

@@ -32,7 +32,7 @@ const char* ack_name(Ack ack) {
 
 // FIRMWARE PORT WATCH
 // Every FW_STATUS read on the firmware port, whoever sent it, is a sample of FW_STATUS[3] in the cycle before its
-// RVALID. With FW_IRQ_EN = 0x8, fw_irq_o is FW_STATUS[3] in every cycle. Between start_reads and stop_reads the
+// RVALID. With FW_IRQ_EN = 0x8, fw_irq_o is FW_STATUS[3] of the cycle before. Between start_reads and stop_reads the
 // watch sends FW_STATUS reads of its own, one at a time, beside the firmware model's writes.
 class StatusWatch {
  public:
@@ -191,13 +191,12 @@ class StatusWatch {
       env_.fw->lite.write(fwreg::kCtrl, 4);
     }
 
-    // Interrupt line. The interface does not say in which cycle fw_irq_o follows FW_STATUS, so an edge may show
-    // in the cycle of the change or the one after.
+    // Interrupt line, one cycle behind FW_STATUS
     if (irq_watch) {
-      int want = expected(cycle), was = expected(cycle - 1);
-      if (want >= 0 && want == was && bool(want) != env_.pins.fw_irq && irq_errors++ < 8)
-        TB_ERROR("fw_irq_o %d with FW_IRQ_EN = 0x8 in cycle %s, expected FW_STATUS[3] = %d there and in the cycle "
-                 "before", env_.pins.fw_irq, where(cycle).c_str(), want);
+      int was = expected(cycle - 1);
+      if (was >= 0 && bool(was) != env_.pins.fw_irq && irq_errors++ < 8)
+        TB_ERROR("fw_irq_o %d with FW_IRQ_EN = 0x8 in cycle %s, expected FW_STATUS[3] of the cycle before, %d",
+                 env_.pins.fw_irq, where(cycle).c_str(), was);
       if (env_.pins.fw_irq != irq_was_) (env_.pins.fw_irq ? round.irq_rise : round.irq_fall) = cycle;
     }
     irq_was_ = env_.pins.fw_irq;

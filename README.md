@@ -501,9 +501,7 @@ as known failures (the MSI-X item below).
   handshake of the CC write and the cycle after its B, because SHST is seen
   only through BAR0 reads, whose sampling cycle the interface does not give.
   So the rule that FW_STATUS[3] rises in the cycle SHST becomes 01b is not
-  checked to the cycle. `fw_irq_o` follows FW_STATUS[3] one cycle later, at
-  the rise and at the fall, and the interface does not say in which cycle it
-  should.
+  checked to the cycle.
 - An Abort matches by SQID and CID only. When its target completed before
   the Abort was checked, one later command with that CID on that SQ can
   complete with Command Abort Requested.
