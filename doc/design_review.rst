@@ -1009,13 +1009,36 @@ showed no fault, with the tests that now cover them.
        ``xfer_unowned`` (seeds 1 and 2), ``drain_enable``, ``flr_traffic``,
        ``dr09_shutdown_aer`` and ``dr04_admin_burst`` on the client build.
        The unit testbench of ``sx_dma`` checks the compare
-       output alone, and no assertion states that an answer is never taken
-       while an owned request of its slot is open, as
-       ``a_no_cqe_over_open_transfer`` does for FTL completions. The
-       top-level tests ``admin_answer_open`` and ``admin_answer_cycles``,
-       written from the rule at the same time, answer while the request is
-       open (0 to 200 cycles, and 4 cycles before to 4 after the request).
-       They fail on the RTL before the hold and pass with it.
+       output alone. The top-level tests ``admin_answer_open`` and
+       ``admin_answer_cycles``, written from the rule at the same time,
+       answer while the request is open (0 to 200 cycles, and 4 cycles
+       before to 4 after the request). They fail on the RTL before the hold
+       and pass with it. The assertion ``a_no_answer_over_open_transfer`` at
+       the end of ``sx_dma`` checks the rule from the shadow ownership
+       table, independently of the compare. ``sx_dma`` does not see the
+       answer handshake, so the check runs in the next cycle, when
+       ``sx_adm`` reports that firmware stops holding the slot. No owned
+       request of the slot may be open then, which covers one taken in the
+       answer's cycle, and none may have had its transfer answer taken in
+       the answer's cycle. An answer that ``sx_adm`` drops because firmware
+       no longer holds its slot, and one taken in the cycle of the clear at
+       the end of a drain, are not reported and so not checked. Neither
+       builds a CQE, and ``sx_dma`` is idle at the clear. Requests of a slot
+       that was not owned (status 4) hold the answer as well, but the shadow
+       does not count them as open, so the assertion does not check that
+       part of the rule. Three faults were tried on copies of the tree:
+       both gate lines taken back to the ungated handshake, the compare
+       with a request taken in the same cycle removed, and the compare
+       letting the answer through in the cycle the last request's answer is
+       taken. The assertion fails on all three in ``admin_answer_cycles``
+       seed 1, and on the first and third in ``admin_answer_open`` seed 1
+       (client build). The third is not seen by the tests themselves. With
+       it, ``admin_answer_open`` and ``admin_answer_cycles`` (seeds 1 and 2)
+       pass, and so does an assertion that looks only at the requests still
+       open in the cycle after the answer. The unit testbench of ``sx_dma``
+       releases a slot at random, and only after a cycle in which no
+       request of it was open, as behind the gate. Without that limit its
+       seeds 1 and 2 fail the assertion.
      - ``dv/unit/dma`` (firmware answer model, seeds 1 to 4 on both
        builds), ``dv/unit/dma_hold`` ``case_firmware_answer``, ``make elab``
        on both builds (the compare adds no FTL same-cycle path), top-level
@@ -1024,7 +1047,14 @@ showed no fault, with the tests that now cover them.
        ``delete_sq_traffic`` (seed 1, both builds), and on the client build
        ``identify_data`` and ``park_aer`` seed 2, ``dr04_admin_burst`` and
        ``shutdown_normal``, and ``admin_answer_open`` (seeds 1 and 2) and
-       ``admin_answer_cycles`` (seed 1) on both builds
+       ``admin_answer_cycles`` (seed 1) on both builds. Assertion
+       ``a_no_answer_over_open_transfer`` in ``dv/unit/dma`` (seeds 1 to 4
+       on both builds) and in the top-level tests ``admin_answer_open``,
+       ``admin_answer_cycles``, ``cpl_open_xfer``, ``cpl_open_reuse``,
+       ``cpl_open_wait``, ``xfer_unowned``, ``ftl_same_cycle``, ``abort``,
+       ``dr04_admin_burst``, ``drain_enable``, ``shutdown_normal``,
+       ``queue_create_delete``, ``delete_sq_traffic`` and ``fw_access``, on
+       both builds with the seeds of ``make test``
    * - DR-80
      - Worked cases of the FTL same-cycle check that showed no miss. Every
        flop kind in the elaborated builds is deleted (``$aldff`` only with

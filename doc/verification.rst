@@ -220,7 +220,10 @@ builds with the tests below, which control the cycle of the request
 handshake and of the MBX_ANSWER write. Both fail on the design before the
 rule was built, with the stimulus and what was seen in
 ``dv/tests/cases/admin_answer_open.txt``. The host memory check above
-covers admin commands as well, and is what reports the failure.
+covers admin commands as well, and is what reports the failure. The
+assertion ``a_no_answer_over_open_transfer`` of ``sx_dma`` checks the rule
+for owned requests in every run, including an answer taken in the cycle
+the last request's answer is taken, which neither test notices.
 
 .. list-table::
    :header-rows: 1

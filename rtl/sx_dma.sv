@@ -704,6 +704,35 @@ module sx_dma
   a_no_cqe_over_open_transfer :
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_valid_o && cpl_ready_i && (cpl_o.kind == SX_CPL_SLOT) |-> owned_open_hit == '0);
+
+  // A firmware answer taken in cycle T shows here in T+1 as the ownership
+  // clear of its slot. Every owned request of the slot open in T must have
+  // held it: those still open now, which include one taken in T, and those
+  // whose transfer answer was taken in T. The check relies on the answer
+  // gate in sx_nvme, so a unit testbench must release a slot only after a
+  // cycle in which no request of it was open.
+  logic [XFERS-1:0] owned_done_q;  // owned open requests answered in the previous cycle
+  logic [XFERS-1:0] answer_open_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_done_q <= '0;
+    end else begin
+      owned_done_q <= '0;
+      if (done_fire) owned_done_q[answer_xid] <= owned_open_q[answer_xid];
+    end
+  end
+
+  always_comb begin
+    for (int x = 0; x < XFERS; x++) begin
+      answer_open_hit[x] = (owned_open_q[x] || owned_done_q[x]) &&
+          (owned_slot_q[x] == own_mbx_answer_slot_i);
+    end
+  end
+
+  a_no_answer_over_open_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own_mbx_answer_valid_i |-> answer_open_hit == '0);
 `endif
 
 endmodule

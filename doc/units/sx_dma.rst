@@ -275,6 +275,15 @@ the gate, and checks that no kind-0 completion enters ``sx_cpl`` while one
 of them has its slot. ``sx_cpl`` builds a CQE only from a completion it has
 taken, so this covers every CQE and the MSI-X message after it.
 
+``a_no_answer_over_open_transfer`` does the same for firmware answers of
+owned requests. ``sx_dma`` does not see the answer handshake, so the check
+runs in the next cycle, when ``own_mbx_answer_valid_i`` clears the slot. No
+owned request of the slot may then be open, and none may have had its
+transfer answer taken in the cycle before. A request taken in the answer's
+cycle is still open then, so it is covered. The property holds only behind
+the gate in ``sx_nvme``, and the unit testbench therefore releases a slot
+at random only after a cycle in which no request of it was open.
+
 Host master
 -----------
 

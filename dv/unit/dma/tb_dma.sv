@@ -193,6 +193,8 @@ module tb_dma;
   int unsigned n_answer_free;
   int unsigned n_answer_same_take;  // held only by a request taken in that cycle
   int unsigned n_answer_last;  // held only by requests whose answers are taken in that cycle
+  int unsigned n_answer_kept;  // random answer releases dropped, as the gate held that slot
+  bit answer_blocked[SLOTS];  // slots whose answer the gate holds in this cycle
   logic [31:0] answer_draw;
   int unsigned sqe_latency_max;
   longint unsigned slot_base[SLOTS];
@@ -333,11 +335,16 @@ module tb_dma;
         xfer.slot == fw_answer_slot;
     open_before = 1'b0;
     open_after = 1'b0;
+    for (int unsigned s = 0; s < SLOTS; s++) answer_blocked[s] = 1'b0;
+    if (xfer_valid && xfer_ready && !xfer.hmb && xfer.length != 0 && !ctl.drain)
+      answer_blocked[xfer.slot] = 1'b1;
     for (int unsigned t = 0; t < 256; t++) begin
-      if (tag_open[t] && tag_taken[t] && tag_taken_cycle[t] < cycle && tag_checked[t] &&
-          tag_slot[t] == int'(fw_answer_slot)) begin
-        open_before = 1'b1;
-        if (!(done_valid && done_ready && done.tag == 8'(t))) open_after = 1'b1;
+      if (tag_open[t] && tag_taken[t] && tag_taken_cycle[t] < cycle && tag_checked[t]) begin
+        answer_blocked[tag_slot[t]] = 1'b1;
+        if (tag_slot[t] == int'(fw_answer_slot)) begin
+          open_before = 1'b1;
+          if (!(done_valid && done_ready && done.tag == 8'(t))) open_after = 1'b1;
+        end
       end
     end
     if (fw_answer_open !== (same_take || open_before))
@@ -755,6 +762,14 @@ module tb_dma;
     if (own_enter_valid && (in_flight[own_enter_slot] != 0 ||
                             (ftl_cpl_valid && ftl_cpl.kind == SX_CPL_SLOT && ftl_cpl.slot == own_enter_slot)))
       own_enter_valid = 1'b0;
+
+    // Firmware stops holding a slot only in the cycle after the gate of
+    // sx_nvme lets its answer through, so no answer is released while the
+    // last cycle had a request of the slot open.
+    if (own_answer_valid && answer_blocked[own_answer_slot]) begin
+      own_answer_valid = 1'b0;
+      n_answer_kept++;
+    end
   endtask
 
   task automatic own_quiet();
@@ -1914,8 +1929,8 @@ module tb_dma;
     if (event_q.size() != 0 || pass_q.size() != 0) $fatal(1, "completions left over at the end");
     if (n_cpl_held < 50 || n_cpl_dup < 3 || n_cpl_abort < 3 || n_cpl_pass < 50)
       $fatal(1, "too few completion gate cases");
-    $display("firmware answers: %0d cycles held (%0d by a request taken then, %0d by answers taken then), %0d free",
-             n_answer_held, n_answer_same_take, n_answer_last, n_answer_free);
+    $display("firmware answers: %0d cycles held (%0d by a request taken then, %0d by answers taken then), %0d free, %0d releases kept back",
+             n_answer_held, n_answer_same_take, n_answer_last, n_answer_free, n_answer_kept);
     if (n_answer_held < 100 || n_answer_free < 100 || n_answer_same_take < 3 || n_answer_last < 3)
       $fatal(1, "too few firmware answer gate cases");
     if (n_unowned < 20 || n_same_set < 3 || n_same_clear < 3 || n_same_enter < 3 ||

@@ -427,10 +427,13 @@ Everything in `make test` passes, and no run is listed as a known failure.
   answer queue in the same case, without an event, and the answers behind
   it wait as well. A second FTL completion for a held slot is dropped
   (event 9 with bit 15), unless the requests the first one waits for have
-  answered by then, in which case both reach the CQ. No assertion checks
-  that a firmware answer is never taken while an owned request of its slot
-  is open, as `a_no_cqe_over_open_transfer` does for FTL completions. Only
-  the top-level tests `admin_answer_open` and `admin_answer_cycles` check it.
+  answered by then, in which case both reach the CQ. The assertion
+  `a_no_answer_over_open_transfer` of `sx_dma` checks that a firmware
+  answer is never taken while an owned request of its slot is open. It sees
+  the answer only through the ownership clear that `sx_adm` reports in the
+  next cycle, so an answer that `sx_adm` drops is not checked. That requests
+  of a slot that was not owned (status 4) also hold the answer is checked
+  by no assertion, only by the `sx_dma` testbench.
 - The completion gate of `sx_dma` added about 2,100 cells to `sx_dma` on
   the client build and 1,900 on boot, and one `fakeregfile_32x46` (184
   bytes) to each. It keeps a slot copy, an entry number and two flags for
