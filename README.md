@@ -284,7 +284,7 @@ every net routed, no router DRC violation and no negative slack.
 
 | unit | build | cells | core area (µm²) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC violations | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `sx_regs` | client | not run | | | | | | | | | `make pnr TOP=sx_regs BUILD=client` |
+| `sx_regs` | client | 19,750 | 7,572.6 | 42.5% | 208.1 / 0 | 47.3 / 0 | 698.3 / 0 | 19.3 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=client` |
 | `sx_ctl` | client | 294 | 71.0 | 46.7% | 1,111.2 / 0 | 35.2 / 0 | 1,111.2 / 0 | 40.4 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=client` |
 | `sx_arb` | client | stopped (below) | | | | | | | | | `make pnr TOP=sx_arb BUILD=client` |
 | `sx_sqf` | client | 11,745 | 4,393.7 | 44.2% | 521.1 / 0 | 37.5 / 0 | 968.0 / 0 | 26.8 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=client` |
