@@ -247,6 +247,88 @@ It runs over held completions and answers of status 4 with event 6. It
 finds a path only in the states that its traffic reaches, so it does not
 replace a structural check of the netlist.
 
+Abort and queue deletion
+------------------------
+
+We list every rule that the interface specification gives for Abort and for
+Delete I/O SQ and CQ, with the tests that check it. All of them run on both
+builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
+``dv/tb/README.rst``) runs in every test of that file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - tests
+   * - a fifth Abort while four are outstanding ends with Abort Command
+       Limit Exceeded, sends no request and kills nothing, and an Abort is
+       taken again once the four are done
+     - ``abort``, ``abort_limit``
+   * - a command still waiting to be sent ends with Command Abort Requested
+       and never reaches the FTL
+     - ``abort``, ``abort_offered``, ``abort_hit_once``
+   * - a descriptor already offered counts as sent
+     - ``abort_offered``
+   * - one kind-1 request per Abort, with the target's SQID and CID and the
+       Abort's own slot, and the Abort's CQE only after the answer
+     - the monitor, ``abort_answer_wait``
+   * - DW0 bit 0 clear when the block or the FTL aborted the command, set
+       when it was not found
+     - ``abort``, ``abort_answer_wait``, ``abort_sqid_past``
+   * - an entry stops matching after its first hit
+     - ``abort_hit_once``
+   * - an entry stops matching after a kind-1 answer with ``found`` set
+     - ``abort_found_once``
+   * - matching is by SQID and CID
+     - ``abort_sqid_past`` (fails, a known issue)
+   * - a command whose entry has not been fetched is not aborted
+     - ``abort``
+   * - in a drain, an Abort whose request has gone waits for the answer and
+       the drain does not end before it
+     - ``abort_drain``
+   * - Delete I/O SQ and CQ identifier checks, and Invalid Queue Deletion
+       after the identifier check
+     - ``delete_cq``, ``queue_create_delete``
+   * - fetching from the deleted SQ stops and its unfetched entries are
+       dropped without a CQE
+     - ``delete_sq_traffic``, and the harness check of SQE reads after the
+       abort-SQ request
+   * - every command of the SQ completes once with Command Aborted due to SQ
+       Deletion, whether waiting to be sent or held by the FTL
+     - ``delete_sq_traffic``, ``model_delete_sq_order``,
+       ``delete_sq_states``
+   * - completions already waiting to be posted keep their status
+     - ``delete_sq_states``
+   * - transfer requests of the SQ are answered aborted with no host access
+     - ``model_delete_sq_aborted_transfer``
+   * - the Delete's CQE follows every I/O command outstanding when the SQ's
+       last fetch returned, on any queue, and other SQs keep running
+     - ``delete_sq_wait_all``, and the reference model's check of the SQ's
+       own commands in every Delete
+   * - the Delete's CQE follows the list and segment reads of the SQ, and a
+       transfer being walked finishes normally
+     - ``delete_sq_walk``
+   * - admin commands are not waited for
+     - ``delete_sq_admin``
+   * - no head of the deleted SQ reaches the SQ created again
+     - ``delete_sq_traffic``, ``queue_create_delete``
+   * - Delete I/O CQ clears the tail, phase, credit and vector
+     - ``delete_cq``, ``delete_cq_clear``
+
+The specification does not say when an Abort is checked. With the FTL
+command ready held low, a second Abort naming a command queued behind an
+offered descriptor did not end it in the block. The command was sent and
+the FTL ended it, which the statuses allow, so ``abort_offered`` prints that
+round rather than failing it. In the same way, in every round of
+``delete_sq_states`` one of the three flushes that waited behind the offered
+one was still sent to the FTL, ahead of the abort-SQ request, and ended there
+with the SQ Deletion status. The specification does not say whether a
+command of the SQ can be sent once the Delete has started, so the test
+prints this. It also does not say what the kind-1 request
+carries for an SQID that its field cannot hold. ``abort_sqid_past`` fails on
+both builds, because such an Abort reached the command of SQ 1 with the same
+CID (``dv/tests/cases/abort_sqid_past.txt``).
+
 Results
 -------
 

@@ -7,7 +7,8 @@ VERILATOR ?= verilator
 CXX       ?= g++
 
 SOURCES := tb_main.cpp tests.cpp tests_common.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp \
-           tests_ftlrules.cpp env.cpp host_mem.cpp ref_model.cpp ftl_model.cpp fw_model.cpp host_driver.cpp tb_types.cpp
+           tests_ftlrules.cpp tests_abort_rules.cpp env.cpp host_mem.cpp ref_model.cpp ftl_model.cpp fw_model.cpp \
+           host_driver.cpp tb_types.cpp
 HEADERS := $(wildcard $(TB)/*.h)
 RTL     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/common/*.sv) $(ROOT)/rtl/sx_nvme_client.f \
            $(ROOT)/rtl/sx_nvme_boot.f $(TB)/tb_top.sv
@@ -70,8 +71,11 @@ FAULT_RUNS   += doorbell_storm_tails:1 doorbell_storm_tails:2 create_cq_head_sto
 OWNERSHIP_RUNS := cpl_open_xfer:1 cpl_open_reuse:1 cpl_open_wait:1
 FTL_RULE_RUNS  := ftl_same_cycle:1 ftl_same_cycle:2 cpl_events_unread:1 admin_answer_open:1 admin_answer_open:2 \
                   admin_answer_cycles:1 admin_answer_cycles:2
-CLIENT_RUNS  += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS)
-BOOT_RUNS    += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS)
+ABORT_RUNS     := abort_offered:1 abort_hit_once:1 abort_found_once:1 abort_limit:1 abort_answer_wait:1 \
+                  abort_sqid_past:1 abort_drain:1 delete_sq_wait_all:1 delete_sq_states:1 delete_sq_admin:1 \
+                  delete_cq_clear:1
+CLIENT_RUNS  += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(ABORT_RUNS)
+BOOT_RUNS    += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(ABORT_RUNS)
 CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
                 prp_chain_corner:2 perf_sgl:1 hmb:1 hmb_errors:1 hmb_control:1 $(FEATURE_RUNS)
 BOOT_RUNS    += $(FEATURE_RUNS)

@@ -31,6 +31,7 @@ int main(int argc, char** argv) {
   all.insert(all.end(), storm_tests().begin(), storm_tests().end());
   all.insert(all.end(), ownership_tests().begin(), ownership_tests().end());
   all.insert(all.end(), ftl_rule_tests().begin(), ftl_rule_tests().end());
+  all.insert(all.end(), abort_rule_tests().begin(), abort_rule_tests().end());
   const TestEntry* entry = nullptr;
   for (const TestEntry& t : all)
     if (name == t.name) entry = &t;

@@ -24,6 +24,7 @@ const std::vector<TestEntry>& feature_tests();
 const std::vector<TestEntry>& storm_tests();  // tests_storm.cpp
 const std::vector<TestEntry>& ownership_tests();  // tests_ownership.cpp
 const std::vector<TestEntry>& ftl_rule_tests();   // tests_ftlrules.cpp
+const std::vector<TestEntry>& abort_rule_tests();  // tests_abort_rules.cpp
 
 // SHARED HELPERS (tests_common.cpp)
 // Reset, enable, and queue pairs 1 to `queues` of `size` entries, each CQ on vector q modulo the vector count.

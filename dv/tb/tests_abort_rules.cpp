@@ -1,0 +1,975 @@
+#include <algorithm>
+#include <cinttypes>
+#include <map>
+#include <set>
+#include <string>
+
+#include "tests.h"
+
+namespace sx {
+namespace {
+
+constexpr uint32_t kCcIdle = (6u << 16) | (4u << 20);  // IOSQES 6, IOCQES 4
+
+// ABORT MONITOR
+// Pairs every Abort with its kind-1 request and answer on the FTL streams, and keeps what each CQE found.
+struct AbortWatch {
+  struct Abort {
+    uint16_t cid = 0;
+    uint16_t sqid = 0, target = 0;
+    bool refused = false;  // Abort Command Limit Exceeded expected
+    int requests = 0;
+    uint32_t slot = 0;
+    uint32_t request_sqid = 0;
+    uint64_t request_cycle = 0, answer_cycle = 0;
+    bool answered = false, found = false, done = false;
+  };
+  struct Seen {
+    uint64_t aw = 0;             // AW handshake of the CQE
+    Status status;
+    bool reached_ftl = false;    // its descriptor was taken
+    bool ftl_completed = false;  // its kind-0 completion was taken
+  };
+
+  explicit AbortWatch(Env& env) : env(env) {
+    while (sqid_mask < uint32_t(env.build.io_queues)) sqid_mask = sqid_mask << 1 | 1;
+    env.on_cycle = [this] { observe(); };
+    env.on_cqe = [this](uint16_t cqid, uint32_t, const Cqe& cqe, uint64_t) { written(cqid, cqe); };
+  }
+  ~AbortWatch() {
+    env.on_cycle = nullptr;
+    env.on_cqe = nullptr;
+  }
+
+  Env& env;
+  std::vector<Abort> aborts;
+  std::map<uint32_t, Seen> cqes;     // by sqid << 16 | cid, the last CQE of that key
+  std::set<uint32_t> ftl_completed;  // commands whose kind-0 completion has been taken
+  uint64_t requests = 0;
+  // The request carries only the SQID bits that the queue count needs, so an Abort naming an SQ past the count
+  // is matched on those bits.
+  uint32_t sqid_mask = 0;
+  std::function<void()> each_cycle;
+
+  uint16_t submit(uint16_t sqid, uint16_t target, std::vector<uint32_t> dw0, bool refused = false) {
+    uint16_t cid = env.driver->next_cid(0);
+    RefModel::Command& cmd = env.driver->post(0, make_admin(op::kAbort, cid, sqid | (uint32_t(target) << 16), 0));
+    cmd.dw0_legal = dw0;
+    if (refused) cmd.forced = specific(sc::kAbortLimit);
+    env.driver->ring(0);
+    Abort abort;
+    abort.cid = cid;
+    abort.sqid = sqid;
+    abort.target = target;
+    abort.refused = refused;
+    aborts.push_back(abort);
+    return cid;
+  }
+
+  Abort* find(uint16_t cid) {
+    for (Abort& abort : aborts)
+      if (abort.cid == cid && !abort.done) return &abort;
+    return nullptr;
+  }
+
+  bool requested(uint16_t cid) const {
+    for (const Abort& abort : aborts)
+      if (abort.cid == cid) return abort.requests > 0;
+    return false;
+  }
+
+  bool answered(uint16_t cid) const {
+    for (const Abort& abort : aborts)
+      if (abort.cid == cid) return abort.answered;
+    return false;
+  }
+
+  bool outstanding(uint16_t cid) const {
+    for (const Abort& abort : aborts)
+      if (abort.cid == cid) return !abort.done;
+    return false;
+  }
+
+  // Every taken request has its answer
+  bool all_answered() const {
+    for (const Abort& abort : aborts)
+      if (abort.requests && !abort.answered) return false;
+    return true;
+  }
+
+  void observe() {
+    const Pins& pins = env.pins;
+    if (pins.cmd_valid && pins.cmd_ready) {
+      if (pins.cmd.kind == kFtlAbortCmd) request(pins.cmd);
+      if (pins.cmd.kind == kFtlCmd)
+        for (const Abort& abort : aborts)
+          if (abort.requests && !abort.done && abort.slot == pins.cmd.slot)
+            TB_ERROR("descriptor of SQ %u CID %u in slot %u, the slot of the Abort CID %u still outstanding",
+                     pins.cmd.sqid, pins.cmd.cid, pins.cmd.slot, abort.cid);
+    }
+    if (pins.cpl_valid && pins.cpl_ready && pins.cpl.kind == 1) answer(pins.cpl);
+    if (pins.cpl_valid && pins.cpl_ready && pins.cpl.kind == 0)
+      for (auto& kv : env.ref->commands)
+        if (kv.second.sqid != 0 && kv.second.ftl_seen && kv.second.slot == pins.cpl.slot) ftl_completed.insert(kv.first);
+    if (each_cycle) each_cycle();
+  }
+
+  void request(const FtlCmd& cmd) {
+    requests++;
+    Abort* match = nullptr;
+    for (Abort& abort : aborts)
+      if (!abort.done && (abort.sqid & sqid_mask) == cmd.sqid && abort.target == cmd.cid && !match) match = &abort;
+    if (!match) {
+      TB_ERROR("kind-1 request for SQ %u CID %u (slot %u) that no outstanding Abort names", cmd.sqid, cmd.cid, cmd.slot);
+      return;
+    }
+    if (match->refused)
+      TB_ERROR("kind-1 request for the Abort CID %u, which must end with Abort Command Limit Exceeded", match->cid);
+    if (match->requests++)
+      TB_ERROR("second kind-1 request for the Abort CID %u (SQ %u CID %u)", match->cid, cmd.sqid, cmd.cid);
+    match->slot = cmd.slot;
+    match->request_sqid = cmd.sqid;
+    match->request_cycle = env.cycle;
+    if (cmd.slot >= uint32_t(env.build.slots)) TB_ERROR("kind-1 request in slot %u past the slot count", cmd.slot);
+    if (env.ftl->holds(cmd.slot)) TB_ERROR("kind-1 request in slot %u, which the FTL holds", cmd.slot);
+    if (env.fw->holds(cmd.slot)) TB_ERROR("kind-1 request in slot %u, which firmware holds", cmd.slot);
+    for (const Abort& other : aborts)
+      if (&other != match && other.requests && !other.done && other.slot == cmd.slot)
+        TB_ERROR("kind-1 requests of the Aborts CID %u and %u both in slot %u", other.cid, match->cid, cmd.slot);
+  }
+
+  void answer(const FtlCpl& cpl) {
+    for (Abort& abort : aborts) {
+      if (abort.done || !abort.requests || abort.answered || abort.slot != cpl.slot) continue;
+      abort.answered = true;
+      abort.found = cpl.found;
+      abort.answer_cycle = env.cycle;
+      return;
+    }
+    TB_ERROR("kind-1 answer for slot %u with no request of that slot open", cpl.slot);
+  }
+
+  void written(uint16_t cqid, const Cqe& cqe) {
+    Seen seen;
+    seen.aw = env.last_cqe_aw_cycle;
+    seen.status = cqe.status;
+    if (RefModel::Command* cmd = env.ref->find(cqe.sqid, cqe.cid)) seen.reached_ftl = cmd->ftl_seen;
+    seen.ftl_completed = ftl_completed.count(RefModel::key(cqe.sqid, cqe.cid)) != 0;
+    ftl_completed.erase(RefModel::key(cqe.sqid, cqe.cid));
+    cqes[RefModel::key(cqe.sqid, cqe.cid)] = seen;
+    if (cqid != 0) return;
+    Abort* abort = find(cqe.cid);
+    if (!abort) return;
+    abort->done = true;
+    if (abort->refused) return;
+    // An SQ past the queue count cannot be named in a request, so the FTL need not be asked.
+    bool unnamed = abort->sqid > uint32_t(env.build.io_queues) && abort->requests == 0;
+    if (unnamed) return;
+    if (abort->requests != 1)
+      TB_ERROR("Abort CID %u of SQ %u CID %u completed after %d kind-1 requests, expected 1", abort->cid, abort->sqid,
+               abort->target, abort->requests);
+    else if (!abort->answered)
+      TB_ERROR("Abort CID %u of SQ %u CID %u: CQE issued in cycle %" PRIu64 " before the FTL's answer", abort->cid,
+               abort->sqid, abort->target, seen.aw);
+    else if (seen.aw <= abort->answer_cycle)
+      TB_ERROR("Abort CID %u: CQE issued in cycle %" PRIu64 ", not after the FTL's answer in cycle %" PRIu64,
+               abort->cid, seen.aw, abort->answer_cycle);
+  }
+
+  // A drain discards the Aborts it finds.
+  void forget() { aborts.clear(); }
+};
+
+// HELPERS
+uint16_t submit_admin(Env& env, uint8_t opcode, uint32_t cdw10) {
+  uint16_t cid = env.driver->next_cid(0);
+  env.driver->post(0, make_admin(opcode, cid, cdw10, 0));
+  env.driver->ring(0);
+  return cid;
+}
+
+RefModel::Command& flush(Env& env, uint16_t sqid, int cid = -1) {
+  uint16_t id = cid < 0 ? env.driver->next_cid(sqid) : uint16_t(cid);
+  return env.driver->post(sqid, make_io(op::kFlush, id, 1, 0, 0, 0, 0));
+}
+
+// A read or write of 512 bytes to 16 KiB, or a flush
+RefModel::Command& any_command(Env& env, uint16_t sqid) {
+  if (env.rng.chance(0.3)) return flush(env, sqid);
+  uint32_t nlb = uint32_t(env.rng.range(0, 31));
+  uint8_t opcode = env.rng.chance(0.5) ? op::kRead : op::kWrite;
+  uint32_t offset = env.rng.chance(0.5) ? uint32_t(env.rng.range(0, 1023)) * 4 : 0;
+  return env.post_rw(sqid, opcode, 1, env.rng.range(0, (1u << 20) - 64), nlb, offset);
+}
+
+void load(Env& env, uint16_t sqid, uint32_t count) {
+  for (uint32_t i = 0; i < count && env.driver->sq_space(sqid); ++i) any_command(env, sqid);
+  env.driver->ring(sqid);
+}
+
+// FTL command ready low, so descriptors and abort requests wait at the port
+void stall(Env& env) { env.ftl->config.cmd_ready = 0.0; }
+void resume(Env& env) { env.ftl->config.cmd_ready = 0.9; }
+
+bool offered(Env& env, uint16_t sqid, uint16_t cid) {
+  const Pins& pins = env.pins;
+  return pins.cmd_valid && pins.cmd.kind == kFtlCmd && pins.cmd.sqid == sqid && pins.cmd.cid == cid;
+}
+
+bool wait_offered(Env& env, uint16_t sqid, uint16_t cid) {
+  return env.run_until([&] { return offered(env, sqid, cid); }, 50000, "a descriptor offered at the FTL port");
+}
+
+// Its SQE has arrived, and 300 cycles more for it to be parsed
+bool wait_fetched(Env& env, uint16_t sqid, uint16_t cid) {
+  bool ok = env.run_until(
+      [&] {
+        RefModel::Command* cmd = env.ref->find(sqid, cid);
+        if (!cmd) return true;
+        uint8_t state = env.ref->sqs[sqid].entry[cmd->sq_index];
+        return state == 3 || state == 0;
+      },
+      50000, "an SQE to be fetched");
+  env.run(300);
+  return ok;
+}
+
+// A filler on SQ 2 stands offered at the stalled port, so commands of SQ 1 rung after it wait in the block.
+bool stall_behind_filler(Env& env) {
+  stall(env);
+  uint16_t filler = flush(env, 2).cid;
+  env.driver->ring(2);
+  return wait_offered(env, 2, filler);
+}
+
+bool expect(Env& env, uint16_t sqid, uint16_t cid, Status want, const char* what, uint64_t limit = 100000) {
+  Cqe cqe;
+  if (!env.wait_cqe(sqid, cid, limit, &cqe)) {
+    TB_ERROR("no CQE for %s", what);
+    return false;
+  }
+  if (!cqe.status.same_code(want))
+    TB_ERROR("%s: status sct %u sc 0x%02x, expected sct %u sc 0x%02x", what, cqe.status.sct, cqe.status.sc, want.sct,
+             want.sc);
+  return true;
+}
+
+bool create_pairs(Env& env, int queues, uint32_t size) {
+  for (int q = 1; q <= queues; ++q) {
+    uint32_t vector = uint32_t(q) % uint32_t(env.build.vectors);
+    if (!env.create_cq(uint16_t(q), size, vector) || !env.create_sq(uint16_t(q), size, uint16_t(q))) {
+      TB_ERROR("queue pair %d could not be created", q);
+      return false;
+    }
+  }
+  return true;
+}
+
+bool finish(Env& env) {
+  if (!settle(env, 400000)) return false;
+  return Report::get().errors == 0;
+}
+
+// ABORT: A DESCRIPTOR ALREADY OFFERED
+// One flush of SQ 1 stands offered at the stalled port and another waits behind it. In rounds 0 and 2 the waiting one
+// is aborted first and must end in the block. The offered one, aborted 2,000 cycles later, counts as sent: it must
+// stay offered, reach the FTL and end there. In round 1 the offered one is aborted first. The specification does not
+// say when a second Abort is checked, so there the waiting one may also be sent and found by the FTL, and the round
+// prints which.
+bool test_abort_offered(Env& env, const Args&) {
+  if (!start(env, 2, 32)) return false;
+  AbortWatch watch(env);
+  for (int round = 0; round < 3; ++round) {
+    load(env, 2, 4);
+    if (!env.wait_idle(300000)) return false;
+    env.ftl->hold_completions = true;
+    stall(env);
+    uint16_t first = flush(env, 1).cid;
+    uint16_t second = flush(env, 1).cid;
+    env.driver->ring(1);
+    if (!env.run_until([&] { return offered(env, 1, first) || offered(env, 1, second); }, 50000,
+                       "a flush of SQ 1 offered at the FTL port"))
+      return false;
+    uint16_t sent = offered(env, 1, first) ? first : second;
+    uint16_t waiting = sent == first ? second : first;
+    if (!wait_fetched(env, 1, waiting)) return false;
+    env.ref->find(1, sent)->forced = generic(sc::kAbortRequested);
+    env.ref->find(1, waiting)->forced = generic(sc::kAbortRequested);
+    bool waiting_first = round != 1;
+    uint16_t abort_waiting = 0, abort_sent = 0;
+    if (waiting_first) abort_waiting = watch.submit(1, waiting, {0});
+    env.run(2000);
+    abort_sent = watch.submit(1, sent, {0});
+    if (!waiting_first) abort_waiting = watch.submit(1, waiting, {0});
+
+    // The port stays stalled: the offer must hold and the command must not end
+    for (uint64_t until = env.cycle + 2000; env.cycle < until;) {
+      env.step();
+      if (!offered(env, 1, sent)) {
+        TB_ERROR("round %d: the offered descriptor of SQ 1 CID %u was withdrawn while FTL ready was low", round, sent);
+        break;
+      }
+    }
+    if (watch.cqes.count(RefModel::key(1, sent)))
+      TB_ERROR("round %d: SQ 1 CID %u completed while its descriptor stood offered", round, sent);
+    resume(env);
+    if (!expect(env, 0, abort_sent, generic(sc::kSuccess), "Abort of the offered command") ||
+        !expect(env, 0, abort_waiting, generic(sc::kSuccess), "Abort of the waiting command") ||
+        !expect(env, 1, sent, generic(sc::kAbortRequested), "the offered command") ||
+        !expect(env, 1, waiting, generic(sc::kAbortRequested), "the waiting command"))
+      return false;
+    const AbortWatch::Seen& was_sent = watch.cqes[RefModel::key(1, sent)];
+    if (!was_sent.reached_ftl || !was_sent.ftl_completed)
+      TB_ERROR("round %d: SQ 1 CID %u was offered before its Abort but %s", round, sent,
+               was_sent.reached_ftl ? "completed ahead of its FTL completion" : "never reached the FTL");
+    bool waiting_sent = watch.cqes[RefModel::key(1, waiting)].reached_ftl;
+    if (waiting_first && waiting_sent)
+      TB_ERROR("round %d: SQ 1 CID %u was waiting when its Abort arrived but reached the FTL", round, waiting);
+    if (!waiting_first)
+      std::printf("abort_offered round %d: the waiting command, aborted second, %s\n", round,
+                  waiting_sent ? "was sent and ended by the FTL" : "ended in the block");
+    env.ftl->hold_completions = false;
+    if (!env.wait_idle(300000)) return false;
+  }
+  return finish(env);
+}
+
+// ABORT: ONE HIT
+// A waiting command is killed in the block while the FTL holds the Abort's answer. The same CID, submitted again and
+// waiting while that Abort is still outstanding, must run.
+bool test_abort_hit_once(Env& env, const Args&) {
+  if (!start(env, 2, 32)) return false;
+  AbortWatch watch(env);
+  for (int round = 0; round < 3; ++round) {
+    env.ftl->hold_abort_answers = true;
+    if (!stall_behind_filler(env)) return false;
+    RefModel::Command& target = any_command(env, 1);
+    uint16_t cid = target.cid;
+    target.forced = generic(sc::kAbortRequested);
+    env.driver->ring(1);
+    if (!wait_fetched(env, 1, cid)) return false;
+    uint16_t abort = watch.submit(1, cid, {0});
+    env.run(1000);
+    resume(env);
+    if (!expect(env, 1, cid, generic(sc::kAbortRequested), "the waiting command")) return false;
+    if (watch.cqes[RefModel::key(1, cid)].reached_ftl)
+      TB_ERROR("round %d: SQ 1 CID %u was waiting when its Abort arrived but reached the FTL", round, cid);
+    if (!env.run_until([&] { return watch.requested(abort); }, 50000, "the kind-1 request")) return false;
+
+    // The CID again, while the Abort waits for the FTL
+    if (!stall_behind_filler(env)) return false;
+    flush(env, 1, cid);
+    env.driver->ring(1);
+    if (!wait_fetched(env, 1, cid)) return false;
+    env.run(1000);
+    resume(env);
+    if (!expect(env, 1, cid, generic(sc::kSuccess), "the CID reused while the Abort that killed it is outstanding"))
+      return false;
+    if (!watch.cqes[RefModel::key(1, cid)].reached_ftl)
+      TB_ERROR("round %d: the reused SQ 1 CID %u never reached the FTL", round, cid);
+    if (!watch.outstanding(abort))
+      TB_ERROR("round %d: the Abort completed while the FTL held its answer", round);
+    env.ftl->hold_abort_answers = false;
+    if (!expect(env, 0, abort, generic(sc::kSuccess), "Abort of the waiting command")) return false;
+    if (!env.wait_idle(300000)) return false;
+  }
+  return finish(env);
+}
+
+// ABORT: FOUND ANSWER
+// The FTL finds the target and ends it, and only then answers. Host writes are stalled from before the answer, so
+// the Abort's CQE waits. The same CID, submitted again and waiting in the block after the answer, must run.
+bool test_abort_found_once(Env& env, const Args&) {
+  if (!start(env, 2, 32)) return false;
+  AbortWatch watch(env);
+  double aw_ready = env.mem->config.aw_ready;
+  for (int round = 0; round < 3; ++round) {
+    env.ftl->hold_completions = true;
+    env.ftl->hold_abort_answers = true;
+    RefModel::Command& target = flush(env, 1);
+    uint16_t cid = target.cid;
+    env.driver->ring(1);
+    if (!env.run_until([&] { return env.ref->find(1, cid) && env.ref->find(1, cid)->ftl_seen; }, 50000,
+                       "the FTL to take the target"))
+      return false;
+    env.run(env.rng.range(0, 500));
+    env.ref->find(1, cid)->forced = generic(sc::kAbortRequested);
+    uint16_t abort = watch.submit(1, cid, {0});
+    if (!expect(env, 1, cid, generic(sc::kAbortRequested), "the command the FTL ends on the abort request")) return false;
+
+    env.mem->config.aw_ready = 0.0;
+    env.ftl->hold_abort_answers = false;
+    if (!env.run_until([&] { return watch.answered(abort); }, 50000, "the FTL's answer")) return false;
+    bool found = false;
+    for (const AbortWatch::Abort& entry : watch.aborts)
+      if (entry.cid == abort) found = entry.found;
+    if (!found) TB_ERROR("round %d: the FTL answered the Abort not found", round);
+    env.run(50);
+
+    if (!stall_behind_filler(env)) return false;
+    flush(env, 1, cid);
+    env.driver->ring(1);
+    if (!wait_fetched(env, 1, cid)) return false;
+    env.run(env.rng.range(0, 1000));
+    env.ftl->hold_completions = false;
+    resume(env);
+    env.run_until(
+        [&] {
+          RefModel::Command* cmd = env.ref->find(1, cid);
+          return !cmd || cmd->ftl_status.has_value();
+        },
+        20000, "the reused CID to be completed by the FTL");
+    env.mem->config.aw_ready = aw_ready;
+    if (!expect(env, 1, cid, generic(sc::kSuccess), "the CID reused after the found answer")) return false;
+    if (!watch.cqes[RefModel::key(1, cid)].reached_ftl)
+      TB_ERROR("round %d: the reused SQ 1 CID %u never reached the FTL", round, cid);
+    if (!expect(env, 0, abort, generic(sc::kSuccess), "Abort of the command the FTL held")) return false;
+    if (!env.wait_idle(300000)) return false;
+  }
+  return finish(env);
+}
+
+// ABORT: TABLE OF FOUR
+// With four Aborts waiting for the FTL, a fifth names a waiting command. It must end with Abort Command Limit
+// Exceeded at once, ask the FTL nothing and leave its target to run. Once the four are done, an Abort is taken again.
+bool test_abort_limit(Env& env, const Args&) {
+  if (!start(env, 2, 32)) return false;
+  AbortWatch watch(env);
+  for (int round = 0; round < 2; ++round) {
+    env.ftl->hold_completions = true;
+    env.ftl->hold_abort_answers = true;
+    std::vector<uint16_t> targets;
+    for (int i = 0; i < 4; ++i) targets.push_back(flush(env, 1).cid);
+    env.driver->ring(1);
+    if (!env.run_until(
+            [&] {
+              for (uint16_t cid : targets)
+                if (!env.ref->find(1, cid) || !env.ref->find(1, cid)->ftl_seen) return false;
+              return true;
+            },
+            50000, "the FTL to take four flushes"))
+      return false;
+    std::vector<uint16_t> aborts;
+    for (uint16_t cid : targets) {
+      env.ref->find(1, cid)->forced = generic(sc::kAbortRequested);
+      aborts.push_back(watch.submit(1, cid, {0}));
+    }
+    if (!env.run_until(
+            [&] {
+              for (uint16_t cid : aborts)
+                if (!watch.requested(cid)) return false;
+              return true;
+            },
+            50000, "four kind-1 requests"))
+      return false;
+
+    if (!stall_behind_filler(env)) return false;
+    RefModel::Command& spared = any_command(env, 1);
+    uint16_t spared_cid = spared.cid;
+    env.driver->ring(1);
+    if (!wait_fetched(env, 1, spared_cid)) return false;
+    uint16_t fifth = watch.submit(1, spared_cid, {0, 1}, true);
+    if (!expect(env, 0, fifth, specific(sc::kAbortLimit), "fifth Abort with four outstanding", 30000)) return false;
+    env.ftl->hold_completions = false;
+    resume(env);
+    if (!expect(env, 1, spared_cid, generic(sc::kSuccess), "the target of the refused Abort")) return false;
+    if (!watch.cqes[RefModel::key(1, spared_cid)].reached_ftl)
+      TB_ERROR("round %d: the target of the refused Abort never reached the FTL", round);
+    env.ftl->hold_abort_answers = false;
+    for (uint16_t cid : aborts)
+      if (!expect(env, 0, cid, generic(sc::kSuccess), "Abort answered by the FTL")) return false;
+    for (uint16_t cid : targets)
+      if (!expect(env, 1, cid, generic(sc::kAbortRequested), "a target the FTL found")) return false;
+    if (!env.wait_idle(300000)) return false;
+
+    // The table is empty again
+    if (!stall_behind_filler(env)) return false;
+    RefModel::Command& victim = any_command(env, 1);
+    uint16_t victim_cid = victim.cid;
+    victim.forced = generic(sc::kAbortRequested);
+    env.driver->ring(1);
+    if (!wait_fetched(env, 1, victim_cid)) return false;
+    uint16_t again = watch.submit(1, victim_cid, {0});
+    env.run(500);
+    resume(env);
+    if (!expect(env, 0, again, generic(sc::kSuccess), "Abort after the table emptied") ||
+        !expect(env, 1, victim_cid, generic(sc::kAbortRequested), "the waiting target of that Abort"))
+      return false;
+    if (!env.wait_idle(300000)) return false;
+  }
+  return finish(env);
+}
+
+// ABORT: ANSWERS AND NOT FOUND
+// Four Aborts at a time, answered 0 to 1,500 cycles after their requests: a command held by the FTL, one waiting in
+// the block, one already completed, and one naming an SQ that was never created. Each Abort must ask the FTL once
+// from a slot nobody else holds and complete only after the answer. With `alias_sq` set, the held and the waiting
+// command are named only with that SQID, which is past the queue count, so they are not found and must run.
+bool abort_batches(Env& env, int rounds, const std::function<uint16_t(int)>& alias_sq) {
+  if (!start(env, 2, 32)) return false;
+  AbortWatch watch(env);
+  uint64_t seen = 0, release = 0;
+  watch.each_cycle = [&] {
+    if (watch.requests != seen) {
+      seen = watch.requests;
+      release = env.cycle + env.rng.range(0, 1500);
+      env.ftl->hold_abort_answers = true;
+    }
+    if (env.ftl->hold_abort_answers && env.cycle >= release) env.ftl->hold_abort_answers = false;
+  };
+  const uint16_t absent_sq = 3;
+  for (int round = 0; round < rounds; ++round) {
+    load(env, 2, 6);
+    RefModel::Command& done = any_command(env, 2);
+    uint16_t done_cid = done.cid;
+    env.driver->ring(2);
+    if (!expect(env, 2, done_cid, generic(sc::kSuccess), "a command completed before its Abort")) return false;
+    if (!env.wait_idle(300000)) return false;
+
+    env.ftl->hold_completions = true;
+    uint16_t held = flush(env, 1).cid;
+    env.driver->ring(1);
+    if (!env.run_until([&] { return env.ref->find(1, held)->ftl_seen; }, 50000, "the FTL to take a flush"))
+      return false;
+    if (!stall_behind_filler(env)) return false;
+    RefModel::Command& waiting = any_command(env, 1);
+    uint16_t waiting_cid = waiting.cid;
+    uint16_t target_sq = alias_sq ? alias_sq(round) : 1;
+    Status outcome = target_sq == 1 ? generic(sc::kAbortRequested) : generic(sc::kSuccess);
+    waiting.forced = outcome;
+    env.ref->find(1, held)->forced = outcome;
+    env.driver->ring(1);
+    if (!wait_fetched(env, 1, waiting_cid)) return false;
+
+    uint16_t nowhere_sq = alias_sq || round % 3 == 0 ? absent_sq : round % 3 == 1 ? 0 : 0xffff;
+    // On SQ 0, far from the CIDs the Aborts take
+    uint16_t nowhere_cid = nowhere_sq ? uint16_t(env.rng.range(0, 0xffff)) : uint16_t(env.driver->sqs[0].next_cid + 0x8000);
+    std::vector<std::pair<uint16_t, uint16_t>> cases = {
+        {target_sq, held}, {target_sq, waiting_cid}, {2, done_cid}, {nowhere_sq, nowhere_cid}};
+    for (size_t i = cases.size() - 1; i > 0; --i) std::swap(cases[i], cases[env.rng.range(0, i)]);
+    std::vector<uint16_t> aborts;
+    for (const auto& c : cases) {
+      bool hit = c.first == 1;
+      aborts.push_back(watch.submit(c.first, c.second, {hit ? 0u : 1u}));
+      env.run(env.rng.range(0, 200));
+    }
+    env.run(env.rng.range(0, 800));
+    resume(env);
+    for (uint16_t cid : aborts)
+      if (!expect(env, 0, cid, generic(sc::kSuccess), "Abort")) return false;
+    env.ftl->hold_completions = false;
+    if (target_sq != 1)
+      for (const AbortWatch::Abort& abort : watch.aborts)
+        if (abort.sqid == target_sq)
+          std::printf("abort_sqid_past round %d: the Abort of SQ %u CID %u %s\n", round, target_sq, abort.target,
+                      abort.requests ? ("asked the FTL about SQ " + std::to_string(abort.request_sqid)).c_str()
+                                     : "sent no request");
+
+    // The reference model takes Command Abort Requested from an FTL that was asked, so the outcome is checked here.
+    char what[96];
+    std::snprintf(what, sizeof what, "round %d: SQ 1 CID %u named by Aborts of SQ %u", round, held, target_sq);
+    if (!expect(env, 1, held, outcome, what)) return false;
+    std::snprintf(what, sizeof what, "round %d: SQ 1 CID %u named by Aborts of SQ %u", round, waiting_cid, target_sq);
+    if (!expect(env, 1, waiting_cid, outcome, what)) return false;
+    if (!env.wait_idle(300000)) return false;
+  }
+  watch.each_cycle = nullptr;
+  env.ftl->hold_abort_answers = false;
+  return finish(env);
+}
+
+// The SQ that was never created is SQ 3, SQ 0 and SQ 65,535 in turn.
+bool test_abort_answer_wait(Env& env, const Args&) { return abort_batches(env, 6, nullptr); }
+
+// The held and waiting commands of SQ 1 named through SQIDs whose low bits are 1: the first power of two past the
+// I/O queue count plus 1 (129 on the client, 17 on boot), 257 and 32,769.
+bool test_abort_sqid_past(Env& env, const Args&) {
+  uint16_t first_past = 1;
+  while (first_past <= uint16_t(env.build.io_queues)) first_past = uint16_t(first_past << 1);
+  const uint16_t alias_sqs[] = {uint16_t(first_past + 1), 0x101, 0x8001};
+  return abort_batches(env, 3, [&](int round) { return alias_sqs[round]; });
+}
+
+// ABORT IN A DRAIN
+// The controller state after CSTS.RDY has fallen: no host request may follow, and the models drop the old enable.
+void forget_enable(Env& env, AbortWatch& watch) {
+  env.mem->enabled = false;
+  env.mem->disabled_reason = "CSTS.RDY has fallen after a drain";
+  if (!env.mem->idle()) TB_ERROR("drain ended with host requests still open");
+  env.ftl->drain_finished();
+  env.fw->give_up();
+  env.driver->sqs.clear();
+  env.driver->cqs.clear();
+  env.driver->done.clear();
+  env.mem->revoke_all();
+  env.ref->clear_queues();
+  env.drain_cycle = 0;
+  for (auto& vector : env.ref->vectors)
+    if (vector.programmed) env.mem->grant(vector.address, 4, kAccessWrite);
+  env.ref->drain_ended();
+  watch.forget();
+}
+
+// CC.EN clear with the FTL's abort answers held for 2,000 cycles. CSTS.RDY must not read 0 while a kind-1 request
+// that the FTL has taken waits for its answer.
+bool drain(Env& env, AbortWatch& watch, int round) {
+  env.ftl->hold_abort_answers = true;
+  env.write_cc(kCcIdle);
+  resume(env);
+  uint64_t release = env.cycle + 2000;
+  uint64_t start = env.cycle;
+  for (;;) {
+    if (env.cycle >= release) env.ftl->hold_abort_answers = false;
+    uint64_t read = env.cycle;
+    uint32_t csts = env.bar_read32(bar::kCsts);
+    if (!(csts & 1)) {
+      for (const AbortWatch::Abort& abort : watch.aborts)
+        if (abort.requests && (!abort.answered || abort.answer_cycle >= read))
+          TB_ERROR("round %d: CSTS.RDY read 0 in cycle %" PRIu64 " while the kind-1 request of the Abort CID %u, "
+                   "taken in cycle %" PRIu64 ", had no answer",
+                   round, read, abort.cid, abort.request_cycle);
+      break;
+    }
+    if (env.cycle - start > 100000) {
+      TB_ERROR("round %d: CSTS.RDY still 1 100,000 cycles after CC.EN was cleared, FTL holds %s", round,
+               env.ftl->describe().c_str());
+      return false;
+    }
+    env.run(16);
+  }
+  env.ftl->hold_abort_answers = false;
+  env.ftl->hold_completions = false;
+  forget_enable(env, watch);
+  return true;
+}
+
+// Three drains with an Abort outstanding: its request taken by the FTL and the answer held (the target held by the
+// FTL, or already completed), or its request held back at a stalled port. After each, the controller is enabled again
+// and a command with the old target's SQ and CID waits in the block. No Abort of the old enable may kill it.
+bool test_abort_drain(Env& env, const Args&) {
+  if (!start(env, 2, 32)) return false;
+  AbortWatch watch(env);
+  for (int round = 0; round < 3; ++round) {
+    load(env, 2, 8);
+    uint16_t target = 0;
+    env.ftl->hold_abort_answers = true;
+    if (round == 0) {
+      env.ftl->hold_completions = true;
+      target = flush(env, 1).cid;
+      env.driver->ring(1);
+      if (!env.run_until([&] { return env.ref->find(1, target)->ftl_seen; }, 50000, "the FTL to take a flush"))
+        return false;
+      uint16_t abort = watch.submit(1, target, {0});
+      if (!env.run_until([&] { return watch.requested(abort); }, 50000, "the kind-1 request")) return false;
+    } else if (round == 1) {
+      if (!env.wait_idle(300000) || !stall_behind_filler(env)) return false;
+      target = any_command(env, 1).cid;
+      env.driver->ring(1);
+      if (!wait_fetched(env, 1, target)) return false;
+      watch.submit(1, target, {0});
+      env.run(env.rng.range(300, 1500));
+    } else {
+      target = any_command(env, 1).cid;
+      env.driver->ring(1);
+      if (!expect(env, 1, target, generic(sc::kSuccess), "a command completed before its Abort")) return false;
+      uint16_t abort = watch.submit(1, target, {1});
+      if (!env.run_until([&] { return watch.requested(abort); }, 50000, "the kind-1 request")) return false;
+    }
+    env.run(env.rng.range(0, 300));
+    if (!drain(env, watch, round)) return false;
+
+    if (!env.enable() || !create_pairs(env, 2, 32)) return false;
+    if (!stall_behind_filler(env)) return false;
+    flush(env, 1, target);
+    env.driver->ring(1);
+    if (!wait_fetched(env, 1, target)) return false;
+    env.run(500);
+    resume(env);
+    if (!expect(env, 1, target, generic(sc::kSuccess), "the old target's SQ and CID after the drain")) return false;
+    if (!watch.cqes[RefModel::key(1, target)].reached_ftl)
+      TB_ERROR("round %d: SQ 1 CID %u of the new enable never reached the FTL", round, target);
+    load(env, 1, 6);
+    load(env, 2, 6);
+    if (!env.wait_idle(300000)) return false;
+  }
+  return finish(env);
+}
+
+// DELETE I/O SQ: WAITING FOR THE OTHER QUEUES
+// Reads of SQ 2 are fetched first and held at the FTL, then commands of SQ 1, and SQ 1 is deleted. SQ 3 is rung
+// after the Delete and must run meanwhile. The Delete's CQE must follow every CQE of SQ 2.
+bool test_delete_sq_wait_all(Env& env, const Args&) {
+  if (!start(env, 3, 32)) return false;
+  AbortWatch watch(env);
+  for (int round = 0; round < 3; ++round) {
+    bool hold_sq2 = true;
+    env.ftl->may_transfer = [&](const RefModel::Command& cmd) { return cmd.sqid == 3 || (cmd.sqid == 2 && !hold_sq2); };
+    std::vector<uint16_t> others;
+    for (int i = 0; i < 3; ++i)
+      others.push_back(env.post_rw(2, env.rng.chance(0.5) ? op::kRead : op::kWrite, 1, env.rng.range(0, 1u << 19),
+                                   uint32_t(env.rng.range(0, 15)), 0).cid);
+    env.driver->ring(2);
+    if (!env.run_until(
+            [&] {
+              for (uint16_t cid : others)
+                if (!env.ref->find(2, cid)->ftl_seen) return false;
+              return true;
+            },
+            50000, "the FTL to take the commands of SQ 2"))
+      return false;
+    std::vector<uint16_t> victims;
+    for (int i = 0; i < 4; ++i) victims.push_back(any_command(env, 1).cid);
+    env.driver->ring(1);
+    if (!env.run_until(
+            [&] {
+              for (uint16_t cid : victims) {
+                RefModel::Command* cmd = env.ref->find(1, cid);
+                if (cmd && !cmd->ftl_seen && !cmd->pred.local) return false;
+              }
+              return true;
+            },
+            50000, "the FTL to take the commands of SQ 1"))
+      return false;
+    env.run(env.rng.range(0, 500));
+
+    uint16_t del = submit_admin(env, op::kDeleteSq, 1);
+    env.ref->delete_sq_rung(1);
+    load(env, 3, 6);
+    std::vector<uint16_t> third;
+    for (auto& kv : env.ref->commands)
+      if (kv.second.sqid == 3) third.push_back(kv.second.cid);
+    if (!env.run_until(
+            [&] {
+              for (uint16_t cid : third)
+                if (env.ref->find(3, cid)) return false;
+              for (uint16_t cid : victims)
+                if (env.ref->find(1, cid)) return false;
+              return true;
+            },
+            100000, "SQ 3 to run and SQ 1 to end while the Delete waits"))
+      return false;
+    env.run(3000);
+    if (watch.cqes.count(RefModel::key(0, del)))
+      TB_ERROR("round %d: the Delete I/O SQ CQE was issued while SQ 2 had commands outstanding at the FTL", round);
+    hold_sq2 = false;
+    if (!expect(env, 0, del, generic(sc::kSuccess), "Delete I/O SQ 1", 100000)) return false;
+    uint64_t delete_aw = watch.cqes[RefModel::key(0, del)].aw;
+    for (uint16_t cid : others) {
+      auto it = watch.cqes.find(RefModel::key(2, cid));
+      if (it == watch.cqes.end() || it->second.aw > delete_aw)
+        TB_ERROR("round %d: SQ 2 CID %u was outstanding before SQ 1's last fetch but its CQE did not precede the "
+                 "Delete's",
+                 round, cid);
+    }
+    if (!env.wait_idle(300000)) return false;
+    env.ftl->may_transfer = nullptr;
+    if (!env.create_sq(1, 32, 1)) {
+      TB_ERROR("Create I/O SQ 1 after its Delete failed");
+      return false;
+    }
+  }
+  return finish(env);
+}
+
+// DELETE I/O SQ: THE STATES OF ITS COMMANDS
+// Host writes are stalled, so no CQE leaves. Flushes of SQ 1 complete at the FTL with a media status and wait to be
+// posted, commands of SQ 1 are held by the FTL without transfers, and more wait behind a stalled FTL port, one of them
+// offered there. Then SQ 1 is deleted. The waiting completions must keep the FTL's status and every other command of
+// SQ 1 must end with Command Aborted due to SQ Deletion, once.
+bool test_delete_sq_states(Env& env, const Args&) {
+  if (!start(env, 2, 32)) return false;
+  AbortWatch watch(env);
+  double aw_ready = env.mem->config.aw_ready;
+  const Status media{2, 0x81, false};  // Unrecovered Read Error
+  for (int round = 0; round < 3; ++round) {
+    std::set<uint16_t> posted_status;
+    env.ftl->status_hook = [&](const RefModel::Command& cmd) {
+      return cmd.sqid == 1 && posted_status.count(cmd.cid) ? media : Status{};
+    };
+    env.mem->config.aw_ready = 0.0;
+    for (int i = 0; i < 3; ++i) {
+      RefModel::Command& cmd = flush(env, 1);
+      posted_status.insert(cmd.cid);
+      cmd.forced = media;
+    }
+    env.driver->ring(1);
+    if (!env.run_until(
+            [&] {
+              for (uint16_t cid : posted_status)
+                if (!watch.ftl_completed.count(RefModel::key(1, cid))) return false;
+              return true;
+            },
+            50000, "the FTL completions of three flushes"))
+      return false;
+
+    env.ftl->may_transfer = [](const RefModel::Command& cmd) { return cmd.sqid != 1; };
+    env.ftl->hold_completions = true;
+    std::vector<uint16_t> aborted;
+    for (int i = 0; i < 3; ++i)
+      aborted.push_back(env.post_rw(1, op::kWrite, 1, env.rng.range(0, 1u << 19), uint32_t(env.rng.range(0, 15)), 0).cid);
+    env.driver->ring(1);
+    if (!env.run_until(
+            [&] {
+              for (uint16_t cid : aborted)
+                if (!env.ref->find(1, cid)->ftl_seen) return false;
+              return true;
+            },
+            50000, "the FTL to take three writes of SQ 1"))
+      return false;
+    stall(env);
+    for (int i = 0; i < 4; ++i) aborted.push_back(flush(env, 1).cid);
+    env.driver->ring(1);
+    if (!env.run_until([&] { return env.pins.cmd_valid && env.pins.cmd.sqid == 1; }, 50000,
+                       "a flush of SQ 1 offered at the FTL port") ||
+        !wait_fetched(env, 1, aborted.back()))
+      return false;
+    for (uint16_t cid : aborted) env.ref->find(1, cid)->forced = generic(sc::kAbortSqDeleted);
+
+    uint16_t del = submit_admin(env, op::kDeleteSq, 1);
+    env.ref->delete_sq_rung(1);
+    env.run(env.rng.range(1000, 3000));
+    resume(env);
+    env.run(env.rng.range(500, 2000));
+    env.mem->config.aw_ready = aw_ready;
+    if (!expect(env, 0, del, generic(sc::kSuccess), "Delete I/O SQ 1", 100000)) return false;
+    for (uint16_t cid : posted_status)
+      if (!watch.cqes.count(RefModel::key(1, cid))) TB_ERROR("round %d: SQ 1 CID %u has no CQE", round, cid);
+    for (uint16_t cid : aborted)
+      if (!watch.cqes.count(RefModel::key(1, cid))) TB_ERROR("round %d: SQ 1 CID %u has no CQE", round, cid);
+    int reached = 0;
+    for (size_t i = 3; i < aborted.size(); ++i) reached += watch.cqes[RefModel::key(1, aborted[i])].reached_ftl;
+    std::printf("delete_sq_states round %d: %d of the 4 flushes at the stalled port reached the FTL\n", round, reached);
+    env.ftl->hold_completions = false;
+    env.ftl->may_transfer = nullptr;
+    env.ftl->status_hook = nullptr;
+    if (!env.wait_idle(300000)) return false;
+    if (!env.create_sq(1, 32, 1)) {
+      TB_ERROR("Create I/O SQ 1 after its Delete failed");
+      return false;
+    }
+    load(env, 1, 6);
+    load(env, 2, 6);
+    if (!env.wait_idle(300000)) return false;
+  }
+  return finish(env);
+}
+
+// DELETE I/O SQ: ADMIN COMMANDS
+// An Asynchronous Event Request parked by firmware and an Identify whose answer firmware holds back are outstanding
+// while SQ 1 is deleted under traffic. The Delete must complete without them.
+bool test_delete_sq_admin(Env& env, const Args&) {
+  if (!start(env, 2, 32)) return false;
+  AbortWatch watch(env);
+  env.fw->park_hook = [](const Sqe& sqe) { return sqe.opcode() == op::kAsyncEvent; };
+  for (int round = 0; round < 2; ++round) {
+    uint16_t aer = submit_admin(env, op::kAsyncEvent, 0);
+    if (!env.run_until([&] { return env.fw->parked_cid(aer); }, 100000, "firmware to park the AER")) return false;
+    env.fw->hold_answers = true;
+    HostDriver::Buffer buffer = env.driver->make_prp(4096, 0);
+    uint16_t identify = env.driver->next_cid(0);
+    env.driver->post(0, make_admin(op::kIdentify, identify, 1, 0, buffer.prp1, buffer.prp2)).pages = buffer.pages;
+    env.driver->ring(0);
+    if (!env.run_until([&] { return env.fw->slot_of(identify) >= 0; }, 100000, "firmware to take the Identify"))
+      return false;
+
+    load(env, 1, 12);
+    load(env, 2, 12);
+    env.run(env.rng.range(0, 2000));
+    uint16_t del = submit_admin(env, op::kDeleteSq, 1);
+    env.ref->delete_sq_rung(1);
+    if (!expect(env, 0, del, generic(sc::kSuccess), "Delete I/O SQ 1 with admin commands outstanding", 200000))
+      return false;
+    if (!env.ref->find(0, aer) || !env.ref->find(0, identify))
+      TB_ERROR("round %d: the parked AER or the held Identify completed before the Delete", round);
+    env.fw->hold_answers = false;
+    if (!env.wait_cqe(0, identify, 100000)) return false;
+    env.fw->answer_parked(aer, 0x0001'0002, Status{});
+    if (!env.wait_cqe(0, aer, 100000)) return false;
+    if (!env.wait_idle(300000)) return false;
+    if (!env.create_sq(1, 32, 1)) {
+      TB_ERROR("Create I/O SQ 1 after its Delete failed");
+      return false;
+    }
+  }
+  env.fw->park_hook = nullptr;
+  return finish(env);
+}
+
+// DELETE I/O CQ: WHAT IT CLEARS
+// CQ 1 of 8 entries wraps and is deleted, then created again with 4 entries and another vector, with IEN set in
+// round 0 and clear in round 1. The host takes no entry at first, so only 3 CQEs may be posted. Posting must start
+// at index 0 with phase 1, and no message may go to the old vector.
+bool test_delete_cq_clear(Env& env, const Args&) {
+  if (!start(env, 2, 32)) return false;
+  AbortWatch watch(env);
+  const uint32_t vectors = uint32_t(env.build.vectors);
+  std::map<uint32_t, uint64_t> messages;
+  env.on_msix = [&](int vector, uint64_t) { messages[uint32_t(vector)]++; };
+  uint32_t vector = 1;
+  for (int round = 0; round < 2; ++round) {
+    // CQ 1 of 8 entries, wrapped
+    uint16_t cid = submit_admin(env, op::kDeleteSq, 1);
+    if (!expect(env, 0, cid, generic(sc::kSuccess), "Delete I/O SQ 1")) return false;
+    cid = submit_admin(env, op::kDeleteCq, 1);
+    if (!expect(env, 0, cid, generic(sc::kSuccess), "Delete I/O CQ 1")) return false;
+    if (!env.create_cq(1, 8, vector) || !env.create_sq(1, 8, 1)) return false;
+    for (int i = 0; i < 3; ++i) {
+      load(env, 1, 5);
+      if (!env.wait_idle(300000)) return false;
+    }
+    load(env, 2, 4);
+    if (!settle(env)) return false;
+
+    // Deleted and created again
+    cid = submit_admin(env, op::kDeleteSq, 1);
+    if (!expect(env, 0, cid, generic(sc::kSuccess), "Delete I/O SQ 1")) return false;
+    cid = submit_admin(env, op::kDeleteCq, 1);
+    if (!expect(env, 0, cid, generic(sc::kSuccess), "Delete I/O CQ 1 after a wrap")) return false;
+    env.run(500);
+    uint32_t old_vector = vector;
+    vector = 3 + uint32_t(round) * 2;
+    bool ien = round == 0;
+    std::map<uint32_t, uint64_t> before = messages;
+    if (!env.create_cq(1, 4, vector % vectors, ien) || !env.create_sq(1, 8, 1)) return false;
+    env.driver->cqs[1].consume = false;
+    for (int i = 0; i < 6; ++i) flush(env, 1);
+    env.driver->ring(1);
+    env.run(4000);
+    uint64_t posted = env.ref->cqs[1].tail;
+    if (posted != 3) TB_ERROR("round %d: %" PRIu64 " CQEs posted on a new CQ of 4 entries with no head doorbell", round, posted);
+    env.driver->cqs[1].consume = true;
+    if (!env.wait_idle(300000)) return false;
+    load(env, 1, 8);
+    if (!settle(env)) return false;
+    if (messages[old_vector] != before[old_vector])
+      TB_ERROR("round %d: %" PRIu64 " MSI-X messages on vector %u, the vector of the deleted CQ 1", round,
+               messages[old_vector] - before[old_vector], old_vector);
+    if (!ien && messages[vector % vectors] != before[vector % vectors])
+      TB_ERROR("round %d: MSI-X messages on vector %u for CQ 1 created with IEN clear", round, vector % vectors);
+    if (ien && messages[vector % vectors] == before[vector % vectors])
+      TB_ERROR("round %d: no MSI-X message on vector %u of the new CQ 1", round, vector % vectors);
+  }
+  env.on_msix = nullptr;
+  return finish(env);
+}
+
+}  // namespace
+
+const std::vector<TestEntry>& abort_rule_tests() {
+  static const std::vector<TestEntry> list = {
+      {"abort_offered", test_abort_offered, 400'000},
+      {"abort_hit_once", test_abort_hit_once, 400'000},
+      {"abort_found_once", test_abort_found_once, 400'000},
+      {"abort_limit", test_abort_limit, 400'000},
+      {"abort_answer_wait", test_abort_answer_wait, 600'000},
+      {"abort_sqid_past", test_abort_sqid_past, 400'000},
+      {"abort_drain", test_abort_drain, 600'000},
+      {"delete_sq_wait_all", test_delete_sq_wait_all, 600'000},
+      {"delete_sq_states", test_delete_sq_states, 600'000},
+      {"delete_sq_admin", test_delete_sq_admin, 600'000},
+      {"delete_cq_clear", test_delete_cq_clear, 600'000},
+  };
+  return list;
+}
+
+}  // namespace sx

@@ -357,8 +357,14 @@ and the pick ring into the count table.
 
 ## Known issues
 
-Everything in `make test` passes, and no run is listed as a known failure.
+`abort_sqid_past` fails on both builds and is listed in `dv/known_issues.txt`
+(the first item below). No other run is listed as a known failure.
 
+- An Abort whose SQID is past the I/O queue count reaches the FTL as a
+  request for the SQ of its low SQID bits. An Abort of SQ 129 on the client
+  (17 on boot), 257 or 32,769 therefore ends the command of SQ 1 with that
+  CID and reports it aborted (DW0 0), although matching is by SQID and CID
+  (`dv/tests/cases/abort_sqid_past.txt`).
 - Layout. Fifteen of the 23 unit runs pass `make pnr`. Client `sx_cpl` and
   `sx_buf` did not finish in two runs each. `sx_cpl` (34,385 cells) was
   stopped in its second detailed-route pass, with 91.2 ps of setup and
@@ -493,3 +499,11 @@ Everything in `make test` passes, and no run is listed as a known failure.
 - An Abort matches by SQID and CID only. When its target completed before
   the Abort was checked, one later command with that CID on that SQ can
   complete with Command Abort Requested.
+- The interface specification does not say when an Abort is checked. While
+  the FTL held its command ready low with the request of one Abort waiting,
+  a second Abort did not end a command queued behind an offered descriptor.
+  The command was sent and the FTL ended it, with the same statuses
+  (`abort_offered`, round 1). Nor does it say whether a command of an SQ
+  being deleted can still be sent. In `delete_sq_states` one command queued
+  behind the offered one was sent ahead of the abort-SQ request and ended by
+  the FTL with the SQ Deletion status.
