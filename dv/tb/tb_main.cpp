@@ -33,6 +33,7 @@ int main(int argc, char** argv) {
   all.insert(all.end(), ftl_rule_tests().begin(), ftl_rule_tests().end());
   all.insert(all.end(), fw_ack_tests().begin(), fw_ack_tests().end());
   all.insert(all.end(), msix_drain_tests().begin(), msix_drain_tests().end());
+  all.insert(all.end(), abort_rule_tests().begin(), abort_rule_tests().end());
   const TestEntry* entry = nullptr;
   for (const TestEntry& t : all)
     if (name == t.name) entry = &t;
