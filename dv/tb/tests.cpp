@@ -609,6 +609,22 @@ static bool test_sq_wrap_fetch(Env& env, const Args&) {
   if (!bring_up(env, 1, 8, 16)) return false;
   env.mem->config.read_latency_min = 400;
   env.mem->config.read_latency_max = 600;
+
+  // SQE reads of SQ 1 on the bus, and fetches from index 0 issued while one of them was still out
+  uint64_t ring_base = env.driver->sqs[1].base;
+  std::set<uint32_t> open_reads;
+  int wrapped = 0;
+  env.on_host_ar = [&](const AxiAx& ax, uint64_t) {
+    if (!is_sqe_id(ax.id) || env.ref->sq_of(ax.addr) != 1) return;
+    if (ax.addr == ring_base && !open_reads.empty()) wrapped++;
+    open_reads.insert(ax.id);
+  };
+  auto read_done = env.mem->on_read_done;
+  env.mem->on_read_done = [&open_reads, read_done](const ReadBurst& burst) {
+    if (read_done) read_done(burst);
+    open_reads.erase(burst.id);
+  };
+
   for (int round = 0; round < 8; ++round) {
     HostDriver::Sq& sq = env.driver->sqs[1];
     uint32_t to_end = sq.size - sq.tail;
@@ -621,6 +637,11 @@ static bool test_sq_wrap_fetch(Env& env, const Args&) {
     if (after) env.driver->ring(1);
     if (!env.wait_idle(200000)) return false;
   }
+  env.on_host_ar = nullptr;
+  env.mem->on_read_done = read_done;
+  std::printf("sq_wrap_fetch: %d fetches from index 0 while an older fetch of SQ 1 was out\n", wrapped);
+  if (!wrapped)
+    TB_ERROR("no fetch from index 0 was issued while an older fetch of SQ 1 was out, so the case did not happen");
   return settle(env);
 }
 

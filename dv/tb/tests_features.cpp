@@ -486,9 +486,14 @@ static bool test_sgl_walk_order(Env& env, const Args&) {
     std::vector<SglDescriptor> leaves = sgl_leaves(env, 32768, read, 60, read ? 0.1 : 0, 0.05);
     HostDriver::SglLayout layout = sgl_chain(env, leaves, 4);
     starts.clear();
-    post_sgl(env, 1, read ? op::kRead : op::kWrite, 1, any_slba(env, 1, 63), 63, layout);
+    std::vector<HostSeg> segments =
+        post_sgl(env, 1, read ? op::kRead : op::kWrite, 1, any_slba(env, 1, 63), 63, layout).pred.list_bytes;
     env.driver->ring(1);
     if (!env.wait_idle(500000)) return false;
+    // Each segment is read with the list class, starting at its first descriptor.
+    for (const HostSeg& segment : segments)
+      if (!starts.count(segment.addr))
+        TB_ERROR("round %d: no list read starts at the segment at 0x%llx", round, (unsigned long long)segment.addr);
     for (auto& kv : starts)
       if (kv.second > 1 && !backwards)
         TB_ERROR("round %d: %d segment reads start at 0x%llx with requests in increasing offset", round, kv.second,
@@ -2519,7 +2524,8 @@ static bool test_hmb_control(Env& env, const Args&) {
     return false;
   fw_write32(env, fwreg::kHmbCtrl, 0);
   uint32_t control = fw_read32(env, fwreg::kHmbCtrl);
-  if (hmb.open() && control != 2) TB_ERROR("HMB_CTRL 0x%x with a disable waiting for an access, expected 0x2", control);
+  if (!hmb.open()) TB_ERROR("the HMB access ended before HMB_CTRL was read, so the disable did not wait for it");
+  else if (control != 2) TB_ERROR("HMB_CTRL 0x%x with a disable waiting for an access, expected 0x2", control);
   fw_write32(env, fwreg::kHmbListLo, list_lo ^ 0x1000);
   fw_write32(env, fwreg::kHmbCtrl, 1);
   while (hmb.open()) {

@@ -508,7 +508,10 @@ bool test_dr09_shutdown_aer(Env& env, const Args&) {
     load(env, sqs, 10);
     env.run(env.rng.range(0, 3000));
 
-    env.bar->write32(bar::kCc, kCcEnable | kShnNormal);
+    uint64_t owed_at_shutdown = 0;
+    env.bar->write32_accepted(bar::kCc, kCcEnable | kShnNormal, [&](uint64_t) {
+      for (uint16_t q : sqs) owed_at_shutdown += env.ref->vectors[env.ref->cqs[q].vector].since_message;
+    });
     uint32_t csts = poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 100000, "CSTS.SHST to read 10b");
     if (csts == ~0u) return false;
     env.mem->enabled = false;
@@ -519,6 +522,8 @@ bool test_dr09_shutdown_aer(Env& env, const Args&) {
         TB_ERROR("SHST reads 10b while vector %u owes a message for %" PRIu64 " coalesced CQEs", env.ref->cqs[q].vector,
                  vector.since_message);
     }
+    if (!owed_at_shutdown)
+      TB_ERROR("round %d: every coalesced CQE had its message before the shutdown, so the case did not happen", round);
     if (!env.ref->find(0, aer)) TB_ERROR("the parked AER completed in a normal shutdown");
     env.run(env.rng.range(0, 40000));
 
@@ -1164,6 +1169,13 @@ bool test_drain_first_cycle(Env& env, const Args&) {
     bool use_flr = round % 2 == 1;
     load(env, sqs, 24, 16384);
     env.run(env.rng.range(200, 3000));
+
+    // Firmware holds no admin command, so the drain needs no FW_CTRL[1] from it. With its interrupt off it does not
+    // poll FW_STATUS through the drain, and its port is free for the write in the first cycle after.
+    bool quiet = false;
+    env.fw->lite.write(fwreg::kIrqEn, 0, [&](uint32_t, uint32_t) { quiet = true; });
+    if (!env.run_until([&] { return quiet && env.fw->idle(); }, 5000, "firmware to stop taking interrupts"))
+      return false;
     DrainMark before = mark(env);
     if (use_flr) {
       env.pins.pcie.flr_req = true;
@@ -1180,6 +1192,8 @@ bool test_drain_first_cycle(Env& env, const Args&) {
     bool bar_done = false, fw_done = false;
     uint32_t xfer_status = 99;
     size_t events = env.fw->events.size();
+    // The firmware port must be idle before the write is queued, or the write is not the next access on it.
+    bool fw_free = env.fw->lite.idle();
     env.bar->write32(bar::kAqa, aqa, [&](uint64_t, uint32_t, uint64_t) { bar_done = true; });
     env.fw->lite.write(fwreg::kCfgMdts, mdts, [&](uint32_t, uint32_t) { fw_done = true; });
     FtlXfer xfer;
@@ -1188,12 +1202,16 @@ bool test_drain_first_cycle(Env& env, const Args&) {
     xfer.sram_addr = 0x2000;
     xfer.length = 512;
     env.ftl->raw_transfer(xfer, [&](const FtlDone& done, uint64_t) { xfer_status = done.status; });
-    // Firmware may still be busy with its drain acknowledgement, so its write can come later.
-    bool fw_free = env.fw->lite.idle();
     env.step();
-    if (!env.pins.bar.aw_valid || !env.pins.xfer_valid || (fw_free && !env.pins.fw.aw_valid))
+    if (!fw_free)
+      TB_ERROR("round %d: the firmware port was busy when the %s ended, so its write was not made in the first cycle",
+               round, use_flr ? "FLR" : "drain");
+    if (!env.pins.bar.aw_valid || !env.pins.xfer_valid || !env.pins.fw.aw_valid)
       TB_ERROR("round %d: requests not presented in the first cycle after the %s", round, use_flr ? "FLR" : "drain");
-    if (!fw_free) TB_INFO("round %d: firmware write later than the first cycle", round);
+
+    // Firmware interrupts on again, and the enable acknowledgement it would have dropped at the drain
+    env.fw->lite.write(fwreg::kIrqEn, 0x4f);
+    env.fw->acknowledged = false;
     if (!env.run_until([&] { return bar_done && fw_done && xfer_status != 99; }, 5000, "accesses after the drain"))
       return false;
     if (xfer_status != kXferProtocol)
@@ -1251,6 +1269,7 @@ size_t fetched_since(Env& env, const Entries& posted) {
 bool test_shutdown_doorbell(Env& env, const Args&) {
   std::vector<uint16_t> sqs = queue_list(2);
   if (!bring_up(env, 2, 64)) return false;
+  int during = 0;
   for (int round = 0; round < 3; ++round) {
     env.ftl->config.cpl_delay_max = 3000;
     load(env, sqs, 24, 8192);
@@ -1259,7 +1278,10 @@ bool test_shutdown_doorbell(Env& env, const Args&) {
     if (poll_csts(env, [](uint32_t v) { return shst(v) != 0; }, 20000, "CSTS.SHST to leave 00b") == ~0u) return false;
     // Grants made before the shutdown have issued their reads by now.
     env.run(300);
-    if (shst(env.bar_read32(bar::kCsts)) != 1) TB_INFO("round %d: shutdown finished before the doorbell", round);
+    if (shst(env.bar_read32(bar::kCsts)) == 1)
+      during++;
+    else
+      TB_INFO("round %d: shutdown finished before the doorbell", round);
     load(env, sqs, uint32_t(env.rng.range(1, 4)));
     Entries posted = posted_entries(env, sqs);
     env.ftl->config.cpl_delay_max = 40;
@@ -1272,6 +1294,7 @@ bool test_shutdown_doorbell(Env& env, const Args&) {
     if (!env.enable() || !create_pairs(env, 2, 64)) return false;
     if (!traffic(env, sqs, 8)) return false;
   }
+  if (!during) TB_ERROR("every shutdown had finished before its doorbells, so the case did not happen");
   return finish(env);
 }
 
@@ -1321,6 +1344,12 @@ bool test_shutdown_unmask(Env& env, const Args&) {
     if (poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 100000, "CSTS.SHST to read 10b") == ~0u) return false;
     env.mem->enabled = false;
     env.mem->disabled_reason = "CSTS.SHST reads 10b";
+
+    // The masked fires must still be pending, or the unmask below has no message to drop.
+    if (!env.ref->owed(1))
+      TB_ERROR("round %d: vector 1 owes no message before the unmask, so the case did not happen", round);
+    if (!((env.bar_read32(bar::kMsixPba) >> 1) & 1))
+      TB_ERROR("round %d: PBA bit 1 clear after SHST 10b with masked CQEs of vector 1 unsent", round);
     env.ref->posting_stopped = true;
     env.driver->mask_vector(1, false);
     env.bar_quiet();
@@ -1352,11 +1381,16 @@ bool test_shutdown_delete_sq(Env& env, const Args&) {
                        20000, "the Delete I/O SQ entry to be fetched"))
       return false;
     env.run(50);
-    env.bar->write32(bar::kCc, kCcEnable | kShnNormal);
+    bool open_at_shutdown = false;
+    env.bar->write32_accepted(bar::kCc, kCcEnable | kShnNormal,
+                              [&](uint64_t) { open_at_shutdown = env.ref->find(0, cid) != nullptr; });
     env.ftl->config.cpl_delay_max = 40;
     if (poll_csts(env, [](uint32_t v) { return shst(v) == 2; }, 200000, "CSTS.SHST to read 10b") == ~0u) return false;
     env.mem->enabled = false;
     env.mem->disabled_reason = "CSTS.SHST reads 10b";
+    if (!open_at_shutdown)
+      TB_ERROR("round %d: the Delete I/O SQ completed before the shutdown was written, so the case did not happen",
+               round);
     if (env.ref->find(0, cid)) TB_ERROR("round %d: SHST reads 10b before the Delete I/O SQ completed", round);
     if (!clear_enable(env, "CC.EN clear after a shutdown with a deletion")) return false;
     if (!env.enable() || !create_pairs(env, 2, 32)) return false;
