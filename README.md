@@ -177,21 +177,21 @@ with zero wait.
 | worst setup slack at the slow corner, synthesized netlist | 0 ps or more | +479.6 ps | +533.0 ps | `make sta` |
 | total negative setup slack, same | 0 ps | 0 ps | 0 ps | `make sta` |
 | synthesized netlist: `rw_multi` in the harness, and control outputs 0 or 1 after reset from X | pass | pass | pass | `make gls` |
-| RTL line coverage, both builds and the unit runs merged | 90% | 95.6% (3,271 of 3,421) | | `make coverage` |
-| RTL branch coverage, same | 90% | 95.5% (5,261 of 5,510) | | `make coverage` |
+| RTL line coverage, both builds and the unit runs merged | 90% | 95.6% (3,277 of 3,427) | | `make coverage` |
+| RTL branch coverage, same | 90% | 95.5% (5,270 of 5,518) | | `make coverage` |
 | cover points of the test plan | all | 39 of 39 | | `make coverage` |
 | one-line RTL mutants killed (deliberate test bugs) | all | 31 killed, 1 proved equivalent, of 32 | | `make mutants` |
 | slot ownership in `sx_sqf`, exactly-once completion in `sx_cpl` | proved | both unbounded (k-induction) | | `make formal` |
 | queue-protocol model, `sx_queue.m` | no error | 7,920,684 states, no error | | `make model` |
 | completion-pipeline model, `sx_cpl_pipe.m` | no error | 36,936 states, no error | | `make model` |
-| `.ci/run` on a clean clone, 8 cores | 30 minutes | 900 s (15.0 minutes), with no layout or synthesis beside it | | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | 30 minutes | 1,373 s (22.9 minutes), with two layout runs beside it | | `.ci/run` |
 
 The `.ci/run` figure is one run on a clean clone of the tree before its last
-changes, which touch this README and add the four `fw_ack_cycle` runs. Those
-took 4 to 5 s each on the client and 2 to 3 s on boot, run one at a time
-without coverage. The clean-clone run ran lint, elaboration, 357 test
-runs, 6 proofs, 32 mutant rows and coverage, with nothing else running on
-the machine. Every job's wall and processor
+changes, which touch only this README. It ran lint, elaboration, 389 test
+runs (8 of them the known failures listed below), 6 proofs, 32 mutant rows
+and coverage, with two layout runs of two threads each beside it on the
+8 cores. The run before, on a tree with 32 fewer top-level runs and nothing
+else on the machine, took 900 s. Every job's wall and processor
 time goes to `build/times.txt`. Its jobs took about 6,100 processor-seconds
 in an earlier run at a load of 20 to 30, and the longest chain is the `-O1`
 build of `tb_arb` followed by the rebuild for its mutant row.
@@ -286,7 +286,7 @@ every net routed, no router DRC violation and no negative slack.
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `sx_regs` | client | 19,750 | 7,572.6 | 42.5% | 208.1 / 0 | 47.3 / 0 | 698.3 / 0 | 19.3 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=client` |
 | `sx_ctl` | client | 294 | 71.0 | 46.7% | 1,111.2 / 0 | 35.2 / 0 | 1,111.2 / 0 | 40.4 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=client` |
-| `sx_arb` | client | stopped (below) | | | | | | | | | `make pnr TOP=sx_arb BUILD=client` |
+| `sx_arb` | client | 31,448 | 10,532.3 | 42.2% | 95.0 / 0 | 34.6 / 0 | 635.9 / 0 | 31.3 / 0 | 0 | 0 | `make pnr TOP=sx_arb BUILD=client` |
 | `sx_sqf` | client | 11,745 | 4,393.7 | 44.2% | 521.1 / 0 | 37.5 / 0 | 968.0 / 0 | 26.8 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=client` |
 | `sx_cmd` | client | 10,816 | 10,207.9 | 42.2% | 454.5 / 0 | 42.3 / 0 | 811.2 / 0 | 22.3 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=client` |
 | `sx_adm` | client | 11,924 | 5,413.3 | 43.0% | 306.9 / 0 | 43.6 / 0 | 730.2 / 0 | 21.1 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=client` |
@@ -340,7 +340,6 @@ the two corners.
 |---|---|---|---|---|---|---|
 | `sx_cpl` | client | detailed route, second pass | 91.2 | 18.3 | current | `make pnr TOP=sx_cpl BUILD=client` |
 | `sx_buf` | client | start of detailed route | 532.2 | 0.8 | no hold margin | `make pnr TOP=sx_buf BUILD=client` |
-| `sx_arb` | client | start of detailed route | 17.5 | 20.5 | current | `make pnr TOP=sx_arb BUILD=client` |
 | `sx_prp` | client | start of detailed route | 486.8 | 23.7 | current | `make pnr TOP=sx_prp BUILD=client` |
 | `sx_regs` | boot | detailed route, third pass | 464.5 | 26.0 | current | `make pnr TOP=sx_regs BUILD=boot` |
 
