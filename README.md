@@ -292,7 +292,7 @@ every net routed, no router DRC violation and no negative slack.
 | `sx_adm` | client | 11,924 | 5,413.3 | 43.0% | 306.9 / 0 | 43.6 / 0 | 730.2 / 0 | 21.1 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=client` |
 | `sx_prp` | client | stopped (below) | | | | | | | | | `make pnr TOP=sx_prp BUILD=client` |
 | `sx_hmb` | client | 4,158 | 1,733.4 | 42.6% | 350.4 / 0 | 44.8 / 0 | 757.3 / 0 | 30.0 / 0 | 0 | 0 | `make pnr TOP=sx_hmb BUILD=client` |
-| `sx_dma` | client | not run | | | | | | | | | `make pnr TOP=sx_dma BUILD=client` |
+| `sx_dma` | client | stopped twice (below) | | | | | | | | | `make pnr TOP=sx_dma BUILD=client` |
 | `sx_buf` | client | stopped twice (below) | | | | | | | | | `make pnr TOP=sx_buf BUILD=client` |
 | `sx_cpl` | client | stopped twice (below) | | | | | | | | | `make pnr TOP=sx_cpl BUILD=client` |
 | `sx_irq` | client | 3,549 | 1,218.8 | 44.5% | 918.2 / 0 | 33.7 / 0 | 1,025.2 / 0 | 27.4 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=client` |
@@ -304,13 +304,17 @@ every net routed, no router DRC violation and no negative slack.
 | `sx_adm` | boot | 7,715 | 3,096.6 | 43.1% | 518.0 / 0 | 39.4 / 0 | 838.3 / 0 | 21.6 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=boot` |
 | `sx_prp` | boot | 12,565 | 4,758.9 | 42.8% | 896.7 / 0 | 33.4 / 0 | 1,007.7 / 0 | 9.7 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=boot` |
 | `sx_dma` | boot | 16,923 | 5,481.0 | 45.1% | 408.4 / 0 | 49.7 / 0 | 786.9 / 0 | 21.0 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=boot` |
-| `sx_buf` | boot | not run | | | | | | | | | `make pnr TOP=sx_buf BUILD=boot` |
+| `sx_buf` | boot | stopped (below) | | | | | | | | | `make pnr TOP=sx_buf BUILD=boot` |
 | `sx_cpl` | boot | 10,057 | 4,758.9 | 42.5% | 271.8 / 0 | 39.8 / 0 | 723.8 / 0 | 5.8 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
 | `sx_irq` | boot | 1,786 | 759.9 | 44.7% | 913.5 / 0 | 44.5 / 0 | 1,023.2 / 0 | 29.0 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
 
-The rows of `sx_cmd` and `sx_adm` on both builds and of `sx_arb` and
-`sx_prp` and `sx_dma` on boot and of client `sx_sqf` were laid out on the current RTL
-with the current `syn/config.mk`. The `sx_ctl` and `sx_irq` rows of both builds and
+The rows of `sx_cmd`, `sx_adm` and `sx_arb` on both builds, of `sx_prp`
+and `sx_dma` on boot and of client `sx_sqf` and `sx_regs` were laid out on
+the current RTL with the current `syn/config.mk`. Detailed route of client
+`sx_arb` started from the saved global route of its first run, which had
+been stopped at the start of detailed route, on the same RTL and set-up.
+The assertion added to `sx_dma` since then sits in its simulation-only
+code and leaves the netlist unchanged. The `sx_ctl` and `sx_irq` rows of both builds and
 the rows of boot `sx_cpl`, client `sx_hmb` and boot `sx_sqf` are from
 earlier runs of the same unit RTL without the 20 ps hold margin below, and
 client `sx_hmb` and boot `sx_sqf` also with the stock clock tree.
@@ -341,18 +345,24 @@ the two corners.
 | `sx_cpl` | client | detailed route, second pass | 91.2 | 18.3 | current | `make pnr TOP=sx_cpl BUILD=client` |
 | `sx_buf` | client | start of detailed route | 532.2 | 0.8 | no hold margin | `make pnr TOP=sx_buf BUILD=client` |
 | `sx_prp` | client | start of detailed route | 486.8 | 23.7 | current | `make pnr TOP=sx_prp BUILD=client` |
+| `sx_dma` | client | detailed route, DRT_ITER | 306.2 | 33.6 | current | `make pnr TOP=sx_dma BUILD=client` |
+| `sx_buf` | boot | detailed route, BUF_ITER | 523.6 | 20.0 | current | `make pnr TOP=sx_buf BUILD=boot` |
 | `sx_regs` | boot | detailed route, third pass | 464.5 | 26.0 | current | `make pnr TOP=sx_regs BUILD=boot` |
 
 A second run of client `sx_buf` with the current set-up was ended by the
 kernel for lack of memory during detailed route, at 9.1 GB. An earlier run of
 client `sx_cpl` ended during its first detailed-route pass without a result.
-The client `sx_arb` and `sx_prp` runs were stopped at the start of detailed
-route so that smaller units could finish in the time there was, and the boot
-`sx_regs` run in detailed route, when that time was up. It had been stopped
+The client `sx_prp` run was stopped at the start of detailed route so that
+smaller units could finish in the time there was, and the boot `sx_regs`
+run in detailed route, when that time was up. It had been stopped
 twice before, at the start of detailed route on earlier RTL and during
 detailed route on the current RTL, the second time with the same slack after
-global route. The worst setup path of client
-`sx_arb` after global route starts at `ctl_i`, which the SDC gives 30% of
+global route. The first run of client `sx_dma` was stopped in its second
+detailed-route pass, when the three detailed routes beside each other left
+less than 600 MB of memory (client `sx_arb` alone took 10.1 GB). Its second
+run, and the first of boot `sx_buf`, were stopped when the time was up.
+Client `sx_arb`, with 17.5 ps of setup slack after global route, ends
+with 95.0 ps. Its worst path starts at `ctl_i`, which the SDC gives 30% of
 the period as input delay, and runs through the SQ configuration compare
 and the pick ring into the count table.
 
@@ -368,22 +378,24 @@ item below and the MSI-X item).
   (17 on boot), 257 or 32,769 therefore ends the command of SQ 1 with that
   CID and reports it aborted (DW0 0), although matching is by SQID and CID
   (`dv/tests/cases/abort_sqid_past.txt`).
-- Layout. Fifteen of the 23 unit runs pass `make pnr`. Client `sx_cpl` and
-  `sx_buf` did not finish in two runs each. `sx_cpl` (34,385 cells) was
-  stopped in its second detailed-route pass, with 91.2 ps of setup and
+- Layout. Seventeen of the 23 unit runs pass `make pnr`. Client `sx_cpl`
+  and `sx_buf` did not finish in two runs each. `sx_cpl` (34,385 cells)
+  was stopped in its second detailed-route pass, with 91.2 ps of setup and
   18.3 ps of hold slack after global route, and the second `sx_buf` run ran
-  out of memory in detailed route at 9.1 GB. Client `sx_arb` and `sx_prp`
-  were stopped at the start of detailed route in their first run. Client
-  `sx_arb` had only 17.5 ps of setup slack after global route, so the
-  routed wires may take it below zero. Boot `sx_regs` did not finish in
-  three runs, stopped in detailed route with 464.5 ps of setup and 26.0 ps
-  of hold slack after global route. Client `sx_regs` and `sx_dma` and boot
-  `sx_buf` have not been laid out. The earlier rows laid out without the
-  hold margin keep less than 10 ps of hold slack at the
-  fast corner on boot `sx_sqf` and `sx_cpl` (8.2 and 5.8 ps). Detailed route
-  took 31 to 65 minutes and 3.3 to 5.4 GB for the units of 7,700 to 16,900
-  layout cells that passed, on two threads with three other layouts beside
-  them. A release needs every unit of both builds through `make pnr`.
+  out of memory in detailed route at 9.1 GB. Client `sx_dma` was stopped in
+  detailed route in both its runs (306.2 ps and 33.6 ps after global
+  route), the first time for lack of memory. Boot `sx_regs` did not finish
+  in three runs, stopped in detailed route with 464.5 ps of setup and
+  26.0 ps of hold slack after global route. Client `sx_prp` (one run,
+  stopped at the start of detailed route, 486.8 ps and 23.7 ps) and boot
+  `sx_buf` (one run, stopped in detailed route, 523.6 ps and 20.0 ps) have
+  had no second run. The earlier rows laid out without the hold margin keep
+  less than 10 ps of hold slack at the fast corner on boot `sx_sqf` and
+  `sx_cpl` (8.2 and 5.8 ps). Detailed route took 31 to 65 minutes and 3.3
+  to 5.4 GB for the units of 7,700 to 16,900 layout cells that passed, and
+  98 and 155 minutes and 6.9 and 10.1 GB for client `sx_regs` (19,750 cells)
+  and `sx_arb` (31,448), on two threads with two other layouts beside them.
+  A release needs every unit of both builds through `make pnr`.
 - Timing of the whole builds at 360 MHz is measured only on the synthesized
   netlist at the slow corner, before placement (`make sta`). No whole-build
   layout has been run. A unit laid out alone meets the paths to other units
