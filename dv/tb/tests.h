@@ -29,8 +29,12 @@ const std::vector<TestEntry>& msix_drain_tests(); // tests_msix_drain.cpp
 const std::vector<TestEntry>& abort_rule_tests();  // tests_abort_rules.cpp
 
 // SHARED HELPERS (tests_common.cpp)
-// Reset, enable, and queue pairs 1 to `queues` of `size` entries, each CQ on vector q modulo the vector count.
+// Queue pairs 1 to `queues` of `size` entries, each CQ on vector q modulo the vector count.
+bool create_pairs(Env& env, int queues, uint32_t size);
+// Reset, enable, and create_pairs.
 bool start(Env& env, int queues, uint32_t size);
+// Every I/O command done, with admin commands left parked.
+bool wait_io(Env& env, uint64_t limit = 300'000);
 // Waits for an idle controller, then 200 cycles more, and checks the interrupt state.
 bool settle(Env& env, uint64_t limit = 2'000'000);
 uint32_t fw_read32(Env& env, uint32_t addr);  // waits for the response

@@ -254,17 +254,6 @@ bool expect(Env& env, uint16_t sqid, uint16_t cid, Status want, const char* what
   return true;
 }
 
-bool create_pairs(Env& env, int queues, uint32_t size) {
-  for (int q = 1; q <= queues; ++q) {
-    uint32_t vector = uint32_t(q) % uint32_t(env.build.vectors);
-    if (!env.create_cq(uint16_t(q), size, vector) || !env.create_sq(uint16_t(q), size, uint16_t(q))) {
-      TB_ERROR("queue pair %d could not be created", q);
-      return false;
-    }
-  }
-  return true;
-}
-
 bool finish(Env& env) {
   if (!settle(env, 400000)) return false;
   return Report::get().errors == 0;

@@ -20,9 +20,7 @@ uint64_t burst_end(const AxiAx& ax) {
 }  // namespace
 
 // SETUP
-bool start(Env& env, int queues, uint32_t size) {
-  env.reset();
-  if (!env.enable()) return false;
+bool create_pairs(Env& env, int queues, uint32_t size) {
   for (int q = 1; q <= queues; ++q) {
     uint32_t vector = uint32_t(q) % uint32_t(env.build.vectors);
     if (!env.create_cq(uint16_t(q), size, vector) || !env.create_sq(uint16_t(q), size, uint16_t(q))) {
@@ -31,6 +29,22 @@ bool start(Env& env, int queues, uint32_t size) {
     }
   }
   return true;
+}
+
+bool start(Env& env, int queues, uint32_t size) {
+  env.reset();
+  if (!env.enable()) return false;
+  return create_pairs(env, queues, size);
+}
+
+bool wait_io(Env& env, uint64_t limit) {
+  return env.run_until(
+      [&] {
+        for (auto& kv : env.ref->commands)
+          if (kv.second.sqid != 0) return false;
+        return env.ftl->idle() && env.mem->idle();
+      },
+      limit, "every I/O command to complete");
 }
 
 bool settle(Env& env, uint64_t limit) {

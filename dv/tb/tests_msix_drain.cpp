@@ -100,15 +100,6 @@ void post_commands(Env& env, int count) {
   env.driver->ring(kQueue);
 }
 
-bool wait_io(Env& env, uint64_t limit = 200'000) {
-  return env.run_until(
-      [&] {
-        for (auto& kv : env.ref->commands)
-          if (kv.second.sqid != 0) return false;
-        return env.ftl->idle() && env.mem->idle();
-      },
-      limit, "every I/O command to complete");
-}
 
 // ENABLES
 bool bring_up(Env& env, bool program) {
@@ -153,7 +144,7 @@ bool next_enable(Env& env, MessageWatch& watch, int round) {
              watch.messages[kVector], kVector);
 
   post_commands(env, 1);
-  if (!wait_io(env)) return false;
+  if (!wait_io(env, 200'000)) return false;
   env.run(500);
   if (watch.cqes[kVector] != 1 || watch.messages[kVector] != 1)
     TB_ERROR("round %d: %" PRIu64 " CQEs and %" PRIu64 " messages of vector %u after the next enable, expected one "
@@ -181,7 +172,7 @@ void hold_vector(Env& env, bool function_mask, bool held) {
 bool pend_vector(Env& env, MessageWatch& watch, int round) {
   uint64_t before = watch.messages[kVector];
   post_commands(env, 3);
-  if (!wait_io(env)) return false;
+  if (!wait_io(env, 200'000)) return false;
   env.run(500);
   if (watch.messages[kVector] != before) TB_ERROR("round %d: message on vector %u while it was held", round, kVector);
   expect_pba(env, kVector, true, round, "after CQEs on a held vector");

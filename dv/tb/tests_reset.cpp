@@ -31,12 +31,6 @@ bool create_pair(Env& env, uint16_t qid, uint32_t size) {
   return true;
 }
 
-bool create_pairs(Env& env, int queues, uint32_t size) {
-  for (int q = 1; q <= queues; ++q)
-    if (!create_pair(env, uint16_t(q), size)) return false;
-  return true;
-}
-
 bool bring_up(Env& env, int queues, uint32_t size) {
   env.reset();
   if (!env.enable()) return false;
@@ -78,16 +72,6 @@ bool traffic(Env& env, const std::vector<uint16_t>& sqs, uint32_t count, uint64_
   return env.wait_idle(limit);
 }
 
-// Every I/O command done, with admin commands left parked.
-bool wait_io(Env& env, uint64_t limit = 300'000) {
-  return env.run_until(
-      [&] {
-        for (auto& kv : env.ref->commands)
-          if (kv.second.sqid != 0) return false;
-        return env.ftl->idle() && env.mem->idle();
-      },
-      limit, "every I/O command to complete");
-}
 
 bool finish(Env& env) {
   if (!env.wait_idle(300'000)) return false;
