@@ -187,7 +187,9 @@ with zero wait.
 | `.ci/run` on a clean clone, 8 cores | 30 minutes | 1,373 s (22.9 minutes), with two layout runs beside it | | `.ci/run` |
 
 The `.ci/run` figure is one run on a clean clone of the tree before its last
-changes, which touch only this README. It ran lint, elaboration, 389 test
+changes. They touch this README and move two test helpers that three test
+files each had a copy of into `dv/tb/tests_common.cpp`, after which twelve
+runs of the tests that use them gave the same results as before. It ran lint, elaboration, 389 test
 runs (8 of them the known failures listed below), 6 proofs, 32 mutant rows
 and coverage, with two layout runs of two threads each beside it on the
 8 cores. The run before, on a tree with 32 fewer top-level runs and nothing
