@@ -306,12 +306,12 @@ every net routed, no router DRC violation and no negative slack.
 | `sx_adm` | boot | 7,715 | 3,096.6 | 43.1% | 518.0 / 0 | 39.4 / 0 | 838.3 / 0 | 21.6 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=boot` |
 | `sx_prp` | boot | 12,565 | 4,758.9 | 42.8% | 896.7 / 0 | 33.4 / 0 | 1,007.7 / 0 | 9.7 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=boot` |
 | `sx_dma` | boot | 16,923 | 5,481.0 | 45.1% | 408.4 / 0 | 49.7 / 0 | 786.9 / 0 | 21.0 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=boot` |
-| `sx_buf` | boot | stopped (below) | | | | | | | | | `make pnr TOP=sx_buf BUILD=boot` |
+| `sx_buf` | boot | 17,188 | 20,123.7 | 41.8% | 542.6 / 0 | 44.8 / 0 | 848.6 / 0 | 35.5 / 0 | 0 | 0 | `make pnr TOP=sx_buf BUILD=boot` |
 | `sx_cpl` | boot | 10,057 | 4,758.9 | 42.5% | 271.8 / 0 | 39.8 / 0 | 723.8 / 0 | 5.8 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
 | `sx_irq` | boot | 1,786 | 759.9 | 44.7% | 913.5 / 0 | 44.5 / 0 | 1,023.2 / 0 | 29.0 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
 
-The rows of `sx_cmd`, `sx_adm` and `sx_arb` on both builds, of `sx_prp`
-and `sx_dma` on boot and of client `sx_sqf` and `sx_regs` were laid out on
+The rows of `sx_cmd`, `sx_adm` and `sx_arb` on both builds, of `sx_prp`,
+`sx_dma` and `sx_buf` on boot and of client `sx_sqf` and `sx_regs` were laid out on
 the current RTL with the current `syn/config.mk`. Detailed route of client
 `sx_arb` started from the saved global route of its first run, which had
 been stopped at the start of detailed route, on the same RTL and set-up.
@@ -348,7 +348,6 @@ the two corners.
 | `sx_buf` | client | start of detailed route | 532.2 | 0.8 | no hold margin | `make pnr TOP=sx_buf BUILD=client` |
 | `sx_prp` | client | start of detailed route | 486.8 | 23.7 | current | `make pnr TOP=sx_prp BUILD=client` |
 | `sx_dma` | client | detailed route, DRT_ITER | 306.2 | 33.6 | current | `make pnr TOP=sx_dma BUILD=client` |
-| `sx_buf` | boot | detailed route, BUF_ITER | 523.6 | 20.0 | current | `make pnr TOP=sx_buf BUILD=boot` |
 | `sx_regs` | boot | detailed route, third pass | 464.5 | 26.0 | current | `make pnr TOP=sx_regs BUILD=boot` |
 
 A second run of client `sx_buf` with the current set-up was ended by the
@@ -361,8 +360,8 @@ twice before, at the start of detailed route on earlier RTL and during
 detailed route on the current RTL, the second time with the same slack after
 global route. The first run of client `sx_dma` was stopped in its second
 detailed-route pass, when the three detailed routes beside each other left
-less than 600 MB of memory (client `sx_arb` alone took 10.1 GB). Its second
-run, and the first of boot `sx_buf`, were stopped when the time was up.
+less than 600 MB of memory (client `sx_arb` alone took 10.1 GB). Its second run
+was stopped when the time was up.
 Client `sx_arb`, with 17.5 ps of setup slack after global route, ends
 with 95.0 ps. Its worst path starts at `ctl_i`, which the SDC gives 30% of
 the period as input delay, and runs through the SQ configuration compare
@@ -380,7 +379,7 @@ item below and the MSI-X item).
   (17 on boot), 257 or 32,769 therefore ends the command of SQ 1 with that
   CID and reports it aborted (DW0 0), although matching is by SQID and CID
   (`dv/tests/cases/abort_sqid_past.txt`).
-- Layout. Seventeen of the 23 unit runs pass `make pnr`. Client `sx_cpl`
+- Layout. Eighteen of the 23 unit runs pass `make pnr`. Client `sx_cpl`
   and `sx_buf` did not finish in two runs each. `sx_cpl` (34,385 cells)
   was stopped in its second detailed-route pass, with 91.2 ps of setup and
   18.3 ps of hold slack after global route, and the second `sx_buf` run ran
@@ -389,9 +388,8 @@ item below and the MSI-X item).
   route), the first time for lack of memory. Boot `sx_regs` did not finish
   in three runs, stopped in detailed route with 464.5 ps of setup and
   26.0 ps of hold slack after global route. Client `sx_prp` (one run,
-  stopped at the start of detailed route, 486.8 ps and 23.7 ps) and boot
-  `sx_buf` (one run, stopped in detailed route, 523.6 ps and 20.0 ps) have
-  had no second run. The earlier rows laid out without the hold margin keep
+  stopped at the start of detailed route, 486.8 ps and 23.7 ps) has had no
+  second run. The earlier rows laid out without the hold margin keep
   less than 10 ps of hold slack at the fast corner on boot `sx_sqf` and
   `sx_cpl` (8.2 and 5.8 ps). Detailed route took 31 to 65 minutes and 3.3
   to 5.4 GB for the units of 7,700 to 16,900 layout cells that passed, and
