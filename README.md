@@ -294,7 +294,7 @@ every net routed, no router DRC violation and no negative slack.
 | `sx_adm` | client | 11,924 | 5,413.3 | 43.0% | 306.9 / 0 | 43.6 / 0 | 730.2 / 0 | 21.1 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=client` |
 | `sx_prp` | client | stopped (below) | | | | | | | | | `make pnr TOP=sx_prp BUILD=client` |
 | `sx_hmb` | client | 4,158 | 1,733.4 | 42.6% | 350.4 / 0 | 44.8 / 0 | 757.3 / 0 | 30.0 / 0 | 0 | 0 | `make pnr TOP=sx_hmb BUILD=client` |
-| `sx_dma` | client | stopped twice (below) | | | | | | | | | `make pnr TOP=sx_dma BUILD=client` |
+| `sx_dma` | client | 21,274 | 6,534.8 | 45.5% | 323.1 / 0 | 36.2 / 0 | 751.4 / 0 | 33.9 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=client` |
 | `sx_buf` | client | stopped twice (below) | | | | | | | | | `make pnr TOP=sx_buf BUILD=client` |
 | `sx_cpl` | client | stopped twice (below) | | | | | | | | | `make pnr TOP=sx_cpl BUILD=client` |
 | `sx_irq` | client | 3,549 | 1,218.8 | 44.5% | 918.2 / 0 | 33.7 / 0 | 1,025.2 / 0 | 27.4 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=client` |
@@ -310,12 +310,12 @@ every net routed, no router DRC violation and no negative slack.
 | `sx_cpl` | boot | 10,057 | 4,758.9 | 42.5% | 271.8 / 0 | 39.8 / 0 | 723.8 / 0 | 5.8 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
 | `sx_irq` | boot | 1,786 | 759.9 | 44.7% | 913.5 / 0 | 44.5 / 0 | 1,023.2 / 0 | 29.0 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
 
-The rows of `sx_cmd`, `sx_adm` and `sx_arb` on both builds, of `sx_prp`,
-`sx_dma` and `sx_buf` on boot and of client `sx_sqf` and `sx_regs` were laid out on
+The rows of `sx_cmd`, `sx_adm` and `sx_arb` on both builds, of `sx_prp`
+and `sx_buf` on boot, of `sx_dma` on both and of client `sx_sqf` and `sx_regs` were laid out on
 the current RTL with the current `syn/config.mk`. Detailed route of client
 `sx_arb` started from the saved global route of its first run, which had
 been stopped at the start of detailed route, on the same RTL and set-up.
-The assertion added to `sx_dma` since then sits in its simulation-only
+The assertion added to `sx_dma` after these runs sits in its simulation-only
 code and leaves the netlist unchanged. The `sx_ctl` and `sx_irq` rows of both builds and
 the rows of boot `sx_cpl`, client `sx_hmb` and boot `sx_sqf` are from
 earlier runs of the same unit RTL without the 20 ps hold margin below, and
@@ -347,7 +347,6 @@ the two corners.
 | `sx_cpl` | client | detailed route, second pass | 91.2 | 18.3 | current | `make pnr TOP=sx_cpl BUILD=client` |
 | `sx_buf` | client | start of detailed route | 532.2 | 0.8 | no hold margin | `make pnr TOP=sx_buf BUILD=client` |
 | `sx_prp` | client | start of detailed route | 486.8 | 23.7 | current | `make pnr TOP=sx_prp BUILD=client` |
-| `sx_dma` | client | detailed route, DRT_ITER | 306.2 | 33.6 | current | `make pnr TOP=sx_dma BUILD=client` |
 | `sx_regs` | boot | detailed route, third pass | 464.5 | 26.0 | current | `make pnr TOP=sx_regs BUILD=boot` |
 
 A second run of client `sx_buf` with the current set-up was ended by the
@@ -360,8 +359,8 @@ twice before, at the start of detailed route on earlier RTL and during
 detailed route on the current RTL, the second time with the same slack after
 global route. The first run of client `sx_dma` was stopped in its second
 detailed-route pass, when the three detailed routes beside each other left
-less than 600 MB of memory (client `sx_arb` alone took 10.1 GB). Its second run
-was stopped when the time was up.
+less than 600 MB of memory (client `sx_arb` alone took 10.1 GB), and the
+row above is its second run.
 Client `sx_arb`, with 17.5 ps of setup slack after global route, ends
 with 95.0 ps. Its worst path starts at `ctl_i`, which the SDC gives 30% of
 the period as input delay, and runs through the SQ configuration compare
@@ -379,13 +378,11 @@ item below and the MSI-X item).
   (17 on boot), 257 or 32,769 therefore ends the command of SQ 1 with that
   CID and reports it aborted (DW0 0), although matching is by SQID and CID
   (`dv/tests/cases/abort_sqid_past.txt`).
-- Layout. Eighteen of the 23 unit runs pass `make pnr`. Client `sx_cpl`
+- Layout. Nineteen of the 23 unit runs pass `make pnr`. Client `sx_cpl`
   and `sx_buf` did not finish in two runs each. `sx_cpl` (34,385 cells)
   was stopped in its second detailed-route pass, with 91.2 ps of setup and
   18.3 ps of hold slack after global route, and the second `sx_buf` run ran
-  out of memory in detailed route at 9.1 GB. Client `sx_dma` was stopped in
-  detailed route in both its runs (306.2 ps and 33.6 ps after global
-  route), the first time for lack of memory. Boot `sx_regs` did not finish
+  out of memory in detailed route at 9.1 GB. Boot `sx_regs` did not finish
   in three runs, stopped in detailed route with 464.5 ps of setup and
   26.0 ps of hold slack after global route. Client `sx_prp` (one run,
   stopped at the start of detailed route, 486.8 ps and 23.7 ps) has had no
