@@ -70,7 +70,8 @@ FAULT_RUNS   := doorbell_storm:1 doorbell_storm:2 doorbell_storm:5 doorbell_stor
 FAULT_RUNS   += doorbell_storm_tails:1 doorbell_storm_tails:2 create_cq_head_storm:1 create_cq_head_storm:2
 OWNERSHIP_RUNS := cpl_open_xfer:1 cpl_open_reuse:1 cpl_open_wait:1
 FTL_RULE_RUNS  := ftl_same_cycle:1 ftl_same_cycle:2 cpl_events_unread:1 admin_answer_open:1 admin_answer_open:2 \
-                  admin_answer_cycles:1 admin_answer_cycles:2
+                  admin_answer_cycles:1 admin_answer_cycles:2 admin_answer_take:1 \
+                  admin_answer_take:2
 FW_ACK_RUNS    := fw_ack_cycle:1 fw_ack_cycle:2
 MSIX_RUNS      := msix_drain_unmask:1 msix_drain_unmask:2 msix_shutdown_function_mask:1
 ABORT_RUNS     := abort_offered:1 abort_hit_once:1 abort_found_once:1 abort_limit:1 abort_answer_wait:1 \

@@ -440,33 +440,411 @@ bool admin_case(Env& env, const AdminCase& c, AdminSeen& seen) {
   return true;
 }
 
+// ANSWER TAKE
+// An admin command whose data a first request has moved, and a second request of its slot placed `offset` cycles
+// from the cycle in which firmware's answer is taken. The answer is written alone to an empty queue, or written
+// while the first request is open, so that it is taken in the cycle after that request's answer is taken.
+struct TakeCase {
+  bool to_host = true;  // Identify, else Set Features with 512 bytes from the host
+  bool released = false;
+  bool second = true;   // no second request in a timing run
+  int64_t offset = 0;   // second request handshake less the take
+  int64_t write = 0;    // written alone: cycles from asking for the MBX_ANSWER write to its W handshake
+  int64_t take = 0;     // written alone: cycles from the W handshake to the take
+};
+
+struct TakeSeen {
+  uint16_t cid = 0;
+  uint32_t slot = ~0u, dw0 = 0;
+  uint64_t asked = 0, answer = 0, first_done = 0, second = 0, second_done = 0, cqe = 0;
+  uint64_t take = 0;  // cycle in which the answer is meant to be taken
+  uint32_t first_status = ~0u, second_status = ~0u, second_tag = 0;
+  Cqe cqe_value;
+  std::vector<uint8_t> host_bytes, sram_bytes;
+  std::vector<std::string> accesses;  // host and SRAM requests of the second request
+  std::vector<FwEvent> events;
+};
+
+// Cycles from an MBX_ANSWER W handshake to the take of the answer on an idle controller, and from the take to the
+// CQE's AW handshake. The specification gives neither figure. The CQE is taken to follow the take by the same number
+// of cycles whether the answer was held or not, and a held answer is taken in the first cycle allowed, the one after
+// its last request's answer is taken.
+struct TakeTiming {
+  int64_t write = 0, take = 0, cqe = 0;
+};
+
+bool take_case(Env& env, const TakeCase& c, TakeSeen& seen) {
+  if (!env.run_until([&] { return env.fw->lite.idle() && env.ftl->idle() && env.mem->idle(); }, 50000,
+                     "a quiet firmware port, FTL and host bus"))
+    return false;
+  env.fw->hold_answers = true;
+  env.ftl->hold_admin_transfers = true;
+  size_t events = env.fw->events.size();
+  seen = TakeSeen();
+  const char* name = c.to_host ? "Identify" : "Set Features";
+
+  // Command and buffer
+  uint64_t length = c.to_host ? 4096 : 512;
+  uint32_t prp1_offset = c.to_host ? uint32_t(env.rng.range(0, 1)) * 0x800 : uint32_t(env.rng.range(0, 1023)) * 4;
+  HostDriver::Buffer buffer = env.driver->make_prp(length, prp1_offset);
+  std::vector<HostSeg> regions = {{0, buffer.prp1, std::min<uint64_t>(length, kPage - prp1_offset)}};
+  if (regions[0].length < length) regions.push_back({regions[0].length, buffer.pages[1], length - regions[0].length});
+  if (!c.to_host)
+    for (const HostSeg& seg : regions) {
+      for (uint64_t i = 0; i < seg.length; ++i) {
+        uint8_t value = uint8_t(env.rng.next());
+        env.mem->write8(seg.addr + i, value);
+        seen.host_bytes.push_back(value);
+      }
+      env.mem->grant(seg.addr, seg.length, kAccessRead);
+    }
+  seen.cid = env.driver->next_cid(0);
+  Sqe sqe = c.to_host ? make_admin(op::kIdentify, seen.cid, 1, 0, buffer.prp1, buffer.prp2)
+                      : make_admin(op::kSetFeatures, seen.cid, 0x16, 0, buffer.prp1, buffer.prp2);
+  env.driver->post(0, sqe).pages = buffer.pages;
+
+  // The second request sends 512 bytes of the Identify data again, or takes the 512 bytes from the host again.
+  FtlModel::AdminTransfer second;
+  second.to_host = c.to_host;
+  second.total = uint32_t(length);
+  if (c.to_host) {
+    std::vector<uint8_t> data = FwModel::admin_data(sqe, *env.ref, env.build);
+    second.offset = env.rng.range(0, 7) * 512;
+    second.data.assign(data.begin() + int64_t(second.offset), data.begin() + int64_t(second.offset) + 512);
+  }
+  second.done = [&seen](uint32_t status, const std::vector<uint8_t>& bytes) {
+    if (status == kXferOk) seen.sram_bytes = bytes;
+  };
+
+  // Hooks
+  int requests = 0;
+  uint32_t first_tag = 0;
+  uint64_t sram_start = 0, sram_end = 0, release = ~0ull;
+  env.ftl->on_admin_request = [&](const FtlXfer& xfer, uint64_t cycle) {
+    if (xfer.slot != seen.slot) return;
+    if (++requests == 1) {
+      first_tag = xfer.tag;
+      return;
+    }
+    seen.second = cycle;
+    seen.second_tag = xfer.tag;
+    sram_start = xfer.sram_addr;
+    sram_end = xfer.sram_addr + xfer.length;
+    release = cycle + 100;
+  };
+  env.ftl->on_admin_done = [&](const FtlDone& done, uint64_t cycle) {
+    if (done.slot != seen.slot) return;
+    if (requests >= 1 && done.tag == first_tag && !seen.first_done) {
+      seen.first_done = cycle;
+      seen.first_status = done.status;
+    } else if (seen.second && done.tag == seen.second_tag && !seen.second_done) {
+      seen.second_done = cycle;
+      seen.second_status = done.status;
+    }
+  };
+  // The second request's data is held for 100 cycles, so that a CQE that does not wait for it is well ahead.
+  env.ftl->sram_read_delay = [&](const AxiAx& ax) -> uint64_t {
+    return ax.addr >= sram_start && ax.addr < sram_end && release > env.cycle ? release - env.cycle : 0;
+  };
+  auto in_buffer = [&](const AxiAx& ax) {
+    uint64_t end = ax.addr + (uint64_t(ax.len) + 1) * (1ull << ax.size);
+    for (const HostSeg& seg : regions)
+      if (ax.addr < seg.addr + seg.length && seg.addr < end) return true;
+    return false;
+  };
+  env.mem->read_latency_hook = [&](const AxiAx& ax, uint64_t latency) {
+    if (!is_data_id(ax.id) || c.to_host || !seen.second || release <= env.cycle || !in_buffer(ax)) return latency;
+    return std::max(latency, release - env.cycle);
+  };
+  std::map<uint64_t, std::vector<std::function<void()>>> at;  // actions by cycle
+  env.on_cycle = [&] {
+    const Pins& pins = env.pins;
+    if (pins.fw.w_valid && pins.fw.w_ready && pins.fw.aw_addr == fwreg::kMbxAnswer &&
+        ((pins.fw.w_data >> 16) & 0xff) == (seen.slot & 0xff) && !seen.answer)
+      seen.answer = env.cycle;
+
+    // Every host or SRAM request from the second request's handshake on is its own, as the first one's answer has
+    // been taken by then.
+    if (seen.second) {
+      char text[96];
+      if (pins.sram.ar_valid && pins.sram.ar_ready && pins.sram.ar.addr >= sram_start && pins.sram.ar.addr < sram_end) {
+        std::snprintf(text, sizeof(text), "SRAM read at 0x%llx in cycle %llu", (unsigned long long)pins.sram.ar.addr,
+                      (unsigned long long)env.cycle);
+        seen.accesses.push_back(text);
+      }
+      if (pins.sram.aw_valid && pins.sram.aw_ready && pins.sram.aw.addr >= sram_start && pins.sram.aw.addr < sram_end) {
+        std::snprintf(text, sizeof(text), "SRAM write at 0x%llx in cycle %llu", (unsigned long long)pins.sram.aw.addr,
+                      (unsigned long long)env.cycle);
+        seen.accesses.push_back(text);
+      }
+      if (pins.host.ar_valid && pins.host.ar_ready && in_buffer(pins.host.ar)) {
+        std::snprintf(text, sizeof(text), "host read at 0x%llx in cycle %llu", (unsigned long long)pins.host.ar.addr,
+                      (unsigned long long)env.cycle);
+        seen.accesses.push_back(text);
+      }
+      if (pins.host.aw_valid && pins.host.aw_ready && in_buffer(pins.host.aw)) {
+        std::snprintf(text, sizeof(text), "host write at 0x%llx in cycle %llu", (unsigned long long)pins.host.aw.addr,
+                      (unsigned long long)env.cycle);
+        seen.accesses.push_back(text);
+      }
+    }
+
+    auto due = at.find(env.cycle);
+    if (due != at.end()) {
+      for (auto& action : due->second) action();
+      at.erase(due);
+    }
+  };
+  env.on_cqe = [&](uint16_t cqid, uint32_t, const Cqe& cqe, uint64_t) {
+    if (cqid != 0 || cqe.cid != seen.cid) return;
+    seen.cqe = env.last_cqe_aw_cycle;
+    seen.cqe_value = cqe;
+    if (!c.to_host)
+      for (const HostSeg& seg : regions) env.mem->revoke(seg.addr, seg.length, kAccessRead);
+  };
+
+  // Firmware takes the entry, and the first request moves the whole buffer
+  env.driver->ring(0);
+  bool ok = env.run_until([&] { return env.fw->slot_of(seen.cid) >= 0 && env.fw->lite.idle(); }, 20000,
+                          "firmware to take the admin command");
+  if (ok) seen.slot = uint32_t(env.fw->slot_of(seen.cid));
+  second.slot = seen.slot;
+  if (ok && !c.to_host) {
+    FtlModel::AdminTransfer first;
+    first.slot = seen.slot;
+    first.to_host = false;
+    first.total = uint32_t(length);
+    env.ftl->admin_transfer(first);
+  }
+  ok = ok && env.run_until([&] { return env.ftl->admin_waiting() == 1; }, 20000, "the first admin request");
+  seen.dw0 = uint32_t(env.rng.next());
+  if (ok) {
+    env.fw->lite.write(fwreg::kMbxDw0, seen.dw0);
+    ok = env.run_until([&] { return env.fw->lite.idle(); }, 1000, "the MBX_DW0 write");
+  }
+  auto answer = [&] {
+    seen.asked = env.cycle;
+    if (!env.fw->answer_now(seen.cid, seen.dw0, generic(sc::kSuccess), false))
+      TB_ERROR("firmware does not hold admin CID %u", seen.cid);
+  };
+  // A transfer asked for in one cycle is offered and, with ready high, taken in the next.
+  auto send_second = [&] { env.ftl->admin_transfer(second); };
+  if (c.released) env.ftl->config.done_ready = 0;
+  env.ftl->hold_admin_transfers = false;
+  ok = ok && env.run_until([&] { return requests == 1; }, 20000, "the first request's handshake");
+
+  if (ok && !c.released) {
+    // Written alone: the take is `take` cycles after the W handshake, which comes `write` cycles after asking.
+    ok = env.run_until([&] { return seen.first_done != 0; }, 20000, "the answer of the first request");
+    env.run(20);
+    int64_t answer_at = 0, second_at = c.write + c.take + c.offset - 1;
+    int64_t first = c.second ? std::min(answer_at, second_at) : 0;
+    uint64_t base = env.cycle + 1 - uint64_t(first);
+    at[base + uint64_t(answer_at)].push_back(answer);
+    if (c.second) at[base + uint64_t(second_at)].push_back(send_second);
+    ok = ok && env.run_until([&] { return seen.answer != 0; }, 1000, "the MBX_ANSWER write");
+    seen.take = seen.answer + uint64_t(c.take);
+  } else if (ok) {
+    // Written while the first request is open. Its answer is held at the port and taken from the cycle after the
+    // release, and the answer queue may give up the answer in the cycle after that.
+    answer();
+    ok = env.run_until([&] { return seen.answer != 0 && env.fw->lite.idle(); }, 1000, "the MBX_ANSWER write");
+    ok = ok && env.run_until([&] { return env.pins.done_valid && env.pins.done.slot == seen.slot; }, 20000,
+                             "the first request's answer to be offered");
+    env.run(10);
+    uint64_t release_at = env.cycle + 1;
+    at[release_at].push_back([&] { env.ftl->config.done_ready = 1.0; });
+    if (c.second) at[release_at + 1 + uint64_t(c.offset)].push_back(send_second);
+    ok = ok && env.run_until([&] { return seen.first_done != 0; }, 1000, "the answer of the first request");
+    if (ok && seen.first_done != release_at + 1)
+      TB_ERROR("%s: first request's answer taken in cycle %llu, %llu wanted", name,
+               (unsigned long long)seen.first_done, (unsigned long long)(release_at + 1));
+    seen.take = seen.first_done + 1;
+  }
+  ok = ok && env.run_until([&] { return env.driver->done.count(RefModel::key(0, seen.cid)) != 0; }, 20000,
+                           "the admin CQE");
+  ok = ok && env.run_until([&] { return env.ftl->idle() && (!c.second || seen.second_done); }, 20000,
+                           "the answers of the admin slot's requests");
+  env.driver->done.erase(RefModel::key(0, seen.cid));
+  env.run(200);
+  drop_admin_hooks(env);
+  env.ftl->config.done_ready = 1.0;
+  if (!ok) return false;
+  seen.events.assign(env.fw->events.begin() + int64_t(events), env.fw->events.end());
+
+  // What every case shows
+  if (!seen.cqe || !seen.first_done)
+    TB_ERROR("%s CID %u: first request answered in cycle %llu, CQE in %llu", name, seen.cid,
+             (unsigned long long)seen.first_done, (unsigned long long)seen.cqe);
+  if (seen.first_status != kXferOk) TB_ERROR("%s CID %u: first request answered %u", name, seen.cid, seen.first_status);
+  if (seen.cqe <= seen.first_done)
+    TB_ERROR("%s CID %u: CQE in cycle %llu, first request's answer taken in %llu", name, seen.cid,
+             (unsigned long long)seen.cqe, (unsigned long long)seen.first_done);
+  if (seen.cqe_value.dw0 != seen.dw0 || !seen.cqe_value.status.ok())
+    TB_ERROR("%s CID %u: CQE DW0 0x%08x status sct %u sc 0x%02x, expected DW0 0x%08x and success", name, seen.cid,
+             seen.cqe_value.dw0, seen.cqe_value.status.sct, seen.cqe_value.status.sc, seen.dw0);
+  if (!c.second) {
+    for (const FwEvent& event : seen.events)
+      TB_ERROR("%s CID %u: firmware event %u on queue %u with information 0x%x", name, seen.cid, event.code, event.qid,
+               event.info);
+    return true;
+  }
+
+  // The second request, owned only when taken before the take
+  int64_t achieved = int64_t(seen.second) - int64_t(seen.take);
+  if (achieved != c.offset)
+    TB_ERROR("%s CID %u: second request taken %lld cycles from the take, %lld wanted, so the case did not happen", name,
+             seen.cid, (long long)achieved, (long long)c.offset);
+  bool owned = achieved < 0;
+  uint32_t info = (seen.second_tag & 0xff) << 8 | (seen.slot & 0xff);
+  bool reported = false;
+  for (const FwEvent& event : seen.events) {
+    if (!owned && event.code == kEventProtocol && event.info == info && !reported)
+      reported = true;
+    else
+      TB_ERROR("%s CID %u: firmware event %u on queue %u with information 0x%x", name, seen.cid, event.code, event.qid,
+               event.info);
+  }
+  if (owned) {
+    if (seen.second_status != kXferOk)
+      TB_ERROR("%s CID %u: second request taken %lld cycles from the take answered %u, expected 0", name, seen.cid,
+               (long long)achieved, seen.second_status);
+    if (seen.cqe <= seen.second_done)
+      TB_ERROR("%s CID %u: CQE in cycle %llu, second request's answer taken in %llu, so the answer was not held", name,
+               seen.cid, (unsigned long long)seen.cqe, (unsigned long long)seen.second_done);
+    if (!c.to_host && seen.second_status == kXferOk && seen.sram_bytes != seen.host_bytes)
+      TB_ERROR("%s CID %u: second request's SRAM bytes differ from the host buffer", name, seen.cid);
+  } else {
+    if (seen.second_status != kXferProtocol)
+      TB_ERROR("%s CID %u: second request taken %lld cycles from the take answered %u, expected 4", name, seen.cid,
+               (long long)achieved, seen.second_status);
+    if (!reported) TB_ERROR("%s CID %u: no event 6 with information 0x%04x", name, seen.cid, info);
+    if (!seen.accesses.empty())
+      TB_ERROR("%s CID %u: %zu host or SRAM requests for a request answered with a protocol error, the first a %s",
+               name, seen.cid, seen.accesses.size(), seen.accesses[0].c_str());
+  }
+  return true;
+}
+
+// Two runs without a second request: the answer held by the first request and released, then written alone.
+bool take_timing(Env& env, bool to_host, TakeTiming& timing) {
+  HostMemConfig saved = env.mem->config;
+  double done_ready = env.ftl->config.done_ready;
+  env.mem->config.aw_ready = env.mem->config.w_ready = 1.0;
+  env.ftl->config.done_ready = 1.0;
+  TakeCase c;
+  c.to_host = to_host;
+  c.second = false;
+  c.released = true;
+  TakeSeen seen;
+  bool ok = take_case(env, c, seen);
+  timing.cqe = int64_t(seen.cqe) - int64_t(seen.take);
+  c.released = false;
+  ok = ok && take_case(env, c, seen);
+  timing.write = int64_t(seen.answer) - int64_t(seen.asked);
+  timing.take = int64_t(seen.cqe) - int64_t(seen.answer) - timing.cqe;
+  env.mem->config = saved;
+  env.ftl->config.done_ready = done_ready;
+  if (ok)
+    std::printf("answer timing, %s: MBX_ANSWER W handshake %lld cycles after it is asked for, take %lld cycles after "
+                "that, CQE AW handshake %lld cycles after the take\n",
+                to_host ? "Identify" : "Set Features", (long long)timing.write, (long long)timing.take,
+                (long long)timing.cqe);
+  return ok;
+}
+
+// Identify and Set Features, each with a second request in the cycle before, the cycle of and the cycle after the
+// take of the answer, written alone and released by the first request's answer.
+bool test_admin_answer_take(Env& env, const Args&) {
+  env.reset();
+  env.fw->config.answer_delay_min = env.fw->config.answer_delay_max = 0;
+  env.fw->config.data_pieces_max = 1;
+  if (!env.enable(16, 16)) return false;
+  HostMemConfig saved = env.mem->config;
+  env.mem->config.aw_ready = env.mem->config.w_ready = 1.0;
+  env.ftl->config.done_ready = 1.0;
+  for (bool to_host : {true, false}) {
+    TakeTiming timing;
+    if (!take_timing(env, to_host, timing)) return false;
+    for (bool released : {false, true}) {
+      for (int64_t offset : {-1, 0, 1}) {
+        TakeCase c;
+        c.to_host = to_host;
+        c.released = released;
+        c.offset = offset;
+        c.write = timing.write;
+        c.take = timing.take;
+        TakeSeen seen;
+        if (!take_case(env, c, seen)) return false;
+        int64_t achieved = int64_t(seen.second) - int64_t(seen.take);
+        int64_t cqe = int64_t(seen.cqe) - int64_t(seen.take);
+        bool event = false;
+        for (const FwEvent& e : seen.events) event |= e.code == kEventProtocol;
+        std::printf("admin_answer_take %s, answer %s: second request %lld cycles from the take (%lld wanted), "
+                    "answered %u, event 6 %s, CQE %lld cycles after the take (%lld when not held)\n",
+                    to_host ? "Identify" : "Set Features", released ? "released" : "alone", (long long)achieved,
+                    (long long)offset, seen.second_status, event ? "raised" : "not raised", (long long)cqe,
+                    (long long)timing.cqe);
+
+        // A request that does not hold the answer leaves its CQE where the timing runs put it, so the answer was
+        // taken in the cycle wanted.
+        if (offset >= 0 && cqe != timing.cqe)
+          TB_ERROR("%s, answer %s, request %lld cycles from the take: CQE %lld cycles after the take, %lld expected",
+                   to_host ? "Identify" : "Set Features", released ? "released" : "alone", (long long)offset,
+                   (long long)cqe, (long long)timing.cqe);
+        if (offset < 0 && int64_t(seen.cqe) - int64_t(seen.second_done) - 1 != timing.cqe)
+          TB_ERROR("%s, answer %s, request %lld cycles from the take: CQE %lld cycles after the cycle following the "
+                   "request's answer, %lld expected",
+                   to_host ? "Identify" : "Set Features", released ? "released" : "alone", (long long)offset,
+                   (long long)(int64_t(seen.cqe) - int64_t(seen.second_done) - 1), (long long)timing.cqe);
+        if (Report::get().errors > 30) return false;
+      }
+    }
+  }
+  env.mem->config = saved;
+  return settle(env, 400'000);
+}
+
 // Identify and Set Features data moved by firmware while its answer is written 0, 1, 5 or 200 cycles after the
-// request is taken, with the data held for 800 cycles. Then an answer behind a held one, and a third answer while
-// the queue of two is full.
+// request is taken, with the data held for 800 cycles. A request taken before the take of the answer holds it, and
+// one taken with the take is answered 4. Then an answer behind a held one, and a third answer while the queue of two
+// is full.
 bool test_admin_answer_open(Env& env, const Args&) {
   env.reset();
   env.fw->config.answer_delay_min = env.fw->config.answer_delay_max = 0;
   env.fw->config.data_pieces_max = 1;
   if (!env.enable(16, 16)) return false;
   for (bool to_host : {true, false}) {
+    const char* name = to_host ? "Identify" : "Set Features";
+    TakeTiming timing;
+    if (!take_timing(env, to_host, timing)) return false;
     for (int64_t offset : {0, 1, 5, 200}) {
       AdminCase c;
       c.to_host = to_host;
       c.offset = offset;
       c.hold = 800;
+      bool owned = offset + timing.take > 0;
+      c.status = owned ? generic(sc::kSuccess) : generic(0x06);
       AdminSeen seen;
       if (!admin_case(env, c, seen)) return false;
       int64_t achieved = int64_t(seen.answer) - int64_t(seen.request);
-      std::printf("admin_answer_open %s, answer %lld cycles after the request (%lld wanted): request answered %u "
-                  "%lld cycles after the answer was written, CQE %lld cycles after that\n",
-                  to_host ? "Identify" : "Set Features", (long long)achieved, (long long)offset, seen.done_status,
+      std::printf("admin_answer_open %s, answer %lld cycles after the request (%lld wanted), request %lld cycles from "
+                  "the take: request answered %u %lld cycles after the answer was written, CQE %lld cycles after "
+                  "that\n",
+                  name, (long long)achieved, (long long)offset, (long long)(-achieved - timing.take), seen.done_status,
                   (long long)(seen.done - seen.answer), (long long)(seen.cqe - seen.done));
       if (achieved != offset)
-        TB_ERROR("%s: answer written %lld cycles after the request, %lld wanted", to_host ? "Identify" : "Set Features",
-                 (long long)achieved, (long long)offset);
-      if (seen.done <= seen.answer)
+        TB_ERROR("%s: answer written %lld cycles after the request, %lld wanted", name, (long long)achieved,
+                 (long long)offset);
+      if (owned && seen.done_status != kXferOk)
+        TB_ERROR("%s: request taken %lld cycles before the take answered %u, expected 0", name,
+                 (long long)(achieved + timing.take), seen.done_status);
+      if (!owned && seen.done_status != kXferProtocol)
+        TB_ERROR("%s: request taken %lld cycles after the take answered %u, expected 4", name,
+                 (long long)(-achieved - timing.take), seen.done_status);
+      if (owned && seen.done <= seen.answer)
         TB_ERROR("%s: the request was answered before the firmware answer was written, so the case did not happen",
-                 to_host ? "Identify" : "Set Features");
+                 name);
       if (Report::get().errors > 30) return false;
     }
   }
@@ -538,31 +916,37 @@ bool test_admin_answer_open(Env& env, const Args&) {
 }
 
 // The rows of the answer table: a request taken 4 cycles before to 4 cycles after the answer is written, with its
-// data held 100 cycles. A request taken with or before the answer holds it. One taken after it may find the slot
-// still held (served, and it holds the answer) or released (answered 4 with event 6), and firmware answers those
-// with an error status, as its data had not moved. Then requests of length 0 around the answer, whose answers the
-// FTL holds for 150 cycles, must not delay the CQE.
+// data held 100 cycles. A request taken before the take of the answer holds it. One taken with or after the take
+// is answered 4 with event 6, and firmware answers those with an error status, as their data has not moved. Then
+// requests of length 0 around the answer, whose answers the FTL holds for 150 cycles, must not delay the CQE.
 bool test_admin_answer_cycles(Env& env, const Args&) {
   env.reset();
   env.fw->config.answer_delay_min = env.fw->config.answer_delay_max = 0;
   env.fw->config.data_pieces_max = 1;
   if (!env.enable(16, 16)) return false;
+  TakeTiming timing;
+  if (!take_timing(env, true, timing)) return false;
   for (int pass = 0; pass < 2; ++pass) {
     for (int64_t offset = -4; offset <= 4; ++offset) {
       AdminCase c;
       c.offset = offset;
       c.hold = 100;
-      c.status = offset < 0 ? generic(0x06) : generic(sc::kSuccess);
+      bool owned = offset + timing.take > 0;
+      c.status = owned ? generic(sc::kSuccess) : generic(0x06);
       AdminSeen seen;
       if (!admin_case(env, c, seen)) return false;
       int64_t achieved = int64_t(seen.answer) - int64_t(seen.request);
-      std::printf("admin_answer_cycles: answer written %lld cycles after the request, request answered %u, CQE %lld "
-                  "cycles after the answer\n",
-                  (long long)achieved, seen.done_status, (long long)(seen.cqe - seen.answer));
+      int64_t from_take = -achieved - timing.take;
+      std::printf("admin_answer_cycles: answer written %lld cycles after the request, request %lld cycles from the "
+                  "take, answered %u, CQE %lld cycles after the answer\n",
+                  (long long)achieved, (long long)from_take, seen.done_status, (long long)(seen.cqe - seen.answer));
       if (achieved != offset)
         TB_ERROR("answer written %lld cycles after the request, %lld wanted", (long long)achieved, (long long)offset);
-      if (achieved >= 0 && seen.done_status != kXferOk)
-        TB_ERROR("request taken %lld cycles before the answer was written answered %u, expected 0", (long long)achieved,
+      if (owned && seen.done_status != kXferOk)
+        TB_ERROR("request taken %lld cycles before the take answered %u, expected 0", (long long)-from_take,
+                 seen.done_status);
+      if (!owned && seen.done_status != kXferProtocol)
+        TB_ERROR("request taken %lld cycles after the take answered %u, expected 4 with event 6", (long long)from_take,
                  seen.done_status);
       if (Report::get().errors > 30) return false;
     }
@@ -606,6 +990,7 @@ const std::vector<TestEntry>& ftl_rule_tests() {
       {"cpl_events_unread", test_cpl_events_unread, 600'000},
       {"admin_answer_open", test_admin_answer_open, 600'000},
       {"admin_answer_cycles", test_admin_answer_cycles, 600'000},
+      {"admin_answer_take", test_admin_answer_take, 600'000},
   };
   return list;
 }
