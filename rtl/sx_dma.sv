@@ -636,14 +636,32 @@ module sx_dma
 
   // Slot ownership straight from the handshakes, as the interface defines
   // it: a request sees the handshakes of its own cycle, and the end of a
-  // drain frees every slot.
+  // drain frees every slot. A firmware answer taken in the request cycle is
+  // reported as a clear in the next one, and it takes the ownership back
+  // from the request of the cycle before.
   localparam int unsigned SLOTS = CFG.slots;
 
-  logic [SLOTS-1:0] shadow_owned_q;
-  logic [SLOTS-1:0] shadow_set;
-  logic [SLOTS-1:0] shadow_clear;
-  logic             shadow_now;
-  logic [XFERS-1:0] owned_at_accept_q;  // HMB requests count as owned
+  logic [    SLOTS-1:0] shadow_owned_q;
+  logic [    SLOTS-1:0] shadow_set;
+  logic [    SLOTS-1:0] shadow_clear;
+  logic                 shadow_now;
+  logic [    XFERS-1:0] owned_at_accept_q;  // HMB requests count as owned
+  logic                 last_accept_q;  // a request was taken in the previous cycle
+  logic [    XID_W-1:0] last_xid_q;
+  logic [SX_SLOT_W-1:0] last_slot_q;
+  logic                 last_hmb_q;
+  logic [    XFERS-1:0] last_taken;  // that request, one-hot
+  logic [    XFERS-1:0] last_released;  // and its slot answer was taken in its cycle
+
+  always_comb begin
+    last_taken    = '0;
+    last_released = '0;
+    if (last_accept_q) last_taken[last_xid_q] = 1'b1;
+    if (last_accept_q && !last_hmb_q && own_mbx_answer_valid_i &&
+        (own_mbx_answer_slot_i == last_slot_q)) begin
+      last_released[last_xid_q] = 1'b1;
+    end
+  end
 
   always_comb begin
     shadow_set   = '0;
@@ -659,9 +677,18 @@ module sx_dma
     if (!rst_n) begin
       shadow_owned_q    <= '0;
       owned_at_accept_q <= '0;
+      last_accept_q     <= 1'b0;
+      last_xid_q        <= '0;
+      last_slot_q       <= '0;
+      last_hmb_q        <= 1'b0;
     end else begin
       shadow_owned_q <= ctl_i.clear ? '0 : ((shadow_owned_q & ~shadow_clear) | shadow_set);
+      owned_at_accept_q <= owned_at_accept_q & ~last_released;
       if (accept) owned_at_accept_q[free_idx] <= shadow_now || (HMB && xfer_i.hmb);
+      last_accept_q <= accept;
+      last_xid_q    <= free_idx;
+      last_slot_q   <= xfer_i.slot;
+      last_hmb_q    <= HMB && xfer_i.hmb;
     end
   end
 
@@ -687,6 +714,7 @@ module sx_dma
       owned_open_q <= '0;
       owned_slot_q <= '0;
     end else begin
+      owned_open_q <= owned_open_q & ~last_released;
       if (accept) begin
         owned_open_q[free_idx] <= shadow_now && !protocol && !drain && !(HMB && xfer_i.hmb);
         owned_slot_q[free_idx] <= xfer_i.slot;
@@ -707,10 +735,11 @@ module sx_dma
 
   // A firmware answer taken in cycle T shows here in T+1 as the ownership
   // clear of its slot. Every owned request of the slot open in T must have
-  // held it: those still open now, which include one taken in T, and those
-  // whose transfer answer was taken in T. The check relies on the answer
-  // gate in sx_nvme, so a unit testbench must release a slot only after a
-  // cycle in which no request of it was open.
+  // held it: those still open now, except one taken in T, which was not yet
+  // open and is not owned, and those whose transfer answer was taken in T.
+  // The check relies on the answer gate in sx_nvme, so a unit testbench
+  // must release a slot only after a cycle in which no request of it was
+  // open.
   logic [XFERS-1:0] owned_done_q;  // owned open requests answered in the previous cycle
   logic [XFERS-1:0] answer_open_hit;
 
@@ -725,7 +754,7 @@ module sx_dma
 
   always_comb begin
     for (int x = 0; x < XFERS; x++) begin
-      answer_open_hit[x] = (owned_open_q[x] || owned_done_q[x]) &&
+      answer_open_hit[x] = ((owned_open_q[x] && !last_taken[x]) || owned_done_q[x]) &&
           (owned_slot_q[x] == own_mbx_answer_slot_i);
     end
   end

@@ -118,10 +118,12 @@ module sx_dma_hold
   assign duplicate = (stage_wait_q & waited_q) != '0;
 
   // FIRMWARE ANSWER
-  // Firmware still holds the slot in the cycle its answer is taken, so a
-  // request taken in that cycle holds the answer as well.
+  // Only open requests hold the answer. A request taken in the cycle the
+  // answer is taken is not owned, and one taken while the answer waits
+  // holds it from the next cycle, so no FTL input reaches the answer queue
+  // in the same cycle.
   always_comb begin
-    answer_open_o = accept_i && accept_open_i && (accept_slot_i == answer_slot_i);
+    answer_open_o = 1'b0;
     for (int x = 0; x < XFERS; x++) begin
       if (open_q[x] && (slot_q[x] == answer_slot_i)) answer_open_o = 1'b1;
     end

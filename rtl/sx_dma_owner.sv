@@ -14,7 +14,7 @@ module sx_dma_owner #(
     input logic [$clog2(SLOTS)-1:0] cpl_slot_i,
     input logic                     mbx_enter_valid_i,   // admin entry entered the mailbox
     input logic [$clog2(SLOTS)-1:0] mbx_enter_slot_i,
-    input logic                     mbx_answer_valid_i,  // admin answer taken
+    input logic                     mbx_answer_valid_i,  // admin answer taken a cycle before
     input logic [$clog2(SLOTS)-1:0] mbx_answer_slot_i,
 
     // request taken this cycle, answered two cycles later
@@ -40,7 +40,9 @@ module sx_dma_owner #(
   // reads it in the cycle after the request sees the handshakes of the
   // request cycle and none later. A set and a clear of one slot in one cycle
   // leave it owned. The drain end clears every slot, and handshakes in that
-  // cycle belong to the drain.
+  // cycle belong to the drain. A firmware answer clear arrives the cycle
+  // after its answer was taken, and stage 1 checks it against the request
+  // of the cycle before (see CHECK STAGE 1).
   logic [SLOTS-1:0] owned_q;
   logic [SLOTS-1:0] set_slots;
   logic [SLOTS-1:0] clear_slots;
@@ -65,12 +67,15 @@ module sx_dma_owner #(
   end
 
   // CHECK STAGE 1
-  // One 64-to-1 pick per group of slots
+  // One 64-to-1 pick per group of slots. Firmware stops holding a slot in
+  // the cycle its answer is taken, but the clear is reported a cycle later,
+  // so a clear seen here also releases the slot for the registered request.
   logic                               c1_valid_q;
   logic [SLOT_W-1:0]                  c1_slot_q;
   logic [ XID_W-1:0]                  c1_xid_q;
   logic [GROUPS-1:0]                  c1_pick;
   logic [GROUPS-1:0][GROUP_SLOTS-1:0] groups;
+  logic                               c1_released;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,31 +99,36 @@ module sx_dma_owner #(
     end
   end
 
+  assign c1_released = mbx_answer_valid_i && (mbx_answer_slot_i == c1_slot_q);
+
   // CHECK STAGE 2
   logic               c2_valid_q;
   logic [  XID_W-1:0] c2_xid_q;
   logic [GROUP_W-1:0] c2_group_q;
   logic [ GROUPS-1:0] c2_pick_q;
+  logic               c2_released_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c2_valid_q <= 1'b0;
-      c2_xid_q   <= '0;
-      c2_group_q <= '0;
-      c2_pick_q  <= '0;
+      c2_valid_q    <= 1'b0;
+      c2_xid_q      <= '0;
+      c2_group_q    <= '0;
+      c2_pick_q     <= '0;
+      c2_released_q <= 1'b0;
     end else begin
       c2_valid_q <= c1_valid_q;
       if (c1_valid_q) begin
-        c2_xid_q   <= c1_xid_q;
-        c2_group_q <= GROUP_W'({1'b0, c1_slot_q} >> INDEX_W);
-        c2_pick_q  <= c1_pick;
+        c2_xid_q      <= c1_xid_q;
+        c2_group_q    <= GROUP_W'({1'b0, c1_slot_q} >> INDEX_W);
+        c2_pick_q     <= c1_pick;
+        c2_released_q <= c1_released;
       end
     end
   end
 
   assign result_valid_o = c2_valid_q;
   assign result_xid_o = c2_xid_q;
-  assign result_owned_o = c2_pick_q[c2_group_q];
+  assign result_owned_o = c2_pick_q[c2_group_q] && !c2_released_q;
 
   assign idle_o = !c1_valid_q && !c2_valid_q;
 

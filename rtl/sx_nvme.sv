@@ -546,6 +546,8 @@ module sx_nvme
   // FIRMWARE ANSWER GATE
   // The answer at the head of the queue waits while sx_dma has a transfer
   // request of its slot open, so its CQE never passes that transfer's writes.
+  // fw_answer_open comes from flops of sx_dma only, which keeps FTL inputs
+  // out of sx_adm and sx_regs in the same cycle.
   assign adm_answer_valid = mbx_answer_valid && !fw_answer_open;
   assign mbx_answer_ready = adm_answer_ready && !fw_answer_open;
 
@@ -700,8 +702,10 @@ module sx_nvme
 
   // SLOT OWNERSHIP EVENTS
   // sx_adm reports an admin slot held by firmware in the cycle after its
-  // entry's last beat and lets it go in the cycle after its answer is taken.
-  // sx_dma sees the FTL completion handshake itself.
+  // entry's last beat. Firmware stops holding it in the cycle its answer is
+  // taken, and sx_adm reports that a cycle later, so sx_dma also applies the
+  // report to the request taken in the cycle before. sx_dma sees the FTL
+  // completion handshake itself.
   logic own_cmd_valid;
   logic own_mbx_enter_valid;
   logic own_mbx_answer_valid;
