@@ -191,7 +191,7 @@ module tb_dma;
   int unsigned n_cqe_sent;
   int unsigned n_answer_held;  // firmware answer cycles with a request of its slot open
   int unsigned n_answer_free;
-  int unsigned n_answer_same_take;  // held only by a request taken in that cycle
+  int unsigned n_answer_same_take;  // free, with a request of the slot taken in that cycle
   int unsigned n_answer_last;  // held only by requests whose answers are taken in that cycle
   int unsigned n_answer_kept;  // random answer releases dropped, as the gate held that slot
   bit answer_blocked[SLOTS];  // slots whose answer the gate holds in this cycle
@@ -248,9 +248,11 @@ module tb_dma;
   int unsigned n_same_clear;
   int unsigned n_same_enter;
   int unsigned n_same_answer;
-  int unsigned n_next_clear;  // released the cycle after it was taken, so served
+  int unsigned n_next_clear;  // completion the cycle after it was taken, so served
+  int unsigned n_next_answer;  // answer taken in its cycle, reported the cycle after
   int unsigned n_events;
   int unsigned taken_slot_q;  // slot of the request taken in the last cycle
+  int unsigned taken_tag_q;
   bit cpl_taken;  // FTL completion handshake of this cycle
   bit cpl_own;  // and it was kind 0
   logic [SX_SLOT_W-1:0] cpl_own_slot;
@@ -324,9 +326,10 @@ module tb_dma;
     ftl_cpl_valid = 1'b1;
   endfunction
 
-  // A firmware answer waits while a request of its slot is open, counting a
-  // request taken in this cycle and one whose answer is taken in this cycle.
-  // Judged before the requests and answers of the same cycle are recorded.
+  // A firmware answer waits while a request of its slot is open, counting
+  // one whose answer is taken in this cycle. A request taken in this cycle
+  // does not hold it yet. Judged before the requests and answers of the same
+  // cycle are recorded.
   task automatic answer_gate();
     bit same_take;
     bit open_before;
@@ -336,8 +339,6 @@ module tb_dma;
     open_before = 1'b0;
     open_after = 1'b0;
     for (int unsigned s = 0; s < SLOTS; s++) answer_blocked[s] = 1'b0;
-    if (xfer_valid && xfer_ready && !xfer.hmb && xfer.length != 0 && !ctl.drain)
-      answer_blocked[xfer.slot] = 1'b1;
     for (int unsigned t = 0; t < 256; t++) begin
       if (tag_open[t] && tag_taken[t] && tag_taken_cycle[t] < cycle && tag_checked[t]) begin
         answer_blocked[tag_slot[t]] = 1'b1;
@@ -347,13 +348,13 @@ module tb_dma;
         end
       end
     end
-    if (fw_answer_open !== (same_take || open_before))
+    if (fw_answer_open !== open_before)
       $error("firmware answer of slot %0d: open %b, expected %b", fw_answer_slot, fw_answer_open,
-             same_take || open_before);
-    if (same_take || open_before) n_answer_held++;
+             open_before);
+    if (open_before) n_answer_held++;
     else n_answer_free++;
     if (same_take && !open_before) n_answer_same_take++;
-    if (open_before && !open_after && !same_take) n_answer_last++;
+    if (open_before && !open_after) n_answer_last++;
   endtask
 
   // Judged before the requests and answers of the same cycle are recorded
@@ -664,11 +665,21 @@ module tb_dma;
     clear_cpl = cpl_own && int'(cpl_own_slot) == slot;
     clear_answer = own_answer_valid && int'(own_answer_slot) == slot;
 
-    // A release in the cycle after the request does not reach back
-    if (taken_checked_q && taken_owned_q &&
-        ((cpl_own && int'(cpl_own_slot) == taken_slot_q) ||
-         (own_answer_valid && int'(own_answer_slot) == taken_slot_q)))
+    // A completion in the cycle after the request does not reach back. An
+    // answer release in that cycle does, because it reports an answer taken
+    // in the request cycle.
+    if (taken_checked_q && taken_owned_q && cpl_own && int'(cpl_own_slot) == taken_slot_q &&
+        !(own_answer_valid && int'(own_answer_slot) == taken_slot_q))
       n_next_clear++;
+    if (taken_checked_q && taken_owned_q && own_answer_valid &&
+        int'(own_answer_slot) == taken_slot_q) begin
+      n_next_answer++;
+      n_unowned++;
+      tag_unowned[taken_tag_q] = 1'b1;
+      want_status[taken_tag_q] = SX_XFER_PROTOCOL;
+      want_piece[taken_tag_q].delete();
+      ev_expected[taken_tag_q] = 1'b1;
+    end
     taken_checked_q = 1'b0;
 
     if (xfer_taken && !xfer.hmb && xfer.length != 0 && !ctl.drain) begin
@@ -688,6 +699,7 @@ module tb_dma;
       end
       taken_checked_q = 1'b1;
       taken_slot_q = slot;
+      taken_tag_q = tag;
       taken_owned_q = now;
     end
 
@@ -729,6 +741,9 @@ module tb_dma;
     if (xfer_taken && !xfer.hmb && $urandom_range(0, 7) == 0) begin
       own_cpl_valid = 1'b1;
       own_cpl_slot  = xfer.slot;
+    end else if (xfer_taken && !xfer.hmb && $urandom_range(0, 15) == 0) begin
+      own_answer_valid = 1'b1;
+      own_answer_slot  = xfer.slot;
     end else if (xfer_valid && !xfer_taken && $urandom_range(0, 39) == 0) begin
       case ($urandom_range(
           0, 3
@@ -763,9 +778,9 @@ module tb_dma;
                             (ftl_cpl_valid && ftl_cpl.kind == SX_CPL_SLOT && ftl_cpl.slot == own_enter_slot)))
       own_enter_valid = 1'b0;
 
-    // Firmware stops holding a slot only in the cycle after the gate of
-    // sx_nvme lets its answer through, so no answer is released while the
-    // last cycle had a request of the slot open.
+    // The release reports an answer that the gate of sx_nvme let through in
+    // the cycle before, so none comes while the last cycle had a request of
+    // the slot open. A request taken in that cycle did not hold it.
     if (own_answer_valid && answer_blocked[own_answer_slot]) begin
       own_answer_valid = 1'b0;
       n_answer_kept++;
@@ -1434,7 +1449,8 @@ module tb_dma;
     if (answered < made || !idle) $fatal(1, "ownership cases: transfers left open");
   endtask
 
-  // Kind 1 descriptor, 2 completion, 3 mailbox entry, 4 answer taken
+  // Kind 1 descriptor, 2 completion, 3 mailbox entry, 4 answer release,
+  // which reports an answer taken in the cycle before
   task automatic own_event(int kind, int unsigned slot);
     case (kind)
       1: begin
@@ -1470,6 +1486,27 @@ module tb_dma;
     settle_all();
   endtask
 
+  // The request does not hold the answer in its own cycle. An answer taken
+  // then is released in the next cycle and the request is not owned. An
+  // answer left waiting is held from the next cycle by the open request.
+  task automatic offer_at_answer(int unsigned slot, bit answer_taken);
+    if (!xfer_ready) $fatal(1, "ownership cases: intake not ready");
+    xfer = directed_request(slot, 0);
+    xfer_valid = 1'b1;
+    fw_answer_slot = SX_SLOT_W'(slot);
+    #1;
+    if (fw_answer_open) $error("answer of slot %0d held by a request of its own cycle", slot);
+    step();
+    if (!xfer_taken) $fatal(1, "ownership cases: request not taken at once");
+    fw_answer_slot = SX_SLOT_W'(slot);
+    if (answer_taken) own_event(4, slot);
+    #1;
+    if (!answer_taken && !fw_answer_open)
+      $error("answer of slot %0d not held by the request of the cycle before", slot);
+    step();
+    settle_all();
+  endtask
+
   task automatic ownership_cases();
     // Slot never owned
     offer(1, 0, 0, 0);
@@ -1490,7 +1527,7 @@ module tb_dma;
     step();
     offer(4, 0, 2, 0);
 
-    // Mailbox entry and answer in the same cycle
+    // Mailbox entry in the same cycle, answer taken in the cycle before
     offer(5, 0, 3, 0);
     own_event(3, 6);
     step();
@@ -1502,12 +1539,25 @@ module tb_dma;
     offer(7, 0, 2, 1);
     offer(8, 0, 1, 1);
 
-    if (n_unowned != 5 || n_unowned_idle != 2 || n_unowned_recent != 1 || n_same_set != 1 ||
-        n_same_clear != 1 || n_same_enter != 1 || n_same_answer != 1 || n_next_clear != 1)
+    // Answer of the slot at the head of the queue in the request cycle,
+    // taken in that cycle or left waiting
+    own_event(3, 9);
+    step();
+    offer_at_answer(9, 1'b1);
+    own_event(3, 10);
+    step();
+    offer_at_answer(10, 1'b0);
+    step();
+    own_event(4, 10);
+    step();
+
+    if (n_unowned != 6 || n_unowned_idle != 2 || n_unowned_recent != 1 || n_same_set != 1 ||
+        n_same_clear != 1 || n_same_enter != 1 || n_same_answer != 1 || n_next_clear != 1 ||
+        n_next_answer != 1)
       $fatal(1, "ownership cases: the model did not see the planned cases");
-    if (n_protocol != 5 || n_events != 5)
+    if (n_protocol != 6 || n_events != 6)
       $fatal(
-          1, "ownership cases: %0d protocol answers, %0d events, expected 5", n_protocol, n_events
+          1, "ownership cases: %0d protocol answers, %0d events, expected 6", n_protocol, n_events
       );
   endtask
 
@@ -1916,8 +1966,8 @@ module tb_dma;
         "ownership: %0d requests for slots not owned (%0d never owned, %0d released within 8 cycles), %0d events",
         n_unowned, n_unowned_idle, n_unowned_recent, n_events);
     $display(
-        "ownership: same cycle %0d descriptor, %0d completion, %0d mailbox entry, %0d answer; %0d released the cycle after",
-        n_same_set, n_same_clear, n_same_enter, n_same_answer, n_next_clear);
+        "ownership: same cycle %0d descriptor, %0d completion, %0d mailbox entry, %0d answer; the cycle after %0d completion, %0d answer",
+        n_same_set, n_same_clear, n_same_enter, n_same_answer, n_next_clear, n_next_answer);
     for (int unsigned t = 0; t < 256; t++) begin
       if (ev_expected[t]) $fatal(1, "tag %0d: no protocol event", t);
     end
@@ -1929,12 +1979,12 @@ module tb_dma;
     if (event_q.size() != 0 || pass_q.size() != 0) $fatal(1, "completions left over at the end");
     if (n_cpl_held < 50 || n_cpl_dup < 3 || n_cpl_abort < 3 || n_cpl_pass < 50)
       $fatal(1, "too few completion gate cases");
-    $display("firmware answers: %0d cycles held (%0d by a request taken then, %0d by answers taken then), %0d free, %0d releases kept back",
-             n_answer_held, n_answer_same_take, n_answer_last, n_answer_free, n_answer_kept);
+    $display("firmware answers: %0d cycles held (%0d by answers taken then), %0d free (%0d with a request taken then), %0d releases kept back",
+             n_answer_held, n_answer_last, n_answer_free, n_answer_same_take, n_answer_kept);
     if (n_answer_held < 100 || n_answer_free < 100 || n_answer_same_take < 3 || n_answer_last < 3)
       $fatal(1, "too few firmware answer gate cases");
     if (n_unowned < 20 || n_same_set < 3 || n_same_clear < 3 || n_same_enter < 3 ||
-        n_same_answer < 3 || n_next_clear < 3)
+        n_same_answer < 3 || n_next_clear < 3 || n_next_answer < 3)
       $fatal(1, "too few random ownership cases");
     if (n_aborted == 0 || n_drain_aborted == 0 || n_bucket == 0 || n_drain_dropped == 0 ||
         n_drain_lost == 0 || n_drain_beats == 0 || n_drain_unread == 0) begin

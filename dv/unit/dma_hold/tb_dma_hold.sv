@@ -378,9 +378,9 @@ module tb_dma_hold;
     end
   endtask
 
-  // A firmware answer waits while a request of its slot is open. A request
-  // taken in the answer's cycle counts, and so does one whose answer is taken
-  // in that cycle.
+  // A firmware answer waits while a request of its slot is open, counting
+  // one whose transfer answer is taken in that cycle. A request taken in the
+  // answer's cycle does not hold it then, only from the next cycle on.
   task automatic expect_answer_open(input string name, input bit want);
     #1;
     if (answer_open !== want)
@@ -388,12 +388,14 @@ module tb_dma_hold;
   endtask
 
   task automatic case_firmware_answer();
+    answer_slot = SX_SLOT_W'(20);
+    expect_answer_open("firmware answer, nothing open", 1'b0);
     drive_request(13, 20);
     answer_slot = SX_SLOT_W'(20);
-    expect_answer_open("firmware answer, request in its cycle", 1'b1);
+    expect_answer_open("firmware answer, request in its cycle", 1'b0);
     step();
     answer_slot = SX_SLOT_W'(20);
-    expect_answer_open("firmware answer, request open", 1'b1);
+    expect_answer_open("firmware answer, request in the cycle before", 1'b1);
     answer_slot = SX_SLOT_W'(21);
     expect_answer_open("firmware answer of another slot", 1'b0);
     step();
@@ -413,6 +415,52 @@ module tb_dma_hold;
     expect_answer_open("firmware answer, request not open, next cycle", 1'b0);
     step();
     settle();
+  endtask
+
+  // A new request of the slot taken in the cycle the last open one answers:
+  // the answer stays held in that cycle by the old request and from the next
+  // cycle by the new one. A completion of the slot taken in the first cycle
+  // waits only for the old request, whose answer is taken with it, and one
+  // taken in the second cycle waits for the new request.
+  task automatic case_firmware_answer_handover(input int completion_at);
+    int taken;
+    int answered;
+    clear_log();
+    drive_request(3, 22);
+    step();
+    answer_slot = SX_SLOT_W'(22);
+    expect_answer_open("handover, first request open", 1'b1);
+    step();
+    drive_answer(3);
+    drive_request(4, 22);
+    if (completion_at == 0) begin
+      drive_completion(22, 5);
+      taken = now();
+    end
+    answer_slot = SX_SLOT_W'(22);
+    expect_answer_open("handover, first answered, second taken", 1'b1);
+    step();
+    if (completion_at == 1) drive_completion(22, 5);
+    answer_slot = SX_SLOT_W'(22);
+    expect_answer_open("handover, second open", 1'b1);
+    step();
+    answer_slot = SX_SLOT_W'(22);
+    expect_answer_open("handover, second still open", 1'b1);
+    repeat (5) step();
+    if (completion_at == 1) expect_outs("handover, completion held", 0);
+    drive_answer(4);
+    answered = now();
+    answer_slot = SX_SLOT_W'(22);
+    expect_answer_open("handover, second answered in its cycle", 1'b1);
+    step();
+    answer_slot = SX_SLOT_W'(22);
+    expect_answer_open("handover, nothing open", 1'b0);
+    step();
+    settle();
+    expect_outs("handover", 1);
+    expect_out_at("handover", 0, 22,
+                  (completion_at == 0) ? taken + 3 + pass_latency : answered + 2 + pass_latency);
+    expect_events("handover", 1, 22, 1'b0);
   endtask
 
   // Reset while a completion is held leaves nothing open
@@ -459,6 +507,8 @@ module tb_dma_hold;
     case_two_held();
     case_release_behind_offer();
     case_firmware_answer();
+    case_firmware_answer_handover(0);
+    case_firmware_answer_handover(1);
     case_reset_mid_hold();
 
     if (errors == 0) begin
