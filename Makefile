@@ -35,17 +35,23 @@ ELAB_SCRIPT = read_verilog -lib syn/macros_bb.v; \
 
 # FTL SAME-CYCLE PATHS
 # No FTL stream output may depend in the same cycle on an FTL input other than
-# the valid and payload of its own stream. Every flop, latch and RAM macro
-# (fakeram and fakeregfile, both read on a clock edge) is removed and what
-# is left is taken to single-bit gates, so the output cone of an input holds
-# only its same-cycle paths.
-FTL_PATH_SCRIPT = delete t:$$*dff* t:$$*dlatch* t:$$sr t:fakeram* t:fakeregfile*; opt_clean; techmap; opt_clean; \
+# the valid and payload of its own stream, and no FTL input may reach sx_adm
+# or sx_regs in the same cycle. Every flop, latch and RAM macro (fakeram and
+# fakeregfile, both read on a clock edge) is removed and what is left is
+# taken to single-bit gates, so the output cone of an input holds only its
+# same-cycle paths. The named wires of sx_adm and sx_regs are kept first,
+# because logic that fed only the removed flops would be cleaned away with
+# them.
+FTL_PATH_SCRIPT = select -assert-min 1 w:u_adm.*; select -assert-min 1 w:u_regs.*; \
+  setattr -set keep 1 w:u_adm.* w:u_regs.*; \
+  delete t:$$*dff* t:$$*dlatch* t:$$sr t:fakeram* t:fakeregfile*; opt_clean; techmap; opt_clean; \
   splitnets; \
   select -assert-count 6 i:ftl_*; select -assert-count 6 o:ftl_*; \
   select -assert-none i:ftl_* %co* w:ftl_cmd_valid_o w:ftl_cmd_o %u w:ftl_done_valid_o %u \
     w:ftl_done_o %u %i; \
   select -assert-none i:ftl_* w:ftl_xfer_valid_i w:ftl_xfer_i %u %d %co* w:ftl_xfer_ready_o %i; \
-  select -assert-none i:ftl_* w:ftl_cpl_valid_i w:ftl_cpl_i %u %d %co* w:ftl_cpl_ready_o %i
+  select -assert-none i:ftl_* w:ftl_cpl_valid_i w:ftl_cpl_i %u %d %co* w:ftl_cpl_ready_o %i; \
+  select -assert-none i:ftl_* %co* w:u_adm.* w:u_regs.* %u %i
 
 .PHONY: all lint test coverage perf elab synth area sta pnr gls model formal mutants clean check-flow
 
