@@ -534,8 +534,8 @@ stream until the cycle its kind-0 completion is taken on the FTL completion
 stream. An admin slot is owned by firmware while firmware holds it (see
 MBX_PARK). Firmware holds it from the cycle after the entry's last beat
 arrives, which is no later than the first cycle MBX_HEAD can show the entry,
-and stops holding it in the cycle after its answer is taken from the answer
-queue. HMB requests name no slot and are not checked.
+and stops holding it in the cycle its answer is taken from the answer queue.
+HMB requests name no slot and are not checked.
 
 A request for a slot that is not owned in the cycle the request is taken is
 answered with status 4. Its slot's PRP or SGL is not walked, no list line is
@@ -553,7 +553,8 @@ the request:
      - outcome
    * - the slot's descriptor is taken, or firmware starts to hold it
      - owned, the request is served
-   * - the slot's completion is taken, or firmware stops holding it
+   * - the slot's completion is taken, or firmware stops holding it (its
+       answer is taken)
      - not owned, status 4
    * - no handshake of the slot (one in a later cycle does not count)
      - the ownership before that cycle
@@ -627,24 +628,35 @@ queue (MBX_ANSWER) rather than after they are taken. While a request of its
 slot is open, the answer at the head of the queue is not taken, and the
 answers behind it wait as well. It is taken in the cycle after the answer of
 the last such request is taken at the earliest, and its CQE then follows as
-for an answer taken in that cycle. Firmware still holds the slot while its
-answer waits, so a request of the slot taken in that time is owned, is
-served and holds the answer as well. No event is raised. Firmware sees the
+for an answer taken in that cycle. No event is raised. Firmware sees the
 wait only as a later CQE and, once the queue is full, as a held MBX_ANSWER
 write response. Taking the transfer answers of the slot must therefore not
 depend on that write response.
+
+Firmware still holds the slot while its answer waits, so a request of the
+slot taken in that time is owned and served, unless the answer is taken in
+that same cycle. Only requests taken in earlier cycles hold an answer, so
+such a request holds it from the next cycle on.
 
 .. list-table::
    :header-rows: 1
 
    * - in a cycle in which the answer is at the head of the queue
      - outcome
-   * - a request of the slot is taken
-     - the request is owned and holds the answer in this cycle, so the
-       answer is not taken
+   * - a request of the slot is taken, and the answer is taken
+     - the request does not hold the answer, and it is not owned (status
+       4, event 6)
+   * - a request of the slot is taken, and the answer is not taken (for
+       example while the admin completion path is full)
+     - the request is owned and served. It is open from the next cycle and
+       holds the answer from then on
    * - a request of the slot taken 1 or 2 cycles before is still in its
        ownership check
      - the request is open, and the answer is not taken
+   * - the answer is taken, and a request of the slot is taken in the next
+       cycle
+     - firmware no longer holds the slot, so the request is not owned
+       (status 4, event 6)
    * - the answer of the last open request of the slot is taken
      - the request still counts as open, and the answer is not taken
    * - a request of the slot is taken with a protocol error or during a

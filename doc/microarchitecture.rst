@@ -143,8 +143,10 @@ index), pops it with
 ``mbx_pop``, and passes firmware's answer as ``mbx_answer`` (slot, status,
 DW0), which ``sx_adm`` posts with ``adm_done``. The top level takes
 ``mbx_answer`` to ``sx_adm`` only while ``fw_answer_open`` of ``sx_dma`` is
-low. ``sx_dma`` compares ``fw_answer_slot`` with its open transfer requests
-and with a request taken in the same cycle. ``mbx_room_free`` pulses once
+low. ``sx_dma`` compares ``fw_answer_slot`` with its open transfer requests,
+which are held in flops, and not with a request taken in the same cycle, so
+no same-cycle path runs from the FTL transfer stream into ``sx_adm`` or
+``sx_regs``. ``make elab`` checks this. ``mbx_room_free`` pulses once
 for every admin entry that has left the mailbox or was handled in hardware.
 
 PRP and SGL segments

@@ -141,18 +141,23 @@ cycle. A kind-0 descriptor taken on the FTL command stream and the
 ``held_set_valid_o`` report of ``sx_adm`` set the slot's bit. A kind-0
 completion taken on the FTL completion stream and ``held_clear_valid_o``
 clear it. The two ``sx_adm`` reports come from flops, one cycle after the
-entry's last beat and one cycle after the answer is taken, and they mark
-exactly the cycles in which firmware starts and stops holding the slot. A set and a
-clear of one slot in one cycle leave it set, which the FTL and firmware
-cannot cause. The ``ctl_i.clear`` pulse at the end of a drain clears the
+entry's last beat and one cycle after the answer is taken. The first marks
+the cycle in which firmware starts holding the slot. Firmware stops holding
+it in the cycle its answer is taken, a cycle before the second report, so
+the check applies that report to the request of the cycle before as well. A
+set and a clear of one slot in one cycle leave it set, which the FTL and
+firmware cannot cause. The ``ctl_i.clear`` pulse at the end of a drain clears the
 table, and handshakes in that cycle are dropped with it.
 
 For a request taken in cycle T the check runs in two stages:
 
 - T+1 picks the slot's bit in each group of 64 slots, with one 64-to-1 pick
   per group. The table then holds every handshake up to and including T, so
-  a set in T makes the slot owned and a clear in T makes it not owned, and
-  no later handshake counts.
+  a set in T makes the slot owned and a clear in T makes it not owned. The
+  registered slot is also compared with the ``held_clear_valid_o`` report of
+  T+1, which belongs to an answer taken in T, and a match makes the slot not
+  owned. No other later handshake counts. Firmware answers only a slot it
+  holds, so this report never meets a set of the same slot in T.
 - T+2 picks the group (the client has four) and gives the result.
 
 The handshake inputs come from ports of the block (``ftl_cmd_ready_i``,
@@ -170,15 +175,14 @@ refused.
 Area and timing
 ---------------
 
-``make synth TOP=sx_dma`` and ``make sta TOP=sx_dma`` gave these figures
-before the completion gate was added, and they have not been measured with
-it.
-Cells exclude the macros, and slack is the worst setup slack at the slow
-corner. The worst paths are port paths (a transfer request to
-``xfer_ready_o`` on the client, ``ctl_i`` to ``msix_aw_ready_o`` on boot)
-with the input and output delays of ``syn/constraint.sdc``. Inside the unit
-the worst endpoint has 939.4 ps (client) and 1,096.9 ps (boot), and the
-intake with the ownership check 1,104.5 ps and 1,299.8 ps.
+``make synth TOP=sx_dma`` and ``make sta TOP=sx_dma`` give these figures
+with the completion gate and the registered firmware answer compare. Cells
+exclude the macros, and slack is the worst setup slack at the slow corner.
+The worst paths are port paths (a transfer request to ``xfer_ready_o`` on
+the client, ``fw_answer_slot_i`` to ``fw_answer_open_o`` on boot) with the
+input and output delays of ``syn/constraint.sdc``. Inside the unit the worst
+endpoint has 1,049.0 ps (client) and 1,078.2 ps (boot), and the intake with
+the ownership check 1,161.7 ps and 1,261.2 ps.
 
 .. list-table::
    :header-rows: 1
@@ -189,21 +193,22 @@ intake with the ownership check 1,104.5 ps and 1,299.8 ps.
      - macro bytes
      - slack (ps)
    * - client
-     - 14,661
-     - 1,876
-     - 552
-     - 803.3
+     - 17,258
+     - 2,251
+     - 736
+     - 763.0
    * - boot
-     - 11,434
-     - 1,543
-     - 552
-     - 906.3
+     - 13,800
+     - 1,878
+     - 736
+     - 760.0
+
+Both builds are over the unit's budget (17,000 and 11,000 cells).
 
 In the same flow the unit before the split and without the ownership check
 gave 12,555 cells and 1,612 flops (client) and 10,793 cells and 1,476 flops
 (boot). The split into modules alone adds 179 and 110 cells, and the
-ownership table with its check 1,927 and 531. The boot figure is over the
-unit's budget of 11,000 cells.
+ownership table with its check 1,927 and 531.
 
 Completion gate
 ---------------
@@ -247,10 +252,14 @@ handshake at its own input, so ``sx_nvme`` no longer passes it in.
   ``sx_dma_answer``), so it adds no same-cycle path from ``ftl_done_ready_i``
   to ``ftl_cpl_ready_o``.
 - Firmware answers. The slot of the answer at the head of the mailbox
-  answer queue is compared with the 16 open contexts and with a request
-  taken in the same cycle. ``sx_nvme`` keeps the answer from ``sx_adm``
-  while any of them matches, so its CQE never passes the writes of that
-  request.
+  answer queue is compared with the 16 open contexts. ``sx_nvme`` keeps the
+  answer from ``sx_adm`` while any of them matches, so its CQE never passes
+  the writes of that request. A request taken in the same cycle is not
+  compared, so ``fw_answer_open_o`` comes from flops and no FTL input
+  reaches ``sx_adm`` or ``sx_regs`` in the same cycle. That request is open
+  from the next cycle and holds the answer from then on. When the answer is
+  taken in the request's cycle instead, the ownership check sees the clear
+  report in T+1 and the request is answered 4 with event 6.
 
 Sixteen entries always suffice without waiting for an answer. A completion
 that needs an entry has a context in its set that is not waited for, so at
