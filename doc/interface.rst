@@ -1017,15 +1017,52 @@ completion, waits for the write responses of its data.
 Admin commands are not waited for, because a parked Asynchronous Event
 Request may never complete. Other SQs keep running.
 
+A command of the SQ that waits to be sent when the Delete arrives, for example
+behind a descriptor that the FTL has not taken, may still be sent to the FTL
+until the abort-SQ request (kind 2) is sent, and never after it. The order is
+free, and either outcome is allowed:
+
+- The command is sent ahead of the abort-SQ request and ends at the FTL like
+  every other command the FTL holds.
+- The command is not sent and ends in the block with Command Aborted due to SQ
+  Deletion.
+
+A descriptor that is already offered (valid high) is sent ahead of the
+abort-SQ request. Either way the command completes exactly once, and with an
+FTL that drops what it holds on the abort-SQ request the status is Command
+Aborted due to SQ Deletion in both cases.
+
 Delete I/O CQ clears the CQ's tail, phase, credit and vector.
 
-Abort (CDW10: SQID in bits 15:0, CID in bits 31:16) is held in a table of four.
-A command of that SQ and CID that is still waiting to be sent to the FTL
-completes with Command Abort Requested (0, 0x07) and never reaches the FTL,
-and the FTL is asked with an abort request of kind 1. A descriptor that is
-already offered on the command stream (valid high) counts as sent. The Abort completes when the FTL has answered,
-with DW0 bit 0 cleared if the command was aborted by either and set if it was
-not found. A command whose entry has not been fetched yet is not aborted.
+Abort (CDW10: SQID in bits 15:0, CID in bits 31:16) is held in a table of
+four, and the FTL is asked about the command of that SQ and CID with an abort
+request of kind 1. The Abort completes when the FTL has answered, with DW0
+bit 0 cleared if the command was aborted by the block or by the FTL and set if
+it was not found. A command whose entry has not been fetched yet is not
+aborted.
+
+A target already sent to the FTL is left to the FTL, and a descriptor that is
+offered on the command stream (valid high) counts as sent. For a target
+that still waits to be sent, for example behind a descriptor that the FTL has
+not taken, the order between the Abort and its dispatch is free. The block
+either ends it or sends it ahead of the kind-1 request, never after that
+request, and the target completes exactly once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - target status
+     - Abort DW0 bit 0
+   * - ended in the block, never sent to the FTL
+     - Command Abort Requested (0, 0x07)
+     - 0
+   * - sent ahead of the kind-1 request, answered with ``found`` set
+     - Command Abort Requested, from the FTL
+     - 0
+   * - sent ahead of the kind-1 request, answered with ``found`` clear
+     - the FTL's status
+     - 1
 
 An entry kills at most one command. It stops matching after its first hit or
 after a kind-1 answer with ``found`` set, so a command that reuses the CID is
