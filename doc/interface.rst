@@ -1000,6 +1000,8 @@ a time, with the checks below in order.
      - Invalid Queue Deletion (1, 0x0C)
    * - Abort: four Aborts already outstanding
      - Abort Command Limit Exceeded (1, 0x03)
+   * - Abort: SQID above the number of I/O queue pairs
+     - Successful Completion (0, 0x00), DW0 bit 0 set
 
 Delete I/O SQ stops fetching from the SQ at once and drops its entries that
 have not been fetched. Every command of the SQ that the block or the FTL
@@ -1063,6 +1065,14 @@ request, and the target completes exactly once:
    * - sent ahead of the kind-1 request, answered with ``found`` clear
      - the FTL's status
      - 1
+
+An Abort whose SQID, taken as all 16 bits, is above the number of I/O queue
+pairs of the build takes no table entry. It sends no request to the FTL,
+matches no command and completes with success and DW0 bit 0 set, without
+waiting for the FTL. The limit is checked first, so while four Aborts are
+outstanding such an Abort completes with Abort Command Limit Exceeded. An SQID
+from 0 up to the number of I/O queue pairs is matched as above, whether that
+SQ exists or not.
 
 An entry kills at most one command. It stops matching after its first hit or
 after a kind-1 answer with ``found`` set, so a command that reuses the CID is
