@@ -525,8 +525,12 @@ RefModel::Command& RefModel::submit(uint16_t sqid, uint32_t sq_index, const Sqe&
   cmd.sq_index = sq_index;
   cmd.sqe = sqe;
   cmd.pred = sqid == 0 ? predict_admin(sqe, read64) : predict_io(sqid, sqe, read64);
-  // Abort DW0 bit 0 is 0 for aborted and 1 for not found, and a test narrows it when the outcome is certain.
-  if (sqid == 0 && sqe.opcode() == op::kAbort) cmd.dw0_legal = {0, 1};
+  // Abort DW0 bit 0 is 0 for aborted and 1 for not found, and a test narrows it when the outcome is certain. An
+  // SQID above the I/O queue pairs finds nothing.
+  if (sqid == 0 && sqe.opcode() == op::kAbort) {
+    bool past = (sqe.dw(10) & 0xffff) > uint32_t(build.io_queues);
+    cmd.dw0_legal = past ? std::vector<uint32_t>{1} : std::vector<uint32_t>{0, 1};
+  }
   if (deleting.count(sqid)) cmd.also_legal.push_back(generic(sc::kAbortSqDeleted));
   return cmd;
 }
