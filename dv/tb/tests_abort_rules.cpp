@@ -45,11 +45,15 @@ struct AbortWatch {
   std::vector<Abort> aborts;
   std::map<uint32_t, Seen> cqes;     // by sqid << 16 | cid, the last CQE of that key
   std::set<uint32_t> ftl_completed;  // commands whose kind-0 completion has been taken
+  std::map<uint32_t, uint64_t> sent;           // by sqid << 16 | cid, cycle its last descriptor was taken
+  std::map<uint16_t, uint64_t> abort_sq_sent;  // by SQID, cycle its last kind-2 request was taken
   uint64_t requests = 0;
-  // The request carries only the SQID bits that the queue count needs, so an Abort naming an SQ past the count
-  // is matched on those bits.
+  // The request carries only the SQID bits that the queue count needs, so a request that names no Abort exactly is
+  // checked against these bits of the Aborts past the count, to name the one it came from.
   uint32_t sqid_mask = 0;
   std::function<void()> each_cycle;
+
+  bool past(const Abort& abort) const { return abort.sqid > uint32_t(env.build.io_queues); }
 
   uint16_t submit(uint16_t sqid, uint16_t target, std::vector<uint32_t> dw0, bool refused = false) {
     uint16_t cid = env.driver->next_cid(0);
@@ -84,6 +88,19 @@ struct AbortWatch {
     return false;
   }
 
+  const Abort* record(uint16_t cid) const {
+    const Abort* last = nullptr;
+    for (const Abort& abort : aborts)
+      if (abort.cid == cid) last = &abort;
+    return last;
+  }
+
+  // Cycle its descriptor was taken, 0 if never
+  uint64_t sent_cycle(uint16_t sqid, uint16_t cid) const {
+    auto it = sent.find(RefModel::key(sqid, cid));
+    return it == sent.end() ? 0 : it->second;
+  }
+
   bool outstanding(uint16_t cid) const {
     for (const Abort& abort : aborts)
       if (abort.cid == cid) return !abort.done;
@@ -101,6 +118,8 @@ struct AbortWatch {
     const Pins& pins = env.pins;
     if (pins.cmd_valid && pins.cmd_ready) {
       if (pins.cmd.kind == kFtlAbortCmd) request(pins.cmd);
+      if (pins.cmd.kind == kFtlAbortSq) abort_sq_sent[uint16_t(pins.cmd.sqid)] = env.cycle;
+      if (pins.cmd.kind == kFtlCmd) sent[RefModel::key(uint16_t(pins.cmd.sqid), uint16_t(pins.cmd.cid))] = env.cycle;
       if (pins.cmd.kind == kFtlCmd)
         for (const Abort& abort : aborts)
           if (abort.requests && !abort.done && abort.slot == pins.cmd.slot)
@@ -220,18 +239,32 @@ bool wait_offered(Env& env, uint16_t sqid, uint16_t cid) {
   return env.run_until([&] { return offered(env, sqid, cid); }, 50000, "a descriptor offered at the FTL port");
 }
 
+// Its SQE has arrived, or it has completed
+bool fetched(Env& env, uint16_t sqid, uint16_t cid) {
+  RefModel::Command* cmd = env.ref->find(sqid, cid);
+  if (!cmd) return true;
+  uint8_t state = env.ref->sqs[sqid].entry[cmd->sq_index];
+  return state == 3 || state == 0;
+}
+
 // Its SQE has arrived, and 300 cycles more for it to be parsed
 bool wait_fetched(Env& env, uint16_t sqid, uint16_t cid) {
-  bool ok = env.run_until(
-      [&] {
-        RefModel::Command* cmd = env.ref->find(sqid, cid);
-        if (!cmd) return true;
-        uint8_t state = env.ref->sqs[sqid].entry[cmd->sq_index];
-        return state == 3 || state == 0;
-      },
-      50000, "an SQE to be fetched");
+  bool ok = env.run_until([&] { return fetched(env, sqid, cid); }, 50000, "an SQE to be fetched");
   env.run(300);
   return ok;
+}
+
+// Steps with the FTL port stalled. The descriptor must stay offered the whole time.
+bool hold_offer(Env& env, uint16_t sqid, uint16_t cid, uint64_t cycles, int round) {
+  for (uint64_t until = env.cycle + cycles; env.cycle < until;) {
+    env.step();
+    if (!offered(env, sqid, cid)) {
+      TB_ERROR("round %d: the offered descriptor of SQ %u CID %u was withdrawn while FTL ready was low", round, sqid,
+               cid);
+      return false;
+    }
+  }
+  return true;
 }
 
 // A filler on SQ 2 stands offered at the stalled port, so commands of SQ 1 rung after it wait in the block.
@@ -261,10 +294,12 @@ bool finish(Env& env) {
 
 // ABORT: A DESCRIPTOR ALREADY OFFERED
 // One flush of SQ 1 stands offered at the stalled port and another waits behind it. In rounds 0 and 2 the waiting one
-// is aborted first and must end in the block. The offered one, aborted 2,000 cycles later, counts as sent: it must
-// stay offered, reach the FTL and end there. In round 1 the offered one is aborted first. The specification does not
-// say when a second Abort is checked, so there the waiting one may also be sent and found by the FTL, and the round
-// prints which.
+// is aborted first and the offered one 2,000 cycles later. In round 1 the offered one is aborted first and the waiting
+// one right after, so its Abort comes while the request of the first waits at the port. Both Aborts must be fetched
+// while the port is stalled, or the round fails. The offered one counts as sent: it must stay offered, go ahead of its
+// Abort's kind-1 request and be found by the FTL. The waiting one may end in the block, or be sent ahead of its Abort's
+// kind-1 request and be found by the FTL, which holds every completion it is not asked to abort. Both end with Command
+// Abort Requested and both Aborts with DW0 = 0.
 bool test_abort_offered(Env& env, const Args&) {
   if (!start(env, 2, 32)) return false;
   AbortWatch watch(env);
@@ -287,36 +322,55 @@ bool test_abort_offered(Env& env, const Args&) {
     bool waiting_first = round != 1;
     uint16_t abort_waiting = 0, abort_sent = 0;
     if (waiting_first) abort_waiting = watch.submit(1, waiting, {0});
-    env.run(2000);
+    if (!hold_offer(env, 1, sent, 2000, round)) return false;
     abort_sent = watch.submit(1, sent, {0});
     if (!waiting_first) abort_waiting = watch.submit(1, waiting, {0});
-
-    // The port stays stalled: the offer must hold and the command must not end
-    for (uint64_t until = env.cycle + 2000; env.cycle < until;) {
-      env.step();
-      if (!offered(env, 1, sent)) {
-        TB_ERROR("round %d: the offered descriptor of SQ 1 CID %u was withdrawn while FTL ready was low", round, sent);
-        break;
-      }
-    }
+    if (!hold_offer(env, 1, sent, 2000, round)) return false;
     if (watch.cqes.count(RefModel::key(1, sent)))
       TB_ERROR("round %d: SQ 1 CID %u completed while its descriptor stood offered", round, sent);
+    if (!fetched(env, 0, abort_waiting) || !fetched(env, 0, abort_sent)) {
+      TB_ERROR("round %d: the two Aborts were not fetched while the FTL port was stalled", round);
+      return false;
+    }
     resume(env);
+
     if (!expect(env, 0, abort_sent, generic(sc::kSuccess), "Abort of the offered command") ||
-        !expect(env, 0, abort_waiting, generic(sc::kSuccess), "Abort of the waiting command") ||
-        !expect(env, 1, sent, generic(sc::kAbortRequested), "the offered command") ||
+        !expect(env, 0, abort_waiting, generic(sc::kSuccess), "Abort of the waiting command"))
+      return false;
+    const AbortWatch::Abort* of_sent = watch.record(abort_sent);
+    const AbortWatch::Abort* of_waiting = watch.record(abort_waiting);
+    uint64_t sent_at = watch.sent_cycle(1, sent);
+    if (!sent_at)
+      TB_ERROR("round %d: SQ 1 CID %u was offered before its Abort but never reached the FTL", round, sent);
+    else if (of_sent->requests && sent_at >= of_sent->request_cycle)
+      TB_ERROR("round %d: SQ 1 CID %u, offered before its Abort, was taken in cycle %" PRIu64
+               ", not ahead of the kind-1 request in cycle %" PRIu64,
+               round, sent, sent_at, of_sent->request_cycle);
+    else if (!of_sent->found)
+      TB_ERROR("round %d: the FTL answered the Abort of the offered SQ 1 CID %u not found", round, sent);
+    uint64_t waiting_at = watch.sent_cycle(1, waiting);
+    if (waiting_at && of_waiting->requests && waiting_at >= of_waiting->request_cycle) {
+      TB_ERROR("round %d: SQ 1 CID %u, waiting when its Abort was fetched, was sent in cycle %" PRIu64
+               ", after the Abort's kind-1 request in cycle %" PRIu64,
+               round, waiting, waiting_at, of_waiting->request_cycle);
+      env.ftl->hold_completions = false;
+    } else if (waiting_at && !of_waiting->found) {
+      TB_ERROR("round %d: SQ 1 CID %u was sent ahead of its Abort's kind-1 request but the FTL answered not found",
+               round, waiting);
+    }
+
+    if (!expect(env, 1, sent, generic(sc::kAbortRequested), "the offered command") ||
         !expect(env, 1, waiting, generic(sc::kAbortRequested), "the waiting command"))
       return false;
-    const AbortWatch::Seen& was_sent = watch.cqes[RefModel::key(1, sent)];
-    if (!was_sent.reached_ftl || !was_sent.ftl_completed)
-      TB_ERROR("round %d: SQ 1 CID %u was offered before its Abort but %s", round, sent,
-               was_sent.reached_ftl ? "completed ahead of its FTL completion" : "never reached the FTL");
-    bool waiting_sent = watch.cqes[RefModel::key(1, waiting)].reached_ftl;
-    if (waiting_first && waiting_sent)
-      TB_ERROR("round %d: SQ 1 CID %u was waiting when its Abort arrived but reached the FTL", round, waiting);
-    if (!waiting_first)
-      std::printf("abort_offered round %d: the waiting command, aborted second, %s\n", round,
-                  waiting_sent ? "was sent and ended by the FTL" : "ended in the block");
+    if (!watch.cqes[RefModel::key(1, sent)].ftl_completed)
+      TB_ERROR("round %d: SQ 1 CID %u reached the FTL but completed ahead of its FTL completion", round, sent);
+    const AbortWatch::Seen& was_waiting = watch.cqes[RefModel::key(1, waiting)];
+    if (was_waiting.reached_ftl && !was_waiting.ftl_completed)
+      TB_ERROR("round %d: SQ 1 CID %u reached the FTL but completed ahead of its FTL completion", round, waiting);
+    std::printf("abort_offered round %d: the waiting command, aborted %s, %s\n", round,
+                waiting_first ? "first" : "second",
+                was_waiting.reached_ftl ? "was sent ahead of the kind-1 request and found by the FTL"
+                                        : "ended in the block");
     env.ftl->hold_completions = false;
     if (!env.wait_idle(300000)) return false;
   }
@@ -762,9 +816,12 @@ bool test_delete_sq_wait_all(Env& env, const Args&) {
 
 // DELETE I/O SQ: THE STATES OF ITS COMMANDS
 // Host writes are stalled, so no CQE leaves. Flushes of SQ 1 complete at the FTL with a media status and wait to be
-// posted, commands of SQ 1 are held by the FTL without transfers, and more wait behind a stalled FTL port, one of them
-// offered there. Then SQ 1 is deleted. The waiting completions must keep the FTL's status and every other command of
-// SQ 1 must end with Command Aborted due to SQ Deletion, once.
+// posted, writes of SQ 1 are held by the FTL without transfers, and four flushes wait behind a stalled FTL port, one of
+// them offered there. Then SQ 1 is deleted, and the Delete must be fetched while the port is still stalled, or the
+// round fails. The waiting completions must keep the FTL's status and every other command of SQ 1 must end with
+// Command Aborted due to SQ Deletion, once. The offered flush must reach the FTL ahead of the abort-SQ request. Each of
+// the other three may end in the block or reach the FTL ahead of that request, never after it, and one that reached
+// the FTL must end with the FTL's completion.
 bool test_delete_sq_states(Env& env, const Args&) {
   if (!start(env, 2, 32)) return false;
   AbortWatch watch(env);
@@ -806,17 +863,37 @@ bool test_delete_sq_states(Env& env, const Args&) {
             50000, "the FTL to take three writes of SQ 1"))
       return false;
     stall(env);
-    for (int i = 0; i < 4; ++i) aborted.push_back(flush(env, 1).cid);
+    std::vector<uint16_t> queued;
+    for (int i = 0; i < 4; ++i) queued.push_back(flush(env, 1).cid);
+    aborted.insert(aborted.end(), queued.begin(), queued.end());
     env.driver->ring(1);
-    if (!env.run_until([&] { return env.pins.cmd_valid && env.pins.cmd.sqid == 1; }, 50000,
-                       "a flush of SQ 1 offered at the FTL port") ||
-        !wait_fetched(env, 1, aborted.back()))
+    uint16_t offer = 0;
+    if (!env.run_until(
+            [&] {
+              for (uint16_t cid : queued)
+                if (offered(env, 1, cid)) {
+                  offer = cid;
+                  return true;
+                }
+              return false;
+            },
+            50000, "one of the four flushes offered at the FTL port"))
       return false;
+    for (uint16_t cid : queued)
+      if (!wait_fetched(env, 1, cid)) return false;
     for (uint16_t cid : aborted) env.ref->find(1, cid)->forced = generic(sc::kAbortSqDeleted);
+    watch.abort_sq_sent.erase(1);
 
     uint16_t del = submit_admin(env, op::kDeleteSq, 1);
     env.ref->delete_sq_rung(1);
-    env.run(env.rng.range(1000, 3000));
+    if (!hold_offer(env, 1, offer, uint64_t(env.rng.range(1000, 3000)), round)) return false;
+    if (!fetched(env, 0, del)) {
+      TB_ERROR("round %d: the Delete I/O SQ was not fetched while the FTL port was stalled", round);
+      return false;
+    }
+    for (uint16_t cid : posted_status)
+      if (watch.cqes.count(RefModel::key(1, cid)))
+        TB_ERROR("round %d: SQ 1 CID %u was posted before the Delete, with host writes stalled", round, cid);
     resume(env);
     env.run(env.rng.range(500, 2000));
     env.mem->config.aw_ready = aw_ready;
@@ -825,9 +902,30 @@ bool test_delete_sq_states(Env& env, const Args&) {
       if (!watch.cqes.count(RefModel::key(1, cid))) TB_ERROR("round %d: SQ 1 CID %u has no CQE", round, cid);
     for (uint16_t cid : aborted)
       if (!watch.cqes.count(RefModel::key(1, cid))) TB_ERROR("round %d: SQ 1 CID %u has no CQE", round, cid);
+
+    // Dispatch against the abort-SQ request
+    auto abort_sq = watch.abort_sq_sent.find(1);
+    if (abort_sq == watch.abort_sq_sent.end()) {
+      TB_ERROR("round %d: no abort-SQ request for SQ 1 while the FTL held three of its writes", round);
+      return false;
+    }
     int reached = 0;
-    for (size_t i = 3; i < aborted.size(); ++i) reached += watch.cqes[RefModel::key(1, aborted[i])].reached_ftl;
-    std::printf("delete_sq_states round %d: %d of the 4 flushes at the stalled port reached the FTL\n", round, reached);
+    for (uint16_t cid : aborted) {
+      const AbortWatch::Seen& seen = watch.cqes[RefModel::key(1, cid)];
+      uint64_t at = watch.sent_cycle(1, cid);
+      if (at && at >= abort_sq->second)
+        TB_ERROR("round %d: SQ 1 CID %u was sent in cycle %" PRIu64 ", after the abort-SQ request in cycle %" PRIu64,
+                 round, cid, at, abort_sq->second);
+      if (seen.reached_ftl && !seen.ftl_completed)
+        TB_ERROR("round %d: SQ 1 CID %u reached the FTL but completed ahead of its FTL completion", round, cid);
+      if (cid == offer && !seen.reached_ftl)
+        TB_ERROR("round %d: SQ 1 CID %u stood offered when the Delete was fetched but never reached the FTL", round,
+                 cid);
+      if (std::count(queued.begin(), queued.end(), cid)) reached += seen.reached_ftl;
+    }
+    std::printf("delete_sq_states round %d: %d of the 4 flushes at the stalled port reached the FTL, the offered one "
+                "included\n",
+                round, reached);
     env.ftl->hold_completions = false;
     env.ftl->may_transfer = nullptr;
     env.ftl->status_hook = nullptr;
