@@ -137,8 +137,18 @@ struct AbortWatch {
     requests++;
     Abort* match = nullptr;
     for (Abort& abort : aborts)
-      if (!abort.done && (abort.sqid & sqid_mask) == cmd.sqid && abort.target == cmd.cid && !match) match = &abort;
+      if (!abort.done && !past(abort) && abort.sqid == cmd.sqid && abort.target == cmd.cid && !match) match = &abort;
     if (!match) {
+      for (Abort& abort : aborts)
+        if (!abort.done && past(abort) && (abort.sqid & sqid_mask) == cmd.sqid && abort.target == cmd.cid) {
+          TB_ERROR("kind-1 request for SQ %u CID %u (slot %u) from the Abort CID %u of SQ %u, which is past the %d I/O "
+                   "queue pairs and must ask the FTL nothing",
+                   cmd.sqid, cmd.cid, cmd.slot, abort.cid, abort.sqid, env.build.io_queues);
+          abort.requests++;
+          abort.request_sqid = cmd.sqid;
+          abort.slot = cmd.slot;
+          return;
+        }
       TB_ERROR("kind-1 request for SQ %u CID %u (slot %u) that no outstanding Abort names", cmd.sqid, cmd.cid, cmd.slot);
       return;
     }
@@ -180,10 +190,8 @@ struct AbortWatch {
     Abort* abort = find(cqe.cid);
     if (!abort) return;
     abort->done = true;
-    if (abort->refused) return;
-    // An SQ past the queue count cannot be named in a request, so the FTL need not be asked.
-    bool unnamed = abort->sqid > uint32_t(env.build.io_queues) && abort->requests == 0;
-    if (unnamed) return;
+    // A request from an Abort past the queue pairs has been reported when it was taken.
+    if (abort->refused || past(*abort)) return;
     if (abort->requests != 1)
       TB_ERROR("Abort CID %u of SQ %u CID %u completed after %d kind-1 requests, expected 1", abort->cid, abort->sqid,
                abort->target, abort->requests);
@@ -545,12 +553,11 @@ bool test_abort_limit(Env& env, const Args&) {
 
 // ABORT: ANSWERS AND NOT FOUND
 // Four Aborts at a time, answered 0 to 1,500 cycles after their requests: a command held by the FTL, one waiting in
-// the block, one already completed, and one naming an SQ that was never created. Each Abort must ask the FTL once
-// from a slot nobody else holds and complete only after the answer. With `alias_sq` set, the held and the waiting
-// command are named only with that SQID, which is past the queue count, so they are not found and must run.
-bool abort_batches(Env& env, int rounds, const std::function<uint16_t(int)>& alias_sq) {
-  if (!start(env, 2, 32)) return false;
-  AbortWatch watch(env);
+// the block, one already completed, and one naming an SQ that was never created. Each Abort of an SQID up to the
+// queue pair count must ask the FTL once from a slot nobody else holds and complete only after the answer, and one of
+// an SQID past the count must ask nothing. With `alias_sq` set, the held and the waiting command are named only with
+// that SQID, which is past the count, so they are not found and must run.
+bool abort_batches(Env& env, AbortWatch& watch, int rounds, const std::function<uint16_t(int)>& alias_sq) {
   uint64_t seen = 0, release = 0;
   watch.each_cycle = [&] {
     if (watch.requests != seen) {
@@ -584,7 +591,11 @@ bool abort_batches(Env& env, int rounds, const std::function<uint16_t(int)>& ali
     env.driver->ring(1);
     if (!wait_fetched(env, 1, waiting_cid)) return false;
 
-    uint16_t nowhere_sq = alias_sq || round % 3 == 0 ? absent_sq : round % 3 == 1 ? 0 : 0xffff;
+    // With aliases: the last SQID inside the count, the first past it and the last of all
+    const uint16_t io_queues = uint16_t(env.build.io_queues);
+    const uint16_t nowhere_sqs[] = {alias_sq ? io_queues : absent_sq, alias_sq ? uint16_t(io_queues + 1) : uint16_t(0),
+                                    0xffff};
+    uint16_t nowhere_sq = nowhere_sqs[round % 3];
     // On SQ 0, far from the CIDs the Aborts take
     uint16_t nowhere_cid = nowhere_sq ? uint16_t(env.rng.range(0, 0xffff)) : uint16_t(env.driver->sqs[0].next_cid + 0x8000);
     std::vector<std::pair<uint16_t, uint16_t>> cases = {
@@ -603,8 +614,9 @@ bool abort_batches(Env& env, int rounds, const std::function<uint16_t(int)>& ali
     env.ftl->hold_completions = false;
     if (target_sq != 1)
       for (const AbortWatch::Abort& abort : watch.aborts)
-        if (abort.sqid == target_sq)
-          std::printf("abort_sqid_past round %d: the Abort of SQ %u CID %u %s\n", round, target_sq, abort.target,
+        if (!abort.refused && (abort.sqid == target_sq || abort.sqid == nowhere_sq) && abort.cid >= aborts.front() &&
+            abort.cid <= aborts.back())
+          std::printf("abort_sqid_past round %d: the Abort of SQ %u CID %u %s\n", round, abort.sqid, abort.target,
                       abort.requests ? ("asked the FTL about SQ " + std::to_string(abort.request_sqid)).c_str()
                                      : "sent no request");
 
@@ -618,19 +630,92 @@ bool abort_batches(Env& env, int rounds, const std::function<uint16_t(int)>& ali
   }
   watch.each_cycle = nullptr;
   env.ftl->hold_abort_answers = false;
-  return finish(env);
+  return true;
 }
 
 // The SQ that was never created is SQ 3, SQ 0 and SQ 65,535 in turn.
-bool test_abort_answer_wait(Env& env, const Args&) { return abort_batches(env, 6, nullptr); }
+bool test_abort_answer_wait(Env& env, const Args&) {
+  if (!start(env, 2, 32)) return false;
+  AbortWatch watch(env);
+  if (!abort_batches(env, watch, 6, nullptr)) return false;
+  return finish(env);
+}
+
+// Four flushes of SQ 1 are held by the FTL, which holds its kind-1 answers too, and three of them are aborted. With
+// the FTL port stalled, an Abort of SQ `past_sq` that names the fourth must complete with DW0 = 1 and leave it alone.
+// Then the fourth is aborted through SQ 1, and once its request is taken a second Abort of `past_sq` finds four
+// outstanding and must end with Abort Command Limit Exceeded.
+bool past_beside_limit(Env& env, AbortWatch& watch, uint16_t past_sq) {
+  env.ftl->hold_completions = true;
+  env.ftl->hold_abort_answers = true;
+  std::vector<uint16_t> targets;
+  for (int i = 0; i < 4; ++i) targets.push_back(flush(env, 1).cid);
+  env.driver->ring(1);
+  if (!env.run_until(
+          [&] {
+            for (uint16_t cid : targets)
+              if (!env.ref->find(1, cid) || !env.ref->find(1, cid)->ftl_seen) return false;
+            return true;
+          },
+          50000, "the FTL to take four flushes"))
+    return false;
+  std::vector<uint16_t> aborts;
+  for (int i = 0; i < 3; ++i) {
+    env.ref->find(1, targets[i])->forced = generic(sc::kAbortRequested);
+    aborts.push_back(watch.submit(1, targets[i], {0}));
+  }
+  if (!env.run_until(
+          [&] {
+            for (uint16_t cid : aborts)
+              if (!watch.requested(cid)) return false;
+            return true;
+          },
+          50000, "three kind-1 requests"))
+    return false;
+
+  // Past the count, three outstanding
+  stall(env);
+  uint16_t lone = watch.submit(past_sq, targets[3], {1});
+  char what[96];
+  std::snprintf(what, sizeof what, "Abort of SQ %u with three outstanding and the FTL port stalled", past_sq);
+  if (!expect(env, 0, lone, generic(sc::kSuccess), what, 30000)) return false;
+  env.run(500);
+  RefModel::Command* fourth = env.ref->find(1, targets[3]);
+  if (!fourth || fourth->abort_requested)
+    TB_ERROR("SQ 1 CID %u was ended by the Abort of SQ %u", targets[3], past_sq);
+  resume(env);
+
+  // Past the count, four outstanding
+  if (fourth) fourth->forced = generic(sc::kAbortRequested);
+  aborts.push_back(watch.submit(1, targets[3], {0}));
+  if (!env.run_until([&] { return watch.requested(aborts.back()); }, 50000, "the fourth kind-1 request")) return false;
+  uint16_t refused = watch.submit(past_sq, targets[3], {0, 1}, true);
+  std::snprintf(what, sizeof what, "Abort of SQ %u with four outstanding", past_sq);
+  if (!expect(env, 0, refused, specific(sc::kAbortLimit), what, 30000)) return false;
+
+  env.ftl->hold_abort_answers = false;
+  for (uint16_t cid : aborts)
+    if (!expect(env, 0, cid, generic(sc::kSuccess), "Abort answered by the FTL")) return false;
+  for (uint16_t cid : targets)
+    if (!expect(env, 1, cid, generic(sc::kAbortRequested), "a target the FTL found")) return false;
+  env.ftl->hold_completions = false;
+  return env.wait_idle(300000);
+}
 
 // The held and waiting commands of SQ 1 named through SQIDs whose low bits are 1: the first power of two past the
-// I/O queue count plus 1 (129 on the client, 17 on boot), 257 and 32,769.
+// I/O queue count plus 1 (129 on the client, 17 on boot), 257 and 32,769. Beside them, the SQ that was never created
+// is the last SQ inside the count, the first past it and SQ 65,535 in turn. Then an SQID past the count beside three
+// and beside four outstanding Aborts.
 bool test_abort_sqid_past(Env& env, const Args&) {
+  if (!start(env, 2, 32)) return false;
+  AbortWatch watch(env);
   uint16_t first_past = 1;
   while (first_past <= uint16_t(env.build.io_queues)) first_past = uint16_t(first_past << 1);
   const uint16_t alias_sqs[] = {uint16_t(first_past + 1), 0x101, 0x8001};
-  return abort_batches(env, 3, [&](int round) { return alias_sqs[round]; });
+  if (!abort_batches(env, watch, 3, [&](int round) { return alias_sqs[round]; })) return false;
+  for (uint16_t past_sq : {uint16_t(env.build.io_queues + 1), uint16_t(first_past + 1)})
+    if (!past_beside_limit(env, watch, past_sq)) return false;
+  return finish(env);
 }
 
 // ABORT IN A DRAIN
