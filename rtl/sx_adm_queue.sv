@@ -147,6 +147,7 @@ module sx_adm_queue
   logic                           is_sq;
   logic                           is_create;
   logic                           qid_in_range;
+  logic                           qid_past;  // past the I/O queue count, all 16 bits
   logic                           cqid_in_range;
   logic                           qid_bad;
   logic                           cqid_bad;
@@ -166,7 +167,8 @@ module sx_adm_queue
 
   assign is_sq = kind_q == CMD_CREATE_SQ || kind_q == CMD_DELETE_SQ;
   assign is_create = kind_q == CMD_CREATE_SQ || kind_q == CMD_CREATE_CQ;
-  assign qid_in_range = qid_q != '0 && 32'(qid_q) <= CFG.io_queues;
+  assign qid_past = 32'(qid_q) > CFG.io_queues;
+  assign qid_in_range = qid_q != '0 && !qid_past;
   assign cqid_in_range = cqid != '0 && 32'(cqid) <= CFG.io_queues;
   assign qid_bad = !qid_in_range || (is_create == (is_sq ? sq_created_q[qid] : cq_created_q[qid]));
   assign cqid_bad = kind_q == CMD_CREATE_SQ && (!cqid_in_range || !cq_created_q[qid_t'(cqid)]);
@@ -179,9 +181,11 @@ module sx_adm_queue
     check_ok = 1'b0;
     check_status = sx_status(SX_SCT_GENERIC, SX_SC_SUCCESS, 1'b0);
     if (kind_q == CMD_ABORT) begin
+      // An SQID past the queue count names no command, so the Abort completes
+      // at once, not found, with no entry and no request.
       if (abort_full) begin
         check_status = sx_status(SX_SCT_CMD_SPECIFIC, SX_SC_ABORT_LIMIT, 1'b0);
-      end else begin
+      end else if (!qid_past) begin
         check_ok = 1'b1;
       end
     end else if (qid_bad) begin

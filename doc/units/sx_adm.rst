@@ -115,6 +115,8 @@ Deletes and Aborts are checked as below. A failure of a delete sets DNR.
      - Invalid Queue Deletion (SCT 1, SC 0x0C)
    * - Abort: four Aborts pending
      - Abort Command Limit Exceeded (SCT 1, SC 0x03), DW0 bit 0 set
+   * - Abort: SQID (all 16 bits) past the I/O queue count
+     - success, DW0 bit 0 set (not found)
 
 The CQ of every created SQ and the number of created SQs on every CQ are two
 1R1W RAMs indexed by QID - 1 (on the client build 64 x 7 bits each, widened to
@@ -183,6 +185,13 @@ delete at once.
 
 Abort
 -----
+
+An Abort whose SQID is past the I/O queue count completes at its check (which
+waits, as for every Abort, for the request of the one before to leave), with
+no table entry and no request, because the table and the request keep only
+the low SQID bits. The whole 16-bit SQID is compared, so 129, 257 and 32,769
+on the client never name SQ 1. An SQID inside the count, created or not,
+goes on.
 
 An Abort that passes its check takes a free entry of a four-entry table
 (SQID from CDW10 bits 15:0, CID from bits 31:16, the Abort's slot). The table
@@ -310,7 +319,10 @@ Verification
 rules above, with stand-ins for ``sx_sqf`` (fetches of the deleting SQ,
 marked slots), ``sx_cmd`` (requests, hits) and the FTL (answers), and checks
 that a delete never completes before its marked slots are free and that
-the fifth Abort is refused only while the table is full. Drain rounds check
+the fifth Abort is refused only while the table is full. An Abort of an SQID
+past the queue count, including ones whose low bits name a queue of the
+build, must send no request and complete not found without waiting for the
+FTL, or with the limit status when it meets a full table. Drain rounds check
 that every held slot is released exactly once and that no released slot gets
 a completion. The firmware stand-in reads the head entry on every cycle, the
 first cycle of each new head included, both after a pop and after an entry

@@ -274,6 +274,10 @@ module tb_adm;
   int unchecked_aborts = 0;
   bit limit_slot[int];  // Abort not decided yet
   bit seen_full[int];  // the table was full while the Abort was undecided
+  bit seen_room[int];  // the table had room while the Abort was undecided
+  // Aborts whose SQID is past the I/O queue count. Unless the table is full
+  // they complete at the check, not found, with no entry and no request.
+  int past_slot[int];  // slot: SQID
   int aborts_asked[$];  // Abort slots whose request left, waiting for the answer
 
   function automatic void model_hardware(input int slot, input logic [511:0] e);
@@ -295,9 +299,12 @@ module tb_adm;
       unchecked_aborts++;
       limit_slot[slot] = 1'b1;
       seen_full[slot] = 1'b0;
+      seen_room[slot] = 1'b0;
       immediate = 1'b0;
       label = "abort";
-      begin
+      if (qid > int'(CFG.io_queues)) begin
+        past_slot[slot] = qid;
+      end else begin
         aborts_open[slot] = 1;
         abort_sqid_of[slot] = qid & ((1 << SX_QID_W) - 1);
         abort_cid_of[slot] = e[42*8+:16];
@@ -374,6 +381,28 @@ module tb_adm;
     return found[$urandom_range(0, found.size()-1)];
   endfunction
 
+  // SQIDs past the I/O queue count include ones whose low bits name a queue
+  // of the build (the first power of two past the count plus 1, 257, 32,769).
+  int abort_past_rate = 10;
+
+  function automatic int pick_abort_sqid();
+    int roll;
+    roll = $urandom_range(0, 99);
+    if (roll >= abort_past_rate) begin
+      return ($urandom_range(0, 49) == 0) ? 0 : $urandom_range(1, CFG.io_queues);
+    end
+    case ($urandom_range(0, 7))
+      0: return CFG.io_queues + 1;
+      1: return (1 << SX_QID_W) - 1;
+      2: return (1 << SX_QID_W) + 1;
+      3: return (1 << SX_QID_W) + $urandom_range(1, CFG.io_queues);
+      4: return 257;
+      5: return 32769;
+      6: return 65535;
+      default: return $urandom_range(CFG.io_queues + 1, 65535);
+    endcase
+  endfunction
+
   function automatic entry_t gen_entry(input kind_e kind);
     entry_t entry;
     logic [511:0] e;
@@ -428,7 +457,7 @@ module tb_adm;
       e[40*8+:16] = 16'(pick_created(kind == K_DELETE_SQ));
     end else if (kind == K_ABORT) begin
       e[7:0] = 8'h08;
-      e[40*8+:16] = 16'($urandom_range(1, CFG.io_queues));
+      e[40*8+:16] = 16'(pick_abort_sqid());
     end else begin
       do e[7:0] = 8'($urandom()); while (e[7:0] inside {8'h00, 8'h01, 8'h04, 8'h05, 8'h08});
     end
@@ -573,7 +602,30 @@ module tb_adm;
         int s;
         s = int'(done.slot);
         dones++;
-        if (limit_slot.exists(s)) begin
+        if (past_slot.exists(s)) begin
+          sx_slot_done_t want;
+          want = '{slot: SX_SLOT_W'(s), status: status_of(1, 'h03), dw0: 32'h1};
+          want.status.dnr = 1'b0;
+          if (done == want) begin
+            if (!seen_full[s]) fail($sformatf("Abort of SQ past the count in slot %0d refused with room", s));
+            status_count["abort limit"]++;
+            hw_count["abort sqid past at the limit"]++;
+          end else begin
+            want.status = '0;
+            if (done != want) begin
+              fail($sformatf("Abort of SQ past the count in slot %0d done %p, expected %p", s, done, want));
+            end
+            if (!seen_room[s]) fail($sformatf("Abort of SQ past the count in slot %0d taken with the table full", s));
+            status_count["abort sqid past"]++;
+          end
+          past_slot.delete(s);
+          limit_slot.delete(s);
+          seen_full.delete(s);
+          seen_room.delete(s);
+          deferred.delete(s);
+          unchecked_aborts--;
+          slot_busy.delete(s);
+        end else if (limit_slot.exists(s)) begin
           sx_slot_done_t want;
           want = '{slot: SX_SLOT_W'(s), status: status_of(1, 'h03), dw0: 32'h1};
           want.status.dnr = 1'b0;
@@ -581,6 +633,7 @@ module tb_adm;
           if (!seen_full[s]) fail($sformatf("Abort in slot %0d refused with room in the table", s));
           limit_slot.delete(s);
           seen_full.delete(s);
+          seen_room.delete(s);
           aborts_open.delete(s);
           foreach (abort_requests[i]) if (abort_requests[i] == s) begin
             abort_requests.delete(i);
@@ -726,7 +779,11 @@ module tb_adm;
       // The table's own valid bits, because abort_valid drops for an entry that
       // has found its command.
       if (u_dut.u_queue.abort_valid_q == '1) foreach (seen_full[a]) seen_full[a] = 1'b1;
-      if (abort_req_valid && abort_req_ready) begin
+      else foreach (seen_room[a]) seen_room[a] = 1'b1;
+      if (abort_req_valid && abort_req_ready && past_slot.exists(int'(abort_req.slot))) begin
+        fail($sformatf("kind-1 request (sqid %0d cid %h) of the Abort in slot %0d, whose SQID %0d is past the queue count",
+                       abort_req.sqid, abort_req.cid, abort_req.slot, past_slot[int'(abort_req.slot)]));
+      end else if (abort_req_valid && abort_req_ready) begin
         if (abort_requests.size() == 0) fail($sformatf("abort request without an Abort: slot %0d, open %0d, valid %b", abort_req.slot, aborts_open.size(), abort_valid));
         else begin
           int a;
@@ -734,6 +791,7 @@ module tb_adm;
           if (limit_slot.exists(a)) begin
             limit_slot.delete(a);
             seen_full.delete(a);
+            seen_room.delete(a);
             status_count["abort taken"]++;
           end
           if (abort_req.kind != SX_FTL_ABORT_CMD || int'(abort_req.slot) != a ||
@@ -1340,6 +1398,7 @@ module tb_adm;
     int waited;
     directed_rates();
     only_kind = K_ABORT;
+    abort_past_rate = 0;
     answer_delay_min = $urandom_range(20, 400);
     run_entries(1);
     waited = 0;
@@ -1362,6 +1421,7 @@ module tb_adm;
     if (!idle) fail("idle_o low after the kind-1 answer in a drain");
     hw_count["abort answered in a drain"]++;
     answer_delay_min = 1;
+    abort_past_rate = 10;
     ctl.drain = 1'b0;
     clear_queues();
     ctl.run = 1'b1;
@@ -1371,10 +1431,39 @@ module tb_adm;
   // Five Aborts while the FTL answers slowly, so the fifth finds the table full
   task automatic abort_limit();
     only_kind = K_ABORT;
+    abort_past_rate = 0;
     answer_delay_min = 2000;
     beat_rate = 100;
     run_entries(5);
     answer_delay_min = 1;
+    settle();
+    abort_past_rate = 10;
+    only_kind = K_COUNT;
+  endtask
+
+  // Aborts naming an SQ past the I/O queue count while the FTL answers
+  // slowly: two with room in the table, which complete not found without
+  // waiting for an answer and send no request, then four of SQs inside the
+  // count, which fill the table, and two more, which meet the limit.
+  task automatic abort_sqid_past();
+    int waited;
+    directed_rates();
+    only_kind = K_ABORT;
+    answer_delay_min = 1000;
+    abort_past_rate = 100;
+    run_entries(2);
+    abort_past_rate = 0;
+    run_entries(4);
+    abort_past_rate = 100;
+    run_entries(2);
+    waited = 0;
+    while (past_slot.size() != 0 && waited < 200) begin
+      drive_cycle();
+      waited++;
+    end
+    if (past_slot.size() != 0) fail("Abort of an SQ past the queue count still open 200 cycles after the last one");
+    answer_delay_min = 1;
+    abort_past_rate = 10;
     settle();
     only_kind = K_COUNT;
   endtask
@@ -1421,6 +1510,7 @@ module tb_adm;
     clear_queues();
     for (int i = 0; i < 20; i++) drain_release();
     for (int i = 0; i < 25; i++) abort_limit();
+    for (int i = 0; i < 10; i++) abort_sqid_past();
     parked_idle();
     for (int i = 0; i < 20; i++) abort_drain();
     cq_setup_runs();
@@ -1449,15 +1539,16 @@ module tb_adm;
       if (status_count[label] < 20)
         fail($sformatf("outcome %s seen only %0d times", label, status_count[label]));
     end
-    if (status_count.size() != 15)
-      fail($sformatf("%0d create, delete and Abort outcomes seen, expected 15", status_count.size()));
+    if (status_count.size() != 16)
+      fail($sformatf("%0d create, delete and Abort outcomes seen, expected 16", status_count.size()));
     foreach (hw_count[label]) $display("%-20s %0d", label, hw_count[label]);
     if (hw_count["delete done"] < 20 || hw_count["abort found"] < 20 ||
         hw_count["abort not found"] < 20 || hw_count["released"] < 50 ||
         hw_count["match cleared"] < 20 || hw_count["abort answered in a drain"] != 20 ||
         hw_count["idle while parked"] != 1 || hw_count["read at a new head after a pop"] < 50 ||
         hw_count["read at a new head from empty"] < 50 || hw_count["held set"] < 100 ||
-        hw_count["held clear"] < 100 || hw_count["cq set-up right after a wait"] < 20) begin
+        hw_count["held clear"] < 100 || hw_count["cq set-up right after a wait"] < 20 ||
+        hw_count["abort sqid past at the limit"] < 20) begin
       fail("too few deletes, Aborts, releases or set-ups after a wait completed");
     end
     foreach (park_count[label]) $display("park %-26s %0d", label, park_count[label]);
