@@ -45,11 +45,15 @@ struct AbortWatch {
   std::vector<Abort> aborts;
   std::map<uint32_t, Seen> cqes;     // by sqid << 16 | cid, the last CQE of that key
   std::set<uint32_t> ftl_completed;  // commands whose kind-0 completion has been taken
+  std::map<uint32_t, uint64_t> sent;           // by sqid << 16 | cid, cycle its last descriptor was taken
+  std::map<uint16_t, uint64_t> abort_sq_sent;  // by SQID, cycle its last kind-2 request was taken
   uint64_t requests = 0;
-  // The request carries only the SQID bits that the queue count needs, so an Abort naming an SQ past the count
-  // is matched on those bits.
+  // The request carries only the SQID bits that the queue count needs, so a request that names no Abort exactly is
+  // checked against these bits of the Aborts past the count, to name the one it came from.
   uint32_t sqid_mask = 0;
   std::function<void()> each_cycle;
+
+  bool past(const Abort& abort) const { return abort.sqid > uint32_t(env.build.io_queues); }
 
   uint16_t submit(uint16_t sqid, uint16_t target, std::vector<uint32_t> dw0, bool refused = false) {
     uint16_t cid = env.driver->next_cid(0);
@@ -84,6 +88,19 @@ struct AbortWatch {
     return false;
   }
 
+  const Abort* record(uint16_t cid) const {
+    const Abort* last = nullptr;
+    for (const Abort& abort : aborts)
+      if (abort.cid == cid) last = &abort;
+    return last;
+  }
+
+  // Cycle its descriptor was taken, 0 if never
+  uint64_t sent_cycle(uint16_t sqid, uint16_t cid) const {
+    auto it = sent.find(RefModel::key(sqid, cid));
+    return it == sent.end() ? 0 : it->second;
+  }
+
   bool outstanding(uint16_t cid) const {
     for (const Abort& abort : aborts)
       if (abort.cid == cid) return !abort.done;
@@ -101,6 +118,8 @@ struct AbortWatch {
     const Pins& pins = env.pins;
     if (pins.cmd_valid && pins.cmd_ready) {
       if (pins.cmd.kind == kFtlAbortCmd) request(pins.cmd);
+      if (pins.cmd.kind == kFtlAbortSq) abort_sq_sent[uint16_t(pins.cmd.sqid)] = env.cycle;
+      if (pins.cmd.kind == kFtlCmd) sent[RefModel::key(uint16_t(pins.cmd.sqid), uint16_t(pins.cmd.cid))] = env.cycle;
       if (pins.cmd.kind == kFtlCmd)
         for (const Abort& abort : aborts)
           if (abort.requests && !abort.done && abort.slot == pins.cmd.slot)
@@ -118,8 +137,18 @@ struct AbortWatch {
     requests++;
     Abort* match = nullptr;
     for (Abort& abort : aborts)
-      if (!abort.done && (abort.sqid & sqid_mask) == cmd.sqid && abort.target == cmd.cid && !match) match = &abort;
+      if (!abort.done && !past(abort) && abort.sqid == cmd.sqid && abort.target == cmd.cid && !match) match = &abort;
     if (!match) {
+      for (Abort& abort : aborts)
+        if (!abort.done && past(abort) && (abort.sqid & sqid_mask) == cmd.sqid && abort.target == cmd.cid) {
+          TB_ERROR("kind-1 request for SQ %u CID %u (slot %u) from the Abort CID %u of SQ %u, which is past the %d I/O "
+                   "queue pairs and must ask the FTL nothing",
+                   cmd.sqid, cmd.cid, cmd.slot, abort.cid, abort.sqid, env.build.io_queues);
+          abort.requests++;
+          abort.request_sqid = cmd.sqid;
+          abort.slot = cmd.slot;
+          return;
+        }
       TB_ERROR("kind-1 request for SQ %u CID %u (slot %u) that no outstanding Abort names", cmd.sqid, cmd.cid, cmd.slot);
       return;
     }
@@ -161,10 +190,8 @@ struct AbortWatch {
     Abort* abort = find(cqe.cid);
     if (!abort) return;
     abort->done = true;
-    if (abort->refused) return;
-    // An SQ past the queue count cannot be named in a request, so the FTL need not be asked.
-    bool unnamed = abort->sqid > uint32_t(env.build.io_queues) && abort->requests == 0;
-    if (unnamed) return;
+    // A request from an Abort past the queue pairs has been reported when it was taken.
+    if (abort->refused || past(*abort)) return;
     if (abort->requests != 1)
       TB_ERROR("Abort CID %u of SQ %u CID %u completed after %d kind-1 requests, expected 1", abort->cid, abort->sqid,
                abort->target, abort->requests);
@@ -220,18 +247,32 @@ bool wait_offered(Env& env, uint16_t sqid, uint16_t cid) {
   return env.run_until([&] { return offered(env, sqid, cid); }, 50000, "a descriptor offered at the FTL port");
 }
 
+// Its SQE has arrived, or it has completed
+bool fetched(Env& env, uint16_t sqid, uint16_t cid) {
+  RefModel::Command* cmd = env.ref->find(sqid, cid);
+  if (!cmd) return true;
+  uint8_t state = env.ref->sqs[sqid].entry[cmd->sq_index];
+  return state == 3 || state == 0;
+}
+
 // Its SQE has arrived, and 300 cycles more for it to be parsed
 bool wait_fetched(Env& env, uint16_t sqid, uint16_t cid) {
-  bool ok = env.run_until(
-      [&] {
-        RefModel::Command* cmd = env.ref->find(sqid, cid);
-        if (!cmd) return true;
-        uint8_t state = env.ref->sqs[sqid].entry[cmd->sq_index];
-        return state == 3 || state == 0;
-      },
-      50000, "an SQE to be fetched");
+  bool ok = env.run_until([&] { return fetched(env, sqid, cid); }, 50000, "an SQE to be fetched");
   env.run(300);
   return ok;
+}
+
+// Steps with the FTL port stalled. The descriptor must stay offered the whole time.
+bool hold_offer(Env& env, uint16_t sqid, uint16_t cid, uint64_t cycles, int round) {
+  for (uint64_t until = env.cycle + cycles; env.cycle < until;) {
+    env.step();
+    if (!offered(env, sqid, cid)) {
+      TB_ERROR("round %d: the offered descriptor of SQ %u CID %u was withdrawn while FTL ready was low", round, sqid,
+               cid);
+      return false;
+    }
+  }
+  return true;
 }
 
 // A filler on SQ 2 stands offered at the stalled port, so commands of SQ 1 rung after it wait in the block.
@@ -261,10 +302,12 @@ bool finish(Env& env) {
 
 // ABORT: A DESCRIPTOR ALREADY OFFERED
 // One flush of SQ 1 stands offered at the stalled port and another waits behind it. In rounds 0 and 2 the waiting one
-// is aborted first and must end in the block. The offered one, aborted 2,000 cycles later, counts as sent: it must
-// stay offered, reach the FTL and end there. In round 1 the offered one is aborted first. The specification does not
-// say when a second Abort is checked, so there the waiting one may also be sent and found by the FTL, and the round
-// prints which.
+// is aborted first and the offered one 2,000 cycles later. In round 1 the offered one is aborted first and the waiting
+// one right after, so its Abort comes while the request of the first waits at the port. Both Aborts must be fetched
+// while the port is stalled, or the round fails. The offered one counts as sent: it must stay offered, go ahead of its
+// Abort's kind-1 request and be found by the FTL. The waiting one may end in the block, or be sent ahead of its Abort's
+// kind-1 request and be found by the FTL, which holds every completion it is not asked to abort. Both end with Command
+// Abort Requested and both Aborts with DW0 = 0.
 bool test_abort_offered(Env& env, const Args&) {
   if (!start(env, 2, 32)) return false;
   AbortWatch watch(env);
@@ -287,36 +330,55 @@ bool test_abort_offered(Env& env, const Args&) {
     bool waiting_first = round != 1;
     uint16_t abort_waiting = 0, abort_sent = 0;
     if (waiting_first) abort_waiting = watch.submit(1, waiting, {0});
-    env.run(2000);
+    if (!hold_offer(env, 1, sent, 2000, round)) return false;
     abort_sent = watch.submit(1, sent, {0});
     if (!waiting_first) abort_waiting = watch.submit(1, waiting, {0});
-
-    // The port stays stalled: the offer must hold and the command must not end
-    for (uint64_t until = env.cycle + 2000; env.cycle < until;) {
-      env.step();
-      if (!offered(env, 1, sent)) {
-        TB_ERROR("round %d: the offered descriptor of SQ 1 CID %u was withdrawn while FTL ready was low", round, sent);
-        break;
-      }
-    }
+    if (!hold_offer(env, 1, sent, 2000, round)) return false;
     if (watch.cqes.count(RefModel::key(1, sent)))
       TB_ERROR("round %d: SQ 1 CID %u completed while its descriptor stood offered", round, sent);
+    if (!fetched(env, 0, abort_waiting) || !fetched(env, 0, abort_sent)) {
+      TB_ERROR("round %d: the two Aborts were not fetched while the FTL port was stalled", round);
+      return false;
+    }
     resume(env);
+
     if (!expect(env, 0, abort_sent, generic(sc::kSuccess), "Abort of the offered command") ||
-        !expect(env, 0, abort_waiting, generic(sc::kSuccess), "Abort of the waiting command") ||
-        !expect(env, 1, sent, generic(sc::kAbortRequested), "the offered command") ||
+        !expect(env, 0, abort_waiting, generic(sc::kSuccess), "Abort of the waiting command"))
+      return false;
+    const AbortWatch::Abort* of_sent = watch.record(abort_sent);
+    const AbortWatch::Abort* of_waiting = watch.record(abort_waiting);
+    uint64_t sent_at = watch.sent_cycle(1, sent);
+    if (!sent_at)
+      TB_ERROR("round %d: SQ 1 CID %u was offered before its Abort but never reached the FTL", round, sent);
+    else if (of_sent->requests && sent_at >= of_sent->request_cycle)
+      TB_ERROR("round %d: SQ 1 CID %u, offered before its Abort, was taken in cycle %" PRIu64
+               ", not ahead of the kind-1 request in cycle %" PRIu64,
+               round, sent, sent_at, of_sent->request_cycle);
+    else if (!of_sent->found)
+      TB_ERROR("round %d: the FTL answered the Abort of the offered SQ 1 CID %u not found", round, sent);
+    uint64_t waiting_at = watch.sent_cycle(1, waiting);
+    if (waiting_at && of_waiting->requests && waiting_at >= of_waiting->request_cycle) {
+      TB_ERROR("round %d: SQ 1 CID %u, waiting when its Abort was fetched, was sent in cycle %" PRIu64
+               ", after the Abort's kind-1 request in cycle %" PRIu64,
+               round, waiting, waiting_at, of_waiting->request_cycle);
+      env.ftl->hold_completions = false;
+    } else if (waiting_at && !of_waiting->found) {
+      TB_ERROR("round %d: SQ 1 CID %u was sent ahead of its Abort's kind-1 request but the FTL answered not found",
+               round, waiting);
+    }
+
+    if (!expect(env, 1, sent, generic(sc::kAbortRequested), "the offered command") ||
         !expect(env, 1, waiting, generic(sc::kAbortRequested), "the waiting command"))
       return false;
-    const AbortWatch::Seen& was_sent = watch.cqes[RefModel::key(1, sent)];
-    if (!was_sent.reached_ftl || !was_sent.ftl_completed)
-      TB_ERROR("round %d: SQ 1 CID %u was offered before its Abort but %s", round, sent,
-               was_sent.reached_ftl ? "completed ahead of its FTL completion" : "never reached the FTL");
-    bool waiting_sent = watch.cqes[RefModel::key(1, waiting)].reached_ftl;
-    if (waiting_first && waiting_sent)
-      TB_ERROR("round %d: SQ 1 CID %u was waiting when its Abort arrived but reached the FTL", round, waiting);
-    if (!waiting_first)
-      std::printf("abort_offered round %d: the waiting command, aborted second, %s\n", round,
-                  waiting_sent ? "was sent and ended by the FTL" : "ended in the block");
+    if (!watch.cqes[RefModel::key(1, sent)].ftl_completed)
+      TB_ERROR("round %d: SQ 1 CID %u reached the FTL but completed ahead of its FTL completion", round, sent);
+    const AbortWatch::Seen& was_waiting = watch.cqes[RefModel::key(1, waiting)];
+    if (was_waiting.reached_ftl && !was_waiting.ftl_completed)
+      TB_ERROR("round %d: SQ 1 CID %u reached the FTL but completed ahead of its FTL completion", round, waiting);
+    std::printf("abort_offered round %d: the waiting command, aborted %s, %s\n", round,
+                waiting_first ? "first" : "second",
+                was_waiting.reached_ftl ? "was sent ahead of the kind-1 request and found by the FTL"
+                                        : "ended in the block");
     env.ftl->hold_completions = false;
     if (!env.wait_idle(300000)) return false;
   }
@@ -491,12 +553,11 @@ bool test_abort_limit(Env& env, const Args&) {
 
 // ABORT: ANSWERS AND NOT FOUND
 // Four Aborts at a time, answered 0 to 1,500 cycles after their requests: a command held by the FTL, one waiting in
-// the block, one already completed, and one naming an SQ that was never created. Each Abort must ask the FTL once
-// from a slot nobody else holds and complete only after the answer. With `alias_sq` set, the held and the waiting
-// command are named only with that SQID, which is past the queue count, so they are not found and must run.
-bool abort_batches(Env& env, int rounds, const std::function<uint16_t(int)>& alias_sq) {
-  if (!start(env, 2, 32)) return false;
-  AbortWatch watch(env);
+// the block, one already completed, and one naming an SQ that was never created. Each Abort of an SQID up to the
+// queue pair count must ask the FTL once from a slot nobody else holds and complete only after the answer, and one of
+// an SQID past the count must ask nothing. With `alias_sq` set, the held and the waiting command are named only with
+// that SQID, which is past the count, so they are not found and must run.
+bool abort_batches(Env& env, AbortWatch& watch, int rounds, const std::function<uint16_t(int)>& alias_sq) {
   uint64_t seen = 0, release = 0;
   watch.each_cycle = [&] {
     if (watch.requests != seen) {
@@ -530,7 +591,11 @@ bool abort_batches(Env& env, int rounds, const std::function<uint16_t(int)>& ali
     env.driver->ring(1);
     if (!wait_fetched(env, 1, waiting_cid)) return false;
 
-    uint16_t nowhere_sq = alias_sq || round % 3 == 0 ? absent_sq : round % 3 == 1 ? 0 : 0xffff;
+    // With aliases: the last SQID inside the count, the first past it and the last of all
+    const uint16_t io_queues = uint16_t(env.build.io_queues);
+    const uint16_t nowhere_sqs[] = {alias_sq ? io_queues : absent_sq, alias_sq ? uint16_t(io_queues + 1) : uint16_t(0),
+                                    0xffff};
+    uint16_t nowhere_sq = nowhere_sqs[round % 3];
     // On SQ 0, far from the CIDs the Aborts take
     uint16_t nowhere_cid = nowhere_sq ? uint16_t(env.rng.range(0, 0xffff)) : uint16_t(env.driver->sqs[0].next_cid + 0x8000);
     std::vector<std::pair<uint16_t, uint16_t>> cases = {
@@ -549,8 +614,9 @@ bool abort_batches(Env& env, int rounds, const std::function<uint16_t(int)>& ali
     env.ftl->hold_completions = false;
     if (target_sq != 1)
       for (const AbortWatch::Abort& abort : watch.aborts)
-        if (abort.sqid == target_sq)
-          std::printf("abort_sqid_past round %d: the Abort of SQ %u CID %u %s\n", round, target_sq, abort.target,
+        if (!abort.refused && (abort.sqid == target_sq || abort.sqid == nowhere_sq) && abort.cid >= aborts.front() &&
+            abort.cid <= aborts.back())
+          std::printf("abort_sqid_past round %d: the Abort of SQ %u CID %u %s\n", round, abort.sqid, abort.target,
                       abort.requests ? ("asked the FTL about SQ " + std::to_string(abort.request_sqid)).c_str()
                                      : "sent no request");
 
@@ -564,19 +630,92 @@ bool abort_batches(Env& env, int rounds, const std::function<uint16_t(int)>& ali
   }
   watch.each_cycle = nullptr;
   env.ftl->hold_abort_answers = false;
-  return finish(env);
+  return true;
 }
 
 // The SQ that was never created is SQ 3, SQ 0 and SQ 65,535 in turn.
-bool test_abort_answer_wait(Env& env, const Args&) { return abort_batches(env, 6, nullptr); }
+bool test_abort_answer_wait(Env& env, const Args&) {
+  if (!start(env, 2, 32)) return false;
+  AbortWatch watch(env);
+  if (!abort_batches(env, watch, 6, nullptr)) return false;
+  return finish(env);
+}
+
+// Four flushes of SQ 1 are held by the FTL, which holds its kind-1 answers too, and three of them are aborted. With
+// the FTL port stalled, an Abort of SQ `past_sq` that names the fourth must complete with DW0 = 1 and leave it alone.
+// Then the fourth is aborted through SQ 1, and once its request is taken a second Abort of `past_sq` finds four
+// outstanding and must end with Abort Command Limit Exceeded.
+bool past_beside_limit(Env& env, AbortWatch& watch, uint16_t past_sq) {
+  env.ftl->hold_completions = true;
+  env.ftl->hold_abort_answers = true;
+  std::vector<uint16_t> targets;
+  for (int i = 0; i < 4; ++i) targets.push_back(flush(env, 1).cid);
+  env.driver->ring(1);
+  if (!env.run_until(
+          [&] {
+            for (uint16_t cid : targets)
+              if (!env.ref->find(1, cid) || !env.ref->find(1, cid)->ftl_seen) return false;
+            return true;
+          },
+          50000, "the FTL to take four flushes"))
+    return false;
+  std::vector<uint16_t> aborts;
+  for (int i = 0; i < 3; ++i) {
+    env.ref->find(1, targets[i])->forced = generic(sc::kAbortRequested);
+    aborts.push_back(watch.submit(1, targets[i], {0}));
+  }
+  if (!env.run_until(
+          [&] {
+            for (uint16_t cid : aborts)
+              if (!watch.requested(cid)) return false;
+            return true;
+          },
+          50000, "three kind-1 requests"))
+    return false;
+
+  // Past the count, three outstanding
+  stall(env);
+  uint16_t lone = watch.submit(past_sq, targets[3], {1});
+  char what[96];
+  std::snprintf(what, sizeof what, "Abort of SQ %u with three outstanding and the FTL port stalled", past_sq);
+  if (!expect(env, 0, lone, generic(sc::kSuccess), what, 30000)) return false;
+  env.run(500);
+  RefModel::Command* fourth = env.ref->find(1, targets[3]);
+  if (!fourth || fourth->abort_requested)
+    TB_ERROR("SQ 1 CID %u was ended by the Abort of SQ %u", targets[3], past_sq);
+  resume(env);
+
+  // Past the count, four outstanding
+  if (fourth) fourth->forced = generic(sc::kAbortRequested);
+  aborts.push_back(watch.submit(1, targets[3], {0}));
+  if (!env.run_until([&] { return watch.requested(aborts.back()); }, 50000, "the fourth kind-1 request")) return false;
+  uint16_t refused = watch.submit(past_sq, targets[3], {0, 1}, true);
+  std::snprintf(what, sizeof what, "Abort of SQ %u with four outstanding", past_sq);
+  if (!expect(env, 0, refused, specific(sc::kAbortLimit), what, 30000)) return false;
+
+  env.ftl->hold_abort_answers = false;
+  for (uint16_t cid : aborts)
+    if (!expect(env, 0, cid, generic(sc::kSuccess), "Abort answered by the FTL")) return false;
+  for (uint16_t cid : targets)
+    if (!expect(env, 1, cid, generic(sc::kAbortRequested), "a target the FTL found")) return false;
+  env.ftl->hold_completions = false;
+  return env.wait_idle(300000);
+}
 
 // The held and waiting commands of SQ 1 named through SQIDs whose low bits are 1: the first power of two past the
-// I/O queue count plus 1 (129 on the client, 17 on boot), 257 and 32,769.
+// I/O queue count plus 1 (129 on the client, 17 on boot), 257 and 32,769. Beside them, the SQ that was never created
+// is the last SQ inside the count, the first past it and SQ 65,535 in turn. Then an SQID past the count beside three
+// and beside four outstanding Aborts.
 bool test_abort_sqid_past(Env& env, const Args&) {
+  if (!start(env, 2, 32)) return false;
+  AbortWatch watch(env);
   uint16_t first_past = 1;
   while (first_past <= uint16_t(env.build.io_queues)) first_past = uint16_t(first_past << 1);
   const uint16_t alias_sqs[] = {uint16_t(first_past + 1), 0x101, 0x8001};
-  return abort_batches(env, 3, [&](int round) { return alias_sqs[round]; });
+  if (!abort_batches(env, watch, 3, [&](int round) { return alias_sqs[round]; })) return false;
+  for (uint16_t past_sq : {uint16_t(env.build.io_queues + 1), uint16_t(first_past + 1)})
+    if (!past_beside_limit(env, watch, past_sq)) return false;
+  return finish(env);
 }
 
 // ABORT IN A DRAIN
@@ -762,9 +901,12 @@ bool test_delete_sq_wait_all(Env& env, const Args&) {
 
 // DELETE I/O SQ: THE STATES OF ITS COMMANDS
 // Host writes are stalled, so no CQE leaves. Flushes of SQ 1 complete at the FTL with a media status and wait to be
-// posted, commands of SQ 1 are held by the FTL without transfers, and more wait behind a stalled FTL port, one of them
-// offered there. Then SQ 1 is deleted. The waiting completions must keep the FTL's status and every other command of
-// SQ 1 must end with Command Aborted due to SQ Deletion, once.
+// posted, writes of SQ 1 are held by the FTL without transfers, and four flushes wait behind a stalled FTL port, one of
+// them offered there. Then SQ 1 is deleted, and the Delete must be fetched while the port is still stalled, or the
+// round fails. The waiting completions must keep the FTL's status and every other command of SQ 1 must end with
+// Command Aborted due to SQ Deletion, once. The offered flush must reach the FTL ahead of the abort-SQ request. Each of
+// the other three may end in the block or reach the FTL ahead of that request, never after it, and one that reached
+// the FTL must end with the FTL's completion.
 bool test_delete_sq_states(Env& env, const Args&) {
   if (!start(env, 2, 32)) return false;
   AbortWatch watch(env);
@@ -806,17 +948,37 @@ bool test_delete_sq_states(Env& env, const Args&) {
             50000, "the FTL to take three writes of SQ 1"))
       return false;
     stall(env);
-    for (int i = 0; i < 4; ++i) aborted.push_back(flush(env, 1).cid);
+    std::vector<uint16_t> queued;
+    for (int i = 0; i < 4; ++i) queued.push_back(flush(env, 1).cid);
+    aborted.insert(aborted.end(), queued.begin(), queued.end());
     env.driver->ring(1);
-    if (!env.run_until([&] { return env.pins.cmd_valid && env.pins.cmd.sqid == 1; }, 50000,
-                       "a flush of SQ 1 offered at the FTL port") ||
-        !wait_fetched(env, 1, aborted.back()))
+    uint16_t offer = 0;
+    if (!env.run_until(
+            [&] {
+              for (uint16_t cid : queued)
+                if (offered(env, 1, cid)) {
+                  offer = cid;
+                  return true;
+                }
+              return false;
+            },
+            50000, "one of the four flushes offered at the FTL port"))
       return false;
+    for (uint16_t cid : queued)
+      if (!wait_fetched(env, 1, cid)) return false;
     for (uint16_t cid : aborted) env.ref->find(1, cid)->forced = generic(sc::kAbortSqDeleted);
+    watch.abort_sq_sent.erase(1);
 
     uint16_t del = submit_admin(env, op::kDeleteSq, 1);
     env.ref->delete_sq_rung(1);
-    env.run(env.rng.range(1000, 3000));
+    if (!hold_offer(env, 1, offer, uint64_t(env.rng.range(1000, 3000)), round)) return false;
+    if (!fetched(env, 0, del)) {
+      TB_ERROR("round %d: the Delete I/O SQ was not fetched while the FTL port was stalled", round);
+      return false;
+    }
+    for (uint16_t cid : posted_status)
+      if (watch.cqes.count(RefModel::key(1, cid)))
+        TB_ERROR("round %d: SQ 1 CID %u was posted before the Delete, with host writes stalled", round, cid);
     resume(env);
     env.run(env.rng.range(500, 2000));
     env.mem->config.aw_ready = aw_ready;
@@ -825,9 +987,30 @@ bool test_delete_sq_states(Env& env, const Args&) {
       if (!watch.cqes.count(RefModel::key(1, cid))) TB_ERROR("round %d: SQ 1 CID %u has no CQE", round, cid);
     for (uint16_t cid : aborted)
       if (!watch.cqes.count(RefModel::key(1, cid))) TB_ERROR("round %d: SQ 1 CID %u has no CQE", round, cid);
+
+    // Dispatch against the abort-SQ request
+    auto abort_sq = watch.abort_sq_sent.find(1);
+    if (abort_sq == watch.abort_sq_sent.end()) {
+      TB_ERROR("round %d: no abort-SQ request for SQ 1 while the FTL held three of its writes", round);
+      return false;
+    }
     int reached = 0;
-    for (size_t i = 3; i < aborted.size(); ++i) reached += watch.cqes[RefModel::key(1, aborted[i])].reached_ftl;
-    std::printf("delete_sq_states round %d: %d of the 4 flushes at the stalled port reached the FTL\n", round, reached);
+    for (uint16_t cid : aborted) {
+      const AbortWatch::Seen& seen = watch.cqes[RefModel::key(1, cid)];
+      uint64_t at = watch.sent_cycle(1, cid);
+      if (at && at >= abort_sq->second)
+        TB_ERROR("round %d: SQ 1 CID %u was sent in cycle %" PRIu64 ", after the abort-SQ request in cycle %" PRIu64,
+                 round, cid, at, abort_sq->second);
+      if (seen.reached_ftl && !seen.ftl_completed)
+        TB_ERROR("round %d: SQ 1 CID %u reached the FTL but completed ahead of its FTL completion", round, cid);
+      if (cid == offer && !seen.reached_ftl)
+        TB_ERROR("round %d: SQ 1 CID %u stood offered when the Delete was fetched but never reached the FTL", round,
+                 cid);
+      if (std::count(queued.begin(), queued.end(), cid)) reached += seen.reached_ftl;
+    }
+    std::printf("delete_sq_states round %d: %d of the 4 flushes at the stalled port reached the FTL, the offered one "
+                "included\n",
+                round, reached);
     env.ftl->hold_completions = false;
     env.ftl->may_transfer = nullptr;
     env.ftl->status_hook = nullptr;
