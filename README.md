@@ -178,6 +178,7 @@ on both builds. These are listed as known failures and do not fail CI.
 - Client `sx_regs`, `sx_cpl`, `sx_adm`, `sx_sqf` and boot `sx_regs`, `sx_arb`, `sx_adm`, `sx_dma`, `sx_buf` are over their unit budgets, mostly for tables kept in flops and the slot checks of `sx_dma` (`doc/signoff.rst` gives each reason). The builds are within their limits.
 - The client macro bytes of `sx_cmd`, `sx_cpl` and `sx_adm` exceed the per-unit macro shares of the design review, because `make area` checks only the build total.
 - A second FTL completion for a slot whose first completion is held in `sx_dma` is dropped and reported (event 9 with bit 15), unless the requests the first one waits for have answered by then.
+- A firmware answer held over an open transfer request of its slot also holds every answer behind it and raises no event, because it waits at the head of the answer queue.
 - `a_no_answer_over_open_transfer` does not see a firmware answer that `sx_adm` drops, and no assertion checks that an unowned request (status 4) holds the answer, because the check sees the answer only through the ownership clear. The `sx_dma` testbench checks the second case.
 - The last three rounds of `delete_sq_walk` need the walker to read the next list line ahead, so a change to the read-ahead can leave the Delete's wait for list reads untested.
 - BAR0 takes no write beat for up to 8 cycles while a pick or a Create I/O CQ waits, so WREADY was low in about 45% of storm cycles on the client and 34% on boot (`sx_arb` testbench).
