@@ -1,0 +1,247 @@
+Sign-off
+========
+
+Sign-off covers synthesis and static timing of both whole builds, a layout of
+every unit alone, and a simulation of both synthesized netlists. Everything
+runs through the stock OpenROAD flow scripts in ``$FLOW_HOME`` on the ASAP7
+platform, with one clock of 2,778 ps (360 MHz), the flow configuration in
+``syn/config.mk`` and the constraints in ``syn/constraint.sdc``. The reasons for the
+port delays, the clock-tree clustering, the hold margin and the row halo
+around macros are given beside those settings.
+
+Synthesis and timing
+--------------------
+
+``make synth`` keeps each unit of ``sx_nvme`` as a module of its own
+(``syn/keep_units.tcl``), so the Yosys report counts cells per unit.
+``make area`` prints that table again beside the unit budgets of
+``syn/budgets.txt``. It fails when the build is over its cell limit or over
+40 KiB of macros, and counts the units over their own budgets without
+failing on them. Cells
+exclude the RAM macros, and macro bytes count each macro at its full
+capacity.
+
+``make sta`` times ``1_2_yosys.v`` with the SDC and the slow-corner
+libraries of the flow, and fails when any setup slack is negative.
+``SYNTH_RESULTS=<folder>`` points it at another synthesis result. Recovery
+and removal are not checked, because the reset net is not buffered before
+placement. Hold is not checked before layout.
+
+The table gives one ``make synth`` and ``make sta`` of each whole build on
+the same RTL. Cells are given with the unit budget, and slack is the worst
+setup slack of the unit's endpoints in ps.
+
+=====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
+unit                   client cells (budget)  client flops  client macro bytes  client slack  boot cells (budget)  boot flops  boot macro bytes  boot slack
+=====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
+``sx_regs``            16,734 (11,000)        2,489         1,392               750.4         11,033 (8,000)       1,781       920               1,134.1
+``sx_ctl``             242 (300)              27            0                   1,311.3       239 (300)            27          0                 1,569.5
+``sx_arb``             28,436 (30,000)        3,344         920                 814.3         10,427 (6,000)       1,481       0                 1,317.6
+``sx_sqf``             10,020 (10,000)        1,618         736                 1,425.4       6,493 (7,000)        1,001       552               1,661.0
+``sx_cmd``             8,900 (9,000)          1,602         7,432               1,433.6       7,880 (8,000)        1,527       3,040             1,062.5
+``sx_adm``             10,353 (9,000)         1,471         1,472               761.7         6,720 (6,000)        1,138       552               1,023.1
+``sx_prp``             20,529 (26,000)        2,821         920                 722.2         10,667 (12,000)      1,515       736               1,600.4
+``sx_hmb``             3,575 (5,000)          446           368                 1,166.1
+``sx_dma``             15,435 (17,000)        2,239         736                 479.6         12,478 (11,000)      1,853       736               533.0
+``sx_buf``             21,037 (32,000)        2,554         18,616              1,010.7       14,131 (14,000)      1,814       18,616            897.3
+``sx_cpl``             34,385 (28,000)        4,626         4,136               949.9         8,345 (11,000)       1,219       1,432             937.7
+``sx_irq``             2,774 (3,000)          389           184                 1,110.9       1,392 (1,500)        246         184               1,356.1
+``sx_nvme`` top level  99                     1                                               107                  1
+ports                                                                           589.2                                                            667.8
+total                  172,519 (200,000)      23,627        36,912              479.6         89,912 (90,000)      13,603      26,768            533.0
+=====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
+
+The client macros are 42 ``fakeregfile_32x46``, 7 ``fakeregfile_64x64``, 3
+``fakeregfile_128x64``, 3 ``fakeram_256x64`` and 2 ``fakeram7_256x256``. The
+boot macros are 34 ``fakeregfile_32x46``, 7 ``fakeram7_64x28``, 4
+``fakeram_256x128``, 2 ``fakeregfile_128x64`` and 1 ``fakeregfile_64x64``.
+The RAM wrappers put every array of 1,024 bits and more into macros, and the
+1R1W wrapper folds narrow tables into macro words through the write mask and
+picks the shape with the fewest macro bits.
+
+The worst path of client ``sx_adm`` ends at the write mask pins of the count
+RAM of ``sx_adm_queue``, from ``qid_q``. The worst path of boot ``sx_adm``
+(+1,023.1 ps) is the path through three units listed in the known issues of
+the README.
+
+Units over budget
+~~~~~~~~~~~~~~~~~
+
+Both builds are under their cell and macro limits, but nine units are over
+their own budgets:
+
+- ``sx_regs`` (both builds) keeps the firmware configuration registers and
+  the event queue in flops, because ``sx_cmd``, ``sx_prp``, ``sx_arb`` and
+  ``sx_irq`` read the configuration every cycle and the queue takes an event
+  from each of six sources in one cycle.
+- Client ``sx_cpl`` keeps the per-CQ allocation tail, phase and list head and
+  tail (about 1,900 flop bits) in flops. Its per-slot tables could be laid
+  out in 3,072 bytes with more writers on one word, which is not built.
+- Boot ``sx_arb`` keeps its 8-deep tables in flops, below the macro
+  threshold.
+- ``sx_adm`` (both builds) copies the opcode, CDW10, CDW11 and queue base of
+  both entry buffers into 228 flops for the hardware queue.
+- Boot ``sx_dma`` is 1,478 cells over. The slot ownership table (256 and 64
+  flops with its check) added about 2,000 cells on the client and 560 on
+  boot, the split into intake, flags and answer modules about 180 and 110,
+  and the completion gate about 2,100 and 1,900 cells and one
+  ``fakeregfile_32x46`` (184 bytes) on each build. The gate keeps a slot
+  copy, an entry number and two flags for each of its 16 contexts and its
+  input stage in flops.
+- Client ``sx_sqf`` (20 cells over) and boot ``sx_buf`` (131 over) went over
+  with no change to their RTL.
+
+Cell counts move between syntheses of units whose RTL has not changed. Two
+client syntheses that differed only in one flop and one gate of
+``sx_cmd_field`` gave ``sx_prp`` 20,128 and 20,478 cells and ``sx_sqf`` 9,780
+and 9,729, so the boot build, 88 cells under its limit, can go over it with a
+change elsewhere in the tree.
+
+The client macro bytes of ``sx_cmd`` (7,432), ``sx_cpl`` (4,136) and
+``sx_adm`` (1,472) are above the macro shares that the design review gives
+them (6,500, 3,500 and 1,024). ``syn/budgets.txt`` does not hold these shares
+and ``make area`` does not check them.
+
+Layout
+------
+
+A whole build (172,519 and 89,912 cells) does not fit one layout run on a
+24 GiB machine, where 60,000 ASAP7 cells already take 18 GB. We therefore lay
+out each unit alone, the twelve client units and the eleven boot units, from
+the same configuration and SDC. ``make pnr TOP=<unit> BUILD=<build>`` runs
+the flow from synthesis to detailed route and finish, and then
+``scripts/pnr_report.tcl`` on the flow's reports and final database. It
+prints cells, core area, utilization, unrouted nets, router DRC violations,
+and the worst and total negative setup and hold slack at the slow (WC) and
+fast (BC) corners. It fails on a missing report or figure, when a net is
+unrouted, when a DRC violation is left or when any slack is negative.
+
+A unit laid out alone sees the rest of the design only through the port
+delays of the SDC: 30% of the period as maximum and 2% as minimum delay on
+every input and output. They are measured from the clock at one of the
+unit's own flops (``-reference_pin``), so after clock-tree synthesis they
+start from that flop's insertion delay, as they would from the far-end flop
+in the whole build. The wires between units and the skew between the
+reference flop and the far-end flop are not measured.
+
+In ``syn/config.mk`` the clock tree clusters the clock pins of macros within 20 µm (``CTS_ARGS``), and
+hold repair aims at 20 ps (``HOLD_SLACK_MARGIN``). Every run with the margin
+ends with 9.7 ps or more of hold slack at the fast corner.
+
+Unit results
+~~~~~~~~~~~~
+
+Each row is one ``make pnr`` run of a unit alone. Cells include the buffers,
+clock buffers and tie cells of the layout and exclude RAM macros, fillers and
+tap cells. Utilization is the area of every instance, macros included, over
+the core area. Slack is in ps, as the worst slack and the total negative
+slack of the corner (worst / total). The set-up column gives ``current`` for
+the present ``syn/config.mk``, ``no margin`` for a run without the 20 ps hold
+margin, and ``stock tree`` for a run with the stock clock-tree clustering.
+The runs without the margin used the same unit RTL as the present tree.
+
+===========  ======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============  =====================  =====================================
+unit         build   cells   core area (µm²)  utilization  WC setup     WC hold   BC setup     BC hold   unrouted nets  DRC violations  set-up                 measured by
+===========  ======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============  =====================  =====================================
+``sx_regs``  client  19,750  7,572.6          42.5%        208.1 / 0    47.3 / 0  698.3 / 0    19.3 / 0  0              0               current                ``make pnr TOP=sx_regs BUILD=client``
+``sx_ctl``   client  294     71.0             46.7%        1,111.2 / 0  35.2 / 0  1,111.2 / 0  40.4 / 0  0              0               no margin              ``make pnr TOP=sx_ctl BUILD=client``
+``sx_arb``   client  31,448  10,532.3         42.2%        95.0 / 0     34.6 / 0  635.9 / 0    31.3 / 0  0              0               current                ``make pnr TOP=sx_arb BUILD=client``
+``sx_sqf``   client  11,745  4,393.7          44.2%        521.1 / 0    37.5 / 0  968.0 / 0    26.8 / 0  0              0               current                ``make pnr TOP=sx_sqf BUILD=client``
+``sx_cmd``   client  10,816  10,207.9         42.2%        454.5 / 0    42.3 / 0  811.2 / 0    22.3 / 0  0              0               current                ``make pnr TOP=sx_cmd BUILD=client``
+``sx_adm``   client  11,924  5,413.3          43.0%        306.9 / 0    43.6 / 0  730.2 / 0    21.1 / 0  0              0               current                ``make pnr TOP=sx_adm BUILD=client``
+``sx_hmb``   client  4,158   1,733.4          42.6%        350.4 / 0    44.8 / 0  757.3 / 0    30.0 / 0  0              0               no margin, stock tree  ``make pnr TOP=sx_hmb BUILD=client``
+``sx_dma``   client  21,274  6,534.8          45.5%        323.1 / 0    36.2 / 0  751.4 / 0    33.9 / 0  0              0               current                ``make pnr TOP=sx_dma BUILD=client``
+``sx_irq``   client  3,549   1,218.8          44.5%        918.2 / 0    33.7 / 0  1,025.2 / 0  27.4 / 0  0              0               no margin              ``make pnr TOP=sx_irq BUILD=client``
+``sx_ctl``   boot    289     67.8             47.8%        1,111.2 / 0  38.2 / 0  1,111.2 / 0  37.9 / 0  0              0               no margin              ``make pnr TOP=sx_ctl BUILD=boot``
+``sx_arb``   boot    11,200  3,509.1          42.5%        174.3 / 0    38.7 / 0  835.7 / 0    36.3 / 0  0              0               current                ``make pnr TOP=sx_arb BUILD=boot``
+``sx_sqf``   boot    7,680   2,957.0          43.7%        523.8 / 0    50.8 / 0  993.3 / 0    8.2 / 0   0              0               no margin, stock tree  ``make pnr TOP=sx_sqf BUILD=boot``
+``sx_cmd``   boot    9,566   6,495.5          42.8%        623.9 / 0    43.1 / 0  890.9 / 0    11.6 / 0  0              0               current                ``make pnr TOP=sx_cmd BUILD=boot``
+``sx_adm``   boot    7,715   3,096.6          43.1%        518.0 / 0    39.4 / 0  838.3 / 0    21.6 / 0  0              0               current                ``make pnr TOP=sx_adm BUILD=boot``
+``sx_prp``   boot    12,565  4,758.9          42.8%        896.7 / 0    33.4 / 0  1,007.7 / 0  9.7 / 0   0              0               current                ``make pnr TOP=sx_prp BUILD=boot``
+``sx_dma``   boot    16,923  5,481.0          45.1%        408.4 / 0    49.7 / 0  786.9 / 0    21.0 / 0  0              0               current                ``make pnr TOP=sx_dma BUILD=boot``
+``sx_buf``   boot    17,188  20,123.7         41.8%        542.6 / 0    44.8 / 0  848.6 / 0    35.5 / 0  0              0               current                ``make pnr TOP=sx_buf BUILD=boot``
+``sx_cpl``   boot    10,057  4,758.9          42.5%        271.8 / 0    39.8 / 0  723.8 / 0    5.8 / 0   0              0               no margin              ``make pnr TOP=sx_cpl BUILD=boot``
+``sx_irq``   boot    1,786   759.9            44.7%        913.5 / 0    44.5 / 0  1,023.2 / 0  29.0 / 0  0              0               no margin              ``make pnr TOP=sx_irq BUILD=boot``
+===========  ======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============  =====================  =====================================
+
+The ``sx_dma`` rows were laid out before an assertion was added to the
+simulation-only code of ``sx_dma``, which leaves the netlist unchanged.
+Detailed route of client ``sx_arb`` started from the saved global route of
+its first run, on the same RTL and set-up. Client ``sx_arb`` has 17.5 ps of
+setup slack after global route and 95.0 ps at the end. Its worst path starts
+at ``ctl_i`` and runs through the SQ configuration compare and the pick ring
+into the count table.
+
+Detailed route took 31 to 65 minutes and 3.3 to 5.4 GB for the passing units
+of 7,700 to 16,900 layout cells, and 98 and 155 minutes and 6.9 and 10.1 GB
+for client ``sx_regs`` (19,750 cells) and ``sx_arb`` (31,448), each on two
+threads with two other layouts beside it.
+
+Runs that did not finish
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four units have no passing layout: client ``sx_cpl`` (34,385 cells in
+synthesis), ``sx_buf`` and ``sx_prp``, and boot ``sx_regs``. Every run that
+ended before the end of detailed route is listed below, with the slack that
+the flow gave it after global route, at the worse of the two corners, in ps.
+A blank was not recorded. Each was a ``make pnr TOP=<unit> BUILD=<build>``
+run.
+
+===========  ======  ===  ============================================================  ========================  =======================  =========
+unit         build   run  ended                                                         setup after global route  hold after global route  set-up
+===========  ======  ===  ============================================================  ========================  =======================  =========
+``sx_cpl``   client  1    in the first detailed-route pass, without a result
+``sx_cpl``   client  2    stopped in the second detailed-route pass                     91.2                      18.3                     current
+``sx_buf``   client  1    stopped at the start of detailed route                        532.2                     0.8                      no margin
+``sx_buf``   client  2    out of memory in detailed route, at 9.1 GB                                                                       current
+``sx_prp``   client  1    stopped for time at the start of detailed route               486.8                     23.7                     current
+``sx_regs``  boot    1    stopped at the start of detailed route, older RTL
+``sx_regs``  boot    2    stopped in detailed route                                     464.5                     26.0
+``sx_regs``  boot    3    stopped for time in the third detailed-route pass             464.5                     26.0                     current
+``sx_dma``   client  1    stopped in the second detailed-route pass, under 600 MB free
+``sx_arb``   client  1    stopped at the start of detailed route, resumed (see above)   17.5                                               current
+===========  ======  ===  ============================================================  ========================  =======================  =========
+
+A release needs every unit of both builds through ``make pnr``.
+
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the ``1_2_yosys.v`` netlist of both builds, and runs
+``make synth`` first for a build whose netlist is older than the RTL. Two
+checks run on each netlist:
+
+- The harness runs ``rw_multi`` unchanged, with seed 1 on the client build
+  and seed 3 on the boot build: PRP reads and writes on two to four I/O
+  queues, admin commands to firmware, CQEs and MSI-X, under the same
+  reference-model checks as in RTL simulation. ``tb_top.sv`` needs no change,
+  because the netlist keeps each port struct as one vector with the same
+  bits. Every flop starts at a random value.
+- Icarus starts the netlist with every flop and macro output at X and every
+  input idle (``gls_idle.sv``), runs the clock for 4 cycles, holds ``rst_n``
+  low for 16 and checks that each of the 26 valid, ready, interrupt and status
+  outputs of ``sx_nvme`` is 0 or 1 in the last reset cycle and in each of the
+  100 cycles after it (``gls_xcheck.sv``).
+
+Icarus takes the platform's standard-cell models. The Verilator model takes
+each cell from its function in the platform's Liberty files, which Yosys
+flattens into the units, because Verilator did not get through the platform's
+models of a whole build in reasonable time (27 minutes to convert them on the
+client netlist, and 13 of about 290 C++ files compiled 15 minutes later).
+Both simulators use the macro models of ``dv/unit/ram``, which ``tb_ram``
+checks against the RAM wrappers for every macro shape the two builds use. A
+disabled macro port gives random bits in Verilator and X in Icarus.
+
+Without synthesis, and with two compile jobs and four layout runs beside it
+(a load of about 9), ``make gls`` took 19 minutes on the client netlist and
+10 on boot.
+
+The simulation has no delays, so it checks the function of the netlist, not
+its timing. The reset check drives no traffic, so a flop without reset that
+stays X after reset is found only when it reaches a control output while the
+inputs are idle.
+
+Every run of the ``make -C dv/tb test`` lists was also run once on the
+``make gls`` binaries of an older RTL, before the completion gate of
+``sx_dma``. All 96 client runs and 78 boot runs passed. No make target
+repeats this, and it has not been run on the present RTL.
