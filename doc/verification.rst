@@ -9,9 +9,27 @@ ownership and exactly-once completion are also proved by ``make formal``
 (see Formal proofs), and the queue protocol is model-checked by ``make model``
 (see Protocol models). The top-level tests and their stimulus are listed in
 ``dv/tb/README.rst``, and runs that fail as known issues in ``KNOWN`` of
-``dv/tb/Makefile`` and in ``dv/known_issues.txt``. This note covers how we
-measure what the tests reach: line and branch coverage of the RTL, and the cover
-points of the test plan.
+``dv/tb/Makefile`` and in ``dv/known_issues.txt``.
+
+Test runs
+---------
+
+``make test`` builds every unit testbench in ``dv/unit`` for the client
+build, and for the boot build as well when it reads the package, and runs
+each on seeds 1 to 4 (or the seeds of its ``seeds`` file). It then runs the
+top-level lists of ``dv/tb/Makefile``: 137 runs on the client build and 119
+on boot, each a test name and a seed. Every run starts from random register
+state (``+verilator+rand+reset+2``) with assertions on. A unit run fails past
+600 s of wall time and a top-level run past 900 s. The 8 runs listed as known
+failures print ``XFAIL`` and do not fail the target.
+
+``lat_idle``, ``perf_small``, ``doorbell_storm``, and on the client build
+``perf_4k`` and ``perf_sgl``, fail when a figure misses its target.
+``perf_4k`` and ``perf_sgl`` run 2,000 commands per direction in
+``make test``. ``make perf`` runs ``perf_4k`` on both builds and ``perf_sgl``
+on the client with the use case's 20,000 commands per direction, the three
+side by side, in a build without coverage. It fails when a client figure
+misses its target or a run prints no figure.
 
 Coverage flow
 -------------
@@ -184,8 +202,7 @@ Completions ahead of their transfers
 An FTL completion can be taken while a transfer request of its slot is still
 open. The CQE must then wait for every answer of the slot, and the slot must
 not be dispatched again before that. We check it with the tests below, on
-both builds. The first three failed on the design before the completion
-gate of ``sx_dma``, with the stimulus and what was seen in
+both builds. The stimulus of the first three is in
 ``dv/tests/cases/cpl_open_xfer.txt``.
 
 .. list-table::
@@ -217,10 +234,10 @@ Firmware can write the answer of an admin command while a transfer request
 of its slot is open. The answer must then wait at the head of the answer
 queue, so the CQE comes after the request's data. We check it on both
 builds with the tests below, which control the cycle of the request
-handshake and of the MBX_ANSWER write. Both fail on the design before the
-rule was built, with the stimulus and what was seen in
+handshake and of the MBX_ANSWER write. Their stimulus is in
 ``dv/tests/cases/admin_answer_open.txt``. The host memory check above
-covers admin commands as well, and is what reports the failure. The
+covers admin commands as well, and is what reports a CQE ahead of its data.
+The
 assertion ``a_no_answer_over_open_transfer`` of ``sx_dma`` checks the rule
 for owned requests in every run, including an answer taken in the cycle
 the last request's answer is taken, which neither test notices.
@@ -261,8 +278,10 @@ inputs from the outputs of the same cycle and flips each input once more
 in every cycle, with the design evaluated again at clk low, so a
 combinational path shows as an output that moves (see ``dv/tb/README.rst``).
 It runs over held completions and answers of status 4 with event 6. It
-finds a path only in the states that its traffic reaches, so it does not
-replace a structural check of the netlist.
+finds a path only in the states that its traffic reaches. ``make elab``
+checks the same rule on the whole elaborated design of each build, with every
+flop and RAM macro removed, so that no FTL output may stay in the
+combinational cone of another stream's input.
 
 Abort and queue deletion
 ------------------------
@@ -353,11 +372,10 @@ The totals of the last ``make coverage`` are in the measured results of the
 README, and the cover-point counts of a run are in
 ``build/coverage/report/cover.txt``.
 
-The per-unit figures below are from an earlier run, one ``.ci/run`` on a
-clean clone of the design after the area rework, which ran ``make test`` and
-then ``make coverage``. Its totals were 95.4% of lines (3,108 of 3,257) and
-94.9% of branches (4,926 of 5,192), with 39 of 39 cover points hit. Each row
-merges all files of the unit, both builds and its unit testbench.
+The per-unit figures below are from a ``.ci/run`` on older RTL, whose totals
+were 95.4% of lines (3,108 of 3,257) and 94.9% of branches (4,926 of 5,192),
+with 39 of 39 cover points hit. Each row merges all files of the unit, both
+builds and its unit testbench.
 
 .. list-table::
    :header-rows: 1
@@ -408,7 +426,7 @@ merges all files of the unit, both builds and its unit testbench.
      - 97.0%
      - 92.5%
 
-In that run the lowest unit was ``sx_cmd`` (85.2% of lines). The per-file
+The lowest unit was ``sx_cmd`` (85.2% of lines). The per-file
 counts are in the report that ``make coverage`` writes to
 ``build/coverage/report``, and the annotated sources in
 ``build/coverage/report/annotate`` show which blocks are missed. Which blocks
@@ -417,9 +435,9 @@ these are has not been looked into.
 Cost
 ----
 
-We measured on the eight-core machine the team shares, under a load of 14 to
-19, so wall times vary by a third from run to run. Processor time is the
-steadier figure.
+These figures are from an older tree with 157 top-level runs, measured on a
+shared eight-core machine under a load of 14 to 19, so wall times vary by a
+third from run to run. Processor time is the steadier figure.
 
 .. list-table::
    :header-rows: 1
@@ -452,7 +470,7 @@ testbench builds, one at a time with two compile threads each, take most of
 it. The top-level runs, two at a time, took 8.7 minutes. With every
 testbench already built, ``make test`` took 7.2 minutes of wall time.
 
-The unit testbench models are now compiled at ``-O0``. Verilator turns each
+The unit testbench models are compiled at ``-O0``. Verilator turns each
 testbench's ``initial`` block, with its tasks inlined, into C++ coroutines of
 tens of thousands of lines, and ``-O1`` spends most of the build on them. We
 measured eight builds both ways at a load of about 30, in processor seconds
@@ -528,40 +546,31 @@ or in one exact cycle:
 Gate-level simulation
 ---------------------
 
-``make gls`` simulates the synthesized netlist of each build, the
-``1_2_yosys.v`` that ``make synth`` writes, and synthesizes the build first
-when its netlist is older than the RTL. Two checks run on each netlist:
+``make gls`` runs ``rw_multi`` and a reset check from X on the synthesized
+netlist of each build. Its method and limits are given in the sign-off note.
+It is not part of CI, because it builds a Verilator model of each netlist.
 
-- The harness runs ``rw_multi`` unchanged, with seed 1 on the client build
-  and seed 3 on the boot build: PRP reads and writes on two to four I/O
-  queues, admin commands to firmware, CQEs and MSI-X, under the same
-  reference-model checks as in RTL simulation. ``tb_top.sv`` needs no change,
-  because the netlist keeps each port struct as one vector with the same
-  bits. Every flop starts at a random value.
-- Icarus starts the netlist with every flop and macro output at X and every
-  input idle (``gls_idle.sv``), runs the clock for 4 cycles, holds ``rst_n``
-  low for 16 and checks that each of the 26 valid, ready, interrupt and status
-  outputs of ``sx_nvme`` is 0 or 1 in the last reset cycle and in each of the
-  100 cycles after it (``gls_xcheck.sv``).
+Continuous integration
+----------------------
 
-Icarus takes the platform's standard-cell models from
-``$FLOW_HOME/platforms/asap7/verilog/stdcell``. Verilator could not use them
-in reasonable time: on the client netlist it took 27 minutes to convert them
-and had compiled 13 of about 290 C++ files after another 15 minutes. The
-Verilator model therefore takes each cell from its function in the
-platform's Liberty files, which Yosys flattens into the units. Both simulators
-use the macro models of ``dv/unit/ram``, which ``tb_ram`` checks against the
-RAM wrappers for every macro shape the two builds use. A disabled macro port
-gives random bits in Verilator and X in Icarus.
+CI runs ``.ci/run`` on a clean clone. It installs the system packages it
+needs, ccache among them, and fails when Verilator, slang, Yosys, SymbiYosys
+or eqy is missing. It sets ``JOBS`` to the number of cores and runs
+``make lint elab``, then ``make test formal mutants``, and then
+``make coverage`` on the data of that ``make test``. The three middle targets
+run side by side, and their builds, simulations and proofs take turns in one
+pool of ``JOBS`` slots, the jobserver of that ``make -j``
+(``scripts/slot``). When ccache is installed, ``make`` puts it in front of
+the compiler of every Verilator build. The wall and processor time of every
+build, run and proof goes to ``build/times.txt``.
 
-We also ran every run of the ``make -C dv/tb test`` lists once on the
-binaries that ``make gls`` builds, with the arguments of ``make test``, on
-the netlists of an earlier RTL, before the completion gate of ``sx_dma``:
-all 96 client runs and 78 boot runs passed, and ``perf_4k`` and ``perf_sgl``
-gave the same figures as on the RTL. This is not repeated by any make
-target, and it has not been run on the current RTL.
+``make perf``, ``make gls``, ``make model``, ``make synth``, ``make sta`` and
+``make pnr`` are not run by CI.
 
-The simulation has no delays, so it checks the function of the netlist, not
-its timing. The reset check drives no traffic, so a flop without reset that
-stays X after reset is found only when it reaches a control output while the
-inputs are idle.
+One ``.ci/run`` on a clean clone took 1,373 s on 8 cores, with two layout
+runs of two threads each beside it. It ran lint, elaboration, 389 test runs
+(8 of them the known failures), 6 proofs, 32 mutant rows and coverage. The
+tree differed from the present one only in two test helpers, since moved
+into ``dv/tb/tests_common.cpp``, and twelve runs of the tests that use them
+gave the same results afterwards. The longest chain in that run was the
+``-O1`` build of ``tb_arb`` followed by the rebuild for its mutant row.
