@@ -173,10 +173,10 @@ The invariants are:
 Each invariant is also a concurrent assertion of the checker, so
 ``dv/unit/cpl_once`` checks them at the client size in simulation.
 
-The CQE contents and position are proved to a bounded depth only. Two
-attempts at an unbounded proof were made with the task ``cpl_once:cqe_prove``.
-The first used the invariants above and failed induction on ``cqe_in_place``.
-The second added two more, which ``dv/unit/cpl_once`` also checks:
+The CQE contents and position are proved to a bounded depth only. The task
+``cpl_once:cqe_prove`` of ``cpl_once.sby`` tries the unbounded proof. With the
+invariants above alone, induction fails on ``cqe_in_place``, so it adds two
+more, which ``dv/unit/cpl_once`` also checks:
 
 - the parsed and result words hold the shadow's CID, SQID, status, DW0 and
   error for every parsed or pending slot, the CQ base, size and valid bit match the CQ model,
@@ -252,20 +252,17 @@ cores.
      - reached at step 7
      - 5 s
 
-The ``sx_sqf`` rows were run two tasks at a time on 2 cores. The ``cpl_once``
-rows are for the RTL that builds each CQE at its turn, and they were run one at
-a time on a loaded machine. Every ``cpl_once`` task reads the design through
-``memory_map``, because the walk along the link RAM reads a RAM word at an
-address taken from another word of the same RAM, which the SMT back end
-otherwise rejects as a loop. The bounded check that ``cpl_once:prove``
-replaces took more than 1,200 s to pass step 14 with this RTL before
-``memory_map`` was added, and was dropped.
+The ``sx_sqf`` rows were run two tasks at a time on 2 cores, and the
+``cpl_once`` rows one at a time on a loaded machine. Every ``cpl_once`` task
+reads the design through ``memory_map``, because the walk along the link RAM
+reads a RAM word at an address taken from another word of the same RAM, which
+the SMT back end otherwise rejects as a loop.
 
 Slot ownership in ``sx_sqf`` and exactly-once completion in ``sx_cpl`` are
 proved for every depth. The CQE contents stay bounded (see above).
 
-We checked that the ``sx_sqf`` induction is not vacuous by proving two planted
-faults on copies of ``sx_sqf`` (the pop reading the window place after the
+We checked by hand, with no make target, that the ``sx_sqf`` induction is not
+vacuous by proving two planted faults on copies of ``sx_sqf`` (the pop reading the window place after the
 head, and a drop push that skips the window when a completion push comes in
 the same cycle). Both runs end undecided with a failed induction step and
 therefore fail the target.

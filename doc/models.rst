@@ -106,8 +106,7 @@ sx_queue       pass    7,920,684  38,023,548  220
 sx_cpl_pipe    pass    36,936     203,760     1
 ============== ======= ========== =========== ==========
 
-The ``sx_cpl_pipe`` row was measured again after the link forward left the
-model, and the ``sx_queue`` row is from the run before.
+Both rows are for the committed models, from two separate runs.
 
 Rumur's deadlock detection cannot fire in either model, because some rule (mask and
 CC.EN in the queue model, an idle clock in the pipeline model) is always enabled.
@@ -128,13 +127,12 @@ commands outstanding per SQ     2 on SQ 0, 1 on SQ 1   limited by credit
 MSI-X vectors                   1                      not modelled
 =============================== ====================== =================
 
-The queue model was cut down to stay within five minutes. The shutdown and late
-doorbell states took it from 3,902,652 to 7,920,684 states. It leaves out:
+The queue model was cut down to stay within five minutes. It leaves out:
 
-- a third slot: with one CQ of three entries at most two commands hold slots, and
-  before the shutdown states were added a run with three slots gave the same
-  3,902,652 states as two, so the free-slot term
-  of the batch is never the smallest one here;
+- a third slot: with one CQ of three entries at most two commands hold slots. On
+  the model without its shutdown states, three slots gave the same 3,902,652
+  states as two, so the free-slot term of the batch is never the smallest one
+  here;
 - local parse errors (they use the same append path as an FTL completion and are an
   append source in the pipeline model);
 - the admin queue itself: Delete I/O SQ reaches ``sx_adm`` directly and its
