@@ -190,6 +190,7 @@ on both builds. These are listed as known failures and do not fail CI.
 - `sx_cpl` takes at most one CQE every three cycles on its write port, because a CQE is read, captured and offered. No target is affected.
 - A walker context gives one segment every five cycles for PRP list pages and small SGL blocks, because it has one operation in flight, and `sx_hmb` translates one request at a time (HMB read ID 53 is unused).
 - With three walker contexts (boot: two), transfers over PRP lists overlap their list reads less, and their throughput was not measured.
+- 14 of the 32 mutant rows are control, fewer than the half that was drawn, because six of the eight rows that left the table were control rows.
 - `make formal` proves the CQE contents and position of `sx_cpl` only to 12 steps, because the induction step gave no answer.
 - The `sx_sqf` slot proof does not reach the refill of the head window from the free-list RAM, because at the proof size the window holds the whole free list.
 - The queue-protocol model leaves out the abrupt shutdown, which drains as a CC.EN clear does, and the other cases listed in the protocol models note. It takes 220 s on two threads against its five-minute limit.
