@@ -1092,9 +1092,11 @@ admin commands. Once firmware has acknowledged through FW_CTRL[2], every slot
 except the parked ones is free, no message is pending and every host request
 has its response, CSTS.SHST becomes 10b. From then on doorbells are ignored
 and nothing is posted, parked answers included, until CC.EN is cleared, which
-drains the parked slots. A vector mask cleared in that time clears the
-vector's PBA bit as usual, but its message is dropped, so no message of the
-old enable is sent after the next one. A tail doorbell
+drains the parked slots. A vector that opens in that time, because its mask
+or the function mask is cleared or MSI-X is enabled, loses its PBA bit as
+usual, but its message is dropped, so no message of the old enable is sent
+after the next one. The same holds for a vector that opens during a drain or
+while CSTS.RDY is 0. A tail doorbell
 written once a drain or a normal shutdown has begun never leads to a fetch.
 An abrupt shutdown sets SHST to 01b, drains, and then
 sets SHST to 10b with CSTS.RDY still 1. After an abrupt shutdown no host

@@ -386,11 +386,6 @@ module sx_regs
   assign table_rvector = VEC_W'(rd1_addr_q[12:4]);
   assign table_re = rd1_valid_q && is_table(rd1_addr_q[ADDR_W-1:4]);
 
-  // A CC.EN set again during the drain that ends the halt does not count.
-  logic halted;
-
-  assign halted = cc_q.en && csts_i.rdy && (csts_i.shst == SX_SHST_COMPLETE) && !ctl_i.drain;
-
   sx_regs_msix #(
       .CFG(CFG)
   ) u_msix (
@@ -398,7 +393,6 @@ module sx_regs
       .rst_n          (rst_n),
       .pcie_i         (pcie_i),
       .ctl_i          (ctl_i),
-      .halted_i       (halted),
       .host_we_i      (table_we),
       .host_wvector_i (table_wvector),
       .host_wword_i   (wr_addr[3]),

@@ -9,7 +9,6 @@ module sx_regs_msix
 
     input sx_pcie_t pcie_i,
     input sx_ctl_t  ctl_i,
-    input logic     halted_i, // normal or abrupt shutdown complete, CC.EN still set
 
     // host table writes
     input logic                                host_we_i,
@@ -96,7 +95,7 @@ module sx_regs_msix
   logic [VECTORS-1:0] pending_open;
   logic [VECTORS-1:0] release_pick;
   logic [VECTORS-1:0] release_now;
-  logic [VECTORS-1:0] unmask_drop;
+  logic [VECTORS-1:0] stopped_drop;
   logic [VECTORS-1:0] grant;
   logic [VECTORS-1:0] pba_next;
 
@@ -117,25 +116,24 @@ module sx_regs_msix
   assign open = ~mask_next & {VECTORS{function_open}};
 
   // Pending vectors leave one per cycle, lowest number first. An unmask write
-  // or a fire on a pending open vector releases it at once as well. Nothing
-  // leaves while ctl.run is low, because a drain drops the messages and no host
-  // write may follow the end of a drain. Such a vector leaves after the next
-  // enable.
+  // or a fire on a pending open vector releases it at once as well.
   assign pending_open = pba_q & open & {VECTORS{ctl_i.run}};
   assign release_pick = lowest_set(pending_open);
   assign release_now = pending_open & (release_pick | mask_write_hit | fire_hit);
 
-  // Once a shutdown has completed nothing may be posted until CC.EN falls. An
-  // unmask in that time clears the PBA bit and drops the message, because it
-  // would otherwise leave ahead of the CQEs of the next enable.
-  assign unmask_drop = pba_q & open & mask_write_hit & {VECTORS{halted_i}};
+  // While ctl.run is low a vector that opens loses its PBA bit and its message,
+  // and a fire is dropped. A drain drops every message, and after SHST 10b or
+  // a disable nothing may be posted before the next enable, which must not
+  // start with a message of the old one.
+  assign stopped_drop = pba_q & open & {VECTORS{!ctl_i.run}};
 
   // A fire on an open vector whose message is still queued rides on that message.
   // The issue report comes one cycle late, so a message taken by the host mux in
   // the cycle a CQE was reported still counts as queued and follows that CQE.
   assign fire_merge = fire_hit & open & queued_q;
-  assign grant = (fire_hit & open & ~fire_merge) | release_now;
-  assign pba_next = (pba_q & ~release_now & ~unmask_drop) | (fire_hit & ~open);
+  assign grant = (fire_hit & open & ~fire_merge & {VECTORS{ctl_i.run}}) | release_now;
+  assign pba_next = (pba_q & ~release_now & ~stopped_drop) |
+      (fire_hit & ~open & {VECTORS{ctl_i.run}});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,10 +342,8 @@ module sx_regs_msix
   assign msg_o = msg_head.msg;
   assign msg_vector_o = msg_head.vector;
 
-  // A pending vector that the function and its mask already allow counts as
-  // busy while it can leave.
-  assign idle_o = (granted_q == '0) && !read_in_flight_q && !msg_valid_o &&
-      (!ctl_i.run || ((pba_q & ~mask_q & {VECTORS{function_open}}) == '0));
+  // A release in this cycle's write already counts as busy.
+  assign idle_o = (granted_q == '0) && !read_in_flight_q && !msg_valid_o && (pending_open == '0);
 
   logic unused_inputs;
   assign unused_inputs = ^{pcie_i.bus_master_en, pcie_i.mps, pcie_i.mrrs, pcie_i.flr_req,

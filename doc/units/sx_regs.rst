@@ -114,13 +114,11 @@ Controller state changes
    * - event
      - effect
    * - ``ctl.run`` low
-     - no PBA bit is released, because a drain drops the messages and no host
-       write may follow its end. An open pending vector then leaves after the
-       next enable and does not hold ``idle_o`` low.
-   * - halted (CC.EN and CSTS.RDY set, SHST 10b, no drain)
-     - an unmask write on an open pending vector clears its PBA bit and drops
-       the message, because nothing may be posted until CC.EN falls and the
-       message would otherwise leave ahead of the next enable's CQEs
+     - a fire is dropped and sets no PBA bit. A pending vector that opens
+       (unmask write, function mask clear or MSI-X enable) has its PBA bit
+       cleared and its message dropped. A drain drops every message, and
+       after SHST 10b or while disabled nothing may be posted before the
+       next enable, which must not begin with a message of the old one.
    * - ``ctl.clear``
      - queued bits, event queue, answer queue, fatal flag and HMB_CTRL[0]
        cleared. Events of the clear cycle are kept.
@@ -178,7 +176,7 @@ Hazards
 - A message read in the cycle of a host write to that entry returns the old
   words. An unmask write has always landed before its own read.
 - ``idle_o`` stays low while an open vector is still pending and
-  ``ctl.run`` is high.
+  ``ctl.run`` is high, from the cycle of the write that opens it.
 - Doorbells are dropped while ``ctl.run`` is low. A beat with a partial dword
   write is ignored in that dword and reported once as ``SX_EV_BAR_ACCESS``
   with the beat address. A doorbell for a queue number the QID field cannot
@@ -199,5 +197,6 @@ Not built
 
 The unit testbench is ``dv/unit/regs``. Besides the register map, doorbells,
 bursts and MSI-X offsets, it checks fire merging, the FLR and plain clears, the
-CC rules, an unmask after a completed shutdown, the firmware handshakes, the
-HMB registers with ``hmb_busy_i``, and events in the cycle of a clear.
+CC rules, vectors opened in a drain, after a completed shutdown and with CC.EN
+clear, the firmware handshakes, the HMB registers with ``hmb_busy_i``, and
+events in the cycle of a clear.

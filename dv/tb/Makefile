@@ -86,9 +86,6 @@ RUN_TIMEOUT  ?= 900
 GLS_TIMEOUT  ?= 3600
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
 KNOWN        ?=
-# A PBA bit released in a CC.EN clear drain, or by the function mask once SHST reads 10b, stays set and sends its
-# message after the next enable, before any CQE of it
-KNOWN        += $(foreach r,$(MSIX_RUNS),client:$(r) boot:$(r))
 # An Abort whose SQID is past the I/O queue count asks the FTL about the SQ of its low SQID bits
 KNOWN        += client:abort_sqid_past:1 boot:abort_sqid_past:1
 

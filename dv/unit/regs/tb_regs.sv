@@ -527,6 +527,7 @@ module tb_regs;
   endfunction
 
   logic [VECTORS-1:0] m_last_grant;
+  logic [VECTORS-1:0] m_last_release;
 
   function automatic void m_msix_step();
     logic [VECTORS-1:0] mask_next = m_mask;
@@ -544,16 +545,14 @@ module tb_regs;
     open = ~mask_next & {VECTORS{pcie.msix_en && !pcie.msix_fmask}};
     pending_open = m_pba & open & {VECTORS{ctl.run}};
     released = pending_open & (lowest(pending_open) | fired | written);
-    granted = (fired & open & ~m_queued) | released;
+    granted = (fired & open & ~m_queued & {VECTORS{ctl.run}}) | released;
     if ((fired & open & m_queued) != '0) merges++;
     m_last_grant = granted;
-    m_pba = (m_pba & ~released) | (fired & ~open);
+    m_last_release = released;
 
-    // After SHST reads 10b and until CC.EN falls, an unmask clears the PBA bit
-    // and its message is dropped.
-    if (m_cc[0] && csts.rdy && csts.shst == SX_SHST_COMPLETE && !ctl.drain) begin
-      m_pba = m_pba & ~(written & open);
-    end
+    // In a drain, after SHST reads 10b and while disabled, nothing is sent or
+    // pended. A vector released then loses its PBA bit and its message.
+    m_pba = (m_pba & ~released & ~(open & {VECTORS{!ctl.run}})) | (fired & ~open & {VECTORS{ctl.run}});
     m_mask = mask_next;
     m_granted = m_granted | granted;
     if (issued_valid) m_queued[issued_vector] = 1'b0;
@@ -636,6 +635,7 @@ module tb_regs;
       m_msix_step();
       if (msix_grant !== m_last_grant)
         fail($sformatf("grant_o %h, model %h", msix_grant, m_last_grant));
+      if (m_last_release != '0 && idle) fail($sformatf("idle_o high while vectors %h leave the PBA", m_last_release));
       mask_write_next = 0;
 
       if (aw_fire)

@@ -948,33 +948,71 @@ task automatic test_flr_clear();
   bar_read_check(16'h4000, 8'(2 * VECTORS - 1), 3'd3, "table written after FLR");
 endtask
 
-// A pending vector unmasked while ctl.run is low leaves only when run rises again.
-task automatic test_release_held();
+// A pending vector that opens in a drain loses its PBA bit and sends nothing,
+// then or after run rises, whether its mask, the function mask or MSI-X enable
+// opened it. A fire while run is low sends nothing and sets no PBA bit.
+task automatic test_release_stopped();
   int v = 3;
   int previous;
   write_table_entry(v, 1'b1);
   bar_drain();
+  for (int round = 0; round < 3; round++) begin
+    fire(v);
+    repeat (3) @(negedge clk);
+    if (!m_pba[v]) fail("masked fire set no PBA bit");
+    previous = messages[v];
+    if (round != 0) begin
+      pcie.msix_fmask = (round == 1);
+      pcie.msix_en = (round != 2);
+      set_mask(v, 1'b0);
+      bar_drain();
+      repeat (3) @(negedge clk);
+      if (!m_pba[v]) fail("PBA bit lost by an unmask under a closed function");
+    end
+    @(negedge clk);
+    ctl.run = 1'b0;
+    ctl.drain = 1'b1;
+    repeat (2) @(negedge clk);
+    if (round == 0) begin
+      set_mask(v, 1'b0);
+      bar_drain();
+    end else begin
+      pcie.msix_fmask = 1'b0;
+      pcie.msix_en = 1'b1;
+    end
+    repeat (20) @(negedge clk);
+    if (m_pba[v]) fail($sformatf("round %0d: model PBA bit kept by a release in a drain", round));
+    bar_read_check(16'h6000, 8'd0, 3'd3, "PBA after a release in a drain");
+    if (!idle) fail("idle_o low after a release in a drain");
+
+    // Fires in the drain, on the open vector and then masked
+    fire(v);
+    set_mask(v, 1'b1);
+    bar_drain();
+    fire(v);
+    repeat (3) @(negedge clk);
+    if (m_pba[v]) fail("fire in a drain set the PBA bit");
+    bar_read_check(16'h6000, 8'd0, 3'd3, "PBA after fires in a drain");
+    ctl.drain = 1'b0;
+    @(negedge clk);
+    ctl.run = 1'b1;
+    repeat (20) @(negedge clk);
+    if (messages[v] != previous) fail($sformatf("round %0d: message of a vector released in a drain", round));
+  end
+
+  // Running, the release leaves at once and idle_o drops in the write cycle
   fire(v);
   repeat (3) @(negedge clk);
-  previous = messages[v];
-  @(negedge clk);
-  ctl.run = 1'b0;
   set_mask(v, 1'b0);
   bar_drain();
-  repeat (20) @(negedge clk);
-  if (messages[v] != previous) fail("release while ctl.run is low");
-  if (!m_pba[v]) fail("PBA bit lost while ctl.run is low");
-  if (!idle) fail("idle_o low with a release held by ctl.run");
-  @(negedge clk);
-  ctl.run = 1'b1;
   wait_idle();
-  if (messages[v] != previous + 1) fail("held release not sent once run rose");
+  if (messages[v] != previous + 1) fail("unmask of a pending vector while running sent no message");
   set_mask(v, 1'b1);
   bar_drain();
 endtask
 
 // An unmask after a completed shutdown clears the PBA bit and sends nothing,
-// then or after the next enable. With CC.EN clear the bit is kept as usual.
+// then or after the next enable, and so does one with CC.EN clear.
 task automatic test_halted_unmask();
   int v = 5;
   int previous;
@@ -999,22 +1037,24 @@ task automatic test_halted_unmask();
   repeat (20) @(negedge clk);
   if (messages[v] != previous) fail("unmask after SHST 10b sent a message");
 
-  // Disabled with SHST still 10b: the bit stays and leaves with run.
+  // Disabled with SHST still 10b: the same
   set_mask(v, 1'b1);
   bar_write32(16'h0014, 32'h0000_0000);
   bar_drain();
   fire(v);
   repeat (3) @(negedge clk);
+  if (!m_pba[v]) fail("masked fire set no PBA bit");
   ctl.run = 1'b0;
   csts.shst = SX_SHST_COMPLETE;
   set_mask(v, 1'b0);
   bar_drain();
   repeat (20) @(negedge clk);
-  if (!m_pba[v]) fail("PBA bit lost by an unmask with CC.EN clear");
+  if (m_pba[v]) fail("model PBA bit kept by an unmask with CC.EN clear");
+  bar_read_check(16'h6000, 8'd0, 3'd3, "PBA after an unmask with CC.EN clear");
   csts.shst = SX_SHST_NORMAL;
   ctl.run = 1'b1;
-  wait_idle();
-  if (messages[v] != previous + 1) fail("pending vector not sent once run rose");
+  repeat (20) @(negedge clk);
+  if (messages[v] != previous) fail("unmask with CC.EN clear sent a message");
   set_mask(v, 1'b1);
   bar_drain();
 endtask
@@ -1306,7 +1346,7 @@ initial begin
   test_msix_merge();
   test_msix_random(3000);
   test_flr_clear();
-  test_release_held();
+  test_release_stopped();
   test_halted_unmask();
   test_cc_rules();
   test_firmware_registers();
