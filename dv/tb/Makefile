@@ -87,9 +87,6 @@ RUN_TIMEOUT  ?= 900
 GLS_TIMEOUT  ?= 3600
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
 KNOWN        ?=
-# A PBA bit released in a CC.EN clear drain, or by the function mask once SHST reads 10b, stays set and sends its
-# message after the next enable, before any CQE of it
-KNOWN        += $(foreach r,$(MSIX_RUNS),client:$(r) boot:$(r))
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top
