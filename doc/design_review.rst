@@ -739,10 +739,11 @@ that round.
 Later changes
 -------------
 
-Rows DR-67 to DR-81 cover changes made after the area rework: the BAR0
+Rows DR-67 to DR-86 cover changes made after the area rework: the BAR0
 write hold of ``sx_arb``, the slot ownership check of transfer requests and
 the completion gate in ``sx_dma``, the event of that gate, the firmware
-answer hold and the FTL same-cycle check of ``make elab``. Some
+answer hold, the FTL same-cycle check of ``make elab``, the Abort SQID
+limit and the MSI-X release outside operation. Some
 of them are faults in the notes or the testbench rather than in the design
 (DR-72, DR-73, DR-77). A row of severity none gives the worked cases that
 showed no fault, with the tests that now cover them.
@@ -971,10 +972,12 @@ showed no fault, with the tests that now cover them.
        ``dr06_ftl_held`` and ``lat_idle`` (client, seed 1, 9 cycles from FTL
        completion to CQE write request)
    * - DR-79
-     - Worked cases of the firmware answer hold that showed no fault. A
-       request of the slot taken in the answer's cycle holds it through the
-       compare on the accept, and it is owned, because firmware stops
-       holding the slot only in the cycle after its answer is taken. A
+     - Worked cases of the firmware answer hold that showed no fault, under
+       the rule that firmware stops holding an admin slot in the cycle its
+       answer is taken. A request of the slot taken in that cycle is not yet
+       open, so it does not hold the answer, and it is not owned (status 4,
+       event 6), because ``sx_dma_owner`` applies the clear that ``sx_adm``
+       reports a cycle later to the request in its first check stage. A
        request taken 1 or 2 cycles before is open from the cycle after it is
        taken. When the last open request answers in cycle T, the answer is
        held in T and can be taken in T+1. An answer of another slot behind a
@@ -993,68 +996,43 @@ showed no fault, with the tests that now cover them.
        cycle, and once released the answer goes to the parked queue. The
        valid from ``sx_regs`` stays high until taken, as its ready is gated
        by the same compare. The valid seen by ``sx_adm`` can fall without a
-       handshake when a request of the slot is taken while ``sx_adm`` is not
-       ready. ``sx_adm`` uses that valid only in the handshake itself, keeps
-       no state from it and has no ready that depends on it, so the fall
-       has no effect. The head entry does not change while it waits.
+       handshake in the cycle after a request of the slot is taken while
+       ``sx_adm`` is not ready. ``sx_adm`` uses that valid only in the
+       handshake itself, keeps no state from it and has no ready that
+       depends on it, so the fall has no effect. The head entry does not
+       change while it waits.
      - none
      - None needed. Before ``admin_answer_open`` and
        ``admin_answer_cycles`` were added, no top-level test sent a firmware
        answer before the answers of its data requests were taken, because
        the firmware model answered only after every piece had answered, so
        the gate between ``sx_regs`` and ``sx_adm`` in ``sx_nvme`` ran in no
-       test with its compare set. A copy of the tree with both gate lines
-       taken back to the ungated handshake passed ``identify_data``,
-       ``park_aer`` and
-       ``xfer_unowned`` (seeds 1 and 2), ``drain_enable``, ``flr_traffic``,
-       ``dr09_shutdown_aer`` and ``dr04_admin_burst`` on the client build.
-       The unit testbench of ``sx_dma`` checks the compare
-       output alone. The top-level tests ``admin_answer_open`` and
-       ``admin_answer_cycles``, written from the rule at the same time,
-       answer while the request is open (0 to 200 cycles, and 4 cycles
-       before to 4 after the request). They fail on the RTL before the hold
-       and pass with it. The assertion ``a_no_answer_over_open_transfer`` at
-       the end of ``sx_dma`` checks the rule from the shadow ownership
-       table, independently of the compare. ``sx_dma`` does not see the
-       answer handshake, so the check runs in the next cycle, when
-       ``sx_adm`` reports that firmware stops holding the slot. No owned
-       request of the slot may be open then, which covers one taken in the
-       answer's cycle, and none may have had its transfer answer taken in
-       the answer's cycle. An answer that ``sx_adm`` drops because firmware
+       test with its compare set. The unit testbench of ``sx_dma`` checks
+       the compare output alone. The assertion
+       ``a_no_answer_over_open_transfer`` at the end of ``sx_dma`` checks
+       the rule from the shadow ownership table, independently of the
+       compare. ``sx_dma`` does not see the answer handshake, so the check
+       runs in the next cycle, when ``sx_adm`` reports that firmware stops
+       holding the slot. No owned request of the slot that was open in the
+       answer's cycle may still be open then, and none may have had its
+       transfer answer taken in the answer's cycle. A request taken in the
+       answer's cycle is left out, and the shadow takes its ownership back
+       in the same cycle. An answer that ``sx_adm`` drops because firmware
        no longer holds its slot, and one taken in the cycle of the clear at
        the end of a drain, are not reported and so not checked. Neither
        builds a CQE, and ``sx_dma`` is idle at the clear. Requests of a slot
        that was not owned (status 4) hold the answer as well, but the shadow
        does not count them as open, so the assertion does not check that
-       part of the rule. Three faults were tried on copies of the tree:
-       both gate lines taken back to the ungated handshake, the compare
-       with a request taken in the same cycle removed, and the compare
-       letting the answer through in the cycle the last request's answer is
-       taken. The assertion fails on all three in ``admin_answer_cycles``
-       seed 1, and on the first and third in ``admin_answer_open`` seed 1
-       (client build). The third is not seen by the tests themselves. With
-       it, ``admin_answer_open`` and ``admin_answer_cycles`` (seeds 1 and 2)
-       pass, and so does an assertion that looks only at the requests still
-       open in the cycle after the answer. The unit testbench of ``sx_dma``
-       releases a slot at random, and only after a cycle in which no
-       request of it was open, as behind the gate. Without that limit its
-       seeds 1 and 2 fail the assertion.
-     - ``dv/unit/dma`` (firmware answer model, seeds 1 to 4 on both
-       builds), ``dv/unit/dma_hold`` ``case_firmware_answer``, ``make elab``
-       on both builds (the compare adds no FTL same-cycle path), top-level
-       tests ``identify_data``, ``park_aer``, ``drain_enable``,
-       ``flr_traffic``, ``dr09_shutdown_aer``, ``abort`` and
-       ``delete_sq_traffic`` (seed 1, both builds), and on the client build
-       ``identify_data`` and ``park_aer`` seed 2, ``dr04_admin_burst`` and
-       ``shutdown_normal``, and ``admin_answer_open`` (seeds 1 and 2) and
-       ``admin_answer_cycles`` (seed 1) on both builds. Assertion
-       ``a_no_answer_over_open_transfer`` in ``dv/unit/dma`` (seeds 1 to 4
-       on both builds) and in the top-level tests ``admin_answer_open``,
-       ``admin_answer_cycles``, ``cpl_open_xfer``, ``cpl_open_reuse``,
-       ``cpl_open_wait``, ``xfer_unowned``, ``ftl_same_cycle``, ``abort``,
-       ``dr04_admin_burst``, ``drain_enable``, ``shutdown_normal``,
-       ``queue_create_delete``, ``delete_sq_traffic`` and ``fw_access``, on
-       both builds with the seeds of ``make test``
+       part of the rule. The unit testbench of ``sx_dma`` releases a slot at
+       random, and only after a cycle in which no request of it was open, as
+       behind the gate. The same-cycle cases are DR-82.
+     - ``dv/unit/dma`` (firmware answer model), ``dv/unit/dma_hold``
+       ``case_firmware_answer``, ``make elab`` (DR-83), top-level tests
+       ``admin_answer_take``, ``admin_answer_open`` and
+       ``admin_answer_cycles``, and ``identify_data``, ``park_aer``,
+       ``drain_enable``, ``flr_traffic``, ``dr09_shutdown_aer``, ``abort``,
+       ``delete_sq_traffic``, ``dr04_admin_burst`` and ``shutdown_normal``,
+       each with ``a_no_answer_over_open_transfer`` on
    * - DR-80
      - Worked cases of the FTL same-cycle check that showed no miss. Every
        flop kind in the elaborated builds is deleted (``$aldff`` only with
@@ -1094,3 +1072,86 @@ showed no fault, with the tests that now cover them.
      - ``make elab`` (FTL same-cycle check) on both builds, top-level
        ``ftl_same_cycle`` and ``cpl_events_unread``, ``dv/unit/dma`` and
        ``dv/unit/dma_hold`` seeds 1 to 4 on both builds
+   * - DR-82
+     - Worked cases of the firmware answer rule that showed no fault.
+       Answer taken in T: a request of the slot taken in T is not open in T,
+       so the answer passes, and stage 1 of ``sx_dma_owner`` sees the clear
+       that ``sx_adm`` reports in T+1, so the request is not owned (status 4,
+       event 6). One taken in T+1 reads the cleared table. One taken in T-1
+       is open in T and holds the answer. A request taken in T while
+       ``sx_adm`` is not ready is open in T+1, owned, and holds the answer.
+       A request taken in the cycle the last open request answers is open
+       from the next cycle, so the answer waits for it. The late clear never
+       meets a set of the same slot, because the slot is freed only after
+       its CQE, and a clear in the cycle of ``ctl.clear`` is not reported
+       while the table is cleared. The gate reads only ``open_q`` and
+       ``slot_q`` of ``sx_dma_hold`` and the head slot of the answer queue.
+     - none
+     - None needed.
+     - ``admin_answer_take`` and ``admin_answer_cycles`` (client and boot,
+       seed 1). On a copy of the tree with ``sx_dma``, ``sx_dma_hold``,
+       ``sx_dma_owner`` and ``sx_nvme`` of the earlier rule, both fail on
+       the client: the request of the take cycle is answered 0 with no event
+       6 and moves data, and the CQE comes 99 cycles after the take instead
+       of 9. ``dv/unit/dma_hold`` and ``dv/unit/dma`` (seeds 1 and 2)
+   * - DR-83
+     - Worked case of the new ``make elab`` check. A copy of the tree with
+       the same-cycle compare of a request being taken put back into
+       ``answer_open_o`` of ``sx_dma_hold`` fails the last select, and the
+       cone it prints runs from the FTL inputs to
+       ``u_regs.mbx_answer_ready_i``. The kept wires of ``sx_adm`` and
+       ``sx_regs`` are matched, since both ``-assert-min`` selects pass.
+     - none
+     - None needed.
+     - ``make elab-client`` (passes on the tree, fails on the copy above).
+       The boot build was not run.
+   * - DR-84
+     - Worked cases of the Abort SQID limit that showed no fault. The limit
+       is checked before the SQID, so a fifth Abort past the count gets
+       Abort Command Limit Exceeded. Past the count, ``check_ok`` stays low,
+       so no entry is inserted and no kind-1 request is loaded, and the
+       immediate result carries success and DW0 = 1. The compare uses all
+       16 bits of CDW10, so 129, 257 and 32,769 never name SQ 1, and an
+       SQID from 0 to the count goes on. Like every Abort, the check waits
+       while the kind-1 request of the Abort before has not reached
+       ``sx_cmd``. A copy of the tree with a test that sends an Abort of SQ
+       65 behind an Abort of SQ 2, while the FTL command port is stalled
+       with a descriptor offered and a command waiting, saw it complete
+       before the port was released (client, seeds 1 and 2). A case in
+       which that earlier request waits for the FTL port itself was not
+       built.
+     - none
+     - None needed.
+     - ``abort_sqid_past`` (client and boot, seed 1), ``abort_offered`` and
+       ``delete_sq_states`` (client, seed 2), ``abort`` (client, seed 1)
+   * - DR-85
+     - Worked cases of the MSI-X release that showed no fault. ``ctl.run``
+       is low exactly while disabled or waiting for the enable, in a drain
+       and once SHST is 10b. It rises with CSTS.RDY and falls with SHST 10b
+       at the end of a normal shutdown. An unmask in the last cycle before
+       a drain is granted and its message is dropped by the drain, and one
+       in the first drain cycle clears the PBA bit with no grant. An unmask
+       in the cycle before RDY rises is dropped, and one a cycle later is
+       sent. A fire while run is low sets no PBA bit and grants nothing. An
+       unmask in the cycle the normal shutdown would complete pulls
+       ``idle_o`` low in that cycle, so SHST stays 01b until the message
+       has gone.
+     - none
+     - None needed.
+     - ``dv/unit/regs`` (seeds 1 and 2), ``msix_drain_unmask`` (client
+       seeds 1 and 2, boot seed 1), ``msix_shutdown_function_mask`` (client
+       and boot, seed 1)
+   * - DR-86
+     - The function mask is cleared with PBA bits 1 and 2 set and both
+       vectors unmasked, and CC.EN is cleared so that the drain starts one
+       cycle later. Vector 1 leaves in the first cycle. Vector 2, which is
+       still waiting for its turn, loses its PBA bit in the first drain
+       cycle and reads 0 after the drain, although it opened before the
+       drain. The specification keeps the PBA across a CC.EN clear and
+       drops only vectors that open in the drain, so this case is not
+       stated.
+     - low
+     - Open. The interface rule needs a sentence for vectors that wait in
+       the release when a drain starts.
+     - None. Traced through ``stopped_drop`` in ``sx_regs_msix``, and
+       ``dv/unit/regs`` drains with one pending vector only.
