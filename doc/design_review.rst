@@ -1151,7 +1151,10 @@ showed no fault, with the tests that now cover them.
        drops only vectors that open in the drain, so this case is not
        stated.
      - low
-     - Open. The interface rule needs a sentence for vectors that wait in
-       the release when a drain starts.
+     - The drain rule of the interface specification (Resets and drain)
+       now states it: a vector whose message has not been granted when the
+       drain starts loses its PBA bit, and the message is dropped, as the
+       RTL does.
      - None. Traced through ``stopped_drop`` in ``sx_regs_msix``, and
-       ``dv/unit/regs`` drains with one pending vector only.
+       ``dv/unit/regs`` drains with one pending vector only. Listed in the
+       known issues.

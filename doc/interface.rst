@@ -1134,7 +1134,9 @@ A drain runs in this order:
    and write already issued on the host master gets its last R beat or its B.
    Host and SRAM requests not yet issued are discarded, even while bus master
    enable is low. CQEs, MSI-X messages and coalescing counts are dropped, and
-   no PBA bit is set.
+   no PBA bit is set. A vector whose mask was cleared before the drain but
+   whose message has not been granted when it starts loses its PBA bit, and
+   its message is dropped, as for a vector that opens during the drain.
 3. Transfer requests from the FTL are answered as aborted without any access.
    This starts with the drain, so an answer can be aborted before the
    abort-all reaches the FTL.
