@@ -289,8 +289,10 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
      - [23:16] slot, [14:0] status (DNR, M, CRD, SCT, SC as CQE bits 31:17).
        The write completes the admin command in that slot with MBX_DW0. The
        write response is held while the answer queue (2 entries) is full.
-       The answer at the head of the queue waits while a transfer request
-       of its slot is open (see FTL transfer stream).
+       An answer written to an empty queue is taken 2 cycles after the W
+       handshake, unless the admin completion path is full. The answer at
+       the head of the queue waits while a transfer request of its slot is
+       open (see FTL transfer stream).
    * - 0x030
      - MBX_PARK
      - WO
