@@ -88,6 +88,14 @@ module sx_adm
   localparam int unsigned WORDS = BUFFERS * BEATS;
   localparam int unsigned WORD_W = (WORDS > 1) ? $clog2(WORDS) : 1;
   localparam int unsigned LANE_W = (BEAT_DWORDS > 1) ? $clog2(BEAT_DWORDS) : 1;
+  // Beats that hold PRP1 (dwords 6 and 7) and CDW10 and CDW11 (dwords 10 and
+  // 11), read from the entry RAM for a hardware command
+  localparam int unsigned BASE_BEAT = 6 / BEAT_DWORDS;
+  localparam int unsigned CDW_BEAT = 10 / BEAT_DWORDS;
+  localparam bit TWO_READS = BASE_BEAT != CDW_BEAT;
+  // Bits 3, 2 and 0 tell the five hardware opcodes apart. Every other opcode
+  // is kept as this code.
+  localparam logic [2:0] CODE_MAILBOX = 3'b111;
 
   typedef logic [0:0] buffer_t;
 
@@ -103,12 +111,8 @@ module sx_adm
   logic [SX_TAG_W-1:0] tag_q[BUFFERS];
   logic [SX_SLOT_W-1:0] slot_q[BUFFERS];
   logic [BUFFERS-1:0] error_q;
-  logic [7:0] opcode_q[BUFFERS];
-  logic [31:0] cdw10_q[BUFFERS];
-  logic [31:0] cdw11_q[BUFFERS];
-  logic [SX_HADDR_W-13:0] base_q[BUFFERS];  // PRP1 bits 51:12
-  logic [BUFFERS-1:0] base_low_bad_q;
-  logic [BUFFERS-1:0] base_high_bad_q;
+  logic [2:0] code_q[BUFFERS];  // opcode bits 3, 2 and 0, or CODE_MAILBOX
+  logic [BUFFERS-1:0] base_bad_q;  // PRP1 bits 11:0 or above 51 set
 
   // FIRMWARE-HELD AND PARKED SLOTS
   logic [SLOTS-1:0] held_q;
@@ -158,15 +162,13 @@ module sx_adm
   assign target = first_beat ? free_buffer : match_buffer;
   assign entry_error = sqe_i.error || error_q[target];
   assign entry_slot = first_beat ? sqe_i.slot : slot_q[target];
-  assign is_create = opcode_q[target] inside {SX_ADM_CREATE_CQ, SX_ADM_CREATE_SQ,
-      SX_ADM_DELETE_CQ, SX_ADM_DELETE_SQ, SX_ADM_ABORT};
+  assign is_create = code_q[target] != CODE_MAILBOX;
 
   // ENTRY RAM
   // One word per beat, addressed by buffer and beat.
   logic [WORD_W-1:0] write_word;
   logic [WORD_W-1:0] read_word;
   logic [CFG.axi_data_width-1:0] read_beat;
-  logic [LANE_W-1:0] read_lane_q;
 
   assign write_word = WORD_W'(32'(target) * BEATS + 32'(sqe_i.beat));
 
@@ -184,27 +186,25 @@ module sx_adm
       .rdata_o(read_beat)
   );
 
-  // Fields of the hardware commands
-  // The create head can wait behind another entry while the read port serves
-  // the mailbox, so the few dwords it needs are kept in flops.
+  // Decoded fields of the hardware commands
+  // Only the opcode code, which picks the queue at the last beat, and the
+  // PRP1 check stay in flops. The hardware command reads its other fields
+  // from the RAM.
+  logic [7:0] beat_opcode;
+  logic [11:0] beat_prp1_low;  // PRP1 bits 11:0
+  logic [63-SX_HADDR_W:0] beat_prp1_high;  // PRP1 bits 63:52
+
+  assign beat_opcode = sqe_i.data[7:0];
+  assign beat_prp1_low = sqe_i.data[(6%BEAT_DWORDS)*32+:12];
+  assign beat_prp1_high = sqe_i.data[(6%BEAT_DWORDS)*32+SX_HADDR_W+:64-SX_HADDR_W];
+
   always_ff @(posedge clk) begin
-    if (sqe_valid_i) begin
-      for (int d = 0; d < int'(BEAT_DWORDS); d++) begin
-        case (int'(sqe_i.beat) * int'(BEAT_DWORDS) + d)
-          0: opcode_q[target] <= sqe_i.data[d*32+:8];
-          6: begin
-            base_q[target][19:0]   <= sqe_i.data[d*32+12+:20];
-            base_low_bad_q[target] <= sqe_i.data[d*32+:12] != '0;
-          end
-          7: begin
-            base_q[target][SX_HADDR_W-13:20] <= sqe_i.data[d*32+:SX_HADDR_W-32];
-            base_high_bad_q[target] <= sqe_i.data[d*32+SX_HADDR_W-32+:64-SX_HADDR_W] != '0;
-          end
-          10: cdw10_q[target] <= sqe_i.data[d*32+:32];
-          11: cdw11_q[target] <= sqe_i.data[d*32+:32];
-          default: ;
-        endcase
-      end
+    if (sqe_valid_i && first_beat) begin
+      code_q[target] <= (beat_opcode inside {SX_ADM_CREATE_CQ, SX_ADM_CREATE_SQ, SX_ADM_DELETE_CQ,
+          SX_ADM_DELETE_SQ, SX_ADM_ABORT}) ? {beat_opcode[3:2], beat_opcode[0]} : CODE_MAILBOX;
+    end
+    if (sqe_valid_i && 32'(sqe_i.beat) == BASE_BEAT) begin
+      base_bad_q[target] <= beat_prp1_low != '0 || beat_prp1_high != '0;
     end
   end
 
@@ -294,22 +294,83 @@ module sx_adm
     end
   end
 
-  assign read_word = WORD_W'(32'(next_head) * BEATS + 32'(mbx_rd_index_i) / BEAT_DWORDS);
+  // The read port is lent to the hardware command in a cycle in which the
+  // mailbox is empty and stays so, or keeps its head and its index. In the
+  // second case the dword of the cycle is kept and shown again in the next.
+  logic [3:0] rd_index_q;
+  logic [31:0] rd_hold_q;
+  logic lent_q;
+  logic port_free;
+  logic hw_read;
+  logic [WORD_W-1:0] hw_word;
+
+  assign port_free = (!mailbox_out_valid && !mailbox_in_valid) ||
+      (mailbox_out_valid && !mbx_pop_i && mbx_rd_index_i == rd_index_q);
+  assign read_word = hw_read ? hw_word :
+      WORD_W'(32'(next_head) * BEATS + 32'(mbx_rd_index_i) / BEAT_DWORDS);
 
   always_ff @(posedge clk) begin
-    read_lane_q <= LANE_W'(mbx_rd_index_i);
+    rd_index_q <= mbx_rd_index_i;
+    rd_hold_q  <= mbx_rd_data_o;
+    lent_q     <= hw_read;
   end
 
-  assign mbx_rd_data_o = mailbox_out_valid ? read_beat[32'(read_lane_q)*32+:32] : '0;
+  always_comb begin
+    mbx_rd_data_o = '0;
+    if (mailbox_out_valid) begin
+      mbx_rd_data_o = lent_q ? rd_hold_q : read_beat[32'(LANE_W'(rd_index_q))*32+:32];
+    end
+  end
 
   // HARDWARE COMMANDS
+  // Once the field register of sx_adm_queue is empty, the head of the
+  // hardware queue reads the beat with PRP1 and then the beat with CDW10 and
+  // CDW11, each when the read port is free. Each word goes into the field
+  // register in the cycle it leaves the RAM, and the second one frees the
+  // buffer.
+  typedef enum logic [1:0] {
+    HW_IDLE,
+    HW_BASE,  // the PRP1 beat leaves the RAM
+    HW_WAIT,  // waiting for the port for the CDW beat
+    HW_CDW    // the CDW beat leaves the RAM
+  } hw_state_e;
+
   logic queue_done_valid;
   logic queue_done_ready;
   sx_slot_done_t queue_done;
   logic queue_idle;
-  logic create_ready;
+  logic fields_free;
+  hw_state_e hw_state_q;
+  logic hw_start;
+  logic [SX_SQE_BEAT_W-1:0] hw_beat;
 
-  assign create_pop = create_out_valid && create_ready;
+  assign hw_start = hw_state_q == HW_IDLE && create_out_valid && fields_free && port_free;
+  assign hw_read = hw_start || (hw_state_q inside {HW_BASE, HW_WAIT} && port_free);
+  assign hw_beat = SX_SQE_BEAT_W'((hw_state_q == HW_IDLE && TWO_READS) ? BASE_BEAT : CDW_BEAT);
+  assign hw_word = WORD_W'(32'(create_head) * BEATS + 32'(hw_beat));
+  assign create_pop = hw_state_q == HW_CDW;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hw_state_q <= HW_IDLE;
+    end else if (ctl_i.clear) begin
+      hw_state_q <= HW_IDLE;
+    end else begin
+      unique case (hw_state_q)
+        HW_IDLE: begin
+          if (hw_start) begin
+            hw_state_q <= TWO_READS ? HW_BASE : HW_CDW;
+          end
+        end
+        HW_BASE, HW_WAIT: begin
+          hw_state_q <= port_free ? HW_CDW : HW_WAIT;
+        end
+        default: begin
+          hw_state_q <= HW_IDLE;
+        end
+      endcase
+    end
+  end
 
   sx_adm_queue #(
       .CFG          (CFG),
@@ -319,14 +380,15 @@ module sx_adm
       .clk              (clk),
       .rst_n            (rst_n),
       .ctl_i            (ctl_i),
-      .cmd_valid_i      (create_out_valid),
-      .cmd_ready_o      (create_ready),
+      .cmd_free_o       (fields_free),
+      .cmd_base_valid_i (hw_state_q == HW_BASE || (!TWO_READS && hw_state_q == HW_CDW)),
+      .cmd_base_i       (read_beat[(6%BEAT_DWORDS)*32+12+:SX_HADDR_W-12]),
+      .cmd_valid_i      (hw_state_q == HW_CDW),
       .cmd_slot_i       (slot_q[create_head]),
-      .cmd_opcode_i     (opcode_q[create_head]),
-      .cmd_cdw10_i      (cdw10_q[create_head]),
-      .cmd_cdw11_i      (cdw11_q[create_head]),
-      .cmd_base_i       (base_q[create_head]),
-      .cmd_base_bad_i   (base_low_bad_q[create_head] || base_high_bad_q[create_head]),
+      .cmd_opcode_i     ({4'h0, code_q[create_head][2:1], 1'b0, code_q[create_head][0]}),
+      .cmd_cdw10_i      (read_beat[(10%BEAT_DWORDS)*32+:32]),
+      .cmd_cdw11_i      (read_beat[(11%BEAT_DWORDS)*32+:32]),
+      .cmd_base_bad_i   (base_bad_q[create_head]),
       .done_valid_o     (queue_done_valid),
       .done_ready_i     (queue_done_ready),
       .done_o           (queue_done),
@@ -700,6 +762,16 @@ module sx_adm
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // PRP1, CDW10 and CDW11 each lie within one beat
+  initial begin
+    assert (BEAT_DWORDS >= 2)
+    else $fatal(1, "sx_adm: a beat must hold at least two dwords");
+  end
+
+  a_hw_read_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hw_read || hw_state_q != HW_IDLE |-> create_out_valid && state_q[create_head] == BUF_CREATE);
+
   a_buffer_at_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       sqe_valid_i && sqe_i.beat == '0 |-> free_found);

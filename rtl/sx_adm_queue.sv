@@ -10,15 +10,18 @@ module sx_adm_queue
     input logic    rst_n,
     input sx_ctl_t ctl_i,
 
-    // command fields from the entry buffers
+    // command fields from the entry RAM and buffers, loaded only while the
+    // field register is free: the queue base first or in the same cycle,
+    // then the rest, which completes the command
+    output logic                   cmd_free_o,
+    input  logic                   cmd_base_valid_i,
+    input  logic [SX_HADDR_W-13:0] cmd_base_i,        // PRP1 bits 51:12
     input  logic                   cmd_valid_i,
-    output logic                   cmd_ready_o,
     input  logic [  SX_SLOT_W-1:0] cmd_slot_i,
     input  logic [            7:0] cmd_opcode_i,
     input  logic [           31:0] cmd_cdw10_i,
     input  logic [           31:0] cmd_cdw11_i,
-    input  logic [SX_HADDR_W-13:0] cmd_base_i,     // PRP1 bits 51:12
-    input  logic                   cmd_base_bad_i, // PRP1 bits 11:0 or above 51 set
+    input  logic                   cmd_base_bad_i,    // PRP1 bits 11:0 or above 51 set
 
     // completions
     output logic          done_valid_o,
@@ -109,14 +112,14 @@ module sx_adm_queue
     endcase
   end
 
-  assign cmd_ready_o = !fields_valid_q || check_fire;
+  assign cmd_free_o = !fields_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fields_valid_q <= 1'b0;
     end else if (ctl_i.clear) begin
       fields_valid_q <= 1'b0;
-    end else if (cmd_valid_i && cmd_ready_o) begin
+    end else if (cmd_valid_i) begin
       fields_valid_q <= 1'b1;
     end else if (check_fire) begin
       fields_valid_q <= 1'b0;
@@ -124,13 +127,15 @@ module sx_adm_queue
   end
 
   always_ff @(posedge clk) begin
-    if (cmd_valid_i && cmd_ready_o) begin
+    if (cmd_base_valid_i) begin
+      base_q <= cmd_base_i;
+    end
+    if (cmd_valid_i) begin
       kind_q       <= cmd_kind;
       slot_q       <= cmd_slot_i;
       qid_q        <= cmd_cdw10_i[15:0];
       cdw10_high_q <= cmd_cdw10_i[31:16];
       cdw11_q      <= cmd_cdw11_i;
-      base_q       <= cmd_base_i;
       base_bad_q   <= cmd_base_bad_i;
     end
   end
@@ -644,6 +649,10 @@ module sx_adm_queue
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  a_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid_i || cmd_base_valid_i |-> !fields_valid_q);
+
   a_done_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid_o && !done_ready_i && !ctl_i.clear |=> done_valid_o && $stable(

@@ -45,7 +45,7 @@ arrives. Tags, slots, states and error bits stay in flops.
      - 8 x 128
      - 3 ``fakeregfile_32x46``, 552 bytes
 
-The read port belongs to the mailbox. In every cycle it reads the word that
+The read port serves the mailbox first. In every cycle it reads the word that
 holds dword ``mbx_rd_index`` of the head of the next cycle, so ``mbx_rd_data``
 is the dword addressed in the cycle before, taken from the entry that
 ``mbx_slot`` shows in the cycle it arrives. The next head is the current one,
@@ -55,11 +55,20 @@ always the other one), or the entry joining an empty mailbox.
 MBX_SQE read for one cycle before it answers, and answers with the values of
 that cycle, so MBX_SQE and MBX_HEAD agree in every cycle.
 
-The hardware queue needs its fields while the mailbox may be using the read
-port, so the opcode, CDW10, CDW11 and PRP1 bits 51:12 of each buffer are
-also copied into flops as their beats arrive, with one bit for each PRP1
-dword that has a bit set outside 51:12 (114 bits a buffer). The opcode copy
-decides at the last beat which queue the entry joins.
+The port is lent to the hardware queue (below) in a cycle in which the
+mailbox is empty and nothing joins it, or in which the mailbox keeps its head
+(no pop) and ``mbx_rd_index`` equals that of the cycle before. In the second
+case the dword of the cycle is kept in 32 flops and shown again in the next,
+which is the dword the mailbox would have read. ``sx_regs`` holds each index
+for at least two cycles, so while firmware reads an entry the port is free at
+least every other cycle, except in the cycle of a pop.
+
+Beside the RAM, each buffer keeps only a 3-bit opcode code (bits 3, 2 and 0
+of the five hardware opcodes, 111b for every other opcode), which decides at
+the last beat which queue the entry joins, and one bit that PRP1 has bits
+11:0 or above 51 set, taken as its beat arrives. They replace copies of the
+opcode, CDW10, CDW11 and PRP1 of 114 bits a buffer, which saved about 880
+cells and 180 flops on boot (``make synth TOP=sx_adm``).
 
 We rely on these cases:
 
@@ -69,15 +78,21 @@ We rely on these cases:
   last beat out of the read of an entry joining an empty mailbox.
 - The RAM has no reset. Its stale data is never seen, because the dword is
   zero while the mailbox is empty.
+- The hardware queue reads only the buffer at its head, whose state is
+  ``BUF_CREATE``, so it never meets a write either.
 
 Hardware commands
 -----------------
 
-``sx_adm_queue`` takes the head of the hardware queue into a field register
-(CDW10, CDW11, the queue base with its error bit, and the slot, from the
-copies beside the entry RAM), which frees the buffer at once. The queue
-maps below are read while the command waits there, and the check follows one
-cycle after the read.
+Once the field register of ``sx_adm_queue`` is empty, the head of the
+hardware queue reads the beat that holds PRP1 and then the beat that holds
+CDW10 and CDW11 (beats 1 and 2 on boot, 0 and 1 on the client), each in a
+cycle in which the port is lent. Each word goes from the RAM output straight
+into the field register (the queue base, then CDW10, CDW11, the error bit,
+the opcode and the slot), and the second one frees the buffer. A command
+thus reaches the register 3 cycles after it is emptied, instead of in the
+cycle of the check before. The queue maps below are read while the command
+waits there, and the check follows one cycle after the read.
 It checks the fields against the created-queue bitmaps, updates them, and
 pulses ``sq_cfg`` or ``cq_cfg`` one cycle later. Both carry the same
 registered word, which is meaningful only while its valid is high, and at
@@ -308,9 +323,10 @@ normal shutdown counts parked slots as settled.
 Mailbox room
 ------------
 
-A discarded entry, a mailbox pop and a hardware command taken into the field
-register can free three buffers in one cycle. ``mbx_room_free`` pulses at most once per cycle, so the rest are
-counted and returned in the following cycles.
+A discarded entry, a mailbox pop and a hardware command whose last word goes
+into the field register can free three buffers in one cycle.
+``mbx_room_free`` pulses at most once per cycle, so the rest are counted and
+returned in the following cycles.
 
 Verification
 ------------
@@ -326,7 +342,10 @@ FTL, or with the limit status when it meets a full table. Drain rounds check
 that every held slot is released exactly once and that no released slot gets
 a completion. The firmware stand-in reads the head entry on every cycle, the
 first cycle of each new head included, both after a pop and after an entry
-joins an empty mailbox, and expects zero from an empty mailbox. The held-slot
+joins an empty mailbox, and expects zero from an empty mailbox. It changes
+the index in every cycle while it reads an entry, so hardware reads wait for
+the port, and the port is lent while an entry is in the mailbox; both are
+counted. The held-slot
 reports are checked against the model's pushes and answers. Directed cases check that ``idle_o`` is high with only a held
 or parked slot, that an Abort whose request was taken before a drain waits
 for its answer with ``idle_o`` low, and that an entry stops matching in the

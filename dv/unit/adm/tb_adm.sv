@@ -775,6 +775,14 @@ module tb_adm;
       end
       fetch_quiet_seen = sq_del.active && !del_fetch_busy;
 
+      // The entry RAM read port lent to a hardware command while firmware
+      // reads a mailbox entry, whose dword is then shown again from a copy,
+      // and a hardware command waiting for the port
+      if (u_dut.lent_q && u_dut.mailbox_out_valid) hw_count["port lent with a mailbox entry"]++;
+      if (u_dut.create_out_valid && u_dut.fields_free && !u_dut.create_pop && !u_dut.port_free) begin
+        hw_count["hardware read waiting for the port"]++;
+      end
+
       // Abort requests and answers
       // The table's own valid bits, because abort_valid drops for an entry that
       // has found its command.
@@ -886,9 +894,11 @@ module tb_adm;
   // CREDIT TABLE
   // A Create I/O CQ waits in the credit table of sx_arb for 1 to 8 cycles, as
   // under a doorbell hold or CQ head returns, and the ready is low meanwhile.
-  // No CQ set-up may arrive while it is low.
+  // No CQ set-up may arrive while it is low. A command waiting for the ready
+  // reads the queue maps in the cycle it rises, is checked a cycle later and
+  // sends its set-up the cycle after, which is counted as right after a wait.
   int create_wait_left = 0;
-  bit [1:0] ready_history = '1;  // bit k: ready k + 1 cycles before
+  bit [2:0] ready_history = '1;  // bit k: ready k + 1 cycles before
 
   always @(posedge clk) begin
     if (!rst_n || ctl.clear) begin
@@ -897,14 +907,14 @@ module tb_adm;
       if (cq_cfg_valid && cq_cfg.qid != '0) begin
         if (cq_cfg_ready !== 1'b1) begin
           fail($sformatf("CQ %0d set-up while a create waits in the credit table", cq_cfg.qid));
-        end else if (!ready_history[1]) begin
+        end else if (!ready_history[2]) begin
           hw_count["cq set-up right after a wait"]++;
         end
       end
       if (create_wait_left > 0) create_wait_left--;
       if (cq_cfg_valid && cq_cfg.qid != '0 && cq_cfg.create) create_wait_left = $urandom_range(1, 8);
     end
-    ready_history = {ready_history[0], cq_cfg_ready === 1'b1};
+    ready_history = {ready_history[1:0], cq_cfg_ready === 1'b1};
     cq_cfg_ready <= create_wait_left == 0;
   end
 
@@ -1548,8 +1558,10 @@ module tb_adm;
         hw_count["idle while parked"] != 1 || hw_count["read at a new head after a pop"] < 50 ||
         hw_count["read at a new head from empty"] < 50 || hw_count["held set"] < 100 ||
         hw_count["held clear"] < 100 || hw_count["cq set-up right after a wait"] < 20 ||
-        hw_count["abort sqid past at the limit"] < 20) begin
-      fail("too few deletes, Aborts, releases or set-ups after a wait completed");
+        hw_count["abort sqid past at the limit"] < 20 ||
+        hw_count["port lent with a mailbox entry"] < 100 ||
+        hw_count["hardware read waiting for the port"] < 100) begin
+      fail("too few deletes, Aborts, releases, set-ups after a wait or port loans completed");
     end
     foreach (park_count[label]) $display("park %-26s %0d", label, park_count[label]);
     $display("takes %0d, cycles a take waited %0d, completions past a waiting take %0d", takes,
