@@ -500,14 +500,28 @@ module sx_regs_fw
 
   // A clear empties the queue before the events of its own cycle, which are
   // kept, so no event is lost to a clear.
-  logic [EV_PTR_W-1:0] ev_base;
+  logic      [EV_PTR_W-1:0] ev_base;
+  logic      [ SOURCES-1:0] ev_target[EV_DEPTH];
+  sx_event_t                ev_write [EV_DEPTH];
 
   assign ev_base = ctl_i.clear ? '0 : ev_wptr_q;
 
+  // Accepted sources have distinct ranks, so at most one source targets an
+  // entry and its event is picked with an AND-OR instead of a priority chain.
+  always_comb begin
+    for (int e = 0; e < int'(EV_DEPTH); e++) begin
+      ev_write[e] = '0;
+      for (int s = 0; s < int'(SOURCES); s++) begin
+        ev_target[e][s] = ev_accept[s] && (ev_base + EV_PTR_W'(ev_rank[s]) == EV_PTR_W'(e));
+        ev_write[e] = ev_write[e] | (ev_i[s] & {$bits(sx_event_t) {ev_target[e][s]}});
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    for (int s = 0; s < int'(SOURCES); s++) begin
-      if (ev_accept[s]) begin
-        ev_mem_q[ev_base+EV_PTR_W'(ev_rank[s])] <= ev_i[s];
+    for (int e = 0; e < int'(EV_DEPTH); e++) begin
+      if (ev_target[e] != '0) begin
+        ev_mem_q[e] <= ev_write[e];
       end
     end
   end
@@ -740,6 +754,11 @@ module sx_regs_fw
       r_valid_q && !fw_req_i.r_ready |=> r_valid_q && $stable(
       r_data_q
   ));
+
+  for (genvar e = 0; e < int'(EV_DEPTH); e++) begin : g_event_target_check
+    a_event_target_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ev_target[e]));
+  end
 
   a_event_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ev_count_q) <= EV_DEPTH);
