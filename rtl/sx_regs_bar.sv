@@ -31,10 +31,11 @@ module sx_regs_bar
   localparam int unsigned READ_LATENCY = 2;
   localparam int unsigned B_COUNT_W = $clog2(B_DEPTH + 1);
 
-  // The R queue storage is grown to 16 entries, 1,168 bits, so the RAM
-  // wrapper places a macro. Only RDepth of them are ever used.
+  // The R queue RAM is grown to 16 entries, 1,168 bits, so the RAM wrapper
+  // places a macro. Only R_DEPTH of them are ever used.
   localparam int unsigned R_QUEUE_DEPTH = 16;
   localparam int unsigned R_COUNT_W = $clog2(R_QUEUE_DEPTH + 1);
+  localparam int unsigned R_PTR_W = $clog2(R_QUEUE_DEPTH);
 
   localparam logic [1:0] BURST_FIXED = 2'b00;
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -179,9 +180,8 @@ module sx_regs_bar
   logic        [READ_LATENCY-1:0] rp_last_q;
   logic        [        ID_W-1:0] rp_id_q      [READ_LATENCY];
   logic        [   R_COUNT_W-1:0] r_count;
-  logic                           r_push_ready;
   logic                           r_valid;
-  r_entry_t                       r_push;
+  r_entry_t                       r_beat;
   r_entry_t                       r_head;
   int unsigned                    r_in_flight;
 
@@ -243,25 +243,79 @@ module sx_regs_bar
     end
   end
 
-  assign r_push.id   = rp_id_q[READ_LATENCY-1];
-  assign r_push.data = rd_data_i;
-  assign r_push.last = rp_last_q[READ_LATENCY-1];
+  assign r_beat.id   = rp_id_q[READ_LATENCY-1];
+  assign r_beat.data = rd_data_i;
+  assign r_beat.last = rp_last_q[READ_LATENCY-1];
 
-  sx_fifo_ram #(
-      .T    (r_entry_t),
+  // R QUEUE
+  // One head register in front of the RAM. The RAM read word, which the
+  // wrapper keeps until the next read, is the second stage, so a beat read
+  // from the RAM reaches the head in the cycle after its read.
+  logic                            r_head_valid_q;
+  r_entry_t                        r_head_q;
+  logic                            r_word_valid_q;
+  logic     [       R_COUNT_W-1:0] r_stored_q;  // in the RAM, not yet read
+  logic     [         R_PTR_W-1:0] r_write_ptr_q;
+  logic     [         R_PTR_W-1:0] r_read_ptr_q;
+  logic                            r_push;
+  logic                            r_pop;
+  logic                            r_head_free;
+  logic                            r_take_word;
+  logic                            r_bypass;
+  logic                            r_read;
+  logic     [$bits(r_entry_t)-1:0] r_ram_rdata;
+
+  assign r_push = rp_valid_q[READ_LATENCY-1];
+  assign r_pop = r_head_valid_q && bar_req_i.r_ready;
+  assign r_head_free = !r_head_valid_q || r_pop;
+  assign r_take_word = r_head_free && r_word_valid_q;
+  assign r_bypass = r_push && r_head_free && !r_word_valid_q && (r_stored_q == '0);
+  assign r_read = (r_stored_q != '0) && (!r_word_valid_q || r_take_word);
+  assign r_count = R_COUNT_W'(r_head_valid_q) + R_COUNT_W'(r_word_valid_q) + r_stored_q;
+  assign r_valid = r_head_valid_q;
+  assign r_head = r_head_q;
+
+  sx_ram_1r1w #(
+      .WIDTH($bits(r_entry_t)),
       .DEPTH(R_QUEUE_DEPTH)
-  ) u_r_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (rp_valid_q[READ_LATENCY-1]),
-      .in_ready_o (r_push_ready),
-      .in_data_i  (r_push),
-      .out_valid_o(r_valid),
-      .out_ready_i(bar_req_i.r_ready),
-      .out_data_o (r_head),
-      .count_o    (r_count)
+  ) u_r_ram (
+      .clk    (clk),
+      .we_i   (r_push && !r_bypass),
+      .waddr_i(r_write_ptr_q),
+      .wdata_i(r_beat),
+      .wmask_i('1),
+      .re_i   (r_read),
+      .raddr_i(r_read_ptr_q),
+      .rdata_o(r_ram_rdata)
   );
+
+  always_ff @(posedge clk) begin
+    if (r_take_word) begin
+      r_head_q <= r_entry_t'(r_ram_rdata);
+    end else if (r_bypass) begin
+      r_head_q <= r_beat;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_head_valid_q <= 1'b0;
+      r_word_valid_q <= 1'b0;
+      r_stored_q     <= '0;
+      r_write_ptr_q  <= '0;
+      r_read_ptr_q   <= '0;
+    end else begin
+      r_head_valid_q <= (r_head_valid_q && !r_pop) || r_take_word || r_bypass;
+      r_word_valid_q <= r_read || (r_word_valid_q && !r_take_word);
+      r_stored_q <= r_stored_q + R_COUNT_W'(r_push && !r_bypass) - R_COUNT_W'(r_read);
+      if (r_push && !r_bypass) begin
+        r_write_ptr_q <= r_write_ptr_q + 1'b1;
+      end
+      if (r_read) begin
+        r_read_ptr_q <= r_read_ptr_q + 1'b1;
+      end
+    end
+  end
 
   // RESPONSE CHANNELS
   always_comb begin
@@ -319,7 +373,7 @@ module sx_regs_bar
   assert property (@(posedge clk) disable iff (!rst_n) w1_last_q |-> b_push_ready);
 
   a_r_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rp_valid_q[READ_LATENCY-1] |-> r_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(r_count) <= R_DEPTH);
 `endif
 
 endmodule

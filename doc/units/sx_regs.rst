@@ -21,14 +21,21 @@ Pipeline
 
 AW of the next burst is taken with the last W beat of the current one.
 
-The R queue is an ``sx_fifo_ram`` of 16 entries of 73 bits (ID, data, last),
-which the RAM wrappers place in 2 x ``fakeregfile_32x46`` (368 B). Only four
-entries are ever used, because a beat is issued only while queued beats and
-beats in flight number fewer than four, and that is enough for one beat per
-cycle over the two-cycle read pipeline. The queue is grown to 16 so that it
-reaches the 1,024 bits from which a macro is placed. Its two-entry flop head
-keeps R valid in the cycle after a push and RDATA stable under backpressure,
-as the flop queue did.
+The R queue keeps 73-bit beats (ID, data, last) in an ``sx_ram_1r1w`` of 16
+entries, which the RAM wrappers place in 2 x ``fakeregfile_32x46`` (368 B).
+Only four entries are ever used, because a beat is issued only while queued
+beats and beats in flight number fewer than four, and that is enough for one
+beat per cycle over the two-cycle read pipeline. The RAM is grown to 16 so
+that it reaches the 1,024 bits from which a macro is placed.
+
+A one-entry head register drives R and keeps RDATA stable under
+backpressure. The RAM read word, which the wrapper holds until the next read,
+serves as the second stage. A beat goes straight into the head when the head
+is free or leaves in that cycle and nothing older waits, so R is valid in the
+cycle after the push. Otherwise the beat is written to the RAM and read when
+the word stage empties. Note that a beat which arrives while the head is
+held and the RAM is empty reaches R two cycles after the head frees, so one
+cycle of backpressure can leave one idle R cycle behind it.
 
 A firmware read answers in the cycle after its AR handshake, except a read of
 MBX_SQE (0x040 to 0x07C), which answers a cycle later. ``mbx_rd_index`` is
