@@ -333,14 +333,18 @@ module sx_dma_piece
     end
   end
 
-  // Owner of every data write burst handed to sx_buf, in burst order
-  logic unused_wb_ready;
+  // Owner of every data write burst handed to sx_buf, in burst order. The
+  // word is padded to the width at which the queue fills one macro.
+  localparam int unsigned OWNER_W = sx_ram_width(XID_W, WB_DEPTH);
+
+  logic                          unused_wb_ready;
   logic [$clog2(WB_DEPTH+1)-1:0] wb_count;
+  logic [           OWNER_W-1:0] wb_owner;
 
   assign wb_room = (wb_count < ($clog2(WB_DEPTH + 1))'(WB_DEPTH));
 
-  sx_fifo #(
-      .T    (logic [XID_W-1:0]),
+  sx_fifo_ram #(
+      .T    (logic [OWNER_W-1:0]),
       .DEPTH(WB_DEPTH)
   ) u_write_owner (
       .clk        (clk),
@@ -348,12 +352,14 @@ module sx_dma_piece
       .flush_i    (1'b0),
       .in_valid_i (rpiece_valid_o && rpiece_ready_i),
       .in_ready_o (unused_wb_ready),
-      .in_data_i  (sp_xid_q),
+      .in_data_i  (OWNER_W'(sp_xid_q)),
       .out_valid_o(wb_valid),
       .out_ready_i(host_b_valid_i),
-      .out_data_o (wb_xid),
+      .out_data_o (wb_owner),
       .count_o    (wb_count)
   );
+
+  assign wb_xid         = wb_owner[XID_W-1:0];
 
   assign data_b_o       = host_b_valid_i;
   assign data_b_xid_o   = wb_xid;
@@ -364,7 +370,7 @@ module sx_dma_piece
   assign idle_o = !sp_valid_q && !sp_wb_q && !hold_valid_q && (&rob_free_q) && !wb_valid;
 
   logic unused_fields;
-  assign unused_fields = ^{unused_wb_ready, seg_i.xid, seg_i.sc, pcie_i};
+  assign unused_fields = ^{unused_wb_ready, wb_owner, seg_i.xid, seg_i.sc, pcie_i};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -1,5 +1,6 @@
 rtl/sx_pkg.sv
 rtl/common/sx_fifo.sv
+rtl/common/sx_fifo_ram.sv
 rtl/common/sx_rr_arb.sv
 rtl/common/sx_ram_1r1w.sv
 rtl/sx_dma_mux.sv
