@@ -76,7 +76,7 @@ FW_ACK_RUNS    := fw_ack_cycle:1 fw_ack_cycle:2
 MSIX_RUNS      := msix_drain_unmask:1 msix_drain_unmask:2 msix_shutdown_function_mask:1
 ABORT_RUNS     := abort_offered:1 abort_hit_once:1 abort_found_once:1 abort_limit:1 abort_answer_wait:1 \
                   abort_sqid_past:1 abort_drain:1 delete_sq_wait_all:1 delete_sq_states:1 delete_sq_admin:1 \
-                  delete_cq_clear:1
+                  delete_cq_clear:1 abort_past_behind_full:1 abort_past_behind_full:2
 CLIENT_RUNS  += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(FW_ACK_RUNS) $(MSIX_RUNS) $(ABORT_RUNS)
 BOOT_RUNS    += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(FW_ACK_RUNS) $(MSIX_RUNS) $(ABORT_RUNS)
 CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
@@ -87,6 +87,8 @@ RUN_TIMEOUT  ?= 900
 GLS_TIMEOUT  ?= 3600
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
 KNOWN        ?=
+# An Abort past the I/O queue count waits while an earlier Abort's kind-1 request waits at a stalled FTL port
+KNOWN        += $(foreach s,1 2,client:abort_past_behind_full:$(s) boot:abort_past_behind_full:$(s))
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

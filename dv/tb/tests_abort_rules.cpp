@@ -718,6 +718,118 @@ bool test_abort_sqid_past(Env& env, const Args&) {
   return finish(env);
 }
 
+// ABORT PAST THE COUNT BEHIND A FULL FTL PORT
+// A flush of SQ 2 stands offered at the stalled FTL port and 6 to 10 commands of SQ 1 are fetched and wait behind it.
+// An Abort of SQ 1 names one of them, so its kind-1 request cannot leave, and 300 to 600 cycles after it was fetched
+// an Abort of SQ `past_sq` names another. The port stays stalled for 3,000 cycles from that Abort, which must complete
+// with success and DW0 = 1 within 2,000 of them. The round fails if the first Abort was not fetched, or a descriptor
+// or a kind-1 request was taken, before the release. After it, the first Abort must ask the FTL once and end its target
+// with Command Abort Requested, and every other command must succeed.
+bool past_behind_full(Env& env, AbortWatch& watch, uint16_t past_sq, int round) {
+  const uint64_t bound = 2000, stall_cycles = 3000;
+  env.ftl->hold_completions = true;
+  stall(env);
+  uint16_t filler = flush(env, 2).cid;
+  env.driver->ring(2);
+  if (!wait_offered(env, 2, filler)) return false;
+  std::vector<uint16_t> waiting;
+  for (int i = env.rng.range(6, 10); i > 0; --i) waiting.push_back(any_command(env, 1).cid);
+  env.driver->ring(1);
+  for (uint16_t cid : waiting)
+    if (!wait_fetched(env, 1, cid)) return false;
+  if (!offered(env, 2, filler)) {
+    TB_ERROR("round %d: the filler of SQ 2 left the stalled FTL port", round);
+    return false;
+  }
+
+  // The Abort inside the count
+  size_t pick = size_t(env.rng.range(0, waiting.size() - 1));
+  uint16_t target = waiting[pick];
+  uint16_t spared = waiting[(pick + 1) % waiting.size()];
+  env.ref->find(1, target)->forced = generic(sc::kAbortRequested);
+  uint64_t requests_before = watch.requests;
+  uint16_t inside = watch.submit(1, target, {0});
+  if (!env.run_until([&] { return fetched(env, 0, inside); }, 50000, "the Abort of SQ 1 to be fetched")) return false;
+  if (!hold_offer(env, 2, filler, uint64_t(env.rng.range(300, 600)), round)) return false;
+
+  // The Abort past the count
+  uint16_t past = watch.submit(past_sq, spared, {1});
+  uint64_t submitted = env.cycle;
+  if (!hold_offer(env, 2, filler, stall_cycles, round)) return false;
+  auto past_cqe = watch.cqes.find(RefModel::key(0, past));
+  bool past_in_stall = past_cqe != watch.cqes.end();
+  if (!past_in_stall) {
+    TB_ERROR("round %d: the Abort of SQ %u had no CQE %" PRIu64 " cycles after it was rung (its SQE %s), with the "
+             "FTL port stalled and the kind-1 request of the Abort of SQ 1 waiting",
+             round, past_sq, stall_cycles, fetched(env, 0, past) ? "fetched" : "not fetched");
+  } else if (past_cqe->second.aw - submitted > bound) {
+    TB_ERROR("round %d: the Abort of SQ %u completed %" PRIu64 " cycles after it was rung, past the bound of %" PRIu64,
+             round, past_sq, past_cqe->second.aw - submitted, bound);
+  } else {
+    std::printf("abort_past_behind_full round %d: the Abort of SQ %u completed %" PRIu64 " cycles after it was rung\n",
+                round, past_sq, past_cqe->second.aw - submitted);
+  }
+
+  // Nothing may have left the stalled port
+  if (watch.requests != requests_before)
+    TB_ERROR("round %d: %" PRIu64 " kind-1 requests taken while FTL ready was low", round,
+             watch.requests - requests_before);
+  for (uint16_t cid : waiting)
+    if (watch.sent_cycle(1, cid))
+      TB_ERROR("round %d: SQ 1 CID %u was taken while FTL ready was low", round, cid);
+  if (!watch.outstanding(inside))
+    TB_ERROR("round %d: the Abort of SQ 1 completed while its kind-1 request could not leave", round);
+  uint64_t release = env.cycle;
+  resume(env);
+
+  // After the release
+  if (!expect(env, 0, inside, generic(sc::kSuccess), "Abort of a command waiting behind the stalled port") ||
+      !expect(env, 1, target, generic(sc::kAbortRequested), "the target of the Abort of SQ 1"))
+    return false;
+  const AbortWatch::Abort* of_inside = watch.record(inside);
+  if (of_inside->requests && of_inside->request_cycle < release)
+    TB_ERROR("round %d: the kind-1 request of the Abort of SQ 1 was taken in cycle %" PRIu64 ", before the release "
+             "in cycle %" PRIu64,
+             round, of_inside->request_cycle, release);
+  uint64_t target_sent = watch.sent_cycle(1, target);
+  if (target_sent && of_inside->requests && target_sent >= of_inside->request_cycle)
+    TB_ERROR("round %d: SQ 1 CID %u was sent in cycle %" PRIu64 ", after its Abort's kind-1 request in cycle %" PRIu64,
+             round, target, target_sent, of_inside->request_cycle);
+  if (target_sent && !of_inside->found)
+    TB_ERROR("round %d: SQ 1 CID %u was sent ahead of its Abort's kind-1 request but the FTL answered not found", round,
+             target);
+  env.ftl->hold_completions = false;
+  if (!expect(env, 2, filler, generic(sc::kSuccess), "the filler of SQ 2")) return false;
+  for (uint16_t cid : waiting) {
+    if (cid == target) continue;
+    char what[96];
+    std::snprintf(what, sizeof what, "round %d: SQ 1 CID %u, named by the Abort of SQ %u", round, cid, past_sq);
+    if (!expect(env, 1, cid, generic(sc::kSuccess), what)) return false;
+    if (!watch.cqes[RefModel::key(1, cid)].reached_ftl)
+      TB_ERROR("round %d: SQ 1 CID %u completed without reaching the FTL", round, cid);
+  }
+  if (!expect(env, 0, past, generic(sc::kSuccess), "Abort past the I/O queue pairs")) return false;
+  if (!past_in_stall)
+    std::printf("abort_past_behind_full round %d: the Abort of SQ %u completed %" PRIu64 " cycles after the release\n",
+                round, past_sq, watch.cqes[RefModel::key(0, past)].aw - release);
+  const AbortWatch::Abort* of_past = watch.record(past);
+  if (of_past->requests)
+    TB_ERROR("round %d: the Abort of SQ %u sent %d kind-1 requests", round, past_sq, of_past->requests);
+  return env.wait_idle(300000);
+}
+
+// SQ 129 on the client and 17 on boot, whose low bits name SQ 1, then SQ 65,535, twice each
+bool test_abort_past_behind_full(Env& env, const Args&) {
+  if (!start(env, 2, 32)) return false;
+  AbortWatch watch(env);
+  uint16_t first_past = 1;
+  while (first_past <= uint16_t(env.build.io_queues)) first_past = uint16_t(first_past << 1);
+  const uint16_t past_sqs[] = {uint16_t(first_past + 1), 0xffff};
+  for (int round = 0; round < 4; ++round)
+    if (!past_behind_full(env, watch, past_sqs[round % 2], round)) return false;
+  return finish(env);
+}
+
 // ABORT IN A DRAIN
 // The controller state after CSTS.RDY has fallen: no host request may follow, and the models drop the old enable.
 void forget_enable(Env& env, AbortWatch& watch) {
@@ -1135,6 +1247,7 @@ const std::vector<TestEntry>& abort_rule_tests() {
       {"abort_limit", test_abort_limit, 400'000},
       {"abort_answer_wait", test_abort_answer_wait, 600'000},
       {"abort_sqid_past", test_abort_sqid_past, 400'000},
+      {"abort_past_behind_full", test_abort_past_behind_full, 600'000},
       {"abort_drain", test_abort_drain, 600'000},
       {"delete_sq_wait_all", test_delete_sq_wait_all, 600'000},
       {"delete_sq_states", test_delete_sq_states, 600'000},

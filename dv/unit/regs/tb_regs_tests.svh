@@ -1059,6 +1059,151 @@ task automatic test_halted_unmask();
   bar_drain();
 endtask
 
+// Reads one 64-bit word through BAR0 without the model.
+task automatic bar_read_raw(input logic [15:0] addr, output logic [63:0] data);
+  burst_t head;
+  head.addr = addr;
+  head.len = 8'd0;
+  head.size = 3'd3;
+  head.burst = 2'b01;
+  head.id = 8'(next_id++);
+  r_seen.delete();
+  ar_queue.push_back(head);
+  while (r_seen.size() < 1) @(posedge clk);
+  data = r_seen[0].data;
+  r_seen.delete();
+endtask
+
+// Three vectors pend under the function mask, which is cleared `offset` cycles
+// before a drain starts. The vectors granted before the drain are the lowest
+// `offset` of them, one per cycle. The others lose their PBA bits and send no
+// message, in the drain or after run rises again.
+task automatic release_before_drain(input int offset, input int round);
+  localparam int Pending = 3;
+  localparam int Watch = 12;
+  int pending[$];
+  logic [63:0] pending_bits = '0;
+  logic [63:0] pba;
+  int messages_before[Pending];
+  logic [VECTORS-1:0] seen_grant[Watch];
+  bit seen_fmask[Watch];
+  bit seen_run[Watch];
+  int dut_grants[Pending];
+  bit counting = 1;
+  int open_at = -1;
+  int drain_at = -1;
+  string what = $sformatf("release %0d cycles before a drain, round %0d", offset, round);
+
+  // Three vectors of the first 64, lowest first
+  while (pending.size() < Pending) begin
+    int v = $urandom_range((VECTORS > 64 ? 64 : VECTORS) - 1);
+    if (!pending_bits[v]) begin
+      pending_bits[v] = 1'b1;
+      pending.push_back(v);
+    end
+  end
+  pending.sort();
+
+  // Pending under the function mask, each vector unmasked
+  foreach (pending[i]) write_table_entry(pending[i], 1'b0);
+  bar_drain();
+  wait_idle();
+  @(negedge clk);
+  pcie.msix_fmask = 1'b1;
+  foreach (pending[i]) fire(pending[i]);
+  repeat (3) @(negedge clk);
+  bar_read_raw(16'h6000, pba);
+  if (pba !== pending_bits) begin
+    fail($sformatf("%s: PBA %h before the release, expected %h", what, pba, pending_bits));
+    @(negedge clk);
+    pcie.msix_fmask = 1'b0;
+    return;
+  end
+  foreach (pending[i]) begin
+    messages_before[i] = messages[pending[i]];
+  end
+
+  // Grants seen at grant_o until run has risen again
+  foreach (pending[i]) dut_grants[i] = 0;
+  fork
+    while (counting) begin
+      @(posedge clk);
+      foreach (pending[i]) if (msix_grant[pending[i]]) dut_grants[i]++;
+    end
+  join_none
+
+  // Function mask cleared, drain `offset` cycles later
+  fork
+    begin
+      @(negedge clk);
+      pcie.msix_fmask = 1'b0;
+      repeat (offset) @(negedge clk);
+      ctl.run = 1'b0;
+      ctl.drain = 1'b1;
+    end
+    begin
+      for (int c = 0; c < Watch; c++) begin
+        @(posedge clk);
+        seen_grant[c] = msix_grant;
+        seen_fmask[c] = pcie.msix_fmask;
+        seen_run[c] = ctl.run;
+      end
+    end
+  join
+
+  // The intended cycles, then one grant per cycle, lowest first
+  for (int c = Watch - 1; c >= 0; c--) begin
+    if (!seen_fmask[c]) open_at = c;
+    if (!seen_run[c]) drain_at = c;
+  end
+  if (open_at < 0 || drain_at - open_at != offset) begin
+    fail($sformatf("%s: function opened in watched cycle %0d and drain started in %0d", what, open_at, drain_at));
+  end else begin
+    for (int c = 0; c < Watch; c++) begin
+      logic [VECTORS-1:0] expected = '0;
+      if (c >= open_at && c - open_at < offset && c - open_at < Pending) expected[pending[c-open_at]] = 1'b1;
+      if (seen_grant[c] !== expected)
+        fail($sformatf("%s: grant_o %h in cycle %0d after the release, expected %h", what, seen_grant[c],
+                       c - open_at, expected));
+    end
+  end
+
+  // PBA in the drain and after it
+  repeat (20) @(negedge clk);
+  bar_read_raw(16'h6000, pba);
+  if (pba !== '0) fail($sformatf("%s: PBA %h in the drain, expected 0", what, pba));
+  ctl.drain = 1'b0;
+  @(negedge clk);
+  ctl.run = 1'b1;
+  repeat (30) @(negedge clk);
+  bar_read_raw(16'h6000, pba);
+  if (pba !== '0) fail($sformatf("%s: PBA %h after run rose, expected 0", what, pba));
+  counting = 0;
+  @(posedge clk);
+  foreach (pending[i]) begin
+    int granted = i < offset ? 1 : 0;
+    if (dut_grants[i] != granted)
+      fail($sformatf("%s: vector %0d had %0d grants, expected %0d", what, pending[i], dut_grants[i], granted));
+    if (i >= offset && messages[pending[i]] != messages_before[i])
+      fail($sformatf("%s: vector %0d, released but not granted before the drain, sent %0d messages", what,
+                     pending[i], messages[pending[i]] - messages_before[i]));
+  end
+  $display("%s: vectors %0d, %0d and %0d, %0d granted", what, pending[0], pending[1], pending[2],
+           offset < Pending ? offset : Pending);
+
+  // Masked and idle again
+  wait_idle();
+  foreach (pending[i]) set_mask(pending[i], 1'b1);
+  bar_drain();
+  wait_idle();
+endtask
+
+task automatic test_release_before_drain();
+  for (int round = 0; round < 2; round++) begin
+    for (int offset = 0; offset <= 2; offset++) release_before_drain(offset, round);
+  end
+endtask
+
 // CC.AMS keeps its value on an unsupported code, and every CC.SHN write is stored.
 task automatic test_cc_rules();
   for (int i = 0; i < 40; i++) begin
@@ -1348,6 +1493,7 @@ initial begin
   test_flr_clear();
   test_release_stopped();
   test_halted_unmask();
+  test_release_before_drain();
   test_cc_rules();
   test_firmware_registers();
   test_firmware_read_queue();
