@@ -40,18 +40,20 @@ answers. It is split into these modules:
 Transfer flow
 -------------
 
-- Intake. Length 0, length over MDTS, an offset past MDTS (for command
-  data) or ``hmb`` set on a build without HMB is answered
-  ``SX_XFER_PROTOCOL``. An HMB access goes to ``sx_hmb`` as ``hmb_req`` in
-  the cycle it is taken, so the intake waits for ``hmb_req_ready``. The
-  intake writes the whole context word and waits in a cycle in which the
-  splitter writes the context RAM.
+- Intake. Length 0, length over MDTS, an offset past MDTS (for command data),
+  ``hmb`` set on a build without HMB, or a command transfer while the
+  controller is neither running nor draining (no slot can be owned then) is
+  answered ``SX_XFER_PROTOCOL``. An HMB access goes to ``sx_hmb`` as
+  ``hmb_req`` in the cycle it is taken, so the intake waits for
+  ``hmb_req_ready``. The intake writes the whole context word and waits in a
+  cycle in which the splitter writes the context RAM.
 - Ownership. Every other request outside a drain goes to ``sx_dma_owner``
   with its slot and ``xid``, and the result comes two cycles later. An owned
   request queues its ``xid`` for one ``seg_req``. An unowned one is marked
   direct, with its pointer error flag set, and answered
-  ``SX_XFER_PROTOCOL`` without a segment request. Every protocol fault raises ``SX_EV_FTL_PROTOCOL`` with
-  its tag and slot when its answer leaves.
+  ``SX_XFER_PROTOCOL`` without a segment request. Every direct protocol
+  answer (an intake fault or an unowned slot) raises ``SX_EV_FTL_PROTOCOL``
+  with its tag and slot in the cycle the answer is first offered.
 - Segment request. The queue head reads its context word, and the request
   fields (slot, offset, length, total) are held in a register while
   ``seg_req`` waits, because other readers move the RAM output.
@@ -69,25 +71,26 @@ Transfer flow
   piece per cycle, but no piece is offered, so only the cursor moves.
 - Pieces. The splitter offers its current piece directly. To the host,
   ``rpiece`` goes to ``sx_buf`` and the context is queued for the B of that
-  burst (32 entries). From the host, the lowest free reorder slot is taken
-  from a 32-bit free mask, ``wpiece`` goes to ``sx_buf`` and the AR (ID =
-  slot, address aligned down to the bus, full-width beats) waits in a
-  one-entry hold register for the read mux. The slot offered with a
-  ``wpiece`` is kept while it waits. ``wdone`` frees the slot. A piece counts
-  as pending from the cycle ``sx_buf`` takes it.
+  burst in the data write owner queue (below). From the host, the lowest free
+  reorder slot is taken from a 32-bit free mask, ``wpiece`` goes to ``sx_buf``
+  and the AR (ID = slot, address aligned down to the bus, full-width beats)
+  waits in a one-entry hold register for the read mux. A new ``wpiece`` is
+  offered only while bus master enable is set and no drain runs. The slot
+  offered with a ``wpiece`` is kept while it waits. ``wdone`` frees the slot.
+  A piece counts as pending from the cycle ``sx_buf`` takes it.
 - Answer. A context answers when its last segment is split and no piece is
   pending. The picked context reads its word, and the answer leaves the cycle
   after that read from a register, so ``done`` stays stable while the FTL
-  holds it. The context is freed when the answer is taken. A direct answer
-  (no segment request) is a protocol error when intake found a fault or the
-  slot was not owned, and aborted otherwise. Other answers are aborted, else
+  holds it. The context is freed when the answer is taken. A direct answer (no
+  segment request) is a protocol error when intake found a fault or the slot
+  was not owned, and aborted otherwise. Other answers are aborted, else
   pointer error, else host error, else OK. A fault segment of kind
   ``SX_SERR_DATA`` gives a host error. On an HMB transfer any other fault
-  gives a protocol error. ``slot_err`` leaves in the same cycle as the
-  answer, never with a direct answer and never for an HMB transfer. An
-  aborted answer after a segment request records Command Aborted due to SQ
-  Deletion in the slot.
-  ``hmb_done`` pulses after the answer of a transfer that went to ``sx_hmb``.
+  gives a protocol error, with no event from ``sx_dma``. ``slot_err`` leaves
+  in the same cycle as the answer, never with a direct answer and never for an
+  HMB transfer. An aborted answer after a segment request records Command
+  Aborted due to SQ Deletion in the slot. ``hmb_done`` pulses after the answer
+  of a transfer that went to ``sx_hmb``.
 
 Context table
 -------------
@@ -96,10 +99,10 @@ The 16 contexts keep their fixed fields in one ``sx_ram_1r1w`` of 16 words
 (3 ``fakeregfile_32x46``, 552 bytes on both builds). Flags that several
 events change in one cycle stay in flops: busy, split done, direct answer,
 aborted, host error, pointer error and the 6-bit count of open pieces. A
-direct context takes no segment, so its pointer error flag is used to mark a
-request whose slot was not owned. No
-context has more than 32 pieces open, because an ``rpiece`` needs room in the
-32-entry write owner queue and a ``wpiece`` a free reorder slot.
+direct context takes no segment, so its pointer error flag marks a request
+whose slot was not owned. No context has more than 32 pieces open, because
+an ``rpiece`` needs room in the 32-entry data write owner queue and a
+``wpiece`` a free reorder slot.
 
 .. list-table::
    :header-rows: 1
@@ -131,23 +134,36 @@ request. A reader that loses asks again in the next cycle. The splitter never
 waits, so the segment request and the answer can be delayed only by segment
 takes, at most one in two cycles.
 
+Data write owner queue
+----------------------
+
+``sx_dma_piece`` queues the context of every ``rpiece`` that ``sx_buf``
+takes and hands each host B back to the context at the head. The queue has
+32 entries and is an ``sx_fifo_ram``. Its 4-bit word is widened by
+``sx_ram_width`` to 32 bits, so the 32 x 32 RAM reaches the 1,024 bits from
+which the wrapper places a macro (one ``fakeregfile_32x46``, 184 bytes).
+The two-entry flop head of ``sx_fifo_ram`` hides the RAM read latency, so a
+B is matched to its owner in the cycle it arrives. This is the only write
+owner queue of the unit in a RAM. The write response owner queue of
+``sx_dma_mux`` stays in flops (see Host master).
+
 Ownership table
 ---------------
 
 ``sx_dma_owner`` keeps one bit per command slot in flops, 256 on the client
 and 64 on boot, below the 1,024 bits from which a table goes into RAM. Four
-handshakes reach it from ``sx_nvme`` and update the table in their own
-cycle. A kind-0 descriptor taken on the FTL command stream and the
-``held_set_valid_o`` report of ``sx_adm`` set the slot's bit. A kind-0
-completion taken on the FTL completion stream and ``held_clear_valid_o``
-clear it. The two ``sx_adm`` reports come from flops, one cycle after the
-entry's last beat and one cycle after the answer is taken. The first marks
-the cycle in which firmware starts holding the slot. Firmware stops holding
-it in the cycle its answer is taken, a cycle before the second report, so
-the check applies that report to the request of the cycle before as well. A
-set and a clear of one slot in one cycle leave it set, which the FTL and
-firmware cannot cause. The ``ctl_i.clear`` pulse at the end of a drain clears the
-table, and handshakes in that cycle are dropped with it.
+handshakes update the table in their own cycle. A kind-0 descriptor taken on
+the FTL command stream and the ``held_set_valid_o`` report of ``sx_adm``,
+both passed in by ``sx_nvme``, set the slot's bit. A kind-0 completion taken
+at the FTL completion input of ``sx_dma`` and ``held_clear_valid_o`` clear
+it. The two ``sx_adm`` reports come from flops, one cycle after the entry's
+last beat and one cycle after the answer is taken. The first marks the cycle
+in which firmware starts holding the slot. Firmware stops holding it in the
+cycle its answer is taken, a cycle before the second report, so the check
+applies that report to the request of the cycle before as well. A set and a
+clear of one slot in one cycle leave it set, which the FTL and firmware cannot
+cause. The ``ctl_i.clear`` pulse at the end of a drain clears the table, and
+handshakes in that cycle are dropped with it.
 
 For a request taken in cycle T the check runs in two stages:
 
@@ -165,21 +181,20 @@ The handshake inputs come from ports of the block (``ftl_cmd_ready_i``,
 flops, with no register in between, because registering them would need the
 same compare against the request again.
 
-An owned request enters the segment queue in T+2, so every transfer waits
-two cycles more than before, against hundreds of cycles of host latency. An
-SVA in ``sx_dma`` rebuilds ownership from the four handshakes without the
-pipeline and checks that no request judged unowned by it reaches
-``seg_req`` or takes a piece, and that no request it judges owned is
-refused.
+An owned request enters the segment queue in T+2, so the check adds two
+cycles to every transfer, against hundreds of cycles of host latency. SVAs
+in ``sx_dma`` (``a_walk_owned``, ``a_piece_owned``, ``a_unowned_only``)
+rebuild ownership from the four handshakes without the pipeline and check
+that no request judged unowned by it reaches ``seg_req`` or takes a piece,
+and that no request it judges owned is refused.
 
 Area and timing
 ---------------
 
-``make synth TOP=sx_dma`` and ``make sta TOP=sx_dma`` give these figures
-with the completion gate and the registered firmware answer compare. Cells
-exclude the macros, and slack is the worst setup slack at the slow corner.
-The worst paths are port paths (a transfer request to ``xfer_ready_o`` on
-the client, ``fw_answer_slot_i`` to ``fw_answer_open_o`` on boot) with the
+``make synth TOP=sx_dma`` and ``make sta TOP=sx_dma`` give these figures.
+Cells exclude the macros, and slack is the worst setup slack at the slow
+corner. The worst paths are port paths (a transfer request to ``xfer_ready_o``
+on the client, ``fw_answer_slot_i`` to ``fw_answer_open_o`` on boot) with the
 input and output delays of ``syn/constraint.sdc``. Inside the unit the worst
 endpoint has 1,049.0 ps (client) and 1,078.2 ps (boot), and the intake with
 the ownership check 1,161.7 ps and 1,261.2 ps.
@@ -205,20 +220,14 @@ the ownership check 1,161.7 ps and 1,261.2 ps.
 
 Both builds are over the unit's budget (17,000 and 11,000 cells).
 
-In the same flow the unit before the split and without the ownership check
-gave 12,555 cells and 1,612 flops (client) and 10,793 cells and 1,476 flops
-(boot). The split into modules alone adds 179 and 110 cells, and the
-ownership table with its check 1,927 and 531.
-
 Completion gate
 ---------------
 
 We keep the gate in ``sx_dma`` rather than in ``sx_cpl``, because only
-``sx_dma`` knows which requests are open and the change leaves ``sx_cpl``
-and its layout as they are. The FTL completion port of the block now enters
-``sx_dma_hold``, and ``sx_cpl`` takes its FTL completions from the gate.
-``sx_dma`` takes the ownership clear of a kind-0 completion from the
-handshake at its own input, so ``sx_nvme`` no longer passes it in.
+``sx_dma`` knows which requests are open. The FTL completion port of the
+block enters ``sx_dma_hold``, and ``sx_cpl`` takes its FTL completions from
+the gate. ``sx_dma`` takes the ownership clear of a kind-0 completion from
+the handshake at its own input.
 
 - Open requests. Each context keeps a flag and a copy of its slot in flops.
   The flag is set when a request that passed the intake checks outside a
@@ -230,7 +239,7 @@ handshake at its own input, so ``sx_nvme`` no longer passes it in.
   set of matching contexts. The stage drops contexts from that set as their
   answers are taken. A kind-0 completion with a non-empty set is held, any
   other completion passes to ``sx_cpl`` from the stage in the next cycle.
-  The stage is the only new cycle on the way from the FTL to the CQE.
+  The stage adds one cycle on the way from the FTL to the CQE.
 - Park table. A held completion takes the lowest free of 16 entries and
   writes its slot and status into an ``sx_ram_1r1w`` (grown to 32 words of
   32 bits, one ``fakeregfile_32x46``). Every context still in its set is
@@ -270,8 +279,8 @@ through ``sx_cpl`` without the FTL. The stage therefore waits only for
 The transfer answer writes the slot error (``slot_err``) into ``sx_cpl`` in
 the cycle the answer is first offered, and a held completion reaches
 ``sx_cpl`` at least 3 cycles after the answer is taken, so a host error or
-an aborted answer is in the slot before the CQE is built. sx_cpl frees the
-slot after the CQE, so the slot cannot be dispatched again while a request
+an aborted answer is in the slot before the CQE is built. ``sx_cpl`` frees
+the slot after the CQE, so the slot cannot be dispatched again while a request
 of it is open. Delete I/O SQ waits on the freed slots and so on the held
 completions. In a drain the open requests are answered aborted or finish,
 and the held completions are then passed on and discarded by ``sx_cpl``.
@@ -284,14 +293,15 @@ the gate, and checks that no kind-0 completion enters ``sx_cpl`` while one
 of them has its slot. ``sx_cpl`` builds a CQE only from a completion it has
 taken, so this covers every CQE and the MSI-X message after it.
 
-``a_no_answer_over_open_transfer`` does the same for firmware answers of
-owned requests. ``sx_dma`` does not see the answer handshake, so the check
-runs in the next cycle, when ``own_mbx_answer_valid_i`` clears the slot. No
-owned request of the slot may then be open, and none may have had its
-transfer answer taken in the cycle before. A request taken in the answer's
-cycle is still open then, so it is covered. The property holds only behind
-the gate in ``sx_nvme``, and the unit testbench therefore releases a slot
-at random only after a cycle in which no request of it was open.
+``a_no_answer_over_open_transfer`` does the same for firmware answers of owned
+requests. ``sx_dma`` does not see the answer handshake, so the check runs in
+the next cycle, when ``own_mbx_answer_valid_i`` clears the slot. No owned
+request of the slot may then be open, and none may have had its transfer
+answer taken in the cycle before. A request taken in the answer's cycle is
+left out, because the answer takes the slot back and the ownership check
+answers that request with a protocol error. The property holds only behind the
+gate in ``sx_nvme``, and the unit testbench therefore releases a slot at
+random only after a cycle in which no request of it was open.
 
 Host master
 -----------
@@ -299,15 +309,16 @@ Host master
 SQE reads win over list reads, then HMB descriptor reads, then data reads,
 through one registered AR stage, so an SQE read on an idle bus reaches the
 port one cycle after it is offered. Read data is registered once and flagged
-by ID class. Writes take one whole burst at a time, round robin over data,
-CQE and MSI-X, all on ID 0. The AW goes through a registered stage. W beats
-pass from the locked source to the port once the AW has been taken, with the
-port's ``w_ready`` as the source's ready, so each source must drive W from a
-register. The owner of each burst is queued (32 deep), and B responses are
-handed back in that order. Bus master enable low stops new AR and AW,
-including one already in the registered stage but not yet shown on the bus.
-A request is never shown on the bus while the enable is low, in a drain or
-not.
+by ID class. Writes take one whole burst at a time, round robin over data, CQE
+and MSI-X, all on ID 0. The AW goes through a registered stage. W beats pass
+from the locked source to the port once the AW has been taken, with the port's
+``w_ready`` as the source's ready, so each source must drive W from a
+register. The source of each burst and whether it was dropped are queued in
+the write response owner queue (32 entries of 3 bits in an ``sx_fifo`` of
+flops), and B responses are handed back in that order. A burst is picked only
+while that queue has room. Bus master enable low stops new AR and AW,
+including one already in the registered stage but not yet shown on the bus. A
+request is never shown on the bus while the enable is low, in a drain or not.
 
 Drain
 -----
@@ -357,62 +368,79 @@ Hazards and gaps
   cycle ``sx_buf`` takes it, so no answer can pass an offered piece.
 - The splitter holds one segment. A write transfer short of reorder slots
   stalls read segments behind it until a slot is freed.
-- Each segment costs one cycle of cursor write-back, and a segment request
-  and an answer each wait one cycle for their context read.
+- Each segment that is not its transfer's last costs one cycle of cursor
+  write-back, and a segment request and an answer each wait one cycle for
+  their context read.
 - Ownership is checked once, at intake. A completion that the FTL sends
   while a request of the slot is open does not stop that request, but its
   CQE waits in the completion gate until the request has answered.
-- Firmware answers of admin slots are not gated. An answer taken while a
-  transfer request of that admin slot is open can post its CQE before the
-  transfer's host writes.
 - SQE and list reads are not withheld by the mux in a drain. Their sources
   must stop offering them, or an offered read is issued.
 - A local beat may fall between two host beats of a burst on another ID, as
   AXI read interleaving allows. Every read class counts beats per ID.
-- ``dv/unit/dma`` checks every piece and answer against a split model, with
-  host read and write errors, pointer errors, protocol faults, aborted and
-  bit bucket segments and CQE bursts in the write mux. For 400 transfers
-  the write responses come 300 to 600 cycles late, and the test requires
-  that the 32-entry write owner queue fills. It then runs two
-  drains, one with bus mastering on (begun with host reads outstanding and
-  a data burst queued behind another) and one with it turned off while a
-  data read waits for the mux, and checks that no data read or write burst
-  reaches the bus after the drain (or bus master enable low) except one
-  already taken, that reads issued before it finish, that transfers taken
-  in the drain get no segment request and answer aborted, that every
-  transfer that lost a piece answers aborted, and that ``idle_o`` rises. HMB
-  transfers go to a segment model that stands in for ``sx_hmb``, and the
-  testbench checks that the two segment sources take turns when both wait,
-  that HMB faults map to protocol and host errors with no slot error, and
-  that every HMB transfer handed out gets one ``hmb_done``. No request may
-  first appear on the bus while bus master enable is low, in a drain
-  included, and a data read dropped by the mux must be answered locally with
-  SLVERR. Two directed cases then take an SQE read (four beats) and an HMB
-  descriptor read into the AR stage, lower the enable in the next cycle and
-  start a drain. The read must never be shown, ``idle_o`` must stay low, and
-  exactly ``len + 1`` SLVERR beats must return on its ID. It does not run
-  MSI-X bursts or HMB descriptor reads through the mux, and it does not
-  measure the throughput targets.
-- ``dv/unit/dma`` also drives random ownership handshakes, some of them for
-  the slot of the request on offer or of the one just taken, and predicts
-  ownership from them. A request for an unowned slot must get no segment
-  request and no piece, answer with a protocol error and raise its event.
-  Directed cases at the start cover a slot never owned, a slot completed
-  three cycles before and asked for the same range again, and each of the
-  four handshakes in the request cycle and the release in the cycle after.
-- ``dv/unit/dma`` sends the ownership clears as completions on the FTL
-  completion port, with a serial number in the status field, and takes the
-  gate output with a random ready. Its model holds a kind-0 completion when
-  a request of the slot was taken in an earlier cycle, passed the intake
-  checks and has not been answered, and checks that held completions raise
-  event 9 in order, that passed completions keep their order, that a held one
-  reaches ``sx_cpl`` only after every such request has answered, and that no
-  completion reaches ``sx_cpl`` while an owned request of its slot is open.
-  Second completions for a held slot and kind-1 answers are mixed in.
-  Directed cases take a completion 1, 2, 5 and 200 cycles after its request
-  (512 bytes and 16 KiB) with the FTL withholding its answers, and check 3
-  cycles from the answer to ``sx_cpl``. Further cases take a request and a
-  completion of one slot in one cycle (not held, 1 cycle to ``sx_cpl``), an
-  answer and a completion in one cycle (held, 4 cycles), two held slots, a
-  completion that passes while another is held and the FTL takes no answer,
-  and a drain with a held completion.
+
+Verification
+------------
+
+``dv/unit/dma`` checks every piece and answer against a split model, with
+host read and write errors, pointer errors, protocol faults, aborted and bit
+bucket segments and CQE bursts in the write mux. For 400 transfers the
+write responses come 300 to 600 cycles late, and the test requires that the
+32-entry data write owner queue fills. HMB transfers go to a segment model
+that stands in for ``sx_hmb``, and the testbench checks that the two segment
+sources take turns when both wait, that HMB faults map to protocol and host
+errors with no slot error, and that every HMB transfer handed out gets one
+``hmb_done``.
+
+The same testbench drives random ownership handshakes, some of them for the
+slot of the request on offer or of the one just taken, and predicts
+ownership from them. A request for an unowned slot must get no segment
+request and no piece, answer with a protocol error and raise its event.
+Directed cases at the start cover a slot never owned, a slot completed three
+cycles before and asked for the same range again, each of the four
+handshakes in the request cycle and the release in the cycle after, and a
+firmware answer at the head of its queue in the request cycle, taken then or
+left waiting.
+
+The ownership clears are sent as completions on the FTL completion port,
+with a serial number in the status field, and the gate output is taken with
+a random ready. The model holds a kind-0 completion when a request of the
+slot was taken in an earlier cycle, passed the intake checks and has not
+been answered. It checks that held completions raise event 9 in order, that
+passed completions keep their order, that a held one reaches ``sx_cpl`` only
+after every such request has answered, and that no completion reaches
+``sx_cpl`` while an owned request of its slot is open. Second completions
+for a held slot and kind-1 answers are mixed in. Directed cases take a
+completion 1, 2, 5 and 200 cycles after its request (512 bytes and 16 KiB)
+with the FTL withholding its answers, and check 3 cycles from the answer to
+``sx_cpl``. Further cases take a request and a completion of one slot in one
+cycle (not held, 1 cycle to ``sx_cpl``), an answer and a completion in one
+cycle (held, 4 cycles), two held slots, a completion that passes while
+another is held and the FTL takes no answer, and a drain with a held
+completion.
+
+After the random run the testbench runs two drains, one with bus mastering
+on (begun with host reads outstanding and a data burst queued behind
+another) and one with it turned off while a data read waits for the mux. It
+checks that no data read or write burst reaches the bus after the drain (or
+bus master enable low) except one already taken, that reads issued before
+it finish, that transfers taken in the drain get no segment request and
+answer aborted, that every transfer that lost a piece answers aborted, and
+that ``idle_o`` rises. No request may first appear on the bus while bus
+master enable is low, in a drain included, and a data read dropped by the
+mux must be answered locally with SLVERR. Two directed cases at the end take
+an SQE read (four beats) and an HMB descriptor read into the AR stage, lower
+the enable in the next cycle and then start a drain. The read must never be
+shown, ``idle_o`` must stay low, and exactly ``len + 1`` SLVERR beats must
+return on its ID. Apart from that case the testbench runs no HMB descriptor
+read through the mux. It runs no MSI-X burst, and it does not measure the
+throughput targets.
+
+``dv/unit/dma_hold`` drives ``sx_dma_hold`` alone through directed
+same-cycle cases: a completion with no open request, a request taken in
+the completion cycle or 1 or 2 cycles before it, an answer in the
+completion cycle, second completions against the cycle of the hold check,
+two held slots answered in consecutive cycles, a passing completion that
+keeps the output, firmware answers against requests of their cycle, a new
+request taken in the cycle the last open one answers, and a reset with a
+completion held.
