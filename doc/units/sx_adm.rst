@@ -66,9 +66,8 @@ least every other cycle, except in the cycle of a pop.
 Beside the RAM, each buffer keeps only a 3-bit opcode code (bits 3, 2 and 0
 of the five hardware opcodes, 111b for every other opcode), which decides at
 the last beat which queue the entry joins, and one bit that PRP1 has bits
-11:0 or above 51 set, taken as its beat arrives. They replace copies of the
-opcode, CDW10, CDW11 and PRP1 of 114 bits a buffer, which saved about 880
-cells and 180 flops on boot (``make synth TOP=sx_adm``).
+11:0 or above 51 set, taken as its beat arrives. The hardware command reads
+its other fields from the RAM.
 
 We rely on these cases:
 
@@ -84,21 +83,20 @@ We rely on these cases:
 Hardware commands
 -----------------
 
-Once the field register of ``sx_adm_queue`` is empty, the head of the
-hardware queue reads the beat that holds PRP1 and then the beat that holds
-CDW10 and CDW11 (beats 1 and 2 on boot, 0 and 1 on the client), each in a
-cycle in which the port is lent. Each word goes from the RAM output straight
-into the field register (the queue base, then CDW10, CDW11, the error bit,
-the opcode and the slot), and the second one frees the buffer. A command
-thus reaches the register 3 cycles after it is emptied, instead of in the
-cycle of the check before. The queue maps below are read while the command
-waits there, and the check follows one cycle after the read.
-It checks the fields against the created-queue bitmaps, updates them, and
-pulses ``sq_cfg`` or ``cq_cfg`` one cycle later. Both carry the same
-registered word, which is meaningful only while its valid is high, and at
-most one of the two valids is high in a cycle. Commands are checked one at a
-time, in entry order, and the bitmap written by one is seen by the next, so
-two creates of one queue never both succeed. Creates are checked in this
+Once the field register of ``sx_adm_queue`` is empty, the head of the hardware
+queue reads the beat that holds PRP1 and then the beat that holds CDW10 and
+CDW11 (beats 1 and 2 on boot, 0 and 1 on the client), each in a cycle in which
+the port is lent. Each word goes from the RAM output straight into the field
+register (the queue base, then CDW10, CDW11, the error bit, the opcode and the
+slot), and the second one frees the buffer. A command thus reaches the
+register 3 cycles after it is emptied when the port is free. The queue maps
+below are read while the command waits there, and the check follows one cycle
+after the read. It checks the fields against the created-queue bitmaps,
+updates them, and pulses ``sq_cfg`` or ``cq_cfg`` one cycle later. Both carry
+the same registered word, which is meaningful only while its valid is high,
+and at most one of the two valids is high in a cycle. Commands are checked one
+at a time, in entry order, and the bitmap written by one is seen by the next,
+so two creates of one queue never both succeed. Creates are checked in this
 order, and each failure sets DNR:
 
 .. list-table::
@@ -145,7 +143,7 @@ is never read. Delete I/O SQ reads its CQ's count when it starts and writes it
 back decremented a cycle later. The count RAM takes its write address and data
 from the pending decrement and the command kind alone, and only its write
 enable waits for the check, because the low address bit picks the mask lane of
-the folded word and the check result came too late for the mask pins. The
+the folded word and the check result would reach the mask pins too late. The
 delete blocks every later hardware command until it ends, so none of them can
 see the count before the SQ is gone. Delete I/O CQ clears the bitmap bit and
 sends ``cq_cfg`` with ``create`` = 0.
@@ -157,9 +155,8 @@ the credit port busy, and it has room for one create only. The ready is read
 in the cycle of the check, one cycle before ``cq_cfg`` leaves, which is
 enough because two checks are at least 2 cycles apart (``a_config_spacing``).
 
-A check result, the end of a delete and
-the end of an Abort share one output register in that order, which feeds the
-completion FIFO.
+A check result, the end of a delete and the end of an Abort share one output
+register in that order, which feeds the completion FIFO.
 
 ``ctl.clear`` clears the bitmaps, the buffers, both queues, the delete and the
 Abort table.
@@ -177,13 +174,14 @@ completes. It runs in four steps:
 2. We wait four cycles, which covers a grant that ``sx_arb`` had already
    picked, and then until ``sx_sqf`` reports that no fetch of the SQ is
    outstanding or waiting to retire its head (``del_fetch_busy``). Every
-   entry of the SQ now holds a slot, and no head of the old SQ can reach the
-   SQ once it is created again.
+   entry of the SQ then holds a slot, and no head of the old SQ can reach
+   the SQ once it is created again.
 3. ``mark`` pulses. ``sx_sqf`` copies its bit vector of I/O slots in use into
    a marked vector.
-4. When no marked slot is in use (``marked_busy`` low), the delete's CQE goes
-   out, ``sq_cfg`` with ``create`` = 0 clears the SQ in ``sx_arb`` and
-   ``sq_del`` falls.
+4. When no marked slot is in use and ``sx_prp`` has no list read of the SQ
+   out (``marked_busy`` low, which ``sx_nvme`` forms from both), the
+   delete's CQE goes out, ``sq_cfg`` with ``create`` = 0 clears the SQ in
+   ``sx_arb`` and ``sq_del`` falls.
 
 The marked vector covers every I/O command outstanding when the delete
 reached step 3, on any SQ, which is a superset of the SQ's own. Admin slots
@@ -191,12 +189,12 @@ are left out, because a parked Asynchronous Event Request may never complete
 before the delete. A slot leaves the vector when ``sx_sqf`` gets it back, that
 is, after its CQE has been taken by the host mux or after it was dropped. The
 cost is two bit vectors of one bit per slot in ``sx_sqf`` (512 flops on the
-client build, 128 on boot), their set and clear decoders, an order
-count in ``sx_sqf`` (6 bits on the client build, 4 on boot) and a small state
-machine here. Per-SQ counters were
-rejected, because their decrement needs the SQ of every freed slot, which
-would take a second table read on the completion path. A drain ends a
-delete at once.
+client build, 128 on boot), their set and clear decoders, a 6-bit order
+count in ``sx_sqf`` on both builds and a small state machine here. We keep
+no per-SQ counters, because their decrement needs the SQ of every freed
+slot, which would take a second table read on the completion path. In a
+drain the delete waits for neither the fetches nor the marked slots, so it
+ends soon after its four-cycle wait.
 
 Abort
 -----
@@ -223,9 +221,7 @@ hit was seen, and set otherwise.
 
 An entry is offered to ``sx_cmd`` only until it has found its command, that
 is, until its first hit or a kind-1 answer with ``found`` set. A command that
-reuses the CID after that is not killed. The table keeps no slot snapshot, so
-a command submitted after the Abort can still be killed once when the target
-had already completed before the Abort was checked.
+reuses the CID after that is not killed.
 
 In a drain, an entry whose request is still here is withdrawn and completes
 at once, because the FTL gets an abort-all. An entry whose request
@@ -236,14 +232,14 @@ would otherwise match a new Abort given the same slot after the next enable.
 Drain release
 -------------
 
-During a drain, the first FW_CTRL[1] (``fw_drain_ack``) gives back every
-slot firmware holds, and later ones in the same drain are ignored: entries still in the mailbox are dropped and their buffers freed, and a
-scan of the held bit vector, one slot per cycle, sends each held slot to
-``sx_sqf`` on ``release`` with no completion. Answers of parked commands that
-are waiting for their admin CQ entry leave on ``release`` too, any time in a
-drain. A firmware answer for a slot that is not held is taken and dropped.
-Mailbox room is not returned during a drain, because ``clear`` resets the
-count in ``sx_arb``.
+During a drain, the first FW_CTRL[1] (``fw_drain_ack``) gives back every slot
+firmware holds, and later ones in the same drain are ignored. Entries still in
+the mailbox are dropped and their buffers freed, and a scan of the held bit
+vector, one slot per cycle, sends each held slot to ``sx_sqf`` on ``release``
+with no completion. Answers of parked commands that are waiting for their
+admin CQ entry leave on ``release`` too, any time in a drain. A firmware
+answer for a slot that is not held is taken and dropped. Mailbox room is not
+returned during a drain, because ``clear`` resets the count in ``sx_arb``.
 
 ``parked_count`` (the parked slots, from the park until the completion leaves
 on ``done``) goes to ``sx_ctl`` for the normal shutdown.
@@ -251,8 +247,8 @@ on ``done``) goes to ``sx_ctl`` for the normal shutdown.
 Held-slot reports
 -----------------
 
-The owners of command slots keep a table that must know which admin slots
-firmware holds. ``sx_adm`` reports each change of a held bit in the first
+The slot ownership table of ``sx_dma`` must know which admin slots firmware
+holds. ``sx_adm`` reports each change of a held bit in the first
 cycle the bit shows it, from flops:
 
 .. list-table::
@@ -324,36 +320,42 @@ Mailbox room
 ------------
 
 A discarded entry, a mailbox pop and a hardware command whose last word goes
-into the field register can free three buffers in one cycle.
-``mbx_room_free`` pulses at most once per cycle, so the rest are counted and
-returned in the following cycles.
+into the field register each free one buffer, so two buffers can be freed in
+one cycle. ``mbx_room_free`` pulses at most once per cycle, so the rest are
+counted and returned in the following cycles.
 
 Verification
 ------------
 
 ``dv/unit/adm`` checks creates, deletes and Aborts against a model of the
 rules above, with stand-ins for ``sx_sqf`` (fetches of the deleting SQ,
-marked slots), ``sx_cmd`` (requests, hits) and the FTL (answers), and checks
-that a delete never completes before its marked slots are free and that
-the fifth Abort is refused only while the table is full. An Abort of an SQID
+marked slots), ``sx_cmd`` (requests, hits), the FTL (answers) and the credit
+table of ``sx_arb`` (``cq_cfg_ready_i`` low for 1 to 8 cycles after each
+Create I/O CQ set-up). It checks that a delete never completes before its marked slots
+are free, that the fifth Abort is refused only while the table is full, and
+that an entry stops matching in the cycle after its hit. An Abort of an SQID
 past the queue count, including ones whose low bits name a queue of the
 build, must send no request and complete not found without waiting for the
 FTL, or with the limit status when it meets a full table. Drain rounds check
 that every held slot is released exactly once and that no released slot gets
-a completion. The firmware stand-in reads the head entry on every cycle, the
-first cycle of each new head included, both after a pop and after an entry
-joins an empty mailbox, and expects zero from an empty mailbox. It changes
-the index in every cycle while it reads an entry, so hardware reads wait for
-the port, and the port is lent while an entry is in the mailbox; both are
-counted. The held-slot
-reports are checked against the model's pushes and answers. Directed cases check that ``idle_o`` is high with only a held
-or parked slot, that an Abort whose request was taken before a drain waits
-for its answer with ``idle_o`` low, and that an entry stops matching in the
-cycle after its hit.
+a completion. The held-slot reports are checked against the model's pushes
+and answers.
 
-Not built yet
--------------
+The firmware stand-in reads the head entry on every cycle, the first cycle
+of each new head included, both after a pop and after an entry joins an
+empty mailbox, and expects zero from an empty mailbox. It changes the index
+in every cycle while it reads an entry, so hardware reads wait for the port.
+The port is still lent while an entry waits in the mailbox, and both cases
+are counted. Directed cases check that a parked answer never blocks the
+answer whose CQE frees the admin CQ entry it waits for, the park limit,
+that ``idle_o`` is high with only a held or parked slot, and that an Abort
+whose request was taken before a drain waits for its answer with ``idle_o``
+low.
 
-- The Abort table has no snapshot of the slots in use when the entry is
-  written, so the once-only match above is the only guard against a reused
-  CID.
+Not built
+---------
+
+- The Abort table has no snapshot of the slots in use when its entry is
+  written. The once-only match is the only guard against a reused CID, so a
+  command submitted after the Abort can still be killed once when the target
+  had completed before the Abort was checked.
