@@ -248,8 +248,8 @@ Held-slot reports
 -----------------
 
 The slot ownership table of ``sx_dma`` must know which admin slots firmware
-holds. ``sx_adm`` reports each change of a held bit in the first
-cycle the bit shows it, from flops:
+holds. ``sx_adm`` reports each change of a held bit in the first cycle the bit
+shows it, from flops:
 
 .. list-table::
    :header-rows: 1

@@ -37,13 +37,14 @@ the word stage empties. Note that a beat which arrives while the head is
 held and the RAM is empty reaches R two cycles after the head frees, so one
 cycle of backpressure can leave one idle R cycle behind it.
 
-A firmware read answers in the cycle after its AR handshake, except a read of
-MBX_SQE (0x040 to 0x07C), which answers a cycle later. ``mbx_rd_index`` is
-driven from the held read address, and ``sx_adm`` returns the dword from its
-entry RAM one cycle after the index.
+A firmware read takes its values in the cycle after its AR handshake, and
+RVALID rises in the cycle after that. A read of MBX_SQE (0x040 to 0x07C) takes
+its values a cycle later. ``mbx_rd_index`` is driven from the held read
+address, and ``sx_adm`` returns the dword from its entry RAM one cycle after
+the index.
 
 MBX_POP and MBX_PARK writes leave ``sx_regs_fw`` as one-cycle pulses in the
-cycle after the write. The park pulse (``park_valid``) carries the slot from
+cycle after the write, a pop only while the mailbox holds an entry. The park pulse (``park_valid``) carries the slot from
 bits 23:16 in ``park_slot``. ``sx_regs`` does not check the slot, because
 ``sx_adm`` knows which slots firmware holds and ignores the others.
 
@@ -59,12 +60,12 @@ because a command produces at most one message.
 
 A grant also sets the vector's queued bit, which stays set until ``sx_irq``
 reports the message issued. A fire on an open vector with its queued bit set
-merges into the queued message and changes nothing. ``sx_irq`` delays the
-issue report by as many cycles as it takes from a reported CQE to its fire,
-and the mux takes no message in the cycle before a CQE is reported, so a
-message counted as queued is always written after the CQE of the fire it
-absorbs. The queued bit is cleared by
-``ctl.clear``, because a drain drops messages without issuing them.
+merges into the queued message and changes nothing. ``sx_irq`` reports the
+issue three cycles after the message's AW is taken, which matches the cycles
+from a reported CQE to its fire, and the host mux takes no message in the
+cycle before a CQE is reported. A message counted as queued is therefore
+always written after the CQE of the fire it absorbs. ``ctl.clear`` clears the
+queued bits, because a drain drops messages without issuing them.
 
 Table RAM
 ---------
@@ -171,8 +172,9 @@ while HMB_CTRL[0] and ``hmb_busy_i`` are both clear. HMB_CTRL[1] reads
 Hazards
 -------
 
-- A mask write and a fire in the same cycle: the write is applied first. An
-  unmask write and a fire on a pending vector in one cycle give one grant.
+- When a mask write and a fire meet in one cycle, the write is applied
+  first. An unmask write and a fire on a pending vector in one cycle give
+  one grant.
 - A vector granted again before its table read merges into one message. A
   grant in the cycle of its read keeps the granted bit, so a second message
   follows.
@@ -190,9 +192,9 @@ Hazards
   carry is ignored and reported as event 1 or 2 with FW_EVENT[23] clear,
   every QID bit set and the value written. Each dword of a beat has its own
   event source, so one beat can report two events.
-- Events of one cycle are queued in source order, the two BAR events last. Room is
-  counted before a pop in the same cycle. An event that finds no room sets
-  FW_EVENT_LOST, and no event is dropped otherwise.
+- Events of one cycle are queued in source order, the two BAR events last.
+  Room is counted before a pop in the same cycle. An event that finds no room
+  sets FW_EVENT_LOST, and no event is dropped otherwise.
 - An MBX_ANSWER write to a full answer queue holds B until there is room.
 
 Not built
@@ -201,6 +203,9 @@ Not built
 - WRAP bursts advance like INCR. Responses are always OKAY.
 - ASQ and ACQ bits 63:52 are kept and read back but do not reach the queue
   configuration.
+
+Verification
+------------
 
 The unit testbench is ``dv/unit/regs``. Besides the register map, doorbells,
 bursts and MSI-X offsets, it checks fire merging, the FLR and plain clears, the
