@@ -212,11 +212,8 @@ place after the write.
 A 64-bit write with both halves strobed that covers an SQ tail and a CQ head
 doorbell (DSTRD = 0) updates both in the same cycle.
 
-Doorbells take effect only while CSTS.RDY = 1. A doorbell for a queue that does
-not exist, an SQ tail at or past the queue size, and a CQ head outside the
-entries posted and not yet released are ignored and reported to firmware as an
-event (the base specification's asynchronous event for an invalid doorbell is
-firmware's to raise).
+Doorbells take effect only while CSTS.RDY = 1. An invalid doorbell write (see
+Invalid doorbells) is ignored and reported to firmware as an event.
 
 The MSI-X mask bits reset to one. Table address and data have no reset value
 and must be written before a vector is unmasked.
@@ -395,12 +392,11 @@ error on a CQE write, 5 host error on an MSI-X write, 6 FTL protocol error
 (information: the request's tag in bits 15:8 and its slot in bits 7:0), 7
 unsupported BAR0 access, 8 HMB access fault (information: 1 HMB disabled, 2
 index past the count, 3 access past the end of the buffer, 4 host error on a
-descriptor read), 9 FTL completion taken while a transfer request of its
-slot was open (information: the slot in bits 7:0, and bit 15 set when the
-completion was dropped as a second completion of the slot). FW_EVENT[23] tells the two doorbell kinds apart: 0 for a
-write to a doorbell of a queue that does not exist, 1 for an invalid value.
-Codes 3 to 5 also set CSTS.CFS. No event is ever dropped without being counted
-in FW_EVENT_LOST.
+descriptor read), 9 FTL completion taken while a transfer request of its slot
+was open (information: the slot in bits 7:0, and bit 15 set when the
+completion was dropped as a second completion of the slot). FW_EVENT[23] tells
+the two doorbell kinds apart (see Invalid doorbells). Codes 3 to 5 also set
+CSTS.CFS. No event is ever dropped without being counted in FW_EVENT_LOST.
 
 Enable
 ------
@@ -657,7 +653,7 @@ such a request holds it from the next cycle on.
      - the request is open, and the answer is not taken
    * - the answer is taken, and a request of the slot is taken in the next
        cycle
-     - firmware no longer holds the slot, so the request is not owned
+     - firmware has stopped holding the slot, so the request is not owned
        (status 4, event 6)
    * - the answer of the last open request of the slot is taken
      - the request still counts as open, and the answer is not taken
@@ -807,8 +803,8 @@ Ordering where requests meet
 Queue protocol rules
 --------------------
 
-The queue protocol was model-checked before the RTL was written (``make
-model``, see ``models.rst``). These rules come from it and hold for the RTL:
+The queue protocol is model-checked in Murphi (``make model``, see Protocol
+models). These rules come from the model and hold for the RTL:
 
 - The SQ head in a CQE is the head retired when the CQE is built. A fetch
   retires only when every older fetch has returned, so the head never passes
@@ -964,10 +960,8 @@ zero leaves only the threshold. Vector 0 and vectors with their CD bit set are
 never aggregated: each CQE fires at once. The count and the timer restart when
 a message is sent or pends in the PBA. A normal shutdown sends every vector
 with a non-zero count at once, and a drain clears every count and timer.
-
-A fire that finds a message of the same vector queued and not yet issued
-merges into it, because that message is still written after the CQE. A
-message never leaves before the CQE it signals.
+A fire merges into a queued message as given under Interrupts, and a message
+never leaves before the CQE it signals.
 
 Invalid doorbells
 -----------------
@@ -1117,7 +1111,8 @@ Resets and drain
    * - CC.EN 1 to 0, FLR
      - the drain below. Then queue, credit, event, coalescing and mailbox
        state is cleared and CSTS.RDY falls. The MSI-X table, masks and PBA,
-       AQA, ASQ, ACQ and the firmware registers are kept, except after FLR.
+       AQA, ASQ, ACQ and the firmware registers (HMB_CTRL[0] apart, see Host
+       memory buffer) are kept, except after FLR.
    * - abrupt shutdown of a ready controller
      - the drain below and the same clear, but CSTS.RDY stays 1 (see below)
    * - FLR
@@ -1195,11 +1190,11 @@ RDY at 0. SHST at the start and end of each drain:
 SHST is kept after a drain that ends with RDY low, and returns to 00b when
 CC.EN is next set or at the end of an FLR.
 
-Every write to CC is stored, during a drain or a shutdown as well. A CC.EN
-clear during a normal shutdown turns it into a drain. A CC.EN clear seen
-during an abrupt shutdown drain is kept, and the drain then ends with
-CSTS.RDY low even if CC.EN was set again. A CC.EN of 1 written during a drain
-is acted on only once CSTS.RDY has fallen.
+Every write to CC is stored (AMS as given under Arbitration), during a drain
+or a shutdown as well. A CC.EN clear during a normal shutdown turns it into a
+drain. A CC.EN clear seen during an abrupt shutdown drain is kept, and the
+drain then ends with CSTS.RDY low even if CC.EN was set again. A CC.EN of 1
+written during a drain is acted on only once CSTS.RDY has fallen.
 
 Shutdown requests
 ~~~~~~~~~~~~~~~~~
