@@ -132,10 +132,10 @@ Deletes and Aborts are checked as below. A failure of a delete sets DNR.
      - success, DW0 bit 0 set (not found)
 
 The CQ of every created SQ and the number of created SQs on every CQ are two
-1R1W RAMs indexed by QID - 1 (on the client build 64 x 7 bits each, widened to
-16 bits, which the RAM wrapper folds two to a word of one
-``fakeregfile_32x46``; on boot 8 x 4 bits in flops). A command in the field
-register reads both in the first cycle in which it is not blocked and is
+1R1W RAMs indexed by QID - 1. On the client build each is 64 x 7 bits, widened
+to 16 bits, which the RAM wrapper folds two to a word of one
+``fakeregfile_32x46``. On boot each is 8 x 4 bits in flops. A command in the
+field register reads both in the first cycle in which it is not blocked and is
 checked one cycle later, so the Delete I/O CQ check is one read of the CQ's
 count. Create I/O SQ writes its CQ and the incremented count of that CQ, and
 Create I/O CQ writes a zero count, so a count left from before ``ctl.clear``
@@ -328,18 +328,18 @@ Verification
 ------------
 
 ``dv/unit/adm`` checks creates, deletes and Aborts against a model of the
-rules above, with stand-ins for ``sx_sqf`` (fetches of the deleting SQ,
-marked slots), ``sx_cmd`` (requests, hits), the FTL (answers) and the credit
-table of ``sx_arb`` (``cq_cfg_ready_i`` low for 1 to 8 cycles after each
-Create I/O CQ set-up). It checks that a delete never completes before its marked slots
-are free, that the fifth Abort is refused only while the table is full, and
-that an entry stops matching in the cycle after its hit. An Abort of an SQID
-past the queue count, including ones whose low bits name a queue of the
-build, must send no request and complete not found without waiting for the
-FTL, or with the limit status when it meets a full table. Drain rounds check
-that every held slot is released exactly once and that no released slot gets
-a completion. The held-slot reports are checked against the model's pushes
-and answers.
+rules above, with stand-ins for ``sx_sqf`` (fetches of the deleting SQ, marked
+slots), ``sx_cmd`` (requests, hits), the FTL (answers) and the credit table of
+``sx_arb`` (``cq_cfg_ready_i`` low for 1 to 8 cycles after each Create I/O CQ
+set-up). It checks that a delete never completes before its marked slots are
+free, that the fifth Abort is refused only while the table is full, and that
+an entry stops matching in the cycle after its hit. An Abort of an SQID past
+the queue count, including ones whose low bits name a queue of the build, must
+send no request and complete not found without waiting for the FTL, or with
+the limit status when it meets a full table. Drain rounds check that every
+held slot is released exactly once and that no released slot gets a
+completion. The held-slot reports are checked against the model's pushes and
+answers.
 
 The firmware stand-in reads the head entry on every cycle, the first cycle
 of each new head included, both after a pop and after an entry joins an

@@ -44,9 +44,10 @@ address, and ``sx_adm`` returns the dword from its entry RAM one cycle after
 the index.
 
 MBX_POP and MBX_PARK writes leave ``sx_regs_fw`` as one-cycle pulses in the
-cycle after the write, a pop only while the mailbox holds an entry. The park pulse (``park_valid``) carries the slot from
-bits 23:16 in ``park_slot``. ``sx_regs`` does not check the slot, because
-``sx_adm`` knows which slots firmware holds and ignores the others.
+cycle after the write, a pop only while the mailbox holds an entry. The park
+pulse (``park_valid``) carries the slot from bits 23:16 in ``park_slot``.
+``sx_regs`` does not check the slot, because ``sx_adm`` knows which slots
+firmware holds and ignores the others.
 
 A fire on a vector that is open (mask clear after this cycle's write, MSI-X
 enabled, function mask clear) is granted, otherwise its PBA bit is set. An
