@@ -739,7 +739,7 @@ that round.
 Later changes
 -------------
 
-Rows DR-67 to DR-86 cover changes made after the area rework: the BAR0
+Rows DR-67 to DR-87 cover changes made after the area rework: the BAR0
 write hold of ``sx_arb``, the slot ownership check of transfer requests and
 the completion gate in ``sx_dma``, the event of that gate, the firmware
 answer hold, the FTL same-cycle check of ``make elab``, the Abort SQID
@@ -1155,6 +1155,18 @@ showed no fault, with the tests that now cover them.
        now states it: a vector whose message has not been granted when the
        drain starts loses its PBA bit, and the message is dropped, as the
        RTL does.
-     - None. Traced through ``stopped_drop`` in ``sx_regs_msix``, and
-       ``dv/unit/regs`` drains with one pending vector only. Listed in the
-       known issues.
+     - ``dv/unit/regs`` case ``release_before_drain``: three vectors open
+       0, 1 or 2 cycles before the drain starts, and only those granted
+       before it send a message.
+   * - DR-87
+     - The FTL holds its command ready low with commands of SQ 1 waiting in
+       the block. An Abort of SQ 1 is checked, and its kind-1 request waits
+       behind them. An Abort of SQ 129 (17 on boot) follows. It needs no
+       FTL answer, but hardware admin commands are checked one at a time,
+       so it completes only after the first Abort's request is taken, 11 to
+       16 cycles after it in the test. The interface specification said it
+       completes without waiting for the FTL.
+     - low
+     - None in the RTL. The interface specification now states the wait and
+       bounds it at 200 cycles after the earlier kind-1 request is taken.
+     - ``abort_past_behind_full``, which stalls the port for 3,000 cycles

@@ -1076,8 +1076,10 @@ request, and the target completes exactly once:
 
 An Abort whose SQID, taken as all 16 bits, is above the number of I/O queue
 pairs of the build takes no table entry. It sends no request to the FTL,
-matches no command and completes with success and DW0 bit 0 set, without
-waiting for the FTL. The limit is checked first, so while four Aborts are
+matches no command and completes with success and DW0 bit 0 set at its
+check, with no FTL answer. Hardware admin commands are checked one at a time,
+so that check can wait until the kind-1 request of an earlier Abort has been
+taken on the FTL command stream, and it then follows within 200 cycles. The limit is checked first, so while four Aborts are
 outstanding such an Abort completes with Abort Command Limit Exceeded. An SQID
 from 0 up to the number of I/O queue pairs is matched as above, whether that
 SQ exists or not.

@@ -87,8 +87,6 @@ RUN_TIMEOUT  ?= 900
 GLS_TIMEOUT  ?= 3600
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
 KNOWN        ?=
-# An Abort past the I/O queue count waits while an earlier Abort's kind-1 request waits at a stalled FTL port
-KNOWN        += $(foreach s,1 2,client:abort_past_behind_full:$(s) boot:abort_past_behind_full:$(s))
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

@@ -721,10 +721,11 @@ bool test_abort_sqid_past(Env& env, const Args&) {
 // ABORT PAST THE COUNT BEHIND A FULL FTL PORT
 // A flush of SQ 2 stands offered at the stalled FTL port and 6 to 10 commands of SQ 1 are fetched and wait behind it.
 // An Abort of SQ 1 names one of them, so its kind-1 request cannot leave, and 300 to 600 cycles after it was fetched
-// an Abort of SQ `past_sq` names another. The port stays stalled for 3,000 cycles from that Abort, which must complete
-// with success and DW0 = 1 within 2,000 of them. The round fails if the first Abort was not fetched, or a descriptor
-// or a kind-1 request was taken, before the release. After it, the first Abort must ask the FTL once and end its target
-// with Command Abort Requested, and every other command must succeed.
+// an Abort of SQ `past_sq` names another. The port stays stalled for 3,000 cycles from that Abort, which completes
+// with success and DW0 = 1 either within 2,000 of them or, because admin commands are checked one at a time, within
+// 200 cycles of the kind-1 request of the first Abort. The round fails if the first Abort was not fetched, or a
+// descriptor or a kind-1 request was taken, before the release. After it, the first Abort must ask the FTL once and end
+// its target with Command Abort Requested, and every other command must succeed.
 bool past_behind_full(Env& env, AbortWatch& watch, uint16_t past_sq, int round) {
   const uint64_t bound = 2000, stall_cycles = 3000;
   env.ftl->hold_completions = true;
@@ -759,9 +760,9 @@ bool past_behind_full(Env& env, AbortWatch& watch, uint16_t past_sq, int round) 
   auto past_cqe = watch.cqes.find(RefModel::key(0, past));
   bool past_in_stall = past_cqe != watch.cqes.end();
   if (!past_in_stall) {
-    TB_ERROR("round %d: the Abort of SQ %u had no CQE %" PRIu64 " cycles after it was rung (its SQE %s), with the "
-             "FTL port stalled and the kind-1 request of the Abort of SQ 1 waiting",
-             round, past_sq, stall_cycles, fetched(env, 0, past) ? "fetched" : "not fetched");
+    if (!fetched(env, 0, past))
+      TB_ERROR("round %d: the Abort of SQ %u was not fetched %" PRIu64 " cycles after it was rung", round, past_sq,
+               stall_cycles);
   } else if (past_cqe->second.aw - submitted > bound) {
     TB_ERROR("round %d: the Abort of SQ %u completed %" PRIu64 " cycles after it was rung, past the bound of %" PRIu64,
              round, past_sq, past_cqe->second.aw - submitted, bound);
@@ -809,9 +810,20 @@ bool past_behind_full(Env& env, AbortWatch& watch, uint16_t past_sq, int round) 
       TB_ERROR("round %d: SQ 1 CID %u completed without reaching the FTL", round, cid);
   }
   if (!expect(env, 0, past, generic(sc::kSuccess), "Abort past the I/O queue pairs")) return false;
-  if (!past_in_stall)
-    std::printf("abort_past_behind_full round %d: the Abort of SQ %u completed %" PRIu64 " cycles after the release\n",
-                round, past_sq, watch.cqes[RefModel::key(0, past)].aw - release);
+  if (!past_in_stall) {
+    // It waited for the check of the first Abort, which ends when that Abort's kind-1 request is taken
+    const uint64_t after_bound = 200;
+    uint64_t past_aw = watch.cqes[RefModel::key(0, past)].aw;
+    if (!of_inside->requests || past_aw < of_inside->request_cycle ||
+        past_aw - of_inside->request_cycle > after_bound)
+      TB_ERROR("round %d: the Abort of SQ %u completed in cycle %" PRIu64 ", not within %" PRIu64 " cycles after the "
+               "kind-1 request of the Abort of SQ 1 (cycle %" PRIu64 ")",
+               round, past_sq, past_aw, after_bound, of_inside->request_cycle);
+    else
+      std::printf("abort_past_behind_full round %d: the Abort of SQ %u completed %" PRIu64 " cycles after the kind-1 "
+                  "request of the Abort of SQ 1\n",
+                  round, past_sq, past_aw - of_inside->request_cycle);
+  }
   const AbortWatch::Abort* of_past = watch.record(past);
   if (of_past->requests)
     TB_ERROR("round %d: the Abort of SQ %u sent %d kind-1 requests", round, past_sq, of_past->requests);
