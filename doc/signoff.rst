@@ -164,8 +164,8 @@ unit         build   cells   core area (µm²)  utilization  WC setup     WC hol
 ``sx_irq``   boot    1,786   759.9            44.7%        913.5 / 0    44.5 / 0  1,023.2 / 0  29.0 / 0  0              0               no margin              ``make pnr TOP=sx_irq BUILD=boot``
 ===========  ======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============  =====================  =====================================
 
-The ``sx_dma`` rows were laid out before an assertion was added to the
-simulation-only code of ``sx_dma``, which leaves the netlist unchanged.
+The rows of ``sx_adm``, ``sx_dma`` and client ``sx_regs`` were laid out on
+an earlier RTL of those units, and they do not stand for the present RTL.
 Detailed route of client ``sx_arb`` started from the saved global route of
 its first run, on the same RTL and set-up. Client ``sx_arb`` has 17.5 ps of
 setup slack after global route and 95.0 ps at the end. Its worst path starts

@@ -161,17 +161,16 @@ throughput target of its own.
 
 ## Known issues
 
-`make test` passes except `abort_sqid_past` (seed 1),
-`msix_drain_unmask` (seeds 1 and 2) and `msix_shutdown_function_mask` (seed 1)
-on both builds. These are listed as known failures and do not fail CI.
+`make test` passes in full on both builds, with no run listed as a known
+failure.
 
-- An Abort whose SQID is past the I/O queue count aborts the command of SQ 1 with that CID, because the FTL request carries only the low SQID bits (`abort_sqid_past`).
-- An MSI-X PBA bit released in a CC.EN clear drain, or by the function mask once SHST reads 10b, stays set and sends its message after the next enable, because only the unmask after SHST 10b is handled (`msix_drain_unmask`, `msix_shutdown_function_mask`).
-- One path crosses three units in a cycle (`ftl_xfer_i` through `sx_dma` and the top-level answer gate into `sx_adm` and `sx_regs`), because a transfer request can hold a firmware answer of its slot in the cycle it is taken. `make sta` gives it +1,023.1 ps on boot, and unit layouts do not see it.
-- The boot build is 88 cells under its 90,000-cell limit, because cell counts of unchanged units move by up to 350 between syntheses.
+- The R channel of BAR0 can leave one idle cycle after a cycle of RREADY low, because the read queue keeps one head register in front of its RAM.
+- An Abort past the I/O queue count waits for the check of an earlier Abort, because hardware admin commands are checked one at a time, so a stalled FTL command port can delay it (`abort_past_behind_full`).
+- `abort_offered` and `delete_sq_states` accept both orders the interface allows between an Abort or a Delete I/O SQ and a command waiting to be sent, but each round has only shown one of them.
+- `admin_answer_take` finds the take cycle of a firmware answer and its CQE latency from its own timing runs, so an error common to both would not be seen.
 - Client `sx_cpl` and `sx_buf` have no passing layout: two runs each stopped in detailed route (`sx_cpl`: 91.2 ps setup, 18.3 ps hold after global route, `sx_buf` out of memory at 9.1 GB). See `doc/signoff.rst`.
 - Boot `sx_regs` has no passing layout, because three runs stopped in detailed route (464.5 ps setup, 26.0 ps hold after global route).
-- Client `sx_prp` has no passing layout, because its one run was stopped at the start of detailed route (486.8 ps setup, 23.7 ps hold).
+- The layout rows of `sx_adm`, `sx_dma` and client `sx_regs` are from an earlier RTL of those units, so they do not stand for the present RTL.
 - Boot `sx_sqf` and `sx_cpl` keep only 8.2 and 5.8 ps of hold slack at the fast corner, because they were laid out without the 20 ps hold margin.
 - Whole-build timing is measured only before placement (`make sta`, without recovery and removal), because no whole-build layout has been run. Wires and clock skew between units are not measured.
 - `make gls` has no delays, its Verilator run takes each cell from its Liberty function, and its reset check runs with idle inputs, so a flop that stays X only under traffic is not seen.
