@@ -193,11 +193,11 @@ Area and timing
 
 ``make synth TOP=sx_dma`` and ``make sta TOP=sx_dma`` give these figures.
 Cells exclude the macros, and slack is the worst setup slack at the slow
-corner. The worst paths are port paths (a transfer request to ``xfer_ready_o``
-on the client, ``fw_answer_slot_i`` to ``fw_answer_open_o`` on boot) with the
-input and output delays of ``syn/constraint.sdc``. Inside the unit the worst
-endpoint has 1,049.0 ps (client) and 1,078.2 ps (boot), and the intake with
-the ownership check 1,161.7 ps and 1,261.2 ps.
+corner. The worst paths of both builds are port paths (``fw_answer_slot_i``
+to ``fw_answer_open_o``) with the input and output delays of
+``syn/constraint.sdc``. Inside the unit the worst endpoint has 1,049.0 ps
+(client) and 1,068.7 ps (boot), and the intake with the ownership check
+1,181.7 ps and 1,331.4 ps.
 
 .. list-table::
    :header-rows: 1
@@ -208,17 +208,18 @@ the ownership check 1,161.7 ps and 1,261.2 ps.
      - macro bytes
      - slack (ps)
    * - client
-     - 17,258
-     - 2,251
-     - 736
-     - 763.0
+     - 16,580
+     - 2,144
+     - 920
+     - 770.6
    * - boot
-     - 13,800
-     - 1,878
-     - 736
-     - 760.0
+     - 13,194
+     - 1,771
+     - 920
+     - 759.5
 
-Both builds are over the unit's budget (17,000 and 11,000 cells).
+The client build is under the unit's budget of 17,000 cells, and the boot
+build is over its 11,000.
 
 Completion gate
 ---------------
