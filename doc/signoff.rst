@@ -34,68 +34,61 @@ setup slack of the unit's endpoints in ps.
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
 unit                   client cells (budget)  client flops  client macro bytes  client slack  boot cells (budget)  boot flops  boot macro bytes  boot slack
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
-``sx_regs``            16,734 (11,000)        2,489         1,392               750.4         11,033 (8,000)       1,781       920               1,134.1
-``sx_ctl``             242 (300)              27            0                   1,311.3       239 (300)            27          0                 1,569.5
-``sx_arb``             28,436 (30,000)        3,344         920                 814.3         10,427 (6,000)       1,481       0                 1,317.6
-``sx_sqf``             10,020 (10,000)        1,618         736                 1,425.4       6,493 (7,000)        1,001       552               1,661.0
-``sx_cmd``             8,900 (9,000)          1,602         7,432               1,433.6       7,880 (8,000)        1,527       3,040             1,062.5
-``sx_adm``             10,353 (9,000)         1,471         1,472               761.7         6,720 (6,000)        1,138       552               1,023.1
-``sx_prp``             20,529 (26,000)        2,821         920                 722.2         10,667 (12,000)      1,515       736               1,600.4
+``sx_regs``            14,679 (11,000)        2,409         1,392               789.4         9,852 (8,000)        1,701       920               1,265.9
+``sx_ctl``             242 (300)              27            0                   934.1         239 (300)            27          0                 1,299.0
+``sx_arb``             28,436 (30,000)        3,344         920                 814.3         10,402 (6,000)       1,480       0                 1,237.9
+``sx_sqf``             10,197 (10,000)        1,618         736                 1,536.2       6,455 (7,000)        1,001       552               1,660.4
+``sx_cmd``             8,900 (9,000)          1,602         7,432               1,371.9       7,893 (8,000)        1,527       3,040             1,130.3
+``sx_adm``             9,715 (9,000)          1,315         1,472               685.3         5,978 (6,000)        983         552               1,528.0
+``sx_prp``             20,084 (26,000)        2,821         920                 736.5         10,647 (12,000)      1,515       736               1,600.5
 ``sx_hmb``             3,575 (5,000)          446           368                 1,166.1
-``sx_dma``             15,435 (17,000)        2,239         736                 479.6         12,478 (11,000)      1,853       736               533.0
-``sx_buf``             21,037 (32,000)        2,554         18,616              1,010.7       14,131 (14,000)      1,814       18,616            897.3
-``sx_cpl``             34,385 (28,000)        4,626         4,136               949.9         8,345 (11,000)       1,219       1,432             937.7
-``sx_irq``             2,774 (3,000)          389           184                 1,110.9       1,392 (1,500)        246         184               1,356.1
-``sx_nvme`` top level  99                     1                                               107                  1
+``sx_dma``             14,968 (17,000)        2,137         920                 475.8         11,822 (11,000)      1,747       920               533.0
+``sx_buf``             21,014 (32,000)        2,554         18,616              1,101.0       13,984 (14,000)      1,814       18,616            862.5
+``sx_cpl``             34,288 (28,000)        4,626         4,136               939.6         8,324 (11,000)       1,219       1,432             958.2
+``sx_irq``             2,766 (3,000)          389           184                 945.4         1,392 (1,500)        246         184               1,308.4
+``sx_nvme`` top level  95                     1                                               107                  1
 ports                                                                           589.2                                                            667.8
-total                  172,519 (200,000)      23,627        36,912              479.6         89,912 (90,000)      13,603      26,768            533.0
+total                  168,959 (200,000)      23,289        37,096              475.8         87,095 (90,000)      13,261      26,952            533.0
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
 
-The client macros are 42 ``fakeregfile_32x46``, 7 ``fakeregfile_64x64``, 3
+The client macros are 43 ``fakeregfile_32x46``, 7 ``fakeregfile_64x64``, 3
 ``fakeregfile_128x64``, 3 ``fakeram_256x64`` and 2 ``fakeram7_256x256``. The
-boot macros are 34 ``fakeregfile_32x46``, 7 ``fakeram7_64x28``, 4
+boot macros are 35 ``fakeregfile_32x46``, 7 ``fakeram7_64x28``, 4
 ``fakeram_256x128``, 2 ``fakeregfile_128x64`` and 1 ``fakeregfile_64x64``.
 The RAM wrappers put every array of 1,024 bits and more into macros, and the
 1R1W wrapper folds narrow tables into macro words through the write mask and
 picks the shape with the fewest macro bits.
 
-The worst path of client ``sx_adm`` ends at the write mask pins of the count
-RAM of ``sx_adm_queue``, from ``qid_q``. The worst path of boot ``sx_adm``
-(+1,023.1 ps) is the path through three units listed in the known issues of
-the README.
+The worst path of both builds ends in ``sx_dma``, at the data inputs of its
+context table macro from the write-back flop of ``sx_dma_piece``. No path
+runs from an FTL input into ``sx_adm`` or ``sx_regs`` in one cycle, which
+``make elab`` checks.
 
 Units over budget
 ~~~~~~~~~~~~~~~~~
 
-Both builds are under their cell and macro limits, but nine units are over
-their own budgets:
+Both builds are under their cell and macro limits, the boot build by 2,905
+cells, but seven units are over their own budgets:
 
 - ``sx_regs`` (both builds) keeps the firmware configuration registers and
   the event queue in flops, because ``sx_cmd``, ``sx_prp``, ``sx_arb`` and
   ``sx_irq`` read the configuration every cycle and the queue takes an event
-  from each of six sources in one cycle.
+  from each of eight sources in one cycle.
 - Client ``sx_cpl`` keeps the per-CQ allocation tail, phase and list head and
   tail (about 1,900 flop bits) in flops. Its per-slot tables could be laid
   out in 3,072 bytes with more writers on one word, which is not built.
 - Boot ``sx_arb`` keeps its 8-deep tables in flops, below the macro
   threshold.
-- ``sx_adm`` (both builds) copies the opcode, CDW10, CDW11 and queue base of
-  both entry buffers into 228 flops for the hardware queue.
-- Boot ``sx_dma`` is 1,478 cells over. The slot ownership table (256 and 64
-  flops with its check) added about 2,000 cells on the client and 560 on
-  boot, the split into intake, flags and answer modules about 180 and 110,
-  and the completion gate about 2,100 and 1,900 cells and one
-  ``fakeregfile_32x46`` (184 bytes) on each build. The gate keeps a slot
-  copy, an entry number and two flags for each of its 16 contexts and its
-  input stage in flops.
-- Client ``sx_sqf`` (20 cells over) and boot ``sx_buf`` (131 over) went over
-  with no change to their RTL.
+- Client ``sx_adm`` is 715 cells over.
+- Boot ``sx_dma`` keeps the slot ownership table (64 flops with its check)
+  and the completion gate (a slot copy, an entry number and two flags for
+  each of its 16 contexts, compared with every completion and answer at
+  once) in flops.
+- Client ``sx_sqf`` is 197 cells over.
 
-Cell counts move between syntheses of units whose RTL has not changed. Two
-client syntheses that differed only in one flop and one gate of
-``sx_cmd_field`` gave ``sx_prp`` 20,128 and 20,478 cells and ``sx_sqf`` 9,780
-and 9,729, so the boot build, 88 cells under its limit, can go over it with a
-change elsewhere in the tree.
+Cell counts move by up to about 350 between syntheses of units whose RTL
+has not changed. Two client syntheses that differed only in one flop and one
+gate of ``sx_cmd_field`` gave ``sx_prp`` 20,128 and 20,478 cells.
 
 The client macro bytes of ``sx_cmd`` (7,432), ``sx_cpl`` (4,136) and
 ``sx_adm`` (1,472) are above the macro shares that the design review gives
