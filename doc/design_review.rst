@@ -1117,9 +1117,8 @@ showed no fault, with the tests that now cover them.
        ``sx_cmd``. A copy of the tree with a test that sends an Abort of SQ
        65 behind an Abort of SQ 2, while the FTL command port is stalled
        with a descriptor offered and a command waiting, saw it complete
-       before the port was released (client, seeds 1 and 2). A case in
-       which that earlier request waits for the FTL port itself was not
-       built.
+       before the port was released (client, seeds 1 and 2). The case in
+       which that earlier request waits for the FTL port itself is DR-87.
      - none
      - None needed.
      - ``abort_sqid_past`` (client and boot, seed 1), ``abort_offered`` and
