@@ -104,23 +104,23 @@ answers with zero wait.
 | measure | target | client | boot | measured by |
 |---|---|---|---|---|
 | SQ doorbell to SQE read request, idle, 1 and 8 entries | 12 cycles | 8, 8 | 8, 8 | `make test` (`lat_idle`) |
-| longest SQE read gap, a BAR0 doorbell in every cycle | 12 cycles | 10 | 12 | `make test` (`doorbell_storm`) |
+| longest SQE read gap, a BAR0 doorbell in every cycle | 12 cycles | 12 | 12 | `make test` (`doorbell_storm`) |
 | same, SQ tail doorbells in every cycle | 12 cycles | 12 | 12 | `make test` (`doorbell_storm_tails`) |
-| Create I/O CQ under a CQ head doorbell in every cycle, over idle latency | 20 and 28 cycles | 1 and 5 | 1 and 8 | `make test` (`create_cq_head_storm`) |
+| Create I/O CQ under a CQ head doorbell in every cycle, over idle latency | 20 and 28 cycles | 1 and 8 | 1 and 8 | `make test` (`create_cq_head_storm`) |
 | FTL completion to CQE write request, idle | 16 cycles | 9 | 9 | `make test` (`lat_idle`) |
-| 4 KiB reads / writes, 4 queues at depth 64, PRP, 2,000 commands | 6.5 / 6.0 GB/s, client | 9.62 / 9.49 | 5.24 / 5.47 | `make test` (`perf_4k`) |
-| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.60 / 9.45 | | `make test` (`perf_sgl`) |
-| same, eight 512-byte SGL data blocks in one segment | none | 3.31 / 3.34 | | `make test` (`perf_sgl`) |
+| 4 KiB reads / writes, 4 queues at depth 64, PRP, 2,000 commands | 6.5 / 6.0 GB/s, client | 9.63 / 9.49 | 5.24 / 5.47 | `make test` (`perf_4k`) |
+| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.61 / 9.52 | | `make test` (`perf_sgl`) |
+| same, eight 512-byte SGL data blocks in one segment | none | 3.38 / 3.27 | | `make test` (`perf_sgl`) |
 | 4 KiB reads / writes, PRP, 20,000 commands (1) | 6.5 / 6.0 GB/s, client | 9.64 / 9.53 | 5.25 / 5.48 | `make perf` |
 | same, SGL1 data block (1) | 6.5 / 6.0 GB/s, client | 9.64 / 9.53 | | `make perf` |
 | same, eight 512-byte SGL data blocks (1) | none | 3.38 / 3.36 | | `make perf` |
 | 512-byte reads, 16 queues at depth 32 (boot: 8), cycles per command | 100 | 22.8 | 39.6 | `make test` (`perf_small`) |
-| cells without RAM macros | 200,000 / 90,000 | 172,519 | 89,912 | `make synth` |
-| SRAM in RAM macros, at full macro capacity | 40 KiB | 36,912 bytes | 26,768 bytes | `make synth` |
-| worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +479.6 / 0 ps | +533.0 / 0 ps | `make sta` |
-| `rw_multi` and reset from X on the synthesized netlist | pass | pass | pass | `make gls` |
+| cells without RAM macros | 200,000 / 90,000 | 168,959 | 87,095 | `make synth` |
+| SRAM in RAM macros, at full macro capacity | 40 KiB | 37,096 bytes | 26,952 bytes | `make synth` |
+| worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +475.8 / 0 ps | +533.0 / 0 ps | `make sta` |
+| `rw_multi` and reset from X on the synthesized netlist (3) | pass | pass | pass | `make gls` |
 | unit layouts passing | all | 9 of 12 | 10 of 11 (2) | `make pnr TOP=<unit> BUILD=<build>` |
-| RTL line / branch coverage, both builds and unit runs merged | 90% | 95.6% (3,277 of 3,427) / 95.5% (5,270 of 5,518) | | `make coverage` |
+| RTL line / branch coverage, both builds and unit runs merged | 90% | 95.7% (3,279 of 3,427) / 95.6% (5,299 of 5,542) | | `make coverage` |
 | cover points of the test plan | all | 39 of 39 | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 31 killed, 1 proved equivalent, of 32 | | `make mutants` |
 | slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`) | proved | both unbounded (k-induction) | | `make formal` |
