@@ -254,6 +254,39 @@ struct AdminCase {
   enum Mode { kData, kRefused, kAnswerOnly } mode = kData;
 };
 
+// An Identify of 4 KiB to the host, or a Set Features with 512 bytes of random data from it, posted on the admin SQ
+// with its buffer at a random offset
+struct AdminData {
+  uint64_t length = 0;
+  std::vector<HostSeg> regions;  // host regions of the buffer
+  Sqe sqe;
+};
+
+AdminData post_admin_data(Env& env, bool to_host, std::vector<uint8_t>& host_bytes, uint16_t& cid) {
+  AdminData posted;
+  uint64_t length = to_host ? 4096 : 512;
+  std::vector<HostSeg>& regions = posted.regions;
+  uint32_t prp1_offset = to_host ? uint32_t(env.rng.range(0, 1)) * 0x800 : uint32_t(env.rng.range(0, 1023)) * 4;
+  HostDriver::Buffer buffer = env.driver->make_prp(length, prp1_offset);
+  regions = {{0, buffer.prp1, std::min<uint64_t>(length, kPage - prp1_offset)}};
+  if (regions[0].length < length) regions.push_back({regions[0].length, buffer.pages[1], length - regions[0].length});
+  if (!to_host)
+    for (const HostSeg& seg : regions) {
+      for (uint64_t i = 0; i < seg.length; ++i) {
+        uint8_t value = uint8_t(env.rng.next());
+        env.mem->write8(seg.addr + i, value);
+        host_bytes.push_back(value);
+      }
+      env.mem->grant(seg.addr, seg.length, kAccessRead);
+    }
+  cid = env.driver->next_cid(0);
+  posted.sqe = to_host ? make_admin(op::kIdentify, cid, 1, 0, buffer.prp1, buffer.prp2)
+                       : make_admin(op::kSetFeatures, cid, 0x16, 0, buffer.prp1, buffer.prp2);
+  env.driver->post(0, posted.sqe).pages = buffer.pages;
+  posted.length = length;
+  return posted;
+}
+
 struct AdminSeen {
   uint16_t cid = 0;
   uint32_t slot = ~0u;
@@ -285,24 +318,9 @@ bool admin_case(Env& env, const AdminCase& c, AdminSeen& seen) {
   seen = AdminSeen();
 
   // Command and buffer
-  uint64_t length = c.to_host ? 4096 : 512;
-  uint32_t prp1_offset = c.to_host ? uint32_t(env.rng.range(0, 1)) * 0x800 : uint32_t(env.rng.range(0, 1023)) * 4;
-  HostDriver::Buffer buffer = env.driver->make_prp(length, prp1_offset);
-  std::vector<HostSeg> regions = {{0, buffer.prp1, std::min<uint64_t>(length, kPage - prp1_offset)}};
-  if (regions[0].length < length) regions.push_back({regions[0].length, buffer.pages[1], length - regions[0].length});
-  if (!c.to_host)
-    for (const HostSeg& seg : regions) {
-      for (uint64_t i = 0; i < seg.length; ++i) {
-        uint8_t value = uint8_t(env.rng.next());
-        env.mem->write8(seg.addr + i, value);
-        seen.host_bytes.push_back(value);
-      }
-      env.mem->grant(seg.addr, seg.length, kAccessRead);
-    }
-  seen.cid = env.driver->next_cid(0);
-  Sqe sqe = c.to_host ? make_admin(op::kIdentify, seen.cid, 1, 0, buffer.prp1, buffer.prp2)
-                      : make_admin(op::kSetFeatures, seen.cid, 0x16, 0, buffer.prp1, buffer.prp2);
-  env.driver->post(0, sqe).pages = buffer.pages;
+  AdminData posted = post_admin_data(env, c.to_host, seen.host_bytes, seen.cid);
+  const uint64_t length = posted.length;
+  const std::vector<HostSeg>& regions = posted.regions;
 
   // Hooks
   uint32_t sram_addr = 0, sram_end = 0;
@@ -484,31 +502,16 @@ bool take_case(Env& env, const TakeCase& c, TakeSeen& seen) {
   const char* name = c.to_host ? "Identify" : "Set Features";
 
   // Command and buffer
-  uint64_t length = c.to_host ? 4096 : 512;
-  uint32_t prp1_offset = c.to_host ? uint32_t(env.rng.range(0, 1)) * 0x800 : uint32_t(env.rng.range(0, 1023)) * 4;
-  HostDriver::Buffer buffer = env.driver->make_prp(length, prp1_offset);
-  std::vector<HostSeg> regions = {{0, buffer.prp1, std::min<uint64_t>(length, kPage - prp1_offset)}};
-  if (regions[0].length < length) regions.push_back({regions[0].length, buffer.pages[1], length - regions[0].length});
-  if (!c.to_host)
-    for (const HostSeg& seg : regions) {
-      for (uint64_t i = 0; i < seg.length; ++i) {
-        uint8_t value = uint8_t(env.rng.next());
-        env.mem->write8(seg.addr + i, value);
-        seen.host_bytes.push_back(value);
-      }
-      env.mem->grant(seg.addr, seg.length, kAccessRead);
-    }
-  seen.cid = env.driver->next_cid(0);
-  Sqe sqe = c.to_host ? make_admin(op::kIdentify, seen.cid, 1, 0, buffer.prp1, buffer.prp2)
-                      : make_admin(op::kSetFeatures, seen.cid, 0x16, 0, buffer.prp1, buffer.prp2);
-  env.driver->post(0, sqe).pages = buffer.pages;
+  AdminData posted = post_admin_data(env, c.to_host, seen.host_bytes, seen.cid);
+  const uint64_t length = posted.length;
+  const std::vector<HostSeg>& regions = posted.regions;
 
   // The second request sends 512 bytes of the Identify data again, or takes the 512 bytes from the host again.
   FtlModel::AdminTransfer second;
   second.to_host = c.to_host;
   second.total = uint32_t(length);
   if (c.to_host) {
-    std::vector<uint8_t> data = FwModel::admin_data(sqe, *env.ref, env.build);
+    std::vector<uint8_t> data = FwModel::admin_data(posted.sqe, *env.ref, env.build);
     second.offset = env.rng.range(0, 7) * 512;
     second.data.assign(data.begin() + int64_t(second.offset), data.begin() + int64_t(second.offset) + 512);
   }
