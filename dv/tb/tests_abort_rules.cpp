@@ -480,6 +480,21 @@ bool test_abort_found_once(Env& env, const Args&) {
   return finish(env);
 }
 
+// Four flushes of SQ 1 taken and held by the FTL, which holds its kind-1 answers as well
+bool hold_four_flushes(Env& env, std::vector<uint16_t>& targets) {
+  env.ftl->hold_completions = true;
+  env.ftl->hold_abort_answers = true;
+  for (int i = 0; i < 4; ++i) targets.push_back(flush(env, 1).cid);
+  env.driver->ring(1);
+  return env.run_until(
+      [&] {
+        for (uint16_t cid : targets)
+          if (!env.ref->find(1, cid) || !env.ref->find(1, cid)->ftl_seen) return false;
+        return true;
+      },
+      50000, "the FTL to take four flushes");
+}
+
 // ABORT: TABLE OF FOUR
 // With four Aborts waiting for the FTL, a fifth names a waiting command. It must end with Abort Command Limit
 // Exceeded at once, ask the FTL nothing and leave its target to run. Once the four are done, an Abort is taken again.
@@ -487,19 +502,8 @@ bool test_abort_limit(Env& env, const Args&) {
   if (!start(env, 2, 32)) return false;
   AbortWatch watch(env);
   for (int round = 0; round < 2; ++round) {
-    env.ftl->hold_completions = true;
-    env.ftl->hold_abort_answers = true;
     std::vector<uint16_t> targets;
-    for (int i = 0; i < 4; ++i) targets.push_back(flush(env, 1).cid);
-    env.driver->ring(1);
-    if (!env.run_until(
-            [&] {
-              for (uint16_t cid : targets)
-                if (!env.ref->find(1, cid) || !env.ref->find(1, cid)->ftl_seen) return false;
-              return true;
-            },
-            50000, "the FTL to take four flushes"))
-      return false;
+    if (!hold_four_flushes(env, targets)) return false;
     std::vector<uint16_t> aborts;
     for (uint16_t cid : targets) {
       env.ref->find(1, cid)->forced = generic(sc::kAbortRequested);
@@ -646,19 +650,8 @@ bool test_abort_answer_wait(Env& env, const Args&) {
 // Then the fourth is aborted through SQ 1, and once its request is taken a second Abort of `past_sq` finds four
 // outstanding and must end with Abort Command Limit Exceeded.
 bool past_beside_limit(Env& env, AbortWatch& watch, uint16_t past_sq) {
-  env.ftl->hold_completions = true;
-  env.ftl->hold_abort_answers = true;
   std::vector<uint16_t> targets;
-  for (int i = 0; i < 4; ++i) targets.push_back(flush(env, 1).cid);
-  env.driver->ring(1);
-  if (!env.run_until(
-          [&] {
-            for (uint16_t cid : targets)
-              if (!env.ref->find(1, cid) || !env.ref->find(1, cid)->ftl_seen) return false;
-            return true;
-          },
-          50000, "the FTL to take four flushes"))
-    return false;
+  if (!hold_four_flushes(env, targets)) return false;
   std::vector<uint16_t> aborts;
   for (int i = 0; i < 3; ++i) {
     env.ref->find(1, targets[i])->forced = generic(sc::kAbortRequested);
