@@ -165,6 +165,7 @@ throughput target of its own.
 failure.
 
 - The R channel of BAR0 can leave one idle cycle after a cycle of RREADY low, because the read queue keeps one head register in front of its RAM.
+- A hardware admin command (Create or Delete I/O queue, Abort) can wait for firmware reads of MBX_SQE, because the mailbox has priority on the read port of the admin entry RAM.
 - An Abort past the I/O queue count waits for the check of an earlier Abort, because hardware admin commands are checked one at a time, so a stalled FTL command port can delay it (`abort_past_behind_full`).
 - `abort_offered` and `delete_sq_states` accept both orders the interface allows between an Abort or a Delete I/O SQ and a command waiting to be sent, but each round has only shown one of them.
 - `admin_answer_take` finds the take cycle of a firmware answer and its CQE latency from its own timing runs, so an error common to both would not be seen.
@@ -174,7 +175,7 @@ failure.
 - Boot `sx_sqf` and `sx_cpl` keep only 8.2 and 5.8 ps of hold slack at the fast corner, because they were laid out without the 20 ps hold margin.
 - Whole-build timing is measured only before placement (`make sta`, without recovery and removal), because no whole-build layout has been run. Wires and clock skew between units are not measured.
 - `make gls` has no delays, its Verilator run takes each cell from its Liberty function, and its reset check runs with idle inputs, so a flop that stays X only under traffic is not seen.
-- Client `sx_regs`, `sx_cpl`, `sx_adm`, `sx_sqf` and boot `sx_regs`, `sx_arb`, `sx_adm`, `sx_dma`, `sx_buf` are over their unit budgets, mostly for tables kept in flops and the slot checks of `sx_dma` (`doc/signoff.rst` gives each reason). The builds are within their limits.
+- Client `sx_regs`, `sx_cpl`, `sx_adm`, `sx_sqf` and boot `sx_regs`, `sx_arb`, `sx_dma` are over their unit budgets, mostly for tables kept in flops and the slot checks of `sx_dma` (`doc/signoff.rst` gives each reason). The builds are within their limits.
 - The client macro bytes of `sx_cmd`, `sx_cpl` and `sx_adm` exceed the per-unit macro shares of the design review, because `make area` checks only the build total.
 - A second FTL completion for a slot whose first completion is held in `sx_dma` is dropped and reported (event 9 with bit 15), unless the requests the first one waits for have answered by then.
 - A firmware answer held over an open transfer request of its slot also holds every answer behind it and raises no event, because it waits at the head of the answer queue.
@@ -182,7 +183,7 @@ failure.
 - The last three rounds of `delete_sq_walk` need the walker to read the next list line ahead, so a change to the read-ahead can leave the Delete's wait for list reads untested.
 - BAR0 takes no write beat for up to 8 cycles while a pick or a Create I/O CQ waits, so WREADY was low in about 45% of storm cycles on the client and 34% on boot (`sx_arb` testbench).
 - The 6-cycle pick and 8-cycle create bounds hold only for the fixed delays from BAR0 to `sx_arb`, because a longer path fails `a_pick_wait_bound` or `a_create_wait_bound` in simulation and nothing checks it in synthesis.
-- The fetch rule is measured from an SQE read request, so a design that stopped reading in a storm would meet it. `doorbell_storm_tails` fails a storm phase in which the rule never applied, and its gap is exactly the 12-cycle bound.
+- The fetch rule is measured from an SQE read request, so a design that stopped reading in a storm would meet it. `doorbell_storm_tails` fails a storm phase in which the rule never applied. Both storm tests reach the 12-cycle bound exactly on both builds.
 - SQ heads retire in global grant order, so a slow SQE read delays the head reports of other SQs and a Delete I/O SQ, and grants stop while 32 fetches wait behind it.
 - A tail doorbell that moves back over fetched but uncompleted entries is taken as new entries, because it cannot be told from an advance.
 - A coalescing timer message can be up to one sweep round (65 cycles on the client) late, plus one round per collision with CQE traffic, because the timers are swept. A release from the PBA is never merged into a queued message.
@@ -195,4 +196,3 @@ failure.
 - The queue-protocol model leaves out the abrupt shutdown, which drains as a CC.EN clear does, and the other cases listed in the protocol models note. It takes 220 s on two threads against its five-minute limit.
 - `fw_ack_cycle` does not check that FW_STATUS[3] rises in the cycle SHST becomes 01b, because SHST is seen only through BAR0 reads.
 - An Abort whose target completed before the check can end a later command with the same CID on that SQ, because matching is by SQID and CID only.
-- The interface specification does not say when an Abort is checked or whether a command of an SQ being deleted can still be sent, so `abort_offered` and `delete_sq_states` print these cases instead of failing.
