@@ -17,11 +17,11 @@ Test runs
 ``make test`` builds every unit testbench in ``dv/unit`` for the client
 build, and for the boot build as well when it reads the package, and runs
 each on seeds 1 to 4 (or the seeds of its ``seeds`` file). It then runs the
-top-level lists of ``dv/tb/Makefile``: 137 runs on the client build and 119
+top-level lists of ``dv/tb/Makefile``: 141 runs on the client build and 123
 on boot, each a test name and a seed. Every run starts from random register
 state (``+verilator+rand+reset+2``) with assertions on. A unit run fails past
-600 s of wall time and a top-level run past 900 s. The 8 runs listed as known
-failures print ``XFAIL`` and do not fail the target.
+600 s of wall time and a top-level run past 900 s. A run listed as a known
+failure prints ``XFAIL`` and does not fail the target. No run is listed.
 
 ``lat_idle``, ``perf_small``, ``doorbell_storm``, and on the client build
 ``perf_4k`` and ``perf_sgl``, fail when a figure misses its target.
@@ -232,10 +232,11 @@ Firmware answers ahead of their transfers
 
 Firmware can write the answer of an admin command while a transfer request
 of its slot is open. The answer must then wait at the head of the answer
-queue, so the CQE comes after the request's data. We check it on both
-builds with the tests below, which control the cycle of the request
-handshake and of the MBX_ANSWER write. Their stimulus is in
-``dv/tests/cases/admin_answer_open.txt``. The host memory check above
+queue, so the CQE comes after the request's data, and a request taken in
+the cycle the answer is taken is not owned. We check it on both builds with
+the tests below, which control the cycle of the request handshake and of the
+MBX_ANSWER write. Their stimulus is in ``dv/tests/cases/admin_answer_open.txt``
+and ``dv/tests/cases/admin_answer_take.txt``. The host memory check above
 covers admin commands as well, and is what reports a CQE ahead of its data.
 The
 assertion ``a_no_answer_over_open_transfer`` of ``sx_dma`` checks the rule
@@ -254,6 +255,12 @@ the last request's answer is taken, which neither test notices.
    * - ``admin_answer_cycles``
      - the rows of the answer table, from 4 cycles before to 4 cycles after
        the request, and requests of length 0 that must not hold the answer
+   * - ``admin_answer_take``
+     - a second request of the slot in the cycle before, the cycle of and
+       the cycle after the take of the answer, in both directions, with the
+       answer written alone or released by the first request's answer: its
+       status, event 6 and no access when it is not owned, and the CQE after
+       its data when it is served
 
 Shutdown acknowledgement
 ------------------------
@@ -315,8 +322,15 @@ builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
      - ``abort_hit_once``
    * - an entry stops matching after a kind-1 answer with ``found`` set
      - ``abort_found_once``
-   * - matching is by SQID and CID
-     - ``abort_sqid_past`` (fails, a known issue)
+   * - matching is by SQID and CID, all 16 bits of the SQID
+     - ``abort_sqid_past``
+   * - an SQID past the I/O queue count takes no entry, sends no request and
+       completes not found, after the limit check, within 200 cycles of an
+       earlier Abort's kind-1 request
+     - ``abort_sqid_past``, ``abort_past_behind_full``, ``abort_limit``
+   * - a command waiting to be sent is either ended in the block or sent
+       ahead of the kind-1 request or the abort-SQ request, never after it
+     - ``abort_offered``, ``delete_sq_states``
    * - a command whose entry has not been fetched is not aborted
      - ``abort``
    * - in a drain, an Abort whose request has gone waits for the answer and
@@ -351,19 +365,35 @@ builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
    * - Delete I/O CQ clears the tail, phase, credit and vector
      - ``delete_cq``, ``delete_cq_clear``
 
-The specification does not say when an Abort is checked. With the FTL
-command ready held low, a second Abort naming a command queued behind an
-offered descriptor did not end it in the block. The command was sent and
-the FTL ended it, which the statuses allow, so ``abort_offered`` prints that
-round rather than failing it. In the same way, in every round of
-``delete_sq_states`` one of the three flushes that waited behind the offered
-one was still sent to the FTL, ahead of the abort-SQ request, and ended there
-with the SQ Deletion status. The specification does not say whether a
-command of the SQ can be sent once the Delete has started, so the test
-prints this. It also does not say what the kind-1 request
-carries for an SQID that its field cannot hold. ``abort_sqid_past`` fails on
-both builds, because such an Abort reached the command of SQ 1 with the same
-CID (``dv/tests/cases/abort_sqid_past.txt``).
+``abort_offered`` and ``delete_sq_states`` accept both orders that the
+specification allows between an Abort or a Delete I/O SQ and a command
+waiting to be sent. In the seeds run so far each round showed one order
+only: a command aborted first always ended in the block, and one aborted
+second was always sent and found.
+
+Interrupts outside operation
+----------------------------
+
+A vector that opens while the controller is not running loses its PBA bit,
+and its message is dropped. So does one whose message has not been granted
+when a drain starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``msix_drain_unmask``
+     - a pending vector unmasked, or released by the function mask, during
+       a CC.EN clear drain sends no message then or after the next enable,
+       and its PBA bit reads 0
+   * - ``msix_shutdown_function_mask``
+     - the same for the function mask cleared once SHST reads 10b
+   * - ``shutdown_unmask``
+     - the same for a vector unmasked once SHST reads 10b
+   * - ``dv/unit/regs`` (``release_before_drain``)
+     - three vectors opened 0, 1 or 2 cycles before a drain starts: only
+       those granted before it send a message
 
 Results
 -------
