@@ -98,7 +98,7 @@ and ``make area`` does not check them.
 Layout
 ------
 
-A whole build (172,519 and 89,912 cells) does not fit one layout run on a
+A whole build (168,959 and 87,095 cells) does not fit one layout run on a
 24 GiB machine, where 60,000 ASAP7 cells already take 18 GB. We therefore lay
 out each unit alone, the twelve client units and the eleven boot units, from
 the same configuration and SDC. ``make pnr TOP=<unit> BUILD=<build>`` runs
@@ -119,66 +119,70 @@ reference flop and the far-end flop are not measured.
 
 In ``syn/config.mk`` the clock tree clusters the clock pins of macros within 20 µm (``CTS_ARGS``), and
 hold repair aims at 20 ps (``HOLD_SLACK_MARGIN``). Every run with the margin
-ends with 9.7 ps or more of hold slack at the fast corner.
+ends with 9.7 ps or more of hold slack at the fast corner, and the runs
+without it with 5.8 ps or more.
 
 Unit results
 ~~~~~~~~~~~~
 
-Each row is one ``make pnr`` run of a unit alone. Cells include the buffers,
-clock buffers and tie cells of the layout and exclude RAM macros, fillers and
-tap cells. Utilization is the area of every instance, macros included, over
-the core area. Slack is in ps, as the worst slack and the total negative
-slack of the corner (worst / total). The set-up column gives ``current`` for
-the present ``syn/config.mk``, ``no margin`` for a run without the 20 ps hold
-margin, and ``stock tree`` for a run with the stock clock-tree clustering.
-The runs without the margin used the same unit RTL as the present tree.
+Each row is one ``make pnr`` run of a unit alone, on the RTL of this
+release. Cells include the buffers, clock buffers and tie cells of the layout
+and exclude RAM macros, fillers and tap cells. Utilization is the area of
+every instance, macros included, over the core area. Slack is in ps, as the
+worst slack and the total negative slack of the corner (worst / total). The
+set-up column gives ``current`` for the present ``syn/config.mk``, ``no
+margin`` for a run without the 20 ps hold margin, and ``stock tree`` for a
+run with the stock clock-tree clustering.
 
 ===========  ======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============  =====================  =====================================
 unit         build   cells   core area (µm²)  utilization  WC setup     WC hold   BC setup     BC hold   unrouted nets  DRC violations  set-up                 measured by
 ===========  ======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============  =====================  =====================================
-``sx_regs``  client  19,750  7,572.6          42.5%        208.1 / 0    47.3 / 0  698.3 / 0    19.3 / 0  0              0               current                ``make pnr TOP=sx_regs BUILD=client``
+``sx_regs``  client  17,671  7,019.2          42.9%        113.0 / 0    28.4 / 0  609.0 / 0    30.6 / 0  0              0               current                ``make pnr TOP=sx_regs BUILD=client``
 ``sx_ctl``   client  294     71.0             46.7%        1,111.2 / 0  35.2 / 0  1,111.2 / 0  40.4 / 0  0              0               no margin              ``make pnr TOP=sx_ctl BUILD=client``
 ``sx_arb``   client  31,448  10,532.3         42.2%        95.0 / 0     34.6 / 0  635.9 / 0    31.3 / 0  0              0               current                ``make pnr TOP=sx_arb BUILD=client``
 ``sx_sqf``   client  11,745  4,393.7          44.2%        521.1 / 0    37.5 / 0  968.0 / 0    26.8 / 0  0              0               current                ``make pnr TOP=sx_sqf BUILD=client``
 ``sx_cmd``   client  10,816  10,207.9         42.2%        454.5 / 0    42.3 / 0  811.2 / 0    22.3 / 0  0              0               current                ``make pnr TOP=sx_cmd BUILD=client``
-``sx_adm``   client  11,924  5,413.3          43.0%        306.9 / 0    43.6 / 0  730.2 / 0    21.1 / 0  0              0               current                ``make pnr TOP=sx_adm BUILD=client``
+``sx_adm``   client  11,446  5,134.9          43.2%        397.3 / 0    39.0 / 0  760.0 / 0    26.3 / 0  0              0               current                ``make pnr TOP=sx_adm BUILD=client``
+``sx_prp``   client  24,082  8,651.8          42.5%        518.6 / 0    52.2 / 0  962.4 / 0    19.8 / 0  0              0               current                ``make pnr TOP=sx_prp BUILD=client``
 ``sx_hmb``   client  4,158   1,733.4          42.6%        350.4 / 0    44.8 / 0  757.3 / 0    30.0 / 0  0              0               no margin, stock tree  ``make pnr TOP=sx_hmb BUILD=client``
-``sx_dma``   client  21,274  6,534.8          45.5%        323.1 / 0    36.2 / 0  751.4 / 0    33.9 / 0  0              0               current                ``make pnr TOP=sx_dma BUILD=client``
+``sx_dma``   client  21,610  6,609.2          46.3%        564.8 / 0    36.1 / 0  860.3 / 0    21.2 / 0  0              0               current                ``make pnr TOP=sx_dma BUILD=client``
+``sx_buf``   client  21,812  23,066.0         41.1%        554.1 / 0    54.9 / 0  856.1 / 0    30.1 / 0  0              0               current                ``make pnr TOP=sx_buf BUILD=client``
+``sx_cpl``   client  37,444  14,795.1         41.6%        107.0 / 0    51.6 / 0  645.4 / 0    36.8 / 0  0              0               current                ``make pnr TOP=sx_cpl BUILD=client``
 ``sx_irq``   client  3,549   1,218.8          44.5%        918.2 / 0    33.7 / 0  1,025.2 / 0  27.4 / 0  0              0               no margin              ``make pnr TOP=sx_irq BUILD=client``
+``sx_regs``  boot    12,044  4,901.5          43.3%        409.7 / 0    23.6 / 0  879.4 / 0    19.4 / 0  0              0               current                ``make pnr TOP=sx_regs BUILD=boot``
 ``sx_ctl``   boot    289     67.8             47.8%        1,111.2 / 0  38.2 / 0  1,111.2 / 0  37.9 / 0  0              0               no margin              ``make pnr TOP=sx_ctl BUILD=boot``
 ``sx_arb``   boot    11,200  3,509.1          42.5%        174.3 / 0    38.7 / 0  835.7 / 0    36.3 / 0  0              0               current                ``make pnr TOP=sx_arb BUILD=boot``
 ``sx_sqf``   boot    7,680   2,957.0          43.7%        523.8 / 0    50.8 / 0  993.3 / 0    8.2 / 0   0              0               no margin, stock tree  ``make pnr TOP=sx_sqf BUILD=boot``
 ``sx_cmd``   boot    9,566   6,495.5          42.8%        623.9 / 0    43.1 / 0  890.9 / 0    11.6 / 0  0              0               current                ``make pnr TOP=sx_cmd BUILD=boot``
-``sx_adm``   boot    7,715   3,096.6          43.1%        518.0 / 0    39.4 / 0  838.3 / 0    21.6 / 0  0              0               current                ``make pnr TOP=sx_adm BUILD=boot``
+``sx_adm``   boot    6,922   2,812.0          43.3%        517.7 / 0    39.8 / 0  849.8 / 0    19.2 / 0  0              0               current                ``make pnr TOP=sx_adm BUILD=boot``
 ``sx_prp``   boot    12,565  4,758.9          42.8%        896.7 / 0    33.4 / 0  1,007.7 / 0  9.7 / 0   0              0               current                ``make pnr TOP=sx_prp BUILD=boot``
-``sx_dma``   boot    16,923  5,481.0          45.1%        408.4 / 0    49.7 / 0  786.9 / 0    21.0 / 0  0              0               current                ``make pnr TOP=sx_dma BUILD=boot``
+``sx_dma``   boot    16,560  5,557.2          45.1%        632.8 / 0    37.5 / 0  896.3 / 0    15.8 / 0  0              0               current                ``make pnr TOP=sx_dma BUILD=boot``
 ``sx_buf``   boot    17,188  20,123.7         41.8%        542.6 / 0    44.8 / 0  848.6 / 0    35.5 / 0  0              0               current                ``make pnr TOP=sx_buf BUILD=boot``
 ``sx_cpl``   boot    10,057  4,758.9          42.5%        271.8 / 0    39.8 / 0  723.8 / 0    5.8 / 0   0              0               no margin              ``make pnr TOP=sx_cpl BUILD=boot``
 ``sx_irq``   boot    1,786   759.9            44.7%        913.5 / 0    44.5 / 0  1,023.2 / 0  29.0 / 0  0              0               no margin              ``make pnr TOP=sx_irq BUILD=boot``
 ===========  ======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============  =====================  =====================================
 
-The rows of ``sx_adm``, ``sx_dma`` and client ``sx_regs`` were laid out on
-an earlier RTL of those units, and they do not stand for the present RTL.
 Detailed route of client ``sx_arb`` started from the saved global route of
 its first run, on the same RTL and set-up. Client ``sx_arb`` has 17.5 ps of
 setup slack after global route and 95.0 ps at the end. Its worst path starts
 at ``ctl_i`` and runs through the SQ configuration compare and the pick ring
 into the count table.
 
-Detailed route took 31 to 65 minutes and 3.3 to 5.4 GB for the passing units
-of 7,700 to 16,900 layout cells, and 98 and 155 minutes and 6.9 and 10.1 GB
-for client ``sx_regs`` (19,750 cells) and ``sx_arb`` (31,448), each on two
-threads with two other layouts beside it.
+On eight cores, with one to four other layouts beside each run, the units
+laid out with the present set-up took 20 to 59 minutes from synthesis to the
+end of the pass check (``NUM_CORES`` 2 to 4), and detailed route peaked at
+2.6 GB (boot ``sx_adm``) to 11.5 GB (client ``sx_cpl``, 37,444 cells).
 
 Runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Four units have no passing layout: client ``sx_cpl`` (34,385 cells in
-synthesis), ``sx_buf`` and ``sx_prp``, and boot ``sx_regs``. Every run that
-ended before the end of detailed route is listed below, with the slack that
-the flow gave it after global route, at the worse of the two corners, in ps.
-A blank was not recorded. Each was a ``make pnr TOP=<unit> BUILD=<build>``
-run.
+Four units passed only after earlier runs ended before the end of detailed
+route: client ``sx_cpl`` and ``sx_buf`` in their third run, client
+``sx_prp`` in its second and boot ``sx_regs`` in its fourth. The earlier runs
+were stopped for time or ran out of memory with other layouts beside them.
+Each ended with the slack below after global route, at the worse of the two
+corners, in ps. A blank was not recorded. Each was a ``make pnr
+TOP=<unit> BUILD=<build>`` run.
 
 ===========  ======  ===  ============================================================  ========================  =======================  =========
 unit         build   run  ended                                                         setup after global route  hold after global route  set-up
@@ -189,13 +193,9 @@ unit         build   run  ended                                                 
 ``sx_buf``   client  2    out of memory in detailed route, at 9.1 GB                                                                       current
 ``sx_prp``   client  1    stopped for time at the start of detailed route               486.8                     23.7                     current
 ``sx_regs``  boot    1    stopped at the start of detailed route, older RTL
-``sx_regs``  boot    2    stopped in detailed route                                     464.5                     26.0
-``sx_regs``  boot    3    stopped for time in the third detailed-route pass             464.5                     26.0                     current
-``sx_dma``   client  1    stopped in the second detailed-route pass, under 600 MB free
-``sx_arb``   client  1    stopped at the start of detailed route, resumed (see above)   17.5                                               current
+``sx_regs``  boot    2    stopped in detailed route, older RTL                          464.5                     26.0
+``sx_regs``  boot    3    stopped for time in the third detailed-route pass, older RTL  464.5                     26.0                     current
 ===========  ======  ===  ============================================================  ========================  =======================  =========
-
-A release needs every unit of both builds through ``make pnr``.
 
 Gate-level simulation
 ---------------------
@@ -225,9 +225,9 @@ Both simulators use the macro models of ``dv/unit/ram``, which ``tb_ram``
 checks against the RAM wrappers for every macro shape the two builds use. A
 disabled macro port gives random bits in Verilator and X in Icarus.
 
-Without synthesis, and with two compile jobs and four layout runs beside it
-(a load of about 9), ``make gls`` took 19 minutes on the client netlist and
-10 on boot.
+On the RTL of this release (commit 6d52902) both checks pass on both
+netlists. Without synthesis, and with four layout runs and a CI run beside
+it, ``make gls`` took 26 minutes for both builds and at most 4.2 GB.
 
 The simulation has no delays, so it checks the function of the netlist, not
 its timing. The reset check drives no traffic, so a flop without reset that
