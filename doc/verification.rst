@@ -402,10 +402,10 @@ The totals of the last ``make coverage`` are in the measured results of the
 README, and the cover-point counts of a run are in
 ``build/coverage/report/cover.txt``.
 
-The per-unit figures below are from a ``.ci/run`` on older RTL, whose totals
-were 95.4% of lines (3,108 of 3,257) and 94.9% of branches (4,926 of 5,192),
-with 39 of 39 cover points hit. Each row merges all files of the unit, both
-builds and its unit testbench.
+The per-unit figures below are from the ``.ci/run`` of the release tree,
+whose totals are 95.7% of lines (3,279 of 3,427) and 95.6% of branches (5,299
+of 5,542), with 39 of 39 cover points hit. Each row merges all files of the
+unit, both builds and its unit testbench.
 
 .. list-table::
    :header-rows: 1
@@ -414,29 +414,29 @@ builds and its unit testbench.
      - lines
      - branches
    * - shared helpers (``rtl/common``)
-     - 91.7%
-     - 90.8%
+     - 91.4%
+     - 91.3%
    * - ``sx_adm``
-     - 98.2%
-     - 97.2%
+     - 98.3%
+     - 96.3%
    * - ``sx_arb``
      - 100.0%
-     - 98.8%
+     - 98.9%
    * - ``sx_buf``
      - 100.0%
      - 100.0%
    * - ``sx_cmd``
-     - 85.2%
-     - 91.5%
+     - 85.5%
+     - 92.0%
    * - ``sx_cpl``
      - 95.3%
      - 99.2%
    * - ``sx_ctl``
-     - 92.9%
-     - 100.0%
+     - 91.1%
+     - 98.1%
    * - ``sx_dma``
-     - 97.6%
-     - 97.0%
+     - 98.6%
+     - 98.8%
    * - ``sx_hmb``
      - 92.2%
      - 98.7%
@@ -447,16 +447,16 @@ builds and its unit testbench.
      - 100.0%
      - 100.0%
    * - ``sx_prp``
-     - 99.3%
-     - 97.9%
+     - 99.7%
+     - 97.8%
    * - ``sx_regs``
-     - 99.1%
-     - 97.1%
+     - 98.8%
+     - 96.7%
    * - ``sx_sqf``
-     - 97.0%
-     - 92.5%
+     - 100.0%
+     - 98.9%
 
-The lowest unit was ``sx_cmd`` (85.2% of lines). The per-file
+The lowest unit is ``sx_cmd`` (85.5% of lines). The per-file
 counts are in the report that ``make coverage`` writes to
 ``build/coverage/report``, and the annotated sources in
 ``build/coverage/report/annotate`` show which blocks are missed. Which blocks
@@ -597,10 +597,7 @@ build, run and proof goes to ``build/times.txt``.
 ``make perf``, ``make gls``, ``make model``, ``make synth``, ``make sta`` and
 ``make pnr`` are not run by CI.
 
-One ``.ci/run`` on a clean clone took 1,373 s on 8 cores, with two layout
-runs of two threads each beside it. It ran lint, elaboration, 389 test runs
-(8 of them the known failures), 6 proofs, 32 mutant rows and coverage. The
-tree differed from the present one only in two test helpers, since moved
-into ``dv/tb/tests_common.cpp``, and twelve runs of the tests that use them
-gave the same results afterwards. The longest chain in that run was the
-``-O1`` build of ``tb_arb`` followed by the rebuild for its mutant row.
+One ``.ci/run`` on a clean clone of the release tree took 534 s on 8 cores,
+with a layout run of three threads beside it for its first 5 minutes. It ran
+lint, elaboration, 397 test runs (264 of them top-level runs), 6 proofs, 32
+mutant rows and coverage.

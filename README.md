@@ -91,10 +91,6 @@ proofs and mutant builds run side by side (2). CI runs `.ci/run`, which calls
 takes about an hour of processor time and `make gls` builds a large
 Verilator model of each netlist, so both stay out of CI.
 
-The whole builds do not fit one layout run on a 24 GiB machine, so `make pnr`
-takes each unit alone, with the same `syn/config.mk` and
-`syn/constraint.sdc` as synthesis. The method is given in `doc/signoff.rst`.
-
 ## Measured results
 
 Cycle counts are at the 360 MHz clock. Host reads in the throughput runs
@@ -118,46 +114,71 @@ answers with zero wait.
 | cells without RAM macros | 200,000 / 90,000 | 168,959 | 87,095 | `make synth` |
 | SRAM in RAM macros, at full macro capacity | 40 KiB | 37,096 bytes | 26,952 bytes | `make synth` |
 | worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +475.8 / 0 ps | +533.0 / 0 ps | `make sta` |
-| `rw_multi` and reset from X on the synthesized netlist (3) | pass | pass | pass | `make gls` |
-| unit layouts passing | all | 9 of 12 | 10 of 11 (2) | `make pnr TOP=<unit> BUILD=<build>` |
+| `rw_multi` and reset from X on the synthesized netlist (2) | pass | pass | pass | `make gls` |
+| unit layouts passing | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 95.7% (3,279 of 3,427) / 95.6% (5,299 of 5,542) | | `make coverage` |
 | cover points of the test plan | all | 39 of 39 | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 31 killed, 1 proved equivalent, of 32 | | `make mutants` |
 | slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`) | proved | both unbounded (k-induction) | | `make formal` |
 | queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 7,920,684 / 36,936 states, no error | | `make model` |
-| CI on a clean clone, 8 cores | 30 minutes | 1,373 s (3) | | `.ci/run` |
+| CI on a clean clone, 8 cores | 30 minutes | 534 s (3) | | `.ci/run` |
 
-1. Measured on the RTL before the CQ set-up hold of `sx_adm`, which leaves
-   the data path unchanged.
-2. The boot build has eleven units, as `sx_hmb` is client only.
-   `doc/signoff.rst` has the layout figures of every unit, the per-unit area
-   and slack, and the runs that did not finish.
-3. On the tree before two test helpers were moved into
-   `dv/tb/tests_common.cpp`, with two layout runs beside it. It ran 389 test
-   runs, of which 8 are the known failures below.
+1. From `make perf` on an earlier RTL of `sx_adm`, `sx_regs` and `sx_dma`,
+   not run again on this release. Its `make test` figures above differ from
+   that RTL's by at most 0.07 GB/s.
+2. On commit 6d52902, whose RTL is that of this release: `rw_multi` (seed 1
+   on the client, 3 on boot) and the reset check from X on both netlists.
+3. One run on a clean clone of commit 65dc78b, whose RTL and tests are those
+   of this release, with `JOBS` at 8 and a layout of three threads beside it
+   for its first 5 minutes: lint, elaboration, 397 test runs, 6 proofs, 32
+   mutant rows and coverage.
 
 `lat_idle`, `perf_small`, `doorbell_storm`, and on the client build `perf_4k`
 and `perf_sgl`, fail when a figure misses its target. The boot build has no
 throughput target of its own.
 
-## Layout
+## Layout results
 
-| path | contents |
-|---|---|
-| `rtl/` | RTL, with the file lists `sx_nvme_client.f` and `sx_nvme_boot.f` |
-| `rtl/common/` | FIFOs, RAM wrappers and the round-robin arbiter |
-| `dv/tb/` | top-level C++ harness, reference model and host, firmware and FTL models |
-| `dv/unit/` | unit testbenches |
-| `dv/formal/`, `dv/model/` | SymbiYosys proofs and Murphi models |
-| `dv/mutants/` | mutant table |
-| `dv/tests/cases/` | test inputs and written-up failures |
-| `dv/tests/fixtures/` | test inputs taken from elsewhere (none at present) |
-| `dv/known_issues.txt` | runs that fail as known issues |
-| `doc/` | interface specification, microarchitecture, unit notes, design review, verification plan, proofs, models and sign-off |
-| `syn/` | flow configuration, SDC, unit budgets and macro black boxes |
-| `scripts/` | test, area, timing, layout-check and mutant scripts |
-| `sw/sx_nvme_regs.h` | C register header |
-| `.ci/run` | CI entry point |
+The whole builds do not fit one layout run on a 24 GiB machine, so each unit
+is laid out alone from the same `syn/config.mk` and `syn/constraint.sdc`
+(`doc/signoff.rst` gives the method). Each row is one run on the RTL of this
+release. Cells include the buffers of the layout and exclude RAM macros and
+fillers. Slack is in ps, worst / total negative, at the slow (WC) and fast
+(BC) corners.
+
+| unit | build | cells | core area (µm²) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC violations | measured by |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `sx_regs` | client | 17,671 | 7,019.2 | 42.9% | 113.0 / 0 | 28.4 / 0 | 609.0 / 0 | 30.6 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=client` |
+| `sx_ctl` | client | 294 (a) | 71.0 | 46.7% | 1,111.2 / 0 | 35.2 / 0 | 1,111.2 / 0 | 40.4 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=client` |
+| `sx_arb` | client | 31,448 | 10,532.3 | 42.2% | 95.0 / 0 | 34.6 / 0 | 635.9 / 0 | 31.3 / 0 | 0 | 0 | `make pnr TOP=sx_arb BUILD=client` |
+| `sx_sqf` | client | 11,745 | 4,393.7 | 44.2% | 521.1 / 0 | 37.5 / 0 | 968.0 / 0 | 26.8 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=client` |
+| `sx_cmd` | client | 10,816 | 10,207.9 | 42.2% | 454.5 / 0 | 42.3 / 0 | 811.2 / 0 | 22.3 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=client` |
+| `sx_adm` | client | 11,446 | 5,134.9 | 43.2% | 397.3 / 0 | 39.0 / 0 | 760.0 / 0 | 26.3 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=client` |
+| `sx_prp` | client | 24,082 | 8,651.8 | 42.5% | 518.6 / 0 | 52.2 / 0 | 962.4 / 0 | 19.8 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=client` |
+| `sx_hmb` | client | 4,158 (a) | 1,733.4 | 42.6% | 350.4 / 0 | 44.8 / 0 | 757.3 / 0 | 30.0 / 0 | 0 | 0 | `make pnr TOP=sx_hmb BUILD=client` |
+| `sx_dma` | client | 21,610 | 6,609.2 | 46.3% | 564.8 / 0 | 36.1 / 0 | 860.3 / 0 | 21.2 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=client` |
+| `sx_buf` | client | 21,812 | 23,066.0 | 41.1% | 554.1 / 0 | 54.9 / 0 | 856.1 / 0 | 30.1 / 0 | 0 | 0 | `make pnr TOP=sx_buf BUILD=client` |
+| `sx_cpl` | client | 37,444 | 14,795.1 | 41.6% | 107.0 / 0 | 51.6 / 0 | 645.4 / 0 | 36.8 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=client` |
+| `sx_irq` | client | 3,549 (a) | 1,218.8 | 44.5% | 918.2 / 0 | 33.7 / 0 | 1,025.2 / 0 | 27.4 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=client` |
+| `sx_regs` | boot | 12,044 | 4,901.5 | 43.3% | 409.7 / 0 | 23.6 / 0 | 879.4 / 0 | 19.4 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=boot` |
+| `sx_ctl` | boot | 289 (a) | 67.8 | 47.8% | 1,111.2 / 0 | 38.2 / 0 | 1,111.2 / 0 | 37.9 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=boot` |
+| `sx_arb` | boot | 11,200 | 3,509.1 | 42.5% | 174.3 / 0 | 38.7 / 0 | 835.7 / 0 | 36.3 / 0 | 0 | 0 | `make pnr TOP=sx_arb BUILD=boot` |
+| `sx_sqf` | boot | 7,680 (a) | 2,957.0 | 43.7% | 523.8 / 0 | 50.8 / 0 | 993.3 / 0 | 8.2 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
+| `sx_cmd` | boot | 9,566 | 6,495.5 | 42.8% | 623.9 / 0 | 43.1 / 0 | 890.9 / 0 | 11.6 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=boot` |
+| `sx_adm` | boot | 6,922 | 2,812.0 | 43.3% | 517.7 / 0 | 39.8 / 0 | 849.8 / 0 | 19.2 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=boot` |
+| `sx_prp` | boot | 12,565 | 4,758.9 | 42.8% | 896.7 / 0 | 33.4 / 0 | 1,007.7 / 0 | 9.7 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=boot` |
+| `sx_dma` | boot | 16,560 | 5,557.2 | 45.1% | 632.8 / 0 | 37.5 / 0 | 896.3 / 0 | 15.8 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=boot` |
+| `sx_buf` | boot | 17,188 | 20,123.7 | 41.8% | 542.6 / 0 | 44.8 / 0 | 848.6 / 0 | 35.5 / 0 | 0 | 0 | `make pnr TOP=sx_buf BUILD=boot` |
+| `sx_cpl` | boot | 10,057 (a) | 4,758.9 | 42.5% | 271.8 / 0 | 39.8 / 0 | 723.8 / 0 | 5.8 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
+| `sx_irq` | boot | 1,786 (a) | 759.9 | 44.7% | 913.5 / 0 | 44.5 / 0 | 1,023.2 / 0 | 29.0 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
+
+(a) Laid out without the 20 ps hold margin of `syn/config.mk`, on the same
+unit RTL, and for client `sx_hmb` and boot `sx_sqf` also with the stock
+clock-tree clustering. Every other row uses the present set-up.
+
+Client `sx_cpl` and `sx_buf` passed in their third run, client `sx_prp` in
+its second and boot `sx_regs` in its fourth. The earlier runs were stopped
+for time or memory, and `doc/signoff.rst` lists them.
 
 ## Known issues
 
@@ -169,10 +190,7 @@ failure.
 - An Abort past the I/O queue count waits for the check of an earlier Abort, because hardware admin commands are checked one at a time, so a stalled FTL command port can delay it (`abort_past_behind_full`).
 - `abort_offered` and `delete_sq_states` accept both orders the interface allows between an Abort or a Delete I/O SQ and a command waiting to be sent, but each round has only shown one of them.
 - `admin_answer_take` finds the take cycle of a firmware answer and its CQE latency from its own timing runs, so an error common to both would not be seen.
-- Client `sx_cpl` and `sx_buf` have no passing layout: two runs each stopped in detailed route (`sx_cpl`: 91.2 ps setup, 18.3 ps hold after global route, `sx_buf` out of memory at 9.1 GB). See `doc/signoff.rst`.
-- Boot `sx_regs` has no passing layout, because three runs stopped in detailed route (464.5 ps setup, 26.0 ps hold after global route).
-- The layout rows of `sx_adm`, `sx_dma` and client `sx_regs` are from an earlier RTL of those units, so they do not stand for the present RTL.
-- Boot `sx_sqf` and `sx_cpl` keep only 8.2 and 5.8 ps of hold slack at the fast corner, because they were laid out without the 20 ps hold margin.
+- Boot `sx_sqf` and `sx_cpl` keep only 8.2 and 5.8 ps of hold slack at the fast corner, because they were laid out without the 20 ps hold margin, and seven rows of the layout table are not from the present set-up.
 - Whole-build timing is measured only before placement (`make sta`, without recovery and removal), because no whole-build layout has been run. Wires and clock skew between units are not measured.
 - `make gls` has no delays, its Verilator run takes each cell from its Liberty function, and its reset check runs with idle inputs, so a flop that stays X only under traffic is not seen.
 - Client `sx_regs`, `sx_cpl`, `sx_adm`, `sx_sqf` and boot `sx_regs`, `sx_arb`, `sx_dma` are over their unit budgets, mostly for tables kept in flops and the slot checks of `sx_dma` (`doc/signoff.rst` gives each reason). The builds are within their limits.
