@@ -88,8 +88,8 @@ make pnr       # layout of TOP in BUILD to detailed route, with its pass check
 proofs and mutant builds run side by side (2). CI runs `.ci/run`, which calls
 `make lint elab`, then `make test formal mutants` side by side with
 `JOBS` set to the number of cores, and then `make coverage`. `make perf`
-takes about an hour of processor time and `make gls` builds a large
-Verilator model of each netlist, so both stay out of CI.
+takes 16 minutes (24 minutes of processor time) and `make gls` builds a
+large Verilator model of each netlist, so both stay out of CI.
 
 ## Measured results
 
@@ -107,28 +107,25 @@ answers with zero wait.
 | 4 KiB reads / writes, 4 queues at depth 64, PRP, 2,000 commands | 6.5 / 6.0 GB/s, client | 9.63 / 9.49 | 5.24 / 5.47 | `make test` (`perf_4k`) |
 | same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.61 / 9.52 | | `make test` (`perf_sgl`) |
 | same, eight 512-byte SGL data blocks in one segment | none | 3.38 / 3.27 | | `make test` (`perf_sgl`) |
-| 4 KiB reads / writes, PRP, 20,000 commands (1) | 6.5 / 6.0 GB/s, client | 9.64 / 9.53 | 5.25 / 5.48 | `make perf` |
-| same, SGL1 data block (1) | 6.5 / 6.0 GB/s, client | 9.64 / 9.53 | | `make perf` |
-| same, eight 512-byte SGL data blocks (1) | none | 3.38 / 3.36 | | `make perf` |
+| 4 KiB reads / writes, PRP, 20,000 commands | 6.5 / 6.0 GB/s, client | 9.64 / 9.53 | 5.25 / 5.48 | `make perf` |
+| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.64 / 9.53 | | `make perf` |
+| same, eight 512-byte SGL data blocks | none | 3.38 / 3.35 | | `make perf` |
 | 512-byte reads, 16 queues at depth 32 (boot: 8), cycles per command | 100 | 22.8 | 39.6 | `make test` (`perf_small`) |
 | cells without RAM macros | 200,000 / 90,000 | 168,959 | 87,095 | `make synth` |
 | SRAM in RAM macros, at full macro capacity | 40 KiB | 37,096 bytes | 26,952 bytes | `make synth` |
 | worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +475.8 / 0 ps | +533.0 / 0 ps | `make sta` |
-| `rw_multi` and reset from X on the synthesized netlist (2) | pass | pass | pass | `make gls` |
+| `rw_multi` and reset from X on the synthesized netlist (1) | pass | pass | pass | `make gls` |
 | unit layouts passing | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 95.7% (3,279 of 3,427) / 95.6% (5,299 of 5,542) | | `make coverage` |
 | cover points of the test plan | all | 39 of 39 | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 31 killed, 1 proved equivalent, of 32 | | `make mutants` |
 | slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`) | proved | both unbounded (k-induction) | | `make formal` |
 | queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 7,920,684 / 36,936 states, no error | | `make model` |
-| CI on a clean clone, 8 cores | 30 minutes | 534 s (3) | | `.ci/run` |
+| CI on a clean clone, 8 cores | 30 minutes | 534 s (2) | | `.ci/run` |
 
-1. From `make perf` on an earlier RTL of `sx_adm`, `sx_regs` and `sx_dma`,
-   not run again on this release. Its `make test` figures above differ from
-   that RTL's by at most 0.07 GB/s.
-2. On commit 6d52902, whose RTL is that of this release: `rw_multi` (seed 1
+1. On commit 6d52902, whose RTL is that of this release: `rw_multi` (seed 1
    on the client, 3 on boot) and the reset check from X on both netlists.
-3. One run on a clean clone of commit 65dc78b, whose RTL and tests are those
+2. One run on a clean clone of commit 65dc78b, whose RTL and tests are those
    of this release, with `JOBS` at 8 and a layout of three threads beside it
    for its first 5 minutes: lint, elaboration, 397 test runs, 6 proofs, 32
    mutant rows and coverage.
