@@ -388,6 +388,139 @@ raises no fire. FW_CTRL[1] (``fw_drain_ack``) makes ``sx_adm`` return every
 slot firmware holds to ``sx_sqf`` on ``release``, with no CQE. The drain ends
 when every unit is idle.
 
+Functions
+---------
+
+The client build has eight PCIe functions (``functions`` in the
+configuration, the PF is function 0) and the boot build one. With one
+function every field below is a constant zero and every per-function vector
+is one bit wide, so the boot build keeps the logic it had.
+
+Naming
+~~~~~~
+
+Inside the block an I/O queue is named by its global number (1 to 64) and an
+admin queue by its function, so every structure that carries a queue number
+(``sx_qcfg_t``, ``sx_doorbell_t``, ``sx_grant_t``, ``sx_sqe_beat_t``,
+``sx_sq_head_t``, ``sx_slot_info_t``, ``sx_credit_t``, ``sx_cqe_posted_t``,
+``sx_event_t``) also carries ``fn``, and (``fn``, 0) is one admin queue.
+Vectors are global numbers (0 to 71). Local numbers exist only at BAR0 and in
+queue entries. ``sx_regs`` translates doorbells, ``sx_adm`` translates the QID,
+CQID and IV of Create and Delete and the SQID of an Abort, and ``sx_cpl``
+writes the local SQID into the CQE (global − ``sq_base`` + 1, or 0 for an
+admin queue). Resource ranges, arbitration, coalescing and namespace
+attachment of each function come from ``fw_cfg.fn[f]`` (``sx_fn_cfg_t``).
+Ranges change only while their function is disabled, so a unit may read
+them without a hand-off.
+
+Every command slot carries its function from the SQE fetch on: in the
+entry beats, the command table word (``sx_cmd_entry_t.fn``), the completion
+state and the FTL descriptor. Every host request carries its function in
+``user`` of ``sx_host_ax_t``: the command's for data and list reads and
+data writes (``sx_seg_t.fn``, ``sx_rpiece_t.fn``), the SQ's for SQE reads,
+the CQ's for CQEs, the vector's for MSI-X writes (``sx_msix_msg_t.fn``) and
+the PF's for HMB descriptor reads.
+
+Controller state
+~~~~~~~~~~~~~~~~
+
+Every field of ``ctl`` has one bit per function and means for that function
+what it means in release 1.0 for the controller. At most one ``start`` bit is
+set in a cycle, and ``admin_sq_cfg`` and ``admin_cq_cfg`` hold that
+function's admin queues in that cycle. ``ctl.all`` is high through a global
+drain (a PF FLR), which sets every ``drain`` bit and ends, as in release 1.0,
+when every ``idle_o`` is high. A drain of one function ends when it holds no
+slot and nothing of it is active:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning for function f
+   * - ``fn_held[f]``
+     - ``sx_sqf``
+     - slots bound to an entry of f and not yet back on the free list
+   * - ``fn_parked[f]``
+     - ``sx_adm``
+     - admin slots of f that firmware has parked
+   * - ``fn_active[f]``
+     - OR of ``sx_sqf``, ``sx_dma``, ``sx_irq`` and ``sx_regs``
+     - a fetch of f granted and not retired, a host request of f not yet
+       issued or issued without its last response, an HMB access (f = 0), a
+       message or coalescing count of a vector of f
+
+``fn_active`` follows the exact-idle rule above. A normal shutdown of f ends
+on its flush acknowledgement with ``fn_held[f] == fn_parked[f]`` and
+``fn_active[f]`` low. With one function ``sx_ctl`` keeps the release 1.0
+checks, which give the same result.
+
+Per-function signals
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning
+   * - ``cc[F]``, ``csts[F]``
+     - ``sx_regs``, ``sx_ctl``
+     - CC of each function, CSTS of each function
+   * - ``fw_enable_ack[F]``, ``fw_flush_ack[F]``, ``fw_drain_ack[F]``
+     - ``sx_regs``
+     - pulses of FN_CTRL[0], [2] and [1] of each function (FW_CTRL for the PF)
+   * - ``fw_flush_request[F]``
+     - ``sx_ctl``, ``sx_regs``
+     - a normal shutdown of f waits for its acknowledgement
+   * - ``fatal[F]``
+     - ``sx_regs``, ``sx_ctl``
+     - CSTS.CFS of f: a fatal event of f or FN_CTRL[3]. ``sx_ctl`` stops
+       the grants and dispatch of f and raises ``drain[f]`` until CC.EN of
+       f clears, which ends the drain as usual.
+   * - ``vector_fn[V]``
+     - ``sx_regs``, ``sx_irq``
+     - owner function of each vector
+   * - ``vector_reset[V]``
+     - ``sx_regs``, ``sx_irq``
+     - pulse: the vector joined a function's range. ``sx_irq`` clears its
+       count and timer.
+   * - ``mbx_fn``
+     - ``sx_adm``, ``sx_regs``
+     - function of the head mailbox entry (MBX_HEAD)
+   * - ``abort_fn[A]``
+     - ``sx_adm``, ``sx_cmd``
+     - function of each Abort entry (4 + functions − 1 entries). An entry
+       matches a command with its function, global SQID and CID.
+   * - ``park_fn``
+     - ``sx_adm``, ``sx_arb``
+     - function of ``park_return`` and ``park_take``
+   * - ``release_fn``, ``drop_fn``, ``cpl_free_fn``
+     - ``sx_adm``, ``sx_cmd``, ``sx_cpl`` to ``sx_sqf``
+     - function of each slot that goes back to the free list
+   * - ``adm_drop``
+     - ``sx_cmd``, ``sx_arb``
+     - pulse: an admin entry was dropped at the parser, its mailbox room
+       returns
+   * - ``held_set_fn``
+     - ``sx_adm``, ``sx_dma``
+     - function of the admin slot in ``held_set`` (``sx_dma`` takes the
+       function of an FTL command slot from the descriptor)
+   * - ``head_lookup_fn``, ``cq_lookup_fn``
+     - ``sx_cpl``, ``sx_cmd`` to ``sx_arb``
+     - function beside the global SQID of a lookup
+
+A reservation made at a grant is returned by the unit that drops the work,
+whichever function it belongs to: a fetch tag and slot count by ``sx_sqf``
+(a fetch discarded before issue retires in grant order as an empty return),
+mailbox room by ``sx_adm`` (entries collected from the mailbox) or
+``sx_cmd`` (entries dropped at the parser), CQ credit by ``sx_cpl``. No
+shared counter is cleared while another function runs.
+
+The FTL gets one abort-all (kind 3) for each function drain, with ``fn`` set,
+and one with ``all_fn`` set for a global drain.
+
+
 Port enable
 -----------
 

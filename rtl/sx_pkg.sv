@@ -16,6 +16,7 @@ package sx_pkg;
     int unsigned mdts_bytes;
     int unsigned host_addr_bits;
     int unsigned walker_contexts;  // PRP and SGL walker contexts in sx_prp
+    int unsigned functions;        // PCIe functions, the PF is function 0
   } sx_cfg_t;
 
   localparam sx_cfg_t SX_CFG_CLIENT = '{
@@ -26,12 +27,13 @@ package sx_pkg;
       fetch_tags: 16,
       sgl_enable: 1'b1,
       hmb_enable: 1'b1,
-      msix_vectors: 65,
+      msix_vectors: 72,
       queue_entries: 4096,
       namespaces: 4,
       mdts_bytes: 262144,
       host_addr_bits: 52,
-      walker_contexts: 3
+      walker_contexts: 3,
+      functions: 8
   };
 
   localparam sx_cfg_t SX_CFG_BOOT = '{
@@ -47,7 +49,8 @@ package sx_pkg;
       namespaces: 4,
       mdts_bytes: 262144,
       host_addr_bits: 52,
-      walker_contexts: 2
+      walker_contexts: 2,
+      functions: 1
   };
 
   // Proof size only. The data path stays wide enough for a whole CQE per beat.
@@ -64,7 +67,8 @@ package sx_pkg;
       namespaces: 2,
       mdts_bytes: 262144,
       host_addr_bits: 52,
-      walker_contexts: 2
+      walker_contexts: 2,
+      functions: 1
   };
 
   // The file list of each build picks its configuration. Type widths below follow it, and
@@ -94,6 +98,16 @@ package sx_pkg;
   localparam int unsigned SX_SQE_BEATS = 512 / SX_DW;
   localparam int unsigned SX_SQE_BEAT_W = (SX_SQE_BEATS > 1) ? $clog2(SX_SQE_BEATS) : 1;
   localparam int unsigned SX_LBA_W = 40;
+  localparam int unsigned SX_FN = SX_CFG.functions;
+  localparam int unsigned SX_FN_W = (SX_FN > 1) ? $clog2(SX_FN) : 1;
+  localparam int unsigned SX_QCNT_W = $clog2(SX_CFG.io_queues + 1);  // I/O queue count of a function
+  localparam int unsigned SX_VCNT_W = $clog2(SX_CFG.msix_vectors + 1);  // vector count of a function
+
+  // Abort entries and parked admin commands: 4 for the PF and 1 for each VF
+  localparam int unsigned SX_ABORT_ENTRIES = 4 + (SX_FN - 1);
+  localparam int unsigned SX_ABORT_INDEX_W = $clog2(SX_ABORT_ENTRIES);
+  localparam int unsigned SX_PARK_LIMIT = 4 + (SX_FN - 1);
+  localparam int unsigned SX_PARK_W = $clog2(SX_PARK_LIMIT + 1);
 
   // FIXED PORT WIDTHS
   localparam int unsigned SX_BAR_ADDR_W = 16;
@@ -216,6 +230,7 @@ package sx_pkg;
 
   // BAR0 AXI4 SLAVE
   typedef struct packed {
+    logic [SX_FN_W-1:0]       user;  // function of the access
     logic [SX_BAR_ID_W-1:0]   id;
     logic [SX_BAR_ADDR_W-1:0] addr;
     logic [7:0]               len;
@@ -264,6 +279,7 @@ package sx_pkg;
 
   // HOST AXI4 MASTER
   typedef struct packed {
+    logic [SX_FN_W-1:0]        user;  // function whose requester ID the endpoint uses
     logic [SX_HOST_ID_W-1:0]   id;
     logic [SX_HOST_ADDR_W-1:0] addr;
     logic [7:0]                len;
@@ -383,13 +399,14 @@ package sx_pkg;
   } sx_fw_rsp_t;
 
   // PCIE FUNCTION STATE
+  // One bit per function, bit 0 the PF. MPS and MRRS are the PF's.
   typedef struct packed {
-    logic       bus_master_en;
-    logic       msix_en;
-    logic       msix_fmask;
-    logic [2:0] mps;      // 128 << mps bytes
-    logic [2:0] mrrs;     // 128 << mrrs bytes
-    logic       flr_req;
+    logic [SX_FN-1:0] bus_master_en;
+    logic [SX_FN-1:0] msix_en;
+    logic [SX_FN-1:0] msix_fmask;
+    logic [2:0]       mps;      // 128 << mps bytes
+    logic [2:0]       mrrs;     // 128 << mrrs bytes
+    logic [SX_FN-1:0] flr_req;
   } sx_pcie_t;
 
   // FTL STREAMS
@@ -402,6 +419,8 @@ package sx_pkg;
 
   typedef struct packed {
     sx_ftl_kind_e          kind;
+    logic [SX_FN_W-1:0]    fn;     // function of the command; kind 3: the function reset
+    logic                  all_fn; // kind 3 only: every function
     logic [SX_SLOT_W-1:0]  slot;
     logic [SX_QID_W-1:0]   sqid;
     logic [15:0]           cid;
@@ -456,18 +475,31 @@ package sx_pkg;
     logic [SX_LBA_W-1:0]  nsze;
   } sx_ns_t;
 
+  // Resources, arbitration, coalescing and namespaces of one function. Queue
+  // and vector ranges are global numbers: I/O queues sq_base to
+  // sq_base + sq_count - 1 (sq_base from 1) and vectors vec_base to
+  // vec_base + vec_count - 1.
+  typedef struct packed {
+    logic [SX_QID_W-1:0]            sq_base;
+    logic [SX_QCNT_W-1:0]           sq_count;
+    logic [SX_VEC_W-1:0]            vec_base;
+    logic [SX_VCNT_W-1:0]           vec_count;
+    logic [2:0]                     arb_burst;   // 2^ab commands, 7 means no limit
+    logic [7:0]                     wrr_high;
+    logic [7:0]                     wrr_medium;
+    logic [7:0]                     wrr_low;
+    logic                           coal_enable;
+    logic [7:0]                     coal_threshold;
+    logic [7:0]                     coal_time;   // 100 us units
+    logic [SX_CFG.namespaces-1:0]   ns_attach;   // bit n: namespace n + 1 attached
+  } sx_fn_cfg_t;
+
   typedef struct packed {
     sx_ns_t [SX_CFG.namespaces-1:0] ns;
+    sx_fn_cfg_t [SX_FN-1:0] fn;
     logic [3:0]  mdts;          // largest transfer 4 KiB << mdts, 0 means the build limit
     logic [7:0]  cap_to;        // CAP.TO, 500 ms units
     logic [1:0]  cap_dstrd;     // doorbell stride 4 << dstrd bytes
-    logic [2:0]  arb_burst;     // 2^ab commands, 7 means no limit
-    logic [7:0]  wrr_high;
-    logic [7:0]  wrr_medium;
-    logic [7:0]  wrr_low;
-    logic        coal_enable;
-    logic [7:0]  coal_threshold;
-    logic [7:0]  coal_time;     // 100 us units
     logic [15:0] coal_tick;     // clocks per 100 us tick
     logic [SX_CFG.msix_vectors-1:0] coal_disable;  // per vector, Interrupt Vector Configuration CD
     logic [7:0]  sgl_zero_sc;    // status for a zero-length SGL data block, 0 accepts it
@@ -485,10 +517,12 @@ package sx_pkg;
     SX_EV_FTL_PROTOCOL = 4'd6,
     SX_EV_BAR_ACCESS   = 4'd7,   // unsupported BAR0 access
     SX_EV_HMB          = 4'd8,   // HMB access fault, reason in the information
-    SX_EV_CPL_HELD     = 4'd9    // FTL completion with a transfer of its slot open
+    SX_EV_CPL_HELD     = 4'd9,   // FTL completion with a transfer of its slot open
+    SX_EV_BUS_MASTER   = 4'd10   // host request of a function with bus master enable low
   } sx_event_e;
 
   typedef struct packed {
+    logic [SX_FN_W-1:0]  fn;
     sx_event_e           code;
     logic                detail;  // doorbells: 0 no such queue, 1 invalid value
     logic [SX_QID_W-1:0] qid;
@@ -499,31 +533,38 @@ package sx_pkg;
   localparam int unsigned SX_EVENT_SOURCES = 6;
 
   // QUEUE CONFIGURATION
+  // Queues are named by global number inside the block, and queue 0 is the
+  // admin queue of fn. Every structure that carries a queue number also
+  // carries the function, so (fn, 0) names one admin queue.
   typedef struct packed {
+    logic [SX_FN_W-1:0]        fn;
     logic [SX_QID_W-1:0]       qid;
     logic                      create;   // 0: delete
     logic [SX_HADDR_W-1:12]    base;
     logic [SX_QIDX_W-1:0]      size;     // entries minus one
     logic [SX_QID_W-1:0]       cqid;     // SQ only
     logic [1:0]                prio;     // SQ only
-    logic [SX_VEC_W-1:0]       vector;   // CQ only
+    logic [SX_VEC_W-1:0]       vector;   // CQ only, global vector
     logic                      ien;      // CQ only
   } sx_qcfg_t;
 
   typedef struct packed {
+    logic [SX_FN_W-1:0]  fn;
     logic [SX_QID_W-1:0] qid;
     logic [15:0]         value;
   } sx_doorbell_t;
 
   // CONTROLLER STATE TO THE UNITS
+  // One bit per function. At most one start bit is set in a cycle.
   typedef struct packed {
-    logic start;   // pulse: load the admin queues from AQA, ASQ and ACQ
-    logic fetch;   // SQE fetch grants allowed
-    logic run;     // doorbells, dispatch and CQE posting allowed
-    logic drain;   // drop unissued host requests, answer transfers as aborted, discard completions
-    logic flush;   // pulse: normal shutdown, send every coalesced vector now and disarm timers
-    logic clear;   // pulse: clear queue, vector and mailbox state
-    logic flr;     // with clear: also the function-level reset list
+    logic [SX_FN-1:0] start;   // pulse: load the admin queues from AQA, ASQ and ACQ
+    logic [SX_FN-1:0] fetch;   // SQE fetch grants allowed
+    logic [SX_FN-1:0] run;     // doorbells, dispatch and CQE posting allowed
+    logic [SX_FN-1:0] drain;   // drop unissued host requests, answer transfers as aborted, discard completions
+    logic [SX_FN-1:0] flush;   // pulse: normal shutdown, send every coalesced vector now and disarm timers
+    logic [SX_FN-1:0] clear;   // pulse: clear queue, vector and mailbox state
+    logic [SX_FN-1:0] flr;     // with clear: also the function-level reset list
+    logic             all;     // the drain is global (rst_n release excepted): PF FLR
   } sx_ctl_t;
 
   // SQ DELETION IN PROGRESS
@@ -542,6 +583,7 @@ package sx_pkg;
 
   // SQE FETCH
   typedef struct packed {
+    logic [SX_FN_W-1:0]    fn;
     logic [SX_QID_W-1:0]   sqid;
     logic [SX_HADDR_W-1:0] addr;    // first entry
     logic [3:0]            count;   // 1 to 8 entries
@@ -550,6 +592,7 @@ package sx_pkg;
 
   typedef struct packed {
     logic [SX_DW-1:0]         data;
+    logic [SX_FN_W-1:0]       fn;
     logic [SX_QID_W-1:0]      sqid;
     logic [SX_TAG_W-1:0]      tag;
     logic [SX_SLOT_W-1:0]     slot;
@@ -558,6 +601,7 @@ package sx_pkg;
   } sx_sqe_beat_t;
 
   typedef struct packed {
+    logic [SX_FN_W-1:0]   fn;
     logic [SX_QID_W-1:0]  sqid;
     logic [SX_QIDX_W-1:0] head;
   } sx_sq_head_t;
@@ -577,6 +621,7 @@ package sx_pkg;
 
   typedef struct packed {
     logic [15:0]          cid;
+    logic [SX_FN_W-1:0]   fn;
     logic [SX_QID_W-1:0]  sqid;
     sx_opclass_e          opclass;
     logic [1:0]           psdt;
@@ -591,6 +636,7 @@ package sx_pkg;
   typedef struct packed {
     logic [SX_SLOT_W-1:0] slot;
     logic [15:0]          cid;
+    logic [SX_FN_W-1:0]   fn;
     logic [SX_QID_W-1:0]  sqid;
     logic [SX_QID_W-1:0]  cqid;
   } sx_slot_info_t;  // written once the entry is parsed
@@ -615,19 +661,22 @@ package sx_pkg;
   } sx_slot_err_t;  // sticky transfer fault, wins over the FTL status
 
   typedef struct packed {
+    logic [SX_FN_W-1:0]   fn;
     logic [SX_QID_W-1:0]  cqid;
     logic [SX_QIDX_W:0]   count;   // entries freed by a head doorbell
   } sx_credit_t;
 
   typedef struct packed {
+    logic [SX_FN_W-1:0]  fn;
     logic [SX_QID_W-1:0] cqid;
-    logic [SX_VEC_W-1:0] vector;
+    logic [SX_VEC_W-1:0] vector;   // global
     logic                ien;
   } sx_cqe_posted_t;
 
   typedef struct packed {
-    logic [63:0] addr;
-    logic [31:0] data;
+    logic [SX_FN_W-1:0] fn;        // function of the vector
+    logic [63:0]        addr;
+    logic [31:0]        data;
   } sx_msix_msg_t;
 
   // PRP AND SGL SEGMENTS
@@ -641,6 +690,7 @@ package sx_pkg;
 
   typedef struct packed {
     logic [3:0]            xid;
+    logic [SX_FN_W-1:0]    fn;      // function of the command, the PF for HMB
     logic [SX_HADDR_W-1:0] addr;
     logic [12:0]           length;  // 1 to 4096, never crosses a 4 KiB page
     logic                  last;    // last segment of the request
@@ -673,6 +723,7 @@ package sx_pkg;
   } sx_wpiece_done_t;
 
   typedef struct packed {
+    logic [SX_FN_W-1:0]        fn;
     logic [SX_SRAM_ADDR_W-1:0] sram_addr;
     logic [SX_HOST_ADDR_W-1:0] host_addr;
     logic [SX_PIECE_LEN_W-1:0] length;
