@@ -93,6 +93,45 @@ no CQE overwrites an unconsumed entry, and that a CQ with waiting slots is passe
 in at most two cycles in which the output is ready. A liveness property requires that
 every list can drain.
 
+Function drain model
+--------------------
+
+``sx_fn_drain.m`` is a message-level model of the reservations that the functions
+of the client build share, at the smallest size at which two functions collide: a PF
+and one VF, each with an admin and an I/O queue, two slots, two fetch tags and one
+mailbox entry. It was written with the SR-IOV design, to check the two rules that
+the function drain adds to the queue protocol:
+
+- ``sx_arb`` reserves a tag, a slot count and, for an admin entry, mailbox room in
+  the step that grants a fetch, and the fetches retire in grant order across
+  functions;
+- a fetch of a draining function that was not yet presented on the bus is
+  discarded and retires as an empty return, giving back its tag, slot count and
+  room, while one already presented returns and its entry is dropped at the
+  parser, which gives back the slot count and room;
+- firmware takes mailbox entries of a running function (room returns) and answers
+  them, and in a drain the function's entries are collected with their room and
+  the slots firmware holds are released;
+- the FTL ends every slot it holds, with the abort-all in a drain, and the CQE of a
+  draining function is dropped;
+- a drain ends when the function has no fetch in flight and holds no slot, and the
+  function may then be enabled again.
+
+Either function may start a drain at any point, once per run, and each rings three
+entries per run. When a run ends idle, the next run starts. The model checks that
+the free-slot count matches the free list less the reservations of fetches in
+flight, that the tag count matches the fetches, that mailbox room matches the
+granted admin fetches and the entries in the mailbox, that an idle block has every
+slot, tag and mailbox entry free, that a function whose drain has ended holds
+nothing and gets no SQE read or CQE, and, through Rumur's deadlock check, that no
+run sticks with work left. Two faults applied to copies of the model were caught:
+a discarded fetch that never retires deadlocks both functions (DR-V1), and an admin
+entry dropped at the parser without its room breaks the room count (DR-V2).
+
+It leaves out batches (each grant is one entry), the CQ credit, Abort and Delete,
+bus master enable (its fatal error drains as a CC.EN clear does) and every timing
+within a unit.
+
 Results
 -------
 
@@ -104,9 +143,11 @@ model          result  states     rules fired time (s)
 ============== ======= ========== =========== ==========
 sx_queue       pass    7,920,684  38,023,548  220
 sx_cpl_pipe    pass    36,936     203,760     1
+sx_fn_drain    pass    1,024,601  4,117,720   6
 ============== ======= ========== =========== ==========
 
-Both rows are for the committed models, from two separate runs.
+Each row is for the committed model, from a run of its own. The ``sx_fn_drain``
+row was taken with other builds running on the machine.
 
 Rumur's deadlock detection cannot fire in either model, because some rule (mask and
 CC.EN in the queue model, an idle clock in the pipeline model) is always enabled.

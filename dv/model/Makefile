@@ -1,6 +1,6 @@
 ROOT := $(abspath ../..)
 BUILD := $(ROOT)/build/model
-MODELS := sx_queue sx_cpl_pipe
+MODELS := sx_queue sx_cpl_pipe sx_fn_drain
 THREADS ?= 2
 MODEL_TIMEOUT ?= 600
 
