@@ -149,8 +149,9 @@ sx_fn_drain    pass    1,024,601  4,117,720   6
 Each row is for the committed model, from a run of its own. The ``sx_fn_drain``
 row was taken with other builds running on the machine.
 
-Rumur's deadlock detection cannot fire in either model, because some rule (mask and
-CC.EN in the queue model, an idle clock in the pipeline model) is always enabled.
+Rumur's deadlock detection cannot fire in the queue and pipeline models, because
+some rule (mask and CC.EN in the queue model, an idle clock in the pipeline model)
+is always enabled.
 Progress is checked by the liveness properties and, in the pipeline, by the wait
 bound.
 

@@ -28,8 +28,8 @@ module sx_nvme
     input  host_rsp_t host_rsp_i,
 
     // PCIe function state
-    input  sx_pcie_t pcie_i,
-    output logic     flr_done_o,
+    input  sx_pcie_t               pcie_i,
+    output logic     [SX_FN-1:0] flr_done_o,
 
     // FTL command and abort requests
     output logic     ftl_cmd_valid_o,
@@ -69,29 +69,43 @@ module sx_nvme
   localparam int unsigned EV_IRQ = 4;
   localparam int unsigned EV_HMB = 5;
   localparam int unsigned VECTORS = CFG.msix_vectors;
+  localparam int unsigned FUNCTIONS = CFG.functions;
 
   localparam int unsigned IDLE_UNITS = 10;
   localparam int unsigned FETCH_UNIT = 2;
-  localparam int unsigned PARK_W = 3;
-  localparam int unsigned ABORT_ENTRIES = 4;
-  localparam int unsigned ABORT_INDEX_W = 2;
+  localparam int unsigned PARK_W = SX_PARK_W;
+  localparam int unsigned ABORT_ENTRIES = SX_ABORT_ENTRIES;
+  localparam int unsigned ABORT_INDEX_W = SX_ABORT_INDEX_W;
 
   // CONTROL
   sx_ctl_t                                           ctl;
-  sx_cc_t                                            cc;
-  sx_csts_t                                          csts;
+  sx_cc_t          [    FUNCTIONS-1:0]               cc;
+  sx_csts_t        [    FUNCTIONS-1:0]               csts;
   sx_fw_cfg_t                                        fw_cfg;
-  logic                                              fw_enable_ack;
-  logic                                              fw_drain_ack;
-  logic                                              fw_flush_ack;
-  logic                                              fw_flush_request;
+  logic            [    FUNCTIONS-1:0]               fw_enable_ack;
+  logic            [    FUNCTIONS-1:0]               fw_drain_ack;
+  logic            [    FUNCTIONS-1:0]               fw_flush_ack;
+  logic            [    FUNCTIONS-1:0]               fw_flush_request;
   sx_hmb_cfg_t                                       hmb_cfg;
   logic                                              hmb_busy;
   logic                                              fetch_quiet;
   logic            [      SX_SLOT_W:0]               free_slots;
   logic            [       PARK_W-1:0]               parked_slots;
-  logic                                              fatal;
+  logic            [    FUNCTIONS-1:0]               fatal;
   logic            [   IDLE_UNITS-1:0]               unit_idle;
+
+  // FUNCTION ACCOUNTING
+  logic            [    FUNCTIONS-1:0][SX_SLOT_W:0]  fn_held;
+  logic            [    FUNCTIONS-1:0][ PARK_W-1:0]  fn_parked;
+  logic            [    FUNCTIONS-1:0]               fn_active;
+  logic            [    FUNCTIONS-1:0]               regs_fn_active;
+  logic            [    FUNCTIONS-1:0]               sqf_fn_active;
+  logic            [    FUNCTIONS-1:0]               dma_fn_active;
+  logic            [    FUNCTIONS-1:0]               irq_fn_active;
+  logic            [      VECTORS-1:0][SX_FN_W-1:0]  vector_fn;
+  logic            [      VECTORS-1:0]               vector_reset;
+
+  assign fn_active = regs_fn_active | sqf_fn_active | dma_fn_active | irq_fn_active;
 
   // QUEUE SET-UP
   sx_qcfg_t                                          admin_sq_cfg;
@@ -129,6 +143,7 @@ module sx_nvme
   // PARSE AND DISPATCH
   logic                                              adm_sqe_valid;
   sx_sqe_beat_t                                      adm_sqe;
+  logic            [      SX_FN_W-1:0]               cq_lookup_fn;
   logic            [     SX_QID_W-1:0]               cq_lookup_sqid;
   logic            [     SX_QID_W-1:0]               cq_lookup_cqid;
   logic                                              slot_info_valid;
@@ -138,6 +153,8 @@ module sx_nvme
   sx_slot_done_t                                     local_done;
   logic                                              slot_drop_valid;
   logic            [    SX_SLOT_W-1:0]               slot_drop;
+  logic            [      SX_FN_W-1:0]               slot_drop_fn;
+  logic                                              adm_drop;
   logic                                              tbl_req_valid;
   logic                                              tbl_req_ready;
   logic            [    SX_SLOT_W-1:0]               tbl_req_slot;
@@ -150,6 +167,7 @@ module sx_nvme
   sx_slot_done_t                                     adm_done;
   logic            [              1:0]               mbx_count;
   logic            [    SX_SLOT_W-1:0]               mbx_slot;
+  logic            [      SX_FN_W-1:0]               mbx_fn;
   logic            [              3:0]               mbx_rd_index;
   logic            [             31:0]               mbx_rd_data;
   logic                                              mbx_pop;
@@ -162,6 +180,7 @@ module sx_nvme
   logic                                              park_valid;
   logic            [    SX_SLOT_W-1:0]               park_slot;
   logic                                              park_return;
+  logic            [      SX_FN_W-1:0]               park_fn;
   logic                                              park_take_valid;
   logic                                              park_take_ready;
 
@@ -174,13 +193,16 @@ module sx_nvme
   logic                                              release_valid;
   logic                                              release_ready;
   logic            [    SX_SLOT_W-1:0]               release_slot;
+  logic            [      SX_FN_W-1:0]               release_fn;
   logic                                              held_set_valid;
   logic            [    SX_SLOT_W-1:0]               held_set_slot;
+  logic            [      SX_FN_W-1:0]               held_set_fn;
   logic                                              held_clear_valid;
   logic            [    SX_SLOT_W-1:0]               held_clear_slot;
   logic            [ABORT_ENTRIES-1:0]               abort_valid;
   logic            [ABORT_ENTRIES-1:0][SX_QID_W-1:0] abort_sqid;
   logic            [ABORT_ENTRIES-1:0][        15:0] abort_cid;
+  logic            [ABORT_ENTRIES-1:0][ SX_FN_W-1:0] abort_fn;
   logic                                              abort_hit_valid;
   logic            [ABORT_INDEX_W-1:0]               abort_hit;
   logic                                              abort_req_valid;
@@ -248,10 +270,12 @@ module sx_nvme
   // COMPLETION AND INTERRUPTS
   logic                                              credit_valid;
   sx_credit_t                                        credit;
+  logic            [      SX_FN_W-1:0]               head_lookup_fn;
   logic            [     SX_QID_W-1:0]               head_lookup_sqid;
   logic            [    SX_QIDX_W-1:0]               head_lookup_head;
   logic                                              cpl_slot_free_valid;
   logic            [    SX_SLOT_W-1:0]               cpl_slot_free;
+  logic            [      SX_FN_W-1:0]               cpl_slot_free_fn;
   logic                                              posted_valid;
   sx_cqe_posted_t                                    posted;
   logic                                              fire_valid;
@@ -357,6 +381,7 @@ module sx_nvme
       .fw_drain_ack_o    (fw_drain_ack),
       .fw_flush_ack_o    (fw_flush_ack),
       .fw_flush_request_i(fw_flush_request),
+      .fatal_o           (fatal),
       .hmb_cfg_o         (hmb_cfg),
       .hmb_busy_i        (hmb_busy),
       .admin_sq_cfg_o    (admin_sq_cfg),
@@ -371,6 +396,7 @@ module sx_nvme
       .ev_lost_i         (cpl_ev_lost != '0),
       .mbx_count_i       (mbx_count),
       .mbx_slot_i        (mbx_slot),
+      .mbx_fn_i          (mbx_fn),
       .mbx_rd_index_o    (mbx_rd_index),
       .mbx_rd_data_i     (mbx_rd_data),
       .mbx_pop_o         (mbx_pop),
@@ -389,7 +415,9 @@ module sx_nvme
       .queued_open_o     (msix_queued_open),
       .issued_valid_i    (msix_issued_valid),
       .issued_vector_i   (msix_issued_vector),
-      .fatal_o           (fatal),
+      .vector_fn_o       (vector_fn),
+      .vector_reset_o    (vector_reset),
+      .fn_active_o       (regs_fn_active),
       .idle_o            (unit_idle[0])
   );
 
@@ -411,6 +439,9 @@ module sx_nvme
       .fetch_quiet_i     (fetch_quiet),
       .free_slots_i      (free_slots),
       .parked_slots_i    (parked_slots),
+      .fn_held_i         (fn_held),
+      .fn_parked_i       (fn_parked),
+      .fn_active_i       (fn_active),
       .ctl_o             (ctl),
       .csts_o            (csts),
       .flr_done_o        (flr_done_o),
@@ -448,11 +479,15 @@ module sx_nvme
       .credit_valid_i    (credit_valid),
       .credit_i          (credit),
       .mbx_room_free_i   (mbx_room_free),
+      .adm_drop_i        (adm_drop),
+      .park_fn_i         (park_fn),
       .park_return_i     (park_return),
       .park_take_valid_i (park_take_valid),
       .park_take_ready_o (park_take_ready),
+      .head_lookup_fn_i  (head_lookup_fn),
       .head_lookup_sqid_i(head_lookup_sqid),
       .head_lookup_head_o(head_lookup_head),
+      .cq_lookup_fn_i    (cq_lookup_fn),
       .cq_lookup_sqid_i  (cq_lookup_sqid),
       .cq_lookup_cqid_o  (cq_lookup_cqid),
       .ev_valid_o        (ev_valid[EV_ARB]),
@@ -483,13 +518,18 @@ module sx_nvme
       .sq_head_o       (sq_head),
       .cpl_free_valid_i(cpl_slot_free_valid),
       .cpl_free_i      (cpl_slot_free),
+      .cpl_free_fn_i   (cpl_slot_free_fn),
       .drop_valid_i    (slot_drop_valid),
       .drop_i          (slot_drop),
+      .drop_fn_i       (slot_drop_fn),
       .release_valid_i (release_valid),
       .release_ready_o (release_ready),
       .release_i       (release_slot),
+      .release_fn_i    (release_fn),
       .slot_free_o     (slot_free),
       .free_slots_o    (free_slots),
+      .fn_held_o       (fn_held),
+      .fn_active_o     (sqf_fn_active),
       .mark_i          (slot_mark),
       .marked_busy_o   (marked_busy),
       .del_fetch_busy_o(del_fetch_busy),
@@ -514,6 +554,7 @@ module sx_nvme
       .abort_valid_i     (abort_valid),
       .abort_sqid_i      (abort_sqid),
       .abort_cid_i       (abort_cid),
+      .abort_fn_i        (abort_fn),
       .abort_hit_valid_o (abort_hit_valid),
       .abort_hit_o       (abort_hit),
       .abort_req_valid_i (abort_req_valid),
@@ -521,6 +562,7 @@ module sx_nvme
       .abort_req_i       (abort_req),
       .sqe_valid_i       (sqe_valid),
       .sqe_i             (sqe),
+      .cq_lookup_fn_o    (cq_lookup_fn),
       .cq_lookup_sqid_o  (cq_lookup_sqid),
       .cq_lookup_cqid_i  (cq_lookup_cqid),
       .adm_sqe_valid_o   (adm_sqe_valid),
@@ -532,6 +574,8 @@ module sx_nvme
       .local_done_o      (local_done),
       .drop_valid_o      (slot_drop_valid),
       .drop_o            (slot_drop),
+      .drop_fn_o         (slot_drop_fn),
+      .adm_drop_o        (adm_drop),
       .ftl_cmd_valid_o   (ftl_cmd_valid_o),
       .ftl_cmd_ready_i   (ftl_cmd_ready_i),
       .ftl_cmd_o         (ftl_cmd_o),
@@ -561,6 +605,7 @@ module sx_nvme
       .clk               (clk),
       .rst_n             (rst_n),
       .ctl_i             (ctl),
+      .fw_cfg_i          (fw_cfg),
       .sqe_valid_i       (adm_sqe_valid),
       .sqe_i             (adm_sqe),
       .sq_cfg_valid_o    (sq_cfg_valid),
@@ -574,6 +619,7 @@ module sx_nvme
       .mbx_room_free_o   (mbx_room_free),
       .mbx_count_o       (mbx_count),
       .mbx_slot_o        (mbx_slot),
+      .mbx_fn_o          (mbx_fn),
       .mbx_rd_index_i    (mbx_rd_index),
       .mbx_rd_data_o     (mbx_rd_data),
       .mbx_pop_i         (mbx_pop),
@@ -582,18 +628,22 @@ module sx_nvme
       .mbx_answer_i      (mbx_answer),
       .park_valid_i      (park_valid),
       .park_slot_i       (park_slot),
+      .park_fn_o         (park_fn),
       .park_return_o     (park_return),
       .park_take_valid_o (park_take_valid),
       .park_take_ready_i (park_take_ready),
       .parked_count_o    (parked_slots),
+      .fn_parked_o       (fn_parked),
       .held_set_valid_o  (held_set_valid),
       .held_set_slot_o   (held_set_slot),
+      .held_set_fn_o     (held_set_fn),
       .held_clear_valid_o(held_clear_valid),
       .held_clear_slot_o (held_clear_slot),
       .fw_drain_ack_i    (fw_drain_ack),
       .release_valid_o   (release_valid),
       .release_ready_i   (release_ready),
       .release_slot_o    (release_slot),
+      .release_fn_o      (release_fn),
       .sq_del_o          (sq_del),
       .mark_o            (slot_mark),
       .marked_busy_i     (marked_busy || prp_del_busy),
@@ -601,6 +651,7 @@ module sx_nvme
       .abort_valid_o     (abort_valid),
       .abort_sqid_o      (abort_sqid),
       .abort_cid_o       (abort_cid),
+      .abort_fn_o        (abort_fn),
       .abort_hit_valid_i (abort_hit_valid),
       .abort_hit_i       (abort_hit),
       .abort_req_valid_o (abort_req_valid),
@@ -738,8 +789,10 @@ module sx_nvme
       .cpl_o                 (gated_cpl),
       .own_cmd_valid_i       (own_cmd_valid),
       .own_cmd_slot_i        (ftl_cmd_o.slot),
+      .own_cmd_fn_i          (ftl_cmd_o.fn),
       .own_mbx_enter_valid_i (own_mbx_enter_valid),
       .own_mbx_enter_slot_i  (held_set_slot),
+      .held_set_fn_i         (held_set_fn),
       .own_mbx_answer_valid_i(own_mbx_answer_valid),
       .own_mbx_answer_slot_i (held_clear_slot),
       .fw_answer_slot_i      (mbx_answer.slot),
@@ -810,6 +863,7 @@ module sx_nvme
       .msix_b_resp_o         (msix_b_resp),
       .ev_valid_o            (ev_valid[EV_DMA]),
       .ev_o                  (ev[EV_DMA]),
+      .fn_active_o           (dma_fn_active),
       .idle_o                (dma_idle)
   );
 
@@ -851,6 +905,7 @@ module sx_nvme
       .clk               (clk),
       .rst_n             (rst_n),
       .ctl_i             (ctl),
+      .fw_cfg_i          (fw_cfg),
       .admin_cq_cfg_i    (admin_cq_cfg),
       .cq_cfg_valid_i    (cq_cfg_valid),
       .cq_cfg_i          (cq_cfg),
@@ -869,6 +924,7 @@ module sx_nvme
       .adm_done_i        (adm_done),
       .slot_err_valid_i  (slot_err_valid),
       .slot_err_i        (slot_err),
+      .head_lookup_fn_o  (head_lookup_fn),
       .head_lookup_sqid_o(head_lookup_sqid),
       .head_lookup_head_i(head_lookup_head),
       .aw_valid_o        (cqe_aw_valid),
@@ -883,6 +939,7 @@ module sx_nvme
       .credit_o          (credit),
       .slot_free_valid_o (cpl_slot_free_valid),
       .slot_free_o       (cpl_slot_free),
+      .slot_free_fn_o    (cpl_slot_free_fn),
       .posted_valid_o    (posted_valid),
       .posted_o          (posted),
       .ftl_abort_valid_o (ftl_abort_valid),
@@ -903,6 +960,8 @@ module sx_nvme
       .fw_cfg_i       (fw_cfg),
       .posted_valid_i (posted_valid),
       .posted_i       (posted),
+      .vector_fn_i    (vector_fn),
+      .vector_reset_i (vector_reset),
       .fire_valid_o   (fire_valid),
       .fire_vector_o  (fire_vector),
       .grant_i        (msix_grant),
@@ -923,6 +982,7 @@ module sx_nvme
       .b_resp_i       (msix_b_resp),
       .ev_valid_o     (ev_valid[EV_IRQ]),
       .ev_o           (ev[EV_IRQ]),
+      .fn_active_o    (irq_fn_active),
       .idle_o         (unit_idle[9])
   );
 

@@ -13,6 +13,7 @@ namespace sx {
 
 constexpr int kMaxBeatBytes = 32;
 constexpr uint64_t kPage = 4096;
+constexpr int kMaxFunctions = 8;
 
 using Beat = std::array<uint8_t, kMaxBeatBytes>;
 
@@ -21,7 +22,9 @@ struct BuildInfo {
   int beat_bytes = 32;
   int io_queues = 64;
   int slots = 256;
-  int vectors = 65;
+  int vectors = 65;        // vectors of the PF after reset
+  int vector_pool = 72;    // MSI-X vectors of the build, shared by the functions
+  int functions = 8;       // PF and VFs
   int namespaces = 4;
   uint32_t mdts_bytes = 262144;
   int queue_entries = 4096;
@@ -36,6 +39,7 @@ struct AxiAx {
   uint32_t len = 0;
   uint32_t size = 0;
   uint32_t burst = 1;
+  uint32_t user = 0;  // function
 };
 
 struct AxiW {
@@ -89,6 +93,8 @@ enum FtlKind : uint32_t { kFtlCmd = 0, kFtlAbortCmd = 1, kFtlAbortSq = 2, kFtlAb
 
 struct FtlCmd {
   uint32_t kind = 0;
+  uint32_t fn = 0;
+  bool all_fn = false;  // abort-all of every function
   uint32_t slot = 0;
   uint32_t sqid = 0;
   uint32_t cid = 0;
@@ -136,13 +142,15 @@ struct FtlCpl {
   bool found = false;
 };
 
+// One bit per function, bit 0 the PF. MPS and MRRS are the PF's.
 struct PciePins {
-  bool bus_master_en = true;
-  bool msix_en = true;
-  bool msix_fmask = false;
+  uint32_t bus_master_en = 0xff;
+  uint32_t msix_en = 0xff;
+  uint32_t msix_fmask = 0;
   uint32_t mps = 0;   // 128 << mps
   uint32_t mrrs = 2;  // 128 << mrrs
-  bool flr_req = false;
+  uint32_t flr_req = 0;
+  bool bme(uint32_t fn) const { return (bus_master_en >> fn) & 1; }
 };
 
 struct Pins {
@@ -153,7 +161,7 @@ struct Pins {
   LitePort fw;   // testbench is master
   bool fw_irq = false;
   PciePins pcie;
-  bool flr_done = false;
+  uint32_t flr_done = 0;  // one bit per function
 
   bool cmd_valid = false, cmd_ready = false;
   FtlCmd cmd;
