@@ -14,6 +14,17 @@ specification (revision 1.4). This note gives what the block adds to it or
 chooses within it. Every field width below is the client build's; the boot
 build differs only where the configuration table says so.
 
+The client build presents eight PCIe functions: the physical function (PF,
+function 0) and seven virtual functions (VFs 1 to 7). Each function is an
+NVMe controller of its own to the host, with its own BAR0 registers, admin
+queue pair, I/O queues, vectors, enable, shutdown and FLR. Every rule of this
+note holds for each function on its own, with that function's registers and
+queues, unless it says otherwise. Section Functions gives what the functions
+share and how they are kept apart. The boot build has one function, and
+nothing in it changes from release 1.0 except the bus master enable rule
+(see Host memory master), which replaces the hold of release 1.0 on both
+builds.
+
 Configuration
 -------------
 
@@ -45,8 +56,11 @@ list (``rtl/sx_nvme_client.f`` or ``rtl/sx_nvme_boot.f``, which defines
    * - SGL, HMB
      - yes
      - no
+   * - PCIe functions (PF and VFs)
+     - 8
+     - 1
    * - MSI-X vectors
-     - 65
+     - 72
      - 9
    * - queue entries at most (CAP.MQES + 1)
      - 4096
@@ -85,21 +99,25 @@ AXI4 specification.
    * - ``bar_req_i``, ``bar_rsp_o``
      - ``sx_bar_req_t``, ``sx_bar_rsp_t``
      - slave
-     - BAR0, AXI4, 16-bit address, 64-bit data, 8-bit ID
+     - BAR0, AXI4, 16-bit address, 64-bit data, 8-bit ID. AWUSER and ARUSER
+       (``user``) give the function of the access.
    * - ``host_req_o``, ``host_rsp_i``
      - ``sx_host_req_t``, ``sx_host_rsp_t``
      - master
-     - host memory, AXI4, 64-bit address, DW data, 6-bit ID
+     - host memory, AXI4, 64-bit address, DW data, 6-bit ID. AWUSER and
+       ARUSER (``user``) give the function whose requester ID the endpoint
+       uses.
    * - ``pcie_i``
      - ``sx_pcie_t``
      - in
-     - bus master enable, MSI-X enable, MSI-X function mask, MPS and MRRS
-       (PCIe encoding, 128 << code bytes), FLR request
+     - one bit per function (bit f for function f): bus master enable,
+       MSI-X enable, MSI-X function mask, FLR request. MPS and MRRS (PCIe
+       encoding, 128 << code bytes) are the PF's.
    * - ``flr_done_o``
-     - logic
+     - logic [functions-1:0]
      - out
-     - FLR complete, high from the end of the FLR drain until ``flr_req``
-       falls
+     - bit f: FLR of function f complete, high from the end of its FLR drain
+       until ``flr_req[f]`` falls
    * - ``ftl_cmd_*``
      - ``sx_ftl_cmd_t``
      - stream out
@@ -137,10 +155,109 @@ other than the valid and payload of its own stream. An FTL may therefore
 compute the valid and ready of one stream from the outputs of the other
 streams without a register in between.
 
+The ``user`` fields are 3 bits wide on the client build, so every value names
+a function. On the boot build they are 1 bit wide, the BAR0 ``user`` is
+ignored and the host ``user`` is always 0. MPS and MRRS apply to every
+function, because a VF has them reserved in its Device Control register.
+
+Functions
+---------
+
+The I/O queue pairs and MSI-X vectors of the client build are pools.
+Firmware gives each function one contiguous range of each in FN_QUEUES and
+FN_VECTORS (see Function registers), whose reset values give the PF every
+I/O queue and leave the VFs nothing. Everything else is shared: command
+slots, fetch tags, read credits, the reorder buffer, the mailbox and answer
+queue, the hardware admin engine and the firmware event queue.
+
+Inside the block and on the FTL command stream, I/O queues and vectors have
+global numbers. The host uses local numbers. For function f with FN_QUEUES
+first QB and count QC, and FN_VECTORS first VB and count VC:
+
+- local I/O queue q, for 1 <= q <= QC, is global queue QB + q - 1;
+- local queue 0 is the admin queue of f, named (f, 0), with no global number;
+- local vector v, for 0 <= v < VC, is global vector VB + v.
+
+.. list-table::
+   :header-rows: 1
+
+   * - where
+     - numbers
+   * - SQ tail and CQ head doorbells
+     - local queue
+   * - QID and CQID of Create I/O SQ, QID and IV of Create I/O CQ, QID of
+       Delete I/O SQ and CQ
+     - local, checked against QC and VC of the function
+   * - SQID of Abort
+     - local
+   * - SQID in a CQE (DW2 bits 31:16)
+     - local
+   * - MSI-X table entries and PBA bits in BAR0
+     - local vector
+   * - MBX_SQE
+     - local, as the host wrote the entry
+   * - ``sqid`` of the FTL descriptor
+     - global, with ``fn``. ``sqid`` 0 names the admin SQ of ``fn``.
+   * - FW_EVENT[22:16]
+     - local for doorbell events, global otherwise (see Firmware registers)
+   * - CFG_IV_CD
+     - global vector
+
+Each command slot takes the function of the SQ its entry was fetched from.
+A CQ and an SQ belong to the function that created them, a vector to the
+function whose FN_VECTORS range holds it, and the HMB to the PF.
+
+Some limits are per function, so no function can take another's share:
+
+.. list-table::
+   :header-rows: 1
+
+   * - limit
+     - PF
+     - each VF
+   * - Aborts outstanding (see Queue deletion and Abort)
+     - 4
+     - 1
+   * - admin commands parked by firmware, such as Asynchronous Event
+       Requests (see MBX_PARK)
+     - 4
+     - 1
+
+Every enabled controller keeps at least one Asynchronous Event Request
+outstanding, so each function needs park room of its own.
+
+Beyond these limits, no state, stall or error of one function stops the
+commands of another:
+
+- A full CQ stalls only its own SQs.
+- The functions take SQE fetch grants in turn (see Arbitration).
+- A function whose bus master enable is low is stopped with a fatal error
+  before any of its requests can wait at the head of a shared queue (see Host
+  memory master).
+- The firmware event queue keeps at most one waiting event of each code per
+  function (see Firmware registers).
+- A drain, shutdown or fatal error of one function leaves the commands,
+  queues, vectors and host requests of every other function alone (see
+  Resets and drain).
+
+Two shared resources still couple the functions in time, and neither can
+stop a function for good. SQ heads retire in grant order across every SQ, so
+a slow SQE read of one function delays the head reports of the others (see
+Arbitration). Create, Delete and Abort of every function run one at a time on
+one hardware admin engine, so a Delete I/O SQ that waits for its commands
+delays the Create, Delete and Abort commands of other functions until the
+FTL has ended those commands.
+
 BAR0
 ----
 
-BAR0 is 32 KiB. Reads and writes may be single beats or INCR bursts (WRAP is
+Each function has its own BAR0 of 32 KiB. The endpoint puts the function of
+every access in AxUSER and the offset inside that function's BAR0 in AxADDR,
+so a burst belongs to one function. CAP and VS read the same in every
+function. Every other register below, the doorbells, the MSI-X table and the
+PBA are the function's own.
+
+Reads and writes may be single beats or INCR bursts (WRAP is
 treated as INCR), 32 or 64 bits wide. A write that covers only part of a
 dword is ignored and reported as event 7. A 64-bit register may be accessed as two 32-bit halves. Reads of
 unmapped addresses return zero and writes to them are ignored. Every access
@@ -197,32 +314,43 @@ place after the write.
      - RW
      - as AQA, bits 11:0 read zero
    * - 0x1000 + (2q + d) x (4 << DSTRD)
-     - SQ q tail (d = 0), CQ q head (d = 1)
+     - SQ q tail (d = 0), CQ q head (d = 1), q the local queue
      - WO
      - bits 15:0 are the new value. Reads return zero.
    * - 0x4000 + 16v
-     - MSI-X table entry v
+     - MSI-X table entry v, v the local vector
      - RW
-     - message address low, high, data, vector control (bit 0 mask)
+     - message address low, high, data, vector control (bit 0 mask).
+       Entries at or past the function's vector count read zero and ignore
+       writes.
    * - 0x6000
      - MSI-X PBA
      - RO
-     - one bit per vector
+     - bit v for local vector v. Bits at or past the function's vector count
+       read zero.
 
 A 64-bit write with both halves strobed that covers an SQ tail and a CQ head
 doorbell (DSTRD = 0) updates both in the same cycle.
 
-Doorbells take effect only while CSTS.RDY = 1. An invalid doorbell write (see
-Invalid doorbells) is ignored and reported to firmware as an event.
+Doorbells take effect only while CSTS.RDY of their function is 1. An invalid
+doorbell write (see Invalid doorbells) is ignored and reported to firmware as
+an event.
 
 The MSI-X mask bits reset to one. Table address and data have no reset value
-and must be written before a vector is unmasked.
+and must be written before a vector is unmasked. A vector that joins a
+function's range is reset as given under Resource ranges.
 
 Firmware registers
 ------------------
 
 Firmware registers are 32 bits wide. Unmapped reads return zero, and writes to
 read-only or unmapped addresses are ignored. Every access gets OKAY.
+
+On the client build, FW_STATUS[2], [3] and [6], FW_CTRL, FW_CC, CFG_ARB and
+CFG_COAL are those of the PF, and the other functions are reached through
+Function registers. The boot build keeps
+the map of release 1.0 exactly: the registers and bits marked client read
+zero there, and writes to them are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -239,13 +367,14 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
        request (a normal shutdown is in progress and FW_CTRL[2] has not been
        written since it started, see Resets and drain), [5:4] mailbox
        entries, [6] drain request (a drain has started and firmware has not
-       acknowledged it)
+       acknowledged it), [7] client: a VF has FN_STATUS[4], [5] or [6] set
    * - 0x004
      - FW_IRQ_EN
      - RW, reset 0
-     - enables for FW_STATUS[3:0] and, in bit 6, FW_STATUS[6]. ``fw_irq_o``
-       is the OR of the enabled bits, from a flop, so it follows a change of
-       FW_STATUS or FW_IRQ_EN one cycle later.
+     - enables for FW_STATUS[3:0], in bit 6 for FW_STATUS[6] and, client
+       only, in bit 7 for FW_STATUS[7]. ``fw_irq_o`` is the OR of the enabled
+       bits, from a flop, so it follows a change of FW_STATUS or FW_IRQ_EN
+       one cycle later.
    * - 0x008
      - FW_CTRL
      - WO
@@ -254,7 +383,9 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
        it holds (in the mailbox, waiting for its answer, or parked), and
        those commands get no CQE. [2] write 1 to acknowledge a normal
        shutdown: firmware has answered or parked every admin command it
-       holds. A write of [2] while FW_STATUS[3] is 0 has no effect.
+       holds. A write of [2] while FW_STATUS[3] is 0 has no effect. [3]
+       client: write 1 to set CSTS.CFS. On the client build FW_CTRL is
+       FN_CTRL of the PF.
    * - 0x00C
      - FW_CC
      - RO
@@ -262,16 +393,28 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
    * - 0x010
      - FW_EVENT
      - RO, a read pops
-     - [31] valid, [27:24] code, [22:16] queue, [15:0] information. Zero when
-       empty. The queue holds 8 events.
+     - [31] valid, [30:28] function, [27:24] code, [22:16] queue, [15:0]
+       information. Zero when empty. The queue holds 8 events on the boot
+       build and 16 on the client build.
    * - 0x014
      - FW_EVENT_LOST
      - RO, cleared by a read
      - [0] an event found the queue full and was dropped
+   * - 0x018
+     - FW_FN_PENDING
+     - RO, client
+     - bit f is FN_STATUS[4] | FN_STATUS[5] | FN_STATUS[6] of function f
+   * - 0x01C
+     - FW_EVENT_COUNT
+     - RO, client, reset 0
+     - [3:0] the number of later events merged into the event that the last
+       FW_EVENT read popped, saturating at 15. A read of an empty FW_EVENT
+       sets it to 0.
    * - 0x020
      - MBX_HEAD
      - RO
-     - [31] head entry valid, [23:16] its slot, [1:0] entries waiting
+     - [31] head entry valid, [26:24] client: function of the head entry,
+       [23:16] its slot, [1:0] entries waiting
    * - 0x024
      - MBX_POP
      - WO
@@ -295,18 +438,21 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
      - WO
      - [23:16] slot. Firmware parks the admin command in that slot (for
        example an Asynchronous Event Request) and the admin CQ entry it held
-       is given back to fetching. At most 4 admin commands can be parked. A
-       slot counts as parked from the park until its completion is passed on
-       for posting. A slot is held by firmware from the time its entry enters
-       the mailbox until its answer is taken from the answer queue. A park is
-       ignored when its slot is not held by firmware, is already parked, or
-       would be a fifth parked slot. A park that arrives in the cycle the
+       is given back to fetching. Each function has a park limit (see
+       Functions). A slot counts as parked from the park until its
+       completion is passed on for posting. A slot is held by firmware from
+       the time its entry enters the mailbox until its answer is taken from
+       the answer queue. A park is ignored when its slot is not held by
+       firmware, is already parked, or would go past the park limit of its
+       function. A park that arrives in the cycle the
        answer of the same slot is taken is also ignored, and that answer
        completes with the admin CQ entry the command still holds. The answer
        of a parked command is taken as soon as it is at the head of the
        answer queue and no transfer request of its slot is open, and then
-       waits, in answer order with other parked answers, until an admin CQ
-       entry is free. Answers of other admin commands never wait behind it.
+       waits, in answer order with other parked answers of its function,
+       until an entry of that function's admin CQ is free. Answers of other
+       admin commands, and parked answers of other functions, never wait
+       behind it.
    * - 0x040 to 0x07C
      - MBX_SQE
      - RO
@@ -324,12 +470,14 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
      - CFG_ARB
      - RW, reset 0x7
      - [2:0] arbitration burst (2^value commands, 7 means no limit), [15:8]
-       low, [23:16] medium, [31:24] high weight, each zero based (HPW, MPW, LPW)
+       low, [23:16] medium, [31:24] high weight, each zero based (HPW, MPW,
+       LPW). On the client build this is FN_ARB of the PF.
    * - 0x10C
      - CFG_COAL
      - RW, reset 0
      - [0] coalescing enable, [15:8] aggregation threshold (zero based),
-       [23:16] aggregation time in 100 us units
+       [23:16] aggregation time in 100 us units. On the client build this is
+       FN_COAL of the PF.
    * - 0x110
      - CFG_TICK
      - RW, reset 36000
@@ -344,8 +492,9 @@ read-only or unmapped addresses are ignored. Every access gets OKAY.
    * - 0x120 + 4k
      - CFG_IV_CD k
      - RW, reset 0
-     - coalescing disable for vectors 32k to 32k + 31, one bit each (the CD
-       bit of the Interrupt Vector Configuration feature)
+     - coalescing disable for global vectors 32k to 32k + 31, one bit each
+       (the CD bit of the Interrupt Vector Configuration feature). A range
+       write leaves these bits alone.
    * - 0x180
      - HMB_CTRL
      - RW, reset 0
@@ -394,16 +543,122 @@ unsupported BAR0 access, 8 HMB access fault (information: 1 HMB disabled, 2
 index past the count, 3 access past the end of the buffer, 4 host error on a
 descriptor read), 9 FTL completion taken while a transfer request of its slot
 was open (information: the slot in bits 7:0, and bit 15 set when the
-completion was dropped as a second completion of the slot). FW_EVENT[23] tells
-the two doorbell kinds apart (see Invalid doorbells). Codes 3 to 5 also set
-CSTS.CFS. No event is ever dropped without being counted in FW_EVENT_LOST.
+completion was dropped as a second completion of the slot), 10 host request
+of a function whose bus master enable is low (information: bit 0 is 0 for a
+read and 1 for a write). FW_EVENT[23] tells the two doorbell kinds apart (see
+Invalid doorbells). Codes 3 to 5 also set CSTS.CFS of the event's function,
+and code 10 is a fatal error of it (see Resets and drain). No event is ever
+dropped without being counted in FW_EVENT_LOST.
+
+FW_EVENT[30:28] is the function the event concerns: the function of the
+BAR0 access for events 1, 2 and 7, of the SQ for 3, of the CQ for 4, of the
+vector for 5 and of the request for 10. Events 6, 8 and 9 come from the FTL
+or the HMB and carry function 0. FW_EVENT[22:16] is the local doorbell
+number written for events 1 and 2, the global SQ for event 3 and the global
+CQ for event 4, where 0 names the admin queue of the event's function. The
+other events carry 0 there.
+
+On the client build an event whose function and code equal those of an event
+waiting in the queue is merged into it. The waiting event keeps its queue,
+detail and information, and its merge count goes up by one. A merged event
+is not lost and does not set FW_EVENT_LOST. An event that arrives in the
+cycle its matching event is popped is either counted in the FW_EVENT_COUNT of
+that pop or queued as a new event. The order is free, and the event is never
+lost. The boot build queues every event, as in release 1.0.
+
+Function registers
+~~~~~~~~~~~~~~~~~~
+
+On the client build each function f, 0 to 7, has a block of firmware
+registers at 0x400 + 0x20 x f. The boot build has none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - +0x00
+     - FN_STATUS
+     - RO
+     - [0] CSTS.RDY, [1] CSTS.CFS, [3:2] CSTS.SHST, [4] enable request, [5]
+       shutdown request, [6] reset notice, [7] the last resource write was
+       refused, [8] CC.EN. Bits 4 to 6 mean for f what FW_STATUS[2], [3] and
+       [6] mean for the controller, and for the PF they are those bits.
+   * - +0x04
+     - FN_CTRL
+     - WO
+     - [0] enable acknowledgement, [1] reset release, [2] shutdown
+       acknowledgement, each as the same bit of FW_CTRL for f alone. [3]
+       write 1 to set CSTS.CFS of f, a fatal error of f.
+   * - +0x08
+     - FN_QUEUES
+     - RW, reset PF 0x0040_0001, VF 0
+     - [6:0] first global I/O queue, [22:16] count
+   * - +0x0C
+     - FN_VECTORS
+     - RW, reset PF 0x0041_0000, VF 0
+     - [6:0] first global vector, [22:16] count
+   * - +0x10
+     - FN_ARB
+     - RW, reset 0x7
+     - the fields of CFG_ARB, for f
+   * - +0x14
+     - FN_COAL
+     - RW, reset 0
+     - the fields of CFG_COAL, for f
+   * - +0x18
+     - FN_NS
+     - RW, reset PF 0xF, VF 0
+     - [3:0] bit n attaches namespace n + 1 to f (see Command checks)
+   * - +0x1C
+     - FN_CC
+     - RO
+     - the CC register of f
+
+FN_STATUS[4] to [6] of every function are ORed into FW_FN_PENDING, and those
+of the VFs into FW_STATUS[7], so one interrupt tells firmware that some
+function waits for it. A write of FN_ARB or FN_COAL takes effect for the
+grants and CQEs that follow it, and one of FN_NS for the entries parsed after
+its B response. Entries being parsed while the write lands may see either
+value.
+
+Resource ranges
+~~~~~~~~~~~~~~~
+
+A write of FN_QUEUES or FN_VECTORS of f is refused, keeps the old value and
+sets FN_STATUS[7] of f when one of these holds:
+
+- f has CC.EN = 1 or CSTS.RDY = 1;
+- the new range has a count above 0 and overlaps the range of another
+  function with a count above 0;
+- the new range runs past the pool. Queues need first >= 1 and
+  first + count - 1 <= 64, and vectors need first + count <= 72.
+
+A write with a count of 0 gives an empty range whatever the first number, and
+only the first check applies to it. An accepted write clears FN_STATUS[7].
+The check and the update use one cycle's state, so a range is never half
+written.
+
+A vector that joins the range of f, that is, one in the new range and not in
+f's old range, is reset: masked, message address and data zero, PBA bit
+clear, coalescing count and timer clear. MSI-X table entries outlive a
+controller reset, and this keeps a message of an earlier owner from being
+sent for f. The B response of the FN_VECTORS write is sent after that reset
+is complete. A vector that leaves a range keeps its state until it joins
+another.
 
 Enable
 ------
 
-After CC.EN is written to one, FW_STATUS[2] is set. Firmware programs its
-registers and writes FW_CTRL[0]. CSTS.RDY then rises, and from that cycle the
-admin queues are loaded from AQA, ASQ and ACQ and doorbells are accepted. A
+After CC.EN of a function is written to one, its enable request (FN_STATUS[4],
+FW_STATUS[2] for the PF) is set. Firmware programs its registers and writes
+the enable acknowledgement (FN_CTRL[0], FW_CTRL[0] for the PF). CSTS.RDY of
+the function then rises, and from that cycle its admin queues are loaded from
+its AQA, ASQ and ACQ and its doorbells are accepted. Firmware sets the
+function's resource ranges before it acknowledges, because they are fixed
+from then until the function is disabled. A
 shutdown requested in the write that sets CC.EN, or before CSTS.RDY rises,
 waits for this and starts in the next cycle (see Shutdown requests).
 
@@ -432,6 +687,27 @@ so SQE and list reads never wait behind data reads. RREADY is always high.
      - HMB descriptor (client build)
      - 2
 
+Every request carries in AxUSER the function whose requester ID the endpoint
+uses:
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - AxUSER
+   * - data read or write, PRP list or SGL segment read
+     - function of the command's slot, for admin slots too
+   * - SQE read
+     - function of the SQ
+   * - CQE write
+     - function of the CQ
+   * - MSI-X write
+     - function of the vector
+   * - HMB descriptor read, HMB data read or write
+     - the PF (0)
+
+The read credits and the write ID are shared by every function.
+
 Every host write uses ID 0. The endpoint must keep same-ID writes in order,
 so a CQE reaches memory after the data of its command and an MSI-X message
 after the CQEs it signals. Every burst is INCR with size DW/8 bytes, except
@@ -440,7 +716,21 @@ beats so a read covers exactly the entries it names, and HMB descriptor reads,
 which are one 16-byte beat. No burst crosses a 4 KiB boundary.
 Read bursts are at most min(MRRS, 512) bytes and data write bursts at most
 min(MPS, 512) bytes. An SQE read is at most 8 entries and never crosses the
-ring end. While bus master enable is low no new request is issued.
+ring end.
+
+AWVALID or ARVALID never rises in a cycle in which the bus master enable of
+the request's function is low. A request already shown (valid high) stays
+until it is taken, as AXI requires, and the W beats of a taken AW follow it.
+When a request of function f is ready to be shown while f's bus master
+enable is low, outside a drain of f, it is a fatal error of f: CSTS.CFS of f
+sets, firmware gets event 10, and f is drained as given under Resets and
+drain, so every request of f not yet shown is discarded. Only the first such
+request raises the event. During a drain of f its requests not yet shown are
+discarded anyway, and a low enable there is no error. A bus master enable that
+is low while f has nothing to show is no error either, because hosts clear it
+after a completed shutdown with CC.EN still set. This rule holds on both
+builds and replaces the hold of release 1.0, which kept such a request
+waiting.
 
 A CQE is one 16-byte write at CQ base + tail x 16 with strobes on those bytes.
 
@@ -462,11 +752,18 @@ From then the FTL owns the slot until it sends the completion.
      - meaning
    * - ``kind``
      - 0 command, 1 abort one command, 2 abort an SQ, 3 abort all
+   * - ``fn``
+     - function of the command, of the Abort (kind 1) or of the SQ being
+       deleted (kind 2). Kind 3: the function being drained.
+   * - ``all_fn``
+     - kind 3 only: 1 for a drain of every function (an FLR of the PF), and
+       ``fn`` is then not used. Zero for every other kind.
    * - ``slot``
      - command slot. Kind 1: the slot of the Abort command itself.
    * - ``sqid``, ``cid``
-     - submission queue and command identifier. Kind 1: the command to
-       abort. Kind 2: the SQ being deleted.
+     - global submission queue and command identifier, where ``sqid`` 0 is
+       the admin SQ of ``fn``. Kind 1: the command to abort. Kind 2: the SQ
+       being deleted.
    * - ``opcode``
      - NVM opcode: 0x00 flush, 0x01 write, 0x02 read, 0x08 write zeroes,
        0x09 dataset management
@@ -557,15 +854,21 @@ the request:
    * - no handshake of the slot (one in a later cycle does not count)
      - the ownership before that cycle
 
-A request taken during a drain is answered as aborted (3) whether or not its
-slot is owned, unless it has one of the protocol errors above, which are
-answered 4 with event 6 as usual. Ownership is decided in the cycle a request
+The function of a request is the function of its slot while the slot is
+owned, and the PF for an HMB request. A request taken during a drain of its
+function is answered as aborted (3) whether or not its slot is owned, unless
+it has one of the protocol errors above, which are answered 4 with event 6 as
+usual. A request for a slot that is not owned has no function. On the boot
+build it is answered 3 during a drain, and on the client build, while any
+function drains, it is answered either 3, or 4 with event 6. Either way
+nothing is accessed. Ownership is decided in the cycle a request
 is taken and is known 2 cycles later. A request taken in the 2 cycles before
 a drain starts is therefore answered 4 with event 6 during the drain if its
 slot was not owned when it was taken, and 3 if it was. An owned request taken
 earlier that has not yet been offered to the PRP and SGL walker when the
-drain starts is answered 3 as well. The end of a drain leaves every slot not
-owned.
+drain starts is answered 3 as well. The end of a drain leaves every slot of
+its function not owned. Requests of other functions are served as usual
+during a drain.
 
 A request is open from the cycle after it is taken until the cycle its
 answer is taken, if it passed the checks above and was not taken during a
@@ -685,8 +988,11 @@ After an abort of an SQ (kind 2), the FTL completes every command of that SQ
 that it holds, with Command Aborted due to SQ Deletion (SCT 0, SC 0x08) for
 those it drops, and sends no new transfer request for them. After an abort
 of all (kind 3), sent once at the start of a drain, the FTL completes every
-slot it holds. Those statuses are discarded, and transfer requests that still
-arrive are answered as aborted (3) without any host or SRAM access.
+slot it holds of function ``fn``, or of every function when ``all_fn`` is set.
+Those statuses are discarded, and transfer requests of that function that
+still arrive are answered as aborted (3) without any host or SRAM access. The
+FTL keeps serving the slots of other functions. An FTL for one function can
+treat both forms of kind 3 alike.
 
 Data SRAM master
 ----------------
@@ -714,7 +1020,8 @@ set.
      - Invalid Field in Command (0, 0x02)
    * - PSDT 10b or 11b, or PSDT 01b on a build without SGL
      - Invalid Field in Command (0, 0x02)
-   * - NSID not 1 to 4, or namespace not active
+   * - NSID not 1 to 4, namespace not active, or namespace not attached to
+       the command's function (FN_NS, client build)
      - Invalid Namespace or Format (0, 0x0B)
    * - SLBA + NLB past the namespace size (read, write, write zeroes)
      - LBA Out of Range (0, 0x80)
@@ -733,16 +1040,19 @@ hardware, with these checks in order.
 
    * - check
      - status (SCT, SC)
-   * - QID 0, above the I/O queue count, or already created
+   * - QID 0, above the function's I/O queue count, or already created
      - Invalid Queue Identifier (1, 0x01)
-   * - SQ only: CQID 0 or not created
+   * - SQ only: CQID 0, above the function's I/O queue count, or not created
      - Completion Queue Invalid (1, 0x00)
    * - QSIZE 0 or above MQES
      - Invalid Queue Size (1, 0x02)
    * - PC = 0, base not 4 KiB aligned or above 52 bits
      - Invalid Field in Command (0, 0x02)
-   * - CQ only: interrupt vector not below the vector count
+   * - CQ only: interrupt vector not below the function's vector count
      - Invalid Interrupt Vector (1, 0x08)
+
+QID, CQID and IV are local numbers of the function that sent the command
+(see Functions).
 
 Every other admin command goes to firmware through the mailbox, and its CQE
 carries firmware's DW0 and status.
@@ -754,16 +1064,19 @@ Data Transfer Error (0, 0x04).
 Interrupts
 ----------
 
-Each CQ is created with a vector (the admin CQ uses vector 0) and IEN. Every
-CQE posted to a CQ with IEN set fires its vector once, after the CQE write has
-been issued. A fire that finds a message of the same vector granted but not
-yet issued merges into it, because that message is still written after the
-CQE. So every such CQE is followed on the write ID by at least one message of
-its vector, and back-to-back CQEs can share one message. A fire on a vector that is masked, or while MSI-X is disabled or
-the function is masked, sets its PBA bit and sends nothing. Clearing the mask
-of a vector whose PBA bit is set sends one message and clears the bit. Several
-fires while masked still give one message. Address and data are read from the
-table when the message is sent, so a table write before the unmask is used.
+Each CQ is created with a vector and IEN. The admin CQ of a function uses its
+local vector 0, and its CQEs send no message while the function owns no
+vector. Every CQE posted to a CQ with IEN set fires its vector once, after the
+CQE write has been issued. A fire that finds a message of the same vector
+granted but not yet issued merges into it, because that message is still
+written after the CQE. So every such CQE is followed on the write ID by at
+least one message of its vector, and back-to-back CQEs can share one message.
+A fire on a vector that is masked, or while MSI-X of the vector's function is
+disabled or that function is masked, sets its PBA bit and sends nothing.
+Clearing the mask of a vector whose PBA bit is set sends one message and
+clears the bit. Several fires while masked still give one message. Address and
+data are read from the table when the message is sent, so a table write before
+the unmask is used.
 
 Ordering where requests meet
 ----------------------------
@@ -786,19 +1099,26 @@ Ordering where requests meet
      - A mask write takes effect in the cycle after its W handshake and is
        ordered before a fire in that cycle. A fire on a vector being masked
        pends, and a fire on a vector being unmasked sends one message.
-   * - several pending vectors released at once (function mask cleared or
-       MSI-X enabled)
-     - one message per cycle, lowest vector first
+   * - several pending vectors released at once (a function mask cleared or
+       MSI-X of a function enabled)
+     - one message per cycle, lowest global vector first
    * - MSI-X table write and the read of that entry for a message in one
        cycle
      - the message uses the old address and data
    * - two CQEs for one CQ
      - posted in the order the completions reached the block
-   * - completions for different CQs
+   * - completions for different CQs, of one function or of several
      - order free
    * - data, CQE and MSI-X of one command
      - data writes, then the CQE, then the MSI-X message, on the single write
        ID
+   * - SQs of different functions with entries to fetch
+     - granted in turn by function (see Arbitration)
+   * - BAR0 accesses of different functions
+     - handled in the order the port takes them, as for one function
+
+Drains, resets and resource writes that meet other functions are given under
+Drains beside other functions.
 
 Queue protocol rules
 --------------------
@@ -876,8 +1196,9 @@ data SRAM and the buffer of descriptor ``offset[39:32]`` from byte
 ``offset[31:0]``, split like any transfer. It is answered with a protocol
 error (4) and event 8 when the HMB is disabled, the index is at or past
 HMB_COUNT or the access runs past the end of the buffer, and with a host
-error (1) and event 8 when the descriptor read fails. A drain answers HMB
-requests like any other (aborted) and clears HMB_CTRL. HMB accesses and
+error (1) and event 8 when the descriptor read fails. A drain of the PF
+answers HMB requests like any other (aborted) and clears HMB_CTRL, and a
+drain of a VF does not touch them. HMB accesses and
 command data share the data read credits in turn, so neither can starve the
 other.
 
@@ -903,12 +1224,23 @@ Enable and disable follow these rules:
 Arbitration
 -----------
 
+Grants are made in two levels. The first picks a function, round robin among
+the functions that have an SQ that can be granted, one turn per grant. The
+second picks an SQ of that function by the function's own CC.AMS, weights and
+burst (FN_ARB), by the rules below. While k functions each have an SQ that
+can be granted in every cycle, they take the grants in turn, so each gets one
+grant in every k, however many SQs each has. The function level uses the
+state of the cycle before, and when the function it picks has no SQ left that
+can be granted, the grant goes to an SQ of another function that has one.
+The two levels add no cycle to the bounds at the end of this section.
+
 CC.AMS selects round robin (000b) or weighted round robin with an urgent
 class (001b), and CAP.AMS reports weighted round robin as supported. A CC
 write with another AMS value keeps the old AMS. The value in force is the one
 written when CC.EN rose. Each I/O SQ takes its class from the QPRIO field of
 its Create I/O SQ (0 urgent, 1 high, 2 medium, 3 low), and the class is used
-only under weighted round robin.
+only under weighted round robin. Below, CC.AMS and CFG_ARB mean the CC and
+the FN_ARB of the SQ's function (CFG_ARB is the PF's FN_ARB).
 
 The admin SQ is served first, then the urgent class, then high, medium and
 low, which share the grants in the ratio (HPW + 1) : (MPW + 1) : (LPW + 1) of
@@ -917,20 +1249,21 @@ min(8, 2^AB) entries (AB from CFG_ARB, 7 means no limit of its own), fewer
 when the SQ's entries, its CQ credit, the free slots or the ring end run out.
 A class or SQ that cannot be granted in a cycle (no entries, no CQ credit) is
 passed over, so a lower class is served while a higher one has entries but no
-credit. Firmware sets CFG_ARB
-from the Arbitration feature. Under round robin every SQ, the admin SQ
-included, takes turns with the same burst limit.
+credit. Firmware sets FN_ARB of each function from that function's
+Arbitration feature. Under round robin every SQ, the admin SQ included,
+takes turns with the same burst limit.
 
 Doorbell writes do not hold SQE fetches back. Take an SQE read request made
-while CSTS.RDY = 1, bus master enable is set and ARREADY is high. If from
-that request on some I/O SQ has entries that are not fetched or being
-fetched, its CQ has an entry that is neither posted nor reserved for a
-fetched command, a command slot is free, at most 14 SQE reads (fetch tags
-less 2) are outstanding and fewer than 32 SQE reads (twice the fetch tags)
-have been requested since the oldest one still outstanding, that one
-included, the next SQE read request follows within 12 cycles. This holds
-whatever the SQ tail and CQ head doorbell writes on BAR0 are, up to a write
-beat in every cycle, and it is what the WREADY hold of BAR0 provides.
+while ARREADY is high. If from that request on some I/O SQ, of a function with
+CSTS.RDY = 1, bus master enable set and neither a drain nor a shutdown in
+progress, has entries that are not fetched or being fetched, its CQ has an
+entry that is neither posted nor reserved for a fetched command, a command
+slot is free, at most 14 SQE reads (fetch tags less 2) are outstanding and
+fewer than 32 SQE reads (twice the fetch tags) have been requested since the
+oldest one still outstanding, that one included, the next SQE read request
+follows within 12 cycles. This holds whatever the SQ tail and CQ head doorbell
+writes on BAR0 are, up to a write beat in every cycle, and it is what the
+WREADY hold of BAR0 provides.
 
 The last condition comes from the in-order retirement of SQ heads. Grants
 wait while 32 fetches stand in grant order behind an SQE read whose data has
@@ -948,6 +1281,10 @@ are 2 cycles for an SQ tail doorbell and 5 for a CQ head doorbell.
 Interrupt coalescing
 --------------------
 
+Coalescing is set for each function in its FN_COAL (CFG_COAL for the PF and
+on the boot build), which applies to the vectors the function owns. Below,
+CFG_COAL means the register of the vector's function.
+
 While CFG_COAL[0] is set, a vector of an I/O CQ whose CFG_IV_CD bit is clear
 aggregates its CQEs. It sends a message when its count of CQEs written after
 its last message reaches the threshold + 1, or when the aggregation time has
@@ -956,10 +1293,12 @@ written while a message of its vector is queued is covered by that message
 and does not count. The time is counted in ticks of CFG_TICK clocks and is
 checked for each vector in turn, so a message leaves between one tick before
 and one tick plus 2 x (vectors) cycles after its time. A time of
-zero leaves only the threshold. Vector 0 and vectors with their CD bit set are
+zero leaves only the threshold. The local vector 0 of each function (the
+admin CQ's) and vectors with their CD bit set are
 never aggregated: each CQE fires at once. The count and the timer restart when
-a message is sent or pends in the PBA. A normal shutdown sends every vector
-with a non-zero count at once, and a drain clears every count and timer.
+a message is sent or pends in the PBA. A normal shutdown of a function sends
+every vector of that function with a non-zero count at once, and a drain
+clears the count and timer of every vector of its function.
 A fire merges into a queued message as given under Interrupts, and a message
 never leaves before the CQE it signals.
 
@@ -967,7 +1306,9 @@ Invalid doorbells
 -----------------
 
 A doorbell write that is ignored is reported as event 1 (SQ tail) or 2 (CQ
-head), with the queue and the value written:
+head), with the local doorbell number and the value written. A local queue
+number above the function's I/O queue count names a queue that is not
+created.
 
 .. list-table::
    :header-rows: 1
@@ -1002,30 +1343,33 @@ a time, with the checks below in order.
 
    * - command and check
      - status (SCT, SC)
-   * - Delete I/O SQ or CQ: QID 0, past the I/O queue count, or not created
+   * - Delete I/O SQ or CQ: QID 0, past the function's I/O queue count, or
+       not created
      - Invalid Queue Identifier (1, 0x01)
    * - Delete I/O CQ: an SQ that is still created uses the CQ
      - Invalid Queue Deletion (1, 0x0C)
-   * - Abort: four Aborts already outstanding
+   * - Abort: the function's limit of Aborts already outstanding (see
+       Functions)
      - Abort Command Limit Exceeded (1, 0x03)
-   * - Abort: SQID above the number of I/O queue pairs
+   * - Abort: SQID above the function's I/O queue count
      - Successful Completion (0, 0x00), DW0 bit 0 set
 
 Delete I/O SQ stops fetching from the SQ at once and drops its entries that
-have not been fetched. Every command of the SQ that the block or the FTL
-still holds completes exactly once on its CQ with Command Aborted due to SQ
+have not been fetched. Every command of the SQ that the block or the FTL still
+holds completes exactly once on its CQ with Command Aborted due to SQ
 Deletion: entries whose fetch returns after the delete started, commands not
-yet sent to the FTL, and (through an abort-SQ request) commands the FTL
-holds. Completions already waiting to be posted keep their status. Transfer
-requests for a slot of the SQ are answered as aborted with no host access.
-The Delete's own CQE is posted only after every I/O command that was
-outstanding when the SQ's last fetch returned has completed, on any queue,
-and after every PRP list or SGL segment read issued for a command of the SQ
-has its last beat. A transfer of the SQ that was being walked when the
-delete began finishes normally, and its answer, and so its command's
-completion, waits for the write responses of its data.
-Admin commands are not waited for, because a parked Asynchronous Event
-Request may never complete. Other SQs keep running.
+yet sent to the FTL, and (through an abort-SQ request) commands the FTL holds.
+Completions already waiting to be posted keep their status. Transfer requests
+for a slot of the SQ are answered as aborted with no host access. The Delete's
+own CQE is posted only after every I/O command that was outstanding when the
+SQ's last fetch returned has completed, on any queue of any function, and
+after every PRP list or SGL segment read issued for a command of the SQ has
+its last beat. A transfer of the SQ that was being walked when the delete
+began finishes normally, and its answer, and so its command's completion,
+waits for the write responses of its data. Admin commands are not waited for,
+because a parked Asynchronous Event Request may never complete. Other SQs keep
+running. A command ended by a drain of its function counts as completed once
+its slot is free.
 
 A command of the SQ that waits to be sent when the Delete arrives, for example
 behind a descriptor that the FTL has not taken, may still be sent to the FTL
@@ -1044,12 +1388,12 @@ Aborted due to SQ Deletion in both cases.
 
 Delete I/O CQ clears the CQ's tail, phase, credit and vector.
 
-Abort (CDW10: SQID in bits 15:0, CID in bits 31:16) is held in a table of
-four, and the FTL is asked about the command of that SQ and CID with an abort
-request of kind 1. The Abort completes when the FTL has answered, with DW0
-bit 0 cleared if the command was aborted by the block or by the FTL and set if
-it was not found. A command whose entry has not been fetched yet is not
-aborted.
+Abort (CDW10: SQID in bits 15:0, CID in bits 31:16) is held in a table with
+room for the limits of every function (see Functions), and the FTL is asked
+about the command of that SQ and CID with an abort request of kind 1. The
+Abort completes when the FTL has answered, with DW0 bit 0 cleared if the
+command was aborted by the block or by the FTL and set if it was not found. A
+command whose entry has not been fetched yet is not aborted.
 
 A target already sent to the FTL is left to the FTL, and a descriptor that is
 offered on the command stream (valid high) counts as sent. For a target
@@ -1074,33 +1418,68 @@ request, and the target completes exactly once:
      - the FTL's status
      - 1
 
-An Abort whose SQID, taken as all 16 bits, is above the number of I/O queue
-pairs of the build takes no table entry. It sends no request to the FTL,
-matches no command and completes with success and DW0 bit 0 set at its
-check, with no FTL answer. Hardware admin commands are checked one at a time,
-so that check can wait until the kind-1 request of an earlier Abort has been
-taken on the FTL command stream, and it then follows within 200 cycles. The limit is checked first, so while four Aborts are
-outstanding such an Abort completes with Abort Command Limit Exceeded. An SQID
-from 0 up to the number of I/O queue pairs is matched as above, whether that
-SQ exists or not.
+An Abort whose SQID, taken as all 16 bits, is above the I/O queue count of its
+function takes no table entry. It sends no request to the FTL, matches no
+command and completes with success and DW0 bit 0 set at its check, with no FTL
+answer. Hardware admin commands are checked one at a time, so that check can
+wait until the kind-1 request of an earlier Abort has been taken on the FTL
+command stream, and it then follows within 200 cycles. The limit is checked
+first, so while the function has its limit of Aborts outstanding such an Abort
+completes with Abort Command Limit Exceeded. An SQID from 0 up to the
+function's I/O queue count is matched as above, whether that SQ exists or not.
 
 An entry kills at most one command. It stops matching after its first hit or
 after a kind-1 answer with ``found`` set, so a command that reuses the CID is
-not killed by an Abort that already found its target. Matching is by SQID
-and CID only, so when the target completed before the Abort was checked, one
+not killed by an Abort that already found its target. Matching is by
+function, SQID and CID only, so an Abort never touches a command of another
+function, and when the target completed before the Abort was checked, one
 later command with that CID on that SQ can still complete with Command Abort
 Requested.
 
-In a drain, an Abort whose kind-1 request has not gone to ``sx_cmd`` ends at
-once. One whose request has gone waits for the FTL's answer, and the drain
-does not end before it arrives.
+In a drain of its function, an Abort whose kind-1 request has not gone to
+``sx_cmd`` ends at once. One whose request has gone waits for the FTL's
+answer, and the drain does not end before it arrives. Aborts of other
+functions are not touched.
 
 A Delete I/O SQ waits until every head report of the SQ has been made, and
-heads retire in grant order across SQs. No head of the deleted SQ reaches the
-SQ after it is created again.
+heads retire in grant order across the SQs of every function. No head of the
+deleted SQ reaches the SQ after it is created again.
+
+Virtualization in firmware
+--------------------------
+
+The block runs the queues, vectors and resets of every function. The
+management of secondary controllers that the NVM Express Base Specification
+describes (sections Virtualization Enhancements and Virtualization Management
+command) is left to firmware, which the mailbox and the function registers
+give all it needs:
+
+- Virtualization Management reaches firmware through the mailbox like every
+  admin command not run in hardware. Firmware assigns resources by writing
+  FN_QUEUES and FN_VECTORS of the VF, which the block takes only while the VF
+  is disabled (see Resource ranges).
+- Identify with the Primary Controller Capabilities and the Secondary
+  Controller List is answered by firmware from the ranges it gave.
+- The online and offline states are kept by firmware, and the block has no
+  such state. Firmware keeps an offline VF from running by leaving its
+  enable unacknowledged or by a fatal error through FN_CTRL[3]. Whether the
+  VFs go offline when the PF's CC.EN clears is also firmware's decision.
+- Firmware reports the per-function limits of Functions in Identify
+  Controller: ACL is 3 for the PF and 0 for a VF, and AERL is 3 for the PF
+  and 0 for a VF (both zero based).
+- Set Features of each function lands in that function's registers:
+  Arbitration in FN_ARB, Interrupt Coalescing in FN_COAL, and Interrupt
+  Vector Configuration in CFG_IV_CD at the global vector. Namespace
+  attachment is FN_NS.
 
 Resets and drain
 ----------------
+
+Every reset below except ``rst_n`` and an FLR of the PF acts on one function,
+f, and we call it a drain of f. The other functions keep running through it.
+An FLR of the PF drains every function at once, because the VFs go away with
+the PF's VF Enable. On the boot build each drain is a drain of the only
+function, as in release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -1110,40 +1489,96 @@ Resets and drain
    * - ``rst_n`` low
      - Every flop returns to its reset value. RAM contents are kept but
        unused. Every ready and valid output is low while reset is asserted.
-   * - CC.EN 1 to 0, FLR
-     - the drain below. Then queue, credit, event, coalescing and mailbox
-       state is cleared and CSTS.RDY falls. The MSI-X table, masks and PBA,
-       AQA, ASQ, ACQ and the firmware registers (HMB_CTRL[0] apart, see Host
-       memory buffer) are kept, except after FLR.
-   * - abrupt shutdown of a ready controller
-     - the drain below and the same clear, but CSTS.RDY stays 1 (see below)
-   * - FLR
-     - after the drain, every MSI-X mask bit is set, the PBA and the table are
-       cleared, AQA, ASQ, ACQ and CC return to zero, and ``flr_done_o`` rises.
-       It stays high until ``pcie_i.flr_req`` falls.
-   * - normal shutdown of a ready controller, shutdown of a disabled
-       controller
+   * - CC.EN 1 to 0 of f
+     - the drain of f below. Then the queue, credit, coalescing and mailbox
+       state of f is cleared and CSTS.RDY of f falls. The MSI-X table, masks
+       and PBA of f's vectors, the AQA, ASQ and ACQ of f and the firmware
+       registers (HMB_CTRL[0] apart, see Host memory buffer) are kept.
+   * - abrupt shutdown of a ready f
+     - the drain of f and the same clear, but CSTS.RDY of f stays 1 (see
+       below)
+   * - fatal error of f (event 10, or FN_CTRL[3] on the client build)
+     - CSTS.CFS of f sets, and the drain of f starts unless one is running.
+       CSTS.RDY of f keeps its value and the drain holds until CC.EN of f is
+       cleared, which ends it as a CC.EN clear does.
+   * - FLR of a VF f
+     - the drain of f, the same clear and then the FLR reset of f.
+       ``flr_done_o[f]`` rises.
+   * - FLR of the PF
+     - the drain of every function, then the clear of every function, so
+       every CSTS.RDY falls, and the FLR reset of every function.
+       ``flr_done_o[0]`` rises, and so does the bit of every VF whose
+       ``flr_req`` is high at the end.
+   * - FLR reset of f
+     - every mask bit of f's vectors is set, their PBA bits and table entries
+       are cleared, and the AQA, ASQ, ACQ and CC of f return to zero. The
+       function registers of f are kept.
+   * - normal shutdown of a ready f, shutdown of a disabled f
      - see below
 
-A drain runs in this order:
+``flr_done_o[f]`` stays high until ``pcie_i.flr_req[f]`` falls. An FLR of f
+requested during another drain of f turns it into an FLR drain, which ends
+with the FLR reset and, after a fatal error, without waiting for CC.EN. Events
+3 to 5 set CSTS.CFS of their function and stop nothing. CSTS.CFS of f is
+cleared with the state of f at the end of a drain of f, so after a fatal error
+it reads 1 until CSTS.RDY of f falls. A fatal error of a function with CC.EN =
+0 is cleared at once in this way. Firmware must not acknowledge the enable of
+a function whose CSTS.CFS is set.
 
-1. Fetching, dispatch to the FTL and CQE posting stop, and FW_STATUS[6] is set.
-   Doorbells are ignored from here on. The FTL gets one abort-all request.
-2. SQE reads already issued return and their entries are dropped. Every read
-   and write already issued on the host master gets its last R beat or its B.
-   Host and SRAM requests not yet issued are discarded, even while bus master
-   enable is low. CQEs, MSI-X messages and coalescing counts are dropped, and
-   no PBA bit is set. A vector whose mask was cleared before the drain but
-   whose message has not been granted when it starts loses its PBA bit, and
-   its message is dropped, as for a vector that opens during the drain.
-3. Transfer requests from the FTL are answered as aborted without any access.
-   This starts with the drain, so an answer can be aborted before the
-   abort-all reaches the FTL.
-4. Slots return as their owners give them up: the FTL through its
-   completions, firmware through FW_CTRL[1].
-5. When every slot is free and every issued request has its response, the
-   drain ends. For CC.EN 1 to 0 and FLR, CSTS.RDY falls (and for FLR,
-   ``flr_done_o`` rises). No host request leaves the block after that.
+A drain of f runs in this order:
+
+1. Fetching from the SQs of f, dispatch of f's commands to the FTL and CQE
+   posting on f's CQs stop, and the reset notice of f (FN_STATUS[6],
+   FW_STATUS[6] for the PF) is set. Doorbells of f are ignored from here on.
+   The FTL gets one abort-all request for f.
+2. SQE reads of f already shown on the host master return and their entries
+   are dropped. An SQE read of f granted but not yet shown is discarded and
+   retires in grant order as an empty read, so the SQ heads of other
+   functions keep moving. Every read and write of f already shown gets its
+   last R beat or its B. Host and SRAM requests of f not yet shown are
+   discarded, even while bus master enable is low: data pieces, list and
+   segment reads, CQEs of f's CQs and messages of f's vectors. Coalescing
+   counts of f's vectors are dropped, and no PBA bit of them is set. A vector
+   whose mask was cleared before the drain but whose message has not been
+   granted when it starts loses its PBA bit, and its message is dropped, as
+   for a vector that opens during the drain.
+3. Transfer requests of f are answered as aborted without any access (see
+   FTL transfer stream). This starts with the drain, so an answer can be
+   aborted before the abort-all reaches the FTL.
+4. Slots of f return as their owners give them up: the FTL through its
+   completions, firmware through the reset release of f (FN_CTRL[1],
+   FW_CTRL[1] for the PF). The release gives up f's entries in the mailbox,
+   with the mailbox room they held, and every admin command of f that
+   firmware holds or has parked. Entries of other functions stay in the
+   mailbox in their order, so MBX_HEAD can show another entry after a
+   release, and firmware reads it again before its next pop. A Create or
+   Delete of f in the hardware admin engine ends with no CQE, and an Abort
+   of f as given under Queue deletion and Abort.
+5. When f holds no slot and every request of f shown on the host master has
+   its response, the drain ends. For CC.EN 1 to 0 and FLR, CSTS.RDY of f
+   falls (and for FLR, ``flr_done_o[f]`` rises). No host request of f leaves
+   the block after that.
+
+The drain of every function runs these steps for all of them, with one
+abort-all that has ``all_fn`` set, and ends when every slot is free and every
+request has its response. The firmware event queue is cleared at the end of a
+drain of every function, and on the boot build at the end of every drain. A
+drain of one function on the client build leaves the event queue alone.
+
+HMB accesses are requests of the PF. A drain of the PF, whatever its cause,
+answers HMB requests as aborted and clears HMB_CTRL[0] as given under Host
+memory buffer, and its step 5 waits for the HMB reads in flight. A drain of
+a VF leaves the HMB alone. After a drain of the PF the HMB requests made for
+VF commands fail as disabled until firmware enables the HMB again. A normal
+shutdown of the PF does not disable the HMB, so HMB requests made for VF
+commands are still served after it completes. Firmware clears HMB_CTRL[0]
+before it acknowledges that shutdown when no HMB access may follow it.
+
+Shutdowns act on one function, with its CC and CSTS, its shutdown request
+(FN_STATUS[5], FW_STATUS[3] for the PF) and its shutdown acknowledgement
+(FN_CTRL[2], FW_CTRL[2] for the PF). FW_STATUS[3] and FW_CTRL[2] below, and
+under Shutdown requests, stand for those of the function, and slots, vectors
+and host requests for its own.
 
 A normal shutdown sets CSTS.SHST to 01b. Fetching stops, commands already
 fetched run to completion and post their CQEs and messages, aggregated
@@ -1185,9 +1620,12 @@ RDY at 0. SHST at the start and end of each drain:
    * - abrupt shutdown
      - 01b
      - 10b, or 01b when CC.EN was cleared during the drain
-   * - FLR
+   * - FLR of f, or of the PF for every function
      - kept from before the FLR
      - 00b
+   * - fatal error
+     - kept
+     - kept
 
 SHST is kept after a drain that ends with RDY low, and returns to 00b when
 CC.EN is next set or at the end of an FLR.
@@ -1197,6 +1635,73 @@ or a shutdown as well. A CC.EN clear during a normal shutdown turns it into a
 drain. A CC.EN clear seen during an abrupt shutdown drain is kept, and the
 drain then ends with CSTS.RDY low even if CC.EN was set again. A CC.EN of 1
 written during a drain is acted on only once CSTS.RDY has fallen.
+
+Drains beside other functions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every reservation that work of f holds in a shared pool (slots, fetch tags,
+read credits, mailbox room) returns to the pool when that work is dropped, so
+no shared count is cleared while another function runs. An idle block has
+every slot, fetch tag and mailbox entry free. Where a drain of f meets
+another function g:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - doorbells, SQE fetches and commands of g
+     - They go on. A fetch of g retires behind the reads of f already shown,
+       as heads retire in grant order, and never behind a read of f that was
+       discarded.
+   * - transfer requests and completions of g on the FTL streams
+     - served as usual. The abort-all of f ends only slots of f.
+   * - mailbox entries and answers of g
+     - keep their order. Entries of f leave the mailbox only at the reset
+       release of f.
+   * - CQEs and messages of g
+     - posted and sent as usual. Only those of f's CQs and vectors are
+       dropped.
+   * - a Create, Delete or Abort of g in the hardware admin engine
+     - runs on. One of f waiting for the engine ends as in step 4.
+   * - a drain of g as well
+     - Each drain ends on its own slots and requests, in either order. Each
+       sends its own abort-all, and two that start in one cycle send them in
+       either order.
+   * - an FLR of the PF during a drain of a VF f
+     - The drain of f becomes part of the drain of every function. An
+       abort-all for f already sent stays, and the abort-all with ``all_fn``
+       follows. f ends with every function.
+   * - a drain of a VF f during a normal shutdown of the PF
+     - independent. The shutdown waits only for the PF's own slots, vectors
+       and requests, so SHST of the PF can become 10b before or after the
+       drain of f ends.
+   * - bus master enable of g falls
+     - a fatal error of g if g has a request to show, and no effect on f
+   * - events of f and g with the same code
+     - never merged
+
+Where a firmware write meets the host for the same function f:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - FN_QUEUES or FN_VECTORS write of f, and a CC write that sets CC.EN of
+       f, in one cycle
+     - The order is free. The write is either taken, with FN_STATUS[7] clear,
+       or refused, with FN_STATUS[7] set and the old range kept. Firmware
+       reads FN_STATUS[7] after the B response and acknowledges the enable
+       only when its ranges are in place.
+   * - FN_VECTORS write of f, and a BAR0 access to f's MSI-X table or PBA
+       between the W handshake and the B response of that write
+     - The order is free. The access uses the old range or the new one, and a
+       table write to a vector that is being reset can be lost to the reset.
+   * - drain start of f, and a firmware answer or park of a slot of f in the
+       same cycle
+     - The answer or park is taken or the release collects the command.
+       Either way the command gets no CQE and its slot is freed once.
 
 Shutdown requests
 ~~~~~~~~~~~~~~~~~

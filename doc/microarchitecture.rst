@@ -473,11 +473,17 @@ Per-function signals
    * - ``fw_flush_request[F]``
      - ``sx_ctl``, ``sx_regs``
      - a normal shutdown of f waits for its acknowledgement
+   * - ``cfs[F]``
+     - ``sx_regs``, ``sx_ctl``
+     - CSTS.CFS of f: a host error on an SQE read, CQE write or MSI-X write
+       of f (events 3 to 5), event 10 of f or FN_CTRL[3] of f. It stops
+       nothing by itself, as in release 1.0.
    * - ``fatal[F]``
      - ``sx_regs``, ``sx_ctl``
-     - CSTS.CFS of f: a fatal event of f or FN_CTRL[3]. ``sx_ctl`` stops
-       the grants and dispatch of f and raises ``drain[f]`` until CC.EN of
-       f clears, which ends the drain as usual.
+     - a fatal error of f: event 10 of f (bus master enable) or FN_CTRL[3]
+       of f. ``sx_ctl`` stops the grants and dispatch of f and raises
+       ``drain[f]``, which ends as a drain does but keeps RDY and SHST until
+       CC.EN of f clears.
    * - ``vector_fn[V]``
      - ``sx_regs``, ``sx_irq``
      - owner function of each vector

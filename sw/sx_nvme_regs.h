@@ -68,6 +68,8 @@
 #define SX_FW_CC              0x00Cu
 #define SX_FW_EVENT           0x010u
 #define SX_FW_EVENT_LOST      0x014u
+#define SX_FW_FN_PENDING      0x018u  /* client build */
+#define SX_FW_EVENT_COUNT     0x01Cu  /* client build */
 #define SX_FW_MBX_HEAD        0x020u
 #define SX_FW_MBX_POP         0x024u
 #define SX_FW_MBX_DW0         0x028u
@@ -97,6 +99,7 @@
 #define SX_FW_STATUS_SHUTDOWN (1u << 3)
 #define SX_FW_STATUS_MBX_COUNT_SHIFT 4
 #define SX_FW_STATUS_DRAIN    (1u << 6)
+#define SX_FW_STATUS_VF       (1u << 7)  /* client build: a VF waits for firmware */
 
 /* FW_IRQ_EN takes the FW_STATUS bit masks above, except the mailbox count */
 
@@ -104,9 +107,11 @@
 #define SX_FW_CTRL_ENABLE_ACK (1u << 0)
 #define SX_FW_CTRL_DRAIN_ACK  (1u << 1)
 #define SX_FW_CTRL_FLUSH_ACK  (1u << 2)
+#define SX_FW_CTRL_FATAL      (1u << 3)  /* client build: set CSTS.CFS */
 
 /* FW_EVENT */
 #define SX_FW_EVENT_VALID     (1u << 31)
+#define SX_FW_EVENT_FN(r)     (((r) >> 28) & 0x7u)
 #define SX_FW_EVENT_CODE(r)   (((r) >> 24) & 0xFu)
 #define SX_FW_EVENT_DETAIL    (1u << 23)
 #define SX_FW_EVENT_QID(r)    (((r) >> 16) & 0x7Fu)
@@ -121,6 +126,10 @@
 #define SX_EVENT_BAR_ACCESS   7u
 #define SX_EVENT_HMB          8u
 #define SX_EVENT_CPL_HELD     9u
+#define SX_EVENT_BUS_MASTER   10u
+
+/* Event 10 information */
+#define SX_EVENT_BUS_MASTER_WRITE  (1u << 0)
 
 /* Event 8 information */
 #define SX_EVENT_HMB_DISABLED     1u
@@ -152,6 +161,7 @@
 
 /* MBX_HEAD, MBX_ANSWER and MBX_PARK */
 #define SX_FW_MBX_HEAD_VALID  (1u << 31)
+#define SX_FW_MBX_FN(r)       (((r) >> 24) & 0x7u)
 #define SX_FW_MBX_SLOT(r)     (((r) >> 16) & 0xFFu)
 #define SX_FW_MBX_COUNT(r)    ((r) & 0x3u)
 #define SX_FW_MBX_ANSWER_VALUE(slot, status) ((((slot) & 0xFFu) << 16) | ((status) & 0x7FFFu))
@@ -159,6 +169,35 @@
 
 /* Completion status as CQE bits 31:17 */
 #define SX_STATUS(sct, sc, dnr) ((((dnr) & 1u) << 14) | (((sct) & 7u) << 8) | ((sc) & 0xFFu))
+
+/* Function registers, client build, f = 0 to 7 */
+#define SX_FW_FN_BASE(f)      (0x400u + 0x20u * (f))
+#define SX_FW_FN_STATUS(f)    (SX_FW_FN_BASE(f) + 0x00u)
+#define SX_FW_FN_CTRL(f)      (SX_FW_FN_BASE(f) + 0x04u)
+#define SX_FW_FN_QUEUES(f)    (SX_FW_FN_BASE(f) + 0x08u)
+#define SX_FW_FN_VECTORS(f)   (SX_FW_FN_BASE(f) + 0x0Cu)
+#define SX_FW_FN_ARB(f)       (SX_FW_FN_BASE(f) + 0x10u)
+#define SX_FW_FN_COAL(f)      (SX_FW_FN_BASE(f) + 0x14u)
+#define SX_FW_FN_NS(f)        (SX_FW_FN_BASE(f) + 0x18u)
+#define SX_FW_FN_CC(f)        (SX_FW_FN_BASE(f) + 0x1Cu)
+
+/* FN_STATUS */
+#define SX_FN_STATUS_RDY      (1u << 0)
+#define SX_FN_STATUS_CFS      (1u << 1)
+#define SX_FN_STATUS_SHST_SHIFT 2
+#define SX_FN_STATUS_SHST_MASK  (3u << SX_FN_STATUS_SHST_SHIFT)
+#define SX_FN_STATUS_ENABLE   (1u << 4)
+#define SX_FN_STATUS_SHUTDOWN (1u << 5)
+#define SX_FN_STATUS_RESET    (1u << 6)
+#define SX_FN_STATUS_REFUSED  (1u << 7)
+#define SX_FN_STATUS_CC_EN    (1u << 8)
+
+/* FN_CTRL takes the FW_CTRL bit masks; bit 1 is the reset release */
+
+/* FN_QUEUES and FN_VECTORS */
+#define SX_FN_RANGE(first, count) ((((count) & 0x7Fu) << 16) | ((first) & 0x7Fu))
+#define SX_FN_RANGE_FIRST(r)  ((r) & 0x7Fu)
+#define SX_FN_RANGE_COUNT(r)  (((r) >> 16) & 0x7Fu)
 
 /* NS_FORMAT */
 #define SX_FW_NS_ACTIVE       (1u << 0)
