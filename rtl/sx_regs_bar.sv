@@ -14,12 +14,15 @@ module sx_regs_bar
     // write beats, one cycle after the W handshake
     input  logic                     wr_hold_i,
     output logic                     wr_valid_o,
+    output logic [      SX_FN_W-1:0] wr_fn_o,
     output logic [SX_BAR_ADDR_W-1:3] wr_addr_o,
     output logic [             63:0] wr_data_o,
     output logic [              7:0] wr_strb_o,
 
     // read beats, data two cycles after rd_valid_o
+    input  logic                     rd_hold_i,
     output logic                     rd_valid_o,
+    output logic [      SX_FN_W-1:0] rd_fn_o,
     output logic [SX_BAR_ADDR_W-1:3] rd_addr_o,
     input  logic [             63:0] rd_data_i
 );
@@ -65,6 +68,7 @@ module sx_regs_bar
   // WRITE BURST
   logic                 aw_active_q;
   logic [   ADDR_W-1:0] aw_addr_q;
+  logic [  SX_FN_W-1:0] aw_fn_q;
   logic [     ID_W-1:0] aw_id_q;
   logic [          2:0] aw_size_q;
   logic [          1:0] aw_burst_q;
@@ -84,6 +88,7 @@ module sx_regs_bar
   logic                 w1_valid_q;
   logic                 w1_last_q;
   logic [     ID_W-1:0] w1_id_q;
+  logic [  SX_FN_W-1:0] w1_fn_q;
   logic [   ADDR_W-1:3] w1_addr_q;
   logic [         63:0] w1_data_q;
   logic [          7:0] w1_strb_q;
@@ -112,6 +117,7 @@ module sx_regs_bar
   always_ff @(posedge clk) begin
     if (aw_handshake) begin
       aw_addr_q <= bar_req_i.aw.addr;
+      aw_fn_q <= bar_req_i.aw.user;
       aw_id_q <= bar_req_i.aw.id;
       aw_size_q <= clip_size(bar_req_i.aw.size);
       aw_burst_q <= bar_req_i.aw.burst;
@@ -134,6 +140,7 @@ module sx_regs_bar
   always_ff @(posedge clk) begin
     if (w_handshake) begin
       w1_id_q   <= aw_id_q;
+      w1_fn_q   <= aw_fn_q;
       w1_addr_q <= aw_addr_q[ADDR_W-1:3];
       w1_data_q <= bar_req_i.w.data;
       w1_strb_q <= bar_req_i.w.strb;
@@ -141,6 +148,7 @@ module sx_regs_bar
   end
 
   assign wr_valid_o = w1_valid_q;
+  assign wr_fn_o    = w1_fn_q;
   assign wr_addr_o  = w1_addr_q;
   assign wr_data_o  = w1_data_q;
   assign wr_strb_o  = w1_strb_q;
@@ -166,6 +174,7 @@ module sx_regs_bar
   // READ BURST
   logic                           ar_active_q;
   logic        [      ADDR_W-1:0] ar_addr_q;
+  logic        [     SX_FN_W-1:0] ar_fn_q;
   logic        [        ID_W-1:0] ar_id_q;
   logic        [             2:0] ar_size_q;
   logic        [             1:0] ar_burst_q;
@@ -192,9 +201,10 @@ module sx_regs_bar
     end
   end
 
-  // A beat is issued only when the response queue can take every beat in flight.
+  // A beat is issued only when the response queue can take every beat in
+  // flight, and not in a cycle the firmware side takes the admin queue RAM.
   assign r_last_beat = (ar_left_q == '0);
-  assign r_issue = ar_active_q && ((32'(r_count) + r_in_flight) < R_DEPTH);
+  assign r_issue = ar_active_q && !rd_hold_i && ((32'(r_count) + r_in_flight) < R_DEPTH);
   assign ar_ready = !ar_active_q || (r_issue && r_last_beat);
   assign ar_handshake = bar_req_i.ar_valid && ar_ready;
 
@@ -214,6 +224,7 @@ module sx_regs_bar
   always_ff @(posedge clk) begin
     if (ar_handshake) begin
       ar_addr_q <= bar_req_i.ar.addr;
+      ar_fn_q <= bar_req_i.ar.user;
       ar_id_q <= bar_req_i.ar.id;
       ar_size_q <= clip_size(bar_req_i.ar.size);
       ar_burst_q <= bar_req_i.ar.burst;
@@ -223,6 +234,7 @@ module sx_regs_bar
   end
 
   assign rd_valid_o = r_issue;
+  assign rd_fn_o    = ar_fn_q;
   assign rd_addr_o  = ar_addr_q[ADDR_W-1:3];
 
   // READ PIPELINE

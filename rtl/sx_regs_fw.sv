@@ -14,14 +14,21 @@ module sx_regs_fw
     output fw_rsp_t fw_rsp_o,
     output logic    fw_irq_o,
 
-    input  sx_ctl_t    ctl_i,
-    input  sx_cc_t     cc_i,
-    input  sx_csts_t   csts_i,
-    output sx_fw_cfg_t fw_cfg_o,
-    output logic       fw_enable_ack_o,
-    output logic       fw_drain_ack_o,
-    output logic       fw_flush_ack_o,
-    input  logic       fw_flush_request_i,
+    input  sx_ctl_t                        ctl_i,
+    input  sx_cc_t     [CFG.functions-1:0] cc_i,
+    input  sx_csts_t   [CFG.functions-1:0] csts_i,
+    output sx_fw_cfg_t                     fw_cfg_o,
+    output logic       [CFG.functions-1:0] fw_enable_ack_o,
+    output logic       [CFG.functions-1:0] fw_drain_ack_o,
+    output logic       [CFG.functions-1:0] fw_flush_ack_o,
+    input  logic       [CFG.functions-1:0] fw_flush_request_i,
+    output logic                           enable_write_o,      // enable acknowledgement waiting
+    input  logic                           enable_hold_i,       // and held back this cycle
+    output logic       [      SX_FN_W-1:0] enable_fn_o,
+
+    output logic [CFG.msix_vectors-1:0][SX_FN_W-1:0] vector_fn_o,
+    output logic [CFG.msix_vectors-1:0]              vector_owned_o,
+    output logic [CFG.msix_vectors-1:0]              vector_reset_o,
 
     output sx_hmb_cfg_t hmb_cfg_o,
     input  logic        hmb_busy_i,
@@ -34,6 +41,7 @@ module sx_regs_fw
     // mailbox
     input  logic           [                  1:0] mbx_count_i,
     input  logic           [$clog2(CFG.slots)-1:0] mbx_slot_i,
+    input  logic           [          SX_FN_W-1:0] mbx_fn_i,
     output logic           [                  3:0] mbx_rd_index_o,
     input  logic           [                 31:0] mbx_rd_data_i,
     output logic                                   mbx_pop_o,
@@ -43,27 +51,26 @@ module sx_regs_fw
     output logic                                   park_valid_o,
     output logic           [$clog2(CFG.slots)-1:0] park_slot_o,
 
-    output logic fatal_o
+    output logic [CFG.functions-1:0] cfs_o,
+    output logic [CFG.functions-1:0] fatal_o
 );
 
+  localparam int unsigned F = CFG.functions;
   localparam int unsigned SLOT_W = $clog2(CFG.slots);
   localparam int unsigned VECTORS = CFG.msix_vectors;
   localparam int unsigned CD_WORDS = (VECTORS + 31) / 32;
   localparam int unsigned NAMESPACES = CFG.namespaces;
   localparam int unsigned ADDR_W = SX_FW_ADDR_W;
-  localparam int unsigned EV_DEPTH = 8;
-  localparam int unsigned EV_PTR_W = $clog2(EV_DEPTH);
-  localparam int unsigned EV_COUNT_W = $clog2(EV_DEPTH + 1);
+  localparam int unsigned EV_DEPTH = (F > 1) ? 16 : 8;
   localparam int unsigned ANSWER_DEPTH = 2;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
   // REGISTER MAP
   localparam logic [ADDR_W-1:0] FW_STATUS = 16'h000;
   localparam logic [ADDR_W-1:0] FW_IRQ_EN = 16'h004;
-  localparam logic [ADDR_W-1:0] FW_CTRL = 16'h008;
-  localparam logic [ADDR_W-1:0] FW_CC = 16'h00C;
   localparam logic [ADDR_W-1:0] FW_EVENT = 16'h010;
   localparam logic [ADDR_W-1:0] FW_EVENT_LOST = 16'h014;
+  localparam logic [ADDR_W-1:0] FW_EVENT_COUNT = 16'h01C;
   localparam logic [ADDR_W-1:0] MBX_HEAD = 16'h020;
   localparam logic [ADDR_W-1:0] MBX_POP = 16'h024;
   localparam logic [ADDR_W-1:0] MBX_DW0 = 16'h028;
@@ -72,8 +79,6 @@ module sx_regs_fw
   localparam logic [ADDR_W-1:0] MBX_SQE = 16'h040;  // 16 dwords
   localparam logic [ADDR_W-1:0] CFG_CAP = 16'h100;
   localparam logic [ADDR_W-1:0] CFG_MDTS = 16'h104;
-  localparam logic [ADDR_W-1:0] CFG_ARB = 16'h108;
-  localparam logic [ADDR_W-1:0] CFG_COAL = 16'h10C;
   localparam logic [ADDR_W-1:0] CFG_TICK = 16'h110;
   localparam logic [ADDR_W-1:0] CFG_SGL = 16'h114;
   localparam logic [ADDR_W-1:0] CFG_IV_CD = 16'h120;  // one word per 32 vectors
@@ -85,26 +90,19 @@ module sx_regs_fw
   localparam logic [ADDR_W-1:0] NS_TABLE = 16'h200;  // 16 bytes per namespace
 
   localparam logic [31:0] CFG_CAP_RESET = 32'h0000_0014;
-  localparam logic [31:0] CFG_ARB_RESET = 32'h0000_0007;
   localparam logic [31:0] CFG_TICK_RESET = 32'd36000;
   localparam logic [31:0] CFG_SGL_RESET = 32'h0000_1100;
 
   // Writable bits of each configuration register
   localparam logic [31:0] CFG_CAP_BITS = 32'h0000_03FF;
   localparam logic [31:0] CFG_MDTS_BITS = 32'h0000_000F;
-  localparam logic [31:0] CFG_ARB_BITS = 32'hFFFF_FF07;
-  localparam logic [31:0] CFG_COAL_BITS = 32'h00FF_FF01;
   localparam logic [31:0] CFG_TICK_BITS = 32'h0000_FFFF;
   localparam logic [31:0] CFG_SGL_BITS = 32'h0000_FFFF;
-  localparam logic [31:0] IRQ_EN_BITS = 32'h0000_004F;
+  localparam logic [31:0] IRQ_EN_BITS = (F > 1) ? 32'h0000_00CF : 32'h0000_004F;
   localparam logic [31:0] HMB_LIST_LO_BITS = 32'hFFFF_FFF0;
   localparam logic [31:0] HMB_COUNT_BITS = 32'h0000_FFFF;
   localparam logic [31:0] HMB_PAGE_BITS = 32'h0000_000F;
 
-  // FW_CTRL bits
-  localparam int unsigned CTRL_ENABLE_ACK = 0;
-  localparam int unsigned CTRL_DRAIN_ACK = 1;
-  localparam int unsigned CTRL_FLUSH_ACK = 2;
   localparam logic [31:0] NS_SIZE_HI_BITS = 32'h0000_00FF;
   localparam logic [31:0] NS_FORMAT_BITS = 32'h0000_00F1;
 
@@ -133,21 +131,29 @@ module sx_regs_fw
   logic [      31:0] w_data_q;
   logic [       3:0] w_strb_q;
   logic              b_valid_q;
+  logic              b_wait_q;
   logic              answer_push_ready;
   logic              write_to_answer;
   logic              write_fire;
+  logic              write_slow;
+  logic              write_busy;
+  logic              write_enable;
 
   assign write_to_answer = ({aw_addr_q[ADDR_W-1:2], 2'b00} == MBX_ANSWER);
 
-  // An answer write waits for room in the answer queue, which delays B.
-  assign write_fire = aw_held_q && w_held_q && !b_valid_q &&
-      (!write_to_answer || answer_push_ready);
+  // An answer write waits for room in the answer queue, which delays B. An
+  // enable acknowledgement waits while the BAR side holds the admin queue
+  // RAM, and B of a vector range write waits for the vector owner sweep.
+  assign write_fire = aw_held_q && w_held_q && !b_valid_q && !b_wait_q &&
+      (!write_to_answer || answer_push_ready) && !(write_enable && enable_hold_i);
+  assign enable_write_o = aw_held_q && w_held_q && !b_valid_q && !b_wait_q && write_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_held_q <= 1'b0;
       w_held_q  <= 1'b0;
       b_valid_q <= 1'b0;
+      b_wait_q  <= 1'b0;
     end else begin
       if (fw_req_i.aw_valid && !aw_held_q) begin
         aw_held_q <= 1'b1;
@@ -161,7 +167,8 @@ module sx_regs_fw
         w_held_q <= 1'b0;
       end
 
-      if (write_fire) begin
+      b_wait_q <= (write_fire && write_slow) || (b_wait_q && write_busy);
+      if ((write_fire && !write_slow) || (b_wait_q && !write_busy)) begin
         b_valid_q <= 1'b1;
       end else if (fw_req_i.b_ready) begin
         b_valid_q <= 1'b0;
@@ -182,14 +189,11 @@ module sx_regs_fw
   // WRITE DECODE
   logic [    ADDR_W-1:0] write_addr;
   logic                  write_irq_en;
-  logic                  write_ctrl;
   logic                  write_pop;
   logic                  write_park;
   logic                  write_dw0;
   logic                  write_cfg_cap;
   logic                  write_cfg_mdts;
-  logic                  write_cfg_arb;
-  logic                  write_cfg_coal;
   logic                  write_cfg_tick;
   logic                  write_cfg_sgl;
   logic [  CD_WORDS-1:0] write_iv_cd;
@@ -199,14 +203,11 @@ module sx_regs_fw
 
   assign write_addr = {aw_addr_q[ADDR_W-1:2], 2'b00};
   assign write_irq_en = write_fire && (write_addr == FW_IRQ_EN);
-  assign write_ctrl = write_fire && (write_addr == FW_CTRL);
   assign write_pop = write_fire && (write_addr == MBX_POP);
   assign write_park = write_fire && (write_addr == MBX_PARK);
   assign write_dw0 = write_fire && (write_addr == MBX_DW0);
   assign write_cfg_cap = write_fire && (write_addr == CFG_CAP);
   assign write_cfg_mdts = write_fire && (write_addr == CFG_MDTS);
-  assign write_cfg_arb = write_fire && (write_addr == CFG_ARB);
-  assign write_cfg_coal = write_fire && (write_addr == CFG_COAL);
   assign write_cfg_tick = write_fire && (write_addr == CFG_TICK);
   assign write_cfg_sgl = write_fire && (write_addr == CFG_SGL);
 
@@ -225,12 +226,11 @@ module sx_regs_fw
   end
 
   // CONFIGURATION REGISTERS
+  sx_fn_cfg_t [F-1:0] fn_cfg;
   logic [31:0] irq_en_q;
   logic [31:0] dw0_q;
   logic [31:0] cfg_cap_q;
   logic [31:0] cfg_mdts_q;
-  logic [31:0] cfg_arb_q;
-  logic [31:0] cfg_coal_q;
   logic [31:0] cfg_tick_q;
   logic [31:0] cfg_sgl_q;
   logic [31:0] iv_cd_q[CD_WORDS];
@@ -244,8 +244,6 @@ module sx_regs_fw
       dw0_q <= '0;
       cfg_cap_q <= CFG_CAP_RESET;
       cfg_mdts_q <= '0;
-      cfg_arb_q <= CFG_ARB_RESET;
-      cfg_coal_q <= '0;
       cfg_tick_q <= CFG_TICK_RESET;
       cfg_sgl_q <= CFG_SGL_RESET;
       for (int k = 0; k < int'(CD_WORDS); k++) begin
@@ -261,8 +259,6 @@ module sx_regs_fw
       if (write_dw0) dw0_q <= merge(dw0_q, w_data_q, w_strb_q, '1);
       if (write_cfg_cap) cfg_cap_q <= merge(cfg_cap_q, w_data_q, w_strb_q, CFG_CAP_BITS);
       if (write_cfg_mdts) cfg_mdts_q <= merge(cfg_mdts_q, w_data_q, w_strb_q, CFG_MDTS_BITS);
-      if (write_cfg_arb) cfg_arb_q <= merge(cfg_arb_q, w_data_q, w_strb_q, CFG_ARB_BITS);
-      if (write_cfg_coal) cfg_coal_q <= merge(cfg_coal_q, w_data_q, w_strb_q, CFG_COAL_BITS);
       if (write_cfg_tick) cfg_tick_q <= merge(cfg_tick_q, w_data_q, w_strb_q, CFG_TICK_BITS);
       if (write_cfg_sgl) cfg_sgl_q <= merge(cfg_sgl_q, w_data_q, w_strb_q, CFG_SGL_BITS);
       for (int k = 0; k < int'(CD_WORDS); k++) begin
@@ -288,13 +284,7 @@ module sx_regs_fw
     fw_cfg_o.mdts = cfg_mdts_q[3:0];
     fw_cfg_o.cap_to = cfg_cap_q[7:0];
     fw_cfg_o.cap_dstrd = cfg_cap_q[9:8];
-    fw_cfg_o.arb_burst = cfg_arb_q[2:0];
-    fw_cfg_o.wrr_low = cfg_arb_q[15:8];
-    fw_cfg_o.wrr_medium = cfg_arb_q[23:16];
-    fw_cfg_o.wrr_high = cfg_arb_q[31:24];
-    fw_cfg_o.coal_enable = cfg_coal_q[0];
-    fw_cfg_o.coal_threshold = cfg_coal_q[15:8];
-    fw_cfg_o.coal_time = cfg_coal_q[23:16];
+    fw_cfg_o.fn = fn_cfg;
     fw_cfg_o.coal_tick = cfg_tick_q[15:0];
     for (int v = 0; v < int'(VECTORS); v++) begin
       fw_cfg_o.coal_disable[v] = iv_cd_q[v/32][v%32];
@@ -303,59 +293,59 @@ module sx_regs_fw
     fw_cfg_o.sgl_bucket_sc = cfg_sgl_q[15:8];
   end
 
-  // ENABLE HANDSHAKE
-  logic enable_acked_q;
-  logic enable_ack_q;
-  logic enable_request;
+  // FUNCTIONS
+  logic              fn_read_hit;
+  logic [      31:0] fn_read_data;
+  logic              pf_enable_request;
+  logic              pf_shutdown_request;
+  logic              pf_drain_request;
+  logic              vf_pending;
+  logic [ADDR_W-1:0] read_addr;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enable_acked_q <= 1'b0;
-      enable_ack_q   <= 1'b0;
-    end else begin
-      enable_ack_q <= write_ctrl && w_data_q[CTRL_ENABLE_ACK];
-      if (!cc_i.en) begin
-        enable_acked_q <= 1'b0;
-      end else if (write_ctrl && w_data_q[CTRL_ENABLE_ACK]) begin
-        enable_acked_q <= 1'b1;
-      end
-    end
-  end
+  sx_regs_fn #(
+      .CFG    (CFG),
+      .SOURCES(SOURCES)
+  ) u_fn (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .write_i              (write_fire),
+      .write_addr_i         (aw_addr_q),
+      .write_data_i         (w_data_q),
+      .write_strb_i         (w_strb_q),
+      .read_addr_i          (read_addr),
+      .read_hit_o           (fn_read_hit),
+      .read_data_o          (fn_read_data),
+      .write_slow_o         (write_slow),
+      .write_busy_o         (write_busy),
+      .write_enable_o       (write_enable),
+      .ctl_i                (ctl_i),
+      .cc_i                 (cc_i),
+      .csts_i               (csts_i),
+      .fw_flush_request_i   (fw_flush_request_i),
+      .fw_enable_ack_o      (fw_enable_ack_o),
+      .fw_drain_ack_o       (fw_drain_ack_o),
+      .fw_flush_ack_o       (fw_flush_ack_o),
+      .cfs_o                (cfs_o),
+      .fatal_o              (fatal_o),
+      .ev_valid_i           (ev_valid_i),
+      .ev_i                 (ev_i),
+      .fn_cfg_o             (fn_cfg),
+      .vector_fn_o          (vector_fn_o),
+      .vector_owned_o       (vector_owned_o),
+      .vector_reset_o       (vector_reset_o),
+      .pf_enable_request_o  (pf_enable_request),
+      .pf_shutdown_request_o(pf_shutdown_request),
+      .pf_drain_request_o   (pf_drain_request),
+      .vf_pending_o         (vf_pending)
+  );
 
-  assign enable_request  = cc_i.en && !csts_i.rdy && !enable_acked_q;
-  assign fw_enable_ack_o = enable_ack_q;
+  assign enable_fn_o = (F > 1 && aw_addr_q[ADDR_W-1:8] == 8'h04) ? SX_FN_W'(aw_addr_q[7:5]) : '0;
 
-  // DRAIN AND SHUTDOWN HANDSHAKES
-  // A drain request lasts from the rise of ctl.drain to the first FW_CTRL[1].
-  // The shutdown request comes from sx_ctl, which sees the acknowledgement a
-  // cycle late, so the pulse masks it in that cycle.
-  logic drain_ack_q;
-  logic flush_ack_q;
-  logic drain_acked_q;
-  logic drain_request;
-  logic shutdown_request;
+  // A clear of every function empties the queues shared by all of them. With
+  // one function that is every clear.
+  logic global_clear;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_ack_q   <= 1'b0;
-      flush_ack_q   <= 1'b0;
-      drain_acked_q <= 1'b0;
-    end else begin
-      drain_ack_q <= write_ctrl && w_data_q[CTRL_DRAIN_ACK];
-      flush_ack_q <= write_ctrl && w_data_q[CTRL_FLUSH_ACK];
-
-      if (!ctl_i.drain) begin
-        drain_acked_q <= 1'b0;
-      end else if (write_ctrl && w_data_q[CTRL_DRAIN_ACK]) begin
-        drain_acked_q <= 1'b1;
-      end
-    end
-  end
-
-  assign drain_request = ctl_i.drain && !drain_acked_q;
-  assign shutdown_request = fw_flush_request_i && !flush_ack_q;
-  assign fw_drain_ack_o = drain_ack_q;
-  assign fw_flush_ack_o = flush_ack_q;
+  assign global_clear = (F == 1) ? ctl_i.clear[0] : (ctl_i.all && (ctl_i.clear != '0));
 
   // MAILBOX POP
   logic mbx_pop_q;
@@ -405,7 +395,7 @@ module sx_regs_fw
   ) u_answer_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .flush_i    (ctl_i.clear),
+      .flush_i    (global_clear),
       .in_valid_i (write_fire && write_to_answer),
       .in_ready_o (answer_push_ready),
       .in_data_i  (answer_push),
@@ -423,7 +413,6 @@ module sx_regs_fw
   logic              read_fire;
   logic              ar_mailbox_q;
   logic              ar_waited_q;
-  logic [ADDR_W-1:0] read_addr;
   logic [      31:0] read_data;
   logic              read_event;
   logic              read_lost;
@@ -468,106 +457,31 @@ module sx_regs_fw
   end
 
   // EVENT QUEUE
-  // Every event of a cycle is taken while there is room, lower source first.
-  // Room is counted before a pop in the same cycle.
-  sx_event_t                  ev_mem_q   [EV_DEPTH];
-  logic      [  EV_PTR_W-1:0] ev_wptr_q;
-  logic      [  EV_PTR_W-1:0] ev_rptr_q;
-  logic      [EV_COUNT_W-1:0] ev_count_q;
-  logic                       ev_lost_q;
-  logic      [   SOURCES-1:0] ev_accept;
-  logic      [EV_COUNT_W-1:0] ev_rank    [ SOURCES];
-  logic      [EV_COUNT_W-1:0] ev_room;
-  logic      [EV_COUNT_W-1:0] ev_pushed;
-  logic                       ev_dropped;
-  logic                       ev_pop;
-  sx_event_t                  ev_head;
+  logic            ev_pending;
+  sx_event_t       ev_head;
+  logic      [3:0] ev_head_count;
+  logic      [3:0] ev_popped_count;
+  logic            ev_lost;
 
-  assign ev_room = ctl_i.clear ? EV_COUNT_W'(EV_DEPTH) : EV_COUNT_W'(EV_DEPTH) - ev_count_q;
-  assign ev_pop  = read_event && (ev_count_q != '0);
-  assign ev_head = ev_mem_q[ev_rptr_q];
-
-  always_comb begin
-    ev_pushed  = '0;
-    ev_dropped = 1'b0;
-    for (int s = 0; s < int'(SOURCES); s++) begin
-      ev_rank[s] = ev_pushed;
-      ev_accept[s] = ev_valid_i[s] && (ev_pushed < ev_room);
-      ev_dropped = ev_dropped || (ev_valid_i[s] && !ev_accept[s]);
-      ev_pushed = ev_pushed + EV_COUNT_W'(ev_accept[s]);
-    end
-  end
-
-  // A clear empties the queue before the events of its own cycle, which are
-  // kept, so no event is lost to a clear.
-  logic      [EV_PTR_W-1:0] ev_base;
-  logic      [ SOURCES-1:0] ev_target[EV_DEPTH];
-  sx_event_t                ev_write [EV_DEPTH];
-
-  assign ev_base = ctl_i.clear ? '0 : ev_wptr_q;
-
-  // Accepted sources have distinct ranks, so at most one source targets an
-  // entry and its event is picked with an AND-OR instead of a priority chain.
-  always_comb begin
-    for (int e = 0; e < int'(EV_DEPTH); e++) begin
-      ev_write[e] = '0;
-      for (int s = 0; s < int'(SOURCES); s++) begin
-        ev_target[e][s] = ev_accept[s] && (ev_base + EV_PTR_W'(ev_rank[s]) == EV_PTR_W'(e));
-        ev_write[e] = ev_write[e] | (ev_i[s] & {$bits(sx_event_t) {ev_target[e][s]}});
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < int'(EV_DEPTH); e++) begin
-      if (ev_target[e] != '0) begin
-        ev_mem_q[e] <= ev_write[e];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_wptr_q  <= '0;
-      ev_rptr_q  <= '0;
-      ev_count_q <= '0;
-      ev_lost_q  <= 1'b0;
-    end else if (ctl_i.clear) begin
-      ev_wptr_q  <= EV_PTR_W'(ev_pushed);
-      ev_rptr_q  <= '0;
-      ev_count_q <= ev_pushed;
-      ev_lost_q  <= ev_lost_i;
-    end else begin
-      ev_wptr_q  <= ev_wptr_q + EV_PTR_W'(ev_pushed);
-      ev_rptr_q  <= ev_rptr_q + EV_PTR_W'(ev_pop);
-      ev_count_q <= ev_count_q + ev_pushed - EV_COUNT_W'(ev_pop);
-      ev_lost_q  <= (ev_lost_q && !read_lost) || ev_dropped || ev_lost_i;
-    end
-  end
-
-  // FATAL ERRORS
-  logic fatal_q;
-  logic fatal_event;
-
-  always_comb begin
-    fatal_event = 1'b0;
-    for (int s = 0; s < int'(SOURCES); s++) begin
-      fatal_event = fatal_event || (ev_valid_i[s] && (ev_i[s].code inside {SX_EV_SQE_FETCH,
-          SX_EV_CQE_WRITE, SX_EV_MSIX_WRITE}));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fatal_q <= 1'b0;
-    end else if (ctl_i.clear) begin
-      fatal_q <= 1'b0;
-    end else if (fatal_event) begin
-      fatal_q <= 1'b1;
-    end
-  end
-
-  assign fatal_o = fatal_q;
+  sx_regs_event #(
+      .SOURCES(SOURCES),
+      .DEPTH  (EV_DEPTH),
+      .MERGE  (F > 1)
+  ) u_event (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear_i       (global_clear),
+      .ev_valid_i    (ev_valid_i),
+      .ev_i          (ev_i),
+      .ev_lost_i     (ev_lost_i),
+      .pop_i         (read_event),
+      .lost_read_i   (read_lost),
+      .pending_o     (ev_pending),
+      .head_o        (ev_head),
+      .head_count_o  (ev_head_count),
+      .popped_count_o(ev_popped_count),
+      .lost_o        (ev_lost)
+  );
 
   // STATUS AND INTERRUPT
   logic [31:0] status;
@@ -575,12 +489,13 @@ module sx_regs_fw
 
   always_comb begin
     status = '0;
-    status[0] = (ev_count_q != '0);
+    status[0] = ev_pending;
     status[1] = (mbx_count_i != '0);
-    status[2] = enable_request;
-    status[3] = shutdown_request;
+    status[2] = pf_enable_request;
+    status[3] = pf_shutdown_request;
     status[5:4] = mbx_count_i;
-    status[6] = drain_request;
+    status[6] = pf_drain_request;
+    status[7] = vf_pending;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -626,7 +541,7 @@ module sx_regs_fw
         count_q   <= '0;
         page_q    <= '0;
       end else begin
-        if (ctl_i.clear) begin
+        if (ctl_i.clear[0] || global_clear) begin
           enable_q <= 1'b0;
         end else if (write_ctrl_hmb) begin
           enable_q <= w_data_q[0];
@@ -665,8 +580,9 @@ module sx_regs_fw
 
   always_comb begin
     event_word = '0;
-    if (ev_count_q != '0) begin
+    if (ev_pending) begin
       event_word[31] = 1'b1;
+      if (F > 1) event_word[28+:SX_FN_W] = ev_head.fn;
       event_word[27:24] = ev_head.code;
       event_word[23] = ev_head.detail;
       event_word[16+:SX_QID_W] = ev_head.qid;
@@ -675,7 +591,7 @@ module sx_regs_fw
   end
 
   always_comb begin
-    read_data = hmb_read_data;
+    read_data = fn_read_hit ? fn_read_data : hmb_read_data;
     if (read_addr >= MBX_SQE && read_addr < MBX_SQE + 16'h40) begin
       read_data = mbx_rd_data_i;
     end
@@ -690,19 +606,18 @@ module sx_regs_fw
     case (read_addr)
       FW_STATUS: read_data = status;
       FW_IRQ_EN: read_data = irq_en_q;
-      FW_CC: read_data = cc_i;
       FW_EVENT: read_data = event_word;
-      FW_EVENT_LOST: read_data = {31'b0, ev_lost_q};
+      FW_EVENT_LOST: read_data = {31'b0, ev_lost};
+      FW_EVENT_COUNT: read_data = (F > 1) ? {28'b0, ev_popped_count} : '0;
       MBX_HEAD: begin
         read_data[31] = (mbx_count_i != '0);
+        if (F > 1) read_data[24+:SX_FN_W] = mbx_fn_i;
         read_data[16+:SLOT_W] = mbx_slot_i;
         read_data[1:0] = mbx_count_i;
       end
       MBX_DW0: read_data = dw0_q;
       CFG_CAP: read_data = cfg_cap_q;
       CFG_MDTS: read_data = cfg_mdts_q;
-      CFG_ARB: read_data = cfg_arb_q;
-      CFG_COAL: read_data = cfg_coal_q;
       CFG_TICK: read_data = cfg_tick_q;
       CFG_SGL: read_data = cfg_sgl_q;
       default: ;
@@ -723,8 +638,8 @@ module sx_regs_fw
   end
 
   logic unused_ctl;
-  assign unused_ctl = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, csts_i, ar_addr_q[1:0], aw_addr_q[1:0],
-      w_data_q[31:16+SLOT_W], w_data_q[15]};
+  assign unused_ctl = ^{ar_addr_q[1:0], aw_addr_q[1:0], w_data_q[31:16+SLOT_W], w_data_q[15],
+      ev_head_count, (F == 1) ? mbx_fn_i : '0};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -754,14 +669,6 @@ module sx_regs_fw
       r_valid_q && !fw_req_i.r_ready |=> r_valid_q && $stable(
       r_data_q
   ));
-
-  for (genvar e = 0; e < int'(EV_DEPTH); e++) begin : g_event_target_check
-    a_event_target_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ev_target[e]));
-  end
-
-  a_event_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(ev_count_q) <= EV_DEPTH);
 
   a_answer_room :
   assert property (@(posedge clk) disable iff (!rst_n)

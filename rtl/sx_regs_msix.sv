@@ -10,6 +10,11 @@ module sx_regs_msix
     input sx_pcie_t pcie_i,
     input sx_ctl_t  ctl_i,
 
+    // owner function of each vector, and a pulse for a vector that joins a range
+    input logic [CFG.msix_vectors-1:0][SX_FN_W-1:0] vector_fn_i,
+    input logic [CFG.msix_vectors-1:0]              vector_owned_i,
+    input logic [CFG.msix_vectors-1:0]              vector_reset_i,
+
     // host table writes
     input logic                                host_we_i,
     input logic [$clog2(CFG.msix_vectors)-1:0] host_wvector_i,
@@ -40,25 +45,22 @@ module sx_regs_msix
     input logic                                issued_valid_i,
     input logic [$clog2(CFG.msix_vectors)-1:0] issued_vector_i,
 
-    output logic idle_o
+    output logic [CFG.functions-1:0] fn_active_o,
+    output logic                     idle_o
 );
 
+  localparam int unsigned F = CFG.functions;
   localparam int unsigned VECTORS = CFG.msix_vectors;
   localparam int unsigned VEC_W = $clog2(VECTORS);
   localparam int unsigned TABLE_W = 96;  // address low, address high, data
   localparam int unsigned MSG_DEPTH = 1;
   localparam int unsigned MSG_COUNT_W = $clog2(MSG_DEPTH + 1);
 
-  // Vectors past 64 sit in flops beside the RAM, so the client's 65th vector
-  // does not double the macro depth.
-  localparam int unsigned RAM_VECTORS = (VECTORS > 64) ? 64 : VECTORS;
-  localparam int unsigned EXTRA_VECTORS = VECTORS - RAM_VECTORS;
-
   // A table of 256 to 1,023 bits is grown to 32 entries, the size from which
   // the RAM wrappers place a macro. It costs less than the flops.
-  localparam int unsigned TABLE_BITS = TABLE_W * RAM_VECTORS;
+  localparam int unsigned TABLE_BITS = TABLE_W * VECTORS;
   localparam int unsigned TABLE_DEPTH =
-      (TABLE_BITS >= 256 && TABLE_BITS < 1024 && RAM_VECTORS < 32) ? 32 : RAM_VECTORS;
+      (TABLE_BITS >= 256 && TABLE_BITS < 1024 && VECTORS < 32) ? 32 : VECTORS;
   localparam int unsigned TABLE_ADDR_W = (TABLE_DEPTH > 1) ? $clog2(TABLE_DEPTH) : 1;
 
   function automatic logic [VECTORS-1:0] lowest_set(input logic [VECTORS-1:0] bits);
@@ -75,19 +77,54 @@ module sx_regs_msix
     logic [VEC_W-1:0] vector;
   } queued_msg_t;
 
-  // FUNCTION STATE
+  // VECTOR STATE
   logic [VECTORS-1:0] mask_q;
   logic [VECTORS-1:0] pba_q;
   logic [VECTORS-1:0] granted_q;  // waiting for the table read
   logic [VECTORS-1:0] queued_q;  // granted and not yet issued on the host bus
-  logic [VECTORS-1:0] valid_q;  // table entry written since reset or FLR
-  logic               flr_clear;
+  logic [VECTORS-1:0] valid_q;  // table entry written since reset, FLR or joining a range
+
+  // OWNER FUNCTION
+  // Each vector takes the MSI-X enable, function mask, run, clear and FLR of
+  // its owner. A vector of no function is closed and never granted.
+  logic [      F-1:0] fn_open;
+  logic [      F-1:0] fn_flr;
+  logic [VECTORS-1:0] owner                                                               [F];
+  logic [VECTORS-1:0] function_open;
+  logic [VECTORS-1:0] vector_run;
+  logic [VECTORS-1:0] vector_clear;
+  logic [VECTORS-1:0] vector_flr;
+  logic [VECTORS-1:0] wipe;  // FLR of the owner, or the vector joins a range
+
+  // A PF FLR is a global drain and clears every function.
+  always_comb begin
+    for (int f = 0; f < int'(F); f++) begin
+      fn_open[f] = pcie_i.msix_en[f] && !pcie_i.msix_fmask[f];
+      fn_flr[f] = (ctl_i.clear[f] && ctl_i.flr[f]) ||
+          (F > 1 && ctl_i.all && ((ctl_i.clear & ctl_i.flr) != '0));
+    end
+    for (int v = 0; v < int'(VECTORS); v++) begin
+      function_open[v] = 1'b0;
+      vector_run[v] = 1'b0;
+      vector_clear[v] = 1'b0;
+      vector_flr[v] = 1'b0;
+      for (int f = 0; f < int'(F); f++) begin
+        owner[f][v] = vector_owned_i[v] && (F == 1 || 32'(vector_fn_i[v]) == f);
+        function_open[v] = function_open[v] || (owner[f][v] && fn_open[f]);
+        vector_run[v] = vector_run[v] || (owner[f][v] && ctl_i.run[f]);
+        vector_clear[v] = vector_clear[v] || (owner[f][v] && (ctl_i.clear[f] ||
+            (F > 1 && ctl_i.all && ctl_i.clear != '0)));
+        vector_flr[v] = vector_flr[v] || (owner[f][v] && fn_flr[f]);
+      end
+    end
+  end
+
+  assign wipe = vector_flr | vector_reset_i;
 
   // GRANT OR PEND
   logic               mask_write;
   logic [VECTORS-1:0] mask_write_hit;
   logic [VECTORS-1:0] mask_next;
-  logic               function_open;
   logic [VECTORS-1:0] open;
   logic [VECTORS-1:0] fire_hit;
   logic [VECTORS-1:0] fire_merge;
@@ -100,8 +137,6 @@ module sx_regs_msix
   logic [VECTORS-1:0] pba_next;
 
   assign mask_write = host_we_i && host_wword_i && host_wdword_i[1];
-  assign function_open = pcie_i.msix_en && !pcie_i.msix_fmask;
-  assign flr_clear = ctl_i.clear && ctl_i.flr;
 
   // A mask write lands before a fire in the same cycle, so the fire sees the new mask.
   always_comb begin
@@ -113,11 +148,11 @@ module sx_regs_msix
   end
 
   assign mask_next = (mask_q & ~mask_write_hit) | (mask_write_hit & {VECTORS{host_wdata_i[32]}});
-  assign open = ~mask_next & {VECTORS{function_open}};
+  assign open = ~mask_next & function_open;
 
   // Pending vectors leave one per cycle, lowest number first. An unmask write
   // or a fire on a pending open vector releases it at once as well.
-  assign pending_open = pba_q & open & {VECTORS{ctl_i.run}};
+  assign pending_open = pba_q & open & vector_run;
   assign release_pick = lowest_set(pending_open);
   assign release_now = pending_open & (release_pick | mask_write_hit | fire_hit);
 
@@ -125,34 +160,29 @@ module sx_regs_msix
   // and a fire is dropped. A drain drops every message, and after SHST 10b or
   // a disable nothing may be posted before the next enable, which must not
   // start with a message of the old one.
-  assign stopped_drop = pba_q & open & {VECTORS{!ctl_i.run}};
+  assign stopped_drop = pba_q & open & ~vector_run;
 
   // A fire on an open vector whose message is still queued rides on that message.
   // The issue report comes one cycle late, so a message taken by the host mux in
   // the cycle a CQE was reported still counts as queued and follows that CQE.
   assign fire_merge = fire_hit & open & queued_q;
-  assign grant = (fire_hit & open & ~fire_merge & {VECTORS{ctl_i.run}}) | release_now;
-  assign pba_next = (pba_q & ~release_now & ~stopped_drop) |
-      (fire_hit & ~open & {VECTORS{ctl_i.run}});
+  assign grant = (fire_hit & open & ~fire_merge & vector_run) | release_now;
+  assign pba_next = (pba_q & ~release_now & ~stopped_drop) | (fire_hit & ~open & vector_run);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_q   <= '1;
       pba_q    <= '0;
       queued_q <= '0;
-    end else if (flr_clear) begin
-      mask_q   <= '1;
-      pba_q    <= '0;
-      queued_q <= '0;
     end else begin
-      mask_q   <= mask_next;
-      pba_q    <= pba_next;
-      queued_q <= ctl_i.clear ? '0 : ((queued_q & ~issued_hit) | grant);
+      mask_q   <= mask_next | wipe;
+      pba_q    <= pba_next & ~wipe;
+      queued_q <= ((queued_q & ~issued_hit) | grant) & ~vector_clear & ~wipe;
     end
   end
 
   assign grant_o = grant;
-  assign queued_open_o = queued_q & ~mask_q & {VECTORS{function_open}};
+  assign queued_open_o = queued_q & ~mask_q & function_open;
 
   assign mask_o = mask_q;
   assign pba_o = pba_q;
@@ -163,6 +193,8 @@ module sx_regs_msix
   logic                   read_any;
   logic                   read_issue;
   logic                   read_in_flight_q;
+  logic [      VEC_W-1:0] read_vector_q;
+  logic                   read_dropped;
   logic                   msg_push_ready;
   logic [MSG_COUNT_W-1:0] msg_count;
 
@@ -182,21 +214,19 @@ module sx_regs_msix
   assign read_issue = read_any && !host_re_i &&
       ((32'(msg_count) + 32'(read_in_flight_q)) < MSG_DEPTH);
 
-  // A new grant in the cycle its earlier grant is read keeps the bit set.
+  // A new grant in the cycle its earlier grant is read keeps the bit set. An
+  // FLR drops the reads and messages of its function.
+  assign read_dropped = read_in_flight_q && vector_flr[read_vector_q];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       granted_q <= '0;
       read_in_flight_q <= 1'b0;
-    end else if (flr_clear) begin
-      granted_q <= '0;
-      read_in_flight_q <= 1'b0;
     end else begin
-      granted_q <= (granted_q & ~(read_pick &{VECTORS{read_issue}})) | grant;
-      read_in_flight_q <= read_issue;
+      granted_q <= ((granted_q & ~(read_pick &{VECTORS{read_issue}})) | grant) & ~wipe;
+      read_in_flight_q <= read_issue && !vector_flr[read_vector];
     end
   end
-
-  logic [VEC_W-1:0] read_vector_q;
 
   always_ff @(posedge clk) begin
     if (read_issue) begin
@@ -246,10 +276,12 @@ module sx_regs_msix
       valid_q <= '0;
       read_valid_q <= 1'b0;
     end else begin
-      if (flr_clear) begin
-        valid_q <= '0;
-      end else if (table_we) begin
-        valid_q[host_wvector_i] <= 1'b1;
+      for (int v = 0; v < int'(VECTORS); v++) begin
+        if (wipe[v]) begin
+          valid_q[v] <= 1'b0;
+        end else if (table_we && 32'(host_wvector_i) == v) begin
+          valid_q[v] <= 1'b1;
+        end
       end
       if (table_re) begin
         read_valid_q <= valid_q[table_raddr];
@@ -258,67 +290,28 @@ module sx_regs_msix
   end
 
   // A message read in the same cycle as a host write of that entry returns the old words.
-  logic [TABLE_W-1:0] ram_rdata;
-  logic ram_we;
-  logic ram_re;
-
-  assign ram_we = table_we && (32'(host_wvector_i) < RAM_VECTORS);
-  assign ram_re = table_re && (32'(table_raddr) < RAM_VECTORS);
-
   sx_ram_1r1w #(
       .WIDTH(TABLE_W),
       .DEPTH(TABLE_DEPTH)
   ) u_table (
       .clk    (clk),
-      .we_i   (ram_we),
+      .we_i   (table_we),
       .waddr_i(TABLE_ADDR_W'(host_wvector_i)),
       .wdata_i(table_wdata),
       .wmask_i(table_wmask),
-      .re_i   (ram_re),
+      .re_i   (table_re),
       .raddr_i(TABLE_ADDR_W'(table_raddr)),
-      .rdata_o(ram_rdata)
+      .rdata_o(table_rdata)
   );
-
-  // VECTORS IN FLOPS
-  // The read is registered like the RAM's, so these vectors keep the same
-  // latency and the same old-words rule.
-  if (EXTRA_VECTORS > 0) begin : g_extra
-    logic [TABLE_W-1:0] extra_q[EXTRA_VECTORS];
-    logic [TABLE_W-1:0] extra_rdata_q;
-    logic extra_read_q;  // last read went to these flops
-
-    always_ff @(posedge clk) begin
-      for (int e = 0; e < int'(EXTRA_VECTORS); e++) begin
-        if (table_we && 32'(host_wvector_i) == RAM_VECTORS + e) begin
-          extra_q[e] <= (extra_q[e] & ~table_wmask) | (table_wdata & table_wmask);
-        end
-      end
-      for (int e = 0; e < int'(EXTRA_VECTORS); e++) begin
-        if (table_re && 32'(table_raddr) == RAM_VECTORS + e) begin
-          extra_rdata_q <= extra_q[e];
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        extra_read_q <= 1'b0;
-      end else if (table_re) begin
-        extra_read_q <= !ram_re;
-      end
-    end
-
-    assign table_rdata = extra_read_q ? extra_rdata_q : ram_rdata;
-  end else begin : g_no_extra
-    assign table_rdata = ram_rdata;
-  end
 
   assign table_rdata_o = read_valid_q ? table_rdata : '0;
 
   // MESSAGE QUEUE
   queued_msg_t msg_push;
   queued_msg_t msg_head;
+  logic        msg_flush;
 
+  assign msg_push.msg.fn   = vector_fn_i[read_vector_q];
   assign msg_push.msg.addr = table_rdata_o[63:0];
   assign msg_push.msg.data = table_rdata_o[95:64];
   assign msg_push.vector   = read_vector_q;
@@ -329,8 +322,8 @@ module sx_regs_msix
   ) u_msg_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .flush_i    (flr_clear),
-      .in_valid_i (read_in_flight_q),
+      .flush_i    (msg_flush),
+      .in_valid_i (read_in_flight_q && !read_dropped),
       .in_ready_o (msg_push_ready),
       .in_data_i  (msg_push),
       .out_valid_o(msg_valid_o),
@@ -339,11 +332,27 @@ module sx_regs_msix
       .count_o    (msg_count)
   );
 
+  // The queue holds one message, so a flush never meets a push.
+  always_comb begin
+    msg_flush = 1'b0;
+    for (int f = 0; f < int'(F); f++) begin
+      if (fn_flr[f] && (F == 1 || 32'(msg_head.msg.fn) == f)) msg_flush = msg_valid_o;
+    end
+  end
+
   assign msg_o = msg_head.msg;
   assign msg_vector_o = msg_head.vector;
 
   // A release in this cycle's write already counts as busy.
   assign idle_o = (granted_q == '0) && !read_in_flight_q && !msg_valid_o && (pending_open == '0);
+
+  always_comb begin
+    for (int f = 0; f < int'(F); f++) begin
+      fn_active_o[f] = ((owner[f] & (granted_q | pending_open)) != '0) ||
+          (read_in_flight_q && owner[f][read_vector_q]) ||
+          (msg_valid_o && (F == 1 || 32'(msg_head.msg.fn) == f));
+    end
+  end
 
   logic unused_inputs;
   assign unused_inputs = ^{pcie_i.bus_master_en, pcie_i.mps, pcie_i.mrrs, pcie_i.flr_req,
@@ -355,7 +364,7 @@ module sx_regs_msix
   assert property (@(posedge clk) disable iff (!rst_n) (grant & mask_next) == '0);
 
   a_no_grant_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) !function_open |-> grant == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~function_open) == '0);
 
   a_merge_sets_no_pba :
   assert property (@(posedge clk) disable iff (!rst_n) (pba_next & fire_merge & ~pba_q) == '0);

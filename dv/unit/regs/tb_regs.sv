@@ -6,7 +6,12 @@ module tb_regs;
   localparam int unsigned VEC_W = $clog2(VECTORS);
   localparam int unsigned SOURCES = 6;
   localparam int unsigned QidLimit = 1 << SX_QID_W;
-  localparam int unsigned EventDepth = 8;
+  localparam int unsigned F = SX_FN;
+  localparam int unsigned FN_W = SX_FN_W;
+  localparam bit Merge = (F > 1);  // one waiting event per function and code
+  localparam int unsigned EventDepth = (F > 1) ? 16 : 8;
+  localparam int unsigned IoQueues = SX_CFG.io_queues;
+  localparam int unsigned PfVectors = (IoQueues + 1 < VECTORS) ? IoQueues + 1 : VECTORS;
   localparam longint WatchdogCycles = 300000;
 
   // Message address and data of vector v are made from v, so a message names its vector.
@@ -33,9 +38,23 @@ module tb_regs;
   logic                           fw_irq;
   sx_pcie_t                       pcie;
   sx_ctl_t                        ctl;
-  sx_csts_t                       csts;
+  sx_csts_t                       csts;  // the PF's, vf_csts for the others
+  sx_csts_t                       vf_csts[F];
+  sx_csts_t       [        F-1:0] csts_all;
+  sx_cc_t         [        F-1:0] cc_all;
   sx_cc_t                         cc;
   sx_fw_cfg_t                     fw_cfg;
+  logic           [        F-1:0] enable_ack_all;
+  logic           [        F-1:0] drain_ack_all;
+  logic           [        F-1:0] flush_ack_all;
+  logic           [        F-1:0] flush_request_all;
+  logic           [        F-1:0] vf_flush_request;
+  logic           [        F-1:0] fatal_all;  // CSTS.CFS
+  logic           [        F-1:0] stop_all;   // fatal error that drains
+  logic           [        F-1:0] fn_active;
+  logic           [     FN_W-1:0] mbx_fn;
+  logic [VECTORS-1:0][FN_W-1:0]   vector_fn;
+  logic           [  VECTORS-1:0] vector_reset;
   logic                           fw_enable_ack;
   logic                           fw_drain_ack;
   logic                           fw_flush_ack;
@@ -73,6 +92,19 @@ module tb_regs;
   logic                           fatal;
   logic                           idle;
 
+  always_comb begin
+    csts_all[0] = csts;
+    for (int f = 1; f < int'(F); f++) csts_all[f] = vf_csts[f];
+    flush_request_all = vf_flush_request;
+    flush_request_all[0] = fw_flush_request;
+  end
+
+  assign cc = cc_all[0];
+  assign fw_enable_ack = enable_ack_all[0];
+  assign fw_drain_ack = drain_ack_all[0];
+  assign fw_flush_ack = flush_ack_all[0];
+  assign fatal = fatal_all[0];
+
   sx_regs #(
       .CFG         (SX_CFG),
       .EVENT_SOURCES(SOURCES)
@@ -86,13 +118,13 @@ module tb_regs;
       .fw_irq_o          (fw_irq),
       .pcie_i            (pcie),
       .ctl_i             (ctl),
-      .csts_i            (csts),
-      .cc_o              (cc),
+      .csts_i            (csts_all),
+      .cc_o              (cc_all),
       .fw_cfg_o          (fw_cfg),
-      .fw_enable_ack_o   (fw_enable_ack),
-      .fw_drain_ack_o    (fw_drain_ack),
-      .fw_flush_ack_o    (fw_flush_ack),
-      .fw_flush_request_i(fw_flush_request),
+      .fw_enable_ack_o   (enable_ack_all),
+      .fw_drain_ack_o    (drain_ack_all),
+      .fw_flush_ack_o    (flush_ack_all),
+      .fw_flush_request_i(flush_request_all),
       .hmb_cfg_o         (hmb_cfg),
       .hmb_busy_i        (hmb_busy),
       .admin_sq_cfg_o    (admin_sq_cfg),
@@ -107,6 +139,7 @@ module tb_regs;
       .ev_lost_i         (1'b0),
       .mbx_count_i       (mbx_count),
       .mbx_slot_i        (mbx_slot),
+      .mbx_fn_i          (mbx_fn),
       .mbx_rd_index_o    (mbx_rd_index),
       .mbx_rd_data_i     (mbx_rd_data),
       .mbx_pop_o         (mbx_pop),
@@ -125,7 +158,11 @@ module tb_regs;
       .queued_open_o     (msix_queued_open),
       .issued_valid_i    (issued_valid),
       .issued_vector_i   (issued_vector),
-      .fatal_o           (fatal),
+      .vector_fn_o       (vector_fn),
+      .vector_reset_o    (vector_reset),
+      .cfs_o             (fatal_all),
+      .fatal_o           (stop_all),
+      .fn_active_o       (fn_active),
       .idle_o            (idle)
   );
 
@@ -158,7 +195,10 @@ module tb_regs;
     logic [2:0]  size;
     logic [1:0]  burst;
     logic [7:0]  id;
+    logic [FN_W-1:0] fn;
   } burst_t;
+
+  logic [FN_W-1:0] bar_fn = '0;  // function of the BAR0 accesses the tasks make
 
   typedef struct {
     logic [63:0] data;
@@ -208,6 +248,7 @@ module tb_regs;
           bar_req.aw.size = next.size;
           bar_req.aw.burst = next.burst;
           bar_req.aw.id = next.id;
+          bar_req.aw.user = next.fn;
         end
       end
 
@@ -240,6 +281,7 @@ module tb_regs;
           bar_req.ar.size = next.size;
           bar_req.ar.burst = next.burst;
           bar_req.ar.id = next.id;
+          bar_req.ar.user = next.fn;
         end
       end
 
@@ -281,10 +323,31 @@ module tb_regs;
   // REGISTER MODEL
   // Host-visible state as the NVMe register layout and the firmware map define it.
   logic [31:0] m_intm;
-  logic [31:0] m_cc;
+  logic [31:0] m_cc;  // the PF's controller registers, m_fn_* for the others
   logic [31:0] m_aqa;
   logic [63:0] m_asq;
   logic [63:0] m_acq;
+  logic [31:0] m_fn_cc[F];
+  logic [31:0] m_fn_aqa[F];
+  logic [63:0] m_fn_asq[F];
+  logic [63:0] m_fn_acq[F];
+
+  // Function resources, arbitration, coalescing and namespaces. The PF's
+  // FN_ARB and FN_COAL are CFG_ARB and CFG_COAL in m_fw.
+  logic [31:0] m_queues[F];
+  logic [31:0] m_vectors[F];
+  logic [31:0] m_fn_arb[F];
+  logic [31:0] m_fn_coal[F];
+  logic [31:0] m_fn_ns[F];
+  bit m_refused[F];
+  bit m_fn_enable_acked[F];
+  bit m_fn_drain_acked[F];
+  int m_owner[VECTORS];
+  bit m_owned[VECTORS];
+  logic [VECTORS-1:0] m_join_expected;  // vectors the last range write adds
+  logic [VECTORS-1:0] m_join_seen;  // and those reset so far
+  bit m_join_pending = 0;
+  logic [3:0] m_popped_count;
   logic [31:0] m_table_lo[VECTORS];
   logic [31:0] m_table_hi[VECTORS];
   logic [31:0] m_table_data[VECTORS];
@@ -298,6 +361,7 @@ module tb_regs;
   logic [31:0] m_fw_bits[int];
 
   typedef struct {
+    logic [FN_W-1:0] fn;
     logic [SX_QID_W-1:0] qid;
     logic [15:0] value;
     longint cycle;
@@ -306,9 +370,72 @@ module tb_regs;
   db_expect_t sq_expected[$];
   db_expect_t cq_expected[$];
   logic [31:0] event_expected[$];  // FW_EVENT words in queue order
+  int event_counts[$];  // events merged into each, up to 15
   bit event_lost_expected = 0;
 
   bit m_enable_acked = 0;
+
+  // The testbench drives csts and vf_csts and the model reads them at once
+  function automatic sx_csts_t csts_of(input int f);
+    return (f == 0) ? csts : vf_csts[f];
+  endfunction
+
+  function automatic logic [31:0] fn_cc(input int f);
+    return (f == 0) ? m_cc : m_fn_cc[f];
+  endfunction
+
+  function automatic int sq_base(input int f);
+    return (F == 1) ? 1 : int'(m_queues[f][6:0]);
+  endfunction
+
+  function automatic int sq_count(input int f);
+    return (F == 1) ? int'(IoQueues) : int'(m_queues[f][22:16]);
+  endfunction
+
+  function automatic int vec_base(input int f);
+    return (F == 1) ? 0 : int'(m_vectors[f][6:0]);
+  endfunction
+
+  function automatic int vec_count(input int f);
+    return (F == 1) ? int'(VECTORS) : int'(m_vectors[f][22:16]);
+  endfunction
+
+  function automatic logic [31:0] fn_arb(input int f);
+    return (f == 0) ? m_fw[32'h108] : m_fn_arb[f];
+  endfunction
+
+  function automatic logic [31:0] fn_coal(input int f);
+    return (f == 0) ? m_fw[32'h10C] : m_fn_coal[f];
+  endfunction
+
+  function automatic bit fn_flr(input int f);
+    return (ctl.clear[f] && ctl.flr[f]) || (F > 1 && ctl.all && ((ctl.clear & ctl.flr) != '0));
+  endfunction
+
+  function automatic bit vector_open_fn(input int v);
+    return m_owned[v] && pcie.msix_en[m_owner[v]] && !pcie.msix_fmask[m_owner[v]];
+  endfunction
+
+  function automatic bit vector_run(input int v);
+    return m_owned[v] && ctl.run[m_owner[v]];
+  endfunction
+
+  // FN_STATUS[4], [5] and [6]
+  function automatic bit fn_enable_request(input int f);
+    return fn_cc(f)[0] && !csts_of(f).rdy && !((f == 0) ? m_enable_acked : m_fn_enable_acked[f]);
+  endfunction
+
+  function automatic bit fn_drain_request(input int f);
+    return ctl.drain[f] && !((f == 0) ? m_drain_acked : m_fn_drain_acked[f]);
+  endfunction
+
+  function automatic logic [F-1:0] fn_pending();
+    logic [F-1:0] bits;
+    for (int f = 0; f < int'(F); f++) begin
+      bits[f] = fn_enable_request(f) || ((f == 0) ? fw_flush_request : vf_flush_request[f]) || fn_drain_request(f);
+    end
+    return bits;
+  endfunction
 
   function automatic logic [1:0] m_dstrd();
     return m_fw[32'h100][9:8];
@@ -341,7 +468,7 @@ module tb_regs;
     m_fw.delete();
     m_fw_bits.delete();
     m_fw[32'h004] = 0;
-    m_fw_bits[32'h004] = 32'h0000_004F;
+    m_fw_bits[32'h004] = (F > 1) ? 32'h0000_00CF : 32'h0000_004F;
     m_fw[32'h028] = 0;
     m_fw_bits[32'h028] = 32'hFFFF_FFFF;
     m_fw[32'h100] = 32'h0000_0014;
@@ -381,28 +508,53 @@ module tb_regs;
       m_fw[32'h208+16*n] = 0;
       m_fw_bits[32'h208+16*n] = 32'h0000_00F1;
     end
+    for (int f = 0; f < int'(F); f++) begin
+      m_fn_cc[f] = '0;
+      m_fn_aqa[f] = '0;
+      m_fn_asq[f] = '0;
+      m_fn_acq[f] = '0;
+      m_queues[f] = (f == 0) ? {9'b0, 7'(IoQueues), 16'h0001} : '0;
+      m_vectors[f] = (f == 0) ? {9'b0, 7'(PfVectors), 16'h0000} : '0;
+      m_fn_arb[f] = 32'h0000_0007;
+      m_fn_coal[f] = '0;
+      m_fn_ns[f] = (f == 0) ? 32'((1 << SX_CFG.namespaces) - 1) : '0;
+      m_refused[f] = 0;
+      m_fn_enable_acked[f] = 0;
+      m_fn_drain_acked[f] = 0;
+    end
+    for (int v = 0; v < int'(VECTORS); v++) begin
+      m_owner[v] = 0;
+      m_owned[v] = (F == 1) || (v < int'(PfVectors));
+    end
+    m_join_pending = 0;
+    m_popped_count = '0;
     sq_expected.delete();
     cq_expected.delete();
     event_expected.delete();
+    event_counts.delete();
     event_lost_expected = 0;
   endfunction
 
-  function automatic logic [63:0] m_bar_read(input logic [15:0] addr);
+  function automatic logic [63:0] m_bar_read(input logic [15:0] addr, input int f = 0);
     logic [15:0] word = {addr[15:3], 3'b000};
+    logic [31:0] intm = (f == 0) ? m_intm : 32'h0;
     if (word == 16'h0000) return m_cap();
-    if (word == 16'h0008) return {m_intm, 32'h0001_0400};
-    if (word == 16'h0010) return {m_cc, m_intm};
-    if (word == 16'h0018) return {32'(csts), 32'h0};
-    if (word == 16'h0020) return {m_aqa, 32'h0};
-    if (word == 16'h0028) return m_asq;
-    if (word == 16'h0030) return m_acq;
+    if (word == 16'h0008) return {intm, 32'h0001_0400};
+    if (word == 16'h0010) return {fn_cc(f), intm};
+    if (word == 16'h0018) return {32'(csts_of(f)), 32'h0};
+    if (word == 16'h0020) return {(f == 0) ? m_aqa : m_fn_aqa[f], 32'h0};
+    if (word == 16'h0028) return (f == 0) ? m_asq : m_fn_asq[f];
+    if (word == 16'h0030) return (f == 0) ? m_acq : m_fn_acq[f];
     if (word >= 16'h4000 && word < 16'h4000 + 16'(16 * VECTORS)) begin
-      int v = (int'(word) - 'h4000) / 16;
+      int local_v = (int'(word) - 'h4000) / 16;
+      int v = vec_base(f) + local_v;
+      if (local_v >= vec_count(f)) return 64'h0;
       if (word[3]) return {31'b0, m_mask[v], m_table_valid[v] ? m_table_data[v] : 32'h0};
       return m_table_valid[v] ? {m_table_hi[v], m_table_lo[v]} : 64'h0;
     end
     if (word >= 16'h6000 && word < 16'h6000 + 16'(8 * ((VECTORS + 63) / 64))) begin
-      logic [127:0] pba_wide = 128'(m_pba);
+      logic [127:0] pba_wide = '0;
+      for (int local_v = 0; local_v < vec_count(f); local_v++) pba_wide[local_v] = m_pba[vec_base(f)+local_v];
       return pba_wide[64*((int'(word)-'h6000)/8)+:64];
     end
     return 64'h0;
@@ -414,27 +566,28 @@ module tb_regs;
   bit mask_write_value;
   bit event_from_beat;
 
-  function automatic void m_write_dword(input logic [15:0] addr, input logic [31:0] value);
+  function automatic void m_write_dword(input logic [15:0] addr, input logic [31:0] value,
+                                       input int f = 0);
+    bit writable = !fn_cc(f)[0] && !csts_of(f).rdy;
     if (addr >= 16'h1000 && addr < 16'h4000) begin
       int offset = int'(addr) - 'h1000;
       int stride = 4 << m_dstrd();
       if (offset % stride == 0) begin
         int n = offset / stride;
+        int q = n / 2;
+        logic [3:0] code = (n % 2 == 0) ? SX_EV_SQ_DOORBELL : SX_EV_CQ_DOORBELL;
         db_expect_t entry;
-        entry.qid   = SX_QID_W'(n / 2);
+        entry.qid   = (q == 0) ? '0 : SX_QID_W'(sq_base(f) + q - 1);
+        entry.fn    = FN_W'(f);
         entry.value = value[15:0];
         entry.cycle = cycle;
-        if (n / 2 >= int'(QidLimit)) begin
+        if (q >= int'(QidLimit)) begin
           // No such queue, and the QID field cannot name it
-          m_push_event({
-                       1'b1,
-                       3'b0,
-                       (n % 2 == 0) ? SX_EV_SQ_DOORBELL : SX_EV_CQ_DOORBELL,
-                       1'b0,
-                       7'(SX_QID_W'('1)),
-                       value[15:0]
-                       });
-        end else if (ctl.run) begin
+          m_push_event({1'b1, 3'(f), code, 1'b0, 7'(SX_QID_W'('1)), value[15:0]});
+        end else if (F > 1 && q > sq_count(f)) begin
+          // Past the function's queues: the local number is reported
+          if (ctl.run[f]) m_push_event({1'b1, 3'(f), code, 1'b0, 7'(q), value[15:0]});
+        end else if (ctl.run[f]) begin
           if (n % 2 == 0) sq_expected.push_back(entry);
           else cq_expected.push_back(entry);
         end
@@ -442,7 +595,9 @@ module tb_regs;
       return;
     end
     if (addr >= 16'h4000 && addr < 16'h4000 + 16'(16 * VECTORS)) begin
-      int v = (int'(addr) - 'h4000) / 16;
+      int local_v = (int'(addr) - 'h4000) / 16;
+      int v = vec_base(f) + local_v;
+      if (local_v >= vec_count(f)) return;
       if (addr[3:2] != 2'd3 && !m_table_valid[v]) begin
         m_table_lo[v] = '0;
         m_table_hi[v] = '0;
@@ -462,20 +617,36 @@ module tb_regs;
       return;
     end
     case (addr)
-      16'h000C: m_intm = m_intm | value;
-      16'h0010: m_intm = m_intm & ~value;
+      16'h000C: if (f == 0) m_intm = m_intm | value;
+      16'h0010: if (f == 0) m_intm = m_intm & ~value;
       16'h0014: begin
         logic [31:0] next = value & 32'h00FF_FFF1;
-        if (next[13:11] > 3'd1) next[13:11] = m_cc[13:11];
-        m_cc = next;
+        if (next[13:11] > 3'd1) next[13:11] = fn_cc(f)[13:11];
+        if (f == 0) m_cc = next;
+        else m_fn_cc[f] = next;
       end
-      16'h0024: if (!m_cc[0] && !csts.rdy) m_aqa = value & 32'h0FFF_0FFF;
-      16'h0028: if (!m_cc[0] && !csts.rdy) m_asq[31:0] = value & 32'hFFFF_F000;
-      16'h002C: if (!m_cc[0] && !csts.rdy) m_asq[63:32] = value;
-      16'h0030: if (!m_cc[0] && !csts.rdy) m_acq[31:0] = value & 32'hFFFF_F000;
-      16'h0034: if (!m_cc[0] && !csts.rdy) m_acq[63:32] = value;
-      default:  ;
+      default: ;
     endcase
+    if (!writable) return;
+    if (f == 0) begin
+      case (addr)
+        16'h0024: m_aqa = value & 32'h0FFF_0FFF;
+        16'h0028: m_asq[31:0] = value & 32'hFFFF_F000;
+        16'h002C: m_asq[63:32] = value;
+        16'h0030: m_acq[31:0] = value & 32'hFFFF_F000;
+        16'h0034: m_acq[63:32] = value;
+        default:  ;
+      endcase
+    end else begin
+      case (addr)
+        16'h0024: m_fn_aqa[f] = value & 32'h0FFF_0FFF;
+        16'h0028: m_fn_asq[f][31:0] = value & 32'hFFFF_F000;
+        16'h002C: m_fn_asq[f][63:32] = value;
+        16'h0030: m_fn_acq[f][31:0] = value & 32'hFFFF_F000;
+        16'h0034: m_fn_acq[f][63:32] = value;
+        default:  ;
+      endcase
+    end
   endfunction
 
   // Write beats as the model sees them, with its own burst address count
@@ -493,10 +664,10 @@ module tb_regs;
     for (int h = 0; h < 2; h++) begin
       logic [3:0] nibble = strb[4*h+:4];
       if (nibble == 4'hF) begin
-        m_write_dword({addr[15:3], 3'b000} + 16'(4 * h), data[32*h+:32]);
+        m_write_dword({addr[15:3], 3'b000} + 16'(4 * h), data[32*h+:32], int'(head.fn));
       end else if (nibble != 4'h0 && !event_from_beat) begin
         event_from_beat = 1;
-        m_push_event({1'b1, 3'b0, SX_EV_BAR_ACCESS, 1'b0, 7'd0, addr[15:3], 3'b000});
+        m_push_event({1'b1, 3'(head.fn), SX_EV_BAR_ACCESS, 1'b0, 7'd0, addr[15:3], 3'b000});
       end
     end
     model_beat++;
@@ -506,9 +677,22 @@ module tb_regs;
     end
   endfunction
 
+  // With one waiting event per function and code, a later one only counts
   function automatic void m_push_event(input logic [31:0] word);
-    if (event_expected.size() < EventDepth) event_expected.push_back(word);
-    else event_lost_expected = 1;
+    if (Merge) begin
+      foreach (event_expected[i]) begin
+        if (event_expected[i][30:24] == word[30:24]) begin
+          if (event_counts[i] < 15) event_counts[i]++;
+          return;
+        end
+      end
+    end
+    if (event_expected.size() < EventDepth) begin
+      event_expected.push_back(word);
+      event_counts.push_back(0);
+    end else begin
+      event_lost_expected = 1;
+    end
   endfunction
 
   // MSI-X MODEL
@@ -529,41 +713,70 @@ module tb_regs;
   logic [VECTORS-1:0] m_last_grant;
   logic [VECTORS-1:0] m_last_release;
 
+  logic [F-1:0] m_last_active;  // fn_active_o as the model sees it before the step
+
+  // A function is active with a grant not yet read, a vector about to be
+  // released, or a message read and not yet taken
+  function automatic logic [F-1:0] m_active();
+    logic [F-1:0] active = '0;
+    for (int v = 0; v < int'(VECTORS); v++) begin
+      bit masked = (mask_write_next && mask_write_vector == v) ? mask_write_value : m_mask[v];
+      bit pending_open = m_pba[v] && !masked && vector_open_fn(v) && vector_run(v);
+      if (m_owned[v] && (m_granted[v] || pending_open)) active[m_owner[v]] = 1'b1;
+    end
+    foreach (m_read_queue[i]) active[m_owner[m_read_queue[i]]] = 1'b1;
+    return active;
+  endfunction
+
   function automatic void m_msix_step();
     logic [VECTORS-1:0] mask_next = m_mask;
     logic [VECTORS-1:0] written = '0;
     logic [VECTORS-1:0] fired = '0;
     logic [VECTORS-1:0] open;
+    logic [VECTORS-1:0] run;
     logic [VECTORS-1:0] pending_open;
     logic [VECTORS-1:0] released;
     logic [VECTORS-1:0] granted;
+    logic [VECTORS-1:0] wipe = '0;
+    logic [VECTORS-1:0] cleared = '0;
     if (mask_write_next) begin
       mask_next[mask_write_vector] = mask_write_value;
       if (!mask_write_value) written[mask_write_vector] = 1'b1;
     end
     if (fire_valid) fired[fire_vector] = 1'b1;
-    open = ~mask_next & {VECTORS{pcie.msix_en && !pcie.msix_fmask}};
-    pending_open = m_pba & open & {VECTORS{ctl.run}};
+    for (int v = 0; v < int'(VECTORS); v++) begin
+      open[v] = !mask_next[v] && vector_open_fn(v);
+      run[v] = vector_run(v);
+      if (m_owned[v] && fn_flr(m_owner[v])) wipe[v] = 1'b1;
+      if (m_owned[v] && ctl.clear[m_owner[v]]) cleared[v] = 1'b1;
+    end
+    pending_open = m_pba & open & run;
     released = pending_open & (lowest(pending_open) | fired | written);
-    granted = (fired & open & ~m_queued & {VECTORS{ctl.run}}) | released;
+    granted = (fired & open & ~m_queued & run) | released;
     if ((fired & open & m_queued) != '0) merges++;
     m_last_grant = granted;
     m_last_release = released;
 
+    // A vector joining a range is reset in the cycle of the reset pulse
+    if (vector_reset != '0) begin
+      wipe = wipe | vector_reset;
+      m_join_seen = m_join_seen | vector_reset;
+    end
+
     // In a drain, after SHST reads 10b and while disabled, nothing is sent or
     // pended. A vector released then loses its PBA bit and its message.
-    m_pba = (m_pba & ~released & ~(open & {VECTORS{!ctl.run}})) | (fired & ~open & {VECTORS{ctl.run}});
+    m_pba = (m_pba & ~released & ~(open & ~run)) | (fired & ~open & run);
     m_mask = mask_next;
     m_granted = m_granted | granted;
     if (issued_valid) m_queued[issued_vector] = 1'b0;
-    m_queued = m_queued | granted;
-    if (ctl.clear) m_queued = '0;
-    if (ctl.clear && ctl.flr) begin
-      m_mask = '1;
-      m_pba = '0;
-      m_queued = '0;
-      m_granted = '0;
-      m_table_valid = '0;
+    m_queued = (m_queued | granted) & ~cleared;
+    m_mask = m_mask | wipe;
+    m_pba = m_pba & ~wipe;
+    m_queued = m_queued & ~wipe;
+    m_granted = m_granted & ~wipe;
+    m_table_valid = m_table_valid & ~wipe;
+    for (int i = m_read_queue.size() - 1; i >= 0; i--) begin
+      if (m_owned[m_read_queue[i]] && fn_flr(m_owner[m_read_queue[i]])) m_read_queue.delete(i);
     end
     for (int v = 0; v < int'(VECTORS); v++) begin
       if (granted[v]) begin
@@ -590,12 +803,19 @@ module tb_regs;
       if (u_dut.u_msix.granted_q !== m_granted) begin
         fail($sformatf("granted bits %h, model %h", u_dut.u_msix.granted_q, m_granted));
       end
-      if (msix_queued_open !== (m_queued & ~m_mask & {VECTORS{pcie.msix_en && !pcie.msix_fmask}})) begin
-        fail("queued_open_o differs from the model");
+      begin
+        logic [VECTORS-1:0] expected_open;
+        for (int v = 0; v < int'(VECTORS); v++) begin
+          expected_open[v] = m_queued[v] && !m_mask[v] && vector_open_fn(v);
+        end
+        if (msix_queued_open !== expected_open) fail("queued_open_o differs from the model");
       end
+
       if (u_dut.u_msix.queued_q !== m_queued) begin
         fail($sformatf("queued bits %h, model %h", u_dut.u_msix.queued_q, m_queued));
       end
+
+      m_last_active = m_active();
 
       // A table read clears the granted bit of its vector. A grant in the same
       // cycle sets it again.
@@ -613,6 +833,9 @@ module tb_regs;
         end else begin
           if (msg.addr != {m_table_hi[v], m_table_lo[v]}) begin
             fail($sformatf("vector %0d message address %h", v, msg.addr));
+          end
+          if (F > 1 && int'(msg.fn) != m_owner[v]) begin
+            fail($sformatf("vector %0d message of function %0d, owner %0d", v, msg.fn, m_owner[v]));
           end
           if (m_read_queue.size() == 0) begin
             fail($sformatf("vector %0d message with no table read", v));
@@ -632,7 +855,14 @@ module tb_regs;
         end
       end
 
+      if (vector_reset != '0 && (!m_join_pending || (vector_reset & ~m_join_expected) != '0 ||
+                                 (vector_reset & m_join_seen) != '0)) begin
+        fail($sformatf("vector_reset_o %h, expected among %h and not %h", vector_reset,
+                       m_join_pending ? m_join_expected : '0, m_join_seen));
+      end
       m_msix_step();
+      if (fn_active !== m_last_active)
+        fail($sformatf("fn_active_o %b, model %b", fn_active, m_last_active));
       if (msix_grant !== m_last_grant)
         fail($sformatf("grant_o %h, model %h", msix_grant, m_last_grant));
       if (m_last_release != '0 && idle) fail($sformatf("idle_o high while vectors %h leave the PBA", m_last_release));
@@ -641,7 +871,7 @@ module tb_regs;
       if (aw_fire)
         model_aw.push_back('{bar_req.aw.addr, bar_req.aw.len,
                            (bar_req.aw.size > 3) ? 3'd3 : bar_req.aw.size, bar_req.aw.burst,
-                           bar_req.aw.id});
+                           bar_req.aw.id, bar_req.aw.user});
       if (w_fire) begin
         if (model_aw.size() == 0) fail("W beat before its AW in the model");
         else m_write_beat(bar_req.w.data, bar_req.w.strb);
@@ -662,11 +892,14 @@ module tb_regs;
           fail($sformatf("unexpected SQ doorbell qid %0d value %0d", sq_db.qid, sq_db.value));
         end else begin
           automatic db_expect_t entry = sq_expected.pop_front();
-          if (sq_db.qid != entry.qid || sq_db.value != entry.value) begin
+          if (sq_db.qid != entry.qid || sq_db.value != entry.value ||
+              (F > 1 && sq_db.fn != entry.fn)) begin
             fail($sformatf(
-                 "SQ doorbell qid %0d value %0d, expected qid %0d value %0d",
+                 "SQ doorbell fn %0d qid %0d value %0d, expected fn %0d qid %0d value %0d",
+                 sq_db.fn,
                  sq_db.qid,
                  sq_db.value,
+                 entry.fn,
                  entry.qid,
                  entry.value
                  ));
@@ -680,11 +913,14 @@ module tb_regs;
           fail($sformatf("unexpected CQ doorbell qid %0d value %0d", cq_db.qid, cq_db.value));
         end else begin
           automatic db_expect_t entry = cq_expected.pop_front();
-          if (cq_db.qid != entry.qid || cq_db.value != entry.value) begin
+          if (cq_db.qid != entry.qid || cq_db.value != entry.value ||
+              (F > 1 && cq_db.fn != entry.fn)) begin
             fail($sformatf(
-                 "CQ doorbell qid %0d value %0d, expected qid %0d value %0d",
+                 "CQ doorbell fn %0d qid %0d value %0d, expected fn %0d qid %0d value %0d",
+                 cq_db.fn,
                  cq_db.qid,
                  cq_db.value,
+                 entry.fn,
                  entry.qid,
                  entry.value
                  ));
@@ -743,6 +979,7 @@ module tb_regs;
     head.size = size;
     head.burst = burst;
     head.id = 8'(next_id++);
+    head.fn = bar_fn;
     b_expected.push_back(head.id);
     aw_queue.push_back(head);
     foreach (data[i]) begin
@@ -788,12 +1025,13 @@ module tb_regs;
     head.size = size;
     head.burst = 2'b01;
     head.id = 8'(next_id++);
+    head.fn = bar_fn;
     r_seen.delete();
     ar_queue.push_back(head);
     while (r_seen.size() < int'(len) + 1) @(posedge clk);
     for (int i = 0; i <= int'(len); i++) begin
       logic [15:0] beat_addr = (i == 0) ? addr : (addr & ~16'(step - 1)) + 16'(step * i);
-      logic [63:0] expected = m_bar_read(beat_addr);
+      logic [63:0] expected = m_bar_read(beat_addr, int'(head.fn));
       logic [63:0] lanes = '1;
       if (step == 4) lanes = beat_addr[2] ? 64'hFFFF_FFFF_0000_0000 : 64'h0000_0000_FFFF_FFFF;
       if (r_seen[i].id != head.id) fail($sformatf("%s: R id %0h", what, r_seen[i].id));
@@ -867,9 +1105,81 @@ module tb_regs;
   endtask
 
   // Firmware register model write, from the map's field list
+  function automatic logic [31:0] strobe_merge(input logic [31:0] old, input logic [31:0] data,
+                                               input logic [3:0] strb, input logic [31:0] bits);
+    logic [31:0] bytes = '0;
+    for (int b = 0; b < 4; b++) if (strb[b]) bytes[8*b+:8] = 8'hFF;
+    return ((old & ~bytes) | (data & bytes)) & bits;
+  endfunction
+
+  // A resource write is refused while its function is enabled, past the pool
+  // or over another function's range. A count of zero is an empty range.
+  function automatic bit range_refused(input int f, input bit vectors, input logic [31:0] range);
+    int first = int'(range[6:0]);
+    int count = int'(range[22:16]);
+    if (fn_cc(f)[0] || csts_of(f).rdy) return 1;
+    if (count == 0) return 0;
+    if (vectors ? (first + count > int'(VECTORS)) : (first < 1 || first + count - 1 > int'(IoQueues)))
+      return 1;
+    for (int g = 0; g < int'(F); g++) begin
+      logic [31:0] other = vectors ? m_vectors[g] : m_queues[g];
+      int other_first = int'(other[6:0]);
+      int other_count = int'(other[22:16]);
+      if (g != f && other_count != 0 && first < other_first + other_count &&
+          other_first < first + count)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void m_fn_write(input int f, input int register, input logic [31:0] data,
+                                     input logic [3:0] strb);
+    case (register)
+      2: begin
+        logic [31:0] range = strobe_merge(m_queues[f], data, strb, 32'h007F_007F);
+        m_refused[f] = range_refused(f, 0, range);
+        if (!m_refused[f]) m_queues[f] = range;
+      end
+      3: begin
+        logic [31:0] range = strobe_merge(m_vectors[f], data, strb, 32'h007F_007F);
+        m_refused[f] = range_refused(f, 1, range);
+        if (!m_refused[f]) begin
+          m_join_expected = '0;
+          for (int v = 0; v < int'(VECTORS); v++) begin
+            bit inside_range = v >= int'(range[6:0]) && v < int'(range[6:0]) + int'(range[22:16]);
+            if (inside_range && !(m_owned[v] && m_owner[v] == f)) m_join_expected[v] = 1'b1;
+            if (inside_range) begin
+              m_owned[v] = 1;
+              m_owner[v] = f;
+            end else if (m_owned[v] && m_owner[v] == f) begin
+              m_owned[v] = 0;
+            end
+          end
+          m_join_pending = (m_join_expected != '0);
+          m_join_seen = '0;
+          m_vectors[f] = range;
+        end
+      end
+      4: begin
+        if (f == 0) m_fw[32'h108] = strobe_merge(m_fw[32'h108], data, strb, 32'hFFFF_FF07);
+        else m_fn_arb[f] = strobe_merge(m_fn_arb[f], data, strb, 32'hFFFF_FF07);
+      end
+      5: begin
+        if (f == 0) m_fw[32'h10C] = strobe_merge(m_fw[32'h10C], data, strb, 32'h00FF_FF01);
+        else m_fn_coal[f] = strobe_merge(m_fn_coal[f], data, strb, 32'h00FF_FF01);
+      end
+      6: m_fn_ns[f] = strobe_merge(m_fn_ns[f], data, strb, 32'((1 << SX_CFG.namespaces) - 1));
+      default: ;
+    endcase
+  endfunction
+
   function automatic void m_fw_write(input logic [15:0] addr, input logic [31:0] data,
                                      input logic [3:0] strb);
     int key = int'({addr[15:2], 2'b00});
+    if (F > 1 && key >= 'h400 && key < 'h400 + 32 * int'(F)) begin
+      m_fn_write((key - 'h400) / 32, ((key - 'h400) % 32) / 4, data, strb);
+      return;
+    end
     if (key >= 'h184 && key <= 'h190 && (m_fw[32'h180][0] || hmb_busy)) return;
     if (key == 'h180 && !strb[0]) return;
     if (m_fw.exists(key)) begin
@@ -883,28 +1193,62 @@ module tb_regs;
     logic [31:0] value = '0;
     value[0]   = (event_expected.size() != 0);
     value[1]   = (mbx_count != 0);
-    value[2]   = m_cc[0] && !csts.rdy && !m_enable_acked;
+    value[2]   = fn_enable_request(0);
     value[3]   = fw_flush_request;
     value[5:4] = mbx_count;
-    value[6]   = ctl.drain && !m_drain_acked;
+    value[6]   = ctl.drain[0] && !m_drain_acked;
+    value[7]   = (F > 1) && ((fn_pending() >> 1) != '0);
     return value;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && ctl.clear && m_fw.exists('h180)) m_fw['h180] = 0;
+    if (rst_n && ctl.clear[0] && m_fw.exists('h180)) m_fw['h180] = 0;
     if (!m_cc[0]) m_enable_acked = 0;
-    if (!ctl.drain) m_drain_acked = 0;
+    if (!ctl.drain[0]) m_drain_acked = 0;
+    for (int f = 1; f < int'(F); f++) begin
+      if (!m_fn_cc[f][0]) m_fn_enable_acked[f] = 0;
+      if (!ctl.drain[f]) m_fn_drain_acked[f] = 0;
+    end
   end
+
+  function automatic logic [31:0] m_fn_status(input int f);
+    logic [31:0] value = '0;
+    value[0] = csts_of(f).rdy;
+    value[1] = csts_of(f).cfs;
+    value[3:2] = csts_of(f).shst;
+    value[4] = fn_enable_request(f);
+    value[5] = (f == 0) ? fw_flush_request : vf_flush_request[f];
+    value[6] = fn_drain_request(f);
+    value[7] = m_refused[f];
+    value[8] = fn_cc(f)[0];
+    return value;
+  endfunction
+
+  function automatic logic [31:0] m_fn_read(input int f, input int register);
+    case (register)
+      0: return m_fn_status(f);
+      2: return m_queues[f];
+      3: return m_vectors[f];
+      4: return fn_arb(f);
+      5: return fn_coal(f);
+      6: return m_fn_ns[f];
+      7: return fn_cc(f);
+      default: return 32'h0;
+    endcase
+  endfunction
 
   function automatic logic [31:0] m_fw_read(input logic [15:0] addr);
     int key = int'({addr[15:2], 2'b00});
     if (key == 'h180 && m_fw.exists(key)) return m_fw[key] | {30'b0, hmb_busy, 1'b0};
     if (m_fw.exists(key)) return m_fw[key];
+    if (F > 1 && key >= 'h400 && key < 'h400 + 32 * int'(F)) return m_fn_read((key - 'h400) / 32, ((key - 'h400) % 32) / 4);
     case (key)
       'h000:   return m_fw_status();
       'h00C:   return m_cc;
       'h014:   return {31'b0, event_lost_expected};
-      'h020:   return {mbx_count != 0, 7'b0, 8'(mbx_slot), 14'b0, mbx_count};
+      'h018:   return (F > 1) ? 32'(fn_pending()) : 32'h0;
+      'h01C:   return (F > 1) ? 32'(m_popped_count) : 32'h0;
+      'h020:   return {mbx_count != 0, 4'b0, (F > 1) ? 3'(mbx_fn) : 3'b0, 8'(mbx_slot), 14'b0, mbx_count};
       default: ;
     endcase
     if (key >= 'h40 && key < 'h80) return 32'h5A00_0000 + 32'((key - 'h40) / 4) * 32'h0001_0203;
@@ -921,13 +1265,23 @@ module tb_regs;
     if (fw_cfg.mdts !== m_fw[32'h104][3:0]) fail({what, ": mdts"});
     if (fw_cfg.cap_to !== m_fw[32'h100][7:0]) fail({what, ": cap_to"});
     if (fw_cfg.cap_dstrd !== m_fw[32'h100][9:8]) fail({what, ": cap_dstrd"});
-    if (fw_cfg.arb_burst !== m_fw[32'h108][2:0]) fail({what, ": arb_burst"});
-    if (fw_cfg.wrr_low !== m_fw[32'h108][15:8]) fail({what, ": wrr_low"});
-    if (fw_cfg.wrr_medium !== m_fw[32'h108][23:16]) fail({what, ": wrr_medium"});
-    if (fw_cfg.wrr_high !== m_fw[32'h108][31:24]) fail({what, ": wrr_high"});
-    if (fw_cfg.coal_enable !== m_fw[32'h10C][0]) fail({what, ": coal_enable"});
-    if (fw_cfg.coal_threshold !== m_fw[32'h10C][15:8]) fail({what, ": coal_threshold"});
-    if (fw_cfg.coal_time !== m_fw[32'h10C][23:16]) fail({what, ": coal_time"});
+    for (int f = 0; f < int'(F); f++) begin
+      logic [31:0] arb = fn_arb(f);
+      logic [31:0] coal = fn_coal(f);
+      if (fw_cfg.fn[f].arb_burst !== arb[2:0]) fail($sformatf("%s: fn %0d arb_burst", what, f));
+      if (fw_cfg.fn[f].wrr_low !== arb[15:8]) fail($sformatf("%s: fn %0d wrr_low", what, f));
+      if (fw_cfg.fn[f].wrr_medium !== arb[23:16]) fail($sformatf("%s: fn %0d wrr_medium", what, f));
+      if (fw_cfg.fn[f].wrr_high !== arb[31:24]) fail($sformatf("%s: fn %0d wrr_high", what, f));
+      if (fw_cfg.fn[f].coal_enable !== coal[0]) fail($sformatf("%s: fn %0d coal_enable", what, f));
+      if (fw_cfg.fn[f].coal_threshold !== coal[15:8]) fail($sformatf("%s: fn %0d coal_threshold", what, f));
+      if (fw_cfg.fn[f].coal_time !== coal[23:16]) fail($sformatf("%s: fn %0d coal_time", what, f));
+      if (int'(fw_cfg.fn[f].sq_base) != sq_base(f) || int'(fw_cfg.fn[f].sq_count) != sq_count(f))
+        fail($sformatf("%s: fn %0d queue range %0d, %0d", what, f, fw_cfg.fn[f].sq_base, fw_cfg.fn[f].sq_count));
+      if (int'(fw_cfg.fn[f].vec_base) != vec_base(f) || int'(fw_cfg.fn[f].vec_count) != vec_count(f))
+        fail($sformatf("%s: fn %0d vector range %0d, %0d", what, f, fw_cfg.fn[f].vec_base, fw_cfg.fn[f].vec_count));
+      if (fw_cfg.fn[f].ns_attach !== ((F == 1) ? '1 : m_fn_ns[f][SX_CFG.namespaces-1:0]))
+        fail($sformatf("%s: fn %0d namespaces", what, f));
+    end
     if (fw_cfg.coal_tick !== m_fw[32'h110][15:0]) fail({what, ": coal_tick"});
     if (fw_cfg.sgl_zero_sc !== m_fw[32'h114][7:0]) fail({what, ": sgl_zero_sc"});
     if (fw_cfg.sgl_bucket_sc !== m_fw[32'h114][15:8]) fail({what, ": sgl_bucket_sc"});
@@ -957,8 +1311,11 @@ module tb_regs;
     fw_check(16'h014, 32'h0, {what, ": FW_EVENT_LOST after read"});
     while (event_expected.size() != 0) begin
       logic [31:0] expected = event_expected.pop_front();
+      int count = event_counts.pop_front();
       fw_read(16'h010, data);
       if (data !== expected) fail($sformatf("%s: FW_EVENT %h expected %h", what, data, expected));
+      m_popped_count = 4'(count);
+      if (F > 1) fw_check(16'h01C, 32'(count), {what, ": FW_EVENT_COUNT"});
     end
     fw_check(16'h010, 32'h0, {what, ": FW_EVENT empty"});
   endtask
@@ -981,6 +1338,7 @@ module tb_regs;
     end
   endtask
 
+  `include "tb_regs_fn_tests.svh"
   `include "tb_regs_tests.svh"
 
 endmodule

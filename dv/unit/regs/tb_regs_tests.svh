@@ -16,11 +16,44 @@ task automatic fire(input int v);
   fire_valid = 1'b0;
 endtask
 
+// A clear of every function, which empties the queues they share
 task automatic pulse_clear();
   @(negedge clk);
-  ctl.clear = 1'b1;
+  ctl.clear = '1;
+  ctl.all = (F > 1);
   @(negedge clk);
-  ctl.clear = 1'b0;
+  ctl.clear = '0;
+  ctl.all = 1'b0;
+endtask
+
+int expected_enable_acks = 0;
+
+// The admin queues reach admin_sq_cfg_o and admin_cq_cfg_o for ctl.start,
+// which follows an enable acknowledgement one cycle after its pulse.
+task automatic check_admin_start(input int f, input string what);
+  logic [31:0] aqa = (f == 0) ? m_aqa : m_fn_aqa[f];
+  logic [63:0] asq = (f == 0) ? m_asq : m_fn_asq[f];
+  logic [63:0] acq = (f == 0) ? m_acq : m_fn_acq[f];
+  fw_wr((f == 0) ? 16'h008 : 16'h404 + 16'(32 * f), 32'h1);
+  if (f == 0) begin
+    m_enable_acked = m_cc[0];
+    expected_enable_acks++;
+  end else begin
+    m_fn_enable_acked[f] = m_fn_cc[f][0];
+  end
+  @(negedge clk);
+  ctl.start = F'(1) << f;
+  #1;
+  if ((F > 1 && int'(admin_sq_cfg.fn) != f) || admin_sq_cfg.qid !== '0 || admin_sq_cfg.create !== 1'b1 ||
+      admin_sq_cfg.base !== asq[SX_HADDR_W-1:12] || admin_sq_cfg.size !== aqa[11:0] ||
+      admin_sq_cfg.cqid !== '0 || admin_sq_cfg.vector !== '0 || admin_sq_cfg.ien !== 1'b1)
+    fail($sformatf("%s: admin SQ configuration of function %0d: %p", what, f, admin_sq_cfg));
+  if ((F > 1 && int'(admin_cq_cfg.fn) != f) || admin_cq_cfg.qid !== '0 || admin_cq_cfg.create !== 1'b1 ||
+      admin_cq_cfg.base !== acq[SX_HADDR_W-1:12] || admin_cq_cfg.size !== aqa[27:16] ||
+      int'(admin_cq_cfg.vector) != vec_base(f) || admin_cq_cfg.ien !== (vec_count(f) != 0))
+    fail($sformatf("%s: admin CQ configuration of function %0d: %p", what, f, admin_cq_cfg));
+  @(negedge clk);
+  ctl.start = '0;
 endtask
 
 task automatic check_reset_state(input string what);
@@ -79,14 +112,7 @@ task automatic test_controller_registers();
     bar_write32(16'h0034, $urandom);
     bar_drain();
     bar_read_check(16'h0018, 8'd3, 3'd3, "CSTS, AQA, ASQ and ACQ");
-    if (admin_sq_cfg.qid !== '0 || admin_sq_cfg.create !== 1'b1 ||
-          admin_sq_cfg.base !== m_asq[SX_HADDR_W-1:12] || admin_sq_cfg.size !== m_aqa[11:0] ||
-          admin_sq_cfg.cqid !== '0 || admin_sq_cfg.vector !== '0 || admin_sq_cfg.ien !== 1'b1)
-      fail($sformatf("admin SQ configuration %p", admin_sq_cfg));
-    if (admin_cq_cfg.qid !== '0 || admin_cq_cfg.create !== 1'b1 ||
-          admin_cq_cfg.base !== m_acq[SX_HADDR_W-1:12] || admin_cq_cfg.size !== m_aqa[27:16] ||
-          admin_cq_cfg.vector !== '0 || admin_cq_cfg.ien !== 1'b1)
-      fail($sformatf("admin CQ configuration %p", admin_cq_cfg));
+    check_admin_start(0, "admin queue registers");
   end
   @(negedge clk);
   csts = '0;
@@ -168,6 +194,7 @@ task automatic test_bursts_and_sizes();
     head.size = 3'd3;
     head.burst = 2'b01;
     head.id = 8'(8'h80 + i);
+    head.fn = bar_fn;
     ar_queue.push_back(head);
   end
   while (r_seen.size() < 6) @(posedge clk);
@@ -275,7 +302,7 @@ task automatic test_doorbells();
   // A 64-bit write carries an SQ tail and a CQ head that leave together
   set_dstrd(2'd0);
   for (int i = 0; i < 10; i++) begin
-    int qid = $urandom_range(QidLimit - 1);
+    int qid = $urandom_range((F > 1) ? sq_count(0) : QidLimit - 1);
     bar_write(16'h1000 + 16'(8 * qid), {16'h0, 16'($urandom), 16'h0, 16'($urandom)});
     bar_drain();
     if (last_sq_cycle != last_cq_cycle)
@@ -467,6 +494,7 @@ task automatic test_msix_random(input int cycles);
             head.size = 3'd3;
             head.burst = 2'b01;
             head.id = 8'hEE;
+            head.fn = bar_fn;
             ar_queue.push_back(head);
           end
           default: set_mask(v, 1'($urandom));
@@ -527,7 +555,7 @@ task automatic test_firmware_registers();
     check_fw_cfg("firmware configuration");
   end
   foreach (m_fw[key]) fw_check(16'(key), m_fw[key], "firmware register sweep");
-  if (enable_acks != 0) fail("enable acknowledge without an FW_CTRL write");
+  if (enable_acks != expected_enable_acks) fail("enable acknowledge without an FW_CTRL write");
 endtask
 
 // Each AR is offered as soon as the one before it is taken, and R is held off at
@@ -591,7 +619,7 @@ task automatic check_irq(input string what);
   logic [31:0] status;
   repeat (3) @(posedge clk);
   status = m_fw_status();
-  if (fw_irq !== |(status & m_fw[32'h004] & 32'h0000_004F)) begin
+  if (fw_irq !== |(status & m_fw[32'h004] & m_fw_bits[32'h004])) begin
     fail($sformatf(
          "%s: fw_irq_o %b for status %h and enable %h", what, fw_irq, status, m_fw[32'h004]));
   end
@@ -653,7 +681,7 @@ task automatic test_firmware_status();
 
     @(negedge clk);
     ev_valid[0] = 1'b1;
-    ev[0] = '{code: SX_EV_SQ_DOORBELL, detail: 1'b0, qid: SX_QID_W'(en), info: 16'(en)};
+    ev[0] = '{fn: '0, code: SX_EV_SQ_DOORBELL, detail: 1'b0, qid: SX_QID_W'(en), info: 16'(en)};
     m_push_event({1'b1, 3'b0, SX_EV_SQ_DOORBELL, 1'b0, 7'(en), 16'(en)});
     @(negedge clk);
     ev_valid = '0;
@@ -767,7 +795,8 @@ task automatic inject(input logic [SOURCES-1:0] valid, input sx_event_t events[S
   for (int s = 0; s < int'(SOURCES); s++) begin
     ev[s] = events[s];
     if (valid[s]) begin
-      m_push_event({1'b1, 3'b0, events[s].code, events[s].detail, 7'(events[s].qid), events[s].info});
+      m_push_event({1'b1, 3'(events[s].fn), events[s].code, events[s].detail, 7'(events[s].qid),
+                    events[s].info});
     end
   end
   @(negedge clk);
@@ -785,6 +814,7 @@ task automatic test_events();
         if (events[s].code inside {SX_EV_SQE_FETCH, SX_EV_CQE_WRITE, SX_EV_MSIX_WRITE}) begin
           events[s].code = SX_EV_FTL_PROTOCOL;
         end
+        events[s].fn   = '0;
         events[s].qid  = SX_QID_W'($urandom);
         events[s].info = 16'($urandom);
       end
@@ -797,7 +827,7 @@ task automatic test_events();
   // Fatal events, and ctl.clear
   for (int code = int'(SX_EV_SQE_FETCH); code <= int'(SX_EV_MSIX_WRITE); code++) begin
     for (int s = 0; s < int'(SOURCES); s++) begin
-      events[s] = '{code: sx_event_e'(code), detail: 1'b0, qid: '0, info: 16'(s)};
+      events[s] = '{fn: '0, code: sx_event_e'(code), detail: 1'b0, qid: '0, info: 16'(s)};
     end
     inject(SOURCES'(1) << (code % SOURCES), events);
     @(posedge clk);
@@ -805,6 +835,7 @@ task automatic test_events();
     fw_check(16'h000, m_fw_status(), "FW_STATUS with an event");
     pulse_clear();
     event_expected.delete();
+    event_counts.delete();
     event_lost_expected = 0;
     @(posedge clk);
     if (fatal) fail("fatal_o not cleared by ctl.clear");
@@ -916,17 +947,24 @@ task automatic test_flr_clear();
     pcie.msix_fmask = 1'b1;
     for (int v = 0; v < int'(VECTORS); v += 8) fire(v);
     @(negedge clk);
-    ctl.clear = 1'b1;
-    ctl.flr = (round == 1);
+    ctl.clear = '1;
+    ctl.flr = (round == 1) ? '1 : '0;
+    ctl.all = (F > 1);
     @(negedge clk);
-    ctl.clear = 1'b0;
-    ctl.flr = 1'b0;
+    ctl.clear = '0;
+    ctl.flr = '0;
+    ctl.all = 1'b0;
     if (round == 1) begin
       m_cc = '0;
       m_aqa = '0;
       m_asq = '0;
       m_acq = '0;
-      m_read_queue.delete();
+      for (int f = 0; f < int'(F); f++) begin
+        m_fn_cc[f] = '0;
+        m_fn_aqa[f] = '0;
+        m_fn_asq[f] = '0;
+        m_fn_acq[f] = '0;
+      end
     end
     @(negedge clk);
     pcie.msix_fmask = 1'b0;
@@ -1067,6 +1105,7 @@ task automatic bar_read_raw(input logic [15:0] addr, output logic [63:0] data);
   head.size = 3'd3;
   head.burst = 2'b01;
   head.id = 8'(next_id++);
+  head.fn = bar_fn;
   r_seen.delete();
   ar_queue.push_back(head);
   while (r_seen.size() < 1) @(posedge clk);
@@ -1257,7 +1296,7 @@ endtask
 
 task automatic fw_ctrl(input logic [31:0] value);
   fw_wr(16'h008, value);
-  if (value[1] && ctl.drain) m_drain_acked = 1;
+  if (value[1] && ctl.drain[0]) m_drain_acked = 1;
 endtask
 
 // Drain and flush acknowledges pulse once per FW_CTRL write, and FW_STATUS[3] and [6] follow them.
@@ -1418,6 +1457,7 @@ task automatic test_hmb_registers();
   m_fw_write(16'h180, 32'h1, 4'hF);
   pulse_clear();
   event_expected.delete();
+  event_counts.delete();
   event_lost_expected = 0;
   fw_check(16'h180, 32'h0, "HMB_CTRL after a clear");
   check_fw_cfg("HMB configuration after a clear");
@@ -1428,14 +1468,16 @@ task automatic test_event_clear();
   sx_event_t events[SOURCES];
   for (int round = 0; round < 8; round++) begin
     for (int s = 0; s < int'(SOURCES); s++) begin
-      events[s] = '{code: SX_EV_FTL_PROTOCOL, detail: 1'($urandom), qid: SX_QID_W'($urandom),
+      events[s] = '{fn: '0, code: SX_EV_FTL_PROTOCOL, detail: 1'($urandom), qid: SX_QID_W'($urandom),
                     info: 16'($urandom)};
     end
     for (int c = 0; c < 3; c++) inject(SOURCES'($urandom), events);
     @(negedge clk);
     event_expected.delete();
+    event_counts.delete();
     event_lost_expected = 0;
-    ctl.clear = 1'b1;
+    ctl.clear = '1;
+    ctl.all = (F > 1);
     ev_valid = SOURCES'($urandom) | SOURCES'(1);
     for (int s = 0; s < int'(SOURCES); s++) begin
       ev[s] = events[s];
@@ -1445,7 +1487,8 @@ task automatic test_event_clear();
       end
     end
     @(negedge clk);
-    ctl.clear = 1'b0;
+    ctl.clear = '0;
+    ctl.all = 1'b0;
     ev_valid = '0;
     fw_check_events("events in the clear cycle");
   end
@@ -1460,6 +1503,9 @@ initial begin
   ctl = '0;
   ctl.run = 1'b1;
   csts = '0;
+  foreach (vf_csts[f]) vf_csts[f] = '0;
+  vf_flush_request = '0;
+  mbx_fn = '0;
   ev_valid = '0;
   ev = '0;
   mbx_count = '0;
@@ -1481,6 +1527,7 @@ initial begin
   rst_n = 1'b1;
 
   test_reset_values();
+  pf_takes_every_vector();
   test_controller_registers();
   test_bursts_and_sizes();
   test_throughput();
@@ -1505,6 +1552,16 @@ initial begin
   test_fw_handshakes();
   test_flush_status_cycle();
   test_hmb_registers();
+  test_fn_bar();
+  test_fn_doorbells();
+  test_fn_msix();
+  test_fn_resources();
+  test_vector_join();
+  test_event_merge();
+  test_fn_handshakes();
+  test_vf_flr();
+  test_mailbox_function();
+  pf_takes_every_vector();
   test_reset_mid_traffic();
 
   repeat (10) @(posedge clk);
