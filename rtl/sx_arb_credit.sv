@@ -4,24 +4,28 @@ module sx_arb_credit
 #(
     parameter sx_cfg_t CFG = SX_CFG
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic clear_i,
+    input logic             clk,
+    input logic             rst_n,
+    input logic [SX_FN-1:0] clear_i,
+    input logic             clear_all_i, // every function at once
 
-    // CQ set-up, already decoded from the admin load and cq_cfg
+    // CQ set-up, and the admin CQ load of one function at its start
     input  logic                cq_cfg_valid_i,
     input  logic                cq_cfg_create_i,
+    input  logic [ SX_FN_W-1:0] cq_cfg_fn_i,
     input  logic [SX_QID_W-1:0] cq_cfg_qid_i,
     input  logic [ SX_QIDX_W:0] cq_cfg_credit_i,
     output logic                cq_cfg_ready_o,   // no create waiting
+    input  logic                start_valid_i,
+    input  logic [ SX_FN_W-1:0] start_fn_i,
+    input  logic [ SX_QIDX_W:0] start_credit_i,
 
-    // SQ set-up names the CQ whose flag the SQ copies
-    input logic                sq_cfg_valid_i,
-    input logic                sq_cfg_create_i,
-    input logic [SX_QID_W-1:0] sq_cfg_qid_i,
-    input logic [SX_QID_W-1:0] sq_cfg_cqid_i,
+    // an I/O SQ set-up copies the flag of its CQ
+    input logic [CFG.io_queues+CFG.functions-1:0] sq_setup_i,
+    input logic                                   sq_cfg_create_i,
 
-    input logic [CFG.io_queues:0][SX_QID_W-1:0] sq_cqid_i,
+    input logic [CFG.io_queues+CFG.functions-1:0][SX_QID_W-1:0] sq_cqid_i,
+    input logic [CFG.io_queues+CFG.functions-1:0]               sq_clear_i,
 
     // credit read port, taken by a pick load only while port_busy_o is low
     output logic                port_busy_o,
@@ -30,6 +34,7 @@ module sx_arb_credit
 
     // CQ of the pick in the batch stage
     input  logic                pick_valid_i,
+    input  logic [ SX_FN_W-1:0] pick_fn_i,
     input  logic [SX_QID_W-1:0] pick_cqid_i,
     output logic [ SX_QIDX_W:0] pick_credit_o,
     input  logic                commit_i,
@@ -37,19 +42,23 @@ module sx_arb_credit
 
     input logic       credit_valid_i,
     input sx_credit_t credit_i,
-    input logic       park_return_i,
 
-    input  logic park_take_valid_i,
-    output logic park_take_ready_o,
+    // admin CQ entries of parked commands, both of function park_fn_i
+    input  logic               park_return_i,
+    input  logic [SX_FN_W-1:0] park_fn_i,
+    input  logic               park_take_valid_i,
+    output logic               park_take_ready_o,
 
-    output logic [CFG.io_queues:0] sq_credit_ok_o,
-    input  logic                   create_yield_i,  // a held-off pick goes before a create
-    output logic                   create_wait_o,   // a create is kept off the credit port
-    output logic                   busy_o
+    output logic [CFG.io_queues+CFG.functions-1:0] sq_credit_ok_o,
+    input logic create_yield_i,  // a held-off pick goes before a create
+    output logic create_wait_o,  // a create is kept off the credit port
+    output logic busy_o
 );
 
   localparam int unsigned QUEUES = CFG.io_queues + 1;
   localparam int unsigned IO_QUEUES = CFG.io_queues;
+  localparam int unsigned FN = CFG.functions;
+  localparam int unsigned SQS = IO_QUEUES + FN;
   localparam int unsigned RAM_AW = (IO_QUEUES > 1) ? $clog2(IO_QUEUES) : 1;
   localparam int unsigned QID_W = SX_QID_W;
   localparam int unsigned CREDIT_W = SX_QIDX_W + 1;
@@ -59,6 +68,7 @@ module sx_arb_credit
       (IO_QUEUES * CREDIT_W < 1024 && IO_QUEUES * 16 >= 1024) ? 16 : CREDIT_W;
 
   typedef logic [QID_W-1:0] qid_t;
+  typedef logic [SX_FN_W-1:0] fn_t;
   typedef logic [CREDIT_W-1:0] credit_t;
   typedef logic [RAM_AW-1:0] row_t;
 
@@ -77,20 +87,31 @@ module sx_arb_credit
   logic       ret_credit_valid_q;
   sx_credit_t ret_credit_q;
   logic       ret_park_q;
+  fn_t        ret_park_fn_q;
   logic       ret_io;
+
+  function automatic logic clear_of(input fn_t fn);
+    return (FN == 1) ? clear_i[0] : clear_i[fn];
+  endfunction
+
+  function automatic fn_t fn_index(input fn_t fn);
+    return (FN == 1) ? '0 : fn;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ret_credit_valid_q <= 1'b0;
       ret_credit_q <= '0;
       ret_park_q <= 1'b0;
-    end else if (clear_i) begin
+      ret_park_fn_q <= '0;
+    end else if (clear_all_i) begin
       ret_credit_valid_q <= 1'b0;
       ret_park_q <= 1'b0;
     end else begin
       ret_credit_valid_q <= credit_valid_i && (32'(credit_i.cqid) < QUEUES);
       ret_credit_q <= credit_i;
       ret_park_q <= park_return_i;
+      ret_park_fn_q <= fn_index(park_fn_i);
     end
   end
 
@@ -124,7 +145,7 @@ module sx_arb_credit
       create_pending_q <= 1'b0;
       create_cqid_q <= '0;
       create_value_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear_all_i) begin
       create_pending_q <= 1'b0;
     end else begin
       if (cq_io_create) begin
@@ -189,7 +210,7 @@ module sx_arb_credit
       op_value_q <= '0;
     end else begin
       op_q <= OP_NONE;
-      if (clear_i) begin
+      if (clear_all_i) begin
         op_q <= OP_NONE;
       end else if (ret_io) begin
         op_q <= OP_RETURN;
@@ -231,7 +252,7 @@ module sx_arb_credit
         write_value = stored_credit - credit_t'(commit_count_i);
       end
     endcase
-    if (clear_i || (cq_io_delete && cq_cfg_qid_i == write_cqid)) begin
+    if (clear_all_i || (cq_io_delete && cq_cfg_qid_i == write_cqid)) begin
       write_valid = 1'b0;
     end
   end
@@ -247,7 +268,7 @@ module sx_arb_credit
       last_cqid_q  <= write_cqid;
       last_value_q <= write_value;
       for (int c = 0; c < int'(IO_QUEUES); c++) begin
-        if (clear_i || (cq_io_delete && row_t'(cq_cfg_qid_i) == row_t'(c))) begin
+        if (clear_all_i || (cq_io_delete && row_t'(cq_cfg_qid_i) == row_t'(c))) begin
           zero_q[c] <= 1'b1;
         end else if (write_valid && row_t'(write_cqid) == row_t'(c)) begin
           zero_q[c] <= 1'b0;
@@ -256,39 +277,98 @@ module sx_arb_credit
     end
   end
 
-  // ADMIN CQ
-  // CQ 0 serves the admin SQ only and stays in flops with its takes and
-  // parked entries. A take is granted from the registered credit only while
-  // no SQ 0 batch is being checked, so a take and a grant never both spend
-  // the last entry.
-  credit_t admin_credit_q;
-  credit_t admin_credit;
-  logic park_take;
-  logic return_admin_cq;
-  logic grant_admin_cq;
+  // ADMIN CQS
+  // The admin CQ of each function serves its admin SQ only and stays in
+  // flops with its takes and parked entries. A take is granted from the
+  // registered credit only while no batch on that admin CQ is being
+  // checked, so a take and a grant never both spend the last entry.
+  credit_t [FN-1:0] admin_credit_q;
+  credit_t [FN-1:0] admin_credit;
+  logic    [FN-1:0] admin_load;
+  credit_t          admin_load_value;
+  fn_t              park_fn;
+  fn_t              pick_fn;
+  logic             park_take;
 
-  assign park_take_ready_o = !clear_i && !(cq_cfg_valid_i && cq_cfg_qid_i == '0) &&
-      (admin_credit_q != '0) && !(pick_valid_i && pick_cqid_i == '0);
+  assign park_fn = fn_index(park_fn_i);
+  assign pick_fn = fn_index(pick_fn_i);
+
+  // A CQ set-up of queue 0 from sx_adm, which it never sends, loads the
+  // admin CQ of its function unless a start does.
+  always_comb begin
+    for (int f = 0; f < int'(FN); f++) begin
+      admin_load[f] = (start_valid_i && fn_index(start_fn_i) == fn_t'(f)) ||
+          (cq_cfg_valid_i && cq_cfg_qid_i == '0 && fn_index(cq_cfg_fn_i) == fn_t'(f));
+    end
+  end
+
+  assign admin_load_value = start_valid_i ? start_credit_i : cq_cfg_create_i ? cq_cfg_credit_i : '0;
+  assign park_take_ready_o = !clear_of(
+      park_fn
+  ) && !admin_load[park_fn] && (admin_credit_q[park_fn] != '0) &&
+      !(pick_valid_i && pick_cqid_i == '0 && pick_fn == park_fn);
   assign park_take = park_take_valid_i && park_take_ready_o;
-  assign return_admin_cq = ret_credit_valid_q && (ret_credit_q.cqid == '0);
-  assign grant_admin_cq = commit_i && pick_cqid_i == '0;
-  assign admin_credit = admin_credit_q + (return_admin_cq ? credit_t'(ret_credit_q.count) : '0) +
-      credit_t'(ret_park_q) - credit_t'(park_take) -
-      (grant_admin_cq ? credit_t'(commit_count_i) : '0);
+
+  // Parks and takes move a credit by one, and each function adds its own
+  // step. Only one function gets a head doorbell return and only one a grant
+  // in a cycle, so each of those is added once. The grant comes last,
+  // because its batch is the latest signal.
+  typedef logic signed [1:0] step_t;
+
+  step_t   [FN-1:0] step;
+  credit_t [FN-1:0] stepped;
+  credit_t [FN-1:0] settled;  // all but the grant
+  logic             return_admin;
+  fn_t              return_fn;
+  credit_t          returned;
+  credit_t          granted;
+  logic             grant_admin;
+
+  assign return_admin = ret_credit_valid_q && ret_credit_q.cqid == '0;
+  assign return_fn = fn_index(ret_credit_q.fn);
+  assign grant_admin = commit_i && pick_cqid_i == '0;
+
+  always_comb begin
+    for (int f = 0; f < int'(FN); f++) begin
+      step[f] = step_t'(ret_park_q && ret_park_fn_q == fn_t'(f)) -
+          step_t'(park_take && park_fn == fn_t'(f));
+      stepped[f] = admin_credit_q[f] + credit_t'(step[f]);
+    end
+  end
+
+  assign returned = stepped[return_fn] + credit_t'(ret_credit_q.count);
+
+  always_comb begin
+    for (int f = 0; f < int'(FN); f++) begin
+      settled[f] = (return_admin && return_fn == fn_t'(f)) ? returned : stepped[f];
+    end
+  end
+
+  assign granted = settled[pick_fn] - credit_t'(commit_count_i);
+
+  always_comb begin
+    for (int f = 0; f < int'(FN); f++) begin
+      admin_credit[f] = (grant_admin && pick_fn == fn_t'(f)) ? granted : settled[f];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       admin_credit_q <= '0;
-    end else if (clear_i) begin
-      admin_credit_q <= '0;
-    end else if (cq_cfg_valid_i && cq_cfg_qid_i == '0) begin
-      admin_credit_q <= cq_cfg_create_i ? cq_cfg_credit_i : '0;
     end else begin
-      admin_credit_q <= admin_credit;
+      for (int f = 0; f < int'(FN); f++) begin
+        if (clear_of(fn_t'(f))) begin
+          admin_credit_q[f] <= '0;
+        end else if (admin_load[f]) begin
+          admin_credit_q[f] <= admin_load_value;
+        end else begin
+          admin_credit_q[f] <= admin_credit[f];
+        end
+      end
     end
   end
 
-  assign pick_credit_o = (pick_cqid_i == '0) ? admin_credit_q : stored_credit;
+  assign pick_credit_o = (pick_cqid_i == '0) ? admin_credit_q[pick_fn] : stored_credit;
 
   // CREDIT FLAGS
   // Every write of an I/O CQ, and every credit a batch check reads, is
@@ -296,27 +376,26 @@ module sx_arb_credit
   // its flag set, so its first pick reads the credit and a CQ without credit
   // clears the flag after one pick that is not granted. The flags only steer
   // the pick. SQs on CQ 0 follow the admin credit.
-  logic    lane_valid_q;
-  qid_t    lane_cqid_q;
-  logic    lane_nonzero_q;
-  logic    admin_nonzero_q;
-  logic [QUEUES-1:0] io_flag_q;
-  logic [QUEUES-1:0] sq_cfg_sel;
-
-  assign sq_cfg_sel = sx_qid_decode(sq_cfg_qid_i, sq_cfg_valid_i);
+  logic           lane_valid_q;
+  qid_t           lane_cqid_q;
+  logic           lane_nonzero_q;
+  logic [ FN-1:0] admin_nonzero_q;
+  logic [SQS-1:0] io_flag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_valid_q <= 1'b0;
       lane_cqid_q <= '0;
       lane_nonzero_q <= 1'b0;
-      admin_nonzero_q <= 1'b0;
+      admin_nonzero_q <= '0;
     end else begin
       lane_valid_q <= (write_valid || (op_q == OP_NONE && pick_valid_i && pick_cqid_i != '0)) &&
-          !clear_i && !(cq_io_delete && cq_cfg_qid_i == write_cqid);
+          !clear_all_i && !(cq_io_delete && cq_cfg_qid_i == write_cqid);
       lane_cqid_q <= write_cqid;
       lane_nonzero_q <= write_valid ? (write_value != '0) : (stored_credit != '0);
-      admin_nonzero_q <= !clear_i && admin_credit_q != '0;
+      for (int f = 0; f < int'(FN); f++) begin
+        admin_nonzero_q[f] <= !clear_of(fn_t'(f)) && admin_credit_q[f] != '0;
+      end
     end
   end
 
@@ -324,21 +403,27 @@ module sx_arb_credit
     if (!rst_n) begin
       io_flag_q <= '0;
     end else begin
-      for (int q = 0; q < int'(QUEUES); q++) begin
-        if (clear_i) begin
-          io_flag_q[q] <= 1'b0;
-        end else if (sq_cfg_sel[q]) begin
-          io_flag_q[q] <= sq_cfg_create_i;
-        end else if (lane_valid_q && lane_cqid_q == sq_cqid_i[q]) begin
-          io_flag_q[q] <= lane_nonzero_q;
+      for (int s = 0; s < int'(SQS); s++) begin
+        if (sq_clear_i[s]) begin
+          io_flag_q[s] <= 1'b0;
+        end else if (sq_setup_i[s]) begin
+          io_flag_q[s] <= sq_cfg_create_i;
+        end else if (lane_valid_q && lane_cqid_q == sq_cqid_i[s]) begin
+          io_flag_q[s] <= lane_nonzero_q;
         end
       end
     end
   end
 
+  // An admin SQ follows the admin CQ of its function. sx_adm never puts an
+  // I/O SQ on CQ 0, and one that was would follow the admin CQ of the PF.
   always_comb begin
-    for (int q = 0; q < int'(QUEUES); q++) begin
-      sq_credit_ok_o[q] = (sq_cqid_i[q] == '0) ? admin_nonzero_q : io_flag_q[q];
+    for (int s = 0; s < int'(SQS); s++) begin
+      if (s > int'(IO_QUEUES)) begin
+        sq_credit_ok_o[s] = admin_nonzero_q[s-int'(IO_QUEUES)];
+      end else begin
+        sq_credit_ok_o[s] = (sq_cqid_i[s] == '0) ? admin_nonzero_q[0] : io_flag_q[s];
+      end
     end
   end
 
@@ -346,7 +431,7 @@ module sx_arb_credit
       lane_valid_q;
 
   logic unused_signals;
-  assign unused_signals = ^{ram_rdata, sq_cfg_cqid_i, read_cqid};
+  assign unused_signals = ^{ram_rdata, read_cqid, cq_cfg_fn_i};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -376,13 +461,28 @@ module sx_arb_credit
   assert property (@(posedge clk) disable iff (!rst_n)
       write_valid |-> write_value <= cq_size_sim[write_cqid]);
 
-  a_admin_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !clear_i && !(cq_cfg_valid_i && cq_cfg_qid_i == '0) |-> admin_credit <= cq_size_sim[0]);
+  // Simulation copy of each admin CQ size
+  credit_t admin_size_sim[FN];
+
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < int'(FN); f++) begin
+      if (admin_load[f]) begin
+        admin_size_sim[f] <= admin_load_value;
+      end
+    end
+  end
+
+  for (genvar f = 0; f < FN; f++) begin : g_admin_bound
+    a_admin_credit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) !clear_of(
+        fn_t'(f)
+    ) && !admin_load[f] |-> admin_credit[f] <= admin_size_sim[f]);
+  end
 
   a_take_never_negative :
   assert property (@(posedge clk) disable iff (!rst_n)
-      park_take |-> admin_credit_q != '0 && !(commit_i && pick_cqid_i == '0));
+      park_take |-> admin_credit_q[park_fn] != '0 &&
+      !(commit_i && pick_cqid_i == '0 && pick_fn == park_fn));
 
   // Consecutive cycles a pending create has been kept off the credit port
   localparam int unsigned CREATE_WAIT_LIMIT = 7;

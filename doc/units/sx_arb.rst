@@ -8,27 +8,126 @@ of them and the owners return increments. The fetchable count is the smallest
 of the entries up to the tail, the ring end and the next 4 KiB boundary
 (``64 - fetch[5:0]``, the ring being 4 KiB aligned), MRRS / 64 and 8.
 
+On the client build the SQs belong to eight functions, each with its own
+admin SQ and CQ, CC.AMS, weights and burst. The arbitration has two levels,
+functions in turn and then the SQs of the chosen function. With one function
+(boot build) the unit is the release 1.0 unit.
+
 The unit is split in four files:
 
 ==================  =========================================================
 module              contents
 ==================  =========================================================
-``sx_arb``          set-up decode, arbitration mode, batch check, global
-                    counters, grant register
-``sx_arb_sq``       per-SQ pointers and configuration, the tail doorbell
-                    check, fetchable count refresh, the fetch pointer stage,
-                    head and CQ lookups, doorbell events
-``sx_arb_credit``   CQ credits, admin CQ takes of parked commands, the
-                    per-SQ credit flags
-``sx_arb_pick``     round robin and weighted round robin pick
+``sx_arb``          start decode, arbitration mode per function, request
+                    filters, batch check, global counters, grant register
+``sx_arb_sq``       per-SQ pointers, configuration and function, the tail
+                    doorbell check, fetchable count refresh, the fetch
+                    pointer stage, head and CQ lookups, doorbell events
+``sx_arb_credit``   CQ credits, the admin CQ of each function with its takes
+                    of parked commands, the per-SQ credit flags
+``sx_arb_pick``     function round robin, round robin and weighted round
+                    robin pick
 ==================  =========================================================
+
+Ports
+-----
+
+``F`` is ``functions`` of the configuration (8 client, 1 boot). A queue is
+named by its global number and its function, and queue 0 is the admin queue
+of that function. The function of an I/O queue is ignored where a queue
+number is given, except that a doorbell must come from the owner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction, type
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock, asynchronous active-low reset
+   * - ``ctl_i``
+     - in, ``sx_ctl_t``
+     - ``start``, ``fetch`` and ``clear`` of each function. The other fields
+       are not used.
+   * - ``cc_i``
+     - in, ``sx_cc_t [F]``
+     - CC of each function, of which EN and AMS are used
+   * - ``fw_cfg_i``
+     - in, ``sx_fw_cfg_t``
+     - ``fn[f].arb_burst``, ``wrr_high``, ``wrr_medium``, ``wrr_low``
+   * - ``pcie_i``
+     - in, ``sx_pcie_t``
+     - MRRS
+   * - ``sq_del_i``
+     - in, ``sx_sq_del_t``
+     - I/O SQ under deletion
+   * - ``admin_sq_cfg_i``, ``admin_cq_cfg_i``
+     - in, ``sx_qcfg_t``
+     - base and size of the admin SQ and CQ of the function whose ``start``
+       bit is set
+   * - ``sq_cfg_valid_i``, ``sq_cfg_i``
+     - in, ``sx_qcfg_t``
+     - Create (``fn``, ``qid``, base, size, ``cqid``, ``prio``) or Delete of
+       an I/O SQ
+   * - ``cq_cfg_valid_i``, ``cq_cfg_i``, ``cq_cfg_ready_o``
+     - in, ``sx_qcfg_t``, out
+     - Create or Delete of an I/O CQ, and no create waiting
+   * - ``sq_db_valid_i``, ``sq_db_i``
+     - in, ``sx_doorbell_t``
+     - SQ tail doorbell: function, global SQ number, value
+   * - ``db_hold_o``
+     - out
+     - BAR0 write beats held for a waiting pick or create
+   * - ``grant_valid_o``, ``grant_ready_i``, ``grant_o``
+     - out, in, ``sx_grant_t``
+     - fetch grant: function, global SQ number, address, count, ring index
+   * - ``tag_free_i``, ``slot_free_i[1:0]``
+     - in
+     - a fetch tag and up to two slots back
+   * - ``sq_head_valid_i``, ``sq_head_i``
+     - in, ``sx_sq_head_t``
+     - retired head of an SQ
+   * - ``credit_valid_i``, ``credit_i``
+     - in, ``sx_credit_t``
+     - CQ entries freed by a head doorbell
+   * - ``mbx_room_free_i``
+     - in
+     - a mailbox entry taken or collected by firmware
+   * - ``adm_drop_i``
+     - in
+     - an admin entry dropped at the parser, which returns its mailbox room
+   * - ``unbound_slots_i[3:0]``, ``unbound_room_i[3:0]``
+     - in
+     - slots (0 to 9) of granted entries that bind none, and the mailbox room
+       of those that are admin entries
+   * - ``park_return_i``, ``park_take_valid_i``, ``park_take_ready_o``
+     - in, in, out
+     - an admin CQ entry returned by a park, and one taken by the answer of
+       a parked command
+   * - ``park_fn_i``
+     - in
+     - function of ``park_return_i`` and of the take in that cycle
+   * - ``head_lookup_fn_i``, ``head_lookup_sqid_i``, ``head_lookup_head_o``
+     - in, in, out
+     - retired head of an SQ, in the same cycle
+   * - ``cq_lookup_fn_i``, ``cq_lookup_sqid_i``, ``cq_lookup_cqid_o``
+     - in, in, out
+     - CQ of an SQ, in the same cycle (0 for an admin SQ)
+   * - ``ev_valid_o``, ``ev_o``
+     - out, ``sx_event_t``
+     - invalid SQ tail doorbell, with the function and the global SQ
+       number as written
+   * - ``idle_o``
+     - out
+     - nothing in flight
 
 Arbitration
 -----------
 
-CC.AMS is sampled when CC.EN rises. 001b selects weighted round robin, every
-other value round robin. Under round robin one lane takes turns over all SQs,
-the admin SQ included.
+CC.AMS of each function is sampled when its CC.EN rises. 001b selects weighted round robin, every
+other value round robin. Under round robin one lane takes turns over all SQs of
+the function, its admin SQ included.
 
 Under weighted round robin the admin SQ is picked whenever it requests. Then
 comes the urgent class, and then high, medium and low. Every class has its
@@ -67,15 +166,70 @@ An SQ named by an active ``sq_del`` does not request and a pick of it is not
 granted. The SQ is cleared by the ``sq_cfg`` with ``create`` = 0 that ends
 the deletion.
 
+Functions
+---------
+
+Inside the unit every SQ has an index: 0 for the admin SQ of the PF, q for
+I/O SQ q and 64 + f for the admin SQ of VF f, so the release numbering stays
+and the per-SQ vectors are 72 wide on the client (9 on boot). An I/O SQ
+records the function of its Create. The admin SQ and CQ of function f are
+loaded from ``admin_sq_cfg_i`` and ``admin_cq_cfg_i`` when ``start[f]``
+pulses, which may be in the cycle of an I/O SQ or CQ set-up of another
+function. An admin SQ always uses CQ 0 of its function and has no class.
+
+The function level picks one cycle ahead. At the end of every cycle the first
+function at or after the function in turn that has a requesting SQ is
+registered as the chosen function. The turn moves past a function when a
+pick of it is loaded, and goes back to it when that pick leaves the batch
+stage without a grant, so a turn is one grant. Two functions that can always
+be granted therefore take the grants in turn, however many SQs each has.
+
+The SQ level is the pick of the sections above, restricted to the SQs of the
+chosen function and run with that function's mode, weights, weight counts
+and burst. The turn vector has one bit per SQ, so each lane of each function
+keeps its own rotation. The bits a load moves are registered, and a pick
+dropped without a grant puts exactly those back.
+
+The chosen function can have no requesting SQ left in the cycle it is used,
+for instance when its only SQ ran out of CQ credit, its fetch stopped or no
+function requested in the cycle before. The same search then runs over every
+request (the plain pick): the first requesting SQ with its turn bit set, or
+else the first requesting SQ. A plain pick moves no turn bit, no function
+turn and spends no weight. It keeps the function level off the path from a
+doorbell to its grant, which takes 4 cycles as in release 1.0, and a
+function chosen on the requests of the cycle before never costs a cycle.
+
+Per-function stops and clears:
+
+- ``fetch[f]`` low keeps the SQs of f from requesting one cycle later, and
+  the batch check tests ``fetch[f]`` itself, so no grant of f is made from
+  the first cycle the bit is low.
+- ``clear[f]`` clears the SQs of f, its admin CQ credit, the credit flags
+  and turn bits of its SQs and its weight counts. A pick of f in the batch
+  stage is dropped. Grants already made stay in the grant register, because
+  their reservations come back only through ``sx_sqf``.
+- Free slots, free tags, mailbox room, the return registers and the CQ
+  credit pipeline are shared. They are reset only when every ``clear`` bit
+  is set in one cycle, which is the release 1.0 clear on the boot build. The
+  credit of an I/O CQ of f is left in its table, because only SQs of f can
+  use that CQ and its next Create writes it.
+- Mailbox room returns on ``mbx_room_free_i``, ``adm_drop_i`` and
+  ``unbound_room_i``, and slots on ``slot_free_i`` and ``unbound_slots_i``,
+  in any mix in one cycle. The sums are registered and added in the batch
+  stage.
+
 Tables
 ------
 
 Per-queue state stays in flops only where every queue is needed at once or a
-lookup is answered in the cycle it is asked. The rest is in RAMs of the I/O
-queues, so they are 64 deep on the client and 8 deep on the boot build. Queue
-q is kept in row q modulo the depth (the last queue takes row 0), which keeps
-a subtraction off the read address. The admin SQ and CQ are kept apart in
-flops.
+lookup is answered in the cycle it is asked. The rest is in RAMs. The pointer
+table holds every SQ by its index, admin SQs included, because a doorbell
+or a pick reads one SQ of either kind through the same port. The base table
+of the I/O SQs is 64 deep on the client and 8 deep on boot, and queue q is
+kept in row q modulo the depth (the last queue takes row 0), which keeps a
+subtraction off the read address. The admin bases are kept apart, because a
+start can meet an I/O SQ set-up in one cycle, and so are the admin CQ
+credits, which the takes of parked commands read in the cycle they ask.
 
 .. list-table::
    :header-rows: 1
@@ -84,21 +238,26 @@ flops.
      - where, width x depth
      - written by
      - read by
-   * - tail and fetch pointer of each I/O SQ
-     - ``sx_ram_1r1w``, 24 x 64 (one ``fakeregfile_64x64`` on the client)
+   * - tail and fetch pointer of each SQ, admin SQs included, by SQ index
+     - ``sx_ram_1r1w``, 24 x 72 on the client, 24 x 9 on boot
      - stage 2, one write a cycle
      - the read port, by a doorbell or a pick load
    * - base of each I/O SQ (address bits 51:12)
-     - ``sx_ram_1r1w``, 40 x 64 (one ``fakeregfile_64x64`` on the client)
+     - ``sx_ram_1r1w``, 40 x 64 on the client
      - SQ set-up
      - a pick load
+   * - base of each admin SQ
+     - ``sx_ram_1r1w``, 40 x 32 on the client (8 rows used, grown to the
+       1,024 bits of a macro), flops on boot
+     - a start
+     - a pick load, addressed by the low bits of the SQ index
    * - credit of each I/O CQ
      - ``sx_ram_1r1w``, 16 x 64 on the client (13 bits padded, so the table
        is one ``fakeregfile_64x64`` instead of 832 flops), 13 x 8 on boot
      - the credit write stage, one write a cycle
      - the credit read stage, by a return or a pick load
-   * - valid, priority, CQ, fetchable count, refreshing and zero flags, credit
-       flag of each SQ
+   * - valid, priority, CQ, function, fetchable count, refreshing and zero
+       flags, credit flag of each SQ
      - flops
      - set-up, stage 1, stage 3
      - the pick, every SQ at once, and ``cq_lookup`` (combinational)
@@ -106,13 +265,16 @@ flops.
      - flops
      - set-up, head reports
      - ``head_lookup`` (combinational), the head normalization and stage 1
-   * - admin SQ tail, fetch pointer and base, admin CQ credit
+   * - admin CQ credit of each function
      - flops
-     - as the I/O tables, and parks and takes for CQ 0
-     - stage 1, the batch check
+     - a start, returns, parks and takes of that function, grants
+     - the batch check, the take ready
 
 On the boot build the RAMs are under 1,024 bits and the wrapper keeps them in
-flops with one read mux each.
+flops with one read mux each. The function of a pick is registered with it
+at the load (for a plain pick selected by its one-hot grant), so the batch
+check reads the function's fetch, clear, burst and admin CQ credit from a
+register. The owner of the SQ of a doorbell is read by index in stage 1.
 
 Pipeline
 --------
@@ -132,9 +294,10 @@ that was held off in the cycle before (below).
 - Stage 1, pick (the batch check). An SQ requests when it is valid, has a
   non-zero count or a refresh in flight, carries a credit flag for its CQ and
   is not being deleted, while slots are free, a tag is free beyond the one a
-  waiting pick will take, and ``fetch`` is high. SQ 0 also needs mailbox room.
-  The batch is the minimum of the fetchable count, the per-grant limit, free
-  slots, CQ credit and, for SQ 0, mailbox room. If it is at least 1 and a tag
+  waiting pick will take, and ``fetch`` of its function is high. An admin SQ
+  also needs mailbox room. The batch is the minimum of the fetchable count,
+  the per-grant limit of the function, free slots, CQ credit and, for an
+  admin SQ, mailbox room. If it is at least 1 and a tag
   is free, every counter and the credit are written, the count drops by the
   batch, the refreshing flag is set and the grant register takes
   ``base + index x 64``. A pick that is not granted in this one cycle is
@@ -147,7 +310,7 @@ that was held off in the cycle before (below).
   grant subtracts its batch. Every write and every credit the batch check
   reads is broadcast a cycle later to the credit flags of the SQs on that CQ.
   A new SQ starts with its flag set, so its first pick reads the exact
-  credit. SQs on CQ 0 follow the admin credit directly.
+  credit. An admin SQ follows the admin CQ credit of its function directly.
 
 Set-up and ``clear`` do not rewrite the RAMs. They set a per-queue zero flag,
 and a read returns 0 while it is set. The next write clears it.
@@ -286,8 +449,8 @@ Area and timing
 ---------------
 
 ``make synth TOP=sx_arb`` and ``make sta TOP=sx_arb`` gave the figures below
-before the create hold was added. The hold adds one flop and a few gates,
-and neither target has been run since.
+for the unit with functions, synthesized alone. The slack is at the slow
+corner before placement.
 
 .. list-table::
    :header-rows: 1
@@ -298,28 +461,40 @@ and neither target has been run since.
      - macro bytes
      - worst setup slack
    * - client
-     - 29,622
-     - 3,343
-     - 920 (five ``fakeregfile_32x46``)
-     - 505 ps
+     - 39,669
+     - 4,185
+     - 1,248 (one ``fakeregfile_64x64``, four ``fakeregfile_32x46``)
+     - 423 ps
    * - boot
-     - 10,867
-     - 1,480
+     - 10,948
+     - 1,497
      - 0
-     - 526 ps
+     - not run
 
-The boot build misses its budget of 6,000 cells. Its 8-deep tables are under
-1,024 bits and stay flops inside the RAM wrapper, and the state that has to
-be kept (bases, pointers, sizes, heads and credits of nine queues) is about
-1,100 bits on its own.
+The client build misses its budget of 30,000 cells. The release unit gave
+29,185 cells, 3,344 flops and 920 macro bytes in the same run, so the
+functions cost about 10,500 cells: the seven further admin SQs and CQs, the
+function of each I/O SQ, the function eligibility and choice, a weight count
+set per function, the registered turn bits of the held pick and the
+per-function request and clear filters. The boot build gave 10,948 cells
+against 10,631 for the release unit, the difference being the wider return
+sums of the slots and mailbox room of entries that bind no slot, and it
+misses its budget of 6,000 cells. Its 8-deep tables
+are under 1,024 bits and stay flops inside the RAM wrapper, and the state
+that has to be kept (bases, pointers, sizes, heads and credits of nine
+queues) is about 1,100 bits on its own.
 
-The worst paths start at ``ctl_i`` and ``sq_del_i``, whose input delay is a
-third of the cycle. The deletion filter of the pick therefore uses a
-registered copy of ``sq_del_i``, and the slot, tag and ``fetch`` conditions
-gate the pick load instead of every request bit.
+The worst path runs from an SQ set-up through the request vector and the
+function eligibility into the chosen function. ``ctl_i`` and ``sq_del_i``
+have an input delay of a third of the cycle, so the deletion and grant stop
+filters of the pick use registered copies, and the slot, tag and ``fetch``
+conditions gate the pick load instead of every request bit.
 
 Not built
 ---------
+
+- The plain pick has no fairness of its own. It is taken only in the cycle
+  after the requests of the chosen function ran out.
 
 - A turn is one grant. With ``arb_burst`` of 4 to 7 an SQ therefore gives up
   its turn after at most 8 commands, where the interface allows up to
@@ -376,6 +551,41 @@ doorbell that is lost shows as a missing event and one that overtakes
 another of its SQ as a tail moved back. Every gap between grants during
 which the model could grant all along must be at most 12 cycles, and at
 least 50 such gaps must be seen.
+
+Tests of several functions run on the client build:
+
+- Admin queues of all eight functions (admin CQs of 2 to 9 entries) under
+  random doorbells, parks, takes, drops at the parser and admin CQ returns,
+  with the start of one function in the cycle of an I/O SQ set-up of
+  another. The model checks every admin CQ credit, the mailbox room, every
+  address and the head lookup of every admin SQ.
+- A function with eight saturated SQs against one with a single SQ, under
+  round robin and under weighted round robin inside the first: 400 grants
+  each, and no function may take two grants in a row.
+- Per-function mode, weights and burst, one tag at a time: function 1 under
+  weighted round robin (weights 2, 1, 0, burst 2) and function 3 under
+  round robin (burst 1). 120 grants must alternate between them, the SQs of
+  function 1 must get exactly 15, 15, 10, 10, 5 and 5 grants of 2 entries,
+  and those of function 3 20 each of 1 entry.
+- The plain pick: function 1 gets a doorbell, function 4 one a cycle later,
+  and in the next cycle a doorbell to a missing queue keeps the pick of
+  function 1 off the read port while function 1 stops requesting (its fetch
+  goes low, or its SQ is under deletion). Function 1 is the chosen function
+  in the cycle the SQ of function 4 first requests, and that SQ must be
+  granted 4 cycles after its doorbell, as on an idle controller (check,
+  count write, pick and batch check, one cycle each).
+- Grant stop and clear of one of three running functions: no grant of the
+  stopped function, grants of the others going on, a clear while the
+  stopped function holds fetches, slots and mailbox room, and afterwards
+  exactly every tag and every slot granted again.
+- The doorbell storm again, with the I/O SQs spread over the eight
+  functions, each on a CQ of its own function.
+
+A mailbox test on both builds grants two of three admin entries, returns
+the room of one with ``adm_drop_i`` alone, of two with ``adm_drop_i`` and
+``mbx_room_free_i`` in one cycle and of two with ``unbound_room_i``. In the
+clear test the slots of the cleared function come back on
+``unbound_slots_i``, up to 9 in a cycle.
 
 The unit test measures 4 cycles from doorbell to ``grant_valid``
 (``make test``).

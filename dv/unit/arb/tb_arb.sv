@@ -5,10 +5,18 @@ module tb_arb;
   localparam sx_cfg_t CFG = SX_CFG;
   localparam int QUEUES = CFG.io_queues + 1;
   localparam int LAST_QUEUE = QUEUES - 1;
+  localparam int FNS = CFG.functions;
+  // Model SQ and CQ numbers: the global number of an I/O queue, 0 for the
+  // admin queues of the PF and QUEUES + f - 1 for those of VF f
+  localparam int MSQS = QUEUES + FNS - 1;
   localparam int TAGS = CFG.fetch_tags;
   localparam int SLOTS = CFG.slots;
   localparam int MBX_ROOM = 2;
   localparam int LATENCY_LIMIT = 6;  // sx_arb share of the 12-cycle doorbell-to-AR target
+  // Doorbell to grant on an idle controller: the check, the count write, the
+  // pick and the batch check of the architecture's latency budget, one cycle
+  // each
+  localparam int IDLE_LATENCY = 4;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int RANDOM_CYCLES = 6000;
   localparam int STORM_CYCLES = 2500;
@@ -34,7 +42,7 @@ module tb_arb;
 
   // DUT PORTS
   sx_ctl_t                      ctl;
-  sx_cc_t                       cc;
+  sx_cc_t       [    SX_FN-1:0] cc;
   sx_sq_del_t                   sq_del;
   sx_fw_cfg_t                   fw_cfg;
   sx_pcie_t                     pcie;
@@ -58,11 +66,17 @@ module tb_arb;
   logic                         credit_valid;
   sx_credit_t                   credit;
   logic                         mbx_room_free;
+  logic                         adm_drop;
+  logic         [          3:0] unbound_slots;
+  logic         [          3:0] unbound_room;
   logic                         park_return;
+  logic         [  SX_FN_W-1:0] park_fn;
   logic                         park_take_valid;
   logic                         park_take_ready;
+  logic         [  SX_FN_W-1:0] head_lookup_fn;
   logic         [ SX_QID_W-1:0] head_lookup_sqid;
   logic         [SX_QIDX_W-1:0] head_lookup_head;
+  logic         [  SX_FN_W-1:0] cq_lookup_fn;
   logic         [ SX_QID_W-1:0] cq_lookup_sqid;
   logic         [ SX_QID_W-1:0] cq_lookup_cqid;
   logic                         ev_valid;
@@ -99,11 +113,17 @@ module tb_arb;
       .credit_valid_i    (credit_valid),
       .credit_i          (credit),
       .mbx_room_free_i   (mbx_room_free),
+      .adm_drop_i        (adm_drop),
+      .unbound_slots_i   (unbound_slots),
+      .unbound_room_i    (unbound_room),
       .park_return_i     (park_return),
+      .park_fn_i         (park_fn),
       .park_take_valid_i (park_take_valid),
       .park_take_ready_o (park_take_ready),
+      .head_lookup_fn_i  (head_lookup_fn),
       .head_lookup_sqid_i(head_lookup_sqid),
       .head_lookup_head_o(head_lookup_head),
+      .cq_lookup_fn_i    (cq_lookup_fn),
       .cq_lookup_sqid_i  (cq_lookup_sqid),
       .cq_lookup_cqid_o  (cq_lookup_cqid),
       .ev_valid_o        (ev_valid),
@@ -112,18 +132,20 @@ module tb_arb;
   );
 
   // MODEL STATE
-  bit              sq_live    [QUEUES];
-  int              sq_entries [QUEUES];
-  int              sq_cq      [QUEUES];
-  longint unsigned sq_base    [QUEUES];
-  int              host_tail  [QUEUES];
-  int              model_fetch[QUEUES];
-  int              model_head [QUEUES];  // last retired head, wrapped
-  int              seen_head  [QUEUES];  // head the DUT has registered
-  int              last_done  [QUEUES];
-  int              cq_entries [QUEUES];
-  int              cq_credit  [QUEUES];
-  int              cq_posted  [QUEUES];
+  bit              sq_live    [MSQS];
+  int              sq_fn      [MSQS];
+  int              sq_entries [MSQS];
+  int              sq_cq      [MSQS];
+  longint unsigned sq_base    [MSQS];
+  int              host_tail  [MSQS];
+  int              model_fetch[MSQS];
+  int              model_head [MSQS];  // last retired head, wrapped
+  int              seen_head  [MSQS];  // head the DUT has registered
+  int              last_done  [MSQS];
+  int              cq_fn      [MSQS];
+  int              cq_entries [MSQS];
+  int              cq_credit  [MSQS];
+  int              cq_posted  [MSQS];
   int              free_slots;
   int              tags_out;
   int              mbx_out;
@@ -141,8 +163,11 @@ module tb_arb;
   int slot_queue[$];
   int cqe_queue[$];
   int mbx_queue;
+  int drop_queue;  // admin entries dropped at the parser, room not yet returned
   int park_queue;  // parks waiting for the port
   int take_queue;  // answers of parked entries waiting for an admin CQ entry
+  int park_fns[$];  // function of each waiting park
+  int take_fns[$];  // function of each waiting answer
   int parks_seen;
   int takes_seen;
   int park_percent;
@@ -150,9 +175,19 @@ module tb_arb;
   int expected_ev_qid[$];
   int expected_ev_info[$];
   int expected_ev_detail[$];
+  int expected_ev_fn[$];
   int tag_budget;  // tags let through while returns are held
   int slot_budget;  // slots let through while slots are held
-  int grants_of[QUEUES];
+  int grants_of[MSQS];
+  int grant_fns[$];  // function of every grant, in order
+  int drop_percent;  // admin entries dropped at the parser instead of taken
+  int dead_fn;  // cleared function, whose CQs take no more CQEs
+  int answer_delay;  // least cycles from a park to its answer
+  bit unbound_mode;  // slots of the cleared function and mailbox room come back in bulk
+  bit all_admin;  // random doorbells and CQ returns reach every admin queue
+  bit hold_mbx;  // mailbox room returns kept back
+  bit stop_check;  // a grant of a function whose fetch was low fails
+  bit [SX_FN-1:0] fetch_prev;  // fetch of the cycle whose grant is observed
   int grant_order[$];
 
   longint cycle;
@@ -186,6 +221,26 @@ module tb_arb;
     first_error_shown = 1'b1;
   endtask
 
+  function automatic int msq(input int fn, input int qid);
+    return (qid != 0) ? qid : (fn == 0) ? 0 : QUEUES + fn - 1;
+  endfunction
+
+  function automatic bit m_admin(input int m);
+    return m == 0 || m >= QUEUES;
+  endfunction
+
+  function automatic int m_qid(input int m);
+    return m_admin(m) ? 0 : m;
+  endfunction
+
+  function automatic int m_fn(input int m);
+    return (m == 0) ? 0 : (m >= QUEUES) ? m - QUEUES + 1 : sq_fn[m];
+  endfunction
+
+  function automatic int m_cq_fn(input int c);
+    return (c == 0) ? 0 : (c >= QUEUES) ? c - QUEUES + 1 : cq_fn[c];
+  endfunction
+
   // Room is judged from the head the DUT has seen, as a host judges it from
   // the head of a CQE it has read.
   function automatic int ring_used(input int q);
@@ -200,8 +255,8 @@ module tb_arb;
     return (128 << pcie.mrrs) / 64;
   endfunction
 
-  function automatic int burst_entries();
-    return (fw_cfg.arb_burst == 3'd7) ? 1 << 30 : 1 << fw_cfg.arb_burst;
+  function automatic int burst_entries(input int fn);
+    return (fw_cfg.fn[fn].arb_burst == 3'd7) ? 1 << 30 : 1 << fw_cfg.fn[fn].arb_burst;
   endfunction
 
   // GRANT CHECK
@@ -211,26 +266,35 @@ module tb_arb;
     int index;
     int c;
     longint unsigned addr;
-    q = int'(grant.sqid);
+    q = (int'(grant.sqid) < QUEUES && int'(grant.fn) < FNS) ? msq(int'(grant.fn), int'(grant.sqid)) :
+        MSQS;
     count = int'(grant.count);
     index = int'(grant.index);
     grants_seen++;
     entries_seen += count;
-    if (q < QUEUES) grants_of[q]++;
+    if (q < MSQS) grants_of[q]++;
     grant_order.push_back(q);
+    grant_fns.push_back(int'(grant.fn));
     last_grant_sqid  = q;
     last_grant_count = count;
     last_grant_index = index;
     last_grant_cycle = cycle;
     if (count > max_batch) max_batch = count;
 
-    if (q >= QUEUES || !sq_live[q]) begin
-      fail($sformatf("grant for SQ %0d that does not exist", q));
+    if (q >= MSQS || !sq_live[q]) begin
+      fail($sformatf("grant for SQ %0d of function %0d that does not exist", grant.sqid, grant.fn));
       return;
+    end
+    if (int'(grant.fn) != m_fn(q)) begin
+      fail($sformatf("grant for SQ %0d names function %0d, the SQ is of function %0d", q, grant.fn,
+                     m_fn(q)));
     end
     c = sq_cq[q];
     addr = sq_base[q] + longint'(index) * 64;
     if (count < 1 || count > 8) fail($sformatf("grant count %0d out of 1..8", count));
+    if (stop_check && !fetch_prev[m_fn(q)]) begin
+      fail($sformatf("grant for SQ %0d while the fetch of function %0d was stopped", q, m_fn(q)));
+    end
     if (index != model_fetch[q]) begin
       fail($sformatf(
            "SQ %0d granted index %0d, next unfetched entry is %0d", q, index, model_fetch[q]));
@@ -241,7 +305,7 @@ module tb_arb;
     if (index + count > sq_entries[q]) fail($sformatf("SQ %0d grant crosses the ring end", q));
     if ((index % 64) + count > 64) fail($sformatf("SQ %0d grant crosses a 4 KiB boundary", q));
     if (count > mrrs_entries()) fail($sformatf("grant of %0d entries exceeds MRRS", count));
-    if (count > burst_entries()) fail($sformatf("grant of %0d exceeds the burst", count));
+    if (count > burst_entries(m_fn(q))) fail($sformatf("grant of %0d exceeds the burst", count));
     if (longint'(grant.addr) != addr) begin
       fail($sformatf("SQ %0d index %0d address %h, expected %h", q, index, grant.addr, addr));
     end
@@ -249,7 +313,7 @@ module tb_arb;
     cq_credit[c] -= count;
     free_slots -= count;
     tags_out++;
-    if (q == 0) mbx_out += count;
+    if (m_admin(q)) mbx_out += count;
     if (cq_credit[c] < 0) fail($sformatf("CQ %0d over-committed by %0d", c, -cq_credit[c]));
     if (free_slots < 0) fail("more slots granted than exist");
     if (tags_out > TAGS) fail("more fetches outstanding than tags");
@@ -271,11 +335,11 @@ module tb_arb;
       returns.push_back(item);
       for (int e = 0; e < count; e++) begin
         item.due  = due + 10 + $urandom_range(300);
-        item.kind = (q == 0 && $urandom_range(99) < park_percent) ? 3 : 1;
+        item.kind = (m_admin(q) && $urandom_range(99) < park_percent) ? 3 : 1;
         returns.push_back(item);
-        if (q == 0) begin
+        if (m_admin(q)) begin
           item.due  = due + 2 + $urandom_range(80);
-          item.kind = 2;
+          item.kind = (drop_percent > 0 && $urandom_range(99) < drop_percent) ? 5 : 2;
           returns.push_back(item);
         end
       end
@@ -295,8 +359,15 @@ module tb_arb;
           1: begin
             slot_queue.push_back(returns[i].sqid);
           end
-          3: park_queue++;
-          4: take_queue++;
+          3: begin
+            park_queue++;
+            park_fns.push_back(m_fn(returns[i].sqid));
+          end
+          4: begin
+            take_queue++;
+            take_fns.push_back(m_fn(returns[i].sqid));
+          end
+          5: drop_queue++;
           default: mbx_queue++;
         endcase
         returns.delete(i);
@@ -325,7 +396,8 @@ module tb_arb;
       q = head_queue.pop_front();
       head = head_queue.pop_front();
       sq_head_valid = 1'b1;
-      sq_head.sqid = SX_QID_W'(q);
+      sq_head.fn = SX_FN_W'(m_fn(q));
+      sq_head.sqid = SX_QID_W'(m_qid(q));
       sq_head.head = SX_QIDX_W'(head);  // ring size at the ring end
       model_head[q] = head % sq_entries[q];
     end
@@ -337,7 +409,7 @@ module tb_arb;
       slot_budget--;
       slot_free = 2'd1;
       free_slots++;
-      cq_posted[sq_cq[q]]++;
+      if (!(m_fn(q) == dead_fn && !sq_live[q])) cq_posted[sq_cq[q]]++;
     end else if (!hold_slots) begin
       for (int k = 0; k < 2; k++) begin
         if (slot_queue.size() > 0 && $urandom_range(3) != 0) begin
@@ -345,7 +417,7 @@ module tb_arb;
           q = slot_queue.pop_front();
           slot_free = slot_free + 1'b1;
           free_slots++;
-          cq_posted[sq_cq[q]]++;
+          if (!(m_fn(q) == dead_fn && !sq_live[q])) cq_posted[sq_cq[q]]++;
         end
       end
     end
@@ -359,13 +431,15 @@ module tb_arb;
           cq_posted[c]--;
           cq_credit[c]++;
           credit_valid = 1'b1;
-          credit.cqid  = SX_QID_W'(c);
+          credit.fn    = SX_FN_W'(m_cq_fn(c));
+          credit.cqid  = SX_QID_W'(m_qid(c));
           credit.count = (SX_QIDX_W + 1)'(1);
         end
       end
     end else begin
       int c;
       c = (admin_percent > 0 && $urandom_range(1) == 0) ? 0 : $urandom_range(LAST_QUEUE);
+      if (all_admin && $urandom_range(1) == 0) c = msq($urandom_range(FNS - 1), 0);
       if (!hold_consume && !hold_history[CQ_RETURN_DELAY] && cq_posted[c] > 0 &&
           $urandom_range(3) == 0) begin
         int count;
@@ -373,33 +447,68 @@ module tb_arb;
         cq_posted[c] -= count;
         cq_credit[c] += count;
         credit_valid = 1'b1;
-        credit.cqid  = SX_QID_W'(c);
+        credit.fn    = SX_FN_W'(m_cq_fn(c));
+        credit.cqid  = SX_QID_W'(m_qid(c));
         credit.count = (SX_QIDX_W + 1)'(count);
       end
     end
 
-    if (mbx_queue > 0 && $urandom_range(1) == 0) begin
+    if (!hold_mbx && mbx_queue > 0 && $urandom_range(1) == 0) begin
       mbx_queue--;
       mbx_out--;
       mbx_room_free = 1'b1;
     end
+    // Reservations of entries that bind no slot come back up to 9 at a time
+    unbound_slots = '0;
+    unbound_room = '0;
+    if (unbound_mode && $urandom_range(1) == 0) begin
+      int limit;
+      limit = $urandom_range(1, 9);
+      for (int i = slot_queue.size() - 1; i >= 0 && int'(unbound_slots) < limit; i--) begin
+        if (m_fn(slot_queue[i]) == dead_fn && !sq_live[slot_queue[i]]) begin
+          slot_queue.delete(i);
+          unbound_slots++;
+          free_slots++;
+        end
+      end
+      while (!hold_mbx && mbx_queue > 0 && int'(unbound_room) < 2) begin
+        mbx_queue--;
+        mbx_out--;
+        unbound_room++;
+      end
+    end
+    adm_drop = 1'b0;
+    if (!hold_mbx && drop_queue > 0 && $urandom_range(1) == 0) begin
+      drop_queue--;
+      mbx_out--;
+      adm_drop = 1'b1;
+    end
 
-    // A park gives the entry's CQ 0 credit back, and its answer is due later.
+    // A park gives the entry's admin CQ credit back, and its answer is due
+    // later. A park and a take in one cycle share park_fn, so a take of
+    // another function waits for a cycle without a park.
     park_return = 1'b0;
+    park_fn = (take_queue > 0) ? SX_FN_W'(take_fns[0]) : '0;
+    park_take_valid = (take_queue > 0);
     if (!hold_parks && park_queue > 0 && $urandom_range(2) == 0) begin
       return_t item;
+      int pf;
+      int pc;
+      pf = park_fns.pop_front();
+      pc = msq(pf, 0);
       park_queue--;
       park_return = 1'b1;
+      park_fn = SX_FN_W'(pf);
+      park_take_valid = (take_queue > 0) && take_fns[0] == pf;
       parks_seen++;
-      cq_credit[0]++;
-      if (cq_credit[0] > cq_entries[0] - 1) fail("testbench parked more entries than it holds");
-      item.due  = cycle + 1 + $urandom_range(200);
+      cq_credit[pc]++;
+      if (cq_credit[pc] > cq_entries[pc] - 1) fail("testbench parked more entries than it holds");
+      item.due  = cycle + answer_delay + $urandom_range(200);
       item.kind = 4;
-      item.sqid = 0;
+      item.sqid = pc;
       item.head = 0;
       returns.push_back(item);
     end
-    park_take_valid = (take_queue > 0);
   endtask
 
   // An answer of a parked entry is taken at the edge, and its CQE is then
@@ -409,12 +518,14 @@ module tb_arb;
       if (take_queue == 0) begin
         fail("take granted with none requested");
       end else begin
+        int tc;
+        tc = msq(take_fns.pop_front(), 0);
         take_queue--;
         takes_seen++;
-        cq_credit[0]--;
-        if (cq_credit[0] < 0)
-          fail($sformatf("CQ 0 over-committed by %0d at a take", -cq_credit[0]));
-        slot_queue.push_back(0);
+        cq_credit[tc]--;
+        if (cq_credit[tc] < 0)
+          fail($sformatf("admin CQ %0d over-committed by %0d at a take", tc, -cq_credit[tc]));
+        slot_queue.push_back(tc);
       end
     end
   end
@@ -429,6 +540,7 @@ module tb_arb;
     if ($urandom_range(99) < doorbell_percent) begin
       int q;
       q = ($urandom_range(99) < admin_percent) ? 0 : $urandom_range(LAST_QUEUE);
+      if (all_admin && $urandom_range(1) == 0) q = msq($urandom_range(FNS - 1), 0);
       if (sq_live[q]) begin
         int room;
         int add;
@@ -437,7 +549,8 @@ module tb_arb;
           add = 1 + $urandom_range(((room < 24) ? room : 24) - 1);
           host_tail[q] = (host_tail[q] + add) % sq_entries[q];
           sq_db_valid = 1'b1;
-          sq_db.qid = SX_QID_W'(q);
+          sq_db.fn = SX_FN_W'(m_fn(q));
+          sq_db.qid = SX_QID_W'(m_qid(q));
           sq_db.value = 16'(host_tail[q]);
         end
       end
@@ -463,11 +576,13 @@ module tb_arb;
         detail = 0;
       end
       sq_db_valid = 1'b1;
+      sq_db.fn    = SX_FN_W'((q < QUEUES && sq_live[q]) ? m_fn(q) : 0);
       sq_db.qid   = SX_QID_W'(q);
       sq_db.value = 16'(value);
       expected_ev_qid.push_back(q);
       expected_ev_info.push_back(value);
       expected_ev_detail.push_back(detail);
+      expected_ev_fn.push_back(int'(sq_db.fn));
     end
   endtask
 
@@ -483,17 +598,21 @@ module tb_arb;
         int eq;
         int einfo;
         int edetail;
+        int efn;
         eq = expected_ev_qid.pop_front();
         einfo = expected_ev_info.pop_front();
         edetail = expected_ev_detail.pop_front();
+        efn = expected_ev_fn.pop_front();
         if (ev.code != SX_EV_SQ_DOORBELL || int'(ev.qid) != eq || int'(ev.info) != einfo ||
-            int'(ev.detail) != edetail) begin
+            int'(ev.detail) != edetail || int'(ev.fn) != efn) begin
           fail($sformatf(
-               "event %0d queue %0d info %0d detail %0d, expected doorbell event %0d/%0d/%0d",
+               "event %0d fn %0d queue %0d info %0d detail %0d, expected doorbell event %0d/%0d/%0d/%0d",
                ev.code,
+               ev.fn,
                ev.qid,
                ev.info,
                ev.detail,
+               efn,
                eq,
                einfo,
                edetail
@@ -502,13 +621,13 @@ module tb_arb;
       end
     end
 
-    q = int'(head_lookup_sqid);
+    q = msq(int'(head_lookup_fn), int'(head_lookup_sqid));
     if (sq_live[q] && int'(head_lookup_head) != model_head[q]) begin
       fail($sformatf("SQ %0d head lookup %0d, expected %0d", q, head_lookup_head, model_head[q]));
     end
-    q = int'(cq_lookup_sqid);
-    if (sq_live[q] && int'(cq_lookup_cqid) != sq_cq[q]) begin
-      fail($sformatf("SQ %0d CQ lookup %0d, expected %0d", q, cq_lookup_cqid, sq_cq[q]));
+    q = msq(int'(cq_lookup_fn), int'(cq_lookup_sqid));
+    if (sq_live[q] && int'(cq_lookup_cqid) != m_qid(sq_cq[q])) begin
+      fail($sformatf("SQ %0d CQ lookup %0d, expected %0d", q, cq_lookup_cqid, m_qid(sq_cq[q])));
     end
 
     if (grant_valid && grant_ready) check_grant();
@@ -520,45 +639,55 @@ module tb_arb;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", WATCHDOG_CYCLES);
     hold_history = {hold_history[6:0], rst_n && db_hold === 1'b1};
     grant_ready = ($urandom_range(99) < ready_percent);
+    fetch_prev = ctl.fetch;
     ctl.fetch = ctl.run;
-    for (int q = 0; q < QUEUES; q++) seen_head[q] = model_head[q];
+    for (int q = 0; q < MSQS; q++) seen_head[q] = model_head[q];
     observe();
     collect_returns();
-    ctl.start = 1'b0;
-    ctl.clear = 1'b0;
+    ctl.start = '0;
+    ctl.clear = '0;
     sq_cfg_valid = 1'b0;
     cq_cfg_valid = 1'b0;
     drive_returns();
     drive_doorbell();
     head_lookup_sqid = SX_QID_W'($urandom_range(LAST_QUEUE));
     cq_lookup_sqid   = SX_QID_W'($urandom_range(LAST_QUEUE));
+    head_lookup_fn   = '0;
+    cq_lookup_fn     = '0;
+    if (FNS > 1) begin
+      head_lookup_fn = SX_FN_W'($urandom_range(FNS - 1));
+      cq_lookup_fn   = SX_FN_W'($urandom_range(FNS - 1));
+    end
   endtask
 
   // QUEUE SET-UP
   // A CQ set-up leaves only after a cycle with the ready high, as sx_adm
   // sends it.
-  task automatic send_cq_create(input int c, input int entries);
+  task automatic send_cq_create(input int c, input int entries, input int fn = 0);
     cq_cfg_valid = 1'b1;
     cq_cfg = '0;
+    cq_cfg.fn = SX_FN_W'(fn);
     cq_cfg.qid = SX_QID_W'(c);
     cq_cfg.create = 1'b1;
     cq_cfg.size = SX_QIDX_W'(entries - 1);
+    cq_fn[c] = fn;
     cq_entries[c] = entries;
     cq_credit[c] = entries - 1;
     cq_posted[c] = 0;
   endtask
 
-  task automatic create_cq(input int c, input int entries);
+  task automatic create_cq(input int c, input int entries, input int fn = 0);
     step();
     while (cq_cfg_ready !== 1'b1) step();
     step();
-    send_cq_create(c, entries);
+    send_cq_create(c, entries, fn);
   endtask
 
-  task automatic create_sq(input int q, input int entries, input int c);
-    step();
+  // The SQ set-up is driven in the current cycle
+  task automatic send_sq_create(input int q, input int entries, input int c, input int fn = 0);
     sq_cfg_valid = 1'b1;
     sq_cfg = '0;
+    sq_cfg.fn = SX_FN_W'(fn);
     sq_cfg.qid = SX_QID_W'(q);
     sq_cfg.create = 1'b1;
     sq_cfg.base = (SX_HADDR_W - 12)'({$urandom(), $urandom()});
@@ -566,6 +695,7 @@ module tb_arb;
     sq_cfg.cqid = SX_QID_W'(c);
     sq_cfg.prio = 2'(prio_next);
     sq_live[q] = 1'b1;
+    sq_fn[q] = fn;
     sq_entries[q] = entries;
     sq_cq[q] = c;
     sq_base[q] = longint'(sq_cfg.base) << 12;
@@ -576,30 +706,45 @@ module tb_arb;
     last_done[q] = 0;
   endtask
 
-  task automatic start_admin(input int sq_entries_admin, input int cq_entries_admin);
+  task automatic create_sq(input int q, input int entries, input int c, input int fn = 0);
     step();
+    send_sq_create(q, entries, c, fn);
+  endtask
+
+  // The admin load is driven in the current cycle
+  task automatic send_start(input int fn, input int sq_entries_admin, input int cq_entries_admin);
+    int m;
+    m = msq(fn, 0);
     admin_sq_cfg = '0;
+    admin_sq_cfg.fn = SX_FN_W'(fn);
     admin_sq_cfg.base = (SX_HADDR_W - 12)'({$urandom(), $urandom()});
     admin_sq_cfg.size = SX_QIDX_W'(sq_entries_admin - 1);
     admin_cq_cfg = '0;
+    admin_cq_cfg.fn = SX_FN_W'(fn);
     admin_cq_cfg.size = SX_QIDX_W'(cq_entries_admin - 1);
-    ctl.start = 1'b1;
-    sq_live[0] = 1'b1;
-    sq_entries[0] = sq_entries_admin;
-    sq_cq[0] = 0;
-    sq_base[0] = longint'(admin_sq_cfg.base) << 12;
-    host_tail[0] = 0;
-    model_fetch[0] = 0;
-    model_head[0] = 0;
-    seen_head[0] = 0;
-    last_done[0] = 0;
-    cq_entries[0] = cq_entries_admin;
-    cq_credit[0] = cq_entries_admin - 1;
-    cq_posted[0] = 0;
+    ctl.start = SX_FN'(1) << fn;
+    sq_live[m] = 1'b1;
+    sq_entries[m] = sq_entries_admin;
+    sq_cq[m] = m;
+    sq_base[m] = longint'(admin_sq_cfg.base) << 12;
+    host_tail[m] = 0;
+    model_fetch[m] = 0;
+    model_head[m] = 0;
+    seen_head[m] = 0;
+    last_done[m] = 0;
+    cq_entries[m] = cq_entries_admin;
+    cq_credit[m] = cq_entries_admin - 1;
+    cq_posted[m] = 0;
+  endtask
+
+  task automatic start_admin(input int sq_entries_admin, input int cq_entries_admin,
+                             input int fn = 0);
+    step();
+    send_start(fn, sq_entries_admin, cq_entries_admin);
   endtask
 
   task automatic clear_model();
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int q = 0; q < MSQS; q++) begin
       sq_live[q]   = 1'b0;
       cq_credit[q] = 0;
       cq_posted[q] = 0;
@@ -612,8 +757,11 @@ module tb_arb;
     head_queue.delete();
     slot_queue.delete();
     mbx_queue  = 0;
+    drop_queue = 0;
     park_queue = 0;
     take_queue = 0;
+    park_fns.delete();
+    take_fns.delete();
   endtask
 
   task automatic drain(input string phase);
@@ -625,8 +773,9 @@ module tb_arb;
     while (budget > 0) begin
       bit busy;
       busy = returns.size() > 0 || tag_queue.size() > 0 || head_queue.size() > 0 ||
-          slot_queue.size() > 0 || mbx_queue > 0 || park_queue > 0 || take_queue > 0 || !idle;
-      for (int q = 0; q < QUEUES; q++) begin
+          slot_queue.size() > 0 || mbx_queue > 0 || drop_queue > 0 || park_queue > 0 ||
+          take_queue > 0 || !idle;
+      for (int q = 0; q < MSQS; q++) begin
         if (sq_live[q] && model_fetch[q] != host_tail[q]) busy = 1'b1;
       end
       if (!busy) break;
@@ -634,7 +783,7 @@ module tb_arb;
       budget--;
     end
     if (budget == 0) begin
-      for (int q = 0; q < QUEUES; q++) begin
+      for (int q = 0; q < MSQS; q++) begin
         if (sq_live[q] && model_fetch[q] != host_tail[q]) begin
           fail($sformatf(
                "%s: SQ %0d stuck at %0d with tail %0d", phase, q, model_fetch[q], host_tail[q]));
@@ -656,7 +805,8 @@ module tb_arb;
     step();
     host_tail[q] = (host_tail[q] + add) % sq_entries[q];
     sq_db_valid = 1'b1;
-    sq_db.qid = SX_QID_W'(q);
+    sq_db.fn = SX_FN_W'(m_fn(q));
+    sq_db.qid = SX_QID_W'(m_qid(q));
     sq_db.value = 16'(host_tail[q]);
     start_grants = grants_seen;
     start_cycle = cycle;
@@ -675,8 +825,16 @@ module tb_arb;
   task automatic ring(input int q, input int add);
     host_tail[q] = (host_tail[q] + add) % sq_entries[q];
     sq_db_valid = 1'b1;
-    sq_db.qid = SX_QID_W'(q);
+    sq_db.fn = SX_FN_W'(m_fn(q));
+    sq_db.qid = SX_QID_W'(m_qid(q));
     sq_db.value = 16'(host_tail[q]);
+  endtask
+
+  // A doorbell from a BAR0 write beat taken while the hold was low
+  task automatic ring_open(input int q, input int add);
+    step();
+    while (hold_history[SQ_DOORBELL_DELAY]) step();
+    ring(q, add);
   endtask
 
   task automatic hazard_sweep(input int q);
@@ -718,7 +876,7 @@ module tb_arb;
     ctl.run = 1'b0;
     repeat (4) step();
     step();
-    ctl.clear = 1'b1;
+    ctl.clear = '1;
     clear_model();
     step();
     start_admin(8, 2);
@@ -741,7 +899,10 @@ module tb_arb;
     repeat (60) step();
     if (grants_seen != grants_before + 1) fail("park test: second entry fetched without credit");
 
+    // The answer comes after the second entry had time to be fetched, or it
+    // would take the returned entry first.
     parks_before = parks_seen;
+    answer_delay = 40;
     hold_parks   = 1'b0;
     while (parks_seen == parks_before && returns.size() + park_queue > 0) step();
     if (grants_seen != grants_before + 1) fail("park test: second entry fetched before the park");
@@ -757,6 +918,7 @@ module tb_arb;
     if (take_queue != 1) fail("park test: answer of the parked entry not pending");
 
     hold_consume = 1'b0;
+    answer_delay = 1;
     drain("park test");
     if (takes_seen != takes_before + 1) fail("park test: take not granted after the CQE was freed");
     $display("park test: second entry fetched %0d cycles after the park", waited);
@@ -766,12 +928,12 @@ module tb_arb;
   // Every fetch tag is held and every SQ has entries. One tag is let through
   // at a time once every SQ has refreshed its count, so each grant is a
   // pick among all of them.
-  task automatic set_mode(input bit wrr);
+  task automatic set_mode(input bit wrr, input int fn = 0);
     step();
-    cc.en = 1'b0;
+    cc[fn].en = 1'b0;
     step();
-    cc.ams = wrr ? 3'b001 : 3'b000;
-    cc.en  = 1'b1;
+    cc[fn].ams = wrr ? 3'b001 : 3'b000;
+    cc[fn].en  = 1'b1;
     step();
   endtask
 
@@ -801,7 +963,7 @@ module tb_arb;
     ctl.run = 1'b0;
     repeat (4) step();
     step();
-    ctl.clear = 1'b1;
+    ctl.clear = '1;
     clear_model();
     step();
     start_admin(64, 64);
@@ -865,10 +1027,10 @@ module tb_arb;
     // Weighted round robin from a clear: high SQs 1 and 2, medium 3 and 4,
     // low 5 and 6, urgent 7
     set_mode(1'b1);
-    fw_cfg.arb_burst = 3'd7;
-    fw_cfg.wrr_high = 8'd2;
-    fw_cfg.wrr_medium = 8'd1;
-    fw_cfg.wrr_low = 8'd0;
+    fw_cfg.fn[0].arb_burst = 3'd7;
+    fw_cfg.fn[0].wrr_high = 8'd2;
+    fw_cfg.fn[0].wrr_medium = 8'd1;
+    fw_cfg.fn[0].wrr_low = 8'd0;
     weight[1] = 3;
     weight[2] = 2;
     weight[3] = 1;
@@ -908,13 +1070,13 @@ module tb_arb;
     if (q != 7) fail($sformatf("urgent SQ 7 waiting after the admin SQ, grant went to SQ %0d", q));
 
     // Burst of one command per turn
-    fw_cfg.arb_burst = 3'd0;
+    fw_cfg.fn[0].arb_burst = 3'd0;
     repeat (4) step();
     for (int i = 0; i < 12; i++) begin
       one_grant(q);
       if (last_grant_count != 1) fail($sformatf("burst 1: grant of %0d", last_grant_count));
     end
-    fw_cfg.arb_burst = 3'd1;
+    fw_cfg.fn[0].arb_burst = 3'd1;
     repeat (4) step();
     for (int i = 0; i < 12; i++) begin
       one_grant(q);
@@ -922,7 +1084,7 @@ module tb_arb;
         fail($sformatf("burst 2: grant of %0d at index %0d", last_grant_count, last_grant_index));
       end
     end
-    fw_cfg.arb_burst = 3'd7;
+    fw_cfg.fn[0].arb_burst = 3'd7;
 
     // Round robin: the SQs take turns whatever their class
     set_mode(1'b0);
@@ -956,11 +1118,13 @@ module tb_arb;
     if (grants_of[3] != 0) fail("deleted SQ 3 granted");
     step();
     sq_db_valid = 1'b1;
+    sq_db.fn = '0;
     sq_db.qid = SX_QID_W'(3);
     sq_db.value = 16'd1;
     expected_ev_qid.push_back(3);
     expected_ev_info.push_back(1);
     expected_ev_detail.push_back(0);
+    expected_ev_fn.push_back(0);
     repeat (4) step();
     if (expected_ev_qid.size() != 0) fail("doorbell to a deleted SQ not reported");
     $display("order test: %0d grants in all", grants_seen);
@@ -968,7 +1132,7 @@ module tb_arb;
     hold_returns = 1'b0;
     ctl.run = 1'b0;
     repeat (40) step();
-    ctl.clear = 1'b1;
+    ctl.clear = '1;
     clear_model();
     step();
   endtask
@@ -985,11 +1149,11 @@ module tb_arb;
     int urgent_rounds;
 
     set_mode(1'b0);
-    fw_cfg.arb_burst = 3'd0;
+    fw_cfg.fn[0].arb_burst = 3'd0;
     ctl.run = 1'b0;
     repeat (4) step();
     step();
-    ctl.clear = 1'b1;
+    ctl.clear = '1;
     clear_model();
     step();
     start_admin(64, 64);
@@ -1050,12 +1214,12 @@ module tb_arb;
 
     // Urgent SQ 7 against full weighted SQs, two tags at a time
     set_mode(1'b1);
-    fw_cfg.wrr_high = 8'd2;
-    fw_cfg.wrr_medium = 8'd1;
-    fw_cfg.wrr_low = 8'd0;
-    fw_cfg.arb_burst = 3'd7;
+    fw_cfg.fn[0].wrr_high = 8'd2;
+    fw_cfg.fn[0].wrr_medium = 8'd1;
+    fw_cfg.fn[0].wrr_low = 8'd0;
+    fw_cfg.fn[0].arb_burst = 3'd7;
     order_setup();
-    fw_cfg.arb_burst = 3'd0;
+    fw_cfg.fn[0].arb_burst = 3'd0;
     urgent_rounds = 0;
     for (int round = 0; round < 6; round++) begin
       step();
@@ -1081,11 +1245,11 @@ module tb_arb;
     end
     $display("turn test: urgent SQ 7 took both tags in %0d of 6 rounds", urgent_rounds);
 
-    fw_cfg.arb_burst = 3'd7;
+    fw_cfg.fn[0].arb_burst = 3'd7;
     hold_returns = 1'b0;
     ctl.run = 1'b0;
     repeat (40) step();
-    ctl.clear = 1'b1;
+    ctl.clear = '1;
     clear_model();
     step();
     set_mode(1'b0);
@@ -1138,11 +1302,13 @@ module tb_arb;
         held++;
       end else if ($urandom_range(15) == 0) begin
         sq_db_valid = 1'b1;
+        sq_db.fn    = SX_FN_W'(m_fn(q));
         sq_db.qid   = SX_QID_W'(q);
         sq_db.value = 16'(sq_entries[q] + $urandom_range(7));
         expected_ev_qid.push_back(q);
         expected_ev_info.push_back(int'(sq_db.value));
         expected_ev_detail.push_back(1);
+        expected_ev_fn.push_back(m_fn(q));
         doorbells++;
       end else begin
         room = sq_entries[q] - 1 - ring_used(q);
@@ -1192,12 +1358,12 @@ module tb_arb;
     ctl.run = 1'b0;
     repeat (4) step();
     step();
-    ctl.clear = 1'b1;
+    ctl.clear = '1;
     clear_model();
     step();
     set_mode(1'b0);
     pcie.mrrs = 3'd2;
-    fw_cfg.arb_burst = 3'd7;
+    fw_cfg.fn[0].arb_burst = 3'd7;
     start_admin(16, 16);
     create_cq(3, 4096);
     create_sq(3, 256, 3);
@@ -1337,12 +1503,12 @@ module tb_arb;
     ctl.run = 1'b0;
     repeat (4) step();
     step();
-    ctl.clear = 1'b1;
+    ctl.clear = '1;
     clear_model();
     step();
     set_mode(1'b0);
     pcie.mrrs = 3'd2;
-    fw_cfg.arb_burst = 3'd7;
+    fw_cfg.fn[0].arb_burst = 3'd7;
     start_admin(16, 16);
     create_cq(3, 1024);
     create_sq(3, 256, 3);
@@ -1468,12 +1634,12 @@ module tb_arb;
     ctl.run = 1'b0;
     repeat (4) step();
     step();
-    ctl.clear = 1'b1;
+    ctl.clear = '1;
     clear_model();
     step();
     set_mode(1'b0);
     pcie.mrrs = 3'd2;
-    fw_cfg.arb_burst = 3'd7;
+    fw_cfg.fn[0].arb_burst = 3'd7;
     start_admin(64, 64);
     create_cq(1, 4096);
     for (int q = 1; q < QUEUES; q++) create_sq(q, 256, 1);
@@ -1481,12 +1647,481 @@ module tb_arb;
     repeat (4) step();
     doorbell_storm("doorbell storm over every I/O SQ", 1, LAST_QUEUE);
     doorbell_storm("doorbell storm on SQ 1", 1, 1);
+    if (FNS > 1) begin
+      // The I/O SQs spread over every function, each on a CQ of its own
+      // function
+      ctl.run = '0;
+      repeat (4) step();
+      step();
+      ctl.clear = '1;
+      clear_model();
+      step();
+      for (int f = 0; f < FNS; f++) start_admin(64, 64, f);
+      for (int f = 0; f < FNS; f++) create_cq(f + 1, 4096, f);
+      for (int q = 1; q < QUEUES; q++) create_sq(q, 256, (q - 1) % FNS + 1, (q - 1) % FNS);
+      ctl.run = '1;
+      repeat (4) step();
+      doorbell_storm("doorbell storm over the I/O SQs of every function", 1, LAST_QUEUE);
+    end
+  endtask
+
+  // FUNCTIONS
+  // The tests below give queues to several functions. Only the admin
+  // mailbox test runs on a build with one function.
+  task automatic fn_reset();
+    ctl.run = '0;
+    repeat (4) step();
+    step();
+    ctl.clear = '1;
+    clear_model();
+    step();
+    all_admin = 1'b0;
+    drop_percent = 0;
+    park_percent = 0;
+    admin_percent = 0;
+    pcie.mrrs = 3'd2;
+    for (int f = 0; f < FNS; f++) begin
+      fw_cfg.fn[f].arb_burst = 3'd7;
+      set_mode(1'b0, f);
+    end
+  endtask
+
+  task automatic random_cycles(input int cycles);
+    ready_percent = 100;
+    doorbell_percent = 30;
+    bad_doorbell_percent = 5;
+    repeat (cycles) step();
+    doorbell_percent = 0;
+    bad_doorbell_percent = 0;
+  endtask
+
+  // Admin queues of every function under random doorbells, parks, takes,
+  // drops at the parser and admin CQ returns. The start of function 2 meets
+  // an I/O SQ set-up of function 1 in one cycle.
+  task automatic fn_admin_directed();
+    fn_reset();
+    create_cq(1, 64, 1);
+    create_cq(2, 16, FNS - 1);
+    for (int f = 0; f < FNS; f++) begin
+      step();
+      send_start(f, 8 + 4 * f, 2 + f);
+      if (f == 2) send_sq_create(1, 64, 1, 1);
+    end
+    create_sq(2, 32, 2, FNS - 1);
+    ctl.run = '1;
+    all_admin = 1'b1;
+    park_percent = 30;
+    drop_percent = 25;
+    parks_seen = 0;
+    takes_seen = 0;
+    for (int i = 0; i < MSQS; i++) grants_of[i] = 0;
+    random_cycles(8000);
+    drain("admin queues of every function");
+    for (int f = 0; f < FNS; f++) begin
+      if (grants_of[msq(f, 0)] < 20) begin
+        fail($sformatf("admin SQ of function %0d granted %0d times", f, grants_of[msq(f, 0)]));
+      end
+    end
+    $display("admin queues of %0d functions: %0d parks, %0d takes, admin grants of the last %0d",
+             FNS, parks_seen, takes_seen, grants_of[msq(FNS - 1, 0)]);
+    if (parks_seen < 20 || takes_seen != parks_seen) fail("admin queues: parks and takes");
+    all_admin = 1'b0;
+    park_percent = 0;
+    drop_percent = 0;
+  endtask
+
+  // Grants from the two levels while both functions can always be granted:
+  // no function takes two grants in a row, whatever the number of its SQs.
+  task automatic check_alternation(input string phase, input int count, input int fa,
+                                   input int fb);
+    int grants_before;
+    int waited;
+    int runs;
+    int of_a;
+    grants_before = grants_seen;
+    grant_fns.delete();
+    waited = 0;
+    while (grants_seen < grants_before + count && waited < 20000) begin
+      step();
+      waited++;
+    end
+    if (grant_fns.size() < count) begin
+      fail($sformatf("%s: %0d grants in %0d cycles", phase, grant_fns.size(), waited));
+      return;
+    end
+    runs = 0;
+    of_a = 0;
+    for (int i = 0; i < count; i++) begin
+      if (grant_fns[i] != fa && grant_fns[i] != fb) begin
+        fail($sformatf("%s: grant of function %0d", phase, grant_fns[i]));
+      end
+      if (grant_fns[i] == fa) of_a++;
+      if (i > 0 && grant_fns[i] == grant_fns[i-1]) runs++;
+    end
+    $display("%s: %0d of %0d grants to function %0d, %0d back-to-back grants of one function",
+             phase, of_a, count, fa, runs);
+    if (runs != 0) fail($sformatf("%s: %0d grants followed one of the same function", phase, runs));
+  endtask
+
+  task automatic fn_fair_directed();
+    int fa;
+    int fb;
+    fa = (FNS > 2) ? 2 : 0;
+    fb = FNS - 1 - ((FNS > 4) ? 2 : 0);
+    fn_reset();
+    create_cq(10, 4096, fa);
+    create_cq(20, 4096, fb);
+    for (int q = 11; q <= 18; q++) begin
+      prio_next = q % 4;
+      create_sq(q, 4096, 10, fa);
+    end
+    prio_next = 0;
+    create_sq(21, 4096, 20, fb);
+    ctl.run = '1;
+    ready_percent = 100;
+    repeat (4) step();
+    for (int q = 11; q <= 18; q++) ring_open(q, 4000);
+    ring_open(21, 4000);
+    repeat (30) step();
+    check_alternation("function turns, round robin", 400, fa, fb);
+
+    // Weighted round robin inside the function with eight SQs
+    fw_cfg.fn[fa].wrr_high = 8'd4;
+    fw_cfg.fn[fa].wrr_medium = 8'd2;
+    fw_cfg.fn[fa].wrr_low = 8'd0;
+    set_mode(1'b1, fa);
+    check_alternation("function turns, weighted round robin", 400, fa, fb);
+    set_mode(1'b0, fa);
+    ctl.run = '0;
+    repeat (40) step();
+    ctl.clear = '1;
+    clear_model();
+    step();
+  endtask
+
+  // Per-function CC.AMS, weights and burst, one fetch tag at a time, so every
+  // grant is a pick among all waiting SQs. Function 1 runs weighted round
+  // robin (weights 2, 1, 0, burst 2) on SQs 1 to 6, two of each class, and
+  // function 3 runs round robin (burst 1) on SQs 7 to 9.
+  task automatic fn_ams_directed();
+    int q;
+    int waited;
+    int expected[MSQS];
+    fn_reset();
+    fw_cfg.fn[1].wrr_high = 8'd2;
+    fw_cfg.fn[1].wrr_medium = 8'd1;
+    fw_cfg.fn[1].wrr_low = 8'd0;
+    fw_cfg.fn[1].arb_burst = 3'd1;
+    fw_cfg.fn[3].wrr_high = 8'd0;
+    fw_cfg.fn[3].wrr_medium = 8'd0;
+    fw_cfg.fn[3].wrr_low = 8'd0;
+    fw_cfg.fn[3].arb_burst = 3'd0;
+    set_mode(1'b1, 1);
+    set_mode(1'b0, 3);
+    create_cq(1, 4096, 1);
+    create_cq(7, 4096, 3);
+    for (int i = 1; i <= 6; i++) begin
+      prio_next = (i + 1) / 2;
+      create_sq(i, 4096, 1, 1);
+    end
+    for (int i = 7; i <= 9; i++) begin
+      prio_next = (i == 9) ? 0 : 3;
+      create_sq(i, 4096, 7, 3);
+    end
+    prio_next = 0;
+    ctl.run = '1;
+    hold_returns = 1'b1;
+    ready_percent = 100;
+    repeat (4) step();
+    for (int i = 1; i <= 9; i++) ring_open(i, 4000);
+    waited = 0;
+    while (tags_out != TAGS && waited < 400) begin
+      step();
+      waited++;
+    end
+    if (tags_out != TAGS) fail("function arbitration: tags not all taken");
+    repeat (20) step();
+
+    for (int i = 0; i < MSQS; i++) begin
+      grants_of[i] = 0;
+      expected[i]  = 0;
+    end
+    grant_fns.delete();
+    for (int i = 0; i < 120; i++) begin
+      one_grant(q);
+      if (q >= 1 && q <= 6 && last_grant_count != ((last_grant_index % 64 == 63) ? 1 : 2)) begin
+        fail($sformatf("function 1, burst 2: grant of %0d at index %0d", last_grant_count,
+                       last_grant_index));
+      end
+      if (q >= 7 && q <= 9 && last_grant_count != 1) begin
+        fail($sformatf("function 3, burst 1: grant of %0d", last_grant_count));
+      end
+    end
+    for (int i = 1; i < grant_fns.size(); i++) begin
+      if (grant_fns[i] == grant_fns[i-1]) begin
+        fail($sformatf("function arbitration: grants %0d and %0d both to function %0d", i - 1, i,
+                       grant_fns[i]));
+      end
+    end
+    // 60 grants of function 1 are 10 rounds of 3 : 2 : 1, shared by the two
+    // SQs of each class, and 60 of function 3 go to its SQs in turn.
+    expected[1] = 15;
+    expected[2] = 15;
+    expected[3] = 10;
+    expected[4] = 10;
+    expected[5] = 5;
+    expected[6] = 5;
+    expected[7] = 20;
+    expected[8] = 20;
+    expected[9] = 20;
+    for (int i = 1; i <= 9; i++) begin
+      if (grants_of[i] != expected[i]) begin
+        fail($sformatf("function arbitration: SQ %0d got %0d grants, expected %0d", i, grants_of[i],
+                       expected[i]));
+      end
+    end
+    $display("function arbitration: SQ 1 to 9 got %0d %0d %0d %0d %0d %0d, %0d %0d %0d grants",
+             grants_of[1], grants_of[2], grants_of[3], grants_of[4], grants_of[5], grants_of[6],
+             grants_of[7], grants_of[8], grants_of[9]);
+    hold_returns = 1'b0;
+    ctl.run = '0;
+    repeat (40) step();
+    ctl.clear = '1;
+    clear_model();
+    step();
+    set_mode(1'b0, 1);
+  endtask
+
+  // A function chosen on the requests of the cycle before has none left in
+  // the cycle in which the tail of another function lands. Function 1 gets
+  // a doorbell, and function 4 one a cycle later. In the next cycle a
+  // doorbell to a missing queue keeps the pick of function 1 off the read
+  // port and function 1 stops requesting (its fetch goes low, or its SQ is
+  // being deleted). Function 4 must then be granted as fast as on an idle
+  // controller.
+  task automatic fn_fallback_directed();
+    int idle_latency;
+    int latency;
+    int fa;
+    int fb;
+    fa = 1;
+    fb = (FNS > 4) ? 4 : FNS - 1;
+    fn_reset();
+    create_cq(1, 256, fa);
+    create_cq(2, 256, fb);
+    create_sq(1, 256, 1, fa);
+    create_sq(2, 256, 2, fb);
+    ctl.run = '1;
+    ready_percent = 100;
+    repeat (8) step();
+    measure_latency(2, 1, idle_latency);
+    drain("fallback, idle latency");
+    if (idle_latency != IDLE_LATENCY) begin
+      fail($sformatf("fallback: idle doorbell to grant %0d cycles, expected %0d", idle_latency,
+                     IDLE_LATENCY));
+    end
+    for (int i = 0; i < MSQS; i++) grants_of[i] = 0;
+    for (int variant = 0; variant < 2; variant++) begin
+      int grants_before;
+      longint start_cycle;
+      string name;
+      name = (variant == 0) ? "fetch stop" : "deletion";
+      step();
+      ring(1, 3);
+      step();
+      ring(2, 1);
+      start_cycle = cycle;
+      grants_before = grants_seen;
+      step();
+      sq_db_valid = 1'b1;
+      sq_db.fn    = SX_FN_W'(fa);
+      sq_db.qid   = SX_QID_W'(LAST_QUEUE - 1);
+      sq_db.value = 16'd5;
+      expected_ev_qid.push_back(LAST_QUEUE - 1);
+      expected_ev_info.push_back(5);
+      expected_ev_detail.push_back(0);
+      expected_ev_fn.push_back(fa);
+      if (variant == 0) begin
+        ctl.run[fa] = 1'b0;
+        ctl.fetch[fa] = 1'b0;
+      end else begin
+        sq_del.active = 1'b1;
+        sq_del.sqid = SX_QID_W'(1);
+      end
+      while (grants_seen == grants_before && cycle < start_cycle + 50) step();
+      latency = int'(last_grant_cycle - start_cycle);
+      if (grants_seen == grants_before || last_grant_sqid != 2) begin
+        fail($sformatf("fallback, %s: SQ 2 not granted first", name));
+      end else if (latency != IDLE_LATENCY) begin
+        fail($sformatf("fallback, %s: SQ 2 granted %0d cycles after its doorbell, %0d when idle",
+                       name, latency, IDLE_LATENCY));
+      end
+      $display("fallback, %s: SQ 2 granted after %0d cycles, %0d on an idle controller", name,
+               latency, IDLE_LATENCY);
+      repeat (10) step();
+      if (grants_of[1] != 0) fail($sformatf("fallback, %s: SQ 1 granted while it could not be", name));
+      ctl.run = '1;
+      sq_del.active = 1'b0;
+      drain($sformatf("fallback, %s", name));
+      for (int i = 0; i < MSQS; i++) grants_of[i] = 0;
+    end
+  endtask
+
+  // Grant stop and clear of one function while two others run. The cleared
+  // function still has fetches, slots and mailbox room out, which come back
+  // after its clear. The shared pools must then be exactly whole.
+  task automatic fn_stop_clear_directed();
+    int fs;
+    int outstanding;
+    int grants_other;
+    int limit_grants;
+    fs = 2;
+    fn_reset();
+    for (int f = 1; f <= 3; f++) begin
+      create_cq(2 * f - 1, 1024, f);
+      start_admin(16, 8, f);
+      create_sq(2 * f - 1, 512, 2 * f - 1, f);
+      create_sq(2 * f, 64, 2 * f - 1, f);
+    end
+    ctl.run = '1;
+    all_admin = 1'b1;
+    drop_percent = 30;
+    stop_check = 1'b1;
+    random_cycles(1500);
+
+    ctl.run[fs] = 1'b0;
+    for (int i = 0; i < MSQS; i++) grants_of[i] = 0;
+    random_cycles(1500);
+    grants_other = 0;
+    for (int i = 0; i < MSQS; i++) begin
+      if (sq_live[i] && m_fn(i) != fs) grants_other += grants_of[i];
+    end
+    $display("grant stop of function %0d: %0d grants of the others in 1500 cycles", fs, grants_other);
+    if (grants_other < 20) fail($sformatf("grant stop: other functions got %0d grants", grants_other));
+
+    // Clear while the function still holds reservations: fetch again, then
+    // stop and clear a few cycles later
+    ctl.run[fs] = 1'b1;
+    ring_open(msq(fs, 0), sq_entries[msq(fs, 0)] - 1 - ring_used(msq(fs, 0)));
+    ring_open(2 * fs - 1, sq_entries[2 * fs - 1] - 1 - ring_used(2 * fs - 1));
+    ring_open(2 * fs, sq_entries[2 * fs] - 1 - ring_used(2 * fs));
+    random_cycles(60);
+    ctl.run[fs] = 1'b0;
+    ready_percent = 100;
+    doorbell_percent = 30;
+    repeat (4) step();
+    outstanding = 0;
+    foreach (returns[i]) begin
+      if (sq_live[returns[i].sqid] && m_fn(returns[i].sqid) == fs) outstanding++;
+    end
+    step();
+    ctl.clear[fs] = 1'b1;
+    dead_fn = fs;
+    for (int i = 0; i < MSQS; i++) begin
+      if (sq_live[i] && m_fn(i) == fs) sq_live[i] = 1'b0;
+      if (m_cq_fn(i) == fs && (i == msq(fs, 0) || i < QUEUES)) cq_posted[i] = 0;
+    end
+    unbound_mode = 1'b1;
+    $display("clear of function %0d with %0d of its returns outstanding", fs, outstanding);
+    if (outstanding == 0) fail("function clear: nothing of the function was outstanding");
+    random_cycles(1500);
+    drain("function clear");
+    unbound_mode = 1'b0;
+    dead_fn = -1;
+    stop_check = 1'b0;
+    all_admin = 1'b0;
+    drop_percent = 0;
+
+    // The pools are whole: exactly every tag and every slot is granted
+    pcie.mrrs = 3'd0;
+    hold_returns = 1'b1;
+    hold_slots = 1'b1;
+    slot_budget = 0;
+    repeat (4) step();
+    for (int q = 1; q <= 6; q++) begin
+      if (sq_live[q]) ring_open(q, sq_entries[q] - 1 - ring_used(q));
+    end
+    limit_grants = grants_seen;
+    repeat (100) step();
+    if (tags_out != TAGS) begin
+      fail($sformatf("after the clear: %0d fetches outstanding, tag pool is %0d", tags_out, TAGS));
+    end
+    hold_returns = 1'b0;
+    repeat (600) step();
+    if (free_slots != 0) fail($sformatf("after the clear: %0d slots left unused", free_slots));
+    $display("after the clear: %0d grants with tags held, all %0d slots taken",
+             grants_seen - limit_grants, SLOTS);
+    hold_slots = 1'b0;
+    drain("pools after the clear");
+    pcie.mrrs = 3'd2;
+  endtask
+
+  // Mailbox room comes back from sx_adm and, for an admin entry dropped at
+  // the parser, from sx_cmd, possibly in one cycle.
+  task automatic adm_drop_directed();
+    int grants_before;
+    fn_reset();
+    start_admin(16, 16);
+    ctl.run = '1;
+    ready_percent = 100;
+    hold_mbx = 1'b1;
+    drop_percent = 100;
+    repeat (4) step();
+    grants_before = grants_seen;
+    step();
+    ring(0, 3);
+    repeat (60) step();
+    if (mbx_out != 2 || grants_seen == grants_before) begin
+      fail($sformatf("mailbox: %0d admin entries granted with room for 2", mbx_out));
+    end
+    while (drop_queue < 2 && returns.size() > 0) step();
+    if (drop_queue != 2) fail($sformatf("mailbox: %0d entries dropped, expected 2", drop_queue));
+    if (model_fetch[0] == host_tail[0]) fail("mailbox: third entry granted without room");
+
+    // One drop gives one entry of room
+    step();
+    adm_drop = 1'b1;
+    drop_queue--;
+    mbx_out--;
+    repeat (40) step();
+    if (model_fetch[0] != host_tail[0]) fail("mailbox: room of a dropped entry not returned");
+    if (mbx_out != 2) fail($sformatf("mailbox: %0d entries out after the drop", mbx_out));
+
+    // A drop and a take by firmware in the same cycle give two
+    while (drop_queue < 2 && returns.size() > 0) step();
+    step();
+    adm_drop = 1'b1;
+    mbx_room_free = 1'b1;
+    drop_queue -= 2;
+    mbx_out -= 2;
+    step();
+    ring(0, 2);
+    repeat (40) step();
+    if (model_fetch[0] != host_tail[0] || mbx_out != 2) begin
+      fail("mailbox: room of a drop and a take in one cycle not both returned");
+    end
+    // Two entries of room from sx_sqf in one cycle
+    while (drop_queue < 2 && returns.size() > 0) step();
+    step();
+    unbound_room = 4'd2;
+    drop_queue -= 2;
+    mbx_out -= 2;
+    step();
+    ring(0, 2);
+    repeat (40) step();
+    if (model_fetch[0] != host_tail[0] || mbx_out != 2) begin
+      fail("mailbox: room of two entries that bind no slot not returned");
+    end
+    $display("mailbox: 7 admin entries granted on room returned by drops, takes and sx_sqf");
+    hold_mbx = 1'b0;
+    drop_percent = 0;
+    drain("mailbox room");
   endtask
 
   // RANDOM PHASE
   task automatic random_phase(input string phase, input int mrrs, input int burst);
     pcie.mrrs = 3'(mrrs);
-    fw_cfg.arb_burst = 3'(burst);
+    fw_cfg.fn[0].arb_burst = 3'(burst);
     repeat (4) step();
     max_batch = 0;
     ctl.run = 1'b1;
@@ -1529,7 +2164,21 @@ module tb_arb;
     credit_valid = 1'b0;
     credit = '0;
     mbx_room_free = 1'b0;
+    adm_drop = 1'b0;
+    unbound_slots = '0;
+    unbound_room = '0;
+    unbound_mode = 1'b0;
+    drop_percent = 0;
+    dead_fn = -1;
+    answer_delay = 1;
+    all_admin = 1'b0;
+    hold_mbx = 1'b0;
+    stop_check = 1'b0;
+    fetch_prev = '0;
+    park_fn = '0;
+    head_lookup_fn = '0;
     head_lookup_sqid = '0;
+    cq_lookup_fn = '0;
     cq_lookup_sqid = '0;
     cycle = 0;
     errors = 0;
@@ -1552,7 +2201,7 @@ module tb_arb;
     doorbell_percent = 0;
     bad_doorbell_percent = 0;
     pcie.mrrs = 3'd2;
-    fw_cfg.arb_burst = 3'd7;
+    fw_cfg.fn[0].arb_burst = 3'd7;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1596,9 +2245,9 @@ module tb_arb;
 
     random_phase("random, MRRS 512, no burst limit", 2, 7);
     random_phase("random, MRRS 128, burst 2", 0, 1);
-    fw_cfg.wrr_high = 8'd3;
-    fw_cfg.wrr_medium = 8'd1;
-    fw_cfg.wrr_low = 8'd0;
+    fw_cfg.fn[0].wrr_high = 8'd3;
+    fw_cfg.fn[0].wrr_medium = 8'd1;
+    fw_cfg.fn[0].wrr_low = 8'd0;
     set_mode(1'b1);
     random_phase("random weighted, MRRS 256, burst 1", 1, 0);
     random_phase("random weighted, MRRS 4096, burst 4", 5, 2);
@@ -1622,17 +2271,19 @@ module tb_arb;
     ctl.run = 1'b0;
     repeat (4) step();
     step();
-    ctl.clear = 1'b1;
+    ctl.clear = '1;
     clear_model();
     step();
     begin
       step();
       sq_db_valid = 1'b1;
+      sq_db.fn    = '0;
       sq_db.qid   = SX_QID_W'(1);
       sq_db.value = 16'd1;
       expected_ev_qid.push_back(1);
       expected_ev_info.push_back(1);
       expected_ev_detail.push_back(0);
+      expected_ev_fn.push_back(0);
       repeat (4) step();
       if (expected_ev_qid.size() != 0) fail("doorbell to a cleared SQ was not reported");
     end
@@ -1642,7 +2293,7 @@ module tb_arb;
 
     // Two-entry grants, so the tags run out before the slots on both builds
     pcie.mrrs = 3'd0;
-    fw_cfg.arb_burst = 3'd7;
+    fw_cfg.fn[0].arb_burst = 3'd7;
     hold_returns = 1'b1;
     hold_slots = 1'b1;
     ctl.run = 1'b1;
@@ -1651,6 +2302,7 @@ module tb_arb;
       step();
       host_tail[q] = 1000;
       sq_db_valid = 1'b1;
+      sq_db.fn = '0;
       sq_db.qid = SX_QID_W'(q);
       sq_db.value = 16'd1000;
     end
@@ -1675,7 +2327,7 @@ module tb_arb;
       ctl.run = 1'b0;
       repeat (4) step();
       step();
-      ctl.clear = 1'b1;
+      ctl.clear = '1;
       clear_model();
       step();
       start_admin(16, size);
@@ -1699,6 +2351,17 @@ module tb_arb;
     storm_directed();
     create_pair_directed();
     create_storm_directed();
+
+    adm_drop_directed();
+    if (FNS > 1) begin
+      fn_admin_directed();
+      fn_fair_directed();
+      fn_ams_directed();
+      fn_fallback_directed();
+      fn_stop_clear_directed();
+    end else begin
+      $display("one function: the tests of several functions apply to the client build only");
+    end
 
     if (errors == 0) begin
       $display("%0d grants, %0d entries checked", grants_seen, entries_seen);
