@@ -4,8 +4,8 @@ module sx_cmd
 #(
     parameter sx_cfg_t CFG = SX_CFG,
     parameter type ftl_cmd_t = sx_ftl_cmd_t,
-    parameter int unsigned ABORT_ENTRIES = 4,
-    parameter int unsigned ABORT_INDEX_W = 2
+    parameter int unsigned ABORT_ENTRIES = SX_ABORT_ENTRIES,
+    parameter int unsigned ABORT_INDEX_W = SX_ABORT_INDEX_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +17,7 @@ module sx_cmd
     input logic [ABORT_ENTRIES-1:0] abort_valid_i,
     input logic [ABORT_ENTRIES-1:0][SX_QID_W-1:0] abort_sqid_i,
     input logic [ABORT_ENTRIES-1:0][15:0] abort_cid_i,
+    input logic [ABORT_ENTRIES-1:0][SX_FN_W-1:0] abort_fn_i,
     output logic abort_hit_valid_o,
     output logic [ABORT_INDEX_W-1:0] abort_hit_o,
     input logic abort_req_valid_i,
@@ -28,6 +29,7 @@ module sx_cmd
     input sx_sqe_beat_t sqe_i,
 
     // CQ of an SQ, looked up in sx_arb
+    output logic [ SX_FN_W-1:0] cq_lookup_fn_o,
     output logic [SX_QID_W-1:0] cq_lookup_sqid_o,
     input  logic [SX_QID_W-1:0] cq_lookup_cqid_i,
 
@@ -45,6 +47,8 @@ module sx_cmd
     // dropped slots back to sx_sqf
     output logic drop_valid_o,
     output logic [SX_SLOT_W-1:0] drop_o,
+    output logic [SX_FN_W-1:0] drop_fn_o,
+    output logic adm_drop_o,  // an admin entry was dropped, its mailbox room returns
 
     // FTL descriptors
     output logic ftl_cmd_valid_o,
@@ -78,6 +82,7 @@ module sx_cmd
   localparam int unsigned OFFSET_CDW12 = 48;
 
   typedef logic [SX_SLOT_W-1:0] slot_t;
+  typedef logic [SX_FN_W-1:0] fn_t;
 
   typedef enum logic [2:0] {
     FAIL_NONE,
@@ -99,6 +104,7 @@ module sx_cmd
 
   typedef struct packed {
     slot_t               slot;
+    fn_t                 fn;
     logic [SX_QID_W-1:0] sqid;
     logic                drop;
     logic [31:0]         cdw0;
@@ -112,8 +118,10 @@ module sx_cmd
 
   typedef struct packed {
     slot_t               slot;
+    fn_t                 fn;
     logic [SX_QID_W-1:0] sqid;
     logic [SX_QID_W-1:0] cqid;
+    logic [15:0]         cid;
     logic                drop;
     logic                admin;
     fail_e               early_fail;   // opcode, fused, PSDT and namespace
@@ -122,16 +130,15 @@ module sx_cmd
     logic                size_check;
     logic                slba_high;
     logic [SX_LBA_W:0]   lba_end;
-    logic [SX_LBA_W-1:0] nsze;
+    logic [SX_NS_W-1:0]  ns;
     logic [BYTES_W-1:0]  bytes;
-    sx_cmd_entry_t       entry;
   } checked_t;
 
   typedef struct packed {
-    slot_t         slot;
-    outcome_e      outcome;
-    fail_e         fail;
-    sx_cmd_entry_t entry;
+    slot_t    slot;
+    fn_t      fn;
+    outcome_e outcome;
+    fail_e    fail;
   } result_t;
 
   typedef struct packed {
@@ -148,7 +155,7 @@ module sx_cmd
   logic [TAGS-1:0] tag_error_q;
 
   assign last_beat   = sqe_valid_i && sqe_i.beat == LAST_BEAT;
-  assign beat_error  = sqe_i.error || ctl_i.drain;
+  assign beat_error  = sqe_i.error || ctl_i.drain[sqe_i.fn];
   assign entry_error = beat_error || (sqe_i.beat != '0 && tag_error_q[sqe_i.tag]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -162,8 +169,9 @@ module sx_cmd
   end
 
   // ADMIN BEATS
-  // Admin beats pass straight to sx_adm, which stores them. A drain marks
-  // them as failed, so sx_adm discards the entry just as this parser drops it.
+  // Admin beats pass straight to sx_adm, which stores them. A drain of the
+  // entry's function marks them as failed, so sx_adm discards the entry just
+  // as this parser drops it.
   always_comb begin
     adm_sqe_valid_o = sqe_valid_i && sqe_i.sqid == '0;
     adm_sqe_o = sqe_i;
@@ -188,6 +196,7 @@ module sx_cmd
 
   logic s0_valid_q;
   slot_t s0_slot_q;
+  fn_t s0_fn_q;
   logic [SX_QID_W-1:0] s0_sqid_q;
   logic s0_drop_q;
   logic [FIELDS_W-1:0] fields;
@@ -204,6 +213,7 @@ module sx_cmd
   always_ff @(posedge clk) begin
     if (last_beat) begin
       s0_slot_q <= sqe_i.slot;
+      s0_fn_q   <= sqe_i.fn;
       s0_sqid_q <= sqe_i.sqid;
       s0_drop_q <= entry_error;
     end
@@ -226,12 +236,14 @@ module sx_cmd
   assign {parsed.cdw0, parsed.nsid, parsed.prp1, parsed.prp2, parsed.cdw10, parsed.cdw11,
           parsed.cdw12} = fields;
   assign parsed.slot = s0_slot_q;
+  assign parsed.fn = s0_fn_q;
   assign parsed.sqid = s0_sqid_q;
   assign parsed.drop = s0_drop_q;
 
   // DECODE
   // The entry is decoded straight from the field RAM output and the
   // last-beat flops, and lands in the range stage.
+  assign cq_lookup_fn_o = s0_fn_q;
   assign cq_lookup_sqid_o = s0_sqid_q;
 
   logic [7:0] opcode;
@@ -246,8 +258,10 @@ module sx_cmd
   logic psdt_sgl;
   logic psdt_ok;
   logic ns_ok;
+  logic ns_attached;
   sx_opclass_e opclass;
   checked_t checked;
+  sx_cmd_entry_t entry;
 
   always_comb begin
     opcode = parsed.cdw0[7:0];
@@ -274,12 +288,17 @@ module sx_cmd
 
     psdt_sgl = parsed.cdw0[15:14] == 2'b01;
     psdt_ok = parsed.cdw0[15] == 1'b0 && (CFG.sgl_enable || !psdt_sgl);
-    ns_ok = parsed.nsid != '0 && parsed.nsid <= CFG.namespaces && fw_cfg_i.ns[ns].active;
+    // With one function every namespace is attached, as before functions.
+    ns_attached = (SX_FN == 1) || fw_cfg_i.fn[parsed.fn].ns_attach[ns];
+    ns_ok = parsed.nsid != '0 && parsed.nsid <= CFG.namespaces && fw_cfg_i.ns[ns].active &&
+        ns_attached;
 
     // Checks in priority order
     checked = '0;
     checked.slot = parsed.slot;
+    checked.fn = parsed.fn;
     checked.sqid = parsed.sqid;
+    checked.cid = parsed.cdw0[31:16];
     checked.cqid = cq_lookup_cqid_i;
     checked.drop = parsed.drop;
     checked.admin = is_admin;
@@ -310,33 +329,33 @@ module sx_cmd
     checked.size_check = is_rw;
     checked.slba_high = slba[63:SX_LBA_W] != '0;
     checked.lba_end = {1'b0, slba[SX_LBA_W-1:0]} + (SX_LBA_W + 1)'(nlb) + 1'b1;
-    checked.nsze = fw_cfg_i.ns[ns].nsze;
+    checked.ns = ns;
     checked.bytes = (BYTES_W'(nlb) + 1'b1) << (5'(fw_cfg_i.ns[ns].lbads) + 5'd9);
 
     // Table word
-    checked.entry.cid = parsed.cdw0[31:16];
-    checked.entry.sqid = parsed.sqid;
-    checked.entry.psdt = parsed.cdw0[15:14];
+    entry = '0;
+    entry.cid = parsed.cdw0[31:16];
+    entry.fn = parsed.fn;
+    entry.sqid = parsed.sqid;
+    entry.psdt = parsed.cdw0[15:14];
     if (is_admin) begin
-      checked.entry.opclass = SX_OP_ADMIN;
+      entry.opclass = SX_OP_ADMIN;
     end else begin
-      checked.entry.opclass = opclass;
-      checked.entry.ns = ns;
+      entry.opclass = opclass;
+      entry.ns = ns;
     end
     if (!is_admin && (is_rw || is_wz)) begin
-      checked.entry.slba = slba[SX_LBA_W-1:0];
-      checked.entry.nlb  = nlb;
-      checked.entry.attr = {is_wz && parsed.cdw12[25], parsed.cdw12[30], parsed.cdw12[31]};
+      entry.slba = slba[SX_LBA_W-1:0];
+      entry.nlb  = nlb;
+      entry.attr = {is_wz && parsed.cdw12[25], parsed.cdw12[30], parsed.cdw12[31]};
     end else if (!is_admin && is_dsm) begin
-      checked.entry.nlb  = {8'h00, parsed.cdw10[7:0]};
-      checked.entry.attr = parsed.cdw11[2:0];
+      entry.nlb  = {8'h00, parsed.cdw10[7:0]};
+      entry.attr = parsed.cdw11[2:0];
     end
     if (!is_admin && CFG.sgl_enable && psdt_sgl) begin
-      checked.entry.dptr = {
-        parsed.prp2[63:56], parsed.prp2[31:0], 8'h00, parsed.prp1[SX_HADDR_W-1:0]
-      };
+      entry.dptr = {parsed.prp2[63:56], parsed.prp2[31:0], 8'h00, parsed.prp1[SX_HADDR_W-1:0]};
     end else begin
-      checked.entry.dptr = {parsed.prp2[SX_HADDR_W-1:2], parsed.prp1[SX_HADDR_W-1:2]};
+      entry.dptr = {parsed.prp2[SX_HADDR_W-1:2], parsed.prp1[SX_HADDR_W-1:2]};
     end
   end
 
@@ -371,12 +390,15 @@ module sx_cmd
   assign slot_info_valid_o = s1_valid_q && !s1_q.drop;
   assign slot_info_o = '{
           slot: s1_q.slot,
-          cid: s1_q.entry.cid,
+          cid: s1_q.cid,
+          fn: s1_q.fn,
           sqid: s1_q.sqid,
           cqid: s1_q.cqid
       };
 
-  assign lba_bad = s1_q.slba_high || s1_q.lba_end > {1'b0, s1_q.nsze};
+  // The namespace table is firmware configuration, read again here rather
+  // than carried from the decode stage.
+  assign lba_bad = s1_q.slba_high || s1_q.lba_end > {1'b0, fw_cfg_i.ns[s1_q.ns].nsze};
   assign size_bad = s1_q.bytes > max_bytes_q;
 
   logic s1_deleted;
@@ -384,8 +406,8 @@ module sx_cmd
   assign s1_deleted = sq_del_i.active && sq_del_i.sqid == s1_q.sqid;
 
   always_comb begin
-    result.slot  = s1_q.slot;
-    result.entry = s1_q.entry;
+    result.slot = s1_q.slot;
+    result.fn   = s1_q.fn;
     if (s1_deleted) begin
       result.fail = FAIL_SQ_DELETED;
     end else if (s1_q.early_fail != FAIL_NONE) begin
@@ -410,13 +432,16 @@ module sx_cmd
   end
 
   // TABLE WRITE AND QUEUES
+  // Every entry that is not dropped writes its word from the decode stage,
+  // a cycle before its outcome is known. A word of an entry that then fails
+  // a check is never read.
   logic parse_drop;
   logic table_write;
   logic queue_push;
   logic local_push;
 
   assign parse_drop  = s1_valid_q && result.outcome == OUT_DROP;
-  assign table_write = s1_valid_q && (result.outcome == OUT_ADMIN || result.outcome == OUT_PASS);
+  assign table_write = s0_valid_q && !parsed.drop;
   assign queue_push  = s1_valid_q && result.outcome == OUT_PASS;
   assign local_push  = s1_valid_q && result.outcome == OUT_LOCAL;
 
@@ -494,33 +519,99 @@ module sx_cmd
           dw0: 32'h0
       };
 
+  // FUNCTION OF THE DELETED SQ
+  // The abort-SQ request names the function whose queue range holds the SQ.
+  // Deletes are rare, so one range is compared a cycle and the request waits
+  // for the answer, at most one cycle per function. Ranges change only while
+  // their function is disabled, so they need no hand-off.
+  fn_t  del_fn;
+  logic del_fn_valid;
+
+  if (SX_FN == 1) begin : g_one_fn
+    assign del_fn = '0;
+    assign del_fn_valid = 1'b1;
+  end else begin : g_del_scan
+    localparam int unsigned RANGE_W = SX_QID_W + 1;
+
+    sx_sq_del_t del_seen_q;
+    logic [SX_QID_W-1:0] del_sqid_q;
+    fn_t del_scan_q;
+    fn_t del_fn_q;
+    logic del_fn_valid_q;
+    logic del_start;
+    logic del_hit;
+    logic [SX_QID_W-1:0] scan_base;
+    logic [SX_QCNT_W-1:0] scan_count;
+
+    // A new delete starts the scan in the cycle the table queues its request
+    assign del_start = sq_del_i.active && !(del_seen_q.active && del_seen_q.sqid == sq_del_i.sqid);
+    assign scan_base = fw_cfg_i.fn[del_scan_q].sq_base;
+    assign scan_count = fw_cfg_i.fn[del_scan_q].sq_count;
+    // An SQ below the base wraps to a difference above every count
+    assign del_hit = RANGE_W'(del_sqid_q) - RANGE_W'(scan_base) < RANGE_W'(scan_count);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        del_seen_q <= '0;
+        del_sqid_q <= '0;
+        del_scan_q <= '0;
+        del_fn_q <= '0;
+        del_fn_valid_q <= 1'b0;
+      end else begin
+        del_seen_q <= sq_del_i;
+        if (del_start) begin
+          del_sqid_q <= sq_del_i.sqid;
+          del_scan_q <= '0;
+          del_fn_valid_q <= 1'b0;
+        end else if (!del_fn_valid_q) begin
+          if (del_hit || del_scan_q == fn_t'(SX_FN - 1)) begin
+            del_fn_q <= del_hit ? del_scan_q : '0;
+            del_fn_valid_q <= 1'b1;
+          end
+          del_scan_q <= del_scan_q + 1'b1;
+        end
+      end
+    end
+
+    assign del_fn = del_fn_q;
+    assign del_fn_valid = del_fn_valid_q;
+  end
+
   // TABLE AND DISPATCH
   logic drain_drop_valid;
   logic [SX_SLOT_W-1:0] drain_drop_slot;
+  fn_t drain_drop_fn;
   logic table_idle;
 
   sx_cmd_table #(
-      .CFG      (CFG),
-      .ftl_cmd_t(ftl_cmd_t)
+      .CFG          (CFG),
+      .ftl_cmd_t    (ftl_cmd_t),
+      .ABORT_ENTRIES(ABORT_ENTRIES),
+      .ABORT_INDEX_W(ABORT_INDEX_W)
   ) u_table (
       .clk               (clk),
       .rst_n             (rst_n),
       .run_i             (ctl_i.run),
       .drain_i           (ctl_i.drain),
+      .drain_all_i       (ctl_i.all),
       .sq_del_i          (sq_del_i),
+      .sq_del_fn_i       (del_fn),
+      .sq_del_fn_valid_i (del_fn_valid),
       .abort_valid_i     (abort_valid_i),
       .abort_sqid_i      (abort_sqid_i),
       .abort_cid_i       (abort_cid_i),
+      .abort_fn_i        (abort_fn_i),
       .abort_hit_valid_o (abort_hit_valid_o),
       .abort_hit_o       (abort_hit_o),
       .abort_req_valid_i (abort_req_valid_i),
       .abort_req_ready_o (abort_req_ready_o),
       .abort_req_i       (abort_req_i),
       .write_valid_i     (table_write),
-      .write_slot_i      (result.slot),
-      .write_entry_i     (result.entry),
+      .write_slot_i      (parsed.slot),
+      .write_entry_i     (entry),
       .queue_valid_i     (queue_push),
       .queue_slot_i      (result.slot),
+      .queue_fn_i        (result.fn),
       .tbl_req_valid_i   (tbl_req_valid_i),
       .tbl_req_ready_o   (tbl_req_ready_o),
       .tbl_req_slot_i    (tbl_req_slot_i),
@@ -532,6 +623,7 @@ module sx_cmd
       .drain_drop_valid_o(drain_drop_valid),
       .drain_drop_ready_i(!parse_drop),
       .drain_drop_slot_o (drain_drop_slot),
+      .drain_drop_fn_o   (drain_drop_fn),
       .kill_valid_o      (kill_valid),
       .kill_ready_i      (kill_ready),
       .kill_slot_o       (kill_slot),
@@ -543,6 +635,11 @@ module sx_cmd
   // A parser drop wins, and a drained queue entry waits a cycle.
   assign drop_valid_o = parse_drop || drain_drop_valid;
   assign drop_o = parse_drop ? result.slot : drain_drop_slot;
+  assign drop_fn_o = parse_drop ? result.fn : drain_drop_fn;
+
+  // sx_arb reserved mailbox room for every admin entry it granted, and an
+  // entry dropped here never reaches the mailbox.
+  assign adm_drop_o = parse_drop && s1_q.admin;
 
   assign idle_o = tag_busy_q == '0 && !adm_sqe_valid_o && !s0_valid_q && !s1_valid_q &&
       !local_done_valid_o && table_idle;

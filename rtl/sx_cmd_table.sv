@@ -4,19 +4,23 @@ module sx_cmd_table
 #(
     parameter sx_cfg_t CFG = SX_CFG,
     parameter type ftl_cmd_t = sx_ftl_cmd_t,
-    parameter int unsigned ABORT_ENTRIES = 4,
-    parameter int unsigned ABORT_INDEX_W = 2
+    parameter int unsigned ABORT_ENTRIES = SX_ABORT_ENTRIES,
+    parameter int unsigned ABORT_INDEX_W = SX_ABORT_INDEX_W
 ) (
     input logic clk,
     input logic rst_n,
-    input logic run_i,
-    input logic drain_i,
+    input logic [SX_FN-1:0] run_i,
+    input logic [SX_FN-1:0] drain_i,
+    input logic drain_all_i,  // global drain
     input sx_sq_del_t sq_del_i,
+    input logic [SX_FN_W-1:0] sq_del_fn_i,  // function of the deleting SQ
+    input logic sq_del_fn_valid_i,
 
     // pending Aborts, compared at dispatch
     input logic [ABORT_ENTRIES-1:0] abort_valid_i,
     input logic [ABORT_ENTRIES-1:0][SX_QID_W-1:0] abort_sqid_i,
     input logic [ABORT_ENTRIES-1:0][15:0] abort_cid_i,
+    input logic [ABORT_ENTRIES-1:0][SX_FN_W-1:0] abort_fn_i,
     output logic abort_hit_valid_o,
     output logic [ABORT_INDEX_W-1:0] abort_hit_o,
 
@@ -33,6 +37,7 @@ module sx_cmd_table
     // slot queued for dispatch
     input logic queue_valid_i,
     input logic [SX_SLOT_W-1:0] queue_slot_i,
+    input logic [SX_FN_W-1:0] queue_fn_i,
 
     // sx_prp reader
     input logic tbl_req_valid_i,
@@ -50,6 +55,7 @@ module sx_cmd_table
     output logic drain_drop_valid_o,
     input logic drain_drop_ready_i,
     output logic [SX_SLOT_W-1:0] drain_drop_slot_o,
+    output logic [SX_FN_W-1:0] drain_drop_fn_o,
 
     // queued commands ended at dispatch (deleted SQ or Abort)
     output logic kill_valid_o,
@@ -67,8 +73,10 @@ module sx_cmd_table
   localparam int unsigned ENTRY_W = $bits(sx_cmd_entry_t);
   localparam int unsigned READ_PRP = 0;
   localparam int unsigned READ_DISPATCH = 1;
+  localparam int unsigned FNS = SX_FN;
 
   typedef logic [SX_SLOT_W-1:0] slot_t;
+  typedef logic [SX_FN_W-1:0] fn_t;
 
   function automatic logic [7:0] opcode_of(input sx_opclass_e opclass);
     case (opclass)
@@ -90,15 +98,23 @@ module sx_cmd_table
   endfunction
 
   // DISPATCH QUEUE
-  // Deep enough for every slot, because the parser has no backpressure.
-  localparam int unsigned QUEUE_W = macro_width(SX_SLOT_W, SLOTS);
+  // Deep enough for every slot, because the parser has no backpressure. Each
+  // entry keeps the function, so a drain can drop it without a table read.
+  typedef struct packed {
+    fn_t   fn;
+    slot_t slot;
+  } queued_t;
+
+  localparam int unsigned QUEUE_W = macro_width($bits(queued_t), SLOTS);
 
   typedef logic [QUEUE_W-1:0] queue_word_t;
 
   logic queue_in_ready;
   logic queue_out_valid;
   logic queue_pop;
+  queued_t queue_entry;
   slot_t queue_head;
+  fn_t queue_head_fn;
   queue_word_t queue_word;
   logic [SLOT_COUNT_W-1:0] queue_count;
 
@@ -111,14 +127,16 @@ module sx_cmd_table
       .flush_i    (1'b0),
       .in_valid_i (queue_valid_i),
       .in_ready_o (queue_in_ready),
-      .in_data_i  (QUEUE_W'(queue_slot_i)),
+      .in_data_i  (QUEUE_W'(queued_t'{fn: queue_fn_i, slot: queue_slot_i})),
       .out_valid_o(queue_out_valid),
       .out_ready_i(queue_pop),
       .out_data_o (queue_word),
       .count_o    (queue_count)
   );
 
-  assign queue_head = slot_t'(queue_word);
+  assign queue_entry = queued_t'(queue_word[$bits(queued_t)-1:0]);
+  assign queue_head = queue_entry.slot;
+  assign queue_head_fn = queue_entry.fn;
 
   // READ ARBITRATION
   // Parser writes always win the single port. A write burst lasts at most one
@@ -138,7 +156,8 @@ module sx_cmd_table
 
   // Requests of our own to the FTL wait for the read pipeline to empty, so
   // dispatch holds off while one is pending.
-  assign dispatch_req = queue_out_valid && run_i && !drain_i && !special_pending &&
+  assign dispatch_req = queue_out_valid && run_i[queue_head_fn] && !drain_i[queue_head_fn] &&
+      !special_pending &&
       (32'(out_count) + 32'(inflight) < OUT_DEPTH) && (32'(kill_count) + 32'(inflight) < OUT_DEPTH);
 
   assign read_req[READ_PRP] = tbl_req_valid_i;
@@ -160,8 +179,9 @@ module sx_cmd_table
   assign tbl_req_ready_o = read_gnt[READ_PRP] && !write_valid_i;
   assign dispatch_go = read_gnt[READ_DISPATCH] && !write_valid_i;
 
-  assign drain_drop_valid_o = drain_i && queue_out_valid;
+  assign drain_drop_valid_o = queue_out_valid && drain_i[queue_head_fn];
   assign drain_drop_slot_o = queue_head;
+  assign drain_drop_fn_o = queue_head_fn;
   assign queue_pop = dispatch_go || (drain_drop_valid_o && drain_drop_ready_i);
 
   // TABLE RAM
@@ -236,8 +256,8 @@ module sx_cmd_table
   always_comb begin
     rsp_hit = '0;
     for (int e = int'(ABORT_ENTRIES) - 1; e >= 0; e--) begin
-      abort_match[e] = abort_valid_i[e] && abort_sqid_i[e] == rsp_entry_q.sqid &&
-          abort_cid_i[e] == rsp_entry_q.cid;
+      abort_match[e] = abort_valid_i[e] && abort_fn_i[e] == rsp_entry_q.fn &&
+          abort_sqid_i[e] == rsp_entry_q.sqid && abort_cid_i[e] == rsp_entry_q.cid;
       if (abort_match[e]) begin
         rsp_hit = ABORT_INDEX_W'(e);
       end
@@ -286,12 +306,23 @@ module sx_cmd_table
   assign kill_deleted_o = kill_out.deleted;
 
   // ABORT REQUESTS TO THE FTL
-  // The FTL gets one abort-all when a drain starts and one abort-SQ when a
+  // The FTL gets one abort-all when the drain of a function starts, or one
+  // for every function when a global drain starts, and one abort-SQ when a
   // delete starts, each after every descriptor already read from the table,
-  // so no command it is asked about can follow the request.
-  logic drain_q;
+  // so no command it is asked about can follow the request. Dispatch never
+  // reads a command of a draining function, so none follows its abort-all.
+  // Drains can start together or while an abort-all waits, so each function
+  // keeps its own pending bit. A global drain replaces them all.
+  logic [FNS-1:0] drain_q;
+  logic drain_all_q;
+  logic [FNS-1:0] drain_start;
+  logic all_start;
   sx_sq_del_t del_q;
-  logic abort_pending_q;
+  logic [FNS-1:0] abort_pending_q;
+  logic all_pending_q;
+  logic abort_pending;
+  fn_t abort_fn;
+  logic [FNS-1:0] abort_sent;
   logic sq_pending_q;
   logic [SX_QID_W-1:0] sq_pending_sqid_q;
   logic special_slot;
@@ -299,20 +330,49 @@ module sx_cmd_table
   logic sq_push;
   logic req_push;
 
+  // With one function every drain is a drain of function 0. Function bits
+  // that rise during a global drain are covered by its abort-all.
+  logic function_drains;
+
+  assign drain_start = drain_i & ~drain_q;
+  assign all_start = (FNS > 1) && drain_all_i && !drain_all_q;
+  assign function_drains = (FNS == 1) || !drain_all_i;
+  assign abort_pending = all_pending_q || (abort_pending_q != '0);
+
+  always_comb begin
+    abort_fn = '0;
+    for (int f = int'(FNS) - 1; f >= 0; f--) begin
+      if (abort_pending_q[f]) begin
+        abort_fn = fn_t'(f);
+      end
+    end
+    abort_sent = '0;
+    if (abort_push && !all_pending_q) begin
+      abort_sent[abort_fn] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_q <= 1'b0;
+      drain_q <= '0;
+      drain_all_q <= 1'b0;
       del_q <= '0;
-      abort_pending_q <= 1'b0;
+      abort_pending_q <= '0;
+      all_pending_q <= 1'b0;
       sq_pending_q <= 1'b0;
       sq_pending_sqid_q <= '0;
     end else begin
       drain_q <= drain_i;
-      del_q   <= sq_del_i;
-      if (drain_i && !drain_q) begin
-        abort_pending_q <= 1'b1;
-      end else if (abort_push) begin
-        abort_pending_q <= 1'b0;
+      drain_all_q <= drain_all_i;
+      del_q <= sq_del_i;
+      if (all_start) begin
+        all_pending_q   <= 1'b1;
+        abort_pending_q <= '0;
+      end else begin
+        if (abort_push && all_pending_q) begin
+          all_pending_q <= 1'b0;
+        end
+        abort_pending_q <= (abort_pending_q & ~abort_sent) | (function_drains ? drain_start : '0);
       end
       if (sq_del_i.active && !(del_q.active && del_q.sqid == sq_del_i.sqid)) begin
         sq_pending_q <= 1'b1;
@@ -327,8 +387,8 @@ module sx_cmd_table
   // when it arrived has been read and compared with the Abort table. Sent
   // any earlier, the FTL could answer not found and end the Abort while its
   // command still waits in the queue. The count is taken in a cycle without
-  // dispatch, and no drain drop can pop then, because a drain withdraws the
-  // request.
+  // dispatch, and a drain drop of another function in that cycle is left out
+  // of it.
   logic req_armed_q;
   logic [SLOT_COUNT_W-1:0] req_ahead_q;
   logic req_due;
@@ -341,18 +401,18 @@ module sx_cmd_table
       req_armed_q <= 1'b0;
     end else if (!req_armed_q) begin
       req_armed_q <= 1'b1;
-      req_ahead_q <= queue_count;
+      req_ahead_q <= queue_count - SLOT_COUNT_W'(queue_pop);
     end else if (queue_pop && req_ahead_q != '0) begin
       req_ahead_q <= req_ahead_q - 1'b1;
     end
   end
 
   assign req_due = abort_req_valid_i && (!req_armed_q || req_ahead_q == '0);
-  assign special_pending = abort_pending_q || sq_pending_q || req_due;
+  assign special_pending = abort_pending || sq_pending_q || req_due;
   assign special_slot = inflight == '0 && out_in_ready;
-  assign abort_push = abort_pending_q && special_slot;
-  assign sq_push = sq_pending_q && !abort_pending_q && special_slot;
-  assign req_push = abort_req_valid_i && req_armed_q && req_ahead_q == '0 && !abort_pending_q &&
+  assign abort_push = abort_pending && special_slot;
+  assign sq_push = sq_pending_q && sq_del_fn_valid_i && !abort_pending && special_slot;
+  assign req_push = abort_req_valid_i && req_armed_q && req_ahead_q == '0 && !abort_pending &&
       !sq_pending_q && special_slot;
   assign abort_req_ready_o = req_push;
 
@@ -364,16 +424,21 @@ module sx_cmd_table
     out_cmd = '0;
     if (abort_push) begin
       out_cmd.kind = SX_FTL_ABORT_ALL;
+      out_cmd.fn = all_pending_q ? '0 : abort_fn;
+      out_cmd.all_fn = all_pending_q;
     end else if (sq_push) begin
       out_cmd.kind = SX_FTL_ABORT_SQ;
+      out_cmd.fn   = sq_del_fn_i;
       out_cmd.sqid = sq_pending_sqid_q;
     end else if (req_push) begin
       out_cmd.kind = SX_FTL_ABORT_CMD;
+      out_cmd.fn   = abort_req_i.fn;
       out_cmd.slot = abort_req_i.slot;
       out_cmd.sqid = abort_req_i.sqid;
       out_cmd.cid  = abort_req_i.cid;
     end else begin
       out_cmd.kind = SX_FTL_CMD;
+      out_cmd.fn = rsp_entry_q.fn;
       out_cmd.slot = rsp_slot_q;
       out_cmd.sqid = rsp_entry_q.sqid;
       out_cmd.cid = rsp_entry_q.cid;
@@ -393,7 +458,13 @@ module sx_cmd_table
   // and leaves through the kill FIFO. The head that is offered cannot be
   // marked, because valid may not fall before ready, so it counts as taken by
   // the FTL and gets the kind-1 request like any command the FTL holds.
+  //
+  // With several functions the table has 11 entries, and a second bank of
+  // comparators for the buffer costs more than the unit can afford. There a
+  // command is compared once, at its table read, and an Abort that arrives
+  // later finds it at the FTL, which its kind-1 request follows.
   localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
+  localparam bit BUFFER_COMPARE = (FNS == 1);
 
   ftl_cmd_t out_mem_q[OUT_DEPTH];
   logic [OUT_DEPTH-1:0] out_mark_q;
@@ -420,10 +491,11 @@ module sx_cmd_table
     buffer_hit_abort = '0;
     for (int position = int'(OUT_DEPTH) - 1; position >= 1; position--) begin
       index = out_head_q + OUT_PTR_W'(position);
-      if (position < int'(out_count_q) && !out_mark_q[index] &&
+      if (BUFFER_COMPARE && position < int'(out_count_q) && !out_mark_q[index] &&
           out_mem_q[index].kind == SX_FTL_CMD) begin
         for (int e = int'(ABORT_ENTRIES) - 1; e >= 0; e--) begin
-          if (abort_valid_i[e] && abort_sqid_i[e] == out_mem_q[index].sqid &&
+          if (abort_valid_i[e] && abort_fn_i[e] == out_mem_q[index].fn &&
+              abort_sqid_i[e] == out_mem_q[index].sqid &&
               abort_cid_i[e] == out_mem_q[index].cid) begin
             buffer_hit = 1'b1;
             buffer_hit_index = index;
@@ -469,7 +541,7 @@ module sx_cmd_table
   // The first drain cycle counts as busy, because the abort-all it starts is
   // only pending from the next cycle.
   assign idle_o = !queue_out_valid && !read_valid_q && !rsp_valid_q && out_count_q == '0 &&
-      !abort_pending_q && !sq_pending_q && !kill_valid_o && !(drain_i && !drain_q);
+      !abort_pending && !sq_pending_q && !kill_valid_o && drain_start == '0 && !all_start;
 
   logic unused_signals;
   assign unused_signals = ^{read_gnt_idx, queue_word, rsp_entry_q.psdt, rsp_entry_q.dptr,
@@ -492,9 +564,25 @@ module sx_cmd_table
   a_out_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready);
 
-  a_count_without_pop :
+  a_count_without_dispatch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      abort_req_valid_i && !req_armed_q |-> !queue_pop);
+      abort_req_valid_i && !req_armed_q |-> !dispatch_go);
+
+  // No command of a function enters the descriptor buffer behind the
+  // abort-all of its drain.
+  logic [FNS-1:0] aborted_sim;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted_sim <= '0;
+    end else begin
+      aborted_sim <= (aborted_sim & drain_i) | (abort_push ? (all_pending_q ? drain_i : abort_sent) : '0);
+    end
+  end
+
+  a_no_command_after_abort_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_dispatch_q && !kill |-> !aborted_sim[rsp_entry_q.fn]);
 
   a_mark_not_offered :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -34,19 +34,28 @@ module sx_sqf
     // slots coming back
     input  logic                 cpl_free_valid_i,
     input  logic [SX_SLOT_W-1:0] cpl_free_i,
+    input  logic [  SX_FN_W-1:0] cpl_free_fn_i,
     input  logic                 drop_valid_i,
     input  logic [SX_SLOT_W-1:0] drop_i,
+    input  logic [  SX_FN_W-1:0] drop_fn_i,
     input  logic                 release_valid_i,   // admin slots firmware gave up
     output logic                 release_ready_o,
     input  logic [SX_SLOT_W-1:0] release_i,
+    input  logic [  SX_FN_W-1:0] release_fn_i,
     output logic [          1:0] slot_free_o,
+
+    // reservations of entries that never bind a slot
+    output logic [3:0] unbound_slots_o,
+    output logic [3:0] unbound_room_o,   // admin entries: mailbox room
 
     // slot accounting
     output logic [SX_SLOT_W:0] free_slots_o,
-    input  logic               mark_i,            // snapshot the I/O slots in use
-    output logic               marked_busy_o,     // a snapshot slot is still in use
-    output logic               del_fetch_busy_o,  // a fetch of the deleting SQ is out
-    output logic               quiet_o,
+    output logic [SX_FN-1:0][SX_SLOT_W:0] fn_held_o,  // slots bound to entries of each function
+    output logic [SX_FN-1:0] fn_active_o,  // a fetch of the function is offered or not retired
+    input logic mark_i,  // snapshot the I/O slots in use
+    output logic marked_busy_o,  // a snapshot slot is still in use
+    output logic del_fetch_busy_o,  // a fetch of the deleting SQ is out
+    output logic quiet_o,
 
     output logic      ev_valid_o,
     output sx_event_t ev_o,
@@ -64,6 +73,8 @@ module sx_sqf
   localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);
   localparam int unsigned IDX_W = SX_QIDX_W;
   localparam int unsigned QID_W = SX_QID_W;
+  localparam int unsigned FNS = SX_FN;
+  localparam int unsigned FN_W = SX_FN_W;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [2:0] BEAT_SIZE = 3'($clog2(SX_DW / 8));
@@ -74,10 +85,18 @@ module sx_sqf
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [FETCH_BEAT_W-1:0] fetch_beat_t;
   typedef logic [ORDER_W-1:0] order_t;
+  typedef logic [FN_W-1:0] fn_t;
+
+  // Shared state is cleared only when every function clears at once, which
+  // with one function is every clear.
+  logic clear_all;
+
+  assign clear_all = &ctl_i.clear;
 
   // TAG STATE
   logic        [       TAGS-1:0] tag_busy_q;
   logic        [      QID_W-1:0] tag_sqid_q    [TAGS];
+  fn_t                           tag_fn_q      [TAGS];
   fetch_beat_t                   tag_beat_q    [TAGS];  // next beat of the fetch
   logic        [            2:0] tag_entries_q [TAGS];  // entries of the fetch less one
   fetch_beat_t                   tag_last      [TAGS];
@@ -117,23 +136,29 @@ module sx_sqf
 
   assign tag_available = !(&tag_busy_q);
   assign grant_ready_o = tag_available && ar_in_ready && (order_count_q != ORDER_FULL) &&
-      !ctl_i.clear;
+      !clear_all;
   assign accept = grant_valid_i && grant_ready_o;
 
   // READ REQUEST
-  // A drain discards reads not yet issued, even with bus master enable low.
-  // Their tags come back at once and their order entries count as done.
+  // A drain of the read's function discards it before issue, even with bus
+  // master enable low. Its tag comes back at once and its order entry counts
+  // as done. The discard waits a cycle behind a last beat, so tag_free_o
+  // never owes sx_arb a second tag.
   sx_host_ax_t ar_new;
   logic ar_out_valid;
   logic [1:0] ar_count;
+  logic ar_drain;
   logic ar_discard;
   tag_t discard_tag;
+  logic last_beat_in;
 
-  assign ar_discard  = ar_out_valid && ctl_i.drain;
+  assign ar_drain = ctl_i.drain[ar_o.user];
+  assign ar_discard = ar_out_valid && ar_drain && !last_beat_in;
   assign discard_tag = tag_t'(ar_o.id - SX_ID_SQE);
 
   always_comb begin
     ar_new = '0;
+    ar_new.user = grant_i.fn;
     ar_new.id = SX_ID_SQE | SX_HOST_ID_W'(free_tag);
     ar_new.addr = SX_HOST_ADDR_W'({grant_i.addr[SX_HADDR_W-1:6], 6'b0});
     ar_new.len = 8'({3'(grant_i.count - 1'b1), {BEAT_W{1'b1}}});
@@ -147,17 +172,17 @@ module sx_sqf
   ) u_ar_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .flush_i    (ctl_i.clear),
+      .flush_i    (clear_all),
       .in_valid_i (accept),
       .in_ready_o (ar_in_ready),
       .in_data_i  (ar_new),
       .out_valid_o(ar_out_valid),
-      .out_ready_i(ar_ready_i || ctl_i.drain),
+      .out_ready_i((ar_valid_o && ar_ready_i) || ar_discard),
       .out_data_o (ar_o),
       .count_o    (ar_count)
   );
 
-  assign ar_valid_o = ar_out_valid && !ctl_i.drain;
+  assign ar_valid_o = ar_out_valid && !ar_drain;
 
   // BEAT DECODE
   tag_t beat_tag;
@@ -171,21 +196,32 @@ module sx_sqf
   logic slot_pop;
   logic beat_io;  // entry of an I/O SQ
   logic beat_keep;
+  fn_t beat_fn;
+  logic beat_drain;
+  logic entry_unbound;
   logic [TAGS-1:0] tag_bound_q;  // entry in progress holds a slot
 
   assign beat_tag = tag_t'(r_i.id - SX_ID_SQE);
   assign beat_number = tag_beat_q[beat_tag];
   assign entry_first = (beat_number[BEAT_W-1:0] == '0);
   assign fetch_last = (beat_number == tag_last[beat_tag]);
+  assign last_beat_in = r_valid_i && fetch_last;
   assign beat_error = (r_i.resp != RESP_OKAY);
-  assign first_error = r_valid_i && beat_error && !tag_error_q[beat_tag];
+  assign beat_fn = tag_fn_q[beat_tag];
+  assign beat_drain = ctl_i.drain[beat_fn];
+
+  // Error beats of a draining function raise no event, because sx_dma
+  // answers a read it drops before issue with local error beats.
+  assign first_error = r_valid_i && beat_error && !tag_error_q[beat_tag] && !beat_drain;
 
   assign beat_io = (tag_sqid_q[beat_tag] != '0);
   assign beat_slot = entry_first ? free_head : tag_slot_q[beat_tag];
-  // During a drain an entry that has not started gets no slot and is not
-  // forwarded. One already holding a slot goes on, and sx_cmd drops it.
-  assign beat_keep = entry_first ? !ctl_i.drain : tag_bound_q[beat_tag];
-  assign slot_pop = r_valid_i && entry_first && !ctl_i.drain;
+  // During a drain of its function an entry that has not started gets no
+  // slot and is not forwarded. One already holding a slot goes on, and
+  // sx_cmd drops it.
+  assign beat_keep = entry_first ? !beat_drain : tag_bound_q[beat_tag];
+  assign slot_pop = r_valid_i && entry_first && !beat_drain;
+  assign entry_unbound = r_valid_i && entry_first && beat_drain;
 
   // TAG TABLE UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -195,12 +231,13 @@ module sx_sqf
       tag_bound_q <= '0;
       for (int t = 0; t < int'(TAGS); t++) begin
         tag_sqid_q[t] <= '0;
+        tag_fn_q[t] <= '0;
         tag_beat_q[t] <= '0;
         tag_entries_q[t] <= '0;
         tag_slot_q[t] <= '0;
         tag_order_q[t] <= '0;
       end
-    end else if (ctl_i.clear) begin
+    end else if (clear_all) begin
       tag_busy_q  <= '0;
       tag_error_q <= '0;
     end else begin
@@ -230,6 +267,7 @@ module sx_sqf
         tag_busy_q[free_tag] <= 1'b1;
         tag_error_q[free_tag] <= 1'b0;
         tag_sqid_q[free_tag] <= grant_i.sqid;
+        tag_fn_q[free_tag] <= grant_i.fn;
         tag_beat_q[free_tag] <= '0;
         tag_entries_q[free_tag] <= 3'(grant_i.count - 1'b1);
         tag_order_q[free_tag] <= order_wptr_q;
@@ -250,7 +288,7 @@ module sx_sqf
       order_wptr_q  <= '0;
       order_rptr_q  <= '0;
       order_count_q <= '0;
-    end else if (ctl_i.clear) begin
+    end else if (clear_all) begin
       order_done_q  <= '0;
       order_wptr_q  <= '0;
       order_rptr_q  <= '0;
@@ -283,7 +321,7 @@ module sx_sqf
   // Written at the grant and read at the retire, whose registered word is
   // sq_head_o. The two meet on one entry only with the queue empty or full,
   // when the other cannot happen.
-  localparam int unsigned ORDER_ENTRY_W = QID_W + IDX_W;
+  localparam int unsigned ORDER_ENTRY_W = FN_W + QID_W + IDX_W;
   localparam int unsigned ORDER_RAM_W = sx_ram_width(ORDER_ENTRY_W, ORDER_DEPTH);
   localparam int unsigned ORDER_RAM_DEPTH = sx_ram_depth(ORDER_ENTRY_W, ORDER_DEPTH);
   localparam int unsigned ORDER_ADDR_W = $clog2(ORDER_RAM_DEPTH);
@@ -291,6 +329,7 @@ module sx_sqf
   sx_sq_head_t order_wdata;
   logic [ORDER_RAM_W-1:0] order_rdata;
 
+  assign order_wdata.fn   = grant_i.fn;
   assign order_wdata.sqid = grant_i.sqid;
   assign order_wdata.head = grant_i.index + IDX_W'(grant_i.count);
 
@@ -316,19 +355,24 @@ module sx_sqf
   ) u_slots (
       .clk             (clk),
       .rst_n           (rst_n),
-      .clear_i         (ctl_i.clear),
+      .clear_i         (clear_all),
       .pop_i           (slot_pop),
       .pop_io_i        (beat_io),
+      .pop_fn_i        (beat_fn),
       .head_o          (free_head),
       .cpl_free_valid_i(cpl_free_valid_i),
       .cpl_free_i      (cpl_free_i),
+      .cpl_free_fn_i   (cpl_free_fn_i),
       .drop_valid_i    (drop_valid_i),
       .drop_i          (drop_i),
+      .drop_fn_i       (drop_fn_i),
       .release_valid_i (release_valid_i),
       .release_ready_o (release_ready_o),
       .release_i       (release_i),
+      .release_fn_i    (release_fn_i),
       .slot_free_o     (slot_free_o),
       .free_slots_o    (free_slots_o),
+      .fn_held_o       (fn_held_o),
       .mark_i          (mark_i),
       .marked_busy_o   (marked_busy_o)
   );
@@ -359,9 +403,35 @@ module sx_sqf
 
   always_comb begin
     ev_o = '0;
+    ev_o.fn = sqe_o.fn;
     ev_o.code = SX_EV_SQE_FETCH;
     ev_o.qid = sqe_o.sqid;
     ev_o.info = 16'(index_rdata[IDX_W-1:0]);
+  end
+
+  // UNBOUND RESERVATIONS
+  // sx_arb reserved a slot, and for SQ 0 mailbox room, for every entry of a
+  // grant. An entry that binds no slot gives both back here: every entry of
+  // a discarded read, and an entry whose first beat arrives in a drain.
+  logic [3:0] unbound_slots;
+  logic [3:0] unbound_room;
+  logic discard_admin;
+  logic beat_admin;
+  logic [3:0] discard_entries;
+
+  assign discard_admin = tag_sqid_q[discard_tag] == '0;
+  assign discard_entries = 4'(ar_o.len[7:BEAT_W]) + 4'd1;
+  assign beat_admin = !beat_io;
+
+  always_comb begin
+    unbound_slots = 4'(entry_unbound);
+    unbound_room  = 4'(entry_unbound && beat_admin);
+    if (ar_discard) begin
+      unbound_slots = unbound_slots + discard_entries;
+      if (discard_admin) begin
+        unbound_room = unbound_room + discard_entries;
+      end
+    end
   end
 
   // OUTPUT REGISTERS
@@ -372,10 +442,13 @@ module sx_sqf
       tag_free_o <= 1'b0;
       sq_head_valid_o <= 1'b0;
       ev_valid_o <= 1'b0;
+      unbound_slots_o <= '0;
+      unbound_room_o <= '0;
     end else begin
       sqe_valid_o <= r_valid_i && beat_keep;
       if (r_valid_i) begin
         sqe_o.data  <= r_i.data;
+        sqe_o.fn    <= beat_fn;
         sqe_o.sqid  <= tag_sqid_q[beat_tag];
         sqe_o.tag   <= beat_tag;
         sqe_o.slot  <= beat_slot;
@@ -383,13 +456,11 @@ module sx_sqf
         sqe_o.error <= beat_error;
       end
 
-      // A discard in the cycle of a last beat returns one tag only, which
-      // is harmless because the drain ends with a clear of the tag count.
-      tag_free_o <= ((r_valid_i && fetch_last) || ar_discard) && !ctl_i.clear;
-
-      sq_head_valid_o <= retire && !ctl_i.clear;
-
+      tag_free_o <= (last_beat_in || ar_discard) && !clear_all;
+      sq_head_valid_o <= retire && !clear_all;
       ev_valid_o <= first_error;
+      unbound_slots_o <= clear_all ? '0 : unbound_slots;
+      unbound_room_o <= clear_all ? '0 : unbound_room;
     end
   end
 
@@ -407,7 +478,7 @@ module sx_sqf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       del_order_q <= '0;
-    end else if (ctl_i.clear) begin
+    end else if (clear_all) begin
       del_order_q <= '0;
     end else if (!sq_del_i.active || del_accept) begin
       del_order_q <= order_count_next;
@@ -420,13 +491,67 @@ module sx_sqf
 
   // IDLE
   assign quiet_o = !(|tag_busy_q) && (order_count_q == '0) && !ar_out_valid && !sqe_valid_o &&
-      !tag_free_o && !sq_head_valid_o && slot_free_o == '0 && !ev_valid_o;
+      !tag_free_o && !sq_head_valid_o && slot_free_o == '0 && !ev_valid_o &&
+      unbound_slots_o == '0 && unbound_room_o == '0;
   assign idle_o = quiet_o && free_slots_o == SLOTS_ALL;
+
+  // FETCHES PER FUNCTION
+  // A function is active from the grant offer until its head report has
+  // left. Every beat, tag return and event of a fetch comes before its
+  // head report, so the count covers them.
+  if (FNS == 1) begin : g_one_fn
+    assign fn_active_o = !quiet_o || grant_valid_i;
+  end else begin : g_fn_fetches
+    logic [FNS-1:0][ORDER_W:0] fn_fetches_q;
+    logic [FNS-1:0] fetch_up;
+    logic [FNS-1:0] fetch_down;
+
+    for (genvar f = 0; f < int'(FNS); f++) begin : g_change
+      assign fetch_up[f]   = accept && grant_i.fn == fn_t'(f);
+      assign fetch_down[f] = sq_head_valid_o && sq_head_o.fn == fn_t'(f);
+    end
+
+    // A clear comes only at rest, when every count is zero already.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fn_fetches_q <= '0;
+      end else begin
+        for (int f = 0; f < int'(FNS); f++) begin
+          if (fetch_up[f] != fetch_down[f]) begin
+            fn_fetches_q[f] <= fetch_up[f] ? fn_fetches_q[f] + 1'b1 : fn_fetches_q[f] - 1'b1;
+          end
+        end
+      end
+    end
+
+    for (genvar f = 0; f < int'(FNS); f++) begin : g_active
+      assign fn_active_o[f] = fn_fetches_q[f] != '0 || (grant_valid_i && grant_i.fn == fn_t'(f));
+    end
+
+`ifndef SYNTHESIS
+    logic [ORDER_W+3:0] fetch_sum;
+
+    always_comb begin
+      fetch_sum = '0;
+      for (int f = 0; f < int'(FNS); f++) begin
+        fetch_sum = fetch_sum + (ORDER_W + 4)'(fn_fetches_q[f]);
+      end
+    end
+
+    a_fetches_zero_at_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) clear_all |-> fn_fetches_q == '0);
+
+    // Every order entry and the head report in flight belong to one function
+    a_fetch_counts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fetch_sum == (ORDER_W + 4)'(order_count_q) + (ORDER_W + 4)'(sq_head_valid_o));
+`endif
+  end
 
   // Response fields this unit does not act on
   logic unused_inputs;
-  assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, r_i.last, ar_count,
-      order_rdata, index_rdata};
+  assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.all,
+      ctl_i.clear, r_i.last, ar_count, order_rdata, index_rdata};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -460,6 +585,9 @@ module sx_sqf
   a_beat_last_flag :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> r_i.last == fetch_last);
 
+  a_one_tag_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) !(last_beat_in && ar_discard));
+
   a_kept_beat_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i && beat_keep |=> sqe_valid_o);
 
@@ -485,7 +613,7 @@ module sx_sqf
 
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_valid_o && !ar_ready_i && !ctl_i.clear && !ctl_i.drain |=> ctl_i.drain || (ar_valid_o && $stable(
+      ar_valid_o && !ar_ready_i && !clear_all |=> ar_drain || (ar_valid_o && $stable(
       ar_o
   )));
 

@@ -11,22 +11,27 @@ module sx_sqf_slots
     // hand-out at the first beat of an entry
     input  logic                 pop_i,
     input  logic                 pop_io_i,  // the entry belongs to an I/O SQ
+    input  logic [  SX_FN_W-1:0] pop_fn_i,
     output logic [SX_SLOT_W-1:0] head_o,
 
     // slots coming back
     input  logic                 cpl_free_valid_i,
     input  logic [SX_SLOT_W-1:0] cpl_free_i,
+    input  logic [  SX_FN_W-1:0] cpl_free_fn_i,
     input  logic                 drop_valid_i,
     input  logic [SX_SLOT_W-1:0] drop_i,
+    input  logic [  SX_FN_W-1:0] drop_fn_i,
     input  logic                 release_valid_i,   // admin slots firmware gave up
     output logic                 release_ready_o,
     input  logic [SX_SLOT_W-1:0] release_i,
+    input  logic [  SX_FN_W-1:0] release_fn_i,
     output logic [          1:0] slot_free_o,
 
     // slot accounting
-    output logic [SX_SLOT_W:0] free_slots_o,
-    input  logic               mark_i,        // snapshot the I/O slots in use
-    output logic               marked_busy_o  // a snapshot slot is still in use
+    output logic [SX_SLOT_W:0]              free_slots_o,
+    output logic [  SX_FN-1:0][SX_SLOT_W:0] fn_held_o,
+    input  logic                            mark_i,        // snapshot the I/O slots in use
+    output logic                            marked_busy_o  // a snapshot slot is still in use
 );
 
   localparam int unsigned SLOTS = CFG.slots;
@@ -296,6 +301,10 @@ module sx_sqf_slots
   // A Delete I/O SQ snapshots the I/O slots in use once the SQ has no fetch
   // left, and completes when every one of them is free again. Admin slots are
   // left out, because parked commands may never complete.
+  localparam int unsigned FNS = SX_FN;
+
+  assign free_slots_o = SLOTS_ALL - fresh_q + list_count_q;
+
   logic [SLOTS-1:0] io_busy_q;
   logic [SLOTS-1:0] marked_q;
   logic [SLOTS-1:0] freed;
@@ -325,8 +334,87 @@ module sx_sqf_slots
       end
     end
   end
+
   assign marked_busy_o = |marked_q;
-  assign free_slots_o  = SLOTS_ALL - fresh_q + list_count_q;
+
+  // SLOTS HELD PER FUNCTION
+  // A slot counts for its function from the pop to the cycle it is pushed
+  // back, the same span in which it is missing from free_slots_o. With one
+  // function that is the whole difference.
+
+  typedef logic [SX_FN_W-1:0] fn_t;
+
+  if (FNS == 1) begin : g_one_fn
+    assign fn_held_o[0] = SLOTS_ALL - free_slots_o;
+
+    logic unused_fn;
+    assign unused_fn = ^{pop_fn_i, cpl_free_fn_i, drop_fn_i, release_fn_i};
+  end else begin : g_fn_held
+    logic [FNS-1:0][SLOT_W:0] fn_held_q;
+    fn_t push_drop_fn;
+
+    assign push_drop_fn = drop_valid_i ? drop_fn_i : release_fn_i;
+
+    // Change of each count in a cycle, -2 to +1, so each count takes a
+    // single adder.
+    logic [FNS-1:0][1:0] held_delta;
+
+    always_comb begin
+      for (int f = 0; f < int'(FNS); f++) begin
+        held_delta[f] = 2'(pop_i && pop_fn_i == fn_t'(f)) -
+            2'(push_cpl && cpl_free_fn_i == fn_t'(f)) - 2'(push_drop && push_drop_fn == fn_t'(f));
+      end
+    end
+
+    // A clear comes only with every slot free, when every count is zero
+    // already, so the counts take no clear.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fn_held_q <= '0;
+      end else begin
+        for (int f = 0; f < int'(FNS); f++) begin
+          fn_held_q[f] <= fn_held_q[f] + {{(SLOT_W - 1) {held_delta[f][1]}}, held_delta[f]};
+        end
+      end
+    end
+
+    assign fn_held_o = fn_held_q;
+
+`ifndef SYNTHESIS
+    logic [SLOT_W+3:0] held_sum;
+
+    always_comb begin
+      held_sum = '0;
+      for (int f = 0; f < int'(FNS); f++) begin
+        held_sum = held_sum + (SLOT_W + 4)'(fn_held_q[f]);
+      end
+    end
+
+    a_held_zero_at_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) clear_i |-> fn_held_q == '0);
+
+    a_held_sum :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_sum == (SLOT_W + 4)'(SLOTS_ALL - free_slots_o));
+
+    // A slot comes back under the function it was bound for
+    fn_t slot_fn_sim[SLOTS];
+
+    always_ff @(posedge clk) begin
+      if (pop_i) begin
+        slot_fn_sim[head_o] <= pop_fn_i;
+      end
+    end
+
+    a_cpl_fn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push_cpl |-> cpl_free_fn_i == slot_fn_sim[cpl_free_i]);
+
+    a_drop_fn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push_drop |-> push_drop_fn == slot_fn_sim[drop_slot]);
+`endif
+  end
 
   // OUTPUT REGISTER
   always_ff @(posedge clk or negedge rst_n) begin

@@ -2,7 +2,10 @@ sx_sqf
 ======
 
 ``sx_sqf`` turns each grant into one host read, binds a slot to every entry as
-its first beat arrives, and retires SQ heads in grant order.
+its first beat arrives, and retires SQ heads in grant order. Every fetch
+carries the function of its SQ, and we keep per-function counts of the slots
+held and the fetches not yet retired, so one function can drain while the
+others run.
 
 The unit is built from two modules. ``sx_sqf`` keeps the fetch tags, the read
 requests, beat decode, head retirement and the fetch-error event.
@@ -32,9 +35,81 @@ slots and the accounting outputs pass through ``sx_sqf`` unchanged.
    * - ``cpl_free``, ``drop``, ``release``
      - in (``release_ready_o`` out)
      - returned slots, as at the ``sx_sqf`` ports
-   * - ``slot_free_o``, ``free_slots_o``, ``mark_i``, ``marked_busy_o``
+   * - ``pop_fn_i``, ``cpl_free_fn_i``, ``drop_fn_i``, ``release_fn_i``
+     - in
+     - function of the popped and of each returned slot
+   * - ``slot_free_o``, ``free_slots_o``, ``fn_held_o``, ``mark_i``, ``marked_busy_o``
      - in, out
      - as at the ``sx_sqf`` ports
+
+Ports
+-----
+
+F is the number of functions (8 on the client, 1 on boot).
+
+.. list-table:: ``sx_sqf`` ports
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``clk``, ``rst_n``, ``ctl_i``, ``sq_del_i``
+     - in
+     - clock, reset, controller state, SQ deletion
+   * - ``grant_valid_i``, ``grant_ready_o``, ``grant_i``
+     - in, out, in
+     - fetch grant from ``sx_arb`` (``sx_grant_t`` with ``fn``)
+   * - ``ar_valid_o``, ``ar_ready_i``, ``ar_o``
+     - out, in, out
+     - SQE read, ``ar_o.user`` is the grant's function
+   * - ``r_valid_i``, ``r_i``
+     - in
+     - SQE read data
+   * - ``sqe_valid_o``, ``sqe_o``
+     - out
+     - entry beats to ``sx_cmd``, with ``fn``
+   * - ``tag_free_o``
+     - out
+     - pulse: one fetch tag returns
+   * - ``sq_head_valid_o``, ``sq_head_o``
+     - out
+     - head report, with ``fn``
+   * - ``cpl_free_valid_i``, ``cpl_free_i``, ``cpl_free_fn_i``
+     - in
+     - slot freed after its CQE (``sx_cpl``)
+   * - ``drop_valid_i``, ``drop_i``, ``drop_fn_i``
+     - in
+     - slot dropped by ``sx_cmd``
+   * - ``release_valid_i``, ``release_ready_o``, ``release_i``, ``release_fn_i``
+     - in, out, in, in
+     - admin slot given up by firmware (``sx_adm``)
+   * - ``slot_free_o``
+     - out, 2 bits
+     - slots pushed back on the free list in the previous cycle
+   * - ``unbound_slots_o``
+     - out, 4 bits
+     - slot reservations returned for entries that bind no slot
+   * - ``unbound_room_o``
+     - out, 4 bits
+     - mailbox reservations returned for admin entries that bind no slot
+   * - ``free_slots_o``
+     - out
+     - slots on the free list or not yet handed out
+   * - ``fn_held_o[F]``
+     - out
+     - slots bound to an entry of each function and not back on the list
+   * - ``fn_active_o[F]``
+     - out
+     - a fetch of the function is offered or granted and not retired
+   * - ``mark_i``, ``marked_busy_o``, ``del_fetch_busy_o``
+     - in, out, out
+     - Delete I/O SQ accounting
+   * - ``quiet_o``, ``idle_o``
+     - out
+     - idle without and with the slot count
+   * - ``ev_valid_o``, ``ev_o``
+     - out
+     - ``SX_EV_SQE_FETCH`` with ``fn``
 
 Grant and read
 --------------
@@ -55,9 +130,10 @@ Beats
 Every R beat is accepted. The tag comes from the read ID and its counter
 gives the beat within the entry. Beat 0 pops a slot, which the tag keeps for
 the other beats. The beat leaves on ``sqe`` one cycle later, with ``error``
-set when RRESP is not OKAY. The first error beat of a fetch raises
-``SX_EV_SQE_FETCH`` (info is the ring index). The last beat frees the tag and
-``tag_free`` pulses one cycle later.
+set when RRESP is not OKAY and with the function the tag keeps. The first
+error beat of a fetch raises ``SX_EV_SQE_FETCH`` (info is the ring index,
+``fn`` the function) unless the function is draining. The last beat frees
+the tag and ``tag_free`` pulses one cycle later.
 
 Slots not handed out since reset or ``clear`` come from a counter, so no
 reset sweep is needed. Returned slots go into a FIFO with two pushes per cycle
@@ -147,20 +223,29 @@ Area
      - flops
      - macro bytes
    * - client
-     - 9,640
-     - 4,377
-     - 1,618
+     - 10,988
+     - 4,899
+     - 1,806
      - 736
    * - boot
-     - 6,457
-     - 2,091
-     - 1,001
+     - 6,638
+     - 2,075
+     - 1,029
      - 552
 
 The figures are from ``make synth BUILD=client TOP=sx_sqf`` and ``make synth
 BUILD=boot TOP=sx_sqf``, where ``sx_sqf_slots`` stays a module of its own. In a
 whole build it is flattened into ``sx_sqf``, so a whole build can count the
 unit differently.
+
+The client build misses its budget of 10,000 cells by 988. Before functions
+it took 9,640. The per-function slot counts add about 520 cells to
+``sx_sqf_slots`` and the function per tag, the fetch counts per function and
+the unbound returns about 790 to ``sx_sqf``. A clear on the per-function
+counts cost about 630 more and was removed, because a clear comes only at
+rest. The Delete I/O SQ vectors (2 x 256 flops) remain the largest block.
+Moving the per-tag order index and slot into a RAM is the next saving we
+see, and it is not built.
 
 Hazards
 -------
@@ -182,14 +267,30 @@ Hazards
 Drain, release and slot accounting
 ----------------------------------
 
-During a drain, reads still in the AR FIFO are discarded one per cycle, even
-while bus master enable holds them back. A discarded read frees its tag
-(``tag_free`` pulses, shared with a last beat in the same cycle) and marks its
-order entry done, so its head retires without data. An entry whose first beat
-arrives during a drain gets no slot and none of its beats is forwarded, so
-``sx_cmd`` never sees it. An entry that already holds a
-slot is forwarded to its end, and ``sx_cmd`` drops it. The tag still returns
-at its last beat, so no fetch is left open.
+Drains are per function. A read at the head of the AR FIFO whose function is
+draining is not offered and is discarded, one per cycle, even while bus
+master enable holds it back. Reads of other functions ahead of it are issued
+as usual, so it waits for them. A discarded read frees its tag (``tag_free``
+pulses) and marks its order entry done, so its head retires in grant order
+without data and the heads of other functions behind it keep retiring. A
+discard waits a cycle when a last beat arrives, because ``tag_free`` returns
+one tag a cycle and ``sx_arb`` never clears its tag count while other
+functions run.
+
+An entry whose first beat arrives while its function drains gets no slot and
+none of its beats is forwarded, so ``sx_cmd`` never sees it. An entry that
+already holds a slot is forwarded to its end, and ``sx_cmd`` drops it. The
+tag still returns at its last beat, so no fetch is left open. Error beats of
+a draining function raise no event, because ``sx_dma`` answers an SQE read
+that it drops before issue with local SLVERR beats.
+
+``sx_arb`` reserved a slot for every entry of a grant and, for an admin SQ,
+mailbox room as well. What is reserved for an entry that never binds a slot
+comes back on ``unbound_slots`` and ``unbound_room`` one cycle later: every
+entry of a discarded read, and each entry whose first beat arrives in a
+drain. The counts are 0 to 9 in a cycle (a discard of 8 entries and a first
+beat). Shared state (tags, order queue, free list) is cleared only when
+every bit of ``ctl.clear`` is set, which with one function is every clear.
 
 Admin slots that firmware gives up in a drain come back on ``release``
 (valid/ready). They share the ``drop`` push of the free list, and
@@ -203,7 +304,26 @@ controller from finishing a drain.
 
 For Delete I/O SQ, a bit vector marks the slots bound to I/O entries (SQ not
 0). ``mark`` copies it into a second vector, whose bits clear as the slots
-come back, and ``marked_busy`` is their OR.
+come back, and ``marked_busy`` is their OR. A mark while an earlier snapshot
+is still out (a delete given up in a function reset) takes every I/O slot in
+use, the old ones included.
+
+Functions
+---------
+
+``fn_held[f]`` counts the slots bound to entries of f. It rises in the cycle
+after the pop and falls in the cycle after the slot is pushed back, so it is
+exactly the part of f in ``SLOTS - free_slots``. The returns name their
+function (``cpl_free_fn``, ``drop_fn``, ``release_fn``), so no per-slot table
+is kept. Each count changes by -2 to +1 in a cycle.
+
+``fn_active[f]`` is high while a grant of f is offered, and from its
+acceptance until its head report has left. Every beat, tag return,
+unbound return and event of a fetch comes before its head report, so the
+count covers them. With one function ``fn_held`` is ``SLOTS - free_slots``
+and ``fn_active`` is ``!quiet`` or an offered grant, so the boot build keeps
+no counters. Neither kind of count is cleared by ``ctl.clear``, because a
+clear comes only at rest, which an assertion checks.
 
 ``del_fetch_busy`` must cover head retirement as well as data, because a fetch
 whose data is back can still wait in the order queue behind an older fetch of
@@ -220,7 +340,12 @@ Not built yet
 -------------
 
 Retirement is in global grant order, stricter than per-SQ order, so a slow
-fetch delays the head reports (never the data) of other SQs behind it.
+fetch delays the head reports (never the data) of other SQs behind it, and
+of other functions.
+
+A read of a draining function behind the read of a running function in the
+two-entry AR FIFO is discarded only once that read has been taken, so the
+drain of its function waits for ``ar_ready`` of another function's read.
 
 Verification
 ------------
@@ -240,6 +365,25 @@ that a delete of SQ 1 stays busy until its head has retired. Both directed
 cases wait until every beat of the younger fetch has been sent, for at most
 1,000 cycles, before they check the order. Half of the second returns use
 ``release``.
+
+Random traffic puts SQ q in function q mod F. Every cycle the testbench
+compares ``fn_held`` with its count of slots bound per function (bound when
+beat 0 is forwarded, returned through ``cpl_free``, ``drop`` and ``release``
+with the slot's function), and on the client ``fn_active`` with its own rule
+(a grant offered, or a fetch granted whose head has not been reported). On
+boot it checks that ``fn_active`` is high whenever that rule holds. The
+function of every beat, head report, event and read (``ar.user``) is
+checked, and the unbound returns are summed and compared with the entries
+the model knows bound no slot. The last three drain rounds drain one
+function while the others run. On the client two directed cases follow. In
+the first, an admin read of function 1 waits unissued behind ARREADY low
+with a read of function 2 behind it, function 1 starts draining, and its head
+must be reported first, before function 2's data is back, with two slots and
+two mailbox entries returned. In the second, function 3's read returns error
+beats, the first before its drain and the rest during it, beside a read of
+function 4: only function 3's first entry is forwarded, no event is raised
+in the drain and function 4's beats all go out. A last phase marks over
+earlier marks that are still out.
 
 ``sx_sqf_slots`` keeps a copy of the FIFO in index order that has no loads, so
 synthesis removes it. The assertions check at every pop that the window head

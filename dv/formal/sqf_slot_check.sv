@@ -26,6 +26,7 @@ module sqf_slot_check
 
     input logic [        CFG.fetch_tags-1:0] tag_busy_q,
     input logic [        CFG.fetch_tags-1:0] tag_queued,
+    input logic [               SX_FN_W-1:0] tag_fn_q    [CFG.fetch_tags],
     input logic [$clog2(8*SX_SQE_BEATS)-1:0] tag_beat_q  [CFG.fetch_tags],
     input logic [$clog2(8*SX_SQE_BEATS)-1:0] tag_last    [CFG.fetch_tags],
     input logic [               SX_SLOT_W:0] fresh_q,
@@ -55,8 +56,12 @@ module sqf_slot_check
   logic [COUNT_W-1:0] held_count;
   logic [SLOTS-1:0] held_next;
 
+  // Shared state is cleared only when every function clears at once.
+  logic clear_all;
+
+  assign clear_all = &ctl_i.clear;
   assign hand_out = sqe_valid_o && sqe_o.beat == '0;
-  assign entry_dropped = r_valid_i && ctl_i.drain &&
+  assign entry_dropped = r_valid_i && ctl_i.drain[tag_fn_q[SX_TAG_W'(r_i.id - SX_ID_SQE)]] &&
       tag_beat_q[SX_TAG_W'(r_i.id - SX_ID_SQE)][BEAT_W-1:0] == '0;
 
   always_comb begin
@@ -83,7 +88,7 @@ module sqf_slot_check
     if (!rst_n) begin
       held_q <= '0;
       reserved_q <= '0;
-    end else if (ctl_i.clear) begin
+    end else if (clear_all) begin
       held_q <= '0;
       reserved_q <= '0;
     end else begin
@@ -158,7 +163,7 @@ module sqf_slot_check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_q <= '0;
-    end else if (ctl_i.clear) begin
+    end else if (clear_all) begin
       issued_q <= '0;
     end else begin
       if (r_valid_i && tag_beat_q[r_tag] == tag_last[r_tag]) begin
@@ -188,7 +193,7 @@ module sqf_slot_check
   assign returns_held = (!cpl_free_valid_i || held_q[cpl_free_i]) &&
       (!drop_valid_i || held_q[drop_i]) &&
       !(cpl_free_valid_i && drop_valid_i && cpl_free_i == drop_i);
-  assign clear_at_rest = !ctl_i.clear || (held_q == '0 && reserved_q == '0);
+  assign clear_at_rest = !clear_all || (held_q == '0 && reserved_q == '0);
   assign beat_for_busy_tag = !r_valid_i ||
       (r_i.id >= SX_ID_SQE && 32'(r_i.id - SX_ID_SQE) < CFG.fetch_tags &&
       tag_busy_q[SX_TAG_W'(r_i.id - SX_ID_SQE)]);
@@ -256,7 +261,7 @@ module sqf_slot_check
 
   e_clear_at_rest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_i.clear |-> held_q == '0 && reserved_q == '0);
+      clear_all |-> held_q == '0 && reserved_q == '0);
 
   e_beat_for_busy_tag :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> beat_for_busy_tag);
@@ -314,6 +319,7 @@ bind sx_sqf sqf_slot_check #(
     .discard_tag     (discard_tag),
     .tag_busy_q      (tag_busy_q),
     .tag_queued      (tag_queued),
+    .tag_fn_q        (tag_fn_q),
     .tag_beat_q      (tag_beat_q),
     .tag_last        (tag_last),
     .fresh_q         (u_slots.fresh_q),

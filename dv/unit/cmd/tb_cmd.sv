@@ -9,6 +9,8 @@ module tb_cmd;
   localparam int unsigned BeatBits = CFG.axi_data_width;
   localparam int unsigned QUEUES = CFG.io_queues + 1;
   localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned FNS = SX_FN;
+  localparam int unsigned ABORTS = SX_ABORT_ENTRIES;
 
   typedef enum int {
     K_VALID,
@@ -40,6 +42,7 @@ module tb_cmd;
     outcome_e      outcome;
     logic [7:0]    sc;
     logic [15:0]   cid;
+    int            fn;
     int            sqid;
     sx_ftl_cmd_t   ftl;
     sx_cmd_entry_t word;
@@ -47,6 +50,7 @@ module tb_cmd;
 
   typedef struct {
     logic [511:0] bits;
+    int           fn;
     int           sqid;
     logic [3:0]   error_beats;
     kind_e        kind;
@@ -59,6 +63,7 @@ module tb_cmd;
   sx_fw_cfg_t fw_cfg;
   logic sqe_valid;
   sx_sqe_beat_t sqe;
+  logic [SX_FN_W-1:0] cq_lookup_fn;
   logic [SX_QID_W-1:0] cq_lookup_sqid;
   logic [SX_QID_W-1:0] cq_lookup_cqid;
   logic adm_sqe_valid;
@@ -70,6 +75,8 @@ module tb_cmd;
   sx_slot_done_t local_done;
   logic drop_valid;
   logic [SX_SLOT_W-1:0] drop;
+  logic [SX_FN_W-1:0] drop_fn;
+  logic adm_drop;
   logic ftl_cmd_valid;
   logic ftl_cmd_ready;
   sx_ftl_cmd_t ftl_cmd;
@@ -80,11 +87,12 @@ module tb_cmd;
   sx_cmd_entry_t tbl_rsp;
   logic idle;
   sx_sq_del_t sq_del;
-  logic [3:0] abort_valid;
-  logic [3:0][SX_QID_W-1:0] abort_sqid;
-  logic [3:0][15:0] abort_cid;
+  logic [ABORTS-1:0] abort_valid;
+  logic [ABORTS-1:0][SX_QID_W-1:0] abort_sqid;
+  logic [ABORTS-1:0][15:0] abort_cid;
+  logic [ABORTS-1:0][SX_FN_W-1:0] abort_fn;
   logic abort_hit_valid;
-  logic [1:0] abort_hit;
+  logic [SX_ABORT_INDEX_W-1:0] abort_hit;
   logic abort_req_valid;
   logic abort_req_ready;
   sx_ftl_cmd_t abort_req;
@@ -102,6 +110,7 @@ module tb_cmd;
       .abort_valid_i     (abort_valid),
       .abort_sqid_i      (abort_sqid),
       .abort_cid_i       (abort_cid),
+      .abort_fn_i        (abort_fn),
       .abort_hit_valid_o (abort_hit_valid),
       .abort_hit_o       (abort_hit),
       .abort_req_valid_i (abort_req_valid),
@@ -109,6 +118,7 @@ module tb_cmd;
       .abort_req_i       (abort_req),
       .sqe_valid_i       (sqe_valid),
       .sqe_i             (sqe),
+      .cq_lookup_fn_o    (cq_lookup_fn),
       .cq_lookup_sqid_o  (cq_lookup_sqid),
       .cq_lookup_cqid_i  (cq_lookup_cqid),
       .adm_sqe_valid_o   (adm_sqe_valid),
@@ -120,6 +130,8 @@ module tb_cmd;
       .local_done_o      (local_done),
       .drop_valid_o      (drop_valid),
       .drop_o            (drop),
+      .drop_fn_o         (drop_fn),
+      .adm_drop_o        (adm_drop),
       .ftl_cmd_valid_o   (ftl_cmd_valid),
       .ftl_cmd_ready_i   (ftl_cmd_ready),
       .ftl_cmd_o         (ftl_cmd),
@@ -132,11 +144,19 @@ module tb_cmd;
   );
 
   // CQ LOOKUP STAND-IN
-  function automatic logic [SX_QID_W-1:0] cqid_of(input int sqid);
-    return SX_QID_W'((sqid * 5 + 3) % QUEUES);
+  // The stand-in answers with a CQ that depends on the function too, so a
+  // wrong cq_lookup_fn shows in slot_info.
+  function automatic logic [SX_QID_W-1:0] cqid_of(input int sqid, input int fn);
+    return SX_QID_W'((sqid * 5 + fn * 3 + 3) % QUEUES);
   endfunction
 
-  assign cq_lookup_cqid = cqid_of(int'(cq_lookup_sqid));
+  assign cq_lookup_cqid = cqid_of(int'(cq_lookup_sqid), int'(cq_lookup_fn));
+
+  // I/O SQs belong to functions in ranges of equal size, as fw_cfg gives
+  // them, and admin entries to any function.
+  function automatic int fn_of(input int sqid);
+    return (sqid == 0) ? 0 : (sqid - 1) * int'(FNS) / (int'(QUEUES) - 1);
+  endfunction
 
   // REFERENCE MODEL
   longint unsigned max_bytes;
@@ -149,7 +169,8 @@ module tb_cmd;
     return ((64'd4096 << mdts) < limit) ? (64'd4096 << mdts) : limit;
   endfunction
 
-  function automatic expect_t model(input logic [511:0] e, input int sqid, input bit dropped);
+  function automatic expect_t model(input logic [511:0] e, input int sqid, input int fn,
+                                    input bit dropped);
     expect_t x;
     logic [7:0] opcode;
     logic [1:0] fuse;
@@ -181,8 +202,9 @@ module tb_cmd;
     slba = {cdw11, cdw10};
     nlb = longint'(cdw12[15:0]);
 
-    x = '{outcome: E_PASS, sc: 8'h00, cid: e[31:16], sqid: sqid, ftl: '0, word: '0};
+    x = '{outcome: E_PASS, sc: 8'h00, cid: e[31:16], fn: fn, sqid: sqid, ftl: '0, word: '0};
     x.word.cid = e[31:16];
+    x.word.fn = SX_FN_W'(fn);
     x.word.sqid = SX_QID_W'(sqid);
     x.word.psdt = psdt;
 
@@ -219,6 +241,13 @@ module tb_cmd;
       x.sc = 8'h0B;
       return x;
     end
+    // An active namespace not attached to the function. One function has
+    // every namespace.
+    if (FNS > 1 && !fw_cfg.fn[fn].ns_attach[nsid-1]) begin
+      x.sc = 8'h0B;
+      detached_count++;
+      return x;
+    end
     ns = fw_cfg.ns[nsid-1];
     if ((rw || wz) && ((slba >> 40) != 0 || slba + nlb + 1 > longint'(ns.nsze))) begin
       x.sc = 8'h80;
@@ -249,6 +278,7 @@ module tb_cmd;
 
     x.outcome = E_PASS;
     x.ftl.kind = SX_FTL_CMD;
+    x.ftl.fn = SX_FN_W'(fn);
     x.ftl.sqid = SX_QID_W'(sqid);
     x.ftl.cid = e[31:16];
     x.ftl.opcode = opcode;
@@ -416,7 +446,8 @@ module tb_cmd;
       end
       default: ;
     endcase
-    if (narrow_sqids != 0 && entry.sqid <= 4 && $urandom_range(0, 4) == 0) e[31:16] = 16'hABC0 + 16'(entry.sqid);
+    if (narrow_sqids != 0 && entry.sqid <= named_sqids && $urandom_range(0, 4) == 0)
+      e[31:16] = 16'hABC0 + 16'(entry.sqid);
     entry.bits = e;
     return entry;
   endfunction
@@ -438,8 +469,17 @@ module tb_cmd;
   int outcome_count[4];
   int retired = 0;
   int launched = 0;
-  int aborts_expected = 0;
   int aborts_seen = 0;
+  int detached_count = 0;
+  int adm_drops_expected = 0;
+  int adm_drops_seen = 0;
+  int fn_drops = 0;  // dispatch drops of a draining function while others run
+
+  // Abort-all requests due, per function and global, and the functions
+  // whose abort-all has gone while they still drain
+  int abort_fn_due[FNS];
+  int abort_all_due = 0;
+  bit aborted_fn[FNS];
   int ftl_while_stopped = 0;
   int stopped_cycles = 0;
 
@@ -467,12 +507,13 @@ module tb_cmd;
 
   // MONITORS
   bit   tbl_handshake;
-  logic drain_now;
+  logic [SX_FN-1:0] drain_now;
 
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
       drain_now = ctl.drain;
+      for (int f = 0; f < int'(FNS); f++) if (!ctl.drain[f]) aborted_fn[f] = 1'b0;
 
       if (slot_info_valid) begin
         int s;
@@ -483,8 +524,9 @@ module tb_cmd;
         else if (info_seen[s]) fail($sformatf("second slot_info for slot %0d", s));
         else begin
           if (slot_info.cid != expected[s].cid || int'(slot_info.sqid) != expected[s].sqid ||
+              int'(slot_info.fn) != expected[s].fn ||
               slot_info.cqid != cqid_of(
-                  expected[s].sqid
+                  expected[s].sqid, expected[s].fn
               )) begin
             fail($sformatf(
                  "slot_info %p for slot %0d, expected cid %h sqid %0d",
@@ -515,7 +557,7 @@ module tb_cmd;
         end else if (live[s] && local_done.status.sc == SX_SC_ABORT_REQUESTED &&
                      expected[s].outcome == E_PASS) begin
           int e;
-          e = abort_match(expected[s].sqid, expected[s].cid);
+          e = abort_match(expected[s].fn, expected[s].sqid, expected[s].cid);
           if (e < 0) fail($sformatf("slot %0d aborted with no matching table entry", s));
           else if (!hit_seen[s]) fail($sformatf("slot %0d aborted without a hit pulse", s));
           if (local_done.status != sx_status(SX_SCT_GENERIC, SX_SC_ABORT_REQUESTED, 1'b0))
@@ -543,21 +585,42 @@ module tb_cmd;
         s = int'(drop);
         if (!live[s]) fail($sformatf("drop of slot %0d not in flight", s));
         else if (!(expected[s].outcome == E_DROP ||
-                   (expected[s].outcome == E_PASS && drain_now && info_seen[s]))) begin
+                   (expected[s].outcome == E_PASS && drain_now[expected[s].fn] && info_seen[s]))) begin
           fail($sformatf("drop of slot %0d, expected outcome %s", s, expected[s].outcome.name()));
         end else begin
+          if (int'(drop_fn) != expected[s].fn)
+            fail($sformatf("drop of slot %0d with function %0d, expected %0d", s, drop_fn, expected[s].fn));
+          // Only an admin entry dropped at the parser returns mailbox room.
+          if (adm_drop != (expected[s].outcome == E_DROP && expected[s].sqid == 0))
+            fail($sformatf("adm_drop %0d on the drop of slot %0d", adm_drop, s));
+          if (expected[s].outcome == E_DROP && expected[s].sqid == 0) adm_drops_expected++;
+          if (expected[s].outcome == E_PASS && drain_now != '1) fn_drops++;
           outcome_count[E_DROP]++;
           retire(s, 1'b0);
         end
       end
 
+      if (adm_drop) adm_drops_seen++;
+      if (adm_drop && !drop_valid) fail("adm_drop without a drop");
+
       if (ftl_cmd_valid && ftl_cmd_ready) begin
-        if (!ctl.run) ftl_while_stopped++;
+        if (ftl_cmd.kind == SX_FTL_CMD && !ctl.run[ftl_cmd.fn]) ftl_while_stopped++;
         if (ftl_cmd.kind == SX_FTL_ABORT_ALL) begin
           aborts_seen++;
-          if (aborts_seen > aborts_expected) fail("abort-all without a drain");
+          if (ftl_cmd.all_fn) begin
+            if (abort_all_due == 0) fail("global abort-all without a global drain");
+            else abort_all_due--;
+            for (int f = 0; f < int'(FNS); f++) if (ctl.drain[f]) aborted_fn[f] = 1'b1;
+          end else if (abort_fn_due[ftl_cmd.fn] == 0) begin
+            fail($sformatf("abort-all of function %0d without its drain", ftl_cmd.fn));
+          end else begin
+            abort_fn_due[ftl_cmd.fn]--;
+            aborted_fn[ftl_cmd.fn] = 1'b1;
+          end
         end else if (ftl_cmd.kind == SX_FTL_ABORT_SQ) begin
           if (!sq_del.active || ftl_cmd.sqid != sq_del.sqid) fail("abort-SQ request without a delete");
+          if (int'(ftl_cmd.fn) != fn_of(int'(ftl_cmd.sqid)))
+            fail($sformatf("abort-SQ request of SQ %0d names function %0d", ftl_cmd.sqid, ftl_cmd.fn));
           if (sq_abort_sent) fail("second abort-SQ request for one delete");
           sq_abort_sent = 1'b1;
         end else if (ftl_cmd.kind == SX_FTL_ABORT_CMD) begin
@@ -574,10 +637,12 @@ module tb_cmd;
             want = expected[s].ftl;
             want.slot = SX_SLOT_W'(s);
             if (!info_seen[s]) fail($sformatf("FTL command before slot_info, slot %0d", s));
+            if (aborted_fn[expected[s].fn])
+              fail($sformatf("command of function %0d after its abort-all", expected[s].fn));
             if (ftl_cmd != want) fail($sformatf("FTL command %p, expected %p", ftl_cmd, want));
             if (sq_abort_sent && int'(ftl_cmd.sqid) == int'(sq_del.sqid) && sq_del.active)
               fail($sformatf("command of SQ %0d after its abort-SQ request", ftl_cmd.sqid));
-            if (abort_match(expected[s].sqid, expected[s].cid) >= 0 && table_static)
+            if (abort_match(expected[s].fn, expected[s].sqid, expected[s].cid) >= 0 && table_static)
               fail($sformatf("slot %0d named by a pending Abort went to the FTL", s));
             outcome_count[E_PASS]++;
             retire(s, 1'b1);
@@ -621,14 +686,17 @@ module tb_cmd;
   bit table_static;
   bit req_taken;
   bit hit_seen[SLOTS];
+  int hit_count[ABORTS];
   int deleted_count = 0;
   int aborted_count = 0;
   int requests_seen = 0;
   sx_ftl_cmd_t req_expected[$];
 
-  function automatic int abort_match(input int sqid, input logic [15:0] cid);
-    for (int e = 0; e < 4; e++) begin
-      if (abort_valid[e] && int'(abort_sqid[e]) == sqid && abort_cid[e] == cid) return e;
+  function automatic int abort_match(input int fn, input int sqid, input logic [15:0] cid);
+    for (int e = 0; e < int'(ABORTS); e++) begin
+      if (abort_valid[e] && int'(abort_fn[e]) == fn && int'(abort_sqid[e]) == sqid &&
+          abort_cid[e] == cid)
+        return e;
     end
     return -1;
   endfunction
@@ -641,8 +709,9 @@ module tb_cmd;
         found = 0;
         for (int s = 0; s < int'(SLOTS); s++) begin
           if (live[s] && expected[s].outcome == E_PASS &&
-              abort_match(expected[s].sqid, expected[s].cid) == int'(abort_hit)) begin
+              abort_match(expected[s].fn, expected[s].sqid, expected[s].cid) == int'(abort_hit)) begin
             hit_seen[s] = 1'b1;
+            if (found == 0) hit_count[abort_hit]++;
             found = 1;
           end
         end
@@ -662,6 +731,7 @@ module tb_cmd;
       req.kind = SX_FTL_ABORT_CMD;
       req.slot = SX_SLOT_W'($urandom());
       req.sqid = SX_QID_W'($urandom_range(1, QUEUES - 1));
+      req.fn = SX_FN_W'(fn_of(int'(req.sqid)));
       req.cid = 16'($urandom());
       abort_req <= req;
       abort_req_valid <= 1'b1;
@@ -672,6 +742,7 @@ module tb_cmd;
 
   int req_rate = 0;
   int narrow_sqids = 0;  // entries go to SQs 1 to narrow_sqids when not zero
+  int named_sqids = (ABORTS > 4) ? 5 : 4;  // SQs whose CID ABC0 + SQ a static Abort names
 
   // TABLE READER
   // Stands in for sx_prp and reads words of held slots.
@@ -754,18 +825,25 @@ module tb_cmd;
       if (streams[t].size() == 0 && to_launch > 0 && $urandom_range(0, 9) == 0) begin
         int count;
         int sqid;
+        int fn;
         count = $urandom_range(1, 8);
         if (count > to_launch) count = to_launch;
         sqid = -1;
+        fn = 0;
         for (int i = 0; i < count; i++) begin
           entry_t entry;
           kind_e  kind;
           kind = (sqid == 0) ? K_ADMIN : pick_kind();
           if (sqid > 0 && kind == K_ADMIN) kind = K_VALID;
           entry = gen_entry(kind);
-          if (sqid < 0) sqid = entry.sqid;
+          if (sqid < 0) begin
+            sqid = entry.sqid;
+            fn = (sqid == 0) ? $urandom_range(0, FNS - 1) : fn_of(sqid);
+          end
           entry.sqid = sqid;
-          if (narrow_sqids != 0 && sqid <= 4 && entry.bits[31:16] >= 16'hABC1 && entry.bits[31:16] <= 16'hABC4)
+          entry.fn = fn;
+          if (narrow_sqids != 0 && sqid <= named_sqids && entry.bits[31:16] >= 16'hABC1 &&
+              entry.bits[31:16] <= 16'hABC0 + 16'(named_sqids))
             entry.bits[31:16] = 16'hABC0 + 16'(sqid);
           streams[t].push_back(entry);
           kind_count[kind]++;
@@ -798,22 +876,23 @@ module tb_cmd;
       end
       sqe_valid = 1'b1;
       sqe.data  = entry.bits[b*BeatBits+:BeatBits];
+      sqe.fn    = SX_FN_W'(entry.fn);
       sqe.sqid  = SX_QID_W'(entry.sqid);
       sqe.tag   = SX_TAG_W'(t);
       sqe.slot  = SX_SLOT_W'(stream_slot[t]);
       sqe.beat  = SX_SQE_BEAT_W'(b);
       sqe.error = entry.error_beats[b];
-      if (entry.error_beats[b] || ctl.drain) stream_dropped[t] = 1'b1;
+      if (entry.error_beats[b] || ctl.drain[entry.fn]) stream_dropped[t] = 1'b1;
       if (entry.sqid == 0) begin
         sx_sqe_beat_t want;
         want = sqe;
-        want.error = entry.error_beats[b] || ctl.drain;
+        want.error = entry.error_beats[b] || ctl.drain[entry.fn];
         adm_expected.push_back(want);
       end
       if (b == int'(BEATS) - 1) begin
         int s;
         s = stream_slot[t];
-        expected[s] = model(entry.bits, entry.sqid, stream_dropped[t]);
+        expected[s] = model(entry.bits, entry.sqid, entry.fn, stream_dropped[t]);
         live[s] = 1'b1;
         info_seen[s] = 1'b0;
         launched++;
@@ -848,6 +927,91 @@ module tb_cmd;
     repeat (3) drive_cycle();
   endtask
 
+  // NAMESPACE ATTACHMENT
+  // Each function gets its own set of attached namespaces. An active
+  // namespace that is not attached completes like an inactive one.
+  task automatic namespace_attachment();
+    int detached_before;
+    detached_before = detached_count;
+    for (int f = 0; f < int'(FNS); f++) begin
+      fw_cfg.fn[f].ns_attach = SX_CFG.namespaces'($urandom_range(0, 15));
+    end
+    fw_cfg.fn[1].ns_attach = '0;
+    fw_cfg.fn[2].ns_attach = 4'b0010;
+    repeat (3) drive_cycle();
+    run_entries(1000);
+    settle();
+    for (int f = 0; f < int'(FNS); f++) fw_cfg.fn[f].ns_attach = '1;
+    repeat (3) drive_cycle();
+    if (detached_count - detached_before < 50) begin
+      fail($sformatf("only %0d entries met a namespace not attached", detached_count - detached_before));
+    end
+    $display("namespace attachment: %0d entries completed as not attached", detached_count - detached_before);
+  endtask
+
+  // FUNCTION DRAINS
+  // Functions 1 and 2 start draining in the same cycle while the FTL takes
+  // nothing, function 3 starts while their abort-all requests wait, and the
+  // others keep dispatching. Then a global drain sends one abort-all for
+  // every function.
+  task automatic function_drains();
+    int drops_before;
+    drops_before = fn_drops;
+    ftl_ready_rate = 0;
+    run_entries(SLOTS / 2);
+    ctl.run[1] = 1'b0;
+    ctl.run[2] = 1'b0;
+    ctl.drain[1] = 1'b1;
+    ctl.drain[2] = 1'b1;
+    abort_fn_due[1]++;
+    abort_fn_due[2]++;
+    repeat (6) drive_cycle();
+    if (abort_fn_due[1] != 1 || abort_fn_due[2] != 1) fail("abort-all sent while the FTL took nothing");
+    ctl.run[3] = 1'b0;
+    ctl.drain[3] = 1'b1;
+    abort_fn_due[3]++;
+    repeat (3) drive_cycle();
+    ftl_ready_rate = 60;
+    run_entries(400);
+    settle();
+    for (int f = 1; f <= 3; f++) begin
+      if (abort_fn_due[f] != 0) fail($sformatf("no abort-all for the drain of function %0d", f));
+    end
+    if (fn_drops - drops_before < 3) begin
+      fail($sformatf("only %0d queued commands dropped in function drains", fn_drops - drops_before));
+    end
+    ctl.drain = '0;
+    repeat (2) drive_cycle();
+    ctl.clear[3:1] = '1;
+    drive_cycle();
+    ctl.clear = '0;
+    ctl.run = '1;
+    $display("function drains: %0d queued commands of draining functions dropped",
+             fn_drops - drops_before);
+
+    ftl_ready_rate = 0;
+    run_entries(SLOTS / 4);
+    ctl.run = '0;
+    ctl.all = 1'b1;
+    ctl.drain = '1;
+    abort_all_due++;
+    repeat (3) drive_cycle();
+    ctl.drain[5] = 1'b0;
+    drive_cycle();
+    ctl.drain[5] = 1'b1;
+    ftl_ready_rate = 60;
+    run_entries(200);
+    settle();
+    if (abort_all_due != 0) fail("no abort-all for the global drain");
+    ctl.drain = '0;
+    ctl.all = 1'b0;
+    repeat (2) drive_cycle();
+    ctl.clear = '1;
+    drive_cycle();
+    ctl.clear = '0;
+    ctl.run = '1;
+  endtask
+
   // SEQUENCE
   initial begin
     rst_n = 1'b0;
@@ -857,6 +1021,7 @@ module tb_cmd;
     abort_valid = '0;
     abort_sqid = '0;
     abort_cid = '0;
+    abort_fn = '0;
     abort_req_valid = 1'b0;
     abort_req = '0;
     table_static = 1'b0;
@@ -866,24 +1031,29 @@ module tb_cmd;
     fw_cfg.ns[1] = '{active: 1'b1, lbads: 4'd3, nsze: 40'hFF_FFFF_FFFF};
     fw_cfg.ns[2] = '{active: 1'b0, lbads: 4'd0, nsze: 40'd1 << 30};
     fw_cfg.ns[3] = '{active: 1'b1, lbads: 4'd0, nsze: 40'd1000};
+    for (int f = 0; f < int'(FNS); f++) begin
+      fw_cfg.fn[f].ns_attach = '1;
+      fw_cfg.fn[f].sq_base = SX_QID_W'(1 + f * (int'(QUEUES) - 1) / int'(FNS));
+      fw_cfg.fn[f].sq_count = SX_QCNT_W'((int'(QUEUES) - 1) / int'(FNS));
+    end
     max_bytes = model_max_bytes(4'd0);
     for (int s = 0; s < int'(SLOTS); s++) free_slots.push_back(s);
     repeat (4) @(negedge clk);
     rst_n   = 1'b1;
-    ctl.run = 1'b1;
+    ctl.run = '1;
 
     // Normal traffic with backpressure
     run_entries(1500);
     settle();
 
     // Dispatch stopped while entries arrive
-    ctl.run = 1'b0;
+    ctl.run = '0;
     repeat (10) drive_cycle();
     ftl_while_stopped = 0;
     run_entries(SLOTS);
     if (ftl_while_stopped != 0)
       fail($sformatf("%0d FTL commands while run was low", ftl_while_stopped));
-    ctl.run = 1'b1;
+    ctl.run = '1;
     settle();
 
     // Smaller transfer limit, slow local completions
@@ -895,30 +1065,47 @@ module tb_cmd;
     beat_rate = 80;
     settle();
 
-    // Drain with queued commands, then clear
+    // Drain of every function with queued commands, then clear. Each
+    // function starts its own drain, so each gets an abort-all.
     ftl_ready_rate = 0;
     run_entries(SLOTS / 2);
-    ctl.run   = 1'b0;
-    ctl.drain = 1'b1;
-    aborts_expected++;
+    ctl.run   = '0;
+    ctl.drain = '1;
+    for (int f = 0; f < int'(FNS); f++) abort_fn_due[f]++;
     repeat (3) drive_cycle();
     ftl_ready_rate = 60;
     run_entries(200);
     settle();
-    ctl.drain = 1'b0;
+    ctl.drain = '0;
     repeat (2) drive_cycle();
-    ctl.clear = 1'b1;
+    ctl.clear = '1;
     drive_cycle();
-    ctl.clear = 1'b0;
-    ctl.run   = 1'b1;
+    ctl.clear = '0;
+    ctl.run   = '1;
+
+    if (FNS > 1) begin
+      namespace_attachment();
+      function_drains();
+    end
 
     // Pending Aborts, a Delete I/O SQ and abort requests under traffic. The
-    // table is static, so every named command must end locally.
-    for (int e = 0; e < 4; e++) begin
-      abort_valid[e] = 1'b1;
-      abort_sqid[e] = SX_QID_W'(e + 1);
-      abort_cid[e] = 16'hABC1 + 16'(e);
+    // table is static, so every named command must end locally. On the
+    // client the first entries name the same SQ and CID under another
+    // function, which must never match, and the entries behind them name
+    // SQs 1 to 5 under their own functions.
+    begin
+      int wrong;
+      wrong = int'(ABORTS) - named_sqids;
+      for (int e = 0; e < int'(ABORTS); e++) begin
+        int q;
+        q = (e < wrong) ? e % named_sqids + 1 : e - wrong + 1;
+        abort_valid[e] = 1'b1;
+        abort_fn[e] = SX_FN_W'((e < wrong) ? (fn_of(q) + 1) % FNS : fn_of(q));
+        abort_sqid[e] = SX_QID_W'(q);
+        abort_cid[e] = 16'hABC0 + 16'(q);
+      end
     end
+    hit_count = '{default: 0};
     table_static = 1'b1;
     narrow_sqids = 6;
     req_rate = 5;
@@ -932,12 +1119,29 @@ module tb_cmd;
       sq_del = '0;
       repeat (2) drive_cycle();
     end
+    // Deletes of SQs anywhere in the range, so the abort-SQ requests name
+    // every function
+    narrow_sqids = 0;
+    for (int round = 0; round < 8; round++) begin
+      sq_abort_sent = 1'b0;
+      sq_del = '{active: 1'b1, sqid: SX_QID_W'(1 + round * (int'(QUEUES) - 1) / 8)};
+      run_entries(60);
+      settle();
+      if (!sq_abort_sent) fail("no abort-SQ request for a delete");
+      sq_del = '0;
+      repeat (2) drive_cycle();
+    end
+    narrow_sqids = 6;
     req_rate = 0;
     run_entries(300);
     settle();
     table_static = 1'b0;
     abort_valid = '0;
     narrow_sqids = 0;
+    for (int e = 0; e < int'(ABORTS) - named_sqids; e++) begin
+      if (hit_count[e] != 0) fail($sformatf("Abort entry %0d of another function hit", e));
+    end
+    if (hit_count[ABORTS-1] == 0) fail("the last Abort entry never hit");
     if (req_expected.size() != 0) fail("abort requests never reached the FTL");
     if (deleted_count < 50 || aborted_count < 20 || requests_seen < 20) begin
       fail($sformatf("%0d deleted, %0d aborted, %0d requests", deleted_count, aborted_count,
@@ -953,9 +1157,15 @@ module tb_cmd;
     settle();
 
     // RESULT
-    if (aborts_seen != aborts_expected) begin
-      fail($sformatf("%0d abort-all requests, expected %0d", aborts_seen, aborts_expected));
+    for (int f = 0; f < int'(FNS); f++) begin
+      if (abort_fn_due[f] != 0) fail($sformatf("abort-all of function %0d never sent", f));
     end
+    if (abort_all_due != 0) fail("global abort-all never sent");
+    if (adm_drops_seen != adm_drops_expected || adm_drops_expected < 20) begin
+      fail($sformatf("%0d adm_drop pulses, %0d admin entries dropped", adm_drops_seen,
+                     adm_drops_expected));
+    end
+    $display("%0d abort-all requests, %0d admin entries dropped", aborts_seen, adm_drops_seen);
     for (int k = 0; k < int'(K_COUNT); k++) begin
       if (k == int'(K_SGL_HIGH) && !CFG.sgl_enable) continue;
       if (kind_count[k] < 20) fail($sformatf("kind %0d drawn only %0d times", k, kind_count[k]));

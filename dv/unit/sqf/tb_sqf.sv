@@ -9,6 +9,7 @@ module tb_sqf;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int RANDOM_CYCLES = 20000;
   localparam int SQS = 5;
+  localparam int FNS = SX_FN;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -32,9 +33,15 @@ module tb_sqf;
   sx_sq_head_t                  sq_head;
   logic                         cpl_free_valid;
   logic         [SX_SLOT_W-1:0] cpl_free;
+  logic         [  SX_FN_W-1:0] cpl_free_fn;
   logic                         drop_valid;
   logic         [SX_SLOT_W-1:0] drop;
+  logic         [  SX_FN_W-1:0] drop_fn;
   logic         [          1:0] slot_free;
+  logic         [          3:0] unbound_slots;
+  logic         [          3:0] unbound_room;
+  logic [SX_FN-1:0][SX_SLOT_W:0] fn_held;
+  logic         [    SX_FN-1:0] fn_active;
   logic                         ev_valid;
   sx_event_t                    ev;
   logic                         idle;
@@ -42,6 +49,7 @@ module tb_sqf;
   logic                         release_valid;
   logic                         release_ready;
   logic         [SX_SLOT_W-1:0] release_slot;
+  logic         [  SX_FN_W-1:0] release_fn;
   logic         [  SX_SLOT_W:0] free_slots;
   logic                         mark;
   logic                         marked_busy;
@@ -70,13 +78,20 @@ module tb_sqf;
       .sq_head_o       (sq_head),
       .cpl_free_valid_i(cpl_free_valid),
       .cpl_free_i      (cpl_free),
+      .cpl_free_fn_i   (cpl_free_fn),
       .drop_valid_i    (drop_valid),
       .drop_i          (drop),
+      .drop_fn_i       (drop_fn),
       .release_valid_i (release_valid),
       .release_ready_o (release_ready),
       .release_i       (release_slot),
+      .release_fn_i    (release_fn),
       .slot_free_o     (slot_free),
+      .unbound_slots_o (unbound_slots),
+      .unbound_room_o  (unbound_room),
       .free_slots_o    (free_slots),
+      .fn_held_o       (fn_held),
+      .fn_active_o     (fn_active),
       .mark_i          (mark),
       .marked_busy_o   (marked_busy),
       .del_fetch_busy_o(del_fetch_busy),
@@ -89,6 +104,7 @@ module tb_sqf;
   // MODEL STATE
   typedef struct {
     int              serial;
+    int              fn;
     int              sqid;
     int              index;
     int              count;
@@ -106,6 +122,7 @@ module tb_sqf;
   typedef struct {
     logic [SX_DW-1:0] data;
     int               serial;
+    int               fn;
     int               sqid;
     int               tag;
     int               beat;
@@ -131,6 +148,26 @@ module tb_sqf;
   int returns_due[$];
   longint returns_time[$];
   int serial_errors[int];
+  int serial_fn[int];
+  int serial_sqid[int];
+
+  // Per-function model: slots bound and not yet returned, and the function
+  // of every bound slot. Returns driven in a cycle count from the next one.
+  int model_held[FNS];
+  int slot_fn[SLOTS];
+  int returns_fn[$];
+  int held_checks;
+  int active_checks;
+  int fn_returns[3];  // returns of a function other than 0, by path
+
+  // Reservations of entries that bind no slot, by the rules, and as seen
+  longint unbound_slots_due;
+  longint unbound_room_due;
+  longint unbound_slots_seen;
+  longint unbound_room_seen;
+
+  // Head reports in the order they were seen, as fn * 256 + SQ
+  int head_log[$];
 
   longint cycle;
   int errors;
@@ -141,6 +178,7 @@ module tb_sqf;
   bit expect_tag_free;
   int expected_ev_qid[$];
   int expected_ev_info[$];
+  int expected_ev_fn[$];
   int grants_done;
   int beats_seen;
   int heads_seen;
@@ -202,7 +240,42 @@ module tb_sqf;
     return 1'b0;
   endfunction
 
+  function automatic bit model_active(input int f);
+    foreach (order_model[i]) if (serial_fn[order_model[i]] == f) return 1'b1;
+    return grant_valid && int'(grant.fn) == f;
+  endfunction
+
+  // Called after the beats of the cycle are taken into the model
+  task automatic observe_held();
+    foreach (returns_fn[i]) model_held[returns_fn[i]]--;
+    returns_fn.delete();
+    for (int f = 0; f < FNS; f++) begin
+      if (int'(fn_held[f]) != model_held[f]) begin
+        fail($sformatf("fn_held[%0d] %0d, %0d slots bound to the function", f, fn_held[f],
+                       model_held[f]));
+      end
+    end
+    held_checks++;
+  endtask
+
+  // Called before the head report of the cycle leaves the model
+  task automatic observe_functions();
+    for (int f = 0; f < FNS; f++) begin
+      // With one function fn_active is the unit's quiet, which also covers
+      // its pulses, so only the model's active cycles are checked there.
+      if (FNS > 1 && fn_active[f] != model_active(f)) begin
+        fail($sformatf("fn_active[%0d] %0d, expected %0d", f, fn_active[f], model_active(f)));
+      end else if (FNS == 1 && model_active(f) && !fn_active[f]) begin
+        fail("fn_active low with a fetch granted and not retired");
+      end
+    end
+    active_checks++;
+    unbound_slots_seen += unbound_slots;
+    unbound_room_seen  += unbound_room;
+  endtask
+
   task automatic observe_outputs();
+    observe_functions();
     // Exact idle: never idle while a slot, tag or beat is out
     if (idle) begin
       if (tags_out > discards_due || expected_beat.size() != 0) fail("idle with a fetch outstanding");
@@ -229,7 +302,11 @@ module tb_sqf;
       exp = expected_beat.pop_front();
       ghost_beats++;
       // The entry took no slot, so the count reserved for it comes back here.
-      if (exp.beat % BEATS == 0) slots_left++;
+      if (exp.beat % BEATS == 0) begin
+        slots_left++;
+        unbound_slots_due++;
+        if (exp.sqid == 0) unbound_room_due++;
+      end
       if (sqe_valid) fail("beat of an entry started in a drain forwarded");
       if (tag_free && !exp.last && drain_window()) begin
         discard_pulses++;
@@ -250,6 +327,8 @@ module tb_sqf;
         if (sqe.data != exp.data) fail("entry data corrupted");
         if (int'(sqe.sqid) != exp.sqid)
           fail($sformatf("beat SQ %0d, expected %0d", sqe.sqid, exp.sqid));
+        if (int'(sqe.fn) != exp.fn)
+          fail($sformatf("beat function %0d, expected %0d", sqe.fn, exp.fn));
         if (int'(sqe.tag) != exp.tag)
           fail($sformatf("beat tag %0d, expected %0d", sqe.tag, exp.tag));
         if (int'(sqe.beat) != exp.beat % BEATS) fail("beat number within the entry wrong");
@@ -261,6 +340,8 @@ module tb_sqf;
           end
           slot_owner[sqe.slot] = key;
           slot_sqid[sqe.slot] = exp.sqid;
+          slot_fn[sqe.slot] = exp.fn;
+          model_held[exp.fn]++;
           entry_slot[key] = int'(sqe.slot);
         end else if (!entry_slot.exists(key) || entry_slot[key] != int'(sqe.slot)) begin
           fail($sformatf("entry %0d changed slot within its beats", key));
@@ -282,6 +363,8 @@ module tb_sqf;
     end
     if (tag_free) tags_out--;
 
+    observe_held();
+
     if (int'(slot_free) != pushed_last) begin
       fail($sformatf("slot_free %0d, %0d slots pushed", slot_free, pushed_last));
     end
@@ -293,8 +376,11 @@ module tb_sqf;
       end else begin
         int eq;
         int einfo;
+        int efn;
         eq = expected_ev_qid.pop_front();
         einfo = expected_ev_info.pop_front();
+        efn = expected_ev_fn.pop_front();
+        if (int'(ev.fn) != efn) fail($sformatf("event function %0d, expected %0d", ev.fn, efn));
         if (ev.code != SX_EV_SQE_FETCH || int'(ev.qid) != eq || int'(ev.info) != einfo) begin
           fail($sformatf(
                "event %0d SQ %0d info %0d, expected %0d/%0d", ev.code, ev.qid, ev.info, eq, einfo));
@@ -304,6 +390,7 @@ module tb_sqf;
       fail("fetch error event missing");
       expected_ev_qid.delete();
       expected_ev_info.delete();
+      expected_ev_fn.delete();
     end
 
     // A head may cover several fetches of its SQ, but never one whose data
@@ -311,8 +398,17 @@ module tb_sqf;
     // Heads retire in grant order, so a delete waits for every entry that was
     // in the order queue when sq_del rose and for each later fetch of its SQ.
     if (sq_head_valid) begin
-      if (order_model.size() == 0) fail("head reported with no fetch granted");
-      else void'(order_model.pop_front());
+      head_log.push_back(int'(sq_head.fn) * 256 + int'(sq_head.sqid));
+      if (order_model.size() == 0) begin
+        fail("head reported with no fetch granted");
+      end else begin
+        int oldest;
+        oldest = order_model.pop_front();
+        if (int'(sq_head.fn) != serial_fn[oldest] || int'(sq_head.sqid) != serial_sqid[oldest]) begin
+          fail($sformatf("head of function %0d SQ %0d, the oldest fetch is of function %0d SQ %0d",
+                         sq_head.fn, sq_head.sqid, serial_fn[oldest], serial_sqid[oldest]));
+        end
+      end
     end
     if (sq_del.active) begin
       bit want;
@@ -361,8 +457,9 @@ module tb_sqf;
     if (ar_valid && ar_ready) begin
       int f;
       f = -1;
+      // Reads of a draining function are discarded, never issued.
       for (int i = 0; i < fetches.size(); i++) begin
-        if (fetches[i].tag < 0) begin
+        if (fetches[i].tag < 0 && !ctl.drain[fetches[i].fn]) begin
           f = i;
           break;
         end
@@ -380,6 +477,8 @@ module tb_sqf;
         end
         if (longint'(ar.addr) != item.addr) fail($sformatf("read address %h differs from the grant %h (serial %0d, granted %0d, drain %0d)", ar.addr, item.addr, item.serial, item.granted_at, ctl.drain));
         if (int'(ar.len) != item.count * BEATS - 1) fail("read length wrong");
+        if (int'(ar.user) != item.fn)
+          fail($sformatf("read of function %0d carries user %0d", item.fn, ar.user));
         if (int'(ar.size) != $clog2(SX_DW / 8)) fail("read size wrong");
         if (ar.burst != 2'b01) fail("read burst not INCR");
         fetches[f].tag = tag;
@@ -400,6 +499,7 @@ module tb_sqf;
     if (grant_valid && grant_ready) begin
       fetch_t item;
       item.serial = next_serial++;
+      item.fn = int'(grant.fn);
       item.sqid = int'(grant.sqid);
       item.index = int'(grant.index);
       item.count = int'(grant.count);
@@ -414,6 +514,8 @@ module tb_sqf;
       order_model.push_back(item.serial);
       if (sq_del.active && item.sqid == int'(sq_del.sqid)) del_watch = item.serial;
       serial_complete[item.serial] = 1'b0;
+      serial_fn[item.serial] = item.fn;
+      serial_sqid[item.serial] = item.sqid;
       serial_head[item.serial] = (item.index + item.count) % 4096;
       tags_out++;
       slots_left -= item.count;
@@ -422,8 +524,15 @@ module tb_sqf;
     end
   endtask
 
-  task automatic offer_grant(input int q, input int index, input int count);
+  // Random traffic puts each SQ in one function. SQ 0 stands for the admin
+  // queue of function 0.
+  function automatic int fn_of(input int q);
+    return q % FNS;
+  endfunction
+
+  task automatic offer_grant(input int q, input int index, input int count, input int fn = -1);
     grant_valid = 1'b1;
+    grant.fn    = SX_FN_W'((fn < 0) ? fn_of(q) : fn);
     grant.sqid  = SX_QID_W'(q);
     grant.index = SX_QIDX_W'(index);
     grant.count = 4'(count);
@@ -473,17 +582,20 @@ module tb_sqf;
       i = candidates[$urandom_range(candidates.size()-1)];
       total = reads[i].count * BEATS;
       exp.serial = reads[i].serial;
+      exp.fn = reads[i].fn;
       exp.sqid = reads[i].sqid;
       exp.tag = reads[i].tag;
       exp.beat = reads[i].beats_sent;
       exp.error = reads[i].error && ($urandom_range(1) == 0 || exp.beat == total - 1);
       exp.last = (exp.beat == total - 1);
-      if (exp.beat % BEATS == 0) reads[i].entry_kept = !ctl.drain;
+      if (exp.beat % BEATS == 0) reads[i].entry_kept = !ctl.drain[exp.fn];
       exp.kept = reads[i].entry_kept;
       for (int w = 0; w < SX_DW / 32; w++) exp.data[w*32+:32] = $urandom();
-      if (exp.error && serial_errors[exp.serial] == 0) begin
+      // Error beats of a draining function raise no event.
+      if (exp.error && serial_errors[exp.serial] == 0 && !ctl.drain[exp.fn]) begin
         expected_ev_qid.push_back(exp.sqid);
         expected_ev_info.push_back(reads[i].index);
+        expected_ev_fn.push_back(exp.fn);
       end
       if (exp.error) serial_errors[exp.serial]++;
       r_valid = 1'b1;
@@ -522,16 +634,23 @@ module tb_sqf;
         slot_owner[s] = -1;
         snapshot.delete(s);
         pushed_last++;
+        returns_fn.push_back(slot_fn[s]);
         if (k == 0) begin
           cpl_free_valid = 1'b1;
           cpl_free = SX_SLOT_W'(s);
+          cpl_free_fn = SX_FN_W'(slot_fn[s]);
+          if (slot_fn[s] != 0) fn_returns[0]++;
         end else if ($urandom_range(1) == 0) begin
           release_valid = 1'b1;
           release_slot = SX_SLOT_W'(s);
+          release_fn = SX_FN_W'(slot_fn[s]);
           released_count++;
+          if (slot_fn[s] != 0) fn_returns[1]++;
         end else begin
           drop_valid = 1'b1;
           drop = SX_SLOT_W'(s);
+          drop_fn = SX_FN_W'(slot_fn[s]);
+          if (slot_fn[s] != 0) fn_returns[2]++;
         end
       end
     end
@@ -541,8 +660,8 @@ module tb_sqf;
     @(negedge clk);
     cycle++;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", WATCHDOG_CYCLES);
-    ctl.clear = 1'b0;
-    drain_tail = ctl.drain ? 3 : (drain_tail > 0 ? drain_tail - 1 : 0);
+    ctl.clear = '0;
+    drain_tail = (ctl.drain != '0) ? 3 : (drain_tail > 0 ? drain_tail - 1 : 0);
     // ar_valid follows drain at once, so it settles before it is sampled.
     ctl.drain = drain_next;
     #1;
@@ -554,14 +673,18 @@ module tb_sqf;
     drive_returns();
 
     // Snapshot of the I/O slots in use, as a Delete I/O SQ takes it
-    mark = mark_percent != 0 && $urandom_range(999) < mark_percent && snapshot.size() == 0;
+    mark = mark_percent != 0 && $urandom_range(999) < mark_percent &&
+        (snapshot.size() == 0 || overlap_marks);
+    if (mark && snapshot.size() != 0) overlapped++;
     if (mark) begin
       foreach (slot_owner[s]) if (slot_owner[s] != -1 && slot_sqid[s] != 0) snapshot[s] = 1'b1;
     end
   endtask
 
   int mark_percent = 0;  // per mille
-  bit drain_next = 1'b0;
+  bit overlap_marks = 1'b0;  // marks while an earlier snapshot is out
+  int overlapped = 0;
+  logic [SX_FN-1:0] drain_next = '0;
 
   always @(posedge clk) begin
     if (rst_n && release_valid && !release_ready) fail("release refused with the drop port free");
@@ -580,16 +703,19 @@ module tb_sqf;
   int drain_tail = 0;
 
   function automatic bit drain_window();
-    return ctl.drain || drain_tail > 0;
+    return ctl.drain != '0 || drain_tail > 0;
   endfunction
 
-  task automatic discard_unissued();
+  // Reads of the functions in the mask that are still unissued were discarded.
+  task automatic discard_unissued(input logic [SX_FN-1:0] functions = '1);
     int discarded;
     discarded = 0;
     for (int i = fetches.size() - 1; i >= 0; i--) begin
-      if (fetches[i].tag < 0) begin
+      if (fetches[i].tag < 0 && functions[fetches[i].fn]) begin
         serial_complete[fetches[i].serial] = 1'b1;
         slots_left += fetches[i].count;
+        unbound_slots_due += fetches[i].count;
+        if (fetches[i].sqid == 0) unbound_room_due += fetches[i].count;
         discarded++;
         fetches.delete(i);
       end
@@ -636,6 +762,15 @@ module tb_sqf;
     discards_due = 0;
     if (budget == 0) fail($sformatf("%s: no progress", phase));
     if (slots_left != SLOTS) fail($sformatf("%s: %0d slots accounted free", phase, slots_left));
+    if (unbound_slots_seen != unbound_slots_due || unbound_room_seen != unbound_room_due) begin
+      fail($sformatf("%s: %0d slots and %0d mailbox entries given back unbound, expected %0d and %0d",
+                     phase, unbound_slots_seen, unbound_room_seen, unbound_slots_due,
+                     unbound_room_due));
+    end
+    for (int f = 0; f < FNS; f++) begin
+      if (model_held[f] != 0) fail($sformatf("%s: function %0d still holds %0d slots", phase, f, model_held[f]));
+      if (fn_held[f] != 0 || fn_active[f]) fail($sformatf("%s: function %0d not at rest", phase, f));
+    end
     for (int q = 0; q < SQS; q++) begin
       foreach (grant_order[q][i]) begin
         fail($sformatf("%s: SQ %0d fetch %0d never retired", phase, q, grant_order[q][i]));
@@ -645,6 +780,148 @@ module tb_sqf;
       if (slot_owner[s] != -1) fail($sformatf("%s: slot %0d never returned", phase, s));
     end
     fetches.delete();
+  endtask
+
+  // FUNCTION DRAINS
+  // Waits up to the budget for a condition checked by the caller's function
+  function automatic int find_serial(input int serial);
+    foreach (fetches[i]) if (fetches[i].serial == serial) return i;
+    return -1;
+  endfunction
+
+  function automatic int find_read(input int serial);
+    foreach (reads[i]) if (reads[i].serial == serial) return i;
+    return -1;
+  endfunction
+
+  task automatic function_drains();
+    int a_serial;
+    int b_serial;
+    int a_count;
+    int b_count;
+    int heads_before;
+    longint slots_before;
+    longint room_before;
+    int budget;
+
+    // Function 1's admin read waits unissued behind ARREADY low, with a later
+    // read of function 2 behind it. The drain of function 1 discards it, and
+    // its head retires first while function 2's data is still out.
+    grant_percent = 0;
+    beat_percent = 100;
+    ar_ready_percent = 0;
+    repeat (2) step();
+    a_count = (batch_room(0) < 2) ? batch_room(0) : 2;
+    b_count = (batch_room(2) < 4) ? batch_room(2) : 4;
+    a_serial = next_serial;
+    offer_grant(0, sq_fetch[0], a_count, 1);
+    take_grant();
+    step();
+    b_serial = next_serial;
+    offer_grant(2, sq_fetch[2], b_count, 2);
+    take_grant();
+    repeat (3) step();
+    if (unissued() != 2) fail($sformatf("discard case: %0d reads unissued, expected 2", unissued()));
+    heads_before = head_log.size();
+    slots_before = unbound_slots_seen;
+    room_before  = unbound_room_seen;
+    drain_next[1] = 1'b1;
+    step();
+    ar_ready_percent = 100;
+    budget = 50;
+    while (head_log.size() == heads_before && budget > 0) begin
+      step();
+      budget--;
+    end
+    if (head_log.size() == heads_before) begin
+      fail("discarded read of function 1 never retired");
+    end else begin
+      if (head_log[heads_before] != 1 * 256 + 0) fail("first head after the discard is not function 1's");
+      if (serial_complete[b_serial]) fail("function 2's read was back before the discarded head retired");
+    end
+    step();
+    if (fn_active[1]) fail("function 1 active after its discarded fetch retired");
+    if (!fn_active[2]) fail("function 2 inactive with its read out");
+    budget = 1000;
+    while (head_log.size() < heads_before + 2 && budget > 0) begin
+      step();
+      budget--;
+    end
+    if (head_log.size() < heads_before + 2 || head_log[heads_before+1] != 2 * 256 + 2) begin
+      fail("function 2's head did not follow");
+    end
+    discard_unissued(SX_FN'(2));
+    repeat (2) step();
+    settle_discards();
+    drain_next = '0;
+    if (unbound_slots_seen - slots_before != a_count || unbound_room_seen - room_before != a_count) begin
+      fail($sformatf("discard gave back %0d slots and %0d mailbox entries, expected %0d of each",
+                     unbound_slots_seen - slots_before, unbound_room_seen - room_before, a_count));
+    end
+    drain("discard before issue");
+    $display("function drain: discarded read of function 1 retired ahead of function 2");
+
+    // Function 3's read returns error beats, the first one before its drain
+    // and the rest in it, while function 4's read returns beside them. Only
+    // the entry bound before the drain is forwarded, and no event is raised
+    // in the drain.
+    begin
+      int c_serial;
+      int d_serial;
+      int c_count;
+      int d_count;
+      int ghosts_before;
+      int index;
+      ar_ready_percent = 100;
+      beat_percent = 100;
+      c_count = (batch_room(3) < 4) ? batch_room(3) : 4;
+      d_count = (batch_room(1) < 3) ? batch_room(1) : 3;
+      c_serial = next_serial;
+      hold_next = 1'b1;
+      offer_grant(3, sq_fetch[3], c_count, 3);
+      take_grant();
+      budget = 50;
+      while (find_read(c_serial) < 0 && budget > 0) begin
+        step();
+        budget--;
+      end
+      d_serial = next_serial;
+      hold_next = 1'b1;
+      offer_grant(1, sq_fetch[1], d_count, 4);
+      take_grant();
+      budget = 50;
+      while (find_read(d_serial) < 0 && budget > 0) begin
+        step();
+        budget--;
+      end
+      index = find_read(c_serial);
+      if (index < 0 || find_read(d_serial) < 0) begin
+        fail("drop case: reads not issued");
+      end else begin
+        reads[index].error = 1'b1;
+        reads[index].held  = 1'b0;
+        budget = 300;
+        while (reads[find_read(c_serial)].beats_sent == 0 && budget > 0) begin
+          step();
+          budget--;
+        end
+        reads[find_read(c_serial)].held = 1'b1;
+        ghosts_before = ghost_beats;
+        drain_next[3] = 1'b1;
+        step();
+        foreach (reads[i]) reads[i].held = 1'b0;
+        wait_for_data(3, "drop case");
+        wait_for_data(1, "drop case");
+        if (ghost_beats - ghosts_before != (c_count - 1) * BEATS) begin
+          fail($sformatf("%0d beats of function 3 dropped, expected %0d", ghost_beats - ghosts_before,
+                         (c_count - 1) * BEATS));
+        end
+      end
+      drain_next = '0;
+      drain("beats of a draining function");
+      $display("function drain: %0d entries of function 3 dropped beside function 4's read",
+               c_count - 1);
+    end
   endtask
 
   initial begin
@@ -658,9 +935,20 @@ module tb_sqf;
     cpl_free = '0;
     drop_valid = 1'b0;
     drop = '0;
+    cpl_free_fn = '0;
+    drop_fn = '0;
+    release_fn = '0;
     sq_del = '0;
     release_valid = 1'b0;
     release_slot = '0;
+    foreach (model_held[f]) model_held[f] = 0;
+    foreach (fn_returns[k]) fn_returns[k] = 0;
+    held_checks = 0;
+    active_checks = 0;
+    unbound_slots_due = 0;
+    unbound_room_due = 0;
+    unbound_slots_seen = 0;
+    unbound_room_seen = 0;
     mark = 1'b0;
     marks_checked = 0;
     busy_checked = 0;
@@ -683,7 +971,7 @@ module tb_sqf;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    ctl.run = 1'b1;
+    ctl.run = '1;
 
     // SQ 0 wraps while its fetch of entries 12 to 15 is held back, so the
     // fetch at index 0 completes first and both must retire in order.
@@ -717,20 +1005,28 @@ module tb_sqf;
                phase, grants_done, beats_seen, heads_seen, max_interleave);
     end
 
-    // Drains that start and end under traffic, deletion marks and a deleting SQ
+    // Drains that start and end under traffic, deletion marks and a deleting
+    // SQ. The first three rounds drain every function, the last three one
+    // function while the others run.
     mark_percent = 20;
     for (int round = 0; round < 6; round++) begin
+      logic [SX_FN-1:0] draining;
+      draining = '1;
+      if (round >= 3) begin
+        draining = '0;
+        draining[$urandom_range(FNS - 1)] = 1'b1;
+      end
       sq_del = '{active: 1'b1, sqid: SX_QID_W'($urandom_range(SQS - 1))};
       for (int i = 0; i < 3000; i++) begin
         grant_percent = ((i % 1000) >= 780 && (i % 1000) < 800) ? 0 : 80;
         beat_percent = 80;
-        ar_ready_percent = (i % 1000 < 600) ? 20 : 80;
-        drain_next = (i % 1000) >= 600 && (i % 1000) < 800;
-        if (i % 1000 == 799) discard_unissued();
+        ar_ready_percent = (i % 1000 < 600) ? 20 : ((i % 1000) >= 780 ? 100 : 80);
+        drain_next = ((i % 1000) >= 600 && (i % 1000) < 800) ? draining : '0;
+        if (i % 1000 == 799) discard_unissued(draining);
         if (i % 1000 == 804) settle_discards();
         step();
       end
-      drain_next = 1'b0;
+      drain_next = '0;
       drain($sformatf("drain round %0d", round));
     end
     sq_del = '0;
@@ -772,9 +1068,35 @@ module tb_sqf;
     sq_del = '0;
     drain("delete behind an older fetch");
 
+    if (FNS > 1) function_drains();
+
+    // Marks over earlier marks that are still out, as after a delete given
+    // up in a function reset. Once traffic stops every mark must end.
+    overlap_marks = 1'b1;
+    mark_percent = 10;
+    for (int i = 0; i < 6000; i++) begin
+      grant_percent = 80;
+      beat_percent = 80;
+      ar_ready_percent = 80;
+      step();
+    end
+    mark_percent = 0;
+    drain("overlapping marks");
+    if (marked_busy) fail("marked_busy high with every slot free");
+    snapshot.delete();
+    overlap_marks = 1'b0;
+    if (overlapped < 5) fail($sformatf("only %0d marks over an earlier one", overlapped));
+    $display("overlapping marks: %0d", overlapped);
+    if (fn_returns[0] < 100 || fn_returns[1] < 100 || fn_returns[2] < 100) begin
+      if (FNS > 1) fail($sformatf("slots of functions above 0 returned %0d, %0d and %0d times",
+                                  fn_returns[0], fn_returns[1], fn_returns[2]));
+    end
+    $display("functions: %0d held and %0d active checks, returns of functions above 0 %0d/%0d/%0d",
+             held_checks, active_checks, fn_returns[0], fn_returns[1], fn_returns[2]);
+
     // Clear at rest, then the free list starts over.
     step();
-    ctl.clear = 1'b1;
+    ctl.clear = '1;
     order_model.delete();
     step();
     grant_percent = 90;
