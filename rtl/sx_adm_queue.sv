@@ -3,12 +3,13 @@ module sx_adm_queue
   import sx_pkg::*;
 #(
     parameter sx_cfg_t     CFG           = SX_CFG,
-    parameter int unsigned ABORT_ENTRIES = 4,
-    parameter int unsigned ABORT_INDEX_W = 2
+    parameter int unsigned ABORT_ENTRIES = SX_ABORT_ENTRIES,
+    parameter int unsigned ABORT_INDEX_W = SX_ABORT_INDEX_W
 ) (
-    input logic    clk,
-    input logic    rst_n,
-    input sx_ctl_t ctl_i,
+    input logic       clk,
+    input logic       rst_n,
+    input sx_ctl_t    ctl_i,
+    input sx_fw_cfg_t fw_cfg_i,
 
     // command fields from the entry RAM and buffers, loaded only while the
     // field register is free: the queue base first or in the same cycle,
@@ -17,6 +18,7 @@ module sx_adm_queue
     input  logic                   cmd_base_valid_i,
     input  logic [SX_HADDR_W-13:0] cmd_base_i,        // PRP1 bits 51:12
     input  logic                   cmd_valid_i,
+    input  logic [    SX_FN_W-1:0] cmd_fn_i,
     input  logic [  SX_SLOT_W-1:0] cmd_slot_i,
     input  logic [            7:0] cmd_opcode_i,
     input  logic [           31:0] cmd_cdw10_i,
@@ -45,6 +47,7 @@ module sx_adm_queue
     output logic        [ABORT_ENTRIES-1:0]               abort_valid_o,
     output logic        [ABORT_ENTRIES-1:0][SX_QID_W-1:0] abort_sqid_o,
     output logic        [ABORT_ENTRIES-1:0][        15:0] abort_cid_o,
+    output logic        [ABORT_ENTRIES-1:0][ SX_FN_W-1:0] abort_fn_o,
     input  logic                                          abort_hit_valid_i,
     input  logic        [ABORT_INDEX_W-1:0]               abort_hit_i,
     output logic                                          abort_req_valid_o,
@@ -56,14 +59,33 @@ module sx_adm_queue
     output logic idle_o
 );
 
-  localparam int unsigned QUEUES = CFG.io_queues + 1;
-  localparam int unsigned ABORT_COUNT_W = $clog2(ABORT_ENTRIES + 1);
+  localparam int unsigned FUNCTIONS = CFG.functions;
+  localparam int unsigned PF_ABORTS = ABORT_ENTRIES - (FUNCTIONS - 1);  // entries of the PF
 
   // A fetch granted just before sq_del rose may still reach sx_sqf this many
   // cycles later.
   localparam int unsigned GRANT_LAG = 4;
 
   typedef logic [SX_QID_W-1:0] qid_t;
+
+  logic clear_all;  // every function at once, the clear of release 1.0
+  logic walk_block;  // the command's queue map entries are being cleared
+
+  // QUEUE MAP SHAPES
+  // The CQ of each SQ and the number of created SQs on each CQ, each with a
+  // created bit, indexed by global QID - 1.
+  localparam int unsigned IO_QUEUES = CFG.io_queues;
+  localparam int unsigned MAP_ADDR_W = (IO_QUEUES > 1) ? $clog2(IO_QUEUES) : 1;
+  localparam int unsigned COUNT_W = $clog2(IO_QUEUES + 1);
+  localparam int unsigned CQID_MAP_W = macro_width(SX_QID_W + 1, IO_QUEUES);
+  localparam int unsigned COUNT_MAP_W = macro_width(COUNT_W + 1, IO_QUEUES);
+
+  typedef logic [MAP_ADDR_W-1:0] map_addr_t;
+
+  logic [ CQID_MAP_W-1:0] cqid_map_rdata;
+  logic [COUNT_MAP_W-1:0] count_map_rdata;
+
+  assign clear_all = &ctl_i.clear;
 
   // An array of 256 to 1,023 bits is widened to 1,024 bits, so the RAM
   // wrapper puts it in a macro instead of about four cells a bit of flops.
@@ -92,6 +114,7 @@ module sx_adm_queue
   // FIELDS
   logic                    fields_valid_q;
   kind_e                   kind_q;
+  logic  [    SX_FN_W-1:0] fn_q;
   logic  [  SX_SLOT_W-1:0] slot_q;
   logic  [           15:0] qid_q;
   logic  [           15:0] cdw10_high_q;
@@ -117,7 +140,7 @@ module sx_adm_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fields_valid_q <= 1'b0;
-    end else if (ctl_i.clear) begin
+    end else if (clear_all) begin
       fields_valid_q <= 1'b0;
     end else if (cmd_valid_i) begin
       fields_valid_q <= 1'b1;
@@ -132,6 +155,7 @@ module sx_adm_queue
     end
     if (cmd_valid_i) begin
       kind_q       <= cmd_kind;
+      fn_q         <= cmd_fn_i;
       slot_q       <= cmd_slot_i;
       qid_q        <= cmd_cdw10_i[15:0];
       cdw10_high_q <= cmd_cdw10_i[31:16];
@@ -140,54 +164,84 @@ module sx_adm_queue
     end
   end
 
+  // FUNCTION RANGES
+  // QID, CQID and IV are local to the entry's function. With one function
+  // the ranges are those of the build.
+  logic [ SX_QID_W-1:0] sq_base;
+  logic [SX_QCNT_W-1:0] sq_count;
+  logic [ SX_VEC_W-1:0] vec_base;
+  logic [SX_VCNT_W-1:0] vec_count;
+
+  if (FUNCTIONS == 1) begin : g_build_ranges
+    assign sq_base   = SX_QID_W'(1);
+    assign sq_count  = SX_QCNT_W'(CFG.io_queues);
+    assign vec_base  = '0;
+    assign vec_count = SX_VCNT_W'(CFG.msix_vectors);
+  end else begin : g_function_ranges
+    assign sq_base   = fw_cfg_i.fn[fn_q].sq_base;
+    assign sq_count  = fw_cfg_i.fn[fn_q].sq_count;
+    assign vec_base  = fw_cfg_i.fn[fn_q].vec_base;
+    assign vec_count = fw_cfg_i.fn[fn_q].vec_count;
+  end
+
   // QUEUE STATE
-  logic       [       QUEUES-1:0] sq_created_q;
-  logic       [       QUEUES-1:0] cq_created_q;
-  logic                           cq_used;  // a created SQ names the CQ being checked
+  // The created bits come from the queue maps, read a cycle before the
+  // check: the SQ's at its QID, the CQ's at the QID of a CQ command or at
+  // the CQID of a Create I/O SQ.
+  logic sq_created;
+  logic cq_created;
+  logic cq_used;  // a created SQ names the CQ being checked
+
+  assign sq_created = cqid_map_rdata[SX_QID_W];
+  assign cq_created = count_map_rdata[COUNT_W];
 
   // CHECKS
-  logic       [             15:0] cqid;
-  logic       [             15:0] vector;
-  qid_t                           qid;
-  logic                           is_sq;
-  logic                           is_create;
-  logic                           qid_in_range;
-  logic                           qid_past;  // past the I/O queue count, all 16 bits
-  logic                           cqid_in_range;
-  logic                           qid_bad;
-  logic                           cqid_bad;
-  logic                           size_bad;
-  logic                           base_bad;
-  logic                           vector_bad;
-  logic                           abort_full;
-  sx_status_t                     check_status;
-  logic                           check_ok;
-  logic                           check_immediate;  // completes at the check
-  sx_qcfg_t                       check_cfg;
-  logic       [ABORT_COUNT_W-1:0] abort_count;
+  logic       [        15:0] cqid;  // local
+  logic       [        15:0] vector;  // local
+  qid_t                      qid;  // global
+  qid_t                      cqid_global;
+  qid_t                      abort_sqid;  // global, 0 for the function's admin SQ
+  logic       [SX_VEC_W-1:0] vector_global;
+  logic                      is_sq;
+  logic                      is_create;
+  logic                      qid_in_range;
+  logic                      qid_past;  // past the function's queue count, all 16 bits
+  logic                      cqid_in_range;
+  logic                      qid_bad;
+  logic                      cqid_bad;
+  logic                      size_bad;
+  logic                      base_bad;
+  logic                      vector_bad;
+  logic                      abort_full;
+  sx_status_t                check_status;
+  logic                      check_ok;
+  logic                      check_immediate;  // completes at the check
+  sx_qcfg_t                  check_cfg;
 
   assign cqid = cdw11_q[31:16];
   assign vector = cdw11_q[31:16];
-  assign qid = qid_t'(qid_q);
+  assign qid = sq_base + qid_t'(qid_q) - qid_t'(1);
+  assign cqid_global = sq_base + qid_t'(cqid) - qid_t'(1);
+  assign abort_sqid = (qid_q == '0) ? '0 : qid;
+  assign vector_global = vec_base + SX_VEC_W'(vector);
 
   assign is_sq = kind_q == CMD_CREATE_SQ || kind_q == CMD_DELETE_SQ;
   assign is_create = kind_q == CMD_CREATE_SQ || kind_q == CMD_CREATE_CQ;
-  assign qid_past = 32'(qid_q) > CFG.io_queues;
+  assign qid_past = qid_q > 16'(sq_count);
   assign qid_in_range = qid_q != '0 && !qid_past;
-  assign cqid_in_range = cqid != '0 && 32'(cqid) <= CFG.io_queues;
-  assign qid_bad = !qid_in_range || (is_create == (is_sq ? sq_created_q[qid] : cq_created_q[qid]));
-  assign cqid_bad = kind_q == CMD_CREATE_SQ && (!cqid_in_range || !cq_created_q[qid_t'(cqid)]);
+  assign cqid_in_range = cqid != '0 && cqid <= 16'(sq_count);
+  assign qid_bad = !qid_in_range || (is_create == (is_sq ? sq_created : cq_created));
+  assign cqid_bad = kind_q == CMD_CREATE_SQ && (!cqid_in_range || !cq_created);
   assign size_bad = cdw10_high_q == '0 || 32'(cdw10_high_q) > CFG.queue_entries - 1;
   assign base_bad = base_bad_q;
-  assign vector_bad = kind_q == CMD_CREATE_CQ && 32'(vector) >= CFG.msix_vectors;
-  assign abort_full = abort_count == ABORT_COUNT_W'(ABORT_ENTRIES);
+  assign vector_bad = kind_q == CMD_CREATE_CQ && vector >= 16'(vec_count);
 
   always_comb begin
     check_ok = 1'b0;
     check_status = sx_status(SX_SCT_GENERIC, SX_SC_SUCCESS, 1'b0);
     if (kind_q == CMD_ABORT) begin
-      // An SQID past the queue count names no command, so the Abort completes
-      // at once, not found, with no entry and no request.
+      // An SQID past the function's queue count names no command, so the
+      // Abort completes at once, not found, with no entry and no request.
       if (abort_full) begin
         check_status = sx_status(SX_SCT_CMD_SPECIFIC, SX_SC_ABORT_LIMIT, 1'b0);
       end else if (!qid_past) begin
@@ -218,6 +272,7 @@ module sx_adm_queue
     check_immediate = !check_ok || kind_q inside {CMD_CREATE_CQ, CMD_CREATE_SQ, CMD_DELETE_CQ};
 
     check_cfg = '0;
+    check_cfg.fn = fn_q;
     check_cfg.qid = qid;
     check_cfg.create = is_create;
     if (is_create) begin
@@ -225,10 +280,10 @@ module sx_adm_queue
       check_cfg.size = SX_QIDX_W'(cdw10_high_q);
     end
     if (kind_q == CMD_CREATE_SQ) begin
-      check_cfg.cqid = qid_t'(cqid);
+      check_cfg.cqid = cqid_global;
       check_cfg.prio = cdw11_q[2:1];
     end else if (kind_q == CMD_CREATE_CQ) begin
-      check_cfg.vector = SX_VEC_W'(vector);
+      check_cfg.vector = vector_global;
       check_cfg.ien = cdw11_q[1];
     end
   end
@@ -248,12 +303,17 @@ module sx_adm_queue
   logic       [    SX_SLOT_W-1:0] del_slot_q;
   logic       [    SX_SLOT_W-1:0] abort_slot_q       [ABORT_ENTRIES];
 
-  // A delete holds later commands back, and an Abort waits for the request
-  // of the one before it to leave. A CQ set-up waits while the credit table
-  // still holds an earlier create, because it has room for one only and can
-  // keep it for several cycles under a doorbell storm.
-  assign blocked = del_state_q != DEL_IDLE || (kind_q == CMD_ABORT && req_pending_q) ||
-      (kind_q inside {CMD_CREATE_CQ, CMD_DELETE_CQ} && !cq_cfg_ready_i);
+  // A delete holds back later commands of its function and every other
+  // delete. Commands of other functions name other queues, so they pass it.
+  // An Abort waits for the request of the one before it to leave. A CQ set-up
+  // waits while the credit table still holds an earlier create, because it
+  // has room for one only and can keep it for several cycles under a
+  // doorbell storm.
+  logic       [      SX_FN_W-1:0] del_fn_q;
+
+  assign blocked = (del_state_q != DEL_IDLE && (fn_q == del_fn_q || kind_q == CMD_DELETE_SQ)) ||
+      (kind_q == CMD_ABORT && req_pending_q) ||
+      (kind_q inside {CMD_CREATE_CQ, CMD_DELETE_CQ} && !cq_cfg_ready_i) || walk_block;
   logic          out_valid_q;
   sx_slot_done_t out_q;
   logic          out_free;
@@ -289,7 +349,7 @@ module sx_adm_queue
     if (!rst_n) begin
       out_valid_q <= 1'b0;
       out_q       <= '0;
-    end else if (ctl_i.clear) begin
+    end else if (clear_all) begin
       out_valid_q <= 1'b0;
     end else begin
       if (out_load) begin
@@ -308,14 +368,17 @@ module sx_adm_queue
   // Fetching of the SQ stops when sq_del rises. Once its last fetch is back,
   // every I/O slot in use is marked in sx_sqf, and the delete completes when
   // the marked slots are free and no list read of the SQ is out, both of
-  // which marked_busy_i carries. A drain ends it at once.
+  // which marked_busy_i carries. A drain of its function ends it at once,
+  // and its completion is then discarded with the function's others.
   logic       del_active_q;
   qid_t       del_qid_q;
   logic [2:0] del_wait_q;
   logic       del_start;
+  logic       del_drain;
 
   assign del_start = check_fire && kind_q == CMD_DELETE_SQ && check_ok;
-  assign del_finish = del_state_q == DEL_SLOTS && (!marked_busy_i || ctl_i.drain);
+  assign del_drain = ctl_i.drain[del_fn_q];
+  assign del_finish = del_state_q == DEL_SLOTS && (!marked_busy_i || del_drain);
   assign mark_o = del_state_q == DEL_MARK;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -323,9 +386,10 @@ module sx_adm_queue
       del_state_q  <= DEL_IDLE;
       del_active_q <= 1'b0;
       del_qid_q    <= '0;
+      del_fn_q     <= '0;
       del_slot_q   <= '0;
       del_wait_q   <= '0;
-    end else if (ctl_i.clear) begin
+    end else if (clear_all || ctl_i.clear[del_fn_q]) begin
       del_state_q  <= DEL_IDLE;
       del_active_q <= 1'b0;
       del_wait_q   <= '0;
@@ -336,6 +400,7 @@ module sx_adm_queue
             del_state_q  <= DEL_FETCH;
             del_active_q <= 1'b1;
             del_qid_q    <= qid;
+            del_fn_q     <= fn_q;
             del_slot_q   <= slot_q;
             del_wait_q   <= 3'(GRANT_LAG);
           end
@@ -343,7 +408,7 @@ module sx_adm_queue
         DEL_FETCH: begin
           if (del_wait_q != '0) begin
             del_wait_q <= del_wait_q - 1'b1;
-          end else if (!del_fetch_busy_i || ctl_i.drain) begin
+          end else if (!del_fetch_busy_i || del_drain) begin
             del_state_q <= DEL_MARK;
           end
         end
@@ -366,43 +431,100 @@ module sx_adm_queue
   assign sq_del_o = '{active: del_active_q, sqid: del_qid_q};
 
   // SQ AND CQ MAPS
-  // The CQ of each SQ and the number of created SQs on each CQ are two RAMs,
-  // indexed by QID - 1. A command in the field register reads both once it is
-  // not blocked and is checked a cycle later, so no earlier write is missed.
-  // Create I/O CQ zeroes its count, so counts left over from before a clear
-  // are never read. Delete I/O SQ reads its CQ's count at its start and
-  // writes it back decremented a cycle later, while the delete blocks later
-  // commands.
-  localparam int unsigned IO_QUEUES = CFG.io_queues;
-  localparam int unsigned MAP_ADDR_W = (IO_QUEUES > 1) ? $clog2(IO_QUEUES) : 1;
-  localparam int unsigned COUNT_W = $clog2(IO_QUEUES + 1);
-  localparam int unsigned CQID_MAP_W = macro_width(SX_QID_W, IO_QUEUES);
-  localparam int unsigned COUNT_MAP_W = macro_width(COUNT_W, IO_QUEUES);
-
-  typedef logic [MAP_ADDR_W-1:0] map_addr_t;
-
-  map_addr_t                   del_cq_q;
-  logic                        map_read;
-  logic                        dec_pending_q;
-  logic      [ CQID_MAP_W-1:0] cqid_map_rdata;
-  logic      [COUNT_MAP_W-1:0] count_map_rdata;
-  logic      [    COUNT_W-1:0] cq_count;
-  map_addr_t                   count_raddr;
-  logic                        count_re;
-  logic                        count_we;
-  map_addr_t                   count_waddr;
-  logic      [    COUNT_W-1:0] count_wdata;
-  logic                        cqid_we;
+  // A command in the field register reads both maps once it is not blocked
+  // and is checked a cycle later, so no earlier write is missed. Create I/O
+  // SQ and CQ set their created bit, Delete I/O CQ clears it with the count,
+  // and Delete I/O SQ clears the SQ's bit at its check, because later
+  // commands of its function wait for the delete and no other function names
+  // the queue. Delete I/O SQ reads its CQ's count at its start and writes it
+  // back decremented a cycle later.
+  map_addr_t               del_cq_q;
+  logic                    map_read;
+  logic                    dec_pending_q;
+  logic      [COUNT_W-1:0] cq_count;
+  map_addr_t               count_raddr;
+  logic                    count_re;
+  logic                    count_we;
+  map_addr_t               count_waddr;
+  logic                    cqid_we;
+  map_addr_t               cqid_waddr;
+  logic      [ SX_QID_W:0] cqid_wdata;
+  logic      [  COUNT_W:0] count_wdata;
 
   assign map_read = fields_valid_q && !map_valid_q && !blocked && !dec_pending_q;
   assign cq_count = COUNT_W'(count_map_rdata);
-  assign cq_used  = cq_count != '0;
+
+  // MAP CLEAR
+  // The maps have no reset, so after rst_n and every global clear a walk
+  // writes every entry as not created, one per cycle, and with several
+  // functions the entries of a cleared function are walked the same way.
+  // Commands wait while their entries are walked. The walk takes the write
+  // ports only in cycles in which no command can write, so a map write
+  // never waits for the check.
+  logic                      walk_active_q;
+  logic                      walk_all_q;  // every entry, after rst_n or a global clear
+  logic                      walk_write;
+  map_addr_t                 walk_addr_q;
+  map_addr_t                 walk_last_q;
+  logic      [  SX_FN_W-1:0] walk_fn_q;
+  logic      [FUNCTIONS-1:0] walk_pending_q;
+  logic      [FUNCTIONS-1:0] walk_pick;
+  logic      [  SX_FN_W-1:0] walk_pick_fn;
+  logic                      walk_start;
+
+  always_comb begin
+    walk_pick = '0;
+    walk_pick_fn = '0;
+    for (int f = FUNCTIONS - 1; f >= 0; f--) begin
+      if (walk_pending_q[f]) begin
+        walk_pick = '0;
+        walk_pick[f] = 1'b1;
+        walk_pick_fn = SX_FN_W'(f);
+      end
+    end
+  end
+
+  assign walk_write = walk_active_q && !dec_pending_q && !(fields_valid_q && map_valid_q);
+  assign walk_start = FUNCTIONS > 1 && !walk_active_q && walk_pending_q != '0;
+  assign walk_block = walk_pending_q[fn_q] || (walk_active_q && (walk_all_q || walk_fn_q == fn_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_active_q  <= 1'b1;
+      walk_all_q     <= 1'b1;
+      walk_addr_q    <= '0;
+      walk_last_q    <= map_addr_t'(IO_QUEUES - 1);
+      walk_fn_q      <= '0;
+      walk_pending_q <= '0;
+    end else if (clear_all) begin
+      walk_active_q  <= 1'b1;
+      walk_all_q     <= 1'b1;
+      walk_addr_q    <= '0;
+      walk_last_q    <= map_addr_t'(IO_QUEUES - 1);
+      walk_pending_q <= '0;
+    end else begin
+      walk_pending_q <= (walk_pending_q & ~(walk_start ? walk_pick : '0)) |
+          ((FUNCTIONS > 1) ? ctl_i.clear : '0);
+      if (walk_start) begin
+        walk_active_q <= fw_cfg_i.fn[walk_pick_fn].sq_count != '0;
+        walk_all_q <= 1'b0;
+        walk_fn_q <= walk_pick_fn;
+        walk_addr_q <= map_addr_t'(fw_cfg_i.fn[walk_pick_fn].sq_base - 1'b1);
+        walk_last_q   <= map_addr_t'(fw_cfg_i.fn[walk_pick_fn].sq_base +
+                                     qid_t'(fw_cfg_i.fn[walk_pick_fn].sq_count) - qid_t'(2));
+      end else if (walk_write) begin
+        walk_active_q <= walk_addr_q != walk_last_q;
+        walk_addr_q   <= walk_addr_q + 1'b1;
+      end
+    end
+  end
+  assign cq_used = cq_count != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_valid_q   <= 1'b0;
       dec_pending_q <= 1'b0;
-    end else if (ctl_i.clear) begin
+    end else if (clear_all) begin
       map_valid_q   <= 1'b0;
       dec_pending_q <= 1'b0;
     end else begin
@@ -422,26 +544,34 @@ module sx_adm_queue
     if (del_start) begin
       count_raddr = map_addr_t'(SX_QID_W'(cqid_map_rdata) - 1'b1);
     end else if (kind_q == CMD_CREATE_SQ) begin
-      count_raddr = map_addr_t'(cqid - 1'b1);
+      count_raddr = map_addr_t'(cqid_global - 1'b1);
     end else begin
-      count_raddr = map_addr_t'(qid_q - 1'b1);
+      count_raddr = map_addr_t'(qid - 1'b1);
     end
 
     // Only the enable waits for the check. The low address bit picks the
     // write mask lane of the folded macro word, so the address and data must
     // not wait for the check on their way to the mask pins.
-    count_we = dec_pending_q ||
-        (check_fire && check_ok && kind_q inside {CMD_CREATE_CQ, CMD_CREATE_SQ});
-    count_waddr = map_addr_t'(qid_q - 1'b1);
+    // The count word of a created CQ keeps its created bit.
+    count_we = dec_pending_q || walk_write ||
+        (check_fire && check_ok && kind_q inside {CMD_CREATE_CQ, CMD_CREATE_SQ, CMD_DELETE_CQ});
+    count_waddr = map_addr_t'(qid - 1'b1);
     count_wdata = '0;
     if (dec_pending_q) begin
       count_waddr = del_cq_q;
-      count_wdata = cq_count - 1'b1;
+      count_wdata = {1'b1, cq_count - 1'b1};
+    end else if (walk_active_q && !(fields_valid_q && map_valid_q)) begin
+      count_waddr = walk_addr_q;
     end else if (kind_q == CMD_CREATE_SQ) begin
-      count_waddr = map_addr_t'(cqid - 1'b1);
-      count_wdata = cq_count + 1'b1;
+      count_waddr = map_addr_t'(cqid_global - 1'b1);
+      count_wdata = {1'b1, cq_count + 1'b1};
+    end else if (kind_q == CMD_CREATE_CQ) begin
+      count_wdata = {1'b1, COUNT_W'(0)};
     end
-    cqid_we = check_fire && check_ok && kind_q == CMD_CREATE_SQ;
+    cqid_we = walk_write ||
+        (check_fire && check_ok && kind_q inside {CMD_CREATE_SQ, CMD_DELETE_SQ});
+    cqid_waddr = walk_write ? walk_addr_q : map_addr_t'(qid - 1'b1);
+    cqid_wdata = (kind_q == CMD_CREATE_SQ && !walk_write) ? {1'b1, cqid_global} : '0;
   end
 
   always_ff @(posedge clk) begin
@@ -456,11 +586,11 @@ module sx_adm_queue
   ) u_cqid_map (
       .clk    (clk),
       .we_i   (cqid_we),
-      .waddr_i(map_addr_t'(qid_q - 1'b1)),
-      .wdata_i(CQID_MAP_W'(cqid)),
+      .waddr_i(cqid_waddr),
+      .wdata_i(CQID_MAP_W'(cqid_wdata)),
       .wmask_i('1),
       .re_i   (map_read),
-      .raddr_i(map_addr_t'(qid_q - 1'b1)),
+      .raddr_i(map_addr_t'(qid - 1'b1)),
       .rdata_o(cqid_map_rdata)
   );
 
@@ -485,35 +615,21 @@ module sx_adm_queue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_created_q   <= '0;
-      cq_created_q   <= '0;
       sq_cfg_valid_o <= 1'b0;
       cq_cfg_valid_o <= 1'b0;
       cfg_q          <= '0;
-    end else if (ctl_i.clear) begin
-      sq_created_q   <= '0;
-      cq_created_q   <= '0;
+    end else if (clear_all) begin
       sq_cfg_valid_o <= 1'b0;
       cq_cfg_valid_o <= 1'b0;
     end else begin
       sq_cfg_valid_o <= (check_fire && check_ok && kind_q == CMD_CREATE_SQ) || del_done;
       cq_cfg_valid_o <= check_fire && check_ok && kind_q inside {CMD_CREATE_CQ, CMD_DELETE_CQ};
 
-      if (check_fire && check_ok && kind_q == CMD_CREATE_SQ) begin
-        sq_created_q[qid] <= 1'b1;
-      end
-      if (check_fire && check_ok && kind_q == CMD_CREATE_CQ) begin
-        cq_created_q[qid] <= 1'b1;
-      end
-      if (check_fire && check_ok && kind_q == CMD_DELETE_CQ) begin
-        cq_created_q[qid] <= 1'b0;
-      end
       if (check_fire && check_ok && kind_q != CMD_DELETE_SQ && kind_q != CMD_ABORT) begin
         cfg_q <= check_cfg;
       end
       if (del_done) begin
-        sq_created_q[del_qid_q] <= 1'b0;
-        cfg_q                   <= '{qid: del_qid_q, create: 1'b0, default: '0};
+        cfg_q <= '{fn: del_fn_q, qid: del_qid_q, create: 1'b0, default: '0};
       end
     end
   end
@@ -523,35 +639,54 @@ module sx_adm_queue
 
   // ABORT TABLE
   // Each entry waits for the FTL's answer to its kind-1 request. A command
-  // that met the entry at dispatch counts as aborted too.
-  logic        [ABORT_ENTRIES-1:0] abort_valid_q;
-  logic        [ABORT_ENTRIES-1:0] abort_sent_q;  // request taken by sx_cmd
-  logic        [ABORT_INDEX_W-1:0] req_index_q;  // entry of the pending request
-  logic                            req_fire;
-  qid_t                            abort_sqid_q                                 [ABORT_ENTRIES];
-  logic        [             15:0] abort_cid_q                                  [ABORT_ENTRIES];
-  logic        [ABORT_ENTRIES-1:0] abort_answered_q;
-  logic        [ABORT_ENTRIES-1:0] abort_found_q;
-  logic        [ABORT_INDEX_W-1:0] abort_free_index;
-  logic                            abort_insert;
-  sx_ftl_cmd_t                     req_q;
+  // that met the entry at dispatch counts as aborted too. The PF owns the
+  // first entries and each VF one after them, so no function takes the room
+  // of another.
+  logic [ABORT_ENTRIES-1:0][SX_FN_W-1:0] entry_fn;
+  logic [ABORT_ENTRIES-1:0] abort_drain;  // the entry's function drains
+  logic [ABORT_ENTRIES-1:0] abort_clear;  // the entry's function is cleared
+  logic [ABORT_ENTRIES-1:0] abort_valid_q;
+  logic [ABORT_ENTRIES-1:0] abort_sent_q;  // request taken by sx_cmd
+  logic [ABORT_INDEX_W-1:0] req_index_q;  // entry of the pending request
+  logic req_fire;
+  qid_t abort_sqid_q[ABORT_ENTRIES];
+  logic [15:0] abort_cid_q[ABORT_ENTRIES];
+  logic [ABORT_ENTRIES-1:0] abort_answered_q;
+  logic [ABORT_ENTRIES-1:0] abort_found_q;
+  logic [ABORT_INDEX_W-1:0] abort_free_index;
+  logic abort_insert;
+  sx_ftl_cmd_t req_q;
+  logic req_drain;
 
   always_comb begin
-    abort_free_index = '0;
-    abort_finish_any = 1'b0;
-    abort_finish_index = '0;
-    abort_count = '0;
-    for (int e = int'(ABORT_ENTRIES) - 1; e >= 0; e--) begin
-      if (!abort_valid_q[e]) begin
-        abort_free_index = ABORT_INDEX_W'(e);
+    for (int e = 0; e < int'(ABORT_ENTRIES); e++) begin
+      entry_fn[e] = (e < int'(PF_ABORTS)) ? '0 : SX_FN_W'(e - int'(PF_ABORTS) + 1);
+      abort_drain[e] = ctl_i.drain[entry_fn[e]];
+      abort_clear[e] = ctl_i.clear[entry_fn[e]];
+    end
+  end
+
+  always_comb begin
+    abort_free_index = ABORT_INDEX_W'(int'(PF_ABORTS) - 1 + int'(fn_q));
+    abort_full = abort_valid_q[abort_free_index];
+    if (fn_q == '0) begin
+      abort_full = &abort_valid_q[PF_ABORTS-1:0];
+      for (int e = int'(PF_ABORTS) - 1; e >= 0; e--) begin
+        if (!abort_valid_q[e]) begin
+          abort_free_index = ABORT_INDEX_W'(e);
+        end
       end
-      if (abort_valid_q[e] && (abort_answered_q[e] || (ctl_i.drain && !abort_sent_q[e]))) begin
+    end
+  end
+
+  always_comb begin
+    abort_finish_any   = 1'b0;
+    abort_finish_index = '0;
+    for (int e = int'(ABORT_ENTRIES) - 1; e >= 0; e--) begin
+      if (abort_valid_q[e] && (abort_answered_q[e] || (abort_drain[e] && !abort_sent_q[e]))) begin
         abort_finish_any   = 1'b1;
         abort_finish_index = ABORT_INDEX_W'(e);
       end
-    end
-    for (int e = 0; e < int'(ABORT_ENTRIES); e++) begin
-      abort_count = abort_count + ABORT_COUNT_W'(abort_valid_q[e]);
     end
   end
 
@@ -573,7 +708,7 @@ module sx_adm_queue
         abort_cid_q[e]  <= '0;
         abort_slot_q[e] <= '0;
       end
-    end else if (ctl_i.clear) begin
+    end else if (clear_all) begin
       abort_valid_q    <= '0;
       abort_sent_q     <= '0;
       abort_answered_q <= '0;
@@ -591,31 +726,36 @@ module sx_adm_queue
       if (abort_hit_valid_i && abort_valid_q[abort_hit_i]) begin
         abort_found_q[abort_hit_i] <= 1'b1;
       end
-      if (abort_done) begin
-        abort_valid_q[abort_finish_index] <= 1'b0;
-      end
       if (req_fire) begin
         abort_sent_q[req_index_q] <= 1'b1;
       end
 
       if (abort_insert) begin
-        abort_valid_q[abort_free_index] <= 1'b1;
         abort_sent_q[abort_free_index] <= 1'b0;
         abort_answered_q[abort_free_index] <= 1'b0;
         abort_found_q[abort_free_index] <= 1'b0;
-        abort_sqid_q[abort_free_index] <= qid;
+        abort_sqid_q[abort_free_index] <= abort_sqid;
         abort_cid_q[abort_free_index] <= cdw10_high_q;
         abort_slot_q[abort_free_index] <= slot_q;
         req_pending_q <= 1'b1;
         req_index_q <= abort_free_index;
         req_q <= '{
             kind: SX_FTL_ABORT_CMD,
+            fn: fn_q,
             slot: slot_q,
-            sqid: qid,
+            sqid: abort_sqid,
             cid: cdw10_high_q,
             default: '0
         };
-      end else if (abort_req_ready_i || ctl_i.drain) begin
+      end else if (abort_req_ready_i || req_drain) begin
+        req_pending_q <= 1'b0;
+      end
+
+      // A function clear drops what is left of its entries
+      abort_valid_q <= abort_valid_q & ~abort_clear &
+          ~(abort_done ? ABORT_ENTRIES'(1) << abort_finish_index : '0) |
+          (abort_insert ? ABORT_ENTRIES'(1) << abort_free_index : '0);
+      if (abort_clear[req_index_q] && !abort_insert) begin
         req_pending_q <= 1'b0;
       end
     end
@@ -625,6 +765,7 @@ module sx_adm_queue
     for (int e = 0; e < int'(ABORT_ENTRIES); e++) begin
       abort_sqid_o[e] = abort_sqid_q[e];
       abort_cid_o[e]  = abort_cid_q[e];
+      abort_fn_o[e]   = entry_fn[e];
     end
   end
 
@@ -635,7 +776,8 @@ module sx_adm_queue
   // A request still here at drain start is withdrawn, because the FTL gets an
   // abort-all.
   assign abort_valid_o = abort_valid_q & ~abort_found_q;
-  assign abort_req_valid_o = req_pending_q && !ctl_i.drain;
+  assign req_drain = ctl_i.drain[req_q.fn];
+  assign abort_req_valid_o = req_pending_q && !req_drain;
   assign abort_req_o = req_q;
 
   // IDLE
@@ -644,8 +786,8 @@ module sx_adm_queue
       !req_pending_q && !sq_cfg_valid_o && !cq_cfg_valid_o;
 
   logic unused_signals;
-  assign unused_signals = ^{ctl_i, cdw11_q[15:3], ftl_abort_i.status, cqid_map_rdata,
-                            count_map_rdata};
+  assign unused_signals = ^{ctl_i, fw_cfg_i, cdw11_q[15:3], ftl_abort_i.status, cqid_map_rdata,
+                            count_map_rdata, walk_pick, walk_pick_fn};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -655,7 +797,7 @@ module sx_adm_queue
 
   a_done_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid_o && !done_ready_i && !ctl_i.clear |=> done_valid_o && $stable(
+      done_valid_o && !done_ready_i && !clear_all |=> done_valid_o && $stable(
       done_o
   ));
 
@@ -677,6 +819,16 @@ module sx_adm_queue
   a_del_qid :
   assert property (@(posedge clk) disable iff (!rst_n) del_active_q |-> del_qid_q != '0);
 
+  // A command passes a delete only when it belongs to another function and
+  // is no delete itself
+  a_pass_other_function :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_fire && del_state_q != DEL_IDLE |-> fn_q != del_fn_q && kind_q != CMD_DELETE_SQ);
+
+  a_abort_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_insert |-> entry_fn[abort_free_index] == fn_q);
+
   a_one_config :
   assert property (@(posedge clk) disable iff (!rst_n) !(sq_cfg_valid_o && cq_cfg_valid_o));
 
@@ -692,7 +844,7 @@ module sx_adm_queue
 
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      abort_req_valid_o && !abort_req_ready_i && !ctl_i.drain && !ctl_i.clear |=>
+      abort_req_valid_o && !abort_req_ready_i && ctl_i.drain == '0 && ctl_i.clear == '0 |=>
       abort_req_valid_o && $stable(
       abort_req_o
   ));

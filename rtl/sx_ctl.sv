@@ -1,4 +1,4 @@
-// Controller enable, drain, shutdown and function-level reset sequencing, and CSTS.
+// Enable, drain, shutdown and function-level reset sequencing of every function, and CSTS.
 module sx_ctl
   import sx_pkg::*;
 #(
@@ -10,24 +10,31 @@ module sx_ctl
     input logic clk,
     input logic rst_n,
 
-    input sx_cc_t                    cc_i,
-    input sx_pcie_t                  pcie_i,
-    input logic                      fw_enable_ack_i,
-    input logic                      fw_flush_ack_i,
-    input logic                      fatal_i,
-    input logic     [IDLE_UNITS-1:0] unit_idle_i,
+    input sx_cc_t   [CFG.functions-1:0] cc_i,
+    input sx_pcie_t                     pcie_i,
+    input logic     [CFG.functions-1:0] fw_enable_ack_i,
+    input logic     [CFG.functions-1:0] fw_flush_ack_i,
+    input logic     [CFG.functions-1:0] cfs_i,    // CSTS.CFS
+    input logic     [CFG.functions-1:0] fatal_i,  // stop and drain the function
+    input logic     [   IDLE_UNITS-1:0] unit_idle_i,
 
-    // slot accounting for a normal shutdown
+    // slot accounting for a normal shutdown with one function
     input logic               fetch_quiet_i,  // sx_sqf holds no fetch, entry or pulse
     input logic [SX_SLOT_W:0] free_slots_i,
     input logic [ PARK_W-1:0] parked_slots_i,
 
-    output sx_ctl_t  ctl_o,
-    output sx_csts_t csts_o,
-    output logic     flr_done_o,
-    output logic     fw_flush_request_o  // a normal shutdown waits for FW_CTRL[2]
+    // per-function accounting for drains and shutdowns of one function
+    input logic [CFG.functions-1:0][SX_SLOT_W:0] fn_held_i,
+    input logic [CFG.functions-1:0][ PARK_W-1:0] fn_parked_i,
+    input logic [CFG.functions-1:0]              fn_active_i,
+
+    output sx_ctl_t                      ctl_o,
+    output sx_csts_t [CFG.functions-1:0] csts_o,
+    output logic     [CFG.functions-1:0] flr_done_o,
+    output logic     [CFG.functions-1:0] fw_flush_request_o  // FN_STATUS[5]
 );
 
+  localparam int unsigned FUNCTIONS = CFG.functions;
   localparam logic [SX_SLOT_W:0] ALL_SLOTS = (SX_SLOT_W + 1)'(CFG.slots);
 
   typedef enum logic [3:0] {
@@ -42,249 +49,409 @@ module sx_ctl
     StateOffShutdown  // normal shutdown of a disabled controller
   } state_e;
 
-  state_e                  state_q;
-  logic                    fetch_q;
-  logic                    run_q;
-  logic                    drain_q;
-  logic                    start_q;
-  logic                    flush_q;
-  logic                    clear_q;
-  logic                    flr_q;
-  logic                    ready_q;
-  logic   [           1:0] shst_q;
-  logic   [           1:0] shn_q;  // CC.SHN a cycle ago
-  logic                    armed_q;  // the units have seen drain or flush for a cycle
-  logic                    flr_seen_q;  // the drain in progress is a function-level reset
-  logic                    abrupt_q;  // the drain in progress is an abrupt shutdown
-  logic                    flush_ack_q;
-  logic                    flr_done_q;
-  logic                    held_q;  // a shutdown request waits for Ready or Disabled
+  state_e [FUNCTIONS-1:0] state_q;
+  logic [FUNCTIONS-1:0] fetch_q;
+  logic [FUNCTIONS-1:0] run_q;
+  logic [FUNCTIONS-1:0] drain_q;
+  logic [FUNCTIONS-1:0] start_q;
+  logic [FUNCTIONS-1:0] flush_q;
+  logic [FUNCTIONS-1:0] clear_q;
+  logic [FUNCTIONS-1:0] flr_q;
+  logic [FUNCTIONS-1:0] ready_q;
+  logic [FUNCTIONS-1:0] flr_done_q;
+  logic [FUNCTIONS-1:0] flush_ack_q;
+  logic [FUNCTIONS-1:0] armed_q;  // the units have seen drain or flush for a cycle
+  logic [FUNCTIONS-1:0][1:0] shst_q;
 
-  // IDLE
-  // Idle is exact in every unit: a unit that hands work on stays busy in the
-  // cycle it drives the valid, and the receiver is busy from the next cycle.
-  // Units see drain or flush one cycle before their idle reflects it, so the
-  // check starts one cycle after the level rises.
-  logic                    all_idle;
-  logic   [IDLE_UNITS-1:0] others_idle;
-  logic   [ SX_SLOT_W+1:0] settled_slots;
-  logic                    shutdown_done;
-  logic                    shn_written;
-  logic                    request;
-  logic                    request_normal;
-  logic                    request_abrupt;
-  logic                    flr_request;
+  // GLOBAL DRAIN
+  // A PF FLR drains every function at once and ends, as with one function,
+  // when every unit is idle. It then clears every function. VFs that join it
+  // from a running state see drain a cycle later than the PF may have, so
+  // the end waits for a cycle of the global level.
+  logic all_idle;
+  logic global_request;
+  logic global_q;
+  logic global_armed_q;
+  logic global_end;
 
   assign all_idle = &unit_idle_i;
+  assign global_request = pcie_i.flr_req[0] && state_q[0] != StateFlrDone;
+  assign global_end = global_q && all_idle && ((FUNCTIONS == 1) ? armed_q[0] : global_armed_q);
 
-  always_comb begin
-    others_idle = unit_idle_i;
-    others_idle[FETCH_UNIT] = fetch_quiet_i;
-  end
-
-  assign settled_slots = (SX_SLOT_W + 2)'(free_slots_i) + (SX_SLOT_W + 2)'(parked_slots_i);
-  assign shutdown_done = armed_q && flush_ack_q && (&others_idle) &&
-      settled_slots == (SX_SLOT_W + 2)'(ALL_SLOTS);
-
-  // SHUTDOWN REQUEST
-  // CC.SHN keeps its value after a shutdown, so only a change away from 00b
-  // asks for one. A request written while the controller is enabling or
-  // draining for a CC.EN clear is held until it is ready or disabled, and
-  // then acts with the CC.SHN of that cycle.
-  assign shn_written = shn_q == SX_SHN_NONE && cc_i.shn != SX_SHN_NONE;
-  assign request = shn_written || held_q;
-  assign request_normal = request && cc_i.shn == SX_SHN_NORMAL;
-  assign request_abrupt = request && cc_i.shn[1];
-  assign flr_request = pcie_i.flr_req;
-
-  // SEQUENCE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= StateDisabled;
-      fetch_q     <= 1'b0;
-      run_q       <= 1'b0;
-      drain_q     <= 1'b0;
-      start_q     <= 1'b0;
-      flush_q     <= 1'b0;
-      clear_q     <= 1'b0;
-      flr_q       <= 1'b0;
-      ready_q     <= 1'b0;
-      shst_q      <= SX_SHST_NORMAL;
-      shn_q       <= SX_SHN_NONE;
-      armed_q     <= 1'b0;
-      flr_seen_q  <= 1'b0;
-      abrupt_q    <= 1'b0;
-      flush_ack_q <= 1'b0;
-      flr_done_q  <= 1'b0;
-      held_q      <= 1'b0;
+      global_q       <= 1'b0;
+      global_armed_q <= 1'b0;
     end else begin
-      start_q <= 1'b0;
-      flush_q <= 1'b0;
-      clear_q <= 1'b0;
-      flr_q   <= 1'b0;
-      shn_q   <= cc_i.shn;
-      armed_q <= drain_q || state_q == StateShutdown;
-      if (fw_flush_ack_i) begin
-        flush_ack_q <= 1'b1;
+      global_armed_q <= global_q && !global_end;
+      if (global_end) begin
+        global_q <= 1'b0;
+      end else if (global_request) begin
+        global_q <= 1'b1;
+      end
+    end
+  end
+
+  // START ARBITRATION
+  // The admin queues of one function load per start pulse, so functions
+  // whose enables are acknowledged together start one per cycle, lowest
+  // first.
+  logic [FUNCTIONS-1:0] start_request;
+  logic [FUNCTIONS-1:0] start_grant;
+
+  always_comb begin
+    start_grant = '0;
+    for (int f = FUNCTIONS - 1; f >= 0; f--) begin
+      if (start_request[f]) begin
+        start_grant    = '0;
+        start_grant[f] = 1'b1;
+      end
+    end
+  end
+
+  // FUNCTION STATE MACHINES
+  for (genvar f = 0; f < int'(FUNCTIONS); f++) begin : g_function
+    logic       flr_seen_q;  // the drain in progress is a function-level reset
+    logic       abrupt_q;  // the drain in progress is an abrupt shutdown
+    logic       fatal_seen_q;  // the drain in progress holds until CC.EN clears
+    logic       ack_held_q;  // enable acknowledged, start not yet granted
+    logic       held_q;  // a shutdown request waits for Ready or Disabled
+    logic [1:0] shn_q;  // CC.SHN a cycle ago
+
+    logic       enable;
+    logic [1:0] shn;
+    logic       flr_request;
+    logic       shn_written;
+    logic       request;
+    logic       request_normal;
+    logic       request_abrupt;
+    logic       drain_done;
+    logic       shutdown_done;
+    logic       fatal_hold;
+
+    assign enable = cc_i[f].en;
+    assign shn = cc_i[f].shn;
+    assign flr_request = pcie_i.flr_req[f] || global_request;
+
+    // IDLE
+    // Idle is exact in every unit, and units see drain or flush one cycle
+    // before their idle reflects it, so the check starts a cycle later. With
+    // one function the unit idle bits and the slot counts decide, with more
+    // the counts of this function, except in a global drain.
+    if (FUNCTIONS == 1) begin : g_single
+      logic [IDLE_UNITS-1:0] others_idle;
+      logic [ SX_SLOT_W+1:0] settled_slots;
+
+      always_comb begin
+        others_idle = unit_idle_i;
+        others_idle[FETCH_UNIT] = fetch_quiet_i;
       end
 
-      unique case (state_q)
-        // A shutdown of a disabled controller waits only for firmware, and
-        // an abrupt one has nothing to wait for.
-        StateDisabled: begin
-          held_q <= 1'b0;
-          if (flr_request) begin
-            drain_q    <= 1'b1;
-            flr_seen_q <= 1'b1;
-            state_q    <= StateDrain;
-          end else if (cc_i.en) begin
-            held_q  <= request;
-            shst_q  <= SX_SHST_NORMAL;
-            state_q <= StateWaitAck;
-          end else if (shst_q == SX_SHST_NORMAL && request_normal) begin
-            flush_ack_q <= 1'b0;
-            shst_q      <= SX_SHST_OCCURRING;
-            state_q     <= StateOffShutdown;
-          end else if (shst_q == SX_SHST_NORMAL && request_abrupt) begin
-            shst_q <= SX_SHST_COMPLETE;
-          end
+      assign settled_slots = (SX_SLOT_W + 2)'(free_slots_i) + (SX_SLOT_W + 2)'(parked_slots_i);
+      assign drain_done = global_q ? global_end : armed_q[f] && all_idle;
+      assign shutdown_done = armed_q[f] && flush_ack_q[f] && (&others_idle) &&
+          settled_slots == (SX_SLOT_W + 2)'(ALL_SLOTS);
+    end else begin : g_several
+      logic quiet;
+
+      assign quiet = !fn_active_i[f];
+      assign drain_done = global_q ? global_end : armed_q[f] && fn_held_i[f] == '0 && quiet;
+      assign shutdown_done = armed_q[f] && flush_ack_q[f] && fn_held_i[f] == (SX_SLOT_W + 1)'(
+          fn_parked_i[f]) && quiet;
+    end
+
+    // A fatal error drains the function but the drain holds until the host
+    // clears CC.EN, so CSTS.RDY falls only then.
+    assign fatal_hold = (fatal_seen_q || fatal_i[f]) && enable && !flr_seen_q && !flr_request;
+
+    // SHUTDOWN REQUEST
+    // CC.SHN keeps its value after a shutdown, so only a change away from 00b
+    // asks for one. A request written while the function is enabling or
+    // draining for a CC.EN clear is held until it is ready or disabled, and
+    // then acts with the CC.SHN of that cycle.
+    assign shn_written = shn_q == SX_SHN_NONE && shn != SX_SHN_NONE;
+    assign request = shn_written || held_q;
+    assign request_normal = request && shn == SX_SHN_NORMAL;
+    assign request_abrupt = request && shn[1];
+    assign start_request[f] = state_q[f] == StateWaitAck && !flr_request && enable &&
+        (fw_enable_ack_i[f] || ack_held_q);
+
+    // SEQUENCE
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q[f]     <= StateDisabled;
+        fetch_q[f]     <= 1'b0;
+        run_q[f]       <= 1'b0;
+        drain_q[f]     <= 1'b0;
+        start_q[f]     <= 1'b0;
+        flush_q[f]     <= 1'b0;
+        clear_q[f]     <= 1'b0;
+        flr_q[f]       <= 1'b0;
+        ready_q[f]     <= 1'b0;
+        shst_q[f]      <= SX_SHST_NORMAL;
+        flush_ack_q[f] <= 1'b0;
+        flr_done_q[f]  <= 1'b0;
+        shn_q          <= SX_SHN_NONE;
+        armed_q[f]     <= 1'b0;
+        flr_seen_q     <= 1'b0;
+        abrupt_q       <= 1'b0;
+        fatal_seen_q   <= 1'b0;
+        ack_held_q     <= 1'b0;
+        held_q         <= 1'b0;
+      end else begin
+        start_q[f] <= 1'b0;
+        flush_q[f] <= 1'b0;
+        clear_q[f] <= global_end;
+        flr_q[f]   <= global_end;
+        shn_q      <= shn;
+        armed_q[f] <= drain_q[f] || state_q[f] == StateShutdown;
+        if (fw_flush_ack_i[f]) begin
+          flush_ack_q[f] <= 1'b1;
         end
 
-        StateOffShutdown: begin
-          if (flr_request) begin
-            drain_q    <= 1'b1;
-            flr_seen_q <= 1'b1;
-            state_q    <= StateDrain;
-          end else if (cc_i.en) begin
-            held_q  <= shn_written;
-            shst_q  <= SX_SHST_NORMAL;
-            state_q <= StateWaitAck;
-          end else if (fw_flush_ack_i || flush_ack_q) begin
-            shst_q  <= SX_SHST_COMPLETE;
-            state_q <= StateDisabled;
-          end
-        end
-
-        StateWaitAck: begin
-          held_q <= request;
-          if (flr_request) begin
-            held_q     <= 1'b0;
-            drain_q    <= 1'b1;
-            flr_seen_q <= 1'b1;
-            state_q    <= StateDrain;
-          end else if (!cc_i.en) begin
-            state_q <= StateDisabled;
-          end else if (fw_enable_ack_i) begin
-            start_q <= 1'b1;
-            state_q <= StateStart;
-          end
-        end
-
-        // The admin queues load on the start pulse, one cycle before run and RDY.
-        StateStart: begin
-          held_q  <= request;
-          fetch_q <= 1'b1;
-          run_q   <= 1'b1;
-          ready_q <= 1'b1;
-          state_q <= StateReady;
-        end
-
-        // A request in the write that clears CC.EN is taken after the drain.
-        StateReady: begin
-          held_q <= 1'b0;
-          if (flr_request || !cc_i.en) begin
-            fetch_q    <= 1'b0;
-            run_q      <= 1'b0;
-            drain_q    <= 1'b1;
-            flr_seen_q <= flr_request;
-            held_q     <= request && !flr_request;
-            state_q    <= StateDrain;
-          end else if (request_abrupt) begin
-            fetch_q  <= 1'b0;
-            run_q    <= 1'b0;
-            drain_q  <= 1'b1;
-            abrupt_q <= 1'b1;
-            shst_q   <= SX_SHST_OCCURRING;
-            state_q  <= StateDrain;
-          end else if (request_normal) begin
-            fetch_q     <= 1'b0;
-            flush_q     <= 1'b1;
-            flush_ack_q <= 1'b0;
-            shst_q      <= SX_SHST_OCCURRING;
-            state_q     <= StateShutdown;
-          end
-        end
-
-        StateShutdown: begin
-          if (flr_request || !cc_i.en) begin
-            run_q      <= 1'b0;
-            drain_q    <= 1'b1;
-            flr_seen_q <= flr_request;
-            state_q    <= StateDrain;
-          end else if (shutdown_done) begin
-            run_q   <= 1'b0;
-            shst_q  <= SX_SHST_COMPLETE;
-            state_q <= StateHalted;
-          end
-        end
-
-        // A clear ends every drain. RDY then falls, except for an abrupt
-        // shutdown with CC.EN still set, which reports complete with RDY at 1.
-        StateDrain: begin
-          if (flr_request) begin
-            flr_seen_q <= 1'b1;
-          end
-          if (!cc_i.en) begin
-            abrupt_q <= 1'b0;
-          end
-          if (flr_request || flr_seen_q) begin
+        unique case (state_q[f])
+          // A shutdown of a disabled controller waits only for firmware, and
+          // an abrupt one has nothing to wait for.
+          StateDisabled: begin
             held_q <= 1'b0;
-          end else if (shn_written && shst_q == SX_SHST_NORMAL) begin
-            held_q <= 1'b1;
-          end
-          if (armed_q && all_idle) begin
-            drain_q <= 1'b0;
-            abrupt_q <= 1'b0;
-            clear_q <= 1'b1;
-            flr_q <= flr_seen_q || flr_request;
-            if (flr_seen_q || flr_request) begin
-              held_q  <= 1'b0;
-              ready_q <= 1'b0;
-              shst_q  <= SX_SHST_NORMAL;
-              state_q <= StateFlrDone;
-            end else if (abrupt_q && cc_i.en) begin
-              shst_q  <= SX_SHST_COMPLETE;
-              state_q <= StateHalted;
-            end else begin
-              ready_q <= 1'b0;
-              state_q <= StateDisabled;
+            if (flr_request) begin
+              drain_q[f] <= 1'b1;
+              flr_seen_q <= 1'b1;
+              state_q[f] <= StateDrain;
+            end else if (enable) begin
+              held_q     <= request;
+              shst_q[f]  <= SX_SHST_NORMAL;
+              ack_held_q <= 1'b0;
+              state_q[f] <= StateWaitAck;
+            end else if (shst_q[f] == SX_SHST_NORMAL && request_normal) begin
+              flush_ack_q[f] <= 1'b0;
+              shst_q[f]      <= SX_SHST_OCCURRING;
+              state_q[f]     <= StateOffShutdown;
+            end else if (shst_q[f] == SX_SHST_NORMAL && request_abrupt) begin
+              shst_q[f] <= SX_SHST_COMPLETE;
             end
           end
-        end
 
-        // Parked slots stay with firmware until CC.EN is cleared.
-        StateHalted: begin
-          if (flr_request || !cc_i.en) begin
-            drain_q    <= 1'b1;
-            flr_seen_q <= flr_request;
-            state_q    <= StateDrain;
+          StateOffShutdown: begin
+            if (flr_request) begin
+              drain_q[f] <= 1'b1;
+              flr_seen_q <= 1'b1;
+              state_q[f] <= StateDrain;
+            end else if (enable) begin
+              held_q     <= shn_written;
+              shst_q[f]  <= SX_SHST_NORMAL;
+              ack_held_q <= 1'b0;
+              state_q[f] <= StateWaitAck;
+            end else if (fw_flush_ack_i[f] || flush_ack_q[f]) begin
+              shst_q[f]  <= SX_SHST_COMPLETE;
+              state_q[f] <= StateDisabled;
+            end
           end
-        end
 
-        // FLR done rises the cycle after the clear and holds until the request falls.
-        StateFlrDone: begin
-          flr_seen_q <= 1'b0;
-          flr_done_q <= flr_request;
-          if (!flr_request) begin
-            state_q <= StateDisabled;
+          // An acknowledgement that loses the start arbitration is kept.
+          StateWaitAck: begin
+            held_q <= request;
+            if (fw_enable_ack_i[f]) begin
+              ack_held_q <= 1'b1;
+            end
+            if (flr_request) begin
+              held_q     <= 1'b0;
+              drain_q[f] <= 1'b1;
+              flr_seen_q <= 1'b1;
+              state_q[f] <= StateDrain;
+            end else if (!enable) begin
+              state_q[f] <= StateDisabled;
+            end else if (start_grant[f]) begin
+              start_q[f] <= 1'b1;
+              state_q[f] <= StateStart;
+            end
           end
-        end
 
-        default: begin
-          state_q <= StateDisabled;
-        end
-      endcase
+          // The admin queues load on the start pulse, one cycle before run and RDY.
+          StateStart: begin
+            held_q     <= request;
+            fetch_q[f] <= 1'b1;
+            run_q[f]   <= 1'b1;
+            ready_q[f] <= 1'b1;
+            state_q[f] <= StateReady;
+          end
+
+          // A request in the write that clears CC.EN is taken after the drain.
+          StateReady: begin
+            held_q <= 1'b0;
+            if (flr_request || !enable || fatal_i[f]) begin
+              fetch_q[f]   <= 1'b0;
+              run_q[f]     <= 1'b0;
+              drain_q[f]   <= 1'b1;
+              flr_seen_q   <= flr_request;
+              fatal_seen_q <= fatal_i[f];
+              held_q       <= request && !flr_request && !fatal_i[f];
+              state_q[f]   <= StateDrain;
+            end else if (request_abrupt) begin
+              fetch_q[f] <= 1'b0;
+              run_q[f]   <= 1'b0;
+              drain_q[f] <= 1'b1;
+              abrupt_q   <= 1'b1;
+              shst_q[f]  <= SX_SHST_OCCURRING;
+              state_q[f] <= StateDrain;
+            end else if (request_normal) begin
+              fetch_q[f]     <= 1'b0;
+              flush_q[f]     <= 1'b1;
+              flush_ack_q[f] <= 1'b0;
+              shst_q[f]      <= SX_SHST_OCCURRING;
+              state_q[f]     <= StateShutdown;
+            end
+          end
+
+          StateShutdown: begin
+            if (flr_request || !enable || fatal_i[f]) begin
+              run_q[f]     <= 1'b0;
+              drain_q[f]   <= 1'b1;
+              flr_seen_q   <= flr_request;
+              fatal_seen_q <= fatal_i[f];
+              state_q[f]   <= StateDrain;
+            end else if (shutdown_done) begin
+              run_q[f]   <= 1'b0;
+              shst_q[f]  <= SX_SHST_COMPLETE;
+              state_q[f] <= StateHalted;
+            end
+          end
+
+          // A clear ends every drain. RDY then falls, except for an abrupt
+          // shutdown with CC.EN still set, which reports complete with RDY at 1.
+          StateDrain: begin
+            if (flr_request) begin
+              flr_seen_q <= 1'b1;
+            end
+            if (!enable) begin
+              abrupt_q <= 1'b0;
+            end
+            if (fatal_i[f]) begin
+              fatal_seen_q <= 1'b1;
+            end
+            if (flr_request || flr_seen_q) begin
+              held_q <= 1'b0;
+            end else if (shn_written && shst_q[f] == SX_SHST_NORMAL) begin
+              held_q <= 1'b1;
+            end
+            if (drain_done && !fatal_hold) begin
+              drain_q[f]   <= 1'b0;
+              abrupt_q     <= 1'b0;
+              fatal_seen_q <= 1'b0;
+              clear_q[f]   <= 1'b1;
+              flr_q[f]     <= global_end || flr_seen_q || flr_request;
+              if (flr_seen_q || flr_request) begin
+                held_q     <= 1'b0;
+                ready_q[f] <= 1'b0;
+                shst_q[f]  <= SX_SHST_NORMAL;
+                state_q[f] <= StateFlrDone;
+              end else if (abrupt_q && enable) begin
+                shst_q[f]  <= SX_SHST_COMPLETE;
+                state_q[f] <= StateHalted;
+              end else begin
+                ready_q[f] <= 1'b0;
+                state_q[f] <= StateDisabled;
+              end
+            end
+          end
+
+          // Parked slots stay with firmware until CC.EN is cleared.
+          StateHalted: begin
+            if (flr_request || !enable || fatal_i[f]) begin
+              drain_q[f]   <= 1'b1;
+              flr_seen_q   <= flr_request;
+              fatal_seen_q <= fatal_i[f];
+              state_q[f]   <= StateDrain;
+            end
+          end
+
+          // FLR done rises the cycle after the clear and holds until the
+          // request falls. A VF cleared by a PF FLR without an FLR of its own
+          // leaves at once.
+          StateFlrDone: begin
+            flr_seen_q    <= 1'b0;
+            flr_done_q[f] <= pcie_i.flr_req[f];
+            if (!pcie_i.flr_req[f]) begin
+              state_q[f] <= StateDisabled;
+            end
+          end
+
+          default: begin
+            state_q[f] <= StateDisabled;
+          end
+        endcase
+      end
     end
+
+    // CSTS
+    always_comb begin
+      csts_o[f]      = '0;
+      csts_o[f].rdy  = ready_q[f];
+      csts_o[f].cfs  = cfs_i[f];
+      csts_o[f].shst = shst_q[f];
+    end
+
+    assign fw_flush_request_o[f] = (state_q[f] == StateShutdown ||
+                                    state_q[f] == StateOffShutdown) && !flush_ack_q[f];
+
+`ifndef SYNTHESIS
+    // ASSERTIONS
+    a_start_after_ack :
+    assert property (@(posedge clk) disable iff (!rst_n) start_q[f] |-> $past(
+        start_grant[f] && enable && state_q[f] == StateWaitAck
+    ));
+
+    a_ready_after_start :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(ready_q[f]) |-> $past(start_q[f]));
+
+    a_run_drain_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n) !(run_q[f] && drain_q[f]));
+
+    a_fetch_within_run :
+    assert property (@(posedge clk) disable iff (!rst_n) fetch_q[f] |-> run_q[f]);
+
+    a_ready_drops_with_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(ready_q[f]) |-> clear_q[f]);
+
+    a_flr_with_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) flr_q[f] |-> clear_q[f]);
+
+    a_flush_starts_shutdown :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flush_q[f] |-> state_q[f] == StateShutdown && shst_q[f] == SX_SHST_OCCURRING);
+
+    a_complete_without_run :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shst_q[f] == SX_SHST_COMPLETE |-> !run_q[f] && !fetch_q[f]);
+
+    a_flr_done_after_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(flr_done_q[f]) |-> $past(flr_q[f]));
+
+    a_shutdown_on_request :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        shst_q[f]
+    ) && shst_q[f] == SX_SHST_OCCURRING |-> $past(
+        request && (state_q[f] == StateReady || state_q[f] == StateDisabled)
+    ));
+
+    a_held_before_shutdown :
+    assert property (@(posedge clk) disable iff (!rst_n) held_q |-> shst_q[f] == SX_SHST_NORMAL);
+
+    a_flush_request_in_shutdown :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fw_flush_request_o[f] |-> shst_q[f] == SX_SHST_OCCURRING && !drain_q[f]);
+
+    a_off_shutdown_not_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_q[f] == StateOffShutdown |-> !ready_q[f] && !run_q[f] && !drain_q[f]);
+
+    a_drain_state :
+    assert property (@(posedge clk) disable iff (!rst_n) drain_q[f] |-> state_q[f] == StateDrain);
+
+    a_global_drain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        global_armed_q && state_q[f] != StateFlrDone |-> drain_q[f]);
+`endif
   end
 
   // OUTPUTS
@@ -297,78 +464,29 @@ module sx_ctl
     ctl_o.flush = flush_q;
     ctl_o.clear = clear_q;
     ctl_o.flr   = flr_q;
-  end
-
-  always_comb begin
-    csts_o      = '0;
-    csts_o.rdy  = ready_q;
-    csts_o.cfs  = fatal_i;
-    csts_o.shst = shst_q;
+    ctl_o.all   = global_q;
   end
 
   assign flr_done_o = flr_done_q;
-  assign fw_flush_request_o = (state_q == StateShutdown || state_q == StateOffShutdown) &&
-      !flush_ack_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cc_i, pcie_i};
+  assign unused_inputs = ^{cc_i, pcie_i, unit_idle_i, fetch_quiet_i, free_slots_i, parked_slots_i,
+                           fn_held_i, fn_parked_i, fn_active_i};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  a_start_after_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) start_q |-> $past(
-      fw_enable_ack_i && cc_i.en && state_q == StateWaitAck
-  ));
-
-  a_ready_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(ready_q) |-> $past(start_q));
+  a_one_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(start_q));
 
   a_clear_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_q |-> $past(all_idle));
-
-  a_run_drain_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(run_q && drain_q));
-
-  a_fetch_within_run :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_q |-> run_q);
-
-  a_ready_drops_with_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(ready_q) |-> clear_q);
-
-  a_flr_with_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) flr_q |-> clear_q);
-
-  a_flush_starts_shutdown :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flush_q |-> state_q == StateShutdown && shst_q == SX_SHST_OCCURRING);
-
-  a_complete_without_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      shst_q == SX_SHST_COMPLETE |-> !run_q && !fetch_q);
-
-  a_flr_done_after_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(flr_done_q) |-> $past(flr_q));
-
-  a_shutdown_on_request :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
-      shst_q
-  ) && shst_q == SX_SHST_OCCURRING |-> $past(
-      request && (state_q == StateReady || state_q == StateDisabled)
+  assert property (@(posedge clk) disable iff (!rst_n) clear_q != '0 && global_armed_q |-> $past(
+      all_idle
   ));
 
-  a_held_before_shutdown :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> shst_q == SX_SHST_NORMAL);
-
-  a_flush_request_in_shutdown :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fw_flush_request_o |-> shst_q == SX_SHST_OCCURRING && !drain_q);
-
-  a_off_shutdown_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == StateOffShutdown |-> !ready_q && !run_q && !drain_q);
-
-  a_drain_state :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_q |-> state_q == StateDrain);
+  a_global_clears_all :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      global_end
+  ) |-> clear_q == '1 && flr_q == '1);
 `endif
 
 endmodule

@@ -2,11 +2,16 @@ sx_ctl
 ======
 
 ``sx_ctl`` sequences enable, drain, shutdown and function-level reset, drives
-``ctl`` to every unit and builds CSTS. It is one state machine with registered
-outputs.
+``ctl`` to every unit and builds CSTS. It holds one state machine per
+function (a generate loop over ``functions``), each with registered outputs
+and each as described below for its own function. The client build has
+eight, the boot build one.
 
 Ports
 -----
+
+F is ``functions`` (8 on the client build, 1 on boot). ``PARK_W`` is
+``SX_PARK_W``.
 
 .. list-table::
    :header-rows: 1
@@ -14,31 +19,44 @@ Ports
    * - port
      - direction
      - meaning
-   * - ``cc_i``
+   * - ``cc_i[F]``
      - in
-     - the CC register from ``sx_regs``
-   * - ``pcie_i.flr_req``
+     - CC of each function from ``sx_regs``
+   * - ``pcie_i.flr_req[F]``
      - in
-     - FLR request, a level
-   * - ``fw_enable_ack_i``, ``fw_flush_ack_i``
+     - FLR request of each function, a level. Bit 0 is the PF.
+   * - ``fw_enable_ack_i[F]``, ``fw_flush_ack_i[F]``
      - in
-     - pulses for FW_CTRL[0] and FW_CTRL[2]
+     - pulses for FN_CTRL[0] and FN_CTRL[2] of each function (FW_CTRL for
+       the PF)
+   * - ``fatal_i[F]``
+     - in
+     - CSTS.CFS of each function
    * - ``unit_idle_i``
      - in
      - exact idle of every unit
    * - ``fetch_quiet_i``
      - in
      - ``sx_sqf`` holds no fetch, entry or pulse (its idle without the slot
-       count)
+       count). Read with one function only.
    * - ``free_slots_i``, ``parked_slots_i``
      - in
-     - free-list count from ``sx_sqf`` and parked count from ``sx_adm``
-   * - ``ctl_o``, ``csts_o``, ``flr_done_o``
+     - free-list count from ``sx_sqf`` and parked count from ``sx_adm``.
+       Read with one function only.
+   * - ``fn_held_i[F]``, ``fn_parked_i[F]``, ``fn_active_i[F]``
+     - in
+     - slots held, parked admin slots and activity of each function (see
+       the microarchitecture note). Read with several functions only.
+   * - ``ctl_o``
      - out
-     - controller state, CSTS and FLR done
-   * - ``fw_flush_request_o``
+     - controller state, one bit per function in every field, and ``all``
+   * - ``csts_o[F]``, ``flr_done_o[F]``
      - out
-     - a normal shutdown waits for FW_CTRL[2] (FW_STATUS[3])
+     - CSTS and FLR done of each function
+   * - ``fw_flush_request_o[F]``
+     - out
+     - a normal shutdown of the function waits for its flush
+       acknowledgement (FN_STATUS[5], FW_STATUS[3] for the PF)
 
 States
 ------
@@ -64,7 +82,8 @@ States
    * - WaitAck
      - 0, 0, 0
      - 0
-     - enable acknowledgement (Start), CC.EN clear, FLR
+     - enable acknowledgement and the start arbitration (Start), CC.EN
+       clear, FLR
    * - Start
      - 0, 0, 0
      - 0
@@ -73,20 +92,22 @@ States
    * - Ready
      - 1, 1, 0
      - 1, 00b
-     - CC.EN clear, an abrupt shutdown request, or FLR (Drain), a normal
-       shutdown request (Shutdown)
+     - CC.EN clear, an abrupt shutdown request, a fatal error or FLR
+       (Drain), a normal shutdown request (Shutdown)
    * - Shutdown
      - 0, 1, 0
      - 1, 01b
-     - every shutdown condition (Halted), CC.EN clear or FLR (Drain)
+     - every shutdown condition (Halted), CC.EN clear, a fatal error or FLR
+       (Drain)
    * - Drain
      - 0, 0, 1
      - kept from the state it came from, except 01b for an abrupt shutdown
-     - every unit idle
+     - every unit idle (the function's counts with several functions),
+       and CC.EN clear after a fatal error
    * - Halted
      - 0, 0, 0
      - 1, 10b
-     - CC.EN clear or FLR (Drain)
+     - CC.EN clear, a fatal error or FLR (Drain)
    * - FlrDone
      - 0, 0, 0
      - 0, 00b
@@ -158,11 +179,59 @@ flight, so it waits only for the flush acknowledgement and moves to Disabled
 with SHST 10b in the cycle after ``fw_flush_ack_i``. ``fw_flush_request_o`` is
 high in Shutdown and OffShutdown until the acknowledgement.
 
+Functions
+---------
+
+Every state machine above runs for its own function, with its own CC,
+acknowledgements, FLR request and fatal input, and drives its own bit of each
+``ctl`` field. With one function the drain ends on every ``unit_idle_i`` bit
+and the normal shutdown on ``fetch_quiet_i``, ``free_slots_i`` and
+``parked_slots_i``, exactly as described above. With several functions we use
+the counts of the function instead:
+
+- a drain of f ends on the first cycle, from the second cycle of the drain
+  on, in which ``fn_held_i[f]`` is zero and ``fn_active_i[f]`` is low;
+- a normal shutdown of f completes in the cycle after its flush
+  acknowledgement has been seen, ``fn_held_i[f]`` equals ``fn_parked_i[f]``
+  and ``fn_active_i[f]`` is low, checked from its second cycle.
+
+Several functions can drain at once, and each ends on its own counts.
+
+The admin queues of one function load per ``start`` pulse, so at most one
+start bit is set in a cycle. Functions whose enables are acknowledged in the
+same cycle start one per cycle, lowest function first. An acknowledgement
+that loses this arbitration is kept in WaitAck, and the start follows as soon
+as no lower function asks, unless CC.EN clears or an FLR arrives first.
+
+A PF FLR (``flr_req[0]``) is a global drain. Every state machine that is not
+in FlrDone enters Drain in the same cycle, ``ctl.all`` is high from then until
+the drain ends, and every ``drain`` bit is set. The drain ends, as with one
+function, on the first cycle in which every ``unit_idle_i`` bit is high, from
+the second cycle of ``all`` on (from the second cycle of the PF's drain with
+one function). Every ``clear`` and every ``flr`` bit then pulses together.
+The PF goes to FlrDone and raises ``flr_done_o[0]``. A VF goes to Disabled,
+or to FlrDone if its own FLR request is high. A VF drain in progress when the
+PF FLR arrives joins the global drain and no longer ends on its own counts.
+
+A VF FLR drains that VF only, and a CC.EN clear or abrupt shutdown of the PF
+drains the PF only.
+
+Fatal errors
+------------
+
+``fatal_i[f]`` (CSTS.CFS) in Start, Ready, Shutdown or Halted starts a drain
+of f: ``fetch`` and ``run`` fall and ``drain`` rises, while RDY and SHST keep
+their values. The drain does not end while CC.EN of f is set, even when the
+function is idle. Once CC.EN is cleared it ends as usual, RDY falls and the
+function is Disabled. An FLR ends it as an FLR drain. This holds on both
+builds, because a host request of a function whose bus master enable is low
+is a fatal error there too.
+
 CSTS
 ----
 
-CSTS.RDY, CSTS.SHST and CSTS.CFS (``fatal_i``) are flops or come straight
-from flops. ``run`` and ``drain`` are never high together, ``fetch`` implies
+CSTS.RDY, CSTS.SHST and CSTS.CFS (``fatal_i``) of each function are flops or
+come straight from flops. ``run`` and ``drain`` are never high together, ``fetch`` implies
 ``run``, and ``flr`` is only high with ``clear``.
 
 Verification
@@ -190,3 +259,15 @@ A request held during an enable is followed through a CC.EN clear before the
 acknowledgement and through an FLR, and one written during a CC.EN clear
 drain with CC.EN set again through the next enable. ``fw_flush_request_o`` is
 checked on every cycle to be high only with SHST 01b outside a drain.
+
+On the client build the per-cycle checks apply to every function, with the
+end of a drain taken from that function's counts, and five function cases
+run ten times each with VF models of their own: two VFs cleared together,
+each ending on its own counts while the PF runs (with three acknowledgements
+in one cycle giving starts one per cycle, lowest first), a VF normal shutdown
+that completes only after its acknowledgement with held equal to parked, a
+PF FLR during a VF drain (``all`` and every drain bit set, the VF does not end
+on its own counts, every clear and flr bit at the end, FLR done on the PF
+only), a VF FLR that drains the VF alone, and a fatal error of one VF that
+holds its drain until its CC.EN clears while another VF keeps running.
+

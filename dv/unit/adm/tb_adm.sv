@@ -8,7 +8,10 @@ module tb_adm;
   localparam int unsigned QUEUES = CFG.io_queues + 1;
   localparam int unsigned Room = 2;
   localparam int unsigned RoundEntries = (CFG.io_queues > 16) ? 200 : 40;
-  localparam int unsigned PARK_LIMIT = 4;
+  localparam int unsigned PARK_LIMIT = 4;  // of the PF, 1 for each VF
+  localparam int unsigned FUNCTIONS = CFG.functions;
+  localparam int unsigned ABORTS = SX_ABORT_ENTRIES;
+  localparam int unsigned PARK_DELAY = (FUNCTIONS > 1) ? 1 : 0;  // cycles before a park acts
   localparam int unsigned WatchdogCycles = 400000;
 
   typedef enum int {
@@ -26,12 +29,14 @@ module tb_adm;
     logic [511:0] bits;
     logic [3:0]   error_beats;
     kind_e        kind;
+    int           fn;
   } entry_t;
 
   typedef struct {
     int           slot;
     logic [511:0] bits;
     int           serial;
+    int           fn;
   } mail_t;
 
   // DUT
@@ -50,10 +55,12 @@ module tb_adm;
   logic mbx_room_free;
   logic [1:0] mbx_count;
   logic [SX_SLOT_W-1:0] mbx_slot;
+  logic [SX_FN_W-1:0] mbx_fn;
   logic [3:0] mbx_rd_index;
   logic [31:0] mbx_rd_data;
   logic held_set_valid;
   logic [SX_SLOT_W-1:0] held_set_slot;
+  logic [SX_FN_W-1:0] held_set_fn;
   logic held_clear_valid;
   logic [SX_SLOT_W-1:0] held_clear_slot;
   logic mbx_pop;
@@ -65,20 +72,25 @@ module tb_adm;
   logic park_return;
   logic park_take_valid;
   logic park_take_ready;
-  logic [2:0] parked_count;
-  logic fw_drain_ack;
+  logic [SX_FN_W-1:0] park_fn;
+  logic [SX_PARK_W-1:0] parked_count;
+  logic [FUNCTIONS-1:0][SX_PARK_W-1:0] fn_parked;
+  logic [FUNCTIONS-1:0] fw_drain_ack;
   logic release_valid;
   logic release_ready;
   logic [SX_SLOT_W-1:0] release_slot;
+  logic [SX_FN_W-1:0] release_fn;
+  sx_fw_cfg_t fw_cfg;
   sx_sq_del_t sq_del;
   logic mark;
   logic marked_busy;
   logic del_fetch_busy;
-  logic [3:0] abort_valid;
-  logic [3:0][SX_QID_W-1:0] abort_sqid;
-  logic [3:0][15:0] abort_cid;
+  logic [ABORTS-1:0] abort_valid;
+  logic [ABORTS-1:0][SX_QID_W-1:0] abort_sqid;
+  logic [ABORTS-1:0][15:0] abort_cid;
+  logic [ABORTS-1:0][SX_FN_W-1:0] abort_fn;
   logic abort_hit_valid;
-  logic [1:0] abort_hit;
+  logic [SX_ABORT_INDEX_W-1:0] abort_hit;
   logic abort_req_valid;
   logic abort_req_ready;
   sx_ftl_cmd_t abort_req;
@@ -95,6 +107,7 @@ module tb_adm;
       .clk               (clk),
       .rst_n             (rst_n),
       .ctl_i             (ctl),
+      .fw_cfg_i          (fw_cfg),
       .sqe_valid_i       (sqe_valid),
       .sqe_i             (sqe),
       .sq_cfg_valid_o    (sq_cfg_valid),
@@ -108,6 +121,7 @@ module tb_adm;
       .mbx_room_free_o   (mbx_room_free),
       .mbx_count_o       (mbx_count),
       .mbx_slot_o        (mbx_slot),
+      .mbx_fn_o          (mbx_fn),
       .mbx_rd_index_i    (mbx_rd_index),
       .mbx_rd_data_o     (mbx_rd_data),
       .mbx_pop_i         (mbx_pop),
@@ -119,15 +133,19 @@ module tb_adm;
       .park_return_o     (park_return),
       .park_take_valid_o (park_take_valid),
       .park_take_ready_i (park_take_ready),
+      .park_fn_o         (park_fn),
       .parked_count_o    (parked_count),
+      .fn_parked_o       (fn_parked),
       .held_set_valid_o  (held_set_valid),
       .held_set_slot_o   (held_set_slot),
+      .held_set_fn_o     (held_set_fn),
       .held_clear_valid_o(held_clear_valid),
       .held_clear_slot_o (held_clear_slot),
       .fw_drain_ack_i    (fw_drain_ack),
       .release_valid_o   (release_valid),
       .release_ready_i   (release_ready),
       .release_slot_o    (release_slot),
+      .release_fn_o      (release_fn),
       .sq_del_o          (sq_del),
       .mark_o            (mark),
       .marked_busy_i     (marked_busy),
@@ -135,6 +153,7 @@ module tb_adm;
       .abort_valid_o     (abort_valid),
       .abort_sqid_o      (abort_sqid),
       .abort_cid_o       (abort_cid),
+      .abort_fn_o        (abort_fn),
       .abort_hit_valid_i (abort_hit_valid),
       .abort_hit_i       (abort_hit),
       .abort_req_valid_o (abort_req_valid),
@@ -167,6 +186,25 @@ module tb_adm;
     errors++;
   endfunction
 
+  // FUNCTION RANGES
+  // Local QID q of function f is global queue base + q - 1, local IV v is
+  // global vector vector base + v.
+  function automatic int qcount(input int fn);
+    return int'(fw_cfg.fn[fn].sq_count);
+  endfunction
+
+  function automatic int qbase(input int fn);
+    return int'(fw_cfg.fn[fn].sq_base);
+  endfunction
+
+  function automatic int vcount(input int fn);
+    return int'(fw_cfg.fn[fn].vec_count);
+  endfunction
+
+  function automatic int glob(input int fn, input int q);
+    return qbase(fn) + q - 1;
+  endfunction
+
   function automatic sx_status_t status_of(input int sct, input int sc);
     sx_status_t status;
     status = '0;
@@ -178,8 +216,9 @@ module tb_adm;
 
   typedef struct {
     int slot;
-    int qid;
+    int qid;  // global
     bit marked;
+    int fn;
   } delete_t;
 
   int sq_cqid[QUEUES];
@@ -187,7 +226,7 @@ module tb_adm;
   bit deferred[int];
 
   // Create handling in completion order, from the queue-creation rules
-  function automatic void model_create(input int slot, input logic [511:0] e);
+  function automatic void model_create(input int slot, input logic [511:0] e, input int fn);
     logic [7:0] opcode;
     int qid;
     int qsize;
@@ -212,10 +251,11 @@ module tb_adm;
     base = e[24*8+:64];
 
     status = '0;
-    if (qid == 0 || qid > int'(CFG.io_queues) || (sq ? sq_created[qid] : cq_created[qid])) begin
+    if (qid == 0 || qid > qcount(fn) ||
+        (sq ? sq_created[glob(fn, qid)] : cq_created[glob(fn, qid)])) begin
       status = status_of(1, 1);
       label  = "invalid qid";
-    end else if (sq && (cqid == 0 || cqid > int'(CFG.io_queues) || !cq_created[cqid])) begin
+    end else if (sq && (cqid == 0 || cqid > qcount(fn) || !cq_created[glob(fn, cqid)])) begin
       status = status_of(1, 'h00);
       label  = "cq invalid";
     end else if (qsize == 0 || qsize > int'(CFG.queue_entries) - 1) begin
@@ -227,26 +267,27 @@ module tb_adm;
     end else if (base[11:0] != 0 || (base >> 52) != 0) begin
       status = status_of(0, 'h02);
       label  = "bad base";
-    end else if (!sq && vector >= int'(CFG.msix_vectors)) begin
+    end else if (!sq && vector >= vcount(fn)) begin
       status = status_of(1, 'h08);
       label  = "invalid vector";
     end else begin
       label = sq ? "sq created" : "cq created";
       cfg = '0;
-      cfg.qid = SX_QID_W'(qid);
+      cfg.fn = SX_FN_W'(fn);
+      cfg.qid = SX_QID_W'(glob(fn, qid));
       cfg.create = 1'b1;
       cfg.base = base[SX_HADDR_W-1:12];
       cfg.size = SX_QIDX_W'(qsize);
       if (sq) begin
-        cfg.cqid = SX_QID_W'(cqid);
+        cfg.cqid = SX_QID_W'(glob(fn, cqid));
         cfg.prio = cdw11[2:1];
-        sq_created[qid] = 1'b1;
-        sq_cqid[qid] = cqid;
+        sq_created[glob(fn, qid)] = 1'b1;
+        sq_cqid[glob(fn, qid)] = glob(fn, cqid);
         sq_cfg_expected.push_back(cfg);
       end else begin
-        cfg.vector = SX_VEC_W'(vector);
+        cfg.vector = SX_VEC_W'(int'(fw_cfg.fn[fn].vec_base) + vector);
         cfg.ien = cdw11[1];
-        cq_created[qid] = 1'b1;
+        cq_created[glob(fn, qid)] = 1'b1;
         cq_cfg_expected.push_back(cfg);
       end
     end
@@ -265,7 +306,8 @@ module tb_adm;
   bit delete_settled;  // marked slots reported free after the mark
   int aborts_open[int];  // slot of the Abort: index into the request list
   logic [15:0] abort_cid_of[int];
-  int abort_sqid_of[int];
+  int abort_sqid_of[int];  // global
+  int abort_fn_of[int];
   bit abort_hit_of[int];
   bit abort_found_of[int];
   int abort_requests[$];  // Abort slots whose kind-1 request is due
@@ -280,7 +322,7 @@ module tb_adm;
   int past_slot[int];  // slot: SQID
   int aborts_asked[$];  // Abort slots whose request left, waiting for the answer
 
-  function automatic void model_hardware(input int slot, input logic [511:0] e);
+  function automatic void model_hardware(input int slot, input logic [511:0] e, input int fn);
     logic [7:0] opcode;
     int qid;
     sx_status_t status;
@@ -302,22 +344,24 @@ module tb_adm;
       seen_room[slot] = 1'b0;
       immediate = 1'b0;
       label = "abort";
-      if (qid > int'(CFG.io_queues)) begin
+      abort_fn_of[slot] = fn;
+      if (qid > qcount(fn)) begin
         past_slot[slot] = qid;
       end else begin
         aborts_open[slot] = 1;
-        abort_sqid_of[slot] = qid & ((1 << SX_QID_W) - 1);
+        abort_sqid_of[slot] = (qid == 0) ? 0 : glob(fn, qid);
         abort_cid_of[slot] = e[42*8+:16];
         abort_hit_of[slot] = 1'b0;
         abort_found_of[slot] = 1'b0;
         abort_requests.push_back(slot);
       end
-    end else if (qid == 0 || qid > int'(CFG.io_queues) ||
-                 !(opcode == 8'h00 ? sq_created[qid] : cq_created[qid])) begin
+    end else if (qid == 0 || qid > qcount(fn) ||
+                 !(opcode == 8'h00 ? sq_created[glob(fn, qid)] : cq_created[glob(fn, qid)])) begin
       status = status_of(1, 1);
       label  = "delete bad qid";
     end else if (opcode == 8'h04) begin
       used = 1'b0;
+      qid = glob(fn, qid);
       for (int q = 1; q < int'(QUEUES); q++) if (sq_created[q] && sq_cqid[q] == qid) used = 1'b1;
       if (used) begin
         status = status_of(1, 'h0C);
@@ -325,6 +369,7 @@ module tb_adm;
       end else begin
         label = "cq deleted";
         cfg = '0;
+        cfg.fn = SX_FN_W'(fn);
         cfg.qid = SX_QID_W'(qid);
         cq_created[qid] = 1'b0;
         cq_cfg_expected.push_back(cfg);
@@ -332,10 +377,12 @@ module tb_adm;
     end else begin
       label = "sq deleted";
       immediate = 1'b0;
+      qid = glob(fn, qid);
       cfg = '0;
+      cfg.fn = SX_FN_W'(fn);
       cfg.qid = SX_QID_W'(qid);
       sq_created[qid] = 1'b0;
-      delete_pending.push_back('{slot: slot, qid: qid, marked: 1'b0});
+      delete_pending.push_back('{slot: slot, qid: qid, marked: 1'b0, fn: fn});
       sq_cfg_expected.push_back(cfg);
     end
     status_count[label]++;
@@ -349,76 +396,86 @@ module tb_adm;
   endfunction
 
   // STIMULUS GENERATION
-  function automatic int pick_qid(input bit sq);
+  // Queue numbers are local to the entry's function.
+  function automatic int rnd(input int low, input int high);
+    return (high < low) ? low : $urandom_range(low, high);
+  endfunction
+
+  function automatic int pick_qid(input bit sq, input int fn);
     int roll;
     int open_qids[$];
+    int count = qcount(fn);
     roll = $urandom_range(0, 99);
     if (roll < 5) return 0;
-    if (roll < 7) return CFG.io_queues + 1;
-    if (roll < 10) return $urandom_range(CFG.io_queues + 1, 65535);
-    for (int q = 1; q < int'(QUEUES); q++) begin
-      if (!(sq ? sq_created[q] : cq_created[q])) open_qids.push_back(q);
+    if (roll < 7) return count + 1;
+    if (roll < 10) return rnd(count + 1, 65535);
+    for (int q = 1; q <= count; q++) begin
+      if (!(sq ? sq_created[glob(fn, q)] : cq_created[glob(fn, q)])) open_qids.push_back(q);
     end
     if (roll < 70 && open_qids.size() != 0) return open_qids[$urandom_range(0, open_qids.size()-1)];
-    return $urandom_range(1, CFG.io_queues);
+    return rnd(1, count);
   endfunction
 
-  function automatic int pick_created(input bit sq);
+  function automatic int pick_created(input bit sq, input int fn);
     int found[$];
     int roll;
+    int count = qcount(fn);
     roll = $urandom_range(0, 99);
     if (roll < 5) return 0;
-    if (roll < 8) return $urandom_range(CFG.io_queues + 1, 65535);
-    for (int q = 1; q < int'(QUEUES); q++) if (sq ? sq_created[q] : cq_created[q]) found.push_back(q);
-    if (found.size() == 0 || roll < 20) return $urandom_range(1, CFG.io_queues);
+    if (roll < 8) return rnd(count + 1, 65535);
+    for (int q = 1; q <= count; q++) if (sq ? sq_created[glob(fn, q)] : cq_created[glob(fn, q)]) found.push_back(q);
+    if (found.size() == 0 || roll < 20) return rnd(1, count);
     return found[$urandom_range(0, found.size()-1)];
   endfunction
 
-  function automatic int created_cq();
+  function automatic int created_cq(input int fn);
     int found[$];
-    for (int q = 1; q < int'(QUEUES); q++) if (cq_created[q]) found.push_back(q);
-    if (found.size() == 0) return $urandom_range(1, CFG.io_queues);
+    for (int q = 1; q <= qcount(fn); q++) if (cq_created[glob(fn, q)]) found.push_back(q);
+    if (found.size() == 0) return rnd(1, qcount(fn));
     return found[$urandom_range(0, found.size()-1)];
   endfunction
 
-  // SQIDs past the I/O queue count include ones whose low bits name a queue
+  // SQIDs past the queue count include ones whose low bits name a queue
   // of the build (the first power of two past the count plus 1, 257, 32,769).
   int abort_past_rate = 10;
 
-  function automatic int pick_abort_sqid();
+  function automatic int pick_abort_sqid(input int fn);
     int roll;
+    int count = qcount(fn);
     roll = $urandom_range(0, 99);
     if (roll >= abort_past_rate) begin
-      return ($urandom_range(0, 49) == 0) ? 0 : $urandom_range(1, CFG.io_queues);
+      return ($urandom_range(0, 49) == 0 || count == 0) ? 0 : rnd(1, count);
     end
     case ($urandom_range(0, 7))
-      0: return CFG.io_queues + 1;
+      0: return count + 1;
       1: return (1 << SX_QID_W) - 1;
       2: return (1 << SX_QID_W) + 1;
-      3: return (1 << SX_QID_W) + $urandom_range(1, CFG.io_queues);
+      3: return (1 << SX_QID_W) + rnd(1, count);
       4: return 257;
       5: return 32769;
       6: return 65535;
-      default: return $urandom_range(CFG.io_queues + 1, 65535);
+      default: return rnd(count + 1, 65535);
     endcase
   endfunction
 
-  function automatic entry_t gen_entry(input kind_e kind);
+  function automatic entry_t gen_entry(input kind_e kind, input int fn);
     entry_t entry;
     logic [511:0] e;
     logic [63:0] base;
     logic [31:0] cdw11;
     int qsize;
     int roll;
+    int vectors = vcount(fn);
 
     for (int i = 0; i < 16; i++) e[i*32+:32] = $urandom();
     entry.kind = kind;
+    entry.fn = fn;
     entry.error_beats = '0;
 
     if (kind == K_CREATE_CQ || kind == K_CREATE_SQ || kind == K_FETCH_ERROR) begin
       e[7:0] = (kind == K_CREATE_SQ || (kind == K_FETCH_ERROR && $urandom_range(0, 1) == 0)) ?
           8'h01 : 8'h05;
-      e[40*8+:16] = 16'(pick_qid(e[7:0] == 8'h01));
+      e[40*8+:16] = 16'(pick_qid(e[7:0] == 8'h01, fn));
 
       roll = $urandom_range(0, 99);
       if (roll < 5) qsize = 0;
@@ -440,24 +497,24 @@ module tb_adm;
       if (e[7:0] == 8'h01) begin
         roll = $urandom_range(0, 99);
         if (roll < 5) cdw11[31:16] = 16'h0;
-        else if (roll < 7) cdw11[31:16] = 16'(CFG.io_queues + 1);
-        else if (roll < 10) cdw11[31:16] = 16'($urandom_range(CFG.io_queues + 1, 65535));
-        else if (roll < 20) cdw11[31:16] = 16'($urandom_range(1, CFG.io_queues));
-        else cdw11[31:16] = 16'(created_cq());
+        else if (roll < 7) cdw11[31:16] = 16'(qcount(fn) + 1);
+        else if (roll < 10) cdw11[31:16] = 16'(rnd(qcount(fn) + 1, 65535));
+        else if (roll < 20) cdw11[31:16] = 16'(rnd(1, qcount(fn)));
+        else cdw11[31:16] = 16'(created_cq(fn));
       end else begin
         roll = $urandom_range(0, 99);
-        if (roll < 4) cdw11[31:16] = 16'(CFG.msix_vectors);
-        else if (roll < 8) cdw11[31:16] = 16'($urandom_range(CFG.msix_vectors, 65535));
-        else if (roll < 14) cdw11[31:16] = 16'(CFG.msix_vectors - 1);
-        else cdw11[31:16] = 16'($urandom_range(0, CFG.msix_vectors - 1));
+        if (roll < 4) cdw11[31:16] = 16'(vectors);
+        else if (roll < 8) cdw11[31:16] = 16'(rnd(vectors, 65535));
+        else if (roll < 14) cdw11[31:16] = 16'(rnd(vectors - 1, vectors - 1));
+        else cdw11[31:16] = 16'(rnd(0, vectors - 1));
       end
       e[44*8+:32] = cdw11;
     end else if (kind == K_DELETE_SQ || kind == K_DELETE_CQ) begin
       e[7:0] = (kind == K_DELETE_SQ) ? 8'h00 : 8'h04;
-      e[40*8+:16] = 16'(pick_created(kind == K_DELETE_SQ));
+      e[40*8+:16] = 16'(pick_created(kind == K_DELETE_SQ, fn));
     end else if (kind == K_ABORT) begin
       e[7:0] = 8'h08;
-      e[40*8+:16] = 16'(pick_abort_sqid());
+      e[40*8+:16] = 16'(pick_abort_sqid(fn));
     end else begin
       do e[7:0] = 8'($urandom()); while (e[7:0] inside {8'h00, 8'h01, 8'h04, 8'h05, 8'h08});
     end
@@ -489,6 +546,15 @@ module tb_adm;
   int wait_take[$];  // parked answers without an entry, oldest first
   bit taken[int];
   int parked_live = 0;
+  int parked_live_fn[FUNCTIONS];
+  // A release frees its parked entry only after the edge, so a park decided
+  // at the same edge still counts it
+  time release_time = 0;
+  int release_time_fn;
+  int slot_fn[int];  // function of the entry last given each slot
+  int park_pipe[$];  // parks on their way to the decision, slot and cycle
+  longint park_pipe_cycle[$];
+  int return_fn;
   bit answer_pending;  // firmware answer driven and not yet taken
   int answer_slot;
   bit return_due;
@@ -497,6 +563,10 @@ module tb_adm;
   int take_waits = 0;
   int overtakes = 0;  // other completions out while a parked answer waited
 
+  function automatic int park_limit_of(input int fn);
+    return (fn == 0) ? int'(PARK_LIMIT) : 1;
+  endfunction
+
   function automatic bit held(input int slot);
     foreach (mailbox[i]) if (mailbox[i].slot == slot) return 1'b1;
     foreach (fw_owned[i]) if (fw_owned[i] == slot) return 1'b1;
@@ -504,6 +574,31 @@ module tb_adm;
   endfunction
 
   int answered_slot = -1;  // answer taken in the cycle before, outside a drain
+  bit model_acked[FUNCTIONS];
+  longint done_cycle[int];
+
+  // Parked counts per function, between edges
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int f = 0; f < int'(FUNCTIONS); f++) begin
+        if (int'(fn_parked[f]) != parked_live_fn[f]) begin
+          fail($sformatf("function %0d parked count %0d, expected %0d", f, fn_parked[f], parked_live_fn[f]));
+        end
+      end
+      if (int'(parked_count) != parked_live) fail($sformatf("parked count %0d, expected %0d", parked_count, parked_live));
+    end
+  end
+
+  function automatic void check_cfg(input sx_qcfg_t got, ref sx_qcfg_t expected[$], input string what);
+    int pick = -1;
+    foreach (expected[i]) if (pick < 0 && expected[i].fn == got.fn) pick = i;
+    if (pick < 0) begin
+      fail($sformatf("unexpected %s %p", what, got));
+    end else begin
+      if (got != expected[pick]) fail($sformatf("%s %p, expected %p", what, got, expected[pick]));
+      expected.delete(pick);
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -512,9 +607,10 @@ module tb_adm;
       // HELD-SLOT REPORTS
       // A report comes in the cycle after the change of the held bit.
       if (mailbox_lag != 0) begin
-        if (!held_set_valid || int'(held_set_slot) != mailbox[$].slot) begin
-          fail($sformatf("held set %b slot %0d, expected slot %0d", held_set_valid, held_set_slot,
-                         mailbox[$].slot));
+        if (!held_set_valid || int'(held_set_slot) != mailbox[$].slot ||
+            int'(held_set_fn) != mailbox[$].fn) begin
+          fail($sformatf("held set %b slot %0d fn %0d, expected slot %0d fn %0d", held_set_valid,
+                         held_set_slot, held_set_fn, mailbox[$].slot, mailbox[$].fn));
         end
         hw_count["held set"]++;
       end else if (held_set_valid) begin
@@ -527,14 +623,17 @@ module tb_adm;
                          held_clear_slot, answered_slot));
         end
         hw_count["held clear"]++;
-      end else if (held_clear_valid && !ctl.drain) begin
+      end else if (held_clear_valid && ctl.drain == 0) begin
         fail($sformatf("held clear for slot %0d without an answer", held_clear_slot));
       end
       answered_slot = -1;
 
       // PARK, TAKE AND RETURN CHECKS
+      // A park acts PARK_DELAY cycles after it arrives.
       if (park_return !== return_due) begin
         fail($sformatf("park_return %b, expected %b", park_return, return_due));
+      end else if (park_return && int'(park_fn) != return_fn) begin
+        fail($sformatf("park_return with function %0d, expected %0d", park_fn, return_fn));
       end
       return_due = 1'b0;
 
@@ -543,35 +642,60 @@ module tb_adm;
       end else if (park_take_valid !== 1'b0 && park_take_valid !== 1'b1) begin
         fail("park_take_valid unknown");
       end
-      if (park_take_valid && park_take_ready && wait_take.size() != 0) begin
-        taken[wait_take.pop_front()] = 1'b1;
-        takes++;
-      end else if (park_take_valid) begin
-        take_waits++;
+      // A take goes to the oldest waiting answer of the function it names
+      if (park_take_valid && wait_take.size() != 0) begin
+        int pick;
+        pick = -1;
+        foreach (wait_take[i]) if (pick < 0 && slot_fn[wait_take[i]] == int'(park_fn)) pick = i;
+        if (pick < 0) begin
+          fail($sformatf("take offered for function %0d with no answer of it waiting", park_fn));
+        end else if (park_take_ready) begin
+          taken[wait_take[pick]] = 1'b1;
+          wait_take.delete(pick);
+          takes++;
+        end else begin
+          take_waits++;
+        end
       end
 
       if (mbx_answer_valid && !mbx_answer_ready && parked.exists(int'(mbx_answer.slot))) begin
         fail($sformatf("answer of parked slot %0d not taken at once", mbx_answer.slot));
       end
 
-      if (park_valid && !ctl.clear) begin
+      if (park_valid && ctl.clear != '1) begin
+        park_pipe.push_back(int'(park_slot));
+        park_pipe_cycle.push_back(cycle + longint'(PARK_DELAY));
+      end
+      if (ctl.clear == '1) begin
+        park_pipe.delete();
+        park_pipe_cycle.delete();
+      end
+      while (park_pipe.size() != 0 && park_pipe_cycle[0] == cycle) begin
         int s;
+        int f;
         bit parked_leaving;
-        s = int'(park_slot);
-        parked_leaving = done_valid && done_ready && parked_answered.exists(int'(done.slot));
+        s = park_pipe.pop_front();
+        void'(park_pipe_cycle.pop_front());
+        f = slot_fn.exists(s) ? slot_fn[s] : 0;
+        parked_leaving = done_valid && done_ready && parked_answered.exists(int'(done.slot)) &&
+            slot_fn[int'(done.slot)] == f;
         if (mbx_answer_valid && mbx_answer_ready && int'(mbx_answer.slot) == s) begin
           park_count["answered in the same cycle"]++;
         end else if (!held(s)) begin
           park_count["not held"]++;
         end else if (parked.exists(s)) begin
           park_count["already parked"]++;
-        end else if (parked_live >= int'(PARK_LIMIT) && !parked_leaving) begin
+        end else if (parked_live_fn[f] + ((release_time == $time && release_time_fn == f) ? 1 : 0) >=
+                     park_limit_of(f) && !parked_leaving) begin
           park_count["over the limit"]++;
+          if (f != 0) park_count["vf over the limit"]++;
         end else begin
           park_count["accepted"]++;
           parked[s] = 1'b1;
           parked_live++;
+          parked_live_fn[f]++;
           return_due = 1'b1;
+          return_fn = f;
         end
       end
 
@@ -580,23 +704,10 @@ module tb_adm;
         if (room > int'(Room)) fail("mailbox room returned twice");
       end
 
-      if (sq_cfg_valid) begin
-        if (sq_cfg_expected.size() == 0) fail($sformatf("unexpected sq_cfg %p", sq_cfg));
-        else begin
-          sx_qcfg_t want;
-          want = sq_cfg_expected.pop_front();
-          if (sq_cfg != want) fail($sformatf("sq_cfg %p, expected %p", sq_cfg, want));
-        end
-      end
-
-      if (cq_cfg_valid) begin
-        if (cq_cfg_expected.size() == 0) fail($sformatf("unexpected cq_cfg %p", cq_cfg));
-        else begin
-          sx_qcfg_t want;
-          want = cq_cfg_expected.pop_front();
-          if (cq_cfg != want) fail($sformatf("cq_cfg %p, expected %p", cq_cfg, want));
-        end
-      end
+      // Set-ups keep entry order within a function. Another function's
+      // command may pass a waiting Delete I/O SQ.
+      if (sq_cfg_valid) check_cfg(sq_cfg, sq_cfg_expected, "sq_cfg");
+      if (cq_cfg_valid) check_cfg(cq_cfg, cq_cfg_expected, "cq_cfg");
 
       if (done_valid && done_ready) begin
         int s;
@@ -656,6 +767,7 @@ module tb_adm;
             taken.delete(s);
             parked_answered.delete(s);
             parked_live--;
+            parked_live_fn[slot_fn[s]]--;
           end else if (wait_take.size() != 0) begin
             overtakes++;
           end
@@ -664,6 +776,22 @@ module tb_adm;
           slot_busy.delete(s);
         end
       end
+
+      // A drain acknowledgement of one function collects its mailbox entries
+      for (int f = 0; f < int'(FUNCTIONS); f++) begin
+        if (fw_drain_ack[f] && ctl.drain[f] && !model_acked[f] && !global_drain()) begin
+          model_acked[f] = 1'b1;
+          for (int i = mailbox.size() - 1; i >= 0; i--) begin
+            if (mailbox[i].fn == f) begin
+              mailbox.delete(i);
+              hw_count["collected from the mailbox"]++;
+            end
+          end
+        end
+        if (ctl.clear[f]) model_acked[f] = 1'b0;
+      end
+
+      if (done_valid && done_ready) done_cycle[int'(done.slot)] = cycle;
 
       if (mbx_pop) begin
         mail_t mail;
@@ -678,7 +806,7 @@ module tb_adm;
       if (answer_handshake) begin
         int s;
         s = int'(mbx_answer.slot);
-        if (!ctl.drain && !ctl.clear) answered_slot = s;
+        if (ctl.drain == 0 && ctl.clear == 0) answered_slot = s;
         if (parked.exists(s)) begin
           park_count["answered"]++;
           parked_answered[s] = 1'b1;
@@ -696,12 +824,14 @@ module tb_adm;
         if (lane_error[lane_of_tag(sqe.tag)]) begin
           slot_busy.delete(int'(sqe.slot));
         end else if (lane_entry[lane_of_tag(sqe.tag)].bits[7:0] inside {8'h01, 8'h05}) begin
-          model_create(int'(sqe.slot), lane_entry[lane_of_tag(sqe.tag)].bits);
+          model_create(int'(sqe.slot), lane_entry[lane_of_tag(sqe.tag)].bits,
+                       lane_entry[lane_of_tag(sqe.tag)].fn);
         end else if (lane_entry[lane_of_tag(sqe.tag)].bits[7:0] inside {8'h00, 8'h04, 8'h08}) begin
-          model_hardware(int'(sqe.slot), lane_entry[lane_of_tag(sqe.tag)].bits);
+          model_hardware(int'(sqe.slot), lane_entry[lane_of_tag(sqe.tag)].bits,
+                         lane_entry[lane_of_tag(sqe.tag)].fn);
         end else begin
           mailbox.push_back('{slot: int'(sqe.slot), bits: lane_entry[lane_of_tag(sqe.tag)].bits,
-                              serial: mail_serial++});
+                              serial: mail_serial++, fn: lane_entry[lane_of_tag(sqe.tag)].fn});
           mailbox_lag = 1;
         end
       end
@@ -712,6 +842,7 @@ module tb_adm;
   // They play sx_sqf (fetches of the deleting SQ, marked slots), sx_cmd (the
   // abort request and dispatch hits) and the FTL (abort answers).
   int fetch_busy_left = 0;
+  int marked_min = 0;
   int marked_left = 0;
   int del_active_cycles = 0;
   bit fetch_quiet_seen = 1'b0;
@@ -727,7 +858,10 @@ module tb_adm;
     sx_slot_done_t want;
     want = '{slot: SX_SLOT_W'(s), status: '0, dw0: '0};
     if (delete_pending.size() != 0 && delete_pending[0].slot == s) begin
-      if (!delete_pending[0].marked ||
+      // A drain of its function ends the delete without its slots
+      if (ctl.drain[delete_pending[0].fn]) begin
+        hw_count["delete ended by a drain"]++;
+      end else if (!delete_pending[0].marked ||
           (marked_left != 0 && (delete_pending.size() == 1 || !delete_pending[1].marked))) begin
         fail($sformatf("delete in slot %0d done before its slots", s));
       end
@@ -771,7 +905,7 @@ module tb_adm;
           end
         end
         if (!delete_marked) fail("mark with no unmarked delete of that SQ");
-        marked_left = $urandom_range(0, 300);
+        marked_left = $urandom_range(marked_min, marked_min + 300);
       end
       fetch_quiet_seen = sq_del.active && !del_fetch_busy;
 
@@ -786,8 +920,15 @@ module tb_adm;
       // Abort requests and answers
       // The table's own valid bits, because abort_valid drops for an entry that
       // has found its command.
-      if (u_dut.u_queue.abort_valid_q == '1) foreach (seen_full[a]) seen_full[a] = 1'b1;
-      else foreach (seen_room[a]) seen_room[a] = 1'b1;
+      // The PF owns entries 0 to 3 and VF f entry 3 + f.
+      foreach (seen_full[a]) begin
+        bit full;
+        int f;
+        f = abort_fn_of[a];
+        full = (f == 0) ? &u_dut.u_queue.abort_valid_q[3:0] : u_dut.u_queue.abort_valid_q[3 + f];
+        if (full) seen_full[a] = 1'b1;
+        else seen_room[a] = 1'b1;
+      end
       if (abort_req_valid && abort_req_ready && past_slot.exists(int'(abort_req.slot))) begin
         fail($sformatf("kind-1 request (sqid %0d cid %h) of the Abort in slot %0d, whose SQID %0d is past the queue count",
                        abort_req.sqid, abort_req.cid, abort_req.slot, past_slot[int'(abort_req.slot)]));
@@ -803,7 +944,8 @@ module tb_adm;
             status_count["abort taken"]++;
           end
           if (abort_req.kind != SX_FTL_ABORT_CMD || int'(abort_req.slot) != a ||
-              int'(abort_req.sqid) != abort_sqid_of[a] || abort_req.cid != abort_cid_of[a]) begin
+              int'(abort_req.sqid) != abort_sqid_of[a] || abort_req.cid != abort_cid_of[a] ||
+              int'(abort_req.fn) != abort_fn_of[a]) begin
             fail($sformatf("abort request kind %0d slot %0d sqid %0d cid %h for Abort slot %0d sqid %0d cid %h", abort_req.kind, abort_req.slot, abort_req.sqid, abort_req.cid, a, abort_sqid_of[a], abort_cid_of[a]));
           end
           answer_delay[a] = $urandom_range(answer_delay_min, answer_delay_min + 200);
@@ -827,9 +969,35 @@ module tb_adm;
       if (release_valid && release_ready) begin
         int r;
         r = int'(release_slot);
-        if (!ctl.drain) fail($sformatf("release of slot %0d outside a drain", r));
+        if (!ctl.drain[release_fn]) fail($sformatf("release of slot %0d outside a drain of its function", r));
+        if (slot_fn.exists(r) && int'(release_fn) != slot_fn[r]) begin
+          fail($sformatf("slot %0d released for function %0d, its function is %0d", r, release_fn, slot_fn[r]));
+        end
         if (released.exists(r)) fail($sformatf("slot %0d released twice", r));
         released[r] = 1;
+        foreach (fw_owned[i]) if (fw_owned[i] == r) begin
+          fw_owned.delete(i);
+          break;
+        end
+        // A released parked slot stops counting, answered or not
+        if (parked.exists(r) || parked_answered.exists(r)) begin
+          parked_live--;
+          parked_live_fn[slot_fn[r]]--;
+          release_time = $time;
+          release_time_fn = slot_fn[r];
+          parked.delete(r);
+          if (parked_answered.exists(r)) begin
+            parked_answered.delete(r);
+            done_expected.delete(r);
+            done_want.delete(r);
+            if (taken.exists(r)) fail($sformatf("slot %0d released after its take", r));
+            foreach (wait_take[i]) if (wait_take[i] == r) begin
+              wait_take.delete(i);
+              untaken_released++;
+              break;
+            end
+          end
+        end
       end
     end
   end
@@ -862,11 +1030,11 @@ module tb_adm;
       if ($urandom_range(0, 99) < 3) begin
         foreach (answer_delay[a]) begin
           if (answer_delay[a] > 1) begin
-            for (int e = 0; e < 4; e++) begin
+            for (int e = 0; e < int'(ABORTS); e++) begin
               if (abort_valid[e] && int'(abort_sqid[e]) == abort_sqid_of[a] &&
-                  abort_cid[e] == abort_cid_of[a]) begin
+                  abort_cid[e] == abort_cid_of[a] && int'(abort_fn[e]) == abort_fn_of[a]) begin
                 abort_hit_valid <= 1'b1;
-                abort_hit <= 2'(e);
+                abort_hit <= SX_ABORT_INDEX_W'(e);
                 hit_slot = a;
               end
             end
@@ -901,7 +1069,7 @@ module tb_adm;
   bit [2:0] ready_history = '1;  // bit k: ready k + 1 cycles before
 
   always @(posedge clk) begin
-    if (!rst_n || ctl.clear) begin
+    if (!rst_n || ctl.clear != 0) begin
       create_wait_left = 0;
     end else begin
       if (cq_cfg_valid && cq_cfg.qid != '0) begin
@@ -927,6 +1095,11 @@ module tb_adm;
   int take_stretch_rate = 0;  // per mille, starts a long stretch of take ready low
   int take_low_left = 0;
   bit take_hold = 1'b0;
+  // sx_arb grants a take from the admin CQ credit of the function it names
+  logic park_take_offer;
+  logic [FUNCTIONS-1:0] take_block = '0;  // functions whose admin CQ is full
+
+  assign park_take_ready = park_take_offer && !take_block[park_fn];
   int read_dword = 0;
   bit read_armed = 1'b0;  // the mailbox was not empty in the cycle before
   int head_serial = -1;  // entry checked at the head in the cycle before
@@ -960,7 +1133,7 @@ module tb_adm;
       done_ready <= 1'b0;
       park_valid <= 1'b0;
       park_slot <= '0;
-      park_take_ready <= 1'b0;
+      park_take_offer <= 1'b0;
     end else begin
       done_ready <= $urandom_range(0, 99) < done_ready_rate;
       mbx_pop <= 1'b0;
@@ -968,7 +1141,7 @@ module tb_adm;
         take_low_left = $urandom_range(200, 2000);
       end
       if (take_low_left > 0) take_low_left--;
-      park_take_ready <= !take_hold && take_low_left == 0 && $urandom_range(
+      park_take_offer <= !take_hold && take_low_left == 0 && $urandom_range(
           0, 99
       ) < take_ready_rate;
       park_valid <= 1'b0;
@@ -981,7 +1154,7 @@ module tb_adm;
         park_slot  <= SX_SLOT_W'(park_target());
       end
 
-      if (!ctl.drain && int'(mbx_count) != mailbox.size() - mailbox_lag) begin
+      if (!global_drain() && int'(mbx_count) != mailbox.size() - mailbox_lag) begin
         fail($sformatf("mailbox count %0d, expected %0d", mbx_count, mailbox.size() - mailbox_lag));
       end
 
@@ -989,12 +1162,13 @@ module tb_adm;
       // A dword comes a cycle after its index and belongs to the entry at the
       // head in the cycle it comes, the first cycle of a new head included.
       // It is zero while the mailbox is empty.
-      if (!ctl.drain && mailbox.size() - mailbox_lag == 0) begin
+      if (!global_drain() && mailbox.size() - mailbox_lag == 0) begin
         if (mbx_rd_data !== '0) fail($sformatf("dword %h read from an empty mailbox", mbx_rd_data));
         read_armed = 1'b0;
-      end else if (!ctl.drain) begin
-        if (int'(mbx_slot) != mailbox[0].slot) begin
-          fail($sformatf("mailbox slot %0d, expected %0d", mbx_slot, mailbox[0].slot));
+      end else if (!global_drain()) begin
+        if (int'(mbx_slot) != mailbox[0].slot || int'(mbx_fn) != mailbox[0].fn) begin
+          fail($sformatf("mailbox slot %0d fn %0d, expected %0d fn %0d", mbx_slot, mbx_fn,
+                         mailbox[0].slot, mailbox[0].fn));
         end
         if (mbx_rd_data !== mailbox[0].bits[read_dword*32+:32]) begin
           fail($sformatf(
@@ -1077,8 +1251,25 @@ module tb_adm;
     return K_FETCH_ERROR;
   endfunction
 
+  int fn_pool[$] = '{0};  // functions that entries are drawn from
+  entry_t queued_entries[$];  // directed entries, launched first
+  int launched_slots[$];  // slot of every entry launched, in order
+
+  // The drains of the release 1.0 cases are global: every function at once,
+  // which is a PF FLR with several functions.
+  function automatic bit global_drain();
+    return (FUNCTIONS == 1) ? ctl.drain[0] : ctl.all;
+  endfunction
+
+  task automatic set_global_drain(input bit on);
+    ctl.drain = on ? '1 : '0;
+    ctl.all = on && FUNCTIONS > 1;
+    ctl.run = on ? '0 : '1;
+  endtask
+
   task automatic drive_cycle();
     int candidates[$];
+    int lane_fn;
     @(negedge clk);
     sqe_valid = 1'b0;
     sqe = '0;
@@ -1093,8 +1284,15 @@ module tb_adm;
       if (!lane_busy[l] && to_launch > 0 && room > 0 && $urandom_range(0, 3) == 0) begin
         kind_e kind;
         int tag;
-        kind = pick_kind();
-        lane_entry[l] = gen_entry(kind);
+        if (queued_entries.size() != 0) begin
+          lane_entry[l] = queued_entries.pop_front();
+          kind = lane_entry[l].kind;
+          lane_fn = lane_entry[l].fn;
+        end else begin
+          kind = pick_kind();
+          lane_fn = fn_pool[$urandom_range(0, fn_pool.size() - 1)];
+          lane_entry[l] = gen_entry(kind, lane_fn);
+        end
         kind_count[kind]++;
         do
         tag = $urandom_range(0, CFG.fetch_tags - 1);
@@ -1102,6 +1300,8 @@ module tb_adm;
         lane_tag[l] = tag;
         do lane_slot[l] = $urandom_range(0, CFG.slots - 1); while (slot_busy.exists(lane_slot[l]));
         slot_busy[lane_slot[l]] = 1;
+        slot_fn[lane_slot[l]] = lane_fn;
+        launched_slots.push_back(lane_slot[l]);
         lane_beat[l] = 0;
         lane_busy[l] = 1'b1;
         lane_error[l] = 1'b0;
@@ -1123,6 +1323,7 @@ module tb_adm;
       sqe_valid = 1'b1;
       sqe.data = lane_entry[l].bits[b*BeatBits+:BeatBits];
       sqe.sqid = '0;
+      sqe.fn = SX_FN_W'(lane_entry[l].fn);
       sqe.tag = SX_TAG_W'(lane_tag[l]);
       sqe.slot = SX_SLOT_W'(lane_slot[l]);
       sqe.beat = SX_SQE_BEAT_W'(b);
@@ -1299,7 +1500,9 @@ module tb_adm;
 
     fetch_to_firmware(slot);
     same = park_count["answered in the same cycle"];
+    // A park acts PARK_DELAY cycles after it arrives
     directed_park = slot;
+    if (PARK_DELAY != 0) drive_cycle();
     directed_answer = slot;
     settle();
     if (park_count["answered in the same cycle"] - same != 1) begin
@@ -1333,17 +1536,13 @@ module tb_adm;
     end
     foreach (mailbox[i]) expect_release[mailbox[i].slot] = 1;
     foreach (fw_owned[i]) expect_release[fw_owned[i]] = 1;
-    foreach (wait_take[i]) begin
-      expect_release[wait_take[i]] = 1;
-      if (!taken.exists(wait_take[i])) untaken_released++;
-    end
+    foreach (wait_take[i]) expect_release[wait_take[i]] = 1;
     hw_count["released expected"] += expect_release.size();
-    ctl.run = 1'b0;
-    ctl.drain = 1'b1;
+    set_global_drain(1'b1);
     cycles($urandom_range(1, 10));
-    fw_drain_ack = 1'b1;
+    fw_drain_ack = 1;
     drive_cycle();
-    fw_drain_ack = 1'b0;
+    fw_drain_ack = '0;
     waited = 0;
     while ((!idle || done_valid) && waited < 4000) begin
       drive_cycle();
@@ -1375,10 +1574,12 @@ module tb_adm;
     taken.delete();
     released.delete();
     parked_live = 0;
+    for (int f = 0; f < int'(FUNCTIONS); f++) parked_live_fn[f] = 0;
     room = Room;
-    ctl.drain = 1'b0;
+    ctl.drain = '0;
+    ctl.all = 1'b0;
     clear_queues();
-    ctl.run = 1'b1;
+    ctl.run = '1;
     only_kind = K_COUNT;
   endtask
 
@@ -1417,8 +1618,7 @@ module tb_adm;
       waited++;
     end
     if (answer_delay.size() == 0) fail("kind-1 request never taken");
-    ctl.run = 1'b0;
-    ctl.drain = 1'b1;
+    set_global_drain(1'b1);
     cycles(10);
     if (idle) fail("idle_o high in a drain with a kind-1 request unanswered");
     waited = 0;
@@ -1432,9 +1632,10 @@ module tb_adm;
     hw_count["abort answered in a drain"]++;
     answer_delay_min = 1;
     abort_past_rate = 10;
-    ctl.drain = 1'b0;
+    ctl.drain = '0;
+    ctl.all = 1'b0;
     clear_queues();
-    ctl.run = 1'b1;
+    ctl.run = '1;
     only_kind = K_COUNT;
   endtask
 
@@ -1479,9 +1680,9 @@ module tb_adm;
   endtask
 
   task automatic clear_queues();
-    ctl.clear = 1'b1;
+    ctl.clear = '1;
     drive_cycle();
-    ctl.clear = 1'b0;
+    ctl.clear = '0;
     for (int q = 0; q < int'(QUEUES); q++) begin
       sq_created[q] = 1'b0;
       cq_created[q] = 1'b0;
@@ -1504,17 +1705,360 @@ module tb_adm;
     only_kind = K_COUNT;
   endtask
 
+  // FUNCTIONS
+  // The queues and vectors are split over five functions, so local numbers,
+  // counts and limits differ between them. VFs 5 to 7 own nothing.
+  task automatic function_ranges();
+    int sq_first[5] = '{1, 41, 49, 53, 55};
+    int sq_counts[5] = '{40, 8, 4, 2, 10};
+    int vec_first[5] = '{0, 40, 48, 52, 54};
+    for (int f = 0; f < int'(FUNCTIONS); f++) fw_cfg.fn[f] = '0;
+    for (int f = 0; f < 5; f++) begin
+      fw_cfg.fn[f].sq_base = SX_QID_W'(sq_first[f]);
+      fw_cfg.fn[f].sq_count = SX_QCNT_W'(sq_counts[f]);
+      fw_cfg.fn[f].vec_base = SX_VEC_W'(vec_first[f]);
+      fw_cfg.fn[f].vec_count = SX_VCNT_W'(sq_counts[f]);
+    end
+  endtask
+
+  function automatic entry_t make_entry(input logic [7:0] opcode, input int fn, input int qid,
+                                        input int cdw11_high);
+    entry_t entry;
+    logic [511:0] e;
+    for (int i = 0; i < 16; i++) e[i*32+:32] = $urandom();
+    e[7:0] = opcode;
+    e[24*8+:64] = {12'h0, 20'($urandom()), 20'($urandom()), 12'h000};
+    e[40*8+:16] = 16'(qid);
+    e[42*8+:16] = 16'(15);
+    e[44*8+:32] = {16'(cdw11_high), 13'h0, 2'b00, 1'b1};
+    entry.bits = e;
+    entry.error_beats = '0;
+    entry.fn = fn;
+    entry.kind = (opcode == 8'h05) ? K_CREATE_CQ : (opcode == 8'h01) ? K_CREATE_SQ :
+        (opcode == 8'h00) ? K_DELETE_SQ : (opcode == 8'h04) ? K_DELETE_CQ :
+        (opcode == 8'h08) ? K_ABORT : K_MAILBOX;
+    return entry;
+  endfunction
+
+  // One at a time, so the entries complete in the order they were queued
+  task automatic run_queued();
+    while (queued_entries.size() != 0) begin
+      run_entries(1);
+      cycles(2);
+    end
+  endtask
+
+  // A per-function clear: the function's created queues are gone.
+  task automatic clear_function(input int f);
+    ctl.drain[f] = 1'b0;
+    ctl.clear[f] = 1'b1;
+    drive_cycle();
+    ctl.clear[f] = 1'b0;
+    ctl.run[f] = 1'b1;
+    for (int q = 1; q <= qcount(f); q++) begin
+      sq_created[glob(f, q)] = 1'b0;
+      cq_created[glob(f, q)] = 1'b0;
+    end
+  endtask
+
+  // Random entries of five functions at once: local numbers, past-count
+  // refusals, Abort and park limits and takes are all per function.
+  task automatic functions_random();
+    fn_pool = '{0, 1, 2, 3, 4};
+    for (int round = 0; round < 8; round++) begin
+      pop_rate = (round % 3 == 0) ? 5 : 40;
+      done_ready_rate = (round % 4 == 1) ? 10 : 80;
+      beat_rate = (round % 2 == 0) ? 100 : 60;
+      take_ready_rate = (round % 5 == 2) ? 2 : 50;
+      park_rate = (round % 3 == 2) ? 40 : 10;
+      answer_rate = (round % 3 == 2) ? 8 : 30;
+      take_block = (round % 2 == 1) ? FUNCTIONS'(1 << (1 + round % 4)) : '0;
+      run_entries(120);
+      take_block = '0;
+      settle();
+      clear_queues();
+    end
+    fn_pool = '{0};
+  endtask
+
+  // Two Aborts of a VF while the FTL answers slowly: the second meets the
+  // limit of one, and four of the PF still find room.
+  task automatic function_abort_limits();
+    int limit_before;
+    int taken_before;
+    directed_rates();
+    only_kind = K_ABORT;
+    abort_past_rate = 0;
+    answer_delay_min = 1500;
+    limit_before = status_count["abort limit"];
+    taken_before = status_count["abort taken"];
+    fn_pool = '{3};
+    run_entries(2);
+    cycles(30);
+    fn_pool = '{0};
+    run_entries(4);
+    cycles(30);
+    if (status_count["abort limit"] - limit_before != 1 || status_count["abort taken"] - taken_before != 5) begin
+      fail($sformatf("VF and PF Aborts: %0d refused and %0d taken, expected 1 and 5",
+                     status_count["abort limit"] - limit_before, status_count["abort taken"] - taken_before));
+    end
+    answer_delay_min = 1;
+    settle();
+    abort_past_rate = 10;
+    only_kind = K_COUNT;
+    hw_count["function abort limits"]++;
+  endtask
+
+  // Parks of one VF stop at one while the PF parks four. A VF whose admin CQ
+  // is full keeps its parked answer, and the PF's answers are taken past it.
+  task automatic function_park_limits();
+    int vf_slots[$];
+    int pf_slots[$];
+    int slot;
+    int over_before;
+    int accepted_before;
+    int waited;
+    directed_rates();
+    take_hold = 1'b0;
+    take_block = FUNCTIONS'(1 << 2);
+    fn_pool = '{2};
+    for (int i = 0; i < 2; i++) begin
+      fetch_to_firmware(slot);
+      vf_slots.push_back(slot);
+    end
+    fn_pool = '{0};
+    for (int i = 0; i < 4; i++) begin
+      fetch_to_firmware(slot);
+      pf_slots.push_back(slot);
+    end
+    over_before = park_count["vf over the limit"];
+    accepted_before = park_count["accepted"];
+    foreach (vf_slots[i]) begin
+      directed_park = vf_slots[i];
+      cycles(3);
+    end
+    foreach (pf_slots[i]) begin
+      directed_park = pf_slots[i];
+      cycles(3);
+    end
+    if (park_count["vf over the limit"] - over_before != 1 || park_count["accepted"] - accepted_before != 5) begin
+      fail($sformatf("VF and PF parks: %0d over the VF limit and %0d accepted, expected 1 and 5",
+                     park_count["vf over the limit"] - over_before, park_count["accepted"] - accepted_before));
+    end
+    // The VF's parked answer first, then the PF's
+    answer_slot_now(vf_slots[0]);
+    foreach (pf_slots[i]) answer_slot_now(pf_slots[i]);
+    waited = 0;
+    while (waited < 300 && (done_expected.exists(pf_slots[0]) || done_expected.exists(pf_slots[3]))) begin
+      drive_cycle();
+      waited++;
+    end
+    foreach (pf_slots[i]) begin
+      if (done_expected.exists(pf_slots[i])) fail("PF parked answer held behind a VF without admin CQ room");
+    end
+    if (!done_expected.exists(vf_slots[0])) fail("VF parked answer completed without a take");
+    take_block = '0;
+    answer_slot_now(vf_slots[1]);
+    settle();
+
+    // The same with the PF's admin CQ full and its answer first
+    take_block = FUNCTIONS'(1);
+    fn_pool = '{0};
+    fetch_to_firmware(slot);
+    pf_slots[0] = slot;
+    fn_pool = '{2};
+    fetch_to_firmware(slot);
+    vf_slots[0] = slot;
+    fn_pool = '{0};
+    directed_park = pf_slots[0];
+    cycles(3);
+    directed_park = vf_slots[0];
+    cycles(3);
+    answer_slot_now(pf_slots[0]);
+    answer_slot_now(vf_slots[0]);
+    waited = 0;
+    while (waited < 300 && done_expected.exists(vf_slots[0])) begin
+      drive_cycle();
+      waited++;
+    end
+    if (done_expected.exists(vf_slots[0])) fail("VF parked answer held behind a PF without admin CQ room");
+    if (!done_expected.exists(pf_slots[0])) fail("PF parked answer completed without a take");
+    take_block = '0;
+    settle();
+    hw_count["take past a full function"]++;
+  endtask
+
+  // Firmware holds slots of VF 1 and VF 4 in every way when VF 1 drains. Its
+  // acknowledgement gives back exactly the slots of VF 1, collects its
+  // mailbox entries with their room, and VF 4 goes on.
+  task automatic function_release();
+    int expect_release[int];
+    int keep[int];
+    int owned1[$];
+    int owned4[$];
+    int waited;
+    directed_rates();
+    take_block = '1;
+    fn_pool = '{1, 4};
+    run_entries(10);
+    waited = 0;
+    while (mailbox.size() != 0 && waited < 400) begin
+      drive_cycle();
+      waited++;
+    end
+    foreach (fw_owned[i]) begin
+      if (slot_fn[fw_owned[i]] == 1) owned1.push_back(fw_owned[i]);
+      else owned4.push_back(fw_owned[i]);
+    end
+    if (owned1.size() < 2 || owned4.size() < 1) begin
+      fn_pool = '{1};
+      queued_entries.push_back(make_entry(8'hC0, 1, 0, 0));
+      queued_entries.push_back(make_entry(8'hC0, 1, 0, 0));
+      run_queued();
+      fn_pool = '{4};
+      queued_entries.push_back(make_entry(8'hC0, 4, 0, 0));
+      run_queued();
+      cycles(100);
+      owned1.delete();
+      owned4.delete();
+      foreach (fw_owned[i]) begin
+        if (slot_fn[fw_owned[i]] == 1) owned1.push_back(fw_owned[i]);
+        else owned4.push_back(fw_owned[i]);
+      end
+    end
+    // VF 1: one parked and answered, VF 4: one parked
+    directed_park = owned1[0];
+    cycles(3);
+    directed_park = owned4[0];
+    cycles(3);
+    answer_slot_now(owned1[0]);
+    // One entry of each function left in the mailbox
+    pop_rate = 0;
+    queued_entries.push_back(make_entry(8'hC1, 1, 0, 0));
+    queued_entries.push_back(make_entry(8'hC1, 4, 0, 0));
+    run_queued();
+    cycles(5);
+    foreach (mailbox[i]) begin
+      if (mailbox[i].fn == 1) expect_release[mailbox[i].slot] = 1;
+      else keep[mailbox[i].slot] = 1;
+    end
+    foreach (fw_owned[i]) begin
+      if (slot_fn[fw_owned[i]] == 1) expect_release[fw_owned[i]] = 1;
+      else keep[fw_owned[i]] = 1;
+    end
+    foreach (wait_take[i]) expect_release[wait_take[i]] = 1;
+    if (expect_release.size() < 3 || keep.size() < 2) fail("function release set-up incomplete");
+
+    ctl.run[1] = 1'b0;
+    ctl.drain[1] = 1'b1;
+    cycles($urandom_range(1, 10));
+    fw_drain_ack[1] = 1'b1;
+    drive_cycle();
+    fw_drain_ack = '0;
+    waited = 0;
+    while (waited < 2000 && released.size() != expect_release.size()) begin
+      drive_cycle();
+      waited++;
+    end
+    cycles(300);
+    foreach (expect_release[r]) if (!released.exists(r)) fail($sformatf("VF 1 slot %0d not released", r));
+    foreach (released[r]) begin
+      if (!expect_release.exists(r)) fail($sformatf("slot %0d of VF 4 released in the drain of VF 1", r));
+      slot_busy.delete(r);
+    end
+    if (mailbox.size() != 1 || mailbox[0].fn != 4) fail("VF 4 entry not left alone in the mailbox");
+    if (int'(fn_parked[1]) != 0 || int'(fn_parked[4]) != 1) fail("parked counts wrong after the release of VF 1");
+    hw_count["released for one function"] += released.size();
+    released.delete();
+    clear_function(1);
+    take_block = '0;
+    pop_rate = 100;
+    answer_rate = 30;
+    settle();
+    if (room != int'(Room)) fail("mailbox room of collected entries not returned");
+    hw_count["function release"]++;
+  endtask
+
+  // A Delete I/O SQ of VF 2 waits long for its slots. A Create I/O CQ and an
+  // Abort of VF 4 complete meanwhile, while VF 2's own Delete I/O CQ waits
+  // for the delete. A second delete ends early in a drain of VF 2.
+  task automatic delete_pass();
+    int slots[$];
+    int waited;
+    directed_rates();
+    queued_entries.push_back(make_entry(8'h05, 2, 1, 0));
+    queued_entries.push_back(make_entry(8'h01, 2, 1, 1));
+    queued_entries.push_back(make_entry(8'h05, 4, 1, 0));
+    run_queued();
+    settle();
+    marked_min = 400;
+    launched_slots.delete();
+    queued_entries.push_back(make_entry(8'h00, 2, 1, 0));
+    queued_entries.push_back(make_entry(8'h05, 4, 2, 1));
+    queued_entries.push_back(make_entry(8'h08, 4, 0, 32'h1234));
+    queued_entries.push_back(make_entry(8'h04, 2, 1, 0));
+    run_queued();
+    settle();
+    slots = launched_slots;
+    if (slots.size() != 4) fail("delete pass entries not launched");
+    else if (!(done_cycle[slots[1]] < done_cycle[slots[0]] && done_cycle[slots[2]] < done_cycle[slots[0]])) begin
+      fail($sformatf("VF 4 commands done at %0d and %0d, not before the VF 2 delete at %0d",
+                     done_cycle[slots[1]], done_cycle[slots[2]], done_cycle[slots[0]]));
+    end else if (done_cycle[slots[3]] < done_cycle[slots[0]]) begin
+      fail("VF 2 Delete I/O CQ passed its own function's delete");
+    end else begin
+      hw_count["passed a delete"]++;
+    end
+
+    // A delete of VF 2 cut short by its drain ends without its slots
+    queued_entries.push_back(make_entry(8'h05, 2, 2, 1));
+    queued_entries.push_back(make_entry(8'h01, 2, 2, 2));
+    run_queued();
+    settle();
+    marked_min = 2000;
+    queued_entries.push_back(make_entry(8'h00, 2, 2, 0));
+    run_queued();
+    waited = 0;
+    while (!mark && waited < 500) begin
+      drive_cycle();
+      waited++;
+    end
+    cycles(20);
+    if (!sq_del.active) fail("VF 2 delete not waiting for its slots");
+    ctl.run[2] = 1'b0;
+    ctl.drain[2] = 1'b1;
+    waited = 0;
+    while (sq_del.active && waited < 50) begin
+      drive_cycle();
+      waited++;
+    end
+    if (sq_del.active) fail("VF 2 delete still waiting in the drain of VF 2");
+    settle();
+    clear_function(2);
+    marked_min = 0;
+    hw_count["delete cut by a drain"]++;
+  endtask
+
   // SEQUENCE
   initial begin
     rst_n = 1'b0;
     ctl = '0;
+    fw_cfg = '0;
     sqe_valid = 1'b0;
     sqe = '0;
     repeat (4) @(negedge clk);
     rst_n   = 1'b1;
-    ctl.run = 1'b1;
+    ctl.run = '1;
+    for (int f = 0; f < int'(FUNCTIONS); f++) begin
+      fw_cfg.fn[f] = '0;
+      parked_live_fn[f] = 0;
+    end
+    // The PF owns every queue and vector, as firmware may set it
+    fw_cfg.fn[0].sq_base = SX_QID_W'(1);
+    fw_cfg.fn[0].sq_count = SX_QCNT_W'(CFG.io_queues);
+    fw_cfg.fn[0].vec_count = SX_VCNT_W'(CFG.msix_vectors);
 
-    fw_drain_ack = 1'b0;
+    fw_drain_ack = '0;
     parked_answer_hang();
     park_limit();
     clear_queues();
@@ -1527,6 +2071,30 @@ module tb_adm;
 
     // A round ends in a clear, and a round is shorter on the boot build so
     // that free queue numbers remain for the later checks.
+    // Functions, on the client build
+    if (FUNCTIONS > 1) begin
+      function_ranges();
+      clear_queues();
+      functions_random();
+      function_abort_limits();
+      function_park_limits();
+      function_release();
+      delete_pass();
+      only_kind = K_COUNT;
+      fn_pool = '{0};
+      clear_queues();
+      for (int f = 0; f < int'(FUNCTIONS); f++) fw_cfg.fn[f] = '0;
+      fw_cfg.fn[0].sq_base = SX_QID_W'(1);
+      fw_cfg.fn[0].sq_count = SX_QCNT_W'(CFG.io_queues);
+      fw_cfg.fn[0].vec_count = SX_VCNT_W'(CFG.msix_vectors);
+      foreach (hw_count[label]) $display("%-28s %0d", label, hw_count[label]);
+      if (hw_count["function abort limits"] != 1 || hw_count["take past a full function"] != 1 ||
+          hw_count["function release"] != 1 || hw_count["passed a delete"] != 1 ||
+          hw_count["delete cut by a drain"] != 1 || hw_count["delete ended by a drain"] < 1 ||
+          hw_count["collected from the mailbox"] < 1 || park_count["vf over the limit"] < 1)
+        fail("a function case did not run to its end");
+    end
+
     for (int round = 0; round < 2400 / RoundEntries; round++) begin
       pop_rate = (round % 3 == 0) ? 5 : 40;
       done_ready_rate = (round % 4 == 1) ? 10 : 80;
@@ -1568,7 +2136,8 @@ module tb_adm;
              take_waits, overtakes);
     if (overtakes < 50) fail($sformatf("only %0d completions passed a waiting take", overtakes));
     foreach (park_count[label]) begin
-      if (label != "answered in the same cycle" && park_count[label] < 50) begin
+      if (label != "answered in the same cycle" && label != "vf over the limit" &&
+          park_count[label] < 50) begin
         fail($sformatf("park outcome %s seen only %0d times", label, park_count[label]));
       end
     end

@@ -5,7 +5,8 @@ module tb_ctl;
   localparam sx_cfg_t CFG = SX_CFG;
   localparam int UNITS = 10;
   localparam int FETCH_UNIT = 2;
-  localparam int PARK_W = 3;
+  localparam int PARK_W = SX_PARK_W;
+  localparam int FUNCTIONS = CFG.functions;
   localparam int SLOTS = CFG.slots;
   localparam int ROUNDS = 60;
   localparam int WATCHDOG_CYCLES = 400000;
@@ -16,6 +17,8 @@ module tb_ctl;
   always #5 clk = ~clk;
 
   // DUT PORTS
+  // The release 1.0 scenarios drive the PF through the names below, and the
+  // function scenarios the VFs through the arrays.
   sx_cc_t                 cc;
   sx_pcie_t               pcie;
   logic                   enable_ack;
@@ -30,6 +33,35 @@ module tb_ctl;
   logic                   flr_done;
   logic                   flush_request;
 
+  sx_cc_t   [FUNCTIONS-1:0]              cc_fn;
+  logic     [FUNCTIONS-1:0]              enable_ack_fn;
+  logic     [FUNCTIONS-1:0]              flush_ack_fn;
+  logic     [FUNCTIONS-1:0]              fatal_fn;
+  logic     [FUNCTIONS-1:0][SX_SLOT_W:0] fn_held;
+  logic     [FUNCTIONS-1:0][ PARK_W-1:0] fn_parked;
+  logic     [FUNCTIONS-1:0]              fn_active;
+  sx_csts_t [FUNCTIONS-1:0]              csts_fn;
+  logic     [FUNCTIONS-1:0]              flr_done_fn;
+  logic     [FUNCTIONS-1:0]              flush_request_fn;
+  sx_cc_t   [FUNCTIONS-1:0]              vf_cc;
+  logic     [FUNCTIONS-1:0]              vf_enable_ack;
+  logic     [FUNCTIONS-1:0]              vf_flush_ack;
+  logic     [FUNCTIONS-1:0]              vf_fatal;
+
+  always_comb begin
+    cc_fn = vf_cc;
+    enable_ack_fn = vf_enable_ack;
+    flush_ack_fn = vf_flush_ack;
+    fatal_fn = vf_fatal;
+    cc_fn[0] = cc;
+    enable_ack_fn[0] = enable_ack;
+    flush_ack_fn[0] = flush_ack;
+    fatal_fn[0] = fatal;
+    csts = csts_fn[0];
+    flr_done = flr_done_fn[0];
+    flush_request = flush_request_fn[0];
+  end
+
   sx_ctl #(
       .CFG      (CFG),
       .IDLE_UNITS(UNITS),
@@ -38,19 +70,23 @@ module tb_ctl;
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cc_i           (cc),
+      .cc_i           (cc_fn),
       .pcie_i         (pcie),
-      .fw_enable_ack_i(enable_ack),
-      .fw_flush_ack_i (flush_ack),
-      .fatal_i        (fatal),
+      .fw_enable_ack_i(enable_ack_fn),
+      .fw_flush_ack_i (flush_ack_fn),
+      .cfs_i          (fatal_fn),
+      .fatal_i        (fatal_fn),
       .unit_idle_i    (unit_idle),
       .fetch_quiet_i  (fetch_quiet),
       .free_slots_i   (free_slots),
       .parked_slots_i (parked_slots),
+      .fn_held_i      (fn_held),
+      .fn_parked_i    (fn_parked),
+      .fn_active_i    (fn_active),
       .ctl_o          (ctl),
-      .csts_o         (csts),
-      .flr_done_o     (flr_done),
-      .fw_flush_request_o(flush_request)
+      .csts_o         (csts_fn),
+      .flr_done_o     (flr_done_fn),
+      .fw_flush_request_o(flush_request_fn)
   );
 
   // UNIT MODEL
@@ -70,12 +106,33 @@ module tb_ctl;
     return sum;
   endfunction
 
+  // The VFs have counts of their own. Their work keeps unit 0 busy, so a
+  // global drain waits for it.
+  int vf_work[FUNCTIONS];
+  int vf_slots[FUNCTIONS];
+  int vf_parked[FUNCTIONS];
+  bit vf_finish[FUNCTIONS];
+
+  function automatic bit vfs_idle();
+    for (int f = 1; f < FUNCTIONS; f++) if (vf_work[f] != 0 || vf_slots[f] != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
   always_comb begin
     for (int u = 0; u < UNITS; u++) unit_idle[u] = work[u] == 0;
+    unit_idle[0] = work[0] == 0 && vfs_idle();
     unit_idle[FETCH_UNIT] = work[FETCH_UNIT] == 0 && slots_out == 0;
     fetch_quiet = work[FETCH_UNIT] == 0;
     free_slots = (SX_SLOT_W + 1)'(SLOTS - slots_out);
     parked_slots = PARK_W'(parked);
+    fn_held[0] = (SX_SLOT_W + 1)'(slots_out);
+    fn_parked[0] = PARK_W'(parked);
+    fn_active[0] = total_work() != 0;
+    for (int f = 1; f < FUNCTIONS; f++) begin
+      fn_held[f] = (SX_SLOT_W + 1)'(vf_slots[f]);
+      fn_parked[f] = PARK_W'(vf_parked[f]);
+      fn_active[f] = vf_work[f] != 0;
+    end
   end
 
   // Each cycle one item may move, one may finish and one slot may come back.
@@ -98,47 +155,85 @@ module tb_ctl;
         end
       end
       if (return_slots && slots_out > parked && $urandom_range(3) == 0) slots_out <= slots_out - 1;
+      for (int f = 1; f < FUNCTIONS; f++) begin
+        if (vf_finish[f] && vf_work[f] != 0 && $urandom_range(2) == 0) vf_work[f] <= vf_work[f] - 1;
+        if (vf_finish[f] && vf_slots[f] > vf_parked[f] && $urandom_range(2) == 0)
+          vf_slots[f] <= vf_slots[f] - 1;
+      end
     end
   end
 
   // CHECKS EVERY CYCLE
+  // The outputs seen at an edge were decided at the edge before from the
+  // inputs of the cycle before that, which the _q copies hold.
   sx_ctl_t ctl_q;
   sx_ctl_t ctl_qq;
   logic all_idle_q;
-  logic ready_q;
-  logic [1:0] shst_q;
-  logic flr_req_q;
+  logic [FUNCTIONS-1:0] fn_idle_q;
+  logic [FUNCTIONS-1:0] ready_q;
+  logic [FUNCTIONS-1:0][1:0] shst_q;
+  logic [FUNCTIONS-1:0] flr_req_q;
+  logic [FUNCTIONS-1:0] fatal_hold_q;  // a fatal drain waits for CC.EN to clear
+  bit [FUNCTIONS-1:0] fatal_drain;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctl_q <= '0;
       ctl_qq <= '0;
       all_idle_q <= 1'b1;
-      ready_q <= 1'b0;
+      fn_idle_q <= '1;
+      ready_q <= '0;
       shst_q <= '0;
-      flr_req_q <= 1'b0;
+      flr_req_q <= '0;
+      fatal_hold_q <= '0;
+      fatal_drain = '0;
     end else begin
       ctl_q <= ctl;
       ctl_qq <= ctl_q;
       all_idle_q <= &unit_idle;
-      ready_q <= csts.rdy;
-      shst_q <= csts.shst;
+      for (int f = 0; f < FUNCTIONS; f++) begin
+        fn_idle_q[f] <= fn_held[f] == '0 && !fn_active[f];
+        if (fatal_fn[f] && (ctl.drain[f] || ctl.run[f])) fatal_drain[f] = 1'b1;
+        fatal_hold_q[f] <= fatal_drain[f] && cc_fn[f].en && !pcie.flr_req[f] && !pcie.flr_req[0];
+      end
+      ready_q <= {FUNCTIONS{1'b0}};
+      for (int f = 0; f < FUNCTIONS; f++) begin
+        ready_q[f] <= csts_fn[f].rdy;
+        shst_q[f] <= csts_fn[f].shst;
+      end
       flr_req_q <= pcie.flr_req;
 
-      if (ctl.run && ctl.drain) fail("run and drain together");
-      if (ctl.fetch && !ctl.run) fail("fetch without run");
-      if (ctl.clear && !all_idle_q) fail("clear while a unit was busy");
-      if (ctl.clear && !ctl_q.drain) fail("clear without a drain");
-      if (ctl_q.drain && ctl_qq.drain && all_idle_q && !ctl.clear) fail("drain outlived idle by a cycle");
-      if (ctl.flr && !ctl.clear) fail("flr without clear");
-      if (ready_q && !csts.rdy && !ctl.clear) fail("RDY fell without clear");
-      if (!ready_q && csts.rdy && !ctl_q.start) fail("RDY rose without start");
-      if (shst_q != SX_SHST_COMPLETE && csts.shst == SX_SHST_COMPLETE && csts.rdy && ctl.run)
-        fail("SHST complete while run is high");
-      if (flr_done && !pcie.flr_req && !flr_req_q) fail("FLR done without a request");
-      if (flr_done && csts.rdy) fail("FLR done with RDY set");
-      if (flush_request && (csts.shst != SX_SHST_OCCURRING || ctl.drain))
-        fail("flush request outside a normal shutdown");
+      if (!$onehot0(ctl.start)) fail($sformatf("start bits %b in one cycle", ctl.start));
+      if (ctl.clear != '0 && !ctl_q.all && FUNCTIONS == 1 && !all_idle_q) fail("clear while a unit was busy");
+      if (ctl.clear != '0 && ctl_q.all && !all_idle_q) fail("global clear while a unit was busy");
+      if (ctl_q.all && ctl.clear != '0 && (ctl.clear != '1 || ctl.flr != '1))
+        fail($sformatf("global drain ended with clear %b flr %b", ctl.clear, ctl.flr));
+      if (FUNCTIONS > 1 && ctl_q.all && ctl_qq.all && all_idle_q && ctl.clear != '1)
+        fail("global drain outlived idle by a cycle");
+      if (ctl.all && ctl_q.all && ctl.drain != '1 && flr_done_fn[FUNCTIONS-1:1] == '0)
+        fail($sformatf("global drain with drain bits %b", ctl.drain));
+      for (int f = 0; f < FUNCTIONS; f++) begin
+        bit idle;
+        idle = (FUNCTIONS == 1) ? all_idle_q : fn_idle_q[f];
+        if (ctl.run[f] && ctl.drain[f]) fail($sformatf("function %0d: run and drain together", f));
+        if (ctl.fetch[f] && !ctl.run[f]) fail($sformatf("function %0d: fetch without run", f));
+        if (ctl.clear[f] && !ctl_q.all && !idle) fail($sformatf("function %0d: clear while busy", f));
+        if (ctl.clear[f] && !ctl_q.drain[f] && !ctl_q.all) fail($sformatf("function %0d: clear without a drain", f));
+        if (ctl_q.drain[f] && ctl_qq.drain[f] && (FUNCTIONS == 1 || !ctl_q.all) && idle &&
+            !fatal_hold_q[f] && !ctl.clear[f])
+          fail($sformatf("function %0d: drain outlived idle by a cycle", f));
+        if (ctl.flr[f] && !ctl.clear[f]) fail($sformatf("function %0d: flr without clear", f));
+        if (ready_q[f] && !csts_fn[f].rdy && !ctl.clear[f]) fail($sformatf("function %0d: RDY fell without clear", f));
+        if (!ready_q[f] && csts_fn[f].rdy && !ctl_q.start[f]) fail($sformatf("function %0d: RDY rose without start", f));
+        if (shst_q[f] != SX_SHST_COMPLETE && csts_fn[f].shst == SX_SHST_COMPLETE && csts_fn[f].rdy && ctl.run[f])
+          fail($sformatf("function %0d: SHST complete while run is high", f));
+        if (flr_done_fn[f] && !pcie.flr_req[f] && !flr_req_q[f]) fail($sformatf("function %0d: FLR done without a request", f));
+        if (flr_done_fn[f] && csts_fn[f].rdy) fail($sformatf("function %0d: FLR done with RDY set", f));
+        if (flush_request_fn[f] && (csts_fn[f].shst != SX_SHST_OCCURRING || ctl.drain[f]))
+          fail($sformatf("function %0d: flush request outside a normal shutdown", f));
+        if (csts_fn[f].cfs !== fatal_fn[f]) fail($sformatf("function %0d: CFS does not follow fatal", f));
+        if (ctl.clear[f]) fatal_drain[f] = 1'b0;
+      end
     end
   end
 
@@ -708,10 +803,247 @@ module tb_ctl;
     step(3);
   endtask
 
+  // FUNCTION SCENARIOS
+  // VF f has its own CC, acknowledgements and counts. The expected outcome
+  // of each step follows from the function rules alone.
+  task automatic vf_enable_together(input int first, input int count);
+    int started[$];
+    for (int f = first; f < first + count; f++) vf_cc[f].en = 1'b1;
+    step($urandom_range(1, 5));
+    for (int f = first; f < first + count; f++) vf_enable_ack[f] = 1'b1;
+    step();
+    for (int f = first; f < first + count; f++) vf_enable_ack[f] = 1'b0;
+    // One start per cycle, lowest function first, and RDY the cycle after it
+    for (int c = 0; c < count + 2; c++) begin
+      for (int f = first; f < first + count; f++) begin
+        if (ctl.start[f]) begin
+          started.push_back(f);
+          if (csts_fn[f].rdy) fail($sformatf("VF %0d: RDY together with start", f));
+        end
+      end
+      step();
+    end
+    if (started.size() != count) fail($sformatf("%0d starts for %0d acknowledgements", started.size(), count));
+    foreach (started[i]) if (started[i] != first + i) fail($sformatf("start %0d went to VF %0d", i, started[i]));
+    for (int f = first; f < first + count; f++) begin
+      if (!csts_fn[f].rdy || !ctl.run[f] || !ctl.fetch[f]) fail($sformatf("VF %0d not ready after its start", f));
+    end
+  endtask
+
+  // Two VFs cleared together drain at once and each ends when its own
+  // counts settle, while the PF keeps running.
+  task automatic vf_two_drains();
+    int clear_seen[FUNCTIONS];
+    int limit;
+    enable();
+    vf_enable_together(1, 2);
+    load_work($urandom_range(10, 50), $urandom_range(1, 20), 0);
+    finish_work = 1'b0;
+    return_slots = 1'b0;
+    for (int f = 1; f <= 2; f++) begin
+      vf_work[f] = $urandom_range(1, 30);
+      vf_slots[f] = $urandom_range(1, 30);
+      vf_finish[f] = 1'b0;
+    end
+    vf_cc[1].en = 1'b0;
+    vf_cc[2].en = 1'b0;
+    step();
+    if (!ctl.drain[1] || !ctl.drain[2] || ctl.run[1] || ctl.run[2]) fail("VF CC.EN clear did not drain both VFs");
+    if (ctl.drain[0] || !ctl.run[0] || !ctl.fetch[0]) fail("PF disturbed by VF drains");
+    step($urandom_range(2, 20));
+    if (ctl.clear[2:1] != '0) fail("VF drain ended with its counts held");
+    // VF 2 settles first and ends alone
+    vf_finish[2] = 1'b1;
+    limit = 2000;
+    while (!ctl.clear[2] && limit-- > 0) begin
+      if (ctl.clear[1]) fail("VF 1 ended with its counts held");
+      step();
+    end
+    if (limit <= 0) fail("VF 2 drain never ended");
+    if (!ctl.drain[1] || !csts_fn[1].rdy) fail("VF 1 drain ended with VF 2");
+    if (csts_fn[2].rdy) fail("VF 2 RDY still set after its clear");
+    if (ctl.clear[0] || ctl.all) fail("VF drain cleared the PF or was global");
+    vf_finish[1] = 1'b1;
+    limit = 2000;
+    while (!ctl.clear[1] && limit-- > 0) step();
+    if (limit <= 0) fail("VF 1 drain never ended");
+    step();
+    if (csts_fn[1].rdy || ctl.drain[1]) fail("VF 1 not disabled after its clear");
+    if (!csts.rdy || !ctl.run[0]) fail("PF stopped by VF drains");
+    hits["two drains"]++;
+    finish_work = 1'b1;
+    return_slots = 1'b1;
+    cc.en = 1'b0;
+    while (!ctl.clear[0]) step();
+    step(2);
+  endtask
+
+  // A normal shutdown of a VF ends on its flush acknowledgement with every
+  // slot but the parked ones back and nothing active.
+  task automatic vf_normal_shutdown();
+    int f = $urandom_range(1, FUNCTIONS - 1);
+    int limit;
+    vf_enable_together(f, 1);
+    vf_work[f] = $urandom_range(1, 20);
+    vf_slots[f] = $urandom_range(2, 20);
+    vf_parked[f] = 1;
+    vf_finish[f] = 1'b0;
+    vf_cc[f].shn = SX_SHN_NORMAL;
+    step();
+    if (!ctl.flush[f] || ctl.fetch[f] || !ctl.run[f] || csts_fn[f].shst != SX_SHST_OCCURRING)
+      fail("VF normal shutdown did not start");
+    if (!flush_request_fn[f]) fail("no flush request for the VF shutdown");
+    step($urandom_range(2, 10));
+    vf_finish[f] = 1'b1;
+    limit = 2000;
+    while ((vf_work[f] != 0 || vf_slots[f] != vf_parked[f]) && limit-- > 0) begin
+      if (csts_fn[f].shst == SX_SHST_COMPLETE) fail("VF shutdown complete before its counts settled");
+      step();
+    end
+    step(3);
+    if (csts_fn[f].shst == SX_SHST_COMPLETE) fail("VF shutdown complete without its acknowledgement");
+    vf_flush_ack[f] = 1'b1;
+    step();
+    vf_flush_ack[f] = 1'b0;
+    step();
+    if (csts_fn[f].shst != SX_SHST_COMPLETE || !csts_fn[f].rdy || ctl.run[f])
+      fail("VF shutdown did not complete a cycle after every condition held");
+    vf_cc[f].shn = SX_SHN_NONE;
+    vf_cc[f].en = 1'b0;
+    vf_parked[f] = 0;
+    limit = 2000;
+    while (!ctl.clear[f] && limit-- > 0) step();
+    step();
+    if (csts_fn[f].rdy) fail("VF RDY still set after the drain of its parked slots");
+    hits["vf shutdown"]++;
+  endtask
+
+  // A PF FLR during a VF drain turns every function into one global drain,
+  // which waits for every unit and clears every function.
+  task automatic pf_flr_in_vf_drain();
+    int f = $urandom_range(1, FUNCTIONS - 1);
+    int limit;
+    vf_enable_together(f, 1);
+    enable();
+    load_work($urandom_range(10, 60), $urandom_range(1, 20), 0);
+    finish_work = 1'b0;
+    return_slots = 1'b0;
+    vf_work[f] = $urandom_range(5, 30);
+    vf_slots[f] = $urandom_range(5, 30);
+    vf_finish[f] = 1'b0;
+    vf_cc[f].en = 1'b0;
+    step($urandom_range(2, 10));
+    if (!ctl.drain[f]) fail("VF not draining");
+    pcie.flr_req[0] = 1'b1;
+    step();
+    if (!ctl.all || ctl.drain != '1) fail($sformatf("PF FLR gave all %b drain %b", ctl.all, ctl.drain));
+    // The VF's own counts settle, but the global drain waits for the PF.
+    vf_finish[f] = 1'b1;
+    limit = 2000;
+    while ((vf_work[f] != 0 || vf_slots[f] != 0) && limit-- > 0) begin
+      if (ctl.clear != '0) fail("global drain ended with work outstanding");
+      step();
+    end
+    step(5);
+    if (ctl.clear != '0 || !ctl.drain[f]) fail("VF left the global drain on its own counts");
+    finish_work = 1'b1;
+    return_slots = 1'b1;
+    limit = 20000;
+    while (ctl.clear == '0 && limit-- > 0) step();
+    if (limit <= 0) fail("global drain never ended");
+    if (ctl.clear != '1 || ctl.flr != '1) fail("global drain did not clear every function");
+    step();
+    if (!flr_done_fn[0]) fail("no FLR done for the PF");
+    if (flr_done_fn[FUNCTIONS-1:1] != '0) fail("FLR done for a VF without an FLR of its own");
+    if (csts.rdy || csts_fn[f].rdy || ctl.drain != '0) fail("functions not reset after the PF FLR");
+    cc = '0;
+    vf_cc = '0;
+    pcie.flr_req[0] = 1'b0;
+    step(3);
+    if (flr_done_fn != '0) fail("FLR done high after the request fell");
+    hits["pf flr in vf drain"]++;
+  endtask
+
+  // A VF FLR drains that VF only and raises its FLR done.
+  task automatic vf_flr();
+    int f = $urandom_range(1, FUNCTIONS - 1);
+    int limit;
+    enable();
+    vf_enable_together(f, 1);
+    vf_work[f] = $urandom_range(1, 30);
+    vf_slots[f] = $urandom_range(1, 30);
+    vf_finish[f] = 1'b0;
+    pcie.flr_req[f] = 1'b1;
+    step();
+    if (!ctl.drain[f] || ctl.all || ctl.drain[0]) fail("VF FLR drained more than the VF");
+    step($urandom_range(2, 10));
+    vf_finish[f] = 1'b1;
+    limit = 2000;
+    while (!ctl.clear[f] && limit-- > 0) step();
+    if (!ctl.flr[f] || ctl.clear[0]) fail("VF FLR clear wrong");
+    step();
+    if (!flr_done_fn[f] || flr_done_fn[0]) fail("FLR done not on the VF alone");
+    vf_cc[f] = '0;
+    step($urandom_range(1, 10));
+    pcie.flr_req[f] = 1'b0;
+    step(2);
+    if (flr_done_fn[f]) fail("VF FLR done high after the request fell");
+    if (!csts.rdy || !ctl.run[0]) fail("PF stopped by a VF FLR");
+    cc.en = 1'b0;
+    while (!ctl.clear[0]) step();
+    step(2);
+    hits["vf flr"]++;
+  endtask
+
+  // A fatal error of one VF stops its grants and drains it, and the drain
+  // holds until its CC.EN clears. Other functions keep running.
+  task automatic vf_fatal_error();
+    int f = $urandom_range(1, FUNCTIONS - 1);
+    int g = (f == FUNCTIONS - 1) ? 1 : f + 1;
+    int limit;
+    vf_enable_together(f < g ? f : g, 1);
+    vf_enable_together(f < g ? g : f, 1);
+    vf_work[f] = $urandom_range(1, 30);
+    vf_slots[f] = $urandom_range(1, 30);
+    vf_finish[f] = 1'b1;
+    vf_fatal[f] = 1'b1;
+    step();
+    if (!ctl.drain[f] || ctl.fetch[f] || ctl.run[f]) fail("fatal did not drain the VF");
+    if (!csts_fn[f].rdy) fail("RDY fell at a fatal error");
+    limit = 2000;
+    while ((vf_work[f] != 0 || vf_slots[f] != 0) && limit-- > 0) step();
+    step(20);
+    if (ctl.clear[f] || !ctl.drain[f] || !csts_fn[f].rdy) fail("fatal drain ended with CC.EN set");
+    if (!ctl.run[g] || ctl.drain[g]) fail("fatal of one VF stopped another");
+    vf_cc[f].en = 1'b0;
+    limit = 100;
+    while (!ctl.clear[f] && limit-- > 0) step();
+    if (limit <= 0) fail("fatal drain did not end after CC.EN cleared");
+    step();
+    if (csts_fn[f].rdy) fail("RDY still set after the fatal drain");
+    vf_fatal[f] = 1'b0;
+    vf_cc[g].en = 1'b0;
+    while (!ctl.clear[g]) step();
+    step(2);
+    hits["vf fatal"]++;
+  endtask
+
+  int hits[string];
+
   // SEQUENCE
   initial begin
     cc = '0;
     pcie = '0;
+    vf_cc = '0;
+    vf_enable_ack = '0;
+    vf_flush_ack = '0;
+    vf_fatal = '0;
+    for (int f = 0; f < FUNCTIONS; f++) begin
+      vf_work[f] = 0;
+      vf_slots[f] = 0;
+      vf_parked[f] = 0;
+      vf_finish[f] = 1'b1;
+    end
     enable_ack = 1'b0;
     flush_ack = 1'b0;
     fatal = 1'b0;
@@ -778,6 +1110,18 @@ module tb_ctl;
       if (!flr_seen) fail("FLR while disabled gave no flr pulse");
       pcie.flr_req = 1'b0;
       step(3);
+    end
+
+    if (FUNCTIONS > 1) begin
+      for (int i = 0; i < 10; i++) begin
+        vf_two_drains();
+        vf_normal_shutdown();
+        pf_flr_in_vf_drain();
+        vf_flr();
+        vf_fatal_error();
+      end
+      foreach (hits[name]) $display("%-20s %0d", name, hits[name]);
+      if (hits.size() != 5) fail("a function scenario did not finish");
     end
 
     if (errors == 0) begin
