@@ -41,6 +41,8 @@ module sx_buf
 
   logic        rob_idle;
   logic        stage_idle;
+  logic        all_drain;
+  logic        all_clear;
   sx_sram_ax_t sram_aw;
   logic        sram_aw_valid;
   sx_sram_w_t  sram_w;
@@ -50,14 +52,21 @@ module sx_buf
   logic        sram_ar_valid;
   logic        sram_r_ready;
 
+  // A completed host read is written to data SRAM unless every function
+  // drains. The transfer answer waits for that write, so the FTL cannot reuse
+  // its buffer before the write lands.
+  assign all_drain = &ctl_i.drain;
+  assign all_clear = (CFG.functions == 1) ? ctl_i.clear[0] :
+      ((&ctl_i.clear) || (ctl_i.all && (|ctl_i.clear)));
+
   // HOST TO DATA SRAM
   sx_buf_rob #(
       .CFG(CFG)
   ) u_rob (
       .clk           (clk),
       .rst_n         (rst_n),
-      .clear_i       (ctl_i.clear),
-      .drain_i       (ctl_i.drain),
+      .clear_i       (all_clear),
+      .drain_i       (all_drain),
       .r_valid_i     (r_valid_i),
       .r_i           (r_i),
       .wpiece_valid_i(wpiece_valid_i),

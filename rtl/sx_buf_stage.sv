@@ -4,9 +4,9 @@ module sx_buf_stage
 #(
     parameter sx_cfg_t CFG = SX_CFG
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic drain_i,
+    input logic             clk,
+    input logic             rst_n,
+    input logic [SX_FN-1:0] drain_i,
 
     input  logic       rpiece_valid_i,
     output logic       rpiece_ready_o,
@@ -56,9 +56,10 @@ module sx_buf_stage
   endfunction
 
   typedef struct packed {
-    logic [HOST_W-1:0] host;
-    logic [LANE_W-1:0] sram_lane;
-    logic [LAST_W-1:0] last_byte;  // length - 1
+    logic [SX_FN_W-1:0] fn;
+    logic [HOST_W-1:0]  host;
+    logic [LANE_W-1:0]  sram_lane;
+    logic [LAST_W-1:0]  last_byte;  // length - 1
   } piece_t;
 
   // READY AFTER RESET
@@ -75,9 +76,9 @@ module sx_buf_stage
   // PIECE ACCEPT
   // Staging lines for the whole host burst are taken before the SRAM read
   // is issued, so aligned beats can always be written and R never stalls on
-  // space. A drain stops new pieces here. Pieces already taken run to the
-  // host write mux, which drops their bursts, and their SRAM reads are not
-  // issued.
+  // space. A drain of its function stops a new piece here. Pieces of that
+  // function already taken run to the host write mux, which drops their
+  // bursts, and their SRAM reads are not issued.
   logic   [SPAN_W-1:0] sram_span;
   logic   [SPAN_W-1:0] host_span;
   logic   [BEAT_W-1:0] sram_beats;
@@ -96,10 +97,12 @@ module sx_buf_stage
   assign sram_beats = BEAT_W'(sram_span >> LANE_W);
   assign host_beats = BEAT_W'(host_span >> LANE_W);
 
-  assign rpiece_ready_o = live_q && !drain_i && read_job_take && 32'(waiting_q) < PIECE_SLOTS &&
+  assign rpiece_ready_o = live_q && !drain_i[rpiece_i.fn] && read_job_take &&
+      32'(waiting_q) < PIECE_SLOTS &&
       (PTR_W + 1)'(host_beats) <= free_lines_q;
   assign piece_accept = rpiece_valid_i && rpiece_ready_o;
 
+  assign piece_next.fn = rpiece_i.fn;
   assign piece_next.host = rpiece_i.host_addr[HOST_W-1:0];
   assign piece_next.sram_lane = rpiece_i.sram_addr[LANE_W-1:0];
   assign piece_next.last_byte = LAST_W'(rpiece_i.length - 1'b1);
@@ -146,10 +149,16 @@ module sx_buf_stage
 
   // SRAM READ REQUESTS
   // A read that crosses a 4 KiB SRAM boundary is split in two bursts. The
-  // beats still arrive in order on the single read ID. In a drain a burst is
-  // not issued and stands in as zero beats, which reach the aligner once
-  // every issued beat is in, so the staging pipeline stays in step.
+  // beats still arrive in order on the single read ID. A burst whose
+  // function drains is not issued and stands in as zero beats, which reach
+  // the aligner once every issued beat is in, so the staging pipeline stays
+  // in step. A burst of another function is issued only after the stand-in
+  // beats before it, so its beats cannot pass them.
   logic [SX_SRAM_ADDR_W-LANE_W-1:0] read_addr_q;
+  logic [              SX_FN_W-1:0] read_fn_q;
+  logic                             read_drain;
+  logic [                  PTR_W:0] issued_beats_q;  // SRAM read beats requested and not yet in
+  logic [                  PTR_W:0] stand_in_beats_q;
   logic [               BEAT_W-1:0] read_left_q;
   logic [                 PAGE_W:0] page_left;
   logic [               BEAT_W-1:0] burst_beats;
@@ -161,7 +170,9 @@ module sx_buf_stage
 
   assign page_left = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(read_addr_q[PAGE_W-1:0]);
   assign burst_beats = (32'(read_left_q) > 32'(page_left)) ? BEAT_W'(page_left) : read_left_q;
-  assign burst_fire = reading_q && (!ar_valid_q || ar_ready_i);
+  assign read_drain = drain_i[read_fn_q];
+  assign burst_fire = reading_q && (!ar_valid_q || ar_ready_i) &&
+      (read_drain || (stand_in_beats_q == '0));
   assign burst_final = burst_beats == read_left_q;
   assign read_job_take = !reading_q || (burst_fire && burst_final);
 
@@ -176,13 +187,14 @@ module sx_buf_stage
         reading_q <= 1'b0;
       end
       if (!ar_valid_q || ar_ready_i) begin
-        ar_valid_q <= burst_fire && !drain_i;
+        ar_valid_q <= burst_fire && !read_drain;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (piece_accept) begin
+      read_fn_q   <= rpiece_i.fn;
       read_addr_q <= rpiece_i.sram_addr[SX_SRAM_ADDR_W-1:LANE_W];
       read_left_q <= sram_beats;
     end else if (burst_fire) begin
@@ -206,11 +218,9 @@ module sx_buf_stage
   assign ar_valid_o = ar_valid_q;
 
   // SRAM READ DATA
-  logic [PTR_W:0] issued_beats_q;  // SRAM read beats requested and not yet in
-  logic [PTR_W:0] stand_in_beats_q;
-  logic           stand_in;
-  logic           r_take;
-  logic           align_in_ready;
+  logic stand_in;
+  logic r_take;
+  logic align_in_ready;
 
   assign r_ready_o = align_in_ready && live_q;
   assign r_take = r_valid_i && r_ready_o;
@@ -222,9 +232,9 @@ module sx_buf_stage
       stand_in_beats_q <= '0;
     end else begin
       issued_beats_q <= issued_beats_q - (PTR_W + 1)'(r_take) +
-          ((burst_fire && !drain_i) ? (PTR_W + 1)'(burst_beats) : '0);
+          ((burst_fire && !read_drain) ? (PTR_W + 1)'(burst_beats) : '0);
       stand_in_beats_q <= stand_in_beats_q - (PTR_W + 1)'(stand_in) +
-          ((burst_fire && drain_i) ? (PTR_W + 1)'(burst_beats) : '0);
+          ((burst_fire && read_drain) ? (PTR_W + 1)'(burst_beats) : '0);
     end
   end
 
@@ -385,6 +395,7 @@ module sx_buf_stage
 
   always_comb begin
     aw_o = '0;
+    aw_o.user = send_piece.fn;
     aw_o.id = SX_ID_WRITE;
     aw_o.addr = SX_HOST_ADDR_W'({send_piece.host[HOST_W-1:LANE_W], LANE_W'(0)});
     aw_o.len = 8'(send_beats - 1'b1);
@@ -415,6 +426,7 @@ module sx_buf_stage
     aligned_last,
     align_select,
     align_idle,
+    align_piece.fn,
     send_piece.sram_lane
   };
 
@@ -441,7 +453,10 @@ module sx_buf_stage
       aligned_valid |-> ready_lines_q + free_lines_q < (PTR_W + 1)'(LINES));
 
   a_no_read_in_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_i && !ar_valid_o |=> !ar_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n) burst_fire && read_drain |=> !ar_valid_o);
+
+  a_no_piece_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) piece_accept |-> !drain_i[rpiece_i.fn]);
 
   a_beats_expected :
   assert property (@(posedge clk) disable iff (!rst_n) r_take |-> issued_beats_q != '0);

@@ -29,8 +29,10 @@ module sx_dma
     // slot ownership: descriptor handshake and admin mailbox
     input logic                 own_cmd_valid_i,
     input logic [SX_SLOT_W-1:0] own_cmd_slot_i,
+    input logic [  SX_FN_W-1:0] own_cmd_fn_i,
     input logic                 own_mbx_enter_valid_i,
     input logic [SX_SLOT_W-1:0] own_mbx_enter_slot_i,
+    input logic [  SX_FN_W-1:0] held_set_fn_i,
     input logic                 own_mbx_answer_valid_i,
     input logic [SX_SLOT_W-1:0] own_mbx_answer_slot_i,
 
@@ -111,15 +113,17 @@ module sx_dma
     output logic              msix_b_valid_o,
     output logic        [1:0] msix_b_resp_o,
 
-    output logic      ev_valid_o,
-    output sx_event_t ev_o,
-    output logic      idle_o
+    output logic                  ev_valid_o,
+    output sx_event_t             ev_o,
+    output logic      [SX_FN-1:0] fn_active_o,
+    output logic                  idle_o
 );
 
   localparam int unsigned XFERS = 16;  // transfer contexts, one per segment xid
   localparam int unsigned XID_W = 4;
   localparam int unsigned CNT_W = 6;  // pieces open per transfer, 32 at most
   localparam bit HMB = CFG.hmb_enable;
+  localparam int unsigned FN = CFG.functions;
 
   // CONTEXT RAM
   typedef struct packed {
@@ -161,18 +165,30 @@ module sx_dma
   );
 
   // CONTEXTS
-  logic             drain;
-  logic [XFERS-1:0] busy;
-  logic [XFERS-1:0] answerable;
-  logic [XFERS-1:0] direct;
-  logic [XFERS-1:0] aborted;
-  logic [XFERS-1:0] host_err;
-  logic [XFERS-1:0] ptr_err;
-  logic [XFERS-1:0] split_done;
-  logic             free_valid;
-  logic [XID_W-1:0] free_idx;
-  logic [XFERS-1:0] direct_set;
-  logic [XFERS-1:0] unowned_set;
+  logic [     FN-1:0] drain;
+  logic [  XFERS-1:0] busy;
+  logic [  XFERS-1:0] answerable;
+  logic [  XFERS-1:0] direct;
+  logic [  XFERS-1:0] aborted;
+  logic [  XFERS-1:0] host_err;
+  logic [  XFERS-1:0] ptr_err;
+  logic [  XFERS-1:0] split_done;
+  logic               free_valid;
+  logic [  XID_W-1:0] free_idx;
+  logic [  XFERS-1:0] direct_set;
+  logic [  XFERS-1:0] unowned_set;
+  logic [  XID_W-1:0] head_xid;
+  logic               head_drain;
+  logic [  XID_W-1:0] req_xid;
+  logic               req_drain;
+  logic               ctx_start;
+  logic [SX_FN_W-1:0] ctx_start_fn;
+  logic               ctx_end;
+  logic [SX_FN_W-1:0] ctx_end_fn;
+  logic               check_busy;
+  logic               check_fn_valid;
+  logic [  XID_W-1:0] check_fn_xid;
+  logic [SX_FN_W-1:0] check_fn;
 
   assign drain = ctl_i.drain;
 
@@ -214,12 +230,22 @@ module sx_dma
       .accept_direct_o       (accept_direct),
       .direct_set_o          (direct_set),
       .unowned_set_o         (unowned_set),
+      .head_xid_o            (head_xid),
+      .head_drain_i          (head_drain),
+      .req_xid_o             (req_xid),
+      .req_drain_i           (req_drain),
+      .fn_valid_o            (check_fn_valid),
+      .fn_xid_o              (check_fn_xid),
+      .fn_o                  (check_fn),
+      .check_busy_o          (check_busy),
       .own_cmd_valid_i       (own_cmd_valid_i),
       .own_cmd_slot_i        (own_cmd_slot_i),
+      .own_cmd_fn_i          (own_cmd_fn_i),
       .own_cpl_valid_i       (own_cpl_valid),
       .own_cpl_slot_i        (own_cpl_slot),
       .own_mbx_enter_valid_i (own_mbx_enter_valid_i),
       .own_mbx_enter_slot_i  (own_mbx_enter_slot_i),
+      .own_mbx_enter_fn_i    (held_set_fn_i),
       .own_mbx_answer_valid_i(own_mbx_answer_valid_i),
       .own_mbx_answer_slot_i (own_mbx_answer_slot_i),
       .hmb_req_valid_o       (hmb_req_valid_o),
@@ -321,14 +347,21 @@ module sx_dma
   logic                    piece_idle;
 
   // Segments from sx_prp and sx_hmb take turns when both wait, so command
-  // data and HMB accesses share the splitter and the reorder slots.
+  // data and HMB accesses share the splitter and the reorder slots. HMB
+  // data moves under the PF.
   logic                    seg_valid;
   logic                    pick_hmb;
   logic                    hmb_turn_q;
 
-  assign pick_hmb = HMB && hmb_seg_valid_i && (!seg_valid_i || hmb_turn_q);
+  assign pick_hmb  = HMB && hmb_seg_valid_i && (!seg_valid_i || hmb_turn_q);
   assign seg_valid = seg_valid_i || (HMB && hmb_seg_valid_i);
-  assign seg = pick_hmb ? hmb_seg_i : seg_i;
+  always_comb begin
+    seg = seg_i;
+    if (pick_hmb) begin
+      seg = hmb_seg_i;
+      seg.fn = '0;
+    end
+  end
   assign seg_ready_o = seg_ready && !pick_hmb;
   assign hmb_seg_ready_o = seg_ready && pick_hmb;
   assign seg_take = seg_valid && seg_ready;
@@ -415,8 +448,9 @@ module sx_dma
   logic done_fire;
 
   sx_dma_flags #(
-      .XFERS(XFERS),
-      .CNT_W(CNT_W)
+      .XFERS    (XFERS),
+      .CNT_W    (CNT_W),
+      .FUNCTIONS(FN)
   ) u_flags (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -425,6 +459,9 @@ module sx_dma
       .free_idx_o     (free_idx),
       .accept_i       (accept),
       .accept_direct_i(accept_direct),
+      .fn_valid_i     (check_fn_valid),
+      .fn_xid_i       (check_fn_xid),
+      .fn_i           (check_fn),
       .direct_set_i   (direct_set),
       .unowned_set_i  (unowned_set),
       .seg_take_i     (seg_take),
@@ -453,7 +490,15 @@ module sx_dma
       .aborted_o      (aborted),
       .host_err_o     (host_err),
       .ptr_err_o      (ptr_err),
-      .split_done_o   (split_done)
+      .split_done_o   (split_done),
+      .look_a_xid_i   (head_xid),
+      .look_a_drain_o (head_drain),
+      .look_b_xid_i   (req_xid),
+      .look_b_drain_o (req_drain),
+      .fn_start_o     (ctx_start),
+      .fn_start_fn_o  (ctx_start_fn),
+      .fn_end_o       (ctx_end),
+      .fn_end_fn_o    (ctx_end_fn)
   );
 
   // TRANSFER ANSWERS
@@ -527,11 +572,23 @@ module sx_dma
       .idle_o       (hold_idle)
   );
 
-  assign ev_valid_o = answer_ev_valid || hold_ev_valid;
-  assign ev_o = answer_ev_valid ? answer_ev : hold_ev;
-
   // HOST MASTER
-  logic mux_idle;
+  logic               mux_idle;
+  logic               mux_ev_valid;
+  logic               mux_ev_ready;
+  sx_event_t          mux_ev;
+  logic      [FN-1:0] mux_fn_active;
+
+  // EVENTS
+  // Events 6 and 9 leave from registers that cannot wait. A bus master
+  // event waits in the mux for a cycle that neither uses.
+  assign mux_ev_ready = !answer_ev_valid && !hold_ev_valid;
+  assign ev_valid_o   = answer_ev_valid || hold_ev_valid || mux_ev_valid;
+  always_comb begin
+    if (answer_ev_valid) ev_o = answer_ev;
+    else if (hold_ev_valid) ev_o = hold_ev;
+    else ev_o = mux_ev;
+  end
 
   sx_dma_mux #(
       .CFG       (CFG),
@@ -586,12 +643,30 @@ module sx_dma
       .data_b_drop_o  (host_b_drop),
       .host_req_o     (host_req_o),
       .host_rsp_i     (host_rsp_i),
+      .ctx_start_i    (ctx_start),
+      .ctx_start_fn_i (ctx_start_fn),
+      .ctx_end_i      (ctx_end),
+      .ctx_end_fn_i   (ctx_end_fn),
+      .ev_valid_o     (mux_ev_valid),
+      .ev_ready_i     (mux_ev_ready),
+      .ev_o           (mux_ev),
+      .fn_active_o    (mux_fn_active),
       .idle_o         (mux_idle)
   );
 
   // IDLE
   assign idle_o = mux_idle && piece_idle && intake_idle && answer_idle && hold_idle && !done_valid_o &&
       !(|busy);
+
+  // ACTIVE FUNCTIONS
+  // A context counts for its function once the check of its slot gives it
+  // one (the PF for HMB), in the mux counts from the cycle after, and for
+  // every function in the cycle before. Direct answers of the intake touch
+  // no host memory and count for none.
+  always_comb begin
+    fn_active_o = mux_fn_active | {FN{check_busy}};
+    if (check_fn_valid) fn_active_o[check_fn] = 1'b1;
+  end
 
   logic unused_flags;
   assign unused_flags = ^split_done;
@@ -641,6 +716,7 @@ module sx_dma
   // from the request of the cycle before.
   localparam int unsigned SLOTS = CFG.slots;
 
+  logic                 shadow_wipe;  // every function ends its drain
   logic [    SLOTS-1:0] shadow_owned_q;
   logic [    SLOTS-1:0] shadow_set;
   logic [    SLOTS-1:0] shadow_clear;
@@ -663,6 +739,9 @@ module sx_dma
     end
   end
 
+  assign shadow_wipe = (FN == 1) ? ctl_i.clear[0] :
+      ((&ctl_i.clear) || (ctl_i.all && (|ctl_i.clear)));
+
   always_comb begin
     shadow_set   = '0;
     shadow_clear = '0;
@@ -682,7 +761,7 @@ module sx_dma
       last_slot_q       <= '0;
       last_hmb_q        <= 1'b0;
     end else begin
-      shadow_owned_q <= ctl_i.clear ? '0 : ((shadow_owned_q & ~shadow_clear) | shadow_set);
+      shadow_owned_q <= shadow_wipe ? '0 : ((shadow_owned_q & ~shadow_clear) | shadow_set);
       owned_at_accept_q <= owned_at_accept_q & ~last_released;
       if (accept) owned_at_accept_q[free_idx] <= shadow_now || (HMB && xfer_i.hmb);
       last_accept_q <= accept;
@@ -716,7 +795,7 @@ module sx_dma
     end else begin
       owned_open_q <= owned_open_q & ~last_released;
       if (accept) begin
-        owned_open_q[free_idx] <= shadow_now && !protocol && !drain && !(HMB && xfer_i.hmb);
+        owned_open_q[free_idx] <= shadow_now && !accept_direct && !(HMB && xfer_i.hmb);
         owned_slot_q[free_idx] <= xfer_i.slot;
       end
       if (done_fire) owned_open_q[answer_xid] <= 1'b0;

@@ -1,17 +1,25 @@
 // Transfer context flags: busy, split progress, abort and error state and open pieces.
-module sx_dma_flags #(
-    parameter int unsigned XFERS = 16,
-    parameter int unsigned CNT_W = 6
+module sx_dma_flags
+  import sx_pkg::*;
+#(
+    parameter int unsigned XFERS     = 16,
+    parameter int unsigned CNT_W     = 6,
+    parameter int unsigned FUNCTIONS = SX_FN
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic drain_i,
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [FUNCTIONS-1:0] drain_i,
 
     // context allocation
     output logic                     free_valid_o,    // a context is free
     output logic [$clog2(XFERS)-1:0] free_idx_o,      // lowest free context
     input  logic                     accept_i,
     input  logic                     accept_direct_i, // answered without host access
+
+    // function of a checked or HMB request, two cycles after it is taken
+    input logic                     fn_valid_i,
+    input logic [$clog2(XFERS)-1:0] fn_xid_i,
+    input logic [      SX_FN_W-1:0] fn_i,
 
     // requests answered before they reach sx_prp
     input logic [XFERS-1:0] direct_set_i,
@@ -43,24 +51,80 @@ module sx_dma_flags #(
     input logic                     done_fire_i,
     input logic [$clog2(XFERS)-1:0] done_xid_i,
 
-    output logic [XFERS-1:0] busy_o,
-    output logic [XFERS-1:0] answerable_o,  // split and no piece open, or direct
-    output logic [XFERS-1:0] direct_o,
-    output logic [XFERS-1:0] aborted_o,
-    output logic [XFERS-1:0] host_err_o,
-    output logic [XFERS-1:0] ptr_err_o,
-    output logic [XFERS-1:0] split_done_o
+    output logic [        XFERS-1:0] busy_o,
+    output logic [        XFERS-1:0] answerable_o,    // split and no piece open, or direct
+    output logic [        XFERS-1:0] direct_o,
+    output logic [        XFERS-1:0] aborted_o,
+    output logic [        XFERS-1:0] host_err_o,
+    output logic [        XFERS-1:0] ptr_err_o,
+    output logic [        XFERS-1:0] split_done_o,
+    // the drain of the function of two contexts
+    input  logic [$clog2(XFERS)-1:0] look_a_xid_i,
+    output logic                     look_a_drain_o,
+    input  logic [$clog2(XFERS)-1:0] look_b_xid_i,
+    output logic                     look_b_drain_o,
+
+    // a context gets its function, a context with a function is answered
+    output logic               fn_start_o,
+    output logic [SX_FN_W-1:0] fn_start_fn_o,
+    output logic               fn_end_o,
+    output logic [SX_FN_W-1:0] fn_end_fn_o
 );
 
   localparam int unsigned XID_W = $clog2(XFERS);
 
-  logic [XFERS-1:0]            busy_q;
-  logic [XFERS-1:0]            split_done_q;
-  logic [XFERS-1:0]            direct_q;  // answered without host access
-  logic [XFERS-1:0]            aborted_q;
-  logic [XFERS-1:0]            host_err_q;
-  logic [XFERS-1:0]            ptr_err_q;
-  logic [XFERS-1:0][CNT_W-1:0] pending_q;  // pieces taken and not finished
+  logic [XFERS-1:0]              busy_q;
+  logic [XFERS-1:0]              split_done_q;
+  logic [XFERS-1:0]              direct_q;  // answered without host access
+  logic [XFERS-1:0]              aborted_q;
+  logic [XFERS-1:0]              host_err_q;
+  logic [XFERS-1:0]              ptr_err_q;
+  logic [XFERS-1:0][  CNT_W-1:0] pending_q;  // pieces taken and not finished
+  logic [XFERS-1:0]              fn_known_q;
+  logic [XFERS-1:0][SX_FN_W-1:0] fn_q;
+
+  // A piece that ends in a global drain marks its transfer aborted. In the
+  // drain of one function a piece taken before it keeps the outcome of its
+  // data, and a dropped piece reports itself.
+  logic                          all_drain;
+  assign all_drain = &drain_i;
+
+  // FUNCTIONS
+  // A context learns its function two cycles after it is taken, from the
+  // check of its slot or as an HMB access. Direct answers of the intake
+  // never learn one. The start and the end of each context with a function
+  // go to the request counts of sx_dma_mux, so no compare per context is
+  // needed.
+  logic               fn_end;
+  logic [SX_FN_W-1:0] fn_end_fn;
+
+  assign fn_end = done_fire_i && fn_known_q[done_xid_i];
+  assign fn_end_fn = fn_q[done_xid_i];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fn_known_q <= '0;
+      fn_q       <= '0;
+    end else begin
+      for (int x = 0; x < XFERS; x++) begin
+        if (accept_i && (free_idx_o == XID_W'(x))) begin
+          fn_known_q[x] <= 1'b0;
+        end
+        if (fn_valid_i && (fn_xid_i == XID_W'(x))) begin
+          fn_known_q[x] <= 1'b1;
+          fn_q[x]       <= fn_i;
+        end
+      end
+    end
+  end
+
+  assign fn_start_o     = fn_valid_i;
+  assign fn_start_fn_o  = fn_i;
+  assign fn_end_o       = fn_end;
+  assign fn_end_fn_o    = fn_end_fn;
+
+  assign look_a_drain_o = fn_known_q[look_a_xid_i] && drain_i[fn_q[look_a_xid_i]];
+  assign look_b_drain_o = fn_known_q[look_b_xid_i] && drain_i[fn_q[look_b_xid_i]];
 
   // FREE CONTEXT
   always_comb begin
@@ -129,8 +193,8 @@ module sx_dma_flags #(
 
         // Finished pieces
         if ((hold_drop_i && (hold_xid_i == XID_W'(x))) ||
-            (drain_i && wdone_i && (wdone_xid_i == XID_W'(x))) ||
-            (data_b_i && (data_b_drop_i || drain_i) && (data_b_xid_i == XID_W'(x)))) begin
+            (all_drain && wdone_i && (wdone_xid_i == XID_W'(x))) ||
+            (data_b_i && (data_b_drop_i || all_drain) && (data_b_xid_i == XID_W'(x)))) begin
           aborted_q[x] <= 1'b1;
         end
         if ((wdone_i && wdone_error_i && (wdone_xid_i == XID_W'(x))) ||
@@ -185,6 +249,9 @@ module sx_dma_flags #(
   a_unowned_unanswered :
   assert property (@(posedge clk) disable iff (!rst_n)
       (unowned_set_i & ~(busy_q & ~direct_q & ~split_done_q)) == '0);
+
+  a_fn_for_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) fn_valid_i |-> busy_q[fn_xid_i]);
 
   a_done_for_busy :
   assert property (@(posedge clk) disable iff (!rst_n) done_fire_i |-> busy_q[done_xid_i]);

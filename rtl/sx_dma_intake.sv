@@ -24,13 +24,27 @@ module sx_dma_intake
     output logic [        XFERS-1:0] direct_set_o,     // answered without host access
     output logic [        XFERS-1:0] unowned_set_o,    // slot not owned, a protocol fault
 
+    // the function of the queue head and of the request register drains
+    output logic [$clog2(XFERS)-1:0] head_xid_o,
+    input  logic                     head_drain_i,
+    output logic [$clog2(XFERS)-1:0] req_xid_o,
+    input  logic                     req_drain_i,
+
+    // function of a checked or HMB request, known two cycles after it is taken
+    output logic                     fn_valid_o,
+    output logic [$clog2(XFERS)-1:0] fn_xid_o,
+    output logic [      SX_FN_W-1:0] fn_o,
+    output logic                     check_busy_o, // a request waits for its function
+
     // slot ownership events
     input logic                 own_cmd_valid_i,
     input logic [SX_SLOT_W-1:0] own_cmd_slot_i,
+    input logic [  SX_FN_W-1:0] own_cmd_fn_i,
     input logic                 own_cpl_valid_i,
     input logic [SX_SLOT_W-1:0] own_cpl_slot_i,
     input logic                 own_mbx_enter_valid_i,
     input logic [SX_SLOT_W-1:0] own_mbx_enter_slot_i,
+    input logic [  SX_FN_W-1:0] own_mbx_enter_fn_i,
     input logic                 own_mbx_answer_valid_i,
     input logic [SX_SLOT_W-1:0] own_mbx_answer_slot_i,
 
@@ -58,9 +72,24 @@ module sx_dma_intake
   localparam int unsigned XID_W = $clog2(XFERS);
   localparam logic [SX_XLEN_W-1:0] MDTS = SX_XLEN_W'(CFG.mdts_bytes);
   localparam bit HMB = CFG.hmb_enable;
+  localparam int unsigned FN = CFG.functions;
 
-  logic drain;
-  assign drain = ctl_i.drain;
+  // A command request meets a drain of every function at once only in a
+  // global drain (or with one function), which is known when it is taken.
+  // The drain of its own function is known with its slot's function, two
+  // cycles later. HMB accesses are the PF's.
+  logic all_drain;
+  logic any_live;
+  logic hmb_drain;
+  logic table_clear;
+
+  assign all_drain = &ctl_i.drain;
+  assign any_live = |(ctl_i.run | ctl_i.drain);
+  assign hmb_drain = ctl_i.drain[0];
+
+  // The table is cleared only when every function ends its drain, because
+  // it keeps no function per slot in flops.
+  assign table_clear = (FN == 1) ? ctl_i.clear[0] : ((&ctl_i.clear) || (ctl_i.all && (|ctl_i.clear)));
 
   // REQUEST CHECKS
   // Length 0, over MDTS, an offset past MDTS or an HMB access on a build
@@ -73,12 +102,12 @@ module sx_dma_intake
   logic intake_open;
 
   assign protocol_o = (xfer_i.length == '0) || (xfer_i.length > MDTS) ||
-      (xfer_i.hmb ? !HMB : ((xfer_i.offset[39:SX_XOFF_W] != '0) || (!ctl_i.run && !drain)));
-  assign to_hmb = HMB && xfer_i.hmb && !protocol_o && !drain;
+      (xfer_i.hmb ? !HMB : ((xfer_i.offset[39:SX_XOFF_W] != '0) || !any_live));
+  assign to_hmb = HMB && xfer_i.hmb && !protocol_o && !hmb_drain;
   assign intake_open = free_valid_i && !hold_i;
   assign xfer_ready_o = intake_open && (!to_hmb || hmb_req_ready_i);
   assign accept_o = xfer_valid_i && xfer_ready_o;
-  assign accept_direct_o = protocol_o || drain;
+  assign accept_direct_o = protocol_o || ((HMB && xfer_i.hmb) ? hmb_drain : all_drain);
 
   assign hmb_req_valid_o = xfer_valid_i && intake_open && to_hmb;
   always_comb begin
@@ -93,27 +122,31 @@ module sx_dma_intake
   // A command transfer that passes the checks above waits two cycles for the
   // ownership of its slot. Only an owned one is queued for sx_prp, so an
   // unowned slot never reaches the walker or the host.
-  logic             check_valid;
-  logic             result_valid;
-  logic [XID_W-1:0] result_xid;
-  logic             result_owned;
-  logic             owner_idle;
+  logic               check_valid;
+  logic               result_valid;
+  logic [  XID_W-1:0] result_xid;
+  logic               result_owned;
+  logic [SX_FN_W-1:0] result_fn;
+  logic               owner_idle;
 
-  assign check_valid = accept_o && !protocol_o && !drain && !to_hmb;
+  assign check_valid = accept_o && !accept_direct_o && !(HMB && xfer_i.hmb);
 
   sx_dma_owner #(
-      .SLOTS(CFG.slots),
-      .XFERS(XFERS)
+      .SLOTS    (CFG.slots),
+      .XFERS    (XFERS),
+      .FUNCTIONS(FN)
   ) u_owner (
       .clk               (clk),
       .rst_n             (rst_n),
-      .clear_i           (ctl_i.clear),
+      .clear_i           (table_clear),
       .cmd_valid_i       (own_cmd_valid_i),
       .cmd_slot_i        (own_cmd_slot_i),
+      .cmd_fn_i          (own_cmd_fn_i),
       .cpl_valid_i       (own_cpl_valid_i),
       .cpl_slot_i        (own_cpl_slot_i),
       .mbx_enter_valid_i (own_mbx_enter_valid_i),
       .mbx_enter_slot_i  (own_mbx_enter_slot_i),
+      .mbx_enter_fn_i    (own_mbx_enter_fn_i),
       .mbx_answer_valid_i(own_mbx_answer_valid_i),
       .mbx_answer_slot_i (own_mbx_answer_slot_i),
       .check_valid_i     (check_valid),
@@ -122,8 +155,50 @@ module sx_dma_intake
       .result_valid_o    (result_valid),
       .result_xid_o      (result_xid),
       .result_owned_o    (result_owned),
+      .result_fn_o       (result_fn),
       .idle_o            (owner_idle)
   );
+
+  // CHECK RESULT
+  // With functions, a request whose function drains when its check ends is
+  // answered as aborted without a walk, whether its slot is owned or not.
+  // With one function the request was taken outside the drain, and an
+  // unowned slot gives a protocol fault as before.
+  logic             c1_note_q;  // a checked or HMB request, learning its function
+  logic             c1_hmb_q;
+  logic [XID_W-1:0] c1_xid_q;
+  logic             c2_note_q;
+  logic             c2_hmb_q;
+  logic [XID_W-1:0] c2_xid_q;
+  logic             result_drained;
+  logic             result_queue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c1_note_q <= 1'b0;
+      c1_hmb_q  <= 1'b0;
+      c1_xid_q  <= '0;
+      c2_note_q <= 1'b0;
+      c2_hmb_q  <= 1'b0;
+      c2_xid_q  <= '0;
+    end else begin
+      c1_note_q <= accept_o && !accept_direct_o;
+      c1_hmb_q  <= HMB && xfer_i.hmb;
+      c1_xid_q  <= free_idx_i;
+      c2_note_q <= c1_note_q;
+      c2_hmb_q  <= c1_hmb_q;
+      c2_xid_q  <= c1_xid_q;
+    end
+  end
+
+  assign result_drained = (FN > 1) && ctl_i.drain[result_fn];
+  assign result_queue = result_valid && result_owned && !result_drained;
+
+  // HMB accesses are the PF's, and take the same two cycles
+  assign fn_valid_o = c2_note_q;
+  assign fn_xid_o = c2_xid_q;
+  assign fn_o = c2_hmb_q ? '0 : result_fn;
+  assign check_busy_o = c1_note_q;
 
   // SEGMENT QUEUE
   logic             seg_q_valid;
@@ -140,7 +215,7 @@ module sx_dma_intake
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (1'b0),
-      .in_valid_i (result_valid && result_owned),
+      .in_valid_i (result_queue),
       .in_ready_o (unused_seg_q_ready),
       .in_data_i  (result_xid),
       .out_valid_o(seg_q_valid),
@@ -163,19 +238,23 @@ module sx_dma_intake
   logic                 req_offered_q;
   logic                 req_abort;
 
-  assign read_o = seg_q_valid && !drain && !req_valid_q && !req_read_q && !seg_load_i &&
-      !answer_read_i;
+  assign head_xid_o = seg_q_xid;
+  assign req_xid_o = req_xid_q;
+  assign read_o = seg_q_valid && !head_drain_i && !req_valid_q && !req_read_q &&
+      !seg_load_i && !answer_read_i;
   assign read_xid_o = seg_q_xid;
-  assign seg_q_abort = seg_q_valid && drain;
+  assign seg_q_abort = seg_q_valid && head_drain_i;
   assign seg_q_pop = seg_q_abort || read_o;
-  assign req_abort = req_valid_q && drain && !req_offered_q;
+  assign req_abort = req_valid_q && req_drain_i && !req_offered_q;
   assign seg_req_valid_o = req_valid_q && !req_abort;
 
   always_comb begin
     for (int x = 0; x < XFERS; x++) begin
-      unowned_set_o[x] = result_valid && !result_owned && (result_xid == XID_W'(x));
+      unowned_set_o[x] = result_valid && !result_drained && !result_owned &&
+          (result_xid == XID_W'(x));
       direct_set_o[x] = (seg_q_abort && (seg_q_xid == XID_W'(x))) ||
-          (req_abort && (req_xid_q == XID_W'(x))) || unowned_set_o[x];
+          (req_abort && (req_xid_q == XID_W'(x))) ||
+          (result_valid && !result_queue && (result_xid == XID_W'(x)));
     end
   end
 
@@ -220,7 +299,7 @@ module sx_dma_intake
   assign idle_o = owner_idle && !seg_q_valid && !req_read_q && !req_valid_q;
 
   logic unused_fields;
-  assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, xfer_i.tag,
+  assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.all, xfer_i.tag,
                            xfer_i.to_host, xfer_i.sram_addr, xfer_i.total, unused_seg_q_ready,
                            unused_seg_q_count};
 
@@ -233,7 +312,12 @@ module sx_dma_intake
   ));
 
   a_hmb_req_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) hmb_req_valid_o |-> !protocol_o && !drain);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hmb_req_valid_o |-> !protocol_o && !hmb_drain);
+
+  a_fn_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> c2_note_q && !c2_hmb_q && (c2_xid_q == result_xid));
 `endif
 
 endmodule

@@ -6,10 +6,10 @@ module sx_dma_mux
     parameter type     host_req_t = sx_host_req_t,
     parameter type     host_rsp_t = sx_host_rsp_t
 ) (
-    input logic     clk,
-    input logic     rst_n,
-    input logic     drain_i,
-    input sx_pcie_t pcie_i,
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic     [SX_FN-1:0] drain_i,
+    input sx_pcie_t             pcie_i,
 
     // read sources
     input  logic        sqe_ar_valid_i,
@@ -64,7 +64,19 @@ module sx_dma_mux
     output host_req_t host_req_o,
     input  host_rsp_t host_rsp_i,
 
-    output logic idle_o
+    // transfer contexts that gain a function and that are answered with one
+    input logic               ctx_start_i,
+    input logic [SX_FN_W-1:0] ctx_start_fn_i,
+    input logic               ctx_end_i,
+    input logic [SX_FN_W-1:0] ctx_end_fn_i,
+
+    // bus master enable events, sent in a cycle with ev_ready_i
+    output logic      ev_valid_o,
+    input  logic      ev_ready_i,
+    output sx_event_t ev_o,
+
+    output logic [SX_FN-1:0] fn_active_o,  // a request or transfer of the function not finished
+    output logic             idle_o
 );
 
   localparam int unsigned SOURCES = 3;
@@ -76,83 +88,151 @@ module sx_dma_mux
   localparam int unsigned BUS_BYTES = CFG.axi_data_width / 8;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
+  localparam int unsigned FN = CFG.functions;
+  localparam int unsigned COUNT_W = 7;  // requests and transfers of one function, 105 at most
+  localparam int unsigned ID_FN_W = sx_ram_width(SX_FN_W, 2 ** SX_HOST_ID_W);
+
   typedef struct packed {
-    logic [1:0] source;
-    logic       drop;
+    logic [SX_FN_W-1:0] fn;
+    logic [1:0]         source;
+    logic               drop;
   } b_owner_t;
 
-  logic bme;
-  assign bme = pcie_i.bus_master_en;
+  // A request is taken from its source only while its function has bus
+  // master enable or drains. A request of a draining function is taken and
+  // discarded, and one of a function with the enable low and no drain waits
+  // at its source, with an event.
+  logic [FN-1:0] bme;
+  logic [FN-1:0] drain;
+  logic [FN-1:0] held;  // enable low, no drain
+
+  assign bme   = pcie_i.bus_master_en;
+  assign drain = drain_i;
+  assign held  = ~bme & ~drain;
 
   // READ REQUESTS
   // SQE, list and HMB descriptor reads go first. Every source has reserved
   // room for its data, so no read ever waits behind a data read for response
-  // space.
-  logic        ar_valid_q;
-  sx_host_ax_t ar_q;
-  logic        ar_free;
-  logic        ar_shown_q;
-  logic        ar_port_valid;
-  logic        ar_fire;
-  logic        ar_to_drop;
-  logic        drop_valid_q;  // dropped read still owed its local beats
-  logic [7:0]  drop_left_q;  // local beats after this one
-  logic        drop_beat;
+  // space. A read of a draining function goes to the drop register instead
+  // of the AR stage, and a read of a function with the enable low is passed
+  // over, so neither stops the reads of other functions.
+  logic                           ar_valid_q;
+  sx_host_ax_t                    ar_q;
+  logic                           ar_free;
+  logic                           ar_shown_q;
+  logic                           ar_port_valid;
+  logic                           ar_fire;
+  logic                           ar_wants_drop;
+  logic                           ar_to_drop;
+  logic                           drop_valid_q;  // dropped read still owed its local beats
+  logic        [SX_HOST_ID_W-1:0] drop_id_q;
+  logic        [     SX_FN_W-1:0] drop_fn_q;
+  logic        [             7:0] drop_left_q;  // local beats after this one
+  logic                           drop_beat;
+  logic                           drop_done;
+  logic                           drop_free;
+  logic                           source_drop_free;
 
-  // The AR stage is registered, so bus master enable can fall between taking
-  // a read and showing it. A read not yet shown waits for the enable. If a
-  // drain starts meanwhile, the read is dropped and its source gets len + 1
-  // local beats with SLVERR, because no request may leave with the enable low.
-  assign ar_port_valid = ar_valid_q && !drop_valid_q && (bme || ar_shown_q);
+  // The AR stage is registered, so the enable can fall between taking a
+  // read and showing it. Such a read is never shown: it moves to the drop
+  // register at once, and its source gets len + 1 local beats with SLVERR.
+  // A read taken before a drain began is shown in its first cycle, as it
+  // would have been without the drain.
+  assign ar_port_valid = ar_valid_q && (ar_shown_q || bme[ar_q.user]);
   assign ar_fire = ar_port_valid && host_rsp_i.ar_ready;
-  assign ar_to_drop = ar_valid_q && !drop_valid_q && !ar_shown_q && !bme && drain_i;
+  assign ar_wants_drop = ar_valid_q && !ar_shown_q && !bme[ar_q.user];
   assign drop_beat = drop_valid_q && !host_rsp_i.r_valid;
-  assign ar_free = !ar_valid_q || ar_fire;
+  assign drop_done = drop_beat && (drop_left_q == '0);
+  assign drop_free = !drop_valid_q;
+  assign ar_to_drop = ar_wants_drop && drop_free;
+  assign source_drop_free = drop_free && !ar_wants_drop;
+  assign ar_free = !ar_valid_q || ar_fire || ar_to_drop;
+
+  // SOURCE PICK
+  localparam int unsigned READS = 4;
+  localparam int unsigned RD_SQE = 0;
+  localparam int unsigned RD_LIST = 1;
+  localparam int unsigned RD_HMB = 2;
+  localparam int unsigned RD_DATA = 3;
+
+  sx_host_ax_t [READS-1:0] rd_ar;
+  logic        [READS-1:0] rd_valid;
+  logic        [READS-1:0] rd_drop;
+  logic        [READS-1:0] rd_ok;
+  logic        [READS-1:0] rd_take;
+  logic                    take_valid;
+  logic                    take_drop;
+  sx_host_ax_t             take_ar;
+
+  assign rd_ar = {data_ar_i, hmb_ar_i, list_ar_i, sqe_ar_i};
+  assign rd_valid = {data_ar_valid_i, hmb_ar_valid_i, list_ar_valid_i, sqe_ar_valid_i};
+
+  always_comb begin
+    for (int i = 0; i < READS; i++) begin
+      rd_drop[i] = drain[rd_ar[i].user];
+      rd_ok[i]   = rd_valid[i] && (rd_drop[i] ? source_drop_free : (bme[rd_ar[i].user] && ar_free));
+    end
+    rd_take[RD_SQE] = rd_ok[RD_SQE];
+    rd_take[RD_LIST] = rd_ok[RD_LIST] && !rd_ok[RD_SQE];
+    rd_take[RD_HMB] = rd_ok[RD_HMB] && !rd_ok[RD_SQE] && !rd_ok[RD_LIST];
+    rd_take[RD_DATA] = rd_ok[RD_DATA] && !rd_ok[RD_SQE] && !rd_ok[RD_LIST] && !rd_ok[RD_HMB];
+    take_valid = |rd_ok;
+    if (rd_ok[RD_SQE]) begin
+      take_ar   = sqe_ar_i;
+      take_drop = rd_drop[RD_SQE];
+    end else if (rd_ok[RD_LIST]) begin
+      take_ar   = list_ar_i;
+      take_drop = rd_drop[RD_LIST];
+    end else if (rd_ok[RD_HMB]) begin
+      take_ar   = hmb_ar_i;
+      take_drop = rd_drop[RD_HMB];
+    end else begin
+      take_ar   = data_ar_i;
+      take_drop = rd_drop[RD_DATA];
+    end
+  end
+
+  assign sqe_ar_ready_o  = rd_take[RD_SQE];
+  assign list_ar_ready_o = rd_take[RD_LIST];
+  assign hmb_ar_ready_o  = rd_take[RD_HMB];
+  assign data_ar_ready_o = rd_take[RD_DATA];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ar_valid_q <= 1'b0;
       ar_shown_q <= 1'b0;
-      drop_valid_q <= 1'b0;
-      drop_left_q <= '0;
+      ar_q <= '0;
     end else begin
       ar_shown_q <= ar_port_valid && !host_rsp_i.ar_ready;
-      if (ar_to_drop) begin
-        drop_valid_q <= 1'b1;
-        drop_left_q <= ar_q.len;
-      end else if (drop_beat) begin
-        drop_valid_q <= (drop_left_q != '0);
-        drop_left_q <= drop_left_q - 8'(drop_left_q != '0);
+      if (ar_free) begin
+        ar_valid_q <= take_valid && !take_drop;
+        if (take_valid && !take_drop) begin
+          ar_q <= take_ar;
+        end
       end
     end
   end
 
-  assign sqe_ar_ready_o = bme && ar_free;
-  assign list_ar_ready_o = bme && ar_free && !sqe_ar_valid_i;
-  assign hmb_ar_ready_o = bme && ar_free && !sqe_ar_valid_i && !list_ar_valid_i;
-  assign data_ar_ready_o = bme && ar_free && !sqe_ar_valid_i && !list_ar_valid_i &&
-      !hmb_ar_valid_i;
-
+  // DROPPED READS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-      ar_q <= '0;
-    end else if (ar_free) begin
-      ar_valid_q <= 1'b0;
-      if (sqe_ar_valid_i && sqe_ar_ready_o) begin
-        ar_valid_q <= 1'b1;
-        ar_q <= sqe_ar_i;
-      end else if (list_ar_valid_i && list_ar_ready_o) begin
-        ar_valid_q <= 1'b1;
-        ar_q <= list_ar_i;
-      end else if (hmb_ar_valid_i && hmb_ar_ready_o) begin
-        ar_valid_q <= 1'b1;
-        ar_q <= hmb_ar_i;
-      end else if (data_ar_valid_i && data_ar_ready_o) begin
-        ar_valid_q <= 1'b1;
-        ar_q <= data_ar_i;
-      end
-    end else if (drop_beat && (drop_left_q == '0)) begin
-      ar_valid_q <= 1'b0;
+      drop_valid_q <= 1'b0;
+      drop_id_q <= '0;
+      drop_fn_q <= '0;
+      drop_left_q <= '0;
+    end else if (ar_to_drop) begin
+      drop_valid_q <= 1'b1;
+      drop_id_q <= ar_q.id;
+      drop_fn_q <= ar_q.user;
+      drop_left_q <= ar_q.len;
+    end else if (take_valid && take_drop) begin
+      drop_valid_q <= 1'b1;
+      drop_id_q <= take_ar.id;
+      drop_fn_q <= take_ar.user;
+      drop_left_q <= take_ar.len;
+    end else if (drop_beat) begin
+      drop_valid_q <= (drop_left_q != '0);
+      drop_left_q  <= drop_left_q - 8'(drop_left_q != '0);
     end
   end
 
@@ -166,7 +246,7 @@ module sx_dma_mux
     beat_valid = host_rsp_i.r_valid;
     if (drop_beat) begin
       beat = '0;
-      beat.id = ar_q.id;
+      beat.id = drop_id_q;
       beat.resp = RESP_SLVERR;
       beat.last = (drop_left_q == '0);
       beat_valid = 1'b1;
@@ -202,43 +282,57 @@ module sx_dma_mux
   // taken and dropped, whatever the bus master enable, and its B is answered
   // locally in order, so every source sees its request finish. A burst picked
   // before the drain still goes out whole.
-  logic                        burst_q;
-  logic        [          1:0] burst_src_q;
-  logic                        burst_drop_q;
-  logic                        aw_done_q;
-  logic                        aw_valid_q;
-  sx_host_ax_t                 aw_q;
+  logic                                     burst_q;
+  logic        [          1:0]              burst_src_q;
+  logic        [  SX_FN_W-1:0]              burst_fn_q;
+  logic                                     burst_drop_q;
+  logic                                     aw_done_q;
+  logic                                     aw_valid_q;
+  sx_host_ax_t                              aw_q;
 
-  logic        [  SOURCES-1:0] aw_req;
-  logic        [  SOURCES-1:0] aw_gnt;
-  logic        [          1:0] aw_gnt_idx;
-  logic                        aw_gnt_valid;
-  logic                        pick;
-  logic                        pick_drop;
-  logic                        b_room;
-  logic                        aw_fire;
-  sx_host_ax_t                 src_aw;
-  logic                        src_w_valid;
-  sx_host_w_t                  src_w;
-  logic                        w_port_valid;
-  logic                        w_take;
-  logic                        burst_end;
-  logic        [B_COUNT_W-1:0] b_count;
+  logic        [  SOURCES-1:0]              aw_req;
+  logic        [  SOURCES-1:0]              aw_gnt;
+  logic        [          1:0]              aw_gnt_idx;
+  logic                                     aw_gnt_valid;
+  logic                                     pick;
+  logic                                     pick_drop;
+  logic                                     b_room;
+  logic                                     aw_fire;
+  sx_host_ax_t                              src_aw;
+  logic                                     src_w_valid;
+  sx_host_w_t                               src_w;
+  logic                                     w_port_valid;
+  logic                                     w_take;
+  logic                                     burst_end;
+  logic        [B_COUNT_W-1:0]              b_count;
 
-  assign aw_req = {msix_aw_valid_i, cqe_aw_valid_i, data_aw_valid_i} &
-      {SOURCES{!burst_q && b_room && (bme || drain_i)}};
+  // A source whose function has the enable low and does not drain is passed
+  // over. A burst of a draining function is picked and dropped.
+  logic        [  SOURCES-1:0]              aw_src_valid;
+  logic        [  SOURCES-1:0][SX_FN_W-1:0] aw_src_fn;
+
+  assign aw_src_valid = {msix_aw_valid_i, cqe_aw_valid_i, data_aw_valid_i};
+  assign aw_src_fn = {msix_aw_i.user, cqe_aw_i.user, data_aw_i.user};
+
+  always_comb begin
+    for (int i = 0; i < SOURCES; i++) begin
+      aw_req[i] = aw_src_valid[i] && !burst_q && b_room &&
+          (bme[aw_src_fn[i]] || drain[aw_src_fn[i]]);
+    end
+  end
+
   assign pick = aw_gnt_valid;
-  assign pick_drop = drain_i;
-  // A write burst picked just before bus master enable fell waits for it
-  // without showing its AW. If a drain starts meanwhile, the burst is dropped
-  // like one picked in the drain, because none of its beats has left.
+  assign pick_drop = drain[src_aw.user];
+
+  // A burst picked just before its enable fell is dropped without showing
+  // its AW, because none of its beats has left.
   logic aw_shown_q;
   logic aw_port_valid;
   logic aw_to_drop;
 
-  assign aw_port_valid = aw_valid_q && (bme || aw_shown_q);
+  assign aw_port_valid = aw_valid_q && (aw_shown_q || bme[aw_q.user]);
   assign aw_fire = aw_port_valid && host_rsp_i.aw_ready;
-  assign aw_to_drop = aw_valid_q && !aw_shown_q && !bme && drain_i;
+  assign aw_to_drop = aw_valid_q && !aw_shown_q && !bme[aw_q.user];
 
   sx_rr_arb #(
       .N(SOURCES)
@@ -291,6 +385,7 @@ module sx_dma_mux
     if (!rst_n) begin
       burst_q <= 1'b0;
       burst_src_q <= '0;
+      burst_fn_q <= '0;
       burst_drop_q <= 1'b0;
       aw_done_q <= 1'b0;
       aw_valid_q <= 1'b0;
@@ -310,6 +405,7 @@ module sx_dma_mux
       if (pick) begin
         burst_q <= 1'b1;
         burst_src_q <= aw_gnt_idx;
+        burst_fn_q <= src_aw.user;
         burst_drop_q <= pick_drop;
         aw_done_q <= 1'b0;
         if (!pick_drop) begin
@@ -337,23 +433,52 @@ module sx_dma_mux
   logic       [1:0] unused_host_b_count;
 
   assign b_room = (b_count < B_COUNT_W'(B_DEPTH));
-  assign b_owner_in = '{source: burst_src_q, drop: burst_drop_q};
+  assign b_owner_in = '{fn: burst_fn_q, source: burst_src_q, drop: burst_drop_q};
 
-  sx_fifo #(
-      .T    (b_owner_t),
-      .DEPTH(B_DEPTH)
-  ) u_b_owner (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (1'b0),
-      .in_valid_i (burst_end),
-      .in_ready_o (unused_owner_ready),
-      .in_data_i  (b_owner_in),
-      .out_valid_o(b_owner_valid),
-      .out_ready_i(b_retire),
-      .out_data_o (b_owner),
-      .count_o    (b_count)
-  );
+  // With functions the owner word grows to the width at which the queue
+  // fills one macro. With one function it stays in flops.
+  if (FN > 1) begin : g_owner_ram
+    localparam int unsigned OWNER_W = sx_ram_width($bits(b_owner_t), B_DEPTH);
+
+    logic [OWNER_W-1:0] owner_word;
+
+    sx_fifo_ram #(
+        .T    (logic [OWNER_W-1:0]),
+        .DEPTH(B_DEPTH)
+    ) u_b_owner (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush_i    (1'b0),
+        .in_valid_i (burst_end),
+        .in_ready_o (unused_owner_ready),
+        .in_data_i  (OWNER_W'(b_owner_in)),
+        .out_valid_o(b_owner_valid),
+        .out_ready_i(b_retire),
+        .out_data_o (owner_word),
+        .count_o    (b_count)
+    );
+
+    assign b_owner = b_owner_t'(owner_word[$bits(b_owner_t)-1:0]);
+
+    logic unused_owner_word;
+    assign unused_owner_word = ^owner_word;
+  end else begin : g_owner_flops
+    sx_fifo #(
+        .T    (b_owner_t),
+        .DEPTH(B_DEPTH)
+    ) u_b_owner (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush_i    (1'b0),
+        .in_valid_i (burst_end),
+        .in_ready_o (unused_owner_ready),
+        .in_data_i  (b_owner_in),
+        .out_valid_o(b_owner_valid),
+        .out_ready_i(b_retire),
+        .out_data_o (b_owner),
+        .count_o    (b_count)
+    );
+  end
 
   sx_fifo #(
       .T    (sx_host_b_t),
@@ -396,8 +521,187 @@ module sx_dma_mux
   assign idle_o = !ar_valid_q && !drop_valid_q && !aw_valid_q && !burst_q &&
       !b_owner_valid && !host_b_valid;
 
+  // BUS MASTER ENABLE EVENTS
+  // A request that waits for the enable of a function that does not drain
+  // raises event 10 once, with information bit 0 set for a write, and no
+  // more events of that function until its drain. One event waits at a time
+  // for a free cycle of the event port. Other waiting requests stay where
+  // they are, so their functions are taken up in later cycles, lowest first.
+  // A read wins when both wait in one cycle.
+  logic [     FN-1:0] wait_read;
+  logic [     FN-1:0] wait_write;
+  logic [     FN-1:0] wait_new;
+  logic [     FN-1:0] sent_q;
+  logic               ev_valid_q;
+  logic [SX_FN_W-1:0] ev_fn_q;
+  logic               ev_write_q;
+  logic [SX_FN_W-1:0] new_fn;
+
+  function automatic logic [FN-1:0] fn_hot(input logic valid, input logic [SX_FN_W-1:0] fn);
+    logic [FN-1:0] hot;
+    hot = '0;
+    hot[fn] = valid;
+    return hot;
+  endfunction
+
+  logic [FN-1:0] read_source_fn;
+  logic [FN-1:0] write_source_fn;
+
+  assign read_source_fn = fn_hot(
+      sqe_ar_valid_i, sqe_ar_i.user
+  ) | fn_hot(
+      list_ar_valid_i, list_ar_i.user
+  ) | fn_hot(
+      hmb_ar_valid_i, hmb_ar_i.user
+  ) | fn_hot(
+      data_ar_valid_i, data_ar_i.user
+  );
+  assign write_source_fn = fn_hot(
+      data_aw_valid_i, data_aw_i.user
+  ) | fn_hot(
+      cqe_aw_valid_i, cqe_aw_i.user
+  ) | fn_hot(
+      msix_aw_valid_i, msix_aw_i.user
+  );
+  assign wait_read = held & (read_source_fn | fn_hot(ar_valid_q && !ar_shown_q, ar_q.user));
+  assign wait_write = held & (write_source_fn | fn_hot(aw_valid_q && !aw_shown_q, aw_q.user));
+  assign wait_new = (wait_read | wait_write) & ~sent_q;
+
+  always_comb begin
+    new_fn = '0;
+    for (int f = FN - 1; f >= 0; f--) begin
+      if (wait_new[f]) new_fn = SX_FN_W'(f);
+    end
+  end
+
+  assign ev_valid_o = ev_valid_q;
+
+  always_comb begin
+    ev_o = '0;
+    ev_o.fn = ev_fn_q;
+    ev_o.code = SX_EV_BUS_MASTER;
+    ev_o.info = {15'd0, ev_write_q};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+      ev_valid_q <= 1'b0;
+      ev_fn_q <= '0;
+      ev_write_q <= 1'b0;
+    end else begin
+      if (ev_valid_q && (ev_ready_i || drain[ev_fn_q])) begin
+        ev_valid_q <= 1'b0;
+      end else if (!ev_valid_q && (wait_new != '0)) begin
+        ev_valid_q <= 1'b1;
+        ev_fn_q <= new_fn;
+        ev_write_q <= !wait_read[new_fn];
+      end
+      for (int f = 0; f < FN; f++) begin
+        if (drain[f]) begin
+          sent_q[f] <= 1'b0;
+        end else if (!ev_valid_q && (wait_new != '0) && (new_fn == SX_FN_W'(f))) begin
+          sent_q[f] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // REQUESTS PER FUNCTION
+  // One count per function holds its reads from the cycle they are taken
+  // until their last beat, from the host or local, its write bursts from
+  // their pick until their B, and its transfer contexts from the cycle they
+  // learn their function until their answer is taken. The function of a host read beat is read from
+  // a table by read ID, written when the AR is taken, and the count falls
+  // two cycles after the last beat. Requests still at a source count as
+  // well.
+  logic [     FN-1:0][COUNT_W-1:0] count_q;
+  logic                            host_last;
+  logic                            last_q;
+  logic                            last_host_q;
+  logic [SX_FN_W-1:0]              last_drop_fn_q;
+  logic                            end_q;
+  logic [SX_FN_W-1:0]              end_fn_q;
+  logic [SX_FN_W-1:0]              host_last_fn;
+
+  assign host_last = host_rsp_i.r_valid && host_rsp_i.r.last;
+
+  // With one function every read is the PF's and needs no table
+  if (FN > 1) begin : g_id_fn
+    logic [ID_FN_W-1:0] id_fn_rdata;
+
+    sx_ram_1r1w #(
+        .WIDTH(ID_FN_W),
+        .DEPTH(2 ** SX_HOST_ID_W)
+    ) u_id_fn (
+        .clk    (clk),
+        .we_i   (ar_fire),
+        .waddr_i(ar_q.id),
+        .wdata_i(ID_FN_W'(ar_q.user)),
+        .wmask_i('1),
+        .re_i   (host_last),
+        .raddr_i(host_rsp_i.r.id),
+        .rdata_o(id_fn_rdata)
+    );
+
+    assign host_last_fn = id_fn_rdata[SX_FN_W-1:0];
+
+    logic unused_id_fn;
+    assign unused_id_fn = ^id_fn_rdata;
+  end else begin : g_one_id_fn
+    assign host_last_fn = '0;
+  end
+
+  // A local last beat comes in a cycle without a host beat and takes the
+  // same two-cycle path, so at most one read ends a cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_q <= 1'b0;
+      last_host_q <= 1'b0;
+      last_drop_fn_q <= '0;
+      end_q <= 1'b0;
+      end_fn_q <= '0;
+    end else begin
+      last_q <= host_last || drop_done;
+      last_host_q <= host_last;
+      last_drop_fn_q <= drop_fn_q;
+      end_q <= last_q;
+      end_fn_q <= last_host_q ? host_last_fn : last_drop_fn_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      for (int f = 0; f < FN; f++) begin
+        count_q[f] <= count_q[f] + COUNT_W'(take_valid && (take_ar.user == SX_FN_W'(f))) +
+            COUNT_W'(pick && (src_aw.user == SX_FN_W'(f))) +
+            COUNT_W'(ctx_start_i && (ctx_start_fn_i == SX_FN_W'(f))) -
+            COUNT_W'(end_q && (end_fn_q == SX_FN_W'(f))) -
+            COUNT_W'(b_retire && (b_owner.fn == SX_FN_W'(f))) -
+            COUNT_W'(ctx_end_i && (ctx_end_fn_i == SX_FN_W'(f)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < FN; f++) begin
+      fn_active_o[f] = read_source_fn[f] || write_source_fn[f] || (count_q[f] != '0);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_read_count :
+  assert property (@(posedge clk) disable iff (!rst_n) end_q |-> count_q[end_fn_q] != '0);
+
+  a_write_count :
+  assert property (@(posedge clk) disable iff (!rst_n) b_retire |-> count_q[b_owner.fn] != '0);
+`endif
+
   logic unused_fields;
-  assign unused_fields = ^{host_b.id, unused_owner_ready, unused_host_b_count, pcie_i};
+  assign unused_fields = ^{host_b.id, unused_owner_ready, unused_host_b_count, pcie_i.msix_en,
+                           pcie_i.msix_fmask, pcie_i.mps, pcie_i.mrrs, pcie_i.flr_req};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -429,11 +733,18 @@ module sx_dma_mux
   ));
 
   a_no_read_without_bme :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      host_req_o.ar_valid && !$past(host_req_o.ar_valid && !host_rsp_i.ar_ready) |-> bme);
+  assert property (@(posedge clk) disable iff (!rst_n) host_req_o.ar_valid && !$past(
+      host_req_o.ar_valid && !host_rsp_i.ar_ready
+  ) |-> bme[host_req_o.ar.user]);
+
+  a_no_write_without_bme :
+  assert property (@(posedge clk) disable iff (!rst_n) host_req_o.aw_valid && !$past(
+      host_req_o.aw_valid && !host_rsp_i.aw_ready
+  ) |-> bme[host_req_o.aw.user]);
 
   a_drop_not_shown :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_valid_q |-> !host_req_o.ar_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_valid_q && host_req_o.ar_valid |-> host_req_o.ar.id != drop_id_q);
 
   a_rready_high :
   assert property (@(posedge clk) disable iff (!rst_n) host_req_o.r_ready);

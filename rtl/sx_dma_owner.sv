@@ -1,7 +1,10 @@
 // Slot ownership table and the pipelined ownership check of transfer requests.
-module sx_dma_owner #(
-    parameter int unsigned SLOTS = 256,
-    parameter int unsigned XFERS = 16
+module sx_dma_owner
+  import sx_pkg::*;
+#(
+    parameter int unsigned SLOTS     = 256,
+    parameter int unsigned XFERS     = 16,
+    parameter int unsigned FUNCTIONS = SX_FN
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,10 +13,12 @@ module sx_dma_owner #(
     // ownership handshakes of this cycle
     input logic                     cmd_valid_i,         // FTL took a command descriptor
     input logic [$clog2(SLOTS)-1:0] cmd_slot_i,
+    input logic [      SX_FN_W-1:0] cmd_fn_i,
     input logic                     cpl_valid_i,         // FTL completion taken
     input logic [$clog2(SLOTS)-1:0] cpl_slot_i,
     input logic                     mbx_enter_valid_i,   // admin entry entered the mailbox
     input logic [$clog2(SLOTS)-1:0] mbx_enter_slot_i,
+    input logic [      SX_FN_W-1:0] mbx_enter_fn_i,
     input logic                     mbx_answer_valid_i,  // admin answer taken a cycle before
     input logic [$clog2(SLOTS)-1:0] mbx_answer_slot_i,
 
@@ -24,6 +29,7 @@ module sx_dma_owner #(
     output logic                     result_valid_o,
     output logic [$clog2(XFERS)-1:0] result_xid_o,
     output logic                     result_owned_o,
+    output logic [      SX_FN_W-1:0] result_fn_o,     // function of the last set of the slot
 
     output logic idle_o
 );
@@ -44,14 +50,19 @@ module sx_dma_owner #(
   // after its answer was taken, and stage 1 checks it against the request
   // of the cycle before (see CHECK STAGE 1).
   logic [SLOTS-1:0] owned_q;
+  logic [SLOTS-1:0] mbx_slots;
   logic [SLOTS-1:0] set_slots;
   logic [SLOTS-1:0] clear_slots;
 
+  logic [SLOTS-1:0] cmd_slots;
+
   always_comb begin
-    set_slots   = '0;
+    mbx_slots   = '0;
+    cmd_slots   = '0;
     clear_slots = '0;
-    if (cmd_valid_i) set_slots[cmd_slot_i] = 1'b1;
-    if (mbx_enter_valid_i) set_slots[mbx_enter_slot_i] = 1'b1;
+    if (mbx_enter_valid_i) mbx_slots[mbx_enter_slot_i] = 1'b1;
+    if (cmd_valid_i) cmd_slots[cmd_slot_i] = 1'b1;
+    set_slots = cmd_slots | mbx_slots;
     if (cpl_valid_i) clear_slots[cpl_slot_i] = 1'b1;
     if (mbx_answer_valid_i) clear_slots[mbx_answer_slot_i] = 1'b1;
   end
@@ -127,8 +138,97 @@ module sx_dma_owner #(
   end
 
   assign result_valid_o = c2_valid_q;
-  assign result_xid_o = c2_xid_q;
+  assign result_xid_o   = c2_xid_q;
   assign result_owned_o = c2_pick_q[c2_group_q] && !c2_released_q;
+
+  // SLOT FUNCTIONS
+  // Descriptors and mailbox entries can set two slots in one cycle, so each
+  // writes a RAM of its own, and a flop per slot records which of them set
+  // the slot last. The selector is picked beside the ownership bit. A set in
+  // the request cycle is forwarded, because the RAM read of that cycle
+  // returns the old word.
+  if (FUNCTIONS > 1) begin : g_fn
+    localparam int unsigned FN_RAM_W = sx_ram_width(SX_FN_W, SLOTS);
+
+    logic [   SLOTS-1:0] by_mbx_q;  // last set came from the mailbox
+    logic [FN_RAM_W-1:0] cmd_rdata;
+    logic [FN_RAM_W-1:0] mbx_rdata;
+    logic [  GROUPS-1:0] c1_by_mbx;
+    logic                c1_forward_q;
+    logic [ SX_FN_W-1:0] c1_forward_fn_q;
+    logic                c2_forward_q;
+    logic [ SX_FN_W-1:0] c2_forward_fn_q;
+    logic [  GROUPS-1:0] c2_by_mbx_q;
+    logic [ SX_FN_W-1:0] c2_cmd_fn_q;
+    logic [ SX_FN_W-1:0] c2_mbx_fn_q;
+
+    sx_ram_1r1w #(
+        .WIDTH(FN_RAM_W),
+        .DEPTH(SLOTS)
+    ) u_cmd_fn (
+        .clk    (clk),
+        .we_i   (cmd_valid_i),
+        .waddr_i(cmd_slot_i),
+        .wdata_i(FN_RAM_W'(cmd_fn_i)),
+        .wmask_i('1),
+        .re_i   (check_valid_i),
+        .raddr_i(check_slot_i),
+        .rdata_o(cmd_rdata)
+    );
+
+    sx_ram_1r1w #(
+        .WIDTH(FN_RAM_W),
+        .DEPTH(SLOTS)
+    ) u_mbx_fn (
+        .clk    (clk),
+        .we_i   (mbx_enter_valid_i),
+        .waddr_i(mbx_enter_slot_i),
+        .wdata_i(FN_RAM_W'(mbx_enter_fn_i)),
+        .wmask_i('1),
+        .re_i   (check_valid_i),
+        .raddr_i(check_slot_i),
+        .rdata_o(mbx_rdata)
+    );
+
+    always_ff @(posedge clk) begin
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        if (mbx_slots[s]) by_mbx_q[s] <= 1'b1;
+        else if (cmd_slots[s]) by_mbx_q[s] <= 1'b0;
+      end
+    end
+
+    always_comb begin
+      for (int g = 0; g < GROUPS; g++) begin
+        c1_by_mbx[g] = by_mbx_q[g*GROUP_SLOTS+int'(c1_slot_q[INDEX_W-1:0])];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      c1_forward_q    <= (cmd_valid_i && (cmd_slot_i == check_slot_i)) ||
+          (mbx_enter_valid_i && (mbx_enter_slot_i == check_slot_i));
+      c1_forward_fn_q <= (mbx_enter_valid_i && (mbx_enter_slot_i == check_slot_i)) ?
+          mbx_enter_fn_i : cmd_fn_i;
+      c2_forward_q <= c1_forward_q;
+      c2_forward_fn_q <= c1_forward_fn_q;
+      c2_by_mbx_q <= c1_by_mbx;
+      c2_cmd_fn_q <= cmd_rdata[SX_FN_W-1:0];
+      c2_mbx_fn_q <= mbx_rdata[SX_FN_W-1:0];
+    end
+
+    always_comb begin
+      if (c2_forward_q) result_fn_o = c2_forward_fn_q;
+      else if (c2_by_mbx_q[c2_group_q]) result_fn_o = c2_mbx_fn_q;
+      else result_fn_o = c2_cmd_fn_q;
+    end
+
+    logic unused_rdata;
+    assign unused_rdata = ^{cmd_rdata, mbx_rdata};
+  end else begin : g_one_fn
+    assign result_fn_o = '0;
+
+    logic unused_fn;
+    assign unused_fn = ^{cmd_fn_i, mbx_enter_fn_i};
+  end
 
   assign idle_o = !c1_valid_q && !c2_valid_q;
 

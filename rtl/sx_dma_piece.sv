@@ -5,29 +5,29 @@ module sx_dma_piece
     parameter sx_cfg_t     CFG   = SX_CFG,
     parameter int unsigned XFERS = 16
 ) (
-    input logic     clk,
-    input logic     rst_n,
-    input logic     drain_i,
-    input sx_pcie_t pcie_i,
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic     [SX_FN-1:0] drain_i,
+    input sx_pcie_t             pcie_i,
 
     // segments
-    input  logic                     seg_valid_i,
-    output logic                     seg_ready_o,
-    input  sx_seg_t                  seg_i,
-    output logic                     seg_load_o,     // context read for the segment's xid
-    input  logic                     ctx_to_host_i,  // context word, the cycle after seg_load_o
-    input  logic [             31:0] ctx_cursor_i,
-    output logic                     wb_o,           // cursor write-back after a segment
-    output logic                     wb_next_o,      // wb_o in the next cycle
-    output logic [$clog2(XFERS)-1:0] wb_xid_o,
-    output logic [             31:0] wb_cursor_o,
-    input  logic [        XFERS-1:0] skip_i,         // context answered aborted, no more data
+    input  logic                        seg_valid_i,
+    output logic                        seg_ready_o,
+    input  sx_seg_t                     seg_i,
+    output logic                        seg_load_o,     // context read for the segment's xid
+    input  logic                        ctx_to_host_i,  // context word, the cycle after seg_load_o
+    input  logic    [             31:0] ctx_cursor_i,
+    output logic                        wb_o,           // cursor write-back after a segment
+    output logic                        wb_next_o,      // wb_o in the next cycle
+    output logic    [$clog2(XFERS)-1:0] wb_xid_o,
+    output logic    [             31:0] wb_cursor_o,
+    input  logic    [        XFERS-1:0] skip_i,         // context answered aborted, no more data
 
     // pieces taken, skipped and finished, by context
-    output logic                     take_o,         // piece counted as pending
+    output logic                     take_o,          // piece counted as pending
     output logic [$clog2(XFERS)-1:0] take_xid_o,
     output logic                     skip_o,
-    output logic                     final_o,        // last piece of the last segment
+    output logic                     final_o,         // last piece of the last segment
     output logic                     hold_drop_o,
     output logic [$clog2(XFERS)-1:0] hold_xid_o,
     output logic                     wdone_o,
@@ -67,9 +67,6 @@ module sx_dma_piece
   localparam int unsigned WB_DEPTH = 32;  // data write bursts awaiting B
   localparam logic [1:0] BURST_INCR = 2'b01;
 
-  logic bme;
-  assign bme = pcie_i.bus_master_en;
-
   // SEGMENT SPLITTER
   // A piece ends at the host page, at the MPS or MRRS block (512 at most) and
   // at the 4 KiB block of the data SRAM address. The context's direction and
@@ -84,6 +81,7 @@ module sx_dma_piece
   logic                  sp_last_q;
   logic                  sp_to_host_q;
   logic                  sp_bucket_q;
+  logic [   SX_FN_W-1:0] sp_fn_q;
   logic [          31:0] sp_cursor_q;
   logic                  offered_q;
 
@@ -95,6 +93,7 @@ module sx_dma_piece
   logic [          12:0] room_sram;
   logic [          12:0] piece_len;
   logic                  skip;
+  logic                  sp_drain;
   logic                  advance;
   logic                  piece_end;
   logic [          31:0] cursor_next;
@@ -104,8 +103,7 @@ module sx_dma_piece
   // taken in the write-back cycle, so the next segment of the same context
   // reads the written cursor.
   assign seg_ready_o = !sp_valid_q && !sp_wb_q;
-  assign seg_load_o = seg_valid_i && seg_ready_o && (seg_i.error == SX_SERR_NONE) &&
-      !seg_i.aborted;
+  assign seg_load_o = seg_valid_i && seg_ready_o && (seg_i.error == SX_SERR_NONE) && !seg_i.aborted;
 
   assign to_host = sp_first_q ? ctx_to_host_i : sp_to_host_q;
   assign cursor = sp_first_q ? ctx_cursor_i : sp_cursor_q;
@@ -143,11 +141,12 @@ module sx_dma_piece
     if (room_sram < piece_len) piece_len = room_sram;
   end
 
-  // Segments of a drained or aborted transfer are consumed whole without
-  // data, except that an offered wpiece is still handed over. Bit bucket
-  // pieces are cut like data pieces, so the SRAM cursor moves by their
-  // length, and are never offered.
-  assign skip = (drain_i || skip_i[sp_xid_q]) && !(offered_q && !to_host);
+  // Segments of a transfer whose function drains, or of an aborted
+  // transfer, are consumed whole without data, except that an offered
+  // wpiece is still handed over. Bit bucket pieces are cut like data pieces,
+  // so the SRAM cursor moves by their length, and are never offered.
+  assign sp_drain = drain_i[sp_fn_q];
+  assign skip = (sp_drain || skip_i[sp_xid_q]) && !(offered_q && !to_host);
   assign advance = sp_valid_q && (skip || sp_bucket_q || piece_take);
   assign piece_end = advance && (skip || (piece_len == sp_left_q));
   assign cursor_next = cursor + 32'(piece_len);
@@ -163,6 +162,7 @@ module sx_dma_piece
       sp_last_q    <= 1'b0;
       sp_to_host_q <= 1'b0;
       sp_bucket_q  <= 1'b0;
+      sp_fn_q      <= '0;
       sp_cursor_q  <= '0;
     end else begin
       sp_first_q <= seg_load_o;
@@ -178,6 +178,7 @@ module sx_dma_piece
         sp_left_q   <= seg_i.length;
         sp_last_q   <= seg_i.last;
         sp_bucket_q <= seg_i.bucket;
+        sp_fn_q     <= seg_i.fn;
       end else if (advance) begin
         sp_addr_q   <= sp_addr_q + SX_HADDR_W'(piece_len);
         sp_left_q   <= sp_left_q - piece_len;
@@ -220,27 +221,31 @@ module sx_dma_piece
   assign rob_head  = offered_q ? rob_offer_q : rob_first;
 
   // HELD DATA READ
-  logic                   hold_valid_q;
-  logic [      ROB_W-1:0] hold_rob_q;
+  logic                       hold_valid_q;
+  logic [          ROB_W-1:0] hold_rob_q;
   logic [SX_HADDR_W-1:LANE_W] hold_addr_q;
-  logic [            7:0] hold_len_q;
-  logic [      XID_W-1:0] hold_xid_q;
-  logic                   hold_take;
-  logic                   hold_drop;
-  logic [        XID_W-1:0] rob_xid_q[ROBS];
+  logic [                7:0] hold_len_q;
+  logic [          XID_W-1:0] hold_xid_q;
+  logic [        SX_FN_W-1:0] hold_fn_q;
+  logic                       hold_drain;
+  logic                       hold_take;
+  logic                       hold_drop;
+  logic [          XID_W-1:0] rob_xid_q    [ROBS];
 
   // PIECE OFFER
-  logic             wb_room;
-  logic             wb_valid;
-  logic [XID_W-1:0] wb_xid;
-  logic [ LANE_W:0] lane_span;
-  logic [      7:0] beats;
+  logic                       wb_room;
+  logic                       wb_valid;
+  logic [          XID_W-1:0] wb_xid;
+  logic [           LANE_W:0] lane_span;
+  logic [                7:0] beats;
 
-  // An rpiece is withdrawn in a drain, because sx_buf takes no new rpiece
-  // while draining.
+  // An rpiece is withdrawn when its function drains, because sx_buf takes
+  // no new rpiece of a draining function. A wpiece is offered whatever the
+  // bus master enable, and its read waits in the hold register, where the
+  // read mux sees it.
   assign rpiece_valid_o = sp_valid_q && !sp_bucket_q && !skip && to_host && wb_room;
   assign wpiece_valid_o = sp_valid_q && !sp_bucket_q && !skip && !to_host && rob_avail &&
-      !hold_valid_q && (offered_q || (bme && !drain_i));
+      !hold_valid_q && (offered_q || !sp_drain);
   assign piece_take = (rpiece_valid_o && rpiece_ready_i) || (wpiece_valid_o && wpiece_ready_i);
   assign rob_pop = wpiece_valid_o && wpiece_ready_i;
 
@@ -249,6 +254,7 @@ module sx_dma_piece
 
   always_comb begin
     rpiece_o           = '0;
+    rpiece_o.fn        = sp_fn_q;
     rpiece_o.sram_addr = cursor;
     rpiece_o.host_addr = SX_HOST_ADDR_W'(sp_addr_q);
     rpiece_o.length    = piece_len[9:0];
@@ -291,21 +297,23 @@ module sx_dma_piece
     end
   end
 
-  assign wdone_o       = wdone_valid_i;
-  assign wdone_xid_o   = rob_xid_q[wdone_i.rob];
-  assign wdone_error_o = wdone_i.error;
+  assign wdone_o         = wdone_valid_i;
+  assign wdone_xid_o     = rob_xid_q[wdone_i.rob];
+  assign wdone_error_o   = wdone_i.error;
 
   // A data read announced to sx_buf waits here for the read mux. In a drain
-  // it is never issued: it is dropped and its slot freed here, whatever the
-  // bus master enable.
-  assign hold_drop = hold_valid_q && drain_i;
-  assign hold_take = hold_valid_q && !drain_i && data_ar_ready_i;
-  assign data_ar_valid_o = hold_valid_q && !drain_i;
-  assign hold_drop_o = hold_drop;
-  assign hold_xid_o = hold_xid_q;
+  // of its function it is never issued: it is dropped and its slot freed
+  // here, whatever the bus master enable.
+  assign hold_drain      = drain_i[hold_fn_q];
+  assign hold_drop       = hold_valid_q && hold_drain;
+  assign hold_take       = hold_valid_q && !hold_drain && data_ar_ready_i;
+  assign data_ar_valid_o = hold_valid_q && !hold_drain;
+  assign hold_drop_o     = hold_drop;
+  assign hold_xid_o      = hold_xid_q;
 
   always_comb begin
     data_ar_o       = '0;
+    data_ar_o.user  = hold_fn_q;
     data_ar_o.id    = SX_ID_DATA | SX_HOST_ID_W'(hold_rob_q);
     data_ar_o.addr  = SX_HOST_ADDR_W'({hold_addr_q, LANE_W'(0)});
     data_ar_o.len   = hold_len_q;
@@ -320,6 +328,7 @@ module sx_dma_piece
       hold_addr_q  <= '0;
       hold_len_q   <= '0;
       hold_xid_q   <= '0;
+      hold_fn_q    <= '0;
     end else begin
       if (hold_take || hold_drop) begin
         hold_valid_q <= 1'b0;
@@ -329,6 +338,7 @@ module sx_dma_piece
         hold_addr_q  <= sp_addr_q[SX_HADDR_W-1:LANE_W];
         hold_len_q   <= beats - 1'b1;
         hold_xid_q   <= sp_xid_q;
+        hold_fn_q    <= sp_fn_q;
       end
     end
   end
@@ -367,10 +377,11 @@ module sx_dma_piece
   assign data_b_drop_o  = host_b_drop_i;
 
   // IDLE
-  assign idle_o = !sp_valid_q && !sp_wb_q && !hold_valid_q && (&rob_free_q) && !wb_valid;
+  assign idle_o         = !sp_valid_q && !sp_wb_q && !hold_valid_q && (&rob_free_q) && !wb_valid;
 
   logic unused_fields;
-  assign unused_fields = ^{unused_wb_ready, wb_owner, seg_i.xid, seg_i.sc, pcie_i};
+  assign unused_fields = ^{unused_wb_ready, wb_owner, seg_i.xid, seg_i.sc, pcie_i.bus_master_en,
+                           pcie_i.msix_en, pcie_i.msix_fmask, pcie_i.flr_req};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -381,13 +392,13 @@ module sx_dma_piece
   ));
 
   a_rpiece_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || drain_i)
+  assert property (@(posedge clk) disable iff (!rst_n || sp_drain)
       rpiece_valid_o && !rpiece_ready_i |=> rpiece_valid_o && $stable(
       rpiece_o
   ));
 
   a_data_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || drain_i)
+  assert property (@(posedge clk) disable iff (!rst_n || hold_drain)
       data_ar_valid_o && !data_ar_ready_i |=> data_ar_valid_o && $stable(
       data_ar_o
   ));
@@ -397,7 +408,7 @@ module sx_dma_piece
       piece_take |-> (piece_len != '0) && (piece_len <= 13'(block)));
 
   a_no_read_in_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_i |-> !hold_take);
+  assert property (@(posedge clk) disable iff (!rst_n) hold_drain |-> !hold_take);
 
   a_data_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) host_b_valid_i |-> wb_valid);
@@ -406,8 +417,7 @@ module sx_dma_piece
   assert property (@(posedge clk) disable iff (!rst_n) rob_pop |-> rob_free_q[rob_head]);
 
   a_rob_free_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wdone_valid_i |-> !rob_free_q[wdone_i.rob]);
+  assert property (@(posedge clk) disable iff (!rst_n) wdone_valid_i |-> !rob_free_q[wdone_i.rob]);
 
   a_no_take_in_write_back :
   assert property (@(posedge clk) disable iff (!rst_n) sp_wb_q |-> !seg_load_o);

@@ -7,6 +7,61 @@ piece to data SRAM. The staging path (``sx_buf_stage``) reads data SRAM and
 hands the host write mux one complete burst per piece. Both use
 ``sx_buf_align``, which moves a piece from one byte-lane offset to another.
 
+Ports
+-----
+
+The ports are those of release 1.0. The staging path takes the function of
+each host write from ``rpiece_i.fn`` and puts it in ``aw_o.user``.
+``sx_wpiece_t`` carries no function, because the write path needs none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock, asynchronous reset
+   * - ``ctl_i``
+     - in
+     - ``sx_ctl_t``
+     - ``drain``, ``clear`` and ``all`` are used, one bit per function
+   * - ``r_valid_i``, ``r_i``
+     - in
+     - ``sx_host_r_t``
+     - host read beats of the data class, registered by ``sx_dma``
+   * - ``wpiece_valid_i``, ``wpiece_ready_o``, ``wpiece_i``
+     - in
+     - ``sx_wpiece_t``
+     - pieces from the host to data SRAM
+   * - ``wdone_valid_o``, ``wdone_o``
+     - out
+     - ``sx_wpiece_done_t``
+     - piece written (or skipped), with its error
+   * - ``rpiece_valid_i``, ``rpiece_ready_o``, ``rpiece_i``
+     - in
+     - ``sx_rpiece_t``
+     - pieces from data SRAM to the host, ``fn`` the transfer's function
+   * - ``aw_valid_o``, ``aw_ready_i``, ``aw_o``
+     - out
+     - ``sx_host_ax_t``
+     - host write burst address, ``user`` the piece's function
+   * - ``w_valid_o``, ``w_ready_i``, ``w_o``
+     - out
+     - ``sx_host_w_t``
+     - host write data
+   * - ``sram_req_o``, ``sram_rsp_i``
+     - out, in
+     - ``sram_req_t``, ``sram_rsp_t``
+     - data SRAM master
+   * - ``idle_o``
+     - out
+     - logic
+     - nothing in flight
+
 RAMs
 ----
 
@@ -124,21 +179,34 @@ Hazards
 Drain, clear and idle
 ---------------------
 
-During ``ctl.drain`` no new SRAM request starts:
+The staging path drains per function. While ``ctl.drain[f]`` is set:
 
-- No new ``rpiece`` is accepted. For a piece already taken, a read burst not
-  yet issued is not issued. Its beats are replaced by zero beats, which reach
-  the aligner once every issued beat is in, so the aligner and the staging
-  buffer stay in step. The piece is still offered on ``aw_o`` and ``w_o``,
+- No new ``rpiece`` of f is accepted. Pieces of other functions are
+  accepted as usual, since ``sx_dma`` withdraws the piece of f it offered.
+- For a piece of f already taken, a read burst not yet issued is not
+  issued. Its beats are replaced by zero beats, which reach the aligner once
+  every issued beat is in, so the aligner and the staging buffer stay in
+  step. A burst of another function is issued only after every zero beat
+  before it has reached the aligner, so its beats cannot take the place of
+  the zero beats. The piece of f is still offered on ``aw_o`` and ``w_o``,
   and the host write mux drops it.
+
+The write path keeps no function. It stops only when every function drains
+at once (a global drain, or the one function of the boot build):
+
 - The write path keeps accepting descriptors and beats, so reads that were
   issued complete. A completed piece set up during the drain skips the
   banks and the SRAM write. It enters the response tracker marked as
   skipped, and ``wdone`` answers it in order once the B of every earlier
   piece is in. A piece that had started its SRAM write before the drain
   finishes it.
+- In the drain of one function, completed pieces of that function are
+  written to data SRAM as usual. ``sx_dma`` answers their transfer only after
+  the SRAM B, so the FTL cannot reuse the buffer before the write lands.
 
-``ctl.clear`` clears the count of busy slots. ``idle_o`` is low while an R
+``ctl.clear`` clears the count of busy slots when every function clears at
+once (or with ``ctl.all``), because the count covers the slots of every
+function. ``idle_o`` is low while an R
 beat arrives, while any slot has received a beat and is not yet answered, or
 while any ``rpiece`` has not sent its last W beat. A slot that holds only a
 descriptor is not counted, because ``sx_dma`` counts its own outstanding
@@ -147,6 +215,35 @@ the new ``wpiece`` overwrites.
 
 Results
 -------
+
+``make synth TOP=sx_buf`` and ``make sta TOP=sx_buf`` give these figures.
+Cells exclude the macros, and slack is the worst setup slack at the slow
+corner. The worst path of both builds is the port path from ``rpiece_i`` to
+``rpiece_ready_o``, which now includes the drain bit of the piece's function.
+Inside the unit the worst endpoint has 1,134.4 ps (client) and 1,050.7 ps
+(boot).
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - cells
+     - flops
+     - macro bytes
+     - slack (ps)
+   * - client
+     - 20,731
+     - 2,570
+     - 18,616
+     - 686.7
+   * - boot
+     - 13,742
+     - 1,819
+     - 18,616
+     - 572.9
+
+The client build is under the unit's budget of 32,000 cells, and the boot
+build under its 14,000.
 
 Measured by ``make test`` (unit testbench ``buf``, client build, seed 1), with
 a host read beat on every cycle and no SRAM backpressure:
@@ -174,6 +271,16 @@ mux does, and checks that no SRAM read starts after the drain begins, that no
 completed piece is written to SRAM, that issued reads finish and that
 ``idle_o`` rises. It requires at least one dropped burst, one skipped SRAM
 write, one withheld SRAM read and one skid load in the run.
+
+Host read pieces carry random functions, and every host AW must carry the
+function of its piece. On the client build a drain of one function follows,
+chosen as the function of the last piece taken while SRAM reads are held
+back. Offers of that function are withdrawn as ``sx_dma`` withdraws them.
+The testbench checks that no piece of the function is accepted, that no SRAM
+read of it starts after the drain began unless it was shown before, that at
+least one of its staged bursts is dropped and one of its reads withheld, that
+pieces of other functions are taken, read and sent with the right bytes
+during the drain, and that no SRAM write is skipped.
 
 The testbench ``ram`` runs ``sx_ram_1p`` and ``sx_ram_1r1w`` on their macro
 branch against simulation models of the macros that load the old word in a

@@ -7,7 +7,9 @@ is checked against the ownership of its slot, asks ``sx_prp`` for its
 segments, splits them into pieces and answers once when the last piece has
 its write response. FTL completions pass through ``sx_dma`` on their way to
 ``sx_cpl``, and one whose slot still has an open request waits there for its
-answers. It is split into these modules:
+answers. Every host request carries the PCIe function it serves in ``user``,
+and ``sx_dma`` keeps per function what the drain of that function waits for.
+It is split into these modules:
 
 .. list-table::
    :header-rows: 1
@@ -21,9 +23,11 @@ answers. It is split into these modules:
      - request checks, the HMB hand-off, the segment queue and the segment
        request register
    * - ``sx_dma_owner``
-     - the slot ownership table and its two-stage check
+     - the slot ownership table, the slot function tables and the two-stage
+       check
    * - ``sx_dma_flags``
-     - per-context flags and open piece counts, the free context pick
+     - per-context flags, function and open piece counts, the free context
+       pick
    * - ``sx_dma_answer``
      - answer pick, status, slot error, ``hmb_done`` and the FTL protocol
        event
@@ -35,21 +39,167 @@ answers. It is split into these modules:
        owners of data write bursts, reporting every piece taken, skipped or
        finished by ``xid``
    * - ``sx_dma_mux``
-     - the host AXI4 master
+     - the host AXI4 master, the request counts per function and the bus
+       master enable events
+
+Ports
+-----
+
+Bundles are the ``sx_pkg`` types. ``F`` is ``functions`` of the
+configuration (8 client, 1 boot). Every valid and ready pair follows the AXI
+rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock, asynchronous reset
+   * - ``ctl_i``
+     - in
+     - ``sx_ctl_t``
+     - ``run``, ``drain``, ``clear`` and ``all`` are used, one bit per function
+   * - ``pcie_i``
+     - in
+     - ``sx_pcie_t``
+     - ``bus_master_en[F]``, MPS and MRRS
+   * - ``xfer_valid_i``, ``xfer_ready_o``, ``xfer_i``
+     - in
+     - ``sx_ftl_xfer_t``
+     - FTL transfer requests
+   * - ``done_valid_o``, ``done_ready_i``, ``done_o``
+     - out
+     - ``sx_ftl_done_t``
+     - one answer per request
+   * - ``cpl_valid_i``, ``cpl_ready_o``, ``cpl_i``
+     - in
+     - ``sx_ftl_cpl_t``
+     - FTL completions into the completion gate
+   * - ``cpl_valid_o``, ``cpl_ready_i``, ``cpl_o``
+     - out
+     - ``sx_ftl_cpl_t``
+     - completions to ``sx_cpl``
+   * - ``own_cmd_valid_i``, ``own_cmd_slot_i``, ``own_cmd_fn_i``
+     - in
+     - logic
+     - kind-0 descriptor taken by the FTL, with ``ftl_cmd_o.fn``
+   * - ``own_mbx_enter_valid_i``, ``own_mbx_enter_slot_i``, ``held_set_fn_i``
+     - in
+     - logic
+     - firmware starts holding an admin slot (``held_set`` of ``sx_adm``)
+   * - ``own_mbx_answer_valid_i``, ``own_mbx_answer_slot_i``
+     - in
+     - logic
+     - firmware answer taken a cycle before (``held_clear`` of ``sx_adm``)
+   * - ``fw_answer_slot_i``, ``fw_answer_open_o``
+     - in, out
+     - logic
+     - slot of the answer at the head of the mailbox answer queue, and a
+       request of that slot is open
+   * - ``seg_req_valid_o``, ``seg_req_ready_i``, ``seg_req_o``
+     - out
+     - ``sx_seg_req_t``
+     - segment requests to ``sx_prp``
+   * - ``seg_valid_i``, ``seg_ready_o``, ``seg_i``
+     - in
+     - ``sx_seg_t``
+     - segments from ``sx_prp``, ``fn`` the command's function
+   * - ``slot_err_valid_o``, ``slot_err_o``
+     - out
+     - ``sx_slot_err_t``
+     - sticky transfer fault of a slot
+   * - ``hmb_req_valid_o``, ``hmb_req_ready_i``, ``hmb_req_o``
+     - out
+     - ``sx_hmb_req_t``
+     - HMB accesses to ``sx_hmb``
+   * - ``hmb_seg_valid_i``, ``hmb_seg_ready_o``, ``hmb_seg_i``
+     - in
+     - ``sx_seg_t``
+     - HMB segments, ``fn`` not used (the PF)
+   * - ``hmb_done_o``
+     - out
+     - logic
+     - pulse after the answer of a transfer handed to ``sx_hmb``
+   * - ``hmb_ar_valid_i``, ``hmb_ar_ready_o``, ``hmb_ar_i``, ``hmb_r_valid_o``
+     - in, out
+     - ``sx_host_ax_t``
+     - HMB descriptor reads, ``user`` 0, and their beats on ``r_o``
+   * - ``sqe_ar_valid_i``, ``sqe_ar_ready_o``, ``sqe_ar_i``, ``sqe_r_valid_o``
+     - in, out
+     - ``sx_host_ax_t``
+     - SQE reads with ``user`` set by ``sx_sqf``, and their beats
+   * - ``list_ar_valid_i``, ``list_ar_ready_o``, ``list_ar_i``,
+       ``list_r_valid_o``
+     - in, out
+     - ``sx_host_ax_t``
+     - PRP and SGL list reads with ``user`` set by ``sx_prp``, and their
+       beats
+   * - ``r_o``, ``data_r_valid_o``
+     - out
+     - ``sx_host_r_t``
+     - registered read beat, flagged by class
+   * - ``wpiece_valid_o``, ``wpiece_ready_i``, ``wpiece_o``
+     - out
+     - ``sx_wpiece_t``
+     - pieces from the host to ``sx_buf``
+   * - ``wdone_valid_i``, ``wdone_i``
+     - in
+     - ``sx_wpiece_done_t``
+     - piece written to data SRAM
+   * - ``rpiece_valid_o``, ``rpiece_ready_i``, ``rpiece_o``
+     - out
+     - ``sx_rpiece_t``
+     - pieces to the host, ``fn`` the transfer's function
+   * - ``data_aw_*``, ``data_w_*``
+     - in, out
+     - ``sx_host_ax_t``, ``sx_host_w_t``
+     - data write bursts of ``sx_buf``
+   * - ``cqe_aw_*``, ``cqe_w_*``, ``cqe_b_valid_o``, ``cqe_b_resp_o``
+     - in, out
+     - ``sx_host_ax_t``, ``sx_host_w_t``
+     - CQE writes of ``sx_cpl`` with ``user`` set, and their responses
+   * - ``msix_aw_*``, ``msix_w_*``, ``msix_b_valid_o``, ``msix_b_resp_o``
+     - in, out
+     - ``sx_host_ax_t``, ``sx_host_w_t``
+     - MSI-X writes of ``sx_irq`` with ``user`` set, and their responses
+   * - ``host_req_o``, ``host_rsp_i``
+     - out, in
+     - ``host_req_t``, ``host_rsp_t``
+     - host AXI4 master
+   * - ``ev_valid_o``, ``ev_o``
+     - out
+     - ``sx_event_t``
+     - events 6, 9 and 10
+   * - ``fn_active_o``
+     - out
+     - logic [F]
+     - a host request or transfer of the function is not finished (see
+       Functions)
+   * - ``idle_o``
+     - out
+     - logic
+     - nothing in flight
 
 Transfer flow
 -------------
 
 - Intake. Length 0, length over MDTS, an offset past MDTS (for command data),
-  ``hmb`` set on a build without HMB, or a command transfer while the
-  controller is neither running nor draining (no slot can be owned then) is
-  answered ``SX_XFER_PROTOCOL``. An HMB access goes to ``sx_hmb`` as
+  ``hmb`` set on a build without HMB, or a command transfer while no function
+  is running or draining (no slot can be owned then) is answered
+  ``SX_XFER_PROTOCOL``. An HMB access goes to ``sx_hmb`` as
   ``hmb_req`` in the cycle it is taken, so the intake waits for
   ``hmb_req_ready``. The intake writes the whole context word and waits in a
   cycle in which the splitter writes the context RAM.
-- Ownership. Every other request outside a drain goes to ``sx_dma_owner``
-  with its slot and ``xid``, and the result comes two cycles later. An owned
-  request queues its ``xid`` for one ``seg_req``. An unowned one is marked
+- Ownership. Every other command request goes to ``sx_dma_owner`` with its
+  slot and ``xid``, unless every function drains, and the result comes two
+  cycles later with the slot's function. A request whose function drains at
+  that point is answered aborted without a walk. An owned request of a
+  function that does not drain queues its ``xid`` for one ``seg_req``. An unowned one is marked
   direct, with its pointer error flag set, and answered
   ``SX_XFER_PROTOCOL`` without a segment request. Every direct protocol
   answer (an intake fault or an unowned slot) raises ``SX_EV_FTL_PROTOCOL``
@@ -75,8 +225,9 @@ Transfer flow
   reorder slot is taken from a 32-bit free mask, ``wpiece`` goes to ``sx_buf``
   and the AR (ID = slot, address aligned down to the bus, full-width beats)
   waits in a one-entry hold register for the read mux. A new ``wpiece`` is
-  offered only while bus master enable is set and no drain runs. The slot
-  offered with a ``wpiece`` is kept while it waits. ``wdone`` frees the slot.
+  offered unless its function drains, whatever the bus master enable, so a
+  read that waits for its enable waits in the hold register where the read
+  mux sees it. The slot offered with a ``wpiece`` is kept while it waits. ``wdone`` frees the slot.
   A piece counts as pending from the cycle ``sx_buf`` takes it.
 - Answer. A context answers when its last segment is split and no piece is
   pending. The picked context reads its word, and the answer leaves the cycle
@@ -92,13 +243,114 @@ Transfer flow
   Aborted due to SQ Deletion in the slot. ``hmb_done`` pulses after the answer
   of a transfer that went to ``sx_hmb``.
 
+Functions
+---------
+
+The client build serves eight PCIe functions and the boot build one. With
+one function every function field is zero, and the unit behaves as in release
+1.0 apart from the bus master enable rule below.
+
+- Function of a slot. ``sx_dma_owner`` keeps the function of the last set of
+  each slot: a descriptor writes ``own_cmd_fn_i``, a mailbox entry
+  ``held_set_fn_i``. Both can come in one cycle for two slots, so each
+  writes a RAM of its own (256 x 4 bits, folded into one
+  ``fakeregfile_32x46`` each), and a flop per slot records which of them set
+  the slot last. The check reads both RAMs with the ownership bit, and a set
+  in the request cycle is forwarded. The boot build has none of this.
+- Function of a transfer. A command request learns the function of its slot
+  with the ownership result, two cycles after it is taken, and an HMB request
+  is the PF's (function 0) at the same point. Direct answers of the intake
+  (protocol faults, and every request while every function drains) get no
+  function. ``sx_dma_flags`` keeps the function of each context in flops.
+- ``user``. Data reads and writes carry the function of the segment
+  (``sx_seg_t.fn`` from ``sx_prp``), through the splitter, the hold register
+  and ``rpiece_o.fn`` to the AW of ``sx_buf``. HMB segments are forced to
+  the PF whatever their ``fn``. SQE, list, HMB descriptor, CQE and MSI-X
+  requests arrive with ``user`` set and keep it.
+- Request counts. ``sx_dma_mux`` keeps one 7-bit count per function. A read
+  counts from the cycle a source hands it over until its last beat, from the
+  host or local. The function of a host beat is read from a 64-entry table
+  by read ID (64 x 16 bits, one ``fakeregfile_32x46``), written when the AR is
+  taken, and the count falls two cycles after the last beat. A write burst
+  counts from its pick until its B, which returns in issue order with its
+  function from the write response owner queue. A transfer context counts
+  from the cycle after it learns its function until its answer is taken.
+  Reads, bursts and contexts of one function reach 105 at most.
+- ``fn_active_o[f]`` is high while the count of f is not zero, while any
+  source offers a request of f, in the cycle in which a request of f learns
+  its function, and for every function in the cycle after any request is
+  taken (its function is not known yet). It therefore covers every host
+  request of f not issued or without its last response, every transfer of f
+  in progress and, for f = 0, every HMB access.
+
+Drain of one function
+~~~~~~~~~~~~~~~~~~~~~
+
+``ctl_i.drain[f]`` does for the requests of f what the release 1.0 drain did
+for all of them, and the other functions go on:
+
+- A command request whose function drains when its check ends, and an HMB
+  request while the PF drains, is answered aborted without host access or
+  walk, whether its slot is owned or not. Queued requests and the request
+  register of f are answered aborted before they are offered to ``sx_prp``.
+- The splitter consumes the segments of f without pieces, an offered
+  ``rpiece`` of f is withdrawn (``sx_buf`` takes none of a draining
+  function), and a data read of f in the hold register is dropped with its
+  reorder slot. Each marks its transfer aborted.
+- A read of f at the SQE, list or HMB source is taken and answered with
+  ``len + 1`` local SLVERR beats in cycles without a host beat, from a drop
+  register beside the AR stage, so the AR stage serves other functions
+  meanwhile. A second such read waits at its source until the drop register
+  is free.
+- A write burst of f is picked and dropped, its W beats are taken and its B
+  is answered locally with OKAY in issue order. A dropped data burst marks its
+  transfer aborted.
+- Requests that the mux took before the drain began are shown in the next
+  cycle as before and finish, and so do pieces taken before it: ``wdone``
+  and B in the drain of one function keep the outcome of their data. Only a
+  drain of every function marks every piece that ends in it aborted, as in
+  release 1.0.
+- ``ctl_i.clear[f]`` clears nothing here. The ownership table is cleared
+  when every function clears at once (or ``clear`` with ``ctl_i.all``),
+  because the table keeps no function per slot in flops.
+
+Bus master enable
+~~~~~~~~~~~~~~~~~
+
+No request is shown on the host port while ``pcie_i.bus_master_en`` of its
+function is low, on both builds:
+
+- The read mux takes a source's read only while its function has the enable
+  or drains, and the write mux picks a burst on the same condition. A
+  request of a function with the enable low and no drain stays at its
+  source, and the other sources are served past it.
+- A request that the mux took in the cycle before its enable fell is never
+  shown. A read moves to the drop register at once and gets its local SLVERR
+  beats, and a write burst is dropped with a local OKAY. This is the only
+  case in which a request is discarded outside a drain.
+- A request of a function with the enable low and no drain, at a source or
+  caught in a stage, raises ``SX_EV_BUS_MASTER`` with ``fn`` and information
+  bit 0 set for a write. ``sx_regs`` sets CSTS.CFS from it and ``sx_ctl``
+  then raises ``drain[f]``, which discards the waiting requests with no
+  further event. The event is raised once per function until its drain. One
+  event waits at a time, the lowest function first, and a read wins when
+  both wait in one cycle. Events 6 and 9 go first on ``ev_o``.
+- A function with the enable low and nothing to issue raises nothing.
+
+Until the drain begins, other functions' requests behind the waiting one in
+the same source queue wait as well: the hold register of data reads, the
+staging order of ``sx_buf`` and the queues of ``sx_sqf``, ``sx_prp``,
+``sx_cpl`` and ``sx_irq``. The AR stage and the write mux never hold such a
+request.
+
 Context table
 -------------
 
 The 16 contexts keep their fixed fields in one ``sx_ram_1r1w`` of 16 words
 (3 ``fakeregfile_32x46``, 552 bytes on both builds). Flags that several
 events change in one cycle stay in flops: busy, split done, direct answer,
-aborted, host error, pointer error and the 6-bit count of open pieces. A
+aborted, host error, pointer error, the 6-bit count of open pieces and the
+context's function with a known bit. A
 direct context takes no segment, so its pointer error flag marks a request
 whose slot was not owned. No context has more than 32 pieces open, because
 an ``rpiece`` needs room in the 32-entry data write owner queue and a
@@ -162,8 +414,9 @@ in which firmware starts holding the slot. Firmware stops holding it in the
 cycle its answer is taken, a cycle before the second report, so the check
 applies that report to the request of the cycle before as well. A set and a
 clear of one slot in one cycle leave it set, which the FTL and firmware cannot
-cause. The ``ctl_i.clear`` pulse at the end of a drain clears the table, and
-handshakes in that cycle are dropped with it.
+cause. A ``ctl_i.clear`` pulse of every function at once clears the table,
+and handshakes in that cycle are dropped with it. The slot function tables
+are written whatever the clear.
 
 For a request taken in cycle T the check runs in two stages:
 
@@ -193,11 +446,12 @@ Area and timing
 
 ``make synth TOP=sx_dma`` and ``make sta TOP=sx_dma`` give these figures.
 Cells exclude the macros, and slack is the worst setup slack at the slow
-corner. The worst paths of both builds are port paths (``fw_answer_slot_i``
-to ``fw_answer_open_o``) with the input and output delays of
-``syn/constraint.sdc``. Inside the unit the worst endpoint has 1,049.0 ps
-(client) and 1,068.7 ps (boot), and the intake with the ownership check
-1,181.7 ps and 1,331.4 ps.
+corner. The worst paths are port paths with the input and output delays of
+``syn/constraint.sdc``: on the client the AR valid of the host port, which
+now depends on the bus master enable of the request's function, and on boot
+``fw_answer_slot_i`` to ``fw_answer_open_o``. Inside the unit the worst
+endpoint has 1,039.7 ps (client, the segment queue count) and 1,092.5 ps
+(boot).
 
 .. list-table::
    :header-rows: 1
@@ -208,18 +462,21 @@ to ``fw_answer_open_o``) with the input and output delays of
      - macro bytes
      - slack (ps)
    * - client
-     - 16,580
-     - 2,144
-     - 920
-     - 770.6
+     - 19,868
+     - 2,536
+     - 1,656
+     - 347.7
    * - boot
-     - 13,194
-     - 1,771
+     - 13,804
+     - 1,854
      - 920
-     - 759.5
+     - 764.7
 
-The client build is under the unit's budget of 17,000 cells, and the boot
-build is over its 11,000.
+The functions cost the client build 3,288 cells, 392 flops and four
+``fakeregfile_32x46`` (736 bytes): the two slot function tables, the read ID
+table and the write response owner queue, which moved from flops into a
+macro. The client build is over the unit's budget of 17,000 cells, and the
+boot build is over its 11,000 as in release 1.0.
 
 Completion gate
 ---------------
@@ -232,9 +489,10 @@ the handshake at its own input.
 
 - Open requests. Each context keeps a flag and a copy of its slot in flops.
   The flag is set when a request that passed the intake checks outside a
-  drain is taken, and cleared when its answer is taken. HMB requests never
-  set it. A request found not owned stays open until its answer, which costs
-  nothing because it never touches the host.
+  drain of every function is taken, and cleared when its answer is taken.
+  HMB requests never set it. A request found not owned stays open until its
+  answer, which costs nothing because it never touches the host, and so does
+  a request answered aborted for the drain of its own function.
 - Input stage. In the cycle a completion is taken, its slot is compared with
   the 16 open contexts, and the completion enters a one-entry stage with the
   set of matching contexts. The stage drops contexts from that set as their
@@ -309,37 +567,42 @@ Host master
 
 SQE reads win over list reads, then HMB descriptor reads, then data reads,
 through one registered AR stage, so an SQE read on an idle bus reaches the
-port one cycle after it is offered. Read data is registered once and flagged
-by ID class. Writes take one whole burst at a time, round robin over data, CQE
-and MSI-X, all on ID 0. The AW goes through a registered stage. W beats pass
-from the locked source to the port once the AW has been taken, with the port's
-``w_ready`` as the source's ready, so each source must drive W from a
-register. The source of each burst and whether it was dropped are queued in
-the write response owner queue (32 entries of 3 bits in an ``sx_fifo`` of
-flops), and B responses are handed back in that order. A burst is picked only
-while that queue has room. Bus master enable low stops new AR and AW,
-including one already in the registered stage but not yet shown on the bus. A
-request is never shown on the bus while the enable is low, in a drain or not.
+port one cycle after it is offered. The pick skips a source whose function
+has the enable low and does not drain, and a source whose function drains
+goes to the drop register instead of the stage. Read data is registered once
+and flagged by ID class. Writes take one whole burst at a time, round robin
+over data, CQE and MSI-X, all on ID 0, again skipping a source whose
+function has the enable low and does not drain. The AW goes through a
+registered stage. W beats pass from the locked source to the port once the
+AW has been taken, with the port's ``w_ready`` as the source's ready, so each
+source must drive W from a register. The source, the function of each burst
+and whether it was dropped are queued in the write response owner queue, and
+B responses are handed back in that order. The queue holds 32 entries, in an
+``sx_fifo_ram`` padded to one ``fakeregfile_32x46`` on the client and in an
+``sx_fifo`` of flops on boot. A burst is picked only while that queue has
+room.
 
 Drain
 -----
 
-New and queued transfers are answered aborted without host access, and so is
-a held segment request that was not yet offered. Segments already requested
+The drain of every function at once works as in release 1.0, and the drain
+of one function as given under Functions. New and queued transfers of a
+draining function are answered aborted without host access, and so is a
+held segment request that was not yet offered. Segments already requested
 are consumed without pieces. An unoffered piece is dropped, and an offered
 ``rpiece`` is withdrawn because ``sx_buf`` stops taking them. An offered
-``wpiece`` is still handed over, so the handshake stays legal. The
-held data read is dropped and its reorder slot freed here, and every write
-burst not yet picked is taken and dropped with a local OKAY response, so CQE
-and MSI-X sources also see their bursts finish. Both happen whatever the bus
-master enable. A piece that finishes during the drain (``wdone`` or B) marks
-its transfer aborted.
+``wpiece`` is still handed over, so the handshake stays legal. The held data
+read is dropped and its reorder slot freed here, and every write burst not
+yet picked is taken and dropped with a local OKAY response, so CQE and MSI-X
+sources also see their bursts finish. Both happen whatever the bus master
+enable. In a drain of every function, a piece that finishes during the drain
+(``wdone`` or B) marks its transfer aborted.
 
-A read held in the AR stage and not yet shown when a drain starts with bus
-master enable low is dropped there. The mux answers it with ``len + 1``
-local beats on its ID, each with SLVERR and the last flagged, in cycles
-without a host beat, and holds the AR stage until the last of them. Every
-class then sees its read end as it would after a host error in a drain:
+A read of a draining function at a source, and a read caught in the AR stage
+by its enable falling, moves to the drop register. The mux answers it with
+``len + 1`` local beats on its ID, each with SLVERR and the last flagged, in
+cycles without a host beat. The AR stage is free meanwhile. Every class then
+sees its read end as it would after a host error:
 
 - ``sx_sqf`` counts the beats against its fetch tag and frees the tag on the
   last one. Entries that had not started get no slot in a drain.
@@ -347,7 +610,7 @@ class then sees its read end as it would after a host error in a drain:
   read on the last one.
 - ``sx_hmb`` leaves ``ST_WAIT`` on the beat and answers its request aborted.
 - A data read reaches ``sx_buf`` as SLVERR beats, handled like a host read
-  error, and the ``wdone`` in the drain marks the transfer aborted.
+  error.
 
 Reads in flight are covered by these idle signals:
 
@@ -360,7 +623,8 @@ Reads in flight are covered by these idle signals:
 
 For list reads the idle of ``sx_prp_lines`` counts only reads not yet handed
 to the mux, but ``sx_prp`` is not idle while any context has a list read out,
-until its last beat.
+until its last beat. ``fn_active_o`` counts every read of a function until its
+last beat, host or local.
 
 Hazards and gaps
 ----------------
@@ -375,10 +639,38 @@ Hazards and gaps
 - Ownership is checked once, at intake. A completion that the FTL sends
   while a request of the slot is open does not stop that request, but its
   CQE waits in the completion gate until the request has answered.
-- SQE and list reads are not withheld by the mux in a drain. Their sources
-  must stop offering them, or an offered read is issued.
 - A local beat may fall between two host beats of a burst on another ID, as
   AXI read interleaving allows. Every read class counts beats per ID.
+- A read or burst that the mux took before a drain of its function began is
+  shown in the first cycle of the drain and finishes.
+- A data read caught in the AR stage by its enable falling is answered with
+  SLVERR, so its transfer answers a host error, or aborted only in a drain of
+  every function. In the drain of one function, pieces read from the host
+  before it are still written to data SRAM, because only the drain of every
+  function stops SRAM writes. The transfer answer waits for that write.
+- A request of a function with the enable low waits at its source until the
+  drain of the function. Requests of other functions behind it in the same
+  source (the data hold register, ``sx_buf`` staging, ``sx_sqf``,
+  ``sx_prp``, ``sx_cpl`` and ``sx_irq``) wait as long, which is the few
+  cycles from event 10 to ``drain[f]`` in the block.
+- The drop register holds one read. A read of a draining function waits at
+  its source while another is owed local beats, which take only cycles
+  without a host beat.
+- The ownership table is cleared only when every function ends its drain at
+  once. Admin slots that firmware gives up with FN_CTRL[1] get no
+  ``held_clear`` report, so after the drain of one function they stay marked
+  owned here until they are set again. A firmware transfer request naming
+  such a slot is then served instead of refused.
+- A request whose slot was never set reads a function from the RAM that was
+  never written. Such a request is not owned and is answered without host
+  access, but it counts for that function in ``fn_active_o`` until its answer
+  is taken, and the RAM content is unknown in gate-level simulation.
+- A request taken within two cycles before the drain of its function begins
+  is answered aborted without a walk even if its slot was not owned, and
+  without event 6. A request taken in a drain of its own function (and not of
+  every function) is open for the completion gate until its aborted answer
+  is taken.
+- Events 6 and 9 carry function 0.
 
 Verification
 ------------
@@ -420,22 +712,52 @@ cycle (held, 4 cycles), two held slots, a completion that passes while
 another is held and the FTL takes no answer, and a drain with a held
 completion.
 
-After the random run the testbench runs two drains, one with bus mastering
-on (begun with host reads outstanding and a data burst queued behind
-another) and one with it turned off while a data read waits for the mux. It
-checks that no data read or write burst reaches the bus after the drain (or
-bus master enable low) except one already taken, that reads issued before
-it finish, that transfers taken in the drain get no segment request and
-answer aborted, that every transfer that lost a piece answers aborted, and
-that ``idle_o`` rises. No request may first appear on the bus while bus
-master enable is low, in a drain included, and a data read dropped by the
-mux must be answered locally with SLVERR. Two directed cases at the end take
-an SQE read (four beats) and an HMB descriptor read into the AR stage, lower
-the enable in the next cycle and then start a drain. The read must never be
-shown, ``idle_o`` must stay low, and exactly ``len + 1`` SLVERR beats must
-return on its ID. Apart from that case the testbench runs no HMB descriptor
-read through the mux. It runs no MSI-X burst, and it does not measure the
-throughput targets.
+After the random run the testbench runs two drains of every function, one
+with bus mastering on (begun with host reads outstanding and a data burst
+queued behind another) and one with every enable turned off 200 cycles
+before, while a data read waits for the mux. It checks that no request
+reaches the bus after the drain (or its enable falls) except one already
+shown or taken in the cycle before, that reads issued before it finish, that
+transfers taken in the drain get no segment request and answer aborted, that
+every transfer that lost a piece answers aborted, and that ``idle_o`` rises.
+With the enables off, every function that has a data or SQE read waiting must
+have raised exactly one event 10.
+
+On the client build, descriptors and mailbox entries name random functions
+from the start, segments carry the function of their slot, and HMB segments a
+random one. The model gives each transfer the function of the last set of its
+slot (the PF for HMB) and checks ``user`` on every data read and write, SQE
+read and CQE on the bus and ``fn`` on every ``rpiece``. Every cycle, a
+function with a counted transfer open, an SQE read not ended or a CQE without
+its B must be active, and a function with nothing of its own in the model for
+four cycles, while no request is in its first cycles and none is unowned,
+must not be (both builds). SQE reads get their beats from the host model.
+Three phases with traffic of every function follow:
+
+- a drain of a random VF and then of the PF while the others run, each
+  started and ended with the intake quiet for three cycles. The transfers of
+  the function must answer aborted where their data stopped, its SQE read
+  must be answered locally, its HMB requests (PF) never reach the HMB model,
+  at least one transfer of another function must complete with success in the
+  drain, and ``fn_active_o`` of the function must fall while the others run;
+- a random VF whose enable falls with its SQE read forced on offer. It must
+  raise exactly one event 10, for a read, before its drain is started 20
+  cycles later, none in the drain, and no request of it may reach the bus;
+- a quiet case in which a CQE of one function waits with its enable low
+  while an MSI-X write and an SQE read of another function go out and a third
+  function with its enable low and nothing to issue stays silent. It must
+  raise one event 10 for a write, and the drain of the function drops the CQE
+  with a local OKAY and no event.
+
+Directed cases at the end take an SQE read of a random function into the AR
+stage and lower that function's enable in the next cycle, and do the same
+with an HMB descriptor read of the PF. The read must never be shown, exactly
+``len + 1`` SLVERR beats must return on its ID at once, and one event 10 for
+a read must follow. The drain of the function then raises nothing. An SQE
+read of a draining function and an HMB descriptor read while the PF drains
+must be taken, never shown and answered with ``len + 1`` local beats without
+an event. The testbench runs no list read and no MSI-X burst in its random
+phases, and it does not measure the throughput targets.
 
 ``dv/unit/dma_hold`` drives ``sx_dma_hold`` alone through directed
 same-cycle cases: a completion with no open request, a request taken in

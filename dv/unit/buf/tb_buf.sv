@@ -188,7 +188,7 @@ module tb_buf;
         for (int i = 0; i < int'(ROBS); i++) begin
           if (rob_state[i] == RobFree && rob_free_at[i] <= cycle) free.push_back(i);
         end
-        if (wspecs.size() > 0 && free.size() > 0 && !ctl.drain && rnd(100) < 80) begin
+        if (wspecs.size() > 0 && free.size() > 0 && ctl.drain == '0 && rnd(100) < 80) begin
           wspec_t spec;
           int rob;
           int room;
@@ -384,7 +384,7 @@ module tb_buf;
   // Write answers
   always @(posedge clk) begin
     if (rst_n && wdone_valid) begin
-      if (wdone_expected.size() == 0 && ctl.drain && aw_index < completed.size() &&
+      if (wdone_expected.size() == 0 && (&ctl.drain) && aw_index < completed.size() &&
           aw_index == w_index) begin
         // Completed during the drain: answered with no SRAM write
         int rob;
@@ -441,6 +441,7 @@ module tb_buf;
     logic [63:0] host;
     int length;
     bit dropped;  // picked by the write mux during a drain, never reaches the host
+    int fn;  // function of the transfer
   } rspec_t;
 
   rspec_t rspecs[$];
@@ -456,7 +457,12 @@ module tb_buf;
   int writes_skipped = 0;
   int drain_sram_reads = 0;
   bit ar_held_from_before_drain = 1'b0;
-  bit drain_before = 1'b0;  // the read stage is registered, so a read set up just before counts
+  logic [SX_FN-1:0] drain_before = '0;  // the read stage is registered, so a read set up just before counts
+  bit fn_drain_phase = 1'b0;
+  int other_accepted = 0;  // pieces of other functions taken during the drain of one
+  int other_sram_reads = 0;
+  int other_sent = 0;  // host bursts of other functions sent during the drain of one
+  int withdrawn = 0;
   bit forget_offers = 1'b0;
   bit hold_ar = 1'b0;  // SRAM AR ready held low
   int stand_in_beats = 0;
@@ -483,20 +489,28 @@ module tb_buf;
     if (!rst_n) begin
       rpiece_valid <= 1'b0;
     end else begin
-      if (rpiece_valid && ctl.drain) refused_cycles++;
+      if (rpiece_valid && ctl.drain[rpiece.fn]) refused_cycles++;
       if (rpiece_valid && rpiece_ready) begin
-        if (ctl.drain) fail("rpiece accepted during drain");
+        if (ctl.drain[rpiece.fn]) fail("rpiece accepted during a drain of its function");
+        if (fn_drain_phase && ctl.drain != '0 && !ctl.drain[rpiece.fn]) other_accepted++;
         rsent.push_back(rspecs.pop_front());
         stage_busy++;
       end
       if (!rpiece_valid || rpiece_ready) begin
         rpiece_valid <= 1'b0;
       end
-      if (forget_offers) begin
+      // In the drain of one function sx_dma withdraws that function's piece
+      // and goes on with the next
+      if (fn_drain_phase && rpiece_valid && !rpiece_ready && ctl.drain[rpiece.fn]) begin
+        void'(rspecs.pop_front());
+        rpiece_valid <= 1'b0;
+        withdrawn++;
+      end else if (forget_offers) begin
         rpiece_valid <= 1'b0;
         forget_offers = 1'b0;
       end else if ((!rpiece_valid || rpiece_ready) && rspecs.size() > 0 && rnd(100) < 80) begin
         rpiece_valid <= 1'b1;
+        rpiece.fn <= SX_FN_W'(rspecs[0].fn);
         rpiece.sram_addr <= rspecs[0].sram;
         rpiece.host_addr <= rspecs[0].host;
         rpiece.length <= SX_PIECE_LEN_W'(rspecs[0].length);
@@ -511,13 +525,24 @@ module tb_buf;
       rd_valid <= 1'b0;
       rd_beat  <= '0;
     end else begin
-      if (sram_req.ar_valid && sram_rsp.ar_ready && ctl.drain) begin
-        drain_sram_reads++;
-        if (!ar_held_from_before_drain && drain_before)
-          fail("SRAM read issued after the drain began");
+      // An SRAM read issued after the drain of its piece's function began
+      // must have been on the port before it
+      if (sram_req.ar_valid && sram_rsp.ar_ready && ctl.drain != '0) begin
+        bit others;
+        others = 1'b0;
+        foreach (rsent[i]) begin
+          if (sram_req.ar.addr + 32'(BYTES) > rsent[i].sram &&
+              sram_req.ar.addr < rsent[i].sram + 32'(rsent[i].length) &&
+              !drain_before[rsent[i].fn])
+            others = 1'b1;
+        end
+        if (others) other_sram_reads++;
+        else drain_sram_reads++;
+        if (!ar_held_from_before_drain && !others)
+          fail("SRAM read of a draining function issued after its drain began");
       end
       ar_held_from_before_drain = sram_req.ar_valid && !sram_rsp.ar_ready &&
-          (ar_held_from_before_drain || !drain_before);
+          (ar_held_from_before_drain || drain_before == '0);
       drain_before = ctl.drain;
       if (sram_req.ar_valid && sram_rsp.ar_ready) begin
         int beats;
@@ -569,6 +594,8 @@ module tb_buf;
         end else begin
           spec  = rsent.pop_front();
           beats = beats_of(int'(spec.host[5:0]), spec.length);
+          if (int'(host_aw.user) != spec.fn)
+            fail($sformatf("host AW carries function %0d, expected %0d", host_aw.user, spec.fn));
           if (host_aw.id != SX_ID_WRITE || host_aw.addr != (spec.host & ~64'(BYTES - 1)) ||
               int'(host_aw.len) != beats - 1 || host_aw.size != 3'(SizeCode) ||
               host_aw.burst != 2'b01)
@@ -579,8 +606,9 @@ module tb_buf;
                  spec.host,
                  beats - 1
                  ));
-          spec.dropped = ctl.drain;
+          spec.dropped = ctl.drain[spec.fn];
           if (spec.dropped) bursts_dropped++;
+          if (!spec.dropped && ctl.drain != '0) other_sent++;
           rwriting.push_back(spec);
         end
       end
@@ -668,6 +696,7 @@ module tb_buf;
     page = {$urandom, $urandom} & 64'h000F_FFFF_FFFF_F000;
     offset = rnd((4096 - length - host_lane) / int'(BYTES) + 1) * int'(BYTES) + host_lane;
     spec.host = page + 64'(offset);
+    spec.fn = rnd(SX_FN);
     rspecs.push_back(spec);
   endfunction
 
@@ -819,7 +848,7 @@ module tb_buf;
     hold_ar = 1'b1;
     repeat (150) @(posedge clk);
     if (stage_busy == 0) fail("no piece staged when the drain starts");
-    ctl.drain <= 1'b1;
+    ctl.drain <= '1;
     repeat (10) @(posedge clk);
     hold_ar = 1'b0;
     repeat (290) @(posedge clk);
@@ -840,14 +869,65 @@ module tb_buf;
     // Offers left over from before the drain are forgotten, as sx_dma forgets them
     rspecs.delete();
     forget_offers = 1'b1;
-    ctl.clear <= 1'b1;
+    ctl.clear <= '1;
     @(posedge clk);
-    ctl.clear <= 1'b0;
-    ctl.drain <= 1'b0;
+    ctl.clear <= '0;
+    ctl.drain <= '0;
     for (int i = 0; i < 100; i++) begin
       add_write_lanes(rnd(BYTES), rnd(BYTES), 1 + rnd(400));
     end
     wait_all_done("after drain");
+
+    // Drain of one function while the others go on: its pieces on offer are
+    // refused, its staged bursts are dropped without their SRAM reads, and
+    // pieces of other functions are taken, read and sent. Host reads still
+    // complete with their SRAM writes, because only every function draining
+    // at once stops those.
+    if (SX_FN > 1) begin
+      int fd;
+      int dropped_before;
+      int stand_in_before;
+      int skipped_before;
+      fn_drain_phase = 1'b1;
+      dropped_before = bursts_dropped;
+      stand_in_before = stand_in_beats;
+      skipped_before = writes_skipped;
+      for (int i = 0; i < 120; i++) begin
+        add_read(rnd(BYTES), rnd(BYTES), 1 + rnd(512));
+        if (i % 2 == 0) add_write_lanes(rnd(BYTES), rnd(BYTES), 1 + rnd(400));
+      end
+      repeat (20) @(posedge clk);
+      hold_ar = 1'b1;
+      repeat (150) @(posedge clk);
+      // The function of the piece taken last, whose SRAM read still waits
+      if (rsent.size() == 0) fail("drain of one function: no piece staged");
+      fd = (rsent.size() > 0) ? rsent[$].fn : 0;
+      ctl.drain[fd] <= 1'b1;
+      repeat (10) @(posedge clk);
+      hold_ar = 1'b0;
+      for (int i = 0; i < 40000 && (rspecs.size() != 0 || rsent.size() != 0 ||
+                                    rwriting.size() != 0 || stage_busy != 0 || write_busy != 0 ||
+                                    wspecs.size() != 0 || drain_pending != 0); i++)
+        @(posedge clk);
+      repeat (20) @(posedge clk);
+      $display("drain of function %0d: %0d bursts dropped, %0d offers withdrawn, %0d beats withheld, %0d pieces of others taken, %0d sent, %0d SRAM reads of others",
+               fd, bursts_dropped - dropped_before, withdrawn, stand_in_beats - stand_in_before,
+               other_accepted, other_sent, other_sram_reads);
+      if (rspecs.size() != 0 || rsent.size() != 0 || stage_busy != 0 || write_busy != 0)
+        fail("drain of one function: pieces not finished");
+      if (bursts_dropped == dropped_before || stand_in_beats == stand_in_before)
+        fail("drain of one function: no staged burst dropped or no SRAM read withheld");
+      if (other_accepted == 0 || other_sent == 0 || other_sram_reads == 0)
+        fail("drain of one function: other functions stalled");
+      if (writes_skipped != skipped_before) fail("drain of one function: an SRAM write was skipped");
+      if (!idle) fail("idle_o low after the drain of one function");
+      ctl.clear[fd] <= 1'b1;
+      @(posedge clk);
+      ctl.clear <= '0;
+      ctl.drain <= '0;
+      fn_drain_phase = 1'b0;
+      wait_all_done("after the drain of one function");
+    end
 
     // Reset in mid-traffic, then new pieces on offer from the first cycle after it
     for (int i = 0; i < 200; i++) begin

@@ -69,6 +69,8 @@ module tb_dma;
   logic ev_valid;
   logic own_cmd_valid, own_cpl_valid, own_enter_valid, own_answer_valid;
   logic [SX_SLOT_W-1:0] own_cmd_slot, own_cpl_slot, own_enter_slot, own_answer_slot;
+  logic [SX_FN_W-1:0] own_cmd_fn, own_enter_fn;
+  logic [SX_FN-1:0] fn_active;
   logic ftl_cpl_valid, ftl_cpl_ready;
   sx_ftl_cpl_t ftl_cpl;
   logic gated_valid, gated_ready;
@@ -90,6 +92,7 @@ module tb_dma;
       .xfer_i                (xfer),
       .own_cmd_valid_i       (own_cmd_valid),
       .own_cmd_slot_i        (own_cmd_slot),
+      .own_cmd_fn_i          (own_cmd_fn),
       .cpl_valid_i           (ftl_cpl_valid),
       .cpl_ready_o           (ftl_cpl_ready),
       .cpl_i                 (ftl_cpl),
@@ -98,6 +101,7 @@ module tb_dma;
       .cpl_o                 (gated),
       .own_mbx_enter_valid_i (own_enter_valid),
       .own_mbx_enter_slot_i  (own_enter_slot),
+      .held_set_fn_i         (own_enter_fn),
       .own_mbx_answer_valid_i(own_answer_valid),
       .own_mbx_answer_slot_i (own_answer_slot),
       .fw_answer_slot_i      (fw_answer_slot),
@@ -168,6 +172,7 @@ module tb_dma;
       .msix_b_resp_o         (msix_b_resp),
       .ev_valid_o            (ev_valid),
       .ev_o                  (ev),
+      .fn_active_o           (fn_active),
       .idle_o                (idle)
   );
 
@@ -267,6 +272,43 @@ module tb_dma;
   bit issue_allowed_before;  // the master's AR and AW stages are registered, one cycle late
   bit ar_shown_before;
   bit aw_shown_before;
+
+  // FUNCTION MODEL
+  // Each slot takes the function of its last descriptor or mailbox entry,
+  // and keeps it after it is released. A transfer belongs to the function
+  // of its slot, an HMB transfer to the PF.
+  bit fn_mode;  // descriptors and mailbox entries name random functions
+  int unsigned set_fn[SLOTS];
+  int unsigned tag_fn[256];
+  bit tag_counted[256];  // passed the intake without a direct answer, so it counts as active
+  bit allowed_before[SX_FN];  // enable set and no drain in the cycle before
+  bit bme_low_seen[SX_FN];  // the enable was low since the function was last cleared
+  bit drain_seen[SX_FN];
+  int unsigned ev10_count[SX_FN];  // bus master events since the function was last cleared
+  bit ev10_write[SX_FN];
+  int unsigned quiet[SX_FN];  // cycles with nothing of the function in the model
+  int unsigned sqe_user;
+  bit sqe_on_host;  // SQE read taken by the host, its beats not yet returned
+  int unsigned cqe_user;
+  int unsigned cqe_user_q[$];  // functions of CQE bursts offered whose B is not yet seen
+  bit sqe_force;  // offer an SQE read of sqe_force_fn at the next chance
+  int unsigned sqe_force_fn;
+  bit intake_hold;  // offer no new transfer
+  bit sqe_stop;  // offer no new SQE read
+  int unsigned n_fn_sound;  // cycles in which a pending function was checked active
+  int unsigned n_fn_quiet;  // function checks with the function quiet and inactive
+  int unsigned n_user_checked;
+  int unsigned n_other_done;  // answers of other functions during a function drain or enable stop
+  int unsigned n_fn_local;  // reads of a draining function answered locally
+  int unsigned n_fn_aborted;  // transfers of a stopped function answered aborted
+  int unsigned n_ev10_pass;  // bus master events in the drain pass with every enable off
+  int unsigned n_fn_pass;  // reads of other functions issued while one waits for its enable
+  bit tag_fn_stopped[256];  // the function drained or lost its enable while the tag was open
+  bit rob_freed[32];  // its read was never issued and its function drains, so the slot may be reused
+
+  function automatic int unsigned rand_fn();
+    return fn_mode ? $urandom_range(0, SX_FN - 1) : 0;
+  endfunction
 
   // COMPLETION GATE MODEL
   // Every completion carries a serial number in its status field. A kind-0
@@ -545,9 +587,11 @@ module tb_dma;
     end
     tag_asked[tag] = 1'b1;
     n_hmb_taken++;
+    if (tag_in_drain[tag]) $error("tag %0d: HMB request for a transfer taken in a drain of the PF", tag);
     if (hmb_fault[tag] != 0) begin
       s = '0;
       s.xid = q.xid;
+      s.fn = SX_FN_W'($urandom);  // sx_dma moves HMB data under the PF whatever this says
       s.last = 1'b1;
       s.error = (hmb_fault[tag] == 4) ? SX_SERR_DATA : SX_SERR_SGL;
       s.sc = 8'(hmb_fault[tag]);
@@ -560,6 +604,7 @@ module tb_dma;
     while (left > 0) begin
       s = '0;
       s.xid = q.xid;
+      s.fn = SX_FN_W'($urandom);  // sx_dma moves HMB data under the PF whatever this says
       n = PAGE - host % PAGE;
       if (n > left) n = left;
       s.addr   = SX_HADDR_W'(host);
@@ -597,10 +642,11 @@ module tb_dma;
     xid_tag[q.xid] = tag;
     if (tag_in_drain[tag]) $error("tag %0d: segment request for a transfer taken in a drain", tag);
 
-    // Deleted SQ or drain: one aborted segment, no data
-    if (want_status[tag] == SX_XFER_ABORTED || ctl.drain) begin
+    // Deleted SQ or drain of the command's function: one aborted segment, no data
+    if (want_status[tag] == SX_XFER_ABORTED || ctl.drain[tag_fn[tag]]) begin
       s = '0;
       s.xid = q.xid;
+      s.fn = SX_FN_W'(tag_fn[tag]);
       s.aborted = 1'b1;
       s.last = 1'b1;
       seg_q.push_back(s);
@@ -614,6 +660,7 @@ module tb_dma;
     while (left > 0) begin
       s = '0;
       s.xid = q.xid;
+      s.fn = SX_FN_W'(tag_fn[tag]);
       if (index == err_at[tag]) begin
         s.error = SX_SERR_PRP_OFFSET;
         s.sc = SX_SC_PRP_OFFSET_INVALID;
@@ -682,7 +729,25 @@ module tb_dma;
     end
     taken_checked_q = 1'b0;
 
-    if (xfer_taken && !xfer.hmb && xfer.length != 0 && !ctl.drain) begin
+    // The slot's function follows its sets of this cycle, mailbox last
+    if (own_cmd_valid) set_fn[own_cmd_slot] = own_cmd_fn;
+    if (own_enter_valid) set_fn[own_enter_slot] = own_enter_fn;
+    if (xfer_taken) begin
+      tag_fn[tag] = xfer.hmb ? 0 : set_fn[slot];
+      tag_counted[tag] = xfer.length != 0 &&
+          (xfer.hmb ? (SX_CFG.hmb_enable && !ctl.drain[0]) : !(&ctl.drain));
+      // Taken in a drain of its function: aborted, no walk and no event
+      if (tag_counted[tag] ? ctl.drain[tag_fn[tag]] : (xfer.length != 0 && &ctl.drain)) begin
+        tag_in_drain[tag] = 1'b1;
+        want_piece[tag].delete();
+      end
+      if (xfer.hmb && SX_CFG.hmb_enable && xfer.length != 0 && ctl.drain[0]) begin
+        tag_in_drain[tag] = 1'b1;
+        want_piece[tag].delete();
+      end
+    end
+
+    if (xfer_taken && !xfer.hmb && xfer.length != 0 && !ctl.drain[tag_fn[tag]]) begin
       now = set_cmd || set_enter || (owned[slot] && !clear_cpl && !clear_answer);
       if (!owned[slot] && set_cmd) n_same_set++;
       if (!owned[slot] && set_enter && !set_cmd) n_same_enter++;
@@ -701,9 +766,15 @@ module tb_dma;
       taken_slot_q = slot;
       taken_tag_q = tag;
       taken_owned_q = now;
+    end else if (xfer_taken && tag_counted[tag] && !xfer.hmb) begin
+      // Answered aborted for the drain of its function. A slot not owned in
+      // this cycle still keeps the request from holding its completion.
+      now = set_cmd || set_enter || (owned[slot] && !clear_cpl && !clear_answer);
+      if (!now) tag_unowned[tag] = 1'b1;
     end
 
-    if (ctl.clear) begin
+    // The table is cleared only when every function ends its drain at once
+    if (&ctl.clear) begin
       for (int unsigned i = 0; i < SLOTS; i++) begin
         owned[i] = 1'b0;
         ever_owned[i] = 1'b0;
@@ -718,11 +789,11 @@ module tb_dma;
         released_at[own_answer_slot] = cycle;
       end
     end
-    if (own_cmd_valid && !ctl.clear) begin
+    if (own_cmd_valid && !(&ctl.clear)) begin
       owned[own_cmd_slot] = 1'b1;
       ever_owned[own_cmd_slot] = 1'b1;
     end
-    if (own_enter_valid && !ctl.clear) begin
+    if (own_enter_valid && !(&ctl.clear)) begin
       owned[own_enter_slot] = 1'b1;
       ever_owned[own_enter_slot] = 1'b1;
     end
@@ -730,6 +801,8 @@ module tb_dma;
 
   // Sets outnumber releases about ten to one, so most slots are owned
   task automatic drive_ownership();
+    own_cmd_fn = SX_FN_W'(rand_fn());
+    own_enter_fn = SX_FN_W'(rand_fn());
     own_cmd_valid = ($urandom_range(0, 3) == 0);
     own_cmd_slot = SX_SLOT_W'($urandom_range(0, SLOTS - 1));
     own_enter_valid = ($urandom_range(0, 9) == 0);
@@ -879,6 +952,66 @@ module tb_dma;
   bit xfer_taken;
   bit sqe_taken;
 
+  // ACTIVE FUNCTIONS
+  // Judged at the start of each sample, on the model state of the cycle
+  // before and the requests offered in this cycle. A function with a
+  // transfer open past the intake, an SQE read not ended or a CQE without
+  // its B must be active. One with nothing of its own in the model for four
+  // cycles, while no transfer of any function is in its first cycles or
+  // unowned, must not be.
+  int unsigned last_take_cycle;
+
+  task automatic fn_check();
+    bit strict[SX_FN];
+    bit loose[SX_FN];
+    bit young;
+    young = (cycle - last_take_cycle) <= 3;
+    for (int f = 0; f < SX_FN; f++) begin
+      strict[f] = 1'b0;
+      loose[f] = young;
+    end
+    for (int unsigned t = 0; t < 256; t++) begin
+      if (tag_open[t] && tag_taken[t]) begin
+        if (tag_counted[t] && !tag_unowned[t] && tag_taken_cycle[t] < cycle) strict[tag_fn[t]] = 1'b1;
+        loose[tag_fn[t]] = 1'b1;
+        if (tag_unowned[t]) for (int f = 0; f < SX_FN; f++) loose[f] = 1'b1;
+      end
+    end
+    if (sqe_live) begin
+      strict[sqe_user] = 1'b1;
+      loose[sqe_user] = 1'b1;
+    end
+    foreach (cqe_user_q[i]) begin
+      strict[cqe_user_q[i]] = 1'b1;
+      loose[cqe_user_q[i]] = 1'b1;
+    end
+    if (hmb_ar_valid) loose[0] = 1'b1;
+    for (int f = 0; f < SX_FN; f++) begin
+      if (strict[f] && !fn_active[f]) begin
+        for (int unsigned t = 0; t < 256; t++)
+          if (tag_open[t] && tag_taken[t] && tag_fn[t] == f)
+            $display("  tag %0d taken at %0d (now %0d) counted %b slot %0d", t, tag_taken_cycle[t], cycle,
+                     tag_counted[t], tag_slot[t]);
+        $display("  sqe live %b user %0d, cqe %p", sqe_live, sqe_user, cqe_user_q);
+        $error("function %0d has a request or transfer open but is not active", f);
+      end
+      if (strict[f]) n_fn_sound++;
+      quiet[f] = loose[f] ? 0 : quiet[f] + 1;
+      if (quiet[f] >= 4) begin
+        if (fn_active[f]) $error("function %0d active with nothing of its own for %0d cycles", f,
+                                 quiet[f]);
+        n_fn_quiet++;
+      end
+    end
+  endtask
+
+  function automatic int unsigned data_reads();
+    int unsigned n;
+    n = 0;
+    foreach (reads[i]) if (reads[i].rob < 32) n++;
+    return n;
+  endfunction
+
   task automatic sample ();
     sx_ftl_xfer_t t;
     piece_t p;
@@ -889,6 +1022,8 @@ module tb_dma;
 
     xfer_taken = xfer_valid && xfer_ready;
     sqe_taken  = sqe_ar_valid && sqe_ar_ready;
+    fn_check();
+    if (xfer_taken) last_take_cycle = cycle;
     answer_gate();
     cpl_take();
     cpl_sink();
@@ -896,7 +1031,7 @@ module tb_dma;
     if (xfer_taken) begin
       tag_taken[xfer.tag] = 1'b1;
       tag_taken_cycle[xfer.tag] = cycle;
-      tag_checked[xfer.tag] = !xfer.hmb && xfer.length != 0 && !ctl.drain;
+      tag_checked[xfer.tag] = !xfer.hmb && xfer.length != 0 && !(&ctl.drain);
     end
 
     if (seg_req_valid && seg_req_ready) make_segments(seg_req);
@@ -919,7 +1054,8 @@ module tb_dma;
     // Pieces, matched to the open transfer whose next expected piece they are
     if (wpiece_valid && wpiece_ready) begin
       rob = int'(wpiece.rob);
-      if (rob_busy[rob]) $error("wpiece on busy reorder slot %0d", rob);
+      if (rob_busy[rob] && !rob_freed[rob]) $error("wpiece on busy reorder slot %0d", rob);
+      rob_freed[rob] = 1'b0;
       tag = find_piece(wpiece.sram_addr, wpiece.length, 1'b0);
       if (tag == NO_TAG) begin
         $error("wpiece %p matches no expected piece", wpiece);
@@ -937,6 +1073,9 @@ module tb_dma;
       if (tag == NO_TAG) begin
         $error("rpiece %p matches no expected piece", rpiece);
       end else begin
+        if (int'(rpiece.fn) != tag_fn[tag])
+          $error("rpiece %p of tag %0d carries function %0d, expected %0d", rpiece, tag,
+                 rpiece.fn, tag_fn[tag]);
         p.host   = rpiece.host_addr;
         p.sram   = rpiece.sram_addr;
         p.length = rpiece.length;
@@ -946,56 +1085,80 @@ module tb_dma;
       end
     end
 
-    // In a drain or with bus mastering off only requests already on the bus,
-    // or taken by the master before, may complete their handshake
-    if (ctl.drain && host_req.ar_valid && host_rsp.ar_ready) n_drain_issued++;
-    if (ctl.drain && host_rsp.r_valid && host_rsp.r.id < SX_ID_SQE) n_drain_beats++;
-    if (ctl.drain && host_req.aw_valid && host_rsp.aw_ready) n_drain_issued++;
-    // SQE and list reads are withheld by their own sources, not by sx_dma
-    if ((ctl.drain || !pcie.bus_master_en) && !ar_held && !issue_allowed_before &&
-        host_req.ar_valid && host_rsp.ar_ready && host_req.ar.id < SX_ID_SQE)
+    // A request may reach the bus only while its function has bus mastering
+    // on. In a drain of its function only requests already shown, or taken
+    // by the master in the cycle before, may complete their handshake.
+    if (host_req.ar_valid && host_rsp.ar_ready && ctl.drain[host_req.ar.user]) n_drain_issued++;
+    if (ctl.drain != '0 && host_rsp.r_valid && host_rsp.r.id < SX_ID_SQE) n_drain_beats++;
+    if (host_req.aw_valid && host_rsp.aw_ready && ctl.drain[host_req.aw.user]) n_drain_issued++;
+    if ((ctl.drain[host_req.ar.user] || !pcie.bus_master_en[host_req.ar.user]) && !ar_held &&
+        !allowed_before[host_req.ar.user] && host_req.ar_valid && host_rsp.ar_ready)
       $error("host read %p issued in a drain or with bus mastering off", host_req.ar);
-    if ((ctl.drain || !pcie.bus_master_en) && !aw_held && !issue_allowed_before &&
-        host_req.aw_valid && host_rsp.aw_ready)
-      $error("host write issued in a drain or with bus mastering off");
+    if ((ctl.drain[host_req.aw.user] || !pcie.bus_master_en[host_req.aw.user]) && !aw_held &&
+        !allowed_before[host_req.aw.user] && host_req.aw_valid && host_rsp.aw_ready)
+      $error("host write %p issued in a drain or with bus mastering off", host_req.aw);
     ar_held = host_req.ar_valid && !host_rsp.ar_ready &&
-        (ar_held || issue_allowed_before || (!ctl.drain && pcie.bus_master_en));
+        (ar_held || allowed_before[host_req.ar.user] ||
+         (!ctl.drain[host_req.ar.user] && pcie.bus_master_en[host_req.ar.user]));
     aw_held = host_req.aw_valid && !host_rsp.aw_ready &&
-        (aw_held || issue_allowed_before || (!ctl.drain && pcie.bus_master_en));
-    issue_allowed_before = !ctl.drain && pcie.bus_master_en;
+        (aw_held || allowed_before[host_req.aw.user] ||
+         (!ctl.drain[host_req.aw.user] && pcie.bus_master_en[host_req.aw.user]));
+    // A data read not yet on the bus when its function drains is dropped
+    // with its reorder slot, unless the mux had taken it
+    for (int unsigned b = 0; b < 32; b++) begin
+      if (rob_busy[b] && !rob_on_host[b] && ctl.drain[tag_fn[rob_info[b].tag]]) rob_freed[b] = 1'b1;
+    end
+    for (int f = 0; f < SX_FN; f++) begin
+      allowed_before[f] = !ctl.drain[f] && pcie.bus_master_en[f];
+      if (!pcie.bus_master_en[f]) bme_low_seen[f] = 1'b1;
+      if (ctl.drain[f]) drain_seen[f] = 1'b1;
+    end
 
     // With bus mastering off no request may appear on the bus, not even in a
     // drain. One shown before stays until it is taken.
-    if (!pcie.bus_master_en && host_req.ar_valid && !ar_shown_before)
+    if (!pcie.bus_master_en[host_req.ar.user] && host_req.ar_valid && !ar_shown_before)
       $error("host read %p shown with bus mastering off", host_req.ar);
-    if (!pcie.bus_master_en && host_req.aw_valid && !aw_shown_before)
+    if (!pcie.bus_master_en[host_req.aw.user] && host_req.aw_valid && !aw_shown_before)
       $error("host write %p shown with bus mastering off", host_req.aw);
     ar_shown_before = host_req.ar_valid && !host_rsp.ar_ready;
     aw_shown_before = host_req.aw_valid && !host_rsp.aw_ready;
 
     // Local answers
-    // A data read the mux dropped in a drain ends with SLVERR, which the
-    // buffer answers as an error.
+    // A data read dropped by the mux before it was shown, because its
+    // function's enable fell, ends with SLVERR, which the buffer answers as
+    // an error.
     if (data_r_valid && r.last) begin
       rob = int'(r.id);
       if (rob_on_host[rob]) begin
         rob_on_host[rob] = 1'b0;
       end else begin
-        if (!ctl.drain || pcie.bus_master_en || r.resp != 2'b10 || !rob_busy[rob])
-          $error("local answer %p for reorder slot %0d outside a drain without the enable", r, rob);
+        if (!bme_low_seen[tag_fn[rob_info[rob].tag]] || r.resp != 2'b10 || !rob_busy[rob])
+          $error("local answer %p for reorder slot %0d without its enable dropped", r, rob);
         n_local_drop++;
         wdone_due.push_back(cycle + $urandom_range(3, 30));
         wdone_rob.push_back(rob);
         wdone_err.push_back(1'b1);
       end
     end
+    // An SQE read of a draining function, or one dropped as its enable fell,
+    // is answered locally
     if (sqe_r_valid && r.last) begin
-      if (!ctl.drain || r.resp != 2'b10) $error("SQE beat %p with no SQE read on the host", r);
-      sqe_live = 1'b0;
-      n_local_drop++;
+      if (sqe_on_host) begin
+        sqe_on_host = 1'b0;
+        sqe_live = 1'b0;
+      end else begin
+        if (!(drain_seen[sqe_user] || bme_low_seen[sqe_user]) || r.resp != 2'b10)
+          $error("SQE beat %p with no SQE read on the host", r);
+        if (ctl.drain[sqe_user]) n_fn_local++;
+        sqe_live = 1'b0;
+        n_local_drop++;
+      end
     end
 
-    // Host reads
+    // Host reads, each with the function of its request in user
+    if (host_req.ar_valid && host_rsp.ar_ready && sqe_live && !sqe_on_host &&
+        !pcie.bus_master_en[sqe_user] && !ctl.drain[sqe_user] && int'(host_req.ar.user) != sqe_user)
+      n_fn_pass++;
     if (host_req.ar_valid && host_rsp.ar_ready) begin
       if (host_req.ar.id < SX_ID_SQE) begin
         rob = int'(host_req.ar.id);
@@ -1008,6 +1171,10 @@ module tb_dma;
                 BUS_BYTES) begin
           $error("data read %p does not match its piece %p", host_req.ar, rob_info[rob]);
         end
+        if (int'(host_req.ar.user) != tag_fn[rob_info[rob].tag])
+          $error("data read %p of tag %0d carries function %0d, expected %0d", host_req.ar,
+                 rob_info[rob].tag, host_req.ar.user, tag_fn[rob_info[rob].tag]);
+        n_user_checked++;
         tag_unread[rob_info[rob].tag]--;
         rob_on_host[rob] = 1'b1;
         rd.rob = rob;
@@ -1016,15 +1183,29 @@ module tb_dma;
         rd.error = ($urandom_range(0, 199) == 0);
         reads.push_back(rd);
       end else if (host_req.ar.id >= SX_ID_SQE && host_req.ar.id < SX_ID_LIST) begin
-        sqe_live = 1'b0;
+        if (int'(host_req.ar.user) != sqe_user)
+          $error("SQE read %p carries function %0d, expected %0d", host_req.ar, host_req.ar.user,
+                 sqe_user);
+        n_user_checked++;
         if (sqe_wait > sqe_latency_max) sqe_latency_max = sqe_wait;
+        sqe_on_host = 1'b1;
+        rd.rob = int'(host_req.ar.id);
+        rd.beats = int'(host_req.ar.len) + 1;
+        rd.due = cycle + $urandom_range(5, 60);
+        rd.error = 1'b0;
+        reads.push_back(rd);
       end
     end
 
     // Host writes
     if (host_req.aw_valid && host_rsp.aw_ready) begin
       aw_seen++;
-      bus_tag_q.push_back((host_req.aw.addr == CQE_ADDR) ? NO_TAG : data_tag_q.pop_front());
+      tag = (host_req.aw.addr == CQE_ADDR) ? NO_TAG : data_tag_q.pop_front();
+      if (int'(host_req.aw.user) != ((tag == NO_TAG) ? cqe_user : tag_fn[tag]))
+        $error("host write %p carries function %0d, expected %0d", host_req.aw, host_req.aw.user,
+               (tag == NO_TAG) ? cqe_user : tag_fn[tag]);
+      n_user_checked++;
+      bus_tag_q.push_back(tag);
     end
     if (host_req.w_valid && host_rsp.w_ready && host_req.w.last) begin
       w_last_seen++;
@@ -1037,7 +1218,7 @@ module tb_dma;
     end
     if (data_aw_valid && data_aw_ready) begin
       burst_aw_sent = 1'b1;
-      if (ctl.drain) begin
+      if (ctl.drain[data_aw.user]) begin
         tag_dropped[rp_tag_q[0]] = 1'b1;
         n_drain_dropped++;
       end else begin
@@ -1056,11 +1237,23 @@ module tb_dma;
       cqe_pending = 1'b0;
       cqe_aw_sent = 1'b0;
     end
-    if (cqe_b_valid) n_cqe_b++;
+    if (cqe_b_valid) begin
+      n_cqe_b++;
+      if (cqe_user_q.size() == 0) $error("CQE write response with no CQE offered");
+      else void'(cqe_user_q.pop_front());
+    end
 
     // Protocol events, each for a request answered without a walk
     if (ev_valid && ev.code == SX_EV_CPL_HELD) begin
       cpl_event();
+    end else if (ev_valid && ev.code == SX_EV_BUS_MASTER) begin
+      // Bus master enable: once per function until its drain, only after
+      // its enable was low
+      if (!bme_low_seen[ev.fn] || ev.info[15:1] != '0 || ev.qid != '0 || ev.detail)
+        $error("bus master event %p for a function whose enable stayed on", ev);
+      if (ev10_count[ev.fn] != 0) $error("second bus master event %p before a drain", ev);
+      ev10_count[ev.fn]++;
+      ev10_write[ev.fn] = ev.info[0];
     end else if (ev_valid) begin
       tag = int'(ev.info[15:8]);
       n_events++;
@@ -1098,7 +1291,13 @@ module tb_dma;
         n_drain_lost++;
       if (done.status == SX_XFER_ABORTED) n_aborted++;
       if (done.status == SX_XFER_ABORTED && tag_in_drain[tag]) n_drain_aborted++;
-      if (tag_open_at_drain[tag] || tag_in_drain[tag]) begin
+      // Another function answers normally while one drains or has its enable off
+      if (done.status == SX_XFER_OK && !bme_low_seen[tag_fn[tag]] && !drain_seen[tag_fn[tag]] &&
+          (ctl.drain != '0 || pcie.bus_master_en != '1))
+        n_other_done++;
+      if (done.status == SX_XFER_ABORTED && tag_fn_stopped[tag]) n_fn_aborted++;
+      if (tag_open_at_drain[tag] || tag_in_drain[tag] ||
+          (tag_counted[tag] && (bme_low_seen[tag_fn[tag]] || drain_seen[tag_fn[tag]]))) begin
         // Status depends on how far the transfer got when the drain began
       end else if (done.status != want_status[tag]) begin
         if (!(want_status[tag] == SX_XFER_OK && done.status == SX_XFER_HOST_ERR &&
@@ -1130,7 +1329,7 @@ module tb_dma;
 
     // New transfer
     if (xfer_taken) xfer_valid = 1'b0;
-    if (!xfer_valid && made < made_limit && $urandom_range(0, 3) == 0) begin
+    if (!xfer_valid && !intake_hold && made < made_limit && $urandom_range(0, 3) == 0) begin
       tag = next_tag;
       if (!tag_open[tag]) begin
         next_tag = (next_tag + 1) % 256;
@@ -1212,10 +1411,6 @@ module tb_dma;
         tag_offset[tag] = tag_hmb[tag] ? int'(t.offset[31:0]) : int'(t.offset);
         tag_length[tag] = int'(t.length);
         expect_pieces(tag, t);
-        if (ctl.drain) begin
-          tag_in_drain[tag] = 1'b1;
-          want_piece[tag].delete();
-        end
         if (want_status[tag] == SX_XFER_PROTOCOL) want_piece[tag].delete();
         tag_unowned[tag] = 1'b0;
         ev_expected[tag] = (t.length == 0) || (t.hmb && !SX_CFG.hmb_enable);
@@ -1269,9 +1464,11 @@ module tb_dma;
         reads[i].beats--;
         host_rsp.r.last = (reads[i].beats == 0);
         if (reads[i].beats == 0) begin
-          wdone_due.push_back(cycle + $urandom_range(3, 30));
-          wdone_rob.push_back(reads[i].rob);
-          wdone_err.push_back(reads[i].error);
+          if (reads[i].rob < 32) begin
+            wdone_due.push_back(cycle + $urandom_range(3, 30));
+            wdone_rob.push_back(reads[i].rob);
+            wdone_err.push_back(reads[i].error);
+          end
           reads.delete(i);
         end
       end
@@ -1301,6 +1498,7 @@ module tb_dma;
     data_aw.len = 8'(burst_beats_left - 1);
     data_aw.size = 3'($clog2(BUS_BYTES));
     data_aw.burst = 2'b01;
+    data_aw.user = burst.fn;
     data_w_valid = burst_beats_left > 0 && burst_aw_sent;
     data_w = '0;
     data_w.last = (burst_beats_left == 1);
@@ -1309,6 +1507,8 @@ module tb_dma;
     // Occasional CQE write
     if (!cqe_pending && answered < made_limit && $urandom_range(0, 99) == 0) begin
       cqe_pending = 1'b1;
+      cqe_user = rand_fn();
+      cqe_user_q.push_back(cqe_user);
       n_cqe_sent++;
     end
     cqe_aw_valid = cqe_pending && !cqe_aw_sent;
@@ -1316,6 +1516,7 @@ module tb_dma;
     cqe_aw.addr = CQE_ADDR;
     cqe_aw.size = 3'($clog2(BUS_BYTES));
     cqe_aw.burst = 2'b01;
+    cqe_aw.user = SX_FN_W'(cqe_user);
     cqe_w_valid = cqe_pending && cqe_aw_sent;
     cqe_w = '0;
     cqe_w.last = 1'b1;
@@ -1335,16 +1536,19 @@ module tb_dma;
 
     // SQE read now and then; latency counted while the bus has no AR
     if (sqe_taken) sqe_ar_valid = 1'b0;
-    if (!sqe_live && !ctl.drain && $urandom_range(0, 199) == 0) begin
+    if (!sqe_live && !(&ctl.drain) && !sqe_stop && (sqe_force || $urandom_range(0, 199) == 0)) begin
       sqe_live = 1'b1;
       sqe_wait = 0;
+      sqe_user = sqe_force ? sqe_force_fn : rand_fn();
+      sqe_force = 1'b0;
       sqe_ar_valid = 1'b1;
       sqe_ar = '0;
+      sqe_ar.user = SX_FN_W'(sqe_user);
       sqe_ar.id = SX_ID_SQE;
       sqe_ar.addr = 64'h2000_0000;
       sqe_ar.size = 3'($clog2(BUS_BYTES));
       sqe_ar.burst = 2'b01;
-    end else if (sqe_live && pcie.bus_master_en) begin
+    end else if (sqe_live && !sqe_on_host && pcie.bus_master_en[sqe_user]) begin
       sqe_wait++;
     end
 
@@ -1369,12 +1573,15 @@ module tb_dma;
     endcase
   endtask
 
-  // HELD READ AT DRAIN START
-  // A read taken by the mux in the cycle before bus master enable falls must
-  // not reach the bus. When the drain starts it is answered with len + 1
-  // SLVERR beats on its own ID.
-  task automatic held_read(input bit hmb, input logic [7:0] len);
+  // READ CAUGHT BY THE ENABLE
+  // A read taken by the mux in the cycle before its function's bus master
+  // enable falls must not reach the bus. It is dropped at once and answered
+  // with len + 1 SLVERR beats on its own ID, and the function gets one bus
+  // master event for a read. A drain of the function then clears the event
+  // state without a second event.
+  task automatic held_read(input bit hmb, input logic [7:0] len, input int unsigned fn);
     int unsigned beats;
+    int unsigned events;
     bit taken;
     host_rsp = '0;
     xfer_valid = 1'b0;
@@ -1390,6 +1597,7 @@ module tb_dma;
     end else begin
       sqe_ar_valid = 1'b1;
       sqe_ar = '0;
+      sqe_ar.user = SX_FN_W'(fn);
       sqe_ar.id = SX_ID_SQE + 1;
       sqe_ar.addr = 64'h2000_0000;
       sqe_ar.len = len;
@@ -1402,19 +1610,18 @@ module tb_dma;
     @(negedge clk);
     hmb_ar_valid = 1'b0;
     sqe_ar_valid = 1'b0;
-    pcie.bus_master_en = 1'b0;
-    repeat (20) begin
-      @(posedge clk);
-      if (host_req.ar_valid) $error("held read shown with bus mastering off");
-      if (idle) $error("held read: idle with a read in the AR stage");
-    end
-    @(negedge clk);
-    ctl.drain = 1'b1;
-    host_rsp.ar_ready = 1'b1;
+    pcie.bus_master_en[fn] = 1'b0;
     beats = 0;
+    events = 0;
     repeat (40) begin
       @(posedge clk);
-      if (host_req.ar_valid) $error("held read shown in a drain with bus mastering off");
+      if (host_req.ar_valid) $error("held read shown with bus mastering off");
+      if (ev_valid) begin
+        events++;
+        if (ev.code != SX_EV_BUS_MASTER || int'(ev.fn) != fn || ev.info != 16'h0000)
+          $error("held read: event %p, expected a bus master event of function %0d for a read",
+                 ev, fn);
+      end
       if (sqe_r_valid || hmb_r_valid || list_r_valid || data_r_valid) begin
         beats++;
         if ((hmb ? !hmb_r_valid : !sqe_r_valid) || r.id != (hmb ? SX_ID_HMB : SX_ID_SQE + 1) ||
@@ -1423,13 +1630,20 @@ module tb_dma;
       end
     end
     if (beats != 32'(len) + 1) $error("held read: %0d local beats for len %0d", beats, len);
+    if (events != 1) $error("held read: %0d bus master events, expected 1", events);
     if (!idle) $error("held read: not idle after the local answer");
     @(negedge clk);
-    ctl.clear = 1'b1;
+    ctl.drain[fn] = 1'b1;
+    repeat (5) begin
+      @(posedge clk);
+      if (ev_valid) $error("held read: event %p in the drain", ev);
+    end
     @(negedge clk);
-    ctl.clear = 1'b0;
-    ctl.drain = 1'b0;
-    pcie.bus_master_en = 1'b1;
+    ctl.clear[fn] = 1'b1;
+    @(negedge clk);
+    ctl.clear = '0;
+    ctl.drain = '0;
+    pcie.bus_master_en = '1;
     n_local_drop++;
   endtask
 
@@ -1734,17 +1948,18 @@ module tb_dma;
     open_request(46, 16384, tag);
     take_completion(46, serial, at);
     for (int unsigned t = 0; t < 256; t++) tag_open_at_drain[t] = tag_open[t];
-    ctl.drain = 1'b1;
+    ctl.drain = '1;
     done_mode = 2;
     wait_done(serial);
     for (int w = 0; w < 20000 && (answered < made || !idle); w++) hstep();
     if (answered < made || !idle) $fatal(1, "hold cases: drain did not finish");
-    ctl.clear = 1'b1;
+    ctl.clear = '1;
     hstep();
-    ctl.clear = 1'b0;
-    ctl.drain = 1'b0;
+    ctl.clear = '0;
+    ctl.drain = '0;
     for (int unsigned r = 0; r < 32; r++) rob_busy[r] = 1'b0;
     for (int unsigned t = 0; t < 256; t++) tag_open_at_drain[t] = 1'b0;
+    for (int f = 0; f < SX_FN; f++) forget_stop(f);
     done_mode = 0;
     hsettle();
 
@@ -1754,13 +1969,304 @@ module tb_dma;
     if (event_q.size() != 0 || pass_q.size() != 0) $fatal(1, "hold cases: completions left over");
   endtask
 
+  // FUNCTION CASES
+  // The drain and the enable of one function change only after the intake
+  // has taken nothing for three cycles, because the block learns the
+  // function of a request two cycles after taking it.
+  task automatic forget_stop(int unsigned f);
+    bme_low_seen[f] = 1'b0;
+    drain_seen[f] = 1'b0;
+    ev10_count[f] = 0;
+  endtask
+
+  task automatic quiesce();
+    intake_hold = 1'b1;
+    for (int w = 0; w < 200 && xfer_valid; w++) hstep();
+    repeat (3) hstep();
+  endtask
+
+  function automatic bit fn_open(int unsigned f);
+    for (int unsigned t = 0; t < 256; t++) begin
+      if (tag_open[t] && tag_taken[t] && tag_fn[t] == f) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic mark_stopped(int unsigned f);
+    for (int unsigned t = 0; t < 256; t++) begin
+      if (tag_open[t] && tag_fn[t] == f) tag_fn_stopped[t] = 1'b1;
+    end
+  endtask
+
+  // Ends the drain of f once nothing of it is left, while the others run
+  task automatic end_stop(int unsigned f, string what);
+    int unsigned w;
+    for (w = 0; w < 40000; w++) begin
+      hstep();
+      if (!fn_open(f) && !(sqe_live && sqe_user == f) && !fn_active[f]) break;
+    end
+    if (fn_open(f) || fn_active[f]) $fatal(1, "%s of function %0d: not finished", what, f);
+    quiesce();
+    ctl.clear[f] = 1'b1;
+    hstep();
+    ctl.clear[f] = 1'b0;
+    ctl.drain[f] = 1'b0;
+    pcie.bus_master_en[f] = 1'b1;
+    quiesce();
+    for (int unsigned t = 0; t < 256; t++) begin
+      if (tag_fn[t] == f) begin
+        tag_open_at_drain[t] = 1'b0;
+        tag_fn_stopped[t] = 1'b0;
+      end
+    end
+    forget_stop(f);
+    intake_hold = 1'b0;
+  endtask
+
+  // Drain of function f with traffic of every function. Its transfers are
+  // answered aborted once their data stops, its SQE read is answered
+  // locally, and the other functions keep being served.
+  task automatic function_drain(int unsigned f);
+    int unsigned other_before;
+    int unsigned aborted_before;
+    int unsigned local_before;
+    made_limit += 500;
+    repeat (1500) hstep();
+    quiesce();
+    mark_stopped(f);
+    for (int unsigned t = 0; t < 256; t++) tag_open_at_drain[t] = tag_open[t] && tag_fn[t] == f;
+    other_before = n_other_done;
+    aborted_before = n_fn_aborted;
+    local_before = n_fn_local;
+    ctl.drain[f] = 1'b1;
+    sqe_force = 1'b1;
+    sqe_force_fn = f;
+    intake_hold = 1'b0;
+    made_limit += 300;
+    repeat (3000) begin
+      hstep();
+      if (sqe_live && sqe_user != f && !sqe_force && n_fn_local == local_before) begin
+        sqe_force = 1'b1;
+        sqe_force_fn = f;
+      end
+    end
+    end_stop(f, "drain");
+    $display("drain of function %0d: %0d answers of other functions, %0d aborted, %0d local SQE answers, made %0d of %0d, answered %0d, cycle %0d",
+             f, n_other_done - other_before, n_fn_aborted - aborted_before,
+             n_fn_local - local_before, made, made_limit, answered, cycle);
+    if (n_other_done == other_before) $error("drain of function %0d: other functions stalled", f);
+    if (n_fn_aborted == aborted_before) $error("drain of function %0d: no transfer aborted", f);
+    if (n_fn_local == local_before) $error("drain of function %0d: no SQE read answered locally", f);
+  endtask
+
+  // Bus master enable of f falls with traffic of every function. One event,
+  // no request of f on the bus, other functions' reads pass its waiting SQE
+  // read, and after the drain that the event starts its requests are gone.
+  task automatic function_enable_stop(int unsigned f);
+    int unsigned other_before;
+    int unsigned pass_before;
+    int unsigned w;
+    made_limit += 400;
+    repeat (1500) hstep();
+    quiesce();
+    mark_stopped(f);
+    for (int unsigned t = 0; t < 256; t++) tag_open_at_drain[t] = tag_open[t] && tag_fn[t] == f;
+    other_before = n_other_done;
+    pass_before = n_fn_pass;
+    pcie.bus_master_en[f] = 1'b0;
+    sqe_force = 1'b1;
+    sqe_force_fn = f;
+    intake_hold = 1'b0;
+    for (w = 0; w < 5000 && ev10_count[f] == 0; w++) hstep();
+    if (ev10_count[f] != 1) $error("enable of function %0d off: %0d events", f, ev10_count[f]);
+    repeat (20) hstep();
+    quiesce();
+    mark_stopped(f);
+    ctl.drain[f] = 1'b1;
+    intake_hold = 1'b0;
+    repeat (1500) hstep();
+    end_stop(f, "enable stop");
+    $display("enable of function %0d off: %0d answers of other functions, %0d reads of others issued past its waiting SQE read",
+             f, n_other_done - other_before, n_fn_pass - pass_before);
+    if (n_other_done == other_before) $error("enable of function %0d off: others stalled", f);
+  endtask
+
+  // WRITE WAITING FOR ITS ENABLE
+  // A CQE write of function fw waits while fw has its enable low, with one
+  // event for a write and never on the bus, while an MSI-X write and an SQE
+  // read of another function go out. A function with its enable low and
+  // nothing to issue raises nothing. The drain of fw then drops the CQE
+  // with a local OKAY response and no second event.
+  task automatic write_event();
+    int unsigned fw;
+    int unsigned fo;
+    int unsigned fi;
+    int unsigned events;
+    int unsigned msix_b;
+    int unsigned cqe_b;
+    int unsigned sqe_beats;
+    bit b_due_now;
+    bit sqe_due;
+    logic [4:0] taken;
+    fw = $urandom_range(0, SX_FN - 1);
+    fo = (fw + 1) % SX_FN;
+    fi = (fw + 2) % SX_FN;
+    host_rsp = '0;
+    xfer_valid = 1'b0;
+    seg_valid = 1'b0;
+    hmb_seg_valid = 1'b0;
+    pcie.bus_master_en[fw] = 1'b0;
+    if (SX_FN > 2) pcie.bus_master_en[fi] = 1'b0;
+    cqe_aw_valid = 1'b1;
+    cqe_aw = '0;
+    cqe_aw.user = SX_FN_W'(fw);
+    cqe_aw.addr = CQE_ADDR;
+    cqe_aw.size = 3'($clog2(BUS_BYTES));
+    cqe_aw.burst = 2'b01;
+    cqe_w_valid = 1'b1;
+    cqe_w = '0;
+    cqe_w.last = 1'b1;
+    if (SX_FN > 1) begin
+      msix_aw_valid = 1'b1;
+      msix_aw = '0;
+      msix_aw.user = SX_FN_W'(fo);
+      msix_aw.addr = 64'hfee0_0000;
+      msix_aw.size = 3'd2;
+      msix_aw.burst = 2'b01;
+      msix_w_valid = 1'b1;
+      msix_w = '0;
+      msix_w.last = 1'b1;
+      sqe_ar_valid = 1'b1;
+      sqe_ar = '0;
+      sqe_ar.user = SX_FN_W'(fo);
+      sqe_ar.id = SX_ID_SQE + 2;
+      sqe_ar.size = 3'($clog2(BUS_BYTES));
+      sqe_ar.burst = 2'b01;
+    end
+    host_rsp.ar_ready = 1'b1;
+    host_rsp.aw_ready = 1'b1;
+    host_rsp.w_ready = 1'b1;
+    events = 0;
+    msix_b = 0;
+    cqe_b = 0;
+    sqe_beats = 0;
+    b_due_now = 1'b0;
+    sqe_due = 1'b0;
+    for (int c = 0; c < 60; c++) begin
+      @(posedge clk);
+      if (host_req.aw_valid && int'(host_req.aw.user) == fw)
+        $error("write event: write %p of function %0d shown with its enable low", host_req.aw, fw);
+      if (cqe_aw_ready && c < 40) $error("write event: CQE taken before the drain");
+      if (ev_valid) begin
+        events++;
+        if (ev.code != SX_EV_BUS_MASTER || int'(ev.fn) != fw || ev.info != 16'h0001)
+          $error("write event: event %p, expected a bus master event of function %0d for a write",
+                 ev, fw);
+      end
+      if (msix_b_valid) msix_b++;
+      if (cqe_b_valid) begin
+        cqe_b++;
+        if (cqe_b_resp != 2'b00) $error("write event: dropped CQE answered %b", cqe_b_resp);
+      end
+      if (sqe_r_valid) sqe_beats++;
+      if (host_req.ar_valid && host_rsp.ar_ready && int'(host_req.ar.user) != fo)
+        $error("write event: read id %0d user %0d of the wrong function, expected %0d", host_req.ar.id, host_req.ar.user, fo);
+      b_due_now = host_req.w_valid && host_rsp.w_ready && host_req.w.last;
+      sqe_due = host_req.ar_valid && host_rsp.ar_ready;
+      taken = {msix_aw_ready, msix_w_ready, sqe_ar_ready, cqe_aw_ready, cqe_w_ready};
+      @(negedge clk);
+      if (taken[4]) msix_aw_valid = 1'b0;
+      if (taken[3]) msix_w_valid = 1'b0;
+      if (taken[2]) sqe_ar_valid = 1'b0;
+      if (taken[1]) cqe_aw_valid = 1'b0;
+      if (taken[0]) cqe_w_valid = 1'b0;
+      host_rsp.b_valid = b_due_now;
+      host_rsp.b = '0;
+      host_rsp.r_valid = sqe_due;
+      host_rsp.r = '0;
+      host_rsp.r.id = SX_ID_SQE + 2;
+      host_rsp.r.last = 1'b1;
+      if (c == 39) begin
+        if (events != 1) $error("write event: %0d events before the drain, expected 1", events);
+        if (SX_FN > 1 && (msix_b != 1 || sqe_beats != 1))
+          $error("write event: MSI-X of function %0d answered %0d times, SQE read %0d beats", fo,
+                 msix_b, sqe_beats);
+        if (!fn_active[fw]) $error("write event: function %0d not active with its CQE waiting", fw);
+        ctl.drain[fw] = 1'b1;
+      end
+    end
+    if (events != 1 || cqe_b != 1) $error("write event: %0d events, %0d CQE answers", events, cqe_b);
+    if (cqe_aw_valid || cqe_w_valid) $error("write event: CQE not dropped in the drain");
+    if (fn_active != '0 || !idle) $error("write event: active %b, idle %b at the end", fn_active, idle);
+    ctl.clear[fw] = 1'b1;
+    @(negedge clk);
+    ctl.clear = '0;
+    ctl.drain = '0;
+    pcie.bus_master_en = '1;
+    host_rsp = '0;
+  endtask
+
+  // A read of a draining function is taken and answered with len + 1 local
+  // SLVERR beats, never shown and with no event, whatever its enable. HMB
+  // descriptor reads belong to the PF.
+  task automatic drain_read(input bit hmb);
+    int unsigned f;
+    int unsigned beats;
+    logic [7:0] len;
+    f = hmb ? 0 : $urandom_range(0, SX_FN - 1);
+    len = hmb ? 8'd0 : 8'd2;
+    host_rsp = '0;
+    host_rsp.ar_ready = 1'b1;
+    ctl.drain[f] = 1'b1;
+    if (hmb) begin
+      hmb_ar_valid = 1'b1;
+      hmb_ar = '0;
+      hmb_ar.id = SX_ID_HMB + 1;
+      hmb_ar.addr = 64'h3000_0080;
+      hmb_ar.size = 3'd4;
+      hmb_ar.burst = 2'b01;
+    end else begin
+      sqe_ar_valid = 1'b1;
+      sqe_ar = '0;
+      sqe_ar.user = SX_FN_W'(f);
+      sqe_ar.id = SX_ID_SQE + 3;
+      sqe_ar.addr = 64'h2000_1000;
+      sqe_ar.len = len;
+      sqe_ar.size = 3'($clog2(BUS_BYTES));
+      sqe_ar.burst = 2'b01;
+    end
+    beats = 0;
+    for (int c = 0; c < 30; c++) begin
+      @(posedge clk);
+      if (host_req.ar_valid) $error("drain read: read %p shown in the drain", host_req.ar);
+      if (ev_valid) $error("drain read: event %p", ev);
+      if (c == 0 && !(hmb ? hmb_ar_ready : sqe_ar_ready)) $error("drain read: read not taken");
+      if (sqe_r_valid || hmb_r_valid || list_r_valid || data_r_valid) begin
+        beats++;
+        if ((hmb ? !hmb_r_valid : !sqe_r_valid) || r.id != (hmb ? SX_ID_HMB + 1 : SX_ID_SQE + 3) ||
+            r.resp != 2'b10 || r.last != (beats == 32'(len) + 1))
+          $error("drain read: local beat %0d is %p", beats, r);
+      end
+      @(negedge clk);
+      hmb_ar_valid = 1'b0;
+      sqe_ar_valid = 1'b0;
+    end
+    if (beats != 32'(len) + 1) $error("drain read: %0d local beats for len %0d", beats, len);
+    if (fn_active != '0 || !idle) $error("drain read: active %b, idle %b at the end", fn_active, idle);
+    ctl.clear[f] = 1'b1;
+    @(negedge clk);
+    ctl.clear = '0;
+    ctl.drain = '0;
+    n_local_drop++;
+  endtask
+
   // RUN
   initial begin
     int unsigned settle;
     ctl = '0;
-    ctl.run = 1'b1;
+    ctl.run = '1;
     pcie = '0;
-    pcie.bus_master_en = 1'b1;
+    pcie.bus_master_en = '1;
     pcie.mps = 3'($urandom_range(0, 2));
     pcie.mrrs = 3'($urandom_range(0, 5));
     for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -1815,6 +2321,12 @@ module tb_dma;
     cpl_serial = 0;
     cpl_taken = 1'b0;
     own_cmd_slot = '0;
+    own_cmd_fn = '0;
+    own_enter_fn = '0;
+    fn_mode = SX_FN > 1;
+    intake_hold = 1'b0;
+    sqe_stop = 1'b0;
+    sqe_force = 1'b0;
     own_cpl_slot = '0;
     own_enter_slot = '0;
     own_answer_slot = '0;
@@ -1866,19 +2378,29 @@ module tb_dma;
               @(negedge clk);
               drive();
             end
-            pcie.bus_master_en = 1'b0;
+            pcie.bus_master_en = '0;
             repeat (200) begin
               @(posedge clk);
               sample ();
               @(negedge clk);
               drive();
             end
+            // Every function with a read waiting to issue has had its event
+            for (int unsigned t = 0; t < 256; t++) begin
+              if (tag_open[t] && tag_unread[t] != 0 && ev10_count[tag_fn[t]] != 1)
+                $error("function %0d has a data read waiting without its enable but %0d events",
+                       tag_fn[t], ev10_count[tag_fn[t]]);
+            end
+            if (sqe_live && !sqe_on_host && ev10_count[sqe_user] != 1)
+              $error("function %0d has an SQE read waiting without its enable but %0d events",
+                     sqe_user, ev10_count[sqe_user]);
+            n_ev10_pass += ev10_count.sum();
           end
           // Begin with host reads outstanding, so issued reads finish in the
           // drain, and with a data burst queued behind another, so the mux
           // takes it in the drain and drops it
           for (
-              int w = 0; w < 5000 && pass == 0 && (reads.size() == 0 || rp_q.size() < 2); w++
+              int w = 0; w < 5000 && pass == 0 && (data_reads() == 0 || rp_q.size() < 2); w++
           ) begin
             @(posedge clk);
             sample ();
@@ -1887,7 +2409,7 @@ module tb_dma;
           end
           if (idle) $fatal(1, "no traffic when the drain begins");
           for (int unsigned t = 0; t < 256; t++) tag_open_at_drain[t] = tag_open[t];
-          ctl.drain = 1'b1;
+          ctl.drain = '1;
           settle = 0;
           while (made < made_limit || answered < made || settle < 500) begin
             @(posedge clk);
@@ -1898,21 +2420,23 @@ module tb_dma;
           end
           if (!idle) $fatal(1, "sx_dma not idle after the drain");
           if (made < made_limit) $fatal(1, "transfers were not offered during the drain");
-          ctl.clear = 1'b1;
+          ctl.clear = '1;
           @(posedge clk);
           sample ();
           @(negedge clk);
-          ctl.clear = 1'b0;
-          ctl.drain = 1'b0;
-          pcie.bus_master_en = 1'b1;
+          ctl.clear = '0;
+          ctl.drain = '0;
+          pcie.bus_master_en = '1;
           for (int unsigned r = 0; r < 32; r++) rob_busy[r] = 1'b0;
           for (int unsigned t = 0; t < 256; t++) tag_open_at_drain[t] = 1'b0;
+          for (int f = 0; f < SX_FN; f++) forget_stop(f);
         end
 
         // Traffic again after the drains
         made_limit += 500;
         settle = 0;
-        while (answered < made_limit || settle < 2000) begin
+        while (answered < made_limit || settle < 2000 || (SX_FN == 1 && sqe_live)) begin
+          sqe_stop = SX_FN == 1 && settle >= 1000;
           @(posedge clk);
           sample ();
           @(negedge clk);
@@ -1920,9 +2444,31 @@ module tb_dma;
           if (answered == made_limit) settle++;
         end
 
+        // Functions: a drain of one VF and of the PF while the others run, and
+        // a VF whose enable falls
+        if (SX_FN > 1) begin
+          own_random = 1'b1;
+          engine_on = 1'b1;
+          function_drain($urandom_range(1, SX_FN - 1));
+          function_drain(0);
+          function_enable_stop($urandom_range(1, SX_FN - 1));
+          made_limit = made;
+          sqe_stop = 1'b1;
+          for (int w = 0; w < 200000 && (answered < made || !idle || sqe_live || fn_active != '0); w++)
+            hstep();
+          if (answered < made || !idle || sqe_live || fn_active != '0)
+            $fatal(1, "function cases: transfers or reads left open");
+          engine_on = 1'b0;
+          @(negedge clk);
+        end
+        if (fn_active != '0) $fatal(1, "functions active %b before the write event case", fn_active);
+        write_event();
+        drain_read(1'b0);
+        drain_read(1'b1);
+
         if (!idle) $fatal(1, "sx_dma not idle before the held read cases");
-        held_read(1'b0, 8'd3);
-        held_read(1'b1, 8'd0);
+        held_read(1'b0, 8'd3, $urandom_range(0, SX_FN - 1));
+        held_read(1'b1, 8'd0, 0);
       end
       begin
         repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -1959,6 +2505,12 @@ module tb_dma;
     $display(
         "drain: %0d bursts dropped, %0d transfers cut short, %0d with an announced read dropped, %0d requests on the bus finished, %0d read beats taken",
         n_drain_dropped, n_drain_lost, n_drain_unread, n_drain_issued, n_drain_beats);
+    $display(
+        "functions: %0d requests checked for their function, %0d active and %0d quiet checks, %0d bus master events with every enable off",
+        n_user_checked, n_fn_sound, n_fn_quiet, n_ev10_pass);
+    if (n_user_checked < 1000 || n_fn_sound < 1000 || n_fn_quiet < 1000 ||
+        n_ev10_pass == 0)
+      $fatal(1, "too few function checks");
     if (n_host_err == 0 || n_ptr_err == 0 || n_protocol == 0 || n_cqe_b == 0) begin
       $fatal(1, "a required case was not reached");
     end
