@@ -102,7 +102,10 @@ The environment is assumed to:
 Exactly-once completion in sx_cpl
 ---------------------------------
 
-The checker records, per slot, the ``slot_info`` fields, the status and DW0
+The checker names a CQ by its function and global number, as the unit does,
+and expects the SQID local to the slot's function in the CQE (the same as the
+global SQID with one function, the size of the proofs). It records, per slot,
+the ``slot_info`` fields, the status and DW0
 of the append, the first transfer fault, and which slots of the same CQ were
 still pending when it was appended. It models each CQ's tail and phase from
 the CQ configuration alone. A CQE is taken from the AW and W channels and
@@ -130,8 +133,8 @@ The environment is assumed to:
   pending, with no two sources offering the same slot;
 - report transfer faults only between ``slot_info`` and the append;
 - configure a CQ only when no parsed or pending slot uses it, and pulse
-  ``ctl_i.clear`` only when no slot is parsed or pending and no
-  ``slot_info`` arrives in the same cycle;
+  ``ctl_i.clear`` of a function only when no slot of that function is parsed
+  or pending and no ``slot_info`` of it arrives in the same cycle;
 - return a B response only for a CQE write already taken.
 
 The link RAM of ``sx_cpl_list`` has no forward. The assertion

@@ -8,10 +8,11 @@ module sx_cpl
     input logic clk,
     input logic rst_n,
 
-    input sx_ctl_t  ctl_i,
-    input sx_qcfg_t admin_cq_cfg_i,
-    input logic     cq_cfg_valid_i,
-    input sx_qcfg_t cq_cfg_i,
+    input sx_ctl_t    ctl_i,
+    input sx_fw_cfg_t fw_cfg_i,
+    input sx_qcfg_t   admin_cq_cfg_i,
+    input logic       cq_cfg_valid_i,
+    input sx_qcfg_t   cq_cfg_i,
 
     input logic         cq_db_valid_i,
     input sx_doorbell_t cq_db_i,
@@ -34,6 +35,7 @@ module sx_cpl
     input sx_slot_err_t slot_err_i,
 
     output logic [ SX_QID_W-1:0] head_lookup_sqid_o,
+    output logic [  SX_FN_W-1:0] head_lookup_fn_o,
     input  logic [SX_QIDX_W-1:0] head_lookup_head_i,
 
     // host write source
@@ -51,6 +53,7 @@ module sx_cpl
 
     output logic                 slot_free_valid_o,
     output logic [SX_SLOT_W-1:0] slot_free_o,
+    output logic [  SX_FN_W-1:0] slot_free_fn_o,
 
     output logic           posted_valid_o,
     output sx_cqe_posted_t posted_o,
@@ -66,8 +69,11 @@ module sx_cpl
     output logic idle_o
 );
 
+  localparam int unsigned F = CFG.functions;
   localparam int unsigned QUEUES = CFG.io_queues + 1;
+  localparam int unsigned CQS = CFG.io_queues + F;  // admin CQs first, then I/O CQ q at q + F - 1
   localparam int unsigned QID_W = $clog2(QUEUES);
+  localparam int unsigned CQ_W = $clog2(CQS);
   localparam int unsigned SLOT_W = $clog2(CFG.slots);
   localparam int unsigned IDX_W = $clog2(CFG.queue_entries);
   localparam int unsigned VEC_W = $clog2(CFG.msix_vectors);
@@ -81,13 +87,20 @@ module sx_cpl
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef logic [QID_W-1:0] qid_t;
+  typedef logic [CQ_W-1:0] cq_t;
+  typedef logic [SX_FN_W-1:0] fn_t;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [IDX_W-1:0] idx_t;
 
   typedef struct packed {
     logic [15:0] cid;
-    qid_t        sqid;
+    qid_t        sqid;  // global
   } info_t;
+
+  typedef struct packed {
+    logic [15:0] cid;
+    qid_t        sqid;  // local
+  } shown_t;
 
   typedef struct packed {
     sx_status_t  status;
@@ -99,9 +112,11 @@ module sx_cpl
     logic [7:0]   sc;
   } fault_t;
 
+  // The function of a slot is that of its CQ. The CQ index names the admin CQ
+  // of each function, and an I/O CQ keeps its function from its create.
   typedef struct packed {
     info_t info;
-    qid_t  cqid;
+    cq_t   cq;
   } parsed_t;
 
   typedef struct packed {
@@ -115,11 +130,29 @@ module sx_cpl
 
   typedef struct packed {
     slot_t slot;
-    qid_t  cq;
+    cq_t   cq;
+    fn_t   fn;     // function of the CQ
     idx_t  entry;
     logic  phase;
     logic  last;   // entry is the last of the ring
   } turn_t;
+
+  // A queue is named by its function and global number, and the admin CQ of
+  // each function has an index of its own
+  function automatic cq_t cq_index(input logic [SX_FN_W-1:0] fn, input logic [SX_QID_W-1:0] qid);
+    if (qid == '0) return (F == 1) ? '0 : cq_t'(fn);
+    return cq_t'(qid) + cq_t'(F - 1);
+  endfunction
+
+  // SQID written in the CQE: local to the function, 0 for its admin SQ
+  function automatic logic [SX_QID_W-1:0] local_sqid(input qid_t sqid, input fn_t fn);
+    if (F == 1 || sqid == '0) return SX_QID_W'(sqid);
+    return SX_QID_W'(sqid - qid_t'(fw_cfg_i.fn[fn].sq_base) + 1'b1);
+  endfunction
+
+  // The whole unit is reset only when every function is cleared at once
+  logic clear_all;
+  assign clear_all = (ctl_i.clear == '1);
 
   function automatic sx_status_t merge_status(sx_slot_err_e kind, logic [7:0] sc,
                                               sx_status_t given);
@@ -159,7 +192,7 @@ module sx_cpl
   done_t                       accept_done;
 
   assign source_request = {adm_done_valid_i, local_done_valid_i, ftl_cpl_valid_i} &
-      {SOURCES{live_q && !ctl_i.clear && !turn_read && !fault_write}};
+      {SOURCES{live_q && !clear_all && !turn_read && !fault_write}};
 
   sx_rr_arb #(
       .N(SOURCES)
@@ -202,7 +235,7 @@ module sx_cpl
       ftl_abort_valid_o <= 1'b0;
       ftl_abort_o <= '0;
     end else begin
-      ftl_abort_valid_o <= accept && accept_abort && !ctl_i.clear;
+      ftl_abort_valid_o <= accept && accept_abort && !clear_all;
       if (accept && accept_abort) begin
         ftl_abort_o <= ftl_cpl_i;
       end
@@ -220,11 +253,11 @@ module sx_cpl
   result_t result_wdata;
   result_t result_rdata;
   logic [RESULT_W-1:0] result_wmask;
-  qid_t cqid_rdata;
+  cq_t cqid_rdata;
   info_t info_rdata;
   done_t done_rdata;
   logic pop_valid;
-  qid_t pop_cq;
+  cq_t pop_cq;
   slot_t pop_slot;
   logic turn_capture;
   turn_t turn_head;
@@ -232,7 +265,7 @@ module sx_cpl
   assign append_write = accept && !accept_abort;
   assign parsed_wdata = '{
           info: '{cid: slot_info_i.cid, sqid: qid_t'(slot_info_i.sqid)},
-          cqid: qid_t'(slot_info_i.cqid)
+          cq: cq_index(slot_info_i.fn, slot_info_i.cqid)
       };
 
   sx_ram_1r1w #(
@@ -249,7 +282,7 @@ module sx_cpl
       .rdata_o(parsed_rdata)
   );
 
-  assign cqid_rdata = parsed_rdata.cqid;
+  assign cqid_rdata = parsed_rdata.cq;
   assign info_rdata = parsed_rdata.info;
 
   // TRANSFER ERRORS
@@ -326,7 +359,7 @@ module sx_cpl
   slot_t read_slot_q;
   logic  link_valid_q;
   slot_t link_slot_q;
-  qid_t  link_cq_q;
+  cq_t   link_cq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,8 +369,8 @@ module sx_cpl
       link_slot_q  <= '0;
       link_cq_q    <= '0;
     end else begin
-      read_valid_q <= append_write && !ctl_i.clear;
-      link_valid_q <= read_valid_q && !ctl_i.clear;
+      read_valid_q <= append_write && !clear_all;
+      link_valid_q <= read_valid_q && !clear_all;
       if (append_write) begin
         read_slot_q <= accept_slot;
       end
@@ -352,22 +385,24 @@ module sx_cpl
   logic                   pick_enable;
   logic                   list_busy;
   logic [OUT_COUNT_W-1:0] out_count;
+  logic [        CQS-1:0] cq_open;
+  fn_t                    pop_fn;
 
-  // Completions wait in their lists while posting is stopped, except in a
-  // drain, which pops them to free their slots.
-  assign pick_enable = (ctl_i.run || ctl_i.drain) &&
-      ((32'(pop_valid) + 32'(out_count)) < OUT_DEPTH);
+  // Completions wait in their lists while their function's posting is
+  // stopped, except in a drain, which pops them to free their slots.
+  assign pick_enable = ((32'(pop_valid) + 32'(out_count)) < OUT_DEPTH);
 
   sx_cpl_list #(
       .CFG(CFG)
   ) u_list (
       .clk           (clk),
       .rst_n         (rst_n),
-      .clear_i       (ctl_i.clear),
+      .clear_i       (clear_all),
       .append_valid_i(link_valid_q),
       .append_cq_i   (link_cq_q),
       .append_slot_i (link_slot_q),
       .pick_enable_i (pick_enable),
+      .cq_open_i     (cq_open),
       .pop_valid_o   (pop_valid),
       .pop_cq_o      (pop_cq),
       .pop_slot_o    (pop_slot),
@@ -383,7 +418,8 @@ module sx_cpl
   logic      [   VEC_W-1:0] turn_vector;
   logic                     turn_ien;
   logic                     post;
-  qid_t                     post_cq;
+  cq_t                      post_cq;
+  cq_t                      db_cq;
   idx_t                     post_entry;
   logic                     post_last;
   logic                     db_ev_valid;
@@ -392,12 +428,15 @@ module sx_cpl
   logic                     unposted_hit;
   idx_t                     unposted_entry;
 
+  assign db_cq = cq_index(cq_db_i.fn, cq_db_i.qid);
+
   sx_cpl_cq #(
       .CFG(CFG)
   ) u_cq (
       .clk             (clk),
       .rst_n           (rst_n),
       .ctl_i           (ctl_i),
+      .fw_cfg_i        (fw_cfg_i),
       .admin_cq_cfg_i  (admin_cq_cfg_i),
       .cq_cfg_valid_i  (cq_cfg_valid_i),
       .cq_cfg_i        (cq_cfg_i),
@@ -407,6 +446,8 @@ module sx_cpl
       .alloc_phase_o   (alloc_phase),
       .alloc_last_o    (alloc_last),
       .alloc_exists_o  (alloc_exists),
+      .alloc_fn_o      (pop_fn),
+      .cq_open_o       (cq_open),
       .field_read_i    (turn_read),
       .field_cq_i      (turn_head.cq),
       .field_base_o    (turn_base),
@@ -418,6 +459,7 @@ module sx_cpl
       .post_last_i     (post_last),
       .cq_db_valid_i   (cq_db_valid_i),
       .cq_db_i         (cq_db_i),
+      .cq_db_cq_i      (db_cq),
       .unposted_hit_i  (unposted_hit),
       .unposted_entry_i(unposted_entry),
       .credit_valid_o  (credit_valid_o),
@@ -437,17 +479,19 @@ module sx_cpl
   logic         [          7:0] turn_err_sc;
   logic         [SX_QIDX_W-1:0] turn_sq_head_q;
   sx_status_t                   turn_status_q;
-  info_t                        turn_info_q;
+  shown_t                       turn_info_q;
 
   assign turn_entry = '{
           slot: pop_slot,
           cq: pop_cq,
+          fn: pop_fn,
           entry: alloc_entry,
           phase: alloc_phase,
           last: alloc_last
       };
 
   assign head_lookup_sqid_o = SX_QID_W'(info_rdata.sqid);
+  assign head_lookup_fn_o = SX_FN_W'(turn_head.fn);
   assign turn_fault = fault_q[turn_head.slot];
   assign turn_err_kind = !turn_fault ? SX_SERR_NONE :
       (fault_forward_q ? fault_forward_data_q.kind : fault_rdata.kind);
@@ -456,8 +500,11 @@ module sx_cpl
   always_ff @(posedge clk) begin
     if (turn_capture) begin
       turn_sq_head_q <= head_lookup_head_i;
-      turn_info_q    <= info_rdata;
-      turn_status_q  <= merge_status(turn_err_kind, turn_err_sc, done_rdata.status);
+      turn_info_q <= '{
+          cid: info_rdata.cid,
+          sqid: qid_t'(local_sqid(info_rdata.sqid, turn_head.fn))
+      };
+      turn_status_q <= merge_status(turn_err_kind, turn_err_sc, done_rdata.status);
     end
   end
 
@@ -489,13 +536,13 @@ module sx_cpl
       .clk              (clk),
       .rst_n            (rst_n),
       .ctl_i            (ctl_i),
-      .in_valid_i       (pop_valid && !ctl_i.clear),
+      .in_valid_i       (pop_valid && !clear_all),
       .in_i             (turn_entry),
       .count_o          (out_count),
       .read_o           (turn_read),
       .capture_o        (turn_capture),
       .head_o           (turn_head),
-      .lookup_cq_i      (qid_t'(cq_db_i.qid)),
+      .lookup_cq_i      (db_cq),
       .lookup_hit_o     (unposted_hit),
       .lookup_entry_o   (unposted_entry),
       .cqe_i            (turn_cqe),
@@ -516,6 +563,7 @@ module sx_cpl
       .post_last_o      (post_last),
       .slot_free_valid_o(slot_free_valid_o),
       .slot_free_o      (slot_free_o),
+      .slot_free_fn_o   (slot_free_fn_o),
       .posted_valid_o   (posted_valid_o),
       .posted_o         (posted_o),
       .db_ev_valid_i    (db_ev_valid),
@@ -541,7 +589,7 @@ module sx_cpl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owned_q <= '0;
-    end else if (ctl_i.clear) begin
+    end else if (clear_all) begin
       owned_q <= '0;
     end else begin
       if (slot_free_valid_o) begin
@@ -552,6 +600,19 @@ module sx_cpl
       end
     end
   end
+
+  // A slot's own function is the function of its CQ
+  logic [SX_FN_W-1:0] slot_fn_q[CFG.slots];
+
+  always_ff @(posedge clk) begin
+    if (slot_info_valid_i) begin
+      slot_fn_q[slot_t'(slot_info_i.slot)] <= slot_info_i.fn;
+    end
+  end
+
+  a_turn_function :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      turn_capture && F > 1 |-> slot_fn_q[turn_head.slot] == SX_FN_W'(turn_head.fn));
 
   a_append_once :
   assert property (@(posedge clk) disable iff (!rst_n) append_write |-> !owned_q[accept_slot]);
@@ -581,10 +642,15 @@ module sx_cpl
   assert property (@(posedge clk) disable iff (!rst_n)
       accept && source_grant[SRC_FTL] && ftl_cpl_i.kind == SX_CPL_ABORT |-> !append_write);
 
+  logic [CQS-1:0] cq_open_q;
+
+  always_ff @(posedge clk) begin
+    cq_open_q <= cq_open;
+  end
+
   a_no_pop_while_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> $past(
-      ctl_i.run || ctl_i.drain
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> cq_open_q[pop_cq]);
+
 
   a_ready_out_of_reset :
   assert property (@(posedge clk) !rst_n |-> !ftl_cpl_ready_o && !local_done_ready_o &&

@@ -7,34 +7,41 @@ module sx_cpl_cq
     input logic clk,
     input logic rst_n,
 
-    input sx_ctl_t  ctl_i,
-    input sx_qcfg_t admin_cq_cfg_i,
-    input logic     cq_cfg_valid_i,
-    input sx_qcfg_t cq_cfg_i,
+    input sx_ctl_t    ctl_i,
+    input sx_fw_cfg_t fw_cfg_i,
+    input sx_qcfg_t   admin_cq_cfg_i,
+    input logic       cq_cfg_valid_i,
+    input sx_qcfg_t   cq_cfg_i,
 
     // entry taken by a CQE at pop
-    input  logic                                 alloc_valid_i,
-    input  logic [  $clog2(CFG.io_queues+1)-1:0] alloc_cq_i,
-    output logic [$clog2(CFG.queue_entries)-1:0] alloc_entry_o,
-    output logic                                 alloc_phase_o,
-    output logic                                 alloc_last_o,
-    output logic                                 alloc_exists_o,
+    input  logic                                           alloc_valid_i,
+    input  logic [$clog2(CFG.io_queues+CFG.functions)-1:0] alloc_cq_i,
+    output logic [          $clog2(CFG.queue_entries)-1:0] alloc_entry_o,
+    output logic                                           alloc_phase_o,
+    output logic                                           alloc_last_o,
+    output logic                                           alloc_exists_o,
+    output logic [                            SX_FN_W-1:0] alloc_fn_o,
+
+    // CQs whose function lets their completions be popped (run or drain)
+    output logic [CFG.io_queues+CFG.functions-1:0] cq_open_o,
 
     // queue fields for the CQE build, a cycle after the read
-    input  logic                                field_read_i,
-    input  logic [ $clog2(CFG.io_queues+1)-1:0] field_cq_i,
-    output logic [     CFG.host_addr_bits-1:12] field_base_o,
-    output logic [$clog2(CFG.msix_vectors)-1:0] field_vector_o,
-    output logic                                field_ien_o,
+    input  logic                                           field_read_i,
+    input  logic [$clog2(CFG.io_queues+CFG.functions)-1:0] field_cq_i,
+    output logic [                CFG.host_addr_bits-1:12] field_base_o,
+    output logic [           $clog2(CFG.msix_vectors)-1:0] field_vector_o,
+    output logic                                           field_ien_o,
 
     // CQE write issued, with the entry and last flag from its pop
-    input logic                                 post_valid_i,
-    input logic [  $clog2(CFG.io_queues+1)-1:0] post_cq_i,
-    input logic [$clog2(CFG.queue_entries)-1:0] post_entry_i,
-    input logic                                 post_last_i,
+    input logic                                           post_valid_i,
+    input logic [$clog2(CFG.io_queues+CFG.functions)-1:0] post_cq_i,
+    input logic [          $clog2(CFG.queue_entries)-1:0] post_entry_i,
+    input logic                                           post_last_i,
 
-    input logic         cq_db_valid_i,
-    input sx_doorbell_t cq_db_i,
+    // head doorbell with the CQ it names
+    input logic                                                   cq_db_valid_i,
+    input sx_doorbell_t                                           cq_db_i,
+    input logic         [$clog2(CFG.io_queues+CFG.functions)-1:0] cq_db_cq_i,
 
     // oldest entry of the doorbell's CQ still waiting to be written
     input logic                                 unposted_hit_i,
@@ -49,15 +56,37 @@ module sx_cpl_cq
     output logic busy_o
 );
 
+  localparam int unsigned F = CFG.functions;
   localparam int unsigned QUEUES = CFG.io_queues + 1;
   localparam int unsigned QID_W = $clog2(QUEUES);
+  localparam int unsigned CQS = CFG.io_queues + F;  // admin CQs first, then I/O CQ q at q + F - 1
+  localparam int unsigned CQ_W = $clog2(CQS);
   localparam int unsigned IDX_W = $clog2(CFG.queue_entries);
   localparam int unsigned VEC_W = $clog2(CFG.msix_vectors);
   localparam int unsigned BASE_W = CFG.host_addr_bits - 12;
 
   typedef logic [QID_W-1:0] qid_t;
+  typedef logic [CQ_W-1:0] cq_t;
+  typedef logic [SX_FN_W-1:0] fn_t;
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [IDX_W:0] count_t;
+
+  // With one function a stray function bit is taken as function 0, so it
+  // never selects past the per-function vectors
+  function automatic fn_t fn_of(input logic [SX_FN_W-1:0] fn);
+    return (F == 1) ? '0 : fn;
+  endfunction
+
+  // Doorbell number the host wrote: the CQID local to its function
+  function automatic logic [SX_QID_W-1:0] local_qid(input logic [SX_QID_W-1:0] qid, input fn_t fn);
+    if (F == 1 || qid == '0) return qid;
+    return qid - fw_cfg_i.fn[fn].sq_base + 1'b1;
+  endfunction
+
+  function automatic cq_t cq_index(input logic [SX_FN_W-1:0] fn, input logic [SX_QID_W-1:0] qid);
+    if (qid == '0) return (F == 1) ? '0 : cq_t'(fn);
+    return cq_t'(qid) + cq_t'(F - 1);
+  endfunction
 
   typedef struct packed {
     logic [BASE_W-1:0] base;
@@ -80,51 +109,77 @@ module sx_cpl_cq
   endfunction
 
   // CONFIGURATION UPDATE
-  logic     cfg_hit;
-  logic     cfg_create;
-  qid_t     cfg_qid;
-  sx_qcfg_t cfg_new;
+  // An admin CQ is loaded by the start pulse of its function and an I/O CQ
+  // by sx_adm. Both can come in one cycle for different functions, so each
+  // has its own path and its own fields RAM.
+  logic [  F-1:0] admin_hit;
+  logic           admin_load;
+  fn_t            admin_fn;
+  logic           io_hit;
+  logic           io_create;
+  cq_t            io_cq;
+  logic [CQS-1:0] cfg_touch;
 
   always_comb begin
-    cfg_hit = 1'b0;
-    cfg_create = 1'b0;
-    cfg_new = cq_cfg_i;
-    if (ctl_i.start) begin
-      cfg_hit = 1'b1;
-      cfg_create = 1'b1;
-      cfg_new = admin_cq_cfg_i;
-      cfg_new.qid = '0;
-    end else if (cq_cfg_valid_i && 32'(cq_cfg_i.qid) < QUEUES) begin
-      cfg_hit = 1'b1;
-      cfg_create = cq_cfg_i.create;
+    admin_hit  = ctl_i.start;
+    admin_load = (ctl_i.start != '0);
+    admin_fn   = '0;
+    for (int f = 0; f < int'(F); f++) begin
+      if (ctl_i.start[f]) admin_fn = fn_t'(f);
     end
-    cfg_qid = qid_t'(cfg_new.qid);
+    io_hit = cq_cfg_valid_i && (cq_cfg_i.qid != '0) && 32'(cq_cfg_i.qid) < QUEUES;
+    io_create = cq_cfg_i.create;
+    io_cq = cq_index(cq_cfg_i.fn, cq_cfg_i.qid);
+    for (int c = 0; c < int'(CQS); c++) begin
+      cfg_touch[c] = (c < int'(F) && admin_hit[c]) || (io_hit && io_cq == cq_t'(c));
+    end
   end
 
   // PER-CQ STATE
   // The posted tail is not kept. It is the oldest entry of the CQ still in
   // the CQE queue, or the allocation tail when the queue holds none.
-  logic [QUEUES-1:0] valid_q;
-  idx_t size_q[QUEUES];
-  idx_t alloc_tail_q[QUEUES];  // next entry handed to a CQE
-  logic [QUEUES-1:0] alloc_phase_q;
-  logic [QUEUES-1:0] head_zero_q;  // head is 0 since the create, not yet in the RAM
-  idx_t admin_head_q;
+  logic [CQS-1:0] valid_q;
+  idx_t size_q[CQS];
+  idx_t alloc_tail_q[CQS];  // next entry handed to a CQE
+  logic [CQS-1:0] alloc_phase_q;
+  logic [CQS-1:0] head_zero_q;  // head is 0 since the create, not yet in the RAM
+  fn_t io_fn_q[F:CQS-1];  // function of each I/O CQ, set at its create
 
-  // HOST HEAD RAM
-  // The I/O CQ heads are read by the doorbell and written by its commit
-  // only. A create marks the head zero in flops instead of writing, so the
-  // RAM has one writer. The client word is padded to 16 bits, so the
-  // 64-entry array reaches the macro threshold of the RAM wrapper.
+  // FUNCTION OF EACH CQ
+  // The pick skips CQs whose function neither runs nor drains, so they wait
+  // on their lists without holding the queue behind them. A clear of a
+  // function deletes its CQs while other functions run.
+  fn_t cq_fn[CQS];
+  logic [CQS-1:0] cq_clear;
+
+  always_comb begin
+    for (int c = 0; c < int'(CQS); c++) begin
+      cq_fn[c] = (c < int'(F)) ? fn_t'(c) : fn_of(io_fn_q[c]);
+      cq_open_o[c] = ctl_i.run[cq_fn[c]] || ctl_i.drain[cq_fn[c]];
+      cq_clear[c] = ctl_i.clear[cq_fn[c]];
+    end
+  end
+
+  // HOST HEAD RAMS
+  // The heads are read by the doorbell and written by its commit only. A
+  // create marks the head zero in flops instead of writing, so each RAM has
+  // one writer. The admin heads have a small RAM of their own, so the I/O
+  // RAM stays as deep as the I/O queues. The client I/O word is padded to 16
+  // bits, so the 64-entry array reaches the macro threshold of the RAM
+  // wrapper.
   localparam int unsigned HEAD_W = (CFG.io_queues >= 64 && IDX_W < 16) ? 16 : IDX_W;
   localparam int unsigned HEAD_ADDR_W = (CFG.io_queues > 1) ? $clog2(CFG.io_queues) : 1;
+  localparam int unsigned ADMIN_ADDR_W = (F > 1) ? $clog2(F) : 1;
 
   logic   [HEAD_W-1:0] head_rdata;
+  logic   [ IDX_W-1:0] admin_head_rdata;
   logic                head_write;
 
   // DOORBELL STAGES
   logic                check_valid_q;
+  cq_t                 check_cq_q;
   qid_t                check_qid_q;
+  fn_t                 check_fn_q;
   logic   [      15:0] check_value_q;
   logic                check_exists_q;
   idx_t                check_size_q;
@@ -136,11 +191,13 @@ module sx_cpl_cq
   count_t              check_posted;
   idx_t                check_new_head;
 
-  qid_t                db_qid;
+  cq_t                 db_cq;
   logic                db_known;
+  logic                db_admin;
 
-  assign db_qid   = qid_t'(cq_db_i.qid);
+  assign db_cq    = cq_db_cq_i;
   assign db_known = (32'(cq_db_i.qid) < QUEUES);
+  assign db_admin = (cq_db_i.qid == '0);
 
   // Capture the queue state of the doorbell cycle, so that a CQE posted in
   // that cycle does not count. A head committed by the previous doorbell to
@@ -153,7 +210,9 @@ module sx_cpl_cq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_valid_q <= 1'b0;
+      check_cq_q <= '0;
       check_qid_q <= '0;
+      check_fn_q <= '0;
       check_value_q <= '0;
       check_exists_q <= 1'b0;
       check_size_q <= '0;
@@ -163,17 +222,19 @@ module sx_cpl_cq
       check_head_zero_q <= 1'b0;
       check_head_admin_q <= 1'b0;
     end else begin
-      check_valid_q <= cq_db_valid_i && !ctl_i.clear;
+      check_valid_q <= cq_db_valid_i && !ctl_i.clear[fn_of(cq_db_i.fn)];
       if (cq_db_valid_i) begin
-        check_qid_q <= db_qid;
+        check_cq_q <= db_cq;
+        check_qid_q <= qid_t'(cq_db_i.qid);
+        check_fn_q <= fn_of(cq_db_i.fn);
         check_value_q <= cq_db_i.value;
-        check_exists_q <= db_known && valid_q[db_qid] && !(cfg_hit && cfg_qid == db_qid);
-        check_size_q <= db_known ? size_q[db_qid] : '0;
-        check_tail_q <= !db_known ? '0 : (unposted_hit_i ? unposted_entry_i : alloc_tail_q[db_qid]);
-        check_head_forward_q <= check_commit && check_qid_q == db_qid;
+        check_exists_q <= db_known && valid_q[db_cq] && !cfg_touch[db_cq];
+        check_size_q <= db_known ? size_q[db_cq] : '0;
+        check_tail_q <= !db_known ? '0 : (unposted_hit_i ? unposted_entry_i : alloc_tail_q[db_cq]);
+        check_head_forward_q <= check_commit && check_cq_q == db_cq;
         check_head_forward_value_q <= check_new_head;
-        check_head_zero_q <= !db_known || head_zero_q[db_qid];
-        check_head_admin_q <= (db_qid == '0);
+        check_head_zero_q <= !db_known || head_zero_q[db_cq];
+        check_head_admin_q <= db_admin;
       end
     end
   end
@@ -183,18 +244,32 @@ module sx_cpl_cq
       .DEPTH(CFG.io_queues)
   ) u_head (
       .clk    (clk),
-      .we_i   (head_write),
+      .we_i   (head_write && !check_head_admin_q),
       .waddr_i(HEAD_ADDR_W'(check_qid_q - 1'b1)),
       .wdata_i(HEAD_W'(check_new_head)),
       .wmask_i({HEAD_W{1'b1}}),
-      .re_i   (cq_db_valid_i && db_known && (db_qid != '0)),
-      .raddr_i(HEAD_ADDR_W'(db_qid - 1'b1)),
+      .re_i   (cq_db_valid_i && db_known && !db_admin),
+      .raddr_i(HEAD_ADDR_W'(cq_db_i.qid - 1'b1)),
       .rdata_o(head_rdata)
+  );
+
+  sx_ram_1r1w #(
+      .WIDTH(IDX_W),
+      .DEPTH(F)
+  ) u_admin_head (
+      .clk    (clk),
+      .we_i   (head_write && check_head_admin_q),
+      .waddr_i(ADMIN_ADDR_W'(check_cq_q)),
+      .wdata_i(check_new_head),
+      .wmask_i({IDX_W{1'b1}}),
+      .re_i   (cq_db_valid_i && db_admin),
+      .raddr_i(ADMIN_ADDR_W'(db_cq)),
+      .rdata_o(admin_head_rdata)
   );
 
   always_comb begin
     check_head = idx_t'(head_rdata);
-    if (check_head_admin_q) check_head = admin_head_q;
+    if (check_head_admin_q) check_head = admin_head_rdata;
     if (check_head_zero_q) check_head = '0;
     if (check_head_forward_q) check_head = check_head_forward_value_q;
   end
@@ -206,8 +281,9 @@ module sx_cpl_cq
   assign check_posted = ring_distance(check_head, check_tail_q, check_size_q);
   assign check_ok = check_exists_q && (check_value_q[15:IDX_W] == '0) &&
       (check_new_head <= check_size_q) && (check_released <= check_posted);
-  assign check_commit = check_valid_q && check_ok && !(cfg_hit && cfg_qid == check_qid_q);
-  assign head_write = check_commit && (check_qid_q != '0) && !ctl_i.clear;
+  assign check_commit = check_valid_q && check_ok && !cfg_touch[check_cq_q] &&
+      !ctl_i.clear[check_fn_q];
+  assign head_write = check_commit;
 
   // CREDIT AND EVENT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -217,27 +293,30 @@ module sx_cpl_cq
       ev_valid_o <= 1'b0;
       ev_o <= '0;
     end else begin
-      credit_valid_o <= check_commit && (check_released != '0) && !ctl_i.clear;
+      credit_valid_o <= check_commit && (check_released != '0);
       ev_valid_o <= check_valid_q && !check_commit;
       if (check_commit) begin
+        credit_o.fn    <= SX_FN_W'(check_fn_q);
         credit_o.cqid  <= SX_QID_W'(check_qid_q);
         credit_o.count <= (SX_QIDX_W + 1)'(check_released);
       end
       if (check_valid_q && !check_commit) begin
+        ev_o.fn     <= SX_FN_W'(check_fn_q);
         ev_o.code   <= SX_EV_CQ_DOORBELL;
         ev_o.detail <= check_exists_q;
-        ev_o.qid    <= SX_QID_W'(check_qid_q);
+        ev_o.qid    <= local_qid(SX_QID_W'(check_qid_q), check_fn_q);
         ev_o.info   <= check_value_q;
       end
     end
   end
 
   // QUEUE FIELDS
-  // Base, vector and IEN are needed only once per CQE, so the I/O queues
-  // keep them in a RAM read at the CQE's turn. The admin CQ's word is in
-  // flops, so the RAM stays as deep as the I/O queues. The boot build makes
-  // the RAM deeper than needed to reach the macro threshold, because there a
-  // macro costs far fewer cells than the same array in flops.
+  // Base, vector and IEN are needed only once per CQE, so they sit in RAMs
+  // read at the CQE's turn. The admin CQs have a RAM of their own, so the I/O
+  // RAM stays as deep as the I/O queues and the start of one function can
+  // meet the create of another. The boot build makes the I/O RAM deeper than
+  // needed to reach the macro threshold, because there a macro costs far
+  // fewer cells than the same array in flops.
   localparam int unsigned FIELDS_W = $bits(fields_t);
   localparam int unsigned MACRO_MIN_BITS = 1024;
   localparam bit PAD_TO_MACRO = (CFG.slots == 64);
@@ -245,21 +324,30 @@ module sx_cpl_cq
   localparam int unsigned FIELDS_DEPTH = (CFG.io_queues > FIELDS_FILL) ? CFG.io_queues : FIELDS_FILL;
   localparam int unsigned FIELDS_ADDR_W = $clog2(FIELDS_DEPTH);
 
+  localparam int unsigned ADMIN_DEPTH = sx_ram_depth(FIELDS_W, F);
+  localparam int unsigned ADMIN_FIELDS_ADDR_W = (ADMIN_DEPTH > 1) ? $clog2(ADMIN_DEPTH) : 1;
+
   logic                        fields_write;
   fields_t                     fields_wdata;
   fields_t                     fields_rdata;
-  fields_t                     admin_fields_q;
+  fields_t                     admin_wdata;
+  fields_t                     admin_rdata;
   logic                        field_admin_q;
   logic    [FIELDS_ADDR_W-1:0] fields_waddr;
   logic    [FIELDS_ADDR_W-1:0] fields_raddr;
 
   // A delete writes zeros, so the vector and IEN of a deleted CQ are gone.
-  assign fields_write = cfg_hit && !ctl_i.clear && (cfg_qid != '0);
-  assign fields_wdata = cfg_create ?
-      '{base: cfg_new.base, vector: VEC_W'(cfg_new.vector), ien: cfg_new.ien}
+  assign fields_write = io_hit && !cq_clear[io_cq];
+  assign fields_wdata = io_create ?
+      '{base: cq_cfg_i.base, vector: VEC_W'(cq_cfg_i.vector), ien: cq_cfg_i.ien}
       : '0;
-  assign fields_waddr = FIELDS_ADDR_W'(cfg_qid - 1'b1);
-  assign fields_raddr = FIELDS_ADDR_W'(field_cq_i - 1'b1);
+  assign fields_waddr = FIELDS_ADDR_W'(cq_cfg_i.qid - 1'b1);
+  assign fields_raddr = FIELDS_ADDR_W'(field_cq_i - cq_t'(F));
+  assign admin_wdata = '{
+          base: admin_cq_cfg_i.base,
+          vector: VEC_W'(admin_cq_cfg_i.vector),
+          ien: admin_cq_cfg_i.ien
+      };
 
   sx_ram_1r1w #(
       .WIDTH(FIELDS_W),
@@ -270,22 +358,30 @@ module sx_cpl_cq
       .waddr_i(fields_waddr),
       .wdata_i(fields_wdata),
       .wmask_i({FIELDS_W{1'b1}}),
-      .re_i   (field_read_i && (field_cq_i != '0)),
+      .re_i   (field_read_i && (32'(field_cq_i) >= F)),
       .raddr_i(fields_raddr),
       .rdata_o(fields_rdata)
   );
 
+  sx_ram_1r1w #(
+      .WIDTH(FIELDS_W),
+      .DEPTH(ADMIN_DEPTH)
+  ) u_admin_fields (
+      .clk    (clk),
+      .we_i   (admin_load && !ctl_i.clear[admin_fn]),
+      .waddr_i(ADMIN_FIELDS_ADDR_W'(admin_fn)),
+      .wdata_i(admin_wdata),
+      .wmask_i({FIELDS_W{1'b1}}),
+      .re_i   (field_read_i && (32'(field_cq_i) < F)),
+      .raddr_i(ADMIN_FIELDS_ADDR_W'(field_cq_i)),
+      .rdata_o(admin_rdata)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      admin_fields_q <= '0;
-      field_admin_q  <= 1'b0;
-    end else begin
-      if (cfg_hit && !ctl_i.clear && (cfg_qid == '0)) begin
-        admin_fields_q <= fields_wdata;
-      end
-      if (field_read_i) begin
-        field_admin_q <= (field_cq_i == '0);
-      end
+      field_admin_q <= 1'b0;
+    end else if (field_read_i) begin
+      field_admin_q <= (32'(field_cq_i) < F);
     end
   end
 
@@ -304,41 +400,48 @@ module sx_cpl_cq
       valid_q <= '0;
       alloc_phase_q <= '0;
       head_zero_q <= '1;
-      admin_head_q <= '0;
-      for (int q = 0; q < int'(QUEUES); q++) begin
-        size_q[q] <= '0;
-        alloc_tail_q[q] <= '0;
+      for (int c = 0; c < int'(CQS); c++) begin
+        size_q[c] <= '0;
+        alloc_tail_q[c] <= '0;
       end
-    end else if (ctl_i.clear) begin
-      valid_q <= '0;
+      for (int c = F; c < int'(CQS); c++) begin
+        io_fn_q[c] <= '0;
+      end
     end else begin
-      for (int q = 0; q < int'(QUEUES); q++) begin
-        // A create and a delete both restart the tail, phase and head
-        if (cfg_hit && cfg_qid == qid_t'(q)) begin
-          valid_q[q] <= cfg_create;
-          alloc_tail_q[q] <= '0;
-          alloc_phase_q[q] <= 1'b1;
-          head_zero_q[q] <= 1'b1;
-          if (cfg_create) begin
-            size_q[q] <= cfg_new.size;
+      for (int c = 0; c < int'(CQS); c++) begin
+        if (cq_clear[c]) begin
+          valid_q[c] <= 1'b0;
+        end else if (c < int'(F) && admin_hit[c]) begin
+          // A create and a delete both restart the tail, phase and head
+          valid_q[c] <= 1'b1;
+          alloc_tail_q[c] <= '0;
+          alloc_phase_q[c] <= 1'b1;
+          head_zero_q[c] <= 1'b1;
+          size_q[c] <= admin_cq_cfg_i.size;
+        end else if (io_hit && io_cq == cq_t'(c)) begin
+          valid_q[c] <= io_create;
+          alloc_tail_q[c] <= '0;
+          alloc_phase_q[c] <= 1'b1;
+          head_zero_q[c] <= 1'b1;
+          if (io_create) begin
+            size_q[c] <= cq_cfg_i.size;
           end
         end else begin
-          if (alloc_valid_i && alloc_cq_i == qid_t'(q)) begin
-            alloc_tail_q[q] <= alloc_tail_next;
+          if (alloc_valid_i && alloc_cq_i == cq_t'(c)) begin
+            alloc_tail_q[c] <= alloc_tail_next;
             if (alloc_wrap) begin
-              alloc_phase_q[q] <= !alloc_phase_q[q];
+              alloc_phase_q[c] <= !alloc_phase_q[c];
             end
           end
-          if (check_commit && check_qid_q == qid_t'(q)) begin
-            head_zero_q[q] <= 1'b0;
+          if (check_commit && check_cq_q == cq_t'(c)) begin
+            head_zero_q[c] <= 1'b0;
           end
         end
       end
-
-      if (cfg_hit && cfg_qid == '0) begin
-        admin_head_q <= '0;
-      end else if (check_commit && check_qid_q == '0) begin
-        admin_head_q <= check_new_head;
+      for (int c = F; c < int'(CQS); c++) begin
+        if (io_hit && io_create && io_cq == cq_t'(c)) begin
+          io_fn_q[c] <= fn_of(cq_cfg_i.fn);
+        end
       end
     end
   end
@@ -348,42 +451,43 @@ module sx_cpl_cq
   assign alloc_phase_o  = alloc_phase_q[alloc_cq_i];
   assign alloc_exists_o = valid_q[alloc_cq_i];
   assign alloc_last_o   = alloc_wrap;
-  assign field_base_o   = field_admin_q ? admin_fields_q.base : fields_rdata.base;
-  assign field_vector_o = field_admin_q ? admin_fields_q.vector : fields_rdata.vector;
-  assign field_ien_o    = field_admin_q ? admin_fields_q.ien : fields_rdata.ien;
+  assign alloc_fn_o     = SX_FN_W'(cq_fn[alloc_cq_i]);
+  assign field_base_o   = field_admin_q ? admin_rdata.base : fields_rdata.base;
+  assign field_vector_o = field_admin_q ? admin_rdata.vector : fields_rdata.vector;
+  assign field_ien_o    = field_admin_q ? admin_rdata.ien : fields_rdata.ien;
 
-  assign busy_o = check_valid_q;
+  assign busy_o         = check_valid_q;
 
   logic unused_signals;
-  assign unused_signals = ^{ctl_i.run, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.drain, cfg_new.qid,
-                            cfg_new.create, cfg_new.cqid, head_rdata,
-                            cfg_new.prio};
+  assign unused_signals = ^{ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.all, cq_cfg_i.cqid,
+                            cq_cfg_i.prio, admin_cq_cfg_i, head_rdata, fw_cfg_i};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   // Entries handed out but not yet written, and the posted tail and host
   // head kept the long way, per CQ
-  int unsigned issued_q[QUEUES];
-  idx_t posted_tail_q[QUEUES];
-  idx_t head_q[QUEUES];
+  int unsigned issued_q[CQS];
+  idx_t posted_tail_q[CQS];
+  idx_t head_q[CQS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int q = 0; q < int'(QUEUES); q++) begin
-        posted_tail_q[q] <= '0;
-        head_q[q] <= '0;
+      for (int c = 0; c < int'(CQS); c++) begin
+        posted_tail_q[c] <= '0;
+        head_q[c] <= '0;
       end
-    end else if (!ctl_i.clear) begin
-      for (int q = 0; q < int'(QUEUES); q++) begin
-        if (cfg_hit && cfg_qid == qid_t'(q)) begin
-          posted_tail_q[q] <= '0;
-          head_q[q] <= '0;
+    end else begin
+      for (int c = 0; c < int'(CQS); c++) begin
+        if (cq_clear[c]) begin
+        end else if (cfg_touch[c]) begin
+          posted_tail_q[c] <= '0;
+          head_q[c] <= '0;
         end else begin
-          if (post_valid_i && post_cq_i == qid_t'(q)) begin
-            posted_tail_q[q] <= post_last_i ? '0 : post_entry_i + 1'b1;
+          if (post_valid_i && post_cq_i == cq_t'(c)) begin
+            posted_tail_q[c] <= post_last_i ? '0 : post_entry_i + 1'b1;
           end
-          if (check_commit && check_qid_q == qid_t'(q)) begin
-            head_q[q] <= check_new_head;
+          if (check_commit && check_cq_q == cq_t'(c)) begin
+            head_q[c] <= check_new_head;
           end
         end
       end
@@ -394,9 +498,9 @@ module sx_cpl_cq
   logic shadow_tail_valid_q;
 
   always_ff @(posedge clk) begin
-    shadow_tail_valid_q <= cq_db_valid_i && db_known && !ctl_i.drain;
+    shadow_tail_valid_q <= cq_db_valid_i && db_known && !ctl_i.drain[fn_of(cq_db_i.fn)];
     if (cq_db_valid_i && db_known) begin
-      shadow_tail_q <= posted_tail_q[db_qid];
+      shadow_tail_q <= posted_tail_q[db_cq];
     end
   end
 
@@ -406,30 +510,30 @@ module sx_cpl_cq
 
   a_head_found :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_valid_q && check_exists_q |-> check_head == head_q[check_qid_q]);
+      check_valid_q && check_exists_q |-> check_head == head_q[check_cq_q]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int q = 0; q < int'(QUEUES); q++) begin
-        issued_q[q] <= 0;
+      for (int c = 0; c < int'(CQS); c++) begin
+        issued_q[c] <= 0;
       end
     end else begin
-      for (int q = 0; q < int'(QUEUES); q++) begin
-        if (ctl_i.clear || (cfg_hit && cfg_qid == qid_t'(q))) begin
-          issued_q[q] <= 0;
+      for (int c = 0; c < int'(CQS); c++) begin
+        if (cq_clear[c] || cfg_touch[c]) begin
+          issued_q[c] <= 0;
         end else begin
-          issued_q[q] <= issued_q[q] + ((alloc_valid_i && alloc_cq_i == qid_t'(q)) ? 1 : 0) -
-              ((post_valid_i && post_cq_i == qid_t'(q)) ? 1 : 0);
+          issued_q[c] <= issued_q[c] + ((alloc_valid_i && alloc_cq_i == cq_t'(c)) ? 1 : 0) -
+              ((post_valid_i && post_cq_i == cq_t'(c)) ? 1 : 0);
         end
       end
     end
   end
 
   a_alloc_cq_range :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid_i |-> 32'(alloc_cq_i) < QUEUES);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid_i |-> 32'(alloc_cq_i) < CQS);
 
   a_post_cq_range :
-  assert property (@(posedge clk) disable iff (!rst_n) post_valid_i |-> 32'(post_cq_i) < QUEUES);
+  assert property (@(posedge clk) disable iff (!rst_n) post_valid_i |-> 32'(post_cq_i) < CQS);
 
   // Credits keep one entry free, so tail + 1 == head means full.
   a_cqe_into_released_entry :
@@ -441,7 +545,7 @@ module sx_cpl_cq
 
   a_post_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      post_valid_i && !(cfg_hit && cfg_qid == post_cq_i) |->
+      post_valid_i && !cfg_touch[post_cq_i] |->
       post_entry_i == posted_tail_q[post_cq_i] &&
       post_last_i == (post_entry_i == size_q[post_cq_i]));
 
@@ -455,6 +559,19 @@ module sx_cpl_cq
   a_tail_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid_i |-> alloc_tail_q[alloc_cq_i] <= size_q[alloc_cq_i]);
+
+  a_one_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctl_i.start));
+
+  a_start_names_function :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admin_load && F > 1 |-> fn_t'(admin_cq_cfg_i.fn) == admin_fn);
+
+  a_doorbell_cq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cq_db_valid_i && db_known |-> db_cq == cq_index(
+      cq_db_i.fn, cq_db_i.qid
+  ));
 `endif
 
 endmodule

@@ -8,19 +8,20 @@ module sx_cpl_list
     input logic rst_n,
     input logic clear_i,
 
-    input logic                               append_valid_i,
-    input logic [$clog2(CFG.io_queues+1)-1:0] append_cq_i,
-    input logic [      $clog2(CFG.slots)-1:0] append_slot_i,
+    input logic                                           append_valid_i,
+    input logic [$clog2(CFG.io_queues+CFG.functions)-1:0] append_cq_i,
+    input logic [                  $clog2(CFG.slots)-1:0] append_slot_i,
 
-    input  logic                               pick_enable_i,
-    output logic                               pop_valid_o,
-    output logic [$clog2(CFG.io_queues+1)-1:0] pop_cq_o,
-    output logic [      $clog2(CFG.slots)-1:0] pop_slot_o,
+    input  logic                                           pick_enable_i,
+    input  logic [        CFG.io_queues+CFG.functions-1:0] cq_open_i,      // CQs that may pop
+    output logic                                           pop_valid_o,
+    output logic [$clog2(CFG.io_queues+CFG.functions)-1:0] pop_cq_o,
+    output logic [                  $clog2(CFG.slots)-1:0] pop_slot_o,
 
     output logic busy_o
 );
 
-  localparam int unsigned QUEUES = CFG.io_queues + 1;
+  localparam int unsigned QUEUES = CFG.io_queues + CFG.functions;  // admin CQs first
   localparam int unsigned QID_W = $clog2(QUEUES);
   localparam int unsigned SLOT_W = $clog2(CFG.slots);
 
@@ -47,7 +48,7 @@ module sx_cpl_list
   logic               pick_any;
   logic               pick;
 
-  assign pick_request = nonempty_q & ~in_flight_q;
+  assign pick_request = nonempty_q & ~in_flight_q & cq_open_i;
   assign pick = pick_any && pick_enable_i && !clear_i;
 
   sx_rr_arb #(

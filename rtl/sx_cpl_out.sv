@@ -26,9 +26,9 @@ module sx_cpl_out
     input  logic                                  ien_i,
 
     // oldest queued entry of a CQ
-    input  logic [  $clog2(CFG.io_queues+1)-1:0] lookup_cq_i,
-    output logic                                 lookup_hit_o,
-    output logic [$clog2(CFG.queue_entries)-1:0] lookup_entry_o,
+    input  logic [$clog2(CFG.io_queues+CFG.functions)-1:0] lookup_cq_i,
+    output logic                                           lookup_hit_o,
+    output logic [          $clog2(CFG.queue_entries)-1:0] lookup_entry_o,
 
     // host write source
     output logic              aw_valid_o,
@@ -41,13 +41,14 @@ module sx_cpl_out
     input  logic        [1:0] b_resp_i,
 
     // CQE issued, for the CQ tail
-    output logic                                 post_valid_o,
-    output logic [  $clog2(CFG.io_queues+1)-1:0] post_cq_o,
-    output logic [$clog2(CFG.queue_entries)-1:0] post_entry_o,
-    output logic                                 post_last_o,
+    output logic                                           post_valid_o,
+    output logic [$clog2(CFG.io_queues+CFG.functions)-1:0] post_cq_o,
+    output logic [          $clog2(CFG.queue_entries)-1:0] post_entry_o,
+    output logic                                           post_last_o,
 
     output logic                 slot_free_valid_o,
     output logic [SX_SLOT_W-1:0] slot_free_o,
+    output logic [  SX_FN_W-1:0] slot_free_fn_o,
 
     output logic           posted_valid_o,
     output sx_cqe_posted_t posted_o,
@@ -63,7 +64,8 @@ module sx_cpl_out
     output logic busy_o
 );
 
-  localparam int unsigned QID_W = $clog2(CFG.io_queues + 1);
+  localparam int unsigned F = CFG.functions;
+  localparam int unsigned QID_W = $clog2(CFG.io_queues + F);  // CQ index, admin CQs first
   localparam int unsigned IDX_W = $clog2(CFG.queue_entries);
   localparam int unsigned DATA_W = CFG.axi_data_width;
   localparam int unsigned STRB_W = DATA_W / 8;
@@ -79,7 +81,8 @@ module sx_cpl_out
   localparam int unsigned MACRO_MIN_BITS = 1024;
   localparam bit PAD_TO_MACRO = (CFG.slots == 64);
   localparam int unsigned B_FILL = PAD_TO_MACRO ? (MACRO_MIN_BITS + B_DEPTH - 1) / B_DEPTH : 0;
-  localparam int unsigned B_WORD_W = (QID_W + IDX_W > B_FILL) ? QID_W + IDX_W : B_FILL;
+  localparam int unsigned B_BITS = SX_FN_W + QID_W + IDX_W;
+  localparam int unsigned B_WORD_W = (B_BITS > B_FILL) ? B_BITS : B_FILL;
 
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -88,9 +91,16 @@ module sx_cpl_out
   typedef logic [IDX_W-1:0] idx_t;
 
   typedef struct packed {
-    qid_t cq;
-    idx_t entry;
+    logic [SX_FN_W-1:0] fn;
+    qid_t               cq;
+    idx_t               entry;
   } b_entry_t;
+
+  // Global queue number of a CQ index: 0 for the admin CQ of a function
+  function automatic logic [SX_QID_W-1:0] global_qid(input qid_t cq);
+    if (32'(cq) < F) return '0;
+    return SX_QID_W'(cq - qid_t'(F - 1));
+  endfunction
 
   // INDEX QUEUE
   // Popped slots wait in allocation order. The queue is searched by CQ for
@@ -124,7 +134,7 @@ module sx_cpl_out
       queue_read_q  <= '0;
       queue_write_q <= '0;
       queue_count_q <= '0;
-    end else if (ctl_i.clear) begin
+    end else if (ctl_i.clear == '1) begin
       queue_read_q  <= '0;
       queue_write_q <= '0;
       queue_count_q <= '0;
@@ -173,10 +183,15 @@ module sx_cpl_out
   logic w_handshake;
 
   assign started = aw_done_q || w_done_q || offered_q;
-  assign head_drop = head_valid && ctl_i.drain && !started;
-  assign read_o = head_valid && !reading_q && !loaded_q && !head_drop && !ctl_i.clear;
+
+  // With one function the function field is taken as 0 whatever it holds
+  logic [SX_FN_W-1:0] head_fn;
+
+  assign head_fn = (F == 1) ? '0 : SX_FN_W'(head.fn);
+  assign head_drop = head_valid && ctl_i.drain[head_fn] && !started;
+  assign read_o = head_valid && !reading_q && !loaded_q && !head_drop && !ctl_i.clear[head_fn];
   assign capture_o = reading_q;
-  assign offer = head_valid && loaded_q && !head_drop && (started || (b_room && ctl_i.run));
+  assign offer = head_valid && loaded_q && !head_drop && (started || (b_room && ctl_i.run[head_fn]));
   assign aw_valid_o = offer && !aw_done_q;
   assign w_valid_o = offer && !w_done_q;
   assign aw_handshake = aw_valid_o && aw_ready_i;
@@ -191,7 +206,7 @@ module sx_cpl_out
       aw_done_q <= 1'b0;
       w_done_q  <= 1'b0;
       offered_q <= 1'b0;
-    end else if (out_complete || ctl_i.clear) begin
+    end else if (out_complete || (ctl_i.clear == '1)) begin
       reading_q <= 1'b0;
       loaded_q  <= 1'b0;
       aw_done_q <= 1'b0;
@@ -208,6 +223,7 @@ module sx_cpl_out
 
   always_comb begin
     aw_o = '0;
+    aw_o.user = head_fn;
     aw_o.id = SX_ID_WRITE;
     aw_o.addr = SX_HOST_ADDR_W'(addr_i) & ~SX_HOST_ADDR_W'(STRB_W - 1);
     aw_o.len = '0;
@@ -233,6 +249,7 @@ module sx_cpl_out
     if (!rst_n) begin
       slot_free_valid_o <= 1'b0;
       slot_free_o <= '0;
+      slot_free_fn_o <= '0;
       posted_valid_o <= 1'b0;
       posted_o <= '0;
     end else begin
@@ -240,9 +257,11 @@ module sx_cpl_out
       posted_valid_o <= post;
       if (out_complete) begin
         slot_free_o <= SX_SLOT_W'(head.slot);
+        slot_free_fn_o <= head_fn;
       end
       if (post) begin
-        posted_o.cqid <= SX_QID_W'(head.cq);
+        posted_o.fn <= head_fn;
+        posted_o.cqid <= global_qid(head.cq);
         posted_o.vector <= SX_VEC_W'(vector_i);
         posted_o.ien <= ien_i;
       end
@@ -263,7 +282,7 @@ module sx_cpl_out
 
   assign b_pending = (b_count_q != '0);
   assign b_room = (32'(b_count_q) < B_DEPTH);
-  assign b_wdata = '{cq: head.cq, entry: head.entry};
+  assign b_wdata = '{fn: head_fn, cq: head.cq, entry: head.entry};
   assign b_head = b_entry_t'(b_rdata[$bits(b_entry_t)-1:0]);
 
   sx_ram_1r1w #(
@@ -315,8 +334,9 @@ module sx_cpl_out
 
   always_comb begin
     b_ev = '0;
+    b_ev.fn = (F == 1) ? '0 : b_head.fn;
     b_ev.code = SX_EV_CQE_WRITE;
-    b_ev.qid = SX_QID_W'(b_head.cq);
+    b_ev.qid = global_qid(b_head.cq);
     b_ev.info = 16'(b_head.entry);
   end
 
@@ -385,11 +405,12 @@ module sx_cpl_out
   assert property (@(posedge clk) disable iff (!rst_n) in_valid_i |-> queue_ready);
 
   a_clear_without_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_i.clear |-> !aw_valid_o && !w_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_i.clear[head_fn] |-> !aw_valid_o && !w_valid_o);
 
   a_no_start_while_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      offer && !started |-> ctl_i.run && !ctl_i.drain);
+      offer && !started |-> ctl_i.run[head_fn] && !ctl_i.drain[head_fn]);
 
   a_offer_after_load :
   assert property (@(posedge clk) disable iff (!rst_n) offer |-> loaded_q && !reading_q);
@@ -411,6 +432,7 @@ module sx_cpl_out
 `endif
 
   logic unused_signals;
-  assign unused_signals = ^{b_ev_count, b_rdata, ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr};
+  assign unused_signals = ^{b_ev_count, b_rdata, ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr,
+                            ctl_i.all};
 
 endmodule

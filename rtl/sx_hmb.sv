@@ -57,8 +57,11 @@ module sx_hmb
     ST_ABORT
   } state_e;
 
+  // HMB traffic is the PF's, so only a PF drain or clear acts on it
   logic drain;
-  assign drain = ctl_i.drain;
+  logic clear;
+  assign drain = ctl_i.drain[0];
+  assign clear = ctl_i.clear[0];
 
   // ENABLE AND DISABLE
   // A disable takes effect once every HMB transfer handed out has its answer
@@ -86,7 +89,7 @@ module sx_hmb
       open_q <= '0;
     end else begin
       open_q <= open_q + OPEN_W'(req_take) - OPEN_W'(done_i);
-      if (ctl_i.clear || disable_now) begin
+      if (clear || disable_now) begin
         enabled_q  <= 1'b0;
         stopping_q <= 1'b0;
       end else if (stop_request) begin
@@ -188,6 +191,7 @@ module sx_hmb
   // the address is formed from them and the current index.
   always_comb begin
     ar_o       = '0;
+    ar_o.user  = '0;
     ar_o.id    = SX_ID_HMB;
     ar_o.addr  = {cfg_i.list_addr, 4'b0} + {52'b0, cur_q.index, 4'b0};
     ar_o.len   = '0;
@@ -225,6 +229,7 @@ module sx_hmb
 
   always_comb begin
     seg_o = '0;
+    seg_o.fn = '0;
     seg_o.xid = cur_q.xid;
     seg_o.last = 1'b1;
     seg_valid_o = 1'b0;
@@ -262,7 +267,7 @@ module sx_hmb
       victim_q <= '0;
       reason_q <= '0;
     end else begin
-      if (ctl_i.clear || disable_now) begin
+      if (clear || disable_now) begin
         way_valid_q <= '0;
         victim_q <= '0;
       end
@@ -374,7 +379,8 @@ module sx_hmb
   assign idle_o = (state_q == ST_IDLE) && !queue_valid && !ev_valid_o;
 
   logic unused_fields;
-  assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.run, ctl_i.flush, ctl_i.flr,
+  assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.run, ctl_i.flush, ctl_i.flr, ctl_i.all,
+                           ctl_i.drain, ctl_i.clear,
                            unused_queue_count, r_i.id, r_i.last, desc_line[63:SX_HADDR_W],
                            desc_line[11:0], desc_line[127:96]};
 
@@ -413,7 +419,7 @@ module sx_hmb
 
   a_enable_after_disable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stopping_q && !ctl_i.clear && !disable_now |=> enabled_q && stopping_q);
+      stopping_q && !clear && !disable_now |=> enabled_q && stopping_q);
 
   a_unique_hit :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit));

@@ -13,6 +13,10 @@ module sx_irq
     input logic           posted_valid_i,
     input sx_cqe_posted_t posted_i,
 
+    // owner function of each vector, and a pulse for a vector that joins a range
+    input logic [CFG.msix_vectors-1:0][SX_FN_W-1:0] vector_fn_i,
+    input logic [CFG.msix_vectors-1:0]              vector_reset_i,
+
     output logic                                fire_valid_o,
     output logic [$clog2(CFG.msix_vectors)-1:0] fire_vector_o,
     input  logic [        CFG.msix_vectors-1:0] grant_i,
@@ -40,9 +44,12 @@ module sx_irq
     output logic      ev_valid_o,
     output sx_event_t ev_o,
 
-    output logic idle_o
+    output logic [CFG.functions-1:0] fn_active_o,
+    output logic                     idle_o
 );
 
+  localparam int unsigned F = CFG.functions;
+  localparam int unsigned FN_W = SX_FN_W;
   localparam int unsigned VECTORS = CFG.msix_vectors;
   localparam int unsigned VEC_W = $clog2(VECTORS);
   localparam int unsigned COUNT_W = 8;  // threshold is zero based, up to 256 CQEs
@@ -56,6 +63,38 @@ module sx_irq
   localparam logic [2:0] SIZE4_BYTES = 3'd2;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [1:0] RESP_OKAY = 2'b00;
+
+  // OWNER FUNCTION
+  // Coalescing settings, drain, clear and flush come from the function that
+  // owns the vector. The first vector of a function carries its admin CQ and
+  // never aggregates. With one function that is vector 0 whatever the
+  // resource registers hold.
+  typedef logic [FN_W-1:0] fn_t;
+
+  // Function numbers are taken as 0 on a build with one function, so a stray
+  // bit never selects past the per-function vectors.
+  function automatic fn_t fn_of(input logic [FN_W-1:0] fn);
+    return (F == 1) ? '0 : fn;
+  endfunction
+
+  logic [      F-1:0] flush_mode_q;
+  fn_t                vector_owner                                            [VECTORS];
+  logic [VECTORS-1:0] vector_drop;  // drain or clear of the owner, or a reset
+  logic [VECTORS-1:0] vector_flush;
+
+  always_comb begin
+    for (int v = 0; v < int'(VECTORS); v++) begin
+      vector_owner[v] = fn_of(vector_fn_i[v]);
+      vector_drop[v]  = ctl_i.drain[vector_owner[v]] || ctl_i.clear[vector_owner[v]] ||
+          vector_reset_i[v];
+      vector_flush[v] = flush_mode_q[vector_owner[v]];
+    end
+  end
+
+  function automatic logic first_vector(input logic [VEC_W-1:0] vector, input fn_t fn);
+    if (F == 1) return vector == '0;
+    return vector == VEC_W'(fw_cfg_i.fn[fn].vec_base);
+  endfunction
 
   // TICKS
   // The aggregation time counts ticks of CFG_TICK clocks on one shared
@@ -82,13 +121,17 @@ module sx_irq
   // A vector is armed while it holds CQEs that no message covers yet. Armed
   // bits are flops so a drain clears them at once. The CQE count and the tick
   // of the first CQE share one RAM word per vector, which is only read while
-  // the vector is armed and needs no reset. Vector 0 never aggregates, so
-  // the RAM starts at vector 1. The boot build pads the RAM to the wrapper's
-  // macro threshold, because there a macro costs far fewer cells than flops.
+  // the vector is armed and needs no reset. With one function vector 0 never
+  // aggregates, so the RAM starts at vector 1. With several, the first vector
+  // of each function can be any vector, so the RAM holds them all. The boot
+  // build pads the RAM to the wrapper's macro threshold, because there a
+  // macro costs far fewer cells than flops.
   localparam int unsigned STATE_W = COUNT_W + STAMP_W;
+  localparam int unsigned STATE_FIRST = (F == 1) ? 1 : 0;
   localparam int unsigned MACRO_MIN_BITS = 1024;
   localparam bit PAD_TO_MACRO = (CFG.slots == 64);
-  localparam int unsigned STATE_DEPTH = (PAD_TO_MACRO && VECTORS - 1 < 32) ? 32 : VECTORS - 1;
+  localparam int unsigned STATE_DEPTH =
+      (PAD_TO_MACRO && VECTORS - STATE_FIRST < 32) ? 32 : VECTORS - STATE_FIRST;
   localparam int unsigned STATE_FILL = PAD_TO_MACRO ? (MACRO_MIN_BITS + STATE_DEPTH - 1) / STATE_DEPTH : 0;
   localparam int unsigned STATE_RAM_W = (STATE_W > STATE_FILL) ? STATE_W : STATE_FILL;
   localparam int unsigned STATE_ADDR_W = $clog2(STATE_DEPTH);
@@ -100,7 +143,6 @@ module sx_irq
 
   logic   [    VECTORS-1:0] armed_q;
   logic   [    VECTORS-1:0] granted_q;
-  logic                     flush_mode_q;
   logic                     issued_valid;
   logic   [      VEC_W-1:0] issued_vector;
 
@@ -117,11 +159,11 @@ module sx_irq
   ) u_state (
       .clk    (clk),
       .we_i   (state_we),
-      .waddr_i(STATE_ADDR_W'(state_waddr - 1'b1)),
+      .waddr_i(STATE_ADDR_W'(state_waddr - VEC_W'(STATE_FIRST))),
       .wdata_i(STATE_RAM_W'(state_wdata)),
       .wmask_i('1),
-      .re_i   (state_re && (state_raddr != '0)),
-      .raddr_i(STATE_ADDR_W'(state_raddr - 1'b1)),
+      .re_i   (state_re && (STATE_FIRST == 0 || state_raddr != '0)),
+      .raddr_i(STATE_ADDR_W'(state_raddr - VEC_W'(STATE_FIRST))),
       .rdata_o(state_rdata)
   );
 
@@ -135,6 +177,9 @@ module sx_irq
   // registered word.
   logic               post0;
   logic   [VEC_W-1:0] post0_vector;
+  fn_t                post0_fn;
+  fn_t                post1_fn_q;
+  fn_t                post2_fn_q;
   logic   [VEC_W-1:0] sweep_pointer_q;
   logic               sweep0;
   logic               post1_q;
@@ -153,7 +198,8 @@ module sx_irq
   state_t             write2_word_q;
   logic               stage1_stale;
 
-  assign post0 = posted_valid_i && posted_i.ien && !ctl_i.drain;
+  assign post0_fn = fn_of(posted_i.fn);
+  assign post0 = posted_valid_i && posted_i.ien && !ctl_i.drain[post0_fn];
   assign post0_vector = VEC_W'(posted_i.vector);
   assign sweep0 = !post0 && (32'(sweep_pointer_q) < VECTORS);
   // Ports only see vector numbers that exist, also from flops not yet reset.
@@ -177,7 +223,7 @@ module sx_irq
       sweep_pointer_q <= (32'(sweep_pointer_q) >= VECTORS - 1) ? '0 : sweep_pointer_q + 1'b1;
       post1_q <= post0;
       sweep1_q <= sweep0;
-      post2_q <= post1_q && !ctl_i.drain;
+      post2_q <= post1_q && !ctl_i.drain[post1_fn_q];
       sweep2_q <= sweep1_q;
       write1_valid_q <= state_we;
       write2_valid_q <= write1_valid_q;
@@ -185,6 +231,8 @@ module sx_irq
   end
 
   always_ff @(posedge clk) begin
+    post1_fn_q      <= post0_fn;
+    post2_fn_q      <= post1_fn_q;
     stage1_vector_q <= state_raddr;
     stage2_vector_q <= stage1_vector_q;
     stage2_word_q   <= state_t'(state_rdata[STATE_W-1:0]);
@@ -223,16 +271,20 @@ module sx_irq
   end
 
   assign post_count = post_armed ? post_word.count : '0;
-  assign aggregate = fw_cfg_i.coal_enable && !flush_mode_q && (post_vector != '0) &&
-      !fw_cfg_i.coal_disable[post_vector];
+  assign aggregate = fw_cfg_i.fn[post2_fn_q].coal_enable && !flush_mode_q[post2_fn_q] &&
+      !first_vector(
+      post_vector, post2_fn_q
+  ) && !fw_cfg_i.coal_disable[post_vector];
   assign covered = queued_open_i[post_vector];
 
   // A count above the threshold is left by firmware lowering it, and fires at once.
-  assign threshold_hit = (post_count >= fw_cfg_i.coal_threshold);
-  assign post_fire = post2_q && !ctl_i.drain && (!aggregate || (threshold_hit && !covered));
-  assign post_hold = post2_q && !ctl_i.drain && aggregate && !threshold_hit && !covered;
+  assign threshold_hit = (post_count >= fw_cfg_i.fn[post2_fn_q].coal_threshold);
+  assign post_fire = post2_q && !ctl_i.drain[post2_fn_q] &&
+      (!aggregate || (threshold_hit && !covered));
+  assign post_hold = post2_q && !ctl_i.drain[post2_fn_q] && aggregate && !threshold_hit && !covered;
 
-  assign state_we = post_hold && (32'(post_vector) < VECTORS) && (post_vector != '0);
+  assign state_we = post_hold && (32'(post_vector) < VECTORS) &&
+      (STATE_FIRST == 0 || post_vector != '0);
   assign state_waddr = post_vector;
   assign state_wdata.count = post_count + 1'b1;
   assign state_wdata.stamp = post_armed ? post_word.stamp : now_q;
@@ -241,15 +293,19 @@ module sx_irq
   // A vector fires when its time has passed, or at once when it no longer
   // aggregates (coalescing turned off or its CD bit set). A stale word waits
   // for the next round, and so does a decision that loses the fire output to
-  // a CQE. During a shutdown the lowest armed vector is taken instead, so
-  // every armed vector leaves on consecutive free cycles.
-  logic [VECTORS-1:0] sweep_pick;
-  logic [  VEC_W-1:0] sweep_flush_vector;
-  logic [STAMP_W-1:0] sweep_elapsed;
-  logic               sweep_timer_due;
-  logic [  VEC_W-1:0] sweep_vector;
-  logic               sweep_due;
-  logic               sweep_fire;
+  // a CQE. During a shutdown of a function the lowest armed vector of the
+  // function is taken instead, so its armed vectors leave on consecutive free
+  // cycles.
+  logic       [VECTORS-1:0] sweep_pick;
+  logic       [VECTORS-1:0] flush_armed;
+  logic       [  VEC_W-1:0] sweep_flush_vector;
+  logic       [STAMP_W-1:0] sweep_elapsed;
+  logic                     sweep_timer_due;
+  logic       [  VEC_W-1:0] sweep_vector;
+  logic                     sweep_due;
+  logic                     sweep_fire;
+  fn_t                      sweep_fn;
+  sx_fn_cfg_t               sweep_cfg;
 
   function automatic logic [VECTORS-1:0] lowest_set(input logic [VECTORS-1:0] bits);
     logic [VECTORS-1:0] below;
@@ -261,22 +317,25 @@ module sx_irq
   endfunction
 
   always_comb begin
-    sweep_pick = lowest_set(armed_q);
+    flush_armed = armed_q & vector_flush;
+    sweep_pick = lowest_set(flush_armed);
     sweep_flush_vector = '0;
     for (int v = 0; v < int'(VECTORS); v++) begin
       if (sweep_pick[v]) sweep_flush_vector = VEC_W'(v);
     end
   end
 
+  assign sweep_fn = vector_owner[stage2_vector_q];
+  assign sweep_cfg = fw_cfg_i.fn[sweep_fn];
   assign sweep_elapsed = now_q - stage2_word_q.stamp;
   assign sweep_timer_due = sweep2_q && armed_q[stage2_vector_q] &&
-      (!fw_cfg_i.coal_enable || fw_cfg_i.coal_disable[stage2_vector_q] ||
-      ((fw_cfg_i.coal_time != '0) && !stage2_stale_q &&
-      (sweep_elapsed >= fw_cfg_i.coal_time)));
+      (!sweep_cfg.coal_enable || fw_cfg_i.coal_disable[stage2_vector_q] ||
+      ((sweep_cfg.coal_time != '0) && !stage2_stale_q &&
+      (sweep_elapsed >= sweep_cfg.coal_time)));
 
-  assign sweep_vector = flush_mode_q ? sweep_flush_vector : stage2_vector_q;
-  assign sweep_due = flush_mode_q ? (armed_q != '0) : sweep_timer_due;
-  assign sweep_fire = sweep_due && !ctl_i.drain && !post_fire &&
+  assign sweep_vector = (flush_armed != '0) ? sweep_flush_vector : stage2_vector_q;
+  assign sweep_due = (flush_armed != '0) || sweep_timer_due;
+  assign sweep_fire = sweep_due && !vector_drop[sweep_vector] && !post_fire &&
       !(post2_q && (post_vector == sweep_vector));
 
   // ARMED BITS
@@ -299,14 +358,16 @@ module sx_irq
     if (!rst_n) begin
       armed_q <= '0;
       granted_q <= '0;
-      flush_mode_q <= 1'b0;
+      flush_mode_q <= '0;
     end else begin
-      armed_q   <= (ctl_i.drain || ctl_i.clear) ? '0 : armed_next;
+      armed_q   <= armed_next & ~vector_drop;
       granted_q <= grant_i;
-      if (ctl_i.clear || ctl_i.start) begin
-        flush_mode_q <= 1'b0;
-      end else if (ctl_i.flush) begin
-        flush_mode_q <= 1'b1;
+      for (int f = 0; f < int'(F); f++) begin
+        if (ctl_i.clear[f] || ctl_i.start[f]) begin
+          flush_mode_q[f] <= 1'b0;
+        end else if (ctl_i.flush[f]) begin
+          flush_mode_q[f] <= 1'b1;
+        end
       end
     end
   end
@@ -335,13 +396,15 @@ module sx_irq
   assign fire_vector_o = fire_vector_q;
 
   // MESSAGE HOLD
-  // A message that arrives during a drain is taken and dropped. One already
-  // offered to the mux finishes, because a valid is never withdrawn.
+  // A message that arrives during a drain of its function is taken and
+  // dropped. One already offered to the mux finishes, because a valid is
+  // never withdrawn.
   logic             aw_pending_q;
   logic             w_pending_q;
   logic [     63:0] msg_addr_q;
   logic [     31:0] msg_data_q;
   logic [VEC_W-1:0] msg_vector_q;
+  fn_t              msg_fn_q;
   logic [OUT_W-1:0] outstanding_q;
   logic             aw_room;
   logic             aw_handshake;
@@ -355,7 +418,7 @@ module sx_irq
   assign w_handshake = w_valid_o && w_ready_i;
 
   assign msg_ready_o = (!aw_pending_q || aw_handshake) && (!w_pending_q || w_handshake);
-  assign load = msg_valid_i && msg_ready_o && !ctl_i.drain;
+  assign load = msg_valid_i && msg_ready_o && !ctl_i.drain[fn_of(msg_i.fn)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,6 +444,7 @@ module sx_irq
       msg_addr_q   <= msg_i.addr;
       msg_data_q   <= msg_i.data;
       msg_vector_q <= msg_vector_i;
+      msg_fn_q     <= fn_of(msg_i.fn);
     end
   end
 
@@ -421,6 +485,7 @@ module sx_irq
 
   always_comb begin
     aw_o = '0;
+    aw_o.user = SX_FN_W'(msg_fn_q);
     aw_o.id = SX_ID_WRITE;
     aw_o.addr = {msg_addr_q[63:2], 2'b00};
     aw_o.len = '0;
@@ -434,21 +499,36 @@ module sx_irq
   end
 
   // WRITE RESPONSES
-  logic      ev_valid_q;
-  sx_event_t ev_q;
+  // The function of each write waits in a ring for its B, so an error is
+  // reported as a fault of that function.
+  localparam int unsigned RING_W = $clog2(MAX_OUTSTANDING);
+
+  logic                   ev_valid_q;
+  sx_event_t              ev_q;
+  fn_t                    b_fn_q     [MAX_OUTSTANDING];
+  logic      [RING_W-1:0] b_write_q;
+  logic      [RING_W-1:0] b_read_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding_q <= '0;
       ev_valid_q <= 1'b0;
+      b_write_q <= '0;
+      b_read_q <= '0;
     end else begin
       outstanding_q <= outstanding_q + OUT_W'(aw_handshake) - OUT_W'(b_valid_i);
       ev_valid_q <= b_valid_i && (b_resp_i != RESP_OKAY);
+      if (aw_handshake) b_write_q <= b_write_q + 1'b1;
+      if (b_valid_i) b_read_q <= b_read_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (aw_handshake) begin
+      b_fn_q[b_write_q] <= msg_fn_q;
+    end
     if (b_valid_i) begin
+      ev_q.fn <= SX_FN_W'(b_fn_q[b_read_q]);
       ev_q.code <= SX_EV_MSIX_WRITE;
       ev_q.detail <= 1'b0;
       ev_q.qid <= '0;
@@ -462,23 +542,76 @@ module sx_irq
   assign idle_o = !fire_valid_q && !aw_pending_q && !w_pending_q && (outstanding_q == '0) &&
       (armed_q == '0) && !post1_q && !post2_q;
 
+  // FUNCTION ACTIVITY
+  // A CQE being decided, a message held here or an armed vector keeps its
+  // function active, and a fire on its way to sx_regs keeps every function
+  // active for its cycle. Issued writes are counted by the host mux.
+  // Armed vectors are tracked per function by a flag set with every hold,
+  // instead of a compare of every vector's owner. It falls when a drain or
+  // clear has disarmed the function's vectors, when a flush has sent every
+  // armed vector of the flushing functions, or when no vector is armed. It
+  // may therefore stay high after timers or grants disarmed the vectors,
+  // which only matters in a drain or shutdown, and both clear it.
+  logic [F-1:0] maybe_armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maybe_armed_q <= '0;
+    end else begin
+      for (int f = 0; f < int'(F); f++) begin
+        if (post_hold && post2_fn_q == fn_t'(f)) begin
+          maybe_armed_q[f] <= 1'b1;
+        end else if (ctl_i.drain[f] || ctl_i.clear[f] || (armed_q == '0) ||
+                     (flush_mode_q[f] && flush_armed == '0)) begin
+          maybe_armed_q[f] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < int'(F); f++) begin
+      fn_active_o[f] = maybe_armed_q[f] || (post1_q && post1_fn_q == fn_t'(f)) ||
+          (post2_q && post2_fn_q == fn_t'(f)) || fire_valid_q ||
+          ((aw_pending_q || w_pending_q) && msg_fn_q == fn_t'(f));
+    end
+  end
+
   logic unused_inputs;
   assign unused_inputs = ^{fw_cfg_i.ns, fw_cfg_i.mdts, fw_cfg_i.cap_to, fw_cfg_i.cap_dstrd,
-      fw_cfg_i.arb_burst, fw_cfg_i.wrr_high, fw_cfg_i.wrr_medium, fw_cfg_i.wrr_low,
-      fw_cfg_i.sgl_zero_sc, fw_cfg_i.sgl_bucket_sc, posted_i.cqid, ctl_i.fetch, ctl_i.flr,
-      ctl_i.run, msg_addr_q[1:0]};
+      fw_cfg_i.fn, fw_cfg_i.sgl_zero_sc, fw_cfg_i.sgl_bucket_sc, posted_i.cqid, ctl_i.fetch,
+      ctl_i.flr, ctl_i.run, ctl_i.all, msg_addr_q[1:0], sweep_cfg};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  logic [F-1:0] drain_seen_q;
+
+  always_ff @(posedge clk) begin
+    drain_seen_q <= ctl_i.drain;
+  end
+
   a_no_fire_in_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_i.drain |=> !fire_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire_valid_o |-> !drain_seen_q[vector_owner[fire_vector_q]]);
 
   a_fire_vector_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       fire_valid_o |-> 32'(fire_vector_o) < VECTORS);
 
+  a_first_vector_never_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) post_hold |-> !first_vector(
+      post_vector, post2_fn_q
+  ));
+
+  // The activity flag covers every armed vector of its function
+  for (genvar v = 0; v < VECTORS; v++) begin : g_active_check
+    a_armed_is_active :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        armed_q[v] |-> maybe_armed_q[vector_owner[v]]);
+  end
+
   a_vector_zero_never_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) !armed_q[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) F > 1 || !armed_q[0]);
 
   a_one_fire_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(post_fire && sweep_fire));

@@ -73,8 +73,11 @@ module sx_prp
   logic [7:0] err_sc_q[CONTEXTS];
   logic abort_q[CONTEXTS];
   logic op_busy_q[CONTEXTS];
+  logic [SX_FN_W-1:0] fn_q[CONTEXTS];  // function of the command
 
-  logic drain;
+  // Drains are per function. A context whose command belongs to a draining
+  // function answers aborted without walking.
+  logic [SX_FN-1:0] drain;
   assign drain = ctl_i.drain;
 
   // REQUEST INTAKE
@@ -88,6 +91,7 @@ module sx_prp
   logic load_from_host;
   logic load_abort;
   logic [SX_QID_W-1:0] load_sqid;
+  logic [SX_FN_W-1:0] load_fn;
   logic [IDX_W-1:0] load_nlist;
   logic [POS_W-1:0] load_pos;
   sx_slot_err_e load_err;
@@ -132,6 +136,7 @@ module sx_prp
       .load_from_host_o (load_from_host),
       .load_abort_o     (load_abort),
       .load_sqid_o      (load_sqid),
+      .load_fn_o        (load_fn),
       .load_nlist_o     (load_nlist),
       .load_pos_o       (load_pos),
       .load_err_o       (load_err),
@@ -193,7 +198,7 @@ module sx_prp
   logic              s4_sgl_q;
 
   always_comb begin
-    if (abort_q[s1_ctx_q] || drain) begin
+    if (abort_q[s1_ctx_q] || drain[fn_q[s1_ctx_q]]) begin
       s1_kind = KIND_ABORT;
     end else if (err_q[s1_ctx_q] != SX_SERR_NONE) begin
       s1_kind = KIND_ERROR;
@@ -373,6 +378,7 @@ module sx_prp
       .s4_valid_i    (s4_valid_q),
       .s4_ctx_i      (s4_ctx_q),
       .s4_done_i     (s4_done),
+      .s4_fn_i       (fn_q[s4_ctx_q]),
       .s4_hit_o      (s4_hit),
       .s4_bad_o      (s4_bad),
       .s4_entry_o    (s4_entry),
@@ -410,6 +416,7 @@ module sx_prp
       end
     endcase
     s4_seg.xid = xid_q[s4_ctx_q];
+    s4_seg.fn = fn_q[s4_ctx_q];
     s4_len = (s4_sgl_q && (s4_kind_q == KIND_WALK)) ? sgl_run_len : SX_XLEN_W'(s4_seg.length);
     s4_push = s4_valid_q && s4_push;
     s4_done = s4_push && s4_seg.last;
@@ -429,6 +436,7 @@ module sx_prp
         err_sc_q[c]  <= '0;
         abort_q[c]   <= 1'b0;
         op_busy_q[c] <= 1'b0;
+        fn_q[c]      <= '0;
       end
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
@@ -451,6 +459,7 @@ module sx_prp
           err_q[c]    <= load_err;
           err_sc_q[c] <= load_sc;
           abort_q[c]  <= load_abort;
+          fn_q[c]     <= load_fn;
         end
 
         if (issue && (issue_ctx == CTX_W'(c))) begin
@@ -480,6 +489,7 @@ module sx_prp
     // segment per cycle.
     typedef struct packed {
       logic [3:0]            xid;
+      logic [SX_FN_W-1:0]    fn;
       logic [SX_HADDR_W-1:0] addr;
       logic [SX_XLEN_W-1:0]  length;
       logic                  last;
@@ -500,6 +510,7 @@ module sx_prp
 
     always_comb begin
       run_in.xid     = s4_seg.xid;
+      run_in.fn      = s4_seg.fn;
       run_in.addr    = s4_seg.addr;
       run_in.length  = s4_len;
       run_in.last    = s4_seg.last;
@@ -531,6 +542,7 @@ module sx_prp
 
     always_comb begin
       seg_o.xid     = split_q.xid;
+      seg_o.fn      = split_q.fn;
       seg_o.addr    = split_q.addr;
       seg_o.length  = piece_end ? split_q.length[12:0] : room;
       seg_o.last    = split_q.last && piece_end;

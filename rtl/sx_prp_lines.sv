@@ -5,9 +5,9 @@ module sx_prp_lines
     parameter sx_cfg_t     CFG      = SX_CFG,
     parameter int unsigned CONTEXTS = 4
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic drain_i,
+    input logic             clk,
+    input logic             rst_n,
+    input logic [SX_FN-1:0] drain_i, // per function
 
     input logic                        load_valid_i,
     input logic [$clog2(CONTEXTS)-1:0] load_ctx_i,
@@ -28,6 +28,7 @@ module sx_prp_lines
     input  logic                                   s4_valid_i,
     input  logic [           $clog2(CONTEXTS)-1:0] s4_ctx_i,
     input  logic                                   s4_done_i,
+    input  logic [                    SX_FN_W-1:0] s4_fn_i,
     output logic                                   s4_hit_o,
     output logic                                   s4_bad_o,
     output logic [                           63:0] s4_entry_o,
@@ -65,9 +66,9 @@ module sx_prp_lines
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
 
   // LINE STATE
-  logic [       TAG_W-1:0] line_tag_q      [CONTEXTS] [LINES];
-  logic [LINE_ENTRIES-1:0] line_valid_q    [CONTEXTS] [LINES];
-  logic [LINE_ENTRIES-1:0] line_bad_q      [CONTEXTS] [LINES];
+  logic [       TAG_W-1:0] line_tag_q      [CONTEXTS]                                      [LINES];
+  logic [LINE_ENTRIES-1:0] line_valid_q    [CONTEXTS]                                      [LINES];
+  logic [LINE_ENTRIES-1:0] line_bad_q      [CONTEXTS]                                      [LINES];
   logic                    mru_q           [CONTEXTS];
 
   // List read in flight
@@ -78,6 +79,8 @@ module sx_prp_lines
   logic [             2:0] rd_last_q       [CONTEXTS];
   logic                    rd_drop_q       [CONTEXTS];
   logic                    wait_q          [CONTEXTS];
+  logic [     SX_FN_W-1:0] rd_fn_q         [CONTEXTS];  // requester of the read
+  logic                    rd_cancel_q     [CONTEXTS];  // not issued, its function drained
 
   // STAGE S2: LOOKUP, BUFFER READ AND READ PLANNING
   logic [       TAG_W-1:0] s2_next_tag;
@@ -250,10 +253,20 @@ module sx_prp_lines
     assign s4_entry_o = ram_rdata;
   end
 
-  // Reads not yet handed to the host master are dropped in a drain
+  // Reads not yet handed to the host master are dropped in a drain of their
+  // function
   logic s4_ar_push;
+  logic [CONTEXTS-1:0] ctx_drain;
+  logic ar_drop;
+  logic [CTX_W-1:0] ar_ctx;
 
-  assign s4_ar_push = s4_valid_i && s4_plan_q.rd_req && !s4_done_i && !drain_i;
+  assign s4_ar_push = s4_valid_i && s4_plan_q.rd_req && !s4_done_i && !drain_i[s4_fn_i];
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_drain[c] = drain_i[rd_fn_q[c]];
+    end
+  end
 
   // LINE AND READ UPDATE
   logic ar_take;
@@ -270,6 +283,8 @@ module sx_prp_lines
         rd_last_q[c]   <= '0;
         rd_drop_q[c]   <= 1'b0;
         wait_q[c]      <= 1'b0;
+        rd_fn_q[c]     <= '0;
+        rd_cancel_q[c] <= 1'b0;
         for (int l = 0; l < LINES; l++) begin
           line_tag_q[c][l]   <= '0;
           line_valid_q[c][l] <= '0;
@@ -295,10 +310,16 @@ module sx_prp_lines
           rd_issued_q[c] <= 1'b1;
         end
 
-        // A read never handed over will get no beats
-        if (drain_i && rd_busy_q[c] && !rd_issued_q[c]) begin
-          rd_busy_q[c] <= 1'b0;
-          wait_q[c]    <= 1'b0;
+        // A read never handed over will get no beats. It stays busy until
+        // its queue entry is dropped at the head, so the context cannot queue
+        // a second read meanwhile.
+        if (ctx_drain[c] && rd_busy_q[c] && !rd_issued_q[c]) begin
+          rd_cancel_q[c] <= 1'b1;
+        end
+        if (ar_drop && (ar_ctx == CTX_W'(c))) begin
+          rd_busy_q[c]   <= 1'b0;
+          rd_cancel_q[c] <= 1'b0;
+          wait_q[c]      <= 1'b0;
         end
 
         // A new command drops the lines and any read still in flight
@@ -322,6 +343,8 @@ module sx_prp_lines
             rd_last_q[c]                     <= s4_plan_q.rd_last;
             rd_drop_q[c]                     <= 1'b0;
             wait_q[c]                        <= 1'b0;
+            rd_fn_q[c]                       <= s4_fn_i;
+            rd_cancel_q[c]                   <= 1'b0;
             line_tag_q[c][s4_plan_q.rd_line] <= s4_plan_q.rd_tag;
             if (!s4_plan_q.rd_keep) begin
               line_valid_q[c][s4_plan_q.rd_line] <= '0;
@@ -348,10 +371,15 @@ module sx_prp_lines
   // Only the context waits in the queue. Its line tag, first and last entry
   // cannot change before the beats come back, because a context has one
   // read in flight and a new command only marks that read to be dropped.
+  // A read of a draining function leaves the queue at its head without
+  // being offered, one per cycle, while reads of other functions go on.
   logic               unused_ar_ready;
   logic               ar_fifo_valid;
-  logic [  CTX_W-1:0] ar_ctx;
+  logic               ar_head_cancel;
   logic [COUNT_W-1:0] ar_count;
+
+  assign ar_head_cancel = rd_cancel_q[ar_ctx] || ctx_drain[ar_ctx];
+  assign ar_drop = ar_fifo_valid && ar_head_cancel;
 
   sx_fifo #(
       .T    (logic [CTX_W-1:0]),
@@ -359,18 +387,19 @@ module sx_prp_lines
   ) u_ar_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .flush_i    (drain_i),
+      .flush_i    (1'b0),
       .in_valid_i (s4_ar_push),
       .in_ready_o (unused_ar_ready),
       .in_data_i  (s4_ctx_i),
       .out_valid_o(ar_fifo_valid),
-      .out_ready_i(ar_ready_i && !drain_i),
+      .out_ready_i(ar_ready_i || ar_head_cancel),
       .out_data_o (ar_ctx),
       .count_o    (ar_count)
   );
 
   always_comb begin
     ar_o = '0;
+    ar_o.user = rd_fn_q[ar_ctx];
     ar_o.id = SX_ID_LIST | SX_HOST_ID_W'(ar_ctx);
     ar_o.addr = SX_HOST_ADDR_W'({
       line_tag_q[ar_ctx][rd_line_q[ar_ctx]], rd_index_q[ar_ctx], 3'b000
@@ -380,7 +409,7 @@ module sx_prp_lines
     ar_o.burst = BURST_INCR;
   end
 
-  assign ar_valid_o = ar_fifo_valid && !drain_i;
+  assign ar_valid_o = ar_fifo_valid && !ar_head_cancel;
   assign idle_o = (ar_count == '0);
 
   logic unused_inputs;
@@ -397,13 +426,17 @@ module sx_prp_lines
       ar_valid_o |-> (9'(ar_o.addr[5:3]) + 9'(ar_o.len) < 9'(LINE_ENTRIES)));
 
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || drain_i)
-      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid_o && !ar_ready_i |=> (ar_valid_o && $stable(
       ar_o
-  ));
+  )) || ar_head_cancel);
 
   a_no_read_in_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_i |-> !ar_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid_o |-> !drain_i[ar_o.user]);
+
+  a_cancel_not_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_fifo_valid && ar_head_cancel |-> rd_busy_q[ar_ctx] && !rd_issued_q[ar_ctx]);
 
   a_ar_room :
   assert property (@(posedge clk) disable iff (!rst_n) s4_ar_push |-> unused_ar_ready);

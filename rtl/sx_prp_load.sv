@@ -37,6 +37,7 @@ module sx_prp_load
     output logic                                load_from_host_o,
     output logic                                load_abort_o,      // SQ being deleted
     output logic         [        SX_QID_W-1:0] load_sqid_o,
+    output logic         [         SX_FN_W-1:0] load_fn_o,
     output logic         [           IDX_W-1:0] load_nlist_o,
     output logic         [           POS_W-1:0] load_pos_o,
     output sx_slot_err_e                        load_err_o,
@@ -65,6 +66,7 @@ module sx_prp_load
   // decides whether its list position may be reused.
   typedef struct packed {
     logic [15:0]         cid;
+    logic [SX_FN_W-1:0]  fn;
     logic [SX_QID_W-1:0] sqid;
     logic                sgl;
     logic                from_host;
@@ -183,6 +185,7 @@ module sx_prp_load
 
   typedef struct packed {
     logic [15:0]         cid;
+    logic [SX_FN_W-1:0]  fn;
     logic [SX_QID_W-1:0] sqid;
     sx_opclass_e         opclass;
     logic [1:0]          psdt;
@@ -205,6 +208,7 @@ module sx_prp_load
       if (tbl_rsp_valid_i) begin
         t2_ctx_q         <= rsp_ctx;
         t2_q.cid         <= tbl_rsp_i.cid;
+        t2_q.fn          <= tbl_rsp_i.fn;
         t2_q.sqid        <= tbl_rsp_i.sqid;
         t2_q.opclass     <= tbl_rsp_i.opclass;
         t2_q.psdt        <= tbl_rsp_i.psdt;
@@ -242,6 +246,7 @@ module sx_prp_load
 
   always_comb begin
     t2_shape.cid       = t2_q.cid;
+    t2_shape.fn        = t2_q.fn;
     t2_shape.sqid      = t2_q.sqid;
     t2_shape.sgl       = t2_sgl;
     t2_shape.from_host = t2_from_host;
@@ -294,8 +299,9 @@ module sx_prp_load
           sig_shape_q[c] <= t2_shape;
         end
 
-        // A freed slot can come back with a rewritten list behind the same pointers
-        if (ctl_i.clear || (slot_free_valid_i && (sig_slot_q[c] == slot_free_i))) begin
+        // A freed slot can come back with a rewritten list behind the same
+        // pointers. A clear of any function drops every kept position.
+        if ((|ctl_i.clear) || (slot_free_valid_i && (sig_slot_q[c] == slot_free_i))) begin
           sig_valid_q[c] <= 1'b0;
         end
       end
@@ -312,6 +318,7 @@ module sx_prp_load
   assign load_from_host_o = t2_from_host;
   assign load_abort_o = t2_abort;
   assign load_sqid_o = t2_q.sqid;
+  assign load_fn_o = t2_q.fn;
   assign load_nlist_o = t2_nlist;
   assign load_pos_o = t2_start_pos;
   assign load_err_o = t2_err;
@@ -320,7 +327,8 @@ module sx_prp_load
   assign busy_o = tbl_req_valid_o || unused_wait_valid || t2_valid_q;
 
   logic unused_fields;
-  assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.drain, fw_cfg_i, free_gnt_idx,
+  assign unused_fields = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.drain,
+                           ctl_i.all, fw_cfg_i, free_gnt_idx,
                            free_gnt_valid, t2_span_last[11:0], unused_pend_ready,
                            unused_wait_ready, unused_pend_count, unused_wait_count,
                            tbl_rsp_i.attr, tbl_rsp_i.slba, seg_req_i.xid, seg_req_i.offset,

@@ -18,6 +18,9 @@ Ports
    * - port
      - direction
      - meaning
+   * - ``ctl_i`` (``sx_ctl_t``)
+     - in
+     - ``drain[0]`` and ``clear[0]``, those of the PF
    * - ``cfg_i`` (``sx_hmb_cfg_t``)
      - in
      - HMB_CTRL[0], HMB_LIST, HMB_COUNT and HMB_PAGE from ``sx_regs``
@@ -30,13 +33,14 @@ Ports
        ``offset`` (bits 31:0) and ``length``
    * - ``seg_*`` (``sx_seg_t``)
      - out, valid/ready
-     - segments of one request, in address order, the last flagged
+     - segments of one request, in address order, the last flagged, ``fn`` 0
    * - ``done_i``
      - in, pulse
      - ``sx_dma`` answered an HMB transfer that was handed here
    * - ``ar_*``, ``r_*``
      - out, in
-     - descriptor reads, ID 52, one 16-byte beat, through the host mux
+     - descriptor reads, ID 52, one 16-byte beat, ``user`` 0 (the PF), through
+       the host mux
    * - ``ev_*``
      - out, pulse
      - ``SX_EV_HMB`` with the fault in the information field
@@ -134,6 +138,12 @@ a copy of the list registers here, because ``sx_regs`` takes no write to
 them while HMB_CTRL[0] or ``busy_o`` is set, and their values are the ones
 present when the enable was applied.
 
+HMB traffic belongs to the PF, so the unit follows ``ctl.drain[0]`` and
+``ctl.clear[0]`` only. A drain, abrupt shutdown or fatal error of the PF
+raises ``drain[0]`` and ends with ``clear[0]``, which aborts and disables the
+HMB as below, while drains and clears of VFs leave it running. The rest of
+this section speaks of the PF's bits.
+
 During ``ctl.drain`` a request is answered with one segment with ``aborted``
 set. A descriptor read not yet issued is withdrawn, and one already issued is
 waited for in ``ST_WAIT`` and then dropped. ``idle_o`` stays low in
@@ -165,6 +175,9 @@ HMB_CTRL[0] is cleared with accesses in flight, the descriptors are
 rewritten and the enable is set again before ``busy_o`` falls. ``busy_o``
 must stay high until the last answer, a request in the meantime fails as
 disabled, and afterwards eight indices that were cached must all miss and
-translate through the rewritten descriptors. ``dv/unit/dma`` stands in for ``sx_hmb`` with its
+translate through the rewritten descriptors. Every descriptor read must
+carry ``user`` 0 and every segment ``fn`` 0. A drain and a clear of all VFs
+with traffic in flight must abort nothing, and afterwards eight cached
+indices must still hit and the unit must not be busy. ``dv/unit/dma`` stands in for ``sx_hmb`` with its
 own segment model and checks the routing, the turn-taking, the status mapping
 and the absence of slot errors.

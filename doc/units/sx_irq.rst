@@ -4,6 +4,57 @@ sx_irq
 ``sx_irq`` turns posted CQEs into fires for ``sx_regs``, aggregates the CQEs
 of coalesced vectors, and writes the granted MSI-X messages to the host.
 
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``ctl_i`` (``sx_ctl_t``)
+     - in
+     - ``start``, ``drain``, ``flush`` and ``clear`` per function
+   * - ``fw_cfg_i`` (``sx_fw_cfg_t``)
+     - in
+     - ``fn[f]`` coalescing enable, threshold and time, ``fn[f].vec_base``,
+       the tick and the per-vector CD bits
+   * - ``posted_valid_i``, ``posted_i``
+     - in, pulse
+     - CQE taken by the host mux: function, CQ, vector, IEN
+   * - ``vector_fn_i``
+     - in
+     - owner function of each vector
+   * - ``vector_reset_i``
+     - in, pulse per vector
+     - the vector joined a function's range
+   * - ``fire_valid_o``, ``fire_vector_o``
+     - out, pulse
+     - fire to ``sx_regs``
+   * - ``grant_i``, ``queued_open_i``
+     - in
+     - per vector, from ``sx_regs``
+   * - ``msg_*``, ``msg_vector_i``
+     - in, valid/ready
+     - granted message with its function
+   * - ``issued_valid_o``, ``issued_vector_o``
+     - out, pulse
+     - message AW taken, three cycles late
+   * - ``aw_*``, ``w_*``, ``b_valid_i``, ``b_resp_i``
+     - out, in
+     - MSI-X writes, ``user`` the vector's function
+   * - ``ev_valid_o``, ``ev_o``
+     - out
+     - MSI-X write error, with the function of the write
+   * - ``fn_active_o``
+     - out
+     - per function: a CQE being decided, a fire, a held message or a
+       possibly armed vector
+   * - ``idle_o``
+     - out
+     - nothing in flight and no vector armed
+
 Fire
 ----
 
@@ -38,10 +89,11 @@ Vector state
      - one ``sx_ram_1r1w`` word, read only while armed
 
 The armed bits are flops so that a drain clears every vector at once. The
-state RAM holds vectors 1 and up, because vector 0 never aggregates, and has
-no reset. On the client its 64 words of 16 bits fill one register-file macro.
-The boot build makes it 32 deep and 32 bits wide, so that it reaches the macro
-threshold of the RAM wrapper instead of sitting in flops. A CQE's read has the read port in the
+state RAM has no reset. On the boot build it holds vectors 1 and up, because
+vector 0 never aggregates, and is made 32 deep and 32 bits wide, so that it
+reaches the macro threshold of the RAM wrapper instead of sitting in flops. On
+the client the first vector of each function can be any vector, so the RAM
+holds all 72 words of 16 bits in two ``fakeregfile_32x46``. A CQE's read has the read port in the
 cycle it is reported, and the sweep takes the port in every other cycle. The
 words written in the two cycles before a decision are forwarded to it, because
 its read did not see them.
@@ -79,6 +131,40 @@ the sweep (65 cycles on the client, 9 on boot) and one more round for each
 such collision. With 8-bit stamps a vector whose time is missed for 256 ticks
 would wait for the next wrap, which needs a collision on every round for that
 long.
+
+Functions
+---------
+
+A vector takes everything per function from its owner, given by
+``vector_fn_i``: the coalescing enable, threshold and time of
+``fw_cfg.fn[f]``, its drain, clear and flush. The CD bits stay per vector and
+the tick is shared. The decision of a posted CQE uses ``posted_i.fn`` (the
+CQ's function, which owns the vector), and the sweep and the drop masks use
+``vector_fn_i``. The first vector of a function (``fn[f].vec_base``, the
+vector of its admin CQ) never aggregates, as vector 0 does with one function.
+On the boot build a function field is taken as zero, and vector 0 is the
+first vector whatever the resource registers hold.
+
+A drain or clear of f disarms every vector of f a cycle after it is seen,
+and f's posted CQEs, fires and messages are dropped. ``vector_reset_i``
+disarms its vector the same way, which clears its count and timer because
+the state word is only read while the vector is armed. A flush of f sets the
+flush state of f until its clear or start: its new CQEs fire at once, and the
+sweep takes the lowest armed vector among the flushing functions, so their
+armed vectors leave on consecutive free cycles while other functions keep
+aggregating. The MSI-X AW carries ``msg_i.fn`` in ``user``, and each write's
+function waits in an 8-entry ring for its B, so an error event names it.
+
+``fn_active_o[f]`` is high with a CQE of f in the two decision stages, a
+message of f in the hold register, any fire on its way, or the armed flag of
+f. That flag is set with every CQE that arms a vector of f and falls when a
+drain or clear of f has disarmed its vectors, when the flushing functions
+have no armed vector left with f flushing, or when no vector is armed. It is
+a flag and not an OR over every vector's owner, which cost about 2,900 cells.
+It may stay high after timers or grants disarmed f's vectors, which is busy
+but never falsely idle, and a drain or shutdown of f clears it. An
+assertion checks that it covers every armed vector. Issued writes are
+counted by the host mux, not here.
 
 Shutdown and drain
 ------------------
@@ -143,7 +229,8 @@ Verification
 ------------
 
 ``dv/unit/irq`` runs ``sx_irq`` with ``sx_regs_msix`` against rules written
-from the interface specification: threshold only, time only at several tick
+from the interface specification, and checks the ``user`` of every message
+against the owner of its vector: threshold only, time only at several tick
 values, both, vector 0 and CD bits, coalescing turned off, the shutdown flush,
 a drain, merging behind a stalled mux, a message taken by the mux from 3
 cycles before to 3 cycles after a CQE of its vector (threshold 0, and
@@ -151,3 +238,21 @@ coalescing off), a masked fill then unmask with coalescing on and off, and
 random traffic. Every message must follow a CQE of its vector or an unmask
 since its previous message, and after a final flush every CQE must be covered
 by a message or a PBA bit.
+
+A vector reset after three CQEs below a threshold of 3 must restart the count
+(three more CQEs send nothing, the fourth sends one), and one after the first
+CQE with a time of 2 ticks must cancel the timer. On the client build the
+vectors are then split into one range per function for three more cases:
+
+- Functions 1, 2 and 3 with thresholds 1 and 4 and coalescing off send every
+  second, every fifth and every CQE, the first vector of function 2 sends
+  each CQE, and a time set on function 1 only sends its vector while function
+  2 waits for its count.
+- A flush of function 1 sends its armed vectors on consecutive cycles, leaves
+  those of function 2 armed and active, and after it function 1 fires each
+  CQE while function 2 still aggregates.
+- A drain of function 1 with one of its messages held by a stalled mux and one
+  more waiting in ``sx_regs``: the offered one leaves, the waiting one is
+  dropped, no fire of function 1 is raised, its armed vector is cleared,
+  function 2 reaches its threshold meanwhile, and function 1's counts restart
+  after the clear.

@@ -64,6 +64,47 @@ rate targets need. What the count sets is how many requests can wait for list
 lines or SGL segments at once, which only commands with PRP lists or many SGL
 descriptors notice. The table below gives the unit figures of each build.
 
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``ctl_i`` (``sx_ctl_t``)
+     - in
+     - ``drain`` per function, ``clear`` of any function drops the kept
+       positions
+   * - ``fw_cfg_i`` (``sx_fw_cfg_t``)
+     - in
+     - namespace LBA sizes, CFG_SGL status codes
+   * - ``sq_del_i`` (``sx_sq_del_t``)
+     - in
+     - SQ being deleted
+   * - ``seg_req_*`` (``sx_seg_req_t``)
+     - in, valid/ready
+     - byte range of a slot's data, with ``xid``
+   * - ``slot_free_valid_i``, ``slot_free_i``
+     - in, pulse
+     - slot returned by ``sx_cpl``
+   * - ``seg_*`` (``sx_seg_t``)
+     - out, valid/ready
+     - host segments, ``fn`` the command's function
+   * - ``tbl_req_*``, ``tbl_rsp_*`` (``sx_cmd_entry_t``)
+     - out, in
+     - command table read by slot, answer in request order with no ready
+   * - ``ar_*``, ``r_valid_i``, ``r_i``
+     - out, in
+     - list reads, ``user`` the function of the command the read serves
+   * - ``del_busy_o``
+     - out
+     - a list read of the SQ in ``sq_del_i`` is out
+   * - ``idle_o``
+     - out
+     - no request, operation, segment or list read in the unit
+
 Pipeline
 --------
 
@@ -257,16 +298,42 @@ checked in this order, and the first fault gives the status:
 A faulty descriptor never becomes current, so a later request of the command
 meets the same fault. Nothing past a faulty pointer is read.
 
+Functions
+---------
+
+The function of a command comes with its table word (``tbl_rsp_i.fn``) and is
+kept per context from T3. Every segment carries it in ``seg_o.fn``, and a list
+read carries in ``ar_o.user`` the function of the command that queued it. A
+context keeps that function with its read, because a new command in the
+context only marks a read in flight to be discarded and the read still goes
+out under the function that asked for it. The walk position is reused only
+for a command of the same function. On the boot build the field is a
+constant zero.
+
 Aborted requests
 ----------------
 
 A request for a slot whose table SQID equals an active ``sq_del_i.sqid`` at T3
 is answered with one segment with ``aborted`` and ``last`` set. While
-``ctl_i.drain`` is high every walk operation does the same, also for a
-request that has already sent segments, and no list read is offered. List
-reads still in the read FIFO are dropped, and their contexts stop waiting for
-them. Reads already taken by the host master complete and are written to the
-buffer as usual. ``ctl_i.clear`` drops every kept position.
+``ctl_i.drain`` is high for the function of a context's command, every walk
+operation of that context does the same, also for a request that has already
+sent segments, and the context queues no list read. Contexts of other
+functions go on walking.
+
+A list read waiting in the read queue whose function drains is dropped when it
+reaches the head of the queue, one a cycle, without being offered, and its
+context stops waiting for it then. It is never offered once its function's
+drain has been seen, even in the first cycle of the drain, and a flag per
+context keeps it from being offered if the drain ends before the read reaches
+the head. Until the drop the context keeps the read busy, so it cannot queue a
+second one. Reads of other functions ahead of it or behind it go out as
+usual. Reads already taken by the host master complete and are written to the
+buffer as usual. A ``ctl_i.clear`` of any function drops every kept position,
+which costs at most a list re-read for the other functions.
+
+With one function this is the drain of release 1.0, except that queued list
+reads leave the queue one a cycle instead of all in the first drain cycle, so
+``idle_o`` can rise up to two cycles later.
 
 A list read can still be out when the last segment of its request has
 left, for example a prefetch of the next line. Each context keeps the SQID
@@ -294,3 +361,18 @@ Hazards and gaps
   SGL command is in flight applies to descriptors checked later.
 - ``dv/unit/prp`` reuses a list page or an SGL segment page only after many
   others, so a page rewritten right after its command ends is not tested.
+- No test reaches a list read at the head of the read queue in the first
+  cycle of its function's drain. A copy of the unit that checks only the
+  registered drop flag there (a deliberate test bug) passed ``dv/unit/prp``,
+  so that cycle is covered only by the assertion ``a_no_read_in_drain``.
+
+Verification
+------------
+
+``dv/unit/prp`` gives every command a random function on the client build and
+checks ``seg_o.fn`` on every segment and ``ar_o.user`` on every list read
+against the function of the command that owns the list page. Its random
+drains take one function at a time, so requests of the draining function are
+answered aborted while the other functions' requests walk and move on, and a
+list read offered under a draining function fails the test. The run requires
+segments of other functions during a drain.

@@ -7,10 +7,11 @@ module cpl_once_check
     input logic clk,
     input logic rst_n,
 
-    input sx_ctl_t  ctl_i,
-    input sx_qcfg_t admin_cq_cfg_i,
-    input logic     cq_cfg_valid_i,
-    input sx_qcfg_t cq_cfg_i,
+    input sx_ctl_t    ctl_i,
+    input sx_fw_cfg_t fw_cfg_i,
+    input sx_qcfg_t   admin_cq_cfg_i,
+    input logic       cq_cfg_valid_i,
+    input sx_qcfg_t   cq_cfg_i,
 
     input logic          slot_info_valid_i,
     input sx_slot_info_t slot_info_i,
@@ -41,9 +42,10 @@ module cpl_once_check
 );
 
   localparam int unsigned SLOTS = CFG.slots;
-  localparam int unsigned QUEUES = CFG.io_queues + 1;
+  localparam int unsigned F = CFG.functions;
+  localparam int unsigned QUEUES = CFG.io_queues + F;  // every CQ, admin CQs first
   localparam int unsigned SLOT_W = SX_SLOT_W;
-  localparam int unsigned QID_W = SX_QID_W;
+  localparam int unsigned QID_W = $clog2(QUEUES);
   localparam int unsigned IDX_W = SX_QIDX_W;
   localparam int unsigned STRB_W = SX_STRB_W;
   localparam int unsigned B_COUNT_W = 8;
@@ -51,6 +53,30 @@ module cpl_once_check
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [QID_W-1:0] qid_t;
   typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [SX_FN_W-1:0] fn_t;
+
+  // With one function a stray function bit is taken as function 0, as the
+  // unit does
+  function automatic fn_t fn_of(input fn_t fn);
+    return (F == 1) ? '0 : fn;
+  endfunction
+
+  // A CQ is named by its function and global number: the admin CQ of each
+  // function first, then I/O CQ q at q + F - 1
+  function automatic qid_t cq_key(input fn_t fn, input logic [SX_QID_W-1:0] qid);
+    if (qid == '0) return (F == 1) ? '0 : qid_t'(fn);
+    return qid_t'(qid) + qid_t'(F - 1);
+  endfunction
+
+  // The CQE carries the SQID local to the function of the command
+  function automatic logic [SX_QID_W-1:0] local_sqid(input logic [SX_QID_W-1:0] sqid,
+                                                      input fn_t fn);
+    if (F == 1 || sqid == '0) return sqid;
+    return sqid - fw_cfg_i.fn[fn].sq_base + 1'b1;
+  endfunction
+
+  logic clear_all;
+  assign clear_all = (ctl_i.clear == '1);
 
   // Status after a sticky transfer fault, taken from the NVMe generic codes
   function automatic sx_status_t fault_status(sx_slot_err_e kind, logic [7:0] sc,
@@ -109,7 +135,8 @@ module cpl_once_check
   logic         [SLOTS-1:0] pending_q;
   logic         [SLOTS-1:0] older_q         [SLOTS];
   logic         [     15:0] cid_q           [SLOTS];
-  qid_t                     sqid_q          [SLOTS];
+  logic         [SX_QID_W-1:0] sqid_q       [SLOTS];
+  fn_t                      fn_q            [SLOTS];
   qid_t                     cq_q            [SLOTS];
   sx_status_t               status_q        [SLOTS];
   logic         [     31:0] dw0_q           [SLOTS];
@@ -135,6 +162,7 @@ module cpl_once_check
         older_q[s]    <= '0;
         cid_q[s]      <= '0;
         sqid_q[s]     <= '0;
+        fn_q[s]       <= '0;
         cq_q[s]       <= '0;
         status_q[s]   <= '0;
         dw0_q[s]      <= '0;
@@ -159,12 +187,13 @@ module cpl_once_check
       if (slot_info_valid_i) begin
         parsed_q[slot_t'(slot_info_i.slot)]   <= 1'b1;
         cid_q[slot_t'(slot_info_i.slot)]      <= slot_info_i.cid;
-        sqid_q[slot_t'(slot_info_i.slot)]     <= qid_t'(slot_info_i.sqid);
-        cq_q[slot_t'(slot_info_i.slot)]       <= qid_t'(slot_info_i.cqid);
+        sqid_q[slot_t'(slot_info_i.slot)]     <= slot_info_i.sqid;
+        fn_q[slot_t'(slot_info_i.slot)]       <= fn_of(slot_info_i.fn);
+        cq_q[slot_t'(slot_info_i.slot)]       <= cq_key(slot_info_i.fn, slot_info_i.cqid);
         err_kind_q[slot_t'(slot_info_i.slot)] <= SX_SERR_NONE;
       end
 
-      if (append_now && !ctl_i.clear) begin
+      if (append_now && !clear_all) begin
         parsed_q[append_slot]  <= 1'b0;
         pending_q[append_slot] <= 1'b1;
         older_q[append_slot]   <= same_cq_pending;
@@ -182,22 +211,20 @@ module cpl_once_check
   idx_t cq_size_q[QUEUES];
   idx_t cq_tail_q[QUEUES];
   logic [QUEUES-1:0] cq_phase_q;
-  logic cfg_hit;
-  qid_t cfg_qid;
-  sx_qcfg_t cfg_new;
+  fn_t cq_fn_q[QUEUES];
+  logic [QUEUES-1:0] cfg_touch;
+  logic [QUEUES-1:0] cq_clear;
+  logic io_hit;
+  qid_t io_cq;
 
+  // An admin CQ is loaded by its function's start, an I/O CQ by a set-up
   always_comb begin
-    cfg_hit = 1'b0;
-    cfg_new = cq_cfg_i;
-    if (ctl_i.start) begin
-      cfg_hit = 1'b1;
-      cfg_new = admin_cq_cfg_i;
-      cfg_new.qid = '0;
-      cfg_new.create = 1'b1;
-    end else if (cq_cfg_valid_i && 32'(cq_cfg_i.qid) < QUEUES) begin
-      cfg_hit = 1'b1;
+    io_hit = cq_cfg_valid_i && cq_cfg_i.qid != '0 && 32'(cq_cfg_i.qid) <= CFG.io_queues;
+    io_cq = cq_key(cq_cfg_i.fn, cq_cfg_i.qid);
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      cfg_touch[q] = (q < int'(F) && ctl_i.start[q]) || (io_hit && io_cq == qid_t'(q));
+      cq_clear[q] = ctl_i.clear[(q < int'(F)) ? fn_t'(q) : fn_of(cq_fn_q[q])];
     end
-    cfg_qid = qid_t'(cfg_new.qid);
   end
 
   // CQE WRITES
@@ -249,9 +276,10 @@ module cpl_once_check
         cq_base_q[q] <= '0;
         cq_size_q[q] <= '0;
         cq_tail_q[q] <= '0;
+        cq_fn_q[q] <= '0;
       end
     end else begin
-      drain_seen_q <= drain_seen_q || ctl_i.drain;
+      drain_seen_q <= drain_seen_q || (ctl_i.drain != '0);
       b_owed_q <= b_owed_q + B_COUNT_W'(write_done) - B_COUNT_W'(b_valid_i);
 
       if (aw_take) begin
@@ -275,13 +303,21 @@ module cpl_once_check
       end
 
       for (int q = 0; q < int'(QUEUES); q++) begin
-        if (ctl_i.clear) begin
+        if (cq_clear[q]) begin
           cq_exists_q[q] <= 1'b0;
-        end else if (cfg_hit && cfg_qid == qid_t'(q)) begin
-          cq_exists_q[q] <= cfg_new.create;
-          if (cfg_new.create) begin
-            cq_base_q[q]  <= cfg_new.base;
-            cq_size_q[q]  <= cfg_new.size;
+        end else if (q < int'(F) && ctl_i.start[q]) begin
+          cq_exists_q[q] <= 1'b1;
+          cq_fn_q[q]     <= fn_t'(q);
+          cq_base_q[q]   <= admin_cq_cfg_i.base;
+          cq_size_q[q]   <= admin_cq_cfg_i.size;
+          cq_tail_q[q]   <= '0;
+          cq_phase_q[q]  <= 1'b1;
+        end else if (io_hit && io_cq == qid_t'(q)) begin
+          cq_exists_q[q] <= cq_cfg_i.create;
+          if (cq_cfg_i.create) begin
+            cq_fn_q[q]    <= fn_of(cq_cfg_i.fn);
+            cq_base_q[q]  <= cq_cfg_i.base;
+            cq_size_q[q]  <= cq_cfg_i.size;
             cq_tail_q[q]  <= '0;
             cq_phase_q[q] <= 1'b1;
           end
@@ -311,7 +347,7 @@ module cpl_once_check
   always_comb begin
     expected_cqe = '0;
     expected_cqe[31:0] = dw0_q[free_slot];
-    expected_cqe[95:80] = 16'(sqid_q[free_slot]);
+    expected_cqe[95:80] = 16'(local_sqid(sqid_q[free_slot], fn_q[free_slot]));
     expected_cqe[111:96] = cid_q[free_slot];
     expected_cqe[112] = cq_phase_q[free_cq];
     expected_cqe[127:113] = expected_status;
@@ -329,6 +365,7 @@ module cpl_once_check
   logic err_ok;
   logic b_ok;
   logic clear_ok;
+  logic [SLOTS-1:0] on_cleared;
 
   always_comb begin
     cq_in_use = '0;
@@ -343,10 +380,12 @@ module cpl_once_check
     return !valid || (parsed_q[slot] && !pending_q[slot]);
   endfunction
 
-  assign cfg_safe = !cfg_hit || !cq_in_use[cfg_qid];
+  assign cfg_safe = (cfg_touch & cq_in_use) == '0;
   assign info_ok = !slot_info_valid_i || (!pending_q[slot_t'(slot_info_i.slot)] &&
-      32'(slot_info_i.cqid) < QUEUES && cq_exists_q[qid_t'(slot_info_i.cqid)] &&
-      !(cfg_hit && cfg_qid == qid_t'(slot_info_i.cqid)) &&
+      32'(slot_info_i.cqid) <= CFG.io_queues &&
+      cq_exists_q[cq_key(slot_info_i.fn, slot_info_i.cqid)] &&
+      cq_fn_q[cq_key(slot_info_i.fn, slot_info_i.cqid)] == fn_of(slot_info_i.fn) &&
+      !cfg_touch[cq_key(slot_info_i.fn, slot_info_i.cqid)] &&
       !(append_now && append_slot == slot_t'(slot_info_i.slot)) &&
       !(slot_err_valid_i && slot_err_i.slot == slot_info_i.slot));
   assign sources_ok = source_slot_ok(
@@ -362,7 +401,15 @@ module cpl_once_check
   assign err_ok = !slot_err_valid_i ||
       (parsed_q[slot_t'(slot_err_i.slot)] && !pending_q[slot_t'(slot_err_i.slot)]);
   assign b_ok = !b_valid_i || b_owed_q != '0;
-  assign clear_ok = !ctl_i.clear || (pending_q == '0 && parsed_q == '0 && !slot_info_valid_i);
+  // A clear finds no slot of its function in the unit
+  always_comb begin
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      on_cleared[s] = (parsed_q[s] || pending_q[s]) && ctl_i.clear[fn_of(fn_q[s])];
+    end
+  end
+
+  assign clear_ok = (ctl_i.clear == '0) || (on_cleared == '0 &&
+      !(slot_info_valid_i && ctl_i.clear[fn_of(slot_info_i.fn)]));
 
   // INVARIANTS
   // The induction proof needs the unit's pipeline, lists and turn queue tied
@@ -533,7 +580,7 @@ module cpl_once_check
         data_ok = 1'b0;
       end
       if ((parsed_q[t] || pending_q[t]) &&
-          (sx_cpl.u_parsed.g_flops.mem[t] >> $bits(qid_t)) != {cid_q[t], sqid_q[t]}) begin
+          (sx_cpl.u_parsed.g_flops.mem[t] >> $bits(qid_t)) != {cid_q[t], SX_QID_W'(sqid_q[t])}) begin
         data_ok = 1'b0;
       end
       if (pending_q[t] && (sx_cpl.u_result.g_flops.mem[t] >> ($bits(sx_slot_err_e) + 8)) !=
@@ -550,14 +597,19 @@ module cpl_once_check
       end
     end
 
-    for (int q = 1; q < int'(QUEUES); q++) begin
-      if (cq_exists_q[q] && sx_cpl.u_cq.u_fields.g_flops.mem[q-1][SX_HADDR_W-12+SX_VEC_W:SX_VEC_W+1] !=
+    for (int q = F; q < int'(QUEUES); q++) begin
+      if (cq_exists_q[q] &&
+          sx_cpl.u_cq.u_fields.g_flops.mem[q-F][SX_HADDR_W-12+SX_VEC_W:SX_VEC_W+1] !=
           cq_base_q[q]) begin
         data_ok = 1'b0;
       end
     end
-    if (cq_exists_q[0] && sx_cpl.u_cq.admin_fields_q.base != cq_base_q[0]) begin
-      data_ok = 1'b0;
+    for (int q = 0; q < int'(F); q++) begin
+      if (cq_exists_q[q] &&
+          sx_cpl.u_cq.u_admin_fields.g_flops.mem[q][SX_HADDR_W-12+SX_VEC_W:SX_VEC_W+1] !=
+          cq_base_q[q]) begin
+        data_ok = 1'b0;
+      end
     end
     for (int q = 0; q < int'(QUEUES); q++) begin
       if (sx_cpl.u_cq.valid_q[q] != cq_exists_q[q] ||
@@ -568,12 +620,14 @@ module cpl_once_check
 
     if (u_out.reading_q || u_out.loaded_q) begin
       if ((u_out.reading_q && sx_cpl.info_rdata != {cid_q[head_slot], sqid_q[head_slot]}) ||
-          (u_out.loaded_q && sx_cpl.turn_info_q != {cid_q[head_slot], sqid_q[head_slot]}) ||
+          (u_out.loaded_q && sx_cpl.turn_info_q !=
+           {cid_q[head_slot], local_sqid(sqid_q[head_slot], fn_q[head_slot])}) ||
           sx_cpl.done_rdata != {status_q[head_slot], dw0_q[head_slot]} || sx_cpl.fault_forward_q ||
           (sx_cpl.fault_q[head_slot] &&
            sx_cpl.fault_rdata != {err_kind_q[head_slot], err_sc_q[head_slot]}) ||
-          sx_cpl.u_cq.field_admin_q != (head_cq == '0) ||
-          (head_cq != '0 && sx_cpl.u_cq.fields_rdata.base != cq_base_q[head_cq])) begin
+          sx_cpl.u_cq.field_admin_q != (32'(head_cq) < F) ||
+          (32'(head_cq) >= F && sx_cpl.u_cq.fields_rdata.base != cq_base_q[head_cq]) ||
+          (32'(head_cq) < F && sx_cpl.u_cq.admin_rdata.base != cq_base_q[head_cq])) begin
         data_ok = 1'b0;
       end
     end
@@ -694,7 +748,7 @@ module cpl_once_check
 `else
   // Simulation runs the environment rules as checks on the testbench.
   e_cfg_safe :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_hit |-> !cq_in_use[cfg_qid]);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_safe);
 
   e_info_ok :
   assert property (@(posedge clk) disable iff (!rst_n) slot_info_valid_i |-> info_ok);
@@ -710,8 +764,7 @@ module cpl_once_check
   assert property (@(posedge clk) disable iff (!rst_n) b_valid_i |-> b_owed_q != '0);
 
   e_clear_ok :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_i.clear |-> pending_q == '0 && parsed_q == '0 && !slot_info_valid_i);
+  assert property (@(posedge clk) disable iff (!rst_n) clear_ok);
 
   a_free_was_appended :
   assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid_o |-> pending_q[free_slot]);
@@ -771,6 +824,7 @@ bind sx_cpl cpl_once_check #(
     .clk               (clk),
     .rst_n             (rst_n),
     .ctl_i             (ctl_i),
+    .fw_cfg_i          (fw_cfg_i),
     .admin_cq_cfg_i    (admin_cq_cfg_i),
     .cq_cfg_valid_i    (cq_cfg_valid_i),
     .cq_cfg_i          (cq_cfg_i),

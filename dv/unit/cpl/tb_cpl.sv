@@ -4,6 +4,9 @@ module tb_cpl;
 
   localparam sx_cfg_t CFG = SX_CFG;
   localparam int QUEUES = CFG.io_queues + 1;
+  localparam int F = CFG.functions;
+  localparam int CQS = QUEUES + F - 1;  // every CQ: the admin CQ of each function, then I/O CQs
+  localparam int FN_QUEUES = (F > 1) ? CFG.io_queues / F : CFG.io_queues;  // I/O queues per function
   localparam int SLOTS = CFG.slots;
   localparam int STRB = CFG.axi_data_width / 8;
   localparam int ENTRIES = CFG.queue_entries;
@@ -28,9 +31,9 @@ module tb_cpl;
     SLOT_POSTED
   } slot_state_e;
 
-  typedef struct packed {
-    logic [SX_QID_W-1:0]  cq;
-    logic [SX_QIDX_W-1:0] entry;
+  typedef struct {
+    int cq;
+    int entry;
   } b_owed_t;
 
   logic clk = 1'b0;
@@ -40,6 +43,7 @@ module tb_cpl;
 
   // DUT PORTS
   sx_ctl_t                        ctl;
+  sx_fw_cfg_t                     fw_cfg;
   sx_qcfg_t                       admin_cq_cfg;
   logic                           cq_cfg_valid;
   sx_qcfg_t                       cq_cfg;
@@ -59,6 +63,7 @@ module tb_cpl;
   logic                           slot_err_valid;
   sx_slot_err_t                   slot_err;
   logic           [ SX_QID_W-1:0] head_lookup_sqid;
+  logic           [  SX_FN_W-1:0] head_lookup_fn;
   logic           [SX_QIDX_W-1:0] head_lookup_head;
   logic                           aw_valid;
   logic                           aw_ready;
@@ -72,6 +77,7 @@ module tb_cpl;
   sx_credit_t                     credit;
   logic                           slot_free_valid;
   logic           [SX_SLOT_W-1:0] slot_free;
+  logic           [  SX_FN_W-1:0] slot_free_fn;
   logic                           posted_valid;
   sx_cqe_posted_t                 posted;
   logic                           ev_valid;
@@ -88,6 +94,7 @@ module tb_cpl;
       .clk               (clk),
       .rst_n             (rst_n),
       .ctl_i             (ctl),
+      .fw_cfg_i          (fw_cfg),
       .admin_cq_cfg_i    (admin_cq_cfg),
       .cq_cfg_valid_i    (cq_cfg_valid),
       .cq_cfg_i          (cq_cfg),
@@ -107,6 +114,7 @@ module tb_cpl;
       .slot_err_valid_i  (slot_err_valid),
       .slot_err_i        (slot_err),
       .head_lookup_sqid_o(head_lookup_sqid),
+      .head_lookup_fn_o  (head_lookup_fn),
       .head_lookup_head_i(head_lookup_head),
       .aw_valid_o        (aw_valid),
       .aw_ready_i        (aw_ready),
@@ -120,6 +128,7 @@ module tb_cpl;
       .credit_o          (credit),
       .slot_free_valid_o (slot_free_valid),
       .slot_free_o       (slot_free),
+      .slot_free_fn_o    (slot_free_fn),
       .posted_valid_o    (posted_valid),
       .posted_o          (posted),
       .ftl_abort_valid_o (ftl_abort_valid),
@@ -130,15 +139,38 @@ module tb_cpl;
       .idle_o            (idle)
   );
 
+  // FUNCTIONS
+  // Each function owns FN_QUEUES I/O queues from fn_first(f) on. A queue is
+  // named by its function and global number, and the model keeps every CQ
+  // under a key of its own: the function for an admin CQ, q + F - 1 for I/O
+  // CQ q.
+  function automatic int fn_first(int f);
+    return 1 + f * FN_QUEUES;
+  endfunction
+
+  function automatic int owner_of(int q);
+    return (q - 1) / FN_QUEUES;
+  endfunction
+
+  function automatic int key_of(int f, int qid);
+    return (qid == 0) ? f : qid + F - 1;
+  endfunction
+
+  // Number the host uses inside its function: 0 for the admin queue
+  function automatic int local_of(int qid, int f);
+    if (qid == 0) return 0;
+    return (qid - int'(fw_cfg.fn[f].sq_base) + 1) & ((1 << SX_QID_W) - 1);
+  endfunction
+
   // SQ HEADS SEEN BY THE CQE
   // Each SQ reports a fixed head, changed between phases while the unit is idle.
   int head_salt = 0;
 
-  function automatic int sq_head_of(int sqid);
-    return (sqid * 97 + head_salt) % ENTRIES;
+  function automatic int sq_head_of(int sqid, int f);
+    return (sqid * 97 + f * 31 + head_salt) % ENTRIES;
   endfunction
 
-  assign head_lookup_head = SX_QIDX_W'(sq_head_of(int'(head_lookup_sqid)));
+  assign head_lookup_head = SX_QIDX_W'(sq_head_of(int'(head_lookup_sqid), int'(head_lookup_fn)));
 
   // EXPECTED STATUS
   // A recorded transfer error replaces the status given with the completion.
@@ -164,22 +196,25 @@ module tb_cpl;
   endfunction
 
   // MODEL STATE
-  // CQ side
-  bit cq_exists[QUEUES];
-  logic [63:0] cq_base[QUEUES];
-  int cq_size[QUEUES];  // entries minus one
-  int cq_vector[QUEUES];
-  bit cq_ien[QUEUES];
-  int cq_tail[QUEUES];  // posted entries
-  bit cq_phase[QUEUES];
-  int cq_head[QUEUES];  // released by the host
-  int cq_credit[QUEUES];
-  int cq_expect[QUEUES][$];  // slots in append order
+  // CQ side, by key
+  bit cq_exists[CQS];
+  int cq_fn[CQS];
+  int cq_qid[CQS];
+  logic [63:0] cq_base[CQS];
+  int cq_size[CQS];  // entries minus one
+  int cq_vector[CQS];
+  bit cq_ien[CQS];
+  int cq_tail[CQS];  // posted entries
+  bit cq_phase[CQS];
+  int cq_head[CQS];  // released by the host
+  int cq_credit[CQS];
+  int cq_expect[CQS][$];  // slots in append order
 
   // slot side
   slot_state_e slot_state[SLOTS];
   int slot_cq[SLOTS];
-  int slot_sqid[SLOTS];
+  int slot_sqid[SLOTS];  // global
+  int slot_fn[SLOTS];
   logic [15:0] slot_cid[SLOTS];
   sx_slot_err_e slot_kind[SLOTS];
   logic [7:0] slot_sc[SLOTS];
@@ -234,6 +269,15 @@ module tb_cpl;
   int abort_rate = 0;  // percent of FTL offers that are abort answers
   int abort_count = 0;
   bit hold_mode = 0;  // run low without a drain
+  int fn_drain = -1;  // function draining alone
+  int fn_hold = -1;  // function with posting stopped, no drain
+  int fn_no_issue = -1;  // function that gets no new commands
+  int fn_held_others = 0;
+  int fn_started_cq = -1;  // its CQE offered before the drain, which still goes out
+  int fn_drops = 0;
+  int fn_other_cqes = 0;
+  int admin_fns_seen[F];
+  int vf_io_cqes = 0;
 
   // latency probe
   int probe_slot = -1;
@@ -258,6 +302,8 @@ module tb_cpl;
 
   function automatic void create_cq(int q, int size, int vector, bit ien);
     cq_exists[q] = 1;
+    cq_fn[q] = (q < F) ? q : owner_of(q - F + 1);
+    cq_qid[q] = (q < F) ? 0 : q - F + 1;
     cq_base[q] = CQ_REGION + 64'(q) * 64'h10_0000;
     cq_size[q] = size;
     cq_vector[q] = vector;
@@ -271,13 +317,27 @@ module tb_cpl;
   function automatic sx_qcfg_t qcfg(int q);
     sx_qcfg_t config_word;
     config_word = '0;
-    config_word.qid = SX_QID_W'(q);
+    config_word.fn = SX_FN_W'(cq_fn[q]);
+    config_word.qid = SX_QID_W'(cq_qid[q]);
     config_word.create = 1'b1;
     config_word.base = cq_base[q][SX_HADDR_W-1:12];
     config_word.size = SX_QIDX_W'(cq_size[q]);
     config_word.vector = SX_VEC_W'(cq_vector[q]);
     config_word.ien = cq_ien[q];
     return config_word;
+  endfunction
+
+  // CQ whose ring holds an address, -1 for none
+  function automatic int cq_at(logic [63:0] addr);
+    logic [63:0] line;
+    line = addr & ~64'(STRB - 1);
+    for (int q = 0; q < CQS; q++) begin
+      if (cq_exists[q] && line >= (cq_base[q] & ~64'(STRB - 1)) &&
+          line < cq_base[q] + 64'((longint'(cq_size[q]) + 1) * 16)) begin
+        return q;
+      end
+    end
+    return 0;
   endfunction
 
   // CQE CHECK
@@ -303,6 +363,10 @@ module tb_cpl;
            ));
     end
     if (address_beat.addr % 64'(STRB) != 0) fail("CQE AW address not aligned to the bus width");
+    if (address_beat.user != SX_FN_W'(cq_fn[cq_at(address_beat.addr)])) begin
+      fail($sformatf("CQE AW user %0d, CQ of function %0d", address_beat.user,
+                     cq_fn[cq_at(address_beat.addr)]));
+    end
     if (!data_beat.last) fail("CQE W beat without last");
 
     offset = -1;
@@ -318,13 +382,23 @@ module tb_cpl;
     cqe  = data_beat.data[offset*8+:128];
 
     cq   = -1;
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int q = 0; q < CQS; q++) begin
       if (cq_exists[q] && addr >= cq_base[q] && addr < cq_base[q] + 64'((longint'(cq_size[q]) + 1) * 16)) begin
         cq = q;
       end
     end
     if (cq < 0) fail($sformatf("CQE at %h outside every CQ", addr));
     if (cq_expect[cq].size() == 0) fail($sformatf("CQE on CQ %0d with nothing completed", cq));
+    if (cq_fn[cq] == fn_hold) fail($sformatf("CQE on CQ %0d of a function with posting stopped", cq));
+    if (fn_hold >= 0) fn_held_others++;
+    if (fn_drain >= 0 && cq_fn[cq] == fn_drain) begin
+      if (fn_started_cq != cq) fail($sformatf("CQE on CQ %0d of a draining function", cq));
+      fn_started_cq = -1;
+    end else if (fn_drain >= 0) begin
+      fn_other_cqes++;
+    end
+    if (cq < F) admin_fns_seen[cq]++;
+    if (cq >= F && cq_fn[cq] != 0) vf_io_cqes++;
     if (addr != cq_base[cq] + 64'(cq_tail[cq] * 16)) begin
       fail($sformatf(
            "CQE on CQ %0d at entry %0d, expected %0d",
@@ -341,11 +415,15 @@ module tb_cpl;
     status = expected_status(slot_kind[slot], slot_sc[slot], slot_status[slot]);
     if (cqe[31:0] != slot_dw0[slot]) fail($sformatf("slot %0d DW0 %h", slot, cqe[31:0]));
     if (cqe[63:32] != 32'h0) fail($sformatf("slot %0d DW1 %h", slot, cqe[63:32]));
-    if (cqe[79:64] != 16'(sq_head_of(slot_sqid[slot]))) begin
-      fail($sformatf(
-           "slot %0d SQ head %0d, expected %0d", slot, cqe[79:64], sq_head_of(slot_sqid[slot])));
+    if (cqe[79:64] != 16'(sq_head_of(slot_sqid[slot], slot_fn[slot]))) begin
+      fail($sformatf("slot %0d SQ head %0d, expected %0d", slot, cqe[79:64],
+                     sq_head_of(slot_sqid[slot], slot_fn[slot])));
     end
-    if (cqe[95:80] != 16'(slot_sqid[slot])) fail($sformatf("slot %0d SQID %0d", slot, cqe[95:80]));
+    if (cqe[95:80] != 16'(local_of(slot_sqid[slot], slot_fn[slot]))) begin
+      fail($sformatf("slot %0d SQID %0d, expected %0d (global %0d of function %0d)", slot,
+                     cqe[95:80], local_of(slot_sqid[slot], slot_fn[slot]), slot_sqid[slot],
+                     slot_fn[slot]));
+    end
     if (cqe[111:96] != slot_cid[slot]) begin
       fail($sformatf("slot %0d CID %h, expected %h", slot, cqe[111:96], slot_cid[slot]));
     end
@@ -355,11 +433,11 @@ module tb_cpl;
       fail($sformatf("slot %0d status %h, expected %h", slot, cqe[127:113], status));
     end
 
-    b_owed.push_back('{cq: SX_QID_W'(cq), entry: SX_QIDX_W'(cq_tail[cq])});
+    b_owed.push_back('{cq: cq, entry: cq_tail[cq]});
     b_due.push_back(cycle + longint'($urandom_range(1, 40)));
     expect_free.push_back(slot);
-    expect_posted.push_back('{cqid: SX_QID_W'(cq), vector: SX_VEC_W'(cq_vector[cq]),
-                            ien: cq_ien[cq]});
+    expect_posted.push_back('{fn: SX_FN_W'(cq_fn[cq]), cqid: SX_QID_W'(cq_qid[cq]),
+                            vector: SX_VEC_W'(cq_vector[cq]), ien: cq_ien[cq]});
     slot_state[slot] = SLOT_POSTED;
     cqe_count++;
 
@@ -374,13 +452,23 @@ module tb_cpl;
 
   // DOORBELL CHECK
   // The head is judged against the entries posted before the doorbell cycle.
+  function automatic sx_event_t doorbell_event(sx_doorbell_t db, bit detail);
+    return '{
+        fn: db.fn,
+        code: SX_EV_CQ_DOORBELL,
+        detail: detail,
+        qid: SX_QID_W'(local_of(int'(db.qid), int'(db.fn))),
+        info: db.value
+    };
+  endfunction
+
   function automatic void check_doorbell(sx_doorbell_t db);
     int q;
     int entries;
     int released;
-    q = int'(db.qid);
-    if (q >= QUEUES || !cq_exists[q]) begin
-      expect_event.push_back('{code: SX_EV_CQ_DOORBELL, detail: 1'b0, qid: db.qid, info: db.value});
+    q = (int'(db.qid) < QUEUES) ? key_of(int'(db.fn), int'(db.qid)) : CQS;
+    if (q >= CQS || !cq_exists[q]) begin
+      expect_event.push_back(doorbell_event(db, 1'b0));
       bad_doorbells++;
       return;
     end
@@ -389,7 +477,7 @@ module tb_cpl;
     if (int'(db.value) >= entries || released > ring_distance(
             cq_head[q], cq_tail[q], entries
         )) begin
-      expect_event.push_back('{code: SX_EV_CQ_DOORBELL, detail: 1'b1, qid: db.qid, info: db.value});
+      expect_event.push_back(doorbell_event(db, 1'b1));
       bad_doorbells++;
       return;
     end
@@ -397,7 +485,7 @@ module tb_cpl;
     cq_head[q] = int'(db.value);
     cq_credit[q] += released;
     if (released != 0) begin
-      expect_credit.push_back('{cqid: db.qid, count: (SX_QIDX_W + 1)'(released)});
+      expect_credit.push_back('{fn: db.fn, cqid: db.qid, count: (SX_QIDX_W + 1)'(released)});
     end
   endfunction
 
@@ -407,13 +495,21 @@ module tb_cpl;
     int entries;
     int posted_count;
     int choice;
-    q = $urandom_range(0, QUEUES - 1);
-    for (int tries = 0; tries < 8 && !cq_exists[q]; tries++) q = $urandom_range(0, QUEUES - 1);
-    db.qid   = SX_QID_W'(q);
+    q = $urandom_range(0, CQS - 1);
+    for (int tries = 0; tries < 8 && (!cq_exists[q] || cq_fn[q] == fn_drain); tries++) begin
+      q = $urandom_range(0, CQS - 1);
+    end
+    db.fn    = SX_FN_W'(cq_fn[q]);
+    db.qid   = SX_QID_W'(cq_qid[q]);
     db.value = 16'($urandom_range(0, 15));
     choice   = $urandom_range(0, 99);
-    if (!cq_exists[q] || choice < 4) begin
+    if (!cq_exists[q] || cq_fn[q] == fn_drain || choice < 4) begin
       db.qid = SX_QID_W'($urandom_range(0, (1 << SX_QID_W) - 1));
+      db.fn  = SX_FN_W'($urandom_range(0, F - 1));
+      if (key_of(int'(db.fn), int'(db.qid)) < CQS && cq_fn[key_of(int'(db.fn), int'(db.qid))] ==
+          fn_drain) begin
+        db.qid = SX_QID_W'(QUEUES);
+      end
       return db;
     end
     entries = cq_size[q] + 1;
@@ -513,12 +609,19 @@ module tb_cpl;
       if (slot_free_valid) begin
         int slot;
         slot = int'(slot_free);
-        if (drain_mode) begin
+        if (slot_fn[slot] == fn_hold) fail($sformatf("slot %0d of a held function freed", slot));
+        if (int'(slot_free_fn) != slot_fn[slot]) begin
+          fail($sformatf("slot %0d freed with function %0d, expected %0d", slot, slot_free_fn,
+                         slot_fn[slot]));
+        end
+        if (drain_mode || (fn_drain == slot_fn[slot] &&
+                           (expect_free.size() == 0 || expect_free[0] != slot))) begin
           if (slot_state[slot] != SLOT_APPENDED)
             fail($sformatf("drained slot %0d not pending", slot));
           if (cq_expect[slot_cq[slot]][0] != slot)
             fail($sformatf("slot %0d drained out of order", slot));
           void'(cq_expect[slot_cq[slot]].pop_front());
+          if (!drain_mode) fn_drops++;
         end else begin
           if (expect_free.size() == 0) fail($sformatf("slot %0d freed without a CQE", slot));
           if (expect_free[0] != slot) begin
@@ -532,15 +635,15 @@ module tb_cpl;
       end
       if (posted_valid) begin
         if (expect_posted.size() == 0 || posted != expect_posted[0]) begin
-          fail($sformatf(
-               "posted cq %0d vector %0d ien %0b unexpected", posted.cqid, posted.vector, posted.ien
-               ));
+          fail($sformatf("posted fn %0d cq %0d vector %0d ien %0b unexpected", posted.fn,
+                         posted.cqid, posted.vector, posted.ien));
         end
         void'(expect_posted.pop_front());
       end
       if (credit_valid) begin
         if (expect_credit.size() == 0 || credit != expect_credit[0]) begin
-          fail($sformatf("credit cq %0d count %0d unexpected", credit.cqid, credit.count));
+          fail($sformatf("credit fn %0d cq %0d count %0d unexpected", credit.fn, credit.cqid,
+                         credit.count));
         end
         void'(expect_credit.pop_front());
       end
@@ -551,8 +654,8 @@ module tb_cpl;
           if (found < 0 && expect_event[i] == ev) found = i;
         end
         if (found < 0) begin
-          fail($sformatf("event %0d detail %0d qid %0d info %h unexpected", ev.code, ev.detail,
-                         ev.qid, ev.info));
+          fail($sformatf("event fn %0d code %0d detail %0d qid %0d info %h unexpected", ev.fn,
+                         ev.code, ev.detail, ev.qid, ev.info));
         end
         expect_event.delete(found);
       end
@@ -584,9 +687,10 @@ module tb_cpl;
           b_resp <= 2'b10;
           b_errors++;
           expect_event.push_back('{
+              fn: SX_FN_W'(cq_fn[owed.cq]),
               code: SX_EV_CQE_WRITE,
               detail: 1'b0,
-              qid: owed.cq,
+              qid: SX_QID_W'(cq_qid[owed.cq]),
               info: 16'(owed.entry)
           });
         end
@@ -600,15 +704,16 @@ module tb_cpl;
       slot_info_valid <= 1'b0;
       if (issue_enable && issued_count < issue_limit && free_pool.size() != 0) begin
         int q;
-        q = (burst_cq >= 0) ? burst_cq : $urandom_range(0, QUEUES - 1);
+        q = (burst_cq >= 0) ? burst_cq : $urandom_range(0, CQS - 1);
         for (
             int tries = 0;
             tries < 4 && (!cq_exists[q] || cq_credit[q] == 0) && burst_cq < 0;
             tries++
         ) begin
-          q = $urandom_range(0, QUEUES - 1);
+          q = $urandom_range(0, CQS - 1);
         end
-        if (cq_exists[q] && cq_credit[q] > 0 && (burst_cq >= 0 || $urandom_range(0, 99) < 60)) begin
+        if (cq_exists[q] && cq_credit[q] > 0 && cq_fn[q] != fn_no_issue &&
+            (burst_cq >= 0 || $urandom_range(0, 99) < 60)) begin
           int slot;
           int pick;
           pick = $urandom_range(0, free_pool.size() - 1);
@@ -620,7 +725,10 @@ module tb_cpl;
           cq_credit[q]--;
           slot_state[slot] = SLOT_ISSUED;
           slot_cq[slot] = q;
-          slot_sqid[slot] = $urandom_range(0, QUEUES - 1);
+          slot_fn[slot] = cq_fn[q];
+          // The admin SQ or an I/O SQ of the CQ's function
+          slot_sqid[slot] = ($urandom_range(0, 3) == 0) ? 0 :
+              fn_first(cq_fn[q]) + $urandom_range(0, FN_QUEUES - 1);
           slot_cid[slot] = 16'($urandom);
           slot_kind[slot] = SX_SERR_NONE;
           slot_sc[slot] = '0;
@@ -633,8 +741,9 @@ module tb_cpl;
           slot_info <= '{
               slot: SX_SLOT_W'(slot),
               cid: slot_cid[slot],
+              fn: SX_FN_W'(slot_fn[slot]),
               sqid: SX_QID_W'(slot_sqid[slot]),
-              cqid: SX_QID_W'(q)
+              cqid: SX_QID_W'(cq_qid[q])
           };
           issued_count++;
         end
@@ -735,18 +844,19 @@ module tb_cpl;
         offset = 0;
         for (int lane = STRB - 1; lane >= 0; lane--) if (w.strb[lane]) offset = lane;
         q = -1;
-        for (int c = 0; c < QUEUES; c++) begin
+        for (int c = 0; c < CQS; c++) begin
           if (cq_exists[c] && aw.addr + 64'(offset) >= cq_base[c] &&
               aw.addr + 64'(offset) < cq_base[c] + 64'((longint'(cq_size[c]) + 1) * 16)) begin
             q = c;
           end
         end
-        if (q >= 0) begin
+        if (q >= 0 && cq_fn[q] != fn_drain) begin
           aw_ready <= 1'b1;
           w_ready <= 1'b1;
           cq_db_valid <= 1'b1;
           cq_db <= '{
-              qid: SX_QID_W'(q),
+              fn: SX_FN_W'(cq_fn[q]),
+              qid: SX_QID_W'(cq_qid[q]),
               value: 16'((cq_tail[q] + $urandom_range(0, 1)) % (cq_size[q] + 1))
           };
           post_race_count++;
@@ -789,7 +899,7 @@ module tb_cpl;
     end
     wait_cycles(4);
     if (!idle) fail($sformatf("%s: unit not idle at the end", phase));
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int q = 0; q < CQS; q++) begin
       if (cq_expect[q].size() != 0) fail($sformatf("%s: CQ %0d still owes CQEs", phase, q));
     end
   endtask
@@ -798,9 +908,10 @@ module tb_cpl;
     // Valid head doorbells releasing every posted entry, one CQ at a time.
     doorbell_rate = 0;
     wait_cycles(2);
-    for (int q = 0; q < QUEUES; q++) begin
-      if (cq_exists[q] && cq_head[q] != cq_tail[q]) begin
-        forced_doorbell.push_back('{qid: SX_QID_W'(q), value: 16'(cq_tail[q])});
+    for (int q = 0; q < CQS; q++) begin
+      if (cq_exists[q] && cq_fn[q] != fn_drain && cq_head[q] != cq_tail[q]) begin
+        forced_doorbell.push_back('{fn: SX_FN_W'(cq_fn[q]), qid: SX_QID_W'(cq_qid[q]),
+                                  value: 16'(cq_tail[q])});
       end
     end
     while (forced_doorbell.size() != 0) @(posedge clk);
@@ -814,6 +925,12 @@ module tb_cpl;
     // Reset is asserted with an edge, as at power-on.
     #1 rst_n = 1'b0;
     ctl = '0;
+    fw_cfg = '0;
+    for (int f = 0; f < F; f++) begin
+      fw_cfg.fn[f].sq_base = SX_QID_W'(fn_first(f));
+      fw_cfg.fn[f].sq_count = SX_QCNT_W'(FN_QUEUES);
+    end
+    for (int f = 0; f < F; f++) admin_fns_seen[f] = 0;
     cq_cfg_valid = 1'b0;
     cq_cfg = '0;
     cq_db_valid = 1'b0;
@@ -837,7 +954,7 @@ module tb_cpl;
       free_pool.push_back(s);
     end
 
-    // Admin CQ of 8 entries, vector 0
+    // Admin CQ of 8 entries, vector 0, for the PF
     create_cq(0, 7, 0, 1);
     admin_cq_cfg  = qcfg(0);
 
@@ -849,17 +966,27 @@ module tb_cpl;
     rst_n <= 1'b1;
     wait_cycles(3);
 
-    ctl.run   <= 1'b1;
-    ctl.start <= 1'b1;
+    ctl.run   <= '1;
+    ctl.start <= 1;
     @(posedge clk);
-    ctl.start <= 1'b0;
+    ctl.start <= '0;
+
+    // The admin CQs of the other functions, one start a cycle
+    for (int f = 1; f < F; f++) begin
+      create_cq(f, $urandom_range(3, 15), f * 9, 1'b1);
+      admin_cq_cfg <= qcfg(f);
+      ctl.start <= '0;
+      ctl.start[f] <= 1'b1;
+      @(posedge clk);
+    end
+    ctl.start <= '0;
 
     // I/O CQs: CQ 1 takes the bursts, the rest get small rings to wrap often.
     for (int q = 1; q < QUEUES; q++) begin
-      create_cq(q, (q == 1) ? 63 : $urandom_range(1, 24), $urandom_range(0, CFG.msix_vectors - 1),
-                1'($urandom_range(0, 1)));
+      create_cq(key_of(owner_of(q), q), (q == 1) ? 63 : $urandom_range(1, 24),
+                $urandom_range(0, CFG.msix_vectors - 1), 1'($urandom_range(0, 1)));
       cq_cfg_valid <= 1'b1;
-      cq_cfg <= qcfg(q);
+      cq_cfg <= qcfg(key_of(owner_of(q), q));
       @(posedge clk);
     end
     cq_cfg_valid <= 1'b0;
@@ -870,7 +997,7 @@ module tb_cpl;
     error_rate = 5;
     for (int round = 0; round < BURST_ROUNDS; round++) begin
       doorbell_rate = 0;
-      burst_cq = 1;
+      burst_cq = key_of(0, 1);
       issue_limit = issued_count + BURST_COMMANDS;
       issue_enable = 1;
       while (issued_count < issue_limit) @(posedge clk);
@@ -945,7 +1072,7 @@ module tb_cpl;
     begin
       int done_before;
       doorbell_rate = 0;
-      ctl.run <= 1'b0;
+      ctl.run <= '0;
       @(posedge clk);
       hold_mode = 1;
       done_before = done_count;
@@ -961,7 +1088,7 @@ module tb_cpl;
       if (done_count != done_before) fail("slots freed while posting was stopped");
       if (idle) fail("unit idle with completions waiting");
       hold_mode = 0;
-      ctl.run <= 1'b1;
+      ctl.run <= '1;
       while (done_count != issued_count) @(posedge clk);
       release_all_heads();
       wait_done("run low");
@@ -972,19 +1099,22 @@ module tb_cpl;
     // starts at entry 0 with phase 1 and its new vector
     begin
       sx_qcfg_t delete_word;
+      int key;
+      key = key_of(owner_of(2), 2);
       delete_word = '0;
+      delete_word.fn = SX_FN_W'(owner_of(2));
       delete_word.qid = SX_QID_W'(2);
       cq_cfg_valid <= 1'b1;
       cq_cfg <= delete_word;
       @(posedge clk);
       cq_cfg_valid <= 1'b0;
-      cq_exists[2] = 0;
+      cq_exists[key] = 0;
       @(posedge clk);
-      forced_doorbell.push_back('{qid: SX_QID_W'(2), value: 16'd0});
+      forced_doorbell.push_back('{fn: SX_FN_W'(owner_of(2)), qid: SX_QID_W'(2), value: 16'd0});
       wait_done("CQ delete");
-      create_cq(2, 5, (cq_vector[2] + 1) % CFG.msix_vectors, 1'b1);
+      create_cq(key, 5, (cq_vector[key] + 1) % CFG.msix_vectors, 1'b1);
       cq_cfg_valid <= 1'b1;
-      cq_cfg <= qcfg(2);
+      cq_cfg <= qcfg(key);
       @(posedge clk);
       cq_cfg_valid <= 1'b0;
       @(posedge clk);
@@ -999,6 +1129,124 @@ module tb_cpl;
       wait_done("after CQ delete");
       $display("CQ delete: doorbell reported as a missing queue, CQ 2 created again");
     end
+
+    // Posting of one function stops without a drain, as after its shutdown:
+    // its completions wait on their lists and every other function goes on
+    if (F > 1) begin
+      int busy_slots;
+      fn_no_issue = $urandom_range(1, F - 1);
+      doorbell_rate = 15;
+      host_rate = 70;
+      issue_limit = issued_count + 3000;
+      issue_enable = 1;
+      do begin
+        @(posedge clk);
+        busy_slots = 0;
+        for (int t = 0; t < SLOTS; t++) begin
+          if (slot_state[t] != SLOT_FREE && slot_fn[t] == fn_no_issue) busy_slots++;
+        end
+      end while (busy_slots != 0);
+      @(negedge clk);
+      ctl.run[fn_no_issue] = 1'b0;
+      fn_hold = fn_no_issue;
+      fn_no_issue = -1;
+      while (issued_count < issue_limit - 1000) @(posedge clk);
+      // Stop the others too and check that nothing of the held function moves
+      fn_no_issue = fn_hold;
+      while (issued_count < issue_limit) @(posedge clk);
+      issue_enable = 0;
+      wait_cycles(300);
+      if (fn_held_others == 0) fail("no CQE of another function while one was held");
+      @(negedge clk);
+      $display("function %0d held: %0d CQEs of other functions meanwhile", fn_hold, fn_held_others);
+      ctl.run[fn_hold] = 1'b1;
+      fn_hold = -1;
+      fn_no_issue = -1;
+      while (done_count != issued_count) @(posedge clk);
+      release_all_heads();
+      wait_done("function hold");
+    end
+
+    // One function drains while the others post. Its CQEs are dropped and
+    // their slots freed, and then its CQs are cleared and set up again.
+    if (F > 1) begin
+      int drops_before;
+      int others_before;
+      doorbell_rate = 15;
+      host_rate = 70;
+      error_rate = 10;
+      fn_drain = -1;
+      issue_limit = issued_count + 2000;
+      issue_enable = 1;
+      wait_cycles(300);
+      // Take the function at random, with the CQE on offer (if any) allowed to finish
+      @(negedge clk);
+      fn_drain = $urandom_range(1, F - 1);
+      fn_started_cq = -1;
+      if (aw_valid || w_valid) begin
+        int offered;
+        offered = cq_at(aw.addr + 64'(0));
+        if (cq_fn[offered] == fn_drain) fn_started_cq = offered;
+      end
+      ctl.drain[fn_drain] = 1'b1;
+      ctl.run[fn_drain] = 1'b0;
+      drops_before = fn_drops;
+      others_before = fn_other_cqes;
+      while (issued_count < issue_limit) @(posedge clk);
+      issue_enable = 0;
+      while (done_count != issued_count) @(posedge clk);
+      release_all_heads();
+      wait_done("function drain");
+      if (fn_drops == drops_before || fn_other_cqes == others_before) begin
+        fail($sformatf("function %0d drain: %0d dropped, %0d CQEs of other functions", fn_drain,
+                       fn_drops - drops_before, fn_other_cqes - others_before));
+      end
+      $display("function %0d drained alone: %0d completions dropped, %0d CQEs of other functions",
+               fn_drain, fn_drops - drops_before, fn_other_cqes - others_before);
+
+      // Clear of that function only: its CQs are gone, the others keep running
+      @(negedge clk);
+      ctl.clear[fn_drain] = 1'b1;
+      @(negedge clk);
+      ctl.clear[fn_drain] = 1'b0;
+      ctl.drain[fn_drain] = 1'b0;
+      for (int q = 0; q < CQS; q++) if (cq_exists[q] && cq_fn[q] == fn_drain) cq_exists[q] = 0;
+      forced_doorbell.push_back('{fn: SX_FN_W'(fn_drain), qid: '0, value: 16'd0});
+      forced_doorbell.push_back('{fn: SX_FN_W'(fn_drain), qid: SX_QID_W'(fn_first(fn_drain)),
+                                value: 16'd0});
+      wait_done("function clear");
+
+      // Set up again: admin CQ by its start, then its I/O CQs
+      create_cq(fn_drain, 5, fn_drain * 9, 1'b1);
+      @(negedge clk);
+      admin_cq_cfg = qcfg(fn_drain);
+      ctl.start[fn_drain] = 1'b1;
+      @(negedge clk);
+      ctl.start = '0;
+      for (int q = fn_first(fn_drain); q < fn_first(fn_drain) + FN_QUEUES; q++) begin
+        create_cq(key_of(fn_drain, q), $urandom_range(1, 24), $urandom_range(0, CFG.msix_vectors - 1),
+                  1'b1);
+        cq_cfg_valid = 1'b1;
+        cq_cfg = qcfg(key_of(fn_drain, q));
+        @(negedge clk);
+      end
+      cq_cfg_valid = 1'b0;
+      ctl.run[fn_drain] = 1'b1;
+      fn_drain = -1;
+      doorbell_rate = 25;
+      issue_limit = issued_count + 500;
+      issue_enable = 1;
+      while (issued_count < issue_limit) @(posedge clk);
+      issue_enable = 0;
+      while (done_count != issued_count) @(posedge clk);
+      release_all_heads();
+      wait_done("after function clear");
+    end
+    for (int f = 0; f < F; f++) begin
+      if (admin_fns_seen[f] == 0) fail($sformatf("no CQE on the admin CQ of function %0d", f));
+    end
+    if (F > 1 && vf_io_cqes == 0) fail("no CQE on an I/O CQ of a VF");
+    $display("CQEs on I/O CQs of VFs: %0d", vf_io_cqes);
 
     // Latency on an idle unit
     host_rate = 100;
@@ -1019,7 +1267,7 @@ module tb_cpl;
     // CQE once the drain starts, as after a completed normal shutdown
     release_all_heads();
     doorbell_rate = 0;
-    ctl.run <= 1'b0;
+    ctl.run <= '0;
     @(posedge clk);
     hold_mode = 1;
     issue_limit = issued_count + HELD_COMMANDS;
@@ -1034,7 +1282,7 @@ module tb_cpl;
     hold_mode = 0;
 
     // Drain: slots come back with no CQE
-    ctl.drain <= 1'b1;
+    ctl.drain <= '1;
     @(posedge clk);
     drain_mode = 1;
     doorbell_rate = 0;
@@ -1044,24 +1292,24 @@ module tb_cpl;
     while (issued_count < issue_limit) @(posedge clk);
     issue_enable = 0;
     wait_done("drain");
-    ctl.run <= 1'b0;
+    ctl.run <= '0;
     @(posedge clk);
     drain_mode = 0;
-    ctl.drain <= 1'b0;
+    ctl.drain <= '0;
     @(posedge clk);
 
     // Clear, then the admin CQ starts over at entry 0 with phase 1
-    ctl.clear <= 1'b1;
+    ctl.clear <= '1;
     @(posedge clk);
-    ctl.clear <= 1'b0;
-    for (int q = 0; q < QUEUES; q++) cq_exists[q] = 0;
+    ctl.clear <= '0;
+    for (int q = 0; q < CQS; q++) cq_exists[q] = 0;
     wait_cycles(2);
     create_cq(0, 3, 0, 1);
     admin_cq_cfg <= qcfg(0);
-    ctl.run <= 1'b1;
-    ctl.start <= 1'b1;
+    ctl.run <= '1;
+    ctl.start <= 1;
     @(posedge clk);
-    ctl.start <= 1'b0;
+    ctl.start <= '0;
     @(posedge clk);
     doorbell_rate = 25;
     host_rate = 70;
@@ -1074,11 +1322,11 @@ module tb_cpl;
     wait_done("after clear");
 
     total_commands = issued_count;
-    if (cqe_count + HELD_COMMANDS + DRAIN_COMMANDS != total_commands) begin
+    if (cqe_count + HELD_COMMANDS + DRAIN_COMMANDS + fn_drops != total_commands) begin
       fail($sformatf("%0d CQEs for %0d commands", cqe_count, total_commands));
     end
     $display("%0d CQEs, %0d drained, every slot returned once", cqe_count,
-             HELD_COMMANDS + DRAIN_COMMANDS);
+             HELD_COMMANDS + DRAIN_COMMANDS + fn_drops);
     $display("append to a list emptied by its pop: %0d, link read beside a link write: %0d",
              restart_count, overlap_count);
     if (error_waits == 0) fail("no append waited for a transfer error write");

@@ -146,7 +146,7 @@ module tb_hmb;
     w.may_abort = 1'b0;
     reason = 0;
     miss = 1'b0;
-    if (ctl.drain) begin
+    if (ctl.drain[0]) begin
       w.seg.aborted = 1'b1;
       want_q.push_back(w);
       return;
@@ -246,7 +246,8 @@ module tb_hmb;
     end
 
     if (ar_valid && ar_ready) begin
-      if (ctl.drain) fail("descriptor read issued in a drain");
+      if (ctl.drain[0]) fail("descriptor read issued in a PF drain");
+      if (ar.user != '0) fail($sformatf("descriptor read with user %0d, not the PF", ar.user));
       if (want_q.size() == 0 || !want_q[0].read) begin
         fail($sformatf("descriptor read %h with no miss expected", ar.addr));
         index = 0;
@@ -362,7 +363,7 @@ module tb_hmb;
   // Requests not started may be answered aborted. One whose segments have
   // begun goes on as expected.
   task automatic start_drain();
-    ctl.drain = 1'b1;
+    ctl.drain[0] = 1'b1;
     for (int i = 0; i < want_q.size(); i++) begin
       if (want_q[i].first || (i > 0 && want_q[i - 1].may_abort &&
                               want_q[i - 1].rid == want_q[i].rid))
@@ -375,11 +376,11 @@ module tb_hmb;
   endtask
 
   task automatic end_drain();
-    ctl.clear = 1'b1;
+    ctl.clear[0] = 1'b1;
     cfg.enable = 1'b0;
     step(1);
-    ctl.clear = 1'b0;
-    ctl.drain = 1'b0;
+    ctl.clear = '0;
+    ctl.drain = '0;
     model_enabled = 1'b0;
     model_stopping = 1'b0;
     cached.delete();
@@ -498,6 +499,31 @@ module tb_hmb;
           if (!busy_seen) fail("busy never seen during the disable");
           set_enable(1'b0);
           set_enable(1'b1);
+        end
+
+        // Drains and clears of the VFs leave the HMB to the PF: requests
+        // translate, the cache stays filled and the unit stays enabled
+        begin
+          int unsigned misses_before;
+          int unsigned aborts_before;
+          traffic(60, count);
+          step(20);
+          ctl.drain[SX_FN-1:1] = '1;
+          run_until_quiet();
+          ctl.clear[SX_FN-1:1] = '1;
+          step(1);
+          ctl.clear = '0;
+          ctl.drain = '0;
+          step(2);
+          if (busy) fail("busy after a VF clear");
+          misses_before = n_miss;
+          aborts_before = n_abort;
+          for (int i = 0; i < 8; i++) pending_req.push_back(make_req(cached[i % cached.size()], 1'b1));
+          run_until_quiet();
+          if (n_miss != misses_before || n_abort != aborts_before) begin
+            fail($sformatf("VF drain touched the HMB: %0d misses, %0d aborts", n_miss - misses_before,
+                           n_abort - aborts_before));
+          end
         end
 
         // Drain with requests queued and a descriptor read outstanding

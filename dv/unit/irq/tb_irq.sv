@@ -64,6 +64,10 @@ module tb_irq;
   logic           [       95:0] table_rdata;
   logic           [VECTORS-1:0] mask;
   logic           [VECTORS-1:0] pba;
+  logic [VECTORS-1:0][SX_FN_W-1:0] vector_fn;
+  logic           [VECTORS-1:0] vector_reset;
+  logic           [ SX_FN-1:0] irq_active;
+  logic           [ SX_FN-1:0] msix_active;
 
   sx_irq #(
       .CFG(SX_CFG)
@@ -74,6 +78,8 @@ module tb_irq;
       .fw_cfg_i       (fw_cfg),
       .posted_valid_i (posted_valid),
       .posted_i       (posted),
+      .vector_fn_i    (vector_fn),
+      .vector_reset_i (vector_reset),
       .fire_valid_o   (fire_valid),
       .fire_vector_o  (fire_vector),
       .grant_i        (grant),
@@ -94,6 +100,7 @@ module tb_irq;
       .b_resp_i       (b_resp),
       .ev_valid_o     (ev_valid),
       .ev_o           (ev),
+      .fn_active_o    (irq_active),
       .idle_o         (irq_idle)
   );
 
@@ -104,6 +111,9 @@ module tb_irq;
       .rst_n          (rst_n),
       .pcie_i         (pcie),
       .ctl_i          (ctl),
+      .vector_fn_i    (vector_fn),
+      .vector_owned_i ('1),
+      .vector_reset_i (vector_reset),
       .host_we_i      (host_we),
       .host_wvector_i (host_wvector),
       .host_wword_i   (host_wword),
@@ -124,6 +134,7 @@ module tb_irq;
       .queued_open_o  (queued_open),
       .issued_valid_i (issued_valid),
       .issued_vector_i(issued_vector),
+      .fn_active_o    (msix_active),
       .idle_o         (msix_idle)
   );
 
@@ -155,6 +166,7 @@ module tb_irq;
         posted.vector = SX_VEC_W'(post_queue.pop_front());
         posted.ien = post_ien_queue.pop_front();
         posted.cqid = SX_QID_W'(posted.vector);
+        posted.fn = vector_fn[posted.vector];
       end
       if (directed) begin
         cqe_slot_next = (post_queue.size() != 0) && (cqe_wait == 0);
@@ -193,6 +205,7 @@ module tb_irq;
   longint last_message_cycle[VECTORS];
   bit strict = 1;
   int merges_seen = 0;
+  int users_checked = 0;
 
   function automatic int vector_of(input logic [63:0] addr);
     return int'((addr - MsgAddrBase) >> 4);
@@ -220,6 +233,10 @@ module tb_irq;
               fail($sformatf("vector %0d message with no CQE since its previous message", v));
           end
           if (aw.size != 3'd2 || aw.len != 0) fail("message is not one 4-byte beat");
+          if (aw.user != vector_fn[v]) begin
+            fail($sformatf("vector %0d message with user %0d, owner %0d", v, aw.user, vector_fn[v]));
+          end
+          users_checked++;
           if (since_message[v] > 1) merges_seen++;
           messages[v]++;
           since_message[v] = 0;
@@ -287,13 +304,24 @@ module tb_irq;
     end
   endtask
 
+  // The same settings for every function
   task automatic configure(input bit enable, input int threshold, input int time_units,
                            input int tick);
     @(negedge clk);
-    fw_cfg.coal_enable = enable;
-    fw_cfg.coal_threshold = 8'(threshold);
-    fw_cfg.coal_time = 8'(time_units);
+    for (int f = 0; f < SX_FN; f++) begin
+      fw_cfg.fn[f].coal_enable = enable;
+      fw_cfg.fn[f].coal_threshold = 8'(threshold);
+      fw_cfg.fn[f].coal_time = 8'(time_units);
+    end
     fw_cfg.coal_tick = 16'(tick);
+  endtask
+
+  task automatic configure_fn(input int f, input bit enable, input int threshold,
+                              input int time_units);
+    @(negedge clk);
+    fw_cfg.fn[f].coal_enable = enable;
+    fw_cfg.fn[f].coal_threshold = 8'(threshold);
+    fw_cfg.fn[f].coal_time = 8'(time_units);
   endtask
 
   task automatic wait_idle(input int limit = 20000);
@@ -306,6 +334,7 @@ module tb_irq;
         return;
       end
     end while (!(irq_idle && msix_idle && b_due.size() == 0 && !posted_valid));
+    if (irq_active != '0) fail($sformatf("sx_irq idle with functions %b active", irq_active));
   endtask
 
   task automatic wait_cycles(input int count);
@@ -339,9 +368,9 @@ module tb_irq;
 
   task automatic pulse_ctl(input string field);
     @(negedge clk);
-    if (field == "flush") ctl.flush = 1'b1;
-    if (field == "clear") ctl.clear = 1'b1;
-    if (field == "start") ctl.start = 1'b1;
+    if (field == "flush") ctl.flush = '1;
+    if (field == "clear") ctl.clear = '1;
+    if (field == "start") ctl.start = '1;
     @(negedge clk);
     ctl.flush = 1'b0;
     ctl.clear = 1'b0;

@@ -189,8 +189,8 @@ task automatic test_drain();
   wait_posted();
   wait_cycles(FireLatency);
   @(negedge clk);
-  ctl.drain = 1'b1;
-  ctl.run = 1'b0;
+  ctl.drain = '1;
+  ctl.run = '0;
   pba_before = pba;
   base = messages[v];
   for (int i = 0; i < 6; i++) begin
@@ -210,9 +210,9 @@ task automatic test_drain();
   if (!irq_idle) fail("sx_irq not idle in a drain");
   pulse_ctl("clear");
   @(negedge clk);
-  ctl.drain = 1'b0;
+  ctl.drain = '0;
   pulse_ctl("start");
-  ctl.run = 1'b1;
+  ctl.run = '1;
 
   // What the drain dropped is owed nothing
   for (int u = 0; u < int'(VECTORS); u++) since_message[u] = 0;
@@ -321,10 +321,10 @@ task automatic test_random(input int cqes);
           0: set_mask($urandom_range(VECTORS - 1), 1'($urandom_range(1)));
           1: begin
             @(negedge clk);
-            if (pcie.msix_fmask) begin
+            if (pcie.msix_fmask != '0) begin
               for (int v = 0; v < int'(VECTORS); v++) if (pba[v] && !mask[v]) released[v]++;
             end
-            pcie.msix_fmask = !pcie.msix_fmask;
+            pcie.msix_fmask = (pcie.msix_fmask != '0) ? '0 : '1;
           end
           2: configure(1'($urandom_range(1)), $urandom_range(6), $urandom_range(4), $urandom_range(1, 40));
           3: begin
@@ -340,10 +340,10 @@ task automatic test_random(input int cqes);
   // Open everything and flush
   @(negedge clk);
   aw_ready_percent = 100;
-  if (pcie.msix_fmask) begin
+  if (pcie.msix_fmask != '0) begin
     for (int v = 0; v < int'(VECTORS); v++) if (pba[v] && !mask[v]) released[v]++;
   end
-  pcie.msix_fmask = 1'b0;
+  pcie.msix_fmask = '0;
   wait_cycles(2);
   pulse_ctl("flush");
   wait_idle();
@@ -357,16 +357,269 @@ task automatic test_random(input int cqes);
   pulse_ctl("start");
 endtask
 
+
+// FUNCTIONS
+// Vectors are split into equal ranges, one per function, so each function has
+// a first vector (its admin CQ vector) and vectors that may aggregate.
+localparam int unsigned FnVectors = VECTORS / SX_FN;
+
+function automatic int fn_base(input int f);
+  return f * int'(FnVectors);
+endfunction
+
+task automatic split_vectors();
+  @(negedge clk);
+  for (int f = 0; f < SX_FN; f++) begin
+    fw_cfg.fn[f].vec_base = SX_VEC_W'(fn_base(f));
+    fw_cfg.fn[f].vec_count = SX_VCNT_W'((f == SX_FN - 1) ? VECTORS - fn_base(f) : FnVectors);
+  end
+  for (int v = 0; v < int'(VECTORS); v++) begin
+    vector_fn[v] = SX_FN_W'((v / int'(FnVectors) < SX_FN) ? v / int'(FnVectors) : SX_FN - 1);
+  end
+endtask
+
+task automatic join_vectors();
+  @(negedge clk);
+  for (int f = 0; f < SX_FN; f++) begin
+    fw_cfg.fn[f].vec_base = '0;
+    fw_cfg.fn[f].vec_count = '0;
+  end
+  fw_cfg.fn[0].vec_count = SX_VCNT_W'(VECTORS);
+  vector_fn = '0;
+endtask
+
+// Threshold, time and the coalescing enable follow the function that owns
+// the vector, and the first vector of every function fires each CQE.
+task automatic test_fn_coalescing();
+  int v1 = fn_base(1) + 1;
+  int v2 = fn_base(2) + 2;
+  int v3 = fn_base(3) + 1;
+  int first2 = fn_base(2);
+  int b1 = messages[v1];
+  int b2 = messages[v2];
+  int b3 = messages[v3];
+  int bf = messages[first2];
+  longint first;
+  split_vectors();
+  configure(1'b1, 7, 0, 8);
+  configure_fn(1, 1'b1, 1, 0);
+  configure_fn(2, 1'b1, 4, 0);
+  configure_fn(3, 1'b0, 7, 0);
+  for (int i = 1; i <= 10; i++) begin
+    post_settled(v1);
+    expect_messages(v1, b1 + i / 2, $sformatf("function 1 threshold 1, CQE %0d", i));
+    post_settled(v2);
+    expect_messages(v2, b2 + i / 5, $sformatf("function 2 threshold 4, CQE %0d", i));
+    post_settled(v3);
+    expect_messages(v3, b3 + i, $sformatf("function 3 coalescing off, CQE %0d", i));
+    post_settled(first2);
+    expect_messages(first2, bf + i, $sformatf("first vector of function 2, CQE %0d", i));
+  end
+
+  // Time on function 1 only: its vector is sent, function 2 waits for its count
+  configure(1'b1, 255, 0, 50);
+  configure_fn(1, 1'b1, 255, 2);
+  b1 = messages[v1];
+  b2 = messages[v2];
+  post(v1);
+  post(v2);
+  wait_posted();
+  first = cycle;
+  wait_cycles(2 * 50 + VECTORS + 2 * FireLatency);
+  expect_messages(v1, b1 + 1, "function 1 time of 2 ticks");
+  expect_messages(v2, b2, "function 2 without a time");
+  pulse_ctl("flush");
+  wait_idle();
+  expect_messages(v2, b2 + 1, "function 2 flushed");
+  pulse_ctl("start");
+  join_vectors();
+endtask
+
+// A vector that joins a function's range loses its count and its timer.
+task automatic test_vector_reset();
+  int v = (SX_FN > 1) ? fn_base(SX_FN - 1) + 1 : 1 + $urandom_range(VECTORS - 2);
+  int base;
+  if (SX_FN > 1) split_vectors();
+  configure(1'b1, 3, 0, 8);
+  base = messages[v];
+  for (int i = 0; i < 3; i++) post_settled(v);
+  expect_messages(v, base, "three CQEs below a threshold of 3");
+  @(negedge clk);
+  vector_reset[v] = 1'b1;
+  @(negedge clk);
+  vector_reset[v] = 1'b0;
+  since_message[v] = 0;
+  // The reset also masks the vector and empties its entry
+  table_write(v, 0, 2'b11, MsgAddrBase + 64'(16 * v));
+  table_write(v, 1, 2'b11, {31'b0, 1'b0, MsgDataBase + 32'(v)});
+  for (int i = 0; i < 3; i++) post_settled(v);
+  expect_messages(v, base, "count restarted by the vector reset");
+  post_settled(v);
+  expect_messages(v, base + 1, "threshold after the vector reset");
+
+  // A timer running at the reset is gone with it
+  configure(1'b1, 255, 2, 50);
+  post_settled(v);
+  @(negedge clk);
+  vector_reset[v] = 1'b1;
+  @(negedge clk);
+  vector_reset[v] = 1'b0;
+  since_message[v] = 0;
+  table_write(v, 0, 2'b11, MsgAddrBase + 64'(16 * v));
+  table_write(v, 1, 2'b11, {31'b0, 1'b0, MsgDataBase + 32'(v)});
+  wait_cycles(4 * 50 + 2 * VECTORS + FireLatency);
+  expect_messages(v, base + 1, "timer cleared by the vector reset");
+  wait_idle();
+  if (SX_FN > 1) join_vectors();
+endtask
+
+// A flush of one function sends that function's armed vectors only.
+task automatic test_fn_flush();
+  int armed1[$];
+  int armed2[$];
+  int base[VECTORS];
+  split_vectors();
+  configure(1'b1, 200, 0, 8);
+  for (int v = 0; v < int'(VECTORS); v++) base[v] = messages[v];
+  for (int v = fn_base(1) + 1; v < fn_base(2); v++) begin
+    if ($urandom_range(1) != 0 || armed1.size() == 0) begin
+      armed1.push_back(v);
+      repeat ($urandom_range(1, 3)) post(v);
+    end
+  end
+  for (int v = fn_base(2) + 1; v < fn_base(3); v += 2) begin
+    armed2.push_back(v);
+    post(v);
+  end
+  wait_posted();
+  wait_cycles(FireLatency);
+  if (irq_active[1] != 1'b1 || irq_active[2] != 1'b1) fail("armed functions not active");
+  fires = 0;
+  @(negedge clk);
+  ctl.flush[1] = 1'b1;
+  @(negedge clk);
+  ctl.flush[1] = 1'b0;
+  repeat (armed1.size() + 2) @(negedge clk);
+  if (fires != armed1.size()) begin
+    fail($sformatf("function flush: %0d fires for %0d armed vectors", fires, armed1.size()));
+  end
+  wait_cycles(40);
+  foreach (armed1[i]) expect_messages(armed1[i], base[armed1[i]] + 1, "function 1 flushed");
+  foreach (armed2[i]) expect_messages(armed2[i], base[armed2[i]], "function 2 not flushed");
+  if (irq_active[1]) fail("function 1 active after its flush");
+  if (!irq_active[2]) fail("function 2 not active with armed vectors");
+  post_settled(armed1[0]);
+  expect_messages(armed1[0], base[armed1[0]] + 2, "CQE of function 1 after its flush");
+  post_settled(armed2[0]);
+  expect_messages(armed2[0], base[armed2[0]], "CQE of function 2 still aggregated");
+  pulse_ctl("flush");
+  wait_idle();
+  foreach (armed2[i]) expect_messages(armed2[i], base[armed2[i]] + 1, "function 2 flushed");
+  pulse_ctl("start");
+  join_vectors();
+endtask
+
+// A drain of one function drops its fires, counts and messages, while
+// another function goes on.
+task automatic test_fn_drain();
+  int v1 = fn_base(1) + 1;
+  int v1b = fn_base(1) + 2;
+  int v1c = fn_base(1) + 3;
+  int v2 = fn_base(2) + 1;
+  int b1;
+  int b1b;
+  int b1c;
+  int b2;
+  bit watching = 1;
+  split_vectors();
+  configure(1'b1, 3, 0, 8);
+
+  // Two messages of function 1 behind a stalled mux: one held here, one in sx_regs
+  configure_fn(1, 1'b0, 3, 0);
+  @(negedge clk);
+  aw_ready_percent = 0;
+  b1 = messages[v1];
+  b1b = messages[v1b];
+  post(v1);
+  wait_posted();
+  wait_cycles(FireLatency);
+  post(v1b);
+  wait_posted();
+  wait_cycles(FireLatency);
+  if (!aw_valid || !msg_valid) fail("function drain: messages not waiting");
+  configure_fn(1, 1'b1, 3, 0);
+  for (int i = 0; i < 2; i++) begin
+    post(v2);
+    post(v1c);
+  end
+  wait_posted();
+  wait_cycles(FireLatency);
+  b2 = messages[v2];
+  b1c = messages[v1c];
+
+  @(negedge clk);
+  ctl.drain[1] = 1'b1;
+  ctl.run[1] = 1'b0;
+  fork
+    begin
+      while (watching) begin
+        @(posedge clk);
+        if (fire_valid && vector_fn[fire_vector] == SX_FN_W'(1)) fail("fire of a draining function");
+      end
+    end
+    begin
+      wait_cycles(2);
+      @(negedge clk);
+      aw_ready_percent = 100;
+      for (int i = 0; i < 6; i++) post(v1);
+      post(v2);
+      post(v2);
+      wait_posted();
+      wait_cycles(40);
+      watching = 0;
+    end
+  join
+  expect_messages(v1, b1 + 1, "message offered before the drain");
+  expect_messages(v1b, b1b, "message of a draining function dropped");
+  expect_messages(v1c, b1c, "armed vector of a draining function");
+  expect_messages(v2, b2 + 1, "other function during the drain");
+  if (irq_active[1]) fail("draining function still active");
+  since_message[v1] = 0;
+  since_message[v1b] = 0;
+  since_message[v1c] = 0;
+
+  pulse_ctl("clear");
+  @(negedge clk);
+  ctl.drain[1] = 1'b0;
+  pulse_ctl("start");
+  ctl.run[1] = 1'b1;
+  b1 = messages[v1];
+  for (int i = 0; i < 3; i++) post_settled(v1);
+  expect_messages(v1, b1, "function 1 count restarted after its drain");
+  post_settled(v1);
+  expect_messages(v1, b1 + 1, "function 1 threshold after its drain");
+  b1c = messages[v1c];
+  for (int i = 0; i < 3; i++) post_settled(v1c);
+  expect_messages(v1c, b1c, "armed vector restarted after its drain");
+  post_settled(v1c);
+  expect_messages(v1c, b1c + 1, "armed vector threshold after its drain");
+  wait_idle();
+  join_vectors();
+endtask
+
 // MAIN
 initial begin
   ctl = '0;
-  ctl.run = 1'b1;
-  ctl.fetch = 1'b1;
+  ctl.run = '1;
+  ctl.fetch = '1;
   fw_cfg = '0;
   fw_cfg.coal_tick = 16'd36000;
+  fw_cfg.fn[0].vec_count = SX_VCNT_W'(VECTORS);
   pcie = '0;
-  pcie.msix_en = 1'b1;
-  pcie.bus_master_en = 1'b1;
+  pcie.msix_en = '1;
+  pcie.bus_master_en = '1;
+  vector_fn = '0;
+  vector_reset = '0;
   host_we = 1'b0;
   host_wvector = '0;
   host_wword = 1'b0;
@@ -402,7 +655,14 @@ initial begin
   end
   test_masked_fill(1'b0);
   test_masked_fill(1'b1);
+  test_vector_reset();
+  if (SX_FN > 1) begin
+    test_fn_coalescing();
+    test_fn_flush();
+    test_fn_drain();
+  end
   test_random(3000);
+  if (users_checked == 0) fail("no message function checked");
 
   $display("checked: %0d messages, %0d shared by several CQEs", messages.sum(), merges_seen);
   if (errors == 0) begin

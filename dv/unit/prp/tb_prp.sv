@@ -126,6 +126,15 @@ module tb_prp;
   int unsigned n_unaligned_list;
   int unsigned n_corner_chain;  // PRP1 at offset 4092 and a request through a chain pointer
 
+  // Functions: each command gets one, and a list or SGL page is read under the
+  // function of the command that owns it. A page freed and given to another
+  // command may still see a late prefetch of its previous owner.
+  int page_fn_now[longint unsigned];
+  int page_fn_old[longint unsigned];
+  int unsigned n_user_checked;
+  int unsigned n_drain_other;  // segments of other functions moved during a drain
+  int unsigned drain_fn;
+
   // SGL MEMORY AND STATISTICS
   localparam longint unsigned SGL_BASE = 64'h0000_0002_0000_0000;
   localparam int unsigned SGL_POOL = 320;  // page pairs, one per segment
@@ -211,6 +220,23 @@ module tb_prp;
       needed.delete(page + 8 * q);
     end
     return page;
+  endfunction
+
+  function automatic void own_page(longint unsigned page, int fn);
+    page_fn_old[page] = page_fn_now.exists(page) ? page_fn_now[page] : -1;
+    page_fn_now[page] = fn;
+  endfunction
+
+  // Picks the function of a new command and records it for its pages
+  function automatic void set_fn(int unsigned s);
+    int fn;
+    fn = $urandom_range(0, SX_FN - 1);
+    entry[s].fn = SX_FN_W'(fn);
+    foreach (list_pages[s][i]) own_page(LIST_BASE + longint'(list_pages[s][i]) * PAGE, fn);
+    foreach (sgl_pairs[s][i]) begin
+      own_page(SGL_BASE + longint'(sgl_pairs[s][i]) * 2 * PAGE, fn);
+      own_page(SGL_BASE + longint'(sgl_pairs[s][i]) * 2 * PAGE + PAGE, fn);
+    end
   endfunction
 
   // Build a command in a slot: table word, data length, PRP entries and list pages
@@ -870,7 +896,7 @@ module tb_prp;
       n_sgl_err[SF_ABORT_DEL]++;
       return;
     end
-    if (ctl.drain) begin
+    if (ctl.drain[entry[s].fn]) begin
       item = '0;
       item.aborted = 1'b1;
       item.last = 1'b1;
@@ -972,6 +998,17 @@ module tb_prp;
       $error("list read with id %0d", req.id);
       errors++;
     end
+    begin
+      longint unsigned page;
+      page = addr & ~(PAGE - 1);
+      if (!page_fn_now.exists(page) ||
+          (int'(req.user) != page_fn_now[page] && int'(req.user) != page_fn_old[page])) begin
+        $error("list read %h with user %0d, page owned by function %0d", addr, req.user,
+               page_fn_now.exists(page) ? page_fn_now[page] : -1);
+        errors++;
+      end
+      n_user_checked++;
+    end
     if (req.size != 3'd3 || req.burst != 2'b01 || addr[2:0] != 0) begin
       $error("list read %h: size %0d burst %0d", addr, req.size, req.burst);
       errors++;
@@ -1027,8 +1064,8 @@ module tb_prp;
     end
 
     // List reads
-    if (ar_valid && ctl.drain) begin
-      $error("list read offered during a drain");
+    if (ar_valid && ctl.drain[ar.user]) begin
+      $error("list read offered during a drain of its function");
       errors++;
     end
     if (ar_valid && ar_ready) begin
@@ -1048,6 +1085,10 @@ module tb_prp;
       x = int'(seg.xid);
       got = seg;
       got.xid = '0;
+      if (ctl.drain != '0 && !got.aborted && xid_busy[x] && !stray[x] &&
+          int'(entry[xid_slot[x]].fn) != int'(drain_fn)) begin
+        n_drain_other++;
+      end
       if (xid_busy[x] && stray[x]) begin
         if (got.last) begin
           xid_busy[x]  = 1'b0;
@@ -1103,9 +1144,11 @@ module tb_prp;
       if (!slot_busy[i] && !free_pending[i] && commands_made < COMMANDS &&
           $urandom_range(0, 3) == 0) begin
         make_command(i);
+        set_fn(i);
       end
       if (!slot_busy[i] && !free_pending[i] && rate_mode && rate_left > 0) begin
         make_rate_command(i);
+        set_fn(i);
         rate_left--;
       end
     end
@@ -1137,8 +1180,8 @@ module tb_prp;
     end
     if (hold_requests && quiet) begin
       hold_requests = 1'b0;
-      if (ctl.drain) begin
-        ctl.drain = 1'b0;
+      if (ctl.drain != '0) begin
+        ctl.drain = '0;
         ctl.clear = 1'b1;
       end else begin
         next_phase += 150;
@@ -1150,11 +1193,12 @@ module tb_prp;
     end
     if (!ctl.drain && !hold_requests && !rate_mode && !directed_mode &&
         $urandom_range(0, 3999) == 0) begin
-      ctl.drain   = 1'b1;
+      drain_fn = $urandom_range(0, SX_FN - 1);
+      ctl.drain[drain_fn] = 1'b1;
       drain_until = cycle + $urandom_range(20, 400);
       n_drains++;
       for (int unsigned x = 0; x < XIDS; x++) begin
-        if (xid_busy[x]) may_abort[x] = 1'b1;
+        if (xid_busy[x] && int'(entry[xid_slot[x]].fn) == int'(drain_fn)) may_abort[x] = 1'b1;
       end
     end
 
@@ -1187,6 +1231,7 @@ module tb_prp;
         seg_req.length = SX_XLEN_W'(chunk_len[s][0]);
         seg_req.total = SX_XLEN_W'(cmd_total[s]);
         predict(free_xid, s, chunk_off[s][0], chunk_len[s][0]);
+        foreach (expected[free_xid][i]) expected[free_xid][i].fn = entry[s].fn;
         if ($test$plusargs("trace")) begin
           $display("%0d req xid %0d slot %0d off %0d len %0d expect %0d", cycle, free_xid, s,
                    chunk_off[s][0], chunk_len[s][0], expected[free_xid].size());
@@ -1274,6 +1319,7 @@ module tb_prp;
     seg_req.total = SX_XLEN_W'(cmd_total[s]);
     expected[x].delete();
     if (!is_stray) predict(x, s, off, len);
+    foreach (expected[x][i]) expected[x][i].fn = entry[s].fn;
     stray[x] = is_stray;
     xid_busy[x] = 1'b1;
     xid_slot[x] = s;
@@ -1390,7 +1436,7 @@ module tb_prp;
         end
 
         // Throughput of back-to-back 4 KiB requests, PRP and then SGL
-        while (ctl.drain || hold_requests) begin
+        while (ctl.drain != '0 || hold_requests) begin
           @(posedge clk);
           cycle++;
           sample ();
@@ -1411,12 +1457,14 @@ module tb_prp;
           cid_next++;
           while (slot_busy[s] || free_pending[s]) tick();
           make_list_command(s, cid);
+          set_fn(s);
           directed_request(s, 8192, 4096, 1'b0);
           outstanding[s]--;
           while (slot_busy[s] || free_pending[s]) tick();
           directed_request(s, 12288, 4096, 1'b1);
           n_stray++;
           make_list_command(s, cid);
+          set_fn(s);
           directed_request(s, 12288, 4096, 1'b0);
           outstanding[s]--;
           n_reuse_kept_cid++;
@@ -1491,6 +1539,12 @@ module tb_prp;
              n_reuse_kept_cid);
     $display("aborted: SQ deletion %0d, in a drain %0d, cut by a drain %0d, drains %0d",
              n_sgl_err[SF_ABORT_DEL], n_sgl_err[SF_ABORT_DRAIN], n_drain_cut, n_drains);
+    $display("list reads checked for their function %0d, segments of other functions in a drain %0d",
+             n_user_checked, n_drain_other);
+    if (n_user_checked == 0 || (SX_FN > 1 && n_drain_other == 0)) begin
+      $error("no list read function checked, or no other function ran through a drain");
+      errors++;
+    end
 
     // Each corner must have been reached, or the run proves nothing about it
     if (n_chain_requests == 0 || n_partial_reads == 0 || n_edge_prp1 == 0 || n_err[1] == 0 ||
