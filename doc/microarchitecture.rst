@@ -500,7 +500,13 @@ Per-function signals
        matches a command with its function, global SQID and CID.
    * - ``park_fn``
      - ``sx_adm``, ``sx_arb``
-     - function of ``park_return`` and ``park_take``
+     - function of ``park_return`` and ``park_take``. With several
+       functions ``park_take`` is a request, not a valid/ready pair: an offer
+       that is not taken may move to another function in the next cycle, so
+       ``sx_arb`` grants it from the registered admin CQ credit of
+       ``park_fn`` in the same cycle and keeps no state of an offer it did
+       not take. No take is offered while ``park_return`` of another
+       function is shown.
    * - ``release_fn``, ``drop_fn``, ``cpl_free_fn``
      - ``sx_adm``, ``sx_cmd``, ``sx_cpl`` to ``sx_sqf``
      - function of each slot that goes back to the free list
@@ -515,16 +521,27 @@ Per-function signals
    * - ``head_lookup_fn``, ``cq_lookup_fn``
      - ``sx_cpl``, ``sx_cmd`` to ``sx_arb``
      - function beside the global SQID of a lookup
+   * - ``unbound_slots``, ``unbound_room``
+     - ``sx_sqf``, ``sx_arb``
+     - counts (0 to 9, 4 bits each) of the slot and, for admin SQs, mailbox
+       reservations returned in a cycle for granted entries that bind no
+       slot: every entry of a read discarded before issue and each entry
+       whose first beat arrives in a drain of its function
 
 A reservation made at a grant is returned by the unit that drops the work,
 whichever function it belongs to: a fetch tag and slot count by ``sx_sqf``
 (a fetch discarded before issue retires in grant order as an empty return),
-mailbox room by ``sx_adm`` (entries collected from the mailbox) or
-``sx_cmd`` (entries dropped at the parser), CQ credit by ``sx_cpl``. No
-shared counter is cleared while another function runs.
+mailbox room by ``sx_adm`` (entries collected from the mailbox), ``sx_cmd``
+(entries dropped at the parser) or ``sx_sqf`` (entries that never reach the
+parser, on ``unbound_room``), CQ credit by ``sx_cpl``. No shared counter is
+cleared while another function runs.
 
 The FTL gets one abort-all (kind 3) for each function drain, with ``fn`` set,
 and one with ``all_fn`` set for a global drain.
+
+``sx_sqf`` clears its shared state (tags, order queue, free list) only in a
+cycle in which every ``clear`` bit is set, so the end of a global drain must
+raise them all together.
 
 
 Port enable

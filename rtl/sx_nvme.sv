@@ -91,6 +91,7 @@ module sx_nvme
   logic                                              fetch_quiet;
   logic            [      SX_SLOT_W:0]               free_slots;
   logic            [       PARK_W-1:0]               parked_slots;
+  logic            [    FUNCTIONS-1:0]               cfs;
   logic            [    FUNCTIONS-1:0]               fatal;
   logic            [   IDLE_UNITS-1:0]               unit_idle;
 
@@ -137,6 +138,8 @@ module sx_nvme
   logic                                              sq_head_valid;
   sx_sq_head_t                                       sq_head;
   logic                                              mbx_room_free;
+  logic            [              3:0]               unbound_slots;  // reserved, never bound
+  logic            [              3:0]               unbound_room;
   logic                                              sqe_valid;
   sx_sqe_beat_t                                      sqe;
 
@@ -381,6 +384,7 @@ module sx_nvme
       .fw_drain_ack_o    (fw_drain_ack),
       .fw_flush_ack_o    (fw_flush_ack),
       .fw_flush_request_i(fw_flush_request),
+      .cfs_o             (cfs),
       .fatal_o           (fatal),
       .hmb_cfg_o         (hmb_cfg),
       .hmb_busy_i        (hmb_busy),
@@ -434,6 +438,7 @@ module sx_nvme
       .pcie_i            (pcie_i),
       .fw_enable_ack_i   (fw_enable_ack),
       .fw_flush_ack_i    (fw_flush_ack),
+      .cfs_i             (cfs),
       .fatal_i           (fatal),
       .unit_idle_i       (unit_idle),
       .fetch_quiet_i     (fetch_quiet),
@@ -480,6 +485,8 @@ module sx_nvme
       .credit_i          (credit),
       .mbx_room_free_i   (mbx_room_free),
       .adm_drop_i        (adm_drop),
+      .unbound_slots_i   (unbound_slots),
+      .unbound_room_i    (unbound_room),
       .park_fn_i         (park_fn),
       .park_return_i     (park_return),
       .park_take_valid_i (park_take_valid),
@@ -528,6 +535,8 @@ module sx_nvme
       .release_fn_i    (release_fn),
       .slot_free_o     (slot_free),
       .free_slots_o    (free_slots),
+      .unbound_slots_o (unbound_slots),
+      .unbound_room_o  (unbound_room),
       .fn_held_o       (fn_held),
       .fn_active_o     (sqf_fn_active),
       .mark_i          (slot_mark),
@@ -987,6 +996,26 @@ module sx_nvme
   );
 
 `ifndef SYNTHESIS
+  // IDLE ACCOUNTING
+  // The shared counters of sx_arb see their returns two cycles late, so an
+  // idle block is checked from its third idle cycle.
+  logic [1:0] idle_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_cycles_q <= '0;
+    end else if (!(&unit_idle)) begin
+      idle_cycles_q <= '0;
+    end else if (idle_cycles_q != 2'd3) begin
+      idle_cycles_q <= idle_cycles_q + 2'd1;
+    end
+  end
+
+  a_idle_all_free :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_cycles_q == 2'd3 |->
+      32'(free_slots) == CFG.slots && 32'(u_arb.free_slots_q) == CFG.slots &&
+      32'(u_arb.free_tags_q) == CFG.fetch_tags && u_arb.mbx_room_q == u_arb.MBX_RESET);
+
   // BUILD CONSISTENCY
   initial begin
     assert (CFG == SX_CFG)
