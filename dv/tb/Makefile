@@ -6,7 +6,7 @@ TRACE   ?= 0
 VERILATOR ?= verilator
 CXX       ?= g++
 
-SOURCES := tb_main.cpp tests.cpp tests_common.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp \
+SOURCES := tb_main.cpp tests.cpp tests_sriov.cpp tests_functions.cpp tests_common.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp \
            tests_ftlrules.cpp tests_fwack.cpp tests_msix_drain.cpp tests_abort_rules.cpp env.cpp host_mem.cpp \
            ref_model.cpp ftl_model.cpp fw_model.cpp host_driver.cpp tb_types.cpp
 HEADERS := $(wildcard $(TB)/*.h)
@@ -79,6 +79,14 @@ ABORT_RUNS     := abort_offered:1 abort_hit_once:1 abort_found_once:1 abort_limi
                   delete_cq_clear:1 abort_past_behind_full:1 abort_past_behind_full:2
 CLIENT_RUNS  += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(FW_ACK_RUNS) $(MSIX_RUNS) $(ABORT_RUNS)
 BOOT_RUNS    += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(FW_ACK_RUNS) $(MSIX_RUNS) $(ABORT_RUNS)
+# The functions exist on the client build only.
+FUNCTION_RUNS := sriov_smoke:1 sriov_smoke:2
+CLIENT_RUNS  += $(FUNCTION_RUNS)
+SRIOV_RUNS   := sriov_perf_4k:1 sriov_perf_small:1 sriov_latency:1 sriov_vf_flr:1 sriov_vf_flr:5 \
+                sriov_vf_disable:1 sriov_vf_disable:5 sriov_vf_abrupt:1 sriov_vf_abrupt:5 sriov_errors:1 \
+                sriov_fetch_drop:1 sriov_admin_reset_room:1 sriov_aer_shutdown:1 sriov_pf_hmb_drain:1 \
+                sriov_event_flood:1 sriov_vector_join:1 sriov_vf_traffic_rules:1 sriov_two_drains:1
+CLIENT_RUNS  += $(SRIOV_RUNS)
 CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
                 prp_chain_corner:2 perf_sgl:1 hmb:1 hmb_errors:1 hmb_control:1 $(FEATURE_RUNS)
 BOOT_RUNS    += $(FEATURE_RUNS)
@@ -137,7 +145,8 @@ STATUS     := $(BUILD)/tb/status
 # alone at the end
 LONG_RUNS := client:sgl_shapes:3 client:sgl_shapes:1 client:sgl_shapes:2 client:perf_4k:1 client:perf_sgl:1 \
              boot:perf_4k:1 client:sgl_walk_order:1 client:sgl_errors:1 client:doorbell_storm:7 \
-             client:doorbell_storm:1 client:doorbell_storm:5 client:doorbell_storm:2
+             client:doorbell_storm:1 client:doorbell_storm:5 client:doorbell_storm:2 client:sriov_perf_4k:1 \
+             client:sriov_latency:1
 ALL_RUNS  = $(addprefix client:,$(CLIENT_RUNS)) $(addprefix boot:,$(BOOT_RUNS))
 RUN_ORDER = $(filter $(ALL_RUNS),$(LONG_RUNS)) $(filter-out $(LONG_RUNS),$(ALL_RUNS))
 
@@ -183,7 +192,7 @@ run-one:
 # The use-case throughput figures over 20,000 commands per direction. Too long for CI. A run fails on a missed
 # client target, and here also when it prints no PASS line or no figure.
 PERF_COUNT ?= 20000
-PERF_RUNS  := client:perf_4k client:perf_sgl boot:perf_4k
+PERF_RUNS  := client:perf_4k client:perf_sgl boot:perf_4k client:sriov_perf_4k
 PERF_JOBS  ?= 3
 
 perf:

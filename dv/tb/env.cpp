@@ -52,7 +52,10 @@ Env::Env(const EnvOptions& opts) : options(opts), rng(opts.seed) {
   build.beat_bytes = int(top_->cfg_data_width / 8);
   build.io_queues = int(top_->cfg_io_queues);
   build.slots = int(top_->cfg_slots);
-  build.vectors = int(top_->cfg_vectors);
+  build.functions = int(top_->cfg_functions);
+  build.vector_pool = int(top_->cfg_vectors);
+  // The PF owns vectors 0 to the I/O queue count after reset, and the rest of the pool is for the VFs.
+  build.vectors = std::min(int(top_->cfg_vectors), int(top_->cfg_io_queues) + 1);
   build.namespaces = int(top_->cfg_namespaces);
   build.mdts_bytes = top_->cfg_mdts_bytes;
   build.queue_entries = int(top_->cfg_queue_entries);
@@ -60,11 +63,15 @@ Env::Env(const EnvOptions& opts) : options(opts), rng(opts.seed) {
   build.hmb = top_->cfg_hmb;
 
   mem = std::make_unique<HostMem>(build, rng);
-  ref = std::make_unique<RefModel>(build);
+  bar = std::make_unique<BarMaster>(rng);
+  for (int f = 0; f < build.functions; ++f)
+    controllers.push_back(std::make_unique<Controller>(*this, uint32_t(f), f ? controllers[0]->ref.get() : nullptr));
+  ref = controllers[0]->ref.get();
+  driver = controllers[0]->driver.get();
   ftl = std::make_unique<FtlModel>(build, rng, *ref);
   fw = std::make_unique<FwModel>(build, rng, *ref, *ftl);
-  bar = std::make_unique<BarMaster>(rng);
-  driver = std::make_unique<HostDriver>(build, rng, *mem, *ref, *bar);
+  fw->refs.clear();
+  for (auto& controller : controllers) fw->refs.push_back(controller->ref.get());
 
   // Default namespaces: 512 B and 4 KiB formats, one inactive
   ref->cfg.ns[0] = Namespace{true, 0, 1ull << 24};
@@ -74,12 +81,35 @@ Env::Env(const EnvOptions& opts) : options(opts), rng(opts.seed) {
 
   ftl->slot_taken_elsewhere = [this](uint32_t slot) { return fw->holds(slot); };
   ftl->on_abort = [this](const FtlCmd& cmd, uint64_t at) {
-    if (cmd.kind == kFtlAbortAll) drain_cycle = at;
-    if (cmd.kind == kFtlAbortSq) ref->delete_sq_abort_seen(uint16_t(cmd.sqid));
+    if (cmd.kind == kFtlAbortAll)
+      for (int f = 0; f < functions(); ++f)
+        if (cmd.all_fn || cmd.fn == uint32_t(f)) drain_cycle_of(uint32_t(f)) = at;
+    if (cmd.kind == kFtlAbortSq && cmd.fn < uint32_t(functions())) {
+      RefModel& owner = *controllers[cmd.fn]->ref;
+      if (!owner.owns_sq(uint16_t(cmd.sqid)))
+        TB_ERROR("abort of SQ %u names function %u, which does not own it", cmd.sqid, cmd.fn);
+      owner.delete_sq_abort_seen(owner.local_sqid(uint16_t(cmd.sqid)));
+    }
+  };
+  ftl->find_command = [this](uint32_t f, uint16_t sqid, uint16_t cid) -> RefModel::Command* {
+    if (f >= uint32_t(functions())) {
+      TB_ERROR("FTL descriptor of function %u, the build has %d", f, functions());
+      return nullptr;
+    }
+    RefModel& owner = *controllers[f]->ref;
+    if (!owner.owns_sq(sqid)) {
+      for (auto& other : controllers)
+        if (other->ref->owns_sq(sqid))
+          TB_ERROR("FTL descriptor names SQ %u CID %u with function %u, the SQ is function %u's", sqid, cid, f,
+                   other->fn);
+      return nullptr;
+    }
+    return owner.find(owner.local_sqid(sqid), cid);
   };
   mem->on_write = [this](const WriteBurst& burst) { on_write(burst); };
   mem->on_read_done = [this](const ReadBurst& burst) {
-    if (burst.id >= 32 && burst.id < 48) ref->sqe_read_done(burst.addr, burst.end);
+    if (burst.id < 32 || burst.id >= 48) return;
+    if (Controller* owner = sq_owner(burst.addr)) owner->ref->sqe_read_done(burst.addr, burst.end);
   };
   mem->write_resp_hook = [this](const AxiAx& ax, uint64_t) -> uint32_t {
     if (!inject_write_error_for) return 0;
@@ -139,6 +169,7 @@ void Env::to_top() {
 
   t.bar_aw_valid = pins.bar.aw_valid;
   t.bar_aw_id = pins.bar.aw.id;
+  t.bar_aw_user = pins.bar.aw.user;
   t.bar_aw_addr = uint16_t(pins.bar.aw.addr);
   t.bar_aw_len = pins.bar.aw.len;
   t.bar_aw_size = pins.bar.aw.size;
@@ -150,6 +181,7 @@ void Env::to_top() {
   t.bar_b_ready = pins.bar.b_ready;
   t.bar_ar_valid = pins.bar.ar_valid;
   t.bar_ar_id = pins.bar.ar.id;
+  t.bar_ar_user = pins.bar.ar.user;
   t.bar_ar_addr = uint16_t(pins.bar.ar.addr);
   t.bar_ar_len = pins.bar.ar.len;
   t.bar_ar_size = pins.bar.ar.size;
@@ -230,19 +262,21 @@ void Env::from_top() {
   pins.bar.r.last = t.bar_r_last;
 
   pins.host.aw_valid = t.host_aw_valid;
-  pins.host.aw = AxiAx{t.host_aw_id, t.host_aw_addr, t.host_aw_len, t.host_aw_size, t.host_aw_burst};
+  pins.host.aw = AxiAx{t.host_aw_id, t.host_aw_addr, t.host_aw_len, t.host_aw_size, t.host_aw_burst, t.host_aw_user};
   pins.host.w_valid = t.host_w_valid;
   wide_to_bytes(t.host_w_data, pins.host.w.data);
   pins.host.w.strb = t.host_w_strb;
   pins.host.w.last = t.host_w_last;
   pins.host.b_ready = t.host_b_ready;
   pins.host.ar_valid = t.host_ar_valid;
-  pins.host.ar = AxiAx{t.host_ar_id, t.host_ar_addr, t.host_ar_len, t.host_ar_size, t.host_ar_burst};
+  pins.host.ar = AxiAx{t.host_ar_id, t.host_ar_addr, t.host_ar_len, t.host_ar_size, t.host_ar_burst, t.host_ar_user};
   pins.host.r_ready = t.host_r_ready;
   pins.flr_done = t.flr_done;
 
   pins.cmd_valid = t.cmd_valid;
   pins.cmd.kind = t.cmd_kind;
+  pins.cmd.fn = t.cmd_fn;
+  pins.cmd.all_fn = t.cmd_all_fn;
   pins.cmd.slot = t.cmd_slot;
   pins.cmd.sqid = t.cmd_sqid;
   pins.cmd.cid = t.cmd_cid;
@@ -283,7 +317,12 @@ void Env::from_top() {
 // CYCLE
 void Env::step() {
   Report::get().cycle = cycle;
-  ftl->drain_requested = bar->drain_asked || pins.pcie.flr_req;
+  ftl->drain_requested_fns = 0;
+  for (int f = 0; f < functions(); ++f)
+    // Bus master enable low may turn into a fatal error, whose drain starts before its abort-all is seen.
+    if (bar->fn_drain_asked[size_t(f)] || ((pins.pcie.flr_req >> f) & 1) || (pins.pcie.flr_req & 1) ||
+        !((pins.pcie.bus_master_en >> f) & 1))
+      ftl->drain_requested_fns |= 1u << f;
   if (pins.rst_n) {
     mem->drive(pins);
     ftl->drive(pins);
@@ -318,29 +357,44 @@ void Env::step() {
     for (const auto& ready : readies)
       if (check_reset_readies && ready.second) TB_ERROR("%s ready high while rst_n is low", ready.first);
   } else {
-    if (pins.flr_done && !flr_done_) {
-      mem->enabled = false;
-      mem->disabled_reason = "flr_done_o has risen";
+    for (int f = 0; f < functions(); ++f) {
+      uint32_t bit = 1u << f;
+      // A PF FLR resets every function with the global drain.
+      if ((pins.flr_done & bit) && !(flr_done_ & bit)) {
+        for (int g = 0; g < functions(); ++g)
+          if (g == f || f == 0) mem->close_gate(uint32_t(g), f ? "its flr_done_o has risen" : "the PF's flr_done_o has risen");
+      }
+      if (!(pins.pcie.bus_master_en & bit) && (bme_ & bit)) mem->bme_fell(uint32_t(f), cycle);
     }
     flr_done_ = pins.flr_done;
-    if (!pins.pcie.bus_master_en && bme_) mem->bme_fall_cycle = cycle;
     bme_ = pins.pcie.bus_master_en;
     uint64_t ar_raised = check_new_request("host read", pins.host.ar_valid, pins.host.ar_ready, pins.host.ar, host_ar_since_);
     mem->ar_raised = ar_raised;
     mem->aw_raised = check_new_request("host write", pins.host.aw_valid, pins.host.aw_ready, pins.host.aw, host_aw_since_);
-    check_new_request("SRAM read", pins.sram.ar_valid, pins.sram.ar_ready, pins.sram.ar, sram_ar_since_);
-    check_new_request("SRAM write", pins.sram.aw_valid, pins.sram.aw_ready, pins.sram.aw, sram_aw_since_);
+    check_new_request("SRAM read", pins.sram.ar_valid, pins.sram.ar_ready, pins.sram.ar, sram_ar_since_, false);
+    check_new_request("SRAM write", pins.sram.aw_valid, pins.sram.aw_ready, pins.sram.aw, sram_aw_since_, false);
     if (pins.host.ar_valid && pins.host.ar_ready) {
       const AxiAx& ax = pins.host.ar;
       uint64_t end = (ax.addr & ~uint64_t(build.beat_bytes - 1)) + uint64_t(ax.len + 1) * build.beat_bytes;
       if (ax.id >= 32 && ax.id < 48) {
-        int sqid = ref->sq_of(ax.addr);
-        if (sqid < 0) TB_ERROR("SQE read id %u at 0x%llx outside every SQ ring", ax.id, (unsigned long long)ax.addr);
-        auto aborted = ftl->aborted_sqs.find(uint16_t(sqid));
-        if (sqid > 0 && aborted != ftl->aborted_sqs.end() && ar_raised > aborted->second)
-          TB_ERROR("SQE read of SQ %d at 0x%llx raised after the abort of the SQ in cycle %llu", sqid,
-                   (unsigned long long)ax.addr, (unsigned long long)aborted->second);
-        ref->sqe_read_request(ax.addr, end);
+        int sqid = -1;
+        Controller* owner = sq_owner(ax.addr, &sqid);
+        if (!owner) {
+          TB_ERROR("SQE read id %u at 0x%llx outside every SQ ring", ax.id, (unsigned long long)ax.addr);
+        } else {
+          function_checks++;
+          if (ax.user != owner->fn)
+            TB_ERROR("SQE read of function %u SQ %d at 0x%llx carries function %u", owner->fn, sqid,
+                     (unsigned long long)ax.addr, ax.user);
+          uint16_t global = owner->ref->global_sqid(uint16_t(sqid));
+          auto aborted = ftl->aborted_sqs.find(global);
+          if (sqid > 0 && aborted != ftl->aborted_sqs.end() && ar_raised > aborted->second)
+            TB_ERROR("SQE read of function %u SQ %d at 0x%llx raised after the abort of the SQ in cycle %llu",
+                     owner->fn, sqid, (unsigned long long)ax.addr, (unsigned long long)aborted->second);
+          owner->ref->sqe_read_request(ax.addr, end);
+        }
+      } else if (is_hmb_id(ax.id) && ax.user != 0) {
+        TB_ERROR("HMB descriptor read at 0x%llx carries function %u, not the PF", (unsigned long long)ax.addr, ax.user);
       } else if (ax.id >= 54) {
         TB_ERROR("host read with unassigned id %u", ax.id);
       }
@@ -350,6 +404,7 @@ void Env::step() {
       if (pins.host.aw.id != 0) TB_ERROR("host write with id %u", pins.host.aw.id);
       if (on_host_aw) on_host_aw(pins.host.aw, cycle);
     }
+    track_open();
     mem->observe(pins, cycle);
     ftl->observe(pins, cycle);
     fw->observe(pins, cycle);
@@ -364,9 +419,11 @@ void Env::step() {
   context_->timeInc(1);
 #endif
   if (pins.rst_n) {
-    driver->poll(cycle);
-    ref->host_write_stalls = mem->write_stalls;
-    ref->coalesce_advance(cycle);
+    for (auto& controller : controllers) {
+      controller->driver->poll(cycle);
+      controller->ref->host_write_stalls = mem->write_stalls;
+      controller->ref->coalesce_advance(cycle);
+    }
   }
   cycle++;
   if (cycle > options.max_cycles) {
@@ -474,8 +531,38 @@ void Env::settle_ftl() {
   ftl->inputs_settled(pins);
 }
 
-// The cycle a request's valid rose is kept until its handshake, because AXI lets no valid fall before it.
-uint64_t Env::check_new_request(const char* port, bool valid, bool ready, const AxiAx& ax, uint64_t& since) {
+// OPEN HOST REQUESTS
+void Env::track_open() {
+  const AxiPort& host = pins.host;
+  auto count = [](std::array<uint32_t, kMaxFunctions>& open, uint32_t user, int step) {
+    if (user < uint32_t(kMaxFunctions)) open[user] = uint32_t(int(open[user]) + step);
+  };
+  if (host.ar_valid && host.ar_ready) {
+    read_users_[host.ar.id].push_back(host.ar.user);
+    count(reads_open, host.ar.user, 1);
+  }
+  if (host.r_valid && host.r_ready && host.r.last) {
+    auto& users = read_users_[host.r.id];
+    if (!users.empty()) {
+      count(reads_open, users.front(), -1);
+      users.pop_front();
+    }
+  }
+  if (host.aw_valid && host.aw_ready) {
+    write_users_.push_back(host.aw.user);
+    count(writes_open, host.aw.user, 1);
+  }
+  if (host.b_valid && host.b_ready && !write_users_.empty()) {
+    count(writes_open, write_users_.front(), -1);
+    write_users_.pop_front();
+  }
+}
+
+// The cycle a request's valid rose is kept until its handshake, because AXI lets no valid fall before it. A host
+// request is held to the drain of its own function. SRAM requests name no function, so they are held to a drain
+// only while every function is draining or disabled.
+uint64_t Env::check_new_request(const char* port, bool valid, bool ready, const AxiAx& ax, uint64_t& since,
+                                 bool host) {
   if (!valid) {
     since = 0;
     return 0;
@@ -483,30 +570,77 @@ uint64_t Env::check_new_request(const char* port, bool valid, bool ready, const 
   if (!since) since = cycle;
   if (!ready) return 0;
   uint64_t raised = since;
-  if (drain_cycle && raised > drain_cycle)
-    TB_ERROR("%s id %u at 0x%llx raised in cycle %llu, after the abort-all of cycle %llu started the drain", port, ax.id,
-             (unsigned long long)ax.addr, (unsigned long long)raised, (unsigned long long)drain_cycle);
+  uint64_t start = 0;
+  if (host) {
+    if (ax.user < uint32_t(functions())) start = drain_cycle_of(ax.user);
+  } else {
+    for (int f = 0; f < functions(); ++f) {
+      uint64_t at = drain_cycle_of(uint32_t(f));
+      if (!at && (f == 0 || mem->gate_open(uint32_t(f)))) {
+        start = 0;
+        break;
+      }
+      start = std::max(start, at);
+    }
+  }
+  if (start && raised > start)
+    TB_ERROR("%s id %u of function %u at 0x%llx raised in cycle %llu, after the abort-all of cycle %llu started the "
+             "drain",
+             port, ax.id, ax.user, (unsigned long long)ax.addr, (unsigned long long)raised, (unsigned long long)start);
   since = 0;
   return raised;
 }
 
-void Env::queue_deleted(uint8_t opcode, uint16_t qid) {
+void Env::queue_deleted(uint8_t opcode, uint16_t qid) { pf().queue_deleted(opcode, qid); }
+
+void Controller::queue_deleted(uint8_t opcode, uint16_t qid) {
   if (opcode == op::kDeleteSq) {
     auto sq = driver->sqs.find(qid);
     if (sq != driver->sqs.end()) {
-      mem->revoke(sq->second.base, uint64_t(sq->second.size) * 64, kAccessRead);
+      env.mem->revoke(sq->second.base, uint64_t(sq->second.size) * 64, kAccessRead);
       driver->sqs.erase(sq);
     }
     ref->delete_sq_done(qid);
-    ftl->sq_deleted(qid);
+    env.ftl->sq_deleted(ref->global_sqid(qid));
   } else {
     auto cq = driver->cqs.find(qid);
     if (cq != driver->cqs.end()) {
-      mem->revoke(cq->second.base, uint64_t(cq->second.size) * 16, kAccessWrite);
+      env.mem->revoke(cq->second.base, uint64_t(cq->second.size) * 16, kAccessWrite);
       driver->cqs.erase(cq);
     }
     ref->delete_cq_done(qid);
   }
+}
+
+// OWNERS
+Controller* Env::sq_owner(uint64_t addr, int* qid) {
+  for (auto& controller : controllers) {
+    int q = controller->ref->sq_of(addr);
+    if (q < 0) continue;
+    if (qid) *qid = q;
+    return controller.get();
+  }
+  return nullptr;
+}
+
+Controller* Env::cq_owner(uint64_t addr, int* qid) {
+  for (auto& controller : controllers) {
+    int q = controller->ref->cq_of(addr);
+    if (q < 0) continue;
+    if (qid) *qid = q;
+    return controller.get();
+  }
+  return nullptr;
+}
+
+Controller* Env::vector_owner(uint64_t addr, int* vector) {
+  for (auto& controller : controllers) {
+    int v = controller->ref->vector_of_address(addr);
+    if (v < 0) continue;
+    if (vector) *vector = v;
+    return controller.get();
+  }
+  return nullptr;
 }
 
 void Env::run(uint64_t cycles) {
@@ -526,114 +660,274 @@ bool Env::run_until(const std::function<bool()>& pred, uint64_t limit, const cha
 }
 
 void Env::reset(uint32_t cycles) {
-  ref->controller_reset();
+  // The resource registers return to their reset ranges.
+  for (auto& controller : controllers) {
+    controller->ref->controller_reset();
+    if (controller->fn) controller->ref->res = FnResources();
+  }
+  if (functions() > 1)
+    ref->res = FnResources{1, uint32_t(build.io_queues), 0, uint32_t(build.vectors), (1u << build.namespaces) - 1};
   pins.rst_n = false;
   run(cycles);
   pins.rst_n = true;
-  // Firmware takes its interrupts from the start.
-  fw->lite.write(fwreg::kIrqEn, 0x4f);
+  // Firmware takes its interrupts from the start, the VF notices included.
+  fw->lite.write(fwreg::kIrqEn, functions() > 1 ? 0xcf : 0x4f);
 }
 
 void Env::hard_reset(uint32_t cycles, const std::function<void()>& in_reset) {
   mem->reset();
   mem->revoke_all();
-  mem->enabled = false;
-  mem->disabled_reason = "controller reset";
+  for (int f = 0; f < functions(); ++f) mem->close_gate(uint32_t(f), "controller reset");
   drain_cycle = 0;
+  fn_drain_cycle.fill(0);
   host_ar_since_ = host_aw_since_ = sram_ar_since_ = sram_aw_since_ = 0;
+  read_users_.clear();
+  write_users_.clear();
+  reads_open.fill(0);
+  writes_open.fill(0);
   ftl->reset();
   fw->reset();
   bar->reset();
-  driver->sqs.clear();
-  driver->cqs.clear();
-  driver->done.clear();
-  ref->clear_queues();
-  for (auto& vector : ref->vectors) {
-    vector.masked = true;  // mask bits reset to one, the table RAM keeps its contents
-    if (vector.programmed) mem->grant(vector.address, 4, kAccessWrite);
+  for (auto& controller : controllers) {
+    HostDriver& d = *controller->driver;
+    RefModel& r = *controller->ref;
+    d.sqs.clear();
+    d.cqs.clear();
+    d.done.clear();
+    r.clear_queues();
+    for (auto& vector : r.vectors) {
+      vector.masked = true;  // mask bits reset to one, the table RAM keeps its contents
+      if (vector.programmed) mem->grant(vector.address, 4, kAccessWrite, controller->fn);
+    }
   }
   if (in_reset) in_reset();
   reset(cycles);
 }
 
 // BAR0 HELPERS
-uint32_t Env::bar_read32(uint32_t addr) {
+uint32_t Env::bar_read32(uint32_t addr) { return pf().bar_read32(addr); }
+void Env::bar_write32(uint32_t addr, uint32_t value) { pf().bar_write32(addr, value); }
+void Env::bar_quiet() { run_until([&] { return bar->idle(); }, 20000, "BAR0 accesses"); }
+bool Env::enable(uint32_t admin_sq, uint32_t admin_cq, uint32_t shn) { return pf().enable(admin_sq, admin_cq, shn); }
+void Env::start_enable(uint32_t admin_sq, uint32_t admin_cq, uint32_t shn) {
+  pf().start_enable(admin_sq, admin_cq, shn);
+}
+bool Env::wait_ready() { return pf().wait_ready(); }
+void Env::write_cc(uint32_t cc, std::function<void(uint64_t)> accepted) { pf().write_cc(cc, std::move(accepted)); }
+bool Env::disable() { return pf().disable(); }
+bool Env::admin(Sqe sqe, Cqe* out, uint64_t limit) { return pf().admin(sqe, out, limit); }
+bool Env::create_cq(uint16_t qid, uint32_t size, uint32_t vector, bool ien, bool program) {
+  return pf().create_cq(qid, size, vector, ien, program);
+}
+bool Env::create_sq(uint16_t qid, uint32_t size, uint16_t cqid, uint32_t prio) {
+  return pf().create_sq(qid, size, cqid, prio);
+}
+bool Env::wait_cqe(uint16_t sqid, uint16_t cid, uint64_t limit, Cqe* out) { return pf().wait_cqe(sqid, cid, limit, out); }
+RefModel::Command& Env::post_rw(uint16_t sqid, uint8_t opcode, uint32_t nsid, uint64_t slba, uint32_t nlb,
+                                uint32_t prp1_offset, uint32_t list_offset) {
+  return pf().post_rw(sqid, opcode, nsid, slba, nlb, prp1_offset, list_offset);
+}
+bool Env::check_interrupts() { return pf().check_interrupts(); }
+
+bool Env::wait_idle(uint64_t limit) {
+  return run_until(
+      [&] {
+        for (auto& controller : controllers)
+          if (!controller->idle()) return false;
+        return mem->idle() && bar->idle() && ftl->idle() && fw->idle();
+      },
+      limit, "every command to complete");
+}
+
+// FUNCTIONS
+bool Env::setup_functions() {
+  bool done = false, ok = false;
+  fw->setup_functions([&](bool result) {
+    done = true;
+    ok = result;
+  });
+  return run_until([&] { return done; }, 50000, "the resource registers") && ok;
+}
+
+bool Env::split_resources(int count, uint32_t queues, uint32_t vectors, const std::vector<uint32_t>& ns_attach) {
+  if (count > functions() || uint32_t(count) * queues > uint32_t(build.io_queues) ||
+      uint32_t(count) * vectors > uint32_t(build.vector_pool)) {
+    TB_ERROR("%d functions of %u queues and %u vectors do not fit the build", count, queues, vectors);
+    return false;
+  }
+  for (int f = 0; f < functions(); ++f) {
+    FnResources& res = controllers[size_t(f)]->ref->res;
+    if (f < count)
+      res = FnResources{1 + uint32_t(f) * queues, queues, uint32_t(f) * vectors, vectors,
+                        size_t(f) < ns_attach.size() ? ns_attach[size_t(f)] : 0};
+    else
+      res = FnResources();
+  }
+  return setup_functions();
+}
+
+// CONTROLLER
+Controller::Controller(Env& environment, uint32_t function, RefModel* pf)
+    : env(environment), fn(function) {
+  ref = std::make_unique<RefModel>(env.build, fn, pf);
+  driver = std::make_unique<HostDriver>(env.build, env.rng, *env.mem, *ref, *env.bar, fn);
+  if (fn) driver->share_pages(*env.controllers[0]->driver);
+}
+
+uint32_t Controller::bar_read32(uint32_t addr) {
   bool got = false;
   uint32_t value = 0;
-  bar->read32(addr, [&](uint64_t data, uint32_t, uint64_t) {
+  BarMaster::Scope scope(*env.bar, fn);
+  env.bar->read32(addr, [&](uint64_t data, uint32_t, uint64_t) {
     value = uint32_t(data);
     got = true;
   });
-  run_until([&] { return got; }, 10000, "BAR0 read");
+  env.run_until([&] { return got; }, 10000, "BAR0 read");
   return value;
 }
 
-void Env::bar_write32(uint32_t addr, uint32_t value) {
+void Controller::bar_write32(uint32_t addr, uint32_t value) {
   bool got = false;
-  bar->write32(addr, value, [&](uint64_t, uint32_t, uint64_t) { got = true; });
-  run_until([&] { return got; }, 10000, "BAR0 write response");
+  BarMaster::Scope scope(*env.bar, fn);
+  env.bar->write32(addr, value, [&](uint64_t, uint32_t, uint64_t) { got = true; });
+  env.run_until([&] { return got; }, 10000, "BAR0 write response");
 }
 
-void Env::bar_quiet() { run_until([&] { return bar->idle(); }, 20000, "BAR0 accesses"); }
-
-bool Env::enable(uint32_t admin_sq, uint32_t admin_cq, uint32_t shn) {
+bool Controller::enable(uint32_t admin_sq, uint32_t admin_cq, uint32_t shn) {
   start_enable(admin_sq, admin_cq, shn);
-  bar_quiet();
+  env.bar_quiet();
   return wait_ready();
 }
 
-void Env::start_enable(uint32_t admin_sq, uint32_t admin_cq, uint32_t shn) {
+void Controller::start_enable(uint32_t admin_sq, uint32_t admin_cq, uint32_t shn) {
   // A drain before this enable is over, whichever way the test saw it end.
-  ftl->drain_finished();
-  drain_cycle = 0;
-  driver->program_vector(0, false);
+  env.ftl->drain_finished(fn);
+  env.drain_cycle_of(fn) = 0;
+  if (ref->vec_count() == 0)
+    TB_ERROR("function %u is enabled with no vector, so its admin CQ raises no message", fn);
+  else
+    driver->program_vector(0, false);
+  // The doorbell stride is the block's, from CFG_CAP.
+  if (fn) driver->dstrd = env.driver->dstrd;
   driver->setup_admin(admin_sq, admin_cq);
-  fw->config.dstrd = driver->dstrd;
+  env.fw->config.dstrd = driver->dstrd;
   uint32_t cc = 1 | (ref->cfg.ams & 7) << 11 | (shn & 3) << 14 | (6u << 16) | (4u << 20);
-  write_cc(cc, [this](uint64_t) { mem->enabled = true; });
+  write_cc(cc, [this](uint64_t) { env.mem->open_gate(fn); });
 }
 
-bool Env::wait_ready() {
-  bool ready = run_until(
+bool Controller::wait_ready() {
+  bool ready = env.run_until(
       [&] {
-        if (cycle % 16) return false;
+        if (env.cycle % 16) return false;
         return (bar_read32(bar::kCsts) & 1) != 0;
       },
       100000, "CSTS.RDY after CC.EN");
-  if (ready && !fw->acknowledged) TB_ERROR("CSTS.RDY rose before firmware acknowledged the enable request");
+  bool acknowledged = fn == 0 ? env.fw->acknowledged : env.fw->fn_acknowledged[fn];
+  if (ready && !acknowledged)
+    TB_ERROR("CSTS.RDY of function %u rose before firmware acknowledged the enable request", fn);
   return ready;
 }
 
-void Env::write_cc(uint32_t cc, std::function<void(uint64_t)> accepted) {
-  bar->write32(bar::kCc, cc);
-  bar->accept_last([this, cc, accepted](uint64_t cycle) {
+void Controller::write_cc(uint32_t cc, std::function<void(uint64_t)> accepted) {
+  BarMaster::Scope scope(*env.bar, fn);
+  env.bar->write32(bar::kCc, cc);
+  env.bar->accept_last([this, cc, accepted](uint64_t cycle) {
     ref->cc_written(cc);
     if (accepted) accepted(cycle);
   });
 }
 
-bool Env::disable() {
+void Controller::drained(const std::string& reason) {
+  env.mem->close_gate(fn, reason);
+  env.ftl->drain_finished(fn);
+  env.drain_cycle_of(fn) = 0;
+}
+
+size_t Controller::forget(const std::string& reason, bool flr) {
+  drained(reason);
+  size_t held = env.fw->give_up(fn);
+  driver->sqs.clear();
+  driver->cqs.clear();
+  driver->done.clear();
+  env.mem->revoke_function(fn);
+  ref->clear_queues();
+  for (auto& vector : ref->vectors) {
+    if (flr) {
+      vector = RefModel::Vector();
+      vector.masked = true;
+    } else if (vector.programmed) {
+      env.mem->grant(vector.address, 4, kAccessWrite, fn);
+    }
+  }
+  return held;
+}
+
+bool Controller::disable() {
   uint32_t cc = (6u << 16) | (4u << 20);
   write_cc(cc);
-  bar_quiet();
-  bool down = run_until(
+  env.bar_quiet();
+  bool down = env.run_until(
       [&] {
-        if (cycle % 16) return false;
+        if (env.cycle % 16) return false;
         return (bar_read32(bar::kCsts) & 1) == 0;
       },
       200000, "CSTS.RDY to fall after CC.EN clear");
-  mem->enabled = false;
-  mem->disabled_reason = "CSTS.RDY has fallen";
+  env.mem->close_gate(fn, "CSTS.RDY has fallen");
   if (down) {
-    ftl->drain_finished();
-    drain_cycle = 0;
+    drained("CSTS.RDY has fallen");
     ref->drain_ended();
   }
   return down;
 }
 
+bool Controller::flr(uint64_t limit) {
+  uint32_t bit = 1u << fn;
+  env.pins.pcie.flr_req |= bit;
+  bool done = env.run_until([&] { return (env.pins.flr_done & bit) != 0; }, limit, "flr_done_o after the FLR request");
+  if (done) {
+    // An FLR of the PF resets every function.
+    for (int f = 0; f < env.functions(); ++f) {
+      if (fn != 0 && uint32_t(f) != fn) continue;
+      Controller& c = env.fn(uint32_t(f));
+      c.forget("flr_done_o has risen", true);
+      c.ref->controller_reset();
+    }
+  }
+  env.pins.pcie.flr_req &= ~bit;
+  bool fell = env.run_until([&] { return (env.pins.flr_done & bit) == 0; }, 2000, "flr_done_o to fall");
+  return done && fell;
+}
+
+void Controller::set_bus_master(bool on) {
+  if (on)
+    env.pins.pcie.bus_master_en |= 1u << fn;
+  else
+    env.pins.pcie.bus_master_en &= ~(1u << fn);
+}
+
+// MSI-X disabled holds messages as the function mask does, so the model takes either as its function mask.
+void Controller::set_msix_enable(bool on) {
+  if (on)
+    env.pins.pcie.msix_en |= 1u << fn;
+  else
+    env.pins.pcie.msix_en &= ~(1u << fn);
+  bool held = ((env.pins.pcie.msix_fmask >> fn) & 1) || !((env.pins.pcie.msix_en >> fn) & 1);
+  ref->set_function_mask(held, env.cycle);
+}
+
+void Controller::set_function_mask(bool on) {
+  if (on)
+    env.pins.pcie.msix_fmask |= 1u << fn;
+  else
+    env.pins.pcie.msix_fmask &= ~(1u << fn);
+  bool held = ((env.pins.pcie.msix_fmask >> fn) & 1) || !((env.pins.pcie.msix_en >> fn) & 1);
+  ref->set_function_mask(held, env.cycle);
+}
+
+bool Controller::flr_done() const { return (env.pins.flr_done >> fn) & 1; }
+
 // ADMIN
-bool Env::admin(Sqe sqe, Cqe* out, uint64_t limit) {
+bool Controller::admin(Sqe sqe, Cqe* out, uint64_t limit) {
   uint16_t cid = driver->next_cid(0);
   sqe.set_dw(0, (sqe.dw(0) & 0xffff) | (uint32_t(cid) << 16));
   driver->post(0, sqe);
@@ -641,12 +935,12 @@ bool Env::admin(Sqe sqe, Cqe* out, uint64_t limit) {
   return wait_cqe(0, cid, limit, out);
 }
 
-bool Env::create_cq(uint16_t qid, uint32_t size, uint32_t vector, bool ien, bool program) {
+bool Controller::create_cq(uint16_t qid, uint32_t size, uint32_t vector, bool ien, bool program) {
   uint32_t pages = (size * 16 + uint32_t(kPage) - 1) / uint32_t(kPage);
   uint64_t base = driver->alloc_pages(pages);
-  if (program && ien && vector < uint32_t(build.vectors)) {
+  if (program && ien && vector < ref->vec_count()) {
     driver->program_vector(vector, false);
-    bar_quiet();
+    env.bar_quiet();
   }
   Cqe cqe;
   Sqe sqe = make_admin(op::kCreateCq, 0, qid | ((size - 1) << 16), 1 | (ien ? 2 : 0) | (vector << 16), base);
@@ -656,7 +950,7 @@ bool Env::create_cq(uint16_t qid, uint32_t size, uint32_t vector, bool ien, bool
   return true;
 }
 
-bool Env::create_sq(uint16_t qid, uint32_t size, uint16_t cqid, uint32_t prio) {
+bool Controller::create_sq(uint16_t qid, uint32_t size, uint16_t cqid, uint32_t prio) {
   uint32_t pages = (size * 64 + uint32_t(kPage) - 1) / uint32_t(kPage);
   uint64_t base = driver->alloc_pages(pages);
   Cqe cqe;
@@ -667,33 +961,28 @@ bool Env::create_sq(uint16_t qid, uint32_t size, uint16_t cqid, uint32_t prio) {
   return true;
 }
 
-bool Env::wait_cqe(uint16_t sqid, uint16_t cid, uint64_t limit, Cqe* out) {
+bool Controller::wait_cqe(uint16_t sqid, uint16_t cid, uint64_t limit, Cqe* out) {
   uint32_t k = RefModel::key(sqid, cid);
-  char what[64];
-  std::snprintf(what, sizeof what, "CQE for SQ %u CID %u", sqid, cid);
-  if (!run_until([&] { return driver->done.count(k) != 0; }, limit, what)) return false;
+  char what[80];
+  std::snprintf(what, sizeof what, "CQE of function %u for SQ %u CID %u", fn, sqid, cid);
+  if (!env.run_until([&] { return driver->done.count(k) != 0; }, limit, what)) return false;
   if (out) *out = driver->done[k].cqe;
   driver->done.erase(k);
   return true;
 }
 
-bool Env::wait_idle(uint64_t limit) {
-  return run_until(
-      [&] { return ref->commands.empty() && mem->idle() && bar->idle() && ftl->idle() && fw->idle(); }, limit,
-      "every command to complete");
-}
-
-RefModel::Command& Env::post_rw(uint16_t sqid, uint8_t opcode, uint32_t nsid, uint64_t slba, uint32_t nlb,
-                                uint32_t prp1_offset, uint32_t list_offset) {
-  uint32_t lba_bytes = nsid >= 1 && nsid <= ref->cfg.ns.size() ? ref->cfg.ns[nsid - 1].lba_bytes() : 512;
+RefModel::Command& Controller::post_rw(uint16_t sqid, uint8_t opcode, uint32_t nsid, uint64_t slba, uint32_t nlb,
+                                       uint32_t prp1_offset, uint32_t list_offset) {
+  const std::vector<Namespace>& table = ref->shared().ns;
+  uint32_t lba_bytes = nsid >= 1 && nsid <= table.size() ? table[nsid - 1].lba_bytes() : 512;
   uint64_t length = uint64_t(nlb + 1) * lba_bytes;
   HostDriver::Buffer buffer = driver->make_prp(length, prp1_offset, list_offset);
   if (opcode == op::kWrite) {
     uint64_t first = std::min<uint64_t>(length, kPage - prp1_offset);
-    for (uint64_t i = 0; i < first; ++i) mem->write8(buffer.prp1 + i, uint8_t(rng.next()));
+    for (uint64_t i = 0; i < first; ++i) env.mem->write8(buffer.prp1 + i, uint8_t(env.rng.next()));
     for (size_t page = 1; page * kPage < prp1_offset + length; ++page) {
       uint64_t bytes = std::min<uint64_t>(kPage, prp1_offset + length - page * kPage);
-      for (uint64_t i = 0; i < bytes; ++i) mem->write8(buffer.pages[page] + i, uint8_t(rng.next()));
+      for (uint64_t i = 0; i < bytes; ++i) env.mem->write8(buffer.pages[page] + i, uint8_t(env.rng.next()));
     }
   }
   uint16_t cid = driver->next_cid(sqid);
@@ -709,7 +998,7 @@ void Env::check_read_data(RefModel::Command& cmd) {
   uint8_t first_seen = 0, first_want = 0;
   bool firmware = cmd.pred.to_firmware;
   std::vector<uint8_t> admin_data;
-  if (firmware) admin_data = FwModel::admin_data(cmd.sqe, *ref, build);
+  if (firmware) admin_data = FwModel::admin_data(cmd.sqe, *controllers.at(cmd.fn)->ref, build);
   uint32_t lba_bytes = firmware ? 512 : ref->cfg.ns[cmd.pred.ftl.ns].lba_bytes();
   for (const HostSeg& seg : cmd.pred.map) {
     for (uint64_t i = 0; i < seg.length; ++i) {
@@ -727,60 +1016,82 @@ void Env::check_read_data(RefModel::Command& cmd) {
     data_bytes_checked += seg.length;
   }
   if (bad)
-    TB_ERROR("SQ %u CID %u: %llu host bytes wrong when its CQE was written (first at offset %llu: 0x%02x, expected 0x%02x)",
-             cmd.sqid, cmd.cid, (unsigned long long)bad, (unsigned long long)first_offset, first_seen, first_want);
+    TB_ERROR("function %u SQ %u CID %u: %llu host bytes wrong when its CQE was written (first at offset %llu: 0x%02x, "
+             "expected 0x%02x)",
+             cmd.fn, cmd.sqid, cmd.cid, (unsigned long long)bad, (unsigned long long)first_offset, first_seen,
+             first_want);
 }
 
 void Env::on_write(const WriteBurst& burst) {
-  int cqid = ref->cq_of(burst.addr);
-  if (cqid >= 0) {
-    const RefModel::CqState& cq = ref->cqs[uint16_t(cqid)];
+  int cqid = -1;
+  if (Controller* owner = cq_owner(burst.addr, &cqid)) {
+    Controller& c = *owner;
+    RefModel& r = *c.ref;
+    const RefModel::CqState& cq = r.cqs[uint16_t(cqid)];
     uint64_t index = (burst.addr - cq.base) / 16;
+    function_checks++;
+    if (burst.user != c.fn)
+      TB_ERROR("CQE of function %u CQ %d at 0x%llx carries function %u", c.fn, cqid, (unsigned long long)burst.addr,
+               burst.user);
     if ((burst.addr - cq.base) % 16 != 0 || burst.bytes.size() != 16 || burst.addrs.back() != burst.addr + 15) {
-      TB_ERROR("CQ %d write at 0x%llx of %zu bytes is not one whole entry", cqid, (unsigned long long)burst.addr,
-               burst.bytes.size());
+      TB_ERROR("function %u CQ %d write at 0x%llx of %zu bytes is not one whole entry", c.fn, cqid,
+               (unsigned long long)burst.addr, burst.bytes.size());
       return;
     }
     Cqe cqe = Cqe::decode(burst.bytes.data());
     last_cqe_aw_cycle = burst.issue_cycle;
-    RefModel::Command* cmd = ref->check_cqe(uint16_t(cqid), uint32_t(index), cqe);
-    ref->cqe_posted_on(uint16_t(cqid), cycle, burst.raise_cycle, burst.stalls);
-    if (on_cqe) on_cqe(uint16_t(cqid), uint32_t(index), cqe, cycle);
+    RefModel::Command* cmd = r.check_cqe(uint16_t(cqid), uint32_t(index), cqe);
+    r.cqe_posted_on(uint16_t(cqid), cycle, burst.raise_cycle, burst.stalls);
+    if (on_cqe && c.fn == 0) on_cqe(uint16_t(cqid), uint32_t(index), cqe, cycle);
+    if (on_fn_cqe) on_fn_cqe(c.fn, uint16_t(cqid), uint32_t(index), cqe, cycle);
     if (!cmd) return;
-    Status expected = ref->expected_status(*cmd);
+    Status expected = r.expected_status(*cmd);
     if (expected.ok() && cqe.status.ok() && cmd->pred.dir == DataDir::kToHost) check_read_data(*cmd);
     // A command aborted in the block may end without the FTL, or ahead of its FTL completion.
     bool aborted = cqe.status.same_code(generic(sc::kAbortSqDeleted)) || cqe.status.same_code(generic(sc::kAbortRequested));
     if (!cmd->ftl_seen && cmd->pred.to_ftl && !cmd->abort_sq && !aborted)
-      TB_ERROR("SQ %u CID %u completed without reaching the FTL", cmd->sqid, cmd->cid);
+      TB_ERROR("function %u SQ %u CID %u completed without reaching the FTL", c.fn, cmd->sqid, cmd->cid);
     if (cmd->pred.to_ftl && cmd->ftl_seen && !cmd->ftl_status && !cmd->abort_sq && !aborted)
-      TB_ERROR("SQ %u CID %u completed before the FTL completion", cmd->sqid, cmd->cid);
+      TB_ERROR("function %u SQ %u CID %u completed before the FTL completion", c.fn, cmd->sqid, cmd->cid);
     uint32_t access = cmd->pred.dir == DataDir::kToHost ? kAccessWrite : kAccessRead;
     for (const HostSeg& seg : cmd->pred.map) mem->revoke(seg.addr, seg.length, access);
-    char owner[48];
-    std::snprintf(owner, sizeof owner, "SQ %u CID %u", cmd->sqid, cmd->cid);
-    for (const HostSeg& seg : cmd->pred.map) mem->close(seg.addr, seg.length, owner, cq.ien ? int(cq.vector) : -1);
+    char owner_name[64];
+    std::snprintf(owner_name, sizeof owner_name, "function %u SQ %u CID %u", c.fn, cmd->sqid, cmd->cid);
+    // Closed bytes are named by a vector number unique across the functions.
+    int vector = cq.ien ? int(c.fn * 256 + cq.vector) : -1;
+    for (const HostSeg& seg : cmd->pred.map) mem->close(seg.addr, seg.length, owner_name, vector);
     for (const HostSeg& seg : cmd->pred.list_bytes) mem->revoke(seg.addr, seg.length, kAccessRead);
-    for (uint64_t page : cmd->pages) driver->free_pages(page, 1);
+    for (uint64_t page : cmd->pages) c.driver->free_pages(page, 1);
     bool deleted = cmd->sqid == 0 && cqe.status.ok() &&
                    (cmd->sqe.opcode() == op::kDeleteSq || cmd->sqe.opcode() == op::kDeleteCq);
     uint8_t opcode = cmd->sqe.opcode();
     uint16_t qid = uint16_t(cmd->sqe.dw(10));
-    ref->retire(*cmd);
-    if (deleted) queue_deleted(opcode, qid);
+    r.retire(*cmd);
+    if (deleted) c.queue_deleted(opcode, qid);
     return;
   }
-  if (burst.bytes.size() == 4 && ref->vector_of_address(burst.addr) >= 0) {
-    mem->message_written(ref->vector_of_address(burst.addr));
-    ref->msix_message(burst.addr, uint32_t(get_le(burst.bytes.data(), 4)), cycle, burst.raise_cycle, burst.stalls);
-    if (on_msix) on_msix(ref->vector_of_address(burst.addr), cycle);
+  int vector = -1;
+  Controller* owner = burst.bytes.size() == 4 ? vector_owner(burst.addr, &vector) : nullptr;
+  if (owner) {
+    function_checks++;
+    if (burst.user != owner->fn)
+      TB_ERROR("MSI-X message of function %u vector %d at 0x%llx carries function %u", owner->fn, vector,
+               (unsigned long long)burst.addr, burst.user);
+    mem->message_written(int(owner->fn * 256) + vector);
+    owner->ref->msix_message(burst.addr, uint32_t(get_le(burst.bytes.data(), 4)), cycle, burst.raise_cycle,
+                             burst.stalls);
+    if (on_msix && owner->fn == 0) on_msix(vector, cycle);
+    if (on_fn_msix) on_fn_msix(owner->fn, vector, cycle);
     return;
   }
+  if (burst.user >= uint32_t(functions()))
+    TB_ERROR("host write at 0x%llx carries function %u", (unsigned long long)burst.addr, burst.user);
 }
 
-bool Env::check_interrupts() {
+bool Controller::check_interrupts() {
   bool ok = true;
-  for (uint32_t v = 0; v < uint32_t(build.vectors); ++v) {
+  uint32_t count = fn == 0 ? std::max<uint32_t>(ref->vec_count(), uint32_t(env.build.vectors)) : ref->vec_count();
+  for (uint32_t v = 0; v < count; ++v) {
     const RefModel::Vector& vec = ref->vectors[v];
     if (!vec.programmed) continue;
     uint32_t pba = bar_read32(bar::kMsixPba + 4 * (v / 32));
@@ -788,12 +1099,12 @@ bool Env::check_interrupts() {
     bool masked = vec.masked || ref->function_mask;
     bool owed = ref->owed(v);
     if (!masked && owed) {
-      TB_ERROR("MSI-X vector %u: %llu CQEs, %llu messages, %llu CQEs since the last message", v,
+      TB_ERROR("function %u MSI-X vector %u: %llu CQEs, %llu messages, %llu CQEs since the last message", fn, v,
                (unsigned long long)vec.cqes, (unsigned long long)vec.messages, (unsigned long long)vec.since_message);
       ok = false;
     }
     if (pending != (masked && owed)) {
-      TB_ERROR("MSI-X vector %u: PBA bit %d, expected %d", v, pending, masked && owed);
+      TB_ERROR("function %u MSI-X vector %u: PBA bit %d, expected %d", fn, v, pending, masked && owed);
       ok = false;
     }
   }

@@ -1,5 +1,7 @@
 #pragma once
 
+#include <deque>
+#include <map>
 #include <memory>
 
 #include "fw_model.h"
@@ -13,6 +15,56 @@ class VerilatedContext;
 class VerilatedFstC;
 
 namespace sx {
+
+class Env;
+
+// One function's controller as the host sees it. Its BAR0 accesses carry the function in AxUSER, and its queues,
+// vectors and commands use its local numbers. Function 0 is the PF, and the Env helpers of the same names act on it.
+class Controller {
+ public:
+  Controller(Env& env, uint32_t fn, RefModel* pf);
+
+  Env& env;
+  const uint32_t fn;
+  std::unique_ptr<RefModel> ref;
+  std::unique_ptr<HostDriver> driver;
+
+  // ENABLE AND RESET
+  bool enable(uint32_t admin_sq = 32, uint32_t admin_cq = 32, uint32_t shn = 0);
+  void start_enable(uint32_t admin_sq = 32, uint32_t admin_cq = 32, uint32_t shn = 0);
+  bool wait_ready();
+  void write_cc(uint32_t cc, std::function<void(uint64_t)> accepted = nullptr);
+  bool disable();
+  // Raises flr_req, waits for flr_done_o and lowers the request again. The function's queues and commands go.
+  bool flr(uint64_t limit = 200000);
+  // A drain of this function has ended and no host request of it may follow.
+  void drained(const std::string& reason);
+  // The models drop the function's queues, commands, grants and admin entries, as its drain or FLR clears
+  // them in the block. After an FLR its vectors are masked and cleared as well. Returns the admin commands
+  // firmware still held.
+  size_t forget(const std::string& reason, bool flr = false);
+
+  // PCIE FUNCTION STATE
+  void set_bus_master(bool on);
+  void set_msix_enable(bool on);
+  void set_function_mask(bool on);
+  bool flr_done() const;
+
+  // BAR0 OF THIS FUNCTION
+  uint32_t bar_read32(uint32_t addr);
+  void bar_write32(uint32_t addr, uint32_t value);  // waits for the response
+
+  // QUEUES AND COMMANDS
+  bool admin(Sqe sqe, Cqe* out = nullptr, uint64_t limit = 200000);
+  bool create_cq(uint16_t qid, uint32_t size, uint32_t vector, bool ien = true, bool program = true);
+  bool create_sq(uint16_t qid, uint32_t size, uint16_t cqid, uint32_t prio = 0);
+  bool wait_cqe(uint16_t sqid, uint16_t cid, uint64_t limit, Cqe* out = nullptr);
+  RefModel::Command& post_rw(uint16_t sqid, uint8_t opcode, uint32_t nsid, uint64_t slba, uint32_t nlb,
+                             uint32_t prp1_offset, uint32_t list_offset = 0);
+  void queue_deleted(uint8_t opcode, uint16_t qid);
+  bool check_interrupts();
+  bool idle() const { return ref->commands.empty(); }
+};
 
 struct EnvOptions {
   uint64_t seed = 1;
@@ -35,11 +87,26 @@ class Env {
   uint64_t cycle = 0;
 
   std::unique_ptr<HostMem> mem;
-  std::unique_ptr<RefModel> ref;
+  std::unique_ptr<BarMaster> bar;
+  std::vector<std::unique_ptr<Controller>> controllers;  // one per function, the PF first
+  RefModel* ref = nullptr;        // the PF's
+  HostDriver* driver = nullptr;   // the PF's
   std::unique_ptr<FtlModel> ftl;
   std::unique_ptr<FwModel> fw;
-  std::unique_ptr<BarMaster> bar;
-  std::unique_ptr<HostDriver> driver;
+
+  // FUNCTIONS
+  Controller& pf() { return *controllers[0]; }
+  Controller& fn(uint32_t f) { return *controllers.at(f); }
+  int functions() const { return int(controllers.size()); }
+  // The controller that owns a queue ring or an MSI-X address, or nullptr.
+  Controller* sq_owner(uint64_t addr, int* qid = nullptr);
+  Controller* cq_owner(uint64_t addr, int* qid = nullptr);
+  Controller* vector_owner(uint64_t addr, int* vector = nullptr);
+  // Splits the I/O queues and vectors evenly over the first `count` functions (queues and vectors per function;
+  // each VF gets the next range after the PF's) with the given namespaces attached, and writes them through the
+  // firmware. Every function must be disabled. The rest keep no resources.
+  bool split_resources(int count, uint32_t queues, uint32_t vectors, const std::vector<uint32_t>& ns_attach);
+  bool setup_functions();  // writes every function's res through the firmware and waits
 
   // CYCLE
   void step();
@@ -88,8 +155,11 @@ class Env {
   uint64_t injected_sqe_addr = 0;
 
   // DRAIN AND DELETION CHECKS
-  // From the FTL's abort-all to the end of the drain, no host or SRAM request may be raised anew.
+  // From the FTL's abort-all to the end of the drain, no host or SRAM request may be raised anew. drain_cycle is
+  // the PF's, and a host request is checked against the abort-all of its own function.
   uint64_t drain_cycle = 0;
+  std::array<uint64_t, kMaxFunctions> fn_drain_cycle{};
+  uint64_t& drain_cycle_of(uint32_t f) { return f == 0 ? drain_cycle : fn_drain_cycle[f]; }
   // A queue whose Delete has completed: its ring, the driver's and the model's records go.
   void queue_deleted(uint8_t opcode, uint16_t qid);
 
@@ -104,8 +174,15 @@ class Env {
   uint64_t last_cqe_aw_cycle = 0;
   std::function<void(const AxiAx&, uint64_t)> on_host_ar;
   std::function<void(const AxiAx&, uint64_t)> on_host_aw;
-  std::function<void(uint16_t cqid, uint32_t index, const Cqe&, uint64_t cycle)> on_cqe;  // after the model's check
-  std::function<void(int vector, uint64_t cycle)> on_msix;
+  std::function<void(uint16_t cqid, uint32_t index, const Cqe&, uint64_t cycle)> on_cqe;  // PF, after the check
+  std::function<void(int vector, uint64_t cycle)> on_msix;                                   // PF
+  // Every function, the PF included
+  std::function<void(uint32_t fn, uint16_t cqid, uint32_t index, const Cqe&, uint64_t cycle)> on_fn_cqe;
+  std::function<void(uint32_t fn, int vector, uint64_t cycle)> on_fn_msix;
+  uint64_t function_checks = 0;  // host requests whose function was compared with their owner
+  // Host requests of each function taken and still open: reads until their last R beat, writes until their B
+  std::array<uint32_t, kMaxFunctions> reads_open{}, writes_open{};
+  uint32_t host_open(uint32_t f) const { return reads_open[f] + writes_open[f]; }
   std::function<void()> on_cycle;  // every cycle out of reset, after the models have seen the handshakes
   std::function<void(Pins&)> on_drive;  // every cycle out of reset, after the models have driven their inputs
 
@@ -116,10 +193,15 @@ class Env {
   void reevaluate(const char* input, bool own_xfer, bool own_cpl);
   void on_write(const WriteBurst& burst);
   void check_read_data(RefModel::Command& cmd);
-  uint64_t check_new_request(const char* port, bool valid, bool ready, const AxiAx& ax, uint64_t& since);
+  void track_open();
+  uint64_t check_new_request(const char* port, bool valid, bool ready, const AxiAx& ax, uint64_t& since,
+                             bool host = true);
+  friend class Controller;
   uint64_t host_ar_since_ = 0, host_aw_since_ = 0, sram_ar_since_ = 0, sram_aw_since_ = 0;
-  bool flr_done_ = false;
-  bool bme_ = true;
+  std::map<uint32_t, std::deque<uint32_t>> read_users_;  // by ID, in order
+  std::deque<uint32_t> write_users_;                     // one write ID, B in order
+  uint32_t flr_done_ = 0;
+  uint32_t bme_ = 0xff;
   Pins settled_;  // FTL outputs of the last evaluation in this cycle
 
   std::unique_ptr<VerilatedContext> context_;

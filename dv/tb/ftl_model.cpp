@@ -49,7 +49,40 @@ void FtlModel::reset() {
   gap_until_ = 0;
   cpl_not_before_ = 0;
   aborted_sqs.clear();
+  aborted_sq_fn.clear();
   abort_all_cycle = 0;
+  fn_abort_all_cycle.fill(0);
+  fn_all_.fill(false);
+}
+
+void FtlModel::drain_finished(uint32_t fn) {
+  if (fn == 0 && build_.functions == 1) {
+    drain_finished();
+    return;
+  }
+  bool left = cpl_holding_ && cpl_key_pending_ && held_fn_pending_ == fn;
+  for (auto& kv : held_) left |= kv.second.fn == fn;
+  // An HMB request names no slot, so its answer may still be open when the PF's drain ends.
+  for (auto& kv : open_) left |= kv.second.fn == fn && !kv.second.raw_done && !kv.second.xfer.hmb;
+  if (left) {
+    TB_ERROR("drain of function %u ended while the FTL still holds %s", fn, describe().c_str());
+    for (auto it = held_.begin(); it != held_.end();) it = it->second.fn == fn ? held_.erase(it) : std::next(it);
+    for (auto it = released_.begin(); it != released_.end();) it = it->second.fn == fn ? released_.erase(it) : std::next(it);
+  }
+  // Queued HMB requests stay, and are refused as disabled once they go out.
+  for (auto it = admin_queue_.begin(); it != admin_queue_.end();)
+    it = it->fn == fn && !it->hmb ? admin_queue_.erase(it) : std::next(it);
+  for (auto it = aborted_sq_fn.begin(); it != aborted_sq_fn.end();) {
+    if (it->second == fn) {
+      aborted_sqs.erase(it->first);
+      it = aborted_sq_fn.erase(it);
+    } else {
+      ++it;
+    }
+  }
+  fn_abort_all_cycle[fn] = 0;
+  fn_all_[fn] = false;
+  if (fn == 0) abort_all_cycle = 0;
 }
 
 void FtlModel::drain_finished() {
@@ -66,7 +99,10 @@ void FtlModel::drain_finished() {
   admin_queue_.clear();
   raw_queue_.clear();
   aborted_sqs.clear();
+  aborted_sq_fn.clear();
   abort_all_cycle = 0;
+  fn_abort_all_cycle.fill(0);
+  fn_all_.fill(false);
 }
 
 std::string FtlModel::describe() const {
@@ -111,9 +147,9 @@ void FtlModel::raw_transfer(const FtlXfer& xfer, std::function<void(const FtlDon
 // COMMANDS
 void FtlModel::start_command(const FtlCmd& cmd, uint64_t cycle) {
   commands++;
-  RefModel::Command* rc = ref_.find(uint16_t(cmd.sqid), uint16_t(cmd.cid));
+  RefModel::Command* rc = lookup(cmd.fn, uint16_t(cmd.sqid), uint16_t(cmd.cid));
   if (!rc) {
-    TB_ERROR("FTL command for SQ %u CID %u which is not outstanding", cmd.sqid, cmd.cid);
+    TB_ERROR("FTL command of function %u for SQ %u CID %u which is not outstanding", cmd.fn, cmd.sqid, cmd.cid);
     return;
   }
   if (held_.count(cmd.slot)) TB_ERROR("FTL command in slot %u, which the FTL already holds", cmd.slot);
@@ -125,9 +161,9 @@ void FtlModel::start_command(const FtlCmd& cmd, uint64_t cycle) {
   if (slot_taken_elsewhere && slot_taken_elsewhere(cmd.slot))
     TB_ERROR("FTL command in slot %u, which firmware holds for an admin command", cmd.slot);
   if (rc->ftl_seen) TB_ERROR("FTL command for SQ %u CID %u sent twice", cmd.sqid, cmd.cid);
-  if (abort_all_cycle)
-    TB_ERROR("FTL command for SQ %u CID %u after the abort-all of cycle %llu", cmd.sqid, cmd.cid,
-             (unsigned long long)abort_all_cycle);
+  if (cmd.fn < uint32_t(kMaxFunctions) && fn_abort_all_cycle[cmd.fn])
+    TB_ERROR("FTL command of function %u for SQ %u CID %u after the abort-all of cycle %llu", cmd.fn, cmd.sqid, cmd.cid,
+             (unsigned long long)fn_abort_all_cycle[cmd.fn]);
   if (aborted_sqs.count(uint16_t(cmd.sqid)))
     TB_ERROR("FTL command for SQ %u CID %u after the abort of its SQ in cycle %llu", cmd.sqid, cmd.cid,
              (unsigned long long)aborted_sqs[uint16_t(cmd.sqid)]);
@@ -141,6 +177,9 @@ void FtlModel::start_command(const FtlCmd& cmd, uint64_t cycle) {
     return;
   }
   const FtlCmd& want = pred.ftl;
+  if (cmd.fn != want.fn || cmd.sqid != want.sqid)
+    TB_ERROR("FTL command CID %u: function %u SQ %u, expected function %u SQ %u", cmd.cid, cmd.fn, cmd.sqid, want.fn,
+             want.sqid);
   bool flush = want.opcode == op::kFlush;
   if (cmd.opcode != want.opcode || cmd.ns != want.ns || (!flush && (cmd.slba != want.slba || cmd.nlb != want.nlb)) ||
       (!flush && cmd.attr != want.attr))
@@ -149,6 +188,7 @@ void FtlModel::start_command(const FtlCmd& cmd, uint64_t cycle) {
              want.ns, (unsigned long long)want.slba, want.nlb, want.attr);
 
   Held held;
+  held.fn = cmd.fn;
   held.slot = cmd.slot;
   held.cmd = rc;
   held.sqid = uint16_t(cmd.sqid);
@@ -185,7 +225,7 @@ void FtlModel::answer_abort(const FtlCmd& cmd, uint64_t cycle) {
     abort_requests.push_back(cmd);
     bool found = false;
     for (auto& kv : held_)
-      if (kv.second.sqid == cmd.sqid && kv.second.cid == cmd.cid && !kv.second.aborted) {
+      if (kv.second.fn == cmd.fn && kv.second.sqid == cmd.sqid && kv.second.cid == cmd.cid && !kv.second.aborted) {
         found = true;
         abort_held(kv.second, generic(sc::kAbortRequested));
         if (kv.second.cmd) kv.second.cmd->abort_requested = true;
@@ -200,14 +240,27 @@ void FtlModel::answer_abort(const FtlCmd& cmd, uint64_t cycle) {
       TB_ERROR("second abort request for SQ %u (first in cycle %llu)", cmd.sqid,
                (unsigned long long)aborted_sqs[uint16_t(cmd.sqid)]);
     aborted_sqs[uint16_t(cmd.sqid)] = cycle;
+    aborted_sq_fn[uint16_t(cmd.sqid)] = cmd.fn;
     if (!ignore_abort_sq)
       for (auto& kv : held_)
         if (kv.second.sqid == cmd.sqid) abort_held(kv.second, generic(sc::kAbortSqDeleted));
   } else if (cmd.kind == kFtlAbortAll) {
-    if (abort_all_cycle) TB_ERROR("second abort-all in one drain (first in cycle %llu)", (unsigned long long)abort_all_cycle);
     abort_all_count++;
-    abort_all_cycle = cycle;
-    for (auto& kv : held_) abort_held(kv.second, generic(sc::kAbortRequested));
+    for (uint32_t f = 0; f < uint32_t(build_.functions) && f < uint32_t(kMaxFunctions); ++f) {
+      if (!cmd.all_fn && f != cmd.fn) continue;
+      // An FLR of the PF during the drain of a function sends the abort-all of every function after that
+      // function's own.
+      if (fn_abort_all_cycle[f] && !(cmd.all_fn && !fn_all_[f]))
+        TB_ERROR("second abort-all of function %u in one drain (first in cycle %llu)", f,
+                 (unsigned long long)fn_abort_all_cycle[f]);
+      if (!fn_abort_all_cycle[f]) fn_abort_all_cycle[f] = cycle;
+      fn_all_[f] = fn_all_[f] || cmd.all_fn;
+    }
+    if (cmd.all_fn || cmd.fn == 0) abort_all_cycle = cycle;
+    if (cmd.fn >= uint32_t(build_.functions) && !cmd.all_fn)
+      TB_ERROR("abort-all names function %u of %d", cmd.fn, build_.functions);
+    for (auto& kv : held_)
+      if (cmd.all_fn || kv.second.fn == cmd.fn) abort_held(kv.second, generic(sc::kAbortRequested));
   }
   if (on_abort) on_abort(cmd, cycle);
 }
@@ -260,8 +313,7 @@ void FtlModel::finish_transfer(const FtlDone& done, uint64_t cycle) {
   if (done.status == kXferHostErr) allowed = cmd && cmd->host_error;
   if (done.status == kXferPtrErr) allowed = cmd && cmd->pred.walk_error;
   // Transfers may be answered aborted from the start of a drain, before the abort-all arrives.
-  if (done.status == kXferAborted)
-    allowed = held.aborted || (cmd && cmd->abort_sq) || abort_all_cycle || drain_requested;
+  if (done.status == kXferAborted) allowed = held.aborted || (cmd && cmd->abort_sq) || draining(held.fn);
   if (transfer.after_abort && done.status != kXferAborted)
     TB_ERROR("transfer tag %u slot %u (SQ %u CID %u) taken after the abort of its command answered %u, expected 3",
              done.tag, done.slot, held.sqid, held.cid, done.status);
@@ -293,14 +345,14 @@ void FtlModel::finish_transfer(const FtlDone& done, uint64_t cycle) {
 void FtlModel::finish_released(Released& released, const Transfer& transfer, const FtlDone& done) {
   const FtlXfer& xfer = transfer.xfer;
   released.open--;
-  RefModel::Command* cmd = ref_.find(released.sqid, released.cid);
+  RefModel::Command* cmd = lookup(released.fn, released.sqid, released.cid);
   if (!cmd)
     TB_ERROR("transfer done tag %u slot %u (SQ %u CID %u) answered after the command's CQE was written", done.tag,
              done.slot, released.sqid, released.cid);
   bool allowed = done.status == kXferOk;
   if (done.status == kXferHostErr) allowed = cmd && cmd->host_error;
   if (done.status == kXferPtrErr) allowed = cmd && cmd->pred.walk_error;
-  if (done.status == kXferAborted) allowed = (cmd && cmd->abort_sq) || abort_all_cycle || drain_requested;
+  if (done.status == kXferAborted) allowed = (cmd && cmd->abort_sq) || draining(released.fn);
   if (!allowed)
     TB_ERROR("transfer done tag %u slot %u (SQ %u CID %u), open after its completion, status %u unexpected", done.tag,
              done.slot, released.sqid, released.cid, done.status);
@@ -334,6 +386,7 @@ bool FtlModel::pick_transfer(FtlXfer& out) {
     admin_queue_.pop_front();
     uint32_t length = uint32_t(request.to_host ? request.data.size() : request.total);
     record.admin = true;
+    record.fn = request.fn;
     record.xfer.tag = tag;
     record.xfer.slot = request.slot;
     record.xfer.to_host = request.to_host;
@@ -360,6 +413,7 @@ bool FtlModel::pick_transfer(FtlXfer& out) {
     const RefModel::Command& cmd = *held.cmd;
     bool to_host = cmd.pred.dir == DataDir::kToHost;
     record.key = RefModel::key(held.sqid, held.cid);
+    record.fn = held.fn;
     record.xfer.tag = tag;
     record.xfer.slot = held.slot;
     record.xfer.to_host = to_host;
@@ -417,9 +471,11 @@ void FtlModel::drive(Pins& pins) {
         if (held.cmd) held.cmd->ftl_status = status;
         cpl_pending_ = FtlCpl{0, held.slot, status, false};
         cpl_key_pending_ = RefModel::key(held.sqid, held.cid);
+        held_fn_pending_ = held.fn;
         cpl_holding_ = true;
         if (held.open) {
           Released& released = released_[held.slot];
+          released.fn = held.fn;
           released.key = cpl_key_pending_;
           released.sqid = held.sqid;
           released.cid = held.cid;
@@ -538,7 +594,7 @@ void FtlModel::observe(const Pins& pins, uint64_t cycle) {
     auto held = held_.find(xfer_pending_.slot);
     bool sq_aborted = held != held_.end() && !xfer_record_.admin && !xfer_record_.raw_done &&
                       aborted_sqs.count(held->second.sqid);
-    xfer_record_.after_abort = abort_all_cycle != 0 || sq_aborted;
+    xfer_record_.after_abort = (!xfer_record_.raw_done && fn_abort_all_cycle[xfer_record_.fn] != 0) || sq_aborted;
     bool command = held != held_.end() && !xfer_record_.admin && !xfer_record_.raw_done;
     if (command && held->second.pieces.empty() && early_completion && held->second.cmd) {
       int64_t delay = early_completion(*held->second.cmd);

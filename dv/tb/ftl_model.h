@@ -40,6 +40,7 @@ class FtlModel {
 
   // Firmware moves admin data through the transfer stream as well.
   struct AdminTransfer {
+    uint32_t fn = 0;            // function of the admin command
     uint32_t slot = 0;
     bool to_host = true;
     bool hmb = false;           // offset holds the descriptor index in bits 39:32
@@ -55,6 +56,8 @@ class FtlModel {
   std::function<void(const FtlDone&, uint64_t cycle)> on_admin_done;     // its answer taken
   // A request sent as given, outside any command the FTL holds. The answer goes to the callback.
   void raw_transfer(const FtlXfer& xfer, std::function<void(const FtlDone&, uint64_t cycle)> done);
+  // The command a descriptor names, by its function and global SQID. Without it the model looks in ref.
+  std::function<RefModel::Command*(uint32_t fn, uint16_t sqid, uint16_t cid)> find_command;
   // Transfers of a command wait while this returns false.
   std::function<bool(const RefModel::Command&)> may_transfer;
 
@@ -105,14 +108,28 @@ class FtlModel {
   bool hold_abort_answers = false;  // kind-1 answers wait until released
   bool ignore_abort_sq = false;     // a late FTL: keeps moving data after an abort of its SQ
   uint64_t abort_all_count = 0;
-  uint64_t abort_all_cycle = 0;     // last kind-3 request taken
-  bool drain_requested = false;     // a CC write or FLR that starts a drain has been sent
-  std::map<uint16_t, uint64_t> aborted_sqs;  // SQ of a kind-2 request, until the test ends its deletion
+  uint64_t abort_all_cycle = 0;     // last kind-3 request taken for the PF
+  // The same for each function. A kind-3 request with all_fn set covers every function.
+  std::array<uint64_t, kMaxFunctions> fn_abort_all_cycle{};
+  // Bit per function: a CC write or FLR that starts its drain has been sent, or its bus master enable is low
+  uint32_t drain_requested_fns = 0;
+  bool draining(uint32_t fn) const { return fn_abort_all_cycle[fn] || ((drain_requested_fns >> fn) & 1); }
+  std::map<uint16_t, uint64_t> aborted_sqs;  // global SQ of a kind-2 request, until the test ends its deletion
+  std::map<uint16_t, uint32_t> aborted_sq_fn;
   std::vector<FtlCmd> abort_requests;         // every kind-1 request taken
   std::function<void(const FtlCmd&, uint64_t cycle)> on_abort;
   // The drain is over: nothing may still be held, and the next commands are a new enable's.
-  void drain_finished();
-  void sq_deleted(uint16_t qid) { aborted_sqs.erase(qid); }
+  void drain_finished();          // every function
+  void drain_finished(uint32_t fn);  // one function
+  void sq_deleted(uint16_t qid) {
+    aborted_sqs.erase(qid);
+    aborted_sq_fn.erase(qid);
+  }
+  size_t held_of(uint32_t fn) const {
+    size_t count = 0;
+    for (auto& kv : held_) count += kv.second.fn == fn;
+    return count;
+  }
   std::string describe() const;  // held slots and open transfers, for a timeout
 
   // SRAM backdoor
@@ -133,6 +150,7 @@ class FtlModel {
     uint32_t length = 0;
   };
   struct Held {
+    uint32_t fn = 0;
     uint32_t slot = 0;
     RefModel::Command* cmd = nullptr;
     uint16_t sqid = 0, cid = 0;
@@ -150,6 +168,7 @@ class FtlModel {
   };
   // A slot whose completion went out with transfers still open
   struct Released {
+    uint32_t fn = 0;
     uint32_t key = 0;
     uint16_t sqid = 0, cid = 0;
     uint32_t open = 0;
@@ -163,6 +182,7 @@ class FtlModel {
     std::function<void(const FtlDone&, uint64_t)> raw_done;
     bool after_abort = false;   // accepted after an abort that covers it, so it must be answered aborted
     uint32_t key = 0;           // command of the request
+    uint32_t fn = 0;
   };
   struct SramWrite {
     AxiAx ax;
@@ -177,6 +197,9 @@ class FtlModel {
   uint32_t alloc_sram(uint32_t length);
   void free_sram(uint32_t addr, uint32_t length);
   void start_command(const FtlCmd& cmd, uint64_t cycle);
+  RefModel::Command* lookup(uint32_t fn, uint16_t sqid, uint16_t cid) const {
+    return find_command ? find_command(fn, sqid, cid) : ref_.find(sqid, cid);
+  }
   void answer_abort(const FtlCmd& cmd, uint64_t cycle);
   void finish_transfer(const FtlDone& done, uint64_t cycle);
   void finish_released(Released& released, const Transfer& transfer, const FtlDone& done);
@@ -192,6 +215,8 @@ class FtlModel {
   std::deque<AdminTransfer> admin_queue_;
   std::deque<Transfer> raw_queue_;
   uint32_t cpl_key_pending_ = 0;
+  uint32_t held_fn_pending_ = 0;
+  std::array<bool, kMaxFunctions> fn_all_{};  // the abort-all in force covers every function
   std::deque<FtlCpl> abort_answers_;
   uint64_t cpl_not_before_ = 0;
   uint32_t next_tag_ = 0;

@@ -14,6 +14,11 @@ constexpr uint32_t kStatus = 0x000, kIrqEn = 0x004, kCtrl = 0x008, kCc = 0x00C, 
                    kCfgCap = 0x100, kCfgMdts = 0x104, kCfgArb = 0x108, kCfgCoal = 0x10C, kCfgTick = 0x110,
                    kCfgSgl = 0x114, kCfgIvCd = 0x120, kHmbCtrl = 0x180, kHmbListLo = 0x184, kHmbListHi = 0x188,
                    kHmbCount = 0x18C, kHmbPage = 0x190, kNsBase = 0x200;
+// Client build: the functions
+constexpr uint32_t kFnPending = 0x018, kEventCount = 0x01C;
+constexpr uint32_t kFnStatus = 0x00, kFnCtrl = 0x04, kFnQueues = 0x08, kFnVectors = 0x0C, kFnArb = 0x10,
+                   kFnCoal = 0x14, kFnNs = 0x18, kFnCc = 0x1C;
+inline uint32_t fn_reg(uint32_t fn, uint32_t reg) { return 0x400 + 0x20 * fn + reg; }
 }
 
 // AXI4-Lite master, one access at a time.
@@ -51,6 +56,8 @@ struct FwConfig {
 };
 
 struct FwEvent {
+  uint32_t fn = 0;
+  uint32_t count = 0;   // FW_EVENT_COUNT: further events merged into this one
   uint32_t code = 0, qid = 0, info = 0;
   bool detail = false;  // FW_EVENT[23]
   uint64_t cycle = 0;
@@ -60,6 +67,10 @@ struct FwEvent {
 class FwModel {
  public:
   FwModel(const BuildInfo& build, Rng& rng, RefModel& ref, FtlModel& ftl);
+
+  // Model of each function, the PF first. Mailbox entries are checked against the model of their function.
+  std::vector<RefModel*> refs;
+  RefModel& ref_of(uint32_t fn) const { return fn < refs.size() ? *refs[fn] : ref_; }
 
   FwConfig config;
   LiteMaster lite;
@@ -84,27 +95,45 @@ class FwModel {
   uint32_t last_status = 0;
   // A drain ended: every admin command firmware still holds is dropped. Returns how many it held.
   size_t give_up();
-  bool answer_parked(uint16_t cid, uint32_t dw0, Status status);
+  size_t give_up(uint32_t fn);  // of one function
+  bool answer_parked(uint16_t cid, uint32_t dw0, Status status, uint32_t fn = 0);
   // Answers a taken admin command at once, whether or not its data has moved, writing MBX_DW0 first unless the
   // test has written it. The entry stays until its transfers have answered. False if firmware does not hold it.
-  bool answer_now(uint16_t cid, uint32_t dw0, Status status, bool write_dw0 = true);
-  int slot_of(uint16_t cid) const {
+  bool answer_now(uint16_t cid, uint32_t dw0, Status status, bool write_dw0 = true, uint32_t fn = 0);
+  int slot_of(uint16_t cid, uint32_t fn = 0) const {
     for (const Answer& entry : answers_)
-      if (entry.sqe.cid() == cid) return int(entry.slot);
+      if (entry.sqe.cid() == cid && entry.fn == fn) return int(entry.slot);
     return -1;
   }
   size_t parked() const { return parked_.size(); }
-  bool parked_cid(uint16_t cid) const {
+  size_t parked(uint32_t fn) const {
+    size_t count = 0;
+    for (const Answer& entry : parked_) count += entry.fn == fn;
+    return count;
+  }
+  bool parked_cid(uint16_t cid, uint32_t fn = 0) const {
     for (const Answer& entry : parked_)
-      if (entry.sqe.cid() == cid) return true;
+      if (entry.sqe.cid() == cid && entry.fn == fn) return true;
     return false;
   }
   // Taken and not answered, data moved or not needed.
-  bool ready_to_answer(uint16_t cid) const {
+  bool ready_to_answer(uint16_t cid, uint32_t fn = 0) const {
     for (const Answer& entry : answers_)
-      if (entry.sqe.cid() == cid) return entry.transfer_started && entry.pieces_done == entry.pieces;
+      if (entry.sqe.cid() == cid && entry.fn == fn) return entry.transfer_started && entry.pieces_done == entry.pieces;
     return false;
   }
+
+  // FUNCTIONS (client build)
+  // Enable, reset and shutdown notices of the VFs, taken through FW_STATUS[7], FW_FN_PENDING and FN_STATUS.
+  std::array<bool, kMaxFunctions> fn_acknowledged{};  // enable acknowledged since the last reset notice
+  std::array<uint64_t, kMaxFunctions> fn_drain_acks{}, fn_flush_acks{};
+  std::array<bool, kMaxFunctions> fn_hold_flush{};     // FN_CTRL[2] of that function waits while set
+  // Writes FN_QUEUES, FN_VECTORS and FN_NS of every function from its model, the PF first so that its range
+  // shrinks before the VFs take theirs, checks FN_STATUS[7] after each and reads the ranges back.
+  // Every function must be disabled. done gets false when a write was refused or a value did not read back.
+  void setup_functions(std::function<void(bool)> done);
+  // One resource write of function fn, for tests of the refusal. done gets FN_STATUS after it.
+  void write_resource(uint32_t fn, uint32_t reg, uint32_t value, std::function<void(uint32_t status)> done);
 
   void drive(Pins& pins);
   void observe(const Pins& pins, uint64_t cycle);
@@ -131,6 +160,7 @@ class FwModel {
 
  private:
   struct Answer {
+    uint32_t fn = 0;
     uint32_t slot = 0;
     Sqe sqe;
     uint64_t due = 0;
@@ -138,8 +168,13 @@ class FwModel {
     uint32_t pieces = 0;
     uint32_t pieces_done = 0;
     bool answered = false;  // by answer_now
+    bool over_limit = false;  // an AER past the function's park limit
   };
+  static constexpr uint32_t kAerLimitExceeded = 0x05;  // command specific
   void service_status(uint32_t status);
+  void service_functions(uint32_t status);
+  void service_function(uint32_t fn, uint32_t fn_status, uint32_t status);
+  void configure_function(uint32_t fn);
   void hmb_wait(std::function<void()> done);
   void take_entry();
   void configure();
@@ -155,8 +190,15 @@ class FwModel {
   bool irq_ = false;
   uint64_t cycle_ = 0;
   uint64_t look_at_ = 0;
-  uint32_t generation_ = 0;  // bumped when a drain takes every admin command away
+  std::array<uint32_t, kMaxFunctions> generation_{};  // bumped when a drain takes a function's admin commands away
   bool flush_acked_ = false;  // FW_CTRL[2] written for the shutdown request in force
+  std::array<bool, kMaxFunctions> fn_flush_acked_{};
+  uint32_t next_fn_ = 1;  // VF served first at the next FW_FN_PENDING read
+  bool answers_of(uint32_t fn) const {
+    for (const Answer& entry : answers_)
+      if (entry.fn == fn) return true;
+    return false;
+  }
   bool flush_stuck_reported_ = false;
   std::deque<Answer> answers_;
   std::deque<Answer> parked_;

@@ -20,7 +20,7 @@ module gls_idle
   sx_ftl_xfer_t ftl_xfer;
   sx_ftl_done_t ftl_done;
   sx_ftl_cpl_t  ftl_cpl;
-  logic         flr_done;
+  logic [SX_FN-1:0] flr_done;
   logic         cmd_valid;
   logic         xfer_ready;
   logic         done_valid;
@@ -91,7 +91,7 @@ module gls_idle
     done_valid,
     cpl_ready,
     fw_irq,
-    flr_done
+    ^flr_done  // one bit per function, X while any of them is
   };
 
 endmodule

@@ -7,7 +7,9 @@ namespace sx {
 // BAR0 MASTER
 void BarMaster::write32(uint32_t addr, uint32_t value, std::function<void(uint64_t, uint32_t, uint64_t)> done,
                         uint64_t not_before) {
-  if (addr == bar::kCc) drain_asked = !(value & 1) || ((value >> 14) & 3) == 2;
+  if (addr == bar::kCc) {
+    fn_drain_asked[user] = !(value & 1) || ((value >> 14) & 3) == 2;
+  }
   Op op;
   op.write = true;
   op.addr = addr;
@@ -15,6 +17,7 @@ void BarMaster::write32(uint32_t addr, uint32_t value, std::function<void(uint64
   op.bytes = 4;
   op.done = std::move(done);
   op.not_before = not_before;
+  op.fn = user;
   queue_.push_back(std::move(op));
 }
 
@@ -30,6 +33,7 @@ void BarMaster::write64(uint32_t addr, uint64_t value, std::function<void(uint64
   op.data = value;
   op.bytes = 8;
   op.done = std::move(done);
+  op.fn = user;
   queue_.push_back(std::move(op));
 }
 
@@ -43,6 +47,7 @@ void BarMaster::read32(uint32_t addr, std::function<void(uint64_t, uint32_t, uin
   op.addr = addr;
   op.bytes = 4;
   op.done = std::move(done);
+  op.fn = user;
   queue_.push_back(std::move(op));
 }
 
@@ -51,6 +56,7 @@ void BarMaster::read64(uint32_t addr, std::function<void(uint64_t, uint32_t, uin
   op.addr = addr;
   op.bytes = 8;
   op.done = std::move(done);
+  op.fn = user;
   queue_.push_back(std::move(op));
 }
 
@@ -65,6 +71,7 @@ void BarMaster::write_burst(uint32_t addr, const std::vector<uint64_t>& beats, u
   op.data_beats = beats;
   op.data = beats.front();
   if (done) op.done = [done](uint64_t, uint32_t resp, uint64_t) { done(resp); };
+  op.fn = user;
   queue_.push_back(std::move(op));
 }
 
@@ -77,6 +84,7 @@ void BarMaster::read_burst(uint32_t addr, uint32_t beats, uint32_t burst,
   op.burst = burst;
   auto shared = std::make_shared<std::function<void(const std::vector<uint64_t>&, uint32_t)>>(std::move(done));
   op.done = [this, shared](uint64_t, uint32_t resp, uint64_t) { (*shared)(r_beats_, resp); };
+  op.fn = user;
   queue_.push_back(std::move(op));
 }
 
@@ -88,6 +96,7 @@ void BarMaster::write_strobed(uint32_t addr, uint64_t value, uint32_t strb, std:
   op.data = value;
   op.strb = strb;
   if (done) op.done = [done](uint64_t, uint32_t resp, uint64_t) { done(resp); };
+  op.fn = user;
   queue_.push_back(std::move(op));
 }
 
@@ -121,6 +130,7 @@ void BarMaster::drive(Pins& pins) {
   auto address = [](const Op& op) {
     AxiAx ax;
     ax.id = 0;
+    ax.user = op.fn;
     ax.addr = op.addr;
     ax.len = op.beats - 1;
     ax.size = op.bytes == 8 ? 3 : 2;
@@ -243,8 +253,9 @@ Sqe make_admin(uint8_t opcode, uint16_t cid, uint32_t cdw10, uint32_t cdw11, uin
 }
 
 // DRIVER
-HostDriver::HostDriver(const BuildInfo& build, Rng& rng, HostMem& mem, RefModel& ref, BarMaster& bar)
-    : build_(build), rng_(rng), mem_(mem), ref_(ref), bar_(bar) {}
+HostDriver::HostDriver(const BuildInfo& build, Rng& rng, HostMem& mem, RefModel& ref, BarMaster& bar, uint32_t function)
+    : fn(function), build_(build), rng_(rng), mem_(mem), ref_(ref), bar_(bar),
+      used_pages_(std::make_shared<std::set<uint64_t>>()) {}
 
 // Pages come from a scattered window in the 52-bit space, so PRP entries are never contiguous by accident.
 uint64_t HostDriver::alloc_pages(uint32_t count) {
@@ -252,9 +263,9 @@ uint64_t HostDriver::alloc_pages(uint32_t count) {
   for (int attempt = 0; attempt < 100000; ++attempt) {
     uint64_t first = rng_.range(kLow, kHigh - count);
     bool clear = true;
-    for (uint32_t i = 0; i < count && clear; ++i) clear = !used_pages_.count(first + i);
+    for (uint32_t i = 0; i < count && clear; ++i) clear = !used_pages_->count(first + i);
     if (!clear) continue;
-    for (uint32_t i = 0; i < count; ++i) used_pages_.insert(first + i);
+    for (uint32_t i = 0; i < count; ++i) used_pages_->insert(first + i);
     return first * kPage;
   }
   TB_ERROR("host page allocator exhausted");
@@ -263,7 +274,7 @@ uint64_t HostDriver::alloc_pages(uint32_t count) {
 
 void HostDriver::free_pages(uint64_t addr, uint32_t count) {
   for (uint32_t i = 0; i < count; ++i) {
-    used_pages_.erase(addr / kPage + i);
+    used_pages_->erase(addr / kPage + i);
     mem_.forget_page(addr + i * kPage);
   }
 }
@@ -343,6 +354,7 @@ HostDriver::SglBuffer HostDriver::make_sgl(SglLayout layout) {
 }
 
 void HostDriver::setup_admin(uint32_t sq_size, uint32_t cq_size) {
+  BarMaster::Scope scope(bar_, fn);
   uint64_t sq_base = alloc_pages((sq_size * 64 + kPage - 1) / kPage);
   uint64_t cq_base = alloc_pages((cq_size * 16 + kPage - 1) / kPage);
   bar_.write32(bar::kAqa, (sq_size - 1) | ((cq_size - 1) << 16));
@@ -360,7 +372,7 @@ void HostDriver::add_sq(uint16_t qid, uint64_t base, uint32_t size, uint16_t cqi
   sq.size = size;
   sq.cqid = cqid;
   sq.next_cid = uint16_t(rng_.range(0, 0xffff));
-  mem_.grant(base, uint64_t(size) * 64, kAccessRead);
+  mem_.grant(base, uint64_t(size) * 64, kAccessRead, fn);
   ref_.create_sq(qid, base, size, cqid);
 }
 
@@ -373,7 +385,7 @@ void HostDriver::add_cq(uint16_t qid, uint64_t base, uint32_t size, uint32_t vec
   cq.vector = vector;
   cq.ien = ien;
   for (uint32_t i = 0; i < size; ++i) mem_.write(base + 16ull * i, std::array<uint8_t, 16>{}.data(), 16);
-  mem_.grant(base, uint64_t(size) * 16, kAccessWrite);
+  mem_.grant(base, uint64_t(size) * 16, kAccessWrite, fn);
   ref_.create_cq(qid, base, size, ien, vector);
 }
 
@@ -402,8 +414,8 @@ RefModel::Command& HostDriver::post(uint16_t qid, Sqe sqe) {
   // Regions the command may touch, and the data it must move
   const Prediction& pred = cmd.pred;
   uint32_t access = pred.dir == DataDir::kToHost ? kAccessWrite : kAccessRead;
-  for (const HostSeg& seg : pred.map) mem_.grant(seg.addr, seg.length, access);
-  for (const HostSeg& seg : pred.list_bytes) mem_.grant(seg.addr, seg.length, kAccessRead);
+  for (const HostSeg& seg : pred.map) mem_.grant(seg.addr, seg.length, access, fn);
+  for (const HostSeg& seg : pred.list_bytes) mem_.grant(seg.addr, seg.length, kAccessRead, fn);
   if (pred.dir == DataDir::kFromHost) {
     cmd.write_data.resize(pred.length);
     for (const HostSeg& seg : pred.map) mem_.read(seg.addr, &cmd.write_data[seg.offset], seg.length);
@@ -413,6 +425,7 @@ RefModel::Command& HostDriver::post(uint16_t qid, Sqe sqe) {
 }
 
 void HostDriver::ring(uint16_t qid, uint64_t not_before) {
+  BarMaster::Scope scope(bar_, fn);
   Sq& sq = sqs.at(qid);
   sq.rung = sq.tail;
   ref_.sq_doorbell(qid, sq.tail);
@@ -420,6 +433,7 @@ void HostDriver::ring(uint16_t qid, uint64_t not_before) {
 }
 
 void HostDriver::ring_pair(uint16_t qid) {
+  BarMaster::Scope scope(bar_, fn);
   Sq& sq = sqs.at(qid);
   Cq& cq = cqs.at(qid);
   sq.rung = sq.tail;
@@ -431,6 +445,7 @@ void HostDriver::ring_pair(uint16_t qid) {
 }
 
 void HostDriver::cq_doorbell(uint16_t qid, uint32_t value, std::function<void(uint64_t)> accepted) {
+  BarMaster::Scope scope(bar_, fn);
   uint32_t addr = cq_doorbell_addr(qid);
   bar_.write32_accepted(addr, value, [this, qid, value, accepted](uint64_t cycle) {
     ref_.cq_doorbell(qid, value);
@@ -440,12 +455,13 @@ void HostDriver::cq_doorbell(uint16_t qid, uint32_t value, std::function<void(ui
 
 // MSI-X
 void HostDriver::program_vector(uint32_t vector, bool masked) {
+  BarMaster::Scope scope(bar_, fn);
   RefModel::Vector& v = ref_.vectors.at(vector);
   if (!v.programmed) {
-    v.address = 0xFEE0'0000ull + 0x40ull * vector + (uint64_t(rng_.range(1, 0xff)) << 40);
-    v.data = 0x4000 + vector;
+    v.address = 0xFEE0'0000ull + 0x2000ull * fn + 0x40ull * vector + (uint64_t(rng_.range(1, 0xff)) << 40);
+    v.data = 0x4000 + 0x100 * fn + vector;
     v.programmed = true;
-    mem_.grant(v.address, 4, kAccessWrite);
+    mem_.grant(v.address, 4, kAccessWrite, fn);
   }
   uint32_t entry = bar::kMsixTable + 16 * vector;
   bar_.write32(entry + 0, uint32_t(v.address));
@@ -455,6 +471,7 @@ void HostDriver::program_vector(uint32_t vector, bool masked) {
 }
 
 void HostDriver::mask_vector(uint32_t vector, bool masked, uint64_t not_before) {
+  BarMaster::Scope scope(bar_, fn);
   uint32_t entry = bar::kMsixTable + 16 * vector;
   // The model takes an unmask at issue and a mask at its response, so a race reads as allowed.
   if (!masked) ref_.set_mask(vector, false, 0);

@@ -34,6 +34,16 @@ class BarMaster {
     uint32_t beats = 1;           // 64-bit beats of a burst
     uint32_t burst = 1;           // AxBURST, 2 is WRAP
     std::vector<uint64_t> data_beats;  // write data of a burst, read data of a burst when done
+    uint32_t fn = 0;              // AxUSER
+  };
+
+  // Function that accesses queued from now on carry in AxUSER
+  uint32_t user = 0;
+  struct Scope {
+    Scope(BarMaster& bar, uint32_t fn) : bar_(bar), saved_(bar.user) { bar.user = fn; }
+    ~Scope() { bar_.user = saved_; }
+    BarMaster& bar_;
+    uint32_t saved_;
   };
 
   void write32(uint32_t addr, uint32_t value, std::function<void(uint64_t, uint32_t, uint64_t)> done = nullptr,
@@ -41,7 +51,8 @@ class BarMaster {
   void write64(uint32_t addr, uint64_t value, std::function<void(uint64_t, uint32_t, uint64_t)> done = nullptr);
   void write32_accepted(uint32_t addr, uint32_t value, std::function<void(uint64_t)> accepted);
   void read32(uint32_t addr, std::function<void(uint64_t, uint32_t, uint64_t)> done);
-  bool drain_asked = false;  // the last CC write cleared EN or asked for an abrupt shutdown
+  // The last CC write of each function cleared EN or asked for an abrupt shutdown
+  std::array<bool, kMaxFunctions> fn_drain_asked{};
   void read64(uint32_t addr, std::function<void(uint64_t, uint32_t, uint64_t)> done);
   // Bursts of 64-bit beats, and a write with its own strobes
   void write_burst(uint32_t addr, const std::vector<uint64_t>& beats, uint32_t burst,
@@ -86,7 +97,9 @@ class BarMaster {
 // NVMe host driver: queues in host memory, doorbells, CQE consumption.
 class HostDriver {
  public:
-  HostDriver(const BuildInfo& build, Rng& rng, HostMem& mem, RefModel& ref, BarMaster& bar);
+  HostDriver(const BuildInfo& build, Rng& rng, HostMem& mem, RefModel& ref, BarMaster& bar, uint32_t fn = 0);
+
+  const uint32_t fn;  // function whose controller this drives
 
   struct Sq {
     uint16_t qid = 0;
@@ -178,7 +191,11 @@ class HostDriver {
   HostMem& mem_;
   RefModel& ref_;
   BarMaster& bar_;
-  std::set<uint64_t> used_pages_;
+  std::shared_ptr<std::set<uint64_t>> used_pages_;
+
+ public:
+  // Drivers of one host share their page allocator.
+  void share_pages(const HostDriver& other) { used_pages_ = other.used_pages_; }
 };
 
 Sqe make_io(uint8_t opcode, uint16_t cid, uint32_t nsid, uint64_t slba, uint32_t nlb, uint64_t prp1, uint64_t prp2);

@@ -52,13 +52,20 @@ void HostMem::write64(uint64_t addr, uint64_t value) {
 }
 
 // PERMISSIONS
-void HostMem::grant(uint64_t addr, uint64_t length, uint32_t access) {
+void HostMem::grant(uint64_t addr, uint64_t length, uint32_t access, uint32_t fn) {
   if ((access & kAccessWrite) && !closed_.empty()) reopen(addr, length);
+  uint8_t bit = uint8_t(1u << fn);
   for (uint64_t a = addr; a < addr + length; ++a) {
     auto& perm = perms_[a / kPage];
     if (!perm) perm = std::make_unique<PagePerm>();
-    if (access & kAccessRead) perm->readers[a % kPage]++;
-    if (access & kAccessWrite) perm->writers[a % kPage]++;
+    if (access & kAccessRead) {
+      perm->readers[a % kPage]++;
+      perm->reader_fns[a % kPage] |= bit;
+    }
+    if (access & kAccessWrite) {
+      perm->writers[a % kPage]++;
+      perm->writer_fns[a % kPage] |= bit;
+    }
   }
 }
 
@@ -67,12 +74,29 @@ void HostMem::revoke(uint64_t addr, uint64_t length, uint32_t access) {
     auto it = perms_.find(a / kPage);
     if (it == perms_.end()) continue;
     auto& perm = *it->second;
-    if ((access & kAccessRead) && perm.readers[a % kPage]) perm.readers[a % kPage]--;
-    if ((access & kAccessWrite) && perm.writers[a % kPage]) perm.writers[a % kPage]--;
+    if ((access & kAccessRead) && perm.readers[a % kPage] && !--perm.readers[a % kPage]) perm.reader_fns[a % kPage] = 0;
+    if ((access & kAccessWrite) && perm.writers[a % kPage] && !--perm.writers[a % kPage]) perm.writer_fns[a % kPage] = 0;
   }
 }
 
 void HostMem::revoke_all() { perms_.clear(); }
+
+void HostMem::revoke_function(uint32_t fn) {
+  uint8_t bit = uint8_t(1u << fn);
+  for (auto& kv : perms_) {
+    PagePerm& perm = *kv.second;
+    for (size_t i = 0; i < kPage; ++i) {
+      if (perm.reader_fns[i] == bit) {
+        perm.reader_fns[i] = 0;
+        perm.readers[i] = 0;
+      }
+      if (perm.writer_fns[i] == bit) {
+        perm.writer_fns[i] = 0;
+        perm.writers[i] = 0;
+      }
+    }
+  }
+}
 
 void HostMem::forget_page(uint64_t addr) {
   pages_.erase(addr / kPage);
@@ -84,6 +108,38 @@ bool HostMem::allowed(uint64_t addr, uint32_t access) const {
   if (it == perms_.end()) return false;
   if (access & kAccessRead) return it->second->readers[addr % kPage] != 0;
   return it->second->writers[addr % kPage] != 0;
+}
+
+uint32_t HostMem::functions_of(uint64_t addr, uint32_t access) const {
+  auto it = perms_.find(addr / kPage);
+  if (it == perms_.end()) return 0;
+  if (access & kAccessRead) return it->second->reader_fns[addr % kPage];
+  return it->second->writer_fns[addr % kPage];
+}
+
+// FUNCTION GATES
+void HostMem::open_gate(uint32_t fn) {
+  if (fn == 0)
+    enabled = true;
+  else
+    gates[fn].enabled = true;
+}
+
+void HostMem::close_gate(uint32_t fn, const std::string& reason) {
+  if (fn == 0) {
+    enabled = false;
+    disabled_reason = reason;
+  } else {
+    gates[fn].enabled = false;
+    gates[fn].reason = reason;
+  }
+}
+
+void HostMem::bme_fell(uint32_t fn, uint64_t cycle) {
+  if (fn == 0)
+    bme_fall_cycle = cycle;
+  else
+    gates[fn].bme_fall_cycle = cycle;
 }
 
 // WRITES AFTER A CQE
@@ -146,8 +202,12 @@ uint64_t HostMem::burst_end(const AxiAx& ax) const {
 
 void HostMem::check_request(const AxiAx& ax, bool is_write) {
   const char* kind = is_write ? "write" : "read";
-  if (!enabled)
-    TB_ERROR("host %s at 0x%llx while %s", kind, (unsigned long long)ax.addr, disabled_reason.c_str());
+  if (ax.user >= uint32_t(build_.functions)) {
+    TB_ERROR("host %s at 0x%llx carries function %u of %d", kind, (unsigned long long)ax.addr, ax.user, build_.functions);
+  } else if (!gate_open(ax.user)) {
+    const std::string& reason = ax.user == 0 ? disabled_reason : gates[ax.user].reason;
+    TB_ERROR("host %s of function %u at 0x%llx while %s", kind, ax.user, (unsigned long long)ax.addr, reason.c_str());
+  }
   if (ax.burst != 1) TB_ERROR("host %s at 0x%llx: burst type %u is not INCR", kind, (unsigned long long)ax.addr, ax.burst);
   if ((1u << ax.size) > uint32_t(build_.beat_bytes))
     TB_ERROR("host %s at 0x%llx: size %u wider than the bus", kind, (unsigned long long)ax.addr, ax.size);
@@ -254,9 +314,10 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
   if (port.ar_valid && ar_ready_) {
     const AxiAx& ax = port.ar;
     check_request(ax, false);
-    if (!pins.pcie.bus_master_en && ar_raised > bme_fall_cycle)
-      TB_ERROR("host read at 0x%llx raised in cycle %llu with bus master enable low since %llu", (unsigned long long)ax.addr,
-               (unsigned long long)ar_raised, (unsigned long long)bme_fall_cycle);
+    if (ax.user < uint32_t(kMaxFunctions) && !pins.pcie.bme(ax.user) && ar_raised > bme_fall(ax.user))
+      TB_ERROR("host read of function %u at 0x%llx raised in cycle %llu with its bus master enable low since %llu",
+               ax.user, (unsigned long long)ax.addr, (unsigned long long)ar_raised,
+               (unsigned long long)bme_fall(ax.user));
     uint64_t end = burst_end(ax);
     uint64_t mrrs = std::min<uint64_t>(512, 128ull << pins.pcie.mrrs);
     if (end - ax.addr > mrrs)
@@ -264,9 +325,17 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
                (unsigned long long)(end - ax.addr), (unsigned long long)mrrs);
 
     // Region check per byte, or per beat with read_beat_slack
-    uint64_t bad = 0, first_bad = 0;
+    uint64_t bad = 0, first_bad = 0, foreign = 0, first_foreign = 0;
+    uint32_t foreign_fns = 0;
     for (uint64_t a = ax.addr; a < end; ++a) {
-      if (allowed(a, kAccessRead)) continue;
+      if (allowed(a, kAccessRead)) {
+        uint32_t fns = functions_of(a, kAccessRead);
+        if (!((fns >> ax.user) & 1) && !foreign++) {
+          first_foreign = a;
+          foreign_fns = fns;
+        }
+        continue;
+      }
       if (config.read_beat_slack) {
         uint64_t beat_bytes = std::min<uint64_t>(uint64_t(build_.beat_bytes), 1ull << ax.size);
         uint64_t beat_base = a & ~(beat_bytes - 1);
@@ -280,6 +349,11 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
     if (bad)
       TB_ERROR("host read id %u at 0x%llx len %u touches %llu bytes outside the registered regions (first 0x%llx)",
                ax.id, (unsigned long long)ax.addr, ax.len, (unsigned long long)bad, (unsigned long long)first_bad);
+    if (foreign) {
+      function_errors++;
+      TB_ERROR("host read id %u at 0x%llx len %u carries function %u, but 0x%llx serves functions 0x%02x", ax.id,
+               (unsigned long long)ax.addr, ax.len, ax.user, (unsigned long long)first_foreign, foreign_fns);
+    }
 
     ReadJob job;
     job.ax = ax;
@@ -305,7 +379,7 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
     job.beat++;
     r_holding_ = false;
     if (last) {
-      ReadBurst done{job.ax.id, job.start, job.end};
+      ReadBurst done{job.ax.id, job.ax.user, job.start, job.end};
       queue.pop_front();
       if (on_read_done) on_read_done(done);
     }
@@ -320,9 +394,10 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
   if (port.aw_valid && aw_ready_) {
     const AxiAx& ax = port.aw;
     check_request(ax, true);
-    if (!pins.pcie.bus_master_en && aw_raised > bme_fall_cycle)
-      TB_ERROR("host write at 0x%llx raised in cycle %llu with bus master enable low since %llu", (unsigned long long)ax.addr,
-               (unsigned long long)aw_raised, (unsigned long long)bme_fall_cycle);
+    if (ax.user < uint32_t(kMaxFunctions) && !pins.pcie.bme(ax.user) && aw_raised > bme_fall(ax.user))
+      TB_ERROR("host write of function %u at 0x%llx raised in cycle %llu with its bus master enable low since %llu",
+               ax.user, (unsigned long long)ax.addr, (unsigned long long)aw_raised,
+               (unsigned long long)bme_fall(ax.user));
     uint64_t end = burst_end(ax);
     uint64_t mps = std::min<uint64_t>(512, 128ull << pins.pcie.mps);
     if (end - ax.addr > mps)
@@ -331,6 +406,7 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
     job.ax = ax;
     job.burst.issue_cycle = cycle;
     job.burst.raise_cycle = aw_raised;
+    job.burst.user = ax.user;
     job.burst.stalls = aw_stalled_ ? aw_stall_mark_ : write_stalls;
     aw_stalled_ = false;
     job.number = write_number_++;
@@ -368,6 +444,11 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
       } else if (!closure && !allowed(a, kAccessWrite)) {
         TB_ERROR("host write at 0x%llx touches 0x%llx outside the registered regions", (unsigned long long)job.ax.addr,
                  (unsigned long long)a);
+      } else if (!closure && !((functions_of(a, kAccessWrite) >> job.ax.user) & 1) && !job.function_reported) {
+        job.function_reported = true;
+        function_errors++;
+        TB_ERROR("host write at 0x%llx carries function %u, but 0x%llx serves functions 0x%02x",
+                 (unsigned long long)job.ax.addr, job.ax.user, (unsigned long long)a, functions_of(a, kAccessWrite));
       }
       write8(a, w.data[lane]);
       job.burst.addrs.push_back(a);

@@ -25,10 +25,12 @@ struct WriteBurst {
   uint64_t issue_cycle = 0;    // AW handshake
   uint64_t raise_cycle = 0;    // AW valid rose
   uint64_t stalls = 0;         // write_stalls when AW valid rose
+  uint32_t user = 0;           // function in AWUSER
 };
 
 struct ReadBurst {
   uint32_t id = 0;
+  uint32_t user = 0;
   uint64_t addr = 0;
   uint64_t end = 0;  // one past the last byte delivered
 };
@@ -38,7 +40,7 @@ struct HostMemConfig {
   uint32_t read_latency_max = 600;
   uint32_t write_latency_min = 20;
   uint32_t write_latency_max = 80;
-  double ar_ready = 0.8;
+  double ar_ready = 0.8;      // 0 holds ARREADY low; a test sets this rather than the pin, which the model drives
   double aw_ready = 0.8;
   double w_ready = 0.85;
   double r_gap = 0.05;        // chance of an idle R cycle with data waiting
@@ -66,15 +68,31 @@ class HostMem {
   void write64(uint64_t addr, uint64_t value);
 
   // PERMISSIONS
-  void grant(uint64_t addr, uint64_t length, uint32_t access);
+  // Each granted byte also records the functions it serves, and an access under any other function fails.
+  void grant(uint64_t addr, uint64_t length, uint32_t access, uint32_t fn = 0);
   void revoke(uint64_t addr, uint64_t length, uint32_t access);
   bool allowed(uint64_t addr, uint32_t access) const;
+  uint32_t functions_of(uint64_t addr, uint32_t access) const;  // bit mask
   void revoke_all();
+  void revoke_function(uint32_t fn);  // every grant that serves only this function
   void forget_page(uint64_t addr);  // drops the page's bytes and permissions, so long runs stay small
 
-  bool enabled = false;       // false: any new host request is an error
+  bool enabled = false;       // PF. false: any new host request is an error
   // A request raised before bus master enable fell may still be taken, because AXI holds its valid.
-  uint64_t bme_fall_cycle = 0;
+  uint64_t bme_fall_cycle = 0;  // PF
+  // The same for each VF. The PF's are the fields above.
+  struct Gate {
+    bool enabled = false;
+    std::string reason = "controller disabled";
+    uint64_t bme_fall_cycle = 0;
+  };
+  std::array<Gate, kMaxFunctions> gates;
+  bool gate_open(uint32_t fn) const { return fn == 0 ? enabled : gates[fn].enabled; }
+  void open_gate(uint32_t fn);
+  void close_gate(uint32_t fn, const std::string& reason);
+  uint64_t bme_fall(uint32_t fn) const { return fn == 0 ? bme_fall_cycle : gates[fn].bme_fall_cycle; }
+  void bme_fell(uint32_t fn, uint64_t cycle);
+  uint64_t function_errors = 0;  // accesses under a function the region does not serve
   uint64_t ar_raised = 0, aw_raised = 0;  // cycle the valid of the request being taken rose
   uint64_t write_stalls = 0;  // cycles with AW or W valid held off by this model
   std::string disabled_reason = "controller disabled";
@@ -114,6 +132,8 @@ class HostMem {
   struct PagePerm {
     std::array<uint16_t, kPage> readers{};
     std::array<uint16_t, kPage> writers{};
+    std::array<uint8_t, kPage> reader_fns{};
+    std::array<uint8_t, kPage> writer_fns{};
   };
   struct ReadJob {
     AxiAx ax;
@@ -129,6 +149,7 @@ class HostMem {
     WriteBurst burst;
     uint64_t number = 0;
     bool closed_reported = false;
+    bool function_reported = false;
   };
   struct Closure {
     std::string owner;

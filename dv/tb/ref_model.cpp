@@ -4,16 +4,20 @@
 
 namespace sx {
 
-RefModel::RefModel(const BuildInfo& build_info) : build(build_info) {
+RefModel::RefModel(const BuildInfo& build_info, uint32_t function, const RefModel* pf_model)
+    : build(build_info), fn(function), pf(pf_model) {
   cfg.ns.resize(build.namespaces);
-  vectors.resize(build.vectors);
-  coalescing.resize(build.vectors);
-  cfg.coal_disable.assign(build.vectors, false);
+  int vector_count = std::max(build.vectors, build.vector_pool);
+  vectors.resize(size_t(vector_count));
+  coalescing.resize(size_t(vector_count));
+  cfg.coal_disable.assign(size_t(vector_count), false);
+  if (fn == 0) res = FnResources{1, uint32_t(build.io_queues), 0, uint32_t(build.vectors), (1u << build.namespaces) - 1};
 }
 
 uint32_t RefModel::mdts_bytes() const {
-  if (cfg.mdts == 0) return build.mdts_bytes;
-  return std::min<uint64_t>(uint64_t(4096) << cfg.mdts, build.mdts_bytes);
+  uint32_t mdts = shared().mdts;
+  if (mdts == 0) return build.mdts_bytes;
+  return std::min<uint64_t>(uint64_t(4096) << mdts, build.mdts_bytes);
 }
 
 // PRP WALK
@@ -104,12 +108,12 @@ bool RefModel::sgl_map(const Sqe& sqe, uint64_t length, DataDir dir, const std::
   for (int guard = 0; offset < length && guard < 1'000'000; ++guard) {
     if (d.subtype != 0 || d.type > sgl::kLastSegment) return fault(sc::kSglTypeInvalid);
     if (d.type == sgl::kData) {
-      if (d.length == 0 && cfg.sgl_zero_sc) return fault(cfg.sgl_zero_sc);
+      if (d.length == 0 && shared().sgl_zero_sc) return fault(shared().sgl_zero_sc);
       uint64_t run = std::min<uint64_t>(d.length, length - offset);
       if (run) pred.map.push_back({offset, d.addr, run});
       offset += run;
     } else if (d.type == sgl::kBucket) {
-      if (dir == DataDir::kFromHost) return fault(cfg.sgl_bucket_sc);
+      if (dir == DataDir::kFromHost) return fault(shared().sgl_bucket_sc);
       uint64_t run = std::min<uint64_t>(d.length, length - offset);
       if (run) pred.buckets.push_back({offset, 0, run});
       offset += run;
@@ -154,14 +158,17 @@ Prediction RefModel::predict_io(uint16_t sqid, const Sqe& sqe, const std::functi
   if (sqe.psdt() >= 2 || (sqe.psdt() == 1 && !build.sgl)) return fail(generic(sc::kInvalidField));
 
   uint32_t nsid = sqe.nsid();
-  if (nsid == 0 || nsid > cfg.ns.size() || !cfg.ns[nsid - 1].active) return fail(generic(sc::kInvalidNamespace));
-  const Namespace& ns = cfg.ns[nsid - 1];
+  const std::vector<Namespace>& table = shared().ns;
+  if (nsid == 0 || nsid > table.size() || !table[nsid - 1].active) return fail(generic(sc::kInvalidNamespace));
+  if (!((res.ns_attach >> (nsid - 1)) & 1)) return fail(generic(sc::kInvalidNamespace));
+  const Namespace& ns = table[nsid - 1];
 
   uint64_t slba = sqe.slba();
   uint32_t nlb = sqe.nlb();
   uint32_t cdw12 = sqe.dw(12);
   pred.ftl.kind = kFtlCmd;
-  pred.ftl.sqid = sqid;
+  pred.ftl.fn = fn;
+  pred.ftl.sqid = global_sqid(sqid);
   pred.ftl.cid = sqe.cid();
   pred.ftl.opcode = opcode;
   pred.ftl.ns = nsid - 1;
@@ -205,7 +212,7 @@ Prediction RefModel::predict_admin(const Sqe& sqe, const std::function<uint64_t(
   uint16_t qid = uint16_t(cdw10);
   uint32_t qsize = cdw10 >> 16;
   uint32_t max_entries = uint32_t(build.queue_entries);
-  auto qid_bad = [&](bool exists) { return qid == 0 || qid > build.io_queues || exists; };
+  auto qid_bad = [&](bool exists) { return qid == 0 || qid > sq_count() || exists; };
 
   if (sqe.fuse() != 0) {
     pred.status = generic(sc::kInvalidField);
@@ -223,7 +230,7 @@ Prediction RefModel::predict_admin(const Sqe& sqe, const std::function<uint64_t(
         pred.status = specific(sc::kInvalidQsize);
       else if ((cdw11 & 1) == 0 || base % kPage != 0 || base >= (1ull << 52))
         pred.status = generic(sc::kInvalidField);
-      else if (vector >= uint32_t(build.vectors))
+      else if (vector >= vec_count())
         pred.status = specific(sc::kInvalidVector);
       break;
     }
@@ -245,7 +252,7 @@ Prediction RefModel::predict_admin(const Sqe& sqe, const std::function<uint64_t(
     }
     case op::kDeleteSq: {
       auto it = sqs.find(qid);
-      if (qid == 0 || qid > build.io_queues || it == sqs.end() || !it->second.exists)
+      if (qid == 0 || qid > sq_count() || it == sqs.end() || !it->second.exists)
         pred.status = specific(sc::kInvalidQid);
       break;
     }
@@ -253,7 +260,7 @@ Prediction RefModel::predict_admin(const Sqe& sqe, const std::function<uint64_t(
       auto it = cqs.find(qid);
       bool used = false;
       for (auto& kv : sqs) used |= kv.first != 0 && kv.second.exists && kv.second.cqid == qid;
-      if (qid == 0 || qid > build.io_queues || it == cqs.end() || !it->second.exists)
+      if (qid == 0 || qid > sq_count() || it == cqs.end() || !it->second.exists)
         pred.status = specific(sc::kInvalidQid);
       else if (used)
         pred.status = specific(sc::kInvalidQdelete);
@@ -520,6 +527,7 @@ RefModel::Command& RefModel::submit(uint16_t sqid, uint32_t sq_index, const Sqe&
   if (commands.count(k)) TB_ERROR("test reuses CID %u on SQ %u while it is outstanding", sqe.cid(), sqid);
   Command& cmd = commands[k];
   cmd = Command();
+  cmd.fn = fn;
   cmd.sqid = sqid;
   cmd.cid = sqe.cid();
   cmd.sq_index = sq_index;
@@ -528,7 +536,7 @@ RefModel::Command& RefModel::submit(uint16_t sqid, uint32_t sq_index, const Sqe&
   // Abort DW0 bit 0 is 0 for aborted and 1 for not found, and a test narrows it when the outcome is certain. An
   // SQID above the I/O queue pairs finds nothing.
   if (sqid == 0 && sqe.opcode() == op::kAbort) {
-    bool past = (sqe.dw(10) & 0xffff) > uint32_t(build.io_queues);
+    bool past = (sqe.dw(10) & 0xffff) > sq_count();
     cmd.dw0_legal = past ? std::vector<uint32_t>{1} : std::vector<uint32_t>{0, 1};
   }
   if (deleting.count(sqid)) cmd.also_legal.push_back(generic(sc::kAbortSqDeleted));
@@ -701,14 +709,14 @@ void RefModel::msix_message(uint64_t addr, uint32_t data, uint64_t cycle, uint64
              (unsigned long long)(v.messages + 1), (unsigned long long)v.cqes);
   if (aggregated(uint32_t(index))) {
     Coalescing& c = coalescing[size_t(index)];
-    uint64_t time = uint64_t(cfg.coal_time) * cfg.coal_tick;
+    uint64_t time = uint64_t(cfg.coal_time) * shared().coal_tick;
     bool timer = coal_timer_running(uint32_t(index));
     if (c.queued && c.earliest <= written) {
       if (written > c.latest + (stalls - c.queued_stalls))
         TB_ERROR("MSI-X vector %d: message raised in cycle %llu, due by %llu", index, (unsigned long long)written,
                  (unsigned long long)(c.latest + (stalls - c.queued_stalls)));
       c.queued = false;
-    } else if (timer && written + cfg.coal_tick >= c.first + time) {
+    } else if (timer && written + shared().coal_tick >= c.first + time) {
       if (written > coal_timer_limit(c) + (stalls - c.first_stalls))
         TB_ERROR("MSI-X vector %d: timer message raised %llu cycles after the first CQE, at most %llu allowed", index,
                  (unsigned long long)(written - c.first),
@@ -745,7 +753,9 @@ bool RefModel::owed(uint32_t vector) const {
 
 // COALESCING
 bool RefModel::aggregated(uint32_t vector) const {
-  return cfg.coal_enable && vector != 0 && !(vector < cfg.coal_disable.size() && cfg.coal_disable[vector]);
+  const std::vector<bool>& disable = shared().coal_disable;
+  uint32_t global = global_vector(vector);
+  return cfg.coal_enable && vector != 0 && !(global < disable.size() && disable[global]);
 }
 
 void RefModel::coalesce_fire(uint32_t vector, uint64_t earliest, uint64_t latest, uint64_t stalls) {
@@ -765,7 +775,8 @@ void RefModel::coalesce_fire(uint32_t vector, uint64_t earliest, uint64_t latest
 // The timers are scanned one vector a cycle, so a timer message may leave from one tick before its time to one
 // tick and two scans after it.
 uint64_t RefModel::coal_timer_limit(const Coalescing& c) const {
-  return c.first + uint64_t(cfg.coal_time) * cfg.coal_tick + cfg.coal_tick + 2 * uint64_t(build.vectors);
+  uint64_t tick = shared().coal_tick;
+  return c.first + uint64_t(cfg.coal_time) * tick + tick + 2 * uint64_t(std::max(build.vectors, build.vector_pool));
 }
 
 bool RefModel::coal_timer_running(uint32_t vector) const {

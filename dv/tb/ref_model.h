@@ -137,6 +137,14 @@ struct ControllerConfig {
   uint32_t ams = 0;               // CC.AMS in force
 };
 
+// Resources of one function: global I/O queues sq_base to sq_base + sq_count - 1, global vectors vec_base to
+// vec_base + vec_count - 1, and the namespaces attached (bit n: namespace n + 1).
+struct FnResources {
+  uint32_t sq_base = 1, sq_count = 0;
+  uint32_t vec_base = 0, vec_count = 0;
+  uint32_t ns_attach = 0;
+};
+
 struct WrrPlan {
   std::array<double, 4> share{};      // fraction of the grants per class, urgent first
   std::array<uint64_t, 4> slack{};    // grants a window may be off by
@@ -145,10 +153,26 @@ struct WrrPlan {
 // Transaction-level model of the queues, commands and interrupts.
 class RefModel {
  public:
-  explicit RefModel(const BuildInfo& build);
+  explicit RefModel(const BuildInfo& build, uint32_t fn = 0, const RefModel* pf = nullptr);
 
   const BuildInfo& build;
   ControllerConfig cfg;
+
+  // FUNCTION
+  // Each function is a controller of its own with local queue and vector numbers. The namespaces, MDTS, CFG_SGL,
+  // CFG_TICK and CFG_IV_CD are the block's, and a VF reads them from the PF's model.
+  const uint32_t fn;
+  const RefModel* const pf;
+  FnResources res;
+  const ControllerConfig& shared() const { return pf ? pf->cfg : cfg; }
+  uint32_t sq_count() const { return res.sq_count; }
+  uint32_t vec_count() const { return res.vec_count; }
+  uint16_t global_sqid(uint16_t qid) const { return qid == 0 ? 0 : uint16_t(res.sq_base + qid - 1); }
+  uint16_t local_sqid(uint16_t global) const { return global == 0 ? 0 : uint16_t(global - res.sq_base + 1); }
+  bool owns_sq(uint16_t global) const { return global >= res.sq_base && global < res.sq_base + res.sq_count; }
+  uint32_t global_vector(uint32_t vector) const { return res.vec_base + vector; }
+  uint32_t abort_limit() const { return fn == 0 ? 4 : 1; }  // outstanding Aborts
+  uint32_t park_limit() const { return fn == 0 ? 4 : 1; }   // parked admin commands (AER)
 
   uint32_t mdts_bytes() const;
 
@@ -210,7 +234,8 @@ class RefModel {
 
   // COMMANDS
   struct Command {
-    uint16_t sqid = 0;
+    uint32_t fn = 0;
+    uint16_t sqid = 0;                // local
     uint16_t cid = 0;
     uint32_t sq_index = 0;
     Sqe sqe;

@@ -34,6 +34,8 @@ int main(int argc, char** argv) {
   all.insert(all.end(), fw_ack_tests().begin(), fw_ack_tests().end());
   all.insert(all.end(), msix_drain_tests().begin(), msix_drain_tests().end());
   all.insert(all.end(), abort_rule_tests().begin(), abort_rule_tests().end());
+  all.insert(all.end(), sriov_tests().begin(), sriov_tests().end());
+  all.insert(all.end(), function_tests().begin(), function_tests().end());
   const TestEntry* entry = nullptr;
   for (const TestEntry& t : all)
     if (name == t.name) entry = &t;
@@ -57,14 +59,18 @@ int main(int argc, char** argv) {
     Env env(options);
     ok = entry->run(env, args);
     cycles = env.cycle;
-    cqes = env.ref->cqes;
+    size_t outstanding = 0;
+    for (auto& controller : env.controllers) {
+      cqes += controller->ref->cqes;
+      outstanding += controller->ref->commands.size();
+    }
     bytes = env.data_bytes_checked + env.ftl->bytes_checked;
     std::printf("host: %" PRIu64 " read bursts, %" PRIu64 " write bursts, at most %" PRIu64 " reads in flight; "
                 "FTL: %" PRIu64 " commands, %" PRIu64 " transfers; firmware: %" PRIu64 " admin commands answered\n",
                 env.mem->read_bursts, env.mem->write_bursts, env.mem->max_reads_in_flight, env.ftl->commands,
                 env.ftl->transfers, env.fw->admin_answered);
-    if (ok && !env.ref->commands.empty()) {
-      TB_ERROR("%zu commands still outstanding at the end", env.ref->commands.size());
+    if (ok && outstanding) {
+      TB_ERROR("%zu commands still outstanding at the end", outstanding);
       ok = false;
     }
   } catch (const std::exception& e) {

@@ -13,6 +13,7 @@ module tb_top
     output logic [31:0]  cfg_namespaces,
     output logic [31:0]  cfg_mdts_bytes,
     output logic [31:0]  cfg_queue_entries,
+    output logic [31:0]  cfg_functions,
     output logic         cfg_sgl,
     output logic         cfg_hmb,
 
@@ -20,6 +21,7 @@ module tb_top
     input  logic         bar_aw_valid,
     output logic         bar_aw_ready,
     input  logic [7:0]   bar_aw_id,
+    input  logic [7:0]   bar_aw_user,
     input  logic [15:0]  bar_aw_addr,
     input  logic [7:0]   bar_aw_len,
     input  logic [2:0]   bar_aw_size,
@@ -36,6 +38,7 @@ module tb_top
     input  logic         bar_ar_valid,
     output logic         bar_ar_ready,
     input  logic [7:0]   bar_ar_id,
+    input  logic [7:0]   bar_ar_user,
     input  logic [15:0]  bar_ar_addr,
     input  logic [7:0]   bar_ar_len,
     input  logic [2:0]   bar_ar_size,
@@ -51,6 +54,7 @@ module tb_top
     output logic         host_aw_valid,
     input  logic         host_aw_ready,
     output logic [7:0]   host_aw_id,
+    output logic [7:0]   host_aw_user,
     output logic [63:0]  host_aw_addr,
     output logic [7:0]   host_aw_len,
     output logic [2:0]   host_aw_size,
@@ -67,6 +71,7 @@ module tb_top
     output logic         host_ar_valid,
     input  logic         host_ar_ready,
     output logic [7:0]   host_ar_id,
+    output logic [7:0]   host_ar_user,
     output logic [63:0]  host_ar_addr,
     output logic [7:0]   host_ar_len,
     output logic [2:0]   host_ar_size,
@@ -79,18 +84,20 @@ module tb_top
     input  logic         host_r_last,
 
     // PCIE FUNCTION STATE
-    input  logic         pcie_bus_master_en,
-    input  logic         pcie_msix_en,
-    input  logic         pcie_msix_fmask,
+    input  logic [7:0]   pcie_bus_master_en,  // one bit per function
+    input  logic [7:0]   pcie_msix_en,
+    input  logic [7:0]   pcie_msix_fmask,
     input  logic [2:0]   pcie_mps,
     input  logic [2:0]   pcie_mrrs,
-    input  logic         pcie_flr_req,
-    output logic         flr_done,
+    input  logic [7:0]   pcie_flr_req,
+    output logic [7:0]   flr_done,
 
     // FTL COMMAND
     output logic         cmd_valid,
     input  logic         cmd_ready,
     output logic [1:0]   cmd_kind,
+    output logic [7:0]   cmd_fn,
+    output logic         cmd_all_fn,
     output logic [15:0]  cmd_slot,
     output logic [15:0]  cmd_sqid,
     output logic [15:0]  cmd_cid,
@@ -192,6 +199,7 @@ module tb_top
   sx_ftl_xfer_t ftl_xfer;
   sx_ftl_done_t ftl_done;
   sx_ftl_cpl_t  ftl_cpl;
+  logic [SX_FN-1:0] flr_done_fn;
 
   // BUILD SHAPE
   assign cfg_data_width    = SX_CFG.axi_data_width;
@@ -201,12 +209,14 @@ module tb_top
   assign cfg_namespaces    = SX_CFG.namespaces;
   assign cfg_mdts_bytes    = SX_CFG.mdts_bytes;
   assign cfg_queue_entries = SX_CFG.queue_entries;
+  assign cfg_functions     = SX_CFG.functions;
   assign cfg_sgl           = SX_CFG.sgl_enable;
   assign cfg_hmb           = SX_CFG.hmb_enable;
 
   // BAR0
   assign bar_req.aw_valid   = bar_aw_valid;
   assign bar_req.aw.id      = bar_aw_id;
+  assign bar_req.aw.user    = bar_aw_user[SX_FN_W-1:0];
   assign bar_req.aw.addr    = bar_aw_addr;
   assign bar_req.aw.len     = bar_aw_len;
   assign bar_req.aw.size    = bar_aw_size;
@@ -218,6 +228,7 @@ module tb_top
   assign bar_req.b_ready    = bar_b_ready;
   assign bar_req.ar_valid   = bar_ar_valid;
   assign bar_req.ar.id      = bar_ar_id;
+  assign bar_req.ar.user    = bar_ar_user[SX_FN_W-1:0];
   assign bar_req.ar.addr    = bar_ar_addr;
   assign bar_req.ar.len     = bar_ar_len;
   assign bar_req.ar.size    = bar_ar_size;
@@ -238,6 +249,7 @@ module tb_top
   // HOST MASTER
   assign host_aw_valid      = host_req.aw_valid;
   assign host_aw_id         = 8'(host_req.aw.id);
+  assign host_aw_user       = 8'(host_req.aw.user);
   assign host_aw_addr       = host_req.aw.addr;
   assign host_aw_len        = host_req.aw.len;
   assign host_aw_size       = host_req.aw.size;
@@ -249,6 +261,7 @@ module tb_top
   assign host_b_ready       = host_req.b_ready;
   assign host_ar_valid      = host_req.ar_valid;
   assign host_ar_id         = 8'(host_req.ar.id);
+  assign host_ar_user       = 8'(host_req.ar.user);
   assign host_ar_addr       = host_req.ar.addr;
   assign host_ar_len        = host_req.ar.len;
   assign host_ar_size       = host_req.ar.size;
@@ -267,15 +280,18 @@ module tb_top
   assign host_rsp.r.last    = host_r_last;
 
   // PCIE FUNCTION STATE
-  assign pcie.bus_master_en = pcie_bus_master_en;
-  assign pcie.msix_en       = pcie_msix_en;
-  assign pcie.msix_fmask    = pcie_msix_fmask;
+  assign pcie.bus_master_en = pcie_bus_master_en[SX_FN-1:0];
+  assign pcie.msix_en       = pcie_msix_en[SX_FN-1:0];
+  assign pcie.msix_fmask    = pcie_msix_fmask[SX_FN-1:0];
   assign pcie.mps           = pcie_mps;
   assign pcie.mrrs          = pcie_mrrs;
-  assign pcie.flr_req       = pcie_flr_req;
+  assign pcie.flr_req       = pcie_flr_req[SX_FN-1:0];
+  assign flr_done           = 8'(flr_done_fn);
 
   // FTL STREAMS
   assign cmd_kind           = ftl_cmd.kind;
+  assign cmd_fn             = 8'(ftl_cmd.fn);
+  assign cmd_all_fn         = ftl_cmd.all_fn;
   assign cmd_slot           = 16'(ftl_cmd.slot);
   assign cmd_sqid           = 16'(ftl_cmd.sqid);
   assign cmd_cid            = ftl_cmd.cid;
@@ -362,7 +378,7 @@ module tb_top
       .host_req_o      (host_req),
       .host_rsp_i      (host_rsp),
       .pcie_i          (pcie),
-      .flr_done_o      (flr_done),
+      .flr_done_o      (flr_done_fn),
       .ftl_cmd_valid_o (cmd_valid),
       .ftl_cmd_ready_i (cmd_ready),
       .ftl_cmd_o       (ftl_cmd),
@@ -436,6 +452,7 @@ module tb_top
   // BAR0 write beats, split into dwords
   logic [15:0] bar_wq_addr[4];
   logic [2:0]  bar_wq_size[4];
+  logic [7:0]  bar_wq_user[4];
   logic [2:0]  bar_wq_count;
   logic [7:0]  bar_w_beat;
   logic [15:0] bar_w_addr;
@@ -446,13 +463,15 @@ module tb_top
   always_comb begin
     logic [15:0] start;
     logic [2:0]  size;
+    logic [7:0]  user;
     start = bar_wq_count != 0 ? bar_wq_addr[0] : bar_aw_addr;
     size  = bar_wq_count != 0 ? bar_wq_size[0] : bar_aw_size;
+    user  = bar_wq_count != 0 ? bar_wq_user[0] : bar_aw_user;
     bar_w_addr = start + (16'(bar_w_beat) << size);
     bar_partial = 1'b0;
     for (int half = 0; half < 2; half++) begin
       bar_dw_addr[half]  = {bar_w_addr[15:3], 3'b000} + 16'(4 * half);
-      bar_dw_valid[half] = bar_w_fire && bar_w_strb[4*half+:4] == 4'hf;
+      bar_dw_valid[half] = bar_w_fire && bar_w_strb[4*half+:4] == 4'hf && user == 8'd0;
       if (bar_w_fire && bar_w_strb[4*half+:4] != 4'hf && bar_w_strb[4*half+:4] != 4'h0) bar_partial = 1'b1;
     end
   end
@@ -468,12 +487,14 @@ module tb_top
         for (int i = 0; i < 3; i++) begin
           bar_wq_addr[i] <= bar_wq_addr[i+1];
           bar_wq_size[i] <= bar_wq_size[i+1];
+          bar_wq_user[i] <= bar_wq_user[i+1];
         end
         count = count - 1;
       end
       if (bar_aw_fire && !(bar_w_fire && bar_w_last && bar_wq_count == 0) && count < 4) begin
         bar_wq_addr[count[1:0]] <= bar_aw_addr;
         bar_wq_size[count[1:0]] <= bar_aw_size;
+        bar_wq_user[count[1:0]] <= bar_aw_user;
         count = count + 1;
       end
       bar_wq_count <= count;
@@ -484,6 +505,7 @@ module tb_top
   // BAR0 reads of CSTS
   logic [15:0] bar_rq_addr[4];
   logic [2:0]  bar_rq_size[4];
+  logic [7:0]  bar_rq_user[4];
   logic [2:0]  bar_rq_count;
   logic [7:0]  bar_r_beat;
   logic        csts_valid;
@@ -493,10 +515,12 @@ module tb_top
     logic [15:0] start;
     logic [2:0]  size;
     logic [15:0] addr;
+    logic [7:0]  user;
     start = bar_rq_count != 0 ? bar_rq_addr[0] : bar_ar_addr;
     size  = bar_rq_count != 0 ? bar_rq_size[0] : bar_ar_size;
+    user  = bar_rq_count != 0 ? bar_rq_user[0] : bar_ar_user;
     addr  = start + (16'(bar_r_beat) << size);
-    csts_valid = bar_r_fire && addr[15:3] == 13'h3 && (size == 3 || addr[2]);
+    csts_valid = bar_r_fire && addr[15:3] == 13'h3 && (size == 3 || addr[2]) && user == 8'd0;
     csts = bar_r_data[63:32];
   end
 
@@ -511,12 +535,14 @@ module tb_top
         for (int i = 0; i < 3; i++) begin
           bar_rq_addr[i] <= bar_rq_addr[i+1];
           bar_rq_size[i] <= bar_rq_size[i+1];
+          bar_rq_user[i] <= bar_rq_user[i+1];
         end
         count = count - 1;
       end
       if (bar_ar_fire && count < 4) begin
         bar_rq_addr[count[1:0]] <= bar_ar_addr;
         bar_rq_size[count[1:0]] <= bar_ar_size;
+        bar_rq_user[count[1:0]] <= bar_ar_user;
         count = count + 1;
       end
       bar_rq_count <= count;
@@ -697,7 +723,7 @@ module tb_top
       cq_ien[0] <= 1'b1;
 
       // FLR clears CC, the admin registers and the MSI-X masks
-      if (flr_done && !flr_done_q) begin
+      if (flr_done[0] && !flr_done_q) begin
         cc_en <= 1'b0;
         cc_shn <= '0;
         aqa <= '0;
@@ -1024,7 +1050,7 @@ module tb_top
         ev_abort_sq_cmd <= 1'b1;
 
       // Function mask released with more than one vector pending
-      if (fmask_q && !pcie_msix_fmask) begin
+      if (fmask_q && !pcie_msix_fmask[0]) begin
         fmask_window <= 7'd64;
         fmask_messages <= '0;
       end else if (fmask_window != 0) begin
@@ -1037,11 +1063,11 @@ module tb_top
   always_ff @(posedge clk) begin
     rst_q      <= rst_n;
     reads_q    <= data_reads;
-    flr_done_q <= flr_done;
+    flr_done_q <= flr_done[0];
     flr_done_qq <= flr_done_q;
-    flr_q      <= pcie_flr_req;
-    bme_q      <= pcie_bus_master_en;
-    fmask_q    <= pcie_msix_fmask;
+    flr_q      <= pcie_flr_req[0];
+    bme_q      <= pcie_bus_master_en[0];
+    fmask_q    <= pcie_msix_fmask[0];
   end
 
   // Corner cases of the requirements
@@ -1080,11 +1106,11 @@ module tb_top
   cover_access_first_cycle_after_ready_falls:
     cover property (@(posedge clk) disable iff (!rst_n) rdy_fell && any_request);
   cover_access_first_cycle_after_flr:
-    cover property (@(posedge clk) disable iff (!rst_n) flr_done && !flr_done_qq && any_request);
+    cover property (@(posedge clk) disable iff (!rst_n) flr_done[0] && !flr_done_qq && any_request);
   cover_flr_in_mid_traffic:
-    cover property (@(posedge clk) disable iff (!rst_n) pcie_flr_req && !flr_q && data_reads != 0);
+    cover property (@(posedge clk) disable iff (!rst_n) pcie_flr_req[0] && !flr_q && data_reads != 0);
   cover_bus_master_off_in_mid_traffic:
-    cover property (@(posedge clk) disable iff (!rst_n) !pcie_bus_master_en && bme_q && data_reads != 0);
+    cover property (@(posedge clk) disable iff (!rst_n) !pcie_bus_master_en[0] && bme_q && data_reads != 0);
 
   // Doorbells and BAR0
   cover_doorbell_missing_queue:
@@ -1138,5 +1164,21 @@ module tb_top
     cover property (@(posedge clk) disable iff (!rst_n) done_fire && done_status == 3'd4);
   cover_transfer_backpressure:
     cover property (@(posedge clk) disable iff (!rst_n) xfer_valid && !xfer_ready);
+
+  // Functions
+  cover_vf_sqe_read:
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    host_ar_fire && host_ar_id >= 32 && host_ar_id < 48 && host_ar_user != 0);
+  cover_vf_data_write:
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    host_aw_fire && host_aw_size == 3'(BeatShift) && host_aw_len != 0 && host_aw_user != 0);
+  cover_vf_msix_write:
+    cover property (@(posedge clk) disable iff (!rst_n) host_aw_fire && host_aw_size == 3'd2 && host_aw_user != 0);
+  cover_ftl_abort_all_one_vf:
+    cover property (@(posedge clk) disable iff (!rst_n) cmd_fire && cmd_kind == 2'd3 && !cmd_all_fn && cmd_fn != 0);
+  cover_ftl_abort_all_functions:
+    cover property (@(posedge clk) disable iff (!rst_n) cmd_fire && cmd_kind == 2'd3 && cmd_all_fn);
+  cover_vf_flr_done:
+    cover property (@(posedge clk) disable iff (!rst_n) flr_done[7:1] != '0);
 
 endmodule

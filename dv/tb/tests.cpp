@@ -378,13 +378,14 @@ static bool test_bad_doorbell(Env& env, const Args&) {
   env.bar_write32(driver.cq_doorbell_addr(7), 0);   // missing CQ
   env.bar_write32(driver.cq_doorbell_addr(1), 9);   // CQ head past the posted entries
   env.run(3000);
-  size_t seen = env.fw->events.size() - events;
-  if (seen != 5) TB_ERROR("%zu firmware events for 5 invalid doorbells", seen);
-  for (size_t i = events; i < env.fw->events.size(); ++i) {
-    const FwEvent& e = env.fw->events[i];
-    bool sq_event = i - events < 3;
-    if (e.code != (sq_event ? 1u : 2u)) TB_ERROR("invalid doorbell event %zu has code %u", i - events, e.code);
-  }
+  // On the client build an event of the code of one still waiting merges into it, so each event stands for
+  // itself and its merge count.
+  std::vector<uint32_t> codes;
+  for (size_t i = events; i < env.fw->events.size(); ++i)
+    codes.insert(codes.end(), 1 + env.fw->events[i].count, env.fw->events[i].code);
+  if (codes.size() != 5) TB_ERROR("%zu firmware events for 5 invalid doorbells", codes.size());
+  for (size_t i = 0; i < codes.size(); ++i)
+    if (codes[i] != (i < 3 ? 1u : 2u)) TB_ERROR("invalid doorbell event %zu has code %u", i, codes[i]);
   // The queue still works
   std::vector<uint16_t> cids;
   for (int i = 0; i < 3; ++i) cids.push_back(random_rw(env, 1, 8192).cid);
@@ -715,19 +716,48 @@ static bool test_reset_mid(Env& env, const Args&) {
   return settle(env);
 }
 
-// Bus master enable dropped in mid-traffic: no new host request until it returns.
+// Bus master enable dropped in mid-traffic. No request may be shown while it is low. With a request of the PF
+// ready to show, the low enable is a fatal error: CSTS.CFS, event 10 and a drain that holds until CC.EN clears.
+// With none, traffic goes on once it returns.
 static bool test_bme_toggle(Env& env, const Args&) {
   if (!bring_up(env, 2, 32, 32)) return false;
+  int fatal_rounds = 0;
   for (int round = 0; round < 4; ++round) {
     for (int i = 0; i < 10; ++i) random_rw(env, uint16_t(1 + i % 2), 16384);
     env.driver->ring(1);
     env.driver->ring(2);
     env.run(env.rng.range(100, 1500));
-    env.pins.pcie.bus_master_en = false;
+    size_t events = env.fw->events.size();
+    uint64_t abort_alls = env.ftl->abort_all_count;
+    env.pf().set_bus_master(false);
     env.run(env.rng.range(500, 3000));
-    env.pins.pcie.bus_master_en = true;
-    if (!env.wait_idle(400000)) return false;
+    uint32_t csts = env.bar_read32(bar::kCsts);
+    env.pf().set_bus_master(true);
+    if (!(csts & 2)) {
+      if (env.ftl->abort_all_count != abort_alls) TB_ERROR("round %d: abort-all with CSTS.CFS clear", round);
+      if (!env.wait_idle(400000)) return false;
+      continue;
+    }
+    fatal_rounds++;
+    auto event_seen = [&] {
+      for (size_t i = events; i < env.fw->events.size(); ++i)
+        if (env.fw->events[i].code == 10 && env.fw->events[i].fn == 0) return true;
+      return false;
+    };
+    if (!env.run_until(event_seen, 20000, "event 10 of the PF")) return false;
+    if (env.ftl->abort_all_count != abort_alls + 1)
+      TB_ERROR("round %d: %llu abort-all requests after the fatal error, expected 1", round,
+               (unsigned long long)(env.ftl->abort_all_count - abort_alls));
+    if (!(env.bar_read32(bar::kCsts) & 1)) TB_ERROR("round %d: CSTS.RDY fell before CC.EN was cleared", round);
+    if (!env.disable()) return false;
+    if (size_t held = env.pf().forget("CSTS.RDY has fallen after the fatal error"))
+      TB_ERROR("round %d: firmware still held %zu admin commands after the drain", round, held);
+    if (env.bar_read32(bar::kCsts) & 2) TB_ERROR("round %d: CSTS.CFS still set once CSTS.RDY has fallen", round);
+    if (!env.enable()) return false;
+    for (uint16_t q = 1; q <= 2; ++q)
+      if (!env.create_cq(q, 32, q) || !env.create_sq(q, 32, q)) return false;
   }
+  std::printf("bme_toggle: %d of 4 rounds met a request to show and took the fatal error\n", fatal_rounds);
   return settle(env);
 }
 

@@ -27,6 +27,8 @@ const std::vector<TestEntry>& ftl_rule_tests();   // tests_ftlrules.cpp
 const std::vector<TestEntry>& fw_ack_tests();     // tests_fwack.cpp
 const std::vector<TestEntry>& msix_drain_tests(); // tests_msix_drain.cpp
 const std::vector<TestEntry>& abort_rule_tests();  // tests_abort_rules.cpp
+const std::vector<TestEntry>& sriov_tests();       // tests_sriov.cpp
+const std::vector<TestEntry>& function_tests();    // tests_functions.cpp
 
 // SHARED HELPERS (tests_common.cpp)
 // Queue pairs 1 to `queues` of `size` entries, each CQ on vector q modulo the vector count.
@@ -38,6 +40,9 @@ bool wait_io(Env& env, uint64_t limit = 300'000);
 // Waits for an idle controller, then 200 cycles more, and checks the interrupt state.
 bool settle(Env& env, uint64_t limit = 2'000'000);
 uint32_t fw_read32(Env& env, uint32_t addr);  // waits for the response
+// Events of `code` after `from` that the client build merged into earlier ones (FW_EVENT_COUNT), whose own
+// information is therefore not seen. Zero on the boot build.
+uint64_t merged_events(Env& env, size_t from, uint32_t code, uint32_t fn = 0);
 
 // Keeps the transfers of the listed commands open without holding up anyone else's: from `latency` cycles after a
 // command's first request is taken, its host data reads (data from the host) and its data SRAM reads (data to the

@@ -54,6 +54,13 @@ bool settle(Env& env, uint64_t limit) {
 }
 
 // FIRMWARE PORT
+uint64_t merged_events(Env& env, size_t from, uint32_t code, uint32_t fn) {
+  uint64_t merged = 0;
+  for (size_t i = from; i < env.fw->events.size(); ++i)
+    if (env.fw->events[i].code == code && env.fw->events[i].fn == fn) merged += env.fw->events[i].count;
+  return merged;
+}
+
 // The value lives on the heap, as a read that times out answers later
 uint32_t fw_read32(Env& env, uint32_t addr) {
   auto value = std::make_shared<int64_t>(-1);

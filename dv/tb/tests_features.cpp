@@ -2094,7 +2094,8 @@ static bool test_doorbell_events(Env& env, const Args&) {
 
   // A tail that passes the head derails the queue if the design takes it, so these cases run last.
   // SQ tail that would pass the head. The FTL holds four fetched commands, so the head of the last CQE lags the
-  // fetch head. Bus master enable is then held low over four more entries, which stay submitted and unfetched.
+  // fetch head. The host holds ARREADY low over four more entries, which stay submitted and unfetched. Bus master
+  // enable low would do it as well, but a fetch ready to show under it is a fatal error of the function.
   // A tail equal to the head is also the queue filled completely.
   for (int round = 0; round < 2; ++round) {
     if (!env.wait_idle(200000)) return false;
@@ -2111,20 +2112,21 @@ static bool test_doorbell_events(Env& env, const Args&) {
     uint32_t head = env.ref->sq_fetch_head(1);
     if (head != sq.tail) TB_ERROR("SQ 1 fetch head %u with every entry fetched, tail %u", head, sq.tail);
 
-    env.pins.pcie.bus_master_en = false;
+    double ar_ready = env.mem->config.ar_ready;
+    env.mem->config.ar_ready = 0;
     env.run(4);
     for (int i = 0; i < 4; ++i) cids.push_back(flush_on(env, 1).cid);
     driver.ring(1);
     env.bar_quiet();
     env.run(200);
-    if (env.ref->sq_fetch_head(1) != head) TB_ERROR("SQ 1 entries fetched with bus master enable low");
+    if (env.ref->sq_fetch_head(1) != head) TB_ERROR("SQ 1 entries fetched with ARREADY low");
     uint32_t back = round == 0 ? (sq.tail + sq.size - 2) % sq.size : head;
     from = env.fw->events.size();
     env.bar_write32(driver.sq_doorbell_addr(1), back);
     doorbell_event(env, from, 1, true, 1, back,
                    round == 0 ? "SQ tail moved backwards over unfetched entries" : "SQ tail equal to the head");
 
-    env.pins.pcie.bus_master_en = true;
+    env.mem->config.ar_ready = ar_ready;
     env.ftl->hold_completions = false;
     for (uint16_t cid : cids)
       if (!env.wait_cqe(1, cid, 200000)) return false;
@@ -2305,8 +2307,8 @@ static bool test_msix_function(Env& env, const Args&) {
 
   for (int round = 0; round < 3; ++round) {
     bool function_mask = round != 1;
-    if (function_mask) env.pins.pcie.msix_fmask = true;
-    else env.pins.pcie.msix_en = false;
+    if (function_mask) env.pf().set_function_mask(true);
+    else env.pf().set_msix_enable(false);
     env.ref->set_function_mask(true, env.cycle);
     if (round == 2) env.driver->mask_vector(2, true);
     env.bar_quiet();
@@ -2323,8 +2325,8 @@ static bool test_msix_function(Env& env, const Args&) {
     if ((pba & 0x6) != 0x6) TB_ERROR("round %d: PBA 0x%x with vectors 1 and 2 pending", round, pba);
     if (!env.check_interrupts()) return false;
 
-    if (function_mask) env.pins.pcie.msix_fmask = false;
-    else env.pins.pcie.msix_en = true;
+    if (function_mask) env.pf().set_function_mask(false);
+    else env.pf().set_msix_enable(true);
     env.ref->set_function_mask(false, env.cycle);
     env.run(600);
     std::vector<int> expected = round == 2 ? std::vector<int>{1} : std::vector<int>{1, 2};
@@ -2346,7 +2348,8 @@ static bool test_msix_function(Env& env, const Args&) {
   return settle(env);
 }
 
-// Events that find the 8-entry queue full are counted in FW_EVENT_LOST, and the first eight are kept in order.
+// Events that find the 8-entry queue full are counted in FW_EVENT_LOST, and the first eight are kept in order. The
+// client build merges every one of these into the first instead, since they share function and code.
 static bool test_event_lost(Env& env, const Args&) {
   if (!start_queues(env, 1, 16, 16)) return false;
   env.fw->hold_events = true;
@@ -2358,6 +2361,19 @@ static bool test_event_lost(Env& env, const Args&) {
   env.run(200);
   if (env.fw->events.size() != from) TB_ERROR("events taken while firmware held them");
   uint32_t lost = fw_read32(env, fwreg::kEventLost);
+  if (env.functions() > 1) {
+    if (lost != 0) TB_ERROR("FW_EVENT_LOST 0x%x after 11 events of one function and code", lost);
+    env.fw->hold_events = false;
+    env.run_until([&] { return env.fw->events.size() > from; }, 20000, "the merged event");
+    env.run(500);
+    if (env.fw->events.size() != from + 1) TB_ERROR("%zu events read back, 1 expected", env.fw->events.size() - from);
+    const FwEvent& event = env.fw->events[from];
+    if (event.fn != 0 || event.code != 1 || event.qid != missing || event.info != 1 || event.count != 10)
+      TB_ERROR("merged event: function %u code %u queue %u information %u count %u, expected 0 1 %u 1 10", event.fn,
+               event.code, event.qid, event.info, event.count, missing);
+    if (!doorbell_traffic(env, 1)) return false;
+    return settle(env);
+  }
   if ((lost & 1) != 1) TB_ERROR("FW_EVENT_LOST 0x%x after 11 events into 8 entries", lost);
   lost = fw_read32(env, fwreg::kEventLost);
   if (lost != 0) TB_ERROR("FW_EVENT_LOST 0x%x after it was read", lost);

@@ -153,12 +153,17 @@ bool test_ftl_same_cycle(Env& env, const Args&) {
                event.info);
     }
     // An event that finds the queue full is dropped and counted, so a missing one is a fault only without the count.
+    // On the client build a merged event 6 keeps the information of the first, so the merge count stands for
+    // as many missing ones.
     bool lost = fw_read32(env, fwreg::kEventLost) & 1;
-    if (!lost)
+    uint64_t merged = merged_events(env, events, kEventProtocol);
+    if (!lost && want.size() > merged)
       for (uint32_t info : want)
         TB_ERROR("round %d: no event 6 with information 0x%04x (tag %u, slot %u)", round, info, info >> 8, info & 0xff);
-    std::printf("ftl_same_cycle round %d: %zu refused requests, %zu completions held, %zu events 6 missing%s\n", round,
-                refusals.requests.size(), held_slots.size(), want.size(), lost ? " with FW_EVENT_LOST set" : "");
+    std::printf("ftl_same_cycle round %d: %zu refused requests, %zu completions held, %zu events 6 missing, %" PRIu64
+                " merged%s\n",
+                round, refusals.requests.size(), held_slots.size(), want.size(), merged,
+                lost ? " with FW_EVENT_LOST set" : "");
     held_total += held_slots.size();
     refused_total += refusals.requests.size();
     if (!ok || Report::get().errors > 30) return false;
@@ -234,8 +239,18 @@ bool test_cpl_events_unread(Env& env, const Args&) {
     std::printf("cpl_events_unread round %d: %zu events made, %zu read afterwards, FW_EVENT_LOST %d, %zu completions "
                 "held, %s\n",
                 round, made, read, lost, held_slots.size(), ok ? "every command completed" : "commands left");
-    if (!lost) TB_ERROR("round %d: FW_EVENT_LOST clear after %zu events into 8 entries", round, made);
-    if (read > 8) TB_ERROR("round %d: %zu events read from an 8-entry queue", round, read);
+    if (env.functions() == 1) {
+      if (!lost) TB_ERROR("round %d: FW_EVENT_LOST clear after %zu events into 8 entries", round, made);
+      if (read > 8) TB_ERROR("round %d: %zu events read from an 8-entry queue", round, read);
+    } else {
+      // The client build merges events of one function and code, so the 16 entries lose none.
+      uint64_t counted = read;
+      for (size_t i = events; i < env.fw->events.size(); ++i) counted += env.fw->events[i].count;
+      if (lost) TB_ERROR("round %d: FW_EVENT_LOST set, though events of one function and code merge", round);
+      if (read > 16) TB_ERROR("round %d: %zu events read from a 16-entry queue", round, read);
+      if (counted != made)
+        TB_ERROR("round %d: %" PRIu64 " events with their merge counts, %zu made", round, counted, made);
+    }
     if (held_slots.empty()) TB_ERROR("round %d: no completion was taken with a request of its slot open", round);
     if (!ok) return false;
   }

@@ -159,7 +159,7 @@ void hold_vector(Env& env, bool function_mask, bool held) {
   // The message of the last admin CQE leaves first, so only vector 1 pends under the function mask.
   if (held) env.run(500);
   if (function_mask) {
-    env.pins.pcie.msix_fmask = held;
+    env.pf().set_function_mask(held);
     env.ref->set_function_mask(held, env.cycle);
     env.run(50);
   } else {

@@ -10,12 +10,13 @@ namespace {
 constexpr uint32_t kEventEarlyCompletion = 9;
 const Status kInternalError = generic(0x06);
 
-// Waits for event 9 naming `slot` among the events after `from`.
+// Waits for event 9 naming `slot` among the events after `from`. On the client build an event 9 that merged
+// into a waiting one leaves only its count, so a merge count among them stands for it.
 bool expect_event(Env& env, size_t from, uint32_t slot, uint64_t limit, const char* what) {
   auto seen = [&] {
     for (size_t i = from; i < env.fw->events.size(); ++i)
       if (env.fw->events[i].code == kEventEarlyCompletion && (env.fw->events[i].info & 0xff) == slot) return true;
-    return false;
+    return merged_events(env, from, kEventEarlyCompletion) > 0;
   };
   uint64_t until = env.cycle + limit;
   while (!seen() && env.cycle < until) env.step();

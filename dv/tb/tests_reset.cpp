@@ -200,8 +200,8 @@ bool all_slots_back(Env& env, const std::vector<uint16_t>& sqs) {
 
 bool flr(Env& env, const char* what) {
   DrainMark before = mark(env);
-  env.pins.pcie.flr_req = true;
-  if (!env.run_until([&] { return env.pins.flr_done; }, 100000, "flr_done_o after the FLR request")) {
+  env.pins.pcie.flr_req |= 1;
+  if (!env.run_until([&] { return (env.pins.flr_done & 1) != 0; }, 100000, "flr_done_o after the FLR request")) {
     TB_ERROR("%s: FTL holds %s", what, env.ftl->describe().c_str());
     return false;
   }
@@ -228,9 +228,9 @@ bool check_flr_state(Env& env, bool aqa_written = false) {
   }
   if (env.bar_read32(bar::kCsts) & 1) TB_ERROR("CSTS.RDY set after FLR");
   env.run(200);
-  if (!env.pins.flr_done) TB_ERROR("flr_done_o fell while the FLR request is still high");
-  env.pins.pcie.flr_req = false;
-  return env.run_until([&] { return !env.pins.flr_done; }, 2000, "flr_done_o to fall after the FLR request");
+  if (!(env.pins.flr_done & 1)) TB_ERROR("flr_done_o fell while the FLR request is still high");
+  env.pins.pcie.flr_req &= ~1u;
+  return env.run_until([&] { return !(env.pins.flr_done & 1); }, 2000, "flr_done_o to fall after the FLR request");
 }
 
 // Tails of traffic and the commands held: a random point in the life of the queues.
@@ -378,7 +378,8 @@ bool test_flr_traffic(Env& env, const Args&) {
   return finish(env);
 }
 
-// Bus master enable low in mid-traffic, then a drain: staged requests are dropped, nothing is issued.
+// Bus master enable low in mid-traffic, then a CC.EN clear with it still low. A request ready to show while it is
+// low is a fatal error whose drain holds until the clear, and either way nothing is shown and one drain runs.
 bool test_bme_drain(Env& env, const Args&) {
   int queues = full_queues(env);
   std::vector<uint16_t> sqs = queue_list(queues);
@@ -386,11 +387,22 @@ bool test_bme_drain(Env& env, const Args&) {
   for (int round = 0; round < 2; ++round) {
     load(env, sqs, 63);
     random_point(env);
-    env.pins.pcie.bus_master_en = false;
+    DrainMark before = mark(env);
+    size_t events = env.fw->events.size();
+    env.pf().set_bus_master(false);
     env.run(env.rng.range(200, 3000));
-    if (!clear_enable(env, "CC.EN clear with bus master enable low")) return false;
+    bool fatal = (env.bar_read32(bar::kCsts) & 2) != 0;
+    if (fatal && env.ftl->abort_all_count != before.abort_alls + 1)
+      TB_ERROR("round %d: CSTS.CFS set with %" PRIu64 " abort-all requests", round,
+               env.ftl->abort_all_count - before.abort_alls);
+    env.write_cc(kCcIdle);
+    if (!wait_ready_low(env, before, "CC.EN clear with bus master enable low")) return false;
+    bool event = false;
+    for (size_t i = events; i < env.fw->events.size(); ++i) event |= env.fw->events[i].code == 10;
+    if (fatal && !event) TB_ERROR("round %d: CSTS.CFS was set and no event 10 reached firmware", round);
+    std::printf("bme_drain round %d: %s\n", round, fatal ? "fatal error before the clear" : "no request to show");
     env.run(200);
-    env.pins.pcie.bus_master_en = true;
+    env.pf().set_bus_master(true);
     env.run(500);
     if (!env.enable() || !create_pairs(env, queues, 64)) return false;
     if (!traffic(env, sqs, 16)) return false;
@@ -458,7 +470,8 @@ bool test_dr06_ftl_held(Env& env, const Args&) {
   return finish(env);
 }
 
-// DR-08: requests staged behind bus master enable low, then FLR.
+// DR-08: requests ready behind bus master enable low, then FLR. The low enable may already have started the
+// drain of a fatal error, which the FLR turns into an FLR drain.
 bool test_dr08_bme_flr(Env& env, const Args&) {
   int queues = full_queues(env);
   std::vector<uint16_t> sqs = queue_list(queues);
@@ -466,10 +479,22 @@ bool test_dr08_bme_flr(Env& env, const Args&) {
   for (int round = 0; round < 2; ++round) {
     load(env, sqs, 63);
     env.run(env.rng.range(500, 6000));
-    env.pins.pcie.bus_master_en = false;
+    env.pf().set_bus_master(false);
     env.run(env.rng.range(500, 3000));
-    if (!flr(env, "FLR with bus master enable low") || !check_flr_state(env)) return false;
-    env.pins.pcie.bus_master_en = true;
+    // An abort-all of a fatal error counts against the drain, and the FLR may send its own with all_fn after it.
+    uint64_t early = env.ftl->abort_all_count;
+    if (env.bar_read32(bar::kCsts) & 2) early--;
+    DrainMark before = mark(env);
+    before.abort_alls = early;
+    env.pins.pcie.flr_req |= 1;
+    if (!env.run_until([&] { return (env.pins.flr_done & 1) != 0; }, 100000, "flr_done_o after the FLR request")) {
+      TB_ERROR("FLR with bus master enable low: FTL holds %s", env.ftl->describe().c_str());
+      return false;
+    }
+    forget_enable(env, "flr_done_o has risen", true);
+    if (env.ftl->abort_all_count == early + 2) before.abort_alls++;
+    if (!drain_owed(env, before, "FLR with bus master enable low") || !check_flr_state(env)) return false;
+    env.pf().set_bus_master(true);
     if (!env.enable() || !create_pairs(env, queues, 64)) return false;
     if (!traffic(env, sqs, 16)) return false;
   }
@@ -1162,8 +1187,8 @@ bool test_drain_first_cycle(Env& env, const Args&) {
       return false;
     DrainMark before = mark(env);
     if (use_flr) {
-      env.pins.pcie.flr_req = true;
-      if (!env.run_until([&] { return env.pins.flr_done; }, 100000, "flr_done_o")) return false;
+      env.pins.pcie.flr_req |= 1;
+      if (!env.run_until([&] { return (env.pins.flr_done & 1) != 0; }, 100000, "flr_done_o")) return false;
       forget_enable(env, "flr_done_o has risen", true);
     } else {
       env.bar->write32(bar::kCc, kCcIdle);

@@ -465,7 +465,7 @@ static void feature_model_checks() {
     ref.cqe_posted_on(1, 70);
     EXPECT(ref.coalescing[1].count == 1);
 
-    // Time 2 ticks of 100 clocks: from one tick before to one tick and two scans of 65 vectors after
+    // Time 2 ticks of 100 clocks: from one tick before to one tick and two scans of 72 vectors after
     ref.cfg.coal_threshold = 255;
     ref.cfg.coal_time = 2;
     ref.cfg.coal_tick = 100;
@@ -479,15 +479,15 @@ static void feature_model_checks() {
     ref.msix_message(v.address, v.data, 1599);
     EXPECT(Report::get().errors == before + 3);
     ref.cqe_posted_on(1, 2000);
-    ref.msix_message(v.address, v.data, 2000 + 200 + 100 + 130);
+    ref.msix_message(v.address, v.data, 2000 + 200 + 100 + 144);
     EXPECT(Report::get().errors == before + 3);
     ref.cqe_posted_on(1, 3000);
-    ref.msix_message(v.address, v.data, 3000 + 200 + 100 + 131);
+    ref.msix_message(v.address, v.data, 3000 + 200 + 100 + 145);
     EXPECT(Report::get().errors == before + 4);
     ref.cqe_posted_on(1, 4000);
-    ref.coalesce_advance(4000 + 430 + ref.coal_write_lag);
+    ref.coalesce_advance(4000 + 444 + ref.coal_write_lag);
     EXPECT(Report::get().errors == before + 4);
-    ref.coalesce_advance(4000 + 430 + ref.coal_write_lag + 1);
+    ref.coalesce_advance(4000 + 444 + ref.coal_write_lag + 1);
     EXPECT(Report::get().errors == before + 5);
     ref.cfg.coal_disable[1] = true;
     EXPECT(!ref.aggregated(1) && !ref.aggregated(0));
@@ -505,11 +505,71 @@ static void feature_model_checks() {
   Report::get().errors = 0;
 }
 
+// Functions: host memory regions by function, gates, and a VF's model with local numbers
+static void function_checks() {
+  {
+    HostBench bench;
+    bench.mem.open_gate(3);
+    int before = Report::get().errors;
+    bench.mem.grant(0x40000, 64, kAccessWrite, 3);
+    bench.write_beat(0x40000);
+    EXPECT(Report::get().errors == before + 1 && bench.mem.function_errors == 1);
+    bench.aws.push_back(AxiAx{0, 0x40020, 0, 5, 1, 3});
+    AxiW w;
+    w.strb = 0xffffffffu;
+    w.last = true;
+    bench.ws.push_back(w);
+    for (int c = 0; c < 40 && !bench.aws.empty(); ++c) bench.step();
+    for (int c = 0; c < 40; ++c) bench.step();
+    EXPECT(Report::get().errors == before + 1 && bench.mem.function_errors == 1);
+
+    // A closed gate and bus master enable low of function 5 fail its read
+    bench.mem.grant(0x50000, 64, kAccessRead, 5);
+    bench.ars.push_back(AxiAx{0, 0x50000, 0, 5, 1, 5});
+    for (int c = 0; c < 40 && !bench.ars.empty(); ++c) bench.step();
+    EXPECT(Report::get().errors == before + 2);
+    bench.mem.open_gate(5);
+    bench.pins.pcie.bus_master_en &= ~(1u << 5);
+    bench.mem.bme_fell(5, bench.cycle);
+    bench.ars.push_back(AxiAx{0, 0x50000, 0, 5, 1, 5});
+    bench.mem.ar_raised = bench.cycle + 1;
+    for (int c = 0; c < 40 && !bench.ars.empty(); ++c) bench.step();
+    EXPECT(Report::get().errors == before + 3);
+    bench.mem.revoke_function(5);
+    EXPECT(!bench.mem.allowed(0x50000, kAccessRead) && bench.mem.allowed(0x40000, kAccessWrite));
+    Report::get().errors = 0;
+  }
+  {
+    BuildInfo build;
+    RefModel pf(build);
+    pf.cfg.ns[0] = Namespace{true, 0, 1 << 20};
+    pf.cfg.ns[3] = Namespace{true, 0, 1 << 20};
+    RefModel vf(build, 2, &pf);
+    vf.res = FnResources{17, 8, 18, 9, 0x1};
+    auto read64 = [](uint64_t) { return uint64_t(0); };
+    Sqe sqe = make_io(op::kRead, 1, 1, 0, 0, 0x10000, 0);
+    Prediction pred = vf.predict_io(3, sqe, read64);
+    EXPECT(pred.to_ftl && pred.ftl.fn == 2 && pred.ftl.sqid == 19);
+    sqe.set_dw(1, 4);
+    EXPECT(vf.predict_io(3, sqe, read64).status.same_code(generic(sc::kInvalidNamespace)));
+    EXPECT(pf.predict_io(3, sqe, read64).to_ftl);
+    Sqe create = make_admin(op::kCreateCq, 1, 9 | (15u << 16), 3, 0x20000);
+    EXPECT(vf.predict_admin(create, read64).status.same_code(specific(sc::kInvalidQid)));
+    create = make_admin(op::kCreateCq, 1, 8 | (15u << 16), 3 | (9u << 16), 0x20000);
+    EXPECT(vf.predict_admin(create, read64).status.same_code(specific(sc::kInvalidVector)));
+    create = make_admin(op::kCreateCq, 1, 8 | (15u << 16), 3 | (8u << 16), 0x20000);
+    EXPECT(vf.predict_admin(create, read64).status.ok());
+    EXPECT(vf.local_sqid(24) == 8 && vf.owns_sq(24) && !vf.owns_sq(25) && vf.abort_limit() == 1);
+    Report::get().errors = 0;
+  }
+}
+
 int main() {
   Report::get().quiet = true;
   host_mem_checks();
   ref_model_checks();
   feature_model_checks();
+  function_checks();
   std::printf("unit: %d checks, %d failed\n", checks, failures);
   std::printf("%s unit 0\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
