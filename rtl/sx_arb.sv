@@ -192,6 +192,8 @@ module sx_arb
   logic                           pick_load;
   logic   [   SQS-1:0]            pick_onehot;
 
+  sx_event_t sq_event;
+
   sx_arb_sq #(
       .CFG(CFG)
   ) u_sq (
@@ -234,9 +236,19 @@ module sx_arb
       .cq_lookup_sqid_i  (cq_lookup_sqid_i),
       .cq_lookup_cqid_o  (cq_lookup_cqid_o),
       .ev_valid_o        (ev_valid_o),
-      .ev_o              (ev_o),
+      .ev_o              (sq_event),
       .busy_o            (sq_busy)
   );
+
+  // Doorbell events name the queue as the host wrote it, local to its
+  // function, so a global I/O queue goes back by the function's base. The
+  // all-ones number of a doorbell past every queue passes as it is.
+  always_comb begin
+    ev_o = sq_event;
+    if (sq_event.qid != '0 && 32'(sq_event.qid) <= CFG.io_queues) begin
+      ev_o.qid = sq_event.qid - fw_cfg_i.fn[sq_event.fn].sq_base + SX_QID_W'(1);
+    end
+  end
 
   // CQ CREDITS
   logic              pick_held_q;

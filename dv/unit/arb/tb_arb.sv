@@ -603,6 +603,8 @@ module tb_arb;
         einfo = expected_ev_info.pop_front();
         edetail = expected_ev_detail.pop_front();
         efn = expected_ev_fn.pop_front();
+        // doorbell events carry the queue number local to the function
+        if (eq != 0 && eq <= int'(CFG.io_queues)) eq = eq - int'(fw_cfg.fn[efn].sq_base) + 1;
         if (ev.code != SX_EV_SQ_DOORBELL || int'(ev.qid) != eq || int'(ev.info) != einfo ||
             int'(ev.detail) != edetail || int'(ev.fn) != efn) begin
           fail($sformatf(
