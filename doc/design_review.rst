@@ -1169,3 +1169,107 @@ showed no fault, with the tests that now cover them.
      - None in the RTL. The interface specification now states the wait and
        bounds it at 200 cycles after the earlier kind-1 request is taken.
      - ``abort_past_behind_full``, which stalls the port for 3,000 cycles
+
+SR-IOV
+------
+
+The virtual functions of the client build were reviewed before their design
+work by a reviewer who had no part in the plan and read the requirements, the
+whole architecture and the release 1.0 interface specification. Rows DR-V1 to
+DR-V6 are that round, and the plan was changed for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-V1
+     - A VF's SQE read waits in the AR mux with ARREADY low when the VF's
+       CC.EN clears or its bus master enable falls. The read is discarded
+       before issue and never returns. Heads retire in grant order, so no
+       later fetch of any function retires, the PF's heads freeze and every
+       grant stops after 32 fetches. With bus master enable low the VF's
+       grants went on, each adding another stuck fetch.
+     - high
+     - A fatal error stops the function's grants and dispatch first. A fetch
+       discarded before issue retires in grant order as an empty return and
+       gives back its tag and slot count (``unbound_slots`` from ``sx_sqf``
+       to ``sx_arb``). Bus master enable low is fatal only when the function
+       has a request to show.
+     - top-level test ``sriov_fetch_drop`` (the read held by ARREADY low at
+       the VF's CC.EN clear and at its bus master enable drop, PF heads
+       checked, every slot, tag and mailbox entry free at the end),
+       ``dv/unit/sqf`` (a discarded read retiring ahead of a later read of
+       another function), Murphi model ``sx_fn_drain.m`` (``make model``),
+       assertion ``a_idle_all_free`` in ``sx_nvme``
+   * - DR-V2
+     - VF3's admin SQE is granted, taking one of the two mailbox entries,
+       and VF3 is reset while the read is out. The entry is dropped at the
+       parser, firmware never takes it, and the room never returns. After
+       two such resets no admin SQ of any function is granted again.
+     - high
+     - Every reservation made at a grant is returned by the unit that drops
+       the work: ``adm_drop`` and ``unbound_room`` for entries dropped at
+       the parser or never bound, ``sx_adm`` for entries collected from the
+       mailbox. Shared counters are never cleared while other functions run.
+     - top-level test ``sriov_admin_reset_room``, ``dv/unit/arb`` (room
+       returned by every path), Murphi model ``sx_fn_drain.m``, assertion
+       ``a_idle_all_free``
+   * - DR-V3
+     - Eight enabled controllers each keep one Asynchronous Event Request
+       outstanding. Firmware can park only four, so a fifth function's AER
+       holds its admin CQ entry, and a normal shutdown of that function
+       cannot be acknowledged truthfully.
+     - high
+     - The park limit is per function, 4 for the PF and 1 for each VF, in
+       11 entries, and firmware reports AERL to match (the Abort limit is
+       split the same way).
+     - top-level test ``sriov_aer_shutdown``, ``dv/unit/adm`` (per-function
+       Abort and park limits)
+   * - DR-V4
+     - The HMB is on, VFs run reads whose FTL work uses it, and the PF's
+       CC.EN clears. If HMB traffic counts as the PF's, the PF's RDY never
+       falls while the VFs keep it busy; if not, HMB accesses under the PF's
+       requester ID go on after its RDY fell.
+     - high
+     - HMB traffic counts as the PF's, and a drain, abrupt shutdown or fatal
+       error of the PF answers HMB requests as aborted and disables the HMB
+       as in release 1.0.
+     - top-level test ``sriov_pf_hmb_drain``, ``dv/unit/hmb`` (VF drains
+       leave the HMB alone)
+   * - DR-V5
+     - PF SQ 3 is granted in cycle t and VF2's SQ 40 tail lands in t. A
+       function pick on registered eligibility picks the PF in t + 1, finds
+       nothing and grants SQ 40 in t + 2, so the storm bound, already exactly
+       12, becomes 13. The local-to-global doorbell translation was not
+       budgeted on the BAR0-to-``sx_arb`` path either.
+     - medium
+     - The pick falls back to a search over every eligible queue in the same
+       stage when the chosen function has nothing left. The translation is
+       folded into the existing decode stage, with base and count in flops.
+     - top-level test ``sriov_latency`` (idle doorbell-to-read and
+       completion-to-CQE latency of every function, and both storm tests
+       with doorbells spread over the eight functions), ``dv/unit/arb``
+       (the fallback case granted exactly 4 cycles after its doorbell)
+   * - DR-V6
+     - One VF floods invalid doorbells and fills the shared firmware event
+       queue, so another function's events, a fatal error among them, are
+       lost.
+     - medium
+     - The client queue holds at most one waiting event of each code per
+       function. Later ones are merged into it and counted in
+       FW_EVENT_COUNT.
+     - top-level test ``sriov_event_flood``, ``dv/unit/regs`` (merge by
+       function and code, an event in the cycle its match is popped)
+
+A lesser finding was accepted: a Delete I/O SQ waiting for its outstanding
+commands holds the single hardware admin engine, so it delays other
+functions' Create, Delete and Abort commands until the FTL has answered the
+aborts. Another function's command now passes a waiting Delete while it is
+the one held in the engine's field register, but a second Delete, or a
+command of the deleting function, still waits behind it. It is listed in the
+known issues of the README.

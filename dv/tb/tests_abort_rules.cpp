@@ -29,6 +29,7 @@ struct AbortWatch {
     Status status;
     bool reached_ftl = false;    // its descriptor was taken
     bool ftl_completed = false;  // its kind-0 completion was taken
+    std::optional<Status> ftl_status;
   };
 
   explicit AbortWatch(Env& env) : env(env) {
@@ -182,7 +183,10 @@ struct AbortWatch {
     Seen seen;
     seen.aw = env.last_cqe_aw_cycle;
     seen.status = cqe.status;
-    if (RefModel::Command* cmd = env.ref->find(cqe.sqid, cqe.cid)) seen.reached_ftl = cmd->ftl_seen;
+    if (RefModel::Command* cmd = env.ref->find(cqe.sqid, cqe.cid)) {
+      seen.reached_ftl = cmd->ftl_seen;
+      seen.ftl_status = cmd->ftl_status;
+    }
     seen.ftl_completed = ftl_completed.count(RefModel::key(cqe.sqid, cqe.cid)) != 0;
     ftl_completed.erase(RefModel::key(cqe.sqid, cqe.cid));
     cqes[RefModel::key(cqe.sqid, cqe.cid)] = seen;
@@ -386,8 +390,18 @@ bool test_abort_offered(Env& env, const Args&) {
 }
 
 // ABORT: ONE HIT
-// A waiting command is killed in the block while the FTL holds the Abort's answer. The same CID, submitted again and
-// waiting while that Abort is still outstanding, must run.
+// A command waits in the block behind the filler while the FTL holds the Abort's answers. The block may end it, or
+// send it ahead of the kind-1 request, and the outcome decides the target's status, DW0 and what the reuse may do:
+//
+//   ended in the block         Command Abort Requested, DW0 0, and the entry has had its hit, so the reuse must run
+//   sent, answered found       Command Abort Requested from the FTL, DW0 0
+//   sent, answered not found   the FTL's status, DW0 1
+//
+// After a send the entry has no hit and no found answer yet, so the same CID submitted again while the Abort is
+// outstanding may be killed in the block or run at the FTL. A reuse killed before a not-found answer is a hit of the
+// entry as well, so DW0 may then be 0 or 1. In seeds 1 to 6 every round of the client build sent the target, had it
+// found and killed the reuse in the block, and every round of the boot build ended the target in the block and ran
+// the reuse. No round has shown a target that was not found or a reuse that ran after a send.
 bool test_abort_hit_once(Env& env, const Args&) {
   if (!start(env, 2, 32)) return false;
   AbortWatch watch(env);
@@ -396,32 +410,90 @@ bool test_abort_hit_once(Env& env, const Args&) {
     if (!stall_behind_filler(env)) return false;
     RefModel::Command& target = any_command(env, 1);
     uint16_t cid = target.cid;
-    target.forced = generic(sc::kAbortRequested);
+    target.abort_requested = true;
     env.driver->ring(1);
     if (!wait_fetched(env, 1, cid)) return false;
-    uint16_t abort = watch.submit(1, cid, {0});
+    uint16_t abort = watch.submit(1, cid, {0, 1});
     env.run(1000);
     resume(env);
-    if (!expect(env, 1, cid, generic(sc::kAbortRequested), "the waiting command")) return false;
-    if (watch.cqes[RefModel::key(1, cid)].reached_ftl)
-      TB_ERROR("round %d: SQ 1 CID %u was waiting when its Abort arrived but reached the FTL", round, cid);
+    Cqe target_cqe;
+    if (!env.wait_cqe(1, cid, 100000, &target_cqe)) {
+      TB_ERROR("round %d: no CQE for the waiting command SQ 1 CID %u", round, cid);
+      return false;
+    }
     if (!env.run_until([&] { return watch.requested(abort); }, 50000, "the kind-1 request")) return false;
+
+    // Outcome of the target
+    const AbortWatch::Seen target_seen = watch.cqes[RefModel::key(1, cid)];
+    const AbortWatch::Abort* entry = watch.record(abort);
+    uint64_t sent_at = watch.sent_cycle(1, cid);
+    bool sent = target_seen.reached_ftl;
+    bool found = sent && target_seen.ftl_status && target_seen.ftl_status->same_code(generic(sc::kAbortRequested));
+    const char* outcome = !sent ? "ended in the block" : found ? "sent and found" : "sent and not found";
+    if (sent && sent_at >= entry->request_cycle)
+      TB_ERROR("round %d: SQ 1 CID %u, waiting when its Abort arrived, was sent in cycle %" PRIu64
+               ", after the kind-1 request in cycle %" PRIu64,
+               round, cid, sent_at, entry->request_cycle);
+    if (sent && !target_seen.ftl_completed)
+      TB_ERROR("round %d: SQ 1 CID %u reached the FTL but completed ahead of its FTL completion", round, cid);
+    Status want = generic(sc::kAbortRequested);
+    if (sent && !found) want = target_seen.ftl_status.value_or(generic(sc::kSuccess));
+    if (!target_cqe.status.same_code(want))
+      TB_ERROR("round %d: SQ 1 CID %u %s, status sct %u sc 0x%02x, expected sct %u sc 0x%02x", round, cid, outcome,
+               target_cqe.status.sct, target_cqe.status.sc, want.sct, want.sc);
 
     // The CID again, while the Abort waits for the FTL
     if (!stall_behind_filler(env)) return false;
-    flush(env, 1, cid);
+    RefModel::Command& reuse = flush(env, 1, cid);
+    if (sent) reuse.abort_requested = true;
     env.driver->ring(1);
     if (!wait_fetched(env, 1, cid)) return false;
     env.run(1000);
     resume(env);
-    if (!expect(env, 1, cid, generic(sc::kSuccess), "the CID reused while the Abort that killed it is outstanding"))
+    Cqe reuse_cqe;
+    if (!env.wait_cqe(1, cid, 100000, &reuse_cqe)) {
+      TB_ERROR("round %d: no CQE for the CID reused while the Abort is outstanding", round);
       return false;
-    if (!watch.cqes[RefModel::key(1, cid)].reached_ftl)
+    }
+    const AbortWatch::Seen& reuse_seen = watch.cqes[RefModel::key(1, cid)];
+    bool killed = reuse_cqe.status.same_code(generic(sc::kAbortRequested));
+    if (killed && !sent)
+      TB_ERROR("round %d: the reused SQ 1 CID %u was killed by the Abort that had already ended its target in the "
+               "block",
+               round, cid);
+    else if (killed && reuse_seen.reached_ftl)
+      TB_ERROR("round %d: the reused SQ 1 CID %u reached the FTL after the kind-1 request and still ended with Command "
+               "Abort Requested",
+               round, cid);
+    else if (!killed && !reuse_cqe.status.ok())
+      TB_ERROR("round %d: the reused SQ 1 CID %u ended with sct %u sc 0x%02x, expected success%s", round, cid,
+               reuse_cqe.status.sct, reuse_cqe.status.sc, sent ? " or Command Abort Requested" : "");
+    else if (!killed && !reuse_seen.reached_ftl)
       TB_ERROR("round %d: the reused SQ 1 CID %u never reached the FTL", round, cid);
     if (!watch.outstanding(abort))
       TB_ERROR("round %d: the Abort completed while the FTL held its answer", round);
+
+    // The Abort's DW0 follows from the outcome
+    std::vector<uint32_t> dw0 = {sent && !found ? 1u : 0u};
+    if (sent && !found && killed) dw0 = {0, 1};
+    if (RefModel::Command* of_abort = env.ref->find(0, abort)) of_abort->dw0_legal = dw0;
     env.ftl->hold_abort_answers = false;
-    if (!expect(env, 0, abort, generic(sc::kSuccess), "Abort of the waiting command")) return false;
+    Cqe abort_cqe;
+    if (!env.wait_cqe(0, abort, 100000, &abort_cqe)) {
+      TB_ERROR("round %d: no CQE for the Abort of SQ 1 CID %u", round, cid);
+      return false;
+    }
+    if (!abort_cqe.status.ok())
+      TB_ERROR("round %d: Abort of SQ 1 CID %u ended with sct %u sc 0x%02x", round, cid, abort_cqe.status.sct,
+               abort_cqe.status.sc);
+    if (std::find(dw0.begin(), dw0.end(), abort_cqe.dw0) == dw0.end())
+      TB_ERROR("round %d: Abort of SQ 1 CID %u (target %s, reuse %s) DW0 %u, expected %u", round, cid, outcome,
+               killed ? "killed" : "run", abort_cqe.dw0, dw0.front());
+    if (sent && watch.record(abort)->found != found)
+      TB_ERROR("round %d: SQ 1 CID %u %s, but the FTL answered found %d", round, cid, outcome,
+               int(watch.record(abort)->found));
+    std::printf("abort_hit_once round %d: the target %s, the reused CID %s\n", round, outcome,
+                killed ? "killed in the block" : "ran at the FTL");
     if (!env.wait_idle(300000)) return false;
   }
   return finish(env);
