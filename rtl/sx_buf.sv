@@ -41,7 +41,6 @@ module sx_buf
 
   logic        rob_idle;
   logic        stage_idle;
-  logic        all_drain;
   logic        all_clear;
   sx_sram_ax_t sram_aw;
   logic        sram_aw_valid;
@@ -52,10 +51,8 @@ module sx_buf
   logic        sram_ar_valid;
   logic        sram_r_ready;
 
-  // A completed host read is written to data SRAM unless every function
-  // drains. The transfer answer waits for that write, so the FTL cannot reuse
-  // its buffer before the write lands.
-  assign all_drain = &ctl_i.drain;
+  // The busy count covers the slots of every function, so it is cleared only
+  // when every function clears at once.
   assign all_clear = (CFG.functions == 1) ? ctl_i.clear[0] :
       ((&ctl_i.clear) || (ctl_i.all && (|ctl_i.clear)));
 
@@ -66,7 +63,7 @@ module sx_buf
       .clk           (clk),
       .rst_n         (rst_n),
       .clear_i       (all_clear),
-      .drain_i       (all_drain),
+      .drain_i       (ctl_i.drain),
       .r_valid_i     (r_valid_i),
       .r_i           (r_i),
       .wpiece_valid_i(wpiece_valid_i),

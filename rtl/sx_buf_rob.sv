@@ -4,10 +4,10 @@ module sx_buf_rob
 #(
     parameter sx_cfg_t CFG = SX_CFG
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic clear_i,
-    input logic drain_i,
+    input logic             clk,
+    input logic             rst_n,
+    input logic             clear_i,
+    input logic [SX_FN-1:0] drain_i,
 
     // host read data of the data class, registered by the sender
     input logic       r_valid_i,
@@ -46,6 +46,7 @@ module sx_buf_rob
   localparam int unsigned SPAN_W = SX_PIECE_LEN_W + 1;
   localparam int unsigned LAST_W = SX_PIECE_LEN_W - 1;
   localparam int unsigned OUTSTANDING = 4;
+  localparam int unsigned FNS = SX_FN;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
@@ -286,10 +287,38 @@ module sx_buf_rob
     end
   end
 
+  // FUNCTION PER SLOT
+  // Kept in flops beside the error bit rather than in the descriptor RAM,
+  // which would no longer fit one macro word.
+  logic [SX_FN_W-1:0] lookup_fn;
+  logic               lookup_drain;
+
+  if (FNS > 1) begin : g_fn
+    logic [   ROBS-1:0][SX_FN_W-1:0] fn_q;
+    logic [SX_FN_W-1:0]              lookup_fn_q;
+
+    always_ff @(posedge clk) begin
+      if (wpiece_take) begin
+        fn_q[wpiece_i.rob] <= wpiece_i.fn;
+      end
+      if (lookup_load) begin
+        lookup_fn_q <= fn_q[queue_rob];
+      end
+    end
+
+    assign lookup_fn = lookup_fn_q;
+  end else begin : g_one_fn
+    logic unused_fn;
+    assign unused_fn = ^wpiece_i.fn;
+    assign lookup_fn = '0;
+  end
+
+  assign lookup_drain = drain_i[lookup_fn];
+
   // DRAIN SET-UP
   // The piece leaves to every consumer in one cycle. One set up during a
-  // controller drain is answered without its SRAM write, because no new SRAM
-  // request may leave once the drain has begun.
+  // drain of its function is answered without its SRAM write, because no new
+  // SRAM request of a draining function may leave.
   logic [SPAN_W-1:0] host_span;
   logic [SPAN_W-1:0] sram_span;
   logic [BEAT_W-1:0] host_beats;
@@ -305,9 +334,9 @@ module sx_buf_rob
   assign bank_job_lines[0] = (HALF_W + 1)'((host_beats + 1'b1) >> 1);
   assign bank_job_lines[1] = (HALF_W + 1)'(host_beats >> 1);
 
-  assign setup_move = lookup_valid_q && !drain_i && job_ready && aw_free && track_ready &&
+  assign setup_move = lookup_valid_q && !lookup_drain && job_ready && aw_free && track_ready &&
       bank_job_ready[0] && (bank_job_ready[1] || bank_job_lines[1] == '0);
-  assign setup_skip = lookup_valid_q && drain_i && track_ready;
+  assign setup_skip = lookup_valid_q && lookup_drain && track_ready;
   assign bank_job_valid[0] = setup_move;
   assign bank_job_valid[1] = setup_move && bank_job_lines[1] != '0;
 
@@ -404,7 +433,7 @@ module sx_buf_rob
 
   assign track_next.rob   = lookup_rob_q;
   assign track_next.error = lookup_error_q;
-  assign track_next.skip  = drain_i;
+  assign track_next.skip  = lookup_drain;
 
   sx_fifo #(
       .T    (track_t),

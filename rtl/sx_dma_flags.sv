@@ -84,9 +84,11 @@ module sx_dma_flags
   logic [XFERS-1:0][SX_FN_W-1:0] fn_q;
 
   // A piece that ends in a global drain marks its transfer aborted. In the
-  // drain of one function a piece taken before it keeps the outcome of its
-  // data, and a dropped piece reports itself.
+  // drain of one function a wdone of that function does the same, because
+  // sx_buf skips the SRAM write of a piece whose function drains. A host
+  // write B keeps the outcome of its data, and a dropped piece reports itself.
   logic                          all_drain;
+  logic [XFERS-1:0]              xfer_drain;
   assign all_drain = &drain_i;
 
   // FUNCTIONS
@@ -118,10 +120,16 @@ module sx_dma_flags
     end
   end
 
-  assign fn_start_o     = fn_valid_i;
-  assign fn_start_fn_o  = fn_i;
-  assign fn_end_o       = fn_end;
-  assign fn_end_fn_o    = fn_end_fn;
+  assign fn_start_o    = fn_valid_i;
+  assign fn_start_fn_o = fn_i;
+  assign fn_end_o      = fn_end;
+  assign fn_end_fn_o   = fn_end_fn;
+
+  always_comb begin
+    for (int x = 0; x < XFERS; x++) begin
+      xfer_drain[x] = all_drain || (fn_known_q[x] && drain_i[fn_q[x]]);
+    end
+  end
 
   assign look_a_drain_o = fn_known_q[look_a_xid_i] && drain_i[fn_q[look_a_xid_i]];
   assign look_b_drain_o = fn_known_q[look_b_xid_i] && drain_i[fn_q[look_b_xid_i]];
@@ -193,7 +201,7 @@ module sx_dma_flags
 
         // Finished pieces
         if ((hold_drop_i && (hold_xid_i == XID_W'(x))) ||
-            (all_drain && wdone_i && (wdone_xid_i == XID_W'(x))) ||
+            (xfer_drain[x] && wdone_i && (wdone_xid_i == XID_W'(x))) ||
             (data_b_i && (data_b_drop_i || all_drain) && (data_b_xid_i == XID_W'(x)))) begin
           aborted_q[x] <= 1'b1;
         end

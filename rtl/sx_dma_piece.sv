@@ -259,6 +259,7 @@ module sx_dma_piece
     rpiece_o.host_addr = SX_HOST_ADDR_W'(sp_addr_q);
     rpiece_o.length    = piece_len[9:0];
     wpiece_o           = '0;
+    wpiece_o.fn        = sp_fn_q;
     wpiece_o.rob       = rob_head;
     wpiece_o.sram_addr = cursor;
     wpiece_o.host_lane = sp_addr_q[5:0];

@@ -711,6 +711,7 @@ package sx_pkg;
   localparam int unsigned SX_PIECE_LEN_W = 10;  // 1 to 512 bytes
 
   typedef struct packed {
+    logic [SX_FN_W-1:0]        fn;
     logic [SX_ROB_W-1:0]       rob;        // reorder slot, also the read ID
     logic [SX_SRAM_ADDR_W-1:0] sram_addr;
     logic [5:0]                host_lane;  // host address bits 5:0

@@ -11,8 +11,9 @@ Ports
 -----
 
 The ports are those of release 1.0. The staging path takes the function of
-each host write from ``rpiece_i.fn`` and puts it in ``aw_o.user``.
-``sx_wpiece_t`` carries no function, because the write path needs none.
+each host write from ``rpiece_i.fn`` and puts it in ``aw_o.user``. The write
+path takes the function of each piece from ``wpiece_i.fn``, so that a drain
+of that function can skip its SRAM write.
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +37,7 @@ each host write from ``rpiece_i.fn`` and puts it in ``aw_o.user``.
    * - ``wpiece_valid_i``, ``wpiece_ready_o``, ``wpiece_i``
      - in
      - ``sx_wpiece_t``
-     - pieces from the host to data SRAM
+     - pieces from the host to data SRAM, ``fn`` the transfer's function
    * - ``wdone_valid_o``, ``wdone_o``
      - out
      - ``sx_wpiece_done_t``
@@ -90,8 +91,10 @@ RAMs
      - 4 ``fakeregfile_64x64``, 2 ``fakeregfile_128x64``
 
 Both builds hold 18,616 bytes of macros at full capacity. Per slot we keep
-only the beat count and the sticky RRESP error in flops, because both change
-on every beat.
+the beat count and the sticky RRESP error in flops, because both change on
+every beat. The client build also keeps the function of each slot in flops
+(32 x 3 bits), because three more bits would take the descriptor word past
+one ``fakeregfile_32x46``.
 
 Reorder buffer and drain
 ------------------------
@@ -105,7 +108,7 @@ completion FIFO.
 The drain runs these stages:
 
 - Lookup. The oldest completed slot is popped and its descriptor read. The
-  slot's error bit is registered beside it. The RAM output holds the
+  slot's error bit and function are registered beside it. The RAM output holds the
   descriptor until the next pop, which waits until the piece leaves.
 - Set-up. Host and SRAM beat counts are computed from the descriptor, and in
   one cycle the piece goes to both bank readers, the aligner's waiting job,
@@ -191,18 +194,22 @@ The staging path drains per function. While ``ctl.drain[f]`` is set:
   the zero beats. The piece of f is still offered on ``aw_o`` and ``w_o``,
   and the host write mux drops it.
 
-The write path keeps no function. It stops only when every function drains
-at once (a global drain, or the one function of the boot build):
+The write path drains per piece. The set-up stage looks at ``ctl.drain`` of
+the piece's function, so a global drain and the one function of the boot
+build act as in release 1.0:
 
 - The write path keeps accepting descriptors and beats, so reads that were
-  issued complete. A completed piece set up during the drain skips the
-  banks and the SRAM write. It enters the response tracker marked as
+  issued complete. A completed piece set up while its function drains skips
+  the banks and the SRAM write. It enters the response tracker marked as
   skipped, and ``wdone`` answers it in order once the B of every earlier
-  piece is in. A piece that had started its SRAM write before the drain
-  finishes it.
-- In the drain of one function, completed pieces of that function are
-  written to data SRAM as usual. ``sx_dma`` answers their transfer only after
-  the SRAM B, so the FTL cannot reuse the buffer before the write lands.
+  piece is in, with the slot's RRESP error as its only error. Its reorder
+  slot is then free in ``sx_dma``, which marks the transfer aborted.
+- A piece set up in a cycle in which its function does not drain raises its
+  SRAM AW in the next cycle and is written, even if the drain begins in that
+  cycle. So no SRAM write of a function rises after the first cycle of its
+  drain. A piece whose AW had risen before the drain finishes its write.
+- Pieces of other functions are set up and written as usual, in completion
+  order with the skipped ones.
 
 ``ctl.clear`` clears the count of busy slots when every function clears at
 once (or with ``ctl.all``), because the count covers the slots of every
@@ -272,15 +279,30 @@ completed piece is written to SRAM, that issued reads finish and that
 ``idle_o`` rises. It requires at least one dropped burst, one skipped SRAM
 write, one withheld SRAM read and one skid load in the run.
 
-Host read pieces carry random functions, and every host AW must carry the
-function of its piece. On the client build a drain of one function follows,
-chosen as the function of the last piece taken while SRAM reads are held
-back. Offers of that function are withdrawn as ``sx_dma`` withdraws them.
-The testbench checks that no piece of the function is accepted, that no SRAM
-read of it starts after the drain began unless it was shown before, that at
-least one of its staged bursts is dropped and one of its reads withheld, that
-pieces of other functions are taken, read and sent with the right bytes
-during the drain, and that no SRAM write is skipped.
+Pieces of both directions carry random functions, and every host AW must
+carry the function of its piece. The SRAM write model takes answers in
+completion order. A piece that gets ``wdone`` without an SRAM AW, or that a
+later AW passes, counts as skipped, and the testbench fails unless its
+function drains at that time. It also fails when the SRAM AW of a piece rises
+more than one cycle after the drain of its function began.
+
+On the client build a drain of one function follows, chosen as the function
+of the last piece taken while SRAM reads are held back. Offers of that
+function are withdrawn as ``sx_dma`` withdraws them. The testbench checks
+that no piece of the function is accepted, that no SRAM read of it starts
+after the drain began unless it was shown before, that at least one of its
+staged bursts is dropped and one of its reads withheld, and that pieces of
+other functions are taken, read and sent with the right bytes during the
+drain.
+
+A second drain of one function on the client build exercises the write path.
+A third of the pieces belong to the draining function, and half of its slots
+get no host beats until 10 cycles after the drain begins. The SRAM AW is
+held from 150 cycles before the drain until 10 cycles after it, so completed
+pieces wait in the completion queue. The testbench requires at least one
+skipped piece that completed before the drain and one whose host read ended
+in it, requires a write of another function during the drain, and checks
+every written byte as in the other phases.
 
 The testbench ``ram`` runs ``sx_ram_1p`` and ``sx_ram_1r1w`` on their macro
 branch against simulation models of the macros that load the old word in a

@@ -146,7 +146,7 @@ rules.
    * - ``wpiece_valid_o``, ``wpiece_ready_i``, ``wpiece_o``
      - out
      - ``sx_wpiece_t``
-     - pieces from the host to ``sx_buf``
+     - pieces from the host to ``sx_buf``, ``fn`` the transfer's function
    * - ``wdone_valid_i``, ``wdone_i``
      - in
      - ``sx_wpiece_done_t``
@@ -306,10 +306,11 @@ for all of them, and the other functions go on:
   is answered locally with OKAY in issue order. A dropped data burst marks its
   transfer aborted.
 - Requests that the mux took before the drain began are shown in the next
-  cycle as before and finish, and so do pieces taken before it: ``wdone``
-  and B in the drain of one function keep the outcome of their data. Only a
-  drain of every function marks every piece that ends in it aborted, as in
-  release 1.0.
+  cycle as before and finish, and so do pieces taken before it. A B in the
+  drain of one function keeps the outcome of its data. A ``wdone`` of a
+  piece of f marks its transfer aborted, because ``sx_buf`` skips the SRAM
+  write of every piece of f whose SRAM AW has not risen. A drain of every
+  function marks every piece that ends in it aborted, as in release 1.0.
 - ``ctl_i.clear[f]`` clears nothing here. The ownership table is cleared
   when every function clears at once (or ``clear`` with ``ctl_i.all``),
   because the table keeps no function per slot in flops.
@@ -595,8 +596,8 @@ are consumed without pieces. An unoffered piece is dropped, and an offered
 read is dropped and its reorder slot freed here, and every write burst not
 yet picked is taken and dropped with a local OKAY response, so CQE and MSI-X
 sources also see their bursts finish. Both happen whatever the bus master
-enable. In a drain of every function, a piece that finishes during the drain
-(``wdone`` or B) marks its transfer aborted.
+enable. A ``wdone`` in a drain of the piece's function marks its transfer
+aborted, and in a drain of every function so does a B.
 
 A read of a draining function at a source, and a read caught in the AR stage
 by its enable falling, moves to the drop register. The mux answers it with
@@ -735,11 +736,18 @@ must not be (both builds). SQE reads get their beats from the host model.
 Three phases with traffic of every function follow:
 
 - a drain of a random VF and then of the PF while the others run, each
-  started and ended with the intake quiet for three cycles. The transfers of
-  the function must answer aborted where their data stopped, its SQE read
+  started and ended with the intake quiet for three cycles. Data reads of
+  the function get no beats from before the drain until 20 cycles into it,
+  and the drain waits until one of them is on the bus (at most 20,000
+  cycles), so pieces of the function end in the drain. The transfers of the
+  function must answer aborted where their data stopped, every transfer with
+  a ``wdone`` in the drain of its function must answer aborted, its SQE read
   must be answered locally, its HMB requests (PF) never reach the HMB model,
   at least one transfer of another function must complete with success in the
-  drain, and ``fn_active_o`` of the function must fall while the others run;
+  drain, and ``fn_active_o`` of the function must fall while the others run.
+  The run must see at least one ``wdone`` in such a drain and one ``wpiece``
+  of another function taken during it, and every ``wpiece`` must carry the
+  function of its transfer;
 - a random VF whose enable falls with its SQE read forced on offer. It must
   raise exactly one event 10, for a read, before its drain is started 20
   cycles later, none in the drain, and no request of it may reach the bus;

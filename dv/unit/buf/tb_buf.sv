@@ -95,6 +95,9 @@ module tb_buf;
   bit same_bank = 1'b0;  // prefer host beats that land in the bank of the previous beat
   int start_spread = 20;  // cycles over which the first beats of offered slots are spread
   bit measure = 1'b0;
+  bit hold_aw = 1'b0;  // SRAM AW ready held low
+  int late_fn = -1;  // half of this function's slots wait for hold_late to fall
+  bit hold_late = 1'b0;
 
   // DATA SRAM MODEL
   logic [7:0] sram_mem[SramBytes];
@@ -122,6 +125,7 @@ module tb_buf;
     int host_lane;  // 0 to 63
     int sram_lane;
     int length;
+    int fn;
   } wspec_t;
 
   wspec_t wspecs[$];
@@ -139,10 +143,16 @@ module tb_buf;
   int rob_sent[ROBS];
   int rob_error_beat[ROBS];
   int rob_start[ROBS];
+  int rob_fn[ROBS];
+  bit rob_late[ROBS];
+  bit rob_aw_seen[ROBS];  // SRAM AW taken
+  bit rob_passed[ROBS];  // a later SRAM AW was taken first, so the piece is skipped
+  longint rob_completed_at[ROBS];
   longint rob_free_at[ROBS];
   logic [31:0] rob_sram[ROBS];
   logic [7:0] rob_data[ROBS][512];
   int completed[$];  // slots in rlast order, which is the drain order
+  int answers[$];  // slots in rlast order, awaiting wdone
   int aw_index = 0;
   int w_index = 0;
   int w_beat = 0;
@@ -150,6 +160,14 @@ module tb_buf;
   int write_busy = 0;
   int pieces_written = 0;
   int write_errors_seen = 0;
+  int wpieces_dropped = 0;  // dropped before their offer in a drain of their function
+  int other_written = 0;  // SRAM writes of other functions during the drain of one
+  longint drain_started = 0;
+  int skipped_queued = 0;  // skipped after waiting behind the held SRAM AW
+  int skipped_late = 0;  // skipped after a host read that ended in the drain
+  logic [SX_FN-1:0] aw_drain_last = '0;  // drain bits of the previous cycle
+  logic [SX_FN-1:0] aw_raise_drain = '0;  // drain bits of the cycle before the AW rose
+  bit aw_shown = 1'b0;
 
   typedef struct {
     int rob;
@@ -188,7 +206,13 @@ module tb_buf;
         for (int i = 0; i < int'(ROBS); i++) begin
           if (rob_state[i] == RobFree && rob_free_at[i] <= cycle) free.push_back(i);
         end
-        if (wspecs.size() > 0 && free.size() > 0 && ctl.drain == '0 && rnd(100) < 80) begin
+        // sx_dma drops the pieces of a draining function before their offer,
+        // and offers none while every function drains
+        while (wspecs.size() > 0 && ctl.drain != '0 && !(&ctl.drain) && ctl.drain[wspecs[0].fn]) begin
+          void'(wspecs.pop_front());
+          wpieces_dropped++;
+        end
+        if (wspecs.size() > 0 && free.size() > 0 && !(&ctl.drain) && rnd(100) < 80) begin
           wspec_t spec;
           int rob;
           int room;
@@ -203,9 +227,14 @@ module tb_buf;
               32'(rnd(8) * 32768 + rob * 1024 + spec.sram_lane + int'(BYTES) * rnd(room + 1));
           rob_error_beat[rob] = (rnd(100) < read_error_rate) ?
               rnd(beats_of(spec.host_lane, spec.length)) : -1;
+          rob_fn[rob] = spec.fn;
+          rob_late[rob] = spec.fn == late_fn && rnd(2) == 0;
+          rob_aw_seen[rob] = 1'b0;
+          rob_passed[rob] = 1'b0;
           for (int i = 0; i < 512; i++) rob_data[rob][i] = 8'($urandom);
           offered_rob <= rob;
           wpiece_valid <= 1'b1;
+          wpiece.fn <= SX_FN_W'(spec.fn);
           wpiece.rob <= SX_ROB_W'(rob);
           wpiece.sram_addr <= rob_sram[rob];
           wpiece.host_lane <= 6'(spec.host_lane);
@@ -241,7 +270,7 @@ module tb_buf;
         for (int i = 0; i < int'(ROBS); i++) begin
           if (rob_state[i] == RobReading && longint'(rob_start[i]) <= cycle && rob_sent[i] < beats_of(
                   rob_lane[i], rob_length[i]
-              ))
+              ) && !(hold_late && rob_late[i]))
             ready.push_back(i);
         end
         if (ready.size() > 0) begin
@@ -276,7 +305,9 @@ module tb_buf;
           rob_sent[rob]++;
           if (next.last) begin
             rob_state[rob] = RobDraining;
+            rob_completed_at[rob] = cycle;
             completed.push_back(rob);
+            answers.push_back(rob);
             drain_pending++;
           end
         end
@@ -293,9 +324,20 @@ module tb_buf;
       b_resp   <= '0;
     end else begin
       // AW
+      // The write of a piece is set up one cycle before its AW rises, so the
+      // drain bits of that cycle decide whether it may rise.
+      if (sram_req.aw_valid && !aw_shown) aw_raise_drain = aw_drain_last;
       if (sram_req.aw_valid && sram_rsp.aw_ready) begin
         int rob;
         int beats;
+        // Older pieces passed over are skipped, which only the drain of their
+        // function allows. Slot addresses differ, so the address names the piece.
+        while (aw_index < completed.size() &&
+               sram_req.aw.addr != (rob_sram[completed[aw_index]] & ~32'(BYTES - 1)) &&
+               ctl.drain[rob_fn[completed[aw_index]]]) begin
+          rob_passed[completed[aw_index]] = 1'b1;
+          completed.delete(aw_index);
+        end
         if (aw_index >= completed.size()) begin
           fail("SRAM AW with no completed piece");
         end else begin
@@ -314,10 +356,17 @@ module tb_buf;
                  ));
           if (int'(sram_req.aw.addr[11:0]) + beats * int'(BYTES) > 4096)
             fail("SRAM AW crosses 4 KiB");
+          if (aw_raise_drain[rob_fn[rob]])
+            fail($sformatf("SRAM AW of slot %0d of function %0d rose after its drain began", rob,
+                           rob_fn[rob]));
+          if (ctl.drain != '0 && !ctl.drain[rob_fn[rob]]) other_written++;
+          rob_aw_seen[rob] = 1'b1;
         end
         aw_index++;
       end
-      aw_ready <= rnd(100) >= sram_stall;
+      aw_shown = sram_req.aw_valid && !sram_rsp.aw_ready;
+      aw_drain_last = ctl.drain;
+      aw_ready <= rnd(100) >= sram_stall && !hold_aw;
 
       // W
       if (sram_req.w_valid && sram_rsp.w_ready) begin
@@ -384,15 +433,26 @@ module tb_buf;
   // Write answers
   always @(posedge clk) begin
     if (rst_n && wdone_valid) begin
-      if (wdone_expected.size() == 0 && (&ctl.drain) && aw_index < completed.size() &&
-          aw_index == w_index) begin
-        // Completed during the drain: answered with no SRAM write
+      // Answers come in rlast order, and a piece without its SRAM AW was
+      // skipped, which only the drain of its function allows
+      if (answers.size() == 0) begin
+        fail("wdone with no completed piece");
+      end else if (!rob_aw_seen[answers[0]]) begin
         int rob;
-        rob = completed[aw_index];
+        rob = answers.pop_front();
         if (int'(wdone.rob) != rob || wdone.error != (rob_error_beat[rob] >= 0))
-          fail($sformatf("drained wdone slot %0d error %0d, expected slot %0d", wdone.rob,
+          fail($sformatf("skipped wdone slot %0d error %0d, expected slot %0d", wdone.rob,
                          wdone.error, rob));
-        completed.delete(aw_index);
+        if (!ctl.drain[rob_fn[rob]])
+          fail($sformatf("slot %0d of function %0d answered without its SRAM write outside its drain",
+                         rob, rob_fn[rob]));
+        if (!rob_passed[rob]) begin
+          if (aw_index < completed.size() && completed[aw_index] == rob)
+            completed.delete(aw_index);
+          else fail($sformatf("skipped slot %0d is not the oldest piece without an SRAM AW", rob));
+        end
+        if (rob_completed_at[rob] + 2 < drain_started) skipped_queued++;
+        else skipped_late++;
         rob_state[rob] = RobFree;
         rob_free_at[rob] = cycle + longint'(rnd(8));
         write_busy--;
@@ -405,6 +465,7 @@ module tb_buf;
         int rob;
         expected = wdone_expected.pop_front();
         rob = expected.rob;
+        if (rob != answers.pop_front()) fail($sformatf("wdone of slot %0d out of order", rob));
         if (int'(wdone.rob) != rob || wdone.error != expected.error)
           fail($sformatf(
                "wdone slot %0d error %0d, expected slot %0d error %0d",
@@ -670,20 +731,22 @@ module tb_buf;
   end
 
   // STIMULUS
-  function automatic void add_write(input int host_lane, input int sram_lane, input int length);
+  function automatic void add_write(input int host_lane, input int sram_lane, input int length,
+                                   input int fn = -1);
     wspec_t spec;
     spec.host_lane = host_lane;
     spec.sram_lane = sram_lane;
     spec.length = length;
+    spec.fn = (fn < 0) ? rnd(SX_FN) : fn;
     wspecs.push_back(spec);
   endfunction
 
   // Any lane pair and length; bits of the host lane above the beat width vary.
   function automatic void add_write_lanes(input int host_lane, input int sram_lane,
-                                          input int length);
+                                          input int length, input int fn = -1);
     int upper;
     upper = rnd(64 / int'(BYTES)) * int'(BYTES);
-    add_write(upper + host_lane, sram_lane, length);
+    add_write(upper + host_lane, sram_lane, length, fn);
   endfunction
 
   function automatic void add_read(input int sram_lane, input int host_lane, input int length);
@@ -717,6 +780,7 @@ module tb_buf;
     wspecs.delete();
     rspecs.delete();
     completed.delete();
+    answers.delete();
     bqueue.delete();
     wdone_expected.delete();
     rsent.delete();
@@ -880,18 +944,14 @@ module tb_buf;
 
     // Drain of one function while the others go on: its pieces on offer are
     // refused, its staged bursts are dropped without their SRAM reads, and
-    // pieces of other functions are taken, read and sent. Host reads still
-    // complete with their SRAM writes, because only every function draining
-    // at once stops those.
+    // pieces of other functions are taken, read and sent.
     if (SX_FN > 1) begin
       int fd;
       int dropped_before;
       int stand_in_before;
-      int skipped_before;
       fn_drain_phase = 1'b1;
       dropped_before = bursts_dropped;
       stand_in_before = stand_in_beats;
-      skipped_before = writes_skipped;
       for (int i = 0; i < 120; i++) begin
         add_read(rnd(BYTES), rnd(BYTES), 1 + rnd(512));
         if (i % 2 == 0) add_write_lanes(rnd(BYTES), rnd(BYTES), 1 + rnd(400));
@@ -919,7 +979,6 @@ module tb_buf;
         fail("drain of one function: no staged burst dropped or no SRAM read withheld");
       if (other_accepted == 0 || other_sent == 0 || other_sram_reads == 0)
         fail("drain of one function: other functions stalled");
-      if (writes_skipped != skipped_before) fail("drain of one function: an SRAM write was skipped");
       if (!idle) fail("idle_o low after the drain of one function");
       ctl.clear[fd] <= 1'b1;
       @(posedge clk);
@@ -927,6 +986,53 @@ module tb_buf;
       ctl.drain <= '0;
       fn_drain_phase = 1'b0;
       wait_all_done("after the drain of one function");
+    end
+
+    // Drain of one function on the write path. Its pieces whose SRAM AW has
+    // not risen are answered without their write, both those that wait
+    // behind a held SRAM AW when the drain begins and those whose host reads
+    // end during it, and every piece of the other functions is written.
+    if (SX_FN > 1) begin
+      int fd;
+      int dropped_before;
+      fd = rnd(SX_FN);
+      writes_skipped = 0;
+      skipped_queued = 0;
+      skipped_late = 0;
+      other_written = 0;
+      dropped_before = wpieces_dropped;
+      late_fn = fd;
+      hold_late = 1'b1;
+      for (int i = 0; i < 240; i++) begin
+        add_write_lanes(rnd(BYTES), rnd(BYTES), 1 + rnd(400), (i % 3 == 0) ? fd : rnd(SX_FN));
+      end
+      repeat (20) @(posedge clk);
+      hold_aw = 1'b1;
+      repeat (150) @(posedge clk);
+      drain_started = cycle;
+      ctl.drain[fd] <= 1'b1;
+      repeat (10) @(posedge clk);
+      hold_aw   = 1'b0;
+      hold_late = 1'b0;
+      for (int i = 0; i < 40000 && (wspecs.size() != 0 || write_busy != 0 ||
+                                    drain_pending != 0 || answers.size() != 0); i++)
+        @(posedge clk);
+      repeat (20) @(posedge clk);
+      $display("write drain of function %0d: %0d skipped after waiting, %0d skipped after a late read, %0d offers dropped, %0d writes of others",
+               fd, skipped_queued, skipped_late, wpieces_dropped - dropped_before, other_written);
+      if (wspecs.size() != 0 || write_busy != 0 || drain_pending != 0 || answers.size() != 0)
+        fail("write drain of one function: pieces not finished");
+      if (skipped_queued == 0) fail("write drain of one function: no waiting piece was skipped");
+      if (skipped_late == 0) fail("write drain of one function: no late piece was skipped");
+      if (other_written == 0) fail("write drain of one function: no piece of another function written");
+      if (!idle) fail("idle_o low after the write drain of one function");
+      ctl.clear[fd] <= 1'b1;
+      @(posedge clk);
+      ctl.clear <= '0;
+      ctl.drain <= '0;
+      late_fn = -1;
+      for (int i = 0; i < 60; i++) add_write_lanes(rnd(BYTES), rnd(BYTES), 1 + rnd(400), fd);
+      wait_all_done("after the write drain of one function");
     end
 
     // Reset in mid-traffic, then new pieces on offer from the first cycle after it

@@ -265,6 +265,10 @@ module tb_dma;
   bit taken_checked_q;
   bit tag_in_drain[256];  // accepted while the drain was on
   bit tag_open_at_drain[256];
+  bit tag_wdone_drain[256];  // a piece was answered in a drain of the function
+  int unsigned n_wdone_fn_drain;  // such answers in the drain of one function
+  int unsigned n_other_wpiece;  // pieces of other functions taken in the drain of one
+  int read_hold_fn = -1;  // data reads of this function get no beats
   bit tag_dropped[256];  // a data burst was taken and dropped by the write mux
   int tag_unread[256];  // reads announced to the buffer and not issued
   bit ar_held;
@@ -887,6 +891,7 @@ module tb_dma;
     bucket_at[tag] = 32'hffff_ffff;
     tag_in_drain[tag] = 1'b0;
     tag_open_at_drain[tag] = 1'b0;
+    tag_wdone_drain[tag] = 1'b0;
     tag_dropped[tag] = 1'b0;
     tag_unread[tag] = 0;
     tag_hmb[tag] = 1'b0;
@@ -1062,11 +1067,21 @@ module tb_dma;
       end else begin
         p = want_piece[tag][0];
         p.host[5:0] = wpiece.host_lane;
+        if (int'(wpiece.fn) != tag_fn[tag])
+          $error("wpiece %p of tag %0d carries function %0d, expected %0d", wpiece, tag,
+                 wpiece.fn, tag_fn[tag]);
+        if (ctl.drain != '0 && !(&ctl.drain) && !ctl.drain[tag_fn[tag]]) n_other_wpiece++;
         check_piece(tag, p);
         tag_unread[tag]++;
         rob_busy[rob] = 1'b1;
         rob_info[rob] = '{rob: 5'(rob), host: p.host, length: p.length, tag: tag};
       end
+    end
+    // sx_buf skips the SRAM write of a piece whose function drains, so a
+    // transfer with a piece answered in the drain must end aborted
+    if (wdone_valid && ctl.drain[tag_fn[rob_info[wdone.rob].tag]]) begin
+      tag_wdone_drain[rob_info[wdone.rob].tag] = 1'b1;
+      if (!(&ctl.drain)) n_wdone_fn_drain++;
     end
     if (rpiece_valid && rpiece_ready) begin
       tag = find_piece(rpiece.sram_addr, rpiece.length, 1'b1);
@@ -1275,6 +1290,10 @@ module tb_dma;
       if (!tag_open[tag]) $error("answer for tag %0d that is not open", tag);
       if (tag_in_drain[tag] && done.status != SX_XFER_ABORTED && done.status != SX_XFER_PROTOCOL)
         $error("tag %0d taken in a drain answered %s", tag, done.status.name());
+      if (tag_wdone_drain[tag] && done.status != SX_XFER_ABORTED &&
+          done.status != SX_XFER_PROTOCOL)
+        $error("tag %0d with a piece answered in the drain of its function answered %s", tag,
+               done.status.name());
       // A burst the mux took before the drain but never showed on the bus was
       // dropped there when the drain began with bus mastering off
       for (int i = data_tag_q.size() - 1; i >= 0; i--) begin
@@ -1352,6 +1371,7 @@ module tb_dma;
         bucket_at[tag] = 32'hffff_ffff;
         tag_in_drain[tag] = 1'b0;
         tag_open_at_drain[tag] = 1'b0;
+        tag_wdone_drain[tag] = 1'b0;
         tag_dropped[tag] = 1'b0;
         tag_unread[tag] = 0;
         case ($urandom_range(
@@ -1457,7 +1477,9 @@ module tb_dma;
     host_rsp.r_valid = 1'b0;
     host_rsp.r = '0;
     for (int unsigned i = 0; i < reads.size(); i++) begin
-      if (reads[i].due <= cycle && !host_rsp.r_valid) begin
+      if (reads[i].due <= cycle && !host_rsp.r_valid &&
+          !(reads[i].rob < 32 && read_hold_fn >= 0 &&
+            tag_fn[rob_info[reads[i].rob].tag] == read_hold_fn)) begin
         host_rsp.r_valid = 1'b1;
         host_rsp.r.id = SX_HOST_ID_W'(reads[i].rob);
         host_rsp.r.resp = reads[i].error ? 2'b10 : 2'b00;
@@ -2023,15 +2045,27 @@ module tb_dma;
     intake_hold = 1'b0;
   endtask
 
+  function automatic int unsigned held_reads(int unsigned f);
+    int unsigned n;
+    n = 0;
+    foreach (reads[i]) if (reads[i].rob < 32 && tag_fn[rob_info[reads[i].rob].tag] == f) n++;
+    return n;
+  endfunction
+
   // Drain of function f with traffic of every function. Its transfers are
   // answered aborted once their data stops, its SQE read is answered
-  // locally, and the other functions keep being served.
+  // locally, and the other functions keep being served. Its data reads get
+  // no beats for a while around the start, so pieces of it finish in the
+  // drain.
   task automatic function_drain(int unsigned f);
     int unsigned other_before;
     int unsigned aborted_before;
     int unsigned local_before;
     made_limit += 500;
-    repeat (1500) hstep();
+    repeat (1200) hstep();
+    read_hold_fn = int'(f);
+    for (int w = 0; w < 20000 && held_reads(f) == 0; w++) hstep();
+    repeat (100) hstep();
     quiesce();
     mark_stopped(f);
     for (int unsigned t = 0; t < 256; t++) tag_open_at_drain[t] = tag_open[t] && tag_fn[t] == f;
@@ -2043,7 +2077,9 @@ module tb_dma;
     sqe_force_fn = f;
     intake_hold = 1'b0;
     made_limit += 300;
-    repeat (3000) begin
+    repeat (20) hstep();
+    read_hold_fn = -1;
+    repeat (2980) begin
       hstep();
       if (sqe_live && sqe_user != f && !sqe_force && n_fn_local == local_before) begin
         sqe_force = 1'b1;
@@ -2538,6 +2574,10 @@ module tb_dma;
     if (n_unowned < 20 || n_same_set < 3 || n_same_clear < 3 || n_same_enter < 3 ||
         n_same_answer < 3 || n_next_clear < 3 || n_next_answer < 3)
       $fatal(1, "too few random ownership cases");
+    $display("drain of one function: %0d pieces of it answered, %0d pieces of others taken",
+             n_wdone_fn_drain, n_other_wpiece);
+    if (SX_FN > 1 && (n_wdone_fn_drain == 0 || n_other_wpiece == 0))
+      $fatal(1, "no piece answered in the drain of one function or none of another taken");
     if (n_aborted == 0 || n_drain_aborted == 0 || n_bucket == 0 || n_drain_dropped == 0 ||
         n_drain_lost == 0 || n_drain_beats == 0 || n_drain_unread == 0) begin
       $fatal(1, "a required drain, abort or bucket case was not reached");
