@@ -127,6 +127,13 @@ module sx_regs_event
     // flood from one function keeps one place in the queue.
     localparam int unsigned KEY_W = SX_FN_W + 4;
 
+    // The events taken in one cycle fill consecutive entries, so with as
+    // many banks as sources each bank takes at most one of them. The write
+    // select is built once per bank and not once per entry.
+    localparam int unsigned SOURCE_SPAN = 1 << $clog2(SOURCES);
+    localparam int unsigned BANKS = (SOURCE_SPAN < DEPTH) ? SOURCE_SPAN : DEPTH;
+    localparam int unsigned ROW_W = (DEPTH > BANKS) ? $clog2(DEPTH / BANKS) : 1;
+
     sx_event_t               entry_q        [  DEPTH];
     logic      [MERGE_W-1:0] merged_q       [  DEPTH];
     logic      [  DEPTH-1:0] valid_q;
@@ -145,9 +152,11 @@ module sx_regs_event
     logic      [  PTR_W-1:0] slot           [SOURCES];
     logic      [COUNT_W-1:0] pushed;
     logic      [  PTR_W-1:0] base;
-    logic      [SOURCES-1:0] target         [  DEPTH];
-    sx_event_t               write          [  DEPTH];
-    logic      [MERGE_W-1:0] write_count    [  DEPTH];
+    logic      [SOURCES-1:0] bank_target    [  BANKS];
+    logic      [  ROW_W-1:0] bank_row       [  BANKS];
+    sx_event_t               bank_write     [  BANKS];
+    logic      [MERGE_W-1:0] bank_count     [  BANKS];
+    logic      [  DEPTH-1:0] target;
     logic      [MERGE_W-1:0] added          [  DEPTH];
     logic      [MERGE_W-1:0] popped_count_q;
 
@@ -209,15 +218,29 @@ module sx_regs_event
       end
     end
 
+    // BANKED WRITE
+    always_comb begin
+      for (int b = 0; b < int'(BANKS); b++) begin
+        bank_write[b] = '0;
+        bank_count[b] = '0;
+        bank_row[b]   = '0;
+        for (int s = 0; s < int'(SOURCES); s++) begin
+          bank_target[b][s] = accept[s] && (32'(slot[s]) % BANKS == b);
+          bank_write[b] = bank_write[b] | (ev_i[s] & {$bits(sx_event_t) {bank_target[b][s]}});
+          bank_count[b] = bank_count[b] | ((copies[s] - 1'b1) & {MERGE_W{bank_target[b][s]}});
+          bank_row[b] = bank_row[b] | (ROW_W'(32'(slot[s]) / BANKS) & {ROW_W{bank_target[b][s]}});
+        end
+      end
+      for (int e = 0; e < int'(DEPTH); e++) begin
+        target[e] = (bank_target[e%BANKS] != '0) &&
+            (DEPTH == BANKS || 32'(bank_row[e%BANKS]) == e / int'(BANKS));
+      end
+    end
+
     always_comb begin
       for (int e = 0; e < int'(DEPTH); e++) begin
-        write[e] = '0;
-        write_count[e] = '0;
         added[e] = '0;
         for (int s = 0; s < int'(SOURCES); s++) begin
-          target[e][s] = accept[s] && (slot[s] == PTR_W'(e));
-          write[e] = write[e] | (ev_i[s] & {$bits(sx_event_t) {target[e][s]}});
-          write_count[e] = write_count[e] | ((copies[s] - 1'b1) & {MERGE_W{target[e][s]}});
           added[e] = added[e] | (copies[s] & {MERGE_W{hit[s][e]}});
         end
       end
@@ -225,9 +248,9 @@ module sx_regs_event
 
     always_ff @(posedge clk) begin
       for (int e = 0; e < int'(DEPTH); e++) begin
-        if (target[e] != '0) begin
-          entry_q[e]  <= write[e];
-          merged_q[e] <= write_count[e];
+        if (target[e]) begin
+          entry_q[e]  <= bank_write[e%BANKS];
+          merged_q[e] <= bank_count[e%BANKS];
         end else if (added[e] != '0) begin
           merged_q[e] <= saturate((MERGE_W + 1)'(merged_q[e]) + (MERGE_W + 1)'(added[e]));
         end
@@ -242,7 +265,7 @@ module sx_regs_event
         used_q  <= '0;
       end else begin
         for (int e = 0; e < int'(DEPTH); e++) begin
-          valid_q[e] <= live[e] || (target[e] != '0);
+          valid_q[e] <= live[e] || target[e];
         end
         if (clear_i) begin
           wptr_q <= PTR_W'(pushed);
@@ -270,13 +293,18 @@ module sx_regs_event
     assign popped_count_o = popped_count_q;
 
 `ifndef SYNTHESIS
-    for (genvar e = 0; e < int'(DEPTH); e++) begin : g_target_check
-      a_event_target_onehot :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(target[e]));
-
-      a_event_write_free :
-      assert property (@(posedge clk) disable iff (!rst_n) (target[e] != '0) |-> !live[e]);
+    for (genvar b = 0; b < int'(BANKS); b++) begin : g_bank_check
+      a_event_bank_onehot :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_target[b]));
     end
+
+    for (genvar e = 0; e < int'(DEPTH); e++) begin : g_target_check
+      a_event_write_free :
+      assert property (@(posedge clk) disable iff (!rst_n) target[e] |-> !live[e]);
+    end
+
+    a_event_banks :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(pushed) <= BANKS);
 
     for (genvar s = 0; s < int'(SOURCES); s++) begin : g_key_check
       a_one_entry_per_key :

@@ -280,15 +280,14 @@ module sx_regs_fn
   logic [F-1:0] refused;
 
   if (F > 1) begin : g_resources
-    logic [       31:0] queues_q        [      F];
-    logic [       31:0] vectors_q       [      F];
-    logic [       31:0] ns_q            [      F];
+    logic [       31:0] queues_q       [      F];
+    logic [       31:0] vectors_q      [      F];
+    logic [       31:0] ns_q           [      F];
     logic [      F-1:0] refused_q;
     logic               range_enabled;
-    logic               queues_refused;
-    logic               vectors_refused;
+    logic               range_refused;
     logic [VECTORS-1:0] owned_q;
-    logic [   FN_W-1:0] owner_q         [VECTORS];
+    logic [   FN_W-1:0] owner_q        [VECTORS];
     logic               vectors_taken;
     logic               sweep_q;
     logic [  VEC_W-1:0] sweep_vector_q;
@@ -304,12 +303,19 @@ module sx_regs_fn
     // count of zero is an empty range whatever its first number.
     logic [       31:0] range;
 
+    // Queues and vectors are written apart, so one check serves both, on the
+    // registers that the write names.
     always_comb begin
-      logic [31:0] old_range;
+      logic [       31:0] old_range;
+      logic [FIELD_W-1:0] other_first;
+      logic [FIELD_W-1:0] other_count;
+      logic               is_queues;
+      logic               past_pool;
+      is_queues = (write_reg == 3'(FN_QUEUES));
       old_range = '0;
       for (int f = 0; f < int'(F); f++) begin
         if (32'(write_fn) == f) begin
-          old_range = (write_reg == 3'(FN_QUEUES)) ? queues_q[f] : vectors_q[f];
+          old_range = is_queues ? queues_q[f] : vectors_q[f];
         end
       end
       range = merge(old_range, write_data_i, write_strb_i, RANGE_BITS);
@@ -319,31 +325,24 @@ module sx_regs_fn
         if (32'(write_fn) == f) range_enabled = cc_i[f].en || csts_i[f].rdy;
       end
 
-      queues_refused = range_enabled || ((range[16+:FIELD_W] != '0) &&
-          ((range[FIELD_W-1:0] == '0) || (32'(range_end(range[FIELD_W-1:0], range[16+:FIELD_W])) >
-          CFG.io_queues + 1)));
-      vectors_refused = range_enabled ||
-          ((range[16+:FIELD_W] != '0) &&
-           (32'(range_end(range[FIELD_W-1:0], range[16+:FIELD_W])) > VECTORS));
+      if (is_queues) begin
+        past_pool = (range[FIELD_W-1:0] == '0) ||
+            (32'(range_end(range[FIELD_W-1:0], range[16+:FIELD_W])) > CFG.io_queues + 1);
+      end else begin
+        past_pool = (32'(range_end(range[FIELD_W-1:0], range[16+:FIELD_W])) > VECTORS);
+      end
+      range_refused = range_enabled || ((range[16+:FIELD_W] != '0) && past_pool);
       for (int f = 0; f < int'(F); f++) begin
+        other_first = is_queues ? queues_q[f][FIELD_W-1:0] : vectors_q[f][FIELD_W-1:0];
+        other_count = is_queues ? queues_q[f][16+:FIELD_W] : vectors_q[f][16+:FIELD_W];
         if (32'(write_fn) != f) begin
-          queues_refused = queues_refused || overlaps(
-            range[FIELD_W-1:0],
-            range[16+:FIELD_W],
-            queues_q[f][FIELD_W-1:0],
-            queues_q[f][16+:FIELD_W]
-          );
-          vectors_refused = vectors_refused || overlaps(
-            range[FIELD_W-1:0],
-            range[16+:FIELD_W],
-            vectors_q[f][FIELD_W-1:0],
-            vectors_q[f][16+:FIELD_W]
-          );
+          range_refused = range_refused ||
+              overlaps(range[FIELD_W-1:0], range[16+:FIELD_W], other_first, other_count);
         end
       end
     end
 
-    assign vectors_taken = (vectors_write != '0) && !vectors_refused;
+    assign vectors_taken = (vectors_write != '0) && !range_refused;
 
     logic unused_range;
     assign unused_range = ^{range[31:16+FIELD_W], range[15:FIELD_W]};
@@ -403,14 +402,14 @@ module sx_regs_fn
         for (int f = 0; f < int'(F); f++) begin
           if (ns_write[f]) ns_q[f] <= merge(ns_q[f], write_data_i, write_strb_i, NS_BITS);
           if (queues_write[f]) begin
-            refused_q[f] <= queues_refused;
-            if (!queues_refused) begin
+            refused_q[f] <= range_refused;
+            if (!range_refused) begin
               queues_q[f] <= merge(queues_q[f], write_data_i, write_strb_i, RANGE_BITS);
             end
           end
           if (vectors_write[f]) begin
-            refused_q[f] <= vectors_refused;
-            if (!vectors_refused) begin
+            refused_q[f] <= range_refused;
+            if (!range_refused) begin
               vectors_q[f] <= merge(vectors_q[f], write_data_i, write_strb_i, RANGE_BITS);
             end
           end

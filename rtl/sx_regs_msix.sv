@@ -197,18 +197,38 @@ module sx_regs_msix
   logic                   read_dropped;
   logic                   msg_push_ready;
   logic [MSG_COUNT_W-1:0] msg_count;
+  logic [    VECTORS-1:0] read_mask;
+  logic [    VECTORS-1:0] masked_granted;
+  logic [      VEC_W-1:0] read_last_q;  // vector of the last read
 
-  sx_rr_arb #(
-      .N(VECTORS)
-  ) u_read_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req_i      (granted_q),
-      .advance_i  (read_issue),
-      .gnt_o      (read_pick),
-      .gnt_idx_o  (read_vector),
-      .gnt_valid_o(read_any)
-  );
+  // Round robin over the granted vectors. The pick after vector p starts at
+  // p + 1, so the last vector read is kept as a number and the mask above it
+  // decoded from that, which costs less than a mask register and its prefix.
+  always_comb begin
+    for (int v = 0; v < int'(VECTORS); v++) begin
+      read_mask[v] = (32'(v) > 32'(read_last_q));
+    end
+  end
+
+  assign masked_granted = granted_q & read_mask;
+  assign read_pick = (masked_granted != '0) ? lowest_set(masked_granted) : lowest_set(granted_q);
+  assign read_any = (granted_q != '0);
+
+  always_comb begin
+    read_vector = '0;
+    for (int v = 0; v < int'(VECTORS); v++) begin
+      if (read_pick[v]) read_vector = read_vector | VEC_W'(v);
+    end
+  end
+
+  // After reset the mask is empty and the lowest granted vector goes first.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_last_q <= VEC_W'(VECTORS - 1);
+    end else if (read_issue) begin
+      read_last_q <= read_vector;
+    end
+  end
 
   // Host reads own the table port. A grant waits for a free cycle.
   assign read_issue = read_any && !host_re_i &&
@@ -377,6 +397,12 @@ module sx_regs_msix
 
   a_read_granted :
   assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> granted_q[read_vector]);
+
+  a_read_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_pick));
+
+  a_read_pick_any :
+  assert property (@(posedge clk) disable iff (!rst_n) read_any == (read_pick != '0));
 
   a_msg_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_in_flight_q |-> msg_push_ready);

@@ -168,9 +168,12 @@ MSI-X enabled and function mask clear) is granted, otherwise its PBA bit is
 set. An open pending vector is released by an unmask write, by a fire, or by
 a lowest-first pick that releases one vector per cycle. A grant sets the
 vector's granted bit, and a round-robin pick reads one granted vector from
-the table into the one-entry message register. A read is issued only when
-the register is empty and no read is in flight, so messages leave at most one
-every three cycles.
+the table into the one-entry message register. The pick takes the lowest
+granted vector above the one read last, or the lowest granted vector when
+there is none above it. The unit keeps the number of the vector read last
+(reset to the highest vector) and decodes the mask from it. A read is
+issued only when the register is empty and no read is in flight, so
+messages leave at most one every three cycles.
 
 A grant also sets the vector's queued bit, which stays set until ``sx_irq``
 reports the message issued. A fire on an open vector with its queued bit set
@@ -188,7 +191,9 @@ above 0) overlaps the range of another function, or when it runs past the pool
 (queues: first of 1 or more and first + count - 1 up to 64; vectors: first +
 count up to 72). The strobes are merged before the check. A refused write keeps
 the old value and sets FN_STATUS[7], and a taken write clears it. A count of 0
-is an empty range whatever the first number.
+is an empty range whatever the first number. One overlap check serves both
+registers, because a write names one of them, and it compares the new range
+with that register of every other function.
 
 A taken FN_VECTORS write starts a sweep over every vector, one per cycle (72
 cycles on the client). In its cycle a vector inside the new range takes f as
@@ -264,6 +269,13 @@ already been read, so an event of its key in that cycle takes a new entry.
 A pop copies the entry's count into FW_EVENT_COUNT (0x01C), and a read of an
 empty FW_EVENT leaves it unchanged. The merge lookup compares the key of
 each source with every valid entry in the cycle of the event.
+
+The events taken in one cycle go to consecutive entries from the write
+pointer, so the 16 entries are written through 8 banks (entry e in bank
+e mod 8). Each bank takes at most one event a cycle, and its payload and
+count are selected once for the bank's two entries. This halves the source
+selects in front of the entries and does not change which entry an event
+takes.
 
 Controller state changes
 ------------------------
@@ -426,11 +438,17 @@ Not built
 - WRAP bursts advance like INCR. Responses are always OKAY.
 - ASQ and ACQ bits 63:52 are kept and read back but do not reach the queue
   configuration.
-- The client unit is well over its cell budget. Most of the growth is the
-  merging event queue (eight sources against sixteen entries), the
-  per-function configuration flops that ``fw_cfg_o.fn`` must drive every
-  cycle, the vector owner table and the per-vector selects of the owner's
-  enable, mask, ``run`` and ``clear``. ``make synth`` gives the figure.
+- The client unit is well over its cell budget of 11,000. ``make synth
+  BUILD=client TOP=sx_regs`` gives 37,818 cells, 3,867 flops and 2,576
+  bytes of macros (14 x ``fakeregfile_32x46``), of which ``sx_regs_fw``
+  with the event queue and ``sx_regs_fn`` has 18,231 cells and
+  ``sx_regs_msix`` 11,228. ``make synth BUILD=boot TOP=sx_regs`` gives
+  11,050 cells against 8,000. Most of the client figure is the merging
+  event queue (eight keys compared with sixteen entries every cycle), the
+  per-function registers and vector owner table, and the per-vector selects
+  of the owner's enable, mask, ``run`` and ``clear``. Moving the event
+  entries or the owner state into RAM would change the cycle in which an
+  event or an MSI-X enable change takes effect, so it is not done.
 
 Verification
 ------------
@@ -447,12 +465,14 @@ HMB registers, reset in traffic), the client build runs:
   queue configuration at ``ctl.start`` for each function;
 - doorbells of random functions, local numbers past the count and past the
   QID field, with ``run`` random per function;
-- table and PBA windows, per-function MSI-X enable and function mask;
+- table and PBA windows, per-function MSI-X enable and function mask, and
+  the round-robin order of the table reads, checked at every read;
 - resource refusals (enabled by CC.EN or CSTS.RDY, overlap, past the pool,
   first number 0, empty ranges) and random resource writes;
 - the vector reset of a joining range and the B response after it;
-- the event merge rule, saturation, a full queue and an event in the cycle
-  its key is popped;
+- the event merge rule, saturation, a full queue, an event in the cycle
+  its key is popped, and a new key on every source in one cycle with the
+  write pointer at each of the 16 entries;
 - per-function acknowledgements, FN_STATUS, FW_FN_PENDING, FW_STATUS[7] with
   its interrupt, FN_CTRL[3] and fatal events;
 - a VF FLR, which must leave every other function untouched.

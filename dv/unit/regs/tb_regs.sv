@@ -464,6 +464,7 @@ module tb_regs;
     m_table_valid = '0;
     m_drain_acked = 0;
     m_granted = '0;
+    m_last_read = int'(VECTORS) - 1;
     m_read_queue.delete();
     m_fw.delete();
     m_fw_bits.delete();
@@ -702,6 +703,7 @@ module tb_regs;
   longint last_message[VECTORS];
   logic [VECTORS-1:0] m_granted;  // granted and not yet read from the table
   int m_read_queue[$];  // vectors read, in message order
+  int m_last_read;  // round robin of the table reads restarts above it
 
   function automatic logic [VECTORS-1:0] lowest(input logic [VECTORS-1:0] bits);
     for (int v = 0; v < int'(VECTORS); v++) begin
@@ -821,7 +823,13 @@ module tb_regs;
       // cycle sets it again.
       if (u_dut.u_msix.read_issue) begin
         automatic int rv = int'(u_dut.u_msix.read_vector);
+        automatic int want = -1;
         if (!m_granted[rv]) fail($sformatf("table read for vector %0d with no grant", rv));
+        for (int step = 1; step <= int'(VECTORS) && want < 0; step++) begin
+          if (m_granted[(m_last_read + step) % int'(VECTORS)]) want = (m_last_read + step) % int'(VECTORS);
+        end
+        if (rv != want) fail($sformatf("table read for vector %0d, round robin gives %0d", rv, want));
+        m_last_read = rv;
         m_granted[rv] = 1'b0;
         m_read_queue.push_back(rv);
       end

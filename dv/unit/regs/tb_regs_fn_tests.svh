@@ -494,6 +494,22 @@ task automatic test_event_merge();
   event_counts.push_back(0);
   fw_check(16'h01C, 32'h0, "FW_EVENT_COUNT of the popped event");
   fw_check_events("event in the pop cycle");
+
+  // A new key on every source in one cycle, from every queue position. Each
+  // round takes one entry more than there are sources, a number prime to the
+  // depth, so the writes of a cycle start in every bank and cross the wrap.
+  for (int round = 0; round < int'(EventDepth); round++) begin
+    for (int s = 0; s < int'(SOURCES); s++) begin
+      events[s].fn = FN_W'(s);
+      events[s].code = sx_event_e'(6 + round % 4);
+      events[s].detail = 1'($urandom);
+      events[s].qid = SX_QID_W'($urandom);
+      events[s].info = 16'($urandom);
+    end
+    inject('1, events);
+    inject_one(round % SOURCES, round % F, SX_EV_HMB, 16'(round));
+    fw_check_events("a new key on every source");
+  end
 endtask
 
 // Enable, drain and shutdown handshakes, FN_CTRL[3] and fatal events per function
