@@ -282,8 +282,8 @@ module sx_regs_event
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         popped_count_q <= '0;
-      end else if (pop) begin
-        popped_count_q <= merged_q[rptr_q];
+      end else if (pop_i) begin
+        popped_count_q <= pop ? merged_q[rptr_q] : '0;  // an empty read clears it
       end
     end
 

@@ -267,7 +267,7 @@ with the same key take one entry, the first in source order giving the
 payload. The entry popped in a cycle takes no merge, because its count has
 already been read, so an event of its key in that cycle takes a new entry.
 A pop copies the entry's count into FW_EVENT_COUNT (0x01C), and a read of an
-empty FW_EVENT leaves it unchanged. The merge lookup compares the key of
+empty FW_EVENT clears it. The merge lookup compares the key of
 each source with every valid entry in the cycle of the event.
 
 The events taken in one cycle go to consecutive entries from the write

@@ -1326,6 +1326,8 @@ module tb_regs;
       if (F > 1) fw_check(16'h01C, 32'(count), {what, ": FW_EVENT_COUNT"});
     end
     fw_check(16'h010, 32'h0, {what, ": FW_EVENT empty"});
+    m_popped_count = '0;  // an empty read clears FW_EVENT_COUNT
+    if (F > 1) fw_check(16'h01C, 32'h0, {what, ": FW_EVENT_COUNT after an empty read"});
   endtask
 
   task automatic wait_idle();
