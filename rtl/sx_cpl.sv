@@ -134,7 +134,6 @@ module sx_cpl
     fn_t   fn;     // function of the CQ
     idx_t  entry;
     logic  phase;
-    logic  last;   // entry is the last of the ring
   } turn_t;
 
   // A queue is named by its function and global number, and the admin CQ of
@@ -412,7 +411,6 @@ module sx_cpl
   // CQ STATE
   idx_t                     alloc_entry;
   logic                     alloc_phase;
-  logic                     alloc_last;
   logic                     alloc_exists;
   logic      [HADDR_W-1:12] turn_base;
   logic      [   VEC_W-1:0] turn_vector;
@@ -421,7 +419,6 @@ module sx_cpl
   cq_t                      post_cq;
   cq_t                      db_cq;
   idx_t                     post_entry;
-  logic                     post_last;
   logic                     db_ev_valid;
   sx_event_t                db_ev;
   logic                     cq_busy;
@@ -444,7 +441,6 @@ module sx_cpl
       .alloc_cq_i      (pop_cq),
       .alloc_entry_o   (alloc_entry),
       .alloc_phase_o   (alloc_phase),
-      .alloc_last_o    (alloc_last),
       .alloc_exists_o  (alloc_exists),
       .alloc_fn_o      (pop_fn),
       .cq_open_o       (cq_open),
@@ -456,7 +452,6 @@ module sx_cpl
       .post_valid_i    (post),
       .post_cq_i       (post_cq),
       .post_entry_i    (post_entry),
-      .post_last_i     (post_last),
       .cq_db_valid_i   (cq_db_valid_i),
       .cq_db_i         (cq_db_i),
       .cq_db_cq_i      (db_cq),
@@ -486,8 +481,7 @@ module sx_cpl
           cq: pop_cq,
           fn: pop_fn,
           entry: alloc_entry,
-          phase: alloc_phase,
-          last: alloc_last
+          phase: alloc_phase
       };
 
   assign head_lookup_sqid_o = SX_QID_W'(info_rdata.sqid);
@@ -560,7 +554,6 @@ module sx_cpl
       .post_valid_o     (post),
       .post_cq_o        (post_cq),
       .post_entry_o     (post_entry),
-      .post_last_o      (post_last),
       .slot_free_valid_o(slot_free_valid_o),
       .slot_free_o      (slot_free_o),
       .slot_free_fn_o   (slot_free_fn_o),
@@ -579,7 +572,7 @@ module sx_cpl
       !credit_valid_o && !ftl_abort_valid_o;
 
   logic unused_signals;
-  assign unused_signals = ^{source_index, turn_head.last};
+  assign unused_signals = ^{source_index};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

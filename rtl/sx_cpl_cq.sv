@@ -18,7 +18,6 @@ module sx_cpl_cq
     input  logic [$clog2(CFG.io_queues+CFG.functions)-1:0] alloc_cq_i,
     output logic [          $clog2(CFG.queue_entries)-1:0] alloc_entry_o,
     output logic                                           alloc_phase_o,
-    output logic                                           alloc_last_o,
     output logic                                           alloc_exists_o,
     output logic [                            SX_FN_W-1:0] alloc_fn_o,
 
@@ -32,11 +31,10 @@ module sx_cpl_cq
     output logic [           $clog2(CFG.msix_vectors)-1:0] field_vector_o,
     output logic                                           field_ien_o,
 
-    // CQE write issued, with the entry and last flag from its pop
+    // CQE write issued, with the entry from its pop
     input logic                                           post_valid_i,
     input logic [$clog2(CFG.io_queues+CFG.functions)-1:0] post_cq_i,
     input logic [          $clog2(CFG.queue_entries)-1:0] post_entry_i,
-    input logic                                           post_last_i,
 
     // head doorbell with the CQ it names
     input logic                                                   cq_db_valid_i,
@@ -137,7 +135,11 @@ module sx_cpl_cq
 
   // PER-CQ STATE
   // The posted tail is not kept. It is the oldest entry of the CQ still in
-  // the CQE queue, or the allocation tail when the queue holds none.
+  // the CQE queue, or the allocation tail when the queue holds none. On the
+  // client the I/O CQ sizes sit in RAMs (see SIZE RAMS), and their entries of
+  // size_q stay zero.
+  localparam bit SIZE_IN_RAM = (CFG.io_queues >= 64);
+
   logic [CQS-1:0] valid_q;
   idx_t size_q[CQS];
   idx_t alloc_tail_q[CQS];  // next entry handed to a CQE
@@ -177,6 +179,8 @@ module sx_cpl_cq
 
   // DOORBELL STAGES
   logic                check_valid_q;
+  idx_t                check_size;  // flops or the size RAM
+  idx_t                db_tail;
   cq_t                 check_cq_q;
   qid_t                check_qid_q;
   fn_t                 check_fn_q;
@@ -230,7 +234,7 @@ module sx_cpl_cq
         check_value_q <= cq_db_i.value;
         check_exists_q <= db_known && valid_q[db_cq] && !cfg_touch[db_cq];
         check_size_q <= db_known ? size_q[db_cq] : '0;
-        check_tail_q <= !db_known ? '0 : (unposted_hit_i ? unposted_entry_i : alloc_tail_q[db_cq]);
+        check_tail_q <= !db_known ? '0 : (unposted_hit_i ? unposted_entry_i : db_tail);
         check_head_forward_q <= check_commit && check_cq_q == db_cq;
         check_head_forward_value_q <= check_new_head;
         check_head_zero_q <= !db_known || head_zero_q[db_cq];
@@ -277,10 +281,10 @@ module sx_cpl_cq
   // The new head must lie between the current head and the tail, both
   // inclusive. A head at or past the size is invalid.
   assign check_new_head = idx_t'(check_value_q);
-  assign check_released = ring_distance(check_head, check_new_head, check_size_q);
-  assign check_posted = ring_distance(check_head, check_tail_q, check_size_q);
+  assign check_released = ring_distance(check_head, check_new_head, check_size);
+  assign check_posted = ring_distance(check_head, check_tail_q, check_size);
   assign check_ok = check_exists_q && (check_value_q[15:IDX_W] == '0) &&
-      (check_new_head <= check_size_q) && (check_released <= check_posted);
+      (check_new_head <= check_size) && (check_released <= check_posted);
   assign check_commit = check_valid_q && check_ok && !cfg_touch[check_cq_q] &&
       !ctl_i.clear[check_fn_q];
   assign head_write = check_commit;
@@ -385,14 +389,112 @@ module sx_cpl_cq
     end
   end
 
-  // TAIL ADVANCE
-  idx_t alloc_size;
-  idx_t alloc_tail_next;
-  logic alloc_wrap;
+  // SIZE RAMS
+  // On the client the I/O CQ sizes sit in two RAMs written at create, one
+  // read at pop and one at the head doorbell. The word is padded to 16 bits
+  // to reach the macro threshold, and the CQ index modulo the I/O queue count
+  // (a power of two) is the address. The pop's read returns a cycle later, so
+  // the tail advance of a pop is applied then, and a doorbell in that cycle
+  // takes the advanced tail. A CQ is popped at most every other cycle, so its
+  // next pop sees the advanced tail.
+  localparam int unsigned SIZE_RAM_W = 16;
+  localparam int unsigned SIZE_ADDR_W = (CFG.io_queues > 1) ? $clog2(CFG.io_queues) : 1;
 
-  assign alloc_size = size_q[alloc_cq_i];
-  assign alloc_wrap = (alloc_tail_q[alloc_cq_i] == alloc_size);
-  assign alloc_tail_next = alloc_wrap ? '0 : alloc_tail_q[alloc_cq_i] + 1'b1;
+  logic advance_valid;  // tail advance of a pop
+  cq_t  advance_cq;
+  idx_t advance_tail;
+  idx_t advance_size;
+  idx_t advance_tail_next;
+  logic advance_wrap;
+
+  if (SIZE_IN_RAM) begin : g_size_ram
+    logic                  size_write;
+    logic [SIZE_RAM_W-1:0] pop_size_rdata;
+    logic [SIZE_RAM_W-1:0] db_size_rdata;
+    logic                  advance_valid_q;
+    cq_t                   advance_cq_q;
+    idx_t                  advance_tail_q;  // entry taken by the pop
+    logic                  check_size_ram_q;
+
+    assign size_write = io_hit && io_create && !cq_clear[io_cq];
+
+    sx_ram_1r1w #(
+        .WIDTH(SIZE_RAM_W),
+        .DEPTH(CFG.io_queues)
+    ) u_pop_size (
+        .clk    (clk),
+        .we_i   (size_write),
+        .waddr_i(SIZE_ADDR_W'(io_cq)),
+        .wdata_i(SIZE_RAM_W'(cq_cfg_i.size)),
+        .wmask_i({SIZE_RAM_W{1'b1}}),
+        .re_i   (alloc_valid_i && (32'(alloc_cq_i) >= F)),
+        .raddr_i(SIZE_ADDR_W'(alloc_cq_i)),
+        .rdata_o(pop_size_rdata)
+    );
+
+    sx_ram_1r1w #(
+        .WIDTH(SIZE_RAM_W),
+        .DEPTH(CFG.io_queues)
+    ) u_db_size (
+        .clk    (clk),
+        .we_i   (size_write),
+        .waddr_i(SIZE_ADDR_W'(io_cq)),
+        .wdata_i(SIZE_RAM_W'(cq_cfg_i.size)),
+        .wmask_i({SIZE_RAM_W{1'b1}}),
+        .re_i   (cq_db_valid_i && db_known && !db_admin),
+        .raddr_i(SIZE_ADDR_W'(db_cq)),
+        .rdata_o(db_size_rdata)
+    );
+
+    // A pop that meets a create or a clear of its CQ does not advance it,
+    // as when the advance was made in the pop's cycle.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        advance_valid_q <= 1'b0;
+        advance_cq_q <= '0;
+        advance_tail_q <= '0;
+        check_size_ram_q <= 1'b0;
+      end else begin
+        advance_valid_q <= alloc_valid_i && !cfg_touch[alloc_cq_i] && !cq_clear[alloc_cq_i];
+        if (alloc_valid_i) begin
+          advance_cq_q   <= alloc_cq_i;
+          advance_tail_q <= alloc_tail_q[alloc_cq_i];
+        end
+        if (cq_db_valid_i) begin
+          check_size_ram_q <= db_known && !db_admin;
+        end
+      end
+    end
+
+    assign advance_valid = advance_valid_q;
+    assign advance_cq = advance_cq_q;
+    assign advance_tail = advance_tail_q;
+    assign advance_size = (32'(advance_cq_q) < F) ? size_q[advance_cq_q] : idx_t'(pop_size_rdata);
+    assign check_size = check_size_ram_q ? idx_t'(db_size_rdata) : check_size_q;
+    assign db_tail = (advance_valid && advance_cq == db_cq) ? advance_tail_next :
+        alloc_tail_q[db_cq];
+
+    logic unused_size;
+    assign unused_size = ^{pop_size_rdata, db_size_rdata};
+
+`ifndef SYNTHESIS
+    // The advance of a pop lands before the next pop of its CQ
+    a_pop_after_advance :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid_i && advance_valid_q |-> alloc_cq_i != advance_cq_q);
+`endif
+  end else begin : g_size_flops
+    assign advance_valid = alloc_valid_i;
+    assign advance_cq = alloc_cq_i;
+    assign advance_tail = alloc_tail_q[alloc_cq_i];
+    assign advance_size = size_q[alloc_cq_i];
+    assign check_size = check_size_q;
+    assign db_tail = alloc_tail_q[db_cq];
+  end
+
+  // TAIL ADVANCE
+  assign advance_wrap = (advance_tail == advance_size);
+  assign advance_tail_next = advance_wrap ? '0 : advance_tail + 1'b1;
 
   // QUEUE STATE UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -423,18 +525,28 @@ module sx_cpl_cq
           alloc_tail_q[c] <= '0;
           alloc_phase_q[c] <= 1'b1;
           head_zero_q[c] <= 1'b1;
-          if (io_create) begin
+          if (io_create && !SIZE_IN_RAM) begin
             size_q[c] <= cq_cfg_i.size;
           end
         end else begin
-          if (alloc_valid_i && alloc_cq_i == cq_t'(c)) begin
-            alloc_tail_q[c] <= alloc_tail_next;
-            if (alloc_wrap) begin
+          if (!SIZE_IN_RAM && advance_valid && advance_cq == cq_t'(c)) begin
+            alloc_tail_q[c] <= advance_tail_next;
+            if (advance_wrap) begin
               alloc_phase_q[c] <= !alloc_phase_q[c];
             end
           end
           if (check_commit && check_cq_q == cq_t'(c)) begin
             head_zero_q[c] <= 1'b0;
+          end
+        end
+
+        // The late advance of the client loses only to a create. A clear of
+        // the pop's cycle has already held it back.
+        if (SIZE_IN_RAM && advance_valid && advance_cq == cq_t'(c) &&
+            !(cfg_touch[c] && !cq_clear[c])) begin
+          alloc_tail_q[c] <= advance_tail_next;
+          if (advance_wrap) begin
+            alloc_phase_q[c] <= !alloc_phase_q[c];
           end
         end
       end
@@ -450,7 +562,6 @@ module sx_cpl_cq
   assign alloc_entry_o  = alloc_tail_q[alloc_cq_i];
   assign alloc_phase_o  = alloc_phase_q[alloc_cq_i];
   assign alloc_exists_o = valid_q[alloc_cq_i];
-  assign alloc_last_o   = alloc_wrap;
   assign alloc_fn_o     = SX_FN_W'(cq_fn[alloc_cq_i]);
   assign field_base_o   = field_admin_q ? admin_rdata.base : fields_rdata.base;
   assign field_vector_o = field_admin_q ? admin_rdata.vector : fields_rdata.vector;
@@ -469,12 +580,14 @@ module sx_cpl_cq
   int unsigned issued_q[CQS];
   idx_t posted_tail_q[CQS];
   idx_t head_q[CQS];
+  idx_t shadow_size_q[CQS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < int'(CQS); c++) begin
         posted_tail_q[c] <= '0;
         head_q[c] <= '0;
+        shadow_size_q[c] <= '0;
       end
     end else begin
       for (int c = 0; c < int'(CQS); c++) begin
@@ -482,9 +595,14 @@ module sx_cpl_cq
         end else if (cfg_touch[c]) begin
           posted_tail_q[c] <= '0;
           head_q[c] <= '0;
+          if (c < int'(F)) begin
+            shadow_size_q[c] <= admin_cq_cfg_i.size;
+          end else if (io_create) begin
+            shadow_size_q[c] <= cq_cfg_i.size;
+          end
         end else begin
           if (post_valid_i && post_cq_i == cq_t'(c)) begin
-            posted_tail_q[c] <= post_last_i ? '0 : post_entry_i + 1'b1;
+            posted_tail_q[c] <= ring_next(post_entry_i, shadow_size_q[c]);
           end
           if (check_commit && check_cq_q == cq_t'(c)) begin
             head_q[c] <= check_new_head;
@@ -540,25 +658,32 @@ module sx_cpl_cq
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid_i && valid_q[alloc_cq_i] |->
       ring_next(
-      alloc_tail_q[alloc_cq_i], size_q[alloc_cq_i]
+      alloc_tail_q[alloc_cq_i], shadow_size_q[alloc_cq_i]
   ) != head_q[alloc_cq_i]);
 
   a_post_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       post_valid_i && !cfg_touch[post_cq_i] |->
-      post_entry_i == posted_tail_q[post_cq_i] &&
-      post_last_i == (post_entry_i == size_q[post_cq_i]));
+      post_entry_i == posted_tail_q[post_cq_i]);
 
   a_post_after_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) post_valid_i |-> issued_q[post_cq_i] != 0);
 
   a_credit_within_size :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_commit |-> check_released <= count_t'(check_size_q));
+      check_commit |-> check_released <= count_t'(check_size));
+
+  a_size_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_valid_q && check_exists_q |-> check_size == shadow_size_q[check_cq_q]);
+
+  a_advance_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance_valid |-> advance_size == shadow_size_q[advance_cq]);
 
   a_tail_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid_i |-> alloc_tail_q[alloc_cq_i] <= size_q[alloc_cq_i]);
+      alloc_valid_i |-> alloc_tail_q[alloc_cq_i] <= shadow_size_q[alloc_cq_i]);
 
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctl_i.start));

@@ -44,7 +44,6 @@ module sx_cpl_out
     output logic                                           post_valid_o,
     output logic [$clog2(CFG.io_queues+CFG.functions)-1:0] post_cq_o,
     output logic [          $clog2(CFG.queue_entries)-1:0] post_entry_o,
-    output logic                                           post_last_o,
 
     output logic                 slot_free_valid_o,
     output logic [SX_SLOT_W-1:0] slot_free_o,
@@ -243,7 +242,6 @@ module sx_cpl_out
   assign post_valid_o = post;
   assign post_cq_o = head.cq;
   assign post_entry_o = head.entry;
-  assign post_last_o = head.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -114,10 +114,18 @@ therefore meet in one cycle. The host heads of the I/O CQs are another RAM,
 read by the doorbell check and written by its commit, with the client word
 padded to 16 bits for the same reason, and the admin heads a small one beside
 it (8 by 12 bits in flops on the client). A create marks the head zero in a
-flop instead of writing it, so each head RAM has a single writer. Size,
-allocation tail, phase, the valid bit and the function of each I/O CQ stay in
-flops, since the pop and the pick read them in the cycle they act and the
-doorbell check reads the size.
+flop instead of writing it, so each head RAM has a single writer. Allocation
+tail, phase, the valid bit and the function of each I/O CQ stay in flops,
+since the pop and the pick read them in the cycle they act.
+
+The size of an I/O CQ is read once per pop and once per head doorbell. On the
+client it is therefore kept in two RAMs written at create, one for each
+reader, each 64 words padded to 16 bits so it takes one ``fakeregfile_32x46``.
+This replaces 768 flops and their read muxes for 368 macro bytes. The I/O CQ
+index modulo 64 is the address, which needs no subtraction. The admin CQ sizes
+stay in flops, and on boot every size does. The pop's size read returns a
+cycle after the pop, so on the client the tail and phase advance of a pop is
+applied in the next cycle (see Hazards).
 
 The posted tail is not stored. It is the entry of the oldest CQE of that CQ
 still in the turn queue, or the allocation tail when the queue holds none of
@@ -133,7 +141,7 @@ An FTL completion on an idle unit reaches AW valid in 7 cycles (unit test).
 - CQID: the RAM word is registered.
 - Link: the slot becomes the head of an empty list or the link of the old tail.
 - Pick: round robin over CQs with a non-empty list and no pop in flight.
-- Pop: the head comes from flops, the link is read, and the entry index, phase and last flag are allocated from the CQ's flops. Slot, CQ, entry, phase and last enter a four-entry turn queue.
+- Pop: the head comes from flops, the link is read, and the entry index and phase are allocated from the CQ's flops. Slot, CQ, entry and phase enter a four-entry turn queue. The tail moves on in this cycle on boot and in the next on the client, once the size RAM has answered.
 - Turn read: the oldest queued slot reads its parsed and result words, and its CQ reads base, vector and IEN.
 - Capture: the SQ head from ``sx_arb`` (looked up with the SQID of the RAM word and the function of the CQ), the status after the error override, the CID and the local SQID are registered. The next append read replaces the parsed word, so the CQE takes CID and SQID from the capture.
 - Write: AW and W are built from the RAM outputs, the queue head and the capture registers, which all hold until the CQE leaves, so no built CQE is stored. Once both are taken, ``slot_free`` and ``posted`` follow a cycle later. Up to 32 writes wait for B.
@@ -166,6 +174,7 @@ Hazards
 - The link written by an append is the tail's, and a link is read only for a head that is not the tail. A link read and a link write therefore never meet on one slot, and the link RAM has no forward. An assertion checks it, and the pipeline model raises an error if it happens.
 - An error written in the turn-read cycle of its slot misses the result word read, so it is forwarded to the capture. An error that arrives after the turn read is too late for that CQE. The FTL completes a slot only after its transfer-done answers, and ``slot_err`` comes with the answer, so this does not happen in a correct system.
 - Entry indices are allocated at pop, in pop order, so two CQEs of one CQ in flight never share an entry.
+- On the client the tail advance of a pop lands a cycle late. A CQ is popped at most every other cycle (it leaves the pick until its new head is written), so its next pop always sees the new tail, which an assertion checks. A head doorbell in the cycle of the advance takes the advanced tail, and a pop that meets a create or clear of its CQ does not advance it.
 - A head doorbell is judged on the state of its own cycle, so a CQE posted in that cycle does not count. A head committed by the previous doorbell is forwarded, because the head RAM read of that cycle misses it. A doorbell that meets a create or delete of its CQ is invalid.
 
 Functions
@@ -264,4 +273,6 @@ run with several functions:
 
 The run fails unless every admin CQ and the I/O CQs of the VFs have had
 CQEs. ``dv/unit/cpl_once`` runs the same testbench with the exactly-once
-checker of ``dv/formal`` bound in.
+checker of ``dv/formal`` bound in. On the client the checker reads the I/O CQ
+sizes from both size RAMs, which must agree, and compares tail and phase with
+a pending advance applied. The formal configuration keeps its sizes in flops.

@@ -554,6 +554,52 @@ module cpl_once_check
     end
   end
 
+  // CQ STATE OF THE UNIT
+  // On the client the I/O CQ sizes sit in two RAMs, which must agree, and a
+  // pop advances its CQ's tail and phase a cycle late, so the pending advance
+  // is applied here.
+  localparam bit SIZE_IN_RAM = (CFG.io_queues >= 64);
+
+  idx_t unit_size[QUEUES];
+  idx_t unit_tail[QUEUES];
+  logic [QUEUES-1:0] unit_phase;
+  logic [QUEUES-1:0] size_copies_agree;
+
+  if (SIZE_IN_RAM) begin : g_size_ram
+    logic [15:0] pop_copy;
+    logic [15:0] db_copy;
+
+    always_comb begin
+      pop_copy = '0;
+      db_copy  = '0;
+      for (int q = 0; q < int'(QUEUES); q++) begin
+        unit_size[q] = sx_cpl.u_cq.size_q[q];
+        size_copies_agree[q] = 1'b1;
+        if (q >= int'(F)) begin
+          pop_copy = sx_cpl.u_cq.g_size_ram.u_pop_size.g_flops.mem[q%CFG.io_queues];
+          db_copy = sx_cpl.u_cq.g_size_ram.u_db_size.g_flops.mem[q%CFG.io_queues];
+          unit_size[q] = idx_t'(pop_copy);
+          size_copies_agree[q] = (pop_copy == db_copy);
+        end
+        unit_tail[q] = sx_cpl.u_cq.alloc_tail_q[q];
+        unit_phase[q] = sx_cpl.u_cq.alloc_phase_q[q];
+        if (sx_cpl.u_cq.advance_valid && sx_cpl.u_cq.advance_cq == qid_t'(q)) begin
+          unit_tail[q] = sx_cpl.u_cq.advance_tail_next;
+          unit_phase[q] = unit_phase[q] ^ sx_cpl.u_cq.advance_wrap;
+        end
+      end
+    end
+  end else begin : g_size_flops
+    always_comb begin
+      for (int q = 0; q < int'(QUEUES); q++) begin
+        unit_size[q] = sx_cpl.u_cq.size_q[q];
+        size_copies_agree[q] = 1'b1;
+        unit_tail[q] = sx_cpl.u_cq.alloc_tail_q[q];
+        unit_phase[q] = sx_cpl.u_cq.alloc_phase_q[q];
+      end
+    end
+  end
+
   // CQE DATA INVARIANTS
   // The slot RAMs hold the shadow's fields, the turn's RAM outputs and
   // capture hold those of the queue head, and the queued entries of a CQ
@@ -613,7 +659,7 @@ module cpl_once_check
     end
     for (int q = 0; q < int'(QUEUES); q++) begin
       if (sx_cpl.u_cq.valid_q[q] != cq_exists_q[q] ||
-          (cq_exists_q[q] && sx_cpl.u_cq.size_q[q] != cq_size_q[q])) begin
+          (cq_exists_q[q] && (unit_size[q] != cq_size_q[q] || !size_copies_agree[q]))) begin
         data_ok = 1'b0;
       end
     end
@@ -661,8 +707,7 @@ module cpl_once_check
       queued_cq = u_out.queue_q[queue_index[1:0]].cq;
       if (k < int'(u_out.queue_count_q)) begin
         if (u_out.queue_q[queue_index[1:0]].entry != position[queued_cq] ||
-            u_out.queue_q[queue_index[1:0]].phase != phase[queued_cq] ||
-            u_out.queue_q[queue_index[1:0]].last != (position[queued_cq] == cq_size_q[queued_cq])) begin
+            u_out.queue_q[queue_index[1:0]].phase != phase[queued_cq]) begin
           place_ok = 1'b0;
         end
         phase[queued_cq] = (position[queued_cq] == cq_size_q[queued_cq]) ? !phase[queued_cq] :
@@ -672,8 +717,8 @@ module cpl_once_check
       end
     end
     for (int q = 0; q < int'(QUEUES); q++) begin
-      if (cq_exists_q[q] && (sx_cpl.u_cq.alloc_tail_q[q] != position[q] ||
-                             sx_cpl.u_cq.alloc_phase_q[q] != phase[q] ||
+      if (cq_exists_q[q] && (unit_tail[q] != position[q] ||
+                             unit_phase[q] != phase[q] ||
                              cq_tail_q[q] > cq_size_q[q])) begin
         place_ok = 1'b0;
       end
