@@ -1,15 +1,15 @@
 # Sanxenxo-NVMe
 
-Sanxenxo-NVMe is an NVMe host-interface controller in SystemVerilog, release
-1.0. It sits between the AXI4 ports of a PCIe endpoint and the flash side of a
+Sanxenxo-NVMe is an NVMe host-interface controller in SystemVerilog. It sits between the AXI4 ports of a PCIe endpoint and the flash side of a
 DRAM-less SSD controller. The host rings doorbells through BAR0, and the block
 fetches and checks submission entries, hands commands to the flash translation
 layer (FTL), moves data between host memory and the controller's data SRAM on
 the FTL's request, and posts completions and MSI-X messages. Two builds come
 from one configuration struct:
 
-- client: 256-bit AXI, 64 I/O queue pairs, 256 commands, SGL and HMB;
-- boot: 128-bit AXI, 8 I/O queue pairs, 64 commands, PRP only.
+- client: 256-bit AXI, 64 I/O queue pairs, 256 commands, SGL and HMB, and
+  SR-IOV with a physical function and seven virtual functions;
+- boot: 128-bit AXI, 8 I/O queue pairs, 64 commands, PRP only, one function.
 
 ```
  BAR0 ──► sx_regs ──SQ tail──► sx_arb ──grant──► sx_sqf ──SQE beats──► sx_cmd ──► FTL command
@@ -59,6 +59,17 @@ from one configuration struct:
   ordered drain of up to 256 commands in flight and no host access after
   CSTS.RDY falls or CSTS.SHST reads 10b. A shutdown requested with CC.EN or
   while disabled follows the NVMe rules for CC.SHN and CSTS.SHST.
+- SR-IOV (client build): the PF and seven VFs are NVMe controllers of their
+  own, each with its BAR0 registers, admin queues, enable, shutdown and FLR.
+  Firmware gives each function a range of the 64 I/O queue pairs and 72 MSI-X
+  vectors, and attaches namespaces to functions. Every host request carries
+  its function in AxUSER. Functions take fetch grants in turn, and Abort and
+  AER park limits, coalescing settings and event-queue entries are per
+  function. A drain of one function (CC.EN clear, abrupt shutdown, VF FLR or a
+  fatal error) leaves the others running, and a PF FLR drains them all.
+- A host request of a function whose bus master enable is low is never
+  issued. It makes a fatal error of that function, which is drained, on both
+  builds.
 
 ## Using it
 
