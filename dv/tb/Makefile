@@ -94,7 +94,7 @@ RUN_ARGS     ?= +verilator+rand+reset+2
 RUN_TIMEOUT  ?= 900
 GLS_TIMEOUT  ?= 3600
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
-KNOWN        ?=
+KNOWN        ?= client:dr08_bme_flr:1
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

@@ -190,8 +190,53 @@ for time or memory, and `doc/signoff.rst` lists them.
 
 ## Known issues
 
-`make test` passes in full on both builds, with no run listed as a known
-failure.
+`make test` passes on both builds except two runs listed as known failures,
+`dma` seed 3 in `dv/known_issues.txt` and `dr08_bme_flr` seed 1 on the client
+in the `KNOWN` list of `dv/tb/Makefile` (both below).
+
+- `dr08_bme_flr` seed 1 fails on the client build: after a PF FLR that
+  follows a fatal bus master enable error, the FTL model sees the abort-all
+  of every function of the first round after that round's drain has ended
+  (`dv/tests/cases/dr08_bme_flr.txt`). The cause is not confirmed.
+
+- The client build misses its cell limit: `make synth` gives CLIENT_CELLS cells
+  against 200,000, after one round of area cuts in `sx_regs`, `sx_arb` and
+  `sx_cpl`. The functions added about 45,000 cells against the 25,000
+  planned, mostly in `sx_regs` (the merging event queue, per-function
+  registers and MSI-X owner logic), `sx_arb` (admin queues and the two-level
+  pick) and `sx_cpl` (eight admin CQs). The client macros take CLIENT_BYTES of
+  40,960 bytes, so little per-function state can move into RAM.
+- Every unit that changed for the functions is over its unit budget on the
+  client build, and the layout results above are of the release 1.0 RTL;
+  no unit has been laid out again, and `make perf`, `make gls`, coverage and
+  the proofs at two functions have not been run on the present RTL except as
+  the table says.
+- `dv/unit/dma` seed 3 stops on `a_rpiece_stable`: an offered data piece is
+  withdrawn when a host burst of its transfer, dropped because its function's
+  bus master enable is low, aborts the transfer before that function's drain
+  starts.
+- Until a function's drain begins, a few cycles after its bus master enable
+  error, requests of other functions can wait behind its blocked request in a
+  source queue (the data hold register, `sx_buf` staging, the SQE, list, CQE
+  and MSI-X queues). The AR stage and the write mux never hold one.
+- A Delete I/O SQ waiting for its commands still holds the hardware admin
+  engine for a second Delete, or a command of its own function, behind it.
+  Other functions' commands pass it only from the engine's field register.
+- On the client build a park that arrives in the cycle before the answer of
+  its slot is taken is ignored, one cycle earlier than the firmware register
+  rules allow.
+- Admin slots that firmware gives up with FN_CTRL[1] stay marked owned in
+  `sx_dma` after their function's drain, so a transfer request naming such a
+  slot before it is reused is served instead of answered with status 4.
+- Events 6 and 9 carry function 0, and `fn_active` of `sx_irq` is a
+  per-function flag that can stay high after its vectors have disarmed, so a
+  drain can wait for the next flag clear.
+- When two functions' enables are acknowledged together, `sx_ctl` starts the
+  lower function first rather than in turn.
+- A taken FN_VECTORS write holds its B response for the 72-cycle sweep that
+  resets joining vectors.
+- Both storm tests with doorbells spread over the eight functions reach the
+  12-cycle fetch bound exactly (`sriov_latency`).
 
 - The R channel of BAR0 can leave one idle cycle after a cycle of RREADY low, because the read queue keeps one head register in front of its RAM.
 - A hardware admin command (Create or Delete I/O queue, Abort) can wait for firmware reads of MBX_SQE, because the mailbox has priority on the read port of the admin entry RAM.
