@@ -307,8 +307,9 @@ builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
        Limit Exceeded, sends no request and kills nothing, and an Abort is
        taken again once the four are done
      - ``abort``, ``abort_limit``
-   * - a command still waiting to be sent ends with Command Abort Requested
-       and never reaches the FTL
+   * - a command still waiting to be sent is ended with Command Abort
+       Requested or sent ahead of the kind-1 request, and each outcome gets
+       its status and DW0 exactly
      - ``abort``, ``abort_offered``, ``abort_hit_once``
    * - a descriptor already offered counts as sent
      - ``abort_offered``
@@ -319,7 +320,8 @@ builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
        when it was not found
      - ``abort``, ``abort_answer_wait``, ``abort_sqid_past``
    * - an entry stops matching after its first hit
-     - ``abort_hit_once``
+     - ``abort_hit_once`` (boot, where the target ends in the block; the
+       client sends it ahead of the kind-1 request in every seed run)
    * - an entry stops matching after a kind-1 answer with ``found`` set
      - ``abort_found_once``
    * - matching is by SQID and CID, all 16 bits of the SQID
@@ -367,9 +369,54 @@ builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
 
 ``abort_offered`` and ``delete_sq_states`` accept both orders that the
 specification allows between an Abort or a Delete I/O SQ and a command
-waiting to be sent. In the seeds run so far each round showed one order
-only: a command aborted first always ended in the block, and one aborted
-second was always sent and found.
+waiting to be sent, and so does ``abort_hit_once``. In the seeds run so far
+each round showed one order only. On boot a command aborted first always
+ended in the block. On the client, whose output buffer is not compared with
+the Abort table again, it was sent and found.
+
+Functions
+---------
+
+The client build's functions are checked at the top level by the tests of
+``tests_functions.cpp`` and ``tests_sriov.cpp``, on top of the per-function
+host driver, reference model, FTL and firmware models (see
+``dv/tb/README.rst``). In every test the host memory model fails any access
+whose AxUSER names a function other than that of the command, queue or vector
+it serves, and any access of a function whose drain has ended or whose bus
+master enable is low. The assertion ``a_idle_all_free`` of ``sx_nvme`` checks
+in every run that an idle block has every slot, fetch tag and mailbox entry
+back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule or case
+     - tests
+   * - every CQE and data byte of the PF and the seven VFs, local SQIDs
+     - ``sriov_smoke``
+   * - throughput and share of the PF and three VFs, 512-byte rate over four
+       functions, latency and both storms over eight functions (DR-V5)
+     - ``sriov_perf_4k``, ``sriov_perf_small``, ``sriov_latency``
+   * - a VF FLR, CC.EN clear and abrupt shutdown with 64 commands in flight
+       while the others run
+     - ``sriov_vf_flr``, ``sriov_vf_disable``, ``sriov_vf_abrupt``
+   * - doorbell past the count, IV past the vector count, resource write
+       while enabled, overlapping range
+     - ``sriov_errors``
+   * - a read discarded before issue at a VF's CC.EN clear and bus master
+       enable drop (DR-V1), admin SQE reads caught by FLRs (DR-V2)
+     - ``sriov_fetch_drop``, ``sriov_admin_reset_room``
+   * - one AER per function and a normal shutdown of each (DR-V3), PF CC.EN
+       clear with the HMB on (DR-V4), event flood of one VF (DR-V6)
+     - ``sriov_aer_shutdown``, ``sriov_pf_hmb_drain``, ``sriov_event_flood``
+   * - a vector that joins a range, the release 1.0 traffic cases on a VF,
+       two drains at once and a PF FLR during a VF drain
+     - ``sriov_vector_join``, ``sriov_vf_traffic_rules``,
+       ``sriov_two_drains``
+
+Each changed unit has unit tests of its function logic in ``dv/unit``, listed
+in its note under ``doc/units``. The Murphi model ``sx_fn_drain.m`` checks the
+shared reservations against function drains (see ``doc/models.rst``).
 
 Interrupts outside operation
 ----------------------------
