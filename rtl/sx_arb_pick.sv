@@ -72,7 +72,6 @@ module sx_arb_pick
   // leaves the within pick empty, and the same search then runs over every
   // request instead (the plain pick).
   fn_t            chosen;
-  fn_t            chosen_next;  // chosen function of the next cycle
   logic           chosen_valid;
   logic [SQS-1:0] member;
   logic [SQS-1:0] fn_request;
@@ -142,16 +141,6 @@ module sx_arb_pick
     assign after_retry   = held_fn_q;
     assign after_stay    = fn_next_q;
 
-    always_comb begin
-      if (advance_i && !use_plain) begin
-        chosen_next = first_from(eligible, after_advance);
-      end else if (retry_i && held_within_q) begin
-        chosen_next = first_from(eligible, after_retry);
-      end else begin
-        chosen_next = first_from(eligible, after_stay);
-      end
-    end
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         fn_next_q <= '0;
@@ -159,11 +148,14 @@ module sx_arb_pick
         chosen_valid_q <= 1'b0;
       end else begin
         chosen_valid_q <= |eligible;
-        chosen_q <= chosen_next;
         if (advance_i && !use_plain) begin
           fn_next_q <= after_advance;
+          chosen_q  <= first_from(eligible, after_advance);
         end else if (retry_i && held_within_q) begin
           fn_next_q <= after_retry;
+          chosen_q  <= first_from(eligible, after_retry);
+        end else begin
+          chosen_q <= first_from(eligible, after_stay);
         end
       end
     end
@@ -172,7 +164,6 @@ module sx_arb_pick
     assign chosen_valid = chosen_valid_q;
   end else begin : g_one_function
     assign chosen = '0;
-    assign chosen_next = '0;
     assign chosen_valid = 1'b1;
 
     logic unused_held;
@@ -269,17 +260,17 @@ module sx_arb_pick
   // every count is reloaded and the first requesting class is chosen. A
   // grant spends one count, and a pick that ends without a grant spends
   // none. Each function has counts of its own.
-  weight_t [LANES-1:1] count;  // counts of the chosen function
-  weight_t [LANES-1:1] reload_value;
-  logic    [LANES-1:1] left;
-  logic    [LANES-1:1] candidate;
-  logic                admin;
-  logic                urgent;
-  logic                weighted;
-  logic                reload;
-  logic    [      1:0] chosen_class;
-  logic    [      1:0] held_class_q;
-  logic                held_here;
+  weight_t [   FN-1:0][LANES-1:1] count_q;
+  weight_t [LANES-1:1]            reload_value;
+  logic    [LANES-1:1]            left;
+  logic    [LANES-1:1]            candidate;
+  logic                           admin;
+  logic                           urgent;
+  logic                           weighted;
+  logic                           reload;
+  logic    [      1:0]            chosen_class;
+  logic    [      1:0]            held_class_q;
+  logic                           held_here;
 
   assign reload_value[1] = weight_t'(weight_high_i[chosen]) + 1'b1;
   assign reload_value[2] = weight_t'(weight_medium_i[chosen]) + 1'b1;
@@ -288,7 +279,7 @@ module sx_arb_pick
 
   always_comb begin
     for (int c = 1; c < int'(LANES); c++) begin
-      left[c] = lane_any[c] && (count[c] > weight_t'(held_here && held_class_q == 2'(c)));
+      left[c] = lane_any[c] && (count_q[chosen][c] > weight_t'(held_here && held_class_q == 2'(c)));
     end
   end
 
@@ -371,134 +362,29 @@ module sx_arb_pick
     end
   end
 
-  // COUNT STORAGE
-  logic reload_load;
+  // Only the class of the held pick spends, so one decrement serves all
+  weight_t held_count;
 
-  assign reload_load = advance_i && !use_plain && !admin && !urgent && reload;
+  assign held_count = count_q[held_fn_q][(held_class_q==URGENT)?2'd1 : held_class_q];
 
-  if (FN > 1) begin : g_count_table
-    localparam int unsigned SET_W = (LANES - 1) * WEIGHT_W;
-    localparam int unsigned ROWS = sx_ram_depth(SET_W, FN);
-    localparam int unsigned WORD_W = sx_ram_width(SET_W, FN);
-    localparam int unsigned ROW_W = $clog2(ROWS);
-
-    // HELD COUNT SET
-    // The counts of the function in turn at a load travel with the pick and
-    // are written back in its batch cycle, granted or not. A table row is
-    // therefore written at most once a cycle, and the set of the held
-    // function is read from the register while its pick waits.
-    weight_t [ LANES-1:1] held_counts_q;
-    weight_t [ LANES-1:1] held_spent;  // after the grant of this cycle
-    weight_t              held_count;
-    logic                 count_write;
-    logic    [WORD_W-1:0] count_rdata;
-    logic    [    FN-1:0] zero_q;  // row reads as 0
-    logic                 last_valid_q;
-    fn_t                  last_fn_q;
-    weight_t [ LANES-1:1] last_counts_q;
-    weight_t [ LANES-1:1] stored;
-
-    // Only the class of the held pick spends, so one decrement serves all
-    assign held_count = held_counts_q[(held_class_q==URGENT)?2'd1 : held_class_q];
-
-    always_comb begin
-      held_spent = held_counts_q;
-      for (int c = 1; c < int'(LANES); c++) begin
-        if (commit_i && held_class_q == 2'(c) && held_count != '0) begin
-          held_spent[c] = held_count - 1'b1;
-        end
-      end
-    end
-
-    assign count_write = held_valid_i && !fn_clear_i[held_fn_q];
-
-    // The table is read for the function chosen for the next cycle
-    sx_ram_1r1w #(
-        .WIDTH(WORD_W),
-        .DEPTH(ROWS)
-    ) u_counts (
-        .clk    (clk),
-        .we_i   (count_write),
-        .waddr_i(ROW_W'(held_fn_q)),
-        .wdata_i(WORD_W'(held_spent)),
-        .wmask_i('1),
-        .re_i   (1'b1),
-        .raddr_i(ROW_W'(chosen_next)),
-        .rdata_o(count_rdata)
-    );
-
-    // The write of the last cycle was not returned to the read of that cycle
-    always_comb begin
-      if (last_valid_q && last_fn_q == chosen) begin
-        stored = last_counts_q;
-      end else if (zero_q[chosen]) begin
-        stored = '0;
-      end else begin
-        stored = SET_W'(count_rdata);
-      end
-      count = held_here ? held_counts_q : stored;
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        held_counts_q <= '0;
-        last_valid_q <= 1'b0;
-        last_fn_q <= '0;
-        last_counts_q <= '0;
-        zero_q <= '1;
-      end else begin
-        if (advance_i) begin
-          if (reload_load) begin
-            held_counts_q <= reload_value;
-          end else if (held_here) begin
-            held_counts_q <= held_spent;
-          end else begin
-            held_counts_q <= count;
-          end
-        end
-        last_valid_q <= count_write;
-        last_fn_q <= held_fn_q;
-        last_counts_q <= held_spent;
-        for (int f = 0; f < int'(FN); f++) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      for (int f = 0; f < int'(FN); f++) begin
+        for (int c = 1; c < int'(LANES); c++) begin
           if (fn_clear_i[f]) begin
-            zero_q[f] <= 1'b1;
-          end else if (count_write && held_fn_q == fn_t'(f)) begin
-            zero_q[f] <= 1'b0;
+            count_q[f][c] <= '0;
+          end else if (advance_i && !use_plain && !admin && !urgent && reload &&
+                       chosen == fn_t'(f)) begin
+            count_q[f][c] <= reload_value[c];
+          end else if (commit_i && held_fn_q == fn_t'(f) && held_class_q == 2'(c) &&
+                       held_count != '0) begin
+            count_q[f][c] <= held_count - 1'b1;
           end
         end
       end
     end
-
-    logic unused_rdata;
-    assign unused_rdata = ^count_rdata;
-  end else begin : g_count_flops
-    weight_t [FN-1:0][LANES-1:1] count_q;
-    weight_t                     held_count;
-
-    assign count = count_q[chosen];
-    assign held_count = count_q[held_fn_q][(held_class_q==URGENT)?2'd1 : held_class_q];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        count_q <= '0;
-      end else begin
-        for (int f = 0; f < int'(FN); f++) begin
-          for (int c = 1; c < int'(LANES); c++) begin
-            if (fn_clear_i[f]) begin
-              count_q[f][c] <= '0;
-            end else if (reload_load && chosen == fn_t'(f)) begin
-              count_q[f][c] <= reload_value[c];
-            end else if (commit_i && held_fn_q == fn_t'(f) && held_class_q == 2'(c) &&
-                         held_count != '0) begin
-              count_q[f][c] <= held_count - 1'b1;
-            end
-          end
-        end
-      end
-    end
-
-    logic unused_next;
-    assign unused_next = ^chosen_next;
   end
 
 `ifndef SYNTHESIS
@@ -547,21 +433,11 @@ module sx_arb_pick
       (in_lane[0] & in_lane[1]) == '0 && (in_lane[2] & in_lane[3]) == '0 &&
       ((in_lane[0] | in_lane[1]) & (in_lane[2] | in_lane[3])) == '0);
 
-  // A load during a clear would take counts the clear is zeroing
-  a_no_load_in_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) advance_i |-> fn_clear_i == '0);
-
-  a_weight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      count[1] <= 9'd256 && count[2] <= 9'd256 && count[3] <= 9'd256);
-
-  if (FN > 1) begin : g_held_bound
-    a_held_weight_bound :
+  for (genvar f = 0; f < FN; f++) begin : g_weight_bound
+    a_weight_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        g_count_table.held_counts_q[1] <= 9'd256 && g_count_table.held_counts_q[2] <= 9'd256 &&
-        g_count_table.held_counts_q[3] <= 9'd256);
+        count_q[f][1] <= 9'd256 && count_q[f][2] <= 9'd256 && count_q[f][3] <= 9'd256);
   end
-
 `endif
 
 endmodule

@@ -26,7 +26,7 @@ module              contents
 ``sx_arb_credit``   CQ credits, the admin CQ of each function with its takes
                     of parked commands, the per-SQ credit flags
 ``sx_arb_pick``     function round robin, round robin and weighted round
-                    robin pick, weight counts of each function
+                    robin pick
 ==================  =========================================================
 
 Ports
@@ -190,21 +190,6 @@ and burst. The turn vector has one bit per SQ, so each lane of each function
 keeps its own rotation. The bits a load moves are registered, and a pick
 dropped without a grant puts exactly those back.
 
-On the client the weight counts of the eight functions are kept in a table
-(below), because only the chosen function's set is needed in a cycle. The
-function level registers the chosen function at the end of every cycle, so
-the table is read with the function chosen for the next cycle and its word
-is there when the class is chosen. A load, a plain one included, copies
-the set of the chosen function into a held set, reloaded there if the load
-reloads, and the pick carries it through the batch stage. In that one cycle the held set, less the count of a
-grant, is written back whether the pick is granted or not, so the table has
-one write a cycle. While the held pick is of the chosen function the held
-set is used instead of the table, and the row written in the cycle before
-is taken from a register. A ``clear`` sets a per-function zero flag, which
-the next write of that row clears, and the write-back of a pick of a
-cleared function is dropped. No pick is loaded during a ``clear``. The boot
-build keeps its one set in flops.
-
 The chosen function can have no requesting SQ left in the cycle it is used,
 for instance when its only SQ ran out of CQ credit, its fetch stopped or no
 function requested in the cycle before. The same search then runs over every
@@ -284,11 +269,6 @@ credits, which the takes of parked commands read in the cycle they ask.
      - flops
      - a start, returns, parks and takes of that function, grants
      - the batch check, the take ready
-   * - weight counts of high, medium and low of each function (3 x 9 bits)
-     - ``sx_ram_1r1w``, 32 x 32 on the client (8 rows of 27 bits used, grown
-       to the 1,024 bits of a macro), flops on boot
-     - the batch stage, the held set of its pick
-     - every cycle, by the function chosen for the next cycle
 
 On the boot build the RAMs are under 1,024 bits and the wrapper keeps them in
 flops with one read mux each. The function of a pick is registered with it
@@ -468,9 +448,8 @@ granted, so at most one lower grant follows.
 Area and timing
 ---------------
 
-``make synth TOP=sx_arb`` and ``make sta TOP=sx_arb``, each with ``BUILD=client``
-or ``BUILD=boot``, gave the figures below for the unit with functions,
-synthesized alone. The slack is at the slow
+``make synth TOP=sx_arb`` and ``make sta TOP=sx_arb`` gave the figures below
+for the unit with functions, synthesized alone. The slack is at the slow
 corner before placement.
 
 .. list-table::
@@ -482,42 +461,31 @@ corner before placement.
      - macro bytes
      - worst setup slack
    * - client
-     - 39,032
-     - 4,035
-     - 1,432 (one ``fakeregfile_64x64``, five ``fakeregfile_32x46``)
-     - 448 ps
+     - 39,669
+     - 4,185
+     - 1,248 (one ``fakeregfile_64x64``, four ``fakeregfile_32x46``)
+     - 423 ps
    * - boot
-     - 10,525
+     - 10,948
      - 1,497
      - 0
      - not run
 
 The client build misses its budget of 30,000 cells. The release unit gave
-29,185 cells, 3,344 flops and 920 macro bytes in an earlier run, so the
-functions cost about 10,000 cells: the seven further admin SQs and CQs, the
-function of each I/O SQ, the function eligibility and choice, the
-registered turn bits of the held pick and the per-function request and
-clear filters. With the weight counts of every function in flops the same
-tree gave 40,987 cells and 4,185 flops, of which ``sx_arb_pick`` had 7,506
-cells and 373 flops. The count table brings ``sx_arb_pick`` to 5,934 cells
-and 223 flops for one more ``fakeregfile_32x46`` (184 bytes), because the
-216 count flops, their per-function write logic and the read muxes are
-replaced by a 27-bit held set, the register of the last write and 8 zero
-flags. ``sx_arb_sq`` came out 383 cells smaller in that run although its
-RTL did not change, which we take as variation of the synthesis, so we
-count the table as about 1,570 cells.
-
-The boot build keeps its weight counts in flops and gave 10,737 cells
-before the table in the same tree, ``sx_arb_pick`` 643 of them against 645
-now and ``sx_arb_sq`` 214 more with the same RTL. It misses its budget of
-6,000 cells. Its 8-deep tables
+29,185 cells, 3,344 flops and 920 macro bytes in the same run, so the
+functions cost about 10,500 cells: the seven further admin SQs and CQs, the
+function of each I/O SQ, the function eligibility and choice, a weight count
+set per function, the registered turn bits of the held pick and the
+per-function request and clear filters. The boot build gave 10,948 cells
+against 10,631 for the release unit, the difference being the wider return
+sums of the slots and mailbox room of entries that bind no slot, and it
+misses its budget of 6,000 cells. Its 8-deep tables
 are under 1,024 bits and stay flops inside the RAM wrapper, and the state
 that has to be kept (bases, pointers, sizes, heads and credits of nine
 queues) is about 1,100 bits on its own.
 
 The worst path runs from an SQ set-up through the request vector and the
-function eligibility into the read address of the count table, which
-takes the next chosen function. ``ctl_i`` and ``sq_del_i``
+function eligibility into the chosen function. ``ctl_i`` and ``sq_del_i``
 have an input delay of a third of the cycle, so the deletion and grant stop
 filters of the pick use registered copies, and the slot, tag and ``fetch``
 conditions gate the pick load instead of every request bit.
