@@ -111,22 +111,27 @@ answers with zero wait.
 | measure | target | client | boot | measured by |
 |---|---|---|---|---|
 | SQ doorbell to SQE read request, idle, 1 and 8 entries | 12 cycles | 8, 8 | 8, 8 | `make test` (`lat_idle`) |
-| longest SQE read gap, a BAR0 doorbell in every cycle | 12 cycles | 12 | 12 | `make test` (`doorbell_storm`) |
+| longest SQE read gap, a BAR0 doorbell in every cycle | 12 cycles | 10 | 12 | `make test` (`doorbell_storm`) |
 | same, SQ tail doorbells in every cycle | 12 cycles | 12 | 12 | `make test` (`doorbell_storm_tails`) |
-| Create I/O CQ under a CQ head doorbell in every cycle, over idle latency | 20 and 28 cycles | 1 and 8 | 1 and 8 | `make test` (`create_cq_head_storm`) |
+| Create I/O CQ under a CQ head doorbell in every cycle, over idle latency | 20 and 28 cycles | 1 and 8 | 2 and 9 | `make test` (`create_cq_head_storm`) |
 | FTL completion to CQE write request, idle | 16 cycles | 9 | 9 | `make test` (`lat_idle`) |
 | 4 KiB reads / writes, 4 queues at depth 64, PRP, 2,000 commands | 6.5 / 6.0 GB/s, client | 9.63 / 9.49 | 5.24 / 5.47 | `make test` (`perf_4k`) |
-| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.61 / 9.52 | | `make test` (`perf_sgl`) |
-| same, eight 512-byte SGL data blocks in one segment | none | 3.38 / 3.27 | | `make test` (`perf_sgl`) |
-| 4 KiB reads / writes, PRP, 20,000 commands | 6.5 / 6.0 GB/s, client | 9.64 / 9.53 | 5.25 / 5.48 | `make perf` |
+| same, the PF and three VFs at one queue each, sum and smallest share of a function | 6.5 / 6.0 GB/s, 20% | 9.62 / 9.50, 23.8% / 23.9% | | `make test` (`sriov_perf_4k`) |
+| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.61 / 9.49 | | `make test` (`perf_sgl`) |
+| same, eight 512-byte SGL data blocks in one segment | none | 3.29 / 3.31 | | `make test` (`perf_sgl`) |
+| 4 KiB reads / writes, PRP, 20,000 commands, release 1.0 RTL | 6.5 / 6.0 GB/s, client | 9.64 / 9.53 | 5.25 / 5.48 | `make perf` |
 | same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.64 / 9.53 | | `make perf` |
 | same, eight 512-byte SGL data blocks | none | 3.38 / 3.35 | | `make perf` |
-| 512-byte reads, 16 queues at depth 32 (boot: 8), cycles per command | 100 | 22.8 | 39.6 | `make test` (`perf_small`) |
-| cells without RAM macros | 200,000 / 90,000 | 168,959 | 87,095 | `make synth` |
-| SRAM in RAM macros, at full macro capacity | 40 KiB | 37,096 bytes | 26,952 bytes | `make synth` |
-| worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +475.8 / 0 ps | +533.0 / 0 ps | `make sta` |
-| `rw_multi` and reset from X on the synthesized netlist (1) | pass | pass | pass | `make gls` |
-| unit layouts passing | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
+| 512-byte reads, 16 queues at depth 32 (boot: 8), cycles per command | 100 | 22.9 | 39.6 | `make test` (`perf_small`) |
+| same, the 16 queues over four functions | 100 | 22.9 | | `make test` (`sriov_perf_small`) |
+| SQ doorbell to SQE read / FTL completion to CQE write, idle, every function | 12 / 16 cycles | 8 / 9 | | `make test` (`sriov_latency`) |
+| longest SQE read gap in both storms, doorbells over eight functions | 12 cycles | 11, 12 | | `make test` (`sriov_latency`) |
+| PF and three VFs, 4 KiB reads / writes, 20,000 commands | 6.5 / 6.0 GB/s | 9.64 / 9.53, share 24.8% (3) | | `make test` build of `sriov_perf_4k` with `+count=20000` |
+| cells without RAM macros | 200,000 / 90,000 | 216,822 (missed) | 88,024 | `make synth` |
+| SRAM in RAM macros, at full macro capacity | 40 KiB | 40,816 bytes | 26,952 bytes | `make synth` |
+| worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | −1,570.5 / −261,424.0 ps (missed) | +533.0 / 0 ps | `make sta` |
+| `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
+| unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 95.7% (3,279 of 3,427) / 95.6% (5,299 of 5,542) | | `make coverage` |
 | cover points of the test plan | all | 39 of 39 | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 31 killed, 1 proved equivalent, of 32 | | `make mutants` |
@@ -140,6 +145,16 @@ answers with zero wait.
    of this release, with `JOBS` at 8 and a layout of three threads beside it
    for its first 5 minutes: lint, elaboration, 397 test runs, 6 proofs, 32
    mutant rows and coverage.
+
+3. Run by the test writer on the RTL of an earlier commit of this work, with
+   the binary of `make test` and `+count=20000`; `make perf` itself was not
+   run.
+
+The figures of `make test` are from one run on commit 6fce9b7. The later
+commits change the RTL of `sx_cpl` (queue sizes in RAM) and `sx_arb` (an
+area change tried and taken back) and were checked with `.ci/run`, whose
+figures were not copied here. `make synth` and `make sta` are on the present
+RTL.
 
 `lat_idle`, `perf_small`, `doorbell_storm`, and on the client build `perf_4k`
 and `perf_sgl`, fail when a figure misses its target. The boot build has no
@@ -199,13 +214,19 @@ in the `KNOWN` list of `dv/tb/Makefile` (both below).
   of every function of the first round after that round's drain has ended
   (`dv/tests/cases/dr08_bme_flr.txt`). The cause is not confirmed.
 
-- The client build misses its cell limit: `make synth` gives CLIENT_CELLS cells
+- The client build misses its cell limit: `make synth` gives 216,822 cells
   against 200,000, after one round of area cuts in `sx_regs`, `sx_arb` and
   `sx_cpl`. The functions added about 45,000 cells against the 25,000
   planned, mostly in `sx_regs` (the merging event queue, per-function
   registers and MSI-X owner logic), `sx_arb` (admin queues and the two-level
-  pick) and `sx_cpl` (eight admin CQs). The client macros take CLIENT_BYTES of
+  pick) and `sx_cpl` (eight admin CQs). The client macros take 40,816 of
   40,960 bytes, so little per-function state can move into RAM.
+- `make sta` fails on the client build: 288 endpoints in `sx_regs` miss, worst
+  −1,570.5 ps, on the write of the MSI-X table. The function's window
+  translation takes the write mask to 1.2 ns, and one unbuffered gate then
+  drives the mask of every table macro. The path needs a register before the
+  table write, which changes when a table write takes effect, and is not
+  done. The boot build has no failing path.
 - Every unit that changed for the functions is over its unit budget on the
   client build, and the layout results above are of the release 1.0 RTL;
   no unit has been laid out again, and `make perf`, `make gls`, coverage and
