@@ -132,23 +132,24 @@ answers with zero wait.
 | worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | −1,570.5 / −261,424.0 ps (missed) | +533.0 / 0 ps | `make sta` |
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
-| RTL line / branch coverage, both builds and unit runs merged | 90% | 95.7% (3,279 of 3,427) / 95.6% (5,299 of 5,542) | | `make coverage` |
-| cover points of the test plan | all | 39 of 39 | | `make coverage` |
-| one-line RTL mutants (deliberate test bugs) | all killed | 31 killed, 1 proved equivalent, of 32 | | `make mutants` |
-| slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`) | proved | both unbounded (k-induction) | | `make formal` |
+| RTL line / branch coverage, both builds and unit runs merged, release 1.0 RTL | 90% | 95.7% (3,279 of 3,427) / 95.6% (5,299 of 5,542) | | `make coverage` |
+| cover points of the test plan, release 1.0 RTL | all | 39 of 39 | | `make coverage` |
+| one-line RTL mutants (deliberate test bugs) | all killed | 28 killed, 1 proved equivalent, of 29 (4) | | `make mutants` |
+| slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), one function | proved | both unbounded (k-induction) | | `make formal` |
 | queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 7,920,684 / 36,936 states, no error | | `make model` |
-| CI on a clean clone, 8 cores | 30 minutes | 534 s (2) | | `.ci/run` |
+| function-drain model `sx_fn_drain.m` | no error | 1,024,601 states, no error | | `make model` |
+| CI on a clean clone, 8 cores, release 1.0 RTL | 30 minutes | 534 s (2) | | `.ci/run` |
 
-1. On commit 6d52902, whose RTL is that of this release: `rw_multi` (seed 1
+1. On commit 6d52902, whose RTL is that of release 1.0: `rw_multi` (seed 1
    on the client, 3 on boot) and the reset check from X on both netlists.
 2. One run on a clean clone of commit 65dc78b, whose RTL and tests are those
-   of this release, with `JOBS` at 8 and a layout of three threads beside it
+   of release 1.0, with `JOBS` at 8 and a layout of three threads beside it
    for its first 5 minutes: lint, elaboration, 397 test runs, 6 proofs, 32
    mutant rows and coverage.
-
-3. Run by the test writer on the RTL of an earlier commit of this work, with
-   the binary of `make test` and `+count=20000`; `make perf` itself was not
-   run.
+3. One run of the `make test` binary of an earlier commit of this work with
+   `+count=20000`. `make perf` itself was not run.
+4. On an earlier commit of this work, before the three rows whose lines
+   are gone left the table (`dv/mutants/README.rst`).
 
 The figures of `make test` are from one run on commit 6fce9b7. The later
 commits change the RTL of `sx_cpl` (queue sizes in RAM) and `sx_arb` (an
@@ -161,6 +162,9 @@ and `perf_sgl`, fail when a figure misses its target. The boot build has no
 throughput target of its own.
 
 ## Layout results
+
+The rows below are of the release 1.0 RTL. No unit has been laid out since the
+functions were added.
 
 The whole builds do not fit one layout run on a 24 GiB machine, so each unit
 is laid out alone from the same `syn/config.mk` and `syn/constraint.sdc`
