@@ -225,7 +225,7 @@ Both simulators use the macro models of ``dv/unit/ram``, which ``tb_ram``
 checks against the RAM wrappers for every macro shape the two builds use. A
 disabled macro port gives random bits in Verilator and X in Icarus.
 
-On the RTL of this release (commit 6d52902) both checks pass on both
+On the RTL of release 1.0 (commit 6d52902) both checks pass on both
 netlists. Without synthesis, and with four layout runs and a CI run beside
 it, ``make gls`` took 26 minutes for both builds and at most 4.2 GB.
 
