@@ -168,8 +168,8 @@ functions were added.
 
 The whole builds do not fit one layout run on a 24 GiB machine, so each unit
 is laid out alone from the same `syn/config.mk` and `syn/constraint.sdc`
-(`doc/signoff.rst` gives the method). Each row is one run on the RTL of this
-release. Cells include the buffers of the layout and exclude RAM macros and
+(`doc/signoff.rst` gives the method). Each row is one run on the RTL of release
+1.0. Cells include the buffers of the layout and exclude RAM macros and
 fillers. Slack is in ps, worst / total negative, at the slow (WC) and fast
 (BC) corners.
 
