@@ -74,7 +74,6 @@ module sx_buf_rob
   end
 
   assign wpiece_ready_o = live_q;
-  assign b_ready_o = live_q;
 
   // INCOMING BEATS
   // sx_dma registers every R beat, so a beat is written in its arrival cycle.
@@ -451,6 +450,11 @@ module sx_buf_rob
       .count_o    (track_count)
   );
 
+  // A piece skipped in the drain of its function can reach the head of the
+  // response order while a later piece of another function has its response
+  // on the bus, so that response waits until the skipped piece is answered.
+  assign b_ready_o = live_q && !(track_valid && done_track.skip);
+
   assign done_take = track_valid && (done_track.skip || (b_valid_i && b_ready_o));
 
   logic            wdone_valid_q;
@@ -571,7 +575,7 @@ module sx_buf_rob
 
   a_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      b_valid_i |-> track_valid && !done_track.skip);
+      b_valid_i && b_ready_o |-> track_valid && !done_track.skip);
 
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -209,18 +209,9 @@ for time or memory, and `doc/signoff.rst` lists them.
 
 ## Known issues
 
-`make test` passes on both builds except four runs listed as known failures,
-`dma` seed 3 and `buf` seeds 2 and 4 in `dv/known_issues.txt`, and
-`dr08_bme_flr` seed 1 on the client in the `KNOWN` list of `dv/tb/Makefile`
-(all below).
-
-- `dv/unit/buf` seeds 2 and 4 on the client build stop on
-  `a_response_expected` of `sx_buf_rob`: in the phase where one function
-  drains beside other functions' write traffic, an SRAM write response
-  arrives while the piece it is matched with is marked skipped. A piece set up
-  in the cycle before its function's drain raises its SRAM write in the first
-  drain cycle, and the suspected cause is that such a piece is also counted as
-  skipped. It is not confirmed, and the top-level tests have not shown it.
+`make test` passes on both builds except two runs listed as known failures,
+`dma` seed 3 in `dv/known_issues.txt` and `dr08_bme_flr` seed 1 on the client
+in the `KNOWN` list of `dv/tb/Makefile` (both below).
 
 - `dr08_bme_flr` seed 1 fails on the client build: after a PF FLR that
   follows a fatal bus master enable error, the FTL model sees the abort-all
