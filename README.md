@@ -154,8 +154,9 @@ answers with zero wait.
 The figures of `make test` are from one run on commit 6fce9b7. The later
 commits change the RTL of `sx_cpl` (queue sizes in RAM) and `sx_arb` (an
 area change tried and taken back) and were checked with `.ci/run`, whose
-figures were not copied here. `make synth` and `make sta` are on the present
-RTL.
+figures were not copied here. `make synth` and `make sta` are on commit
+82c2332. The later change to `sx_buf_rob` (an SRAM write response held for a
+cycle) was not synthesized.
 
 `lat_idle`, `perf_small`, `doorbell_storm`, and on the client build `perf_4k`
 and `perf_sgl`, fail when a figure misses its target. The boot build has no
@@ -217,7 +218,6 @@ in the `KNOWN` list of `dv/tb/Makefile` (both below).
   follows a fatal bus master enable error, the FTL model sees the abort-all
   of every function of the first round after that round's drain has ended
   (`dv/tests/cases/dr08_bme_flr.txt`). The cause is not confirmed.
-
 - The client build misses its cell limit: `make synth` gives 216,822 cells
   against 200,000, after one round of area cuts in `sx_regs`, `sx_arb` and
   `sx_cpl`. The functions added about 45,000 cells against the 25,000
