@@ -132,8 +132,8 @@ answers with zero wait.
 | worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | −1,570.5 / −261,424.0 ps (missed) | +533.0 / 0 ps | `make sta` |
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
-| RTL line / branch coverage, both builds and unit runs merged, release 1.0 RTL | 90% | 95.7% (3,279 of 3,427) / 95.6% (5,299 of 5,542) | | `make coverage` |
-| cover points of the test plan, release 1.0 RTL | all | 39 of 39 | | `make coverage` |
+| RTL line / branch coverage, both builds and unit runs merged | 90% | 96.1% (4,309 of 4,485) / 95.1% (6,733 of 7,080) (5) | | `make coverage` |
+| cover points of the test plan | all | all hit (5) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 28 killed, 1 proved equivalent, of 29 (4) | | `make mutants` |
 | slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), one function | proved | both unbounded (k-induction) | | `make formal` |
 | queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 7,920,684 / 36,936 states, no error | | `make model` |
@@ -150,6 +150,9 @@ answers with zero wait.
    `+count=20000`. `make perf` itself was not run.
 4. On an earlier commit of this work, before the three rows whose lines
    are gone left the table (`dv/mutants/README.rst`).
+5. From the data of a `.ci/run` on commit 82c2332, whose `make test` failed
+   only on `buf` seeds 2 and 4 (fixed since by the `sx_buf_rob` change).
+   `make coverage` was run by hand on that data.
 
 The figures of `make test` are from one run on commit 6fce9b7. The later
 commits change the RTL of `sx_cpl` (queue sizes in RAM) and `sx_arb` (an
