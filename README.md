@@ -134,25 +134,26 @@ answers with zero wait.
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.1% (4,309 of 4,485) / 95.1% (6,733 of 7,080) (5) | | `make coverage` |
 | cover points of the test plan | all | 45 of 45 (5) | | `make coverage` |
-| one-line RTL mutants (deliberate test bugs) | all killed | 28 killed, 1 proved equivalent, of 29 (4) | | `make mutants` |
+| one-line RTL mutants (deliberate test bugs) | all killed | 28 killed, 1 proved equivalent, of 29 (4) (6) | | `make mutants` |
 | slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), one function | proved | both unbounded (k-induction) | | `make formal` |
 | queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 7,920,684 / 36,936 states, no error | | `make model` |
 | function-drain model `sx_fn_drain.m` | no error | 1,024,601 states, no error | | `make model` |
-| CI on a clean clone, 8 cores, release 1.0 RTL | 30 minutes | 534 s (2) | | `.ci/run` |
+| CI on a clean clone, 8 cores | 30 minutes | 1,577 s (6) | | `.ci/run` |
 
 1. On commit 6d52902, whose RTL is that of release 1.0: `rw_multi` (seed 1
    on the client, 3 on boot) and the reset check from X on both netlists.
-2. One run on a clean clone of commit 65dc78b, whose RTL and tests are those
-   of release 1.0, with `JOBS` at 8 and a layout of three threads beside it
-   for its first 5 minutes: lint, elaboration, 397 test runs, 6 proofs, 32
-   mutant rows and coverage.
 3. One run of the `make test` binary of an earlier commit of this work with
    `+count=20000`. `make perf` itself was not run.
 4. On an earlier commit of this work, before the three rows whose lines
    are gone left the table (`dv/mutants/README.rst`).
 5. From the data of a `.ci/run` on commit 82c2332, whose `make test` failed
    only on `buf` seeds 2 and 4 (fixed since by the `sx_buf_rob` change).
-   `make coverage` was run by hand on that data.
+   `make coverage` was run by hand on that data. The run of note 6 gave the
+   same figures.
+6. One run on a clean clone of commit 8938727, whose RTL and tests are those
+   of the present tree, with `JOBS` at 8 and nothing else running beside it
+   after its first minutes: lint, elaboration, 415 test runs with 2 known
+   failures, 6 proofs, 29 mutant rows and coverage, all passing.
 
 The figures of `make test` are from one run on commit 6fce9b7. The later
 commits change the RTL of `sx_cpl` (queue sizes in RAM) and `sx_arb` (an
