@@ -80,25 +80,41 @@ def scan(path):
             yield number, text, "control" if CONTROL.search(code) else "datapath", found
 
 
-def candidates(units):
+def changed(path, since):
+    """Line numbers of the file that were added or changed after commit since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    lines = set()
+    for m in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start = int(m.group(1))
+        lines.update(range(start, start + int(m.group(2) or 1)))
+    return lines
+
+
+def candidates(units, since=None):
     rows = []
     for path in sorted(ROOT.glob("rtl/*.sv")) + sorted(ROOT.glob("rtl/common/*.sv")):
         unit = path.stem[3:] if path.parent.name == "common" else path.stem[3:].split("_")[0]
         if path.name not in ("sx_pkg.sv", "sx_nvme.sv") and unit in units:
+            keep = changed(path, since) if since else None
             rows += [(path.relative_to(ROOT).as_posix(), number, unit, cls, text, found)
-                     for number, text, cls, found in scan(path)]
+                     for number, text, cls, found in scan(path) if keep is None or number in keep]
     return rows
 
 
 def draw(args):
     existing = read_table()
     units = args.units.split(",")
-    if {row["unit"] for row in existing} & set(units):
-        sys.exit("a unit is drawn once, and later draws only add rows for new units")
-    pool = candidates(units)
+    # A unit is drawn once over all its lines. A draw with --since takes only
+    # the lines changed after that commit, with a seed of its own.
+    if not args.since and {row["unit"] for row in existing} & set(units):
+        sys.exit("a unit is drawn once, and later draws only add rows for new units or changed lines")
+    taken = {(row["file"], row["line"]) for row in existing}
+    pool = [row for row in candidates(units, args.since) if (row[0], str(row[1])) not in taken]
+    seed = f"{SEED}:{args.since}" if args.since else SEED
     source = BUILD / "random_source.bin"
     BUILD.mkdir(parents=True, exist_ok=True)
-    source.write_bytes(b"".join(hashlib.sha256(f"{SEED}:{i}".encode()).digest() for i in range(1 << 15)))
+    source.write_bytes(b"".join(hashlib.sha256(f"{seed}:{i}".encode()).digest() for i in range(1 << 15)))
     listing = "".join(f"{row[0]}:{row[1]}\n" for row in pool)
     order = subprocess.run(["shuf", f"--random-source={source}"], input=listing, text=True,
                            capture_output=True, check=True).stdout.split()
@@ -262,6 +278,7 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--units", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--since", help="draw only lines added or changed after this commit")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
