@@ -1273,3 +1273,77 @@ aborts. Another function's command now passes a waiting Delete while it is
 the one held in the engine's field register, but a second Delete, or a
 command of the deleting function, still waits behind it. It is listed in the
 known issues of the README.
+
+SR-IOV RTL
+~~~~~~~~~~
+
+Rows DR-V7 to DR-V9 come from a reading of the SR-IOV RTL against the
+interface specification, which covered ``sx_ctl``, ``sx_regs_fn``,
+``sx_regs_event`` and ``sx_regs_admin`` in full, the function logic of
+``sx_adm_queue``, ``sx_adm``, ``sx_sqf``, ``sx_cmd`` and ``sx_cmd_table``, the
+doorbell decode of ``sx_regs`` and the local queue and vector numbers in
+``sx_arb``, ``sx_cpl`` and ``sx_irq``. Each fault is open, and its test is in
+the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-V7
+     - Firmware writes FN_CTRL[3] of VF 1 while the VF is disabled, or while
+       its enable waits for the acknowledgement. A fatal error of a function
+       with CC.EN = 0 must be cleared at once, and one of an enabling function
+       must start a drain with its reset notice that ends, with CSTS.CFS
+       cleared, at the CC.EN clear. ``sx_ctl`` acts on ``fatal_i`` only in
+       the ready, shutdown, halted and drain states, and ``sx_regs_fn``
+       clears ``cfs_q`` and ``fatal_q`` only on ``ctl.clear``. CSTS.CFS stays
+       set, no reset notice is given, and ``fatal_q`` is still set at the
+       next enable, so the VF drains as soon as CSTS.RDY rises. Its Create
+       I/O CQ never completes, and only an FLR brings the VF back.
+     - high
+     - Open. In ``sx_ctl`` a ``fatal_i`` in the disabled and off-shutdown
+       states pulses ``clear_q`` of the function, and one in the wait for
+       the acknowledgement moves to the drain state with ``fatal_seen_q``
+       set, so the clear at the end resets ``cfs_q`` and ``fatal_q``.
+     - top-level tests ``review_cfs_disabled`` and ``review_cfs_enabling``
+   * - DR-V8
+     - VF 1 has a fatal error while firmware holds one of its admin commands,
+       so its drain waits for the reset release. The host clears CC.EN and
+       sets it again, then firmware writes the release. The CC.EN clear ends
+       the hold, so CSTS.RDY must fall, CSTS.CFS clear and the CC.EN of 1 be
+       taken as a new enable request. ``fatal_hold`` of ``sx_ctl`` reads
+       CC.EN only when the drain is otherwise done, and nothing in the drain
+       state remembers a CC.EN of 0. The drain holds until the host clears
+       CC.EN a second time, with CSTS.RDY and CSTS.CFS at 1 and no enable
+       request.
+     - medium
+     - Open. Keep a CC.EN of 0 seen in the drain state in a flop, as
+       ``abrupt_q`` does for an abrupt shutdown, and end the fatal hold on
+       it, so the drain ends in the disabled state and the CC.EN of 1 is
+       acted on from there.
+     - top-level test ``review_fatal_reenable``
+   * - DR-V9
+     - VF 1 has finished an FLR and keeps ``flr_req`` high. A PF FLR starts
+       with PF commands held at the FTL, and VF 1 lowers ``flr_req`` during
+       the drain of every function. The flr-done state of ``sx_ctl`` goes to
+       the disabled state, which enters the drain through
+       ``global_request`` one cycle later. In that cycle ``global_armed_q``
+       is set with VF 1 neither draining nor in the flr-done state, and
+       ``a_global_drain`` fails, which stops every simulation with
+       assertions on. The test saw no other effect.
+     - low
+     - Open. Stay in the flr-done state while ``global_q`` is set. The
+       global clear resets the VF at the end, and the state then follows
+       ``flr_req`` as before.
+     - top-level test ``review_pf_flr_vf_release``
+
+The round also added two tests that pass: ``review_fatal_running`` (a fatal
+error through FN_CTRL[3] of a VF with 48 commands open beside two running
+functions) and ``review_range_edges`` (resource writes at the ends of both
+pools and one entry over a neighbour, then I/O on global queue 64 and vector
+71).

@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 CXX       ?= g++
 
 SOURCES := tb_main.cpp tests.cpp tests_sriov.cpp tests_functions.cpp tests_common.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp \
-           tests_ftlrules.cpp tests_fwack.cpp tests_msix_drain.cpp tests_abort_rules.cpp env.cpp host_mem.cpp \
+           tests_ftlrules.cpp tests_fwack.cpp tests_msix_drain.cpp tests_abort_rules.cpp tests_review_fn.cpp env.cpp host_mem.cpp \
            ref_model.cpp ftl_model.cpp fw_model.cpp host_driver.cpp tb_types.cpp
 HEADERS := $(wildcard $(TB)/*.h)
 RTL     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/common/*.sv) $(ROOT)/rtl/sx_nvme_client.f \
@@ -95,6 +95,16 @@ RUN_TIMEOUT  ?= 900
 GLS_TIMEOUT  ?= 3600
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
 KNOWN        ?= client:dr08_bme_flr:1
+# Review of the function RTL (tests_review_fn.cpp). The failing runs are design issues DR-V7 to DR-V9.
+REVIEW_RUNS  := review_cfs_disabled:1 review_cfs_enabling:1 review_fatal_reenable:1 review_pf_flr_vf_release:1 \
+                review_fatal_running:1 review_range_edges:1
+CLIENT_RUNS  += $(REVIEW_RUNS)
+# CSTS.CFS of a function set while it is not ready is never cleared, and its next enable hangs (DR-V7)
+KNOWN        += client:review_cfs_disabled:1 client:review_cfs_enabling:1
+# A CC.EN clear in a fatal drain is lost when CC.EN is set again before the drain ends (DR-V8)
+KNOWN        += client:review_fatal_reenable:1
+# a_global_drain fires when a VF lowers flr_req after its FLR during a PF FLR (DR-V9)
+KNOWN        += client:review_pf_flr_vf_release:1
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

@@ -36,6 +36,7 @@ int main(int argc, char** argv) {
   all.insert(all.end(), abort_rule_tests().begin(), abort_rule_tests().end());
   all.insert(all.end(), sriov_tests().begin(), sriov_tests().end());
   all.insert(all.end(), function_tests().begin(), function_tests().end());
+  all.insert(all.end(), review_fn_tests().begin(), review_fn_tests().end());
   const TestEntry* entry = nullptr;
   for (const TestEntry& t : all)
     if (name == t.name) entry = &t;

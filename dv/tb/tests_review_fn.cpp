@@ -1,0 +1,385 @@
+#include <cinttypes>
+
+#include "tests.h"
+
+namespace sx {
+namespace {
+
+constexpr uint32_t kCfs = 1u << 1;  // CSTS.CFS and FN_STATUS[1]
+
+bool have_functions(Env& env, int count) {
+  if (env.functions() >= count) return true;
+  TB_ERROR("this test needs %d functions, the build has %d", count, env.functions());
+  return false;
+}
+
+// Reset, split 8 queues and 9 vectors to each of `count` functions, enable the listed ones with queue pair 1 of
+// `size` entries.
+bool bring_up_some(Env& env, int count, uint32_t enabled, uint32_t size = 16) {
+  if (!have_functions(env, count)) return false;
+  env.reset();
+  std::vector<uint32_t> attach(size_t(count), 0x3);
+  attach[0] = 0xf;
+  if (!env.split_resources(count, 8, 9, attach)) return false;
+  for (int f = 0; f < count; ++f) {
+    if (!((enabled >> f) & 1)) continue;
+    Controller& c = env.fn(uint32_t(f));
+    if (!c.enable() || !c.create_cq(1, size, 1) || !c.create_sq(1, size, 1)) {
+      TB_ERROR("function %d: not brought up", f);
+      return false;
+    }
+  }
+  return true;
+}
+
+// A flush on SQ 1 of `c`, which must complete with success.
+bool flush_completes(Controller& c, const char* what) {
+  uint16_t cid = c.driver->next_cid(1);
+  c.driver->post(1, make_io(op::kFlush, cid, 1, 0, 0, 0, 0));
+  c.driver->ring(1);
+  Cqe cqe;
+  if (!c.wait_cqe(1, cid, 50000, &cqe)) {
+    TB_ERROR("function %u: no CQE for a flush %s", c.fn, what);
+    return false;
+  }
+  if (!cqe.status.ok()) TB_ERROR("function %u: flush %s ended with sct %u sc 0x%02x", c.fn, what, cqe.status.sct,
+                                 cqe.status.sc);
+  return cqe.status.ok();
+}
+
+// FATAL ERROR OF A DISABLED FUNCTION
+// Firmware sets CSTS.CFS of a disabled VF through FN_CTRL[3]. The error of a function with CC.EN = 0 is cleared at
+// once, as at the end of a drain, so CSTS.CFS reads 0 again and the next enable brings up a working controller.
+bool review_cfs_disabled(Env& env, const Args&) {
+  if (!bring_up_some(env, 2, 0x1)) return false;
+  Controller& vf = env.fn(1);
+
+  bool written = false;
+  env.fw->lite.write(fwreg::fn_reg(1, fwreg::kFnCtrl), 8, [&](uint32_t, uint32_t) { written = true; });
+  if (!env.run_until([&] { return written; }, 5000, "the FN_CTRL[3] write")) return false;
+  env.run(200);
+
+  uint32_t status = fw_read32(env, fwreg::fn_reg(1, fwreg::kFnStatus));
+  uint32_t csts = vf.bar_read32(bar::kCsts);
+  if (status & kCfs) TB_ERROR("VF 1 disabled: FN_STATUS[1] still set 200 cycles after FN_CTRL[3], FN_STATUS 0x%x",
+                              status);
+  if (csts & kCfs) TB_ERROR("VF 1 disabled: CSTS.CFS still set 200 cycles after FN_CTRL[3], CSTS 0x%x", csts);
+
+  // The next enable must give a working controller
+  if (!vf.enable()) return false;
+  csts = vf.bar_read32(bar::kCsts);
+  if (csts & kCfs) TB_ERROR("VF 1 enabled after the error with CSTS.CFS set, CSTS 0x%x", csts);
+  if (!vf.create_cq(1, 16, 1) || !vf.create_sq(1, 16, 1)) {
+    TB_ERROR("VF 1: queue pair 1 not created after the enable");
+    return false;
+  }
+  if (!flush_completes(vf, "after the enable")) return false;
+  if (!flush_completes(env.pf(), "on the PF")) return false;
+  return Report::get().errors == 0;
+}
+
+// FATAL ERROR WHILE ENABLING
+// FN_CTRL[3] while a VF waits for its enable acknowledgement. The drain of the VF starts with its reset notice and
+// holds until CC.EN clears, which ends it and clears CSTS.CFS. The next enable then works.
+bool review_cfs_enabling(Env& env, const Args&) {
+  if (!bring_up_some(env, 2, 0x1)) return false;
+  Controller& vf = env.fn(1);
+
+  env.fw->hold_polls = true;
+  vf.start_enable();
+  env.bar_quiet();
+  env.run(100);
+  uint32_t status = fw_read32(env, fwreg::fn_reg(1, fwreg::kFnStatus));
+  if (!(status & 0x10)) TB_ERROR("VF 1: no enable request after CC.EN, FN_STATUS 0x%x", status);
+
+  bool written = false;
+  env.fw->lite.write(fwreg::fn_reg(1, fwreg::kFnCtrl), 8, [&](uint32_t, uint32_t) { written = true; });
+  if (!env.run_until([&] { return written; }, 5000, "the FN_CTRL[3] write")) return false;
+  env.run(100);
+  status = fw_read32(env, fwreg::fn_reg(1, fwreg::kFnStatus));
+  if (!(status & kCfs)) TB_ERROR("VF 1 enabling: FN_CTRL[3] did not set CSTS.CFS, FN_STATUS 0x%x", status);
+  if (!(status & 0x40)) TB_ERROR("VF 1 enabling: no reset notice after its fatal error, FN_STATUS 0x%x", status);
+
+  // CC.EN clear ends the drain and clears CSTS.CFS
+  env.fw->hold_polls = false;
+  if (!vf.disable()) return false;
+  uint32_t csts = 0;
+  env.run_until(
+      [&] {
+        if (env.cycle % 16) return false;
+        csts = vf.bar_read32(bar::kCsts);
+        return (csts & kCfs) == 0;
+      },
+      4000, "CSTS.CFS to clear after CC.EN clear");
+  if (csts & kCfs) TB_ERROR("VF 1: CSTS.CFS still set after CC.EN clear, CSTS 0x%x", csts);
+
+  if (!vf.enable()) return false;
+  if (!vf.create_cq(1, 16, 1) || !vf.create_sq(1, 16, 1)) {
+    TB_ERROR("VF 1: queue pair 1 not created after the enable");
+    return false;
+  }
+  if (!flush_completes(vf, "after the enable")) return false;
+  if (!flush_completes(env.pf(), "on the PF")) return false;
+  return Report::get().errors == 0;
+}
+
+// RESOURCE EDGES
+// FN_STATUS[7] and the register after one resource write.
+void range_write(Env& env, uint32_t fn, uint32_t reg, uint32_t first, uint32_t count, bool taken, const char* what) {
+  uint32_t value = (first & 0x7f) | (count & 0x7f) << 16;
+  uint32_t old = fw_read32(env, fwreg::fn_reg(fn, reg));
+  int64_t result = -1;
+  env.fw->write_resource(fn, reg, value, [&](uint32_t status) { result = status; });
+  if (!env.run_until([&] { return result >= 0; }, 20000, "the resource write")) return;
+  bool refused = (result >> 7) & 1;
+  uint32_t now = fw_read32(env, fwreg::fn_reg(fn, reg));
+  if (refused == taken)
+    TB_ERROR("function %u: %s (first %u, count %u) %s", fn, what, first, count, taken ? "refused" : "taken");
+  if (now != (taken ? value : old))
+    TB_ERROR("function %u: %s leaves 0x%08x, expected 0x%08x", fn, what, now, taken ? value : old);
+}
+
+// Ranges that end exactly at the pool and touch each other, then I/O on global queue 64 and vector 71.
+bool review_range_edges(Env& env, const Args&) {
+  if (!have_functions(env, 3)) return false;
+  env.reset();
+
+  // The PF gives up queue 64 and vectors 65 to 71 of its reset range
+  range_write(env, 0, fwreg::kFnQueues, 1, 63, true, "PF queues 1 to 63");
+  range_write(env, 0, fwreg::kFnVectors, 0, 64, true, "PF vectors 0 to 63");
+  range_write(env, 1, fwreg::kFnQueues, 63, 2, false, "VF 1 queues 63 to 64, one over the PF");
+  range_write(env, 1, fwreg::kFnQueues, 64, 2, false, "VF 1 queues 64 to 65, past the pool");
+  range_write(env, 1, fwreg::kFnQueues, 64, 1, true, "VF 1 queue 64, the last");
+  range_write(env, 1, fwreg::kFnVectors, 63, 2, false, "VF 1 vectors 63 to 64, one over the PF");
+  range_write(env, 1, fwreg::kFnVectors, 71, 2, false, "VF 1 vectors 71 to 72, past the pool");
+  range_write(env, 1, fwreg::kFnVectors, 71, 1, true, "VF 1 vector 71, the last");
+  range_write(env, 2, fwreg::kFnVectors, 64, 8, false, "VF 2 vectors 64 to 71, one over VF 1");
+  range_write(env, 2, fwreg::kFnVectors, 64, 7, true, "VF 2 vectors 64 to 70");
+  range_write(env, 2, fwreg::kFnQueues, 0, 0, true, "VF 2 no queues, first 0");
+  range_write(env, 2, fwreg::kFnVectors, 0, 0, true, "VF 2 no vectors");
+  if (Report::get().errors) return false;
+
+  // The models take the same ranges, written again through the firmware
+  env.fn(0).ref->res = FnResources{1, 63, 0, 64, 0xf};
+  env.fn(1).ref->res = FnResources{64, 1, 71, 1, 0x3};
+  for (int f = 2; f < env.functions(); ++f) env.fn(uint32_t(f)).ref->res = FnResources();
+  if (!env.setup_functions()) return false;
+
+  Controller& pf = env.pf();
+  Controller& vf = env.fn(1);
+  if (!pf.enable() || !pf.create_cq(63, 32, 63) || !pf.create_sq(63, 32, 63)) {
+    TB_ERROR("PF: queue pair 63 on vector 63 not created");
+    return false;
+  }
+  // The one vector of VF 1 serves its admin CQ and its I/O CQ
+  if (!vf.enable() || !vf.create_cq(1, 32, 0) || !vf.create_sq(1, 32, 1)) {
+    TB_ERROR("VF 1: queue pair 1 on its only vector not created");
+    return false;
+  }
+  for (int round = 0; round < 4; ++round) {
+    for (Controller* c : {&pf, &vf}) {
+      uint16_t q = c == &pf ? 63 : 1;
+      for (int i = 0; i < 12; ++i) {
+        uint8_t opcode = (i + round) % 2 ? op::kWrite : op::kRead;
+        uint32_t bytes = uint32_t(env.rng.range(1, 3)) * 4096;
+        c->post_rw(q, opcode, 1, env.rng.range(0, 4000), bytes / 512 - 1, i % 3 ? 0 : uint32_t(env.rng.range(0, 1023)) * 4);
+      }
+      c->driver->ring(q);
+    }
+    if (!env.wait_idle(400000)) return false;
+  }
+  if (!pf.check_interrupts() || !vf.check_interrupts()) return false;
+  if (!vf.disable() || !pf.disable()) return false;
+  return Report::get().errors == 0;
+}
+
+// FATAL ERROR OF A RUNNING VF
+// VF 1 gets FN_CTRL[3] with 48 commands open, most of them held at the FTL, while the PF and VF 2 run. CSTS.RDY of
+// VF 1 stays 1 and its drain holds until CC.EN clears, the other functions finish every command, and after the CC.EN
+// clear CSTS.CFS reads 0 and VF 1 can be enabled again.
+bool review_fatal_running(Env& env, const Args&) {
+  if (!bring_up_some(env, 3, 0x7, 64)) return false;
+  Controller& vf = env.fn(1);
+  std::array<uint64_t, kMaxFunctions> alls{};
+  env.ftl->on_abort = [&](const FtlCmd& cmd, uint64_t) {
+    if (cmd.kind == kFtlAbortAll && !cmd.all_fn && cmd.fn < uint32_t(kMaxFunctions)) alls[cmd.fn]++;
+  };
+  std::array<uint64_t, kMaxFunctions> failed{};
+  env.on_fn_cqe = [&](uint32_t fn, uint16_t cqid, uint32_t, const Cqe& cqe, uint64_t) {
+    if (cqid && !cqe.status.ok()) failed[fn]++;
+  };
+  env.ftl->may_transfer = [&](const RefModel::Command& cmd) { return cmd.fn != 1 || cmd.cid % 4 == 0; };
+
+  auto post = [&](Controller& c, int count) {
+    for (int i = 0; i < count; ++i) {
+      uint8_t opcode = i % 2 ? op::kWrite : op::kRead;
+      c.post_rw(1, opcode, 1, env.rng.range(0, 4000), uint32_t(env.rng.range(1, 16)) * 8 - 1, 0);
+    }
+    c.driver->ring(1);
+  };
+  post(vf, 48);
+  post(env.pf(), 32);
+  post(env.fn(2), 32);
+  if (!env.run_until([&] { return env.ftl->held_of(1) >= 32; }, 100000, "the FTL to take 32 commands of VF 1"))
+    return false;
+
+  bool written = false;
+  env.fw->lite.write(fwreg::fn_reg(1, fwreg::kFnCtrl), 8, [&](uint32_t, uint32_t) { written = true; });
+  if (!env.run_until([&] { return written; }, 5000, "the FN_CTRL[3] write")) return false;
+  env.ftl->may_transfer = nullptr;
+  if (!env.run_until([&] { return alls[1] == 1; }, 2000, "the abort-all of VF 1")) return false;
+
+  // The other functions run on while VF 1 holds its drain
+  if (!env.run_until([&] { return env.fn(0).idle() && env.fn(2).idle(); }, 300000, "the PF and VF 2 to finish"))
+    return false;
+  env.run(5000);
+  uint32_t csts = vf.bar_read32(bar::kCsts);
+  if ((csts & 3) != 3) TB_ERROR("VF 1: CSTS 0x%x while its fatal error holds the drain, expected RDY and CFS", csts);
+  if (failed[0] || failed[2]) TB_ERROR("%" PRIu64 " PF and %" PRIu64 " VF 2 commands failed", failed[0], failed[2]);
+
+  // CC.EN clear ends the drain
+  if (!vf.disable()) return false;
+  vf.forget("CSTS.RDY has fallen");
+  csts = vf.bar_read32(bar::kCsts);
+  if (csts & kCfs) TB_ERROR("VF 1: CSTS.CFS still set after CSTS.RDY fell, CSTS 0x%x", csts);
+  if (alls[0] || alls[2]) TB_ERROR("abort-all requests for the PF or VF 2 after a fatal error of VF 1");
+
+  if (!vf.enable() || !vf.create_cq(1, 64, 1) || !vf.create_sq(1, 64, 1)) {
+    TB_ERROR("VF 1: not brought up again after its fatal error");
+    return false;
+  }
+  post(vf, 12);
+  post(env.pf(), 12);
+  if (!env.wait_idle(300000)) return false;
+  if (failed[1]) TB_ERROR("VF 1: %" PRIu64 " commands failed after it was enabled again", failed[1]);
+  env.on_fn_cqe = nullptr;
+  env.ftl->on_abort = nullptr;
+  return Report::get().errors == 0;
+}
+
+// VF FLR REQUEST FALLING IN A PF FLR
+// VF 1 has finished its FLR and keeps flr_req high. A PF FLR starts with PF commands held at the FTL, and VF 1 lowers
+// its request while the drain of every function runs. flr_done_o[1] must fall, flr_done_o[0] must rise, and the PF
+// must work after its enable.
+bool review_pf_flr_vf_release(Env& env, const Args&) {
+  if (!bring_up_some(env, 3, 0x7, 64)) return false;
+  Controller& pf = env.pf();
+  Controller& vf = env.fn(1);
+
+  env.pins.pcie.flr_req |= 2;
+  if (!env.run_until([&] { return (env.pins.flr_done & 2) != 0; }, 20000, "flr_done_o[1]")) return false;
+  vf.forget("flr_done_o[1] has risen", true);
+  vf.ref->controller_reset();
+
+  env.ftl->may_transfer = [](const RefModel::Command& cmd) { return cmd.fn != 0; };
+  for (int i = 0; i < 32; ++i) pf.post_rw(1, i % 2 ? op::kWrite : op::kRead, 1, env.rng.range(0, 4000), 15, 0);
+  pf.driver->ring(1);
+  for (int i = 0; i < 16; ++i) env.fn(2).post_rw(1, op::kRead, 1, env.rng.range(0, 4000), 15, 0);
+  env.fn(2).driver->ring(1);
+  if (!env.run_until([&] { return env.ftl->held_of(0) >= 16; }, 100000, "the FTL to hold 16 PF commands"))
+    return false;
+
+  env.pins.pcie.flr_req |= 1;
+  env.run(30);
+  if (env.pins.flr_done & 1) TB_ERROR("flr_done_o[0] rose 30 cycles into a PF FLR with commands at the FTL");
+  env.pins.pcie.flr_req &= ~2u;
+  env.ftl->may_transfer = nullptr;
+  if (!env.run_until([&] { return (env.pins.flr_done & 1) != 0; }, 200000, "flr_done_o[0]")) return false;
+  for (int f = 0; f < env.functions(); ++f) {
+    env.fn(uint32_t(f)).forget("flr_done_o[0] has risen", true);
+    env.fn(uint32_t(f)).ref->controller_reset();
+  }
+  env.pins.pcie.flr_req &= ~1u;
+  if (!env.run_until([&] { return env.pins.flr_done == 0; }, 2000, "every flr_done_o bit to fall")) return false;
+
+  if (!pf.enable() || !pf.create_cq(1, 16, 1) || !pf.create_sq(1, 16, 1)) {
+    TB_ERROR("PF: not brought up after its FLR");
+    return false;
+  }
+  if (!flush_completes(pf, "after the PF FLR")) return false;
+  return Report::get().errors == 0;
+}
+
+// CC.EN CLEARED AND SET AGAIN IN A FATAL DRAIN
+// VF 1 has a fatal error while firmware holds one of its admin commands, so the drain cannot end before the reset
+// release. The host clears CC.EN and sets it again, then firmware releases the VF. The clear ended the hold, so
+// CSTS.RDY falls with CSTS.CFS, and the CC.EN of 1 is then taken as a new enable request.
+bool review_fatal_reenable(Env& env, const Args&) {
+  if (!bring_up_some(env, 2, 0x3, 16)) return false;
+  Controller& vf = env.fn(1);
+  const uint32_t cc_on = 1 | (6u << 16) | (4u << 20);
+  const uint32_t cc_off = (6u << 16) | (4u << 20);
+
+  // Firmware takes Get Features of VF 1 and keeps it
+  env.fw->hold_answers = true;
+  size_t before = env.fw->answers_pending();
+  uint16_t cid = vf.driver->next_cid(0);
+  vf.driver->post(0, make_admin(op::kGetFeatures, cid, 0x07, 0));
+  vf.driver->ring(0);
+  if (!env.run_until([&] { return env.fw->answers_pending() > before; }, 50000, "firmware to take Get Features"))
+    return false;
+  env.fw->hold_polls = true;
+
+  bool written = false;
+  env.fw->lite.write(fwreg::fn_reg(1, fwreg::kFnCtrl), 8, [&](uint32_t, uint32_t) { written = true; });
+  if (!env.run_until([&] { return written; }, 5000, "the FN_CTRL[3] write")) return false;
+  env.run(200);
+  uint32_t csts = vf.bar_read32(bar::kCsts);
+  if ((csts & 3) != 3) TB_ERROR("VF 1: CSTS 0x%x after its fatal error, expected RDY and CFS", csts);
+
+  vf.write_cc(cc_off);
+  env.bar_quiet();
+  env.run(100);
+  vf.write_cc(cc_on);
+  env.bar_quiet();
+  env.run(100);
+
+  // The reset release, written here so that firmware does not yet acknowledge the next enable
+  env.fw->give_up(1);
+  written = false;
+  env.fw->lite.write(fwreg::fn_reg(1, fwreg::kFnCtrl), 2, [&](uint32_t, uint32_t) { written = true; });
+  if (!env.run_until([&] { return written; }, 5000, "the FN_CTRL[1] write")) return false;
+  env.run_until(
+      [&] {
+        if (env.cycle % 16) return false;
+        csts = vf.bar_read32(bar::kCsts);
+        return (csts & 1) == 0;
+      },
+      20000, "CSTS.RDY to fall after the CC.EN clear");
+  uint32_t status = fw_read32(env, fwreg::fn_reg(1, fwreg::kFnStatus));
+  if (csts & 1) TB_ERROR("VF 1: CSTS.RDY still 1 after CC.EN was cleared in its fatal drain, CSTS 0x%x", csts);
+  if (csts & kCfs) TB_ERROR("VF 1: CSTS.CFS still set, CSTS 0x%x", csts);
+  if (!(status & 0x10)) TB_ERROR("VF 1: no enable request for the CC.EN of 1, FN_STATUS 0x%x", status);
+  vf.drained("CSTS.RDY has fallen");
+  vf.forget("CSTS.RDY has fallen");
+  vf.ref->drain_ended();
+
+  // Firmware acknowledges the pending enable, then the host resets VF 1 and starts it as usual
+  env.fw->hold_polls = false;
+  env.fw->hold_answers = false;
+  if (!vf.wait_ready()) return false;
+  if (!vf.disable()) return false;
+  if (!vf.enable() || !vf.create_cq(1, 16, 1) || !vf.create_sq(1, 16, 1)) {
+    TB_ERROR("VF 1: not brought up after its fatal error");
+    return false;
+  }
+  if (!flush_completes(vf, "after the enable")) return false;
+  if (!flush_completes(env.pf(), "on the PF")) return false;
+  return Report::get().errors == 0;
+}
+
+}  // namespace
+
+const std::vector<TestEntry>& review_fn_tests() {
+  static const std::vector<TestEntry> list = {
+      {"review_cfs_disabled", review_cfs_disabled, 2'000'000},
+      {"review_cfs_enabling", review_cfs_enabling, 2'000'000},
+      {"review_range_edges", review_range_edges, 4'000'000},
+      {"review_fatal_running", review_fatal_running, 3'000'000},
+      {"review_pf_flr_vf_release", review_pf_flr_vf_release, 2'000'000},
+      {"review_fatal_reenable", review_fatal_reenable, 2'000'000},
+  };
+  return list;
+}
+
+}  // namespace sx
