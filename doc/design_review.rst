@@ -1277,13 +1277,15 @@ known issues of the README.
 SR-IOV RTL
 ~~~~~~~~~~
 
-Rows DR-V7 to DR-V9 come from a reading of the SR-IOV RTL against the
+Rows DR-V7 to DR-V10 come from a reading of the SR-IOV RTL against the
 interface specification, which covered ``sx_ctl``, ``sx_regs_fn``,
-``sx_regs_event`` and ``sx_regs_admin`` in full, the function logic of
-``sx_adm_queue``, ``sx_adm``, ``sx_sqf``, ``sx_cmd`` and ``sx_cmd_table``, the
-doorbell decode of ``sx_regs`` and the local queue and vector numbers in
-``sx_arb``, ``sx_cpl`` and ``sx_irq``. Each fault is open, and its test is in
-the known-issues list.
+``sx_regs_event`` and ``sx_regs_admin`` in full, and parts of the rest: the
+Abort table, checks and delete of ``sx_adm_queue``, the mailbox, park and
+buffer logic of ``sx_adm``, the tags, unbound returns and per-function counts
+of ``sx_sqf`` and ``sx_sqf_slots``, the abort-all and drain drops of
+``sx_cmd_table``, the doorbell decode of ``sx_regs``, the clears of
+``sx_regs_fw``, the coalescing decision and sweep of ``sx_irq`` and the local
+queue numbers in ``sx_arb`` and ``sx_cpl``. Each fault is open, and its test is in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -1327,6 +1329,22 @@ the known-issues list.
        it, so the drain ends in the disabled state and the CC.EN of 1 is
        acted on from there.
      - top-level test ``review_fatal_reenable``
+   * - DR-V10
+     - Firmware leaves invalid-doorbell events of the PF and of VF 1 in the
+       event queue, and the PF has an FLR. The queue must be cleared at the
+       end of the drain of every function. ``sx_regs_fw`` clears it, and
+       flushes the answer queue, on ``global_clear``, which on the client
+       build needs ``ctl.all`` and a ``ctl.clear`` bit in one cycle. ``sx_ctl``
+       drops ``global_q`` (``ctl.all``) in the cycle it raises every
+       ``clear_q``, so the two never meet. Both events are read from
+       FW_EVENT after ``flr_done_o[0]``, and a stale event of a VF that went
+       away with the PF is taken for one of the next VF. The answer queue
+       keeps its entries through the clear in the same way, which no test
+       shows.
+     - medium
+     - Open. Take the global clear in ``sx_regs_fw`` from every
+       ``ctl.clear`` bit set at once, as ``sx_buf`` and ``sx_dma`` do.
+     - top-level test ``review_pf_flr_events``
    * - DR-V9
      - VF 1 has finished an FLR and keeps ``flr_req`` high. A PF FLR starts
        with PF commands held at the FTL, and VF 1 lowers ``flr_req`` during
@@ -1342,8 +1360,13 @@ the known-issues list.
        ``flr_req`` as before.
      - top-level test ``review_pf_flr_vf_release``
 
-The round also added two tests that pass: ``review_fatal_running`` (a fatal
-error through FN_CTRL[3] of a VF with 48 commands open beside two running
-functions) and ``review_range_edges`` (resource writes at the ends of both
-pools and one entry over a neighbour, then I/O on global queue 64 and vector
-71).
+The round also added tests that pass:
+
+- ``review_fatal_running``, a fatal error through FN_CTRL[3] of a VF with 48
+  commands open beside two running functions;
+- ``review_range_edges``, resource writes at the ends of both pools and one
+  entry over a neighbour, then I/O on global queue 64 and vector 71;
+- ``review_coal_per_function``, a different FN_COAL on each of three
+  functions;
+- ``review_coal_shutdown_vf``, a normal shutdown of a VF that sends its own
+  aggregated vector and leaves those of the other functions.

@@ -368,6 +368,173 @@ bool review_fatal_reenable(Env& env, const Args&) {
   return Report::get().errors == 0;
 }
 
+// COALESCING PER FUNCTION
+// The PF fires every second CQE, VF 1 every fourth and VF 2 on a timer of 5 ticks only. Bursts of flushes on queue
+// pair 1 of each, whose CQ uses local vector 1, are interleaved, and each model predicts its own messages.
+bool coal_burst_on(Controller& c, uint32_t count) {
+  std::vector<uint16_t> cids;
+  for (uint32_t i = 0; i < count; ++i) {
+    cids.push_back(c.driver->next_cid(1));
+    c.driver->post(1, make_io(op::kFlush, cids.back(), 1, 0, 0, 0, 0));
+  }
+  c.driver->ring(1);
+  for (uint16_t cid : cids)
+    if (!c.wait_cqe(1, cid, 100000)) return false;
+  return true;
+}
+
+bool review_coal_per_function(Env& env, const Args&) {
+  const uint32_t tick = 200;
+  if (!have_functions(env, 3)) return false;
+  env.reset();
+  if (!env.split_resources(3, 8, 9, {0xf, 0x3, 0x3})) return false;
+  const uint32_t thresholds[3] = {1, 3, 255}, times[3] = {0, 0, 5};
+  for (uint32_t f = 0; f < 3; ++f) {
+    ControllerConfig& cfg = env.fn(f).ref->cfg;
+    cfg.coal_enable = true;
+    cfg.coal_threshold = thresholds[f];
+    cfg.coal_time = times[f];
+    cfg.coal_tick = tick;
+  }
+  for (uint32_t f = 0; f < 3; ++f) {
+    Controller& c = env.fn(f);
+    if (!c.enable() || !c.create_cq(1, 64, 1) || !c.create_sq(1, 64, 1)) {
+      TB_ERROR("function %u: queue pair 1 not created", f);
+      return false;
+    }
+  }
+
+  std::array<uint64_t, 3> cqes{}, bursts{};
+  for (int round = 0; round < 24; ++round) {
+    uint32_t f = uint32_t(round % 3);
+    uint32_t count = uint32_t(env.rng.range(1, 9));
+    if (!coal_burst_on(env.fn(f), count)) return false;
+    cqes[f] += count;
+    bursts[f]++;
+    env.run(f == 2 ? 8 * tick : uint32_t(env.rng.range(0, 2000)));
+  }
+  env.run(5000);
+
+  for (uint32_t f = 0; f < 3; ++f) {
+    const RefModel& ref = *env.fn(f).ref;
+    const RefModel::Vector& vec = ref.vectors[1];
+    const RefModel::Coalescing& c = ref.coalescing[1];
+    uint64_t predicted = c.threshold_fires + c.timer_messages;
+    if (vec.messages != predicted)
+      TB_ERROR("function %u: vector 1 sent %" PRIu64 " messages for %" PRIu64 " CQEs, the model expects %" PRIu64, f,
+               vec.messages, vec.cqes, predicted);
+    if (ref.owed(1) || ref.coal_timer_running(1)) TB_ERROR("function %u: vector 1 still owes a message", f);
+    uint64_t most = times[f] ? bursts[f] : cqes[f] / (thresholds[f] + 1);
+    if (vec.messages > most)
+      TB_ERROR("function %u: %" PRIu64 " messages for %" PRIu64 " CQEs in %" PRIu64 " bursts, at most %" PRIu64
+               " expected", f, vec.messages, cqes[f], bursts[f], most);
+    if (times[f] == 0 && c.timer_messages) TB_ERROR("function %u: timer message with time 0", f);
+    if (times[f] && c.threshold_fires) TB_ERROR("function %u: threshold fire below 256 CQEs", f);
+    if (times[f] && vec.messages < bursts[f])
+      TB_ERROR("function %u: %" PRIu64 " timer messages for %" PRIu64 " bursts", f, vec.messages, bursts[f]);
+    std::printf("review_coal_per_function: function %u, %" PRIu64 " CQEs, %" PRIu64 " messages\n", f, vec.cqes,
+                vec.messages);
+  }
+  for (uint32_t f = 0; f < 3; ++f)
+    if (!env.fn(f).check_interrupts()) return false;
+  return Report::get().errors == 0;
+}
+
+// NORMAL SHUTDOWN OF A VF WITH AGGREGATED VECTORS
+// Every function aggregates 8 CQEs per message and holds 3 on vector 1. A normal shutdown of VF 1 sends the message
+// of its own vector before SHST reads 10b, and the vectors of the PF and VF 2 keep their counts.
+bool review_coal_shutdown_vf(Env& env, const Args&) {
+  if (!have_functions(env, 3)) return false;
+  env.reset();
+  if (!env.split_resources(3, 8, 9, {0xf, 0x3, 0x3})) return false;
+  for (uint32_t f = 0; f < 3; ++f) {
+    ControllerConfig& cfg = env.fn(f).ref->cfg;
+    cfg.coal_enable = true;
+    cfg.coal_threshold = 7;
+    cfg.coal_time = 0;
+    cfg.coal_tick = 200;
+  }
+  for (uint32_t f = 0; f < 3; ++f) {
+    Controller& c = env.fn(f);
+    if (!c.enable() || !c.create_cq(1, 64, 1) || !c.create_sq(1, 64, 1)) {
+      TB_ERROR("function %u: queue pair 1 not created", f);
+      return false;
+    }
+  }
+  for (uint32_t f = 0; f < 3; ++f)
+    if (!coal_burst_on(env.fn(f), 3)) return false;
+  env.run(3000);
+  for (uint32_t f = 0; f < 3; ++f)
+    if (env.fn(f).ref->vectors[1].messages)
+      TB_ERROR("function %u: a message for 3 CQEs below a threshold of 8", f);
+
+  Controller& vf = env.fn(1);
+  const uint32_t cc = 1 | (6u << 16) | (4u << 20) | (1u << 14);
+  vf.write_cc(cc, [&](uint64_t cycle) { vf.ref->coalesce_flush(cycle, 2000); });
+  env.bar_quiet();
+  uint32_t csts = 0;
+  env.run_until(
+      [&] {
+        if (env.cycle % 16) return false;
+        csts = vf.bar_read32(bar::kCsts);
+        return ((csts >> 2) & 3) == 2;
+      },
+      50000, "SHST of VF 1 to read 10b");
+  if (vf.ref->vectors[1].messages != 1)
+    TB_ERROR("VF 1: %" PRIu64 " messages on vector 1 when SHST reads 10b, expected 1", vf.ref->vectors[1].messages);
+  env.run(3000);
+  for (uint32_t f : {0u, 2u})
+    if (env.fn(f).ref->vectors[1].messages)
+      TB_ERROR("function %u: its vector 1 was sent by the shutdown of VF 1", f);
+
+  // Five more CQEs reach the threshold of the others
+  for (uint32_t f : {0u, 2u})
+    if (!coal_burst_on(env.fn(f), 5)) return false;
+  env.run(3000);
+  for (uint32_t f : {0u, 2u})
+    if (env.fn(f).ref->vectors[1].messages != 1)
+      TB_ERROR("function %u: %" PRIu64 " messages for 8 CQEs at a threshold of 8", f,
+               env.fn(f).ref->vectors[1].messages);
+  if (!vf.disable()) return false;
+  vf.forget("CSTS.RDY has fallen");
+  for (uint32_t f : {0u, 2u})
+    if (!env.fn(f).check_interrupts()) return false;
+  return Report::get().errors == 0;
+}
+
+// EVENT QUEUE AT THE END OF A PF FLR
+// Firmware leaves two invalid-doorbell events, of the PF and of VF 1, in the queue, and the PF has an FLR. The end of
+// the drain of every function clears the event queue, so FW_EVENT then reads empty.
+bool review_pf_flr_events(Env& env, const Args&) {
+  if (!bring_up_some(env, 2, 0x3)) return false;
+  env.fw->hold_events = true;
+  for (uint32_t f = 0; f < 2; ++f) {
+    Controller& c = env.fn(f);
+    BarMaster::Scope scope(*env.bar, f);
+    env.bar->write32(c.driver->sq_doorbell_addr(9), 1);
+  }
+  env.bar_quiet();
+  env.run(200);
+  uint32_t status = fw_read32(env, fwreg::kStatus);
+  TB_INFO("FW_STATUS 0x%x before the FLR", status);
+
+  if (!env.pf().flr()) return false;
+  env.run(100);
+  uint32_t event = fw_read32(env, fwreg::kEvent);
+  if (event >> 31)
+    TB_ERROR("FW_EVENT reads 0x%08x after the PF FLR, the event queue was not cleared", event);
+  uint32_t second = fw_read32(env, fwreg::kEvent);
+  if (second >> 31) TB_ERROR("FW_EVENT reads 0x%08x at the second read after the PF FLR", second);
+  env.fw->hold_events = false;
+
+  if (!env.pf().enable() || !env.pf().create_cq(1, 16, 1) || !env.pf().create_sq(1, 16, 1)) {
+    TB_ERROR("PF: not brought up after its FLR");
+    return false;
+  }
+  if (!flush_completes(env.pf(), "after the PF FLR")) return false;
+  return Report::get().errors == 0;
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& review_fn_tests() {
@@ -378,6 +545,9 @@ const std::vector<TestEntry>& review_fn_tests() {
       {"review_fatal_running", review_fatal_running, 3'000'000},
       {"review_pf_flr_vf_release", review_pf_flr_vf_release, 2'000'000},
       {"review_fatal_reenable", review_fatal_reenable, 2'000'000},
+      {"review_coal_per_function", review_coal_per_function, 2'000'000},
+      {"review_coal_shutdown_vf", review_coal_shutdown_vf, 2'000'000},
+      {"review_pf_flr_events", review_pf_flr_events, 2'000'000},
   };
   return list;
 }
