@@ -1277,7 +1277,7 @@ known issues of the README.
 SR-IOV RTL
 ~~~~~~~~~~
 
-Rows DR-V7 to DR-V10 come from a reading of the SR-IOV RTL against the
+Rows DR-V7 to DR-V11 come from a reading of the SR-IOV RTL against the
 interface specification, which covered ``sx_ctl``, ``sx_regs_fn``,
 ``sx_regs_event`` and ``sx_regs_admin`` in full, and parts of the rest: the
 Abort table, checks and delete of ``sx_adm_queue``, the mailbox, park and
@@ -1345,6 +1345,23 @@ queue numbers in ``sx_arb`` and ``sx_cpl``. Each fault is open, and its test is 
      - Open. Take the global clear in ``sx_regs_fw`` from every
        ``ctl.clear`` bit set at once, as ``sx_buf`` and ``sx_dma`` do.
      - top-level test ``review_pf_flr_events``
+   * - DR-V11
+     - The PF (queues 1 to 56) and VF 2 (57 to 64, two queue pairs created)
+       clear CC.EN, and firmware releases both at once. As soon as VF 2 has
+       CSTS.RDY = 0, firmware writes an empty FN_QUEUES for it, then gives
+       queues 57 to 64 to VF 3. The queue state of VF 2 must be cleared when
+       its CSTS.RDY falls. ``sx_adm_queue`` clears the created bits of a
+       function by a walk that starts only when earlier walks are done (the
+       PF's takes 56 cycles) and reads the function's range at its start, so
+       the walk of VF 2 covers the new empty range. Global queues 57 and 58
+       stay created, and Create I/O CQ 1 of VF 3 ends with Invalid Queue
+       Identifier. A Create I/O SQ naming such a stale CQ could pass its
+       check, which no test shows.
+     - medium
+     - Open. Keep the first queue and count of each function in a register
+       taken at its ``ctl.clear`` and walk from that copy, or hold CSTS.RDY
+       of the function until its walk is done.
+     - top-level test ``review_range_after_drain``
    * - DR-V9
      - VF 1 has finished an FLR and keeps ``flr_req`` high. A PF FLR starts
        with PF commands held at the FTL, and VF 1 lowers ``flr_req`` during

@@ -95,10 +95,10 @@ RUN_TIMEOUT  ?= 900
 GLS_TIMEOUT  ?= 3600
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
 KNOWN        ?= client:dr08_bme_flr:1
-# Review of the function RTL (tests_review_fn.cpp). The failing runs are design issues DR-V7 to DR-V10.
+# Review of the function RTL (tests_review_fn.cpp). The failing runs are design issues DR-V7 to DR-V11.
 REVIEW_RUNS  := review_cfs_disabled:1 review_cfs_enabling:1 review_fatal_reenable:1 review_pf_flr_vf_release:1 \
                 review_fatal_running:1 review_range_edges:1 review_coal_per_function:1 review_coal_shutdown_vf:1 \
-                review_pf_flr_events:1
+                review_pf_flr_events:1 review_range_after_drain:1
 CLIENT_RUNS  += $(REVIEW_RUNS)
 # CSTS.CFS of a function set while it is not ready is never cleared, and its next enable hangs (DR-V7)
 KNOWN        += client:review_cfs_disabled:1 client:review_cfs_enabling:1
@@ -108,6 +108,8 @@ KNOWN        += client:review_fatal_reenable:1
 KNOWN        += client:review_pf_flr_vf_release:1
 # The firmware event queue keeps its events through the end of a PF FLR (DR-V10)
 KNOWN        += client:review_pf_flr_events:1
+# A queue range rewritten just after a drain keeps the created queues of its old owner (DR-V11)
+KNOWN        += client:review_range_after_drain:1
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

@@ -535,6 +535,75 @@ bool review_pf_flr_events(Env& env, const Args&) {
   return Report::get().errors == 0;
 }
 
+// QUEUE RANGE REWRITTEN RIGHT AFTER A DRAIN
+// The PF (queues 1 to 56) and VF 2 (57 to 64, queue pairs 1 and 2 created) clear CC.EN, and both drains wait for
+// their reset releases. Firmware writes both releases and gives VF 2 an empty queue range as soon as the block takes
+// it, then gives queues 57 to 64 to VF 3. The clear of VF 2 deleted its queues, so Create I/O CQ 1 and SQ 1 of VF 3
+// (global 57) succeed.
+bool review_range_after_drain(Env& env, const Args&) {
+  if (!have_functions(env, 4)) return false;
+  env.reset();
+  for (int f = 0; f < env.functions(); ++f) env.fn(uint32_t(f)).ref->res = FnResources();
+  env.fn(0).ref->res = FnResources{1, 56, 0, 16, 0xf};
+  env.fn(2).ref->res = FnResources{57, 8, 16, 9, 0x3};
+  if (!env.setup_functions()) return false;
+  Controller& pf = env.pf();
+  Controller& vf2 = env.fn(2);
+  if (!pf.enable() || !pf.create_cq(1, 16, 1) || !pf.create_sq(1, 16, 1)) return false;
+  if (!vf2.enable()) return false;
+  for (uint16_t q = 1; q <= 2; ++q)
+    if (!vf2.create_cq(q, 16, q) || !vf2.create_sq(q, 16, q)) return false;
+
+  // Firmware keeps a Get Features of each, so both drains wait for their reset releases
+  env.fw->hold_answers = true;
+  for (Controller* c : {&pf, &vf2}) {
+    size_t before = env.fw->answers_pending();
+    uint16_t cid = c->driver->next_cid(0);
+    c->driver->post(0, make_admin(op::kGetFeatures, cid, 0x07, 0));
+    c->driver->ring(0);
+    if (!env.run_until([&] { return env.fw->answers_pending() > before; }, 50000, "firmware to take Get Features"))
+      return false;
+  }
+  env.fw->hold_polls = true;
+  const uint32_t cc_off = (6u << 16) | (4u << 20);
+  pf.write_cc(cc_off);
+  vf2.write_cc(cc_off);
+  env.bar_quiet();
+  env.run(500);
+
+  // The releases and the range writes follow each other closely
+  env.fw->give_up(0);
+  env.fw->give_up(2);
+  env.fw->lite.write(fwreg::fn_reg(0, fwreg::kFnCtrl), 2);
+  env.fw->lite.write(fwreg::fn_reg(2, fwreg::kFnCtrl), 2);
+  bool done = false;
+  for (int i = 0; i < 20; ++i) env.fw->lite.write(fwreg::fn_reg(2, fwreg::kFnQueues), 0);
+  env.fw->lite.write(fwreg::fn_reg(2, fwreg::kFnQueues), 0, [&](uint32_t, uint32_t) { done = true; });
+  if (!env.run_until([&] { return done; }, 20000, "the FN_QUEUES writes of VF 2")) return false;
+  env.fw->hold_polls = false;
+  env.fw->hold_answers = false;
+  uint32_t queues = fw_read32(env, fwreg::fn_reg(2, fwreg::kFnQueues));
+  if (queues != 0) TB_ERROR("VF 2: FN_QUEUES reads 0x%x after 21 writes of 0 around its drain", queues);
+  for (Controller* c : {&pf, &vf2}) {
+    uint32_t csts = c->bar_read32(bar::kCsts);
+    if (csts & 1) TB_ERROR("function %u: CSTS.RDY still 1 after its queue range was taken", c->fn);
+    c->forget("CSTS.RDY has fallen");
+    c->ref->drain_ended();
+  }
+
+  vf2.ref->res = FnResources();
+  env.fn(3).ref->res = FnResources{57, 8, 25, 9, 0x3};
+  if (!env.setup_functions()) return false;
+  Controller& vf3 = env.fn(3);
+  if (!vf3.enable()) return false;
+  if (!vf3.create_cq(1, 16, 1) || !vf3.create_sq(1, 16, 1)) {
+    TB_ERROR("VF 3: queue pair 1 on global queue 57, which VF 2 had created, not created");
+    return false;
+  }
+  if (!flush_completes(vf3, "on global queue 57")) return false;
+  return Report::get().errors == 0;
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& review_fn_tests() {
@@ -548,6 +617,7 @@ const std::vector<TestEntry>& review_fn_tests() {
       {"review_coal_per_function", review_coal_per_function, 2'000'000},
       {"review_coal_shutdown_vf", review_coal_shutdown_vf, 2'000'000},
       {"review_pf_flr_events", review_pf_flr_events, 2'000'000},
+      {"review_range_after_drain", review_range_after_drain, 2'000'000},
   };
   return list;
 }
