@@ -1329,7 +1329,7 @@ queue numbers in ``sx_arb`` and ``sx_cpl``. Each fault is open, and its test is 
        it, so the drain ends in the disabled state and the CC.EN of 1 is
        acted on from there.
      - top-level test ``review_fatal_reenable``
-   * - DR-V10
+   * - DR-V9
      - Firmware leaves invalid-doorbell events of the PF and of VF 1 in the
        event queue, and the PF has an FLR. The queue must be cleared at the
        end of the drain of every function. ``sx_regs_fw`` clears it, and
@@ -1345,7 +1345,7 @@ queue numbers in ``sx_arb`` and ``sx_cpl``. Each fault is open, and its test is 
      - Open. Take the global clear in ``sx_regs_fw`` from every
        ``ctl.clear`` bit set at once, as ``sx_buf`` and ``sx_dma`` do.
      - top-level test ``review_pf_flr_events``
-   * - DR-V11
+   * - DR-V10
      - The PF (queues 1 to 56) and VF 2 (57 to 64, two queue pairs created)
        clear CC.EN, and firmware releases both at once. As soon as VF 2 has
        CSTS.RDY = 0, firmware writes an empty FN_QUEUES for it, then gives
@@ -1362,7 +1362,7 @@ queue numbers in ``sx_arb`` and ``sx_cpl``. Each fault is open, and its test is 
        taken at its ``ctl.clear`` and walk from that copy, or hold CSTS.RDY
        of the function until its walk is done.
      - top-level test ``review_range_after_drain``
-   * - DR-V9
+   * - DR-V11
      - VF 1 has finished an FLR and keeps ``flr_req`` high. A PF FLR starts
        with PF commands held at the FTL, and VF 1 lowers ``flr_req`` during
        the drain of every function. The flr-done state of ``sx_ctl`` goes to
