@@ -1386,4 +1386,6 @@ The round also added tests that pass:
 - ``review_coal_per_function``, a different FN_COAL on each of three
   functions;
 - ``review_coal_shutdown_vf``, a normal shutdown of a VF that sends its own
-  aggregated vector and leaves those of the other functions.
+  aggregated vector and leaves those of the other functions;
+- ``review_vf_flr_pf_shutdown``, an FLR of a VF with commands held at the FTL
+  during a normal shutdown of the PF, with a third function running.

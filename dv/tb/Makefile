@@ -98,7 +98,7 @@ KNOWN        ?= client:dr08_bme_flr:1
 # Review of the function RTL (tests_review_fn.cpp). The failing runs are design issues DR-V7 to DR-V11.
 REVIEW_RUNS  := review_cfs_disabled:1 review_cfs_enabling:1 review_fatal_reenable:1 review_pf_flr_vf_release:1 \
                 review_fatal_running:1 review_range_edges:1 review_coal_per_function:1 review_coal_shutdown_vf:1 \
-                review_pf_flr_events:1 review_range_after_drain:1
+                review_pf_flr_events:1 review_range_after_drain:1 review_vf_flr_pf_shutdown:1
 CLIENT_RUNS  += $(REVIEW_RUNS)
 # CSTS.CFS of a function set while it is not ready is never cleared, and its next enable hangs (DR-V7)
 KNOWN        += client:review_cfs_disabled:1 client:review_cfs_enabling:1

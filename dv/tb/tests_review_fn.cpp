@@ -604,6 +604,70 @@ bool review_range_after_drain(Env& env, const Args&) {
   return Report::get().errors == 0;
 }
 
+// VF FLR DURING A NORMAL SHUTDOWN OF THE PF
+// The PF asks for a normal shutdown with 32 commands open, and firmware holds its acknowledgement. VF 1 has an FLR with
+// 32 commands open, most of them held at the FTL, and VF 2 runs beside both. The two are independent: VF 1 ends with
+// flr_done_o[1], the PF completes every command and reaches SHST 10b once firmware acknowledges, and VF 2 completes
+// every command.
+bool review_vf_flr_pf_shutdown(Env& env, const Args&) {
+  if (!bring_up_some(env, 3, 0x7, 64)) return false;
+  Controller& pf = env.pf();
+  Controller& vf = env.fn(1);
+  std::array<uint64_t, kMaxFunctions> failed{};
+  env.on_fn_cqe = [&](uint32_t fn, uint16_t cqid, uint32_t, const Cqe& cqe, uint64_t) {
+    if (cqid && !cqe.status.ok()) failed[fn]++;
+  };
+  env.ftl->may_transfer = [](const RefModel::Command& cmd) { return cmd.fn != 1 || cmd.cid % 4 == 0; };
+  auto post = [&](Controller& c, int count) {
+    for (int i = 0; i < count; ++i)
+      c.post_rw(1, i % 2 ? op::kWrite : op::kRead, 1, env.rng.range(0, 4000), uint32_t(env.rng.range(1, 16)) * 8 - 1, 0);
+    c.driver->ring(1);
+  };
+  post(vf, 32);
+  if (!env.run_until([&] { return env.ftl->held_of(1) >= 16; }, 100000, "the FTL to take 16 commands of VF 1"))
+    return false;
+  post(pf, 32);
+  post(env.fn(2), 32);
+  env.run(200);
+
+  env.fw->hold_flush = true;
+  const uint32_t cc = 1 | (6u << 16) | (4u << 20) | (1u << 14);
+  pf.write_cc(cc, [&](uint64_t cycle) { pf.ref->coalesce_flush(cycle, 2000); });
+  env.bar_quiet();
+  env.run(100);
+  env.ftl->may_transfer = nullptr;
+  if (!vf.flr()) return false;
+
+  // The PF's commands complete under its shutdown, then firmware acknowledges
+  if (!env.run_until([&] { return pf.idle() && env.fn(2).idle(); }, 300000, "the PF and VF 2 to finish")) return false;
+  env.fw->hold_flush = false;
+  uint32_t csts = 0;
+  env.run_until(
+      [&] {
+        if (env.cycle % 16) return false;
+        csts = pf.bar_read32(bar::kCsts);
+        return ((csts >> 2) & 3) == 2;
+      },
+      50000, "SHST of the PF to read 10b");
+  if (((csts >> 2) & 3) != 2 || !(csts & 1)) TB_ERROR("PF: CSTS 0x%x after its shutdown, expected RDY and SHST 10b", csts);
+  if (failed[0] || failed[2]) TB_ERROR("%" PRIu64 " PF and %" PRIu64 " VF 2 commands failed", failed[0], failed[2]);
+
+  // CC.EN clear of the PF, then VF 1 starts again beside VF 2
+  if (!pf.disable()) return false;
+  pf.forget("CSTS.RDY has fallen");
+  if (!vf.enable() || !vf.create_cq(1, 64, 1) || !vf.create_sq(1, 64, 1)) {
+    TB_ERROR("VF 1: not brought up after its FLR");
+    return false;
+  }
+  post(vf, 16);
+  post(env.fn(2), 16);
+  if (!env.wait_idle(300000)) return false;
+  if (failed[1] || failed[2]) TB_ERROR("%" PRIu64 " VF 1 and %" PRIu64 " VF 2 commands failed after the FLR",
+                                       failed[1], failed[2]);
+  env.on_fn_cqe = nullptr;
+  return Report::get().errors == 0;
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& review_fn_tests() {
@@ -618,6 +682,7 @@ const std::vector<TestEntry>& review_fn_tests() {
       {"review_coal_shutdown_vf", review_coal_shutdown_vf, 2'000'000},
       {"review_pf_flr_events", review_pf_flr_events, 2'000'000},
       {"review_range_after_drain", review_range_after_drain, 2'000'000},
+      {"review_vf_flr_pf_shutdown", review_vf_flr_pf_shutdown, 3'000'000},
   };
   return list;
 }
