@@ -1277,7 +1277,7 @@ known issues of the README.
 SR-IOV RTL
 ~~~~~~~~~~
 
-Rows DR-V7 to DR-V11 come from a reading of the SR-IOV RTL against the
+Rows DR-V7 to DR-V12 come from a reading of the SR-IOV RTL against the
 interface specification, which covered ``sx_ctl``, ``sx_regs_fn``,
 ``sx_regs_event`` and ``sx_regs_admin`` in full, and parts of the rest: the
 Abort table, checks and delete of ``sx_adm_queue``, the mailbox, park and
@@ -1376,6 +1376,21 @@ queue numbers in ``sx_arb`` and ``sx_cpl``. Each fault is open, and its test is 
        global clear resets the VF at the end, and the state then follows
        ``flr_req`` as before.
      - top-level test ``review_pf_flr_vf_release``
+   * - DR-V12
+     - VF 1 holds the drain of a fatal error. The host writes CC.SHN = 01b
+       with CC.EN = 1, then clears CC.EN with CC.SHN left at 01b. The table
+       of Shutdown requests holds a request only while enabling or draining
+       for a CC.EN clear, and its last row does not name a fatal drain, so
+       the interface specification leaves this case open. ``sx_ctl`` holds
+       the request in its drain state and, after CSTS.RDY falls, starts a
+       shutdown of the disabled controller, so firmware gets FN_STATUS[5]
+       and SHST ends at 10b. The test takes the request as ignored, which
+       leaves SHST at 00b.
+     - low
+     - Open. Add the fatal drain to the last row of the table, and set
+       ``held_q`` in the drain state only for a drain caused by a CC.EN
+       clear, or else state in the table that the request is held.
+     - top-level test ``review_fatal_shn``
 
 The round also added tests that pass:
 

@@ -668,6 +668,58 @@ bool review_vf_flr_pf_shutdown(Env& env, const Args&) {
   return Report::get().errors == 0;
 }
 
+// SHUTDOWN REQUEST DURING A FATAL DRAIN
+// VF 1 has a fatal error and holds its drain. The host writes CC.SHN = 01b with CC.EN still 1, then clears CC.EN and
+// leaves CC.SHN at 01b. A request written during a drain that is not one for a CC.EN clear is ignored, so SHST stays
+// 00b after CSTS.RDY falls and firmware gets no shutdown request.
+bool review_fatal_shn(Env& env, const Args&) {
+  if (!bring_up_some(env, 2, 0x3)) return false;
+  Controller& vf = env.fn(1);
+  const uint32_t cc_idle = (6u << 16) | (4u << 20);
+  const uint32_t shn_normal = 1u << 14;
+
+  bool written = false;
+  env.fw->lite.write(fwreg::fn_reg(1, fwreg::kFnCtrl), 8, [&](uint32_t, uint32_t) { written = true; });
+  if (!env.run_until([&] { return written; }, 5000, "the FN_CTRL[3] write")) return false;
+  env.run(200);
+  uint32_t csts = vf.bar_read32(bar::kCsts);
+  if ((csts & 0xf) != 3) TB_ERROR("VF 1: CSTS 0x%x after its fatal error, expected RDY and CFS with SHST 00b", csts);
+
+  vf.write_cc(1 | cc_idle | shn_normal);
+  env.bar_quiet();
+  env.run(200);
+  csts = vf.bar_read32(bar::kCsts);
+  if ((csts >> 2) & 3) TB_ERROR("VF 1: SHST %u after CC.SHN = 01b in its fatal drain", (csts >> 2) & 3);
+
+  vf.write_cc(cc_idle | shn_normal);
+  env.bar_quiet();
+  env.run_until(
+      [&] {
+        if (env.cycle % 16) return false;
+        csts = vf.bar_read32(bar::kCsts);
+        return (csts & 1) == 0;
+      },
+      20000, "CSTS.RDY of VF 1 to fall");
+  vf.forget("CSTS.RDY has fallen");
+  vf.ref->drain_ended();
+  env.run(1000);
+  csts = vf.bar_read32(bar::kCsts);
+  uint32_t status = fw_read32(env, fwreg::fn_reg(1, fwreg::kFnStatus));
+  if ((csts >> 2) & 3)
+    TB_ERROR("VF 1: SHST %u after the CC.EN clear ended its fatal drain, expected 00b (CSTS 0x%x, FN_STATUS 0x%x)",
+             (csts >> 2) & 3, csts, status);
+
+  // CC.SHN back to 00b and a fresh enable
+  vf.write_cc(cc_idle);
+  env.bar_quiet();
+  if (!vf.enable() || !vf.create_cq(1, 16, 1) || !vf.create_sq(1, 16, 1)) {
+    TB_ERROR("VF 1: not brought up again");
+    return false;
+  }
+  if (!flush_completes(vf, "after the enable")) return false;
+  return Report::get().errors == 0;
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& review_fn_tests() {
@@ -683,6 +735,7 @@ const std::vector<TestEntry>& review_fn_tests() {
       {"review_pf_flr_events", review_pf_flr_events, 2'000'000},
       {"review_range_after_drain", review_range_after_drain, 2'000'000},
       {"review_vf_flr_pf_shutdown", review_vf_flr_pf_shutdown, 3'000'000},
+      {"review_fatal_shn", review_fatal_shn, 2'000'000},
   };
   return list;
 }
