@@ -369,8 +369,7 @@ bool review_fatal_reenable(Env& env, const Args&) {
 }
 
 // COALESCING PER FUNCTION
-// The PF fires every second CQE, VF 1 every fourth and VF 2 on a timer of 5 ticks only. Bursts of flushes on queue
-// pair 1 of each, whose CQ uses local vector 1, are interleaved, and each model predicts its own messages.
+// Posts `count` flushes on SQ 1 of `c` in one doorbell and waits for their CQEs.
 bool coal_burst_on(Controller& c, uint32_t count) {
   std::vector<uint16_t> cids;
   for (uint32_t i = 0; i < count; ++i) {
@@ -383,6 +382,8 @@ bool coal_burst_on(Controller& c, uint32_t count) {
   return true;
 }
 
+// The PF fires every second CQE, VF 1 every fourth and VF 2 on a timer of 5 ticks only. Bursts of flushes on queue
+// pair 1 of each, whose CQ uses local vector 1, are interleaved, and each model predicts its own messages.
 bool review_coal_per_function(Env& env, const Args&) {
   const uint32_t tick = 200;
   if (!have_functions(env, 3)) return false;
@@ -515,8 +516,6 @@ bool review_pf_flr_events(Env& env, const Args&) {
   }
   env.bar_quiet();
   env.run(200);
-  uint32_t status = fw_read32(env, fwreg::kStatus);
-  TB_INFO("FW_STATUS 0x%x before the FLR", status);
 
   if (!env.pf().flr()) return false;
   env.run(100);
@@ -670,8 +669,8 @@ bool review_vf_flr_pf_shutdown(Env& env, const Args&) {
 
 // SHUTDOWN REQUEST DURING A FATAL DRAIN
 // VF 1 has a fatal error and holds its drain. The host writes CC.SHN = 01b with CC.EN still 1, then clears CC.EN and
-// leaves CC.SHN at 01b. A request written during a drain that is not one for a CC.EN clear is ignored, so SHST stays
-// 00b after CSTS.RDY falls and firmware gets no shutdown request.
+// leaves CC.SHN at 01b. The table of shutdown requests does not name this drain, and the test takes the request as
+// ignored, as in the other drains that are not for a CC.EN clear. SHST then stays 00b after CSTS.RDY falls.
 bool review_fatal_shn(Env& env, const Args&) {
   if (!bring_up_some(env, 2, 0x3)) return false;
   Controller& vf = env.fn(1);
