@@ -17,7 +17,7 @@ Test runs
 ``make test`` builds every unit testbench in ``dv/unit`` for the client
 build, and for the boot build as well when it reads the package, and runs
 each on seeds 1 to 4 (or the seeds of its ``seeds`` file). It then runs the
-top-level lists of ``dv/tb/Makefile``: 141 runs on the client build and 123
+top-level lists of ``dv/tb/Makefile``: 165 runs on the client build and 123
 on boot, each a test name and a seed. Every run starts from random register
 state (``+verilator+rand+reset+2``) with assertions on. A unit run fails past
 600 s of wall time and a top-level run past 900 s. A run listed as a known
@@ -184,6 +184,65 @@ CQEs on the host write channel, the list reads and the FTL streams.
    * - ``cover_transfer_backpressure``
      - an FTL transfer request held with ready low
      - ``perf_4k``
+   * - ``cover_vf_sqe_read``, ``cover_vf_data_write``,
+       ``cover_vf_msix_write``
+     - an SQE read, a data write burst and an MSI-X write whose AxUSER
+       names a VF
+     - ``sriov_smoke``
+   * - ``cover_ftl_abort_all_one_vf``, ``cover_ftl_abort_all_functions``
+     - an abort-all naming one VF, and one with ``all_fn`` set
+     - ``sriov_smoke``, ``sriov_two_drains``
+   * - ``cover_vf_flr_done``
+     - ``flr_done_o`` of a VF high
+     - ``sriov_two_drains``
+   * - ``cover_two_function_drains``
+     - two functions each seen draining after the other's drain began. A
+       drain begins at the B response of a CC write that clears CC.EN or
+       asks for an abrupt shutdown, or at the rise of ``flr_req``, and is
+       seen running by a CSTS read sent later that returns RDY 1 (and SHST
+       01b for an abrupt shutdown), or while ``flr_done_o`` stays low
+     - ``sriov_two_drains``
+   * - ``cover_drain_beside_admin_of_other_function``
+     - an SQE read of the admin SQ of one function, or an MBX_HEAD read
+       showing an entry of it, while another function is seen draining
+       before and after it
+     - ``fn_drain_admin``
+   * - ``cover_resource_write_refused``
+     - an FN_STATUS read with bit 7 set, sent after the B response of an
+       FN_QUEUES or FN_VECTORS write of that function
+     - ``sriov_errors``
+   * - ``cover_vector_joins_range``
+     - an FN_VECTORS write read back with its new value, whose range holds a
+       vector outside the range read before it
+     - ``sriov_vector_join``, ``sriov_errors``
+   * - ``cover_bus_master_fatal_error``
+     - an FW_EVENT read of event 10
+     - ``bme_toggle``, ``bme_drain``, ``sriov_fetch_drop``
+   * - ``cover_abort_limit_pf``, ``cover_abort_limit_vf``
+     - Abort Command Limit Exceeded in the admin CQE of an Abort of the PF,
+       and of a VF
+     - ``abort_limit``, ``sriov_vf_traffic_rules``
+   * - ``cover_park_limit_pf``, ``cover_park_limit_vf``
+     - an MBX_PARK write for a slot of the PF while four of its slots are
+       parked, and for a slot of a VF while one is
+     - ``fn_park_limit``
+   * - ``cover_event_merged_count``
+     - an FW_EVENT_COUNT read that is not zero
+     - ``sriov_event_flood``
+   * - ``cover_vf_doorbell_past_queue_count``
+     - a doorbell of an enabled VF whose local queue is above its FN_QUEUES
+       count
+     - ``sriov_errors``
+   * - ``cover_vf_create_cq_iv_past_vector_count``
+     - Invalid Interrupt Vector in the admin CQE of a Create I/O CQ of a VF
+       whose IV is at or past its FN_VECTORS count
+     - ``sriov_errors``
+
+Every test named for a function point runs on the client build only. The
+boot build compiles those points with one function, where they cannot be
+hit, except ``cover_bus_master_fatal_error`` and
+``cover_abort_limit_pf``. ``make coverage`` adds the counts of a point over
+every run of both builds, so it does not ask the boot build for them.
 
 The monitors take a few shortcuts, so a hit shows that the case happened
 at the ports, and a point can be hit by a test other than the one named:
@@ -195,6 +254,21 @@ at the ports, and a point can be hit by a test other than the one named:
   up to four may be with firmware.
 - A CQE is recognised by its address inside a CQ, and the entry by its
   strobes, since the AW may name the start of the beat.
+- A drain ends for the monitor at the first CSTS read that shows RDY 0 (or
+  SHST 10b after an abrupt shutdown) or at the rise of ``flr_done_o``. Only
+  CSTS reads, ``flr_done_o`` and the start of the other span count as
+  evidence, so two drains that overlap between two polls are not seen.
+  Fatal errors are not taken as drain starts.
+- The start of a drain is the next BAR0 B response after its CC write beat.
+  The testbench's BAR0 master waits for each B in the function tests.
+- The park count of a function comes from the MBX_PARK writes of its slots,
+  with the function of a slot taken from MBX_HEAD reads. A park counts as
+  taken while it is within the limit, and it is released at the MBX_ANSWER
+  of its slot or the reset release of its function. The block keeps a
+  parked slot until its CQE is passed on, so the monitor can only see the
+  limit later than the block, never earlier.
+- The resource ranges are those read back from FN_QUEUES and FN_VECTORS,
+  or their reset values. A write makes them unknown until the next read.
 
 Completions ahead of their transfers
 ------------------------------------
@@ -378,9 +452,9 @@ Functions
 ---------
 
 The client build's functions are checked at the top level by the tests of
-``tests_functions.cpp`` and ``tests_sriov.cpp``, on top of the per-function
-host driver, reference model, FTL and firmware models (see
-``dv/tb/README.rst``). In every test the host memory model fails any access
+``tests_functions.cpp``, ``tests_sriov.cpp`` and ``tests_fn_limits.cpp``, on
+top of the per-function host driver, reference model, FTL and firmware
+models (see ``dv/tb/README.rst``). In every test the host memory model fails any access
 whose AxUSER names a function other than that of the command, queue or vector
 it serves, and any access of a function whose drain has ended or whose bus
 master enable is low. The assertion ``a_idle_all_free`` of ``sx_nvme`` checks
@@ -413,6 +487,13 @@ back.
        two drains at once and a PF FLR during a VF drain
      - ``sriov_vector_join``, ``sriov_vf_traffic_rules``,
        ``sriov_two_drains``
+   * - the park limit of the PF and of a VF: a park within it gives the
+       admin CQ entry back, and one past it is ignored
+     - ``fn_park_limit``
+   * - admin commands of the PF and a VF, through the mailbox and the
+       hardware engine, while another VF drains by CC.EN clear, FLR and
+       abrupt shutdown
+     - ``fn_drain_admin``
 
 Each changed unit has unit tests of its function logic in ``dv/unit``, listed
 in its note under ``doc/units``. The Murphi model ``sx_fn_drain.m`` checks the

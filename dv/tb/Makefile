@@ -6,7 +6,7 @@ TRACE   ?= 0
 VERILATOR ?= verilator
 CXX       ?= g++
 
-SOURCES := tb_main.cpp tests.cpp tests_sriov.cpp tests_functions.cpp tests_common.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp \
+SOURCES := tb_main.cpp tests.cpp tests_sriov.cpp tests_functions.cpp tests_fn_limits.cpp tests_common.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp \
            tests_ftlrules.cpp tests_fwack.cpp tests_msix_drain.cpp tests_abort_rules.cpp tests_review_fn.cpp env.cpp host_mem.cpp \
            ref_model.cpp ftl_model.cpp fw_model.cpp host_driver.cpp tb_types.cpp
 HEADERS := $(wildcard $(TB)/*.h)
@@ -85,7 +85,8 @@ CLIENT_RUNS  += $(FUNCTION_RUNS)
 SRIOV_RUNS   := sriov_perf_4k:1 sriov_perf_small:1 sriov_latency:1 sriov_vf_flr:1 sriov_vf_flr:5 \
                 sriov_vf_disable:1 sriov_vf_disable:5 sriov_vf_abrupt:1 sriov_vf_abrupt:5 sriov_errors:1 \
                 sriov_fetch_drop:1 sriov_admin_reset_room:1 sriov_aer_shutdown:1 sriov_pf_hmb_drain:1 \
-                sriov_event_flood:1 sriov_vector_join:1 sriov_vf_traffic_rules:1 sriov_two_drains:1
+                sriov_event_flood:1 sriov_vector_join:1 sriov_vf_traffic_rules:1 sriov_two_drains:1 \
+                fn_park_limit:1 fn_park_limit:2 fn_drain_admin:1 fn_drain_admin:2
 CLIENT_RUNS  += $(SRIOV_RUNS)
 CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
                 prp_chain_corner:2 perf_sgl:1 hmb:1 hmb_errors:1 hmb_control:1 $(FEATURE_RUNS)

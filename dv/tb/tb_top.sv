@@ -459,6 +459,7 @@ module tb_top
   logic [15:0] bar_dw_addr[2];
   logic        bar_dw_valid[2];
   logic        bar_partial;
+  logic [7:0]  bar_w_user;
 
   always_comb begin
     logic [15:0] start;
@@ -468,6 +469,7 @@ module tb_top
     size  = bar_wq_count != 0 ? bar_wq_size[0] : bar_aw_size;
     user  = bar_wq_count != 0 ? bar_wq_user[0] : bar_aw_user;
     bar_w_addr = start + (16'(bar_w_beat) << size);
+    bar_w_user = user;
     bar_partial = 1'b0;
     for (int half = 0; half < 2; half++) begin
       bar_dw_addr[half]  = {bar_w_addr[15:3], 3'b000} + 16'(4 * half);
@@ -506,10 +508,15 @@ module tb_top
   logic [15:0] bar_rq_addr[4];
   logic [2:0]  bar_rq_size[4];
   logic [7:0]  bar_rq_user[4];
+  logic [31:0] bar_rq_cycle[4];
   logic [2:0]  bar_rq_count;
   logic [7:0]  bar_r_beat;
   logic        csts_valid;
   logic [31:0] csts;
+  logic        csts_any;       // a CSTS read of any function
+  logic [7:0]  csts_user;
+  logic [31:0] csts_ar_cycle;  // AR handshake of that read
+  logic [31:0] now;
 
   always_comb begin
     logic [15:0] start;
@@ -520,7 +527,10 @@ module tb_top
     size  = bar_rq_count != 0 ? bar_rq_size[0] : bar_ar_size;
     user  = bar_rq_count != 0 ? bar_rq_user[0] : bar_ar_user;
     addr  = start + (16'(bar_r_beat) << size);
-    csts_valid = bar_r_fire && addr[15:3] == 13'h3 && (size == 3 || addr[2]) && user == 8'd0;
+    csts_any = bar_r_fire && addr[15:3] == 13'h3 && (size == 3 || addr[2]);
+    csts_valid = csts_any && user == 8'd0;
+    csts_user = user;
+    csts_ar_cycle = bar_rq_count != 0 ? bar_rq_cycle[0] : now;
     csts = bar_r_data[63:32];
   end
 
@@ -536,6 +546,7 @@ module tb_top
           bar_rq_addr[i] <= bar_rq_addr[i+1];
           bar_rq_size[i] <= bar_rq_size[i+1];
           bar_rq_user[i] <= bar_rq_user[i+1];
+          bar_rq_cycle[i] <= bar_rq_cycle[i+1];
         end
         count = count - 1;
       end
@@ -543,6 +554,7 @@ module tb_top
         bar_rq_addr[count[1:0]] <= bar_ar_addr;
         bar_rq_size[count[1:0]] <= bar_ar_size;
         bar_rq_user[count[1:0]] <= bar_ar_user;
+        bar_rq_cycle[count[1:0]] <= now;
         count = count + 1;
       end
       bar_rq_count <= count;
@@ -1070,6 +1082,509 @@ module tb_top
     fmask_q    <= pcie_msix_fmask[0];
   end
 
+  // FUNCTION MONITORS
+  // A drain counts from the B response of its CC write (or the rise of
+  // flr_req), and it is taken to run at a cycle only once a CSTS read sent
+  // after that cycle still shows it, or flr_done_o is still low. A poll
+  // answers late, so this keeps two drains that merely follow each other
+  // from counting as overlapping.
+  localparam int FUNCTIONS = SX_FN;
+  localparam int SLOTS = SX_CFG.slots;
+  localparam int AdminRecent = 8;
+
+  typedef enum logic [1:0] {
+    DrainDisable,
+    DrainAbrupt,
+    DrainFlr
+  } drain_kind_e;
+
+  typedef struct packed {
+    logic        valid;
+    logic [15:0] cid;
+    logic [7:0]  opcode;
+    logic        iv_past;  // Create I/O CQ with an IV at or past the vector count
+  } admin_sqe_t;
+
+  function automatic int park_limit(input int fn);
+    return fn == 0 ? 4 : 1;
+  endfunction
+
+  function automatic logic joins_range(input logic [31:0] old_range, input logic [31:0] new_range);
+    int old_first, old_count, new_first, new_count;
+    old_first = int'(old_range[6:0]);
+    old_count = int'(old_range[22:16]);
+    new_first = int'(new_range[6:0]);
+    new_count = int'(new_range[22:16]);
+    return new_count != 0 &&
+           (old_count == 0 || new_first < old_first || new_first + new_count > old_first + old_count);
+  endfunction
+
+  // Firmware port decode
+  logic [15:0] fw_w_addr;
+  logic [15:0] fw_rq_addr[4];
+  logic [31:0] fw_rq_cycle[4];
+  logic [2:0]  fw_rq_count;
+  logic [15:0] fw_bq_addr[4];
+  logic [2:0]  fw_bq_count;
+  logic [15:0] fw_r_addr;
+  logic [31:0] fw_r_ar_cycle;
+  wire         fw_ar_fire = fw_ar_valid && fw_ar_ready;
+  wire         fw_r_fire = fw_r_valid && fw_r_ready;
+  wire         fw_b_fire = fw_b_valid && fw_b_ready;
+  wire         bar_b_fire = bar_b_valid && bar_b_ready;
+
+  always_comb begin
+    fw_w_addr = fw_wq_count != 0 ? fw_wq_addr[0] : fw_aw_addr;
+    fw_r_addr = fw_rq_count != 0 ? fw_rq_addr[0] : fw_ar_addr;
+    fw_r_ar_cycle = fw_rq_count != 0 ? fw_rq_cycle[0] : now;
+  end
+
+  // Host state per function
+  logic         fn_cc_en[FUNCTIONS];
+  logic [1:0]   fn_cc_shn[FUNCTIONS];
+  logic [31:0]  fn_aqa[FUNCTIONS];
+  logic [63:0]  fn_asq[FUNCTIONS];
+  logic [63:0]  fn_acq[FUNCTIONS];
+  logic         fn_flr_q[FUNCTIONS];
+  logic         fn_flr_done_q[FUNCTIONS];
+
+  // Drains
+  logic         drain_wait_b[FUNCTIONS];  // CC write taken, its B not yet
+  drain_kind_e  drain_wait_kind[FUNCTIONS];
+  logic         drain_valid[FUNCTIONS];
+  logic         drain_open[FUNCTIONS];
+  drain_kind_e  drain_kind[FUNCTIONS];
+  logic [31:0]  drain_start[FUNCTIONS];
+  logic [31:0]  drain_seen[FUNCTIONS];    // latest cycle seen running
+
+  // Admin work of each function
+  logic         admin_valid[FUNCTIONS];
+  logic [31:0]  admin_from[FUNCTIONS];
+  logic [31:0]  admin_until[FUNCTIONS];
+  admin_sqe_t   admin_sqe[FUNCTIONS][AdminRecent];
+  logic [2:0]   admin_next[FUNCTIONS];
+  logic [7:0]   tag_admin_fn[16];  // function whose admin SQ the tag reads, or all ones
+  logic [7:0]   acq_fn_q[16];      // function whose admin CQ an accepted AW writes, or all ones
+  logic [4:0]   acq_count;
+
+  // Resource registers
+  logic [31:0]  fn_queues[FUNCTIONS];
+  logic [31:0]  fn_vectors[FUNCTIONS];
+  logic         fn_queues_known[FUNCTIONS];
+  logic         fn_vectors_known[FUNCTIONS];
+  logic         resource_wait_b[FUNCTIONS];
+  logic         resource_done[FUNCTIONS];
+  logic [31:0]  resource_b_cycle[FUNCTIONS];
+  logic         vector_wait_b[FUNCTIONS];
+  logic         vector_check[FUNCTIONS];
+  logic [31:0]  vector_b_cycle[FUNCTIONS];
+  logic [31:0]  vector_old[FUNCTIONS];
+  logic [31:0]  vector_new[FUNCTIONS];
+
+  // Mailbox slots and parks
+  logic [2:0]   slot_fn[SLOTS];
+  logic         slot_known[SLOTS];
+  logic         slot_parked[SLOTS];
+  logic [3:0]   parked_count[FUNCTIONS];
+
+  logic two_drains, drain_beside_admin, two_drains_q, drain_beside_admin_q;
+  logic ev_two_drains, ev_drain_beside_admin, ev_resource_refused, ev_vector_join, ev_bme_fatal;
+  logic ev_abort_limit_pf, ev_abort_limit_vf, ev_park_limit_pf, ev_park_limit_vf, ev_event_merged;
+  logic ev_vf_doorbell_past_count, ev_vf_iv_past_count;
+
+  always_comb begin
+    two_drains = 1'b0;
+    drain_beside_admin = 1'b0;
+    for (int f = 0; f < FUNCTIONS; f++)
+      for (int g = 0; g < FUNCTIONS; g++)
+        if (f != g && drain_valid[f]) begin
+          if (drain_valid[g] && drain_seen[f] > drain_start[f] && drain_seen[g] > drain_start[g] &&
+              drain_seen[f] > drain_start[g] && drain_seen[g] > drain_start[f])
+            two_drains = 1'b1;
+          if (admin_valid[g] && admin_from[g] > drain_start[f] && drain_seen[f] > admin_until[g])
+            drain_beside_admin = 1'b1;
+        end
+    ev_two_drains = two_drains && !two_drains_q;
+    ev_drain_beside_admin = drain_beside_admin && !drain_beside_admin_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= '0;
+      fw_rq_count <= '0;
+      fw_bq_count <= '0;
+      acq_count <= '0;
+      for (int f = 0; f < FUNCTIONS; f++) begin
+        fn_cc_en[f] <= 1'b0;
+        fn_cc_shn[f] <= '0;
+        fn_aqa[f] <= '0;
+        fn_asq[f] <= '0;
+        fn_acq[f] <= '0;
+        drain_wait_b[f] <= 1'b0;
+        drain_valid[f] <= 1'b0;
+        drain_open[f] <= 1'b0;
+        admin_valid[f] <= 1'b0;
+        admin_next[f] <= '0;
+        for (int i = 0; i < AdminRecent; i++) admin_sqe[f][i].valid <= 1'b0;
+        fn_queues[f] <= f == 0 ? 32'h0040_0001 : '0;
+        fn_vectors[f] <= f == 0 ? 32'h0041_0000 : '0;
+        fn_queues_known[f] <= 1'b1;
+        fn_vectors_known[f] <= 1'b1;
+        resource_wait_b[f] <= 1'b0;
+        resource_done[f] <= 1'b0;
+        vector_wait_b[f] <= 1'b0;
+        vector_check[f] <= 1'b0;
+        parked_count[f] <= '0;
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_known[s] <= 1'b0;
+        slot_parked[s] <= 1'b0;
+      end
+      {ev_resource_refused, ev_vector_join, ev_bme_fatal, ev_abort_limit_pf, ev_abort_limit_vf} <= '0;
+      {ev_park_limit_pf, ev_park_limit_vf, ev_event_merged, ev_vf_doorbell_past_count, ev_vf_iv_past_count} <= '0;
+    end else begin
+      logic [2:0] count;
+      logic [4:0] acount;
+      logic       popped;
+
+      now <= now + 1;
+      {ev_resource_refused, ev_vector_join, ev_bme_fatal, ev_abort_limit_pf, ev_abort_limit_vf} <= '0;
+      {ev_park_limit_pf, ev_park_limit_vf, ev_event_merged, ev_vf_doorbell_past_count, ev_vf_iv_past_count} <= '0;
+
+      // BAR0 writes of each function
+      for (int half = 0; half < 2; half++) begin
+        if (bar_w_fire && bar_w_strb[4*half+:4] == 4'hf && int'(bar_w_user) < FUNCTIONS) begin
+          int          f;
+          logic [15:0] addr;
+          logic [31:0] data;
+          f = int'(bar_w_user);
+          addr = {bar_w_addr[15:3], 3'b000} + 16'(4 * half);
+          data = bar_w_data[32*half+:32];
+          case (addr)
+            16'h0014: begin
+              if (fn_cc_en[f] && !data[0]) begin
+                drain_wait_b[f] <= 1'b1;
+                drain_wait_kind[f] <= DrainDisable;
+              end else if (fn_cc_en[f] && data[0] && fn_cc_shn[f] == 2'b00 && data[15]) begin
+                drain_wait_b[f] <= 1'b1;
+                drain_wait_kind[f] <= DrainAbrupt;
+              end
+              fn_cc_en[f] <= data[0];
+              fn_cc_shn[f] <= data[15:14];
+            end
+            16'h0024: fn_aqa[f] <= data;
+            16'h0028: fn_asq[f][31:0] <= data;
+            16'h002c: fn_asq[f][63:32] <= data;
+            16'h0030: fn_acq[f][31:0] <= data;
+            16'h0034: fn_acq[f][63:32] <= data;
+            default: ;
+          endcase
+
+          // Doorbells past the function's own queue count
+          if (addr >= 16'h1000 && addr < 16'h4000 && f != 0 && fn_cc_en[f] && fn_queues_known[f]) begin
+            logic [15:0] offset;
+            int index;
+            offset = addr - 16'h1000;
+            index = int'(offset >> (2 + dstrd));
+            if ((offset & ((16'h4 << dstrd) - 1)) == 0 && index / 2 > int'(fn_queues[f][22:16]))
+              ev_vf_doorbell_past_count <= 1'b1;
+          end
+        end
+      end
+
+      // Drain starts: the B of the CC write, or an FLR request
+      for (int f = 0; f < FUNCTIONS; f++) begin
+        logic        start;
+        drain_kind_e kind;
+        start = 1'b0;
+        kind = DrainFlr;
+        if (bar_b_fire && drain_wait_b[f]) begin
+          drain_wait_b[f] <= 1'b0;
+          start = 1'b1;
+          kind = drain_wait_kind[f];
+        end
+        if (pcie_flr_req[f] && !fn_flr_q[f]) begin
+          start = 1'b1;
+          kind = DrainFlr;
+        end
+        if (start) begin
+          if (!drain_open[f]) begin
+            drain_valid[f] <= 1'b1;
+            drain_open[f] <= 1'b1;
+            drain_start[f] <= now;
+            drain_seen[f] <= '0;
+            drain_kind[f] <= kind;
+          end else if (kind == DrainFlr) begin
+            drain_kind[f] <= DrainFlr;
+          end
+        end
+      end
+
+      // Drains seen running or ended
+      if (csts_any && int'(csts_user) < FUNCTIONS) begin
+        int f;
+        f = int'(csts_user);
+        if (drain_open[f] && drain_kind[f] != DrainFlr && csts_ar_cycle > drain_start[f]) begin
+          if (!csts[0] || (drain_kind[f] == DrainAbrupt && csts[3:2] == 2'b10)) drain_open[f] <= 1'b0;
+          else drain_seen[f] <= csts_ar_cycle;
+        end
+      end
+      for (int f = 0; f < FUNCTIONS; f++) begin
+        if (drain_open[f] && drain_kind[f] == DrainFlr && !flr_done[f]) drain_seen[f] <= now;
+        if ((flr_done[f] && !fn_flr_done_q[f]) || (flr_done[0] && !fn_flr_done_q[0])) begin
+          drain_open[f] <= 1'b0;
+          fn_cc_en[f] <= 1'b0;
+          fn_cc_shn[f] <= '0;
+          fn_aqa[f] <= '0;
+          fn_asq[f] <= '0;
+          fn_acq[f] <= '0;
+        end
+      end
+
+      // SQE reads of an admin SQ
+      if (host_ar_fire && host_ar_id >= 32 && host_ar_id < 48) begin
+        int tag;
+        tag = int'(host_ar_id) - 32;
+        tag_admin_fn[tag] <= '1;
+        if (int'(host_ar_user) < FUNCTIONS) begin
+          int f;
+          f = int'(host_ar_user);
+          if (fn_cc_en[f] && in_ring(host_ar_addr, {fn_asq[f][63:12], 12'h0}, 17'(fn_aqa[f][11:0]) + 1, 64)) begin
+            tag_admin_fn[tag] <= 8'(f);
+            admin_valid[f] <= 1'b1;
+            admin_from[f] <= now;
+            admin_until[f] <= now;
+          end
+        end
+      end
+
+      // Admin SQEs as they arrive
+      if (host_r_fire && host_r_id >= 32 && host_r_id < 48) begin
+        int tag;
+        int offset;
+        logic [511:0] sqe;
+        tag = int'(host_r_id) - 32;
+        offset = (int'(tag_beat[tag]) * BEAT_BYTES) % 64;
+        sqe = tag_sqe[tag];
+        sqe[8*offset+:SX_DW] = host_r_data[SX_DW-1:0];
+        if (offset + BEAT_BYTES == 64 && host_r_resp == 2'b00 && int'(tag_admin_fn[tag]) < FUNCTIONS) begin
+          int f;
+          logic [31:0] cdw11;
+          f = int'(tag_admin_fn[tag]);
+          cdw11 = sqe[383:352];
+          admin_sqe[f][admin_next[f]] <= '{valid: 1'b1, cid: sqe[31:16], opcode: sqe[7:0],
+                                           iv_past: sqe[7:0] == 8'h05 && fn_vectors_known[f] &&
+                                                    int'(cdw11[31:16]) >= int'(fn_vectors[f][22:16])};
+          admin_next[f] <= admin_next[f] + 1;
+        end
+      end
+
+      // Admin CQEs of each function
+      acount = acq_count;
+      popped = 1'b0;
+      if (host_w_fire && host_w_last && (acount != 0 || host_aw_fire)) begin
+        logic [7:0] head;
+        head = acount != 0 ? acq_fn_q[0] : '1;
+        if (acount == 0 && host_aw_fire && int'(host_aw_user) < FUNCTIONS && host_aw_size == 3'(BeatShift) &&
+            host_aw_len == 0 && in_ring(host_aw_addr, {fn_acq[host_aw_user][63:12], 12'h0},
+                                        17'(fn_aqa[host_aw_user][27:16]) + 1, 16))
+          head = host_aw_user;
+        if (int'(head) < FUNCTIONS) begin
+          int          f;
+          int          first;
+          logic [63:0] addr;
+          logic [63:0] high;
+          logic [15:0] cid;
+          logic [2:0]  sct;
+          logic [7:0]  sc;
+          f = int'(head);
+          first = 0;
+          for (int b = BEAT_BYTES - 1; b >= 0; b--) if (host_w_strb[b]) first = b;
+          addr = 64'(first);
+          high = qword_at(host_w_data, addr + 8);
+          cid = high[47:32];
+          sct = high[59:57];
+          sc = high[56:49];
+          for (int i = 0; i < AdminRecent; i++)
+            if (admin_sqe[f][i].valid && admin_sqe[f][i].cid == cid) begin
+              if (admin_sqe[f][i].opcode == 8'h08 && sct == 3'd1 && sc == 8'h03) begin
+                if (f == 0) ev_abort_limit_pf <= 1'b1;
+                else ev_abort_limit_vf <= 1'b1;
+              end
+              if (admin_sqe[f][i].iv_past && f != 0 && sct == 3'd1 && sc == 8'h08) ev_vf_iv_past_count <= 1'b1;
+            end
+        end
+        if (acount != 0) begin
+          for (int i = 0; i < 15; i++) acq_fn_q[i] <= acq_fn_q[i+1];
+          acount = acount - 1;
+        end else begin
+          popped = 1'b1;
+        end
+      end
+      if (host_aw_fire && !popped && acount < 16) begin
+        acq_fn_q[acount[3:0]] <= '1;
+        if (int'(host_aw_user) < FUNCTIONS && host_aw_size == 3'(BeatShift) && host_aw_len == 0 &&
+            in_ring(host_aw_addr, {fn_acq[host_aw_user][63:12], 12'h0}, 17'(fn_aqa[host_aw_user][27:16]) + 1, 16))
+          acq_fn_q[acount[3:0]] <= host_aw_user;
+        acount = acount + 1;
+      end
+      acq_count <= acount;
+
+      // Firmware writes
+      if (fw_w_fire && fw_w_strb == 4'hf) begin
+        if (fw_w_addr >= 16'h400 && fw_w_addr < 16'h400 + 16'(32 * FUNCTIONS)) begin
+          int f;
+          f = int'(fw_w_addr - 16'h400) / 32;
+          case (fw_w_addr[4:0])
+            5'h04:
+            if (fw_w_data[1]) begin
+              for (int s = 0; s < SLOTS; s++)
+                if (slot_known[s] && int'(slot_fn[s]) == f) slot_parked[s] <= 1'b0;
+              parked_count[f] <= '0;
+            end
+            5'h08: begin
+              resource_wait_b[f] <= 1'b1;
+              fn_queues_known[f] <= 1'b0;
+            end
+            5'h0c: begin
+              resource_wait_b[f] <= 1'b1;
+              vector_wait_b[f] <= fn_vectors_known[f];
+              vector_old[f] <= fn_vectors[f];
+              vector_new[f] <= fw_w_data;
+              fn_vectors_known[f] <= 1'b0;
+            end
+            default: ;
+          endcase
+        end
+        if (fw_w_addr == 16'h008 && fw_w_data[1]) begin
+          for (int s = 0; s < SLOTS; s++) if (slot_known[s] && slot_fn[s] == 3'd0) slot_parked[s] <= 1'b0;
+          parked_count[0] <= '0;
+        end
+        if (fw_w_addr == 16'h02c && int'(fw_w_data[23:16]) < SLOTS && slot_parked[fw_w_data[23:16]]) begin
+          slot_parked[fw_w_data[23:16]] <= 1'b0;
+          if (int'(slot_fn[fw_w_data[23:16]]) < FUNCTIONS)
+            parked_count[slot_fn[fw_w_data[23:16]]] <= parked_count[slot_fn[fw_w_data[23:16]]] - 1;
+        end
+        if (fw_w_addr == 16'h030 && int'(fw_w_data[23:16]) < SLOTS) begin
+          int s;
+          int f;
+          s = int'(fw_w_data[23:16]);
+          f = int'(slot_fn[s]);
+          if (slot_known[s] && !slot_parked[s] && f < FUNCTIONS) begin
+            if (int'(parked_count[f]) >= park_limit(f)) begin
+              if (f == 0) ev_park_limit_pf <= 1'b1;
+              else ev_park_limit_vf <= 1'b1;
+            end else begin
+              slot_parked[s] <= 1'b1;
+              parked_count[f] <= parked_count[f] + 1;
+            end
+          end
+        end
+      end
+      // Firmware write responses, in order
+      count = fw_bq_count;
+      if (fw_b_fire && count != 0) begin
+        logic [15:0] addr;
+        addr = fw_bq_addr[0];
+        if (addr >= 16'h400 && addr < 16'h400 + 16'(32 * FUNCTIONS) && (addr[4:0] == 5'h08 || addr[4:0] == 5'h0c)) begin
+          int f;
+          f = int'(addr - 16'h400) / 32;
+          if (resource_wait_b[f]) begin
+            resource_wait_b[f] <= 1'b0;
+            resource_done[f] <= 1'b1;
+            resource_b_cycle[f] <= now;
+          end
+          if (addr[4:0] == 5'h0c && vector_wait_b[f]) begin
+            vector_wait_b[f] <= 1'b0;
+            vector_check[f] <= 1'b1;
+            vector_b_cycle[f] <= now;
+          end
+        end
+        for (int i = 0; i < 3; i++) fw_bq_addr[i] <= fw_bq_addr[i+1];
+        count = count - 1;
+      end
+      if (fw_w_fire && count < 4) begin
+        fw_bq_addr[count[1:0]] <= fw_w_addr;
+        count = count + 1;
+      end
+      fw_bq_count <= count;
+
+      // Firmware reads, in order
+      if (fw_r_fire) begin
+        logic [31:0] data;
+        data = fw_r_data;
+        case (fw_r_addr)
+          16'h010: if (data[31] && data[27:24] == 4'd10) ev_bme_fatal <= 1'b1;
+          16'h01c: if (data[3:0] != 0) ev_event_merged <= 1'b1;
+          16'h020:
+          if (data[31] && int'(data[23:16]) < SLOTS) begin
+            int f;
+            f = int'(data[26:24]);
+            slot_fn[data[23:16]] <= data[26:24];
+            slot_known[data[23:16]] <= 1'b1;
+            if (f < FUNCTIONS) begin
+              admin_valid[f] <= 1'b1;
+              admin_from[f] <= fw_r_ar_cycle;
+              admin_until[f] <= now;
+            end
+          end
+          default: ;
+        endcase
+        if (fw_r_addr >= 16'h400 && fw_r_addr < 16'h400 + 16'(32 * FUNCTIONS)) begin
+          int f;
+          f = int'(fw_r_addr - 16'h400) / 32;
+          case (fw_r_addr[4:0])
+            5'h00:
+            if (resource_done[f] && fw_r_ar_cycle > resource_b_cycle[f]) begin
+              resource_done[f] <= 1'b0;
+              if (data[7]) ev_resource_refused <= 1'b1;
+            end
+            5'h08:
+            if (!resource_wait_b[f]) begin
+              fn_queues[f] <= data;
+              fn_queues_known[f] <= 1'b1;
+            end
+            5'h0c:
+            if (!resource_wait_b[f]) begin
+              fn_vectors[f] <= data;
+              fn_vectors_known[f] <= 1'b1;
+              if (vector_check[f] && fw_r_ar_cycle > vector_b_cycle[f]) begin
+                vector_check[f] <= 1'b0;
+                if ({data[22:16], data[6:0]} == {vector_new[f][22:16], vector_new[f][6:0]} &&
+                    joins_range(vector_old[f], vector_new[f]))
+                  ev_vector_join <= 1'b1;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+      count = fw_rq_count;
+      if (fw_r_fire && count != 0) begin
+        for (int i = 0; i < 3; i++) begin
+          fw_rq_addr[i] <= fw_rq_addr[i+1];
+          fw_rq_cycle[i] <= fw_rq_cycle[i+1];
+        end
+        count = count - 1;
+      end
+      if (fw_ar_fire && !(fw_r_fire && fw_rq_count == 0) && count < 4) begin
+        fw_rq_addr[count[1:0]] <= fw_ar_addr;
+        fw_rq_cycle[count[1:0]] <= now;
+        count = count + 1;
+      end
+      fw_rq_count <= count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    two_drains_q <= two_drains;
+    drain_beside_admin_q <= drain_beside_admin;
+    for (int f = 0; f < FUNCTIONS; f++) begin
+      fn_flr_q[f] <= pcie_flr_req[f];
+      fn_flr_done_q[f] <= flr_done[f];
+    end
+  end
+
   // Corner cases of the requirements
   cover_prp_chain_prp1_last_dword:
     cover property (@(posedge clk) disable iff (!rst_n) ev_prp_chain);
@@ -1180,5 +1695,31 @@ module tb_top
     cover property (@(posedge clk) disable iff (!rst_n) cmd_fire && cmd_kind == 2'd3 && cmd_all_fn);
   cover_vf_flr_done:
     cover property (@(posedge clk) disable iff (!rst_n) flr_done[7:1] != '0);
+
+  // Functions beside each other and their limits
+  cover_two_function_drains:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_two_drains);
+  cover_drain_beside_admin_of_other_function:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_drain_beside_admin);
+  cover_resource_write_refused:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_resource_refused);
+  cover_vector_joins_range:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_vector_join);
+  cover_bus_master_fatal_error:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_bme_fatal);
+  cover_abort_limit_pf:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_abort_limit_pf);
+  cover_abort_limit_vf:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_abort_limit_vf);
+  cover_park_limit_pf:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_park_limit_pf);
+  cover_park_limit_vf:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_park_limit_vf);
+  cover_event_merged_count:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_event_merged);
+  cover_vf_doorbell_past_queue_count:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_vf_doorbell_past_count);
+  cover_vf_create_cq_iv_past_vector_count:
+    cover property (@(posedge clk) disable iff (!rst_n) ev_vf_iv_past_count);
 
 endmodule
