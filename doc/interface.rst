@@ -1518,12 +1518,16 @@ function, as in release 1.0.
 
 ``flr_done_o[f]`` stays high until ``pcie_i.flr_req[f]`` falls. An FLR of f
 requested during another drain of f turns it into an FLR drain, which ends
-with the FLR reset and, after a fatal error, without waiting for CC.EN. Events
-3 to 5 set CSTS.CFS of their function and stop nothing. CSTS.CFS of f is
-cleared with the state of f at the end of a drain of f, so after a fatal error
-it reads 1 until CSTS.RDY of f falls. A fatal error of a function with CC.EN =
-0 is cleared at once in this way. Firmware must not acknowledge the enable of
-a function whose CSTS.CFS is set.
+with the FLR reset and, after a fatal error, without waiting for CC.EN. On
+the client build the FLR drain of the PF is the drain of every function. Its
+abort-all with ``all_fn`` set follows the PF's own, and ``flr_done_o[0]``
+waits for the end of the drain of every function, even if the PF's own drain
+had nothing left to wait for when the FLR came. Events 3 to 5 set CSTS.CFS of
+their function and stop nothing. CSTS.CFS of f is cleared with the state of f
+at the end of a drain of f, so after a fatal error it reads 1 until CSTS.RDY
+of f falls. A fatal error of a function with CC.EN = 0 is cleared at once in
+this way. Firmware must not acknowledge the enable of a function whose
+CSTS.CFS is set.
 
 A drain of f runs in this order:
 

@@ -70,6 +70,7 @@ module sx_ctl
   // the end waits for a cycle of the global level.
   logic all_idle;
   logic global_request;
+  logic global_drain;
   logic global_q;
   logic global_armed_q;
   logic global_end;
@@ -77,6 +78,12 @@ module sx_ctl
   assign all_idle = &unit_idle_i;
   assign global_request = pcie_i.flr_req[0] && state_q[0] != StateFlrDone;
   assign global_end = global_q && all_idle && ((FUNCTIONS == 1) ? armed_q[0] : global_armed_q);
+
+  // A drain that is idle when the PF FLR request arrives waits for the global
+  // end, in the request cycle as well, before global_q is up. Ended on its own
+  // counts there, it would raise flr_done_o[0] and clear shared tables ahead
+  // of the abort-all with all_fn and of the other functions' drains.
+  assign global_drain = global_q || global_request;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,14 +155,14 @@ module sx_ctl
       end
 
       assign settled_slots = (SX_SLOT_W + 2)'(free_slots_i) + (SX_SLOT_W + 2)'(parked_slots_i);
-      assign drain_done = global_q ? global_end : armed_q[f] && all_idle;
+      assign drain_done = global_drain ? global_end : armed_q[f] && all_idle;
       assign shutdown_done = armed_q[f] && flush_ack_q[f] && (&others_idle) &&
           settled_slots == (SX_SLOT_W + 2)'(ALL_SLOTS);
     end else begin : g_several
       logic quiet;
 
       assign quiet = !fn_active_i[f];
-      assign drain_done = global_q ? global_end : armed_q[f] && fn_held_i[f] == '0 && quiet;
+      assign drain_done = global_drain ? global_end : armed_q[f] && fn_held_i[f] == '0 && quiet;
       assign shutdown_done = armed_q[f] && flush_ack_q[f] && fn_held_i[f] == (SX_SLOT_W + 1)'(
           fn_parked_i[f]) && quiet;
     end
@@ -451,6 +458,10 @@ module sx_ctl
     a_global_drain :
     assert property (@(posedge clk) disable iff (!rst_n)
         global_armed_q && state_q[f] != StateFlrDone |-> drain_q[f]);
+
+    a_clear_with_global_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        clear_q[f] && $past(global_drain) |-> $past(global_end));
 `endif
   end
 

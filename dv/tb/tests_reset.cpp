@@ -476,6 +476,15 @@ bool test_dr08_bme_flr(Env& env, const Args&) {
   int queues = full_queues(env);
   std::vector<uint16_t> sqs = queue_list(queues);
   if (!bring_up(env, queues, 64)) return false;
+
+  // Abort-alls with all_fn seen by the FTL
+  auto every_function = std::make_shared<uint64_t>(0);
+  auto previous = env.ftl->on_abort;
+  env.ftl->on_abort = [every_function, previous](const FtlCmd& cmd, uint64_t cycle) {
+    if (cmd.kind == kFtlAbortAll && cmd.all_fn) ++*every_function;
+    if (previous) previous(cmd, cycle);
+  };
+
   for (int round = 0; round < 2; ++round) {
     load(env, sqs, 63);
     env.run(env.rng.range(500, 6000));
@@ -486,11 +495,17 @@ bool test_dr08_bme_flr(Env& env, const Args&) {
     if (env.bar_read32(bar::kCsts) & 2) early--;
     DrainMark before = mark(env);
     before.abort_alls = early;
+    uint64_t every_before = *every_function;
     env.pins.pcie.flr_req |= 1;
     if (!env.run_until([&] { return (env.pins.flr_done & 1) != 0; }, 100000, "flr_done_o after the FLR request")) {
       TB_ERROR("FLR with bus master enable low: FTL holds %s", env.ftl->describe().c_str());
       return false;
     }
+
+    // The PF FLR is the drain of every function, and its abort-all belongs before flr_done_o[0].
+    if (env.functions() > 1 && *every_function != every_before + 1)
+      TB_ERROR("round %d: %" PRIu64 " abort-all requests with all_fn before flr_done_o[0] rose, expected 1", round,
+               *every_function - every_before);
     forget_enable(env, "flr_done_o has risen", true);
     if (env.ftl->abort_all_count == early + 2) before.abort_alls++;
     if (!drain_owed(env, before, "FLR with bus master enable low") || !check_flr_state(env)) return false;
@@ -498,6 +513,7 @@ bool test_dr08_bme_flr(Env& env, const Args&) {
     if (!env.enable() || !create_pairs(env, queues, 64)) return false;
     if (!traffic(env, sqs, 16)) return false;
   }
+  env.ftl->on_abort = previous;
   return finish(env);
 }
 

@@ -175,6 +175,7 @@ module tb_ctl;
   logic [FUNCTIONS-1:0] flr_req_q;
   logic [FUNCTIONS-1:0] fatal_hold_q;  // a fatal drain waits for CC.EN to clear
   bit [FUNCTIONS-1:0] fatal_drain;
+  bit global_starting;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -212,6 +213,9 @@ module tb_ctl;
         fail("global drain outlived idle by a cycle");
       if (ctl.all && ctl_q.all && ctl.drain != '1 && flr_done_fn[FUNCTIONS-1:1] == '0)
         fail($sformatf("global drain with drain bits %b", ctl.drain));
+      // A drain that meets the PF FLR request waits for the global drain,
+      // which shows on ctl.all a cycle later.
+      global_starting = flr_req_q[0] && !ctl_q.all && !flr_done;
       for (int f = 0; f < FUNCTIONS; f++) begin
         bit idle;
         idle = (FUNCTIONS == 1) ? all_idle_q : fn_idle_q[f];
@@ -219,7 +223,7 @@ module tb_ctl;
         if (ctl.fetch[f] && !ctl.run[f]) fail($sformatf("function %0d: fetch without run", f));
         if (ctl.clear[f] && !ctl_q.all && !idle) fail($sformatf("function %0d: clear while busy", f));
         if (ctl.clear[f] && !ctl_q.drain[f] && !ctl_q.all) fail($sformatf("function %0d: clear without a drain", f));
-        if (ctl_q.drain[f] && ctl_qq.drain[f] && (FUNCTIONS == 1 || !ctl_q.all) && idle &&
+        if (ctl_q.drain[f] && ctl_qq.drain[f] && (FUNCTIONS == 1 || !ctl_q.all) && !global_starting && idle &&
             !fatal_hold_q[f] && !ctl.clear[f])
           fail($sformatf("function %0d: drain outlived idle by a cycle", f));
         if (ctl.flr[f] && !ctl.clear[f]) fail($sformatf("function %0d: flr without clear", f));
@@ -1028,6 +1032,68 @@ module tb_ctl;
     hits["vf fatal"]++;
   endtask
 
+  // A PF FLR that meets a finished fatal drain of the PF starts the global
+  // drain, which alone clears and raises FLR done, once every function is
+  // idle. With a VF running, the VF holds the global drain open.
+  task automatic pf_flr_after_fatal(input bit vf_running);
+    int f = FUNCTIONS > 1 ? $urandom_range(1, FUNCTIONS - 1) : 0;
+    int limit;
+    int clears;
+    if (vf_running) begin
+      vf_enable_together(f, 1);
+      vf_work[f] = $urandom_range(1, 30);
+      vf_slots[f] = $urandom_range(1, 30);
+      vf_finish[f] = 1'b0;
+    end
+    enable();
+    load_work($urandom_range(0, 60), $urandom_range(0, 20), 0);
+    finish_work = 1'b1;
+    return_slots = 1'b1;
+    fatal = 1'b1;
+    step();
+    if (!ctl.drain[0] || ctl.run[0]) fail("fatal did not drain the PF");
+
+    // The fatal drain settles and holds with CC.EN set
+    limit = 5000;
+    while ((total_work() != 0 || slots_out != 0) && limit-- > 0) step();
+    step($urandom_range(2, 20));
+    if (ctl.clear != '0 || !ctl.drain[0]) fail("fatal drain of the PF ended with CC.EN set");
+
+    pcie.flr_req[0] = 1'b1;
+    if (vf_running) begin
+      repeat ($urandom_range(5, 40)) begin
+        step();
+        if (ctl.clear != '0 || flr_done_fn != '0) fail("PF FLR ended before the running VF was idle");
+      end
+      vf_finish[f] = 1'b1;
+    end
+
+    // One clear, for every function, and FLR done after it
+    limit = 5000;
+    while (ctl.clear == '0 && limit-- > 0) begin
+      if (flr_done_fn[0]) fail("FLR done of the PF before the global clear");
+      step();
+    end
+    if (limit <= 0) fail("PF FLR after a fatal drain never ended");
+    if (ctl.clear != '1 || ctl.flr != '1) fail($sformatf("PF FLR ended with clear %b flr %b", ctl.clear, ctl.flr));
+    step();
+    if (!flr_done_fn[0]) fail("no FLR done for the PF after the global clear");
+    clears = 0;
+    repeat (10) begin
+      if (ctl.clear != '0) clears++;
+      step();
+    end
+    if (clears != 0) fail($sformatf("%0d further clear pulses after the PF FLR", clears));
+    if (csts.rdy || csts_fn[f].rdy || ctl.drain != '0) fail("functions not reset after the PF FLR");
+    fatal = 1'b0;
+    cc = '0;
+    vf_cc = '0;
+    pcie.flr_req[0] = 1'b0;
+    step(3);
+    if (flr_done_fn != '0) fail("FLR done high after the request fell");
+    hits[vf_running ? "pf flr after fatal, vf running" : "pf flr after fatal"]++;
+  endtask
+
   int hits[string];
 
   // SEQUENCE
@@ -1102,6 +1168,8 @@ module tb_ctl;
     shn_held_then(1'b1);
     shn_in_drain_then_enable();
 
+    pf_flr_after_fatal(1'b0);
+
     // FLR on a disabled controller still pulses clear and flr.
     begin
       bit flr_seen;
@@ -1119,9 +1187,10 @@ module tb_ctl;
         pf_flr_in_vf_drain();
         vf_flr();
         vf_fatal_error();
+        pf_flr_after_fatal(1'b1);
       end
       foreach (hits[name]) $display("%-20s %0d", name, hits[name]);
-      if (hits.size() != 5) fail("a function scenario did not finish");
+      if (hits.size() != 7) fail("a function scenario did not finish");
     end
 
     if (errors == 0) begin
