@@ -1558,16 +1558,18 @@ A drain of f runs in this order:
    release, and firmware reads it again before its next pop. A Create or
    Delete of f in the hardware admin engine ends with no CQE, and an Abort
    of f as given under Queue deletion and Abort.
-5. When f holds no slot and every request of f shown on the host master has
-   its response, the drain ends. For CC.EN 1 to 0 and FLR, CSTS.RDY of f
-   falls (and for FLR, ``flr_done_o[f]`` rises). No host request of f leaves
-   the block after that.
+5. When f holds no slot, the FTL has taken the abort-all of f and every
+   request of f shown on the host master has its response, the drain ends.
+   For CC.EN 1 to 0 and FLR, CSTS.RDY of f falls (and for FLR,
+   ``flr_done_o[f]`` rises). No host request of f leaves the block after
+   that.
 
 The drain of every function runs these steps for all of them, with one
-abort-all that has ``all_fn`` set, and ends when every slot is free and every
-request has its response. The firmware event queue is cleared at the end of a
-drain of every function, and on the boot build at the end of every drain. A
-drain of one function on the client build leaves the event queue alone.
+abort-all that has ``all_fn`` set, and ends when every slot is free, the FTL
+has taken that abort-all and every request has its response. The firmware
+event queue is cleared at the end of a drain of every function, and on the
+boot build at the end of every drain. A drain of one function on the client
+build leaves the event queue alone.
 
 HMB accesses are requests of the PF. A drain of the PF, whatever its cause,
 answers HMB requests as aborted and clears HMB_CTRL[0] as given under Host

@@ -86,7 +86,8 @@ SRIOV_RUNS   := sriov_perf_4k:1 sriov_perf_small:1 sriov_latency:1 sriov_vf_flr:
                 sriov_vf_disable:1 sriov_vf_disable:5 sriov_vf_abrupt:1 sriov_vf_abrupt:5 sriov_errors:1 \
                 sriov_fetch_drop:1 sriov_admin_reset_room:1 sriov_aer_shutdown:1 sriov_pf_hmb_drain:1 \
                 sriov_event_flood:1 sriov_vector_join:1 sriov_vf_traffic_rules:1 sriov_two_drains:1 \
-                fn_park_limit:1 fn_park_limit:2 fn_drain_admin:1 fn_drain_admin:2
+                fn_park_limit:1 fn_park_limit:2 fn_drain_admin:1 fn_drain_admin:2 \
+                sriov_idle_vf_flr:1
 CLIENT_RUNS  += $(SRIOV_RUNS)
 CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
                 prp_chain_corner:2 perf_sgl:1 hmb:1 hmb_errors:1 hmb_control:1 $(FEATURE_RUNS)
@@ -113,6 +114,8 @@ KNOWN        += client:review_range_after_drain:1
 KNOWN        += client:review_pf_flr_vf_release:1
 # A shutdown request written in a fatal drain is held and runs after the CC.EN clear (DR-V12)
 KNOWN        += client:review_fatal_shn:1
+# An idle VF's FLR can end before the FTL has taken its abort-all
+KNOWN        += client:sriov_idle_vf_flr:1
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

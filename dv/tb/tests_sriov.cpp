@@ -1981,6 +1981,55 @@ bool sriov_two_drains(Env& env, const Args&) {
   return settle_all(env);
 }
 
+// FLR of an idle VF while the FTL holds command ready low behind PF descriptors, released 50 to 500 cycles later.
+// The VF holds no slot, so only its abort-all is owed, and the FTL must have taken it when flr_done_o rises.
+bool sriov_idle_vf_flr(Env& env, const Args&) {
+  const int count = 2;
+  const uint32_t bit = 2;
+  std::vector<uint16_t> sqs = queue_list(1);
+  if (!bring_up(env, count, 16, 18, 1, 64, 64)) return false;
+  Controller& vf = env.fn(1);
+  AbortAlls aborts;
+  aborts.hook(env);
+
+  for (int round = 0; round < 2; ++round) {
+    double ready = env.ftl->config.cmd_ready;
+    env.ftl->config.cmd_ready = 0;
+    load(env.pf(), sqs, 8);
+    env.run(env.rng.range(300, 1000));
+
+    // FLR with the command stream held
+    uint64_t alls = aborts.of[1], at_done = 0;
+    uint64_t release = env.cycle + env.rng.range(50, 500);
+    env.pins.pcie.flr_req |= bit;
+    bool done = env.run_until(
+        [&] {
+          if (env.cycle >= release) env.ftl->config.cmd_ready = ready;
+          at_done = aborts.of[1];
+          return vf.flr_done();
+        },
+        20000, "flr_done_o of VF 1");
+    env.ftl->config.cmd_ready = ready;
+    if (!done) return false;
+    if (at_done != alls + 1)
+      TB_ERROR("round %d: flr_done_o of VF 1 rose with %" PRIu64 " of its abort-all requests at the FTL, expected 1",
+               round, at_done - alls);
+    vf.forget("flr_done_o has risen", true);
+    vf.ref->controller_reset();
+    env.pins.pcie.flr_req &= ~bit;
+    if (!env.run_until([&] { return !vf.flr_done(); }, 2000, "flr_done_o of VF 1 to fall")) return false;
+    check_flr_state(vf, vf.ref->vec_count());
+
+    // VF 1 runs again beside the PF
+    if (!env.wait_idle(300000)) return false;
+    if (!enable_pairs(vf, 1, 64, 64)) return false;
+    load(vf, sqs, 8);
+    load(env.pf(), sqs, 8);
+    if (!env.wait_idle(300000)) return false;
+  }
+  return settle_all(env);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& sriov_tests() {
@@ -2000,6 +2049,7 @@ const std::vector<TestEntry>& sriov_tests() {
       {"sriov_vector_join", sriov_vector_join, 2'000'000},
       {"sriov_vf_traffic_rules", sriov_vf_traffic_rules, 4'000'000},
       {"sriov_two_drains", sriov_two_drains, 5'000'000},
+      {"sriov_idle_vf_flr", sriov_idle_vf_flr, 2'000'000},
   };
   return list;
 }
