@@ -1114,6 +1114,8 @@ Ordering where requests meet
        ID
    * - SQs of different functions with entries to fetch
      - granted in turn by function (see Arbitration)
+   * - enable acknowledgements of several functions in one cycle
+     - CSTS.RDY rises for one function per cycle, lowest function first.
    * - BAR0 accesses of different functions
      - handled in the order the port takes them, as for one function
 
