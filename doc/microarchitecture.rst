@@ -445,10 +445,11 @@ slot and nothing of it is active:
      - ``sx_adm``
      - admin slots of f that firmware has parked
    * - ``fn_active[f]``
-     - OR of ``sx_sqf``, ``sx_dma``, ``sx_irq`` and ``sx_regs``
+     - OR of ``sx_sqf``, ``sx_dma``, ``sx_irq``, ``sx_regs`` and ``sx_cmd``
      - a fetch of f granted and not retired, a host request of f not yet
        issued or issued without its last response, an HMB access (f = 0), a
-       message or coalescing count of a vector of f
+       message or coalescing count of a vector of f, an abort-all of f (or
+       of every function) that the FTL has not taken
 
 ``fn_active`` follows the exact-idle rule above. A normal shutdown of f ends
 on its flush acknowledgement with ``fn_held[f] == fn_parked[f]`` and

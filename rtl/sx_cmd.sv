@@ -62,6 +62,7 @@ module sx_cmd
     output logic tbl_rsp_valid_o,
     output sx_cmd_entry_t tbl_rsp_o,
 
+    output logic [SX_FN-1:0] fn_abort_owed_o,
     output logic idle_o
 );
 
@@ -628,6 +629,7 @@ module sx_cmd
       .kill_ready_i      (kill_ready),
       .kill_slot_o       (kill_slot),
       .kill_deleted_o    (kill_deleted),
+      .abort_owed_o      (fn_abort_owed_o),
       .idle_o            (table_idle)
   );
 

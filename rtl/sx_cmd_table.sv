@@ -63,6 +63,7 @@ module sx_cmd_table
     output logic [SX_SLOT_W-1:0] kill_slot_o,
     output logic kill_deleted_o,
 
+    output logic [SX_FN-1:0] abort_owed_o,  // abort-all of the function not yet taken by the FTL
     output logic idle_o
 );
 
@@ -535,6 +536,24 @@ module sx_cmd_table
   end
 
   assign ftl_cmd_valid_o = out_count_q != '0 && !out_mark_q[out_head_q];
+
+  // ABORT-ALLS OWED
+  // The drain of one function ends on its own counts, so it also waits here
+  // until the FTL has taken its abort-all.
+  always_comb begin
+    logic [OUT_PTR_W-1:0] index;
+    abort_owed_o = abort_pending_q | {FNS{all_pending_q}};
+    for (int position = 0; position < int'(OUT_DEPTH); position++) begin
+      index = out_head_q + OUT_PTR_W'(position);
+      if (position < int'(out_count_q) && out_mem_q[index].kind == SX_FTL_ABORT_ALL) begin
+        if (out_mem_q[index].all_fn) begin
+          abort_owed_o = '1;
+        end else begin
+          abort_owed_o[out_mem_q[index].fn] = 1'b1;
+        end
+      end
+    end
+  end
   assign ftl_cmd_o = out_head;
 
   // IDLE

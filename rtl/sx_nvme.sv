@@ -103,10 +103,11 @@ module sx_nvme
   logic            [    FUNCTIONS-1:0]               sqf_fn_active;
   logic            [    FUNCTIONS-1:0]               dma_fn_active;
   logic            [    FUNCTIONS-1:0]               irq_fn_active;
+  logic            [    FUNCTIONS-1:0]               cmd_fn_active;
   logic            [      VECTORS-1:0][SX_FN_W-1:0]  vector_fn;
   logic            [      VECTORS-1:0]               vector_reset;
 
-  assign fn_active = regs_fn_active | sqf_fn_active | dma_fn_active | irq_fn_active;
+  assign fn_active = regs_fn_active | sqf_fn_active | dma_fn_active | irq_fn_active | cmd_fn_active;
 
   // QUEUE SET-UP
   sx_qcfg_t                                          admin_sq_cfg;
@@ -593,6 +594,7 @@ module sx_nvme
       .tbl_req_slot_i    (tbl_req_slot),
       .tbl_rsp_valid_o   (tbl_rsp_valid),
       .tbl_rsp_o         (tbl_rsp),
+      .fn_abort_owed_o   (cmd_fn_active),
       .idle_o            (unit_idle[3])
   );
 
