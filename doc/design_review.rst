@@ -1342,8 +1342,8 @@ queue numbers in ``sx_arb`` and ``sx_cpl``. Each fault is open, and its test is 
        keeps its entries through the clear in the same way, which no test
        shows.
      - medium
-     - Open. Take the global clear in ``sx_regs_fw`` from every
-       ``ctl.clear`` bit set at once, as ``sx_buf`` and ``sx_dma`` do.
+     - The global clear in ``sx_regs_fw`` is also taken from every
+       ``ctl.clear`` bit set at once, as in ``sx_buf`` and ``sx_dma``.
      - top-level test ``review_pf_flr_events``
    * - DR-V10
      - The PF (queues 1 to 56) and VF 2 (57 to 64, two queue pairs created)

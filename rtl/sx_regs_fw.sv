@@ -345,7 +345,7 @@ module sx_regs_fw
   // one function that is every clear.
   logic global_clear;
 
-  assign global_clear = (F == 1) ? ctl_i.clear[0] : (ctl_i.all && (ctl_i.clear != '0));
+  assign global_clear = (F == 1) ? ctl_i.clear[0] : ((&ctl_i.clear) || (ctl_i.all && (|ctl_i.clear)));
 
   // MAILBOX POP
   logic mbx_pop_q;

@@ -106,16 +106,12 @@ CLIENT_RUNS  += $(REVIEW_RUNS)
 KNOWN        += client:review_cfs_disabled:1 client:review_cfs_enabling:1
 # A CC.EN clear in a fatal drain is lost when CC.EN is set again before the drain ends (DR-V8)
 KNOWN        += client:review_fatal_reenable:1
-# The firmware event queue keeps its events through the end of a PF FLR (DR-V9)
-KNOWN        += client:review_pf_flr_events:1
 # A queue range rewritten just after a drain keeps the created queues of its old owner (DR-V10)
 KNOWN        += client:review_range_after_drain:1
 # a_global_drain fires when a VF lowers flr_req after its FLR during a PF FLR (DR-V11)
 KNOWN        += client:review_pf_flr_vf_release:1
 # A shutdown request written in a fatal drain is held and runs after the CC.EN clear (DR-V12)
 KNOWN        += client:review_fatal_shn:1
-# An idle VF's FLR can end before the FTL has taken its abort-all
-KNOWN        += client:sriov_idle_vf_flr:1
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top
