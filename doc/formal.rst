@@ -1,26 +1,31 @@
 Formal proofs
 =============
 
-Two properties of the command-slot life cycle are checked with SymbiYosys at
-a small configuration: slot ownership in ``sx_sqf`` and exactly-once
-completion in ``sx_cpl``. Each checker is a module bound into its unit, so it
-sees the ports and, where an invariant needs them, the unit's own flops. The
-RTL is not changed for the proofs.
+Three properties of the command-slot life cycle are checked with SymbiYosys
+at a small configuration with two functions: slot ownership in ``sx_sqf``,
+exactly-once completion in ``sx_cpl``, and the end of a function drain, which
+``sx_ctl`` decides from the slot counts of ``sx_sqf``. Each checker is a module
+bound into its unit, so it sees the ports and, where an invariant needs them,
+the unit's own flops. The drain proof wires ``sx_ctl`` and ``sx_sqf`` together
+in the harness ``dv/formal/sqf_drain.sv``, as ``sx_nvme`` does. The RTL is not
+changed for the proofs.
 
 The same checker files run in simulation. With ``FORMAL`` defined they use
 immediate assertions and assumptions, which ``read_slang`` accepts. Without
 it they carry the same properties as concurrent SVA, and the assumptions
 become assertions on the testbench. ``make test`` runs them through the unit
-testbenches ``dv/unit/sqf_slots`` and ``dv/unit/cpl_once``, which bind the
-checkers into the existing random testbenches of ``sx_sqf`` and ``sx_cpl`` at
-the client size.
+testbenches ``dv/unit/sqf_slots``, ``dv/unit/cpl_once`` and
+``dv/unit/ctl_drain``, which bind the checkers into the existing
+testbenches of ``sx_sqf``, ``sx_cpl`` and ``sx_ctl``, on the client build (8
+functions) and the boot build (1 function).
 
 Configuration
 -------------
 
 The proofs read ``rtl/sx_pkg.sv`` with ``SX_FORMAL`` defined, which selects
-``SX_CFG_FORMAL``. The data width cannot go below 128 bits, because ``sx_cpl``
-writes a whole CQE in one beat.
+``SX_CFG_FORMAL``. Only the ``.sby`` files of ``dv/formal`` define it. The data
+width cannot go below 128 bits, because ``sx_cpl`` writes a whole CQE in one
+beat.
 
 .. list-table::
    :header-rows: 1
@@ -29,8 +34,10 @@ writes a whole CQE in one beat.
      - value
    * - AXI data width
      - 128 (4 beats per SQE)
+   * - PCIe functions
+     - 2
    * - I/O queue pairs
-     - 3 (4 CQs with the admin CQ)
+     - 2 (4 CQs with the admin CQs of both functions)
    * - command slots
      - 4
    * - SQE fetch tags
@@ -43,6 +50,13 @@ writes a whole CQE in one beat.
 We started at 8 slots. At that size abc pdr gave no answer on ``sx_sqf`` in
 ten minutes and the ``sx_cpl`` bounded check stalled at step 11, so the slots
 were halved.
+
+With two functions the I/O queues went from 3 to 2. ``sx_cpl`` numbers the
+admin CQ of each function first, so 3 I/O queues make 5 CQs in a 3-bit index.
+The induction step then starts from states in which a slot names CQ 5 to 7,
+which no invariant excludes, and ``cpl_once:prove`` failed on ``pipe_ok`` at
+once. Two I/O queues keep 4 CQs in a 2-bit index, as at one function, and
+give each function one I/O queue pair through its range.
 
 Slot ownership in sx_sqf
 ------------------------
@@ -65,7 +79,18 @@ is kept the same way. The assertions are:
 - the granted-entry count matches the unbound entries of the busy fetch tags
   and never exceeds the free slots (``reserved_matches_tags``);
 - a busy fetch tag has its read either still in the AR FIFO or taken on AR,
-  never both, and a free tag has neither (``tags_tracked``).
+  never both, and a free tag has neither (``tags_tracked``);
+- the count ``fn_held_o`` of each function equals the handed-out slots whose
+  entry came from that function, with the slot on its way out on ``sqe_o``
+  (``held_counts_match``, concurrent ``a_held_count``);
+- a function whose ``fn_active_o`` bit is low has no busy fetch tag, so no
+  entry of it can still bind a slot (``quiet_has_no_fetch``).
+
+The checker records the function of a slot from ``sqe_o.fn`` when the slot is
+handed out. A slot held by one function's command is therefore never counted
+for another, and the ownership assertions above hold for slots of either
+function while the drain bits of the two functions change independently
+(``ctl_i`` is a free input in this proof).
 
 The proof is by k-induction. The invariants that the induction step needs
 about the unit's own state are assertions in ``sx_sqf`` and in its free-list
@@ -84,27 +109,34 @@ reads the free list), so they run in every simulation of the unit as well:
   the window (``window_holds_list``).
 
 ``tags_tracked`` stays in the checker, because it needs the record of reads
-taken on AR, which is environment state.
+taken on AR, which is environment state. So does ``fetches_ok``, which
+``quiet_has_no_fetch`` needs with several functions: the grant order queue
+pointers differ by its count, every busy tag has an order entry of its own
+function inside the queue that is not done, no two busy tags share one, and the
+fetch count of each function equals its order entries plus its head report in
+flight. It reads the function of each entry from the order RAM.
 
 The environment is assumed to:
 
 - grant 1 to 8 entries and never more than the slots that are neither handed
   out nor reserved, which is what the free-slot counter in ``sx_arb`` does;
 - return only handed-out slots, with ``cpl_free`` and ``drop`` never naming
-  the same slot in one cycle;
+  the same slot in one cycle, and with the function that owns the slot;
 - send read data only for a busy fetch tag of the SQE class, and only after
   that tag's read was taken on ``sqe_ar``, as AXI requires (RVALID follows the
   AR handshake). A read discarded from the AR FIFO in a drain was never taken
   and gets no beats. The checker tracks the taken reads in ``issued_q``, set
   at the AR handshake and cleared at the last beat of the fetch;
-- pulse ``ctl_i.clear`` only with no slot handed out and no entry reserved.
+- raise every bit of ``ctl_i.clear`` at once only with no slot handed out, no
+  entry reserved and ``quiet_o`` high. In the drain proof ``sx_ctl`` drives
+  the clear, and this rule is asserted there instead (see below).
 
 Exactly-once completion in sx_cpl
 ---------------------------------
 
 The checker names a CQ by its function and global number, as the unit does,
-and expects the SQID local to the slot's function in the CQE (the same as the
-global SQID with one function, the size of the proofs). It records, per slot,
+and expects in the CQE the SQID local to the slot's function (global SQID
+minus the function's ``sq_base`` plus 1, or 0 for an admin SQ). It records, per slot,
 the ``slot_info`` fields, the status and DW0
 of the append, the first transfer fault, and which slots of the same CQ were
 still pending when it was appended. It models each CQ's tail and phase from
@@ -116,14 +148,17 @@ taken. The assertions are:
   (``free_was_appended``);
 - no slot is freed while an older slot of its CQ is pending
   (``free_in_order``);
-- every freed slot had its CQE written, unless a drain has been seen
-  (``free_has_cqe``), and no second CQE is written before the first slot is
-  freed (``one_write_per_free``);
+- every freed slot had its CQE written, unless a drain of the slot's own
+  function has been seen (``free_has_cqe``), and no second CQE is written
+  before the first slot is freed (``one_write_per_free``);
 - the CQE carries the slot's CID, SQID, DW0 and status, with the transfer
   fault replacing the status as the NVMe generic codes require, and the phase
   of the CQ model (``cqe_matches``);
-- with no drain seen, the CQE is written at the CQ base plus the modelled tail
-  times 16 (``cqe_in_place``).
+- with no drain of the slot's function seen, the CQE is written at the CQ base
+  plus the modelled tail times 16 (``cqe_in_place``).
+
+A drain of one function therefore leaves these checks on for the slots and
+CQs of the other.
 
 The environment is assumed to:
 
@@ -135,6 +170,11 @@ The environment is assumed to:
 - configure a CQ only when no parsed or pending slot uses it, and pulse
   ``ctl_i.clear`` of a function only when no slot of that function is parsed
   or pending and no ``slot_info`` of it arrives in the same cycle;
+- start at most one function in a cycle (``start_ok``), and never set up a CQ
+  in the cycle that clears its function (``cfg_not_cleared``);
+- change the ``sq_base`` of a function only while none of its slots is parsed
+  or pending (``range_stable``), because ranges change only while their
+  function is disabled;
 - return a B response only for a CQE write already taken.
 
 The link RAM of ``sx_cpl_list`` has no forward. The assertion
@@ -159,11 +199,12 @@ oldest to the newest:
 
 The invariants are:
 
-- every queue entry names a pending slot and its CQ, no slot twice, and the
-  queue pointers differ by the count (``queue_ok``);
+- every queue entry names a pending slot, its CQ and its function, no slot
+  twice, and the queue pointers differ by the count (``queue_ok``);
 - the append stages hold pending slots with their CQ, the parsed word holds
-  the CQ of every parsed or pending slot, and no slot is parsed and pending at
-  once (``pipe_ok``);
+  the CQ of every parsed or pending slot, that CQ exists and belongs to the
+  slot's function, the unit's function of every existing CQ is the model's,
+  and no slot is parsed and pending at once (``pipe_ok``);
 - a CQ is non-empty exactly when it has listed slots, the walk along the
   links from its head visits exactly those slots and ends at its tail, and a
   CQ is in flight exactly while its pop or link read is (``list_ok``);
@@ -186,20 +227,67 @@ more, which ``dv/unit/cpl_once`` also checks:
   every parsed or pending slot's CQ exists, and the RAM outputs (the parsed
   word only while it is read) and capture of the turn hold the values of the
   queue head (``data_ok``);
-- with no drain seen, the queued entries of each CQ follow the modelled tail
-  one after another with their phase, and the allocation tail is the entry
-  after the last of them (``place_ok``).
+- for each CQ whose function has not been drained, the queued entries follow
+  the modelled tail one after another with their phase, and the allocation
+  tail is the entry after the last of them (``place_ok``).
 
-Its base case passes to depth 8, but the induction step gave no answer in
-900 s at depth 8, nor in 1,200 s at depth 3. The task is therefore not in
+At one function its base case passed to depth 8, but the induction step gave
+no answer in 900 s at depth 8, nor in 1,200 s at depth 3. It has not been run
+at two functions. The task is therefore not in
 ``RUNS``, and the bounded run ``cpl_once:cqe`` (12 steps, with the two
 invariants asserted as well) stands for the CQE contents.
+
+Function drain
+--------------
+
+A drain of function f ends when ``sx_ctl`` drops ``ctl.drain[f]`` (and pulses
+``ctl.clear[f]``). Outside a global drain it decides this from the count
+``fn_held[f]`` of ``sx_sqf`` and from ``fn_active[f]``, which ORs the activity of
+f in ``sx_sqf`` with that of the other units. In a global drain it waits for
+every unit to be idle. The harness ``sqf_drain`` connects ``sx_ctl`` to
+``sx_sqf`` as ``sx_nvme`` does. Every other unit is folded into two free inputs:
+one idle bit for the rest of the block, and one activity bit per function.
+The controller inputs (CC, FLR requests, firmware acknowledgements, fatal
+errors) are free as well. The slot checker is bound into ``sx_sqf`` with all
+its assertions, and ``ctl_drain_check`` into ``sx_ctl``. The assertions are:
+
+- when the drain bit of f falls, no slot of f is outside the free list (none
+  handed out, none on its way out on ``sqe_o``) and no fetch tag of f is busy
+  (``drain_ends_empty``);
+- ``sx_ctl`` drops the drain bit of f only after a cycle in which every unit was
+  idle, or f held no slot and showed no activity (``ends_when_empty`` of
+  ``ctl_drain_check``);
+- ``ctl_i.clear`` of every function comes at once only with no slot handed
+  out, no entry reserved and ``sx_sqf`` quiet (``clear_at_rest``, an
+  assumption in the slot proof);
+- every assertion of the slot proof, so each slot keeps exactly one owner and
+  one function through drains of either function, and ``fn_held`` of each
+  function stays equal to the slots that function holds.
+
+The environment is assumed to follow the slot proof's rules on grants, read
+data and returns, and to offer no grant while the rest of the block reports
+idle, since the idle bit of ``sx_arb`` covers its grant register
+(``grant_when_busy``).
+
+The proof is a k-induction at depth 4. Two covers show a drain of one
+function that held a slot during the drain ending while the other function
+holds a slot, one for each function (``sqf_drain:cover``, both at step 10).
+In the trace for function 0, a drain starts while function 0 holds one slot,
+firmware releases that slot, and the drain ends in the cycle in which a slot
+is handed out to an entry of function 1.
+
+The harness is not simulated. Its property is the conjunction of the two
+halves that run in simulation: ``held_counts_match`` and
+``quiet_has_no_fetch`` in ``dv/unit/sqf_slots``, and ``ends_when_empty`` in
+``dv/unit/ctl_drain``.
 
 Results
 -------
 
-Every run below is a task of ``make -C dv/formal``. Times are wall clock on 2
-cores.
+Every run below is a task of ``make formal`` at the configuration above
+(two functions). Times are wall clock from one ``make formal JOBS=2``, which
+took 346 s in all on a shared machine with a load average of 11 to 19. The
+processor time of each task was about two thirds of its wall time.
 
 .. list-table::
    :header-rows: 1
@@ -212,19 +300,19 @@ cores.
      - result
      - time
    * - ``sqf_slots:prove``
-     - slot ownership
+     - slot ownership, held count per function
      - ``sx_sqf``
      - smtbmc yices, k-induction
      - unbounded (k = 4)
      - proved
-     - 17 s
+     - 124 s
    * - ``sqf_slots:bmc``
-     - slot ownership
+     - slot ownership, held count per function
      - ``sx_sqf``
      - abc bmc3
      - 10
      - passed
-     - 19 s
+     - 29 s
    * - ``sqf_slots:cover``
      - every slot held, a reused slot handed out
      - ``sx_sqf``
@@ -232,21 +320,36 @@ cores.
      - 24
      - both reached (steps 8 and 7)
      - 3 s
+   * - ``sqf_drain:prove``
+     - function drain ends with none of its slots outside the free list, slot
+       ownership through drains
+     - ``sx_ctl`` and ``sx_sqf``
+     - smtbmc yices, k-induction
+     - unbounded (k = 4)
+     - proved
+     - 101 s
+   * - ``sqf_drain:cover``
+     - a drain that held a slot ends while the other function holds one
+     - ``sx_ctl`` and ``sx_sqf``
+     - smtbmc yices
+     - 24
+     - reached for both functions (step 10)
+     - 6 s
    * - ``cpl_once:prove``
      - exactly once, in order per CQ, link read and write apart, with the
        invariants above
      - ``sx_cpl``
      - smtbmc yices, k-induction
      - unbounded (induction at 8)
-     - passed
-     - 229 s
+     - proved
+     - 211 s
    * - ``cpl_once:cqe``
      - CQE contents and position
      - ``sx_cpl``
      - abc bmc3
      - 12
      - passed
-     - 112 s
+     - 211 s
    * - ``cpl_once:cover``
      - append to a list whose only entry is being popped
      - ``sx_cpl``
@@ -255,20 +358,40 @@ cores.
      - reached at step 7
      - 5 s
 
-The ``sx_sqf`` rows were run two tasks at a time on 2 cores, and the
-``cpl_once`` rows one at a time on a loaded machine. Every ``cpl_once`` task
+Every ``cpl_once`` task
 reads the design through ``memory_map``, because the walk along the link RAM
 reads a RAM word at an address taken from another word of the same RAM, which
 the SMT back end otherwise rejects as a loop.
 
-Slot ownership in ``sx_sqf`` and exactly-once completion in ``sx_cpl`` are
-proved for every depth. The CQE contents stay bounded (see above).
+Slot ownership in ``sx_sqf``, exactly-once completion in ``sx_cpl`` and the
+drain end of each function are proved for every depth at two functions. The
+CQE contents stay bounded (see above).
 
 We checked by hand, with no make target, that the ``sx_sqf`` induction is not
 vacuous by proving two planted faults on copies of ``sx_sqf`` (the pop reading the window place after the
 head, and a drop push that skips the window when a completion push comes in
 the same cycle). Both runs end undecided with a failed induction step and
-therefore fail the target.
+therefore fail the target. The drain proof was checked the same way at two
+functions, with two deliberate test bugs on copies of the RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - old text
+     - new text
+     - ``sqf_drain:prove``
+     - bounded check, 14 steps
+   * - ``sx_ctl.sv``
+     - ``fn_held_i[f] == '0``
+     - ``fn_held_i[f] <= 1``
+     - induction fails
+     - ``ends_when_empty`` fails at step 10
+   * - ``sx_sqf_slots.sv``
+     - ``drop_valid_i ? drop_fn_i : release_fn_i``
+     - ``drop_fn_i``
+     - induction fails
+     - ``held_counts_match`` fails at step 6
 
 Left out
 --------
@@ -280,8 +403,9 @@ Left out
   that an entry reaches the window before it is popped is argued, not proved.
 - The ``sx_sqf`` checker reads the free list through the simulation copy
   ``list_q`` and the list pointers, not through the free-list RAM.
-- The order queue and head retirement of ``sx_sqf`` are not part of the
-  property.
+- The head values that ``sx_sqf`` retires are not part of the property. Of
+  the grant order queue only the function of each entry is used, through
+  ``fetches_ok``.
 - The CQE contents and position of ``sx_cpl`` are proved to 12 steps only.
   A slot needs about nine cycles from append to free, so 12 steps cover the
   first CQEs and no reuse of a slot.
@@ -289,9 +413,16 @@ Left out
   needs fairness on AW, W and B and was not attempted.
 - The SQ head field of the CQE comes from ``sx_arb`` through a lookup and is
   not checked.
-- The CQ position and the phase bit are not checked once a drain has been seen,
-  because a drained entry takes a CQ entry that is never written.
+- The CQ position and the phase bit of a CQ are not checked once a drain of
+  its function has been seen, because a drained entry takes a CQ entry that is
+  never written.
 - The counter bounds of ``sx_arb`` (DR-01) are not covered here.
-- A failing ``abc bmc3`` run reports the failing frame, but the trace
-  conversion of this SymbiYosys version stops with an error on these designs.
-  To get a waveform, the task is run again with ``smtbmc yices``.
+- In the drain proof every unit other than ``sx_sqf`` is a free idle bit and
+  a free activity bit per function. That a drain also waits for the host
+  requests of f in ``sx_dma``, ``sx_irq`` and ``sx_regs`` rests on their
+  ``fn_active`` outputs, which are not proved here.
+- The end of a normal shutdown (``fn_held`` equal to ``fn_parked``) is not
+  checked, nor does the drain proof claim progress: it shows that a drain ends
+  only when f is empty, not that it ends.
+- The ``sqf_drain`` harness runs only in the proof. Simulation checks its two
+  halves in separate unit testbenches (see Function drain).

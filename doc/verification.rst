@@ -5,8 +5,9 @@ We verify the block at two levels. The units with the most state have
 SystemVerilog testbenches of their own in ``dv/unit``, and the whole controller
 runs in the C++ harness of ``dv/tb`` against the transaction-level reference
 model, on the client and the boot build. ``make test`` runs both. Slot
-ownership and exactly-once completion are also proved by ``make formal``
-(see Formal proofs), and the queue protocol is model-checked by ``make model``
+ownership, exactly-once completion and the end of a function drain are also
+proved by ``make formal`` at two functions (see Formal proofs), and the queue
+protocol is model-checked by ``make model``
 (see Protocol models). The top-level tests and their stimulus are listed in
 ``dv/tb/README.rst``, and runs that fail as known issues in ``KNOWN`` of
 ``dv/tb/Makefile`` and in ``dv/known_issues.txt``.

@@ -56,7 +56,7 @@ package sx_pkg;
   // Proof size only. The data path stays wide enough for a whole CQE per beat.
   localparam sx_cfg_t SX_CFG_FORMAL = '{
       axi_data_width: 128,
-      io_queues: 3,
+      io_queues: 2,
       slots: 4,
       rob_reads: 4,
       fetch_tags: 4,
@@ -68,7 +68,7 @@ package sx_pkg;
       mdts_bytes: 262144,
       host_addr_bits: 52,
       walker_contexts: 2,
-      functions: 1
+      functions: 2
   };
 
   // The file list of each build picks its configuration. Type widths below follow it, and

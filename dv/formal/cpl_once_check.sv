@@ -243,7 +243,9 @@ module cpl_once_check
   logic [127:0] written_cqe_q;
   logic [SX_HOST_ADDR_W-1:0] written_addr_q;
   logic [B_COUNT_W-1:0] b_owed_q;
-  logic drain_seen_q;
+  logic [F-1:0] drain_seen_q;  // a drain of the function has been seen
+  logic free_drained;
+  logic [QUEUES-1:0] cq_drained;
 
   assign aw_take = aw_valid_o && aw_ready_i;
   assign w_take = w_valid_o && w_ready_i;
@@ -269,7 +271,7 @@ module cpl_once_check
       written_cqe_q <= '0;
       written_addr_q <= '0;
       b_owed_q <= '0;
-      drain_seen_q <= 1'b0;
+      drain_seen_q <= '0;
       cq_exists_q <= '0;
       cq_phase_q <= '0;
       for (int q = 0; q < int'(QUEUES); q++) begin
@@ -279,7 +281,7 @@ module cpl_once_check
         cq_fn_q[q] <= '0;
       end
     end else begin
-      drain_seen_q <= drain_seen_q || (ctl_i.drain != '0);
+      drain_seen_q <= drain_seen_q | ctl_i.drain;
       b_owed_q <= b_owed_q + B_COUNT_W'(write_done) - B_COUNT_W'(b_valid_i);
 
       if (aw_take) begin
@@ -339,6 +341,13 @@ module cpl_once_check
   logic [SX_HOST_ADDR_W-1:0] expected_addr;
 
   assign free_cq = cq_q[free_slot];
+  assign free_drained = drain_seen_q[fn_of(fn_q[free_slot])];
+
+  always_comb begin
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      cq_drained[q] = drain_seen_q[fn_of(cq_fn_q[q])];
+    end
+  end
   assign expected_status = fault_status(
       err_kind_q[free_slot], err_sc_q[free_slot], status_q[free_slot]
   );
@@ -353,7 +362,7 @@ module cpl_once_check
     expected_cqe[127:113] = expected_status;
     cqe_mask = '1;
     cqe_mask[79:64] = '0;
-    cqe_mask[112] = !drain_seen_q;
+    cqe_mask[112] = !free_drained;
     expected_addr = {12'h000, cq_base_q[free_cq], 12'h000} + (SX_HOST_ADDR_W'(cq_tail_q[free_cq]) << 4);
   end
 
@@ -365,6 +374,9 @@ module cpl_once_check
   logic err_ok;
   logic b_ok;
   logic clear_ok;
+  logic start_ok;
+  logic cfg_not_cleared;
+  logic range_stable;
   logic [SLOTS-1:0] on_cleared;
 
   always_comb begin
@@ -410,6 +422,43 @@ module cpl_once_check
 
   assign clear_ok = (ctl_i.clear == '0) || (on_cleared == '0 &&
       !(slot_info_valid_i && ctl_i.clear[fn_of(slot_info_i.fn)]));
+
+  // sx_ctl starts one function per cycle
+  assign start_ok = (ctl_i.start & (ctl_i.start - 1'b1)) == '0;
+
+  // The SQ range of a function changes only while no slot of it is in the
+  // unit, because ranges change only while their function is disabled
+  logic [F-1:0] fn_in_use;
+  logic [F-1:0][$bits(fw_cfg_i.fn[0].sq_base)-1:0] sq_base_q;
+
+  always_comb begin
+    fn_in_use = '0;
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      if (parsed_q[s] || pending_q[s]) begin
+        fn_in_use[fn_of(fn_q[s])] = 1'b1;
+      end
+    end
+    range_stable = 1'b1;
+    for (int f = 0; f < int'(F); f++) begin
+      if (fn_in_use[f] && fw_cfg_i.fn[f].sq_base != sq_base_q[f]) begin
+        range_stable = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_base_q <= '0;
+    end else begin
+      for (int f = 0; f < int'(F); f++) begin
+        sq_base_q[f] <= fw_cfg_i.fn[f].sq_base;
+      end
+    end
+  end
+
+  // A CQ is never set up in the cycle that clears its function
+  assign cfg_not_cleared = (cfg_touch & cq_clear) == '0 &&
+      !(io_hit && ctl_i.clear[fn_of(cq_cfg_i.fn)]);
 
   // INVARIANTS
   // The induction proof needs the unit's pipeline, lists and turn queue tied
@@ -460,7 +509,8 @@ module cpl_once_check
       queued = u_out.queue_q[queue_index[1:0]].slot;
       if (k < int'(u_out.queue_count_q)) begin
         if (at_queue[queued] || at_free[queued] || !pending_q[queued] ||
-            u_out.queue_q[queue_index[1:0]].cq != cq_q[queued]) begin
+            u_out.queue_q[queue_index[1:0]].cq != cq_q[queued] ||
+            fn_of(u_out.queue_q[queue_index[1:0]].fn) != fn_q[queued]) begin
           queue_ok = 1'b0;
         end
         at_queue[queued] = 1'b1;
@@ -491,6 +541,17 @@ module cpl_once_check
         pipe_ok = 1'b0;
       end
       if (parsed_q[t] && pending_q[t]) begin
+        pipe_ok = 1'b0;
+      end
+      if ((parsed_q[t] || pending_q[t]) &&
+          (!cq_exists_q[cq_q[t]] || cq_fn_q[cq_q[t]] != fn_q[t])) begin
+        pipe_ok = 1'b0;
+      end
+    end
+
+    // The unit and the model agree on the function of every CQ
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      if (cq_exists_q[q] && fn_of(sx_cpl.u_cq.cq_fn[q]) != cq_fn_q[q]) begin
         pipe_ok = 1'b0;
       end
     end
@@ -688,7 +749,7 @@ module cpl_once_check
       data_ok = 1'b0;
     end
     if (written_q && ((written_cqe_q & cqe_mask) != (expected_cqe & cqe_mask) ||
-                      (!drain_seen_q && written_addr_q != expected_addr))) begin
+                      (!free_drained && written_addr_q != expected_addr))) begin
       data_ok = 1'b0;
     end
 
@@ -706,8 +767,9 @@ module cpl_once_check
       queued = u_out.queue_q[queue_index[1:0]].slot;
       queued_cq = u_out.queue_q[queue_index[1:0]].cq;
       if (k < int'(u_out.queue_count_q)) begin
-        if (u_out.queue_q[queue_index[1:0]].entry != position[queued_cq] ||
-            u_out.queue_q[queue_index[1:0]].phase != phase[queued_cq]) begin
+        if (!cq_drained[queued_cq] &&
+            (u_out.queue_q[queue_index[1:0]].entry != position[queued_cq] ||
+             u_out.queue_q[queue_index[1:0]].phase != phase[queued_cq])) begin
           place_ok = 1'b0;
         end
         phase[queued_cq] = (position[queued_cq] == cq_size_q[queued_cq]) ? !phase[queued_cq] :
@@ -717,14 +779,11 @@ module cpl_once_check
       end
     end
     for (int q = 0; q < int'(QUEUES); q++) begin
-      if (cq_exists_q[q] && (unit_tail[q] != position[q] ||
+      if (cq_exists_q[q] && !cq_drained[q] && (unit_tail[q] != position[q] ||
                              unit_phase[q] != phase[q] ||
                              cq_tail_q[q] > cq_size_q[q])) begin
         place_ok = 1'b0;
       end
-    end
-    if (drain_seen_q) begin
-      place_ok = 1'b1;
     end
   end
 
@@ -745,10 +804,10 @@ module cpl_once_check
 
   assign free_was_appended = !slot_free_valid_o || pending_q[free_slot];
   assign free_in_order = !slot_free_valid_o || (older_q[free_slot] & pending_q) == '0;
-  assign free_has_cqe = !slot_free_valid_o || drain_seen_q || written_q;
+  assign free_has_cqe = !slot_free_valid_o || free_drained || written_q;
   assign cqe_matches = !(slot_free_valid_o && written_q) ||
       (written_cqe_q & cqe_mask) == (expected_cqe & cqe_mask);
-  assign cqe_in_place = !(slot_free_valid_o && written_q) || drain_seen_q ||
+  assign cqe_in_place = !(slot_free_valid_o && written_q) || free_drained ||
       written_addr_q == expected_addr;
   assign one_write_per_free = !written_q || slot_free_valid_o || !write_done;
 
@@ -769,6 +828,9 @@ module cpl_once_check
     assume (err_ok);
     assume (b_ok);
     assume (clear_ok);
+    assume (start_ok);
+    assume (cfg_not_cleared);
+    assume (range_stable);
     // The CQE contents take most of the solver time, so they are proved in a
     // run of their own.
     if (rst_n) begin
@@ -811,6 +873,15 @@ module cpl_once_check
   e_clear_ok :
   assert property (@(posedge clk) disable iff (!rst_n) clear_ok);
 
+  e_cfg_not_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_not_cleared);
+
+  e_range_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) range_stable);
+
+  e_start_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctl_i.start));
+
   a_free_was_appended :
   assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid_o |-> pending_q[free_slot]);
 
@@ -820,7 +891,7 @@ module cpl_once_check
 
   a_free_has_cqe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_free_valid_o && !drain_seen_q |-> written_q);
+      slot_free_valid_o && !free_drained |-> written_q);
 
   a_cqe_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -828,7 +899,7 @@ module cpl_once_check
 
   a_cqe_in_place :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_free_valid_o && written_q && !drain_seen_q |-> written_addr_q == expected_addr);
+      slot_free_valid_o && written_q && !free_drained |-> written_addr_q == expected_addr);
 
   a_one_write_per_free :
   assert property (@(posedge clk) disable iff (!rst_n)

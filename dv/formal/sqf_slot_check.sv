@@ -19,10 +19,16 @@ module sqf_slot_check
     input sx_sqe_beat_t                 sqe_o,
     input logic                         cpl_free_valid_i,
     input logic         [SX_SLOT_W-1:0] cpl_free_i,
+    input logic         [  SX_FN_W-1:0] cpl_free_fn_i,
     input logic                         drop_valid_i,
     input logic         [SX_SLOT_W-1:0] drop_i,
+    input logic         [  SX_FN_W-1:0] drop_fn_i,
     input logic                         ar_discard,
     input logic         [ SX_TAG_W-1:0] discard_tag,
+
+    input logic [SX_FN-1:0][SX_SLOT_W:0] fn_held_o,
+    input logic [SX_FN-1:0]              fn_active_o,
+    input logic                          quiet_o,
 
     input logic [        CFG.fetch_tags-1:0] tag_busy_q,
     input logic [        CFG.fetch_tags-1:0] tag_queued,
@@ -130,6 +136,45 @@ module sqf_slot_check
     end
   end
 
+  // FUNCTION OF EACH SLOT
+  // A handed-out slot belongs to the function of its entry until it comes
+  // back, and the unit's count of each function must match.
+  localparam int unsigned FNS = SX_FN;
+
+  typedef logic [SX_FN_W-1:0] fn_t;
+
+  // With one function a stray function bit is taken as function 0
+  function automatic fn_t fn_of(input fn_t fn);
+    return (FNS == 1) ? '0 : fn;
+  endfunction
+
+  fn_t owner_q[SLOTS];
+  logic [COUNT_W-1:0] owned[FNS];
+  logic held_counts_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        owner_q[s] <= '0;
+      end
+    end else if (hand_out) begin
+      owner_q[sqe_o.slot] <= fn_of(sqe_o.fn);
+    end
+  end
+
+  always_comb begin
+    held_counts_match = 1'b1;
+    for (int f = 0; f < int'(FNS); f++) begin
+      owned[f] = COUNT_W'(hand_out && fn_of(sqe_o.fn) == fn_t'(f));
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        owned[f] = owned[f] + COUNT_W'(held_q[s] && owner_q[s] == fn_t'(f));
+      end
+      if (COUNT_W'(fn_held_o[f]) != owned[f]) begin
+        held_counts_match = 1'b0;
+      end
+    end
+  end
+
   // ENTRIES STILL TO BIND
   // Entries of busy tags whose first beat has not arrived, plus the one on
   // its way out on sqe_o, must match the grants counted at the ports. This
@@ -144,6 +189,79 @@ module sqf_slot_check
       if (tag_busy_q[t]) begin
         unbound = unbound + COUNT_W'(tag_last[t] >> BEAT_W) + 1'b1 -
             COUNT_W'((tag_beat_q[t] + (BEATS - 1)) >> BEAT_W);
+      end
+    end
+  end
+
+  // FETCHES PER FUNCTION
+  // A function that shows no activity has no busy fetch tag, so no entry of
+  // it can still bind a slot. With several functions the induction needs the
+  // unit's fetch count of each function tied to the grant order queue: every
+  // busy tag has an order entry of its own function that is not done, no two
+  // busy tags share one, and each count covers the function's order entries
+  // and its head report in flight.
+  logic [FNS-1:0] fn_has_tag;
+  logic quiet_has_no_fetch;
+  logic fetches_ok;
+
+  always_comb begin
+    fn_has_tag = '0;
+    for (int t = 0; t < int'(TAGS); t++) begin
+      if (tag_busy_q[t]) begin
+        fn_has_tag[fn_of(tag_fn_q[t])] = 1'b1;
+      end
+    end
+  end
+
+  assign quiet_has_no_fetch = (fn_has_tag & ~fn_active_o) == '0;
+
+  if (FNS == 1) begin : g_one_fn
+    assign fetches_ok = 1'b1;
+  end else begin : g_fetches
+    localparam int unsigned ORDER_DEPTH = 2 * TAGS;
+    localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);
+    localparam int unsigned ENTRY_W = $bits(sx_sq_head_t);
+
+    typedef logic [ORDER_W-1:0] order_t;
+
+    sx_sq_head_t order_entry[ORDER_DEPTH];
+    logic [ORDER_W+1:0] in_order[FNS];
+
+    always_comb begin
+      order_t index;
+
+      for (int i = 0; i < int'(ORDER_DEPTH); i++) begin
+        order_entry[i] = sx_sq_head_t'(sx_sqf.u_order.g_flops.mem[i][ENTRY_W-1:0]);
+      end
+      for (int f = 0; f < int'(FNS); f++) begin
+        in_order[f] = (ORDER_W + 2)'(sx_sqf.sq_head_valid_o && sx_sqf.sq_head_o.fn == fn_t'(f));
+      end
+      for (int k = 0; k < int'(ORDER_DEPTH); k++) begin
+        index = sx_sqf.order_rptr_q + order_t'(k);
+        if ((ORDER_W + 1)'(k) < sx_sqf.order_count_q) begin
+          in_order[order_entry[index].fn] = in_order[order_entry[index].fn] + 1'b1;
+        end
+      end
+
+      fetches_ok = sx_sqf.order_count_q <= (ORDER_W + 1)'(ORDER_DEPTH) &&
+          sx_sqf.order_wptr_q == sx_sqf.order_rptr_q + order_t'(sx_sqf.order_count_q);
+      for (int f = 0; f < int'(FNS); f++) begin
+        if ((ORDER_W + 2)'(sx_sqf.g_fn_fetches.fn_fetches_q[f]) != in_order[f]) begin
+          fetches_ok = 1'b0;
+        end
+      end
+      for (int t = 0; t < int'(TAGS); t++) begin
+        index = sx_sqf.tag_order_q[t];
+        if (tag_busy_q[t] && ((ORDER_W + 1)'(order_t'(index - sx_sqf.order_rptr_q)) >=
+                              sx_sqf.order_count_q || sx_sqf.order_done_q[index] ||
+                              order_entry[index].fn != tag_fn_q[t])) begin
+          fetches_ok = 1'b0;
+        end
+        for (int u = t + 1; u < int'(TAGS); u++) begin
+          if (tag_busy_q[t] && tag_busy_q[u] && index == sx_sqf.tag_order_q[u]) begin
+            fetches_ok = 1'b0;
+          end
+        end
       end
     end
   end
@@ -184,6 +302,7 @@ module sqf_slot_check
   // ENVIRONMENT
   logic grant_in_budget;
   logic returns_held;
+  logic returns_by_owner;
   logic clear_at_rest;
   logic beat_for_busy_tag;
   logic beat_after_issue;
@@ -193,7 +312,10 @@ module sqf_slot_check
   assign returns_held = (!cpl_free_valid_i || held_q[cpl_free_i]) &&
       (!drop_valid_i || held_q[drop_i]) &&
       !(cpl_free_valid_i && drop_valid_i && cpl_free_i == drop_i);
-  assign clear_at_rest = !clear_all || (held_q == '0 && reserved_q == '0);
+  assign returns_by_owner = FNS == 1 ||
+      ((!cpl_free_valid_i || cpl_free_fn_i == owner_q[cpl_free_i]) &&
+       (!drop_valid_i || drop_fn_i == owner_q[drop_i]));
+  assign clear_at_rest = !clear_all || (held_q == '0 && reserved_q == '0 && quiet_o);
   assign beat_for_busy_tag = !r_valid_i ||
       (r_i.id >= SX_ID_SQE && 32'(r_i.id - SX_ID_SQE) < CFG.fetch_tags &&
       tag_busy_q[SX_TAG_W'(r_i.id - SX_ID_SQE)]);
@@ -223,13 +345,22 @@ module sqf_slot_check
     first_q <= 1'b0;
   end
 
+  // In the drain harness sx_ctl drives the clear, so its timing is a
+  // property there rather than a rule on the environment.
   always_comb begin
     if (first_q) begin
       assume (!rst_n);
     end
+`ifdef SQF_DRAIN
+    if (rst_n) begin
+      assert (clear_at_rest);
+    end
+`else
+    assume (clear_at_rest);
+`endif
     assume (grant_in_budget);
     assume (returns_held);
-    assume (clear_at_rest);
+    assume (returns_by_owner);
     assume (beat_for_busy_tag);
     assume (beat_after_issue);
     if (rst_n) begin
@@ -238,6 +369,9 @@ module sqf_slot_check
       assert (list_within_slots);
       assert (reserved_matches_tags);
       assert (tags_tracked);
+      assert (held_counts_match);
+      assert (quiet_has_no_fetch);
+      assert (fetches_ok);
       cover (held_count == COUNT_W'(SLOTS));
       cover (hand_out && fresh_q == (SLOT_W + 1)'(SLOTS));
     end
@@ -259,9 +393,17 @@ module sqf_slot_check
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_free_valid_i && drop_valid_i |-> cpl_free_i != drop_i);
 
+  e_cpl_free_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_free_valid_i && FNS > 1 |-> cpl_free_fn_i == owner_q[cpl_free_i]);
+
+  e_drop_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_valid_i && FNS > 1 |-> drop_fn_i == owner_q[drop_i]);
+
   e_clear_at_rest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      clear_all |-> held_q == '0 && reserved_q == '0);
+      clear_all |-> held_q == '0 && reserved_q == '0 && quiet_o);
 
   e_beat_for_busy_tag :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> beat_for_busy_tag);
@@ -292,6 +434,17 @@ module sqf_slot_check
 
   a_reserved_matches_tags :
   assert property (@(posedge clk) disable iff (!rst_n) reserved_matches_tags);
+
+  for (genvar f = 0; f < int'(FNS); f++) begin : g_quiet
+    a_quiet_has_no_fetch :
+    assert property (@(posedge clk) disable iff (!rst_n) !fn_active_o[f] |-> !fn_has_tag[f]);
+
+    a_held_count :
+    assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(fn_held_o[f]) == owned[f]);
+  end
+
+  a_fetches_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) fetches_ok);
 `endif
 
 endmodule
@@ -313,10 +466,15 @@ bind sx_sqf sqf_slot_check #(
     .sqe_o           (sqe_o),
     .cpl_free_valid_i(cpl_free_valid_i),
     .cpl_free_i      (cpl_free_i),
+    .cpl_free_fn_i   (cpl_free_fn_i),
     .drop_valid_i    (u_slots.push_drop),
     .drop_i          (u_slots.drop_slot),
+    .drop_fn_i       (drop_valid_i ? drop_fn_i : release_fn_i),
     .ar_discard      (ar_discard),
     .discard_tag     (discard_tag),
+    .fn_held_o       (fn_held_o),
+    .fn_active_o     (fn_active_o),
+    .quiet_o         (quiet_o),
     .tag_busy_q      (tag_busy_q),
     .tag_queued      (tag_queued),
     .tag_fn_q        (tag_fn_q),

@@ -1,0 +1,29 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+prove: timeout 600
+cover: mode cover
+cover: depth 24
+cover: timeout 600
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -DSX_FORMAL -DSQF_DRAIN sx_pkg.sv sx_ram_1r1w.sv sx_fifo.sv sx_sqf_slots.sv sx_sqf.sv sx_ctl.sv sqf_slot_check.sv ctl_drain_check.sv sqf_drain.sv --top sqf_drain
+prep -top sqf_drain
+
+[files]
+../../rtl/sx_pkg.sv
+../../rtl/common/sx_ram_1r1w.sv
+../../rtl/common/sx_fifo.sv
+../../rtl/sx_sqf_slots.sv
+../../rtl/sx_sqf.sv
+../../rtl/sx_ctl.sv
+sqf_slot_check.sv
+ctl_drain_check.sv
+sqf_drain.sv
