@@ -55,8 +55,8 @@ With two functions the I/O queues went from 3 to 2. ``sx_cpl`` numbers the
 admin CQ of each function first, so 3 I/O queues make 5 CQs in a 3-bit index.
 The induction step then starts from states in which a slot names CQ 5 to 7,
 which no invariant excludes, and ``cpl_once:prove`` failed on ``pipe_ok`` at
-once. Two I/O queues keep 4 CQs in a 2-bit index, as at one function, and
-give each function one I/O queue pair through its range.
+once. Two I/O queues keep 4 CQs in a 2-bit index, as at one function. The
+ranges of the functions are free inputs of the proofs.
 
 Slot ownership in sx_sqf
 ------------------------
@@ -257,8 +257,8 @@ its assertions, and ``ctl_drain_check`` into ``sx_ctl``. The assertions are:
 - ``sx_ctl`` drops the drain bit of f only after a cycle in which every unit was
   idle, or f held no slot and showed no activity (``ends_when_empty`` of
   ``ctl_drain_check``);
-- ``ctl_i.clear`` of every function comes at once only with no slot handed
-  out, no entry reserved and ``sx_sqf`` quiet (``clear_at_rest``, an
+- the clear bits of both functions are raised together only with no slot
+  handed out, no entry reserved and ``sx_sqf`` quiet (``clear_at_rest``, an
   assumption in the slot proof);
 - every assertion of the slot proof, so each slot keeps exactly one owner and
   one function through drains of either function, and ``fn_held`` of each
@@ -272,12 +272,12 @@ idle, since the idle bit of ``sx_arb`` covers its grant register
 The proof is a k-induction at depth 4. Two covers show a drain of one
 function that held a slot during the drain ending while the other function
 holds a slot, one for each function (``sqf_drain:cover``, both at step 10).
-In the trace for function 0, a drain starts while function 0 holds one slot,
+In the trace we read for function 0, a drain starts while function 0 holds one slot,
 firmware releases that slot, and the drain ends in the cycle in which a slot
 is handed out to an entry of function 1.
 
-The harness is not simulated. Its property is the conjunction of the two
-halves that run in simulation: ``held_counts_match`` and
+The harness is not simulated. Its property follows from two halves that run
+in simulation with the slot checker: ``held_counts_match`` and
 ``quiet_has_no_fetch`` in ``dv/unit/sqf_slots``, and ``ends_when_empty`` in
 ``dv/unit/ctl_drain``.
 
@@ -286,8 +286,8 @@ Results
 
 Every run below is a task of ``make formal`` at the configuration above
 (two functions). Times are wall clock from one ``make formal JOBS=2``, which
-took 346 s in all on a shared machine with a load average of 11 to 19. The
-processor time of each task was about two thirds of its wall time.
+took 376 s in all on a shared machine with a load average of 19. The
+processor time of each task was a half to two thirds of its wall time.
 
 .. list-table::
    :header-rows: 1
@@ -305,21 +305,21 @@ processor time of each task was about two thirds of its wall time.
      - smtbmc yices, k-induction
      - unbounded (k = 4)
      - proved
-     - 124 s
+     - 112 s
    * - ``sqf_slots:bmc``
      - slot ownership, held count per function
      - ``sx_sqf``
      - abc bmc3
      - 10
      - passed
-     - 29 s
+     - 32 s
    * - ``sqf_slots:cover``
      - every slot held, a reused slot handed out
      - ``sx_sqf``
      - smtbmc yices
      - 24
      - both reached (steps 8 and 7)
-     - 3 s
+     - 2 s
    * - ``sqf_drain:prove``
      - function drain ends with none of its slots outside the free list, slot
        ownership through drains
@@ -327,14 +327,14 @@ processor time of each task was about two thirds of its wall time.
      - smtbmc yices, k-induction
      - unbounded (k = 4)
      - proved
-     - 101 s
+     - 131 s
    * - ``sqf_drain:cover``
      - a drain that held a slot ends while the other function holds one
      - ``sx_ctl`` and ``sx_sqf``
      - smtbmc yices
      - 24
      - reached for both functions (step 10)
-     - 6 s
+     - 9 s
    * - ``cpl_once:prove``
      - exactly once, in order per CQ, link read and write apart, with the
        invariants above
@@ -342,21 +342,21 @@ processor time of each task was about two thirds of its wall time.
      - smtbmc yices, k-induction
      - unbounded (induction at 8)
      - proved
-     - 211 s
+     - 217 s
    * - ``cpl_once:cqe``
      - CQE contents and position
      - ``sx_cpl``
      - abc bmc3
      - 12
      - passed
-     - 211 s
+     - 209 s
    * - ``cpl_once:cover``
      - append to a list whose only entry is being popped
      - ``sx_cpl``
      - smtbmc yices
      - 16
      - reached at step 7
-     - 5 s
+     - 7 s
 
 Every ``cpl_once`` task
 reads the design through ``memory_map``, because the walk along the link RAM
@@ -392,6 +392,9 @@ functions, with two deliberate test bugs on copies of the RTL:
      - ``drop_fn_i``
      - induction fails
      - ``held_counts_match`` fails at step 6
+
+The ``sx_ctl`` bug also stops seed 1 of ``dv/unit/ctl_drain`` on the client
+build with ``a_ends_when_empty``.
 
 Left out
 --------
