@@ -8,8 +8,8 @@ module ctl_drain_check
     input logic clk,
     input logic rst_n,
 
-    input sx_ctl_t                                   ctl_o,
-    input logic    [                 IDLE_UNITS-1:0] unit_idle_i,
+    input sx_ctl_t                                  ctl_o,
+    input logic    [   IDLE_UNITS-1:0]              unit_idle_i,
     input logic    [CFG.functions-1:0][SX_SLOT_W:0] fn_held_i,
     input logic    [CFG.functions-1:0]              fn_active_i
 );
@@ -52,8 +52,11 @@ module ctl_drain_check
 `else
   for (genvar f = 0; f < int'(FNS); f++) begin : g_drain
     a_ends_when_empty :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $fell(ctl_o.drain[f]) |-> $past(may_end[f]));
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        ctl_o.drain[f]
+    ) |-> $past(
+        may_end[f]
+    ));
   end
 `endif
 

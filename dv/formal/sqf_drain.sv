@@ -8,34 +8,34 @@ module sqf_drain
     input logic rst_n,
 
     // controller inputs
-    input sx_cc_t   [SX_FN-1:0] cc_i,
-    input sx_pcie_t             pcie_i,
-    input logic     [SX_FN-1:0] fw_enable_ack_i,
-    input logic     [SX_FN-1:0] fw_flush_ack_i,
-    input logic     [SX_FN-1:0] cfs_i,
-    input logic     [SX_FN-1:0] fatal_i,
-    input logic                 rest_idle_i,     // every unit but sx_sqf is idle
-    input logic     [SX_FN-1:0] rest_active_i,   // activity of each function outside sx_sqf
+    input sx_cc_t [SX_FN-1:0] cc_i,
+    input sx_pcie_t pcie_i,
+    input logic [SX_FN-1:0] fw_enable_ack_i,
+    input logic [SX_FN-1:0] fw_flush_ack_i,
+    input logic [SX_FN-1:0] cfs_i,
+    input logic [SX_FN-1:0] fatal_i,
+    input logic rest_idle_i,  // every unit but sx_sqf is idle
+    input logic [SX_FN-1:0] rest_active_i,  // activity of each function outside sx_sqf
     input logic [SX_PARK_W-1:0] parked_slots_i,
     input logic [SX_FN-1:0][SX_PARK_W-1:0] fn_parked_i,
 
     // fetch side
-    input sx_sq_del_t           sq_del_i,
-    input logic                 grant_valid_i,
-    input sx_grant_t            grant_i,
-    input logic                 ar_ready_i,
-    input logic                 r_valid_i,
-    input sx_host_r_t           r_i,
-    input logic                 cpl_free_valid_i,
-    input logic [SX_SLOT_W-1:0] cpl_free_i,
-    input logic [  SX_FN_W-1:0] cpl_free_fn_i,
-    input logic                 drop_valid_i,
-    input logic [SX_SLOT_W-1:0] drop_i,
-    input logic [  SX_FN_W-1:0] drop_fn_i,
-    input logic                 release_valid_i,
-    input logic [SX_SLOT_W-1:0] release_i,
-    input logic [  SX_FN_W-1:0] release_fn_i,
-    input logic                 mark_i
+    input sx_sq_del_t                 sq_del_i,
+    input logic                       grant_valid_i,
+    input sx_grant_t                  grant_i,
+    input logic                       ar_ready_i,
+    input logic                       r_valid_i,
+    input sx_host_r_t                 r_i,
+    input logic                       cpl_free_valid_i,
+    input logic       [SX_SLOT_W-1:0] cpl_free_i,
+    input logic       [  SX_FN_W-1:0] cpl_free_fn_i,
+    input logic                       drop_valid_i,
+    input logic       [SX_SLOT_W-1:0] drop_i,
+    input logic       [  SX_FN_W-1:0] drop_fn_i,
+    input logic                       release_valid_i,
+    input logic       [SX_SLOT_W-1:0] release_i,
+    input logic       [  SX_FN_W-1:0] release_fn_i,
+    input logic                       mark_i
 );
 
   localparam int unsigned FNS = SX_FN;
@@ -170,8 +170,7 @@ module sqf_drain
     for (int f = 0; f < int'(FNS); f++) begin
       drain_end[f] = drain_was_q[f] && !ctl.drain[f];
       holds_slot[f] = u_sqf.u_slot_check.owned[f] != '0;
-      drain_ends_empty[f] = !drain_end[f] ||
-          (!holds_slot[f] && !u_sqf.u_slot_check.fn_has_tag[f]);
+      drain_ends_empty[f] = !drain_end[f] || (!holds_slot[f] && !u_sqf.u_slot_check.fn_has_tag[f]);
     end
   end
 
