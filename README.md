@@ -83,7 +83,7 @@ make test      # unit testbenches and the top-level harness on both builds
 make coverage  # line, branch and cover-point figures of the last make test
 make elab      # Yosys: no latch, loop, undriven or multiply driven net, no FTL same-cycle path
 make model     # Murphi models of the queue protocol and the completion pipeline
-make formal    # SymbiYosys proofs of slot ownership and exactly-once completion
+make formal    # SymbiYosys proofs of slot ownership, exactly-once completion and function drain ends
 make mutants   # the one-line RTL mutants of dv/mutants/mutants.tsv against their tests
 make perf      # the use cases' 20,000 commands per direction on both builds
 make synth     # synthesis of BUILD (client or boot), cells and flops per unit
@@ -135,7 +135,7 @@ answers with zero wait.
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.1% (4,309 of 4,485) / 95.1% (6,733 of 7,080) (5) | | `make coverage` |
 | cover points of the test plan | all | 45 of 45 (5) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 28 killed, 1 proved equivalent, of 29 (4) (6) | | `make mutants` |
-| slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), one function | proved | both unbounded (k-induction) | | `make formal` |
+| slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | all three unbounded (k-induction) | | `make formal` |
 | queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 7,920,684 / 36,936 states, no error | | `make model` |
 | function-drain model `sx_fn_drain.m` | no error | 1,024,601 states, no error | | `make model` |
 | CI on a clean clone, 8 cores | 30 minutes | 1,577 s (6) | | `.ci/run` |
@@ -218,10 +218,6 @@ for time or memory, and `doc/signoff.rst` lists them.
 `dma` seed 3 in `dv/known_issues.txt` and `dr08_bme_flr` seed 1 on the client
 in the `KNOWN` list of `dv/tb/Makefile` (both below).
 
-- `dr08_bme_flr` seed 1 fails on the client build: after a PF FLR that
-  follows a fatal bus master enable error, the FTL model sees the abort-all
-  of every function of the first round after that round's drain has ended
-  (`dv/tests/cases/dr08_bme_flr.txt`). The cause is not confirmed.
 - The client build misses its cell limit: `make synth` gives 216,822 cells
   against 200,000, after one round of area cuts in `sx_regs`, `sx_arb` and
   `sx_cpl`. The functions added about 45,000 cells against the 25,000
@@ -260,8 +256,6 @@ in the `KNOWN` list of `dv/tb/Makefile` (both below).
 - Events 6 and 9 carry function 0, and `fn_active` of `sx_irq` is a
   per-function flag that can stay high after its vectors have disarmed, so a
   drain can wait for the next flag clear.
-- When two functions' enables are acknowledged together, `sx_ctl` starts the
-  lower function first rather than in turn.
 - A taken FN_VECTORS write holds its B response for the 72-cycle sweep that
   resets joining vectors.
 - Both storm tests with doorbells spread over the eight functions reach the
