@@ -1308,11 +1308,17 @@ queue numbers in ``sx_arb`` and ``sx_cpl``. Each fault is open, and its test is 
        next enable, so the VF drains as soon as CSTS.RDY rises. Its Create
        I/O CQ never completes, and only an FLR brings the VF back.
      - high
-     - Open. In ``sx_ctl`` a ``fatal_i`` in the disabled and off-shutdown
-       states pulses ``clear_q`` of the function, and one in the wait for
-       the acknowledgement moves to the drain state with ``fatal_seen_q``
-       set, so the clear at the end resets ``cfs_q`` and ``fatal_q``.
-     - top-level tests ``review_cfs_disabled`` and ``review_cfs_enabling``
+     - Fixed in ``sx_ctl``. A ``fatal_i`` in the disabled and off-shutdown
+       states pulses ``clear_q`` of the function without a drain, which resets
+       ``cfs_q`` and ``fatal_q``, and a shutdown of the disabled controller
+       goes on. One in the wait for the acknowledgement moves to the drain
+       state with ``fatal_seen_q`` set, so the reset notice is given and the
+       clear at the end of the drain resets both flags. The flag is ignored in
+       the cycle of its own clear, so one error gives one clear.
+     - top-level tests ``review_cfs_disabled`` and ``review_cfs_enabling``,
+       ``dv/unit/ctl`` (an error with CC.EN 0 with and without a shutdown of
+       the disabled controller, an error while enabling), assertion
+       ``a_fatal_clears_disabled``
    * - DR-V8
      - VF 1 has a fatal error while firmware holds one of its admin commands,
        so its drain waits for the reset release. The host clears CC.EN and
@@ -1324,11 +1330,13 @@ queue numbers in ``sx_arb`` and ``sx_cpl``. Each fault is open, and its test is 
        CC.EN a second time, with CSTS.RDY and CSTS.CFS at 1 and no enable
        request.
      - medium
-     - Open. Keep a CC.EN of 0 seen in the drain state in a flop, as
-       ``abrupt_q`` does for an abrupt shutdown, and end the fatal hold on
-       it, so the drain ends in the disabled state and the CC.EN of 1 is
-       acted on from there.
-     - top-level test ``review_fatal_reenable``
+     - Fixed. ``en_cleared_q`` of ``sx_ctl`` records a CC.EN of 0 in the
+       drain state, and in the cycle the drain starts, as ``abrupt_q`` does
+       for an abrupt shutdown. It ends the fatal hold, so the drain ends in
+       the disabled state and the CC.EN of 1 is acted on from there.
+     - top-level test ``review_fatal_reenable``, ``dv/unit/ctl`` (CC.EN
+       cleared and set again with slots held), assertion
+       ``a_no_hold_after_en_clear``
    * - DR-V9
      - Firmware leaves invalid-doorbell events of the PF and of VF 1 in the
        event queue, and the PF has an FLR. The queue must be cleared at the
@@ -1372,10 +1380,12 @@ queue numbers in ``sx_arb`` and ``sx_cpl``. Each fault is open, and its test is 
        ``a_global_drain`` fails, which stops every simulation with
        assertions on. The test saw no other effect.
      - low
-     - Open. Stay in the flr-done state while ``global_q`` is set. The
-       global clear resets the VF at the end, and the state then follows
-       ``flr_req`` as before.
-     - top-level test ``review_pf_flr_vf_release``
+     - Fixed. The flr-done state is left only when ``flr_req`` of the VF is
+       low and ``global_q`` is clear. The global clear resets the VF at the
+       end, and the state then follows ``flr_req`` as before.
+     - top-level test ``review_pf_flr_vf_release``, ``dv/unit/ctl`` (the
+       request lowered during a PF FLR), assertions ``a_global_drain`` and
+       ``a_flr_done_through_global``
    * - DR-V12
      - VF 1 holds the drain of a fatal error. The host writes CC.SHN = 01b
        with CC.EN = 1, then clears CC.EN with CC.SHN left at 01b. The table
@@ -1387,10 +1397,16 @@ queue numbers in ``sx_arb`` and ``sx_cpl``. Each fault is open, and its test is 
        and SHST ends at 10b. The test takes the request as ignored, which
        leaves SHST at 00b.
      - low
-     - Open. Add the fatal drain to the last row of the table, and set
-       ``held_q`` in the drain state only for a drain caused by a CC.EN
-       clear, or else state in the table that the request is held.
-     - top-level test ``review_fatal_shn``
+     - Fixed. The table of Shutdown requests now ignores a request while a
+       fatal error holds the drain, because a controller with CSTS.CFS set
+       is reset by the host and not shut down, and a fatal error drops a
+       request held for an enable. After the CC.EN clear the drain counts as
+       one for a CC.EN clear, so a request in the clearing write is held.
+       ``sx_ctl`` clears ``held_q`` while ``fatal_hold`` is set. The rule
+       agrees with the expectation of the test, which is unchanged.
+     - top-level test ``review_fatal_shn``, ``dv/unit/ctl`` (the request
+       before and in the CC.EN clear write, and held for an enable),
+       assertion ``a_nothing_held_in_fatal_hold``
 
 The round also added tests that pass:
 

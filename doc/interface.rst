@@ -1733,9 +1733,11 @@ the controller when the write reaches CC:
        sets CC.EN
      - held
    * - draining for a CC.EN clear with SHST 00b, including the write that
-       clears CC.EN
+       clears CC.EN, and draining for a fatal error with SHST 00b once CC.EN
+       has been cleared
      - held
-   * - anything else: SHST 01b or 10b, an abrupt shutdown drain, an FLR drain
+   * - anything else: SHST 01b or 10b, an abrupt shutdown drain, an FLR
+       drain, a fatal error drain before CC.EN is cleared
      - ignored
 
 A held request is taken as soon as the controller is ready or disabled, and
@@ -1744,7 +1746,8 @@ therefore starts in the cycle after CSTS.RDY rises, and SHST is 00b while RDY
 rises. After a CC.EN clear drain, it starts in the cycle after CSTS.RDY falls,
 or after the next enable if CC.EN was set again during the drain. A held
 request takes the CC.SHN value of the cycle in which it is taken and is
-dropped if that value is 00b. An FLR drops it.
+dropped if that value is 00b. An FLR drops it, and so does a fatal error of
+an enabling controller.
 
 A disabled controller has no queues and no commands, so only firmware takes
 part in its shutdown and CSTS.RDY stays 0. A normal request sets SHST to 01b
@@ -1774,5 +1777,13 @@ takes a controller that never raises it as failed, and the host then sees
 both requests carried out. A normal shutdown of a disabled controller still
 waits for FW_CTRL[2], so that firmware hears of every normal shutdown
 notification before SHST reports 10b.
+
+A controller that reports CSTS.CFS has stopped processing commands, and the
+base specification expects the host to reset it with a CC.EN clear. We
+therefore ignore a request written while a fatal error holds the drain, and
+SHST keeps its value, as it does for the other drains that no host request
+ends. Once CC.EN has been cleared the drain ends like any CC.EN clear, so a
+request in the clearing write, or later in the drain, is held as for that
+drain and runs as a shutdown of the disabled controller.
 
 No input handshake is accepted while ``rst_n`` is low.

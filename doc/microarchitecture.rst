@@ -35,7 +35,8 @@ Controller state
        with a non-zero coalescing count and disarms its timer.
    * - ``clear``
      - Pulse at the end of a drain. Queue, vector, credit and mailbox state
-       return to their reset values.
+       return to their reset values. A fatal error of a function with CC.EN
+       at 0 pulses it without a drain.
    * - ``flr``
      - High with ``clear`` when the drain was an FLR. ``sx_regs`` also applies
        the FLR clear list.
@@ -429,7 +430,9 @@ what it means in release 1.0 for the controller. At most one ``start`` bit is
 set in a cycle, and ``admin_sq_cfg`` and ``admin_cq_cfg`` hold that
 function's admin queues in that cycle. ``ctl.all`` is high through a global
 drain (a PF FLR), which sets every ``drain`` bit and ends, as in release 1.0,
-when every ``idle_o`` is high. A drain of one function ends when it holds no
+when every ``idle_o`` is high. A VF that has finished an FLR of its own before
+the global drain starts keeps its ``drain`` bit low and stays in its FLR-done
+state until the global ``clear``, even if its ``flr_req`` falls meanwhile. A drain of one function ends when it holds no
 slot and nothing of it is active:
 
 .. list-table::
@@ -484,7 +487,12 @@ Per-function signals
      - a fatal error of f: event 10 of f (bus master enable) or FN_CTRL[3]
        of f. ``sx_ctl`` stops the grants and dispatch of f and raises
        ``drain[f]``, which ends as a drain does but keeps RDY and SHST until
-       CC.EN of f clears.
+       CC.EN of f clears. A CC.EN of 0 seen at any cycle of the drain ends
+       the hold, even if CC.EN is set again before the drain is done. While
+       the enable of f waits for its acknowledgement the drain starts with
+       RDY at 0. With CC.EN at 0 (disabled, or a shutdown of the disabled
+       controller in progress) ``sx_ctl`` pulses ``clear[f]`` alone, which
+       resets ``cfs`` and ``fatal`` of f, and a shutdown in progress goes on.
    * - ``vector_fn[V]``
      - ``sx_regs``, ``sx_irq``
      - owner function of each vector

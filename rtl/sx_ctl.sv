@@ -121,6 +121,7 @@ module sx_ctl
     logic       flr_seen_q;  // the drain in progress is a function-level reset
     logic       abrupt_q;  // the drain in progress is an abrupt shutdown
     logic       fatal_seen_q;  // the drain in progress holds until CC.EN clears
+    logic       en_cleared_q;  // CC.EN was 0 at some point of the drain in progress
     logic       ack_held_q;  // enable acknowledged, start not yet granted
     logic       held_q;  // a shutdown request waits for Ready or Disabled
     logic [1:0] shn_q;  // CC.SHN a cycle ago
@@ -135,6 +136,7 @@ module sx_ctl
     logic       drain_done;
     logic       shutdown_done;
     logic       fatal_hold;
+    logic       fatal_now;
 
     assign enable = cc_i[f].en;
     assign shn = cc_i[f].shn;
@@ -168,8 +170,13 @@ module sx_ctl
     end
 
     // A fatal error drains the function but the drain holds until the host
-    // clears CC.EN, so CSTS.RDY falls only then.
-    assign fatal_hold = (fatal_seen_q || fatal_i[f]) && enable && !flr_seen_q && !flr_request;
+    // clears CC.EN, so CSTS.RDY falls only then. A clear seen earlier in the
+    // drain counts even if CC.EN has been set again since.
+    assign fatal_hold = (fatal_seen_q || fatal_i[f]) && enable && !en_cleared_q && !flr_seen_q &&
+        !flr_request;
+
+    // The fatal flag is still set in the cycle of the clear that resets it.
+    assign fatal_now = fatal_i[f] && !clear_q[f];
 
     // SHUTDOWN REQUEST
     // CC.SHN keeps its value after a shutdown, so only a change away from 00b
@@ -203,6 +210,7 @@ module sx_ctl
         flr_seen_q     <= 1'b0;
         abrupt_q       <= 1'b0;
         fatal_seen_q   <= 1'b0;
+        en_cleared_q   <= 1'b0;
         ack_held_q     <= 1'b0;
         held_q         <= 1'b0;
       end else begin
@@ -221,6 +229,9 @@ module sx_ctl
           // an abrupt one has nothing to wait for.
           StateDisabled: begin
             held_q <= 1'b0;
+            if (fatal_now && !flr_request) begin
+              clear_q[f] <= 1'b1;
+            end
             if (flr_request) begin
               drain_q[f] <= 1'b1;
               flr_seen_q <= 1'b1;
@@ -240,6 +251,9 @@ module sx_ctl
           end
 
           StateOffShutdown: begin
+            if (fatal_now && !flr_request) begin
+              clear_q[f] <= 1'b1;
+            end
             if (flr_request) begin
               drain_q[f] <= 1'b1;
               flr_seen_q <= 1'b1;
@@ -268,6 +282,10 @@ module sx_ctl
               state_q[f] <= StateDrain;
             end else if (!enable) begin
               state_q[f] <= StateDisabled;
+            end else if (fatal_now) begin
+              drain_q[f]   <= 1'b1;
+              fatal_seen_q <= 1'b1;
+              state_q[f]   <= StateDrain;
             end else if (start_grant[f]) begin
               start_q[f] <= 1'b1;
               state_q[f] <= StateStart;
@@ -292,6 +310,7 @@ module sx_ctl
               drain_q[f]   <= 1'b1;
               flr_seen_q   <= flr_request;
               fatal_seen_q <= fatal_i[f];
+              en_cleared_q <= !enable;
               held_q       <= request && !flr_request && !fatal_i[f];
               state_q[f]   <= StateDrain;
             end else if (request_abrupt) begin
@@ -316,6 +335,7 @@ module sx_ctl
               drain_q[f]   <= 1'b1;
               flr_seen_q   <= flr_request;
               fatal_seen_q <= fatal_i[f];
+              en_cleared_q <= !enable;
               state_q[f]   <= StateDrain;
             end else if (shutdown_done) begin
               run_q[f]   <= 1'b0;
@@ -331,12 +351,13 @@ module sx_ctl
               flr_seen_q <= 1'b1;
             end
             if (!enable) begin
-              abrupt_q <= 1'b0;
+              abrupt_q     <= 1'b0;
+              en_cleared_q <= 1'b1;
             end
             if (fatal_i[f]) begin
               fatal_seen_q <= 1'b1;
             end
-            if (flr_request || flr_seen_q) begin
+            if (flr_request || flr_seen_q || fatal_hold) begin
               held_q <= 1'b0;
             end else if (shn_written && shst_q[f] == SX_SHST_NORMAL) begin
               held_q <= 1'b1;
@@ -345,6 +366,7 @@ module sx_ctl
               drain_q[f]   <= 1'b0;
               abrupt_q     <= 1'b0;
               fatal_seen_q <= 1'b0;
+              en_cleared_q <= 1'b0;
               clear_q[f]   <= 1'b1;
               flr_q[f]     <= global_end || flr_seen_q || flr_request;
               if (flr_seen_q || flr_request) begin
@@ -368,17 +390,20 @@ module sx_ctl
               drain_q[f]   <= 1'b1;
               flr_seen_q   <= flr_request;
               fatal_seen_q <= fatal_i[f];
+              en_cleared_q <= !enable;
               state_q[f]   <= StateDrain;
             end
           end
 
           // FLR done rises the cycle after the clear and holds until the
           // request falls. A VF cleared by a PF FLR without an FLR of its own
-          // leaves at once.
+          // leaves at once. A VF whose request falls during a PF FLR stays
+          // until the global clear, because from the disabled state it would
+          // join the global drain a cycle late.
           StateFlrDone: begin
             flr_seen_q    <= 1'b0;
             flr_done_q[f] <= pcie_i.flr_req[f];
-            if (!pcie_i.flr_req[f]) begin
+            if (!pcie_i.flr_req[f] && !global_q) begin
               state_q[f] <= StateDisabled;
             end
           end
@@ -462,6 +487,25 @@ module sx_ctl
     a_clear_with_global_end :
     assert property (@(posedge clk) disable iff (!rst_n)
         clear_q[f] && $past(global_drain) |-> $past(global_end));
+
+    a_fatal_clears_disabled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_q[f] == StateDisabled && fatal_now && !flr_request |=> clear_q[f]);
+
+    a_no_hold_after_en_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) state_q[f] == StateDrain && $past(
+        state_q[f] == StateDrain && !enable
+    ) |-> !fatal_hold);
+
+    a_nothing_held_in_fatal_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) state_q[f] == StateDrain && $past(
+        state_q[f] == StateDrain && fatal_hold
+    ) |-> !held_q);
+
+    a_flr_done_through_global :
+    assert property (@(posedge clk) disable iff (!rst_n) global_q && $past(
+        global_q && state_q[f] == StateFlrDone
+    ) |-> state_q[f] == StateFlrDone);
 `endif
   end
 

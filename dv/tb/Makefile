@@ -102,16 +102,8 @@ REVIEW_RUNS  := review_cfs_disabled:1 review_cfs_enabling:1 review_fatal_reenabl
                 review_fatal_running:1 review_range_edges:1 review_coal_per_function:1 review_coal_shutdown_vf:1 \
                 review_pf_flr_events:1 review_range_after_drain:1 review_vf_flr_pf_shutdown:1 review_fatal_shn:1
 CLIENT_RUNS  += $(REVIEW_RUNS)
-# CSTS.CFS of a function set while it is not ready is never cleared, and its next enable hangs (DR-V7)
-KNOWN        += client:review_cfs_disabled:1 client:review_cfs_enabling:1
-# A CC.EN clear in a fatal drain is lost when CC.EN is set again before the drain ends (DR-V8)
-KNOWN        += client:review_fatal_reenable:1
 # A queue range rewritten just after a drain keeps the created queues of its old owner (DR-V10)
 KNOWN        += client:review_range_after_drain:1
-# a_global_drain fires when a VF lowers flr_req after its FLR during a PF FLR (DR-V11)
-KNOWN        += client:review_pf_flr_vf_release:1
-# A shutdown request written in a fatal drain is held and runs after the CC.EN clear (DR-V12)
-KNOWN        += client:review_fatal_shn:1
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

@@ -176,6 +176,8 @@ module tb_ctl;
   logic [FUNCTIONS-1:0] fatal_hold_q;  // a fatal drain waits for CC.EN to clear
   bit [FUNCTIONS-1:0] fatal_drain;
   bit global_starting;
+  logic [FUNCTIONS-1:0] fatal_off_q;  // a fatal error with CC.EN 0 and no drain or run
+  bit [FUNCTIONS-1:0] flr_parked;  // FLR done, and kept out of a global drain
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -188,6 +190,8 @@ module tb_ctl;
       flr_req_q <= '0;
       fatal_hold_q <= '0;
       fatal_drain = '0;
+      fatal_off_q <= '0;
+      flr_parked = '0;
     end else begin
       ctl_q <= ctl;
       ctl_qq <= ctl_q;
@@ -196,6 +200,9 @@ module tb_ctl;
         fn_idle_q[f] <= fn_held[f] == '0 && !fn_active[f];
         if (fatal_fn[f] && (ctl.drain[f] || ctl.run[f])) fatal_drain[f] = 1'b1;
         fatal_hold_q[f] <= fatal_drain[f] && cc_fn[f].en && !pcie.flr_req[f] && !pcie.flr_req[0];
+        fatal_off_q[f] <= fatal_fn[f] && !cc_fn[f].en && !ctl.drain[f] && !ctl.run[f] && !csts_fn[f].rdy;
+        if (flr_done_fn[f]) flr_parked[f] = 1'b1;
+        else if (!pcie.flr_req[f] && !ctl.all) flr_parked[f] = 1'b0;
       end
       ready_q <= {FUNCTIONS{1'b0}};
       for (int f = 0; f < FUNCTIONS; f++) begin
@@ -211,7 +218,7 @@ module tb_ctl;
         fail($sformatf("global drain ended with clear %b flr %b", ctl.clear, ctl.flr));
       if (FUNCTIONS > 1 && ctl_q.all && ctl_qq.all && all_idle_q && ctl.clear != '1)
         fail("global drain outlived idle by a cycle");
-      if (ctl.all && ctl_q.all && ctl.drain != '1 && flr_done_fn[FUNCTIONS-1:1] == '0)
+      if (ctl.all && ctl_q.all && (ctl.drain | flr_parked) != '1)
         fail($sformatf("global drain with drain bits %b", ctl.drain));
       // A drain that meets the PF FLR request waits for the global drain,
       // which shows on ctl.all a cycle later.
@@ -222,7 +229,10 @@ module tb_ctl;
         if (ctl.run[f] && ctl.drain[f]) fail($sformatf("function %0d: run and drain together", f));
         if (ctl.fetch[f] && !ctl.run[f]) fail($sformatf("function %0d: fetch without run", f));
         if (ctl.clear[f] && !ctl_q.all && !idle) fail($sformatf("function %0d: clear while busy", f));
-        if (ctl.clear[f] && !ctl_q.drain[f] && !ctl_q.all) fail($sformatf("function %0d: clear without a drain", f));
+        if (ctl.clear[f] && !ctl_q.drain[f] && !ctl_q.all && !fatal_off_q[f])
+          fail($sformatf("function %0d: clear without a drain or a fatal error", f));
+        if (ctl.clear[f] && fatal_off_q[f] && (ctl.drain[f] || csts_fn[f].rdy))
+          fail($sformatf("function %0d: fatal error with CC.EN 0 started a drain", f));
         if (ctl_q.drain[f] && ctl_qq.drain[f] && (FUNCTIONS == 1 || !ctl_q.all) && !global_starting && idle &&
             !fatal_hold_q[f] && !ctl.clear[f])
           fail($sformatf("function %0d: drain outlived idle by a cycle", f));
@@ -1094,6 +1104,204 @@ module tb_ctl;
     hits[vf_running ? "pf flr after fatal, vf running" : "pf flr after fatal"]++;
   endtask
 
+  // FATAL ERRORS OF FUNCTIONS THAT ARE NOT READY
+  // sx_regs_fn clears the fatal flag at the edge that ends the clear cycle.
+  task automatic vf_fatal_cleared(input int f, input int limit, input string what);
+    while (!ctl.clear[f] && limit-- > 0) step();
+    if (limit <= 0) fail($sformatf("VF %0d: %s never cleared", f, what));
+    step();
+    vf_fatal[f] = 1'b0;
+  endtask
+
+  // With CC.EN 0 the error is cleared at once and nothing drains. A
+  // shutdown of the disabled controller in progress goes on.
+  task automatic vf_fatal_disabled(input bit in_shutdown);
+    int f = $urandom_range(1, FUNCTIONS - 1);
+    int clears = 0;
+    vf_cc[f] = '0;
+    step(3);
+    if (in_shutdown) begin
+      vf_cc[f].shn = SX_SHN_NORMAL;
+      step(2);
+      if (csts_fn[f].shst != SX_SHST_OCCURRING || !flush_request_fn[f])
+        fail("VF shutdown while disabled did not start");
+    end
+    vf_fatal[f] = 1'b1;
+    repeat (3) begin
+      step();
+      if (ctl.drain[f] || ctl.run[f] || csts_fn[f].rdy) fail("fatal error with CC.EN 0 drained or ran the VF");
+      if (ctl.clear[f] && vf_fatal[f]) begin
+        clears++;
+        step();
+        vf_fatal[f] = 1'b0;
+      end
+    end
+    repeat (5) begin
+      step();
+      if (ctl.clear[f]) clears++;
+    end
+    if (clears != 1) fail($sformatf("fatal error with CC.EN 0 gave %0d clears", clears));
+    if (in_shutdown) begin
+      if (csts_fn[f].shst != SX_SHST_OCCURRING || !flush_request_fn[f])
+        fail("fatal error ended the shutdown of a disabled VF");
+      vf_flush_ack[f] = 1'b1;
+      step();
+      vf_flush_ack[f] = 1'b0;
+      step();
+      if (csts_fn[f].shst != SX_SHST_COMPLETE) fail("VF shutdown while disabled did not complete after a fatal error");
+      vf_cc[f].shn = SX_SHN_NONE;
+    end
+    vf_enable_together(f, 1);
+    if (ctl.drain[f]) fail("VF enabled after a cleared fatal error drains");
+    vf_cc[f].en = 1'b0;
+    vf_fatal_cleared(f, 100, "disable after a cleared fatal error");
+    hits["vf fatal disabled"]++;
+  endtask
+
+  // While the enable waits for firmware the error drains the VF with RDY 0
+  // until CC.EN clears. A shutdown request held for the enable is dropped.
+  task automatic vf_fatal_enabling(input bit shn_held);
+    int f = $urandom_range(1, FUNCTIONS - 1);
+    vf_cc[f] = '0;
+    vf_work[f] = $urandom_range(0, 10);
+    vf_slots[f] = 0;
+    vf_finish[f] = 1'b1;
+    step(3);
+    vf_cc[f].en = 1'b1;
+    step($urandom_range(1, 5));
+    if (shn_held) begin
+      vf_cc[f].shn = SX_SHN_NORMAL;
+      step($urandom_range(1, 5));
+    end
+    vf_fatal[f] = 1'b1;
+    step();
+    if (!ctl.drain[f] || csts_fn[f].rdy || ctl.clear[f]) fail("fatal error while enabling did not drain the VF");
+    step($urandom_range(20, 40));
+    if (!ctl.drain[f] || ctl.clear[f] || ctl.start[f]) fail("fatal drain of an enabling VF ended with CC.EN set");
+    vf_cc[f].en = 1'b0;
+    vf_fatal_cleared(f, 100, "fatal drain of an enabling VF");
+    step(5);
+    if (csts_fn[f].rdy || ctl.drain[f] || csts_fn[f].shst != SX_SHST_NORMAL || flush_request_fn[f])
+      fail("held shutdown request or drain survived a fatal error while enabling");
+    vf_cc[f].shn = SX_SHN_NONE;
+    vf_enable_together(f, 1);
+    vf_cc[f].en = 1'b0;
+    vf_fatal_cleared(f, 100, "disable after a fatal drain while enabling");
+    hits["vf fatal enabling"]++;
+  endtask
+
+  // A CC.EN clear seen during a fatal drain ends the hold even when CC.EN is
+  // set again before the slots come back, and the new CC.EN then enables.
+  task automatic vf_fatal_reenable();
+    int f = $urandom_range(1, FUNCTIONS - 1);
+    vf_enable_together(f, 1);
+    vf_work[f] = $urandom_range(1, 20);
+    vf_slots[f] = $urandom_range(1, 20);
+    vf_finish[f] = 1'b0;
+    vf_fatal[f] = 1'b1;
+    step();
+    if (!ctl.drain[f] || !csts_fn[f].rdy) fail("fatal error did not drain the VF");
+    step($urandom_range(1, 10));
+    vf_cc[f].en = 1'b0;
+    step($urandom_range(1, 5));
+    vf_cc[f].en = 1'b1;
+    step($urandom_range(1, 10));
+    if (ctl.clear[f] || !csts_fn[f].rdy) fail("fatal drain ended with slots held");
+    vf_finish[f] = 1'b1;
+    vf_fatal_cleared(f, 2000, "fatal drain with CC.EN cleared and set again");
+    if (csts_fn[f].rdy) fail("RDY still set after a fatal drain with CC.EN cleared");
+    step(3);
+    if (csts_fn[f].rdy || ctl.start[f] || ctl.drain[f]) fail("VF started or drained without an acknowledgement");
+    vf_enable_ack[f] = 1'b1;
+    step();
+    vf_enable_ack[f] = 1'b0;
+    if (!ctl.start[f]) fail("CC.EN set in a fatal drain gave no start after the acknowledgement");
+    step();
+    if (!csts_fn[f].rdy || !ctl.run[f]) fail("VF not ready after the enable that followed a fatal drain");
+    vf_cc[f].en = 1'b0;
+    vf_fatal_cleared(f, 100, "disable after a fatal drain");
+    hits["vf fatal reenable"]++;
+  endtask
+
+  // CC.SHN = 01b written while a fatal drain holds is ignored. Written in the
+  // same write as the CC.EN clear it is held as for any CC.EN clear drain.
+  task automatic vf_fatal_shn(input bit with_clear);
+    int f = $urandom_range(1, FUNCTIONS - 1);
+    vf_enable_together(f, 1);
+    vf_work[f] = $urandom_range(1, 20);
+    vf_slots[f] = $urandom_range(1, 20);
+    vf_finish[f] = 1'b0;
+    vf_fatal[f] = 1'b1;
+    step($urandom_range(1, 10));
+    if (!with_clear) begin
+      vf_cc[f].shn = SX_SHN_NORMAL;
+      step($urandom_range(1, 10));
+    end
+    if (csts_fn[f].shst != SX_SHST_NORMAL || ctl.flush[f]) fail("shutdown request acted on in a fatal drain");
+    vf_cc[f].en  = 1'b0;
+    vf_cc[f].shn = SX_SHN_NORMAL;
+    step($urandom_range(1, 10));
+    vf_finish[f] = 1'b1;
+    vf_fatal_cleared(f, 2000, "fatal drain with a shutdown request");
+    step();
+    if (csts_fn[f].rdy) fail("RDY still set after a fatal drain");
+    if (with_clear) begin
+      if (csts_fn[f].shst != SX_SHST_OCCURRING || !flush_request_fn[f])
+        fail("request in the CC.EN clear write did not follow the fatal drain");
+      vf_flush_ack[f] = 1'b1;
+      step();
+      vf_flush_ack[f] = 1'b0;
+      step();
+      if (csts_fn[f].shst != SX_SHST_COMPLETE) fail("shutdown after a fatal drain did not complete");
+    end else begin
+      step(5);
+      if (csts_fn[f].shst != SX_SHST_NORMAL || flush_request_fn[f])
+        fail("shutdown request written in a fatal hold was acted on");
+    end
+    vf_cc[f] = '0;
+    step(3);
+    hits["vf fatal shn"]++;
+  endtask
+
+  // A VF that keeps its FLR request after its FLR and lowers it during a PF
+  // FLR stays out of the global drain and rejoins after the global clear.
+  task automatic vf_flr_release_in_pf_flr();
+    int f = $urandom_range(1, FUNCTIONS - 1);
+    int limit;
+    vf_cc[f] = '0;
+    pcie.flr_req[f] = 1'b1;
+    limit = 2000;
+    while (!flr_done_fn[f] && limit-- > 0) step();
+    if (limit <= 0) fail("no FLR done for the VF");
+    enable();
+    load_work($urandom_range(10, 60), $urandom_range(1, 20), 0);
+    finish_work = 1'b0;
+    return_slots = 1'b0;
+    pcie.flr_req[0] = 1'b1;
+    step($urandom_range(2, 10));
+    if (!ctl.all || ctl.clear != '0) fail("PF FLR did not start a global drain");
+    pcie.flr_req[f] = 1'b0;
+    step($urandom_range(1, 10));
+    if (ctl.drain[f] || flr_done_fn[f]) fail("VF left its FLR done state during the PF FLR");
+    finish_work = 1'b1;
+    return_slots = 1'b1;
+    limit = 20000;
+    while (ctl.clear == '0 && limit-- > 0) step();
+    if (limit <= 0) fail("global drain never ended");
+    if (ctl.clear != '1 || ctl.flr != '1) fail("global drain did not clear every function");
+    step();
+    if (!flr_done_fn[0] || flr_done_fn[f]) fail("FLR done wrong after the PF FLR");
+    cc = '0;
+    pcie.flr_req[0] = 1'b0;
+    step(3);
+    if (flr_done_fn != '0 || ctl.drain != '0) fail("FLR done or drain left after the PF FLR");
+    vf_enable_together(f, 1);
+    vf_cc[f].en = 1'b0;
+    while (!ctl.clear[f]) step();
+    step(2);
+    hits["vf flr release"]++;
+  endtask
+
   int hits[string];
 
   // SEQUENCE
@@ -1188,9 +1396,14 @@ module tb_ctl;
         vf_flr();
         vf_fatal_error();
         pf_flr_after_fatal(1'b1);
+        vf_fatal_disabled(i % 2);
+        vf_fatal_enabling(i % 2);
+        vf_fatal_reenable();
+        vf_fatal_shn(i % 2);
+        vf_flr_release_in_pf_flr();
       end
       foreach (hits[name]) $display("%-20s %0d", name, hits[name]);
-      if (hits.size() != 7) fail("a function scenario did not finish");
+      if (hits.size() != 11) fail("a function scenario did not finish");
     end
 
     if (errors == 0) begin
