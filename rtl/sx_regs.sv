@@ -146,6 +146,8 @@ module sx_regs
 
   // BAR0 SLAVE
   logic              wr_valid;
+  logic [  FN_W-1:0] wr_next_fn;
+  logic [      12:4] wr_next_entry;
   logic [  FN_W-1:0] wr_fn;
   logic [ADDR_W-1:3] wr_addr;
   logic [      63:0] wr_data;
@@ -164,7 +166,9 @@ module sx_regs
       .rst_n     (rst_n),
       .bar_req_i (bar_req_i),
       .bar_rsp_o (bar_rsp_o),
-      .wr_hold_i (db_hold_i),
+      .wr_hold_i     (db_hold_i),
+      .wr_next_fn_o  (wr_next_fn),
+      .wr_next_entry_o(wr_next_entry),
       .wr_valid_o(wr_valid),
       .wr_fn_o   (wr_fn),
       .wr_addr_o (wr_addr),
@@ -271,6 +275,7 @@ module sx_regs
   logic [            2:0] rd1_admin_word;
   logic [            2:0] rd2_admin_word;
   logic [           63:0] admin_rd_data;
+  logic                   admin_rd_hold;
   logic                   enable_write;
   logic [       FN_W-1:0] enable_fn;
   logic                   enable_hold;
@@ -309,7 +314,7 @@ module sx_regs
       .rd1_fn_i       (rd1_fn_q),
       .rd2_word_i     (rd2_admin_word),
       .rd2_data_o     (admin_rd_data),
-      .rd_hold_o      (rd_hold),
+      .rd_hold_o      (admin_rd_hold),
       .enable_write_i (enable_write),
       .enable_fn_i    (enable_fn),
       .enable_hold_o  (enable_hold),
@@ -371,16 +376,19 @@ module sx_regs
   logic       [           1:0] db_out_of_range;
   logic       [           1:0] dstrd;
   logic                        wr_run;
-  sx_fn_cfg_t                  wr_cfg;
+  logic       [  SX_QID_W-1:0] wr_sq_base;
+  logic       [ SX_QCNT_W-1:0] wr_sq_count;
 
   assign dstrd = fw_cfg_o.cap_dstrd;
 
   always_comb begin
-    wr_cfg = '0;
+    wr_sq_base = '0;
+    wr_sq_count = '0;
     wr_run = 1'b0;
     for (int f = 0; f < int'(F); f++) begin
       if (wr_select[f]) begin
-        wr_cfg = fn_cfg[f];
+        wr_sq_base = fn_cfg[f].sq_base;
+        wr_sq_count = fn_cfg[f].sq_count;
         wr_run = ctl_i.run[f];
       end
     end
@@ -396,9 +404,9 @@ module sx_regs
       db_local[h] = db_index[h][DB_DWORD_W-1:1];
       db_fits[h] = (32'(db_local[h]) < (1 << QID_W));
       if (F > 1) begin
-        db_past_count[h] = db_fits[h] && (32'(db_local[h]) > 32'(wr_cfg.sq_count));
+        db_past_count[h] = db_fits[h] && (32'(db_local[h]) > 32'(wr_sq_count));
         db_qid[h] = (db_local[h] == '0) ? '0 :
-            QID_W'(wr_cfg.sq_base) + QID_W'(db_local[h]) - QID_W'(1);
+            QID_W'(wr_sq_base) + QID_W'(db_local[h]) - QID_W'(1);
       end else begin
         db_past_count[h] = 1'b0;
         db_qid[h] = QID_W'(db_local[h]);
@@ -487,19 +495,24 @@ module sx_regs
   // MSI-X WINDOWS
   // Entry v of a function's table and bit v of its PBA are global vector
   // vec_base + v for v below vec_count. Entries past the count read zero and
-  // ignore writes.
-  logic [    VEC_W-1:0] table_wvector;
-  logic [    VEC_W-1:0] table_rvector;
+  // ignore writes. A beat is translated in the cycle before its decode, from
+  // the address and function that the burst registers hold, so the table RAM
+  // and the mask bits are driven from flops. A range that changes in that
+  // cycle is a resource write that meets the access, whose order is free.
+  logic [    VEC_W-1:0] next_vector;
+  logic                 next_window;
+  logic [    VEC_W-1:0] wr_vector_q;
+  logic                 wr_window_q;
+  logic [    VEC_W-1:0] rd_vector;
+  logic                 rd_window;
+  logic [    VEC_W-1:0] rd1_vector_q;
+  logic                 rd1_window_q;
   logic                 table_we;
   logic                 table_re;
   logic [         95:0] table_rdata;
   logic [  VECTORS-1:0] msix_mask;
   logic [  VECTORS-1:0] msix_pba;
   logic [  VECTORS-1:0] vector_owned;
-  logic                 wr_window;
-  logic                 rd1_window;
-  logic [ SX_VEC_W-1:0] rd1_vec_base;
-  logic [SX_VCNT_W-1:0] rd1_vec_count;
 
   // Entry numbers of the window are below VECTORS, checked by the region decode
   function automatic logic in_window(input logic [LOCAL_VEC_W-1:0] entry,
@@ -511,6 +524,36 @@ module sx_regs
                                                      input logic [SX_VEC_W-1:0] base);
     return (F == 1) ? entry : VEC_W'(base) + entry;
   endfunction
+
+  always_comb begin
+    logic [ SX_VEC_W-1:0] next_base;
+    logic [SX_VCNT_W-1:0] next_count;
+    logic [ SX_VEC_W-1:0] rd_base;
+    logic [SX_VCNT_W-1:0] rd_count;
+    next_base = '0;
+    next_count = '0;
+    rd_base = '0;
+    rd_count = '0;
+    for (int f = 0; f < int'(F); f++) begin
+      if (F == 1 || 32'(wr_next_fn) == f) begin
+        next_base  = fn_cfg[f].vec_base;
+        next_count = fn_cfg[f].vec_count;
+      end
+      if (F == 1 || 32'(rd_fn) == f) begin
+        rd_base  = fn_cfg[f].vec_base;
+        rd_count = fn_cfg[f].vec_count;
+      end
+    end
+    next_vector = global_vector(VEC_W'(wr_next_entry), next_base);
+    next_window = in_window(wr_next_entry, next_count);
+    rd_vector = global_vector(VEC_W'(rd_addr[12:4]), rd_base);
+    rd_window = in_window(rd_addr[12:4], rd_count);
+  end
+
+  always_ff @(posedge clk) begin
+    wr_vector_q <= next_vector;
+    wr_window_q <= next_window;
+  end
 
   // READ PIPELINE
   // Stage 1 reads the table and admin RAMs, whose registered words are
@@ -527,36 +570,27 @@ module sx_regs
     end
   end
 
-  always_comb begin
-    rd1_vec_base  = '0;
-    rd1_vec_count = '0;
-    for (int f = 0; f < int'(F); f++) begin
-      if (F == 1 || 32'(rd1_fn_q) == f) begin
-        rd1_vec_base  = fn_cfg[f].vec_base;
-        rd1_vec_count = fn_cfg[f].vec_count;
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (rd_valid) begin
-      rd1_addr_q <= rd_addr;
-      rd1_fn_q   <= rd_fn;
+      rd1_addr_q   <= rd_addr;
+      rd1_fn_q     <= rd_fn;
+      rd1_vector_q <= rd_vector;
+      rd1_window_q <= rd_window;
     end
     if (rd1_valid_q) begin
       rd2_addr_q   <= rd1_addr_q;
       rd2_fn_q     <= rd1_fn_q;
-      rd2_vector_q <= table_rvector;
-      rd2_window_q <= rd1_window;
+      rd2_vector_q <= rd1_vector_q;
+      rd2_window_q <= rd1_window_q;
     end
   end
 
-  assign wr_window = in_window(wr_addr[12:4], wr_cfg.vec_count);
-  assign table_wvector = global_vector(VEC_W'(wr_addr[12:4]), wr_cfg.vec_base);
-  assign table_we = wr_valid && wr_region.table_entry && wr_window && (dword_full != '0);
-  assign rd1_window = in_window(rd1_addr_q[12:4], rd1_vec_count);
-  assign table_rvector = global_vector(VEC_W'(rd1_addr_q[12:4]), rd1_vec_base);
-  assign table_re = rd1_valid_q && is_table(rd1_addr_q[ADDR_W-1:4]) && rd1_window;
+  assign table_we = wr_valid && wr_region.table_entry && wr_window_q && (dword_full != '0);
+
+  // A BAR read issued with a table write would read the table RAMs in the
+  // cycle the write reaches them, so it waits a cycle.
+  assign rd_hold = admin_rd_hold || table_we;
+  assign table_re = rd1_valid_q && is_table(rd1_addr_q[ADDR_W-1:4]) && rd1_window_q;
 
   sx_regs_msix #(
       .CFG(CFG)
@@ -569,12 +603,12 @@ module sx_regs
       .vector_owned_i (vector_owned),
       .vector_reset_i (vector_reset_o),
       .host_we_i      (table_we),
-      .host_wvector_i (table_wvector),
+      .host_wvector_i (wr_vector_q),
       .host_wword_i   (wr_addr[3]),
       .host_wdword_i  (dword_full),
       .host_wdata_i   (wr_data),
       .host_re_i      (table_re),
-      .host_rvector_i (table_rvector),
+      .host_rvector_i (rd1_vector_q),
       .table_rdata_o  (table_rdata),
       .mask_o         (msix_mask),
       .pba_o          (msix_pba),
@@ -721,9 +755,6 @@ module sx_regs
       .fatal_o           (fatal_o)
   );
 
-  logic unused_cfg;
-  assign unused_cfg = ^{wr_cfg.arb_burst, wr_cfg.wrr_high, wr_cfg.wrr_medium, wr_cfg.wrr_low,
-      wr_cfg.coal_enable, wr_cfg.coal_threshold, wr_cfg.coal_time, wr_cfg.ns_attach};
 
 `ifndef SYNTHESIS
   // ASSERTIONS

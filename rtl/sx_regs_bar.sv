@@ -13,6 +13,8 @@ module sx_regs_bar
 
     // write beats, one cycle after the W handshake
     input  logic                     wr_hold_i,
+    output logic [      SX_FN_W-1:0] wr_next_fn_o,     // beat that W takes this cycle
+    output logic [             12:4] wr_next_entry_o,  // its MSI-X table entry
     output logic                     wr_valid_o,
     output logic [      SX_FN_W-1:0] wr_fn_o,
     output logic [SX_BAR_ADDR_W-1:3] wr_addr_o,
@@ -147,6 +149,8 @@ module sx_regs_bar
     end
   end
 
+  assign wr_next_fn_o = aw_fn_q;
+  assign wr_next_entry_o = aw_addr_q[12:4];
   assign wr_valid_o = w1_valid_q;
   assign wr_fn_o    = w1_fn_q;
   assign wr_addr_o  = w1_addr_q;

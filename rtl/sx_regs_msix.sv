@@ -52,16 +52,19 @@ module sx_regs_msix
   localparam int unsigned F = CFG.functions;
   localparam int unsigned VECTORS = CFG.msix_vectors;
   localparam int unsigned VEC_W = $clog2(VECTORS);
-  localparam int unsigned TABLE_W = 96;  // address low, address high, data
   localparam int unsigned MSG_DEPTH = 1;
   localparam int unsigned MSG_COUNT_W = $clog2(MSG_DEPTH + 1);
 
   // A table of 256 to 1,023 bits is grown to 32 entries, the size from which
   // the RAM wrappers place a macro. It costs less than the flops.
-  localparam int unsigned TABLE_BITS = TABLE_W * VECTORS;
-  localparam int unsigned TABLE_DEPTH =
-      (TABLE_BITS >= 256 && TABLE_BITS < 1024 && VECTORS < 32) ? 32 : VECTORS;
-  localparam int unsigned TABLE_ADDR_W = (TABLE_DEPTH > 1) ? $clog2(TABLE_DEPTH) : 1;
+  function automatic int unsigned table_depth(input int unsigned width);
+    return (width * VECTORS >= 256 && width * VECTORS < 1024 && VECTORS < 32) ? 32 : VECTORS;
+  endfunction
+
+  localparam int unsigned ADDRESS_DEPTH = table_depth(64);
+  localparam int unsigned DATA_DEPTH = table_depth(32);
+  localparam int unsigned ADDRESS_ADDR_W = (ADDRESS_DEPTH > 1) ? $clog2(ADDRESS_DEPTH) : 1;
+  localparam int unsigned DATA_ADDR_W = (DATA_DEPTH > 1) ? $clog2(DATA_DEPTH) : 1;
 
   function automatic logic [VECTORS-1:0] lowest_set(input logic [VECTORS-1:0] bits);
     logic [VECTORS-1:0] below;
@@ -83,6 +86,7 @@ module sx_regs_msix
   logic [VECTORS-1:0] granted_q;  // waiting for the table read
   logic [VECTORS-1:0] queued_q;  // granted and not yet issued on the host bus
   logic [VECTORS-1:0] valid_q;  // table entry written since reset, FLR or joining a range
+  logic               write_valid_q;  // host table write on its way to the RAMs
 
   // OWNER FUNCTION
   // Each vector takes the MSI-X enable, function mask, run, clear and FLR of
@@ -231,7 +235,7 @@ module sx_regs_msix
   end
 
   // Host reads own the table port. A grant waits for a free cycle.
-  assign read_issue = read_any && !host_re_i &&
+  assign read_issue = read_any && !host_re_i && !write_valid_q &&
       ((32'(msg_count) + 32'(read_in_flight_q)) < MSG_DEPTH);
 
   // A new grant in the cycle its earlier grant is read keeps the bit set. An
@@ -254,42 +258,28 @@ module sx_regs_msix
     end
   end
 
-  // TABLE RAM
-  logic [TABLE_W-1:0] table_wdata;
-  logic [TABLE_W-1:0] table_wmask;
+  // TABLE RAMS
+  // Message address and data sit in RAMs of their own, so a write of either
+  // is a write enable and no write mask has to reach every macro. An entry
+  // not written since reset, FLR or joining a range reads as zero. Its first
+  // write stores zeros in the dwords it does not carry, so a wipe clears the
+  // entry by clearing its valid bit.
   logic               table_we;
   logic               table_re;
   logic [  VEC_W-1:0] table_raddr;
-  logic [TABLE_W-1:0] table_rdata;
-
-  // An entry not written since reset or FLR reads as zero. Its first write
-  // stores every word, with zeros in the dwords it does not carry, so FLR
-  // clears the whole table by clearing the valid bits.
-  logic               write_first;
   logic               read_valid_q;
-
-  assign write_first = !valid_q[host_wvector_i];
-
-  always_comb begin
-    table_wdata = '0;
-    table_wmask = '0;
-    if (host_wword_i) begin
-      table_wdata[95:64] = host_wdata_i[31:0] & {32{host_wdword_i[0]}};
-      table_wmask[95:64] = {32{host_wdword_i[0]}};
-    end else begin
-      table_wdata[31:0]  = host_wdata_i[31:0] & {32{host_wdword_i[0]}};
-      table_wdata[63:32] = host_wdata_i[63:32] & {32{host_wdword_i[1]}};
-      table_wmask[31:0]  = {32{host_wdword_i[0]}};
-      table_wmask[63:32] = {32{host_wdword_i[1]}};
-    end
-    if (write_first) begin
-      table_wmask = '1;
-    end
-  end
+  logic               write_first;
+  logic [        1:0] address_dword;
+  logic               data_dword;
+  logic [       63:0] address_rdata;
+  logic [       31:0] data_rdata;
 
   assign table_we = host_we_i && (host_wword_i ? host_wdword_i[0] : (host_wdword_i != '0));
   assign table_re = host_re_i || read_issue;
   assign table_raddr = host_re_i ? host_rvector_i : read_vector;
+  assign write_first = !valid_q[host_wvector_i];
+  assign address_dword = host_wword_i ? 2'b00 : host_wdword_i;
+  assign data_dword = host_wword_i && host_wdword_i[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,22 +299,68 @@ module sx_regs_msix
     end
   end
 
-  // A message read in the same cycle as a host write of that entry returns the old words.
+  // WRITE REGISTER
+  // The host write reaches the RAMs a cycle after its valid bit, from
+  // registers that drive nothing else. A message read waits while it is
+  // pending, and sx_regs holds the BAR read issue in the cycle that would
+  // meet it, so no read sees a valid entry with the old words.
+  logic [VEC_W-1:0] write_vector_q;
+  logic [     63:0] write_data_q;
+  logic [      1:0] address_write_q;  // dword written, or zeroed by a first write
+  logic [      1:0] address_keep_q;  // dword carries host data
+  logic             data_write_q;
+  logic             data_keep_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= table_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_we) begin
+      write_vector_q  <= host_wvector_i;
+      write_data_q    <= host_wdata_i;
+      address_write_q <= address_dword | {2{write_first}};
+      address_keep_q  <= address_dword;
+      data_write_q    <= data_dword || write_first;
+      data_keep_q     <= data_dword;
+    end
+  end
+
   sx_ram_1r1w #(
-      .WIDTH(TABLE_W),
-      .DEPTH(TABLE_DEPTH)
-  ) u_table (
+      .WIDTH(64),
+      .DEPTH(ADDRESS_DEPTH)
+  ) u_address (
       .clk    (clk),
-      .we_i   (table_we),
-      .waddr_i(TABLE_ADDR_W'(host_wvector_i)),
-      .wdata_i(table_wdata),
-      .wmask_i(table_wmask),
+      .we_i   (write_valid_q && (address_write_q != '0)),
+      .waddr_i(ADDRESS_ADDR_W'(write_vector_q)),
+      .wdata_i({
+        write_data_q[63:32] & {32{address_keep_q[1]}}, write_data_q[31:0] & {32{address_keep_q[0]}}
+      }),
+      .wmask_i({{32{address_write_q[1]}}, {32{address_write_q[0]}}}),
       .re_i   (table_re),
-      .raddr_i(TABLE_ADDR_W'(table_raddr)),
-      .rdata_o(table_rdata)
+      .raddr_i(ADDRESS_ADDR_W'(table_raddr)),
+      .rdata_o(address_rdata)
   );
 
-  assign table_rdata_o = read_valid_q ? table_rdata : '0;
+  sx_ram_1r1w #(
+      .WIDTH(32),
+      .DEPTH(DATA_DEPTH)
+  ) u_data (
+      .clk    (clk),
+      .we_i   (write_valid_q && data_write_q),
+      .waddr_i(DATA_ADDR_W'(write_vector_q)),
+      .wdata_i(write_data_q[31:0] & {32{data_keep_q}}),
+      .wmask_i('1),
+      .re_i   (table_re),
+      .raddr_i(DATA_ADDR_W'(table_raddr)),
+      .rdata_o(data_rdata)
+  );
+
+  assign table_rdata_o = read_valid_q ? {data_rdata, address_rdata} : '0;
 
   // MESSAGE QUEUE
   queued_msg_t msg_push;

@@ -19,7 +19,7 @@ module tb_regs;
   localparam logic [31:0] MsgAddrBase = 32'hFEE0_0000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // lowered at time 0, an edge for the asynchronous resets
   longint cycle = 0;
   int errors = 0;
 

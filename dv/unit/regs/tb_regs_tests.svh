@@ -1496,6 +1496,7 @@ endtask
 
 // MAIN
 initial begin
+  rst_n = 1'b0;
   bar_req = '0;
   fw_req = '0;
   pcie = '0;
