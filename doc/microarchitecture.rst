@@ -346,6 +346,24 @@ message, and no message leaves without a new CQE or an unmask behind it.
 stop aggregating. ``ctl.drain`` disarms every vector and stops all fires, and
 ``sx_regs`` releases no PBA bit while ``ctl.run`` is low.
 
+The MSI-X table sits in two RAMs of ``sx_regs``, one for the message address
+(64 bits) and one for the message data (32 bits), so a table write drives
+write enables and no mask reaches every macro. A valid bit per vector in flops
+makes an entry read zero until its first write after reset, FLR or joining a
+range, and that first write stores zeros in the dwords it does not carry.
+``sx_regs`` translates a BAR0 beat to its global vector in the cycle W takes
+it, from the burst registers of ``sx_regs_bar``, so the decode stage and the
+mask bits start from a flop.
+
+On the client build the table write reaches the RAMs one cycle after the
+decode stage, from registers that drive nothing else, because the data RAM is
+folded in two and its lane select would otherwise load the mask decode. While
+that write is pending, no message read is issued, and ``sx_regs_bar`` issues no
+BAR0 read beat in the decode cycle of a table write. A read therefore never
+finds the valid bit of a first write without its words, and the orders seen at
+the ports are those of a write in the decode stage. The boot build writes the
+RAMs in the decode stage.
+
 Parked admin commands
 ---------------------
 

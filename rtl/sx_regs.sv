@@ -587,9 +587,9 @@ module sx_regs
 
   assign table_we = wr_valid && wr_region.table_entry && wr_window_q && (dword_full != '0);
 
-  // A BAR read issued with a table write would read the table RAMs in the
-  // cycle the write reaches them, so it waits a cycle.
-  assign rd_hold = admin_rd_hold || table_we;
+  // On the client build a BAR read issued with a table write would read the
+  // table RAMs in the cycle the write reaches them, so it waits a cycle.
+  assign rd_hold = admin_rd_hold || (F > 1 && table_we);
   assign table_re = rd1_valid_q && is_table(rd1_addr_q[ADDR_W-1:4]) && rd1_window_q;
 
   sx_regs_msix #(

@@ -481,57 +481,86 @@ module sx_regs_fn
   end
 
   // READ DATA
+  // The words of the function read are picked first and the register after,
+  // so each register takes one pick by function. The PF aliases outside the
+  // function blocks read through the same picks.
   logic [ADDR_W-1:0] read_word;
   logic              block_read;
-  logic [      31:0] status     [F];
+  logic [  FN_W-1:0] read_fn;
+  logic [       2:0] read_reg;
+  logic              read_alias;
+  logic [      31:0] read_status;
+  logic [      31:0] read_queues;
+  logic [      31:0] read_vectors;
+  logic [      31:0] read_arb;
+  logic [      31:0] read_coal;
+  logic [      31:0] read_ns;
+  logic [      31:0] read_cc;
 
   assign read_word = {read_addr_i[ADDR_W-1:2], 2'b00};
   assign block_read = (F > 1) && (read_addr_i[ADDR_W-1:8] == FN_BLOCK) &&
       (32'(read_addr_i[7:5]) < F);
+  assign read_fn = block_read ? FN_W'(read_addr_i[7:5]) : '0;
 
   always_comb begin
+    read_alias = 1'b1;
+    read_reg = read_addr_i[4:2];
+    if (!block_read) begin
+      case (read_word)
+        FW_CC: read_reg = 3'(FN_CC);
+        CFG_ARB: read_reg = 3'(FN_ARB);
+        CFG_COAL: read_reg = 3'(FN_COAL);
+        default: read_alias = 1'b0;
+      endcase
+    end
+  end
+
+  always_comb begin
+    read_status = '0;
+    read_queues = '0;
+    read_vectors = '0;
+    read_arb = '0;
+    read_coal = '0;
+    read_ns = '0;
+    read_cc = '0;
     for (int f = 0; f < int'(F); f++) begin
-      status[f] = '0;
-      status[f][0] = csts_i[f].rdy;
-      status[f][1] = csts_i[f].cfs;
-      status[f][3:2] = csts_i[f].shst;
-      status[f][4] = enable_request[f];
-      status[f][5] = shutdown_request[f];
-      status[f][6] = drain_request[f];
-      status[f][7] = refused[f];
-      status[f][8] = cc_i[f].en;
+      if (F == 1 || 32'(read_fn) == f) begin
+        read_status[0] = csts_i[f].rdy;
+        read_status[1] = csts_i[f].cfs;
+        read_status[3:2] = csts_i[f].shst;
+        read_status[4] = enable_request[f];
+        read_status[5] = shutdown_request[f];
+        read_status[6] = drain_request[f];
+        read_status[7] = refused[f];
+        read_status[8] = cc_i[f].en;
+        read_queues = queues[f];
+        read_vectors = vectors[f];
+        read_arb = arb_q[f];
+        read_coal = coal_q[f];
+        read_ns = ns_attach[f];
+        read_cc = cc_i[f];
+      end
     end
   end
 
   always_comb begin
     read_hit_o  = 1'b1;
     read_data_o = '0;
-    if (block_read) begin
-      for (int f = 0; f < int'(F); f++) begin
-        if (32'(read_addr_i[7:5]) == f) begin
-          case (32'(read_addr_i[4:2]))
-            FN_STATUS: read_data_o = status[f];
-            FN_QUEUES: read_data_o = queues[f];
-            FN_VECTORS: read_data_o = vectors[f];
-            FN_ARB: read_data_o = arb_q[f];
-            FN_COAL: read_data_o = coal_q[f];
-            FN_NS: read_data_o = ns_attach[f];
-            FN_CC: read_data_o = cc_i[f];
-            default: ;
-          endcase
-        end
-      end
-    end else begin
-      case (read_word)
-        FW_CC: read_data_o = cc_i[0];
-        CFG_ARB: read_data_o = arb_q[0];
-        CFG_COAL: read_data_o = coal_q[0];
-        FW_FN_PENDING: begin
-          read_hit_o  = (F > 1);
-          read_data_o = (F > 1) ? 32'(pending) : '0;
-        end
-        default: read_hit_o = 1'b0;
+    if (block_read || read_alias) begin
+      case (32'(read_reg))
+        FN_STATUS: read_data_o = read_status;
+        FN_QUEUES: read_data_o = read_queues;
+        FN_VECTORS: read_data_o = read_vectors;
+        FN_ARB: read_data_o = read_arb;
+        FN_COAL: read_data_o = read_coal;
+        FN_NS: read_data_o = read_ns;
+        FN_CC: read_data_o = read_cc;
+        default: ;
       endcase
+    end else if (read_word == FW_FN_PENDING && F > 1) begin
+      read_data_o = 32'(pending);
+    end else begin
+      read_hit_o = 1'b0;
     end
   end
 

@@ -590,18 +590,32 @@ module sx_regs_fw
     end
   end
 
+  // Namespace words are picked by namespace first, like the function blocks
+  logic [31:0] ns_word;
+  logic [31:0] cd_word;
+
   always_comb begin
-    read_data = fn_read_hit ? fn_read_data : hmb_read_data;
+    ns_word = '0;
+    for (int n = 0; n < int'(NAMESPACES); n++) begin
+      if (32'(read_addr[ADDR_W-1:4]) == 32'(NS_TABLE[ADDR_W-1:4]) + n) begin
+        case (read_addr[3:2])
+          2'd0: ns_word = ns_lo_q[n];
+          2'd1: ns_word = ns_hi_q[n];
+          2'd2: ns_word = ns_format_q[n];
+          default: ;
+        endcase
+      end
+    end
+    cd_word = '0;
+    for (int k = 0; k < int'(CD_WORDS); k++) begin
+      if (read_addr == CFG_IV_CD + ADDR_W'(4 * k)) cd_word = iv_cd_q[k];
+    end
+  end
+
+  always_comb begin
+    read_data = (fn_read_hit ? fn_read_data : hmb_read_data) | ns_word | cd_word;
     if (read_addr >= MBX_SQE && read_addr < MBX_SQE + 16'h40) begin
       read_data = mbx_rd_data_i;
-    end
-    for (int k = 0; k < int'(CD_WORDS); k++) begin
-      if (read_addr == CFG_IV_CD + ADDR_W'(4 * k)) read_data = iv_cd_q[k];
-    end
-    for (int n = 0; n < int'(NAMESPACES); n++) begin
-      if (read_addr == NS_TABLE + ADDR_W'(16 * n)) read_data = ns_lo_q[n];
-      if (read_addr == NS_TABLE + ADDR_W'(16 * n + 4)) read_data = ns_hi_q[n];
-      if (read_addr == NS_TABLE + ADDR_W'(16 * n + 8)) read_data = ns_format_q[n];
     end
     case (read_addr)
       FW_STATUS: read_data = status;
@@ -610,6 +624,7 @@ module sx_regs_fw
       FW_EVENT_LOST: read_data = {31'b0, ev_lost};
       FW_EVENT_COUNT: read_data = (F > 1) ? {28'b0, ev_popped_count} : '0;
       MBX_HEAD: begin
+        read_data = '0;
         read_data[31] = (mbx_count_i != '0);
         if (F > 1) read_data[24+:SX_FN_W] = mbx_fn_i;
         read_data[16+:SLOT_W] = mbx_slot_i;

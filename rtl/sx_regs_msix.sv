@@ -86,7 +86,7 @@ module sx_regs_msix
   logic [VECTORS-1:0] granted_q;  // waiting for the table read
   logic [VECTORS-1:0] queued_q;  // granted and not yet issued on the host bus
   logic [VECTORS-1:0] valid_q;  // table entry written since reset, FLR or joining a range
-  logic               write_valid_q;  // host table write on its way to the RAMs
+  logic               write_pending;  // host table write on its way to the RAMs
 
   // OWNER FUNCTION
   // Each vector takes the MSI-X enable, function mask, run, clear and FLR of
@@ -235,7 +235,7 @@ module sx_regs_msix
   end
 
   // Host reads own the table port. A grant waits for a free cycle.
-  assign read_issue = read_any && !host_re_i && !write_valid_q &&
+  assign read_issue = read_any && !host_re_i && !write_pending &&
       ((32'(msg_count) + 32'(read_in_flight_q)) < MSG_DEPTH);
 
   // A new grant in the cycle its earlier grant is read keeps the bit set. An
@@ -300,34 +300,66 @@ module sx_regs_msix
   end
 
   // WRITE REGISTER
-  // The host write reaches the RAMs a cycle after its valid bit, from
-  // registers that drive nothing else. A message read waits while it is
-  // pending, and sx_regs holds the BAR read issue in the cycle that would
-  // meet it, so no read sees a valid entry with the old words.
-  logic [VEC_W-1:0] write_vector_q;
-  logic [     63:0] write_data_q;
-  logic [      1:0] address_write_q;  // dword written, or zeroed by a first write
-  logic [      1:0] address_keep_q;  // dword carries host data
-  logic             data_write_q;
-  logic             data_keep_q;
+  // On the client build the data RAM is folded in two, and its lane select,
+  // the low bit of the vector, would load the mask bit decode with 64 macro
+  // pins. There the host write reaches the RAMs a cycle after its valid bit,
+  // from registers that drive nothing else. A message read waits while it
+  // is pending, and sx_regs holds the BAR read issue in the cycle that would
+  // meet it, so no read sees a valid entry with the old words. With one
+  // function the write goes straight to the RAMs.
+  logic             ram_write;
+  logic [VEC_W-1:0] ram_vector;
+  logic [     63:0] ram_data;
+  logic [      1:0] address_write;  // dword written, or zeroed by a first write
+  logic [      1:0] address_keep;  // dword carries host data
+  logic             data_write;
+  logic             data_keep;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_valid_q <= 1'b0;
-    end else begin
-      write_valid_q <= table_we;
-    end
-  end
+  if (F > 1) begin : g_write_register
+    logic             pending_q;
+    logic [VEC_W-1:0] vector_q;
+    logic [     63:0] data_q;
+    logic [      1:0] address_write_q;
+    logic [      1:0] address_keep_q;
+    logic             data_write_q;
+    logic             data_keep_q;
 
-  always_ff @(posedge clk) begin
-    if (table_we) begin
-      write_vector_q  <= host_wvector_i;
-      write_data_q    <= host_wdata_i;
-      address_write_q <= address_dword | {2{write_first}};
-      address_keep_q  <= address_dword;
-      data_write_q    <= data_dword || write_first;
-      data_keep_q     <= data_dword;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q <= 1'b0;
+      end else begin
+        pending_q <= table_we;
+      end
     end
+
+    always_ff @(posedge clk) begin
+      if (table_we) begin
+        vector_q        <= host_wvector_i;
+        data_q          <= host_wdata_i;
+        address_write_q <= address_dword | {2{write_first}};
+        address_keep_q  <= address_dword;
+        data_write_q    <= data_dword || write_first;
+        data_keep_q     <= data_dword;
+      end
+    end
+
+    assign write_pending = pending_q;
+    assign ram_write = pending_q;
+    assign ram_vector = vector_q;
+    assign ram_data = data_q;
+    assign address_write = address_write_q;
+    assign address_keep = address_keep_q;
+    assign data_write = data_write_q;
+    assign data_keep = data_keep_q;
+  end else begin : g_write_direct
+    assign write_pending = 1'b0;
+    assign ram_write = table_we;
+    assign ram_vector = host_wvector_i;
+    assign ram_data = host_wdata_i;
+    assign address_write = address_dword | {2{write_first}};
+    assign address_keep = address_dword;
+    assign data_write = data_dword || write_first;
+    assign data_keep = data_dword;
   end
 
   sx_ram_1r1w #(
@@ -335,12 +367,10 @@ module sx_regs_msix
       .DEPTH(ADDRESS_DEPTH)
   ) u_address (
       .clk    (clk),
-      .we_i   (write_valid_q && (address_write_q != '0)),
-      .waddr_i(ADDRESS_ADDR_W'(write_vector_q)),
-      .wdata_i({
-        write_data_q[63:32] & {32{address_keep_q[1]}}, write_data_q[31:0] & {32{address_keep_q[0]}}
-      }),
-      .wmask_i({{32{address_write_q[1]}}, {32{address_write_q[0]}}}),
+      .we_i   (ram_write && (address_write != '0)),
+      .waddr_i(ADDRESS_ADDR_W'(ram_vector)),
+      .wdata_i({ram_data[63:32] & {32{address_keep[1]}}, ram_data[31:0] & {32{address_keep[0]}}}),
+      .wmask_i({{32{address_write[1]}}, {32{address_write[0]}}}),
       .re_i   (table_re),
       .raddr_i(ADDRESS_ADDR_W'(table_raddr)),
       .rdata_o(address_rdata)
@@ -351,9 +381,9 @@ module sx_regs_msix
       .DEPTH(DATA_DEPTH)
   ) u_data (
       .clk    (clk),
-      .we_i   (write_valid_q && data_write_q),
-      .waddr_i(DATA_ADDR_W'(write_vector_q)),
-      .wdata_i(write_data_q[31:0] & {32{data_keep_q}}),
+      .we_i   (ram_write && data_write),
+      .waddr_i(DATA_ADDR_W'(ram_vector)),
+      .wdata_i(ram_data[31:0] & {32{data_keep}}),
       .wmask_i('1),
       .re_i   (table_re),
       .raddr_i(DATA_ADDR_W'(table_raddr)),
@@ -405,7 +435,8 @@ module sx_regs_msix
   always_comb begin
     for (int f = 0; f < int'(F); f++) begin
       fn_active_o[f] = ((owner[f] & (granted_q | pending_open)) != '0) ||
-          (read_in_flight_q && owner[f][read_vector_q]) ||
+          (read_in_flight_q && vector_owned_i[read_vector_q] &&
+           (F == 1 || 32'(msg_push.msg.fn) == f)) ||
           (msg_valid_o && (F == 1 || 32'(msg_head.msg.fn) == f));
     end
   end
