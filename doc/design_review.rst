@@ -1366,10 +1366,18 @@ queue numbers in ``sx_arb`` and ``sx_cpl``. Each fault is open, and its test is 
        Identifier. A Create I/O SQ naming such a stale CQ could pass its
        check, which no test shows.
      - medium
-     - Open. Keep the first queue and count of each function in a register
-       taken at its ``ctl.clear`` and walk from that copy, or hold CSTS.RDY
-       of the function until its walk is done.
-     - top-level test ``review_range_after_drain``
+     - Fixed. ``sx_adm_queue`` keeps the first queue and count of each
+       function from the cycle of its ``ctl.clear`` and walks that copy. A
+       second clear before the walk starts keeps the first copy. No command
+       reads the queue maps while any walk is pending or running, so a
+       Create of the new owner waits for the old owner's walk and is never
+       walked over. The interface specification states the outcome in
+       Drains beside other functions. ``make synth TOP=sx_adm BUILD=client``
+       gives 12,360 cells (was 12,093) against the budget of 9,000.
+     - top-level test ``review_range_after_drain``, seeds 1 to 5, and the
+       moved-queue case of ``dv/unit/adm`` (client build), which also checks
+       the stale CQ of the old owner and that the new owner's creates stay
+       (fails on the RTL before the fix)
    * - DR-V11
      - VF 1 has finished an FLR and keeps ``flr_req`` high. A PF FLR starts
        with PF commands held at the FTL, and VF 1 lowers ``flr_req`` during

@@ -1672,6 +1672,10 @@ another function g:
        dropped.
    * - a Create, Delete or Abort of g in the hardware admin engine
      - runs on. One of f waiting for the engine ends as in step 4.
+   * - a Create, Delete or Abort of g on a global queue that f held when
+       CSTS.RDY of f fell, given to g by FN_QUEUES at any time after that
+     - The queue is not created, whatever f had done with it. A queue that
+       g creates there stays created until g deletes it or g is cleared.
    * - a drain of g as well
      - Each drain ends on its own slots and requests, in either order. Each
        sends its own abort-all, and two that start in one cycle send them in

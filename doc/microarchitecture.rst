@@ -430,7 +430,11 @@ writes the local SQID into the CQE (global − ``sq_base`` + 1, or 0 for an
 admin queue). Resource ranges, arbitration, coalescing and namespace
 attachment of each function come from ``fw_cfg.fn[f]`` (``sx_fn_cfg_t``).
 Ranges change only while their function is disabled, so a unit may read
-them without a hand-off.
+them without a hand-off. The exception is state that a unit clears after
+``ctl.clear`` of f, because CSTS.RDY of f falls in that cycle and a range
+write can land in the next. ``sx_adm`` keeps the queue range of f from the
+clear cycle for the walk that clears the created bits of f, and no command
+reads its queue maps while a walk waits or runs.
 
 Every command slot carries its function from the SQE fetch on: in the
 entry beats, the command table word (``sx_cmd_entry_t.fn``), the completion

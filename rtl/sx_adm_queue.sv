@@ -313,7 +313,7 @@ module sx_adm_queue
 
   assign blocked = (del_state_q != DEL_IDLE && (fn_q == del_fn_q || kind_q == CMD_DELETE_SQ)) ||
       (kind_q == CMD_ABORT && req_pending_q) ||
-      (kind_q inside {CMD_CREATE_CQ, CMD_DELETE_CQ} && !cq_cfg_ready_i) || walk_block;
+      (kind_q inside {CMD_CREATE_CQ, CMD_DELETE_CQ} && !cq_cfg_ready_i);
   logic          out_valid_q;
   sx_slot_done_t out_q;
   logic          out_free;
@@ -451,26 +451,35 @@ module sx_adm_queue
   logic      [ SX_QID_W:0] cqid_wdata;
   logic      [  COUNT_W:0] count_wdata;
 
-  assign map_read = fields_valid_q && !map_valid_q && !blocked && !dec_pending_q;
+  assign map_read = fields_valid_q && !map_valid_q && !blocked && !walk_block && !dec_pending_q;
   assign cq_count = COUNT_W'(count_map_rdata);
 
   // MAP CLEAR
   // The maps have no reset, so after rst_n and every global clear a walk
   // writes every entry as not created, one per cycle, and with several
   // functions the entries of a cleared function are walked the same way.
-  // Commands wait while their entries are walked. The walk takes the write
-  // ports only in cycles in which no command can write, so a map write
-  // never waits for the check.
+  // The walk takes the write ports only in cycles in which no command can
+  // write, so a map write never waits for the check.
+  //
+  // CSTS.RDY of a function falls in the cycle of its clear, and from then on
+  // firmware may give its queues to another function. Each clear therefore
+  // keeps the range as it was in that cycle, and no command reads the maps
+  // while any walk is pending or running, so a new owner never sees the
+  // created bits of the old one and its creates are never walked over. A
+  // command whose maps were read before the walk was asked for is checked
+  // first, because it names none of the walked queues.
   logic                      walk_active_q;
-  logic                      walk_all_q;  // every entry, after rst_n or a global clear
   logic                      walk_write;
   map_addr_t                 walk_addr_q;
-  map_addr_t                 walk_last_q;
-  logic      [  SX_FN_W-1:0] walk_fn_q;
+  map_addr_t                 walk_left_q;  // entries after walk_addr_q
   logic      [FUNCTIONS-1:0] walk_pending_q;
+  logic      [FUNCTIONS-1:0] walk_keep;
+  logic      [FUNCTIONS-1:0] walk_take;  // clear with queues to walk
   logic      [FUNCTIONS-1:0] walk_pick;
   logic      [  SX_FN_W-1:0] walk_pick_fn;
   logic                      walk_start;
+  map_addr_t [FUNCTIONS-1:0] clear_base_q;
+  map_addr_t [FUNCTIONS-1:0] clear_count_q;
 
   always_comb begin
     walk_pick = '0;
@@ -484,37 +493,53 @@ module sx_adm_queue
     end
   end
 
+  // A second clear of a function whose walk has not started keeps the first
+  // range. The function created nothing since, because its commands waited
+  // for the walk, and its new range holds no created bit of its own.
+  always_comb begin
+    walk_keep = walk_pending_q & ~(walk_start ? walk_pick : '0);
+    for (int f = 0; f < int'(FUNCTIONS); f++) begin
+      walk_take[f] = FUNCTIONS > 1 && ctl_i.clear[f] && !walk_keep[f] &&
+          fw_cfg_i.fn[f].sq_count != '0;
+    end
+  end
+
   assign walk_write = walk_active_q && !dec_pending_q && !(fields_valid_q && map_valid_q);
   assign walk_start = FUNCTIONS > 1 && !walk_active_q && walk_pending_q != '0;
-  assign walk_block = walk_pending_q[fn_q] || (walk_active_q && (walk_all_q || walk_fn_q == fn_q));
+  assign walk_block = walk_active_q || walk_pending_q != '0;
+
+  // Base and count are kept modulo the map depth (QID 64 and a count of 64
+  // both read 0), and the walk takes one off each at its start.
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < int'(FUNCTIONS); f++) begin
+      if (walk_take[f]) begin
+        clear_base_q[f]  <= map_addr_t'(fw_cfg_i.fn[f].sq_base);
+        clear_count_q[f] <= map_addr_t'(fw_cfg_i.fn[f].sq_count);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_active_q  <= 1'b1;
-      walk_all_q     <= 1'b1;
       walk_addr_q    <= '0;
-      walk_last_q    <= map_addr_t'(IO_QUEUES - 1);
-      walk_fn_q      <= '0;
+      walk_left_q    <= map_addr_t'(IO_QUEUES - 1);
       walk_pending_q <= '0;
     end else if (clear_all) begin
       walk_active_q  <= 1'b1;
-      walk_all_q     <= 1'b1;
       walk_addr_q    <= '0;
-      walk_last_q    <= map_addr_t'(IO_QUEUES - 1);
+      walk_left_q    <= map_addr_t'(IO_QUEUES - 1);
       walk_pending_q <= '0;
     end else begin
-      walk_pending_q <= (walk_pending_q & ~(walk_start ? walk_pick : '0)) |
-          ((FUNCTIONS > 1) ? ctl_i.clear : '0);
+      walk_pending_q <= walk_keep | walk_take;
       if (walk_start) begin
-        walk_active_q <= fw_cfg_i.fn[walk_pick_fn].sq_count != '0;
-        walk_all_q <= 1'b0;
-        walk_fn_q <= walk_pick_fn;
-        walk_addr_q <= map_addr_t'(fw_cfg_i.fn[walk_pick_fn].sq_base - 1'b1);
-        walk_last_q   <= map_addr_t'(fw_cfg_i.fn[walk_pick_fn].sq_base +
-                                     qid_t'(fw_cfg_i.fn[walk_pick_fn].sq_count) - qid_t'(2));
+        walk_active_q <= 1'b1;
+        walk_addr_q   <= clear_base_q[walk_pick_fn] - 1'b1;
+        walk_left_q   <= clear_count_q[walk_pick_fn] - 1'b1;
       end else if (walk_write) begin
-        walk_active_q <= walk_addr_q != walk_last_q;
+        walk_active_q <= walk_left_q != '0;
         walk_addr_q   <= walk_addr_q + 1'b1;
+        walk_left_q   <= walk_left_q - 1'b1;
       end
     end
   end
@@ -787,7 +812,7 @@ module sx_adm_queue
 
   logic unused_signals;
   assign unused_signals = ^{ctl_i, fw_cfg_i, cdw11_q[15:3], ftl_abort_i.status, cqid_map_rdata,
-                            count_map_rdata, walk_pick, walk_pick_fn};
+                            count_map_rdata};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -828,6 +853,15 @@ module sx_adm_queue
   a_abort_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       abort_insert |-> entry_fn[abort_free_index] == fn_q);
+
+  // A function holds a slot while its command is in the field register, so
+  // its own clear never finds one there
+  a_clear_no_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fields_valid_q && !clear_all |-> !ctl_i.clear[fn_q]);
+
+  a_walk_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) map_read |-> !walk_active_q);
 
   a_one_config :
   assert property (@(posedge clk) disable iff (!rst_n) !(sq_cfg_valid_o && cq_cfg_valid_o));

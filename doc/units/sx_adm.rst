@@ -257,11 +257,27 @@ mask pins too late.
 The maps have no reset. After ``rst_n`` and every clear of all functions a
 walk writes every word as not created, one per cycle, and with several
 functions a clear of one function walks that function's words the same way,
-one function at a time. Commands wait while their words are walked (every
-command during the full walk). The walk writes only in cycles in which no
-command holds read maps and no decrement is pending, so it never delays a
-map write of a command. A full walk takes one cycle per I/O queue (64 on the
-client build, 8 on boot).
+one function at a time. The walk writes only in cycles in which no command
+holds read maps and no decrement is pending, so it never delays a map write
+of a command. A full walk takes one cycle per I/O queue (64 on the client
+build, 8 on boot).
+
+CSTS.RDY of a function falls in the cycle of its ``ctl.clear``, and firmware
+can move its queues to another function from then on, long before a walk
+that waits behind others would start. So the clear of f keeps the first queue
+and count of f from that cycle (``clear_base_q`` and ``clear_count_q``, 12
+flops per function), and the walk of f runs over that copy. A clear of f
+while its walk has not started keeps the first copy, because f has created
+nothing since. A clear with a count of 0 asks for no walk.
+
+No command reads the maps while any walk is pending or running, whatever its
+function. A Create of the new owner on a moved queue therefore finds it not
+created and is never walked over later. A command that read its maps before
+the walk was asked for is still checked, since it belongs to another function
+and names none of the walked queues, and the walk waits for it. After a clear
+of one function, hardware commands of every function therefore wait until
+every pending walk has ended, one cycle per queue walked plus the cycles in
+which a command writes the maps.
 
 A delete holds back later commands of its own function and every other
 Delete I/O SQ until it ends (see below). Commands of other functions name
@@ -556,12 +572,19 @@ check:
   CQ and an Abort of VF 4 complete before it, and a Delete I/O CQ of VF 2
   completes after it;
 - a Delete I/O SQ of VF 2 that ends within a few cycles of a drain of VF 2,
-  with its marked slots still busy.
+  with its marked slots still busy;
+- the PF and VF 1 cleared in one cycle with queues created, then from the
+  next cycle queues 41 to 48 given to VF 5 and 33 to 40 to VF 1, and VF 1
+  cleared again. VF 5 creates on the old queues of VF 1 while their walk
+  waits behind the PF's, must get Completion Queue Invalid for a CQ that only
+  VF 1 had created, and finds its own creates in place after every walk.
 
 Deliberate faults, each applied to a copy of the RTL, are caught by these
 cases: no rotation of the take offer (the VF answer behind a full PF), a
-drain release that collects every function's mailbox entries, and a PF
-Abort limit taken over the whole table.
+drain release that collects every function's mailbox entries, a PF Abort
+limit taken over the whole table, a walk that reads the range when it starts
+instead of at the clear, commands blocked only by the walk of their own
+function, and a second clear that replaces the kept range.
 
 Not built
 ---------

@@ -97,13 +97,11 @@ RUN_TIMEOUT  ?= 900
 GLS_TIMEOUT  ?= 3600
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
 KNOWN        ?=
-# Review of the function RTL (tests_review_fn.cpp). The failing runs are design issues DR-V7 to DR-V12.
+# Review of the function RTL (tests_review_fn.cpp), design issues DR-V7 to DR-V12.
 REVIEW_RUNS  := review_cfs_disabled:1 review_cfs_enabling:1 review_fatal_reenable:1 review_pf_flr_vf_release:1 \
                 review_fatal_running:1 review_range_edges:1 review_coal_per_function:1 review_coal_shutdown_vf:1 \
                 review_pf_flr_events:1 review_range_after_drain:1 review_vf_flr_pf_shutdown:1 review_fatal_shn:1
 CLIENT_RUNS  += $(REVIEW_RUNS)
-# A queue range rewritten just after a drain keeps the created queues of its old owner (DR-V10)
-KNOWN        += client:review_range_after_drain:1
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

@@ -576,6 +576,7 @@ module tb_adm;
   int answered_slot = -1;  // answer taken in the cycle before, outside a drain
   bit model_acked[FUNCTIONS];
   longint done_cycle[int];
+  sx_status_t done_status[int][$];  // in done order, for directed cases
 
   // Parked counts per function, between edges
   always @(negedge clk) begin
@@ -791,7 +792,10 @@ module tb_adm;
         if (ctl.clear[f]) model_acked[f] = 1'b0;
       end
 
-      if (done_valid && done_ready) done_cycle[int'(done.slot)] = cycle;
+      if (done_valid && done_ready) begin
+        done_cycle[int'(done.slot)]  = cycle;
+        done_status[int'(done.slot)].push_back(done.status);
+      end
 
       if (mbx_pop) begin
         mail_t mail;
@@ -2039,6 +2043,91 @@ module tb_adm;
     hw_count["delete cut by a drain"]++;
   endtask
 
+  // QUEUES MOVED AT A CLEAR
+  // The PF and VF 1 are cleared in one cycle, so the walk of the PF's 40
+  // queues runs first. From the next cycle VF 5 has global queues 41 to 48,
+  // VF 1 has 33 to 40 taken from the PF, and VF 1 is cleared a second time.
+  // Entries of VF 5 arrive while the queues of VF 1 are not yet walked. Each
+  // must find them as the clear left them, and its creates must still be
+  // there later.
+  task automatic queues_moved();
+    int slots[$];
+    sx_status_t want[$];
+    directed_rates();
+    queued_entries.push_back(make_entry(8'h05, 0, 1, 0));
+    queued_entries.push_back(make_entry(8'h05, 1, 1, 0));
+    queued_entries.push_back(make_entry(8'h05, 1, 2, 1));
+    queued_entries.push_back(make_entry(8'h01, 1, 1, 1));
+    run_queued();
+    settle();
+
+    ctl.clear[1:0] = 2'b11;
+    ctl.drain[1:0] = 2'b00;
+    for (int f = 0; f < 2; f++) begin
+      for (int q = 1; q <= qcount(f); q++) begin
+        sq_created[glob(f, q)] = 1'b0;
+        cq_created[glob(f, q)] = 1'b0;
+      end
+    end
+    drive_cycle();
+    ctl.clear[1:0] = 2'b00;
+    fw_cfg.fn[5] = fw_cfg.fn[1];
+    fw_cfg.fn[0].sq_count = SX_QCNT_W'(32);
+    fw_cfg.fn[0].vec_count = SX_VCNT_W'(32);
+    fw_cfg.fn[1].sq_base = SX_QID_W'(33);
+    fw_cfg.fn[1].vec_base = SX_VEC_W'(32);
+    drive_cycle();
+    ctl.clear[1] = 1'b1;
+    drive_cycle();
+    ctl.clear[1] = 1'b0;
+
+    launched_slots.delete();
+    done_status.delete();
+    queued_entries.push_back(make_entry(8'h05, 5, 1, 0));
+    want.push_back('0);
+    queued_entries.push_back(make_entry(8'h01, 5, 1, 2));
+    want.push_back(status_of(1, 'h00));
+    queued_entries.push_back(make_entry(8'h01, 5, 1, 1));
+    want.push_back('0);
+    queued_entries.push_back(make_entry(8'h05, 5, 2, 1));
+    want.push_back('0);
+    queued_entries.push_back(make_entry(8'h05, 0, 1, 0));
+    want.push_back('0);
+    queued_entries.push_back(make_entry(8'h05, 1, 1, 0));
+    want.push_back('0);
+    run_queued();
+    settle();
+
+    // Both walks are long over. The queues VF 5 created are still there.
+    cycles(100);
+    queued_entries.push_back(make_entry(8'h05, 5, 1, 0));
+    want.push_back(status_of(1, 'h01));
+    queued_entries.push_back(make_entry(8'h01, 5, 1, 1));
+    want.push_back(status_of(1, 'h01));
+    queued_entries.push_back(make_entry(8'h04, 5, 1, 0));
+    want.push_back(status_of(1, 'h0C));
+    run_queued();
+    settle();
+    slots = launched_slots;
+    if (slots.size() != want.size()) begin
+      fail("moved-queue entries not launched");
+      return;
+    end
+    foreach (slots[i]) begin
+      sx_status_t got;
+      if (!done_status.exists(slots[i]) || done_status[slots[i]].size() == 0) begin
+        fail($sformatf("moved-queue entry %0d has no done", i));
+        return;
+      end
+      got = done_status[slots[i]].pop_front();
+      if (got != want[i]) begin
+        fail($sformatf("moved-queue entry %0d ended with status %h, expected %h", i, got, want[i]));
+        return;
+      end
+    end
+    hw_count["queues moved at a clear"]++;
+  endtask
+
   // SEQUENCE
   initial begin
     rst_n = 1'b0;
@@ -2080,6 +2169,7 @@ module tb_adm;
       function_park_limits();
       function_release();
       delete_pass();
+      queues_moved();
       only_kind = K_COUNT;
       fn_pool = '{0};
       clear_queues();
@@ -2091,6 +2181,7 @@ module tb_adm;
       if (hw_count["function abort limits"] != 1 || hw_count["take past a full function"] != 1 ||
           hw_count["function release"] != 1 || hw_count["passed a delete"] != 1 ||
           hw_count["delete cut by a drain"] != 1 || hw_count["delete ended by a drain"] < 1 ||
+          hw_count["queues moved at a clear"] != 1 ||
           hw_count["collected from the mailbox"] < 1 || park_count["vf over the limit"] < 1)
         fail("a function case did not run to its end");
     end
