@@ -1403,7 +1403,7 @@ module tb_ctl;
         vf_flr_release_in_pf_flr();
       end
       foreach (hits[name]) $display("%-20s %0d", name, hits[name]);
-      if (hits.size() != 11) fail("a function scenario did not finish");
+      if (hits.size() != 12) fail("a function scenario did not finish");
     end
 
     if (errors == 0) begin
