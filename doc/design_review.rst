@@ -1285,7 +1285,8 @@ buffer logic of ``sx_adm``, the tags, unbound returns and per-function counts
 of ``sx_sqf`` and ``sx_sqf_slots``, the abort-all and drain drops of
 ``sx_cmd_table``, the doorbell decode of ``sx_regs``, the clears of
 ``sx_regs_fw``, the coalescing decision and sweep of ``sx_irq`` and the local
-queue numbers in ``sx_arb`` and ``sx_cpl``. Each fault is open, and its test is in the known-issues list.
+queue numbers in ``sx_arb`` and ``sx_cpl``. Each fault was then fixed, and its
+test passes.
 
 .. list-table::
    :header-rows: 1
