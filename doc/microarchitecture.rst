@@ -288,6 +288,13 @@ has been taken by the host mux the slot is freed (``slot_free`` to
 
 A valid CQ head doorbell returns the freed entries to ``sx_arb`` as ``credit``.
 
+An admin CQ takes its base and size from ``admin_cq_cfg`` at ``start``. Its
+vector is the first vector of its function (``fw_cfg.fn[f].vec_base``) and
+its IEN is set when the function has vectors (``vec_count`` not zero).
+``sx_cpl`` reads both from ``fw_cfg`` for each CQE, because the resource
+registers cannot change while the function is enabled. The ``vector`` and
+``ien`` fields of ``admin_cq_cfg`` are not used.
+
 FTL completions of kind ``SX_CPL_ABORT`` are not appended. ``sx_cpl`` passes
 each one to ``sx_adm`` a cycle after taking it, as a pulse on
 ``ftl_abort_valid`` with the entry on ``ftl_abort``, and ``sx_adm`` must take

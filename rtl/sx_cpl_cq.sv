@@ -92,6 +92,8 @@ module sx_cpl_cq
     logic              ien;
   } fields_t;
 
+  typedef struct packed {logic [BASE_W-1:0] base;} admin_fields_t;
+
   // Distance from origin to target along a ring of size + 1 entries
   function automatic count_t ring_distance(idx_t origin, idx_t target, idx_t size);
     count_t forward;
@@ -321,6 +323,10 @@ module sx_cpl_cq
   // meet the create of another. The boot build makes the I/O RAM deeper than
   // needed to reach the macro threshold, because there a macro costs far
   // fewer cells than the same array in flops.
+  // The admin RAM keeps only the base, so its word fits one 32 x 46 macro on
+  // the client build. The vector of an admin CQ is the first of its function
+  // and IEN is set when the function has vectors. Both are read from the
+  // resource registers, which cannot change while the function is enabled.
   localparam int unsigned FIELDS_W = $bits(fields_t);
   localparam int unsigned MACRO_MIN_BITS = 1024;
   localparam bit PAD_TO_MACRO = (CFG.slots == 64);
@@ -328,17 +334,19 @@ module sx_cpl_cq
   localparam int unsigned FIELDS_DEPTH = (CFG.io_queues > FIELDS_FILL) ? CFG.io_queues : FIELDS_FILL;
   localparam int unsigned FIELDS_ADDR_W = $clog2(FIELDS_DEPTH);
 
-  localparam int unsigned ADMIN_DEPTH = sx_ram_depth(FIELDS_W, F);
+  localparam int unsigned ADMIN_FIELDS_W = $bits(admin_fields_t);
+  localparam int unsigned ADMIN_DEPTH = sx_ram_depth(ADMIN_FIELDS_W, F);
   localparam int unsigned ADMIN_FIELDS_ADDR_W = (ADMIN_DEPTH > 1) ? $clog2(ADMIN_DEPTH) : 1;
 
-  logic                        fields_write;
-  fields_t                     fields_wdata;
-  fields_t                     fields_rdata;
-  fields_t                     admin_wdata;
-  fields_t                     admin_rdata;
-  logic                        field_admin_q;
-  logic    [FIELDS_ADDR_W-1:0] fields_waddr;
-  logic    [FIELDS_ADDR_W-1:0] fields_raddr;
+  logic                              fields_write;
+  fields_t                           fields_wdata;
+  fields_t                           fields_rdata;
+  admin_fields_t                     admin_wdata;
+  admin_fields_t                     admin_rdata;
+  logic                              field_admin_q;
+  fn_t                               field_fn_q;
+  logic          [FIELDS_ADDR_W-1:0] fields_waddr;
+  logic          [FIELDS_ADDR_W-1:0] fields_raddr;
 
   // A delete writes zeros, so the vector and IEN of a deleted CQ are gone.
   assign fields_write = io_hit && !cq_clear[io_cq];
@@ -347,11 +355,7 @@ module sx_cpl_cq
       : '0;
   assign fields_waddr = FIELDS_ADDR_W'(cq_cfg_i.qid - 1'b1);
   assign fields_raddr = FIELDS_ADDR_W'(field_cq_i - cq_t'(F));
-  assign admin_wdata = '{
-          base: admin_cq_cfg_i.base,
-          vector: VEC_W'(admin_cq_cfg_i.vector),
-          ien: admin_cq_cfg_i.ien
-      };
+  assign admin_wdata = '{base: admin_cq_cfg_i.base};
 
   sx_ram_1r1w #(
       .WIDTH(FIELDS_W),
@@ -368,14 +372,14 @@ module sx_cpl_cq
   );
 
   sx_ram_1r1w #(
-      .WIDTH(FIELDS_W),
+      .WIDTH(ADMIN_FIELDS_W),
       .DEPTH(ADMIN_DEPTH)
   ) u_admin_fields (
       .clk    (clk),
       .we_i   (admin_load && !ctl_i.clear[admin_fn]),
       .waddr_i(ADMIN_FIELDS_ADDR_W'(admin_fn)),
       .wdata_i(admin_wdata),
-      .wmask_i({FIELDS_W{1'b1}}),
+      .wmask_i({ADMIN_FIELDS_W{1'b1}}),
       .re_i   (field_read_i && (32'(field_cq_i) < F)),
       .raddr_i(ADMIN_FIELDS_ADDR_W'(field_cq_i)),
       .rdata_o(admin_rdata)
@@ -384,8 +388,10 @@ module sx_cpl_cq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       field_admin_q <= 1'b0;
+      field_fn_q <= '0;
     end else if (field_read_i) begin
       field_admin_q <= (32'(field_cq_i) < F);
+      field_fn_q <= fn_of(SX_FN_W'(field_cq_i));
     end
   end
 
@@ -558,14 +564,21 @@ module sx_cpl_cq
     end
   end
 
+  // The admin CQ's vector is the first of its function
+  logic [VEC_W-1:0] admin_vector;
+  logic             admin_ien;
+
+  assign admin_vector   = VEC_W'(fw_cfg_i.fn[field_fn_q].vec_base);
+  assign admin_ien      = (fw_cfg_i.fn[field_fn_q].vec_count != '0);
+
   // LOOKUP AT POP
   assign alloc_entry_o  = alloc_tail_q[alloc_cq_i];
   assign alloc_phase_o  = alloc_phase_q[alloc_cq_i];
   assign alloc_exists_o = valid_q[alloc_cq_i];
   assign alloc_fn_o     = SX_FN_W'(cq_fn[alloc_cq_i]);
   assign field_base_o   = field_admin_q ? admin_rdata.base : fields_rdata.base;
-  assign field_vector_o = field_admin_q ? admin_rdata.vector : fields_rdata.vector;
-  assign field_ien_o    = field_admin_q ? admin_rdata.ien : fields_rdata.ien;
+  assign field_vector_o = field_admin_q ? admin_vector : fields_rdata.vector;
+  assign field_ien_o    = field_admin_q ? admin_ien : fields_rdata.ien;
 
   assign busy_o         = check_valid_q;
 

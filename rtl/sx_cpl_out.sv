@@ -74,11 +74,12 @@ module sx_cpl_out
   localparam int unsigned B_PTR_W = $clog2(B_DEPTH);
   localparam int unsigned B_COUNT_W = $clog2(B_DEPTH + 1);
   localparam int unsigned EV_DEPTH = 4;  // CQE write errors waiting for the event port
-  // On the boot build the B word is padded to the RAM wrapper's macro
-  // threshold, because there a macro is cheaper than 32 words of flops. The
-  // client build has no macro bytes to spare and keeps the flops.
+  // The B word is padded to the RAM wrapper's macro threshold, because a
+  // macro costs far fewer cells than 32 words of flops. On the client build
+  // the bytes come from the narrower admin CQ word of sx_cpl_cq. The small
+  // configuration of the proofs has no macro models and keeps the flops.
   localparam int unsigned MACRO_MIN_BITS = 1024;
-  localparam bit PAD_TO_MACRO = (CFG.slots == 64);
+  localparam bit PAD_TO_MACRO = (CFG.slots >= 64);
   localparam int unsigned B_FILL = PAD_TO_MACRO ? (MACRO_MIN_BITS + B_DEPTH - 1) / B_DEPTH : 0;
   localparam int unsigned B_BITS = SX_FN_W + QID_W + IDX_W;
   localparam int unsigned B_WORD_W = (B_BITS > B_FILL) ? B_BITS : B_FILL;

@@ -929,6 +929,9 @@ module tb_cpl;
     for (int f = 0; f < F; f++) begin
       fw_cfg.fn[f].sq_base = SX_QID_W'(fn_first(f));
       fw_cfg.fn[f].sq_count = SX_QCNT_W'(FN_QUEUES);
+      // The admin CQ of f uses the first of its nine vectors, f * 9.
+      fw_cfg.fn[f].vec_base = SX_VEC_W'(f * 9);
+      fw_cfg.fn[f].vec_count = SX_VCNT_W'(9);
     end
     for (int f = 0; f < F; f++) admin_fns_seen[f] = 0;
     cq_cfg_valid = 1'b0;
