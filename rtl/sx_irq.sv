@@ -119,14 +119,14 @@ module sx_irq
 
   // VECTOR STATE
   // A vector is armed while it holds CQEs that no message covers yet. Armed
-  // bits are flops so a drain clears them at once. The CQE count and the tick
-  // of the first CQE share one RAM word per vector, which is only read while
-  // the vector is armed and needs no reset. With one function vector 0 never
-  // aggregates, so the RAM starts at vector 1. With several, the first vector
-  // of each function can be any vector, so the RAM holds them all. The boot
-  // build pads the RAM to the wrapper's macro threshold, because there a
-  // macro costs far fewer cells than flops.
-  localparam int unsigned STATE_W = COUNT_W + STAMP_W;
+  // bits are flops so a drain clears them at once. The CQE count, the tick
+  // of the first CQE and the function of the CQEs share one RAM word per
+  // vector, which is only read while the vector is armed and needs no reset.
+  // With one function vector 0 never aggregates, so the RAM starts at vector
+  // 1. With several, the first vector of each function can be any vector, so
+  // the RAM holds them all. The boot build pads the RAM to the wrapper's
+  // macro threshold, because there a macro costs far fewer cells than flops.
+  localparam int unsigned STATE_W = FN_W + COUNT_W + STAMP_W;
   localparam int unsigned STATE_FIRST = (F == 1) ? 1 : 0;
   localparam int unsigned MACRO_MIN_BITS = 1024;
   localparam bit PAD_TO_MACRO = (CFG.slots == 64);
@@ -137,6 +137,7 @@ module sx_irq
   localparam int unsigned STATE_ADDR_W = $clog2(STATE_DEPTH);
 
   typedef struct packed {
+    fn_t                fn;     // function of the CQEs counted
     logic [COUNT_W-1:0] count;
     logic [STAMP_W-1:0] stamp;
   } state_t;
@@ -286,6 +287,7 @@ module sx_irq
   assign state_we = post_hold && (32'(post_vector) < VECTORS) &&
       (STATE_FIRST == 0 || post_vector != '0);
   assign state_waddr = post_vector;
+  assign state_wdata.fn = post2_fn_q;
   assign state_wdata.count = post_count + 1'b1;
   assign state_wdata.stamp = post_armed ? post_word.stamp : now_q;
 
@@ -296,7 +298,6 @@ module sx_irq
   // a CQE. During a shutdown of a function the lowest armed vector of the
   // function is taken instead, so its armed vectors leave on consecutive free
   // cycles.
-  logic       [VECTORS-1:0] sweep_pick;
   logic       [VECTORS-1:0] flush_armed;
   logic       [  VEC_W-1:0] sweep_flush_vector;
   logic       [STAMP_W-1:0] sweep_elapsed;
@@ -307,25 +308,31 @@ module sx_irq
   fn_t                      sweep_fn;
   sx_fn_cfg_t               sweep_cfg;
 
-  function automatic logic [VECTORS-1:0] lowest_set(input logic [VECTORS-1:0] bits);
-    logic [VECTORS-1:0] below;
-    below = bits;
-    for (int shift = 1; shift < int'(VECTORS); shift = shift * 2) begin
-      below = below | (below << shift);
+  // Index of the lowest set bit, by a tree of pairs
+  localparam int unsigned TREE = 1 << VEC_W;
+
+  function automatic logic [VEC_W-1:0] lowest_index(input logic [VECTORS-1:0] bits);
+    logic [ TREE-1:0] found;
+    logic [VEC_W-1:0] index [TREE];
+    found = TREE'(bits);
+    for (int k = 0; k < int'(TREE); k++) index[k] = '0;
+    for (int level = 0; level < int'(VEC_W); level++) begin
+      for (int k = 0; k < int'(TREE >> (level + 1)); k++) begin
+        index[k] = found[2*k] ? index[2*k] : (index[2*k+1] | VEC_W'(1 << level));
+        found[k] = found[2*k] || found[2*k+1];
+      end
     end
-    return bits & ~(below << 1);
+    return index[0];
   endfunction
 
   always_comb begin
     flush_armed = armed_q & vector_flush;
-    sweep_pick = lowest_set(flush_armed);
-    sweep_flush_vector = '0;
-    for (int v = 0; v < int'(VECTORS); v++) begin
-      if (sweep_pick[v]) sweep_flush_vector = VEC_W'(v);
-    end
+    sweep_flush_vector = lowest_index(flush_armed);
   end
 
-  assign sweep_fn = vector_owner[stage2_vector_q];
+  // The word of an armed vector holds the function of its CQEs, which owns
+  // the vector until a drain, a clear or a range change disarms it.
+  assign sweep_fn = fn_of(post_word.fn);
   assign sweep_cfg = fw_cfg_i.fn[sweep_fn];
   assign sweep_elapsed = now_q - stage2_word_q.stamp;
   assign sweep_timer_due = sweep2_q && armed_q[stage2_vector_q] &&
@@ -609,6 +616,11 @@ module sx_irq
     assert property (@(posedge clk) disable iff (!rst_n)
         armed_q[v] |-> maybe_armed_q[vector_owner[v]]);
   end
+
+  a_sweep_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep2_q && armed_q[stage2_vector_q] && !vector_drop[stage2_vector_q] |->
+      sweep_fn == vector_owner[stage2_vector_q]);
 
   a_vector_zero_never_armed :
   assert property (@(posedge clk) disable iff (!rst_n) F > 1 || !armed_q[0]);
