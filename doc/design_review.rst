@@ -341,7 +341,10 @@ that round.
        it stays 32 x 19 bits in flops behind the same RAM wrapper. The client
        macro bytes of ``sx_cpl`` remain above its share because its five
        256-entry tables each take two 128 x 64 macros. This is left open.
-     - ``make synth BUILD=client TOP=sx_cpl`` (no ``fakeregfile_32x46``)
+       Later the admin CQ fields of the function build shrank to one
+       ``fakeregfile_32x46``, and the client B ring took the 184 bytes freed,
+       so the client macro total did not change.
+     - ``make synth BUILD=client TOP=sx_cpl`` (the client macro total)
    * - DR-33
      - With the allocation moved a stage after the pop, a four-entry CQE
        queue fills while a CQE is still between the pop and the queue, and
@@ -663,9 +666,9 @@ that round.
        fix and adds 184 bytes to a client build already over its macro
        limit.
      - medium
-     - The step was dropped. The client B ring stays in flops, and the DR-32
-       row holds.
-     - ``make synth BUILD=client TOP=sx_cpl`` (no ``fakeregfile_32x46``)
+     - The step was dropped at the time. The B ring took a macro on the
+       client only once the admin CQ fields had freed one (DR-32).
+     - ``make synth BUILD=client TOP=sx_cpl`` (the client macro total)
    * - DR-60
      - The plan split the client entry data into a 4 x 230 RAM and 104 flops.
        The wrappers place macros only from 1,024 bits, so the 920 bits would

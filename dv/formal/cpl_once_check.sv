@@ -713,7 +713,7 @@ module cpl_once_check
     end
     for (int q = 0; q < int'(F); q++) begin
       if (cq_exists_q[q] &&
-          sx_cpl.u_cq.u_admin_fields.g_flops.mem[q][SX_HADDR_W-12+SX_VEC_W:SX_VEC_W+1] !=
+          sx_cpl.u_cq.u_admin_fields.g_flops.mem[q] !=
           cq_base_q[q]) begin
         data_ok = 1'b0;
       end
