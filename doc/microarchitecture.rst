@@ -234,7 +234,10 @@ address and offers one host write burst per piece on ``data_aw`` and
 ``data_w``, in piece order. ``sx_dma`` matches the B responses to pieces in
 order. ``rpiece_ready`` depends on the length and lanes of the offered piece,
 so ``sx_dma`` holds ``rpiece`` stable while it is offered, and only host
-address bits 51 to 0 are kept.
+address bits 51 to 0 are kept. This holds outside a drain even when the
+transfer has been aborted meanwhile by a data burst that the mux dropped
+for a low bus master enable. The offered piece is still taken and dropped
+in its turn, and only the pieces after it are skipped.
 
 A data error is reported to ``sx_cpl`` as ``slot_err``, which is sticky for the
 slot and wins over the FTL's status.

@@ -142,11 +142,14 @@ module sx_dma_piece
   end
 
   // Segments of a transfer whose function drains, or of an aborted
-  // transfer, are consumed whole without data, except that an offered
-  // wpiece is still handed over. Bit bucket pieces are cut like data pieces,
-  // so the SRAM cursor moves by their length, and are never offered.
+  // transfer, are consumed whole without data. A piece already offered is
+  // still handed over, except an rpiece in a drain, which sx_buf refuses.
+  // An abort outside a drain comes from a burst dropped for a low bus master
+  // enable, and the drain that follows it withdraws the rpiece if sx_buf has
+  // not taken it by then. Bit bucket pieces are cut like data pieces, so the
+  // SRAM cursor moves by their length, and are never offered.
   assign sp_drain = drain_i[sp_fn_q];
-  assign skip = (sp_drain || skip_i[sp_xid_q]) && !(offered_q && !to_host);
+  assign skip = sp_drain ? !(offered_q && !to_host) : (skip_i[sp_xid_q] && !offered_q);
   assign advance = sp_valid_q && (skip || sp_bucket_q || piece_take);
   assign piece_end = advance && (skip || (piece_len == sp_left_q));
   assign cursor_next = cursor + 32'(piece_len);

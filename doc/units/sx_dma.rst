@@ -328,7 +328,11 @@ function is low, on both builds:
 - A request that the mux took in the cycle before its enable fell is never
   shown. A read moves to the drop register at once and gets its local SLVERR
   beats, and a write burst is dropped with a local OKAY. This is the only
-  case in which a request is discarded outside a drain.
+  case in which a request is discarded outside a drain. A dropped data
+  burst marks its transfer aborted, and the splitter skips the pieces of
+  that transfer that are not yet offered. A piece already offered stays
+  offered until ``sx_buf`` takes it, or until the drain that follows
+  withdraws an ``rpiece``.
 - A request of a function with the enable low and no drain, at a source or
   caught in a stage, raises ``SX_EV_BUS_MASTER`` with ``fn`` and information
   bit 0 set for a write. ``sx_regs`` sets CSTS.CFS from it and ``sx_ctl``

@@ -940,6 +940,7 @@ module tb_dma;
   int unsigned bus_tag_q[$];  // data burst owners in bus order, NO_TAG for a CQE
   int unsigned b_tag_q[$];
   int unsigned data_tag_q[$];  // owners of data bursts offered to the mux
+  int unsigned n_enable_dropped;  // bursts dropped by the mux after their enable fell
   int unsigned burst_beats_left;
   bit burst_aw_sent;
   sx_rpiece_t burst;
@@ -1243,6 +1244,14 @@ module tb_dma;
     if (data_w_valid && data_w_ready) begin
       burst_beats_left--;
       if (burst_beats_left == 0) begin
+        // The mux holds one burst at a time and passes its W beats only
+        // after the host took its AW. A burst still waiting for its AW at
+        // its last beat was dropped unseen, because its enable fell after
+        // the pick.
+        if (data_tag_q.size() != 0) begin
+          tag_dropped[data_tag_q.pop_front()] = 1'b1;
+          n_enable_dropped++;
+        end
         void'(rp_q.pop_front());
         void'(rp_tag_q.pop_front());
       end
@@ -1294,15 +1303,6 @@ module tb_dma;
           done.status != SX_XFER_PROTOCOL)
         $error("tag %0d with a piece answered in the drain of its function answered %s", tag,
                done.status.name());
-      // A burst the mux took before the drain but never showed on the bus was
-      // dropped there when the drain began with bus mastering off
-      for (int i = data_tag_q.size() - 1; i >= 0; i--) begin
-        if (data_tag_q[i] == tag) begin
-          data_tag_q.delete(i);
-          tag_dropped[tag] = 1'b1;
-          n_drain_dropped++;
-        end
-      end
       if ((tag_dropped[tag] || tag_unread[tag] != 0) && done.status != SX_XFER_ABORTED)
         $error("tag %0d lost data in the drain and answered %s", tag, done.status.name());
       if (tag_unread[tag] != 0) n_drain_unread++;
@@ -2539,8 +2539,9 @@ module tb_dma;
              n_drain_aborted, n_bucket);
     $display("%0d reads dropped by the mux in a drain and answered locally", n_local_drop);
     $display(
-        "drain: %0d bursts dropped, %0d transfers cut short, %0d with an announced read dropped, %0d requests on the bus finished, %0d read beats taken",
-        n_drain_dropped, n_drain_lost, n_drain_unread, n_drain_issued, n_drain_beats);
+        "drain: %0d bursts dropped (%0d more as their enable fell), %0d transfers cut short, %0d with an announced read dropped, %0d requests on the bus finished, %0d read beats taken",
+        n_drain_dropped, n_enable_dropped, n_drain_lost, n_drain_unread, n_drain_issued,
+        n_drain_beats);
     $display(
         "functions: %0d requests checked for their function, %0d active and %0d quiet checks, %0d bus master events with every enable off",
         n_user_checked, n_fn_sound, n_fn_quiet, n_ev10_pass);
