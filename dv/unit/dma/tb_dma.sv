@@ -2381,15 +2381,19 @@ module tb_dma;
         own_random = 1'b1;
         sink_mode = 0;
 
+        // On boot the SQE reads stop before the idle check, as after the
+        // drains, so that none is left on the host port at the check
         settle = 0;
         made_limit = TRANSFERS;
-        while (answered < TRANSFERS || settle < 2000) begin
+        while (answered < TRANSFERS || settle < 2000 || (SX_FN == 1 && sqe_live)) begin
+          sqe_stop = SX_FN == 1 && settle >= 1000;
           @(posedge clk);
           sample ();
           @(negedge clk);
           drive();
           if (answered == TRANSFERS) settle++;
         end
+        sqe_stop = 1'b0;
         if (!idle) $fatal(1, "sx_dma not idle after the random run");
 
         // Drain with bus mastering on, then with it turned off first. Staged
