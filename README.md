@@ -214,9 +214,7 @@ for time or memory, and `doc/signoff.rst` lists them.
 
 ## Known issues
 
-`make test` passes on both builds except two runs listed as known failures,
-`dma` seed 3 in `dv/known_issues.txt` and `dr08_bme_flr` seed 1 on the client
-in the `KNOWN` list of `dv/tb/Makefile` (both below).
+`make test` passes on both builds with no run listed as a known failure.
 
 - The client build misses its cell limit: `make synth` gives 216,822 cells
   against 200,000, after one round of area cuts in `sx_regs`, `sx_arb` and
@@ -236,10 +234,6 @@ in the `KNOWN` list of `dv/tb/Makefile` (both below).
   no unit has been laid out again, and `make perf`, `make gls`, coverage and
   the proofs at two functions have not been run on the present RTL except as
   the table says.
-- `dv/unit/dma` seed 3 stops on `a_rpiece_stable`: an offered data piece is
-  withdrawn when a host burst of its transfer, dropped because its function's
-  bus master enable is low, aborts the transfer before that function's drain
-  starts.
 - Until a function's drain begins, a few cycles after its bus master enable
   error, requests of other functions can wait behind its blocked request in a
   source queue (the data hold register, `sx_buf` staging, the SQE, list, CQE
@@ -253,6 +247,10 @@ in the `KNOWN` list of `dv/tb/Makefile` (both below).
 - Admin slots that firmware gives up with FN_CTRL[1] stay marked owned in
   `sx_dma` after their function's drain, so a transfer request naming such a
   slot before it is reused is served instead of answered with status 4.
+  Keeping the function of every slot in flops inside `sx_dma` fixes it for
+  about 8,000 cells, so it was not taken. Clearing each slot as `sx_adm`
+  releases it would cost far less but needs a release input on `sx_dma`,
+  and is not built.
 - Events 6 and 9 carry function 0, and `fn_active` of `sx_irq` is a
   per-function flag that can stay high after its vectors have disarmed, so a
   drain can wait for the next flag clear.
@@ -260,6 +258,31 @@ in the `KNOWN` list of `dv/tb/Makefile` (both below).
   resets joining vectors.
 - Both storm tests with doorbells spread over the eight functions reach the
   12-cycle fetch bound exactly (`sriov_latency`).
+- A fatal error of the PF while it is disabled clears its CSTS.CFS and the
+  HMB but starts no drain, so an HMB descriptor read held by bus master
+  enable low is not discarded, and HMB transfers of VF commands wait until
+  bus master enable returns.
+- After the clear of any function, hardware admin commands of every function
+  wait until the created-queue walks of the cleared functions end, up to 64
+  cycles, so that a queue moved to a new owner is never seen as created.
+- On the client build a message read of the MSI-X table waits while a table
+  write is registered, and a BAR0 read beat is not issued in the decode cycle
+  of a table write, so both can lose a cycle.
+- The function-drain proof takes the activity of `sx_dma`, `sx_irq` and
+  `sx_regs` as free inputs, so it shows that a drain ends only when its
+  function holds no slot, but not that the drain waits for those units or
+  that it ends at all.
+- The cover-point monitors see a drain end only at the next CSTS read and
+  count no fatal drain as a drain start, so `cover_two_function_drains` is
+  hit by `sriov_two_drains` alone.
+- `sriov_fetch_drop` seed 6, which CI does not run, fails its check that a
+  read held on the host port does not change while ARREADY is low. The read
+  seen is the next piece of the same command, so the held read was probably
+  taken in the cycle the test lowered ARREADY, a race in the test. It is not
+  confirmed.
+- Boot `dv/unit/dma` seeds 6, 9, 10, 12, 13, 18 and 20, which CI does not run,
+  fail the testbench's own check that the write owner queue filled once.
+  Seeds 6 and 9 fail the same way before the `rpiece` fix.
 
 - The R channel of BAR0 can leave one idle cycle after a cycle of RREADY low, because the read queue keeps one head register in front of its RAM.
 - A hardware admin command (Create or Delete I/O queue, Abort) can wait for firmware reads of MBX_SQE, because the mailbox has priority on the read port of the admin entry RAM.
