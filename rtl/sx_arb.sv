@@ -116,7 +116,7 @@ module sx_arb
   logic   [SLOT_COUNT_W-1:0] free_slots_q;
   logic   [ TAG_COUNT_W-1:0] free_tags_q;
   logic   [ MBX_COUNT_W-1:0] mbx_room_q;
-  count_t [          FN-1:0] grant_limit_q;
+  count_t                    grant_limit_q;  // of the pick in the batch stage
   count_t                    mrrs_limit_q;
   logic                      clear_all;
   logic                      clear_any;
@@ -448,7 +448,7 @@ module sx_arb
   logic   pick_deleted;
 
   assign pick_admin = is_admin(pick_sqid_q);
-  assign queue_limit = min_count(pick_fetchable, grant_limit_q[pick_fn_q]);
+  assign queue_limit = min_count(pick_fetchable, grant_limit_q);
   assign pool_limit = min_count(clip8(16'(free_slots_q)), clip8(16'(pick_credit)));
   assign mbx_limit = pick_admin ? count_t'(mbx_room_q) : MAX_BATCH;
   assign batch = min_count(min_count(queue_limit, pool_limit), mbx_limit);
@@ -507,18 +507,22 @@ module sx_arb
     end
   end
 
-  // Arbitration burst is 2^value, 7 for no limit, and MRRS allows 128 << mrrs bytes
+  // Arbitration burst is 2^value, 7 for no limit, and MRRS allows 128 << mrrs
+  // bytes. The per-grant limit is registered with the pick at its load, from
+  // the burst of the pick's function in that cycle.
+  logic [2:0] load_burst;
+
+  assign load_burst = fw_cfg_i.fn[fn_index(pick_fn)].arb_burst;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mrrs_limit_q  <= COUNT_W'(2);
-      grant_limit_q <= {FN{COUNT_W'(1)}};
+      grant_limit_q <= COUNT_W'(1);
     end else begin
       mrrs_limit_q <= (pcie_i.mrrs >= 3'd2) ? MAX_BATCH : COUNT_W'(2) << pcie_i.mrrs;
-      for (int f = 0; f < int'(FN); f++) begin
-        grant_limit_q[f] <= min_count(
-            mrrs_limit_q,
-            (fw_cfg_i.fn[f].arb_burst >= 3'd3) ? MAX_BATCH : COUNT_W'(1) << fw_cfg_i.fn[f].arb_burst
-        );
+      if (pick_load) begin
+        grant_limit_q <=
+            min_count(mrrs_limit_q, (load_burst >= 3'd3) ? MAX_BATCH : COUNT_W'(1) << load_burst);
       end
     end
   end
@@ -602,7 +606,7 @@ module sx_arb
 
   a_batch_limits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit |-> batch <= pick_fetchable && batch <= grant_limit_q[pick_fn_q]);
+      commit |-> batch <= pick_fetchable && batch <= grant_limit_q);
 
   a_no_page_cross :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -272,14 +272,40 @@ module sx_arb_pick
   logic    [      1:0]            held_class_q;
   logic                           held_here;
 
-  assign reload_value[1] = weight_t'(weight_high_i[chosen]) + 1'b1;
-  assign reload_value[2] = weight_t'(weight_medium_i[chosen]) + 1'b1;
-  assign reload_value[3] = weight_t'(weight_low_i[chosen]) + 1'b1;
+  // Reads by function, AND-OR over a one-hot select
+  logic    [   FN-1:0]            chosen_onehot;
+  logic    [   FN-1:0]            held_onehot;
+  weight_t [LANES-1:1]            chosen_count;
+  logic    [LANES-1:1][      7:0] chosen_weight;
+  weight_t                        held_count;
+
+  always_comb begin
+    chosen_count = '0;
+    chosen_weight = '0;
+    held_count = '0;
+    for (int f = 0; f < int'(FN); f++) begin
+      chosen_onehot[f] = (chosen == fn_t'(f));
+      held_onehot[f]   = (held_fn_q == fn_t'(f));
+      for (int c = 1; c < int'(LANES); c++) begin
+        chosen_count[c] = chosen_count[c] | (chosen_onehot[f] ? count_q[f][c] : '0);
+        if (held_onehot[f] && (held_class_q == 2'(c) || (c == 1 && held_class_q == URGENT))) begin
+          held_count = held_count | count_q[f][c];
+        end
+      end
+      chosen_weight[1] = chosen_weight[1] | (chosen_onehot[f] ? weight_high_i[f] : '0);
+      chosen_weight[2] = chosen_weight[2] | (chosen_onehot[f] ? weight_medium_i[f] : '0);
+      chosen_weight[3] = chosen_weight[3] | (chosen_onehot[f] ? weight_low_i[f] : '0);
+    end
+  end
+
+  assign reload_value[1] = weight_t'(chosen_weight[1]) + 1'b1;
+  assign reload_value[2] = weight_t'(chosen_weight[2]) + 1'b1;
+  assign reload_value[3] = weight_t'(chosen_weight[3]) + 1'b1;
   assign held_here = held_valid_i && held_fn_q == chosen;
 
   always_comb begin
     for (int c = 1; c < int'(LANES); c++) begin
-      left[c] = lane_any[c] && (count_q[chosen][c] > weight_t'(held_here && held_class_q == 2'(c)));
+      left[c] = lane_any[c] && (chosen_count[c] > weight_t'(held_here && held_class_q == 2'(c)));
     end
   end
 
@@ -363,10 +389,6 @@ module sx_arb_pick
   end
 
   // Only the class of the held pick spends, so one decrement serves all
-  weight_t held_count;
-
-  assign held_count = count_q[held_fn_q][(held_class_q==URGENT)?2'd1 : held_class_q];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;

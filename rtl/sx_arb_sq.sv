@@ -138,25 +138,29 @@ module sx_arb_sq
     return result;
   endfunction
 
-  // Per-SQ read as a binary tree of 2:1 muxes on the index. Words narrower
-  // than a ring index are zero-extended by the caller and sliced from the
-  // result.
-  localparam int unsigned TREE = 2 ** QID_W;
-  localparam int unsigned WORD_W = IDX_W;
+  // Per-SQ read as an AND-OR over a one-hot select, which maps to fewer
+  // cells than a mux tree on the index and lets a read share the decode of
+  // a write. Narrower words are zero-extended by the caller and sliced from
+  // the result.
+  typedef struct packed {
+    logic   valid;
+    logic   zero;
+    fn_t    fn;
+    count_t count;
+    idx_t   size;
+  } stage_word_t;  // what stage 1 reads of its SQ
+
+  localparam int unsigned WORD_W = $bits(stage_word_t);
 
   typedef logic [WORD_W-1:0] word_t;
 
-  function automatic word_t tree_read(input word_t [SQS-1:0] words, input index_t index);
-    word_t level[TREE];
-    for (int i = 0; i < int'(TREE); i++) begin
-      level[i] = (i < int'(SQS)) ? words[i] : '0;
+  function automatic word_t select_read(input word_t [SQS-1:0] words, input logic [SQS-1:0] select);
+    word_t result;
+    result = '0;
+    for (int s = 0; s < int'(SQS); s++) begin
+      result = result | (select[s] ? words[s] : '0);
     end
-    for (int b = 0; b < int'(QID_W); b++) begin
-      for (int i = 0; i < int'(TREE >> (b + 1)); i++) begin
-        level[i] = index[b] ? level[2*i+1] : level[2*i];
-      end
-    end
-    return level[0];
+    return result;
   endfunction
 
   // Ring index after the last fetched or retired entry, 0 at the ring end
@@ -214,14 +218,6 @@ module sx_arb_sq
     end
   end
 
-  word_t [SQS-1:0] fn_table;
-
-  always_comb begin
-    for (int s = 0; s < int'(SQS); s++) begin
-      fn_table[s] = word_t'(fn_of[s]);
-    end
-  end
-
   // SET-UP
   // An SQ set-up and the admin load of a starting function can come in one
   // cycle, always for different SQs.
@@ -258,14 +254,21 @@ module sx_arb_sq
   // READ PORT
   // A doorbell always takes the read port, and the top loads a pick only in
   // a cycle without one, so one operation reaches stage 1 per cycle.
-  index_t    db_index;
-  index_t    read_index;
-  pointers_t ram_pointers;
-  base_t     ram_base;
-  base_t     admin_base;
+  index_t              db_index;
+  index_t              read_index;
+  word_t     [SQS-1:0] head_table;
+  pointers_t           ram_pointers;
+  base_t               ram_base;
+  base_t               admin_base;
 
   assign db_index   = sq_index(db_i.fn, db_i.qid);
   assign read_index = db_valid_i ? db_index : load_index_i;
+
+  always_comb begin
+    for (int s = 0; s < int'(SQS); s++) begin
+      head_table[s] = word_t'(sq_head_q[s]);
+    end
+  end
 
   // STAGE 2 WRITE
   logic      s2_valid_q;
@@ -415,23 +418,38 @@ module sx_arb_sq
         s1_db_fn_q    <= db_i.fn;
         s1_db_index_q <= db_index;
         s1_db_value_q <= db_i.value;
-        s1_db_head_q  <= tree_read(sq_head_q, db_index);
+        s1_db_head_q  <= idx_t'(select_read(head_table, index_decode(db_index, 1'b1)));
       end
     end
   end
 
-  // The owner of the SQ of a doorbell is looked up in stage 1
-  fn_t s1_owner;
-  fn_t pick_fn;
+  // STAGE 1 READ
+  // One read serves the doorbell check and the batch check, because a pick
+  // is never in stage 1 beside a doorbell. The owner of the SQ of a doorbell
+  // is looked up here.
+  word_t       [SQS-1:0] stage_table;
+  logic        [SQS-1:0] s1_onehot;
+  stage_word_t           s1_word;
+  fn_t                   pick_fn;
+
+  // Fields in the order of stage_word_t
+  always_comb begin
+    for (int s = 0; s < int'(SQS); s++) begin
+      stage_table[s] = word_t'({
+        sq_valid_q[s], sq_zero_q[s], fn_of[s], sq_fetchable_q[s], sq_size_q[s]
+      });
+    end
+  end
 
   assign s1_index = s1_db_q ? s1_db_index_q : pick_index_i;
-  assign s1_owner = (FN == 1) ? '0 : fn_t'(tree_read(fn_table, s1_db_index_q));
+  assign s1_onehot = index_decode(s1_index, 1'b1);
+  assign s1_word = stage_word_t'(select_read(stage_table, s1_onehot));
   assign pick_fn = (FN == 1) ? '0 : pick_fn_i;
   assign s1_fn = s1_db_q ? s1_db_fn_q : pick_fn;
-  assign s1_size = tree_read(sq_size_q, s1_index);
+  assign s1_size = s1_word.size;
 
   always_comb begin
-    if (sq_zero_q[s1_index]) begin
+    if (s1_word.zero) begin
       s1_pointers = '0;
     end else begin
       s1_pointers = ram_pointers;
@@ -463,8 +481,8 @@ module sx_arb_sq
   logic   db_write;
   count_t db_count;
 
-  assign db_known = (32'(s1_db_qid_q) < QUEUES) && sq_valid_q[s1_index] &&
-      (FN == 1 || s1_owner == s1_db_fn_q);
+  assign db_known = (32'(s1_db_qid_q) < QUEUES) && s1_word.valid &&
+      (FN == 1 || s1_word.fn == s1_db_fn_q);
   assign db_tail = s1_db_value_q[IDX_W-1:0];
   assign db_old = s1_pointers.tail;
   assign db_head = s1_db_head_q;
@@ -479,19 +497,8 @@ module sx_arb_sq
   assign db_count = fetchable(db_tail, s1_pointers.fetch, s1_size, mrrs_limit_i);
 
   // BATCH STAGE READS
-  word_t [SQS-1:0] count_table;
-  word_t           pick_count_word;
-
-  always_comb begin
-    for (int s = 0; s < int'(SQS); s++) begin
-      count_table[s] = word_t'({sq_valid_q[s], sq_fetchable_q[s]});
-    end
-  end
-
-  assign pick_count_word = tree_read(count_table, pick_index_i);
-
-  assign pick_live_o = pick_count_word[COUNT_W];
-  assign pick_fetchable_o = pick_count_word[COUNT_W-1:0];
+  assign pick_live_o = s1_word.valid;
+  assign pick_fetchable_o = s1_word.count;
   assign pick_index_o = s1_pointers.fetch;
   assign pick_base_o = is_admin(pick_index_i) ? admin_base : ram_base;
   assign pick_setup_o = setup_hits(pick_index_i, pick_fn);
@@ -589,16 +596,16 @@ module sx_arb_sq
   // A grant leaves its count less the batch. Every term of the count shrinks
   // by at least the batch, so this never exceeds the entries that are left,
   // and the refresh restores the exact count. Stage 1 holds either the
-  // doorbell or the grant, so the two never write in one cycle.
-  count_t grant_left;
-  logic [SQS-1:0] grant_sel;
-  logic [SQS-1:0] db_sel;
-  logic [SQS-1:0] refresh_sel;
-  logic [SQS-1:0] write_sel;
+  // doorbell or the grant, so one count write of stage 1 serves both.
+  count_t           grant_left;
+  count_t           s1_count;
+  logic   [SQS-1:0] s1_sel;
+  logic   [SQS-1:0] refresh_sel;
+  logic   [SQS-1:0] write_sel;
 
   assign grant_left = pick_fetchable_o - commit_count_i;
-  assign grant_sel = index_decode(pick_index_i, commit_i);
-  assign db_sel = index_decode(s1_index, db_write);
+  assign s1_count = commit_i ? grant_left : db_count;
+  assign s1_sel = s1_onehot & {SQS{commit_i || db_write}};
   assign refresh_sel = index_decode(s3_index_q, s3_write);
   assign write_sel = index_decode(s2_index_q, s2_write);
 
@@ -622,12 +629,9 @@ module sx_arb_sq
             sq_zero_q[s] <= 1'b0;
           end
 
-          if (grant_sel[s]) begin
-            sq_fetchable_q[s] <= grant_left;
-            sq_refresh_q[s]   <= 1'b1;
-          end else if (db_sel[s]) begin
-            sq_fetchable_q[s] <= db_count;
-            sq_refresh_q[s]   <= 1'b0;
+          if (s1_sel[s]) begin
+            sq_fetchable_q[s] <= s1_count;
+            sq_refresh_q[s]   <= commit_i;
           end else if (refresh_sel[s]) begin
             sq_fetchable_q[s] <= s3_count;
             sq_refresh_q[s]   <= 1'b0;
@@ -640,13 +644,22 @@ module sx_arb_sq
   // CONFIGURATION AND HEAD
   // sx_sqf reports index + count, so a head equal to the entry count is
   // stored as 0.
-  index_t head_index;
-  idx_t head_value;
-  logic [SQS-1:0] head_sel;
+  index_t           head_index;
+  logic   [SQS-1:0] head_onehot;
+  idx_t             head_value;
+  logic   [SQS-1:0] head_sel;
+  word_t  [SQS-1:0] size_table;
+
+  always_comb begin
+    for (int s = 0; s < int'(SQS); s++) begin
+      size_table[s] = word_t'(sq_size_q[s]);
+    end
+  end
 
   assign head_index = sq_index(head_i.fn, head_i.sqid);
-  assign head_value = ring_next(head_i.head, '0, tree_read(sq_size_q, head_index));
-  assign head_sel   = index_decode(head_index, head_valid_i);
+  assign head_onehot = index_decode(head_index, 1'b1);
+  assign head_value = ring_next(head_i.head, '0, idx_t'(select_read(size_table, head_onehot)));
+  assign head_sel = head_onehot & {SQS{head_valid_i}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -689,9 +702,11 @@ module sx_arb_sq
     end
   end
 
-  assign head_lookup_head_o = tree_read(sq_head_q, sq_index(head_lookup_fn_i, head_lookup_sqid_i));
-  assign cq_lookup_cqid_o = qid_t'(tree_read(
-      cqid_table, sq_index(cq_lookup_fn_i, cq_lookup_sqid_i)
+  assign head_lookup_head_o = idx_t'(select_read(
+      head_table, index_decode(sq_index(head_lookup_fn_i, head_lookup_sqid_i), 1'b1)
+  ));
+  assign cq_lookup_cqid_o = qid_t'(select_read(
+      cqid_table, index_decode(sq_index(cq_lookup_fn_i, cq_lookup_sqid_i), 1'b1)
   ));
 
   // EVENTS
@@ -728,8 +743,8 @@ module sx_arb_sq
   initial begin
     assert (IDX_W >= 6 && SQS <= 2 ** QID_W)
     else $fatal(1, "sx_arb_sq: queue index must cover a 4 KiB page of entries and every SQ");
-    assert (WORD_W >= COUNT_W + 1 && WORD_W >= QID_W && WORD_W >= FN_W)
-    else $fatal(1, "sx_arb_sq: tree read words must hold a count, a queue number or a function");
+    assert (WORD_W >= IDX_W && WORD_W >= QID_W)
+    else $fatal(1, "sx_arb_sq: read words must hold a ring index or a queue number");
     assert (2 ** RAM_AW == IO_QUEUES && (FN == 1 || IO_QUEUES % (2 ** FN_W) == 0))
     else $fatal(1, "sx_arb_sq: the I/O queue count must be a power of two");
   end
@@ -753,6 +768,9 @@ module sx_arb_sq
 
   a_commit_live :
   assert property (@(posedge clk) disable iff (!rst_n) commit_i |-> pick_live_o && !s1_db_q);
+
+  a_commit_index :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_i |-> s1_index == pick_index_i);
 
   a_commit_function :
   assert property (@(posedge clk) disable iff (!rst_n) commit_i |-> fn_of[pick_index_i] == pick_fn);

@@ -158,8 +158,9 @@ robin whenever it requests), so an admin or urgent SQ can be granted in
 consecutive cycles while the weighted SQs wait.
 
 A turn is one grant. The burst of ``2^arb_burst`` commands (7 for no limit)
-and MRRS / 64 form one registered per-grant limit, applied with the other
-batch limits. Because a grant carries at most 8 entries, bursts of 8 and
+and MRRS / 64 form one per-grant limit, applied with the other batch limits.
+It is registered with the pick at its load, from the burst of the pick's
+function in that cycle. Because a grant carries at most 8 entries, bursts of 8 and
 above behave alike.
 
 An SQ named by an active ``sq_del`` does not request and a pick of it is not
@@ -274,7 +275,15 @@ On the boot build the RAMs are under 1,024 bits and the wrapper keeps them in
 flops with one read mux each. The function of a pick is registered with it
 at the load (for a plain pick selected by its one-hot grant), so the batch
 check reads the function's fetch, clear, burst and admin CQ credit from a
-register. The owner of the SQ of a doorbell is read by index in stage 1.
+register.
+
+The per-SQ flops are read through an AND-OR over a one-hot decode of the
+index, not through a mux tree on the index bits, which synthesizes to fewer
+cells. Stage 1 holds either a doorbell or a pick, so one such read gives it
+the valid and zero flags, the function (the owner of the SQ of a doorbell),
+the fetchable count and the size of its SQ, and the count write of stage 1
+uses the same decode for a grant and for a doorbell. The weight counts and
+weights of a function are read by a one-hot function select in the same way.
 
 Pipeline
 --------
@@ -461,34 +470,38 @@ corner before placement.
      - macro bytes
      - worst setup slack
    * - client
-     - 39,669
-     - 4,185
+     - 35,388
+     - 4,157
      - 1,248 (one ``fakeregfile_64x64``, four ``fakeregfile_32x46``)
-     - 423 ps
+     - 376 ps
    * - boot
-     - 10,948
+     - 10,461
      - 1,497
      - 0
      - not run
 
-The client build misses its budget of 30,000 cells. The release unit gave
-29,185 cells, 3,344 flops and 920 macro bytes in the same run, so the
-functions cost about 10,500 cells: the seven further admin SQs and CQs, the
-function of each I/O SQ, the function eligibility and choice, a weight count
-set per function, the registered turn bits of the held pick and the
-per-function request and clear filters. The boot build gave 10,948 cells
-against 10,631 for the release unit, the difference being the wider return
-sums of the slots and mailbox room of entries that bind no slot, and it
-misses its budget of 6,000 cells. Its 8-deep tables
-are under 1,024 bits and stay flops inside the RAM wrapper, and the state
-that has to be kept (bases, pointers, sizes, heads and credits of nine
-queues) is about 1,100 bits on its own.
+The client build still misses its budget of 30,000 cells. Before the area
+cut the same targets gave 40,987 cells and 4,185 flops on the client and
+10,737 cells on boot. Most of the cut came from reading the per-SQ flops
+through one-hot AND-OR selects instead of mux trees on the index. The rest
+came from the single stage 1 read and count write, the per-grant limit
+registered at the load instead of one per function, and the one-hot function
+reads of the weights. What the client unit keeps over the release unit is
+the function support: the seven further admin SQs and CQs, the function of
+each I/O SQ, the function eligibility and choice, a weight count set per
+function, the registered turn bits of the held pick and the per-function
+request and clear filters.
 
-The worst path runs from an SQ set-up through the request vector and the
-function eligibility into the chosen function. ``ctl_i`` and ``sq_del_i``
-have an input delay of a third of the cycle, so the deletion and grant stop
-filters of the pick use registered copies, and the slot, tag and ``fetch``
-conditions gate the pick load instead of every request bit.
+The boot build misses its budget of 6,000 cells. Its 8-deep tables are
+under 1,024 bits and stay flops inside the RAM wrapper, and the state that
+has to be kept (bases, pointers, sizes, heads and credits of nine queues) is
+about 1,100 bits on its own.
+
+The worst paths start at ``ctl_i``, which has an input delay of a third of
+the cycle, and run through the clear of a function into the batch check and
+the admin CQ credits. The deletion and grant stop filters of the pick use
+registered copies of ``ctl_i`` and ``sq_del_i``, and the slot, tag and
+``fetch`` conditions gate the pick load instead of every request bit.
 
 Not built
 ---------
