@@ -314,6 +314,7 @@ module sx_arb
   logic           tags_open;
   logic           fetch_open;
   logic [SQS-1:0] deleted_sel;
+  logic [SQS-1:0] fetch_sel;
   logic [ FN-1:0] fetch_q;
 
   assign tags_open  = (free_tags_q > TAG_COUNT_W'(pick_valid_q));
@@ -341,8 +342,12 @@ module sx_arb
   always_comb begin
     for (int s = 0; s < int'(SQS); s++) begin
       deleted_sel[s] = del_active_q && (del_sqid_q == qid_t'(s)) && s < int'(QUEUES);
-      request[s] = sq_ready[s] && sq_credit_ok[s] && !deleted_sel[s] &&
-          (FN == 1 || fetch_q[fn_index(sq_fn[s])]);
+      // AND-OR over the function decode, which maps smaller than a mux
+      fetch_sel[s] = 1'b0;
+      for (int f = 0; f < int'(FN); f++) begin
+        fetch_sel[s] = fetch_sel[s] | (fn_index(sq_fn[s]) == fn_t'(f) && fetch_q[f]);
+      end
+      request[s] = sq_ready[s] && sq_credit_ok[s] && !deleted_sel[s] && (FN == 1 || fetch_sel[s]);
       if (is_admin(index_t'(s))) begin
         request[s] = request[s] && (mbx_room_q != '0);
       end

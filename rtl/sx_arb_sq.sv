@@ -214,7 +214,11 @@ module sx_arb_sq
       end else begin
         fn_of[s] = sq_fn_q[s];
       end
-      cleared[s] = clear_of(fn_of[s]);
+      // AND-OR over the function decode, which maps smaller than a mux
+      cleared[s] = 1'b0;
+      for (int f = 0; f < int'(FN); f++) begin
+        cleared[s] = cleared[s] | (fn_of[s] == fn_t'(f) && clear_i[f]);
+      end
     end
   end
 

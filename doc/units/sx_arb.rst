@@ -160,8 +160,8 @@ consecutive cycles while the weighted SQs wait.
 A turn is one grant. The burst of ``2^arb_burst`` commands (7 for no limit)
 and MRRS / 64 form one per-grant limit, applied with the other batch limits.
 It is registered with the pick at its load, from the burst of the pick's
-function in that cycle. Because a grant carries at most 8 entries, bursts of 8 and
-above behave alike.
+function in that cycle. Because a grant carries at most 8 entries, bursts of
+8 and above behave alike.
 
 An SQ named by an active ``sq_del`` does not request and a pick of it is not
 granted. The SQ is cleared by the ``sq_cfg`` with ``create`` = 0 that ends
@@ -470,12 +470,12 @@ corner before placement.
      - macro bytes
      - worst setup slack
    * - client
-     - 35,388
+     - 34,736
      - 4,157
      - 1,248 (one ``fakeregfile_64x64``, four ``fakeregfile_32x46``)
-     - 376 ps
+     - 449 ps
    * - boot
-     - 10,461
+     - 10,337
      - 1,497
      - 0
      - not run
@@ -485,12 +485,13 @@ cut the same targets gave 40,987 cells and 4,185 flops on the client and
 10,737 cells on boot. Most of the cut came from reading the per-SQ flops
 through one-hot AND-OR selects instead of mux trees on the index. The rest
 came from the single stage 1 read and count write, the per-grant limit
-registered at the load instead of one per function, and the one-hot function
-reads of the weights. What the client unit keeps over the release unit is
-the function support: the seven further admin SQs and CQs, the function of
-each I/O SQ, the function eligibility and choice, a weight count set per
-function, the registered turn bits of the held pick and the per-function
-request and clear filters.
+registered at the load instead of one per function, and one-hot function
+selects for the weights and for the clear and ``fetch`` filters of each SQ.
+What the client unit keeps over the release unit is the function support:
+the seven further admin SQs and CQs, the function of each I/O SQ, the
+function eligibility and choice, a weight count set per function, the
+registered turn bits of the held pick and the per-function request and clear
+filters.
 
 The boot build misses its budget of 6,000 cells. Its 8-deep tables are
 under 1,024 bits and stay flops inside the RAM wrapper, and the state that
