@@ -28,30 +28,30 @@ and removal are not checked, because the reset net is not buffered before
 placement. Hold is not checked before layout.
 
 The table gives one ``make synth`` and ``make sta`` of each whole build on
-the same RTL. Cells are given with the unit budget, and slack is the worst
-setup slack of the unit's endpoints in ps.
+the same RTL (commit 49fa974). Cells are given with the unit budget, and
+slack is the worst setup slack of the unit's endpoints in ps.
 
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
 unit                   client cells (budget)  client flops  client macro bytes  client slack  boot cells (budget)  boot flops  boot macro bytes  boot slack
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
-``sx_regs``            14,679 (11,000)        2,409         1,392               789.4         9,852 (8,000)        1,701       920               1,265.9
-``sx_ctl``             242 (300)              27            0                   934.1         239 (300)            27          0                 1,299.0
-``sx_arb``             28,436 (30,000)        3,344         920                 814.3         10,402 (6,000)       1,480       0                 1,237.9
-``sx_sqf``             10,197 (10,000)        1,618         736                 1,536.2       6,455 (7,000)        1,001       552               1,660.4
-``sx_cmd``             8,900 (9,000)          1,602         7,432               1,371.9       7,893 (8,000)        1,527       3,040             1,130.3
-``sx_adm``             9,715 (9,000)          1,315         1,472               685.3         5,978 (6,000)        983         552               1,528.0
-``sx_prp``             20,084 (26,000)        2,821         920                 736.5         10,647 (12,000)      1,515       736               1,600.5
-``sx_hmb``             3,575 (5,000)          446           368                 1,166.1
-``sx_dma``             14,968 (17,000)        2,137         920                 475.8         11,822 (11,000)      1,747       920               533.0
-``sx_buf``             21,014 (32,000)        2,554         18,616              1,101.0       13,984 (14,000)      1,814       18,616            862.5
-``sx_cpl``             34,288 (28,000)        4,626         4,136               939.6         8,324 (11,000)       1,219       1,432             958.2
-``sx_irq``             2,766 (3,000)          389           184                 945.4         1,392 (1,500)        246         184               1,308.4
-``sx_nvme`` top level  95                     1                                               107                  1
-ports                                                                           589.2                                                            667.8
-total                  168,959 (200,000)      23,289        37,096              475.8         87,095 (90,000)      13,261      26,952            533.0
+``sx_regs``            35,512 (11,000)        3,956         2,456               503.8         10,351 (8,000)       1,714       920               1,071.4
+``sx_ctl``             2,278 (300)            202           0                   204.9         295 (300)            31          0                 1,274.4
+``sx_arb``             32,326 (30,000)        4,159         1,248               561.0         9,965 (6,000)        1,499       0                 1,338.6
+``sx_sqf``             11,473 (10,000)        1,806         736                 1,240.8       6,558 (7,000)        1,026       552               1,472.9
+``sx_cmd``             9,218 (9,000)          1,450         7,432               1,340.8       7,447 (8,000)        1,329       3,040             1,077.0
+``sx_adm``             12,047 (9,000)         1,522         2,024               913.1         6,329 (6,000)        1,028       552               1,593.5
+``sx_prp``             20,424 (26,000)        2,857         920                 713.4         10,645 (12,000)      1,525       736               1,501.3
+``sx_hmb``             3,867 (5,000)          446           368                 1,276.7
+``sx_dma``             18,752 (17,000)        2,529         1,656               243.9         11,835 (11,000)      1,784       920               533.0
+``sx_buf``             21,260 (32,000)        2,668         18,616              1,174.9       14,044 (14,000)      1,818       18,616            1,030.7
+``sx_cpl``             32,703 (28,000)        3,960         4,872               739.5         8,348 (11,000)       1,270       1,432             963.6
+``sx_irq``             6,044 (3,000)          470           368                 533.3         1,359 (1,500)        246         184               1,360.4
+``sx_nvme`` top level  103                    1                                               108                  1
+ports                                                                           338.4                                                            654.0
+total                  206,007 (200,000)      26,026        40,696              204.9         87,284 (90,000)      13,271      26,952            533.0
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
 
-The client macros are 43 ``fakeregfile_32x46``, 7 ``fakeregfile_64x64``, 3
+The client macros are 57 ``fakeregfile_32x46``, 7 ``fakeregfile_64x64``, 4
 ``fakeregfile_128x64``, 3 ``fakeram_256x64`` and 2 ``fakeram7_256x256``. The
 boot macros are 35 ``fakeregfile_32x46``, 7 ``fakeram7_64x28``, 4
 ``fakeram_256x128``, 2 ``fakeregfile_128x64`` and 1 ``fakeregfile_64x64``.
@@ -59,32 +59,41 @@ The RAM wrappers put every array of 1,024 bits and more into macros, and the
 1R1W wrapper folds narrow tables into macro words through the write mask and
 picks the shape with the fewest macro bits.
 
-The worst path of both builds ends in ``sx_dma``, at the data inputs of its
-context table macro from the write-back flop of ``sx_dma_piece``. No path
+The worst client path runs from a PCIe function input into the state of
+``sx_ctl``, and the worst boot path ends in ``sx_dma``, at the data inputs of
+its context table macro from the write-back flop of ``sx_dma_piece``. No path
 runs from an FTL input into ``sx_adm`` or ``sx_regs`` in one cycle, which
 ``make elab`` checks.
 
 Units over budget
 ~~~~~~~~~~~~~~~~~
 
-Both builds are under their cell and macro limits, the boot build by 2,905
-cells, but seven units are over their own budgets:
+The boot build is under its cell limit by 2,716 cells. The client build is
+over its limit by 6,007 cells, after two rounds of area cuts in the units
+the functions grew, and 264 bytes under its macro limit, so little
+per-function state can move into RAM. Nine client units and five boot units
+are over their own budgets:
 
 - ``sx_regs`` (both builds) keeps the firmware configuration registers and
   the event queue in flops, because ``sx_cmd``, ``sx_prp``, ``sx_arb`` and
   ``sx_irq`` read the configuration every cycle and the queue takes an event
-  from each of eight sources in one cycle.
+  from each of eight sources in one cycle. On the client the per-function
+  registers, the merging event queue (about 7,500 cells, its key compares
+  and eight write banks) and the owner of each of 72 vectors add the rest.
+- Client ``sx_arb`` keeps the admin queues of eight functions and the weight
+  counts of each function in flops, and boot ``sx_arb`` its 8-deep tables,
+  below the macro threshold.
 - Client ``sx_cpl`` keeps the per-CQ allocation tail, phase and list head and
-  tail (about 1,900 flop bits) in flops. Its per-slot tables could be laid
-  out in 3,072 bytes with more writers on one word, which is not built.
-- Boot ``sx_arb`` keeps its 8-deep tables in flops, below the macro
-  threshold.
-- Client ``sx_adm`` is 715 cells over.
-- Boot ``sx_dma`` keeps the slot ownership table (64 flops with its check)
-  and the completion gate (a slot copy, an entry number and two flags for
-  each of its 16 contexts, compared with every completion and answer at
-  once) in flops.
-- Client ``sx_sqf`` is 197 cells over.
+  tail (about 1,900 flop bits) in flops, and the admin CQ state of eight
+  functions.
+- Client ``sx_irq`` and ``sx_ctl`` hold per-function coalescing and drain
+  state, and ``sx_ctl`` the enable, drain and FLR state of eight functions.
+- ``sx_adm`` (both builds) keeps the range of each function at its clear and
+  the per-function Abort and park limits.
+- ``sx_dma`` (both builds) keeps the slot ownership table and the
+  completion gate in flops, and client ``sx_sqf`` and ``sx_cmd`` the
+  per-function counts and namespace checks.
+- Boot ``sx_buf`` is 44 cells over.
 
 Cell counts move by up to about 350 between syntheses of units whose RTL
 has not changed. Two client syntheses that differed only in one flop and one
@@ -98,7 +107,7 @@ and ``make area`` does not check them.
 Layout
 ------
 
-A whole build (168,959 and 87,095 cells) does not fit one layout run on a
+A whole build (206,007 and 87,284 cells) does not fit one layout run on a
 24 GiB machine, where 60,000 ASAP7 cells already take 18 GB. We therefore lay
 out each unit alone, the twelve client units and the eleven boot units, from
 the same configuration and SDC. ``make pnr TOP=<unit> BUILD=<build>`` runs
@@ -119,14 +128,14 @@ reference flop and the far-end flop are not measured.
 
 In ``syn/config.mk`` the clock tree clusters the clock pins of macros within 20 µm (``CTS_ARGS``), and
 hold repair aims at 20 ps (``HOLD_SLACK_MARGIN``). Every run with the margin
-ends with 9.7 ps or more of hold slack at the fast corner, and the runs
+ends with 7.4 ps or more of hold slack at the fast corner, and the runs
 without it with 5.8 ps or more.
 
 Unit results
 ~~~~~~~~~~~~
 
-Each row is one ``make pnr`` run of a unit alone, on the RTL of this
-release. Cells include the buffers, clock buffers and tie cells of the layout
+Each row is one ``make pnr`` run of a unit alone, on the RTL of release
+1.0. Cells include the buffers, clock buffers and tie cells of the layout
 and exclude RAM macros, fillers and tap cells. Utilization is the area of
 every instance, macros included, over the core area. Slack is in ps, as the
 worst slack and the total negative slack of the corner (worst / total). The
@@ -161,6 +170,31 @@ unit         build   cells   core area (µm²)  utilization  WC setup     WC hol
 ``sx_cpl``   boot    10,057  4,758.9          42.5%        271.8 / 0    39.8 / 0  723.8 / 0    5.8 / 0   0              0               no margin              ``make pnr TOP=sx_cpl BUILD=boot``
 ``sx_irq``   boot    1,786   759.9            44.7%        913.5 / 0    44.5 / 0  1,023.2 / 0  29.0 / 0  0              0               no margin              ``make pnr TOP=sx_irq BUILD=boot``
 ===========  ======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============  =====================  =====================================
+
+Function build
+~~~~~~~~~~~~~~
+
+The units below were laid out again after the functions were added, each
+once, with the present set-up, on commit 65825d0. Of these units, the RTL
+of ``sx_irq`` (the function of armed CQEs kept in the state word) and
+``sx_cmd`` (the abort-all owed to the FTL) changed after that commit, and
+that of ``sx_sqf`` and ``sx_hmb`` did not. The other units of the function
+build have not been laid out.
+
+===========  ======  ======  ===============  ===========  ==========  ========  ===========  ========  =============  ==============
+unit         build   cells   core area (µm²)  utilization  WC setup    WC hold   BC setup     BC hold   unrouted nets  DRC violations
+===========  ======  ======  ===============  ===========  ==========  ========  ===========  ========  =============  ==============
+``sx_sqf``   boot    7,936   3,039.8          43.8%        507.2 / 0   42.8 / 0  983.4 / 0    17.2 / 0  0              0
+``sx_cmd``   client  11,285  10,164.3         42.4%        640.5 / 0   47.7 / 0  889.0 / 0    7.4 / 0   0              0
+``sx_cmd``   boot    8,983   6,271.2          42.5%        601.5 / 0   53.8 / 0  879.5 / 0    15.7 / 0  0              0
+``sx_hmb``   client  4,251   1,762.7          42.6%        311.2 / 0   65.7 / 0  741.9 / 0    19.5 / 0  0              0
+``sx_irq``   client  7,184   2,271.0          44.1%        450.2 / 0   35.5 / 0  1,047.1 / 0  15.9 / 0  0              0
+``sx_irq``   boot    1,872   777.9            44.9%        909.6 / 0   44.4 / 0  1,023.1 / 0  28.1 / 0  0              0
+===========  ======  ======  ===============  ===========  ==========  ========  ===========  ========  =============  ==============
+
+With two layouts side by side and up to eight simulations, proofs and
+syntheses beside them on eight cores, the runs took 9 minutes (boot
+``sx_irq``) to 71 minutes (client ``sx_irq``) each.
 
 Detailed route of client ``sx_arb`` started from the saved global route of
 its first run, on the same RTL and set-up. Client ``sx_arb`` has 17.5 ps of

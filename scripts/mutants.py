@@ -195,9 +195,11 @@ def simulate(dest, test, tree):
         runs = [["+test=" + name, "+seed=1", "+verilator+rand+reset+2"]]
         passed = rf"^PASS {name} 1$"
     else:
+        # unit or unit.boot, as run_tests.sh names the two builds
+        unit = test.removesuffix(".boot")
         command = ["scripts/run_tests.sh", "--build", test]
-        binary = tree / "build/unit" / test / "Vtb"
-        seeds = ROOT / "dv/unit" / test / "seeds"
+        binary = tree / ("build/unit_boot" if test.endswith(".boot") else "build/unit") / unit / "Vtb"
+        seeds = ROOT / "dv/unit" / unit / "seeds"
         seeds = re.findall(r"^\s*(\d+)", seeds.read_text(), re.M) if seeds.exists() else ["1", "2"]
         runs = [["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] for seed in seeds]
         passed = r"^TEST PASSED"

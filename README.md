@@ -127,11 +127,12 @@ answers with zero wait.
 | SQ doorbell to SQE read / FTL completion to CQE write, idle, every function | 12 / 16 cycles | 8 / 9 | | `make test` (`sriov_latency`) |
 | longest SQE read gap in both storms, doorbells over eight functions | 12 cycles | 11, 12 | | `make test` (`sriov_latency`) |
 | PF and three VFs, 4 KiB reads / writes, 20,000 commands | 6.5 / 6.0 GB/s | 9.64 / 9.53, share 24.8% (3) | | `make test` build of `sriov_perf_4k` with `+count=20000` |
-| cells without RAM macros | 200,000 / 90,000 | 216,822 (missed) | 88,024 | `make synth` |
-| SRAM in RAM macros, at full macro capacity | 40 KiB | 40,816 bytes | 26,952 bytes | `make synth` |
-| worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | −1,570.5 / −261,424.0 ps (missed) | +533.0 / 0 ps | `make sta` |
+| cells without RAM macros | 200,000 / 90,000 | 206,007 (missed) | 87,284 | `make synth` |
+| SRAM in RAM macros, at full macro capacity | 40 KiB | 40,696 bytes | 26,952 bytes | `make synth` |
+| worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +204.9 / 0 ps | +533.0 / 0 ps | `make sta` |
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
+| unit layouts passing, function build (7) | all | 3 of 12 run, 3 passed | 3 of 11 run, 3 passed | `make pnr TOP=<unit> BUILD=<build>` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.1% (4,309 of 4,485) / 95.1% (6,733 of 7,080) (5) | | `make coverage` |
 | cover points of the test plan | all | 45 of 45 (5) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 28 killed, 1 proved equivalent, of 29 (4) (6) | | `make mutants` |
@@ -168,8 +169,8 @@ throughput target of its own.
 
 ## Layout results
 
-The rows below are of the release 1.0 RTL. No unit has been laid out since the
-functions were added.
+The first table is of the release 1.0 RTL. The second gives the units laid
+out again after the functions were added.
 
 The whole builds do not fit one layout run on a 24 GiB machine, so each unit
 is laid out alone from the same `syn/config.mk` and `syn/constraint.sdc`
@@ -212,28 +213,36 @@ Client `sx_cpl` and `sx_buf` passed in their third run, client `sx_prp` in
 its second and boot `sx_regs` in its fourth. The earlier runs were stopped
 for time or memory, and `doc/signoff.rst` lists them.
 
+Layouts of the function build, each one run with the present set-up on
+commit 65825d0. The RTL of `sx_irq` and `sx_cmd` changed after that commit
+(`doc/signoff.rst`), and that of `sx_sqf` and `sx_hmb` did not.
+
+| unit | build | cells | core area (µm²) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC violations | measured by |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `sx_sqf` | boot | 7,936 | 3,039.8 | 43.8% | 507.2 / 0 | 42.8 / 0 | 983.4 / 0 | 17.2 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
+| `sx_cmd` | client | 11,285 | 10,164.3 | 42.4% | 640.5 / 0 | 47.7 / 0 | 889.0 / 0 | 7.4 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=client` |
+| `sx_cmd` | boot | 8,983 | 6,271.2 | 42.5% | 601.5 / 0 | 53.8 / 0 | 879.5 / 0 | 15.7 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=boot` |
+| `sx_hmb` | client | 4,251 | 1,762.7 | 42.6% | 311.2 / 0 | 65.7 / 0 | 741.9 / 0 | 19.5 / 0 | 0 | 0 | `make pnr TOP=sx_hmb BUILD=client` |
+| `sx_irq` | client | 7,184 | 2,271.0 | 44.1% | 450.2 / 0 | 35.5 / 0 | 1,047.1 / 0 | 15.9 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=client` |
+| `sx_irq` | boot | 1,872 | 777.9 | 44.9% | 909.6 / 0 | 44.4 / 0 | 1,023.1 / 0 | 28.1 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
+
 ## Known issues
 
 `make test` passes on both builds with no run listed as a known failure.
 
-- The client build misses its cell limit: `make synth` gives 216,822 cells
-  against 200,000, after one round of area cuts in `sx_regs`, `sx_arb` and
-  `sx_cpl`. The functions added about 45,000 cells against the 25,000
-  planned, mostly in `sx_regs` (the merging event queue, per-function
-  registers and MSI-X owner logic), `sx_arb` (admin queues and the two-level
-  pick) and `sx_cpl` (eight admin CQs). The client macros take 40,816 of
-  40,960 bytes, so little per-function state can move into RAM.
-- `make sta` fails on the client build: 288 endpoints in `sx_regs` miss, worst
-  −1,570.5 ps, on the write of the MSI-X table. The function's window
-  translation takes the write mask to 1.2 ns, and one unbuffered gate then
-  drives the mask of every table macro. The path needs a register before the
-  table write, which changes when a table write takes effect, and is not
-  done. The boot build has no failing path.
-- Every unit that changed for the functions is over its unit budget on the
-  client build, and the layout results above are of the release 1.0 RTL;
-  no unit has been laid out again, and `make perf`, `make gls`, coverage and
-  the proofs at two functions have not been run on the present RTL except as
-  the table says.
+- The client build misses its cell limit: `make synth` gives 206,007 cells
+  against 200,000 (commit 49fa974), after two rounds of area cuts in
+  `sx_regs`, `sx_arb`, `sx_cpl` and `sx_irq` that took it from 216,822. The
+  functions added about 37,000 cells against the 25,000 planned, mostly in
+  `sx_regs` (the merging event queue, about 7,500 cells, per-function
+  registers and the owner of each vector), `sx_arb` (admin queues and the
+  two-level pick) and `sx_cpl` (eight admin CQs). The client macros take
+  40,696 of 40,960 bytes, so little per-function state can move into RAM.
+- Nine client units and five boot units are over their unit budgets
+  (`doc/signoff.rst`). Of the function build, only six unit layouts have run
+  (Layout results), `make sta` has no path past placement, and the layouts
+  of the units that grew most (`sx_regs`, `sx_arb`, `sx_cpl`, `sx_dma`) have
+  not been run.
 - Until a function's drain begins, a few cycles after its bus master enable
   error, requests of other functions can wait behind its blocked request in a
   source queue (the data hold register, `sx_buf` staging, the SQE, list, CQE
