@@ -11,6 +11,11 @@ from one configuration struct:
   SR-IOV with a physical function and seven virtual functions;
 - boot: 128-bit AXI, 8 I/O queue pairs, 64 commands, PRP only, one function.
 
+The tree holds release 1.0 and the SR-IOV of the client build, whose boot
+build changes only by the bus master enable rule. They become release 1.1
+once the layouts of the function build have run and the client build meets
+its cell limit (Known issues).
+
 ```
  BAR0 ──► sx_regs ──SQ tail──► sx_arb ──grant──► sx_sqf ──SQE beats──► sx_cmd ──► FTL command
              │  └──CQ head────────────────────────────────────┐          │  ▲
