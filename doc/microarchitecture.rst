@@ -414,8 +414,10 @@ yet issued, binds no slot to an entry whose first beat arrives during the
 drain and forwards none of its beats.
 ``sx_cpl`` frees popped slots without writing their CQEs, and ``sx_irq``
 raises no fire. FW_CTRL[1] (``fw_drain_ack``) makes ``sx_adm`` return every
-slot firmware holds to ``sx_sqf`` on ``release``, with no CQE. The drain ends
-when every unit is idle.
+slot firmware holds to ``sx_sqf`` on ``release``, with no CQE. ``sx_nvme``
+also passes each taken ``release`` to ``sx_dma``, which clears the slot in
+its ownership table in that cycle, so no slot of the drained function stays
+owned there. The drain ends when every unit is idle.
 
 Functions
 ---------

@@ -47,6 +47,8 @@ module sx_dma_intake
     input logic [  SX_FN_W-1:0] own_mbx_enter_fn_i,
     input logic                 own_mbx_answer_valid_i,
     input logic [SX_SLOT_W-1:0] own_mbx_answer_slot_i,
+    input logic                 own_mbx_release_valid_i,
+    input logic [SX_SLOT_W-1:0] own_mbx_release_slot_i,
 
     output logic        hmb_req_valid_o,
     input  logic        hmb_req_ready_i,
@@ -87,8 +89,10 @@ module sx_dma_intake
   assign any_live = |(ctl_i.run | ctl_i.drain);
   assign hmb_drain = ctl_i.drain[0];
 
-  // The table is cleared only when every function ends its drain, because
-  // it keeps no function per slot in flops.
+  // The table is cleared at once only when every function ends its drain,
+  // because it keeps no function per slot in flops. The slots of one
+  // draining function leave it through their completions, answers and drain
+  // releases.
   assign table_clear = (FN == 1) ? ctl_i.clear[0] : ((&ctl_i.clear) || (ctl_i.all && (|ctl_i.clear)));
 
   // REQUEST CHECKS
@@ -136,27 +140,29 @@ module sx_dma_intake
       .XFERS    (XFERS),
       .FUNCTIONS(FN)
   ) u_owner (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .clear_i           (table_clear),
-      .cmd_valid_i       (own_cmd_valid_i),
-      .cmd_slot_i        (own_cmd_slot_i),
-      .cmd_fn_i          (own_cmd_fn_i),
-      .cpl_valid_i       (own_cpl_valid_i),
-      .cpl_slot_i        (own_cpl_slot_i),
-      .mbx_enter_valid_i (own_mbx_enter_valid_i),
-      .mbx_enter_slot_i  (own_mbx_enter_slot_i),
-      .mbx_enter_fn_i    (own_mbx_enter_fn_i),
-      .mbx_answer_valid_i(own_mbx_answer_valid_i),
-      .mbx_answer_slot_i (own_mbx_answer_slot_i),
-      .check_valid_i     (check_valid),
-      .check_slot_i      (xfer_i.slot),
-      .check_xid_i       (free_idx_i),
-      .result_valid_o    (result_valid),
-      .result_xid_o      (result_xid),
-      .result_owned_o    (result_owned),
-      .result_fn_o       (result_fn),
-      .idle_o            (owner_idle)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear_i            (table_clear),
+      .cmd_valid_i        (own_cmd_valid_i),
+      .cmd_slot_i         (own_cmd_slot_i),
+      .cmd_fn_i           (own_cmd_fn_i),
+      .cpl_valid_i        (own_cpl_valid_i),
+      .cpl_slot_i         (own_cpl_slot_i),
+      .mbx_enter_valid_i  (own_mbx_enter_valid_i),
+      .mbx_enter_slot_i   (own_mbx_enter_slot_i),
+      .mbx_enter_fn_i     (own_mbx_enter_fn_i),
+      .mbx_answer_valid_i (own_mbx_answer_valid_i),
+      .mbx_answer_slot_i  (own_mbx_answer_slot_i),
+      .mbx_release_valid_i(own_mbx_release_valid_i),
+      .mbx_release_slot_i (own_mbx_release_slot_i),
+      .check_valid_i      (check_valid),
+      .check_slot_i       (xfer_i.slot),
+      .check_xid_i        (free_idx_i),
+      .result_valid_o     (result_valid),
+      .result_xid_o       (result_xid),
+      .result_owned_o     (result_owned),
+      .result_fn_o        (result_fn),
+      .idle_o             (owner_idle)
   );
 
   // CHECK RESULT

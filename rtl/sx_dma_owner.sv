@@ -11,16 +11,18 @@ module sx_dma_owner
     input logic clear_i, // end of a drain, every slot is free
 
     // ownership handshakes of this cycle
-    input logic                     cmd_valid_i,         // FTL took a command descriptor
+    input logic                     cmd_valid_i,          // FTL took a command descriptor
     input logic [$clog2(SLOTS)-1:0] cmd_slot_i,
     input logic [      SX_FN_W-1:0] cmd_fn_i,
-    input logic                     cpl_valid_i,         // FTL completion taken
+    input logic                     cpl_valid_i,          // FTL completion taken
     input logic [$clog2(SLOTS)-1:0] cpl_slot_i,
-    input logic                     mbx_enter_valid_i,   // admin entry entered the mailbox
+    input logic                     mbx_enter_valid_i,    // admin entry entered the mailbox
     input logic [$clog2(SLOTS)-1:0] mbx_enter_slot_i,
     input logic [      SX_FN_W-1:0] mbx_enter_fn_i,
-    input logic                     mbx_answer_valid_i,  // admin answer taken a cycle before
+    input logic                     mbx_answer_valid_i,   // admin answer taken a cycle before
     input logic [$clog2(SLOTS)-1:0] mbx_answer_slot_i,
+    input logic                     mbx_release_valid_i,  // firmware gave up the slot in a drain
+    input logic [$clog2(SLOTS)-1:0] mbx_release_slot_i,
 
     // request taken this cycle, answered two cycles later
     input  logic                     check_valid_i,
@@ -49,22 +51,30 @@ module sx_dma_owner
   // cycle belong to the drain. A firmware answer clear arrives the cycle
   // after its answer was taken, and stage 1 checks it against the request
   // of the cycle before (see CHECK STAGE 1).
+  //
+  // A drain release returns the slot to the free list, so it wins over a set
+  // of the same slot. sx_adm releases only slots of a draining function whose
+  // held bit was set before the drain, so the two never meet
+  // (a_release_not_set).
   logic [SLOTS-1:0] owned_q;
   logic [SLOTS-1:0] mbx_slots;
   logic [SLOTS-1:0] set_slots;
   logic [SLOTS-1:0] clear_slots;
+  logic [SLOTS-1:0] release_slots;
 
   logic [SLOTS-1:0] cmd_slots;
 
   always_comb begin
-    mbx_slots   = '0;
-    cmd_slots   = '0;
-    clear_slots = '0;
+    mbx_slots     = '0;
+    cmd_slots     = '0;
+    clear_slots   = '0;
+    release_slots = '0;
     if (mbx_enter_valid_i) mbx_slots[mbx_enter_slot_i] = 1'b1;
     if (cmd_valid_i) cmd_slots[cmd_slot_i] = 1'b1;
     set_slots = cmd_slots | mbx_slots;
     if (cpl_valid_i) clear_slots[cpl_slot_i] = 1'b1;
     if (mbx_answer_valid_i) clear_slots[mbx_answer_slot_i] = 1'b1;
+    if (mbx_release_valid_i) release_slots[mbx_release_slot_i] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -73,7 +83,7 @@ module sx_dma_owner
     end else if (clear_i) begin
       owned_q <= '0;
     end else begin
-      owned_q <= (owned_q & ~clear_slots) | set_slots;
+      owned_q <= ((owned_q & ~clear_slots) | set_slots) & ~release_slots;
     end
   end
 
@@ -239,6 +249,10 @@ module sx_dma_owner
 
   a_result_checked :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid_o |-> $past(check_valid_i, 2));
+
+  a_release_not_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbx_release_valid_i |-> (set_slots & release_slots) == '0);
 `endif
 
 endmodule

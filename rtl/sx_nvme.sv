@@ -806,6 +806,8 @@ module sx_nvme
       .held_set_fn_i         (held_set_fn),
       .own_mbx_answer_valid_i(own_mbx_answer_valid),
       .own_mbx_answer_slot_i (held_clear_slot),
+      .own_mbx_release_valid_i(release_valid && release_ready),
+      .own_mbx_release_slot_i (release_slot),
       .fw_answer_slot_i      (mbx_answer.slot),
       .fw_answer_open_o      (fw_answer_open),
       .done_valid_o          (ftl_done_valid_o),

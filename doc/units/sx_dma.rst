@@ -96,6 +96,11 @@ rules.
      - in
      - logic
      - firmware answer taken a cycle before (``held_clear`` of ``sx_adm``)
+   * - ``own_mbx_release_valid_i``, ``own_mbx_release_slot_i``
+     - in
+     - logic
+     - ``release`` handshake of ``sx_adm`` in this cycle, the slot firmware
+       gives up at the reset release of its function
    * - ``fw_answer_slot_i``, ``fw_answer_open_o``
      - in, out
      - logic
@@ -313,7 +318,11 @@ for all of them, and the other functions go on:
   function marks every piece that ends in it aborted, as in release 1.0.
 - ``ctl_i.clear[f]`` clears nothing here. The ownership table is cleared
   when every function clears at once (or ``clear`` with ``ctl_i.all``),
-  because the table keeps no function per slot in flops.
+  because the table keeps no function per slot in flops. The drain of one
+  function ends only when f holds no slot, so by then every slot of f has
+  left the table through its owner's handshake: a kind-0 completion, a
+  firmware answer, or the drain release of an admin slot (see Ownership
+  table).
 
 Bus master enable
 ~~~~~~~~~~~~~~~~~
@@ -408,7 +417,7 @@ Ownership table
 ---------------
 
 ``sx_dma_owner`` keeps one bit per command slot in flops, 256 on the client
-and 64 on boot, below the 1,024 bits from which a table goes into RAM. Four
+and 64 on boot, below the 1,024 bits from which a table goes into RAM. Five
 handshakes update the table in their own cycle. A kind-0 descriptor taken on
 the FTL command stream and the ``held_set_valid_o`` report of ``sx_adm``,
 both passed in by ``sx_nvme``, set the slot's bit. A kind-0 completion taken
@@ -422,6 +431,26 @@ clear of one slot in one cycle leave it set, which the FTL and firmware cannot
 cause. A ``ctl_i.clear`` pulse of every function at once clears the table,
 and handshakes in that cycle are dropped with it. The slot function tables
 are written whatever the clear.
+
+The fifth handshake is the drain release. When firmware writes the reset
+release of a draining function (FN_CTRL[1], FW_CTRL[1] for the PF),
+``sx_adm`` gives every admin slot that firmware holds or has parked for it
+back to ``sx_sqf`` on ``release``, one slot a cycle, with no answer and so
+no ``held_clear``. ``sx_nvme`` passes ``release_valid && release_ready``
+and ``release_slot`` to ``sx_dma``, and the slot's bit is cleared in that
+cycle. ``release_slot`` is the same slot index as the table's. We clear on
+the release rather than on ``ctl_i.clear[f]`` because the table keeps no
+function per slot in flops, and keeping one would cost about 8,000 cells on
+the client.
+
+A release wins over a set of the same slot in its cycle, because the slot
+goes back to the free list. The two never meet: ``sx_adm`` releases a held
+slot only for a function whose drain was acknowledged, and an entry of a
+draining function never enters the mailbox, so its held bit and the set
+report are older than the release. ``a_release_not_set`` in
+``sx_dma_owner`` checks this. A request of a released slot taken during the
+drain is answered aborted as before, because the slot function tables
+still name the draining function.
 
 For a request taken in cycle T the check runs in two stages:
 
@@ -442,7 +471,7 @@ same compare against the request again.
 An owned request enters the segment queue in T+2, so the check adds two
 cycles to every transfer, against hundreds of cycles of host latency. SVAs
 in ``sx_dma`` (``a_walk_owned``, ``a_piece_owned``, ``a_unowned_only``)
-rebuild ownership from the four handshakes without the pipeline and check
+rebuild ownership from the five handshakes without the pipeline and check
 that no request judged unowned by it reaches ``seg_req`` or takes a piece,
 and that no request it judges owned is refused.
 
@@ -455,8 +484,10 @@ corner. The worst paths are port paths with the input and output delays of
 ``syn/constraint.sdc``: on the client the AR valid of the host port, which
 now depends on the bus master enable of the request's function, and on boot
 ``fw_answer_slot_i`` to ``fw_answer_open_o``. Inside the unit the worst
-endpoint has 1,039.7 ps (client, the segment queue count) and 1,092.5 ps
-(boot).
+endpoint has 989.3 ps (client, the segment queue count) and 1,092.5 ps
+(boot). The client row includes the drain release input, which adds 349
+cells (20,379 without it). The boot row was measured before that input and
+has not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -467,10 +498,10 @@ endpoint has 1,039.7 ps (client, the segment queue count) and 1,092.5 ps
      - macro bytes
      - slack (ps)
    * - client
-     - 19,868
+     - 20,728
      - 2,536
      - 1,656
-     - 347.7
+     - 339.6
    * - boot
      - 13,804
      - 1,854
@@ -699,6 +730,15 @@ cycles before and asked for the same range again, each of the four
 handshakes in the request cycle and the release in the cycle after, and a
 firmware answer at the head of its queue in the request cycle, taken then or
 left waiting.
+
+A directed drain release case follows. The last function holds an admin
+slot and a descriptor slot, and on the client the PF holds an admin slot.
+In the drain of that function a request of its admin slot must answer
+aborted, the FTL completes the descriptor and the admin slot is released on
+``own_mbx_release_valid_i``. After ``ctl_i.clear`` of the function, requests
+of both of its slots must answer with a protocol error, raise event 6 and
+get no segment request, and a request of the PF slot must be walked and
+answer with success. The random handshakes include no drain release.
 
 The ownership clears are sent as completions on the FTL completion port,
 with a serial number in the status field, and the gate output is taken with

@@ -67,8 +67,9 @@ module tb_dma;
   logic msix_b_valid;
   logic [1:0] msix_b_resp;
   logic ev_valid;
-  logic own_cmd_valid, own_cpl_valid, own_enter_valid, own_answer_valid;
+  logic own_cmd_valid, own_cpl_valid, own_enter_valid, own_answer_valid, own_release_valid;
   logic [SX_SLOT_W-1:0] own_cmd_slot, own_cpl_slot, own_enter_slot, own_answer_slot;
+  logic [SX_SLOT_W-1:0] own_release_slot;
   logic [SX_FN_W-1:0] own_cmd_fn, own_enter_fn;
   logic [SX_FN-1:0] fn_active;
   logic ftl_cpl_valid, ftl_cpl_ready;
@@ -104,6 +105,8 @@ module tb_dma;
       .held_set_fn_i         (own_enter_fn),
       .own_mbx_answer_valid_i(own_answer_valid),
       .own_mbx_answer_slot_i (own_answer_slot),
+      .own_mbx_release_valid_i(own_release_valid),
+      .own_mbx_release_slot_i(own_release_slot),
       .fw_answer_slot_i      (fw_answer_slot),
       .fw_answer_open_o      (fw_answer_open),
       .done_valid_o          (done_valid),
@@ -204,6 +207,7 @@ module tb_dma;
   int unsigned sqe_latency_max;
   longint unsigned slot_base[SLOTS];
   sx_xfer_status_e want_status[256];  // by tag
+  sx_xfer_status_e got_status[256];
   bit tag_open[256];
   bit tag_slot_err[256];
   bit tag_to_host[256];
@@ -236,9 +240,9 @@ module tb_dma;
   int unsigned n_drain_lost;
   int unsigned made_limit;
 
-  // Slot ownership model. A request sees the descriptor, completion and
-  // mailbox handshakes of its own cycle, and the end of a drain frees every
-  // slot.
+  // Slot ownership model. A request sees the descriptor, completion,
+  // mailbox and drain release handshakes of its own cycle, and the end of a
+  // drain of every function frees every slot.
   bit owned[SLOTS];
   bit ever_owned[SLOTS];  // since reset or the last drain end
   int unsigned released_at[SLOTS];  // cycle of the last completion or answer taken
@@ -708,6 +712,7 @@ module tb_dma;
     bit set_enter;
     bit clear_cpl;
     bit clear_answer;
+    bit clear_release;
     bit now;
     slot = int'(xfer.slot);
     tag = int'(xfer.tag);
@@ -715,6 +720,7 @@ module tb_dma;
     set_enter = own_enter_valid && int'(own_enter_slot) == slot;
     clear_cpl = cpl_own && int'(cpl_own_slot) == slot;
     clear_answer = own_answer_valid && int'(own_answer_slot) == slot;
+    clear_release = own_release_valid && int'(own_release_slot) == slot;
 
     // A completion in the cycle after the request does not reach back. An
     // answer release in that cycle does, because it reports an answer taken
@@ -752,7 +758,7 @@ module tb_dma;
     end
 
     if (xfer_taken && !xfer.hmb && xfer.length != 0 && !ctl.drain[tag_fn[tag]]) begin
-      now = set_cmd || set_enter || (owned[slot] && !clear_cpl && !clear_answer);
+      now = (set_cmd || set_enter || (owned[slot] && !clear_cpl && !clear_answer)) && !clear_release;
       if (!owned[slot] && set_cmd) n_same_set++;
       if (!owned[slot] && set_enter && !set_cmd) n_same_enter++;
       if (owned[slot] && clear_cpl && !set_cmd && !set_enter) n_same_clear++;
@@ -773,11 +779,13 @@ module tb_dma;
     end else if (xfer_taken && tag_counted[tag] && !xfer.hmb) begin
       // Answered aborted for the drain of its function. A slot not owned in
       // this cycle still keeps the request from holding its completion.
-      now = set_cmd || set_enter || (owned[slot] && !clear_cpl && !clear_answer);
+      now = (set_cmd || set_enter || (owned[slot] && !clear_cpl && !clear_answer)) && !clear_release;
       if (!now) tag_unowned[tag] = 1'b1;
     end
 
-    // The table is cleared only when every function ends its drain at once
+    // A drain of one function frees its slots through the handshakes of
+    // their owners and the drain releases. A drain release gives the slot
+    // back to the free list, so it wins over a set in its cycle.
     if (&ctl.clear) begin
       for (int unsigned i = 0; i < SLOTS; i++) begin
         owned[i] = 1'b0;
@@ -800,6 +808,10 @@ module tb_dma;
     if (own_enter_valid && !(&ctl.clear)) begin
       owned[own_enter_slot] = 1'b1;
       ever_owned[own_enter_slot] = 1'b1;
+    end
+    if (own_release_valid && !(&ctl.clear)) begin
+      owned[own_release_slot] = 1'b0;
+      released_at[own_release_slot] = cycle;
     end
   endtask
 
@@ -869,6 +881,7 @@ module tb_dma;
     own_enter_valid = 1'b0;
     own_cpl_valid = 1'b0;
     own_answer_valid = 1'b0;
+    own_release_valid = 1'b0;
   endtask
 
   // A clean request for the directed cases, 4 KiB unless given
@@ -1335,6 +1348,7 @@ module tb_dma;
       end
       tag_open[tag] = 1'b0;
       tag_answered_at[tag] = cycle;
+      got_status[tag] = done.status;
       answered++;
     end
   endtask
@@ -1795,6 +1809,92 @@ module tb_dma;
       $fatal(
           1, "ownership cases: %0d protocol answers, %0d events, expected 6", n_protocol, n_events
       );
+  endtask
+
+  // DRAIN RELEASE
+  // Function f holds an admin slot and a descriptor slot, and the PF holds
+  // an admin slot. In the drain of f the FTL completes the descriptor and
+  // firmware gives up the admin slot. After the drain both slots of f are
+  // not owned (status 4, event 6, no walk), and the PF slot is served. With
+  // one function the PF is the drained function.
+  localparam int unsigned ADMIN_SLOT = 60;
+  localparam int unsigned COMMAND_SLOT = 61;
+  localparam int unsigned OTHER_SLOT = 62;
+
+  task automatic release_cases();
+    int unsigned f;
+    int unsigned tag_drain;
+    int unsigned tag_admin;
+    int unsigned tag_command;
+    int unsigned tag_other;
+    int unsigned protocol_before;
+    int unsigned events_before;
+    f = SX_FN - 1;
+    sqe_stop = 1'b1;
+    for (int w = 0; w < 2000 && sqe_live; w++) step();
+
+    own_cmd_fn = SX_FN_W'(f);
+    own_enter_fn = SX_FN_W'(f);
+    own_event(1, COMMAND_SLOT);
+    own_event(3, ADMIN_SLOT);
+    step();
+    if (SX_FN > 1) begin
+      own_enter_fn = '0;
+      own_event(3, OTHER_SLOT);
+      step();
+    end
+
+    // Drain of f, with a request of the admin slot while it is still held
+    ctl.drain[f] = 1'b1;
+    repeat (3) step();
+    tag_drain = next_tag;
+    offer(ADMIN_SLOT, 0, 0, 0);
+    if (got_status[tag_drain] != SX_XFER_ABORTED)
+      $error("release cases: admin slot in the drain answered %s, expected aborted",
+             got_status[tag_drain].name());
+
+    // Owners give up their slots
+    own_event(2, COMMAND_SLOT);
+    for (int w = 0; w < 20 && !cpl_taken; w++) step();
+    if (!cpl_taken) $fatal(1, "release cases: completion not taken");
+    own_release_valid = 1'b1;
+    own_release_slot  = SX_SLOT_W'(ADMIN_SLOT);
+    step();
+    settle_all();
+
+    ctl.clear[f] = 1'b1;
+    step();
+    ctl.clear[f] = 1'b0;
+    ctl.drain[f] = 1'b0;
+    forget_stop(f);
+    repeat (3) step();
+
+    // Requests after the drain
+    protocol_before = n_protocol;
+    events_before = n_events;
+    tag_admin = next_tag;
+    offer(ADMIN_SLOT, 0, 0, 0);
+    tag_command = next_tag;
+    offer(COMMAND_SLOT, 4096, 0, 0);
+    if (got_status[tag_admin] != SX_XFER_PROTOCOL || tag_asked[tag_admin])
+      $error("release cases: released admin slot answered %s, walked %b",
+             got_status[tag_admin].name(), tag_asked[tag_admin]);
+    if (got_status[tag_command] != SX_XFER_PROTOCOL || tag_asked[tag_command])
+      $error("release cases: completed descriptor slot answered %s, walked %b",
+             got_status[tag_command].name(), tag_asked[tag_command]);
+    if (n_protocol - protocol_before != 2 || n_events - events_before != 2)
+      $error("release cases: %0d protocol answers and %0d events, expected 2 each",
+             n_protocol - protocol_before, n_events - events_before);
+    if (SX_FN > 1) begin
+      tag_other = next_tag;
+      offer(OTHER_SLOT, 0, 0, 0);
+      if (got_status[tag_other] != SX_XFER_OK || !tag_asked[tag_other])
+        $error("release cases: admin slot of the PF answered %s, walked %b",
+               got_status[tag_other].name(), tag_asked[tag_other]);
+    end
+    own_cmd_fn = '0;
+    own_enter_fn = '0;
+    sqe_stop = 1'b0;
   endtask
 
   // HELD COMPLETIONS
@@ -2366,6 +2466,7 @@ module tb_dma;
     own_cpl_slot = '0;
     own_enter_slot = '0;
     own_answer_slot = '0;
+    own_release_slot = '0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
@@ -2509,6 +2610,13 @@ module tb_dma;
         if (!idle) $fatal(1, "sx_dma not idle before the held read cases");
         held_read(1'b0, 8'd3, $urandom_range(0, SX_FN - 1));
         held_read(1'b1, 8'd0, 0);
+
+        // Last, so that the random phases keep their stimulus
+        own_random = 1'b0;
+        sink_mode = 1;
+        own_quiet();
+        if (!idle) $fatal(1, "sx_dma not idle before the release cases");
+        release_cases();
       end
       begin
         repeat (WATCHDOG_CYCLES) @(posedge clk);

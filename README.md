@@ -258,13 +258,6 @@ commit 65825d0. The RTL of `sx_irq` and `sx_cmd` changed after that commit
 - On the client build a park that arrives in the cycle before the answer of
   its slot is taken is ignored, one cycle earlier than the firmware register
   rules allow.
-- Admin slots that firmware gives up with FN_CTRL[1] stay marked owned in
-  `sx_dma` after their function's drain, so a transfer request naming such a
-  slot before it is reused is served instead of answered with status 4.
-  Keeping the function of every slot in flops inside `sx_dma` fixes it for
-  about 8,000 cells, so it was not taken. Clearing each slot as `sx_adm`
-  releases it would cost far less but needs a release input on `sx_dma`,
-  and is not built.
 - Events 6 and 9 carry function 0, and `fn_active` of `sx_irq` is a
   per-function flag that can stay high after its vectors have disarmed, so a
   drain can wait for the next flag clear.
