@@ -175,26 +175,31 @@ Function build
 ~~~~~~~~~~~~~~
 
 The units below were laid out again after the functions were added, each
-once, with the present set-up, on commit 65825d0. Of these units, the RTL
-of ``sx_irq`` (the function of armed CQEs kept in the state word) and
-``sx_cmd`` (the abort-all owed to the FTL) changed after that commit, and
-that of ``sx_sqf`` and ``sx_hmb`` did not. The other units of the function
-build have not been laid out.
+once, with the present set-up. The ``sx_sqf``, ``sx_hmb`` and ``sx_cmd`` rows
+ran on commit 65825d0. The RTL of ``sx_sqf`` and ``sx_hmb`` has not changed
+since, and that of ``sx_cmd`` has (the abort-all owed to the FTL keeps a
+drain open). The other rows ran on commit 77701fe, on the present RTL of
+their units. They include the seven rows of the table above that were laid
+out without the hold margin. The other units of the function build have not
+been laid out.
 
-===========  ======  ======  ===============  ===========  ==========  ========  ===========  ========  =============  ==============
-unit         build   cells   core area (µm²)  utilization  WC setup    WC hold   BC setup     BC hold   unrouted nets  DRC violations
-===========  ======  ======  ===============  ===========  ==========  ========  ===========  ========  =============  ==============
-``sx_sqf``   boot    7,936   3,039.8          43.8%        507.2 / 0   42.8 / 0  983.4 / 0    17.2 / 0  0              0
-``sx_cmd``   client  11,285  10,164.3         42.4%        640.5 / 0   47.7 / 0  889.0 / 0    7.4 / 0   0              0
-``sx_cmd``   boot    8,983   6,271.2          42.5%        601.5 / 0   53.8 / 0  879.5 / 0    15.7 / 0  0              0
-``sx_hmb``   client  4,251   1,762.7          42.6%        311.2 / 0   65.7 / 0  741.9 / 0    19.5 / 0  0              0
-``sx_irq``   client  7,184   2,271.0          44.1%        450.2 / 0   35.5 / 0  1,047.1 / 0  15.9 / 0  0              0
-``sx_irq``   boot    1,872   777.9            44.9%        909.6 / 0   44.4 / 0  1,023.1 / 0  28.1 / 0  0              0
-===========  ======  ======  ===============  ===========  ==========  ========  ===========  ========  =============  ==============
+==========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
+unit        build   commit   cells   core area (µm²)  utilization  WC setup     WC hold   BC setup     BC hold   unrouted nets  DRC violations
+==========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
+``sx_ctl``  client  77701fe  2,735   674.6            44.3%        1,111.1 / 0  51.4 / 0  1,111.1 / 0  34.1 / 0  0              0
+``sx_hmb``  client  65825d0  4,251   1,762.7          42.6%        311.2 / 0    65.7 / 0  741.9 / 0    19.5 / 0  0              0
+``sx_irq``  client  77701fe  6,775   2,209.7          44.1%        526.6 / 0    30.9 / 0  1,038.6 / 0  21.7 / 0  0              0
+``sx_cmd``  client  65825d0  11,285  10,164.3         42.4%        640.5 / 0    47.7 / 0  889.0 / 0    7.4 / 0   0              0
+``sx_ctl``  boot    77701fe  336     81.3             47.0%        1,111.2 / 0  47.2 / 0  1,111.2 / 0  37.4 / 0  0              0
+``sx_sqf``  boot    65825d0  7,936   3,039.8          43.8%        507.2 / 0    42.8 / 0  983.4 / 0    17.2 / 0  0              0
+``sx_cpl``  boot    77701fe  10,091  4,856.3          42.1%        277.5 / 0    51.4 / 0  743.0 / 0    23.0 / 0  0              0
+``sx_irq``  boot    77701fe  1,828   759.9            44.9%        913.2 / 0    44.5 / 0  1,023.2 / 0  20.4 / 0  0              0
+``sx_cmd``  boot    65825d0  8,983   6,271.2          42.5%        601.5 / 0    53.8 / 0  879.5 / 0    15.7 / 0  0              0
+==========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
 
 With two layouts side by side and up to eight simulations, proofs and
-syntheses beside them on eight cores, the runs took 9 minutes (boot
-``sx_irq``) to 71 minutes (client ``sx_irq``) each.
+syntheses beside them on eight cores, the runs took 4 minutes (boot
+``sx_ctl``) to 71 minutes (client ``sx_irq`` on commit 65825d0) each.
 
 Detailed route of client ``sx_arb`` started from the saved global route of
 its first run, on the same RTL and set-up. Client ``sx_arb`` has 17.5 ps of

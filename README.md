@@ -124,20 +124,20 @@ answers with zero wait.
 | same, the PF and three VFs at one queue each, sum and smallest share of a function | 6.5 / 6.0 GB/s, 20% | 9.62 / 9.50, 23.8% / 23.9% | | `make test` (`sriov_perf_4k`) |
 | same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.61 / 9.49 | | `make test` (`perf_sgl`) |
 | same, eight 512-byte SGL data blocks in one segment | none | 3.29 / 3.31 | | `make test` (`perf_sgl`) |
-| 4 KiB reads / writes, PRP, 20,000 commands, release 1.0 RTL | 6.5 / 6.0 GB/s, client | 9.64 / 9.53 | 5.25 / 5.48 | `make perf` |
-| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.64 / 9.53 | | `make perf` |
-| same, eight 512-byte SGL data blocks | none | 3.38 / 3.35 | | `make perf` |
+| 4 KiB reads / writes, PRP, 20,000 commands (8) | 6.5 / 6.0 GB/s, client | 9.64 / 9.53 | 5.25 / 5.48 | `make perf` |
+| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.64 / 9.52 | | `make perf` |
+| same, eight 512-byte SGL data blocks | none | 3.38 / 3.36 | | `make perf` |
 | 512-byte reads, 16 queues at depth 32 (boot: 8), cycles per command | 100 | 22.9 | 39.6 | `make test` (`perf_small`) |
 | same, the 16 queues over four functions | 100 | 22.9 | | `make test` (`sriov_perf_small`) |
 | SQ doorbell to SQE read / FTL completion to CQE write, idle, every function | 12 / 16 cycles | 8 / 9 | | `make test` (`sriov_latency`) |
 | longest SQE read gap in both storms, doorbells over eight functions | 12 cycles | 11, 12 | | `make test` (`sriov_latency`) |
-| PF and three VFs, 4 KiB reads / writes, 20,000 commands | 6.5 / 6.0 GB/s | 9.64 / 9.53, share 24.8% (3) | | `make test` build of `sriov_perf_4k` with `+count=20000` |
+| PF and three VFs, 4 KiB reads / writes, 20,000 commands, sum and smallest share (8) | 6.5 / 6.0 GB/s, 20% | 9.64 / 9.53, 24.8% / 24.8% | | `make perf` |
 | cells without RAM macros | 200,000 / 90,000 | 206,007 (missed) | 87,284 | `make synth` |
 | SRAM in RAM macros, at full macro capacity | 40 KiB | 40,696 bytes | 26,952 bytes | `make synth` |
 | worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +204.9 / 0 ps | +533.0 / 0 ps | `make sta` |
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
-| unit layouts passing, function build (7) | all | 3 of 12 run, 3 passed | 3 of 11 run, 3 passed | `make pnr TOP=<unit> BUILD=<build>` |
+| unit layouts passing, function build, present RTL (7) | all | 3 of 12 run, 3 passed | 4 of 11 run, 4 passed | `make pnr TOP=<unit> BUILD=<build>` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.1% (4,309 of 4,485) / 95.1% (6,733 of 7,080) (5) | | `make coverage` |
 | cover points of the test plan | all | 45 of 45 (5) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 28 killed, 1 proved equivalent, of 29 (4) (6) | | `make mutants` |
@@ -148,8 +148,6 @@ answers with zero wait.
 
 1. On commit 6d52902, whose RTL is that of release 1.0: `rw_multi` (seed 1
    on the client, 3 on boot) and the reset check from X on both netlists.
-3. One run of the `make test` binary of an earlier commit of this work with
-   `+count=20000`. `make perf` itself was not run.
 4. On an earlier commit of this work, before the three rows whose lines
    are gone left the table (`dv/mutants/README.rst`).
 5. From the data of a `.ci/run` on commit 82c2332, whose `make test` failed
@@ -161,12 +159,18 @@ answers with zero wait.
    after its first minutes: lint, elaboration, 415 test runs with 2 known
    failures, 6 proofs, 29 mutant rows and coverage, all passing.
 
-The figures of `make test` are from one run on commit 6fce9b7. The later
-commits change the RTL of `sx_cpl` (queue sizes in RAM) and `sx_arb` (an
-area change tried and taken back) and were checked with `.ci/run`, whose
-figures were not copied here. `make synth` and `make sta` are on commit
-82c2332. The later change to `sx_buf_rob` (an SRAM write response held for a
-cycle) was not synthesized.
+7. Each run once with the present set-up, on the RTL of the present tree for
+   its unit (Layout results). The seven rows laid out without the hold
+   margin are among them.
+8. One `make perf` on commit 77701fe, whose RTL differs from the present
+   tree only by the release input of `sx_dma`: 553 s for client PRP, 1,782 s
+   for SGL, 214 s for boot and 488 s for the PF and three VFs, two runs side
+   by side.
+
+The figures of `make test` are from the `.ci/run` of note 6. `make synth`
+and `make sta` are on commit 49fa974. The later release input of `sx_dma`
+adds 349 cells to the unit in `make synth TOP=sx_dma BUILD=client`, and the
+whole builds were not synthesized again.
 
 `lat_idle`, `perf_small`, `doorbell_storm`, and on the client build `perf_4k`
 and `perf_sgl`, fail when a figure misses its target. The boot build has no
@@ -218,18 +222,25 @@ Client `sx_cpl` and `sx_buf` passed in their third run, client `sx_prp` in
 its second and boot `sx_regs` in its fourth. The earlier runs were stopped
 for time or memory, and `doc/signoff.rst` lists them.
 
-Layouts of the function build, each one run with the present set-up on
-commit 65825d0. The RTL of `sx_irq` and `sx_cmd` changed after that commit
-(`doc/signoff.rst`), and that of `sx_sqf` and `sx_hmb` did not.
+Layouts of the function build, each one run with the present set-up. The
+`sx_sqf` and `sx_hmb` rows ran on commit 65825d0, whose RTL of those units is
+that of the present tree. The `sx_cmd` rows ran on the same commit, before
+the change that keeps a drain open for an abort-all owed to the FTL, so they
+are of earlier RTL. The other rows ran on commit 77701fe, on the present RTL
+of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
+`sx_dma`, `sx_buf` and client `sx_cpl` have not been laid out again.
 
-| unit | build | cells | core area (µm²) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC violations | measured by |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `sx_sqf` | boot | 7,936 | 3,039.8 | 43.8% | 507.2 / 0 | 42.8 / 0 | 983.4 / 0 | 17.2 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
-| `sx_cmd` | client | 11,285 | 10,164.3 | 42.4% | 640.5 / 0 | 47.7 / 0 | 889.0 / 0 | 7.4 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=client` |
-| `sx_cmd` | boot | 8,983 | 6,271.2 | 42.5% | 601.5 / 0 | 53.8 / 0 | 879.5 / 0 | 15.7 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=boot` |
-| `sx_hmb` | client | 4,251 | 1,762.7 | 42.6% | 311.2 / 0 | 65.7 / 0 | 741.9 / 0 | 19.5 / 0 | 0 | 0 | `make pnr TOP=sx_hmb BUILD=client` |
-| `sx_irq` | client | 7,184 | 2,271.0 | 44.1% | 450.2 / 0 | 35.5 / 0 | 1,047.1 / 0 | 15.9 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=client` |
-| `sx_irq` | boot | 1,872 | 777.9 | 44.9% | 909.6 / 0 | 44.4 / 0 | 1,023.1 / 0 | 28.1 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
+| unit | build | commit | cells | core area (µm²) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC violations | measured by |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `sx_ctl` | client | 77701fe | 2,735 | 674.6 | 44.3% | 1,111.1 / 0 | 51.4 / 0 | 1,111.1 / 0 | 34.1 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=client` |
+| `sx_hmb` | client | 65825d0 | 4,251 | 1,762.7 | 42.6% | 311.2 / 0 | 65.7 / 0 | 741.9 / 0 | 19.5 / 0 | 0 | 0 | `make pnr TOP=sx_hmb BUILD=client` |
+| `sx_irq` | client | 77701fe | 6,775 | 2,209.7 | 44.1% | 526.6 / 0 | 30.9 / 0 | 1,038.6 / 0 | 21.7 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=client` |
+| `sx_cmd` | client | 65825d0 | 11,285 | 10,164.3 | 42.4% | 640.5 / 0 | 47.7 / 0 | 889.0 / 0 | 7.4 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=client` |
+| `sx_ctl` | boot | 77701fe | 336 | 81.3 | 47.0% | 1,111.2 / 0 | 47.2 / 0 | 1,111.2 / 0 | 37.4 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=boot` |
+| `sx_sqf` | boot | 65825d0 | 7,936 | 3,039.8 | 43.8% | 507.2 / 0 | 42.8 / 0 | 983.4 / 0 | 17.2 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
+| `sx_cpl` | boot | 77701fe | 10,091 | 4,856.3 | 42.1% | 277.5 / 0 | 51.4 / 0 | 743.0 / 0 | 23.0 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
+| `sx_irq` | boot | 77701fe | 1,828 | 759.9 | 44.9% | 913.2 / 0 | 44.5 / 0 | 1,023.2 / 0 | 20.4 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
+| `sx_cmd` | boot | 65825d0 | 8,983 | 6,271.2 | 42.5% | 601.5 / 0 | 53.8 / 0 | 879.5 / 0 | 15.7 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=boot` |
 
 ## Known issues
 
@@ -269,6 +280,12 @@ commit 65825d0. The RTL of `sx_irq` and `sx_cmd` changed after that commit
   HMB but starts no drain, so an HMB descriptor read held by bus master
   enable low is not discarded, and HMB transfers of VF commands wait until
   bus master enable returns.
+- The `sx_adm` scan that releases a drained function's admin slots (and now
+  clears their ownership in `sx_dma`) is not cut short when the drain ends,
+  and the drain does not wait for it. A function enabled again within about
+  512 cycles, whose firmware holds a new admin slot before the scan reaches
+  it, could have that live slot released, which `a_release_not_set` in
+  `sx_dma` would flag. No run has shown it, and it was found by reading.
 - After the clear of any function, hardware admin commands of every function
   wait until the created-queue walks of the cleared functions end, up to 64
   cycles, so that a queue moved to a new owner is never seen as created.
@@ -296,7 +313,7 @@ commit 65825d0. The RTL of `sx_irq` and `sx_cmd` changed after that commit
 - An Abort past the I/O queue count waits for the check of an earlier Abort, because hardware admin commands are checked one at a time, so a stalled FTL command port can delay it (`abort_past_behind_full`).
 - `abort_offered` and `delete_sq_states` accept both orders the interface allows between an Abort or a Delete I/O SQ and a command waiting to be sent, but each round has only shown one of them.
 - `admin_answer_take` finds the take cycle of a firmware answer and its CQE latency from its own timing runs, so an error common to both would not be seen.
-- Boot `sx_sqf` and `sx_cpl` keep only 8.2 and 5.8 ps of hold slack at the fast corner, because they were laid out without the 20 ps hold margin, and seven rows of the layout table are not from the present set-up.
+- Seven rows of the release 1.0 layout table are not from the present set-up. Those units were laid out again with it on the function build RTL, and client `sx_cmd` then kept only 7.4 ps of hold slack at the fast corner.
 - Whole-build timing is measured only before placement (`make sta`, without recovery and removal), because no whole-build layout has been run. Wires and clock skew between units are not measured.
 - `make gls` has no delays, its Verilator run takes each cell from its Liberty function, and its reset check runs with idle inputs, so a flop that stays X only under traffic is not seen.
 - Client `sx_regs`, `sx_cpl`, `sx_adm`, `sx_sqf` and boot `sx_regs`, `sx_arb`, `sx_dma` are over their unit budgets, mostly for tables kept in flops and the slot checks of `sx_dma` (`doc/signoff.rst` gives each reason). The builds are within their limits.
