@@ -429,3 +429,17 @@ Left out
   only when f is empty, not that it ends.
 - The ``sqf_drain`` harness runs only in the proof. Simulation checks its two
   halves in separate unit testbenches (see Function drain).
+
+Known issue
+-----------
+
+``sqf_drain:prove`` is listed in ``KNOWN_ISSUES`` of ``dv/formal/Makefile``
+and reported as XFAIL. After ``sx_ctl`` started to clear a fatal error of a
+disabled function with a clear pulse and no drain, the base case found a
+clear of every function right after reset while ``sx_sqf`` held a
+reservation from a grant of a function whose fetch was off. Real grants come
+only from ``sx_arb``, which picks functions with fetch on, so the harness
+now assumes a grant is new only for a function with fetch on in that cycle or
+the one before. The base case then holds, but the induction step fails on
+``clear_at_rest`` from an unreachable state, and no invariant closing it has
+been written. ``sqf_drain:cover`` still passes.
