@@ -265,8 +265,9 @@ gets an OKAY response.
 
 WREADY is held low while an SQE fetch or a Create I/O CQ waits for a cycle
 without doorbell writes (see Arbitration). A hold lasts up to 8 cycles in a
-row and lifts for at least one cycle before the next one. No write beat is
-dropped or reordered.
+row and lifts for at least one cycle before the next one. WREADY is also low
+while four write responses wait for BREADY, and the 8-cycle bound counts the
+hold alone. No write beat is dropped or reordered.
 
 A read returns the effect of an earlier write only once the B response of
 that write has been received. A read accepted after the AW of a write whose
@@ -332,7 +333,8 @@ place after the write.
 A 64-bit write with both halves strobed that covers an SQ tail and a CQ head
 doorbell (DSTRD = 0) updates both in the same cycle.
 
-Doorbells take effect only while CSTS.RDY of their function is 1. An invalid
+Doorbells take effect only while CSTS.RDY of their function is 1. A doorbell
+written while CSTS.RDY is 0 is dropped with no event. An invalid
 doorbell write (see Invalid doorbells) is ignored and reported to firmware as
 an event.
 
@@ -344,7 +346,8 @@ Firmware registers
 ------------------
 
 Firmware registers are 32 bits wide. Unmapped reads return zero, and writes to
-read-only or unmapped addresses are ignored. Every access gets OKAY.
+read-only or unmapped addresses are ignored. Bits outside the fields read zero
+and ignore writes. Every access gets OKAY.
 
 On the client build, FW_STATUS[2], [3] and [6], FW_CTRL, FW_CC, CFG_ARB and
 CFG_COAL are those of the PF, and the other functions are reached through
@@ -414,7 +417,8 @@ zero there, and writes to them are ignored.
      - MBX_HEAD
      - RO
      - [31] head entry valid, [26:24] client: function of the head entry,
-       [23:16] its slot, [1:0] entries waiting
+       [23:16] its slot, [1:0] entries waiting. Bits 26:16 are defined only
+       while bit 31 is set.
    * - 0x024
      - MBX_POP
      - WO
@@ -1029,7 +1033,8 @@ set.
      - Invalid Field in Command (0, 0x02)
    * - PRP1 bits 1:0 not zero (read, write, dataset management)
      - PRP Offset Invalid (0, 0x13)
-   * - PRP1 or PRP2 with an address bit above 51 set
+   * - PRP1 or PRP2 with an address bit above 51 set (read, write and
+       dataset management, PRP2 included when the transfer does not use it)
      - Invalid Field in Command (0, 0x02)
 
 Create I/O Completion Queue and Create I/O Submission Queue are run in
@@ -1060,6 +1065,11 @@ carries firmware's DW0 and status.
 During a transfer, a PRP entry after the first with a non-zero offset ends the
 command with PRP Offset Invalid (0, 0x13), and a host read or write error with
 Data Transfer Error (0, 0x04).
+
+Data Transfer Error, Abort Command Limit Exceeded, and Command Aborted due to
+SQ Deletion and Command Abort Requested when the block ends a command, have
+DNR clear. PRP Offset Invalid, the SGL faults and the errors of Create and
+Delete have DNR set.
 
 Interrupts
 ----------
@@ -1183,6 +1193,9 @@ descriptors and data blocks is touched.
    * - host error on a segment read
      - Data Transfer Error (0, 0x04)
 
+A fault in a descriptor after the last one that a transfer request needs may
+or may not be reported.
+
 Host memory buffer
 ------------------
 
@@ -1214,7 +1227,9 @@ Enable and disable follow these rules:
   write that cleared HMB_CTRL[0] is in flight, whether or not its translation
   has started. It is translated and answered with its normal status, and
   HMB_CTRL[1] stays one until it has been answered. Only requests taken after
-  the clear are answered with a protocol error (4) as disabled.
+  the clear are answered with a protocol error (4) as disabled. The clear
+  counts from the second cycle after the later of its AW and W handshakes,
+  later while the B response of the previous firmware write waits.
 - An HMB_CTRL[0] set while a disable is still pending (HMB_CTRL[1] = 1) does
   not cancel it. It is applied only after the disable has taken effect and
   the cache is empty, and HMB_CTRL[1] stays one until then.
@@ -1491,6 +1506,9 @@ function, as in release 1.0.
    * - ``rst_n`` low
      - Every flop returns to its reset value. RAM contents are kept but
        unused. Every ready and valid output is low while reset is asserted.
+       ``rst_n`` is the reset of every AXI interface and stream of the
+       block, so the endpoint, the FTL, the firmware bus and the data SRAM
+       are reset with it.
    * - CC.EN 1 to 0 of f
      - the drain of f below. Then the queue, credit, coalescing and mailbox
        state of f is cleared and CSTS.RDY of f falls. The MSI-X table, masks
@@ -1536,7 +1554,9 @@ A drain of f runs in this order:
 1. Fetching from the SQs of f, dispatch of f's commands to the FTL and CQE
    posting on f's CQs stop, and the reset notice of f (FN_STATUS[6],
    FW_STATUS[6] for the PF) is set. Doorbells of f are ignored from here on.
-   The FTL gets one abort-all request for f.
+   The FTL gets one abort-all request for f. No SQE read, CQE or MSI-X
+   message of f is shown later than 8 cycles after the W handshake of the
+   write that starts the drain, or after the rise of ``flr_req[f]``.
 2. SQE reads of f already shown on the host master return and their entries
    are dropped. An SQE read of f granted but not yet shown is discarded and
    retires in grant order as an empty read, so the SQ heads of other
