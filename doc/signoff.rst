@@ -99,8 +99,8 @@ Cell counts move by up to about 350 between syntheses of units whose RTL
 has not changed. Two client syntheses that differed only in one flop and one
 gate of ``sx_cmd_field`` gave ``sx_prp`` 20,128 and 20,478 cells.
 
-The client macro bytes of ``sx_cmd`` (7,432), ``sx_cpl`` (4,136) and
-``sx_adm`` (1,472) are above the macro shares that the design review gives
+The client macro bytes of ``sx_cmd`` (7,432), ``sx_cpl`` (4,872) and
+``sx_adm`` (2,024) are above the macro shares that the design review gives
 them (6,500, 3,500 and 1,024). ``syn/budgets.txt`` does not hold these shares
 and ``make area`` does not check them.
 

@@ -170,8 +170,10 @@ adds 349 cells to the unit in `make synth TOP=sx_dma BUILD=client`, and the
 whole builds were not synthesized again.
 
 `lat_idle`, `perf_small`, `doorbell_storm`, and on the client build `perf_4k`
-and `perf_sgl`, fail when a figure misses its target. The boot build has no
-throughput target of its own.
+and `perf_sgl`, fail when a figure misses its target. The boot target is the
+3.9 GB/s raw rate of Gen4 x2, which the boot 4 KiB reads and writes exceed at
+5.24 / 5.47 GB/s in `perf_4k` and 5.25 / 5.48 GB/s in `make perf`. On the
+boot build `perf_4k` prints these figures and does not check them.
 
 ## Layout results
 
@@ -251,11 +253,11 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
   registers and the owner of each vector), `sx_arb` (admin queues and the
   two-level pick) and `sx_cpl` (eight admin CQs). The client macros take
   40,696 of 40,960 bytes, so little per-function state can move into RAM.
-- Nine client units and five boot units are over their unit budgets
-  (`doc/signoff.rst`). Of the function build, only six unit layouts have run
-  (Layout results), `make sta` has no path past placement, and the layouts
-  of the units that grew most (`sx_regs`, `sx_arb`, `sx_cpl`, `sx_dma`) have
-  not been run.
+- Nine client units and five boot units are over their unit budgets, mostly
+  for tables kept in flops (`doc/signoff.rst` gives each reason). Of the
+  function build, nine unit layouts have run (Layout results), `make sta` has
+  no path past placement, and the layouts of the units that grew most
+  (`sx_regs`, `sx_arb`, client `sx_cpl`, `sx_dma`) have not been run.
 - `make gls` fails `rw_multi` on both netlists of commit 49fa974: no SQE is
   ever fetched. In the boot netlist `sx_ctl` raises the fetch bit of function
   0 but never its run bit, so `sx_arb` drops the admin doorbell, while the
@@ -279,8 +281,6 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
   drain can wait for the next flag clear.
 - A taken FN_VECTORS write holds its B response for the 72-cycle sweep that
   resets joining vectors.
-- Both storm tests with doorbells spread over the eight functions reach the
-  12-cycle fetch bound exactly (`sriov_latency`).
 - A fatal error of the PF while it is disabled clears its CSTS.CFS and the
   HMB but starts no drain, so an HMB descriptor read held by bus master
   enable low is not discarded, and HMB transfers of VF commands wait until
@@ -321,7 +321,6 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
 - Seven rows of the release 1.0 layout table are not from the present set-up. Those units were laid out again with it on the function build RTL, and client `sx_cmd` then kept only 7.4 ps of hold slack at the fast corner.
 - Whole-build timing is measured only before placement (`make sta`, without recovery and removal), because no whole-build layout has been run. Wires and clock skew between units are not measured.
 - `make gls` has no delays, its Verilator run takes each cell from its Liberty function, and its reset check runs with idle inputs, so a flop that stays X only under traffic is not seen.
-- Client `sx_regs`, `sx_cpl`, `sx_adm`, `sx_sqf` and boot `sx_regs`, `sx_arb`, `sx_dma` are over their unit budgets, mostly for tables kept in flops and the slot checks of `sx_dma` (`doc/signoff.rst` gives each reason). The builds are within their limits.
 - The client macro bytes of `sx_cmd`, `sx_cpl` and `sx_adm` exceed the per-unit macro shares of the design review, because `make area` checks only the build total.
 - A second FTL completion for a slot whose first completion is held in `sx_dma` is dropped and reported (event 9 with bit 15), unless the requests the first one waits for have answered by then.
 - A firmware answer held over an open transfer request of its slot also holds every answer behind it and raises no event, because it waits at the head of the answer queue.
@@ -329,14 +328,14 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
 - The last three rounds of `delete_sq_walk` need the walker to read the next list line ahead, so a change to the read-ahead can leave the Delete's wait for list reads untested.
 - BAR0 takes no write beat for up to 8 cycles while a pick or a Create I/O CQ waits, so WREADY was low in about 45% of storm cycles on the client and 34% on boot (`sx_arb` testbench).
 - The 6-cycle pick and 8-cycle create bounds hold only for the fixed delays from BAR0 to `sx_arb`, because a longer path fails `a_pick_wait_bound` or `a_create_wait_bound` in simulation and nothing checks it in synthesis.
-- The fetch rule is measured from an SQE read request, so a design that stopped reading in a storm would meet it. `doorbell_storm_tails` fails a storm phase in which the rule never applied. Both storm tests reach the 12-cycle bound exactly on both builds.
+- The fetch rule is measured from an SQE read request, so a design that stopped reading in a storm would meet it. `doorbell_storm_tails` fails a storm phase in which the rule never applied. `doorbell_storm_tails` on both builds, `doorbell_storm` on boot and one of the two storms of `sriov_latency` reach the 12-cycle bound exactly.
 - SQ heads retire in global grant order, so a slow SQE read delays the head reports of other SQs and a Delete I/O SQ, and grants stop while 32 fetches wait behind it.
 - A tail doorbell that moves back over fetched but uncompleted entries is taken as new entries, because it cannot be told from an advance.
-- A coalescing timer message can be up to one sweep round (65 cycles on the client) late, plus one round per collision with CQE traffic, because the timers are swept. A release from the PBA is never merged into a queued message.
+- A coalescing timer message can be up to one sweep round (72 cycles on the client) late, plus one round per collision with CQE traffic, because the timers are swept. A release from the PBA is never merged into a queued message.
 - `sx_cpl` takes at most one CQE every three cycles on its write port, because a CQE is read, captured and offered. No target is affected.
 - A walker context gives one segment every five cycles for PRP list pages and small SGL blocks, because it has one operation in flight, and `sx_hmb` translates one request at a time (HMB read ID 53 is unused).
 - With three walker contexts (boot: two), transfers over PRP lists overlap their list reads less, and their throughput was not measured.
-- 14 of the 32 mutant rows are control, fewer than the half that was drawn, because six of the eight rows that left the table were control rows.
+- 17 of the 40 mutant rows are control, fewer than the half that was drawn, because nine of the twelve rows that left the table were control rows.
 - `make formal` proves the CQE contents and position of `sx_cpl` only to 12 steps, because the induction step gave no answer.
 - The `sx_sqf` slot proof does not reach the refill of the head window from the free-list RAM, because at the proof size the window holds the whole free list.
 - The queue-protocol model leaves out the abrupt shutdown, which drains as a CC.EN clear does, and the other cases listed in the protocol models note. It takes 220 s on two threads against its five-minute limit.
