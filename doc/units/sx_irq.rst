@@ -127,7 +127,7 @@ A word written while its read was in flight is stale, and that vector is
 looked at again on the next round, as is a vector whose turn fell on a CQE
 read or whose fire lost the output to a CQE. A message therefore leaves
 between time - 1 and time ticks after the first CQE, plus up to one round of
-the sweep (65 cycles on the client, 9 on boot) and one more round for each
+the sweep (72 cycles on the client, 9 on boot) and one more round for each
 such collision. With 8-bit stamps a vector whose time is missed for 256 ticks
 would wait for the next wrap, which needs a collision on every round for that
 long.
