@@ -197,7 +197,7 @@ run-one:
 	mv $$out $${out%.tmp}
 
 # The use-case throughput figures over 20,000 commands per direction. Too long for CI. A run fails on a missed
-# client target, and here also when it prints no PASS line or no figure.
+# target, and here also when it prints no PASS line or no figure.
 PERF_COUNT ?= 20000
 PERF_RUNS  := client:perf_4k client:perf_sgl boot:perf_4k client:sriov_perf_4k
 PERF_JOBS  ?= 3

@@ -542,15 +542,11 @@ static bool test_perf_4k(Env& env, const Args& args) {
     uint64_t cycles = env.last_cqe_aw_cycle - start;
     double bytes = double(env.ref->cqes - first_cqes) * 4096;
     double gbps = bytes / double(cycles) * 0.360;
-    // The boot build has no throughput target, so its figure is only printed.
+    // Boot: the 3.9 GB/s raw rate of Gen4 x2 in both directions
     const char* name = opcode == op::kRead ? "read" : "write";
-    if (env.build.beat_bytes == 16) {
-      std::printf("MEASURE perf_4k_%s_gbps %.2f -\n", name, gbps);
-    } else {
-      double target = opcode == op::kRead ? 6.5 : 6.0;
-      std::printf("MEASURE perf_4k_%s_gbps %.2f %.1f\n", name, gbps, target);
-      if (gbps < target) TB_ERROR("4 KiB %ss at %.2f GB/s, target %.1f", name, gbps, target);
-    }
+    double target = env.build.beat_bytes == 16 ? 3.9 : (opcode == op::kRead ? 6.5 : 6.0);
+    std::printf("MEASURE perf_4k_%s_gbps %.2f %.1f\n", name, gbps, target);
+    if (gbps < target) TB_ERROR("4 KiB %ss at %.2f GB/s, target %.1f", name, gbps, target);
   }
   return settle(env);
 }

@@ -120,11 +120,11 @@ answers with zero wait.
 | same, SQ tail doorbells in every cycle | 12 cycles | 12 | 12 | `make test` (`doorbell_storm_tails`) |
 | Create I/O CQ under a CQ head doorbell in every cycle, over idle latency | 20 and 28 cycles | 1 and 8 | 2 and 9 | `make test` (`create_cq_head_storm`) |
 | FTL completion to CQE write request, idle | 16 cycles | 9 | 9 | `make test` (`lat_idle`) |
-| 4 KiB reads / writes, 4 queues at depth 64, PRP, 2,000 commands | 6.5 / 6.0 GB/s, client | 9.63 / 9.49 | 5.24 / 5.47 | `make test` (`perf_4k`) |
+| 4 KiB reads / writes, 4 queues at depth 64, PRP, 2,000 commands | 6.5 / 6.0 GB/s client, 3.9 boot | 9.63 / 9.49 | 5.24 / 5.47 | `make test` (`perf_4k`) |
 | same, the PF and three VFs at one queue each, sum and smallest share of a function | 6.5 / 6.0 GB/s, 20% | 9.62 / 9.50, 23.8% / 23.9% | | `make test` (`sriov_perf_4k`) |
 | same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.61 / 9.49 | | `make test` (`perf_sgl`) |
 | same, eight 512-byte SGL data blocks in one segment | none | 3.29 / 3.31 | | `make test` (`perf_sgl`) |
-| 4 KiB reads / writes, PRP, 20,000 commands (8) | 6.5 / 6.0 GB/s, client | 9.64 / 9.53 | 5.25 / 5.48 | `make perf` |
+| 4 KiB reads / writes, PRP, 20,000 commands (8) | 6.5 / 6.0 GB/s client, 3.9 boot | 9.64 / 9.53 | 5.25 / 5.48 | `make perf` |
 | same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.64 / 9.52 | | `make perf` |
 | same, eight 512-byte SGL data blocks | none | 3.38 / 3.36 | | `make perf` |
 | 512-byte reads, 16 queues at depth 32 (boot: 8), cycles per command | 100 | 22.9 | 39.6 | `make test` (`perf_small`) |
@@ -169,11 +169,10 @@ and `make sta` are on commit 49fa974. The later release input of `sx_dma`
 adds 349 cells to the unit in `make synth TOP=sx_dma BUILD=client`, and the
 whole builds were not synthesized again.
 
-`lat_idle`, `perf_small`, `doorbell_storm`, and on the client build `perf_4k`
-and `perf_sgl`, fail when a figure misses its target. The boot target is the
-3.9 GB/s raw rate of Gen4 x2, which the boot 4 KiB reads and writes exceed at
-5.24 / 5.47 GB/s in `perf_4k` and 5.25 / 5.48 GB/s in `make perf`. On the
-boot build `perf_4k` prints these figures and does not check them.
+`lat_idle`, `perf_small`, `doorbell_storm`, `perf_4k`, and on the client
+build `perf_sgl`, fail when a figure misses its target. The boot target is
+the 3.9 GB/s raw rate of Gen4 x2, which the boot 4 KiB reads and writes
+exceed at 5.24 / 5.47 GB/s in `perf_4k` and 5.25 / 5.48 GB/s in `make perf`.
 
 ## Layout results
 
