@@ -1312,17 +1312,17 @@ test passes.
        next enable, so the VF drains as soon as CSTS.RDY rises. Its Create
        I/O CQ never completes, and only an FLR brings the VF back.
      - high
-     - Fixed in ``sx_ctl``. A ``fatal_i`` in the disabled and off-shutdown
-       states pulses ``clear_q`` of the function without a drain, which resets
-       ``cfs_q`` and ``fatal_q``, and a shutdown of the disabled controller
-       goes on. One in the wait for the acknowledgement moves to the drain
-       state with ``fatal_seen_q`` set, so the reset notice is given and the
-       clear at the end of the drain resets both flags. The flag is ignored in
-       the cycle of its own clear, so one error gives one clear.
+     - Fixed in ``sx_regs_fn`` and ``sx_ctl``. ``sx_regs_fn`` drops
+       ``cfs_q`` and ``fatal_q`` of a function with CC.EN = 0 that is neither
+       ready nor draining, with no clear pulse, and a shutdown of the disabled
+       controller goes on. A ``fatal_i`` in the wait for the acknowledgement
+       moves ``sx_ctl`` to the drain state with ``fatal_seen_q`` set, so the
+       reset notice is given and the clear at the end of the drain resets both
+       flags.
      - top-level tests ``review_cfs_disabled`` and ``review_cfs_enabling``,
        ``dv/unit/ctl`` (an error with CC.EN 0 with and without a shutdown of
        the disabled controller, an error while enabling), assertion
-       ``a_fatal_clears_disabled``
+       ``a_clear_ends_drain``
    * - DR-V8
      - VF 1 has a fatal error while firmware holds one of its admin commands,
        so its drain waits for the reset release. The host clears CC.EN and

@@ -1526,10 +1526,12 @@ abort-all with ``all_fn`` set follows the PF's own, and ``flr_done_o[0]``
 waits for the end of the drain of every function, even if the PF's own drain
 had nothing left to wait for when the FLR came. Events 3 to 5 set CSTS.CFS of
 their function and stop nothing. CSTS.CFS of f is cleared with the state of f
-at the end of a drain of f, so after a fatal error it reads 1 until CSTS.RDY
-of f falls. A fatal error of a function with CC.EN = 0 is cleared at once in
-this way. Firmware must not acknowledge the enable of a function whose
-CSTS.CFS is set.
+at the end of a drain of f. After a fatal error it reads 1 until CSTS.RDY of
+f falls and 0 from the first cycle in which RDY reads 0, so a BAR0 read never
+returns RDY 0 with CFS 1 after such a drain. An error of a function with
+CC.EN = 0 that is neither ready nor draining is dropped at once, with no
+clear of its state, and its CSTS.CFS does not read 1. Firmware must not
+acknowledge the enable of a function whose CSTS.CFS is set.
 
 A drain of f runs in this order:
 

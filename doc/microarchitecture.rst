@@ -35,8 +35,7 @@ Controller state
        with a non-zero coalescing count and disarms its timer.
    * - ``clear``
      - Pulse at the end of a drain. Queue, vector, credit and mailbox state
-       return to their reset values. A fatal error of a function with CC.EN
-       at 0 pulses it without a drain.
+       return to their reset values.
    * - ``flr``
      - High with ``clear`` when the drain was an FLR. ``sx_regs`` also applies
        the FLR clear list.
@@ -525,8 +524,9 @@ Per-function signals
        the hold, even if CC.EN is set again before the drain is done. While
        the enable of f waits for its acknowledgement the drain starts with
        RDY at 0. With CC.EN at 0 (disabled, or a shutdown of the disabled
-       controller in progress) ``sx_ctl`` pulses ``clear[f]`` alone, which
-       resets ``cfs`` and ``fatal`` of f, and a shutdown in progress goes on.
+       controller in progress) ``sx_ctl`` ignores it and ``sx_regs_fn`` drops
+       ``cfs`` and ``fatal`` of f itself, so no other unit sees a clear and a
+       shutdown in progress goes on.
    * - ``vector_fn[V]``
      - ``sx_regs``, ``sx_irq``
      - owner function of each vector

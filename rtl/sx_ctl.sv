@@ -136,7 +136,6 @@ module sx_ctl
     logic       drain_done;
     logic       shutdown_done;
     logic       fatal_hold;
-    logic       fatal_now;
 
     assign enable = cc_i[f].en;
     assign shn = cc_i[f].shn;
@@ -174,9 +173,6 @@ module sx_ctl
     // drain counts even if CC.EN has been set again since.
     assign fatal_hold = (fatal_seen_q || fatal_i[f]) && enable && !en_cleared_q && !flr_seen_q &&
         !flr_request;
-
-    // The fatal flag is still set in the cycle of the clear that resets it.
-    assign fatal_now = fatal_i[f] && !clear_q[f];
 
     // SHUTDOWN REQUEST
     // CC.SHN keeps its value after a shutdown, so only a change away from 00b
@@ -229,9 +225,6 @@ module sx_ctl
           // an abrupt one has nothing to wait for.
           StateDisabled: begin
             held_q <= 1'b0;
-            if (fatal_now && !flr_request) begin
-              clear_q[f] <= 1'b1;
-            end
             if (flr_request) begin
               drain_q[f] <= 1'b1;
               flr_seen_q <= 1'b1;
@@ -251,9 +244,6 @@ module sx_ctl
           end
 
           StateOffShutdown: begin
-            if (fatal_now && !flr_request) begin
-              clear_q[f] <= 1'b1;
-            end
             if (flr_request) begin
               drain_q[f] <= 1'b1;
               flr_seen_q <= 1'b1;
@@ -282,7 +272,7 @@ module sx_ctl
               state_q[f] <= StateDrain;
             end else if (!enable) begin
               state_q[f] <= StateDisabled;
-            end else if (fatal_now) begin
+            end else if (fatal_i[f]) begin
               drain_q[f]   <= 1'b1;
               fatal_seen_q <= 1'b1;
               state_q[f]   <= StateDrain;
@@ -488,9 +478,10 @@ module sx_ctl
     assert property (@(posedge clk) disable iff (!rst_n)
         clear_q[f] && $past(global_drain) |-> $past(global_end));
 
-    a_fatal_clears_disabled :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        state_q[f] == StateDisabled && fatal_now && !flr_request |=> clear_q[f]);
+    a_clear_ends_drain :
+    assert property (@(posedge clk) disable iff (!rst_n) clear_q[f] |-> $past(
+        drain_q[f] || global_end
+    ));
 
     a_no_hold_after_en_clear :
     assert property (@(posedge clk) disable iff (!rst_n) state_q[f] == StateDrain && $past(

@@ -208,10 +208,20 @@ module sx_regs_fn
   // Host errors on SQE reads, CQE and MSI-X writes set CSTS.CFS of their
   // function and stop nothing. A host request under a low bus master enable
   // and FN_CTRL[3] also stop the function, which drains until CC.EN clears.
+  // A function with CC.EN 0 that is neither ready nor draining has nothing
+  // to stop, so its flags are dropped here without a clear of its state.
   logic [F-1:0] cfs_q;
   logic [F-1:0] fatal_q;
   logic [F-1:0] cfs_event;
   logic [F-1:0] fatal_event;
+  logic [F-1:0] flag_clear;
+
+  always_comb begin
+    for (int f = 0; f < int'(F); f++) begin
+      flag_clear[f] = ctl_i.clear[f] || (F > 1 && ctl_i.all && ctl_i.clear != '0) ||
+          (!cc_i[f].en && !csts_i[f].rdy && !ctl_i.drain[f]);
+    end
+  end
 
   always_comb begin
     cfs_event = '0;
@@ -241,7 +251,7 @@ module sx_regs_fn
       fatal_q <= '0;
     end else begin
       for (int f = 0; f < int'(F); f++) begin
-        if (ctl_i.clear[f] || (F > 1 && ctl_i.all && ctl_i.clear != '0)) begin
+        if (flag_clear[f]) begin
           cfs_q[f] <= 1'b0;
           fatal_q[f] <= 1'b0;
         end else begin
@@ -252,7 +262,9 @@ module sx_regs_fn
     end
   end
 
-  assign cfs_o = cfs_q;
+  // RDY falls with the clear pulse and the flags a cycle later, so CFS reads
+  // 0 in the pulse cycle already, and a read never sees RDY 0 with CFS 1.
+  assign cfs_o = cfs_q & ~flag_clear;
   assign fatal_o = fatal_q;
 
   // ARBITRATION AND COALESCING

@@ -242,10 +242,13 @@ the boot build ``fw_cfg_o.fn[0]`` has CFG_ARB and CFG_COAL, ``sq_base`` 1,
 
 Each pulse is one cycle, in the cycle after the write. ``sx_ctl`` sees the
 flush pulse a cycle later than FN_STATUS does, so the mask keeps FN_STATUS[5]
-from reading one in the cycle between. ``fatal_o[f]`` (CSTS.CFS of f) is also
-set by an event of codes 3, 4, 5 or 10 whose function is f, and is cleared by
-``ctl.clear[f]``. On the boot build FW_CTRL[3] has no effect, and codes 3, 4,
-5 and 10 set ``fatal_o[0]``.
+from reading one in the cycle between. ``cfs_o[f]`` (CSTS.CFS of f) is also
+set by an event of codes 3, 4, 5 or 10 whose function is f, and ``fatal_o[f]``
+by code 10. Both are cleared by ``ctl.clear[f]`` and dropped while f has
+CC.EN 0, RDY 0 and no drain. ``cfs_o[f]`` reads 0 in every cycle of a clear
+or drop, because RDY falls with the clear pulse and the flags only a cycle
+later. On the boot build FW_CTRL[3] has no effect, and codes 3, 4, 5 and 10
+set ``cfs_o[0]``.
 
 The HMB registers exist on the client build only. HMB_LIST_LO, HMB_LIST_HI,
 HMB_COUNT and HMB_PAGE take writes only while HMB_CTRL[0] and ``hmb_busy_i``

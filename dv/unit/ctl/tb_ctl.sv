@@ -176,7 +176,6 @@ module tb_ctl;
   logic [FUNCTIONS-1:0] fatal_hold_q;  // a fatal drain waits for CC.EN to clear
   bit [FUNCTIONS-1:0] fatal_drain;
   bit global_starting;
-  logic [FUNCTIONS-1:0] fatal_off_q;  // a fatal error with CC.EN 0 and no drain or run
   bit [FUNCTIONS-1:0] flr_parked;  // FLR done, and kept out of a global drain
 
   always_ff @(posedge clk) begin
@@ -190,7 +189,6 @@ module tb_ctl;
       flr_req_q <= '0;
       fatal_hold_q <= '0;
       fatal_drain = '0;
-      fatal_off_q <= '0;
       flr_parked = '0;
     end else begin
       ctl_q <= ctl;
@@ -200,7 +198,6 @@ module tb_ctl;
         fn_idle_q[f] <= fn_held[f] == '0 && !fn_active[f];
         if (fatal_fn[f] && (ctl.drain[f] || ctl.run[f])) fatal_drain[f] = 1'b1;
         fatal_hold_q[f] <= fatal_drain[f] && cc_fn[f].en && !pcie.flr_req[f] && !pcie.flr_req[0];
-        fatal_off_q[f] <= fatal_fn[f] && !cc_fn[f].en && !ctl.drain[f] && !ctl.run[f] && !csts_fn[f].rdy;
         if (flr_done_fn[f]) flr_parked[f] = 1'b1;
         else if (!pcie.flr_req[f] && !ctl.all) flr_parked[f] = 1'b0;
       end
@@ -229,10 +226,7 @@ module tb_ctl;
         if (ctl.run[f] && ctl.drain[f]) fail($sformatf("function %0d: run and drain together", f));
         if (ctl.fetch[f] && !ctl.run[f]) fail($sformatf("function %0d: fetch without run", f));
         if (ctl.clear[f] && !ctl_q.all && !idle) fail($sformatf("function %0d: clear while busy", f));
-        if (ctl.clear[f] && !ctl_q.drain[f] && !ctl_q.all && !fatal_off_q[f])
-          fail($sformatf("function %0d: clear without a drain or a fatal error", f));
-        if (ctl.clear[f] && fatal_off_q[f] && (ctl.drain[f] || csts_fn[f].rdy))
-          fail($sformatf("function %0d: fatal error with CC.EN 0 started a drain", f));
+        if (ctl.clear[f] && !ctl_q.drain[f] && !ctl_q.all) fail($sformatf("function %0d: clear without a drain", f));
         if (ctl_q.drain[f] && ctl_qq.drain[f] && (FUNCTIONS == 1 || !ctl_q.all) && !global_starting && idle &&
             !fatal_hold_q[f] && !ctl.clear[f])
           fail($sformatf("function %0d: drain outlived idle by a cycle", f));
@@ -1113,8 +1107,9 @@ module tb_ctl;
     vf_fatal[f] = 1'b0;
   endtask
 
-  // With CC.EN 0 the error is cleared at once and nothing drains. A
-  // shutdown of the disabled controller in progress goes on.
+  // With CC.EN 0 sx_ctl neither drains nor clears, and sx_regs_fn drops the
+  // flag a cycle after it sets, which the testbench does here. A shutdown of
+  // the disabled controller in progress goes on.
   task automatic vf_fatal_disabled(input bit in_shutdown);
     int f = $urandom_range(1, FUNCTIONS - 1);
     int clears = 0;
@@ -1127,20 +1122,14 @@ module tb_ctl;
         fail("VF shutdown while disabled did not start");
     end
     vf_fatal[f] = 1'b1;
-    repeat (3) begin
+    step();
+    vf_fatal[f] = 1'b0;
+    repeat (8) begin
       step();
       if (ctl.drain[f] || ctl.run[f] || csts_fn[f].rdy) fail("fatal error with CC.EN 0 drained or ran the VF");
-      if (ctl.clear[f] && vf_fatal[f]) begin
-        clears++;
-        step();
-        vf_fatal[f] = 1'b0;
-      end
-    end
-    repeat (5) begin
-      step();
       if (ctl.clear[f]) clears++;
     end
-    if (clears != 1) fail($sformatf("fatal error with CC.EN 0 gave %0d clears", clears));
+    if (clears != 0) fail($sformatf("fatal error with CC.EN 0 gave %0d clears", clears));
     if (in_shutdown) begin
       if (csts_fn[f].shst != SX_SHST_OCCURRING || !flush_request_fn[f])
         fail("fatal error ended the shutdown of a disabled VF");

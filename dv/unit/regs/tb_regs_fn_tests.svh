@@ -609,12 +609,15 @@ task automatic test_fn_handshakes();
     bar_fn = '0;
   end
 
-  // Fatal event codes set CSTS.CFS of the event's function only
+  // Fatal event codes set CSTS.CFS of the event's function only. The function
+  // reads ready, because a disabled one drops its flags at once.
   for (int i = 0; i < 12; i++) begin
     int f = $urandom_range(F - 1);
     sx_event_e codes[5] = '{SX_EV_SQE_FETCH, SX_EV_CQE_WRITE, SX_EV_MSIX_WRITE, SX_EV_BUS_MASTER,
                             SX_EV_FTL_PROTOCOL};
     sx_event_e code = codes[i % 5];
+    if (f == 0) csts.rdy = 1'b1;
+    else vf_csts[f].rdy = 1'b1;
     inject_one($urandom_range(SOURCES - 1), f, code, 16'(i));
     @(posedge clk);
     if (fatal_all !== ((code == SX_EV_FTL_PROTOCOL) ? '0 : F'(1) << f))
@@ -623,6 +626,8 @@ task automatic test_fn_handshakes();
     if (stop_all !== ((code == SX_EV_BUS_MASTER) ? F'(1) << f : '0))
       fail($sformatf("stop %b after event code %0d of function %0d", stop_all, code, f));
     pulse_clear();
+    if (f == 0) csts.rdy = 1'b0;
+    else vf_csts[f].rdy = 1'b0;
     event_expected.delete();
     event_counts.delete();
     event_lost_expected = 0;

@@ -824,7 +824,9 @@ task automatic test_events();
     fw_check_events("event queue");
   end
 
-  // Fatal events, and ctl.clear
+  // Fatal events, and ctl.clear. The PF reads ready, because the flags of a
+  // function with CC.EN 0, RDY 0 and no drain are dropped at once.
+  csts.rdy = 1'b1;
   for (int code = int'(SX_EV_SQE_FETCH); code <= int'(SX_EV_MSIX_WRITE); code++) begin
     for (int s = 0; s < int'(SOURCES); s++) begin
       events[s] = '{fn: '0, code: sx_event_e'(code), detail: 1'b0, qid: '0, info: 16'(s)};
@@ -841,6 +843,20 @@ task automatic test_events();
     if (fatal) fail("fatal_o not cleared by ctl.clear");
     fw_check(16'h010, 32'h0, "FW_EVENT after ctl.clear");
   end
+
+  // The same events with the PF disabled set nothing
+  csts.rdy = 1'b0;
+  for (int s = 0; s < int'(SOURCES); s++) begin
+    events[s] = '{fn: '0, code: SX_EV_CQE_WRITE, detail: 1'b0, qid: '0, info: 16'(s)};
+  end
+  inject(SOURCES'(1), events);
+  @(posedge clk);
+  if (fatal) fail("event code 4 raised fatal_o of a disabled function");
+  event_expected.delete();
+  event_counts.delete();
+  event_lost_expected = 0;
+  pulse_clear();
+  @(posedge clk);
 endtask
 
 // Reset in the middle of BAR, MSI-X and event traffic, then an access in the
