@@ -269,7 +269,8 @@ data and returns, and to offer no grant while the rest of the block reports
 idle, since the idle bit of ``sx_arb`` covers its grant register
 (``grant_when_busy``).
 
-The proof is a k-induction at depth 4. Two covers show a drain of one
+The proof is a k-induction at depth 4, and ``sqf_drain:bmc`` checks the same
+assertions from reset to 16 steps with another engine. Two covers show a drain of one
 function that held a slot during the drain ending while the other function
 holds a slot, one for each function (``sqf_drain:cover``, both at step 10).
 In the trace we read for function 0, a drain starts while function 0 holds one slot,
@@ -328,6 +329,13 @@ processor time of each task was a half to two thirds of its wall time.
      - unbounded (k = 4)
      - proved
      - 131 s
+   * - ``sqf_drain:bmc``
+     - the same assertions
+     - ``sx_ctl`` and ``sx_sqf``
+     - abc bmc3
+     - 16
+     - passed
+     - 235 s
    * - ``sqf_drain:cover``
      - a drain that held a slot ends while the other function holds one
      - ``sx_ctl`` and ``sx_sqf``
@@ -408,7 +416,10 @@ Left out
   ``list_q`` and the list pointers, not through the free-list RAM.
 - The head values that ``sx_sqf`` retires are not part of the property. Of
   the grant order queue only the function of each entry is used, through
-  ``fetches_ok``.
+  ``fetches_ok``, which both ``sqf_slots`` and ``sqf_drain`` need. It reads
+  ``u_order``, ``order_rptr_q``, ``order_wptr_q``, ``order_count_q``,
+  ``order_done_q``, ``tag_order_q`` and ``fn_fetches_q`` of ``sx_sqf``, so a
+  change to head retirement must carry it over.
 - The CQE contents and position of ``sx_cpl`` are proved to 12 steps only.
   A slot needs about nine cycles from append to free, so 12 steps cover the
   first CQEs and no reuse of a slot.
@@ -429,17 +440,3 @@ Left out
   only when f is empty, not that it ends.
 - The ``sqf_drain`` harness runs only in the proof. Simulation checks its two
   halves in separate unit testbenches (see Function drain).
-
-Known issue
------------
-
-``sqf_drain:prove`` is listed in ``KNOWN_ISSUES`` of ``dv/formal/Makefile``
-and reported as XFAIL. After ``sx_ctl`` started to clear a fatal error of a
-disabled function with a clear pulse and no drain, the base case found a
-clear of every function right after reset while ``sx_sqf`` held a
-reservation from a grant of a function whose fetch was off. Real grants come
-only from ``sx_arb``, which picks functions with fetch on, so the harness
-now assumes a grant is new only for a function with fetch on in that cycle or
-the one before. The base case then holds, but the induction step fails on
-``clear_at_rest`` from an unreachable state, and no invariant closing it has
-been written. ``sqf_drain:cover`` still passes.

@@ -4,9 +4,9 @@
 
 BUILD ?= ../../build/formal
 JOBS ?= 2
-RUNS := sqf_slots:prove sqf_slots:bmc sqf_slots:cover sqf_drain:prove sqf_drain:cover \
+RUNS := sqf_slots:prove sqf_slots:bmc sqf_slots:cover sqf_drain:prove sqf_drain:bmc sqf_drain:cover \
   cpl_once:prove cpl_once:cqe cpl_once:cover
-KNOWN_ISSUES := sqf_drain:prove
+KNOWN_ISSUES :=
 
 export TMPDIR := /tmp
 

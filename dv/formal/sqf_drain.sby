@@ -1,17 +1,23 @@
 [tasks]
 prove
+bmc
 cover
 
 [options]
 prove: mode prove
 prove: depth 4
 prove: timeout 600
+bmc: mode bmc
+bmc: depth 16
+bmc: timeout 1200
 cover: mode cover
 cover: depth 24
 cover: timeout 600
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL -DSX_FORMAL -DSQF_DRAIN sx_pkg.sv sx_ram_1r1w.sv sx_fifo.sv sx_sqf_slots.sv sx_sqf.sv sx_ctl.sv sqf_slot_check.sv ctl_drain_check.sv sqf_drain.sv --top sqf_drain

@@ -179,24 +179,6 @@ module sqf_drain
 
   assign grant_when_busy = !rest_idle_i || !grant_valid_i;
 
-  // sx_arb picks only functions with fetch on, and a grant picked in the
-  // cycle fetch falls, or not yet taken, stays on offer
-  logic [FNS-1:0] fetch_q;
-  logic           offered_q;
-  logic           grant_of_fetching;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_q   <= '0;
-      offered_q <= 1'b0;
-    end else begin
-      fetch_q   <= ctl.fetch;
-      offered_q <= grant_valid_i && !grant_ready;
-    end
-  end
-
-  assign grant_of_fetching = !grant_valid_i || offered_q || ctl.fetch[grant_i.fn] || fetch_q[grant_i.fn];
-
   // Cover a drain that had a slot to wait for, ending while the other
   // function holds one
   logic [FNS-1:0] held_in_drain_q;
@@ -213,7 +195,6 @@ module sqf_drain
   // halves in the sx_sqf and sx_ctl testbenches.
   always_comb begin
     assume (grant_when_busy);
-    assume (grant_of_fetching);
     if (rst_n) begin
       assert (drain_ends_empty == '1);
       cover (drain_end[0] && held_in_drain_q[0] && holds_slot[1]);

@@ -142,7 +142,7 @@ answers with zero wait.
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.0% (4,427 of 4,612) / 95.0% (6,862 of 7,222) (6) | | `make coverage` |
 | cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 39 killed, 1 proved equivalent, of 40 (6) | | `make mutants` |
-| slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | first two unbounded (k-induction), drain end fails its induction step (known issue) | | `make formal` |
+| slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | all three unbounded (k-induction), drain end also to 16 steps by bounded check (9) | | `make formal` |
 | queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 7,920,684 / 36,936 states, no error | | `make model` |
 | function-drain model `sx_fn_drain.m` | no error | 1,024,601 states, no error | | `make model` |
 | CI on a clean clone, 8 cores | 30 minutes | 1,409 s, failed (6) | | `.ci/run` |
@@ -152,9 +152,9 @@ answers with zero wait.
 6. One `.ci/run` on a clean clone of commit 4ee5b1b with `JOBS` at 8, a
    gate-level simulation beside it and layouts paused: lint, elaboration,
    442 test runs and coverage passed, and it failed on two checks that were
-   then changed without running it again. `sqf_drain:prove` failed and is
-   now a known issue (`doc/formal.rst`), and mutant `m36` found its line
-   gone and left the table (`dv/mutants/README.rst`). The other 40 mutant
+   then changed without running it again. `sqf_drain:prove` failed, and
+   mutant `m36` found its line gone and left the table
+   (`dv/mutants/README.rst`). The other 40 mutant
    rows and 7 proofs passed.
 7. Each run once with the present set-up, on the RTL of the present tree for
    its unit (Layout results). The seven rows laid out without the hold
@@ -163,6 +163,9 @@ answers with zero wait.
    tree only by the release input of `sx_dma`: 553 s for client PRP, 1,782 s
    for SGL, 214 s for boot and 488 s for the PF and three VFs, two runs side
    by side.
+9. `sqf_drain:prove` and `sqf_drain:bmc` run one at a time through the
+   `run` target of `dv/formal/Makefile` on the present RTL. The other formal
+   rows are from the run of note 6.
 
 The figures of `make test` are from the `.ci/run` of note 6. `make synth`
 and `make sta` are on commit 49fa974. The later release input of `sx_dma`
@@ -257,13 +260,13 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
   of the units that grew most (`sx_regs`, `sx_arb`, `sx_cpl`, `sx_dma`) have
   not been run.
 - `make gls` fails `rw_multi` on both netlists of commit 49fa974: no SQE is
-  ever fetched. In the boot netlist `sx_ctl` raises the fetch bit of function
-  0 but never its run bit, so `sx_arb` drops the admin doorbell, while the
-  RTL raises both. The cause is not found. `sx_ctl` changed in commit 28d3529
-  (fatal errors of functions that are not ready), and the client netlist was
-  not traced.
-- `sqf_drain:prove` fails its induction step and is an XFAIL of
-  `make formal` (`doc/formal.rst`).
+  ever fetched. The cause is not found, and it is not in `sx_ctl`. The
+  `sx_ctl` module of the boot netlist of commit 566fa03 gives the same outputs
+  as its RTL over 400,000 cycles of random inputs (a Verilator comparison that
+  is not in the tree), apart from `ctl.all`, which no boot unit reads. The run
+  bit that never rose was seen at the `ctl_i` port of `sx_arb`, which the
+  netlist ties to 0 because `sx_arb` does not read it. The client netlist was
+  not traced, and `make gls` has not run on the present RTL.
 - Until a function's drain begins, a few cycles after its bus master enable
   error, requests of other functions can wait behind its blocked request in a
   source queue (the data hold register, `sx_buf` staging, the SQE, list, CQE
@@ -281,10 +284,10 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
   resets joining vectors.
 - Both storm tests with doorbells spread over the eight functions reach the
   12-cycle fetch bound exactly (`sriov_latency`).
-- A fatal error of the PF while it is disabled clears its CSTS.CFS and the
-  HMB but starts no drain, so an HMB descriptor read held by bus master
-  enable low is not discarded, and HMB transfers of VF commands wait until
-  bus master enable returns.
+- A fatal error of the PF while it is disabled is dropped and starts no
+  drain, so an HMB descriptor read held by bus master enable low is not
+  discarded, and HMB transfers of VF commands wait until bus master enable
+  returns.
 - The `sx_adm` scan that releases a drained function's admin slots (and now
   clears their ownership in `sx_dma`) is not cut short when the drain ends,
   and the drain does not wait for it. A function enabled again within about
