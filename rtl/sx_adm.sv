@@ -657,6 +657,7 @@ module sx_adm
   park_index_t answer_entry;
   logic parked_done;
   logic park_accept;
+  logic request_released;
   logic take_fire;
   logic answer_release;
   logic [SX_FN_W-1:0] park_return_fn_q;
@@ -687,8 +688,12 @@ module sx_adm
   assign answer_parked = (|park_at_answer) && held_q[mbx_answer_i.slot];
   assign answer_release = answer_push && answer_held;
   assign answer_onehot = side_push ? park_at_answer : '0;
-  assign park_accept = park_request && held_q[request_slot] && !(|park_at_request) &&
-      !(answer_push && mbx_answer_i.slot == request_slot) && park_free_onehot != '0;
+  // A held bit cleared in this cycle by an answer or the drain scan no longer
+  // counts as held.
+  assign request_released = (answer_push && mbx_answer_i.slot == request_slot) ||
+      (scan_release && scan_index_q == request_slot);
+  assign park_accept = park_request && held_q[request_slot] && !request_released &&
+      !(|park_at_request) && park_free_onehot != '0;
 
   // PARKED ANSWERS
   // The PF's answers wait in answer order. A VF has one entry, so its
@@ -989,7 +994,9 @@ module sx_adm
     end
   end
 
-  assign frees = global_drain ? 2'd0 : 2'(freed[0]) + 2'(freed[1]);
+  // A failed entry returns no room here, because sx_cmd returns it when it
+  // drops the slot.
+  assign frees = global_drain ? 2'd0 : 2'(freed[0]) + 2'(freed[1]) - 2'(discard);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -876,12 +876,16 @@ module sx_adm_queue
       {check_fire && check_immediate, del_done, abort_done}
   ));
 
+  // A request waits until it is taken, or is withdrawn when a drain of its
+  // function begins
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      abort_req_valid_o && !abort_req_ready_i && ctl_i.drain == '0 && ctl_i.clear == '0 |=>
-      abort_req_valid_o && $stable(
+      abort_req_valid_o && !abort_req_ready_i |=>
+      ctl_i.drain[$past(
+      abort_req_o.fn
+  )] || (abort_req_valid_o && $stable(
       abort_req_o
-  ));
+  )));
 `endif
 
 endmodule

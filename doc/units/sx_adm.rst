@@ -399,15 +399,6 @@ slot. The scan reads it one slot ahead, and a park takes the read port first,
 so the scan waits a cycle whenever a park arrives. With one function every
 slot belongs to the PF and the scan reads no RAM.
 
-Mailbox room is returned for every collected entry and every buffer freed
-during a drain of one function, because the count in ``sx_arb`` is shared
-with running functions. It is not returned during a global drain (a PF FLR
-with several functions, any drain with one), because the clear at its end
-resets the count in ``sx_arb``. A buffer that a drained function left filling
-is freed, with its room, at the clear of that function. We rely on ``sx_cmd``
-returning room (``adm_drop``) only for admin entries none of whose beats
-reached ``sx_adm``, so the room of an entry is never returned twice.
-
 ``fn_parked[f]`` (the parked slots of f, from the park until the completion
 leaves on ``done`` or the slot is released) goes to ``sx_ctl`` for the
 normal shutdown of f, and ``parked_count`` (their sum) for the shutdown with
@@ -467,8 +458,9 @@ The limit is 4 parked slots for the PF and 1 for each VF
 ``done`` or the drain releases it, and a park past its function's limit is
 ignored, as is a park of a slot that is not held or already parked. A park in
 the cycle that the answer of the same slot is taken is ignored too, and the
-answer completes as an ordinary one. A park can take the entry whose
-completion leaves in the same cycle.
+answer completes as an ordinary one. So is a park in the cycle that the drain
+scan releases its slot, because the slot is no longer held once the release
+is taken. A park can take the entry whose completion leaves in the same cycle.
 
 Each entry keeps the slot number and, once the answer is taken, the answer.
 The answer and the park request each compare their slot with every entry of
@@ -510,11 +502,27 @@ holds no work of another unit.
 Mailbox room
 ------------
 
-A discarded entry, a mailbox pop, a hardware command whose last word goes
-into the field register, a collection at a drain release and the clear of a
-function with a buffer still filling each free one buffer, so both buffers can
-be freed in one cycle. ``mbx_room_free`` pulses at most once per cycle, so the
-rest are counted and returned in the following cycles.
+The room that ``sx_arb`` reserves for an admin entry at grant comes back
+exactly once, from one of three units:
+
+- ``sx_sqf`` returns it for an entry that binds no slot (a fetch discarded
+  before issue, or a first beat that arrives in a drain of its function), and
+  none of its beats reach ``sx_adm``.
+- ``sx_cmd`` returns it (``adm_drop``) for an entry that arrives failed,
+  either with an SQE read error or with beats that a drain of its function
+  marked. ``sx_adm`` frees the buffer of such an entry at its last beat and
+  returns nothing.
+- ``sx_adm`` returns it on ``mbx_room_free`` for every other entry, when its
+  buffer is freed by a mailbox pop, by a hardware command whose last word goes
+  into the field register, by a collection at a drain release, or by the clear
+  of a function that left the buffer filling.
+
+The returns of ``sx_adm`` go on during a drain of one function, because the
+count in ``sx_arb`` is shared with running functions. They stop during a
+global drain (a PF FLR with several functions, any drain with one), because
+the clear at its end resets the count. Two buffers can be freed in one cycle,
+and ``mbx_room_free`` pulses at most once per cycle, so the rest are counted
+and returned in the following cycles.
 
 Verification
 ------------
@@ -530,7 +538,12 @@ the queue count, including ones whose low bits name a queue of the build, must
 send no request and complete not found without waiting for the FTL, or with
 the limit status when it meets a full table. Drain rounds check that every
 held slot is released exactly once and that no released slot gets a
-completion. The held-slot reports are checked against the model's pushes and
+completion. The testbench plays ``sx_cmd`` for the mailbox room, so an entry
+with an error beat returns its room at its last beat, and a second return
+fails the run. Directed drains also check a kind-1 request that is still
+waiting when the drain begins, which must be withdrawn in the first cycle of
+the drain, and a park written in the cycle the scan releases its slot, which
+must be ignored. The held-slot reports are checked against the model's pushes and
 answers.
 
 The firmware stand-in reads the head entry on every cycle, the first cycle

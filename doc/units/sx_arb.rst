@@ -93,7 +93,8 @@ number is given, except that a doorbell must come from the owner.
      - CQ entries freed by a head doorbell
    * - ``mbx_room_free_i``
      - in
-     - a mailbox entry taken or collected by firmware
+     - an admin entry buffer freed in ``sx_adm`` (pop, hardware command,
+       collection or clear)
    * - ``adm_drop_i``
      - in
      - an admin entry dropped at the parser, which returns its mailbox room
@@ -216,7 +217,8 @@ Per-function stops and clears:
   use that CQ and its next Create writes it.
 - Mailbox room returns on ``mbx_room_free_i``, ``adm_drop_i`` and
   ``unbound_room_i``, and slots on ``slot_free_i`` and ``unbound_slots_i``,
-  in any mix in one cycle. The sums are registered and added in the batch
+  in any mix in one cycle. Each admin entry returns its room on exactly one
+  of the three. The sums are registered and added in the batch
   stage.
 
 Tables

@@ -223,8 +223,9 @@ Hazards
   function is read after its drain starts, so none follows its abort-all,
   which an assertion checks.
 - An admin entry dropped at the parser (fetch error or drain) pulses
-  ``adm_drop`` with its ``drop``, because ``sx_arb`` reserved mailbox room
-  for it and the entry never reaches the mailbox.
+  ``adm_drop`` with its ``drop``, which is the only return of the mailbox
+  room that ``sx_arb`` reserved for it. ``sx_adm`` frees its buffer without
+  a return.
 - The head of the dispatch queue waits while ``ctl.run`` of its function is
   low outside a drain, and the commands of other functions behind it wait
   too. ``run`` is low without a drain only while the function has no

@@ -321,6 +321,7 @@ module tb_adm;
   // they complete at the check, not found, with no entry and no request.
   int past_slot[int];  // slot: SQID
   int aborts_asked[$];  // Abort slots whose request left, waiting for the answer
+  bit withdrawn[int];  // Abort whose request was still waiting when its drain began
 
   function automatic void model_hardware(input int slot, input logic [511:0] e, input int fn);
     logic [7:0] opcode;
@@ -682,6 +683,8 @@ module tb_adm;
             slot_fn[int'(done.slot)] == f;
         if (mbx_answer_valid && mbx_answer_ready && int'(mbx_answer.slot) == s) begin
           park_count["answered in the same cycle"]++;
+        end else if (release_valid && release_ready && int'(release_slot) == s) begin
+          park_count["released in the same cycle"]++;
         end else if (!held(s)) begin
           park_count["not held"]++;
         end else if (parked.exists(s)) begin
@@ -736,6 +739,21 @@ module tb_adm;
           seen_room.delete(s);
           deferred.delete(s);
           unchecked_aborts--;
+          slot_busy.delete(s);
+        end else if (withdrawn.exists(s)) begin
+          // The drain discards this completion, so only its slot is checked
+          withdrawn.delete(s);
+          limit_slot.delete(s);
+          seen_full.delete(s);
+          seen_room.delete(s);
+          aborts_open.delete(s);
+          foreach (abort_requests[i]) if (abort_requests[i] == s) begin
+            abort_requests.delete(i);
+            break;
+          end
+          deferred.delete(s);
+          unchecked_aborts--;
+          hw_count["abort withdrawn in a drain"]++;
           slot_busy.delete(s);
         end else if (limit_slot.exists(s)) begin
           sx_slot_done_t want;
@@ -826,7 +844,10 @@ module tb_adm;
       if (sqe_valid && int'(sqe.beat) == int'(BEATS) - 1) begin
         completed++;
         if (lane_error[lane_of_tag(sqe.tag)]) begin
+          // sx_cmd drops the failed entry and returns its room
           slot_busy.delete(int'(sqe.slot));
+          room++;
+          if (room > int'(Room)) fail("mailbox room of a failed entry returned twice");
         end else if (lane_entry[lane_of_tag(sqe.tag)].bits[7:0] inside {8'h01, 8'h05}) begin
           model_create(int'(sqe.slot), lane_entry[lane_of_tag(sqe.tag)].bits,
                        lane_entry[lane_of_tag(sqe.tag)].fn);
@@ -1108,6 +1129,7 @@ module tb_adm;
   bit read_armed = 1'b0;  // the mailbox was not empty in the cycle before
   int head_serial = -1;  // entry checked at the head in the cycle before
   int directed_park = -1;
+  int park_at_release = -1;  // slot parked in the cycle the drain scan releases it
   int directed_answer = -1;
 
   function automatic int park_target();
@@ -1149,7 +1171,11 @@ module tb_adm;
           0, 99
       ) < take_ready_rate;
       park_valid <= 1'b0;
-      if (directed_park >= 0) begin
+      if (park_at_release >= 0 && release_valid && int'(release_slot) == park_at_release) begin
+        park_valid <= 1'b1;
+        park_slot  <= SX_SLOT_W'(park_at_release);
+        park_at_release = -1;
+      end else if (directed_park >= 0) begin
         park_valid <= 1'b1;
         park_slot  <= SX_SLOT_W'(directed_park);
         directed_park = -1;
@@ -1636,6 +1662,99 @@ module tb_adm;
     hw_count["abort answered in a drain"]++;
     answer_delay_min = 1;
     abort_past_rate = 10;
+    ctl.drain = '0;
+    ctl.all = 1'b0;
+    clear_queues();
+    ctl.run = '1;
+    only_kind = K_COUNT;
+  endtask
+
+  // A drain starts while the kind-1 request of an Abort waits for sx_cmd. The
+  // request is withdrawn in the first cycle of the drain, and the Abort ends
+  // without an FTL answer.
+  task automatic abort_request_at_drain();
+    int waited;
+    directed_rates();
+    only_kind = K_ABORT;
+    abort_past_rate = 0;
+    abort_req_rate = 0;
+    run_entries(1);
+    waited = 0;
+    while (!abort_req_valid && waited < 200) begin
+      drive_cycle();
+      waited++;
+    end
+    if (!abort_req_valid) fail("kind-1 request never offered");
+    cycles($urandom_range(1, 4));
+    if (!abort_req_valid) fail("kind-1 request withdrawn outside a drain");
+    foreach (abort_requests[i]) withdrawn[abort_requests[i]] = 1'b1;
+    set_global_drain(1'b1);
+    drive_cycle();
+    if (abort_req_valid) fail("kind-1 request still offered in the drain");
+    waited = 0;
+    while ((withdrawn.size() != 0 || !idle || done_valid) && waited < 2000) begin
+      drive_cycle();
+      waited++;
+    end
+    if (withdrawn.size() != 0) fail("Abort with a withdrawn request never completed");
+    if (!idle) fail("idle_o low after an Abort withdrawn in a drain");
+    abort_req_rate = 70;
+    abort_past_rate = 10;
+    ctl.drain = '0;
+    ctl.all = 1'b0;
+    clear_queues();
+    ctl.run = '1;
+    only_kind = K_COUNT;
+  endtask
+
+  // Firmware holds four slots at a drain, and after its acknowledgement parks
+  // one of them in the cycle the scan releases it. The slot is no longer held,
+  // so the park is ignored.
+  task automatic park_at_scan_release();
+    int slots[$];
+    int slot;
+    int waited;
+    int same;
+    int not_held;
+    directed_rates();
+    release_rate = 100;
+    for (int i = 0; i < 4; i++) begin
+      fetch_to_firmware(slot);
+      slots.push_back(slot);
+    end
+    cycles(4);
+    same = park_count["released in the same cycle"];
+    not_held = park_count["not held"];
+    set_global_drain(1'b1);
+    cycles($urandom_range(1, 10));
+    park_at_release = slots[$urandom_range(0, 3)];
+    fw_drain_ack = 1;
+    drive_cycle();
+    fw_drain_ack = '0;
+    waited = 0;
+    while ((!idle || done_valid || park_at_release >= 0) && waited < 4000) begin
+      drive_cycle();
+      waited++;
+    end
+    cycles(4);
+    if (park_at_release >= 0) fail("park at the release of its slot never driven");
+    foreach (slots[i]) begin
+      if (!released.exists(slots[i])) fail($sformatf("held slot %0d not released", slots[i]));
+      slot_busy.delete(slots[i]);
+    end
+    // The park acts in the cycle of the release with one function and a
+    // cycle later with several
+    if (PARK_DELAY == 0 && park_count["released in the same cycle"] != same + 1) begin
+      fail("park in the cycle of its release not reached");
+    end
+    if (PARK_DELAY != 0 && park_count["not held"] != not_held + 1) begin
+      fail("park after its release not decided as not held");
+    end
+    if (parked.size() != 0 || parked_live != 0) fail("park taken for a released slot");
+    hw_count["park at a scan release"]++;
+    fw_owned.delete();
+    released.delete();
+    release_rate = 70;
     ctl.drain = '0;
     ctl.all = 1'b0;
     clear_queues();
@@ -2156,6 +2275,8 @@ module tb_adm;
     for (int i = 0; i < 10; i++) abort_sqid_past();
     parked_idle();
     for (int i = 0; i < 20; i++) abort_drain();
+    for (int i = 0; i < 4; i++) abort_request_at_drain();
+    for (int i = 0; i < 4; i++) park_at_scan_release();
     cq_setup_runs();
 
     // A round ends in a clear, and a round is shorter on the boot build so
@@ -2215,6 +2336,7 @@ module tb_adm;
         hw_count["abort not found"] < 20 || hw_count["released"] < 50 ||
         hw_count["match cleared"] < 20 || hw_count["abort answered in a drain"] != 20 ||
         hw_count["idle while parked"] != 1 || hw_count["read at a new head after a pop"] < 50 ||
+        hw_count["abort withdrawn in a drain"] != 4 || hw_count["park at a scan release"] != 4 ||
         hw_count["read at a new head from empty"] < 50 || hw_count["held set"] < 100 ||
         hw_count["held clear"] < 100 || hw_count["cq set-up right after a wait"] < 20 ||
         hw_count["abort sqid past at the limit"] < 20 ||
@@ -2228,6 +2350,7 @@ module tb_adm;
     if (overtakes < 50) fail($sformatf("only %0d completions passed a waiting take", overtakes));
     foreach (park_count[label]) begin
       if (label != "answered in the same cycle" && label != "vf over the limit" &&
+          label != "released in the same cycle" &&
           park_count[label] < 50) begin
         fail($sformatf("park outcome %s seen only %0d times", label, park_count[label]));
       end
