@@ -495,6 +495,12 @@ back.
        hardware engine, while another VF drains by CC.EN clear, FLR and
        abrupt shutdown
      - ``fn_drain_admin``
+   * - the mailbox room of an admin entry returns once after an SQE read
+       error, a drain that meets the entry between its first beat and its
+       parse, and a CC.EN clear with admin commands held by firmware and a
+       new enable within 40 cycles
+     - ``admin_room_sqe_error``, ``admin_room_drain_parse``,
+       ``admin_room_quick_enable``
 
 Each changed unit has unit tests of its function logic in ``dv/unit``, listed
 in its note under ``doc/units``. The Murphi model ``sx_fn_drain.m`` checks the
