@@ -7,8 +7,8 @@ VERILATOR ?= verilator
 CXX       ?= g++
 
 SOURCES := tb_main.cpp tests.cpp tests_sriov.cpp tests_functions.cpp tests_fn_limits.cpp tests_common.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp \
-           tests_ftlrules.cpp tests_fwack.cpp tests_msix_drain.cpp tests_abort_rules.cpp tests_review_fn.cpp env.cpp host_mem.cpp \
-           ref_model.cpp ftl_model.cpp fw_model.cpp host_driver.cpp tb_types.cpp
+           tests_ftlrules.cpp tests_fwack.cpp tests_msix_drain.cpp tests_abort_rules.cpp tests_review_fn.cpp tests_admin_drain.cpp \
+           env.cpp host_mem.cpp ref_model.cpp ftl_model.cpp fw_model.cpp host_driver.cpp tb_types.cpp
 HEADERS := $(wildcard $(TB)/*.h)
 RTL     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/common/*.sv) $(ROOT)/rtl/sx_nvme_client.f \
            $(ROOT)/rtl/sx_nvme_boot.f $(TB)/tb_top.sv
@@ -102,6 +102,10 @@ REVIEW_RUNS  := review_cfs_disabled:1 review_cfs_enabling:1 review_fatal_reenabl
                 review_fatal_running:1 review_range_edges:1 review_coal_per_function:1 review_coal_shutdown_vf:1 \
                 review_pf_flr_events:1 review_range_after_drain:1 review_vf_flr_pf_shutdown:1 review_fatal_shn:1
 CLIENT_RUNS  += $(REVIEW_RUNS)
+# Mailbox room, CSTS.CFS, Abort requests and parks at a drain (tests_admin_drain.cpp). adm_room_drain needs a VF.
+ADMIN_DRAIN_RUNS := adm_room_sqe_error:1 adm_room_release:1 csts_cfs_drain:1 abort_drain_stalled:1 park_release_race:1
+CLIENT_RUNS  += $(ADMIN_DRAIN_RUNS) adm_room_drain:1
+BOOT_RUNS    += $(ADMIN_DRAIN_RUNS)
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top
 BOOT_BIN   := $(BUILD)/tb_boot/Vtb_top

@@ -106,7 +106,7 @@ void BarMaster::reset() {
   queue_.clear();
   writes_open_.clear();
   writes_.clear();
-  read_open_ = false;
+  reads_open_.clear();
   ar_pending_ = false;
   w_beat_ = 0;
   r_beats_.clear();
@@ -116,12 +116,13 @@ void BarMaster::drive(Pins& pins) {
   AxiPort& port = pins.bar;
   // A write may start while the previous one still waits for its W handshake only with pipeline_writes.
   bool write_room = writes_.empty() || (pipeline_writes && writes_.size() < 2 && writes_.back().aw_done);
-  if (!ar_pending_ && !read_open_ && !queue_.empty() && queue_.front().not_before <= cycle_ + 1) {
+  bool read_room = reads_open_.size() < std::max<uint32_t>(1, reads_in_flight);
+  if (!ar_pending_ && !queue_.empty() && queue_.front().not_before <= cycle_ + 1) {
     Op& op = queue_.front();
-    if (op.write && write_room) {
+    if (op.write && write_room && reads_open_.empty()) {
       writes_.push_back(Issue{std::move(op), false, false});
       queue_.pop_front();
-    } else if (!op.write && writes_.empty() && writes_open_.empty()) {
+    } else if (!op.write && read_room && writes_.empty() && writes_open_.empty()) {
       issuing_ = std::move(op);
       queue_.pop_front();
       ar_pending_ = true;
@@ -187,9 +188,8 @@ void BarMaster::observe(const Pins& pins, uint64_t cycle) {
   }
   if (ar_pending_ && port.ar_ready) {
     ar_pending_ = false;
-    read_open_ = true;
-    read_op_ = issuing_;
-    r_beats_.clear();
+    if (reads_open_.empty()) r_beats_.clear();
+    reads_open_.push_back(issuing_);
   }
   if (port.b_valid && b_ready_) {
     if (writes_open_.empty()) {
@@ -202,17 +202,20 @@ void BarMaster::observe(const Pins& pins, uint64_t cycle) {
     }
   }
   if (port.r_valid) {
-    if (!read_open_) {
+    if (reads_open_.empty()) {
       TB_ERROR("BAR0 R beat with no read open");
     } else {
-      uint64_t value = get_le(&port.r.data[read_op_.addr % 8], int(read_op_.bytes));
+      const Op& read = reads_open_.front();
+      uint64_t value = get_le(&port.r.data[read.addr % 8], int(read.bytes));
       r_beats_.push_back(value);
-      bool last = r_beats_.size() >= read_op_.beats;
-      if (port.r.last != last) TB_ERROR("BAR0 read beat %zu of %u with RLAST %d", r_beats_.size(), read_op_.beats,
+      bool last = r_beats_.size() >= read.beats;
+      if (port.r.last != last) TB_ERROR("BAR0 read beat %zu of %u with RLAST %d", r_beats_.size(), read.beats,
                                         int(port.r.last));
       if (last) {
-        read_open_ = false;
-        if (read_op_.done) read_op_.done(r_beats_.front(), port.r.resp, cycle);
+        Op done = std::move(reads_open_.front());
+        reads_open_.pop_front();
+        if (done.done) done.done(r_beats_.front(), port.r.resp, cycle);
+        r_beats_.clear();
       }
     }
   }

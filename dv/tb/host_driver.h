@@ -65,12 +65,13 @@ class BarMaster {
   void drive(Pins& pins);
   void observe(const Pins& pins, uint64_t cycle);
   void reset();
-  bool idle() const { return queue_.empty() && writes_open_.empty() && !read_open_ && writes_.empty(); }
+  bool idle() const { return queue_.empty() && writes_open_.empty() && reads_open_.empty() && writes_.empty(); }
   size_t queued() const { return queue_.size(); }  // accesses not yet started
 
   double b_ready = 1.0;
   bool allow_64bit = false;  // split 64-bit registers into two 32-bit writes
   bool pipeline_writes = false;  // the next write's AW may go out while a write still sends its W
+  uint32_t reads_in_flight = 1;  // reads whose AR may be taken before the first of them has its R
 
  private:
   Rng& rng_;
@@ -84,8 +85,7 @@ class BarMaster {
   Issue* aw_driven_ = nullptr;  // writes on the AW and W channels this cycle
   Issue* w_driven_ = nullptr;
   std::deque<Op> writes_open_;  // waiting for B
-  bool read_open_ = false;
-  Op read_op_;
+  std::deque<Op> reads_open_;  // AR taken, last R beat not yet, in order on the one ID
   bool ar_pending_ = false;
   uint32_t w_beat_ = 0;
   std::vector<uint64_t> r_beats_;
