@@ -40,6 +40,7 @@ int main(int argc, char** argv) {
   all.insert(all.end(), fn_limit_tests().begin(), fn_limit_tests().end());
   all.insert(all.end(), csts_drain_tests().begin(), csts_drain_tests().end());
   all.insert(all.end(), admin_room_tests().begin(), admin_room_tests().end());
+  all.insert(all.end(), admin_drain_tests().begin(), admin_drain_tests().end());
   const TestEntry* entry = nullptr;
   for (const TestEntry& t : all)
     if (name == t.name) entry = &t;

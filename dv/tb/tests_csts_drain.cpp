@@ -50,7 +50,7 @@ bool csts_drain_cfs(Env& env, const Args&) {
   // CC.EN clear, then a CSTS read in every cycle
   std::vector<CstsRead> reads;
   uint64_t fall = 0;
-  env.bar->pipeline_reads = true;
+  env.bar->reads_in_flight = 8;
   env.write_cc((6u << 16) | (4u << 20));
   auto top_up = [&] {
     while (env.bar->queued() < 2)
@@ -65,7 +65,7 @@ bool csts_drain_cfs(Env& env, const Args&) {
         return fall && env.cycle > fall + 32;
       },
       200000, "CSTS.RDY to fall after CC.EN clear");
-  env.bar->pipeline_reads = false;
+  env.bar->reads_in_flight = 1;
   env.bar_quiet();
   if (!down) return false;
   env.pf().drained("CSTS.RDY has fallen");
