@@ -359,7 +359,9 @@ command of that function, global SQID and CID. One kind-1 request (the
 Abort's slot, function, global SQID and CID) goes to ``sx_cmd`` on
 ``abort_req``, which queues it to the FTL behind every command already read
 for dispatch. A later Abort, of any function, waits for that request to
-leave.
+leave, but not for the completion of an Abort refused or withdrawn before it.
+Its request can therefore leave while that completion still waits on
+``done``.
 
 A command that meets an entry at dispatch ends locally with Command Abort
 Requested and ``abort_hit`` names the entry. The FTL's kind-1 answer, passed

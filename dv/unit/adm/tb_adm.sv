@@ -958,9 +958,23 @@ module tb_adm;
         fail($sformatf("kind-1 request (sqid %0d cid %h) of the Abort in slot %0d, whose SQID %0d is past the queue count",
                        abort_req.sqid, abort_req.cid, abort_req.slot, past_slot[int'(abort_req.slot)]));
       end else if (abort_req_valid && abort_req_ready) begin
+        int position;
+        position = -1;
+        foreach (abort_requests[i]) if (position < 0 && abort_requests[i] == int'(abort_req.slot)) position = i;
         if (abort_requests.size() == 0) fail($sformatf("abort request without an Abort: slot %0d, open %0d, valid %b", abort_req.slot, aborts_open.size(), abort_valid));
-        else begin
+        else if (position < 0) begin
+          fail($sformatf("abort request for slot %0d, which has no request due (next due: slot %0d)", abort_req.slot, abort_requests[0]));
+        end else begin
           int a;
+          // Aborts are checked in entry order, so the ones ahead of this
+          // request were checked before it and sent nothing. Each was refused
+          // at the limit or withdrawn by a drain, and its done, which can
+          // still wait behind done_ready, must show which. A request of one
+          // of them later finds nothing due and fails.
+          repeat (position) begin
+            void'(abort_requests.pop_front());
+            hw_count["request past a queued done"]++;
+          end
           a = abort_requests.pop_front();
           if (limit_slot.exists(a)) begin
             limit_slot.delete(a);
