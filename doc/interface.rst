@@ -240,13 +240,15 @@ commands of another:
   queues, vectors and host requests of every other function alone (see
   Resets and drain).
 
-Two shared resources still couple the functions in time, and neither can
-stop a function for good. SQ heads retire in grant order across every SQ, so
-a slow SQE read of one function delays the head reports of the others (see
-Arbitration). Create, Delete and Abort of every function run one at a time on
-one hardware admin engine, so a Delete I/O SQ that waits for its commands
-delays the Create, Delete and Abort commands of other functions until the
-FTL has ended those commands.
+Two shared resources still couple the functions in time. SQ heads retire in
+grant order across every SQ, so a slow SQE read of one function delays the
+head reports of the others (see Arbitration). Create, Delete and Abort of
+every function run one at a time on one hardware admin engine, so a Delete I/O
+SQ that waits for its entries to be fetched and its commands to end delays the
+Create, Delete and Abort commands of other functions until then. Those fetches
+wait for CQ credit, so a host that leaves the CQ of the deleted SQ full holds
+the hardware admin commands of the other functions back for as long as it does
+so.
 
 BAR0
 ----
@@ -1330,6 +1332,9 @@ created.
      - 1
    * - CQ head at or past the queue size, or outside the posted entries
      - 1
+   * - SQ tail doorbell of an SQ under deletion (see Queue deletion and
+       Abort)
+     - 0
 
 The queue keeps running as if the write had not been made. Raising the
 asynchronous event towards the host is firmware's job.
@@ -1356,22 +1361,41 @@ a time, with the checks below in order.
    * - Abort: SQID above the function's I/O queue count
      - Successful Completion (0, 0x00), DW0 bit 0 set
 
-Delete I/O SQ stops fetching from the SQ at once and drops its entries that
-have not been fetched. Every command of the SQ that the block or the FTL still
-holds completes exactly once on its CQ with Command Aborted due to SQ
-Deletion: entries whose fetch returns after the delete started, commands not
-yet sent to the FTL, and (through an abort-SQ request) commands the FTL holds.
-Completions already waiting to be posted keep their status. Transfer requests
-for a slot of the SQ are answered as aborted with no host access. The Delete's
-own CQE is posted only after every I/O command that was outstanding when the
-SQ's last fetch returned has completed, on any queue of any function, and
-after every PRP list or SGL segment read issued for a command of the SQ has
-its last beat. A transfer of the SQ that was being walked when the delete
-began finishes normally, and its answer, and so its command's completion,
-waits for the write responses of its data. Admin commands are not waited for,
-because a parked Asynchronous Event Request may never complete. Other SQs keep
-running. A command ended by a drain of its function counts as completed once
-its slot is free.
+Every command submitted to the SQ before the Delete (its tail doorbell written
+before the Delete's SQE was submitted) completes exactly once on its CQ,
+before the Delete's own CQE, with Command Aborted due to SQ Deletion or with
+the FTL's status. The block goes on fetching the SQ up to the tail it had when
+the Delete passed its checks, because the CID of an entry is known only once
+the entry has been read. These fetches hold slots and CQ credit like any
+other, so a host that does not free entries of the SQ's CQ delays the Delete.
+Entries fetched after the Delete started and commands not yet sent to the FTL
+complete in the block with Command Aborted due to SQ Deletion and never reach
+the FTL. Commands the FTL holds get one abort-SQ request (kind 2) and complete
+with the status the FTL returns, which is Command Aborted due to SQ Deletion
+for a command it drops. Completions already waiting to be posted keep their
+status. Transfer requests for a slot of the SQ are answered as aborted with no
+host access. The Delete's own CQE is posted only after the SQ has been fetched
+up to that tail and every I/O command that was outstanding when the SQ's last
+fetch returned has completed, on any queue of any function, and after every
+PRP list or SGL segment read issued for a command of the SQ has its last beat.
+A transfer of the SQ that was being walked when the delete began finishes
+normally, and its answer, and so its command's completion, waits for the write
+responses of its data. Admin commands are not waited for, because a parked
+Asynchronous Event Request may never complete. Other SQs keep running. A
+command ended by a drain of its function counts as completed once its slot is
+free.
+
+A tail doorbell of the SQ that the block takes after the Delete has passed its
+checks is ignored and reported as event 1 with FW_EVENT[23] = 0, as for a
+queue that is not created (see Invalid doorbells). Its entries are not fetched
+and get no CQE, so a host cannot extend a Delete. A doorbell written after the
+Delete's SQE was submitted may also be taken before that point, and its
+entries then complete before the Delete's CQE as above. Which of the two
+happens is free.
+
+A normal shutdown of the function stops fetching (see Resets and drain). A
+Delete still waiting for entries to be fetched then goes on without them, and
+they get no CQE, like the unfetched entries of every other SQ of the function.
 
 A command of the SQ that waits to be sent when the Delete arrives, for example
 behind a descriptor that the FTL has not taken, may still be sent to the FTL

@@ -389,13 +389,16 @@ Deletion and Abort
 
 ``sq_del`` (``sx_sq_del_t``, from ``sx_adm``) is active with the SQID from
 the cycle a Delete I/O SQ passes its check until its completion leaves the
-delete logic. ``sx_arb`` grants nothing of that SQ from the fourth cycle on,
-because ``sx_adm`` waits four cycles before it trusts ``del_fetch_busy``.
+delete logic. ``sx_arb`` keeps granting the SQ up to the tail it had and
+ignores its later doorbells, and ``del_unfetched`` (to ``sx_adm``) is high
+while the SQ has entries left to fetch and its function may fetch.
 ``sx_cmd`` completes the SQ's entries and undispatched commands locally and
 sends one abort-SQ request, and ``sx_prp`` answers the slot's segment requests
-as aborted. ``mark`` (to ``sx_sqf``) snapshots the I/O slots in use once the
-SQ has no fetch left, and ``marked_busy`` stays high until every one of them
-is back on the free list.
+as aborted. ``sx_adm`` waits four cycles, which covers the grants and
+doorbells already inside ``sx_arb``, and then until neither
+``del_unfetched`` nor ``del_fetch_busy`` (from ``sx_sqf``) is high. ``mark``
+(to ``sx_sqf``) then snapshots the I/O slots in use, and ``marked_busy``
+stays high until every one of them is back on the free list.
 
 The Abort table (``abort_valid``, ``abort_sqid``, ``abort_cid``, four entries)
 goes from ``sx_adm`` to ``sx_cmd``, which pulses ``abort_hit`` with the entry

@@ -62,8 +62,8 @@ module sx_adm_queue
   localparam int unsigned FUNCTIONS = CFG.functions;
   localparam int unsigned PF_ABORTS = ABORT_ENTRIES - (FUNCTIONS - 1);  // entries of the PF
 
-  // A fetch granted just before sq_del rose may still reach sx_sqf this many
-  // cycles later.
+  // Cycles before del_fetch_busy_i covers the grants and doorbells that were
+  // on their way through sx_arb when sq_del rose
   localparam int unsigned GRANT_LAG = 4;
 
   typedef logic [SX_QID_W-1:0] qid_t;
@@ -106,7 +106,7 @@ module sx_adm_queue
 
   typedef enum logic [1:0] {
     DEL_IDLE,
-    DEL_FETCH,  // waiting for the SQ's fetches to return
+    DEL_FETCH,  // waiting for the SQ to be fetched up to its tail
     DEL_MARK,
     DEL_SLOTS   // waiting for the marked slots to be freed
   } del_state_e;
@@ -365,11 +365,13 @@ module sx_adm_queue
   assign done_o = out_q;
 
   // DELETE I/O SQ
-  // Fetching of the SQ stops when sq_del rises. Once its last fetch is back,
-  // every I/O slot in use is marked in sx_sqf, and the delete completes when
-  // the marked slots are free and no list read of the SQ is out, both of
-  // which marked_busy_i carries. A drain of its function ends it at once,
-  // and its completion is then discarded with the function's others.
+  // The SQ is still fetched up to the tail it had when sq_del rose, and
+  // sx_cmd ends those entries. Once it has no entry left to fetch and its
+  // last fetch is back (del_fetch_busy_i carries both), every I/O slot in use
+  // is marked in sx_sqf, and the delete completes when the marked slots are
+  // free and no list read of the SQ is out, both of which marked_busy_i
+  // carries. A drain of its function ends it at once, and its completion is
+  // then discarded with the function's others.
   logic       del_active_q;
   qid_t       del_qid_q;
   logic [2:0] del_wait_q;

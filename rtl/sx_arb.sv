@@ -58,6 +58,7 @@ module sx_arb
     input  logic [ SX_QID_W-1:0] cq_lookup_sqid_i,
     output logic [ SX_QID_W-1:0] cq_lookup_cqid_o,
 
+    output logic      del_unfetched_o,  // the deleting SQ still has entries to fetch
     output logic      ev_valid_o,
     output sx_event_t ev_o,
     output logic      idle_o
@@ -194,6 +195,8 @@ module sx_arb
 
   sx_event_t sq_event;
 
+  sx_sq_del_t del_q;  // sq_del a cycle late
+
   sx_arb_sq #(
       .CFG(CFG)
   ) u_sq (
@@ -207,6 +210,7 @@ module sx_arb
       .start_cfg_i       (admin_sq_cfg_i),
       .db_valid_i        (sq_db_valid_i),
       .db_i              (sq_db_i),
+      .del_i             (del_q),
       .head_valid_i      (sq_head_valid_i),
       .head_i            (sq_head_i),
       .mrrs_limit_i      (mrrs_limit_q),
@@ -301,11 +305,10 @@ module sx_arb
 
   // PICK
   // A grant is one arbitration turn, so the burst left is the whole burst and
-  // folds into the per-grant limit. An SQ being deleted does not request. The
-  // SQ in the batch stage still requests, so it can be granted again in the
-  // next cycle when no other SQ of its lane is waiting. The last fetch tag is
-  // kept for the pick already waiting, so that a pick rarely ends without a
-  // grant.
+  // folds into the per-grant limit. The SQ in the batch stage still requests,
+  // so it can be granted again in the next cycle when no other SQ of its lane
+  // is waiting. The last fetch tag is kept for the pick already waiting, so
+  // that a pick rarely ends without a grant.
   logic [SQS-1:0] request;
   logic           pick_any;
   logic [    1:0] pick_class;
@@ -314,40 +317,42 @@ module sx_arb
   logic           tags_open;
   logic           fetch_open;
   logic [SQS-1:0] deleted_sel;
+  logic           del_waiting;
   logic [SQS-1:0] fetch_sel;
   logic [ FN-1:0] fetch_q;
 
   assign tags_open  = (free_tags_q > TAG_COUNT_W'(pick_valid_q));
   assign fetch_open = (|ctl_i.fetch) && !clear_any && (free_slots_q != '0) && tags_open;
 
-  // The deletion filter uses a registered copy of sq_del, which keeps the
-  // input off the pick path. The batch check tests sq_del itself, so an SQ
-  // picked in the first cycle of a deletion is dropped without a grant. With
-  // several functions the grant stop of each works the same way.
-  logic del_active_q;
-  qid_t del_sqid_q;
-
+  // DELETING SQ
+  // An SQ under deletion keeps its grants up to the tail it had when the
+  // delete started, because sx_cmd can end an entry only once it has been
+  // read. Its later doorbells are ignored in sx_arb_sq. The delete waits
+  // while the SQ has entries left and its function may fetch, so a normal
+  // shutdown, which stops the fetch, lets it go on without them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      del_active_q <= 1'b0;
-      del_sqid_q   <= '0;
-      fetch_q      <= '0;
+      del_q           <= '0;
+      del_unfetched_o <= 1'b0;
+      fetch_q         <= '0;
     end else begin
-      del_active_q <= sq_del_i.active;
-      del_sqid_q   <= sq_del_i.sqid;
-      fetch_q      <= ctl_i.fetch;
+      del_q           <= sq_del_i;
+      del_unfetched_o <= |(sq_ready & deleted_sel & fetch_sel);
+      fetch_q         <= ctl_i.fetch;
     end
   end
 
+  assign del_waiting = |(sq_ready & deleted_sel);
+
   always_comb begin
     for (int s = 0; s < int'(SQS); s++) begin
-      deleted_sel[s] = del_active_q && (del_sqid_q == qid_t'(s)) && s < int'(QUEUES);
+      deleted_sel[s] = del_q.active && (del_q.sqid == qid_t'(s)) && s < int'(QUEUES);
       // AND-OR over the function decode, which maps smaller than a mux
       fetch_sel[s] = 1'b0;
       for (int f = 0; f < int'(FN); f++) begin
         fetch_sel[s] = fetch_sel[s] | (fn_index(sq_fn[s]) == fn_t'(f) && fetch_q[f]);
       end
-      request[s] = sq_ready[s] && sq_credit_ok[s] && !deleted_sel[s] && (FN == 1 || fetch_sel[s]);
+      request[s] = sq_ready[s] && sq_credit_ok[s] && (FN == 1 || fetch_sel[s]);
       if (is_admin(index_t'(s))) begin
         request[s] = request[s] && (mbx_room_q != '0);
       end
@@ -450,17 +455,15 @@ module sx_arb
   count_t pool_limit;
   count_t mbx_limit;
   logic   pick_admin;
-  logic   pick_deleted;
 
   assign pick_admin = is_admin(pick_sqid_q);
   assign queue_limit = min_count(pick_fetchable, grant_limit_q);
   assign pool_limit = min_count(clip8(16'(free_slots_q)), clip8(16'(pick_credit)));
   assign mbx_limit = pick_admin ? count_t'(mbx_room_q) : MAX_BATCH;
   assign batch = min_count(min_count(queue_limit, pool_limit), mbx_limit);
-  assign pick_deleted = sq_del_i.active && (sq_del_i.sqid == pick_sqid_q) && !pick_admin;
 
   assign commit = pick_valid_q && !stall && ctl_i.fetch[pick_fn_q] && !ctl_i.clear[pick_fn_q] &&
-      pick_live && (batch != '0) && (free_tags_q != '0) && !pick_setup && !pick_deleted;
+      pick_live && (batch != '0) && (free_tags_q != '0) && !pick_setup;
 
   // GRANT REGISTER
   // A grant already made keeps its place through a clear of its function
@@ -617,8 +620,15 @@ module sx_arb
   assert property (@(posedge clk) disable iff (!rst_n)
       commit |-> 7'(pick_index_ring[5:0]) + 7'(batch) <= 7'd64);
 
-  a_no_grant_while_deleted :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !pick_deleted);
+  // Once the deleting SQ has nothing left to fetch, no doorbell gives it more
+  a_deleted_sq_stays_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) del_q.active && $past(
+      del_q.active
+  ) && $stable(
+      del_q.sqid
+  ) && !$past(
+      del_waiting
+  ) |-> !del_waiting);
 
   a_no_grant_while_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> ctl_i.fetch[pick_fn_q]);

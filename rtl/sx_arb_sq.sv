@@ -17,6 +17,7 @@ module sx_arb_sq
 
     input logic         db_valid_i,
     input sx_doorbell_t db_i,
+    input sx_sq_del_t   del_i,       // SQ under deletion, whose doorbells are ignored
 
     input logic        head_valid_i,
     input sx_sq_head_t head_i,
@@ -472,6 +473,9 @@ module sx_arb_sq
   // doorbell cycle, because a head retired one cycle later could let a tail
   // moved back over submitted entries pass as a full ring. With the three pointers
   // compared against the head, the ring order is known without a subtraction.
+  // An SQ under deletion counts as not created, so its tail stays where the
+  // delete found it.
+  logic   db_deleting;
   logic   db_known;
   idx_t   db_tail;
   idx_t   db_old;
@@ -485,8 +489,9 @@ module sx_arb_sq
   logic   db_write;
   count_t db_count;
 
+  assign db_deleting = del_i.active && s1_db_index_q == del_i.sqid;
   assign db_known = (32'(s1_db_qid_q) < QUEUES) && s1_word.valid &&
-      (FN == 1 || s1_word.fn == s1_db_fn_q);
+      (FN == 1 || s1_word.fn == s1_db_fn_q) && !db_deleting;
   assign db_tail = s1_db_value_q[IDX_W-1:0];
   assign db_old = s1_pointers.tail;
   assign db_head = s1_db_head_q;

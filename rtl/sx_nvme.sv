@@ -193,6 +193,7 @@ module sx_nvme
   logic                                              slot_mark;
   logic                                              marked_busy;
   logic                                              del_fetch_busy;
+  logic                                              del_unfetched;
   logic                                              prp_del_busy;
   logic                                              release_valid;
   logic                                              release_ready;
@@ -498,6 +499,7 @@ module sx_nvme
       .cq_lookup_fn_i    (cq_lookup_fn),
       .cq_lookup_sqid_i  (cq_lookup_sqid),
       .cq_lookup_cqid_o  (cq_lookup_cqid),
+      .del_unfetched_o   (del_unfetched),
       .ev_valid_o        (ev_valid[EV_ARB]),
       .ev_o              (ev[EV_ARB]),
       .idle_o            (unit_idle[1])
@@ -658,7 +660,7 @@ module sx_nvme
       .sq_del_o          (sq_del),
       .mark_o            (slot_mark),
       .marked_busy_i     (marked_busy || prp_del_busy),
-      .del_fetch_busy_i  (del_fetch_busy),
+      .del_fetch_busy_i  (del_fetch_busy || del_unfetched),
       .abort_valid_o     (abort_valid),
       .abort_sqid_o      (abort_sqid),
       .abort_cid_o       (abort_cid),

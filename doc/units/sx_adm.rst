@@ -307,15 +307,19 @@ A delete that passes its check holds later hardware commands of its
 function, and every other Delete I/O SQ, back until it completes. It runs in
 four steps:
 
-1. ``sq_del`` goes active with the global SQID. ``sx_arb`` stops granting the SQ,
-   ``sx_cmd`` completes its entries and undispatched commands locally with
-   Command Aborted due to SQ Deletion and sends the FTL one abort-SQ request,
-   and ``sx_prp`` answers its transfers as aborted.
-2. We wait four cycles, which covers a grant that ``sx_arb`` had already
-   picked, and then until ``sx_sqf`` reports that no fetch of the SQ is
-   outstanding or waiting to retire its head (``del_fetch_busy``). Every
-   entry of the SQ then holds a slot, and no head of the old SQ can reach
-   the SQ once it is created again.
+1. ``sq_del`` goes active with the global SQID. ``sx_arb`` goes on granting
+   the SQ up to the tail it had and ignores its later doorbells, ``sx_cmd``
+   completes its entries and undispatched commands locally with Command
+   Aborted due to SQ Deletion and sends the FTL one abort-SQ request, and
+   ``sx_prp`` answers its transfers as aborted.
+2. We wait four cycles, which covers the grants and doorbells already inside
+   ``sx_arb``, and then until ``del_fetch_busy`` is low. ``sx_nvme`` forms it
+   from ``del_unfetched`` of ``sx_arb`` (entries left to fetch while the
+   function may fetch) and ``del_fetch_busy`` of ``sx_sqf`` (a fetch of the SQ
+   outstanding or waiting to retire its head). Every fetched entry of the SQ
+   then holds a slot, and no head of the old SQ can reach the SQ once it is
+   created again. A normal shutdown stops the fetch, so the delete then goes
+   on without the entries left.
 3. ``mark`` pulses. ``sx_sqf`` copies its bit vector of I/O slots in use into
    a marked vector.
 4. When no marked slot is in use and ``sx_prp`` has no list read of the SQ
@@ -593,9 +597,10 @@ Not built
   written. The once-only match is the only guard against a reused CID, so a
   command submitted after the Abort can still be killed once when the target
   had completed before the Abort was checked.
-- A Delete I/O SQ that waits for its outstanding commands still holds back
-  every later hardware command of its function and every other Delete I/O
-  SQ. Because the hardware queue checks in entry order through one field
+- A Delete I/O SQ that waits for its entries to be fetched and its
+  outstanding commands still holds back every later hardware command of its
+  function and every other Delete I/O SQ. The fetches need CQ credit, so the
+  wait lasts as long as the host leaves the SQ's CQ full. Because the hardware queue checks in entry order through one field
   register, a command of the deleting function, or a second Delete I/O SQ of
   any function, that reaches the field register also holds back the commands
   of other functions behind it until the delete ends. Commands of other

@@ -114,6 +114,10 @@ number is given, except that a doorbell must come from the owner.
    * - ``cq_lookup_fn_i``, ``cq_lookup_sqid_i``, ``cq_lookup_cqid_o``
      - in, in, out
      - CQ of an SQ, in the same cycle (0 for an admin SQ)
+   * - ``del_unfetched_o``
+     - out
+     - the SQ under ``sq_del`` has entries left to fetch and its function
+       may fetch, registered
    * - ``ev_valid_o``, ``ev_o``
      - out, ``sx_event_t``
      - invalid SQ tail doorbell, with the function and the global SQ
@@ -163,9 +167,15 @@ It is registered with the pick at its load, from the burst of the pick's
 function in that cycle. Because a grant carries at most 8 entries, bursts of
 8 and above behave alike.
 
-An SQ named by an active ``sq_del`` does not request and a pick of it is not
-granted. The SQ is cleared by the ``sq_cfg`` with ``create`` = 0 that ends
-the deletion.
+An SQ named by an active ``sq_del`` keeps requesting like any other until it
+has been fetched up to the tail it had when ``sq_del`` rose, because its
+entries must be read to be completed. Its later doorbells are refused (see
+Tail doorbell check), so that tail never moves. ``del_unfetched_o`` is the
+OR over every SQ of its ready flag, its deletion select and the registered
+``fetch`` of its function, registered once more. ``sx_adm`` waits four
+cycles after ``sq_del`` rises before it reads it, which covers a doorbell
+already in stage 1 and the registered copy of ``sq_del``. The SQ is cleared
+by the ``sq_cfg`` with ``create`` = 0 that ends the deletion.
 
 Functions
 ---------
@@ -301,8 +311,8 @@ that was held off in the cycle before (below).
   2 and the exact count ``min(to tail, to page, to ring end, MRRS / 64, 8)``
   is written. A rejected value raises the event in the next cycle.
 - Stage 1, pick (the batch check). An SQ requests when it is valid, has a
-  non-zero count or a refresh in flight, carries a credit flag for its CQ and
-  is not being deleted, while slots are free, a tag is free beyond the one a
+  non-zero count or a refresh in flight and carries a credit flag for its CQ,
+  while slots are free, a tag is free beyond the one a
   waiting pick will take, and ``fetch`` of its function is high. An admin SQ
   also needs mailbox room. The batch is the minimum of the fetchable count,
   the per-grant limit of the function, free slots, CQ credit and, for an
@@ -327,15 +337,16 @@ and a read returns 0 while it is set. The next write clears it.
 Tail doorbell check
 -------------------
 
-A tail doorbell is accepted when the SQ exists, the value is below the entry
-count and the tail does not pass the retired head. With the last accepted
-tail ``old``, the new tail ``new`` and the retired head ``head``, the write is
-valid when ``(new - head) mod size >= (old - head) mod size``. We evaluate it
-without a subtraction: if ``new`` and ``old`` lie on the same side of
-``head``, ``new >= old`` is needed, and otherwise ``old`` must be at or above
-``head`` and ``new`` below it. A rejected write leaves the SQ untouched and
-raises ``SX_EV_SQ_DOORBELL`` with the value as information and ``detail`` 0 for
-a missing queue or 1 for a bad value.
+A tail doorbell is accepted when the SQ exists and is not under ``sq_del``,
+the value is below the entry count and the tail does not pass the retired
+head. With the last accepted tail ``old``, the new tail ``new`` and the
+retired head ``head``, the write is valid when
+``(new - head) mod size >= (old - head) mod size``. We evaluate it without a subtraction: if ``new`` and
+``old`` lie on the same side of ``head``, ``new >= old`` is needed, and
+otherwise ``old`` must be at or above ``head`` and ``new`` below it. A
+rejected write leaves the SQ untouched and raises ``SX_EV_SQ_DOORBELL`` with
+the value as information and ``detail`` 0 for a missing queue or an SQ under
+``sq_del``, or 1 for a bad value.
 
 Hazards
 -------
@@ -498,11 +509,12 @@ under 1,024 bits and stay flops inside the RAM wrapper, and the state that
 has to be kept (bases, pointers, sizes, heads and credits of nine queues) is
 about 1,100 bits on its own.
 
-The worst paths start at ``ctl_i``, which has an input delay of a third of
-the cycle, and run through the clear of a function into the batch check and
-the admin CQ credits. The deletion and grant stop filters of the pick use
-registered copies of ``ctl_i`` and ``sq_del_i``, and the slot, tag and
-``fetch`` conditions gate the pick load instead of every request bit.
+The worst paths start at ``ctl_i``, which has an input delay of a third of the
+cycle, and run through the clear of a function into the batch check and the
+admin CQ credits. The grant stop filter of the pick and the deletion check of
+the doorbell use registered copies of ``ctl_i`` and ``sq_del_i``, and the
+slot, tag and ``fetch`` conditions gate the pick load instead of every request
+bit.
 
 Not built
 ---------
@@ -533,8 +545,12 @@ grant on either build. With two SQs each at high, medium and
 low weight 2, 1 and 0, 60 grants must split exactly 15, 15, 10, 10, 5, 5. It
 then checks urgent before weighted, admin before urgent, grants of exactly one
 and two commands for bursts of 1 and 2, equal turns under round robin, and
-that an SQ under ``sq_del`` gets no grant, neither while deleted nor after its
-set-up removed it.
+that an SQ under ``sq_del`` keeps its turns and gets no grant after its set-up
+removed it. A deletion test stops the fetch, puts an SQ with 40 entries left
+under ``sq_del`` and rings it once more. The doorbell must be reported with
+``detail`` 0, ``del_unfetched_o`` must stay low until the fetch runs again,
+and the SQ must then be fetched exactly up to its old tail with
+``del_unfetched_o`` high until then and low afterwards.
 
 A turn test lets one slot through at a time under round robin, so the pick
 behind each grant finds no slot and is dropped. 36 grants must go to SQs 1 to
@@ -584,9 +600,9 @@ Tests of several functions run on the client build:
 - The plain pick: function 1 gets a doorbell, function 4 one a cycle later,
   and in the next cycle a doorbell to a missing queue keeps the pick of
   function 1 off the read port while function 1 stops requesting (its fetch
-  goes low, or its SQ is under deletion). Function 1 is the chosen function
-  in the cycle the SQ of function 4 first requests, and that SQ must be
-  granted 4 cycles after its doorbell, as on an idle controller (check,
+  goes low, or its SQ is deleted by its set-up). Function 1 is the chosen
+  function in the cycle the SQ of function 4 first requests, and that SQ must
+  be granted 4 cycles after its doorbell, as on an idle controller (check,
   count write, pick and batch check, one cycle each).
 - Grant stop and clear of one of three running functions: no grant of the
   stopped function, grants of the others going on, a clear while the

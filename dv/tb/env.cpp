@@ -386,11 +386,6 @@ void Env::step() {
           if (ax.user != owner->fn)
             TB_ERROR("SQE read of function %u SQ %d at 0x%llx carries function %u", owner->fn, sqid,
                      (unsigned long long)ax.addr, ax.user);
-          uint16_t global = owner->ref->global_sqid(uint16_t(sqid));
-          auto aborted = ftl->aborted_sqs.find(global);
-          if (sqid > 0 && aborted != ftl->aborted_sqs.end() && ar_raised > aborted->second)
-            TB_ERROR("SQE read of function %u SQ %d at 0x%llx raised after the abort of the SQ in cycle %llu",
-                     owner->fn, sqid, (unsigned long long)ax.addr, (unsigned long long)aborted->second);
           owner->ref->sqe_read_request(ax.addr, end);
         }
       } else if (is_hmb_id(ax.id) && ax.user != 0) {

@@ -80,6 +80,7 @@ module tb_arb;
   logic         [ SX_QID_W-1:0] cq_lookup_sqid;
   logic         [ SX_QID_W-1:0] cq_lookup_cqid;
   logic                         ev_valid;
+  logic                         del_unfetched;
   sx_event_t                    ev;
   logic                         idle;
 
@@ -126,6 +127,7 @@ module tb_arb;
       .cq_lookup_fn_i    (cq_lookup_fn),
       .cq_lookup_sqid_i  (cq_lookup_sqid),
       .cq_lookup_cqid_o  (cq_lookup_cqid),
+      .del_unfetched_o   (del_unfetched),
       .ev_valid_o        (ev_valid),
       .ev_o              (ev),
       .idle_o            (idle)
@@ -1095,19 +1097,16 @@ module tb_arb;
     for (int i = 0; i < QUEUES; i++) expected[i] = (i >= 1 && i <= 6) ? 6 : 0;
     check_shares("round robin", 0, 7, expected);
 
-    // SQ 3 being deleted is never granted, then deleted by its set-up
+    // SQ 3 under deletion keeps its turns, then is deleted by its set-up
     sq_del.active = 1'b1;
     sq_del.sqid = SX_QID_W'(3);
     repeat (2) step();
     for (int i = 0; i < QUEUES; i++) grants_of[i] = 0;
-    for (int i = 0; i < 20; i++) one_grant(q);
-    if (grants_of[3] != 0) fail($sformatf("SQ 3 granted %0d times while deleted", grants_of[3]));
+    for (int i = 0; i < 24; i++) one_grant(q);
+    if (grants_of[3] != 4) fail($sformatf("SQ 3 granted %0d of 24 times while deleted", grants_of[3]));
     others = grants_of[1] + grants_of[2] + grants_of[4] + grants_of[5] + grants_of[6];
     if (others != 20) fail("other SQs not granted during the deletion");
-    sq_del.active = 1'b0;
-    for (int i = 0; i < 6; i++) one_grant(q);
-    if (grants_of[3] == 0) fail("SQ 3 not granted after the deletion was called off");
-    sq_del.active = 1'b1;
+    if (del_unfetched !== 1'b1) fail("del_unfetched low while the deleting SQ 3 has entries");
     step();
     sq_cfg_valid = 1'b1;
     sq_cfg = '0;
@@ -1894,13 +1893,69 @@ module tb_arb;
     set_mode(1'b0, 1);
   endtask
 
+  // DELETION
+  // An SQ under sq_del is fetched up to the tail it had, a doorbell of it is
+  // ignored and reported as for a missing queue, and del_unfetched is high
+  // exactly while it has entries left and its function may fetch. SQ 3 holds
+  // 100 entries on CQ 2 of 64, so the credit stops it part way.
+  task automatic deletion_directed();
+    int value;
+    int waited;
+    drain("before the deletion");
+    ready_percent = 0;
+    step();
+    ring(3, 40);
+    repeat (4) step();
+
+    // fetch stopped, so the delete does not wait for the entries
+    ctl.run = 1'b0;
+    sq_del.active = 1'b1;
+    sq_del.sqid = SX_QID_W'(3);
+    repeat (4) step();
+    if (unfetched(3) == 0) fail("deletion: SQ 3 has no entries left to test with");
+    if (del_unfetched !== 1'b0) fail("deletion: del_unfetched high while the fetch is stopped");
+
+    // a doorbell during the deletion moves nothing
+    value = (host_tail[3] + 5) % sq_entries[3];
+    sq_db_valid = 1'b1;
+    sq_db.fn = '0;
+    sq_db.qid = SX_QID_W'(3);
+    sq_db.value = 16'(value);
+    expected_ev_qid.push_back(3);
+    expected_ev_info.push_back(value);
+    expected_ev_detail.push_back(0);
+    expected_ev_fn.push_back(0);
+    ctl.run = 1'b1;
+    repeat (4) step();
+    if (expected_ev_qid.size() != 0) fail("deletion: doorbell of the deleting SQ not reported");
+    if (del_unfetched !== 1'b1) fail("deletion: del_unfetched low with entries left");
+
+    // fetched up to the old tail, then low for good
+    ready_percent = 100;
+    waited = 0;
+    while (model_fetch[3] != host_tail[3] && waited < 2000) begin
+      if (del_unfetched !== 1'b1) fail("deletion: del_unfetched low before the tail was reached");
+      step();
+      waited++;
+    end
+    if (model_fetch[3] != host_tail[3]) fail("deletion: SQ 3 not fetched up to its tail");
+    repeat (4) step();
+    for (int i = 0; i < 40; i++) begin
+      if (del_unfetched !== 1'b0) fail("deletion: del_unfetched high with SQ 3 fetched to its tail");
+      step();
+    end
+    sq_del.active = 1'b0;
+    drain("deletion");
+    $display("deletion: SQ 3 fetched to its tail and its doorbell ignored");
+  endtask
+
   // A function chosen on the requests of the cycle before has none left in
   // the cycle in which the tail of another function lands. Function 1 gets
   // a doorbell, and function 4 one a cycle later. In the next cycle a
   // doorbell to a missing queue keeps the pick of function 1 off the read
   // port and function 1 stops requesting (its fetch goes low, or its SQ is
-  // being deleted). Function 4 must then be granted as fast as on an idle
-  // controller.
+  // deleted by its set-up). Function 4 must then be granted as fast as on an
+  // idle controller.
   task automatic fn_fallback_directed();
     int idle_latency;
     int latency;
@@ -1927,7 +1982,7 @@ module tb_arb;
       int grants_before;
       longint start_cycle;
       string name;
-      name = (variant == 0) ? "fetch stop" : "deletion";
+      name = (variant == 0) ? "fetch stop" : "SQ delete";
       step();
       ring(1, 3);
       step();
@@ -1947,8 +2002,11 @@ module tb_arb;
         ctl.run[fa] = 1'b0;
         ctl.fetch[fa] = 1'b0;
       end else begin
-        sq_del.active = 1'b1;
-        sq_del.sqid = SX_QID_W'(1);
+        sq_cfg_valid = 1'b1;
+        sq_cfg = '0;
+        sq_cfg.fn = SX_FN_W'(fa);
+        sq_cfg.qid = SX_QID_W'(1);
+        sq_live[1] = 1'b0;
       end
       while (grants_seen == grants_before && cycle < start_cycle + 50) step();
       latency = int'(last_grant_cycle - start_cycle);
@@ -1963,7 +2021,6 @@ module tb_arb;
       repeat (10) step();
       if (grants_of[1] != 0) fail($sformatf("fallback, %s: SQ 1 granted while it could not be", name));
       ctl.run = '1;
-      sq_del.active = 1'b0;
       drain($sformatf("fallback, %s", name));
       for (int i = 0; i < MSQS; i++) grants_of[i] = 0;
     end
@@ -2254,6 +2311,8 @@ module tb_arb;
     random_phase("random weighted, MRRS 256, burst 1", 1, 0);
     random_phase("random weighted, MRRS 4096, burst 4", 5, 2);
     set_mode(1'b0);
+
+    deletion_directed();
 
     // No grant while run is low, doorbells still land
     ctl.run = 1'b0;

@@ -268,9 +268,11 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
   error, requests of other functions can wait behind its blocked request in a
   source queue (the data hold register, `sx_buf` staging, the SQE, list, CQE
   and MSI-X queues). The AR stage and the write mux never hold one.
-- A Delete I/O SQ waiting for its commands still holds the hardware admin
-  engine for a second Delete, or a command of its own function, behind it.
-  Other functions' commands pass it only from the engine's field register.
+- A Delete I/O SQ waiting for its entries to be fetched and its commands to
+  end still holds the hardware admin engine for a second Delete, or a command
+  of its own function, behind it. Other functions' commands pass it only from
+  the engine's field register. The fetches need CQ credit, so a host that
+  leaves the deleted SQ's CQ full holds the engine for as long as it does so.
 - On the client build a park that arrives in the cycle before the answer of
   its slot is taken is ignored, one cycle earlier than the firmware register
   rules allow.
