@@ -416,10 +416,13 @@ builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
    * - Delete I/O SQ and CQ identifier checks, and Invalid Queue Deletion
        after the identifier check
      - ``delete_cq``, ``queue_create_delete``
-   * - fetching from the deleted SQ stops and its unfetched entries are
-       dropped without a CQE
-     - ``delete_sq_traffic``, and the harness check of SQE reads after the
-       abort-SQ request
+   * - every command rung on the SQ before the Delete completes exactly once
+       before the Delete's CQE, entries not yet fetched included, and a tail
+       doorbell taken after the Delete started is ignored with event 1 and
+       FW_EVENT[23] clear
+     - ``delete_unfetched``, ``delete_sq_traffic``
+   * - entries fetched after the Delete started never reach the FTL
+     - the FTL model check of descriptors after the abort-SQ request
    * - every command of the SQ completes once with Command Aborted due to SQ
        Deletion, whether waiting to be sent or held by the FTL
      - ``delete_sq_traffic``, ``model_delete_sq_order``,
