@@ -49,7 +49,8 @@ is never overwritten before it is consumed. A fetch that reads an entry the host
 already reused is an error, which is the data-level form of "the SQ head never passes
 an unfetched entry". A write that reaches the host after CSTS.RDY has read 0 is an
 error, and so is a write after SHST has read 10b, or a fetch of an entry rung after
-fetching had to stop. The invariants are:
+fetching had to stop. When a Delete I/O SQ completes outside a shutdown, every command
+the host rang on that SQ must have its CQE in host memory. The invariants are:
 
 - each slot has exactly one owner (free list, FTL or pending list);
 - the free-slot count plus the slots reserved by fetches equals the free list;
@@ -141,13 +142,13 @@ with nothing else running:
 ============== ======= ========== =========== ==========
 model          result  states     rules fired time (s)
 ============== ======= ========== =========== ==========
-sx_queue       pass    7,920,684  38,023,548  220
+sx_queue       pass    6,938,706  32,940,144  241
 sx_cpl_pipe    pass    36,936     203,760     1
 sx_fn_drain    pass    1,024,601  4,117,720   6
 ============== ======= ========== =========== ==========
 
-Each row is for the committed model, from a run of its own. The ``sx_fn_drain``
-row was taken with other builds running on the machine.
+Each row is for the committed model, from a run of its own. The ``sx_queue`` and
+``sx_fn_drain`` rows were taken with other builds running on the machine.
 
 Rumur's deadlock detection cannot fire in the queue and pipeline models, because
 some rule (mask and CC.EN in the queue model, an idle clock in the pipeline model)
@@ -210,7 +211,9 @@ become rules of the interface specification:
    it is built. A fire request or grant that meets one not yet issued merges into it,
    and one MSI-X write is sent.
 5. The per-SQ outstanding count rises by the batch at grant and falls when the CQE
-   write is accepted. Delete I/O SQ completes only when it is zero.
+   write is accepted. Delete I/O SQ keeps the SQ granted up to its tail and completes
+   only when the count is zero and the tail has been reached, or grants have stopped
+   for a normal shutdown.
 6. Once Delete I/O SQ has started, a transfer request for that SQ is answered as
    aborted and sets the slot status to Command Aborted due to SQ Deletion, sticky over
    the FTL's status. A data write already accepted by the mux is not recalled, and a

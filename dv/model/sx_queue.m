@@ -460,7 +460,7 @@ end;
 
 ruleset q: sq_t; t: tag_t do
   rule "grant fetch"
-    mode = CTRL_READY & sq[q].valid & !sq[q].deleting & !tag[t].busy & batch(q) > 0
+    mode = CTRL_READY & sq[q].valid & !tag[t].busy & batch(q) > 0
   ==>
   var
     count: batch_t;
@@ -645,11 +645,21 @@ end;
 -- SX_ADM: DELETE I/O SQ COMPLETION
 
 ruleset q: sq_t do
+  -- The SQ is fetched up to its tail first, unless a shutdown stopped the
+  -- grants. Every command the host rung then has its CQE in host memory.
   rule "issue Delete I/O SQ completion"
     running() & sq[q].valid & sq[q].deleting & sq[q].outstanding = 0
+    & (sq[q].fetch = sq[q].tail | mode != CTRL_READY)
   ==>
   begin
     assert forall s: slot_t do free_list[s] | slot[s].sq != q end "deleted SQ still owns a slot";
+    if mode = CTRL_READY then
+      assert forall c: cid_t do
+          !host_sq[q].busy[c] | exists p: cq_index_t do
+            cq_memory[p].fresh & cq_memory[p].entry.sq = q & cq_memory[p].entry.cid = c
+          end
+        end "Delete I/O SQ completed before a command of its SQ";
+    end;
     if host_closed() then
       error "host write after CSTS.RDY fell or SHST reached 10b";
     end;

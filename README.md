@@ -143,7 +143,7 @@ answers with zero wait.
 | cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 39 killed, 1 proved equivalent, of 40 (6) | | `make mutants` |
 | slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | first two unbounded (k-induction), drain end fails its induction step (known issue) | | `make formal` |
-| queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 7,920,684 / 36,936 states, no error | | `make model` |
+| queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 6,938,706 / 36,936 states, no error | | `make model` |
 | function-drain model `sx_fn_drain.m` | no error | 1,024,601 states, no error | | `make model` |
 | CI on a clean clone, 8 cores | 30 minutes | 1,409 s, failed (6) | | `.ci/run` |
 
@@ -341,6 +341,6 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
 - 14 of the 32 mutant rows are control, fewer than the half that was drawn, because six of the eight rows that left the table were control rows.
 - `make formal` proves the CQE contents and position of `sx_cpl` only to 12 steps, because the induction step gave no answer.
 - The `sx_sqf` slot proof does not reach the refill of the head window from the free-list RAM, because at the proof size the window holds the whole free list.
-- The queue-protocol model leaves out the abrupt shutdown, which drains as a CC.EN clear does, and the other cases listed in the protocol models note. It takes 220 s on two threads against its five-minute limit.
+- The queue-protocol model leaves out the abrupt shutdown, which drains as a CC.EN clear does, and the other cases listed in the protocol models note. It takes 241 s on two threads, with other builds running, against its five-minute limit.
 - `fw_ack_cycle` does not check that FW_STATUS[3] rises in the cycle SHST becomes 01b, because SHST is seen only through BAR0 reads.
 - An Abort whose target completed before the check can end a later command with the same CID on that SQ, because matching is by SQID and CID only.
