@@ -481,13 +481,13 @@ corner before placement.
      - macro bytes
      - worst setup slack
    * - client
-     - 34,736
-     - 4,157
+     - 34,729
+     - 4,158
      - 1,248 (one ``fakeregfile_64x64``, four ``fakeregfile_32x46``)
-     - 449 ps
+     - 466 ps
    * - boot
-     - 10,337
-     - 1,497
+     - 10,499
+     - 1,499
      - 0
      - not run
 
