@@ -41,6 +41,7 @@ int main(int argc, char** argv) {
   all.insert(all.end(), csts_drain_tests().begin(), csts_drain_tests().end());
   all.insert(all.end(), admin_room_tests().begin(), admin_room_tests().end());
   all.insert(all.end(), admin_drain_tests().begin(), admin_drain_tests().end());
+  all.insert(all.end(), delete_unfetched_tests().begin(), delete_unfetched_tests().end());
   const TestEntry* entry = nullptr;
   for (const TestEntry& t : all)
     if (name == t.name) entry = &t;

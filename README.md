@@ -143,7 +143,7 @@ answers with zero wait.
 | cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 39 killed, 1 proved equivalent, of 40 (6) | | `make mutants` |
 | slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | all three unbounded (k-induction), drain end also to 16 steps by bounded check (9) | | `make formal` |
-| queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 7,920,684 / 36,936 states, no error | | `make model` |
+| queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 6,938,706 / 36,936 states, no error | | `make model` |
 | function-drain model `sx_fn_drain.m` | no error | 1,024,601 states, no error | | `make model` |
 | CI on a clean clone, 8 cores | 30 minutes | 1,409 s, failed (6) | | `.ci/run` |
 
@@ -272,9 +272,11 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
   error, requests of other functions can wait behind its blocked request in a
   source queue (the data hold register, `sx_buf` staging, the SQE, list, CQE
   and MSI-X queues). The AR stage and the write mux never hold one.
-- A Delete I/O SQ waiting for its commands still holds the hardware admin
-  engine for a second Delete, or a command of its own function, behind it.
-  Other functions' commands pass it only from the engine's field register.
+- A Delete I/O SQ waiting for its entries to be fetched and its commands to
+  end still holds the hardware admin engine for a second Delete, or a command
+  of its own function, behind it. Other functions' commands pass it only from
+  the engine's field register. The fetches need CQ credit, so a host that
+  leaves the deleted SQ's CQ full holds the engine for as long as it does so.
 - On the client build a park that arrives in the cycle before the answer of
   its slot is taken is ignored, one cycle earlier than the firmware register
   rules allow.
@@ -340,6 +342,6 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
 - 17 of the 40 mutant rows are control, fewer than the half that was drawn, because nine of the twelve rows that left the table were control rows.
 - `make formal` proves the CQE contents and position of `sx_cpl` only to 12 steps, because the induction step gave no answer.
 - The `sx_sqf` slot proof does not reach the refill of the head window from the free-list RAM, because at the proof size the window holds the whole free list.
-- The queue-protocol model leaves out the abrupt shutdown, which drains as a CC.EN clear does, and the other cases listed in the protocol models note. It takes 220 s on two threads against its five-minute limit.
+- The queue-protocol model leaves out the abrupt shutdown, which drains as a CC.EN clear does, and the other cases listed in the protocol models note. It takes 241 s on two threads, with other builds running, against its five-minute limit.
 - `fw_ack_cycle` does not check that FW_STATUS[3] rises in the cycle SHST becomes 01b, because SHST is seen only through BAR0 reads.
 - An Abort whose target completed before the check can end a later command with the same CID on that SQ, because matching is by SQID and CID only.
