@@ -712,8 +712,9 @@ Every host write uses ID 0. The endpoint must keep same-ID writes in order,
 so a CQE reaches memory after the data of its command and an MSI-X message
 after the CQEs it signals. Every burst is INCR with size DW/8 bytes, except
 MSI-X writes, which are one 4-byte beat, PRP list reads, which use 8-byte
-beats so a read covers exactly the entries it names, and HMB descriptor reads,
-which are one 16-byte beat. No burst crosses a 4 KiB boundary.
+beats so a read covers exactly the entries it names, HMB descriptor reads,
+which are one 16-byte beat, and the narrow data reads below. No burst crosses
+a 4 KiB boundary.
 Read bursts are at most min(MRRS, 512) bytes and data write bursts at most
 min(MPS, 512) bytes. An SQE read is at most 8 entries and never crosses the
 ring end.
@@ -732,7 +733,29 @@ after a completed shutdown with CC.EN still set. This rule holds on both
 builds and replaces the hold of release 1.0, which kept such a request
 waiting.
 
-A CQE is one 16-byte write at CQ base + tail x 16 with strobes on those bytes.
+An AXI read asks for every byte from ARADDR to the end of its last beat, and
+a data read asks for the bytes of its piece and no others. A data read is one
+of these:
+
+- a burst of full-width beats whose ARADDR is the first byte of the piece and
+  whose last beat ends on a beat boundary. An unaligned ARADDR is allowed, and
+  the first beat then carries fewer bytes.
+- one narrow beat (ARLEN 0) of 2^ARSIZE bytes, with ARADDR aligned to that
+  size.
+
+The bytes of a piece after its last beat boundary, and a piece that starts and
+ends inside one beat, are read by single narrow beats, each the largest
+aligned size that fits, in increasing address order. Narrow read data sits on
+the byte lanes of its address. PRP data is dword aligned, so its narrow reads
+are at least 4 bytes, and SGL data blocks can give every size from 1 byte to
+half the bus width. Every other rule of this section holds for each read. For
+example, a client piece from 0x1E00 to 0x1ED7 is read as 192 bytes at 0x1E00
+(ARLEN 5), 16 bytes at 0x1EC0 and 8 bytes at 0x1ED0, and a boot piece from
+0x874 to 0x9FF is one burst at 0x874 with ARLEN 24.
+
+A CQE is one 16-byte write with AWADDR at CQ base + tail x 16, AWLEN 0, AWSIZE
+log2(DW/8) and strobes on those 16 bytes. On the client build the AWADDR of an
+odd entry is therefore 16 bytes past a bus-width boundary.
 
 Beats of different read IDs may arrive interleaved. Read data with RRESP not
 OKAY on a data read or a PRP list read ends the command with Data Transfer

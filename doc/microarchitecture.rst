@@ -220,7 +220,11 @@ Data pieces
 
 For data from the host, ``sx_dma`` sends ``wpiece`` to ``sx_buf`` before it
 issues the read with ID ``rob``. Beat k of that read is stored at line
-``rob x 512 / (DW / 8) + k`` of the reorder buffer. Once the last beat is in,
+``rob x 512 / (DW / 8) + k`` of the reorder buffer. A read asks for no byte
+outside its piece, so a piece that does not end on a beat boundary is cut
+there, and its last bytes (all of them, when it never reaches a boundary)
+become pieces of one narrow beat each, with reorder slots of their own. Such a beat carries its bytes on the lanes of its address, and
+``sx_buf`` takes it as a one-beat piece starting at ``host_lane``. Once the last beat is in,
 ``sx_buf`` writes the piece to data SRAM with the bytes moved from host lane
 ``host_lane`` to the SRAM address lane, waits for the write response, and
 answers ``wdone`` with the worst RRESP or BRESP. ``sx_dma`` frees the reorder

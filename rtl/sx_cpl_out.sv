@@ -225,7 +225,7 @@ module sx_cpl_out
     aw_o = '0;
     aw_o.user = head_fn;
     aw_o.id = SX_ID_WRITE;
-    aw_o.addr = SX_HOST_ADDR_W'(addr_i) & ~SX_HOST_ADDR_W'(STRB_W - 1);
+    aw_o.addr = SX_HOST_ADDR_W'(addr_i);
     aw_o.len = '0;
     aw_o.size = 3'(LANE_W);
     aw_o.burst = BURST_INCR;

@@ -91,6 +91,7 @@ module sx_dma_piece
   logic [           9:0] block;
   logic [           9:0] room_host;
   logic [          12:0] room_sram;
+  logic [          12:0] span_len;
   logic [          12:0] piece_len;
   logic                  skip;
   logic                  sp_drain;
@@ -136,9 +137,41 @@ module sx_dma_piece
   assign room_sram = 13'd4096 - {1'b0, cursor[11:0]};
 
   always_comb begin
-    piece_len = sp_left_q;
-    if (13'(room_host) < piece_len) piece_len = 13'(room_host);
-    if (room_sram < piece_len) piece_len = room_sram;
+    span_len = sp_left_q;
+    if (13'(room_host) < span_len) span_len = 13'(room_host);
+    if (room_sram < span_len) span_len = room_sram;
+  end
+
+  // EXACT READ CUT
+  // A host read asks for every byte up to the end of its last beat, so a
+  // data read ends at a beat boundary. The bytes after the last boundary, or
+  // a span that never reaches one, are cut into single narrow beats, each
+  // the largest power of two that is aligned and fits.
+  logic [LANE_W-1:0] lane;
+  logic [LANE_W-1:0] tail;
+  logic              reach;
+  logic [       2:0] narrow_size;
+
+  assign lane  = sp_addr_q[LANE_W-1:0];
+  assign reach = span_len >= 13'(BUS_BYTES) - 13'(lane);
+  assign tail  = lane + span_len[LANE_W-1:0];
+
+  always_comb begin
+    narrow_size = '0;
+    for (int k = 1; k < int'(LANE_W); k++) begin
+      if ((span_len[LANE_W-1:0] >> k) != '0 && (lane & LANE_W'((1 << k) - 1)) == '0) begin
+        narrow_size = 3'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    piece_len = span_len;
+    if (!to_host && !reach) begin
+      piece_len = 13'(1) << narrow_size;
+    end else if (!to_host) begin
+      piece_len = span_len - 13'(tail);
+    end
   end
 
   // Segments of a transfer whose function drains, or of an aborted
@@ -224,23 +257,24 @@ module sx_dma_piece
   assign rob_head  = offered_q ? rob_offer_q : rob_first;
 
   // HELD DATA READ
-  logic                       hold_valid_q;
-  logic [          ROB_W-1:0] hold_rob_q;
-  logic [SX_HADDR_W-1:LANE_W] hold_addr_q;
-  logic [                7:0] hold_len_q;
-  logic [          XID_W-1:0] hold_xid_q;
-  logic [        SX_FN_W-1:0] hold_fn_q;
-  logic                       hold_drain;
-  logic                       hold_take;
-  logic                       hold_drop;
-  logic [          XID_W-1:0] rob_xid_q    [ROBS];
+  logic                  hold_valid_q;
+  logic [     ROB_W-1:0] hold_rob_q;
+  logic [SX_HADDR_W-1:0] hold_addr_q;
+  logic [           7:0] hold_len_q;
+  logic [           2:0] hold_size_q;
+  logic [     XID_W-1:0] hold_xid_q;
+  logic [   SX_FN_W-1:0] hold_fn_q;
+  logic                  hold_drain;
+  logic                  hold_take;
+  logic                  hold_drop;
+  logic [     XID_W-1:0] rob_xid_q    [ROBS];
 
   // PIECE OFFER
-  logic                       wb_room;
-  logic                       wb_valid;
-  logic [          XID_W-1:0] wb_xid;
-  logic [           LANE_W:0] lane_span;
-  logic [                7:0] beats;
+  logic                  wb_room;
+  logic                  wb_valid;
+  logic [     XID_W-1:0] wb_xid;
+  logic [      LANE_W:0] lane_span;
+  logic [           7:0] beats;
 
   // An rpiece is withdrawn when its function drains, because sx_buf takes
   // no new rpiece of a draining function. A wpiece is offered whatever the
@@ -319,9 +353,9 @@ module sx_dma_piece
     data_ar_o       = '0;
     data_ar_o.user  = hold_fn_q;
     data_ar_o.id    = SX_ID_DATA | SX_HOST_ID_W'(hold_rob_q);
-    data_ar_o.addr  = SX_HOST_ADDR_W'({hold_addr_q, LANE_W'(0)});
+    data_ar_o.addr  = SX_HOST_ADDR_W'(hold_addr_q);
     data_ar_o.len   = hold_len_q;
-    data_ar_o.size  = 3'($clog2(BUS_BYTES));
+    data_ar_o.size  = hold_size_q;
     data_ar_o.burst = BURST_INCR;
   end
 
@@ -331,6 +365,7 @@ module sx_dma_piece
       hold_rob_q   <= '0;
       hold_addr_q  <= '0;
       hold_len_q   <= '0;
+      hold_size_q  <= '0;
       hold_xid_q   <= '0;
       hold_fn_q    <= '0;
     end else begin
@@ -339,8 +374,9 @@ module sx_dma_piece
       end else if (rob_pop) begin
         hold_valid_q <= 1'b1;
         hold_rob_q   <= rob_head;
-        hold_addr_q  <= sp_addr_q[SX_HADDR_W-1:LANE_W];
+        hold_addr_q  <= sp_addr_q;
         hold_len_q   <= beats - 1'b1;
+        hold_size_q  <= reach ? 3'(LANE_W) : narrow_size;
         hold_xid_q   <= sp_xid_q;
         hold_fn_q    <= sp_fn_q;
       end
@@ -410,6 +446,20 @@ module sx_dma_piece
   a_piece_in_blocks :
   assert property (@(posedge clk) disable iff (!rst_n)
       piece_take |-> (piece_len != '0) && (piece_len <= 13'(block)));
+
+  a_read_ends_on_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_pop && reach |-> LANE_W'(lane + piece_len[LANE_W-1:0]) == '0);
+
+  a_narrow_read_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_pop && !reach |-> piece_len <= span_len &&
+      (lane & LANE_W'(piece_len - 1'b1)) == '0);
+
+  a_data_ar_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_ar_valid_o |-> hold_size_q == 3'(LANE_W) ||
+      (hold_len_q == '0 && (hold_addr_q[LANE_W-1:0] & ((LANE_W'(1) << hold_size_q) - 1'b1)) == '0));
 
   a_no_read_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n) hold_drain |-> !hold_take);

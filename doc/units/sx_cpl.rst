@@ -144,7 +144,7 @@ An FTL completion on an idle unit reaches AW valid in 7 cycles (unit test).
 - Pop: the head comes from flops, the link is read, and the entry index and phase are allocated from the CQ's flops. Slot, CQ, entry and phase enter a four-entry turn queue. The tail moves on in this cycle on boot and in the next on the client, once the size RAM has answered.
 - Turn read: the oldest queued slot reads its parsed and result words, and its CQ reads base, vector and IEN.
 - Capture: the SQ head from ``sx_arb`` (looked up with the SQID of the RAM word and the function of the CQ), the status after the error override, the CID and the local SQID are registered. The next append read replaces the parsed word, so the CQE takes CID and SQID from the capture.
-- Write: AW and W are built from the RAM outputs, the queue head and the capture registers, which all hold until the CQE leaves, so no built CQE is stored. Once both are taken, ``slot_free`` and ``posted`` follow a cycle later. Up to 32 writes wait for B.
+- Write: AW and W are built from the RAM outputs, the queue head and the capture registers, which all hold until the CQE leaves, so no built CQE is stored. AWADDR is the entry address itself (CQ base + tail x 16), and the strobes select its 16 lanes of the beat. Once both are taken, ``slot_free`` and ``posted`` follow a cycle later. Up to 32 writes wait for B.
 
 A CQE takes three cycles of the CQE port at least (read, capture, offer). A
 command writes one CQE, against 100 cycles per command in the small-command

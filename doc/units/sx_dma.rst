@@ -224,12 +224,20 @@ Transfer flow
   enters the splitter, and its kind and code are written to the context word
   in the next cycle. A bit bucket segment is cut like a data segment, one
   piece per cycle, but no piece is offered, so only the cursor moves.
+- Exact reads. A piece from the host is cut once more so that its read asks
+  for no byte outside it. A piece that reaches a beat boundary ends at its
+  last one and is read as full-width beats. What is left, or a piece that
+  never reaches a boundary, goes out as pieces of one narrow beat, each the
+  largest power of two that fits and is aligned at its address. Each narrow
+  piece has its own reorder slot, and ``sx_buf`` sees it as a one-beat piece
+  whose bytes start at its lane. A transfer whose pieces start and end on
+  beat boundaries is split as before.
 - Pieces. The splitter offers its current piece directly. To the host,
   ``rpiece`` goes to ``sx_buf`` and the context is queued for the B of that
   burst in the data write owner queue (below). From the host, the lowest free
   reorder slot is taken from a 32-bit free mask, ``wpiece`` goes to ``sx_buf``
-  and the AR (ID = slot, address aligned down to the bus, full-width beats)
-  waits in a one-entry hold register for the read mux. A new ``wpiece`` is
+  and the AR (ID = slot, address the first byte of the piece) waits in a
+  one-entry hold register for the read mux. A new ``wpiece`` is
   offered unless its function drains, whatever the bus master enable, so a
   read that waits for its enable waits in the hold register where the read
   mux sees it. The slot offered with a ``wpiece`` is kept while it waits. ``wdone`` frees the slot.

@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 CXX       ?= g++
 
 SOURCES := tb_main.cpp tests.cpp tests_sriov.cpp tests_functions.cpp tests_fn_limits.cpp tests_common.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp \
-           tests_ftlrules.cpp tests_fwack.cpp tests_msix_drain.cpp tests_abort_rules.cpp tests_review_fn.cpp env.cpp host_mem.cpp \
+           tests_ftlrules.cpp tests_fwack.cpp tests_msix_drain.cpp tests_abort_rules.cpp tests_review_fn.cpp tests_exact_access.cpp env.cpp host_mem.cpp \
            ref_model.cpp ftl_model.cpp fw_model.cpp host_driver.cpp tb_types.cpp
 HEADERS := $(wildcard $(TB)/*.h)
 RTL     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/common/*.sv) $(ROOT)/rtl/sx_nvme_client.f \
@@ -77,6 +77,10 @@ MSIX_RUNS      := msix_drain_unmask:1 msix_drain_unmask:2 msix_shutdown_function
 ABORT_RUNS     := abort_offered:1 abort_hit_once:1 abort_found_once:1 abort_limit:1 abort_answer_wait:1 \
                   abort_sqid_past:1 abort_drain:1 delete_sq_wait_all:1 delete_sq_states:1 delete_sq_admin:1 \
                   delete_cq_clear:1 abort_past_behind_full:1 abort_past_behind_full:2
+# Exact host accesses: data reads inside their piece and the CQE address
+EXACT_RUNS   := exact_prp_offset:1 exact_cqe_address:1
+CLIENT_RUNS  += $(EXACT_RUNS) exact_sgl_tail:1 exact_sgl_tail:2
+BOOT_RUNS    += $(EXACT_RUNS)
 CLIENT_RUNS  += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(FW_ACK_RUNS) $(MSIX_RUNS) $(ABORT_RUNS)
 BOOT_RUNS    += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(FW_ACK_RUNS) $(MSIX_RUNS) $(ABORT_RUNS)
 # The functions exist on the client build only.

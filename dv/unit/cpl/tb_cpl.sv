@@ -362,7 +362,7 @@ module tb_cpl;
            address_beat.burst
            ));
     end
-    if (address_beat.addr % 64'(STRB) != 0) fail("CQE AW address not aligned to the bus width");
+    if (address_beat.addr % 16 != 0) fail($sformatf("CQE AW address %h not on an entry", address_beat.addr));
     if (address_beat.user != SX_FN_W'(cq_fn[cq_at(address_beat.addr)])) begin
       fail($sformatf("CQE AW user %0d, CQ of function %0d", address_beat.user,
                      cq_fn[cq_at(address_beat.addr)]));
@@ -377,8 +377,10 @@ module tb_cpl;
     strobe_expected = '0;
     for (int lane = 0; lane < 16; lane++) strobe_expected[offset+lane] = 1'b1;
     if (data_beat.strb != strobe_expected) fail($sformatf("CQE strobe %h", data_beat.strb));
+    if (64'(offset) != address_beat.addr % 64'(STRB))
+      fail($sformatf("CQE AW address %h with strobes from lane %0d", address_beat.addr, offset));
 
-    addr = address_beat.addr + 64'(offset);
+    addr = address_beat.addr;
     cqe  = data_beat.data[offset*8+:128];
 
     cq   = -1;
@@ -839,14 +841,11 @@ module tb_cpl;
           ) < 30) begin
         // Take a waiting CQE next cycle and ring its CQ's head doorbell in the
         // same cycle, naming either the entry being posted or the old tail.
-        int offset;
         int q;
-        offset = 0;
-        for (int lane = STRB - 1; lane >= 0; lane--) if (w.strb[lane]) offset = lane;
         q = -1;
         for (int c = 0; c < CQS; c++) begin
-          if (cq_exists[c] && aw.addr + 64'(offset) >= cq_base[c] &&
-              aw.addr + 64'(offset) < cq_base[c] + 64'((longint'(cq_size[c]) + 1) * 16)) begin
+          if (cq_exists[c] && aw.addr >= cq_base[c] &&
+              aw.addr < cq_base[c] + 64'((longint'(cq_size[c]) + 1) * 16)) begin
             q = c;
           end
         end

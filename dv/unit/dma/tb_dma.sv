@@ -190,6 +190,7 @@ module tb_dma;
   int unsigned made;
   int unsigned answered;
   int unsigned n_pieces;
+  int unsigned n_narrow_reads;  // data reads of one narrow beat
   int unsigned n_host_err;
   int unsigned n_ptr_err;
   int unsigned n_protocol;
@@ -521,6 +522,7 @@ module tb_dma;
     longint unsigned left;
     longint unsigned n;
     longint unsigned block;
+    longint unsigned width;
     int unsigned code;
     piece_t p;
     code  = t.to_host ? int'(pcie.mps) : int'(pcie.mrrs);
@@ -534,6 +536,17 @@ module tb_dma;
       if (PAGE - host % PAGE < n) n = PAGE - host % PAGE;
       if (block - host % block < n) n = block - host % block;
       if (PAGE - sram % PAGE < n) n = PAGE - sram % PAGE;
+      // A data read ends on a beat boundary, and what is left is read as
+      // single narrow beats, largest aligned size first
+      if (!t.to_host) begin
+        if (host % BUS_BYTES + n >= BUS_BYTES) begin
+          n = n - (host + n) % BUS_BYTES;
+        end else begin
+          width = BUS_BYTES / 2;
+          while (width > 1 && (host % width != 0 || width > n)) width = width / 2;
+          n = width;
+        end
+      end
       p.host   = host;
       p.sram   = 32'(sram);
       p.length = 10'(n);
@@ -1037,6 +1050,8 @@ module tb_dma;
     read_t rd;
     int unsigned tag;
     int unsigned rob;
+    longint unsigned read_width;
+    longint unsigned read_end;
     cycle++;
 
     xfer_taken = xfer_valid && xfer_ready;
@@ -1192,14 +1207,16 @@ module tb_dma;
       if (host_req.ar.id < SX_ID_SQE) begin
         rob = int'(host_req.ar.id);
         if (!rob_busy[rob]) $error("data read for free reorder slot %0d", rob);
-        if (host_req.ar.addr != (rob_info[rob].host & ~64'(BUS_BYTES - 1)) ||
-            host_req.ar.size != 3'($clog2(
-                BUS_BYTES
-            )) || host_req.ar.burst != 2'b01 || 32'(host_req.ar.len) + 1 !=
-                (32'(rob_info[rob].host % BUS_BYTES) + 32'(rob_info[rob].length) + BUS_BYTES - 1) /
-                BUS_BYTES) begin
+        // The read asks for exactly the bytes of its piece
+        read_width = 64'(1) << host_req.ar.size;
+        read_end = (host_req.ar.addr & ~(read_width - 1)) + (64'(host_req.ar.len) + 1) * read_width;
+        if (host_req.ar.addr != rob_info[rob].host || host_req.ar.burst != 2'b01 ||
+            read_end != rob_info[rob].host + 64'(rob_info[rob].length) ||
+            (read_width != BUS_BYTES && (host_req.ar.len != 0 || host_req.ar.addr % read_width != 0)))
+        begin
           $error("data read %p does not match its piece %p", host_req.ar, rob_info[rob]);
         end
+        if (read_width != BUS_BYTES) n_narrow_reads++;
         if (int'(host_req.ar.user) != tag_fn[rob_info[rob].tag])
           $error("data read %p of tag %0d carries function %0d, expected %0d", host_req.ar,
                  rob_info[rob].tag, host_req.ar.user, tag_fn[rob_info[rob].tag]);
@@ -2629,6 +2646,8 @@ module tb_dma;
         pcie.mps, pcie.mrrs, answered, n_pieces, n_host_err, n_ptr_err, n_protocol);
     $display("slot errors %0d, CQE bursts %0d of %0d answered, longest SQE wait %0d", n_slot_err,
              n_cqe_b, n_cqe_sent, sqe_latency_max);
+    $display("%0d narrow data reads", n_narrow_reads);
+    if (n_narrow_reads == 0) $fatal(1, "no narrow data read was issued");
     if (!idle) begin
       $display("mux idle %0d piece idle %0d burst %0d owner %0d hostb %0d aw %0d w %0d",
                u_dut.u_mux.idle_o, u_dut.u_piece.idle_o, u_dut.u_mux.burst_q,
