@@ -213,12 +213,13 @@ void HostMem::check_request(const AxiAx& ax, bool is_write) {
     TB_ERROR("host %s at 0x%llx: size %u wider than the bus", kind, (unsigned long long)ax.addr, ax.size);
   bool msix_beat = is_write && ax.size == 2 && ax.len == 0;
   bool list_beat = !is_write && ax.size == 3 && is_list_id(ax.id);
+  bool narrow_data = !is_write && is_data_id(ax.id) && ax.len == 0 && (ax.addr & ((1ull << ax.size) - 1)) == 0;
   if (!is_write && is_hmb_id(ax.id)) {
     if (!build_.hmb) TB_ERROR("host read id %u at 0x%llx on a build without HMB", ax.id, (unsigned long long)ax.addr);
     if (ax.size != 4 || ax.len != 0 || (ax.addr & 15))
       TB_ERROR("HMB descriptor read id %u at 0x%llx: size %u len %u is not one aligned 16-byte beat", ax.id,
                (unsigned long long)ax.addr, ax.size, ax.len);
-  } else if ((1u << ax.size) != uint32_t(build_.beat_bytes) && !msix_beat && !list_beat) {
+  } else if ((1u << ax.size) != uint32_t(build_.beat_bytes) && !msix_beat && !list_beat && !narrow_data) {
     TB_ERROR("host %s id %u at 0x%llx: size %u is not the bus width", kind, ax.id, (unsigned long long)ax.addr, ax.size);
   }
 
