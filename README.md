@@ -120,18 +120,18 @@ answers with zero wait.
 | same, SQ tail doorbells in every cycle | 12 cycles | 12 | 12 | `make test` (`doorbell_storm_tails`) |
 | Create I/O CQ under a CQ head doorbell in every cycle, over idle latency | 20 and 28 cycles | 1 and 8 | 2 and 9 | `make test` (`create_cq_head_storm`) |
 | FTL completion to CQE write request, idle | 16 cycles | 9 | 9 | `make test` (`lat_idle`) |
-| 4 KiB reads / writes, 4 queues at depth 64, PRP, 2,000 commands | 6.5 / 6.0 GB/s, client | 9.63 / 9.49 | 5.24 / 5.47 | `make test` (`perf_4k`) |
-| same, the PF and three VFs at one queue each, sum and smallest share of a function | 6.5 / 6.0 GB/s, 20% | 9.62 / 9.50, 23.8% / 23.9% | | `make test` (`sriov_perf_4k`) |
-| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.61 / 9.49 | | `make test` (`perf_sgl`) |
-| same, eight 512-byte SGL data blocks in one segment | none | 3.29 / 3.31 | | `make test` (`perf_sgl`) |
-| 4 KiB reads / writes, PRP, 20,000 commands (8) | 6.5 / 6.0 GB/s, client | 9.64 / 9.53 | 5.25 / 5.48 | `make perf` |
-| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.64 / 9.52 | | `make perf` |
+| 4 KiB reads / writes, 4 queues at depth 64, PRP, 2,000 commands | 6.5 / 6.0 GB/s, client | 9.63 / 7.95 | 5.24 / 5.34 | `make test` (`perf_4k`) |
+| same, the PF and three VFs at one queue each, sum and smallest share of a function | 6.5 / 6.0 GB/s, 20% | 9.62 / 7.93, 23.8% / 24.5% | | `make test` (`sriov_perf_4k`) |
+| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.61 / 7.98 | | `make test` (`perf_sgl`) |
+| same, eight 512-byte SGL data blocks in one segment | none | 3.37 / 3.28 | | `make test` (`perf_sgl`) |
+| 4 KiB reads / writes, PRP, 20,000 commands (8) | 6.5 / 6.0 GB/s, client | 9.64 / 7.95 | 5.25 / 5.34 | `make perf` |
+| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.64 / 7.96 | | `make perf` |
 | same, eight 512-byte SGL data blocks | none | 3.38 / 3.36 | | `make perf` |
 | 512-byte reads, 16 queues at depth 32 (boot: 8), cycles per command | 100 | 22.9 | 39.6 | `make test` (`perf_small`) |
 | same, the 16 queues over four functions | 100 | 22.9 | | `make test` (`sriov_perf_small`) |
 | SQ doorbell to SQE read / FTL completion to CQE write, idle, every function | 12 / 16 cycles | 8 / 9 | | `make test` (`sriov_latency`) |
 | longest SQE read gap in both storms, doorbells over eight functions | 12 cycles | 11, 12 | | `make test` (`sriov_latency`) |
-| PF and three VFs, 4 KiB reads / writes, 20,000 commands, sum and smallest share (8) | 6.5 / 6.0 GB/s, 20% | 9.64 / 9.53, 24.8% / 24.8% | | `make perf` |
+| PF and three VFs, 4 KiB reads / writes, 20,000 commands, sum and smallest share (8) | 6.5 / 6.0 GB/s, 20% | 9.64 / 7.97, 24.8% / 24.7% | | `make perf` |
 | cells without RAM macros | 200,000 / 90,000 | 206,007 (missed) | 87,284 | `make synth` |
 | SRAM in RAM macros, at full macro capacity | 40 KiB | 40,696 bytes | 26,952 bytes | `make synth` |
 | worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +204.9 / 0 ps | +533.0 / 0 ps | `make sta` |
@@ -159,12 +159,16 @@ answers with zero wait.
 7. Each run once with the present set-up, on the RTL of the present tree for
    its unit (Layout results). The seven rows laid out without the hold
    margin are among them.
-8. One `make perf` on commit 77701fe, whose RTL differs from the present
-   tree only by the release input of `sx_dma`: 553 s for client PRP, 1,782 s
-   for SGL, 214 s for boot and 488 s for the PF and three VFs, two runs side
-   by side.
+8. One `make perf` on the present RTL: 1,152 s for client PRP, 2,256 s for
+   SGL, 208 s for boot and 435 s for the PF and three VFs, two runs side by
+   side on a loaded machine.
 
-The figures of `make test` are from the `.ci/run` of note 6. `make synth`
+The figures of `make test` are from the `.ci/run` of note 6, except those of
+`perf_4k`, `perf_sgl` and `sriov_perf_4k`, which are from single runs of the
+present RTL. NVMe writes stay below reads there because the FTL model places
+SRAM buffers up to 63 bytes off a beat. A piece that ends at a 4 KiB SRAM
+boundary then ends inside a host beat, and its last bytes take narrow reads
+that each hold a reorder slot for a full read latency. `make synth`
 and `make sta` are on commit 49fa974. The later release input of `sx_dma`
 adds 349 cells to the unit in `make synth TOP=sx_dma BUILD=client`, and the
 whole builds were not synthesized again.
