@@ -8,7 +8,7 @@ CXX       ?= g++
 
 SOURCES := tb_main.cpp tests.cpp tests_sriov.cpp tests_functions.cpp tests_fn_limits.cpp tests_common.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp \
            tests_ftlrules.cpp tests_fwack.cpp tests_msix_drain.cpp tests_abort_rules.cpp tests_review_fn.cpp \
-           tests_csts_drain.cpp tests_admin_room.cpp tests_admin_drain.cpp tests_delete_unfetched.cpp env.cpp host_mem.cpp \
+           tests_csts_drain.cpp tests_admin_room.cpp tests_admin_drain.cpp tests_delete_unfetched.cpp tests_exact_access.cpp env.cpp host_mem.cpp \
            ref_model.cpp ftl_model.cpp fw_model.cpp host_driver.cpp tb_types.cpp
 HEADERS := $(wildcard $(TB)/*.h)
 RTL     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/common/*.sv) $(ROOT)/rtl/sx_nvme_client.f \
@@ -79,6 +79,10 @@ ABORT_RUNS     := abort_offered:1 abort_hit_once:1 abort_found_once:1 abort_limi
                   abort_sqid_past:1 abort_drain:1 delete_sq_wait_all:1 delete_sq_states:1 delete_sq_admin:1 \
                   delete_cq_clear:1 abort_past_behind_full:1 abort_past_behind_full:2 delete_unfetched:1 \
                   delete_unfetched:2
+# Exact host accesses: data reads inside their piece and the CQE address
+EXACT_RUNS   := exact_prp_offset:1 exact_cqe_address:1
+CLIENT_RUNS  += $(EXACT_RUNS) exact_sgl_tail:1 exact_sgl_tail:2
+BOOT_RUNS    += $(EXACT_RUNS)
 ADMIN_ROOM_RUNS := admin_room_sqe_error:1 admin_room_sqe_error:2 admin_room_quick_enable:1 admin_room_quick_enable:2
 CLIENT_RUNS  += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(FW_ACK_RUNS) $(MSIX_RUNS) $(ABORT_RUNS) \
                 $(ADMIN_ROOM_RUNS) admin_room_drain_parse:1 admin_room_drain_parse:2

@@ -42,6 +42,7 @@ int main(int argc, char** argv) {
   all.insert(all.end(), admin_room_tests().begin(), admin_room_tests().end());
   all.insert(all.end(), admin_drain_tests().begin(), admin_drain_tests().end());
   all.insert(all.end(), delete_unfetched_tests().begin(), delete_unfetched_tests().end());
+  all.insert(all.end(), exact_access_tests().begin(), exact_access_tests().end());
   const TestEntry* entry = nullptr;
   for (const TestEntry& t : all)
     if (name == t.name) entry = &t;

@@ -35,6 +35,7 @@ const std::vector<TestEntry>& csts_drain_tests();  // tests_csts_drain.cpp
 const std::vector<TestEntry>& admin_room_tests();   // tests_admin_room.cpp
 const std::vector<TestEntry>& admin_drain_tests();  // tests_admin_drain.cpp
 const std::vector<TestEntry>& delete_unfetched_tests();  // tests_delete_unfetched.cpp
+const std::vector<TestEntry>& exact_access_tests(); // tests_exact_access.cpp
 
 // SHARED HELPERS (tests_common.cpp)
 // Queue pairs 1 to `queues` of `size` entries, each CQ on vector q modulo the vector count.
