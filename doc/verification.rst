@@ -416,10 +416,11 @@ builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
    * - Delete I/O SQ and CQ identifier checks, and Invalid Queue Deletion
        after the identifier check
      - ``delete_cq``, ``queue_create_delete``
-   * - fetching from the deleted SQ stops and its unfetched entries are
-       dropped without a CQE
-     - ``delete_sq_traffic``, and the harness check of SQE reads after the
-       abort-SQ request
+   * - every command rung on the SQ before the Delete completes exactly
+       once, before the Delete's CQE, with Command Aborted due to SQ
+       Deletion or the FTL's status, entries not yet fetched included
+     - ``delete_sq_unfetched``, and the reference model's check at the
+       Delete's CQE in every Delete
    * - every command of the SQ completes once with Command Aborted due to SQ
        Deletion, whether waiting to be sent or held by the FTL
      - ``delete_sq_traffic``, ``model_delete_sq_order``,

@@ -7,7 +7,8 @@ VERILATOR ?= verilator
 CXX       ?= g++
 
 SOURCES := tb_main.cpp tests.cpp tests_sriov.cpp tests_functions.cpp tests_fn_limits.cpp tests_common.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp \
-           tests_ftlrules.cpp tests_fwack.cpp tests_msix_drain.cpp tests_abort_rules.cpp tests_review_fn.cpp env.cpp host_mem.cpp \
+           tests_ftlrules.cpp tests_fwack.cpp tests_msix_drain.cpp tests_abort_rules.cpp tests_review_fn.cpp tests_queue_rules.cpp \
+           env.cpp host_mem.cpp \
            ref_model.cpp ftl_model.cpp fw_model.cpp host_driver.cpp tb_types.cpp
 HEADERS := $(wildcard $(TB)/*.h)
 RTL     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/common/*.sv) $(ROOT)/rtl/sx_nvme_client.f \
@@ -77,6 +78,11 @@ MSIX_RUNS      := msix_drain_unmask:1 msix_drain_unmask:2 msix_shutdown_function
 ABORT_RUNS     := abort_offered:1 abort_hit_once:1 abort_found_once:1 abort_limit:1 abort_answer_wait:1 \
                   abort_sqid_past:1 abort_drain:1 delete_sq_wait_all:1 delete_sq_states:1 delete_sq_admin:1 \
                   delete_cq_clear:1 abort_past_behind_full:1 abort_past_behind_full:2
+# Queue, head and host memory rules (tests_queue_rules.cpp)
+QUEUE_RULE_RUNS := head_other_sq:1 head_other_sq:2 delete_sq_unfetched:1 delete_sq_unfetched:2 read_exact_prp:1 \
+                   read_exact_prp:2
+CLIENT_RUNS  += $(QUEUE_RULE_RUNS) read_exact_sgl:1 read_exact_sgl:2 cqe_odd_entry:1
+BOOT_RUNS    += $(QUEUE_RULE_RUNS)
 CLIENT_RUNS  += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(FW_ACK_RUNS) $(MSIX_RUNS) $(ABORT_RUNS)
 BOOT_RUNS    += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(FW_ACK_RUNS) $(MSIX_RUNS) $(ABORT_RUNS)
 # The functions exist on the client build only.

@@ -386,11 +386,8 @@ void Env::step() {
           if (ax.user != owner->fn)
             TB_ERROR("SQE read of function %u SQ %d at 0x%llx carries function %u", owner->fn, sqid,
                      (unsigned long long)ax.addr, ax.user);
-          uint16_t global = owner->ref->global_sqid(uint16_t(sqid));
-          auto aborted = ftl->aborted_sqs.find(global);
-          if (sqid > 0 && aborted != ftl->aborted_sqs.end() && ar_raised > aborted->second)
-            TB_ERROR("SQE read of function %u SQ %d at 0x%llx raised after the abort of the SQ in cycle %llu",
-                     owner->fn, sqid, (unsigned long long)ax.addr, (unsigned long long)aborted->second);
+          // Entries rung before a Delete I/O SQ are still fetched after the abort of the SQ, so only the model's
+          // entry states limit these reads
           owner->ref->sqe_read_request(ax.addr, end);
         }
       } else if (is_hmb_id(ax.id) && ax.user != 0) {
@@ -1024,6 +1021,11 @@ void Env::check_read_data(RefModel::Command& cmd) {
 
 void Env::on_write(const WriteBurst& burst) {
   int cqid = -1;
+  bool cqe_write = cq_owner(burst.addr) != nullptr;
+  if (!cqe_write && !burst.addrs.empty() && burst.awaddr != burst.addr && !misplaced_writes++) {
+    first_misplaced_awaddr = burst.awaddr;
+    first_misplaced_byte = burst.addr;
+  }
   if (Controller* owner = cq_owner(burst.addr, &cqid)) {
     Controller& c = *owner;
     RefModel& r = *c.ref;
@@ -1038,6 +1040,13 @@ void Env::on_write(const WriteBurst& burst) {
                (unsigned long long)burst.addr, burst.bytes.size());
       return;
     }
+    uint32_t beat_size = 0;
+    while ((1 << (beat_size + 1)) <= build.beat_bytes) beat_size++;
+    if (burst.awaddr != burst.addr || burst.awlen != 0 || burst.awsize != beat_size)
+      TB_ERROR("function %u CQ %d entry %llu at 0x%llx: AWADDR 0x%llx, AWLEN %u, AWSIZE %u, expected AWADDR 0x%llx, "
+               "AWLEN 0, AWSIZE %u",
+               c.fn, cqid, (unsigned long long)index, (unsigned long long)burst.addr,
+               (unsigned long long)burst.awaddr, burst.awlen, burst.awsize, (unsigned long long)burst.addr, beat_size);
     Cqe cqe = Cqe::decode(burst.bytes.data());
     last_cqe_aw_cycle = burst.issue_cycle;
     RefModel::Command* cmd = r.check_cqe(uint16_t(cqid), uint32_t(index), cqe);

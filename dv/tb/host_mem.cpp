@@ -213,7 +213,12 @@ void HostMem::check_request(const AxiAx& ax, bool is_write) {
     TB_ERROR("host %s at 0x%llx: size %u wider than the bus", kind, (unsigned long long)ax.addr, ax.size);
   bool msix_beat = is_write && ax.size == 2 && ax.len == 0;
   bool list_beat = !is_write && ax.size == 3 && is_list_id(ax.id);
-  if (!is_write && is_hmb_id(ax.id)) {
+  bool data_read = !is_write && is_data_id(ax.id);
+  if (data_read && (1u << ax.size) != uint32_t(build_.beat_bytes)) {
+    if (ax.len != 0 || (ax.addr & ((1ull << ax.size) - 1)))
+      TB_ERROR("data read id %u at 0x%llx: size %u len %u is neither full-width beats nor one aligned narrow beat",
+               ax.id, (unsigned long long)ax.addr, ax.size, ax.len);
+  } else if (!is_write && is_hmb_id(ax.id)) {
     if (!build_.hmb) TB_ERROR("host read id %u at 0x%llx on a build without HMB", ax.id, (unsigned long long)ax.addr);
     if (ax.size != 4 || ax.len != 0 || (ax.addr & 15))
       TB_ERROR("HMB descriptor read id %u at 0x%llx: size %u len %u is not one aligned 16-byte beat", ax.id,
@@ -284,6 +289,15 @@ void HostMem::drive(Pins& pins) {
       beat.last = job.beat == job.ax.len;
       uint64_t lane_base = beat_addr & ~uint64_t(build_.beat_bytes - 1);
       for (int lane = 0; lane < build_.beat_bytes; ++lane) beat.data[lane] = read8(lane_base + lane);
+
+      // Lanes a data beat did not ask for carry the inverted bytes, so a design that takes them reads wrong data
+      if (is_data_id(job.ax.id)) {
+        uint64_t first = job.beat == 0 ? job.ax.addr : beat_addr;
+        for (int lane = 0; lane < build_.beat_bytes; ++lane) {
+          uint64_t a = lane_base + uint64_t(lane);
+          if (a < first || a >= beat_addr + size) beat.data[lane] = uint8_t(~beat.data[lane]);
+        }
+      }
       r_beat_ = beat;
       r_holding_ = true;
       r_job_id_ = uint32_t(id);
@@ -324,7 +338,8 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
       TB_ERROR("host read at 0x%llx of %llu bytes exceeds MRRS %llu", (unsigned long long)ax.addr,
                (unsigned long long)(end - ax.addr), (unsigned long long)mrrs);
 
-    // Region check per byte, or per beat with read_beat_slack
+    // Region check per byte. A data read asks for every byte from ARADDR to the end of its last beat, so only
+    // the other classes get read_beat_slack.
     uint64_t bad = 0, first_bad = 0, foreign = 0, first_foreign = 0;
     uint32_t foreign_fns = 0;
     for (uint64_t a = ax.addr; a < end; ++a) {
@@ -336,7 +351,7 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
         }
         continue;
       }
-      if (config.read_beat_slack) {
+      if (config.read_beat_slack && !is_data_id(ax.id)) {
         uint64_t beat_bytes = std::min<uint64_t>(uint64_t(build_.beat_bytes), 1ull << ax.size);
         uint64_t beat_base = a & ~(beat_bytes - 1);
         bool any = false;
@@ -404,6 +419,9 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
       TB_ERROR("host write at 0x%llx len %u exceeds MPS %llu", (unsigned long long)ax.addr, ax.len, (unsigned long long)mps);
     WriteJob job;
     job.ax = ax;
+    job.burst.awaddr = ax.addr;
+    job.burst.awlen = ax.len;
+    job.burst.awsize = ax.size;
     job.burst.issue_cycle = cycle;
     job.burst.raise_cycle = aw_raised;
     job.burst.user = ax.user;

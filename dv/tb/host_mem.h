@@ -20,6 +20,8 @@ inline bool is_hmb_id(uint32_t id) { return id == 52 || id == 53; }
 // Bytes of one host write burst, in address order, as applied.
 struct WriteBurst {
   uint64_t addr = 0;           // first strobed byte
+  uint64_t awaddr = 0;
+  uint32_t awlen = 0, awsize = 0;
   std::vector<uint64_t> addrs;
   std::vector<uint8_t> bytes;
   uint64_t issue_cycle = 0;    // AW handshake
@@ -46,7 +48,7 @@ struct HostMemConfig {
   double r_gap = 0.05;        // chance of an idle R cycle with data waiting
   bool interleave = true;     // beats of different IDs interleaved
   double switch_chance = 0.4; // chance of changing ID between beats
-  bool read_beat_slack = true;   // a read beat may cover bytes next to the region
+  bool read_beat_slack = true;   // SQE and list reads: a beat may cover bytes next to the region. Never data reads.
 };
 
 // Sparse host memory behind the design's host AXI4 master, with the byte

@@ -299,6 +299,7 @@ void RefModel::create_sq(uint16_t qid, uint64_t base, uint32_t size, uint16_t cq
   sq.size = size;
   sq.cqid = cqid;
   sq.entry.assign(size, 0);
+  sq.owner.assign(size, 0);
 }
 
 void RefModel::create_cq(uint16_t qid, uint64_t base, uint32_t size, bool ien, uint32_t vector) {
@@ -420,6 +421,9 @@ void RefModel::delete_sq_rung(uint16_t qid) {
     if (cmd.sqid != qid) continue;
     bool settled = cmd.ftl_status.has_value() && !cmd.pred.local;
     if (!settled) cmd.also_legal.push_back(generic(sc::kAbortSqDeleted));
+    auto sq = sqs.find(qid);
+    bool rung = sq != sqs.end() && cmd.sq_index < sq->second.entry.size() && sq->second.entry[cmd.sq_index] != 0;
+    if (rung || cmd.head_passed) cmd.before_delete = true;
   }
 }
 
@@ -440,11 +444,11 @@ void RefModel::delete_sq_done(uint16_t qid) {
       ++kv;
       continue;
     }
-    if (cmd.sq_index < sq.entry.size() && sq.entry[cmd.sq_index] == 1) {
-      kv = commands.erase(kv);
-      continue;
+    if (cmd.before_delete) {
+      uint8_t state = cmd.sq_index < sq.entry.size() ? sq.entry[cmd.sq_index] : 0;
+      TB_ERROR("Delete I/O SQ %u completed while its CID %u (entry %u, %s), rung before the Delete, has no CQE", qid,
+               cmd.cid, cmd.sq_index, state == 1 ? "never fetched" : state == 2 ? "fetch outstanding" : "fetched");
     }
-    TB_ERROR("Delete I/O SQ %u completed while its CID %u (entry %u, fetched) has no CQE", qid, cmd.cid, cmd.sq_index);
     kv = commands.erase(kv);
   }
   sqs.erase(it);
@@ -532,6 +536,8 @@ RefModel::Command& RefModel::submit(uint16_t sqid, uint32_t sq_index, const Sqe&
   cmd.cid = sqe.cid();
   cmd.sq_index = sq_index;
   cmd.sqe = sqe;
+  auto sq = sqs.find(sqid);
+  if (sq != sqs.end() && sq_index < sq->second.owner.size()) sq->second.owner[sq_index] = k;
   cmd.pred = sqid == 0 ? predict_admin(sqe, read64) : predict_io(sqid, sqe, read64);
   // Abort DW0 bit 0 is 0 for aborted and 1 for not found, and a test narrows it when the outcome is certain. An
   // SQID above the I/O queue pairs finds nothing.
@@ -612,8 +618,28 @@ RefModel::Command* RefModel::check_cqe(uint16_t cqid, uint32_t index, const Cqe&
         TB_ERROR("SQ %u head %u passes unfetched entry %u (previous head %u)", cmd->sqid, head, frontier,
                  sq.reported_head);
       else
-        for (uint32_t i = sq.reported_head; i != head; i = (i + 1) % sq.size) sq.entry[i] = 0;
+        for (uint32_t i = sq.reported_head; i != head; i = (i + 1) % sq.size) {
+          sq.entry[i] = 0;
+          auto passed = commands.find(sq.owner[i]);
+          if (passed != commands.end() && passed->second.sqid == cmd->sqid && passed->second.sq_index == i)
+            passed->second.head_passed = true;
+        }
       if (step <= room) sq.reported_head = head;
+      if (!cmd->head_passed)
+        TB_ERROR("SQ %u CID %u: SQ head %u in its CQE has not passed its entry %u", cmd->sqid, cmd->cid, head,
+                 cmd->sq_index);
+
+      // With nothing else outstanding on the SQ, this is its last CQE, and the host must see every entry consumed
+      bool others = false;
+      for (auto it = commands.lower_bound(key(cmd->sqid, 0)); it != commands.end() && it->second.sqid == cmd->sqid;
+           ++it)
+        others |= &it->second != cmd;
+      bool unfetched = false;
+      for (uint32_t i = sq.reported_head; i != sq.tail && !unfetched; i = (i + 1) % sq.size)
+        unfetched = sq.entry[i] != 3;
+      if (!others && !unfetched && sq.reported_head != sq.tail)
+        TB_ERROR("SQ %u CID %u: last CQE with nothing outstanding reports SQ head %u, the tail is %u", cmd->sqid,
+                 cmd->cid, head, sq.tail);
     }
   }
   return cmd;

@@ -193,6 +193,7 @@ class RefModel {
     uint32_t tail = 0;          // doorbelled
     uint32_t reported_head = 0;
     std::vector<uint8_t> entry;  // 0 free, 1 posted, 2 fetching, 3 fetched
+    std::vector<uint32_t> owner;  // command key last submitted at each entry
   };
   // Entry after the last one whose fetch has completed, with every older fetch completed as well
   uint32_t sq_fetch_head(uint16_t sqid) const;
@@ -218,7 +219,7 @@ class RefModel {
   void delete_sq_rung(uint16_t qid);
   // Abort-SQ request seen at the FTL: commands of the SQ the FTL has not completed must end aborted.
   void delete_sq_abort_seen(uint16_t qid);
-  // The Delete's own CQE: fetched commands of the SQ must be done, unfetched ones are dropped.
+  // The Delete's own CQE: every command rung before the Delete must be done. Later ones are dropped.
   void delete_sq_done(uint16_t qid);
   void delete_cq_done(uint16_t qid);
   std::set<uint16_t> deleting;
@@ -247,6 +248,8 @@ class RefModel {
     std::optional<Status> ftl_status;
     std::optional<Status> firmware_status;
     uint32_t firmware_dw0 = 0;
+    bool head_passed = false;         // a reported SQ head has moved past its entry
+    bool before_delete = false;       // rung before a Delete I/O SQ of its SQ, so it must complete before it
     bool abort_sq = false;            // completes with SQ deletion status
     bool abort_requested = false;     // may complete with Abort Requested
     std::optional<Status> forced;     // status the test has made certain, ahead of every other

@@ -189,6 +189,53 @@ static void host_mem_checks() {
     for (int c = 0; c < 5; ++c) bench.step();
     EXPECT(Report::get().errors > before);
 
+    // Data reads: full-width beats from any address or one aligned narrow beat, and every byte asked for granted
+    before = Report::get().errors;
+    bench.rready = true;
+    bench.mem.grant(0x9004, 0x100, kAccessRead);
+    bench.ars.push_back(AxiAx{5, 0x9004, 2, 5, 1});  // unaligned start, ends at a beat boundary
+    bench.ars.push_back(AxiAx{5, 0x9100, 0, 2, 1});  // one aligned 4-byte beat
+    bench.ars.push_back(AxiAx{5, 0x90f0, 0, 4, 1});  // one aligned 16-byte beat
+    for (int c = 0; c < 800; ++c) bench.step();
+    EXPECT(Report::get().errors == before);
+    bench.ars.push_back(AxiAx{6, 0x9000, 0, 5, 1});  // aligned beat asks for the 4 bytes before the region
+    for (int c = 0; c < 5; ++c) bench.step();
+    EXPECT(Report::get().errors == before + 1);
+    bench.ars.push_back(AxiAx{6, 0x9102, 0, 2, 1});  // narrow beat not aligned to its size
+    for (int c = 0; c < 5; ++c) bench.step();
+    EXPECT(Report::get().errors == before + 2);
+    bench.ars.push_back(AxiAx{6, 0x90f0, 1, 2, 1});  // narrow burst
+    for (int c = 0; c < 5; ++c) bench.step();
+    EXPECT(Report::get().errors == before + 3);
+    bench.ars.push_back(AxiAx{32, 0x9000, 0, 5, 1});  // an SQE read keeps its beat slack
+    for (int c = 0; c < 5; ++c) bench.step();
+    EXPECT(Report::get().errors == before + 3);
+
+    // Narrow and partial data beats carry their bytes on their own lanes, and inverted bytes on the others
+    {
+      HostBench lanes;
+      lanes.mem.config.read_latency_min = lanes.mem.config.read_latency_max = 10;
+      for (uint64_t a = 0; a < 0x100; ++a) lanes.mem.write8(0xa000 + a, uint8_t(a + 5));
+      lanes.mem.grant(0xa000, 0x100, kAccessRead);
+      lanes.ars.push_back(AxiAx{7, 0xa00c, 1, 5, 1});
+      lanes.ars.push_back(AxiAx{8, 0xa048, 0, 3, 1});
+      for (int c = 0; c < 200; ++c) lanes.step();
+      EXPECT(lanes.beats.size() == 3);
+      bool ok = lanes.beats.size() == 3;
+      for (const AxiR& r : lanes.beats) {
+        uint64_t base = r.id == 8 ? 0xa040 : 0xa000;
+        if (r.id == 7 && r.last) base = 0xa020;
+        for (int lane = 0; lane < 32 && ok; ++lane) {
+          uint64_t a = base + uint64_t(lane);
+          bool asked = r.id == 8 ? (a >= 0xa048 && a < 0xa050) : a >= 0xa00c;
+          uint8_t real = uint8_t(a - 0xa000 + 5);
+          ok &= r.data[size_t(lane)] == (asked ? real : uint8_t(~real));
+        }
+      }
+      EXPECT(ok);
+      EXPECT(Report::get().errors == before + 3);
+    }
+
     before = Report::get().errors;
     bench.rready = true;
     bench.mem.enabled = false;
@@ -269,14 +316,43 @@ static void ref_model_checks() {
     EXPECT(Report::get().errors == before + 1);
     cqe.cid = 2;
     cqe.sqhd = 2;
-    cqe.phase = false;  // wrong phase
+    cqe.phase = false;  // wrong phase, and a head that has not passed entry 2
     ref.check_cqe(1, 2, cqe);
-    EXPECT(Report::get().errors == before + 2);
+    EXPECT(Report::get().errors == before + 3);
     cqe.cid = 3;
     cqe.phase = true;
     ref.check_cqe(1, 3, cqe);  // fourth entry of a 4-entry CQ with head 0
-    EXPECT(Report::get().errors >= before + 3);
+    EXPECT(Report::get().errors >= before + 4);
     EXPECT(!ref.sqe_read_request(0x200000, 0x200000 + 64));  // fetched twice
+  }
+
+  // The last CQE of an SQ with nothing outstanding must show every entry consumed
+  {
+    ref.create_cq(2, 0x300000, 8, true, 1);
+    ref.create_sq(2, 0x400000, 2, 2);
+    ref.submit(2, 7, make_io(op::kFlush, 7, 1, 0, 0, 0, 0), read64);
+    ref.sq_doorbell(2, 1);
+    EXPECT(ref.sqe_read_request(0x400000, 0x400000 + 64));
+    ref.sqe_read_done(0x400000, 0x400000 + 64);
+    int before = Report::get().errors;
+    Cqe cqe;
+    cqe.sqid = 2;
+    cqe.cid = 7;
+    cqe.phase = true;
+    cqe.sqhd = 0;
+    ref.check_cqe(2, 0, cqe);
+    EXPECT(Report::get().errors == before + 2);
+    ref.retire(*ref.find(2, 7));
+    ref.create_sq(3, 0x500000, 2, 2);
+    ref.submit(3, 0, make_io(op::kFlush, 8, 1, 0, 0, 0, 0), read64);
+    ref.sq_doorbell(3, 1);
+    EXPECT(ref.sqe_read_request(0x500000, 0x500000 + 64));
+    ref.sqe_read_done(0x500000, 0x500000 + 64);
+    cqe.sqid = 3;
+    cqe.cid = 8;
+    cqe.sqhd = 1;
+    ref.check_cqe(2, 1, cqe);
+    EXPECT(Report::get().errors == before + 2);
   }
 
   // MSI-X: CQEs may share a message, a message needs a CQE for it, and with strict_merge a CQE or an
@@ -335,6 +411,7 @@ static void ref_model_checks() {
     cqe.sqid = 1;
     cqe.phase = true;
     cqe.cid = 0;
+    cqe.sqhd = 3;
     cqe.status = generic(sc::kAbortSqDeleted);
     del.check_cqe(1, 0, cqe);  // settled before the Delete, so it keeps its status
     EXPECT(Report::get().errors == before + 1);
@@ -344,8 +421,8 @@ static void ref_model_checks() {
     del.check_cqe(1, 1, cqe);  // the FTL held it at the abort of its SQ
     EXPECT(Report::get().errors == before + 2);
     del.retire(*del.find(1, 1));
-    del.delete_sq_done(1);  // entry 2 fetched and not completed, entry 3 never fetched
-    EXPECT(Report::get().errors == before + 3);
+    del.delete_sq_done(1);  // entry 2 fetched and not completed, entry 3 rung and never fetched
+    EXPECT(Report::get().errors == before + 4);
     EXPECT(del.commands.empty() && !del.sqs.count(1));
     EXPECT(del.predict_admin(make_admin(op::kDeleteCq, 9, 1, 0), read64).status.ok());
     RefModel::Command& abort = del.submit(0, 0, make_admin(op::kAbort, 7, 1 | (2u << 16), 0), read64);
