@@ -423,6 +423,11 @@ builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
      - ``delete_unfetched``, ``delete_sq_traffic``
    * - entries fetched after the Delete started never reach the FTL
      - the FTL model check of descriptors after the abort-SQ request
+   * - every command rung on the SQ before the Delete completes exactly
+       once, before the Delete's CQE, with Command Aborted due to SQ
+       Deletion or the FTL's status, entries not yet fetched included
+     - ``delete_sq_unfetched``, and the reference model's check at the
+       Delete's CQE in every Delete
    * - every command of the SQ completes once with Command Aborted due to SQ
        Deletion, whether waiting to be sent or held by the FTL
      - ``delete_sq_traffic``, ``model_delete_sq_order``,
