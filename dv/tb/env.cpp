@@ -402,6 +402,8 @@ void Env::step() {
       if (on_host_aw) on_host_aw(pins.host.aw, cycle);
     }
     track_open();
+    for (int f = 0; f < functions(); ++f)
+      if (ftl->draining(uint32_t(f))) controllers[size_t(f)]->ref->last_drain_cycle = cycle;
     mem->observe(pins, cycle);
     ftl->observe(pins, cycle);
     fw->observe(pins, cycle);
@@ -1049,7 +1051,7 @@ void Env::on_write(const WriteBurst& burst) {
                (unsigned long long)burst.awaddr, burst.awlen, burst.awsize, (unsigned long long)burst.addr, beat_size);
     Cqe cqe = Cqe::decode(burst.bytes.data());
     last_cqe_aw_cycle = burst.issue_cycle;
-    RefModel::Command* cmd = r.check_cqe(uint16_t(cqid), uint32_t(index), cqe);
+    RefModel::Command* cmd = r.check_cqe(uint16_t(cqid), uint32_t(index), cqe, burst.issue_cycle);
     r.cqe_posted_on(uint16_t(cqid), cycle, burst.raise_cycle, burst.stalls);
     if (on_cqe && c.fn == 0) on_cqe(uint16_t(cqid), uint32_t(index), cqe, cycle);
     if (on_fn_cqe) on_fn_cqe(c.fn, uint16_t(cqid), uint32_t(index), cqe, cycle);

@@ -623,6 +623,9 @@ void FtlModel::observe(const Pins& pins, uint64_t cycle) {
     completions++;
     last_cpl_cycle = cycle;
     last_cpl_key = cpl_key_pending_;
+    if (cpl_key_pending_)
+      if (RefModel::Command* done = lookup(held_fn_pending_, uint16_t(cpl_key_pending_ >> 16), uint16_t(cpl_key_pending_)))
+        done->ftl_completed = cycle;
     cpl_not_before_ = cycle + 1 + config.cpl_gap;
     if (on_completion_sent) on_completion_sent(cycle);
   }

@@ -300,6 +300,7 @@ void RefModel::create_sq(uint16_t qid, uint64_t base, uint32_t size, uint16_t cq
   sq.cqid = cqid;
   sq.entry.assign(size, 0);
   sq.owner.assign(size, 0);
+  sq.returned.assign(size, 0);
 }
 
 void RefModel::create_cq(uint16_t qid, uint64_t base, uint32_t size, bool ien, uint32_t vector) {
@@ -513,9 +514,15 @@ void RefModel::sqe_read_done(uint64_t addr, uint64_t end) {
   int qid = sq_of(addr);
   if (qid < 0) return;
   SqState& sq = sqs[uint16_t(qid)];
+  uint64_t now = Report::get().cycle;
   for (uint64_t a = addr; a + 64 <= end; a += 64) {
     uint64_t index = (a - sq.base) / 64;
-    if (index < sq.size && sq.entry[index] == 2) sq.entry[index] = 3;
+    if (index >= sq.size || sq.entry[index] != 2) continue;
+    sq.entry[index] = 3;
+    sq.returned[index] = now;
+    auto owner = commands.find(sq.owner[index]);
+    if (owner != commands.end() && owner->second.sqid == qid && owner->second.sq_index == index)
+      owner->second.sqe_returned = now;
   }
 }
 
@@ -560,7 +567,7 @@ Status RefModel::expected_status(const Command& cmd) const {
   return generic(sc::kSuccess);
 }
 
-RefModel::Command* RefModel::check_cqe(uint16_t cqid, uint32_t index, const Cqe& cqe) {
+RefModel::Command* RefModel::check_cqe(uint16_t cqid, uint32_t index, const Cqe& cqe, uint64_t aw_cycle) {
   auto cq_it = cqs.find(cqid);
   if (cq_it == cqs.end()) {
     TB_ERROR("CQE written to CQ %u which does not exist", cqid);
@@ -603,31 +610,46 @@ RefModel::Command* RefModel::check_cqe(uint16_t cqid, uint32_t index, const Cqe&
     TB_ERROR("SQ %u CID %u: DW0 0x%08x, expected %s", cmd->sqid, cmd->cid, cqe.dw0, legal.c_str());
   }
 
-  // SQ head
+  // SQ HEAD
   if (sq_it != sqs.end()) {
     SqState& sq = sq_it->second;
     uint32_t head = cqe.sqhd;
+    if (aw_cycle == kNow) aw_cycle = Report::get().cycle;
+
+    // A command can reach the FTL from an early beat of its fetch, so the FTL completion stands even where it comes
+    // before the last beat. The CQE is built before its AW, which caps the bound.
+    uint64_t completed = std::min(cmd->ftl_completed ? cmd->ftl_completed : cmd->sqe_returned, aw_cycle);
+    bool retire_bound = completed >= 2 && last_drain_cycle + 2 < completed;
+    auto returned_by = [&](uint32_t i, uint64_t cycle) { return sq.entry[i] == 3 && sq.returned[i] <= cycle; };
+    uint32_t arrived = sq.reported_head;
+    while (arrived != sq.tail && returned_by(arrived, aw_cycle)) arrived = (arrived + 1) % sq.size;
+    uint32_t retired = sq.reported_head;
+    while (retire_bound && retired != sq.tail && returned_by(retired, completed - 2))
+      retired = (retired + 1) % sq.size;
+
     if (head >= sq.size) {
       TB_ERROR("SQ %u head %u is past the queue size %u", cmd->sqid, head, sq.size);
     } else {
-      uint32_t frontier = sq.reported_head;
-      while (frontier != sq.tail && sq.entry[frontier] == 3) frontier = (frontier + 1) % sq.size;
       uint32_t step = (head + sq.size - sq.reported_head) % sq.size;
-      uint32_t room = (frontier + sq.size - sq.reported_head) % sq.size;
-      if (step > room)
-        TB_ERROR("SQ %u head %u passes unfetched entry %u (previous head %u)", cmd->sqid, head, frontier,
-                 sq.reported_head);
-      else
+      uint32_t room = (arrived + sq.size - sq.reported_head) % sq.size;
+      uint32_t owed = (retired + sq.size - sq.reported_head) % sq.size;
+      if (step > room) {
+        TB_ERROR("SQ %u CID %u: head %u passes entry %u, whose read had not returned at the CQE's AW in cycle %llu "
+                 "(previous head %u)",
+                 cmd->sqid, cmd->cid, head, arrived, (unsigned long long)aw_cycle, sq.reported_head);
+      } else {
+        if (step < owed)
+          TB_ERROR("SQ %u CID %u: head %u has not reached entry %u, though every entry before it had returned by "
+                   "cycle %llu, 2 cycles before the command completed (previous head %u)",
+                   cmd->sqid, cmd->cid, head, retired, (unsigned long long)(completed - 2), sq.reported_head);
         for (uint32_t i = sq.reported_head; i != head; i = (i + 1) % sq.size) {
           sq.entry[i] = 0;
           auto passed = commands.find(sq.owner[i]);
           if (passed != commands.end() && passed->second.sqid == cmd->sqid && passed->second.sq_index == i)
             passed->second.head_passed = true;
         }
-      if (step <= room) sq.reported_head = head;
-      if (!cmd->head_passed)
-        TB_ERROR("SQ %u CID %u: SQ head %u in its CQE has not passed its entry %u", cmd->sqid, cmd->cid, head,
-                 cmd->sq_index);
+        sq.reported_head = head;
+      }
 
       // With nothing else outstanding on the SQ, this is its last CQE, and the host must see every entry consumed
       bool others = false;
@@ -636,7 +658,7 @@ RefModel::Command* RefModel::check_cqe(uint16_t cqid, uint32_t index, const Cqe&
         others |= &it->second != cmd;
       bool unfetched = false;
       for (uint32_t i = sq.reported_head; i != sq.tail && !unfetched; i = (i + 1) % sq.size)
-        unfetched = sq.entry[i] != 3;
+        unfetched = !returned_by(i, aw_cycle);
       if (!others && !unfetched && sq.reported_head != sq.tail)
         TB_ERROR("SQ %u CID %u: last CQE with nothing outstanding reports SQ head %u, the tail is %u", cmd->sqid,
                  cmd->cid, head, sq.tail);

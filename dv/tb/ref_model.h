@@ -194,6 +194,7 @@ class RefModel {
     uint32_t reported_head = 0;
     std::vector<uint8_t> entry;  // 0 free, 1 posted, 2 fetching, 3 fetched
     std::vector<uint32_t> owner;  // command key last submitted at each entry
+    std::vector<uint64_t> returned;  // cycle of the last R beat of each fetched entry's read
   };
   // Entry after the last one whose fetch has completed, with every older fetch completed as well
   uint32_t sq_fetch_head(uint16_t sqid) const;
@@ -209,6 +210,9 @@ class RefModel {
   };
   std::map<uint16_t, SqState> sqs;
   std::map<uint16_t, CqState> cqs;
+  // Last cycle in which a drain of the function was asked for or running, updated by the environment. Heads need
+  // not retire within 2 cycles of a return there.
+  uint64_t last_drain_cycle = 0;
 
   void create_sq(uint16_t qid, uint64_t base, uint32_t size, uint16_t cqid);
   void create_cq(uint16_t qid, uint64_t base, uint32_t size, bool ien, uint32_t vector);
@@ -249,6 +253,8 @@ class RefModel {
     std::optional<Status> firmware_status;
     uint32_t firmware_dw0 = 0;
     bool head_passed = false;         // a reported SQ head has moved past its entry
+    uint64_t sqe_returned = 0;        // last R beat of the read of its own entry
+    uint64_t ftl_completed = 0;       // FTL completion handshake
     bool before_delete = false;       // rung before a Delete I/O SQ of its SQ, so it must complete before it
     bool abort_sq = false;            // completes with SQ deletion status
     bool abort_requested = false;     // may complete with Abort Requested
@@ -266,8 +272,9 @@ class RefModel {
   // Status that the CQE must carry.
   Status expected_status(const Command& cmd) const;
 
-  // Checks a CQE written at ring index `index` of CQ `cqid`. Returns the command, or nullptr.
-  Command* check_cqe(uint16_t cqid, uint32_t index, const Cqe& cqe);
+  // Checks a CQE written at ring index `index` of CQ `cqid` whose AW was taken in cycle `aw_cycle`. Returns the
+  // command, or nullptr.
+  Command* check_cqe(uint16_t cqid, uint32_t index, const Cqe& cqe, uint64_t aw_cycle = kNow);
   void retire(const Command& cmd);
 
   // INTERRUPTS

@@ -1019,30 +1019,17 @@ static bool test_model_sq_head_in_order(Env& env, const Args&) {
   if (!bring_up(env, 1, 3, 3)) return false;
   env.mem->config.read_latency_min = env.mem->config.read_latency_max = 300;
   bool hold_next = false;
-  uint64_t sqe_reads = 0, first_returned = 0;
-  uint32_t held_id = 0;
-  bool held_open = false;
+  uint64_t sqe_reads = 0;
   env.mem->read_latency_hook = [&](const AxiAx& ax, uint64_t latency) -> uint64_t {
     if (!is_sqe_id(ax.id)) return latency;
     sqe_reads++;
     if (!hold_next) return latency;
     hold_next = false;
-    held_id = ax.id;
-    held_open = true;
     return 3000;
-  };
-  env.mem->on_read_done = [&](const ReadBurst& burst) {
-    if (!is_sqe_id(burst.id)) return;
-    env.ref->sqe_read_done(burst.addr, burst.end);
-    if (held_open && burst.id == held_id) {
-      held_open = false;
-      first_returned = env.cycle;
-    }
   };
   for (int round = 0; round < 8; ++round) {
     HostDriver::Sq& sq = env.driver->sqs[1];
     uint32_t first_index = sq.tail;
-    first_returned = 0;
     hold_next = true;
     uint64_t reads = sqe_reads;
     uint16_t first = env.driver->post(1, make_io(op::kFlush, env.driver->next_cid(1), 1, 0, 0, 0, 0)).cid;
@@ -1051,14 +1038,12 @@ static bool test_model_sq_head_in_order(Env& env, const Args&) {
     uint16_t second = env.post_rw(1, op::kRead, 1, random_slba(env, 1, 0), 0, 0).cid;
     env.driver->ring(1);
 
-    // The second entry's head retires only behind the first fetch, so its CQE waits for that fetch
     Cqe cqe;
-    if (!env.wait_cqe(1, second, 20000, &cqe)) return false;
-    if (!first_returned)
-      TB_ERROR("round %d: CQE of the second entry written before the first fetch returned", round);
-    uint32_t expected = (first_index + 2) % sq.size;
-    if (cqe.sqhd != expected)
-      TB_ERROR("round %d: SQ head %u in the CQE of the second entry, expected %u", round, cqe.sqhd, expected);
+    if (!env.wait_cqe(1, second, 2500, &cqe)) return false;
+    if (env.driver->done.count(RefModel::key(1, first))) TB_ERROR("round %d: first command done before its fetch returned", round);
+    if (cqe.sqhd != first_index)
+      TB_ERROR("round %d: SQ head %u in the CQE of the second entry, expected %u with the first fetch outstanding", round,
+               cqe.sqhd, first_index);
     if (!env.wait_cqe(1, first, 20000)) return false;
     if (!env.wait_idle(20000)) return false;
   }

@@ -316,31 +316,34 @@ static void ref_model_checks() {
     EXPECT(Report::get().errors == before + 1);
     cqe.cid = 2;
     cqe.sqhd = 2;
-    cqe.phase = false;  // wrong phase, and a head that has not passed entry 2
+    cqe.phase = false;  // wrong phase
     ref.check_cqe(1, 2, cqe);
-    EXPECT(Report::get().errors == before + 3);
+    EXPECT(Report::get().errors == before + 2);
     cqe.cid = 3;
     cqe.phase = true;
     ref.check_cqe(1, 3, cqe);  // fourth entry of a 4-entry CQ with head 0
-    EXPECT(Report::get().errors >= before + 4);
+    EXPECT(Report::get().errors >= before + 3);
     EXPECT(!ref.sqe_read_request(0x200000, 0x200000 + 64));  // fetched twice
   }
 
-  // The last CQE of an SQ with nothing outstanding must show every entry consumed
+  // The last CQE of an SQ with nothing outstanding must show every entry consumed, and a head retired 2 cycles
+  // before the FTL completion must be reported
   {
     ref.create_cq(2, 0x300000, 8, true, 1);
     ref.create_sq(2, 0x400000, 2, 2);
     ref.submit(2, 7, make_io(op::kFlush, 7, 1, 0, 0, 0, 0), read64);
     ref.sq_doorbell(2, 1);
     EXPECT(ref.sqe_read_request(0x400000, 0x400000 + 64));
+    Report::get().cycle = 100;
     ref.sqe_read_done(0x400000, 0x400000 + 64);
+    ref.find(2, 7)->ftl_completed = 110;
     int before = Report::get().errors;
     Cqe cqe;
     cqe.sqid = 2;
     cqe.cid = 7;
     cqe.phase = true;
     cqe.sqhd = 0;
-    ref.check_cqe(2, 0, cqe);
+    ref.check_cqe(2, 0, cqe, 120);
     EXPECT(Report::get().errors == before + 2);
     ref.retire(*ref.find(2, 7));
     ref.create_sq(3, 0x500000, 2, 2);
@@ -351,8 +354,86 @@ static void ref_model_checks() {
     cqe.sqid = 3;
     cqe.cid = 8;
     cqe.sqhd = 1;
-    ref.check_cqe(2, 1, cqe);
+    ref.check_cqe(2, 1, cqe, 130);
     EXPECT(Report::get().errors == before + 2);
+  }
+
+  // Heads retire per SQ in fetch order
+  {
+    RefModel order(build);
+    order.cfg.ns = ref.cfg.ns;
+    order.create_cq(1, 0x100000, 16, true, 1);
+    order.create_sq(1, 0x200000, 8, 1);
+    for (uint16_t cid = 0; cid < 2; ++cid) order.submit(1, cid, make_io(op::kFlush, cid, 1, 0, 0, 0, 0), read64);
+    order.sq_doorbell(1, 2);
+    EXPECT(order.sqe_read_request(0x200000, 0x200040));
+    EXPECT(order.sqe_read_request(0x200040, 0x200080));
+    int before = Report::get().errors;
+    Cqe cqe;
+    cqe.sqid = 1;
+    cqe.phase = true;
+    auto post = [&](uint16_t cid, uint32_t index, uint32_t head, uint64_t aw) {
+      RefModel::Command& cmd = *order.find(1, cid);
+      cqe.cid = cid;
+      cqe.sqhd = uint16_t(head);
+      cqe.status = order.expected_status(cmd);
+      cqe.status.dnr = cmd.pred.local;
+      order.check_cqe(1, index, cqe, aw);
+      order.retire(*order.find(1, cid));
+    };
+
+    // A younger fetch completes first and reports the head of the older fetch, which is still out
+    Report::get().cycle = 205;
+    order.sqe_read_done(0x200040, 0x200080);
+    order.find(1, 1)->ftl_completed = 210;
+    post(1, 0, 0, 220);
+    EXPECT(Report::get().errors == before);
+
+    // The older fetch returns, and its command completes one cycle later with both entries consumed
+    Report::get().cycle = 3000;
+    order.sqe_read_done(0x200000, 0x200040);
+    order.find(1, 0)->ftl_completed = 3001;
+    post(0, 1, 2, 3010);
+    EXPECT(Report::get().errors == before);
+
+    // Entries 2 and 3 in one fetch. Completed 1 cycle after the return the head may lag, 2 cycles after it not.
+    for (uint16_t cid = 2; cid < 4; ++cid) order.submit(1, cid, make_io(op::kFlush, cid, 1, 0, 0, 0, 0), read64);
+    order.sq_doorbell(1, 4);
+    EXPECT(order.sqe_read_request(0x200080, 0x200100));
+    Report::get().cycle = 4000;
+    order.sqe_read_done(0x200080, 0x200100);
+    order.find(1, 2)->ftl_completed = 4001;
+    order.find(1, 3)->ftl_completed = 4002;
+    post(2, 2, 2, 4010);
+    EXPECT(Report::get().errors == before);
+    post(3, 3, 2, 4011);  // not retired, and the last CQE of the SQ
+    EXPECT(Report::get().errors == before + 2);
+
+    // A local error is bound by the return of its own entry, and no head may pass a read returned after the AW
+    for (uint16_t cid = 4; cid < 6; ++cid) order.submit(1, cid, make_io(0x05, cid, 1, 0, 0, 0, 0), read64);
+    order.sq_doorbell(1, 6);
+    EXPECT(order.sqe_read_request(0x200100, 0x200140));
+    EXPECT(order.sqe_read_request(0x200140, 0x200180));
+    Report::get().cycle = 5000;
+    order.sqe_read_done(0x200100, 0x200140);
+    Report::get().cycle = 5003;
+    order.sqe_read_done(0x200140, 0x200180);
+    post(5, 4, 4, 5010);  // entry 4 returned 3 cycles before entry 5 did
+    EXPECT(Report::get().errors == before + 3);
+    post(4, 5, 6, 5002);  // AW before entry 5 returned
+    EXPECT(Report::get().errors == before + 4);
+
+    // The bound does not apply where a drain was asked for or ran from 2 cycles before the completion
+    order.submit(1, 6, make_io(op::kFlush, 6, 1, 0, 0, 0, 0), read64);
+    order.sq_doorbell(1, 7);
+    EXPECT(order.sqe_read_request(0x200180, 0x2001c0));
+    Report::get().cycle = 6000;
+    order.sqe_read_done(0x200180, 0x2001c0);
+    order.find(1, 6)->ftl_completed = 6010;
+    order.last_drain_cycle = 6008;
+    post(6, 6, 4, 6020);  // only the last-CQE check
+    EXPECT(Report::get().errors == before + 5);
+    Report::get().cycle = 0;
   }
 
   // MSI-X: CQEs may share a message, a message needs a CQE for it, and with strict_merge a CQE or an
