@@ -759,6 +759,8 @@ example, a client piece from 0x1E00 to 0x1ED7 is read as 192 bytes at 0x1E00
 (ARLEN 5), 16 bytes at 0x1EC0 and 8 bytes at 0x1ED0, and a boot piece from
 0x874 to 0x9FF is one burst at 0x874 with ARLEN 24.
 
+The AWADDR of every host write is the address of its first strobed byte, so
+the first beat of a write to an unaligned buffer starts inside the bus width.
 A CQE is one 16-byte write with AWADDR at CQ base + tail x 16, AWLEN 0, AWSIZE
 log2(DW/8) and strobes on those 16 bytes. On the client build the AWADDR of an
 odd entry is therefore 16 bytes past a bus-width boundary.

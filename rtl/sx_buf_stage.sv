@@ -397,7 +397,7 @@ module sx_buf_stage
     aw_o = '0;
     aw_o.user = send_piece.fn;
     aw_o.id = SX_ID_WRITE;
-    aw_o.addr = SX_HOST_ADDR_W'({send_piece.host[HOST_W-1:LANE_W], LANE_W'(0)});
+    aw_o.addr = SX_HOST_ADDR_W'(send_piece.host);
     aw_o.len = 8'(send_beats - 1'b1);
     aw_o.size = 3'(LANE_W);
     aw_o.burst = BURST_INCR;

@@ -1024,10 +1024,9 @@ void Env::check_read_data(RefModel::Command& cmd) {
 void Env::on_write(const WriteBurst& burst) {
   int cqid = -1;
   bool cqe_write = cq_owner(burst.addr) != nullptr;
-  if (!cqe_write && !burst.addrs.empty() && burst.awaddr != burst.addr && !misplaced_writes++) {
-    first_misplaced_awaddr = burst.awaddr;
-    first_misplaced_byte = burst.addr;
-  }
+  if (!cqe_write && !burst.addrs.empty() && burst.awaddr != burst.addr)
+    TB_ERROR("host write AWADDR 0x%llx, first strobed byte 0x%llx", (unsigned long long)burst.awaddr,
+             (unsigned long long)burst.addr);
   if (Controller* owner = cq_owner(burst.addr, &cqid)) {
     Controller& c = *owner;
     RefModel& r = *c.ref;

@@ -171,8 +171,6 @@ class Env {
 
   // STATS
   uint64_t data_bytes_checked = 0;
-  // Writes other than CQEs whose AWADDR is not their first strobed byte, reported at the end of a run
-  uint64_t misplaced_writes = 0, first_misplaced_awaddr = 0, first_misplaced_byte = 0;
   uint64_t last_cqe_aw_cycle = 0;
   std::function<void(const AxiAx&, uint64_t)> on_host_ar;
   std::function<void(const AxiAx&, uint64_t)> on_host_aw;

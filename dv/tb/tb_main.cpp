@@ -77,10 +77,6 @@ int main(int argc, char** argv) {
                 "FTL: %" PRIu64 " commands, %" PRIu64 " transfers; firmware: %" PRIu64 " admin commands answered\n",
                 env.mem->read_bursts, env.mem->write_bursts, env.mem->max_reads_in_flight, env.ftl->commands,
                 env.ftl->transfers, env.fw->admin_answered);
-    if (env.misplaced_writes)
-      std::printf("NOTE %" PRIu64 " host writes other than CQEs have an AWADDR other than their first strobed byte "
-                  "(first AWADDR 0x%" PRIx64 ", first byte 0x%" PRIx64 ")\n",
-                  env.misplaced_writes, env.first_misplaced_awaddr, env.first_misplaced_byte);
     if (ok && outstanding) {
       TB_ERROR("%zu commands still outstanding at the end", outstanding);
       ok = false;
