@@ -110,11 +110,10 @@ reads the free list), so they run in every simulation of the unit as well:
 
 ``tags_tracked`` stays in the checker, because it needs the record of reads
 taken on AR, which is environment state. So does ``fetches_ok``, which
-``quiet_has_no_fetch`` needs with several functions: the grant order queue
-pointers differ by its count, every busy tag has an order entry of its own
-function inside the queue that is not done, no two busy tags share one, and the
-fetch count of each function equals its order entries plus its head report in
-flight. It reads the function of each entry from the order RAM.
+``quiet_has_no_fetch`` needs: every busy tag is held until it retires, and with
+several functions the fetch count of each function equals its held tags plus
+its head report in flight, and the head RAM word of every held tag carries the
+tag's function. It reads the head RAM through its flops.
 
 The environment is assumed to:
 
@@ -406,9 +405,9 @@ Left out
   that an entry reaches the window before it is popped is argued, not proved.
 - The ``sx_sqf`` checker reads the free list through the simulation copy
   ``list_q`` and the list pointers, not through the free-list RAM.
-- The head values that ``sx_sqf`` retires are not part of the property. Of
-  the grant order queue only the function of each entry is used, through
-  ``fetches_ok``.
+- The head values that ``sx_sqf`` retires and their per-SQ order are not part
+  of the property. Of the head RAM only the function of each word is used,
+  through ``fetches_ok``. The order is checked by SVA in simulation.
 - The CQE contents and position of ``sx_cpl`` are proved to 12 steps only.
   A slot needs about nine cycles from append to free, so 12 steps cover the
   first CQEs and no reuse of a slot.

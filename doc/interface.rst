@@ -240,13 +240,13 @@ commands of another:
   queues, vectors and host requests of every other function alone (see
   Resets and drain).
 
-Two shared resources still couple the functions in time, and neither can
-stop a function for good. SQ heads retire in grant order across every SQ, so
-a slow SQE read of one function delays the head reports of the others (see
-Arbitration). Create, Delete and Abort of every function run one at a time on
-one hardware admin engine, so a Delete I/O SQ that waits for its commands
-delays the Create, Delete and Abort commands of other functions until the
-FTL has ended those commands.
+One shared resource still couples the functions in time, and it cannot stop
+a function for good. Create, Delete and Abort of every function run one at a
+time on one hardware admin engine, so a Delete I/O SQ that waits for its
+commands delays the Create, Delete and Abort commands of other functions
+until the FTL has ended those commands. SQ heads retire per SQ (see Queue
+protocol rules), so a slow SQE read delays the head reports of its own SQ
+only.
 
 BAR0
 ----
@@ -1128,9 +1128,20 @@ Queue protocol rules
 The queue protocol is model-checked in Murphi (``make model``, see Protocol
 models). These rules come from the model and hold for the RTL:
 
-- The SQ head in a CQE is the head retired when the CQE is built. A fetch
-  retires only when every older fetch has returned, so the head never passes
-  an entry whose bytes have not arrived.
+- SQ heads retire per SQ in fetch order. A fetch retires when it and every
+  older fetch of the same SQ have returned. An SQE read discarded before
+  issue in a drain retires as an empty return, in the same per-SQ order. A
+  slow SQE read of one SQ delays no other SQ's head.
+- The SQ head in a CQE is the head of its SQ retired when the CQE is built,
+  so it never passes an entry whose bytes have not arrived. It is past the
+  entry of the command the CQE completes once that command's fetch has
+  retired. A CQE built while an older fetch of the same SQ is still out
+  reports the head before that fetch, and a later CQE of the SQ reports the
+  rest.
+- Retirement takes one fetch a cycle, a cycle or more after its last beat.
+  Fetches of one SQ that waited behind an older one therefore retire one
+  after another once it returns, and a CQE built in those cycles can report
+  a head that does not yet include all of them.
 - A CQ head doorbell is valid when it lies between the last valid head and the
   CQ tail, both included. It returns the entries between the old and the new
   head as credit.
@@ -1260,17 +1271,13 @@ while ARREADY is high. If from that request on some I/O SQ, of a function with
 CSTS.RDY = 1, bus master enable set and neither a drain nor a shutdown in
 progress, has entries that are not fetched or being fetched, its CQ has an
 entry that is neither posted nor reserved for a fetched command, a command
-slot is free, at most 14 SQE reads (fetch tags less 2) are outstanding and
-fewer than 32 SQE reads (twice the fetch tags) have been requested since the
-oldest one still outstanding, that one included, the next SQE read request
-follows within 12 cycles. This holds whatever the SQ tail and CQ head doorbell
+slot is free and at most 14 fetches (fetch tags less 2) are outstanding or
+waiting to retire, the next SQE read request follows within 12 cycles. This holds whatever the SQ tail and CQ head doorbell
 writes on BAR0 are, up to a write beat in every cycle, and it is what the
 WREADY hold of BAR0 provides.
 
-The last condition comes from the in-order retirement of SQ heads. Grants
-wait while 32 fetches stand in grant order behind an SQE read whose data has
-not all arrived, so one slow read can hold back the fetches of every SQ until
-its last beat.
+A fetch tag returns when its fetch retires, so a fetch whose data is back
+but that waits for an older fetch of its SQ still holds its tag.
 
 A Create I/O CQ shares the CQ credit table with CQ head doorbells and SQE
 fetches. It takes the table at most 8 cycles after ``sx_adm`` hands it on,
@@ -1324,9 +1331,8 @@ created.
    * - SQ tail that would pass the SQ head, that is, one that moves the tail
        backwards over submitted entries or fills the queue completely. Valid
        is (new - head) mod size >= (old - head) mod size and new != head
-       after a move, with head the SQ head of the block (the entry after
-       the last one whose fetch has completed, which is the head the next
-       CQE reports)
+       after a move, with head the SQ head of the block (the head last
+       retired for the SQ, which is the head the next CQE reports)
      - 1
    * - CQ head at or past the queue size, or outside the posted entries
      - 1
@@ -1443,9 +1449,9 @@ In a drain of its function, an Abort whose kind-1 request has not gone to
 answer, and the drain does not end before it arrives. Aborts of other
 functions are not touched.
 
-A Delete I/O SQ waits until every head report of the SQ has been made, and
-heads retire in grant order across the SQs of every function. No head of the
-deleted SQ reaches the SQ after it is created again.
+A Delete I/O SQ waits until every fetch of the SQ has retired and its head
+report has been made, so no head of the deleted SQ reaches the SQ after it
+is created again. Fetches of other SQs do not hold it.
 
 Virtualization in firmware
 --------------------------
@@ -1539,8 +1545,8 @@ A drain of f runs in this order:
    The FTL gets one abort-all request for f.
 2. SQE reads of f already shown on the host master return and their entries
    are dropped. An SQE read of f granted but not yet shown is discarded and
-   retires in grant order as an empty read, so the SQ heads of other
-   functions keep moving. Every read and write of f already shown gets its
+   retires as an empty read in the order of its SQ, so its tag comes back
+   and later fetches of that SQ can retire. Every read and write of f already shown gets its
    last R beat or its B. Host and SRAM requests of f not yet shown are
    discarded, even while bus master enable is low: data pieces, list and
    segment reads, CQEs of f's CQs and messages of f's vectors. Coalescing
@@ -1659,9 +1665,8 @@ another function g:
    * - case
      - outcome
    * - doorbells, SQE fetches and commands of g
-     - They go on. A fetch of g retires behind the reads of f already shown,
-       as heads retire in grant order, and never behind a read of f that was
-       discarded.
+     - They go on. Heads retire per SQ, so a fetch of g never waits for a
+       read of f.
    * - transfer requests and completions of g on the FTL streams
      - served as usual. The abort-all of f ends only slots of f.
    * - mailbox entries and answers of g

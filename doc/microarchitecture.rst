@@ -104,9 +104,10 @@ it arrives, with the tag, the SQ, the beat number within its entry and the slot,
 which is taken from the free list at beat 0 of each entry. ``error`` is set on a
 beat whose RRESP was not OKAY.
 
-When the last beat of a tag arrives, the tag returns (``tag_free`` to
-``sx_arb``). SQ heads retire in fetch order per SQ. ``sq_head`` carries the new
-head of an SQ once every older fetch of that SQ is complete.
+SQ heads retire per SQ in fetch order. A fetch retires once its last beat
+has arrived and every older fetch of its SQ has retired, one fetch a cycle.
+Its tag then returns (``tag_free`` to ``sx_arb``), and ``sq_head`` carries the
+new head of its SQ in the same cycle.
 
 ``slot_free`` (``sx_sqf`` to ``sx_arb``) counts the slots pushed back on the free
 list in a cycle (0 to 2), from ``sx_cpl`` after a CQE and from ``sx_cmd`` for a
@@ -573,7 +574,7 @@ Per-function signals
 
 A reservation made at a grant is returned by the unit that drops the work,
 whichever function it belongs to: a fetch tag and slot count by ``sx_sqf``
-(a fetch discarded before issue retires in grant order as an empty return),
+(a fetch discarded before issue retires as an empty return in the order of its SQ),
 mailbox room by ``sx_adm`` (entries collected from the mailbox), ``sx_cmd``
 (entries dropped at the parser) or ``sx_sqf`` (entries that never reach the
 parser, on ``unbound_room``), CQ credit by ``sx_cpl``. No shared counter is
@@ -582,7 +583,7 @@ cleared while another function runs.
 The FTL gets one abort-all (kind 3) for each function drain, with ``fn`` set,
 and one with ``all_fn`` set for a global drain.
 
-``sx_sqf`` clears its shared state (tags, order queue, free list) only in a
+``sx_sqf`` clears its shared state (tags, free list) only in a
 cycle in which every ``clear`` bit is set, so the end of a global drain must
 raise them all together.
 

@@ -22,8 +22,9 @@ The controller side follows the architecture:
   in one step. The batch is the smallest of the entries up to the tail, the entries
   up to the ring end, the batch limit, the free slots and the credit.
 - Fetch returns arrive one SQE at a time and in any order between tags. A slot is
-  bound from the free list when its SQE arrives, and the SQ head retires in fetch
-  order.
+  bound from the free list when its SQE arrives, and the SQ head retires per SQ in
+  fetch order. A fetch retires, with every fetch of its SQ that waited behind it,
+  in the step its last SQE arrives.
 - The FTL holds each slot until its single data write has been accepted, then
   completes in any order. Completions go to the CQ pending list.
 - ``sx_cpl`` builds the CQE at the tail with the phase and the retired SQ head,
@@ -57,7 +58,10 @@ fetching had to stop. The invariants are:
   head doorbell equals the CQ size less one;
 - the SQ head is never past the start of an outstanding fetch;
 - a PBA bit is set only on a masked vector, and every issued CQE has a grant or a
-  PBA bit.
+  PBA bit;
+- while the host runs, an SQ on which it has no command outstanding (and has sent
+  no Delete) shows every submitted entry consumed in the heads it has read, so the
+  host can always fill it again.
 
 A liveness property requires that from every state the controller can return to
 idle with every command of a live SQ completed.
@@ -103,8 +107,8 @@ mailbox entry. It was written with the SR-IOV design, to check the two rules tha
 the function drain adds to the queue protocol:
 
 - ``sx_arb`` reserves a tag, a slot count and, for an admin entry, mailbox room in
-  the step that grants a fetch, and the fetches retire in grant order across
-  functions;
+  the step that grants a fetch, and each function's admin and I/O SQ retires its
+  own fetches in fetch order, whatever the fetches of other SQs wait for;
 - a fetch of a draining function that was not yet presented on the bus is
   discarded and retires as an empty return, giving back its tag, slot count and
   room, while one already presented returns and its entry is dropped at the
@@ -189,7 +193,11 @@ The queue model was cut down to stay within five minutes. It leaves out:
 - coalescing, the function mask and more than one vector;
 - the 4 KiB, MRRS and arbitration-burst terms of the batch, and SQ doorbells with
   bad values;
-- the host write stream as a queue, as explained above.
+- the host write stream as a queue, as explained above;
+- the one-per-cycle retirement of ``sx_sqf``. The RTL retires a fetch a cycle or
+  more after its last beat, and fetches that waited behind a slow one over the
+  cycles after it, so a CQE built in between can report a head that the model
+  would already have advanced.
 
 The pipeline model leaves out the CQE build after the pop (command-table read and
 write mux), the CQID lookup ahead of the append port, and coalescing.

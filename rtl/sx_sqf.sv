@@ -1,4 +1,4 @@
-// Batched SQE fetch with out-of-order returns, slot binding and in-order head retirement.
+// Batched SQE fetch with out-of-order returns, slot binding and per-SQ head retirement.
 module sx_sqf
   import sx_pkg::*;
 #(
@@ -69,8 +69,7 @@ module sx_sqf
   localparam int unsigned BEATS = SX_SQE_BEATS;
   localparam int unsigned BEAT_W = SX_SQE_BEAT_W;
   localparam int unsigned FETCH_BEAT_W = $clog2(8 * BEATS);
-  localparam int unsigned ORDER_DEPTH = 2 * TAGS;
-  localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);
+  localparam int unsigned COUNT_W = TAG_W + 1;
   localparam int unsigned IDX_W = SX_QIDX_W;
   localparam int unsigned QID_W = SX_QID_W;
   localparam int unsigned FNS = SX_FN;
@@ -79,12 +78,10 @@ module sx_sqf
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [2:0] BEAT_SIZE = 3'($clog2(SX_DW / 8));
   localparam logic [SLOT_W:0] SLOTS_ALL = (SLOT_W + 1)'(SLOTS);
-  localparam logic [ORDER_W:0] ORDER_FULL = (ORDER_W + 1)'(ORDER_DEPTH);
 
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [FETCH_BEAT_W-1:0] fetch_beat_t;
-  typedef logic [ORDER_W-1:0] order_t;
   typedef logic [FN_W-1:0] fn_t;
 
   // Shared state is cleared only when every function clears at once, which
@@ -94,24 +91,22 @@ module sx_sqf
   assign clear_all = &ctl_i.clear;
 
   // TAG STATE
-  logic        [       TAGS-1:0] tag_busy_q;
-  logic        [      QID_W-1:0] tag_sqid_q    [TAGS];
-  fn_t                           tag_fn_q      [TAGS];
-  fetch_beat_t                   tag_beat_q    [TAGS];  // next beat of the fetch
-  logic        [            2:0] tag_entries_q [TAGS];  // entries of the fetch less one
-  fetch_beat_t                   tag_last      [TAGS];
-  slot_t                         tag_slot_q    [TAGS];  // slot of the entry in progress
-  logic        [       TAGS-1:0] tag_error_q;
-  order_t                        tag_order_q   [TAGS];
+  logic [TAGS-1:0] tag_held_q;  // granted and not retired
+  logic [TAGS-1:0] tag_busy_q;  // read not fully returned
+  logic [QID_W-1:0] tag_sqid_q[TAGS];
+  fn_t tag_fn_q[TAGS];
+  fetch_beat_t tag_beat_q[TAGS];  // next beat of the fetch
+  logic [2:0] tag_entries_q[TAGS];  // entries of the fetch less one
+  fetch_beat_t tag_last[TAGS];
+  slot_t tag_slot_q[TAGS];  // slot of the entry in progress
+  logic [TAGS-1:0] tag_error_q;
 
-  // GRANT ORDER QUEUE
-  // Entries hold the head each fetch retires to, in a RAM. A tag returns as
-  // soon as its last beat is in, so the queue is twice the tag count and
-  // grants wait only if one slow fetch holds back that many younger ones.
-  logic        [ORDER_DEPTH-1:0] order_done_q;
-  order_t                        order_wptr_q;
-  order_t                        order_rptr_q;
-  logic        [      ORDER_W:0] order_count_q;
+  // FETCH ORDER PER SQ
+  // Each held tag links to the next fetch of its SQ, and a tag with an older
+  // fetch of its SQ still held waits for it.
+  logic [TAGS-1:0] tag_wait_q;
+  logic [TAGS-1:0] tag_linked_q;  // a younger fetch of the SQ is held
+  tag_t tag_next_q[TAGS];
 
   always_comb begin
     for (int t = 0; t < int'(TAGS); t++) begin
@@ -128,32 +123,28 @@ module sx_sqf
   always_comb begin
     free_tag = '0;
     for (int t = int'(TAGS) - 1; t >= 0; t--) begin
-      if (!tag_busy_q[t]) begin
+      if (!tag_held_q[t]) begin
         free_tag = tag_t'(t);
       end
     end
   end
 
-  assign tag_available = !(&tag_busy_q);
-  assign grant_ready_o = tag_available && ar_in_ready && (order_count_q != ORDER_FULL) &&
-      !clear_all;
+  assign tag_available = !(&tag_held_q);
+  assign grant_ready_o = tag_available && ar_in_ready && !clear_all;
   assign accept = grant_valid_i && grant_ready_o;
 
   // READ REQUEST
   // A drain of the read's function discards it before issue, even with bus
-  // master enable low. Its tag comes back at once and its order entry counts
-  // as done. The discard waits a cycle behind a last beat, so tag_free_o
-  // never owes sx_arb a second tag.
+  // master enable low. The fetch then counts as returned with no data.
   sx_host_ax_t ar_new;
   logic ar_out_valid;
   logic [1:0] ar_count;
   logic ar_drain;
   logic ar_discard;
   tag_t discard_tag;
-  logic last_beat_in;
 
   assign ar_drain = ctl_i.drain[ar_o.user];
-  assign ar_discard = ar_out_valid && ar_drain && !last_beat_in;
+  assign ar_discard = ar_out_valid && ar_drain;
   assign discard_tag = tag_t'(ar_o.id - SX_ID_SQE);
 
   always_comb begin
@@ -205,7 +196,6 @@ module sx_sqf
   assign beat_number = tag_beat_q[beat_tag];
   assign entry_first = (beat_number[BEAT_W-1:0] == '0);
   assign fetch_last = (beat_number == tag_last[beat_tag]);
-  assign last_beat_in = r_valid_i && fetch_last;
   assign beat_error = (r_i.resp != RESP_OKAY);
   assign beat_fn = tag_fn_q[beat_tag];
   assign beat_drain = ctl_i.drain[beat_fn];
@@ -223,23 +213,47 @@ module sx_sqf
   assign slot_pop = r_valid_i && entry_first && !beat_drain;
   assign entry_unbound = r_valid_i && entry_first && beat_drain;
 
+  // SUCCESSOR LINKS
+  // A new fetch goes behind the one held tag of its SQ that has no successor
+  // yet. A tail that retires in the grant cycle leaves nothing to wait for.
+  logic [TAGS-1:0] sq_tail;
+  logic [TAGS-1:0] wait_on;
+  logic retire;
+  tag_t retire_tag;
+  logic [TAGS-1:0] retire_onehot;
+
+  always_comb begin
+    for (int t = 0; t < int'(TAGS); t++) begin
+      sq_tail[t] = tag_held_q[t] && !tag_linked_q[t] && tag_fn_q[t] == grant_i.fn &&
+          tag_sqid_q[t] == grant_i.sqid;
+    end
+  end
+
+  assign wait_on = retire ? sq_tail & ~retire_onehot : sq_tail;
+
   // TAG TABLE UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_busy_q  <= '0;
-      tag_error_q <= '0;
-      tag_bound_q <= '0;
+      tag_held_q   <= '0;
+      tag_busy_q   <= '0;
+      tag_error_q  <= '0;
+      tag_bound_q  <= '0;
+      tag_wait_q   <= '0;
+      tag_linked_q <= '0;
       for (int t = 0; t < int'(TAGS); t++) begin
         tag_sqid_q[t] <= '0;
         tag_fn_q[t] <= '0;
         tag_beat_q[t] <= '0;
         tag_entries_q[t] <= '0;
         tag_slot_q[t] <= '0;
-        tag_order_q[t] <= '0;
+        tag_next_q[t] <= '0;
       end
     end else if (clear_all) begin
-      tag_busy_q  <= '0;
-      tag_error_q <= '0;
+      tag_held_q   <= '0;
+      tag_busy_q   <= '0;
+      tag_error_q  <= '0;
+      tag_wait_q   <= '0;
+      tag_linked_q <= '0;
     end else begin
       if (r_valid_i) begin
         tag_beat_q[beat_tag] <= beat_number + 1'b1;
@@ -261,93 +275,89 @@ module sx_sqf
         tag_busy_q[discard_tag] <= 1'b0;
       end
 
-      // A tag returned this cycle is still busy in the flops, so the
+      if (retire) begin
+        tag_held_q[retire_tag]   <= 1'b0;
+        tag_linked_q[retire_tag] <= 1'b0;
+        if (tag_linked_q[retire_tag]) begin
+          tag_wait_q[tag_next_q[retire_tag]] <= 1'b0;
+        end
+      end
+
+      // A tag retired this cycle is still held in the flops, so the
       // allocation never picks it.
       if (accept) begin
+        for (int t = 0; t < int'(TAGS); t++) begin
+          if (wait_on[t]) begin
+            tag_linked_q[t] <= 1'b1;
+            tag_next_q[t]   <= free_tag;
+          end
+        end
+        tag_held_q[free_tag] <= 1'b1;
         tag_busy_q[free_tag] <= 1'b1;
+        tag_wait_q[free_tag] <= |wait_on;
         tag_error_q[free_tag] <= 1'b0;
         tag_sqid_q[free_tag] <= grant_i.sqid;
         tag_fn_q[free_tag] <= grant_i.fn;
         tag_beat_q[free_tag] <= '0;
         tag_entries_q[free_tag] <= 3'(grant_i.count - 1'b1);
-        tag_order_q[free_tag] <= order_wptr_q;
       end
     end
   end
 
   // HEAD RETIREMENT
-  logic retire;
-  logic [ORDER_W:0] order_count_next;
+  // A tag retires once its read is back and no older fetch of its SQ is
+  // held, one tag a cycle in round robin. The first error beat of a fetch
+  // takes the head RAM read port, so retirement waits that cycle.
+  logic [TAGS-1:0] retire_ready;
+  logic retire_any;
 
-  assign retire = (order_count_q != '0) && order_done_q[order_rptr_q];
-  assign order_count_next = order_count_q + (ORDER_W + 1)'(accept) - (ORDER_W + 1)'(retire);
+  assign retire_ready = tag_held_q & ~tag_busy_q & ~tag_wait_q;
+  assign retire = retire_any && !first_error && !clear_all;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      order_done_q  <= '0;
-      order_wptr_q  <= '0;
-      order_rptr_q  <= '0;
-      order_count_q <= '0;
-    end else if (clear_all) begin
-      order_done_q  <= '0;
-      order_wptr_q  <= '0;
-      order_rptr_q  <= '0;
-      order_count_q <= '0;
-    end else begin
-      if (r_valid_i && fetch_last) begin
-        order_done_q[tag_order_q[beat_tag]] <= 1'b1;
-      end
-      if (ar_discard) begin
-        order_done_q[tag_order_q[discard_tag]] <= 1'b1;
-      end
-
-      if (retire) begin
-        order_done_q[order_rptr_q] <= 1'b0;
-        order_rptr_q <= order_rptr_q + 1'b1;
-      end
-
-      // sx_arb turns a head equal to the ring size into 0, because it owns
-      // the size.
-      if (accept) begin
-        order_done_q[order_wptr_q] <= 1'b0;
-        order_wptr_q <= order_wptr_q + 1'b1;
-      end
-
-      order_count_q <= order_count_next;
-    end
-  end
-
-  // ORDER RAM
-  // Written at the grant and read at the retire, whose registered word is
-  // sq_head_o. The two meet on one entry only with the queue empty or full,
-  // when the other cannot happen.
-  localparam int unsigned ORDER_ENTRY_W = FN_W + QID_W + IDX_W;
-  localparam int unsigned ORDER_RAM_W = sx_ram_width(ORDER_ENTRY_W, ORDER_DEPTH);
-  localparam int unsigned ORDER_RAM_DEPTH = sx_ram_depth(ORDER_ENTRY_W, ORDER_DEPTH);
-  localparam int unsigned ORDER_ADDR_W = $clog2(ORDER_RAM_DEPTH);
-
-  sx_sq_head_t order_wdata;
-  logic [ORDER_RAM_W-1:0] order_rdata;
-
-  assign order_wdata.fn   = grant_i.fn;
-  assign order_wdata.sqid = grant_i.sqid;
-  assign order_wdata.head = grant_i.index + IDX_W'(grant_i.count);
-
-  sx_ram_1r1w #(
-      .WIDTH(ORDER_RAM_W),
-      .DEPTH(ORDER_RAM_DEPTH)
-  ) u_order (
-      .clk    (clk),
-      .we_i   (accept),
-      .waddr_i(ORDER_ADDR_W'(order_wptr_q)),
-      .wdata_i(ORDER_RAM_W'(order_wdata)),
-      .wmask_i('1),
-      .re_i   (retire),
-      .raddr_i(ORDER_ADDR_W'(order_rptr_q)),
-      .rdata_o(order_rdata)
+  sx_rr_arb #(
+      .N(TAGS)
+  ) u_retire_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (retire_ready),
+      .advance_i  (retire),
+      .gnt_o      (retire_onehot),
+      .gnt_idx_o  (retire_tag),
+      .gnt_valid_o(retire_any)
   );
 
-  assign sq_head_o = sx_sq_head_t'(order_rdata[ORDER_ENTRY_W-1:0]);
+  // HEAD RAM
+  // One word per tag with the SQ and index + count, written at the grant.
+  // It is read at the retire, whose registered word is sq_head_o, and at
+  // the first error beat, whose word gives the event's ring index. Both
+  // read held tags and the write goes to a free one, so they never meet.
+  localparam int unsigned HEAD_ENTRY_W = FN_W + QID_W + IDX_W;
+  localparam int unsigned HEAD_RAM_W = sx_ram_width(HEAD_ENTRY_W, TAGS);
+  localparam int unsigned HEAD_RAM_DEPTH = sx_ram_depth(HEAD_ENTRY_W, TAGS);
+  localparam int unsigned HEAD_ADDR_W = $clog2(HEAD_RAM_DEPTH);
+
+  sx_sq_head_t head_wdata;
+  logic [HEAD_RAM_W-1:0] head_rdata;
+
+  assign head_wdata.fn   = grant_i.fn;
+  assign head_wdata.sqid = grant_i.sqid;
+  assign head_wdata.head = grant_i.index + IDX_W'(grant_i.count);
+
+  sx_ram_1r1w #(
+      .WIDTH(HEAD_RAM_W),
+      .DEPTH(HEAD_RAM_DEPTH)
+  ) u_head (
+      .clk    (clk),
+      .we_i   (accept),
+      .waddr_i(HEAD_ADDR_W'(free_tag)),
+      .wdata_i(HEAD_RAM_W'(head_wdata)),
+      .wmask_i('1),
+      .re_i   (retire || first_error),
+      .raddr_i(HEAD_ADDR_W'(first_error ? beat_tag : retire_tag)),
+      .rdata_o(head_rdata)
+  );
+
+  assign sq_head_o = sx_sq_head_t'(head_rdata[HEAD_ENTRY_W-1:0]);
 
   // FREE SLOT LIST
   sx_sqf_slots #(
@@ -377,36 +387,27 @@ module sx_sqf
       .marked_busy_o   (marked_busy_o)
   );
 
-  // RING INDEX PER TAG
-  // Only the fetch-error event needs the ring index, so it sits in a RAM read
-  // at the first error beat, whose registered word is the event's info. The
-  // tag is busy during the read, so the write of a new grant never meets it.
-  localparam int unsigned INDEX_RAM_W = sx_ram_width(IDX_W, TAGS);
-  localparam int unsigned INDEX_RAM_DEPTH = sx_ram_depth(IDX_W, TAGS);
-  localparam int unsigned INDEX_ADDR_W = $clog2(INDEX_RAM_DEPTH);
+  // FETCH ERROR EVENT
+  // The info is the ring index of the fetch, its head less its entries.
+  logic [2:0] error_entries_q;
+  logic [IDX_W-1:0] error_index;
 
-  logic [INDEX_RAM_W-1:0] index_rdata;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_entries_q <= '0;
+    end else if (first_error) begin
+      error_entries_q <= tag_entries_q[beat_tag];
+    end
+  end
 
-  sx_ram_1r1w #(
-      .WIDTH(INDEX_RAM_W),
-      .DEPTH(INDEX_RAM_DEPTH)
-  ) u_index (
-      .clk    (clk),
-      .we_i   (accept),
-      .waddr_i(INDEX_ADDR_W'(free_tag)),
-      .wdata_i(INDEX_RAM_W'(grant_i.index)),
-      .wmask_i('1),
-      .re_i   (first_error),
-      .raddr_i(INDEX_ADDR_W'(beat_tag)),
-      .rdata_o(index_rdata)
-  );
+  assign error_index = sq_head_o.head - IDX_W'(error_entries_q) - 1'b1;
 
   always_comb begin
     ev_o = '0;
     ev_o.fn = sqe_o.fn;
     ev_o.code = SX_EV_SQE_FETCH;
     ev_o.qid = sqe_o.sqid;
-    ev_o.info = 16'(index_rdata[IDX_W-1:0]);
+    ev_o.info = 16'(error_index);
   end
 
   // UNBOUND RESERVATIONS
@@ -456,8 +457,8 @@ module sx_sqf
         sqe_o.error <= beat_error;
       end
 
-      tag_free_o <= (last_beat_in || ar_discard) && !clear_all;
-      sq_head_valid_o <= retire && !clear_all;
+      tag_free_o <= retire;
+      sq_head_valid_o <= retire;
       ev_valid_o <= first_error;
       unbound_slots_o <= clear_all ? '0 : unbound_slots;
       unbound_room_o <= clear_all ? '0 : unbound_room;
@@ -465,34 +466,24 @@ module sx_sqf
   end
 
   // DELETED SQ FETCHES
-  // A fetch whose data is back still retires its head in grant order, and a
-  // late head would land on the SQ once it is created again. The count covers
-  // the order entries up to the newest one of the deleting SQ, so the delete
-  // waits until that entry has retired. Outside a delete it follows the
-  // queue, which loads it with every entry present when sq_del rises.
-  logic [ORDER_W:0] del_order_q;
-  logic             del_accept;
+  // The delete waits for the head reports of its SQ as well as the data,
+  // because a late head would land on the SQ once it is created again.
+  logic [TAGS-1:0] tag_deleting;
 
-  assign del_accept = accept && grant_i.sqid == sq_del_i.sqid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      del_order_q <= '0;
-    end else if (clear_all) begin
-      del_order_q <= '0;
-    end else if (!sq_del_i.active || del_accept) begin
-      del_order_q <= order_count_next;
-    end else if (retire && del_order_q != '0) begin
-      del_order_q <= del_order_q - 1'b1;
+  always_comb begin
+    for (int t = 0; t < int'(TAGS); t++) begin
+      tag_deleting[t] = tag_held_q[t] && tag_sqid_q[t] == sq_del_i.sqid;
     end
   end
 
-  assign del_fetch_busy_o = (del_order_q != '0) || (grant_valid_i && grant_i.sqid == sq_del_i.sqid);
+  assign del_fetch_busy_o = (tag_deleting != '0) ||
+      (sq_head_valid_o && sq_head_o.sqid == sq_del_i.sqid) ||
+      (grant_valid_i && grant_i.sqid == sq_del_i.sqid);
 
   // IDLE
-  assign quiet_o = !(|tag_busy_q) && (order_count_q == '0) && !ar_out_valid && !sqe_valid_o &&
-      !tag_free_o && !sq_head_valid_o && slot_free_o == '0 && !ev_valid_o &&
-      unbound_slots_o == '0 && unbound_room_o == '0;
+  assign quiet_o = !(|tag_held_q) && !ar_out_valid && !sqe_valid_o && !tag_free_o &&
+      !sq_head_valid_o && slot_free_o == '0 && !ev_valid_o && unbound_slots_o == '0 &&
+      unbound_room_o == '0;
   assign idle_o = quiet_o && free_slots_o == SLOTS_ALL;
 
   // FETCHES PER FUNCTION
@@ -502,7 +493,7 @@ module sx_sqf
   if (FNS == 1) begin : g_one_fn
     assign fn_active_o = !quiet_o || grant_valid_i;
   end else begin : g_fn_fetches
-    logic [FNS-1:0][ORDER_W:0] fn_fetches_q;
+    logic [FNS-1:0][COUNT_W:0] fn_fetches_q;
     logic [FNS-1:0] fetch_up;
     logic [FNS-1:0] fetch_down;
 
@@ -529,29 +520,33 @@ module sx_sqf
     end
 
 `ifndef SYNTHESIS
-    logic [ORDER_W+3:0] fetch_sum;
+    logic [COUNT_W+3:0] fetch_sum;
+    logic [COUNT_W+3:0] held_sum;
 
     always_comb begin
       fetch_sum = '0;
+      held_sum  = (COUNT_W + 4)'(sq_head_valid_o);
       for (int f = 0; f < int'(FNS); f++) begin
-        fetch_sum = fetch_sum + (ORDER_W + 4)'(fn_fetches_q[f]);
+        fetch_sum = fetch_sum + (COUNT_W + 4)'(fn_fetches_q[f]);
+      end
+      for (int t = 0; t < int'(TAGS); t++) begin
+        held_sum = held_sum + (COUNT_W + 4)'(tag_held_q[t]);
       end
     end
 
     a_fetches_zero_at_clear :
     assert property (@(posedge clk) disable iff (!rst_n) clear_all |-> fn_fetches_q == '0);
 
-    // Every order entry and the head report in flight belong to one function
+    // Every held tag and the head report in flight belong to one function
     a_fetch_counts :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        fetch_sum == (ORDER_W + 4)'(order_count_q) + (ORDER_W + 4)'(sq_head_valid_o));
+    assert property (@(posedge clk) disable iff (!rst_n) fetch_sum == held_sum);
 `endif
   end
 
   // Response fields this unit does not act on
   logic unused_inputs;
   assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.all,
-      ctl_i.clear, r_i.last, ar_count, order_rdata, index_rdata};
+      ctl_i.clear, sq_del_i.active, r_i.last, ar_count, head_rdata};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -582,34 +577,80 @@ module sx_sqf
   a_beat_tag_busy :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> tag_busy_q[beat_tag]);
 
+  a_busy_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (tag_busy_q & ~tag_held_q) == '0);
+
   a_beat_last_flag :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> r_i.last == fetch_last);
-
-  a_one_tag_returned :
-  assert property (@(posedge clk) disable iff (!rst_n) !(last_beat_in && ar_discard));
 
   a_kept_beat_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i && beat_keep |=> sqe_valid_o);
 
-  logic [TAGS-1:0] tag_sqid_match;
+  // Per-SQ order. Of the held tags of one SQ at most one waits for nothing,
+  // and a tag waits exactly when a held tag of its SQ links to it. So a
+  // retiring tag has no older fetch of its SQ left, and the head it writes
+  // passes only entries that have arrived.
+  logic [TAGS-1:0] order_ok;
+  logic [TAGS-1:0] has_older;
 
   always_comb begin
     for (int t = 0; t < int'(TAGS); t++) begin
-      tag_sqid_match[t] = tag_sqid_q[t] == sq_del_i.sqid;
+      order_ok[t]  = 1'b1;
+      has_older[t] = 1'b0;
+      for (int u = 0; u < int'(TAGS); u++) begin
+        if (u != t && tag_held_q[t] && tag_held_q[u] && tag_fn_q[u] == tag_fn_q[t] &&
+            tag_sqid_q[u] == tag_sqid_q[t]) begin
+          if (!tag_wait_q[t] && !tag_wait_q[u]) begin
+            order_ok[t] = 1'b0;
+          end
+          if (tag_linked_q[u] && tag_next_q[u] == tag_t'(t)) begin
+            has_older[t] = 1'b1;
+          end
+        end
+      end
+      if (tag_held_q[t] && tag_wait_q[t] != has_older[t]) begin
+        order_ok[t] = 1'b0;
+      end
     end
   end
 
-  a_del_order_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) del_order_q <= order_count_q);
+  a_fetch_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok == '1);
 
-  // No tag of the deleting SQ is out once the count is zero.
-  a_del_tags_back :
+  a_one_sq_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid_i |-> $onehot0(sq_tail));
+
+  a_retire_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sq_del_i.active && del_order_q == '0 |->
-      (tag_busy_q & tag_sqid_match) == '0);
+      retire |-> tag_held_q[retire_tag] && !tag_busy_q[retire_tag] && !tag_wait_q[retire_tag]);
 
-  a_order_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) order_count_q <= ORDER_FULL);
+  // A retired tag is free in the next cycle, and only a held tag retires.
+  logic retired_q;
+  tag_t retired_tag_q;
+  fn_t retired_fn_q;
+  logic [QID_W-1:0] retired_sqid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_q <= 1'b0;
+      retired_tag_q <= '0;
+      retired_fn_q <= '0;
+      retired_sqid_q <= '0;
+    end else begin
+      retired_q <= retire;
+      retired_tag_q <= retire_tag;
+      retired_fn_q <= tag_fn_q[retire_tag];
+      retired_sqid_q <= tag_sqid_q[retire_tag];
+    end
+  end
+
+  a_retire_once :
+  assert property (@(posedge clk) disable iff (!rst_n) retired_q |-> !tag_held_q[retired_tag_q]);
+
+  a_head_report_sq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_head_valid_o |-> retired_q && sq_head_o.fn == retired_fn_q &&
+      sq_head_o.sqid == retired_sqid_q);
 
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

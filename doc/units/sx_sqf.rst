@@ -2,7 +2,7 @@ sx_sqf
 ======
 
 ``sx_sqf`` turns each grant into one host read, binds a slot to every entry as
-its first beat arrives, and retires SQ heads in grant order. Every fetch
+its first beat arrives, and retires SQ heads per SQ in fetch order. Every fetch
 carries the function of its SQ, and we keep per-function counts of the slots
 held and the fetches not yet retired, so one function can drain while the
 others run.
@@ -114,15 +114,15 @@ F is the number of functions (8 on the client, 1 on boot).
 Grant and read
 --------------
 
-A grant is taken when a tag is free, the AR FIFO has room and the order queue
-is not full, using the lowest free tag. The read (ID ``SX_ID_SQE + tag``,
+A grant is taken when a tag is free and the AR FIFO has room, using the
+lowest free tag. The read (ID ``SX_ID_SQE + tag``,
 length ``count x 64 / (DW / 8) - 1``, INCR) leaves one cycle later. The
 grant address is an entry address, so its low six bits are zero (checked by
 assertion) and are not stored in the AR FIFO. Per tag we
 keep in flops the SQ, the next beat, the entry count less one (the last beat
 is that count followed by ones), the slot of the entry in progress, an error
-flag and its order-queue entry. The ring index of the tag is only
-needed for the fetch-error event, so it is kept in a RAM (below).
+flag and the links of its SQ's fetch order (below). The head that the fetch
+retires to is kept in a RAM.
 
 Beats
 -----
@@ -132,8 +132,8 @@ gives the beat within the entry. Beat 0 pops a slot, which the tag keeps for
 the other beats. The beat leaves on ``sqe`` one cycle later, with ``error``
 set when RRESP is not OKAY and with the function the tag keeps. The first
 error beat of a fetch raises ``SX_EV_SQE_FETCH`` (info is the ring index,
-``fn`` the function) unless the function is draining. The last beat frees
-the tag and ``tag_free`` pulses one cycle later.
+``fn`` the function) unless the function is draining. The last beat marks
+the read returned, and the tag stays held until the fetch retires.
 
 Slots not handed out since reset or ``clear`` come from a counter, so no
 reset sweep is needed. Returned slots go into a FIFO with two pushes per cycle
@@ -167,15 +167,33 @@ proved.
 Head retirement
 ---------------
 
-Each grant pushes its SQ and ``index + count`` into a 32-entry order queue,
-and its last beat sets the entry's done bit. The oldest entry retires when
-done and leaves on ``sq_head`` (``sx_arb`` turns a head equal to the ring size
-into 0). The entries are kept in an ``sx_ram_1r1w`` written at the grant and
-read at the retire. The RAM's registered word is ``sq_head_o`` itself, in the
-cycle ``sq_head_valid_o`` is high, so retirement adds no cycle. The done bits,
-the pointers and the count stay in flops. A head never passes an older
-fetch, and a tail that wraps behind an outstanding fetch just adds a second
-entry at index 0.
+Heads retire per SQ in fetch order. A tag is held from its grant until its
+fetch retires, and beside the busy bit of its read it keeps:
+
+- ``tag_next``, the tag of the next fetch of the same SQ, valid while
+  ``tag_linked`` is set;
+- ``tag_wait``, set while an older fetch of the same SQ is held.
+
+At a grant we compare the grant's function and SQ with every held tag that
+has no successor. At most one matches, because it is the newest fetch of
+that SQ. The new tag becomes its successor and is marked waiting. A match
+that retires in the grant cycle leaves the new tag with nothing to wait for.
+
+A tag is ready when it is held, its read has returned (last beat in, or
+discarded in a drain) and it waits for nothing. A round-robin pick retires
+one ready tag a cycle. The retirement reads the tag's head word, clears the
+wait bit of its successor, frees the tag and pulses ``tag_free`` and
+``sq_head_valid`` together one cycle later, with ``sq_head`` the registered
+RAM word. ``sx_arb`` turns a head equal to the ring size into 0. A head
+therefore never passes an older fetch of its SQ, a tail that wraps behind an
+outstanding fetch just adds a second fetch at index 0, and a slow read holds
+back only the younger fetches of its own SQ.
+
+The first error beat of a fetch reads the same RAM for the event, so no tag
+retires in that cycle. The retirement of a fetch that returns without
+waiting comes one cycle after its last beat, and the head report one cycle
+after that, as before. A chain of k fetches that waited behind a slow one
+retires over the k cycles after it.
 
 RAMs
 ----
@@ -194,15 +212,10 @@ RAMs
      - window refill
      - two fakeregfile_32x46 with four entries a word (368 B),
        fakeregfile_32x46 (184 B)
-   * - order queue
-     - 32 x 19, 32 x 16 (grown to 32 bits)
-     - grant
-     - retire
-     - fakeregfile_32x46 (184 B) on both
-   * - ring index per tag
-     - 16 x 12 (grown to 32 x 32)
+   * - head per tag (function, SQ, index + count)
+     - 16 x 22, 16 x 17 (grown to 32 x 32)
      - grant, at the free tag
-     - first error beat
+     - retire, first error beat
      - fakeregfile_32x46 (184 B) on both
 
 A table of 128 to 1,023 bits is grown to 32 entries and 1,024 bits, the size
@@ -223,46 +236,46 @@ Area
      - flops
      - macro bytes
    * - client
-     - 10,988
-     - 4,899
-     - 1,806
-     - 736
-   * - boot
-     - 6,638
-     - 2,075
-     - 1,029
+     - 11,370
+     - 4,932
+     - 1,788
      - 552
+   * - boot
+     - 6,783
+     - 2,133
+     - 1,011
+     - 368
 
 The figures are from ``make synth BUILD=client TOP=sx_sqf`` and ``make synth
 BUILD=boot TOP=sx_sqf``, where ``sx_sqf_slots`` stays a module of its own. In a
 whole build it is flattened into ``sx_sqf``, so a whole build can count the
 unit differently.
 
-The client build misses its budget of 10,000 cells by 988. Before functions
+The client build misses its budget of 10,000 cells by 1,370. Before functions
 it took 9,640. The per-function slot counts add about 520 cells to
 ``sx_sqf_slots`` and the function per tag, the fetch counts per function and
 the unbound returns about 790 to ``sx_sqf``. A clear on the per-function
 counts cost about 630 more and was removed, because a clear comes only at
-rest. The Delete I/O SQ vectors (2 x 256 flops) remain the largest block.
-Moving the per-tag order index and slot into a RAM is the next saving we
-see, and it is not built.
+rest. Per-SQ retirement replaced the 32-entry grant order queue and its
+macro with the per-tag links, the round-robin retire pick (219 cells) and
+the SQ compares at the grant and for a delete, which added 382 cells on the
+client and 145 on boot. The Delete I/O SQ vectors (2 x 256 flops) remain the
+largest block. Moving the per-tag slot into a RAM is the next saving we see,
+and it is not built.
 
 Hazards
 -------
 
-- The order RAM is written at the write pointer and read at the read pointer.
-  They name one entry only with the queue empty (no retire) or full (no
-  grant). Its output changes only at a retire, so ``sq_head_o`` is stable
-  whenever it is sampled.
-- The ring index is read for a busy tag and written for a free one, so the
-  two never meet. The RAM's registered word drives the event's info in the
-  cycle ``ev_valid_o`` is high and changes only at the next error beat. The
-  event's SQ is the SQ of ``sqe_o``, which holds the error beat in that
-  cycle.
-- Tags return at their last beat, before they retire. The order entry holds
-  the head, so a reused tag never overwrites it. The queue is twice the tag
-  count, so grants wait only behind one very slow fetch.
-- A freed tag is still busy in its flop that cycle, so it is not reused.
+- The head RAM is written for the free tag and read for a held one, so the
+  two never meet. A tag is busy for at least two cycles after its grant, so
+  neither reader reaches it before its word is written.
+- The registered RAM word is ``sq_head_o`` in the cycle ``sq_head_valid_o`` is
+  high and gives the event's info (head less the entry count of the fetch,
+  kept from the error beat) in the cycle ``ev_valid_o`` is high. The two
+  reads never share a cycle. The event's SQ is the SQ of ``sqe_o``, which
+  holds the error beat in that cycle.
+- A tag retired this cycle is still held in its flop, so it is not reused,
+  and the grant of that cycle does not wait for it.
 
 Drain, release and slot accounting
 ----------------------------------
@@ -270,17 +283,14 @@ Drain, release and slot accounting
 Drains are per function. A read at the head of the AR FIFO whose function is
 draining is not offered and is discarded, one per cycle, even while bus
 master enable holds it back. Reads of other functions ahead of it are issued
-as usual, so it waits for them. A discarded read frees its tag (``tag_free``
-pulses) and marks its order entry done, so its head retires in grant order
-without data and the heads of other functions behind it keep retiring. A
-discard waits a cycle when a last beat arrives, because ``tag_free`` returns
-one tag a cycle and ``sx_arb`` never clears its tag count while other
-functions run.
+as usual, so it waits for them. A discarded read counts as returned, so its
+fetch retires as an empty return in the order of its SQ, which frees its tag
+and lets later fetches of that SQ retire.
 
 An entry whose first beat arrives while its function drains gets no slot and
 none of its beats is forwarded, so ``sx_cmd`` never sees it. An entry that
 already holds a slot is forwarded to its end, and ``sx_cmd`` drops it. The
-tag still returns at its last beat, so no fetch is left open. Error beats of
+fetch still retires after its last beat, so no fetch is left open. Error beats of
 a draining function raise no event, because ``sx_dma`` answers an SQE read
 that it drops before issue with local SLVERR beats.
 
@@ -289,7 +299,7 @@ mailbox room as well. What is reserved for an entry that never binds a slot
 comes back on ``unbound_slots`` and ``unbound_room`` one cycle later: every
 entry of a discarded read, and each entry whose first beat arrives in a
 drain. The counts are 0 to 9 in a cycle (a discard of 8 entries and a first
-beat). Shared state (tags, order queue, free list) is cleared only when
+beat). Shared state (tags, free list) is cleared only when
 every bit of ``ctl.clear`` is set, which with one function is every clear.
 
 Admin slots that firmware gives up in a drain come back on ``release``
@@ -297,8 +307,8 @@ Admin slots that firmware gives up in a drain come back on ``release``
 ``release_ready`` is low only in a cycle with a ``drop``.
 
 ``free_slots`` is the number of slots on the free list or not yet handed out.
-``quiet`` is high when no tag is busy, the order queue and the AR FIFO are
-empty and no output pulse is being driven. ``idle_o`` is ``quiet`` with every
+``quiet`` is high when no tag is held, the AR FIFO is empty and no output
+pulse is being driven. ``idle_o`` is ``quiet`` with every
 slot free, so a slot held anywhere (FTL, firmware, a CQ list) keeps the
 controller from finishing a drain.
 
@@ -325,23 +335,13 @@ and ``fn_active`` is ``!quiet`` or an offered grant, so the boot build keeps
 no counters. Neither kind of count is cleared by ``ctl.clear``, because a
 clear comes only at rest, which an assertion checks.
 
-``del_fetch_busy`` must cover head retirement as well as data, because a fetch
-whose data is back can still wait in the order queue behind an older fetch of
-another SQ. Its late head would land on the SQ after the delete and the next
-create. A count of order entries does this without an SQ compare per entry.
-While ``sq_del`` is low the count follows the order queue, so it holds every
-entry present when ``sq_del`` rises. A grant of the deleting SQ reloads it
-with the new queue length, and each retirement lowers it.
-``del_fetch_busy`` is high while the count is not zero or an offered grant
-belongs to the deleting SQ. It can wait for fetches of other SQs, which always
-finish, and it never ends before the last head of the deleting SQ.
+``del_fetch_busy`` must cover head retirement as well as data, because a late
+head of the deleted SQ would land on the SQ after the next create. It is
+high while a held tag or the head report in flight belongs to the deleting
+SQ, or an offered grant does. It waits only for fetches of that SQ.
 
 Not built yet
 -------------
-
-Retirement is in global grant order, stricter than per-SQ order, so a slow
-fetch delays the head reports (never the data) of other SQs behind it, and
-of other functions.
 
 A read of a draining function behind the read of a running function in the
 two-entry AR FIFO is discarded only once that read has been taken, so the
@@ -359,11 +359,15 @@ entries 12 to 15 of a 16-entry ring while the wrapped fetch at index 0
 completes. Drain rounds start and end drains under traffic and check that
 entries started in a drain are not forwarded, that ``idle_o`` is never high
 with a slot, tag or beat out, that ``marked_busy`` equals the model's snapshot
-exactly and that ``del_fetch_busy`` follows the rule above exactly. A directed
-case holds a fetch of SQ 2 while a younger fetch of SQ 1 returns, and checks
-that a delete of SQ 1 stays busy until its head has retired. Both directed
-cases wait until every beat of the younger fetch has been sent, for at most
-1,000 cycles, before they check the order. Half of the second returns use
+exactly and that ``del_fetch_busy`` follows the rule above exactly. Every head report must
+be the oldest unreported fetch of its SQ, with its data back and its index +
+count, and ``tag_free`` must pulse with it. A fetch whose data is back with no
+older fetch of its SQ left must retire within 40 cycles (twice the tags plus
+8). A directed case holds a fetch of SQ 2 while a younger fetch of SQ 1
+returns, and checks that SQ 1's head is reported at once, that a delete of
+SQ 1 is not busy and that a delete of SQ 2 stays busy until its data is
+back. Both directed cases wait until every beat of the younger fetch has
+been sent, for at most 1,000 cycles, before they check the order. Half of the second returns use
 ``release``.
 
 Random traffic puts SQ q in function q mod F. Every cycle the testbench

@@ -14,13 +14,14 @@ cover: timeout 600
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSX_FORMAL -DSQF_DRAIN sx_pkg.sv sx_ram_1r1w.sv sx_fifo.sv sx_sqf_slots.sv sx_sqf.sv sx_ctl.sv sqf_slot_check.sv ctl_drain_check.sv sqf_drain.sv --top sqf_drain
+read_slang -DFORMAL -DSX_FORMAL -DSQF_DRAIN sx_pkg.sv sx_ram_1r1w.sv sx_fifo.sv sx_rr_arb.sv sx_sqf_slots.sv sx_sqf.sv sx_ctl.sv sqf_slot_check.sv ctl_drain_check.sv sqf_drain.sv --top sqf_drain
 prep -top sqf_drain
 
 [files]
 ../../rtl/sx_pkg.sv
 ../../rtl/common/sx_ram_1r1w.sv
 ../../rtl/common/sx_fifo.sv
+../../rtl/common/sx_rr_arb.sv
 ../../rtl/sx_sqf_slots.sv
 ../../rtl/sx_sqf.sv
 ../../rtl/sx_ctl.sv

@@ -195,14 +195,15 @@ module sqf_slot_check
 
   // FETCHES PER FUNCTION
   // A function that shows no activity has no busy fetch tag, so no entry of
-  // it can still bind a slot. With several functions the induction needs the
-  // unit's fetch count of each function tied to the grant order queue: every
-  // busy tag has an order entry of its own function that is not done, no two
-  // busy tags share one, and each count covers the function's order entries
-  // and its head report in flight.
+  // it can still bind a slot. The induction needs every busy tag held, and
+  // with several functions the unit's fetch count of each function tied to
+  // the held tags: each count covers the held tags of its function and its
+  // head report in flight, and the head RAM keeps the function of every
+  // held tag.
   logic [FNS-1:0] fn_has_tag;
   logic quiet_has_no_fetch;
   logic fetches_ok;
+  logic busy_held;
 
   always_comb begin
     fn_has_tag = '0;
@@ -214,53 +215,36 @@ module sqf_slot_check
   end
 
   assign quiet_has_no_fetch = (fn_has_tag & ~fn_active_o) == '0;
+  assign busy_held = (tag_busy_q & ~sx_sqf.tag_held_q) == '0;
 
   if (FNS == 1) begin : g_one_fn
-    assign fetches_ok = 1'b1;
+    assign fetches_ok = busy_held;
   end else begin : g_fetches
-    localparam int unsigned ORDER_DEPTH = 2 * TAGS;
-    localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);
     localparam int unsigned ENTRY_W = $bits(sx_sq_head_t);
+    localparam int unsigned HELD_W = SX_TAG_W + 2;
 
-    typedef logic [ORDER_W-1:0] order_t;
-
-    sx_sq_head_t order_entry[ORDER_DEPTH];
-    logic [ORDER_W+1:0] in_order[FNS];
+    sx_sq_head_t head_entry[TAGS];
+    logic [HELD_W-1:0] held_tags[FNS];
 
     always_comb begin
-      order_t index;
-
-      for (int i = 0; i < int'(ORDER_DEPTH); i++) begin
-        order_entry[i] = sx_sq_head_t'(sx_sqf.u_order.g_flops.mem[i][ENTRY_W-1:0]);
-      end
-      for (int f = 0; f < int'(FNS); f++) begin
-        in_order[f] = (ORDER_W + 2)'(sx_sqf.sq_head_valid_o && sx_sqf.sq_head_o.fn == fn_t'(f));
-      end
-      for (int k = 0; k < int'(ORDER_DEPTH); k++) begin
-        index = sx_sqf.order_rptr_q + order_t'(k);
-        if ((ORDER_W + 1)'(k) < sx_sqf.order_count_q) begin
-          in_order[order_entry[index].fn] = in_order[order_entry[index].fn] + 1'b1;
-        end
-      end
-
-      fetches_ok = sx_sqf.order_count_q <= (ORDER_W + 1)'(ORDER_DEPTH) &&
-          sx_sqf.order_wptr_q == sx_sqf.order_rptr_q + order_t'(sx_sqf.order_count_q);
-      for (int f = 0; f < int'(FNS); f++) begin
-        if ((ORDER_W + 2)'(sx_sqf.g_fn_fetches.fn_fetches_q[f]) != in_order[f]) begin
-          fetches_ok = 1'b0;
-        end
-      end
       for (int t = 0; t < int'(TAGS); t++) begin
-        index = sx_sqf.tag_order_q[t];
-        if (tag_busy_q[t] && ((ORDER_W + 1)'(order_t'(index - sx_sqf.order_rptr_q)) >=
-                              sx_sqf.order_count_q || sx_sqf.order_done_q[index] ||
-                              order_entry[index].fn != tag_fn_q[t])) begin
-          fetches_ok = 1'b0;
-        end
-        for (int u = t + 1; u < int'(TAGS); u++) begin
-          if (tag_busy_q[t] && tag_busy_q[u] && index == sx_sqf.tag_order_q[u]) begin
+        head_entry[t] = sx_sq_head_t'(sx_sqf.u_head.g_flops.mem[t][ENTRY_W-1:0]);
+      end
+      for (int f = 0; f < int'(FNS); f++) begin
+        held_tags[f] = HELD_W'(sx_sqf.sq_head_valid_o && sx_sqf.sq_head_o.fn == fn_t'(f));
+      end
+      fetches_ok = busy_held;
+      for (int t = 0; t < int'(TAGS); t++) begin
+        if (sx_sqf.tag_held_q[t]) begin
+          held_tags[tag_fn_q[t]] = held_tags[tag_fn_q[t]] + 1'b1;
+          if (head_entry[t].fn != tag_fn_q[t]) begin
             fetches_ok = 1'b0;
           end
+        end
+      end
+      for (int f = 0; f < int'(FNS); f++) begin
+        if (HELD_W'(sx_sqf.g_fn_fetches.fn_fetches_q[f]) != held_tags[f]) begin
+          fetches_ok = 1'b0;
         end
       end
     end

@@ -20,13 +20,14 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSX_FORMAL sx_pkg.sv sx_ram_1r1w.sv sx_fifo.sv sx_sqf_slots.sv sx_sqf.sv sqf_slot_check.sv --top sx_sqf
+read_slang -DFORMAL -DSX_FORMAL sx_pkg.sv sx_ram_1r1w.sv sx_fifo.sv sx_rr_arb.sv sx_sqf_slots.sv sx_sqf.sv sqf_slot_check.sv --top sx_sqf
 prep -top sx_sqf
 
 [files]
 ../../rtl/sx_pkg.sv
 ../../rtl/common/sx_ram_1r1w.sv
 ../../rtl/common/sx_fifo.sv
+../../rtl/common/sx_rr_arb.sv
 ../../rtl/sx_sqf_slots.sv
 ../../rtl/sx_sqf.sv
 sqf_slot_check.sv

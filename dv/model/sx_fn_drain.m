@@ -48,7 +48,7 @@ var
   rung: array[fn_t] of cmd_count_t;               -- entries rung so far
   waiting: array[fn_t] of array[kind_t] of boolean; -- rung, not yet granted
   completed: array[fn_t] of cmd_count_t;           -- CQEs written
-  fifo: array[fifo_index_t] of fetch_t;           -- fetches in grant order
+  fifo: array[fifo_index_t] of fetch_t;           -- fetches not retired, in grant order
   fifo_count: tag_count_t;
   slots: array[slot_t] of slot_state_t;
   free_slots: slot_count_t;                       -- sx_arb counters
@@ -111,17 +111,26 @@ begin
   return fifo_count = 0 & free_listed() = SLOT_COUNT;
 end;
 
--- The fetch at the head retires and gives back its tag. A read discarded
--- before issue retires as an empty return, so it also returns the slot and
--- mailbox room its grant reserved.
-procedure retire_head();
+-- Each function has one SQ of each kind. A fetch with no older fetch of its
+-- SQ left retires and gives back its tag. A read discarded before issue
+-- retires as an empty return, so it also returns the slot and mailbox room
+-- its grant reserved.
+function oldest_of_sq(i: fifo_index_t): boolean;
 begin
-  if fifo[0].state = F_DROPPED then
+  for j: fifo_index_t do
+    if j < i & fifo[j].fn = fifo[i].fn & fifo[j].kind = fifo[i].kind then return false; endif;
+  endfor;
+  return true;
+end;
+
+procedure retire(i: fifo_index_t);
+begin
+  if fifo[i].state = F_DROPPED then
     free_slots := free_slots + 1;
-    if fifo[0].kind = K_ADMIN then room := room + 1; endif;
+    if fifo[i].kind = K_ADMIN then room := room + 1; endif;
   endif;
-  for i: fifo_index_t do
-    if i + 1 < fifo_count then fifo[i] := fifo[i + 1]; endif;
+  for j: fifo_index_t do
+    if j >= i & j + 1 < fifo_count then fifo[j] := fifo[j + 1]; endif;
   endfor;
   fifo_count := fifo_count - 1;
   undefine fifo[fifo_count];
@@ -259,10 +268,12 @@ ruleset i: fifo_index_t do
   end;
 end;
 
-rule "head retires"
-  fifo_count > 0 & (fifo[0].state = F_RETURNED | fifo[0].state = F_DROPPED)
-==>
-  retire_head();
+ruleset i: fifo_index_t do
+  rule "head retires"
+    i < fifo_count & (fifo[i].state = F_RETURNED | fifo[i].state = F_DROPPED) & oldest_of_sq(i)
+  ==>
+    retire(i);
+  end;
 end;
 
 -- FTL, FIRMWARE AND COMPLETION

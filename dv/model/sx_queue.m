@@ -872,6 +872,16 @@ invariant "SQ head never passes an unfetched entry"
           <= sq_dist(sq[tag[t].sq].head, sq[tag[t].sq].fetch)
     end;
 
+-- The last CQE of an SQ reports every entry before it consumed, so a host
+-- with nothing outstanding on the SQ can fill it again.
+invariant "an SQ with no command outstanding shows every entry consumed"
+  host_mode != HOST_RUN
+  | forall q: sq_t do
+      host_sq[q].delete_sent
+      | (exists c: cid_t do host_sq[q].busy[c] end)
+      | host_sq[q].known_head = host_sq[q].write_tail
+    end;
+
 invariant "pending MSI-X only on a masked vector"
   pba -> masked;
 

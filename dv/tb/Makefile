@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 CXX       ?= g++
 
 SOURCES := tb_main.cpp tests.cpp tests_sriov.cpp tests_functions.cpp tests_fn_limits.cpp tests_common.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp \
-           tests_ftlrules.cpp tests_fwack.cpp tests_msix_drain.cpp tests_abort_rules.cpp tests_review_fn.cpp env.cpp host_mem.cpp \
+           tests_ftlrules.cpp tests_fwack.cpp tests_msix_drain.cpp tests_abort_rules.cpp tests_review_fn.cpp tests_head_retire.cpp env.cpp host_mem.cpp \
            ref_model.cpp ftl_model.cpp fw_model.cpp host_driver.cpp tb_types.cpp
 HEADERS := $(wildcard $(TB)/*.h)
 RTL     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/common/*.sv) $(ROOT)/rtl/sx_nvme_client.f \
@@ -40,7 +40,7 @@ FORCE:
 # Runs as test:seed. Every test runs on the client build; the boot build skips the ones that
 # need more than its 8 queues.
 SEEDS        ?= 1 2 3 4
-COMMON_RUNS  ?= park_aer:1 park_aer:2 identify_data:1 identify_data:2 msix_keep:1 model_sq_head_in_order:1 \
+COMMON_RUNS  ?= park_aer:1 park_aer:2 identify_data:1 identify_data:2 msix_keep:1 model_sq_head_in_order:1 head_retire_two_sq:1 \
                 model_msix_after_cqe:1 model_cpl_pop_link_read:1 prp_list_reuse:1 prp_list_reuse:2 \
                 reset_first_cycle:1 msix_merge:1
 CLIENT_RUNS  ?= smoke:1 $(foreach s,$(SEEDS),rw_multi:$(s)) wrap:1 wrap:2 dr01_shared_cq:1 \

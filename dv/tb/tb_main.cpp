@@ -38,6 +38,7 @@ int main(int argc, char** argv) {
   all.insert(all.end(), function_tests().begin(), function_tests().end());
   all.insert(all.end(), review_fn_tests().begin(), review_fn_tests().end());
   all.insert(all.end(), fn_limit_tests().begin(), fn_limit_tests().end());
+  all.insert(all.end(), head_retire_tests().begin(), head_retire_tests().end());
   const TestEntry* entry = nullptr;
   for (const TestEntry& t : all)
     if (name == t.name) entry = &t;

@@ -31,6 +31,7 @@ const std::vector<TestEntry>& sriov_tests();       // tests_sriov.cpp
 const std::vector<TestEntry>& function_tests();    // tests_functions.cpp
 const std::vector<TestEntry>& review_fn_tests();   // tests_review_fn.cpp
 const std::vector<TestEntry>& fn_limit_tests();    // tests_fn_limits.cpp
+const std::vector<TestEntry>& head_retire_tests(); // tests_head_retire.cpp
 
 // SHARED HELPERS (tests_common.cpp)
 // Queue pairs 1 to `queues` of `size` entries, each CQ on vector q modulo the vector count.

@@ -8,6 +8,7 @@ module tb_sqf;
   localparam int BEATS = SX_SQE_BEATS;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int RANDOM_CYCLES = 20000;
+  localparam int RETIRE_BOUND = 2 * TAGS + 8;  // cycles from the last beat to the head report
   localparam int SQS = 5;
   localparam int FNS = SX_FN;
 
@@ -135,12 +136,13 @@ module tb_sqf;
   int sq_fetch[SQS];
   fetch_t fetches[$];  // granted, in grant order
   fetch_t reads[$];  // AR issued, data outstanding
-  int grant_order[SQS][$];  // serials per SQ in grant order
+  int grant_order[int][$];  // serials per SQ (fn * 256 + SQ) in grant order
   bit serial_complete[int];
-  int order_model[$];  // serials in grant order until their head is reported
-  int del_watch = -1;  // newest serial the deleting SQ must see retire
-  bit del_seen = 1'b0;
+  longint serial_done_at[int];  // cycle the data of the serial was all sent
+  longint sq_report_at[int];  // cycle of the last head report of each SQ
+  int order_model[$];  // serials granted whose head is not yet reported
   int del_order_checked = 0;
+  int retire_checks = 0;
   int serial_head[int];
   beat_t expected_beat[$];
   int slot_owner[SLOTS];  // -1 when free
@@ -190,6 +192,10 @@ module tb_sqf;
   bit hold_next;
   bit grant_taken;
   int held_serial;
+
+  function automatic int sq_key(input int fn, input int q);
+    return fn * 256 + q;
+  endfunction
 
   task automatic fail(input string message);
     errors++;
@@ -308,11 +314,6 @@ module tb_sqf;
         if (exp.sqid == 0) unbound_room_due++;
       end
       if (sqe_valid) fail("beat of an entry started in a drain forwarded");
-      if (tag_free && !exp.last && drain_window()) begin
-        discard_pulses++;
-      end else if (tag_free != exp.last) begin
-        fail("tag_free wrong on a dropped beat");
-      end
     end else if (expected_beat.size() > 0) begin
       beat_t exp;
       exp = expected_beat.pop_front();
@@ -351,16 +352,12 @@ module tb_sqf;
           returns_time.push_back(cycle + 5 + $urandom_range(300));
         end
       end
-      if (tag_free && !exp.last && drain_window()) begin
-        discard_pulses++;
-      end else if (tag_free != exp.last) begin
-        fail($sformatf("tag_free %0d at last flag %0d", tag_free, exp.last));
-      end
     end else begin
       if (sqe_valid) fail("beat out of nowhere");
-      if (tag_free && !drain_window()) fail("tag returned without a last beat");
-      if (tag_free && drain_window()) discard_pulses++;
     end
+
+    // A tag comes back when its fetch retires into the SQ head.
+    if (tag_free != sq_head_valid) fail($sformatf("tag_free %0d with head report %0d", tag_free, sq_head_valid));
     if (tag_free) tags_out--;
 
     observe_held();
@@ -393,62 +390,68 @@ module tb_sqf;
       expected_ev_fn.delete();
     end
 
-    // A head may cover several fetches of its SQ, but never one whose data
-    // is still outstanding.
-    // Heads retire in grant order, so a delete waits for every entry that was
-    // in the order queue when sq_del rose and for each later fetch of its SQ.
-    if (sq_head_valid) begin
-      head_log.push_back(int'(sq_head.fn) * 256 + int'(sq_head.sqid));
-      if (order_model.size() == 0) begin
-        fail("head reported with no fetch granted");
-      end else begin
-        int oldest;
-        oldest = order_model.pop_front();
-        if (int'(sq_head.fn) != serial_fn[oldest] || int'(sq_head.sqid) != serial_sqid[oldest]) begin
-          fail($sformatf("head of function %0d SQ %0d, the oldest fetch is of function %0d SQ %0d",
-                         sq_head.fn, sq_head.sqid, serial_fn[oldest], serial_sqid[oldest]));
-        end
-      end
-    end
+    // A delete waits for every fetch of its SQ until its head is reported,
+    // the report of this cycle included.
     if (sq_del.active) begin
       bit want;
-      if (!del_seen) begin
-        del_seen = 1'b1;
-        del_watch = (order_model.size() != 0) ? order_model[$] : -1;
-      end
       want = grant_valid && grant.sqid == sq_del.sqid;
-      foreach (order_model[i]) if (order_model[i] == del_watch) want = 1'b1;
+      foreach (order_model[i]) if (serial_sqid[order_model[i]] == int'(sq_del.sqid)) want = 1'b1;
       if (del_fetch_busy != want) begin
-        fail($sformatf("del_fetch_busy %0d, expected %0d: SQ %0d, %0d fetches before its last one",
-                       del_fetch_busy, want, sq_del.sqid, order_model.size()));
+        fail($sformatf("del_fetch_busy %0d, expected %0d: SQ %0d", del_fetch_busy, want,
+                       sq_del.sqid));
       end
       del_order_checked++;
-    end else begin
-      del_seen  = 1'b0;
-      del_watch = -1;
     end
 
+    // Each head report is the oldest unreported fetch of its SQ, whose data
+    // is back (or whose read was discarded in a drain), and carries that
+    // fetch's index + count.
     if (sq_head_valid) begin
-      int q;
-      bit found;
-      q = int'(sq_head.sqid);
+      int key;
+      key = sq_key(int'(sq_head.fn), int'(sq_head.sqid));
+      head_log.push_back(key);
       heads_seen++;
-      found = 1'b0;
-      if (q >= SQS) begin
-        fail($sformatf("head for SQ %0d never granted", q));
+      if (!grant_order.exists(key) || grant_order[key].size() == 0) begin
+        fail($sformatf("head of function %0d SQ %0d with no fetch granted", sq_head.fn,
+                       sq_head.sqid));
       end else begin
-        while (grant_order[q].size() > 0 && !found) begin
-          int serial;
-          serial = grant_order[q].pop_front();
-          if (!serial_complete[serial] && !(drain_window() && unissued_serial(serial))) begin
-            fail($sformatf(
-                 "SQ %0d head %0d passes fetch %0d still outstanding", q, sq_head.head, serial));
-            found = 1'b1;
-          end else if (serial_head[serial] == int'(sq_head.head)) begin
-            found = 1'b1;
+        int serial;
+        serial = grant_order[key].pop_front();
+        if (!serial_complete[serial] && !(drain_window() && unissued_serial(serial))) begin
+          fail($sformatf("SQ %0d head %0d passes fetch %0d still outstanding", sq_head.sqid,
+                         sq_head.head, serial));
+        end
+        if (serial_head[serial] != int'(sq_head.head)) begin
+          fail($sformatf("SQ %0d head %0d, its oldest fetch ends at %0d", sq_head.sqid,
+                         sq_head.head, serial_head[serial]));
+        end
+        foreach (order_model[i]) begin
+          if (order_model[i] == serial) begin
+            order_model.delete(i);
+            break;
           end
         end
-        if (!found) fail($sformatf("SQ %0d head %0d matches no fetch", q, sq_head.head));
+        sq_report_at[key] = cycle;
+      end
+    end
+
+    // A fetch whose data is back and that has no older fetch of its SQ left
+    // retires within RETIRE_BOUND cycles, whatever other SQs wait for.
+    foreach (grant_order[key]) begin
+      if (grant_order[key].size() != 0) begin
+        int serial;
+        longint since;
+        serial = grant_order[key][0];
+        if (serial_complete[serial] && serial_done_at.exists(serial)) begin
+          since = serial_done_at[serial];
+          if (sq_report_at.exists(key) && sq_report_at[key] > since) since = sq_report_at[key];
+          if (cycle - since > RETIRE_BOUND) begin
+            fail($sformatf("SQ %0d fetch %0d back for %0d cycles and not retired", key % 256,
+                           serial, cycle - since));
+            serial_done_at.delete(serial);
+          end
+          retire_checks++;
+        end
       end
     end
   endtask
@@ -510,9 +513,8 @@ module tb_sqf;
       item.granted_at = cycle;
       item.error = ($urandom_range(999) < error_permille);
       fetches.push_back(item);
-      grant_order[item.sqid].push_back(item.serial);
+      grant_order[sq_key(item.fn, item.sqid)].push_back(item.serial);
       order_model.push_back(item.serial);
-      if (sq_del.active && item.sqid == int'(sq_del.sqid)) del_watch = item.serial;
       serial_complete[item.serial] = 1'b0;
       serial_fn[item.serial] = item.fn;
       serial_sqid[item.serial] = item.sqid;
@@ -607,6 +609,7 @@ module tb_sqf;
       reads[i].beats_sent++;
       if (exp.last) begin
         serial_complete[exp.serial] = 1'b1;
+        serial_done_at[exp.serial] = cycle;
         reads.delete(i);
       end
     end
@@ -697,9 +700,6 @@ module tb_sqf;
 
   // Called at the end of a drain window, after grants have stopped long enough
   // for the AR FIFO to empty: every read still unissued was discarded.
-  // A discard in the cycle of a last beat shares its tag_free pulse, so there
-  // may be fewer pulses than discards, never more.
-  int discard_pulses = 0;
   int drain_tail = 0;
 
   function automatic bit drain_window();
@@ -723,15 +723,11 @@ module tb_sqf;
     swept = discarded;
   endtask
 
-  // The last discards return their tags a cycle after the sweep, so the tag
-  // count is settled a few cycles later.
+  // Discarded reads return their tags at their head reports like any fetch.
   int swept = 0;
 
   task automatic settle_discards();
-    if (discard_pulses > swept) fail($sformatf("%0d tags returned for %0d discarded reads", discard_pulses, swept));
-    else tags_out -= swept - discard_pulses;
     discards_done += swept;
-    discard_pulses = 0;
     swept = 0;
   endtask
 
@@ -757,9 +753,7 @@ module tb_sqf;
       budget--;
     end
     repeat (4) step();
-    // A discard in the cycle of a last beat shares its tag_free pulse.
-    tags_out -= discards_due;
-    discards_due = 0;
+    if (tags_out != 0) fail($sformatf("%s: %0d tags not returned", phase, tags_out));
     if (budget == 0) fail($sformatf("%s: no progress", phase));
     if (slots_left != SLOTS) fail($sformatf("%s: %0d slots accounted free", phase, slots_left));
     if (unbound_slots_seen != unbound_slots_due || unbound_room_seen != unbound_room_due) begin
@@ -771,9 +765,10 @@ module tb_sqf;
       if (model_held[f] != 0) fail($sformatf("%s: function %0d still holds %0d slots", phase, f, model_held[f]));
       if (fn_held[f] != 0 || fn_active[f]) fail($sformatf("%s: function %0d not at rest", phase, f));
     end
-    for (int q = 0; q < SQS; q++) begin
-      foreach (grant_order[q][i]) begin
-        fail($sformatf("%s: SQ %0d fetch %0d never retired", phase, q, grant_order[q][i]));
+    foreach (grant_order[key]) begin
+      foreach (grant_order[key][i]) begin
+        fail($sformatf("%s: SQ %0d fetch %0d never retired", phase, key % 256,
+                       grant_order[key][i]));
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
@@ -986,7 +981,7 @@ module tb_sqf;
     offer_grant(0, 0, 3);
     take_grant();
     wait_for_data(0, "wrap");
-    if (grant_order[0].size() != 2) fail("wrapped fetch retired before the older one");
+    if (grant_order[sq_key(0, 0)].size() != 2) fail("wrapped fetch retired before the older one");
     foreach (reads[i]) reads[i].held = 1'b0;
     drain("wrap");
     $display("wrap: %0d heads reported", heads_seen);
@@ -1041,10 +1036,11 @@ module tb_sqf;
     if (discards_done < 20) fail($sformatf("only %0d reads discarded", discards_done));
 
     if (del_order_checked < 1000) fail($sformatf("only %0d delete order checks", del_order_checked));
+    if (retire_checks < 1000) fail($sformatf("only %0d retirement bound checks", retire_checks));
 
     // SQ 1 fetches entries 0 to 7 and its data is back, while an older fetch
-    // of SQ 2 is held. A delete of SQ 1 must wait for SQ 1's head to retire
-    // behind SQ 2, or the late head would land on SQ 1 created again.
+    // of SQ 2 is held. SQ 1's head must retire at once, and a delete of SQ 1
+    // then has nothing to wait for. SQ 2's head follows once its data is back.
     grant_percent = 0;
     beat_percent = 100;
     ar_ready_percent = 100;
@@ -1055,18 +1051,23 @@ module tb_sqf;
     repeat (3) step();
     offer_grant(1, sq_fetch[1], batch_room(1));
     take_grant();
-    wait_for_data(1, "delete behind an older fetch");
-    if (grant_order[1].size() == 0) fail("SQ 1 head retired ahead of the held SQ 2 fetch");
+    wait_for_data(1, "SQ head behind an older fetch of another SQ");
+    if (grant_order[sq_key(fn_of(1), 1)].size() != 0) fail("SQ 1 head waits behind the held SQ 2 fetch");
+    if (grant_order[sq_key(fn_of(2), 2)].size() != 1) fail("SQ 2 head retired before its data");
     sq_del = '{active: 1'b1, sqid: SX_QID_W'(1)};
+    step();
+    if (del_fetch_busy) fail("del_fetch_busy high with every SQ 1 head reported");
+    sq_del = '{active: 1'b1, sqid: SX_QID_W'(2)};
     repeat (20) begin
       step();
-      if (!del_fetch_busy) fail("del_fetch_busy low while the SQ 1 head waits behind SQ 2");
+      if (!del_fetch_busy) fail("del_fetch_busy low while the SQ 2 fetch is out");
     end
     foreach (reads[i]) reads[i].held = 1'b0;
     repeat (200) step();
-    if (del_fetch_busy) fail("del_fetch_busy high after the SQ 1 head retired");
+    if (del_fetch_busy) fail("del_fetch_busy high after the SQ 2 head retired");
+    if (grant_order[sq_key(fn_of(2), 2)].size() != 0) fail("SQ 2 head not reported");
     sq_del = '0;
-    drain("delete behind an older fetch");
+    drain("SQ head behind an older fetch of another SQ");
 
     if (FNS > 1) function_drains();
 

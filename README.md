@@ -36,7 +36,8 @@ its cell limit (Known issues).
   coalescing disable and a flush of aggregated vectors at shutdown.
 - Round robin and weighted round robin with an urgent class and arbitration
   burst. SQEs are fetched in batches of up to 8 under 16 fetch tags, with
-  out-of-order and interleaved read returns and in-order SQ head retirement.
+  out-of-order and interleaved read returns and SQ heads retired per SQ in
+  fetch order.
   Doorbell traffic cannot starve fetching, because BAR0 write beats are held
   while a fetch pick waits (at most 6 cycles for the pick, 8 for the beats).
 - Invalid doorbell writes (missing queue, value past the size, an SQ tail that
@@ -330,7 +331,7 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
 - BAR0 takes no write beat for up to 8 cycles while a pick or a Create I/O CQ waits, so WREADY was low in about 45% of storm cycles on the client and 34% on boot (`sx_arb` testbench).
 - The 6-cycle pick and 8-cycle create bounds hold only for the fixed delays from BAR0 to `sx_arb`, because a longer path fails `a_pick_wait_bound` or `a_create_wait_bound` in simulation and nothing checks it in synthesis.
 - The fetch rule is measured from an SQE read request, so a design that stopped reading in a storm would meet it. `doorbell_storm_tails` fails a storm phase in which the rule never applied. Both storm tests reach the 12-cycle bound exactly on both builds.
-- SQ heads retire in global grant order, so a slow SQE read delays the head reports of other SQs and a Delete I/O SQ, and grants stop while 32 fetches wait behind it.
+- SQ heads retire one fetch a cycle, so a CQE built in the cycles after a slow SQE read returns can report a head that does not yet include the fetches of its SQ that waited behind that read. A later CQE of the SQ reports them.
 - A tail doorbell that moves back over fetched but uncompleted entries is taken as new entries, because it cannot be told from an advance.
 - A coalescing timer message can be up to one sweep round (65 cycles on the client) late, plus one round per collision with CQE traffic, because the timers are swept. A release from the PBA is never merged into a queued message.
 - `sx_cpl` takes at most one CQE every three cycles on its write port, because a CQE is read, captured and offered. No target is affected.
