@@ -1138,7 +1138,8 @@ models). These rules come from the model and hold for the RTL:
   retired. A CQE built while an older fetch of the same SQ is still out
   reports the head before that fetch, and a later CQE of the SQ reports the
   rest.
-- Retirement takes one fetch a cycle, a cycle or more after its last beat.
+- Retirement takes one fetch a cycle, in the cycle of its last beat at the
+  earliest.
   Fetches of one SQ that waited behind an older one therefore retire one
   after another once it returns, and a CQE built in those cycles can report
   a head that does not yet include all of them.
@@ -1272,9 +1273,9 @@ CSTS.RDY = 1, bus master enable set and neither a drain nor a shutdown in
 progress, has entries that are not fetched or being fetched, its CQ has an
 entry that is neither posted nor reserved for a fetched command, a command
 slot is free and at most 14 fetches (fetch tags less 2) are outstanding or
-waiting to retire, the next SQE read request follows within 12 cycles. This holds whatever the SQ tail and CQ head doorbell
-writes on BAR0 are, up to a write beat in every cycle, and it is what the
-WREADY hold of BAR0 provides.
+waiting to retire, the next SQE read request follows within 12 cycles. This
+holds whatever the SQ tail and CQ head doorbell writes on BAR0 are, up to a
+write beat in every cycle, and it is what the WREADY hold of BAR0 provides.
 
 A fetch tag returns when its fetch retires, so a fetch whose data is back
 but that waits for an older fetch of its SQ still holds its tag.

@@ -147,11 +147,12 @@ model          result  states     rules fired time (s)
 ============== ======= ========== =========== ==========
 sx_queue       pass    7,920,684  38,023,548  220
 sx_cpl_pipe    pass    36,936     203,760     1
-sx_fn_drain    pass    1,024,601  4,117,720   6
+sx_fn_drain    pass    1,092,481  4,792,518   8
 ============== ======= ========== =========== ==========
 
 Each row is for the committed model, from a run of its own. The ``sx_fn_drain``
-row was taken with other builds running on the machine.
+row was taken with a synthesis running beside it, in a run in which
+``sx_queue`` took 294 s for the same states.
 
 Rumur's deadlock detection cannot fire in the queue and pipeline models, because
 some rule (mask and CC.EN in the queue model, an idle clock in the pipeline model)
@@ -194,9 +195,9 @@ The queue model was cut down to stay within five minutes. It leaves out:
 - the 4 KiB, MRRS and arbitration-burst terms of the batch, and SQ doorbells with
   bad values;
 - the host write stream as a queue, as explained above;
-- the one-per-cycle retirement of ``sx_sqf``. The RTL retires a fetch a cycle or
-  more after its last beat, and fetches that waited behind a slow one over the
-  cycles after it, so a CQE built in between can report a head that the model
+- the one-per-cycle retirement of ``sx_sqf``. The RTL retires a fetch in the cycle of
+  its last beat at the earliest, and fetches that waited behind a slow one over
+  the cycles after it, so a CQE built in between can report a head that the model
   would already have advanced.
 
 The pipeline model leaves out the CQE build after the pop (command-table read and

@@ -306,12 +306,25 @@ module sx_sqf
 
   // HEAD RETIREMENT
   // A tag retires once its read is back and no older fetch of its SQ is
-  // held, one tag a cycle in round robin. The first error beat of a fetch
-  // takes the head RAM read port, so retirement waits that cycle.
+  // held, one tag a cycle in round robin. It may retire in the cycle of its
+  // last beat or discard, so its tag returns as early as it used to. The
+  // first error beat of a fetch takes the head RAM read port, so retirement
+  // waits that cycle.
+  logic [TAGS-1:0] returning;
   logic [TAGS-1:0] retire_ready;
   logic retire_any;
 
-  assign retire_ready = tag_held_q & ~tag_busy_q & ~tag_wait_q;
+  always_comb begin
+    returning = '0;
+    if (r_valid_i && fetch_last) begin
+      returning[beat_tag] = 1'b1;
+    end
+    if (ar_discard) begin
+      returning[discard_tag] = 1'b1;
+    end
+  end
+
+  assign retire_ready = tag_held_q & (~tag_busy_q | returning) & ~tag_wait_q;
   assign retire = retire_any && !first_error && !clear_all;
 
   sx_rr_arb #(
@@ -622,7 +635,8 @@ module sx_sqf
 
   a_retire_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retire |-> tag_held_q[retire_tag] && !tag_busy_q[retire_tag] && !tag_wait_q[retire_tag]);
+      retire |-> tag_held_q[retire_tag] && (!tag_busy_q[retire_tag] || returning[retire_tag]) &&
+      !tag_wait_q[retire_tag]);
 
   // A retired tag is free in the next cycle, and only a held tag retires.
   logic retired_q;

@@ -179,8 +179,9 @@ has no successor. At most one matches, because it is the newest fetch of
 that SQ. The new tag becomes its successor and is marked waiting. A match
 that retires in the grant cycle leaves the new tag with nothing to wait for.
 
-A tag is ready when it is held, its read has returned (last beat in, or
-discarded in a drain) and it waits for nothing. A round-robin pick retires
+A tag is ready when it is held, its read returns (its last beat or its
+discard in a drain arrives in this cycle or did earlier) and it waits for
+nothing. A round-robin pick retires
 one ready tag a cycle. The retirement reads the tag's head word, clears the
 wait bit of its successor, frees the tag and pulses ``tag_free`` and
 ``sq_head_valid`` together one cycle later, with ``sq_head`` the registered
@@ -190,10 +191,11 @@ outstanding fetch just adds a second fetch at index 0, and a slow read holds
 back only the younger fetches of its own SQ.
 
 The first error beat of a fetch reads the same RAM for the event, so no tag
-retires in that cycle. The retirement of a fetch that returns without
-waiting comes one cycle after its last beat, and the head report one cycle
-after that, as before. A chain of k fetches that waited behind a slow one
-retires over the k cycles after it.
+retires in that cycle. A fetch that returns without waiting retires in the
+cycle of its last beat, so ``tag_free`` pulses one cycle later as it did when
+tags returned at the last beat, and the head report comes with it. A chain
+of k fetches that waited behind a slow one retires over the k cycles after
+it.
 
 RAMs
 ----
@@ -236,13 +238,13 @@ Area
      - flops
      - macro bytes
    * - client
-     - 11,370
-     - 4,932
+     - 11,454
+     - 5,062
      - 1,788
      - 552
    * - boot
-     - 6,783
-     - 2,133
+     - 6,792
+     - 2,131
      - 1,011
      - 368
 
@@ -251,15 +253,16 @@ BUILD=boot TOP=sx_sqf``, where ``sx_sqf_slots`` stays a module of its own. In a
 whole build it is flattened into ``sx_sqf``, so a whole build can count the
 unit differently.
 
-The client build misses its budget of 10,000 cells by 1,370. Before functions
+The client build misses its budget of 10,000 cells by 1,454. Before functions
 it took 9,640. The per-function slot counts add about 520 cells to
 ``sx_sqf_slots`` and the function per tag, the fetch counts per function and
 the unbound returns about 790 to ``sx_sqf``. A clear on the per-function
 counts cost about 630 more and was removed, because a clear comes only at
 rest. Per-SQ retirement replaced the 32-entry grant order queue and its
 macro with the per-tag links, the round-robin retire pick (219 cells) and
-the SQ compares at the grant and for a delete, which added 382 cells on the
-client and 145 on boot. The Delete I/O SQ vectors (2 x 256 flops) remain the
+the SQ compares at the grant and for a delete. The unit grew by 466 cells on
+the client and 154 on boot, of which ``sx_sqf_slots``, which did not change,
+accounts for 165 and 57 between the two synthesis runs. The Delete I/O SQ vectors (2 x 256 flops) remain the
 largest block. Moving the per-tag slot into a RAM is the next saving we see,
 and it is not built.
 

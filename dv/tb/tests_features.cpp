@@ -976,9 +976,10 @@ struct ArbRig {
 
   std::map<uint16_t, uint64_t> requested_on;            // entries requested per SQ
   std::map<uint16_t, uint64_t> cqes_on;                 // CQEs per CQ
-  uint32_t sqe_reads_open = 0;                          // on the bus, last beat not yet sent
+  uint32_t sqe_reads_open = 0;                          // requested and not retired (fetch tags held)
   uint64_t sqe_reads_requested = 0;                     // SQE read requests so far
-  std::map<uint32_t, uint64_t> sqe_read_number;         // request number of each open SQE read, by ID
+  std::map<uint32_t, int> sqe_read_sq;                  // SQ of each SQE read on the bus, by ID
+  std::map<int, std::deque<std::pair<uint32_t, bool>>> sqe_retire_order;  // ID and returned, per SQ in AR order
 
   // SQ tails by the time they are in force, and a bit per SQ that could be granted, for every cycle sampled
   std::deque<std::tuple<uint64_t, uint16_t, uint32_t>> tails_pending;
@@ -1008,8 +1009,10 @@ static void arb_watch(Env& env, ArbRig& rig) {
   env.on_host_ar = [&](const AxiAx& ax, uint64_t cycle) {
     if (ax.id < 32 || ax.id >= 48) return;
     rig.sqe_reads_open++;
-    rig.sqe_read_number[ax.id] = rig.sqe_reads_requested++;
+    rig.sqe_reads_requested++;
     int sq = env.ref->sq_of(ax.addr);
+    rig.sqe_read_sq[ax.id] = sq;
+    rig.sqe_retire_order[sq].push_back({ax.id, false});
     if (sq < 0) return;
     uint64_t end = (ax.addr & ~uint64_t(env.build.beat_bytes - 1)) + uint64_t(ax.len + 1) * env.build.beat_bytes;
     uint32_t entries = uint32_t((end - ax.addr) / 64);
@@ -1021,8 +1024,19 @@ static void arb_watch(Env& env, ArbRig& rig) {
   auto read_done = env.mem->on_read_done;
   env.mem->on_read_done = [&rig, read_done](const ReadBurst& burst) {
     if (read_done) read_done(burst);
-    if (burst.id >= 32 && burst.id < 48 && rig.sqe_reads_open) rig.sqe_reads_open--;
-    if (burst.id >= 32 && burst.id < 48) rig.sqe_read_number.erase(burst.id);
+    if (burst.id < 32 || burst.id >= 48 || !rig.sqe_read_sq.count(burst.id)) return;
+    // A read retires, and its tag comes back, once it and every older read of its SQ have returned.
+    auto& order = rig.sqe_retire_order[rig.sqe_read_sq[burst.id]];
+    rig.sqe_read_sq.erase(burst.id);
+    for (auto& entry : order)
+      if (entry.first == burst.id && !entry.second) {
+        entry.second = true;
+        break;
+      }
+    while (!order.empty() && order.front().second) {
+      order.pop_front();
+      if (rig.sqe_reads_open) rig.sqe_reads_open--;
+    }
   };
   env.on_cqe = [&](uint16_t cqid, uint32_t, const Cqe&, uint64_t) { rig.cqes_on[cqid]++; };
 }
@@ -1343,8 +1357,7 @@ static bool test_arb_rr(Env& env, const Args&) {
 // TESTS: DOORBELL STORM
 // The next SQE read request follows within 12 cycles (interface specification, Arbitration)
 static const uint64_t kStormFetchGap = 12;
-static const uint32_t kStormReadsOpen = kArbFetchTags - 2;  // SQE reads outstanding at most, fetch tags less 2
-static const uint64_t kStormReadsBehind = 2 * kArbFetchTags;  // requests since the oldest open one, under this
+static const uint32_t kStormReadsOpen = kArbFetchTags - 2;  // SQE reads not retired at most, fetch tags less 2
 static const uint64_t kStormCycles = 2500;                  // cycles of each phase, and doorbells at least
 
 struct Storm {
@@ -1379,9 +1392,6 @@ static void storm_begin(Env& env, ArbRig& rig, Storm& storm) {
 // given back by the CQE write of its command, and a CQ entry is reserved from the request to the CQE write.
 static bool storm_fetch_owed(Env& env, ArbRig& rig, const Storm& storm) {
   if (rig.sqe_reads_open > kStormReadsOpen) return false;
-  uint64_t oldest = rig.sqe_reads_requested;
-  for (auto& kv : rig.sqe_read_number) oldest = std::min(oldest, kv.second);
-  if (rig.sqe_reads_requested - oldest >= kStormReadsBehind) return false;
   uint64_t requested = 0, completed = 0;
   for (auto& kv : rig.requested_on) requested += kv.second;
   for (auto& kv : rig.cqes_on) completed += kv.second;

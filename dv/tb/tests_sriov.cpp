@@ -475,8 +475,7 @@ bool sriov_perf_small(Env& env, const Args& args) {
 // LATENCY
 constexpr uint64_t kFetchBound = 12;       // doorbell to SQE read, and SQE read to the next one in a storm
 constexpr uint64_t kCqeBound = 16;         // FTL completion to CQE write
-constexpr uint32_t kStormReadsOpen = 14;   // SQE reads outstanding at most, fetch tags less 2
-constexpr uint64_t kStormReadsBehind = 32; // requests since the oldest open one, under this
+constexpr uint32_t kStormReadsOpen = 14;   // SQE reads not retired at most, fetch tags less 2
 constexpr uint64_t kStormCycles = 2500;    // cycles of each phase, and doorbells at least
 
 // Doorbell to SQE read and FTL completion to CQE write on an idle block, on SQ 1 of each function in turn.
@@ -545,9 +544,10 @@ struct FnStorm {
   };
   std::vector<Queue> sqs;
   std::map<uint32_t, uint64_t> rung, requested, cqes;  // by function << 8 | local queue
-  uint32_t reads_open = 0;
+  uint32_t reads_open = 0;  // requested and not retired (fetch tags held)
   uint64_t reads_requested = 0, last_read = ~0ull;
-  std::map<uint32_t, uint64_t> read_number;  // request number of each open SQE read, by ID
+  std::map<uint32_t, int64_t> read_sq;  // SQ (function << 8 | local queue) of each read on the bus, by ID
+  std::map<int64_t, std::deque<std::pair<uint32_t, bool>>> retire_order;  // ID and returned, per SQ in AR order
   bool open = false, held = false;           // a request was seen, and the rule's conditions held since
   uint64_t request = 0, worst = 0, worst_end = 0;
   uint64_t doorbells = 0, first = 0, last = 0, run = 0, longest_run = 0, owed = 0;
@@ -568,9 +568,6 @@ struct FnStorm {
   // The conditions of the arbitration rule in this cycle
   bool fetch_owed(const Env& env) const {
     if (reads_open > kStormReadsOpen) return false;
-    uint64_t oldest = reads_requested;
-    for (auto& kv : read_number) oldest = std::min(oldest, kv.second);
-    if (reads_requested - oldest >= kStormReadsBehind) return false;
     uint64_t asked = 0, done = 0;
     for (auto& kv : requested) asked += kv.second;
     for (auto& kv : cqes) done += kv.second;
@@ -610,10 +607,13 @@ std::function<void(const ReadBurst&)> storm_watch(Env& env, FnStorm& storm) {
   env.on_host_ar = [&env, &storm](const AxiAx& ax, uint64_t cycle) {
     if (!is_sqe_id(ax.id)) return;
     storm.reads_open++;
-    storm.read_number[ax.id] = storm.reads_requested++;
+    storm.reads_requested++;
     storm.last_read = cycle;
     int sqid = -1;
     Controller* owner = env.sq_owner(ax.addr, &sqid);
+    int64_t sq = owner ? int64_t(FnStorm::key(owner->fn, uint16_t(sqid))) : -1;
+    storm.read_sq[ax.id] = sq;
+    storm.retire_order[sq].push_back({ax.id, false});
     if (!owner || sqid <= 0) return;
     uint64_t end = (ax.addr & ~uint64_t(env.build.beat_bytes - 1)) + uint64_t(ax.len + 1) * env.build.beat_bytes;
     storm.requested[FnStorm::key(owner->fn, uint16_t(sqid))] += (end - ax.addr) / 64;
@@ -621,9 +621,19 @@ std::function<void(const ReadBurst&)> storm_watch(Env& env, FnStorm& storm) {
   auto read_done = env.mem->on_read_done;
   env.mem->on_read_done = [&storm, read_done](const ReadBurst& burst) {
     if (read_done) read_done(burst);
-    if (!is_sqe_id(burst.id)) return;
-    if (storm.reads_open) storm.reads_open--;
-    storm.read_number.erase(burst.id);
+    if (!is_sqe_id(burst.id) || !storm.read_sq.count(burst.id)) return;
+    // A read retires, and its tag comes back, once it and every older read of its SQ have returned.
+    auto& order = storm.retire_order[storm.read_sq[burst.id]];
+    storm.read_sq.erase(burst.id);
+    for (auto& entry : order)
+      if (entry.first == burst.id && !entry.second) {
+        entry.second = true;
+        break;
+      }
+    while (!order.empty() && order.front().second) {
+      order.pop_front();
+      if (storm.reads_open) storm.reads_open--;
+    }
   };
   env.on_fn_cqe = [&storm](uint32_t fn, uint16_t cqid, uint32_t, const Cqe&, uint64_t) {
     if (cqid) storm.cqes[FnStorm::key(fn, cqid)]++;

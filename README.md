@@ -145,7 +145,7 @@ answers with zero wait.
 | one-line RTL mutants (deliberate test bugs) | all killed | 39 killed, 1 proved equivalent, of 40 (6) | | `make mutants` |
 | slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | first two unbounded (k-induction), drain end fails its induction step (known issue) | | `make formal` |
 | queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 7,920,684 / 36,936 states, no error | | `make model` |
-| function-drain model `sx_fn_drain.m` | no error | 1,024,601 states, no error | | `make model` |
+| function-drain model `sx_fn_drain.m` | no error | 1,092,481 states, no error | | `make model` |
 | CI on a clean clone, 8 cores | 30 minutes | 1,409 s, failed (6) | | `.ci/run` |
 
 1. On commit 6d52902, whose RTL is that of release 1.0: `rw_multi` (seed 1
