@@ -44,6 +44,7 @@ int main(int argc, char** argv) {
   all.insert(all.end(), delete_unfetched_tests().begin(), delete_unfetched_tests().end());
   all.insert(all.end(), exact_access_tests().begin(), exact_access_tests().end());
   all.insert(all.end(), queue_rule_tests().begin(), queue_rule_tests().end());
+  all.insert(all.end(), head_retire_tests().begin(), head_retire_tests().end());
   const TestEntry* entry = nullptr;
   for (const TestEntry& t : all)
     if (name == t.name) entry = &t;
