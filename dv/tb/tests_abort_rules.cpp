@@ -616,8 +616,9 @@ bool test_abort_limit(Env& env, const Args&) {
     victim.forced = generic(sc::kAbortRequested);
     env.driver->ring(1);
     if (!wait_fetched(env, 1, victim_cid)) return false;
+    // The target can only be ended in the block once the Abort has been fetched
     uint16_t again = watch.submit(1, victim_cid, {0});
-    env.run(500);
+    if (!wait_fetched(env, 0, again)) return false;
     resume(env);
     if (!expect(env, 0, again, generic(sc::kSuccess), "Abort after the table emptied") ||
         !expect(env, 1, victim_cid, generic(sc::kAbortRequested), "the waiting target of that Abort"))

@@ -1124,8 +1124,11 @@ bool sriov_fetch_drop(Env& env, const Args&) {
       return true;
     };
     if (!env.run_until(dispatched, 50000, "the FTL to take the PF's writes")) return false;
+    // ARREADY of the current cycle was drawn before the hold, so the read is taken only once it is low
     hold_ar(true);
-    if (!env.run_until([&] { return env.pins.host.ar_valid; }, 50000, "a PF read on the port")) return false;
+    if (!env.run_until([&] { return env.pins.host.ar_valid && !env.pins.host.ar_ready; }, 50000,
+                       "a PF read on the port"))
+      return false;
     AxiAx shown = env.pins.host.ar;
     if (shown.user == vf) TB_ERROR("%s: the read held on the port is the VF's", what);
 
