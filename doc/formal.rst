@@ -103,6 +103,11 @@ reads the free list), so they run in every simulation of the unit as well:
 - a busy tag's beat counter has not passed its last beat (``tags_ok``). The
   last beat always ends an entry, because the tag keeps its entry count and
   the last beat is derived from it;
+- the older-fetch masks name only other held tags of the same SQ and order
+  those tags fully (``order_ok``), and no held tag whose read has returned
+  is left with every older read of its SQ back (``left_ready``). Together they
+  keep every retirement within one SQ and one function, which the fetch
+  counts per function need;
 - a valid place of the head window that lies inside the free list holds that
   list entry (``window_ok``);
 - with a window as large as the slot count, every free-list entry is valid in
@@ -112,8 +117,8 @@ reads the free list), so they run in every simulation of the unit as well:
 taken on AR, which is environment state. So does ``fetches_ok``, which
 ``quiet_has_no_fetch`` needs: every busy tag is held until it retires, and with
 several functions the fetch count of each function equals its held tags plus
-its head report in flight, and the head RAM word of every held tag carries the
-tag's function. It reads the head RAM through its flops.
+the tags of its head report in flight, and the head RAM word of every held tag
+carries the tag's function. It reads the head RAM through its flops.
 
 The environment is assumed to:
 

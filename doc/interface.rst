@@ -1138,11 +1138,13 @@ models). These rules come from the model and hold for the RTL:
   retired. A CQE built while an older fetch of the same SQ is still out
   reports the head before that fetch, and a later CQE of the SQ reports the
   rest.
-- Retirement takes one fetch a cycle, in the cycle of its last beat at the
-  earliest.
-  Fetches of one SQ that waited behind an older one therefore retire one
-  after another once it returns, and a CQE built in those cycles can report
-  a head that does not yet include all of them.
+- A fetch retires in the cycle of the last beat or the discard that
+  completes it and every older fetch of its SQ. Every fetch of the SQ whose
+  data is back by then retires in the same step, and the head written is
+  the end of the youngest of them. At most one fetch returns in a cycle,
+  because a discard waits a cycle behind a last beat. The head that a CQE
+  build reads therefore includes every such fetch from the second cycle
+  after that beat or discard.
 - A CQ head doorbell is valid when it lies between the last valid head and the
   CQ tail, both included. It returns the entries between the old and the new
   head as credit.

@@ -104,10 +104,12 @@ it arrives, with the tag, the SQ, the beat number within its entry and the slot,
 which is taken from the free list at beat 0 of each entry. ``error`` is set on a
 beat whose RRESP was not OKAY.
 
-SQ heads retire per SQ in fetch order. A fetch retires once its last beat
-has arrived and every older fetch of its SQ has retired, one fetch a cycle.
-Its tag then returns (``tag_free`` to ``sx_arb``), and ``sq_head`` carries the
-new head of its SQ in the same cycle.
+SQ heads retire per SQ in fetch order. A fetch retires in the cycle in which
+it and every older fetch of its SQ have returned, together with every
+younger fetch of that SQ whose data is already back. One cycle later
+``tag_free`` gives ``sx_arb`` the number of tags freed (0 to 16), and
+``sq_head`` carries the new head of the SQ, which is that of the youngest
+fetch retired.
 
 ``slot_free`` (``sx_sqf`` to ``sx_arb``) counts the slots pushed back on the free
 list in a cycle (0 to 2), from ``sx_cpl`` after a CQE and from ``sx_cmd`` for a

@@ -195,10 +195,11 @@ The queue model was cut down to stay within five minutes. It leaves out:
 - the 4 KiB, MRRS and arbitration-burst terms of the batch, and SQ doorbells with
   bad values;
 - the host write stream as a queue, as explained above;
-- the one-per-cycle retirement of ``sx_sqf``. The RTL retires a fetch in the cycle of
-  its last beat at the earliest, and fetches that waited behind a slow one over
-  the cycles after it, so a CQE built in between can report a head that the model
-  would already have advanced.
+- the two cycles between a last beat and the head table of ``sx_arb``. The RTL
+  retires a fetch, with the fetches of its SQ that waited behind it, in the cycle of
+  the last beat, and the head table holds the new head two cycles later, so a CQE
+  built in those cycles reports the older head. A CQE of a command of that fetch is
+  built later than that.
 
 The pipeline model leaves out the CQE build after the pop (command-table read and
 write mux), the CQID lookup ahead of the append port, and coalescing.

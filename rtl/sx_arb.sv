@@ -33,16 +33,16 @@ module sx_arb
     output sx_grant_t grant_o,
 
     // returned resources
-    input logic              tag_free_i,
-    input logic        [1:0] slot_free_i,
-    input logic              sq_head_valid_i,
-    input sx_sq_head_t       sq_head_i,
-    input logic              credit_valid_i,
-    input sx_credit_t        credit_i,
-    input logic              mbx_room_free_i,
-    input logic              adm_drop_i,       // admin entry dropped at the parser
-    input logic        [3:0] unbound_slots_i,  // entries granted that bind no slot
-    input logic        [3:0] unbound_room_i,   // those of admin SQs, mailbox room
+    input logic        [SX_TAG_W:0] tag_free_i,       // fetch tags retired
+    input logic        [       1:0] slot_free_i,
+    input logic                     sq_head_valid_i,
+    input sx_sq_head_t              sq_head_i,
+    input logic                     credit_valid_i,
+    input sx_credit_t               credit_i,
+    input logic                     mbx_room_free_i,
+    input logic                     adm_drop_i,       // admin entry dropped at the parser
+    input logic        [       3:0] unbound_slots_i,  // entries granted that bind no slot
+    input logic        [       3:0] unbound_room_i,   // those of admin SQs, mailbox room
 
     // admin CQ entries of parked commands, per admin CQ
     input  logic               park_return_i,
@@ -125,9 +125,9 @@ module sx_arb
   assign clear_any = |ctl_i.clear;
 
   // RETURN REGISTERS
-  logic       ret_tag_q;
-  logic [3:0] ret_slots_q;
-  logic [3:0] ret_mbx_q;
+  logic [TAG_COUNT_W-1:0] ret_tag_q;
+  logic [            3:0] ret_slots_q;
+  logic [            3:0] ret_mbx_q;
 
   // QUEUE CONFIGURATION
   // The admin load of a starting function and an I/O set-up may meet in one
@@ -507,7 +507,7 @@ module sx_arb
     end else begin
       free_slots_q <= free_slots_q - (commit ? SLOT_COUNT_W'(batch) : '0) +
           SLOT_COUNT_W'(ret_slots_q);
-      free_tags_q <= free_tags_q - TAG_COUNT_W'(commit) + TAG_COUNT_W'(ret_tag_q);
+      free_tags_q <= free_tags_q - TAG_COUNT_W'(commit) + ret_tag_q;
       mbx_room_q <= MBX_COUNT_W'(4'(mbx_room_q) - mbx_spent + ret_mbx_q);
     end
   end
@@ -541,21 +541,21 @@ module sx_arb
   // cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ret_tag_q   <= 1'b0;
+      ret_tag_q   <= '0;
       ret_slots_q <= '0;
       ret_mbx_q   <= '0;
     end else if (clear_all) begin
-      ret_tag_q   <= 1'b0;
+      ret_tag_q   <= '0;
       ret_slots_q <= '0;
       ret_mbx_q   <= '0;
     end else begin
-      ret_tag_q   <= tag_free_i;
+      ret_tag_q   <= TAG_COUNT_W'(tag_free_i);
       ret_slots_q <= 4'(slot_free_i) + unbound_slots_i;
       ret_mbx_q   <= 4'(mbx_room_free_i) + 4'(adm_drop_i) + unbound_room_i;
     end
   end
 
-  assign idle_o = !pick_valid_q && !grant_valid_q && !sq_busy && !credit_busy && !ret_tag_q &&
+  assign idle_o = !pick_valid_q && !grant_valid_q && !sq_busy && !credit_busy && ret_tag_q == '0 &&
       (ret_slots_q == '0) && (ret_mbx_q == '0);
 
   // Fields this unit does not act on

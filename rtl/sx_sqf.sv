@@ -27,9 +27,9 @@ module sx_sqf
     output sx_sqe_beat_t sqe_o,
 
     // returns to sx_arb
-    output logic        tag_free_o,
-    output logic        sq_head_valid_o,
-    output sx_sq_head_t sq_head_o,
+    output logic        [SX_TAG_W:0] tag_free_o,       // tags of the fetches retired
+    output logic                     sq_head_valid_o,
+    output sx_sq_head_t              sq_head_o,
 
     // slots coming back
     input  logic                 cpl_free_valid_i,
@@ -102,11 +102,7 @@ module sx_sqf
   logic [TAGS-1:0] tag_error_q;
 
   // FETCH ORDER PER SQ
-  // Each held tag links to the next fetch of its SQ, and a tag with an older
-  // fetch of its SQ still held waits for it.
-  logic [TAGS-1:0] tag_wait_q;
-  logic [TAGS-1:0] tag_linked_q;  // a younger fetch of the SQ is held
-  tag_t tag_next_q[TAGS];
+  logic [TAGS-1:0] tag_older_q[TAGS];  // held older fetches of the same SQ
 
   always_comb begin
     for (int t = 0; t < int'(TAGS); t++) begin
@@ -135,16 +131,19 @@ module sx_sqf
 
   // READ REQUEST
   // A drain of the read's function discards it before issue, even with bus
-  // master enable low. The fetch then counts as returned with no data.
+  // master enable low. The fetch then counts as returned with no data. The
+  // discard waits a cycle behind a last beat, so that at most one fetch
+  // returns in a cycle and its chain can retire at once.
   sx_host_ax_t ar_new;
   logic ar_out_valid;
   logic [1:0] ar_count;
   logic ar_drain;
   logic ar_discard;
   tag_t discard_tag;
+  logic last_beat_in;
 
   assign ar_drain = ctl_i.drain[ar_o.user];
-  assign ar_discard = ar_out_valid && ar_drain;
+  assign ar_discard = ar_out_valid && ar_drain && !last_beat_in;
   assign discard_tag = tag_t'(ar_o.id - SX_ID_SQE);
 
   always_comb begin
@@ -196,6 +195,7 @@ module sx_sqf
   assign beat_number = tag_beat_q[beat_tag];
   assign entry_first = (beat_number[BEAT_W-1:0] == '0);
   assign fetch_last = (beat_number == tag_last[beat_tag]);
+  assign last_beat_in = r_valid_i && fetch_last;
   assign beat_error = (r_i.resp != RESP_OKAY);
   assign beat_fn = tag_fn_q[beat_tag];
   assign beat_drain = ctl_i.drain[beat_fn];
@@ -213,47 +213,43 @@ module sx_sqf
   assign slot_pop = r_valid_i && entry_first && !beat_drain;
   assign entry_unbound = r_valid_i && entry_first && beat_drain;
 
-  // SUCCESSOR LINKS
-  // A new fetch goes behind the one held tag of its SQ that has no successor
-  // yet. A tail that retires in the grant cycle leaves nothing to wait for.
-  logic [TAGS-1:0] sq_tail;
-  logic [TAGS-1:0] wait_on;
+  // OLDER FETCHES OF THE GRANT
+  // Fetches of the SQ that retire in the grant cycle are left out.
+  logic [TAGS-1:0] grant_sq;
+  logic [TAGS-1:0] grant_older;
   logic retire;
-  tag_t retire_tag;
-  logic [TAGS-1:0] retire_onehot;
+  logic [TAGS-1:0] retire_ready;
 
   always_comb begin
     for (int t = 0; t < int'(TAGS); t++) begin
-      sq_tail[t] = tag_held_q[t] && !tag_linked_q[t] && tag_fn_q[t] == grant_i.fn &&
-          tag_sqid_q[t] == grant_i.sqid;
+      grant_sq[t] = tag_held_q[t] && tag_fn_q[t] == grant_i.fn && tag_sqid_q[t] == grant_i.sqid;
     end
   end
 
-  assign wait_on = retire ? sq_tail & ~retire_onehot : sq_tail;
+  assign grant_older = retire ? grant_sq & ~retire_ready : grant_sq;
 
   // TAG TABLE UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_held_q   <= '0;
-      tag_busy_q   <= '0;
-      tag_error_q  <= '0;
-      tag_bound_q  <= '0;
-      tag_wait_q   <= '0;
-      tag_linked_q <= '0;
+      tag_held_q  <= '0;
+      tag_busy_q  <= '0;
+      tag_error_q <= '0;
+      tag_bound_q <= '0;
       for (int t = 0; t < int'(TAGS); t++) begin
         tag_sqid_q[t] <= '0;
         tag_fn_q[t] <= '0;
         tag_beat_q[t] <= '0;
         tag_entries_q[t] <= '0;
         tag_slot_q[t] <= '0;
-        tag_next_q[t] <= '0;
+        tag_older_q[t] <= '0;
       end
     end else if (clear_all) begin
-      tag_held_q   <= '0;
-      tag_busy_q   <= '0;
-      tag_error_q  <= '0;
-      tag_wait_q   <= '0;
-      tag_linked_q <= '0;
+      tag_held_q  <= '0;
+      tag_busy_q  <= '0;
+      tag_error_q <= '0;
+      for (int t = 0; t < int'(TAGS); t++) begin
+        tag_older_q[t] <= '0;
+      end
     end else begin
       if (r_valid_i) begin
         tag_beat_q[beat_tag] <= beat_number + 1'b1;
@@ -276,25 +272,18 @@ module sx_sqf
       end
 
       if (retire) begin
-        tag_held_q[retire_tag]   <= 1'b0;
-        tag_linked_q[retire_tag] <= 1'b0;
-        if (tag_linked_q[retire_tag]) begin
-          tag_wait_q[tag_next_q[retire_tag]] <= 1'b0;
+        tag_held_q <= tag_held_q & ~retire_ready;
+        for (int t = 0; t < int'(TAGS); t++) begin
+          tag_older_q[t] <= tag_older_q[t] & ~retire_ready;
         end
       end
 
       // A tag retired this cycle is still held in the flops, so the
       // allocation never picks it.
       if (accept) begin
-        for (int t = 0; t < int'(TAGS); t++) begin
-          if (wait_on[t]) begin
-            tag_linked_q[t] <= 1'b1;
-            tag_next_q[t]   <= free_tag;
-          end
-        end
         tag_held_q[free_tag] <= 1'b1;
         tag_busy_q[free_tag] <= 1'b1;
-        tag_wait_q[free_tag] <= |wait_on;
+        tag_older_q[free_tag] <= grant_older;
         tag_error_q[free_tag] <= 1'b0;
         tag_sqid_q[free_tag] <= grant_i.sqid;
         tag_fn_q[free_tag] <= grant_i.fn;
@@ -305,18 +294,22 @@ module sx_sqf
   end
 
   // HEAD RETIREMENT
-  // A tag retires once its read is back and no older fetch of its SQ is
-  // held, one tag a cycle in round robin. It may retire in the cycle of its
-  // last beat or discard, so its tag returns as early as it used to. The
-  // first error beat of a fetch takes the head RAM read port, so retirement
-  // waits that cycle.
+  // A fetch is ready when it and every older fetch of its SQ have returned,
+  // the return of this cycle included. Every ready fetch retires at once.
+  // At most one fetch returns in a cycle and nothing else blocks a retire,
+  // so the ready fetches are always the returning one and the returned
+  // fetches of its SQ next to it in fetch order. The head written is that
+  // of the youngest, the one in no other ready fetch's mask.
   logic [TAGS-1:0] returning;
-  logic [TAGS-1:0] retire_ready;
-  logic retire_any;
+  logic [TAGS-1:0] fetch_done;
+  logic [TAGS-1:0] retire_youngest;
+  logic [TAGS-1:0] younger_ready;
+  tag_t retire_tag;
+  logic [TAG_W:0] retire_count;
 
   always_comb begin
     returning = '0;
-    if (r_valid_i && fetch_last) begin
+    if (last_beat_in) begin
       returning[beat_tag] = 1'b1;
     end
     if (ar_discard) begin
@@ -324,26 +317,54 @@ module sx_sqf
     end
   end
 
-  assign retire_ready = tag_held_q & (~tag_busy_q | returning) & ~tag_wait_q;
-  assign retire = retire_any && !first_error && !clear_all;
+  assign fetch_done = ~tag_busy_q | returning;
 
-  sx_rr_arb #(
-      .N(TAGS)
-  ) u_retire_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req_i      (retire_ready),
-      .advance_i  (retire),
-      .gnt_o      (retire_onehot),
-      .gnt_idx_o  (retire_tag),
-      .gnt_valid_o(retire_any)
-  );
+  always_comb begin
+    for (int t = 0; t < int'(TAGS); t++) begin
+      retire_ready[t] = tag_held_q[t] && fetch_done[t] && (tag_older_q[t] & ~fetch_done) == '0;
+    end
+  end
+
+  always_comb begin
+    younger_ready = '0;
+    for (int u = 0; u < int'(TAGS); u++) begin
+      if (retire_ready[u]) begin
+        younger_ready = younger_ready | tag_older_q[u];
+      end
+    end
+  end
+
+  assign retire_youngest = retire_ready & ~younger_ready;
+  assign retire = (retire_ready != '0) && !clear_all;
+
+  always_comb begin
+    retire_tag = '0;
+    for (int t = 0; t < int'(TAGS); t++) begin
+      if (retire_youngest[t]) begin
+        retire_tag = retire_tag | tag_t'(t);
+      end
+    end
+  end
+
+  // Tags back to sx_arb, counted as a tree of pair sums
+  always_comb begin
+    logic [TAG_W:0] sums[TAGS];
+
+    for (int t = 0; t < int'(TAGS); t++) begin
+      sums[t] = (TAG_W + 1)'(retire_ready[t]);
+    end
+    for (int span = 1; span < int'(TAGS); span = span * 2) begin
+      for (int t = 0; t + span < int'(TAGS); t = t + 2 * span) begin
+        sums[t] = sums[t] + sums[t+span];
+      end
+    end
+    retire_count = sums[0];
+  end
 
   // HEAD RAM
-  // One word per tag with the SQ and index + count, written at the grant.
-  // It is read at the retire, whose registered word is sq_head_o, and at
-  // the first error beat, whose word gives the event's ring index. Both
-  // read held tags and the write goes to a free one, so they never meet.
+  // One word per tag with the SQ and index + count, written at the grant
+  // and read at the retire, whose registered word is sq_head_o. The read is
+  // of a held tag and the write goes to a free one, so they never meet.
   localparam int unsigned HEAD_ENTRY_W = FN_W + QID_W + IDX_W;
   localparam int unsigned HEAD_RAM_W = sx_ram_width(HEAD_ENTRY_W, TAGS);
   localparam int unsigned HEAD_RAM_DEPTH = sx_ram_depth(HEAD_ENTRY_W, TAGS);
@@ -365,8 +386,8 @@ module sx_sqf
       .waddr_i(HEAD_ADDR_W'(free_tag)),
       .wdata_i(HEAD_RAM_W'(head_wdata)),
       .wmask_i('1),
-      .re_i   (retire || first_error),
-      .raddr_i(HEAD_ADDR_W'(first_error ? beat_tag : retire_tag)),
+      .re_i   (retire),
+      .raddr_i(HEAD_ADDR_W'(retire_tag)),
       .rdata_o(head_rdata)
   );
 
@@ -400,27 +421,37 @@ module sx_sqf
       .marked_busy_o   (marked_busy_o)
   );
 
-  // FETCH ERROR EVENT
-  // The info is the ring index of the fetch, its head less its entries.
-  logic [2:0] error_entries_q;
-  logic [IDX_W-1:0] error_index;
+  // RING INDEX PER TAG
+  // Only the fetch-error event needs the ring index. It has a RAM of its own
+  // so that the first error beat never takes the read port of the head RAM
+  // from a retire. The tag is busy during the read, so the write of a new
+  // grant never meets it.
+  localparam int unsigned INDEX_RAM_W = sx_ram_width(IDX_W, TAGS);
+  localparam int unsigned INDEX_RAM_DEPTH = sx_ram_depth(IDX_W, TAGS);
+  localparam int unsigned INDEX_ADDR_W = $clog2(INDEX_RAM_DEPTH);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      error_entries_q <= '0;
-    end else if (first_error) begin
-      error_entries_q <= tag_entries_q[beat_tag];
-    end
-  end
+  logic [INDEX_RAM_W-1:0] index_rdata;
 
-  assign error_index = sq_head_o.head - IDX_W'(error_entries_q) - 1'b1;
+  sx_ram_1r1w #(
+      .WIDTH(INDEX_RAM_W),
+      .DEPTH(INDEX_RAM_DEPTH)
+  ) u_index (
+      .clk    (clk),
+      .we_i   (accept),
+      .waddr_i(INDEX_ADDR_W'(free_tag)),
+      .wdata_i(INDEX_RAM_W'(grant_i.index)),
+      .wmask_i('1),
+      .re_i   (first_error),
+      .raddr_i(INDEX_ADDR_W'(beat_tag)),
+      .rdata_o(index_rdata)
+  );
 
   always_comb begin
     ev_o = '0;
     ev_o.fn = sqe_o.fn;
     ev_o.code = SX_EV_SQE_FETCH;
     ev_o.qid = sqe_o.sqid;
-    ev_o.info = 16'(error_index);
+    ev_o.info = 16'(index_rdata[IDX_W-1:0]);
   end
 
   // UNBOUND RESERVATIONS
@@ -453,7 +484,7 @@ module sx_sqf
     if (!rst_n) begin
       sqe_valid_o <= 1'b0;
       sqe_o <= '0;
-      tag_free_o <= 1'b0;
+      tag_free_o <= '0;
       sq_head_valid_o <= 1'b0;
       ev_valid_o <= 1'b0;
       unbound_slots_o <= '0;
@@ -470,7 +501,7 @@ module sx_sqf
         sqe_o.error <= beat_error;
       end
 
-      tag_free_o <= retire;
+      tag_free_o <= retire ? retire_count : '0;
       sq_head_valid_o <= retire;
       ev_valid_o <= first_error;
       unbound_slots_o <= clear_all ? '0 : unbound_slots;
@@ -494,7 +525,7 @@ module sx_sqf
       (grant_valid_i && grant_i.sqid == sq_del_i.sqid);
 
   // IDLE
-  assign quiet_o = !(|tag_held_q) && !ar_out_valid && !sqe_valid_o && !tag_free_o &&
+  assign quiet_o = !(|tag_held_q) && !ar_out_valid && !sqe_valid_o && tag_free_o == '0 &&
       !sq_head_valid_o && slot_free_o == '0 && !ev_valid_o && unbound_slots_o == '0 &&
       unbound_room_o == '0;
   assign idle_o = quiet_o && free_slots_o == SLOTS_ALL;
@@ -502,7 +533,8 @@ module sx_sqf
   // FETCHES PER FUNCTION
   // A function is active from the grant offer until its head report has
   // left. Every beat, tag return and event of a fetch comes before its
-  // head report, so the count covers them.
+  // head report, so the count covers them. A head report takes all the
+  // tags it returns off the count.
   if (FNS == 1) begin : g_one_fn
     assign fn_active_o = !quiet_o || grant_valid_i;
   end else begin : g_fn_fetches
@@ -521,8 +553,9 @@ module sx_sqf
         fn_fetches_q <= '0;
       end else begin
         for (int f = 0; f < int'(FNS); f++) begin
-          if (fetch_up[f] != fetch_down[f]) begin
-            fn_fetches_q[f] <= fetch_up[f] ? fn_fetches_q[f] + 1'b1 : fn_fetches_q[f] - 1'b1;
+          if (fetch_up[f] || fetch_down[f]) begin
+            fn_fetches_q[f] <= fn_fetches_q[f] + (COUNT_W + 1)'(fetch_up[f]) -
+                (fetch_down[f] ? (COUNT_W + 1)'(tag_free_o) : '0);
           end
         end
       end
@@ -538,7 +571,7 @@ module sx_sqf
 
     always_comb begin
       fetch_sum = '0;
-      held_sum  = (COUNT_W + 4)'(sq_head_valid_o);
+      held_sum  = (COUNT_W + 4)'(tag_free_o);
       for (int f = 0; f < int'(FNS); f++) begin
         fetch_sum = fetch_sum + (COUNT_W + 4)'(fn_fetches_q[f]);
       end
@@ -559,7 +592,7 @@ module sx_sqf
   // Response fields this unit does not act on
   logic unused_inputs;
   assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.all,
-      ctl_i.clear, sq_del_i.active, r_i.last, ar_count, head_rdata};
+      ctl_i.clear, sq_del_i.active, r_i.last, ar_count, head_rdata, index_rdata};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -599,71 +632,39 @@ module sx_sqf
   a_kept_beat_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i && beat_keep |=> sqe_valid_o);
 
-  // Per-SQ order. Of the held tags of one SQ at most one waits for nothing,
-  // and a tag waits exactly when a held tag of its SQ links to it. So a
-  // retiring tag has no older fetch of its SQ left, and the head it writes
-  // passes only entries that have arrived.
-  logic [TAGS-1:0] order_ok;
-  logic [TAGS-1:0] has_older;
+  a_one_fetch_returns :
+  assert property (@(posedge clk) disable iff (!rst_n) !(last_beat_in && ar_discard));
 
-  always_comb begin
-    for (int t = 0; t < int'(TAGS); t++) begin
-      order_ok[t]  = 1'b1;
-      has_older[t] = 1'b0;
-      for (int u = 0; u < int'(TAGS); u++) begin
-        if (u != t && tag_held_q[t] && tag_held_q[u] && tag_fn_q[u] == tag_fn_q[t] &&
-            tag_sqid_q[u] == tag_sqid_q[t]) begin
-          if (!tag_wait_q[t] && !tag_wait_q[u]) begin
-            order_ok[t] = 1'b0;
-          end
-          if (tag_linked_q[u] && tag_next_q[u] == tag_t'(t)) begin
-            has_older[t] = 1'b1;
-          end
-        end
-      end
-      if (tag_held_q[t] && tag_wait_q[t] != has_older[t]) begin
-        order_ok[t] = 1'b0;
-      end
-    end
-  end
+  a_retire_youngest :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> $onehot(retire_youngest));
 
-  a_fetch_order :
-  assert property (@(posedge clk) disable iff (!rst_n) order_ok == '1);
-
-  a_one_sq_tail :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid_i |-> $onehot0(sq_tail));
-
-  a_retire_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      retire |-> tag_held_q[retire_tag] && (!tag_busy_q[retire_tag] || returning[retire_tag]) &&
-      !tag_wait_q[retire_tag]);
-
-  // A retired tag is free in the next cycle, and only a held tag retires.
-  logic retired_q;
-  tag_t retired_tag_q;
+  // Retired tags are free in the next cycle, and the head report is that of
+  // the youngest of them.
+  logic [TAGS-1:0] retired_q;
   fn_t retired_fn_q;
   logic [QID_W-1:0] retired_sqid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retired_q <= 1'b0;
-      retired_tag_q <= '0;
+      retired_q <= '0;
       retired_fn_q <= '0;
       retired_sqid_q <= '0;
     end else begin
-      retired_q <= retire;
-      retired_tag_q <= retire_tag;
+      retired_q <= retire ? retire_ready : '0;
       retired_fn_q <= tag_fn_q[retire_tag];
       retired_sqid_q <= tag_sqid_q[retire_tag];
     end
   end
 
   a_retire_once :
-  assert property (@(posedge clk) disable iff (!rst_n) retired_q |-> !tag_held_q[retired_tag_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) (retired_q & tag_held_q) == '0);
+
+  a_tags_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(tag_free_o) == $countones(retired_q));
 
   a_head_report_sq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sq_head_valid_o |-> retired_q && sq_head_o.fn == retired_fn_q &&
+      sq_head_valid_o |-> retired_q != '0 && sq_head_o.fn == retired_fn_q &&
       sq_head_o.sqid == retired_sqid_q);
 
   a_ar_stable :
@@ -689,6 +690,8 @@ module sx_sqf
   logic [TAGS-1:0] tag_queued;  // read of the tag still in the AR FIFO
   logic ar_fifo_ok;
   logic tags_ok;
+  logic [TAGS-1:0] order_ok;
+  logic [TAGS-1:0] left_ready;
 
   // AR FIFO entries, oldest first
   sx_host_ax_t queued_read[2];
@@ -737,11 +740,42 @@ module sx_sqf
     end
   end
 
+  // Per-SQ order. The masks of the held tags of one SQ order them fully and
+  // name no other tag, so a retiring tag has no older fetch of its SQ left
+  // and the head it writes passes only entries that have arrived.
+  always_comb begin
+    for (int t = 0; t < int'(TAGS); t++) begin
+      order_ok[t] = tag_held_q[t] || tag_older_q[t] == '0;
+      for (int u = 0; u < int'(TAGS); u++) begin
+        if (tag_older_q[t][u] && (u == t || !tag_held_q[u] || tag_fn_q[u] != tag_fn_q[t] ||
+            tag_sqid_q[u] != tag_sqid_q[t] || (tag_older_q[u] & ~tag_older_q[t]) != '0)) begin
+          order_ok[t] = 1'b0;
+        end
+        if (u != t && tag_held_q[t] && tag_held_q[u] && tag_fn_q[u] == tag_fn_q[t] &&
+            tag_sqid_q[u] == tag_sqid_q[t] && tag_older_q[t][u] == tag_older_q[u][t]) begin
+          order_ok[t] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Retirement bound. A fetch retires in the cycle in which it and every
+  // older fetch of its SQ have returned, so a held fetch whose read came
+  // back in an earlier cycle always waits for an older read still out. With
+  // the order this also keeps every retirement within one SQ.
+  always_comb begin
+    for (int t = 0; t < int'(TAGS); t++) begin
+      left_ready[t] = tag_held_q[t] && !tag_busy_q[t] && (tag_older_q[t] & tag_busy_q) == '0;
+    end
+  end
+
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
       assert (ar_fifo_ok);
       assert (tags_ok);
+      assert (order_ok == '1);
+      assert (left_ready == '0);
     end
   end
 `else
@@ -750,6 +784,12 @@ module sx_sqf
 
   a_tags_ok :
   assert property (@(posedge clk) disable iff (!rst_n) tags_ok);
+
+  a_fetch_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok == '1);
+
+  a_no_ready_left :
+  assert property (@(posedge clk) disable iff (!rst_n) left_ready == '0);
 `endif
   `undef SX_SQF_INVARIANTS
 `endif

@@ -84,7 +84,7 @@ number is given, except that a doorbell must come from the owner.
      - fetch grant: function, global SQ number, address, count, ring index
    * - ``tag_free_i``, ``slot_free_i[1:0]``
      - in
-     - a fetch tag and up to two slots back
+     - the fetch tags of a head report (0 to 16) and up to two slots back
    * - ``sq_head_valid_i``, ``sq_head_i``
      - in, ``sx_sq_head_t``
      - retired head of an SQ

@@ -70,7 +70,7 @@ F is the number of functions (8 on the client, 1 on boot).
      - entry beats to ``sx_cmd``, with ``fn``
    * - ``tag_free_o``
      - out
-     - pulse: one fetch tag returns
+     - count of fetch tags returned (0 to 16), with the head report
    * - ``sq_head_valid_o``, ``sq_head_o``
      - out
      - head report, with ``fn``
@@ -121,7 +121,7 @@ grant address is an entry address, so its low six bits are zero (checked by
 assertion) and are not stored in the AR FIFO. Per tag we
 keep in flops the SQ, the next beat, the entry count less one (the last beat
 is that count followed by ones), the slot of the entry in progress, an error
-flag and the links of its SQ's fetch order (below). The head that the fetch
+flag and the mask of older fetches of its SQ (below). The head that the fetch
 retires to is kept in a RAM.
 
 Beats
@@ -168,34 +168,38 @@ Head retirement
 ---------------
 
 Heads retire per SQ in fetch order. A tag is held from its grant until its
-fetch retires, and beside the busy bit of its read it keeps:
+fetch retires. Beside the busy bit of its read it keeps ``tag_older``, a
+16-bit mask of the held tags of older fetches of the same SQ. At a grant we
+compare the grant's function and SQ with every held tag, and the matches,
+less any tag retiring in that cycle, become the new tag's mask. A retirement
+clears the retired tags from every mask.
 
-- ``tag_next``, the tag of the next fetch of the same SQ, valid while
-  ``tag_linked`` is set;
-- ``tag_wait``, set while an older fetch of the same SQ is held.
+A fetch is done when its read has returned, that is, its last beat or its
+discard arrives in this cycle or did earlier. A tag is ready when it is held
+and done and every tag in its mask is done. Every ready tag retires in the
+cycle it becomes ready, so no ready tag is ever left over. Only one fetch
+returns in a cycle (a discard waits a cycle behind a last beat) and nothing
+else can hold a retirement back, so the ready tags are always one chain:
+the returning fetch, the returned fetches of its SQ that waited for it, and
+nothing of other SQs. The youngest of them is the ready tag in no other
+ready tag's mask. Its head word is read from the head RAM, and one cycle
+later ``sq_head_valid`` rises with ``sq_head`` the registered RAM word and
+``tag_free`` the number of tags retired. ``sx_arb`` turns a head equal to the
+ring size into 0.
 
-At a grant we compare the grant's function and SQ with every held tag that
-has no successor. At most one matches, because it is the newest fetch of
-that SQ. The new tag becomes its successor and is marked waiting. A match
-that retires in the grant cycle leaves the new tag with nothing to wait for.
+A head therefore never passes an older fetch of its SQ and never lags the
+returns. A tail that wraps behind an outstanding fetch just adds a second
+fetch at index 0, and a slow read holds back only the younger fetches of
+its own SQ, which retire with it in the cycle of its last beat.
+``a_no_ready_left`` checks that a held fetch whose read came back in an
+earlier cycle always waits for an older read still out, and
+``a_fetch_order`` that the masks order the held tags of each SQ fully.
 
-A tag is ready when it is held, its read returns (its last beat or its
-discard in a drain arrives in this cycle or did earlier) and it waits for
-nothing. A round-robin pick retires
-one ready tag a cycle. The retirement reads the tag's head word, clears the
-wait bit of its successor, frees the tag and pulses ``tag_free`` and
-``sq_head_valid`` together one cycle later, with ``sq_head`` the registered
-RAM word. ``sx_arb`` turns a head equal to the ring size into 0. A head
-therefore never passes an older fetch of its SQ, a tail that wraps behind an
-outstanding fetch just adds a second fetch at index 0, and a slow read holds
-back only the younger fetches of its own SQ.
-
-The first error beat of a fetch reads the same RAM for the event, so no tag
-retires in that cycle. A fetch that returns without waiting retires in the
-cycle of its last beat, so ``tag_free`` pulses one cycle later as it did when
-tags returned at the last beat, and the head report comes with it. A chain
-of k fetches that waited behind a slow one retires over the k cycles after
-it.
+The retire logic is one 16-bit reduction per tag for readiness, one for the
+youngest and a count of the retired tags, behind the beat decode. Unit
+synthesis of ``sx_sqf`` on the client leaves 869 ps of setup slack at
+360 MHz on the path from ``r_i`` to ``tag_free_o`` (``make sta TOP=sx_sqf
+BUILD=client`` after ``make synth``).
 
 RAMs
 ----
@@ -217,7 +221,12 @@ RAMs
    * - head per tag (function, SQ, index + count)
      - 16 x 22, 16 x 17 (grown to 32 x 32)
      - grant, at the free tag
-     - retire, first error beat
+     - retire
+     - fakeregfile_32x46 (184 B) on both
+   * - ring index per tag
+     - 16 x 12 (grown to 32 x 32)
+     - grant, at the free tag
+     - first error beat
      - fakeregfile_32x46 (184 B) on both
 
 A table of 128 to 1,023 bits is grown to 32 entries and 1,024 bits, the size
@@ -238,45 +247,49 @@ Area
      - flops
      - macro bytes
    * - client
-     - 11,454
-     - 5,062
-     - 1,788
-     - 552
+     - 12,409
+     - 4,959
+     - 1,947
+     - 736
    * - boot
-     - 6,792
-     - 2,131
-     - 1,011
-     - 368
+     - 7,499
+     - 2,076
+     - 1,170
+     - 552
 
 The figures are from ``make synth BUILD=client TOP=sx_sqf`` and ``make synth
 BUILD=boot TOP=sx_sqf``, where ``sx_sqf_slots`` stays a module of its own. In a
 whole build it is flattened into ``sx_sqf``, so a whole build can count the
 unit differently.
 
-The client build misses its budget of 10,000 cells by 1,454. Before functions
-it took 9,640. The per-function slot counts add about 520 cells to
-``sx_sqf_slots`` and the function per tag, the fetch counts per function and
-the unbound returns about 790 to ``sx_sqf``. A clear on the per-function
-counts cost about 630 more and was removed, because a clear comes only at
-rest. Per-SQ retirement replaced the 32-entry grant order queue and its
-macro with the per-tag links, the round-robin retire pick (219 cells) and
-the SQ compares at the grant and for a delete. The unit grew by 466 cells on
-the client and 154 on boot, of which ``sx_sqf_slots``, which did not change,
-accounts for 165 and 57 between the two synthesis runs. The Delete I/O SQ vectors (2 x 256 flops) remain the
+The client build misses its budget of 10,000 cells by 2,409 and the boot
+build misses 7,000 by 499. Before functions the client took 9,640. The
+per-function slot counts add about 520 cells to ``sx_sqf_slots`` and the
+function per tag, the fetch counts per function and the unbound returns
+about 790 to ``sx_sqf``. A clear on the per-function counts cost about 630
+more and was removed, because a clear comes only at rest.
+
+Per-SQ retirement replaced the 32-entry grant order queue and its macro.
+Retiring a whole chain in one step costs about 950 cells on the client and
+710 on boot over one retirement a cycle with per-tag successor links and a
+round-robin pick. Most of it is the 240 flops of the older-fetch masks and
+their update, and the two reductions above. The separate ring index RAM
+keeps the first error beat off the head RAM read port for 62 cells and a
+184-byte macro. The Delete I/O SQ vectors (2 x 256 flops) remain the
 largest block. Moving the per-tag slot into a RAM is the next saving we see,
 and it is not built.
 
 Hazards
 -------
 
-- The head RAM is written for the free tag and read for a held one, so the
-  two never meet. A tag is busy for at least two cycles after its grant, so
-  neither reader reaches it before its word is written.
-- The registered RAM word is ``sq_head_o`` in the cycle ``sq_head_valid_o`` is
-  high and gives the event's info (head less the entry count of the fetch,
-  kept from the error beat) in the cycle ``ev_valid_o`` is high. The two
-  reads never share a cycle. The event's SQ is the SQ of ``sqe_o``, which
-  holds the error beat in that cycle.
+- The head and ring index RAMs are written for the free tag and read for a
+  held one, so the write never meets a read. A tag is busy for at least two
+  cycles after its grant, so neither reader reaches it before its word is
+  written.
+- The registered head word is ``sq_head_o`` in the cycle ``sq_head_valid_o`` is
+  high, and the registered ring index is the event's info in the cycle
+  ``ev_valid_o`` is high. The event's SQ is the SQ of ``sqe_o``, which holds
+  the error beat in that cycle.
 - A tag retired this cycle is still held in its flop, so it is not reused,
   and the grant of that cycle does not wait for it.
 
@@ -288,7 +301,8 @@ draining is not offered and is discarded, one per cycle, even while bus
 master enable holds it back. Reads of other functions ahead of it are issued
 as usual, so it waits for them. A discarded read counts as returned, so its
 fetch retires as an empty return in the order of its SQ, which frees its tag
-and lets later fetches of that SQ retire.
+and lets later fetches of that SQ retire. A discard waits a cycle when a
+last beat arrives, so that only one fetch returns in a cycle.
 
 An entry whose first beat arrives while its function drains gets no slot and
 none of its beats is forwarded, so ``sx_cmd`` never sees it. An entry that
@@ -362,11 +376,12 @@ entries 12 to 15 of a 16-entry ring while the wrapped fetch at index 0
 completes. Drain rounds start and end drains under traffic and check that
 entries started in a drain are not forwarded, that ``idle_o`` is never high
 with a slot, tag or beat out, that ``marked_busy`` equals the model's snapshot
-exactly and that ``del_fetch_busy`` follows the rule above exactly. Every head report must
-be the oldest unreported fetch of its SQ, with its data back and its index +
-count, and ``tag_free`` must pulse with it. A fetch whose data is back with no
-older fetch of its SQ left must retire within 40 cycles (twice the tags plus
-8). A directed case holds a fetch of SQ 2 while a younger fetch of SQ 1
+exactly and that ``del_fetch_busy`` follows the rule above exactly. Each head
+report must retire the ``tag_free`` oldest unreported fetches of its SQ, all
+with their data back, and carry the index + count of the youngest of them.
+The report must come one cycle after the last beat that completes the
+fetch and every older fetch of its SQ, and at least 100 reports of a run
+must retire more than one fetch. A directed case holds a fetch of SQ 2 while a younger fetch of SQ 1
 returns, and checks that SQ 1's head is reported at once, that a delete of
 SQ 1 is not busy and that a delete of SQ 2 stays busy until its data is
 back. Both directed cases wait until every beat of the younger fetch has

@@ -88,7 +88,7 @@ module sqf_drain
   sx_host_ax_t ar;
   logic sqe_valid;
   sx_sqe_beat_t sqe;
-  logic tag_free;
+  logic [SX_TAG_W:0] tag_free;
   logic sq_head_valid;
   sx_sq_head_t sq_head;
   logic release_ready;

@@ -197,9 +197,9 @@ module sqf_slot_check
   // A function that shows no activity has no busy fetch tag, so no entry of
   // it can still bind a slot. The induction needs every busy tag held, and
   // with several functions the unit's fetch count of each function tied to
-  // the held tags: each count covers the held tags of its function and its
-  // head report in flight, and the head RAM keeps the function of every
-  // held tag.
+  // the held tags: each count covers the held tags of its function and the
+  // tags of its head report in flight, and the head RAM keeps the function
+  // of every held tag.
   logic [FNS-1:0] fn_has_tag;
   logic quiet_has_no_fetch;
   logic fetches_ok;
@@ -231,7 +231,8 @@ module sqf_slot_check
         head_entry[t] = sx_sq_head_t'(sx_sqf.u_head.g_flops.mem[t][ENTRY_W-1:0]);
       end
       for (int f = 0; f < int'(FNS); f++) begin
-        held_tags[f] = HELD_W'(sx_sqf.sq_head_valid_o && sx_sqf.sq_head_o.fn == fn_t'(f));
+        held_tags[f] = (sx_sqf.sq_head_valid_o && sx_sqf.sq_head_o.fn == fn_t'(f)) ?
+            HELD_W'(sx_sqf.tag_free_o) : '0;
       end
       fetches_ok = busy_held;
       for (int t = 0; t < int'(TAGS); t++) begin

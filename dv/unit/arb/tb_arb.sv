@@ -59,7 +59,7 @@ module tb_arb;
   logic                         grant_valid;
   logic                         grant_ready;
   sx_grant_t                    grant;
-  logic                         tag_free;
+  logic         [   SX_TAG_W:0] tag_free;
   logic         [          1:0] slot_free;
   logic                         sq_head_valid;
   sx_sq_head_t                  sq_head;
@@ -377,17 +377,20 @@ module tb_arb;
 
   // DRIVE ONE CYCLE
   task automatic drive_returns();
-    tag_free = 1'b0;
+    tag_free = '0;
     sq_head_valid = 1'b0;
     slot_free = '0;
     credit_valid = 1'b0;
     mbx_room_free = 1'b0;
 
-    if ((!hold_returns || tag_budget > 0) && tag_queue.size() > 0) begin
-      void'(tag_queue.pop_front());
-      tag_free = 1'b1;
-      tags_out--;
-      if (hold_returns) tag_budget--;
+    // A head report can return the tags of several fetches at once.
+    repeat ($urandom_range(1, 3)) begin
+      if ((!hold_returns || tag_budget > 0) && tag_queue.size() > 0) begin
+        void'(tag_queue.pop_front());
+        tag_free++;
+        tags_out--;
+        if (hold_returns) tag_budget--;
+      end
     end
 
     if (!hold_returns && head_queue.size() > 0) begin
@@ -2159,7 +2162,7 @@ module tb_arb;
     sq_db_valid = 1'b0;
     sq_db = '0;
     grant_ready = 1'b0;
-    tag_free = 1'b0;
+    tag_free = '0;
     slot_free = '0;
     sq_head_valid = 1'b0;
     sq_head = '0;

@@ -8,7 +8,7 @@ module tb_sqf;
   localparam int BEATS = SX_SQE_BEATS;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int RANDOM_CYCLES = 20000;
-  localparam int RETIRE_BOUND = 2 * TAGS + 8;  // cycles from the last beat to the head report
+  localparam int RETIRE_BOUND = 1;  // cycles from the last beat to the head report
   localparam int SQS = 5;
   localparam int FNS = SX_FN;
 
@@ -29,7 +29,7 @@ module tb_sqf;
   sx_host_r_t                   r;
   logic                         sqe_valid;
   sx_sqe_beat_t                 sqe;
-  logic                         tag_free;
+  logic         [   SX_TAG_W:0] tag_free;
   logic                         sq_head_valid;
   sx_sq_head_t                  sq_head;
   logic                         cpl_free_valid;
@@ -143,6 +143,8 @@ module tb_sqf;
   int order_model[$];  // serials granted whose head is not yet reported
   int del_order_checked = 0;
   int retire_checks = 0;
+  int chain_reports = 0;  // head reports that retire more than one fetch
+  int retire_latency = 0;  // most cycles seen from a chain's data to its report
   int serial_head[int];
   beat_t expected_beat[$];
   int slot_owner[SLOTS];  // -1 when free
@@ -356,9 +358,9 @@ module tb_sqf;
       if (sqe_valid) fail("beat out of nowhere");
     end
 
-    // A tag comes back when its fetch retires into the SQ head.
-    if (tag_free != sq_head_valid) fail($sformatf("tag_free %0d with head report %0d", tag_free, sq_head_valid));
-    if (tag_free) tags_out--;
+    // Tags come back when their fetches retire into the SQ head.
+    if ((tag_free != 0) != sq_head_valid) fail($sformatf("tag_free %0d with head report %0d", tag_free, sq_head_valid));
+    tags_out -= int'(tag_free);
 
     observe_held();
 
@@ -403,27 +405,39 @@ module tb_sqf;
       del_order_checked++;
     end
 
-    // Each head report is the oldest unreported fetch of its SQ, whose data
-    // is back (or whose read was discarded in a drain), and carries that
-    // fetch's index + count.
+    // Each head report retires the oldest unreported fetches of its SQ, one
+    // per tag returned. Their data is back (or their reads were discarded in
+    // a drain), and the report carries the index + count of the youngest.
     if (sq_head_valid) begin
       int key;
+      int serial;
+      longint ready_at;
+      ready_at = -1;
       key = sq_key(int'(sq_head.fn), int'(sq_head.sqid));
       head_log.push_back(key);
       heads_seen++;
-      if (!grant_order.exists(key) || grant_order[key].size() == 0) begin
-        fail($sformatf("head of function %0d SQ %0d with no fetch granted", sq_head.fn,
-                       sq_head.sqid));
-      end else begin
-        int serial;
+      if (int'(tag_free) > 1) chain_reports++;
+      for (int k = 0; k < int'(tag_free); k++) begin
+        if (!grant_order.exists(key) || grant_order[key].size() == 0) begin
+          fail($sformatf("head of function %0d SQ %0d retires %0d fetches, %0d granted", sq_head.fn,
+                         sq_head.sqid, tag_free, k));
+          break;
+        end
         serial = grant_order[key].pop_front();
         if (!serial_complete[serial] && !(drain_window() && unissued_serial(serial))) begin
           fail($sformatf("SQ %0d head %0d passes fetch %0d still outstanding", sq_head.sqid,
                          sq_head.head, serial));
         end
-        if (serial_head[serial] != int'(sq_head.head)) begin
-          fail($sformatf("SQ %0d head %0d, its oldest fetch ends at %0d", sq_head.sqid,
-                         sq_head.head, serial_head[serial]));
+        // Its chain was ready once its own data and that of every older
+        // fetch were back.
+        if (serial_done_at.exists(serial)) begin
+          if (serial_done_at[serial] > ready_at) ready_at = serial_done_at[serial];
+          if (cycle - ready_at > RETIRE_BOUND) begin
+            fail($sformatf("SQ %0d fetch %0d reported %0d cycles after its chain was back",
+                           sq_head.sqid, serial, cycle - ready_at));
+          end
+          if (cycle - ready_at > retire_latency) retire_latency = int'(cycle - ready_at);
+          retire_checks++;
         end
         foreach (order_model[i]) begin
           if (order_model[i] == serial) begin
@@ -431,12 +445,17 @@ module tb_sqf;
             break;
           end
         end
-        sq_report_at[key] = cycle;
       end
+      if (tag_free != 0 && serial_head[serial] != int'(sq_head.head)) begin
+        fail($sformatf("SQ %0d head %0d, the youngest fetch retired ends at %0d", sq_head.sqid,
+                       sq_head.head, serial_head[serial]));
+      end
+      sq_report_at[key] = cycle;
     end
 
-    // A fetch whose data is back and that has no older fetch of its SQ left
-    // retires within RETIRE_BOUND cycles, whatever other SQs wait for.
+    // A fetch whose data is back retires with the fetch it waited for, so
+    // the oldest unreported fetch of an SQ is reported within RETIRE_BOUND
+    // cycles of its own last beat, whatever other SQs wait for.
     foreach (grant_order[key]) begin
       if (grant_order[key].size() != 0) begin
         int serial;
@@ -444,13 +463,11 @@ module tb_sqf;
         serial = grant_order[key][0];
         if (serial_complete[serial] && serial_done_at.exists(serial)) begin
           since = serial_done_at[serial];
-          if (sq_report_at.exists(key) && sq_report_at[key] > since) since = sq_report_at[key];
           if (cycle - since > RETIRE_BOUND) begin
             fail($sformatf("SQ %0d fetch %0d back for %0d cycles and not retired", key % 256,
                            serial, cycle - since));
             serial_done_at.delete(serial);
           end
-          retire_checks++;
         end
       end
     end
@@ -1037,6 +1054,9 @@ module tb_sqf;
 
     if (del_order_checked < 1000) fail($sformatf("only %0d delete order checks", del_order_checked));
     if (retire_checks < 1000) fail($sformatf("only %0d retirement bound checks", retire_checks));
+    if (chain_reports < 100) fail($sformatf("only %0d head reports retire several fetches", chain_reports));
+    $display("retirement: %0d checks, %0d chain reports, at most %0d cycles", retire_checks,
+             chain_reports, retire_latency);
 
     // SQ 1 fetches entries 0 to 7 and its data is back, while an older fetch
     // of SQ 2 is held. SQ 1's head must retire at once, and a delete of SQ 1

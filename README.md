@@ -322,7 +322,7 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
 - Seven rows of the release 1.0 layout table are not from the present set-up. Those units were laid out again with it on the function build RTL, and client `sx_cmd` then kept only 7.4 ps of hold slack at the fast corner.
 - Whole-build timing is measured only before placement (`make sta`, without recovery and removal), because no whole-build layout has been run. Wires and clock skew between units are not measured.
 - `make gls` has no delays, its Verilator run takes each cell from its Liberty function, and its reset check runs with idle inputs, so a flop that stays X only under traffic is not seen.
-- Client `sx_regs`, `sx_cpl`, `sx_adm`, `sx_sqf` and boot `sx_regs`, `sx_arb`, `sx_dma` are over their unit budgets, mostly for tables kept in flops and the slot checks of `sx_dma` (`doc/signoff.rst` gives each reason). The builds are within their limits.
+- Client `sx_regs`, `sx_cpl`, `sx_adm`, `sx_sqf` and boot `sx_regs`, `sx_arb`, `sx_dma`, `sx_sqf` are over their unit budgets, mostly for tables kept in flops and the slot checks of `sx_dma` (`doc/signoff.rst` gives each reason). The builds are within their limits.
 - The client macro bytes of `sx_cmd`, `sx_cpl` and `sx_adm` exceed the per-unit macro shares of the design review, because `make area` checks only the build total.
 - A second FTL completion for a slot whose first completion is held in `sx_dma` is dropped and reported (event 9 with bit 15), unless the requests the first one waits for have answered by then.
 - A firmware answer held over an open transfer request of its slot also holds every answer behind it and raises no event, because it waits at the head of the answer queue.
@@ -331,7 +331,6 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
 - BAR0 takes no write beat for up to 8 cycles while a pick or a Create I/O CQ waits, so WREADY was low in about 45% of storm cycles on the client and 34% on boot (`sx_arb` testbench).
 - The 6-cycle pick and 8-cycle create bounds hold only for the fixed delays from BAR0 to `sx_arb`, because a longer path fails `a_pick_wait_bound` or `a_create_wait_bound` in simulation and nothing checks it in synthesis.
 - The fetch rule is measured from an SQE read request, so a design that stopped reading in a storm would meet it. `doorbell_storm_tails` fails a storm phase in which the rule never applied. Both storm tests reach the 12-cycle bound exactly on both builds.
-- SQ heads retire one fetch a cycle, so a CQE built in the cycles after a slow SQE read returns can report a head that does not yet include the fetches of its SQ that waited behind that read. A later CQE of the SQ reports them.
 - A tail doorbell that moves back over fetched but uncompleted entries is taken as new entries, because it cannot be told from an advance.
 - A coalescing timer message can be up to one sweep round (65 cycles on the client) late, plus one round per collision with CQE traffic, because the timers are swept. A release from the PBA is never merged into a queued message.
 - `sx_cpl` takes at most one CQE every three cycles on its write port, because a CQE is read, captured and offered. No target is affected.
