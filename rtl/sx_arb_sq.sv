@@ -676,16 +676,24 @@ module sx_arb_sq
       end
     end else begin
       for (int s = 0; s < int'(SQS); s++) begin
-        // An admin SQ keeps CQ 0 and no class whatever its set-up says
         if (start_sel[s]) begin
           sq_size_q[s] <= start_cfg_i.size;
         end else if (cfg_sel[s] && cfg_create) begin
           sq_size_q[s] <= cfg_i.size;
-          if (s > 0 && s <= int'(IO_QUEUES)) begin
-            sq_cqid_q[s] <= sx_qid_clamp(cfg_i.cqid);
-            sq_prio_q[s] <= cfg_i.prio;
-            sq_fn_q[s]   <= cfg_i.fn;
-          end
+        end
+
+        // An admin SQ keeps CQ 0 and no class whatever its set-up says. Its
+        // row is written with zeros in every cycle, because read_slang leaves
+        // an array element that is assigned only under reset without a
+        // driver, and the netlist would read it as X.
+        if (s == 0 || s > int'(IO_QUEUES)) begin
+          sq_cqid_q[s] <= '0;
+          sq_prio_q[s] <= '0;
+          sq_fn_q[s]   <= '0;
+        end else if (cfg_sel[s] && cfg_create) begin
+          sq_cqid_q[s] <= sx_qid_clamp(cfg_i.cqid);
+          sq_prio_q[s] <= cfg_i.prio;
+          sq_fn_q[s]   <= cfg_i.fn;
         end
 
         if (cleared[s] || setup_sel[s]) begin

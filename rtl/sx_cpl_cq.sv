@@ -139,7 +139,8 @@ module sx_cpl_cq
   // The posted tail is not kept. It is the oldest entry of the CQ still in
   // the CQE queue, or the allocation tail when the queue holds none. On the
   // client the I/O CQ sizes sit in RAMs (see SIZE RAMS), and their entries of
-  // size_q stay zero.
+  // size_q stay zero. Those entries are still written at a create, because
+  // read_slang leaves an element assigned only under reset without a driver.
   localparam bit SIZE_IN_RAM = (CFG.io_queues >= 64);
 
   logic [CQS-1:0] valid_q;
@@ -531,8 +532,8 @@ module sx_cpl_cq
           alloc_tail_q[c] <= '0;
           alloc_phase_q[c] <= 1'b1;
           head_zero_q[c] <= 1'b1;
-          if (io_create && !SIZE_IN_RAM) begin
-            size_q[c] <= cq_cfg_i.size;
+          if (io_create) begin
+            size_q[c] <= SIZE_IN_RAM ? '0 : cq_cfg_i.size;
           end
         end else begin
           if (!SIZE_IN_RAM && advance_valid && advance_cq == cq_t'(c)) begin

@@ -172,8 +172,9 @@ module sx_dma_answer
     end else begin
       ev_valid_o <= answer_read_q && direct_i[answer_xid_q] && fault;
       if (answer_read_q) begin
+        // Every field is written here, so none is left to the reset alone
+        ev_o <= '0;
         ev_o.code <= SX_EV_FTL_PROTOCOL;
-        ev_o.qid  <= '0;
         ev_o.info <= {ctx_tag_i, 8'(ctx_slot_i)};
       end
     end
