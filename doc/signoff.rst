@@ -266,7 +266,9 @@ disabled macro port gives random bits in Verilator and X in Icarus.
 
 On the RTL of release 1.0 (commit 6d52902) both checks pass on both
 netlists. Without synthesis, and with four layout runs and a CI run beside
-it, ``make gls`` took 26 minutes for both builds and at most 4.2 GB.
+it, ``make gls`` took 26 minutes for both builds and at most 4.2 GB. On the
+present RTL both checks pass on the boot netlist, and the client netlist has
+not been run.
 
 The simulation has no delays, so it checks the function of the netlist, not
 its timing. The reset check drives no traffic, so a flop without reset that

@@ -137,6 +137,7 @@ answers with zero wait.
 | worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +204.9 / 0 ps | +533.0 / 0 ps | `make sta` |
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
 | same, function build RTL, commit 49fa974 | pass | `rw_multi` failed, reset check passed | `rw_multi` failed, reset check passed | `make gls` |
+| same, present RTL | pass | not run | pass | `make -C dv/tb gls GLS_BUILD=boot` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | unit layouts passing, function build, present RTL (7) | all | 3 of 12 run, 3 passed | 4 of 11 run, 4 passed | `make pnr TOP=<unit> BUILD=<build>` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.0% (4,427 of 4,612) / 95.0% (6,862 of 7,222) (6) | | `make coverage` |
@@ -259,14 +260,12 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
   (Layout results), `make sta` has no path past placement, and the layouts
   of the units that grew most (`sx_regs`, `sx_arb`, `sx_cpl`, `sx_dma`) have
   not been run.
-- `make gls` fails `rw_multi` on both netlists of commit 49fa974: no SQE is
-  ever fetched. The cause is not found, and it is not in `sx_ctl`. The
-  `sx_ctl` module of the boot netlist of commit 566fa03 gives the same outputs
-  as its RTL over 400,000 cycles of random inputs (a Verilator comparison that
-  is not in the tree), apart from `ctl.all`, which no boot unit reads. The run
-  bit that never rose was seen at the `ctl_i` port of `sx_arb`, which the
-  netlist ties to 0 because `sx_arb` does not read it. The client netlist was
-  not traced, and `make gls` has not run on the present RTL.
+- On the present RTL only the boot half of `make gls` has run, and both of
+  its checks pass. The client netlist has not been synthesized or simulated
+  since commit 49fa974, on which `rw_multi` failed on both netlists.
+- `make elab` does not detect an array element that is assigned only under
+  reset. read_slang gives such an element no driver, so the netlist may read
+  any value from it, which is what failed `rw_multi` on commit 49fa974.
 - Until a function's drain begins, a few cycles after its bus master enable
   error, requests of other functions can wait behind its blocked request in a
   source queue (the data hold register, `sx_buf` staging, the SQE, list, CQE
