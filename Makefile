@@ -26,9 +26,12 @@ ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SX_BUILD=$(
 SYNTH_RESULTS ?= build/orfs/results/asap7/$(TOP)_$(BUILD)/base
 SYNTH_REPORTS ?= build/orfs/reports/asap7/$(TOP)_$(BUILD)/base
 
+# read_slang drives an array element that is assigned only under reset with
+# an all-x buffer, which synthesis may resolve to any value, so the design as
+# read is written out and such buffers are counted.
 ELAB_SCRIPT = read_verilog -lib syn/macros_bb.v; \
   read_slang -f rtl/sx_nvme_$*.f --top sx_nvme; \
-  hierarchy -top sx_nvme; proc; flatten; \
+  hierarchy -top sx_nvme; write_rtlil build/elab/$*.il; proc; flatten; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
   check -assert; \
   $(FTL_PATH_SCRIPT)
@@ -86,7 +89,9 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	@mkdir -p build/elab
 	yosys -q -l build/elab/$*.log -p '$(ELAB_SCRIPT)'
-	@echo "elab $*: no latch, loop, undriven or multiply driven net, no FTL same-cycle path"
+	@awk '/cell \$$buf/ { buf = 1; next } buf && /connect \\A [0-9]+.x+$$/ { print; bad++ } /^  end/ { buf = 0 } \
+	  END { if (bad) { print bad " array elements driven by x"; exit 1 } }' build/elab/$*.il
+	@echo "elab $*: no latch, loop, undriven, x-driven or multiply driven net, no FTL same-cycle path"
 
 # SYNTHESIS AND LAYOUT
 check-flow:
