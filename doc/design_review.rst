@@ -1199,8 +1199,8 @@ DR-V6 are that round, and the plan was changed for each.
        grants went on, each adding another stuck fetch.
      - high
      - A fatal error stops the function's grants and dispatch first. A fetch
-       discarded before issue retires in grant order as an empty return and
-       gives back its tag and slot count (``unbound_slots`` from ``sx_sqf``
+       discarded before issue retires as an empty return in the fetch order
+       of its SQ and gives back its tag and slot count (``unbound_slots`` from ``sx_sqf``
        to ``sx_arb``). Bus master enable low is fatal only when the function
        has a request to show.
      - top-level test ``sriov_fetch_drop`` (the read held by ARREADY low at
