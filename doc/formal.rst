@@ -276,7 +276,7 @@ idle, since the idle bit of ``sx_arb`` covers its grant register
 The proof is a k-induction at depth 4, and ``sqf_drain:bmc`` checks the same
 assertions from reset to 16 steps with another engine. Two covers show a drain of one
 function that held a slot during the drain ending while the other function
-holds a slot, one for each function (``sqf_drain:cover``, both at step 10).
+holds a slot, one for each function (``sqf_drain:cover``, both at step 9).
 In the trace we read for function 0, a drain starts while function 0 holds one slot,
 firmware releases that slot, and the drain ends in the cycle in which a slot
 is handed out to an entry of function 1.
@@ -291,8 +291,7 @@ Results
 
 Every run below is a task of ``make formal`` at the configuration above
 (two functions). Times are wall clock from one ``make formal JOBS=2``, which
-took 376 s in all on a shared machine with a load average of 19. The
-processor time of each task was a half to two thirds of its wall time.
+took 241 s in all on a shared machine with a load average of 9.
 
 .. list-table::
    :header-rows: 1
@@ -310,21 +309,21 @@ processor time of each task was a half to two thirds of its wall time.
      - smtbmc yices, k-induction
      - unbounded (k = 4)
      - proved
-     - 112 s
+     - 27 s
    * - ``sqf_slots:bmc``
      - slot ownership, held count per function
      - ``sx_sqf``
      - abc bmc3
      - 10
      - passed
-     - 32 s
+     - 19 s
    * - ``sqf_slots:cover``
      - every slot held, a reused slot handed out
      - ``sx_sqf``
      - smtbmc yices
      - 24
      - both reached (steps 8 and 7)
-     - 2 s
+     - 4 s
    * - ``sqf_drain:prove``
      - function drain ends with none of its slots outside the free list, slot
        ownership through drains
@@ -332,21 +331,21 @@ processor time of each task was a half to two thirds of its wall time.
      - smtbmc yices, k-induction
      - unbounded (k = 4)
      - proved
-     - 131 s
+     - 28 s
    * - ``sqf_drain:bmc``
      - the same assertions
      - ``sx_ctl`` and ``sx_sqf``
      - abc bmc3
      - 16
      - passed
-     - 235 s
+     - 51 s
    * - ``sqf_drain:cover``
      - a drain that held a slot ends while the other function holds one
      - ``sx_ctl`` and ``sx_sqf``
      - smtbmc yices
      - 24
-     - reached for both functions (step 10)
-     - 9 s
+     - reached for both functions (step 9)
+     - 7 s
    * - ``cpl_once:prove``
      - exactly once, in order per CQ, link read and write apart, with the
        invariants above
@@ -354,21 +353,21 @@ processor time of each task was a half to two thirds of its wall time.
      - smtbmc yices, k-induction
      - unbounded (induction at 8)
      - proved
-     - 217 s
+     - 183 s
    * - ``cpl_once:cqe``
      - CQE contents and position
      - ``sx_cpl``
      - abc bmc3
      - 12
      - passed
-     - 209 s
+     - 156 s
    * - ``cpl_once:cover``
      - append to a list whose only entry is being popped
      - ``sx_cpl``
      - smtbmc yices
      - 16
      - reached at step 7
-     - 7 s
+     - 5 s
 
 Every ``cpl_once`` task
 reads the design through ``memory_map``, because the walk along the link RAM
