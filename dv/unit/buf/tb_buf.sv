@@ -657,7 +657,7 @@ module tb_buf;
           beats = beats_of(int'(spec.host[5:0]), spec.length);
           if (int'(host_aw.user) != spec.fn)
             fail($sformatf("host AW carries function %0d, expected %0d", host_aw.user, spec.fn));
-          if (host_aw.id != SX_ID_WRITE || host_aw.addr != (spec.host & ~64'(BYTES - 1)) ||
+          if (host_aw.id != SX_ID_WRITE || host_aw.addr != spec.host ||
               int'(host_aw.len) != beats - 1 || host_aw.size != 3'(SizeCode) ||
               host_aw.burst != 2'b01)
             fail($sformatf(
