@@ -269,9 +269,6 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
 - On the present RTL only the boot half of `make gls` has run, and both of
   its checks pass. The client netlist has not been synthesized or simulated
   since commit 49fa974, on which `rw_multi` failed on both netlists.
-- `make elab` does not detect an array element that is assigned only under
-  reset. read_slang gives such an element no driver, so the netlist may read
-  any value from it, which is what failed `rw_multi` on commit 49fa974.
 - Until a function's drain begins, a few cycles after its bus master enable
   error, requests of other functions can wait behind its blocked request in a
   source queue (the data hold register, `sx_buf` staging, the SQE, list, CQE
@@ -312,11 +309,21 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
 - The cover-point monitors see a drain end only at the next CSTS read and
   count no fatal drain as a drain start, so `cover_two_function_drains` is
   hit by `sriov_two_drains` alone.
-- `sriov_fetch_drop` seed 6, which CI does not run, fails its check that a
-  read held on the host port does not change while ARREADY is low. The read
-  seen is the next piece of the same command, so the held read was probably
-  taken in the cycle the test lowered ARREADY, a race in the test. It is not
-  confirmed.
+- An NVMe write whose data SRAM buffer does not start on a beat boundary
+  needs up to five narrow host reads at each 4 KiB block of the SRAM, because
+  a piece ends at that block and a data read ends at a beat boundary (or is
+  one narrow beat). Each narrow read holds a reorder slot for a whole read
+  latency, which costs the client 4 KiB writes of `perf_4k` about a sixth of
+  their rate.
+- A normal shutdown stops fetching, so a Delete I/O SQ waiting for entries
+  still to be fetched completes without them, and those entries get no CQE,
+  like the unfetched entries of every other SQ at that shutdown.
+- At the top level the withdrawal of a waiting Abort request at a drain and
+  a park written in the cycle its slot is released are seen only through the
+  assertions `a_req_held` and `a_park_entry_held`, because neither changes
+  what the ports show. On the client build `park_release_race` does not
+  reach the release cycle of the parked slot, and the `sx_adm` testbench
+  covers that case.
 - Boot `dv/unit/dma` seeds 6, 9, 10, 12, 13, 18 and 20, which CI does not run,
   fail the testbench's own check that the write owner queue filled once.
   Seeds 6 and 9 fail the same way before the `rpiece` fix.
