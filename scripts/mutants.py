@@ -164,6 +164,11 @@ def prepare(name, row):
         if len(same) > 1:
             drawable = {number for number, _, _, _ in scan(path)}
             same = [i for i in same if i in drawable]
+        if len(same) > 1:
+            # Lines drift by the edits above them, so the nearest copy is the drawn line
+            distance = sorted(abs(i - line) for i in same)
+            if distance[0] != distance[1]:
+                same = [i for i in same if abs(i - line) == distance[0]]
         if len(same) != 1:
             return dest, None
         line = same[0]

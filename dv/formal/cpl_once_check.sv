@@ -242,6 +242,8 @@ module cpl_once_check
   logic written_q;
   logic [127:0] written_cqe_q;
   logic [SX_HOST_ADDR_W-1:0] written_addr_q;
+  logic [SX_HOST_ADDR_W-1:0] w_lane_q;  // byte lane of the CQE in its W beat
+  logic [SX_HOST_ADDR_W-1:0] written_lane_q;
   logic [B_COUNT_W-1:0] b_owed_q;
   logic [F-1:0] drain_seen_q;  // a drain of the function has been seen
   logic free_drained;
@@ -270,6 +272,8 @@ module cpl_once_check
       written_q <= 1'b0;
       written_cqe_q <= '0;
       written_addr_q <= '0;
+      w_lane_q <= '0;
+      written_lane_q <= '0;
       b_owed_q <= '0;
       drain_seen_q <= '0;
       cq_exists_q <= '0;
@@ -285,17 +289,19 @@ module cpl_once_check
       b_owed_q <= b_owed_q + B_COUNT_W'(write_done) - B_COUNT_W'(b_valid_i);
 
       if (aw_take) begin
-        aw_addr_q <= aw_o.addr + lane_offset;
+        aw_addr_q <= aw_o.addr;
       end
       if (w_take) begin
         cqe_q <= cqe_now;
+        w_lane_q <= lane_offset;
       end
       if (write_done) begin
         aw_seen_q <= 1'b0;
         w_seen_q <= 1'b0;
         written_q <= 1'b1;
         written_cqe_q <= w_take ? cqe_now : cqe_q;
-        written_addr_q <= aw_take ? aw_o.addr + lane_offset : aw_addr_q;
+        written_addr_q <= aw_take ? aw_o.addr : aw_addr_q;
+        written_lane_q <= w_take ? lane_offset : w_lane_q;
       end else begin
         aw_seen_q <= aw_seen_q || aw_take;
         w_seen_q  <= w_seen_q || w_take;
@@ -749,7 +755,8 @@ module cpl_once_check
       data_ok = 1'b0;
     end
     if (written_q && ((written_cqe_q & cqe_mask) != (expected_cqe & cqe_mask) ||
-                      (!free_drained && written_addr_q != expected_addr))) begin
+                      (!free_drained && written_addr_q != expected_addr) ||
+                      written_lane_q != (written_addr_q & SX_HOST_ADDR_W'(STRB_W - 1)))) begin
       data_ok = 1'b0;
     end
 
