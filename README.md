@@ -133,7 +133,7 @@ answers with zero wait.
 | SQ doorbell to SQE read / FTL completion to CQE write, idle, every function | 12 / 16 cycles | 8 / 9 | | `make test` (`sriov_latency`) |
 | longest SQE read gap in both storms, doorbells over eight functions | 12 cycles | 11, 12 | | `make test` (`sriov_latency`) |
 | PF and three VFs, 4 KiB reads / writes, 20,000 commands, sum and smallest share (8) | 6.5 / 6.0 GB/s, 20% | 9.64 / 7.97, 24.8% / 24.7% | | `make perf` |
-| cells without RAM macros | 200,000 / 90,000 | 206,007 (missed) | 87,284 | `make synth` |
+| cells without RAM macros | 200,000 / 90,000 | 207,812 (missed) | 88,261 | `make synth` |
 | SRAM in RAM macros, at full macro capacity | 40 KiB | 40,696 bytes | 26,952 bytes | `make synth` |
 | worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +204.9 / 0 ps | +533.0 / 0 ps | `make sta` |
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
@@ -229,23 +229,28 @@ Client `sx_cpl` and `sx_buf` passed in their third run, client `sx_prp` in
 its second and boot `sx_regs` in its fourth. The earlier runs were stopped
 for time or memory, and `doc/signoff.rst` lists them.
 
-Layouts of the function build, each one run with the present set-up. The
-`sx_sqf` and `sx_hmb` rows ran on commit 65825d0, whose RTL of those units is
-that of the present tree. The `sx_cmd` rows ran on the same commit, before
-the change that keeps a drain open for an abort-all owed to the FTL, so they
-are of earlier RTL. The other rows ran on commit 77701fe, on the present RTL
-of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
-`sx_dma`, `sx_buf` and client `sx_cpl` have not been laid out again.
+Layouts of the function build, each one run with the present set-up on the
+RTL of its unit in the present tree, except the `sx_hmb`, `sx_irq` and `sx_cmd`
+rows, which are from commits 65825d0 and 77701fe (the RTL of `sx_hmb` and
+`sx_irq` is unchanged since, that of `sx_cmd` has changed). Client `sx_regs`
+ran out of memory in detailed route at 11.8 GB with a CI run beside it.
+Client `sx_arb`, `sx_dma`, `sx_buf`, `sx_cpl`, `sx_prp` and boot `sx_dma`,
+`sx_buf`, `sx_prp` have not been laid out on the present RTL.
 
 | unit | build | commit | cells | core area (µm²) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC violations | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `sx_ctl` | client | 77701fe | 2,735 | 674.6 | 44.3% | 1,111.1 / 0 | 51.4 / 0 | 1,111.1 / 0 | 34.1 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=client` |
+| `sx_ctl` | client | 9370f31 | 2,644 | 645.5 | 44.5% | 1,111.2 / 0 | 53.1 / 0 | 1,111.2 / 0 | 37.2 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=client` |
+| `sx_adm` | client | 9370f31 | 14,736 | 6,715.0 | 43.2% | 380.3 / 0 | 50.3 / 0 | 752.5 / 0 | 19.5 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=client` |
+| `sx_sqf` | client | 1a843d4 | 14,872 | 5,365.7 | 43.9% | 299.7 / 0 | 62.7 / 0 | 870.1 / 0 | 19.3 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=client` |
+| `sx_ctl` | boot | 9370f31 | 347 | 85.3 | 45.7% | 1,111.2 / 0 | 44.1 / 0 | 1,111.2 / 0 | 35.7 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=boot` |
+| `sx_adm` | boot | 9370f31 | 7,010 | 2,892.7 | 43.1% | 477.8 / 0 | 38.2 / 0 | 819.1 / 0 | 18.1 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=boot` |
+| `sx_regs` | boot | 9370f31 | 12,562 | 5,046.2 | 42.9% | 463.2 / 0 | 38.1 / 0 | 923.0 / 0 | 19.4 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=boot` |
+| `sx_arb` | boot | 1a843d4 | 11,096 | 3,505.9 | 42.6% | 328.1 / 0 | 37.2 / 0 | 911.9 / 0 | 36.1 / 0 | 0 | 0 | `make pnr TOP=sx_arb BUILD=boot` |
+| `sx_sqf` | boot | 1a843d4 | 8,713 | 3,372.9 | 43.2% | 331.2 / 0 | 51.6 / 0 | 858.0 / 0 | 21.5 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
+| `sx_cpl` | boot | 1a843d4 | 9,953 | 4,785.0 | 42.6% | 284.4 / 0 | 50.6 / 0 | 728.9 / 0 | 16.8 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
 | `sx_hmb` | client | 65825d0 | 4,251 | 1,762.7 | 42.6% | 311.2 / 0 | 65.7 / 0 | 741.9 / 0 | 19.5 / 0 | 0 | 0 | `make pnr TOP=sx_hmb BUILD=client` |
 | `sx_irq` | client | 77701fe | 6,775 | 2,209.7 | 44.1% | 526.6 / 0 | 30.9 / 0 | 1,038.6 / 0 | 21.7 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=client` |
 | `sx_cmd` | client | 65825d0 | 11,285 | 10,164.3 | 42.4% | 640.5 / 0 | 47.7 / 0 | 889.0 / 0 | 7.4 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=client` |
-| `sx_ctl` | boot | 77701fe | 336 | 81.3 | 47.0% | 1,111.2 / 0 | 47.2 / 0 | 1,111.2 / 0 | 37.4 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=boot` |
-| `sx_sqf` | boot | 65825d0 | 7,936 | 3,039.8 | 43.8% | 507.2 / 0 | 42.8 / 0 | 983.4 / 0 | 17.2 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
-| `sx_cpl` | boot | 77701fe | 10,091 | 4,856.3 | 42.1% | 277.5 / 0 | 51.4 / 0 | 743.0 / 0 | 23.0 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
 | `sx_irq` | boot | 77701fe | 1,828 | 759.9 | 44.9% | 913.2 / 0 | 44.5 / 0 | 1,023.2 / 0 | 20.4 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
 | `sx_cmd` | boot | 65825d0 | 8,983 | 6,271.2 | 42.5% | 601.5 / 0 | 53.8 / 0 | 879.5 / 0 | 15.7 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=boot` |
 
@@ -253,21 +258,23 @@ of their units. `sx_regs`, `sx_arb`, `sx_sqf` (client), `sx_adm`, `sx_prp`,
 
 `make test` passes on both builds with no run listed as a known failure.
 
-- The client build misses its cell limit: `make synth` gives 206,007 cells
-  against 200,000 (commit 49fa974), after two rounds of area cuts in
+- The client build misses its cell limit: `make synth` gives 207,812 cells
+  against 200,000 (commit 1a843d4), after two rounds of area cuts in
   `sx_regs`, `sx_arb`, `sx_cpl` and `sx_irq` that took it from 216,822. The
   functions added about 37,000 cells against the 25,000 planned, mostly in
   `sx_regs` (the merging event queue, about 7,500 cells, per-function
   registers and the owner of each vector), `sx_arb` (admin queues and the
   two-level pick) and `sx_cpl` (eight admin CQs). The client macros take
   40,696 of 40,960 bytes, so little per-function state can move into RAM.
-- Nine client units and five boot units are over their unit budgets, mostly
-  for tables kept in flops (`doc/signoff.rst` gives each reason). Of the
-  function build, nine unit layouts have run (Layout results), `make sta` has
-  no path past placement, and the layouts of the units that grew most
-  (`sx_regs`, `sx_arb`, client `sx_cpl`, `sx_dma`) have not been run.
-- On the present RTL only the boot half of `make gls` has run, and both of
-  its checks pass. The client netlist has not been synthesized or simulated
+- Nine client units and five boot units are over their unit budgets in
+  `make synth` of commit 1a843d4 (`doc/signoff.rst` gives the reasons of the
+  earlier figures). Twelve unit layouts of the present RTL have run (Layout
+  results), `make sta` has no path past placement, and the layouts of
+  client `sx_regs`, `sx_arb`, `sx_cpl`, `sx_dma` and `sx_buf` have not passed
+  on it.
+- `make gls` has run only on the boot netlist of commit d1550a9, which has
+  the write of reset-only array elements but not the later retirement and
+  read changes, and both of its checks passed there. The client netlist has not been synthesized or simulated
   since commit 49fa974, on which `rw_multi` failed on both netlists.
 - Until a function's drain begins, a few cycles after its bus master enable
   error, requests of other functions can wait behind its blocked request in a
