@@ -1,5 +1,6 @@
 #pragma once
 
+#include <deque>
 #include <functional>
 #include <map>
 #include <set>
@@ -52,6 +53,22 @@ uint32_t fw_read32(Env& env, uint32_t addr);  // waits for the response
 // Events of `code` after `from` that the client build merged into earlier ones (FW_EVENT_COUNT), whose own
 // information is therefore not seen. Zero on the boot build.
 uint64_t merged_events(Env& env, size_t from, uint32_t code, uint32_t fn = 0);
+
+// With firmware not polling, three Get Features rung at once must leave exactly the two mailbox entries of c
+// waiting, and each must complete with success once it polls again. One entry more would mean room given back
+// twice, one fewer room that never came back.
+bool mailbox_room_exact(Env& env, Controller& c, const char* what);
+
+// SQE reads on the host port by SQ. A read retires, and its fetch tag comes back, once it and every older read of
+// its SQ have returned.
+struct SqeRetire {
+  uint32_t open = 0;                                                // requested and not retired
+  std::map<uint32_t, int64_t> sq;                                   // SQ of each read on the bus, by ID
+  std::map<int64_t, std::deque<std::pair<uint32_t, bool>>> order;  // ID and returned, per SQ in AR order
+
+  void requested(uint32_t id, int64_t sqid);
+  void returned(uint32_t id);
+};
 
 // Keeps the transfers of the listed commands open without holding up anyone else's: from `latency` cycles after a
 // command's first request is taken, its host data reads (data from the host) and its data SRAM reads (data to the

@@ -128,31 +128,6 @@ bool disable(Controller& c) {
   return true;
 }
 
-// MAILBOX ROOM
-// With firmware not looking at the mailbox, three admin commands rung at once leave exactly its two entries
-// waiting. One more would mean room given back twice, one fewer room that never came back.
-bool mailbox_free(Env& env, Controller& c, const char* what) {
-  if (!env.wait_idle(300000)) return false;
-  env.fw->hold_polls = true;
-  env.run(100);
-  std::vector<uint16_t> cids;
-  for (int i = 0; i < 3; ++i) {
-    cids.push_back(c.driver->next_cid(0));
-    c.driver->post(0, make_admin(op::kGetFeatures, cids.back(), 0x07, 0));
-  }
-  c.driver->ring(0);
-  env.run(3000);
-  uint32_t waiting = fw_read32(env, fwreg::kMbxHead) & 3;
-  std::printf("MEASURE %s_fn%u_mailbox_entries %u 2\n", what, c.fn, waiting);
-  if (waiting != 2)
-    TB_ERROR("%s: function %u has %u mailbox entries waiting with three admin commands rung, expected 2", what, c.fn,
-             waiting);
-  env.fw->hold_polls = false;
-  for (uint16_t cid : cids)
-    if (!expect_done(c, 0, cid, 100000, "a Get Features of the mailbox check")) return false;
-  return true;
-}
-
 // SQE READ ERRORS
 // Arms SLVERR for the next SQE read, which the caller then rings. Records the entries that read covers.
 struct SqeFault {
@@ -236,7 +211,7 @@ bool adm_room_sqe_error(Env& env, const Args&) {
     if (env.fw->admin_answered - answered != later.size())
       TB_ERROR("round %d: firmware answered %" PRIu64 " admin commands, expected %zu", round,
                env.fw->admin_answered - answered, later.size());
-    if (!mailbox_free(env, pf, "adm_room_sqe_error")) return false;
+    if (!mailbox_room_exact(env, pf, "adm_room_sqe_error")) return false;
   }
   return settle(env);
 }
@@ -326,7 +301,7 @@ bool adm_room_drain(Env& env, const Args&) {
       uint64_t spread = 15 * uint64_t(round / 2) + env.rng.range(0, 15);
       if (!caught_round(env, fast, c, kind, round % 2 == 0, spread, round)) return false;
     }
-    if (!mailbox_free(env, c, "adm_room_drain")) return false;
+    if (!mailbox_room_exact(env, c, "adm_room_drain")) return false;
   }
   return settle(env);
 }
@@ -439,7 +414,7 @@ bool adm_room_release(Env& env, const Args&) {
     if (!c.enable(32, 32)) return false;
     for (int round = 0; round < 12; ++round)
       if (!release_round(env, fast, c, round)) return false;
-    if (!mailbox_free(env, c, "adm_room_release")) return false;
+    if (!mailbox_room_exact(env, c, "adm_room_release")) return false;
   }
   return settle(env);
 }
@@ -618,7 +593,7 @@ bool abort_drain_stalled(Env& env, const Args&) {
   for (int round = 0; round < 4; ++round)
     if (!stalled_round(env, watch, round)) return false;
   env.on_cycle = nullptr;
-  if (!mailbox_free(env, env.pf(), "abort_drain_stalled")) return false;
+  if (!mailbox_room_exact(env, env.pf(), "abort_drain_stalled")) return false;
   return settle(env);
 }
 
@@ -762,7 +737,7 @@ bool park_release_race(Env& env, const Args&) {
       if (!race_round(env, race, delay, uint32_t(slot))) return false;
   env.on_cycle = nullptr;
   if (!park_limit_free(env)) return false;
-  if (!mailbox_free(env, env.pf(), "park_release_race")) return false;
+  if (!mailbox_room_exact(env, env.pf(), "park_release_race")) return false;
   return settle(env);
 }
 

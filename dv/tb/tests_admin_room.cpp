@@ -14,31 +14,6 @@ uint16_t post_admin(Controller& c, uint8_t opcode, uint32_t cdw10) {
   return cid;
 }
 
-// MAILBOX ROOM
-// While firmware does not poll, three admin commands rung at once leave exactly two entries waiting in the
-// mailbox, and all three complete once it polls again.
-bool room_exact(Env& env, Controller& c, const char* what) {
-  if (!env.wait_idle(300000)) return false;
-  env.fw->hold_polls = true;
-  env.run(100);
-  std::vector<uint16_t> cids;
-  for (int i = 0; i < 3; ++i) {
-    cids.push_back(c.driver->next_cid(0));
-    c.driver->post(0, make_admin(op::kGetFeatures, cids.back(), 0x07, 0));
-  }
-  c.driver->ring(0);
-  env.run(3000);
-  uint32_t waiting = fw_read32(env, fwreg::kMbxHead) & 3;
-  std::printf("MEASURE admin_room_%s_mailbox_entries %u 2\n", what, waiting);
-  if (waiting != 2)
-    TB_ERROR("%s: function %u has %u mailbox entries waiting with three admin commands rung, expected 2", what, c.fn,
-             waiting);
-  env.fw->hold_polls = false;
-  for (uint16_t cid : cids)
-    if (!c.wait_cqe(0, cid, 100000)) return false;
-  return true;
-}
-
 // Firmware admin commands rung one at a time, each of which must complete
 bool admin_run(Controller& c, int count, const char* what) {
   std::vector<uint16_t> cids;
@@ -89,7 +64,7 @@ bool admin_room_sqe_error(Env& env, const Args&) {
   if (RefModel::Command* cmd = env.ref->find(0, lost)) env.ref->retire(*cmd);
 
   if (!admin_run(pf, 3, "after the failed admin SQE read")) return false;
-  if (!room_exact(env, pf, "sqe_error")) return false;
+  if (!mailbox_room_exact(env, pf, "admin_room_sqe_error")) return false;
   return settle(env) && Report::get().errors == 0;
 }
 
@@ -138,7 +113,7 @@ bool drain_round(Env& env, Controller& c, int round, const char* what) {
     return false;
   }
   if (!admin_run(c, 3, what)) return false;
-  return room_exact(env, c, what);
+  return mailbox_room_exact(env, c, what);
 }
 
 bool admin_room_drain_parse(Env& env, const Args&) {
@@ -152,7 +127,7 @@ bool admin_room_drain_parse(Env& env, const Args&) {
     if (!env.fn(f).enable(32, 32)) return false;
   for (int round = 0; round < 24; ++round) {
     Controller& c = env.fn(uint32_t(round % 2));
-    if (!drain_round(env, c, round, "drain_parse")) return false;
+    if (!drain_round(env, c, round, "admin_room_drain_parse")) return false;
   }
   return settle(env) && Report::get().errors == 0;
 }
@@ -182,8 +157,8 @@ bool quick_round(Env& env, Controller& c, int round) {
   TB_INFO("quick_enable round %d: function %u enabled again %" PRIu64 " cycles after CSTS.RDY read low", round, c.fn,
           env.cycle - down);
   if (!c.enable(32, 32)) return false;
-  if (!admin_run(c, 4, "quick_enable")) return false;
-  return room_exact(env, c, "quick_enable");
+  if (!admin_run(c, 4, "admin_room_quick_enable")) return false;
+  return mailbox_room_exact(env, c, "admin_room_quick_enable");
 }
 
 bool admin_room_quick_enable(Env& env, const Args&) {

@@ -61,12 +61,65 @@ uint64_t merged_events(Env& env, size_t from, uint32_t code, uint32_t fn) {
   return merged;
 }
 
+bool mailbox_room_exact(Env& env, Controller& c, const char* what) {
+  if (!env.wait_idle(300000)) return false;
+  env.fw->hold_polls = true;
+  env.run(100);
+  std::vector<uint16_t> cids;
+  for (int i = 0; i < 3; ++i) {
+    cids.push_back(c.driver->next_cid(0));
+    c.driver->post(0, make_admin(op::kGetFeatures, cids.back(), 0x07, 0));
+  }
+  c.driver->ring(0);
+  env.run(3000);
+  uint32_t waiting = fw_read32(env, fwreg::kMbxHead) & 3;
+  std::printf("MEASURE %s_fn%u_mailbox_entries %u 2\n", what, c.fn, waiting);
+  if (waiting != 2)
+    TB_ERROR("%s: function %u has %u mailbox entries waiting with three admin commands rung, expected 2", what, c.fn,
+             waiting);
+  env.fw->hold_polls = false;
+  for (uint16_t cid : cids) {
+    Cqe cqe;
+    if (!c.wait_cqe(0, cid, 100000, &cqe)) {
+      TB_ERROR("%s: function %u got no CQE for a Get Features of the mailbox check", what, c.fn);
+      return false;
+    }
+    if (!cqe.status.ok())
+      TB_ERROR("%s: function %u: a Get Features of the mailbox check ended with sct %u sc 0x%02x", what, c.fn,
+               cqe.status.sct, cqe.status.sc);
+  }
+  return true;
+}
+
 // The value lives on the heap, as a read that times out answers later
 uint32_t fw_read32(Env& env, uint32_t addr) {
   auto value = std::make_shared<int64_t>(-1);
   env.fw->lite.read(addr, [value](uint32_t data, uint32_t) { *value = data; });
   env.run_until([&] { return *value >= 0; }, 10000, "a firmware register read");
   return uint32_t(*value);
+}
+
+// SQE READ RETIREMENT
+void SqeRetire::requested(uint32_t id, int64_t sqid) {
+  open++;
+  sq[id] = sqid;
+  order[sqid].push_back({id, false});
+}
+
+void SqeRetire::returned(uint32_t id) {
+  auto it = sq.find(id);
+  if (it == sq.end()) return;
+  auto& reads = order[it->second];
+  sq.erase(it);
+  for (auto& entry : reads)
+    if (entry.first == id && !entry.second) {
+      entry.second = true;
+      break;
+    }
+  while (!reads.empty() && reads.front().second) {
+    reads.pop_front();
+    if (open) open--;
+  }
 }
 
 // DATA HELD OPEN

@@ -976,10 +976,8 @@ struct ArbRig {
 
   std::map<uint16_t, uint64_t> requested_on;            // entries requested per SQ
   std::map<uint16_t, uint64_t> cqes_on;                 // CQEs per CQ
-  uint32_t sqe_reads_open = 0;                          // requested and not retired (fetch tags held)
+  SqeRetire sqe_reads;                                  // fetch tags held
   uint64_t sqe_reads_requested = 0;                     // SQE read requests so far
-  std::map<uint32_t, int> sqe_read_sq;                  // SQ of each SQE read on the bus, by ID
-  std::map<int, std::deque<std::pair<uint32_t, bool>>> sqe_retire_order;  // ID and returned, per SQ in AR order
 
   // SQ tails by the time they are in force, and a bit per SQ that could be granted, for every cycle sampled
   std::deque<std::tuple<uint64_t, uint16_t, uint32_t>> tails_pending;
@@ -1008,11 +1006,9 @@ static const uint32_t kArbFetchTags = 16;
 static void arb_watch(Env& env, ArbRig& rig) {
   env.on_host_ar = [&](const AxiAx& ax, uint64_t cycle) {
     if (ax.id < 32 || ax.id >= 48) return;
-    rig.sqe_reads_open++;
     rig.sqe_reads_requested++;
     int sq = env.ref->sq_of(ax.addr);
-    rig.sqe_read_sq[ax.id] = sq;
-    rig.sqe_retire_order[sq].push_back({ax.id, false});
+    rig.sqe_reads.requested(ax.id, sq);
     if (sq < 0) return;
     uint64_t end = (ax.addr & ~uint64_t(env.build.beat_bytes - 1)) + uint64_t(ax.len + 1) * env.build.beat_bytes;
     uint32_t entries = uint32_t((end - ax.addr) / 64);
@@ -1024,19 +1020,7 @@ static void arb_watch(Env& env, ArbRig& rig) {
   auto read_done = env.mem->on_read_done;
   env.mem->on_read_done = [&rig, read_done](const ReadBurst& burst) {
     if (read_done) read_done(burst);
-    if (burst.id < 32 || burst.id >= 48 || !rig.sqe_read_sq.count(burst.id)) return;
-    // A read retires, and its tag comes back, once it and every older read of its SQ have returned.
-    auto& order = rig.sqe_retire_order[rig.sqe_read_sq[burst.id]];
-    rig.sqe_read_sq.erase(burst.id);
-    for (auto& entry : order)
-      if (entry.first == burst.id && !entry.second) {
-        entry.second = true;
-        break;
-      }
-    while (!order.empty() && order.front().second) {
-      order.pop_front();
-      if (rig.sqe_reads_open) rig.sqe_reads_open--;
-    }
+    if (is_sqe_id(burst.id)) rig.sqe_reads.returned(burst.id);
   };
   env.on_cqe = [&](uint16_t cqid, uint32_t, const Cqe&, uint64_t) { rig.cqes_on[cqid]++; };
 }
@@ -1068,7 +1052,7 @@ static int arb_blocked(Env& env, ArbRig& rig, uint16_t sqid) {
   uint32_t not_in_force = (env.driver->sqs.at(sqid).rung + sq.size - rig.tail_in_force[sqid]) % sq.size;
   waiting -= std::min(waiting, not_in_force);
   uint32_t burst = std::min<uint32_t>(8, 1u << (env.ref->cfg.arb & 7));
-  uint32_t unseen = kArbFetchTags - std::min(kArbFetchTags, rig.sqe_reads_open);
+  uint32_t unseen = kArbFetchTags - std::min(kArbFetchTags, rig.sqe_reads.open);
   if (waiting <= unseen * burst) return 1;
 
   // CQ credit: entries posted and not released, and commands fetched without their CQE
@@ -1391,7 +1375,7 @@ static void storm_begin(Env& env, ArbRig& rig, Storm& storm) {
 // The conditions of the arbitration rule in this cycle. A slot is taken by every entry of an SQE read request and
 // given back by the CQE write of its command, and a CQ entry is reserved from the request to the CQE write.
 static bool storm_fetch_owed(Env& env, ArbRig& rig, const Storm& storm) {
-  if (rig.sqe_reads_open > kStormReadsOpen) return false;
+  if (rig.sqe_reads.open > kStormReadsOpen) return false;
   uint64_t requested = 0, completed = 0;
   for (auto& kv : rig.requested_on) requested += kv.second;
   for (auto& kv : rig.cqes_on) completed += kv.second;

@@ -262,29 +262,6 @@ bool all_slots_back(Env& env, int count, const std::vector<uint16_t>& sqs, const
   return full && idle;
 }
 
-// The mailbox takes two entries while firmware does not look at it.
-bool mailbox_room(Env& env, Controller& c, const char* what) {
-  if (!env.wait_idle(300000)) return false;
-  env.fw->hold_polls = true;
-  env.run(100);
-  std::vector<uint16_t> cids;
-  for (int i = 0; i < 3; ++i) {
-    uint16_t cid = c.driver->next_cid(0);
-    c.driver->post(0, make_admin(op::kGetFeatures, cid, 0x07, 0));
-    cids.push_back(cid);
-  }
-  c.driver->ring(0);
-  env.run(3000);
-  uint32_t head = fw_read32(env, fwreg::kMbxHead);
-  uint32_t waiting = head & 3;
-  std::printf("MEASURE sriov_%s_mailbox_entries %u 2\n", what, waiting);
-  if (waiting != 2) TB_ERROR("%s: %u mailbox entries wait with three admin commands rung, expected 2", what, waiting);
-  env.fw->hold_polls = false;
-  for (uint16_t cid : cids)
-    if (!c.wait_cqe(0, cid, 100000)) return false;
-  return true;
-}
-
 // Fetch tags: single-entry doorbells on one SQ with slow SQE reads. At least fetch tags less 1 reads must be open
 // at once, because the next read is owed up to 14 open ones.
 bool fetch_tags_free(Env& env, Controller& c, uint16_t sqid, const char* what) {
@@ -544,10 +521,8 @@ struct FnStorm {
   };
   std::vector<Queue> sqs;
   std::map<uint32_t, uint64_t> rung, requested, cqes;  // by function << 8 | local queue
-  uint32_t reads_open = 0;  // requested and not retired (fetch tags held)
+  SqeRetire reads;  // by function << 8 | local queue, fetch tags held
   uint64_t reads_requested = 0, last_read = ~0ull;
-  std::map<uint32_t, int64_t> read_sq;  // SQ (function << 8 | local queue) of each read on the bus, by ID
-  std::map<int64_t, std::deque<std::pair<uint32_t, bool>>> retire_order;  // ID and returned, per SQ in AR order
   bool open = false, held = false;           // a request was seen, and the rule's conditions held since
   uint64_t request = 0, worst = 0, worst_end = 0;
   uint64_t doorbells = 0, first = 0, last = 0, run = 0, longest_run = 0, owed = 0;
@@ -567,7 +542,7 @@ struct FnStorm {
 
   // The conditions of the arbitration rule in this cycle
   bool fetch_owed(const Env& env) const {
-    if (reads_open > kStormReadsOpen) return false;
+    if (reads.open > kStormReadsOpen) return false;
     uint64_t asked = 0, done = 0;
     for (auto& kv : requested) asked += kv.second;
     for (auto& kv : cqes) done += kv.second;
@@ -606,14 +581,12 @@ struct FnStorm {
 std::function<void(const ReadBurst&)> storm_watch(Env& env, FnStorm& storm) {
   env.on_host_ar = [&env, &storm](const AxiAx& ax, uint64_t cycle) {
     if (!is_sqe_id(ax.id)) return;
-    storm.reads_open++;
     storm.reads_requested++;
     storm.last_read = cycle;
     int sqid = -1;
     Controller* owner = env.sq_owner(ax.addr, &sqid);
     int64_t sq = owner ? int64_t(FnStorm::key(owner->fn, uint16_t(sqid))) : -1;
-    storm.read_sq[ax.id] = sq;
-    storm.retire_order[sq].push_back({ax.id, false});
+    storm.reads.requested(ax.id, sq);
     if (!owner || sqid <= 0) return;
     uint64_t end = (ax.addr & ~uint64_t(env.build.beat_bytes - 1)) + uint64_t(ax.len + 1) * env.build.beat_bytes;
     storm.requested[FnStorm::key(owner->fn, uint16_t(sqid))] += (end - ax.addr) / 64;
@@ -621,19 +594,7 @@ std::function<void(const ReadBurst&)> storm_watch(Env& env, FnStorm& storm) {
   auto read_done = env.mem->on_read_done;
   env.mem->on_read_done = [&storm, read_done](const ReadBurst& burst) {
     if (read_done) read_done(burst);
-    if (!is_sqe_id(burst.id) || !storm.read_sq.count(burst.id)) return;
-    // A read retires, and its tag comes back, once it and every older read of its SQ have returned.
-    auto& order = storm.retire_order[storm.read_sq[burst.id]];
-    storm.read_sq.erase(burst.id);
-    for (auto& entry : order)
-      if (entry.first == burst.id && !entry.second) {
-        entry.second = true;
-        break;
-      }
-    while (!order.empty() && order.front().second) {
-      order.pop_front();
-      if (storm.reads_open) storm.reads_open--;
-    }
+    if (is_sqe_id(burst.id)) storm.reads.returned(burst.id);
   };
   env.on_fn_cqe = [&storm](uint32_t fn, uint16_t cqid, uint32_t, const Cqe&, uint64_t) {
     if (cqid) storm.cqes[FnStorm::key(fn, cqid)]++;
@@ -1210,7 +1171,7 @@ bool sriov_fetch_drop(Env& env, const Args&) {
   // Idle with every slot, fetch tag and mailbox entry free
   if (!all_slots_back(env, count, sqs, "after the dropped fetches")) return false;
   if (!fetch_tags_free(env, pf, 4, "fetch_drop")) return false;
-  if (!mailbox_room(env, target, "fetch_drop")) return false;
+  if (!mailbox_room_exact(env, target, "sriov_fetch_drop")) return false;
   if (!full_depth(env, count, sqs)) return false;
   env.on_cycle = nullptr;
   env.on_fn_cqe = nullptr;
@@ -1288,7 +1249,7 @@ bool sriov_admin_reset_room(Env& env, const Args&) {
       if (!env.fn(uint32_t(f)).wait_cqe(0, cid, 300000)) return false;
   env.fw->config.answer_delay_min = 10;
   env.fw->config.answer_delay_max = 200;
-  if (!mailbox_room(env, env.fn(1), "admin_reset_room")) return false;
+  if (!mailbox_room_exact(env, env.fn(1), "sriov_admin_reset_room")) return false;
   env.on_cycle = nullptr;
   return settle_all(env);
 }
