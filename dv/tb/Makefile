@@ -8,7 +8,7 @@ CXX       ?= g++
 
 SOURCES := tb_main.cpp tests.cpp tests_sriov.cpp tests_functions.cpp tests_fn_limits.cpp tests_common.cpp tests_reset.cpp tests_features.cpp tests_storm.cpp tests_ownership.cpp \
            tests_ftlrules.cpp tests_fwack.cpp tests_msix_drain.cpp tests_abort_rules.cpp tests_review_fn.cpp \
-           tests_csts_drain.cpp tests_admin_room.cpp tests_admin_drain.cpp tests_delete_unfetched.cpp tests_exact_access.cpp tests_queue_rules.cpp tests_head_retire.cpp env.cpp host_mem.cpp \
+           tests_admin_drain.cpp tests_exact_access.cpp tests_head_retire.cpp env.cpp host_mem.cpp \
            ref_model.cpp ftl_model.cpp fw_model.cpp host_driver.cpp tb_types.cpp
 HEADERS := $(wildcard $(TB)/*.h)
 RTL     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/common/*.sv) $(ROOT)/rtl/sx_nvme_client.f \
@@ -42,8 +42,8 @@ FORCE:
 # need more than its 8 queues.
 SEEDS        ?= 1 2 3 4
 COMMON_RUNS  ?= park_aer:1 park_aer:2 identify_data:1 identify_data:2 msix_keep:1 model_sq_head_in_order:1 head_retire_two_sq:1 \
-                model_msix_after_cqe:1 model_cpl_pop_link_read:1 prp_list_reuse:1 prp_list_reuse:2 \
-                reset_first_cycle:1 msix_merge:1 csts_drain_cfs:1 csts_drain_cfs:2
+                head_retire_two_sq:2 model_msix_after_cqe:1 model_cpl_pop_link_read:1 prp_list_reuse:1 prp_list_reuse:2 \
+                reset_first_cycle:1 msix_merge:1
 CLIENT_RUNS  ?= smoke:1 $(foreach s,$(SEEDS),rw_multi:$(s)) wrap:1 wrap:2 dr01_shared_cq:1 \
                 dr02_cq_burst:1 dr03_sq_page:1 dr04_admin_burst:1 dr05_mask:1 masked_fill:1 dr07_late_slverr:1 \
                 bad_doorbell:1 local_errors:1 dr10_prp_list:1 read_errors:1 list_read_error:1 sq_wrap_fetch:1 \
@@ -80,19 +80,11 @@ ABORT_RUNS     := abort_offered:1 abort_hit_once:1 abort_found_once:1 abort_limi
                   delete_cq_clear:1 abort_past_behind_full:1 abort_past_behind_full:2 delete_unfetched:1 \
                   delete_unfetched:2
 # Exact host accesses: data reads inside their piece and the CQE address
-EXACT_RUNS   := exact_prp_offset:1 exact_cqe_address:1
+EXACT_RUNS   := exact_prp_offset:1 exact_prp_offset:2 exact_cqe_address:1
 CLIENT_RUNS  += $(EXACT_RUNS) exact_sgl_tail:1 exact_sgl_tail:2
 BOOT_RUNS    += $(EXACT_RUNS)
-# Queue, head and host memory rules (tests_queue_rules.cpp)
-QUEUE_RULE_RUNS := head_other_sq:1 head_other_sq:2 delete_sq_unfetched:1 delete_sq_unfetched:2 read_exact_prp:1 \
-                   read_exact_prp:2
-CLIENT_RUNS  += $(QUEUE_RULE_RUNS) read_exact_sgl:1 read_exact_sgl:2 cqe_odd_entry:1
-BOOT_RUNS    += $(QUEUE_RULE_RUNS)
-ADMIN_ROOM_RUNS := admin_room_sqe_error:1 admin_room_sqe_error:2 admin_room_quick_enable:1 admin_room_quick_enable:2
-CLIENT_RUNS  += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(FW_ACK_RUNS) $(MSIX_RUNS) $(ABORT_RUNS) \
-                $(ADMIN_ROOM_RUNS) admin_room_drain_parse:1 admin_room_drain_parse:2
-BOOT_RUNS    += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(FW_ACK_RUNS) $(MSIX_RUNS) $(ABORT_RUNS) \
-                $(ADMIN_ROOM_RUNS)
+CLIENT_RUNS  += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(FW_ACK_RUNS) $(MSIX_RUNS) $(ABORT_RUNS)
+BOOT_RUNS    += $(FAULT_RUNS) $(OWNERSHIP_RUNS) $(FTL_RULE_RUNS) $(FW_ACK_RUNS) $(MSIX_RUNS) $(ABORT_RUNS)
 # The functions exist on the client build only.
 FUNCTION_RUNS := sriov_smoke:1 sriov_smoke:2
 CLIENT_RUNS  += $(FUNCTION_RUNS)
@@ -116,9 +108,11 @@ REVIEW_RUNS  := review_cfs_disabled:1 review_cfs_enabling:1 review_fatal_reenabl
                 review_fatal_running:1 review_range_edges:1 review_coal_per_function:1 review_coal_shutdown_vf:1 \
                 review_pf_flr_events:1 review_range_after_drain:1 review_vf_flr_pf_shutdown:1 review_fatal_shn:1
 CLIENT_RUNS  += $(REVIEW_RUNS)
-# Mailbox room, CSTS.CFS, Abort requests and parks at a drain (tests_admin_drain.cpp). adm_room_drain needs a VF.
-ADMIN_DRAIN_RUNS := adm_room_sqe_error:1 adm_room_release:1 csts_cfs_drain:1 abort_drain_stalled:1 park_release_race:1
-CLIENT_RUNS  += $(ADMIN_DRAIN_RUNS) adm_room_drain:1
+# Mailbox room, CSTS.CFS, Abort requests and parks at a drain (tests_admin_drain.cpp). adm_room_drain and
+# admin_room_drain_parse need a VF.
+ADMIN_DRAIN_RUNS := adm_room_sqe_error:1 adm_room_sqe_error:2 adm_room_release:1 admin_room_quick_enable:1 \
+                    admin_room_quick_enable:2 csts_cfs_drain:1 csts_cfs_drain:2 abort_drain_stalled:1 park_release_race:1
+CLIENT_RUNS  += $(ADMIN_DRAIN_RUNS) adm_room_drain:1 admin_room_drain_parse:1 admin_room_drain_parse:2
 BOOT_RUNS    += $(ADMIN_DRAIN_RUNS)
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top

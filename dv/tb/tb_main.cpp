@@ -38,12 +38,8 @@ int main(int argc, char** argv) {
   all.insert(all.end(), function_tests().begin(), function_tests().end());
   all.insert(all.end(), review_fn_tests().begin(), review_fn_tests().end());
   all.insert(all.end(), fn_limit_tests().begin(), fn_limit_tests().end());
-  all.insert(all.end(), csts_drain_tests().begin(), csts_drain_tests().end());
-  all.insert(all.end(), admin_room_tests().begin(), admin_room_tests().end());
   all.insert(all.end(), admin_drain_tests().begin(), admin_drain_tests().end());
-  all.insert(all.end(), delete_unfetched_tests().begin(), delete_unfetched_tests().end());
   all.insert(all.end(), exact_access_tests().begin(), exact_access_tests().end());
-  all.insert(all.end(), queue_rule_tests().begin(), queue_rule_tests().end());
   all.insert(all.end(), head_retire_tests().begin(), head_retire_tests().end());
   const TestEntry* entry = nullptr;
   for (const TestEntry& t : all)

@@ -32,12 +32,8 @@ const std::vector<TestEntry>& sriov_tests();       // tests_sriov.cpp
 const std::vector<TestEntry>& function_tests();    // tests_functions.cpp
 const std::vector<TestEntry>& review_fn_tests();   // tests_review_fn.cpp
 const std::vector<TestEntry>& fn_limit_tests();    // tests_fn_limits.cpp
-const std::vector<TestEntry>& csts_drain_tests();  // tests_csts_drain.cpp
-const std::vector<TestEntry>& admin_room_tests();   // tests_admin_room.cpp
 const std::vector<TestEntry>& admin_drain_tests();  // tests_admin_drain.cpp
-const std::vector<TestEntry>& delete_unfetched_tests();  // tests_delete_unfetched.cpp
 const std::vector<TestEntry>& exact_access_tests(); // tests_exact_access.cpp
-const std::vector<TestEntry>& queue_rule_tests();  // tests_queue_rules.cpp
 const std::vector<TestEntry>& head_retire_tests(); // tests_head_retire.cpp
 
 // SHARED HELPERS (tests_common.cpp)
@@ -53,7 +49,6 @@ uint32_t fw_read32(Env& env, uint32_t addr);  // waits for the response
 // Events of `code` after `from` that the client build merged into earlier ones (FW_EVENT_COUNT), whose own
 // information is therefore not seen. Zero on the boot build.
 uint64_t merged_events(Env& env, size_t from, uint32_t code, uint32_t fn = 0);
-
 // With firmware not polling, three Get Features rung at once must leave exactly the two mailbox entries of c
 // waiting, and each must complete with success once it polls again. One entry more would mean room given back
 // twice, one fewer room that never came back.

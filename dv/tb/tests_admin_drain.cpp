@@ -128,6 +128,36 @@ bool disable(Controller& c) {
   return true;
 }
 
+// Firmware admin commands rung one at a time, each of which must complete
+bool admin_run(Controller& c, int count, const char* what) {
+  std::vector<uint16_t> cids;
+  for (int i = 0; i < count; ++i) cids.push_back(post_admin(c, op::kGetFeatures, 0x07));
+  for (uint16_t cid : cids) {
+    if (!c.wait_cqe(0, cid, 200000)) {
+      TB_ERROR("%s: function %u got no CQE for admin CID %u", what, c.fn, cid);
+      return false;
+    }
+  }
+  return true;
+}
+
+// A CC.EN clear of one function, the model told of the drain once CSTS.RDY has fallen
+bool clear_enable(Controller& c, uint64_t& last_poll) {
+  Env& env = c.env;
+  bool down = env.run_until(
+      [&] {
+        if (env.cycle % 8) return false;
+        if (c.bar_read32(bar::kCsts) & 1) return false;
+        last_poll = env.cycle;
+        return true;
+      },
+      200000, "CSTS.RDY to fall after CC.EN clear");
+  if (!down) return false;
+  c.ref->drain_ended();
+  c.forget("CSTS.RDY has fallen", false);
+  return true;
+}
+
 // SQE READ ERRORS
 // Arms SLVERR for the next SQE read, which the caller then rings. Records the entries that read covers.
 struct SqeFault {
@@ -175,18 +205,19 @@ struct SqeFault {
   }
 };
 
-// One Get Features whose SQE read gets SLVERR, or two in one read in round 1, then three Get Features rung one by
-// one. Each must reach firmware and complete, and the mailbox must hold its two entries again.
+// One Get Features whose SQE read gets SLVERR, or two in one read in round 2, then three Get Features rung one by
+// one, back to back in round 0 and 0 to 200 cycles apart after it. Each must reach firmware and complete, and the
+// mailbox must hold its two entries again.
 bool adm_room_sqe_error(Env& env, const Args&) {
   env.reset();
   Controller& pf = env.pf();
   if (!pf.enable(32, 32)) return false;
-  for (int round = 0; round < 2; ++round) {
+  for (int round = 0; round < 3; ++round) {
     size_t events = env.fw->events.size();
     std::vector<uint16_t> lost;
     {
       SqeFault fault(env);
-      for (int i = 0; i <= round; ++i) {
+      for (int i = 0; i < (round == 2 ? 2 : 1); ++i) {
         lost.push_back(pf.driver->next_cid(0));
         pf.driver->post(0, make_admin(op::kGetFeatures, lost.back(), 0x07, 0));
       }
@@ -204,7 +235,7 @@ bool adm_room_sqe_error(Env& env, const Args&) {
     std::vector<uint16_t> later;
     for (int i = 0; i < 3; ++i) {
       later.push_back(post_admin(pf, op::kGetFeatures, 0x07));
-      env.run(env.rng.range(0, 200));
+      env.run(round ? env.rng.range(0, 200) : 0);
     }
     for (uint16_t cid : later)
       if (!expect_done(pf, 0, cid, 50000, "a Get Features after the SQE read error")) return false;
@@ -419,10 +450,111 @@ bool adm_room_release(Env& env, const Args&) {
   return settle(env);
 }
 
+// DRAIN DURING AN ADMIN ENTRY
+// An admin SQE read of the function returns slowly, beat by beat, and CC.EN of the function is cleared around the
+// time its beats arrive, so that the drain can begin between the first beat of an entry and its parse. Each entry
+// returns its mailbox room once, and after a new enable admin commands, hardware and firmware ones, complete.
+bool drain_round(Env& env, Controller& c, int round, const char* what) {
+  const uint64_t latency = 600;
+  uint64_t admin_read = 0;
+  auto owned = [&env, &c](const AxiAx& ax) {
+    int qid = -1;
+    return is_sqe_id(ax.id) && env.sq_owner(ax.addr, &qid) == &c && qid == 0;
+  };
+  env.mem->read_latency_hook = [owned, latency](const AxiAx& ax, uint64_t normal) {
+    return owned(ax) ? latency : normal;
+  };
+  env.on_host_ar = [&](const AxiAx& ax, uint64_t cycle) {
+    if (!admin_read && owned(ax)) admin_read = cycle;
+  };
+  double gap = env.mem->config.r_gap;
+  env.mem->config.r_gap = 0.9;
+
+  // An Abort naming no command and a Get Features, both reserved at one grant
+  c.driver->post(0, make_admin(op::kAbort, c.driver->next_cid(0), 1u | 0xfff0u << 16, 0));
+  c.driver->post(0, make_admin(op::kGetFeatures, c.driver->next_cid(0), 0x07, 0));
+  c.driver->ring(0);
+  if (!env.run_until([&] { return admin_read != 0; }, 20000, "the admin SQE read")) return false;
+  uint64_t at = admin_read + latency - 20 + env.rng.range(0, 60);
+  if (env.cycle < at) env.run(at - env.cycle);
+  c.write_cc(kCcIdle);
+  uint64_t written = env.cycle;
+  uint64_t down = 0;
+  if (!clear_enable(c, down)) return false;
+  TB_INFO("%s round %d: function %u cleared %" PRId64 " cycles after its admin SQE read, RDY low %" PRIu64
+          " cycles later",
+          what, round, c.fn, int64_t(written) - int64_t(admin_read), down - written);
+  env.mem->read_latency_hook = nullptr;
+  env.on_host_ar = nullptr;
+  env.mem->config.r_gap = gap;
+  if (!env.wait_idle(300000)) return false;
+
+  if (!c.enable(32, 32)) return false;
+  if (!c.create_cq(1, 16, 1)) {
+    TB_ERROR("%s round %d: function %u got no CQE for a Create I/O CQ after its new enable", what, round, c.fn);
+    return false;
+  }
+  if (!admin_run(c, 3, what)) return false;
+  return mailbox_room_exact(env, c, what);
+}
+
+bool admin_room_drain_parse(Env& env, const Args&) {
+  if (!need_functions(env, 2) || !bring_up(env)) return false;
+  for (uint32_t f = 0; f < 2; ++f)
+    if (!env.fn(f).enable(32, 32)) return false;
+  for (int round = 0; round < 24; ++round) {
+    Controller& c = env.fn(uint32_t(round % 2));
+    if (!drain_round(env, c, round, "admin_room_drain_parse")) return false;
+  }
+  return settle(env) && Report::get().errors == 0;
+}
+
+// QUICK ENABLE
+// Firmware holds two admin commands and two more wait in the mailbox when CC.EN is cleared, and the host sets
+// CC.EN again within 40 cycles of reading CSTS.RDY low. Admin commands after the enable all complete, and the
+// mailbox room is exact.
+bool quick_round(Env& env, Controller& c, int round) {
+  env.fw->hold_answers = true;
+  post_admin(c, op::kGetFeatures, 0x07);
+  post_admin(c, op::kGetFeatures, 0x07);
+  if (!env.run_until([&] { return env.fw->answers_pending() >= 2; }, 50000, "firmware to hold two admin commands"))
+    return false;
+  env.fw->hold_polls = true;
+  for (int i = 0; i < 3; ++i) post_admin(c, op::kGetFeatures, 0x07);
+  env.run(env.rng.range(0, 1500));
+  c.write_cc(kCcIdle);
+  uint64_t down = 0;
+  env.fw->hold_polls = false;
+  if (!clear_enable(c, down)) return false;
+  env.fw->hold_answers = false;
+  uint64_t gap = env.rng.range(0, 40);
+  if (env.cycle < down + gap) env.run(down + gap - env.cycle);
+  TB_INFO("round %d: function %u enabled again %" PRIu64 " cycles after CSTS.RDY read low", round, c.fn,
+          env.cycle - down);
+  if (!c.enable(32, 32)) return false;
+  if (!admin_run(c, 4, "admin_room_quick_enable")) return false;
+  return mailbox_room_exact(env, c, "admin_room_quick_enable");
+}
+
+bool admin_room_quick_enable(Env& env, const Args&) {
+  if (!bring_up(env)) return false;
+  int functions = std::min(env.functions(), 2);
+  for (uint32_t f = 0; f < uint32_t(functions); ++f)
+    if (!env.fn(f).enable(32, 32)) return false;
+  env.mem->config.read_latency_min = 20;
+  env.mem->config.read_latency_max = 60;
+  for (int round = 0; round < 8; ++round) {
+    Controller& c = env.fn(uint32_t(round % functions));
+    if (!quick_round(env, c, round)) return false;
+  }
+  return settle(env) && Report::get().errors == 0;
+}
+
 // CSTS AT THE END OF A DRAIN AFTER AN SQE READ ERROR
-// An I/O SQE read gets SLVERR, which sets CSTS.CFS, and CC.EN is cleared. CSTS is read back to back, two reads
-// always in flight, from the CC write's response until it has read 0 eight times. It must read 0x3 and then 0x0,
-// never RDY 0 with CFS 1 nor CFS 0 with RDY 1.
+// An I/O SQE read gets SLVERR, which sets CSTS.CFS, and CC.EN is cleared. CSTS is read in every cycle from the CC
+// write on, until it has read 0 for 32 cycles. It must read 0x3 and then 0x0, never RDY 0 with CFS 1 nor CFS 0 with
+// RDY 1. The reads on both sides of the fall must return in adjacent cycles, or the fall was not seen to the cycle.
+// CFS must read 0 after the next enable, and a read must complete.
 bool cfs_round(Env& env, Controller& c, int round, std::set<uint64_t>& gaps) {
   size_t events = env.fw->events.size();
   {
@@ -437,28 +569,27 @@ bool cfs_round(Env& env, Controller& c, int round, std::set<uint64_t>& gaps) {
   uint32_t before = c.bar_read32(bar::kCsts);
   if (before != (kRdy | kCfs)) TB_ERROR("round %d: function %u: CSTS 0x%x after the SQE read error, expected 0x3",
                                         round, c.fn, before);
-  env.run(env.rng.range(0, 40));
+  env.run(env.rng.range(0, 200));
 
+  // Two reads always queued behind those in flight, so that one is taken in every cycle
   std::vector<std::pair<uint64_t, uint32_t>> seen;
-  bool stop = false;
-  std::function<void()> issue = [&] {
+  uint64_t fall = 0;
+  auto top_up = [&] {
     BarMaster::Scope scope(*env.bar, c.fn);
-    env.bar->read32(bar::kCsts, [&](uint64_t value, uint32_t, uint64_t cycle) {
-      seen.push_back({cycle, uint32_t(value)});
-      if (!stop) issue();
-    });
+    while (env.bar->queued() < 2)
+      env.bar->read32(bar::kCsts, [&](uint64_t value, uint32_t, uint64_t cycle) {
+        seen.push_back({cycle, uint32_t(value)});
+        if (!fall && !(value & kRdy)) fall = cycle;
+      });
   };
-  env.bar->reads_in_flight = 4;
+  env.bar->reads_in_flight = 8;
   c.write_cc(kCcIdle);
-  for (int i = 0; i < 4; ++i) issue();
   bool ended = env.run_until(
       [&] {
-        size_t zeros = 0;
-        for (size_t i = seen.size(); i > 0 && seen[i - 1].second == 0; --i) zeros++;
-        return zeros >= 8;
+        top_up();
+        return fall && env.cycle > fall + 32;
       },
       100000, "CSTS to read 0 after the CC.EN clear");
-  stop = true;
   env.bar_quiet();
   env.bar->reads_in_flight = 1;
   if (!ended) return false;
@@ -478,10 +609,24 @@ bool cfs_round(Env& env, Controller& c, int round, std::set<uint64_t>& gaps) {
       TB_ERROR("round %d: function %u: CSTS read 0x%x in cycle %" PRIu64 " after it had read 0", round, c.fn, value,
                seen[i].first);
   }
-  TB_INFO("round %d: function %u: %zu CSTS reads, the first 0x0 in cycle %" PRIu64, round, c.fn, seen.size(),
-          first_zero < seen.size() ? seen[first_zero].first : 0);
+  if (first_zero == 0 || first_zero == seen.size())
+    TB_ERROR("round %d: function %u: no CSTS read on both sides of the RDY fall (%zu reads)", round, c.fn,
+             seen.size());
+  else if (seen[first_zero].first != seen[first_zero - 1].first + 1)
+    TB_ERROR("round %d: function %u: CSTS reads around the RDY fall returned in cycles %" PRIu64 " and %" PRIu64
+             ", not back to back",
+             round, c.fn, seen[first_zero - 1].first, seen[first_zero].first);
+  TB_INFO("round %d: function %u: %zu CSTS reads, the first 0x0 in cycle %" PRIu64, round, c.fn, seen.size(), fall);
   drain_over(c, "CSTS.RDY has fallen");
-  return c.enable(32, 32) && open_pair(c, 1, 16);
+
+  if (!c.enable(32, 32)) return false;
+  uint32_t after = c.bar_read32(bar::kCsts);
+  if (after & kCfs) TB_ERROR("round %d: function %u: CSTS 0x%x after the next enable, CFS still set", round, c.fn,
+                             after);
+  if (!open_pair(c, 1, 16)) return false;
+  RefModel::Command& cmd = c.post_rw(1, op::kRead, 1, 0, 0, 0);
+  c.driver->ring(1);
+  return c.wait_cqe(1, cmd.cid, 100000);
 }
 
 bool csts_cfs_drain(Env& env, const Args&) {
@@ -745,9 +890,11 @@ bool park_release_race(Env& env, const Args&) {
 
 const std::vector<TestEntry>& admin_drain_tests() {
   static const std::vector<TestEntry> list = {
-      {"adm_room_sqe_error", adm_room_sqe_error, 600'000},
+      {"adm_room_sqe_error", adm_room_sqe_error, 1'000'000},
       {"adm_room_drain", adm_room_drain, 2'000'000},
       {"adm_room_release", adm_room_release, 1'500'000},
+      {"admin_room_drain_parse", admin_room_drain_parse, 3'000'000},
+      {"admin_room_quick_enable", admin_room_quick_enable, 2'000'000},
       {"csts_cfs_drain", csts_cfs_drain, 600'000},
       {"abort_drain_stalled", abort_drain_stalled, 600'000},
       {"park_release_race", park_release_race, 1'500'000},

@@ -1,5 +1,7 @@
+#include <algorithm>
 #include <cinttypes>
 #include <deque>
+#include <set>
 
 #include "tests.h"
 
@@ -10,19 +12,45 @@ namespace {
 // DATA READ SHAPES
 // Checks every data read at the host port against the burst rule: a burst of
 // full-width beats ending on a beat boundary, or one narrow beat aligned to
-// its size, and every byte it asks for inside the data region of the command
-// in flight. Every byte of each region must be asked for at least once.
+// its size. Every byte it asks for must lie in one data region of the test
+// and in the data of a command live when the read is taken, and every byte of
+// each region must be asked for at least once. Regions of earlier commands
+// can overlap later ones where pages are reused, so a read may fall in any of
+// them.
 struct ReadWatch {
   struct Region {
     HostSeg seg;
     std::vector<bool> asked;
   };
   std::vector<Region> regions;
-  uint64_t reads = 0, narrow = 0, unaligned = 0;
+  uint64_t reads = 0, narrow = 0, unaligned = 0, outside = 0;
   std::set<uint64_t> starts;  // ARADDR of every data read
 
   void expect(const RefModel::Command& cmd) {
     for (const HostSeg& seg : cmd.pred.map) regions.push_back(Region{seg, std::vector<bool>(seg.length, false)});
+  }
+
+  // Bytes of [addr, end) outside the data of every live command, and the first of them
+  static uint64_t not_live(const Env& env, uint64_t addr, uint64_t end, uint64_t& first) {
+    std::vector<std::pair<uint64_t, uint64_t>> covered;
+    for (auto& kv : env.ref->commands)
+      for (const HostSeg& seg : kv.second.pred.map)
+        if (seg.addr < end && addr < seg.addr + seg.length)
+          covered.push_back({std::max(addr, seg.addr), std::min(end, seg.addr + seg.length)});
+    std::sort(covered.begin(), covered.end());
+    uint64_t count = 0, next = addr;
+    for (auto& range : covered) {
+      if (range.first > next) {
+        if (!count) first = next;
+        count += range.first - next;
+      }
+      next = std::max(next, range.second);
+    }
+    if (next < end) {
+      if (!count) first = next;
+      count += end - next;
+    }
+    return count;
   }
 
   void observe(const Env& env, const AxiAx& ax) {
@@ -41,20 +69,32 @@ struct ReadWatch {
       narrow++;
     }
     uint64_t end = (ax.addr & ~(size - 1)) + uint64_t(ax.len + 1) * size;
+    uint64_t first = 0;
+    uint64_t count = not_live(env, ax.addr, end, first);
+    if (count && outside++ < 4)
+      TB_ERROR("data read id %u at 0x%" PRIx64 " len %u size %u asks for %" PRIu64 " bytes outside the data of the "
+               "commands live (first 0x%" PRIx64 ")",
+               ax.id, ax.addr, ax.len, ax.size, count, first);
+    const Region* past = nullptr;
+    bool found = false;
     for (Region& region : regions) {
       const HostSeg& seg = region.seg;
       if (ax.addr < seg.addr || ax.addr >= seg.addr + seg.length) continue;
       if (end > seg.addr + seg.length) {
-        TB_ERROR("data read id %u at 0x%" PRIx64 " len %u size %u asks for bytes up to 0x%" PRIx64
-                 ", past its region 0x%" PRIx64 " to 0x%" PRIx64,
-                 ax.id, ax.addr, ax.len, ax.size, end - 1, seg.addr, seg.addr + seg.length - 1);
-        return;
+        past = &region;
+        continue;
       }
+      found = true;
       for (uint64_t a = ax.addr; a < end; ++a) region.asked[a - seg.addr] = true;
-      return;
     }
-    TB_ERROR("data read id %u at 0x%" PRIx64 " len %u size %u starts outside every data region", ax.id, ax.addr,
-             ax.len, ax.size);
+    if (found) return;
+    if (past)
+      TB_ERROR("data read id %u at 0x%" PRIx64 " len %u size %u asks for bytes up to 0x%" PRIx64
+               ", past its region 0x%" PRIx64 " to 0x%" PRIx64,
+               ax.id, ax.addr, ax.len, ax.size, end - 1, past->seg.addr, past->seg.addr + past->seg.length - 1);
+    else
+      TB_ERROR("data read id %u at 0x%" PRIx64 " len %u size %u starts outside every data region", ax.id, ax.addr,
+               ax.len, ax.size);
   }
 
   bool complete() const {
@@ -69,6 +109,12 @@ struct ReadWatch {
         }
     return good;
   }
+
+  void summary(const char* name) const {
+    TB_INFO("%s: %" PRIu64 " data reads, %" PRIu64 " unaligned bursts, %" PRIu64 " narrow, %" PRIu64
+            " outside the live data",
+            name, reads, unaligned, narrow, outside);
+  }
 };
 
 bool run_write(Env& env, RefModel::Command& cmd, ReadWatch& watch) {
@@ -82,22 +128,37 @@ bool run_write(Env& env, RefModel::Command& cmd, ReadWatch& watch) {
 
 // PRP WRITE AT PAGE + 0x874
 // NVMe writes of 1 to 8 LBAs whose PRP1 sits 0x874 into its page, so the first
-// data read starts 4 bytes into a bus beat on both builds.
+// data read starts 4 bytes into a bus beat on both builds. First one at a
+// time, then in rounds of eight in flight, at 0x874 and then at random dword
+// offsets. A data read must start at each PRP1.
 static bool test_exact_prp_offset(Env& env, const Args&) {
   if (!start(env, 1, 16)) return false;
   ReadWatch watch;
+  std::vector<uint64_t> prp1s;
   env.on_host_ar = [&](const AxiAx& ax, uint64_t) { watch.observe(env, ax); };
   for (uint32_t nlb = 0; nlb < 8; ++nlb) {
     RefModel::Command& cmd = env.post_rw(1, op::kWrite, 1, 64 * nlb, nlb, 0x874);
-    uint64_t prp1 = cmd.sqe.prp1();
-    if (prp1 % kPage != 0x874) TB_ERROR("PRP1 0x%" PRIx64 " is not at page + 0x874", prp1);
+    prp1s.push_back(cmd.sqe.prp1());
+    if (prp1s.back() % kPage != 0x874) TB_ERROR("PRP1 0x%" PRIx64 " is not at page + 0x874", prp1s.back());
     if (!run_write(env, cmd, watch)) return false;
-    if (!watch.starts.count(prp1)) TB_ERROR("no data read starts at PRP1 0x%" PRIx64, prp1);
+  }
+
+  for (int round = 0; round < 4; ++round) {
+    for (uint32_t nlb = 0; nlb < 8; ++nlb) {
+      uint64_t slba = env.rng.range(0, env.ref->cfg.ns[0].nsze - 8);
+      uint32_t offset = round == 0 ? 0x874 : uint32_t(env.rng.range(1, 1023)) * 4;
+      RefModel::Command& cmd = env.post_rw(1, op::kWrite, 1, slba, nlb, offset);
+      watch.expect(cmd);
+      prp1s.push_back(cmd.sqe.prp1());
+    }
+    env.driver->ring(1);
+    if (!env.wait_idle(200000)) return false;
   }
   env.on_host_ar = nullptr;
   bool good = watch.complete();
-  TB_INFO("exact_prp_offset: %" PRIu64 " data reads, %" PRIu64 " unaligned bursts, %" PRIu64 " narrow", watch.reads,
-          watch.unaligned, watch.narrow);
+  for (uint64_t prp1 : prp1s)
+    if (!watch.starts.count(prp1)) TB_ERROR("no data read starts at PRP1 0x%" PRIx64, prp1);
+  watch.summary("exact_prp_offset");
   if (watch.unaligned == 0) TB_ERROR("no data read started inside a beat");
   return settle(env) && good;
 }
@@ -105,13 +166,17 @@ static bool test_exact_prp_offset(Env& env, const Args&) {
 // SGL DATA BLOCKS WITH TAILS
 // One data block that ends at page + 0xED8, 24 bytes into a client beat, then
 // writes whose last segment holds byte-granular blocks at random addresses, so
-// narrow reads of every size occur.
+// narrow reads of every size occur. The FTL first moves data in pieces of any
+// byte length, one write at a time. Then, with its usual 512-byte pieces,
+// eight writes of 1 to 8 LBAs in flight whose block ends at page + 0xED8, and
+// writes of 1 to 16 LBAs cut into 2 to 6 blocks at random bytes, six at a time.
 static bool test_exact_sgl_tail(Env& env, const Args&) {
   if (!env.build.sgl) {
     TB_ERROR("this test needs a build with SGL");
     return false;
   }
   if (!start(env, 1, 16)) return false;
+  FtlConfig chunks = env.ftl->config;
   env.ftl->config.chunk_align = 1;
   env.ftl->config.chunk_min = 1;
   ReadWatch watch;
@@ -148,10 +213,52 @@ static bool test_exact_sgl_tail(Env& env, const Args&) {
     cmd.pages = buffer.pages;
     if (!run_write(env, cmd, watch)) return false;
   }
+  env.ftl->config.chunk_align = chunks.chunk_align;
+  env.ftl->config.chunk_min = chunks.chunk_min;
+
+  // Blocks of 1 to 8 LBAs ending at page + 0xED8, eight in flight
+  uint64_t nsze = env.ref->cfg.ns[0].nsze;
+  for (uint32_t nlb = 0; nlb < 8; ++nlb) {
+    uint64_t length = uint64_t(nlb + 1) * 512;
+    uint64_t pages = env.driver->alloc_pages(2);
+    SglDescriptor tail_block{pages + kPage + 0xed8 - length, uint32_t(length), sgl::kData, 0};
+    for (uint64_t i = 0; i < length; ++i) env.mem->write8(tail_block.addr + i, uint8_t(env.rng.next()));
+    Sqe tail_sqe = make_io(op::kWrite, env.driver->next_cid(1), 1, env.rng.range(0, nsze - 8), nlb, 0, 0);
+    set_sgl(tail_sqe, tail_block);
+    RefModel::Command& cmd = env.driver->post(1, tail_sqe);
+    cmd.pages = {pages, pages + kPage};
+    watch.expect(cmd);
+  }
+  env.driver->ring(1);
+  if (!env.wait_idle(200000)) return false;
+
+  // Two to six blocks cut at random bytes, six writes in flight
+  for (int command = 0; command < 24; ++command) {
+    uint32_t nlb = uint32_t(env.rng.range(0, 15));
+    uint64_t length = uint64_t(nlb + 1) * 512;
+    size_t blocks = size_t(env.rng.range(2, 6));
+    std::set<uint64_t> cuts = {0, length};
+    while (cuts.size() < blocks + 1) cuts.insert(env.rng.range(1, length - 1));
+    HostDriver::SglLayout layout;
+    layout.sgl1.type = sgl::kLastSegment;
+    layout.segments.emplace_back();
+    for (auto it = cuts.begin(); std::next(it) != cuts.end(); ++it)
+      layout.segments[0].push_back(SglDescriptor{0, uint32_t(*std::next(it) - *it), sgl::kData, 0});
+    layout.byte_aligned = true;
+    HostDriver::SglBuffer buffer = env.driver->make_sgl(layout);
+    Sqe cut_sqe = make_io(op::kWrite, env.driver->next_cid(1), 1, env.rng.range(0, nsze - 16), nlb, 0, 0);
+    set_sgl(cut_sqe, buffer.sgl1);
+    RefModel::Command& cmd = env.driver->post(1, cut_sqe);
+    cmd.pages = buffer.pages;
+    watch.expect(cmd);
+    if (command % 6 == 5) {
+      env.driver->ring(1);
+      if (!env.wait_idle(200000)) return false;
+    }
+  }
   env.on_host_ar = nullptr;
   bool good = watch.complete();
-  TB_INFO("exact_sgl_tail: %" PRIu64 " data reads, %" PRIu64 " unaligned bursts, %" PRIu64 " narrow", watch.reads,
-          watch.unaligned, watch.narrow);
+  watch.summary("exact_sgl_tail");
   if (watch.narrow == 0) TB_ERROR("no narrow data read was issued");
   return settle(env) && good;
 }
