@@ -18,7 +18,7 @@ Test runs
 ``make test`` builds every unit testbench in ``dv/unit`` for the client
 build, and for the boot build as well when it reads the package, and runs
 each on seeds 1 to 4 (or the seeds of its ``seeds`` file). It then runs the
-top-level lists of ``dv/tb/Makefile``: 184 runs on the client build and 128
+top-level lists of ``dv/tb/Makefile``: 199 runs on the client build and 139
 on boot, each a test name and a seed. Every run starts from random register
 state (``+verilator+rand+reset+2``) with assertions on. A unit run fails past
 600 s of wall time and a top-level run past 900 s. A run listed as a known
@@ -417,17 +417,14 @@ builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
        after the identifier check
      - ``delete_cq``, ``queue_create_delete``
    * - every command rung on the SQ before the Delete completes exactly once
-       before the Delete's CQE, entries not yet fetched included, and a tail
-       doorbell taken after the Delete started is ignored with event 1 and
-       FW_EVENT[23] clear
-     - ``delete_unfetched``, ``delete_sq_traffic``
+       before the Delete's CQE, with Command Aborted due to SQ Deletion or
+       the FTL's status, entries not yet fetched included, whether CQ credit
+       or the slots held them back, and a tail doorbell taken after the
+       Delete started is ignored with event 1 and FW_EVENT[23] clear
+     - ``delete_unfetched``, ``delete_sq_traffic``, and the reference
+       model's check at the Delete's CQE in every Delete
    * - entries fetched after the Delete started never reach the FTL
      - the FTL model check of descriptors after the abort-SQ request
-   * - every command rung on the SQ before the Delete completes exactly
-       once, before the Delete's CQE, with Command Aborted due to SQ
-       Deletion or the FTL's status, entries not yet fetched included
-     - ``delete_sq_unfetched``, and the reference model's check at the
-       Delete's CQE in every Delete
    * - every command of the SQ completes once with Command Aborted due to SQ
        Deletion, whether waiting to be sent or held by the FTL
      - ``delete_sq_traffic``, ``model_delete_sq_order``,
@@ -507,7 +504,7 @@ back.
        error, a drain that meets the entry between its first beat and its
        parse, and a CC.EN clear with admin commands held by firmware and a
        new enable within 40 cycles
-     - ``admin_room_sqe_error``, ``admin_room_drain_parse``,
+     - ``adm_room_sqe_error``, ``admin_room_drain_parse``,
        ``admin_room_quick_enable``
 
 Each changed unit has unit tests of its function logic in ``dv/unit``, listed
