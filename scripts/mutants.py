@@ -135,6 +135,28 @@ def draw(args):
             print("\t".join(row[:6]))
 
 
+def pick(args):
+    """A row chosen by hand on one line, with the same candidate rules and faults as a draw."""
+    existing = read_table()
+    name, line = args.place.rsplit(":", 1)
+    path = ROOT / name
+    if (name, line) in {(row["file"], row["line"]) for row in existing}:
+        sys.exit(f"{args.place} already has a row")
+    found = [(number, text, cls, sites) for number, text, cls, sites in scan(path) if number == int(line)]
+    if not found:
+        sys.exit(f"{args.place} holds no line a fault can change")
+    _, text, cls, sites = found[0]
+    faults = [new for operator, new in sites if operator == args.operator]
+    if args.site >= len(faults):
+        sys.exit(f"{args.place} has {len(faults)} {args.operator} faults")
+    unit = path.stem[3:] if path.parent.name == "common" else path.stem[3:].split("_")[0]
+    number = max([int(row["id"][1:]) for row in existing] + [0]) + 1
+    row = [f"m{number:02d}", name, line, unit, cls, args.operator, text.strip(), faults[args.site].strip(), args.test, ""]
+    with open(TABLE, "a") as out:
+        out.write("\t".join(row) + "\n")
+    print("\t".join(row[:6]))
+
+
 # RUN
 
 def read_table():
@@ -280,16 +302,21 @@ def run(args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Draw one-line RTL faults into a table, or run them on copies.")
+    parser = argparse.ArgumentParser(description="Draw or pick one-line RTL faults into a table, or run them on copies.")
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--units", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--since", help="draw only lines added or changed after this commit")
+    pick_parser = commands.add_parser("pick")
+    pick_parser.add_argument("place", help="file:line")
+    pick_parser.add_argument("operator", choices=OPERATORS)
+    pick_parser.add_argument("--site", type=int, default=0, help="which fault of that operator on the line, from 0")
+    pick_parser.add_argument("--test", required=True)
     run_parser = commands.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "pick": pick, "run": run}[args.command](args)
 
 
 if __name__ == "__main__":
