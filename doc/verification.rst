@@ -421,6 +421,9 @@ builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
        doorbell taken after the Delete started is ignored with event 1 and
        FW_EVENT[23] clear
      - ``delete_unfetched``, ``delete_sq_traffic``
+   * - a Delete I/O SQ whose entries left wait for the credit of a full CQ
+       waits until the host takes the CQ and they have completed
+     - ``delete_cq_full``
    * - entries fetched after the Delete started never reach the FTL
      - the FTL model check of descriptors after the abort-SQ request
    * - every command rung on the SQ before the Delete completes exactly

@@ -179,11 +179,78 @@ bool test_delete_unfetched(Env& env, const Args&) {
   return settle(env) && Report::get().errors == 0;
 }
 
+// DELETE BEHIND A FULL CQ
+// The host leaves CQ 1 of four entries full, so seven of ten flushes on SQ 1 wait for CQ credit with no fetch of SQ 1
+// out. A Delete I/O SQ of SQ 1 must wait for them. It gets no CQE while CQ 1 stays full, and once the host takes CQ 1
+// again, every flush completes once before the Delete's CQE.
+bool test_delete_cq_full(Env& env, const Args&) {
+  constexpr int kFlushes = 10;
+  constexpr uint64_t kHeld = 4000;  // cycles the Delete waits behind the full CQ
+
+  env.reset();
+  if (!env.enable()) return false;
+  if (!env.create_cq(1, 4, 1 % uint32_t(env.build.vectors)) || !env.create_sq(1, 16, 1)) {
+    TB_ERROR("queue pair 1 was not created");
+    return false;
+  }
+  CqeLog log(env);
+  env.driver->cqs[1].consume = false;
+  std::vector<uint16_t> cids;
+  for (int i = 0; i < kFlushes; ++i)
+    cids.push_back(env.driver->post(1, make_io(op::kFlush, env.driver->next_cid(1), 1, 0, 0, 0, 0)).cid);
+  env.driver->ring(1);
+  if (!env.run_until([&] { return env.ref->cqs[1].tail >= 3; }, 20000, "CQ 1 to fill")) return false;
+  env.run(1000);
+  size_t left = unfetched(env, 1);
+  std::printf("delete_cq_full: %zu of SQ 1's %d entries wait for CQ credit at the Delete\n", left, kFlushes);
+  if (!left) TB_ERROR("no entry of SQ 1 waits for CQ credit, so the case did not happen");
+
+  uint16_t del = env.driver->next_cid(0);
+  env.driver->post(0, make_admin(op::kDeleteSq, del, 1, 0));
+  env.driver->ring(0);
+  env.ref->delete_sq_rung(1);
+  env.run(kHeld);
+  for (const CqeLog::Entry& entry : log.order)
+    if (entry.sqid == 0 && entry.cid == del)
+      TB_ERROR("Delete I/O SQ 1 completed while CQ 1 was full and %zu of its entries were not fetched", left);
+
+  env.driver->cqs[1].consume = true;
+  Cqe cqe;
+  if (!env.wait_cqe(0, del, 200000, &cqe)) {
+    TB_ERROR("no CQE for Delete I/O SQ 1 after CQ 1 was taken again");
+    return false;
+  }
+  if (!cqe.status.ok()) TB_ERROR("Delete I/O SQ 1 ended with sct %u sc 0x%02x", cqe.status.sct, cqe.status.sc);
+  for (uint16_t cid : cids) {
+    int seen = 0;
+    bool after_delete = false;
+    bool delete_seen = false;
+    for (const CqeLog::Entry& entry : log.order) {
+      delete_seen = delete_seen || (entry.sqid == 0 && entry.cid == del);
+      if (entry.sqid != 1 || entry.cid != cid) continue;
+      ++seen;
+      after_delete = after_delete || delete_seen;
+    }
+    if (seen != 1)
+      TB_ERROR("SQ 1 CID %u has %d CQEs, expected exactly one", cid, seen);
+    else if (after_delete)
+      TB_ERROR("SQ 1 CID %u completed after the Delete's CQE", cid);
+  }
+
+  if (!env.wait_idle(300000)) return false;
+  if (!env.create_sq(1, 16, 1)) {
+    TB_ERROR("Create I/O SQ 1 after its Delete failed");
+    return false;
+  }
+  return settle(env) && Report::get().errors == 0;
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& delete_unfetched_tests() {
   static const std::vector<TestEntry> list = {
       {"delete_unfetched", test_delete_unfetched, 2'000'000},
+      {"delete_cq_full", test_delete_cq_full, 1'000'000},
   };
   return list;
 }
