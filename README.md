@@ -143,7 +143,7 @@ answers with zero wait.
 | unit layouts passing, function build, present RTL (7) | all | 3 of 12 run, 3 passed | 4 of 11 run, 4 passed | `make pnr TOP=<unit> BUILD=<build>` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.0% (4,427 of 4,612) / 95.0% (6,862 of 7,222) (6) | | `make coverage` |
 | cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
-| one-line RTL mutants (deliberate test bugs) | all killed | 39 killed, 1 proved equivalent, of 40 (6) | | `make mutants` |
+| one-line RTL mutants (deliberate test bugs) | all killed | 39 killed, 1 proved equivalent, of 40 (6); `m53` to `m62`, 10 killed of 10 (10) | | `make mutants` |
 | slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | all three unbounded (k-induction), drain end also to 16 steps by bounded check (9) | | `make formal` |
 | queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 6,938,706 / 36,936 states, no error | | `make model` |
 | function-drain model `sx_fn_drain.m` | no error | 1,024,601 states, no error | | `make model` |
@@ -167,6 +167,11 @@ answers with zero wait.
 9. `sqf_drain:prove` and `sqf_drain:bmc` run one at a time through the
    `run` target of `dv/formal/Makefile` on the present RTL. The other formal
    rows are from the run of note 6.
+10. `scripts/mutants.py run m53 m54 m55 m56 m57 m58 m59 m60 m61 m62` with
+    `JOBS` at 1 on the present RTL, 153 s with the compiler cache warm from
+    the first run of the same rows, which took 423 s. `m57` and `m62`
+    survived their first tests and name the tests that kill them
+    (`dv/mutants/README.rst`).
 
 The figures of `make test` are from the `.ci/run` of note 6, except those of
 `perf_4k`, `perf_sgl` and `sriov_perf_4k`, which are from single runs of the
@@ -356,7 +361,9 @@ Client `sx_arb`, `sx_dma`, `sx_buf`, `sx_cpl`, `sx_prp` and boot `sx_dma`,
 - `sx_cpl` takes at most one CQE every three cycles on its write port, because a CQE is read, captured and offered. No target is affected.
 - A walker context gives one segment every five cycles for PRP list pages and small SGL blocks, because it has one operation in flight, and `sx_hmb` translates one request at a time (HMB read ID 53 is unused).
 - With three walker contexts (boot: two), transfers over PRP lists overlap their list reads less, and their throughput was not measured.
-- 17 of the 40 mutant rows are control, fewer than the half that was drawn, because nine of the twelve rows that left the table were control rows.
+- 17 of the 40 drawn mutant rows are control, fewer than the half that was drawn, because nine of the twelve rows that left the table were control rows. The ten rows chosen on the repaired lines add 3 control rows.
+- No test of the client build makes a firmware park meet the drain scan's release of the same slot, so mutant `m62` is killed only by the boot builds of `park_release_race` and `dv/unit/adm`.
+- The repaired CQE and data AWADDR lines are plain casts with no mutant row, so only the address checks of the testbench guard them.
 - `make formal` proves the CQE contents and position of `sx_cpl` only to 12 steps, because the induction step gave no answer.
 - The `sx_sqf` slot proof does not reach the refill of the head window from the free-list RAM, because at the proof size the window holds the whole free list.
 - The queue-protocol model leaves out the abrupt shutdown, which drains as a CC.EN clear does, and the other cases listed in the protocol models note. It takes 241 s on two threads, with other builds running, against its five-minute limit.
