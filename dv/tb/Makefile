@@ -110,7 +110,7 @@ RUN_ARGS     ?= +verilator+rand+reset+2
 RUN_TIMEOUT  ?= 900
 GLS_TIMEOUT  ?= 3600
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
-KNOWN        ?=
+KNOWN        ?= client:park_release_spread:1
 # Review of the function RTL (tests_review_fn.cpp), design issues DR-V7 to DR-V12.
 REVIEW_RUNS  := review_cfs_disabled:1 review_cfs_enabling:1 review_fatal_reenable:1 review_pf_flr_vf_release:1 \
                 review_fatal_running:1 review_range_edges:1 review_coal_per_function:1 review_coal_shutdown_vf:1 \
@@ -118,7 +118,7 @@ REVIEW_RUNS  := review_cfs_disabled:1 review_cfs_enabling:1 review_fatal_reenabl
 CLIENT_RUNS  += $(REVIEW_RUNS)
 # Mailbox room, CSTS.CFS, Abort requests and parks at a drain (tests_admin_drain.cpp). adm_room_drain needs a VF.
 ADMIN_DRAIN_RUNS := adm_room_sqe_error:1 adm_room_release:1 csts_cfs_drain:1 abort_drain_stalled:1 park_release_race:1
-CLIENT_RUNS  += $(ADMIN_DRAIN_RUNS) adm_room_drain:1
+CLIENT_RUNS  += $(ADMIN_DRAIN_RUNS) adm_room_drain:1 park_release_spread:1
 BOOT_RUNS    += $(ADMIN_DRAIN_RUNS)
 
 CLIENT_BIN := $(BUILD)/tb/Vtb_top

@@ -744,9 +744,8 @@ bool park_limit_free(Env& env) {
   return pf.enable(32, 32);
 }
 
-// Every delay from 0 to 20 cycles, with the AER placed in slots 1 to 3 above the delay on the boot build. The client
-// build places it 2 above only, to keep the run short, because reaching a low slot there takes a lap of its 256.
-bool park_release_race(Env& env, const Args&) {
+// Every delay from 0 to 20 cycles, with the AER placed in slots 2 - spread to 2 + spread above the delay
+bool park_release_rounds(Env& env, uint64_t spread) {
   env.reset();
   if (!env.pf().enable(32, 32)) return false;
   ParkRace race;
@@ -756,7 +755,6 @@ bool park_release_race(Env& env, const Args&) {
     if (p.aw_addr == fwreg::kCtrl && p.w_data == 2) race.ctrl_w = env.cycle;
     if (p.aw_addr == fwreg::kMbxPark) race.park_w = env.cycle;
   };
-  uint64_t spread = env.functions() > 1 ? 0 : 1;
   for (uint64_t delay = 0; delay <= 20; ++delay)
     for (uint64_t slot = delay + 2 - spread; slot <= delay + 2 + spread; ++slot)
       if (!race_round(env, race, delay, uint32_t(slot))) return false;
@@ -765,6 +763,13 @@ bool park_release_race(Env& env, const Args&) {
   if (!mailbox_free(env, env.pf(), "park_release_race")) return false;
   return settle(env);
 }
+
+// The AER in slots 1 to 3 above the delay on the boot build. The client build places it 2 above only, to keep the
+// run short, because reaching a low slot there takes a lap of its 256.
+bool park_release_race(Env& env, const Args&) { return park_release_rounds(env, env.functions() > 1 ? 0 : 1); }
+
+// The three placements on the client build as well
+bool park_release_spread(Env& env, const Args&) { return park_release_rounds(env, 1); }
 
 }  // namespace
 
@@ -776,6 +781,7 @@ const std::vector<TestEntry>& admin_drain_tests() {
       {"csts_cfs_drain", csts_cfs_drain, 600'000},
       {"abort_drain_stalled", abort_drain_stalled, 600'000},
       {"park_release_race", park_release_race, 1'500'000},
+      {"park_release_spread", park_release_spread, 3'000'000},
   };
   return list;
 }
