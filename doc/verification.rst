@@ -423,6 +423,9 @@ builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
        Delete started is ignored with event 1 and FW_EVENT[23] clear
      - ``delete_unfetched``, ``delete_sq_traffic``, and the reference
        model's check at the Delete's CQE in every Delete
+   * - a Delete I/O SQ whose entries left wait for the credit of a full CQ
+       waits until the host takes the CQ and they have completed
+     - ``delete_cq_full``
    * - entries fetched after the Delete started never reach the FTL
      - the FTL model check of descriptors after the abort-SQ request
    * - every command of the SQ completes once with Command Aborted due to SQ
