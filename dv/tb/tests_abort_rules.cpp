@@ -1504,28 +1504,6 @@ bool test_delete_unfetched(Env& env, const Args&) {
   return settle(env) && Report::get().errors == 0;
 }
 
-}  // namespace
-
-const std::vector<TestEntry>& abort_rule_tests() {
-  static const std::vector<TestEntry> list = {
-      {"abort_offered", test_abort_offered, 400'000},
-      {"abort_hit_once", test_abort_hit_once, 400'000},
-      {"abort_found_once", test_abort_found_once, 400'000},
-      {"abort_limit", test_abort_limit, 400'000},
-      {"abort_answer_wait", test_abort_answer_wait, 600'000},
-      {"abort_sqid_past", test_abort_sqid_past, 400'000},
-      {"abort_past_behind_full", test_abort_past_behind_full, 600'000},
-      {"abort_drain", test_abort_drain, 600'000},
-      {"delete_sq_wait_all", test_delete_sq_wait_all, 600'000},
-      {"delete_sq_states", test_delete_sq_states, 600'000},
-      {"delete_sq_admin", test_delete_sq_admin, 600'000},
-      {"delete_cq_clear", test_delete_cq_clear, 600'000},
-      {"delete_unfetched", test_delete_unfetched, 4'000'000},
-      {"delete_cq_full", test_delete_cq_full, 1'000'000},
-  };
-  return list;
-}
-
 // DELETE BEHIND A FULL CQ
 // The host leaves CQ 1 of four entries full, so seven of ten flushes on SQ 1 wait for CQ credit with no fetch of SQ 1
 // out. A Delete I/O SQ of SQ 1 must wait for them. It gets no CQE while CQ 1 stays full, and once the host takes CQ 1
@@ -1590,6 +1568,28 @@ bool test_delete_cq_full(Env& env, const Args&) {
     return false;
   }
   return settle(env) && Report::get().errors == 0;
+}
+
+}  // namespace
+
+const std::vector<TestEntry>& abort_rule_tests() {
+  static const std::vector<TestEntry> list = {
+      {"abort_offered", test_abort_offered, 400'000},
+      {"abort_hit_once", test_abort_hit_once, 400'000},
+      {"abort_found_once", test_abort_found_once, 400'000},
+      {"abort_limit", test_abort_limit, 400'000},
+      {"abort_answer_wait", test_abort_answer_wait, 600'000},
+      {"abort_sqid_past", test_abort_sqid_past, 400'000},
+      {"abort_past_behind_full", test_abort_past_behind_full, 600'000},
+      {"abort_drain", test_abort_drain, 600'000},
+      {"delete_sq_wait_all", test_delete_sq_wait_all, 600'000},
+      {"delete_sq_states", test_delete_sq_states, 600'000},
+      {"delete_sq_admin", test_delete_sq_admin, 600'000},
+      {"delete_cq_clear", test_delete_cq_clear, 600'000},
+      {"delete_unfetched", test_delete_unfetched, 4'000'000},
+      {"delete_cq_full", test_delete_cq_full, 1'000'000},
+  };
+  return list;
 }
 
 }  // namespace sx
