@@ -28,27 +28,28 @@ and removal are not checked, because the reset net is not buffered before
 placement. Hold is not checked before layout.
 
 The table gives one ``make synth`` and ``make sta`` of each whole build on
-the same RTL (commit 49fa974). Cells are given with the unit budget, and
-slack is the worst setup slack of the unit's endpoints in ps.
+the same RTL (commit 1a843d4, whose RTL is that of the present tree). Cells
+are given with the unit budget, and slack is the worst setup slack of the
+unit's endpoints in ps.
 
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
 unit                   client cells (budget)  client flops  client macro bytes  client slack  boot cells (budget)  boot flops  boot macro bytes  boot slack
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
-``sx_regs``            35,512 (11,000)        3,956         2,456               503.8         10,351 (8,000)       1,714       920               1,071.4
-``sx_ctl``             2,278 (300)            202           0                   204.9         295 (300)            31          0                 1,274.4
-``sx_arb``             32,326 (30,000)        4,159         1,248               561.0         9,965 (6,000)        1,499       0                 1,338.6
-``sx_sqf``             11,473 (10,000)        1,806         736                 1,240.8       6,558 (7,000)        1,026       552               1,472.9
-``sx_cmd``             9,218 (9,000)          1,450         7,432               1,340.8       7,447 (8,000)        1,329       3,040             1,077.0
-``sx_adm``             12,047 (9,000)         1,522         2,024               913.1         6,329 (6,000)        1,028       552               1,593.5
-``sx_prp``             20,424 (26,000)        2,857         920                 713.4         10,645 (12,000)      1,525       736               1,501.3
-``sx_hmb``             3,867 (5,000)          446           368                 1,276.7
-``sx_dma``             18,752 (17,000)        2,529         1,656               243.9         11,835 (11,000)      1,784       920               533.0
-``sx_buf``             21,260 (32,000)        2,668         18,616              1,174.9       14,044 (14,000)      1,818       18,616            1,030.7
-``sx_cpl``             32,703 (28,000)        3,960         4,872               739.5         8,348 (11,000)       1,270       1,432             963.6
-``sx_irq``             6,044 (3,000)          470           368                 533.3         1,359 (1,500)        246         184               1,360.4
-``sx_nvme`` top level  103                    1                                               108                  1
-ports                                                                           338.4                                                            654.0
-total                  206,007 (200,000)      26,026        40,696              204.9         87,284 (90,000)      13,271      26,952            533.0
+``sx_regs``            35,380 (11,000)        3,956         2,456               528.9         10,324 (8,000)       1,714       920               1,275.7
+``sx_ctl``             2,255 (300)            202           0                   258.5         294 (300)            31          0                 1,309.6
+``sx_arb``             33,076 (30,000)        4,163         1,248               542.0         9,588 (6,000)        1,504       0                 1,356.8
+``sx_sqf``             12,745 (10,000)        1,947         736                 1,123.8       7,393 (7,000)        1,167       552               1,319.2
+``sx_cmd``             9,239 (9,000)          1,450         7,432               1,282.1       7,526 (8,000)        1,329       3,040             1,136.2
+``sx_adm``             11,959 (9,000)         1,522         2,024               868.9         6,217 (6,000)        1,028       552               1,628.3
+``sx_prp``             20,488 (26,000)        2,857         920                 719.8         10,887 (12,000)      1,525       736               1,486.1
+``sx_hmb``             3,645 (5,000)          446           368                 1,248.6
+``sx_dma``             19,280 (17,000)        2,539         1,656               243.9         12,256 (11,000)      1,797       920               531.3
+``sx_buf``             21,475 (32,000)        2,668         18,616              833.9         13,845 (14,000)      1,818       18,616            816.9
+``sx_cpl``             32,239 (28,000)        3,960         4,872               -403.0        8,461 (11,000)       1,270       1,432             968.7
+``sx_irq``             5,928 (3,000)          470           368                 558.1         1,365 (1,500)        246         184               1,382.5
+``sx_nvme`` top level  103                    1                                               105                  1
+ports                                                                           338.8                                                            654.0
+total                  207,812 (200,000)      26,181        40,696              -403.0        88,261 (90,000)      13,430      26,952            531.3
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
 
 The client macros are 57 ``fakeregfile_32x46``, 7 ``fakeregfile_64x64``, 4
@@ -59,17 +60,21 @@ The RAM wrappers put every array of 1,024 bits and more into macros, and the
 1R1W wrapper folds narrow tables into macro words through the write mask and
 picks the shape with the fewest macro bits.
 
-The worst client path runs from a PCIe function input into the state of
-``sx_ctl``, and the worst boot path ends in ``sx_dma``, at the data inputs of
-its context table macro from the write-back flop of ``sx_dma_piece``. No path
-runs from an FTL input into ``sx_adm`` or ``sx_regs`` in one cycle, which
-``make elab`` checks.
+``make sta`` fails on the client netlist. Its 361 failing endpoints are all
+in ``sx_cpl`` (total -85,038.8 ps), behind one net: the decode of the CQ
+number of a create, which Yosys shares between the write mask of the I/O CQ
+size RAM and the per-CQ enables of the create. Before placement that net and
+its inverter drive 40 and 41 loads of about 164 fF, mostly macro pins, without a
+buffer tree, which takes 1.9 ns. The boot build keeps its CQ sizes in flops and
+meets timing, with its worst path in ``sx_dma`` from the context table
+macro into the pending flags. No path runs from an FTL input into
+``sx_adm`` or ``sx_regs`` in one cycle, which ``make elab`` checks.
 
 Units over budget
 ~~~~~~~~~~~~~~~~~
 
-The boot build is under its cell limit by 2,716 cells. The client build is
-over its limit by 6,007 cells, after two rounds of area cuts in the units
+The boot build is under its cell limit by 1,739 cells. The client build is
+over its limit by 7,812 cells, after two rounds of area cuts in the units
 the functions grew, and 264 bytes under its macro limit, so little
 per-function state can move into RAM. Nine client units and five boot units
 are over their own budgets:
@@ -91,9 +96,12 @@ are over their own budgets:
 - ``sx_adm`` (both builds) keeps the range of each function at its clear and
   the per-function Abort and park limits.
 - ``sx_dma`` (both builds) keeps the slot ownership table and the
-  completion gate in flops, and client ``sx_sqf`` and ``sx_cmd`` the
-  per-function counts and namespace checks.
-- Boot ``sx_buf`` is 44 cells over.
+  completion gate in flops, and client ``sx_cmd`` the per-function counts
+  and namespace checks.
+- ``sx_sqf`` grew by 1,272 client and 835 boot cells from commit 49fa974
+  to 1a843d4, when SQ heads came to retire per SQ through a 16 by 16 mask
+  of older fetches and a head kept for each fetch tag. Client ``sx_sqf``
+  also keeps per-function counts.
 
 Cell counts move by up to about 350 between syntheses of units whose RTL
 has not changed. Two client syntheses that differed only in one flop and one

@@ -105,7 +105,7 @@ make pnr       # layout of TOP in BUILD to detailed route, with its pass check
 proofs and mutant builds run side by side (2). CI runs `.ci/run`, which calls
 `make lint elab`, then `make test formal mutants` side by side with
 `JOBS` set to the number of cores, and then `make coverage`. `make perf`
-takes 16 minutes (24 minutes of processor time) and `make gls` builds a
+takes about 30 minutes and `make gls` builds a
 large Verilator model of each netlist, so both stay out of CI.
 
 ## Measured results
@@ -125,17 +125,17 @@ answers with zero wait.
 | same, the PF and three VFs at one queue each, sum and smallest share of a function | 6.5 / 6.0 GB/s, 20% | 9.62 / 7.93, 23.8% / 24.5% | | `make test` (`sriov_perf_4k`) |
 | same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.61 / 7.98 | | `make test` (`perf_sgl`) |
 | same, eight 512-byte SGL data blocks in one segment | none | 3.37 / 3.28 | | `make test` (`perf_sgl`) |
-| 4 KiB reads / writes, PRP, 20,000 commands (8) | 6.5 / 6.0 GB/s client, 3.9 boot | 9.64 / 7.95 | 5.25 / 5.34 | `make perf` |
-| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.64 / 7.96 | | `make perf` |
-| same, eight 512-byte SGL data blocks | none | 3.38 / 3.36 | | `make perf` |
+| 4 KiB reads / writes, PRP, 20,000 commands (8) | 6.5 / 6.0 GB/s client, 3.9 boot | 9.64 / 7.96 | 5.25 / 5.34 | `make perf` |
+| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.64 / 7.97 | | `make perf` |
+| same, eight 512-byte SGL data blocks | none | 3.38 / 3.35 | | `make perf` |
 | 512-byte reads, 16 queues at depth 32 (boot: 8), cycles per command | 100 | 22.9 | 39.6 | `make test` (`perf_small`) |
 | same, the 16 queues over four functions | 100 | 22.9 | | `make test` (`sriov_perf_small`) |
 | SQ doorbell to SQE read / FTL completion to CQE write, idle, every function | 12 / 16 cycles | 8 / 9 | | `make test` (`sriov_latency`) |
 | longest SQE read gap in both storms, doorbells over eight functions | 12 cycles | 11, 12 | | `make test` (`sriov_latency`) |
-| PF and three VFs, 4 KiB reads / writes, 20,000 commands, sum and smallest share (8) | 6.5 / 6.0 GB/s, 20% | 9.64 / 7.97, 24.8% / 24.7% | | `make perf` |
+| PF and three VFs, 4 KiB reads / writes, 20,000 commands, sum and smallest share (8) | 6.5 / 6.0 GB/s, 20% | 9.64 / 7.98, 24.7% / 24.5% | | `make perf` |
 | cells without RAM macros | 200,000 / 90,000 | 207,812 (missed) | 88,261 | `make synth` |
 | SRAM in RAM macros, at full macro capacity | 40 KiB | 40,696 bytes | 26,952 bytes | `make synth` |
-| worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +204.9 / 0 ps | +533.0 / 0 ps | `make sta` |
+| worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | -403.0 / -85,038.8 ps (missed) | +531.3 / 0 ps | `make sta` |
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
 | same, function build RTL, commit 49fa974 | pass | `rw_multi` failed, reset check passed | `rw_multi` failed, reset check passed | `make gls` |
 | same, present RTL | pass | not run | pass | `make -C dv/tb gls GLS_BUILD=boot` |
@@ -161,9 +161,10 @@ answers with zero wait.
 7. Each run once with the present set-up, on the RTL of the present tree for
    its unit (Layout results). The seven rows laid out without the hold
    margin are among them.
-8. One `make perf` on the present RTL: 1,152 s for client PRP, 2,256 s for
-   SGL, 208 s for boot and 435 s for the PF and three VFs, two runs side by
-   side on a loaded machine.
+8. One `make perf` on commit 6552b56, whose RTL and harness are those of
+   release 1.0 with the repairs: 479 s for client PRP, 1,704 s for SGL,
+   211 s for boot and 523 s for the PF and three VFs, two runs side by side
+   with unit layouts beside them.
 9. `sqf_drain:prove` and `sqf_drain:bmc` run one at a time through the
    `run` target of `dv/formal/Makefile` on the present RTL. The other formal
    rows are from the run of note 6.
@@ -174,14 +175,12 @@ present RTL. NVMe writes stay below reads there because the FTL model places
 SRAM buffers up to 63 bytes off a beat. A piece that ends at a 4 KiB SRAM
 boundary then ends inside a host beat, and its last bytes take narrow reads
 that each hold a reorder slot for a full read latency. `make synth`
-and `make sta` are on commit 49fa974. The later release input of `sx_dma`
-adds 349 cells to the unit in `make synth TOP=sx_dma BUILD=client`, and the
-whole builds were not synthesized again.
+and `make sta` are on commit 1a843d4, whose RTL is that of the present tree.
 
 `lat_idle`, `perf_small`, `doorbell_storm`, `perf_4k`, and on the client
 build `perf_sgl`, fail when a figure misses its target. The boot target is
 the 3.9 GB/s raw rate of Gen4 x2, which the boot 4 KiB reads and writes
-exceed at 5.24 / 5.47 GB/s in `perf_4k` and 5.25 / 5.48 GB/s in `make perf`.
+exceed at 5.24 / 5.34 GB/s in `perf_4k` and 5.25 / 5.34 GB/s in `make perf`.
 
 ## Layout results
 
