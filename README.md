@@ -138,7 +138,7 @@ answers with zero wait.
 | worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | -403.0 / -85,038.8 ps (missed) | +531.3 / 0 ps | `make sta` |
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
 | same, function build RTL, commit 49fa974 | pass | `rw_multi` failed, reset check passed | `rw_multi` failed, reset check passed | `make gls` |
-| same, present RTL | pass | not run | pass | `make -C dv/tb gls GLS_BUILD=boot` |
+| same, present RTL (11) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | unit layouts passing, function build, present RTL (7) | all | 3 of 12 run, 3 passed | 4 of 11 run, 4 passed | `make pnr TOP=<unit> BUILD=<build>` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.0% (4,427 of 4,612) / 95.0% (6,862 of 7,222) (6) | | `make coverage` |
@@ -168,6 +168,9 @@ answers with zero wait.
 9. `sqf_drain:prove` and `sqf_drain:bmc` run one at a time through the
    `run` target of `dv/formal/Makefile` on the present RTL. The other formal
    rows are from the run of note 6.
+11. One `make gls` on commit 6552b56, with the netlists of the `make synth`
+    of commit 1a843d4, whose RTL is the same: 16 minutes for both builds,
+    at most 5.3 GB.
 
 The figures of `make test` are from the `.ci/run` of note 6, except those of
 `perf_4k`, `perf_sgl` and `sriov_perf_4k`, which are from single runs of the
@@ -271,10 +274,6 @@ Client `sx_arb`, `sx_dma`, `sx_buf`, `sx_cpl`, `sx_prp` and boot `sx_dma`,
   results), `make sta` has no path past placement, and the layouts of
   client `sx_regs`, `sx_arb`, `sx_cpl`, `sx_dma` and `sx_buf` have not passed
   on it.
-- `make gls` has run only on the boot netlist of commit d1550a9, which has
-  the write of reset-only array elements but not the later retirement and
-  read changes, and both of its checks passed there. The client netlist has not been synthesized or simulated
-  since commit 49fa974, on which `rw_multi` failed on both netlists.
 - Until a function's drain begins, a few cycles after its bus master enable
   error, requests of other functions can wait behind its blocked request in a
   source queue (the data hold register, `sx_buf` staging, the SQE, list, CQE
