@@ -595,7 +595,10 @@ module sx_adm
   // A parked answer never waits for the completion FIFO or for credit, so an
   // answer behind it is never held up by the admin CQ being full. An answer
   // for a slot firmware does not hold (one given up in a drain) is dropped.
-  assign answer_held = held_q[mbx_answer_i.slot];
+  // A slot the drain scan shows in this cycle is left to the scan, which
+  // frees it, so an answer that meets the scan is dropped as well.
+  assign answer_held = held_q[mbx_answer_i.slot] &&
+      !(scan_hit && scan_index_q == mbx_answer_i.slot);
   assign mbx_answer_ready_o = answer_parked ||
       (!answer_held || (done_in_ready && !side_pop && !queue_done_valid));
   assign answer_push = mbx_answer_valid_i && mbx_answer_ready_o;
@@ -685,7 +688,7 @@ module sx_adm
     end
   end
 
-  assign answer_parked = (|park_at_answer) && held_q[mbx_answer_i.slot];
+  assign answer_parked = (|park_at_answer) && answer_held;
   assign answer_release = answer_push && answer_held;
   assign answer_onehot = side_push ? park_at_answer : '0;
   // A held bit cleared in this cycle by an answer or the drain scan no longer
@@ -858,7 +861,7 @@ module sx_adm
         held_q[entry_slot] <= 1'b1;
       end
 
-      if (answer_push) begin
+      if (answer_release) begin
         held_q[mbx_answer_i.slot] <= 1'b0;
       end
 
@@ -1105,6 +1108,10 @@ module sx_adm
 
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n) scan_release |-> held_q[release_slot_o]);
+
+  a_answer_or_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_release && release_valid_o && release_ready_i |-> mbx_answer_i.slot != release_slot_o);
 
   a_pop_with_entry :
   assert property (@(posedge clk) disable iff (!rst_n)

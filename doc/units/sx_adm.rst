@@ -396,7 +396,9 @@ vector, one slot per cycle, sends each held slot of f to ``sx_sqf`` on
 function during the scan adds it and starts the scan again from slot 0.
 Answers of parked commands of f that are waiting for their admin CQ entry
 leave on ``release`` too, any time in the drain of f. A firmware answer for a
-slot that is not held is taken and dropped.
+slot that is not held is taken and dropped. So is an answer that arrives in
+the cycle the scan shows its slot, and the slot stays held until the scan
+releases it, so it is freed only by the release.
 
 With several functions, the function of every admin slot is kept in a
 256 x 3 RAM (widened to 4 bits and folded into one ``fakeregfile_32x46``),
