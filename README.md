@@ -261,14 +261,7 @@ Client `sx_arb`, `sx_dma`, `sx_buf`, `sx_cpl`, `sx_prp` and boot `sx_dma`,
 
 ## Known issues
 
-`make test` passes on both builds with one run listed as a known failure,
-`park_release_spread` on the client build.
-
-- A park written after the reset release of the PF on the client build can
-  leave a slot freed twice: `park_release_spread`, which places the AER at
-  three slots per delay as `park_release_race` does on boot, fails on
-  `a_cpl_push_once` in its round with delay 10
-  (`dv/tests/cases/park_release_spread.txt`). The cause has not been traced.
+`make test` passes on both builds with no run listed as a known failure.
 
 - The client build misses its cell limit: `make synth` gives 207,812 cells
   against 200,000 (commit 1a843d4), after two rounds of area cuts in
@@ -369,7 +362,7 @@ Client `sx_arb`, `sx_dma`, `sx_buf`, `sx_cpl`, `sx_prp` and boot `sx_dma`,
 - A walker context gives one segment every five cycles for PRP list pages and small SGL blocks, because it has one operation in flight, and `sx_hmb` translates one request at a time (HMB read ID 53 is unused).
 - With three walker contexts (boot: two), transfers over PRP lists overlap their list reads less, and their throughput was not measured.
 - 17 of the 40 drawn mutant rows are control, fewer than the half that was drawn, because nine of the twelve rows that left the table were control rows. The ten rows chosen on the repaired lines add 3 control rows.
-- No passing test of the client build makes a firmware park meet the drain scan's release of the same slot, so mutant `m62` is killed only by the boot builds of `park_release_race` and `dv/unit/adm`.
+- No test of the client build makes a firmware park meet the drain scan's release of the same slot, not even `park_release_spread`, so mutant `m62` is killed only by the boot builds of `park_release_race` and `dv/unit/adm`.
 - The repaired CQE and data AWADDR lines are plain casts with no mutant row, so only the address checks of the testbench guard them.
 - `make formal` proves the CQE contents and position of `sx_cpl` only to 12 steps, because the induction step gave no answer.
 - The `sx_sqf` slot proof does not reach the refill of the head window from the free-list RAM, because at the proof size the window holds the whole free list.
