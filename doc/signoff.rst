@@ -28,7 +28,9 @@ and removal are not checked, because the reset net is not buffered before
 placement. Hold is not checked before layout.
 
 The table gives one ``make synth`` and ``make sta`` of each whole build on
-the same RTL (commit 1a843d4, whose RTL is that of the present tree). Cells
+the same RTL (commit 1a843d4). Only ``sx_adm`` has changed since, by an
+answer that meets the drain scan, which ``make synth TOP=sx_adm
+BUILD=client`` puts at 12,322 cells against 12,372 before. Cells
 are given with the unit budget, and slack is the worst setup slack of the
 unit's endpoints in ps.
 

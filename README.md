@@ -174,8 +174,9 @@ answers with zero wait.
     survived their first tests and name the tests that kill them
     (`dv/mutants/README.rst`).
 11. One `make gls` on commit 6552b56, with the netlists of the `make synth`
-    of commit 1a843d4, whose RTL is the same: 16 minutes for both builds,
-    at most 5.3 GB.
+    of commit 1a843d4: 16 minutes for both builds, at most 5.3 GB. The
+    later mend of an answer that meets the drain scan in `sx_adm` is not in
+    these netlists.
 
 The figures of `make test` are from the `.ci/run` of note 6, except those of
 `perf_4k`, `perf_sgl` and `sriov_perf_4k`, which are from single runs of the
@@ -183,7 +184,9 @@ present RTL. NVMe writes stay below reads there because the FTL model places
 SRAM buffers up to 63 bytes off a beat. A piece that ends at a 4 KiB SRAM
 boundary then ends inside a host beat, and its last bytes take narrow reads
 that each hold a reorder slot for a full read latency. `make synth`
-and `make sta` are on commit 1a843d4, whose RTL is that of the present tree.
+and `make sta` are on commit 1a843d4. Only `sx_adm` has changed since (an
+answer that meets the drain scan), and `make synth TOP=sx_adm BUILD=client`
+gives 12,322 cells after the change against 12,372 before.
 
 `lat_idle`, `perf_small`, `doorbell_storm`, `perf_4k`, and on the client
 build `perf_sgl`, fail when a figure misses its target. The boot target is
