@@ -276,9 +276,9 @@ disabled macro port gives random bits in Verilator and X in Icarus.
 
 On the RTL of release 1.0 (commit 6d52902) both checks pass on both
 netlists. Without synthesis, and with four layout runs and a CI run beside
-it, ``make gls`` took 26 minutes for both builds and at most 4.2 GB. On the
-present RTL (commit 6552b56, with the netlists of the synthesis above) both
-checks pass on both netlists, in 16 minutes and at most 5.3 GB with unit
+it, ``make gls`` took 26 minutes for both builds and at most 4.2 GB. On commit
+6552b56, with the netlists of the synthesis above, both checks pass on both
+netlists, in 16 minutes and at most 5.3 GB with unit
 layouts beside it. On commit 49fa974 ``rw_multi`` failed on both netlists,
 because ``read_slang`` left array elements written only under reset without
 a driver. Those elements are now written outside reset too, and
