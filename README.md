@@ -322,12 +322,32 @@ Client `sx_arb`, `sx_dma`, `sx_buf`, `sx_cpl`, `sx_prp` and boot `sx_dma`,
 - The cover-point monitors see a drain end only at the next CSTS read and
   count no fatal drain as a drain start, so `cover_two_function_drains` is
   hit by `sriov_two_drains` alone.
-- An NVMe write whose data SRAM buffer does not start on a beat boundary
-  needs up to five narrow host reads at each 4 KiB block of the SRAM, because
-  a piece ends at that block and a data read ends at a beat boundary (or is
-  one narrow beat). Each narrow read holds a reorder slot for a whole read
-  latency, which costs the client 4 KiB writes of `perf_4k` about a sixth of
-  their rate.
+- A data read ends at a beat boundary or is one narrow beat, so the tail of
+  a piece past its last beat boundary takes one narrow read per set bit of
+  its length (up to five on the client, four on boot), and a piece that
+  starts and ends inside one beat up to two per bit (eight for 30 bytes at
+  lane 1 on the client). Pieces end at every host segment end and at every
+  4 KiB block of the data SRAM, because the splitter cuts host reads there
+  rather than letting `sx_buf` write a piece across the block as two SRAM
+  bursts. Each narrow read holds a reorder slot for a whole read latency,
+  which costs the client 4 KiB writes of `perf_4k` about a sixth of their
+  rate.
+- Two RAM outputs are used before a register, against the design rule: the
+  head word of `sx_sqf` (`sq_head_o`) goes through the SQ decode, size select
+  and ring add of `sx_arb_sq`, and the slot-function word of the `sx_adm`
+  drain scan (`scan_hit`) reaches the release and answer handshakes. The unit
+  layouts of `sx_sqf` and `sx_adm` meet timing with them.
+- Found by reading and not yet measured on a layout: one cycle of the
+  `sx_dma_piece` splitter chains about five carry chains from a context RAM
+  output to the address adds, and the commit of the `sx_arb` batch stage now
+  reads the pick through the doorbell mux and a 72-way decode.
+- Found by reading, not mended: no assertion checks that every tag retired
+  in one `sx_sqf` report belongs to the reported SQ (`a_tags_returned` checks
+  the count only), nor that a Delete I/O SQ leaves its fetch wait only once
+  its SQ has no entry left to fetch. The 4-cycle grant lag of
+  `sx_adm_queue` follows the `sx_arb` pipeline depth without a check. The
+  diagonal of the `sx_sqf` older-fetch mask can never be set and costs about
+  50 cells.
 - A normal shutdown stops fetching, so a Delete I/O SQ waiting for entries
   still to be fetched completes without them, and those entries get no CQE,
   like the unfetched entries of every other SQ at that shutdown.
