@@ -140,7 +140,7 @@ answers with zero wait.
 | same, function build RTL, commit 49fa974 | pass | `rw_multi` failed, reset check passed | `rw_multi` failed, reset check passed | `make gls` |
 | same, present RTL (11) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
-| unit layouts passing, function build, present RTL (7) | all | 3 of 12 run, 3 passed | 4 of 11 run, 4 passed | `make pnr TOP=<unit> BUILD=<build>` |
+| unit layouts passing, function build, present RTL (7) | all | 7 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.0% (4,427 of 4,612) / 95.0% (6,862 of 7,222) (6) | | `make coverage` |
 | cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 39 killed, 1 proved equivalent, of 40 (6); `m53` to `m62`, 10 killed of 10 (10) | | `make mutants` |
@@ -240,29 +240,31 @@ its second and boot `sx_regs` in its fourth. The earlier runs were stopped
 for time or memory, and `doc/signoff.rst` lists them.
 
 Layouts of the function build, each one run with the present set-up on the
-RTL of its unit in the present tree, except the `sx_hmb`, `sx_irq` and `sx_cmd`
-rows, which are from commits 65825d0 and 77701fe (the RTL of `sx_hmb` and
-`sx_irq` is unchanged since, that of `sx_cmd` has changed). Client `sx_regs`
-ran out of memory in detailed route at 11.8 GB with a CI run beside it.
-Client `sx_arb`, `sx_dma`, `sx_buf`, `sx_cpl`, `sx_prp` and boot `sx_dma`,
-`sx_buf`, `sx_prp` have not been laid out on the present RTL.
+RTL of its unit in the present tree. Client `sx_regs` ran out of memory in
+detailed route twice, at 11.8 GB and at 13.6 GB, each time with other
+builds beside it. Client `sx_regs`, `sx_arb`, `sx_prp`, `sx_dma` and `sx_buf`
+have not passed on the present RTL.
 
 | unit | build | commit | cells | core area (µm²) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC violations | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `sx_ctl` | client | 9370f31 | 2,644 | 645.5 | 44.5% | 1,111.2 / 0 | 53.1 / 0 | 1,111.2 / 0 | 37.2 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=client` |
-| `sx_adm` | client | 9370f31 | 14,736 | 6,715.0 | 43.2% | 380.3 / 0 | 50.3 / 0 | 752.5 / 0 | 19.5 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=client` |
 | `sx_sqf` | client | 1a843d4 | 14,872 | 5,365.7 | 43.9% | 299.7 / 0 | 62.7 / 0 | 870.1 / 0 | 19.3 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=client` |
-| `sx_ctl` | boot | 9370f31 | 347 | 85.3 | 45.7% | 1,111.2 / 0 | 44.1 / 0 | 1,111.2 / 0 | 35.7 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=boot` |
-| `sx_adm` | boot | 9370f31 | 7,010 | 2,892.7 | 43.1% | 477.8 / 0 | 38.2 / 0 | 819.1 / 0 | 18.1 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=boot` |
+| `sx_cmd` | client | 69fbbe1 | 11,268 | 10,213.3 | 42.2% | 631.3 / 0 | 42.5 / 0 | 881.9 / 0 | 18.6 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=client` |
+| `sx_adm` | client | cea9fd4 | 14,601 | 6,710.6 | 43.1% | 338.6 / 0 | 48.5 / 0 | 747.6 / 0 | 20.0 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=client` |
+| `sx_hmb` | client | 65825d0 | 4,251 | 1,762.7 | 42.6% | 311.2 / 0 | 65.7 / 0 | 741.9 / 0 | 19.5 / 0 | 0 | 0 | `make pnr TOP=sx_hmb BUILD=client` |
+| `sx_cpl` | client | 69fbbe1 | 36,627 | 15,112.0 | 41.6% | 123.2 / 0 | 51.4 / 0 | 638.7 / 0 | 33.3 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=client` |
+| `sx_irq` | client | 77701fe | 6,775 | 2,209.7 | 44.1% | 526.6 / 0 | 30.9 / 0 | 1,038.6 / 0 | 21.7 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=client` |
 | `sx_regs` | boot | 9370f31 | 12,562 | 5,046.2 | 42.9% | 463.2 / 0 | 38.1 / 0 | 923.0 / 0 | 19.4 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=boot` |
+| `sx_ctl` | boot | 9370f31 | 347 | 85.3 | 45.7% | 1,111.2 / 0 | 44.1 / 0 | 1,111.2 / 0 | 35.7 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=boot` |
 | `sx_arb` | boot | 1a843d4 | 11,096 | 3,505.9 | 42.6% | 328.1 / 0 | 37.2 / 0 | 911.9 / 0 | 36.1 / 0 | 0 | 0 | `make pnr TOP=sx_arb BUILD=boot` |
 | `sx_sqf` | boot | 1a843d4 | 8,713 | 3,372.9 | 43.2% | 331.2 / 0 | 51.6 / 0 | 858.0 / 0 | 21.5 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
+| `sx_cmd` | boot | 69fbbe1 | 9,070 | 6,275.5 | 42.6% | 585.5 / 0 | 62.6 / 0 | 869.4 / 0 | 22.1 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=boot` |
+| `sx_adm` | boot | cea9fd4 | 7,074 | 2,892.7 | 43.4% | 463.3 / 0 | 41.7 / 0 | 819.7 / 0 | 21.9 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=boot` |
+| `sx_prp` | boot | 69fbbe1 | 12,697 | 4,781.3 | 42.9% | 875.0 / 0 | 37.4 / 0 | 997.8 / 0 | 21.9 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=boot` |
+| `sx_dma` | boot | 69fbbe1 | 17,224 | 5,772.6 | 45.0% | 333.5 / 0 | 43.0 / 0 | 857.2 / 0 | 17.1 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=boot` |
+| `sx_buf` | boot | 69fbbe1 | 16,689 | 20,123.7 | 41.6% | 465.3 / 0 | 42.0 / 0 | 818.1 / 0 | 28.3 / 0 | 0 | 0 | `make pnr TOP=sx_buf BUILD=boot` |
 | `sx_cpl` | boot | 1a843d4 | 9,953 | 4,785.0 | 42.6% | 284.4 / 0 | 50.6 / 0 | 728.9 / 0 | 16.8 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
-| `sx_hmb` | client | 65825d0 | 4,251 | 1,762.7 | 42.6% | 311.2 / 0 | 65.7 / 0 | 741.9 / 0 | 19.5 / 0 | 0 | 0 | `make pnr TOP=sx_hmb BUILD=client` |
-| `sx_irq` | client | 77701fe | 6,775 | 2,209.7 | 44.1% | 526.6 / 0 | 30.9 / 0 | 1,038.6 / 0 | 21.7 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=client` |
-| `sx_cmd` | client | 65825d0 | 11,285 | 10,164.3 | 42.4% | 640.5 / 0 | 47.7 / 0 | 889.0 / 0 | 7.4 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=client` |
 | `sx_irq` | boot | 77701fe | 1,828 | 759.9 | 44.9% | 913.2 / 0 | 44.5 / 0 | 1,023.2 / 0 | 20.4 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
-| `sx_cmd` | boot | 65825d0 | 8,983 | 6,271.2 | 42.5% | 601.5 / 0 | 53.8 / 0 | 879.5 / 0 | 15.7 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=boot` |
 
 ## Known issues
 
@@ -277,11 +279,17 @@ Client `sx_arb`, `sx_dma`, `sx_buf`, `sx_cpl`, `sx_prp` and boot `sx_dma`,
   two-level pick) and `sx_cpl` (eight admin CQs). The client macros take
   40,696 of 40,960 bytes, so little per-function state can move into RAM.
 - Nine client units and five boot units are over their unit budgets in
-  `make synth` of commit 1a843d4 (`doc/signoff.rst` gives the reasons of the
-  earlier figures). Twelve unit layouts of the present RTL have run (Layout
-  results), `make sta` has no path past placement, and the layouts of
-  client `sx_regs`, `sx_arb`, `sx_cpl`, `sx_dma` and `sx_buf` have not passed
-  on it.
+  `make synth` of commit 1a843d4 (`doc/signoff.rst` gives the reasons).
+  Eighteen unit layouts of the present RTL have passed (Layout results), all
+  eleven of boot. Client `sx_regs` ran out of memory in detailed route twice,
+  and client `sx_arb`, `sx_prp`, `sx_dma` and `sx_buf` have not been laid out
+  on the present RTL.
+- `make sta` fails on the client netlist of commit 1a843d4 at -403.0 ps,
+  with 361 failing endpoints, all in `sx_cpl`. They lie behind one net, the
+  CQ decode of a create that Yosys shares between the write mask of the I/O
+  CQ size RAM and the per-CQ create enables, which drives about 40 macro
+  pins without a buffer tree before placement. The client `sx_cpl` layout,
+  where the flow buffers that net, ends with 123.2 ps of setup slack.
 - Until a function's drain begins, a few cycles after its bus master enable
   error, requests of other functions can wait behind its blocked request in a
   source queue (the data hold register, `sx_buf` staging, the SQE, list, CQE
