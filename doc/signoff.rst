@@ -184,32 +184,42 @@ unit         build   cells   core area (µm²)  utilization  WC setup     WC hol
 Function build
 ~~~~~~~~~~~~~~
 
-The units below were laid out again after the functions were added, each
-once, with the present set-up. The ``sx_sqf``, ``sx_hmb`` and ``sx_cmd`` rows
-ran on commit 65825d0. The RTL of ``sx_sqf`` and ``sx_hmb`` has not changed
-since, and that of ``sx_cmd`` has (the abort-all owed to the FTL keeps a
-drain open). The other rows ran on commit 77701fe, on the present RTL of
-their units. They include the seven rows of the table above that were laid
-out without the hold margin. The other units of the function build have not
-been laid out.
+The units below were laid out again after the functions and their repairs
+were added, each once with the present set-up, on a commit whose RTL of the
+unit is that of the present tree. Client ``sx_regs`` ran out of memory in
+detailed route twice, at 11.8 GB with a CI run beside it and at 13.6 GB in
+its third optimization pass, restarted from the saved global route with a
+whole-build elaboration, two builds and another layout beside it. Client
+``sx_arb`` , ``sx_prp``, ``sx_dma`` and ``sx_buf`` have not been laid out on
+the present RTL.
 
-==========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
-unit        build   commit   cells   core area (µm²)  utilization  WC setup     WC hold   BC setup     BC hold   unrouted nets  DRC violations
-==========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
-``sx_ctl``  client  77701fe  2,735   674.6            44.3%        1,111.1 / 0  51.4 / 0  1,111.1 / 0  34.1 / 0  0              0
-``sx_hmb``  client  65825d0  4,251   1,762.7          42.6%        311.2 / 0    65.7 / 0  741.9 / 0    19.5 / 0  0              0
-``sx_irq``  client  77701fe  6,775   2,209.7          44.1%        526.6 / 0    30.9 / 0  1,038.6 / 0  21.7 / 0  0              0
-``sx_cmd``  client  65825d0  11,285  10,164.3         42.4%        640.5 / 0    47.7 / 0  889.0 / 0    7.4 / 0   0              0
-``sx_ctl``  boot    77701fe  336     81.3             47.0%        1,111.2 / 0  47.2 / 0  1,111.2 / 0  37.4 / 0  0              0
-``sx_sqf``  boot    65825d0  7,936   3,039.8          43.8%        507.2 / 0    42.8 / 0  983.4 / 0    17.2 / 0  0              0
-``sx_cpl``  boot    77701fe  10,091  4,856.3          42.1%        277.5 / 0    51.4 / 0  743.0 / 0    23.0 / 0  0              0
-``sx_irq``  boot    77701fe  1,828   759.9            44.9%        913.2 / 0    44.5 / 0  1,023.2 / 0  20.4 / 0  0              0
-``sx_cmd``  boot    65825d0  8,983   6,271.2          42.5%        601.5 / 0    53.8 / 0  879.5 / 0    15.7 / 0  0              0
-==========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
+===========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
+unit         build   commit   cells   core area (µm²)  utilization  WC setup     WC hold   BC setup     BC hold   unrouted nets  DRC violations
+===========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
+``sx_ctl``   client  9370f31  2,644   645.5            44.5%        1,111.2 / 0  53.1 / 0  1,111.2 / 0  37.2 / 0  0              0
+``sx_sqf``   client  1a843d4  14,872  5,365.7          43.9%        299.7 / 0    62.7 / 0  870.1 / 0    19.3 / 0  0              0
+``sx_cmd``   client  69fbbe1  11,268  10,213.3         42.2%        631.3 / 0    42.5 / 0  881.9 / 0    18.6 / 0  0              0
+``sx_adm``   client  cea9fd4  14,601  6,710.6          43.1%        338.6 / 0    48.5 / 0  747.6 / 0    20.0 / 0  0              0
+``sx_hmb``   client  65825d0  4,251   1,762.7          42.6%        311.2 / 0    65.7 / 0  741.9 / 0    19.5 / 0  0              0
+``sx_cpl``   client  69fbbe1  36,627  15,112.0         41.6%        123.2 / 0    51.4 / 0  638.7 / 0    33.3 / 0  0              0
+``sx_irq``   client  77701fe  6,775   2,209.7          44.1%        526.6 / 0    30.9 / 0  1,038.6 / 0  21.7 / 0  0              0
+``sx_regs``  boot    9370f31  12,562  5,046.2          42.9%        463.2 / 0    38.1 / 0  923.0 / 0    19.4 / 0  0              0
+``sx_ctl``   boot    9370f31  347     85.3             45.7%        1,111.2 / 0  44.1 / 0  1,111.2 / 0  35.7 / 0  0              0
+``sx_arb``   boot    1a843d4  11,096  3,505.9          42.6%        328.1 / 0    37.2 / 0  911.9 / 0    36.1 / 0  0              0
+``sx_sqf``   boot    1a843d4  8,713   3,372.9          43.2%        331.2 / 0    51.6 / 0  858.0 / 0    21.5 / 0  0              0
+``sx_cmd``   boot    69fbbe1  9,070   6,275.5          42.6%        585.5 / 0    62.6 / 0  869.4 / 0    22.1 / 0  0              0
+``sx_adm``   boot    cea9fd4  7,074   2,892.7          43.4%        463.3 / 0    41.7 / 0  819.7 / 0    21.9 / 0  0              0
+``sx_prp``   boot    69fbbe1  12,697  4,781.3          42.9%        875.0 / 0    37.4 / 0  997.8 / 0    21.9 / 0  0              0
+``sx_dma``   boot    69fbbe1  17,224  5,772.6          45.0%        333.5 / 0    43.0 / 0  857.2 / 0    17.1 / 0  0              0
+``sx_buf``   boot    69fbbe1  16,689  20,123.7         41.6%        465.3 / 0    42.0 / 0  818.1 / 0    28.3 / 0  0              0
+``sx_cpl``   boot    1a843d4  9,953   4,785.0          42.6%        284.4 / 0    50.6 / 0  728.9 / 0    16.8 / 0  0              0
+``sx_irq``   boot    77701fe  1,828   759.9            44.9%        913.2 / 0    44.5 / 0  1,023.2 / 0  20.4 / 0  0              0
+===========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
 
-With two layouts side by side and up to eight simulations, proofs and
-syntheses beside them on eight cores, the runs took 4 minutes (boot
-``sx_ctl``) to 71 minutes (client ``sx_irq`` on commit 65825d0) each.
+The runs on commits 69fbbe1 and cea9fd4 took 20 minutes (boot ``sx_cmd``)
+to 55 minutes (client ``sx_cpl``) each, with two or three layouts side by
+side on eight cores (``NUM_CORES`` 1 to 3), and peaked at 2.6 GB (boot
+``sx_adm``) to 11.6 GB (client ``sx_cpl``).
 
 Detailed route of client ``sx_arb`` started from the saved global route of
 its first run, on the same RTL and set-up. Client ``sx_arb`` has 17.5 ps of
