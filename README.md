@@ -117,70 +117,57 @@ answers with zero wait.
 | measure | target | client | boot | measured by |
 |---|---|---|---|---|
 | SQ doorbell to SQE read request, idle, 1 and 8 entries | 12 cycles | 8, 8 | 8, 8 | `make test` (`lat_idle`) |
-| longest SQE read gap, a BAR0 doorbell in every cycle | 12 cycles | 10 | 12 | `make test` (`doorbell_storm`) |
+| longest SQE read gap, a BAR0 doorbell in every cycle | 12 cycles | 11 | 12 | `make test` (`doorbell_storm`) |
 | same, SQ tail doorbells in every cycle | 12 cycles | 12 | 12 | `make test` (`doorbell_storm_tails`) |
-| Create I/O CQ under a CQ head doorbell in every cycle, over idle latency | 20 and 28 cycles | 1 and 8 | 2 and 9 | `make test` (`create_cq_head_storm`) |
+| Create I/O CQ under a CQ head doorbell in every cycle, over idle latency | 20 and 28 cycles | 1 and 8 | 3 and 10 | `make test` (`create_cq_head_storm`) |
 | FTL completion to CQE write request, idle | 16 cycles | 9 | 9 | `make test` (`lat_idle`) |
-| 4 KiB reads / writes, 4 queues at depth 64, PRP, 2,000 commands | 6.5 / 6.0 GB/s client, 3.9 boot | 9.63 / 7.95 | 5.24 / 5.34 | `make test` (`perf_4k`) |
-| same, the PF and three VFs at one queue each, sum and smallest share of a function | 6.5 / 6.0 GB/s, 20% | 9.62 / 7.93, 23.8% / 24.5% | | `make test` (`sriov_perf_4k`) |
-| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.61 / 7.98 | | `make test` (`perf_sgl`) |
-| same, eight 512-byte SGL data blocks in one segment | none | 3.37 / 3.28 | | `make test` (`perf_sgl`) |
+| 4 KiB reads / writes, 4 queues at depth 64, PRP, 2,000 commands | 6.5 / 6.0 GB/s client, 3.9 boot | 9.63 / 7.94 | 5.24 / 5.34 | `make test` (`perf_4k`) |
+| same, the PF and three VFs at one queue each, sum and smallest share of a function | 6.5 / 6.0 GB/s, 20% | 9.62 / 8.00, 23.5% / 23.7% | | `make test` (`sriov_perf_4k`) |
+| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.61 / 7.97 | | `make test` (`perf_sgl`) |
+| same, eight 512-byte SGL data blocks in one segment | none | 3.31 / 3.30 | | `make test` (`perf_sgl`) |
 | 4 KiB reads / writes, PRP, 20,000 commands (8) | 6.5 / 6.0 GB/s client, 3.9 boot | 9.64 / 7.96 | 5.25 / 5.34 | `make perf` |
 | same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.64 / 7.97 | | `make perf` |
 | same, eight 512-byte SGL data blocks | none | 3.38 / 3.35 | | `make perf` |
 | 512-byte reads, 16 queues at depth 32 (boot: 8), cycles per command | 100 | 22.9 | 39.6 | `make test` (`perf_small`) |
-| same, the 16 queues over four functions | 100 | 22.9 | | `make test` (`sriov_perf_small`) |
+| same, the 16 queues over four functions | 100 | 22.8 | | `make test` (`sriov_perf_small`) |
 | SQ doorbell to SQE read / FTL completion to CQE write, idle, every function | 12 / 16 cycles | 8 / 9 | | `make test` (`sriov_latency`) |
-| longest SQE read gap in both storms, doorbells over eight functions | 12 cycles | 11, 12 | | `make test` (`sriov_latency`) |
+| longest SQE read gap in both storms, doorbells over eight functions | 12 cycles | 9, 12 | | `make test` (`sriov_latency`) |
 | PF and three VFs, 4 KiB reads / writes, 20,000 commands, sum and smallest share (8) | 6.5 / 6.0 GB/s, 20% | 9.64 / 7.98, 24.7% / 24.5% | | `make perf` |
 | cells without RAM macros | 200,000 / 90,000 | 207,812 (missed) | 88,261 | `make synth` |
 | SRAM in RAM macros, at full macro capacity | 40 KiB | 40,696 bytes | 26,952 bytes | `make synth` |
 | worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | -403.0 / -85,038.8 ps (missed) | +531.3 / 0 ps | `make sta` |
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
 | same, function build RTL, commit 49fa974 | pass | `rw_multi` failed, reset check passed | `rw_multi` failed, reset check passed | `make gls` |
-| same, present RTL (11) | pass | pass | pass | `make gls` |
+| same, present RTL (9) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | unit layouts passing, function build, present RTL (7) | all | 7 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
-| RTL line / branch coverage, both builds and unit runs merged | 90% | 96.0% (4,427 of 4,612) / 95.0% (6,862 of 7,222) (6) | | `make coverage` |
+| RTL line / branch coverage, both builds and unit runs merged | 90% | 96.0% (4,483 of 4,668) / 95.2% (6,898 of 7,246) (6) | | `make coverage` |
 | cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
-| one-line RTL mutants (deliberate test bugs) | all killed | 39 killed, 1 proved equivalent, of 40 (6); `m53` to `m62`, 10 killed of 10 (10) | | `make mutants` |
-| slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | all three unbounded (k-induction), drain end also to 16 steps by bounded check (9) | | `make formal` |
+| one-line RTL mutants (deliberate test bugs) | all killed | 49 killed, 1 proved equivalent, of 50 (6) | | `make mutants` |
+| slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | all three unbounded (k-induction), drain end also to 16 steps by bounded check (6) | | `make formal` |
 | queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 6,938,706 / 36,936 states, no error | | `make model` |
 | function-drain model `sx_fn_drain.m` | no error | 1,024,601 states, no error | | `make model` |
-| CI on a clean clone, 8 cores | 30 minutes | 1,409 s, failed (6) | | `.ci/run` |
+| CI on a clean clone, 8 cores | 30 minutes | 1,603 s, passed (6) | | `.ci/run` |
 
 1. On commit 6d52902, whose RTL is that of release 1.0: `rw_multi` (seed 1
    on the client, 3 on boot) and the reset check from X on both netlists.
-6. One `.ci/run` on a clean clone of commit 4ee5b1b with `JOBS` at 8, a
-   gate-level simulation beside it and layouts paused: lint, elaboration,
-   442 test runs and coverage passed, and it failed on two checks that were
-   then changed without running it again. `sqf_drain:prove` failed, and
-   mutant `m36` found its line gone and left the table
-   (`dv/mutants/README.rst`). The other 40 mutant
-   rows and 7 proofs passed.
+6. One `.ci/run` on a clean clone of commit f5b6c78 with `JOBS` at 8 and
+   nothing else running: lint, elaboration, 482 test runs, 9 proofs, 50
+   mutant rows and coverage passed.
 7. Each run once with the present set-up, on the RTL of the present tree for
    its unit (Layout results). The seven rows laid out without the hold
    margin are among them.
-8. One `make perf` on commit 6552b56, whose RTL and harness are those of
-   release 1.0 with the repairs: 479 s for client PRP, 1,704 s for SGL,
+8. One `make perf` on commit 6552b56, before the `sx_adm` answer mend:
+   479 s for client PRP, 1,704 s for SGL,
    211 s for boot and 523 s for the PF and three VFs, two runs side by side
    with unit layouts beside them.
-9. `sqf_drain:prove` and `sqf_drain:bmc` run one at a time through the
-   `run` target of `dv/formal/Makefile` on the present RTL. The other formal
-   rows are from the run of note 6.
-10. `scripts/mutants.py run m53 m54 m55 m56 m57 m58 m59 m60 m61 m62` with
-    `JOBS` at 1 on the present RTL, 153 s with the compiler cache warm from
-    the first run of the same rows, which took 423 s. `m57` and `m62`
-    survived their first tests and name the tests that kill them
-    (`dv/mutants/README.rst`).
-11. One `make gls` on commit 6552b56, with the netlists of the `make synth`
-    of commit 1a843d4: 16 minutes for both builds, at most 5.3 GB. The
-    later mend of an answer that meets the drain scan in `sx_adm` is not in
-    these netlists.
+9. One `make gls` on commit 6552b56, with the netlists of the `make synth`
+   of commit 1a843d4: 16 minutes for both builds, at most 5.3 GB. The later
+   mend of an answer that meets the drain scan in `sx_adm` is not in these
+   netlists.
 
-The figures of `make test` are from the `.ci/run` of note 6, except those of
-`perf_4k`, `perf_sgl` and `sriov_perf_4k`, which are from single runs of the
-present RTL. NVMe writes stay below reads there because the FTL model places
+The figures of `make test` are from the `.ci/run` of note 6, and a row
+over several seeds gives the worst. NVMe writes stay below reads there because the FTL model places
 SRAM buffers up to 63 bytes off a beat. A piece that ends at a 4 KiB SRAM
 boundary then ends inside a host beat, and its last bytes take narrow reads
 that each hold a reorder slot for a full read latency. `make synth`
