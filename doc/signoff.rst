@@ -117,7 +117,7 @@ and ``make area`` does not check them.
 Layout
 ------
 
-A whole build (206,007 and 87,284 cells) does not fit one layout run on a
+A whole build (207,812 and 88,261 cells) does not fit one layout run on a
 24 GiB machine, where 60,000 ASAP7 cells already take 18 GB. We therefore lay
 out each unit alone, the twelve client units and the eleven boot units, from
 the same configuration and SDC. ``make pnr TOP=<unit> BUILD=<build>`` runs
@@ -188,19 +188,24 @@ The units below were laid out again after the functions and their repairs
 were added, each once with the present set-up, on a commit whose RTL of the
 unit is that of the present tree. Client ``sx_regs`` ran out of memory in
 detailed route twice, at 11.8 GB with a CI run beside it and at 13.6 GB in
-its third optimization pass, restarted from the saved global route with a
-whole-build elaboration, two builds and another layout beside it. Client
-``sx_arb`` , ``sx_prp``, ``sx_dma`` and ``sx_buf`` have not been laid out on
-the present RTL.
+its third optimization pass with a whole-build elaboration, two builds and
+another layout beside it. Its row is from a third detailed route, alone on
+four threads, started from the saved global route of those runs on the same
+RTL and set-up.
 
 ===========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
 unit         build   commit   cells   core area (µm²)  utilization  WC setup     WC hold   BC setup     BC hold   unrouted nets  DRC violations
 ===========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
+``sx_regs``  client  9370f31  41,651  14,274.3         42.8%        7.7 / 0      38.1 / 0  580.5 / 0    32.4 / 0  0              0
 ``sx_ctl``   client  9370f31  2,644   645.5            44.5%        1,111.2 / 0  53.1 / 0  1,111.2 / 0  37.2 / 0  0              0
+``sx_arb``   client  69fbbe1  40,015  13,242.0         43.1%        12.2 / 0     37.8 / 0  712.0 / 0    36.5 / 0  0              0
 ``sx_sqf``   client  1a843d4  14,872  5,365.7          43.9%        299.7 / 0    62.7 / 0  870.1 / 0    19.3 / 0  0              0
 ``sx_cmd``   client  69fbbe1  11,268  10,213.3         42.2%        631.3 / 0    42.5 / 0  881.9 / 0    18.6 / 0  0              0
 ``sx_adm``   client  cea9fd4  14,601  6,710.6          43.1%        338.6 / 0    48.5 / 0  747.6 / 0    20.0 / 0  0              0
+``sx_prp``   client  69fbbe1  24,625  8,782.9          42.4%        433.6 / 0    45.5 / 0  929.4 / 0    22.3 / 0  0              0
 ``sx_hmb``   client  65825d0  4,251   1,762.7          42.6%        311.2 / 0    65.7 / 0  741.9 / 0    19.5 / 0  0              0
+``sx_dma``   client  69fbbe1  25,197  8,899.6          44.3%        351.5 / 0    36.7 / 0  801.5 / 0    23.6 / 0  0              0
+``sx_buf``   client  69fbbe1  23,018  23,362.2         41.2%        571.7 / 0    50.6 / 0  863.1 / 0    13.0 / 0  0              0
 ``sx_cpl``   client  69fbbe1  36,627  15,112.0         41.6%        123.2 / 0    51.4 / 0  638.7 / 0    33.3 / 0  0              0
 ``sx_irq``   client  77701fe  6,775   2,209.7          44.1%        526.6 / 0    30.9 / 0  1,038.6 / 0  21.7 / 0  0              0
 ``sx_regs``  boot    9370f31  12,562  5,046.2          42.9%        463.2 / 0    38.1 / 0  923.0 / 0    19.4 / 0  0              0
@@ -217,9 +222,11 @@ unit         build   commit   cells   core area (µm²)  utilization  WC setup  
 ===========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
 
 The runs on commits 69fbbe1 and cea9fd4 took 20 minutes (boot ``sx_cmd``)
-to 55 minutes (client ``sx_cpl``) each, with two or three layouts side by
-side on eight cores (``NUM_CORES`` 1 to 3), and peaked at 2.6 GB (boot
-``sx_adm``) to 11.6 GB (client ``sx_cpl``).
+to 81 minutes (client ``sx_arb``) each, with one to three layouts side by
+side on eight cores (``NUM_CORES`` 1 to 4), and peaked at 2.6 GB (boot
+``sx_adm``) to 13.4 GB (client ``sx_arb``). The detailed route of client
+``sx_regs`` took 49 minutes and peaked at 14.1 GB. Client ``sx_regs`` and
+``sx_arb`` end with 7.7 ps and 12.2 ps of setup slack at the slow corner.
 
 Detailed route of client ``sx_arb`` started from the saved global route of
 its first run, on the same RTL and set-up. Client ``sx_arb`` has 17.5 ps of

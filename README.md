@@ -140,7 +140,7 @@ answers with zero wait.
 | same, function build RTL, commit 49fa974 | pass | `rw_multi` failed, reset check passed | `rw_multi` failed, reset check passed | `make gls` |
 | same, present RTL (9) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
-| unit layouts passing, function build, present RTL (7) | all | 7 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
+| unit layouts passing, function build, present RTL (7) | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.0% (4,483 of 4,668) / 95.2% (6,898 of 7,246) (6) | | `make coverage` |
 | cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 49 killed, 1 proved equivalent, of 50 (6) | | `make mutants` |
@@ -227,18 +227,22 @@ its second and boot `sx_regs` in its fourth. The earlier runs were stopped
 for time or memory, and `doc/signoff.rst` lists them.
 
 Layouts of the function build, each one run with the present set-up on the
-RTL of its unit in the present tree. Client `sx_regs` ran out of memory in
-detailed route twice, at 11.8 GB and at 13.6 GB, each time with other
-builds beside it. Client `sx_regs`, `sx_arb`, `sx_prp`, `sx_dma` and `sx_buf`
-have not passed on the present RTL.
+RTL of its unit in the present tree. Detailed route of client `sx_regs`
+started from the saved global route of a run that had run out of memory, on
+the same RTL and set-up.
 
 | unit | build | commit | cells | core area (µm²) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC violations | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `sx_regs` | client | 9370f31 | 41,651 | 14,274.3 | 42.8% | 7.7 / 0 | 38.1 / 0 | 580.5 / 0 | 32.4 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=client` |
 | `sx_ctl` | client | 9370f31 | 2,644 | 645.5 | 44.5% | 1,111.2 / 0 | 53.1 / 0 | 1,111.2 / 0 | 37.2 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=client` |
+| `sx_arb` | client | 69fbbe1 | 40,015 | 13,242.0 | 43.1% | 12.2 / 0 | 37.8 / 0 | 712.0 / 0 | 36.5 / 0 | 0 | 0 | `make pnr TOP=sx_arb BUILD=client` |
 | `sx_sqf` | client | 1a843d4 | 14,872 | 5,365.7 | 43.9% | 299.7 / 0 | 62.7 / 0 | 870.1 / 0 | 19.3 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=client` |
 | `sx_cmd` | client | 69fbbe1 | 11,268 | 10,213.3 | 42.2% | 631.3 / 0 | 42.5 / 0 | 881.9 / 0 | 18.6 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=client` |
 | `sx_adm` | client | cea9fd4 | 14,601 | 6,710.6 | 43.1% | 338.6 / 0 | 48.5 / 0 | 747.6 / 0 | 20.0 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=client` |
+| `sx_prp` | client | 69fbbe1 | 24,625 | 8,782.9 | 42.4% | 433.6 / 0 | 45.5 / 0 | 929.4 / 0 | 22.3 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=client` |
 | `sx_hmb` | client | 65825d0 | 4,251 | 1,762.7 | 42.6% | 311.2 / 0 | 65.7 / 0 | 741.9 / 0 | 19.5 / 0 | 0 | 0 | `make pnr TOP=sx_hmb BUILD=client` |
+| `sx_dma` | client | 69fbbe1 | 25,197 | 8,899.6 | 44.3% | 351.5 / 0 | 36.7 / 0 | 801.5 / 0 | 23.6 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=client` |
+| `sx_buf` | client | 69fbbe1 | 23,018 | 23,362.2 | 41.2% | 571.7 / 0 | 50.6 / 0 | 863.1 / 0 | 13.0 / 0 | 0 | 0 | `make pnr TOP=sx_buf BUILD=client` |
 | `sx_cpl` | client | 69fbbe1 | 36,627 | 15,112.0 | 41.6% | 123.2 / 0 | 51.4 / 0 | 638.7 / 0 | 33.3 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=client` |
 | `sx_irq` | client | 77701fe | 6,775 | 2,209.7 | 44.1% | 526.6 / 0 | 30.9 / 0 | 1,038.6 / 0 | 21.7 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=client` |
 | `sx_regs` | boot | 9370f31 | 12,562 | 5,046.2 | 42.9% | 463.2 / 0 | 38.1 / 0 | 923.0 / 0 | 19.4 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=boot` |
@@ -267,10 +271,10 @@ have not passed on the present RTL.
   40,696 of 40,960 bytes, so little per-function state can move into RAM.
 - Nine client units and five boot units are over their unit budgets in
   `make synth` of commit 1a843d4 (`doc/signoff.rst` gives the reasons).
-  Eighteen unit layouts of the present RTL have passed (Layout results), all
-  eleven of boot. Client `sx_regs` ran out of memory in detailed route twice,
-  and client `sx_arb`, `sx_prp`, `sx_dma` and `sx_buf` have not been laid out
-  on the present RTL.
+  Every unit layout of the present RTL passes (Layout results), but client
+  `sx_regs` and `sx_arb` end with only 7.7 ps and 12.2 ps of setup slack at
+  the slow corner, and their detailed route peaked at 14.1 GB and 13.4 GB,
+  so on a 24 GiB machine each must run with at most one other layout.
 - `make sta` fails on the client netlist of commit 1a843d4 at -403.0 ps,
   with 361 failing endpoints, all in `sx_cpl`. They lie behind one net, the
   CQ decode of a create that Yosys shares between the write mask of the I/O
