@@ -223,21 +223,22 @@ unit         build   commit   cells   core area (µm²)  utilization  WC setup  
 
 The runs on commits 69fbbe1 and cea9fd4 took 20 minutes (boot ``sx_cmd``)
 to 81 minutes (client ``sx_arb``) each, with one to three layouts side by
-side on eight cores (``NUM_CORES`` 1 to 4), and peaked at 2.6 GB (boot
+side on eight cores (``NUM_CORES`` 1 to 3), and peaked at 2.6 GB (boot
 ``sx_adm``) to 13.4 GB (client ``sx_arb``). The detailed route of client
 ``sx_regs`` took 49 minutes and peaked at 14.1 GB. Client ``sx_regs`` and
 ``sx_arb`` end with 7.7 ps and 12.2 ps of setup slack at the slow corner.
 
-Detailed route of client ``sx_arb`` started from the saved global route of
-its first run, on the same RTL and set-up. Client ``sx_arb`` has 17.5 ps of
-setup slack after global route and 95.0 ps at the end. Its worst path starts
-at ``ctl_i`` and runs through the SQ configuration compare and the pick ring
-into the count table.
+On the RTL of release 1.0, detailed route of client ``sx_arb`` started from
+the saved global route of its first run, on the same RTL and set-up. It had
+17.5 ps of setup slack after global route and 95.0 ps at the end. Its worst
+path starts at ``ctl_i`` and runs through the SQ configuration compare and
+the pick ring into the count table.
 
-On eight cores, with one to four other layouts beside each run, the units
-laid out with the present set-up took 20 to 59 minutes from synthesis to the
-end of the pass check (``NUM_CORES`` 2 to 4), and detailed route peaked at
-2.6 GB (boot ``sx_adm``) to 11.5 GB (client ``sx_cpl``, 37,444 cells).
+On the RTL of release 1.0, on eight cores, with one to four other layouts
+beside each run, the units laid out with the present set-up took 20 to 59
+minutes from synthesis to the end of the pass check (``NUM_CORES`` 2 to 4),
+and detailed route peaked at 2.6 GB (boot ``sx_adm``) to 11.5 GB (client
+``sx_cpl``, 37,444 cells).
 
 Runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -158,17 +158,17 @@ answers with zero wait.
    its unit (Layout results). The seven rows laid out without the hold
    margin are among them.
 8. One `make perf` on commit 6552b56, before the `sx_adm` answer mend:
-   479 s for client PRP, 1,704 s for SGL,
-   211 s for boot and 523 s for the PF and three VFs, two runs side by side
-   with unit layouts beside them.
+   479 s for client PRP, 1,704 s for SGL, 211 s for boot and 523 s for the
+   PF and three VFs, two runs side by side with unit layouts beside them.
 9. One `make gls` on commit 6552b56, with the netlists of the `make synth`
    of commit 1a843d4: 16 minutes for both builds, at most 5.3 GB. The later
    mend of an answer that meets the drain scan in `sx_adm` is not in these
    netlists.
 
 The figures of `make test` are from the `.ci/run` of note 6, and a row
-over several seeds gives the worst. NVMe writes stay below reads there because the FTL model places
-SRAM buffers up to 63 bytes off a beat. A piece that ends at a 4 KiB SRAM
+over several seeds gives the worst. NVMe writes stay below reads in the
+throughput rows because the FTL model places SRAM buffers up to 63 bytes
+off a beat. A piece that ends at a 4 KiB SRAM
 boundary then ends inside a host beat, and its last bytes take narrow reads
 that each hold a reorder slot for a full read latency. `make synth`
 and `make sta` are on commit 1a843d4. Only `sx_adm` has changed since (an
