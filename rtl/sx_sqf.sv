@@ -1,4 +1,4 @@
-// Batched SQE fetch with out-of-order returns, slot binding and per-SQ head retirement.
+// Batched SQE fetch on one read ID per SQ, slot binding and per-entry SQ head reports.
 module sx_sqf
   import sx_pkg::*;
 #(
@@ -27,7 +27,7 @@ module sx_sqf
     output sx_sqe_beat_t sqe_o,
 
     // returns to sx_arb
-    output logic        [SX_TAG_W:0] tag_free_o,       // tags of the fetches retired
+    output logic        [SX_TAG_W:0] tag_free_o,       // fetch tag returned, 0 or 1
     output logic                     sq_head_valid_o,
     output sx_sq_head_t              sq_head_o,
 
@@ -51,7 +51,7 @@ module sx_sqf
     // slot accounting
     output logic [SX_SLOT_W:0] free_slots_o,
     output logic [SX_FN-1:0][SX_SLOT_W:0] fn_held_o,  // slots bound to entries of each function
-    output logic [SX_FN-1:0] fn_active_o,  // a fetch of the function is offered or not retired
+    output logic [SX_FN-1:0] fn_active_o,  // a fetch of the function is offered or holds a tag
     input logic mark_i,  // snapshot the I/O slots in use
     output logic marked_busy_o,  // a snapshot slot is still in use
     output logic del_fetch_busy_o,  // a fetch of the deleting SQ is out
@@ -64,11 +64,13 @@ module sx_sqf
 
   localparam int unsigned TAGS = CFG.fetch_tags;
   localparam int unsigned TAG_W = SX_TAG_W;
+  localparam int unsigned LANES = TAGS;
   localparam int unsigned SLOTS = CFG.slots;
   localparam int unsigned SLOT_W = SX_SLOT_W;
   localparam int unsigned BEATS = SX_SQE_BEATS;
   localparam int unsigned BEAT_W = SX_SQE_BEAT_W;
   localparam int unsigned FETCH_BEAT_W = $clog2(8 * BEATS);
+  localparam int unsigned ENTRY_W = FETCH_BEAT_W - BEAT_W;
   localparam int unsigned COUNT_W = TAG_W + 1;
   localparam int unsigned IDX_W = SX_QIDX_W;
   localparam int unsigned QID_W = SX_QID_W;
@@ -80,9 +82,11 @@ module sx_sqf
   localparam logic [SLOT_W:0] SLOTS_ALL = (SLOT_W + 1)'(SLOTS);
 
   typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [TAG_W-1:0] lane_t;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [FETCH_BEAT_W-1:0] fetch_beat_t;
   typedef logic [FN_W-1:0] fn_t;
+  typedef logic [QID_W-1:0] qid_t;
 
   // Shared state is cleared only when every function clears at once, which
   // with one function is every clear.
@@ -91,22 +95,42 @@ module sx_sqf
   assign clear_all = &ctl_i.clear;
 
   // TAG STATE
-  logic [TAGS-1:0] tag_held_q;  // granted and not retired
-  logic [TAGS-1:0] tag_busy_q;  // read not fully returned
-  logic [QID_W-1:0] tag_sqid_q[TAGS];
-  fn_t tag_fn_q[TAGS];
+  logic [TAGS-1:0] tag_held_q;  // granted and not returned
   fetch_beat_t tag_beat_q[TAGS];  // next beat of the fetch
-  logic [2:0] tag_entries_q[TAGS];  // entries of the fetch less one
+  logic [ENTRY_W-1:0] tag_entries_q[TAGS];  // entries of the fetch less one
   fetch_beat_t tag_last[TAGS];
   slot_t tag_slot_q[TAGS];  // slot of the entry in progress
   logic [TAGS-1:0] tag_error_q;
-
-  // FETCH ORDER PER SQ
-  logic [TAGS-1:0] tag_older_q[TAGS];  // held older fetches of the same SQ
+  logic [TAGS-1:0] tag_bound_q;  // entry in progress holds a slot
+  tag_t tag_next_q[TAGS];  // next issued read of the same lane
 
   always_comb begin
     for (int t = 0; t < int'(TAGS); t++) begin
       tag_last[t] = {tag_entries_q[t], {BEAT_W{1'b1}}};
+    end
+  end
+
+  // LANE STATE
+  // A lane is the read ID of one SQ while that SQ has reads queued or in
+  // flight. Its issued reads form a list in AR order, which AXI keeps for
+  // the data of one ID, so the list head owns the next beat of the lane.
+  logic [LANES-1:0] lane_live_q;  // list not empty
+  fn_t lane_fn_q[LANES];
+  qid_t lane_sqid_q[LANES];
+  tag_t lane_head_q[LANES];  // oldest issued read
+  tag_t lane_tail_q[LANES];  // youngest issued read
+
+  // Tag and lane of each read in the AR FIFO, oldest first
+  logic [1:0] queued_valid_q;
+  tag_t queued_tag_q[2];
+  lane_t queued_lane_q[2];
+
+  logic [LANES-1:0] lane_used;
+
+  always_comb begin
+    for (int l = 0; l < int'(LANES); l++) begin
+      lane_used[l] = lane_live_q[l] || (queued_valid_q[0] && queued_lane_q[0] == lane_t'(l)) ||
+          (queued_valid_q[1] && queued_lane_q[1] == lane_t'(l));
     end
   end
 
@@ -129,27 +153,61 @@ module sx_sqf
   assign grant_ready_o = tag_available && ar_in_ready && !clear_all;
   assign accept = grant_valid_i && grant_ready_o;
 
+  // LANE OF THE GRANT
+  // The grant joins the lane of its SQ if there is one, or else opens the
+  // lowest unused lane. Used lanes never outnumber held tags, so a grant
+  // with a free tag always finds one.
+  logic [LANES-1:0] lane_hit;
+  lane_t hit_lane;
+  lane_t open_lane;
+  lane_t grant_lane;
+  logic lane_found;
+
+  always_comb begin
+    hit_lane  = '0;
+    open_lane = '0;
+    for (int l = 0; l < int'(LANES); l++) begin
+      lane_hit[l] = lane_used[l] && lane_fn_q[l] == grant_i.fn && lane_sqid_q[l] == grant_i.sqid;
+      if (lane_hit[l]) begin
+        hit_lane = hit_lane | lane_t'(l);
+      end
+    end
+    for (int l = int'(LANES) - 1; l >= 0; l--) begin
+      if (!lane_used[l]) begin
+        open_lane = lane_t'(l);
+      end
+    end
+  end
+
+  assign lane_found = (lane_hit != '0);
+  assign grant_lane = lane_found ? hit_lane : open_lane;
+
   // READ REQUEST
   // A drain of the read's function discards it before issue, even with bus
-  // master enable low. The fetch then counts as returned with no data. The
-  // discard waits a cycle behind a last beat, so that at most one fetch
-  // returns in a cycle and its chain can retire at once.
+  // master enable low. The tag then returns with no data. The discard waits
+  // a cycle behind a last beat, so that at most one tag returns in a cycle.
   sx_host_ax_t ar_new;
   logic ar_out_valid;
   logic [1:0] ar_count;
   logic ar_drain;
+  logic ar_issue;
   logic ar_discard;
+  logic ar_pop;
   tag_t discard_tag;
+  lane_t issue_lane;
   logic last_beat_in;
 
   assign ar_drain = ctl_i.drain[ar_o.user];
+  assign ar_issue = ar_valid_o && ar_ready_i;
   assign ar_discard = ar_out_valid && ar_drain && !last_beat_in;
-  assign discard_tag = tag_t'(ar_o.id - SX_ID_SQE);
+  assign ar_pop = ar_issue || ar_discard;
+  assign discard_tag = queued_tag_q[0];
+  assign issue_lane = queued_lane_q[0];
 
   always_comb begin
     ar_new = '0;
     ar_new.user = grant_i.fn;
-    ar_new.id = SX_ID_SQE | SX_HOST_ID_W'(free_tag);
+    ar_new.id = SX_ID_SQE | SX_HOST_ID_W'(grant_lane);
     ar_new.addr = SX_HOST_ADDR_W'({grant_i.addr[SX_HADDR_W-1:6], 6'b0});
     ar_new.len = 8'({3'(grant_i.count - 1'b1), {BEAT_W{1'b1}}});
     ar_new.size = BEAT_SIZE;
@@ -167,17 +225,47 @@ module sx_sqf
       .in_ready_o (ar_in_ready),
       .in_data_i  (ar_new),
       .out_valid_o(ar_out_valid),
-      .out_ready_i((ar_valid_o && ar_ready_i) || ar_discard),
+      .out_ready_i(ar_pop),
       .out_data_o (ar_o),
       .count_o    (ar_count)
   );
 
   assign ar_valid_o = ar_out_valid && !ar_drain;
 
+  // QUEUED READS
+  logic queue_slot;  // place of the grant after this cycle's pop
+
+  assign queue_slot = ar_pop ? queued_valid_q[1] : queued_valid_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_valid_q <= '0;
+      for (int e = 0; e < 2; e++) begin
+        queued_tag_q[e]  <= '0;
+        queued_lane_q[e] <= '0;
+      end
+    end else if (clear_all) begin
+      queued_valid_q <= '0;
+    end else begin
+      if (ar_pop) begin
+        queued_valid_q   <= {1'b0, queued_valid_q[1]};
+        queued_tag_q[0]  <= queued_tag_q[1];
+        queued_lane_q[0] <= queued_lane_q[1];
+      end
+      if (accept) begin
+        queued_valid_q[queue_slot] <= 1'b1;
+        queued_tag_q[queue_slot]   <= free_tag;
+        queued_lane_q[queue_slot]  <= grant_lane;
+      end
+    end
+  end
+
   // BEAT DECODE
+  lane_t beat_lane;
   tag_t beat_tag;
   fetch_beat_t beat_number;
   logic entry_first;
+  logic entry_last;
   logic fetch_last;
   logic beat_error;
   logic first_error;
@@ -187,24 +275,27 @@ module sx_sqf
   logic beat_io;  // entry of an I/O SQ
   logic beat_keep;
   fn_t beat_fn;
+  qid_t beat_sqid;
   logic beat_drain;
   logic entry_unbound;
-  logic [TAGS-1:0] tag_bound_q;  // entry in progress holds a slot
 
-  assign beat_tag = tag_t'(r_i.id - SX_ID_SQE);
+  assign beat_lane = lane_t'(r_i.id);
+  assign beat_tag = lane_head_q[beat_lane];
   assign beat_number = tag_beat_q[beat_tag];
   assign entry_first = (beat_number[BEAT_W-1:0] == '0);
+  assign entry_last = (beat_number[BEAT_W-1:0] == '1);
   assign fetch_last = (beat_number == tag_last[beat_tag]);
   assign last_beat_in = r_valid_i && fetch_last;
   assign beat_error = (r_i.resp != RESP_OKAY);
-  assign beat_fn = tag_fn_q[beat_tag];
+  assign beat_fn = lane_fn_q[beat_lane];
+  assign beat_sqid = lane_sqid_q[beat_lane];
   assign beat_drain = ctl_i.drain[beat_fn];
 
   // Error beats of a draining function raise no event, because sx_dma
   // answers a read it drops before issue with local error beats.
   assign first_error = r_valid_i && beat_error && !tag_error_q[beat_tag] && !beat_drain;
 
-  assign beat_io = (tag_sqid_q[beat_tag] != '0);
+  assign beat_io = (beat_sqid != '0);
   assign beat_slot = entry_first ? free_head : tag_slot_q[beat_tag];
   // During a drain of its function an entry that has not started gets no
   // slot and is not forwarded. One already holding a slot goes on, and
@@ -213,185 +304,160 @@ module sx_sqf
   assign slot_pop = r_valid_i && entry_first && !beat_drain;
   assign entry_unbound = r_valid_i && entry_first && beat_drain;
 
-  // OLDER FETCHES OF THE GRANT
-  // Fetches of the SQ that retire in the grant cycle are left out.
-  logic [TAGS-1:0] grant_sq;
-  logic [TAGS-1:0] grant_older;
-  logic retire;
-  logic [TAGS-1:0] retire_ready;
-
-  always_comb begin
-    for (int t = 0; t < int'(TAGS); t++) begin
-      grant_sq[t] = tag_held_q[t] && tag_fn_q[t] == grant_i.fn && tag_sqid_q[t] == grant_i.sqid;
-    end
-  end
-
-  assign grant_older = retire ? grant_sq & ~retire_ready : grant_sq;
-
   // TAG TABLE UPDATE
+  logic return_valid_q;  // tag returns in the next cycle
+  tag_t return_tag_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_held_q  <= '0;
-      tag_busy_q  <= '0;
       tag_error_q <= '0;
       tag_bound_q <= '0;
       for (int t = 0; t < int'(TAGS); t++) begin
-        tag_sqid_q[t] <= '0;
-        tag_fn_q[t] <= '0;
         tag_beat_q[t] <= '0;
         tag_entries_q[t] <= '0;
         tag_slot_q[t] <= '0;
-        tag_older_q[t] <= '0;
+        tag_next_q[t] <= '0;
       end
     end else if (clear_all) begin
-      tag_held_q  <= '0;
-      tag_busy_q  <= '0;
-      tag_error_q <= '0;
-      for (int t = 0; t < int'(TAGS); t++) begin
-        tag_older_q[t] <= '0;
-      end
+      tag_held_q <= '0;
     end else begin
       if (r_valid_i) begin
         tag_beat_q[beat_tag] <= beat_number + 1'b1;
         if (entry_first) begin
-          tag_slot_q[beat_tag] <= free_head;
-        end
-        if (entry_first) begin
+          tag_slot_q[beat_tag]  <= free_head;
           tag_bound_q[beat_tag] <= slot_pop;
         end
         if (beat_error) begin
           tag_error_q[beat_tag] <= 1'b1;
         end
-        if (fetch_last) begin
-          tag_busy_q[beat_tag] <= 1'b0;
-        end
       end
 
-      if (ar_discard) begin
-        tag_busy_q[discard_tag] <= 1'b0;
+      if (ar_issue && lane_live_q[issue_lane]) begin
+        tag_next_q[lane_tail_q[issue_lane]] <= queued_tag_q[0];
       end
 
-      if (retire) begin
-        tag_held_q <= tag_held_q & ~retire_ready;
-        for (int t = 0; t < int'(TAGS); t++) begin
-          tag_older_q[t] <= tag_older_q[t] & ~retire_ready;
-        end
+      if (return_valid_q) begin
+        tag_held_q[return_tag_q] <= 1'b0;
       end
 
-      // A tag retired this cycle is still held in the flops, so the
-      // allocation never picks it.
+      // The returning tag is still held in the flops, so the allocation
+      // never picks it.
       if (accept) begin
         tag_held_q[free_tag] <= 1'b1;
-        tag_busy_q[free_tag] <= 1'b1;
-        tag_older_q[free_tag] <= grant_older;
         tag_error_q[free_tag] <= 1'b0;
-        tag_sqid_q[free_tag] <= grant_i.sqid;
-        tag_fn_q[free_tag] <= grant_i.fn;
         tag_beat_q[free_tag] <= '0;
-        tag_entries_q[free_tag] <= 3'(grant_i.count - 1'b1);
+        tag_entries_q[free_tag] <= ENTRY_W'(grant_i.count - 1'b1);
       end
     end
   end
 
-  // HEAD RETIREMENT
-  // A fetch is ready when it and every older fetch of its SQ have returned,
-  // the return of this cycle included. Every ready fetch retires at once.
-  // At most one fetch returns in a cycle and nothing else blocks a retire,
-  // so the ready fetches are always the returning one and the returned
-  // fetches of its SQ next to it in fetch order. The head written is that
-  // of the youngest, the one in no other ready fetch's mask.
-  logic [TAGS-1:0] returning;
-  logic [TAGS-1:0] fetch_done;
-  logic [TAGS-1:0] retire_youngest;
-  logic [TAGS-1:0] younger_ready;
-  tag_t retire_tag;
-  logic [TAG_W:0] retire_count;
+  // LANE UPDATE
+  // A last beat moves the lane head on, and an issue appends to the tail.
+  // When the last beat empties the lane in the cycle of an issue to it, the
+  // issued read becomes the head at once.
+  logic lane_empties;
 
-  always_comb begin
-    returning = '0;
-    if (last_beat_in) begin
-      returning[beat_tag] = 1'b1;
-    end
-    if (ar_discard) begin
-      returning[discard_tag] = 1'b1;
-    end
-  end
+  assign lane_empties = !lane_live_q[issue_lane] ||
+      (last_beat_in && beat_lane == issue_lane && beat_tag == lane_tail_q[issue_lane]);
 
-  assign fetch_done = ~tag_busy_q | returning;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_live_q <= '0;
+      for (int l = 0; l < int'(LANES); l++) begin
+        lane_fn_q[l]   <= '0;
+        lane_sqid_q[l] <= '0;
+        lane_head_q[l] <= '0;
+        lane_tail_q[l] <= '0;
+      end
+    end else if (clear_all) begin
+      lane_live_q <= '0;
+    end else begin
+      if (accept && !lane_found) begin
+        lane_fn_q[open_lane]   <= grant_i.fn;
+        lane_sqid_q[open_lane] <= grant_i.sqid;
+      end
 
-  always_comb begin
-    for (int t = 0; t < int'(TAGS); t++) begin
-      retire_ready[t] = tag_held_q[t] && fetch_done[t] && (tag_older_q[t] & ~fetch_done) == '0;
-    end
-  end
+      if (last_beat_in) begin
+        lane_head_q[beat_lane] <= tag_next_q[beat_tag];
+        if (beat_tag == lane_tail_q[beat_lane]) begin
+          lane_live_q[beat_lane] <= 1'b0;
+        end
+      end
 
-  always_comb begin
-    younger_ready = '0;
-    for (int u = 0; u < int'(TAGS); u++) begin
-      if (retire_ready[u]) begin
-        younger_ready = younger_ready | tag_older_q[u];
+      if (ar_issue) begin
+        lane_live_q[issue_lane] <= 1'b1;
+        lane_tail_q[issue_lane] <= queued_tag_q[0];
+        if (lane_empties) begin
+          lane_head_q[issue_lane] <= queued_tag_q[0];
+        end
       end
     end
   end
 
-  assign retire_youngest = retire_ready & ~younger_ready;
-  assign retire = (retire_ready != '0) && !clear_all;
+  // HEAD REPORTS
+  // The last beat of an entry reads the ring index of its fetch, and two
+  // cycles later the head report passes that entry. The index comes raw from
+  // the RAM, so it is registered before the add.
+  logic report_valid_q;
+  fn_t report_fn_q;
+  qid_t report_sqid_q;
+  logic [ENTRY_W:0] report_count_q;  // entries of the fetch arrived
+  fn_t return_fn_q;
+  fn_t free_fn_q;
+  fn_t head_fn_q;
+  qid_t head_sqid_q;
+  logic [IDX_W-1:0] head_base_q;
+  logic [ENTRY_W:0] head_count_q;
+  logic [IDX_W-1:0] index_read;
 
-  always_comb begin
-    retire_tag = '0;
-    for (int t = 0; t < int'(TAGS); t++) begin
-      if (retire_youngest[t]) begin
-        retire_tag = retire_tag | tag_t'(t);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_valid_q <= 1'b0;
+      report_fn_q <= '0;
+      report_sqid_q <= '0;
+      report_count_q <= '0;
+      return_valid_q <= 1'b0;
+      return_tag_q <= '0;
+      return_fn_q <= '0;
+      sq_head_valid_o <= 1'b0;
+      head_fn_q <= '0;
+      head_sqid_q <= '0;
+      head_base_q <= '0;
+      head_count_q <= '0;
+      tag_free_o <= '0;
+      free_fn_q <= '0;
+    end else begin
+      report_valid_q <= r_valid_i && entry_last && !clear_all;
+      return_valid_q <= (last_beat_in || ar_discard) && !clear_all;
+      if (r_valid_i && entry_last) begin
+        report_fn_q <= beat_fn;
+        report_sqid_q <= beat_sqid;
+        report_count_q <= (ENTRY_W + 1)'(beat_number[FETCH_BEAT_W-1:BEAT_W]) + 1'b1;
       end
+      if (last_beat_in) begin
+        return_tag_q <= beat_tag;
+        return_fn_q  <= beat_fn;
+      end else if (ar_discard) begin
+        return_tag_q <= discard_tag;
+        return_fn_q  <= ar_o.user;
+      end
+
+      sq_head_valid_o <= report_valid_q && !clear_all;
+      if (report_valid_q) begin
+        head_fn_q <= report_fn_q;
+        head_sqid_q <= report_sqid_q;
+        head_base_q <= index_read;
+        head_count_q <= report_count_q;
+      end
+      tag_free_o <= (COUNT_W)'(return_valid_q && !clear_all);
+      free_fn_q  <= return_fn_q;
     end
   end
 
-  // Tags back to sx_arb, counted as a tree of pair sums
-  always_comb begin
-    logic [TAG_W:0] sums[TAGS];
-
-    for (int t = 0; t < int'(TAGS); t++) begin
-      sums[t] = (TAG_W + 1)'(retire_ready[t]);
-    end
-    for (int span = 1; span < int'(TAGS); span = span * 2) begin
-      for (int t = 0; t + span < int'(TAGS); t = t + 2 * span) begin
-        sums[t] = sums[t] + sums[t+span];
-      end
-    end
-    retire_count = sums[0];
-  end
-
-  // HEAD RAM
-  // One word per tag with the SQ and index + count, written at the grant
-  // and read at the retire, whose registered word is sq_head_o. The read is
-  // of a held tag and the write goes to a free one, so they never meet.
-  localparam int unsigned HEAD_ENTRY_W = FN_W + QID_W + IDX_W;
-  localparam int unsigned HEAD_RAM_W = sx_ram_width(HEAD_ENTRY_W, TAGS);
-  localparam int unsigned HEAD_RAM_DEPTH = sx_ram_depth(HEAD_ENTRY_W, TAGS);
-  localparam int unsigned HEAD_ADDR_W = $clog2(HEAD_RAM_DEPTH);
-
-  sx_sq_head_t head_wdata;
-  logic [HEAD_RAM_W-1:0] head_rdata;
-
-  assign head_wdata.fn   = grant_i.fn;
-  assign head_wdata.sqid = grant_i.sqid;
-  assign head_wdata.head = grant_i.index + IDX_W'(grant_i.count);
-
-  sx_ram_1r1w #(
-      .WIDTH(HEAD_RAM_W),
-      .DEPTH(HEAD_RAM_DEPTH)
-  ) u_head (
-      .clk    (clk),
-      .we_i   (accept),
-      .waddr_i(HEAD_ADDR_W'(free_tag)),
-      .wdata_i(HEAD_RAM_W'(head_wdata)),
-      .wmask_i('1),
-      .re_i   (retire),
-      .raddr_i(HEAD_ADDR_W'(retire_tag)),
-      .rdata_o(head_rdata)
-  );
-
-  assign sq_head_o = sx_sq_head_t'(head_rdata[HEAD_ENTRY_W-1:0]);
+  assign sq_head_o.fn   = head_fn_q;
+  assign sq_head_o.sqid = head_sqid_q;
+  assign sq_head_o.head = head_base_q + IDX_W'(head_count_q);
 
   // FREE SLOT LIST
   sx_sqf_slots #(
@@ -422,10 +488,9 @@ module sx_sqf
   );
 
   // RING INDEX PER TAG
-  // Only the fetch-error event needs the ring index. It has a RAM of its own
-  // so that the first error beat never takes the read port of the head RAM
-  // from a retire. The tag is busy during the read, so the write of a new
-  // grant never meets it.
+  // Written at the grant and read at the last beat of each entry and at the
+  // first error beat of a fetch, which are beats of the same tag. The tag
+  // is held during the read, so the write of a new grant never meets it.
   localparam int unsigned INDEX_RAM_W = sx_ram_width(IDX_W, TAGS);
   localparam int unsigned INDEX_RAM_DEPTH = sx_ram_depth(IDX_W, TAGS);
   localparam int unsigned INDEX_ADDR_W = $clog2(INDEX_RAM_DEPTH);
@@ -441,17 +506,19 @@ module sx_sqf
       .waddr_i(INDEX_ADDR_W'(free_tag)),
       .wdata_i(INDEX_RAM_W'(grant_i.index)),
       .wmask_i('1),
-      .re_i   (first_error),
+      .re_i   ((r_valid_i && entry_last) || first_error),
       .raddr_i(INDEX_ADDR_W'(beat_tag)),
       .rdata_o(index_rdata)
   );
+
+  assign index_read = index_rdata[IDX_W-1:0];
 
   always_comb begin
     ev_o = '0;
     ev_o.fn = sqe_o.fn;
     ev_o.code = SX_EV_SQE_FETCH;
     ev_o.qid = sqe_o.sqid;
-    ev_o.info = 16'(index_rdata[IDX_W-1:0]);
+    ev_o.info = 16'(index_read);
   end
 
   // UNBOUND RESERVATIONS
@@ -464,7 +531,7 @@ module sx_sqf
   logic beat_admin;
   logic [3:0] discard_entries;
 
-  assign discard_admin = tag_sqid_q[discard_tag] == '0;
+  assign discard_admin = lane_sqid_q[queued_lane_q[0]] == '0;
   assign discard_entries = 4'(ar_o.len[7:BEAT_W]) + 4'd1;
   assign beat_admin = !beat_io;
 
@@ -484,8 +551,6 @@ module sx_sqf
     if (!rst_n) begin
       sqe_valid_o <= 1'b0;
       sqe_o <= '0;
-      tag_free_o <= '0;
-      sq_head_valid_o <= 1'b0;
       ev_valid_o <= 1'b0;
       unbound_slots_o <= '0;
       unbound_room_o <= '0;
@@ -494,15 +559,13 @@ module sx_sqf
       if (r_valid_i) begin
         sqe_o.data  <= r_i.data;
         sqe_o.fn    <= beat_fn;
-        sqe_o.sqid  <= tag_sqid_q[beat_tag];
+        sqe_o.sqid  <= beat_sqid;
         sqe_o.tag   <= beat_tag;
         sqe_o.slot  <= beat_slot;
         sqe_o.beat  <= beat_number[BEAT_W-1:0];
         sqe_o.error <= beat_error;
       end
 
-      tag_free_o <= retire ? retire_count : '0;
-      sq_head_valid_o <= retire;
       ev_valid_o <= first_error;
       unbound_slots_o <= clear_all ? '0 : unbound_slots;
       unbound_room_o <= clear_all ? '0 : unbound_room;
@@ -512,15 +575,16 @@ module sx_sqf
   // DELETED SQ FETCHES
   // The delete waits for the head reports of its SQ as well as the data,
   // because a late head would land on the SQ once it is created again.
-  logic [TAGS-1:0] tag_deleting;
+  logic [LANES-1:0] lane_deleting;
 
   always_comb begin
-    for (int t = 0; t < int'(TAGS); t++) begin
-      tag_deleting[t] = tag_held_q[t] && tag_sqid_q[t] == sq_del_i.sqid;
+    for (int l = 0; l < int'(LANES); l++) begin
+      lane_deleting[l] = lane_used[l] && lane_sqid_q[l] == sq_del_i.sqid;
     end
   end
 
-  assign del_fetch_busy_o = (tag_deleting != '0) ||
+  assign del_fetch_busy_o = (lane_deleting != '0) ||
+      (report_valid_q && report_sqid_q == sq_del_i.sqid) ||
       (sq_head_valid_o && sq_head_o.sqid == sq_del_i.sqid) ||
       (grant_valid_i && grant_i.sqid == sq_del_i.sqid);
 
@@ -531,12 +595,14 @@ module sx_sqf
   assign idle_o = quiet_o && free_slots_o == SLOTS_ALL;
 
   // FETCHES PER FUNCTION
-  // A function is active from the grant offer until its head report has
-  // left. Every beat, tag return and event of a fetch comes before its
-  // head report, so the count covers them. A head report takes all the
-  // tags it returns off the count.
+  // A function is active from the grant offer until its tag has returned.
+  // Every beat, head report and event of a fetch comes before the tag
+  // returns, so the count covers them.
   if (FNS == 1) begin : g_one_fn
     assign fn_active_o = !quiet_o || grant_valid_i;
+
+    logic unused_fn;
+    assign unused_fn = ^free_fn_q;
   end else begin : g_fn_fetches
     logic [FNS-1:0][COUNT_W:0] fn_fetches_q;
     logic [FNS-1:0] fetch_up;
@@ -544,7 +610,7 @@ module sx_sqf
 
     for (genvar f = 0; f < int'(FNS); f++) begin : g_change
       assign fetch_up[f]   = accept && grant_i.fn == fn_t'(f);
-      assign fetch_down[f] = sq_head_valid_o && sq_head_o.fn == fn_t'(f);
+      assign fetch_down[f] = tag_free_o[0] && free_fn_q == fn_t'(f);
     end
 
     // A clear comes only at rest, when every count is zero already.
@@ -553,9 +619,8 @@ module sx_sqf
         fn_fetches_q <= '0;
       end else begin
         for (int f = 0; f < int'(FNS); f++) begin
-          if (fetch_up[f] || fetch_down[f]) begin
-            fn_fetches_q[f] <= fn_fetches_q[f] + (COUNT_W + 1)'(fetch_up[f]) -
-                (fetch_down[f] ? (COUNT_W + 1)'(tag_free_o) : '0);
+          if (fetch_up[f] != fetch_down[f]) begin
+            fn_fetches_q[f] <= fetch_up[f] ? fn_fetches_q[f] + 1'b1 : fn_fetches_q[f] - 1'b1;
           end
         end
       end
@@ -583,7 +648,7 @@ module sx_sqf
     a_fetches_zero_at_clear :
     assert property (@(posedge clk) disable iff (!rst_n) clear_all |-> fn_fetches_q == '0);
 
-    // Every held tag and the head report in flight belong to one function
+    // Every held tag and the tag being returned belong to one function
     a_fetch_counts :
     assert property (@(posedge clk) disable iff (!rst_n) fetch_sum == held_sum);
 `endif
@@ -592,7 +657,7 @@ module sx_sqf
   // Response fields this unit does not act on
   logic unused_inputs;
   assign unused_inputs = ^{ctl_i.start, ctl_i.fetch, ctl_i.flush, ctl_i.flr, ctl_i.run, ctl_i.all,
-      ctl_i.clear, sq_del_i.active, r_i.last, ar_count, head_rdata, index_rdata};
+      ctl_i.clear, sq_del_i.active, r_i.last, ar_count, index_rdata};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -606,8 +671,9 @@ module sx_sqf
   a_grant_with_tag :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid_i |-> tag_available);
 
-  a_tag_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !tag_busy_q[free_tag]);
+  a_grant_finds_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> lane_found || !lane_used[open_lane]);
 
   a_grant_entry_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid_i |-> grant_i.addr[5:0] == '0);
@@ -618,13 +684,10 @@ module sx_sqf
 
   a_beat_id_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_valid_i |-> r_i.id >= SX_ID_SQE && 32'(r_i.id) < 32'(SX_ID_SQE) + TAGS);
+      r_valid_i |-> r_i.id >= SX_ID_SQE && 32'(r_i.id) < 32'(SX_ID_SQE) + LANES);
 
-  a_beat_tag_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> tag_busy_q[beat_tag]);
-
-  a_busy_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (tag_busy_q & ~tag_held_q) == '0);
+  a_beat_lane_live :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> lane_live_q[beat_lane]);
 
   a_beat_last_flag :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> r_i.last == fetch_last);
@@ -632,53 +695,34 @@ module sx_sqf
   a_kept_beat_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i && beat_keep |=> sqe_valid_o);
 
-  a_one_fetch_returns :
+  a_one_tag_returns :
   assert property (@(posedge clk) disable iff (!rst_n) !(last_beat_in && ar_discard));
 
-  a_retire_youngest :
-  assert property (@(posedge clk) disable iff (!rst_n) retire |-> $onehot(retire_youngest));
+  a_tag_free_bit :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_free_o <= (TAG_W + 1)'(1));
 
-  // Retired tags are free in the next cycle, and the head report is that of
-  // the youngest of them.
-  logic [TAGS-1:0] retired_q;
-  fn_t retired_fn_q;
-  logic [QID_W-1:0] retired_sqid_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retired_q <= '0;
-      retired_fn_q <= '0;
-      retired_sqid_q <= '0;
-    end else begin
-      retired_q <= retire ? retire_ready : '0;
-      retired_fn_q <= tag_fn_q[retire_tag];
-      retired_sqid_q <= tag_sqid_q[retire_tag];
-    end
-  end
-
-  a_retire_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (retired_q & tag_held_q) == '0);
-
-  a_tags_returned :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(tag_free_o) == $countones(retired_q));
-
-  a_head_report_sq :
+  a_return_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sq_head_valid_o |-> retired_q != '0 && sq_head_o.fn == retired_fn_q &&
-      sq_head_o.sqid == retired_sqid_q);
+      return_valid_q |-> tag_held_q[return_tag_q] && !(accept && free_tag == return_tag_q));
+
+  a_queue_matches_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queued_valid_q == {ar_count == 2'd2, ar_count != '0} &&
+      (!ar_out_valid || lane_t'(ar_o.id) == queued_lane_q[0]));
 
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_valid_o && !ar_ready_i && !clear_all |=> ar_drain || (ar_valid_o && $stable(
       ar_o
   )));
-
 `endif
 
   // INDUCTION INVARIANTS
   // These hold in every reachable state and make the slot ownership proof
   // inductive. They are built for the proof and for simulation, and the AR
-  // FIFO is read through its hierarchy.
+  // FIFO is read through its hierarchy. The shadow of each read records its
+  // SQ, lane and AR order apart from the lane lists, which are checked
+  // against it.
 `ifdef FORMAL
   `define SX_SQF_INVARIANTS
 `elsif SYNTHESIS
@@ -687,52 +731,113 @@ module sx_sqf
 `endif
 
 `ifdef SX_SQF_INVARIANTS
-  logic [TAGS-1:0] tag_queued;  // read of the tag still in the AR FIFO
-  logic ar_fifo_ok;
-  logic tags_ok;
-  logic [TAGS-1:0] order_ok;
-  logic [TAGS-1:0] left_ready;
-
-  // AR FIFO entries, oldest first
-  sx_host_ax_t queued_read[2];
-  tag_t queued_tag[2];
-  logic [1:0] queued_valid;
-
-  always_comb begin
-    for (int e = 0; e < 2; e++) begin
-      queued_valid[e] = 2'(e) < u_ar_fifo.count_q;
-      queued_read[e]  = u_ar_fifo.entries[1'(u_ar_fifo.read_ptr_q+1'(e))];
-      queued_tag[e]   = tag_t'(queued_read[e].id - SX_ID_SQE);
-    end
-  end
+  logic [TAGS-1:0] tag_busy_q;  // granted, data still to come and not discarded
+  logic [TAGS-1:0] tag_issued_q;  // taken on AR, data still to come
+  lane_t tag_lane_q[TAGS];
+  fn_t tag_fn_q[TAGS];
+  qid_t tag_sqid_q[TAGS];
+  logic [TAGS-1:0] tag_before_q[TAGS];  // reads of the lane taken on AR earlier
+  logic [TAGS-1:0] issued_in_lane;
 
   always_comb begin
     for (int t = 0; t < int'(TAGS); t++) begin
-      tag_queued[t] = (queued_valid[0] && queued_tag[0] == tag_t'(t)) ||
-          (queued_valid[1] && queued_tag[1] == tag_t'(t));
+      issued_in_lane[t] = tag_issued_q[t] && tag_lane_q[t] == issue_lane &&
+          !(last_beat_in && beat_tag == tag_t'(t));
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_busy_q   <= '0;
+      tag_issued_q <= '0;
+      for (int t = 0; t < int'(TAGS); t++) begin
+        tag_lane_q[t]   <= '0;
+        tag_fn_q[t]     <= '0;
+        tag_sqid_q[t]   <= '0;
+        tag_before_q[t] <= '0;
+      end
+    end else if (clear_all) begin
+      tag_busy_q   <= '0;
+      tag_issued_q <= '0;
+      for (int t = 0; t < int'(TAGS); t++) begin
+        tag_before_q[t] <= '0;
+      end
+    end else begin
+      if (last_beat_in) begin
+        tag_busy_q[beat_tag]   <= 1'b0;
+        tag_issued_q[beat_tag] <= 1'b0;
+        tag_before_q[beat_tag] <= '0;
+        for (int t = 0; t < int'(TAGS); t++) begin
+          tag_before_q[t][beat_tag] <= 1'b0;
+        end
+      end
+      if (ar_discard) begin
+        tag_busy_q[discard_tag] <= 1'b0;
+      end
+      if (ar_issue) begin
+        tag_issued_q[queued_tag_q[0]] <= 1'b1;
+        tag_before_q[queued_tag_q[0]] <= issued_in_lane;
+      end
+      if (accept) begin
+        tag_busy_q[free_tag] <= 1'b1;
+        tag_lane_q[free_tag] <= grant_lane;
+        tag_fn_q[free_tag]   <= grant_i.fn;
+        tag_sqid_q[free_tag] <= grant_i.sqid;
+      end
+    end
+  end
+
+  // AR FIFO entries, oldest first
+  sx_host_ax_t queued_read[2];
+  logic [TAGS-1:0] tag_queued;  // read of the tag still in the AR FIFO
+  logic queue_ok;
+
   always_comb begin
-    ar_fifo_ok = (u_ar_fifo.count_q <= 2'd2) &&
-        (u_ar_fifo.full_q == (u_ar_fifo.count_q == 2'd2)) &&
-        (u_ar_fifo.empty_q == (u_ar_fifo.count_q == '0)) &&
-        (u_ar_fifo.write_ptr_q == u_ar_fifo.read_ptr_q + u_ar_fifo.count_q[0]) &&
-        !(queued_valid[1] && queued_tag[0] == queued_tag[1]) &&
-        (tag_queued & ~tag_busy_q) == '0;
     for (int e = 0; e < 2; e++) begin
-      if (queued_valid[e] && (tag_beat_q[queued_tag[e]] != '0 ||
-          32'(queued_read[e].id) < 32'(SX_ID_SQE) ||
-          32'(queued_read[e].id) >= 32'(SX_ID_SQE) + TAGS ||
-          fetch_beat_t'(queued_read[e].len) != tag_last[queued_tag[e]] ||
-          32'(queued_read[e].len) >= 8 * BEATS)) begin
-        ar_fifo_ok = 1'b0;
+      queued_read[e] = u_ar_fifo.entries[1'(u_ar_fifo.read_ptr_q+1'(e))];
+    end
+    tag_queued = '0;
+    for (int e = 0; e < 2; e++) begin
+      if (queued_valid_q[e]) begin
+        tag_queued[queued_tag_q[e]] = 1'b1;
       end
     end
   end
 
   always_comb begin
-    tags_ok = 1'b1;
+    queue_ok = (u_ar_fifo.count_q <= 2'd2) &&
+        (u_ar_fifo.full_q == (u_ar_fifo.count_q == 2'd2)) &&
+        (u_ar_fifo.empty_q == (u_ar_fifo.count_q == '0)) &&
+        (u_ar_fifo.write_ptr_q == u_ar_fifo.read_ptr_q + u_ar_fifo.count_q[0]) &&
+        (queued_valid_q == {u_ar_fifo.count_q == 2'd2, u_ar_fifo.count_q != '0}) &&
+        !(queued_valid_q[1] && queued_tag_q[0] == queued_tag_q[1]) &&
+        (tag_queued & tag_issued_q) == '0 &&
+        (tag_busy_q & ~tag_issued_q) == tag_queued;
+    for (int e = 0; e < 2; e++) begin
+      if (queued_valid_q[e] && (tag_beat_q[queued_tag_q[e]] != '0 ||
+          queued_read[e].id != (SX_ID_SQE | SX_HOST_ID_W'(queued_lane_q[e])) ||
+          queued_read[e].user != tag_fn_q[queued_tag_q[e]] ||
+          tag_lane_q[queued_tag_q[e]] != queued_lane_q[e] ||
+          fetch_beat_t'(queued_read[e].len) != tag_last[queued_tag_q[e]] ||
+          32'(queued_read[e].len) >= 8 * BEATS)) begin
+        queue_ok = 1'b0;
+      end
+    end
+  end
+
+  // Tag bounds and the return pipeline. A held tag whose data is all in is
+  // exactly the one on its way back.
+  logic tags_ok;
+  logic [TAGS-1:0] returning;
+
+  always_comb begin
+    returning = '0;
+    if (return_valid_q) begin
+      returning[return_tag_q] = 1'b1;
+    end
+    tags_ok = (tag_busy_q & ~tag_held_q) == '0 && (tag_issued_q & ~tag_busy_q) == '0 &&
+        (tag_held_q & ~tag_busy_q) == returning &&
+        (!return_valid_q || return_fn_q == tag_fn_q[return_tag_q]);
     for (int t = 0; t < int'(TAGS); t++) begin
       if (tag_busy_q[t] && tag_beat_q[t] > tag_last[t]) begin
         tags_ok = 1'b0;
@@ -740,56 +845,178 @@ module sx_sqf
     end
   end
 
-  // Per-SQ order. The masks of the held tags of one SQ order them fully and
-  // name no other tag, so a retiring tag has no older fetch of its SQ left
-  // and the head it writes passes only entries that have arrived.
+  // One lane per SQ. A busy read sits in a used lane named for its SQ, and
+  // two used lanes never name the same SQ.
+  logic lanes_ok;
+
   always_comb begin
+    lanes_ok = 1'b1;
     for (int t = 0; t < int'(TAGS); t++) begin
-      order_ok[t] = tag_held_q[t] || tag_older_q[t] == '0;
-      for (int u = 0; u < int'(TAGS); u++) begin
-        if (tag_older_q[t][u] && (u == t || !tag_held_q[u] || tag_fn_q[u] != tag_fn_q[t] ||
-            tag_sqid_q[u] != tag_sqid_q[t] || (tag_older_q[u] & ~tag_older_q[t]) != '0)) begin
-          order_ok[t] = 1'b0;
-        end
-        if (u != t && tag_held_q[t] && tag_held_q[u] && tag_fn_q[u] == tag_fn_q[t] &&
-            tag_sqid_q[u] == tag_sqid_q[t] && tag_older_q[t][u] == tag_older_q[u][t]) begin
-          order_ok[t] = 1'b0;
+      if (tag_busy_q[t] && (!lane_used[tag_lane_q[t]] || lane_fn_q[tag_lane_q[t]] != tag_fn_q[t] ||
+          lane_sqid_q[tag_lane_q[t]] != tag_sqid_q[t])) begin
+        lanes_ok = 1'b0;
+      end
+    end
+    for (int l = 0; l < int'(LANES); l++) begin
+      for (int m = l + 1; m < int'(LANES); m++) begin
+        if (lane_used[l] && lane_used[m] && lane_fn_q[l] == lane_fn_q[m] &&
+            lane_sqid_q[l] == lane_sqid_q[m]) begin
+          lanes_ok = 1'b0;
         end
       end
     end
   end
 
-  // Retirement bound. A fetch retires in the cycle in which it and every
-  // older fetch of its SQ have returned, so a held fetch whose read came
-  // back in an earlier cycle always waits for an older read still out. With
-  // the order this also keeps every retirement within one SQ.
+  // Lane lists. A live lane runs from its oldest issued read to its
+  // youngest, each read linking to the one taken on AR right after it.
+  logic list_ok;
+  logic [LANES-1:0] lane_has_read;
+
   always_comb begin
+    list_ok = 1'b1;
+    lane_has_read = '0;
     for (int t = 0; t < int'(TAGS); t++) begin
-      left_ready[t] = tag_held_q[t] && !tag_busy_q[t] && (tag_older_q[t] & tag_busy_q) == '0;
+      if (tag_issued_q[t]) begin
+        lane_has_read[tag_lane_q[t]] = 1'b1;
+      end
+    end
+    if (lane_has_read != lane_live_q) begin
+      list_ok = 1'b0;
+    end
+    for (int l = 0; l < int'(LANES); l++) begin
+      if (lane_live_q[l] && (!tag_issued_q[lane_head_q[l]] ||
+          tag_lane_q[lane_head_q[l]] != lane_t'(l) || tag_before_q[lane_head_q[l]] != '0 ||
+          !tag_issued_q[lane_tail_q[l]] || tag_lane_q[lane_tail_q[l]] != lane_t'(l))) begin
+        list_ok = 1'b0;
+      end
+    end
+    for (int t = 0; t < int'(TAGS); t++) begin
+      if (!tag_issued_q[t] && tag_before_q[t] != '0) begin
+        list_ok = 1'b0;
+      end
+      if (tag_issued_q[t]) begin
+        if (tag_before_q[t][t]) begin
+          list_ok = 1'b0;
+        end
+        for (int u = 0; u < int'(TAGS); u++) begin
+          if (tag_before_q[t][u] && (!tag_issued_q[u] || tag_lane_q[u] != tag_lane_q[t] ||
+              (tag_before_q[u] & ~tag_before_q[t]) != '0)) begin
+            list_ok = 1'b0;
+          end
+          if (u != t && tag_issued_q[u] && tag_lane_q[u] == tag_lane_q[t] &&
+              tag_before_q[t][u] == tag_before_q[u][t]) begin
+            list_ok = 1'b0;
+          end
+        end
+        if (tag_t'(t) == lane_tail_q[tag_lane_q[t]]) begin
+          for (int u = 0; u < int'(TAGS); u++) begin
+            if (u != t && tag_issued_q[u] && tag_lane_q[u] == tag_lane_q[t] &&
+                !tag_before_q[t][u]) begin
+              list_ok = 1'b0;
+            end
+          end
+        end else if (!tag_issued_q[tag_next_q[t]] || tag_lane_q[tag_next_q[t]] != tag_lane_q[t] ||
+            tag_before_q[tag_next_q[t]] != (tag_before_q[t] | (TAGS'(1) << t))) begin
+          list_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The data of a lane goes to its oldest issued read
+  logic beat_oldest;
+
+  assign beat_oldest = !r_valid_i || (tag_issued_q[beat_tag] && tag_lane_q[beat_tag] == beat_lane &&
+      tag_before_q[beat_tag] == '0);
+
+  // Reads in flight or queued share a lane exactly when they share an SQ
+  logic sq_lanes_ok;
+
+  always_comb begin
+    sq_lanes_ok = 1'b1;
+    for (int t = 0; t < int'(TAGS); t++) begin
+      for (int u = 0; u < int'(TAGS); u++) begin
+        if (tag_busy_q[t] && tag_busy_q[u] &&
+            ((tag_fn_q[t] == tag_fn_q[u] && tag_sqid_q[t] == tag_sqid_q[u]) !=
+            (tag_lane_q[t] == tag_lane_q[u]))) begin
+          sq_lanes_ok = 1'b0;
+        end
+      end
     end
   end
 
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
-      assert (ar_fifo_ok);
+      assert (queue_ok);
       assert (tags_ok);
-      assert (order_ok == '1);
-      assert (left_ready == '0);
+      assert (lanes_ok);
+      assert (list_ok);
+      assert (beat_oldest);
+      assert (sq_lanes_ok);
     end
   end
 `else
-  a_ar_fifo_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fifo_ok);
+  a_queue_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_ok);
 
   a_tags_ok :
   assert property (@(posedge clk) disable iff (!rst_n) tags_ok);
 
-  a_fetch_order :
-  assert property (@(posedge clk) disable iff (!rst_n) order_ok == '1);
+  a_lanes_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_ok);
 
-  a_no_ready_left :
-  assert property (@(posedge clk) disable iff (!rst_n) left_ready == '0);
+  a_lane_lists :
+  assert property (@(posedge clk) disable iff (!rst_n) list_ok);
+
+  a_beat_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_oldest);
+
+  a_one_lane_per_sq :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_lanes_ok);
+
+  a_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !tag_busy_q[free_tag]);
+
+  // HEAD REPORT CHECK
+  // Each entry whose last beat arrives is reported two cycles later, for the
+  // SQ its tag was granted for, at the ring index of its fetch plus the
+  // entries of the fetch arrived so far.
+  logic [IDX_W-1:0] tag_index_sim[TAGS];
+  logic [ENTRY_W:0] tag_arrived_sim[TAGS];
+  logic [1:0] expect_valid_sim;
+  sx_sq_head_t expect_sim[2];
+  sx_sq_head_t expect_next;
+
+  always_comb begin
+    expect_next.fn   = tag_fn_q[beat_tag];
+    expect_next.sqid = tag_sqid_q[beat_tag];
+    expect_next.head = tag_index_sim[beat_tag] + IDX_W'(tag_arrived_sim[beat_tag]) + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_valid_sim <= '0;
+    end else begin
+      expect_valid_sim <= {
+        expect_valid_sim[0] && !clear_all, r_valid_i && entry_last && !clear_all
+      };
+      expect_sim[0] <= expect_next;
+      expect_sim[1] <= expect_sim[0];
+      if (r_valid_i && entry_last) begin
+        tag_arrived_sim[beat_tag] <= tag_arrived_sim[beat_tag] + 1'b1;
+      end
+      if (accept) begin
+        tag_index_sim[free_tag]   <= grant_i.index;
+        tag_arrived_sim[free_tag] <= '0;
+      end
+    end
+  end
+
+  a_head_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_head_valid_o == expect_valid_sim[1] &&
+      (!sq_head_valid_o || sq_head_o == expect_sim[1]));
 `endif
   `undef SX_SQF_INVARIANTS
 `endif

@@ -25,6 +25,8 @@ module sqf_slot_check
     input logic         [  SX_FN_W-1:0] drop_fn_i,
     input logic                         ar_discard,
     input logic         [ SX_TAG_W-1:0] discard_tag,
+    input logic         [ SX_TAG_W-1:0] issue_tag,         // tag of the read on AR
+    input logic         [ SX_TAG_W-1:0] beat_tag,          // tag the unit gives the beat on R
 
     input logic [SX_FN-1:0][SX_SLOT_W:0] fn_held_o,
     input logic [SX_FN-1:0]              fn_active_o,
@@ -33,6 +35,7 @@ module sqf_slot_check
     input logic [        CFG.fetch_tags-1:0] tag_busy_q,
     input logic [        CFG.fetch_tags-1:0] tag_queued,
     input logic [               SX_FN_W-1:0] tag_fn_q    [CFG.fetch_tags],
+    input logic [              SX_TAG_W-1:0] tag_lane_q  [CFG.fetch_tags],
     input logic [$clog2(8*SX_SQE_BEATS)-1:0] tag_beat_q  [CFG.fetch_tags],
     input logic [$clog2(8*SX_SQE_BEATS)-1:0] tag_last    [CFG.fetch_tags],
     input logic [               SX_SLOT_W:0] fresh_q,
@@ -67,8 +70,8 @@ module sqf_slot_check
 
   assign clear_all = &ctl_i.clear;
   assign hand_out = sqe_valid_o && sqe_o.beat == '0;
-  assign entry_dropped = r_valid_i && ctl_i.drain[tag_fn_q[SX_TAG_W'(r_i.id - SX_ID_SQE)]] &&
-      tag_beat_q[SX_TAG_W'(r_i.id - SX_ID_SQE)][BEAT_W-1:0] == '0;
+  assign entry_dropped = r_valid_i && ctl_i.drain[tag_fn_q[beat_tag]] &&
+      tag_beat_q[beat_tag][BEAT_W-1:0] == '0;
 
   always_comb begin
     held_count = '0;
@@ -198,8 +201,7 @@ module sqf_slot_check
   // it can still bind a slot. The induction needs every busy tag held, and
   // with several functions the unit's fetch count of each function tied to
   // the held tags: each count covers the held tags of its function and the
-  // tags of its head report in flight, and the head RAM keeps the function
-  // of every held tag.
+  // tag on its way back on tag_free_o.
   logic [FNS-1:0] fn_has_tag;
   logic quiet_has_no_fetch;
   logic fetches_ok;
@@ -220,27 +222,18 @@ module sqf_slot_check
   if (FNS == 1) begin : g_one_fn
     assign fetches_ok = busy_held;
   end else begin : g_fetches
-    localparam int unsigned ENTRY_W = $bits(sx_sq_head_t);
     localparam int unsigned HELD_W = SX_TAG_W + 2;
 
-    sx_sq_head_t head_entry[TAGS];
     logic [HELD_W-1:0] held_tags[FNS];
 
     always_comb begin
-      for (int t = 0; t < int'(TAGS); t++) begin
-        head_entry[t] = sx_sq_head_t'(sx_sqf.u_head.g_flops.mem[t][ENTRY_W-1:0]);
-      end
       for (int f = 0; f < int'(FNS); f++) begin
-        held_tags[f] = (sx_sqf.sq_head_valid_o && sx_sqf.sq_head_o.fn == fn_t'(f)) ?
-            HELD_W'(sx_sqf.tag_free_o) : '0;
+        held_tags[f] = (sx_sqf.tag_free_o[0] && sx_sqf.free_fn_q == fn_t'(f)) ? HELD_W'(1) : '0;
       end
       fetches_ok = busy_held;
       for (int t = 0; t < int'(TAGS); t++) begin
         if (sx_sqf.tag_held_q[t]) begin
           held_tags[tag_fn_q[t]] = held_tags[tag_fn_q[t]] + 1'b1;
-          if (head_entry[t].fn != tag_fn_q[t]) begin
-            fetches_ok = 1'b0;
-          end
         end
       end
       for (int f = 0; f < int'(FNS); f++) begin
@@ -256,12 +249,17 @@ module sqf_slot_check
   // last beat of the fetch. A read discarded in a drain is never issued.
   logic [TAGS-1:0] issued_q;
   logic ar_taken;
-  logic [SX_TAG_W-1:0] ar_tag;
-  logic [SX_TAG_W-1:0] r_tag;
+  logic [SX_TAG_W-1:0] r_lane;
+  logic [TAGS-1:0] lane_issued;
 
   assign ar_taken = ar_valid_o && ar_ready_i;
-  assign ar_tag = SX_TAG_W'(ar_o.id - SX_ID_SQE);
-  assign r_tag = SX_TAG_W'(r_i.id - SX_ID_SQE);
+  assign r_lane   = SX_TAG_W'(r_i.id - SX_ID_SQE);
+
+  always_comb begin
+    for (int t = 0; t < int'(TAGS); t++) begin
+      lane_issued[t] = issued_q[t] && tag_lane_q[t] == r_lane;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,11 +267,11 @@ module sqf_slot_check
     end else if (clear_all) begin
       issued_q <= '0;
     end else begin
-      if (r_valid_i && tag_beat_q[r_tag] == tag_last[r_tag]) begin
-        issued_q[r_tag] <= 1'b0;
+      if (r_valid_i && tag_beat_q[beat_tag] == tag_last[beat_tag]) begin
+        issued_q[beat_tag] <= 1'b0;
       end
       if (ar_taken) begin
-        issued_q[ar_tag] <= 1'b1;
+        issued_q[issue_tag] <= 1'b1;
       end
     end
   end
@@ -289,8 +287,8 @@ module sqf_slot_check
   logic returns_held;
   logic returns_by_owner;
   logic clear_at_rest;
-  logic beat_for_busy_tag;
-  logic beat_after_issue;
+  logic beat_for_issued_read;
+  logic beat_to_issued_tag;
 
   assign grant_in_budget = !accept || (grant_i.count >= 4'd1 && grant_i.count <= 4'd8 &&
       reserved_q + held_count + COUNT_W'(grant_i.count) <= COUNT_W'(SLOTS));
@@ -301,11 +299,10 @@ module sqf_slot_check
       ((!cpl_free_valid_i || cpl_free_fn_i == owner_q[cpl_free_i]) &&
        (!drop_valid_i || drop_fn_i == owner_q[drop_i]));
   assign clear_at_rest = !clear_all || (held_q == '0 && reserved_q == '0 && quiet_o);
-  assign beat_for_busy_tag = !r_valid_i ||
-      (r_i.id >= SX_ID_SQE && 32'(r_i.id - SX_ID_SQE) < CFG.fetch_tags &&
-      tag_busy_q[SX_TAG_W'(r_i.id - SX_ID_SQE)]);
-  // AXI sends read data only after the address handshake.
-  assign beat_after_issue = !r_valid_i || issued_q[r_tag];
+  // AXI sends read data of an ID only after an address handshake on it
+  assign beat_for_issued_read = !r_valid_i ||
+      (r_i.id >= SX_ID_SQE && 32'(r_i.id - SX_ID_SQE) < CFG.fetch_tags && lane_issued != '0);
+  assign beat_to_issued_tag = !r_valid_i || lane_issued[beat_tag];
 
   // PROPERTIES
   logic every_slot_one_owner;
@@ -346,14 +343,14 @@ module sqf_slot_check
     assume (grant_in_budget);
     assume (returns_held);
     assume (returns_by_owner);
-    assume (beat_for_busy_tag);
-    assume (beat_after_issue);
+    assume (beat_for_issued_read);
     if (rst_n) begin
       assert (every_slot_one_owner);
       assert (handed_out_once);
       assert (list_within_slots);
       assert (reserved_matches_tags);
       assert (tags_tracked);
+      assert (beat_to_issued_tag);
       assert (held_counts_match);
       assert (quiet_has_no_fetch);
       assert (fetches_ok);
@@ -390,11 +387,11 @@ module sqf_slot_check
   assert property (@(posedge clk) disable iff (!rst_n)
       clear_all |-> held_q == '0 && reserved_q == '0 && quiet_o);
 
-  e_beat_for_busy_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> beat_for_busy_tag);
+  e_beat_for_issued_read :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_for_issued_read);
 
-  e_beat_after_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> beat_after_issue);
+  a_beat_to_issued_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_to_issued_tag);
 
   a_every_slot_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n) every_slot_one_owner);
@@ -457,12 +454,15 @@ bind sx_sqf sqf_slot_check #(
     .drop_fn_i       (drop_valid_i ? drop_fn_i : release_fn_i),
     .ar_discard      (ar_discard),
     .discard_tag     (discard_tag),
+    .issue_tag       (queued_tag_q[0]),
+    .beat_tag        (beat_tag),
     .fn_held_o       (fn_held_o),
     .fn_active_o     (fn_active_o),
     .quiet_o         (quiet_o),
     .tag_busy_q      (tag_busy_q),
     .tag_queued      (tag_queued),
     .tag_fn_q        (tag_fn_q),
+    .tag_lane_q      (tag_lane_q),
     .tag_beat_q      (tag_beat_q),
     .tag_last        (tag_last),
     .fresh_q         (u_slots.fresh_q),

@@ -1,4 +1,4 @@
-// Grants, out-of-order interleaved read data, drains, deletion marks and slot returns on sx_sqf against a model of tags, slots and heads.
+// Grants, interleaved read data of several IDs, drains, deletion marks and slot returns on sx_sqf against a model of IDs, slots and heads.
 module tb_sqf;
   import sx_pkg::*;
 
@@ -8,7 +8,8 @@ module tb_sqf;
   localparam int BEATS = SX_SQE_BEATS;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int RANDOM_CYCLES = 20000;
-  localparam int RETIRE_BOUND = 1;  // cycles from the last beat to the head report
+  localparam int REPORT_DELAY = 2;  // cycles from the last beat of an entry to its head report
+  localparam int RETURN_DELAY = 2;  // cycles from the last beat of a read to its tag return
   localparam int SQS = 5;
   localparam int FNS = SX_FN;
 
@@ -110,7 +111,7 @@ module tb_sqf;
     int              index;
     int              count;
     longint unsigned addr;
-    int              tag;
+    int              tag;         // -1 until issued, then the read ID less the SQE base
     int              beats_sent;
     longint          ready_at;
     bit              error;       // beats of this fetch return SLVERR
@@ -139,13 +140,24 @@ module tb_sqf;
   int grant_order[int][$];  // serials per SQ (fn * 256 + SQ) in grant order
   bit serial_complete[int];
   longint serial_done_at[int];  // cycle the data of the serial was all sent
-  longint sq_report_at[int];  // cycle of the last head report of each SQ
-  int order_model[$];  // serials granted whose head is not yet reported
+  int order_model[$];  // serials granted whose tag has not returned
   int del_order_checked = 0;
-  int retire_checks = 0;
-  int chain_reports = 0;  // head reports that retire more than one fetch
-  int retire_latency = 0;  // most cycles seen from a chain's data to its report
-  int serial_head[int];
+  int report_checks = 0;
+  int overtakes = 0;  // head reports while an earlier read of another SQ is out
+  int serial_tag[int];  // tag seen on the forwarded beats of each serial
+
+  // Head reports and tag returns due, by the cycle they are due in
+  typedef struct {
+    longint due;
+    int     fn;
+    int     sqid;
+    int     head;
+    int     serial;
+    bit     overtook;
+  } report_t;
+
+  report_t reports_due[$];
+  report_t returns_tag_due[$];
   beat_t expected_beat[$];
   int slot_owner[SLOTS];  // -1 when free
   int entry_slot[int];  // serial * 8 + entry
@@ -170,8 +182,9 @@ module tb_sqf;
   longint unbound_slots_seen;
   longint unbound_room_seen;
 
-  // Head reports in the order they were seen, as fn * 256 + SQ
+  // Head reports in the order they were seen, as fn * 256 + SQ, and their heads
   int head_log[$];
+  int head_values[$];
 
   longint cycle;
   int errors;
@@ -242,11 +255,6 @@ module tb_sqf;
     if (fetch_open(q)) fail($sformatf("%s: SQ %0d fetch still open after 1000 cycles", what, q));
     repeat (20) step();
   endtask
-
-  function automatic bit unissued_serial(input int serial);
-    foreach (fetches[i]) if (fetches[i].serial == serial) return fetches[i].tag < 0;
-    return 1'b0;
-  endfunction
 
   function automatic bit model_active(input int f);
     foreach (order_model[i]) if (serial_fn[order_model[i]] == f) return 1'b1;
@@ -332,8 +340,21 @@ module tb_sqf;
           fail($sformatf("beat SQ %0d, expected %0d", sqe.sqid, exp.sqid));
         if (int'(sqe.fn) != exp.fn)
           fail($sformatf("beat function %0d, expected %0d", sqe.fn, exp.fn));
-        if (int'(sqe.tag) != exp.tag)
-          fail($sformatf("beat tag %0d, expected %0d", sqe.tag, exp.tag));
+        // The tag is the unit's own, so it is checked for being one per
+        // fetch: fixed over its beats and held by no other open fetch.
+        if (serial_tag.exists(exp.serial)) begin
+          if (serial_tag[exp.serial] != int'(sqe.tag))
+            fail($sformatf("fetch %0d changed tag from %0d to %0d", exp.serial,
+                           serial_tag[exp.serial], sqe.tag));
+        end else begin
+          foreach (order_model[i]) begin
+            if (order_model[i] != exp.serial && serial_tag.exists(order_model[i]) &&
+                serial_tag[order_model[i]] == int'(sqe.tag))
+              fail($sformatf("tag %0d of fetch %0d is still held by fetch %0d", sqe.tag,
+                             exp.serial, order_model[i]));
+          end
+          serial_tag[exp.serial] = int'(sqe.tag);
+        end
         if (int'(sqe.beat) != exp.beat % BEATS) fail("beat number within the entry wrong");
         if (sqe.error != exp.error) fail("beat error flag wrong");
         if (exp.beat % BEATS == 0) begin
@@ -358,9 +379,7 @@ module tb_sqf;
       if (sqe_valid) fail("beat out of nowhere");
     end
 
-    // Tags come back when their fetches retire into the SQ head.
-    if ((tag_free != 0) != sq_head_valid) fail($sformatf("tag_free %0d with head report %0d", tag_free, sq_head_valid));
-    tags_out -= int'(tag_free);
+    if (int'(tag_free) > 1) fail($sformatf("tag_free %0d, at most one tag returns", tag_free));
 
     observe_held();
 
@@ -392,9 +411,10 @@ module tb_sqf;
       expected_ev_fn.delete();
     end
 
-    // A delete waits for every fetch of its SQ until its head is reported,
-    // the report of this cycle included.
-    if (sq_del.active) begin
+    // A delete waits while a fetch of its SQ holds its tag or is offered. A
+    // discard in a drain frees the SQ before its tag is back, so the exact
+    // check stops in drains.
+    if (sq_del.active && !drain_window()) begin
       bit want;
       want = grant_valid && grant.sqid == sq_del.sqid;
       foreach (order_model[i]) if (serial_sqid[order_model[i]] == int'(sq_del.sqid)) want = 1'b1;
@@ -405,71 +425,96 @@ module tb_sqf;
       del_order_checked++;
     end
 
-    // Each head report retires the oldest unreported fetches of its SQ, one
-    // per tag returned. Their data is back (or their reads were discarded in
-    // a drain), and the report carries the index + count of the youngest.
+    // One head report per entry, two cycles after its last beat, at the ring
+    // index of the fetch plus the entries of the fetch arrived so far.
+    if (reports_due.size() > 0 && reports_due[0].due < cycle) begin
+      fail($sformatf("head report of SQ %0d head %0d missed its cycle", reports_due[0].sqid,
+                     reports_due[0].head));
+      void'(reports_due.pop_front());
+    end
+    if (reports_due.size() > 0 && reports_due[0].due == cycle) begin
+      report_t exp;
+      exp = reports_due.pop_front();
+      if (!sq_head_valid) begin
+        fail($sformatf("no head report for SQ %0d head %0d", exp.sqid, exp.head));
+      end else begin
+        if (int'(sq_head.fn) != exp.fn || int'(sq_head.sqid) != exp.sqid ||
+            int'(sq_head.head) != exp.head) begin
+          fail($sformatf("head report fn %0d SQ %0d head %0d, expected %0d/%0d/%0d", sq_head.fn,
+                         sq_head.sqid, sq_head.head, exp.fn, exp.sqid, exp.head));
+        end
+        report_checks++;
+        if (exp.overtook) overtakes++;
+      end
+    end else if (sq_head_valid) begin
+      fail($sformatf("head report of SQ %0d head %0d with no entry due", sq_head.sqid,
+                     sq_head.head));
+    end
     if (sq_head_valid) begin
-      int key;
-      int serial;
-      longint ready_at;
-      ready_at = -1;
-      key = sq_key(int'(sq_head.fn), int'(sq_head.sqid));
-      head_log.push_back(key);
+      head_log.push_back(sq_key(int'(sq_head.fn), int'(sq_head.sqid)));
+      head_values.push_back(int'(sq_head.head));
       heads_seen++;
-      if (int'(tag_free) > 1) chain_reports++;
-      for (int k = 0; k < int'(tag_free); k++) begin
-        if (!grant_order.exists(key) || grant_order[key].size() == 0) begin
-          fail($sformatf("head of function %0d SQ %0d retires %0d fetches, %0d granted", sq_head.fn,
-                         sq_head.sqid, tag_free, k));
-          break;
-        end
-        serial = grant_order[key].pop_front();
-        if (!serial_complete[serial] && !(drain_window() && unissued_serial(serial))) begin
-          fail($sformatf("SQ %0d head %0d passes fetch %0d still outstanding", sq_head.sqid,
-                         sq_head.head, serial));
-        end
-        // Its chain was ready once its own data and that of every older
-        // fetch were back.
-        if (serial_done_at.exists(serial)) begin
-          if (serial_done_at[serial] > ready_at) ready_at = serial_done_at[serial];
-          if (cycle - ready_at > RETIRE_BOUND) begin
-            fail($sformatf("SQ %0d fetch %0d reported %0d cycles after its chain was back",
-                           sq_head.sqid, serial, cycle - ready_at));
-          end
-          if (cycle - ready_at > retire_latency) retire_latency = int'(cycle - ready_at);
-          retire_checks++;
-        end
-        foreach (order_model[i]) begin
-          if (order_model[i] == serial) begin
-            order_model.delete(i);
-            break;
-          end
-        end
-      end
-      if (tag_free != 0 && serial_head[serial] != int'(sq_head.head)) begin
-        fail($sformatf("SQ %0d head %0d, the youngest fetch retired ends at %0d", sq_head.sqid,
-                       sq_head.head, serial_head[serial]));
-      end
-      sq_report_at[key] = cycle;
     end
 
-    // A fetch whose data is back retires with the fetch it waited for, so
-    // the oldest unreported fetch of an SQ is reported within RETIRE_BOUND
-    // cycles of its own last beat, whatever other SQs wait for.
-    foreach (grant_order[key]) begin
-      if (grant_order[key].size() != 0) begin
-        int serial;
-        longint since;
-        serial = grant_order[key][0];
-        if (serial_complete[serial] && serial_done_at.exists(serial)) begin
-          since = serial_done_at[serial];
-          if (cycle - since > RETIRE_BOUND) begin
-            fail($sformatf("SQ %0d fetch %0d back for %0d cycles and not retired", key % 256,
-                           serial, cycle - since));
-            serial_done_at.delete(serial);
-          end
-        end
+    // A tag returns two cycles after the last beat of its read. Any other
+    // return is a read discarded in a drain, oldest unissued first.
+    if (returns_tag_due.size() > 0 && returns_tag_due[0].due == cycle) begin
+      report_t exp;
+      exp = returns_tag_due.pop_front();
+      if (tag_free != 1) fail($sformatf("tag of fetch %0d not returned two cycles after its data",
+                                        exp.serial));
+      retire_serial(exp.serial);
+    end else if (tag_free != 0) begin
+      if (!drain_window()) fail("tag returned with no read done and no drain");
+      else discard_oldest();
+    end
+    tags_out -= int'(tag_free);
+  endtask
+
+  // Tags of one SQ return in fetch order, except that a discarded read may
+  // return ahead of older reads of its SQ still in flight.
+  task automatic retire_serial(input int serial, input bit discarded = 1'b0);
+    int key;
+    int place;
+    key = sq_key(serial_fn[serial], serial_sqid[serial]);
+    place = -1;
+    if (grant_order.exists(key)) begin
+      foreach (grant_order[key][i]) if (grant_order[key][i] == serial) place = i;
+    end
+    if (place < 0 || (place != 0 && !discarded)) begin
+      fail($sformatf("fetch %0d returns ahead of an older fetch of its SQ", serial));
+    end else begin
+      grant_order[key].delete(place);
+    end
+    foreach (order_model[i]) begin
+      if (order_model[i] == serial) begin
+        order_model.delete(i);
+        break;
       end
+    end
+  endtask
+
+  // The discarded read is the oldest one not issued. Its tag and reserved
+  // slots come back without data.
+  task automatic discard_oldest();
+    int f;
+    f = -1;
+    foreach (fetches[i]) begin
+      if (fetches[i].tag < 0) begin
+        f = i;
+        break;
+      end
+    end
+    if (f < 0) begin
+      fail("tag returned with no read to discard");
+    end else begin
+      serial_complete[fetches[f].serial] = 1'b1;
+      slots_left += fetches[f].count;
+      unbound_slots_due += fetches[f].count;
+      if (fetches[f].sqid == 0) unbound_room_due += fetches[f].count;
+      discards_done++;
+      retire_serial(fetches[f].serial, 1'b1);
+      fetches.delete(f);
     end
   endtask
 
@@ -492,8 +537,13 @@ module tb_sqf;
         item = fetches[f];
         tag  = int'(ar.id) - int'(SX_ID_SQE);
         if (tag < 0 || tag >= TAGS) fail($sformatf("read ID %0d outside the SQE class", ar.id));
+        // Reads in flight share an ID exactly when they are of one SQ
         foreach (reads[i]) begin
-          if (reads[i].tag == tag) fail($sformatf("tag %0d issued twice", tag));
+          if ((reads[i].fn == item.fn && reads[i].sqid == item.sqid) != (reads[i].tag == tag)) begin
+            fail($sformatf("read of fn %0d SQ %0d on ID %0d beside fn %0d SQ %0d on ID %0d",
+                           item.fn, item.sqid, ar.id, reads[i].fn, reads[i].sqid,
+                           int'(SX_ID_SQE) + reads[i].tag));
+          end
         end
         if (longint'(ar.addr) != item.addr) fail($sformatf("read address %h differs from the grant %h (serial %0d, granted %0d, drain %0d)", ar.addr, item.addr, item.serial, item.granted_at, ctl.drain));
         if (int'(ar.len) != item.count * BEATS - 1) fail("read length wrong");
@@ -535,7 +585,6 @@ module tb_sqf;
       serial_complete[item.serial] = 1'b0;
       serial_fn[item.serial] = item.fn;
       serial_sqid[item.serial] = item.sqid;
-      serial_head[item.serial] = (item.index + item.count) % 4096;
       tags_out++;
       slots_left -= item.count;
       grants_done++;
@@ -590,8 +639,13 @@ module tb_sqf;
   task automatic drive_beat();
     int candidates[$];
     r_valid = 1'b0;
+    // AXI returns the reads of one ID in order, so only the oldest read of
+    // each ID may send.
     for (int i = 0; i < reads.size(); i++) begin
-      if (reads[i].ready_at <= cycle && !reads[i].held) candidates.push_back(i);
+      bit first;
+      first = 1'b1;
+      for (int j = 0; j < i; j++) if (reads[j].tag == reads[i].tag) first = 1'b0;
+      if (first && reads[i].ready_at <= cycle && !reads[i].held) candidates.push_back(i);
     end
     if (candidates.size() > max_interleave) max_interleave = candidates.size();
     if (candidates.size() > 0 && $urandom_range(99) < beat_percent) begin
@@ -623,6 +677,25 @@ module tb_sqf;
       r.resp = exp.error ? 2'b10 : 2'b00;
       r.last = exp.last;
       expected_beat.push_back(exp);
+      if (exp.beat % BEATS == BEATS - 1) begin
+        report_t due;
+        due.due = cycle + REPORT_DELAY;
+        due.fn = exp.fn;
+        due.sqid = exp.sqid;
+        // The head field holds a ring of the largest queue size, which sx_arb
+        // wraps at the size of the SQ.
+        due.head = (reads[i].index + exp.beat / BEATS + 1) % (1 << SX_QIDX_W);
+        due.serial = exp.serial;
+        due.overtook = 1'b0;
+        for (int j = 0; j < i; j++) begin
+          if (reads[j].tag != reads[i].tag) due.overtook = 1'b1;
+        end
+        reports_due.push_back(due);
+        if (exp.last) begin
+          due.due = cycle + RETURN_DELAY;
+          returns_tag_due.push_back(due);
+        end
+      end
       reads[i].beats_sent++;
       if (exp.last) begin
         serial_complete[exp.serial] = 1'b1;
@@ -715,38 +788,13 @@ module tb_sqf;
   int discards_due = 0;
   int discards_done = 0;
 
-  // Called at the end of a drain window, after grants have stopped long enough
-  // for the AR FIFO to empty: every read still unissued was discarded.
+  // Discards are recognised by their tag returns up to a few cycles after
+  // the drain ends.
   int drain_tail = 0;
 
   function automatic bit drain_window();
     return ctl.drain != '0 || drain_tail > 0;
   endfunction
-
-  // Reads of the functions in the mask that are still unissued were discarded.
-  task automatic discard_unissued(input logic [SX_FN-1:0] functions = '1);
-    int discarded;
-    discarded = 0;
-    for (int i = fetches.size() - 1; i >= 0; i--) begin
-      if (fetches[i].tag < 0 && functions[fetches[i].fn]) begin
-        serial_complete[fetches[i].serial] = 1'b1;
-        slots_left += fetches[i].count;
-        unbound_slots_due += fetches[i].count;
-        if (fetches[i].sqid == 0) unbound_room_due += fetches[i].count;
-        discarded++;
-        fetches.delete(i);
-      end
-    end
-    swept = discarded;
-  endtask
-
-  // Discarded reads return their tags at their head reports like any fetch.
-  int swept = 0;
-
-  task automatic settle_discards();
-    discards_done += swept;
-    swept = 0;
-  endtask
 
   function automatic int unissued();
     int count;
@@ -784,7 +832,7 @@ module tb_sqf;
     end
     foreach (grant_order[key]) begin
       foreach (grant_order[key][i]) begin
-        fail($sformatf("%s: SQ %0d fetch %0d never retired", phase, key % 256,
+        fail($sformatf("%s: SQ %0d fetch %0d never returned its tag", phase, key % 256,
                        grant_order[key][i]));
       end
     end
@@ -817,8 +865,8 @@ module tb_sqf;
     int budget;
 
     // Function 1's admin read waits unissued behind ARREADY low, with a later
-    // read of function 2 behind it. The drain of function 1 discards it, and
-    // its head retires first while function 2's data is still out.
+    // read of function 2 behind it. The drain of function 1 discards it, so
+    // its tag returns with no head report while function 2's data is out.
     grant_percent = 0;
     beat_percent = 100;
     ar_ready_percent = 0;
@@ -841,37 +889,39 @@ module tb_sqf;
     step();
     ar_ready_percent = 100;
     budget = 50;
-    while (head_log.size() == heads_before && budget > 0) begin
+    while (find_serial(a_serial) >= 0 && budget > 0) begin
       step();
       budget--;
     end
-    if (head_log.size() == heads_before) begin
-      fail("discarded read of function 1 never retired");
-    end else begin
-      if (head_log[heads_before] != 1 * 256 + 0) fail("first head after the discard is not function 1's");
-      if (serial_complete[b_serial]) fail("function 2's read was back before the discarded head retired");
+    if (find_serial(a_serial) >= 0) begin
+      fail("discarded read of function 1 never returned its tag");
+    end else if (serial_complete[b_serial]) begin
+      fail("function 2's read was back before the discarded tag returned");
     end
     step();
-    if (fn_active[1]) fail("function 1 active after its discarded fetch retired");
+    if (fn_active[1]) fail("function 1 active after its discarded fetch returned its tag");
     if (!fn_active[2]) fail("function 2 inactive with its read out");
     budget = 1000;
-    while (head_log.size() < heads_before + 2 && budget > 0) begin
+    while (head_log.size() < heads_before + b_count && budget > 0) begin
       step();
       budget--;
     end
-    if (head_log.size() < heads_before + 2 || head_log[heads_before+1] != 2 * 256 + 2) begin
-      fail("function 2's head did not follow");
+    if (head_log.size() != heads_before + b_count) begin
+      fail($sformatf("%0d head reports after the discard, expected %0d of function 2",
+                     head_log.size() - heads_before, b_count));
+    end else begin
+      for (int k = heads_before; k < heads_before + b_count; k++) begin
+        if (head_log[k] != 2 * 256 + 2) fail("head report of the discarded read");
+      end
     end
-    discard_unissued(SX_FN'(2));
-    repeat (2) step();
-    settle_discards();
+    repeat (4) step();
     drain_next = '0;
     if (unbound_slots_seen - slots_before != a_count || unbound_room_seen - room_before != a_count) begin
       fail($sformatf("discard gave back %0d slots and %0d mailbox entries, expected %0d of each",
                      unbound_slots_seen - slots_before, unbound_room_seen - room_before, a_count));
     end
     drain("discard before issue");
-    $display("function drain: discarded read of function 1 retired ahead of function 2");
+    $display("function drain: discarded read of function 1 returned ahead of function 2");
 
     // Function 3's read returns error beats, the first one before its drain
     // and the rest in it, while function 4's read returns beside them. Only
@@ -985,8 +1035,9 @@ module tb_sqf;
     rst_n = 1'b1;
     ctl.run = '1;
 
-    // SQ 0 wraps while its fetch of entries 12 to 15 is held back, so the
-    // fetch at index 0 completes first and both must retire in order.
+    // SQ 0 wraps while its fetch of entries 12 to 15 is held back. The fetch
+    // at index 0 shares its ID, so its data follows, and the heads run
+    // 13 to 16 and then 1 to 3 (16 is the ring size, which sx_arb wraps).
     grant_percent = 0;
     beat_percent = 100;
     ar_ready_percent = 100;
@@ -997,10 +1048,12 @@ module tb_sqf;
     repeat (3) step();
     offer_grant(0, 0, 3);
     take_grant();
-    wait_for_data(0, "wrap");
-    if (grant_order[sq_key(0, 0)].size() != 2) fail("wrapped fetch retired before the older one");
+    repeat (300) step();
+    if (grant_order[sq_key(0, 0)].size() != 2) fail("wrapped fetch returned before the older one");
+    if (head_log.size() != 0) fail("head reported with the older fetch held");
     foreach (reads[i]) reads[i].held = 1'b0;
     drain("wrap");
+    if (head_values != '{13, 14, 15, 16, 1, 2, 3}) fail("wrap: heads out of order");
     $display("wrap: %0d heads reported", heads_seen);
 
     // Random traffic, then with fetch errors and slow read acceptance
@@ -1034,8 +1087,6 @@ module tb_sqf;
         beat_percent = 80;
         ar_ready_percent = (i % 1000 < 600) ? 20 : ((i % 1000) >= 780 ? 100 : 80);
         drain_next = ((i % 1000) >= 600 && (i % 1000) < 800) ? draining : '0;
-        if (i % 1000 == 799) discard_unissued(draining);
-        if (i % 1000 == 804) settle_discards();
         step();
       end
       drain_next = '0;
@@ -1053,10 +1104,11 @@ module tb_sqf;
     if (discards_done < 20) fail($sformatf("only %0d reads discarded", discards_done));
 
     if (del_order_checked < 1000) fail($sformatf("only %0d delete order checks", del_order_checked));
-    if (retire_checks < 1000) fail($sformatf("only %0d retirement bound checks", retire_checks));
-    if (chain_reports < 100) fail($sformatf("only %0d head reports retire several fetches", chain_reports));
-    $display("retirement: %0d checks, %0d chain reports, at most %0d cycles", retire_checks,
-             chain_reports, retire_latency);
+    if (report_checks < 1000) fail($sformatf("only %0d head reports checked", report_checks));
+    if (overtakes < 100) fail($sformatf("only %0d reports ahead of an older read of another SQ",
+                                        overtakes));
+    $display("head reports: %0d checked, %0d ahead of an older read of another SQ", report_checks,
+             overtakes);
 
     // SQ 1 fetches entries 0 to 7 and its data is back, while an older fetch
     // of SQ 2 is held. SQ 1's head must retire at once, and a delete of SQ 1
