@@ -42,6 +42,7 @@ FORCE:
 # need more than its 8 queues.
 SEEDS        ?= 1 2 3 4
 COMMON_RUNS  ?= park_aer:1 park_aer:2 identify_data:1 identify_data:2 msix_keep:1 model_sq_head_in_order:1 head_retire_two_sq:1 \
+                head_admin_held_read:1 head_admin_held_beats:1 head_io_held_read:1 head_io_held_read:2 \
                 head_retire_two_sq:2 model_msix_after_cqe:1 model_cpl_pop_link_read:1 prp_list_reuse:1 prp_list_reuse:2 \
                 reset_first_cycle:1 msix_merge:1
 CLIENT_RUNS  ?= smoke:1 $(foreach s,$(SEEDS),rw_multi:$(s)) wrap:1 wrap:2 dr01_shared_cq:1 \

@@ -107,9 +107,10 @@ Env::Env(const EnvOptions& opts) : options(opts), rng(opts.seed) {
     return owner.find(owner.local_sqid(sqid), cid);
   };
   mem->on_write = [this](const WriteBurst& burst) { on_write(burst); };
-  mem->on_read_done = [this](const ReadBurst& burst) {
-    if (burst.id < 32 || burst.id >= 48) return;
-    if (Controller* owner = sq_owner(burst.addr)) owner->ref->sqe_read_done(burst.addr, burst.end);
+  mem->on_read_beat = [this](const ReadBurst& beat) {
+    if (!is_sqe_id(beat.id)) return;
+    if (Controller* owner = sq_owner(beat.addr)) owner->ref->sqe_read_done(beat.addr, beat.end);
+    if (beat.last) sqe_ids.returned(beat.id);
   };
   mem->write_resp_hook = [this](const AxiAx& ax, uint64_t) -> uint32_t {
     if (!inject_write_error_for) return 0;
@@ -389,6 +390,7 @@ void Env::step() {
           // Entries rung before a Delete I/O SQ are still fetched after the abort of the SQ, so only the model's
           // entry states limit these reads
           owner->ref->sqe_read_request(ax.addr, end);
+          sqe_ids.request(ax.id, owner->fn << 16 | uint32_t(sqid));
         }
       } else if (is_hmb_id(ax.id) && ax.user != 0) {
         TB_ERROR("HMB descriptor read at 0x%llx carries function %u, not the PF", (unsigned long long)ax.addr, ax.user);
@@ -682,6 +684,7 @@ void Env::hard_reset(uint32_t cycles, const std::function<void()>& in_reset) {
   host_ar_since_ = host_aw_since_ = sram_ar_since_ = sram_aw_since_ = 0;
   read_users_.clear();
   write_users_.clear();
+  sqe_ids.clear();
   reads_open.fill(0);
   writes_open.fill(0);
   ftl->reset();

@@ -180,6 +180,7 @@ class Env {
   std::function<void(uint32_t fn, uint16_t cqid, uint32_t index, const Cqe&, uint64_t cycle)> on_fn_cqe;
   std::function<void(uint32_t fn, int vector, uint64_t cycle)> on_fn_msix;
   uint64_t function_checks = 0;  // host requests whose function was compared with their owner
+  SqeReadIds sqe_ids;
   // Host requests of each function taken and still open: reads until their last R beat, writes until their B
   std::array<uint32_t, kMaxFunctions> reads_open{}, writes_open{};
   uint32_t host_open(uint32_t f) const { return reads_open[f] + writes_open[f]; }

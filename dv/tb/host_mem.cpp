@@ -391,10 +391,17 @@ void HostMem::observe(const Pins& pins, uint64_t cycle) {
     auto& queue = reads_[r_job_id_];
     ReadJob& job = queue.front();
     bool last = job.beat == job.ax.len;
+    uint64_t size = 1ull << job.ax.size;
+    ReadBurst beat{job.ax.id, job.ax.user, job.start, (job.ax.addr & ~(size - 1)) + uint64_t(job.beat + 1) * size, last};
     job.beat++;
     r_holding_ = false;
+    if (!last && read_beat_hold) {
+      uint64_t hold = read_beat_hold(job.ax, job.beat);
+      if (hold) job.ready_cycle = cycle + hold;
+    }
+    if (on_read_beat) on_read_beat(beat);
     if (last) {
-      ReadBurst done{job.ax.id, job.ax.user, job.start, job.end};
+      ReadBurst done{job.ax.id, job.ax.user, job.start, job.end, true};
       queue.pop_front();
       if (on_read_done) on_read_done(done);
     }

@@ -35,6 +35,7 @@ struct ReadBurst {
   uint32_t user = 0;
   uint64_t addr = 0;
   uint64_t end = 0;  // one past the last byte delivered
+  bool last = false;
 };
 
 struct HostMemConfig {
@@ -102,8 +103,11 @@ class HostMem {
   // HOOKS
   std::function<void(const WriteBurst&)> on_write;                     // after the last beat is applied
   std::function<void(const ReadBurst&)> on_read_done;                  // after the last beat is sent
+  std::function<void(const ReadBurst&)> on_read_beat;                  // after every beat, end is the beat's end
   std::function<uint32_t(const AxiAx&)> read_resp_hook;                // RRESP for a burst
   std::function<uint64_t(const AxiAx&, uint64_t latency)> read_latency_hook;  // cycles until the first beat
+  // Cycles from the handshake of beat - 1 until the given beat may be sent. Later reads of the ID wait behind it.
+  std::function<uint64_t(const AxiAx&, uint32_t beat)> read_beat_hold;
   std::function<uint32_t(const AxiAx&, uint64_t burst_number)> write_resp_hook;
 
   // WRITES AFTER A CQE

@@ -4,6 +4,35 @@
 
 namespace sx {
 
+// SQE READ IDS
+bool SqeReadIds::request(uint32_t id, uint32_t sq) {
+  bool ok = true;
+  reads++;
+  auto same = open_.find(id);
+  if (same != open_.end() && same->second.sq != sq) {
+    TB_ERROR("SQE read ID %u of function %u SQ %u is in flight for function %u SQ %u", id, sq >> 16, sq & 0xffff,
+             same->second.sq >> 16, same->second.sq & 0xffff);
+    ok = false;
+  }
+  for (auto& kv : open_)
+    if (kv.first != id && kv.second.sq == sq) {
+      TB_ERROR("SQE read of function %u SQ %u carries ID %u while its read with ID %u is in flight", sq >> 16,
+               sq & 0xffff, id, kv.first);
+      ok = false;
+    }
+  Open& entry = open_[id];
+  if (entry.count && entry.sq == sq) shared++;
+  if (!entry.count) entry.sq = sq;
+  entry.count++;
+  return ok;
+}
+
+void SqeReadIds::returned(uint32_t id) {
+  auto it = open_.find(id);
+  if (it == open_.end()) return;
+  if (--it->second.count == 0) open_.erase(it);
+}
+
 RefModel::RefModel(const BuildInfo& build_info, uint32_t function, const RefModel* pf_model)
     : build(build_info), fn(function), pf(pf_model) {
   cfg.ns.resize(build.namespaces);
@@ -617,31 +646,38 @@ RefModel::Command* RefModel::check_cqe(uint16_t cqid, uint32_t index, const Cqe&
     if (aw_cycle == kNow) aw_cycle = Report::get().cycle;
 
     // A command can reach the FTL from an early beat of its fetch, so the FTL completion stands even where it comes
-    // before the last beat. The CQE is built before its AW, which caps the bound.
+    // before the last beat. A firmware answer is not seen here, and the arrival of the entry stands in for it.
     uint64_t completed = std::min(cmd->ftl_completed ? cmd->ftl_completed : cmd->sqe_returned, aw_cycle);
-    bool retire_bound = completed >= 2 && last_drain_cycle + 2 < completed;
-    auto returned_by = [&](uint32_t i, uint64_t cycle) { return sq.entry[i] == 3 && sq.returned[i] <= cycle; };
+    bool lower_bound = completed >= 3 && last_drain_cycle + 3 < completed;
+    auto arrived_by = [&](uint32_t i, uint64_t cycle) { return sq.entry[i] == 3 && sq.returned[i] <= cycle; };
     uint32_t arrived = sq.reported_head;
-    while (arrived != sq.tail && returned_by(arrived, aw_cycle)) arrived = (arrived + 1) % sq.size;
-    uint32_t retired = sq.reported_head;
-    while (retire_bound && retired != sq.tail && returned_by(retired, completed - 2))
-      retired = (retired + 1) % sq.size;
+    while (arrived != sq.tail && arrived_by(arrived, aw_cycle)) arrived = (arrived + 1) % sq.size;
+    uint32_t covered = sq.reported_head;
+    while (lower_bound && covered != sq.tail && arrived_by(covered, completed - 3)) covered = (covered + 1) % sq.size;
+    uint32_t own_step = 0;  // step that puts the head just past the command's own entry, 0 if it is already past
+    bool own_open = cmd->sq_index < sq.size && sq.owner[cmd->sq_index] == key(cmd->sqid, cmd->cid) && !cmd->head_passed;
+    uint32_t pending = (sq.tail + sq.size - sq.reported_head) % sq.size;
+    if (own_open && (cmd->sq_index + sq.size - sq.reported_head) % sq.size < pending)
+      own_step = (cmd->sq_index + sq.size - sq.reported_head) % sq.size + 1;
 
     if (head >= sq.size) {
       TB_ERROR("SQ %u head %u is past the queue size %u", cmd->sqid, head, sq.size);
     } else {
       uint32_t step = (head + sq.size - sq.reported_head) % sq.size;
       uint32_t room = (arrived + sq.size - sq.reported_head) % sq.size;
-      uint32_t owed = (retired + sq.size - sq.reported_head) % sq.size;
+      uint32_t owed = (covered + sq.size - sq.reported_head) % sq.size;
       if (step > room) {
-        TB_ERROR("SQ %u CID %u: head %u passes entry %u, whose read had not returned at the CQE's AW in cycle %llu "
-                 "(previous head %u)",
+        TB_ERROR("SQ %u CID %u: head %u passes entry %u, whose last beat had not arrived at the CQE's AW in cycle "
+                 "%llu (previous head %u)",
                  cmd->sqid, cmd->cid, head, arrived, (unsigned long long)aw_cycle, sq.reported_head);
       } else {
-        if (step < owed)
-          TB_ERROR("SQ %u CID %u: head %u has not reached entry %u, though every entry before it had returned by "
-                   "cycle %llu, 2 cycles before the command completed (previous head %u)",
-                   cmd->sqid, cmd->cid, head, retired, (unsigned long long)(completed - 2), sq.reported_head);
+        if (step < own_step)
+          TB_ERROR("SQ %u CID %u: head %u is not past the command's own entry %u (previous head %u)", cmd->sqid,
+                   cmd->cid, head, cmd->sq_index, sq.reported_head);
+        else if (step < owed)
+          TB_ERROR("SQ %u CID %u: head %u has not reached entry %u, though every entry before it had arrived by "
+                   "cycle %llu, 3 cycles before the command completed (previous head %u)",
+                   cmd->sqid, cmd->cid, head, covered, (unsigned long long)(completed - 3), sq.reported_head);
         for (uint32_t i = sq.reported_head; i != head; i = (i + 1) % sq.size) {
           sq.entry[i] = 0;
           auto passed = commands.find(sq.owner[i]);
@@ -658,7 +694,7 @@ RefModel::Command* RefModel::check_cqe(uint16_t cqid, uint32_t index, const Cqe&
         others |= &it->second != cmd;
       bool unfetched = false;
       for (uint32_t i = sq.reported_head; i != sq.tail && !unfetched; i = (i + 1) % sq.size)
-        unfetched = !returned_by(i, aw_cycle);
+        unfetched = !arrived_by(i, aw_cycle);
       if (!others && !unfetched && sq.reported_head != sq.tail)
         TB_ERROR("SQ %u CID %u: last CQE with nothing outstanding reports SQ head %u, the tail is %u", cmd->sqid,
                  cmd->cid, head, sq.tail);

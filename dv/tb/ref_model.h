@@ -150,6 +150,24 @@ struct WrrPlan {
   std::array<uint64_t, 4> slack{};    // grants a window may be off by
 };
 
+// ARIDs of the SQE reads in flight (AR handshake to last R beat) on the host port, over every function. All reads
+// of one SQ in flight carry one ID, and reads of different SQs in flight carry different IDs.
+class SqeReadIds {
+ public:
+  // Checks the read against those in flight and records it. The SQ is fn << 16 | local queue.
+  bool request(uint32_t id, uint32_t sq);
+  void returned(uint32_t id);  // last R beat
+  void clear() { open_.clear(); }
+  uint64_t reads = 0, shared = 0;  // reads checked, and those that joined a read of their SQ in flight
+
+ private:
+  struct Open {
+    uint32_t sq = 0;
+    uint32_t count = 0;
+  };
+  std::map<uint32_t, Open> open_;  // by ID
+};
+
 // Transaction-level model of the queues, commands and interrupts.
 class RefModel {
  public:
@@ -194,9 +212,9 @@ class RefModel {
     uint32_t reported_head = 0;
     std::vector<uint8_t> entry;  // 0 free, 1 posted, 2 fetching, 3 fetched
     std::vector<uint32_t> owner;  // command key last submitted at each entry
-    std::vector<uint64_t> returned;  // cycle of the last R beat of each fetched entry's read
+    std::vector<uint64_t> returned;  // cycle of the last R beat of each arrived entry
   };
-  // Entry after the last one whose fetch has completed, with every older fetch completed as well
+  // Entry after the last one that has arrived, with every entry before it arrived as well
   uint32_t sq_fetch_head(uint16_t sqid) const;
   struct CqState {
     bool exists = false;
@@ -210,8 +228,8 @@ class RefModel {
   };
   std::map<uint16_t, SqState> sqs;
   std::map<uint16_t, CqState> cqs;
-  // Last cycle in which a drain of the function was asked for or running, updated by the environment. Heads need
-  // not retire within 2 cycles of a return there.
+  // Last cycle in which a drain of the function was asked for or running, updated by the environment. The lower
+  // bound on the SQ head is not checked for a command completed within 3 cycles of it.
   uint64_t last_drain_cycle = 0;
 
   void create_sq(uint16_t qid, uint64_t base, uint32_t size, uint16_t cqid);
@@ -232,6 +250,8 @@ class RefModel {
   void cq_doorbell(uint16_t qid, uint32_t new_head);
   // SQE fetch observed on the host bus. Returns false if it read an entry that was not posted.
   bool sqe_read_request(uint64_t addr, uint64_t end);
+  // R beat of an SQE read that started at `addr` and has now delivered every byte below `end`. Each entry of the
+  // read whose bytes are all in has arrived in this cycle.
   void sqe_read_done(uint64_t addr, uint64_t end);
   // Which queue ring holds an address.
   int sq_of(uint64_t addr) const;

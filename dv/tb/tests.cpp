@@ -607,19 +607,26 @@ static bool test_sq_wrap_fetch(Env& env, const Args&) {
   env.mem->config.read_latency_min = 400;
   env.mem->config.read_latency_max = 600;
 
-  // SQE reads of SQ 1 on the bus, and fetches from index 0 issued while one of them was still out
+  // SQE reads of SQ 1 on the bus by ID, and fetches from index 0 issued while one of them was still out. Such a
+  // fetch must carry the ID of the read in flight.
   uint64_t ring_base = env.driver->sqs[1].base;
-  std::set<uint32_t> open_reads;
+  std::map<uint32_t, int> open_reads;
   int wrapped = 0;
   env.on_host_ar = [&](const AxiAx& ax, uint64_t) {
     if (!is_sqe_id(ax.id) || env.ref->sq_of(ax.addr) != 1) return;
-    if (ax.addr == ring_base && !open_reads.empty()) wrapped++;
-    open_reads.insert(ax.id);
+    if (ax.addr == ring_base && !open_reads.empty()) {
+      wrapped++;
+      if (!open_reads.count(ax.id))
+        TB_ERROR("fetch from index 0 has ID %u while a read of SQ 1 with ID %u is in flight", ax.id,
+                 open_reads.begin()->first);
+    }
+    open_reads[ax.id]++;
   };
   auto read_done = env.mem->on_read_done;
   env.mem->on_read_done = [&open_reads, read_done](const ReadBurst& burst) {
     if (read_done) read_done(burst);
-    open_reads.erase(burst.id);
+    auto it = open_reads.find(burst.id);
+    if (it != open_reads.end() && --it->second == 0) open_reads.erase(it);
   };
 
   for (int round = 0; round < 8; ++round) {
@@ -1010,39 +1017,62 @@ static bool test_msix_keep(Env& env, const Args&) {
 }
 
 // MODEL COUNTEREXAMPLES
-// Two single-entry fetches with the first one's data held back: the head stays at the first entry.
+// Two single-entry fetches with the first one's data held back. The second fetch carries the ID of the first, so
+// neither command completes before the held read returns, and the CQE of the second entry reports both consumed.
 static bool test_model_sq_head_in_order(Env& env, const Args&) {
   if (!bring_up(env, 1, 3, 3)) return false;
   env.mem->config.read_latency_min = env.mem->config.read_latency_max = 300;
   bool hold_next = false;
-  uint64_t sqe_reads = 0;
+  std::vector<std::pair<uint32_t, uint64_t>> reads;  // ID and last beat of each SQE read of the round
   env.mem->read_latency_hook = [&](const AxiAx& ax, uint64_t latency) -> uint64_t {
     if (!is_sqe_id(ax.id)) return latency;
-    sqe_reads++;
+    reads.push_back({ax.id, 0});
     if (!hold_next) return latency;
     hold_next = false;
     return 3000;
+  };
+  auto read_done = env.mem->on_read_done;
+  env.mem->on_read_done = [&](const ReadBurst& burst) {
+    if (read_done) read_done(burst);
+    for (auto& read : reads)
+      if (is_sqe_id(burst.id) && read.first == burst.id && !read.second) {
+        read.second = env.cycle;
+        break;
+      }
   };
   for (int round = 0; round < 8; ++round) {
     HostDriver::Sq& sq = env.driver->sqs[1];
     uint32_t first_index = sq.tail;
     hold_next = true;
-    uint64_t reads = sqe_reads;
+    reads.clear();
     uint16_t first = env.driver->post(1, make_io(op::kFlush, env.driver->next_cid(1), 1, 0, 0, 0, 0)).cid;
     env.driver->ring(1);
-    if (!env.run_until([&] { return sqe_reads > reads; }, 20000, "the first SQE fetch")) return false;
+    if (!env.run_until([&] { return !reads.empty(); }, 20000, "the first SQE fetch")) return false;
     uint16_t second = env.post_rw(1, op::kRead, 1, random_slba(env, 1, 0), 0, 0).cid;
     env.driver->ring(1);
 
     Cqe cqe;
-    if (!env.wait_cqe(1, second, 2500, &cqe)) return false;
-    if (env.driver->done.count(RefModel::key(1, first))) TB_ERROR("round %d: first command done before its fetch returned", round);
-    if (cqe.sqhd != first_index)
-      TB_ERROR("round %d: SQ head %u in the CQE of the second entry, expected %u with the first fetch outstanding", round,
-               cqe.sqhd, first_index);
-    if (!env.wait_cqe(1, first, 20000)) return false;
+    if (!env.wait_cqe(1, second, 6000, &cqe)) return false;
+    if (reads.size() != 2) {
+      TB_ERROR("round %d: %zu SQE reads for two single-entry fetches", round, reads.size());
+    } else {
+      if (reads[1].first != reads[0].first)
+        TB_ERROR("round %d: second SQE read has ID %u while the first, ID %u, is in flight", round, reads[1].first,
+                 reads[0].first);
+      if (!reads[0].second || !reads[1].second || reads[1].second <= reads[0].second)
+        TB_ERROR("round %d: second SQE read returned in cycle %" PRIu64 ", the held first in cycle %" PRIu64, round,
+                 reads[1].second, reads[0].second);
+    }
+    if (cqe.sqhd != (first_index + 2) % 3)
+      TB_ERROR("round %d: SQ head %u in the CQE of the second entry, expected %u past both entries", round, cqe.sqhd,
+               (first_index + 2) % 3);
+    if (!env.wait_cqe(1, first, 20000, &cqe)) return false;
+    if (cqe.sqhd == first_index)
+      TB_ERROR("round %d: SQ head %u in the CQE of the first entry, which is that entry", round, cqe.sqhd);
     if (!env.wait_idle(20000)) return false;
   }
+  env.mem->read_latency_hook = nullptr;
+  env.mem->on_read_done = read_done;
   return settle(env);
 }
 

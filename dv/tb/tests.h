@@ -54,15 +54,16 @@ uint64_t merged_events(Env& env, size_t from, uint32_t code, uint32_t fn = 0);
 // twice, one fewer room that never came back.
 bool mailbox_room_exact(Env& env, Controller& c, const char* what);
 
-// SQE reads on the host port by SQ. A read retires, and its fetch tag comes back, once it and every older read of
-// its SQ have returned.
+// SQE reads on the host port. A fetch tag is held from the AR handshake until 2 cycles after the last beat of its
+// read. Reads of one ID return in order.
 struct SqeRetire {
-  uint32_t open = 0;                                                // requested and not retired
-  std::map<uint32_t, int64_t> sq;                                   // SQ of each read on the bus, by ID
-  std::map<int64_t, std::deque<std::pair<uint32_t, bool>>> order;  // ID and returned, per SQ in AR order
+  uint32_t open = 0;                                   // requested, last beat not yet
+  std::map<uint32_t, std::deque<int64_t>> sq;          // SQ of each read on the bus, by ID in AR order
+  std::deque<uint64_t> releases;                       // cycles in which tags of returned reads come back
 
   void requested(uint32_t id, int64_t sqid);
-  void returned(uint32_t id);
+  void returned(uint32_t id, uint64_t cycle);
+  uint32_t held(uint64_t cycle) const;                 // tags held in this cycle
 };
 
 // Keeps the transfers of the listed commands open without holding up anyone else's: from `latency` cycles after a

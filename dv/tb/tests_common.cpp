@@ -102,24 +102,22 @@ uint32_t fw_read32(Env& env, uint32_t addr) {
 // SQE READ RETIREMENT
 void SqeRetire::requested(uint32_t id, int64_t sqid) {
   open++;
-  sq[id] = sqid;
-  order[sqid].push_back({id, false});
+  sq[id].push_back(sqid);
 }
 
-void SqeRetire::returned(uint32_t id) {
+void SqeRetire::returned(uint32_t id, uint64_t cycle) {
   auto it = sq.find(id);
-  if (it == sq.end()) return;
-  auto& reads = order[it->second];
-  sq.erase(it);
-  for (auto& entry : reads)
-    if (entry.first == id && !entry.second) {
-      entry.second = true;
-      break;
-    }
-  while (!reads.empty() && reads.front().second) {
-    reads.pop_front();
-    if (open) open--;
-  }
+  if (it == sq.end() || it->second.empty()) return;
+  it->second.pop_front();
+  if (open) open--;
+  while (!releases.empty() && releases.front() <= cycle) releases.pop_front();
+  releases.push_back(cycle + 2);
+}
+
+uint32_t SqeRetire::held(uint64_t cycle) const {
+  uint32_t returning = 0;
+  for (uint64_t release : releases) returning += release > cycle;
+  return open + returning;
 }
 
 // DATA HELD OPEN

@@ -1018,9 +1018,9 @@ static void arb_watch(Env& env, ArbRig& rig) {
     rig.requested_on[uint16_t(sq)] += entries;
   };
   auto read_done = env.mem->on_read_done;
-  env.mem->on_read_done = [&rig, read_done](const ReadBurst& burst) {
+  env.mem->on_read_done = [&env, &rig, read_done](const ReadBurst& burst) {
     if (read_done) read_done(burst);
-    if (is_sqe_id(burst.id)) rig.sqe_reads.returned(burst.id);
+    if (is_sqe_id(burst.id)) rig.sqe_reads.returned(burst.id, env.cycle);
   };
   env.on_cqe = [&](uint16_t cqid, uint32_t, const Cqe&, uint64_t) { rig.cqes_on[cqid]++; };
 }
@@ -1052,7 +1052,7 @@ static int arb_blocked(Env& env, ArbRig& rig, uint16_t sqid) {
   uint32_t not_in_force = (env.driver->sqs.at(sqid).rung + sq.size - rig.tail_in_force[sqid]) % sq.size;
   waiting -= std::min(waiting, not_in_force);
   uint32_t burst = std::min<uint32_t>(8, 1u << (env.ref->cfg.arb & 7));
-  uint32_t unseen = kArbFetchTags - std::min(kArbFetchTags, rig.sqe_reads.open);
+  uint32_t unseen = kArbFetchTags - std::min(kArbFetchTags, rig.sqe_reads.held(env.cycle));
   if (waiting <= unseen * burst) return 1;
 
   // CQ credit: entries posted and not released, and commands fetched without their CQE
@@ -1375,7 +1375,7 @@ static void storm_begin(Env& env, ArbRig& rig, Storm& storm) {
 // The conditions of the arbitration rule in this cycle. A slot is taken by every entry of an SQE read request and
 // given back by the CQE write of its command, and a CQ entry is reserved from the request to the CQE write.
 static bool storm_fetch_owed(Env& env, ArbRig& rig, const Storm& storm) {
-  if (rig.sqe_reads.open > kStormReadsOpen) return false;
+  if (rig.sqe_reads.held(env.cycle) > kStormReadsOpen) return false;
   uint64_t requested = 0, completed = 0;
   for (auto& kv : rig.requested_on) requested += kv.second;
   for (auto& kv : rig.cqes_on) completed += kv.second;

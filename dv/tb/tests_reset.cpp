@@ -582,10 +582,7 @@ bool test_model_drain_waits_for_slots(Env& env, const Args&) {
       return uint64_t(2000);
     };
     env.mem->on_read_done = [&](const ReadBurst& burst) {
-      if (is_sqe_id(burst.id)) {
-        env.ref->sqe_read_done(burst.addr, burst.end);
-        sqe_done = env.cycle;
-      }
+      if (is_sqe_id(burst.id)) sqe_done = env.cycle;
     };
     random_command(env, 2, 4096);
     env.driver->ring(2);
@@ -606,9 +603,7 @@ bool test_model_drain_waits_for_slots(Env& env, const Args&) {
     forget_enable(env, "CSTS.RDY has fallen after a drain");
     if (!drain_owed(env, before, "CC.EN clear with slow abort-all completions")) return false;
     env.mem->read_latency_hook = nullptr;
-    env.mem->on_read_done = [&](const ReadBurst& burst) {
-      if (is_sqe_id(burst.id)) env.ref->sqe_read_done(burst.addr, burst.end);
-    };
+    env.mem->on_read_done = nullptr;
     env.ftl->config.cpl_gap = 0;
     if (!env.enable() || !env.create_cq(1, 16, 1) || !env.create_sq(1, 16, 1) || !env.create_sq(2, 16, 1)) return false;
     if (!traffic(env, {1, 2}, 6)) return false;

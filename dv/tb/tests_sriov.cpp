@@ -542,7 +542,7 @@ struct FnStorm {
 
   // The conditions of the arbitration rule in this cycle
   bool fetch_owed(const Env& env) const {
-    if (reads.open > kStormReadsOpen) return false;
+    if (reads.held(env.cycle) > kStormReadsOpen) return false;
     uint64_t asked = 0, done = 0;
     for (auto& kv : requested) asked += kv.second;
     for (auto& kv : cqes) done += kv.second;
@@ -592,9 +592,9 @@ std::function<void(const ReadBurst&)> storm_watch(Env& env, FnStorm& storm) {
     storm.requested[FnStorm::key(owner->fn, uint16_t(sqid))] += (end - ax.addr) / 64;
   };
   auto read_done = env.mem->on_read_done;
-  env.mem->on_read_done = [&storm, read_done](const ReadBurst& burst) {
+  env.mem->on_read_done = [&env, &storm, read_done](const ReadBurst& burst) {
     if (read_done) read_done(burst);
-    if (is_sqe_id(burst.id)) storm.reads.returned(burst.id);
+    if (is_sqe_id(burst.id)) storm.reads.returned(burst.id, env.cycle);
   };
   env.on_fn_cqe = [&storm](uint32_t fn, uint16_t cqid, uint32_t, const Cqe&, uint64_t) {
     if (cqid) storm.cqes[FnStorm::key(fn, cqid)]++;

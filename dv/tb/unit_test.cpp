@@ -151,6 +151,33 @@ static void host_mem_checks() {
     EXPECT(Report::get().errors == 0);
   }
 
+  // A read held after its first beat holds the later reads of its ID and no other
+  {
+    HostBench bench;
+    bench.mem.config.read_latency_min = bench.mem.config.read_latency_max = 20;
+    bench.mem.grant(0x50000, 0x1000, kAccessRead);
+    bench.mem.read_beat_hold = [](const AxiAx& ax, uint32_t beat) -> uint64_t {
+      return ax.addr == 0x50000 && beat == 1 ? 300 : 0;
+    };
+    std::vector<std::pair<ReadBurst, uint64_t>> seen;
+    bench.mem.on_read_beat = [&](const ReadBurst& beat) { seen.push_back({beat, bench.cycle}); };
+    bench.ars.push_back(AxiAx{33, 0x50000, 1, 5, 1});
+    bench.ars.push_back(AxiAx{33, 0x50040, 1, 5, 1});
+    bench.ars.push_back(AxiAx{34, 0x50080, 1, 5, 1});
+    for (int c = 0; c < 600; ++c) bench.step();
+    EXPECT(seen.size() == 6);
+    std::map<uint64_t, std::vector<uint64_t>> cycles;  // beat cycles per read
+    for (auto& entry : seen) cycles[entry.first.addr].push_back(entry.second);
+    EXPECT(cycles[0x50000].size() == 2 && cycles[0x50040].size() == 2 && cycles[0x50080].size() == 2);
+    if (cycles[0x50000].size() == 2 && cycles[0x50040].size() == 2 && cycles[0x50080].size() == 2) {
+      EXPECT(cycles[0x50000][1] >= cycles[0x50000][0] + 300);
+      EXPECT(cycles[0x50040][0] > cycles[0x50000][1]);
+      EXPECT(cycles[0x50080][1] < cycles[0x50000][1]);
+    }
+    EXPECT(!seen.empty() && seen.front().first.end == 0x50020 && !seen.front().first.last);
+    EXPECT(Report::get().errors == 0);
+  }
+
   // Faults the model must flag
   {
     int before = Report::get().errors;
@@ -316,18 +343,18 @@ static void ref_model_checks() {
     EXPECT(Report::get().errors == before + 1);
     cqe.cid = 2;
     cqe.sqhd = 2;
-    cqe.phase = false;  // wrong phase
+    cqe.phase = false;  // wrong phase, and its own entry has not arrived
     ref.check_cqe(1, 2, cqe);
-    EXPECT(Report::get().errors == before + 2);
+    EXPECT(Report::get().errors == before + 3);
     cqe.cid = 3;
     cqe.phase = true;
     ref.check_cqe(1, 3, cqe);  // fourth entry of a 4-entry CQ with head 0
-    EXPECT(Report::get().errors >= before + 3);
+    EXPECT(Report::get().errors >= before + 4);
     EXPECT(!ref.sqe_read_request(0x200000, 0x200000 + 64));  // fetched twice
   }
 
-  // The last CQE of an SQ with nothing outstanding must show every entry consumed, and a head retired 2 cycles
-  // before the FTL completion must be reported
+  // The last CQE of an SQ with nothing outstanding must show every entry consumed, and an entry that arrived 3
+  // cycles before the FTL completion must be reported
   {
     ref.create_cq(2, 0x300000, 8, true, 1);
     ref.create_sq(2, 0x400000, 2, 2);
@@ -358,82 +385,123 @@ static void ref_model_checks() {
     EXPECT(Report::get().errors == before + 2);
   }
 
-  // Heads retire per SQ in fetch order
+  // SQ head per entry
   {
     RefModel order(build);
     order.cfg.ns = ref.cfg.ns;
-    order.create_cq(1, 0x100000, 16, true, 1);
-    order.create_sq(1, 0x200000, 8, 1);
-    for (uint16_t cid = 0; cid < 2; ++cid) order.submit(1, cid, make_io(op::kFlush, cid, 1, 0, 0, 0, 0), read64);
-    order.sq_doorbell(1, 2);
-    EXPECT(order.sqe_read_request(0x200000, 0x200040));
-    EXPECT(order.sqe_read_request(0x200040, 0x200080));
+    order.create_cq(1, 0x100000, 32, true, 1);
+    order.create_sq(1, 0x200000, 16, 1);
     int before = Report::get().errors;
     Cqe cqe;
     cqe.sqid = 1;
     cqe.phase = true;
-    auto post = [&](uint16_t cid, uint32_t index, uint32_t head, uint64_t aw) {
+    uint32_t cq_index = 0;
+    auto post = [&](uint16_t cid, uint32_t head, uint64_t aw) {
       RefModel::Command& cmd = *order.find(1, cid);
       cqe.cid = cid;
       cqe.sqhd = uint16_t(head);
       cqe.status = order.expected_status(cmd);
       cqe.status.dnr = cmd.pred.local;
-      order.check_cqe(1, index, cqe, aw);
+      order.check_cqe(1, cq_index++, cqe, aw);
       order.retire(*order.find(1, cid));
     };
+    auto submit = [&](uint16_t first, uint16_t count, uint8_t opcode) {
+      for (uint16_t cid = first; cid < first + count; ++cid)
+        order.submit(1, cid, make_io(opcode, cid, 1, 0, 0, 0, 0), read64);
+      order.sq_doorbell(1, uint32_t(first + count) % 16);
+    };
 
-    // A younger fetch completes first and reports the head of the older fetch, which is still out
-    Report::get().cycle = 205;
-    order.sqe_read_done(0x200040, 0x200080);
-    order.find(1, 1)->ftl_completed = 210;
-    post(1, 0, 0, 220);
-    EXPECT(Report::get().errors == before);
-
-    // The older fetch returns, and its command completes one cycle later with both entries consumed
-    Report::get().cycle = 3000;
+    // Entries 0 and 1 in one read with entry 1 late: the command of entry 0 reports head 1 at once
+    submit(0, 2, op::kFlush);
+    EXPECT(order.sqe_read_request(0x200000, 0x200080));
+    Report::get().cycle = 200;
+    order.sqe_read_done(0x200000, 0x200020);  // first beat of entry 0
+    EXPECT(order.sq_fetch_head(1) == 0);
+    Report::get().cycle = 201;
     order.sqe_read_done(0x200000, 0x200040);
-    order.find(1, 0)->ftl_completed = 3001;
-    post(0, 1, 2, 3010);
+    EXPECT(order.sq_fetch_head(1) == 1);
+    order.find(1, 0)->ftl_completed = 210;
+    post(0, 1, 220);
+    EXPECT(Report::get().errors == before);
+    Report::get().cycle = 3000;
+    order.sqe_read_done(0x200000, 0x200080);
+    order.find(1, 1)->ftl_completed = 3001;
+    post(1, 2, 3010);
     EXPECT(Report::get().errors == before);
 
-    // Entries 2 and 3 in one fetch. Completed 1 cycle after the return the head may lag, 2 cycles after it not.
-    for (uint16_t cid = 2; cid < 4; ++cid) order.submit(1, cid, make_io(op::kFlush, cid, 1, 0, 0, 0, 0), read64);
-    order.sq_doorbell(1, 4);
+    // A head that stays behind the command's own entry is wrong however late the rest arrived
+    submit(2, 2, op::kFlush);
     EXPECT(order.sqe_read_request(0x200080, 0x200100));
     Report::get().cycle = 4000;
     order.sqe_read_done(0x200080, 0x200100);
     order.find(1, 2)->ftl_completed = 4001;
-    order.find(1, 3)->ftl_completed = 4002;
-    post(2, 2, 2, 4010);
-    EXPECT(Report::get().errors == before);
-    post(3, 3, 2, 4011);  // not retired, and the last CQE of the SQ
-    EXPECT(Report::get().errors == before + 2);
-
-    // A local error is bound by the return of its own entry, and no head may pass a read returned after the AW
-    for (uint16_t cid = 4; cid < 6; ++cid) order.submit(1, cid, make_io(0x05, cid, 1, 0, 0, 0, 0), read64);
-    order.sq_doorbell(1, 6);
-    EXPECT(order.sqe_read_request(0x200100, 0x200140));
-    EXPECT(order.sqe_read_request(0x200140, 0x200180));
-    Report::get().cycle = 5000;
-    order.sqe_read_done(0x200100, 0x200140);
-    Report::get().cycle = 5003;
-    order.sqe_read_done(0x200140, 0x200180);
-    post(5, 4, 4, 5010);  // entry 4 returned 3 cycles before entry 5 did
+    order.find(1, 3)->ftl_completed = 4001;
+    post(2, 2, 4010);
+    EXPECT(Report::get().errors == before + 1);
+    post(3, 3, 4011);  // entry 3 is its own, and nothing else is outstanding
     EXPECT(Report::get().errors == before + 3);
-    post(4, 5, 6, 5002);  // AW before entry 5 returned
+
+    // Arrived 2 cycles before the completion an entry may be left out, 3 cycles before it not
+    submit(4, 3, op::kFlush);
+    EXPECT(order.sqe_read_request(0x200100, 0x2001c0));
+    Report::get().cycle = 5000;
+    order.sqe_read_done(0x200100, 0x2001c0);
+    order.find(1, 4)->ftl_completed = 5002;
+    order.find(1, 5)->ftl_completed = 5003;
+    post(4, 5, 5010);
+    EXPECT(Report::get().errors == before + 3);
+    post(5, 6, 5011);
+    EXPECT(Report::get().errors == before + 4);
+    post(6, 7, 5012);
     EXPECT(Report::get().errors == before + 4);
 
-    // The bound does not apply where a drain was asked for or ran from 2 cycles before the completion
-    order.submit(1, 6, make_io(op::kFlush, 6, 1, 0, 0, 0, 0), read64);
-    order.sq_doorbell(1, 7);
-    EXPECT(order.sqe_read_request(0x200180, 0x2001c0));
+    // A local error is bound by the arrival of its own entry, and no head may pass an entry that arrived after the
+    // AW
+    submit(7, 2, 0x05);
+    EXPECT(order.sqe_read_request(0x2001c0, 0x200200));
+    EXPECT(order.sqe_read_request(0x200200, 0x200240));
     Report::get().cycle = 6000;
-    order.sqe_read_done(0x200180, 0x2001c0);
-    order.find(1, 6)->ftl_completed = 6010;
-    order.last_drain_cycle = 6008;
-    post(6, 6, 4, 6020);  // only the last-CQE check
+    order.sqe_read_done(0x2001c0, 0x200200);
+    Report::get().cycle = 6003;
+    order.sqe_read_done(0x200200, 0x200240);
+    post(8, 8, 6010);  // its own entry 8 not covered
     EXPECT(Report::get().errors == before + 5);
+    post(7, 9, 6002);  // AW before entry 8 arrived
+    EXPECT(Report::get().errors == before + 6);
+
+    // The lower bound does not apply where a drain was asked for or ran from 3 cycles before the completion, but the
+    // own entry does
+    submit(9, 2, op::kFlush);
+    EXPECT(order.sqe_read_request(0x200240, 0x2002c0));
+    Report::get().cycle = 7000;
+    order.sqe_read_done(0x200240, 0x2002c0);
+    order.find(1, 9)->ftl_completed = 7010;
+    order.find(1, 10)->ftl_completed = 7010;
+    order.last_drain_cycle = 7007;
+    post(9, 10, 7020);  // entry 10 arrived long before, but the drain lifts the bound
+    EXPECT(Report::get().errors == before + 6);
+    post(10, 10, 7021);
+    EXPECT(Report::get().errors == before + 8);  // own entry, and the last CQE
     Report::get().cycle = 0;
+  }
+
+  // SQE read IDs: one ID per SQ while it has reads in flight, different IDs for different SQs
+  {
+    SqeReadIds ids;
+    int before = Report::get().errors;
+    EXPECT(ids.request(32, 1));
+    EXPECT(ids.request(32, 1));
+    EXPECT(ids.request(33, 2));
+    EXPECT(ids.shared == 1 && Report::get().errors == before);
+    EXPECT(!ids.request(34, 1));  // SQ 1 still has two reads in flight on 32
+    EXPECT(!ids.request(33, 3));  // 33 is SQ 2's
+    EXPECT(Report::get().errors == before + 2);
+    ids.clear();
+    EXPECT(ids.request(32, 1));
+    ids.returned(32);
+    EXPECT(ids.request(33, 1));   // nothing of SQ 1 in flight, so a new ID is free to take
+    EXPECT(ids.request(32, 1u << 16 | 1));  // SQ 1 of function 1
+    EXPECT(Report::get().errors == before + 2);
   }
 
   // MSI-X: CQEs may share a message, a message needs a CQE for it, and with strict_merge a CQE or an
