@@ -18,7 +18,7 @@ Test runs
 ``make test`` builds every unit testbench in ``dv/unit`` for the client
 build, and for the boot build as well when it reads the package, and runs
 each on seeds 1 to 4 (or the seeds of its ``seeds`` file). It then runs the
-top-level lists of ``dv/tb/Makefile``: 199 runs on the client build and 139
+top-level lists of ``dv/tb/Makefile``: 205 runs on the client build and 144
 on boot, each a test name and a seed. Every run starts from random register
 state (``+verilator+rand+reset+2``) with assertions on. A unit run fails past
 600 s of wall time and a top-level run past 900 s. A run listed as a known
@@ -456,6 +456,48 @@ waiting to be sent, and so does ``abort_hit_once``. In the seeds run so far
 each round showed one order only. On boot a command aborted first always
 ended in the block. On the client, whose output buffer is not compared with
 the Abort table again, it was sent and found.
+
+SQ heads and SQE read IDs
+-------------------------
+
+The reference model moves its SQ head per entry, in the cycle the last beat of
+that entry is seen on the host read channel, and checks the SQHD of every CQE
+in every test against the rules of the interface specification (Queue
+protocol rules). The read ID of every SQE read is checked against the reads
+in flight on all functions. ``dv/tb/README.rst`` gives the bounds as the
+model applies them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - tests
+   * - SQE reads of one SQ in flight carry one ID, reads of different SQs in
+       flight carry different IDs
+     - every SQE read, ``head_admin_held_read``, ``head_io_held_read``,
+       ``model_sq_head_in_order``, ``sq_wrap_fetch``
+   * - the SQHD of a CQE is past the command's own entry
+     - every CQE, ``head_admin_held_read``, ``head_admin_held_beats``,
+       ``head_io_held_read``, ``model_sq_head_in_order``
+   * - the SQHD passes no entry whose last beat came after the CQE's AW
+     - every CQE, ``head_admin_held_beats``
+   * - the SQHD covers every entry whose last beat was in a cycle up to
+       min(C, A) - 3
+     - every CQE outside a drain
+   * - the head moves past an entry as soon as its beats are in, within one
+       read
+     - ``head_admin_held_beats``
+   * - a slow SQE read delays only the head reports of its own SQ
+     - ``head_retire_two_sq``
+   * - the last CQE of an SQ with nothing outstanding reports the tail
+     - every CQE, ``head_io_held_read``, ``head_admin_held_read``
+   * - a fetch tag is held until 2 cycles after the last beat of its read
+     - the 12-cycle fetch checks of ``doorbell_storm``,
+       ``doorbell_storm_tails`` and ``sriov_latency``
+
+No test reads an SQE with an error response and then checks the head of a
+later CQE of that SQ, and none discards an SQE read in a drain and then
+checks the head.
 
 Functions
 ---------
