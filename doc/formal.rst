@@ -97,17 +97,24 @@ about the unit's own state are assertions in ``sx_sqf`` and in its free-list
 module ``sx_sqf_slots`` (instance ``u_slots``, through which the checker also
 reads the free list), so they run in every simulation of the unit as well:
 
-- the AR FIFO's count, flags and pointers agree, and each queued read names a
-  distinct busy tag of the SQE class that has received no beat, with the
-  tag's last beat as its length (``ar_fifo_ok``);
-- a busy tag's beat counter has not passed its last beat (``tags_ok``). The
-  last beat always ends an entry, because the tag keeps its entry count and
-  the last beat is derived from it;
-- the older-fetch masks name only other held tags of the same SQ and order
-  those tags fully (``order_ok``), and no held tag whose read has returned
-  is left with every older read of its SQ back (``left_ready``). Together they
-  keep every retirement within one SQ and one function, which the fetch
-  counts per function need;
+- the AR FIFO's count, flags and pointers agree with the tag and lane
+  registers kept beside it, and each queued read names a distinct busy tag
+  that has received no beat and is not issued, with the ID of its lane, the
+  function of its tag and the tag's last beat as its length
+  (``queue_ok``);
+- a busy tag's beat counter has not passed its last beat, every busy tag is
+  held and every issued tag busy, and the only held tag that is not busy is
+  the one on its way back, with its function (``tags_ok``). The last beat
+  always ends an entry, because the tag keeps its entry count and the last
+  beat is derived from it;
+- every busy tag sits in a lane in use that names its function and SQ, and
+  no two lanes in use name the same SQ (``lanes_ok``), so reads queued or in
+  flight share a lane exactly when they share an SQ (``sq_lanes_ok``);
+- each lane list runs from the oldest issued read of its lane to the
+  youngest, each read linking to the one taken on AR right after it, and a
+  lane is live exactly when it has an issued read (``list_ok``). The AR order
+  is kept in a shadow of the issued reads, apart from the lists;
+- every beat goes to the oldest issued read of its lane (``beat_oldest``);
 - a valid place of the head window that lies inside the free list holds that
   list entry (``window_ok``);
 - with a window as large as the slot count, every free-list entry is valid in
@@ -115,10 +122,11 @@ reads the free list), so they run in every simulation of the unit as well:
 
 ``tags_tracked`` stays in the checker, because it needs the record of reads
 taken on AR, which is environment state. So does ``fetches_ok``, which
-``quiet_has_no_fetch`` needs: every busy tag is held until it retires, and with
-several functions the fetch count of each function equals its held tags plus
-the tags of its head report in flight, and the head RAM word of every held tag
-carries the tag's function. It reads the head RAM through its flops.
+``quiet_has_no_fetch`` needs: every busy tag is held until it returns, and
+with several functions the fetch count of each function equals its held tags
+plus the tag on its way back on ``tag_free_o``. The checker also asserts
+that the tag the unit gives a beat is one whose read it saw taken on AR and
+whose lane is the beat's ID (``beat_to_issued_tag``).
 
 The environment is assumed to:
 
@@ -126,11 +134,13 @@ The environment is assumed to:
   out nor reserved, which is what the free-slot counter in ``sx_arb`` does;
 - return only handed-out slots, with ``cpl_free`` and ``drop`` never naming
   the same slot in one cycle, and with the function that owns the slot;
-- send read data only for a busy fetch tag of the SQE class, and only after
-  that tag's read was taken on ``sqe_ar``, as AXI requires (RVALID follows the
-  AR handshake). A read discarded from the AR FIFO in a drain was never taken
-  and gets no beats. The checker tracks the taken reads in ``issued_q``, set
-  at the AR handshake and cleared at the last beat of the fetch;
+- send read data only on an SQE read ID with a read taken on AR and not yet
+  complete, as AXI requires (RVALID follows the AR handshake). A read
+  discarded from the AR FIFO in a drain was never taken and gets no beats.
+  The checker tracks the taken reads in ``issued_q``, set at the AR handshake
+  and cleared at the last beat of the fetch. AXI order within an ID is not
+  assumed. It follows from the unit's lane lists, which ``beat_oldest``
+  checks;
 - raise every bit of ``ctl_i.clear`` at once only with no slot handed out, no
   entry reserved and ``quiet_o`` high. In the drain proof ``sx_ctl`` drives
   the clear, and this rule is asserted there instead (see below).
@@ -276,7 +286,7 @@ idle, since the idle bit of ``sx_arb`` covers its grant register
 The proof is a k-induction at depth 4, and ``sqf_drain:bmc`` checks the same
 assertions from reset to 16 steps with another engine. Two covers show a drain of one
 function that held a slot during the drain ending while the other function
-holds a slot, one for each function (``sqf_drain:cover``, both at step 9).
+holds a slot, one for each function (``sqf_drain:cover``, both at step 10).
 In the trace we read for function 0, a drain starts while function 0 holds one slot,
 firmware releases that slot, and the drain ends in the cycle in which a slot
 is handed out to an entry of function 1.
@@ -290,8 +300,8 @@ Results
 -------
 
 Every run below is a task of ``make formal`` at the configuration above
-(two functions). Times are wall clock from one ``make formal JOBS=2``, which
-took 241 s in all on a shared machine with a load average of 9.
+(two functions). Times are wall clock from one ``make -C dv/formal JOBS=2``,
+which took 499 s in all on a shared machine under the load of other builds.
 
 .. list-table::
    :header-rows: 1
@@ -309,21 +319,21 @@ took 241 s in all on a shared machine with a load average of 9.
      - smtbmc yices, k-induction
      - unbounded (k = 4)
      - proved
-     - 27 s
+     - 98 s
    * - ``sqf_slots:bmc``
      - slot ownership, held count per function
      - ``sx_sqf``
      - abc bmc3
      - 10
      - passed
-     - 19 s
+     - 40 s
    * - ``sqf_slots:cover``
      - every slot held, a reused slot handed out
      - ``sx_sqf``
      - smtbmc yices
      - 24
      - both reached (steps 8 and 7)
-     - 4 s
+     - 5 s
    * - ``sqf_drain:prove``
      - function drain ends with none of its slots outside the free list, slot
        ownership through drains
@@ -331,21 +341,21 @@ took 241 s in all on a shared machine with a load average of 9.
      - smtbmc yices, k-induction
      - unbounded (k = 4)
      - proved
-     - 28 s
+     - 159 s
    * - ``sqf_drain:bmc``
      - the same assertions
      - ``sx_ctl`` and ``sx_sqf``
      - abc bmc3
      - 16
      - passed
-     - 51 s
+     - 190 s
    * - ``sqf_drain:cover``
      - a drain that held a slot ends while the other function holds one
      - ``sx_ctl`` and ``sx_sqf``
      - smtbmc yices
      - 24
-     - reached for both functions (step 9)
-     - 7 s
+     - reached for both functions (step 10)
+     - 12 s
    * - ``cpl_once:prove``
      - exactly once, in order per CQ, link read and write apart, with the
        invariants above
@@ -353,14 +363,14 @@ took 241 s in all on a shared machine with a load average of 9.
      - smtbmc yices, k-induction
      - unbounded (induction at 8)
      - proved
-     - 183 s
+     - 229 s
    * - ``cpl_once:cqe``
      - CQE contents and position
      - ``sx_cpl``
      - abc bmc3
      - 12
      - passed
-     - 156 s
+     - 211 s
    * - ``cpl_once:cover``
      - append to a list whose only entry is being popped
      - ``sx_cpl``
@@ -382,7 +392,11 @@ We checked by hand, with no make target, that the ``sx_sqf`` induction is not
 vacuous by proving two planted faults on copies of ``sx_sqf`` (the pop reading the window place after the
 head, and a drop push that skips the window when a completion push comes in
 the same cycle). Both runs end undecided with a failed induction step and
-therefore fail the target. The drain proof was checked the same way at two
+therefore fail the target. These two runs were made before the read lanes
+and have not been repeated. On the lanes, a copy whose last beat leaves the
+lane head in place (``lane_head_q[beat_lane] <= beat_tag``) fails the
+induction step of ``sqf_slots:prove``, and ``sqf_slots:bmc`` finds
+``list_ok`` false at step 7. The drain proof was checked the same way at two
 functions, with two deliberate test bugs on copies of the RTL:
 
 .. list-table::
@@ -417,9 +431,10 @@ Left out
   that an entry reaches the window before it is popped is argued, not proved.
 - The ``sx_sqf`` checker reads the free list through the simulation copy
   ``list_q`` and the list pointers, not through the free-list RAM.
-- The head values that ``sx_sqf`` retires and their per-SQ order are not part
-  of the property. Of the head RAM only the function of each word is used,
-  through ``fetches_ok``. The order is checked by SVA in simulation.
+- The head values that ``sx_sqf`` reports are not part of the property. The
+  proof covers the read lanes and the order of beats within a lane, and the
+  head values are checked by SVA (``a_head_report``) and the testbenches in
+  simulation only.
 - The CQE contents and position of ``sx_cpl`` are proved to 12 steps only.
   A slot needs about nine cycles from append to free, so 12 steps cover the
   first CQEs and no reuse of a slot.

@@ -246,8 +246,9 @@ Delete I/O SQ that waits for its entries to be fetched and its commands to end
 delays the Create, Delete and Abort commands of other functions until then.
 Those fetches wait for CQ credit, so a host that leaves the CQ of the deleted
 SQ full holds the hardware admin commands of the other functions back for as
-long as it does so. SQ heads retire per SQ (see Queue protocol rules), so a
-slow SQE read delays the head reports of its own SQ only.
+long as it does so. The SQE reads of one SQ share a read ID and those of
+different SQs do not (see Queue protocol rules), so a slow SQE read delays
+only the later entries of its own SQ.
 
 BAR0
 ----
@@ -683,7 +684,7 @@ so SQE and list reads never wait behind data reads. RREADY is always high.
      - data read, one ID per reorder-buffer slot
      - 32
    * - 32 to 47
-     - SQE fetch, one ID per fetch tag
+     - SQE fetch, one ID per SQ with reads in flight
      - 16
    * - 48 to 51
      - PRP list line
@@ -1126,8 +1127,9 @@ Ordering where requests meet
      - The grant uses the old tail. The new entries are fetched by a later
        grant.
    * - SQ tail that wraps while a fetch for the old tail is outstanding
-     - A second fetch starts at index 0. The SQ head reported in CQEs moves
-       past an entry only once every older fetch of that SQ has returned.
+     - A second fetch starts at index 0. It carries the ID of the first, so
+       its entries arrive after those of the first fetch, and the SQ head
+       moves past each entry as it arrives.
    * - CQ head doorbell and a CQE post to the same CQ in one cycle
      - The head is checked against the entries posted before that cycle, so a
        head that names the entry being posted is invalid.
@@ -1162,30 +1164,49 @@ Queue protocol rules
 --------------------
 
 The queue protocol is model-checked in Murphi (``make model``, see Protocol
-models). These rules come from the model and hold for the RTL:
+models). The model still moves the SQ head per fetch, so the read ID and SQ
+head rules below are checked by the testbench and the assertions of
+``sx_sqf``, and the CQ rules come from the model.
 
-- SQ heads retire per SQ in fetch order. A fetch retires when it and every
-  older fetch of the same SQ have returned. An SQE read discarded before
-  issue in a drain retires as an empty return, in the same per-SQ order. A
-  slow SQE read of one SQ delays no other SQ's head.
-- The SQ head in a CQE is the head of its SQ retired when the CQE is built,
-  so it never passes an entry whose bytes have not arrived. It is past the
-  entry of the command the CQE completes once that command's fetch has
-  retired. A CQE built while an older fetch of the same SQ is still out
-  reports the head before that fetch, and a later CQE of the SQ reports the
-  rest.
-- A fetch retires in the cycle of the last beat or the discard that
-  completes it and every older fetch of its SQ. Every fetch of the SQ whose
-  data is back by then retires in the same step, and the head written is
-  the end of the youngest of them. At most one fetch returns in a cycle,
-  because a discard waits a cycle behind a last beat. The head that a CQE
-  build reads therefore includes every such fetch from the second cycle
-  after that beat or discard.
+- Every SQE read uses an ID from 32 to 47. All SQE reads of one SQ (function
+  and queue) that are in flight at the same time carry the same ARID, and SQE
+  reads of different SQs in flight at the same time carry different ARIDs. A
+  read is in flight from its AR handshake to its last R beat. An SQ with no
+  SQE read in flight takes a free ID at its next read. AXI returns the reads
+  of one ID in order, so the entries of an SQ arrive in SQ order, fetch after
+  fetch.
+- The SQ head moves past an entry as soon as every beat of that entry has
+  arrived (2 beats on the client build, 4 on the boot build). The SQ head in
+  a CQE is the head of its SQ when the CQE is built, so it never passes an
+  entry whose bytes have not arrived, and it is always past the entry of the
+  command that the CQE completes.
+- The head that a CQE build reads includes every entry whose last beat
+  arrived at least 3 cycles before the build. At the ports, the SQHD of a CQE
+  whose AW handshake is in cycle A covers every entry whose last R beat was
+  in a cycle at or before min(C, A) - 3, where C is the cycle the command
+  completed at the FTL or firmware port (or the last beat of its entry, for a
+  command the block ends itself). It covers the command's own entry in every
+  case, and it passes no entry whose last R beat came after cycle A.
+- An entry with an error response (RRESP not OKAY) is consumed like any
+  other, so the head moves past it, and it sets CSTS.CFS.
+- An SQE read that a drain of its function discards before issue moves no SQ
+  head and gives its fetch tag back. Entries of a draining function that
+  arrive are dropped, and the head still moves past them. The function's
+  queues are cleared at the end of the drain.
 - A CQ head doorbell is valid when it lies between the last valid head and the
   CQ tail, both included. It returns the entries between the old and the new
   head as credit.
 - ``sx_irq`` learns of a CQE when the host write mux accepts the CQE write.
 - ``sx_cpl`` appends one completion per cycle.
+
+For example, take a 3-entry admin SQ (AQA.ASQS = 2) on either build, with
+firmware that parks every Asynchronous Event Request and answers other admin
+commands at once. The host writes an AER at admin entry 0 and rings the tail
+to 1, and the endpoint holds that read for 3,000 cycles. The host then writes
+a Get Features at entry 1 and rings the tail to 2. The read of entry 1
+carries the ID of the read of entry 0, so it returns after it. The AER
+arrives and is parked, the Get Features arrives, and its CQE carries SQHD 2,
+so the host sees the queue empty.
 
 SGL transfers
 -------------
@@ -1320,8 +1341,8 @@ waiting to retire, the next SQE read request follows within 12 cycles. This
 holds whatever the SQ tail and CQ head doorbell writes on BAR0 are, up to a
 write beat in every cycle, and it is what the WREADY hold of BAR0 provides.
 
-A fetch tag returns when its fetch retires, so a fetch whose data is back
-but that waits for an older fetch of its SQ still holds its tag.
+A fetch tag returns 2 cycles after the last beat of its read, or when its
+read is discarded in a drain. A fetch waits to retire during those 2 cycles.
 
 A Create I/O CQ shares the CQ credit table with CQ head doorbells and SQE
 fetches. It takes the table at most 8 cycles after ``sx_adm`` hands it on,

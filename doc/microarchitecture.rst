@@ -97,18 +97,19 @@ then the urgent class, then high, medium and low by the ``wrr_high``,
 ``sx_adm``) names an SQ that is never granted while ``active`` is high.
 
 ``sx_sqf`` owns the 16 tags and the free-slot list. It issues one read of
-``count`` x 64 bytes with ID ``SX_ID_SQE + tag``. Beats of different tags may
-arrive interleaved. Each beat goes to ``sx_cmd`` as ``sqe`` in the cycle after
-it arrives, with the tag, the SQ, the beat number within its entry and the slot,
-which is taken from the free list at beat 0 of each entry. ``error`` is set on a
-beat whose RRESP was not OKAY.
+``count`` x 64 bytes per grant. All reads of one SQ in flight share the ID
+``SX_ID_SQE + lane``, where the lane is taken from the 16 free lanes when the
+SQ has no read queued or in flight, so the entries of an SQ arrive in ring
+order. Beats of different SQs may arrive interleaved. Each beat goes to
+``sx_cmd`` as ``sqe`` in the cycle after it arrives, with the tag, the SQ,
+the beat number within its entry and the slot, which is taken from the free
+list at beat 0 of each entry. ``error`` is set on a beat whose RRESP was not
+OKAY.
 
-SQ heads retire per SQ in fetch order. A fetch retires in the cycle in which
-it and every older fetch of its SQ have returned, together with every
-younger fetch of that SQ whose data is already back. One cycle later
-``tag_free`` gives ``sx_arb`` the number of tags freed (0 to 16), and
-``sq_head`` carries the new head of the SQ, which is that of the youngest
-fetch retired.
+Two cycles after the last beat of each entry, ``sq_head`` reports the SQ
+head just past that entry. ``tag_free`` is 1 in the cycle of the report of
+the last entry of a read, and two cycles after a read is discarded in a
+drain. At most one tag returns in a cycle.
 
 ``slot_free`` (``sx_sqf`` to ``sx_arb``) counts the slots pushed back on the free
 list in a cycle (0 to 2), from ``sx_cpl`` after a CQE and from ``sx_cmd`` for a
@@ -492,7 +493,7 @@ slot and nothing of it is active:
      - admin slots of f that firmware has parked
    * - ``fn_active[f]``
      - OR of ``sx_sqf``, ``sx_dma``, ``sx_irq``, ``sx_regs`` and ``sx_cmd``
-     - a fetch of f granted and not retired, a host request of f not yet
+     - a fetch of f granted whose tag has not returned, a host request of f not yet
        issued or issued without its last response, an HMB access (f = 0), a
        message or coalescing count of a vector of f, an abort-all of f (or
        of every function) that the FTL has not taken
@@ -583,7 +584,7 @@ Per-function signals
 
 A reservation made at a grant is returned by the unit that drops the work,
 whichever function it belongs to: a fetch tag and slot count by ``sx_sqf``
-(a fetch discarded before issue retires as an empty return in the order of its SQ),
+(a fetch discarded before issue returns its tag and moves no SQ head),
 mailbox room by ``sx_adm`` (entries collected from the mailbox), ``sx_cmd``
 (entries dropped at the parser) or ``sx_sqf`` (entries that never reach the
 parser, on ``unbound_room``), CQ credit by ``sx_cpl``. No shared counter is

@@ -2,13 +2,15 @@ sx_sqf
 ======
 
 ``sx_sqf`` turns each grant into one host read, binds a slot to every entry as
-its first beat arrives, and retires SQ heads per SQ in fetch order. Every fetch
-carries the function of its SQ, and we keep per-function counts of the slots
-held and the fetches not yet retired, so one function can drain while the
-others run.
+its first beat arrives, and reports the SQ head past each entry as its last
+beat arrives. The reads of one SQ share a read ID, so AXI returns them in
+order. Every fetch carries the function of its SQ, and we keep per-function
+counts of the slots held and the fetch tags held, so one function can drain
+while the others run.
 
 The unit is built from two modules. ``sx_sqf`` keeps the fetch tags, the read
-requests, beat decode, head retirement and the fetch-error event.
+IDs, the read requests, beat decode, the head reports and the fetch-error
+event.
 ``sx_sqf_slots`` keeps the free-slot FIFO with its head window and the slot
 accounting for Delete I/O SQ. The first beat of an entry outside a drain pops
 the slot that ``sx_sqf_slots`` offers at the head of the list. The returned
@@ -70,7 +72,7 @@ F is the number of functions (8 on the client, 1 on boot).
      - entry beats to ``sx_cmd``, with ``fn``
    * - ``tag_free_o``
      - out
-     - count of fetch tags returned (0 to 16), with the head report
+     - one fetch tag returned (0 or 1)
    * - ``sq_head_valid_o``, ``sq_head_o``
      - out
      - head report, with ``fn``
@@ -100,7 +102,7 @@ F is the number of functions (8 on the client, 1 on boot).
      - slots bound to an entry of each function and not back on the list
    * - ``fn_active_o[F]``
      - out
-     - a fetch of the function is offered or granted and not retired
+     - a fetch of the function is offered or holds a tag
    * - ``mark_i``, ``marked_busy_o``, ``del_fetch_busy_o``
      - in, out, out
      - Delete I/O SQ accounting
@@ -115,25 +117,44 @@ Grant and read
 --------------
 
 A grant is taken when a tag is free and the AR FIFO has room, using the
-lowest free tag. The read (ID ``SX_ID_SQE + tag``,
-length ``count x 64 / (DW / 8) - 1``, INCR) leaves one cycle later. The
-grant address is an entry address, so its low six bits are zero (checked by
-assertion) and are not stored in the AR FIFO. Per tag we
-keep in flops the SQ, the next beat, the entry count less one (the last beat
-is that count followed by ones), the slot of the entry in progress, an error
-flag and the mask of older fetches of its SQ (below). The head that the fetch
-retires to is kept in a RAM.
+lowest free tag. The read (ID ``SX_ID_SQE + lane``, length
+``count x 64 / (DW / 8) - 1``, INCR) leaves one cycle later. The grant
+address is an entry address, so its low six bits are zero (checked by
+assertion) and are not stored in the AR FIFO. Per tag we keep in flops the
+next beat, the entry count less one (the last beat is that count followed by
+ones), the slot of the entry in progress, an error flag and the link to the
+next read of its lane. The ring index of the fetch is kept in a RAM.
+
+Read IDs
+--------
+
+A lane is one of the 16 SQE read IDs. It belongs to one SQ from the grant
+that opens it until no read of that SQ is queued in the AR FIFO or in flight,
+and it keeps the function and SQ it serves. A grant compares its function
+and SQ with every lane in use and joins the matching one, or else opens the
+lowest lane not in use. Lanes in use never outnumber held tags, so a grant
+with a free tag always finds a lane. A lane is in use while its list is not
+empty or one of the two AR FIFO entries names it. The tag and lane of each
+FIFO entry are kept beside the FIFO in two small registers.
+
+Each lane keeps its issued reads as a list of tags in AR order: the lane
+head (oldest), the lane tail (youngest) and a next link per tag. An AR
+handshake appends the read at the tail. A discarded read never joins a list.
+AXI returns the data of one ID in order, so every beat of a lane belongs to
+its head read. The last beat of that read moves the head to the next link or
+empties the list. When that beat empties the list in the cycle of an issue
+to the same lane, the issued read becomes the head at once.
 
 Beats
 -----
 
-Every R beat is accepted. The tag comes from the read ID and its counter
-gives the beat within the entry. Beat 0 pops a slot, which the tag keeps for
-the other beats. The beat leaves on ``sqe`` one cycle later, with ``error``
-set when RRESP is not OKAY and with the function the tag keeps. The first
-error beat of a fetch raises ``SX_EV_SQE_FETCH`` (info is the ring index,
-``fn`` the function) unless the function is draining. The last beat marks
-the read returned, and the tag stays held until the fetch retires.
+Every R beat is accepted. The lane comes from the read ID, the tag from the
+lane head, and the tag's counter gives the beat within the entry. Beat 0
+pops a slot, which the tag keeps for the other beats. The beat leaves on
+``sqe`` one cycle later, with ``error`` set when RRESP is not OKAY and with
+the function and SQ of its lane. The first error beat of a fetch raises
+``SX_EV_SQE_FETCH`` (info is the ring index of the fetch, ``fn`` the
+function) unless the function is draining.
 
 Slots not handed out since reset or ``clear`` come from a counter, so no
 reset sweep is needed. Returned slots go into a FIFO with two pushes per cycle
@@ -164,42 +185,37 @@ therefore finds the head valid even when first beats of different tags arrive
 back to back. This is argued here and checked by assertion at every pop, not
 proved.
 
-Head retirement
----------------
+Head reports
+------------
 
-Heads retire per SQ in fetch order. A tag is held from its grant until its
-fetch retires. Beside the busy bit of its read it keeps ``tag_older``, a
-16-bit mask of the held tags of older fetches of the same SQ. At a grant we
-compare the grant's function and SQ with every held tag, and the matches,
-less any tag retiring in that cycle, become the new tag's mask. A retirement
-clears the retired tags from every mask.
+The last beat of each entry reads the ring index of its fetch from the RAM
+and loads the function, the SQ and the number of entries of the fetch
+arrived so far into a first register stage. In the next cycle the RAM word
+is registered beside them, so no logic follows the RAM output, and
+``sq_head_o.head`` is the sum of the two registers. ``sq_head_valid`` is
+therefore high two cycles after the last beat of the entry, one report per
+entry and at most one per cycle. The head can equal the ring size, which
+``sx_arb`` turns into 0. Entries with an error response and entries of a
+draining function are reported like any other.
 
-A fetch is done when its read has returned, that is, its last beat or its
-discard arrives in this cycle or did earlier. A tag is ready when it is held
-and done and every tag in its mask is done. Every ready tag retires in the
-cycle it becomes ready, so no ready tag is ever left over. Only one fetch
-returns in a cycle (a discard waits a cycle behind a last beat) and nothing
-else can hold a retirement back, so the ready tags are always one chain:
-the returning fetch, the returned fetches of its SQ that waited for it, and
-nothing of other SQs. The youngest of them is the ready tag in no other
-ready tag's mask. Its head word is read from the head RAM, and one cycle
-later ``sq_head_valid`` rises with ``sq_head`` the registered RAM word and
-``tag_free`` the number of tags retired. ``sx_arb`` turns a head equal to the
-ring size into 0.
+The last beat of a read also returns its tag, on ``tag_free`` in the cycle
+of that read's last report. The tag stays held until then, so a Delete that
+waits for the tags of its SQ also waits for its reports. A read discarded
+in a drain returns its tag two cycles after the discard, with no report.
+A discard waits a cycle behind a last beat, so at most one tag returns in a
+cycle.
 
-A head therefore never passes an older fetch of its SQ and never lags the
-returns. A tail that wraps behind an outstanding fetch just adds a second
-fetch at index 0, and a slow read holds back only the younger fetches of
-its own SQ, which retire with it in the cycle of its last beat.
-``a_no_ready_left`` checks that a held fetch whose read came back in an
-earlier cycle always waits for an older read still out, and
-``a_fetch_order`` that the masks order the held tags of each SQ fully.
+``a_beat_oldest`` checks every beat against a shadow of the issued reads
+that keeps their lane and AR order apart from the lists, and
+``a_head_report`` checks every report against a shadow of the ring index
+and entries arrived per tag. ``a_one_lane_per_sq`` checks that reads queued
+or in flight share a lane exactly when they share an SQ.
 
-The retire logic is one 16-bit reduction per tag for readiness, one for the
-youngest and a count of the retired tags, behind the beat decode. Unit
-synthesis of ``sx_sqf`` on the client leaves 869 ps of setup slack at
-360 MHz on the path from ``r_i`` to ``tag_free_o`` (``make sta TOP=sx_sqf
-BUILD=client`` after ``make synth``).
+The beat decode reads the lane head and then the tag's counter, two
+16-to-1 selects in a row. Unit synthesis of ``sx_sqf`` on the client leaves
+604 ps of setup slack at 360 MHz, on a path from ``r_i`` into the free-slot
+window of ``u_slots``, so the R input is not registered (``make sta
+TOP=sx_sqf BUILD=client`` after ``make synth``).
 
 RAMs
 ----
@@ -218,15 +234,10 @@ RAMs
      - window refill
      - two fakeregfile_32x46 with four entries a word (368 B),
        fakeregfile_32x46 (184 B)
-   * - head per tag (function, SQ, index + count)
-     - 16 x 22, 16 x 17 (grown to 32 x 32)
-     - grant, at the free tag
-     - retire
-     - fakeregfile_32x46 (184 B) on both
    * - ring index per tag
      - 16 x 12 (grown to 32 x 32)
      - grant, at the free tag
-     - first error beat
+     - last beat of an entry, first error beat
      - fakeregfile_32x46 (184 B) on both
 
 A table of 128 to 1,023 bits is grown to 32 entries and 1,024 bits, the size
@@ -247,51 +258,55 @@ Area
      - flops
      - macro bytes
    * - client
-     - 12,409
-     - 4,959
-     - 1,947
-     - 736
-   * - boot
-     - 7,499
-     - 2,076
-     - 1,170
+     - 12,185
+     - 5,030
+     - 1,927
      - 552
+   * - boot
+     - 7,749
+     - 2,109
+     - 1,139
+     - 368
 
 The figures are from ``make synth BUILD=client TOP=sx_sqf`` and ``make synth
 BUILD=boot TOP=sx_sqf``, where ``sx_sqf_slots`` stays a module of its own. In a
 whole build it is flattened into ``sx_sqf``, so a whole build can count the
 unit differently.
 
-The client build misses its budget of 10,000 cells by 2,409 and the boot
-build misses 7,000 by 499. Before functions the client took 9,640. The
+The client build misses its budget of 10,000 cells by 2,185 and the boot
+build misses 7,000 by 749. Before functions the client took 9,640. The
 per-function slot counts add about 520 cells to ``sx_sqf_slots`` and the
-function per tag, the fetch counts per function and the unbound returns
-about 790 to ``sx_sqf``. A clear on the per-function counts cost about 630
-more and was removed, because a clear comes only at rest.
+fetch counts per function and the unbound returns about 790 to ``sx_sqf``.
+A clear on the per-function counts cost about 630 more and was removed,
+because a clear comes only at rest.
 
-Per-SQ retirement replaced the 32-entry grant order queue and its macro.
-Retiring a whole chain in one step costs about 950 cells on the client and
-710 on boot over one retirement a cycle with per-tag successor links and a
-round-robin pick. Most of it is the 240 flops of the older-fetch masks and
-their update, and the two reductions above. The separate ring index RAM
-keeps the first error beat off the head RAM read port for 62 cells and a
-184-byte macro. The Delete I/O SQ vectors (2 x 256 flops) remain the
-largest block. Moving the per-tag slot into a RAM is the next saving we see,
-and it is not built.
+The read lanes replaced per-fetch retirement in fetch order, which kept a
+16-bit mask of older fetches per tag, a retire chain and a head RAM. The
+lanes cost 16 x 19 flops on the client (function, SQ, head and tail) and a
+4-bit link per tag, and the head report adds about 50 flops of pipeline.
+Against the retire chain this saves 224 cells and one 184-byte macro on the
+client, and costs 250 cells on boot, where the SQ and function of a tag
+were only 5 bits wide. The Delete I/O SQ vectors (2 x 256 flops) remain the
+largest block. Two further savings are not built: keeping the beat counter
+and error flag per lane, which needs no reset at the grant, and moving the
+per-tag slot into a RAM.
 
 Hazards
 -------
 
-- The head and ring index RAMs are written for the free tag and read for a
-  held one, so the write never meets a read. A tag is busy for at least two
-  cycles after its grant, so neither reader reaches it before its word is
-  written.
-- The registered head word is ``sq_head_o`` in the cycle ``sq_head_valid_o`` is
-  high, and the registered ring index is the event's info in the cycle
-  ``ev_valid_o`` is high. The event's SQ is the SQ of ``sqe_o``, which holds
-  the error beat in that cycle.
-- A tag retired this cycle is still held in its flop, so it is not reused,
+- The ring index RAM is written for the free tag and read for a held one,
+  so the write never meets a read. A tag is busy for at least two cycles
+  after its grant, so no beat reaches it before its word is written.
+- A last beat of an entry and the first error beat of a fetch read the same
+  RAM word, because they are the same beat or beats of one tag. The raw RAM
+  word is the event's info in the cycle ``ev_valid_o`` is high, and the
+  event's SQ is the SQ of ``sqe_o``, which holds the error beat then.
+- A tag returning this cycle is still held in its flop, so it is not reused,
   and the grant of that cycle does not wait for it.
+- A lane emptied by a last beat is still in use in that cycle, so a grant of
+  another SQ cannot open it while its data is still arriving. The report
+  stages carry the function and SQ, so a lane opened again in the next
+  cycle does not change a report on its way.
 
 Drain, release and slot accounting
 ----------------------------------
@@ -299,15 +314,16 @@ Drain, release and slot accounting
 Drains are per function. A read at the head of the AR FIFO whose function is
 draining is not offered and is discarded, one per cycle, even while bus
 master enable holds it back. Reads of other functions ahead of it are issued
-as usual, so it waits for them. A discarded read counts as returned, so its
-fetch retires as an empty return in the order of its SQ, which frees its tag
-and lets later fetches of that SQ retire. A discard waits a cycle when a
-last beat arrives, so that only one fetch returns in a cycle.
+as usual, so it waits for them. A discarded read joins no lane list, moves
+no SQ head and returns its tag. It may return it before older reads of its
+SQ that are still in flight. A discard waits a cycle when a last beat
+arrives, so that only one tag returns in a cycle.
 
 An entry whose first beat arrives while its function drains gets no slot and
 none of its beats is forwarded, so ``sx_cmd`` never sees it. An entry that
-already holds a slot is forwarded to its end, and ``sx_cmd`` drops it. The
-fetch still retires after its last beat, so no fetch is left open. Error beats of
+already holds a slot is forwarded to its end, and ``sx_cmd`` drops it. Every
+entry that arrives is still reported in the SQ head, and the tag returns
+after the last beat, so no fetch is left open. Error beats of
 a draining function raise no event, because ``sx_dma`` answers an SQE read
 that it drops before issue with local SLVERR beats.
 
@@ -325,7 +341,8 @@ Admin slots that firmware gives up in a drain come back on ``release``
 
 ``free_slots`` is the number of slots on the free list or not yet handed out.
 ``quiet`` is high when no tag is held, the AR FIFO is empty and no output
-pulse is being driven. ``idle_o`` is ``quiet`` with every
+pulse is being driven. A held tag covers the report pipeline, because the
+tag returns with the last report of its read. ``idle_o`` is ``quiet`` with every
 slot free, so a slot held anywhere (FTL, firmware, a CQ list) keeps the
 controller from finishing a drain.
 
@@ -345,17 +362,17 @@ function (``cpl_free_fn``, ``drop_fn``, ``release_fn``), so no per-slot table
 is kept. Each count changes by -2 to +1 in a cycle.
 
 ``fn_active[f]`` is high while a grant of f is offered, and from its
-acceptance until its head report has left. Every beat, tag return,
-unbound return and event of a fetch comes before its head report, so the
+acceptance until its tag has returned. Every beat, head report, unbound
+return and event of a fetch comes no later than its tag return, so the
 count covers them. With one function ``fn_held`` is ``SLOTS - free_slots``
 and ``fn_active`` is ``!quiet`` or an offered grant, so the boot build keeps
 no counters. Neither kind of count is cleared by ``ctl.clear``, because a
 clear comes only at rest, which an assertion checks.
 
-``del_fetch_busy`` must cover head retirement as well as data, because a late
-head of the deleted SQ would land on the SQ after the next create. It is
-high while a held tag or the head report in flight belongs to the deleting
-SQ, or an offered grant does. It waits only for fetches of that SQ.
+``del_fetch_busy`` must cover the head reports as well as data, because a
+late head of the deleted SQ would land on the SQ after the next create. It
+is high while a lane in use, a head report in either stage or an offered
+grant belongs to the deleting SQ. It waits only for fetches of that SQ.
 
 Not built yet
 -------------
@@ -367,41 +384,50 @@ drain of its function waits for ``ar_ready`` of another function's read.
 Verification
 ------------
 
-``dv/unit/sqf`` drives grants, AR backpressure, beats interleaved out of order
-over 16 tags, errors and slot returns, and checks every output against its
+``dv/unit/sqf`` drives grants, AR backpressure, beats of several IDs
+interleaved, errors and slot returns, and checks every output against its
 model. Its grants stay within what ``sx_arb`` can grant (8 entries, never past
 the ring end or a 4 KiB page of the ring), and its host model returns the
-first beat of a read 4 to 204 cycles after the AR. A directed case holds
-entries 12 to 15 of a 16-entry ring while the wrapped fetch at index 0
-completes. Drain rounds start and end drains under traffic and check that
-entries started in a drain are not forwarded, that ``idle_o`` is never high
-with a slot, tag or beat out, that ``marked_busy`` equals the model's snapshot
-exactly and that ``del_fetch_busy`` follows the rule above exactly. Each head
-report must retire the ``tag_free`` oldest unreported fetches of its SQ, all
-with their data back, and carry the index + count of the youngest of them.
-The report must come one cycle after the last beat that completes the
-fetch and every older fetch of its SQ, and at least 100 reports of a run
-must retire more than one fetch. A directed case holds a fetch of SQ 2 while a younger fetch of SQ 1
-returns, and checks that SQ 1's head is reported at once, that a delete of
-SQ 1 is not busy and that a delete of SQ 2 stays busy until its data is
-back. Both directed cases wait until every beat of the younger fetch has
-been sent, for at most 1,000 cycles, before they check the order. Half of the second returns use
+first beat of a read 4 to 204 cycles after the AR and keeps AXI order within
+an ID: only the oldest read of each ID may send. At each AR the model checks
+that the reads in flight share an ID exactly when they are of one SQ. Every
+entry must be reported exactly two cycles after its last beat, with the
+ring index of its fetch plus the entries of the fetch arrived so far, and a
+tag must return exactly two cycles after the last beat of its read. Any
+other tag return must fall in a drain, and the model takes it as the
+discard of the oldest read not yet issued. The tag on ``sqe`` is the unit's
+own, so the model checks only that it is fixed over the beats of a fetch
+and held by no other open fetch. A directed case holds entries 12 to 15 of
+a 16-entry ring, grants the wrapped fetch at index 0 behind it on the same
+ID, and checks that no head is reported while the first read is held and
+that the heads then run 13 to 16 and 1 to 3. Drain rounds start and end
+drains under traffic and check that entries started in a drain are not
+forwarded, that ``idle_o`` is never high with a slot, tag or beat out, that
+``marked_busy`` equals the model's snapshot exactly and, outside drains,
+that ``del_fetch_busy`` follows the rule above exactly. In a drain a
+discard frees the SQ two cycles before the model sees its tag return, so
+the exact check pauses there and only a low ``del_fetch_busy`` with a fetch
+open fails. At least 1,000 reports must be checked and 100 of them must
+come while an older read of another SQ is still out. A directed case holds
+a fetch of SQ 2 while a fetch of SQ 1 returns, and checks that SQ 1's tags
+return at once, that a delete of SQ 1 is not busy and that a delete of SQ 2
+stays busy until its data is back. Half of the second returns use
 ``release``.
 
 Random traffic puts SQ q in function q mod F. Every cycle the testbench
 compares ``fn_held`` with its count of slots bound per function (bound when
 beat 0 is forwarded, returned through ``cpl_free``, ``drop`` and ``release``
 with the slot's function), and on the client ``fn_active`` with its own rule
-(a grant offered, or a fetch granted whose head has not been reported). On
+(a grant offered, or a fetch granted whose tag has not returned). On
 boot it checks that ``fn_active`` is high whenever that rule holds. The
 function of every beat, head report, event and read (``ar.user``) is
 checked, and the unbound returns are summed and compared with the entries
 the model knows bound no slot. The last three drain rounds drain one
 function while the others run. On the client two directed cases follow. In
 the first, an admin read of function 1 waits unissued behind ARREADY low
-with a read of function 2 behind it, function 1 starts draining, and its head
-must be reported first, before function 2's data is back, with two slots and
-two mailbox entries returned. In the second, function 3's read returns error
+with a read of function 2 behind it, function 1 starts draining, and its tag
+must return with no head report before function 2's data is back, with two
+slots and two mailbox entries returned. In the second, function 3's read returns error
 beats, the first before its drain and the rest during it, beside a read of
 function 4: only function 3's first entry is forwarded, no event is raised
 in the drain and function 4's beats all go out. A last phase marks over
