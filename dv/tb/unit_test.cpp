@@ -509,6 +509,55 @@ static void ref_model_checks() {
     RefModel::Command& abort = del.submit(0, 0, make_admin(op::kAbort, 7, 1 | (2u << 16), 0), read64);
     EXPECT(abort.pred.local && !abort.pred.to_firmware && abort.dw0_legal.size() == 2);
   }
+
+  // DNR of the statuses the block gives
+  {
+    RefModel dnr(build);
+    dnr.cfg.ns[0] = Namespace{true, 0, 1000};
+    dnr.create_cq(0, 0x300000, 16, false, 0);
+    dnr.create_cq(1, 0x400000, 16, false, 0);
+    dnr.create_sq(1, 0x500000, 8, 1);
+    std::map<uint16_t, uint32_t> tails;
+    // Errors reported for one CQE
+    auto errors_of = [&](uint16_t sqid, uint16_t cid, Status status, bool dnr_bit) {
+      int before = Report::get().errors;
+      Cqe cqe;
+      cqe.sqid = sqid;
+      cqe.cid = cid;
+      cqe.phase = true;
+      cqe.sqhd = sqid ? 5 : 0;
+      cqe.status = status;
+      cqe.status.dnr = dnr_bit;
+      uint16_t cqid = sqid ? 1 : 0;
+      dnr.check_cqe(cqid, tails[cqid]++, cqe);
+      dnr.retire(*dnr.find(sqid, cid));
+      return Report::get().errors - before;
+    };
+
+    dnr.submit(1, 0, make_io(0x7f, 0, 1, 0, 0, 0, 0), read64);
+    dnr.submit(1, 1, make_io(0x7f, 1, 1, 0, 0, 0, 0), read64);
+    for (uint16_t cid = 2; cid < 5; ++cid) dnr.submit(1, cid, make_io(op::kFlush, cid, 1, 0, 0, 0, 0), read64);
+    dnr.sq_doorbell(1, 5);
+    EXPECT(dnr.sqe_read_request(0x500000, 0x500000 + 320));
+    dnr.sqe_read_done(0x500000, 0x500000 + 320);
+    EXPECT(errors_of(1, 0, generic(sc::kInvalidOpcode), true) == 0);
+    EXPECT(errors_of(1, 1, generic(sc::kInvalidOpcode), false) == 1);
+    dnr.find(1, 2)->host_error = true;
+    EXPECT(errors_of(1, 2, generic(sc::kDataXferError), true) == 1);
+    dnr.find(1, 3)->ftl_seen = dnr.find(1, 4)->ftl_seen = true;
+    dnr.delete_sq_abort_seen(1);
+    EXPECT(errors_of(1, 3, generic(sc::kAbortSqDeleted), true) == 1);
+    // A status the FTL returned passes with its own DNR
+    dnr.find(1, 4)->ftl_status = Status{0, sc::kAbortSqDeleted, true};
+    EXPECT(errors_of(1, 4, generic(sc::kAbortSqDeleted), true) == 0);
+
+    dnr.submit(0, 0, make_admin(op::kCreateCq, 0, 0, 1), read64);
+    EXPECT(errors_of(0, 0, specific(sc::kInvalidQid), false) == 1);
+    dnr.submit(0, 1, make_admin(op::kAbort, 1, 1, 0), read64).forced = specific(sc::kAbortLimit);
+    EXPECT(errors_of(0, 1, specific(sc::kAbortLimit), true) == 1);
+    dnr.submit(0, 2, make_admin(op::kDeleteSq, 2, 1, 0), read64);
+    EXPECT(errors_of(0, 2, generic(sc::kSuccess), true) == 0);
+  }
   Report::get().errors = 0;
 }
 
