@@ -78,7 +78,7 @@ MSIX_RUNS      := msix_drain_unmask:1 msix_drain_unmask:2 msix_shutdown_function
 ABORT_RUNS     := abort_offered:1 abort_hit_once:1 abort_found_once:1 abort_limit:1 abort_answer_wait:1 \
                   abort_sqid_past:1 abort_drain:1 delete_sq_wait_all:1 delete_sq_states:1 delete_sq_admin:1 \
                   delete_cq_clear:1 abort_past_behind_full:1 abort_past_behind_full:2 delete_unfetched:1 \
-                  delete_unfetched:2 delete_cq_full:1
+                  delete_unfetched:2 delete_cq_full:1 delete_sq_abort_dnr:1 delete_sq_abort_dnr:2
 # Exact host accesses: data reads inside their piece and the CQE address
 EXACT_RUNS   := exact_prp_offset:1 exact_prp_offset:2 exact_cqe_address:1
 CLIENT_RUNS  += $(EXACT_RUNS) exact_sgl_tail:1 exact_sgl_tail:2
@@ -102,7 +102,8 @@ RUN_ARGS     ?= +verilator+rand+reset+2
 RUN_TIMEOUT  ?= 900
 GLS_TIMEOUT  ?= 3600
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
-KNOWN        ?=
+KNOWN        ?= client:delete_sq_abort_dnr:1 client:delete_sq_abort_dnr:2 boot:delete_sq_abort_dnr:1 \
+                boot:delete_sq_abort_dnr:2
 # Review of the function RTL (tests_review_fn.cpp), design issues DR-V7 to DR-V12.
 REVIEW_RUNS  := review_cfs_disabled:1 review_cfs_enabling:1 review_fatal_reenable:1 review_pf_flr_vf_release:1 \
                 review_fatal_running:1 review_range_edges:1 review_coal_per_function:1 review_coal_shutdown_vf:1 \

@@ -556,6 +556,33 @@ RefModel::Command& RefModel::submit(uint16_t sqid, uint32_t sq_index, const Sqe&
   return cmd;
 }
 
+namespace {
+
+// DNR of a status the block gives. Firmware's status and a status the FTL returned pass through as given, and a
+// code that the rules do not name, or name both ways, is not checked.
+std::optional<bool> block_dnr(const RefModel::Command& cmd, const Status& seen) {
+  if (cmd.pred.to_firmware) return std::nullopt;
+  if (cmd.ftl_status && cmd.ftl_status->pack() == seen.pack()) return std::nullopt;
+
+  uint8_t opcode = cmd.sqe.opcode();
+  bool admin = cmd.sqid == 0;
+  bool clear = seen.sct == 0 && (seen.sc == sc::kDataXferError || seen.sc == sc::kAbortRequested ||
+                                 seen.sc == sc::kAbortSqDeleted);
+  clear = clear || (admin && opcode == op::kAbort && seen.same_code(specific(sc::kAbortLimit)));
+
+  // Command checks, pointer faults, and the checks of Create and Delete
+  bool queue_command = opcode == op::kCreateSq || opcode == op::kCreateCq || opcode == op::kDeleteSq ||
+                       opcode == op::kDeleteCq;
+  bool checked = admin ? cmd.pred.local && queue_command && cmd.sqe.fuse() == 0
+                       : cmd.pred.local || cmd.pred.walk_error;
+  bool set = checked && !seen.ok() && seen.same_code(cmd.pred.status);
+
+  if (clear == set) return std::nullopt;
+  return set;
+}
+
+}  // namespace
+
 Status RefModel::expected_status(const Command& cmd) const {
   if (cmd.forced) return *cmd.forced;
   if (cmd.pred.local) return cmd.pred.status;
@@ -599,8 +626,10 @@ RefModel::Command* RefModel::check_cqe(uint16_t cqid, uint32_t index, const Cqe&
   if (!status_ok)
     TB_ERROR("SQ %u CID %u opcode 0x%02x: status sct %u sc 0x%02x, expected sct %u sc 0x%02x", cmd->sqid, cmd->cid,
              cmd->sqe.opcode(), cqe.status.sct, cqe.status.sc, expected.sct, expected.sc);
-  if (cmd->pred.local && cmd->sqid != 0 && !cqe.status.dnr)
-    TB_ERROR("SQ %u CID %u: local error status without DNR", cmd->sqid, cmd->cid);
+  std::optional<bool> dnr = block_dnr(*cmd, cqe.status);
+  if (dnr && cqe.status.dnr != *dnr)
+    TB_ERROR("SQ %u CID %u opcode 0x%02x: status sct %u sc 0x%02x with DNR %d, expected DNR %d", cmd->sqid, cmd->cid,
+             cmd->sqe.opcode(), cqe.status.sct, cqe.status.sc, cqe.status.dnr, *dnr);
   uint32_t dw0 = cmd->pred.to_firmware ? cmd->firmware_dw0 : 0;
   if (cmd->dw0_legal.empty()) {
     if (cqe.dw0 != dw0) TB_ERROR("SQ %u CID %u: DW0 0x%08x, expected 0x%08x", cmd->sqid, cmd->cid, cqe.dw0, dw0);

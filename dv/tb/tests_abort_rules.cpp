@@ -1570,6 +1570,146 @@ bool test_delete_cq_full(Env& env, const Args&) {
   return settle(env) && Report::get().errors == 0;
 }
 
+// DELETE I/O SQ: DNR OF THE ABORT STATUS
+// A late FTL holds four commands of SQ 1 (three reads and a write) with no transfer asked for, and three more reads wait
+// behind a filler of SQ 2 at the stalled FTL port. SQ 1 is deleted. Once the abort-SQ request is taken, the FTL asks
+// for the data of every command it holds, which must be answered aborted, and then completes them with success or with
+// Command Aborted due to SQ Deletion. Host access to their buffers is revoked when the abort-SQ request is taken.
+// Every CQE of SQ 1 must carry Command Aborted due to SQ Deletion with DNR clear, ahead of the Delete's CQE.
+bool test_delete_sq_abort_dnr(Env& env, const Args&) {
+  if (!start(env, 2, 32)) return false;
+  int cases = 0;
+  for (int round = 0; round < 3; ++round) {
+    bool open = false;
+    uint64_t abort_cycle = 0;
+    std::map<uint32_t, uint16_t> slots;  // slot to CID, commands of SQ 1 at the FTL
+    std::map<uint16_t, int> aborted;     // aborted answers per CID
+    std::set<uint16_t> success;          // the FTL completes these with success
+    env.ftl->ignore_abort_sq = true;
+    env.ftl->may_transfer = [&](const RefModel::Command& cmd) { return open || cmd.sqid != 1; };
+    env.ftl->status_hook = [&](const RefModel::Command& cmd) {
+      return cmd.sqid != 1 || success.count(cmd.cid) ? Status{} : generic(sc::kAbortSqDeleted);
+    };
+
+    // Held by the FTL
+    std::vector<uint16_t> held;
+    for (int i = 0; i < 4; ++i) {
+      uint8_t opcode = i == 3 ? op::kWrite : op::kRead;
+      uint32_t offset = env.rng.chance(0.5) ? uint32_t(env.rng.range(0, 1023)) * 4 : 0;
+      held.push_back(
+          env.post_rw(1, opcode, 1, env.rng.range(0, 1u << 19), uint32_t(env.rng.range(0, 15)), offset).cid);
+      if (env.rng.chance(0.5)) success.insert(held.back());
+    }
+    env.driver->ring(1);
+    if (!env.run_until(
+            [&] {
+              for (uint16_t cid : held)
+                if (!env.ref->find(1, cid)->ftl_seen) return false;
+              return true;
+            },
+            50000, "the FTL to take four commands of SQ 1"))
+      return false;
+
+    // Waiting behind the filler
+    if (!stall_behind_filler(env)) return false;
+    std::vector<uint16_t> waiting;
+    for (int i = 0; i < 3; ++i) {
+      waiting.push_back(env.post_rw(1, op::kRead, 1, env.rng.range(0, 1u << 19), uint32_t(env.rng.range(0, 7)), 0).cid);
+      if (env.rng.chance(0.5)) success.insert(waiting.back());
+    }
+    env.driver->ring(1);
+    for (uint16_t cid : waiting)
+      if (!wait_fetched(env, 1, cid)) return false;
+    std::vector<uint16_t> victims = held;
+    victims.insert(victims.end(), waiting.begin(), waiting.end());
+
+    // Revoke on the abort-SQ request
+    auto previous_abort = env.ftl->on_abort;
+    env.ftl->on_abort = [&, previous_abort](const FtlCmd& cmd, uint64_t cycle) {
+      previous_abort(cmd, cycle);
+      if (cmd.kind != kFtlAbortSq || cmd.sqid != 1) return;
+      for (uint16_t cid : victims) {
+        RefModel::Command* victim = env.ref->find(1, cid);
+        if (!victim || !victim->ftl_seen) continue;
+        slots[victim->slot] = cid;
+        uint32_t access = victim->pred.dir == DataDir::kToHost ? kAccessWrite : kAccessRead;
+        for (const HostSeg& seg : victim->pred.map) env.mem->revoke(seg.addr, seg.length, access);
+      }
+      abort_cycle = cycle;
+      open = true;
+    };
+    env.ftl->on_done = [&](const FtlDone& done, uint64_t) {
+      auto it = slots.find(done.slot);
+      if (it != slots.end() && done.status == kXferAborted) aborted[it->second]++;
+    };
+
+    // Every CQE of SQ 1
+    std::map<uint16_t, Status> seen;
+    uint16_t del = 0;
+    bool delete_posted = false;
+    env.on_cqe = [&](uint16_t, uint32_t, const Cqe& cqe, uint64_t) {
+      if (cqe.sqid == 0 && cqe.cid == del) delete_posted = true;
+      if (cqe.sqid != 1) return;
+      if (seen.count(cqe.cid)) TB_ERROR("round %d: second CQE for SQ 1 CID %u", round, cqe.cid);
+      if (delete_posted) TB_ERROR("round %d: CQE for SQ 1 CID %u after the Delete's CQE", round, cqe.cid);
+      seen[cqe.cid] = cqe.status;
+    };
+
+    del = submit_admin(env, op::kDeleteSq, 1);
+    env.ref->delete_sq_rung(1);
+    if (!wait_fetched(env, 0, del)) return false;
+    env.run(env.rng.range(200, 1000));
+    resume(env);
+    if (!expect(env, 0, del, generic(sc::kSuccess), "Delete I/O SQ 1", 200000)) return false;
+
+    // Outcome
+    if (!abort_cycle) TB_ERROR("round %d: no abort-SQ request for SQ 1 while the FTL held four of its commands", round);
+    int late = 0, late_success = 0;
+    for (uint16_t cid : victims) {
+      auto it = seen.find(cid);
+      if (it == seen.end()) {
+        TB_ERROR("round %d: SQ 1 CID %u has no CQE", round, cid);
+        continue;
+      }
+      const Status& status = it->second;
+      if (!status.same_code(generic(sc::kAbortSqDeleted)) || status.dnr)
+        TB_ERROR("round %d: SQ 1 CID %u ended with sct %u sc 0x%02x DNR %d, expected Command Aborted due to SQ "
+                 "Deletion with DNR clear",
+                 round, cid, status.sct, status.sc, status.dnr);
+      bool at_ftl = false;
+      for (auto& kv : slots) at_ftl |= kv.second == cid;
+      if (at_ftl && !aborted[cid])
+        TB_ERROR("round %d: SQ 1 CID %u was held by the FTL but none of its transfers was answered aborted", round,
+                 cid);
+      if (aborted[cid]) {
+        late++;
+        late_success += int(success.count(cid));
+      }
+    }
+    cases += late;
+    std::printf("delete_sq_abort_dnr round %d: %d commands completed by the FTL after an aborted transfer, %d of them "
+                "with success\n",
+                round, late, late_success);
+
+    env.on_cqe = nullptr;
+    env.ftl->on_abort = previous_abort;
+    env.ftl->on_done = nullptr;
+    env.ftl->may_transfer = nullptr;
+    env.ftl->status_hook = nullptr;
+    env.ftl->ignore_abort_sq = false;
+    if (!env.wait_idle(300000)) return false;
+    if (!env.create_sq(1, 32, 1)) {
+      TB_ERROR("Create I/O SQ 1 after its Delete failed");
+      return false;
+    }
+    load(env, 1, 6);
+    load(env, 2, 6);
+    if (!env.wait_idle(300000)) return false;
+  }
+  std::printf("delete_sq_abort_dnr: %d commands in all\n", cases);
+  return finish(env);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& abort_rule_tests() {
@@ -1588,6 +1728,7 @@ const std::vector<TestEntry>& abort_rule_tests() {
       {"delete_cq_clear", test_delete_cq_clear, 600'000},
       {"delete_unfetched", test_delete_unfetched, 4'000'000},
       {"delete_cq_full", test_delete_cq_full, 1'000'000},
+      {"delete_sq_abort_dnr", test_delete_sq_abort_dnr, 1'000'000},
   };
   return list;
 }
