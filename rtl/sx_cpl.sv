@@ -158,7 +158,7 @@ module sx_cpl
     case (kind)
       SX_SERR_DATA: return sx_status(SX_SCT_GENERIC, SX_SC_DATA_XFER_ERROR, 1'b0);
       SX_SERR_PRP_OFFSET: return sx_status(SX_SCT_GENERIC, SX_SC_PRP_OFFSET_INVALID, 1'b1);
-      SX_SERR_SGL: return sx_status(SX_SCT_GENERIC, sc, 1'b1);
+      SX_SERR_CODE: return sx_status(SX_SCT_GENERIC, sc, sx_generic_dnr(sc));
       default: return given;
     endcase
   endfunction

@@ -155,7 +155,7 @@ module sx_dma_answer
           slot_err_o.sc    <= SX_SC_DATA_XFER_ERROR;
         end else if (answer_status == SX_XFER_ABORTED && !direct_i[answer_xid_q]) begin
           slot_err_valid_o <= 1'b1;
-          slot_err_o.kind  <= SX_SERR_SGL;
+          slot_err_o.kind  <= SX_SERR_CODE;
           slot_err_o.sc    <= SX_SC_ABORT_SQ_DELETED;
         end
       end

@@ -242,7 +242,7 @@ module sx_hmb
       end
       ST_FAULT: begin
         seg_valid_o = 1'b1;
-        seg_o.error = (reason_q == SX_HMB_READ) ? SX_SERR_DATA : SX_SERR_SGL;
+        seg_o.error = (reason_q == SX_HMB_READ) ? SX_SERR_DATA : SX_SERR_CODE;
         seg_o.sc = reason_q;
       end
       ST_ABORT: begin

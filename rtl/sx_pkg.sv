@@ -199,6 +199,12 @@ package sx_pkg;
     return status;
   endfunction
 
+  // DNR of a generic status with which the block ends a command. Only a host
+  // error and the two aborts can succeed when the host retries.
+  function automatic logic sx_generic_dnr(logic [7:0] sc);
+    return !(sc inside {SX_SC_DATA_XFER_ERROR, SX_SC_ABORT_REQUESTED, SX_SC_ABORT_SQ_DELETED});
+  endfunction
+
   // CONTROLLER REGISTER FIELDS
   typedef struct packed {
     logic [7:0] reserved_31_24;
@@ -651,13 +657,13 @@ package sx_pkg;
     SX_SERR_NONE        = 2'd0,
     SX_SERR_DATA        = 2'd1,   // Data Transfer Error
     SX_SERR_PRP_OFFSET  = 2'd2,   // PRP Offset Invalid
-    SX_SERR_SGL         = 2'd3    // SGL descriptor fault, code in the report
+    SX_SERR_CODE        = 2'd3    // generic status code in the report
   } sx_slot_err_e;
 
   typedef struct packed {
     logic [SX_SLOT_W-1:0] slot;
     sx_slot_err_e         kind;
-    logic [7:0]           sc;     // generic status code for SX_SERR_SGL
+    logic [7:0]           sc;     // generic status code for SX_SERR_CODE
   } sx_slot_err_t;  // sticky transfer fault, wins over the FTL status
 
   typedef struct packed {

@@ -235,7 +235,7 @@ module sx_prp_list
             s4_seg.sc = SX_SC_DATA_XFER_ERROR;
           end else if (s4_entry_high) begin
             s4_push_o = 1'b1;
-            s4_seg.error = SX_SERR_SGL;
+            s4_seg.error = SX_SERR_CODE;
             s4_seg.sc = SX_SC_INVALID_FIELD;
           end else if (s4_entry_offset) begin
             s4_push_o = 1'b1;

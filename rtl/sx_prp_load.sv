@@ -266,7 +266,7 @@ module sx_prp_load
     t2_err = SX_SERR_NONE;
     t2_err_sc = SX_SC_SUCCESS;
     if ((t2_q.psdt != 2'b00) && !t2_sgl) begin
-      t2_err = SX_SERR_SGL;
+      t2_err = SX_SERR_CODE;
       t2_err_sc = SX_SC_SGL_TYPE_INVALID;
     end else if (t2_out_of_range) begin
       t2_err = SX_SERR_DATA;

@@ -88,24 +88,24 @@ module sx_prp_sgl
     fault   = '{error: SX_SERR_NONE, sc: SX_SC_SUCCESS};
     pointer = (kind[7:4] == TYPE_SEGMENT) || (kind[7:4] == TYPE_LAST);
     if ((kind[3:0] != 4'h0) || (kind[7:4] > TYPE_LAST)) begin
-      fault = '{error: SX_SERR_SGL, sc: SX_SC_SGL_TYPE_INVALID};
+      fault = '{error: SX_SERR_CODE, sc: SX_SC_SGL_TYPE_INVALID};
     end else if (pointer) begin
       if ((in_list && (!last_in_segment || in_last_segment)) || (length == '0) ||
           (length[3:0] != '0) || (addr_low != '0)) begin
-        fault = '{error: SX_SERR_SGL, sc: SX_SC_INVALID_SGL_SEGMENT};
+        fault = '{error: SX_SERR_CODE, sc: SX_SC_INVALID_SGL_SEGMENT};
       end else if (length > 32'd4096) begin
-        fault = '{error: SX_SERR_SGL, sc: SX_SC_INVALID_SGL_COUNT};
+        fault = '{error: SX_SERR_CODE, sc: SX_SC_INVALID_SGL_COUNT};
       end else if (addr_high) begin
-        fault = '{error: SX_SERR_SGL, sc: SX_SC_INVALID_FIELD};
+        fault = '{error: SX_SERR_CODE, sc: SX_SC_INVALID_FIELD};
       end
     end else if (kind[7:4] == TYPE_BUCKET) begin
       if (from_host) begin
-        fault = '{error: SX_SERR_SGL, sc: bucket_sc};
+        fault = '{error: SX_SERR_CODE, sc: bucket_sc};
       end
     end else if ((length == '0) && (zero_sc != '0)) begin
-      fault = '{error: SX_SERR_SGL, sc: zero_sc};
+      fault = '{error: SX_SERR_CODE, sc: zero_sc};
     end else if (addr_high) begin
-      fault = '{error: SX_SERR_SGL, sc: SX_SC_INVALID_FIELD};
+      fault = '{error: SX_SERR_CODE, sc: SX_SC_INVALID_FIELD};
     end
     return fault;
   endfunction
@@ -301,7 +301,7 @@ module sx_prp_sgl
       end
       OP_SHORT: begin
         s4_push_o = 1'b1;
-        s4_seg.error = SX_SERR_SGL;
+        s4_seg.error = SX_SERR_CODE;
         s4_seg.sc = SX_SC_SGL_LENGTH_INVALID;
       end
       default: begin

@@ -85,7 +85,10 @@ error flag          first ``slot_err``             turn                         
 
 The parsed word holds CID, global SQID and the CQ index (see Functions). The
 result word holds status, DW0
-and the error kind and code. The append writes status and DW0 with the error
+and the error kind and code. An error of kind ``SX_SERR_CODE`` carries a
+generic status code (an SGL fault, or Command Aborted due to SQ Deletion for a
+transfer answered as aborted), and ``sx_generic_dnr`` in ``sx_pkg`` gives its
+DNR bit. The append writes status and DW0 with the error
 bits masked. An error write sets the error bits and clears status and DW0,
 which is safe because an error always comes before the completion of its
 slot (assertion ``a_error_before_append``). Only the error bits are masked

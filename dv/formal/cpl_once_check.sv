@@ -90,10 +90,10 @@ module cpl_once_check
       status = '0;
       status.sc = SX_SC_PRP_OFFSET_INVALID;
       status.dnr = 1'b1;
-    end else if (kind == SX_SERR_SGL) begin
+    end else if (kind == SX_SERR_CODE) begin
       status = '0;
       status.sc = sc;
-      status.dnr = 1'b1;
+      status.dnr = !(sc inside {8'h04, 8'h07, 8'h08});
     end
     return status;
   endfunction

@@ -174,6 +174,8 @@ module tb_cpl;
 
   // EXPECTED STATUS
   // A recorded transfer error replaces the status given with the completion.
+  // DNR stays clear for Data Transfer Error (0x04), Command Abort Requested
+  // (0x07) and Command Aborted due to SQ Deletion (0x08).
   function automatic sx_status_t expected_status(sx_slot_err_e kind, logic [7:0] sc,
                                                  sx_status_t given);
     sx_status_t status;
@@ -190,9 +192,26 @@ module tb_cpl;
       status.dnr = 1'b1;
     end else begin
       status.sc  = sc;
-      status.dnr = 1'b1;
+      status.dnr = !(sc inside {8'h04, 8'h07, 8'h08});
     end
     return status;
+  endfunction
+
+  // Generic codes carried by a code error: the SGL faults, Invalid Field,
+  // the aborted transfer answer, and any code firmware may choose
+  function automatic logic [7:0] random_code();
+    int pick;
+    pick = $urandom_range(0, 7);
+    case (pick)
+      0: return 8'h08;
+      1: return 8'h07;
+      2: return 8'h04;
+      3: return 8'h02;
+      4: return 8'h0D;
+      5: return 8'h0F;
+      6: return 8'h11;
+      default: return 8'($urandom);
+    endcase
   endfunction
 
   // MODEL STATE
@@ -257,6 +276,7 @@ module tb_cpl;
   int bad_doorbells = 0;
   int good_doorbells = 0;
   int err_slots = 0;
+  int retry_cqes = 0;  // CQEs of code errors with DNR clear
   int b_errors = 0;
   int burst_cycles = 0;
   int post_race_count = 0;
@@ -415,6 +435,7 @@ module tb_cpl;
 
     slot   = cq_expect[cq].pop_front();
     status = expected_status(slot_kind[slot], slot_sc[slot], slot_status[slot]);
+    if (slot_kind[slot] == SX_SERR_CODE && !status.dnr) retry_cqes++;
     if (cqe[31:0] != slot_dw0[slot]) fail($sformatf("slot %0d DW0 %h", slot, cqe[31:0]));
     if (cqe[63:32] != 32'h0) fail($sformatf("slot %0d DW1 %h", slot, cqe[63:32]));
     if (cqe[79:64] != 16'(sq_head_of(slot_sqid[slot], slot_fn[slot]))) begin
@@ -762,7 +783,7 @@ module tb_cpl;
               sx_slot_err_e kind;
               logic [7:0] code;
               kind = sx_slot_err_e'($urandom_range(1, 3));
-              code = 8'($urandom);
+              code = random_code();
               slot_err_valid <= 1'b1;
               slot_err <= '{slot: SX_SLOT_W'(slot), kind: kind, sc: code};
               if (slot_kind[slot] == SX_SERR_NONE) begin
@@ -1335,6 +1356,8 @@ module tb_cpl;
     if (double_waits == 0) fail("no append waited for an error write and then a turn read");
     $display("appends held by a transfer error write: %0d, then by a turn read: %0d", error_waits,
              double_waits);
+    if (retry_cqes == 0) fail("no CQE of a code error with DNR clear");
+    $display("CQEs of code errors with DNR clear: %0d", retry_cqes);
     $display("%0d cycles", cycle);
     $display("TEST PASSED");
     $finish;

@@ -614,7 +614,7 @@ module tb_dma;
       s.xid = q.xid;
       s.fn = SX_FN_W'($urandom);  // sx_dma moves HMB data under the PF whatever this says
       s.last = 1'b1;
-      s.error = (hmb_fault[tag] == 4) ? SX_SERR_DATA : SX_SERR_SGL;
+      s.error = (hmb_fault[tag] == 4) ? SX_SERR_DATA : SX_SERR_CODE;
       s.sc = 8'(hmb_fault[tag]);
       hmb_seg_q.push_back(s);
       want_piece[tag].delete();

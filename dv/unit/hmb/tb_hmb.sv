@@ -173,7 +173,7 @@ module tb_hmb;
       if (longint'(q.offset) + longint'(q.length) > size) reason = 3;
     end
     if (reason != 0) begin
-      w.seg.error = (reason == 4) ? SX_SERR_DATA : SX_SERR_SGL;
+      w.seg.error = (reason == 4) ? SX_SERR_DATA : SX_SERR_CODE;
       w.seg.sc = 8'(reason);
       n_fault[reason]++;
       want_q.push_back(w);

@@ -641,7 +641,7 @@ module tb_prp;
                                    output sx_seg_t item, output sgl_stat_e stat);
     item = '0;
     item.last = 1'b1;
-    item.error = SX_SERR_SGL;
+    item.error = SX_SERR_CODE;
     stat = SF_KINDS;
     if (bad) begin
       item.error = SX_SERR_DATA;
@@ -752,7 +752,7 @@ module tb_prp;
         if (seg_left == 0) begin
           item = '0;
           item.last = 1'b1;
-          item.error = SX_SERR_SGL;
+          item.error = SX_SERR_CODE;
           item.sc = SX_SC_SGL_LENGTH_INVALID;
           expected[x].push_back(item);
           n_sgl_err[SF_SHORT]++;
@@ -862,7 +862,7 @@ module tb_prp;
         item.sc = SX_SC_PRP_OFFSET_INVALID;
       end
       FAULT_HIGH: begin
-        item.error = SX_SERR_SGL;
+        item.error = SX_SERR_CODE;
         item.sc = SX_SC_INVALID_FIELD;
       end
       default: begin
@@ -917,7 +917,7 @@ module tb_prp;
     end
     if (entry[s].psdt != 2'b00) begin
       item = error_seg(FAULT_POISON);
-      item.error = SX_SERR_SGL;
+      item.error = SX_SERR_CODE;
       item.sc = SX_SC_SGL_TYPE_INVALID;
       expected[x].push_back(item);
       n_err[4]++;
