@@ -50,9 +50,9 @@ module sx_ctl
   } state_e;
 
   state_e [FUNCTIONS-1:0] state_q;
-  logic [FUNCTIONS-1:0] fetch_q;
-  logic [FUNCTIONS-1:0] run_q;
-  logic [FUNCTIONS-1:0] drain_q;
+  logic [FUNCTIONS-1:0] fetch;
+  logic [FUNCTIONS-1:0] run;
+  logic [FUNCTIONS-1:0] drain;
   logic [FUNCTIONS-1:0] start_q;
   logic [FUNCTIONS-1:0] flush_q;
   logic [FUNCTIONS-1:0] clear_q;
@@ -190,9 +190,6 @@ module sx_ctl
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_q[f]     <= StateDisabled;
-        fetch_q[f]     <= 1'b0;
-        run_q[f]       <= 1'b0;
-        drain_q[f]     <= 1'b0;
         start_q[f]     <= 1'b0;
         flush_q[f]     <= 1'b0;
         clear_q[f]     <= 1'b0;
@@ -215,7 +212,7 @@ module sx_ctl
         clear_q[f] <= global_end;
         flr_q[f]   <= global_end;
         shn_q      <= shn;
-        armed_q[f] <= drain_q[f] || state_q[f] == StateShutdown;
+        armed_q[f] <= drain[f] || state_q[f] == StateShutdown;
         if (fw_flush_ack_i[f]) begin
           flush_ack_q[f] <= 1'b1;
         end
@@ -226,7 +223,6 @@ module sx_ctl
           StateDisabled: begin
             held_q <= 1'b0;
             if (flr_request) begin
-              drain_q[f] <= 1'b1;
               flr_seen_q <= 1'b1;
               state_q[f] <= StateDrain;
             end else if (enable) begin
@@ -245,7 +241,6 @@ module sx_ctl
 
           StateOffShutdown: begin
             if (flr_request) begin
-              drain_q[f] <= 1'b1;
               flr_seen_q <= 1'b1;
               state_q[f] <= StateDrain;
             end else if (enable) begin
@@ -267,13 +262,11 @@ module sx_ctl
             end
             if (flr_request) begin
               held_q     <= 1'b0;
-              drain_q[f] <= 1'b1;
               flr_seen_q <= 1'b1;
               state_q[f] <= StateDrain;
             end else if (!enable) begin
               state_q[f] <= StateDisabled;
             end else if (fatal_i[f]) begin
-              drain_q[f]   <= 1'b1;
               fatal_seen_q <= 1'b1;
               state_q[f]   <= StateDrain;
             end else if (start_grant[f]) begin
@@ -285,8 +278,6 @@ module sx_ctl
           // The admin queues load on the start pulse, one cycle before run and RDY.
           StateStart: begin
             held_q     <= request;
-            fetch_q[f] <= 1'b1;
-            run_q[f]   <= 1'b1;
             ready_q[f] <= 1'b1;
             state_q[f] <= StateReady;
           end
@@ -295,23 +286,16 @@ module sx_ctl
           StateReady: begin
             held_q <= 1'b0;
             if (flr_request || !enable || fatal_i[f]) begin
-              fetch_q[f]   <= 1'b0;
-              run_q[f]     <= 1'b0;
-              drain_q[f]   <= 1'b1;
               flr_seen_q   <= flr_request;
               fatal_seen_q <= fatal_i[f];
               en_cleared_q <= !enable;
               held_q       <= request && !flr_request && !fatal_i[f];
               state_q[f]   <= StateDrain;
             end else if (request_abrupt) begin
-              fetch_q[f] <= 1'b0;
-              run_q[f]   <= 1'b0;
-              drain_q[f] <= 1'b1;
               abrupt_q   <= 1'b1;
               shst_q[f]  <= SX_SHST_OCCURRING;
               state_q[f] <= StateDrain;
             end else if (request_normal) begin
-              fetch_q[f]     <= 1'b0;
               flush_q[f]     <= 1'b1;
               flush_ack_q[f] <= 1'b0;
               shst_q[f]      <= SX_SHST_OCCURRING;
@@ -321,14 +305,11 @@ module sx_ctl
 
           StateShutdown: begin
             if (flr_request || !enable || fatal_i[f]) begin
-              run_q[f]     <= 1'b0;
-              drain_q[f]   <= 1'b1;
               flr_seen_q   <= flr_request;
               fatal_seen_q <= fatal_i[f];
               en_cleared_q <= !enable;
               state_q[f]   <= StateDrain;
             end else if (shutdown_done) begin
-              run_q[f]   <= 1'b0;
               shst_q[f]  <= SX_SHST_COMPLETE;
               state_q[f] <= StateHalted;
             end
@@ -353,7 +334,6 @@ module sx_ctl
               held_q <= 1'b1;
             end
             if (drain_done && !fatal_hold) begin
-              drain_q[f]   <= 1'b0;
               abrupt_q     <= 1'b0;
               fatal_seen_q <= 1'b0;
               en_cleared_q <= 1'b0;
@@ -377,7 +357,6 @@ module sx_ctl
           // Parked slots stay with firmware until CC.EN is cleared.
           StateHalted: begin
             if (flr_request || !enable || fatal_i[f]) begin
-              drain_q[f]   <= 1'b1;
               flr_seen_q   <= flr_request;
               fatal_seen_q <= fatal_i[f];
               en_cleared_q <= !enable;
@@ -405,6 +384,13 @@ module sx_ctl
       end
     end
 
+    // UNIT CONTROL
+    // Fetch, run and drain follow the state alone, so they are decoded from
+    // it instead of being held in flops of their own.
+    assign fetch[f] = state_q[f] == StateReady;
+    assign run[f]   = state_q[f] == StateReady || state_q[f] == StateShutdown;
+    assign drain[f] = state_q[f] == StateDrain;
+
     // CSTS
     always_comb begin
       csts_o[f]      = '0;
@@ -426,12 +412,6 @@ module sx_ctl
     a_ready_after_start :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(ready_q[f]) |-> $past(start_q[f]));
 
-    a_run_drain_exclusive :
-    assert property (@(posedge clk) disable iff (!rst_n) !(run_q[f] && drain_q[f]));
-
-    a_fetch_within_run :
-    assert property (@(posedge clk) disable iff (!rst_n) fetch_q[f] |-> run_q[f]);
-
     a_ready_drops_with_clear :
     assert property (@(posedge clk) disable iff (!rst_n) $fell(ready_q[f]) |-> clear_q[f]);
 
@@ -444,7 +424,7 @@ module sx_ctl
 
     a_complete_without_run :
     assert property (@(posedge clk) disable iff (!rst_n)
-        shst_q[f] == SX_SHST_COMPLETE |-> !run_q[f] && !fetch_q[f]);
+        shst_q[f] == SX_SHST_COMPLETE |-> !run[f] && !fetch[f]);
 
     a_flr_done_after_clear :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(flr_done_q[f]) |-> $past(flr_q[f]));
@@ -461,18 +441,15 @@ module sx_ctl
 
     a_flush_request_in_shutdown :
     assert property (@(posedge clk) disable iff (!rst_n)
-        fw_flush_request_o[f] |-> shst_q[f] == SX_SHST_OCCURRING && !drain_q[f]);
+        fw_flush_request_o[f] |-> shst_q[f] == SX_SHST_OCCURRING && !drain[f]);
 
     a_off_shutdown_not_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
-        state_q[f] == StateOffShutdown |-> !ready_q[f] && !run_q[f] && !drain_q[f]);
-
-    a_drain_state :
-    assert property (@(posedge clk) disable iff (!rst_n) drain_q[f] |-> state_q[f] == StateDrain);
+        state_q[f] == StateOffShutdown |-> !ready_q[f] && !run[f] && !drain[f]);
 
     a_global_drain :
     assert property (@(posedge clk) disable iff (!rst_n)
-        global_armed_q && state_q[f] != StateFlrDone |-> drain_q[f]);
+        global_armed_q && state_q[f] != StateFlrDone |-> drain[f]);
 
     a_clear_with_global_end :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -480,7 +457,7 @@ module sx_ctl
 
     a_clear_ends_drain :
     assert property (@(posedge clk) disable iff (!rst_n) clear_q[f] |-> $past(
-        drain_q[f] || global_end
+        drain[f] || global_end
     ));
 
     a_no_hold_after_en_clear :
@@ -504,9 +481,9 @@ module sx_ctl
   always_comb begin
     ctl_o       = '0;
     ctl_o.start = start_q;
-    ctl_o.fetch = fetch_q;
-    ctl_o.run   = run_q;
-    ctl_o.drain = drain_q;
+    ctl_o.fetch = fetch;
+    ctl_o.run   = run;
+    ctl_o.drain = drain;
     ctl_o.flush = flush_q;
     ctl_o.clear = clear_q;
     ctl_o.flr   = flr_q;
