@@ -188,12 +188,20 @@ module sx_hmb
 
   // DESCRIPTOR READ
   // The list registers cannot change while the HMB is enabled or busy, so
-  // the address is formed from them and the current index.
+  // the address is formed from them and the current index. The index only
+  // reaches the low 12 bits, so the page above takes an increment instead of
+  // a full-width adder.
+  logic [ 12:0] desc_low_sum;
+  logic [63:12] desc_page;
+
+  assign desc_low_sum = {1'b0, cfg_i.list_addr[11:4], 4'b0} + {1'b0, cur_q.index, 4'b0};
+  assign desc_page = cfg_i.list_addr[63:12] + 52'(desc_low_sum[12]);
+
   always_comb begin
     ar_o       = '0;
     ar_o.user  = '0;
     ar_o.id    = SX_ID_HMB;
-    ar_o.addr  = {cfg_i.list_addr, 4'b0} + {52'b0, cur_q.index, 4'b0};
+    ar_o.addr  = {desc_page, desc_low_sum[11:0]};
     ar_o.len   = '0;
     ar_o.size  = 3'($clog2(DESC_BYTES));
     ar_o.burst = BURST_INCR;
