@@ -65,6 +65,7 @@ type
     write_tail: sq_index_t;
     known_head: sq_index_t;
     ring: array[sq_index_t] of cid_t;
+    entry: array[cid_t] of sq_index_t;  -- ring position of each outstanding CID
     busy: array[cid_t] of boolean;
     data: array[cid_t] of boolean;
     delete_sent: boolean;
@@ -707,6 +708,7 @@ ruleset q: sq_t; count: 1..BATCH_MAX do
         c := lowest_free_cid(q);
         assert isundefined(host_sq[q].ring[host_sq[q].write_tail]) "host overwrote a live SQE";
         host_sq[q].ring[host_sq[q].write_tail] := c;
+        host_sq[q].entry[c] := host_sq[q].write_tail;
         host_sq[q].busy[c] := true;
         host_sq[q].write_tail := (host_sq[q].write_tail + 1) % SQ_SIZE;
       end;
@@ -736,6 +738,7 @@ rule "host consumes CQE"
 ==>
 var
   e: cqe_t;
+  position: sq_index_t;
 begin
   e := cq_memory[host_cq_head].entry;
   assert cq_memory[host_cq_head].fresh "phase tag matched a stale entry";
@@ -749,9 +752,6 @@ begin
   if e.status = ST_SUCCESS & !host_sq[e.sq].data[e.cid] then
     error "successful CQE before its data";
   end;
-  host_sq[e.sq].busy[e.cid] := false;
-  host_sq[e.sq].data[e.cid] := false;
-
   if sq_dist(host_sq[e.sq].known_head, e.sqhd) > sq_dist(host_sq[e.sq].known_head, host_sq[e.sq].write_tail) then
     error "SQ head in CQE outside the submitted entries";
   end;
@@ -759,6 +759,18 @@ begin
     undefine host_sq[e.sq].ring[host_sq[e.sq].known_head];
     host_sq[e.sq].known_head := (host_sq[e.sq].known_head + 1) % SQ_SIZE;
   end;
+
+  -- The entry of the command still holds its CID only if the head is behind it.
+  position := host_sq[e.sq].entry[e.cid];
+  if !isundefined(host_sq[e.sq].ring[position]) then
+    if host_sq[e.sq].ring[position] = e.cid then
+      error "SQ head in CQE behind the entry of its own command";
+    end;
+  end;
+
+  host_sq[e.sq].busy[e.cid] := false;
+  host_sq[e.sq].data[e.cid] := false;
+  undefine host_sq[e.sq].entry[e.cid];
 
   host_cq_head := (host_cq_head + 1) % CQ_SIZE;
   if host_cq_head = 0 then
@@ -786,6 +798,7 @@ ruleset q: sq_t do
   begin
     c := lowest_free_cid(q);
     host_sq[q].ring[host_sq[q].write_tail] := c;
+    host_sq[q].entry[c] := host_sq[q].write_tail;
     host_sq[q].busy[c] := true;
     host_sq[q].late := true;
     host_sq[q].late_index := host_sq[q].write_tail;
