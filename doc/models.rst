@@ -21,10 +21,13 @@ The controller side follows the architecture:
   fetch tags and the CQ credit, and checks and updates them with the fetch pointer
   in one step. The batch is the smallest of the entries up to the tail, the entries
   up to the ring end, the batch limit, the free slots and the credit.
-- Fetch returns arrive one SQE at a time and in any order between tags. A slot is
-  bound from the free list when its SQE arrives, and the SQ head retires per SQ in
-  fetch order. A fetch retires, with every fetch of its SQ that waited behind it,
-  in the step its last SQE arrives.
+- A fetch is shown to the endpoint in the step it is granted, with a read ID. An
+  SQ with a read in flight gives the new read the same ID, and an SQ with none
+  takes an ID that no read in flight holds. The endpoint returns the reads of one
+  ID in issue order and reads of different IDs in any order, one SQE at a time.
+- A slot is bound from the free list when its SQE arrives, and the SQ head moves
+  past the entry in the same step. The fetch tag returns with the last SQE of its
+  read.
 - The FTL holds each slot until its single data write has been accepted, then
   completes in any order. Completions go to the CQ pending list.
 - ``sx_cpl`` builds the CQE at the tail with the phase and the retired SQ head,
@@ -36,6 +39,10 @@ The controller side follows the architecture:
   their CQEs and messages, and SHST becomes 10b once every slot and tag is free, no
   CQE or message is waiting and no deletion is under way. From then on nothing is
   posted. A CC.EN clear during or after the shutdown drains as usual.
+- In a CC.EN drain, SQEs that arrive are dropped and the SQ head still moves past
+  them. A read with no SQE back and no later read of its SQ behind it may instead
+  be discarded, as a read that was still waiting for its AR handshake when the
+  drain began. It moves no SQ head and gives back its tag and slot count.
 
 The host writes SQEs, rings SQ tail doorbells, consumes CQEs by phase, rings CQ head
 doorbells, masks and unmasks the vector, deletes an SQ, requests a normal shutdown and
@@ -45,8 +52,9 @@ Same-ID posted writes land in issue order, so a write reaches host memory when i
 issued. A later landing only looks like a slower host.
 
 The host checks every CQE it consumes: the CID is outstanding, a successful command
-has its data in memory, the SQ head lies within the submitted entries, and an entry
-is never overwritten before it is consumed. A fetch that reads an entry the host has
+has its data in memory, the SQ head lies within the submitted entries and is past
+the entry of the command, and an entry is never overwritten before it is consumed.
+An SQE that arrives anywhere but at the SQ head is an error. A fetch that reads an entry the host has
 already reused is an error, which is the data-level form of "the SQ head never passes
 an unfetched entry". A write that reaches the host after CSTS.RDY has read 0 is an
 error, and so is a write after SHST has read 10b, or a fetch of an entry rung after
@@ -57,7 +65,10 @@ the host rang on that SQ must have its CQE in host memory. The invariants are:
 - the free-slot count plus the slots reserved by fetches equals the free list;
 - CQ credit plus the commands fetched plus the CQEs posted and not yet freed by a
   head doorbell equals the CQ size less one;
-- the SQ head is never past the start of an outstanding fetch;
+- the SQ head is never past an entry that has not arrived, and is past every entry
+  that has;
+- reads in flight carry the same ID exactly when they read the same SQ, and the
+  reads of one ID hold distinct places in its return order;
 - a PBA bit is set only on a masked vector, and every issued CQE has a grant or a
   PBA bit;
 - while the host runs, an SQ on which it has no command outstanding (and has sent
@@ -146,12 +157,17 @@ with nothing else running:
 ============== ======= ========== =========== ==========
 model          result  states     rules fired time (s)
 ============== ======= ========== =========== ==========
-sx_queue       pass    6,938,706  32,940,144  241
+sx_queue       pass    10,451,502 49,972,392  543
 sx_cpl_pipe    pass    36,936     203,760     1
 sx_fn_drain    pass    1,092,481  4,792,518   8
 ============== ======= ========== =========== ==========
 
-Each row is for the committed model, from a run of its own. The ``sx_fn_drain``
+Each row is for the committed model, from a run of its own. The ``sx_queue`` run
+ends with no error but takes longer than the five minutes that the requirements
+allow, and it passes ``make model`` only because the make timeout is 600 s. It is
+an open issue. Two cuts were tried and neither helped. Exhaustive symmetry
+reduction reached 10.1 million states in 234 s, and leaving the SQ head still in a
+drain reached about 10 million states in 260 s. Neither run was completed. The ``sx_fn_drain``
 row was taken with a synthesis running beside it, in a run in which
 ``sx_queue`` took 294 s for the same states.
 
@@ -171,6 +187,7 @@ I/O SQs                         2 of 3 entries         not modelled
 CQs                             1 of 3 entries         2 of 3 entries
 command slots                   2                      3
 fetch tags, batch limit         2, 2                   not modelled
+read IDs                        2                      not modelled
 commands outstanding per SQ     2 on SQ 0, 1 on SQ 1   limited by credit
 MSI-X vectors                   1                      not modelled
 =============================== ====================== =================
@@ -196,11 +213,20 @@ The queue model was cut down to stay within five minutes. It leaves out:
 - the 4 KiB, MRRS and arbitration-burst terms of the batch, and SQ doorbells with
   bad values;
 - the host write stream as a queue, as explained above;
-- the two cycles between a last beat and the head table of ``sx_arb``. The RTL
-  retires a fetch, with the fetches of its SQ that waited behind it, in the cycle of
-  the last beat, and the head table holds the new head two cycles later, so a CQE
-  built in those cycles reports the older head. A CQE of a command of that fetch is
-  built later than that.
+- the time between a grant and its AR handshake. A read is shown when it is
+  granted, and a drain may discard any read that could still have been waiting,
+  as described above. The ID is therefore taken at grant, which changes no return
+  order, because a read that is never shown never returns;
+- the cycles between the last beat of an entry and the head that a CQE build reads
+  (at most 3), and the 2 cycles before a fetch tag returns. The model moves the head
+  and returns the tag in the step of the beat. A CQE built in those cycles reports
+  an older head, which is safe for the host. The rule that a CQE always covers the
+  entry of its own command is a timing property of the RTL and is checked at the
+  ports by the top-level tests, not here;
+- commands that firmware parks (an Asynchronous Event Request). Every FTL command
+  completes, so the host-level form of the head rule (that an SQ whose only
+  outstanding command is parked still shows the earlier entries consumed) is
+  checked only through the per-CQE property above.
 
 The pipeline model leaves out the CQE build after the pop (command-table read and
 write mux), the CQID lookup ahead of the append port, and coalescing.
@@ -211,9 +237,12 @@ Decisions
 The architecture left these points open. The models assume them, and they should
 become rules of the interface specification:
 
-1. A fetch tag returns to ``sx_arb`` when its entries retire into the SQ head, not at
-   its last beat, because the tag record holds the retirement order.
-2. The SQ head field of a CQE is the retired head when the CQE is built.
+1. Reads of one SQ are shown in fetch order, and a read takes its ID when it is
+   shown. Only then does the order of one ID give the order of the SQ.
+2. A read granted before a normal shutdown is still shown, and its commands run
+   to completion like other fetched commands. In a CC.EN drain only a read that no
+   later read of its SQ follows can still be unshown, so a discard never leaves a
+   gap that a later entry of the SQ must cross.
 3. A CQ head doorbell is valid when it lies between the last valid head and the CQ
    tail, both included. It returns the entries between the old and the new head as
    credit.
@@ -258,10 +287,23 @@ slot. The model raises an error on that meeting and finds none, so the RTL has n
 forward for it. A forward would be needed only if the link write were registered a
 cycle after the tail update.
 
+Finding
+-------
+
+The earlier queue protocol, in which SQE reads returned in any order and the SQ head
+retired per SQ in fetch order, failed the check that a CQE's SQ head is past the
+entry of its own command. The shortest trace (2,007 states, 3,744 rules fired) has
+one read of two SQ 0 entries, a Delete I/O SQ, the first entry arriving and ending
+with the abort status, and a CQE that reports SQ head 0 because the read has not
+retired. With a batch limit of one the same CQE follows from two reads of SQ 0
+returning out of order (1,458 states). If the only later command of the SQ is
+parked, the host never learns that the entries were consumed. The present rules
+(one ID per SQ and a head that moves per entry) come from this finding.
+
 Counterexamples
 ---------------
 
-The models found no fault in the plan as written. Each rule above that the plan left
+Apart from that finding, the models found no fault in the plan as written. Each rule above that the plan left
 open was checked by changing it on a copy of the model (deliberate test faults, not
 part of the committed models), and each change gave a counterexample. These are the
 scenarios, and each is written as a top-level test case in ``dv/tests/cases``:
@@ -311,7 +353,11 @@ scenarios, and each is written as a top-level test case in ``dv/tests/cases``:
        list no longer matched the append order
      - DR-02
 
-Further faults applied to copies of the queue model were all caught: no credit taken
+Three faults applied to copies of the present queue model were caught at once. A
+read that always takes a free ID broke the ID invariant (160 states). A discarded
+read that moves the SQ head passed an entry that had not arrived (761 states). A
+head that moves only at the last beat of a read fell behind an arrived entry (64
+states). Earlier faults applied to copies of the queue model were all caught: no credit taken
 at grant, no grant on unmask with the PBA bit set, and no outstanding count taken off
 at CQE issue. With the accounting invariants removed, a missing credit charge showed
 up as a credit overflow and an out-of-order head as a reused SQE. One fault was not

@@ -21,6 +21,8 @@ type
   slot_count_t: 0..SLOT_COUNT;
   list_index_t: 0..SLOT_COUNT-1;
   tag_t: scalarset(TAG_COUNT);
+  id_t: scalarset(TAG_COUNT);
+  ahead_t: 0..TAG_COUNT-1;
   batch_t: 0..BATCH_MAX;
   cid_t: 0..CID_COUNT-1;
 
@@ -38,6 +40,8 @@ type
 
   tag_state_t: record
     busy: boolean;
+    id: id_t;
+    ahead: ahead_t;  -- reads of the same ID issued earlier and still in flight
     sq: sq_t;
     start: sq_index_t;
     count: batch_t;
@@ -237,6 +241,31 @@ begin
   return total;
 end;
 
+-- An SQ with a read in flight keeps its ID, and one with none takes a free ID.
+function id_fits(q: sq_t; i: id_t): boolean;
+begin
+  if exists u: tag_t do tag[u].busy & tag[u].sq = q end then
+    return exists u: tag_t do tag[u].busy & tag[u].sq = q & tag[u].id = i end;
+  else
+    return forall u: tag_t do !tag[u].busy | tag[u].id != i end;
+  end;
+end;
+
+function queued_on(i: id_t): ahead_t;
+var
+  total: 0..TAG_COUNT;
+begin
+  total := 0;
+  for u: tag_t do
+    if tag[u].busy then
+      if tag[u].id = i then
+        total := total + 1;
+      end;
+    end;
+  end;
+  return total;
+end;
+
 function tags_idle(): boolean;
 begin
   return forall t: tag_t do !tag[t].busy end;
@@ -290,33 +319,33 @@ begin
   undefine pending[pending_count];
 end;
 
--- Retire tags into the SQ head in fetch order.
-procedure retire(q: sq_t);
+-- Reads queued behind a read on its ID move up when it leaves flight.
+procedure end_read(t: tag_t);
 begin
-  for round: 1..TAG_COUNT do
-    for t: tag_t do
-      if tag[t].busy then
-        if tag[t].sq = q & tag[t].arrived = tag[t].count & tag[t].start = sq[q].head then
-          sq[q].head := (tag[t].start + tag[t].count) % SQ_SIZE;
-          undefine tag[t];
-          tag[t].busy := false;
-        end;
+  for u: tag_t do
+    if u != t & tag[u].busy then
+      if tag[u].id = tag[t].id & tag[u].ahead > tag[t].ahead then
+        tag[u].ahead := tag[u].ahead - 1;
       end;
     end;
   end;
+  undefine tag[t];
+  tag[t].busy := false;
 end;
 
--- In drain, retirement only returns the tags.
-procedure retire_dropped();
+-- Entries leave the endpoint in AXI order, so the next one must be at the head.
+procedure take_entry(t: tag_t);
+var
+  q: sq_t;
+  index: sq_index_t;
 begin
-  for t: tag_t do
-    if tag[t].busy then
-      if tag[t].arrived = tag[t].count then
-        undefine tag[t];
-        tag[t].busy := false;
-      end;
-    end;
+  q := tag[t].sq;
+  index := (tag[t].start + tag[t].arrived) % SQ_SIZE;
+  if index != sq[q].head then
+    error "SQE arrived out of SQ order";
   end;
+  sq[q].head := (index + 1) % SQ_SIZE;
+  tag[t].arrived := tag[t].arrived + 1;
 end;
 
 procedure create_queues();
@@ -459,21 +488,23 @@ end;
 
 -- SX_ARB: FETCH GRANT
 
-ruleset q: sq_t; t: tag_t do
+-- The read is shown to the endpoint in the step it is granted.
+ruleset q: sq_t; t: tag_t; i: id_t do
   rule "grant fetch"
-    mode = CTRL_READY & sq[q].valid & !tag[t].busy & batch(q) > 0
+    mode = CTRL_READY & sq[q].valid & !tag[t].busy & batch(q) > 0 & id_fits(q, i)
   ==>
   var
     count: batch_t;
   begin
     count := batch(q);
-    -- The host sees the read of the entries here.
     if host_sq[q].late then
       if sq_dist(sq[q].fetch, host_sq[q].late_index) < count then
         error "SQE read after fetching had to stop";
       end;
     end;
+    tag[t].ahead := queued_on(i);
     tag[t].busy := true;
+    tag[t].id := i;
     tag[t].sq := q;
     tag[t].start := sq[q].fetch;
     tag[t].count := count;
@@ -489,7 +520,7 @@ end;
 
 ruleset t: tag_t; s: slot_t do
   rule "SQE arrives"
-    running() & tag[t].busy & tag[t].arrived < tag[t].count & free_list[s]
+    running() & tag[t].busy & tag[t].ahead = 0 & tag[t].arrived < tag[t].count & free_list[s]
   ==>
   var
     q: sq_t;
@@ -504,7 +535,7 @@ ruleset t: tag_t; s: slot_t do
     free_list[s] := false;
     slot[s].sq := q;
     slot[s].cid := host_sq[q].ring[index];
-    tag[t].arrived := tag[t].arrived + 1;
+    take_entry(t);
 
     if sq[q].deleting then
       slot[s].status := ST_ABORTED;
@@ -514,18 +545,32 @@ ruleset t: tag_t; s: slot_t do
       ftl[s] := FTL_BUSY;
     end;
 
-    retire(q);
+    if tag[t].arrived = tag[t].count then
+      end_read(t);
+    end;
   end;
 end;
 
 ruleset t: tag_t do
   rule "SQE dropped in drain"
-    mode = CTRL_DRAIN & tag[t].busy & tag[t].arrived < tag[t].count
+    mode = CTRL_DRAIN & tag[t].busy & tag[t].ahead = 0 & tag[t].arrived < tag[t].count
   ==>
   begin
-    tag[t].arrived := tag[t].arrived + 1;
+    take_entry(t);
     free_slots := free_slots + 1;
-    retire_dropped();
+    if tag[t].arrived = tag[t].count then
+      end_read(t);
+    end;
+  end;
+
+  -- A read with no beat back and no later read of its SQ behind it may
+  -- still have been waiting for its AR handshake when the drain began.
+  rule "SQE read discarded in drain"
+    mode = CTRL_DRAIN & tag[t].busy & tag[t].arrived = 0 & tag[t].ahead + 1 = queued_on(tag[t].id)
+  ==>
+  begin
+    free_slots := free_slots + tag[t].count;
+    end_read(t);
   end;
 end;
 
@@ -887,13 +932,38 @@ invariant "CQ credit accounts for every entry"
   | cq_credit + outstanding_total() + cq_dist(cq_head, cq_tail) - (cqe_staged ? 1 : 0) = CQ_SIZE - 1;
 
 invariant "SQ head never passes an unfetched entry"
-  !running()
-  | forall t: tag_t do
-      !tag[t].busy
-      | !sq[tag[t].sq].valid
-      | sq_dist(sq[tag[t].sq].head, tag[t].start) + tag[t].count
-          <= sq_dist(sq[tag[t].sq].head, sq[tag[t].sq].fetch)
-    end;
+  forall t: tag_t do
+    !tag[t].busy
+    | !sq[tag[t].sq].valid
+    | sq_dist(sq[tag[t].sq].head, (tag[t].start + tag[t].arrived) % SQ_SIZE)
+        + tag[t].count - tag[t].arrived
+        <= sq_dist(sq[tag[t].sq].head, sq[tag[t].sq].fetch)
+  end;
+
+invariant "SQ head is past every arrived entry"
+  forall t: tag_t do
+    !tag[t].busy
+    | tag[t].arrived = 0
+    | !sq[tag[t].sq].valid
+    | sq[tag[t].sq].head = (tag[t].start + tag[t].arrived) % SQ_SIZE
+  end;
+
+invariant "reads in flight share an ID exactly when they share an SQ"
+  forall t: tag_t do
+    forall u: tag_t do
+      !tag[t].busy | !tag[u].busy
+      | ((tag[t].sq = tag[u].sq) -> (tag[t].id = tag[u].id))
+        & ((tag[t].id = tag[u].id) -> (tag[t].sq = tag[u].sq))
+    end
+  end;
+
+invariant "reads on one ID hold distinct queue places"
+  forall t: tag_t do
+    forall u: tag_t do
+      t = u | !tag[t].busy | !tag[u].busy | tag[t].id != tag[u].id
+      | tag[t].ahead != tag[u].ahead
+    end
+  end;
 
 -- The last CQE of an SQ reports every entry before it consumed, so a host
 -- with nothing outstanding on the SQ can fill it again.
