@@ -192,7 +192,8 @@ commands outstanding per SQ     2 on SQ 0, 1 on SQ 1   limited by credit
 MSI-X vectors                   1                      not modelled
 =============================== ====================== =================
 
-The queue model was cut down to stay within five minutes. It leaves out:
+The queue model was cut down to keep its states few, though it still runs past
+five minutes. It leaves out:
 
 - a third slot: with one CQ of three entries at most two commands hold slots. On
   the model without its shutdown states, three slots gave the same 3,902,652
@@ -326,9 +327,9 @@ scenarios, and each is written as a top-level test case in ``dv/tests/cases``:
      - abort does not set the slot status: a success CQE reached the host with no data
      - 6
    * - ``model_sq_head_in_order.txt``
-     - head advanced by any finished tag: a fetch read an entry the host had already
-       reused
-     - 1, 2
+     - head advanced by any finished tag, on the earlier fetch-order protocol: a fetch
+       read an entry the host had already reused
+     - earlier protocol
    * - ``model_drain_waits_for_slots.txt``
      - RDY falls without waiting for slots: the free-slot count was short at the end of
        the drain
