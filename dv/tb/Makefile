@@ -102,9 +102,7 @@ RUN_ARGS     ?= +verilator+rand+reset+2
 RUN_TIMEOUT  ?= 900
 GLS_TIMEOUT  ?= 3600
 # Runs that fail on a design issue written up in dv/tests/cases. They still run and print FAIL.
-KNOWN        ?= $(foreach b,client boot,$(b):delete_sq_abort_dnr:1 $(b):delete_sq_abort_dnr:2 \
-                  $(b):model_delete_sq_aborted_transfer:1 $(b):delete_sq_walk:1 $(b):delete_sq_walk:2 \
-                  $(b):delete_sq_walk:3) boot:delete_sq_traffic:1
+KNOWN        ?=
 # Review of the function RTL (tests_review_fn.cpp), design issues DR-V7 to DR-V12.
 REVIEW_RUNS  := review_cfs_disabled:1 review_cfs_enabling:1 review_fatal_reenable:1 review_pf_flr_vf_release:1 \
                 review_fatal_running:1 review_range_edges:1 review_coal_per_function:1 review_coal_shutdown_vf:1 \
