@@ -498,6 +498,10 @@ module sx_cmd
 
   assign local_head = local_t'(local_word[$bits(local_t)-1:0]);
 
+  logic local_dnr;
+
+  assign local_dnr = !(local_head.fail inside {FAIL_SQ_DELETED, FAIL_ABORTED});
+
   always_comb begin
     case (local_head.fail)
       FAIL_SQ_DELETED: local_sc = SX_SC_ABORT_SQ_DELETED;
@@ -512,7 +516,7 @@ module sx_cmd
 
   assign local_done_o = '{
           slot: local_head.slot,
-          status: sx_status(SX_SCT_GENERIC, local_sc, sx_generic_dnr(local_sc)),
+          status: sx_status(SX_SCT_GENERIC, local_sc, local_dnr),
           dw0: 32'h0
       };
 
