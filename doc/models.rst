@@ -2,7 +2,7 @@ Protocol models
 ===============
 
 We model-check the NVMe queue protocol and the ``sx_cpl`` completion pipeline in
-Murphi before their RTL is written. Both models live in ``dv/model`` and run with
+Murphi before their RTL is written. The models live in ``dv/model`` and run with
 ``make -C dv/model`` (called by ``make model``), which installs the ``rumur`` package
 if it is missing, generates each verifier with two threads, compiles it with
 ``cc -O2 -mcx16`` and fails unless every model reports no error. Outputs go to
@@ -39,17 +39,23 @@ The controller side follows the architecture:
   their CQEs and messages, and SHST becomes 10b once every slot and tag is free, no
   CQE or message is waiting and no deletion is under way. From then on nothing is
   posted. A CC.EN clear during or after the shutdown drains as usual.
-- In a CC.EN drain, SQEs that arrive are dropped and the SQ head still moves past
-  them. A read with no SQE back and no later read of its SQ behind it may instead
-  be discarded, as a read that was still waiting for its AR handshake when the
-  drain began. It moves no SQ head and gives back its tag and slot count.
+- In a CC.EN drain, SQEs that arrive are dropped and no SQ head moves. A read with
+  no SQE back and no later read of its SQ behind it may instead be discarded, as a
+  read that was still waiting for its AR handshake when the drain began. It gives
+  back its tag and slot count.
 
 The host writes SQEs, rings SQ tail doorbells, consumes CQEs by phase, rings CQ head
-doorbells, masks and unmasks the vector, deletes an SQ, requests a normal shutdown and
+doorbells, masks and unmasks the vector, deletes SQ 0, requests a normal shutdown and
 clears and sets CC.EN. It also rings a tail doorbell while a drain or a shutdown is
 under way and after SHST reads 10b, and unmasks the vector after SHST reads 10b.
 Same-ID posted writes land in issue order, so a write reaches host memory when it is
 issued. A later landing only looks like a slower host.
+
+State that nothing reads again is undefined. Once the host has cleared CC.EN or read
+SHST 10b, it drops its CQ and ring copies, and the controller drops its SQ tails,
+outstanding counts, CQ pointers and credit until the next enable. A drain also drops
+the slot contents, and the read of SHST 10b the SQ heads and fetch pointers. The ring
+of a deleted SQ is dropped once its last CQE has been consumed.
 
 The host checks every CQE it consumes: the CID is outstanding, a successful command
 has its data in memory, the SQ head lies within the submitted entries and is past
@@ -65,8 +71,8 @@ the host rang on that SQ must have its CQE in host memory. The invariants are:
 - the free-slot count plus the slots reserved by fetches equals the free list;
 - CQ credit plus the commands fetched plus the CQEs posted and not yet freed by a
   head doorbell equals the CQ size less one;
-- the SQ head is never past an entry that has not arrived, and is past every entry
-  that has;
+- the SQ head is never past an entry that has not arrived, and while the
+  controller runs it is past every entry that has;
 - reads in flight carry the same ID exactly when they read the same SQ, and the
   reads of one ID hold distinct places in its return order;
 - a PBA bit is set only on a masked vector, and every issued CQE has a grant or a
@@ -119,12 +125,13 @@ mailbox entry. It was written with the SR-IOV design, to check the two rules tha
 the function drain adds to the queue protocol:
 
 - ``sx_arb`` reserves a tag, a slot count and, for an admin entry, mailbox room in
-  the step that grants a fetch, and each function's admin and I/O SQ retires its
-  own fetches in fetch order, whatever the fetches of other SQs wait for;
+  the step that grants a fetch. The reads of one SQ share an ID, so they are
+  presented and return in grant order, and a tag returns some time after the last
+  beat of its own read, whatever other reads wait for;
 - a fetch of a draining function that was not yet presented on the bus is
-  discarded and retires as an empty return, giving back its tag, slot count and
-  room, while one already presented returns and its entry is dropped at the
-  parser, which gives back the slot count and room;
+  discarded and gives back its tag, slot count and room at once. One already
+  presented returns, in any order among the reads of its SQ, and its entry is
+  dropped at the parser, which gives back the slot count and room;
 - firmware takes mailbox entries of a running function (room returns) and answers
   them, and in a drain the function's entries are collected with their room and
   the slots firmware holds are released;
@@ -141,35 +148,34 @@ granted admin fetches and the entries in the mailbox, that an idle block has eve
 slot, tag and mailbox entry free, that a function whose drain has ended holds
 nothing and gets no SQE read or CQE, and, through Rumur's deadlock check, that no
 run sticks with work left. Two faults applied to copies of the model were caught:
-a discarded fetch that never retires deadlocks both functions (DR-V1), and an admin
-entry dropped at the parser without its room breaks the room count (DR-V2).
+a discarded fetch that keeps its tag deadlocks both functions (DR-V1, 8,350 states),
+and an admin entry dropped at the parser without its room breaks the room count
+(DR-V2, 439 states).
 
-It leaves out batches (each grant is one entry), the CQ credit, Abort and Delete,
-bus master enable (its fatal error drains as a CC.EN clear does) and every timing
-within a unit.
+It leaves out batches (each grant is one entry), SQ heads and entry contents, the
+CQ credit, Abort and Delete, bus master enable (its fatal error drains as a CC.EN
+clear does) and every timing within a unit. The 2 cycles before a tag returns are
+an unbounded delay.
 
 Results
 -------
 
-Measured with ``make -C dv/model`` on two threads, on the 8-core development machine
-with nothing else running:
+Measured with one ``make model`` run on two threads, on the 8-core development
+machine with other jobs running beside it (load average about 5):
 
 ============== ======= ========== =========== ==========
 model          result  states     rules fired time (s)
 ============== ======= ========== =========== ==========
-sx_queue       pass    10,451,502 49,972,392  543
-sx_cpl_pipe    pass    36,936     203,760     1
-sx_fn_drain    pass    1,092,481  4,792,518   8
+sx_queue       pass    2,409,705  13,627,656  153
+sx_cpl_pipe    pass    36,936     203,760     2
+sx_fn_drain    pass    1,029,197  4,660,394   10
 ============== ======= ========== =========== ==========
 
-Each row is for the committed model, from a run of its own. The ``sx_queue`` run
-ends with no error but takes longer than the five minutes that the requirements
-allow, and it passes ``make model`` only because the make timeout is 600 s. It is
-an open issue. Two cuts were tried and neither helped. Exhaustive symmetry
-reduction reached 10.1 million states in 234 s, and leaving the SQ head still in a
-drain reached about 10 million states in 260 s. Neither run was completed. The ``sx_fn_drain``
-row was taken with a synthesis running beside it, in a run in which
-``sx_queue`` took 294 s for the same states.
+The whole target took 185 s with compilation. Of the 153 s of ``sx_queue``, the
+search took 64 s and the rest is Rumur's final liveness pass, which runs on one
+thread whatever the thread count. Its time grows with the number of states that
+the search could not already tie to an idle state (2,335,373 here), so a larger
+queue model quickly passes five minutes again.
 
 Rumur's deadlock detection cannot fire in the queue and pipeline models, because
 some rule (mask and CC.EN in the queue model, an idle clock in the pipeline model)
@@ -189,12 +195,24 @@ command slots                   2                      3
 fetch tags, batch limit         2, 2                   not modelled
 read IDs                        2                      not modelled
 commands outstanding per SQ     2 on SQ 0, 1 on SQ 1   limited by credit
+SQs that can be deleted         SQ 0                   not modelled
 MSI-X vectors                   1                      not modelled
 =============================== ====================== =================
 
-The queue model was cut down to keep its states few, though it still runs past
-five minutes. It leaves out:
+With both SQs deletable and no state undefined, the queue model ended with no error
+only after 543 s (10,451,502 states). Undefining the state that nothing reads again
+brought it to 4,437,421 states, which took 465 s on one thread (182 s of it in the
+liveness pass, in a version that still moved the SQ head in a drain). Limiting
+deletion to SQ 0 brought it to the figure above. It leaves out:
 
+- a Delete I/O SQ of SQ 1, and so two deletions in one enable. SQ 1 carries one
+  command and no batches, and its deletion runs the same rules as that of SQ 0;
+- the rule that beats of a draining function may count against any read of their
+  ID. In a drain the model drops entries in ID order and moves no head. No CQE is
+  built in a drain and the queues are cleared at its end, so no check of the
+  model can see which read a dropped beat closed;
+- the PBA bit between the start and the end of a drain. The model clears it when
+  the drain starts, because the host cannot unmask the vector in a drain;
 - a third slot: with one CQ of three entries at most two commands hold slots. On
   the model without its shutdown states, three slots gave the same 3,902,652
   states as two, so the free-slot term of the batch is never the smallest one
@@ -293,13 +311,15 @@ Finding
 
 The earlier queue protocol, in which SQE reads returned in any order and the SQ head
 retired per SQ in fetch order, failed the check that a CQE's SQ head is past the
-entry of its own command. The shortest trace (2,007 states, 3,744 rules fired) has
-one read of two SQ 0 entries, a Delete I/O SQ, the first entry arriving and ending
-with the abort status, and a CQE that reports SQ head 0 because the read has not
-retired. With a batch limit of one the same CQE follows from two reads of SQ 0
-returning out of order (1,458 states). If the only later command of the SQ is
-parked, the host never learns that the entries were consumed. The present rules
-(one ID per SQ and a head that moves per entry) come from this finding.
+entry of its own command. On a copy of the present model with that protocol, the
+shortest trace (946 states) has one read of one SQ 0 entry, a Delete I/O SQ, the
+entry arriving with the abort status, and a CQE that reports SQ head 0 because the
+read has not yet retired. When a read instead retires in the step of its last
+entry if no older read of its SQ is in flight, with a batch limit of one, the
+same CQE follows from two reads of SQ 0 returning out of order (1,320 states). If
+the only later command of the SQ is parked, the host never learns that the entries
+were consumed. The present rules (one ID per SQ and a head that moves per entry)
+come from this finding.
 
 Counterexamples
 ---------------
@@ -355,9 +375,9 @@ scenarios, and each is written as a top-level test case in ``dv/tests/cases``:
      - DR-02
 
 Three faults applied to copies of the present queue model were caught at once. A
-read that always takes a free ID broke the ID invariant (160 states). A discarded
-read that moves the SQ head passed an entry that had not arrived (761 states). A
-head that moves only at the last beat of a read fell behind an arrived entry (64
+read that always takes a free ID broke the ID invariant (93 states). A discarded
+read that moves the SQ head passed an entry that had not arrived (413 states). A
+head that moves only at the last beat of a read fell behind an arrived entry (46
 states). Earlier faults applied to copies of the queue model were all caught: no credit taken
 at grant, no grant on unmask with the PBA bit set, and no outstanding count taken off
 at CQE issue. With the accounting invariants removed, a missing credit charge showed

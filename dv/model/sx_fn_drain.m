@@ -17,15 +17,15 @@ type
   slot_t: 0..SLOT_COUNT-1;
   slot_count_t: 0..SLOT_COUNT;
   tag_count_t: 0..TAG_COUNT;
-  fifo_index_t: 0..TAG_COUNT-1;
+  fetch_index_t: 0..TAG_COUNT-1;
   room_count_t: 0..ROOM_COUNT;
   cmd_count_t: 0..CMD_LIMIT;
 
   kind_t: enum {K_IO, K_ADMIN};
   -- FN_DRAIN covers CC.EN clear, abrupt shutdown, VF FLR and a fatal error
   fn_mode_t: enum {FN_OFF, FN_READY, FN_DRAIN};
-  -- F_DROPPED is a read discarded before it was presented on the bus
-  fetch_state_t: enum {F_GRANTED, F_ISSUED, F_RETURNED, F_DROPPED};
+  -- F_RETURNED holds the tag for the cycles after the last beat
+  fetch_state_t: enum {F_GRANTED, F_ISSUED, F_RETURNED};
   -- S_MBX: in the mailbox, S_FW: taken by firmware, S_CQ: waits for its CQE
   slot_stage_t: enum {S_FREE, S_FTL, S_MBX, S_FW, S_CQ};
 
@@ -48,8 +48,8 @@ var
   rung: array[fn_t] of cmd_count_t;               -- entries rung so far
   waiting: array[fn_t] of array[kind_t] of boolean; -- rung, not yet granted
   completed: array[fn_t] of cmd_count_t;           -- CQEs written
-  fifo: array[fifo_index_t] of fetch_t;           -- fetches not retired, in grant order
-  fifo_count: tag_count_t;
+  fetches: array[fetch_index_t] of fetch_t;       -- holding a tag, in grant order
+  fetch_count: tag_count_t;
   slots: array[slot_t] of slot_state_t;
   free_slots: slot_count_t;                       -- sx_arb counters
   free_tags: tag_count_t;
@@ -66,8 +66,8 @@ function reserved_slots(): slot_count_t;
 var n: slot_count_t;
 begin
   n := 0;
-  for i: fifo_index_t do
-    if i < fifo_count & holds_reservation(fifo[i]) then n := n + 1; endif;
+  for i: fetch_index_t do
+    if i < fetch_count & holds_reservation(fetches[i]) then n := n + 1; endif;
   endfor;
   return n;
 end;
@@ -76,8 +76,8 @@ function reserved_room(): room_count_t;
 var n: room_count_t;
 begin
   n := 0;
-  for i: fifo_index_t do
-    if i < fifo_count & holds_reservation(fifo[i]) & fifo[i].kind = K_ADMIN then n := n + 1; endif;
+  for i: fetch_index_t do
+    if i < fetch_count & holds_reservation(fetches[i]) & fetches[i].kind = K_ADMIN then n := n + 1; endif;
   endfor;
   for s: slot_t do
     if slots[s].stage = S_MBX then n := n + 1; endif;
@@ -97,8 +97,8 @@ end;
 
 function fn_busy(f: fn_t): boolean;
 begin
-  for i: fifo_index_t do
-    if i < fifo_count & fifo[i].fn = f then return true; endif;
+  for i: fetch_index_t do
+    if i < fetch_count & fetches[i].fn = f then return true; endif;
   endfor;
   for s: slot_t do
     if slots[s].stage != S_FREE & slots[s].fn = f then return true; endif;
@@ -108,32 +108,28 @@ end;
 
 function block_idle(): boolean;
 begin
-  return fifo_count = 0 & free_listed() = SLOT_COUNT;
+  return fetch_count = 0 & free_listed() = SLOT_COUNT;
 end;
 
--- Each function has one SQ of each kind. A fetch with no older fetch of its
--- SQ left retires and gives back its tag. A read discarded before issue
--- retires as an empty return, so it also returns the slot and mailbox room
--- its grant reserved.
-function oldest_of_sq(i: fifo_index_t): boolean;
+-- Each function has one SQ of each kind, and the reads of one SQ share an
+-- ID, so they are presented and return in grant order.
+function older_in_state(i: fetch_index_t; st: fetch_state_t): boolean;
 begin
-  for j: fifo_index_t do
-    if j < i & fifo[j].fn = fifo[i].fn & fifo[j].kind = fifo[i].kind then return false; endif;
+  for j: fetch_index_t do
+    if j < i & fetches[j].fn = fetches[i].fn & fetches[j].kind = fetches[i].kind & fetches[j].state = st then
+      return true;
+    endif;
   endfor;
-  return true;
+  return false;
 end;
 
-procedure retire(i: fifo_index_t);
+procedure release_tag(i: fetch_index_t);
 begin
-  if fifo[i].state = F_DROPPED then
-    free_slots := free_slots + 1;
-    if fifo[i].kind = K_ADMIN then room := room + 1; endif;
-  endif;
-  for j: fifo_index_t do
-    if j >= i & j + 1 < fifo_count then fifo[j] := fifo[j + 1]; endif;
+  for j: fetch_index_t do
+    if j >= i & j + 1 < fetch_count then fetches[j] := fetches[j + 1]; endif;
   endfor;
-  fifo_count := fifo_count - 1;
-  undefine fifo[fifo_count];
+  fetch_count := fetch_count - 1;
+  undefine fetches[fetch_count];
   free_tags := free_tags + 1;
 end;
 
@@ -164,8 +160,8 @@ begin
     completed[f] := 0;
     for k: kind_t do waiting[f][k] := false; endfor;
   endfor;
-  undefine fifo;
-  fifo_count := 0;
+  undefine fetches;
+  fetch_count := 0;
   for s: slot_t do
     slots[s].stage := S_FREE;
     undefine slots[s].fn;
@@ -219,10 +215,10 @@ ruleset f: fn_t; k: kind_t do
     (k = K_IO | room > 0)
   ==>
     waiting[f][k] := false;
-    fifo[fifo_count].fn := f;
-    fifo[fifo_count].kind := k;
-    fifo[fifo_count].state := F_GRANTED;
-    fifo_count := fifo_count + 1;
+    fetches[fetch_count].fn := f;
+    fetches[fetch_count].kind := k;
+    fetches[fetch_count].state := F_GRANTED;
+    fetch_count := fetch_count + 1;
     free_tags := free_tags - 1;
     free_slots := free_slots - 1;
     if k = K_ADMIN then room := room - 1; endif;
@@ -231,48 +227,55 @@ end;
 
 -- HOST READS
 
-ruleset i: fifo_index_t do
+ruleset i: fetch_index_t do
   rule "SQE read presented"
-    i < fifo_count & fifo[i].state = F_GRANTED & mode[fifo[i].fn] = FN_READY
+    i < fetch_count & fetches[i].state = F_GRANTED & mode[fetches[i].fn] = FN_READY
+    & !older_in_state(i, F_GRANTED)
   ==>
-    fifo[i].state := F_ISSUED;
+    fetches[i].state := F_ISSUED;
   end;
 
+  -- A discarded read gives back its tag, slot count and room at once.
   rule "SQE read discarded before issue"
-    i < fifo_count & fifo[i].state = F_GRANTED & mode[fifo[i].fn] = FN_DRAIN
+    i < fetch_count & fetches[i].state = F_GRANTED & mode[fetches[i].fn] = FN_DRAIN
   ==>
-    fifo[i].state := F_DROPPED;
+    free_slots := free_slots + 1;
+    if fetches[i].kind = K_ADMIN then room := room + 1; endif;
+    release_tag(i);
   end;
 
-  -- An entry of a draining function is dropped at the parser, which gives
-  -- back its slot count and, for an admin entry, its mailbox room.
+  -- A read held in the AR register at drain start is answered with error
+  -- beats that can pass an older read of its ID, so in a drain the reads of
+  -- an SQ end in any order. The entry of a draining function is dropped at
+  -- the parser with its slot count and mailbox room.
   rule "SQE read returns"
-    i < fifo_count & fifo[i].state = F_ISSUED
+    i < fetch_count & fetches[i].state = F_ISSUED
+    & (mode[fetches[i].fn] = FN_DRAIN | !older_in_state(i, F_ISSUED))
   ==>
   var s: slot_t;
   begin
-    assert mode[fifo[i].fn] != FN_OFF "SQE read of a function whose drain has ended";
-    if mode[fifo[i].fn] = FN_READY then
+    assert mode[fetches[i].fn] != FN_OFF "SQE read of a function whose drain has ended";
+    if mode[fetches[i].fn] = FN_READY then
       s := first_free_slot();
-      slots[s].fn := fifo[i].fn;
-      if fifo[i].kind = K_IO then
+      slots[s].fn := fetches[i].fn;
+      if fetches[i].kind = K_IO then
         slots[s].stage := S_FTL;
       else
         slots[s].stage := S_MBX;
       endif;
     else
       free_slots := free_slots + 1;
-      if fifo[i].kind = K_ADMIN then room := room + 1; endif;
+      if fetches[i].kind = K_ADMIN then room := room + 1; endif;
     endif;
-    fifo[i].state := F_RETURNED;
+    fetches[i].state := F_RETURNED;
   end;
 end;
 
-ruleset i: fifo_index_t do
-  rule "head retires"
-    i < fifo_count & (fifo[i].state = F_RETURNED | fifo[i].state = F_DROPPED) & oldest_of_sq(i)
+ruleset i: fetch_index_t do
+  rule "fetch tag returns"
+    i < fetch_count & fetches[i].state = F_RETURNED
   ==>
-    retire(i);
+    release_tag(i);
   end;
 end;
 
@@ -344,7 +347,7 @@ invariant "slot count matches the free list"
   free_slots + reserved_slots() = free_listed();
 
 invariant "tag count matches the fetches"
-  free_tags + fifo_count = TAG_COUNT;
+  free_tags + fetch_count = TAG_COUNT;
 
 invariant "mailbox room matches its reservations"
   room + reserved_room() = ROOM_COUNT;

@@ -420,15 +420,51 @@ begin
   host_phase := true;
 end;
 
+-- The host reads no CQE once it has cleared CC.EN or seen SHST 10b.
+procedure forget_completions();
+begin
+  undefine cq_memory;
+  undefine host_cq_head;
+  undefine host_phase;
+  for q: sq_t do
+    undefine host_sq[q].ring;
+    undefine host_sq[q].entry;
+    undefine host_sq[q].data;
+    undefine host_sq[q].deleted;
+  end;
+end;
+
+-- Nothing reads these again before the next enable.
+procedure forget_queue_state();
+begin
+  for q: sq_t do
+    if sq[q].valid then
+      undefine sq[q].tail;
+      undefine sq[q].outstanding;
+      undefine sq[q].deleting;
+    end;
+  end;
+  undefine cq_credit;
+  undefine cq_head;
+  undefine cq_tail;
+  undefine cq_phase;
+end;
+
 procedure start_drain();
 begin
   mode := CTRL_DRAIN;
+  forget_queue_state();
+  undefine slot;
   cqe_staged := false;
   undefine cqe_stage_position;
   undefine cqe_stage;
   fire := false;
   send := false;
   unsignalled := false;
+
+  -- The PBA bit is cleared at the end of the drain in the RTL. The host
+  -- cannot unmask meanwhile, so it is cleared here to save states.
+  pba := false;
 end;
 
 procedure cq_head_doorbell(value: cq_index_t);
@@ -473,6 +509,19 @@ procedure host_takes_msix();
 begin
   if host_closed() then
     error "host write after CSTS.RDY fell or SHST reached 10b";
+  end;
+end;
+
+-- The ring of a deleted SQ is of no further use once its last CQE is consumed.
+procedure forget_deleted_sq(q: sq_t);
+begin
+  if host_sq[q].deleted & forall c: cid_t do !host_sq[q].busy[c] end then
+    undefine host_sq[q].write_tail;
+    undefine host_sq[q].known_head;
+    undefine host_sq[q].ring;
+    undefine host_sq[q].entry;
+    undefine host_sq[q].late;
+    undefine host_sq[q].late_index;
   end;
 end;
 
@@ -552,11 +601,12 @@ ruleset t: tag_t; s: slot_t do
 end;
 
 ruleset t: tag_t do
+  -- No SQ head moves in a drain.
   rule "SQE dropped in drain"
     mode = CTRL_DRAIN & tag[t].busy & tag[t].ahead = 0 & tag[t].arrived < tag[t].count
   ==>
   begin
-    take_entry(t);
+    tag[t].arrived := tag[t].arrived + 1;
     free_slots := free_slots + 1;
     if tag[t].arrived = tag[t].count then
       end_read(t);
@@ -578,10 +628,17 @@ end;
 
 ruleset s: slot_t do
   rule "transfer answered as aborted"
-    ftl[s] = FTL_BUSY & (!running() | sq[slot[s].sq].deleting)
+    running() & ftl[s] = FTL_BUSY & sq[slot[s].sq].deleting
   ==>
   begin
     slot[s].status := ST_ABORTED;
+    ftl[s] := FTL_DONE;
+  end;
+
+  rule "transfer ended by the drain"
+    mode = CTRL_DRAIN & ftl[s] = FTL_BUSY
+  ==>
+  begin
     ftl[s] := FTL_DONE;
   end;
 
@@ -710,6 +767,7 @@ ruleset q: sq_t do
       error "host write after CSTS.RDY fell or SHST reached 10b";
     end;
     host_sq[q].deleted := true;
+    forget_deleted_sq(q);
     undefine sq[q];
     sq[q].valid := false;
   end;
@@ -764,15 +822,13 @@ ruleset q: sq_t; count: 1..BATCH_MAX do
   end;
 end;
 
-ruleset q: sq_t do
-  rule "host sends Delete I/O SQ"
-    host_mode = HOST_RUN & !host_sq[q].delete_sent
-    & forall other: sq_t do !host_sq[other].delete_sent | host_sq[other].deleted end
-  ==>
-  begin
-    host_sq[q].delete_sent := true;
-    sq[q].deleting := true;
-  end;
+-- Only SQ 0, which has batches, is deleted.
+rule "host sends Delete I/O SQ"
+  host_mode = HOST_RUN & !host_sq[0].delete_sent
+==>
+begin
+  host_sq[0].delete_sent := true;
+  sq[0].deleting := true;
 end;
 
 -- HOST: COMPLETION
@@ -783,7 +839,6 @@ rule "host consumes CQE"
 ==>
 var
   e: cqe_t;
-  position: sq_index_t;
 begin
   e := cq_memory[host_cq_head].entry;
   assert cq_memory[host_cq_head].fresh "phase tag matched a stale entry";
@@ -801,21 +856,19 @@ begin
     error "SQ head in CQE outside the submitted entries";
   end;
   while host_sq[e.sq].known_head != e.sqhd do
+    undefine host_sq[e.sq].entry[host_sq[e.sq].ring[host_sq[e.sq].known_head]];
     undefine host_sq[e.sq].ring[host_sq[e.sq].known_head];
     host_sq[e.sq].known_head := (host_sq[e.sq].known_head + 1) % SQ_SIZE;
   end;
 
-  -- The entry of the command still holds its CID only if the head is behind it.
-  position := host_sq[e.sq].entry[e.cid];
-  if !isundefined(host_sq[e.sq].ring[position]) then
-    if host_sq[e.sq].ring[position] = e.cid then
-      error "SQ head in CQE behind the entry of its own command";
-    end;
+  -- The host keeps the ring position of a command until the head passes it.
+  if !isundefined(host_sq[e.sq].entry[e.cid]) then
+    error "SQ head in CQE behind the entry of its own command";
   end;
 
   host_sq[e.sq].busy[e.cid] := false;
   host_sq[e.sq].data[e.cid] := false;
-  undefine host_sq[e.sq].entry[e.cid];
+  forget_deleted_sq(e.sq);
 
   host_cq_head := (host_cq_head + 1) % CQ_SIZE;
   if host_cq_head = 0 then
@@ -842,8 +895,10 @@ ruleset q: sq_t do
     c: cid_t;
   begin
     c := lowest_free_cid(q);
-    host_sq[q].ring[host_sq[q].write_tail] := c;
-    host_sq[q].entry[c] := host_sq[q].write_tail;
+    if host_mode = HOST_SHUT_WAIT then
+      host_sq[q].ring[host_sq[q].write_tail] := c;
+      host_sq[q].entry[c] := host_sq[q].write_tail;
+    end;
     host_sq[q].busy[c] := true;
     host_sq[q].late := true;
     host_sq[q].late_index := host_sq[q].write_tail;
@@ -883,6 +938,7 @@ rule "host clears CC.EN"
 ==>
 begin
   host_mode := HOST_WAIT;
+  forget_completions();
   start_drain();
 end;
 
@@ -906,6 +962,14 @@ rule "host reads SHST 10b"
 ==>
 begin
   host_mode := HOST_SHUT_DONE;
+  forget_completions();
+  forget_queue_state();
+  for q: sq_t do
+    if sq[q].valid then
+      undefine sq[q].fetch;
+      undefine sq[q].head;
+    end;
+  end;
 end;
 
 rule "host enables and creates queues"
@@ -941,12 +1005,13 @@ invariant "SQ head never passes an unfetched entry"
   end;
 
 invariant "SQ head is past every arrived entry"
-  forall t: tag_t do
-    !tag[t].busy
-    | tag[t].arrived = 0
-    | !sq[tag[t].sq].valid
-    | sq[tag[t].sq].head = (tag[t].start + tag[t].arrived) % SQ_SIZE
-  end;
+  !running()
+  | forall t: tag_t do
+      !tag[t].busy
+      | tag[t].arrived = 0
+      | !sq[tag[t].sq].valid
+      | sq[tag[t].sq].head = (tag[t].start + tag[t].arrived) % SQ_SIZE
+    end;
 
 invariant "reads in flight share an ID exactly when they share an SQ"
   forall t: tag_t do
