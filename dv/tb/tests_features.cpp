@@ -1341,7 +1341,7 @@ static bool test_arb_rr(Env& env, const Args&) {
 // TESTS: DOORBELL STORM
 // The next SQE read request follows within 12 cycles (interface specification, Arbitration)
 static const uint64_t kStormFetchGap = 12;
-static const uint32_t kStormReadsOpen = kArbFetchTags - 2;  // SQE reads not retired at most, fetch tags less 2
+static const uint32_t kStormReadsOpen = kArbFetchTags - 2;  // fetch tags held at most, fetch tags less 2
 static const uint64_t kStormCycles = 2500;                  // cycles of each phase, and doorbells at least
 
 struct Storm {

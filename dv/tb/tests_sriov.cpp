@@ -452,7 +452,7 @@ bool sriov_perf_small(Env& env, const Args& args) {
 // LATENCY
 constexpr uint64_t kFetchBound = 12;       // doorbell to SQE read, and SQE read to the next one in a storm
 constexpr uint64_t kCqeBound = 16;         // FTL completion to CQE write
-constexpr uint32_t kStormReadsOpen = 14;   // SQE reads not retired at most, fetch tags less 2
+constexpr uint32_t kStormReadsOpen = 14;   // fetch tags held at most, fetch tags less 2
 constexpr uint64_t kStormCycles = 2500;    // cycles of each phase, and doorbells at least
 
 // Doorbell to SQE read and FTL completion to CQE write on an idle block, on SQ 1 of each function in turn.
@@ -1145,7 +1145,7 @@ bool sriov_fetch_drop(Env& env, const Args&) {
     if (aborts.of[vf] != alls + 1)
       TB_ERROR("%s: %" PRIu64 " abort-all requests for the VF, expected 1", what, aborts.of[vf] - alls);
 
-    // PF heads keep moving: more single-entry fetches than grants may wait behind a fetch that never retires
+    // PF heads keep moving: more single-entry fetches than grants may wait behind a VF read that never returns
     for (int i = 0; i < 48; ++i) {
       flush_on(pf, 3);
       pf.driver->ring(3);
