@@ -261,6 +261,11 @@ module sx_sqf
   end
 
   // BEAT DECODE
+  // In a drain sx_dma answers a read it still holds with local error beats on
+  // its ID, and they can come ahead of an older read of the same ID. The
+  // beats of a draining function are therefore counted against the lane head
+  // whichever read they belong to. Each read still closes after its own beat
+  // count, and no head is reported until the drain is over.
   lane_t beat_lane;
   tag_t beat_tag;
   fetch_beat_t beat_number;
@@ -278,6 +283,7 @@ module sx_sqf
   qid_t beat_sqid;
   logic beat_drain;
   logic entry_unbound;
+  logic entry_done;  // entry complete outside a drain, so its head is reported
 
   assign beat_lane = lane_t'(r_i.id);
   assign beat_tag = lane_head_q[beat_lane];
@@ -290,6 +296,7 @@ module sx_sqf
   assign beat_fn = lane_fn_q[beat_lane];
   assign beat_sqid = lane_sqid_q[beat_lane];
   assign beat_drain = ctl_i.drain[beat_fn];
+  assign entry_done = r_valid_i && entry_last && !beat_drain;
 
   // Error beats of a draining function raise no event, because sx_dma
   // answers a read it drops before issue with local error beats.
@@ -428,9 +435,9 @@ module sx_sqf
       tag_free_o <= '0;
       free_fn_q <= '0;
     end else begin
-      report_valid_q <= r_valid_i && entry_last && !clear_all;
+      report_valid_q <= entry_done && !clear_all;
       return_valid_q <= (last_beat_in || ar_discard) && !clear_all;
-      if (r_valid_i && entry_last) begin
+      if (entry_done) begin
         report_fn_q <= beat_fn;
         report_sqid_q <= beat_sqid;
         report_count_q <= (ENTRY_W + 1)'(beat_number[FETCH_BEAT_W-1:BEAT_W]) + 1'b1;
@@ -488,8 +495,9 @@ module sx_sqf
   );
 
   // RING INDEX PER TAG
-  // Written at the grant and read at the last beat of each entry and at the
-  // first error beat of a fetch, which are beats of the same tag. The tag
+  // Written at the grant and read at the last beat of each entry outside a
+  // drain and at the first error beat of a fetch, which are beats of the
+  // same tag. The tag
   // is held during the read, so the write of a new grant never meets it.
   localparam int unsigned INDEX_RAM_W = sx_ram_width(IDX_W, TAGS);
   localparam int unsigned INDEX_RAM_DEPTH = sx_ram_depth(IDX_W, TAGS);
@@ -506,7 +514,7 @@ module sx_sqf
       .waddr_i(INDEX_ADDR_W'(free_tag)),
       .wdata_i(INDEX_RAM_W'(grant_i.index)),
       .wmask_i('1),
-      .re_i   ((r_valid_i && entry_last) || first_error),
+      .re_i   (entry_done || first_error),
       .raddr_i(INDEX_ADDR_W'(beat_tag)),
       .rdata_o(index_rdata)
   );
@@ -689,8 +697,10 @@ module sx_sqf
   a_beat_lane_live :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> lane_live_q[beat_lane]);
 
+  // Local answers in a drain may close a read that is not the lane head
   a_beat_last_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid_i |-> r_i.last == fetch_last);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid_i && !beat_drain |-> r_i.last == fetch_last);
 
   a_kept_beat_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_i && beat_keep |=> sqe_valid_o);
@@ -979,9 +989,9 @@ module sx_sqf
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !tag_busy_q[free_tag]);
 
   // HEAD REPORT CHECK
-  // Each entry whose last beat arrives is reported two cycles later, for the
-  // SQ its tag was granted for, at the ring index of its fetch plus the
-  // entries of the fetch arrived so far.
+  // Each entry whose last beat arrives outside a drain is reported two cycles
+  // later, for the SQ its tag was granted for, at the ring index of its fetch
+  // plus the entries of the fetch arrived so far.
   logic [IDX_W-1:0] tag_index_sim[TAGS];
   logic [ENTRY_W:0] tag_arrived_sim[TAGS];
   logic [1:0] expect_valid_sim;
@@ -999,7 +1009,7 @@ module sx_sqf
       expect_valid_sim <= '0;
     end else begin
       expect_valid_sim <= {
-        expect_valid_sim[0] && !clear_all, r_valid_i && entry_last && !clear_all
+        expect_valid_sim[0] && !clear_all, r_valid_i && entry_last && !beat_drain && !clear_all
       };
       expect_sim[0] <= expect_next;
       expect_sim[1] <= expect_sim[0];

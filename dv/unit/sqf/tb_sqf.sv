@@ -113,6 +113,8 @@ module tb_sqf;
     longint unsigned addr;
     int              tag;         // -1 until issued, then the read ID less the SQE base
     int              beats_sent;
+    int              credited;    // beats of the ID counted against this read
+    bit              local_answer;  // answered with error beats ahead of older reads of its ID
     longint          ready_at;
     bit              error;       // beats of this fetch return SLVERR
     bit              held;        // data withheld until released
@@ -224,6 +226,7 @@ module tb_sqf;
   int busy_checked;
   int ghost_beats;
   int released_count;
+  int drained_beats = 0;  // beats sent while their function drains
 
   function automatic bit deleted_fetch_open(input int q);
     foreach (fetches[i]) begin
@@ -576,6 +579,8 @@ module tb_sqf;
       item.addr = longint'(grant.addr);
       item.tag = -1;
       item.beats_sent = 0;
+      item.credited = 0;
+      item.local_answer = 1'b0;
       item.complete = 1'b0;
       item.granted_at = cycle;
       item.error = ($urandom_range(999) < error_permille);
@@ -636,71 +641,96 @@ module tb_sqf;
     take_grant();
   endtask
 
+  // AXI returns the reads of one ID in order, so only the oldest read of each
+  // ID with data left may send, except a read answered locally in a drain.
+  // The beats of an ID are counted against its reads in AR order, which is
+  // what the unit sees. The two differ only for a local answer.
   task automatic drive_beat();
     int candidates[$];
     r_valid = 1'b0;
-    // AXI returns the reads of one ID in order, so only the oldest read of
-    // each ID may send.
     for (int i = 0; i < reads.size(); i++) begin
       bit first;
       first = 1'b1;
-      for (int j = 0; j < i; j++) if (reads[j].tag == reads[i].tag) first = 1'b0;
-      if (first && reads[i].ready_at <= cycle && !reads[i].held) candidates.push_back(i);
+      for (int j = 0; j < i; j++) begin
+        if (reads[j].tag == reads[i].tag && reads[j].beats_sent < reads[j].count * BEATS)
+          first = 1'b0;
+      end
+      if (reads[i].beats_sent < reads[i].count * BEATS && ((first && reads[i].ready_at <= cycle &&
+          !reads[i].held) || reads[i].local_answer))
+        candidates.push_back(i);
     end
     if (candidates.size() > max_interleave) max_interleave = candidates.size();
     if (candidates.size() > 0 && $urandom_range(99) < beat_percent) begin
       int i;
+      int c;
       beat_t exp;
       int total;
+      bit send_error;
+      bit send_last;
       i = candidates[$urandom_range(candidates.size()-1)];
-      total = reads[i].count * BEATS;
-      exp.serial = reads[i].serial;
-      exp.fn = reads[i].fn;
-      exp.sqid = reads[i].sqid;
-      exp.tag = reads[i].tag;
-      exp.beat = reads[i].beats_sent;
-      exp.error = reads[i].error && ($urandom_range(1) == 0 || exp.beat == total - 1);
+      c = -1;
+      for (int j = 0; j < reads.size() && c < 0; j++) begin
+        if (reads[j].tag == reads[i].tag && reads[j].credited < reads[j].count * BEATS) c = j;
+      end
+      send_last = (reads[i].beats_sent == reads[i].count * BEATS - 1);
+      send_error = reads[i].local_answer ||
+          (reads[i].error && ($urandom_range(1) == 0 || send_last));
+      total = reads[c].count * BEATS;
+      exp.serial = reads[c].serial;
+      exp.fn = reads[c].fn;
+      exp.sqid = reads[c].sqid;
+      exp.tag = reads[c].tag;
+      exp.beat = reads[c].credited;
+      exp.error = send_error;
       exp.last = (exp.beat == total - 1);
-      if (exp.beat % BEATS == 0) reads[i].entry_kept = !ctl.drain[exp.fn];
-      exp.kept = reads[i].entry_kept;
+      if (exp.beat % BEATS == 0) reads[c].entry_kept = !ctl.drain[exp.fn];
+      exp.kept = reads[c].entry_kept;
       for (int w = 0; w < SX_DW / 32; w++) exp.data[w*32+:32] = $urandom();
       // Error beats of a draining function raise no event.
       if (exp.error && serial_errors[exp.serial] == 0 && !ctl.drain[exp.fn]) begin
         expected_ev_qid.push_back(exp.sqid);
-        expected_ev_info.push_back(reads[i].index);
+        expected_ev_info.push_back(reads[c].index);
         expected_ev_fn.push_back(exp.fn);
       end
       if (exp.error) serial_errors[exp.serial]++;
       r_valid = 1'b1;
-      r.id = SX_HOST_ID_W'(int'(SX_ID_SQE) + exp.tag);
+      r.id = SX_HOST_ID_W'(int'(SX_ID_SQE) + reads[i].tag);
       r.data = exp.data;
-      r.resp = exp.error ? 2'b10 : 2'b00;
-      r.last = exp.last;
+      r.resp = send_error ? 2'b10 : 2'b00;
+      r.last = send_last;
       expected_beat.push_back(exp);
-      if (exp.beat % BEATS == BEATS - 1) begin
+      if (ctl.drain[exp.fn]) drained_beats++;
+      // No head moves in a drain of the function
+      if (exp.beat % BEATS == BEATS - 1 && !ctl.drain[exp.fn]) begin
         report_t due;
         due.due = cycle + REPORT_DELAY;
         due.fn = exp.fn;
         due.sqid = exp.sqid;
         // The head field holds a ring of the largest queue size, which sx_arb
         // wraps at the size of the SQ.
-        due.head = (reads[i].index + exp.beat / BEATS + 1) % (1 << SX_QIDX_W);
+        due.head = (reads[c].index + exp.beat / BEATS + 1) % (1 << SX_QIDX_W);
         due.serial = exp.serial;
         due.overtook = 1'b0;
-        for (int j = 0; j < i; j++) begin
-          if (reads[j].tag != reads[i].tag) due.overtook = 1'b1;
+        for (int j = 0; j < c; j++) begin
+          if (reads[j].tag != reads[c].tag) due.overtook = 1'b1;
         end
         reports_due.push_back(due);
-        if (exp.last) begin
-          due.due = cycle + RETURN_DELAY;
-          returns_tag_due.push_back(due);
-        end
       end
-      reads[i].beats_sent++;
       if (exp.last) begin
+        report_t due;
+        due.due = cycle + RETURN_DELAY;
+        due.serial = exp.serial;
+        returns_tag_due.push_back(due);
         serial_complete[exp.serial] = 1'b1;
         serial_done_at[exp.serial] = cycle;
-        reads.delete(i);
+      end
+      reads[i].beats_sent++;
+      reads[c].credited++;
+      // A read leaves once its data is sent and its tag has closed
+      for (int j = reads.size() - 1; j >= 0; j--) begin
+        if (reads[j].beats_sent == reads[j].count * BEATS &&
+            reads[j].credited == reads[j].count * BEATS)
+          reads.delete(j);
       end
     end
   endtask
@@ -986,6 +1016,142 @@ module tb_sqf;
     end
   endtask
 
+  // LOCAL ANSWER IN A DRAIN
+  // A younger read of SQ 3 is answered with local error beats on its ID ahead
+  // of an older read of the SQ that had one beat back before the drain. The
+  // unit counts those beats against the older read, so it must report no
+  // head of the draining function, finish the entry bound before the drain,
+  // and give back every tag and slot. With several functions a read of
+  // another function runs beside it with exact head reports.
+  function automatic int heads_of(input int key, input int from);
+    int count;
+    count = 0;
+    for (int k = from; k < head_log.size(); k++) if (head_log[k] == key) count++;
+    return count;
+  endfunction
+
+  task automatic wait_issued(input int serial, input string what);
+    int budget;
+    budget = 50;
+    while (find_read(serial) < 0 && budget > 0) begin
+      step();
+      budget--;
+    end
+    if (find_read(serial) < 0) fail($sformatf("%s: read not issued", what));
+  endtask
+
+  task automatic local_answer_drain();
+    int fa;
+    int fb;
+    int old_serial;
+    int young_serial;
+    int other_serial;
+    int old_count;
+    int other_count;
+    int budget;
+    int heads_before;
+    int ghosts_before;
+    int beats_before;
+    longint slots_before;
+    longint room_before;
+
+    fa = (FNS > 1) ? 5 : 0;
+    fb = (FNS > 1) ? 6 : 0;
+    grant_percent = 0;
+    beat_percent = 100;
+    ar_ready_percent = 100;
+    step();
+
+    // Room for a full batch at the ring index of the older read
+    if (batch_room(3) < 8) begin
+      offer_grant(3, sq_fetch[3], batch_room(3), fa);
+      take_grant();
+      wait_for_data(3, "local answer setup");
+    end
+
+    old_count = 8;
+    old_serial = next_serial;
+    hold_next = 1'b1;
+    offer_grant(3, sq_fetch[3], old_count, fa);
+    take_grant();
+    wait_issued(old_serial, "local answer, older read");
+    young_serial = next_serial;
+    hold_next = 1'b1;
+    offer_grant(3, sq_fetch[3], 1, fa);
+    take_grant();
+    wait_issued(young_serial, "local answer, younger read");
+    other_serial = -1;
+    other_count = 0;
+    if (FNS > 1) begin
+      other_count = (batch_room(2) < 4) ? batch_room(2) : 4;
+      other_serial = next_serial;
+      hold_next = 1'b1;
+      offer_grant(2, sq_fetch[2], other_count, fb);
+      take_grant();
+      wait_issued(other_serial, "local answer, other function");
+    end
+    held_serial = -1;
+    if (find_read(old_serial) < 0 || find_read(young_serial) < 0) return;
+    if (reads[find_read(old_serial)].tag != reads[find_read(young_serial)].tag)
+      fail("local answer: two reads of one SQ on different IDs");
+
+    // Entry 0 of the older read binds its slot before the drain
+    beats_before = beats_seen;
+    reads[find_read(old_serial)].held = 1'b0;
+    budget = 300;
+    while (reads[find_read(old_serial)].beats_sent == 0 && budget > 0) begin
+      step();
+      budget--;
+    end
+    reads[find_read(old_serial)].held = 1'b1;
+    if (reads[find_read(old_serial)].beats_sent != 1) fail("local answer: first beat not sent");
+
+    heads_before  = head_log.size();
+    ghosts_before = ghost_beats;
+    slots_before  = unbound_slots_seen;
+    room_before   = unbound_room_seen;
+    drain_next[fa] = 1'b1;
+    step();
+
+    // Local error beats of the younger read, all ahead of the older read
+    reads[find_read(young_serial)].local_answer = 1'b1;
+    budget = 50;
+    while (reads[find_read(young_serial)].beats_sent < BEATS && budget > 0) begin
+      step();
+      budget--;
+    end
+    if (reads[find_read(old_serial)].beats_sent != 1)
+      fail("local answer: older read sent data ahead of the local answer");
+    if (find_read(young_serial) < 0 || reads[find_read(young_serial)].beats_sent != BEATS)
+      fail("local answer: younger read not answered");
+
+    foreach (reads[i]) reads[i].held = 1'b0;
+    wait_for_data(3, "local answer");
+    if (FNS > 1) wait_for_data(2, "local answer, other function");
+    repeat (4) step();
+
+    if (heads_of(sq_key(fa, 3), heads_before) != 0)
+      fail($sformatf("local answer: %0d head reports of the draining function",
+                     heads_of(sq_key(fa, 3), heads_before)));
+    if (FNS > 1 && heads_of(sq_key(fb, 2), heads_before) != other_count)
+      fail($sformatf("local answer: %0d head reports of the other function, expected %0d",
+                     heads_of(sq_key(fb, 2), heads_before), other_count));
+    if (ghost_beats - ghosts_before != old_count * BEATS)
+      fail($sformatf("local answer: %0d beats dropped, expected %0d", ghost_beats - ghosts_before,
+                     old_count * BEATS));
+    if (beats_seen - beats_before != (1 + other_count) * BEATS)
+      fail($sformatf("local answer: %0d beats forwarded, expected %0d", beats_seen - beats_before,
+                     (1 + other_count) * BEATS));
+    if (unbound_slots_seen - slots_before != old_count || unbound_room_seen != room_before)
+      fail($sformatf("local answer: %0d slots and %0d mailbox entries given back unbound",
+                     unbound_slots_seen - slots_before, unbound_room_seen - room_before));
+    if (fn_active[fa]) fail("local answer: draining function still active");
+    drain_next = '0;
+    drain("local answer in a drain");
+    $display("local answer: %0d beats dropped, %0d heads of the other function",
+             ghost_beats - ghosts_before, heads_of(sq_key(fb, 2), heads_before));
+  endtask
+
   initial begin
     ctl = '0;
     grant_valid = 1'b0;
@@ -1141,6 +1307,7 @@ module tb_sqf;
     sq_del = '0;
     drain("SQ head behind an older fetch of another SQ");
 
+    local_answer_drain();
     if (FNS > 1) function_drains();
 
     // Marks over earlier marks that are still out, as after a delete given
