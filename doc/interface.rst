@@ -248,7 +248,11 @@ Those fetches wait for CQ credit, so a host that leaves the CQ of the deleted
 SQ full holds the hardware admin commands of the other functions back for as
 long as it does so. The SQE reads of one SQ share a read ID and those of
 different SQs do not (see Queue protocol rules), so a slow SQE read delays
-only the later entries of its own SQ.
+the later reads and the head of its own SQ only. The reads queued behind it
+keep their fetch tags until their data arrives, however, and the 16 fetch
+tags are shared by every SQ of every function. An SQ whose first read is slow
+can therefore hold many tags, and SQs of other functions then wait for a
+free one.
 
 BAR0
 ----
@@ -767,8 +771,9 @@ odd entry is therefore 16 bytes past a bus-width boundary.
 
 Beats of different read IDs may arrive interleaved. Read data with RRESP not
 OKAY on a data read or a PRP list read ends the command with Data Transfer
-Error. On an SQE read it sets CSTS.CFS, the entries are dropped without a CQE,
-and firmware gets event 3.
+Error. On an SQE read it sets CSTS.CFS and firmware gets event 3. Only the
+entries with such a beat are dropped without a CQE, and the entries of the
+same read before them go on as usual.
 
 FTL command stream
 ------------------
@@ -1164,17 +1169,20 @@ Queue protocol rules
 --------------------
 
 The queue protocol is model-checked in Murphi (``make model``, see Protocol
-models). The model still moves the SQ head per fetch, so the read ID and SQ
-head rules below are checked by the testbench and the assertions of
-``sx_sqf``, and the CQ rules come from the model.
+models). The rules below come from the model, which has one read ID per SQ
+and moves the SQ head per entry. The model leaves out the 3-cycle lag of the
+head, so the testbench also checks at the ports that the SQHD of every CQE
+covers the command's own entry.
 
 - Every SQE read uses an ID from 32 to 47. All SQE reads of one SQ (function
   and queue) that are in flight at the same time carry the same ARID, and SQE
-  reads of different SQs in flight at the same time carry different ARIDs. A
-  read is in flight from its AR handshake to its last R beat. An SQ with no
-  SQE read in flight takes a free ID at its next read. AXI returns the reads
-  of one ID in order, so the entries of an SQ arrive in SQ order, fetch after
-  fetch.
+  reads of different SQs in flight at the same time carry different ARIDs.
+  An ID belongs to an SQ from the grant of a read made while the SQ has no
+  other read granted and not finished (waiting to be shown, or shown and
+  waiting for data), until the last beat or the discard of its last such
+  read. IDs in use never outnumber held fetch tags, so a free ID exists
+  whenever a tag is free. AXI returns the reads of one ID in order, so the
+  entries of an SQ arrive in SQ order, fetch after fetch.
 - The SQ head moves past an entry as soon as every beat of that entry has
   arrived (2 beats on the client build, 4 on the boot build). The SQ head in
   a CQE is the head of its SQ when the CQE is built, so it never passes an
@@ -1187,12 +1195,18 @@ head rules below are checked by the testbench and the assertions of
   completed at the FTL or firmware port (or the last beat of its entry, for a
   command the block ends itself). It covers the command's own entry in every
   case, and it passes no entry whose last R beat came after cycle A.
-- An entry with an error response (RRESP not OKAY) is consumed like any
-  other, so the head moves past it, and it sets CSTS.CFS.
-- An SQE read that a drain of its function discards before issue moves no SQ
-  head and gives its fetch tag back. Entries of a draining function that
-  arrive are dropped, and the head still moves past them. The function's
-  queues are cleared at the end of the drain.
+- An entry with a beat whose RRESP is not OKAY is consumed like any other, so
+  the head moves past it. It is dropped without a CQE and sets CSTS.CFS, and
+  the entries of the same read before it go on as usual.
+- An SQE read that a drain of its function discards before it is shown moves
+  no SQ head and gives its fetch tag back. A read held in the host AR
+  register when the drain starts is answered locally with SLVERR beats on its
+  ID, and these can arrive ahead of an older read of the same ID. The beats
+  of a draining function are dropped and may be counted against any read of
+  their ID, so no head of the function's SQs moves during its drain. Every
+  read still ends after its own number of beats, because the beats of an ID
+  close the reads of that ID in total. The function's queues are cleared at
+  the end of the drain.
 - A CQ head doorbell is valid when it lies between the last valid head and the
   CQ tail, both included. It returns the entries between the old and the new
   head as credit.
@@ -1337,12 +1351,13 @@ CSTS.RDY = 1, bus master enable set and neither a drain nor a shutdown in
 progress, has entries that are not fetched or being fetched, its CQ has an
 entry that is neither posted nor reserved for a fetched command, a command
 slot is free and at most 14 fetches (fetch tags less 2) are outstanding or
-waiting to retire, the next SQE read request follows within 12 cycles. This
-holds whatever the SQ tail and CQ head doorbell writes on BAR0 are, up to a
-write beat in every cycle, and it is what the WREADY hold of BAR0 provides.
+waiting to retire (in the 2 cycles before their tags return), the next SQE
+read request follows within 12 cycles. This holds whatever the SQ tail and CQ
+head doorbell writes on BAR0 are, up to a write beat in every cycle, and it
+is what the WREADY hold of BAR0 provides.
 
 A fetch tag returns 2 cycles after the last beat of its read, or when its
-read is discarded in a drain. A fetch waits to retire during those 2 cycles.
+read is discarded in a drain.
 
 A Create I/O CQ shares the CQ credit table with CQ head doorbells and SQE
 fetches. It takes the table at most 8 cycles after ``sx_adm`` hands it on,
@@ -1396,8 +1411,8 @@ created.
    * - SQ tail that would pass the SQ head, that is, one that moves the tail
        backwards over submitted entries or fills the queue completely. Valid
        is (new - head) mod size >= (old - head) mod size and new != head
-       after a move, with head the SQ head of the block (the head last
-       retired for the SQ, which is the head the next CQE reports)
+       after a move, with head the SQ head of the block (past every entry
+       that has arrived, and the head the next CQE reports)
      - 1
    * - CQ head at or past the queue size, or outside the posted entries
      - 1
@@ -1536,9 +1551,10 @@ In a drain of its function, an Abort whose kind-1 request has not gone to
 answer, and the drain does not end before it arrives. Aborts of other
 functions are not touched.
 
-A Delete I/O SQ waits until every fetch of the SQ has retired and its head
-report has been made, so no head of the deleted SQ reaches the SQ after it
-is created again. Fetches of other SQs do not hold it.
+A Delete I/O SQ waits until no SQE read of the SQ is granted and not yet
+shown or shown and still waiting for data, and until the head of its last
+arrived entry has landed, so no head of the deleted SQ reaches the SQ after
+it is created again. Reads of other SQs do not hold it.
 
 Virtualization in firmware
 --------------------------
@@ -1638,9 +1654,9 @@ A drain of f runs in this order:
    message of f is shown later than 8 cycles after the W handshake of the
    write that starts the drain, or after the rise of ``flr_req[f]``.
 2. SQE reads of f already shown on the host master return and their entries
-   are dropped. An SQE read of f granted but not yet shown is discarded and
-   retires as an empty read in the order of its SQ, so its tag comes back
-   and later fetches of that SQ can retire. Every read and write of f already shown gets its
+   are dropped, and no head of f's SQs moves. An SQE read of f granted but
+   not yet shown is discarded. It gives its fetch tag back without waiting
+   for other reads, and it moves no SQ head. Every read and write of f already shown gets its
    last R beat or its B. Host and SRAM requests of f not yet shown are
    discarded, even while bus master enable is low: data pieces, list and
    segment reads, CQEs of f's CQs and messages of f's vectors. Coalescing
@@ -1759,8 +1775,9 @@ another function g:
    * - case
      - outcome
    * - doorbells, SQE fetches and commands of g
-     - They go on. Heads retire per SQ, so a fetch of g never waits for a
-       read of f.
+     - They go on. Reads of g carry IDs of their own and the heads of g
+       move per entry, so no entry or head of g waits for a read of f. A
+       fetch of g can still wait for a fetch tag that a read of f holds.
    * - transfer requests and completions of g on the FTL streams
      - served as usual. The abort-all of f ends only slots of f.
    * - mailbox entries and answers of g
