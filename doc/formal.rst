@@ -140,7 +140,9 @@ The environment is assumed to:
   The checker tracks the taken reads in ``issued_q``, set at the AR handshake
   and cleared at the last beat of the fetch. AXI order within an ID is not
   assumed. It follows from the unit's lane lists, which ``beat_oldest``
-  checks;
+  checks. Because only the beat count of an ID is bounded, the proofs also
+  cover the local SLVERR beats of a drain, which can pass an older read of
+  the same ID;
 - raise every bit of ``ctl_i.clear`` at once only with no slot handed out, no
   entry reserved and ``quiet_o`` high. In the drain proof ``sx_ctl`` drives
   the clear, and this rule is asserted there instead (see below).

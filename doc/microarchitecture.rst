@@ -107,7 +107,10 @@ list at beat 0 of each entry. ``error`` is set on a beat whose RRESP was not
 OKAY.
 
 Two cycles after the last beat of each entry, ``sq_head`` reports the SQ
-head just past that entry. ``tag_free`` is 1 in the cycle of the report of
+head just past that entry, unless the entry's function is draining. In a
+drain ``sx_dma`` may answer a read it still holds with local SLVERR beats that
+pass an older read of the same ID, so the beats of a draining function may be
+counted against any read of their lane. ``tag_free`` is 1 in the cycle of the report of
 the last entry of a read, and two cycles after a read is discarded in a
 drain. At most one tag returns in a cycle.
 

@@ -142,7 +142,12 @@ head (oldest), the lane tail (youngest) and a next link per tag. An AR
 handshake appends the read at the tail. A discarded read never joins a list.
 AXI returns the data of one ID in order, so every beat of a lane belongs to
 its head read. The last beat of that read moves the head to the next link or
-empties the list. When that beat empties the list in the cycle of an issue
+empties the list. In a drain this no longer holds, because ``sx_dma`` answers
+a read still in its AR register with local SLVERR beats that can pass an older
+read of the same ID. The beats are still counted against the lane head, and a
+read closes once the lane's beats cover it, so every read of the lane closes
+after the lane's total number of beats. The count is wrong only for beats of
+the draining function, which make no head report. When that beat empties the list in the cycle of an issue
 to the same lane, the issued read becomes the head at once.
 
 Beats
@@ -154,7 +159,8 @@ pops a slot, which the tag keeps for the other beats. The beat leaves on
 ``sqe`` one cycle later, with ``error`` set when RRESP is not OKAY and with
 the function and SQ of its lane. The first error beat of a fetch raises
 ``SX_EV_SQE_FETCH`` (info is the ring index of the fetch, ``fn`` the
-function) unless the function is draining.
+function) unless the function is draining. The last beat of an entry makes a
+head report unless its function is draining.
 
 Slots not handed out since reset or ``clear`` come from a counter, so no
 reset sweep is needed. Returned slots go into a FIFO with two pushes per cycle
@@ -280,16 +286,9 @@ fetch counts per function and the unbound returns about 790 to ``sx_sqf``.
 A clear on the per-function counts cost about 630 more and was removed,
 because a clear comes only at rest.
 
-The read lanes replaced per-fetch retirement in fetch order, which kept a
-16-bit mask of older fetches per tag, a retire chain and a head RAM. The
-lanes cost 16 x 19 flops on the client (function, SQ, head and tail) and a
-4-bit link per tag, and the head report adds about 50 flops of pipeline.
-Against the retire chain this saves 224 cells and one 184-byte macro on the
-client, and costs 250 cells on boot, where the SQ and function of a tag
-were only 5 bits wide. The Delete I/O SQ vectors (2 x 256 flops) remain the
-largest block. Two further savings are not built: keeping the beat counter
-and error flag per lane, which needs no reset at the grant, and moving the
-per-tag slot into a RAM.
+The lanes cost 16 x 19 flops on the client (function, SQ, head and tail) and
+a 4-bit link per tag, and the head report adds about 50 flops of pipeline.
+The Delete I/O SQ vectors (2 x 256 flops) remain the largest block.
 
 Hazards
 -------
@@ -321,11 +320,14 @@ arrives, so that only one tag returns in a cycle.
 
 An entry whose first beat arrives while its function drains gets no slot and
 none of its beats is forwarded, so ``sx_cmd`` never sees it. An entry that
-already holds a slot is forwarded to its end, and ``sx_cmd`` drops it. Every
-entry that arrives is still reported in the SQ head, and the tag returns
-after the last beat, so no fetch is left open. Error beats of
-a draining function raise no event, because ``sx_dma`` answers an SQE read
-that it drops before issue with local SLVERR beats.
+already holds a slot is forwarded to its end, and ``sx_cmd`` drops it. No
+beat of a draining function makes a head report, because its beats may be
+counted against the wrong read of its lane (see Read IDs), and the function's
+queues are cleared at the end of the drain anyway. The tag returns after the
+last beat, so no fetch is left open. Error beats of a draining function raise
+no event, because ``sx_dma`` answers an SQE read that it drops before issue
+with local SLVERR beats. ``a_beat_last_flag``, which compares RLAST with the
+read's last beat, holds outside drains only.
 
 ``sx_arb`` reserved a slot for every entry of a grant and, for an admin SQ,
 mailbox room as well. What is reserved for an entry that never binds a slot
@@ -389,11 +391,14 @@ interleaved, errors and slot returns, and checks every output against its
 model. Its grants stay within what ``sx_arb`` can grant (8 entries, never past
 the ring end or a 4 KiB page of the ring), and its host model returns the
 first beat of a read 4 to 204 cycles after the AR and keeps AXI order within
-an ID: only the oldest read of each ID may send. At each AR the model checks
-that the reads in flight share an ID exactly when they are of one SQ. Every
-entry must be reported exactly two cycles after its last beat, with the
-ring index of its fetch plus the entries of the fetch arrived so far, and a
-tag must return exactly two cycles after the last beat of its read. Any
+an ID: only the oldest read of each ID may send, except a read answered
+locally in a drain. The model counts the beats of an ID against its reads in
+AR order, as the rules allow in a drain. At each AR the model checks that the
+reads in flight share an ID exactly when they are of one SQ. Outside a drain
+of its function every entry must be reported exactly two cycles after its
+last beat, with the ring index of its fetch plus the entries of the fetch
+arrived so far, and in a drain no report may come. A tag must return exactly
+two cycles after the beats of its ID cover its read. Any
 other tag return must fall in a drain, and the model takes it as the
 discard of the oldest read not yet issued. The tag on ``sqe`` is the unit's
 own, so the model checks only that it is fixed over the beats of a fetch
@@ -413,6 +418,16 @@ a fetch of SQ 2 while a fetch of SQ 1 returns, and checks that SQ 1's tags
 return at once, that a delete of SQ 1 is not busy and that a delete of SQ 2
 stays busy until its data is back. Half of the second returns use
 ``release``.
+
+On both builds a directed case then grants an 8-entry read and a 1-entry
+read of one SQ on one ID and lets one beat of the older read through. The
+function starts draining, and the younger read is answered with SLVERR beats
+ahead of the rest of the older read. The case checks that no head of the
+draining function is reported, that only the entry bound before the drain is
+forwarded, that the other seven entries and the younger read's entry come
+back unbound, and that every tag and slot returns. On the client a read of
+another function runs beside it, and each of its heads must be reported
+exactly.
 
 Random traffic puts SQ q in function q mod F. Every cycle the testbench
 compares ``fn_held`` with its count of slots bound per function (bound when
