@@ -62,12 +62,14 @@ The RAM wrappers put every array of 1,024 bits and more into macros, and the
 1R1W wrapper folds narrow tables into macro words through the write mask and
 picks the shape with the fewest macro bits.
 
-``make sta`` fails on the client netlist. Its 361 failing endpoints are all
-in ``sx_cpl`` (total -85,038.8 ps), behind one net: the decode of the CQ
-number of a create, which Yosys shares between the write mask of the I/O CQ
-size RAM and the per-CQ enables of the create. Before placement that net and
-its inverter drive 40 and 41 loads of about 164 fF, mostly macro pins, without a
-buffer tree, which takes 1.9 ns. The boot build keeps its CQ sizes in flops and
+``make sta`` fails on the client netlist of that commit. Its 361 failing
+endpoints are all in ``sx_cpl`` (total -85,038.8 ps), behind one net: the
+decode of the CQ number of a create, which Yosys shares between the write mask
+of the I/O CQ size RAM and the per-CQ enables of the create. Before placement
+that net and its inverter drive 40 and 41 loads of about 164 fF, mostly macro
+pins, without a buffer tree, which takes 1.9 ns. The current RTL writes a
+create into the size RAMs a cycle later from flops, so that decode drives no
+macro pin. The whole client netlist has not been timed on it. The boot build keeps its CQ sizes in flops and
 meets timing, with its worst path in ``sx_dma`` from the context table
 macro into the pending flags. No path runs from an FTL input into
 ``sx_adm`` or ``sx_regs`` in one cycle, which ``make elab`` checks.

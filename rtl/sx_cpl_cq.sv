@@ -138,13 +138,14 @@ module sx_cpl_cq
   // PER-CQ STATE
   // The posted tail is not kept. It is the oldest entry of the CQ still in
   // the CQE queue, or the allocation tail when the queue holds none. On the
-  // client the I/O CQ sizes sit in RAMs (see SIZE RAMS), and their entries of
-  // size_q stay zero. Those entries are still written at a create, because
-  // read_slang leaves an element assigned only under reset without a driver.
+  // client the I/O CQ sizes sit in RAMs (see SIZE RAMS), so size_q holds the
+  // admin CQs only.
   localparam bit SIZE_IN_RAM = (CFG.io_queues >= 64);
+  localparam int unsigned SIZE_FLOPS = SIZE_IN_RAM ? F : CQS;
+  localparam int unsigned SIZE_INDEX_W = (SIZE_FLOPS > 1) ? $clog2(SIZE_FLOPS) : 1;
 
   logic [CQS-1:0] valid_q;
-  idx_t size_q[CQS];
+  idx_t size_q[SIZE_FLOPS];
   idx_t alloc_tail_q[CQS];  // next entry handed to a CQE
   logic [CQS-1:0] alloc_phase_q;
   logic [CQS-1:0] head_zero_q;  // head is 0 since the create, not yet in the RAM
@@ -236,7 +237,7 @@ module sx_cpl_cq
         check_fn_q <= fn_of(cq_db_i.fn);
         check_value_q <= cq_db_i.value;
         check_exists_q <= db_known && valid_q[db_cq] && !cfg_touch[db_cq];
-        check_size_q <= db_known ? size_q[db_cq] : '0;
+        check_size_q <= db_known ? size_q[SIZE_INDEX_W'(db_cq)] : '0;
         check_tail_q <= !db_known ? '0 : (unposted_hit_i ? unposted_entry_i : db_tail);
         check_head_forward_q <= check_commit && check_cq_q == db_cq;
         check_head_forward_value_q <= check_new_head;
@@ -350,7 +351,9 @@ module sx_cpl_cq
   logic          [FIELDS_ADDR_W-1:0] fields_raddr;
 
   // A delete writes zeros, so the vector and IEN of a deleted CQ are gone.
-  assign fields_write = io_hit && !cq_clear[io_cq];
+  // A create that meets a clear of its function is written as well, which is
+  // harmless because the CQ does not become valid.
+  assign fields_write = io_hit;
   assign fields_wdata = io_create ?
       '{base: cq_cfg_i.base, vector: VEC_W'(cq_cfg_i.vector), ien: cq_cfg_i.ien}
       : '0;
@@ -404,6 +407,12 @@ module sx_cpl_cq
   // the tail advance of a pop is applied then, and a doorbell in that cycle
   // takes the advanced tail. A CQ is popped at most every other cycle, so its
   // next pop sees the advanced tail.
+  // The create is written a cycle late from flops, because its decode would
+  // otherwise drive some forty macro write pins. The mask is the write enable
+  // rather than all ones, so that the folded lane select reaches those pins
+  // through a gate that synthesis can buffer instead of straight from a flop.
+  // A doorbell read in the cycle of that write takes the size from the flops.
+  // A pop cannot come then, because a new CQ has no completions yet.
   localparam int unsigned SIZE_RAM_W = 16;
   localparam int unsigned SIZE_ADDR_W = (CFG.io_queues > 1) ? $clog2(CFG.io_queues) : 1;
 
@@ -415,25 +424,47 @@ module sx_cpl_cq
   logic advance_wrap;
 
   if (SIZE_IN_RAM) begin : g_size_ram
-    logic                  size_write;
-    logic [SIZE_RAM_W-1:0] pop_size_rdata;
-    logic [SIZE_RAM_W-1:0] db_size_rdata;
-    logic                  advance_valid_q;
-    cq_t                   advance_cq_q;
-    idx_t                  advance_tail_q;  // entry taken by the pop
-    logic                  check_size_ram_q;
+    logic                   size_write_q;
+    logic [SIZE_ADDR_W-1:0] size_waddr_q;
+    idx_t                   size_wdata_q;
+    idx_t                   size_written_q;  // size_wdata_q a cycle later
+    logic                   db_size_forward_q;
+    logic [ SIZE_RAM_W-1:0] pop_size_rdata;
+    logic [ SIZE_RAM_W-1:0] db_size_rdata;
+    logic                   advance_valid_q;
+    cq_t                    advance_cq_q;
+    idx_t                   advance_tail_q;  // entry taken by the pop
+    logic                   check_size_ram_q;
 
-    assign size_write = io_hit && io_create && !cq_clear[io_cq];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        size_write_q <= 1'b0;
+        size_waddr_q <= '0;
+        size_wdata_q <= '0;
+        size_written_q <= '0;
+        db_size_forward_q <= 1'b0;
+      end else begin
+        size_write_q <= io_hit && io_create;
+        if (io_hit && io_create) begin
+          size_waddr_q <= SIZE_ADDR_W'(io_cq);
+          size_wdata_q <= cq_cfg_i.size;
+        end
+        size_written_q <= size_wdata_q;
+        if (cq_db_valid_i) begin
+          db_size_forward_q <= size_write_q && size_waddr_q == SIZE_ADDR_W'(db_cq);
+        end
+      end
+    end
 
     sx_ram_1r1w #(
         .WIDTH(SIZE_RAM_W),
         .DEPTH(CFG.io_queues)
     ) u_pop_size (
         .clk    (clk),
-        .we_i   (size_write),
-        .waddr_i(SIZE_ADDR_W'(io_cq)),
-        .wdata_i(SIZE_RAM_W'(cq_cfg_i.size)),
-        .wmask_i({SIZE_RAM_W{1'b1}}),
+        .we_i   (size_write_q),
+        .waddr_i(size_waddr_q),
+        .wdata_i(SIZE_RAM_W'(size_wdata_q)),
+        .wmask_i({SIZE_RAM_W{size_write_q}}),
         .re_i   (alloc_valid_i && (32'(alloc_cq_i) >= F)),
         .raddr_i(SIZE_ADDR_W'(alloc_cq_i)),
         .rdata_o(pop_size_rdata)
@@ -444,10 +475,10 @@ module sx_cpl_cq
         .DEPTH(CFG.io_queues)
     ) u_db_size (
         .clk    (clk),
-        .we_i   (size_write),
-        .waddr_i(SIZE_ADDR_W'(io_cq)),
-        .wdata_i(SIZE_RAM_W'(cq_cfg_i.size)),
-        .wmask_i({SIZE_RAM_W{1'b1}}),
+        .we_i   (size_write_q),
+        .waddr_i(size_waddr_q),
+        .wdata_i(SIZE_RAM_W'(size_wdata_q)),
+        .wmask_i({SIZE_RAM_W{size_write_q}}),
         .re_i   (cq_db_valid_i && db_known && !db_admin),
         .raddr_i(SIZE_ADDR_W'(db_cq)),
         .rdata_o(db_size_rdata)
@@ -476,8 +507,10 @@ module sx_cpl_cq
     assign advance_valid = advance_valid_q;
     assign advance_cq = advance_cq_q;
     assign advance_tail = advance_tail_q;
-    assign advance_size = (32'(advance_cq_q) < F) ? size_q[advance_cq_q] : idx_t'(pop_size_rdata);
-    assign check_size = check_size_ram_q ? idx_t'(db_size_rdata) : check_size_q;
+    assign advance_size = (32'(advance_cq_q) < F) ? size_q[SIZE_INDEX_W'(advance_cq_q)] :
+        idx_t'(pop_size_rdata);
+    assign check_size = !check_size_ram_q ? check_size_q :
+        (db_size_forward_q ? size_written_q : idx_t'(db_size_rdata));
     assign db_tail = (advance_valid && advance_cq == db_cq) ? advance_tail_next :
         alloc_tail_q[db_cq];
 
@@ -489,12 +522,17 @@ module sx_cpl_cq
     a_pop_after_advance :
     assert property (@(posedge clk) disable iff (!rst_n)
         alloc_valid_i && advance_valid_q |-> alloc_cq_i != advance_cq_q);
+
+    a_pop_after_size_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid_i && 32'(alloc_cq_i) >= F |->
+        !(size_write_q && size_waddr_q == SIZE_ADDR_W'(alloc_cq_i)));
 `endif
   end else begin : g_size_flops
     assign advance_valid = alloc_valid_i;
     assign advance_cq = alloc_cq_i;
     assign advance_tail = alloc_tail_q[alloc_cq_i];
-    assign advance_size = size_q[alloc_cq_i];
+    assign advance_size = size_q[SIZE_INDEX_W'(alloc_cq_i)];
     assign check_size = check_size_q;
     assign db_tail = alloc_tail_q[db_cq];
   end
@@ -510,7 +548,6 @@ module sx_cpl_cq
       alloc_phase_q <= '0;
       head_zero_q <= '1;
       for (int c = 0; c < int'(CQS); c++) begin
-        size_q[c] <= '0;
         alloc_tail_q[c] <= '0;
       end
       for (int c = F; c < int'(CQS); c++) begin
@@ -526,15 +563,11 @@ module sx_cpl_cq
           alloc_tail_q[c] <= '0;
           alloc_phase_q[c] <= 1'b1;
           head_zero_q[c] <= 1'b1;
-          size_q[c] <= admin_cq_cfg_i.size;
         end else if (io_hit && io_cq == cq_t'(c)) begin
           valid_q[c] <= io_create;
           alloc_tail_q[c] <= '0;
           alloc_phase_q[c] <= 1'b1;
           head_zero_q[c] <= 1'b1;
-          if (io_create) begin
-            size_q[c] <= SIZE_IN_RAM ? '0 : cq_cfg_i.size;
-          end
         end else begin
           if (!SIZE_IN_RAM && advance_valid && advance_cq == cq_t'(c)) begin
             alloc_tail_q[c] <= advance_tail_next;
@@ -560,6 +593,23 @@ module sx_cpl_cq
       for (int c = F; c < int'(CQS); c++) begin
         if (io_hit && io_create && io_cq == cq_t'(c)) begin
           io_fn_q[c] <= fn_of(cq_cfg_i.fn);
+        end
+      end
+    end
+  end
+
+  // SIZES IN FLOPS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < int'(SIZE_FLOPS); c++) begin
+        size_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < int'(SIZE_FLOPS); c++) begin
+        if (!cq_clear[c] && c < int'(F) && admin_hit[c]) begin
+          size_q[c] <= admin_cq_cfg_i.size;
+        end else if (!cq_clear[c] && !SIZE_IN_RAM && io_hit && io_create && io_cq == cq_t'(c)) begin
+          size_q[c] <= cq_cfg_i.size;
         end
       end
     end

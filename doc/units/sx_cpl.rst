@@ -125,10 +125,12 @@ The size of an I/O CQ is read once per pop and once per head doorbell. On the
 client it is therefore kept in two RAMs written at create, one for each
 reader, each 64 words padded to 16 bits so it takes one ``fakeregfile_32x46``.
 This replaces 768 flops and their read muxes for 368 macro bytes. The I/O CQ
-index modulo 64 is the address, which needs no subtraction. The admin CQ sizes
-stay in flops, and on boot every size does. The pop's size read returns a
-cycle after the pop, so on the client the tail and phase advance of a pop is
-applied in the next cycle (see Hazards).
+index modulo 64 is the address, which needs no subtraction. A create is
+written into both RAMs a cycle later from flops, so that the decode of the
+create drives no macro pin. The admin CQ sizes stay in flops, and on boot
+every size does. The pop's size read returns a cycle after the pop, so on the
+client the tail and phase advance of a pop is applied in the next cycle (see
+Hazards).
 
 The posted tail is not stored. It is the entry of the oldest CQE of that CQ
 still in the turn queue, or the allocation tail when the queue holds none of
@@ -179,6 +181,7 @@ Hazards
 - Entry indices are allocated at pop, in pop order, so two CQEs of one CQ in flight never share an entry.
 - On the client the tail advance of a pop lands a cycle late. A CQ is popped at most every other cycle (it leaves the pick until its new head is written), so its next pop always sees the new tail, which an assertion checks. A head doorbell in the cycle of the advance takes the advanced tail, and a pop that meets a create or clear of its CQ does not advance it.
 - A head doorbell is judged on the state of its own cycle, so a CQE posted in that cycle does not count. A head committed by the previous doorbell is forwarded, because the head RAM read of that cycle misses it. A doorbell that meets a create or delete of its CQ is invalid.
+- On the client a head doorbell in the cycle after the create of its CQ reads the size RAM while the create is being written, so it takes the size from the write flops. The testbench rings such a doorbell after a CQ is created again. A pop cannot meet that write, because a new CQ has no completions yet, which an assertion checks.
 
 Functions
 ---------
@@ -277,5 +280,5 @@ run with several functions:
 The run fails unless every admin CQ and the I/O CQs of the VFs have had
 CQEs. ``dv/unit/cpl_once`` runs the same testbench with the exactly-once
 checker of ``dv/formal`` bound in. On the client the checker reads the I/O CQ
-sizes from both size RAMs, which must agree, and compares tail and phase with
-a pending advance applied. The formal configuration keeps its sizes in flops.
+sizes from both size RAMs, which must agree, with a pending create write
+applied, and compares tail and phase with a pending advance applied. The formal configuration keeps its sizes in flops.

@@ -640,11 +640,18 @@ module cpl_once_check
       pop_copy = '0;
       db_copy  = '0;
       for (int q = 0; q < int'(QUEUES); q++) begin
-        unit_size[q] = sx_cpl.u_cq.size_q[q];
         size_copies_agree[q] = 1'b1;
-        if (q >= int'(F)) begin
+        if (q < int'(F)) begin
+          unit_size[q] = sx_cpl.u_cq.size_q[q%F];
+        end else begin
+          // A create is written to both RAMs a cycle late
           pop_copy = sx_cpl.u_cq.g_size_ram.u_pop_size.g_flops.mem[q%CFG.io_queues];
           db_copy = sx_cpl.u_cq.g_size_ram.u_db_size.g_flops.mem[q%CFG.io_queues];
+          if (sx_cpl.u_cq.g_size_ram.size_write_q &&
+              32'(sx_cpl.u_cq.g_size_ram.size_waddr_q) == q % CFG.io_queues) begin
+            pop_copy = 16'(sx_cpl.u_cq.g_size_ram.size_wdata_q);
+            db_copy  = 16'(sx_cpl.u_cq.g_size_ram.size_wdata_q);
+          end
           unit_size[q] = idx_t'(pop_copy);
           size_copies_agree[q] = (pop_copy == db_copy);
         end

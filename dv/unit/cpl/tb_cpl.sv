@@ -280,6 +280,8 @@ module tb_cpl;
   int b_errors = 0;
   int burst_cycles = 0;
   int post_race_count = 0;
+  bit create_doorbell = 0;  // ring a new I/O CQ's head doorbell in the cycle after its create
+  int create_doorbell_count = 0;
   int burst_appends = 0;
   int burst_turns = 0;  // CQE writes during bursts, one turn read each
   int error_waits = 0;  // offered cycles without an append, with a transfer error
@@ -853,7 +855,11 @@ module tb_cpl;
 
       // head doorbells
       cq_db_valid <= 1'b0;
-      if (forced_doorbell.size() != 0 && !cq_db_valid) begin
+      if (create_doorbell && cq_cfg_valid && cq_cfg.create && cq_cfg.qid != '0 && !cq_db_valid) begin
+        cq_db_valid <= 1'b1;
+        cq_db <= '{fn: cq_cfg.fn, qid: cq_cfg.qid, value: 16'd0};
+        create_doorbell_count++;
+      end else if (forced_doorbell.size() != 0 && !cq_db_valid) begin
         cq_db_valid <= 1'b1;
         cq_db <= forced_doorbell.pop_front();
       end else if (aw_valid && w_valid && !aw_ready && !w_ready && !cq_db_valid &&
@@ -1136,11 +1142,13 @@ module tb_cpl;
       forced_doorbell.push_back('{fn: SX_FN_W'(owner_of(2)), qid: SX_QID_W'(2), value: 16'd0});
       wait_done("CQ delete");
       create_cq(key, 5, (cq_vector[key] + 1) % CFG.msix_vectors, 1'b1);
+      create_doorbell = 1;
       cq_cfg_valid <= 1'b1;
       cq_cfg <= qcfg(key);
       @(posedge clk);
       cq_cfg_valid <= 1'b0;
       @(posedge clk);
+      create_doorbell = 0;
       burst_cq = -1;
       doorbell_rate = 25;
       issue_limit = issued_count + 300;
@@ -1357,6 +1365,7 @@ module tb_cpl;
     $display("appends held by a transfer error write: %0d, then by a turn read: %0d", error_waits,
              double_waits);
     if (retry_cqes == 0) fail("no CQE of a code error with DNR clear");
+    if (create_doorbell_count == 0) fail("no head doorbell in the cycle after a create");
     $display("CQEs of code errors with DNR clear: %0d", retry_cqes);
     $display("%0d cycles", cycle);
     $display("TEST PASSED");
