@@ -1173,6 +1173,86 @@ showed no fault, with the tests that now cover them.
        bounds it at 200 cycles after the earlier kind-1 request is taken.
      - ``abort_past_behind_full``, which stalls the port for 3,000 cycles
 
+SQE read IDs
+------------
+
+A command of a later SQE read, or of an early entry of a read whose last
+beats were late, could complete with an SQ head behind its own entry, and a
+parked command ahead of it left the host with no later CQE to correct it
+(DR-88). The fix gives the reads of one SQ one read ID and moves the SQ head
+per entry. That change was reviewed before it landed, from the
+requirements, the architecture, the interface specification and the new
+rules, with no RTL. Rows DR-89 to DR-92 are that review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-88
+     - A 3-entry admin SQ. The host rings an AER at entry 0, whose SQE read
+       the endpoint holds for 3,000 cycles, and a Get Features at entry 1,
+       whose read returns at once. Firmware answers the Get Features, and its
+       CQE carries SQHD 0 because the older read of the SQ is out. The AER
+       is parked and no CQE follows, so the host holds tail 2 and head 0 on
+       a full queue. A command of an early entry that ends before the last
+       beat of its own read gets the same stale head.
+     - high
+     - The SQE reads of one SQ share a read ID, so AXI returns the entries
+       of an SQ in order, and the SQ head moves past each entry two cycles
+       after its last beat. Every CQE therefore reports a head past its own
+       entry.
+     - ``head_admin_held_read``, ``head_admin_held_beats``,
+       ``head_io_held_read`` and ``model_sq_head_in_order`` (both builds),
+       the own-entry check of the reference model on every CQE, the
+       own-entry check of ``sx_queue.m``
+   * - DR-89
+     - A read of SQ A is held by the endpoint, and a younger read of A, with
+       the same ID, waits in the host AR register when A's function starts a
+       drain. ``sx_dma_mux`` drops the younger read and answers it at once
+       with SLVERR beats on that ID, ahead of the older read's data, so the
+       beats are counted against the older read.
+     - high
+     - During a drain of a function its beats may close any read of their
+       ID, because the ID's beats still close the ID's reads in total, and
+       no SQ head of that function moves. The check of RLAST against the
+       read's last beat holds outside drains only.
+     - ``dv/unit/sqf`` (local answer beats ahead of an older read in a
+       drain), top-level tests ``bme_drain`` and ``dr08_bme_flr``
+   * - DR-90
+     - An ID counted as free from the last beat of its SQ's reads in flight
+       can be taken by SQ B while a younger read of SQ A, already granted
+       with that ID, still waits to be shown. Both SQs then have reads in
+       flight on one ID.
+     - medium
+     - An ID belongs to an SQ from the grant of a read made while the SQ has
+       no read queued or in flight until the last beat or discard of its
+       last such read. IDs in use never outnumber held tags, so a grant with
+       a free tag always finds a free ID.
+     - assertions of ``sx_sqf``, ``dv/unit/sqf``, the read-ID check of the
+       reference model on every SQE read
+   * - DR-91
+     - An SQ whose first read the endpoint holds keeps being granted, and
+       every later read of it keeps its fetch tag until its data, which
+       comes after the held read. Such an SQ can hold every fetch tag, so
+       SQs of other functions wait for a tag until the held read returns.
+     - medium
+     - None. The same coupling existed when heads retired per fetch, and a
+       cap on the reads per SQ would change ``sx_arb``. It is listed in the
+       known issues of the README.
+     - none
+   * - DR-92
+     - Passages of the interface specification still described per-fetch
+       retirement: the SQ tail doorbell check, the Delete I/O SQ wait, drain
+       step 2 and the rule for an SQE read error.
+     - low
+     - The passages now follow the new rules.
+     - none (documents)
+
 SR-IOV
 ------
 

@@ -1075,8 +1075,14 @@ bool test_abort(Env& env, const Args&) {
 
   for (int round = 0; round < 2; ++round) {
     // Waiting: dispatch is stalled by the FTL
+    // The SQ 2 commands arrive first and fill the descriptor buffer, so the SQ 1 commands wait in the table,
+    // where the Abort is compared with them.
     load(env, {2}, 10);
     env.ftl->config.cmd_ready = 0.0;
+    if (!env.run_until([&] { return env.ref->sq_fetch_head(2) == env.driver->sqs[2].tail; }, 20000,
+                       "the SQ 2 entries to arrive"))
+      return false;
+    env.run(50);
     std::vector<uint16_t> cids;
     for (int i = 0; i < 3; ++i) cids.push_back(random_command(env, 1, 8192).cid);
     env.driver->ring(1);
