@@ -283,7 +283,6 @@ module sx_sqf
   qid_t beat_sqid;
   logic beat_drain;
   logic entry_unbound;
-  logic entry_done;  // entry complete outside a drain, so its head is reported
 
   assign beat_lane = lane_t'(r_i.id);
   assign beat_tag = lane_head_q[beat_lane];
@@ -296,7 +295,6 @@ module sx_sqf
   assign beat_fn = lane_fn_q[beat_lane];
   assign beat_sqid = lane_sqid_q[beat_lane];
   assign beat_drain = ctl_i.drain[beat_fn];
-  assign entry_done = r_valid_i && entry_last && !beat_drain;
 
   // Error beats of a draining function raise no event, because sx_dma
   // answers a read it drops before issue with local error beats.
@@ -407,6 +405,7 @@ module sx_sqf
   // cycles later the head report passes that entry. The index comes raw from
   // the RAM, so it is registered before the add.
   logic report_valid_q;
+  logic report_drain_q;  // entry of a draining function, not reported
   fn_t report_fn_q;
   qid_t report_sqid_q;
   logic [ENTRY_W:0] report_count_q;  // entries of the fetch arrived
@@ -421,6 +420,7 @@ module sx_sqf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_valid_q <= 1'b0;
+      report_drain_q <= 1'b0;
       report_fn_q <= '0;
       report_sqid_q <= '0;
       report_count_q <= '0;
@@ -435,9 +435,10 @@ module sx_sqf
       tag_free_o <= '0;
       free_fn_q <= '0;
     end else begin
-      report_valid_q <= entry_done && !clear_all;
+      report_valid_q <= r_valid_i && entry_last && !clear_all;
+      report_drain_q <= beat_drain;
       return_valid_q <= (last_beat_in || ar_discard) && !clear_all;
-      if (entry_done) begin
+      if (r_valid_i && entry_last) begin
         report_fn_q <= beat_fn;
         report_sqid_q <= beat_sqid;
         report_count_q <= (ENTRY_W + 1)'(beat_number[FETCH_BEAT_W-1:BEAT_W]) + 1'b1;
@@ -450,7 +451,7 @@ module sx_sqf
         return_fn_q  <= ar_o.user;
       end
 
-      sq_head_valid_o <= report_valid_q && !clear_all;
+      sq_head_valid_o <= report_valid_q && !report_drain_q && !clear_all;
       if (report_valid_q) begin
         head_fn_q <= report_fn_q;
         head_sqid_q <= report_sqid_q;
@@ -495,9 +496,8 @@ module sx_sqf
   );
 
   // RING INDEX PER TAG
-  // Written at the grant and read at the last beat of each entry outside a
-  // drain and at the first error beat of a fetch, which are beats of the
-  // same tag. The tag
+  // Written at the grant and read at the last beat of each entry and at the
+  // first error beat of a fetch, which are beats of the same tag. The tag
   // is held during the read, so the write of a new grant never meets it.
   localparam int unsigned INDEX_RAM_W = sx_ram_width(IDX_W, TAGS);
   localparam int unsigned INDEX_RAM_DEPTH = sx_ram_depth(IDX_W, TAGS);
@@ -514,7 +514,7 @@ module sx_sqf
       .waddr_i(INDEX_ADDR_W'(free_tag)),
       .wdata_i(INDEX_RAM_W'(grant_i.index)),
       .wmask_i('1),
-      .re_i   (entry_done || first_error),
+      .re_i   ((r_valid_i && entry_last) || first_error),
       .raddr_i(INDEX_ADDR_W'(beat_tag)),
       .rdata_o(index_rdata)
   );
