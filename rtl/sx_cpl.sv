@@ -143,6 +143,27 @@ module sx_cpl
     return cq_t'(qid) + cq_t'(F - 1);
   endfunction
 
+  // One-hot slot select from two partial decodes, so the per-slot enables
+  // share their gates
+  localparam int unsigned SLOT_LOW_W = SLOT_W / 2;
+  localparam int unsigned SLOT_HIGH_W = SLOT_W - SLOT_LOW_W;
+
+  function automatic logic [CFG.slots-1:0] slot_decode(input slot_t slot, input logic enable);
+    logic [2**SLOT_LOW_W-1:0] low;
+    logic [2**SLOT_HIGH_W-1:0] high;
+    logic [CFG.slots-1:0] result;
+    for (int i = 0; i < 2 ** SLOT_LOW_W; i++) begin
+      low[i] = (slot[SLOT_LOW_W-1:0] == SLOT_LOW_W'(i));
+    end
+    for (int i = 0; i < 2 ** SLOT_HIGH_W; i++) begin
+      high[i] = enable && (slot[SLOT_W-1:SLOT_LOW_W] == SLOT_HIGH_W'(i));
+    end
+    for (int s = 0; s < int'(CFG.slots); s++) begin
+      result[s] = high[s>>SLOT_LOW_W] && low[s%(2**SLOT_LOW_W)];
+    end
+    return result;
+  endfunction
+
   // SQID written in the CQE: local to the function, 0 for its admin SQ
   function automatic logic [SX_QID_W-1:0] local_sqid(input qid_t sqid, input fn_t fn);
     if (F == 1 || sqid == '0) return SX_QID_W'(sqid);
@@ -289,6 +310,8 @@ module sx_cpl
   // starts clean. A flag per slot says whether the result word holds an
   // error of the current command.
   logic   [CFG.slots-1:0] fault_q;
+  logic   [CFG.slots-1:0] fault_set;
+  logic   [CFG.slots-1:0] fault_clear;
   slot_t                  fault_slot;
   fault_t                 fault_wdata;
   fault_t                 fault_rdata;
@@ -296,18 +319,14 @@ module sx_cpl
   assign fault_slot  = slot_t'(slot_err_i.slot);
   assign fault_write = slot_err_valid_i && !fault_q[fault_slot];
   assign fault_wdata = '{kind: slot_err_i.kind, sc: slot_err_i.sc};
+  assign fault_set   = slot_decode(fault_slot, slot_err_valid_i && slot_err_i.kind != SX_SERR_NONE);
+  assign fault_clear = slot_decode(slot_t'(slot_info_i.slot), slot_info_valid_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault_q <= '0;
     end else begin
-      for (int s = 0; s < int'(CFG.slots); s++) begin
-        if (slot_info_valid_i && slot_t'(slot_info_i.slot) == slot_t'(s)) begin
-          fault_q[s] <= 1'b0;
-        end else if (fault_write && fault_slot == slot_t'(s)) begin
-          fault_q[s] <= (slot_err_i.kind != SX_SERR_NONE);
-        end
-      end
+      fault_q <= (fault_q | fault_set) & ~fault_clear;
     end
   end
 

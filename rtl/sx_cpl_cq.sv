@@ -94,6 +94,27 @@ module sx_cpl_cq
 
   typedef struct packed {logic [BASE_W-1:0] base;} admin_fields_t;
 
+  // One-hot CQ select from two partial decodes, so the per-CQ enables share
+  // their gates
+  localparam int unsigned CQ_LOW_W = CQ_W / 2;
+  localparam int unsigned CQ_HIGH_W = CQ_W - CQ_LOW_W;
+
+  function automatic logic [CQS-1:0] cq_decode(input cq_t cq, input logic enable);
+    logic [2**CQ_LOW_W-1:0] low;
+    logic [2**CQ_HIGH_W-1:0] high;
+    logic [CQS-1:0] result;
+    for (int i = 0; i < 2 ** CQ_LOW_W; i++) begin
+      low[i] = (cq[CQ_LOW_W-1:0] == CQ_LOW_W'(i));
+    end
+    for (int i = 0; i < 2 ** CQ_HIGH_W; i++) begin
+      high[i] = enable && (cq[CQ_W-1:CQ_LOW_W] == CQ_HIGH_W'(i));
+    end
+    for (int c = 0; c < int'(CQS); c++) begin
+      result[c] = high[c>>CQ_LOW_W] && low[c%(2**CQ_LOW_W)];
+    end
+    return result;
+  endfunction
+
   // Distance from origin to target along a ring of size + 1 entries
   function automatic count_t ring_distance(idx_t origin, idx_t target, idx_t size);
     count_t forward;
@@ -118,6 +139,7 @@ module sx_cpl_cq
   logic           io_hit;
   logic           io_create;
   cq_t            io_cq;
+  logic [CQS-1:0] io_select;
   logic [CQS-1:0] cfg_touch;
 
   always_comb begin
@@ -130,10 +152,16 @@ module sx_cpl_cq
     io_hit = cq_cfg_valid_i && (cq_cfg_i.qid != '0) && 32'(cq_cfg_i.qid) < QUEUES;
     io_create = cq_cfg_i.create;
     io_cq = cq_index(cq_cfg_i.fn, cq_cfg_i.qid);
+    io_select = cq_decode(io_cq, io_hit);
     for (int c = 0; c < int'(CQS); c++) begin
-      cfg_touch[c] = (c < int'(F) && admin_hit[c]) || (io_hit && io_cq == cq_t'(c));
+      cfg_touch[c] = (c < int'(F) && admin_hit[c]) || io_select[c];
     end
   end
+
+  // cfg_touch of one CQ, without a read mux over every CQ
+  function automatic logic touched(input cq_t cq);
+    return (32'(cq) < F && admin_hit[fn_of(SX_FN_W'(cq))]) || (io_hit && io_cq == cq);
+  endfunction
 
   // PER-CQ STATE
   // The posted tail is not kept. It is the oldest entry of the CQ still in
@@ -156,13 +184,38 @@ module sx_cpl_cq
   // on their lists without holding the queue behind them. A clear of a
   // function deletes its CQs while other functions run.
   fn_t cq_fn[CQS];
+  logic [F-1:0] fn_open;
   logic [CQS-1:0] cq_clear;
+
+  assign fn_open = ctl_i.run | ctl_i.drain;
 
   always_comb begin
     for (int c = 0; c < int'(CQS); c++) begin
       cq_fn[c] = (c < int'(F)) ? fn_t'(c) : fn_of(io_fn_q[c]);
-      cq_open_o[c] = ctl_i.run[cq_fn[c]] || ctl_i.drain[cq_fn[c]];
+      cq_open_o[c] = fn_open[cq_fn[c]];
       cq_clear[c] = ctl_i.clear[cq_fn[c]];
+    end
+  end
+
+  // LOOKUPS
+  // The pop and the doorbell read the per-CQ flops through a one-hot select
+  // and an AND-OR, which takes fewer cells than a mux tree for every bit.
+  logic [CQS-1:0] pop_select;
+  logic [CQS-1:0] db_select;
+  idx_t           pop_tail;
+  fn_t            pop_fn;
+  idx_t           db_alloc_tail;
+
+  always_comb begin
+    pop_select = cq_decode(alloc_cq_i, 1'b1);
+    db_select = cq_decode(cq_db_cq_i, 1'b1);
+    pop_tail = '0;
+    pop_fn = '0;
+    db_alloc_tail = '0;
+    for (int c = 0; c < int'(CQS); c++) begin
+      pop_tail = pop_tail | (alloc_tail_q[c] & {IDX_W{pop_select[c]}});
+      pop_fn = pop_fn | (cq_fn[c] & {SX_FN_W{pop_select[c]}});
+      db_alloc_tail = db_alloc_tail | (alloc_tail_q[c] & {IDX_W{db_select[c]}});
     end
   end
 
@@ -194,6 +247,7 @@ module sx_cpl_cq
   idx_t                check_head;  // from the RAM, after the forwards
   idx_t                check_tail_q;
   logic                check_ok;
+  logic                check_touched;
   logic                check_commit;
   count_t              check_released;
   count_t              check_posted;
@@ -236,12 +290,12 @@ module sx_cpl_cq
         check_qid_q <= qid_t'(cq_db_i.qid);
         check_fn_q <= fn_of(cq_db_i.fn);
         check_value_q <= cq_db_i.value;
-        check_exists_q <= db_known && valid_q[db_cq] && !cfg_touch[db_cq];
+        check_exists_q <= db_known && |(valid_q & db_select) && !touched(db_cq);
         check_size_q <= db_known ? size_q[SIZE_INDEX_W'(db_cq)] : '0;
         check_tail_q <= !db_known ? '0 : (unposted_hit_i ? unposted_entry_i : db_tail);
         check_head_forward_q <= check_commit && check_cq_q == db_cq;
         check_head_forward_value_q <= check_new_head;
-        check_head_zero_q <= !db_known || head_zero_q[db_cq];
+        check_head_zero_q <= !db_known || |(head_zero_q & db_select);
         check_head_admin_q <= db_admin;
       end
     end
@@ -289,8 +343,8 @@ module sx_cpl_cq
   assign check_posted = ring_distance(check_head, check_tail_q, check_size);
   assign check_ok = check_exists_q && (check_value_q[15:IDX_W] == '0) &&
       (check_new_head <= check_size) && (check_released <= check_posted);
-  assign check_commit = check_valid_q && check_ok && !cfg_touch[check_cq_q] &&
-      !ctl_i.clear[check_fn_q];
+  assign check_touched = touched(check_cq_q);
+  assign check_commit = check_valid_q && check_ok && !check_touched && !ctl_i.clear[check_fn_q];
   assign head_write = check_commit;
 
   // CREDIT AND EVENT
@@ -493,10 +547,10 @@ module sx_cpl_cq
         advance_tail_q <= '0;
         check_size_ram_q <= 1'b0;
       end else begin
-        advance_valid_q <= alloc_valid_i && !cfg_touch[alloc_cq_i] && !cq_clear[alloc_cq_i];
+        advance_valid_q <= alloc_valid_i && !touched(alloc_cq_i) && !ctl_i.clear[pop_fn];
         if (alloc_valid_i) begin
           advance_cq_q   <= alloc_cq_i;
-          advance_tail_q <= alloc_tail_q[alloc_cq_i];
+          advance_tail_q <= pop_tail;
         end
         if (cq_db_valid_i) begin
           check_size_ram_q <= db_known && !db_admin;
@@ -511,8 +565,7 @@ module sx_cpl_cq
         idx_t'(pop_size_rdata);
     assign check_size = !check_size_ram_q ? check_size_q :
         (db_size_forward_q ? size_written_q : idx_t'(db_size_rdata));
-    assign db_tail = (advance_valid && advance_cq == db_cq) ? advance_tail_next :
-        alloc_tail_q[db_cq];
+    assign db_tail = (advance_valid && advance_cq == db_cq) ? advance_tail_next : db_alloc_tail;
 
     logic unused_size;
     assign unused_size = ^{pop_size_rdata, db_size_rdata};
@@ -531,15 +584,20 @@ module sx_cpl_cq
   end else begin : g_size_flops
     assign advance_valid = alloc_valid_i;
     assign advance_cq = alloc_cq_i;
-    assign advance_tail = alloc_tail_q[alloc_cq_i];
+    assign advance_tail = pop_tail;
     assign advance_size = size_q[SIZE_INDEX_W'(alloc_cq_i)];
     assign check_size = check_size_q;
-    assign db_tail = alloc_tail_q[db_cq];
+    assign db_tail = db_alloc_tail;
   end
 
   // TAIL ADVANCE
+  logic [CQS-1:0] advance_select;
+  logic [CQS-1:0] commit_select;
+
   assign advance_wrap = (advance_tail == advance_size);
   assign advance_tail_next = advance_wrap ? '0 : advance_tail + 1'b1;
+  assign advance_select = cq_decode(advance_cq, advance_valid);
+  assign commit_select = cq_decode(check_cq_q, check_commit);
 
   // QUEUE STATE UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -563,27 +621,26 @@ module sx_cpl_cq
           alloc_tail_q[c] <= '0;
           alloc_phase_q[c] <= 1'b1;
           head_zero_q[c] <= 1'b1;
-        end else if (io_hit && io_cq == cq_t'(c)) begin
+        end else if (io_select[c]) begin
           valid_q[c] <= io_create;
           alloc_tail_q[c] <= '0;
           alloc_phase_q[c] <= 1'b1;
           head_zero_q[c] <= 1'b1;
         end else begin
-          if (!SIZE_IN_RAM && advance_valid && advance_cq == cq_t'(c)) begin
+          if (!SIZE_IN_RAM && advance_select[c]) begin
             alloc_tail_q[c] <= advance_tail_next;
             if (advance_wrap) begin
               alloc_phase_q[c] <= !alloc_phase_q[c];
             end
           end
-          if (check_commit && check_cq_q == cq_t'(c)) begin
+          if (commit_select[c]) begin
             head_zero_q[c] <= 1'b0;
           end
         end
 
         // The late advance of the client loses only to a create. A clear of
         // the pop's cycle has already held it back.
-        if (SIZE_IN_RAM && advance_valid && advance_cq == cq_t'(c) &&
-            !(cfg_touch[c] && !cq_clear[c])) begin
+        if (SIZE_IN_RAM && advance_select[c] && !(cfg_touch[c] && !cq_clear[c])) begin
           alloc_tail_q[c] <= advance_tail_next;
           if (advance_wrap) begin
             alloc_phase_q[c] <= !alloc_phase_q[c];
@@ -591,7 +648,7 @@ module sx_cpl_cq
         end
       end
       for (int c = F; c < int'(CQS); c++) begin
-        if (io_hit && io_create && io_cq == cq_t'(c)) begin
+        if (io_select[c] && io_create) begin
           io_fn_q[c] <= fn_of(cq_cfg_i.fn);
         end
       end
@@ -608,7 +665,7 @@ module sx_cpl_cq
       for (int c = 0; c < int'(SIZE_FLOPS); c++) begin
         if (!cq_clear[c] && c < int'(F) && admin_hit[c]) begin
           size_q[c] <= admin_cq_cfg_i.size;
-        end else if (!cq_clear[c] && !SIZE_IN_RAM && io_hit && io_create && io_cq == cq_t'(c)) begin
+        end else if (!cq_clear[c] && !SIZE_IN_RAM && io_select[c] && io_create) begin
           size_q[c] <= cq_cfg_i.size;
         end
       end
@@ -623,10 +680,10 @@ module sx_cpl_cq
   assign admin_ien      = (fw_cfg_i.fn[field_fn_q].vec_count != '0);
 
   // LOOKUP AT POP
-  assign alloc_entry_o  = alloc_tail_q[alloc_cq_i];
-  assign alloc_phase_o  = alloc_phase_q[alloc_cq_i];
-  assign alloc_exists_o = valid_q[alloc_cq_i];
-  assign alloc_fn_o     = SX_FN_W'(cq_fn[alloc_cq_i]);
+  assign alloc_entry_o  = pop_tail;
+  assign alloc_phase_o  = |(alloc_phase_q & pop_select);
+  assign alloc_exists_o = |(valid_q & pop_select);
+  assign alloc_fn_o     = SX_FN_W'(pop_fn);
   assign field_base_o   = field_admin_q ? admin_rdata.base : fields_rdata.base;
   assign field_vector_o = field_admin_q ? admin_vector : fields_rdata.vector;
   assign field_ien_o    = field_admin_q ? admin_ien : fields_rdata.ien;
