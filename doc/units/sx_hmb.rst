@@ -102,15 +102,15 @@ slot error, because an HMB access names no slot.
      - transfer status
      - event information
    * - HMB disabled, or HMB_CTRL[0] cleared and the disable still waiting
-     - ``SX_SERR_SGL``, 1
+     - ``SX_SERR_CODE``, 1
      - protocol error (4)
      - 1
    * - index at or past HMB_COUNT
-     - ``SX_SERR_SGL``, 2
+     - ``SX_SERR_CODE``, 2
      - protocol error (4)
      - 2
    * - ``offset + length`` past the buffer size
-     - ``SX_SERR_SGL``, 3
+     - ``SX_SERR_CODE``, 3
      - protocol error (4)
      - 3
    * - RRESP not OKAY on the descriptor read

@@ -267,33 +267,33 @@ checked in this order, and the first fault gives the status:
    * - fault
      - ``error``, ``sc``
    * - PSDT not PRP, on boot or for an admin slot
-     - ``SX_SERR_SGL``, 0x11
+     - ``SX_SERR_CODE``, 0x11
    * - range outside the command data
      - ``SX_SERR_DATA``, 0x04
    * - list or descriptor beat with an RRESP error
      - ``SX_SERR_DATA``, 0x04
    * - PRP entry or chain pointer with an address bit above 51
-     - ``SX_SERR_SGL``, 0x02
+     - ``SX_SERR_CODE``, 0x02
    * - PRP2, entry or chain pointer with a page offset, or a list pointer that
        is not qword aligned
      - ``SX_SERR_PRP_OFFSET``, 0x13
    * - descriptor type above 3h or subtype not 0h
-     - ``SX_SERR_SGL``, 0x11
+     - ``SX_SERR_CODE``, 0x11
    * - segment or last segment descriptor that is not the last of its segment,
        inside a last segment, with a length of zero or not a multiple of 16, or
        with an address that is not 16-byte aligned
-     - ``SX_SERR_SGL``, 0x0D
+     - ``SX_SERR_CODE``, 0x0D
    * - segment or last segment descriptor longer than 4,096 bytes
-     - ``SX_SERR_SGL``, 0x0E
+     - ``SX_SERR_CODE``, 0x0E
    * - segment, last segment or data block descriptor with an address bit
        above 51
-     - ``SX_SERR_SGL``, 0x02
+     - ``SX_SERR_CODE``, 0x02
    * - bit bucket in a write or dataset management command
-     - ``SX_SERR_SGL``, ``fw_cfg.sgl_bucket_sc``
+     - ``SX_SERR_CODE``, ``fw_cfg.sgl_bucket_sc``
    * - data block of length zero with ``fw_cfg.sgl_zero_sc`` not zero
-     - ``SX_SERR_SGL``, ``fw_cfg.sgl_zero_sc``
+     - ``SX_SERR_CODE``, ``fw_cfg.sgl_zero_sc``
    * - SGL ends before the request
-     - ``SX_SERR_SGL``, 0x0F
+     - ``SX_SERR_CODE``, 0x0F
 
 A faulty descriptor never becomes current, so a later request of the command
 meets the same fault. Nothing past a faulty pointer is read.

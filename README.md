@@ -35,9 +35,10 @@ its cell limit (Known issues).
 - Interrupt coalescing by threshold and time per vector, with per-vector
   coalescing disable and a flush of aggregated vectors at shutdown.
 - Round robin and weighted round robin with an urgent class and arbitration
-  burst. SQEs are fetched in batches of up to 8 under 16 fetch tags, with
-  out-of-order and interleaved read returns and SQ heads retired per SQ in
-  fetch order.
+  burst. SQEs are fetched in batches of up to 8 under 16 fetch tags. The
+  reads of one SQ share a read ID, so they return in order, reads of
+  different SQs return in any order and interleaved, and the SQ head moves
+  past each entry as it arrives.
   Doorbell traffic cannot starve fetching, because BAR0 write beats are held
   while a fetch pick waits (at most 6 cycles for the pick, 8 for the beats).
 - Invalid doorbell writes (missing queue, value past the size, an SQ tail that
@@ -331,22 +332,33 @@ the same RTL and set-up.
   bursts. Each narrow read holds a reorder slot for a whole read latency,
   which costs the client 4 KiB writes of `perf_4k` about a sixth of their
   rate.
-- Two RAM outputs are used before a register, against the design rule: the
-  head word of `sx_sqf` (`sq_head_o`) goes through the SQ decode, size select
-  and ring add of `sx_arb_sq`, and the slot-function word of the `sx_adm`
-  drain scan (`scan_hit`) reaches the release and answer handshakes. The unit
-  layouts of `sx_sqf` and `sx_adm` meet timing with them.
+- One RAM output is used before a register, against the design rule: the
+  slot-function word of the `sx_adm` drain scan (`scan_hit`) reaches the
+  release and answer handshakes. The unit layouts of `sx_adm` meet timing
+  with it.
 - Found by reading and not yet measured on a layout: one cycle of the
   `sx_dma_piece` splitter chains about five carry chains from a context RAM
   output to the address adds, and the commit of the `sx_arb` batch stage now
   reads the pick through the doorbell mux and a 72-way decode.
-- Found by reading, not mended: no assertion checks that every tag retired
-  in one `sx_sqf` report belongs to the reported SQ (`a_tags_returned` checks
-  the count only), nor that a Delete I/O SQ leaves its fetch wait only once
-  its SQ has no entry left to fetch. The 4-cycle grant lag of
-  `sx_adm_queue` follows the `sx_arb` pipeline depth without a check. The
-  diagonal of the `sx_sqf` older-fetch mask can never be set and costs about
-  50 cells.
+- Found by reading, not mended: no assertion checks that a Delete I/O SQ
+  leaves its fetch wait only once its SQ has no entry left to fetch, and the
+  4-cycle grant lag of `sx_adm_queue` follows the `sx_arb` pipeline depth
+  without a check.
+- An SQ whose first SQE read the endpoint holds can gather every fetch tag,
+  because each later read of that SQ keeps its tag until its data, which
+  comes after the held read. SQs of other functions then wait for a tag until
+  that read returns (DR-91 of the design review). A cap on the reads of one
+  SQ would need a change to `sx_arb`.
+- The reference model takes the completion of a command answered by
+  firmware, or ended by an Abort answer, as the arrival of its own entry, so
+  its bound on the SQ head in those CQEs is weaker than the interface allows.
+  No test checks that the head moves past an entry read with an error
+  response, or that a read discarded in a drain moves no head, and the read-ID
+  check counts a read as in flight through the cycle of its last beat.
+- `delete_sq_abort_dnr` does not close the PRP list pages of the aborted
+  transfers, so a list read for one of them would not be seen there, and the
+  reference model does not check that the block passes the FTL's own DNR
+  through unchanged.
 - A normal shutdown stops fetching, so a Delete I/O SQ waiting for entries
   still to be fetched completes without them, and those entries get no CQE,
   like the unfetched entries of every other SQ at that shutdown.
@@ -386,6 +398,6 @@ the same RTL and set-up.
 - The repaired CQE and data AWADDR lines are plain casts with no mutant row, so only the address checks of the testbench guard them.
 - `make formal` proves the CQE contents and position of `sx_cpl` only to 12 steps, because the induction step gave no answer.
 - The `sx_sqf` slot proof does not reach the refill of the head window from the free-list RAM, because at the proof size the window holds the whole free list.
-- The queue-protocol model leaves out the abrupt shutdown, which drains as a CC.EN clear does, and the other cases listed in the protocol models note. It takes 241 s on two threads, with other builds running, against its five-minute limit.
+- The queue-protocol model leaves out the abrupt shutdown, which drains as a CC.EN clear does, the deletion of SQ 1 and the other cases listed in the protocol models note. It takes 153 s on two threads, 89 s of it in a liveness pass that runs on one thread, against its five-minute limit.
 - `fw_ack_cycle` does not check that FW_STATUS[3] rises in the cycle SHST becomes 01b, because SHST is seen only through BAR0 reads.
 - An Abort whose target completed before the check can end a later command with the same CID on that SQ, because matching is by SQID and CID only.
