@@ -219,7 +219,7 @@ or in flight share a lane exactly when they share an SQ.
 
 The beat decode reads the lane head and then the tag's counter, two
 16-to-1 selects in a row. Unit synthesis of ``sx_sqf`` on the client leaves
-604 ps of setup slack at 360 MHz, on a path from ``r_i`` into the free-slot
+632 ps of setup slack at 360 MHz, on a path from ``r_i`` into the free-slot
 window of ``u_slots``, so the R input is not registered (``make sta
 TOP=sx_sqf BUILD=client`` after ``make synth``).
 
@@ -264,14 +264,14 @@ Area
      - flops
      - macro bytes
    * - client
-     - 12,185
+     - 12,304
      - 5,030
-     - 1,927
+     - 1,928
      - 552
    * - boot
-     - 7,749
-     - 2,109
-     - 1,139
+     - 7,737
+     - 2,168
+     - 1,140
      - 368
 
 The figures are from ``make synth BUILD=client TOP=sx_sqf`` and ``make synth
@@ -279,8 +279,8 @@ BUILD=boot TOP=sx_sqf``, where ``sx_sqf_slots`` stays a module of its own. In a
 whole build it is flattened into ``sx_sqf``, so a whole build can count the
 unit differently.
 
-The client build misses its budget of 10,000 cells by 2,185 and the boot
-build misses 7,000 by 749. Before functions the client took 9,640. The
+The client build misses its budget of 10,000 cells by 2,304 and the boot
+build misses 7,000 by 737. Before functions the client took 9,640. The
 per-function slot counts add about 520 cells to ``sx_sqf_slots`` and the
 fetch counts per function and the unbound returns about 790 to ``sx_sqf``.
 A clear on the per-function counts cost about 630 more and was removed,
