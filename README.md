@@ -393,7 +393,7 @@ the same RTL and set-up.
 - `sx_cpl` takes at most one CQE every three cycles on its write port, because a CQE is read, captured and offered. No target is affected.
 - A walker context gives one segment every five cycles for PRP list pages and small SGL blocks, because it has one operation in flight, and `sx_hmb` translates one request at a time (HMB read ID 53 is unused).
 - With three walker contexts (boot: two), transfers over PRP lists overlap their list reads less, and their throughput was not measured.
-- 20 of the 44 drawn mutant rows are control, fewer than the half that was drawn, because nine of the fourteen rows that left the table were control rows. The ten rows chosen on earlier repaired lines add 3 control rows. Three of the six rows drawn on the shared SQE read IDs fall in the induction invariants of `sx_sqf`, which the draw takes for logic, and one of them (`m67`) can only weaken a check, so it is proved equivalent.
+- 20 of the 46 drawn mutant rows are control, fewer than the half that was drawn, because nine of the twelve drawn rows that left the table were control rows. The eight rows left of those chosen on earlier repaired lines add 3 control rows. Three of the six rows drawn on the shared SQE read IDs fall in the induction invariants of `sx_sqf`, which the draw takes for logic, and one of them (`m67`) can only weaken a check, so it is proved equivalent.
 - No test of the client build makes a firmware park meet the drain scan's release of the same slot, not even `park_release_spread`, so mutant `m62` is killed only by the boot builds of `park_release_race` and `dv/unit/adm`.
 - The repaired CQE and data AWADDR lines are plain casts with no mutant row, so only the address checks of the testbench guard them.
 - `make formal` proves the CQE contents and position of `sx_cpl` only to 12 steps, because the induction step gave no answer.
