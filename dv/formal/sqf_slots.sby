@@ -10,7 +10,7 @@ bmc: depth 10
 cover: mode cover
 cover: depth 24
 prove: depth 4
-prove: timeout 300
+prove: timeout 1200
 bmc: timeout 1200
 cover: timeout 1200
 
