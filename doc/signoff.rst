@@ -28,58 +28,51 @@ and removal are not checked, because the reset net is not buffered before
 placement. Hold is not checked before layout.
 
 The table gives one ``make synth`` and ``make sta`` of each whole build on
-the same RTL (commit 1a843d4). Only ``sx_adm`` has changed since, by an
-answer that meets the drain scan, which ``make synth TOP=sx_adm
-BUILD=client`` puts at 12,322 cells against 12,372 before. Cells
-are given with the unit budget, and slack is the worst setup slack of the
-unit's endpoints in ps.
+the same RTL (commit 1a9a974). Cells are given with the unit budget, and
+slack is the worst setup slack of the unit's endpoints in ps.
 
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
 unit                   client cells (budget)  client flops  client macro bytes  client slack  boot cells (budget)  boot flops  boot macro bytes  boot slack
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
-``sx_regs``            35,380 (11,000)        3,956         2,456               528.9         10,324 (8,000)       1,714       920               1,275.7
-``sx_ctl``             2,255 (300)            202           0                   258.5         294 (300)            31          0                 1,309.6
-``sx_arb``             33,076 (30,000)        4,163         1,248               542.0         9,588 (6,000)        1,504       0                 1,356.8
-``sx_sqf``             12,745 (10,000)        1,947         736                 1,123.8       7,393 (7,000)        1,167       552               1,319.2
-``sx_cmd``             9,239 (9,000)          1,450         7,432               1,282.1       7,526 (8,000)        1,329       3,040             1,136.2
-``sx_adm``             11,959 (9,000)         1,522         2,024               868.9         6,217 (6,000)        1,028       552               1,628.3
-``sx_prp``             20,488 (26,000)        2,857         920                 719.8         10,887 (12,000)      1,525       736               1,486.1
-``sx_hmb``             3,645 (5,000)          446           368                 1,248.6
-``sx_dma``             19,280 (17,000)        2,539         1,656               243.9         12,256 (11,000)      1,797       920               531.3
-``sx_buf``             21,475 (32,000)        2,668         18,616              833.9         13,845 (14,000)      1,818       18,616            816.9
-``sx_cpl``             32,239 (28,000)        3,960         4,872               -403.0        8,461 (11,000)       1,270       1,432             968.7
-``sx_irq``             5,928 (3,000)          470           368                 558.1         1,365 (1,500)        246         184               1,382.5
-``sx_nvme`` top level  103                    1                                               105                  1
-ports                                                                           338.8                                                            654.0
-total                  207,812 (200,000)      26,181        40,696              -403.0        88,261 (90,000)      13,430      26,952            531.3
+``sx_regs``            35,249 (11,000)        3,954         2,456               658.7         10,188 (8,000)       1,714       920               1,122.4
+``sx_ctl``             2,068 (300)            178           0                   407.0         261 (300)            28          0                 1,243.2
+``sx_arb``             32,860 (30,000)        4,158         1,248               432.0         10,449 (6,000)       1,499       0                 1,443.7
+``sx_sqf``             12,658 (10,000)        1,928         552                 1,037.1       7,617 (7,000)        1,136       368               1,356.1
+``sx_cmd``             9,167 (9,000)          1,450         7,432               1,232.2       7,525 (8,000)        1,329       3,040             1,062.5
+``sx_adm``             12,327 (9,000)         1,522         2,024               897.3         6,297 (6,000)        1,028       552               1,461.1
+``sx_prp``             20,488 (26,000)        2,857         920                 765.5         10,852 (12,000)      1,525       736               1,525.1
+``sx_hmb``             3,686 (5,000)          446           368                 1,271.5
+``sx_dma``             19,211 (17,000)        2,538         1,656               492.2         12,330 (11,000)      1,797       920               430.9
+``sx_buf``             21,475 (32,000)        2,668         18,616              846.7         13,845 (14,000)      1,818       18,616            681.9
+``sx_cpl``             30,022 (28,000)        3,992         4,872               747.9         8,211 (11,000)       1,270       1,432             995.3
+``sx_irq``             6,007 (3,000)          470           368                 719.0         1,421 (1,500)        246         184               1,382.4
+``sx_nvme`` top level  106                    1                                               106                  1
+ports                                                                           338.4                                                            689.5
+total                  205,324 (200,000)      26,162        40,512              338.4         89,102 (90,000)      13,391      26,768            430.9
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
 
-The client macros are 57 ``fakeregfile_32x46``, 7 ``fakeregfile_64x64``, 4
+The client macros are 56 ``fakeregfile_32x46``, 7 ``fakeregfile_64x64``, 4
 ``fakeregfile_128x64``, 3 ``fakeram_256x64`` and 2 ``fakeram7_256x256``. The
-boot macros are 35 ``fakeregfile_32x46``, 7 ``fakeram7_64x28``, 4
+boot macros are 34 ``fakeregfile_32x46``, 7 ``fakeram7_64x28``, 4
 ``fakeram_256x128``, 2 ``fakeregfile_128x64`` and 1 ``fakeregfile_64x64``.
 The RAM wrappers put every array of 1,024 bits and more into macros, and the
 1R1W wrapper folds narrow tables into macro words through the write mask and
 picks the shape with the fewest macro bits.
 
-``make sta`` fails on the client netlist of that commit. Its 361 failing
-endpoints are all in ``sx_cpl`` (total -85,038.8 ps), behind one net: the
-decode of the CQ number of a create, which Yosys shares between the write mask
-of the I/O CQ size RAM and the per-CQ enables of the create. Before placement
-that net and its inverter drive 40 and 41 loads of about 164 fF, mostly macro
-pins, without a buffer tree, which takes 1.9 ns. The current RTL writes a
-create into the size RAMs a cycle later from flops, so that decode drives no
-macro pin. The whole client netlist has not been timed on it. The boot build keeps its CQ sizes in flops and
-meets timing, with its worst path in ``sx_dma`` from the context table
-macro into the pending flags. No path runs from an FTL input into
+``make sta`` meets timing on both netlists. The worst client endpoint is an
+output port of ``sx_dma`` (338.4 ps), and the worst boot endpoint lies in
+``sx_dma``, from the context table macro into its state (430.9 ps). The
+client I/O CQ sizes of ``sx_cpl`` sit in two RAMs that are written from
+flops in the cycle after a create, with the write enable as mask, so the CQ
+decode of a create drives no macro pin. No path runs from an FTL input into
 ``sx_adm`` or ``sx_regs`` in one cycle, which ``make elab`` checks.
 
 Units over budget
 ~~~~~~~~~~~~~~~~~
 
-The boot build is under its cell limit by 1,739 cells. The client build is
-over its limit by 7,812 cells, after two rounds of area cuts in the units
-the functions grew, and 264 bytes under its macro limit, so little
+The boot build is under its cell limit by 898 cells. The client build is
+over its limit by 5,324 cells, after three rounds of area cuts in the units
+the functions grew, and 448 bytes under its macro limit, so little
 per-function state can move into RAM. Nine client units and five boot units
 are over their own budgets:
 
@@ -102,13 +95,14 @@ are over their own budgets:
 - ``sx_dma`` (both builds) keeps the slot ownership table and the
   completion gate in flops, and client ``sx_cmd`` the per-function counts
   and namespace checks.
-- ``sx_sqf`` grew by 1,272 client and 835 boot cells from commit 49fa974
-  to 1a843d4, when SQ heads came to retire per SQ through a 16 by 16 mask
-  of older fetches and a head kept for each fetch tag. Client ``sx_sqf``
-  also keeps per-function counts.
+- ``sx_sqf`` (both builds) keeps a read ID for each SQ with reads out, with
+  the list of its reads, and the beat and slot state of each fetch tag in
+  flops. Client ``sx_sqf`` also keeps per-function counts.
 
 Cell counts move by up to about 350 between syntheses of units whose RTL
-has not changed. Two client syntheses that differed only in one flop and one
+has not changed, and boot ``sx_arb`` moved from 9,588 to 10,449 cells with
+the same RTL when the run, drain and fetch inputs it takes from ``sx_ctl``
+came to be decoded from the state of each function. Two client syntheses that differed only in one flop and one
 gate of ``sx_cmd_field`` gave ``sx_prp`` 20,128 and 20,478 cells.
 
 The client macro bytes of ``sx_cmd`` (7,432), ``sx_cpl`` (4,872) and
@@ -119,7 +113,7 @@ and ``make area`` does not check them.
 Layout
 ------
 
-A whole build (207,812 and 88,261 cells) does not fit one layout run on a
+A whole build (205,324 and 89,102 cells) does not fit one layout run on a
 24 GiB machine, where 60,000 ASAP7 cells already take 18 GB. We therefore lay
 out each unit alone, the twelve client units and the eleven boot units, from
 the same configuration and SDC. ``make pnr TOP=<unit> BUILD=<build>`` runs
