@@ -100,9 +100,10 @@ are over their own budgets:
   flops. Client ``sx_sqf`` also keeps per-function counts.
 
 Cell counts move by up to about 350 between syntheses of units whose RTL
-has not changed, and boot ``sx_arb`` moved from 9,588 to 10,449 cells with
-the same RTL when the run, drain and fetch inputs it takes from ``sx_ctl``
-came to be decoded from the state of each function. Two client syntheses that differed only in one flop and one
+has not changed. Boot ``sx_arb`` moved from 9,588 to 10,449 cells with the
+same RTL. Its ``sx_ctl`` inputs are now decoded from the state of each
+function, which changes what synthesis can merge across the boundary, but
+the cause was not looked into further. Two client syntheses that differed only in one flop and one
 gate of ``sx_cmd_field`` gave ``sx_prp`` 20,128 and 20,478 cells.
 
 The client macro bytes of ``sx_cmd`` (7,432), ``sx_cpl`` (4,872) and
