@@ -134,9 +134,9 @@ answers with zero wait.
 | SQ doorbell to SQE read / FTL completion to CQE write, idle, every function | 12 / 16 cycles | 8 / 9 | | `make test` (`sriov_latency`) |
 | longest SQE read gap in both storms, doorbells over eight functions | 12 cycles | 9, 12 | | `make test` (`sriov_latency`) |
 | PF and three VFs, 4 KiB reads / writes, 20,000 commands, sum and smallest share (8) | 6.5 / 6.0 GB/s, 20% | 9.64 / 7.98, 24.7% / 24.5% | | `make perf` |
-| cells without RAM macros | 200,000 / 90,000 | 207,812 (missed) | 88,261 | `make synth` |
-| SRAM in RAM macros, at full macro capacity | 40 KiB | 40,696 bytes | 26,952 bytes | `make synth` |
-| worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | -403.0 / -85,038.8 ps (missed) | +531.3 / 0 ps | `make sta` |
+| cells without RAM macros | 200,000 / 90,000 | 205,324 (missed) | 89,102 | `make synth` |
+| SRAM in RAM macros, at full macro capacity | 40 KiB | 40,512 bytes | 26,768 bytes | `make synth` |
+| worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +338.4 / 0 ps | +430.9 / 0 ps | `make sta` |
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
 | same, function build RTL, commit 49fa974 | pass | `rw_multi` failed, reset check passed | `rw_multi` failed, reset check passed | `make gls` |
 | same, present RTL (9) | pass | pass | pass | `make gls` |
@@ -172,9 +172,7 @@ throughput rows because the FTL model places SRAM buffers up to 63 bytes
 off a beat. A piece that ends at a 4 KiB SRAM
 boundary then ends inside a host beat, and its last bytes take narrow reads
 that each hold a reorder slot for a full read latency. `make synth`
-and `make sta` are on commit 1a843d4. Only `sx_adm` has changed since (an
-answer that meets the drain scan), and `make synth TOP=sx_adm BUILD=client`
-gives 12,322 cells after the change against 12,372 before.
+and `make sta` are on commit 1a9a974, whose RTL is that of the present tree.
 
 `lat_idle`, `perf_small`, `doorbell_storm`, `perf_4k`, and on the client
 build `perf_sgl`, fail when a figure misses its target. The boot target is
@@ -262,26 +260,21 @@ the same RTL and set-up.
 
 `make test` passes on both builds with no run listed as a known failure.
 
-- The client build misses its cell limit: `make synth` gives 207,812 cells
-  against 200,000 (commit 1a843d4), after two rounds of area cuts in
-  `sx_regs`, `sx_arb`, `sx_cpl` and `sx_irq` that took it from 216,822. The
+- The client build misses its cell limit: `make synth` gives 205,324 cells
+  against 200,000 (commit 1a9a974), after three rounds of area cuts in
+  `sx_regs`, `sx_arb`, `sx_cpl`, `sx_irq`, `sx_ctl` and `sx_hmb` that took it
+  from 216,822. The
   functions added about 37,000 cells against the 25,000 planned, mostly in
   `sx_regs` (the merging event queue, about 7,500 cells, per-function
   registers and the owner of each vector), `sx_arb` (admin queues and the
   two-level pick) and `sx_cpl` (eight admin CQs). The client macros take
-  40,696 of 40,960 bytes, so little per-function state can move into RAM.
+  40,512 of 40,960 bytes, so little per-function state can move into RAM.
 - Nine client units and five boot units are over their unit budgets in
-  `make synth` of commit 1a843d4 (`doc/signoff.rst` gives the reasons).
+  `make synth` of commit 1a9a974 (`doc/signoff.rst` gives the reasons).
   Every unit layout of the present RTL passes (Layout results), but client
   `sx_regs` and `sx_arb` end with only 7.7 ps and 12.2 ps of setup slack at
   the slow corner, and their detailed route peaked at 14.1 GB and 13.4 GB,
   so on a 24 GiB machine each must run with at most one other layout.
-- `make sta` fails on the client netlist of commit 1a843d4 at -403.0 ps,
-  with 361 failing endpoints, all in `sx_cpl`. They lie behind one net, the
-  CQ decode of a create that Yosys shares between the write mask of the I/O
-  CQ size RAM and the per-CQ create enables, which drives about 40 macro
-  pins without a buffer tree before placement. The client `sx_cpl` layout,
-  where the flow buffers that net, ends with 123.2 ps of setup slack.
 - Until a function's drain begins, a few cycles after its bus master enable
   error, requests of other functions can wait behind its blocked request in a
   source queue (the data hold register, `sx_buf` staging, the SQE, list, CQE
