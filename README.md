@@ -167,7 +167,12 @@ answers with zero wait.
    netlists.
 
 The figures of `make test` are from the `.ci/run` of note 6, and a row
-over several seeds gives the worst. NVMe writes stay below reads in the
+over several seeds gives the worst. That run predates the shared SQE read IDs,
+the SQ head per entry and the area cuts of `sx_cpl`, `sx_ctl` and `sx_hmb`.
+On the present RTL single runs of `perf_4k` gave 9.63 / 7.94 GB/s on the
+client and 5.24 / 5.33 GB/s on boot, and `perf_small` 22.8 and 39.7 cycles
+per command. The other rows, `make perf`, coverage and the full `.ci/run`
+were not run again on it. NVMe writes stay below reads in the
 throughput rows because the FTL model places SRAM buffers up to 63 bytes
 off a beat. A piece that ends at a 4 KiB SRAM
 boundary then ends inside a host beat, and its last bytes take narrow reads
