@@ -182,8 +182,11 @@ Function build
 ~~~~~~~~~~~~~~
 
 The units below were laid out again after the functions and their repairs
-were added, each once with the present set-up, on a commit whose RTL of the
-unit is that of the present tree. Client ``sx_regs`` ran out of memory in
+were added, each once with the present set-up. The RTL of ``sx_sqf`` and
+``sx_cpl`` has changed since their rows (the shared SQE read IDs, the SQ
+head per entry, the CQ size writes and the area cuts of ``sx_cpl``), and
+those two units have not been laid out on it. Every other row is of a
+commit whose RTL of the unit is that of the present tree. Client ``sx_regs`` ran out of memory in
 detailed route twice, at 11.8 GB with a CI run beside it and at 13.6 GB in
 its third optimization pass with a whole-build elaboration, two builds and
 another layout beside it. Its row is from a third detailed route, alone on
@@ -292,9 +295,10 @@ disabled macro port gives random bits in Verilator and X in Icarus.
 On the RTL of release 1.0 (commit 6d52902) both checks pass on both
 netlists. Without synthesis, and with four layout runs and a CI run beside
 it, ``make gls`` took 26 minutes for both builds and at most 4.2 GB. On commit
-6552b56, with the netlists of the synthesis above, both checks pass on both
-netlists, in 16 minutes and at most 5.3 GB with unit
-layouts beside it. On commit 49fa974 ``rw_multi`` failed on both netlists,
+6552b56, with the netlists of the synthesis of commit 1a843d4, both checks
+pass on both netlists, in 16 minutes and at most 5.3 GB with unit layouts
+beside it. ``make gls`` has not been run to the end on the netlists of the
+table above. On commit 49fa974 ``rw_multi`` failed on both netlists,
 because ``read_slang`` left array elements written only under reset without
 a driver. Those elements are now written outside reset too, and
 ``make elab`` fails on any element driven only by X.

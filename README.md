@@ -139,9 +139,9 @@ answers with zero wait.
 | worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +338.4 / 0 ps | +430.9 / 0 ps | `make sta` |
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
 | same, function build RTL, commit 49fa974 | pass | `rw_multi` failed, reset check passed | `rw_multi` failed, reset check passed | `make gls` |
-| same, present RTL (9) | pass | pass | pass | `make gls` |
+| same, RTL of commit 6552b56 (9) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
-| unit layouts passing, function build, present RTL (7) | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
+| unit layouts passing, function build (7) | all | 12 of 12 (10 on the present RTL) | 11 of 11 (9 on the present RTL) | `make pnr TOP=<unit> BUILD=<build>` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.0% (4,483 of 4,668) / 95.2% (6,898 of 7,246) (6) | | `make coverage` |
 | cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 49 killed, 1 proved equivalent, of 50 (6) | | `make mutants` |
@@ -155,9 +155,12 @@ answers with zero wait.
 6. One `.ci/run` on a clean clone of commit f5b6c78 with `JOBS` at 8 and
    nothing else running: lint, elaboration, 482 test runs, 9 proofs, 50
    mutant rows and coverage passed.
-7. Each run once with the present set-up, on the RTL of the present tree for
-   its unit (Layout results). The seven rows laid out without the hold
-   margin are among them.
+7. Each run once with the present set-up. The rows of `sx_sqf` and
+   `sx_cpl` are of their RTL before the shared SQE read IDs, the SQ head per
+   entry and the `sx_cpl` size and area changes, and the present RTL of those
+   two units has not been laid out. Every other row is of the RTL of the
+   present tree for its unit. The seven rows laid out without the hold margin
+   are among them.
 8. One `make perf` on commit 6552b56, before the `sx_adm` answer mend:
    479 s for client PRP, 1,704 s for SGL, 211 s for boot and 523 s for the
    PF and three VFs, two runs side by side with unit layouts beside them.
@@ -230,8 +233,10 @@ Client `sx_cpl` and `sx_buf` passed in their third run, client `sx_prp` in
 its second and boot `sx_regs` in its fourth. The earlier runs were stopped
 for time or memory, and `doc/signoff.rst` lists them.
 
-Layouts of the function build, each one run with the present set-up on the
-RTL of its unit in the present tree. Detailed route of client `sx_regs`
+Layouts of the function build, each one run with the present set-up. The
+`sx_sqf` and `sx_cpl` rows are of the RTL of their commit, before the
+changes of the present tree, and the other rows are on the
+RTL of their unit in the present tree. Detailed route of client `sx_regs`
 started from the saved global route of a run that had run out of memory, on
 the same RTL and set-up.
 
@@ -276,7 +281,9 @@ the same RTL and set-up.
   40,512 of 40,960 bytes, so little per-function state can move into RAM.
 - Nine client units and five boot units are over their unit budgets in
   `make synth` of commit 1a9a974 (`doc/signoff.rst` gives the reasons).
-  Every unit layout of the present RTL passes (Layout results), but client
+  Every unit layout passes (Layout results), but those of `sx_sqf` and
+  `sx_cpl` are of their earlier RTL, and the present RTL of those two units
+  and `make gls` on the present netlists have not been run to the end. Client
   `sx_regs` and `sx_arb` end with only 7.7 ps and 12.2 ps of setup slack at
   the slow corner, and their detailed route peaked at 14.1 GB and 13.4 GB,
   so on a 24 GiB machine each must run with at most one other layout.
