@@ -197,19 +197,19 @@ RTL and set-up.
 unit         build   commit   cells   core area (µm²)  utilization  WC setup     WC hold   BC setup     BC hold   unrouted nets  DRC violations
 ===========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
 ``sx_regs``  client  9370f31  41,651  14,274.3         42.8%        7.7 / 0      38.1 / 0  580.5 / 0    32.4 / 0  0              0
-``sx_ctl``   client  9370f31  2,644   645.5            44.5%        1,111.2 / 0  53.1 / 0  1,111.2 / 0  37.2 / 0  0              0
+``sx_ctl``   client  54bdd92  2,446   591.8            44.5%        1,110.9 / 0  37.6 / 0  1,110.9 / 0  37.2 / 0  0              0
 ``sx_arb``   client  69fbbe1  40,015  13,242.0         43.1%        12.2 / 0     37.8 / 0  712.0 / 0    36.5 / 0  0              0
 ``sx_sqf``   client  1a843d4  14,872  5,365.7          43.9%        299.7 / 0    62.7 / 0  870.1 / 0    19.3 / 0  0              0
 ``sx_cmd``   client  69fbbe1  11,268  10,213.3         42.2%        631.3 / 0    42.5 / 0  881.9 / 0    18.6 / 0  0              0
 ``sx_adm``   client  cea9fd4  14,601  6,710.6          43.1%        338.6 / 0    48.5 / 0  747.6 / 0    20.0 / 0  0              0
 ``sx_prp``   client  69fbbe1  24,625  8,782.9          42.4%        433.6 / 0    45.5 / 0  929.4 / 0    22.3 / 0  0              0
-``sx_hmb``   client  65825d0  4,251   1,762.7          42.6%        311.2 / 0    65.7 / 0  741.9 / 0    19.5 / 0  0              0
+``sx_hmb``   client  54bdd92  4,168   1,737.9          42.7%        317.7 / 0    41.1 / 0  745.0 / 0    29.4 / 0  0              0
 ``sx_dma``   client  69fbbe1  25,197  8,899.6          44.3%        351.5 / 0    36.7 / 0  801.5 / 0    23.6 / 0  0              0
 ``sx_buf``   client  69fbbe1  23,018  23,362.2         41.2%        571.7 / 0    50.6 / 0  863.1 / 0    13.0 / 0  0              0
 ``sx_cpl``   client  69fbbe1  36,627  15,112.0         41.6%        123.2 / 0    51.4 / 0  638.7 / 0    33.3 / 0  0              0
 ``sx_irq``   client  77701fe  6,775   2,209.7          44.1%        526.6 / 0    30.9 / 0  1,038.6 / 0  21.7 / 0  0              0
 ``sx_regs``  boot    9370f31  12,562  5,046.2          42.9%        463.2 / 0    38.1 / 0  923.0 / 0    19.4 / 0  0              0
-``sx_ctl``   boot    9370f31  347     85.3             45.7%        1,111.2 / 0  44.1 / 0  1,111.2 / 0  35.7 / 0  0              0
+``sx_ctl``   boot    54bdd92  313     76.0             46.3%        1,111.2 / 0  36.7 / 0  1,111.2 / 0  37.1 / 0  0              0
 ``sx_arb``   boot    1a843d4  11,096  3,505.9          42.6%        328.1 / 0    37.2 / 0  911.9 / 0    36.1 / 0  0              0
 ``sx_sqf``   boot    1a843d4  8,713   3,372.9          43.2%        331.2 / 0    51.6 / 0  858.0 / 0    21.5 / 0  0              0
 ``sx_cmd``   boot    69fbbe1  9,070   6,275.5          42.6%        585.5 / 0    62.6 / 0  869.4 / 0    22.1 / 0  0              0
