@@ -18,7 +18,7 @@ Test runs
 ``make test`` builds every unit testbench in ``dv/unit`` for the client
 build, and for the boot build as well when it reads the package, and runs
 each on seeds 1 to 4 (or the seeds of its ``seeds`` file). It then runs the
-top-level lists of ``dv/tb/Makefile``: 205 runs on the client build and 144
+top-level lists of ``dv/tb/Makefile``: 207 runs on the client build and 146
 on boot, each a test name and a seed. Every run starts from random register
 state (``+verilator+rand+reset+2``) with assertions on. A unit run fails past
 600 s of wall time and a top-level run past 900 s. A run listed as a known
