@@ -1221,8 +1221,9 @@ rules, with no RTL. Rows DR-89 to DR-92 are that review.
        ID, because the ID's beats still close the ID's reads in total, and
        no SQ head of that function moves. The check of RLAST against the
        read's last beat holds outside drains only.
-     - ``dv/unit/sqf`` (local answer beats ahead of an older read in a
-       drain), top-level tests ``bme_drain`` and ``dr08_bme_flr``
+     - ``dv/unit/sqf`` (``local_answer_drain``: local answer beats ahead of
+       an older read in a drain). No top-level test is known to reach the
+       case.
    * - DR-90
      - An ID counted as free from the last beat of its SQ's reads in flight
        can be taken by SQ B while a younger read of SQ A, already granted
