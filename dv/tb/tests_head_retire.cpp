@@ -138,6 +138,18 @@ uint16_t post_admin(Env& env, uint8_t opcode, uint32_t cdw10 = 0) {
   return cid;
 }
 
+// A second Get Features must complete with the head at the tail while the AER stays parked, and the AER then
+// completes once firmware answers it.
+bool resubmit_and_answer(Env& env, HostDriver::Sq& sq, uint16_t aer) {
+  Cqe cqe;
+  uint16_t again = post_admin(env, op::kGetFeatures, 0x07);
+  env.driver->ring(0);
+  if (!env.wait_cqe(0, again, 20000, &cqe)) return false;
+  if (cqe.sqhd != sq.tail) TB_ERROR("second Get Features CQE reports SQ head %u, the tail is %u", cqe.sqhd, sq.tail);
+  env.fw->answer_parked(aer, 0x00010002, Status{});
+  return env.wait_cqe(0, aer, 20000, &cqe);
+}
+
 // A 3-entry admin SQ. An AER at entry 0 is rung alone and its SQE read held for 3,000 cycles, then a Get Features
 // at entry 1 is rung. Firmware parks the AER and answers the Get Features at once. The second read must carry the
 // ID of the first, so the Get Features CQE comes after the held read and reports head 2, and the host can then
@@ -179,13 +191,7 @@ bool test_head_admin_held_read(Env& env, const Args&) {
     TB_ERROR("host view of the admin SQ after the Get Features CQE: head %u, tail %u", sq.head, sq.tail);
     return false;
   }
-  uint16_t again = post_admin(env, op::kGetFeatures, 0x07);
-  env.driver->ring(0);
-  if (!env.wait_cqe(0, again, 20000, &cqe)) return false;
-  if (cqe.sqhd != sq.tail) TB_ERROR("second Get Features CQE reports SQ head %u, the tail is %u", cqe.sqhd, sq.tail);
-
-  env.fw->answer_parked(aer, 0x00010002, Status{});
-  if (!env.wait_cqe(0, aer, 20000, &cqe)) return false;
+  if (!resubmit_and_answer(env, sq, aer)) return false;
   env.mem->read_latency_hook = nullptr;
   env.mem->on_read_done = read_done;
   env.on_host_ar = nullptr;
@@ -240,13 +246,7 @@ bool test_head_admin_held_beats(Env& env, const Args&) {
     TB_ERROR("host view of the admin SQ with the AER parked: head %u, tail %u", sq.head, sq.tail);
     return false;
   }
-  uint16_t again = post_admin(env, op::kGetFeatures, 0x07);
-  env.driver->ring(0);
-  if (!env.wait_cqe(0, again, 20000, &cqe)) return false;
-  if (cqe.sqhd != sq.tail) TB_ERROR("second Get Features CQE reports SQ head %u, the tail is %u", cqe.sqhd, sq.tail);
-
-  env.fw->answer_parked(aer, 0x00010002, Status{});
-  if (!env.wait_cqe(0, aer, 20000, &cqe)) return false;
+  if (!resubmit_and_answer(env, sq, aer)) return false;
   env.mem->read_latency_hook = nullptr;
   env.mem->read_beat_hold = nullptr;
   env.mem->on_read_beat = beat_hook;
