@@ -240,6 +240,18 @@ void load(Env& env, uint16_t sqid, uint32_t count) {
   env.driver->ring(sqid);
 }
 
+// Once the block is idle, SQ 1 is created again and both SQs carry traffic to idle.
+bool recreate_sq1(Env& env) {
+  if (!env.wait_idle(300000)) return false;
+  if (!env.create_sq(1, 32, 1)) {
+    TB_ERROR("Create I/O SQ 1 after its Delete failed");
+    return false;
+  }
+  load(env, 1, 6);
+  load(env, 2, 6);
+  return env.wait_idle(300000);
+}
+
 // FTL command ready low, so descriptors and abort requests wait at the port
 void stall(Env& env) { env.ftl->config.cmd_ready = 0.0; }
 void resume(Env& env) { env.ftl->config.cmd_ready = 0.9; }
@@ -1206,14 +1218,7 @@ bool test_delete_sq_states(Env& env, const Args&) {
     env.ftl->hold_completions = false;
     env.ftl->may_transfer = nullptr;
     env.ftl->status_hook = nullptr;
-    if (!env.wait_idle(300000)) return false;
-    if (!env.create_sq(1, 32, 1)) {
-      TB_ERROR("Create I/O SQ 1 after its Delete failed");
-      return false;
-    }
-    load(env, 1, 6);
-    load(env, 2, 6);
-    if (!env.wait_idle(300000)) return false;
+    if (!recreate_sq1(env)) return false;
   }
   return finish(env);
 }
@@ -1697,14 +1702,7 @@ bool test_delete_sq_abort_dnr(Env& env, const Args&) {
     env.ftl->may_transfer = nullptr;
     env.ftl->status_hook = nullptr;
     env.ftl->ignore_abort_sq = false;
-    if (!env.wait_idle(300000)) return false;
-    if (!env.create_sq(1, 32, 1)) {
-      TB_ERROR("Create I/O SQ 1 after its Delete failed");
-      return false;
-    }
-    load(env, 1, 6);
-    load(env, 2, 6);
-    if (!env.wait_idle(300000)) return false;
+    if (!recreate_sq1(env)) return false;
   }
   std::printf("delete_sq_abort_dnr: %d commands in all\n", cases);
   return finish(env);
