@@ -297,8 +297,8 @@ netlists. Without synthesis, and with four layout runs and a CI run beside
 it, ``make gls`` took 26 minutes for both builds and at most 4.2 GB. On commit
 6552b56, with the netlists of the synthesis of commit 1a843d4, both checks
 pass on both netlists, in 16 minutes and at most 5.3 GB with unit layouts
-beside it. ``make gls`` has not been run to the end on the netlists of the
-table above. On commit 49fa974 ``rw_multi`` failed on both netlists,
+beside it. On commit 1a9a974, with the netlists of the table above, both
+checks pass on both netlists, in 33 minutes with four unit layouts beside it. On commit 49fa974 ``rw_multi`` failed on both netlists,
 because ``read_slang`` left array elements written only under reset without
 a driver. Those elements are now written outside reset too, and
 ``make elab`` fails on any element driven only by X.

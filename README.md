@@ -139,7 +139,7 @@ answers with zero wait.
 | worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +338.4 / 0 ps | +430.9 / 0 ps | `make sta` |
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
 | same, function build RTL, commit 49fa974 | pass | `rw_multi` failed, reset check passed | `rw_multi` failed, reset check passed | `make gls` |
-| same, RTL of commit 6552b56 (9) | pass | pass | pass | `make gls` |
+| same, present RTL (9) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | unit layouts passing, function build (7) | all | 12 of 12 (10 on the present RTL) | 11 of 11 (9 on the present RTL) | `make pnr TOP=<unit> BUILD=<build>` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.0% (4,483 of 4,668) / 95.2% (6,898 of 7,246) (6) | | `make coverage` |
@@ -164,10 +164,10 @@ answers with zero wait.
 8. One `make perf` on commit 6552b56, before the `sx_adm` answer mend:
    479 s for client PRP, 1,704 s for SGL, 211 s for boot and 523 s for the
    PF and three VFs, two runs side by side with unit layouts beside them.
-9. One `make gls` on commit 6552b56, with the netlists of the `make synth`
-   of commit 1a843d4: 16 minutes for both builds, at most 5.3 GB. The later
-   mend of an answer that meets the drain scan in `sx_adm` is not in these
-   netlists.
+9. One `make gls` with the netlists of the `make synth` of commit 1a9a974,
+   whose RTL is that of the present tree: `rw_multi` (seed 1 on the
+   client, 3 on boot) and the reset check from X on both netlists, in 33
+   minutes for both builds with four unit layouts beside it.
 
 The figures of `make test` are from the `.ci/run` of note 6, and a row
 over several seeds gives the worst. That run predates the shared SQE read IDs,
@@ -283,7 +283,7 @@ the same RTL and set-up.
   `make synth` of commit 1a9a974 (`doc/signoff.rst` gives the reasons).
   Every unit layout passes (Layout results), but those of `sx_sqf` and
   `sx_cpl` are of their earlier RTL, and the present RTL of those two units
-  and `make gls` on the present netlists have not been run to the end. Client
+  has not been laid out to the end. Client
   `sx_regs` and `sx_arb` end with only 7.7 ps and 12.2 ps of setup slack at
   the slow corner, and their detailed route peaked at 14.1 GB and 13.4 GB,
   so on a 24 GiB machine each must run with at most one other layout.
