@@ -166,7 +166,7 @@ answers with zero wait.
    PF and three VFs, two runs side by side with unit layouts beside them.
 9. One `make gls` with the netlists of the `make synth` of commit 1a9a974,
    whose RTL is that of the present tree: `rw_multi` (seed 1 on the
-   client, 3 on boot) and the reset check from X on both netlists, in 33
+   client, 3 on boot) and the reset check from X on both netlists, in 31
    minutes for both builds with four unit layouts beside it.
 
 The figures of `make test` are from the `.ci/run` of note 6, and a row
