@@ -615,10 +615,11 @@ module tb_top
       cq_full[q] = cq_valid[q] && cq_size[q] > 1 &&
                    (cq_tail[q] + cq_size[q] - cq_head[q]) % cq_size[q] == cq_size[q] - 1;
 
-  // SQE fetches: tag state and the entry being assembled
+  // SQE fetches by read ID: reads not yet ended and the entry being assembled. The reads of one ID are of one SQ
+  // and return in order, each a whole number of entries, so the beat count runs on across them.
   logic [63:0]  tag_addr[16];
   logic [7:0]   tag_beat[16];
-  logic         tag_busy[16];
+  logic [7:0]   tag_open[16];
   logic [7:0]   tag_sq[16];
   logic [511:0] tag_sqe[16];
 
@@ -687,7 +688,10 @@ module tb_top
         ftl_held_sq[q] <= '0;
       end
       for (int i = 0; i < AdminOps; i++) admin_ops[i].valid <= 1'b0;
-      for (int t = 0; t < 16; t++) tag_busy[t] <= 1'b0;
+      for (int t = 0; t < 16; t++) begin
+        tag_open[t] <= '0;
+        tag_beat[t] <= '0;
+      end
       wq_count <= '0;
       data_reads <= '0;
       ftl_held <= '0;
@@ -848,13 +852,12 @@ module tb_top
         for (int q = 0; q < QUEUES; q++)
           if (sq_valid[q] && in_ring(host_ar_addr, sq_base[q], sq_size[q], 64)) sq = q;
         tag_addr[tag] <= host_ar_addr;
-        tag_beat[tag] <= '0;
-        tag_busy[tag] <= 1'b1;
         tag_sq[tag] <= 8'(sq);
         if (sq != 255) begin
           if (host_ar_addr == sq_base[sq])
             for (int t = 0; t < 16; t++)
-              if (t != tag && tag_busy[t] && tag_sq[t] == 8'(sq) && !(host_r_fire && host_r_last && host_r_id == 8'(32 + t)))
+              if (tag_sq[t] == 8'(sq) &&
+                  int'(tag_open[t]) > ((host_r_fire && host_r_last && host_r_id == 8'(32 + t)) ? 1 : 0))
                 ev_sq_wrap_fetch <= 1'b1;
           for (int c = 0; c < QUEUES; c++)
             if (cq_full[c] && sq_cq[sq] != 16'(c)) ev_cq_full_other_sq <= 1'b1;
@@ -872,7 +875,6 @@ module tb_top
         sqe[8*offset+:SX_DW] = host_r_data[SX_DW-1:0];
         tag_sqe[tag] <= sqe;
         tag_beat[tag] <= tag_beat[tag] + 1;
-        if (host_r_last) tag_busy[tag] <= 1'b0;
         if (offset + BEAT_BYTES == 64 && host_r_resp == 2'b00) begin
           logic [7:0]  opcode;
           logic [15:0] cid;
@@ -906,6 +908,15 @@ module tb_top
             last_segment_next <= last_segment_next + 1;
           end
         end
+      end
+
+      // SQE reads not yet ended, by ID
+      for (int t = 0; t < 16; t++) begin
+        logic issued, ended;
+        issued = host_ar_fire && host_ar_id == 8'(32 + t);
+        ended = host_r_fire && host_r_last && host_r_id == 8'(32 + t);
+        if (issued && !ended) tag_open[t] <= tag_open[t] + 1;
+        if (ended && !issued) tag_open[t] <= tag_open[t] - 1;
       end
 
       // List reads: PRP chain pointers and SGL descriptors
