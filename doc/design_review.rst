@@ -203,13 +203,13 @@ delete, Abort, SGL, HMB, arbitration and coalescing designs described above.
      - ``dv/unit/dma`` (held SQE and HMB reads at drain start), top-level
        tests ``bme_drain`` and ``dr08_bme_flr``
    * - DR-19
-     - A fetch of SQ 1 returns behind an older fetch of SQ 2, so its head
-       report waits in the retire order. Delete I/O SQ 1 completes and the
-       SQ is created again. The stale report then sets head 8 on the new
-       queue.
+     - A head report of SQ 1 is still on its way when Delete I/O SQ 1
+       completes and the SQ is created again. The stale report then sets
+       head 8 on the new queue.
      - high
-     - ``sx_sqf`` counts the retire-order entries present when the delete
-       starts, and the delete waits until they have retired.
+     - The delete waits while a read of the SQ is queued or in flight or a
+       head report of the SQ is in the report stages (``del_fetch_busy`` of
+       ``sx_sqf``).
      - ``dv/unit/sqf`` (directed case and an exact check in the random
        delete rounds), top-level test ``delete_sq_traffic``
    * - DR-20
@@ -1274,21 +1274,21 @@ DR-V6 are that round, and the plan was changed for each.
    * - DR-V1
      - A VF's SQE read waits in the AR mux with ARREADY low when the VF's
        CC.EN clears or its bus master enable falls. The read is discarded
-       before issue and never returns. Heads retire in grant order, so no
-       later fetch of any function retires, the PF's heads freeze and every
-       grant stops after 32 fetches. With bus master enable low the VF's
-       grants went on, each adding another stuck fetch.
+       before issue and never returns. In the plan heads retired in grant
+       order, so no later fetch of any function retired, the PF's heads froze
+       and every grant stopped after 32 fetches. With bus master enable low
+       the VF's grants went on, each adding another stuck fetch.
      - high
      - A fatal error stops the function's grants and dispatch first. A fetch
-       discarded before issue retires as an empty return in the fetch order
-       of its SQ and gives back its tag and slot count (``unbound_slots`` from ``sx_sqf``
-       to ``sx_arb``). Bus master enable low is fatal only when the function
-       has a request to show.
+       discarded before issue moves no SQ head and gives back its tag and
+       slot count at once (``unbound_slots`` from ``sx_sqf`` to ``sx_arb``).
+       Bus master enable low is fatal only when the function has a request
+       to show.
      - top-level test ``sriov_fetch_drop`` (the read held by ARREADY low at
        the VF's CC.EN clear and at its bus master enable drop, PF heads
        checked, every slot, tag and mailbox entry free at the end),
-       ``dv/unit/sqf`` (a discarded read retiring ahead of a later read of
-       another function), Murphi model ``sx_fn_drain.m`` (``make model``),
+       ``dv/unit/sqf`` (a discarded read returning its tag ahead of a later
+       read of another function), Murphi model ``sx_fn_drain.m`` (``make model``),
        assertion ``a_idle_all_free`` in ``sx_nvme``
    * - DR-V2
      - VF3's admin SQE is granted, taking one of the two mailbox entries,

@@ -110,9 +110,10 @@ Two cycles after the last beat of each entry, ``sq_head`` reports the SQ
 head just past that entry, unless the entry's function is draining. In a
 drain ``sx_dma`` may answer a read it still holds with local SLVERR beats that
 pass an older read of the same ID, so the beats of a draining function may be
-counted against any read of their lane. ``tag_free`` is 1 in the cycle of the report of
-the last entry of a read, and two cycles after a read is discarded in a
-drain. At most one tag returns in a cycle.
+counted against any read of their lane. ``tag_free`` is 1 two cycles after
+the last beat of a read, which outside a drain is the cycle of the report of
+its last entry, and two cycles after a read is discarded in a drain. At most
+one tag returns in a cycle.
 
 ``slot_free`` (``sx_sqf`` to ``sx_arb``) counts the slots pushed back on the free
 list in a cycle (0 to 2), from ``sx_cpl`` after a CQE and from ``sx_cmd`` for a
@@ -612,5 +613,4 @@ Events
 ------
 
 ``ev`` pulses from ``sx_arb``, ``sx_sqf``, ``sx_cpl``, ``sx_dma``, ``sx_irq``
-and ``sx_hmb`` are queued in ``sx_regs`` for firmware. Host errors on an SQE read,
-a CQE write or an MSI-X write also set CSTS.CFS through ``fatal``.
+and ``sx_hmb`` are queued in ``sx_regs`` for firmware.

@@ -30,7 +30,7 @@ The controller side follows the architecture:
   read.
 - The FTL holds each slot until its single data write has been accepted, then
   completes in any order. Completions go to the CQ pending list.
-- ``sx_cpl`` builds the CQE at the tail with the phase and the retired SQ head,
+- ``sx_cpl`` builds the CQE at the tail with the phase and the SQ head,
   advances the tail, inverts the phase on wrap and frees the slot.
 - ``sx_regs`` grants a firing vector or sets its PBA bit in one step, and an unmask
   with the PBA bit set grants at once.

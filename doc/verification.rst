@@ -495,10 +495,6 @@ model applies them.
      - the 12-cycle fetch checks of ``doorbell_storm``,
        ``doorbell_storm_tails`` and ``sriov_latency``
 
-No test reads an SQE with an error response and then checks the head of a
-later CQE of that SQ, and none discards an SQE read in a drain and then
-checks the head.
-
 Functions
 ---------
 

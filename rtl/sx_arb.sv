@@ -33,7 +33,7 @@ module sx_arb
     output sx_grant_t grant_o,
 
     // returned resources
-    input logic        [SX_TAG_W:0] tag_free_i,       // fetch tags retired
+    input logic        [SX_TAG_W:0] tag_free_i,       // fetch tag returned, 0 or 1
     input logic        [       1:0] slot_free_i,
     input logic                     sq_head_valid_i,
     input sx_sq_head_t              sq_head_i,

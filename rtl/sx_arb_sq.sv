@@ -164,7 +164,7 @@ module sx_arb_sq
     return result;
   endfunction
 
-  // Ring index after the last fetched or retired entry, 0 at the ring end
+  // Ring index after the last fetched or reported entry, 0 at the ring end
   function automatic idx_t ring_next(input idx_t index, input count_t count, input idx_t size);
     logic [IDX_W:0] next;
     next = {1'b0, index} + (IDX_W + 1)'(count);
@@ -470,7 +470,7 @@ module sx_arb_sq
   // DOORBELL CHECK
   // The tail must stay below the size, and it may only move forward from the
   // last accepted tail without reaching the head. The head is taken in the
-  // doorbell cycle, because a head retired one cycle later could let a tail
+  // doorbell cycle, because a head reported one cycle later could let a tail
   // moved back over submitted entries pass as a full ring. With the three pointers
   // compared against the head, the ring order is known without a subtraction.
   // An SQ under deletion counts as not created, so its tail stays where the

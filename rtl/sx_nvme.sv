@@ -134,7 +134,7 @@ module sx_nvme
   logic                                              grant_valid;
   logic                                              grant_ready;
   sx_grant_t                                         grant;
-  logic            [         SX_TAG_W:0]               tag_free;  // fetch tags retired this cycle
+  logic            [         SX_TAG_W:0]               tag_free;  // fetch tag returned this cycle
   logic            [              1:0]               slot_free;  // slots returned this cycle
   logic                                              sq_head_valid;
   sx_sq_head_t                                       sq_head;

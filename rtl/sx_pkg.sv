@@ -120,7 +120,7 @@ package sx_pkg;
 
   // HOST READ ID CLASSES
   localparam logic [SX_HOST_ID_W-1:0] SX_ID_DATA = 6'd0;  // 0 to 31, one per reorder slot
-  localparam logic [SX_HOST_ID_W-1:0] SX_ID_SQE = 6'd32;  // 32 to 47, one per fetch tag
+  localparam logic [SX_HOST_ID_W-1:0] SX_ID_SQE = 6'd32;  // 32 to 47, one per SQ with reads out
   localparam logic [SX_HOST_ID_W-1:0] SX_ID_LIST = 6'd48;  // 48 up, one per walker context
   localparam logic [SX_HOST_ID_W-1:0] SX_ID_HMB = 6'd52;  // 52 and 53
   localparam logic [SX_HOST_ID_W-1:0] SX_ID_WRITE = 6'd0;  // every host write

@@ -265,7 +265,7 @@ module sx_sqf
   // its ID, and they can come ahead of an older read of the same ID. The
   // beats of a draining function are therefore counted against the lane head
   // whichever read they belong to. Each read still closes after its own beat
-  // count, and no head is reported until the drain is over.
+  // count, and those beats make no head report.
   lane_t beat_lane;
   tag_t beat_tag;
   fetch_beat_t beat_number;

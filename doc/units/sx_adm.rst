@@ -315,8 +315,9 @@ four steps:
 2. We wait four cycles, which covers the grants and doorbells already inside
    ``sx_arb``, and then until ``del_fetch_busy`` is low. ``sx_nvme`` forms it
    from ``del_unfetched`` of ``sx_arb`` (entries left to fetch while the
-   function may fetch) and ``del_fetch_busy`` of ``sx_sqf`` (a fetch of the SQ
-   outstanding or waiting to retire its head). Every fetched entry of the SQ
+   function may fetch) and ``del_fetch_busy`` of ``sx_sqf`` (a read of the SQ
+   queued or in flight, or a head report of the SQ on its way). Every fetched
+   entry of the SQ
    then holds a slot, and no head of the old SQ can reach the SQ once it is
    created again. A normal shutdown stops the fetch, so the delete then goes
    on without the entries left.
@@ -333,8 +334,8 @@ are left out, because a parked Asynchronous Event Request may never complete
 before the delete. A slot leaves the vector when ``sx_sqf`` gets it back, that
 is, after its CQE has been taken by the host mux or after it was dropped. The
 cost is two bit vectors of one bit per slot in ``sx_sqf`` (512 flops on the
-client build, 128 on boot), their set and clear decoders, a 6-bit order
-count in ``sx_sqf`` on both builds and a small state machine here. We keep
+client build, 128 on boot), their set and clear decoders and a small state
+machine here. We keep
 no per-SQ counters, because their decrement needs the SQ of every freed
 slot, which would take a second table read on the completion path. In a
 drain of its function the delete waits for neither the fetches nor the

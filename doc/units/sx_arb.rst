@@ -84,10 +84,10 @@ number is given, except that a doorbell must come from the owner.
      - fetch grant: function, global SQ number, address, count, ring index
    * - ``tag_free_i``, ``slot_free_i[1:0]``
      - in
-     - the fetch tags of a head report (0 to 16) and up to two slots back
+     - a fetch tag returned (0 or 1) and up to two slots back
    * - ``sq_head_valid_i``, ``sq_head_i``
      - in, ``sx_sq_head_t``
-     - retired head of an SQ
+     - SQ head reported by ``sx_sqf``
    * - ``credit_valid_i``, ``credit_i``
      - in, ``sx_credit_t``
      - CQ entries freed by a head doorbell
@@ -111,7 +111,7 @@ number is given, except that a doorbell must come from the owner.
      - function of ``park_return_i`` and of the take in that cycle
    * - ``head_lookup_fn_i``, ``head_lookup_sqid_i``, ``head_lookup_head_o``
      - in, in, out
-     - retired head of an SQ, in the same cycle
+     - SQ head, in the same cycle
    * - ``cq_lookup_fn_i``, ``cq_lookup_sqid_i``, ``cq_lookup_cqid_o``
      - in, in, out
      - CQ of an SQ, in the same cycle (0 for an admin SQ)
@@ -274,7 +274,7 @@ credits, which the takes of parked commands read in the cycle they ask.
      - flops
      - set-up, stage 1, stage 3
      - the pick, every SQ at once, and ``cq_lookup`` (combinational)
-   * - size and retired head of each SQ
+   * - size and head of each SQ
      - flops
      - set-up, head reports
      - ``head_lookup`` (combinational), the head normalization and stage 1
@@ -340,9 +340,9 @@ Tail doorbell check
 -------------------
 
 A tail doorbell is accepted when the SQ exists and is not under ``sq_del``,
-the value is below the entry count and the tail does not pass the retired
-head. With the last accepted tail ``old``, the new tail ``new`` and the
-retired head ``head``, the write is valid when
+the value is below the entry count and the tail does not pass the SQ head.
+With the last accepted tail ``old``, the new tail ``new`` and the SQ head
+``head``, the write is valid when
 ``(new - head) mod size >= (old - head) mod size``. We evaluate it without a subtraction: if ``new`` and
 ``old`` lie on the same side of ``head``, ``new >= old`` is needed, and
 otherwise ``old`` must be at or above ``head`` and ``new`` below it. A
@@ -366,7 +366,7 @@ Hazards
   The stage 3 count is dropped when a doorbell count write, a new grant, a
   set-up or ``clear`` of the SQ comes while the grant is in stage 2 or 3,
   because each of those writes a count at least as new.
-- The doorbell check uses the head of the doorbell cycle. A head retired a
+- The doorbell check uses the head of the doorbell cycle. A head reported a
   cycle later could let a tail moved back over submitted entries pass as a
   full ring.
 - ``sx_sqf`` reports ``index + count`` as the head, and ``sx_arb``, which owns

@@ -231,7 +231,7 @@ Transfer flow
   largest power of two that fits and is aligned at its address. Each narrow
   piece has its own reorder slot, and ``sx_buf`` sees it as a one-beat piece
   whose bytes start at its lane. A transfer whose pieces start and end on
-  beat boundaries is split as before.
+  beat boundaries gets no narrow pieces.
 - Pieces. The splitter offers its current piece directly. To the host,
   ``rpiece`` goes to ``sx_buf`` and the context is queued for the B of that
   burst in the data write owner queue (below). From the host, the lowest free
@@ -319,7 +319,7 @@ for all of them, and the other functions go on:
   is answered locally with OKAY in issue order. A dropped data burst marks its
   transfer aborted.
 - Requests that the mux took before the drain began are shown in the next
-  cycle as before and finish, and so do pieces taken before it. A B in the
+  cycle as usual and finish, and so do pieces taken before it. A B in the
   drain of one function keeps the outcome of its data. A ``wdone`` of a
   piece of f marks its transfer aborted, because ``sx_buf`` skips the SRAM
   write of every piece of f whose SRAM AW has not risen. A drain of every
@@ -457,7 +457,7 @@ slot only for a function whose drain was acknowledged, and an entry of a
 draining function never enters the mailbox, so its held bit and the set
 report are older than the release. ``a_release_not_set`` in
 ``sx_dma_owner`` checks this. A request of a released slot taken during the
-drain is answered aborted as before, because the slot function tables
+drain is still answered aborted, because the slot function tables
 still name the draining function.
 
 For a request taken in cycle T the check runs in two stages:
@@ -490,7 +490,7 @@ Area and timing
 Cells exclude the macros, and slack is the worst setup slack at the slow
 corner. The worst paths are port paths with the input and output delays of
 ``syn/constraint.sdc``: on the client the AR valid of the host port, which
-now depends on the bus master enable of the request's function, and on boot
+depends on the bus master enable of the request's function, and on boot
 ``fw_answer_slot_i`` to ``fw_answer_open_o``. Inside the unit the worst
 endpoint has 989.3 ps (client, the segment queue count) and 1,092.5 ps
 (boot). The client row includes the drain release input, which adds 349
@@ -648,8 +648,9 @@ by its enable falling, moves to the drop register. The mux answers it with
 cycles without a host beat. The AR stage is free meanwhile. Every class then
 sees its read end as it would after a host error:
 
-- ``sx_sqf`` counts the beats against its fetch tag and frees the tag on the
-  last one. Entries that had not started get no slot in a drain.
+- ``sx_sqf`` counts the beats against the oldest read of their ID, and each
+  read closes and returns its tag after its own number of beats. Entries that
+  had not started get no slot in a drain.
 - ``sx_prp`` counts the beats against the walker context and ends its list
   read on the last one.
 - ``sx_hmb`` leaves ``ST_WAIT`` on the beat and answers its request aborted.
@@ -658,7 +659,8 @@ sees its read end as it would after a host error:
 
 Reads in flight are covered by these idle signals:
 
-- SQE reads by ``sx_sqf`` (a fetch tag stays busy until its last beat).
+- SQE reads by ``sx_sqf`` (a fetch tag stays held until after its read's
+  last beat).
 - HMB descriptor reads by ``sx_hmb`` (``ST_WAIT``).
 - Data reads by ``sx_dma`` (a reorder slot returns to the free list only
   with its ``wdone``).

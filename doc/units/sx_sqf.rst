@@ -142,13 +142,16 @@ head (oldest), the lane tail (youngest) and a next link per tag. An AR
 handshake appends the read at the tail. A discarded read never joins a list.
 AXI returns the data of one ID in order, so every beat of a lane belongs to
 its head read. The last beat of that read moves the head to the next link or
-empties the list. In a drain this no longer holds, because ``sx_dma`` answers
-a read still in its AR register with local SLVERR beats that can pass an older
-read of the same ID. The beats are still counted against the lane head, and a
-read closes once the lane's beats cover it, so every read of the lane closes
-after the lane's total number of beats. The count is wrong only for beats of
-the draining function, which make no head report. When that beat empties the list in the cycle of an issue
-to the same lane, the issued read becomes the head at once.
+empties the list. When it empties the list in the cycle of an issue to the
+same lane, the issued read becomes the head at once.
+
+In a drain the beats of a lane can come out of AR order, because ``sx_dma``
+answers a read still in its AR register with local SLVERR beats that can pass
+an older read of the same ID. The beats are still counted against the lane
+head, and a read closes once the lane's beats cover it, so every read of the
+lane closes after the lane's total number of beats. Only beats of the
+draining function can be counted against the wrong read, and they make no
+head report.
 
 Beats
 -----
@@ -178,7 +181,7 @@ bit mask is used to write one half at a time:
   pending register and is written with the next cycle's pushes.
 - The head window is eight entries in flops, placed by index modulo 8 with a
   valid bit each. A push whose index is inside the window is also written
-  there, so a slot returned one cycle can be handed out the next, as before.
+  there, so a slot returned one cycle can be handed out the next.
 - Entries behind the window are read from the RAM oldest first, one word per
   cycle, and registered into the window. Only entries whose RAM write has
   completed are read, because a read of a word being written returns the old
@@ -201,15 +204,13 @@ is registered beside them, so no logic follows the RAM output, and
 ``sq_head_o.head`` is the sum of the two registers. ``sq_head_valid`` is
 therefore high two cycles after the last beat of the entry, one report per
 entry and at most one per cycle. The head can equal the ring size, which
-``sx_arb`` turns into 0. Entries with an error response and entries of a
-draining function are reported like any other.
+``sx_arb`` turns into 0. Entries with an error response are reported like
+any other.
 
-The last beat of a read also returns its tag, on ``tag_free`` in the cycle
-of that read's last report. The tag stays held until then, so a Delete that
-waits for the tags of its SQ also waits for its reports. A read discarded
-in a drain returns its tag two cycles after the discard, with no report.
-A discard waits a cycle behind a last beat, so at most one tag returns in a
-cycle.
+The last beat of a read also returns its tag, on ``tag_free`` two cycles
+later, which outside a drain is the cycle of that read's last report. A read
+discarded in a drain returns its tag two cycles after the discard, with no
+report.
 
 ``a_beat_oldest`` checks every beat against a shadow of the issued reads
 that keeps their lane and AR order apart from the lists, and
@@ -283,8 +284,7 @@ The client build misses its budget of 10,000 cells by 2,304 and the boot
 build misses 7,000 by 737. Before functions the client took 9,640. The
 per-function slot counts add about 520 cells to ``sx_sqf_slots`` and the
 fetch counts per function and the unbound returns about 790 to ``sx_sqf``.
-A clear on the per-function counts cost about 630 more and was removed,
-because a clear comes only at rest.
+Leaving the clear off these counts (see Functions) saves about 630 cells.
 
 The lanes cost 16 x 19 flops on the client (function, SQ, head and tail) and
 a 4-bit link per tag, and the head report adds about 50 flops of pipeline.
