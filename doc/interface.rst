@@ -1101,7 +1101,8 @@ Data Transfer Error (0, 0x04).
 Data Transfer Error, Abort Command Limit Exceeded, and Command Aborted due to
 SQ Deletion and Command Abort Requested when the block ends a command, have
 DNR clear. PRP Offset Invalid, the SGL faults and the errors of Create and
-Delete have DNR set.
+Delete have DNR set, except that an SGL fault whose CFG_SGL status code is
+0x04, 0x07 or 0x08 has DNR clear.
 
 Interrupts
 ----------
@@ -1350,14 +1351,13 @@ while ARREADY is high. If from that request on some I/O SQ, of a function with
 CSTS.RDY = 1, bus master enable set and neither a drain nor a shutdown in
 progress, has entries that are not fetched or being fetched, its CQ has an
 entry that is neither posted nor reserved for a fetched command, a command
-slot is free and at most 14 fetches (fetch tags less 2) are outstanding or
-waiting to retire (in the 2 cycles before their tags return), the next SQE
+slot is free and at most 14 fetch tags (16 less 2) are held, the next SQE
 read request follows within 12 cycles. This holds whatever the SQ tail and CQ
 head doorbell writes on BAR0 are, up to a write beat in every cycle, and it
 is what the WREADY hold of BAR0 provides.
 
-A fetch tag returns 2 cycles after the last beat of its read, or when its
-read is discarded in a drain.
+A fetch tag is held from its grant until it returns, 2 cycles after the
+last beat of its read or after its read is discarded in a drain.
 
 A Create I/O CQ shares the CQ credit table with CQ head doorbells and SQE
 fetches. It takes the table at most 8 cycles after ``sx_adm`` hands it on,
