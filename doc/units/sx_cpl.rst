@@ -109,11 +109,11 @@ several thousand cells.
 Per CQ, the base, vector and IEN of the I/O queues sit in a RAM written at
 create and read at the CQE's turn, as deep as the I/O queues (64 on the
 client). On the boot build the RAM is instantiated 22 deep to reach the macro
-threshold. The admin CQs of the functions have a RAM of their own of the same
-word, loaded by the ``start`` of each function (8 words, grown to 32 on the
-client so it takes two ``fakeregfile_32x46`` instead of 384 flops, one word in
-flops on boot). The start of one function and the create of another can
-therefore meet in one cycle. The host heads of the I/O CQs are another RAM,
+threshold. The admin CQs of the functions have a RAM of their own that keeps
+only the base, loaded by the ``start`` of each function (8 words, grown to 32
+on the client so it takes one ``fakeregfile_32x46``, one word in flops on
+boot). The start of one function and the create of another can therefore
+meet in one cycle. The host heads of the I/O CQs are another RAM,
 read by the doorbell check and written by its commit, with the client word
 padded to 16 bits for the same reason, and the admin heads a small one beside
 it (8 by 12 bits in flops on the client). A create marks the head zero in a
@@ -167,9 +167,9 @@ B responses
 -----------
 
 Each written CQE leaves its CQ and entry in a 32-entry RAM ring. A B response
-reads the oldest word, and an error B becomes an event one cycle later. On the
-boot build the ring is padded to 32 bits so it becomes a macro. The client
-ring stays in flops, because the client has no macro bytes to spare.
+reads the oldest word, and an error B becomes an event one cycle later. The
+ring is padded to 32 bits on both builds so it becomes one
+``fakeregfile_32x46``, and the proof configuration keeps it in flops.
 
 Hazards
 -------

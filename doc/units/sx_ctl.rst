@@ -3,8 +3,9 @@ sx_ctl
 
 ``sx_ctl`` sequences enable, drain, shutdown and function-level reset, drives
 ``ctl`` to every unit and builds CSTS. It holds one state machine per
-function (a generate loop over ``functions``), each with registered outputs
-and each as described below for its own function. The client build has
+function (a generate loop over ``functions``), each as described below for
+its own function. ``fetch``, ``run`` and ``drain`` are decoded from the state
+register, and the other ``ctl`` fields come from flops. The client build has
 eight, the boot build one.
 
 Ports
@@ -29,9 +30,12 @@ F is ``functions`` (8 on the client build, 1 on boot). ``PARK_W`` is
      - in
      - pulses for FN_CTRL[0] and FN_CTRL[2] of each function (FW_CTRL for
        the PF)
+   * - ``cfs_i[F]``
+     - in
+     - CSTS.CFS of each function from ``sx_regs``
    * - ``fatal_i[F]``
      - in
-     - CSTS.CFS of each function
+     - a fatal error of each function (event 10 or FN_CTRL[3])
    * - ``unit_idle_i``
      - in
      - exact idle of every unit
@@ -83,7 +87,7 @@ States
      - 0, 0, 0
      - 0
      - enable acknowledgement and the start arbitration (Start), CC.EN
-       clear, FLR
+       clear (Disabled), FLR or a fatal error (Drain)
    * - Start
      - 0, 0, 0
      - 0
@@ -219,7 +223,7 @@ drains the PF only.
 Fatal errors
 ------------
 
-``fatal_i[f]`` (CSTS.CFS) in Start, Ready, Shutdown or Halted starts a drain
+``fatal_i[f]`` in WaitAck, Start, Ready, Shutdown or Halted starts a drain
 of f: ``fetch`` and ``run`` fall and ``drain`` rises, while RDY and SHST keep
 their values. The drain does not end while CC.EN of f is set, even when the
 function is idle. Once CC.EN is cleared it ends as usual, RDY falls and the
@@ -230,8 +234,8 @@ is a fatal error there too.
 CSTS
 ----
 
-CSTS.RDY, CSTS.SHST and CSTS.CFS (``fatal_i``) of each function are flops or
-come straight from flops. ``run`` and ``drain`` are never high together, ``fetch`` implies
+CSTS.RDY and CSTS.SHST of each function are flops, and CSTS.CFS is
+``cfs_i``. ``run`` and ``drain`` are never high together, ``fetch`` implies
 ``run``, and ``flr`` is only high with ``clear``.
 
 Verification
