@@ -226,7 +226,7 @@ Results
 ``make synth TOP=sx_buf`` and ``make sta TOP=sx_buf`` give these figures.
 Cells exclude the macros, and slack is the worst setup slack at the slow
 corner. The worst path of both builds is the port path from ``rpiece_i`` to
-``rpiece_ready_o``, which now includes the drain bit of the piece's function.
+``rpiece_ready_o``, which includes the drain bit of the piece's function.
 Inside the unit the worst endpoint has 1,134.4 ps (client) and 1,050.7 ps
 (boot).
 

@@ -180,7 +180,7 @@ so each keeps a pending bit, and the lowest pending function goes first. A
 rise of ``ctl.all`` sends one abort-all with ``all_fn`` set instead, clears
 the pending bits of single functions, and drain bits that rise while
 ``ctl.all`` is high add none. With one function ``ctl.all`` is ignored and
-every drain sends one abort-all for function 0, as before. Each is pushed only when the read pipeline is empty, and
+every drain sends one abort-all for function 0. Each is pushed only when the read pipeline is empty, and
 dispatch holds off while one is pending, so every command read from the table
 before the request reaches the FTL ahead of it and none of the named ones
 after it. When several are pending, abort-all goes first, then abort-SQ, then
@@ -217,7 +217,7 @@ Hazards
 - During a drain of a function, queued slots of that function at the head of
   the dispatch queue are dropped on ``drop`` with ``drop_fn``, one per cycle,
   without a table read, and a parser drop in the same cycle wins. Commands of
-  running functions behind them are dispatched as before. Unmarked
+  running functions behind them are dispatched as usual. Unmarked
   descriptors already in the output buffer or the read pipeline still go to
   the FTL, and the function's abort-all follows them. No command of the
   function is read after its drain starts, so none follows its abort-all,
