@@ -146,8 +146,8 @@ answers with zero wait.
 | cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 49 killed, 1 proved equivalent, of 50 (6) | | `make mutants` |
 | slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | all three unbounded (k-induction), drain end also to 16 steps by bounded check (6) | | `make formal` |
-| queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 6,938,706 / 36,936 states, no error | | `make model` |
-| function-drain model `sx_fn_drain.m` | no error | 1,024,601 states, no error | | `make model` |
+| queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 2,409,705 / 36,936 states, no error | | `make model` |
+| function-drain model `sx_fn_drain.m` | no error | 1,029,197 states, no error | | `make model` |
 | CI on a clean clone, 8 cores | 30 minutes | 1,603 s, passed (6) | | `.ci/run` |
 
 1. On commit 6d52902, whose RTL is that of release 1.0: `rw_multi` (seed 1
