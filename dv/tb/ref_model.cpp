@@ -20,16 +20,23 @@ bool SqeReadIds::request(uint32_t id, uint32_t sq) {
                sq & 0xffff, id, kv.first);
       ok = false;
     }
+  if (in_flight_ >= kTags) {
+    TB_ERROR("SQE read ID %u of function %u SQ %u with %u SQE reads already in flight", id, sq >> 16, sq & 0xffff,
+             in_flight_);
+    ok = false;
+  }
   Open& entry = open_[id];
   if (entry.count && entry.sq == sq) shared++;
   if (!entry.count) entry.sq = sq;
   entry.count++;
+  in_flight_++;
   return ok;
 }
 
 void SqeReadIds::returned(uint32_t id) {
   auto it = open_.find(id);
   if (it == open_.end()) return;
+  in_flight_--;
   if (--it->second.count == 0) open_.erase(it);
 }
 

@@ -151,13 +151,19 @@ struct WrrPlan {
 };
 
 // ARIDs of the SQE reads in flight (AR handshake to last R beat) on the host port, over every function. All reads
-// of one SQ in flight carry one ID, and reads of different SQs in flight carry different IDs.
+// of one SQ in flight carry one ID, and reads of different SQs in flight carry different IDs. Each read holds a
+// fetch tag until 2 cycles after its last beat, so no more than kTags are in flight, counting a read whose last
+// beat is in the cycle of the new request.
 class SqeReadIds {
  public:
+  static constexpr uint32_t kTags = 16;
   // Checks the read against those in flight and records it. The SQ is fn << 16 | local queue.
   bool request(uint32_t id, uint32_t sq);
   void returned(uint32_t id);  // last R beat
-  void clear() { open_.clear(); }
+  void clear() {
+    open_.clear();
+    in_flight_ = 0;
+  }
   uint64_t reads = 0, shared = 0;  // reads checked, and those that joined a read of their SQ in flight
 
  private:
@@ -166,6 +172,7 @@ class SqeReadIds {
     uint32_t count = 0;
   };
   std::map<uint32_t, Open> open_;  // by ID
+  uint32_t in_flight_ = 0;
 };
 
 // Transaction-level model of the queues, commands and interrupts.

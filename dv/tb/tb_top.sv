@@ -615,13 +615,24 @@ module tb_top
       cq_full[q] = cq_valid[q] && cq_size[q] > 1 &&
                    (cq_tail[q] + cq_size[q] - cq_head[q]) % cq_size[q] == cq_size[q] - 1;
 
-  // SQE fetches by read ID: reads not yet ended and the entry being assembled. The reads of one ID are of one SQ
-  // and return in order, each a whole number of entries, so the beat count runs on across them.
-  logic [63:0]  tag_addr[16];
-  logic [7:0]   tag_beat[16];
-  logic [7:0]   tag_open[16];
-  logic [7:0]   tag_sq[16];
-  logic [511:0] tag_sqe[16];
+  // SQE reads by read ID (ARID - 32), oldest first, with the entry being assembled. AXI returns the reads of one
+  // ID in order, so every beat on an ID belongs to its oldest open read. An ID passes to another SQ once its
+  // reads have ended, so the SQ is kept per read and never per ID.
+  localparam int SqeIds = 16;
+  localparam int SqeReads = 16;  // fetch tags, so SQE reads in flight
+
+  logic [3:0]   sqe_oldest[SqeIds];
+  logic [4:0]   sqe_open[SqeIds];
+  logic [7:0]   sqe_beat[SqeIds];               // beats of the oldest read so far
+  logic [7:0]   sqe_read_sq[SqeIds][SqeReads];  // PF queue, or 255
+  logic [511:0] sqe_entry[SqeIds];
+
+  wire       sqe_ar_fire = host_ar_fire && host_ar_id >= 32 && host_ar_id < 48;
+  wire [3:0] sqe_ar_id   = host_ar_id[3:0];
+  wire [3:0] sqe_ar_at   = sqe_oldest[sqe_ar_id] + sqe_open[sqe_ar_id][3:0];
+  wire       sqe_r_fire  = host_r_fire && host_r_id >= 32 && host_r_id < 48;
+  wire [3:0] sqe_r_id    = host_r_id[3:0];
+  wire [3:0] sqe_r_at    = sqe_oldest[sqe_r_id];
 
   // List reads: address, beat and the low qword of the descriptor in progress
   logic [63:0] list_addr[4];
@@ -688,9 +699,10 @@ module tb_top
         ftl_held_sq[q] <= '0;
       end
       for (int i = 0; i < AdminOps; i++) admin_ops[i].valid <= 1'b0;
-      for (int t = 0; t < 16; t++) begin
-        tag_open[t] <= '0;
-        tag_beat[t] <= '0;
+      for (int id = 0; id < SqeIds; id++) begin
+        sqe_oldest[id] <= '0;
+        sqe_open[id] <= '0;
+        sqe_beat[id] <= '0;
       end
       wq_count <= '0;
       data_reads <= '0;
@@ -844,38 +856,35 @@ module tb_top
       end
 
       // SQE fetch issued
-      if (host_ar_fire && host_ar_id >= 32 && host_ar_id < 48) begin
-        int tag;
+      if (sqe_ar_fire) begin
         int sq;
-        tag = int'(host_ar_id) - 32;
         sq = 255;
-        for (int q = 0; q < QUEUES; q++)
-          if (sq_valid[q] && in_ring(host_ar_addr, sq_base[q], sq_size[q], 64)) sq = q;
-        tag_addr[tag] <= host_ar_addr;
-        tag_sq[tag] <= 8'(sq);
+        if (host_ar_user == 8'd0)
+          for (int q = 0; q < QUEUES; q++)
+            if (sq_valid[q] && in_ring(host_ar_addr, sq_base[q], sq_size[q], 64)) sq = q;
+        sqe_read_sq[sqe_ar_id][sqe_ar_at] <= 8'(sq);
         if (sq != 255) begin
           if (host_ar_addr == sq_base[sq])
-            for (int t = 0; t < 16; t++)
-              if (tag_sq[t] == 8'(sq) &&
-                  int'(tag_open[t]) > ((host_r_fire && host_r_last && host_r_id == 8'(32 + t)) ? 1 : 0))
-                ev_sq_wrap_fetch <= 1'b1;
+            for (int id = 0; id < SqeIds; id++)
+              for (int n = 0; n < SqeReads; n++)
+                if (n < int'(sqe_open[id]) && sqe_read_sq[id][4'(int'(sqe_oldest[id]) + n)] == 8'(sq) &&
+                    !(n == 0 && sqe_r_fire && host_r_last && sqe_r_id == 4'(id)))
+                  ev_sq_wrap_fetch <= 1'b1;
           for (int c = 0; c < QUEUES; c++)
             if (cq_full[c] && sq_cq[sq] != 16'(c)) ev_cq_full_other_sq <= 1'b1;
         end
       end
 
       // SQE data: assemble each entry and act on admin commands
-      if (host_r_fire && host_r_id >= 32 && host_r_id < 48) begin
-        int tag;
+      if (sqe_r_fire) begin
         int offset;
         logic [511:0] sqe;
-        tag = int'(host_r_id) - 32;
-        offset = (int'(tag_beat[tag]) * BEAT_BYTES) % 64;
-        sqe = tag_sqe[tag];
+        offset = (int'(sqe_beat[sqe_r_id]) * BEAT_BYTES) % 64;
+        sqe = sqe_entry[sqe_r_id];
         sqe[8*offset+:SX_DW] = host_r_data[SX_DW-1:0];
-        tag_sqe[tag] <= sqe;
-        tag_beat[tag] <= tag_beat[tag] + 1;
-        if (offset + BEAT_BYTES == 64 && host_r_resp == 2'b00) begin
+        sqe_entry[sqe_r_id] <= sqe;
+        sqe_beat[sqe_r_id] <= host_r_last ? '0 : sqe_beat[sqe_r_id] + 1;
+        if (offset + BEAT_BYTES == 64 && host_r_resp == 2'b00 && sqe_open[sqe_r_id] != 0) begin
           logic [7:0]  opcode;
           logic [15:0] cid;
           logic [1:0]  psdt;
@@ -888,7 +897,7 @@ module tb_top
           prp2 = sqe[319:256];
           cdw10 = sqe[351:320];
           cdw11 = sqe[383:352];
-          if (tag_sq[tag] == 0) begin
+          if (sqe_read_sq[sqe_r_id][sqe_r_at] == 8'd0) begin
             if (opcode == 8'h00 || opcode == 8'h01 || opcode == 8'h04 || opcode == 8'h05) begin
               int free;
               free = -1;
@@ -911,12 +920,13 @@ module tb_top
       end
 
       // SQE reads not yet ended, by ID
-      for (int t = 0; t < 16; t++) begin
+      for (int id = 0; id < SqeIds; id++) begin
         logic issued, ended;
-        issued = host_ar_fire && host_ar_id == 8'(32 + t);
-        ended = host_r_fire && host_r_last && host_r_id == 8'(32 + t);
-        if (issued && !ended) tag_open[t] <= tag_open[t] + 1;
-        if (ended && !issued) tag_open[t] <= tag_open[t] - 1;
+        issued = sqe_ar_fire && sqe_ar_id == 4'(id);
+        ended = sqe_r_fire && host_r_last && sqe_r_id == 4'(id) && sqe_open[id] != 0;
+        if (issued && !ended) sqe_open[id] <= sqe_open[id] + 1;
+        if (ended && !issued) sqe_open[id] <= sqe_open[id] - 1;
+        if (ended) sqe_oldest[id] <= sqe_oldest[id] + 1;
       end
 
       // List reads: PRP chain pointers and SGL descriptors
@@ -1174,7 +1184,7 @@ module tb_top
   logic [31:0]  admin_until[FUNCTIONS];
   admin_sqe_t   admin_sqe[FUNCTIONS][AdminRecent];
   logic [2:0]   admin_next[FUNCTIONS];
-  logic [7:0]   tag_admin_fn[16];  // function whose admin SQ the tag reads, or all ones
+  logic [7:0]   sqe_read_admin_fn[SqeIds][SqeReads];  // function whose admin SQ the read is of, or all ones
   logic [7:0]   acq_fn_q[16];      // function whose admin CQ an accepted AW writes, or all ones
   logic [4:0]   acq_count;
 
@@ -1353,15 +1363,13 @@ module tb_top
       end
 
       // SQE reads of an admin SQ
-      if (host_ar_fire && host_ar_id >= 32 && host_ar_id < 48) begin
-        int tag;
-        tag = int'(host_ar_id) - 32;
-        tag_admin_fn[tag] <= '1;
+      if (sqe_ar_fire) begin
+        sqe_read_admin_fn[sqe_ar_id][sqe_ar_at] <= '1;
         if (int'(host_ar_user) < FUNCTIONS) begin
           int f;
           f = int'(host_ar_user);
           if (fn_cc_en[f] && in_ring(host_ar_addr, {fn_asq[f][63:12], 12'h0}, 17'(fn_aqa[f][11:0]) + 1, 64)) begin
-            tag_admin_fn[tag] <= 8'(f);
+            sqe_read_admin_fn[sqe_ar_id][sqe_ar_at] <= 8'(f);
             admin_valid[f] <= 1'b1;
             admin_from[f] <= now;
             admin_until[f] <= now;
@@ -1370,18 +1378,19 @@ module tb_top
       end
 
       // Admin SQEs as they arrive
-      if (host_r_fire && host_r_id >= 32 && host_r_id < 48) begin
-        int tag;
+      if (sqe_r_fire) begin
         int offset;
         logic [511:0] sqe;
-        tag = int'(host_r_id) - 32;
-        offset = (int'(tag_beat[tag]) * BEAT_BYTES) % 64;
-        sqe = tag_sqe[tag];
+        logic [7:0]   admin_fn;
+        offset = (int'(sqe_beat[sqe_r_id]) * BEAT_BYTES) % 64;
+        sqe = sqe_entry[sqe_r_id];
         sqe[8*offset+:SX_DW] = host_r_data[SX_DW-1:0];
-        if (offset + BEAT_BYTES == 64 && host_r_resp == 2'b00 && int'(tag_admin_fn[tag]) < FUNCTIONS) begin
+        admin_fn = sqe_read_admin_fn[sqe_r_id][sqe_r_at];
+        if (offset + BEAT_BYTES == 64 && host_r_resp == 2'b00 && sqe_open[sqe_r_id] != 0 &&
+            int'(admin_fn) < FUNCTIONS) begin
           int f;
           logic [31:0] cdw11;
-          f = int'(tag_admin_fn[tag]);
+          f = int'(admin_fn);
           cdw11 = sqe[383:352];
           admin_sqe[f][admin_next[f]] <= '{valid: 1'b1, cid: sqe[31:16], opcode: sqe[7:0],
                                            iv_past: sqe[7:0] == 8'h05 && fn_vectors_known[f] &&

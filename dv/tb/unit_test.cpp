@@ -502,6 +502,17 @@ static void ref_model_checks() {
     EXPECT(ids.request(33, 1));   // nothing of SQ 1 in flight, so a new ID is free to take
     EXPECT(ids.request(32, 1u << 16 | 1));  // SQ 1 of function 1
     EXPECT(Report::get().errors == before + 2);
+
+    // At most one read per fetch tag in flight
+    ids.clear();
+    for (uint32_t i = 0; i < SqeReadIds::kTags; ++i) EXPECT(ids.request(32 + i % 4, 1 + i % 4));
+    EXPECT(Report::get().errors == before + 2);
+    EXPECT(!ids.request(32, 1));
+    EXPECT(Report::get().errors == before + 3);
+    ids.returned(33);
+    ids.returned(32);
+    EXPECT(ids.request(33, 2));
+    EXPECT(Report::get().errors == before + 3);
   }
 
   // MSI-X: CQEs may share a message, a message needs a CQE for it, and with strict_merge a CQE or an
