@@ -182,16 +182,21 @@ Function build
 ~~~~~~~~~~~~~~
 
 The units below were laid out again after the functions and their repairs
-were added, each once with the present set-up. The RTL of ``sx_sqf`` and
-``sx_cpl`` has changed since their rows (the shared SQE read IDs, the SQ
-head per entry, the CQ size writes and the area cuts of ``sx_cpl``), and
-those two units have not been laid out on it. Every other row is of a
-commit whose RTL of the unit is that of the present tree. Client ``sx_regs`` ran out of memory in
+were added, each once with the present set-up. The RTL of each unit at the
+commit of its row has the logic of the present tree. Later commits changed
+only comments, a package function that only ``sx_cpl`` calls and the name of
+one slot error kind. Client ``sx_regs`` ran out of memory in
 detailed route twice, at 11.8 GB with a CI run beside it and at 13.6 GB in
 its third optimization pass with a whole-build elaboration, two builds and
 another layout beside it. Its row is from a third detailed route, alone on
 four threads, started from the saved global route of those runs on the same
-RTL and set-up.
+RTL and set-up. Both ``sx_cpl`` builds started detailed route from the saved
+global route of a run stopped in detailed route, on the same RTL and set-up.
+Client ``sx_cpl`` took 81 minutes in detailed route on four threads and
+peaked at 11.7 GB, beside boot ``sx_cpl`` (39 minutes, 4.1 GB) and both
+``sx_sqf`` layouts. Both ``sx_sqf`` builds ran from synthesis, and their
+detailed route took 49 minutes at 4.9 GB (client) and 36 minutes at 3.3 GB
+(boot) on two threads each.
 
 ===========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
 unit         build   commit   cells   core area (µm²)  utilization  WC setup     WC hold   BC setup     BC hold   unrouted nets  DRC violations
@@ -199,25 +204,25 @@ unit         build   commit   cells   core area (µm²)  utilization  WC setup  
 ``sx_regs``  client  9370f31  41,651  14,274.3         42.8%        7.7 / 0      38.1 / 0  580.5 / 0    32.4 / 0  0              0
 ``sx_ctl``   client  54bdd92  2,446   591.8            44.5%        1,110.9 / 0  37.6 / 0  1,110.9 / 0  37.2 / 0  0              0
 ``sx_arb``   client  69fbbe1  40,015  13,242.0         43.1%        12.2 / 0     37.8 / 0  712.0 / 0    36.5 / 0  0              0
-``sx_sqf``   client  1a843d4  14,872  5,365.7          43.9%        299.7 / 0    62.7 / 0  870.1 / 0    19.3 / 0  0              0
+``sx_sqf``   client  1a9a974  14,658  5,053.9          44.0%        222.8 / 0    41.1 / 0  875.6 / 0    28.5 / 0  0              0
 ``sx_cmd``   client  69fbbe1  11,268  10,213.3         42.2%        631.3 / 0    42.5 / 0  881.9 / 0    18.6 / 0  0              0
 ``sx_adm``   client  cea9fd4  14,601  6,710.6          43.1%        338.6 / 0    48.5 / 0  747.6 / 0    20.0 / 0  0              0
 ``sx_prp``   client  69fbbe1  24,625  8,782.9          42.4%        433.6 / 0    45.5 / 0  929.4 / 0    22.3 / 0  0              0
 ``sx_hmb``   client  54bdd92  4,168   1,737.9          42.7%        317.7 / 0    41.1 / 0  745.0 / 0    29.4 / 0  0              0
 ``sx_dma``   client  69fbbe1  25,197  8,899.6          44.3%        351.5 / 0    36.7 / 0  801.5 / 0    23.6 / 0  0              0
 ``sx_buf``   client  69fbbe1  23,018  23,362.2         41.2%        571.7 / 0    50.6 / 0  863.1 / 0    13.0 / 0  0              0
-``sx_cpl``   client  69fbbe1  36,627  15,112.0         41.6%        123.2 / 0    51.4 / 0  638.7 / 0    33.3 / 0  0              0
+``sx_cpl``   client  1a9a974  34,059  14,716.4         41.8%        316.7 / 0    52.6 / 0  719.6 / 0    26.2 / 0  0              0
 ``sx_irq``   client  77701fe  6,775   2,209.7          44.1%        526.6 / 0    30.9 / 0  1,038.6 / 0  21.7 / 0  0              0
 ``sx_regs``  boot    9370f31  12,562  5,046.2          42.9%        463.2 / 0    38.1 / 0  923.0 / 0    19.4 / 0  0              0
 ``sx_ctl``   boot    54bdd92  313     76.0             46.3%        1,111.2 / 0  36.7 / 0  1,111.2 / 0  37.1 / 0  0              0
 ``sx_arb``   boot    1a843d4  11,096  3,505.9          42.6%        328.1 / 0    37.2 / 0  911.9 / 0    36.1 / 0  0              0
-``sx_sqf``   boot    1a843d4  8,713   3,372.9          43.2%        331.2 / 0    51.6 / 0  858.0 / 0    21.5 / 0  0              0
+``sx_sqf``   boot    1a9a974  8,966   3,138.8          43.6%        236.8 / 0    54.4 / 0  906.2 / 0    25.6 / 0  0              0
 ``sx_cmd``   boot    69fbbe1  9,070   6,275.5          42.6%        585.5 / 0    62.6 / 0  869.4 / 0    22.1 / 0  0              0
 ``sx_adm``   boot    cea9fd4  7,074   2,892.7          43.4%        463.3 / 0    41.7 / 0  819.7 / 0    21.9 / 0  0              0
 ``sx_prp``   boot    69fbbe1  12,697  4,781.3          42.9%        875.0 / 0    37.4 / 0  997.8 / 0    21.9 / 0  0              0
 ``sx_dma``   boot    69fbbe1  17,224  5,772.6          45.0%        333.5 / 0    43.0 / 0  857.2 / 0    17.1 / 0  0              0
 ``sx_buf``   boot    69fbbe1  16,689  20,123.7         41.6%        465.3 / 0    42.0 / 0  818.1 / 0    28.3 / 0  0              0
-``sx_cpl``   boot    1a843d4  9,953   4,785.0          42.6%        284.4 / 0    50.6 / 0  728.9 / 0    16.8 / 0  0              0
+``sx_cpl``   boot    1a9a974  9,860   4,781.3          42.4%        307.8 / 0    47.6 / 0  748.6 / 0    15.5 / 0  0              0
 ``sx_irq``   boot    77701fe  1,828   759.9            44.9%        913.2 / 0    44.5 / 0  1,023.2 / 0  20.4 / 0  0              0
 ===========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
 

@@ -141,7 +141,7 @@ answers with zero wait.
 | same, function build RTL, commit 49fa974 | pass | `rw_multi` failed, reset check passed | `rw_multi` failed, reset check passed | `make gls` |
 | same, present RTL (9) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
-| unit layouts passing, function build (7) | all | 12 of 12 (10 on the present RTL) | 11 of 11 (9 on the present RTL) | `make pnr TOP=<unit> BUILD=<build>` |
+| unit layouts passing, function build (7) | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.0% (4,483 of 4,668) / 95.2% (6,898 of 7,246) (6) | | `make coverage` |
 | cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 49 killed, 1 proved equivalent, of 50 (6) | | `make mutants` |
@@ -155,12 +155,8 @@ answers with zero wait.
 6. One `.ci/run` on a clean clone of commit f5b6c78 with `JOBS` at 8 and
    nothing else running: lint, elaboration, 482 test runs, 9 proofs, 50
    mutant rows and coverage passed.
-7. Each run once with the present set-up. The rows of `sx_sqf` and
-   `sx_cpl` are of their RTL before the shared SQE read IDs, the SQ head per
-   entry and the `sx_cpl` size and area changes, and the present RTL of those
-   two units has not been laid out. Every other row is of the RTL of the
-   present tree for its unit. The seven rows laid out without the hold margin
-   are among them.
+7. Each run once with the present set-up, on RTL with the logic of the
+   present tree for its unit (Layout results).
 8. One `make perf` on commit 6552b56, before the `sx_adm` answer mend:
    479 s for client PRP, 1,704 s for SGL, 211 s for boot and 523 s for the
    PF and three VFs, two runs side by side with unit layouts beside them.
@@ -234,36 +230,37 @@ its second and boot `sx_regs` in its fourth. The earlier runs were stopped
 for time or memory, and `doc/signoff.rst` lists them.
 
 Layouts of the function build, each one run with the present set-up. The
-`sx_sqf` and `sx_cpl` rows are of the RTL of their commit, before the
-changes of the present tree, and the other rows are on the
-RTL of their unit in the present tree. Detailed route of client `sx_regs`
-started from the saved global route of a run that had run out of memory, on
-the same RTL and set-up.
+RTL of each unit at the commit of its row has the logic of the present tree.
+Later commits changed only comments, a package function that only `sx_cpl`
+calls and the name of one slot error kind. Detailed route of client
+`sx_regs` started from the saved global route of a run that had run out of
+memory, and that of both `sx_cpl` builds from the saved global route of a run
+stopped in detailed route, each on the same RTL and set-up.
 
 | unit | build | commit | cells | core area (µm²) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC violations | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `sx_regs` | client | 9370f31 | 41,651 | 14,274.3 | 42.8% | 7.7 / 0 | 38.1 / 0 | 580.5 / 0 | 32.4 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=client` |
 | `sx_ctl` | client | 54bdd92 | 2,446 | 591.8 | 44.5% | 1,110.9 / 0 | 37.6 / 0 | 1,110.9 / 0 | 37.2 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=client` |
 | `sx_arb` | client | 69fbbe1 | 40,015 | 13,242.0 | 43.1% | 12.2 / 0 | 37.8 / 0 | 712.0 / 0 | 36.5 / 0 | 0 | 0 | `make pnr TOP=sx_arb BUILD=client` |
-| `sx_sqf` | client | 1a843d4 | 14,872 | 5,365.7 | 43.9% | 299.7 / 0 | 62.7 / 0 | 870.1 / 0 | 19.3 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=client` |
+| `sx_sqf` | client | 1a9a974 | 14,658 | 5,053.9 | 44.0% | 222.8 / 0 | 41.1 / 0 | 875.6 / 0 | 28.5 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=client` |
 | `sx_cmd` | client | 69fbbe1 | 11,268 | 10,213.3 | 42.2% | 631.3 / 0 | 42.5 / 0 | 881.9 / 0 | 18.6 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=client` |
 | `sx_adm` | client | cea9fd4 | 14,601 | 6,710.6 | 43.1% | 338.6 / 0 | 48.5 / 0 | 747.6 / 0 | 20.0 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=client` |
 | `sx_prp` | client | 69fbbe1 | 24,625 | 8,782.9 | 42.4% | 433.6 / 0 | 45.5 / 0 | 929.4 / 0 | 22.3 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=client` |
 | `sx_hmb` | client | 54bdd92 | 4,168 | 1,737.9 | 42.7% | 317.7 / 0 | 41.1 / 0 | 745.0 / 0 | 29.4 / 0 | 0 | 0 | `make pnr TOP=sx_hmb BUILD=client` |
 | `sx_dma` | client | 69fbbe1 | 25,197 | 8,899.6 | 44.3% | 351.5 / 0 | 36.7 / 0 | 801.5 / 0 | 23.6 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=client` |
 | `sx_buf` | client | 69fbbe1 | 23,018 | 23,362.2 | 41.2% | 571.7 / 0 | 50.6 / 0 | 863.1 / 0 | 13.0 / 0 | 0 | 0 | `make pnr TOP=sx_buf BUILD=client` |
-| `sx_cpl` | client | 69fbbe1 | 36,627 | 15,112.0 | 41.6% | 123.2 / 0 | 51.4 / 0 | 638.7 / 0 | 33.3 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=client` |
+| `sx_cpl` | client | 1a9a974 | 34,059 | 14,716.4 | 41.8% | 316.7 / 0 | 52.6 / 0 | 719.6 / 0 | 26.2 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=client` |
 | `sx_irq` | client | 77701fe | 6,775 | 2,209.7 | 44.1% | 526.6 / 0 | 30.9 / 0 | 1,038.6 / 0 | 21.7 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=client` |
 | `sx_regs` | boot | 9370f31 | 12,562 | 5,046.2 | 42.9% | 463.2 / 0 | 38.1 / 0 | 923.0 / 0 | 19.4 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=boot` |
 | `sx_ctl` | boot | 54bdd92 | 313 | 76.0 | 46.3% | 1,111.2 / 0 | 36.7 / 0 | 1,111.2 / 0 | 37.1 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=boot` |
 | `sx_arb` | boot | 1a843d4 | 11,096 | 3,505.9 | 42.6% | 328.1 / 0 | 37.2 / 0 | 911.9 / 0 | 36.1 / 0 | 0 | 0 | `make pnr TOP=sx_arb BUILD=boot` |
-| `sx_sqf` | boot | 1a843d4 | 8,713 | 3,372.9 | 43.2% | 331.2 / 0 | 51.6 / 0 | 858.0 / 0 | 21.5 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
+| `sx_sqf` | boot | 1a9a974 | 8,966 | 3,138.8 | 43.6% | 236.8 / 0 | 54.4 / 0 | 906.2 / 0 | 25.6 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
 | `sx_cmd` | boot | 69fbbe1 | 9,070 | 6,275.5 | 42.6% | 585.5 / 0 | 62.6 / 0 | 869.4 / 0 | 22.1 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=boot` |
 | `sx_adm` | boot | cea9fd4 | 7,074 | 2,892.7 | 43.4% | 463.3 / 0 | 41.7 / 0 | 819.7 / 0 | 21.9 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=boot` |
 | `sx_prp` | boot | 69fbbe1 | 12,697 | 4,781.3 | 42.9% | 875.0 / 0 | 37.4 / 0 | 997.8 / 0 | 21.9 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=boot` |
 | `sx_dma` | boot | 69fbbe1 | 17,224 | 5,772.6 | 45.0% | 333.5 / 0 | 43.0 / 0 | 857.2 / 0 | 17.1 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=boot` |
 | `sx_buf` | boot | 69fbbe1 | 16,689 | 20,123.7 | 41.6% | 465.3 / 0 | 42.0 / 0 | 818.1 / 0 | 28.3 / 0 | 0 | 0 | `make pnr TOP=sx_buf BUILD=boot` |
-| `sx_cpl` | boot | 1a843d4 | 9,953 | 4,785.0 | 42.6% | 284.4 / 0 | 50.6 / 0 | 728.9 / 0 | 16.8 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
+| `sx_cpl` | boot | 1a9a974 | 9,860 | 4,781.3 | 42.4% | 307.8 / 0 | 47.6 / 0 | 748.6 / 0 | 15.5 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
 | `sx_irq` | boot | 77701fe | 1,828 | 759.9 | 44.9% | 913.2 / 0 | 44.5 / 0 | 1,023.2 / 0 | 20.4 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
 
 ## Known issues
@@ -281,9 +278,7 @@ the same RTL and set-up.
   40,512 of 40,960 bytes, so little per-function state can move into RAM.
 - Nine client units and five boot units are over their unit budgets in
   `make synth` of commit 1a9a974 (`doc/signoff.rst` gives the reasons).
-  Every unit layout passes (Layout results), but those of `sx_sqf` and
-  `sx_cpl` are of their earlier RTL, and the present RTL of those two units
-  has not been laid out to the end. Client
+  Every unit layout passes (Layout results). Client
   `sx_regs` and `sx_arb` end with only 7.7 ps and 12.2 ps of setup slack at
   the slow corner, and their detailed route peaked at 14.1 GB and 13.4 GB,
   so on a 24 GiB machine each must run with at most one other layout.
