@@ -122,14 +122,14 @@ answers with zero wait.
 | same, SQ tail doorbells in every cycle | 12 cycles | 12 | 12 | `make test` (`doorbell_storm_tails`) |
 | Create I/O CQ under a CQ head doorbell in every cycle, over idle latency | 20 and 28 cycles | 1 and 8 | 3 and 10 | `make test` (`create_cq_head_storm`) |
 | FTL completion to CQE write request, idle | 16 cycles | 9 | 9 | `make test` (`lat_idle`) |
-| 4 KiB reads / writes, 4 queues at depth 64, PRP, 2,000 commands | 6.5 / 6.0 GB/s client, 3.9 boot | 9.63 / 7.94 | 5.24 / 5.34 | `make test` (`perf_4k`) |
-| same, the PF and three VFs at one queue each, sum and smallest share of a function | 6.5 / 6.0 GB/s, 20% | 9.62 / 8.00, 23.5% / 23.7% | | `make test` (`sriov_perf_4k`) |
-| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.61 / 7.97 | | `make test` (`perf_sgl`) |
-| same, eight 512-byte SGL data blocks in one segment | none | 3.31 / 3.30 | | `make test` (`perf_sgl`) |
+| 4 KiB reads / writes, 4 queues at depth 64, PRP, 2,000 commands | 6.5 / 6.0 GB/s client, 3.9 boot | 9.63 / 7.94 | 5.24 / 5.33 | `make test` (`perf_4k`) |
+| same, the PF and three VFs at one queue each, sum and smallest share of a function | 6.5 / 6.0 GB/s, 20% | 9.62 / 7.98, 24.0% / 23.9% | | `make test` (`sriov_perf_4k`) |
+| same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.61 / 7.90 | | `make test` (`perf_sgl`) |
+| same, eight 512-byte SGL data blocks in one segment | none | 3.32 / 3.33 | | `make test` (`perf_sgl`) |
 | 4 KiB reads / writes, PRP, 20,000 commands (8) | 6.5 / 6.0 GB/s client, 3.9 boot | 9.64 / 7.96 | 5.25 / 5.34 | `make perf` |
 | same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.64 / 7.97 | | `make perf` |
 | same, eight 512-byte SGL data blocks | none | 3.38 / 3.35 | | `make perf` |
-| 512-byte reads, 16 queues at depth 32 (boot: 8), cycles per command | 100 | 22.9 | 39.6 | `make test` (`perf_small`) |
+| 512-byte reads, 16 queues at depth 32 (boot: 8), cycles per command | 100 | 22.8 | 39.7 | `make test` (`perf_small`) |
 | same, the 16 queues over four functions | 100 | 22.8 | | `make test` (`sriov_perf_small`) |
 | SQ doorbell to SQE read / FTL completion to CQE write, idle, every function | 12 / 16 cycles | 8 / 9 | | `make test` (`sriov_latency`) |
 | longest SQE read gap in both storms, doorbells over eight functions | 12 cycles | 9, 12 | | `make test` (`sriov_latency`) |
@@ -142,19 +142,19 @@ answers with zero wait.
 | same, present RTL (9) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | unit layouts passing, function build (7) | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
-| RTL line / branch coverage, both builds and unit runs merged | 90% | 96.0% (4,483 of 4,668) / 95.2% (6,898 of 7,246) (6) | | `make coverage` |
+| RTL line / branch coverage, both builds and unit runs merged | 90% | 96.1% (4,590 of 4,774) / 95.3% (7,081 of 7,432) (6) | | `make coverage` |
 | cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
-| one-line RTL mutants (deliberate test bugs) | all killed | 49 killed, 1 proved equivalent, of 50 (6) | | `make mutants` |
+| one-line RTL mutants (deliberate test bugs) | all killed | 52 killed, 2 proved equivalent, of 54 (6) | | `make mutants` |
 | slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | all three unbounded (k-induction), drain end also to 16 steps by bounded check (6) | | `make formal` |
 | queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 2,409,705 / 36,936 states, no error | | `make model` |
 | function-drain model `sx_fn_drain.m` | no error | 1,029,197 states, no error | | `make model` |
-| CI on a clean clone, 8 cores | 30 minutes | 1,603 s, passed (6) | | `.ci/run` |
+| CI on a clean clone, 8 cores | 30 minutes | 3,187 s (missed), passed (6) | | `.ci/run` |
 
 1. On commit 6d52902, whose RTL is that of release 1.0: `rw_multi` (seed 1
    on the client, 3 on boot) and the reset check from X on both netlists.
-6. One `.ci/run` on a clean clone of commit f5b6c78 with `JOBS` at 8 and
-   nothing else running: lint, elaboration, 482 test runs, 9 proofs, 50
-   mutant rows and coverage passed.
+6. One `.ci/run` on a clean clone of commit 2816533 with `JOBS` at 8, an
+   empty HOME and nothing else running: lint, elaboration, 494 test runs, 9
+   proofs, 54 mutant rows and coverage passed.
 7. Each run once with the present set-up, on RTL with the logic of the
    present tree for its unit (Layout results).
 8. One `make perf` on commit 6552b56, before the `sx_adm` answer mend:
@@ -166,12 +166,9 @@ answers with zero wait.
    minutes for both builds with four unit layouts beside it.
 
 The figures of `make test` are from the `.ci/run` of note 6, and a row
-over several seeds gives the worst. That run predates the shared SQE read IDs,
-the SQ head per entry and the area cuts of `sx_cpl`, `sx_ctl` and `sx_hmb`.
-On the present RTL single runs of `perf_4k` gave 9.63 / 7.94 GB/s on the
-client and 5.24 / 5.33 GB/s on boot, and `perf_small` 22.8 and 39.7 cycles
-per command. The other rows, `make perf`, coverage and the full `.ci/run`
-were not run again on it. NVMe writes stay below reads in the
+over several seeds gives the worst. The `make perf` rows (note 8) predate the
+shared SQE read IDs, the SQ head per entry and the area cuts of `sx_cpl`,
+`sx_ctl` and `sx_hmb`, and were not run again. NVMe writes stay below reads in the
 throughput rows because the FTL model places SRAM buffers up to 63 bytes
 off a beat. A piece that ends at a 4 KiB SRAM
 boundary then ends inside a host beat, and its last bytes take narrow reads
@@ -181,7 +178,7 @@ and `make sta` are on commit 1a9a974, whose RTL is that of the present tree.
 `lat_idle`, `perf_small`, `doorbell_storm`, `perf_4k`, and on the client
 build `perf_sgl`, fail when a figure misses its target. The boot target is
 the 3.9 GB/s raw rate of Gen4 x2, which the boot 4 KiB reads and writes
-exceed at 5.24 / 5.34 GB/s in `perf_4k` and 5.25 / 5.34 GB/s in `make perf`.
+exceed at 5.24 / 5.33 GB/s in `perf_4k` and 5.25 / 5.34 GB/s in `make perf`.
 
 ## Layout results
 
@@ -396,6 +393,12 @@ stopped in detailed route, each on the same RTL and set-up.
 - 20 of the 46 drawn mutant rows are control, fewer than the half that was drawn, because nine of the twelve drawn rows that left the table were control rows. The eight rows left of those chosen on earlier repaired lines add 3 control rows. Three of the six rows drawn on the shared SQE read IDs fall in the induction invariants of `sx_sqf`, which the draw takes for logic, and one of them (`m67`) can only weaken a check, so it is proved equivalent.
 - No test of the client build makes a firmware park meet the drain scan's release of the same slot, not even `park_release_spread`, so mutant `m62` is killed only by the boot builds of `park_release_race` and `dv/unit/adm`.
 - The repaired CQE and data AWADDR lines are plain casts with no mutant row, so only the address checks of the testbench guard them.
+- `.ci/run` took 3,187 s on 8 cores (note 6), past the 30 minutes aimed at.
+  The whole-build elaboration runs alone for its first 10 minutes. After it,
+  with an empty compiler cache, the Verilator builds of testbenches and
+  mutants took 18,286 of the 26,640 s of processor time, and each of the
+  three builds of the client `sx_arb` unit testbench (its tests and two
+  mutants) took 1,280 to 1,460 s.
 - `make formal` proves the CQE contents and position of `sx_cpl` only to 12 steps, because the induction step gave no answer.
 - The `sx_sqf` slot proof does not reach the refill of the head window from the free-list RAM, because at the proof size the window holds the whole free list.
 - The queue-protocol model leaves out the abrupt shutdown, which drains as a CC.EN clear does, the deletion of SQ 1 and the other cases listed in the protocol models note. It takes 153 s on two threads, 89 s of it in a liveness pass that runs on one thread, against its five-minute limit.
