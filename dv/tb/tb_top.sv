@@ -634,6 +634,18 @@ module tb_top
   wire [3:0] sqe_r_id    = host_r_id[3:0];
   wire [3:0] sqe_r_at    = sqe_oldest[sqe_r_id];
 
+  // Entry with this beat written in, and whether the beat completes it without error
+  logic [511:0] sqe_r_entry;
+  logic         sqe_r_done;
+
+  always_comb begin
+    int offset;
+    offset = (int'(sqe_beat[sqe_r_id]) * BEAT_BYTES) % 64;
+    sqe_r_entry = sqe_entry[sqe_r_id];
+    sqe_r_entry[8*offset+:SX_DW] = host_r_data[SX_DW-1:0];
+    sqe_r_done = sqe_r_fire && offset + BEAT_BYTES == 64 && host_r_resp == 2'b00 && sqe_open[sqe_r_id] != 0;
+  end
+
   // List reads: address, beat and the low qword of the descriptor in progress
   logic [63:0] list_addr[4];
   logic [7:0]  list_beat[4];
@@ -877,26 +889,21 @@ module tb_top
 
       // SQE data: assemble each entry and act on admin commands
       if (sqe_r_fire) begin
-        int offset;
-        logic [511:0] sqe;
-        offset = (int'(sqe_beat[sqe_r_id]) * BEAT_BYTES) % 64;
-        sqe = sqe_entry[sqe_r_id];
-        sqe[8*offset+:SX_DW] = host_r_data[SX_DW-1:0];
-        sqe_entry[sqe_r_id] <= sqe;
+        sqe_entry[sqe_r_id] <= sqe_r_entry;
         sqe_beat[sqe_r_id] <= host_r_last ? '0 : sqe_beat[sqe_r_id] + 1;
-        if (offset + BEAT_BYTES == 64 && host_r_resp == 2'b00 && sqe_open[sqe_r_id] != 0) begin
+        if (sqe_r_done) begin
           logic [7:0]  opcode;
           logic [15:0] cid;
           logic [1:0]  psdt;
           logic [63:0] prp1, prp2;
           logic [31:0] cdw10, cdw11;
-          opcode = sqe[7:0];
-          psdt = sqe[15:14];
-          cid = sqe[31:16];
-          prp1 = sqe[255:192];
-          prp2 = sqe[319:256];
-          cdw10 = sqe[351:320];
-          cdw11 = sqe[383:352];
+          opcode = sqe_r_entry[7:0];
+          psdt = sqe_r_entry[15:14];
+          cid = sqe_r_entry[31:16];
+          prp1 = sqe_r_entry[255:192];
+          prp2 = sqe_r_entry[319:256];
+          cdw10 = sqe_r_entry[351:320];
+          cdw11 = sqe_r_entry[383:352];
           if (sqe_read_sq[sqe_r_id][sqe_r_at] == 8'd0) begin
             if (opcode == 8'h00 || opcode == 8'h01 || opcode == 8'h04 || opcode == 8'h05) begin
               int free;
@@ -911,7 +918,7 @@ module tb_top
           end else if (psdt == 2'b00 && prp1[11:0] == 12'hffc) begin
             chain_page[chain_next] <= prp2[63:12];
             chain_next <= chain_next + 1;
-          end else if (psdt == 2'b01 && sqe[319:316] == 4'h3) begin
+          end else if (psdt == 2'b01 && sqe_r_entry[319:316] == 4'h3) begin
             last_segment_addr[last_segment_next] <= prp1;
             last_segment_len[last_segment_next] <= prp2[31:0];
             last_segment_next <= last_segment_next + 1;
@@ -1378,22 +1385,16 @@ module tb_top
       end
 
       // Admin SQEs as they arrive
-      if (sqe_r_fire) begin
-        int offset;
-        logic [511:0] sqe;
-        logic [7:0]   admin_fn;
-        offset = (int'(sqe_beat[sqe_r_id]) * BEAT_BYTES) % 64;
-        sqe = sqe_entry[sqe_r_id];
-        sqe[8*offset+:SX_DW] = host_r_data[SX_DW-1:0];
+      if (sqe_r_done) begin
+        logic [7:0] admin_fn;
         admin_fn = sqe_read_admin_fn[sqe_r_id][sqe_r_at];
-        if (offset + BEAT_BYTES == 64 && host_r_resp == 2'b00 && sqe_open[sqe_r_id] != 0 &&
-            int'(admin_fn) < FUNCTIONS) begin
+        if (int'(admin_fn) < FUNCTIONS) begin
           int f;
           logic [31:0] cdw11;
           f = int'(admin_fn);
-          cdw11 = sqe[383:352];
-          admin_sqe[f][admin_next[f]] <= '{valid: 1'b1, cid: sqe[31:16], opcode: sqe[7:0],
-                                           iv_past: sqe[7:0] == 8'h05 && fn_vectors_known[f] &&
+          cdw11 = sqe_r_entry[383:352];
+          admin_sqe[f][admin_next[f]] <= '{valid: 1'b1, cid: sqe_r_entry[31:16], opcode: sqe_r_entry[7:0],
+                                           iv_past: sqe_r_entry[7:0] == 8'h05 && fn_vectors_known[f] &&
                                                     int'(cdw11[31:16]) >= int'(fn_vectors[f][22:16])};
           admin_next[f] <= admin_next[f] + 1;
         end
