@@ -213,10 +213,28 @@ module sx_dma_answer
       done_o
   ));
 
+  // A pointer fault carries a code firmware chose (CFG_SGL), which may equal
+  // any of the fixed codes, so the checks key on the answer and not the code.
+  logic aborted_answer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted_answer_q <= 1'b0;
+    end else begin
+      aborted_answer_q <= answer_read_q && (answer_status == SX_XFER_ABORTED) &&
+          !direct_i[answer_xid_q] && !ctx_hmb_i;
+    end
+  end
+
   a_aborted_slot_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_err_valid_o && (slot_err_o.sc == SX_SC_ABORT_SQ_DELETED) |->
-      done_valid_o && (done_o.status == SX_XFER_ABORTED));
+      aborted_answer_q |-> slot_err_valid_o && (slot_err_o.kind == SX_SERR_CODE) &&
+      (slot_err_o.sc == SX_SC_ABORT_SQ_DELETED));
+
+  a_slot_error_with_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_err_valid_o |-> done_valid_o && (done_o.slot == slot_err_o.slot) &&
+      (done_o.status inside {SX_XFER_PTR_ERR, SX_XFER_HOST_ERR, SX_XFER_ABORTED}));
 `endif
 
 endmodule

@@ -96,8 +96,8 @@ SRIOV_RUNS   := sriov_perf_4k:1 sriov_perf_small:1 sriov_latency:1 sriov_vf_flr:
                 fn_park_limit:1 fn_park_limit:2 fn_drain_admin:1 fn_drain_admin:2 \
                 sriov_idle_vf_flr:1
 CLIENT_RUNS  += $(SRIOV_RUNS)
-CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_bucket_last:1 sgl_walk_order:1 \
-                prp_chain_corner:2 perf_sgl:1 hmb:1 hmb_errors:1 hmb_control:1 $(FEATURE_RUNS)
+CLIENT_RUNS  += sgl_shapes:1 sgl_shapes:2 sgl_shapes:3 sgl_errors:1 sgl_fault_codes:1 sgl_bucket_last:1 \
+                sgl_walk_order:1 prp_chain_corner:2 perf_sgl:1 hmb:1 hmb_errors:1 hmb_control:1 $(FEATURE_RUNS)
 BOOT_RUNS    += $(FEATURE_RUNS)
 RUN_ARGS     ?= +verilator+rand+reset+2
 RUN_TIMEOUT  ?= 900

@@ -425,6 +425,77 @@ static bool test_sgl_errors(Env& env, const Args&) {
   return settle(env);
 }
 
+// The CFG_SGL codes as SGL fault statuses: a zero-length data block in a read and a bit bucket in a write, each
+// under a code of both DNR classes and in either field, reached through a segment and through a last segment.
+static bool test_sgl_fault_codes(Env& env, const Args&) {
+  if (!need_sgl(env)) return false;
+  if (!start_queues(env, 2, 32, 32)) return false;
+  env.ftl->config.chunk_align = 1;
+  env.ftl->config.chunk_min = 1;
+  env.ftl->config.reverse = 0.3;
+
+  auto data = [](uint32_t length) { return SglDescriptor{0, length, sgl::kData, 0}; };
+  auto bucket = [](uint32_t length) { return SglDescriptor{0, length, sgl::kBucket, 0}; };
+  auto pointer = [](uint8_t type) { return SglDescriptor{0, 0, type, 0}; };
+
+  // DNR clear for 0x04, 0x07 and 0x08 only
+  auto dnr_for = [](uint32_t code) { return !(code == 0x04 || code == 0x07 || code == 0x08); };
+
+  // One faulty command on SQ 1 beside a good one on SQ 2
+  auto run_one = [&](bool read, uint8_t sgl1_type, uint32_t code) {
+    HostDriver::SglLayout layout;
+    layout.sgl1 = pointer(sgl1_type);
+    layout.segments = {{data(1024), read ? data(0) : bucket(16), data(1024)}};
+    if (sgl1_type == sgl::kSegment) {
+      layout.segments[0].push_back(pointer(sgl::kLastSegment));
+      layout.segments.push_back({data(512)});
+    }
+    RefModel::Command& cmd = post_sgl(env, 1, read ? op::kRead : op::kWrite, 1, any_slba(env, 1, 3), 3, layout);
+    uint16_t cid = cmd.cid;
+    Status model = env.ref->expected_status(cmd);
+    Status want{0, code, dnr_for(code)};
+    const char* shape = read ? "read, zero-length block" : "write, bit bucket";
+    const char* through = sgl1_type == sgl::kSegment ? "segment" : "last segment";
+    if (!model.same_code(want))
+      TB_ERROR("%s through a %s: reference model expects sct %u sc 0x%02x, CFG_SGL gives sc 0x%02x", shape, through,
+               model.sct, model.sc, code);
+
+    random_sgl(env, 2, 16384);
+    env.driver->ring(1);
+    env.driver->ring(2);
+    Cqe cqe;
+    if (!env.wait_cqe(1, cid, 300000, &cqe)) return false;
+    TB_INFO("%s through a %s: sct %u sc 0x%02x dnr %d, expected sc 0x%02x dnr %d", shape, through, cqe.status.sct,
+            cqe.status.sc, cqe.status.dnr, want.sc, want.dnr);
+    if (!cqe.status.same_code(want) || cqe.status.dnr != want.dnr)
+      TB_ERROR("%s through a %s: CQE status sct %u sc 0x%02x dnr %d, expected sct 0 sc 0x%02x dnr %d", shape, through,
+               cqe.status.sct, cqe.status.sc, cqe.status.dnr, want.sc, want.dnr);
+    return env.wait_idle(300000);
+  };
+
+  // Each code in CFG_SGL[7:0] beside 0x1A, then in CFG_SGL[15:8] beside 0x0B. The two fillers differ from every
+  // code under test and have DNR set, so a swap of the fields shows in SC and, for 0x04 to 0x08, in DNR as well.
+  int round = 0;
+  for (uint32_t code : {0x04u, 0x07u, 0x08u, 0x1Bu}) {
+    for (uint32_t value : {0x1A00u | code, (code << 8) | 0x0Bu}) {
+      bool done = false;
+      env.fw->lite.write(fwreg::kCfgSgl, value, [&](uint32_t, uint32_t) { done = true; });
+      if (!env.run_until([&] { return done; }, 2000, "CFG_SGL write")) return false;
+      env.ref->cfg.sgl_zero_sc = value & 0xff;
+      env.ref->cfg.sgl_bucket_sc = (value >> 8) & 0xff;
+      TB_INFO("sgl_fault_codes: CFG_SGL 0x%08x", value);
+
+      for (bool read : {true, false}) {
+        uint8_t first = round++ % 2 ? sgl::kSegment : sgl::kLastSegment;
+        uint8_t second = first == sgl::kSegment ? sgl::kLastSegment : sgl::kSegment;
+        uint32_t expected = read ? value & 0xff : (value >> 8) & 0xff;
+        if (!run_one(read, first, expected) || !run_one(read, second, expected)) return false;
+      }
+    }
+  }
+  return settle(env);
+}
+
 // Bit buckets after an SGL last segment, in every position of the last segment, reads only.
 static bool test_sgl_bucket_last(Env& env, const Args&) {
   if (!need_sgl(env)) return false;
@@ -2643,6 +2714,7 @@ const std::vector<TestEntry>& feature_tests() {
   static const std::vector<TestEntry> list = {
       {"sgl_shapes", test_sgl_shapes, 6'000'000},
       {"sgl_errors", test_sgl_errors, 6'000'000},
+      {"sgl_fault_codes", test_sgl_fault_codes, 1'000'000},
       {"sgl_bucket_last", test_sgl_bucket_last, 2'000'000},
       {"sgl_psdt", test_sgl_psdt, 1'000'000},
       {"sgl_walk_order", test_sgl_walk_order, 3'000'000},
