@@ -1,5 +1,6 @@
 #include "env.h"
 
+#include <algorithm>
 #include <cstdlib>
 
 #include "Vtb_top.h"
@@ -1060,11 +1061,17 @@ void Env::on_write(const WriteBurst& burst) {
     if (!cmd) return;
     Status expected = r.expected_status(*cmd);
     if (expected.ok() && cqe.status.ok() && cmd->pred.dir == DataDir::kToHost) check_read_data(*cmd);
-    // A command aborted in the block may end without the FTL, or ahead of its FTL completion.
-    bool aborted = cqe.status.same_code(generic(sc::kAbortSqDeleted)) || cqe.status.same_code(generic(sc::kAbortRequested));
+    // A command aborted in the block may end without the FTL, or ahead of its FTL completion. An abort status counts
+    // only where the model allows it, because an SGL fault can carry the same code from CFG_SGL.
+    auto abort_code = [](const Status& status) {
+      return status.same_code(generic(sc::kAbortSqDeleted)) || status.same_code(generic(sc::kAbortRequested));
+    };
+    bool abort_legal = cmd->abort_requested || (cmd->forced && abort_code(*cmd->forced)) ||
+                       std::any_of(cmd->also_legal.begin(), cmd->also_legal.end(), abort_code);
+    bool aborted = abort_legal && abort_code(cqe.status);
     if (!cmd->ftl_seen && cmd->pred.to_ftl && !cmd->abort_sq && !aborted)
       TB_ERROR("function %u SQ %u CID %u completed without reaching the FTL", c.fn, cmd->sqid, cmd->cid);
-    if (cmd->pred.to_ftl && cmd->ftl_seen && !cmd->ftl_status && !cmd->abort_sq && !aborted)
+    if (cmd->pred.to_ftl && cmd->ftl_seen && !cmd->ftl_status)
       TB_ERROR("function %u SQ %u CID %u completed before the FTL completion", c.fn, cmd->sqid, cmd->cid);
     uint32_t access = cmd->pred.dir == DataDir::kToHost ? kAccessWrite : kAccessRead;
     for (const HostSeg& seg : cmd->pred.map) mem->revoke(seg.addr, seg.length, access);

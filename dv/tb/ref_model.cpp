@@ -595,7 +595,8 @@ RefModel::Command& RefModel::submit(uint16_t sqid, uint32_t sq_index, const Sqe&
 namespace {
 
 // DNR of a status the block gives. Firmware's status and a status the FTL returned pass through as given, and a
-// code that the rules do not name, or name both ways, is not checked.
+// code that the rules do not name is not checked. Data Transfer Error, Command Abort Requested and Command Aborted
+// due to SQ Deletion have DNR clear from every source, an SGL fault whose CFG_SGL code is one of them included.
 std::optional<bool> block_dnr(const RefModel::Command& cmd, const Status& seen) {
   if (cmd.pred.to_firmware) return std::nullopt;
   if (cmd.ftl_status && cmd.ftl_status->pack() == seen.pack()) return std::nullopt;
@@ -613,8 +614,9 @@ std::optional<bool> block_dnr(const RefModel::Command& cmd, const Status& seen) 
                        : cmd.pred.local || cmd.pred.walk_error;
   bool set = checked && !seen.ok() && seen.same_code(cmd.pred.status);
 
-  if (clear == set) return std::nullopt;
-  return set;
+  if (clear) return false;
+  if (set) return true;
+  return std::nullopt;
 }
 
 }  // namespace
@@ -663,6 +665,9 @@ RefModel::Command* RefModel::check_cqe(uint16_t cqid, uint32_t index, const Cqe&
     TB_ERROR("SQ %u CID %u opcode 0x%02x: status sct %u sc 0x%02x, expected sct %u sc 0x%02x", cmd->sqid, cmd->cid,
              cmd->sqe.opcode(), cqe.status.sct, cqe.status.sc, expected.sct, expected.sc);
   std::optional<bool> dnr = block_dnr(*cmd, cqe.status);
+  // The status of firmware or of the FTL, where it is the one expected, keeps its own DNR
+  const std::optional<Status>& given = cmd->pred.to_firmware ? cmd->firmware_status : cmd->ftl_status;
+  if (given && expected.pack() == given->pack() && cqe.status.same_code(*given)) dnr = given->dnr;
   if (dnr && cqe.status.dnr != *dnr)
     TB_ERROR("SQ %u CID %u opcode 0x%02x: status sct %u sc 0x%02x with DNR %d, expected DNR %d", cmd->sqid, cmd->cid,
              cmd->sqe.opcode(), cqe.status.sct, cqe.status.sc, cqe.status.dnr, *dnr);

@@ -1579,11 +1579,12 @@ bool test_delete_cq_full(Env& env, const Args&) {
 // A late FTL holds four commands of SQ 1 (three reads and a write) with no transfer asked for, and three more reads wait
 // behind a filler of SQ 2 at the stalled FTL port. SQ 1 is deleted. Once the abort-SQ request is taken, the FTL asks
 // for the data of every command it holds, which must be answered aborted, and then completes them with success or with
-// Command Aborted due to SQ Deletion. Host access to their buffers is revoked when the abort-SQ request is taken.
+// Command Aborted due to SQ Deletion and DNR set, so that the aborted transfer recorded in the slot shows in the CQE.
+// Host access to their buffers is revoked when the abort-SQ request is taken.
 // Every CQE of SQ 1 must carry Command Aborted due to SQ Deletion with DNR clear, ahead of the Delete's CQE.
 bool test_delete_sq_abort_dnr(Env& env, const Args&) {
   if (!start(env, 2, 32)) return false;
-  int cases = 0;
+  int cases = 0, cases_success = 0;
   for (int round = 0; round < 3; ++round) {
     bool open = false;
     uint64_t abort_cycle = 0;
@@ -1593,7 +1594,7 @@ bool test_delete_sq_abort_dnr(Env& env, const Args&) {
     env.ftl->ignore_abort_sq = true;
     env.ftl->may_transfer = [&](const RefModel::Command& cmd) { return open || cmd.sqid != 1; };
     env.ftl->status_hook = [&](const RefModel::Command& cmd) {
-      return cmd.sqid != 1 || success.count(cmd.cid) ? Status{} : generic(sc::kAbortSqDeleted);
+      return cmd.sqid != 1 || success.count(cmd.cid) ? Status{} : Status{0, sc::kAbortSqDeleted, true};
     };
 
     // Held by the FTL
@@ -1692,6 +1693,7 @@ bool test_delete_sq_abort_dnr(Env& env, const Args&) {
       }
     }
     cases += late;
+    cases_success += late_success;
     std::printf("delete_sq_abort_dnr round %d: %d commands completed by the FTL after an aborted transfer, %d of them "
                 "with success\n",
                 round, late, late_success);
@@ -1704,7 +1706,11 @@ bool test_delete_sq_abort_dnr(Env& env, const Args&) {
     env.ftl->ignore_abort_sq = false;
     if (!recreate_sq1(env)) return false;
   }
-  std::printf("delete_sq_abort_dnr: %d commands in all\n", cases);
+  std::printf("delete_sq_abort_dnr: %d commands in all, %d completed by the FTL with success\n", cases, cases_success);
+  if (cases_success == 0 || cases_success == cases)
+    TB_ERROR("the FTL completed %d of %d commands after an aborted transfer with success, so one of its two statuses "
+             "was never tried",
+             cases_success, cases);
   return finish(env);
 }
 

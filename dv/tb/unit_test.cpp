@@ -598,13 +598,13 @@ static void ref_model_checks() {
     dnr.create_sq(1, 0x500000, 8, 1);
     std::map<uint16_t, uint32_t> tails;
     // Errors reported for one CQE
-    auto errors_of = [&](uint16_t sqid, uint16_t cid, Status status, bool dnr_bit) {
+    auto errors_of = [&](uint16_t sqid, uint16_t cid, Status status, bool dnr_bit, uint16_t sqhd = 5) {
       int before = Report::get().errors;
       Cqe cqe;
       cqe.sqid = sqid;
       cqe.cid = cid;
       cqe.phase = true;
-      cqe.sqhd = sqid ? 5 : 0;
+      cqe.sqhd = sqid ? sqhd : 0;
       cqe.status = status;
       cqe.status.dnr = dnr_bit;
       uint16_t cqid = sqid ? 1 : 0;
@@ -630,12 +630,36 @@ static void ref_model_checks() {
     dnr.find(1, 4)->ftl_status = Status{0, sc::kAbortSqDeleted, true};
     EXPECT(errors_of(1, 4, generic(sc::kAbortSqDeleted), true) == 0);
 
+    // An SGL fault carries its CFG_SGL code, DNR clear for 0x04, 0x07 and 0x08 and set for any other
+    for (uint16_t cid = 5; cid < 7; ++cid) {
+      RefModel::Command& cmd = dnr.submit(1, cid, make_io(op::kRead, cid, 1, 0, 0, 0, 0), read64);
+      cmd.pred.walk_error = true;
+      cmd.pred.status = generic(cid == 5 ? sc::kAbortSqDeleted : 0x1b);
+      cmd.ftl_seen = true;
+    }
+    dnr.sq_doorbell(1, 7);
+    EXPECT(dnr.sqe_read_request(0x500000 + 320, 0x500000 + 448));
+    dnr.sqe_read_done(0x500000 + 320, 0x500000 + 448);
+    EXPECT(errors_of(1, 5, generic(sc::kAbortSqDeleted), true, 7) == 1);
+    EXPECT(errors_of(1, 6, generic(0x1b), false, 7) == 1);
+    // A status the FTL returned keeps its DNR when it is the one expected
+    dnr.submit(1, 7, make_io(op::kFlush, 7, 1, 0, 0, 0, 0), read64);
+    dnr.sq_doorbell(1, 0);
+    EXPECT(dnr.sqe_read_request(0x500000 + 448, 0x500000 + 512));
+    dnr.sqe_read_done(0x500000 + 448, 0x500000 + 512);
+    dnr.find(1, 7)->ftl_seen = true;
+    dnr.find(1, 7)->ftl_status = Status{2, 0x81, true};
+    EXPECT(errors_of(1, 7, Status{2, 0x81, false}, false, 0) == 1);
+
     dnr.submit(0, 0, make_admin(op::kCreateCq, 0, 0, 1), read64);
     EXPECT(errors_of(0, 0, specific(sc::kInvalidQid), false) == 1);
     dnr.submit(0, 1, make_admin(op::kAbort, 1, 1, 0), read64).forced = specific(sc::kAbortLimit);
     EXPECT(errors_of(0, 1, specific(sc::kAbortLimit), true) == 1);
     dnr.submit(0, 2, make_admin(op::kDeleteSq, 2, 1, 0), read64);
     EXPECT(errors_of(0, 2, generic(sc::kSuccess), true) == 0);
+    // Firmware's status keeps its DNR
+    dnr.submit(0, 3, make_admin(op::kIdentify, 3, 0, 0), read64).firmware_status = Status{0, sc::kInvalidField, true};
+    EXPECT(errors_of(0, 3, generic(sc::kInvalidField), false) == 1);
   }
   Report::get().errors = 0;
 }
