@@ -180,8 +180,8 @@ never crosses a 4 KiB host page and carries 1 to 4,096 bytes.
    * - ``aborted``
      - The slot's SQ is being deleted (``sq_del``) or a drain is in progress.
        It is always the last segment, with ``length`` 0, and the transfer is
-       answered as aborted with no slot error. Segments sent before it in the
-       same request may still come.
+       answered as aborted. Segments sent before it in the same request may
+       still come.
 
 ``sq_del`` (``sx_adm`` to ``sx_prp``) is a level: ``active`` and ``sqid`` from
 the start of a Delete I/O SQ until its CQE is handed to ``sx_cpl``. ``sx_prp``
@@ -190,7 +190,9 @@ compares it with the SQID of the table word when a request is loaded.
 
 A segment with ``aborted`` set is the only and last segment of its request.
 ``sx_dma`` answers the transfer ``SX_XFER_ABORTED``, moves no data and records
-no slot error. A segment with ``bucket`` set covers bytes of data to the host
+Command Aborted due to SQ Deletion for the slot, so the command never ends
+with success when its data was not moved. In a drain that status is
+discarded with the CQE. A segment with ``bucket`` set covers bytes of data to the host
 that are not written. ``sx_dma`` makes no piece for it and advances the SRAM
 address by its length, so the pieces after it keep their SRAM addresses.
 

@@ -723,7 +723,13 @@ Verification
 
 ``dv/unit/dma`` checks every piece and answer against a split model, with
 host read and write errors, pointer errors, protocol faults, aborted and bit
-bucket segments and CQE bursts in the write mux. For 400 transfers the
+bucket segments and CQE bursts in the write mux. Pointer errors are PRP
+offset faults and code faults as an SGL walker gives them, whose status
+code is drawn at random with 0x04, 0x07 and 0x08 made frequent. The slot
+error of each answer is checked against the answer (kind and code of the
+fault, Data Transfer Error, or Command Aborted due to SQ Deletion after a
+segment request) and never inferred from its code, and a run fails unless
+code faults of each of these three codes and of another code were answered. For 400 transfers the
 write responses come 300 to 600 cycles late, and the test requires that the
 32-entry data write owner queue fills. HMB transfers go to a segment model
 that stands in for ``sx_hmb``, and the testbench checks that the two segment

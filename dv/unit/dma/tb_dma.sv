@@ -196,6 +196,7 @@ module tb_dma;
   int unsigned n_protocol;
   int unsigned n_slot_err;
   int unsigned n_abort_err;  // aborted answers that left their status in the slot
+  int unsigned n_code_fault[4];  // code faults answered, sc 0x04, 0x07, 0x08 and any other
   int unsigned n_cqe_b;
   int unsigned n_cqe_sent;
   int unsigned n_answer_held;  // firmware answer cycles with a request of its slot open
@@ -220,6 +221,8 @@ module tb_dma;
   int unsigned xid_tag[16];
   int unsigned next_tag;
   int unsigned err_at[256];  // segment index that carries a pointer error
+  sx_slot_err_e err_kind[256];  // kind and code of that fault segment
+  logic [7:0] err_sc[256];
   longint unsigned tag_host[256];  // host address of the first byte
   bit tag_hmb[256];
   int unsigned hmb_fault[256];  // 0 none, else the fault segment sx_hmb answers with
@@ -637,6 +640,18 @@ module tb_dma;
     end
   endfunction
 
+  // An SGL walker ends a request with the CFG_SGL code that firmware chose,
+  // so any generic code can come back. The three codes that other sources
+  // also record in the slot (0x04, 0x07, 0x08) are drawn often.
+  function automatic logic [7:0] code_fault_sc();
+    case ($urandom_range(0, 5))
+      0: return SX_SC_DATA_XFER_ERROR;
+      1: return SX_SC_ABORT_REQUESTED;
+      2: return SX_SC_ABORT_SQ_DELETED;
+      default: return 8'($urandom_range(1, 255));
+    endcase
+  endfunction
+
   function automatic void make_segments(sx_seg_req_t q);
     longint unsigned host;
     longint unsigned left;
@@ -683,8 +698,8 @@ module tb_dma;
       s.xid = q.xid;
       s.fn = SX_FN_W'(tag_fn[tag]);
       if (index == err_at[tag]) begin
-        s.error = SX_SERR_PRP_OFFSET;
-        s.sc = SX_SC_PRP_OFFSET_INVALID;
+        s.error = err_kind[tag];
+        s.sc = err_sc[tag];
         s.last = 1'b1;
         seg_q.push_back(s);
         // Pieces past the error are never made
@@ -913,6 +928,8 @@ module tb_dma;
     t.length = SX_XLEN_W'(length);
     want_status[tag] = SX_XFER_OK;
     err_at[tag] = 32'hffff_ffff;
+    err_kind[tag] = SX_SERR_NONE;
+    err_sc[tag] = '0;
     hmb_fault[tag] = 0;
     bucket_at[tag] = 32'hffff_ffff;
     tag_in_drain[tag] = 1'b0;
@@ -1318,12 +1335,7 @@ module tb_dma;
 
     // Answers
     if (u_dut.u_piece.wb_count == 6'd32) n_owner_full++;
-    if (slot_err_valid) n_slot_err++;
-    if (slot_err_valid && slot_err.sc == SX_SC_ABORT_SQ_DELETED) begin
-      n_abort_err++;
-      if (!(done_valid && done.status == SX_XFER_ABORTED))
-        $error("SQ deletion slot error without an aborted answer");
-    end
+    slot_err_check();
     if (done_valid && done_ready) begin
       tag = int'(done.tag);
       if (!tag_open[tag]) $error("answer for tag %0d that is not open", tag);
@@ -1370,6 +1382,70 @@ module tb_dma;
     end
   endtask
 
+  // SLOT ERRORS
+  // Judged by the answer that is first offered in the same cycle, never by
+  // the code. An HMB transfer and a direct answer (no segment request)
+  // record nothing.
+  logic done_waiting_q;  // an answer was offered and not taken in the cycle before
+
+  always @(posedge clk) done_waiting_q <= rst_n && done_valid && !done_ready;
+
+  task automatic slot_err_check();
+    bit fresh;
+    bit want;
+    int unsigned tag;
+    sx_slot_err_t expected;
+    fresh = done_valid && !done_waiting_q;
+    if (slot_err_valid) n_slot_err++;
+    if (slot_err_valid && !fresh) begin
+      $error("slot error of slot %0d (%s, sc %h) with no answer first offered", slot_err.slot,
+             slot_err.kind.name(), slot_err.sc);
+      return;
+    end
+    if (!fresh) return;
+
+    tag = int'(done.tag);
+    want = 1'b0;
+    expected = '0;
+    expected.slot = SX_SLOT_W'(tag_slot[tag]);
+    if (!tag_hmb[tag]) begin
+      case (done.status)
+        SX_XFER_PTR_ERR: begin
+          want = 1'b1;
+          expected.kind = err_kind[tag];
+          expected.sc = err_sc[tag];
+        end
+        SX_XFER_HOST_ERR: begin
+          want = 1'b1;
+          expected.kind = SX_SERR_DATA;
+          expected.sc = SX_SC_DATA_XFER_ERROR;
+        end
+        SX_XFER_ABORTED: begin
+          want = tag_asked[tag];
+          expected.kind = SX_SERR_CODE;
+          expected.sc = SX_SC_ABORT_SQ_DELETED;
+        end
+        default: ;
+      endcase
+    end
+    if (slot_err_valid !== want || (want && slot_err !== expected)) begin
+      $error("tag %0d answered %s with slot error %b (slot %0d, %s, sc %h), expected %b (slot %0d, %s, sc %h)",
+             tag, done.status.name(), slot_err_valid, slot_err.slot, slot_err.kind.name(),
+             slot_err.sc, want, expected.slot, expected.kind.name(), expected.sc);
+      return;
+    end
+
+    if (want && done.status == SX_XFER_ABORTED) n_abort_err++;
+    if (want && done.status == SX_XFER_PTR_ERR && err_kind[tag] == SX_SERR_CODE) begin
+      case (err_sc[tag])
+        SX_SC_DATA_XFER_ERROR: n_code_fault[0]++;
+        SX_SC_ABORT_REQUESTED: n_code_fault[1]++;
+        SX_SC_ABORT_SQ_DELETED: n_code_fault[2]++;
+        default: n_code_fault[3]++;
+      endcase
+    end
+  endtask
+
   task automatic drive();
     bit           cpl_quiet;
     sx_ftl_xfer_t t;
@@ -1398,6 +1474,8 @@ module tb_dma;
         endcase
         want_status[tag] = SX_XFER_OK;
         err_at[tag] = 32'hffff_ffff;
+        err_kind[tag] = SX_SERR_NONE;
+        err_sc[tag] = '0;
         hmb_fault[tag] = 0;
         bucket_at[tag] = 32'hffff_ffff;
         tag_in_drain[tag] = 1'b0;
@@ -1405,9 +1483,8 @@ module tb_dma;
         tag_wdone_drain[tag] = 1'b0;
         tag_dropped[tag] = 1'b0;
         tag_unread[tag] = 0;
-        case ($urandom_range(
-            0, 49
-        ))
+        pick = $urandom_range(0, 49);
+        case (pick)
           0: begin
             t.length = 0;
             want_status[tag] = SX_XFER_PROTOCOL;
@@ -1434,9 +1511,15 @@ module tb_dma;
               endcase
             end
           end
-          2, 3: begin
+          2, 3, 10, 11: begin
             err_at[tag] = $urandom_range(
                 0, int'(((slot_base[t.slot] + t.offset) % PAGE + t.length + PAGE - 1) / PAGE) - 1);
+            err_kind[tag] = SX_SERR_PRP_OFFSET;
+            err_sc[tag] = SX_SC_PRP_OFFSET_INVALID;
+            if (pick >= 10) begin
+              err_kind[tag] = SX_SERR_CODE;
+              err_sc[tag] = code_fault_sc();
+            end
             want_status[tag] = SX_XFER_PTR_ERR;
           end
           4: want_status[tag] = SX_XFER_ABORTED;
@@ -1905,7 +1988,10 @@ module tb_dma;
     if (SX_FN > 1) begin
       tag_other = next_tag;
       offer(OTHER_SLOT, 0, 0, 0);
-      if (got_status[tag_other] != SX_XFER_OK || !tag_asked[tag_other])
+      // The host models still inject read and write errors here
+      if (!(got_status[tag_other] == SX_XFER_OK ||
+            (got_status[tag_other] == SX_XFER_HOST_ERR && tag_slot_err[tag_other])) ||
+          !tag_asked[tag_other])
         $error("release cases: admin slot of the PF answered %s, walked %b",
                got_status[tag_other].name(), tag_asked[tag_other]);
     end
@@ -2660,6 +2746,10 @@ module tb_dma;
         n_hmb, n_hmb_taken, n_hmb_done, n_hmb_host_err, n_both_waiting);
     if (n_slot_err != n_host_err - n_hmb_host_err + n_ptr_err + n_abort_err)
       $fatal(1, "slot errors do not match error answers");
+    $display("code faults answered: %0d with sc 0x04, %0d with 0x07, %0d with 0x08, %0d other",
+             n_code_fault[0], n_code_fault[1], n_code_fault[2], n_code_fault[3]);
+    if (n_code_fault[0] == 0 || n_code_fault[1] == 0 || n_code_fault[2] == 0 || n_code_fault[3] == 0)
+      $fatal(1, "a code fault class was not answered");
     if (n_hmb_done != n_hmb_taken) $fatal(1, "HMB done pulses do not match HMB requests");
     if (SX_CFG.hmb_enable && (n_hmb_taken == 0 || n_hmb_host_err == 0 || n_both_waiting == 0))
       $fatal(1, "no HMB transfer or HMB host error reached");
