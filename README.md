@@ -142,18 +142,18 @@ answers with zero wait.
 | same, present RTL (9) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | unit layouts passing, function build (7) | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
-| RTL line / branch coverage, both builds and unit runs merged | 90% | 96.1% (4,590 of 4,774) / 95.3% (7,081 of 7,432) (6) | | `make coverage` |
+| RTL line / branch coverage, both builds and unit runs merged | 90% | 96.1% (4,592 of 4,776) / 95.3% (7,085 of 7,436) (6) | | `make coverage` |
 | cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 52 killed, 2 proved equivalent, of 54 (6) | | `make mutants` |
 | slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | all three unbounded (k-induction), drain end also to 16 steps by bounded check (6) | | `make formal` |
 | queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 2,409,705 / 36,936 states, no error | | `make model` |
 | function-drain model `sx_fn_drain.m` | no error | 1,029,197 states, no error | | `make model` |
-| CI on a clean clone, 8 cores | 30 minutes | 3,187 s (missed), passed (6) | | `.ci/run` |
+| CI on a clean clone, 8 cores | 30 minutes | 1,589 s, passed (6) | | `.ci/run` |
 
 1. On commit 6d52902, whose RTL is that of release 1.0: `rw_multi` (seed 1
    on the client, 3 on boot) and the reset check from X on both netlists.
-6. One `.ci/run` on a clean clone of commit 2816533 with `JOBS` at 8, an
-   empty HOME and nothing else running: lint, elaboration, 494 test runs, 9
+6. One `.ci/run` on a clean clone of commit 67e54b1 with `JOBS` at 8, an
+   empty HOME and nothing else running: lint, elaboration, 495 test runs, 9
    proofs, 54 mutant rows and coverage passed.
 7. Each run once with the present set-up, on RTL with the logic of the
    present tree for its unit (Layout results).
@@ -393,12 +393,10 @@ stopped in detailed route, each on the same RTL and set-up.
 - 20 of the 46 drawn mutant rows are control, fewer than the half that was drawn, because nine of the twelve drawn rows that left the table were control rows. The eight rows left of those chosen on earlier repaired lines add 3 control rows. Three of the six rows drawn on the shared SQE read IDs fall in the induction invariants of `sx_sqf`, which the draw takes for logic, and one of them (`m67`) can only weaken a check, so it is proved equivalent.
 - No test of the client build makes a firmware park meet the drain scan's release of the same slot, not even `park_release_spread`, so mutant `m62` is killed only by the boot builds of `park_release_race` and `dv/unit/adm`.
 - The repaired CQE and data AWADDR lines are plain casts with no mutant row, so only the address checks of the testbench guard them.
-- `.ci/run` took 3,187 s on 8 cores (note 6), past the 30 minutes aimed at.
-  The whole-build elaboration runs alone for its first 10 minutes. After it,
-  with an empty compiler cache, the Verilator builds of testbenches and
-  mutants took 18,286 of the 26,640 s of processor time, and each of the
-  three builds of the client `sx_arb` unit testbench (its tests and two
-  mutants) took 1,280 to 1,460 s.
+- The time of `.ci/run` depends on the machine. The run of note 6 took
+  1,589 s, while an earlier run of the same targets on commit 2816533, on
+  another 8-core machine, took 3,187 s, with each Verilator build of the
+  client `sx_arb` unit testbench at 1,280 to 1,460 s against 79 s here.
 - `make formal` proves the CQE contents and position of `sx_cpl` only to 12 steps, because the induction step gave no answer.
 - The `sx_sqf` slot proof does not reach the refill of the head window from the free-list RAM, because at the proof size the window holds the whole free list.
 - The queue-protocol model leaves out the abrupt shutdown, which drains as a CC.EN clear does, the deletion of SQ 1 and the other cases listed in the protocol models note. It takes 153 s on two threads, 89 s of it in a liveness pass that runs on one thread, against its five-minute limit.
