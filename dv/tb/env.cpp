@@ -1061,8 +1061,8 @@ void Env::on_write(const WriteBurst& burst) {
     if (!cmd) return;
     Status expected = r.expected_status(*cmd);
     if (expected.ok() && cqe.status.ok() && cmd->pred.dir == DataDir::kToHost) check_read_data(*cmd);
-    // A command aborted in the block may end without the FTL, or ahead of its FTL completion. An abort status counts
-    // only where the model allows it, because an SGL fault can carry the same code from CFG_SGL.
+    // A command aborted in the block may end without reaching the FTL. An abort status counts only where the model
+    // allows it, because an SGL fault can carry the same code from CFG_SGL.
     auto abort_code = [](const Status& status) {
       return status.same_code(generic(sc::kAbortSqDeleted)) || status.same_code(generic(sc::kAbortRequested));
     };
