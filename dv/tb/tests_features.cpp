@@ -247,19 +247,26 @@ static bool test_sgl_shapes(Env& env, const Args& args) {
   return settle(env, 3'000'000);
 }
 
-// One command per fault of the SGL table, each beside a good SGL command on another queue.
-static bool test_sgl_errors(Env& env, const Args&) {
-  if (!need_sgl(env)) return false;
-  if (!start_queues(env, 2, 32, 32)) return false;
+// SGL descriptors, addresses filled in by the host driver
+static SglDescriptor sgl_data(uint32_t length) { return SglDescriptor{0, length, sgl::kData, 0}; }
+static SglDescriptor sgl_bucket(uint32_t length) { return SglDescriptor{0, length, sgl::kBucket, 0}; }
+static SglDescriptor sgl_pointer(uint8_t type, uint32_t length = 0, uint64_t addr = 0) {
+  return SglDescriptor{addr, length, type, 0};
+}
+
+// Two queue pairs and an FTL that asks for data at any byte, partly backwards, for the SGL fault tests
+static bool start_fault_queues(Env& env) {
+  if (!need_sgl(env) || !start_queues(env, 2, 32, 32)) return false;
   env.ftl->config.chunk_align = 1;
   env.ftl->config.chunk_min = 1;
   env.ftl->config.reverse = 0.3;
+  return true;
+}
 
-  auto data = [](uint32_t length) { return SglDescriptor{0, length, sgl::kData, 0}; };
-  auto bucket = [](uint32_t length) { return SglDescriptor{0, length, sgl::kBucket, 0}; };
-  auto pointer = [](uint8_t type, uint32_t length = 0, uint64_t addr = 0) {
-    return SglDescriptor{addr, length, type, 0};
-  };
+// One command per fault of the SGL table, each beside a good SGL command on another queue.
+static bool test_sgl_errors(Env& env, const Args&) {
+  if (!start_fault_queues(env)) return false;
+
   struct Case {
     const char* name;
     bool read;
@@ -272,12 +279,12 @@ static bool test_sgl_errors(Env& env, const Args&) {
     c.read = read;
     c.name = "descriptor type 4 in a segment";
     c.layout = HostDriver::SglLayout();
-    c.layout.sgl1 = pointer(sgl::kLastSegment);
-    c.layout.segments = {{data(1000), SglDescriptor{0, 7192, 4, 0}}};
+    c.layout.sgl1 = sgl_pointer(sgl::kLastSegment);
+    c.layout.segments = {{sgl_data(1000), SglDescriptor{0, 7192, 4, 0}}};
     cases.push_back(c);
 
     c.name = "data block with subtype 1";
-    c.layout.segments = {{data(3000), SglDescriptor{0, 5192, sgl::kData, 1}}};
+    c.layout.segments = {{sgl_data(3000), SglDescriptor{0, 5192, sgl::kData, 1}}};
     cases.push_back(c);
 
     c.name = "SGL1 of type 15";
@@ -286,57 +293,57 @@ static bool test_sgl_errors(Env& env, const Args&) {
     cases.push_back(c);
 
     c.name = "segment descriptor not last in its segment";
-    c.layout.sgl1 = pointer(sgl::kSegment);
-    c.layout.segments = {{data(2048), pointer(sgl::kLastSegment), data(2048)}, {data(6144)}};
+    c.layout.sgl1 = sgl_pointer(sgl::kSegment);
+    c.layout.segments = {{sgl_data(2048), sgl_pointer(sgl::kLastSegment), sgl_data(2048)}, {sgl_data(6144)}};
     cases.push_back(c);
 
     c.name = "segment descriptor inside a last segment";
-    c.layout.sgl1 = pointer(sgl::kLastSegment);
-    c.layout.segments = {{data(4096), pointer(sgl::kSegment)}, {data(4096)}};
+    c.layout.sgl1 = sgl_pointer(sgl::kLastSegment);
+    c.layout.segments = {{sgl_data(4096), sgl_pointer(sgl::kSegment)}, {sgl_data(4096)}};
     cases.push_back(c);
 
     c.name = "last segment descriptor inside a last segment";
-    c.layout.segments = {{data(100), pointer(sgl::kLastSegment)}, {data(8092)}};
+    c.layout.segments = {{sgl_data(100), sgl_pointer(sgl::kLastSegment)}, {sgl_data(8092)}};
     cases.push_back(c);
 
     c.name = "segment descriptor of length zero";
-    c.layout.sgl1 = pointer(sgl::kSegment);
-    c.layout.segments = {{data(512), pointer(sgl::kLastSegment, 0, 0x5550000)}, {data(7680)}};
+    c.layout.sgl1 = sgl_pointer(sgl::kSegment);
+    c.layout.segments = {{sgl_data(512), sgl_pointer(sgl::kLastSegment, 0, 0x5550000)}, {sgl_data(7680)}};
     cases.push_back(c);
 
     c.name = "segment descriptor of length 24";
-    c.layout.segments = {{data(512), pointer(sgl::kLastSegment, 24)}, {data(7680), data(16)}};
+    c.layout.segments = {{sgl_data(512), sgl_pointer(sgl::kLastSegment, 24)}, {sgl_data(7680), sgl_data(16)}};
     cases.push_back(c);
 
     c.name = "SGL1 last segment of length 8";
-    c.layout.sgl1 = pointer(sgl::kLastSegment, 8);
-    c.layout.segments = {{data(kLength)}};
+    c.layout.sgl1 = sgl_pointer(sgl::kLastSegment, 8);
+    c.layout.segments = {{sgl_data(kLength)}};
     cases.push_back(c);
 
     c.name = "segment of 257 descriptors";
-    c.layout.sgl1 = pointer(sgl::kLastSegment);
-    c.layout.segments = {std::vector<SglDescriptor>(257, data(32))};
+    c.layout.sgl1 = sgl_pointer(sgl::kLastSegment);
+    c.layout.segments = {std::vector<SglDescriptor>(257, sgl_data(32))};
     cases.push_back(c);
 
     c.name = "SGL shorter than the transfer, in a last segment";
-    c.layout.segments = {{data(4000), data(4000)}};
+    c.layout.segments = {{sgl_data(4000), sgl_data(4000)}};
     cases.push_back(c);
 
     c.name = "SGL shorter than the transfer, SGL1 data block";
     c.layout = HostDriver::SglLayout();
-    c.layout.sgl1 = data(kLength - 4);
+    c.layout.sgl1 = sgl_data(kLength - 4);
     cases.push_back(c);
 
     c.name = "SGL shorter than the transfer, segment without a pointer";
-    c.layout.sgl1 = pointer(sgl::kSegment);
-    c.layout.segments = {{data(6000), data(1000)}};
+    c.layout.sgl1 = sgl_pointer(sgl::kSegment);
+    c.layout.segments = {{sgl_data(6000), sgl_data(1000)}};
     cases.push_back(c);
   }
   Case write_bucket;
   write_bucket.read = false;
   write_bucket.name = "bit bucket in a write";
-  write_bucket.layout.sgl1 = pointer(sgl::kLastSegment);
-  write_bucket.layout.segments = {{data(4096), bucket(1024), data(3072)}};
+  write_bucket.layout.sgl1 = sgl_pointer(sgl::kLastSegment);
+  write_bucket.layout.segments = {{sgl_data(4096), sgl_bucket(1024), sgl_data(3072)}};
   cases.push_back(write_bucket);
 
   auto run_case = [&](const Case& c) {
@@ -370,8 +377,8 @@ static bool test_sgl_errors(Env& env, const Args&) {
     for (bool read : {true, false}) {
       c.read = read;
       c.layout = HostDriver::SglLayout();
-      c.layout.sgl1 = pointer(sgl::kSegment);
-      c.layout.segments = {{data(1024), data(0), data(2048), pointer(sgl::kLastSegment)}, {data(0), data(5120)}};
+      c.layout.sgl1 = sgl_pointer(sgl::kSegment);
+      c.layout.segments = {{sgl_data(1024), sgl_data(0), sgl_data(2048), sgl_pointer(sgl::kLastSegment)}, {sgl_data(0), sgl_data(5120)}};
       if (!run_case(c)) return false;
     }
     if (!run_case(write_bucket)) return false;
@@ -380,8 +387,8 @@ static bool test_sgl_errors(Env& env, const Args&) {
   // Host errors on data: SLVERR on the last write burst of a read, RRESP error on a data read of a write
   for (bool read : {true, false}) {
     HostDriver::SglLayout layout;
-    layout.sgl1 = pointer(sgl::kLastSegment);
-    layout.segments = {{data(3000), data(1), data(5191)}};
+    layout.sgl1 = sgl_pointer(sgl::kLastSegment);
+    layout.segments = {{sgl_data(3000), sgl_data(1), sgl_data(5191)}};
     RefModel::Command& cmd = post_sgl(env, 1, read ? op::kRead : op::kWrite, 1, any_slba(env, 1, 15), 15, layout);
     uint16_t cid = cmd.cid;
     if (read) {
@@ -406,8 +413,8 @@ static bool test_sgl_errors(Env& env, const Args&) {
   // Host error on a segment read
   for (bool read : {true, false}) {
     HostDriver::SglLayout layout;
-    layout.sgl1 = pointer(sgl::kSegment);
-    layout.segments = {{data(2048), data(2048), pointer(sgl::kLastSegment)}, {data(4096)}};
+    layout.sgl1 = sgl_pointer(sgl::kSegment);
+    layout.segments = {{sgl_data(2048), sgl_data(2048), sgl_pointer(sgl::kLastSegment)}, {sgl_data(4096)}};
     RefModel::Command& cmd = post_sgl(env, 1, read ? op::kRead : op::kWrite, 1, any_slba(env, 1, 15), 15, layout);
     uint16_t cid = cmd.cid;
     env.inject_read = Env::ReadFault::kList;
@@ -428,15 +435,8 @@ static bool test_sgl_errors(Env& env, const Args&) {
 // The CFG_SGL codes as SGL fault statuses: a zero-length data block in a read and a bit bucket in a write, each
 // under a code of both DNR classes and in either field, reached through a segment and through a last segment.
 static bool test_sgl_fault_codes(Env& env, const Args&) {
-  if (!need_sgl(env)) return false;
-  if (!start_queues(env, 2, 32, 32)) return false;
-  env.ftl->config.chunk_align = 1;
-  env.ftl->config.chunk_min = 1;
-  env.ftl->config.reverse = 0.3;
+  if (!start_fault_queues(env)) return false;
 
-  auto data = [](uint32_t length) { return SglDescriptor{0, length, sgl::kData, 0}; };
-  auto bucket = [](uint32_t length) { return SglDescriptor{0, length, sgl::kBucket, 0}; };
-  auto pointer = [](uint8_t type) { return SglDescriptor{0, 0, type, 0}; };
 
   // DNR clear for 0x04, 0x07 and 0x08 only
   auto dnr_for = [](uint32_t code) { return !(code == 0x04 || code == 0x07 || code == 0x08); };
@@ -444,11 +444,11 @@ static bool test_sgl_fault_codes(Env& env, const Args&) {
   // One faulty command on SQ 1 beside a good one on SQ 2
   auto run_one = [&](bool read, uint8_t sgl1_type, uint32_t code) {
     HostDriver::SglLayout layout;
-    layout.sgl1 = pointer(sgl1_type);
-    layout.segments = {{data(1024), read ? data(0) : bucket(16), data(1024)}};
+    layout.sgl1 = sgl_pointer(sgl1_type);
+    layout.segments = {{sgl_data(1024), read ? sgl_data(0) : sgl_bucket(16), sgl_data(1024)}};
     if (sgl1_type == sgl::kSegment) {
-      layout.segments[0].push_back(pointer(sgl::kLastSegment));
-      layout.segments.push_back({data(512)});
+      layout.segments[0].push_back(sgl_pointer(sgl::kLastSegment));
+      layout.segments.push_back({sgl_data(512)});
     }
     RefModel::Command& cmd = post_sgl(env, 1, read ? op::kRead : op::kWrite, 1, any_slba(env, 1, 3), 3, layout);
     uint16_t cid = cmd.cid;
@@ -505,23 +505,20 @@ static bool test_sgl_bucket_last(Env& env, const Args&) {
   env.ftl->config.chunk_max = 3000;
   env.ftl->config.reverse = 0.5;
   watch_read_classes(env);
-  auto data = [](uint32_t length) { return SglDescriptor{0, length, sgl::kData, 0}; };
-  auto bucket = [](uint32_t length) { return SglDescriptor{0, length, sgl::kBucket, 0}; };
-  auto pointer = [](uint8_t type) { return SglDescriptor{0, 0, type, 0}; };
   std::vector<HostDriver::SglLayout> layouts(6);
-  layouts[0].sgl1 = pointer(sgl::kLastSegment);
-  layouts[0].segments = {{data(6000), bucket(2192)}};
-  layouts[1].sgl1 = pointer(sgl::kLastSegment);
-  layouts[1].segments = {{bucket(100), data(8092)}};
-  layouts[2].sgl1 = pointer(sgl::kSegment);
-  layouts[2].segments = {{data(1000), pointer(sgl::kLastSegment)}, {data(3000), bucket(1), data(4191)}};
-  layouts[3].sgl1 = pointer(sgl::kSegment);
-  layouts[3].segments = {{data(4096), pointer(sgl::kLastSegment)}, {bucket(4096)}};
-  layouts[4].sgl1 = pointer(sgl::kSegment);
-  layouts[4].segments = {{data(512), pointer(sgl::kSegment)}, {data(512), pointer(sgl::kLastSegment)},
-                         {data(7000), bucket(5000)}};
-  layouts[5].sgl1 = pointer(sgl::kLastSegment);
-  layouts[5].segments = {{bucket(3000), data(2000), bucket(3192)}};
+  layouts[0].sgl1 = sgl_pointer(sgl::kLastSegment);
+  layouts[0].segments = {{sgl_data(6000), sgl_bucket(2192)}};
+  layouts[1].sgl1 = sgl_pointer(sgl::kLastSegment);
+  layouts[1].segments = {{sgl_bucket(100), sgl_data(8092)}};
+  layouts[2].sgl1 = sgl_pointer(sgl::kSegment);
+  layouts[2].segments = {{sgl_data(1000), sgl_pointer(sgl::kLastSegment)}, {sgl_data(3000), sgl_bucket(1), sgl_data(4191)}};
+  layouts[3].sgl1 = sgl_pointer(sgl::kSegment);
+  layouts[3].segments = {{sgl_data(4096), sgl_pointer(sgl::kLastSegment)}, {sgl_bucket(4096)}};
+  layouts[4].sgl1 = sgl_pointer(sgl::kSegment);
+  layouts[4].segments = {{sgl_data(512), sgl_pointer(sgl::kSegment)}, {sgl_data(512), sgl_pointer(sgl::kLastSegment)},
+                         {sgl_data(7000), sgl_bucket(5000)}};
+  layouts[5].sgl1 = sgl_pointer(sgl::kLastSegment);
+  layouts[5].segments = {{sgl_bucket(3000), sgl_data(2000), sgl_bucket(3192)}};
   for (int round = 0; round < 3; ++round) {
     for (size_t i = 0; i < layouts.size(); ++i) {
       HostDriver::SglLayout layout = layouts[i];
