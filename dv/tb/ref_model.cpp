@@ -594,10 +594,13 @@ RefModel::Command& RefModel::submit(uint16_t sqid, uint32_t sq_index, const Sqe&
 
 namespace {
 
-// DNR of a status the block gives. Firmware's status and a status the FTL returned pass through as given, and a
-// code that the rules do not name is not checked. Data Transfer Error, Command Abort Requested and Command Aborted
-// due to SQ Deletion have DNR clear from every source, an SGL fault whose CFG_SGL code is one of them included.
-std::optional<bool> block_dnr(const RefModel::Command& cmd, const Status& seen) {
+// DNR of a status the block gives. The status of firmware or of the FTL, where it is the one expected, keeps its own
+// DNR, and a CQE equal to the FTL's status passes as given. A code that the rules do not name is not checked. Data
+// Transfer Error, Command Abort Requested and Command Aborted due to SQ Deletion have DNR clear from every other
+// source, an SGL fault whose CFG_SGL code is one of them included.
+std::optional<bool> block_dnr(const RefModel::Command& cmd, const Status& seen, const Status& expected) {
+  const std::optional<Status>& given = cmd.pred.to_firmware ? cmd.firmware_status : cmd.ftl_status;
+  if (given && expected.pack() == given->pack() && seen.same_code(*given)) return given->dnr;
   if (cmd.pred.to_firmware) return std::nullopt;
   if (cmd.ftl_status && cmd.ftl_status->pack() == seen.pack()) return std::nullopt;
 
@@ -664,10 +667,7 @@ RefModel::Command* RefModel::check_cqe(uint16_t cqid, uint32_t index, const Cqe&
   if (!status_ok)
     TB_ERROR("SQ %u CID %u opcode 0x%02x: status sct %u sc 0x%02x, expected sct %u sc 0x%02x", cmd->sqid, cmd->cid,
              cmd->sqe.opcode(), cqe.status.sct, cqe.status.sc, expected.sct, expected.sc);
-  std::optional<bool> dnr = block_dnr(*cmd, cqe.status);
-  // The status of firmware or of the FTL, where it is the one expected, keeps its own DNR
-  const std::optional<Status>& given = cmd->pred.to_firmware ? cmd->firmware_status : cmd->ftl_status;
-  if (given && expected.pack() == given->pack() && cqe.status.same_code(*given)) dnr = given->dnr;
+  std::optional<bool> dnr = block_dnr(*cmd, cqe.status, expected);
   if (dnr && cqe.status.dnr != *dnr)
     TB_ERROR("SQ %u CID %u opcode 0x%02x: status sct %u sc 0x%02x with DNR %d, expected DNR %d", cmd->sqid, cmd->cid,
              cmd->sqe.opcode(), cqe.status.sct, cqe.status.sc, cqe.status.dnr, *dnr);
