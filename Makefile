@@ -5,9 +5,16 @@ BUILDS := client boot
 BUILD ?= client
 TOP ?= sx_nvme
 
+# make synth and make pnr take both builds unless BUILD is given
+SELECTED_BUILDS := $(if $(filter command line environment,$(origin BUILD)),$(BUILD),$(BUILDS))
+
+# Units of each build, as instantiated in sx_nvme
+UNITS_client := sx_regs sx_ctl sx_arb sx_sqf sx_cmd sx_adm sx_prp sx_hmb sx_dma sx_buf sx_cpl sx_irq
+UNITS_boot := $(filter-out sx_hmb,$(UNITS_client))
+
 export TMPDIR := /tmp
 export JOBS ?= 2
-export NUM_CORES ?= 4
+export NUM_CORES ?= $(shell nproc)
 
 # COMPILER CACHE
 # Verilator's makefiles run the compiler through ccache when it is installed.
@@ -56,7 +63,7 @@ FTL_PATH_SCRIPT = select -assert-min 1 w:u_adm.*; select -assert-min 1 w:u_regs.
   select -assert-none i:ftl_* w:ftl_cpl_valid_i w:ftl_cpl_i %u %d %co* w:ftl_cpl_ready_o %i; \
   select -assert-none i:ftl_* %co* w:u_adm.* w:u_regs.* %u %i
 
-.PHONY: all lint test coverage perf elab synth area sta pnr gls model formal mutants clean check-flow
+.PHONY: all lint test coverage perf elab synth synth-build area sta pnr pnr-unit gls model formal mutants clean check-flow
 
 all: lint test elab
 
@@ -100,6 +107,11 @@ check-flow:
 	@test -n "$(filter $(BUILD),$(BUILDS))" || { echo "BUILD must be client or boot"; exit 1; }
 
 synth: check-flow
+	@status=0; for build in $(SELECTED_BUILDS); do \
+	  $(MAKE) synth-build BUILD=$$build || status=1; \
+	done; exit $$status
+
+synth-build: check-flow
 	$(ORFS) synth
 	$(MAKE) area
 
@@ -116,9 +128,28 @@ sta: check-flow
 	  sta -no_init -no_splash -exit scripts/sta.tcl > build/sta/$(TOP)_$(BUILD).log 2>&1; \
 	  status=$$?; grep -v -e '^Warning' -e '^OpenSTA' build/sta/$(TOP)_$(BUILD).log; exit $$status
 
-# Layout through detailed route and finish, then the pass check on the
-# flow's own reports
+# A whole build does not fit one layout run in 24 GiB, so TOP=sx_nvme lays
+# out every unit of the build alone, one unit at a time, and fails when any
+# unit fails. Each unit runs through detailed route and finish, and then the
+# pass check on the flow's own reports.
+PNR_RUNS = $(if $(filter sx_nvme,$(TOP)), \
+  $(foreach build,$(SELECTED_BUILDS),$(addsuffix :$(build),$(UNITS_$(build)))), \
+  $(foreach build,$(SELECTED_BUILDS),$(if $(filter $(TOP),$(UNITS_$(build))),$(TOP):$(build))))
+INSTANCED_UNITS = $(sort $(shell sed -n 's/^ *\(sx_[a-z_]*\) ..$$/\1/p' rtl/sx_nvme.sv))
+
 pnr: check-flow
+	@test "$(INSTANCED_UNITS)" = "$(sort $(UNITS_client))" || \
+	  { echo "units of sx_nvme: $(INSTANCED_UNITS), UNITS_client: $(UNITS_client)"; exit 1; }
+	@test -n "$(strip $(PNR_RUNS))" || { echo "$(TOP) is no unit of $(SELECTED_BUILDS)"; exit 1; }
+	@mkdir -p build/pnr
+	@status=0; for run in $(PNR_RUNS); do \
+	  unit=$${run%:*}; build=$${run#*:}; log=build/pnr/$${unit}_$$build.log; \
+	  echo "pnr $$unit $$build: $$log"; \
+	  $(MAKE) pnr-unit TOP=$$unit BUILD=$$build > $$log 2>&1 || status=1; \
+	  grep -E '^(cells|WC|BC|unrouted|flow metrics|pnr:)' $$log || { tail -n 20 $$log; status=1; }; \
+	done; exit $$status
+
+pnr-unit: check-flow
 	$(ORFS) finish
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/scripts/pnr_report.tcl RUN_LOG_NAME_STEM=7_pnr_report
 
