@@ -12,7 +12,8 @@ around macros are given beside those settings.
 Synthesis and timing
 --------------------
 
-``make synth`` keeps each unit of ``sx_nvme`` as a module of its own
+``make synth`` synthesizes both builds, or the one that ``BUILD`` names,
+and fails when either fails. It keeps each unit of ``sx_nvme`` as a module of its own
 (``syn/keep_units.tcl``), so the Yosys report counts cells per unit.
 ``make area`` prints that table again beside the unit budgets of
 ``syn/budgets.txt``. It fails when the build is over its cell limit or over
@@ -115,11 +116,18 @@ Layout
 ------
 
 A whole build (205,324 and 89,102 cells) does not fit one layout run on a
-24 GiB machine, where 60,000 ASAP7 cells already take 18 GB. We therefore lay
+24 GiB machine, where 60,000 ASAP7 cells already take 18 GB, and the whole
+client build ran out of memory in detailed route at 49 GB. We therefore lay
 out each unit alone, the twelve client units and the eleven boot units, from
-the same configuration and SDC. ``make pnr TOP=<unit> BUILD=<build>`` runs
-the flow from synthesis to detailed route and finish, and then
-``scripts/pnr_report.tcl`` on the flow's reports and final database. It
+the same configuration and SDC. ``make pnr`` lays out every unit of both
+builds, one at a time, and fails when any unit fails. ``BUILD`` limits it to
+one build and ``TOP`` to one unit. It first checks that its unit lists name
+every unit that ``sx_nvme`` instantiates. Each unit runs the flow from
+synthesis to detailed route and finish, with all cores as threads
+(``NUM_CORES``), and then ``scripts/pnr_report.tcl`` on the flow's reports
+and final database. The unit's output goes to
+``build/pnr/<unit>_<build>.log``, and the pass check's lines are printed. The
+check
 prints cells, core area, utilization, unrouted nets, router DRC violations,
 and the worst and total negative setup and hold slack at the slow (WC) and
 fast (BC) corners. It fails on a missing report or figure, when a net is
@@ -132,6 +140,9 @@ unit's own flops (``-reference_pin``), so after clock-tree synthesis they
 start from that flop's insertion delay, as they would from the far-end flop
 in the whole build. The wires between units and the skew between the
 reference flop and the far-end flop are not measured.
+The 106 cells of ``sx_nvme``'s own logic (one flop, the gates that combine
+unit outputs, and their buffers) belong to no unit, so they are timed by
+``make sta`` but not laid out.
 
 In ``syn/config.mk`` the clock tree clusters the clock pins of macros within 20 µm (``CTS_ARGS``), and
 hold repair aims at 20 ps (``HOLD_SLACK_MARGIN``). Every run with the margin

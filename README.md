@@ -93,16 +93,20 @@ make model     # Murphi models of the queue protocol and the completion pipeline
 make formal    # SymbiYosys proofs of slot ownership, exactly-once completion and function drain ends
 make mutants   # the one-line RTL mutants of dv/mutants/mutants.tsv against their tests
 make perf      # the use cases' 20,000 commands per direction on both builds
-make synth     # synthesis of BUILD (client or boot), cells and flops per unit
+make synth     # synthesis of both builds, cells and flops per unit against the cell limits
 make area      # the per-unit table of the last synthesis, against syn/budgets.txt
 make sta       # setup slack per unit on the synthesized netlist, slow corner
 make gls       # one harness test and a reset check from X on both netlists
-make pnr       # layout of TOP in BUILD to detailed route, with its pass check
+make pnr       # layout of every unit of both builds alone, each with its pass check
 ```
 
-`BUILD` is `client` (the default) or `boot`. `TOP` names one unit for
-`make synth`, `make area`, `make sta` and `make pnr` (default `sx_nvme`).
-`NUM_CORES` sets the threads of the flow (4), and `JOBS` how many simulations,
+`BUILD` is `client` (the default) or `boot`, and `make synth` and `make pnr`
+take both builds unless it is given. `TOP` names one unit for `make synth`,
+`make area`, `make sta` and `make pnr` (default `sx_nvme`, the whole build).
+`make pnr` lays out one unit at a time and writes each unit's output to
+`build/pnr/<unit>_<build>.log`, because a whole build does not fit one layout
+run in 24 GiB (Layout results).
+`NUM_CORES` sets the threads of the flow (the number of cores), and `JOBS` how many simulations,
 proofs and mutant builds run side by side (2). CI runs `.ci/run`, which calls
 `make lint elab`, then `make test formal mutants` side by side with
 `JOBS` set to the number of cores, and then `make coverage`. `make perf`
