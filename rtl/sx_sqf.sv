@@ -318,28 +318,16 @@ module sx_sqf
       tag_held_q  <= '0;
       tag_error_q <= '0;
       tag_bound_q <= '0;
-      for (int t = 0; t < int'(TAGS); t++) begin
-        tag_beat_q[t] <= '0;
-        tag_entries_q[t] <= '0;
-        tag_slot_q[t] <= '0;
-        tag_next_q[t] <= '0;
-      end
     end else if (clear_all) begin
       tag_held_q <= '0;
     end else begin
       if (r_valid_i) begin
-        tag_beat_q[beat_tag] <= beat_number + 1'b1;
         if (entry_first) begin
-          tag_slot_q[beat_tag]  <= free_head;
           tag_bound_q[beat_tag] <= slot_pop;
         end
         if (beat_error) begin
           tag_error_q[beat_tag] <= 1'b1;
         end
-      end
-
-      if (ar_issue && lane_live_q[issue_lane]) begin
-        tag_next_q[lane_tail_q[issue_lane]] <= queued_tag_q[0];
       end
 
       if (return_valid_q) begin
@@ -349,11 +337,30 @@ module sx_sqf
       // The returning tag is still held in the flops, so the allocation
       // never picks it.
       if (accept) begin
-        tag_held_q[free_tag] <= 1'b1;
+        tag_held_q[free_tag]  <= 1'b1;
         tag_error_q[free_tag] <= 1'b0;
-        tag_beat_q[free_tag] <= '0;
-        tag_entries_q[free_tag] <= ENTRY_W'(grant_i.count - 1'b1);
       end
+    end
+  end
+
+  // Beat count, slot and link of a tag are set at its grant, first beat or
+  // issue before any use, so they take no reset. A clear comes only at rest,
+  // when none of them is in use.
+  always_ff @(posedge clk) begin
+    if (r_valid_i) begin
+      tag_beat_q[beat_tag] <= beat_number + 1'b1;
+      if (entry_first) begin
+        tag_slot_q[beat_tag] <= free_head;
+      end
+    end
+
+    if (ar_issue && lane_live_q[issue_lane]) begin
+      tag_next_q[lane_tail_q[issue_lane]] <= queued_tag_q[0];
+    end
+
+    if (accept) begin
+      tag_beat_q[free_tag] <= '0;
+      tag_entries_q[free_tag] <= ENTRY_W'(grant_i.count - 1'b1);
     end
   end
 
@@ -369,33 +376,34 @@ module sx_sqf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_live_q <= '0;
-      for (int l = 0; l < int'(LANES); l++) begin
-        lane_fn_q[l]   <= '0;
-        lane_sqid_q[l] <= '0;
-        lane_head_q[l] <= '0;
-        lane_tail_q[l] <= '0;
-      end
     end else if (clear_all) begin
       lane_live_q <= '0;
     end else begin
-      if (accept && !lane_found) begin
-        lane_fn_q[open_lane]   <= grant_i.fn;
-        lane_sqid_q[open_lane] <= grant_i.sqid;
+      if (last_beat_in && beat_tag == lane_tail_q[beat_lane]) begin
+        lane_live_q[beat_lane] <= 1'b0;
       end
-
-      if (last_beat_in) begin
-        lane_head_q[beat_lane] <= tag_next_q[beat_tag];
-        if (beat_tag == lane_tail_q[beat_lane]) begin
-          lane_live_q[beat_lane] <= 1'b0;
-        end
-      end
-
       if (ar_issue) begin
         lane_live_q[issue_lane] <= 1'b1;
-        lane_tail_q[issue_lane] <= queued_tag_q[0];
-        if (lane_empties) begin
-          lane_head_q[issue_lane] <= queued_tag_q[0];
-        end
+      end
+    end
+  end
+
+  // The SQ of a lane is set when it opens and its list ends at its first
+  // issue, so neither takes a reset or a clear.
+  always_ff @(posedge clk) begin
+    if (accept && !lane_found) begin
+      lane_fn_q[open_lane]   <= grant_i.fn;
+      lane_sqid_q[open_lane] <= grant_i.sqid;
+    end
+
+    if (last_beat_in) begin
+      lane_head_q[beat_lane] <= tag_next_q[beat_tag];
+    end
+
+    if (ar_issue) begin
+      lane_tail_q[issue_lane] <= queued_tag_q[0];
+      if (lane_empties) begin
+        lane_head_q[issue_lane] <= queued_tag_q[0];
       end
     end
   end
@@ -421,46 +429,40 @@ module sx_sqf
     if (!rst_n) begin
       report_valid_q <= 1'b0;
       report_drain_q <= 1'b0;
-      report_fn_q <= '0;
-      report_sqid_q <= '0;
-      report_count_q <= '0;
       return_valid_q <= 1'b0;
-      return_tag_q <= '0;
-      return_fn_q <= '0;
       sq_head_valid_o <= 1'b0;
-      head_fn_q <= '0;
-      head_sqid_q <= '0;
-      head_base_q <= '0;
-      head_count_q <= '0;
       tag_free_o <= '0;
-      free_fn_q <= '0;
     end else begin
       report_valid_q <= r_valid_i && entry_last && !clear_all;
       report_drain_q <= beat_drain;
       return_valid_q <= (last_beat_in || ar_discard) && !clear_all;
-      if (r_valid_i && entry_last) begin
-        report_fn_q <= beat_fn;
-        report_sqid_q <= beat_sqid;
-        report_count_q <= (ENTRY_W + 1)'(beat_number[FETCH_BEAT_W-1:BEAT_W]) + 1'b1;
-      end
-      if (last_beat_in) begin
-        return_tag_q <= beat_tag;
-        return_fn_q  <= beat_fn;
-      end else if (ar_discard) begin
-        return_tag_q <= discard_tag;
-        return_fn_q  <= ar_o.user;
-      end
-
       sq_head_valid_o <= report_valid_q && !report_drain_q && !clear_all;
-      if (report_valid_q) begin
-        head_fn_q <= report_fn_q;
-        head_sqid_q <= report_sqid_q;
-        head_base_q <= index_read;
-        head_count_q <= report_count_q;
-      end
       tag_free_o <= (COUNT_W)'(return_valid_q && !clear_all);
-      free_fn_q  <= return_fn_q;
     end
+  end
+
+  // Report and return fields are read only under their valids
+  always_ff @(posedge clk) begin
+    if (r_valid_i && entry_last) begin
+      report_fn_q <= beat_fn;
+      report_sqid_q <= beat_sqid;
+      report_count_q <= (ENTRY_W + 1)'(beat_number[FETCH_BEAT_W-1:BEAT_W]) + 1'b1;
+    end
+    if (last_beat_in) begin
+      return_tag_q <= beat_tag;
+      return_fn_q  <= beat_fn;
+    end else if (ar_discard) begin
+      return_tag_q <= discard_tag;
+      return_fn_q  <= ar_o.user;
+    end
+
+    if (report_valid_q) begin
+      head_fn_q <= report_fn_q;
+      head_sqid_q <= report_sqid_q;
+      head_base_q <= index_read;
+      head_count_q <= report_count_q;
+    end
+    free_fn_q <= return_fn_q;
   end
 
   assign sq_head_o.fn   = head_fn_q;
@@ -558,26 +560,27 @@ module sx_sqf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sqe_valid_o <= 1'b0;
-      sqe_o <= '0;
       ev_valid_o <= 1'b0;
       unbound_slots_o <= '0;
       unbound_room_o <= '0;
     end else begin
       sqe_valid_o <= r_valid_i && beat_keep;
-      if (r_valid_i) begin
-        sqe_o.data  <= r_i.data;
-        sqe_o.fn    <= beat_fn;
-        sqe_o.sqid  <= beat_sqid;
-        sqe_o.tag   <= beat_tag;
-        sqe_o.slot  <= beat_slot;
-        sqe_o.beat  <= beat_number[BEAT_W-1:0];
-        sqe_o.error <= beat_error;
-      end
-
       ev_valid_o <= first_error;
       unbound_slots_o <= clear_all ? '0 : unbound_slots;
       unbound_room_o <= clear_all ? '0 : unbound_room;
     end
+  end
+
+  // The beat is taken in every cycle. Receivers read it only under
+  // sqe_valid_o, and an enable on 256 data bits would cost a mux per bit.
+  always_ff @(posedge clk) begin
+    sqe_o.data  <= r_i.data;
+    sqe_o.fn    <= beat_fn;
+    sqe_o.sqid  <= beat_sqid;
+    sqe_o.tag   <= beat_tag;
+    sqe_o.slot  <= beat_slot;
+    sqe_o.beat  <= beat_number[BEAT_W-1:0];
+    sqe_o.error <= beat_error;
   end
 
   // DELETED SQ FETCHES
@@ -612,7 +615,7 @@ module sx_sqf
     logic unused_fn;
     assign unused_fn = ^free_fn_q;
   end else begin : g_fn_fetches
-    logic [FNS-1:0][COUNT_W:0] fn_fetches_q;
+    logic [FNS-1:0][COUNT_W-1:0] fn_fetches_q;  // 0 to TAGS
     logic [FNS-1:0] fetch_up;
     logic [FNS-1:0] fetch_down;
 

@@ -163,14 +163,16 @@ module sx_sqf_slots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_valid_q <= 1'b0;
-      pend_slot_q  <= '0;
     end else if (clear_i) begin
       pend_valid_q <= 1'b0;
     end else begin
       pend_valid_q <= pend_next;
-      if (pend_next) begin
-        pend_slot_q <= pend_slot_next;
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pend_next) begin
+      pend_slot_q <= pend_slot_next;
     end
   end
 
@@ -252,31 +254,28 @@ module sx_sqf_slots
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q  <= 1'b0;
-      read_word_q   <= '0;
-      read_halves_q <= '0;
+      read_valid_q <= 1'b0;
     end else begin
       read_valid_q <= list_re;
-      if (list_re) begin
-        read_word_q   <= list_raddr;
-        read_halves_q <= read_halves;
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (list_re) begin
+      read_word_q   <= list_raddr;
+      read_halves_q <= read_halves;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_valid_q <= '0;
-      for (int w = 0; w < int'(WINDOW); w++) begin
-        window_slot_q[w] <= '0;
-      end
     end else if (clear_i) begin
       window_valid_q <= '0;
     end else begin
       for (int h = 0; h < 2; h++) begin
         if (capture[h]) begin
           window_valid_q[window_t'({read_word_q, h[0]})] <= 1'b1;
-          window_slot_q[window_t'({read_word_q, h[0]})]  <= list_rdata[h*SLOT_W+:SLOT_W];
         end
       end
 
@@ -288,12 +287,25 @@ module sx_sqf_slots
 
       if (push_cpl && in_window(list_wptr_q, window_base)) begin
         window_valid_q[window_t'(list_wptr_q)] <= 1'b1;
-        window_slot_q[window_t'(list_wptr_q)]  <= cpl_free_i;
       end
       if (push_drop && in_window(drop_wptr, window_base)) begin
         window_valid_q[window_t'(drop_wptr)] <= 1'b1;
-        window_slot_q[window_t'(drop_wptr)]  <= drop_slot;
       end
+    end
+  end
+
+  // Window entries are read only under their valid bits
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < 2; h++) begin
+      if (capture[h]) begin
+        window_slot_q[window_t'({read_word_q, h[0]})] <= list_rdata[h*SLOT_W+:SLOT_W];
+      end
+    end
+    if (push_cpl && in_window(list_wptr_q, window_base)) begin
+      window_slot_q[window_t'(list_wptr_q)] <= cpl_free_i;
+    end
+    if (push_drop && in_window(drop_wptr, window_base)) begin
+      window_slot_q[window_t'(drop_wptr)] <= drop_slot;
     end
   end
 
@@ -308,30 +320,44 @@ module sx_sqf_slots
   logic [SLOTS-1:0] io_busy_q;
   logic [SLOTS-1:0] marked_q;
   logic [SLOTS-1:0] freed;
+  logic [SLOTS-1:0] bound;
+  logic [SLOTS-1:0] busy_kept;  // in use and not freed in this cycle
 
-  always_comb begin
-    freed = '0;
-    if (push_cpl) begin
-      freed[cpl_free_i] = 1'b1;
-    end
-    if (push_drop) begin
-      freed[drop_slot] = 1'b1;
-    end
-  end
+  // One-hot slot select, built from two partial decodes so the 256 enables
+  // of each select share their gates
+  localparam int unsigned LOW_W = SLOT_W / 2;
+  localparam int unsigned HIGH_W = SLOT_W - LOW_W;
 
+  function automatic logic [SLOTS-1:0] slot_decode(input slot_t slot, input logic enable);
+    logic [2**LOW_W-1:0] low;
+    logic [2**HIGH_W-1:0] high;
+    logic [SLOTS-1:0] result;
+    for (int i = 0; i < 2 ** LOW_W; i++) begin
+      low[i] = (slot[LOW_W-1:0] == LOW_W'(i));
+    end
+    for (int i = 0; i < 2 ** HIGH_W; i++) begin
+      high[i] = enable && (slot[SLOT_W-1:LOW_W] == HIGH_W'(i));
+    end
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      result[s] = high[s>>LOW_W] && low[s%(2**LOW_W)];
+    end
+    return result;
+  endfunction
+
+  assign freed = slot_decode(cpl_free_i, push_cpl) | slot_decode(drop_slot, push_drop);
+  assign bound = slot_decode(head_o, pop_i && pop_io_i && !clear_i);
+  assign busy_kept = io_busy_q & ~freed;
+
+  // A clear comes only with every slot free, when both sets are empty
+  // already, so they take no clear. Marked slots are a subset of the busy
+  // ones, so the marks kept are the busy slots kept that were marked.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       io_busy_q <= '0;
       marked_q  <= '0;
-    end else if (clear_i) begin
-      io_busy_q <= '0;
-      marked_q  <= '0;
     end else begin
-      io_busy_q <= io_busy_q & ~freed;
-      marked_q  <= (mark_i ? io_busy_q : marked_q) & ~freed;
-      if (pop_i && pop_io_i) begin
-        io_busy_q[head_o] <= 1'b1;
-      end
+      io_busy_q <= busy_kept | bound;
+      marked_q  <= busy_kept & (marked_q | {SLOTS{mark_i}});
     end
   end
 
@@ -486,6 +512,9 @@ module sx_sqf_slots
 
   a_marked_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) (marked_q & ~io_busy_q) == '0);
+
+  a_busy_zero_at_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_i |-> io_busy_q == '0);
 
   a_io_busy_not_free :
   assert property (@(posedge clk) disable iff (!rst_n) (io_busy_q & slot_free_sim) == '0);

@@ -265,13 +265,13 @@ Area
      - flops
      - macro bytes
    * - client
-     - 12,304
-     - 5,030
-     - 1,928
+     - 10,704
+     - 4,330
+     - 1,918
      - 552
    * - boot
-     - 7,737
-     - 2,168
+     - 7,128
+     - 1,919
      - 1,140
      - 368
 
@@ -280,8 +280,8 @@ BUILD=boot TOP=sx_sqf``, where ``sx_sqf_slots`` stays a module of its own. In a
 whole build it is flattened into ``sx_sqf``, so a whole build can count the
 unit differently.
 
-The client build misses its budget of 10,000 cells by 2,304 and the boot
-build misses 7,000 by 737. Before functions the client took 9,640. The
+The client build misses its budget of 10,000 cells by 704 and the boot
+build misses 7,000 by 128. Before functions the client took 9,640. The
 per-function slot counts add about 520 cells to ``sx_sqf_slots`` and the
 fetch counts per function and the unbound returns about 790 to ``sx_sqf``.
 Leaving the clear off these counts (see Functions) saves about 630 cells.
@@ -289,6 +289,21 @@ Leaving the clear off these counts (see Functions) saves about 630 cells.
 The lanes cost 16 x 19 flops on the client (function, SQ, head and tail) and
 a 4-bit link per tag, and the head report adds about 50 flops of pipeline.
 The Delete I/O SQ vectors (2 x 256 flops) remain the largest block.
+
+These measures took the client from 12,304 cells to 10,704 and the boot
+build from 7,737 to 7,128, with the same flops:
+
+- The tag and lane tables, the report and return fields, the window entries
+  and the pending slot take no reset, because each is written before a valid
+  bit or a lane list makes it visible. On ASAP7 a flop with reset has only an
+  inverted output, and in the netlist before the change about 500 of these
+  flops drove an inverter.
+- The beat on ``sqe`` is registered in every cycle without an enable, because
+  its receivers read it only under ``sqe_valid``.
+- The Delete I/O SQ vectors take no clear, because a clear comes only with
+  every slot free. A kept mark is ``busy_kept & (marked | mark)``, one gate a
+  bit, which holds because the marked slots are a subset of the busy ones.
+  The three slot selects are decoded in two halves of the slot number.
 
 Hazards
 -------
