@@ -366,7 +366,14 @@ module sx_regs_fn
     // compares where a parallel update would need one per vector.
     assign sweep_inside = (SUM_W'(sweep_vector_q) >= SUM_W'(sweep_first_q)) &&
         (SUM_W'(sweep_vector_q) < sweep_end_q);
-    assign sweep_mine = owned_q[sweep_vector_q] && owner_q[sweep_vector_q] == sweep_fn_q;
+    // Decoded pick, which costs less than an index mux
+    always_comb begin
+      sweep_mine = 1'b0;
+      for (int v = 0; v < int'(VECTORS); v++) begin
+        sweep_mine = sweep_mine ||
+            (sweep_vector_q == VEC_W'(v) && owned_q[v] && owner_q[v] == sweep_fn_q);
+      end
+    end
     assign sweep_last = (32'(sweep_vector_q) == VECTORS - 1);
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -54,6 +54,7 @@ module sx_regs_msix
   localparam int unsigned VEC_W = $clog2(VECTORS);
   localparam int unsigned MSG_DEPTH = 1;
   localparam int unsigned MSG_COUNT_W = $clog2(MSG_DEPTH + 1);
+  localparam int unsigned FLAG_W = 4;
 
   // A table of 256 to 1,023 bits is grown to 32 entries, the size from which
   // the RAM wrappers place a macro. It costs less than the flops.
@@ -75,6 +76,26 @@ module sx_regs_msix
     return bits & ~(below << 1);
   endfunction
 
+  // Number of the lowest set bit, and whether any is set, from a tree of
+  // pairs. It costs less than a prefix and a one-hot encoder.
+  localparam int unsigned TREE = 1 << VEC_W;
+
+  function automatic logic [VEC_W:0] lowest_index(input logic [VECTORS-1:0] bits);
+    logic [ TREE-1:0] any;
+    logic [VEC_W-1:0] index[TREE];
+    any = TREE'(bits);
+    for (int i = 0; i < int'(TREE); i++) begin
+      index[i] = '0;
+    end
+    for (int level = 0; level < int'(VEC_W); level++) begin
+      for (int i = 0; i < int'(TREE >> (level + 1)); i++) begin
+        index[i] = any[2*i] ? index[2*i] : (index[2*i+1] | (VEC_W'(1) << level));
+        any[i] = any[2*i] || any[2*i+1];
+      end
+    end
+    return {any[0], index[0]};
+  endfunction
+
   typedef struct packed {
     sx_msix_msg_t    msg;
     logic [VEC_W-1:0] vector;
@@ -93,6 +114,7 @@ module sx_regs_msix
   // its owner. A vector of no function is closed and never granted.
   logic [      F-1:0] fn_open;
   logic [      F-1:0] fn_flr;
+  logic [ FLAG_W-1:0] fn_flags[F];  // open, run, clear, FLR
   logic [VECTORS-1:0] owner                                                               [F];
   logic [VECTORS-1:0] function_open;
   logic [VECTORS-1:0] vector_run;
@@ -100,25 +122,26 @@ module sx_regs_msix
   logic [VECTORS-1:0] vector_flr;
   logic [VECTORS-1:0] wipe;  // FLR of the owner, or the vector joins a range
 
-  // A PF FLR is a global drain and clears every function.
+  // A PF FLR is a global drain and clears every function. The four flags of
+  // a function are taken by each vector in one pick.
   always_comb begin
     for (int f = 0; f < int'(F); f++) begin
       fn_open[f] = pcie_i.msix_en[f] && !pcie_i.msix_fmask[f];
       fn_flr[f] = (ctl_i.clear[f] && ctl_i.flr[f]) ||
           (F > 1 && ctl_i.all && ((ctl_i.clear & ctl_i.flr) != '0));
+      fn_flags[f] = {fn_flr[f], ctl_i.clear[f] || (F > 1 && ctl_i.all && ctl_i.clear != '0),
+          ctl_i.run[f], fn_open[f]};
     end
     for (int v = 0; v < int'(VECTORS); v++) begin
-      function_open[v] = 1'b0;
-      vector_run[v] = 1'b0;
-      vector_clear[v] = 1'b0;
-      vector_flr[v] = 1'b0;
+      logic [FLAG_W-1:0] flags;
+      flags = (vector_owned_i[v] && (F == 1 || 32'(vector_fn_i[v]) < F)) ?
+          fn_flags[(F == 1) ? 0 : vector_fn_i[v]] : '0;
+      function_open[v] = flags[0];
+      vector_run[v] = flags[1];
+      vector_clear[v] = flags[2];
+      vector_flr[v] = flags[3];
       for (int f = 0; f < int'(F); f++) begin
         owner[f][v] = vector_owned_i[v] && (F == 1 || 32'(vector_fn_i[v]) == f);
-        function_open[v] = function_open[v] || (owner[f][v] && fn_open[f]);
-        vector_run[v] = vector_run[v] || (owner[f][v] && ctl_i.run[f]);
-        vector_clear[v] = vector_clear[v] || (owner[f][v] && (ctl_i.clear[f] ||
-            (F > 1 && ctl_i.all && ctl_i.clear != '0)));
-        vector_flr[v] = vector_flr[v] || (owner[f][v] && fn_flr[f]);
       end
     end
   end
@@ -127,6 +150,7 @@ module sx_regs_msix
 
   // GRANT OR PEND
   logic               mask_write;
+  logic [VECTORS-1:0] write_hit;  // host write vector decoded
   logic [VECTORS-1:0] mask_write_hit;
   logic [VECTORS-1:0] mask_next;
   logic [VECTORS-1:0] open;
@@ -145,7 +169,8 @@ module sx_regs_msix
   // A mask write lands before a fire in the same cycle, so the fire sees the new mask.
   always_comb begin
     for (int v = 0; v < int'(VECTORS); v++) begin
-      mask_write_hit[v] = mask_write && (32'(host_wvector_i) == v);
+      write_hit[v] = (32'(host_wvector_i) == v);
+      mask_write_hit[v] = mask_write && write_hit[v];
       fire_hit[v] = fire_valid_i && (32'(fire_vector_i) == v);
       issued_hit[v] = issued_valid_i && (32'(issued_vector_i) == v);
     end
@@ -195,9 +220,15 @@ module sx_regs_msix
   logic [    VECTORS-1:0] read_pick;
   logic [      VEC_W-1:0] read_vector;
   logic                   read_any;
+  logic [      VEC_W-1:0] first_vector;
+  logic                   masked_any;
+  logic [      VEC_W-1:0] masked_vector;
   logic                   read_issue;
   logic                   read_in_flight_q;
   logic [      VEC_W-1:0] read_vector_q;
+  logic [    SX_FN_W-1:0] read_fn;  // owner of the vector read
+  logic                   read_fn_flr;
+  logic                   read_owned;
   logic                   read_dropped;
   logic                   msg_push_ready;
   logic [MSG_COUNT_W-1:0] msg_count;
@@ -215,13 +246,13 @@ module sx_regs_msix
   end
 
   assign masked_granted = granted_q & read_mask;
-  assign read_pick = (masked_granted != '0) ? lowest_set(masked_granted) : lowest_set(granted_q);
-  assign read_any = (granted_q != '0);
+  assign {masked_any, masked_vector} = lowest_index(masked_granted);
+  assign {read_any, first_vector} = lowest_index(granted_q);
+  assign read_vector = masked_any ? masked_vector : first_vector;
 
   always_comb begin
-    read_vector = '0;
     for (int v = 0; v < int'(VECTORS); v++) begin
-      if (read_pick[v]) read_vector = read_vector | VEC_W'(v);
+      read_pick[v] = read_any && (32'(read_vector) == v);
     end
   end
 
@@ -238,9 +269,29 @@ module sx_regs_msix
   assign read_issue = read_any && !host_re_i && !write_pending &&
       ((32'(msg_count) + 32'(read_in_flight_q)) < MSG_DEPTH);
 
+  // Selects by vector number are and-or trees on a decoded number, which
+  // cost less than index muxes.
+  always_comb begin
+    read_fn = '0;
+    read_owned = 1'b0;
+    for (int v = 0; v < int'(VECTORS); v++) begin
+      if (read_vector_q == VEC_W'(v)) begin
+        read_fn = read_fn | vector_fn_i[v];
+        read_owned = read_owned | vector_owned_i[v];
+      end
+    end
+  end
+
+  always_comb begin
+    read_fn_flr = 1'b0;
+    for (int f = 0; f < int'(F); f++) begin
+      if (F == 1 || 32'(read_fn) == f) read_fn_flr = fn_flr[f];
+    end
+  end
+
   // A new grant in the cycle its earlier grant is read keeps the bit set. An
   // FLR drops the reads and messages of its function.
-  assign read_dropped = read_in_flight_q && vector_flr[read_vector_q];
+  assign read_dropped = read_in_flight_q && read_owned && read_fn_flr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,7 +299,7 @@ module sx_regs_msix
       read_in_flight_q <= 1'b0;
     end else begin
       granted_q <= ((granted_q & ~(read_pick &{VECTORS{read_issue}})) | grant) & ~wipe;
-      read_in_flight_q <= read_issue && !vector_flr[read_vector];
+      read_in_flight_q <= read_issue && ((read_pick & vector_flr) == '0);
     end
   end
 
@@ -277,7 +328,7 @@ module sx_regs_msix
   assign table_we = host_we_i && (host_wword_i ? host_wdword_i[0] : (host_wdword_i != '0));
   assign table_re = host_re_i || read_issue;
   assign table_raddr = host_re_i ? host_rvector_i : read_vector;
-  assign write_first = !valid_q[host_wvector_i];
+  assign write_first = ((write_hit & valid_q) == '0);
   assign address_dword = host_wword_i ? 2'b00 : host_wdword_i;
   assign data_dword = host_wword_i && host_wdword_i[0];
 
@@ -289,7 +340,7 @@ module sx_regs_msix
       for (int v = 0; v < int'(VECTORS); v++) begin
         if (wipe[v]) begin
           valid_q[v] <= 1'b0;
-        end else if (table_we && 32'(host_wvector_i) == v) begin
+        end else if (table_we && write_hit[v]) begin
           valid_q[v] <= 1'b1;
         end
       end
@@ -397,7 +448,7 @@ module sx_regs_msix
   queued_msg_t msg_head;
   logic        msg_flush;
 
-  assign msg_push.msg.fn   = vector_fn_i[read_vector_q];
+  assign msg_push.msg.fn   = read_fn;
   assign msg_push.msg.addr = table_rdata_o[63:0];
   assign msg_push.msg.data = table_rdata_o[95:64];
   assign msg_push.vector   = read_vector_q;
@@ -435,8 +486,7 @@ module sx_regs_msix
   always_comb begin
     for (int f = 0; f < int'(F); f++) begin
       fn_active_o[f] = ((owner[f] & (granted_q | pending_open)) != '0) ||
-          (read_in_flight_q && vector_owned_i[read_vector_q] &&
-           (F == 1 || 32'(msg_push.msg.fn) == f)) ||
+          (read_in_flight_q && read_owned && (F == 1 || 32'(read_fn) == f)) ||
           (msg_valid_o && (F == 1 || 32'(msg_head.msg.fn) == f));
     end
   end

@@ -442,11 +442,10 @@ Not built
 - ASQ and ACQ bits 63:52 are kept and read back but do not reach the queue
   configuration.
 - The client unit is well over its cell budget of 11,000. ``make synth
-  BUILD=client TOP=sx_regs`` gives 37,818 cells, 3,867 flops and 2,576
-  bytes of macros (14 x ``fakeregfile_32x46``), of which ``sx_regs_fw``
-  with the event queue and ``sx_regs_fn`` has 18,231 cells and
-  ``sx_regs_msix`` 11,228. ``make synth BUILD=boot TOP=sx_regs`` gives
-  11,050 cells against 8,000. Most of the client figure is the merging
+  BUILD=client TOP=sx_regs`` gives 36,883 cells, 3,960 flops and 2,456
+  bytes of macros, of which ``sx_regs_fw`` with the event queue and
+  ``sx_regs_fn`` has 18,159 cells and ``sx_regs_msix`` 10,587. ``make synth
+  BUILD=boot TOP=sx_regs`` gives 11,085 cells against 8,000. Most of the client figure is the merging
   event queue (eight keys compared with sixteen entries every cycle), the
   per-function registers and vector owner table, and the per-vector selects
   of the owner's enable, mask, ``run`` and ``clear``. Moving the event
