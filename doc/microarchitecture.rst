@@ -366,7 +366,8 @@ message, and no message leaves without a new CQE or an unmask behind it.
 
 ``sx_irq`` writes the message through the host mux. During a shutdown
 ``ctl.flush`` makes it fire every armed vector on consecutive free cycles and
-stop aggregating. ``ctl.drain`` disarms every vector and stops all fires, and
+stop aggregating. ``ctl.drain`` disarms the vectors of its function and stops
+their fires, and
 ``sx_regs`` releases no PBA bit while ``ctl.run`` is low.
 
 The MSI-X table sits in two RAMs of ``sx_regs``, one for the message address

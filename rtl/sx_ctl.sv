@@ -28,10 +28,10 @@ module sx_ctl
     input logic [CFG.functions-1:0][ PARK_W-1:0] fn_parked_i,
     input logic [CFG.functions-1:0]              fn_active_i,
 
-    output sx_ctl_t                      ctl_o,
-    output sx_csts_t [CFG.functions-1:0] csts_o,
-    output logic     [CFG.functions-1:0] flr_done_o,
-    output logic     [CFG.functions-1:0] fw_flush_request_o  // FN_STATUS[5]
+    output sx_ctl_t                            ctl_o,
+    output sx_csts_state_t [CFG.functions-1:0] csts_o,
+    output logic           [CFG.functions-1:0] flr_done_o,
+    output logic           [CFG.functions-1:0] fw_flush_request_o  // FN_STATUS[5]
 );
 
   localparam int unsigned FUNCTIONS = CFG.functions;
@@ -393,7 +393,6 @@ module sx_ctl
 
     // CSTS
     always_comb begin
-      csts_o[f]      = '0;
       csts_o[f].rdy  = ready_q[f];
       csts_o[f].cfs  = cfs_i[f];
       csts_o[f].shst = shst_q[f];

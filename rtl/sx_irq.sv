@@ -31,18 +31,22 @@ module sx_irq
     output logic                                issued_valid_o,
     output logic [$clog2(CFG.msix_vectors)-1:0] issued_vector_o,
 
-    // host write source
-    output logic              aw_valid_o,
-    input  logic              aw_ready_i,
-    output sx_host_ax_t       aw_o,
-    output logic              w_valid_o,
-    input  logic              w_ready_i,
-    output sx_host_w_t        w_o,
-    input  logic              b_valid_i,
-    input  logic        [1:0] b_resp_i,
+    // host write source, one 4-byte beat per message
+    output logic                                aw_valid_o,
+    input  logic                                aw_ready_i,
+    output logic [                 SX_FN_W-1:0] aw_user_o,
+    output logic [                        63:2] aw_addr_o,
+    output logic                                w_valid_o,
+    input  logic                                w_ready_i,
+    output logic [                        31:0] w_data_o,
+    output logic [CFG.axi_data_width / 8 - 1:0] w_strb_o,
+    input  logic                                b_valid_i,
+    input  logic [                         1:0] b_resp_i,
 
-    output logic      ev_valid_o,
-    output sx_event_t ev_o,
+    // MSI-X write error, with its function and response
+    output logic               ev_valid_o,
+    output logic [SX_FN_W-1:0] ev_fn_o,
+    output logic [        1:0] ev_resp_o,
 
     output logic [CFG.functions-1:0] fn_active_o,
     output logic                     idle_o
@@ -60,8 +64,6 @@ module sx_irq
   localparam int unsigned MAX_OUTSTANDING = 8;
   localparam int unsigned OUT_W = $clog2(MAX_OUTSTANDING + 1);
 
-  localparam logic [2:0] SIZE4_BYTES = 3'd2;
-  localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
   // OWNER FUNCTION
@@ -77,19 +79,80 @@ module sx_irq
     return (F == 1) ? '0 : fn;
   endfunction
 
-  logic [      F-1:0] flush_mode_q;
-  fn_t                vector_owner                                            [VECTORS];
-  logic [VECTORS-1:0] vector_drop;  // drain or clear of the owner, or a reset
+  logic [F-1:0] flush_mode_q;
+  logic [F-1:0] maybe_armed_q;
+  fn_t          vector_owner  [VECTORS];
+
+  always_comb begin
+    for (int v = 0; v < int'(VECTORS); v++) vector_owner[v] = fn_of(vector_fn_i[v]);
+  end
+
+  // VECTOR WORK
+  // A drain or clear disarms the vectors of its function, and a shutdown
+  // flush sends them. With several functions the owners of all vectors are
+  // compared with one function per cycle, the work function. Drops go first,
+  // lowest function first, and wait as pending until served. A draining
+  // function counts no CQE, so one drop at the start of its drain is enough,
+  // and a pending drop keeps the function's vectors from firing and the
+  // function active. A flush serves the lowest flushing function that may
+  // still have armed vectors.
+  fn_t                work_fn;
+  logic               work_drop;
+  logic               work_flush;
+  logic [VECTORS-1:0] work_match;  // vectors owned by the work function
+  logic [VECTORS-1:0] vector_drop;  // drop of the work function, or a reset
   logic [VECTORS-1:0] vector_flush;
+  logic [      F-1:0] drop_pending_q;
+
+  if (F == 1) begin : g_single_work
+    assign work_fn    = '0;
+    assign work_drop  = ctl_i.drain[0] || ctl_i.clear[0];
+    assign work_flush = flush_mode_q[0];
+    assign work_match = '1;
+    assign drop_pending_q = '0;
+  end else begin : g_several_work
+    logic [F-1:0] drain_q;
+    logic [F-1:0] drop_request;
+    logic [F-1:0] flush_request;
+    logic [F-1:0] drop_served;
+
+    assign drop_request  = drop_pending_q | (ctl_i.drain & ~drain_q) | ctl_i.clear;
+    assign flush_request = flush_mode_q & maybe_armed_q;
+    assign work_drop     = drop_request != '0;
+    assign work_flush    = !work_drop && flush_request != '0;
+
+    always_comb begin
+      work_fn = '0;
+      for (int f = int'(F) - 1; f >= 0; f--) begin
+        if (work_drop ? drop_request[f] : flush_request[f]) work_fn = fn_t'(f);
+      end
+      drop_served = '0;
+      drop_served[work_fn] = work_drop;
+      for (int v = 0; v < int'(VECTORS); v++) work_match[v] = vector_owner[v] == work_fn;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drain_q <= '0;
+        drop_pending_q <= '0;
+      end else begin
+        drain_q <= ctl_i.drain;
+        drop_pending_q <= drop_request & ~drop_served;
+      end
+    end
+  end
 
   always_comb begin
     for (int v = 0; v < int'(VECTORS); v++) begin
-      vector_owner[v] = fn_of(vector_fn_i[v]);
-      vector_drop[v]  = ctl_i.drain[vector_owner[v]] || ctl_i.clear[vector_owner[v]] ||
-          vector_reset_i[v];
-      vector_flush[v] = flush_mode_q[vector_owner[v]];
+      vector_drop[v]  = (work_drop && work_match[v]) || vector_reset_i[v];
+      vector_flush[v] = work_flush && work_match[v];
     end
   end
+
+  // Drain, clear or pending drop of a function
+  function automatic logic fn_dropped(input fn_t fn);
+    return ctl_i.drain[fn] || ctl_i.clear[fn] || drop_pending_q[fn];
+  endfunction
 
   function automatic logic first_vector(input logic [VEC_W-1:0] vector, input fn_t fn);
     if (F == 1) return vector == '0;
@@ -306,6 +369,9 @@ module sx_irq
   logic                     sweep_due;
   logic                     sweep_fire;
   fn_t                      sweep_fn;
+  fn_t                      sweep_owner;
+  logic                     sweep_owner_dropped;
+  logic                     sweep_drop;
   sx_fn_cfg_t               sweep_cfg;
 
   // Index of the lowest set bit, by a tree of pairs
@@ -341,8 +407,15 @@ module sx_irq
       (sweep_elapsed >= sweep_cfg.coal_time)));
 
   assign sweep_vector = (flush_armed != '0) ? sweep_flush_vector : stage2_vector_q;
+  assign sweep_owner = (flush_armed != '0) ? work_fn : sweep_fn;
   assign sweep_due = (flush_armed != '0) || sweep_timer_due;
-  assign sweep_fire = sweep_due && !vector_drop[sweep_vector] && !post_fire &&
+  // The drop mask holds only the work function's vectors when there are
+  // several functions, so a vector of another dropped function is found by
+  // the owner of the fire instead.
+  assign sweep_owner_dropped = fn_dropped(sweep_owner);
+  assign sweep_drop = (F == 1) ? vector_drop[sweep_vector] :
+      (vector_reset_i[sweep_vector] || sweep_owner_dropped);
+  assign sweep_fire = sweep_due && !sweep_drop && !post_fire &&
       !(post2_q && (post_vector == sweep_vector));
 
   // ARMED BITS
@@ -486,23 +559,18 @@ module sx_irq
   assign issued_vector_o = issued_vector;
 
   // HOST WRITE
+  // The fixed AW fields and the copies of the data in every lane are added
+  // in sx_nvme, because a unit output that is a constant or a copy of
+  // another costs a buffer each.
   logic [LANE_W-1:0] lane;
 
   assign lane = {msg_addr_q[LANE_W-1:2], 2'b00};
 
   always_comb begin
-    aw_o = '0;
-    aw_o.user = SX_FN_W'(msg_fn_q);
-    aw_o.id = SX_ID_WRITE;
-    aw_o.addr = {msg_addr_q[63:2], 2'b00};
-    aw_o.len = '0;
-    aw_o.size = SIZE4_BYTES;
-    aw_o.burst = BURST_INCR;
-
-    w_o = '0;
-    w_o.data = {(DATA_W / 32) {msg_data_q}};
-    w_o.strb = STRB_W'(4'hF) << lane;
-    w_o.last = 1'b1;
+    aw_user_o = SX_FN_W'(msg_fn_q);
+    aw_addr_o = msg_addr_q[63:2];
+    w_data_o  = msg_data_q;
+    w_strb_o  = STRB_W'(4'hF) << lane;
   end
 
   // WRITE RESPONSES
@@ -510,11 +578,12 @@ module sx_irq
   // reported as a fault of that function.
   localparam int unsigned RING_W = $clog2(MAX_OUTSTANDING);
 
-  logic                   ev_valid_q;
-  sx_event_t              ev_q;
-  fn_t                    b_fn_q     [MAX_OUTSTANDING];
-  logic      [RING_W-1:0] b_write_q;
-  logic      [RING_W-1:0] b_read_q;
+  logic              ev_valid_q;
+  fn_t               ev_fn_q;
+  logic [       1:0] ev_resp_q;
+  fn_t               b_fn_q     [MAX_OUTSTANDING];
+  logic [RING_W-1:0] b_write_q;
+  logic [RING_W-1:0] b_read_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -535,32 +604,28 @@ module sx_irq
       b_fn_q[b_write_q] <= msg_fn_q;
     end
     if (b_valid_i) begin
-      ev_q.fn <= SX_FN_W'(b_fn_q[b_read_q]);
-      ev_q.code <= SX_EV_MSIX_WRITE;
-      ev_q.detail <= 1'b0;
-      ev_q.qid <= '0;
-      ev_q.info <= {14'b0, b_resp_i};
+      ev_fn_q   <= b_fn_q[b_read_q];
+      ev_resp_q <= b_resp_i;
     end
   end
 
   assign ev_valid_o = ev_valid_q;
-  assign ev_o = ev_q;
+  assign ev_fn_o = SX_FN_W'(ev_fn_q);
+  assign ev_resp_o = ev_resp_q;
 
   assign idle_o = !fire_valid_q && !aw_pending_q && !w_pending_q && (outstanding_q == '0) &&
-      (armed_q == '0) && !post1_q && !post2_q;
+      (armed_q == '0) && !post1_q && !post2_q && (drop_pending_q == '0);
 
   // FUNCTION ACTIVITY
   // A CQE being decided, a message held here or an armed vector keeps its
   // function active, and a fire on its way to sx_regs keeps every function
-  // active for its cycle. Issued writes are counted by the host mux.
-  // Armed vectors are tracked per function by a flag set with every hold,
-  // instead of a compare of every vector's owner. It falls when a drain or
-  // clear has disarmed the function's vectors, when a flush has sent every
-  // armed vector of the flushing functions, or when no vector is armed. It
+  // active for its cycle, as does a pending drop. Issued writes are counted
+  // by the host mux. Armed vectors are tracked per function by a flag set
+  // with every hold, instead of a compare of every vector's owner. It falls
+  // with a drain or clear of the function, when a flush of the function
+  // finds none of its vectors armed, or when no vector is armed. It
   // may therefore stay high after timers or grants disarmed the vectors,
   // which only matters in a drain or shutdown, and both clear it.
-  logic [F-1:0] maybe_armed_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       maybe_armed_q <= '0;
@@ -569,7 +634,7 @@ module sx_irq
         if (post_hold && post2_fn_q == fn_t'(f)) begin
           maybe_armed_q[f] <= 1'b1;
         end else if (ctl_i.drain[f] || ctl_i.clear[f] || (armed_q == '0) ||
-                     (flush_mode_q[f] && flush_armed == '0)) begin
+                     (work_flush && work_fn == fn_t'(f) && flush_armed == '0)) begin
           maybe_armed_q[f] <= 1'b0;
         end
       end
@@ -580,7 +645,7 @@ module sx_irq
     for (int f = 0; f < int'(F); f++) begin
       fn_active_o[f] = maybe_armed_q[f] || (post1_q && post1_fn_q == fn_t'(f)) ||
           (post2_q && post2_fn_q == fn_t'(f)) || fire_valid_q ||
-          ((aw_pending_q || w_pending_q) && msg_fn_q == fn_t'(f));
+          ((aw_pending_q || w_pending_q) && msg_fn_q == fn_t'(f)) || drop_pending_q[f];
     end
   end
 
@@ -610,17 +675,27 @@ module sx_irq
       post_vector, post2_fn_q
   ));
 
-  // The activity flag covers every armed vector of its function
+  // The activity flag or a pending drop covers every armed vector of its
+  // function, and once the drop of a draining function is served none of its
+  // vectors is armed.
   for (genvar v = 0; v < VECTORS; v++) begin : g_active_check
     a_armed_is_active :
     assert property (@(posedge clk) disable iff (!rst_n)
-        armed_q[v] |-> maybe_armed_q[vector_owner[v]]);
+        armed_q[v] |-> maybe_armed_q[vector_owner[v]] || drop_pending_q[vector_owner[v]]);
+
+    a_drained_vector_disarmed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        armed_q[v] && drain_seen_q[vector_owner[v]] |-> drop_pending_q[vector_owner[v]]);
   end
 
   a_sweep_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep2_q && armed_q[stage2_vector_q] && !vector_drop[stage2_vector_q] |->
+      sweep2_q && armed_q[stage2_vector_q] && !vector_reset_i[stage2_vector_q] |->
       sweep_fn == vector_owner[stage2_vector_q]);
+
+  a_flush_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_armed != '0 |-> flush_mode_q[vector_owner[sweep_flush_vector]]);
 
   a_vector_zero_never_armed :
   assert property (@(posedge clk) disable iff (!rst_n) F > 1 || !armed_q[0]);
@@ -634,13 +709,13 @@ module sx_irq
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
-      aw_o
+      {aw_user_o, aw_addr_o}
   ));
 
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       w_valid_o && !w_ready_i |=> w_valid_o && $stable(
-      w_o
+      {w_data_o, w_strb_o}
   ));
 
   a_b_expected :

@@ -81,6 +81,7 @@ module sx_nvme
   sx_ctl_t                                           ctl;
   sx_cc_t          [    FUNCTIONS-1:0]               cc;
   sx_csts_t        [    FUNCTIONS-1:0]               csts;
+  sx_csts_state_t  [    FUNCTIONS-1:0]               csts_state;
   sx_fw_cfg_t                                        fw_cfg;
   logic            [    FUNCTIONS-1:0]               fw_enable_ack;
   logic            [    FUNCTIONS-1:0]               fw_drain_ack;
@@ -254,9 +255,15 @@ module sx_nvme
   logic                                              msix_aw_valid;
   logic                                              msix_aw_ready;
   sx_host_ax_t                                       msix_aw;
+  logic            [      SX_FN_W-1:0]               msix_aw_user;
+  logic            [             63:2]               msix_aw_addr;
   logic                                              msix_w_valid;
   logic                                              msix_w_ready;
   sx_host_w_t                                        msix_w;
+  logic            [             31:0]               msix_w_data;
+  logic            [    SX_STRB_W-1:0]               msix_w_strb;
+  logic            [      SX_FN_W-1:0]               msix_ev_fn;
+  logic            [              1:0]               msix_ev_resp;
   logic                                              msix_b_valid;
   logic            [              1:0]               msix_b_resp;
 
@@ -428,6 +435,17 @@ module sx_nvme
   );
 
   // CONTROLLER STATE
+  // The constant bits of CSTS are set here rather than on the sx_ctl ports,
+  // where synthesis would give every one of them a buffer.
+  always_comb begin
+    for (int f = 0; f < int'(FUNCTIONS); f++) begin
+      csts[f]      = '0;
+      csts[f].rdy  = csts_state[f].rdy;
+      csts[f].cfs  = csts_state[f].cfs;
+      csts[f].shst = csts_state[f].shst;
+    end
+  end
+
   sx_ctl #(
       .CFG       (CFG),
       .IDLE_UNITS(IDLE_UNITS),
@@ -450,7 +468,7 @@ module sx_nvme
       .fn_parked_i       (fn_parked),
       .fn_active_i       (fn_active),
       .ctl_o             (ctl),
-      .csts_o            (csts),
+      .csts_o            (csts_state),
       .flr_done_o        (flr_done_o),
       .fw_flush_request_o(fw_flush_request)
   );
@@ -989,17 +1007,47 @@ module sx_nvme
       .issued_vector_o(msix_issued_vector),
       .aw_valid_o     (msix_aw_valid),
       .aw_ready_i     (msix_aw_ready),
-      .aw_o           (msix_aw),
+      .aw_user_o      (msix_aw_user),
+      .aw_addr_o      (msix_aw_addr),
       .w_valid_o      (msix_w_valid),
       .w_ready_i      (msix_w_ready),
-      .w_o            (msix_w),
+      .w_data_o       (msix_w_data),
+      .w_strb_o       (msix_w_strb),
       .b_valid_i      (msix_b_valid),
       .b_resp_i       (msix_b_resp),
       .ev_valid_o     (ev_valid[EV_IRQ]),
-      .ev_o           (ev[EV_IRQ]),
+      .ev_fn_o        (msix_ev_fn),
+      .ev_resp_o      (msix_ev_resp),
       .fn_active_o    (irq_fn_active),
       .idle_o         (unit_idle[9])
   );
+
+  // MSI-X WRITE BEATS
+  // The fixed fields of a message write and the copies of its data in every
+  // lane are set here rather than on the sx_irq ports, where synthesis would
+  // give every constant or copied bit a buffer.
+  always_comb begin
+    msix_aw       = '0;
+    msix_aw.user  = msix_aw_user;
+    msix_aw.id    = SX_ID_WRITE;
+    msix_aw.addr  = {msix_aw_addr, 2'b00};
+    msix_aw.len   = '0;
+    msix_aw.size  = 3'd2;  // 4 bytes
+    msix_aw.burst = 2'b01;  // INCR
+
+    msix_w        = '0;
+    msix_w.data   = {(SX_DW / 32) {msix_w_data}};
+    msix_w.strb   = msix_w_strb;
+    msix_w.last   = 1'b1;
+  end
+
+  assign ev[EV_IRQ] = '{
+      fn: msix_ev_fn,
+      code: SX_EV_MSIX_WRITE,
+      detail: 1'b0,
+      qid: '0,
+      info: {14'b0, msix_ev_resp}
+  };
 
 `ifndef SYNTHESIS
   // IDLE ACCOUNTING

@@ -227,6 +227,13 @@ package sx_pkg;
     logic        rdy;
   } sx_csts_t;
 
+  // The CSTS fields that sx_ctl drives. The other bits of CSTS read as zero.
+  typedef struct packed {
+    logic [1:0] shst;
+    logic       cfs;
+    logic       rdy;
+  } sx_csts_state_t;
+
   localparam logic [1:0] SX_SHN_NONE = 2'b00;
   localparam logic [1:0] SX_SHN_NORMAL = 2'b01;
   localparam logic [1:0] SX_SHN_ABRUPT = 2'b10;

@@ -56,7 +56,8 @@ F is ``functions`` (8 on the client build, 1 on boot). ``PARK_W`` is
      - controller state, one bit per function in every field, and ``all``
    * - ``csts_o[F]``, ``flr_done_o[F]``
      - out
-     - CSTS and FLR done of each function
+     - RDY, CFS and SHST (``sx_csts_state_t``) and FLR done of each function.
+       ``sx_nvme`` sets the other CSTS bits to zero.
    * - ``fw_flush_request_o[F]``
      - out
      - a normal shutdown of the function waits for its flush

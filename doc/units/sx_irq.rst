@@ -43,10 +43,13 @@ Ports
      - message AW taken, three cycles late
    * - ``aw_*``, ``w_*``, ``b_valid_i``, ``b_resp_i``
      - out, in
-     - MSI-X writes, ``user`` the vector's function
-   * - ``ev_valid_o``, ``ev_o``
+     - MSI-X writes: the vector's function (``aw_user_o``), address bits 63:2,
+       the 32-bit data and the byte strobes. ``sx_nvme`` adds the fixed AW
+       fields and copies the data into every lane.
+   * - ``ev_valid_o``, ``ev_fn_o``, ``ev_resp_o``
      - out
-     - MSI-X write error, with the function of the write
+     - MSI-X write error, with the function of the write and its response.
+       ``sx_nvme`` builds the event.
    * - ``fn_active_o``
      - out
      - per function: a CQE being decided, a fire, a held message or a
@@ -88,7 +91,8 @@ Vector state
      - 8 and 8 bits
      - one ``sx_ram_1r1w`` word, read only while armed
 
-The armed bits are flops so that a drain clears every vector at once. The
+The armed bits are flops so that a drain clears the vectors of its function in
+one cycle. The
 state RAM has no reset. On the boot build it holds vectors 1 and up, because
 vector 0 never aggregates, and is made 32 deep and 32 bits wide, so that it
 reaches the macro threshold of the RAM wrapper instead of sitting in flops. On
@@ -100,7 +104,7 @@ its read did not see them.
 
 A vector is disarmed when it fires, when ``sx_regs`` grants it for any reason
 (a release from the PBA included), when the host mux takes a message of the
-vector, and by ``ctl.drain`` and ``ctl.clear``. The grant is applied one cycle
+vector, and by a drain or clear of its function. The grant is applied one cycle
 late and the issue three cycles late. Every CQE decided before the clear was
 taken by the host mux before the message, so the message still follows it,
 and the clear wins over the count.
@@ -139,31 +143,46 @@ A vector takes everything per function from its owner, given by
 ``vector_fn_i``: the coalescing enable, threshold and time of
 ``fw_cfg.fn[f]``, its drain, clear and flush. The CD bits stay per vector and
 the tick is shared. The decision of a posted CQE uses ``posted_i.fn`` (the
-CQ's function, which owns the vector), and the sweep and the drop masks use
-``vector_fn_i``. The first vector of a function (``fn[f].vec_base``, the
-vector of its admin CQ) never aggregates, as vector 0 does with one function.
+CQ's function, which owns the vector). The sweep of a timer uses the function
+in the vector's state word, and drops and flushes compare ``vector_fn_i`` with
+one function per cycle. The first vector of a function (``fn[f].vec_base``,
+the vector of its admin CQ) never aggregates, as vector 0 does with one
+function.
 On the boot build a function field is taken as zero, and vector 0 is the
 first vector whatever the resource registers hold.
 
-A drain or clear of f disarms every vector of f a cycle after it is seen,
-and f's posted CQEs, fires and messages are dropped. ``vector_reset_i``
-disarms its vector the same way, which clears its count and timer because
-the state word is only read while the vector is armed. A flush of f sets the
-flush state of f until its clear or start: its new CQEs fire at once, and the
-sweep takes the lowest armed vector among the flushing functions, so their
-armed vectors leave on consecutive free cycles while other functions keep
-aggregating. The MSI-X AW carries ``msg_i.fn`` in ``user``, and each write's
+Drops and flushes act on one function per cycle, the work function. Every
+vector's owner is compared with it, which costs far less than looking up the
+drain, clear and flush state of every vector's owner. The start of a drain of
+f and a clear of f each ask for a drop of f, which waits as pending until it
+is served. Drops are served first, lowest function first, and disarm every
+vector of f in the cycle after. f posts no CQE while it drains, so one drop at
+the start of the drain is enough. Until its drop is served, f keeps its
+vectors from firing and stays active in ``fn_active_o``, so its drain cannot
+end with a vector armed. Several drains that start together are served on
+consecutive cycles. f's posted CQEs, fires and messages are dropped while it
+drains. ``vector_reset_i`` disarms its vector at once, which clears its count
+and timer because the state word is only read while the vector is armed.
+
+A flush of f sets the flush state of f until its clear or start: its new CQEs
+fire at once, and with no drop waiting the work function is the lowest
+flushing function whose armed flag is set. The sweep takes the lowest armed
+vector of that function, so its armed vectors leave on consecutive free cycles
+while other functions keep aggregating, and a flushing function found with no
+armed vector clears its flag and leaves the next cycle to the next one. With
+one function every drop and flush covers all vectors at once. The MSI-X AW carries ``msg_i.fn`` in ``user``, and each write's
 function waits in an 8-entry ring for its B, so an error event names it.
 
 ``fn_active_o[f]`` is high with a CQE of f in the two decision stages, a
 message of f in the hold register, any fire on its way, or the armed flag of
 f. That flag is set with every CQE that arms a vector of f and falls when a
-drain or clear of f has disarmed its vectors, when the flushing functions
-have no armed vector left with f flushing, or when no vector is armed. It is
+drain or clear of f has disarmed its vectors, when a flush of f finds no armed
+vector of f, or when no vector is armed. It is
 a flag and not an OR over every vector's owner, which cost about 2,900 cells.
 It may stay high after timers or grants disarmed f's vectors, which is busy
 but never falsely idle, and a drain or shutdown of f clears it. An
-assertion checks that it covers every armed vector. Issued writes are
+assertion checks that it or a pending drop covers every armed vector, and
+another that a draining function whose drop was served has no armed vector. Issued writes are
 counted by the host mux, not here.
 
 Shutdown and drain
@@ -173,8 +192,9 @@ Shutdown and drain
 During it the sweep takes the lowest armed vector instead of its turn, so every
 armed vector fires on consecutive free cycles, and every new CQE fires at once.
 
-While ``ctl.drain`` is high no fire is raised, every vector is disarmed and a
-new message is taken and dropped. A message already offered to the mux is
+While ``ctl.drain`` is high no fire of the function is raised, its vectors
+are disarmed at the start of the drain (see Functions) and a new message is
+taken and dropped. A message already offered to the mux is
 finished, because a valid is never withdrawn.
 
 Message writes

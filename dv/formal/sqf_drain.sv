@@ -49,7 +49,7 @@ module sqf_drain
   logic [SX_SLOT_W:0] free_slots;
   logic [FNS-1:0][SX_SLOT_W:0] fn_held;
   logic [FNS-1:0] fetch_active;
-  sx_csts_t [FNS-1:0] csts;
+  sx_csts_state_t [FNS-1:0] csts;
   logic [FNS-1:0] flr_done;
   logic [FNS-1:0] flush_request;
 

@@ -41,6 +41,7 @@ module tb_ctl;
   logic     [FUNCTIONS-1:0][ PARK_W-1:0] fn_parked;
   logic     [FUNCTIONS-1:0]              fn_active;
   sx_csts_t [FUNCTIONS-1:0]              csts_fn;
+  sx_csts_state_t [FUNCTIONS-1:0]        csts_state;
   logic     [FUNCTIONS-1:0]              flr_done_fn;
   logic     [FUNCTIONS-1:0]              flush_request_fn;
   sx_cc_t   [FUNCTIONS-1:0]              vf_cc;
@@ -57,6 +58,12 @@ module tb_ctl;
     enable_ack_fn[0] = enable_ack;
     flush_ack_fn[0] = flush_ack;
     fatal_fn[0] = fatal;
+    for (int f = 0; f < FUNCTIONS; f++) begin
+      csts_fn[f]      = '0;
+      csts_fn[f].rdy  = csts_state[f].rdy;
+      csts_fn[f].cfs  = csts_state[f].cfs;
+      csts_fn[f].shst = csts_state[f].shst;
+    end
     csts = csts_fn[0];
     flr_done = flr_done_fn[0];
     flush_request = flush_request_fn[0];
@@ -84,7 +91,7 @@ module tb_ctl;
       .fn_parked_i    (fn_parked),
       .fn_active_i    (fn_active),
       .ctl_o          (ctl),
-      .csts_o         (csts_fn),
+      .csts_o         (csts_state),
       .flr_done_o     (flr_done_fn),
       .fw_flush_request_o(flush_request_fn)
   );

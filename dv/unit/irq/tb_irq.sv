@@ -46,14 +46,17 @@ module tb_irq;
   logic           [   VEC_W-1:0] issued_vector;
   logic                         aw_valid;
   logic                         aw_ready;
-  sx_host_ax_t                  aw;
+  logic           [  SX_FN_W-1:0] aw_user;
+  logic           [         63:2] aw_addr;
   logic                         w_valid;
   logic                         w_ready;
-  sx_host_w_t                   w;
+  logic           [         31:0] w_data;
+  logic           [SX_STRB_W-1:0] w_strb;
   logic                         b_valid;
   logic           [        1:0] b_resp;
   logic                         ev_valid;
-  sx_event_t                    ev;
+  logic           [  SX_FN_W-1:0] ev_fn;
+  logic           [          1:0] ev_resp;
   logic                         irq_idle;
   logic                         msix_idle;
   logic                         host_we;
@@ -92,14 +95,17 @@ module tb_irq;
       .issued_vector_o(issued_vector),
       .aw_valid_o     (aw_valid),
       .aw_ready_i     (aw_ready),
-      .aw_o           (aw),
+      .aw_user_o      (aw_user),
+      .aw_addr_o      (aw_addr),
       .w_valid_o      (w_valid),
       .w_ready_i      (w_ready),
-      .w_o            (w),
+      .w_data_o       (w_data),
+      .w_strb_o       (w_strb),
       .b_valid_i      (b_valid),
       .b_resp_i       (b_resp),
       .ev_valid_o     (ev_valid),
-      .ev_o           (ev),
+      .ev_fn_o        (ev_fn),
+      .ev_resp_o      (ev_resp),
       .fn_active_o    (irq_active),
       .idle_o         (irq_idle)
   );
@@ -222,19 +228,18 @@ module tb_irq;
         last_post_cycle[v] = cycle;
       end
       if (aw_valid && aw_ready) begin
-        automatic int v = vector_of(aw.addr);
+        automatic int v = vector_of({aw_addr, 2'b00});
         if ($test$plusargs("trace")) $display("%0d issue %0d", cycle, v);
         if (v < 0 || v >= int'(VECTORS)) begin
-          fail($sformatf("message address %h names no vector", aw.addr));
+          fail($sformatf("message address %h names no vector", {aw_addr, 2'b00}));
         end else begin
           if (since_message[v] == 0) begin
             if (released[v] > 0) released[v]--;
             else if (strict)
               fail($sformatf("vector %0d message with no CQE since its previous message", v));
           end
-          if (aw.size != 3'd2 || aw.len != 0) fail("message is not one 4-byte beat");
-          if (aw.user != vector_fn[v]) begin
-            fail($sformatf("vector %0d message with user %0d, owner %0d", v, aw.user, vector_fn[v]));
+          if (aw_user != vector_fn[v]) begin
+            fail($sformatf("vector %0d message with user %0d, owner %0d", v, aw_user, vector_fn[v]));
           end
           users_checked++;
           if (since_message[v] > 1) merges_seen++;
@@ -244,8 +249,12 @@ module tb_irq;
         end
       end
       if (w_valid && w_ready) begin
-        automatic int lane = int'(w.strb == '0 ? 0 : $clog2(w.strb & -w.strb));
-        automatic logic [31:0] data = 32'(w.data >> (8 * lane));
+        // The four bytes at the message address, in the lanes of the bus
+        automatic int lane = (int'(aw_addr[9:2]) * 4) % int'(SX_STRB_W);
+        automatic logic [31:0] data = w_data;
+        if (w_strb != SX_STRB_W'(64'hF << lane)) begin
+          fail($sformatf("message strobes %h for address %h", w_strb, {aw_addr, 2'b00}));
+        end
         if (data < MsgDataBase || data >= MsgDataBase + VECTORS) begin
           fail($sformatf("message data %h names no vector", data));
         end
