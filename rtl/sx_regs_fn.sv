@@ -16,8 +16,8 @@ module sx_regs_fn
     input  logic [SX_FW_ADDR_W-1:0] read_addr_i,
     output logic                    read_hit_o,
     output logic [            31:0] read_data_o,
-    output logic                    write_slow_o,   // B waits for the vector reset
-    output logic                    write_busy_o,   // vector reset of the last write running
+    output logic                    write_slow_o,   // B waits for the range check
+    output logic                    write_busy_o,   // range check or vector reset running
     output logic                    write_enable_o, // held write acknowledges an enable
 
     input  sx_ctl_t                      ctl_i,
@@ -145,7 +145,8 @@ module sx_regs_fn
   assign ctrl_addr = ({write_addr_i[ADDR_W-1:2], 2'b00} == FW_CTRL) ||
       (block_write && write_reg == 3'(FN_CTRL));
   assign write_enable_o = ctrl_addr && write_data_i[CTRL_ENABLE_ACK];
-  assign write_slow_o = block_write && write_reg == 3'(FN_VECTORS);
+  // FN_QUEUES and FN_VECTORS differ in bit 0 alone
+  assign write_slow_o = block_write && write_reg[2:1] == 2'(FN_QUEUES >> 1);
 
   // ENABLE, DRAIN AND SHUTDOWN HANDSHAKES
   // As for the controller of release 1.0, one set per function. The shutdown
@@ -296,8 +297,6 @@ module sx_regs_fn
     logic [       31:0] vectors_q      [      F];
     logic [       31:0] ns_q           [      F];
     logic [      F-1:0] refused_q;
-    logic               range_enabled;
-    logic               range_refused;
     logic [VECTORS-1:0] owned_q;
     logic [   FN_W-1:0] owner_q        [VECTORS];
     logic               vectors_taken;
@@ -310,54 +309,101 @@ module sx_regs_fn
     logic               sweep_mine;
     logic               sweep_last;
 
-    // A resource register takes a write only while its function is disabled,
-    // and only for a range inside the pool that no other function holds. A
-    // count of zero is an empty range whatever its first number.
-    logic [       31:0] range;
+    // RANGE CHECK
+    // A resource write walks the functions, one a cycle, from its own, whose
+    // old register is merged with the write in the first step. Each later
+    // step compares the new range with one other function, and the last one
+    // decides and updates. B waits for the walk and only this path writes a
+    // range, so the outcome is that of a check on the state of the last step.
+    logic               range_write;
+    logic               check_q;
+    logic [   FN_W-1:0] check_step_q;
+    logic [   FN_W-1:0] check_fn_q;  // function compared in this step
+    logic [   FN_W-1:0] range_fn_q;  // function written
+    logic               range_queues_q;  // FN_QUEUES, else FN_VECTORS
+    logic [       31:0] range_data_q;
+    logic [        3:0] range_strb_q;
+    logic [       31:0] range_q;  // merged new range
+    logic               overlap_q;
+    logic [       31:0] check_range;
+    logic               check_own;
+    logic               check_last;
+    logic               check_overlap;
+    logic               range_enabled;
+    logic               range_refused;
+    logic               range_taken;
+    logic               past_pool;
 
-    // Queues and vectors are written apart, so one check serves both, on the
-    // registers that the write names.
+    assign range_write = (queues_write | vectors_write) != '0;
+    assign check_own   = (check_step_q == '0);
+    assign check_last  = (32'(check_step_q) == (1 << FN_W) - 1);
+
+    // A number past the last function reads as an empty range
     always_comb begin
-      logic [       31:0] old_range;
-      logic [FIELD_W-1:0] other_first;
-      logic [FIELD_W-1:0] other_count;
-      logic               is_queues;
-      logic               past_pool;
-      is_queues = (write_reg == 3'(FN_QUEUES));
-      old_range = '0;
-      for (int f = 0; f < int'(F); f++) begin
-        if (32'(write_fn) == f) begin
-          old_range = is_queues ? queues_q[f] : vectors_q[f];
-        end
-      end
-      range = merge(old_range, write_data_i, write_strb_i, RANGE_BITS);
+      check_range   = '0;
       range_enabled = 1'b0;
-
       for (int f = 0; f < int'(F); f++) begin
-        if (32'(write_fn) == f) range_enabled = cc_i[f].en || csts_i[f].rdy;
-      end
-
-      if (is_queues) begin
-        past_pool = (range[FIELD_W-1:0] == '0) ||
-            (32'(range_end(range[FIELD_W-1:0], range[16+:FIELD_W])) > CFG.io_queues + 1);
-      end else begin
-        past_pool = (32'(range_end(range[FIELD_W-1:0], range[16+:FIELD_W])) > VECTORS);
-      end
-      range_refused = range_enabled || ((range[16+:FIELD_W] != '0) && past_pool);
-      for (int f = 0; f < int'(F); f++) begin
-        other_first = is_queues ? queues_q[f][FIELD_W-1:0] : vectors_q[f][FIELD_W-1:0];
-        other_count = is_queues ? queues_q[f][16+:FIELD_W] : vectors_q[f][16+:FIELD_W];
-        if (32'(write_fn) != f) begin
-          range_refused = range_refused ||
-              overlaps(range[FIELD_W-1:0], range[16+:FIELD_W], other_first, other_count);
-        end
+        if (32'(check_fn_q) == f) check_range = range_queues_q ? queues_q[f] : vectors_q[f];
+        if (32'(range_fn_q) == f) range_enabled = cc_i[f].en || csts_i[f].rdy;
       end
     end
 
-    assign vectors_taken = (vectors_write != '0) && !range_refused;
+    assign check_overlap = !check_own && overlaps(
+        range_q[FIELD_W-1:0],
+        range_q[16+:FIELD_W],
+        check_range[FIELD_W-1:0],
+        check_range[16+:FIELD_W]
+    );
+
+    // A count of zero is an empty range whatever its first number
+    always_comb begin
+      if (range_queues_q) begin
+        past_pool = (range_q[FIELD_W-1:0] == '0) ||
+            (32'(range_end(range_q[FIELD_W-1:0], range_q[16+:FIELD_W])) > CFG.io_queues + 1);
+      end else begin
+        past_pool = (32'(range_end(range_q[FIELD_W-1:0], range_q[16+:FIELD_W])) > VECTORS);
+      end
+    end
+
+    assign range_refused = range_enabled || ((range_q[16+:FIELD_W] != '0) && past_pool) ||
+        overlap_q || check_overlap;
+    assign range_taken = check_q && check_last && !range_refused;
+    assign vectors_taken = range_taken && !range_queues_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        check_q <= 1'b0;
+        check_step_q <= '0;
+      end else if (range_write) begin
+        check_q <= 1'b1;
+        check_step_q <= '0;
+      end else if (check_q) begin
+        check_q <= !check_last;
+        check_step_q <= check_step_q + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (range_write) begin
+        check_fn_q <= write_fn;
+        range_fn_q <= write_fn;
+        range_queues_q <= (write_reg == 3'(FN_QUEUES));
+        range_data_q <= write_data_i;
+        range_strb_q <= write_strb_i;
+      end else if (check_q) begin
+        check_fn_q <= check_fn_q + 1'b1;
+      end
+      if (check_q && check_own) begin
+        range_q <= merge(check_range, range_data_q, range_strb_q, RANGE_BITS);
+      end
+      if (check_q) begin
+        overlap_q <= !check_own && (overlap_q || check_overlap);
+      end
+    end
 
     logic unused_range;
-    assign unused_range = ^{range[31:16+FIELD_W], range[15:FIELD_W]};
+    assign unused_range = ^{range_q[31:16+FIELD_W], range_q[15:FIELD_W],
+        check_range[31:16+FIELD_W], check_range[15:FIELD_W]};
 
     // OWNER SWEEP
     // A taken vector range write walks every vector, one a cycle, and its B
@@ -391,9 +437,9 @@ module sx_regs_fn
 
     always_ff @(posedge clk) begin
       if (vectors_taken) begin
-        sweep_fn_q <= write_fn;
-        sweep_first_q <= range[FIELD_W-1:0];
-        sweep_end_q <= range_end(range[FIELD_W-1:0], range[16+:FIELD_W]);
+        sweep_fn_q <= range_fn_q;
+        sweep_first_q <= range_q[FIELD_W-1:0];
+        sweep_end_q <= range_end(range_q[FIELD_W-1:0], range_q[16+:FIELD_W]);
       end
     end
 
@@ -403,7 +449,7 @@ module sx_regs_fn
       end
     end
 
-    assign write_busy_o = sweep_q;
+    assign write_busy_o = check_q || sweep_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -420,17 +466,10 @@ module sx_regs_fn
       end else begin
         for (int f = 0; f < int'(F); f++) begin
           if (ns_write[f]) ns_q[f] <= merge(ns_q[f], write_data_i, write_strb_i, NS_BITS);
-          if (queues_write[f]) begin
+          if (check_q && check_last && 32'(range_fn_q) == f) begin
             refused_q[f] <= range_refused;
-            if (!range_refused) begin
-              queues_q[f] <= merge(queues_q[f], write_data_i, write_strb_i, RANGE_BITS);
-            end
-          end
-          if (vectors_write[f]) begin
-            refused_q[f] <= range_refused;
-            if (!range_refused) begin
-              vectors_q[f] <= merge(vectors_q[f], write_data_i, write_strb_i, RANGE_BITS);
-            end
+            if (range_taken && range_queues_q) queues_q[f] <= range_q;
+            if (range_taken && !range_queues_q) vectors_q[f] <= range_q;
           end
         end
         if (sweep_q) begin
@@ -591,6 +630,15 @@ module sx_regs_fn
   // ASSERTIONS
   a_ctrl_single_function :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctrl_write));
+
+  if (F > 1) begin : g_range_asserts
+    a_range_write_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_resources.range_write |-> !g_resources.check_q && !g_resources.sweep_q);
+
+    a_range_write_slow :
+    assert property (@(posedge clk) disable iff (!rst_n) g_resources.range_write |-> write_slow_o);
+  end
 
   a_fatal_set_by_event :
   assert property (@(posedge clk) disable iff (!rst_n) (fatal_q & ~$past(

@@ -143,7 +143,7 @@ module sx_regs_fw
 
   // An answer write waits for room in the answer queue, which delays B. An
   // enable acknowledgement waits while the BAR side holds the admin queue
-  // RAM, and B of a vector range write waits for the vector owner sweep.
+  // RAM, and B of a resource write waits for the range check and sweep.
   assign write_fire = aw_held_q && w_held_q && !b_valid_q && !b_wait_q &&
       (!write_to_answer || answer_push_ready) && !(write_enable && enable_hold_i);
   assign enable_write_o = aw_held_q && w_held_q && !b_valid_q && !b_wait_q && write_enable;

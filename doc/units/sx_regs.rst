@@ -191,9 +191,18 @@ above 0) overlaps the range of another function, or when it runs past the pool
 (queues: first of 1 or more and first + count - 1 up to 64; vectors: first +
 count up to 72). The strobes are merged before the check. A refused write keeps
 the old value and sets FN_STATUS[7], and a taken write clears it. A count of 0
-is an empty range whatever the first number. One overlap check serves both
-registers, because a write names one of them, and it compares the new range
-with that register of every other function.
+is an empty range whatever the first number.
+
+The check walks the functions, one per cycle (8 cycles on the client),
+starting with f, whose old register is merged with the strobes of the write.
+Each later step compares the new range with the same register of one other
+function, and the last step decides, updates the register and FN_STATUS[7],
+and starts the sweep below for a taken FN_VECTORS write. The B response of
+either register waits for the walk. Only this path writes a range and the
+next firmware write waits for B, so the outcome is that of a check on the
+state of the last step, and CC.EN and CSTS.RDY of f are taken in that step.
+One overlap compare and one pick by function replace the seven compares of a
+check in the write cycle.
 
 A taken FN_VECTORS write starts a sweep over every vector, one per cycle (72
 cycles on the client). In its cycle a vector inside the new range takes f as
@@ -442,9 +451,9 @@ Not built
 - ASQ and ACQ bits 63:52 are kept and read back but do not reach the queue
   configuration.
 - The client unit is well over its cell budget of 11,000. ``make synth
-  BUILD=client TOP=sx_regs`` gives 36,883 cells, 3,960 flops and 2,456
+  BUILD=client TOP=sx_regs`` gives 36,391 cells, 4,002 flops and 2,456
   bytes of macros, of which ``sx_regs_fw`` with the event queue and
-  ``sx_regs_fn`` has 18,159 cells and ``sx_regs_msix`` 10,587. ``make synth
+  ``sx_regs_fn`` has 17,786 cells and ``sx_regs_msix`` 10,468. ``make synth
   BUILD=boot TOP=sx_regs`` gives 11,085 cells against 8,000. Most of the client figure is the merging
   event queue (eight keys compared with sixteen entries every cycle), the
   per-function registers and vector owner table, and the per-vector selects
