@@ -177,6 +177,7 @@ module sx_cpl_cq
   idx_t alloc_tail_q[CQS];  // next entry handed to a CQE
   logic [CQS-1:0] alloc_phase_q;
   logic [CQS-1:0] head_zero_q;  // head is 0 since the create, not yet in the RAM
+  logic [CQS-1:0] tail_zero_q;  // allocation tail is 0 since the create
   fn_t io_fn_q[F:CQS-1];  // function of each I/O CQ, set at its create
 
   // FUNCTION OF EACH CQ
@@ -213,9 +214,9 @@ module sx_cpl_cq
     pop_fn = '0;
     db_alloc_tail = '0;
     for (int c = 0; c < int'(CQS); c++) begin
-      pop_tail = pop_tail | (alloc_tail_q[c] & {IDX_W{pop_select[c]}});
+      pop_tail = pop_tail | (alloc_tail_q[c] & {IDX_W{pop_select[c] && !tail_zero_q[c]}});
       pop_fn = pop_fn | (cq_fn[c] & {SX_FN_W{pop_select[c]}});
-      db_alloc_tail = db_alloc_tail | (alloc_tail_q[c] & {IDX_W{db_select[c]}});
+      db_alloc_tail = db_alloc_tail | (alloc_tail_q[c] & {IDX_W{db_select[c] && !tail_zero_q[c]}});
     end
   end
 
@@ -605,6 +606,7 @@ module sx_cpl_cq
       valid_q <= '0;
       alloc_phase_q <= '0;
       head_zero_q <= '1;
+      tail_zero_q <= '1;
       for (int c = 0; c < int'(CQS); c++) begin
         alloc_tail_q[c] <= '0;
       end
@@ -615,35 +617,32 @@ module sx_cpl_cq
       for (int c = 0; c < int'(CQS); c++) begin
         if (cq_clear[c]) begin
           valid_q[c] <= 1'b0;
-        end else if (c < int'(F) && admin_hit[c]) begin
-          // A create and a delete both restart the tail, phase and head
-          valid_q[c] <= 1'b1;
-          alloc_tail_q[c] <= '0;
+        end else if (cfg_touch[c]) begin
+          valid_q[c] <= (c < int'(F)) || io_create;
+        end
+
+        // A create and a delete both restart the tail, phase and head. They
+        // do so under a clear as well, because a cleared CQ is not valid and
+        // its next create restarts them again, so the per-CQ clear stays out
+        // of these bits. The tail restarts through its zero flag, so the
+        // tail bits themselves load only on an advance.
+        if (advance_select[c]) begin
+          alloc_tail_q[c] <= advance_tail_next;
+        end
+
+        if (cfg_touch[c]) begin
           alloc_phase_q[c] <= 1'b1;
-          head_zero_q[c] <= 1'b1;
-        end else if (io_select[c]) begin
-          valid_q[c] <= io_create;
-          alloc_tail_q[c] <= '0;
-          alloc_phase_q[c] <= 1'b1;
-          head_zero_q[c] <= 1'b1;
+          head_zero_q[c]   <= 1'b1;
+          tail_zero_q[c]   <= 1'b1;
         end else begin
-          if (!SIZE_IN_RAM && advance_select[c]) begin
-            alloc_tail_q[c] <= advance_tail_next;
+          if (advance_select[c]) begin
+            tail_zero_q[c] <= 1'b0;
             if (advance_wrap) begin
               alloc_phase_q[c] <= !alloc_phase_q[c];
             end
           end
           if (commit_select[c]) begin
             head_zero_q[c] <= 1'b0;
-          end
-        end
-
-        // The late advance of the client loses only to a create. A clear of
-        // the pop's cycle has already held it back.
-        if (SIZE_IN_RAM && advance_select[c] && !(cfg_touch[c] && !cq_clear[c])) begin
-          alloc_tail_q[c] <= advance_tail_next;
-          if (advance_wrap) begin
-            alloc_phase_q[c] <= !alloc_phase_q[c];
           end
         end
       end
@@ -779,7 +778,7 @@ module sx_cpl_cq
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid_i && valid_q[alloc_cq_i] |->
       ring_next(
-      alloc_tail_q[alloc_cq_i], shadow_size_q[alloc_cq_i]
+      pop_tail, shadow_size_q[alloc_cq_i]
   ) != head_q[alloc_cq_i]);
 
   a_post_in_order :
@@ -804,7 +803,7 @@ module sx_cpl_cq
 
   a_tail_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid_i |-> alloc_tail_q[alloc_cq_i] <= shadow_size_q[alloc_cq_i]);
+      alloc_valid_i |-> pop_tail <= shadow_size_q[alloc_cq_i]);
 
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctl_i.start));

@@ -35,6 +35,36 @@ module sx_cpl_list
   typedef logic [QID_W-1:0] qid_t;
   typedef logic [SLOT_W-1:0] slot_t;
 
+  // One-hot list select from two partial decodes. The lists are read through
+  // the select and an AND-OR, which takes far fewer cells than a mux tree.
+  localparam int unsigned QID_LOW_W = QID_W / 2;
+  localparam int unsigned QID_HIGH_W = QID_W - QID_LOW_W;
+
+  function automatic logic [QUEUES-1:0] list_decode(input qid_t qid, input logic enable);
+    logic [2**QID_LOW_W-1:0] low;
+    logic [2**QID_HIGH_W-1:0] high;
+    logic [QUEUES-1:0] result;
+    for (int i = 0; i < 2 ** QID_LOW_W; i++) begin
+      low[i] = (qid[QID_LOW_W-1:0] == QID_LOW_W'(i));
+    end
+    for (int i = 0; i < 2 ** QID_HIGH_W; i++) begin
+      high[i] = enable && (qid[QID_W-1:QID_LOW_W] == QID_HIGH_W'(i));
+    end
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      result[q] = high[q>>QID_LOW_W] && low[q%(2**QID_LOW_W)];
+    end
+    return result;
+  endfunction
+
+  function automatic slot_t list_read(input slot_t list[QUEUES], input logic [QUEUES-1:0] select);
+    slot_t result;
+    result = '0;
+    for (int q = 0; q < int'(QUEUES); q++) begin
+      result = result | (list[q] & {SLOT_W{select[q]}});
+    end
+    return result;
+  endfunction
+
   // LIST STATE
   slot_t              head_q                                             [QUEUES];
   slot_t              tail_q                                             [QUEUES];
@@ -81,13 +111,15 @@ module sx_cpl_list
   // POP
   // A list whose head equals its tail holds one entry, so the pop empties it
   // without waiting for the link.
-  slot_t pop_head;
-  logic  pop_single;
-  logic  pop_empties;
-  logic  link_read;
+  logic  [QUEUES-1:0] pop_select;
+  slot_t              pop_head;
+  logic               pop_single;
+  logic               pop_empties;
+  logic               link_read;
 
-  assign pop_head = head_q[pop_cq_q];
-  assign pop_single = (pop_head == tail_q[pop_cq_q]);
+  assign pop_select = list_decode(pop_cq_q, 1'b1);
+  assign pop_head = list_read(head_q, pop_select);
+  assign pop_single = (pop_head == list_read(tail_q, pop_select));
   assign pop_empties = pop_valid_q && pop_single;
   assign link_read = pop_valid_q && !pop_single;
 
@@ -98,13 +130,15 @@ module sx_cpl_list
   // APPEND
   // An append to the list that this cycle's pop empties starts a new list, so
   // it writes the head instead of the link of the departing slot.
-  logic  append_open;
-  logic  link_write;
-  slot_t link_write_addr;
+  logic  [QUEUES-1:0] append_select;
+  logic               append_open;
+  logic               link_write;
+  slot_t              link_write_addr;
 
-  assign append_open = nonempty_q[append_cq_i] && !(pop_empties && pop_cq_q == append_cq_i);
+  assign append_select = list_decode(append_cq_i, 1'b1);
+  assign append_open = |(nonempty_q & append_select) && !(pop_empties && pop_cq_q == append_cq_i);
   assign link_write = append_valid_i && append_open && !clear_i;
-  assign link_write_addr = tail_q[append_cq_i];
+  assign link_write_addr = list_read(tail_q, append_select);
 
   // LINK RAM
   // The link written is the tail's and a link is read only for a head that
@@ -146,6 +180,10 @@ module sx_cpl_list
   assign next_head = slot_t'(link_rdata);
 
   // LIST UPDATE
+  logic [QUEUES-1:0] next_select;
+
+  assign next_select = list_decode(next_cq_q, next_valid_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nonempty_q  <= '0;
@@ -159,26 +197,25 @@ module sx_cpl_list
       in_flight_q <= '0;
     end else begin
       for (int q = 0; q < int'(QUEUES); q++) begin
-        if (append_valid_i && append_cq_i == qid_t'(q)) begin
+        if (append_valid_i && append_select[q]) begin
           tail_q[q] <= append_slot_i;
         end
 
-        if (append_valid_i && append_cq_i == qid_t'(q) && !append_open) begin
+        if (append_valid_i && append_select[q] && !append_open) begin
           head_q[q] <= append_slot_i;
           nonempty_q[q] <= 1'b1;
         end else begin
-          if (next_valid_q && next_cq_q == qid_t'(q)) begin
+          if (next_select[q]) begin
             head_q[q] <= next_head;
           end
-          if (pop_empties && pop_cq_q == qid_t'(q)) begin
+          if (pop_empties && pop_select[q]) begin
             nonempty_q[q] <= 1'b0;
           end
         end
 
         if (pick && pick_grant[q]) begin
           in_flight_q[q] <= 1'b1;
-        end else if ((pop_empties && pop_cq_q == qid_t'(q)) ||
-                     (next_valid_q && next_cq_q == qid_t'(q))) begin
+        end else if ((pop_empties && pop_select[q]) || next_select[q]) begin
           in_flight_q[q] <= 1'b0;
         end
       end

@@ -119,7 +119,14 @@ padded to 16 bits for the same reason, and the admin heads a small one beside
 it (8 by 12 bits in flops on the client). A create marks the head zero in a
 flop instead of writing it, so each head RAM has a single writer. Allocation
 tail, phase, the valid bit and the function of each I/O CQ stay in flops,
-since the pop and the pick read them in the cycle they act.
+since the pop and the pick read them in the cycle they act. The allocation
+tail restarts the same way, through a zero flag per CQ that the create sets
+and the first advance clears, so the tail bits load only on an advance and
+carry no clear term. A create or delete restarts tail, phase and head even
+when it meets a clear of its function, because the CQ is then not valid and
+its next create restarts them again. The pop and the doorbell read the tails
+through a one-hot CQ select and an AND-OR, and the lists of ``sx_cpl_list``
+are read the same way, which takes far fewer cells than a mux tree.
 
 The size of an I/O CQ is read once per pop and once per head doorbell. On the
 client it is therefore kept in two RAMs written at create, one for each
@@ -281,4 +288,5 @@ The run fails unless every admin CQ and the I/O CQs of the VFs have had
 CQEs. ``dv/unit/cpl_once`` runs the same testbench with the exactly-once
 checker of ``dv/formal`` bound in. On the client the checker reads the I/O CQ
 sizes from both size RAMs, which must agree, with a pending create write
-applied, and compares tail and phase with a pending advance applied. The formal configuration keeps its sizes in flops.
+applied, and compares tail (zero while its zero flag is set) and phase with a
+pending advance applied. The formal configuration keeps its sizes in flops.

@@ -655,7 +655,7 @@ module cpl_once_check
           unit_size[q] = idx_t'(pop_copy);
           size_copies_agree[q] = (pop_copy == db_copy);
         end
-        unit_tail[q] = sx_cpl.u_cq.alloc_tail_q[q];
+        unit_tail[q] = sx_cpl.u_cq.tail_zero_q[q] ? '0 : sx_cpl.u_cq.alloc_tail_q[q];
         unit_phase[q] = sx_cpl.u_cq.alloc_phase_q[q];
         if (sx_cpl.u_cq.advance_valid && sx_cpl.u_cq.advance_cq == qid_t'(q)) begin
           unit_tail[q] = sx_cpl.u_cq.advance_tail_next;
@@ -668,7 +668,7 @@ module cpl_once_check
       for (int q = 0; q < int'(QUEUES); q++) begin
         unit_size[q] = sx_cpl.u_cq.size_q[q];
         size_copies_agree[q] = 1'b1;
-        unit_tail[q] = sx_cpl.u_cq.alloc_tail_q[q];
+        unit_tail[q] = sx_cpl.u_cq.tail_zero_q[q] ? '0 : sx_cpl.u_cq.alloc_tail_q[q];
         unit_phase[q] = sx_cpl.u_cq.alloc_phase_q[q];
       end
     end
