@@ -676,6 +676,8 @@ module sx_adm
       park_used[e] = live_q[e] && !answered_q[e] && !(taken_q && taken_entry_q == park_index_t'(e)) &&
           !sent_q[e];
       park_at_answer[e] = park_used[e] && park_slot_q[e] == mbx_answer_i.slot;
+      park_at_request[e] = park_used[e] && park_slot_q[e] == request_slot;
+      park_at_scan[e] = park_used[e] && park_slot_q[e] == scan_index_q;
       if (park_at_answer[e]) begin
         answer_entry = park_index_t'(e);
       end
@@ -686,46 +688,6 @@ module sx_adm
     end
   end
 
-  // HELD LOOK-UP
-  // With several functions a park and a scan step each wait a cycle for the
-  // slot function RAM, which has one read a cycle, so they never look in the
-  // same cycle and share one held bit read and one slot compare per entry.
-  logic request_held;
-  logic scan_held;
-
-  if (FUNCTIONS == 1) begin : g_look_apart
-    assign request_held = held_q[request_slot];
-    assign scan_held = held_q[scan_index_q];
-
-    always_comb begin
-      for (int e = 0; e < int'(PARK_ENTRIES); e++) begin
-        park_at_request[e] = park_used[e] && park_slot_q[e] == request_slot;
-        park_at_scan[e] = park_used[e] && park_slot_q[e] == scan_index_q;
-      end
-    end
-  end else begin : g_look_shared
-    logic [SX_SLOT_W-1:0] look_slot;
-    logic [PARK_ENTRIES-1:0] park_at_look;
-
-    assign look_slot = park_request ? request_slot : scan_index_q;
-    assign request_held = held_q[look_slot];
-    assign scan_held = request_held;
-
-    always_comb begin
-      for (int e = 0; e < int'(PARK_ENTRIES); e++) begin
-        park_at_look[e] = park_used[e] && park_slot_q[e] == look_slot;
-      end
-    end
-
-    assign park_at_request = park_at_look;
-    assign park_at_scan = park_at_look;
-
-`ifndef SYNTHESIS
-    a_look_apart :
-    assert property (@(posedge clk) disable iff (!rst_n) !(park_request && scan_data_q));
-`endif
-  end
-
   assign answer_parked = (|park_at_answer) && answer_held;
   assign answer_release = answer_push && answer_held;
   assign answer_onehot = side_push ? park_at_answer : '0;
@@ -733,7 +695,7 @@ module sx_adm
   // counts as held.
   assign request_released = (answer_push && mbx_answer_i.slot == request_slot) ||
       (scan_release && scan_index_q == request_slot);
-  assign park_accept = park_request && request_held && !request_released &&
+  assign park_accept = park_request && held_q[request_slot] && !request_released &&
       !(|park_at_request) && park_free_onehot != '0;
 
   // PARKED ANSWERS
@@ -982,7 +944,7 @@ module sx_adm
   end
 
   assign drain_ack_any = drain_ack != '0;
-  assign scan_hit = scan_active_q && scan_data_q && scan_held && scan_mask_q[slot_fn];
+  assign scan_hit = scan_active_q && scan_data_q && held_q[scan_index_q] && scan_mask_q[slot_fn];
   assign scan_release = scan_hit && release_ready_i;
   assign scan_step = scan_active_q && scan_data_q && (!scan_hit || release_ready_i);
   assign side_drop = side_release_valid && !scan_hit && release_ready_i;

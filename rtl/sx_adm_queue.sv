@@ -348,20 +348,16 @@ module sx_adm_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
+      out_q       <= '0;
     end else if (clear_all) begin
       out_valid_q <= 1'b0;
     end else begin
       if (out_load) begin
         out_valid_q <= 1'b1;
+        out_q       <= out_next;
       end else if (done_ready_i) begin
         out_valid_q <= 1'b0;
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_load && !clear_all) begin
-      out_q <= out_next;
     end
   end
 
@@ -648,17 +644,14 @@ module sx_adm_queue
     if (!rst_n) begin
       sq_cfg_valid_o <= 1'b0;
       cq_cfg_valid_o <= 1'b0;
+      cfg_q          <= '0;
     end else if (clear_all) begin
       sq_cfg_valid_o <= 1'b0;
       cq_cfg_valid_o <= 1'b0;
     end else begin
       sq_cfg_valid_o <= (check_fire && check_ok && kind_q == CMD_CREATE_SQ) || del_done;
       cq_cfg_valid_o <= check_fire && check_ok && kind_q inside {CMD_CREATE_CQ, CMD_DELETE_CQ};
-    end
-  end
 
-  always_ff @(posedge clk) begin
-    if (!clear_all) begin
       if (check_fire && check_ok && kind_q != CMD_DELETE_SQ && kind_q != CMD_ABORT) begin
         cfg_q <= check_cfg;
       end
@@ -736,6 +729,12 @@ module sx_adm_queue
       abort_found_q    <= '0;
       req_pending_q    <= 1'b0;
       req_index_q      <= '0;
+      req_q            <= '0;
+      for (int e = 0; e < int'(ABORT_ENTRIES); e++) begin
+        abort_sqid_q[e] <= '0;
+        abort_cid_q[e]  <= '0;
+        abort_slot_q[e] <= '0;
+      end
     end else if (clear_all) begin
       abort_valid_q    <= '0;
       abort_sent_q     <= '0;
@@ -762,8 +761,19 @@ module sx_adm_queue
         abort_sent_q[abort_free_index] <= 1'b0;
         abort_answered_q[abort_free_index] <= 1'b0;
         abort_found_q[abort_free_index] <= 1'b0;
+        abort_sqid_q[abort_free_index] <= abort_sqid;
+        abort_cid_q[abort_free_index] <= cdw10_high_q;
+        abort_slot_q[abort_free_index] <= slot_q;
         req_pending_q <= 1'b1;
         req_index_q <= abort_free_index;
+        req_q <= '{
+            kind: SX_FTL_ABORT_CMD,
+            fn: fn_q,
+            slot: slot_q,
+            sqid: abort_sqid,
+            cid: cdw10_high_q,
+            default: '0
+        };
       end else if (abort_req_ready_i || req_drain) begin
         req_pending_q <= 1'b0;
       end
@@ -775,23 +785,6 @@ module sx_adm_queue
       if (abort_clear[req_index_q] && !abort_insert) begin
         req_pending_q <= 1'b0;
       end
-    end
-  end
-
-  // Entry fields and the request are read only under their valid bits
-  always_ff @(posedge clk) begin
-    if (abort_insert && !clear_all) begin
-      abort_sqid_q[abort_free_index] <= abort_sqid;
-      abort_cid_q[abort_free_index] <= cdw10_high_q;
-      abort_slot_q[abort_free_index] <= slot_q;
-      req_q <= '{
-          kind: SX_FTL_ABORT_CMD,
-          fn: fn_q,
-          slot: slot_q,
-          sqid: abort_sqid,
-          cid: cdw10_high_q,
-          default: '0
-      };
     end
   end
 
