@@ -648,8 +648,9 @@ sets FN_STATUS[7] of f when one of these holds:
 
 A write with a count of 0 gives an empty range whatever the first number, and
 only the first check applies to it. An accepted write clears FN_STATUS[7].
-The check and the update use one cycle's state, so a range is never half
-written.
+The ranges of the other functions are compared one function per cycle, and
+the B response is sent once the check is done, so a range is never half
+written and firmware sees FN_STATUS[7] of the write after its B response.
 
 A vector that joins the range of f, that is, one in the new range and not in
 f's old range, is reset: masked, message address and data zero, PBA bit
@@ -1817,7 +1818,7 @@ Where a firmware write meets the host for the same function f:
    * - case
      - outcome
    * - FN_QUEUES or FN_VECTORS write of f, and a CC write that sets CC.EN of
-       f, in one cycle
+       f in the same cycle or before the B response of the range write
      - The order is free. The write is either taken, with FN_STATUS[7] clear,
        or refused, with FN_STATUS[7] set and the old range kept. Firmware
        reads FN_STATUS[7] after the B response and acknowledges the enable

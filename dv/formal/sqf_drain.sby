@@ -6,7 +6,9 @@ cover
 [options]
 prove: mode prove
 prove: depth 4
-prove: timeout 600
+# The induction step took from 318 s to over 600 s beside other proofs and
+# builds on 8 cores, after the payload registers of sx_sqf lost their reset.
+prove: timeout 1200
 bmc: mode bmc
 bmc: depth 16
 bmc: timeout 1200
