@@ -29,27 +29,27 @@ and removal are not checked, because the reset net is not buffered before
 placement. Hold is not checked before layout.
 
 The table gives one ``make synth`` and ``make sta`` of each whole build on
-the same RTL (commit 1a9a974). Cells are given with the unit budget, and
-slack is the worst setup slack of the unit's endpoints in ps.
+the same RTL (commit dfe5d05, whose RTL is that of the present tree). Cells
+are given with the unit budget, and slack is the worst setup slack of the unit's endpoints in ps.
 
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
 unit                   client cells (budget)  client flops  client macro bytes  client slack  boot cells (budget)  boot flops  boot macro bytes  boot slack
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
-``sx_regs``            35,249 (11,000)        3,954         2,456               658.7         10,188 (8,000)       1,714       920               1,122.4
-``sx_ctl``             2,068 (300)            178           0                   407.0         261 (300)            28          0                 1,243.2
-``sx_arb``             32,860 (30,000)        4,158         1,248               432.0         10,449 (6,000)       1,499       0                 1,443.7
-``sx_sqf``             12,658 (10,000)        1,928         552                 1,037.1       7,617 (7,000)        1,136       368               1,356.1
-``sx_cmd``             9,167 (9,000)          1,450         7,432               1,232.2       7,525 (8,000)        1,329       3,040             1,062.5
-``sx_adm``             12,327 (9,000)         1,522         2,024               897.3         6,297 (6,000)        1,028       552               1,461.1
-``sx_prp``             20,488 (26,000)        2,857         920                 765.5         10,852 (12,000)      1,525       736               1,525.1
-``sx_hmb``             3,686 (5,000)          446           368                 1,271.5
-``sx_dma``             19,211 (17,000)        2,538         1,656               492.2         12,330 (11,000)      1,797       920               430.9
-``sx_buf``             21,475 (32,000)        2,668         18,616              846.7         13,845 (14,000)      1,818       18,616            681.9
-``sx_cpl``             30,022 (28,000)        3,992         4,872               747.9         8,211 (11,000)       1,270       1,432             995.3
-``sx_irq``             6,007 (3,000)          470           368                 719.0         1,421 (1,500)        246         184               1,382.4
+``sx_regs``            34,145 (11,000)        3,996         2,456               704.3         10,182 (8,000)       1,714       920               1,009.2
+``sx_ctl``             1,873 (300)            178           0                   410.5         241 (300)            28          0                 1,284.0
+``sx_arb``             33,062 (30,000)        4,158         1,248               391.3         10,026 (6,000)       1,499       0                 1,435.8
+``sx_sqf``             10,361 (10,000)        1,918         552                 1,035.9       7,011 (7,000)        1,119       368               1,352.3
+``sx_cmd``             9,282 (9,000)          1,450         7,432               1,151.9       7,608 (8,000)        1,327       3,040             1,119.8
+``sx_adm``             12,054 (9,000)         1,522         2,024               879.2         6,098 (6,000)        1,023       552               1,514.8
+``sx_prp``             20,424 (26,000)        2,857         920                 766.2         10,747 (12,000)      1,525       736               1,494.0
+``sx_hmb``             3,768 (5,000)          446           368                 1,255.6
+``sx_dma``             19,259 (17,000)        2,538         1,656               498.1         12,287 (11,000)      1,797       920               533.0
+``sx_buf``             21,475 (32,000)        2,668         18,616              866.7         14,105 (14,000)      1,818       18,616            781.8
+``sx_cpl``             26,502 (28,000)        4,064         4,872               732.6         7,926 (11,000)       1,279       1,432             998.9
+``sx_irq``             4,568 (3,000)          486           368                 642.4         1,240 (1,500)        246         184               1,382.4
 ``sx_nvme`` top level  106                    1                                               106                  1
-ports                                                                           338.4                                                            689.5
-total                  205,324 (200,000)      26,162        40,512              338.4         89,102 (90,000)      13,391      26,768            430.9
+ports                                                                           338.4                                                            654.0
+total                  196,879 (200,000)      26,282        40,512              338.4         87,577 (90,000)      13,376      26,768            533.0
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
 
 The client macros are 56 ``fakeregfile_32x46``, 7 ``fakeregfile_64x64``, 4
@@ -62,7 +62,7 @@ picks the shape with the fewest macro bits.
 
 ``make sta`` meets timing on both netlists. The worst client endpoint is an
 output port of ``sx_dma`` (338.4 ps), and the worst boot endpoint lies in
-``sx_dma``, from the context table macro into its state (430.9 ps). The
+``sx_dma``, from a piece register into the context table macro (533.0 ps). The
 client I/O CQ sizes of ``sx_cpl`` sit in two RAMs that are written from
 flops in the cycle after a create, with the write enable as mask, so the CQ
 decode of a create drives no macro pin. No path runs from an FTL input into
@@ -71,10 +71,34 @@ decode of a create drives no macro pin. No path runs from an FTL input into
 Units over budget
 ~~~~~~~~~~~~~~~~~
 
-The boot build is under its cell limit by 898 cells. The client build is
-over its limit by 5,324 cells, after three rounds of area cuts in the units
-the functions grew, and 448 bytes under its macro limit, so little
-per-function state can move into RAM. Nine client units and five boot units
+Both builds are under their cell limits. The client build came down from
+205,324 cells by these cuts, each measured on its unit alone with
+``make synth TOP=<unit>``:
+
+- ``sx_cpl`` (3,365 cells): the list head and tail of a CQ are read through
+  a one-hot select, and a create restarts the allocation tail through a
+  one-bit zero flag instead of clearing it.
+- ``sx_sqf`` (1,600 cells): payload registers that are only read behind a
+  valid bit, a lane list or a state lost their reset, because an ASAP7 flop
+  with reset has only an inverted output. The Delete I/O SQ vectors take one
+  gate per bit.
+- ``sx_irq`` and ``sx_ctl`` (1,548 cells): the drop and flush of a drain are
+  served one function per cycle, and the constant and copied bits of their
+  ports are set in ``sx_nvme``.
+- ``sx_regs`` (about 1,500 cells): a tree pick for MSI-X reads, one flag pick
+  per vector, and a resource-range check against one function per cycle.
+
+Flow settings did not help. The ABC area script gave 216,475 client cells
+and Brent-Kung adders instead of the flow's Kogge-Stone adders 205,075.
+Cuts of ``sx_arb`` (925 client cells, with 224 more on boot), ``sx_cmd`` and
+``sx_hmb`` (within the synthesis noise) were measured but not taken, because
+each would need a layout that did not fit in the time. A cut of ``sx_adm``
+(payload registers without reset and a shared look-up) was taken back,
+because its client layout left two end-of-line violations on M4 at the read
+pins of the slot function RAM. No cut that keeps their behaviour was found
+in the merging event queue of ``sx_regs`` or in the byte-lane aligners of
+``sx_buf``. The client build is 448 bytes under its macro limit, so little
+per-function state can move into RAM. Eight client units and five boot units
 are over their own budgets:
 
 - ``sx_regs`` (both builds) keeps the firmware configuration registers and
@@ -115,7 +139,7 @@ and ``make area`` does not check them.
 Layout
 ------
 
-A whole build (205,324 and 89,102 cells) does not fit one layout run on a
+A whole build (196,879 and 87,577 cells) does not fit one layout run on a
 24 GiB machine, where 60,000 ASAP7 cells already take 18 GB, and the whole
 client build ran out of memory in detailed route at 49 GB. We therefore lay
 out each unit alone, the twelve client units and the eleven boot units, from
@@ -194,9 +218,14 @@ Function build
 
 The units below were laid out again after the functions and their repairs
 were added, each once with the present set-up. The RTL of each unit at the
-commit of its row has the logic of the present tree. Later commits changed
-only comments, a package function that only ``sx_cpl`` calls and the name of
-one slot error kind. Client ``sx_regs`` ran out of memory in
+commit of its row has the logic of the present tree, except for client
+``sx_regs`` and ``sx_cpl`` and boot ``sx_regs``, ``sx_sqf`` and ``sx_cpl``.
+Those were cut for area after their rows and have not been laid out again.
+The rows of commit 12e10da are from ``make pnr TOP=<unit> BUILD=<build>``
+runs on that commit, two to three side by side on eight cores. Boot
+``sx_regs``, ``sx_ctl`` and ``sx_arb`` were laid out again by ``make pnr
+BUILD=boot`` on commit 34a0de3, on the RTL of their rows, and ``sx_regs`` and
+``sx_arb`` gave exactly the figures of their rows. Client ``sx_regs`` ran out of memory in
 detailed route twice, at 11.8 GB with a CI run beside it and at 13.6 GB in
 its third optimization pass with a whole-build elaboration, two builds and
 another layout beside it. Its row is from a third detailed route, alone on
@@ -213,9 +242,9 @@ detailed route took 49 minutes at 4.9 GB (client) and 36 minutes at 3.3 GB
 unit         build   commit   cells   core area (µm²)  utilization  WC setup     WC hold   BC setup     BC hold   unrouted nets  DRC violations
 ===========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
 ``sx_regs``  client  9370f31  41,651  14,274.3         42.8%        7.7 / 0      38.1 / 0  580.5 / 0    32.4 / 0  0              0
-``sx_ctl``   client  54bdd92  2,446   591.8            44.5%        1,110.9 / 0  37.6 / 0  1,110.9 / 0  37.2 / 0  0              0
+``sx_ctl``   client  12e10da  2,223   545.4            46.6%        1,111.2 / 0  48.7 / 0  1,111.2 / 0  37.1 / 0  0              0
 ``sx_arb``   client  69fbbe1  40,015  13,242.0         43.1%        12.2 / 0     37.8 / 0  712.0 / 0    36.5 / 0  0              0
-``sx_sqf``   client  1a9a974  14,658  5,053.9          44.0%        222.8 / 0    41.1 / 0  875.6 / 0    28.5 / 0  0              0
+``sx_sqf``   client  12e10da  12,120  4,644.1          43.3%        290.3 / 0    31.1 / 0  885.4 / 0    25.7 / 0  0              0
 ``sx_cmd``   client  69fbbe1  11,268  10,213.3         42.2%        631.3 / 0    42.5 / 0  881.9 / 0    18.6 / 0  0              0
 ``sx_adm``   client  cea9fd4  14,601  6,710.6          43.1%        338.6 / 0    48.5 / 0  747.6 / 0    20.0 / 0  0              0
 ``sx_prp``   client  69fbbe1  24,625  8,782.9          42.4%        433.6 / 0    45.5 / 0  929.4 / 0    22.3 / 0  0              0
@@ -223,9 +252,9 @@ unit         build   commit   cells   core area (µm²)  utilization  WC setup  
 ``sx_dma``   client  69fbbe1  25,197  8,899.6          44.3%        351.5 / 0    36.7 / 0  801.5 / 0    23.6 / 0  0              0
 ``sx_buf``   client  69fbbe1  23,018  23,362.2         41.2%        571.7 / 0    50.6 / 0  863.1 / 0    13.0 / 0  0              0
 ``sx_cpl``   client  1a9a974  34,059  14,716.4         41.8%        316.7 / 0    52.6 / 0  719.6 / 0    26.2 / 0  0              0
-``sx_irq``   client  77701fe  6,775   2,209.7          44.1%        526.6 / 0    30.9 / 0  1,038.6 / 0  21.7 / 0  0              0
+``sx_irq``   client  12e10da  5,650   1,939.3          45.4%        176.4 / 0    39.6 / 0  1,035.6 / 0  27.1 / 0  0              0
 ``sx_regs``  boot    9370f31  12,562  5,046.2          42.9%        463.2 / 0    38.1 / 0  923.0 / 0    19.4 / 0  0              0
-``sx_ctl``   boot    54bdd92  313     76.0             46.3%        1,111.2 / 0  36.7 / 0  1,111.2 / 0  37.1 / 0  0              0
+``sx_ctl``   boot    12e10da  285     71.0             47.8%        1,111.2 / 0  37.9 / 0  1,111.2 / 0  37.2 / 0  0              0
 ``sx_arb``   boot    1a843d4  11,096  3,505.9          42.6%        328.1 / 0    37.2 / 0  911.9 / 0    36.1 / 0  0              0
 ``sx_sqf``   boot    1a9a974  8,966   3,138.8          43.6%        236.8 / 0    54.4 / 0  906.2 / 0    25.6 / 0  0              0
 ``sx_cmd``   boot    69fbbe1  9,070   6,275.5          42.6%        585.5 / 0    62.6 / 0  869.4 / 0    22.1 / 0  0              0
@@ -234,7 +263,7 @@ unit         build   commit   cells   core area (µm²)  utilization  WC setup  
 ``sx_dma``   boot    69fbbe1  17,224  5,772.6          45.0%        333.5 / 0    43.0 / 0  857.2 / 0    17.1 / 0  0              0
 ``sx_buf``   boot    69fbbe1  16,689  20,123.7         41.6%        465.3 / 0    42.0 / 0  818.1 / 0    28.3 / 0  0              0
 ``sx_cpl``   boot    1a9a974  9,860   4,781.3          42.4%        307.8 / 0    47.6 / 0  748.6 / 0    15.5 / 0  0              0
-``sx_irq``   boot    77701fe  1,828   759.9            44.9%        913.2 / 0    44.5 / 0  1,023.2 / 0  20.4 / 0  0              0
+``sx_irq``   boot    12e10da  1,698   734.8            45.5%        913.2 / 0    41.9 / 0  1,024.4 / 0  29.7 / 0  0              0
 ===========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
 
 The runs on commits 69fbbe1 and cea9fd4 took 20 minutes (boot ``sx_cmd``)
@@ -258,6 +287,15 @@ and detailed route peaked at 2.6 GB (boot ``sx_adm``) to 11.5 GB (client
 
 Runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the area cuts, three client runs did not pass. On commit 12e10da,
+``sx_adm`` with its area cut ended with two end-of-line violations on M4 at
+two read-data pins of the slot function RAM, so the cut was taken back and
+the unit is as in its row above. On commit ded802f, the detailed route of
+``sx_regs`` was killed for lack of memory at 13.5 GB in its second
+optimization pass, after 76 minutes, with four other layouts, a synthesis
+and test builds beside it. On commit 4643721, ``sx_cpl`` was stopped after
+clock-tree synthesis to leave memory for the checks of the final tree.
 
 Four units passed only after earlier runs ended before the end of detailed
 route: client ``sx_cpl`` and ``sx_buf`` in their third run, client

@@ -13,8 +13,7 @@ from one configuration struct:
 
 The tree holds release 1.0 and the SR-IOV of the client build, whose boot
 build changes only by the bus master enable rule. They become release 1.1
-once the layouts of the function build have run and the client build meets
-its cell limit (Known issues).
+once every unit has been laid out on the present RTL (Known issues).
 
 ```
  BAR0 ──► sx_regs ──SQ tail──► sx_arb ──grant──► sx_sqf ──SQE beats──► sx_cmd ──► FTL command
@@ -138,14 +137,14 @@ answers with zero wait.
 | SQ doorbell to SQE read / FTL completion to CQE write, idle, every function | 12 / 16 cycles | 8 / 9 | | `make test` (`sriov_latency`) |
 | longest SQE read gap in both storms, doorbells over eight functions | 12 cycles | 9, 12 | | `make test` (`sriov_latency`) |
 | PF and three VFs, 4 KiB reads / writes, 20,000 commands, sum and smallest share (8) | 6.5 / 6.0 GB/s, 20% | 9.64 / 7.98, 24.7% / 24.5% | | `make perf` |
-| cells without RAM macros | 200,000 / 90,000 | 205,324 (missed) | 89,102 | `make synth` |
+| cells without RAM macros (10) | 200,000 / 90,000 | 196,879 | 87,577 | `make synth` |
 | SRAM in RAM macros, at full macro capacity | 40 KiB | 40,512 bytes | 26,768 bytes | `make synth` |
-| worst / total negative setup slack, synthesized netlist, slow corner | 0 ps | +338.4 / 0 ps | +430.9 / 0 ps | `make sta` |
+| worst / total negative setup slack, synthesized netlist, slow corner (10) | 0 ps | +338.4 / 0 ps | +533.0 / 0 ps | `make sta` |
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
 | same, function build RTL, commit 49fa974 | pass | `rw_multi` failed, reset check passed | `rw_multi` failed, reset check passed | `make gls` |
-| same, present RTL (9) | pass | pass | pass | `make gls` |
+| same, commit 1a9a974 (9) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
-| unit layouts passing, function build (7) | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
+| unit layouts passing on the present RTL (7) | all | 10 of 12 | 8 of 11 | `make pnr` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.1% (4,592 of 4,776) / 95.3% (7,085 of 7,436) (6) | | `make coverage` |
 | cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 52 killed, 2 proved equivalent, of 54 (6) | | `make mutants` |
@@ -160,14 +159,19 @@ answers with zero wait.
    empty HOME and nothing else running: lint, elaboration, 495 test runs, 9
    proofs, 54 mutant rows and coverage passed.
 7. Each run once with the present set-up, on RTL with the logic of the
-   present tree for its unit (Layout results).
+   present tree for its unit (Layout results). The other units changed after
+   their last layout, which passed, and were not laid out again.
 8. One `make perf` on commit 6552b56, before the `sx_adm` answer mend:
    479 s for client PRP, 1,704 s for SGL, 211 s for boot and 523 s for the
    PF and three VFs, two runs side by side with unit layouts beside them.
 9. One `make gls` with the netlists of the `make synth` of commit 1a9a974,
-   whose RTL is that of the present tree: `rw_multi` (seed 1 on the
+   before the area cuts of `sx_regs`, `sx_sqf`, `sx_adm`, `sx_cpl`, `sx_irq`
+   and `sx_ctl`: `rw_multi` (seed 1 on the
    client, 3 on boot) and the reset check from X on both netlists, in 31
-   minutes for both builds with four unit layouts beside it.
+   minutes for both builds with four unit layouts beside it. `make gls`
+   was not run on the present RTL.
+10. One `make synth` and `make sta` of each build on commit dfe5d05, whose
+   RTL is that of the present tree.
 
 The figures of `make test` are from the `.ci/run` of note 6, and a row
 over several seeds gives the worst. The `make perf` rows (note 8) predate the
@@ -176,8 +180,7 @@ shared SQE read IDs, the SQ head per entry and the area cuts of `sx_cpl`,
 throughput rows because the FTL model places SRAM buffers up to 63 bytes
 off a beat. A piece that ends at a 4 KiB SRAM
 boundary then ends inside a host beat, and its last bytes take narrow reads
-that each hold a reorder slot for a full read latency. `make synth`
-and `make sta` are on commit 1a9a974, whose RTL is that of the present tree.
+that each hold a reorder slot for a full read latency.
 
 `lat_idle`, `perf_small`, `doorbell_storm`, `perf_4k`, and on the client
 build `perf_sgl`, fail when a figure misses its target. The boot target is
@@ -231,58 +234,65 @@ its second and boot `sx_regs` in its fourth. The earlier runs were stopped
 for time or memory, and `doc/signoff.rst` lists them.
 
 Layouts of the function build, each one run with the present set-up. The
-RTL of each unit at the commit of its row has the logic of the present tree.
-Later commits changed only comments, a package function that only `sx_cpl`
-calls and the name of one slot error kind. Detailed route of client
+RTL of each unit at the commit of its row has the logic of the present tree,
+except in the rows marked (b): those units were cut for area after their
+layout and have not been laid out again (Known issues). Boot `sx_regs`,
+`sx_ctl` and `sx_arb` were laid out again on commit 34a0de3 by `make pnr
+BUILD=boot`, and `sx_regs` and `sx_arb` gave exactly the figures of their
+rows, so the flow repeats a result on the same RTL. Detailed route of client
 `sx_regs` started from the saved global route of a run that had run out of
 memory, and that of both `sx_cpl` builds from the saved global route of a run
 stopped in detailed route, each on the same RTL and set-up.
 
 | unit | build | commit | cells | core area (µm²) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC violations | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `sx_regs` | client | 9370f31 | 41,651 | 14,274.3 | 42.8% | 7.7 / 0 | 38.1 / 0 | 580.5 / 0 | 32.4 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=client` |
-| `sx_ctl` | client | 54bdd92 | 2,446 | 591.8 | 44.5% | 1,110.9 / 0 | 37.6 / 0 | 1,110.9 / 0 | 37.2 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=client` |
+| `sx_regs` | client | 9370f31 | 41,651 (b) | 14,274.3 | 42.8% | 7.7 / 0 | 38.1 / 0 | 580.5 / 0 | 32.4 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=client` |
+| `sx_ctl` | client | 12e10da | 2,223 | 545.4 | 46.6% | 1,111.2 / 0 | 48.7 / 0 | 1,111.2 / 0 | 37.1 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=client` |
 | `sx_arb` | client | 69fbbe1 | 40,015 | 13,242.0 | 43.1% | 12.2 / 0 | 37.8 / 0 | 712.0 / 0 | 36.5 / 0 | 0 | 0 | `make pnr TOP=sx_arb BUILD=client` |
-| `sx_sqf` | client | 1a9a974 | 14,658 | 5,053.9 | 44.0% | 222.8 / 0 | 41.1 / 0 | 875.6 / 0 | 28.5 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=client` |
+| `sx_sqf` | client | 12e10da | 12,120 | 4,644.1 | 43.3% | 290.3 / 0 | 31.1 / 0 | 885.4 / 0 | 25.7 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=client` |
 | `sx_cmd` | client | 69fbbe1 | 11,268 | 10,213.3 | 42.2% | 631.3 / 0 | 42.5 / 0 | 881.9 / 0 | 18.6 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=client` |
 | `sx_adm` | client | cea9fd4 | 14,601 | 6,710.6 | 43.1% | 338.6 / 0 | 48.5 / 0 | 747.6 / 0 | 20.0 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=client` |
 | `sx_prp` | client | 69fbbe1 | 24,625 | 8,782.9 | 42.4% | 433.6 / 0 | 45.5 / 0 | 929.4 / 0 | 22.3 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=client` |
 | `sx_hmb` | client | 54bdd92 | 4,168 | 1,737.9 | 42.7% | 317.7 / 0 | 41.1 / 0 | 745.0 / 0 | 29.4 / 0 | 0 | 0 | `make pnr TOP=sx_hmb BUILD=client` |
 | `sx_dma` | client | 69fbbe1 | 25,197 | 8,899.6 | 44.3% | 351.5 / 0 | 36.7 / 0 | 801.5 / 0 | 23.6 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=client` |
 | `sx_buf` | client | 69fbbe1 | 23,018 | 23,362.2 | 41.2% | 571.7 / 0 | 50.6 / 0 | 863.1 / 0 | 13.0 / 0 | 0 | 0 | `make pnr TOP=sx_buf BUILD=client` |
-| `sx_cpl` | client | 1a9a974 | 34,059 | 14,716.4 | 41.8% | 316.7 / 0 | 52.6 / 0 | 719.6 / 0 | 26.2 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=client` |
-| `sx_irq` | client | 77701fe | 6,775 | 2,209.7 | 44.1% | 526.6 / 0 | 30.9 / 0 | 1,038.6 / 0 | 21.7 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=client` |
-| `sx_regs` | boot | 9370f31 | 12,562 | 5,046.2 | 42.9% | 463.2 / 0 | 38.1 / 0 | 923.0 / 0 | 19.4 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=boot` |
-| `sx_ctl` | boot | 54bdd92 | 313 | 76.0 | 46.3% | 1,111.2 / 0 | 36.7 / 0 | 1,111.2 / 0 | 37.1 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=boot` |
+| `sx_cpl` | client | 1a9a974 | 34,059 (b) | 14,716.4 | 41.8% | 316.7 / 0 | 52.6 / 0 | 719.6 / 0 | 26.2 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=client` |
+| `sx_irq` | client | 12e10da | 5,650 | 1,939.3 | 45.4% | 176.4 / 0 | 39.6 / 0 | 1,035.6 / 0 | 27.1 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=client` |
+| `sx_regs` | boot | 9370f31 | 12,562 (b) | 5,046.2 | 42.9% | 463.2 / 0 | 38.1 / 0 | 923.0 / 0 | 19.4 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=boot` |
+| `sx_ctl` | boot | 12e10da | 285 | 71.0 | 47.8% | 1,111.2 / 0 | 37.9 / 0 | 1,111.2 / 0 | 37.2 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=boot` |
 | `sx_arb` | boot | 1a843d4 | 11,096 | 3,505.9 | 42.6% | 328.1 / 0 | 37.2 / 0 | 911.9 / 0 | 36.1 / 0 | 0 | 0 | `make pnr TOP=sx_arb BUILD=boot` |
-| `sx_sqf` | boot | 1a9a974 | 8,966 | 3,138.8 | 43.6% | 236.8 / 0 | 54.4 / 0 | 906.2 / 0 | 25.6 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
+| `sx_sqf` | boot | 1a9a974 | 8,966 (b) | 3,138.8 | 43.6% | 236.8 / 0 | 54.4 / 0 | 906.2 / 0 | 25.6 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
 | `sx_cmd` | boot | 69fbbe1 | 9,070 | 6,275.5 | 42.6% | 585.5 / 0 | 62.6 / 0 | 869.4 / 0 | 22.1 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=boot` |
 | `sx_adm` | boot | cea9fd4 | 7,074 | 2,892.7 | 43.4% | 463.3 / 0 | 41.7 / 0 | 819.7 / 0 | 21.9 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=boot` |
 | `sx_prp` | boot | 69fbbe1 | 12,697 | 4,781.3 | 42.9% | 875.0 / 0 | 37.4 / 0 | 997.8 / 0 | 21.9 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=boot` |
 | `sx_dma` | boot | 69fbbe1 | 17,224 | 5,772.6 | 45.0% | 333.5 / 0 | 43.0 / 0 | 857.2 / 0 | 17.1 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=boot` |
 | `sx_buf` | boot | 69fbbe1 | 16,689 | 20,123.7 | 41.6% | 465.3 / 0 | 42.0 / 0 | 818.1 / 0 | 28.3 / 0 | 0 | 0 | `make pnr TOP=sx_buf BUILD=boot` |
-| `sx_cpl` | boot | 1a9a974 | 9,860 | 4,781.3 | 42.4% | 307.8 / 0 | 47.6 / 0 | 748.6 / 0 | 15.5 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
-| `sx_irq` | boot | 77701fe | 1,828 | 759.9 | 44.9% | 913.2 / 0 | 44.5 / 0 | 1,023.2 / 0 | 20.4 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
+| `sx_cpl` | boot | 1a9a974 | 9,860 (b) | 4,781.3 | 42.4% | 307.8 / 0 | 47.6 / 0 | 748.6 / 0 | 15.5 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
+| `sx_irq` | boot | 12e10da | 1,698 | 734.8 | 45.5% | 913.2 / 0 | 41.9 / 0 | 1,024.4 / 0 | 29.7 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
 
 ## Known issues
 
 `make test` passes on both builds with no run listed as a known failure.
 
-- The client build misses its cell limit: `make synth` gives 205,324 cells
-  against 200,000 (commit 1a9a974), after three rounds of area cuts in
-  `sx_regs`, `sx_arb`, `sx_cpl`, `sx_irq`, `sx_ctl` and `sx_hmb` that took it
-  from 216,822. The
-  functions added about 37,000 cells against the 25,000 planned, mostly in
-  `sx_regs` (the merging event queue, about 7,500 cells, per-function
-  registers and the owner of each vector), `sx_arb` (admin queues and the
-  two-level pick) and `sx_cpl` (eight admin CQs). The client macros take
-  40,512 of 40,960 bytes, so little per-function state can move into RAM.
-- Nine client units and five boot units are over their unit budgets in
-  `make synth` of commit 1a9a974 (`doc/signoff.rst` gives the reasons).
-  Every unit layout passes (Layout results). Client
-  `sx_regs` and `sx_arb` end with only 7.7 ps and 12.2 ps of setup slack at
-  the slow corner, and their detailed route peaked at 14.1 GB and 13.4 GB,
-  so on a 24 GiB machine each must run with at most one other layout.
+- Eight client units and five boot units are over their unit budgets in
+  `make synth` of commit 4643721 (`doc/signoff.rst` gives the reasons),
+  although both builds are under their cell limits. The client build has
+  3,121 cells of room and 448 bytes of macro room. The functions added about
+  37,000 cells against the 25,000 planned, mostly in `sx_regs` (the merging
+  event queue, about 7,500 cells, per-function registers and the owner of
+  each vector), `sx_arb` (admin queues and the two-level pick) and `sx_cpl`.
+- Client `sx_regs` and `sx_cpl` and boot `sx_regs`, `sx_sqf` and `sx_cpl`
+  were not laid out after their area cuts, so `make pnr` is not shown to
+  pass on the present RTL. The detailed route of client `sx_regs` was killed
+  for lack of memory at 13.5 GB in its second optimization pass, beside
+  other layouts and builds, and client `sx_cpl` was stopped before detailed
+  route to leave it room. Their last layouts passed (Layout results), client
+  `sx_regs` with 7.7 ps and client `sx_arb` with 12.2 ps of setup slack at
+  the slow corner.
+- On a 24 GiB machine the detailed route of client `sx_regs`, `sx_arb` or
+  `sx_cpl` (11 to 14 GB) must run with at most one small layout beside it,
+  which is why `make pnr` lays out one unit at a time. `make elab` of the
+  client build also takes about 12.5 GB.
 - Until a function's drain begins, a few cycles after its bus master enable
   error, requests of other functions can wait behind its blocked request in a
   source queue (the data hold register, `sx_buf` staging, the SQE, list, CQE
@@ -298,8 +308,10 @@ stopped in detailed route, each on the same RTL and set-up.
 - Events 6 and 9 carry function 0, and `fn_active` of `sx_irq` is a
   per-function flag that can stay high after its vectors have disarmed, so a
   drain can wait for the next flag clear.
-- A taken FN_VECTORS write holds its B response for the 72-cycle sweep that
-  resets joining vectors.
+- A FN_QUEUES or FN_VECTORS write holds its B response while its range is
+  checked against one other function per cycle (8 cycles on the client), and
+  a taken FN_VECTORS write also for the 72-cycle sweep that resets joining
+  vectors.
 - A fatal error of the PF while it is disabled is dropped and starts no
   drain, so an HMB descriptor read held by bus master enable low is not
   discarded, and HMB transfers of VF commands wait until bus master enable
@@ -372,6 +384,10 @@ stopped in detailed route, each on the same RTL and set-up.
 - Boot `dv/unit/dma` seeds 6, 9, 10, 12, 13, 18 and 20, which CI does not run,
   fail the testbench's own check that the write owner queue filled once.
   Seeds 6 and 9 fail the same way before the `rpiece` fix.
+- `dv/unit/buf` seed 6 on the client build, which CI does not run, fails the
+  testbench's check that a write drain of one function skips no waiting
+  piece. It was seen on the tree before the area cuts, which left `sx_buf`
+  unchanged, and its cause was not looked into.
 
 - The R channel of BAR0 can leave one idle cycle after a cycle of RREADY low, because the read queue keeps one head register in front of its RAM.
 - A hardware admin command (Create or Delete I/O queue, Abort) can wait for firmware reads of MBX_SQE, because the mailbox has priority on the read port of the admin entry RAM.
@@ -380,6 +396,9 @@ stopped in detailed route, each on the same RTL and set-up.
 - `admin_answer_take` finds the take cycle of a firmware answer and its CQE latency from its own timing runs, so an error common to both would not be seen.
 - Seven rows of the release 1.0 layout table are not from the present set-up. Those units were laid out again with it on the function build RTL, and client `sx_cmd` then kept only 7.4 ps of hold slack at the fast corner.
 - Whole-build timing is measured only before placement (`make sta`, without recovery and removal), because no whole-build layout has been run. Wires and clock skew between units are not measured.
+- `make gls` was not run on the present RTL. The area cuts left payload
+  registers of `sx_sqf` and `sx_adm` without reset, so the reset check from X
+  is what would show one of them reaching a control output.
 - `make gls` has no delays, its Verilator run takes each cell from its Liberty function, and its reset check runs with idle inputs, so a flop that stays X only under traffic is not seen.
 - The client macro bytes of `sx_cmd`, `sx_cpl` and `sx_adm` exceed the per-unit macro shares of the design review, because `make area` checks only the build total.
 - A second FTL completion for a slot whose first completion is held in `sx_dma` is dropped and reported (event 9 with bit 15), unless the requests the first one waits for have answered by then.
