@@ -219,10 +219,10 @@ Function build
 The units below were laid out again after the functions and their repairs
 were added, each once with the present set-up. The RTL of each unit at the
 commit of its row has the logic of the present tree, except for client
-``sx_regs`` and ``sx_cpl`` and boot ``sx_regs``, ``sx_sqf`` and ``sx_cpl``.
+``sx_regs`` and ``sx_cpl`` and boot ``sx_regs``.
 Those were cut for area after their rows and have not been laid out again.
-The rows of commit 12e10da are from ``make pnr TOP=<unit> BUILD=<build>``
-runs on that commit, two to three side by side on eight cores. Boot
+The rows of commits 12e10da and dfe5d05 are from ``make pnr TOP=<unit>
+BUILD=<build>`` runs on those commits, two to three side by side on eight cores. Boot
 ``sx_regs``, ``sx_ctl`` and ``sx_arb`` were laid out again by ``make pnr
 BUILD=boot`` on commit 34a0de3, on the RTL of their rows, and ``sx_regs`` and
 ``sx_arb`` gave exactly the figures of their rows. Client ``sx_regs`` ran out of memory in
@@ -256,13 +256,13 @@ unit         build   commit   cells   core area (µm²)  utilization  WC setup  
 ``sx_regs``  boot    9370f31  12,562  5,046.2          42.9%        463.2 / 0    38.1 / 0  923.0 / 0    19.4 / 0  0              0
 ``sx_ctl``   boot    12e10da  285     71.0             47.8%        1,111.2 / 0  37.9 / 0  1,111.2 / 0  37.2 / 0  0              0
 ``sx_arb``   boot    1a843d4  11,096  3,505.9          42.6%        328.1 / 0    37.2 / 0  911.9 / 0    36.1 / 0  0              0
-``sx_sqf``   boot    1a9a974  8,966   3,138.8          43.6%        236.8 / 0    54.4 / 0  906.2 / 0    25.6 / 0  0              0
+``sx_sqf``   boot    12e10da  7,655   2,954.0          42.7%        248.8 / 0    38.5 / 0  897.1 / 0    22.7 / 0  0              0
 ``sx_cmd``   boot    69fbbe1  9,070   6,275.5          42.6%        585.5 / 0    62.6 / 0  869.4 / 0    22.1 / 0  0              0
 ``sx_adm``   boot    cea9fd4  7,074   2,892.7          43.4%        463.3 / 0    41.7 / 0  819.7 / 0    21.9 / 0  0              0
 ``sx_prp``   boot    69fbbe1  12,697  4,781.3          42.9%        875.0 / 0    37.4 / 0  997.8 / 0    21.9 / 0  0              0
 ``sx_dma``   boot    69fbbe1  17,224  5,772.6          45.0%        333.5 / 0    43.0 / 0  857.2 / 0    17.1 / 0  0              0
 ``sx_buf``   boot    69fbbe1  16,689  20,123.7         41.6%        465.3 / 0    42.0 / 0  818.1 / 0    28.3 / 0  0              0
-``sx_cpl``   boot    1a9a974  9,860   4,781.3          42.4%        307.8 / 0    47.6 / 0  748.6 / 0    15.5 / 0  0              0
+``sx_cpl``   boot    dfe5d05  9,882   4,758.9          42.6%        345.6 / 0    44.5 / 0  765.5 / 0    18.2 / 0  0              0
 ``sx_irq``   boot    12e10da  1,698   734.8            45.5%        913.2 / 0    41.9 / 0  1,024.4 / 0  29.7 / 0  0              0
 ===========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
 

@@ -144,7 +144,7 @@ answers with zero wait.
 | same, function build RTL, commit 49fa974 | pass | `rw_multi` failed, reset check passed | `rw_multi` failed, reset check passed | `make gls` |
 | same, commit 1a9a974 (9) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
-| unit layouts passing on the present RTL (7) | all | 10 of 12 | 8 of 11 | `make pnr` |
+| unit layouts passing on the present RTL (7) | all | 10 of 12 | 10 of 11 | `make pnr` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.1% (4,592 of 4,776) / 95.3% (7,085 of 7,436) (6) | | `make coverage` |
 | cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
 | one-line RTL mutants (deliberate test bugs) | all killed | 52 killed, 2 proved equivalent, of 54 (6) | | `make mutants` |
@@ -261,13 +261,13 @@ stopped in detailed route, each on the same RTL and set-up.
 | `sx_regs` | boot | 9370f31 | 12,562 (b) | 5,046.2 | 42.9% | 463.2 / 0 | 38.1 / 0 | 923.0 / 0 | 19.4 / 0 | 0 | 0 | `make pnr TOP=sx_regs BUILD=boot` |
 | `sx_ctl` | boot | 12e10da | 285 | 71.0 | 47.8% | 1,111.2 / 0 | 37.9 / 0 | 1,111.2 / 0 | 37.2 / 0 | 0 | 0 | `make pnr TOP=sx_ctl BUILD=boot` |
 | `sx_arb` | boot | 1a843d4 | 11,096 | 3,505.9 | 42.6% | 328.1 / 0 | 37.2 / 0 | 911.9 / 0 | 36.1 / 0 | 0 | 0 | `make pnr TOP=sx_arb BUILD=boot` |
-| `sx_sqf` | boot | 1a9a974 | 8,966 (b) | 3,138.8 | 43.6% | 236.8 / 0 | 54.4 / 0 | 906.2 / 0 | 25.6 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
+| `sx_sqf` | boot | 12e10da | 7,655 | 2,954.0 | 42.7% | 248.8 / 0 | 38.5 / 0 | 897.1 / 0 | 22.7 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
 | `sx_cmd` | boot | 69fbbe1 | 9,070 | 6,275.5 | 42.6% | 585.5 / 0 | 62.6 / 0 | 869.4 / 0 | 22.1 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=boot` |
 | `sx_adm` | boot | cea9fd4 | 7,074 | 2,892.7 | 43.4% | 463.3 / 0 | 41.7 / 0 | 819.7 / 0 | 21.9 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=boot` |
 | `sx_prp` | boot | 69fbbe1 | 12,697 | 4,781.3 | 42.9% | 875.0 / 0 | 37.4 / 0 | 997.8 / 0 | 21.9 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=boot` |
 | `sx_dma` | boot | 69fbbe1 | 17,224 | 5,772.6 | 45.0% | 333.5 / 0 | 43.0 / 0 | 857.2 / 0 | 17.1 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=boot` |
 | `sx_buf` | boot | 69fbbe1 | 16,689 | 20,123.7 | 41.6% | 465.3 / 0 | 42.0 / 0 | 818.1 / 0 | 28.3 / 0 | 0 | 0 | `make pnr TOP=sx_buf BUILD=boot` |
-| `sx_cpl` | boot | 1a9a974 | 9,860 (b) | 4,781.3 | 42.4% | 307.8 / 0 | 47.6 / 0 | 748.6 / 0 | 15.5 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
+| `sx_cpl` | boot | dfe5d05 | 9,882 | 4,758.9 | 42.6% | 345.6 / 0 | 44.5 / 0 | 765.5 / 0 | 18.2 / 0 | 0 | 0 | `make pnr TOP=sx_cpl BUILD=boot` |
 | `sx_irq` | boot | 12e10da | 1,698 | 734.8 | 45.5% | 913.2 / 0 | 41.9 / 0 | 1,024.4 / 0 | 29.7 / 0 | 0 | 0 | `make pnr TOP=sx_irq BUILD=boot` |
 
 ## Known issues
@@ -281,9 +281,8 @@ stopped in detailed route, each on the same RTL and set-up.
   37,000 cells against the 25,000 planned, mostly in `sx_regs` (the merging
   event queue, about 7,500 cells, per-function registers and the owner of
   each vector), `sx_arb` (admin queues and the two-level pick) and `sx_cpl`.
-- Client `sx_regs` and `sx_cpl` and boot `sx_regs`, `sx_sqf` and `sx_cpl`
-  were not laid out after their area cuts, so `make pnr` is not shown to
-  pass on the present RTL. The detailed route of client `sx_regs` was killed
+- Client `sx_regs` and `sx_cpl` and boot `sx_regs` were not laid out after
+  their area cuts, so `make pnr` is not shown to pass on the present RTL. The detailed route of client `sx_regs` was killed
   for lack of memory at 13.5 GB in its second optimization pass, beside
   other layouts and builds, and client `sx_cpl` was stopped before detailed
   route to leave it room. Their last layouts passed (Layout results), client
