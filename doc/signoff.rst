@@ -219,13 +219,13 @@ Function build
 The units below were laid out again after the functions and their repairs
 were added, each once with the present set-up. The RTL of each unit at the
 commit of its row has the logic of the present tree, except for client
-``sx_regs`` and ``sx_cpl`` and boot ``sx_regs``.
+``sx_regs`` and ``sx_cpl``.
 Those were cut for area after their rows and have not been laid out again.
-The rows of commits 12e10da and dfe5d05 are from ``make pnr TOP=<unit>
+The rows of commits 12e10da, ded802f and dfe5d05 are from ``make pnr TOP=<unit>
 BUILD=<build>`` runs on those commits, two to three side by side on eight cores. Boot
 ``sx_regs``, ``sx_ctl`` and ``sx_arb`` were laid out again by ``make pnr
-BUILD=boot`` on commit 34a0de3, on the RTL of their rows, and ``sx_regs`` and
-``sx_arb`` gave exactly the figures of their rows. Client ``sx_regs`` ran out of memory in
+BUILD=boot`` on commit 34a0de3, before the area cuts, and gave exactly the
+figures of their earlier rows. Client ``sx_regs`` ran out of memory in
 detailed route twice, at 11.8 GB with a CI run beside it and at 13.6 GB in
 its third optimization pass with a whole-build elaboration, two builds and
 another layout beside it. Its row is from a third detailed route, alone on
@@ -253,7 +253,7 @@ unit         build   commit   cells   core area (µm²)  utilization  WC setup  
 ``sx_buf``   client  69fbbe1  23,018  23,362.2         41.2%        571.7 / 0    50.6 / 0  863.1 / 0    13.0 / 0  0              0
 ``sx_cpl``   client  1a9a974  34,059  14,716.4         41.8%        316.7 / 0    52.6 / 0  719.6 / 0    26.2 / 0  0              0
 ``sx_irq``   client  12e10da  5,650   1,939.3          45.4%        176.4 / 0    39.6 / 0  1,035.6 / 0  27.1 / 0  0              0
-``sx_regs``  boot    9370f31  12,562  5,046.2          42.9%        463.2 / 0    38.1 / 0  923.0 / 0    19.4 / 0  0              0
+``sx_regs``  boot    ded802f  12,677  4,985.1          43.5%        558.1 / 0    41.2 / 0  864.7 / 0    22.9 / 0  0              0
 ``sx_ctl``   boot    12e10da  285     71.0             47.8%        1,111.2 / 0  37.9 / 0  1,111.2 / 0  37.2 / 0  0              0
 ``sx_arb``   boot    1a843d4  11,096  3,505.9          42.6%        328.1 / 0    37.2 / 0  911.9 / 0    36.1 / 0  0              0
 ``sx_sqf``   boot    12e10da  7,655   2,954.0          42.7%        248.8 / 0    38.5 / 0  897.1 / 0    22.7 / 0  0              0
