@@ -145,13 +145,13 @@ answers with zero wait.
 | same, commit 1a9a974 (9) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | unit layouts passing on the present RTL (7) | all | 10 of 12 | 11 of 11 | `make pnr` |
-| RTL line / branch coverage, both builds and unit runs merged | 90% | 96.1% (4,592 of 4,776) / 95.3% (7,085 of 7,436) (6) | | `make coverage` |
-| cover points of the test plan | all | 57 of 57 (6) | | `make coverage` |
-| one-line RTL mutants (deliberate test bugs) | all killed | 52 killed, 2 proved equivalent, of 54 (6) | | `make mutants` |
+| RTL line / branch coverage, both builds and unit runs merged | 90% | 96.2% (4,669 of 4,853) / 95.3% (7,145 of 7,500) (11) | | `make coverage` |
+| cover points of the test plan | all | 57 of 57 (11) | | `make coverage` |
+| one-line RTL mutants (deliberate test bugs) | all killed | 52 killed, 2 proved equivalent, of 54 (11) | | `make mutants` |
 | slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | all three unbounded (k-induction), drain end also to 16 steps by bounded check (6) | | `make formal` |
 | queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 2,409,705 / 36,936 states, no error | | `make model` |
 | function-drain model `sx_fn_drain.m` | no error | 1,029,197 states, no error | | `make model` |
-| CI on a clean clone, 8 cores | 30 minutes | 1,589 s, passed (6) | | `.ci/run` |
+| CI on a clean clone, 8 cores | 30 minutes | 1,589 s, passed (6); 3,774 s, passed, with layouts beside it (11) | | `.ci/run` |
 
 1. On commit 6d52902, whose RTL is that of release 1.0: `rw_multi` (seed 1
    on the client, 3 on boot) and the reset check from X on both netlists.
@@ -165,18 +165,23 @@ answers with zero wait.
    479 s for client PRP, 1,704 s for SGL, 211 s for boot and 523 s for the
    PF and three VFs, two runs side by side with unit layouts beside them.
 9. One `make gls` with the netlists of the `make synth` of commit 1a9a974,
-   before the area cuts of `sx_regs`, `sx_sqf`, `sx_adm`, `sx_cpl`, `sx_irq`
-   and `sx_ctl`: `rw_multi` (seed 1 on the
-   client, 3 on boot) and the reset check from X on both netlists, in 31
+   before the area cuts of `sx_regs`, `sx_sqf`, `sx_cpl`, `sx_irq` and
+   `sx_ctl`: `rw_multi` (seed 1 on the client, 3 on boot) and the reset check from X on both netlists, in 31
    minutes for both builds with four unit layouts beside it. `make gls`
    was not run on the present RTL.
 10. One `make synth` and `make sta` of each build on commit dfe5d05, whose
    RTL is that of the present tree.
+11. One `.ci/run` on a clean clone of commit 66e2b82, whose RTL is that of
+   the present tree, with `JOBS` at 8 and an empty HOME: lint, elaboration,
+   495 test runs, 9 proofs, 54 mutant rows and coverage passed. For its first
+   40 minutes up to three unit layouts ran beside it, so its time is no
+   measure of CI on a quiet machine.
 
-The figures of `make test` are from the `.ci/run` of note 6, and a row
+The figures of `make test` are from the `.ci/run` of note 6, before the
+area cuts, and were not read again from the run of note 11. A row
 over several seeds gives the worst. The `make perf` rows (note 8) predate the
 shared SQE read IDs, the SQ head per entry and the area cuts of `sx_cpl`,
-`sx_ctl` and `sx_hmb`, and were not run again. NVMe writes stay below reads in the
+`sx_ctl`, `sx_hmb`, `sx_regs`, `sx_sqf` and `sx_irq`, and were not run again. NVMe writes stay below reads in the
 throughput rows because the FTL model places SRAM buffers up to 63 bytes
 off a beat. A piece that ends at a 4 KiB SRAM
 boundary then ends inside a host beat, and its last bytes take narrow reads
