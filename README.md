@@ -401,7 +401,7 @@ stopped in detailed route, each on the same RTL and set-up.
 - Seven rows of the release 1.0 layout table are not from the present set-up. Those units were laid out again with it on the function build RTL, and client `sx_cmd` then kept only 7.4 ps of hold slack at the fast corner.
 - Whole-build timing is measured only before placement (`make sta`, without recovery and removal), because no whole-build layout has been run. Wires and clock skew between units are not measured.
 - `make gls` was not run on the present RTL. The area cuts left payload
-  registers of `sx_sqf` and `sx_adm` without reset, so the reset check from X
+  registers of `sx_sqf` without reset, so the reset check from X
   is what would show one of them reaching a control output.
 - `make gls` has no delays, its Verilator run takes each cell from its Liberty function, and its reset check runs with idle inputs, so a flop that stays X only under traffic is not seen.
 - The client macro bytes of `sx_cmd`, `sx_cpl` and `sx_adm` exceed the per-unit macro shares of the design review, because `make area` checks only the build total.
