@@ -717,7 +717,10 @@ module sx_adm_queue
     end
   end
 
-  assign abort_dw0 = !abort_found_q[abort_finish_index];
+  // A hit is registered only at the edge that frees the finishing entry, so
+  // a hit of that entry in its finishing cycle is counted here.
+  assign abort_dw0 = !(abort_found_q[abort_finish_index] ||
+                       (abort_hit_valid_i && abort_hit_i == abort_finish_index));
   assign abort_insert = check_fire && kind_q == CMD_ABORT && check_ok;
   assign req_fire = abort_req_valid_o && abort_req_ready_i;
 
