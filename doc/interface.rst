@@ -1504,14 +1504,17 @@ room for the limits of every function (see Functions), and the FTL is asked
 about the command of that SQ and CID with an abort request of kind 1. The
 Abort completes when the FTL has answered, with DW0 bit 0 cleared if the
 command was aborted by the block or by the FTL and set if it was not found. A
-command whose entry has not been fetched yet is not aborted.
+command whose entry is fetched after the Abort has completed is not aborted.
 
 A target already sent to the FTL is left to the FTL, and a descriptor that is
 offered on the command stream (valid high) counts as sent. For a target
 that still waits to be sent, for example behind a descriptor that the FTL has
 not taken, the order between the Abort and its dispatch is free. The block
 either ends it or sends it ahead of the kind-1 request, never after that
-request, and the target completes exactly once:
+request. Every target whose SQE arrived (the last R beat of its read) before
+the Abort's SQE counts as waiting. A target whose SQE arrives later is either
+ended in the block or sent to the FTL after the kind-1 answer, like any other
+command. Either way the target completes exactly once:
 
 .. list-table::
    :header-rows: 1
@@ -1527,6 +1530,12 @@ request, and the target completes exactly once:
      - 0
    * - sent ahead of the kind-1 request, answered with ``found`` clear
      - the FTL's status
+     - 1
+   * - SQE arrived after the Abort's, sent after the kind-1 answer
+     - the FTL's status
+     - 1
+   * - ended in the block by a Delete I/O SQ of its SQ
+     - Command Aborted due to SQ Deletion (0, 0x08)
      - 1
 
 An Abort whose SQID, taken as all 16 bits, is above the I/O queue count of its

@@ -372,7 +372,9 @@ A command that meets an entry at dispatch ends locally with Command Abort
 Requested and ``abort_hit`` names the entry. The FTL's kind-1 answer, passed
 on by ``sx_cpl`` as ``ftl_abort``, matches an entry by slot. The entry then
 completes with success and DW0 bit 0 clear if the FTL found the command or a
-hit was seen, and set otherwise.
+hit was seen, and set otherwise. The entry is offered up to the cycle in
+which it completes, so a hit in that cycle is counted in DW0 as it is built,
+because the found flag would take it only at the edge that frees the entry.
 
 An entry is offered to ``sx_cmd`` only until it has found its command, that
 is, until its first hit or a kind-1 answer with ``found`` set. A command that
