@@ -754,6 +754,7 @@ module tb_adm;
           deferred.delete(s);
           unchecked_aborts--;
           hw_count["abort withdrawn in a drain"]++;
+          hit_at_finish.delete(s);
           slot_busy.delete(s);
         end else if (limit_slot.exists(s)) begin
           sx_slot_done_t want;
@@ -813,6 +814,7 @@ module tb_adm;
       if (done_valid && done_ready) begin
         done_cycle[int'(done.slot)]  = cycle;
         done_status[int'(done.slot)].push_back(done.status);
+        done_dw0[int'(done.slot)] = done.dw0;
       end
 
       if (mbx_pop) begin
@@ -878,6 +880,15 @@ module tb_adm;
   int release_rate = 70;
   int hw_count[string];
   int untaken_released = 0;
+  int hit_rate = 3;  // per cent of cycles that try a random hit
+  bit ftl_not_found = 1'b0;  // every FTL answer says not found
+  // Hits in a finishing cycle. When the FTL answers the Abort in slot a, the
+  // entry of the Abort in slot finish_hit[a] is hit in the next cycle, which
+  // is the cycle in which the entry of a finishes when done is free.
+  int finish_hit[int];
+  int finish_hit_due = -1;  // Abort slot whose entry is hit at the next negedge
+  bit hit_at_finish[int];  // Abort slots hit in the cycle their entry finished
+  logic [31:0] done_dw0[int];  // DW0 of the last done of each slot
 
   task automatic check_deferred_done(input int s);
     sx_slot_done_t want;
@@ -898,6 +909,14 @@ module tb_adm;
       end
       want.dw0 = {31'h0, !(abort_found_of[s] || abort_hit_of[s])};
       hw_count[(abort_found_of[s] || abort_hit_of[s]) ? "abort found" : "abort not found"]++;
+      if (done.dw0 != want.dw0) begin
+        string when;
+        when = hit_at_finish.exists(s) ? " in the Abort's finishing cycle" : "";
+        fail($sformatf("Abort in slot %0d done with DW0 %h, expected %h (FTL found %0d, hit %0d%s)", s,
+                       done.dw0, want.dw0, abort_found_of[s], abort_hit_of[s], when));
+        want.dw0 = done.dw0;  // reported once
+      end
+      hit_at_finish.delete(s);
       aborts_open.delete(s);
       answer_delay.delete(s);
     end else begin
@@ -992,6 +1011,13 @@ module tb_adm;
         end
       end
       if (abort_hit_valid) abort_hit_of[hit_slot] = 1'b1;
+      // A hit in the cycle an entry finishes, of that entry or of another
+      if (abort_hit_valid && u_dut.u_queue.abort_done) begin
+        if (abort_hit == u_dut.u_queue.abort_finish_index) begin
+          hw_count["hit in the finishing cycle"]++;
+          hit_at_finish[hit_slot] = 1'b1;
+        end else hw_count["hit of another entry in a finishing cycle"]++;
+      end
 
       // An entry matches at most once, so a command that reuses the CID after
       // the hit is not killed.
@@ -1066,7 +1092,23 @@ module tb_adm;
 
       // A hit at dispatch for an open entry whose request has left
       abort_hit_valid <= 1'b0;
-      if ($urandom_range(0, 99) < 3) begin
+      if (finish_hit_due >= 0) begin
+        bit hit_found;
+        hit_found = 1'b0;
+        for (int e = 0; e < int'(ABORTS); e++) begin
+          if (!hit_found && abort_valid[e] && int'(abort_sqid[e]) == abort_sqid_of[finish_hit_due] &&
+              abort_cid[e] == abort_cid_of[finish_hit_due] &&
+              int'(abort_fn[e]) == abort_fn_of[finish_hit_due]) begin
+            abort_hit_valid <= 1'b1;
+            abort_hit <= SX_ABORT_INDEX_W'(e);
+            hit_slot = finish_hit_due;
+            hit_found = 1'b1;
+          end
+        end
+        if (!hit_found)
+          fail($sformatf("no open entry of the Abort in slot %0d to hit in a finishing cycle", finish_hit_due));
+        finish_hit_due = -1;
+      end else if ($urandom_range(0, 99) < hit_rate) begin
         foreach (answer_delay[a]) begin
           if (answer_delay[a] > 1) begin
             for (int e = 0; e < int'(ABORTS); e++) begin
@@ -1090,7 +1132,11 @@ module tb_adm;
           if (answer_delay[a] == 0) begin
             ftl_abort_valid <= 1'b1;
             ftl_abort <= '{kind: SX_CPL_ABORT, slot: SX_SLOT_W'(a), status: '0,
-                           found: $urandom_range(0, 1) == 1};
+                           found: !ftl_not_found && !finish_hit.exists(a) && $urandom_range(0, 1) == 1};
+            if (finish_hit.exists(a)) begin
+              finish_hit_due = finish_hit[a];
+              finish_hit.delete(a);
+            end
             break;
           end
         end
@@ -1816,6 +1862,103 @@ module tb_adm;
     only_kind = K_COUNT;
   endtask
 
+  // HITS IN THE FINISHING CYCLE
+  // The FTL answers an Abort not found, and sx_cmd kills the Abort's command
+  // in the cycle in which the entry finishes. The command ended with Command
+  // Abort Requested, so the Abort must complete found (DW0 bit 0 clear). A
+  // hit of another entry in that cycle counts for the other Abort only.
+
+  // One Abort of function fn, held until the task answers it
+  task automatic launch_abort(input int fn, input int sqid, input logic [15:0] cid, output int slot);
+    entry_t entry;
+    int waited;
+    entry = make_entry(8'h08, fn, sqid, 0);
+    entry.bits[42*8+:16] = cid;
+    launched_slots.delete();
+    queued_entries.push_back(entry);
+    run_queued();
+    slot = launched_slots[0];
+    waited = 0;
+    while (!answer_delay.exists(slot) && waited < 200) begin
+      drive_cycle();
+      waited++;
+    end
+    if (!answer_delay.exists(slot)) fail($sformatf("kind-1 request of the Abort in slot %0d never taken", slot));
+    answer_delay[slot] = 1000000;
+    done_dw0.delete(slot);
+  endtask
+
+  // The FTL answers the Abort in slot a not found now. With hit_of >= 0 the
+  // entry of the Abort in slot hit_of is hit in the finishing cycle of a.
+  task automatic finish_abort(input int a, input int hit_of, input bit want_found, input string what);
+    int waited;
+    int self_before;
+    int other_before;
+    string want_word;
+    want_word = want_found ? "found" : "not found";
+    self_before = hw_count["hit in the finishing cycle"];
+    other_before = hw_count["hit of another entry in a finishing cycle"];
+    if (hit_of >= 0) finish_hit[a] = hit_of;
+    answer_delay[a] = 2;
+    waited = 0;
+    while (!done_dw0.exists(a) && waited < 100) begin
+      drive_cycle();
+      waited++;
+    end
+    if (!done_dw0.exists(a)) begin
+      fail($sformatf("%s: Abort in slot %0d never completed", what, a));
+    end else if (done_dw0[a] != {31'h0, !want_found}) begin
+      fail($sformatf("%s: Abort in slot %0d completed with DW0 %h, expected %0d (%s)", what, a,
+                     done_dw0[a], !want_found, want_word));
+    end
+    if (hit_of == a && (hw_count["hit in the finishing cycle"] != self_before + 1 ||
+                        hw_count["hit of another entry in a finishing cycle"] != other_before)) begin
+      fail($sformatf("%s: the hit of slot %0d missed the finishing cycle of its entry", what, a));
+    end
+    if (hit_of >= 0 && hit_of != a && (hw_count["hit of another entry in a finishing cycle"] != other_before + 1 ||
+                                       hw_count["hit in the finishing cycle"] != self_before)) begin
+      fail($sformatf("%s: the hit of slot %0d missed the finishing cycle of slot %0d", what, hit_of, a));
+    end
+    if (finish_hit.exists(a)) fail($sformatf("%s: the FTL never answered slot %0d", what, a));
+  endtask
+
+  // With pair set, two Aborts of the function are open at once, so a hit
+  // meets the finishing cycle of another entry and of an entry other than
+  // the first.
+  task automatic abort_hit_at_finish(input int fn, input int sqids, input bit pair);
+    int a;
+    int b;
+    directed_rates();
+    only_kind = K_ABORT;
+    abort_past_rate = 0;
+    hit_rate = 0;
+    ftl_not_found = 1'b1;
+    answer_delay_min = 1000;
+
+    launch_abort(fn, 1, 16'hA100 + 16'(fn), a);
+    finish_abort(a, a, 1'b1, "command hit in the Abort's finishing cycle");
+
+    if (pair) begin
+      launch_abort(fn, 1, 16'hA200, a);
+      launch_abort(fn, sqids, 16'hA201, b);
+      finish_abort(b, a, 1'b0, "command of another Abort hit in this Abort's finishing cycle");
+      finish_abort(a, -1, 1'b1, "command hit in another Abort's finishing cycle");
+
+      launch_abort(fn, 1, 16'hA300, a);
+      launch_abort(fn, sqids, 16'hA301, b);
+      finish_abort(b, b, 1'b1, "command hit in the finishing cycle of the second entry");
+      finish_abort(a, -1, 1'b0, "no hit");
+    end
+
+    answer_delay_min = 1;
+    ftl_not_found = 1'b0;
+    hit_rate = 3;
+    settle();
+    abort_past_rate = 10;
+    only_kind = K_COUNT;
+    hw_count["abort hit at finish cases"]++;
+  endtask
+
   task automatic clear_queues();
     ctl.clear = '1;
     drive_cycle();
@@ -2287,6 +2430,7 @@ module tb_adm;
     for (int i = 0; i < 20; i++) drain_release();
     for (int i = 0; i < 25; i++) abort_limit();
     for (int i = 0; i < 10; i++) abort_sqid_past();
+    for (int i = 0; i < 4; i++) abort_hit_at_finish(0, 2, 1'b1);
     parked_idle();
     for (int i = 0; i < 20; i++) abort_drain();
     for (int i = 0; i < 4; i++) abort_request_at_drain();
@@ -2301,6 +2445,8 @@ module tb_adm;
       clear_queues();
       functions_random();
       function_abort_limits();
+      // VF 3 owns entry 6 and two queues
+      abort_hit_at_finish(3, 2, 1'b0);
       function_park_limits();
       function_release();
       delete_pass();
@@ -2316,7 +2462,7 @@ module tb_adm;
       if (hw_count["function abort limits"] != 1 || hw_count["take past a full function"] != 1 ||
           hw_count["function release"] != 1 || hw_count["passed a delete"] != 1 ||
           hw_count["delete cut by a drain"] != 1 || hw_count["delete ended by a drain"] < 1 ||
-          hw_count["queues moved at a clear"] != 1 ||
+          hw_count["queues moved at a clear"] != 1 || hw_count["abort hit at finish cases"] != 5 ||
           hw_count["collected from the mailbox"] < 1 || park_count["vf over the limit"] < 1)
         fail("a function case did not run to its end");
     end
@@ -2351,6 +2497,9 @@ module tb_adm;
         hw_count["match cleared"] < 20 || hw_count["abort answered in a drain"] != 20 ||
         hw_count["idle while parked"] != 1 || hw_count["read at a new head after a pop"] < 50 ||
         hw_count["abort withdrawn in a drain"] != 4 || hw_count["park at a scan release"] != 4 ||
+        hw_count["abort hit at finish cases"] != ((FUNCTIONS > 1) ? 5 : 4) ||
+        hw_count["hit in the finishing cycle"] < ((FUNCTIONS > 1) ? 9 : 8) ||
+        hw_count["hit of another entry in a finishing cycle"] < 4 ||
         hw_count["read at a new head from empty"] < 50 || hw_count["held set"] < 100 ||
         hw_count["held clear"] < 100 || hw_count["cq set-up right after a wait"] < 20 ||
         hw_count["abort sqid past at the limit"] < 20 ||
