@@ -386,6 +386,10 @@ builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
        Requested or sent ahead of the kind-1 request, and each outcome gets
        its status and DW0 exactly
      - ``abort``, ``abort_offered``, ``abort_hit_once``
+   * - a command whose SQE arrives after the Abort's is ended in the block
+       or sent after the kind-1 answer, with the status and DW0 of its row,
+       also when the answer meets it at dispatch
+     - ``abort_finish_race``
    * - a descriptor already offered counts as sent
      - ``abort_offered``
    * - one kind-1 request per Abort, with the target's SQID and CID and the
@@ -393,7 +397,9 @@ builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
      - the monitor, ``abort_answer_wait``
    * - DW0 bit 0 clear when the block or the FTL aborted the command, set
        when it was not found
-     - ``abort``, ``abort_answer_wait``, ``abort_sqid_past``
+     - ``abort``, ``abort_answer_wait``, ``abort_sqid_past``,
+       ``abort_finish_race``, and the monitor's check at every Abort CQE of
+       the PF
    * - an entry stops matching after its first hit
      - ``abort_hit_once`` (boot, where the target ends in the block; the
        client sends it ahead of the kind-1 request in every seed run)
@@ -408,7 +414,8 @@ builds. The Abort monitor of ``tests_abort_rules.cpp`` (see
    * - a command waiting to be sent is either ended in the block or sent
        ahead of the kind-1 request or the abort-SQ request, never after it
      - ``abort_offered``, ``delete_sq_states``
-   * - a command whose entry has not been fetched is not aborted
+   * - a command whose entry is fetched after the Abort has completed is
+       not aborted
      - ``abort``
    * - in a drain, an Abort whose request has gone waits for the answer and
        the drain does not end before it

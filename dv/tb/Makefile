@@ -79,7 +79,8 @@ MSIX_RUNS      := msix_drain_unmask:1 msix_drain_unmask:2 msix_shutdown_function
 ABORT_RUNS     := abort_offered:1 abort_hit_once:1 abort_found_once:1 abort_limit:1 abort_answer_wait:1 \
                   abort_sqid_past:1 abort_drain:1 delete_sq_wait_all:1 delete_sq_states:1 delete_sq_admin:1 \
                   delete_cq_clear:1 abort_past_behind_full:1 abort_past_behind_full:2 delete_unfetched:1 \
-                  delete_unfetched:2 delete_cq_full:1 delete_sq_abort_dnr:1 delete_sq_abort_dnr:2
+                  delete_unfetched:2 delete_cq_full:1 delete_sq_abort_dnr:1 delete_sq_abort_dnr:2 \
+                  abort_finish_race:1
 # Exact host accesses: data reads inside their piece and the CQE address
 EXACT_RUNS   := exact_prp_offset:1 exact_prp_offset:2 exact_cqe_address:1
 CLIENT_RUNS  += $(EXACT_RUNS) exact_sgl_tail:1 exact_sgl_tail:2

@@ -25,6 +25,12 @@ struct AbortWatch {
     uint32_t request_sqid = 0;
     uint64_t request_cycle = 0, answer_cycle = 0;
     bool answered = false, found = false, done = false;
+    // Commands of its SQ and CID that completed from its submission on, in CQE order, for the table of DW0
+    enum Outcome { kEnded, kRan, kOther };  // ended in the block, reached the FTL, neither
+    std::vector<Outcome> outcomes;
+    bool shared = false;       // another Abort of the same SQ and CID was out as well
+    bool wait_target = false;  // its CQE came first, and a command of that SQ and CID is still outstanding
+    uint32_t dw0 = 0;
   };
   struct Seen {
     uint64_t aw = 0;             // AW handshake of the CQE
@@ -47,6 +53,7 @@ struct AbortWatch {
   Env& env;
   std::vector<Abort> aborts;
   std::map<uint32_t, Seen> cqes;     // by sqid << 16 | cid, the last CQE of that key
+  std::map<uint32_t, int> completions;  // by sqid << 16 | cid, CQEs seen
   std::set<uint32_t> ftl_completed;  // commands whose kind-0 completion has been taken
   std::map<uint32_t, uint64_t> sent;           // by sqid << 16 | cid, cycle its last descriptor was taken
   std::map<uint16_t, uint64_t> abort_sq_sent;  // by SQID, cycle its last kind-2 request was taken
@@ -192,10 +199,13 @@ struct AbortWatch {
     seen.ftl_completed = ftl_completed.count(RefModel::key(cqe.sqid, cqe.cid)) != 0;
     ftl_completed.erase(RefModel::key(cqe.sqid, cqe.cid));
     cqes[RefModel::key(cqe.sqid, cqe.cid)] = seen;
+    completions[RefModel::key(cqe.sqid, cqe.cid)]++;
+    target_done(cqe.sqid, cqe.cid, seen);
     if (cqid != 0) return;
     Abort* abort = find(cqe.cid);
     if (!abort) return;
     abort->done = true;
+    abort->dw0 = cqe.dw0;
     // A request from an Abort past the queue pairs has been reported when it was taken.
     if (abort->refused || past(*abort)) return;
     if (abort->requests != 1)
@@ -207,6 +217,56 @@ struct AbortWatch {
     else if (seen.aw <= abort->answer_cycle)
       TB_ERROR("Abort CID %u: CQE issued in cycle %" PRIu64 ", not after the FTL's answer in cycle %" PRIu64,
                abort->cid, seen.aw, abort->answer_cycle);
+    bool self = abort->sqid == 0 && abort->target == abort->cid;
+    if (!self && env.ref->find(abort->sqid, abort->target))
+      abort->wait_target = true;
+    else
+      check_table(*abort);
+  }
+
+  // A CQE of an SQ and CID that an Abort names. It counts for every Abort of them that is outstanding, or that has
+  // completed and waits for this command.
+  void target_done(uint16_t sqid, uint16_t cid, const Seen& seen) {
+    std::vector<Abort*> takers;
+    for (Abort& abort : aborts)
+      if (!abort.refused && !past(abort) && abort.sqid == sqid && abort.target == cid &&
+          (!abort.done || abort.wait_target))
+        takers.push_back(&abort);
+    Abort::Outcome outcome = seen.reached_ftl ? Abort::kRan
+                             : seen.status.same_code(generic(sc::kAbortRequested)) ? Abort::kEnded
+                                                                                   : Abort::kOther;
+    for (Abort* abort : takers) {
+      abort->shared |= takers.size() > 1;
+      abort->outcomes.push_back(outcome);
+      if (abort->done) {
+        abort->wait_target = false;
+        check_table(*abort);
+      }
+    }
+  }
+
+  // DW0 bit 0 against what became of the commands the Abort names. The first of them that the block ended is the
+  // entry's one hit, and later commands of the CID run. An Abort whose target completed before it was checked may
+  // still end one later command of that CID, so a run at the FTL followed by a hit in the block allows either value,
+  // and so do two Aborts of one SQ and CID and a command that ended in any other way.
+  void check_table(const Abort& abort) {
+    if (abort.shared || abort.refused || past(abort) || abort.requests != 1 || !abort.answered) return;
+    bool bit = abort.dw0 & 1;
+    auto count = [&](Abort::Outcome outcome) {
+      return std::count(abort.outcomes.begin(), abort.outcomes.end(), outcome);
+    };
+    bool ended_first = !abort.outcomes.empty() && abort.outcomes.front() == Abort::kEnded;
+    if (abort.found && bit)
+      TB_ERROR("Abort CID %u of SQ %u CID %u: the FTL answered found, but DW0 bit 0 is 1", abort.cid, abort.sqid,
+               abort.target);
+    else if (ended_first && bit)
+      TB_ERROR("Abort CID %u of SQ %u CID %u: the target was ended in the block with Command Abort Requested and "
+               "never reached the FTL, but DW0 bit 0 is 1",
+               abort.cid, abort.sqid, abort.target);
+    else if (!abort.found && !count(Abort::kEnded) && !count(Abort::kOther) && !bit)
+      TB_ERROR("Abort CID %u of SQ %u CID %u: the FTL answered not found and %s, but DW0 bit 0 is 0", abort.cid,
+               abort.sqid, abort.target,
+               count(Abort::kRan) ? "the target went to the FTL" : "no command of that CID completed meanwhile");
   }
 
   // A drain discards the Aborts it finds.
@@ -1027,6 +1087,189 @@ bool test_abort_drain(Env& env, const Args&) {
   return finish(env);
 }
 
+// ABORT: THE ANSWER AROUND THE TARGET'S DISPATCH
+// A flush of SQ 1 has its SQE read held for 800 cycles, and its Abort is rung once that read is on the bus, so the
+// kind-1 request is taken while the entry is still out and the FTL answers not found. The answer is held and let go
+// in a cycle that steps by one from round to round, from before the entry arrives to past the cycle in which the
+// first round offered the target's descriptor. That first round lets the answer go at once and measures the window.
+// Each round must give one row of the table, and the target exactly one CQE:
+//
+//   ended in the block         never offered on the FTL port, Command Abort Requested, DW0 0
+//   sent ahead of the request  the FTL's status and DW0 1, or Command Abort Requested and DW0 0 if found
+//   sent after the answer      the FTL's status, DW0 1, like any command reaching dispatch after the Abort's entry ends
+//
+// A descriptor offered from the cycle of the kind-1 request up to the cycle its answer is taken is an error. The sweep
+// must show the race: a round that ended the target in the block, with the answer before the target's CQE and one
+// cycle later than in a round that sent it, so that the answer met the target at dispatch.
+constexpr uint64_t kRaceRead = 800;  // cycles until the target's SQE read may return
+constexpr uint64_t kQuickRead = 20;  // admin SQE reads
+constexpr int64_t kRaceMargin = 6;   // rounds either side of the window
+
+struct RaceRound {
+  enum Row { kNone, kEnded, kSentAhead, kSentAfter, kSentInside };
+  Row row = kNone;
+  uint64_t read = 0;     // AR handshake of the target's SQE read
+  uint64_t arrived = 0;  // last beat of the target's entry
+  uint64_t request = 0, answer = 0;
+  uint64_t offer = 0;    // first cycle the target's descriptor was offered, 0 if never
+  uint64_t target_aw = 0;
+  uint32_t dw0 = 0;
+  Status status;
+  bool found = false;
+  int cqes = 0;
+  int64_t lead() const { return int64_t(answer) - int64_t(arrived); }
+  const char* name() const {
+    switch (row) {
+      case kEnded: return "ended in the block";
+      case kSentAhead:
+        return found ? "sent ahead of the kind-1 request, found" : "sent ahead of the kind-1 request, not found";
+      case kSentAfter: return "sent after the answer";
+      case kSentInside: return "sent after the kind-1 request, before its answer";
+      default: return "no outcome";
+    }
+  }
+};
+
+// The answer is offered `shift` cycles after the first cycle in which the target's read may return.
+bool race_round(Env& env, AbortWatch& watch, int round, int64_t shift, RaceRound& out) {
+  out = RaceRound();
+  env.on_host_ar = [&](const AxiAx& ax, uint64_t cycle) {
+    if (is_sqe_id(ax.id) && env.ref->sq_of(ax.addr) == 1 && !out.read) out.read = cycle;
+  };
+  env.ftl->hold_abort_answers = true;
+  RefModel::Command& target = flush(env, 1);
+  uint16_t cid = target.cid;
+  uint32_t key = RefModel::key(1, cid);
+  target.abort_requested = true;
+  env.driver->ring(1);
+  if (!env.run_until([&] { return out.read != 0; }, 5000, "the SQE read of the target")) return false;
+  uint16_t abort = watch.submit(1, cid, {0, 1});
+  int64_t release = int64_t(out.read + kRaceRead) + shift;
+  watch.each_cycle = [&] {
+    RefModel::Command* cmd = env.ref->find(1, cid);
+    if (!out.arrived && cmd && cmd->sqe_returned) out.arrived = cmd->sqe_returned;
+    if (!out.offer && offered(env, 1, cid)) out.offer = env.cycle;
+    if (env.ftl->hold_abort_answers && watch.requested(abort) && int64_t(env.cycle) + 1 >= release)
+      env.ftl->hold_abort_answers = false;
+  };
+  Cqe target_cqe, abort_cqe;
+  bool done = env.wait_cqe(1, cid, 30000, &target_cqe) && env.wait_cqe(0, abort, 30000, &abort_cqe);
+  if (done) env.run(300);
+  watch.each_cycle = nullptr;
+  env.on_host_ar = nullptr;
+  env.ftl->hold_abort_answers = false;
+  if (!done) {
+    TB_ERROR("round %d: no CQE for SQ 1 CID %u or for its Abort", round, cid);
+    return false;
+  }
+
+  const AbortWatch::Abort* entry = watch.record(abort);
+  const AbortWatch::Seen& seen = watch.cqes[key];
+  out.request = entry->request_cycle;
+  out.answer = entry->answer_cycle;
+  out.found = entry->found;
+  out.dw0 = abort_cqe.dw0;
+  out.status = target_cqe.status;
+  out.target_aw = seen.aw;
+  out.cqes = watch.completions[key];
+  if (out.cqes != 1) TB_ERROR("round %d: SQ 1 CID %u has %d CQEs, expected exactly one", round, cid, out.cqes);
+  if (entry->requests != 1 || !entry->answered) return false;  // reported by the monitor
+  if (!out.arrived || out.request >= out.arrived) {
+    TB_ERROR("round %d: the kind-1 request in cycle %" PRIu64 " was not taken before the target's entry arrived in "
+             "cycle %" PRIu64 ", so the round does not set up the race",
+             round, out.request, out.arrived);
+    return false;
+  }
+
+  // Row of the table
+  bool bit = out.dw0 & 1;
+  Status ftl = seen.ftl_status.value_or(generic(sc::kSuccess));
+  Status want_status = ftl;
+  bool want_bit = true;
+  if (!out.offer) {
+    out.row = RaceRound::kEnded;
+    want_status = generic(sc::kAbortRequested);
+    want_bit = false;
+    if (seen.reached_ftl) TB_ERROR("round %d: SQ 1 CID %u reached the FTL without being offered", round, cid);
+  } else if (out.offer < out.request) {
+    out.row = RaceRound::kSentAhead;
+    if (out.found) want_status = generic(sc::kAbortRequested);
+    want_bit = !out.found;
+  } else if (out.offer > out.answer) {
+    out.row = RaceRound::kSentAfter;
+    if (out.found) TB_ERROR("round %d: the FTL found SQ 1 CID %u, which it took after the answer", round, cid);
+  } else {
+    out.row = RaceRound::kSentInside;
+    TB_ERROR("round %d: SQ 1 CID %u was offered on the FTL port in cycle %" PRIu64 ", after the kind-1 request in "
+             "cycle %" PRIu64 " and not after its answer in cycle %" PRIu64,
+             round, cid, out.offer, out.request, out.answer);
+  }
+  if (out.row != RaceRound::kSentInside) {
+    if (!out.status.same_code(want_status))
+      TB_ERROR("round %d: SQ 1 CID %u %s, status sct %u sc 0x%02x, expected sct %u sc 0x%02x", round, cid, out.name(),
+               out.status.sct, out.status.sc, want_status.sct, want_status.sc);
+    if (bit != want_bit)
+      TB_ERROR("round %d: SQ 1 CID %u %s with the answer taken %+" PRId64 " cycles from its entry's arrival, but the "
+               "Abort's DW0 bit 0 is %d",
+               round, cid, out.name(), out.lead(), int(bit));
+  }
+  std::printf("abort_finish_race round %2d: answer %+3" PRId64 " cycles from the entry's arrival, target %s, sct %u sc "
+              "0x%02x, Abort DW0 %u\n",
+              round, out.lead(), out.name(), out.status.sct, out.status.sc, out.dw0);
+  return env.wait_idle(100000);
+}
+
+bool test_abort_finish_race(Env& env, const Args&) {
+  if (!start(env, 1, 32)) return false;
+  AbortWatch watch(env);
+  env.ftl->config.cmd_ready = 1.0;
+  env.mem->config.ar_ready = 1.0;
+  env.mem->config.r_gap = 0;
+  env.mem->read_latency_hook = [&env](const AxiAx& ax, uint64_t latency) -> uint64_t {
+    if (!is_sqe_id(ax.id)) return latency;
+    return env.ref->sq_of(ax.addr) == 1 ? kRaceRead : kQuickRead;
+  };
+
+  // The window: the answer given at once, so the target goes out once it has arrived
+  std::vector<RaceRound> rounds(1);
+  if (!race_round(env, watch, 0, -int64_t(kRaceRead), rounds[0])) return false;
+  const RaceRound first = rounds[0];
+  if (first.row != RaceRound::kSentAfter) {
+    TB_ERROR("round 0: with the answer given at once the target was %s, so the window cannot be measured",
+             first.name());
+    return false;
+  }
+  int64_t window = int64_t(first.offer) - int64_t(first.arrived);
+  int64_t lag = int64_t(first.arrived) - int64_t(first.read + kRaceRead);
+  std::printf("abort_finish_race: the target was offered %" PRId64 " cycles after its entry arrived\n", window);
+  if (window < 0 || window > 40) {
+    TB_ERROR("the target was offered %" PRId64 " cycles after its entry arrived, outside the sweep's reach", window);
+    return false;
+  }
+
+  // The sweep
+  for (int64_t lead = -kRaceMargin; lead <= window + kRaceMargin; ++lead) {
+    rounds.emplace_back();
+    if (!race_round(env, watch, int(rounds.size() - 1), lead + lag, rounds.back())) return false;
+  }
+  int race = -1;
+  for (size_t a = 0; a < rounds.size() && race < 0; ++a) {
+    const RaceRound& ended = rounds[a];
+    if (ended.row != RaceRound::kEnded || ended.answer >= ended.target_aw) continue;
+    for (const RaceRound& sent : rounds)
+      if (sent.row == RaceRound::kSentAfter && sent.lead() + 1 == ended.lead()) race = int(a);
+  }
+  if (race < 0)
+    TB_ERROR("no round ended the target in the block with the answer one cycle later than in a round that sent it, "
+             "so the sweep never met the target at dispatch");
+  else
+    std::printf("abort_finish_race: round %d met the target at dispatch, answer %+" PRId64 " cycles from its entry's "
+                "arrival\n",
+                race, rounds[size_t(race)].lead());
+  env.mem->read_latency_hook = nullptr;
+  return finish(env);
+}
+
 // DELETE I/O SQ: WAITING FOR THE OTHER QUEUES
 // Reads of SQ 2 are fetched first and held at the FTL, then commands of SQ 1, and SQ 1 is deleted. SQ 3 is rung
 // after the Delete and must run meanwhile. The Delete's CQE must follow every CQE of SQ 2.
@@ -1726,6 +1969,7 @@ const std::vector<TestEntry>& abort_rule_tests() {
       {"abort_sqid_past", test_abort_sqid_past, 400'000},
       {"abort_past_behind_full", test_abort_past_behind_full, 600'000},
       {"abort_drain", test_abort_drain, 600'000},
+      {"abort_finish_race", test_abort_finish_race, 400'000},
       {"delete_sq_wait_all", test_delete_sq_wait_all, 600'000},
       {"delete_sq_states", test_delete_sq_states, 600'000},
       {"delete_sq_admin", test_delete_sq_admin, 600'000},
