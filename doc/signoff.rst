@@ -29,7 +29,7 @@ and removal are not checked, because the reset net is not buffered before
 placement. Hold is not checked before layout.
 
 The table gives one ``make synth`` and ``make sta`` of each whole build on
-the same RTL (commit dfe5d05, whose RTL is that of the present tree). Cells
+the same RTL (commit f404f1b, whose RTL is that of the present tree). Cells
 are given with the unit budget, and slack is the worst setup slack of the unit's endpoints in ps.
 
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
@@ -37,10 +37,10 @@ unit                   client cells (budget)  client flops  client macro bytes  
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
 ``sx_regs``            34,145 (11,000)        3,996         2,456               704.3         10,182 (8,000)       1,714       920               1,009.2
 ``sx_ctl``             1,873 (300)            178           0                   410.5         241 (300)            28          0                 1,284.0
-``sx_arb``             33,062 (30,000)        4,158         1,248               391.3         10,026 (6,000)       1,499       0                 1,435.8
+``sx_arb``             33,062 (30,000)        4,158         1,248               405.5         10,026 (6,000)       1,499       0                 1,352.6
 ``sx_sqf``             10,361 (10,000)        1,918         552                 1,035.9       7,011 (7,000)        1,119       368               1,352.3
 ``sx_cmd``             9,282 (9,000)          1,450         7,432               1,151.9       7,608 (8,000)        1,327       3,040             1,119.8
-``sx_adm``             12,054 (9,000)         1,522         2,024               879.2         6,098 (6,000)        1,023       552               1,514.8
+``sx_adm``             12,080 (9,000)         1,522         2,024               876.6         6,194 (6,000)        1,023       552               1,555.4
 ``sx_prp``             20,424 (26,000)        2,857         920                 766.2         10,747 (12,000)      1,525       736               1,494.0
 ``sx_hmb``             3,768 (5,000)          446           368                 1,255.6
 ``sx_dma``             19,259 (17,000)        2,538         1,656               498.1         12,287 (11,000)      1,797       920               533.0
@@ -49,7 +49,7 @@ unit                   client cells (budget)  client flops  client macro bytes  
 ``sx_irq``             4,568 (3,000)          486           368                 642.4         1,240 (1,500)        246         184               1,382.4
 ``sx_nvme`` top level  106                    1                                               106                  1
 ports                                                                           338.4                                                            654.0
-total                  196,879 (200,000)      26,282        40,512              338.4         87,577 (90,000)      13,376      26,768            533.0
+total                  196,905 (200,000)      26,282        40,512              338.4         87,673 (90,000)      13,376      26,768            533.0
 =====================  =====================  ============  ==================  ============  ===================  ==========  ================  ==========
 
 The client macros are 56 ``fakeregfile_32x46``, 7 ``fakeregfile_64x64``, 4
@@ -98,7 +98,7 @@ because its client layout left two end-of-line violations on M4 at the read
 pins of the slot function RAM. No cut that keeps their behaviour was found
 in the merging event queue of ``sx_regs`` or in the byte-lane aligners of
 ``sx_buf``. The client build is 448 bytes under its macro limit, so little
-per-function state can move into RAM. Eight client units and five boot units
+per-function state can move into RAM. Eight client units and six boot units
 are over their own budgets:
 
 - ``sx_regs`` (both builds) keeps the firmware configuration registers and
@@ -110,9 +110,6 @@ are over their own budgets:
 - Client ``sx_arb`` keeps the admin queues of eight functions and the weight
   counts of each function in flops, and boot ``sx_arb`` its 8-deep tables,
   below the macro threshold.
-- Client ``sx_cpl`` keeps the per-CQ allocation tail, phase and list head and
-  tail (about 1,900 flop bits) in flops, and the admin CQ state of eight
-  functions.
 - Client ``sx_irq`` and ``sx_ctl`` hold per-function coalescing and drain
   state, and ``sx_ctl`` the enable, drain and FLR state of eight functions.
 - ``sx_adm`` (both builds) keeps the range of each function at its clear and
@@ -123,6 +120,8 @@ are over their own budgets:
 - ``sx_sqf`` (both builds) keeps a read ID for each SQ with reads out, with
   the list of its reads, and the beat and slot state of each fetch tag in
   flops. Client ``sx_sqf`` also keeps per-function counts.
+- Boot ``sx_buf`` is 105 cells over, which is within the spread between
+  syntheses given below. Its cause was not looked into.
 
 Cell counts move by up to about 350 between syntheses of units whose RTL
 has not changed. Boot ``sx_arb`` moved from 9,588 to 10,449 cells with the
@@ -139,7 +138,7 @@ and ``make area`` does not check them.
 Layout
 ------
 
-A whole build (196,879 and 87,577 cells) does not fit one layout run on a
+A whole build (196,905 and 87,673 cells) does not fit one layout run on a
 24 GiB machine, where 60,000 ASAP7 cells already take 18 GB, and the whole
 client build ran out of memory in detailed route at 49 GB. We therefore lay
 out each unit alone, the twelve client units and the eleven boot units, from
@@ -221,8 +220,12 @@ were added, each once with the present set-up. The RTL of each unit at the
 commit of its row has the logic of the present tree, except for client
 ``sx_regs`` and ``sx_cpl``.
 Those were cut for area after their rows and have not been laid out again.
-The rows of commits 12e10da, ded802f and dfe5d05 are from ``make pnr TOP=<unit>
-BUILD=<build>`` runs on those commits, two to three side by side on eight cores. Boot
+The rows of commits 12e10da, ded802f, dfe5d05 and f404f1b are from ``make pnr TOP=<unit>
+BUILD=<build>`` runs on those commits, two to three side by side on eight cores. Both
+``sx_adm`` builds of commit f404f1b ran side by side from synthesis, beside a
+whole-build synthesis, on three threads (client) and two (boot). Their
+detailed route took 17 minutes at 5.4 GB (client) and 12 minutes at 3.1 GB
+(boot). Boot
 ``sx_regs``, ``sx_ctl`` and ``sx_arb`` were laid out again by ``make pnr
 BUILD=boot`` on commit 34a0de3, before the area cuts, and gave exactly the
 figures of their earlier rows. Client ``sx_regs`` ran out of memory in
@@ -246,7 +249,7 @@ unit         build   commit   cells   core area (µm²)  utilization  WC setup  
 ``sx_arb``   client  69fbbe1  40,015  13,242.0         43.1%        12.2 / 0     37.8 / 0  712.0 / 0    36.5 / 0  0              0
 ``sx_sqf``   client  12e10da  12,120  4,644.1          43.3%        290.3 / 0    31.1 / 0  885.4 / 0    25.7 / 0  0              0
 ``sx_cmd``   client  69fbbe1  11,268  10,213.3         42.2%        631.3 / 0    42.5 / 0  881.9 / 0    18.6 / 0  0              0
-``sx_adm``   client  cea9fd4  14,601  6,710.6          43.1%        338.6 / 0    48.5 / 0  747.6 / 0    20.0 / 0  0              0
+``sx_adm``   client  f404f1b  14,442  6,670.8          43.0%        303.0 / 0    61.3 / 0  730.2 / 0    32.2 / 0  0              0
 ``sx_prp``   client  69fbbe1  24,625  8,782.9          42.4%        433.6 / 0    45.5 / 0  929.4 / 0    22.3 / 0  0              0
 ``sx_hmb``   client  54bdd92  4,168   1,737.9          42.7%        317.7 / 0    41.1 / 0  745.0 / 0    29.4 / 0  0              0
 ``sx_dma``   client  69fbbe1  25,197  8,899.6          44.3%        351.5 / 0    36.7 / 0  801.5 / 0    23.6 / 0  0              0
@@ -258,7 +261,7 @@ unit         build   commit   cells   core area (µm²)  utilization  WC setup  
 ``sx_arb``   boot    1a843d4  11,096  3,505.9          42.6%        328.1 / 0    37.2 / 0  911.9 / 0    36.1 / 0  0              0
 ``sx_sqf``   boot    12e10da  7,655   2,954.0          42.7%        248.8 / 0    38.5 / 0  897.1 / 0    22.7 / 0  0              0
 ``sx_cmd``   boot    69fbbe1  9,070   6,275.5          42.6%        585.5 / 0    62.6 / 0  869.4 / 0    22.1 / 0  0              0
-``sx_adm``   boot    cea9fd4  7,074   2,892.7          43.4%        463.3 / 0    41.7 / 0  819.7 / 0    21.9 / 0  0              0
+``sx_adm``   boot    f404f1b  7,081   2,872.4          43.9%        439.7 / 0    45.5 / 0  813.9 / 0    14.1 / 0  0              0
 ``sx_prp``   boot    69fbbe1  12,697  4,781.3          42.9%        875.0 / 0    37.4 / 0  997.8 / 0    21.9 / 0  0              0
 ``sx_dma``   boot    69fbbe1  17,224  5,772.6          45.0%        333.5 / 0    43.0 / 0  857.2 / 0    17.1 / 0  0              0
 ``sx_buf``   boot    69fbbe1  16,689  20,123.7         41.6%        465.3 / 0    42.0 / 0  818.1 / 0    28.3 / 0  0              0
@@ -266,7 +269,7 @@ unit         build   commit   cells   core area (µm²)  utilization  WC setup  
 ``sx_irq``   boot    12e10da  1,698   734.8            45.5%        913.2 / 0    41.9 / 0  1,024.4 / 0  29.7 / 0  0              0
 ===========  ======  =======  ======  ===============  ===========  ===========  ========  ===========  ========  =============  ==============
 
-The runs on commits 69fbbe1 and cea9fd4 took 20 minutes (boot ``sx_cmd``)
+The runs on commits 69fbbe1 and cea9fd4 (the earlier layouts of ``sx_adm``) took 20 minutes (boot ``sx_cmd``)
 to 81 minutes (client ``sx_arb``) each, with one to three layouts side by
 side on eight cores (``NUM_CORES`` 1 to 3), and peaked at 2.6 GB (boot
 ``sx_adm``) to 13.4 GB (client ``sx_arb``). The detailed route of client

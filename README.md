@@ -137,7 +137,7 @@ answers with zero wait.
 | SQ doorbell to SQE read / FTL completion to CQE write, idle, every function | 12 / 16 cycles | 8 / 9 | | `make test` (`sriov_latency`) |
 | longest SQE read gap in both storms, doorbells over eight functions | 12 cycles | 9, 12 | | `make test` (`sriov_latency`) |
 | PF and three VFs, 4 KiB reads / writes, 20,000 commands, sum and smallest share (8) | 6.5 / 6.0 GB/s, 20% | 9.64 / 7.98, 24.7% / 24.5% | | `make perf` |
-| cells without RAM macros (10) | 200,000 / 90,000 | 196,879 | 87,577 | `make synth` |
+| cells without RAM macros (10) | 200,000 / 90,000 | 196,905 | 87,673 | `make synth` |
 | SRAM in RAM macros, at full macro capacity | 40 KiB | 40,512 bytes | 26,768 bytes | `make synth` |
 | worst / total negative setup slack, synthesized netlist, slow corner (10) | 0 ps | +338.4 / 0 ps | +533.0 / 0 ps | `make sta` |
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
@@ -169,7 +169,7 @@ answers with zero wait.
    `sx_ctl`: `rw_multi` (seed 1 on the client, 3 on boot) and the reset check from X on both netlists, in 31
    minutes for both builds with four unit layouts beside it. `make gls`
    was not run on the present RTL.
-10. One `make synth` and `make sta` of each build on commit dfe5d05, whose
+10. One `make synth` and `make sta` of each build on commit f404f1b, whose
    RTL is that of the present tree.
 11. One `.ci/run` on a clean clone of commit 66e2b82, whose RTL is that of
    the present tree, with `JOBS` at 8 and an empty HOME: lint, elaboration,
@@ -256,7 +256,7 @@ stopped in detailed route, each on the same RTL and set-up.
 | `sx_arb` | client | 69fbbe1 | 40,015 | 13,242.0 | 43.1% | 12.2 / 0 | 37.8 / 0 | 712.0 / 0 | 36.5 / 0 | 0 | 0 | `make pnr TOP=sx_arb BUILD=client` |
 | `sx_sqf` | client | 12e10da | 12,120 | 4,644.1 | 43.3% | 290.3 / 0 | 31.1 / 0 | 885.4 / 0 | 25.7 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=client` |
 | `sx_cmd` | client | 69fbbe1 | 11,268 | 10,213.3 | 42.2% | 631.3 / 0 | 42.5 / 0 | 881.9 / 0 | 18.6 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=client` |
-| `sx_adm` | client | cea9fd4 | 14,601 | 6,710.6 | 43.1% | 338.6 / 0 | 48.5 / 0 | 747.6 / 0 | 20.0 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=client` |
+| `sx_adm` | client | f404f1b | 14,442 | 6,670.8 | 43.0% | 303.0 / 0 | 61.3 / 0 | 730.2 / 0 | 32.2 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=client` |
 | `sx_prp` | client | 69fbbe1 | 24,625 | 8,782.9 | 42.4% | 433.6 / 0 | 45.5 / 0 | 929.4 / 0 | 22.3 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=client` |
 | `sx_hmb` | client | 54bdd92 | 4,168 | 1,737.9 | 42.7% | 317.7 / 0 | 41.1 / 0 | 745.0 / 0 | 29.4 / 0 | 0 | 0 | `make pnr TOP=sx_hmb BUILD=client` |
 | `sx_dma` | client | 69fbbe1 | 25,197 | 8,899.6 | 44.3% | 351.5 / 0 | 36.7 / 0 | 801.5 / 0 | 23.6 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=client` |
@@ -268,7 +268,7 @@ stopped in detailed route, each on the same RTL and set-up.
 | `sx_arb` | boot | 1a843d4 | 11,096 | 3,505.9 | 42.6% | 328.1 / 0 | 37.2 / 0 | 911.9 / 0 | 36.1 / 0 | 0 | 0 | `make pnr TOP=sx_arb BUILD=boot` |
 | `sx_sqf` | boot | 12e10da | 7,655 | 2,954.0 | 42.7% | 248.8 / 0 | 38.5 / 0 | 897.1 / 0 | 22.7 / 0 | 0 | 0 | `make pnr TOP=sx_sqf BUILD=boot` |
 | `sx_cmd` | boot | 69fbbe1 | 9,070 | 6,275.5 | 42.6% | 585.5 / 0 | 62.6 / 0 | 869.4 / 0 | 22.1 / 0 | 0 | 0 | `make pnr TOP=sx_cmd BUILD=boot` |
-| `sx_adm` | boot | cea9fd4 | 7,074 | 2,892.7 | 43.4% | 463.3 / 0 | 41.7 / 0 | 819.7 / 0 | 21.9 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=boot` |
+| `sx_adm` | boot | f404f1b | 7,081 | 2,872.4 | 43.9% | 439.7 / 0 | 45.5 / 0 | 813.9 / 0 | 14.1 / 0 | 0 | 0 | `make pnr TOP=sx_adm BUILD=boot` |
 | `sx_prp` | boot | 69fbbe1 | 12,697 | 4,781.3 | 42.9% | 875.0 / 0 | 37.4 / 0 | 997.8 / 0 | 21.9 / 0 | 0 | 0 | `make pnr TOP=sx_prp BUILD=boot` |
 | `sx_dma` | boot | 69fbbe1 | 17,224 | 5,772.6 | 45.0% | 333.5 / 0 | 43.0 / 0 | 857.2 / 0 | 17.1 / 0 | 0 | 0 | `make pnr TOP=sx_dma BUILD=boot` |
 | `sx_buf` | boot | 69fbbe1 | 16,689 | 20,123.7 | 41.6% | 465.3 / 0 | 42.0 / 0 | 818.1 / 0 | 28.3 / 0 | 0 | 0 | `make pnr TOP=sx_buf BUILD=boot` |
@@ -279,10 +279,10 @@ stopped in detailed route, each on the same RTL and set-up.
 
 `make test` passes on both builds with no run listed as a known failure.
 
-- Eight client units and five boot units are over their unit budgets in
-  `make synth` of commit 4643721 (`doc/signoff.rst` gives the reasons),
+- Eight client units and six boot units are over their unit budgets in
+  `make synth` of commit f404f1b (`doc/signoff.rst` gives the reasons),
   although both builds are under their cell limits. The client build has
-  3,121 cells of room and 448 bytes of macro room. The functions added about
+  3,095 cells of room and 448 bytes of macro room. The functions added about
   37,000 cells against the 25,000 planned, mostly in `sx_regs` (the merging
   event queue, about 7,500 cells, per-function registers and the owner of
   each vector), `sx_arb` (admin queues and the two-level pick) and `sx_cpl`.
@@ -429,3 +429,7 @@ stopped in detailed route, each on the same RTL and set-up.
 - The queue-protocol model leaves out the abrupt shutdown, which drains as a CC.EN clear does, the deletion of SQ 1 and the other cases listed in the protocol models note. It takes 153 s on two threads, 89 s of it in a liveness pass that runs on one thread, against its five-minute limit.
 - `fw_ack_cycle` does not check that FW_STATUS[3] rises in the cycle SHST becomes 01b, because SHST is seen only through BAR0 reads.
 - An Abort whose target completed before the check can end a later command with the same CID on that SQ, because matching is by SQID and CID only.
+- A target whose SQE arrives after its Abort's can be sent to the FTL after the kind-1 answer, and the Abort then reports it not found (DR-94). No test sends a target whose SQE arrives just before the Abort's, so the three cycles of margin by which such a target still counts as waiting were found by reading and not at the top level.
+- No test runs an Abort beside a Delete I/O SQ of its target's SQ (DR-95), and the Abort monitor leaves that row of the outcome table unchecked.
+- The DW0 check of the Abort monitor sees the PF's CQEs in `tests_abort_rules.cpp` only. Elsewhere, and for the VFs, the reference model accepts DW0 bit 0 of an Abort as 0 or 1 unless a test names the outcome.
+- The `sx_adm` testbench puts no hit in the cycle in which an Abort entry ends in a drain. That end builds DW0 through the same path as the end on an answer, and `sx_cpl` discards its completion.
