@@ -1513,3 +1513,58 @@ The round also added tests that pass:
   aggregated vector and leaves those of the other functions;
 - ``review_vf_flr_pf_shutdown``, an FLR of a VF with commands held at the FTL
   during a normal shutdown of the PF, with a third function running.
+
+Abort finishing cycle
+---------------------
+
+An Abort's CQE reported its target not found although the block had ended
+the target (DR-93). After the fix, the Abort table and its compare in
+``sx_cmd_table`` were read again against the interface specification, for
+every way an entry finishes and both sources of a hit. Rows DR-94 and DR-95
+are that reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-93
+     - The target's SQE read returns after the Abort's, the kind-1 request
+       leaves and the FTL answers not found. The target reaches the dispatch
+       compare in the cycle the Abort's entry finishes and is ended in the
+       block with Command Abort Requested, while the Abort completes with
+       DW0 bit 0 set.
+     - high
+     - A hit of the finishing entry in its finishing cycle counts in the
+       Abort's DW0, whether the entry finishes on its answer or in a drain
+       before its request left.
+     - top-level test ``abort_finish_race`` (both builds), the DW0 check of
+       the Abort monitor, ``dv/unit/adm`` (a hit in the finishing cycle of
+       the entry itself, of another entry and of a VF entry)
+   * - DR-94
+     - The specification said a waiting target is never sent after the
+       kind-1 request. A target whose SQE arrives four or more cycles after
+       the Abort's reaches the dispatch queue after the request has counted
+       the commands ahead of it, and once the answer has ended the entry it
+       is sent to the FTL after the request.
+     - medium
+     - Specification. A target counts as waiting when its SQE arrived before
+       the Abort's, which the request's wait covers with three cycles to
+       spare on both builds. A later target is ended in the block or sent
+       after the kind-1 answer with DW0 bit 0 set.
+     - ``abort_finish_race`` (no descriptor between the request and its
+       answer, DW0 by outcome). No test sends a target whose SQE arrives
+       just before the Abort's.
+   * - DR-95
+     - A Delete I/O SQ of the target's SQ runs while the Abort's entry
+       lives. The deletion compare wins at dispatch, so the target ends with
+       Command Aborted due to SQ Deletion, no hit is reported and the Abort
+       completes not found. The outcome table did not list the case.
+     - low
+     - Specification. The table gives the row with DW0 bit 0 set.
+     - none. The Abort monitor leaves this row unchecked, and no test runs
+       an Abort beside a Delete of its target's SQ.
