@@ -143,6 +143,7 @@ answers with zero wait.
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
 | same, function build RTL, commit 49fa974 | pass | `rw_multi` failed, reset check passed | `rw_multi` failed, reset check passed | `make gls` |
 | same, commit 1a9a974 (9) | pass | pass | pass | `make gls` |
+| same, commit f404f1b, the present RTL (12) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | unit layouts passing on the present RTL (7) | all | 10 of 12 | 11 of 11 | `make pnr` |
 | RTL line / branch coverage, both builds and unit runs merged | 90% | 96.2% (4,669 of 4,853) / 95.3% (7,145 of 7,500) (11) | | `make coverage` |
@@ -167,15 +168,18 @@ answers with zero wait.
 9. One `make gls` with the netlists of the `make synth` of commit 1a9a974,
    before the area cuts of `sx_regs`, `sx_sqf`, `sx_cpl`, `sx_irq` and
    `sx_ctl`: `rw_multi` (seed 1 on the client, 3 on boot) and the reset check from X on both netlists, in 31
-   minutes for both builds with four unit layouts beside it. `make gls`
-   was not run on the present RTL.
+   minutes for both builds with four unit layouts beside it.
 10. One `make synth` and `make sta` of each build on commit f404f1b, whose
    RTL is that of the present tree.
-11. One `.ci/run` on a clean clone of commit 66e2b82, whose RTL is that of
-   the present tree, with `JOBS` at 8 and an empty HOME: lint, elaboration,
+11. One `.ci/run` on a clean clone of commit 66e2b82, before the Abort DW0
+   mend of `sx_adm`, with `JOBS` at 8 and an empty HOME: lint, elaboration,
    495 test runs, 9 proofs, 54 mutant rows and coverage passed. For its first
    40 minutes up to three unit layouts ran beside it, so its time is no
    measure of CI on a quiet machine.
+12. One `make gls` with the netlists of the `make synth` of note 10:
+   `rw_multi` (seed 1 on the client, 3 on boot) and the reset check from X
+   on both netlists, in 13 minutes and at most 5.1 GB for both builds, with
+   nothing else running.
 
 The figures of `make test` are from the `.ci/run` of note 6, before the
 area cuts, and were not read again from the run of note 11. A row
@@ -400,9 +404,6 @@ stopped in detailed route, each on the same RTL and set-up.
 - `admin_answer_take` finds the take cycle of a firmware answer and its CQE latency from its own timing runs, so an error common to both would not be seen.
 - Seven rows of the release 1.0 layout table are not from the present set-up. Those units were laid out again with it on the function build RTL, and client `sx_cmd` then kept only 7.4 ps of hold slack at the fast corner.
 - Whole-build timing is measured only before placement (`make sta`, without recovery and removal), because no whole-build layout has been run. Wires and clock skew between units are not measured.
-- `make gls` was not run on the present RTL. The area cuts left payload
-  registers of `sx_sqf` without reset, so the reset check from X
-  is what would show one of them reaching a control output.
 - `make gls` has no delays, its Verilator run takes each cell from its Liberty function, and its reset check runs with idle inputs, so a flop that stays X only under traffic is not seen.
 - The client macro bytes of `sx_cmd`, `sx_cpl` and `sx_adm` exceed the per-unit macro shares of the design review, because `make area` checks only the build total.
 - A second FTL completion for a slot whose first completion is held in `sx_dma` is dropped and reported (event 9 with bit 15), unless the requests the first one waits for have answered by then.
