@@ -358,7 +358,8 @@ beside it. On commit 1a9a974, with the netlists of the table above, both
 checks pass on both netlists, in 31 minutes and at most 5.2 GB with four unit
 layouts beside it. On commit f404f1b, whose RTL is that of the present tree,
 with the netlists of the table above, both checks pass on both netlists, in
-13 minutes and at most 5.1 GB with nothing else running. On commit 49fa974
+13 minutes and at most 5.1 GB, with a unit layout and a mutant run beside
+it for its first 8 minutes. On commit 49fa974
 ``rw_multi`` failed on both netlists,
 because ``read_slang`` left array elements written only under reset without
 a driver. Those elements are now written outside reset too, and

@@ -179,7 +179,7 @@ answers with zero wait.
 12. One `make gls` with the netlists of the `make synth` of note 10:
    `rw_multi` (seed 1 on the client, 3 on boot) and the reset check from X
    on both netlists, in 13 minutes and at most 5.1 GB for both builds, with
-   nothing else running.
+   a unit layout and a mutant run beside it for its first 8 minutes.
 
 The figures of `make test` are from the `.ci/run` of note 6, before the
 area cuts, and were not read again from the run of note 11. A row
