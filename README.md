@@ -121,12 +121,12 @@ answers with zero wait.
 | measure | target | client | boot | measured by |
 |---|---|---|---|---|
 | SQ doorbell to SQE read request, idle, 1 and 8 entries | 12 cycles | 8, 8 | 8, 8 | `make test` (`lat_idle`) |
-| longest SQE read gap, a BAR0 doorbell in every cycle | 12 cycles | 11 | 12 | `make test` (`doorbell_storm`) |
+| longest SQE read gap, a BAR0 doorbell in every cycle | 12 cycles | 9 | 12 | `make test` (`doorbell_storm`) |
 | same, SQ tail doorbells in every cycle | 12 cycles | 12 | 12 | `make test` (`doorbell_storm_tails`) |
-| Create I/O CQ under a CQ head doorbell in every cycle, over idle latency | 20 and 28 cycles | 1 and 8 | 3 and 10 | `make test` (`create_cq_head_storm`) |
+| Create I/O CQ under a CQ head doorbell in every cycle, over idle latency | 20 and 28 cycles | 1 and 8 | 1 and 8 | `make test` (`create_cq_head_storm`) |
 | FTL completion to CQE write request, idle | 16 cycles | 9 | 9 | `make test` (`lat_idle`) |
 | 4 KiB reads / writes, 4 queues at depth 64, PRP, 2,000 commands | 6.5 / 6.0 GB/s client, 3.9 boot | 9.63 / 7.94 | 5.24 / 5.33 | `make test` (`perf_4k`) |
-| same, the PF and three VFs at one queue each, sum and smallest share of a function | 6.5 / 6.0 GB/s, 20% | 9.62 / 7.98, 24.0% / 23.9% | | `make test` (`sriov_perf_4k`) |
+| same, the PF and three VFs at one queue each, sum and smallest share of a function | 6.5 / 6.0 GB/s, 20% | 9.62 / 7.98, 23.8% / 23.7% | | `make test` (`sriov_perf_4k`) |
 | same, SGL1 data block | 6.5 / 6.0 GB/s, client | 9.61 / 7.90 | | `make test` (`perf_sgl`) |
 | same, eight 512-byte SGL data blocks in one segment | none | 3.32 / 3.33 | | `make test` (`perf_sgl`) |
 | 4 KiB reads / writes, PRP, 20,000 commands (8) | 6.5 / 6.0 GB/s client, 3.9 boot | 9.64 / 7.96 | 5.25 / 5.34 | `make perf` |
@@ -135,7 +135,7 @@ answers with zero wait.
 | 512-byte reads, 16 queues at depth 32 (boot: 8), cycles per command | 100 | 22.8 | 39.7 | `make test` (`perf_small`) |
 | same, the 16 queues over four functions | 100 | 22.8 | | `make test` (`sriov_perf_small`) |
 | SQ doorbell to SQE read / FTL completion to CQE write, idle, every function | 12 / 16 cycles | 8 / 9 | | `make test` (`sriov_latency`) |
-| longest SQE read gap in both storms, doorbells over eight functions | 12 cycles | 9, 12 | | `make test` (`sriov_latency`) |
+| longest SQE read gap in both storms, doorbells over eight functions | 12 cycles | 11, 12 | | `make test` (`sriov_latency`) |
 | PF and three VFs, 4 KiB reads / writes, 20,000 commands, sum and smallest share (8) | 6.5 / 6.0 GB/s, 20% | 9.64 / 7.98, 24.7% / 24.5% | | `make perf` |
 | cells without RAM macros (10) | 200,000 / 90,000 | 196,905 | 87,673 | `make synth` |
 | SRAM in RAM macros, at full macro capacity | 40 KiB | 40,512 bytes | 26,768 bytes | `make synth` |
@@ -143,16 +143,16 @@ answers with zero wait.
 | `rw_multi` and reset from X on the synthesized netlist, release 1.0 RTL (1) | pass | pass | pass | `make gls` |
 | same, function build RTL, commit 49fa974 | pass | `rw_multi` failed, reset check passed | `rw_multi` failed, reset check passed | `make gls` |
 | same, commit 1a9a974 (9) | pass | pass | pass | `make gls` |
-| same, commit f404f1b, the present RTL (12) | pass | pass | pass | `make gls` |
+| same, commit f404f1b, the present RTL (11) | pass | pass | pass | `make gls` |
 | unit layouts passing, release 1.0 RTL | all | 12 of 12 | 11 of 11 | `make pnr TOP=<unit> BUILD=<build>` |
 | unit layouts passing on the present RTL (7) | all | 10 of 12 | 11 of 11 | `make pnr` |
-| RTL line / branch coverage, both builds and unit runs merged | 90% | 96.2% (4,669 of 4,853) / 95.3% (7,145 of 7,500) (11) | | `make coverage` |
-| cover points of the test plan | all | 57 of 57 (11) | | `make coverage` |
-| one-line RTL mutants (deliberate test bugs) | all killed | 52 killed, 2 proved equivalent, of 54 (11) | | `make mutants` |
-| slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | all three unbounded (k-induction), drain end also to 16 steps by bounded check (6) | | `make formal` |
+| RTL line / branch coverage, both builds and unit runs merged | 90% | 96.2% (4,669 of 4,853) / 95.3% (7,145 of 7,500) (12) | | `make coverage` |
+| cover points of the test plan | all | 57 of 57 (12) | | `make coverage` |
+| one-line RTL mutants (deliberate test bugs) | all killed | 53 killed, 2 proved equivalent, of 55 (12) | | `make mutants` |
+| slot ownership (`sx_sqf`), exactly-once completion (`sx_cpl`), function drain end (`sx_ctl` with `sx_sqf`), two functions | proved | all three unbounded (k-induction), drain end also to 16 steps by bounded check (12) | | `make formal` |
 | queue-protocol model `sx_queue.m` / completion-pipeline model `sx_cpl_pipe.m` | no error | 2,409,705 / 36,936 states, no error | | `make model` |
 | function-drain model `sx_fn_drain.m` | no error | 1,029,197 states, no error | | `make model` |
-| CI on a clean clone, 8 cores | 30 minutes | 1,589 s, passed (6); 3,774 s, passed, with layouts beside it (11) | | `.ci/run` |
+| CI on a clean clone, 8 cores | 30 minutes | 1,500 s, passed, with nothing beside it (12); 1,589 s, passed (6) | | `.ci/run` |
 
 1. On commit 6d52902, whose RTL is that of release 1.0: `rw_multi` (seed 1
    on the client, 3 on boot) and the reset check from X on both netlists.
@@ -171,21 +171,20 @@ answers with zero wait.
    minutes for both builds with four unit layouts beside it.
 10. One `make synth` and `make sta` of each build on commit f404f1b, whose
    RTL is that of the present tree.
-11. One `.ci/run` on a clean clone of commit 66e2b82, before the Abort DW0
-   mend of `sx_adm`, with `JOBS` at 8 and an empty HOME: lint, elaboration,
-   495 test runs, 9 proofs, 54 mutant rows and coverage passed. For its first
-   40 minutes up to three unit layouts ran beside it, so its time is no
-   measure of CI on a quiet machine.
-12. One `make gls` with the netlists of the `make synth` of note 10:
+11. One `make gls` with the netlists of the `make synth` of note 10:
    `rw_multi` (seed 1 on the client, 3 on boot) and the reset check from X
    on both netlists, in 13 minutes and at most 5.1 GB for both builds, with
    a unit layout and a mutant run beside it for its first 8 minutes.
+12. One `.ci/run` on a clean clone of commit 0bb1efd, whose RTL is that of
+   the present tree, with `JOBS` at 8, an empty HOME and nothing else
+   running: lint, elaboration, 497 test runs, 9 proofs, 55 mutant rows and
+   coverage passed in 1,500 s.
 
-The figures of `make test` are from the `.ci/run` of note 6, before the
-area cuts, and were not read again from the run of note 11. A row
+The figures of `make test` are from the `.ci/run` of note 12. A row
 over several seeds gives the worst. The `make perf` rows (note 8) predate the
-shared SQE read IDs, the SQ head per entry and the area cuts of `sx_cpl`,
-`sx_ctl`, `sx_hmb`, `sx_regs`, `sx_sqf` and `sx_irq`, and were not run again. NVMe writes stay below reads in the
+shared SQE read IDs, the SQ head per entry, the area cuts of `sx_cpl`,
+`sx_ctl`, `sx_hmb`, `sx_regs`, `sx_sqf` and `sx_irq` and the Abort DW0 mend
+of `sx_adm`, and were not run again. NVMe writes stay below reads in the
 throughput rows because the FTL model places SRAM buffers up to 63 bytes
 off a beat. A piece that ends at a 4 KiB SRAM
 boundary then ends inside a host beat, and its last bytes take narrow reads
